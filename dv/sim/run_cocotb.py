@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+"""Build and run one cocotb testbench under Verilator and fail on any failed, errored or missing test."""
+
+import argparse
+import os
+import pathlib
+import sys
+import xml.etree.ElementTree as ET
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+
+def read_filelist(path, sources, defines, includes):
+    base = ROOT
+    for raw in pathlib.Path(path).read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("+define+"):
+            for item in line[len("+define+"):].split("+"):
+                name, _, value = item.partition("=")
+                defines[name] = value if value else 1
+        elif line.startswith("+incdir+"):
+            includes.append(str(base / line[len("+incdir+"):]))
+        elif line.startswith("-f ") or line.startswith("-F "):
+            read_filelist(base / line[3:].strip(), sources, defines, includes)
+        else:
+            sources.append(str(base / line))
+
+
+def count_results(xml_path):
+    tree = ET.parse(xml_path)
+    passed = failed = 0
+    for case in tree.iter("testcase"):
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed += 1
+        elif case.find("skipped") is not None:
+            failed += 1
+        else:
+            passed += 1
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--toplevel", required=True)
+    parser.add_argument("--module", required=True, help="cocotb test module (python file name without .py)")
+    parser.add_argument("--test-dir", required=True, help="folder of the test module")
+    parser.add_argument("--build", required=True, help="build folder")
+    parser.add_argument("-f", "--filelist", action="append", default=[])
+    parser.add_argument("--source", action="append", default=[])
+    parser.add_argument("-D", "--define", action="append", default=[])
+    parser.add_argument("-G", "--param", action="append", default=[])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--testcase", default=None)
+    parser.add_argument("--timeout-cycles", default=None)
+    parser.add_argument("--extra-arg", action="append", default=[])
+    args = parser.parse_args()
+
+    from cocotb_tools.runner import get_runner
+
+    sources, defines, includes = [], {}, []
+    for filelist in args.filelist:
+        read_filelist(ROOT / filelist, sources, defines, includes)
+    sources += [str(ROOT / s) for s in args.source]
+    for item in args.define:
+        name, _, value = item.partition("=")
+        defines[name] = value if value else 1
+    parameters = {}
+    for item in args.param:
+        name, _, value = item.partition("=")
+        parameters[name] = int(value) if value.lstrip("-").isdigit() else value
+
+    build_dir = pathlib.Path(args.build).resolve()
+    build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                  "--x-initial", "unique", "-O2", "--output-split", "20000"]
+    if args.coverage:
+        build_args += ["--coverage-line", "--coverage-user"]
+    build_args += args.extra_arg
+    os.environ.setdefault("CFLAGS", "-O2")
+    runner = get_runner("verilator")
+    runner.build(sources=sources, hdl_toplevel=args.toplevel, build_dir=build_dir, build_args=build_args,
+                 defines=defines, includes=includes, parameters=parameters, always=False,
+                 verbose=False, waves=False)
+
+    results = build_dir / f"results_{args.module}.xml"
+    if results.exists():
+        results.unlink()
+    extra_env = {"COCOTB_RANDOM_SEED": str(args.seed), "SCV_ROOT": str(ROOT)}
+    if args.timeout_cycles:
+        extra_env["SCV_TIMEOUT_CYCLES"] = str(args.timeout_cycles)
+    plusargs = [f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"]
+    runner.test(hdl_toplevel=args.toplevel, test_module=args.module, test_dir=str(ROOT / args.test_dir),
+                build_dir=build_dir, results_xml=str(results), seed=args.seed, extra_env=extra_env,
+                plusargs=plusargs, testcase=args.testcase)
+    if not results.exists():
+        print(f"{args.module}: no results file, counted as failed")
+        sys.exit(1)
+    passed, failed = count_results(results)
+    print(f"{args.module}: {passed} passed, {failed} failed")
+    if passed == 0 or failed:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,31 @@
+// Two-port RAM wrapper, one write and one read port, read data one cycle after the address
+module scv_ram_1r1w #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 64,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input logic clk,
+    input logic write,
+    input logic [ADDR_W-1:0] write_addr,
+    input logic [WIDTH-1:0] wdata,
+    input logic read,
+    input logic [ADDR_W-1:0] read_addr,
+    output logic [WIDTH-1:0] rdata
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (write) begin
+      mem[write_addr] <= wdata;
+    end
+  end
+
+  // Read during a write to the same address returns the old word
+  always_ff @(posedge clk) begin
+    if (read) begin
+      rdata <= mem[read_addr];
+    end
+  end
+
+endmodule

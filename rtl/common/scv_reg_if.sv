@@ -1,0 +1,59 @@
+// Register block to datapath: shadow and pending configuration, status, events and windows
+interface scv_reg_if;
+  import scv_pkg::*;
+
+  // Register block to datapath
+  scv_cfg_t shadow;
+  logic commit;
+
+  // Datapath to register block
+  scv_cfg_t active;
+  logic commit_pending;
+  scv_status_t status;
+  logic [IRQ_W-1:0] event_pulse;
+  logic datapath_ready;
+
+  // Datapath window (histograms and logs), one access at a time
+  logic window_req;
+  logic window_write;
+  logic [12:0] window_addr;
+  logic [31:0] window_wdata;
+  logic window_ack;
+  logic window_err;
+  logic [31:0] window_rdata;
+
+  modport regs(
+      output shadow,
+      output commit,
+      input active,
+      input commit_pending,
+      input status,
+      input event_pulse,
+      input datapath_ready,
+      output window_req,
+      output window_write,
+      output window_addr,
+      output window_wdata,
+      input window_ack,
+      input window_err,
+      input window_rdata
+  );
+  modport supervisor(
+      input shadow,
+      input commit,
+      output active,
+      output commit_pending
+  );
+  modport datapath(
+      output status,
+      output event_pulse,
+      output datapath_ready,
+      input window_req,
+      input window_write,
+      input window_addr,
+      input window_wdata,
+      output window_ack,
+      output window_err,
+      output window_rdata
+  );
+endinterface
