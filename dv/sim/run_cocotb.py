@@ -8,6 +8,7 @@ import sys
 import xml.etree.ElementTree as ET
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+BUILD_FAILED = 3
 
 
 def read_filelist(path, sources, defines, includes):
@@ -80,9 +81,13 @@ def main():
     build_args += args.extra_arg
     os.environ.setdefault("CFLAGS", "-O2")
     runner = get_runner("verilator")
-    runner.build(sources=sources, hdl_toplevel=args.toplevel, build_dir=build_dir, build_args=build_args,
-                 defines=defines, includes=includes, parameters=parameters, always=False,
-                 verbose=False, waves=False)
+    try:
+        runner.build(sources=sources, hdl_toplevel=args.toplevel, build_dir=build_dir, build_args=build_args,
+                     defines=defines, includes=includes, parameters=parameters, always=False,
+                     verbose=False, waves=False)
+    except Exception as error:  # the runner raises on a failed compile
+        print(f"{args.module}: build failed ({error})")
+        sys.exit(BUILD_FAILED)
 
     results = build_dir / f"results_{args.module}.xml"
     if results.exists():

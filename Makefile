@@ -1,0 +1,41 @@
+# Scutum-DSP receive block: lint, tests, elaboration and the flow steps
+
+SHELL := /bin/bash
+PYTHON ?= python3
+BUILDS := reduced full
+BUILD_DIR := build
+RUN_COCOTB := $(PYTHON) dv/sim/run_cocotb.py
+
+.PHONY: ci lint lint-verilator lint-slang test elab coverage formal mutants synth pnr clean
+
+ci: lint test elab
+
+# Lint of each shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  echo "verilator lint, $$build build"; \
+	  verilator --lint-only -Wall --top-module scv_top rtl/lint_waivers.vlt -f rtl/scv_$$build.f || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(BUILDS); do \
+	  echo "slang, $$build build"; \
+	  slang --quiet --top scv_top -Werror -f rtl/scv_$$build.f || exit 1; \
+	done
+
+# Unit and top-level tests
+UNIT_FRAGMENTS := $(wildcard dv/unit/*/unit.mk)
+UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,test-%,$(UNIT_FRAGMENTS))
+include $(UNIT_FRAGMENTS)
+-include dv/top/top.mk
+
+test: $(UNIT_TESTS) $(TOP_TESTS)
+	@echo "all test targets passed: $(UNIT_TESTS) $(TOP_TESTS)"
+
+# Elaboration, synthesis and layout steps live with the tools
+include tools/tools.mk
+
+clean:
+	rm -rf $(BUILD_DIR)

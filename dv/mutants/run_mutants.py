@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Apply each planted fault of the mutant table to a copy of the repository and run its test.
+
+A mutant is killed only when its test fails (a failed check or the testbench's cycle watchdog).
+A build error or a wall-clock time-out is no kill and is reported as such. Rows whose unit is
+not listed in dv/mutants/enabled_units.txt are not run and are reported as waiting.
+"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv/mutants"))
+from draw_mutants import read_table  # noqa: E402
+
+WORK = ROOT / "build/mutants"
+
+
+def enabled_units():
+    path = ROOT / "dv/mutants/enabled_units.txt"
+    units = set()
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            units.add(line)
+    return units
+
+
+def make_copy(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return copy
+
+
+def run_one(row, timeout):
+    copy = make_copy(row)
+    if copy is None:
+        return row["id"], "line-gone", ""
+    try:
+        result = subprocess.run(["make", "-C", str(copy), row["test"]], capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout-no-kill", ""
+    log = result.stdout + result.stderr
+    (WORK / f"{row['id']}.log").write_text(log)
+    if result.returncode == 0:
+        return row["id"], "survived", ""
+    if "build failed" in log:
+        return row["id"], "build-error-no-kill", ""
+    return row["id"], "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    units = enabled_units()
+    rows = read_table()
+    active = [row for row in rows if row["unit"] in units and row["status"] != "waived"]
+    waiting = [row for row in rows if row["unit"] not in units]
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for mutant, outcome, _ in pool.map(lambda row: run_one(row, args.timeout), active):
+            results[mutant] = outcome
+
+    killed = sum(outcome == "killed" for outcome in results.values())
+    for row in rows:
+        outcome = results.get(row["id"], "waiting" if row in waiting else row["status"])
+        print(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{outcome}")
+    failed = len(results) - killed
+    print(f"mutants: {killed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
