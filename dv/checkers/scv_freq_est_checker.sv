@@ -1,0 +1,95 @@
+// Assertions on the block stream and loop registers of scv_freq_est
+module scv_freq_est_checker
+  import scv_pkg::*;
+  import scv_freq_pkg::*;
+#(
+    parameter int LANES = 65
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic in_valid,
+    input logic [TAG_W-1:0] in_tag,
+    input scv_flags_t [POLS-1:0][LANES-1:0] in_flags,
+    input logic out_valid,
+    input logic [TAG_W-1:0] out_tag,
+    input scv_flags_t [POLS-1:0][LANES-1:0] out_flags,
+    input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] out_phase,
+    input logic [POLS-1:0][LANES-1:0][1:0] out_decision,
+
+    input logic freq_run,
+    input logic hold,
+    input logic cold_start,
+    input logic load,
+    input logic [LOOP_W-1:0] frequency,
+    input logic [RATE_W-1:0] doppler,
+    input logic freq_locked,
+    input logic fft_done
+);
+
+  // Edges since reset, so that $past only reaches inputs taken after reset
+  logic [3:0] since_reset;
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+    end else if (since_reset != '1) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  assign settled = since_reset >= 4'(FE_LAT);
+
+  // Block stream
+  valid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_valid == $past(
+      in_valid, FE_LAT
+  ));
+
+  tag_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && out_valid |-> out_tag == $past(
+      in_tag, FE_LAT
+  ));
+
+  flags_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && out_valid |-> out_flags == $past(
+      in_flags, FE_LAT
+  ));
+
+  phase_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_phase[POL_X] == out_phase[POL_Y]);
+
+  decision_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) out_decision == '0);
+
+  fft_done_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !fft_done);
+
+  // Loop registers
+  hold_freezes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold && !cold_start && !load |=> frequency == $past(
+      frequency
+  ) && doppler == $past(
+      doppler
+  ));
+
+  stopped_freezes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !freq_run && !cold_start && !load |=> frequency == $past(
+      frequency
+  ) && !freq_locked);
+
+  cold_start_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cold_start |=> frequency == '0 && doppler == '0 && !freq_locked);
+
+  // Cover points
+  locked_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(freq_locked));
+
+  hold_while_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) hold && freq_locked);
+
+endmodule

@@ -1,0 +1,317 @@
+"""Cycle-accurate fixed-point model of the frequency estimator, written from its specification."""
+
+import math
+from collections import deque
+
+import numpy as np
+
+POLS = 2
+SYM_MAX = 511
+SYM_MIN = -512
+DEROTATOR_LATENCY = 8
+ERROR_LATENCY = 10
+COARSE_BLOCK_LATENCY = 6
+COARSE_LANES = 8
+GAIN_MIN = 4
+LOCK_THRESHOLD = 1024
+UNLOCK_THRESHOLD = 4096
+LOCK_COUNT = 64
+RATE_FULL, RATE_HALF, RATE_QUARTER = 0, 1, 2
+QPSK, BPSK = 0, 1
+
+
+def wrap(value, bits):
+    mask = (1 << bits) - 1
+    value &= mask
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def quarter_angle(m, n):
+    if m == 0 and n == 0:
+        return 0
+    return min(255, round(math.atan2(n, m) * 512 / math.pi))
+
+
+ROTATOR = [(round(2047 * math.cos(2 * math.pi * i / 1024)), round(2047 * math.sin(2 * math.pi * i / 1024)))
+           for i in range(256)]
+FINE_ATAN = np.array([[quarter_angle(m, n) for n in range(16)] for m in range(16)], dtype=np.int64)
+COARSE_ATAN = [[quarter_angle(m, n) for n in range(32)] for m in range(32)]
+COARSE_PHASOR = np.array([(round(31 * math.cos(2 * math.pi * i / 64)), round(31 * math.sin(2 * math.pi * i / 64)))
+                          for i in range(64)], dtype=np.int64)
+RECIP = [0] + [round(65536 / n) for n in range(1, 256)]
+
+
+def fold(re, im):
+    """Quadrant number and first-quadrant coordinates, vectorized."""
+    q = np.full(re.shape, 3, dtype=np.int64)
+    m = -im
+    n = re.copy()
+    sel = (re > 0) & (im >= 0)
+    q[sel], m[sel], n[sel] = 0, re[sel], im[sel]
+    sel = (re <= 0) & (im > 0)
+    q[sel], m[sel], n[sel] = 1, im[sel], -re[sel]
+    sel = (re < 0) & (im <= 0)
+    q[sel], m[sel], n[sel] = 2, -re[sel], -im[sel]
+    return q, m, n
+
+
+def mantissa(value, both, bits):
+    top = np.zeros(both.shape, dtype=np.int64)
+    nonzero = both > 0
+    top[nonzero] = np.floor(np.log2(both[nonzero])).astype(np.int64)
+    shift = np.maximum(top - (bits - 1), 0)
+    return (value >> shift) & ((1 << bits) - 1)
+
+
+def scalar_mantissa(value, both, bits):
+    shift = max(both.bit_length() - bits, 0)
+    return (value >> shift) & ((1 << bits) - 1)
+
+
+class FreqEstModel:
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.reset()
+
+    def reset(self):
+        lanes = self.lanes
+        self.in_reg = None
+        self.base_phase = 0
+        self.block_step = 0
+        self.lane_offset = np.zeros(lanes, dtype=np.int64)
+        self.out_line = deque([None] * (DEROTATOR_LATENCY - 2))
+        self.out_reg = None
+        self.last_derotated = np.zeros(POLS, dtype=np.int64)
+        self.last_usable = np.zeros(POLS, dtype=bool)
+        self.error_line = deque([None] * (ERROR_LATENCY - 2))
+        self.error_reg = None
+        self.term_valid = False
+        self.proportional = 0
+        self.integral = 0
+        self.update = 0
+        self.frequency = 0
+        self.doppler = 0
+        self.doppler_rate = 0
+        self.average = 0
+        self.average_updated = False
+        self.lock_count = 0
+        self.freq_locked = False
+        self.coarse_line = deque([None] * (COARSE_BLOCK_LATENCY - 2))
+        self.block_reg = None
+        self.window_count = 0
+        self.sum_cos = 0
+        self.sum_sin = 0
+        self.window_done = False
+        self.window_vector = (0, 0)
+        self.fold_done = False
+        self.fold_vector = (0, 0, 0)
+        self.angle_done = False
+        self.angle_vector = (0, 0)
+        self.coarse_freq = 0
+
+    # Visible state
+    def nco_freq(self):
+        return (self.frequency >> 24) & 0xFFFFFF
+
+    def outputs(self):
+        return {
+            "out": self.out_reg,
+            "freq_offset": self.nco_freq(),
+            "doppler_rate": self.doppler_rate & 0xFFFFFF,
+            "coarse_freq": self.coarse_freq & 0xFFFFFF,
+            "freq_locked": int(self.freq_locked),
+        }
+
+    # Block functions
+    def derotate(self, data, lane_phase):
+        re, im = data[:, :, 0], data[:, :, 1]
+        index = (lane_phase >> 14) & 0xFF
+        quadrant = (lane_phase >> 22) & 0x3
+        table_cos = np.array([ROTATOR[i][0] for i in index], dtype=np.int64)
+        table_sin = np.array([ROTATOR[i][1] for i in index], dtype=np.int64)
+        cos_theta = np.choose(quadrant, [table_cos, -table_sin, -table_cos, table_sin])
+        sin_theta = np.choose(quadrant, [table_sin, table_cos, -table_sin, -table_cos])
+        c, d = cos_theta[None, :], -sin_theta[None, :]
+        k1 = c * (re + im)
+        k2 = re * (d - c)
+        k3 = im * (c + d)
+        out_re = np.clip((k1 - k3 + 1024) >> 11, SYM_MIN, SYM_MAX)
+        out_im = np.clip((k1 + k2 + 1024) >> 11, SYM_MIN, SYM_MAX)
+        return np.stack([out_re, out_im], axis=-1)
+
+    def angles(self, data):
+        q, m, n = fold(data[:, :, 0], data[:, :, 1])
+        both = m | n
+        theta = FINE_ATAN[mantissa(m, both, 4), mantissa(n, both, 4)]
+        return theta, q & 1
+
+    def fine_error(self, theta, odd, excluded, lane_phase, modulation):
+        if modulation == BPSK:
+            derotated = ((((odd << 8) | theta) << 4) - ((lane_phase >> 10) & 0x1FFF)[None, :]) & 0x1FFF
+        else:
+            derotated = ((theta << 5) - (((lane_phase >> 10) & 0xFFF) << 1)[None, :]) & 0x1FFF
+        previous = np.concatenate([self.last_derotated[:, None], derotated[:, :-1]], axis=1)
+        previous_usable = np.concatenate([self.last_usable[:, None], ~excluded[:, :-1]], axis=1)
+        increment = (derotated - previous) & 0x1FFF
+        increment = np.where(increment >= 0x1000, increment - 0x2000, increment)
+        if modulation != BPSK:
+            increment = increment >> 1
+        used = previous_usable & ~excluded
+        self.last_derotated = derotated[:, -1].copy()
+        self.last_usable = ~excluded[:, -1]
+        count = int(used.sum())
+        if count == 0:
+            return None
+        total = int(np.where(used, increment, 0).sum())
+        return wrap(total * RECIP[count], 30)
+
+    def coarse_block(self, theta, odd, excluded, modulation):
+        power = (odd << 8) | theta
+        cos_sum = 0
+        sin_sum = 0
+        for p in range(POLS):
+            for k in range(1, COARSE_LANES + 1):
+                if excluded[p, k] or excluded[p, k - 1]:
+                    continue
+                difference = int(power[p, k] - power[p, k - 1]) & 0x1FF
+                increment = difference >> 1 if modulation == BPSK else difference & 0xFF
+                index = ((increment + 2) & 0xFF) >> 2
+                cos_sum += int(COARSE_PHASOR[index, 0])
+                sin_sum += int(COARSE_PHASOR[index, 1])
+        return cos_sum, sin_sum
+
+    @staticmethod
+    def fold_scalar(x, y):
+        if x > 0 and y >= 0:
+            return 0, x, y
+        if x <= 0 and y > 0:
+            return 1, y, -x
+        if x < 0 and y <= 0:
+            return 2, -x, -y
+        return 3, -y, x
+
+    # One clock edge
+    def step(self, valid, tag, data, flags, cfg, ctrl):
+        """Apply the inputs of this cycle and advance one clock."""
+        rate, modulation, freq_gain = cfg
+        freq_run, hold, cold_start = ctrl
+        lanes = self.lanes
+
+        # Block in the input register enters the derotator and the detector
+        new_out = None
+        new_error = None
+        new_block = None
+        if self.in_reg is not None:
+            in_tag, in_data, in_flags = self.in_reg
+            lane_phase = (self.base_phase + self.lane_offset) & 0xFFFFFF
+            excluded = (in_flags & 0x3) != 0
+            out_data = self.derotate(in_data, lane_phase)
+            phase10 = (lane_phase >> 14) & 0x3FF
+            new_out = (in_tag, out_data, in_flags, phase10)
+            theta, odd = self.angles(in_data)
+            new_error = ("v", self.fine_error(theta, odd, excluded, lane_phase, modulation))
+            new_block = self.coarse_block(theta, odd, excluded, modulation)
+
+        # Loop registers
+        run = freq_run and not hold
+        gain = max(freq_gain, GAIN_MIN)
+        cadence = {RATE_HALF: 1, RATE_QUARTER: 2}.get(rate, 0)
+        error_valid = self.error_reg is not None
+        error = self.error_reg if error_valid else 0
+        next_term_valid = error_valid
+        wide = error << 20
+        next_proportional = wrap(wide >> (gain - cadence + 2), 48) if error_valid else 0
+        next_integral = wrap(wide >> (2 * gain + 3 - cadence), 44) if error_valid else 0
+        next_update = wrap(self.proportional + self.doppler, 48)
+        next_frequency, next_doppler = self.frequency, self.doppler
+        if cold_start:
+            next_frequency, next_doppler = 0, 0
+        elif run:
+            next_frequency = wrap(self.frequency + self.update, 48)
+            if self.term_valid:
+                next_doppler = wrap(self.doppler + self.integral, 44)
+        next_rate = min(max(self.doppler >> 8, -(1 << 23)), (1 << 23) - 1)
+
+        # Lock detector
+        next_average = self.average
+        next_updated = self.average_updated
+        next_count = self.lock_count
+        next_locked = self.freq_locked
+        in_band = -LOCK_THRESHOLD < self.average < LOCK_THRESHOLD
+        out_band = self.average >= UNLOCK_THRESHOLD or self.average <= -UNLOCK_THRESHOLD
+        if cold_start:
+            next_average, next_updated, next_count, next_locked = 0, False, 0, False
+        else:
+            next_updated = error_valid and run
+            if error_valid and run:
+                lock_error = wrap(error >> 12, 18)
+                next_average = wrap(self.average + ((lock_error - self.average) >> (6 - cadence)), 18)
+            if not freq_run:
+                next_count, next_locked = 0, False
+            elif self.average_updated:
+                if not in_band:
+                    next_count = 0
+                elif self.lock_count != LOCK_COUNT >> cadence:
+                    next_count = self.lock_count + 1
+                if out_band:
+                    next_locked = False
+                elif in_band and self.lock_count == (LOCK_COUNT >> cadence) - 1:
+                    next_locked = True
+
+        # Coarse window
+        block = self.block_reg
+        next_window_count = self.window_count
+        next_sums = (self.sum_cos, self.sum_sin)
+        next_window_done = False
+        next_window_vector = self.window_vector
+        if block is not None and not hold and self.window_count == 255:
+            next_window_vector = (wrap(self.sum_cos + block[0], 20), wrap(self.sum_sin + block[1], 20))
+        if block is not None and not hold:
+            next_window_count = (self.window_count + 1) & 0xFF
+            if self.window_count == 255:
+                next_sums = (0, 0)
+                next_window_done = True
+            else:
+                next_sums = (wrap(self.sum_cos + block[0], 20), wrap(self.sum_sin + block[1], 20))
+        next_fold_vector = self.fold_scalar(*self.window_vector)
+        quadrant, m, n = self.fold_vector
+        both = m | n
+        next_angle_vector = (quadrant, COARSE_ATAN[scalar_mantissa(m, both, 5)][scalar_mantissa(n, both, 5)])
+        next_coarse = self.coarse_freq
+        if self.angle_done:
+            angle = wrap((self.angle_vector[0] << 8) | self.angle_vector[1], 10)
+            next_coarse = angle << (13 if modulation == BPSK else 12)
+        next_fold_done = self.window_done
+        next_angle_done = self.fold_done
+        if cold_start:
+            next_window_count, next_sums, next_window_done = 0, (0, 0), False
+            next_fold_done, next_angle_done, next_coarse = False, False, 0
+
+        # NCO
+        nco = self.nco_freq()
+        next_step = (lanes * nco) & 0xFFFFFF
+        next_offset = (np.arange(lanes, dtype=np.int64) * nco) & 0xFFFFFF
+        next_base = self.base_phase
+        if self.in_reg is not None:
+            next_base = (self.base_phase + self.block_step) & 0xFFFFFF
+
+        # Commit
+        self.out_line.append(new_out)
+        self.out_reg = self.out_line.popleft()
+        self.error_line.append(new_error)
+        popped = self.error_line.popleft()
+        self.error_reg = popped[1] if popped is not None else None
+        self.coarse_line.append(new_block)
+        self.block_reg = self.coarse_line.popleft()
+        self.term_valid, self.proportional, self.integral = next_term_valid, next_proportional, next_integral
+        self.update, self.frequency, self.doppler = next_update, next_frequency, next_doppler
+        self.doppler_rate = next_rate
+        self.average, self.average_updated = next_average, next_updated
+        self.lock_count, self.freq_locked = next_count, next_locked
+        self.window_count, (self.sum_cos, self.sum_sin) = next_window_count, next_sums
+        self.window_done, self.window_vector = next_window_done, next_window_vector
+        self.fold_done, self.fold_vector = next_fold_done, next_fold_vector
+        self.angle_done, self.angle_vector = next_angle_done, next_angle_vector
+        self.coarse_freq = next_coarse
+        self.block_step, self.lane_offset, self.base_phase = next_step, next_offset, next_base
+        self.in_reg = (tag, np.array(data, dtype=np.int64), np.array(flags, dtype=np.int64)) if valid else None

@@ -1,0 +1,301 @@
+"""cocotb tests of scv_freq_est against the cycle-accurate model."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from freq_channel import Channel, cadence_valid
+from freq_est_model import BPSK, QPSK, RATE_FULL, RATE_HALF, RATE_QUARTER, FreqEstModel
+
+SYM_W = 10
+FLAGS_W = 8
+PHASE_W = 10
+CLOCK_NS = 2
+LANES_DEFAULT = 9
+FULL_RATE_BUBBLES = 1 / 65
+
+
+def pack(values, width):
+    values = np.asarray(values, dtype=np.int64).ravel() & ((1 << width) - 1)
+    bits = ((values[:, None] >> np.arange(width)) & 1).astype(np.uint8).ravel()
+    return int.from_bytes(np.packbits(bits, bitorder="little").tobytes(), "little")
+
+
+def unpack(value, count, width, signed):
+    raw = value.to_bytes((count * width + 7) // 8, "little")
+    bits = np.unpackbits(np.frombuffer(raw, dtype=np.uint8), bitorder="little")[:count * width]
+    values = bits.reshape(count, width).astype(np.int64) @ (1 << np.arange(width, dtype=np.int64))
+    if signed:
+        values = np.where(values >= 1 << (width - 1), values - (1 << width), values)
+    return values
+
+
+def read(signal):
+    value = signal.value
+    return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+
+
+class Bench:
+    """Drives the wrapper and the model in lockstep and compares every output in every cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.lanes = int(dut.LANES.value)
+        self.model = FreqEstModel(self.lanes)
+        self.cycle = 0
+        self.tag = 0
+        self.cfg = (RATE_FULL, QPSK, 6)
+        self.ctrl = (True, False, False)
+        self.history = []
+        self.limit = int(os.environ.get("SCV_TIMEOUT_CYCLES", "200000"))
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        dut.rst_n.value = 0
+        self.drive(False, None, None)
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        self.model.reset()
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.model.step(False, self.tag, None, None, self.cfg, self.ctrl)
+
+    def drive(self, valid, data, flags):
+        dut = self.dut
+        dut.in_valid.value = int(valid)
+        dut.in_tag.value = self.tag
+        if valid:
+            dut.in_data.value = pack(data, SYM_W)
+            dut.in_flags.value = pack(flags, FLAGS_W)
+        rate, modulation, gain = self.cfg
+        dut.cfg_rate.value = rate
+        dut.cfg_modulation.value = modulation
+        dut.cfg_freq_gain.value = gain
+        freq_run, hold, cold_start = self.ctrl
+        dut.freq_run.value = int(freq_run)
+        dut.hold.value = int(hold)
+        dut.cold_start.value = int(cold_start)
+
+    def compare(self):
+        dut = self.dut
+        lanes = self.lanes
+        expected = self.model.outputs()
+        out = expected["out"]
+        assert read(dut.out_valid) == int(out is not None), f"cycle {self.cycle}: out_valid"
+        if out is not None:
+            tag, data, flags, phase = out
+            assert read(dut.out_tag) == tag, f"cycle {self.cycle}: out_tag"
+            got = unpack(read(dut.out_data), 2 * lanes * 2, SYM_W, True).reshape(2, lanes, 2)
+            assert np.array_equal(got, data), f"cycle {self.cycle}: out_data\n{got}\n{data}"
+            got_flags = unpack(read(dut.out_flags), 2 * lanes, FLAGS_W, False).reshape(2, lanes)
+            assert np.array_equal(got_flags, flags), f"cycle {self.cycle}: out_flags"
+            got_phase = unpack(read(dut.out_phase), 2 * lanes, PHASE_W, False).reshape(2, lanes)
+            assert np.array_equal(got_phase[0], phase) and np.array_equal(got_phase[1], phase), \
+                f"cycle {self.cycle}: out_phase"
+            assert read(dut.out_decision) == 0, f"cycle {self.cycle}: out_decision"
+        for name in ("freq_offset", "doppler_rate", "coarse_freq", "freq_locked"):
+            got = read(getattr(dut, name))
+            assert got == expected[name], f"cycle {self.cycle}: {name} {got:#x} expected {expected[name]:#x}"
+        assert read(dut.fft_done) == 0, f"cycle {self.cycle}: fft_done"
+
+    async def run(self, cycles, channel=None, bubbles=FULL_RATE_BUBBLES, rng=None, control=None, reset=None):
+        """Run cycles with blocks from channel; control(cycle) may change cfg and ctrl before each cycle."""
+        dut = self.dut
+        rng = rng or np.random.default_rng(17)
+        for _ in range(cycles):
+            assert self.cycle < self.limit, "cycle watchdog"
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.compare()
+            self.history.append((self.cycle, self.model.frequency / 2.0 ** 48,
+                                 channel.frequency() if channel else 0.0, self.model.doppler,
+                                 self.model.freq_locked))
+            await FallingEdge(dut.clk)
+            if control:
+                control(self, self.cycle)
+            valid = channel is not None and cadence_valid(self.cfg[0], self.cycle, rng, bubbles)
+            data, flags = channel.block() if valid else (None, None)
+            in_reset = reset is not None and reset(self.cycle)
+            dut.rst_n.value = 0 if in_reset else 1
+            self.drive(valid, data, flags)
+            if in_reset:
+                self.model.reset()
+            else:
+                self.model.step(valid, self.tag, data, flags, self.cfg, self.ctrl)
+            if valid:
+                self.tag = (self.tag + 1) & 0xFF
+            if channel:
+                channel.tick()
+            self.cycle += 1
+
+    def lock_cycle(self, since=0):
+        for cycle, _, _, _, locked in self.history:
+            if cycle >= since and locked:
+                return cycle
+        return None
+
+    def tracking(self, first, last, symbol_rate):
+        """Mean and rms of loop frequency minus true offset, in MHz, over a cycle range."""
+        rows = [(f - t) for c, f, t, _, _ in self.history if first <= c < last]
+        error = (np.array(rows) + 0.5) % 1.0 - 0.5
+        return np.mean(error) * symbol_rate / 1e6, np.sqrt(np.mean(error ** 2)) * symbol_rate / 1e6
+
+
+def per_symbol_offset_hz(hz_at_full_rate, rate):
+    """The same offset in turns per symbol, as Hz at another symbol rate."""
+    return hz_at_full_rate / {RATE_FULL: 1, RATE_HALF: 2, RATE_QUARTER: 4}[rate]
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def pull_in_2ghz(dut):
+    """Static 2 GHz offset at 30.72 GBd: lock, settle and coarse estimate."""
+    bench = Bench(dut)
+    await bench.start()
+    channel = Channel(bench.lanes, seed=1, offset_hz=2e9, esn0_db=12.0)
+    await bench.run(3000, channel)
+    lock = bench.lock_cycle()
+    assert lock is not None and lock < 1500, f"locked at {lock}"
+    mean, rms = bench.tracking(2000, 3000, 30.72e9)
+    dut._log.info("lock at cycle %s, residual mean %.2f MHz rms %.2f MHz", lock, mean, rms)
+    assert abs(mean) < 10 and rms < 40
+    coarse = bench.model.coarse_freq / 2.0 ** 24 * 30.72e9
+    assert abs(coarse - 2e9) < 100e6, f"coarse {coarse / 1e6:.1f} MHz"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def doppler_ramp(dut):
+    """100 MHz/s ramp tracked without lag; an accelerated ramp checks the rate register."""
+    bench = Bench(dut)
+    await bench.start()
+    channel = Channel(bench.lanes, seed=2, offset_hz=300e6, ramp_hz_per_s=100e6, esn0_db=12.0)
+    await bench.run(3000, channel)
+    mean, rms = bench.tracking(1500, 3000, 30.72e9)
+    dut._log.info("100 MHz/s: residual mean %.2f MHz rms %.2f MHz", mean, rms)
+    assert abs(mean) < 5 and rms < 40
+
+    fast = Channel(bench.lanes, seed=3, offset_hz=300e6, ramp_hz_per_s=1e13, esn0_db=20.0)
+    fast.cycle = 0
+    await bench.run(3000, fast)
+    expected = 1e13 / 480e6 / 30.72e9 * 2.0 ** 48
+    rates = [d for c, _, _, d, _ in bench.history if c >= 4500]
+    mean, rms = bench.tracking(4500, 6000, 30.72e9)
+    dut._log.info("10 THz/s: rate %.4g expected %.4g, residual mean %.3f MHz", np.mean(rates), expected, mean)
+    assert abs(np.mean(rates) / expected - 1) < 0.1
+    assert abs(mean) < 2
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def hold_freezes_loop(dut):
+    """Hold freezes frequency and rate while the channel moves, and the loop resumes after it."""
+    bench = Bench(dut)
+    await bench.start()
+    channel = Channel(bench.lanes, seed=4, offset_hz=500e6, esn0_db=12.0)
+    await bench.run(1500, channel)
+    held = bench.model.frequency
+    held_rate = bench.model.doppler
+    channel.offset += 40e6 / 30.72e9
+
+    def hold_window(b, cycle):
+        b.ctrl = (True, 1500 <= cycle < 2300, False)
+
+    await bench.run(800, channel, control=hold_window)
+    frozen = [f for c, f, _, _, _ in bench.history if 1502 <= c < 2300]
+    assert all(f == held / 2.0 ** 48 for f in frozen), "frequency moved during hold"
+    assert bench.model.doppler == held_rate
+    await bench.run(1700, channel, control=hold_window)
+    mean, _ = bench.tracking(3000, 4000, 30.72e9)
+    dut._log.info("after hold: residual mean %.2f MHz", mean)
+    assert abs(mean) < 15, f"after hold {mean:.1f} MHz"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def cold_start_and_run(dut):
+    """Cold start clears the loop and lock; freq_run low stops it and drops lock."""
+    bench = Bench(dut)
+    await bench.start()
+    channel = Channel(bench.lanes, seed=5, offset_hz=-1.5e9, esn0_db=12.0)
+    await bench.run(1500, channel)
+    assert bench.model.freq_locked
+
+    def sequence(b, cycle):
+        b.ctrl = (not 2400 <= cycle < 2600, False, 1500 <= cycle < 1503)
+
+    await bench.run(1200, channel, control=sequence)
+    assert bench.lock_cycle(since=1504) is not None
+    cleared = [row for row in bench.history if row[0] == 1503][0]
+    assert cleared[1] == 0.0 and cleared[3] == 0 and not cleared[4]
+    stopped = [row for row in bench.history if 2402 <= row[0] < 2600]
+    assert all(row[1] == stopped[0][1] and not row[4] for row in stopped)
+    await bench.run(800, channel, control=sequence)
+    assert bench.lock_cycle(since=2600) is not None
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def cadences_and_bubbles(dut):
+    """The /2 and /4 cadences and heavy bubbles pull in within the full-rate cycle budget."""
+    bench = Bench(dut)
+    await bench.start()
+    first = 0
+    for rate in (RATE_HALF, RATE_QUARTER):
+        bench.cfg = (rate, QPSK, 6)
+        bench.ctrl = (True, False, True)
+        await bench.run(4, None)
+        bench.ctrl = (True, False, False)
+        channel = Channel(bench.lanes, seed=6 + rate, offset_hz=per_symbol_offset_hz(2e9, rate), esn0_db=12.0,
+                          rate=rate)
+        start = bench.cycle
+        await bench.run(1800, channel, bubbles=0.05)
+        lock = bench.lock_cycle(since=start)
+        dut._log.info("rate mode %d: locked %s cycles after start", rate, None if lock is None else lock - start)
+        assert lock is not None and lock - start < 1500
+        first = bench.cycle
+    bench.cfg = (RATE_FULL, QPSK, 6)
+    channel = Channel(bench.lanes, seed=9, offset_hz=2e9, esn0_db=12.0)
+    await bench.run(1500, channel, bubbles=0.3)
+    mean, _ = bench.tracking(first + 1000, first + 1500, 30.72e9)
+    assert abs(mean) < 15
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def saturated_symbols(dut):
+    """Saturated symbols with random values are left out and the loop still locks."""
+    bench = Bench(dut)
+    await bench.start()
+    channel = Channel(bench.lanes, seed=10, offset_hz=1e9, esn0_db=12.0, sat_probability=0.1)
+    await bench.run(2000, channel)
+    lock = bench.lock_cycle()
+    assert lock is not None and lock < 1500
+    mean, _ = bench.tracking(1500, 2000, 30.72e9)
+    assert abs(mean) < 10
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def bpsk_square_domain(dut):
+    """BPSK uses the square domain, so an offset beyond the QPSK range still locks."""
+    bench = Bench(dut)
+    bench.cfg = (RATE_FULL, BPSK, 6)
+    await bench.start()
+    channel = Channel(bench.lanes, seed=11, offset_hz=5e9, esn0_db=10.0, modulation=1)
+    await bench.run(2500, channel)
+    lock = bench.lock_cycle()
+    assert lock is not None and lock < 2000
+    mean, _ = bench.tracking(2000, 2500, 30.72e9)
+    assert abs(mean) < 10
+    coarse = bench.model.coarse_freq / 2.0 ** 24 * 30.72e9
+    assert abs(coarse - 5e9) < 150e6, f"coarse {coarse / 1e6:.1f} MHz"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def reset_mid_traffic(dut):
+    """A reset in mid-traffic returns every register to its cold value, and traffic resumes at once."""
+    bench = Bench(dut)
+    await bench.start()
+    channel = Channel(bench.lanes, seed=12, offset_hz=800e6, esn0_db=12.0)
+    await bench.run(900, channel, reset=lambda cycle: 700 <= cycle < 703)
+    assert bench.lock_cycle(since=703) is None or bench.lock_cycle(since=703) > 703
+    await bench.run(600, channel)
+    assert bench.lock_cycle(since=703) is not None

@@ -1,0 +1,7 @@
+rtl/freq_est/scv_freq_pkg.sv
+rtl/freq_est/scv_freq_table_pkg.sv
+rtl/freq_est/scv_freq_derotator.sv
+rtl/freq_est/scv_freq_detector.sv
+rtl/freq_est/scv_freq_loop.sv
+rtl/freq_est/scv_freq_coarse.sv
+rtl/freq_est/scv_freq_est.sv

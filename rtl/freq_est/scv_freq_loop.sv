@@ -1,0 +1,170 @@
+// Second-order frequency loop. Every mean increment adds a proportional term to the NCO frequency
+// and an integral term to the Doppler-rate register, and the rate is added to the frequency in every
+// cycle, so the loop is defined in cycles. Gains scale with the block cadence of the rate mode.
+module scv_freq_loop
+  import scv_pkg::*;
+  import scv_freq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic error_valid,
+    input logic signed [ERROR_W-1:0] error,
+
+    input logic [3:0] freq_gain,
+    input scv_rate_e rate,
+    input logic freq_run,
+    input logic hold,
+    input logic cold_start,
+
+    input logic load,
+    input logic [FREQ_W-1:0] load_freq,
+
+    output logic [NCO_W-1:0] nco_freq,
+    output logic [FREQ_W-1:0] freq_offset,
+    output logic [FREQ_W-1:0] doppler_rate,
+    output logic freq_locked
+);
+
+  localparam int WIDE_W = ERROR_W + ERROR_TO_LOOP;
+  localparam logic signed [RATE_W-1:0] RATE_READ_MAX = (RATE_W'(1) <<< (FREQ_W - 1)) - 1;
+  localparam logic signed [RATE_W-1:0] RATE_READ_MIN = -(RATE_W'(1) <<< (FREQ_W - 1));
+  localparam logic signed [LOCK_W-1:0] LOCK_LIMIT = LOCK_W'(LOCK_THRESHOLD);
+  localparam logic signed [LOCK_W-1:0] UNLOCK_LIMIT = LOCK_W'(UNLOCK_THRESHOLD);
+
+  logic run;
+  logic [5:0] gain;
+  logic [5:0] cadence;
+
+  assign run = freq_run && !hold;
+  assign gain = (freq_gain < 4'(GAIN_MIN)) ? 6'(GAIN_MIN) : 6'(freq_gain);
+  assign cadence = 6'(cadence_log2(rate));
+
+  // Scaled terms
+  logic term_valid;
+  logic signed [LOOP_W-1:0] proportional;
+  logic signed [RATE_W-1:0] integral;
+  logic signed [WIDE_W-1:0] error_wide;
+
+  assign error_wide = WIDE_W'(error) <<< ERROR_TO_LOOP;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      term_valid <= 1'b0;
+      proportional <= '0;
+      integral <= '0;
+    end else begin
+      term_valid <= error_valid;
+      if (error_valid) begin
+        proportional <= LOOP_W'(error_wide >>> (gain - cadence + 6'd2));
+        integral <= RATE_W'(error_wide >>> (2 * gain + 6'd3 - cadence));
+      end else begin
+        proportional <= '0;
+        integral <= '0;
+      end
+    end
+  end
+
+  // Rate plus proportional term, a stage ahead of the frequency register
+  logic signed [LOOP_W-1:0] frequency;
+  logic signed [RATE_W-1:0] doppler;
+  logic signed [LOOP_W-1:0] update;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update <= '0;
+    end else begin
+      update <= proportional + LOOP_W'(doppler);
+    end
+  end
+
+  // Frequency and Doppler-rate registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frequency <= '0;
+      doppler   <= '0;
+    end else if (cold_start) begin
+      frequency <= '0;
+      doppler   <= '0;
+    end else if (load) begin
+      frequency <= {load_freq, (LOOP_W - FREQ_W)'(0)};
+    end else if (run) begin
+      frequency <= frequency + update;
+      if (term_valid) begin
+        doppler <= doppler + integral;
+      end
+    end
+  end
+
+  assign nco_freq = frequency[LOOP_W-1-:NCO_W];
+  assign freq_offset = frequency[LOOP_W-1-:FREQ_W];
+
+  logic signed [RATE_W-1:0] doppler_read;
+
+  assign doppler_read = doppler >>> RATE_READ_SHIFT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      doppler_rate <= '0;
+    end else if (doppler_read > RATE_READ_MAX) begin
+      doppler_rate <= RATE_READ_MAX[FREQ_W-1:0];
+    end else if (doppler_read < RATE_READ_MIN) begin
+      doppler_rate <= RATE_READ_MIN[FREQ_W-1:0];
+    end else begin
+      doppler_rate <= doppler_read[FREQ_W-1:0];
+    end
+  end
+
+  // Lock detector on a smoothed error
+  logic signed [LOCK_W-1:0] lock_error;
+  logic signed [LOCK_W-1:0] average;
+  logic signed [LOCK_W:0] average_difference;
+  logic signed [LOCK_W-1:0] average_step;
+  logic average_updated;
+  logic in_band;
+  logic out_band;
+  logic [LOCK_COUNT_W-1:0] lock_count;
+  logic [LOCK_COUNT_W-1:0] lock_target;
+
+  assign lock_error = LOCK_W'(error >>> LOCK_ERROR_SHIFT);
+  assign average_difference = (LOCK_W + 1)'(lock_error) - (LOCK_W + 1)'(average);
+  assign average_step = LOCK_W'(average_difference >>> (6'(LOCK_AVERAGE_SHIFT) - cadence));
+  assign lock_target = LOCK_COUNT_W'(LOCK_COUNT >> cadence);
+  assign in_band = average < LOCK_LIMIT && average > -LOCK_LIMIT;
+  assign out_band = average >= UNLOCK_LIMIT || average <= -UNLOCK_LIMIT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      average <= '0;
+      average_updated <= 1'b0;
+      lock_count <= '0;
+      freq_locked <= 1'b0;
+    end else if (cold_start) begin
+      average <= '0;
+      average_updated <= 1'b0;
+      lock_count <= '0;
+      freq_locked <= 1'b0;
+    end else begin
+      average_updated <= error_valid && run;
+      if (error_valid && run) begin
+        average <= average + average_step;
+      end
+      if (!freq_run) begin
+        lock_count  <= '0;
+        freq_locked <= 1'b0;
+      end else if (average_updated) begin
+        if (!in_band) begin
+          lock_count <= '0;
+        end else if (lock_count != lock_target) begin
+          lock_count <= lock_count + 1'b1;
+        end
+        if (out_band) begin
+          freq_locked <= 1'b0;
+        end else if (in_band && lock_count == lock_target - 1'b1) begin
+          freq_locked <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
