@@ -167,7 +167,7 @@ meets and every loop latency.
      - 6
    * - ``scv_rate_adapter``
      - Half-band decimation for the /2 and /4 modes, gain control, power and low-power flag
-     - 4 at full rate
+     - 12 at full rate
    * - ``scv_timing_recovery``
      - Gardner detector, loop, Farrow interpolator, elastic buffer
      - see its section (the elastic buffer adds a variable fill)
@@ -233,13 +233,15 @@ sent. ``dv/model/frame_tables.py`` generates the table below and ``rtl/common/sc
 Configuration and modes
 -----------------------
 
-Software writes shadow registers. A commit copies them into a pending set in the datapath, and the
-active configuration is loaded from the pending set at the next frame boundary, or at once when
-there is no frame lock. The active configuration is reset only by ``rst_n`` and is loaded from the
-shadow registers when ``rst_n`` is released. A register reset returns the shadow registers, the
-interrupt mask and status to their defaults and never changes the running mode. A change of rate or
-modulation is a cold start in the new mode once the current frame has completed. Details are in the
-supervisor section and in ``interface.rst``.
+Software writes shadow registers. A commit copies them into a pending set in the datapath and into a
+committed set in the register block. The active configuration is loaded from the pending set at the
+next frame boundary, or at once when no frame is in progress. Fields that change how a symbol is
+decoded (modulation, differential decoding) take effect with the first symbol of the frame at each
+unit that uses them, and a change of rate or modulation starts a cold start in the new mode once the
+last word of the current frame has left the demapper. The active configuration is reset only by
+``rst_n`` and is loaded from the committed set when ``rst_n`` is released. A register reset returns
+the shadow registers, the committed set, the interrupt mask and status to their defaults and never
+changes the running mode. Details are in the supervisor section and in ``interface.rst``.
 
 Unit sections
 -------------
@@ -259,15 +261,24 @@ Unit sections
 Channel model for verification
 ------------------------------
 
-The channel generator of the testbench shapes both ends with root-raised-cosine filters of roll-off
-0.1. Its elements are applied in this order: transmit shaping, Jones rotation (static or rotating at
-a set rate), laser phase noise by the Wiener recursion of chapter 2.2 of the reference (parameter
-linewidth times symbol period), carrier offset and Doppler ramp, AWGN at the receiver input, PDL in
-the receiver front end, timing drift and jitter, receive shaping, lane skew, DC offsets, I/Q
-imbalance, fades, and 8-bit quantization with clipping. Noise is added ahead of the PDL element, so
-that a 3 dB PDL does not cost an ideal receiver 0.47 to 1.15 dB of SNR. The penalty test also
-reports the figure with PDL ahead of the noise, without a target. ``doc/verification.rst`` gives the
-test plan.
+The channel generator of the testbench shapes the transmit symbols with a root-raised-cosine filter of
+roll-off 0.2. The receiver front end is a low-pass filter that passes the signal with every carrier
+offset up to 2.5 GHz undistorted (flat to 0.75 times the symbol rate, no response beyond the symbol
+rate), so the equalizer does the matched filtering. We chose this because a matched receive filter
+ahead of the equalizer cuts the band edge of a signal with a 2 GHz offset, which costs a 9-tap
+equalizer about 0.5 dB, and because with roll-off 0.2 and this front end a 9-tap T/2 equalizer comes
+within about 0.05 dB of a matched filter. The SNR of every test is Es/N0 per polarization, referred
+to the noise density ahead of the front end.
+
+The elements are applied in this order: transmit shaping, Jones rotation (static or rotating at a set
+rate), laser phase noise by the Wiener recursion of chapter 2.2 of the reference (parameter linewidth
+times symbol period), carrier offset and Doppler ramp, phase jumps, the fade envelope, AWGN at the
+receiver input, PDL in the receiver front end, the front-end low-pass with timing drift and jitter,
+lane skew, DC offsets, I/Q imbalance, and 8-bit quantization with clipping at a set loading (full
+scale over signal RMS). A fade scales the signal ahead of the noise, so it lowers the SNR. Noise is
+added ahead of the PDL element, so that a 3 dB PDL does not cost an ideal receiver 0.47 to 1.15 dB
+of SNR. The penalty test also reports the figure with PDL ahead of the noise, without a target.
+``doc/verification.rst`` gives the test plan.
 
 Implementation penalty budget
 -----------------------------

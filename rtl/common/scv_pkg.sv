@@ -43,7 +43,7 @@ package scv_pkg;
 
   // Fixed unit latencies in cycles, input valid to output valid at full rate
   localparam int INGEST_LAT = 6;
-  localparam int RATE_LAT = 4;
+  localparam int RATE_LAT = 12;
   localparam int PD_LAT = 10;
   localparam int FE_LAT = 8;
   localparam int CPE_LAT = 16;
