@@ -1,0 +1,84 @@
+// Assertions on the rate adapter's valid timing, flags, power and gain control
+module scv_rate_adapter_checker
+  import scv_pkg::*;
+#(
+    parameter int ADC_PAR = 128,
+    parameter int RATE_LATENCY = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic [ADC_LANES-1:0][ADC_PAR-1:0] in_sat,
+    input logic out_valid,
+    input logic [ADC_LANES-1:0][ADC_PAR-1:0] out_sat,
+    input logic [ADC_PAR-1:0] out_low_power,
+    input logic power_valid,
+    input logic [POWER_W-1:0] power,
+    input logic [POWER_W-1:0] los_threshold,
+    input logic hold,
+    input logic cold_start,
+    input logic [15:0] agc_gain,
+    input logic agc_settled
+);
+
+  localparam logic [15:0] GAIN_MIN = 16'd256;
+  localparam logic [15:0] GAIN_MAX = 16'd64128;
+
+  // Input history over the latency
+  logic [RATE_LATENCY-1:0] valid_history;
+  logic [RATE_LATENCY-1:0][ADC_LANES-1:0][ADC_PAR-1:0] sat_history;
+
+  always_ff @(posedge clk) begin
+    valid_history <= {valid_history[RATE_LATENCY-2:0], in_valid && rst_n};
+    sat_history   <= {sat_history[RATE_LATENCY-2:0], in_sat};
+  end
+
+  // Fixed latency, nothing valid in or right after reset
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##RATE_LATENCY out_valid)
+  else $error("rate_adapter: accepted block did not leave after the fixed latency");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> valid_history[RATE_LATENCY-1])
+  else $error("rate_adapter: output valid without an accepted block");
+
+  assert property (@(posedge clk) !rst_n |=> !out_valid && !power_valid)
+  else $error("rate_adapter: valid after a reset cycle");
+
+  // Power and flags leave with their block
+  assert property (@(posedge clk) disable iff (!rst_n) power_valid == out_valid)
+  else $error("rate_adapter: power_valid not aligned with its block");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_sat == sat_history[RATE_LATENCY-1])
+  else $error("rate_adapter: saturation flag changed on its way through");
+
+  assert property (@(posedge clk) out_low_power == '0 || (out_valid && (&out_low_power)))
+  else $error("rate_adapter: low-power flag not uniform over a valid block");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_low_power[0] == (power < $past(
+      los_threshold
+  )))
+  else $error("rate_adapter: low-power flag disagrees with the block power");
+
+  // Gain control
+  assert property (@(posedge clk) disable iff (!rst_n) agc_gain >= GAIN_MIN && agc_gain <= GAIN_MAX)
+  else $error("rate_adapter: gain out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && $past(
+      hold, 2
+  ) && !$past(
+      cold_start, 2
+  ) |-> $stable(
+      agc_gain
+  ))
+  else $error("rate_adapter: gain moved on hold");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> !agc_settled)
+  else $error("rate_adapter: settled right after a cold start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> ##1 agc_gain == 16'd4096)
+  else $error("rate_adapter: cold start did not return the gain to one");
+
+endmodule

@@ -1,0 +1,285 @@
+"""Unit tests of scv_rate_adapter at full rate against the cycle model."""
+
+import math
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from rate_adapter_model import LANES, RateAdapterModel
+
+SAMPLE_W = 10
+MAX_CYCLES = int(os.environ.get("SCV_TIMEOUT_CYCLES", "20000"))
+
+
+def pack(values, width):
+    values = np.asarray(values, dtype=np.int64).ravel() & ((1 << width) - 1)
+    bits = ((values[:, None] >> np.arange(width)) & 1).astype(np.uint8).ravel()
+    return int.from_bytes(np.packbits(bits, bitorder="little").tobytes(), "little")
+
+
+def unpack(value, count, width, signed):
+    raw = np.frombuffer(value.to_bytes((count * width + 7) // 8, "little"), dtype=np.uint8)
+    bits = np.unpackbits(raw, bitorder="little")[: count * width].reshape(count, width)
+    numbers = bits.astype(np.int64) @ (1 << np.arange(width, dtype=np.int64))
+    if signed:
+        numbers = np.where(numbers >= 1 << (width - 1), numbers - (1 << width), numbers)
+    return numbers
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.par = int(dut.ADC_PAR.value)
+        self.model = RateAdapterModel(self.par)
+        self.cycles = 0
+        self.checked = 0
+        self.compare = False
+        self.agc_target = 64
+        self.agc_run = 1
+        self.hold = 0
+        self.cold_start = 0
+        self.los_threshold = 64
+        self.outputs = []
+        dut.rst_n.value = 0
+        dut.in_valid.value = 0
+        for name in ("hold", "cold_start", "agc_run"):
+            getattr(dut, name).value = 0
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+
+    def read_outputs(self):
+        dut = self.dut
+        count = LANES * self.par
+        return {
+            "valid": int(dut.out_valid.value),
+            "data": unpack(dut.out_data.value.to_unsigned(), count, SAMPLE_W, True).reshape(LANES, self.par),
+            "sat": unpack(dut.out_sat.value.to_unsigned(), count, 1, False).reshape(LANES, self.par).astype(bool),
+            "low_power": int(dut.out_low_power.value.to_unsigned()),
+            "power_valid": int(dut.power_valid.value),
+            "power": int(dut.power.value.to_unsigned()),
+            "gain": int(dut.agc_gain.value.to_unsigned()),
+            "settled": int(dut.agc_settled.value),
+        }
+
+    async def cycle(self, data=None, sat=None, valid=None, rst_n=1):
+        self.cycles += 1
+        assert self.cycles <= MAX_CYCLES, "cycle watchdog expired"
+        await FallingEdge(self.dut.clk)
+        got = self.read_outputs()
+        valid = int(data is not None) if valid is None else int(valid)
+        if data is None:
+            data = np.zeros((LANES, self.par), dtype=np.int64)
+        if sat is None:
+            sat = np.zeros((LANES, self.par), dtype=bool)
+        dut = self.dut
+        dut.rst_n.value = rst_n
+        dut.in_valid.value = valid
+        dut.in_data.value = pack(data, SAMPLE_W)
+        dut.in_sat.value = pack(sat, 1)
+        dut.agc_target.value = self.agc_target
+        dut.agc_run.value = self.agc_run
+        dut.hold.value = self.hold
+        dut.cold_start.value = self.cold_start
+        dut.los_threshold.value = self.los_threshold
+        expected = self.model.step(rst_n, valid, data, sat, self.agc_target, self.agc_run, self.hold,
+                                   self.cold_start, self.los_threshold)
+        if self.compare:
+            self.check(got, expected)
+        if not rst_n:
+            self.compare = True
+        got["threshold"] = self.los_threshold
+        self.outputs.append(got)
+        return got
+
+    def check(self, got, expected):
+        cycle = self.cycles
+        for name in ("valid", "power_valid", "power", "gain", "settled"):
+            assert got[name] == expected[name], f"cycle {cycle}: {name} {got[name]} expected {expected[name]}"
+        flags = (1 << self.par) - 1 if expected["low_power"] else 0
+        assert got["low_power"] == flags, f"cycle {cycle}: low_power {got['low_power']:x}"
+        if expected["valid"]:
+            mismatch = np.argwhere(got["data"] != expected["data"])
+            assert mismatch.size == 0, (
+                f"cycle {cycle}: {len(mismatch)} samples differ, first {mismatch[0]}: "
+                f"{got['data'][tuple(mismatch[0])]} expected {expected['data'][tuple(mismatch[0])]}")
+            assert np.array_equal(got["sat"], expected["sat"]), f"cycle {cycle}: sat flags differ"
+            self.checked += 1
+
+    async def reset(self, cycles=4, traffic=None):
+        for _ in range(cycles):
+            await self.cycle(traffic() if traffic else None, valid=1 if traffic else 0, rst_n=0)
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.cycle(None, valid=0)
+
+
+def gaussian(rng, par, rms):
+    data = np.rint(rng.normal(0.0, rms, size=(LANES, par)))
+    sat = np.abs(data) >= 508
+    return np.clip(data, -512, 511).astype(np.int64), sat
+
+
+def output_rms(blocks):
+    data = np.concatenate([o["data"].ravel() for o in blocks]).astype(float)
+    return math.sqrt(np.mean(data ** 2))
+
+
+@cocotb.test()
+async def test_power_estimate(dut):
+    """Power of random blocks against the model and against a floating-point log."""
+    rng = np.random.default_rng(21)
+    bench = Bench(dut)
+    par = bench.par
+    await bench.reset()
+    sent = []
+    for index in range(300):
+        kind = index % 10
+        if kind == 0:
+            data, sat = np.zeros((LANES, par), dtype=np.int64), np.zeros((LANES, par), dtype=bool)
+        elif kind == 1:
+            data, sat = gaussian(rng, par, 300.0)
+            sat |= rng.random(sat.shape) < 0.2
+        else:
+            data, sat = gaussian(rng, par, 2 ** rng.uniform(-1.0, 8.5))
+        valid = rng.random() < 0.8
+        if valid:
+            sent.append((data, sat))
+        await bench.cycle(data, sat, valid=valid)
+    await bench.idle(14)
+    powers = [o["power"] for o in bench.outputs if o["power_valid"]]
+    assert len(powers) == len(sent)
+    for (data, sat), power in zip(sent, powers):
+        squares = np.where(sat, 2.0 ** 18, data.astype(float) ** 2)
+        mean_square = squares.mean()
+        reference = 0.0 if mean_square < 1 else 16 * math.log2(mean_square)
+        assert abs(power - reference) <= 1.0, f"power {power} against {reference:.2f}"
+    assert bench.checked == len(sent)
+
+
+@cocotb.test()
+async def test_agc_step(dut):
+    """Output RMS reaches the target after a step in input level, and settled follows."""
+    rng = np.random.default_rng(22)
+    bench = Bench(dut)
+    par = bench.par
+    await bench.reset()
+    settle_cycles = []
+    for rms in (30.0, 120.0, 8.0):
+        start = len(bench.outputs)
+        for _ in range(300):
+            await bench.cycle(*gaussian(rng, par, rms))
+        blocks = [o for o in bench.outputs[start:] if o["valid"]]
+        level = output_rms(blocks[-100:])
+        error_db = 20 * math.log10(level / bench.agc_target)
+        assert abs(error_db) < 0.6, f"input RMS {rms}: output RMS {level:.1f}, {error_db:.2f} dB off"
+        assert bench.outputs[-1]["settled"], f"input RMS {rms}: not settled"
+        settled_at = next(i for i in range(start + 20, len(bench.outputs)) if bench.outputs[i]["settled"])
+        settle_cycles.append(settled_at - start)
+        dut._log.info("input RMS %.0f: output RMS %.1f, settled %d cycles after the step",
+                      rms, level, settled_at - start)
+    assert max(settle_cycles) < 128, f"settling took {settle_cycles} cycles"
+
+
+@cocotb.test()
+async def test_agc_hold_and_cold_start(dut):
+    """Gain holds on hold and without agc_run, and a cold start returns it to one."""
+    rng = np.random.default_rng(23)
+    bench = Bench(dut)
+    par = bench.par
+    await bench.reset()
+    for _ in range(200):
+        await bench.cycle(*gaussian(rng, par, 20.0))
+    assert bench.outputs[-1]["gain"] > 4096 * 2
+    bench.hold = 1
+    for _ in range(100):
+        await bench.cycle(*gaussian(rng, par, 150.0))
+    converged = bench.outputs[-97]["gain"]
+    assert all(o["gain"] == converged for o in bench.outputs[-97:]), "gain moved on hold"
+    assert len({o["settled"] for o in bench.outputs[-97:]}) == 1, "settled changed on hold"
+    bench.hold = 0
+    bench.agc_run = 0
+    for _ in range(50):
+        await bench.cycle(*gaussian(rng, par, 150.0))
+    assert all(o["gain"] == converged for o in bench.outputs[-47:]), "gain moved without agc_run"
+    bench.agc_run = 1
+    for _ in range(100):
+        await bench.cycle(*gaussian(rng, par, 150.0))
+    assert bench.outputs[-1]["gain"] < 4096
+    bench.cold_start = 1
+    await bench.cycle(*gaussian(rng, par, 150.0))
+    bench.cold_start = 0
+    await bench.cycle(*gaussian(rng, par, 150.0))
+    got = await bench.cycle(*gaussian(rng, par, 150.0))
+    assert got["gain"] == 4096 and not got["settled"], "cold start did not restore the cold gain"
+    for _ in range(100):
+        await bench.cycle(*gaussian(rng, par, 150.0))
+    assert bench.outputs[-1]["settled"]
+
+
+@cocotb.test()
+async def test_low_power_flag(dut):
+    """Low-power flag on every sample of exactly the blocks whose own power is below threshold."""
+    rng = np.random.default_rng(24)
+    bench = Bench(dut)
+    par = bench.par
+    await bench.reset()
+    bench.los_threshold = 96
+    flagged = 0
+    for index in range(400):
+        if index == 200:
+            bench.los_threshold = 160
+        rms = 2 ** rng.uniform(1.5, 5.5)
+        await bench.cycle(*gaussian(rng, par, rms), valid=rng.random() < 0.85)
+    await bench.idle(14)
+    # The flag compares with the threshold of the cycle before the block leaves
+    for previous, o in zip(bench.outputs, bench.outputs[1:]):
+        if o["valid"]:
+            low = o["power"] < previous["threshold"]
+            flagged += low
+            assert o["low_power"] == ((1 << par) - 1 if low else 0)
+    assert 40 < flagged < 300, f"{flagged} blocks flagged, threshold not exercised"
+
+
+@cocotb.test()
+async def test_clipped_burst_after_fade(dut):
+    """A full-scale clipped burst right after a fade counts as full power, never as low power."""
+    rng = np.random.default_rng(25)
+    bench = Bench(dut)
+    par = bench.par
+    await bench.reset()
+    bench.los_threshold = 120
+    for _ in range(100):
+        await bench.cycle(*gaussian(rng, par, 60.0))
+    for _ in range(40):
+        await bench.cycle(*gaussian(rng, par, 0.7))
+    full = np.where(rng.random((LANES, par)) < 0.5, 511, -512)
+    for _ in range(30):
+        await bench.cycle(full, np.ones((LANES, par), dtype=bool))
+    await bench.idle(14)
+    blocks = [o for o in bench.outputs if o["valid"]]
+    burst, fade = blocks[-30:], blocks[-70:-30]
+    assert all(o["power"] == 288 and o["low_power"] == 0 for o in burst), "burst read as low power"
+    assert all(o["low_power"] == (1 << par) - 1 for o in fade), "fade not flagged"
+    assert all(o["sat"].all() for o in burst), "burst sample lost its saturation flag"
+
+
+@cocotb.test()
+async def test_reset_and_first_cycle(dut):
+    """Reset under traffic from a random start, and a block in the first cycle after each reset."""
+    rng = np.random.default_rng(26)
+    bench = Bench(dut)
+    par = bench.par
+    await bench.reset(4, traffic=lambda: gaussian(rng, par, 40.0)[0])
+    for index in range(150):
+        await bench.cycle(*gaussian(rng, par, 40.0), valid=index == 0 or rng.random() < 0.8)
+    await bench.reset(3, traffic=lambda: gaussian(rng, par, 40.0)[0])
+    for index in range(12):
+        got = await bench.cycle(*gaussian(rng, par, 40.0), valid=1)
+        assert not got["valid"] and not got["power_valid"], "valid before the first block could leave"
+        assert got["gain"] == 4096
+    for _ in range(100):
+        await bench.cycle(*gaussian(rng, par, 40.0), valid=rng.random() < 0.8)
+    assert bench.checked > 150
