@@ -1,0 +1,117 @@
+// Assertions on the polarization demultiplexer
+module scv_pol_demux_checker
+  import scv_pkg::*;
+  import scv_pol_demux_pkg::*;
+#(
+    parameter int LANES = 65,
+    parameter int GRAD_LANES = 8,
+    localparam int LANE_W = $clog2(LANES)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic [TAG_W-1:0] in_tag,
+    input logic out_valid,
+    input logic [TAG_W-1:0] out_tag,
+    input logic [1:0] factor_code,
+    input logic pair_valid,
+    input logic pair_dd,
+    input scv_pd_meta_t pair_meta,
+    input logic [GRAD_LANES-1:0][TAG_W-1:0] pair_src_tag,
+    input logic [GRAD_LANES-1:0][LANE_W-1:0] pair_src_lane,
+    input logic tap_update,
+    input logic update_cma,
+    input logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] long_taps,
+    input logic eq_singular,
+    input logic eq_false_lock,
+    input logic cma_converged
+);
+
+  localparam int XX = 0;
+  localparam int XY = 1;
+  localparam int YX = 2;
+  localparam int YY = 3;
+
+  // Fixed latency and tag
+  property p_latency;
+    @(posedge clk) disable iff (!rst_n) in_valid |-> ##PD_LAT out_valid;
+  endproperty
+  a_latency :
+  assert property (p_latency);
+
+  a_no_early_output :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, PD_LAT));
+
+  a_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_tag == $past(
+      in_tag, PD_LAT
+  ));
+
+  // Cadence of the /2 and /4 modes
+  a_cadence_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid && factor_code == 2'd1 |=> !in_valid);
+  a_cadence_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid && factor_code == 2'd2 |=> !in_valid [* 3]);
+
+  // Every DD error is paired with the window of its own symbol
+  logic [GRAD_LANES-1:0] pair_ok;
+  logic [GRAD_LANES-1:0] pair_tail;
+  for (genvar k = 0; k < GRAD_LANES; k++) begin : g_pair
+    int factor;
+    int window_lane;
+    int error_lane;
+    logic [TAG_W-1:0] error_tag;
+    always_comb begin
+      factor = (pair_meta.factor_code == 2'd2) ? 4 : (pair_meta.factor_code == 2'd1) ? 2 : 1;
+      window_lane = ((int'(pair_meta.group) * GRAD_LANES + k) * LANES) / (factor * GRAD_LANES);
+      if (int'(pair_src_lane[k]) >= CPE_LAG) begin
+        error_lane = int'(pair_src_lane[k]) - CPE_LAG;
+        error_tag  = pair_src_tag[k];
+      end else begin
+        error_lane = LANES - CPE_LAG + int'(pair_src_lane[k]);
+        error_tag  = pair_src_tag[k] - 1'b1;
+      end
+      pair_ok[k]   = (pair_meta.tag == error_tag) && (window_lane == error_lane);
+      pair_tail[k] = int'(pair_src_lane[k]) < CPE_LAG;
+    end
+  end
+
+  a_pairing :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_valid && pair_dd |-> &pair_ok);
+
+  c_pair_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_valid && pair_dd && |pair_tail);
+  c_pair_head :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_valid && pair_dd && !(&pair_tail));
+
+  // After a CMA update the Y row is the time-reversed conjugate orthogonal complement of X
+  function automatic logic [LONG_W-1:0] negate(input logic [LONG_W-1:0] value);
+    return (value == {1'b1, {(LONG_W - 1) {1'b0}}}) ? {1'b0, {(LONG_W - 1) {1'b1}}} : -value;
+  endfunction
+
+  logic constrained;
+  always_comb begin
+    constrained = 1'b1;
+    for (int i = 0; i < TAPS; i++) begin
+      constrained &= long_taps[YX][i][RE] == negate(long_taps[XY][TAPS-1-i][RE]);
+      constrained &= long_taps[YX][i][IM] == long_taps[XY][TAPS-1-i][IM];
+      constrained &= long_taps[YY][i][RE] == long_taps[XX][TAPS-1-i][RE];
+      constrained &= long_taps[YY][i][IM] == negate(long_taps[XX][TAPS-1-i][IM]);
+    end
+  end
+
+  a_cma_constraint :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_update && $past(
+      update_cma
+  ) |-> constrained);
+
+  // Detectors not built in this release
+  a_detectors_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !eq_singular && !eq_false_lock);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, cma_converged}));
+
+endmodule

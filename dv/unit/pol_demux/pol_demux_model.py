@@ -1,0 +1,458 @@
+"""Bit-exact cycle model of the polarization demultiplexer, written from its specification section."""
+
+import numpy as np
+
+TAPS = 9
+CENTER = 4
+LOOK_AHEAD = 2
+HISTORY = 4
+PD_LAT = 10
+CPE_LAG = 8
+TAG_MOD = 256
+BUF_WORDS = 64
+
+SYM_MAX = 511
+COEF_SHORT_MAX = 2047
+COEF_LONG_MAX = (1 << 17) - 1
+LONG_TO_SHORT = 6
+ROUND_SHIFT_OUT = 9
+CMA_RADIUS2 = 1 << 16
+CMA_ERR_SHIFT = 17
+CONV_PERIODS = 16
+CONV_LEVEL_SHIFT = 15
+PERIOD = 8
+
+ISSUE_TO_RAM = 4
+GRAD_LAT = 11
+STAT_LAT = 7
+KCORR_LAT = 11
+
+FLAG_SAT = 1
+FLAG_LOW_POWER = 2
+
+# Center-tap start matrices, X row then Y row, in long-tap units (1.0 = 2^15)
+ONE = 1 << 15
+
+
+# X row of each start matrix (xx, xy) as (re, im); the Y row is (-conj(xy), conj(xx))
+SEED_X = [((ONE, 0), (0, 0)),
+          ((18919, 0), (26755, 0)),
+          ((18919, 0), (-13377, 23171)),
+          ((18919, 0), (-13377, -23171))]
+
+
+def _seed_table():
+    table = []
+    for (xx, xy) in SEED_X:
+        xx = complex(*xx)
+        xy = complex(*xy)
+        table.append([[xx, xy], [complex(-xy.real, xy.imag), complex(xx.real, -xx.imag)]])
+    return table
+
+
+SEEDS = _seed_table()
+
+
+def sat(value, limit):
+    return np.clip(value, -limit - 1, limit)
+
+
+def round_shift(value, shift):
+    """Round half up and shift right (floor), elementwise on int64 arrays or ints."""
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def rate_factor(rate):
+    return {0: 1, 1: 2, 2: 4}.get(int(rate), 1)
+
+
+def lane_of(lanes, grad_lanes, factor, slot):
+    return (slot * lanes) // (factor * grad_lanes)
+
+
+def default_grad_lanes(lanes):
+    return 8 if lanes >= 33 else 2
+
+
+def buffer_address(tag, factor, group):
+    return (tag * factor + group) % BUF_WORDS
+
+
+def long_to_short(long_taps):
+    return sat(round_shift(long_taps, LONG_TO_SHORT), COEF_SHORT_MAX)
+
+
+def seed_taps(index):
+    taps = np.zeros((2, 2, TAPS, 2), dtype=np.int64)
+    for p in range(2):
+        for q in range(2):
+            value = SEEDS[index][p][q]
+            taps[p, q, CENTER, 0] = int(value.real)
+            taps[p, q, CENTER, 1] = int(value.imag)
+    return taps
+
+
+def cmul(a_re, a_im, b_re, b_im):
+    return a_re * b_re - a_im * b_im, a_re * b_im + a_im * b_re
+
+
+class PolDemuxModel:
+    """One call of step() is one clock cycle: it returns what the outputs show in that cycle."""
+
+    def __init__(self, lanes, grad_lanes=None):
+        self.lanes = lanes
+        self.grad_lanes = grad_lanes or default_grad_lanes(lanes)
+        assert 4 * self.grad_lanes <= lanes
+        self.cycle = 0
+        self.reset()
+
+    # State ------------------------------------------------------------------------------------------
+
+    def reset(self):
+        lanes = self.lanes
+        self.long = seed_taps(0)
+        self.long_prev = self.long.copy()
+        self.short = long_to_short(self.long)
+        self.history_z = np.zeros((2, HISTORY * 2, 2), dtype=np.int64)
+        self.history_flags = np.zeros((2, HISTORY), dtype=np.int64)
+        self.block_z = np.zeros((2, lanes * 2, 2), dtype=np.int64)
+        self.block_flags = np.zeros((2, lanes), dtype=np.int64)
+        self.block_tag = 0
+        self.write_group = None
+        self.events = {}
+        self.out_reg = None
+        self.out_group = None
+        self.ram_window = {}
+        self.ram_y = {}
+        self.pend = None
+        self.comp = None
+        self.dd_group = None
+        self.phase = 0
+        self.kill_before = self.cycle + 1
+        self.clear_accumulators()
+        self.dump = None
+        self.delta = None
+        self.conv_count = 0
+        self.stat_dump = None
+        self.kcorr = np.zeros((2, 2, 2), dtype=np.int64)
+        self.xcorr = np.zeros(2, dtype=np.int64)
+        self.power = np.zeros(2, dtype=np.int64)
+
+    def clear_accumulators(self):
+        self.acc = np.zeros((2, 2, TAPS, 2), dtype=np.int64)
+        self.acc_k = np.zeros((2, 2, 2), dtype=np.int64)
+        self.acc_x = np.zeros(2, dtype=np.int64)
+        self.acc_p = np.zeros(2, dtype=np.int64)
+        self.acc_disp = 0
+        self.acc_count = 0
+
+    def schedule(self, cycle, kind, payload):
+        self.events.setdefault(cycle, []).append((kind, payload))
+
+    # Datapath pieces --------------------------------------------------------------------------------
+
+    def extended(self):
+        z = np.concatenate([self.history_z, self.block_z], axis=1)
+        flags = np.concatenate([self.history_flags, self.block_flags], axis=1)
+        return z, flags
+
+    def window(self, z, lane):
+        return z[:, 2 * lane:2 * lane + TAPS, :]
+
+    def filter_block(self, short):
+        z, flags = self.extended()
+        lanes = self.lanes
+        idx = 2 * np.arange(lanes)[:, None] + np.arange(TAPS)[None, :]
+        win = z[:, idx, :]
+        y = np.zeros((2, lanes, 2), dtype=np.int64)
+        for p in range(2):
+            acc_re = np.zeros(lanes, dtype=np.int64)
+            acc_im = np.zeros(lanes, dtype=np.int64)
+            for q in range(2):
+                w_re = short[p, q, :, 0][None, :]
+                w_im = short[p, q, :, 1][None, :]
+                re, im = cmul(w_re, w_im, win[q, :, :, 0], win[q, :, :, 1])
+                acc_re += re.sum(axis=1)
+                acc_im += im.sum(axis=1)
+            y[p, :, 0] = sat(round_shift(acc_re, ROUND_SHIFT_OUT), SYM_MAX)
+            y[p, :, 1] = sat(round_shift(acc_im, ROUND_SHIFT_OUT), SYM_MAX)
+        lane = np.arange(lanes)
+        main = flags[:, lane + 1] | flags[:, lane + 2]
+        merged = (main[0] | main[1]) & (FLAG_SAT | FLAG_LOW_POWER)
+        out_flags = np.stack([merged, merged])
+        return y, out_flags
+
+    def write_word(self, group, factor):
+        z, flags = self.extended()
+        slots = range(group * self.grad_lanes, (group + 1) * self.grad_lanes)
+        lanes = [lane_of(self.lanes, self.grad_lanes, factor, m) for m in slots]
+        windows = np.stack([self.window(z, lane) for lane in lanes])
+        sats = []
+        for lane in lanes:
+            main = flags[:, lane + 1] | flags[:, lane + 2]
+            sats.append(int(((main[0] | main[1]) & FLAG_SAT) != 0))
+        address = buffer_address(self.block_tag, factor, group)
+        self.ram_window[address] = dict(tag=self.block_tag, factor=factor, group=group,
+                                        windows=windows, sat=np.array(sats, dtype=np.int64))
+
+    def cma_error(self, y):
+        power = y[..., 0] * y[..., 0] + y[..., 1] * y[..., 1]
+        dev = CMA_RADIUS2 - power
+        err = sat(round_shift(y * dev[..., None], CMA_ERR_SHIFT), SYM_MAX)
+        return err, power, dev
+
+    # One cycle --------------------------------------------------------------------------------------
+
+    def step(self, inp):
+        x = self.cycle
+        shown = self.visible()
+        if not inp['rst_n']:
+            self.reset()
+            self.cycle += 1
+            return shown
+        factor = rate_factor(inp['rate'])
+        seeding = inp['cold_start'] or inp['eq_reseed']
+
+        # Events that land in this cycle
+        terms = []
+        stat_terms = []
+        k_terms = []
+        reads = []
+        for kind, payload in self.events.pop(x, []):
+            if kind == 'out':
+                self.out_reg = payload
+                self.out_group = 0
+            elif kind == 'read':
+                reads.append(payload)
+            elif kind == 'grad':
+                terms.append(payload)
+            elif kind == 'stat':
+                stat_terms.append(payload)
+            elif kind == 'kcorr':
+                k_terms.append(payload)
+
+        # Buffer reads see the words written before this cycle
+        for slot in reads:
+            word = self.ram_window.get(slot['address'])
+            yword = self.ram_y.get(slot['address'])
+            slot['word'] = word
+            slot['yword'] = yword
+            self.pair(slot, x)
+
+        # Output-side issue: one group per cycle from the output register
+        if self.out_reg is not None and self.out_group is not None and self.out_group < factor:
+            self.issue_output(self.out_reg, self.out_group, factor, x, inp['eq_dd'])
+            self.out_group += 1
+        else:
+            self.out_group = None
+
+        # Decision-directed issue
+        if self.comp is not None and self.dd_group is not None and self.dd_group < factor:
+            self.issue_dd(self.dd_group, factor, x, inp['eq_dd'])
+            self.dd_group += 1
+        else:
+            self.dd_group = None
+
+        # Buffer write of the window register
+        if self.write_group is not None and self.write_group < factor:
+            self.write_word(self.write_group, factor)
+            self.write_group += 1
+        else:
+            self.write_group = None
+
+        # Accumulators and period
+        for term in terms:
+            if term['issue'] >= self.kill_before:
+                self.acc += term['value']
+        for term in k_terms:
+            if term['issue'] >= self.kill_before:
+                self.acc_k += term['value']
+        for term in stat_terms:
+            if term['issue'] >= self.kill_before:
+                self.acc_x += term['xcorr']
+                self.acc_p += term['power']
+                self.acc_disp += term['disp']
+                self.acc_count += term['count']
+
+        # Update stages (registered values from the previous cycles)
+        long_next = self.long.copy()
+        if self.delta is not None and self.delta['apply']:
+            long_next = self.apply_delta(self.delta)
+        delta_next = None
+        if self.dump is not None:
+            sh = self.dump['shift']
+            delta_next = dict(value=round_shift(self.dump['acc'], sh), apply=self.dump['apply'],
+                              dd=self.dump['dd'])
+        conv_next = self.conv_count
+        if self.stat_dump is not None:
+            ok = self.stat_dump['count'] > 0 and \
+                self.stat_dump['disp'] < (self.stat_dump['count'] << CONV_LEVEL_SHIFT)
+            conv_next = min(self.conv_count + 1, CONV_PERIODS) if ok else 0
+        dump_next = None
+        stat_dump_next = None
+        if self.phase == PERIOD - 1:
+            step = inp['dd_step'] if inp['eq_dd'] else inp['cma_step']
+            dump_next = dict(acc=self.acc.copy(), shift=int(step),
+                             apply=bool(inp['eq_run'] and not inp['hold']), dd=bool(inp['eq_dd']))
+            stat_dump_next = dict(disp=self.acc_disp, count=self.acc_count)
+            self.kcorr = self.acc_k.copy()
+            self.xcorr = self.acc_x.copy()
+            self.power = self.acc_p.copy()
+            self.clear_accumulators()
+
+        # Decision-directed error arrival
+        if inp['dd_valid']:
+            self.receive_errors(inp, factor)
+
+        # Input block
+        if inp['in_valid']:
+            self.capture(inp)
+            y, flags = self.filter_block(long_to_short(self.long_prev))
+            self.schedule(x + PD_LAT, 'out', dict(tag=self.block_tag, y=y, flags=flags))
+            self.write_group = 0
+
+        # Register transfers
+        self.long_prev = self.long
+        self.long = long_next
+        self.delta = delta_next
+        self.dump = dump_next
+        self.stat_dump = stat_dump_next
+        self.conv_count = conv_next
+        self.phase = (self.phase + 1) % PERIOD
+        if seeding:
+            self.long = seed_taps(int(inp['eq_seed']))
+            self.delta = None
+            self.dump = None
+            self.stat_dump = None
+            self.conv_count = 0
+            self.phase = 0
+            self.kill_before = x + 1
+            self.clear_accumulators()
+        self.cycle += 1
+        return shown
+
+    def capture(self, inp):
+        self.history_z = self.block_z[:, -2 * HISTORY:, :].copy()
+        self.history_flags = self.block_flags[:, -HISTORY:].copy()
+        z = np.asarray(inp['in_z'], dtype=np.int64)
+        self.block_z = z.reshape(2, self.lanes * 2, 2).copy()
+        self.block_flags = np.asarray(inp['in_flags'], dtype=np.int64).copy()
+        self.block_tag = int(inp['in_tag'])
+
+    def apply_delta(self, delta):
+        value = sat(self.long + delta['value'], COEF_LONG_MAX)
+        if not delta['dd']:
+            value[1, 0] = sat(-value[0, 1, ::-1] * np.array([1, -1]), COEF_LONG_MAX)
+            value[1, 1] = sat(value[0, 0, ::-1] * np.array([1, -1]), COEF_LONG_MAX)
+        return value
+
+    def issue_output(self, out, group, factor, x, eq_dd):
+        g = self.grad_lanes
+        lanes = [lane_of(self.lanes, g, factor, m) for m in range(group * g, (group + 1) * g)]
+        y = out['y'][:, lanes, :].transpose(1, 0, 2)
+        sats = np.array([(out['flags'][0, lane] & FLAG_SAT) != 0 for lane in lanes])
+        address = buffer_address(out['tag'], factor, group)
+        self.ram_y[address] = y.copy()
+        err, power, dev = self.cma_error(y)
+        keep = (~sats)[:, None]
+        xc_re, xc_im = cmul(y[:, 0, 0], y[:, 0, 1], y[:, 1, 0], -y[:, 1, 1])
+        stat = dict(issue=x,
+                    xcorr=np.array([(xc_re * keep[:, 0]).sum(), (xc_im * keep[:, 0]).sum()]),
+                    power=(power * keep).sum(axis=0),
+                    disp=int((np.abs(dev[:, 0]) * keep[:, 0]).sum()),
+                    count=int(keep.sum()))
+        self.schedule(x + STAT_LAT, 'stat', stat)
+        if not eq_dd:
+            self.schedule(x + ISSUE_TO_RAM, 'read',
+                          dict(issue=x, address=address, err=err, mask=np.ones((g, 2), dtype=bool),
+                               dd=False))
+
+    def issue_dd(self, group, factor, x, eq_dd):
+        g = self.grad_lanes
+        comp = self.comp
+        slots = slice(group * g, (group + 1) * g)
+        address = buffer_address(comp['tag'], factor, group)
+        if eq_dd:
+            self.schedule(x + ISSUE_TO_RAM, 'read',
+                          dict(issue=x, address=address, err=comp['err'][slots].copy(),
+                               mask=comp['mask'][slots].copy(), dd=True,
+                               src_tag=comp['src_tag'][slots].copy(),
+                               src_lane=comp['src_lane'][slots].copy()))
+
+    def pair(self, slot, x):
+        """Buffer data arrive: form gradient and correlator terms."""
+        word = slot['word']
+        g = self.grad_lanes
+        if word is None:
+            windows = np.zeros((g, 2, TAPS, 2), dtype=np.int64)
+            sats = np.zeros(g, dtype=np.int64)
+        else:
+            windows = word['windows']
+            sats = word['sat']
+        mask = slot['mask'] & (sats[:, None] == 0)
+        err = slot['err'] * mask[:, :, None]
+        # e_p * conj(z_q) for every tap
+        value = np.zeros((2, 2, TAPS, 2), dtype=np.int64)
+        for p in range(2):
+            for q in range(2):
+                re, im = cmul(err[:, p, 0][:, None], err[:, p, 1][:, None],
+                              windows[:, q, :, 0], -windows[:, q, :, 1])
+                value[p, q, :, 0] = re.sum(axis=0)
+                value[p, q, :, 1] = im.sum(axis=0)
+        self.schedule(slot['issue'] + GRAD_LAT, 'grad', dict(issue=slot['issue'], value=value))
+        if slot['dd']:
+            y = slot['yword'] if slot['yword'] is not None else np.zeros((g, 2, 2), dtype=np.int64)
+            d = y + slot['err']
+            kval = np.zeros((2, 2, 2), dtype=np.int64)
+            for p in range(2):
+                for q in range(2):
+                    use = mask[:, p] & mask[:, q]
+                    re, im = cmul(y[:, p, 0], y[:, p, 1], d[:, q, 0], -d[:, q, 1])
+                    kval[p, q, 0] = (re * use).sum()
+                    kval[p, q, 1] = (im * use).sum()
+            self.schedule(slot['issue'] + KCORR_LAT, 'kcorr', dict(issue=slot['issue'], value=kval))
+
+    def receive_errors(self, inp, factor):
+        g = self.grad_lanes
+        lanes = self.lanes
+        tag = int(inp['dd_tag'])
+        err = np.asarray(inp['dd_err'], dtype=np.int64)
+        valid = np.asarray(inp['dd_err_valid'], dtype=bool)
+        slots = 4 * g
+        if self.pend is not None and (self.pend['tag'] + 1) % TAG_MOD == tag:
+            comp = dict(tag=self.pend['tag'], err=self.pend['err'].copy(), mask=self.pend['mask'].copy(),
+                        src_tag=self.pend['src_tag'].copy(), src_lane=self.pend['src_lane'].copy())
+            for m in range(factor * g):
+                lane = lane_of(lanes, g, factor, m)
+                if lane >= lanes - CPE_LAG:
+                    j = lane - (lanes - CPE_LAG)
+                    comp['err'][m] = err[:, j, :]
+                    comp['mask'][m] = valid[:, j]
+                    comp['src_tag'][m] = tag
+                    comp['src_lane'][m] = j
+            self.comp = comp
+            self.dd_group = 0
+        pend = dict(tag=tag, err=np.zeros((slots, 2, 2), dtype=np.int64),
+                    mask=np.zeros((slots, 2), dtype=bool),
+                    src_tag=np.zeros(slots, dtype=np.int64), src_lane=np.zeros(slots, dtype=np.int64))
+        for m in range(factor * g):
+            lane = lane_of(lanes, g, factor, m)
+            if lane < lanes - CPE_LAG:
+                j = lane + CPE_LAG
+                pend['err'][m] = err[:, j, :]
+                pend['mask'][m] = valid[:, j]
+                pend['src_tag'][m] = tag
+                pend['src_lane'][m] = j
+        self.pend = pend
+
+    def visible(self):
+        out = self.events.get(self.cycle, [])
+        shown = dict(out_valid=False, cma_converged=self.conv_count >= CONV_PERIODS,
+                     long=self.long.copy(), cycle=self.cycle)
+        for kind, payload in out:
+            if kind == 'out':
+                shown.update(out_valid=True, out_tag=payload['tag'], out_y=payload['y'],
+                             out_flags=payload['flags'])
+        return shown

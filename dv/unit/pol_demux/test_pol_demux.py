@@ -1,0 +1,387 @@
+"""Unit tests of scv_pol_demux against the bit-exact model."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+import pol_demux_model as model
+import pol_demux_stimulus as stim
+
+SAMPLE_W = 10
+SYM_W = 10
+ERR_W = 10
+TAG_W = 8
+FLAGS_W = 8
+RETURN_LATENCY = 32
+CYCLE_LIMIT = int(os.environ.get("SCV_TIMEOUT_CYCLES", "60000"))
+
+
+def pack(values, width):
+    mask = (1 << width) - 1
+    out = 0
+    for value in reversed(np.asarray(values, dtype=np.int64).ravel().tolist()):
+        out = (out << width) | (int(value) & mask)
+    return out
+
+
+def unpack(word, width, count):
+    mask = (1 << width) - 1
+    half = 1 << (width - 1)
+    out = np.empty(count, dtype=np.int64)
+    for k in range(count):
+        value = (word >> (k * width)) & mask
+        out[k] = value - (1 << width) if value & half else value
+    return out
+
+
+def bits(values):
+    out = 0
+    for k, value in enumerate(np.asarray(values).ravel().tolist()):
+        out |= (1 if value else 0) << k
+    return out
+
+
+class Bench:
+    """Drives one input dictionary per cycle, records DUT outputs, and checks them against the model."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.lanes = int(dut.LANES.value)
+        self.rng = np.random.default_rng(seed)
+        self.model = model.PolDemuxModel(self.lanes)
+        self.cycle = 0
+        self.inputs = []
+        self.outputs = []
+        self.pending_errors = {}
+        self.prev_errors = None
+        self.errors_phase = np.zeros(2)
+        self.error_valid_rate = 1.0
+        self.mismatches = 0
+        self.compared_outputs = 0
+        self.compared_updates = 0
+        self.tag = 0
+        self.ctrl = dict(rst_n=1, rate=0, cma_step=8, dd_step=9, hold=0, cold_start=0, eq_run=1,
+                         eq_dd=0, eq_reseed=0, eq_seed=0)
+        self.out_blocks = []
+        self.next_valid = 0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.idle()
+        self.dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+        await Timer(100, unit="ps")
+        self.ctrl['rst_n'] = 1
+
+    def idle(self):
+        d = self.dut
+        d.in_valid.value = 0
+        d.in_tag.value = 0
+        d.in_data.value = 0
+        d.in_sat.value = 0
+        d.in_low_power.value = 0
+        d.dd_valid.value = 0
+        d.dd_tag.value = 0
+        d.dd_err_data.value = 0
+        d.dd_err_valid.value = 0
+
+    def block(self, z, sat=None, low_power=None):
+        lanes = self.lanes
+        if sat is None:
+            sat = np.zeros((2, lanes), dtype=np.int64)
+        if low_power is None:
+            low_power = np.zeros((2, lanes), dtype=np.int64)
+        flags = sat * model.FLAG_SAT + low_power * model.FLAG_LOW_POWER
+        entry = dict(in_valid=1, in_tag=self.tag, in_z=z.reshape(2, lanes, 2, 2), in_flags=flags,
+                     sat=sat, low_power=low_power)
+        self.tag = (self.tag + 1) % 256
+        return entry
+
+    async def run_cycle(self, entry):
+        """Apply the inputs of one cycle, then read what the outputs show in that cycle."""
+        inp = dict(self.ctrl)
+        inp.update(in_valid=0, in_tag=0, in_z=None, in_flags=None, dd_valid=0)
+        if entry is not None:
+            inp.update(entry)
+        if self.cycle in self.pending_errors:
+            inp.update(self.pending_errors.pop(self.cycle))
+        d = self.dut
+        d.rst_n.value = int(inp['rst_n'])
+        d.rate.value = int(inp['rate'])
+        d.cma_step.value = int(inp['cma_step'])
+        d.dd_step.value = int(inp['dd_step'])
+        d.hold.value = int(inp['hold'])
+        d.cold_start.value = int(inp['cold_start'])
+        d.eq_run.value = int(inp['eq_run'])
+        d.eq_dd.value = int(inp['eq_dd'])
+        d.eq_reseed.value = int(inp['eq_reseed'])
+        d.eq_seed.value = int(inp['eq_seed'])
+        d.in_valid.value = int(inp['in_valid'])
+        if inp['in_valid']:
+            d.in_tag.value = int(inp['in_tag'])
+            d.in_data.value = pack(inp['in_z'], SAMPLE_W)
+            d.in_sat.value = bits(inp['sat'])
+            d.in_low_power.value = bits(inp['low_power'])
+        d.dd_valid.value = int(inp['dd_valid'])
+        if inp['dd_valid']:
+            d.dd_tag.value = int(inp['dd_tag'])
+            d.dd_err_data.value = pack(inp['dd_err'], ERR_W)
+            d.dd_err_valid.value = bits(inp['dd_err_valid'])
+
+        # Outputs of this cycle are the registers before the coming edge
+        await ReadOnly()
+        shown = self.read_outputs()
+        expected = self.model.step(inp)
+        self.compare(shown, expected)
+        if not inp['rst_n']:
+            self.pending_errors.clear()
+            self.prev_errors = None
+        elif shown['out_valid']:
+            self.out_blocks.append((self.cycle, shown))
+            self.return_errors(shown)
+        await RisingEdge(d.clk)
+        await Timer(100, unit="ps")
+        self.cycle += 1
+        assert self.cycle < CYCLE_LIMIT, "cycle watchdog"
+        return shown
+
+    def read_outputs(self):
+        d = self.dut
+        lanes = self.lanes
+        shown = dict(out_valid=int(d.out_valid.value), cma_converged=int(d.cma_converged.value),
+                     tap_update=int(d.tap_update.value))
+        assert int(d.eq_singular.value) == 0 and int(d.eq_false_lock.value) == 0
+        if shown['out_valid']:
+            shown['out_tag'] = int(d.out_tag.value)
+            shown['out_y'] = unpack(d.out_data.value.to_unsigned(), SYM_W, 2 * lanes * 2).reshape(2, lanes, 2)
+            flags = d.out_flags.value.to_unsigned()
+            shown['out_flags'] = np.array([(flags >> (FLAGS_W * k)) & 0xff for k in range(2 * lanes)]).reshape(2, lanes)
+        if shown['tap_update']:
+            shown['long'] = unpack(d.long_taps.value.to_unsigned(), model.LONG_TO_SHORT + 12,
+                                   4 * 9 * 2).reshape(2, 2, 9, 2)
+        return shown
+
+    def compare(self, shown, expected):
+        ok = shown['out_valid'] == int(expected['out_valid'])
+        if ok and shown['out_valid']:
+            ok = (shown['out_tag'] == expected['out_tag'] and np.array_equal(shown['out_y'], expected['out_y'])
+                  and np.array_equal(shown['out_flags'], expected['out_flags']))
+            self.compared_outputs += 1
+        ok = ok and shown['cma_converged'] == int(expected['cma_converged'])
+        if shown['tap_update']:
+            ok = ok and np.array_equal(shown['long'], expected['long'])
+            self.compared_updates += 1
+        if not ok:
+            self.mismatches += 1
+            if self.mismatches <= 5:
+                self.dut._log.error("cycle %d: DUT %s model %s", self.cycle,
+                                    {k: v for k, v in shown.items() if k != 'long'},
+                                    {k: v for k, v in expected.items() if k != 'long'})
+                if shown['tap_update']:
+                    self.dut._log.error("taps DUT %s model %s", shown['long'][:, :, 4].tolist(),
+                                        expected['long'][:, :, 4].tolist())
+
+    def return_errors(self, shown):
+        """Return DD errors as the cpe does: CPE_LAG lanes later, RETURN_LATENCY cycles after our output."""
+        lanes = self.lanes
+        lag = model.CPE_LAG
+        err = stim.dd_errors(shown['out_y'], self.errors_phase)
+        valid = self.rng.random((2, lanes)) < self.error_valid_rate
+        if self.prev_errors is None:
+            prev_err = np.zeros_like(err)
+            prev_valid = np.zeros((2, lanes), dtype=bool)
+        else:
+            prev_err, prev_valid = self.prev_errors
+        block = np.zeros_like(err)
+        block_valid = np.zeros((2, lanes), dtype=bool)
+        block[:, lag:] = err[:, :lanes - lag]
+        block_valid[:, lag:] = valid[:, :lanes - lag]
+        block[:, :lag] = prev_err[:, lanes - lag:]
+        block_valid[:, :lag] = prev_valid[:, lanes - lag:]
+        self.prev_errors = (err, valid)
+        self.pending_errors[self.cycle + RETURN_LATENCY] = dict(
+            dd_valid=1, dd_tag=shown['out_tag'], dd_err=block, dd_err_valid=block_valid)
+
+    def report(self, name):
+        self.dut._log.info("%s: %d cycles, %d output blocks and %d tap updates compared, %d mismatches",
+                           name, self.cycle, self.compared_outputs, self.compared_updates, self.mismatches)
+        assert self.compared_outputs > 0
+        assert self.mismatches == 0, f"{self.mismatches} cycles differ from the model"
+
+
+def cadence_gap(rng, rate, bubble_rate):
+    base = {0: 1, 1: 2, 2: 4}[rate]
+    gap = base
+    while rng.random() < bubble_rate:
+        gap += 1
+    return gap
+
+
+async def drive(bench, channel, cycles, rate=0, bubble_rate=0.0, sat_rate=0.0, low_power_rate=0.0,
+                hook=None):
+    """Run cycles with valid blocks in the cadence of the rate mode plus random bubbles."""
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        if hook is not None:
+            hook(bench)
+        entry = None
+        if bench.cycle >= bench.next_valid:
+            z, _ = channel.samples(bench.lanes)
+            sat = (bench.rng.random((2, bench.lanes)) < sat_rate).astype(np.int64)
+            low = (bench.rng.random((2, bench.lanes)) < low_power_rate).astype(np.int64)
+            entry = bench.block(z, sat, low)
+            bench.next_valid = bench.cycle + cadence_gap(bench.rng, rate, bubble_rate)
+        await bench.run_cycle(entry)
+
+
+def estimate_phase(bench, count=40):
+    y = np.concatenate([shown['out_y'] for _, shown in bench.out_blocks[-count:]], axis=1)
+    z = y[..., 0] + 1j * y[..., 1]
+    return np.angle(-np.sum(z ** 4, axis=1)) / 4
+
+
+def steps_for(bench):
+    """The reduced build takes a quarter of the gradient lanes, so its steps are four times larger."""
+    return (8, 9) if bench.lanes >= 33 else (6, 7)
+
+
+@cocotb.test()
+async def test_cma_bubbles(dut):
+    bench = Bench(dut, 11)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    bench.ctrl.update(cma_step=steps_for(bench)[0])
+    await drive(bench, channel, 3000, rate=0, bubble_rate=0.1, sat_rate=0.01, low_power_rate=0.01)
+    bench.report("cma_bubbles")
+
+
+async def cma_then_dd(dut, rate, seed):
+    bench = Bench(dut, seed)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    cma, dd = steps_for(bench)
+    bench.ctrl.update(rate=rate, cma_step=cma, dd_step=dd)
+    bench.error_valid_rate = 0.95
+    await drive(bench, channel, 2000, rate=rate, bubble_rate=0.05, sat_rate=0.005)
+    bench.errors_phase = estimate_phase(bench)
+    bench.ctrl['eq_dd'] = 1
+    await drive(bench, channel, 2000, rate=rate, bubble_rate=0.05, sat_rate=0.005)
+    bench.report(f"rate {rate}")
+
+
+@cocotb.test()
+async def test_dd_cadence_full(dut):
+    await cma_then_dd(dut, 0, 21)
+
+
+@cocotb.test()
+async def test_dd_cadence_half(dut):
+    await cma_then_dd(dut, 1, 22)
+
+
+@cocotb.test()
+async def test_dd_cadence_quarter(dut):
+    await cma_then_dd(dut, 2, 23)
+
+
+@cocotb.test()
+async def test_control(dut):
+    bench = Bench(dut, 31)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    bench.ctrl.update(cma_step=steps_for(bench)[0])
+    await drive(bench, channel, 300, bubble_rate=0.05)
+    bench.ctrl['hold'] = 1
+    await drive(bench, channel, 100, bubble_rate=0.05)
+    bench.ctrl.update(hold=0, eq_run=0)
+    await drive(bench, channel, 100, bubble_rate=0.05)
+    bench.ctrl['eq_run'] = 1
+    for seed in (1, 2, 3, 0):
+        bench.ctrl.update(eq_reseed=1, eq_seed=seed)
+        await drive(bench, channel, 1)
+        bench.ctrl['eq_reseed'] = 0
+        await drive(bench, channel, 150, bubble_rate=0.05)
+    bench.ctrl.update(cold_start=1, eq_seed=2)
+    await drive(bench, channel, 3)
+    bench.ctrl.update(cold_start=0, cma_step=5)
+    await drive(bench, channel, 200, bubble_rate=0.05)
+    bench.ctrl.update(eq_dd=1, dd_step=4)
+    await drive(bench, channel, 200, bubble_rate=0.05)
+    bench.ctrl.update(eq_dd=0, hold=1, eq_reseed=1, eq_seed=1)
+    await drive(bench, channel, 2)
+    bench.ctrl.update(hold=0, eq_reseed=0, cma_step=0)
+    await drive(bench, channel, 100, bubble_rate=0.05)
+    bench.report("control")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    bench = Bench(dut, 41)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    cma, dd = steps_for(bench)
+    bench.ctrl.update(cma_step=cma, dd_step=dd, eq_dd=1)
+    await drive(bench, channel, 400, bubble_rate=0.1)
+    for length in (1, 3):
+        bench.ctrl['rst_n'] = 0
+        await drive(bench, channel, length)
+        bench.ctrl['rst_n'] = 1
+        bench.prev_errors = None
+        await drive(bench, channel, 300, bubble_rate=0.1)
+    bench.report("reset")
+
+
+@cocotb.test()
+async def test_convergence(dut):
+    """Arbitrary Jones matrix with 3 dB PDL: CMA separates, DD then equalizes the PDL."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    lanes = bench.lanes
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    sent = []
+    original = channel.samples
+
+    def samples(count):
+        z, s = original(count)
+        sent.append(s)
+        return z, s
+
+    channel.samples = samples
+    cma, dd = steps_for(bench)
+    bench.ctrl.update(cma_step=cma, dd_step=dd)
+    await drive(bench, channel, 2500)
+    cma_sinr = output_sinr(bench, sent, lanes)
+    converged = bench.out_blocks[-1][1]['cma_converged']
+    bench.errors_phase = estimate_phase(bench)
+    bench.ctrl['eq_dd'] = 1
+    await drive(bench, channel, 2500)
+    dd_sinr = output_sinr(bench, sent, lanes)
+    dut._log.info("SINR after CMA %s dB, after DD %s dB, cma_converged %d", cma_sinr, dd_sinr, converged)
+    bench.report("convergence")
+    assert converged, "cma_converged not set after CMA"
+    assert min(cma_sinr) > 8.0, "CMA did not separate the polarizations"
+    assert min(dd_sinr) > 17.0, "DD did not equalize the PDL"
+
+
+def output_sinr(bench, sent, lanes, blocks=100):
+    """SINR of each output against the best transmitted polarization, over the last blocks."""
+    first = len(bench.out_blocks) - blocks
+    recent = [shown for _, shown in bench.out_blocks[first:]]
+    symbols = np.concatenate(sent, axis=1)
+    result = []
+    for p in range(2):
+        y = np.concatenate([s['out_y'][p, :, 0] + 1j * s['out_y'][p, :, 1] for s in recent])
+        index = np.concatenate([np.arange(lanes) + (first + k) * lanes - 2 for k in range(blocks)])
+        ref = symbols[:, index]
+        best = None
+        for q in range(2):
+            gain = np.vdot(ref[q], y) / np.vdot(ref[q], ref[q])
+            noise = y - gain * ref[q]
+            value = 10 * np.log10(np.abs(gain) ** 2 / np.mean(np.abs(noise) ** 2))
+            best = value if best is None else max(best, value)
+        result.append(round(float(best), 1))
+    return result

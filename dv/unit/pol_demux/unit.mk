@@ -1,0 +1,12 @@
+# Unit test of the polarization demultiplexer, reduced build (9 lanes)
+POL_DEMUX_SOURCES = \
+	--source dv/unit/pol_demux/scv_pol_demux_tb.sv \
+	--source dv/checkers/scv_pol_demux_checker.sv \
+	--source dv/checkers/scv_pol_demux_bind.sv
+
+.PHONY: test-pol_demux
+test-pol_demux:
+	python3 dv/sim/run_cocotb.py --toplevel scv_pol_demux_tb --module test_pol_demux \
+		--test-dir dv/unit/pol_demux --build build/pol_demux/reduced \
+		-f rtl/common/common.f -f rtl/pol_demux/pol_demux.f $(POL_DEMUX_SOURCES) \
+		-G LANES=9 --seed 1

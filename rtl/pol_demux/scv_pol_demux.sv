@@ -1,0 +1,445 @@
+// Polarization demultiplexer: a 2x2 butterfly of complex 9-tap T/2 filters that separates the
+// polarizations and equalizes them. The taps adapt by CMA during acquisition and by the DD error of
+// the cpe during tracking, from gradients of a few lanes per cycle averaged over 8-cycle periods.
+// DD errors come back much later and are paired with the stored tap-input windows by tag and lane.
+module scv_pol_demux
+  import scv_pkg::*;
+  import scv_pol_demux_pkg::*;
+#(
+    parameter int LANES = 65,
+    parameter int GRAD_LANES = (LANES >= 33) ? 8 : 2
+) (
+    input logic clk,
+    input logic rst_n,
+    scv_sym_if.sink in,
+    scv_sym_if.source out,
+    scv_dd_err_if.sink dd_err,
+    scv_ctrl_if.pol_demux control
+);
+
+  localparam int EXT = HIST_SAMPLES + 2 * LANES;
+  localparam int EXT_SYMBOLS = HIST_SYMBOLS + LANES;
+  localparam int LANE_W = $clog2(LANES);
+  localparam int WORD_W = META_W + GRAD_LANES * (1 + WINDOW_W);
+  localparam int YWORD_W = GRAD_LANES * SYMBOL_W;
+
+  if (MAX_FACTOR * GRAD_LANES > LANES) begin : g_lanes_check
+    $error("4 * GRAD_LANES must not exceed LANES");
+  end
+
+  // Mode and control
+  logic [1:0] factor_code;
+  logic seed;
+
+  assign factor_code = rate_code(control.cfg.rate);
+  assign seed = control.ctrl.cold_start || control.ctrl.eq_reseed;
+
+  // Input capture and symbol history
+  logic capture_valid;
+  logic [TAG_W-1:0] block_tag;
+  logic [POLS-1:0][2*LANES-1:0][IQ-1:0][SAMPLE_W-1:0] block_z;
+  logic [POLS-1:0][2*LANES-1:0][DATA_SUM_W-1:0] block_sum;
+  logic [POLS-1:0][LANES-1:0][1:0] block_flags;
+  logic [POLS-1:0][HIST_SAMPLES-1:0][IQ-1:0][SAMPLE_W-1:0] hist_z;
+  logic [POLS-1:0][HIST_SAMPLES-1:0][DATA_SUM_W-1:0] hist_sum;
+  logic [POLS-1:0][HIST_SYMBOLS-1:0][1:0] hist_flags;
+  logic [POLS-1:0][EXT-1:0][IQ-1:0][SAMPLE_W-1:0] ext_z;
+  logic [POLS-1:0][EXT-1:0][DATA_SUM_W-1:0] ext_sum;
+  logic [POLS-1:0][EXT_SYMBOLS-1:0][1:0] ext_flags;
+  scv_flags_t [POLS-1:0][LANES-1:0] capture_flags;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_valid <= 1'b0;
+    end else begin
+      capture_valid <= in.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_tag <= '0;
+      block_z <= '0;
+      block_sum <= '0;
+      block_flags <= '0;
+      hist_z <= '0;
+      hist_sum <= '0;
+      hist_flags <= '0;
+    end else if (in.valid) begin
+      block_tag <= in.tag;
+      for (int p = 0; p < POLS; p++) begin
+        hist_z[p] <= block_z[p][2*LANES-1-:HIST_SAMPLES];
+        hist_sum[p] <= block_sum[p][2*LANES-1-:HIST_SAMPLES];
+        hist_flags[p] <= block_flags[p][LANES-1-:HIST_SYMBOLS];
+        block_z[p] <= in.data[p];
+        for (int s = 0; s < 2 * LANES; s++) begin
+          block_sum[p][s] <= $signed(in.data[p][s/2][s%2][RE]) + $signed(in.data[p][s/2][s%2][IM]);
+        end
+        for (int j = 0; j < LANES; j++) begin
+          block_flags[p][j] <= {in.flags[p][j].low_power, in.flags[p][j].sat};
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < POLS; p++) begin : g_ext
+    assign ext_z[p] = {block_z[p], hist_z[p]};
+    assign ext_sum[p] = {block_sum[p], hist_sum[p]};
+    assign ext_flags[p] = {block_flags[p], hist_flags[p]};
+  end
+
+  // Flags from the center sample and its neighbours: symbols n - 1 and n of both polarizations
+  for (genvar p = 0; p < POLS; p++) begin : g_flags_pol
+    for (genvar j = 0; j < LANES; j++) begin : g_flags_lane
+      logic [1:0] main;
+      assign main = ext_flags[POL_X][j+1] | ext_flags[POL_X][j+2] |
+          ext_flags[POL_Y][j+1] | ext_flags[POL_Y][j+2];
+      always_comb begin
+        capture_flags[p][j] = '0;
+        capture_flags[p][j].sat = main[0];
+        capture_flags[p][j].low_power = main[1];
+      end
+    end
+  end
+
+  // Filter
+  logic fir_valid;
+  logic [TAG_W-1:0] fir_tag;
+  scv_flags_t [POLS-1:0][LANES-1:0] fir_flags;
+  logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] fir_data;
+  logic [FILTERS-1:0][TAPS-1:0][SHORT_W-1:0] tap_re;
+  logic [FILTERS-1:0][TAPS-1:0][COEF_SUM_W-1:0] tap_dmc;
+  logic [FILTERS-1:0][TAPS-1:0][COEF_SUM_W-1:0] tap_cpd;
+
+  scv_pol_demux_fir #(
+      .LANES(LANES)
+  ) u_fir (
+      .clk(clk),
+      .rst_n(rst_n),
+      .capture_valid(capture_valid),
+      .capture_tag(block_tag),
+      .capture_flags(capture_flags),
+      .ext_z(ext_z),
+      .ext_sum(ext_sum),
+      .tap_re(tap_re),
+      .tap_dmc(tap_dmc),
+      .tap_cpd(tap_cpd),
+      .out_valid(fir_valid),
+      .out_tag(fir_tag),
+      .out_flags(fir_flags),
+      .out_data(fir_data)
+  );
+
+  assign out.valid = fir_valid;
+  assign out.tag = fir_tag;
+  assign out.flags = fir_flags;
+  assign out.phase = '0;
+  assign out.decision = '0;
+  for (genvar p = 0; p < POLS; p++) begin : g_out_pol
+    for (genvar j = 0; j < LANES; j++) begin : g_out_lane
+      assign out.data[p][j][0] = fir_data[p][j];
+    end
+  end
+
+  // Window buffer write, one group per cycle after the block
+  logic write_active;
+  logic [1:0] write_group;
+  logic [2:0] write_combo;
+  scv_pd_meta_t write_meta;
+  logic [GRAD_LANES-1:0][POLS-1:0][TAPS-1:0][IQ-1:0][SAMPLE_W-1:0] write_window;
+  logic [GRAD_LANES-1:0] write_sat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_active <= 1'b0;
+      write_group  <= '0;
+    end else if (in.valid) begin
+      write_active <= 1'b1;
+      write_group  <= '0;
+    end else if (write_active) begin
+      if (write_group == last_group(factor_code)) begin
+        write_active <= 1'b0;
+      end else begin
+        write_group <= write_group + 1'b1;
+      end
+    end
+  end
+
+  assign write_combo = combo_index(factor_code, write_group);
+  assign write_meta  = '{tag: block_tag, factor_code: factor_code, group: write_group};
+
+  for (genvar k = 0; k < GRAD_LANES; k++) begin : g_write_slot
+    logic [COMBOS-1:0][POLS-1:0][TAPS-1:0][IQ-1:0][SAMPLE_W-1:0] window;
+    logic [COMBOS-1:0] sat;
+    for (genvar c = 0; c < COMBOS; c++) begin : g_combo
+      localparam int LANE = gradient_lane(
+          LANES, GRAD_LANES, combo_factor(c), combo_group(c) * GRAD_LANES + k
+      );
+      for (genvar p = 0; p < POLS; p++) begin : g_pol
+        assign window[c][p] = ext_z[p][2*LANE+:TAPS];
+      end
+      assign sat[c] = ext_flags[POL_X][LANE+1][0] | ext_flags[POL_X][LANE+2][0] |
+          ext_flags[POL_Y][LANE+1][0] | ext_flags[POL_Y][LANE+2][0];
+    end
+    assign write_window[k] = window[write_combo];
+    assign write_sat[k] = sat[write_combo];
+  end
+
+  // Output side: one group of output symbols per cycle from the output register
+  logic out_active;
+  logic [1:0] out_group;
+  logic out_issue;
+  logic [1:0] out_issue_group;
+  logic [2:0] out_combo;
+  logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][SYM_W-1:0] out_y;
+  logic [GRAD_LANES-1:0] out_sat;
+  logic [BUF_ADDR_W-1:0] out_address;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_active <= 1'b0;
+      out_group  <= '0;
+    end else if (fir_valid) begin
+      out_active <= (factor_code != 2'd0);
+      out_group  <= 2'd1;
+    end else if (out_active) begin
+      if (out_group == last_group(factor_code)) begin
+        out_active <= 1'b0;
+      end else begin
+        out_group <= out_group + 1'b1;
+      end
+    end
+  end
+
+  assign out_issue = fir_valid || out_active;
+  assign out_issue_group = fir_valid ? 2'd0 : out_group;
+  assign out_combo = combo_index(factor_code, out_issue_group);
+  assign out_address = buffer_address(fir_tag, factor_code, out_issue_group);
+
+  for (genvar k = 0; k < GRAD_LANES; k++) begin : g_out_slot
+    logic [COMBOS-1:0][POLS-1:0][IQ-1:0][SYM_W-1:0] y;
+    logic [COMBOS-1:0] sat;
+    for (genvar c = 0; c < COMBOS; c++) begin : g_combo
+      localparam int LANE = gradient_lane(
+          LANES, GRAD_LANES, combo_factor(c), combo_group(c) * GRAD_LANES + k
+      );
+      assign y[c]   = {fir_data[POL_Y][LANE], fir_data[POL_X][LANE]};
+      assign sat[c] = fir_flags[POL_X][LANE].sat;
+    end
+    assign out_y[k]   = y[out_combo];
+    assign out_sat[k] = sat[out_combo];
+  end
+
+  // Decision-directed errors
+  logic dd_issue;
+  logic [1:0] dd_group;
+  logic [TAG_W-1:0] dd_block_tag;
+  logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][ERR_W-1:0] dd_issue_err;
+  logic [GRAD_LANES-1:0][POLS-1:0] dd_issue_mask;
+  logic [GRAD_LANES-1:0][TAG_W-1:0] dd_src_tag;
+  logic [GRAD_LANES-1:0][LANE_W-1:0] dd_src_lane;
+
+  scv_pol_demux_pairing #(
+      .LANES(LANES),
+      .GRAD_LANES(GRAD_LANES)
+  ) u_pairing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .factor_code(factor_code),
+      .dd_valid(dd_err.valid),
+      .dd_tag(dd_err.tag),
+      .dd_err(dd_err.err),
+      .dd_err_valid(dd_err.err_valid),
+      .issue_valid(dd_issue),
+      .issue_group(dd_group),
+      .issue_tag(dd_block_tag),
+      .issue_err(dd_issue_err),
+      .issue_mask(dd_issue_mask),
+      .issue_src_tag(dd_src_tag),
+      .issue_src_lane(dd_src_lane)
+  );
+
+  // Issue: the mode picks the slot that owns the buffer read
+  logic issue_dd;
+  logic issue_valid;
+  logic [BUF_ADDR_W-1:0] issue_address;
+  logic [ISSUE_TO_READ:1] slot_valid;
+  logic [ISSUE_TO_READ:1] slot_dd;
+  logic [ISSUE_TO_READ:1][BUF_ADDR_W-1:0] slot_address;
+  logic [ISSUE_TO_READ:1][GRAD_LANES-1:0][POLS-1:0][IQ-1:0][ERR_W-1:0] slot_err;
+  logic [ISSUE_TO_READ:1][GRAD_LANES-1:0][POLS-1:0] slot_mask;
+  logic [ISSUE_TO_READ:1][GRAD_LANES-1:0][TAG_W-1:0] slot_src_tag;
+  logic [ISSUE_TO_READ:1][GRAD_LANES-1:0][LANE_W-1:0] slot_src_lane;
+  logic pair_valid;
+  logic pair_dd;
+  logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][ERR_W-1:0] pair_dd_err;
+  logic [GRAD_LANES-1:0][POLS-1:0] pair_dd_mask;
+  // The source tag and lane of each DD pair are read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [GRAD_LANES-1:0][TAG_W-1:0] pair_src_tag;
+  logic [GRAD_LANES-1:0][LANE_W-1:0] pair_src_lane;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign issue_dd = control.ctrl.eq_dd;
+  assign issue_valid = issue_dd ? dd_issue : out_issue;
+  assign issue_address = issue_dd ? buffer_address(
+      dd_block_tag, factor_code, dd_group
+  ) : out_address;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || seed) begin
+      slot_valid <= '0;
+      slot_dd <= '0;
+      pair_valid <= 1'b0;
+      pair_dd <= 1'b0;
+    end else begin
+      slot_valid <= {slot_valid[ISSUE_TO_READ-1:1], issue_valid};
+      slot_dd <= {slot_dd[ISSUE_TO_READ-1:1], issue_dd && dd_issue};
+      pair_valid <= slot_valid[ISSUE_TO_READ];
+      pair_dd <= slot_dd[ISSUE_TO_READ];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_address <= {slot_address[ISSUE_TO_READ-1:1], issue_address};
+    slot_err <= {slot_err[ISSUE_TO_READ-1:1], dd_issue_err};
+    slot_mask <= {slot_mask[ISSUE_TO_READ-1:1], dd_issue_mask};
+    slot_src_tag <= {slot_src_tag[ISSUE_TO_READ-1:1], dd_src_tag};
+    slot_src_lane <= {slot_src_lane[ISSUE_TO_READ-1:1], dd_src_lane};
+    pair_dd_err <= slot_err[ISSUE_TO_READ];
+    pair_dd_mask <= slot_mask[ISSUE_TO_READ];
+    pair_src_tag <= slot_src_tag[ISSUE_TO_READ];
+    pair_src_lane <= slot_src_lane[ISSUE_TO_READ];
+  end
+
+  // Window and symbol buffers
+  logic [WORD_W-1:0] window_rdata;
+  logic [YWORD_W-1:0] symbol_rdata;
+  // The word's tag and group are read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  scv_pd_meta_t pair_meta;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [GRAD_LANES-1:0] pair_sat;
+  logic [GRAD_LANES-1:0][POLS-1:0][TAPS-1:0][IQ-1:0][SAMPLE_W-1:0] pair_window;
+  logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][SYM_W-1:0] pair_y;
+
+  scv_ram_1r1w #(
+      .DEPTH(BUF_WORDS),
+      .WIDTH(WORD_W)
+  ) u_window_buffer (
+      .clk(clk),
+      .write(write_active),
+      .write_addr(buffer_address(block_tag, factor_code, write_group)),
+      .wdata({write_meta, write_sat, write_window}),
+      .read(slot_valid[ISSUE_TO_READ]),
+      .read_addr(slot_address[ISSUE_TO_READ]),
+      .rdata(window_rdata)
+  );
+
+  scv_ram_1r1w #(
+      .DEPTH(BUF_WORDS),
+      .WIDTH(YWORD_W)
+  ) u_symbol_buffer (
+      .clk(clk),
+      .write(out_issue),
+      .write_addr(out_address),
+      .wdata(out_y),
+      .read(slot_valid[ISSUE_TO_READ]),
+      .read_addr(slot_address[ISSUE_TO_READ]),
+      .rdata(symbol_rdata)
+  );
+
+  assign {pair_meta, pair_sat, pair_window} = window_rdata;
+  assign pair_y = symbol_rdata;
+
+  // Output-side statistics and CMA error
+  logic period_end;
+  logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][ERR_W-1:0] cma_err;
+
+  // Period sums for the singularity and false-lock detectors of the next release
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ACC_W-1:0] disp_sum;
+  logic [7:0] disp_count;
+  logic [POLS-1:0][ACC_W-1:0] power_sum;
+  logic [IQ-1:0][ACC_W-1:0] xcorr_sum;
+  logic [POLS-1:0][POLS-1:0][IQ-1:0][ACC_W-1:0] kcorr_sum;
+  logic [IQ-1:0][2*SHORT_W+1:0] center_det;
+  logic [2*SHORT_W+2:0] center_norm;
+  // verilator lint_on UNUSEDSIGNAL
+
+  scv_pol_demux_stats #(
+      .GRAD_LANES(GRAD_LANES)
+  ) u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seed(seed),
+      .period_end(period_end),
+      .issue_valid(out_issue),
+      .issue_y(out_y),
+      .issue_sat(out_sat),
+      .cma_err(cma_err),
+      .disp_sum(disp_sum),
+      .disp_count(disp_count),
+      .power_sum(power_sum),
+      .xcorr_sum(xcorr_sum),
+      .cma_converged(control.cma_converged)
+  );
+
+  // Gradient and correlator
+  logic grad_valid;
+  logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][ACC_W-1:0] grad_term;
+
+  scv_pol_demux_grad #(
+      .GRAD_LANES(GRAD_LANES)
+  ) u_grad (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seed(seed),
+      .period_end(period_end),
+      .pair_valid(pair_valid),
+      .pair_dd(pair_dd),
+      .pair_window(pair_window),
+      .pair_sat(pair_sat),
+      .pair_y(pair_y),
+      .pair_err(pair_dd ? pair_dd_err : cma_err),
+      .pair_mask(pair_dd ? pair_dd_mask : '1),
+      .grad_valid(grad_valid),
+      .grad_term(grad_term),
+      .kcorr_sum(kcorr_sum)
+  );
+
+  // Taps, observed by the checker and the testbench
+  // verilator lint_off UNUSEDSIGNAL
+  logic tap_update;
+  logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] long_taps;
+  logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][SHORT_W-1:0] short_taps;
+  // verilator lint_on UNUSEDSIGNAL
+
+  scv_pol_demux_update u_update (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seed(seed),
+      .seed_index(control.ctrl.eq_seed),
+      .eq_run(control.ctrl.eq_run),
+      .hold(control.ctrl.hold),
+      .eq_dd(control.ctrl.eq_dd),
+      .cma_step(control.cfg.cma_step),
+      .dd_step(control.cfg.dd_step),
+      .grad_valid(grad_valid),
+      .grad_term(grad_term),
+      .period_end(period_end),
+      .tap_update(tap_update),
+      .long_taps(long_taps),
+      .short_taps(short_taps),
+      .tap_re(tap_re),
+      .tap_dmc(tap_dmc),
+      .tap_cpd(tap_cpd),
+      .center_det(center_det),
+      .center_norm(center_norm)
+  );
+
+  // Detectors of the next release
+  assign control.eq_singular   = 1'b0;
+  assign control.eq_false_lock = 1'b0;
+
+endmodule
