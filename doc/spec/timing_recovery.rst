@@ -1,0 +1,223 @@
+Timing recovery
+===============
+
+Timing recovery turns sample blocks at about 2 samples per symbol into symbol blocks of ``LANES``
+symbols, each carrying two T/2 samples per polarization. A Gardner detector measures the timing error
+of every valid block, a second-order loop turns it into the symbol step of an NCO, and a cubic Farrow
+interpolator computes the samples at the positions the NCO gives. Each valid input block yields
+``ADC_PAR/2 - 1``, ``ADC_PAR/2`` or ``ADC_PAR/2 + 1`` symbols (63, 64 or 65 at full size, 7, 8 or 9 in
+the reduced build), and an elastic buffer packs them into blocks of ``LANES = ADC_PAR/2 + 1``.
+
+Ports
+-----
+
+==============  =========  ===========================================================================
+port            direction  use
+==============  =========  ===========================================================================
+``clk``         in         core clock
+``rst_n``       in         synchronous reset, active low
+``in``          sink       ``scv_sample_if``, ``ADC_PAR`` samples of XI, XQ, YI, YQ with sat flags
+``out``         source     ``scv_sym_if`` with ``LANES`` lanes, ``SPS = 2``, ``W = SAMPLE_W``
+``control``     timing     ``cfg.timing_gain``, ``cfg.rate``, ``ctrl.timing_run``, ``ctrl.hold``,
+                           ``ctrl.cold_start`` in, ``timing_locked`` out
+==============  =========  ===========================================================================
+
+``ADC_PAR`` must be a power of two of at least 16. In an output symbol, ``data[pol][lane][0]`` is the
+sample at the symbol point and ``data[pol][lane][1]`` the sample half a symbol later. Lane 0 is the
+oldest symbol. ``phase`` and ``decision`` are zero, and of the flags only ``sat`` and ``low_power`` are
+driven.
+
+Symbol positions
+----------------
+
+Positions are kept in samples with 20 fraction bits, so one sample is ``ONE = 2^20``. The NCO adds a
+symbol step of ``2*ONE + d`` per symbol, where ``d`` is the loop output, a signed integer limited to
+``|d| <= STEP_LIMIT = 2^13`` (1/128 sample per symbol, about 3,900 ppm). The NCO holds ``pos``, the
+position of the next symbol relative to the start of the next valid block, with ``0 <= pos < 2*ONE +
+STEP_LIMIT``. It is reset to zero.
+
+On a valid input block the NCO picks the symbol count ``n`` as the smallest of ``N0 - 1``, ``N0`` and
+``N0 + 1`` (``N0 = ADC_PAR/2``) for which ``c(n) = pos + n*(2*ONE + d) - ADC_PAR*ONE`` is not negative,
+and takes ``c(n)`` as the new ``pos``. The step limit guarantees that one of the three fits. Both
+values use the ``d`` that the NCO holds in that cycle. Symbols ``0`` to ``n - 1`` of the block are then
+placed at
+
+* ``r(i) = pos + i*d`` for the symbol point, and
+* ``q(i) = pos + (d >>> 1) + ONE + i*d`` for the point half a symbol later,
+
+where ``pos`` is the value before the update and ``i`` runs over every lane. The position of symbol
+``i`` is ``2i`` samples plus ``r(i)`` after an origin that lies 3 samples before the start of the block,
+so the interpolator needs 3 samples of look-ahead and 4 samples of the previous valid block. We keep
+these 4 samples (data, sat and low-power flags) as history across bubbles and update them only on
+valid blocks. The history is reset to zero.
+
+The extended window ``x[j]`` holds the 4 history samples at ``j = 0`` to ``3`` and the new block at
+``j = 4`` to ``ADC_PAR + 3``, and reads as zero (flags clear) outside that range. For a point at ``r``
+(either ``r(i)`` or ``q(i)``) the integer offset is ``o = floor(r / ONE)`` and the fraction is
+``mu = (r >> 12) mod 256``. The four taps are ``x[2i + o + k]`` for ``k = 0`` to ``3``, and ``k = 1, 2``
+are the main taps. The symbol-point offset lies in -1 to 2 and the half-symbol offset in 0 to 3, so each
+tap is a 4-way choice per lane.
+
+Interpolator
+------------
+
+The interpolator is the cubic convolution kernel with parameter -1/2 (Catmull-Rom) in Farrow form,
+whose coefficients are halves of integers and need no rounding. With taps ``x0`` to ``x3`` of one ADC
+lane:
+
+* ``C0 = x1``
+* ``C1 = x2 - x0``
+* ``C2 = 2*x0 - 5*x1 + 4*x2 - x3``
+* ``C3 = -x0 + 3*x1 - 3*x2 + x3``
+* ``mu2 = (mu*mu) >> 8`` and ``mu3 = (mu2*mu) >> 8``
+* ``S = C3*mu3 + C2*mu2 + C1*mu + C0*512``
+* ``y = sat((S + 256) >>> 9)`` to -512 to 511
+
+All shifts are arithmetic (floor). The ``sat`` flag of a symbol of one polarization is the OR of the
+sat flags of that polarization's I and Q samples at the main taps of both points. The ``low_power``
+flag is the OR of the low-power flags at the main taps of both points, and is the same for both
+polarizations. Outer taps never set a flag.
+
+Gardner detector
+----------------
+
+Each valid block gives an error ``E`` and a spread ``A``. For each polarization and each of I and Q, the
+pair of symbols ``i - 1`` and ``i`` (``1 <= i <= n - 1``) contributes
+
+* ``term = (b(i-1) * (a(i-1) - a(i))) >>> 8``,
+
+where ``a`` is the symbol-point sample and ``b`` the half-symbol sample. A pair is left out when either
+symbol has its sat flag set in that polarization. ``E`` is the sum of the terms and ``A`` the sum of
+their magnitudes. The pair that straddles two blocks is not used. A positive ``E`` means that the
+symbol points lie early, so the step must grow.
+
+Loop filter
+-----------
+
+The loop is a proportional and integral filter on ``E``. Let ``g = cfg.timing_gain``, ``m`` the rate
+code (0 at full rate, 1 at /2, 2 at /4 and for the unused code 3) and ``B = 2*log2(N0) + 5`` (17 at full
+size, 11 reduced). Then
+
+* ``kp = clamp(B - g - m, 0, 31)`` and ``ki = clamp(B + 5 - 2*g - 2*m, 0, 31)``,
+* ``prop = (E << 8) >>> kp`` and ``inc = (E << 8) >>> ki``,
+* ``integ = clamp(integ + inc, -2^21, 2^21)`` in units of ``2^-8`` of ``d``,
+* ``d = clamp((integ >>> 8) + prop, -STEP_LIMIT, STEP_LIMIT)``.
+
+``B`` grows with the block size because both the detector gain and the phase moved per block scale with
+``N0``, so a given ``timing_gain`` sets the same loop bandwidth per block in both builds. At the default
+gain of 6 the proportional path corrects about 1/40 of the phase error per block (measured on the model
+at roll-off 0.2) and the integral path is close to critical damping. In model runs of the full-size
+build at 0 and ±50 ppm from six starting phases, ``timing_locked`` rose 80 to 530 cycles after a cold
+start, against a cold budget of 2,048 cycles.
+
+The loop updates once per valid block. We design it in cycles: in the /2 and /4 modes a valid block
+arrives every second or fourth cycle and still holds one block of symbols, so the proportional gain is
+doubled and the integral gain quadrupled per rate step. The bandwidth in cycles, and with it the
+acquisition time in cycles, is then the same in every mode.
+
+Control
+-------
+
+The loop updates on a block whose error reaches the filter in a cycle with ``ctrl.timing_run`` high,
+``ctrl.hold`` low and ``ctrl.cold_start`` low. Otherwise the error is dropped and ``integ`` and ``d``
+keep their values, so the NCO keeps running at the held step. In any cycle with ``ctrl.cold_start`` high
+``integ``, ``d`` and the lock detector are cleared and loop updates already in the filter are dropped.
+Cold start and hold never stop the datapath or the elastic buffer.
+
+Lock detector
+-------------
+
+The lock detector sums ``E`` and ``A`` over windows of 32 loop updates. A window passes when
+``|sum E| * 16 <= sum A``, which is a mean timing error of roughly a tenth of a symbol or less at a
+roll-off of 0.2. ``control.timing_locked`` is set after two passing windows in a row and cleared after
+two failing windows in a row, and otherwise keeps its value. The result of a window is taken in the
+cycle after its 32nd update and shows on ``timing_locked`` one cycle later. Reset and cold start clear
+the flag and the window, and count the previous window as failed. At full rate the flag can be set at
+the earliest 64 updates after a cold start.
+
+Elastic buffer
+--------------
+
+The buffer carries ``fill`` symbols from earlier blocks, ``0 <= fill <= LANES - 1``. When the ``n``
+symbols of a block arrive, the ``fill + n`` symbols in order (carried ones first) are considered. If
+there are at least ``LANES``, the first ``LANES`` leave as one output block with ``out.valid`` high and
+the rest are carried. Otherwise all are carried and no block leaves. In cycles without an arriving
+block ``fill`` is kept and the output carries a bubble. The fill therefore never exceeds ``LANES - 1``,
+and every symbol leaves exactly once and in order. Each output block carries ``out.tag``, which counts
+valid output blocks from zero after reset and wraps at 256.
+
+At nominal rate the buffer sends a bubble about once in ``LANES`` valid input cycles. A 50 ppm offset
+moves one symbol every 312 cycles at full size, well inside the range.
+
+Latency
+-------
+
+==========================================================  ==============  ============
+path                                                        full size       reduced
+==========================================================  ==============  ============
+input block to its symbols at the buffer                    9 cycles        9 cycles
+input block to output block (when it completes one)         10 cycles       10 cycles
+input block to its error at the loop filter                 16 cycles       15 cycles
+loop latency, input block to the first NCO step using it    20 cycles       19 cycles
+==========================================================  ==============  ============
+
+The detector adds its terms in a tree of two levels per stage, 4 stages for 256 terms at full size and
+3 for 32 in the reduced build. After the error reaches the filter, ``prop`` and ``inc`` are
+registered in the next cycle, ``integ`` one cycle later, ``d`` one cycle after that, and the NCO takes
+the new step in the cycle after ``d``. The NCO count and position recursion is the only single-cycle
+loop in the datapath.
+
+Reset
+-----
+
+``rst_n`` clears the NCO position, the step, the loop filter, the lock detector, the history, the
+fill, the tag and every pipeline valid, so blocks in flight are dropped. ``out.valid`` is low from the
+first cycle after ``rst_n`` is sampled low. A valid input block in the first cycle after the release is
+taken like any other, and its symbols can leave no earlier than 10 cycles later.
+
+Verification
+------------
+
+The unit has its own testbench (``dv/unit/timing_recovery``) with a bit-exact, cycle-exact NumPy model
+of this section. The stimulus is RRC-shaped random QPSK of both polarizations with roll-off 0.2 at
+2 samples per symbol (RRC at both ends), sampled with a fractional delay, a clock offset in ppm and
+optional sinusoidal timing jitter, with Gaussian noise, quantized to 10 bits. Samples at the 10-bit
+limits carry the sat flag. Every output sample, flag, tag and valid and ``timing_locked`` are compared
+in every cycle. The symbol count of the design is checked against the model's, and after acquisition
+the symbols placed must match the symbols sent within 1.5, so a lost or repeated symbol fails the test.
+The checker bound to the unit asserts the fill bound, the tag sequence, symbol conservation through the
+buffer, the range of the symbol count and the step, the lock flag after reset and cold start, and valid
+low in reset.
+
+=====================  =========================================================  ===============
+test                   stimulus                                                   cycles
+=====================  =========================================================  ===============
+``ppm_zero``           0 ppm, fractional delay, noise                             see below
+``ppm_plus``           +50 ppm, noise                                             see below
+``ppm_minus``          -50 ppm, noise                                             see below
+``jitter``             +30 ppm with sinusoidal jitter of 0.05 symbol              see below
+``controls``           hold, cold start, loop stopped, low-power flags, clipping  3,000
+``reset_mid``          reset in mid-traffic, then traffic from the next cycle     3,000
+``half_rate``          a valid block every second cycle, rate code 1             3,000
+=====================  =========================================================  ===============
+
+The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 21,000
+cycles in all. The long run (``make test-timing_recovery-long``) gives them 25,000 each, 109,000 cycles
+in all, and takes several minutes, so it stays out of CI. Both run the reduced build. The full-size
+build is linted but not simulated by these tests.
+
+Results
+-------
+
+=======================================  =============================================================
+run                                      result
+=======================================  =============================================================
+``make test-timing_recovery``            7 of 7 tests pass, 21,000 cycles, every output block exact
+``make test-timing_recovery-long``       7 of 7 tests pass, 109,000 cycles, every output block exact
+full-size build, ``ppm_plus``, 1,200     passes, 1,171 output blocks exact (run by hand, not in a
+cycles                                   make target)
+lint, both builds                        clean in the unit's own files
+=======================================  =============================================================
+
+Synthesis and timing of the unit have not been run. The formal proof of the fill bound and of
+ordering through the buffer is not written yet.

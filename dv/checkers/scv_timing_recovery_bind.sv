@@ -1,0 +1,15 @@
+// Checker binding for scv_timing_recovery
+bind scv_timing_recovery scv_timing_recovery_checker #(
+    .LANES(LANES)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .block_valid(block_valid),
+    .block_count(block_count),
+    .fill(buffer_fill),
+    .out_valid(out_valid),
+    .out_tag(out_tag),
+    .step(step),
+    .cold_start(control.ctrl.cold_start),
+    .timing_locked(control.timing_locked)
+);

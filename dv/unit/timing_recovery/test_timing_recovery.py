@@ -1,0 +1,251 @@
+"""Timing recovery against its bit-exact model, every output compared in every cycle."""
+
+import os
+import sys
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, with_timeout
+
+sys.path.insert(0, os.path.dirname(__file__))
+from tr_model import TimingRecoveryModel  # noqa: E402
+from tr_stimulus import QpskSource  # noqa: E402
+
+CLOCK_NS = 2
+SAMPLE_W = 10
+SAMPLE_MASK = (1 << SAMPLE_W) - 1
+FLAG_SAT = 1
+FLAG_LOW_POWER = 2
+LONG = os.environ.get("SCV_TR_LONG", "0") == "1"
+BASE_CYCLES = int(os.environ.get("SCV_TR_CYCLES", 25000 if LONG else 3000))
+
+
+def pack(values, width):
+    """Pack a flat sequence of unsigned fields, element 0 in the low bits."""
+    word = 0
+    for value in reversed(values):
+        word = (word << width) | int(value)
+    return word
+
+
+def unpack(word, width, count):
+    mask = (1 << width) - 1
+    out = np.empty(count, dtype=np.int64)
+    for index in range(count):
+        out[index] = word & mask
+        word >>= width
+    return out
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.par = int(dut.ADC_PAR.value)
+        self.lanes = self.par // 2 + 1
+        self.model = TimingRecoveryModel(self.par)
+        self.rng = np.random.default_rng(seed)
+        self.cycle = 0
+        self.compared = 0
+        self.valid_blocks = 0
+        self.locked_cycles = 0
+        self.compare_from = None
+
+    async def start(self):
+        self.drive_idle()
+        self.dut.rst_n.value = 0
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        for _ in range(3):
+            await self.step(rst_n=False, valid=False)
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.in_valid.value = 0
+        dut.in_data.value = 0
+        dut.in_sat.value = 0
+        dut.in_low_power.value = 0
+        dut.timing_gain.value = 6
+        dut.rate.value = 0
+        dut.timing_run.value = 1
+        dut.hold.value = 0
+        dut.cold_start.value = 0
+
+    def check_outputs(self):
+        dut = self.dut
+        valid, tag, data, sat, low, locked = self.model.outputs()
+        got_valid = int(dut.out_valid.value)
+        where = f"cycle {self.cycle}"
+        assert got_valid == int(valid), f"{where}: out_valid {got_valid}, model {int(valid)}"
+        assert int(dut.timing_locked.value) == int(locked), f"{where}: timing_locked differs from model"
+        assert int(dut.out_extra_zero.value) == 1, f"{where}: phase or decision not zero"
+        self.locked_cycles += int(locked)
+        if not valid:
+            return
+        self.valid_blocks += 1
+        assert int(dut.out_tag.value) == tag, f"{where}: tag {int(dut.out_tag.value)}, model {tag}"
+        fields = unpack(dut.out_data.value.to_unsigned(), SAMPLE_W, 2 * self.lanes * 4)
+        fields = np.where(fields >= 512, fields - 1024, fields).reshape(2, self.lanes, 2, 2)
+        if not np.array_equal(fields, data):
+            bad = np.argwhere(fields != data)[0]
+            raise AssertionError(f"{where}: sample {tuple(bad)} is {fields[tuple(bad)]}, model {data[tuple(bad)]}")
+        flags = unpack(dut.out_flags.value.to_unsigned(), 8, 2 * self.lanes).reshape(2, self.lanes)
+        assert np.array_equal((flags & FLAG_SAT) != 0, sat), f"{where}: sat flags differ"
+        assert np.array_equal((flags & FLAG_LOW_POWER) != 0, low), f"{where}: low-power flags differ"
+        assert np.all((flags & ~(FLAG_SAT | FLAG_LOW_POWER)) == 0), f"{where}: unexpected flags"
+        self.compared += 1
+
+    async def step(self, rst_n=True, valid=False, code=None, sat=None, low=None, run=True, hold=False,
+                   cold=False, gain=6, rate=0):
+        """One cycle: compare the outputs, drive the inputs, advance the model, wait for the next cycle."""
+        await FallingEdge(self.dut.clk)
+        if self.compare_from is not None and self.cycle >= self.compare_from:
+            self.check_outputs()
+        dut = self.dut
+        dut.rst_n.value = int(rst_n)
+        dut.in_valid.value = int(valid)
+        if valid:
+            dut.in_data.value = pack((code & SAMPLE_MASK).reshape(-1), SAMPLE_W)
+            dut.in_sat.value = pack(sat.reshape(-1), 1)
+            dut.in_low_power.value = pack(low, 1)
+        dut.timing_run.value = int(run)
+        dut.hold.value = int(hold)
+        dut.cold_start.value = int(cold)
+        dut.timing_gain.value = gain
+        dut.rate.value = rate
+        self.model.cycle(self.cycle, rst_n, valid, code, sat, low, run=run, hold=hold, cold=cold, gain=gain,
+                         rate=rate)
+        if not rst_n and self.compare_from is None:
+            self.compare_from = self.cycle + 1
+        self.cycle += 1
+
+    def report(self, name):
+        self.dut._log.info(
+            f"{name}: {self.cycle} cycles, {self.compared} output blocks compared, "
+            f"{self.model.symbols_in} symbols in, {self.model.symbols_out} out, "
+            f"locked in {self.locked_cycles} cycles, counts {np.bincount(self.model.block_counts)[-3:]}")
+
+
+def expected_symbols(source, samples):
+    """Symbols the transmitter sent during the given number of samples."""
+    return samples * 0.5 * (1.0 + source.ppm * 1e-6)
+
+
+async def run_traffic(bench, source, cycles, cadence=1, rate=0, controls=None, low_rate=0.0):
+    """Drive valid blocks every cadence cycles; controls(t) returns a dict of control overrides."""
+    start_in = bench.model.symbols_in
+    blocks = 0
+    for local in range(cycles):
+        valid = local % cadence == 0
+        kwargs = {"rate": rate}
+        if controls is not None:
+            kwargs.update(controls(local))
+        if valid and kwargs.get("rst_n", True):
+            code, sat = source.samples(bench.par)
+            low = bench.rng.random(bench.par) < low_rate
+            await bench.step(valid=True, code=code, sat=sat, low=low, **kwargs)
+            blocks += 1
+        else:
+            await bench.step(valid=False, **kwargs)
+    return bench.model.symbols_in - start_in, blocks
+
+
+async def ppm_case(dut, name, seed, ppm, delay, jitter=0.0):
+    bench = Bench(dut, seed)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=ppm, delay=delay, jitter=jitter, jitter_period=20000.0, noise_rms=8.0)
+
+    # Acquire, then count symbols against the transmitter over the rest of the run
+    await run_traffic(bench, source, 600)
+    fill_before = bench.model.fill
+    symbols, blocks = await run_traffic(bench, source, BASE_CYCLES - 600)
+    sent = expected_symbols(source, blocks * bench.par)
+    bench.report(name)
+    dut._log.info(f"{name}: {symbols} symbols placed against {sent:.2f} sent")
+    assert abs(symbols - sent) < 1.5, f"{name}: {symbols} symbols placed, {sent:.2f} sent (slip)"
+    in_flight = sum(block.data.shape[1] for block in bench.model.arrivals.values())
+    assert bench.model.symbols_out + bench.model.fill + in_flight == bench.model.symbols_in
+    pending = bench.lanes if bench.model.out_valid else 0
+    assert bench.valid_blocks * bench.lanes == bench.model.symbols_out - pending, \
+        "symbol count of the design differs from the model"
+    assert bench.model.symbols_out >= fill_before
+    assert bench.locked_cycles > 0, f"{name}: never locked"
+
+
+def watchdog(cycles):
+    return (cycles + 2000) * CLOCK_NS
+
+
+@cocotb.test()
+async def ppm_zero(dut):
+    await with_timeout(ppm_case(dut, "ppm_zero", 11, 0.0, 0.37), watchdog(BASE_CYCLES), "ns")
+
+
+@cocotb.test()
+async def ppm_plus(dut):
+    await with_timeout(ppm_case(dut, "ppm_plus", 12, 50.0, 0.81), watchdog(BASE_CYCLES), "ns")
+
+
+@cocotb.test()
+async def ppm_minus(dut):
+    await with_timeout(ppm_case(dut, "ppm_minus", 13, -50.0, 0.12), watchdog(BASE_CYCLES), "ns")
+
+
+@cocotb.test()
+async def jitter(dut):
+    await with_timeout(ppm_case(dut, "jitter", 14, 30.0, 0.55, jitter=0.05), watchdog(BASE_CYCLES), "ns")
+
+
+async def controls_case(dut):
+    bench = Bench(dut, 21)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=-40.0, delay=0.3, noise_rms=8.0, amplitude=150.0, clip=260)
+
+    def controls(t):
+        return {
+            "hold": 800 <= t < 1200,
+            "cold": 1400 <= t < 1403 or t == 2500,
+            "run": not (1800 <= t < 2000),
+            "gain": 7 if t >= 2200 else 6,
+        }
+
+    await run_traffic(bench, source, 3000, controls=controls, low_rate=0.02)
+    bench.report("controls")
+    assert bench.compared > 2000
+
+
+@cocotb.test()
+async def controls(dut):
+    await with_timeout(controls_case(dut), watchdog(3000), "ns")
+
+
+async def reset_case(dut):
+    bench = Bench(dut, 31)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=50.0, delay=0.6, noise_rms=8.0)
+
+    def controls(t):
+        return {"rst_n": not (1000 <= t < 1004)}
+
+    await run_traffic(bench, source, 3000, controls=controls)
+    bench.report("reset_mid")
+    assert bench.compared > 2000
+
+
+@cocotb.test()
+async def reset_mid(dut):
+    await with_timeout(reset_case(dut), watchdog(3000), "ns")
+
+
+async def half_rate_case(dut):
+    bench = Bench(dut, 41)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=25.0, delay=0.2, noise_rms=8.0)
+    await run_traffic(bench, source, 3000, cadence=2, rate=1)
+    bench.report("half_rate")
+    assert bench.compared > 1000
+    assert bench.locked_cycles > 0
+
+
+@cocotb.test()
+async def half_rate(dut):
+    await with_timeout(half_rate_case(dut), watchdog(3000), "ns")
