@@ -96,6 +96,8 @@ def main():
     if args.timeout_cycles:
         extra_env["SCV_TIMEOUT_CYCLES"] = str(args.timeout_cycles)
     plusargs = [f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"]
+    if args.coverage:
+        plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
     runner.test(hdl_toplevel=args.toplevel, test_module=args.module, test_dir=str(ROOT / args.test_dir),
                 build_dir=build_dir, results_xml=str(results), seed=args.seed, extra_env=extra_env,
                 plusargs=plusargs, testcase=args.testcase)
