@@ -1,0 +1,16 @@
+// Checker binding of the frame unit
+bind scv_frame_pilot scv_frame_pilot_checker #(
+    .LANES(LANES)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid_0(valid_0),
+    .filled(filled),
+    .read_valid(read_valid),
+    .read_block(read_block),
+    .block_0(block_0),
+    .out_valid(out.valid),
+    .out_flags(out.flags),
+    .lock_lost(control.lock_lost),
+    .locked(locked)
+);

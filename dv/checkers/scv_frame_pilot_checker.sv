@@ -1,0 +1,87 @@
+// Assertions on the frame unit: delay-line order, output roles and control pulses
+module scv_frame_pilot_checker
+  import scv_pkg::*;
+  import scv_frame_pilot_pkg::*;
+#(
+    parameter int LANES = 65
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic valid_0,
+    input logic filled,
+    input logic read_valid,
+    input logic [BLK_W-1:0] read_block,
+    input logic [BLK_W-1:0] block_0,
+    input logic out_valid,
+    input scv_flags_t [POLS-1:0][LANES-1:0] out_flags,
+    input logic lock_lost,
+    input logic locked
+);
+
+  localparam int DELAY = (LANES - 1 + 3 * PILOT_SPACING - 1) / LANES + CHAIN_STAGE;
+
+  // Blocks leave the delay line in order, exactly DELAY blocks behind the input
+  logic [BLK_W-1:0] expected_block;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_block <= '0;
+    end else if (read_valid) begin
+      expected_block <= expected_block + 1'b1;
+    end
+  end
+
+  property read_in_order;
+    @(posedge clk) disable iff (!rst_n) read_valid |-> read_block == expected_block;
+  endproperty
+  assert property (read_in_order);
+
+  property read_delay;
+    @(posedge clk) disable iff (!rst_n) valid_0 && filled |=> read_block == BLK_W'(block_0 - BLK_W'(DELAY) - 1'b1);
+  endproperty
+  assert property (read_delay);
+
+  // Nothing leaves during or right after reset
+  property quiet_in_reset;
+    @(posedge clk) !rst_n |=> !out_valid;
+  endproperty
+  assert property (quiet_in_reset);
+
+  // At most one role per symbol, erasure only inside a frame, both polarizations in step
+  for (genvar p = 0; p < POLS; p++) begin : g_pol
+    for (genvar j = 0; j < LANES; j++) begin : g_lane
+      property one_role;
+        @(posedge clk) disable iff (!rst_n) out_valid |-> $onehot0(
+            {out_flags[p][j].training, out_flags[p][j].pilot, out_flags[p][j].payload}
+        );
+      endproperty
+      assert property (one_role);
+
+      property erased_in_frame;
+        @(posedge clk) disable iff (!rst_n) out_valid && out_flags[p][j].erased |->
+            out_flags[p][j].training || out_flags[p][j].pilot || out_flags[p][j].payload;
+      endproperty
+      assert property (erased_in_frame);
+
+      property last_is_payload;
+        @(posedge clk) disable iff (!rst_n) out_valid && out_flags[p][j].frame_last |->
+            out_flags[p][j].payload;
+      endproperty
+      assert property (last_is_payload);
+
+      property pols_aligned;
+        @(posedge clk) disable iff (!rst_n) out_valid |->
+            out_flags[p][j].payload == out_flags[0][j].payload
+            && out_flags[p][j].frame_first == out_flags[0][j].frame_first;
+      endproperty
+      assert property (pols_aligned);
+    end
+  end
+
+  // Loss of lock is a single pulse and drops the frame lock
+  property lost_pulse;
+    @(posedge clk) disable iff (!rst_n) lock_lost |=> !lock_lost && !locked;
+  endproperty
+  assert property (lost_pulse);
+
+endmodule

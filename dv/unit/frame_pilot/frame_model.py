@@ -1,0 +1,431 @@
+"""Reference model of the frame and pilot unit, written from its specification section.
+
+The model takes the same blocks as the unit, with the input cycle of each, and returns the blocks
+the unit must emit. Lock decisions are taken at the chain stage, CHAIN_STAGE + 1 cycles after a
+block is presented, and the output side sees the chain and slip table as they stand when the block
+that releases it is presented plus one cycle.
+"""
+
+import importlib.util
+import pathlib
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+_spec = importlib.util.spec_from_file_location("frame_tables", ROOT / "dv/model/frame_tables.py")
+frame_tables = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(frame_tables)
+
+FRAME_LEN = 4096
+TRAIN_LEN = 64
+SPACING = 32
+PILOTS = 126
+TH_COLD = 96
+TH_WARM = 120
+PAIR_LIMIT = 256
+TRIPLE_LIMIT = 384
+CHAIN_STAGE = 11
+SLOTS = 64
+HIST = 16
+LOST_COUNT = 8
+ATAN = [512, 302, 160, 81, 41, 20, 10, 5]
+
+GRAY_TO_QUADRANT = {0b00: 0, 0b10: 1, 0b11: 2, 0b01: 3}
+TRAINING, PILOT = frame_tables.tables()
+
+
+def label_quadrant(label, bpsk):
+    return 2 * (label >> 1) if bpsk else GRAY_TO_QUADRANT[label]
+
+
+def training_quadrants(word, bpsk):
+    return np.array([label_quadrant(x, bpsk) for x in TRAINING[word]], dtype=np.int64)
+
+
+def pilot_quadrant(pol, k, bpsk):
+    return label_quadrant(PILOT[pol][k], bpsk) if 0 <= k < PILOTS else 0
+
+
+def delay_blocks(lanes):
+    return (lanes - 1 + 3 * SPACING - 1) // lanes + CHAIN_STAGE
+
+
+def index_slot(index):
+    return 0 if index < TRAIN_LEN else (((index - TRAIN_LEN) >> 5) + 1) % SLOTS
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def cordic(re, im):
+    """Angle of (re, im) in 1/4096 turn: fold to the right half plane, eight vectoring steps."""
+    if re < 0:
+        x, y, z = -re, -im, 2048
+    else:
+        x, y, z = re, im, 0
+    for i in range(8):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
+    return z & 4095
+
+
+def pilot_measure(re, im, phase, decision, expected, bpsk):
+    """Hard offset h0 against correction 0 and the wrapped magnitudes |e(c)| for c = 0..3."""
+    angle = ((cordic(re, im) + 2) >> 2) & 1023
+    reference = (phase + 256 * expected + (0 if bpsk else 128)) & 1023
+    error = (angle - reference) & 1023
+    magnitude = [abs(signed(error - 256 * c, 10)) for c in range(4)]
+    return (decision - expected) & 3, magnitude
+
+
+class Chain:
+    """Per-polarization slip chain state."""
+
+    def __init__(self, correction):
+        self.correction = correction
+        self.run_length = 0
+        self.run_offset = 0
+        self.history = []
+        self.suspect = False
+
+    def finalize(self, bits):
+        self.history = (self.history + list(bits))[-HIST:]
+        recent = sum(self.history[-4:])
+        if recent >= 2:
+            self.suspect = True
+        elif recent == 0:
+            self.suspect = False
+
+
+class FrameModel:
+    def __init__(self, lanes, bpsk=False, miss_limit=3):
+        self.lanes = lanes
+        self.bpsk = bpsk
+        self.miss_limit = miss_limit
+        self.delay = delay_blocks(lanes)
+        self.expected = [training_quadrants(0, bpsk), training_quadrants(1, bpsk)]
+        # chain state
+        self.state = "search"
+        self.misses = 0
+        self.swap = 0
+        self.next_pos = 0
+        self.next_block = 0
+        self.chains = [Chain(0), Chain(0)]
+        self.table = [[[0, 0, 0] for _ in range(2)] for _ in range(SLOTS)]
+        self.gains = [[], []]
+        self.history = np.zeros((2, TRAIN_LEN - 1), dtype=np.int64)
+        # output side
+        self.active = False
+        self.position = 0
+        self.erase_rest = False
+        self.frame_swap = 0
+        # events
+        self.slips = 0
+        self.lock_lost = 0
+        self.locks = 0
+        self.pilot_errors = [0, 0]
+        self.pilot_events = [0, 0]
+        self.aligned_once = False
+
+    # Correlation of one block at every lane
+    def correlate(self, decision):
+        window = np.concatenate([self.history, decision], axis=1)
+        self.history = window[:, -(TRAIN_LEN - 1):]
+        result = []
+        for j in range(self.lanes):
+            segment = window[:, j:j + TRAIN_LEN]
+            best = np.zeros((2, 2), dtype=np.int64)
+            offset = np.zeros((2, 2), dtype=np.int64)
+            for p in range(2):
+                for w in range(2):
+                    diff = (segment[p] - self.expected[w]) & 3
+                    counts = [int(np.sum(diff == o)) for o in range(4)]
+                    best[p, w] = max(counts)
+                    offset[p, w] = counts.index(best[p, w])
+            scores = [best[0, 0] + best[1, 1], best[1, 0] + best[0, 1]]
+            offsets = [(offset[0, 0], offset[1, 1]), (offset[1, 0], offset[0, 1])]
+            result.append((scores, offsets))
+        return result
+
+    def step_word(self, hit, offsets):
+        for p in range(2):
+            chain = self.chains[p]
+            pending = chain.run_length
+            confirm = hit and offsets[p] != chain.correction and pending and offsets[p] == chain.run_offset
+            chain.finalize([0 if confirm else 1] * pending)
+            if confirm:
+                self.slips_block = True
+                for back in range(pending):
+                    self.table[SLOTS - 2 - back][p] = [offsets[p], 0, chain.suspect]
+            if hit:
+                chain.correction = offsets[p]
+            chain.run_length = 0
+            for slot in (SLOTS - 1, 0):
+                self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.suspect]
+
+    def step_pilot(self, p, slot, judged, h0, pair, triple):
+        chain = self.chains[p]
+        c = chain.correction
+        pending = chain.run_length
+        if not judged:
+            chain.finalize([1] * pending)
+            chain.run_length = 0
+            self.table[slot][p] = [c, 1, chain.suspect]
+            return
+        nonzero = h0 != c
+        same = pending and h0 == chain.run_offset
+        is_triple = nonzero and same and pending == 2 and triple[c] > TRIPLE_LIMIT
+        is_pair = nonzero and same and pair[c] > PAIR_LIMIT
+        self.event_block[p] = True
+        self.pilot_errors[p] += int(nonzero)
+        if is_triple or is_pair:
+            self.slips_block = True
+            if is_triple:
+                chain.finalize([0, 0, 0])
+            else:
+                chain.finalize([1] * (pending - 1) + [0, 0])
+            chain.correction = h0
+            chain.run_length = 0
+            rewrite = 3 if is_triple else 2
+            for back in range(rewrite):
+                self.table[(slot - back) % SLOTS][p] = [h0, 0, chain.suspect]
+            return
+        if not nonzero:
+            chain.finalize([1] * pending + [0])
+            chain.run_length = 0
+        elif same:
+            chain.finalize([1] if pending == 2 else [])
+            chain.run_length = 2
+        else:
+            chain.finalize([1] * pending)
+            chain.run_length = 1
+            chain.run_offset = h0
+        self.table[slot][p] = [c, int(nonzero), chain.suspect]
+
+    def chain_block(self, block, frame_warm):
+        """One block at the chain stage. Returns (delta, swap) when the input alignment moves."""
+        lanes = self.lanes
+        corr = block["corr"]
+        aligned = block["aligned"]
+        pos = self.next_pos
+        block_pos = pos
+        self.next_pos = (self.next_pos + lanes) % FRAME_LEN
+        self.next_block = (block["number"] + 1) % 256
+        self.slips_block = False
+        self.event_block = [False, False]
+        expect = (TRAIN_LEN - 1 - pos) % FRAME_LEN
+        here = expect < lanes
+        hit = False
+        offsets = None
+        if here and aligned:
+            scores, offs = corr[expect]
+            hit = scores[self.swap] >= TH_COLD
+            offsets = offs[self.swap]
+        start = stop = word = missed = False
+        realign = None
+        if self.state == "search":
+            found = [j for j in range(lanes) if max(corr[j][0]) >= TH_COLD]
+            if found:
+                j = found[0]
+                scores, offs = corr[j]
+                swap = 1 if scores[1] > scores[0] else 0
+                block_pos = (TRAIN_LEN - 1 - j) % FRAME_LEN
+                delta = (block_pos - block["carried_pos"]) % FRAME_LEN
+                if not (self.aligned_once and delta == 0 and swap == self.swap):
+                    realign = (delta, swap)
+                    self.aligned_once = True
+                self.swap = swap
+                self.next_pos = (block_pos + lanes) % FRAME_LEN
+                offsets = offs[swap]
+                if frame_warm and scores[swap] >= TH_WARM:
+                    self.state = "locked"
+                    start = True
+                else:
+                    self.state = "confirm"
+        elif self.state == "confirm":
+            if here:
+                if hit:
+                    self.state = "locked"
+                    start = True
+                else:
+                    self.state = "search"
+        else:
+            if here:
+                if hit:
+                    self.misses = 0
+                    word = True
+                elif self.misses + 1 >= self.miss_limit:
+                    self.state = "search"
+                    stop = True
+                else:
+                    self.misses += 1
+                    word = True
+                    missed = True
+        if start:
+            self.locks += 1
+            self.misses = 0
+            self.chains = [Chain(offsets[0]), Chain(offsets[1])]
+            for p in range(2):
+                self.table[0][p] = [offsets[p], 0, False]
+                self.table[SLOTS - 1][p] = [offsets[p], 0, False]
+        if word:
+            self.step_word(not missed, offsets if not missed else (0, 0))
+        if (self.state == "locked" or start) and not stop:
+            judged = aligned and realign is None
+            for j in range(lanes):
+                index = (block_pos + j) % FRAME_LEN
+                if index % SPACING or index < TRAIN_LEN:
+                    continue
+                slot = index_slot(index)
+                for p in range(2):
+                    if judged:
+                        h0, pair, triple = block["pilots"][j][p]
+                    else:
+                        h0, pair, triple = 0, None, None
+                    self.step_pilot(p, slot, judged, h0, pair, triple)
+        self.slips += int(self.slips_block)
+        for p in range(2):
+            self.pilot_events[p] += int(self.event_block[p])
+        return realign
+
+    def measure_factory(self, block, pos, swap):
+        """Pilot measurements of an aligned block, with pair and triple sums over the grid."""
+        lanes = self.lanes
+        pilots = {}
+        for j in range(lanes):
+            index = (pos + j) % FRAME_LEN
+            if index % SPACING:
+                continue
+            k = (index - TRAIN_LEN) >> 5 if index >= TRAIN_LEN else -1
+            results = []
+            for p in range(2):
+                source = p ^ swap
+                expected = pilot_quadrant(p, k, self.bpsk)
+                h0, magnitude = pilot_measure(int(block["re"][source, j]), int(block["im"][source, j]),
+                                              int(block["phase"][source, j]), int(block["decision"][source, j]),
+                                              expected, self.bpsk)
+                gain = [magnitude[c] - magnitude[h0] for c in range(4)]
+                previous = self.gains[p][-1] if self.gains[p] else [0] * 4
+                before = self.gains[p][-2] if len(self.gains[p]) > 1 else [0] * 4
+                pair = [previous[c] + gain[c] for c in range(4)]
+                triple = [before[c] + previous[c] + gain[c] for c in range(4)]
+                self.gains[p] = (self.gains[p] + [gain])[-2:]
+                results.append((h0, pair, triple))
+            pilots[j] = results
+        return pilots
+
+    def mark(self, block):
+        """Output side for one block leaving the delay line."""
+        lanes = self.lanes
+        distance = (self.next_block - block["number"]) % 256
+        lock_pos = (self.next_pos - distance * lanes) % FRAME_LEN
+        locked = self.state == "locked"
+        end_lane = (FRAME_LEN - 1 - self.position) % FRAME_LEN
+        ends_here = self.active and end_lane < lanes
+        start_lane = (-lock_pos) % FRAME_LEN
+        starts_here = locked and start_lane < lanes and (not self.active or (ends_here and start_lane > end_lane))
+        erase_now = self.erase_rest or (self.active and (not locked or lock_pos != self.position))
+        out = {"role": [], "erased": np.zeros((2, lanes), dtype=bool), "correction": np.zeros((2, lanes), dtype=np.int64),
+               "swap": np.zeros(lanes, dtype=np.int64), "index": [-1] * lanes}
+        for j in range(lanes):
+            in_old = self.active and j <= end_lane
+            in_new = starts_here and j >= start_lane
+            if not (in_old or in_new):
+                out["role"].append(None)
+                continue
+            index = (self.position + j) % FRAME_LEN if in_old else j - start_lane
+            out["index"][j] = index
+            out["swap"][j] = self.frame_swap if in_old else self.swap
+            if index < TRAIN_LEN:
+                role = "training"
+            elif index % SPACING == 0:
+                role = "pilot"
+            else:
+                role = "payload"
+            out["role"].append(role)
+            slot = index_slot(index)
+            for p in range(2):
+                if in_new:
+                    out["correction"][p, j] = self.table[0][p][0]
+                    continue
+                entry = self.table[slot][p]
+                after = self.table[(slot + 1) % SLOTS][p]
+                out["correction"][p, j] = entry[0]
+                erased = erase_now
+                if role == "payload":
+                    erased = erased or entry[1] or after[1] or entry[2] or after[2] or entry[0] != after[0]
+                out["erased"][p, j] = bool(erased)
+        if starts_here:
+            self.active = True
+            self.position = lanes - start_lane
+            self.erase_rest = False
+            self.frame_swap = self.swap
+        elif ends_here:
+            self.active = False
+            self.erase_rest = False
+        elif self.active:
+            self.position = (self.position + lanes) % FRAME_LEN
+            self.erase_rest = erase_now
+        return out
+
+    def run(self, schedule, controls):
+        """schedule: list of (cycle, block) with block arrays re, im, phase, decision (pol, lane).
+
+        controls(cycle) returns (frame_run, frame_warm). Returns the expected output blocks in order.
+        """
+        lanes = self.lanes
+        input_pos = 0
+        input_swap = 0
+        input_aligned = False
+        blocks = []
+        for number, (cycle, block) in enumerate(schedule):
+            entry = dict(block)
+            entry["cycle"] = cycle
+            entry["number"] = number % 256
+            blocks.append(entry)
+        chain_at = {b["cycle"] + CHAIN_STAGE + 1: b for b in blocks}
+        by_cycle = {b["cycle"]: b for b in blocks}
+        outputs = []
+        next_output = 0
+        for cycle in range(blocks[-1]["cycle"] + 2):
+            # chain stage
+            frame_run, frame_warm = controls(cycle)
+            lost_now = self.state == "locked" and any(sum(c.history) >= LOST_COUNT for c in self.chains)
+            block = chain_at.get(cycle)
+            realign = None
+            if not frame_run or lost_now:
+                self.lock_lost += int(lost_now)
+                self.state = "search"
+                if block is not None:
+                    self.next_pos = (self.next_pos + lanes) % FRAME_LEN
+                    self.next_block = (block["number"] + 1) % 256
+            elif block is not None:
+                realign = self.chain_block(block, frame_warm)
+            # input side
+            b = by_cycle.get(cycle)
+            if b is not None:
+                b["corr"] = self.correlate(b["decision"])
+                b["aligned"] = input_aligned and realign is None
+                b["carried_pos"] = input_pos
+                b["pilots"] = self.measure_factory(b, input_pos, input_swap)
+            if realign is not None:
+                delta, swap = realign
+                input_pos = (input_pos + delta) % FRAME_LEN
+                input_swap = swap
+                input_aligned = True
+                for other in blocks:
+                    if block["cycle"] < other["cycle"] < cycle:
+                        other["aligned"] = False
+            if b is not None:
+                input_pos = (input_pos + lanes) % FRAME_LEN
+            # marking sees the chain state registered at the end of this cycle
+            while next_output + self.delay < len(blocks) and blocks[next_output + self.delay]["cycle"] + 1 == cycle:
+                marked = self.mark(blocks[next_output])
+                marked["block"] = blocks[next_output]
+                outputs.append(marked)
+                next_output += 1
+        return outputs

@@ -1,0 +1,114 @@
+"""Symbol streams for the frame unit tests: frames, quadrant slips, phase jumps and pilot errors."""
+
+import math
+
+import numpy as np
+
+from frame_model import FRAME_LEN, PILOT, SPACING, TRAIN_LEN, TRAINING, label_quadrant
+
+AMPLITUDE = 200
+FLAG_SAT = 0
+FLAG_LOW_POWER = 1
+FLAG_TRAINING = 2
+FLAG_PILOT = 3
+FLAG_PAYLOAD = 4
+FLAG_ERASED = 5
+FLAG_FIRST = 6
+FLAG_LAST = 7
+
+
+def pilot_symbol(index):
+    """Frame index of pilot k is 64 + 32 k."""
+    return TRAIN_LEN + SPACING * index
+
+
+class Stream:
+    """Transmitted frames on both polarizations and what the carrier-phase estimator hands on.
+
+    offsets: starting quadrant offset of each received polarization. slips: (symbol, pol, m), the
+    estimator's quadrant reference moves by m from that symbol on. errors: {(symbol, pol): angle}, an
+    extra angle on one symbol. jumps: (symbol, pol, angle), the carrier jumps and the estimate follows
+    modulo a quarter turn four symbols later.
+    """
+
+    def __init__(self, rng, length, start, swap=False, offsets=(0, 0), slips=(), errors=None, jumps=(),
+                 bpsk=False, drift=0.002):
+        self.length = length
+        self.start = start
+        self.bpsk = bpsk
+        index = (start + np.arange(length)) % FRAME_LEN
+        self.index = index
+        tx = np.zeros((2, length), dtype=np.int64)
+        for p in range(2):
+            payload = rng.integers(0, 4, length)
+            if bpsk:
+                payload = 2 * (payload & 1)
+            for n in range(length):
+                f = index[n]
+                if f < TRAIN_LEN:
+                    tx[p, n] = label_quadrant(TRAINING[p][f], bpsk)
+                elif f % SPACING == 0:
+                    tx[p, n] = label_quadrant(PILOT[p][(f - TRAIN_LEN) // SPACING], bpsk)
+                else:
+                    tx[p, n] = payload[n]
+        self.tx = tx
+        errors = errors or {}
+        # received polarization r carries transmitted polarization r ^ swap
+        self.re = np.zeros((2, length), dtype=np.int64)
+        self.im = np.zeros((2, length), dtype=np.int64)
+        self.phase = np.zeros((2, length), dtype=np.int64)
+        self.decision = np.zeros((2, length), dtype=np.int64)
+        self.offset = np.zeros((2, length), dtype=np.int64)
+        base = rng.uniform(0, 2 * math.pi, 2)
+        for r in range(2):
+            source = r ^ int(swap)
+            quadrant = np.full(length, offsets[r], dtype=np.int64)
+            true_phase = base[r] + drift * np.arange(length)
+            for symbol, pol, m in slips:
+                if pol == r:
+                    quadrant[symbol:] += m
+            for symbol, pol, angle in jumps:
+                if pol == r:
+                    true_phase[symbol:] += angle
+                    m = int(round(angle / (math.pi / 2)))
+                    quadrant[symbol + 4:] += m
+            self.offset[r] = quadrant & 3
+            symbol_angle = (math.pi / 2) * tx[source] + (0 if bpsk else math.pi / 4)
+            noise = np.array([errors.get((n, r), 0.0) for n in range(length)])
+            angle = symbol_angle + true_phase + noise
+            self.re[r] = np.round(AMPLITUDE * np.cos(angle)).astype(np.int64)
+            self.im[r] = np.round(AMPLITUDE * np.sin(angle)).astype(np.int64)
+            estimate = true_phase - (math.pi / 2) * quadrant
+            # before the estimate catches up with a jump it still holds the old phase
+            for symbol, pol, a in jumps:
+                if pol == r:
+                    estimate[symbol:symbol + 4] -= a
+            field = np.round(estimate / (2 * math.pi) * 1024).astype(np.int64) & 1023
+            self.phase[r] = field
+            seen = np.arctan2(self.im[r], self.re[r]) - field * (2 * math.pi / 1024)
+            if bpsk:
+                self.decision[r] = np.where(np.cos(seen) >= 0, 0, 2)
+            else:
+                self.decision[r] = np.floor(np.mod(seen, 2 * math.pi) / (math.pi / 2)).astype(np.int64) & 3
+
+    def blocks(self, lanes):
+        """Split into blocks of lanes symbols; a trailing partial block is dropped."""
+        result = []
+        for b in range(self.length // lanes):
+            part = slice(b * lanes, (b + 1) * lanes)
+            result.append({
+                "re": self.re[:, part], "im": self.im[:, part], "phase": self.phase[:, part],
+                "decision": self.decision[:, part], "first": b * lanes,
+            })
+        return result
+
+
+def cadence(rng, count, period=9, extra=0.03):
+    """Input cycles of count blocks: one bubble every period cycles and a few random ones."""
+    cycles = []
+    cycle = 0
+    while len(cycles) < count:
+        if cycle % period != period - 1 and rng.random() >= extra:
+            cycles.append(cycle)
+        cycle += 1
+    return cycles

@@ -1,0 +1,406 @@
+"""Unit tests of the frame and pilot unit against its reference model."""
+
+import math
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from frame_model import FRAME_LEN, SPACING, TRAIN_LEN, FrameModel, delay_blocks
+from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_PAYLOAD, FLAG_PILOT, FLAG_TRAINING,
+                            Stream, cadence, pilot_symbol)
+
+SYM_W = 10
+PHASE_W = 10
+FLAGS_W = 8
+WATCHDOG = int(os.environ.get("SCV_TIMEOUT_CYCLES", "200000"))
+
+
+def pack(values, width):
+    """Pack a (pol, lane[, iq]) array, last index fastest, into one integer."""
+    flat = np.asarray(values).reshape(-1)
+    word = 0
+    mask = (1 << width) - 1
+    for k, v in enumerate(flat):
+        word |= (int(v) & mask) << (k * width)
+    return word
+
+
+def unpack(word, count, width, signed=False):
+    mask = (1 << width) - 1
+    out = []
+    for k in range(count):
+        v = (word >> (k * width)) & mask
+        if signed and v >> (width - 1):
+            v -= 1 << width
+        out.append(v)
+    return np.array(out, dtype=np.int64)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.lanes = int(dut.LANES.value)
+        self.cycle = 0
+        self.events = {"slip": 0, "lost": 0, "boundary": 0, "pilot": [0, 0], "error": [0, 0]}
+        self.locked_trace = []
+
+    async def start(self):
+        self.dut.rst_n.value = 0
+        self.dut.in_valid.value = 0
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        await self.reset()
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.in_valid.value = 0
+        dut.frame_run.value = 0
+        dut.frame_warm.value = 0
+        dut.bpsk.value = 0
+        dut.miss_limit.value = 3
+        dut.in_tag.value = 0
+        dut.in_data.value = 0
+        dut.in_phase.value = 0
+        dut.in_decision.value = 0
+        dut.in_flags.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.out_valid.value) == 0, "output valid during reset"
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def run(self, stream, schedule_cycles, controls, bpsk=False, miss_limit=3):
+        """Drive the stream's blocks on the given cycles and return the output blocks."""
+        dut = self.dut
+        lanes = self.lanes
+        blocks = stream.blocks(lanes)[:len(schedule_cycles)]
+        by_cycle = dict(zip(schedule_cycles, range(len(blocks))))
+        outputs = []
+        last = schedule_cycles[len(blocks) - 1] + 8
+        dut.bpsk.value = int(bpsk)
+        dut.miss_limit.value = miss_limit
+        assert last < WATCHDOG, "watchdog"
+        for cycle in range(last):
+            run, warm = controls(cycle)
+            dut.frame_run.value = int(run)
+            dut.frame_warm.value = int(warm)
+            number = by_cycle.get(cycle)
+            if number is None:
+                dut.in_valid.value = 0
+            else:
+                b = blocks[number]
+                data = np.stack([b["re"], b["im"]], axis=-1)
+                dut.in_valid.value = 1
+                dut.in_tag.value = number & 0xFF
+                dut.in_data.value = pack(data, SYM_W)
+                dut.in_phase.value = pack(b["phase"], PHASE_W)
+                dut.in_decision.value = pack(b["decision"], 2)
+                dut.in_flags.value = 0
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.out_valid.value):
+                outputs.append({
+                    "tag": int(dut.out_tag.value),
+                    "data": unpack(int(dut.out_data.value), 2 * lanes * 2, SYM_W, True).reshape(2, lanes, 2),
+                    "phase": unpack(int(dut.out_phase.value), 2 * lanes, PHASE_W).reshape(2, lanes),
+                    "decision": unpack(int(dut.out_decision.value), 2 * lanes, 2).reshape(2, lanes),
+                    "flags": unpack(int(dut.out_flags.value), 2 * lanes, FLAGS_W).reshape(2, lanes),
+                })
+            self.events["slip"] += int(dut.slip_event.value)
+            self.events["lost"] += int(dut.lock_lost.value)
+            self.events["boundary"] += int(dut.frame_boundary.value)
+            for p in range(2):
+                self.events["pilot"][p] += (int(dut.pilot_event.value) >> p) & 1
+                self.events["error"][p] += (int(dut.pilot_error.value) >> p) & 1
+            self.locked_trace.append(int(dut.frame_locked.value))
+            await FallingEdge(dut.clk)
+        dut.in_valid.value = 0
+        model = FrameModel(lanes, bpsk=bpsk, miss_limit=miss_limit)
+        expected = model.run(list(zip(schedule_cycles, blocks)), controls)
+        return model, outputs, expected, blocks
+
+
+def compare(bench, stream, model, outputs, expected, blocks):
+    """Every output block against the model, then against the transmitted symbols."""
+    lanes = bench.lanes
+    delay = delay_blocks(lanes)
+    assert len(outputs) == len(expected) == len(blocks) - delay, (len(outputs), len(expected), len(blocks))
+    rotated = 0
+    for o, (got, want) in enumerate(zip(outputs, expected)):
+        assert got["tag"] == (o + delay) & 0xFF, f"block {o}: tag {got['tag']}"
+        b = blocks[o]
+        for j in range(lanes):
+            role = want["role"][j]
+            for p in range(2):
+                flags = got["flags"][p, j]
+                source = p ^ int(want["swap"][j])
+                corr = int(want["correction"][p, j])
+                where = f"block {o} lane {j} pol {p} index {want['index'][j]}"
+                assert bool(flags >> FLAG_TRAINING & 1) == (role == "training"), where
+                assert bool(flags >> FLAG_PILOT & 1) == (role == "pilot"), where
+                assert bool(flags >> FLAG_PAYLOAD & 1) == (role == "payload"), where
+                assert bool(flags >> FLAG_FIRST & 1) == (want["index"][j] == 0), where
+                assert bool(flags >> FLAG_LAST & 1) == (want["index"][j] == FRAME_LEN - 1), where
+                assert bool(flags >> FLAG_ERASED & 1) == bool(want["erased"][p, j]), where
+                assert got["decision"][p, j] == (int(b["decision"][source, j]) - corr) & 3, where
+                assert got["phase"][p, j] == (int(b["phase"][source, j]) + 256 * corr) & 1023, where
+                assert got["data"][p, j, 0] == b["re"][source, j] and got["data"][p, j, 1] == b["im"][source, j], where
+                if role == "payload" and not flags >> FLAG_ERASED & 1:
+                    n = b["first"] + j
+                    if got["decision"][p, j] != stream.tx[p, n]:
+                        rotated += 1
+    assert rotated == 0, f"{rotated} rotated payload symbols left without an erasure mark"
+
+
+def erased_intervals(outputs, expected, pol):
+    """(frame number, interval) pairs with an erased payload symbol on one output polarization."""
+    seen = set()
+    frame = 0
+    for got, want in zip(outputs, expected):
+        for j, index in enumerate(want["index"]):
+            if index == 0:
+                frame += 1
+            if want["role"][j] == "payload" and got["flags"][pol, j] >> FLAG_ERASED & 1:
+                seen.add((frame, (index - TRAIN_LEN) // SPACING))
+    return seen
+
+
+def always_run(cycle):
+    return True, False
+
+
+def frames_cycles(rng, stream, lanes):
+    return cadence(rng, stream.length // lanes)
+
+
+async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=False, miss_limit=3, bench=None,
+                   **kwargs):
+    if bench is None:
+        bench = Bench(dut)
+        await bench.start()
+    else:
+        await bench.reset()
+    rng = np.random.default_rng(seed)
+    lanes = bench.lanes
+    if start is None:
+        start = FRAME_LEN - 300
+    stream = Stream(rng, int(frames * FRAME_LEN), start, bpsk=bpsk, **kwargs)
+    cycles = frames_cycles(rng, stream, lanes)
+    model, outputs, expected, blocks = await bench.run(stream, cycles, controls, bpsk=bpsk, miss_limit=miss_limit)
+    compare(bench, stream, model, outputs, expected, blocks)
+    assert any(0 in want["index"] for want in expected), "no frame left the unit"
+    assert bench.events["slip"] == model.slips, (bench.events["slip"], model.slips)
+    assert bench.events["lost"] == model.lock_lost, (bench.events["lost"], model.lock_lost)
+    return bench, stream, model, outputs, expected
+
+
+def symbol_of(start, frame, index):
+    """Stream position of frame index `index` in the `frame`-th frame after the stream start."""
+    return (FRAME_LEN - start) % FRAME_LEN + frame * FRAME_LEN + index
+
+
+@cocotb.test()
+async def test_training_every_lane(dut):
+    """Lock at every lane offset of the last training symbol, with swap and each quadrant offset."""
+    lanes = int(dut.LANES.value)
+    # every lane in the reduced build, the lanes around the pilot grid and the block edges otherwise
+    chosen = range(lanes) if lanes <= 16 else (0, 1, 2, 31, 32, 33, 62, 63, 64)
+    for lane in chosen:
+        start = (FRAME_LEN - 4 * lanes - (TRAIN_LEN - 1 - lane)) % FRAME_LEN
+        swap = bool(lane & 1)
+        offsets = (lane % 4, (lane + 1 + lane // 4) % 4)
+        bench, stream, model, outputs, expected = await scenario(
+            dut, 100 + lane, frames=2.2, start=start, swap=swap, offsets=offsets)
+        assert model.locks == 1 and bench.locked_trace[-1] == 1
+        assert bench.events["boundary"] >= 1
+        assert int(dut.pol_swap.value) == int(swap)
+        assert int(dut.quadrant_x.value) == offsets[int(swap)]
+        assert int(dut.quadrant_y.value) == offsets[1 - int(swap)]
+        assert not erased_intervals(outputs, expected, 0) and not erased_intervals(outputs, expected, 1)
+
+
+@cocotb.test()
+async def test_slip_mid_interval(dut):
+    """A +1 slip on X and a -1 slip on Y, each in the middle of one interval, erase one interval each."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(20) + 13), 0, 1), (symbol_of(start, 1, pilot_symbol(57) + 5), 1, -1)]
+    bench, stream, model, outputs, expected = await scenario(dut, 2, start=start, slips=slips)
+    assert model.slips == 2
+    assert len(erased_intervals(outputs, expected, 0)) == 1
+    assert len(erased_intervals(outputs, expected, 1)) == 1
+
+
+@cocotb.test()
+async def test_slip_and_back(dut):
+    """A slip from symbol 100 to 139 spans pilot 128 only: the two intervals around it are erased."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, 100), 0, 1), (symbol_of(start, 1, 140), 0, -1)]
+    bench, stream, model, outputs, expected = await scenario(dut, 3, start=start, slips=slips)
+    assert model.slips == 0
+    assert erased_intervals(outputs, expected, 0) == {(1, 1), (1, 2)}
+    assert len(erased_intervals(outputs, expected, 1)) == 0
+
+
+@cocotb.test()
+async def test_slip_back_between_pilots(dut):
+    """A half-turn slip from symbol 2000 to 2009 touches no pilot. Nothing can see it, so its ten
+    symbols leave rotated and unerased, and the ground-truth check fails."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, 2000), 1, 2), (symbol_of(start, 1, 2010), 1, -2)]
+    await scenario(dut, 3, start=start, slips=slips)
+
+
+@cocotb.test()
+async def test_isolated_pilot_errors(dut):
+    """Single wrong pilots erase the two intervals around them and confirm nothing."""
+    start = FRAME_LEN - 300
+    errors = {}
+    for k, pol, angle in ((10, 0, 1.2), (40, 1, -1.3), (90, 0, 2.9)):
+        errors[(symbol_of(start, 1, pilot_symbol(k)), pol)] = angle
+    bench, stream, model, outputs, expected = await scenario(dut, 4, start=start, errors=errors)
+    assert model.slips == 0
+    assert erased_intervals(outputs, expected, 0) == {(1, 9), (1, 10), (1, 89), (1, 90)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 39), (1, 40)}
+
+
+@cocotb.test()
+async def test_slip_on_block_boundary(dut):
+    """The confirming pilot sits in the first and in the last lane of a block."""
+    lanes = int(dut.LANES.value)
+    start = FRAME_LEN - 300
+    offset0 = (FRAME_LEN - start) % FRAME_LEN
+    for wanted in (0, lanes - 1):
+        k = next(k for k in range(30, 120) if (offset0 + FRAME_LEN + pilot_symbol(k + 1)) % lanes == wanted)
+        slip = symbol_of(start, 1, pilot_symbol(k) - 1)
+        bench, stream, model, outputs, expected = await scenario(dut, 5 + wanted, start=start, slips=[(slip, 0, 1)])
+        assert model.slips == 1
+        assert erased_intervals(outputs, expected, 0) == {(1, k - 1)}
+
+
+@cocotb.test()
+async def test_consecutive_slips(dut):
+    """Slips in two neighbouring intervals erase those two intervals and no others."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(30) + 10), 0, 1), (symbol_of(start, 1, pilot_symbol(31) + 10), 0, 1)]
+    bench, stream, model, outputs, expected = await scenario(dut, 6, start=start, slips=slips)
+    assert erased_intervals(outputs, expected, 0) == {(1, 30), (1, 31)}
+
+
+@cocotb.test()
+async def test_pi_slip_both_signs(dut):
+    """A half-turn slip whose pilot errors wrap to both signs is confirmed."""
+    start = FRAME_LEN - 300
+    slip = symbol_of(start, 1, pilot_symbol(50) + 7)
+    errors = {(symbol_of(start, 1, pilot_symbol(51)), 1): 0.3, (symbol_of(start, 1, pilot_symbol(52)), 1): -0.3}
+    bench, stream, model, outputs, expected = await scenario(dut, 7, start=start, slips=[(slip, 1, 2)],
+                                                             errors=errors)
+    assert model.slips == 1
+    assert erased_intervals(outputs, expected, 1) == {(1, 50)}
+
+
+@cocotb.test()
+async def test_third_pilot(dut):
+    """A quarter-turn slip with small pilot margins needs the third pilot, and still erases one interval."""
+    start = FRAME_LEN - 300
+    slip = symbol_of(start, 1, pilot_symbol(70) + 3)
+    errors = {}
+    # residual t = 2 e - pi/2 on each pilot: 0.20 pi, 0.25 pi, 0.35 pi against pi/2
+    for k, t in ((71, 0.20), (72, 0.25), (73, 0.35)):
+        target = (t * math.pi + math.pi / 2) / 2
+        errors[(symbol_of(start, 1, pilot_symbol(k)), 0)] = target - math.pi / 2
+    bench, stream, model, outputs, expected = await scenario(dut, 8, start=start, slips=[(slip, 0, 1)],
+                                                             errors=errors, drift=0.0)
+    assert model.slips == 1
+    assert erased_intervals(outputs, expected, 0) == {(1, 70)}
+
+
+@cocotb.test()
+async def test_phase_jump(dut):
+    """A 100 degree carrier jump that the estimator follows modulo a quarter turn."""
+    start = FRAME_LEN - 300
+    jump = symbol_of(start, 1, pilot_symbol(33) + 12)
+    bench, stream, model, outputs, expected = await scenario(dut, 9, start=start,
+                                                             jumps=[(jump, 0, math.radians(100))])
+    assert model.slips == 1
+    assert erased_intervals(outputs, expected, 0) == {(1, 33)}
+
+
+@cocotb.test()
+async def test_noise_keeps_lock(dut):
+    """Isolated pilot errors just past the decision boundary, one in twelve pilots, never lose lock."""
+    start = FRAME_LEN - 300
+    rng = np.random.default_rng(10)
+    errors = {}
+    for k in range(0, 126):
+        for pol in range(2):
+            if rng.random() < 1 / 12:
+                errors[(symbol_of(start, 1, pilot_symbol(k)), pol)] = rng.choice([-1, 1]) * (math.pi / 4 + 0.1)
+                errors[(symbol_of(start, 2, pilot_symbol(k)), pol)] = rng.choice([-1, 1]) * (math.pi / 4 + 0.1)
+    bench, stream, model, outputs, expected = await scenario(dut, 10, frames=3.3, start=start, errors=errors)
+    assert bench.events["lost"] == 0 and model.slips == 0
+    assert bench.locked_trace[-1] == 1
+
+
+@cocotb.test()
+async def test_burst_loses_lock(dut):
+    """A burst of wrong pilots causes loss of lock, and the frame is completed with erasures."""
+    start = FRAME_LEN - 300
+    errors = {}
+    for k in range(40, 56):
+        errors[(symbol_of(start, 1, pilot_symbol(k)), 0)] = (1 if k % 2 else -1) * 1.0
+    bench, stream, model, outputs, expected = await scenario(dut, 11, frames=3.3, start=start, errors=errors)
+    assert bench.events["lost"] == 1
+    indices = [i for want in expected for i in want["index"]]
+    assert indices.count(0) - indices.count(FRAME_LEN - 1) in (0, 1) and indices.count(FRAME_LEN - 1) >= 1
+    # the frame that lost lock runs to its end, erased from the loss on
+    tail = [got["flags"][0, j] for got, want in zip(outputs, expected) for j in range(bench.lanes)
+            if want["role"][j] == "payload" and want["index"][j] > FRAME_LEN - 32]
+    assert tail and all(f >> FLAG_ERASED & 1 for f in tail)
+
+
+@cocotb.test()
+async def test_warm_lock(dut):
+    """With frame_warm one strong training word locks; the pilots picked on the old grid are erased."""
+    def warm(cycle):
+        return True, True
+    bench, stream, model, outputs, expected = await scenario(dut, 12, frames=2.3, controls=warm, swap=True,
+                                                             offsets=(2, 1))
+    assert model.locks == 1
+
+
+@cocotb.test()
+async def test_frame_run_drop(dut):
+    """frame_run low in mid-frame: the frame that has begun is completed with erasures."""
+    def controls(cycle):
+        return not (1000 <= cycle < 1100), False
+    bench, stream, model, outputs, expected = await scenario(dut, 13, frames=3.3, controls=controls)
+    indices = [i for want in expected for i in want["index"]]
+    assert indices.count(FRAME_LEN - 1) == indices.count(0) or indices.count(FRAME_LEN - 1) + 1 == indices.count(0)
+
+
+@cocotb.test()
+async def test_bpsk(dut):
+    """BPSK: half-turn offsets and a half-turn slip."""
+    start = FRAME_LEN - 300
+    slip = symbol_of(start, 1, pilot_symbol(80) + 9)
+    bench, stream, model, outputs, expected = await scenario(dut, 14, start=start, bpsk=True, offsets=(2, 0),
+                                                             slips=[(slip, 0, 2)])
+    assert model.slips == 1
+    assert erased_intervals(outputs, expected, 0) == {(1, 80)}
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset while locked drops every output, and traffic in the first cycle after it starts afresh."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(15)
+    stream = Stream(rng, int(1.5 * FRAME_LEN), FRAME_LEN - 300)
+    cycles = frames_cycles(rng, stream, bench.lanes)
+    await bench.run(stream, cycles, always_run)
+    await scenario(dut, 16, frames=2.2, bench=bench)

@@ -1,0 +1,196 @@
+// Output side of the frame unit. Blocks leave the delay line here and get their frame position,
+// role, swap, quadrant correction and erasure from the slip table. A frame starts only while the
+// lock holds and then runs to its last symbol on its own counter, erased from the point where the
+// lock was lost or moved.
+module scv_frame_mark
+  import scv_pkg::*;
+  import scv_frame_pilot_pkg::*;
+#(
+    parameter int LANES = 65
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Block from the delay line
+    input logic in_valid,
+    input logic [TAG_W-1:0] in_tag,
+    input logic [BLK_W-1:0] in_block,
+    input logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] in_data,
+    input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] in_phase,
+    input logic [POLS-1:0][LANES-1:0][1:0] in_decision,
+    input logic [POLS-1:0][LANES-1:0] in_sat,
+    input logic [POLS-1:0][LANES-1:0] in_low_power,
+
+    // Lock and slip table
+    input logic locked,
+    input logic swap,
+    input logic [POS_W-1:0] next_pos,
+    input logic [BLK_W-1:0] next_block,
+    input logic [SLOTS-1:0][POLS-1:0][1:0] table_correction,
+    input logic [SLOTS-1:0][POLS-1:0] table_disagree,
+    input logic [SLOTS-1:0][POLS-1:0] table_suspect,
+
+    output logic out_valid,
+    output logic [TAG_W-1:0] out_tag,
+    output logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] out_data,
+    output logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] out_phase,
+    output logic [POLS-1:0][LANES-1:0][1:0] out_decision,
+    output scv_flags_t [POLS-1:0][LANES-1:0] out_flags
+);
+
+  localparam int READS = (LANES + PILOT_SPACING - 2) / PILOT_SPACING + 2;
+
+  // Frame state of the output side
+  logic active;
+  logic [POS_W-1:0] position;
+  logic erase_rest;
+  logic frame_swap;
+
+  // Where the lock puts this block
+  logic [BLK_W-1:0] distance;
+  logic [POS_W-1:0] lock_pos;
+  logic [POS_W-1:0] end_lane;
+  logic [POS_W-1:0] start_lane;
+  logic ends_here;
+  logic starts_here;
+  logic erase_now;
+
+  assign distance = next_block - in_block;
+  assign lock_pos = next_pos - POS_W'(distance) * POS_W'(LANES);
+  assign end_lane = POS_W'(LAST_INDEX) - position;
+  assign ends_here = active && end_lane < POS_W'(LANES);
+  assign start_lane = -lock_pos;
+  assign starts_here = locked && start_lane < POS_W'(LANES)
+      && (!active || (ends_here && start_lane > end_lane));
+  assign erase_now = erase_rest || (active && (!locked || lock_pos != position));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      position <= '0;
+      erase_rest <= 1'b0;
+      frame_swap <= 1'b0;
+    end else if (in_valid) begin
+      if (starts_here) begin
+        active <= 1'b1;
+        position <= POS_W'(LANES) - start_lane;
+        erase_rest <= 1'b0;
+        frame_swap <= swap;
+      end else if (ends_here) begin
+        active <= 1'b0;
+        erase_rest <= 1'b0;
+      end else if (active) begin
+        position   <= position + POS_W'(LANES);
+        erase_rest <= erase_now;
+      end
+    end
+  end
+
+  // Table entries around this block
+  logic [SLOT_W-1:0] base_slot;
+  logic [READS-1:0][POLS-1:0][1:0] near_correction;
+  logic [READS-1:0][POLS-1:0] near_disagree;
+  logic [READS-1:0][POLS-1:0] near_suspect;
+
+  assign base_slot = index_slot(position);
+
+  always_comb begin
+    for (int r = 0; r < READS; r++) begin
+      logic [SLOT_W-1:0] slot;
+      slot = base_slot + SLOT_W'(r);
+      near_correction[r] = table_correction[slot];
+      near_disagree[r] = table_disagree[slot];
+      near_suspect[r] = table_suspect[slot];
+    end
+  end
+
+  // Role, correction and erasure per lane
+  logic valid_1;
+  logic [TAG_W-1:0] tag_1;
+  logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] data_1;
+  logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] phase_1;
+  logic [POLS-1:0][LANES-1:0][1:0] decision_1;
+  logic [POLS-1:0][LANES-1:0] sat_1;
+  logic [POLS-1:0][LANES-1:0] low_power_1;
+  logic [LANES-1:0] swap_1;
+  scv_flags_t [LANES-1:0] role_1;
+  logic [LANES-1:0][POLS-1:0] erased_1;
+  logic [LANES-1:0][POLS-1:0][1:0] correction_1;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      logic in_old;
+      logic in_new;
+      logic [POS_W-1:0] index;
+      logic [SLOT_W-1:0] near;
+      in_old = active && POS_W'(j) <= end_lane;
+      in_new = starts_here && POS_W'(j) >= start_lane;
+      index  = in_old ? position + POS_W'(j) : POS_W'(j) - start_lane;
+      near   = index_slot(index) - base_slot;
+      if (near > SLOT_W'(READS - 2)) begin
+        near = '0;
+      end
+
+      role_1[j] <= '0;
+      erased_1[j] <= '0;
+      correction_1[j] <= '0;
+      swap_1[j] <= 1'b0;
+      if (in_old || in_new) begin
+        role_1[j].training <= index < POS_W'(TRAIN_LEN);
+        role_1[j].pilot <= index >= POS_W'(FIRST_PILOT) && index[4:0] == '0;
+        role_1[j].payload <= index >= POS_W'(FIRST_PILOT) && index[4:0] != '0;
+        role_1[j].frame_first <= index == '0;
+        role_1[j].frame_last <= index == POS_W'(LAST_INDEX);
+        swap_1[j] <= in_old ? frame_swap : swap;
+      end
+      if (in_new) begin
+        correction_1[j] <= table_correction[0];
+      end else if (in_old) begin
+        correction_1[j] <= near_correction[near];
+        for (int p = 0; p < POLS; p++) begin
+          erased_1[j][p] <= erase_now;
+          if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
+            erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[near+1][p]
+                || near_suspect[near][p] || near_suspect[near+1][p]
+                || near_correction[near][p] != near_correction[near+1][p];
+          end
+        end
+      end
+    end
+    tag_1 <= in_tag;
+    data_1 <= in_data;
+    phase_1 <= in_phase;
+    decision_1 <= in_decision;
+    sat_1 <= in_sat;
+    low_power_1 <= in_low_power;
+  end
+
+  // Swap, then correction of decision and phase
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      for (int p = 0; p < POLS; p++) begin
+        int source;
+        source = p ^ int'(swap_1[j]);
+        out_data[p][j] <= data_1[source][j];
+        out_phase[p][j] <= phase_1[source][j] + {correction_1[j][p], 8'd0};
+        out_decision[p][j] <= decision_1[source][j] - correction_1[j][p];
+        out_flags[p][j] <= role_1[j];
+        out_flags[p][j].erased <= erased_1[j][p];
+        out_flags[p][j].sat <= sat_1[source][j];
+        out_flags[p][j].low_power <= low_power_1[source][j];
+      end
+    end
+    out_tag <= tag_1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_1   <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      valid_1   <= in_valid;
+      out_valid <= valid_1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,365 @@
+// Frame and pilot unit. Training words are searched on the hard decisions of every lane, and once the
+// frame is locked each pilot is judged against the correction in force. Symbols wait in a delay line
+// of DELAY valid blocks so that every pilot that decides the correction or erasure of an interval has
+// been judged before the interval leaves, then get their frame role, swap, correction and erasure.
+module scv_frame_pilot
+  import scv_pkg::*;
+  import scv_frame_pilot_pkg::*;
+#(
+    parameter int LANES = 65,
+    localparam int LANE_W = $clog2(LANES),
+    localparam int SLOTS_PER_BLOCK = (LANES + PILOT_SPACING - 1) / PILOT_SPACING,
+    localparam int LOOKAHEAD = (LANES - 1 + 3 * PILOT_SPACING - 1) / LANES,
+    localparam int DELAY = LOOKAHEAD + CHAIN_STAGE
+) (
+    input logic clk,
+    input logic rst_n,
+    scv_sym_if.sink in,
+    scv_sym_if.source out,
+    scv_ctrl_if.frame_pilot control
+);
+
+  localparam int SYMBOL_W = IQ * SYM_W + PHASE_W + 2 + 2;
+  localparam int WORD_W = POLS * LANES * SYMBOL_W + BLK_W;
+  localparam int DEPTH = DELAY + 1;
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  logic bpsk;
+
+  assign bpsk = control.cfg.modulation == MOD_BPSK;
+
+  // Input register and input-side frame position
+  logic realign;
+  logic [POS_W-1:0] realign_delta;
+  logic realign_swap;
+  logic [POS_W-1:0] input_pos;
+  logic [BLK_W-1:0] input_block;
+  logic input_aligned;
+  logic input_swap;
+
+  logic valid_0;
+  logic [TAG_W-1:0] tag_0;
+  logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] data_0;
+  logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] phase_0;
+  logic [POLS-1:0][LANES-1:0][1:0] decision_0;
+  logic [POLS-1:0][LANES-1:0] sat_0;
+  logic [POLS-1:0][LANES-1:0] low_power_0;
+  logic [POS_W-1:0] pos_0;
+  logic [BLK_W-1:0] block_0;
+  logic aligned_0;
+  logic swap_0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_0 <= 1'b0;
+      aligned_0 <= 1'b0;
+      input_pos <= '0;
+      input_block <= '0;
+      input_aligned <= 1'b0;
+      input_swap <= 1'b0;
+    end else begin
+      valid_0   <= in.valid;
+      aligned_0 <= input_aligned && !realign;
+      if (realign) begin
+        input_aligned <= 1'b1;
+        input_swap <= realign_swap;
+      end
+      input_pos <= input_pos + (realign ? realign_delta : '0) + (in.valid ? POS_W'(LANES) : '0);
+      if (in.valid) begin
+        input_block <= input_block + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_0 <= in.tag;
+    data_0 <= in.data;
+    phase_0 <= in.phase;
+    decision_0 <= in.decision;
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        sat_0[p][j] <= in.flags[p][j].sat;
+        low_power_0[p][j] <= in.flags[p][j].low_power;
+      end
+    end
+    pos_0   <= input_pos;
+    block_0 <= input_block;
+    swap_0  <= input_swap;
+  end
+
+  // Frame boundary at the input
+  logic locked;
+  logic [POS_W-1:0] first_lane;
+
+  assign first_lane = -pos_0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      control.frame_boundary <= 1'b0;
+    end else begin
+      control.frame_boundary <= valid_0 && aligned_0 && locked && first_lane < POS_W'(LANES);
+    end
+  end
+
+  // Training-word search
+  logic detect;
+  logic detect_warm;
+  logic [LANE_W-1:0] detect_lane;
+  logic detect_swap;
+  logic [POLS-1:0][1:0] detect_offset;
+  logic expect_here;
+  logic [1:0][SCORE_W-1:0] expect_score;
+  logic [1:0][POLS-1:0][1:0] expect_offset;
+
+  scv_frame_correlator #(
+      .LANES(LANES)
+  ) u_correlator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bpsk(bpsk),
+      .in_valid(valid_0),
+      .in_decision(decision_0),
+      .in_pos(pos_0),
+      .detect(detect),
+      .detect_warm(detect_warm),
+      .detect_lane(detect_lane),
+      .detect_swap(detect_swap),
+      .detect_offset(detect_offset),
+      .expect_here(expect_here),
+      .expect_score(expect_score),
+      .expect_offset(expect_offset)
+  );
+
+  // Correlator result, position and block number brought to the chain stage
+  typedef struct packed {
+    logic detect;
+    logic detect_warm;
+    logic [LANE_W-1:0] detect_lane;
+    logic detect_swap;
+    logic [POLS-1:0][1:0] detect_offset;
+    logic expect_here;
+    logic [1:0][SCORE_W-1:0] expect_score;
+    logic [1:0][POLS-1:0][1:0] expect_offset;
+  } search_t;
+
+  search_t search[CHAIN_STAGE:CORR_STAGE];
+  logic [POS_W-1:0] pos_pipe[CHAIN_STAGE:1];
+  logic [BLK_W-1:0] block_pipe[CHAIN_STAGE:1];
+
+  assign search[CORR_STAGE] = '{
+          detect: detect,
+          detect_warm: detect_warm,
+          detect_lane: detect_lane,
+          detect_swap: detect_swap,
+          detect_offset: detect_offset,
+          expect_here: expect_here,
+          expect_score: expect_score,
+          expect_offset: expect_offset
+      };
+
+  for (genvar k = CORR_STAGE + 1; k <= CHAIN_STAGE; k++) begin : g_search
+    always_ff @(posedge clk) begin
+      search[k] <= search[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pos_pipe[1]   <= pos_0;
+    block_pipe[1] <= block_0;
+    for (int k = 2; k <= CHAIN_STAGE; k++) begin
+      pos_pipe[k]   <= pos_pipe[k-1];
+      block_pipe[k] <= block_pipe[k-1];
+    end
+  end
+
+  // Pilot angles and slip tests
+  logic check_valid;
+  logic check_aligned;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] slot_offset;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_pair_ok;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_triple_ok;
+
+  scv_frame_pilot_check #(
+      .LANES(LANES)
+  ) u_pilot_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bpsk(bpsk),
+      .realign(realign),
+      .in_valid(valid_0),
+      .in_aligned(aligned_0),
+      .in_swap(swap_0),
+      .in_pos(pos_0),
+      .in_data(data_0),
+      .in_phase(phase_0),
+      .in_decision(decision_0),
+      .out_valid(check_valid),
+      .out_aligned(check_aligned),
+      .out_offset(slot_offset),
+      .out_pair_ok(slot_pair_ok),
+      .out_triple_ok(slot_triple_ok)
+  );
+
+  // Lock and slip chain
+  logic swap;
+  logic [POS_W-1:0] next_pos;
+  logic [BLK_W-1:0] next_block;
+  logic [SLOTS-1:0][POLS-1:0][1:0] table_correction;
+  logic [SLOTS-1:0][POLS-1:0] table_disagree;
+  logic [SLOTS-1:0][POLS-1:0] table_suspect;
+  logic [POLS-1:0][1:0] correction;
+
+  scv_frame_sync #(
+      .LANES(LANES)
+  ) u_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frame_run(control.ctrl.frame_run),
+      .frame_warm(control.ctrl.frame_warm),
+      .miss_limit(control.cfg.frame_miss_limit),
+      .in_valid(check_valid),
+      .in_aligned(check_aligned),
+      .in_pos(pos_pipe[CHAIN_STAGE]),
+      .in_block(block_pipe[CHAIN_STAGE]),
+      .detect(search[CHAIN_STAGE].detect),
+      .detect_warm(search[CHAIN_STAGE].detect_warm),
+      .detect_lane(search[CHAIN_STAGE].detect_lane),
+      .detect_swap(search[CHAIN_STAGE].detect_swap),
+      .detect_offset(search[CHAIN_STAGE].detect_offset),
+      .expect_here(search[CHAIN_STAGE].expect_here),
+      .expect_score(search[CHAIN_STAGE].expect_score),
+      .expect_offset(search[CHAIN_STAGE].expect_offset),
+      .slot_offset(slot_offset),
+      .slot_pair_ok(slot_pair_ok),
+      .slot_triple_ok(slot_triple_ok),
+      .realign(realign),
+      .realign_delta(realign_delta),
+      .realign_swap(realign_swap),
+      .locked(locked),
+      .swap(swap),
+      .next_pos(next_pos),
+      .next_block(next_block),
+      .table_correction(table_correction),
+      .table_disagree(table_disagree),
+      .table_suspect(table_suspect),
+      .correction(correction),
+      .lock_lost(control.lock_lost),
+      .slip_event(control.slip_event),
+      .pilot_event(control.pilot_event),
+      .pilot_error(control.pilot_error)
+  );
+
+  assign control.frame_locked = locked;
+  assign control.quadrant_x = correction[POL_X];
+  assign control.quadrant_y = correction[POL_Y];
+  assign control.pol_swap = swap;
+
+  // Delay line, DELAY valid blocks
+  logic [WORD_W-1:0] write_word;
+  logic [WORD_W-1:0] read_word;
+  logic [ADDR_W-1:0] write_addr;
+  logic [ADDR_W-1:0] read_addr;
+  logic [$clog2(DELAY+1)-1:0] fill;
+  logic filled;
+
+  always_comb begin
+    write_word = '0;
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        write_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W] = {
+          data_0[p][j], phase_0[p][j], decision_0[p][j], sat_0[p][j], low_power_0[p][j]
+        };
+      end
+    end
+    write_word[WORD_W-1-:BLK_W] = block_0;
+  end
+
+  assign filled = fill == ($clog2(DELAY + 1))'(DELAY);
+  assign read_addr = (write_addr == ADDR_W'(DEPTH - 1)) ? '0 : write_addr + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_addr <= '0;
+      fill <= '0;
+    end else if (valid_0) begin
+      write_addr <= read_addr;
+      if (!filled) begin
+        fill <= fill + 1'b1;
+      end
+    end
+  end
+
+  scv_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WORD_W)
+  ) u_delay (
+      .clk(clk),
+      .write(valid_0),
+      .write_addr(write_addr),
+      .wdata(write_word),
+      .read(valid_0),
+      .read_addr(read_addr),
+      .rdata(read_word)
+  );
+
+  logic read_valid;
+  logic [TAG_W-1:0] read_tag;
+  logic [BLK_W-1:0] read_block;
+  logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] read_data;
+  logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] read_phase;
+  logic [POLS-1:0][LANES-1:0][1:0] read_decision;
+  logic [POLS-1:0][LANES-1:0] read_sat;
+  logic [POLS-1:0][LANES-1:0] read_low_power;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= valid_0 && filled;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_tag <= tag_0;
+  end
+
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        {read_data[p][j], read_phase[p][j], read_decision[p][j], read_sat[p][j],
+         read_low_power[p][j]} = read_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W];
+      end
+    end
+    read_block = read_word[WORD_W-1-:BLK_W];
+  end
+
+  // Marking and correction
+  scv_frame_mark #(
+      .LANES(LANES)
+  ) u_mark (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_valid),
+      .in_tag(read_tag),
+      .in_block(read_block),
+      .in_data(read_data),
+      .in_phase(read_phase),
+      .in_decision(read_decision),
+      .in_sat(read_sat),
+      .in_low_power(read_low_power),
+      .locked(locked),
+      .swap(swap),
+      .next_pos(next_pos),
+      .next_block(next_block),
+      .table_correction(table_correction),
+      .table_disagree(table_disagree),
+      .table_suspect(table_suspect),
+      .out_valid(out.valid),
+      .out_tag(out.tag),
+      .out_data(out.data),
+      .out_phase(out.phase),
+      .out_decision(out.decision),
+      .out_flags(out.flags)
+  );
+
+endmodule

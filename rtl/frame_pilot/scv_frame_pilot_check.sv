@@ -1,0 +1,232 @@
+// Pilot checker. The lanes that sit on the 32-symbol pilot grid are picked out of each block, their
+// angle against the expected pilot is measured, and for every possible correction the pair and
+// triple slip tests against the previous pilots are evaluated ahead of the slip chain, so the chain
+// itself only selects precomputed bits.
+module scv_frame_pilot_check
+  import scv_pkg::*;
+  import scv_frame_pilot_pkg::*;
+#(
+    parameter int LANES = 65,
+    localparam int SLOTS_PER_BLOCK = (LANES + PILOT_SPACING - 1) / PILOT_SPACING
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic bpsk,
+    input logic realign,
+
+    input logic in_valid,
+    input logic in_aligned,
+    input logic in_swap,
+    input logic [POS_W-1:0] in_pos,
+    input logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] in_data,
+    input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] in_phase,
+    input logic [POLS-1:0][LANES-1:0][1:0] in_decision,
+
+    output logic out_valid,
+    output logic out_aligned,
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] out_offset,
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_pair_ok,
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_triple_ok
+);
+
+  localparam int LAST = CHAIN_STAGE;
+  localparam int ANGLE_STAGE = 7;
+
+  typedef struct packed {
+    logic [SLOTS_PER_BLOCK-1:0] slot_valid;
+    logic [SLOTS_PER_BLOCK-1:0][POS_W-1:0] index;
+    logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] offset;
+  } meta_t;
+
+  logic [LAST:1] valid;
+  logic [LAST:1] aligned;
+  meta_t meta[LAST:1];
+
+  // Block valid and alignment, cleared in flight when the frame alignment moves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid   <= '0;
+      aligned <= '0;
+    end else begin
+      valid   <= {valid[LAST-1:1], in_valid};
+      aligned <= realign ? '0 : {aligned[LAST-1:1], in_aligned};
+    end
+  end
+
+  // Lane select on the pilot grid
+  logic [4:0] first_lane;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][IQ-1:0][SYM_W-1:0] pick_data;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][PHASE_W-1:0] pick_phase;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] pick_decision;
+
+  assign first_lane = 5'(-in_pos);
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+      int lane;
+      lane = int'(first_lane) + PILOT_SPACING * s;
+      meta[1].slot_valid[s] <= lane < LANES;
+      meta[1].index[s] <= in_pos + POS_W'(lane);
+      for (int p = 0; p < POLS; p++) begin
+        int source;
+        source = p ^ int'(in_swap);
+        if (lane < LANES) begin
+          pick_data[p][s] <= in_data[source][lane];
+          pick_phase[p][s] <= in_phase[source][lane];
+          pick_decision[p][s] <= in_decision[source][lane];
+        end else begin
+          pick_data[p][s] <= '0;
+          pick_phase[p][s] <= '0;
+          pick_decision[p][s] <= '0;
+        end
+      end
+    end
+    meta[1].offset <= '0;
+  end
+
+  // Pilot angles
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][11:0] angle;
+
+  for (genvar p = 0; p < POLS; p++) begin : g_pol
+    for (genvar s = 0; s < SLOTS_PER_BLOCK; s++) begin : g_slot
+      scv_frame_cordic u_cordic (
+          .clk(clk),
+          .in_data(pick_data[p][s]),
+          .angle(angle[p][s])
+      );
+    end
+  end
+
+  // Reference angle and hard offset against the pilot table
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][PHASE_W-1:0] reference[ANGLE_STAGE-1:2];
+
+  always_ff @(posedge clk) begin
+    meta[2].slot_valid <= meta[1].slot_valid;
+    meta[2].index <= meta[1].index;
+    for (int p = 0; p < POLS; p++) begin
+      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        logic [1:0] quadrant;
+        quadrant = label_quadrant(pilot_label(p[0], pilot_number(meta[1].index[s])), bpsk);
+        meta[2].offset[p][s] <= pick_decision[p][s] - quadrant;
+        reference[2][p][s]   <= pick_phase[p][s] + {quadrant, ~bpsk, 7'd0};
+      end
+    end
+  end
+
+  for (genvar k = 3; k < ANGLE_STAGE; k++) begin : g_carry
+    always_ff @(posedge clk) begin
+      meta[k] <= meta[k-1];
+      reference[k] <= reference[k-1];
+    end
+  end
+
+  // Angle error against correction 0, rounded to the phase grid
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][PHASE_W-1:0] error_q;
+
+  always_ff @(posedge clk) begin
+    meta[ANGLE_STAGE] <= meta[ANGLE_STAGE-1];
+    for (int p = 0; p < POLS; p++) begin
+      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        error_q[p][s] <= PHASE_W'((angle[p][s] + 12'd2) >> 2) - reference[ANGLE_STAGE-1][p][s];
+      end
+    end
+  end
+
+  // Wrapped magnitude for each correction
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][ABS_W-1:0] magnitude_q;
+
+  always_ff @(posedge clk) begin
+    meta[8] <= meta[7];
+    for (int p = 0; p < POLS; p++) begin
+      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        for (int c = 0; c < 4; c++) begin
+          logic [PHASE_W-1:0] shifted;
+          shifted = error_q[p][s] - {2'(c), 8'd0};
+          magnitude_q[p][s][c] <= shifted[PHASE_W-1] ? ABS_W'(-shifted) : ABS_W'(shifted);
+        end
+      end
+    end
+  end
+
+  // Residual gain t(c) = |e(c)| - |e(offset)|
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][T_W-1:0] gain_q;
+
+  always_ff @(posedge clk) begin
+    meta[9] <= meta[8];
+    for (int p = 0; p < POLS; p++) begin
+      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        for (int c = 0; c < 4; c++) begin
+          gain_q[p][s][c] <= T_W'(magnitude_q[p][s][c])
+              - T_W'(magnitude_q[p][s][meta[8].offset[p][s]]);
+        end
+      end
+    end
+  end
+
+  // Sums with the previous one and two pilots on the grid
+  logic [POLS-1:0][3:0][T_W-1:0] last_gain;
+  logic [POLS-1:0][3:0][T_W-1:0] before_last_gain;
+  logic [POLS-1:0][3:0][T_W-1:0] next_last_gain;
+  logic [POLS-1:0][3:0][T_W-1:0] next_before_last_gain;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][SUM_W-1:0] pair_sum;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][SUM_W-1:0] triple_sum;
+
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int c = 0; c < 4; c++) begin
+        logic [T_W-1:0] previous;
+        logic [T_W-1:0] before_previous;
+        previous = last_gain[p][c];
+        before_previous = before_last_gain[p][c];
+        for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+          pair_sum[p][s][c] = SUM_W'($signed(previous)) + SUM_W'($signed(gain_q[p][s][c]));
+          triple_sum[p][s][c] = SUM_W'($signed(before_previous)) + SUM_W'($signed(previous)) +
+              SUM_W'($signed(gain_q[p][s][c]));
+          if (meta[9].slot_valid[s]) begin
+            before_previous = previous;
+            previous = gain_q[p][s][c];
+          end
+        end
+        next_last_gain[p][c] = previous;
+        next_before_last_gain[p][c] = before_previous;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_gain <= '0;
+      before_last_gain <= '0;
+    end else if (valid[9]) begin
+      last_gain <= next_last_gain;
+      before_last_gain <= next_before_last_gain;
+    end
+  end
+
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][SUM_W-1:0] pair_q;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][SUM_W-1:0] triple_q;
+
+  always_ff @(posedge clk) begin
+    meta[10] <= meta[9];
+    pair_q   <= pair_sum;
+    triple_q <= triple_sum;
+  end
+
+  // Threshold compares
+  always_ff @(posedge clk) begin
+    meta[LAST] <= meta[10];
+    for (int p = 0; p < POLS; p++) begin
+      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        for (int c = 0; c < 4; c++) begin
+          out_pair_ok[p][s][c]   <= $signed(pair_q[p][s][c]) > $signed(SUM_W'(PAIR_LIMIT));
+          out_triple_ok[p][s][c] <= $signed(triple_q[p][s][c]) > $signed(SUM_W'(TRIPLE_LIMIT));
+        end
+      end
+    end
+  end
+
+  assign out_valid   = valid[LAST];
+  assign out_aligned = aligned[LAST];
+  assign out_offset  = meta[LAST].offset;
+
+endmodule

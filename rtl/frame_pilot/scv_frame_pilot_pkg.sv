@@ -1,0 +1,73 @@
+// Frame unit constants, thresholds and table helpers
+package scv_frame_pilot_pkg;
+  import scv_pkg::*;
+
+  localparam int POS_W = 12;
+  localparam int BLK_W = 8;
+  localparam int COUNT7_W = 7;
+  localparam int SCORE_W = 8;
+  localparam int ABS_W = 10;
+  localparam int T_W = 11;
+  localparam int SUM_W = 12;
+  localparam int SLOTS = 64;
+  localparam int SLOT_W = 6;
+  localparam int MISS_W = 4;
+  localparam int HIST = 16;
+
+  // Detection thresholds on the summed match count of both polarizations (128 at most)
+  localparam int TH_COLD = 96;
+  localparam int TH_WARM = 120;
+
+  // Slip confirmation thresholds in phase units (1024 a turn)
+  localparam int PAIR_LIMIT = 256;
+  localparam int TRIPLE_LIMIT = 384;
+
+  // Lock quality
+  localparam int SUSPECT_COUNT = 2;
+  localparam int LOST_COUNT = 8;
+
+  // Pipeline stages counted from the registered input: the chain works on stage CHAIN_STAGE
+  localparam int CORR_STAGE = 4;
+  localparam int CHAIN_STAGE = 11;
+
+  // Pilot and training positions inside the frame
+  localparam int FIRST_PILOT = TRAIN_LEN;
+  localparam int LAST_INDEX = FRAME_LEN - 1;
+  localparam int TW_LAST = TRAIN_LEN - 1;
+
+  // Expected quadrant of a table label, QPSK or BPSK
+  function automatic logic [1:0] label_quadrant(input logic [1:0] label, input logic bpsk);
+    if (bpsk) begin
+      return {label[1], 1'b0};
+    end
+    return gray_to_quadrant(label);
+  endfunction
+
+  function automatic logic [1:0] training_label(input logic pol, input int index);
+    logic [2*TRAIN_LEN-1:0] word;
+    word = pol ? scv_frame_pkg::TRAINING_Y : scv_frame_pkg::TRAINING_X;
+    return word[2*index+:2];
+  endfunction
+
+  function automatic logic [1:0] pilot_label(input logic pol, input logic [6:0] index);
+    logic [2*PILOTS-1:0] word;
+    word = pol ? scv_frame_pkg::PILOT_Y : scv_frame_pkg::PILOT_X;
+    if (int'(index) >= PILOTS) begin
+      return 2'b00;
+    end
+    return word[2*index+:2];
+  endfunction
+
+  // Table slot of a frame index: 0 for the training word, k + 1 for pilot k and its interval
+  function automatic logic [SLOT_W-1:0] index_slot(input logic [POS_W-1:0] index);
+    if (index < POS_W'(FIRST_PILOT)) begin
+      return '0;
+    end
+    return SLOT_W'(((index - POS_W'(FIRST_PILOT)) >> 5) + 1'b1);
+  endfunction
+
+  function automatic logic [6:0] pilot_number(input logic [POS_W-1:0] index);
+    return 7'((index - POS_W'(FIRST_PILOT)) >> 5);
+  endfunction
+
+endpackage

@@ -1,0 +1,407 @@
+// Frame lock and slip chain. The lock state machine works on the correlator result of each block:
+// a cold lock needs a second detection one frame after the first, a warm one a single strong
+// detection. In lock, the training word and every pilot step a per-polarization chain that confirms
+// slips, writes the correction and disagreement of every pilot into a small table for the output
+// side, and keeps the lock-quality history.
+module scv_frame_sync
+  import scv_pkg::*;
+  import scv_frame_pilot_pkg::*;
+#(
+    parameter int LANES = 65,
+    localparam int LANE_W = $clog2(LANES),
+    localparam int SLOTS_PER_BLOCK = (LANES + PILOT_SPACING - 1) / PILOT_SPACING
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic frame_run,
+    input logic frame_warm,
+    input logic [MISS_W-1:0] miss_limit,
+
+    // Block at the chain stage
+    input logic in_valid,
+    input logic in_aligned,
+    input logic [POS_W-1:0] in_pos,
+    input logic [BLK_W-1:0] in_block,
+    input logic detect,
+    input logic detect_warm,
+    input logic [LANE_W-1:0] detect_lane,
+    input logic detect_swap,
+    input logic [POLS-1:0][1:0] detect_offset,
+    input logic expect_here,
+    input logic [1:0][SCORE_W-1:0] expect_score,
+    input logic [1:0][POLS-1:0][1:0] expect_offset,
+    input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] slot_offset,
+    input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_pair_ok,
+    input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_triple_ok,
+
+    // Alignment back to the input side
+    output logic realign,
+    output logic [POS_W-1:0] realign_delta,
+    output logic realign_swap,
+
+    // State for the output side
+    output logic locked,
+    output logic swap,
+    output logic [POS_W-1:0] next_pos,
+    output logic [BLK_W-1:0] next_block,
+    output logic [SLOTS-1:0][POLS-1:0][1:0] table_correction,
+    output logic [SLOTS-1:0][POLS-1:0] table_disagree,
+    output logic [SLOTS-1:0][POLS-1:0] table_suspect,
+
+    // Status
+    output logic [POLS-1:0][1:0] correction,
+    output logic lock_lost,
+    output logic slip_event,
+    output logic [POLS-1:0] pilot_event,
+    output logic [POLS-1:0] pilot_error
+);
+
+  typedef enum logic [1:0] {
+    FRAME_SEARCH,
+    FRAME_CONFIRM,
+    FRAME_LOCKED
+  } frame_state_e;
+
+  typedef struct packed {
+    logic [1:0] correction;
+    logic [1:0] run_length;
+    logic [1:0] run_offset;
+    logic [HIST-1:0] history;
+    logic suspect;
+  } chain_t;
+
+  frame_state_e state;
+  frame_state_e state_d;
+  logic [MISS_W-1:0] misses;
+  logic [MISS_W-1:0] misses_d;
+  logic swap_d;
+  logic [POS_W-1:0] next_pos_d;
+  logic [BLK_W-1:0] next_block_d;
+  chain_t [POLS-1:0] chain;
+  chain_t [POLS-1:0] chain_d;
+  logic [SLOTS-1:0][POLS-1:0][1:0] correction_d;
+  logic [SLOTS-1:0][POLS-1:0] disagree_d;
+  logic [SLOTS-1:0][POLS-1:0] suspect_d;
+  logic lost_now;
+  logic aligned_once;
+  logic aligned_once_d;
+  logic slip_d;
+  logic [POLS-1:0] event_d;
+  logic [POLS-1:0] error_d;
+
+  // Lock quality
+  logic [POLS-1:0] too_many;
+
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      logic [4:0] count;
+      count = '0;
+      for (int k = 0; k < HIST; k++) begin
+        count = count + 5'(chain[p].history[k]);
+      end
+      too_many[p] = count >= 5'(LOST_COUNT);
+    end
+  end
+
+  assign lost_now = (state == FRAME_LOCKED) && (|too_many);
+
+  // Append finalized pilots to the history, oldest first, and update the suspect state
+  function automatic chain_t finalize(input chain_t value, input logic [2:0] bits, input int count);
+    chain_t result;
+    logic [2:0] recent;
+    result = value;
+    for (int k = 0; k < 3; k++) begin
+      if (k < count) begin
+        result.history = {result.history[HIST-2:0], bits[k]};
+      end
+    end
+    recent = 3'(result.history[0]) + 3'(result.history[1]) + 3'(result.history[2])
+        + 3'(result.history[3]);
+    if (recent >= 3'(SUSPECT_COUNT)) begin
+      result.suspect = 1'b1;
+    end else if (recent == 3'd0) begin
+      result.suspect = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Training word and pilot steps of one block
+  always_comb begin
+    logic here;
+    logic [POS_W-1:0] expect_index;
+    logic hit;
+    logic [POLS-1:0][1:0] word_offset;
+    logic start;
+    logic stop;
+    logic word_step;
+    logic word_missed;
+    logic judged;
+    logic [POS_W-1:0] block_pos;
+    logic [4:0] first_lane;
+
+    state_d = state;
+    misses_d = misses;
+    swap_d = swap;
+    next_pos_d = next_pos;
+    next_block_d = next_block;
+    chain_d = chain;
+    correction_d = table_correction;
+    disagree_d = table_disagree;
+    suspect_d = table_suspect;
+    slip_d = 1'b0;
+    event_d = '0;
+    error_d = '0;
+    realign = 1'b0;
+    realign_delta = '0;
+    realign_swap = swap;
+    aligned_once_d = aligned_once;
+    block_pos = next_pos;
+    start = 1'b0;
+    stop = 1'b0;
+    word_step = 1'b0;
+    word_missed = 1'b0;
+
+    expect_index = POS_W'(TW_LAST) - next_pos;
+    here = expect_index < POS_W'(LANES);
+    hit = in_aligned && expect_here && (expect_score[swap] >= SCORE_W'(TH_COLD));
+    word_offset = expect_offset[swap];
+
+    if (in_valid) begin
+      next_pos_d   = next_pos + POS_W'(LANES);
+      next_block_d = in_block + 1'b1;
+    end
+
+    // Lock state machine
+    if (!frame_run || lost_now) begin
+      state_d = FRAME_SEARCH;
+    end else if (in_valid) begin
+      case (state)
+        FRAME_SEARCH: begin
+          if (detect) begin
+            realign = 1'b1;
+            realign_delta = POS_W'(TW_LAST) - POS_W'(detect_lane) - in_pos;
+            realign_swap = detect_swap;
+            swap_d = detect_swap;
+            block_pos = POS_W'(TW_LAST) - POS_W'(detect_lane);
+            next_pos_d = block_pos + POS_W'(LANES);
+            word_offset = detect_offset;
+            if (frame_warm && detect_warm) begin
+              state_d = FRAME_LOCKED;
+              start   = 1'b1;
+            end else begin
+              state_d = FRAME_CONFIRM;
+            end
+          end
+        end
+        FRAME_CONFIRM: begin
+          if (here) begin
+            if (hit) begin
+              state_d = FRAME_LOCKED;
+              start   = 1'b1;
+            end else begin
+              state_d = FRAME_SEARCH;
+            end
+          end
+        end
+        FRAME_LOCKED: begin
+          if (here) begin
+            if (hit) begin
+              misses_d  = '0;
+              word_step = 1'b1;
+            end else if (misses + 1'b1 >= miss_limit) begin
+              state_d = FRAME_SEARCH;
+              stop = 1'b1;
+            end else begin
+              misses_d = misses + 1'b1;
+              word_step = 1'b1;
+              word_missed = 1'b1;
+            end
+          end
+        end
+        default: state_d = FRAME_SEARCH;
+      endcase
+    end
+
+    // A realign that keeps the position and swap leaves the blocks in flight valid
+    if (realign && aligned_once && realign_delta == '0 && realign_swap == swap) begin
+      realign = 1'b0;
+    end
+    if (realign) begin
+      aligned_once_d = 1'b1;
+    end
+
+    // Pilot lanes follow the chain's own position, so a block picked on an old grid still finds its
+    // table slots
+    first_lane = 5'(-block_pos);
+
+    // Pilots picked on the old grid are not judged
+    judged = in_aligned && !realign;
+
+    for (int p = 0; p < POLS; p++) begin
+      if (start) begin
+        misses_d = '0;
+        chain_d[p] = '{
+            correction: word_offset[p],
+            run_length: 2'd0,
+            run_offset: 2'd0,
+            history: '0,
+            suspect: 1'b0
+        };
+        correction_d[0][p] = word_offset[p];
+        disagree_d[0][p] = 1'b0;
+        suspect_d[0][p] = 1'b0;
+        correction_d[SLOTS-1][p] = word_offset[p];
+        disagree_d[SLOTS-1][p] = 1'b0;
+        suspect_d[SLOTS-1][p] = 1'b0;
+      end
+
+      // Training word closes the last interval and may confirm pending pilots
+      if (word_step) begin
+        logic differs;
+        logic confirm;
+        logic [1:0] pending;
+        pending = chain_d[p].run_length;
+        differs = word_offset[p] != chain_d[p].correction;
+        confirm = !word_missed && differs && pending != 2'd0
+            && word_offset[p] == chain_d[p].run_offset;
+        chain_d[p] = finalize(chain_d[p], confirm ? 3'b000 : 3'b111, int'(pending));
+        if (confirm) begin
+          slip_d = 1'b1;
+          correction_d[SLOTS-2][p] = word_offset[p];
+          disagree_d[SLOTS-2][p] = 1'b0;
+          suspect_d[SLOTS-2][p] = chain_d[p].suspect;
+          if (pending == 2'd2) begin
+            correction_d[SLOTS-3][p] = word_offset[p];
+            disagree_d[SLOTS-3][p] = 1'b0;
+            suspect_d[SLOTS-3][p] = chain_d[p].suspect;
+          end
+        end
+        if (!word_missed) begin
+          chain_d[p].correction = word_offset[p];
+        end
+        chain_d[p].run_length = 2'd0;
+        correction_d[SLOTS-1][p] = chain_d[p].correction;
+        disagree_d[SLOTS-1][p] = word_missed;
+        suspect_d[SLOTS-1][p] = chain_d[p].suspect;
+        correction_d[0][p] = chain_d[p].correction;
+        disagree_d[0][p] = word_missed;
+        suspect_d[0][p] = chain_d[p].suspect;
+      end
+
+      // Pilots in lane order
+      if (in_valid && frame_run && !lost_now && !stop && (state == FRAME_LOCKED || start)) begin
+        for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+          logic [POS_W-1:0] index;
+          logic [SLOT_W-1:0] slot;
+          logic [1:0] c;
+          logic [1:0] h;
+          logic [1:0] pending;
+          logic nonzero;
+          logic same;
+          logic triple;
+          logic pair;
+          index = block_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s);
+          slot = index_slot(index);
+          c = chain_d[p].correction;
+          h = slot_offset[p][s];
+          pending = chain_d[p].run_length;
+          nonzero = h != c;
+          same = pending != 2'd0 && h == chain_d[p].run_offset;
+          triple = nonzero && same && pending == 2'd2 && slot_triple_ok[p][s][c];
+          pair = nonzero && same && slot_pair_ok[p][s][c];
+          if (int'(first_lane) + PILOT_SPACING * s < LANES && index >= POS_W'(FIRST_PILOT)) begin
+            if (!judged) begin
+              chain_d[p] = finalize(chain_d[p], 3'b111, int'(pending));
+              chain_d[p].run_length = 2'd0;
+              correction_d[slot][p] = c;
+              disagree_d[slot][p] = 1'b1;
+              suspect_d[slot][p] = chain_d[p].suspect;
+            end else begin
+              event_d[p] = 1'b1;
+              error_d[p] = error_d[p] | nonzero;
+              if (triple || pair) begin
+                slip_d = 1'b1;
+                chain_d[p] = finalize(chain_d[p], triple ? 3'b000 : {2'b00, pending[1]},
+                                      triple ? 3 : int'(pending) + 1);
+                chain_d[p].correction = h;
+                chain_d[p].run_length = 2'd0;
+                correction_d[slot][p] = h;
+                disagree_d[slot][p] = 1'b0;
+                suspect_d[slot][p] = chain_d[p].suspect;
+                correction_d[slot-SLOT_W'(1)][p] = h;
+                disagree_d[slot-SLOT_W'(1)][p] = 1'b0;
+                suspect_d[slot-SLOT_W'(1)][p] = chain_d[p].suspect;
+                if (triple) begin
+                  correction_d[slot-SLOT_W'(2)][p] = h;
+                  disagree_d[slot-SLOT_W'(2)][p] = 1'b0;
+                  suspect_d[slot-SLOT_W'(2)][p] = chain_d[p].suspect;
+                end
+              end else begin
+                if (!nonzero) begin
+                  // Pending pilots first, then this agreeing one
+                  chain_d[p] = finalize(chain_d[p], (pending == 2'd2) ?
+                                        3'b011 : {2'b00, pending[0]}, int'(pending) + 1);
+                  chain_d[p].run_length = 2'd0;
+                end else if (same) begin
+                  chain_d[p] = finalize(chain_d[p], 3'b001, int'(pending == 2'd2));
+                  chain_d[p].run_length = 2'd2;
+                end else begin
+                  chain_d[p] = finalize(chain_d[p], 3'b111, int'(pending));
+                  chain_d[p].run_length = 2'd1;
+                  chain_d[p].run_offset = h;
+                end
+                correction_d[slot][p] = c;
+                disagree_d[slot][p] = nonzero;
+                suspect_d[slot][p] = chain_d[p].suspect;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // State registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= FRAME_SEARCH;
+      aligned_once <= 1'b0;
+      misses <= '0;
+      swap <= 1'b0;
+      next_pos <= '0;
+      next_block <= '0;
+      chain <= '0;
+      table_correction <= '0;
+      table_disagree <= '0;
+      table_suspect <= '0;
+      lock_lost <= 1'b0;
+      slip_event <= 1'b0;
+      pilot_event <= '0;
+      pilot_error <= '0;
+    end else begin
+      state <= state_d;
+      aligned_once <= aligned_once_d;
+      misses <= misses_d;
+      swap <= swap_d;
+      next_pos <= next_pos_d;
+      next_block <= next_block_d;
+      chain <= chain_d;
+      table_correction <= correction_d;
+      table_disagree <= disagree_d;
+      table_suspect <= suspect_d;
+      lock_lost <= lost_now;
+      slip_event <= slip_d;
+      pilot_event <= event_d;
+      pilot_error <= error_d;
+    end
+  end
+
+  assign locked = state == FRAME_LOCKED;
+
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      correction[p] = chain[p].correction;
+    end
+  end
+
+endmodule
