@@ -1,0 +1,243 @@
+"""Unit tests of the soft demapper against its reference model."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from demapper_model import DemapperModel
+
+FRAME_LEN = 4096
+TRAIN_LEN = 64
+SPACING = 32
+PAYLOAD = 3906
+SYM_W = 10
+WATCHDOG = int(os.environ.get("SCV_TIMEOUT_CYCLES", "200000"))
+FLAG_BITS = {"sat": 0, "low_power": 1, "training": 2, "pilot": 3, "payload": 4, "erased": 5, "first": 6,
+             "last": 7}
+
+
+def pack(values, width):
+    flat = np.asarray(values).reshape(-1)
+    word = 0
+    mask = (1 << width) - 1
+    for k, v in enumerate(flat):
+        word |= (int(v) & mask) << (k * width)
+    return word
+
+
+def unpack(word, count, width, signed=False):
+    mask = (1 << width) - 1
+    out = []
+    for k in range(count):
+        v = (word >> (k * width)) & mask
+        if signed and v >> (width - 1):
+            v -= 1 << width
+        out.append(v)
+    return np.array(out, dtype=np.int64)
+
+
+def cadence(rng, count, period=9, extra=0.03):
+    cycles = []
+    cycle = 0
+    while len(cycles) < count:
+        if cycle % period != period - 1 and rng.random() >= extra:
+            cycles.append(cycle)
+        cycle += 1
+    return cycles
+
+
+def make_blocks(rng, lanes, count, start=FRAME_LEN - 200, in_frame=None, erase_rate=0.0, amplitude=160,
+                erase_after=None):
+    """Blocks in the frame unit's output format. in_frame(n) tells whether stream symbol n belongs to
+    a frame that the frame unit emits."""
+    blocks = []
+    for b in range(count):
+        block = {"re": rng.integers(-amplitude, amplitude + 1, (2, lanes)),
+                 "im": rng.integers(-amplitude, amplitude + 1, (2, lanes)),
+                 "phase": rng.integers(0, 1024, (2, lanes)), "flags": [[None] * lanes for _ in range(2)]}
+        for j in range(lanes):
+            n = b * lanes + j
+            index = (start + n) % FRAME_LEN
+            framed = in_frame(n) if in_frame else True
+            for p in range(2):
+                f = {k: False for k in FLAG_BITS}
+                if framed:
+                    f["training"] = index < TRAIN_LEN
+                    f["pilot"] = index >= TRAIN_LEN and index % SPACING == 0
+                    f["payload"] = index >= TRAIN_LEN and index % SPACING != 0
+                    f["first"] = index == 0
+                    f["last"] = index == FRAME_LEN - 1
+                if erase_after is not None and n >= erase_after:
+                    f["erased"] = True
+                if rng.random() < erase_rate:
+                    f[["sat", "low_power", "erased"][int(rng.integers(0, 3))]] = True
+                block["flags"][p][j] = f
+        blocks.append(block)
+    return blocks
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.lanes = int(dut.LANES.value)
+        self.out_lanes = int(dut.OUT_LANES.value)
+
+    async def start(self):
+        self.dut.rst_n.value = 0
+        self.dut.in_valid.value = 0
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        await self.reset()
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.in_valid.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.out_x_valid.value) == 0 and int(dut.out_y_valid.value) == 0
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def run(self, blocks, cycles, scales, bpsk=False):
+        dut = self.dut
+        lanes = self.lanes
+        dut.bpsk.value = int(bpsk)
+        dut.llr_scale.value = scales[0] | (scales[1] << 8)
+        by_cycle = dict(zip(cycles, range(len(blocks))))
+        words = []
+        end = cycles[-1] + 64
+        assert end < WATCHDOG, "watchdog"
+        for cycle in range(end):
+            number = by_cycle.get(cycle)
+            if number is None:
+                dut.in_valid.value = 0
+            else:
+                b = blocks[number]
+                flags = [[sum(int(b["flags"][p][j][k]) << bit for k, bit in FLAG_BITS.items())
+                          for j in range(lanes)] for p in range(2)]
+                dut.in_valid.value = 1
+                dut.in_tag.value = number & 0xFF
+                dut.in_data.value = pack(np.stack([b["re"], b["im"]], axis=-1), SYM_W)
+                dut.in_phase.value = pack(b["phase"], 10)
+                dut.in_decision.value = 0
+                dut.in_flags.value = pack(flags, 8)
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            x_valid = int(dut.out_x_valid.value)
+            assert x_valid == int(dut.out_y_valid.value)
+            if x_valid:
+                start = int(dut.out_x_frame_start.value)
+                assert start == int(dut.out_y_frame_start.value)
+                llrs = np.stack([
+                    unpack(int(dut.out_x_llr.value), self.out_lanes * 2, 4, True).reshape(self.out_lanes, 2),
+                    unpack(int(dut.out_y_llr.value), self.out_lanes * 2, 4, True).reshape(self.out_lanes, 2)])
+                erasure = np.stack([unpack(int(dut.out_x_erasure.value), self.out_lanes, 1),
+                                    unpack(int(dut.out_y_erasure.value), self.out_lanes, 1)])
+                words.append((cycle + 1, start, llrs, erasure))
+            else:
+                assert int(dut.out_x_frame_start.value) == 0
+            await FallingEdge(dut.clk)
+        dut.in_valid.value = 0
+        model = DemapperModel(lanes, self.out_lanes, bpsk)
+        expected = model.run(list(zip(cycles, blocks)), scales)
+        return words, expected
+
+
+def compare(words, expected):
+    assert len(words) == len(expected), (len(words), len(expected))
+    for k, (got, want) in enumerate(zip(words, expected)):
+        assert got[0] == want[0], f"word {k}: cycle {got[0]} against {want[0]}"
+        assert got[1] == want[1], f"word {k}: frame_start"
+        assert np.array_equal(got[2], want[2]), f"word {k}: LLRs\n{got[2]}\n{want[2]}"
+        assert np.array_equal(got[3], want[3]), f"word {k}: erasures"
+        assert not np.any((got[3] == 1) & np.any(got[2] != 0, axis=-1)), f"word {k}: erased lane with LLR"
+
+
+async def scenario(dut, seed, frames=1.3, scales=(200, 90), bpsk=False, bench=None, **kwargs):
+    if bench is None:
+        bench = Bench(dut)
+        await bench.start()
+    else:
+        await bench.reset(cycles=1)
+    rng = np.random.default_rng(seed)
+    count = int(frames * FRAME_LEN) // bench.lanes
+    blocks = make_blocks(rng, bench.lanes, count, **kwargs)
+    cycles = cadence(rng, count)
+    words, expected = await bench.run(blocks, cycles, scales, bpsk)
+    compare(words, expected)
+    return bench, words
+
+
+def frame_words(bench, words):
+    """Words of each complete frame, counted between frame starts."""
+    starts = [k for k, w in enumerate(words) if w[1]]
+    return [b - a for a, b in zip(starts, starts[1:])]
+
+
+@cocotb.test()
+async def test_llr_qpsk(dut):
+    """Rotation, scaling, rounding and saturation of both LLRs, with bubbles on the input."""
+    bench, words = await scenario(dut, 1, frames=2.2, scales=(250, 37))
+    per_frame = -(-PAYLOAD // bench.out_lanes)
+    counts = frame_words(bench, words)
+    assert counts and all(c == per_frame for c in counts)
+
+
+@cocotb.test()
+async def test_llr_bpsk(dut):
+    """BPSK: one LLR from the in-phase part, the second LLR 0."""
+    bench, words = await scenario(dut, 2, bpsk=True, scales=(120, 255))
+    assert all(not np.any(w[2][:, :, 1]) for w in words)
+
+
+@cocotb.test()
+async def test_erasures(dut):
+    """Saturated, low-power and erased symbols give LLR 0 with the erasure bit."""
+    bench, words = await scenario(dut, 3, erase_rate=0.2)
+    assert any(np.any(w[3]) for w in words)
+
+
+@cocotb.test()
+async def test_frame_start_and_padding(dut):
+    """Each frame starts at lane 0 of a new word, and its last word is padded with erased lanes."""
+    bench, words = await scenario(dut, 4, frames=3.2, start=FRAME_LEN - 500)
+    per_frame = -(-PAYLOAD // bench.out_lanes)
+    padding = per_frame * bench.out_lanes - PAYLOAD
+    counts = frame_words(bench, words)
+    assert len(counts) >= 2 and all(c == per_frame for c in counts)
+    starts = [k for k, w in enumerate(words) if w[1]]
+    last = words[starts[1] - 1]
+    assert np.all(last[3][:, bench.out_lanes - padding:] == 1)
+
+
+@cocotb.test()
+async def test_gap_between_frames(dut):
+    """Symbols outside a frame produce no words, and the next frame starts cleanly."""
+    gap = range(100 + FRAME_LEN, 100 + 2 * FRAME_LEN)
+    bench, words = await scenario(dut, 5, frames=4.2, start=FRAME_LEN - 100, in_frame=lambda n: n not in gap)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in mid-frame drops the partial word; traffic right after it packs from lane 0."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(6)
+    blocks = make_blocks(rng, bench.lanes, 300)
+    await bench.run(blocks, cadence(rng, 300), (100, 100))
+    await scenario(dut, 7, frames=1.2, bench=bench)
+
+
+@cocotb.test()
+async def test_frame_completed_erased(dut):
+    """A frame completed after loss of lock arrives erased from some point on and still packs fully."""
+    bench, words = await scenario(dut, 8, frames=2.2, start=FRAME_LEN - 300, erase_after=5000)
+    per_frame = -(-PAYLOAD // bench.out_lanes)
+    counts = frame_words(bench, words)
+    assert counts and all(c == per_frame for c in counts)
+    assert np.all(words[-1][3] == 1)
