@@ -41,6 +41,8 @@ interface scv_ctrl_if;
   logic slip_event;
   logic [POLS-1:0] pilot_event;
   logic [POLS-1:0] pilot_error;
+  logic [POLS-1:0][1:0] pilot_count;
+  logic [POLS-1:0][1:0] pilot_error_count;
   logic [1:0] quadrant_x;
   logic [1:0] quadrant_y;
   logic pol_swap;
@@ -105,6 +107,8 @@ interface scv_ctrl_if;
       output slip_event,
       output pilot_event,
       output pilot_error,
+      output pilot_count,
+      output pilot_error_count,
       output quadrant_x,
       output quadrant_y,
       output pol_swap
@@ -128,6 +132,8 @@ interface scv_ctrl_if;
       input slip_event,
       input pilot_event,
       input pilot_error,
+      input pilot_count,
+      input pilot_error_count,
       input quadrant_x,
       input quadrant_y,
       input pol_swap,

@@ -49,6 +49,9 @@ package scv_pkg;
   localparam int CPE_LAT = 16;
   localparam int CPE_ERR_LAT = 24;
   localparam int DM_LAT = 6;
+  localparam int FP_LAT = 4;
+  localparam int TIMING_LAT = 10;
+  localparam int TIMING_LOOP_LAT = 20;
 
   // Flags that travel with every sample or symbol
   typedef struct packed {
