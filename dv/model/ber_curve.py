@@ -1,0 +1,96 @@
+"""BER of the floating-point model on the static target channel, and the SNR at which it reaches 1e-3."""
+
+import argparse
+import json
+import multiprocessing
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import channel  # noqa: E402
+import frame  # noqa: E402
+import receiver  # noqa: E402
+
+TARGET_BER = 1e-3
+STATIC_JONES = (0.6, 0.25, -0.4)
+STATIC_PDL_ANGLE = 0.35
+
+
+def static_channel(snr_db, seed, pdl_before_noise=False):
+    """Fixed Jones matrix, 3 dB PDL, 2 GHz offset, linewidth times T of 5e-5."""
+    return channel.ChannelConfig(snr_db=snr_db, seed=seed, jones=channel.jones_matrix(*STATIC_JONES), pdl_db=3.0,
+                                 pdl_angle=STATIC_PDL_ANGLE, pdl_before_noise=pdl_before_noise, freq_offset=2e9,
+                                 linewidth_t=5e-5)
+
+
+def run_point(job):
+    snr_db, seed, pdl_before_noise, frames, cpe_n = job
+    link = channel.Channel(static_channel(snr_db, seed, pdl_before_noise))
+    codes = link.samples(2 * frame.FRAME_LEN * frames)
+    model = receiver.ReceiverModel(receiver.ReceiverConfig(cpe_n=cpe_n))
+    results = model.run(codes)
+    total = receiver.score(results, link.source.frames)
+    bits = sum(item.bits for item in total)
+    errors = sum(item.bit_errors for item in total)
+    return {"snr_db": snr_db, "pdl_before_noise": pdl_before_noise, "frames": sum(item.frames for item in total),
+            "bits": bits, "errors": errors, "ber": errors / bits if bits else float("nan"),
+            "erased": sum(item.erased_symbols for item in total),
+            "violations": sum(len(item.violations) for item in total),
+            "theory_ber": float(channel.theory_ber_qpsk(snr_db))}
+
+
+def snr_at(points, ber=TARGET_BER):
+    """SNR where a straight line through log10 BER crosses ber."""
+    snr = np.array([p["snr_db"] for p in points])
+    value = np.array([p["ber"] for p in points])
+    keep = value > 0
+    slope, offset = np.polyfit(snr[keep], np.log10(value[keep]), 1)
+    return float((np.log10(ber) - offset) / slope)
+
+
+def theory_snr(ber=TARGET_BER):
+    grid = np.linspace(5, 15, 100001)
+    return float(np.interp(-np.log10(ber), -np.log10(channel.theory_ber_qpsk(grid)), grid))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--snr", default="9.5,10.0,10.5,11.0,11.5")
+    parser.add_argument("--frames", type=int, default=30, help="frames per point, about 12 go to acquisition")
+    parser.add_argument("--cpe-n", type=int, default=8)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--pdl-before-noise", action="store_true", help="also run with PDL ahead of the noise")
+    parser.add_argument("--output", default=None)
+    args = parser.parse_args()
+
+    snrs = [float(x) for x in args.snr.split(",")]
+    jobs = [(snr, 300 + number, False, args.frames, args.cpe_n) for number, snr in enumerate(snrs)]
+    if args.pdl_before_noise:
+        jobs += [(snr, 400 + number, True, args.frames, args.cpe_n) for number, snr in enumerate(snrs)]
+    with multiprocessing.Pool(args.jobs) as pool:
+        points = pool.map(run_point, jobs)
+
+    summary = {"theory_snr_db": theory_snr()}
+    for before in (False, True):
+        chosen = [p for p in points if p["pdl_before_noise"] == before]
+        if not chosen:
+            continue
+        print(f"PDL {'ahead of' if before else 'after'} the noise")
+        print(" SNR dB   bits     errors  BER       theory    erased  violations")
+        for p in chosen:
+            print(f" {p['snr_db']:5.2f}  {p['bits']:7d}  {p['errors']:6d}  {p['ber']:.2e}  {p['theory_ber']:.2e}"
+                  f"  {p['erased']:6d}  {p['violations']}")
+        key = "pdl_before_noise_snr_db" if before else "model_snr_db"
+        summary[key] = snr_at(chosen)
+        print(f" SNR at BER 1e-3: {summary[key]:.2f} dB, theory {summary['theory_snr_db']:.2f} dB, "
+              f"gap {summary[key] - summary['theory_snr_db']:.2f} dB")
+    if args.output:
+        pathlib.Path(args.output).write_text(json.dumps({"summary": summary, "points": points}, indent=1))
+    if any(p["violations"] for p in points):
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,229 @@
+"""FEC-side model: takes the output words of one polarization, checks framing and scores the payload."""
+
+import dataclasses
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import frame  # noqa: E402
+
+# LLR slot of each Gray bit in an output lane; BPSK sends b1 only and leaves slot 1 at zero
+LLR_SLOT_B1 = 0
+LLR_SLOT_B0 = 1
+ROTATION_SHARE = 0.6
+
+
+@dataclasses.dataclass
+class Word:
+    frame_start: bool
+    erasure: np.ndarray
+    llr: np.ndarray
+
+
+@dataclasses.dataclass
+class Score:
+    frames: int = 0
+    bits: int = 0
+    bit_errors: int = 0
+    erased_symbols: int = 0
+    payload_symbols: int = 0
+    rotated_spans: int = 0
+    violations: list = dataclasses.field(default_factory=list)
+    frame_index: list = dataclasses.field(default_factory=list)
+    erasures: list = dataclasses.field(default_factory=list)
+
+    @property
+    def ber(self):
+        return self.bit_errors / self.bits if self.bits else float("nan")
+
+    def add(self, other):
+        for name in ("frames", "bits", "bit_errors", "erased_symbols", "payload_symbols", "rotated_spans"):
+            setattr(self, name, getattr(self, name) + getattr(other, name))
+        self.violations += other.violations
+
+
+def words_per_frame(out_lanes):
+    return -(-frame.PAYLOAD_LEN // out_lanes)
+
+
+def unpack_word(value, out_lanes, llr_w=4):
+    """Split the packed LLR vector [lane][slot][bit] into signed values, shape (out_lanes, 2)."""
+    raw = np.frombuffer(int(value).to_bytes(out_lanes * 2 * llr_w // 8, "little"), dtype=np.uint8)
+    nibbles = np.stack([raw & 0xF, raw >> 4], axis=-1).reshape(out_lanes, 2).astype(np.int8)
+    return np.where(nibbles >= 8, nibbles - 16, nibbles)
+
+
+def unpack_bits(value, count):
+    return np.array([(int(value) >> index) & 1 for index in range(count)], dtype=bool)
+
+
+class FecModel:
+    """Collects the words of one polarization, cuts them into frames and scores each frame."""
+
+    def __init__(self, polarization, out_lanes, transmitted, modulation="qpsk"):
+        self.polarization = polarization
+        self.out_lanes = out_lanes
+        self.transmitted = transmitted
+        self.modulation = modulation
+        self.words = []
+        self.current = None
+        self.frames = []
+        self.score = Score()
+        self.next_index = None
+
+    def push(self, word):
+        per_frame = words_per_frame(self.out_lanes)
+        if word.frame_start:
+            if self.current is not None:
+                self.score.violations.append(
+                    f"pol {self.polarization}: frame_start after {len(self.current)} of {per_frame} words")
+            self.current = [word]
+        elif self.current is None:
+            self.score.violations.append(f"pol {self.polarization}: valid word outside a frame")
+            return
+        else:
+            self.current.append(word)
+        if len(self.current) == per_frame:
+            self._close(self.current)
+            self.current = None
+
+    def _close(self, words):
+        erasure = np.concatenate([w.erasure for w in words])
+        llr = np.concatenate([w.llr for w in words])
+        pad = slice(frame.PAYLOAD_LEN, None)
+        if not np.all(erasure[pad]):
+            self.score.violations.append(f"pol {self.polarization}: padding lane not erased")
+        if np.any(llr[erasure] != 0):
+            self.score.violations.append(f"pol {self.polarization}: erased lane with nonzero LLR")
+        if self.modulation == "bpsk" and np.any(llr[:, LLR_SLOT_B0] != 0):
+            self.score.violations.append(f"pol {self.polarization}: BPSK word with a nonzero b0 LLR")
+        self.frames.append((erasure[: frame.PAYLOAD_LEN], llr[: frame.PAYLOAD_LEN]))
+        self._score(erasure[: frame.PAYLOAD_LEN], llr[: frame.PAYLOAD_LEN])
+
+    def _score(self, erasure, llr):
+        bits_per_symbol = 2 if self.modulation == "qpsk" else 1
+        slots = [LLR_SLOT_B1, LLR_SLOT_B0][:bits_per_symbol]
+        hard = (llr[:, slots] < 0).astype(np.int8)
+        undecided = llr[:, slots] == 0
+
+        # match the frame to a transmitted one, the next in order once the first is found
+        candidates = range(len(self.transmitted)) if self.next_index is None else [self.next_index]
+        best, best_agree = None, -1.0
+        for index in candidates:
+            if index >= len(self.transmitted):
+                continue
+            sent = self.transmitted[index][self.polarization]
+            agree = np.mean(hard[~erasure] == sent[~erasure]) if np.any(~erasure) else 0.0
+            if agree > best_agree:
+                best, best_agree = index, agree
+        if best is None:
+            self.score.violations.append(f"pol {self.polarization}: frame beyond the transmitted data")
+            return
+        self.next_index = best + 1
+        sent = self.transmitted[best][self.polarization]
+        keep = ~erasure
+        wrong = (hard != sent) | undecided
+        self.score.frames += 1
+        self.score.frame_index.append(best)
+        self.score.erasures.append(erasure.copy())
+        self.score.bits += int(np.sum(keep)) * bits_per_symbol
+        self.score.bit_errors += int(np.sum(wrong[keep]))
+        self.score.erased_symbols += int(np.sum(erasure))
+        self.score.payload_symbols += frame.PAYLOAD_LEN
+
+        # a pilot interval that a rotation explains better than the identity must be erased
+        for interval in range(frame.PILOTS):
+            members = np.flatnonzero((frame.PAYLOAD_INTERVAL == interval) & keep)
+            if len(members) < 8:
+                continue
+            shares = [np.mean(np.all(_rotate(sent[members], turn, self.modulation) == hard[members], axis=1))
+                      for turn in range(4)]
+            turn = int(np.argmax(shares))
+            if turn and shares[turn] >= ROTATION_SHARE:
+                self.score.rotated_spans += 1
+                self.score.violations.append(
+                    f"pol {self.polarization}: frame {best} interval {interval} rotated by {turn} quadrants, not erased")
+
+    def finish(self):
+        """Count an open frame at the end of the run as incomplete only if it is still growing."""
+        return self.current is not None and len(self.current) > 0
+
+
+def _rotate(bits, turn, modulation):
+    if modulation == "bpsk":
+        return bits ^ (turn == 2) if turn in (0, 2) else np.full_like(bits, -1)
+    labels = (bits[:, 0] << 1) | bits[:, 1]
+    quadrant = (frame.GRAY_TO_QUADRANT[labels] + turn) % 4
+    return frame.label_bits(frame.QUADRANT_TO_GRAY[quadrant])
+
+
+def words_from_payload(bits, out_lanes, erased=None, flip=None, scale=5):
+    """Pack one frame of payload bits (PAYLOAD_LEN, 2) into output words, as the design should."""
+    count = words_per_frame(out_lanes) * out_lanes
+    llr = np.zeros((count, 2), dtype=np.int8)
+    llr[: frame.PAYLOAD_LEN, LLR_SLOT_B1] = np.where(bits[:, 0], -scale, scale)
+    llr[: frame.PAYLOAD_LEN, LLR_SLOT_B0] = np.where(bits[:, 1], -scale, scale)
+    if flip is not None:
+        llr[: frame.PAYLOAD_LEN][flip] *= -1
+    erasure = np.ones(count, dtype=bool)
+    erasure[: frame.PAYLOAD_LEN] = False if erased is None else erased
+    llr[erasure] = 0
+    return [Word(index == 0, erasure[index * out_lanes:(index + 1) * out_lanes],
+                 llr[index * out_lanes:(index + 1) * out_lanes]) for index in range(count // out_lanes)]
+
+
+def _self_test():
+    source = frame.FrameSource(seed=4)
+    for _ in range(3):
+        source.next_frame()
+    transmitted = source.frames
+    for lanes in (64, 8):
+        model = FecModel(0, lanes, transmitted)
+        for index in range(3):
+            for word in words_from_payload(transmitted[index][0], lanes):
+                model.push(word)
+        assert model.score.frames == 3 and model.score.bit_errors == 0 and not model.score.violations
+
+    # flipped bits count, erased ones do not
+    model = FecModel(1, 64, transmitted)
+    flip = np.zeros((frame.PAYLOAD_LEN, 2), dtype=bool)
+    flip[10, 0] = flip[20, 1] = True
+    erased = np.zeros(frame.PAYLOAD_LEN, dtype=bool)
+    erased[100:131] = True
+    for word in words_from_payload(transmitted[0][1], 64, erased=erased, flip=flip):
+        model.push(word)
+    assert model.score.bit_errors == 2 and model.score.erased_symbols == 31
+
+    # a rotated interval left unerased is flagged
+    model = FecModel(0, 64, transmitted)
+    bits = transmitted[1][0].copy()
+    members = frame.PAYLOAD_INTERVAL == 40
+    bits[members] = _rotate(bits[members], 1, "qpsk")
+    for word in words_from_payload(bits, 64):
+        model.push(word)
+    assert model.score.rotated_spans == 1 and model.score.frame_index == [1]
+
+    # framing faults
+    model = FecModel(0, 8, transmitted)
+    words = words_from_payload(transmitted[0][0], 8)
+    for word in words[:10] + words:
+        model.push(word)
+    words[-1].erasure[:] = False
+    model.push(Word(False, np.zeros(8, dtype=bool), np.zeros((8, 2), dtype=np.int8)))
+    assert any("frame_start after" in v for v in model.score.violations)
+
+    value = sum(((lane * 2 + slot) % 16) << (4 * (2 * lane + slot)) for lane in range(8) for slot in range(2))
+    unpacked = unpack_word(value, 8)
+    expected = np.array([[(lane * 2 + slot) % 16 for slot in range(2)] for lane in range(8)])
+    assert np.array_equal(unpacked, np.where(expected >= 8, expected - 16, expected))
+
+
+def test_fec():
+    _self_test()
+
+
+if __name__ == "__main__":
+    _self_test()
+    print("fec: ok")

@@ -1,0 +1,495 @@
+"""Floating-point frame-level model of the receive chain, from ADC codes to decisions, LLRs and erasures."""
+
+import dataclasses
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import frame  # noqa: E402
+import pilots  # noqa: E402
+
+BLOCK = 64
+EQ_TAPS = 9
+EQ_CENTER = EQ_TAPS // 2
+AVERAGE_BLOCKS = 8
+# DD error return in cycles: FE_LAT + CPE_ERR_LAT, plus one valid block for the lagged lanes
+DD_LATENCY = 8 + 24 + 1
+FREQ_LATENCY = 8
+QPSK_PERIOD = np.pi / 2
+BPSK_PERIOD = np.pi
+
+
+@dataclasses.dataclass
+class ReceiverConfig:
+    rate: str = "full"
+    modulation: str = "qpsk"
+    cpe_n: int = 4
+    skew_int: tuple = (0, 0, 0, 0)
+    skew_frac: tuple = (0, 0, 0, 0)
+    symbol_rate: float = 30.72e9
+    timing_gain: float = 2e-3
+    cma_step: float = 0.1
+    dd_step: float = 0.05
+    cma_blocks: int = 512
+    fft_captures: int = 4
+    freq_gain: float = 0.05
+    freq_rate_gain: float = 5e-4
+    dd_after_blocks: int = 256
+    frame_threshold: float = 0.75
+
+
+# helpers shared by the stages
+def cubic(signal, position):
+    """Cubic Lagrange interpolation of signal at fractional positions."""
+    base = np.floor(position).astype(np.int64)
+    frac = position - base
+    base = np.clip(base, 1, len(signal) - 3)
+    points = [signal[base + k] for k in (-1, 0, 1, 2)]
+    weights = (-frac * (frac - 1) * (frac - 2) / 6, (frac + 1) * (frac - 1) * (frac - 2) / 2,
+               -(frac + 1) * frac * (frac - 2) / 2, (frac + 1) * frac * (frac - 1) / 6)
+    return sum(w * p for w, p in zip(weights, points))
+
+
+def average_cell(alpha, r_alpha, beta, r_beta, period):
+    """Averaging cell on angles in [0, period), with reliability bits.
+
+    The half period is added only when the distance exceeds half a period, so the tie returns the plain
+    mean. R is cleared for distances from 3/8 to 5/8 of a period, both ends included.
+    """
+    pick_alpha = r_alpha & ~r_beta
+    pick_beta = r_beta & ~r_alpha
+    a = np.where(pick_beta, beta, alpha)
+    b = np.where(pick_alpha, alpha, beta)
+    delta = np.abs(a - b)
+    mean = (a + b) / 2
+    mean = np.where(delta > period / 2, np.mod(mean + period / 2, period), mean)
+    reliable = ~((delta >= 3 * period / 8) & (delta <= 5 * period / 8))
+    return mean, reliable
+
+
+def tree_estimate(theta, reliable, n, period):
+    """Phase estimate of every symbol k from the window k-n..k+n (valid for n <= k < len-n)."""
+    a1 = average_cell(theta[:-1], reliable[:-1], theta[1:], reliable[1:], period)
+    a2 = average_cell(a1[0][:-1], a1[1][:-1], a1[0][1:], a1[1][1:], period)
+    a3 = average_cell(a2[0][:-2], a2[1][:-2], a2[0][2:], a2[1][2:], period)
+    count = len(theta)
+    estimate = np.zeros(count)
+    k = np.arange(n, count - n)
+    if n <= 4:
+        left, right = k - n, k + n - 4
+        estimate[k] = average_cell(a3[0][left], a3[1][left], a3[0][right], a3[1][right], period)[0]
+    else:
+        a4 = average_cell(a3[0][:-4], a3[1][:-4], a3[0][4:], a3[1][4:], period)
+        left, right = k - n, k + n - 8
+        estimate[k] = average_cell(a4[0][left], a4[1][left], a4[0][right], a4[1][right], period)[0]
+    return estimate
+
+
+class CarrierPhase:
+    """Angle-domain trees and jump-number unwrapping over a symbol stream, kept across calls."""
+
+    def __init__(self, n, modulation):
+        self.n = n
+        self.period = QPSK_PERIOD if modulation == "qpsk" else BPSK_PERIOD
+        self.offset = np.pi / 4 if modulation == "qpsk" else 0.0
+        # the history starts as unreliable zeros, so every call returns a full block
+        self.history = np.zeros(2 * n, dtype=complex)
+        self.history_sat = np.ones(2 * n, dtype=bool)
+        self.last_estimate = None
+        self.reference = 0
+
+    def run(self, symbols, saturated):
+        """Feed a block, return (phase, decision, symbol, sat) for the block n symbols behind it."""
+        stream = np.concatenate([self.history, symbols])
+        sat = np.concatenate([self.history_sat, saturated])
+        theta = np.mod(np.angle(stream) - self.offset, self.period)
+        estimate = tree_estimate(theta, ~sat, self.n, self.period)[self.n:len(stream) - self.n]
+        previous = estimate[0] if self.last_estimate is None else self.last_estimate
+        step = np.diff(np.concatenate([[previous], estimate]))
+        jumps = np.where(step > self.period / 2, -1, np.where(step < -self.period / 2, 1, 0))
+        reference = self.reference + np.cumsum(jumps)
+        self.reference = reference[-1]
+        self.last_estimate = estimate[-1]
+        phase = estimate + self.period * reference
+        out = stream[self.n:len(stream) - self.n]
+        wraps = int(round(2 * np.pi / self.period))
+        decision = np.mod(np.round((np.angle(out) - self.offset - phase) / self.period), wraps).astype(np.int64)
+        if self.period == BPSK_PERIOD:
+            decision = 2 * decision
+        self.history = stream[-2 * self.n:]
+        self.history_sat = sat[-2 * self.n:]
+        return phase, decision, out, sat[self.n:len(stream) - self.n]
+
+
+def quadrant_point(decision):
+    return np.exp(1j * (np.pi / 4 + np.pi / 2 * decision))
+
+
+class ReceiverModel:
+    """Runs the chain over ADC codes (4 lanes) and returns per-frame results."""
+
+    def __init__(self, config):
+        self.config = config
+        self.adc_per_symbol = {"full": 2, "half": 4, "quarter": 8}[config.rate]
+        self.log = {}
+
+    # front end
+    def ingest(self, codes):
+        codes = codes.astype(float)
+        saturated = (codes == 127) | (codes == -128)
+        delay = np.asarray(self.config.skew_int, dtype=float) + np.asarray(self.config.skew_frac) / 4
+        lanes = []
+        for lane in range(4):
+            position = np.arange(codes.shape[1]) - delay[lane]
+            lanes.append(cubic(codes[lane], position) if delay[lane] else codes[lane])
+            if delay[lane]:
+                saturated[lane] = np.roll(saturated[lane], int(np.round(delay[lane])))
+        lanes = np.array(lanes)
+
+        # dc removal and i/q orthogonalization, both slow running estimates
+        lanes = lanes - _running_mean(lanes, 4096)
+        out = np.empty((2, codes.shape[1]), dtype=complex)
+        for pol in range(2):
+            i_lane, q_lane = lanes[2 * pol], lanes[2 * pol + 1]
+            rho = _running_mean(i_lane * q_lane, 4096) / np.maximum(_running_mean(i_lane ** 2, 4096), 1e-9)
+            q_lane = q_lane - rho * i_lane
+            q_lane = q_lane * np.sqrt(_running_mean(i_lane ** 2, 4096) / np.maximum(_running_mean(q_lane ** 2, 4096), 1e-9))
+            out[pol] = i_lane + 1j * q_lane
+        sat = np.stack([saturated[0] | saturated[1], saturated[2] | saturated[3]])
+        return out, sat
+
+    def rate_adapt(self, samples, sat):
+        stages = {"full": 0, "half": 1, "quarter": 2}[self.config.rate]
+        halfband = _halfband()
+        for _ in range(stages):
+            samples = np.stack([np.convolve(samples[p], halfband, mode="same")[::2] for p in range(2)])
+            center = np.stack([np.convolve(sat[p].astype(float), np.ones(5), mode="same")[::2] > 0 for p in range(2)])
+            sat = center
+        power = _running_mean(np.sum(np.abs(samples) ** 2, axis=0) / 2, 2048)
+        gain = 1 / np.sqrt(np.maximum(power, 1e-12))
+        return samples * gain, sat
+
+    def timing(self, samples, sat):
+        """Gardner detector, second-order loop and cubic interpolation, two samples per symbol out."""
+        count = samples.shape[1] // 2 - 8
+        blocks = count // BLOCK
+        out = np.empty((2, blocks * BLOCK * 2), dtype=complex)
+        out_sat = np.zeros((2, blocks * BLOCK * 2), dtype=bool)
+        tau, integral = 2.0, 0.0
+        gain = self.config.timing_gain
+        for block in range(blocks):
+            base = tau + 2 * (block * BLOCK + np.arange(BLOCK))
+            position = np.stack([base, base + 1]).T.reshape(-1)
+            if position[-1] + 3 >= samples.shape[1]:
+                out = out[:, : block * BLOCK * 2]
+                out_sat = out_sat[:, : block * BLOCK * 2]
+                break
+            chunk = np.stack([cubic(samples[p], position) for p in range(2)])
+            nearest = np.round(position).astype(np.int64)
+            out_sat[:, block * BLOCK * 2:(block + 1) * BLOCK * 2] = sat[:, nearest] | sat[:, np.floor(position).astype(np.int64)]
+            out[:, block * BLOCK * 2:(block + 1) * BLOCK * 2] = chunk
+            on_time = chunk[:, 0::2]
+            middle = chunk[:, 1::2]
+            error = np.sum(np.real(np.conj(middle[:, :-1]) * (on_time[:, 1:] - on_time[:, :-1])))
+            error /= (2 * (BLOCK - 1))
+            integral += gain * gain / 16 * error
+            tau += gain * error + integral
+        self.log["timing"] = tau
+        return out, out_sat
+
+    # equalizer, frequency and phase loops
+    def carrier(self, samples, sat):
+        cfg = self.config
+        blocks = samples.shape[1] // (2 * BLOCK) - 1
+        taps = np.zeros((2, 2, EQ_TAPS), dtype=complex)
+        taps[0, 0, EQ_CENTER] = taps[1, 1, EQ_CENTER] = 1
+        padded = np.concatenate([np.zeros((2, EQ_CENTER), dtype=complex), samples,
+                                 np.zeros((2, EQ_TAPS), dtype=complex)], axis=1)
+        padded_sat = np.concatenate([np.zeros((2, EQ_CENTER), dtype=bool), sat,
+                                     np.zeros((2, EQ_TAPS), dtype=bool)], axis=1)
+        power = 4 if cfg.modulation == "qpsk" else 2
+        lag = cfg.cpe_n
+        phase_nco, frequency, rate = 0.0, None, 0.0
+        gradient = np.zeros_like(taps)
+        gradient_count = 0
+        freq_queue, dd_queue, capture = [], [], []
+        cpe = [CarrierPhase(cfg.cpe_n, cfg.modulation) for _ in range(2)]
+        results = {"symbols": [], "phase": [], "decision": [], "sat": []}
+        coarse_sum = 0.0
+        previous = None
+        dd_start = None
+
+        for block in range(blocks):
+            index = 2 * (block * BLOCK + np.arange(BLOCK))
+            window = np.stack([padded[:, index + t] for t in range(EQ_TAPS)], axis=-1)[:, :, ::-1]
+            output = np.einsum("pqt,qkt->pk", taps, window)
+            symbol_sat = np.any(np.stack([padded_sat[:, index + EQ_CENTER + d] for d in range(-2, 3)]), axis=(0, 1))
+            span = slice(2 * block * BLOCK, 2 * (block + 1) * BLOCK)
+            coarse_sum += np.sum(samples[:, span][:, 1:] * np.conj(samples[:, span][:, :-1]))
+            dd_mode = dd_start is not None and block >= dd_start
+
+            # cma until the switch to decision-directed updates
+            if not dd_mode:
+                error = output * (np.abs(output) ** 2 - 1)
+                keep = ~symbol_sat
+                gradient += np.einsum("pk,qkt->pqt", error[:, keep], np.conj(window[:, keep])) / BLOCK
+                gradient_count += 1
+                if gradient_count == AVERAGE_BLOCKS:
+                    taps -= cfg.cma_step * gradient / AVERAGE_BLOCKS
+                    taps[1, 0] = -np.conj(taps[0, 1, ::-1])
+                    taps[1, 1] = np.conj(taps[0, 0, ::-1])
+                    gradient[:] = 0
+                    gradient_count = 0
+
+            if frequency is None:
+                if block >= cfg.cma_blocks - cfg.fft_captures * 256 // BLOCK:
+                    capture.append(output)
+                if block + 1 == cfg.cma_blocks:
+                    frequency = self._fft_search(np.concatenate(capture, axis=1), power, coarse_sum)
+                    dd_start = block + 1 + cfg.dd_after_blocks
+                    self.log["first_block"] = block + 1
+                continue
+
+            # derotator, lane phase from the block base and the increment
+            lane_phase = phase_nco + frequency * np.arange(BLOCK)
+            derotated = output * np.exp(-1j * lane_phase)
+            phase_nco = np.mod(phase_nco + frequency * BLOCK, 2 * np.pi)
+
+            # fine estimate, applied after the loop latency
+            increment = np.angle((derotated[:, 1:] * np.conj(derotated[:, :-1])) ** power) / power
+            freq_queue.append(np.mean(increment[:, ~(symbol_sat[1:] | symbol_sat[:-1])]) if np.any(~symbol_sat) else 0.0)
+            if len(freq_queue) > FREQ_LATENCY:
+                error = freq_queue.pop(0)
+                rate += cfg.freq_rate_gain * error
+                frequency += cfg.freq_gain * error + rate
+
+            # phase estimator and decisions, n symbols behind the derotator
+            outs = [cpe[pol].run(derotated[pol], symbol_sat) for pol in range(2)]
+            for key, position in (("phase", 0), ("decision", 1), ("symbols", 2), ("sat", 3)):
+                results[key].append(np.stack([outs[0][position], outs[1][position]]))
+
+            # decision-directed error against the windows that produced the delayed symbols
+            if previous is not None:
+                win = np.concatenate([previous[0][:, -lag:], window[:, :-lag]], axis=1)
+                nco = np.concatenate([previous[1][-lag:], lane_phase[:-lag]])
+                decision = results["decision"][-1]
+                points = quadrant_point(decision) if cfg.modulation == "qpsk" else np.exp(1j * np.pi / 2 * decision)
+                target = points * np.exp(1j * (results["phase"][-1] + nco))
+                error = target - results["symbols"][-1] * np.exp(1j * nco)
+                error[results["sat"][-1]] = 0
+                dd_queue.append(np.einsum("pk,qkt->pqt", error, np.conj(win)) / BLOCK)
+                if len(dd_queue) > DD_LATENCY:
+                    late = dd_queue.pop(0)
+                    if dd_mode:
+                        gradient += late
+                        gradient_count += 1
+                        if gradient_count == AVERAGE_BLOCKS:
+                            taps += cfg.dd_step * gradient / AVERAGE_BLOCKS
+                            gradient[:] = 0
+                            gradient_count = 0
+            previous = (window, lane_phase)
+
+        self.log["taps"] = taps
+        self.log["frequency"] = None if frequency is None else frequency * cfg.symbol_rate / (2 * np.pi)
+        self.log["dd_start"] = dd_start
+        return results
+
+    def _fft_search(self, symbols, power, coarse_sum):
+        spectrum = np.zeros(256)
+        for pol in range(2):
+            for start in range(0, symbols.shape[1] - 255, 256):
+                spectrum += np.abs(np.fft.fft(symbols[pol, start:start + 256] ** power)) ** 2
+        peak = int(np.argmax(spectrum))
+        fine = peak if peak < 128 else peak - 256
+        frequency = 2 * np.pi * fine / (256 * power)
+        coarse = 2 * np.angle(coarse_sum)
+        alias = 2 * np.pi / power
+        frequency += alias * np.round((coarse - frequency) / alias)
+        return frequency
+
+    def run(self, codes):
+        """codes: (4, samples) int8. Returns frames of decisions, LLRs and erasures per polarization."""
+        samples, sat = self.ingest(codes)
+        samples, sat = self.rate_adapt(samples, sat)
+        samples, sat = self.timing(samples, sat)
+        results = self.carrier(samples, sat)
+        return self.frames(results)
+
+    # frame search, pilots, slips and demapping
+    def frames(self, results):
+        cfg = self.config
+        if not results["symbols"]:
+            self.log["frame_start"] = None
+            return []
+        start = cfg.dd_after_blocks
+        symbols = np.concatenate(results["symbols"][start:], axis=1)
+        phase = np.concatenate(results["phase"][start:], axis=1)
+        sat = np.concatenate(results["sat"][start:], axis=1)
+        corrected = symbols * np.exp(-1j * phase)
+        mapper = frame.map_qpsk if cfg.modulation == "qpsk" else frame.map_bpsk
+        reference = mapper(frame.TRAINING_LABELS)
+
+        # training-word correlation of both outputs against both words
+        hard = _hard(corrected, cfg.modulation)
+        score = np.zeros((2, 2, corrected.shape[1] - frame.TRAIN_LEN + 1))
+        for pol in range(2):
+            for word in range(2):
+                score[pol, word] = np.abs(np.correlate(hard[pol], reference[word], mode="valid")) / frame.TRAIN_LEN
+        straight = score[0, 0] + score[1, 1]
+        crossed = score[0, 1] + score[1, 0]
+        swap = crossed.max() > straight.max()
+        strength = crossed if swap else straight
+        if swap:
+            corrected, sat = corrected[::-1], sat[::-1]
+        found = [k for k in np.flatnonzero(strength > 2 * cfg.frame_threshold)
+                 if k + frame.FRAME_LEN < len(strength) and strength[k + frame.FRAME_LEN] > 2 * cfg.frame_threshold]
+        self.log["swap"] = swap
+        self.log["frame_start"] = found[0] if found else None
+        if not found:
+            return []
+        first = found[0]
+
+        count = (corrected.shape[1] - first - frame.TRAIN_LEN) // frame.FRAME_LEN
+        if count <= 0:
+            return []
+        bodies = [corrected[:, first + index * frame.FRAME_LEN:first + (index + 1) * frame.FRAME_LEN + frame.TRAIN_LEN]
+                  for index in range(count)]
+
+        # pilot rules over the whole run, training word and 126 pilots per frame, then the closing word
+        points = frame.PILOTS + 1
+        rules = []
+        for pol in range(2):
+            angles = np.concatenate([self._reference_angles(body[pol], pol)[:-1] for body in bodies]
+                                    + [self._reference_angles(bodies[-1][pol], pol)[-1:]])
+            judge = pilots.PilotRules(cfg.modulation, int(np.mod(np.round(angles[0] / (np.pi / 2)), 4)))
+            for angle in angles:
+                judge.push(angle)
+            judge.finish()
+            rules.append((judge, judge.erased_by_pilots() | judge.erased_when_suspect()))
+        self.log["pilot_rules"] = [judge for judge, _ in rules]
+
+        out = []
+        for index, body in enumerate(bodies):
+            base = first + index * frame.FRAME_LEN
+            body_sat = sat[:, base:base + frame.FRAME_LEN]
+            labels = np.zeros((2, frame.PAYLOAD_LEN), dtype=np.int8)
+            llrs = np.zeros((2, frame.PAYLOAD_LEN, 2))
+            erased = np.zeros((2, frame.PAYLOAD_LEN), dtype=bool)
+            interval = index * points + 1 + frame.PAYLOAD_INTERVAL
+            for pol in range(2):
+                judge, bad = rules[pol]
+                applied = np.asarray(judge.applied)[interval]
+                payload = body[pol, frame.PAYLOAD_POSITIONS] * np.exp(-1j * np.pi / 2 * applied)
+                noise = max(np.mean(np.abs(payload - _hard(payload, cfg.modulation)) ** 2), 1e-6)
+                if cfg.modulation == "qpsk":
+                    llrs[pol, :, 0] = 2 * np.sqrt(2) * payload.real / noise
+                    llrs[pol, :, 1] = 2 * np.sqrt(2) * payload.imag / noise
+                    labels[pol] = frame.QUADRANT_TO_GRAY[frame.quadrant_of(payload)]
+                else:
+                    llrs[pol, :, 0] = 4 * payload.real / noise
+                    labels[pol] = 2 * (payload.real < 0)
+                erased[pol] = bad[interval] | body_sat[pol, frame.PAYLOAD_POSITIONS]
+            llrs[erased] = 0
+            out.append({"labels": labels, "llr": llrs, "erased": erased})
+        return out
+
+    def _reference_angles(self, body, pol):
+        """Angle of the training word, the 126 pilots and the next training word against their tables."""
+        mapper = frame.map_qpsk if self.config.modulation == "qpsk" else frame.map_bpsk
+        train = mapper(frame.TRAINING_LABELS[pol])
+        pilots = mapper(frame.PILOT_LABELS[pol])
+        angles = [np.angle(np.sum(body[:frame.TRAIN_LEN] * np.conj(train)))]
+        angles += list(np.angle(body[frame.PILOT_POSITIONS] * np.conj(pilots)))
+        angles.append(np.angle(np.sum(body[frame.FRAME_LEN:] * np.conj(train))))
+        return np.array(angles)
+
+
+def _hard(points, modulation):
+    if modulation == "qpsk":
+        return (np.sign(points.real) + 1j * np.sign(points.imag)) / np.sqrt(2)
+    return np.sign(points.real).astype(complex)
+
+
+def _running_mean(values, length):
+    """Causal mean over the last length samples, the first length samples use what there is."""
+    values = np.asarray(values)
+    total = np.cumsum(values, axis=-1)
+    shifted = np.zeros_like(total)
+    shifted[..., length:] = total[..., :-length]
+    count = np.minimum(np.arange(1, values.shape[-1] + 1), length)
+    return (total - shifted) / count
+
+
+def _halfband():
+    n = np.arange(-15, 16)
+    taps = 0.5 * np.sinc(n / 2) * np.hamming(31)
+    return taps / np.sum(taps)
+
+
+def score(frames_out, transmitted, modulation="qpsk", out_lanes=64):
+    """Score the model's frames through the FEC-side model, one score per polarization."""
+    import fec
+
+    scores = []
+    for pol in range(2):
+        model = fec.FecModel(pol, out_lanes, transmitted, modulation)
+        for result in frames_out:
+            count = fec.words_per_frame(out_lanes) * out_lanes
+            llr = np.zeros((count, 2), dtype=np.int8)
+            soft = np.clip(np.round(result["llr"][pol]), -7, 7).astype(np.int8)
+            soft[(soft == 0) & ~result["erased"][pol][:, None]] = 1
+            soft = np.where(result["llr"][pol] < 0, -np.abs(soft), np.abs(soft))
+            llr[: frame.PAYLOAD_LEN, fec.LLR_SLOT_B1] = soft[:, 0]
+            llr[: frame.PAYLOAD_LEN, fec.LLR_SLOT_B0] = soft[:, 1] if modulation == "qpsk" else 0
+            erasure = np.ones(count, dtype=bool)
+            erasure[: frame.PAYLOAD_LEN] = result["erased"][pol]
+            llr[erasure] = 0
+            for index in range(count // out_lanes):
+                lanes = slice(index * out_lanes, (index + 1) * out_lanes)
+                model.push(fec.Word(index == 0, erasure[lanes], llr[lanes]))
+        scores.append(model.score)
+    return scores
+
+
+def _self_test():
+    import channel
+
+    # cell: commutative, shorter arc, equal inputs return themselves reliable
+    rng = np.random.default_rng(1)
+    for period in (QPSK_PERIOD, BPSK_PERIOD):
+        a = rng.uniform(0, period, 5000)
+        b = rng.uniform(0, period, 5000)
+        ones = np.ones(5000, dtype=bool)
+        mean_ab, r_ab = average_cell(a, ones, b, ones, period)
+        mean_ba, r_ba = average_cell(b, ones, a, ones, period)
+        assert np.allclose(mean_ab, mean_ba) and np.array_equal(r_ab, r_ba)
+        for x in (a, b):
+            distance = np.abs(np.angle(np.exp(1j * 2 * np.pi / period * (mean_ab - x)))) * period / (2 * np.pi)
+            assert np.all(distance <= period / 4 + 1e-12)
+        same, reliable = average_cell(a, ~ones, a, ~ones, period)
+        assert np.allclose(same, a) and np.all(reliable)
+        passed, reliable = average_cell(a, ones, b, ~ones, period)
+        assert np.allclose(passed, a) and np.all(reliable)
+    tie, reliable = average_cell(np.array([0.0]), np.array([True]), np.array([np.pi / 4]), np.array([True]), QPSK_PERIOD)
+    assert np.isclose(tie[0], np.pi / 8) and not reliable[0]
+
+    # clean channel: frames found, no bit errors, nothing erased
+    link = channel.Channel(channel.ChannelConfig(snr_db=20, linewidth_t=5e-5, freq_offset=1e9, pdl_db=3,
+                                                 jones=channel.jones_matrix(0.4, 0.2, 0.1), seed=21))
+    codes = link.samples(2 * frame.FRAME_LEN * 18)
+    model = ReceiverModel(ReceiverConfig(cpe_n=8))
+    frames_out = model.run(codes)
+    assert len(frames_out) >= 3, model.log
+    for result in score(frames_out, link.source.frames):
+        assert result.bit_errors == 0 and not result.violations and result.erased_symbols == 0, result
+
+
+def test_receiver():
+    _self_test()
+
+
+if __name__ == "__main__":
+    _self_test()
+    print("receiver: ok")
