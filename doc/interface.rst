@@ -1,0 +1,599 @@
+Scutum-DSP interface
+====================
+
+Scutum-DSP takes four ADC lanes (XI, XQ, YI, YQ) of ``ADC_PAR`` 8-bit samples per cycle and
+delivers 4-bit LLRs of the payload of each polarization to an external FEC decoder. Software
+controls it through 32-bit APB4 registers, and it signals events on one interrupt line and fades
+on ``fade_detect``. Everything runs on one clock, ``clk`` (480 MHz), and every port is sampled or
+driven on its rising edge.
+
+The block comes in two builds of the same RTL. The full build has ``ADC_PAR`` = 128 and
+``OUT_LANES`` = 64, and the reduced build has ``ADC_PAR`` = 16 and ``OUT_LANES`` = 8. Widths below
+are given in these parameters.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 6 30 30
+
+   * - Port
+     - Width
+     - Dir
+     - Timing
+     - Reset behaviour
+   * - ``clk``
+     - 1
+     - in
+     - 480 MHz core clock
+     -
+   * - ``rst_n``
+     - 1
+     - in
+     - Synchronous, active low
+     - Resets the datapath, see Resets
+   * - ``preset_n``
+     - 1
+     - in
+     - Synchronous, active low
+     - Resets the register block, see Resets
+   * - ``adc_valid``
+     - 1
+     - in
+     - Sampled every cycle
+     - Ignored while ``rst_n`` is low
+   * - ``adc_data``
+     - 4 × ``ADC_PAR`` × 8
+     - in
+     - Sampled when ``adc_valid`` is high
+     - Ignored while ``rst_n`` is low
+   * - ``out_x_valid``, ``out_y_valid``
+     - 1
+     - out
+     - Registered, one word per cycle when high
+     - Low while ``rst_n`` is low and until the first frame in lock
+   * - ``out_x_frame_start``, ``out_y_frame_start``
+     - 1
+     - out
+     - Registered, qualified by the valid of its stream
+     - Low in reset
+   * - ``out_x_erasure``, ``out_y_erasure``
+     - ``OUT_LANES``
+     - out
+     - Registered, qualified by valid
+     - Not reset, meaningless while valid is low
+   * - ``out_x_llr``, ``out_y_llr``
+     - ``OUT_LANES`` × 2 × 4
+     - out
+     - Registered, qualified by valid
+     - Not reset, meaningless while valid is low
+   * - ``psel``, ``penable``, ``pwrite``
+     - 1
+     - in
+     - APB4
+     - Ignored while ``preset_n`` is low
+   * - ``paddr``
+     - 16
+     - in
+     - APB4 byte address, bits 1:0 ignored
+     -
+   * - ``pwdata``, ``pstrb``
+     - 32, 4
+     - in
+     - APB4 write data and byte strobes
+     -
+   * - ``pprot``
+     - 3
+     - in
+     - Not used, every access is served alike
+     -
+   * - ``pready``, ``pslverr``
+     - 1
+     - out
+     - Registered, high for one cycle to end an access
+     - Low while ``preset_n`` is low
+   * - ``prdata``
+     - 32
+     - out
+     - Registered, valid with ``pready``, zero otherwise
+     - Zero while ``preset_n`` is low
+   * - ``irq``
+     - 1
+     - out
+     - Registered level, one cycle after the status or enable change
+     - Low while ``preset_n`` is low
+   * - ``fade_detect``
+     - 1
+     - out
+     - Registered level
+     - Low while ``rst_n`` is low
+
+Every output is driven from a flip-flop. The input and output delays that the block is timed
+against are in the constraints in ``syn/``.
+
+ADC input
+---------
+
+``adc_data[lane][k]`` is sample ``k`` of lane ``lane`` (0 to 3 for XI, XQ, YI, YQ), and sample 0 is
+the oldest of the cycle. Codes are 8-bit two's complement, and a code of -128 or +127 is taken as
+saturated. The bus is valid-only. The block accepts a block in every cycle in which ``adc_valid`` is
+high and never stalls the source. At 2 samples per symbol the full build receives 64 symbols per
+polarization per cycle (30.72 GBd).
+
+Soft-bit output
+---------------
+
+Each polarization has its own output stream. A word carries ``OUT_LANES`` payload symbols, lane 0
+first, with two LLRs per symbol. The X and Y streams leave in the same cycles, so their valids are
+equal. There is no backpressure, so the FEC side must take a word in every cycle in which valid is
+high. A cycle with valid low carries nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``out_*_llr[lane][0]``
+     - LLR of Gray bit b1, taken from the in-phase component
+   * - ``out_*_llr[lane][1]``
+     - LLR of Gray bit b0, taken from the quadrature component (zero in BPSK)
+   * - ``out_*_erasure[lane]``
+     - The symbol is erased, and both its LLRs are zero
+   * - ``out_*_frame_start``
+     - Lane 0 of this word is payload symbol 0 of a frame
+
+An LLR is 4-bit two's complement from -7 to +7, and a positive value means that the bit is more
+likely 0. One LLR step is about 4 nats when the noise estimate has settled (the monitor section
+gives the scaling). Gray bit b1 is set for a negative in-phase component and b0 for a negative
+quadrature component.
+
+A frame has 3,906 payload symbols per polarization. Its payload starts at lane 0 of the word that
+carries ``frame_start``, and its last word is padded with erased lanes (LLR 0), so the next frame
+again starts at lane 0. In the full build a frame is 62 words and the last word holds 2 symbols, and
+in the reduced build it is 489 words with 2 symbols in the last. A frame that has begun is always
+completed, with erasures if lock is lost, and a new frame starts only in frame lock. Symbols that
+were clipped, received at low power, or lie in a pilot interval that the pilot rules reject are
+erased. The word format is taken from the demapper's RTL as it stands; its section has the detail.
+
+Registers
+---------
+
+Register accesses take one wait state. ``pready`` rises in the second cycle of the access phase
+with the read data and ``pslverr``. A write takes effect at the end of the first cycle of the access
+phase, and a read returns the register as it stood in that cycle. Byte strobes are honoured for
+every writable field, and a field that spans bytes takes each of its bytes from its own strobe.
+Writes to read-only registers are ignored and complete without an error.
+
+The 64 KiB map has two halves. The lower half holds the registers below. The upper half
+(``0x8000`` to ``0xFFFF``) is the datapath window, which is routed to the datapath and will hold
+the histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``). Nothing is mapped
+there yet, so every window access completes with ``pslverr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Contents
+     - Unmapped or reserved behaviour
+   * - ``0x0000`` to ``0x00FF``
+     - Registers (table below)
+     - An address that the table does not list completes with ``pslverr``. A read returns zero
+       and a write is ignored.
+   * - ``0x0100`` to ``0x01FF``
+     - Reserved for the next release (Jones matrix ``0x100``, FFT ``0x140``, rate and BPSK
+       controls beyond the configuration ``0x180``, histogram and log control ``0x1C0``)
+     - Reads zero, writes are ignored, no error
+   * - ``0x0200`` to ``0x7FFF``
+     - Unmapped
+     - ``pslverr``, reads zero, writes ignored
+   * - ``0x8000`` to ``0xFFFF``
+     - Datapath window
+     - See Datapath window
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x53435644``
+     - Identification ("SCVD")
+   * - ``0x004``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+     - Major version in 31:16, minor in 15:0
+   * - ``0x008``
+     - ``CONTROL``
+     - WO
+     - ``0x00000000``
+     - Commit request, reads zero
+   * - ``0x00C``
+     - ``STATUS``
+     - RO
+     - ``0x00000000``
+     - Link state, frame lock, fade, commit pending, datapath ready
+   * - ``0x010``
+     - ``IRQ_STATUS``
+     - W1C
+     - ``0x00000000``
+     - Interrupt causes seen
+   * - ``0x014``
+     - ``IRQ_ENABLE``
+     - RW
+     - ``0x00000000``
+     - Interrupt mask, 1 enables
+   * - ``0x020``
+     - ``CFG_MODE``
+     - RW
+     - ``0x00003400``
+     - Shadow configuration: rate, modulation, decoding, phase window, frame miss limit
+   * - ``0x024``
+     - ``CFG_SKEW``
+     - RW
+     - ``0x00000000``
+     - Shadow configuration: lane deskew
+   * - ``0x028``
+     - ``CFG_LOOP``
+     - RW
+     - ``0x00698640``
+     - Shadow configuration: loop targets and gains
+   * - ``0x02C``
+     - ``CFG_LOS``
+     - RW
+     - ``0x00100810``
+     - Shadow configuration: loss-of-signal drop, rise and block count
+   * - ``0x030``
+     - ``CFG_LOS_FLOOR``
+     - RW
+     - ``0x00000040``
+     - Shadow configuration: absolute loss-of-signal floor
+   * - ``0x040`` to ``0x050``
+     - ``ACTIVE_MODE``, ``ACTIVE_SKEW``, ``ACTIVE_LOOP``, ``ACTIVE_LOS``, ``ACTIVE_LOS_FLOOR``
+     - RO
+     - as ``CFG_*``
+     - Active configuration, same layout as the shadow register 0x20 below it
+   * - ``0x080``
+     - ``CLIP_COUNT_X``
+     - RO
+     - 0
+     - Clip counts of XI (15:0) and XQ (31:16)
+   * - ``0x084``
+     - ``CLIP_COUNT_Y``
+     - RO
+     - 0
+     - Clip counts of YI (15:0) and YQ (31:16)
+   * - ``0x088``
+     - ``POWER``
+     - RO
+     - 0
+     - Input power (8:0), log2 of the mean square in steps of 1/16
+   * - ``0x08C``
+     - ``AGC_GAIN``
+     - RO
+     - 0
+     - Gain of the gain control (15:0), format of the rate adapter section
+   * - ``0x090``
+     - ``FREQ_OFFSET``
+     - RO
+     - 0
+     - Carrier offset, 24-bit two's complement sign-extended to 32
+   * - ``0x094``
+     - ``DOPPLER_RATE``
+     - RO
+     - 0
+     - Doppler rate, 24-bit two's complement sign-extended to 32
+   * - ``0x098``
+     - ``COARSE_FREQ``
+     - RO
+     - 0
+     - Coarse offset estimate, 24-bit two's complement sign-extended to 32
+   * - ``0x09C``
+     - ``NOISE_VAR``
+     - RO
+     - 0
+     - Noise variance of X (15:0) and Y (31:16)
+   * - ``0x0A0``
+     - ``PILOT_ERRORS``
+     - RO
+     - 0
+     - Pilot error counts of X (15:0) and Y (31:16)
+   * - ``0x0A4``
+     - ``FRAME_COUNTS``
+     - RO
+     - 0
+     - Slip count (15:0) and frame count (31:16)
+   * - ``0x0A8``
+     - ``FRAME_ALIGN``
+     - RO
+     - 0
+     - Quadrant correction of X (1:0) and Y (3:2), polarization swap (4)
+
+The units of the frequency registers are those of the frequency estimator's section. Counters are
+free-running 16-bit counters that wrap and are cleared only by ``rst_n``, so software takes
+differences. Two readouts are never captured together, so a pair read from two registers can come
+from different cycles.
+
+Fields
+~~~~~~
+
+Bits that no table lists read zero and ignore writes.
+
+.. list-table:: ``CONTROL`` and ``STATUS``
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``CONTROL``
+     - 0
+     - ``COMMIT``
+     - Writing 1 (with ``pstrb[0]``) requests a commit of the shadow configuration
+   * - ``STATUS``
+     - 3:0
+     - ``LINK_STATE``
+     - Link state (table below)
+   * - ``STATUS``
+     - 4
+     - ``FRAME_LOCKED``
+     - The frame unit is in frame lock
+   * - ``STATUS``
+     - 5
+     - ``FADE``
+     - Loss of signal is declared (same as ``fade_detect``)
+   * - ``STATUS``
+     - 8
+     - ``COMMIT_PENDING``
+     - A commit waits for its frame boundary
+   * - ``STATUS``
+     - 9
+     - ``DATAPATH_READY``
+     - The datapath window can be accessed
+
+The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA, 4 FFT search,
+5 fine frequency, 6 switch to DD, 7 frame search, 8 locked, 9 fade and 10 mode change.
+
+.. list-table:: Configuration fields (shadow at ``CFG_*``, active at ``ACTIVE_*``)
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``CFG_MODE``
+     - 1:0
+     - ``RATE``
+     - 0
+     - 0 is 30.72 GBd, 1 is 15.36 GBd, 2 is 7.68 GBd. A write of 3 leaves the field unchanged.
+   * - ``CFG_MODE``
+     - 4
+     - ``MODULATION``
+     - 0
+     - 0 is QPSK, 1 is BPSK
+   * - ``CFG_MODE``
+     - 5
+     - ``DIFF_DECODE``
+     - 0
+     - Differential decoding
+   * - ``CFG_MODE``
+     - 11:8
+     - ``CPE_N``
+     - 4
+     - Phase-estimator half window N, 2 to 8. A write outside that range leaves the field unchanged.
+   * - ``CFG_MODE``
+     - 15:12
+     - ``FRAME_MISS_LIMIT``
+     - 3
+     - Missed training words before frame lock is dropped
+   * - ``CFG_SKEW``
+     - 4i+3:4i
+     - ``SKEW_INT`` of lane i
+     - 0
+     - Integer deskew in samples, lanes XI, XQ, YI, YQ for i = 0 to 3
+   * - ``CFG_SKEW``
+     - 17+2i:16+2i
+     - ``SKEW_FRAC`` of lane i
+     - 0
+     - Fractional deskew in quarter samples
+   * - ``CFG_LOOP``
+     - 7:0
+     - ``AGC_TARGET``
+     - 64
+     - Output RMS amplitude of the gain control
+   * - ``CFG_LOOP``
+     - 11:8
+     - ``TIMING_GAIN``
+     - 6
+     - Timing loop gain
+   * - ``CFG_LOOP``
+     - 15:12
+     - ``CMA_STEP``
+     - 8
+     - CMA step size
+   * - ``CFG_LOOP``
+     - 19:16
+     - ``DD_STEP``
+     - 9
+     - DD LMS step size
+   * - ``CFG_LOOP``
+     - 23:20
+     - ``FREQ_GAIN``
+     - 6
+     - Frequency loop gain
+   * - ``CFG_LOS``
+     - 5:0
+     - ``DROP``
+     - 16
+     - Loss of signal below the reference, in steps of 1/16 of log2 power (16 is 3 dB)
+   * - ``CFG_LOS``
+     - 13:8
+     - ``RISE``
+     - 8
+     - Rise above the lowest fade power that declares the signal back, same steps
+   * - ``CFG_LOS``
+     - 23:16
+     - ``BLOCKS``
+     - 16
+     - Consecutive low power blocks that declare loss of signal
+   * - ``CFG_LOS_FLOOR``
+     - 8:0
+     - ``FLOOR``
+     - 64
+     - Absolute power floor, same format as ``POWER``
+
+The meaning of the loop fields is given in the section of the unit that uses them.
+
+.. list-table:: Interrupt causes (``IRQ_STATUS`` and ``IRQ_ENABLE``)
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Raised when
+   * - 0
+     - ``LOCK``
+     - The link state enters locked
+   * - 1
+     - ``LOCK_LOST``
+     - The link state leaves locked
+   * - 2
+     - ``FADE``
+     - Loss of signal is declared
+   * - 3
+     - ``SIGNAL_BACK``
+     - The signal is declared back after a fade
+   * - 4
+     - ``SLIP``
+     - The frame unit confirms a slip
+   * - 5
+     - ``RESEED``
+     - The equalizer is re-seeded with the next start matrix
+   * - 6
+     - ``COLD_START``
+     - A cold start begins, including the one after ``rst_n``
+   * - 7
+     - ``COMMIT_DONE``
+     - A commit is applied to the active configuration
+   * - 8
+     - ``CLIP``
+     - Ingest counts a clipped sample
+   * - 9
+     - ``LOG_OVERFLOW``
+     - Reserved, raised by the logs of the next release
+   * - 10
+     - ``SLIP_RATE``
+     - Reserved, raised by the slip-rate check of the next release
+
+The register header ``sw/include/scv_regs.h`` gives every offset, field shift, mask and reset value
+of these tables. A unit test reads it and checks it against the RTL.
+
+Interrupt
+---------
+
+A cause sets its bit in ``IRQ_STATUS``, and the bit stays set until software writes 1 to it. ``irq``
+is the OR of the status bits that ``IRQ_ENABLE`` enables, one cycle after the status or the enable
+changes. Masking a cause does not stop it from being recorded, so unmasking it later raises ``irq``
+at once. Causes that arrive while ``preset_n`` is low are lost.
+
+Configuration and commit
+------------------------
+
+Software writes the shadow configuration and then writes ``CONTROL.COMMIT``. The commit copies
+the shadow registers, as they stand in the cycle after the write, into a pending set held in the
+datapath, and sets ``COMMIT_PENDING``. The active configuration is loaded from the pending set at
+the next frame boundary, or in the next cycle when the frame unit has no frame lock, and then
+``COMMIT_PENDING`` clears and ``COMMIT_DONE`` is raised. Shadow writes after the commit, and a
+register reset, change nothing that the commit applies. A change of ``RATE`` or ``MODULATION`` is a
+cold start in the new mode once the current frame has completed. The link state then shows the
+mode change for 16 cycles before the cold start begins.
+
+For example, to move a locked link to N = 8, software writes ``CFG_MODE`` with ``CPE_N`` = 8, writes
+``CONTROL`` = 1, and waits for ``COMMIT_DONE`` or for ``COMMIT_PENDING`` to clear. The frame that
+was running when the commit arrived finishes with N = 4, and the next frame runs with N = 8.
+
+When ``rst_n`` is released, the active configuration is loaded from the shadow registers in the
+first cycle after the release, so a configuration written during a datapath reset starts without a
+commit.
+
+``fade_detect``
+---------------
+
+``fade_detect`` is high while loss of signal is declared. It rises when the input power has stayed
+``DROP`` below the reference for ``BLOCKS`` consecutive valid blocks and falls when the signal is
+declared back. Every loop holds its state meanwhile, and the output marks erasures until frames
+stop. The supervisor section gives the reference, the floor and the return rule.
+
+Resets
+------
+
+The two resets are synchronous and independent, and either may be asserted alone.
+
+``rst_n`` returns every datapath unit to its cold state. The ADC input is ignored and no output is
+valid while it is low. The active configuration returns to its reset value during the reset and is
+loaded from the shadow registers when it ends, and a cold start follows. Counters and the noise
+estimate are cleared. The register block keeps its shadow registers, mask and interrupt status and
+goes on answering register accesses, which show the datapath's reset values. A commit written while
+``rst_n`` is low is dropped, and the load at the release takes the shadow registers instead. A
+window access during ``rst_n`` completes with ``pslverr`` and never reaches the datapath.
+
+``preset_n`` returns the shadow registers, ``IRQ_ENABLE`` and ``IRQ_STATUS`` to their reset values,
+drops ``irq``, and ends any access in progress without ``pready``. It never changes the running mode,
+because the active and pending configurations live in the datapath.
+
+An access whose first access cycle is the first cycle after either reset works. After ``preset_n``
+it is a normal register access with one wait state. After ``rst_n`` a register access is normal and
+a window access completes with ``pslverr``, because the datapath is ready only from the second cycle
+after the release.
+
+Datapath window
+---------------
+
+A window access is accepted when ``rst_n`` is high and ``DATAPATH_READY`` is set, and a write must
+have every strobe set. The register block sends one request to the datapath and the datapath
+answers in the following cycle, so a window access takes three wait states. An access that is not
+accepted completes with ``pslverr`` after one wait state. An access that gets no answer, or whose
+datapath is reset while it is in flight, completes with ``pslverr`` after three. ``DATAPATH_READY`` rises once ``rst_n`` has been
+released and the histogram clear sweep is done. The histograms are not built in this release, so
+the sweep has length zero and every window access is answered with an error.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Event and ``IRQ_STATUS`` clear of the same bit in one cycle
+     - The bit stays set, a set wins over a clear
+   * - Commit and frame boundary in one cycle, in frame lock, no commit pending
+     - The commit is pending and applies at the next boundary
+   * - Commit while a commit is pending
+     - The new commit replaces the pending set, and one ``COMMIT_DONE`` follows
+   * - Commit in the cycle that applies the pending one
+     - The older set is applied, and the new one is pending for the next boundary
+   * - Shadow write after a commit, before it applies
+     - Not applied, the pending set keeps the values of the commit
+   * - ``preset_n`` while a commit is pending
+     - The commit applies as written
+   * - ``rst_n`` while a commit is pending
+     - The commit is dropped, the release loads the shadow registers
+   * - Mode change commit and loss of signal in one cycle
+     - The mode change wins
+   * - ``preset_n`` during an access
+     - The access ends without ``pready``. If the requester still holds it after the reset, it is
+       served as a new access.
+   * - ``rst_n`` during a window access
+     - The access completes with ``pslverr``
+   * - Register read and a status change in the same cycle
+     - The read returns the value before the change
+   * - APB read of a histogram bin and an update of that bin
+     - Reserved. The read will return every update that entered the histogram pipeline before the
+       read.

@@ -1,0 +1,128 @@
+Register block
+==============
+
+The register block (``scv_regs``) is the APB4 completer of the design. It holds the shadow
+configuration, the interrupt status and mask, and the ``irq`` line, and it reads the active
+configuration and the status from the datapath through ``scv_reg_if``. It runs on ``preset_n`` and
+only observes ``rst_n``, which closes the datapath window. The register map, the access rules and the
+outcome of every pair of requests that can meet are in the interface document, and this section
+covers how the block is built.
+
+Ports
+-----
+
+=============================== ========= =============================================================
+Port                            Direction Description
+=============================== ========= =============================================================
+clk                             in        Core clock
+preset_n                        in        Synchronous reset of the register block, active low
+rst_n                           in        Datapath reset, observed only
+psel, penable, pwrite, paddr    in        APB4 request, 16-bit byte address
+pwdata, pstrb, pprot            in        Write data and byte strobes; ``pprot`` is not used
+pready, prdata, pslverr         out       Registered APB4 response
+irq                             out       Registered OR of the enabled interrupt status bits
+registers                       regs      ``scv_reg_if``: shadow and commit out, active, status, events in
+=============================== ========= =============================================================
+
+Access handshake
+----------------
+
+We decode every access in its first access cycle (``psel`` and ``penable`` high while the handshake
+state is idle) and answer in the next cycle with registered ``pready``, ``prdata`` and ``pslverr``.
+So a register access has exactly one wait state, and every output of the block comes straight from
+a flip-flop. The read mux is combinational from ``paddr`` into the ``prdata`` register. Writes update
+their register at the end of the first access cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Lasts
+     - What happens
+   * - ``APB_IDLE``
+     - until an access starts
+     - Register access: write or read, go to ``APB_DONE``. Window access that can be sent: raise
+       ``window_req``, go to ``APB_REQUEST``. Window access that cannot: answer with an error.
+   * - ``APB_REQUEST``
+     - 1 cycle
+     - ``window_req`` is high, address and data held
+   * - ``APB_WAIT``
+     - 1 cycle
+     - Take ``window_ack`` or ``window_err`` and the read data. No answer, or ``rst_n`` low, gives an
+       error.
+   * - ``APB_DONE``
+     - 1 cycle
+     - ``pready`` high with ``prdata`` and ``pslverr``
+
+The window protocol is fixed at one cycle: the datapath answers a request in the cycle after
+``window_req``. Because the register block expects the answer in exactly that cycle, a stale answer
+after a ``preset_n`` pulse lands while the block is idle and is ignored, and a datapath reset in
+flight can never hang the bus. A window access is sent only when ``rst_n`` is high,
+``datapath_ready`` is set and a write has all four strobes set.
+
+Address decode
+--------------
+
+``paddr[15]`` selects the window, and ``paddr[14:2]`` is both the register offset and the window
+word address (``window_addr``). Bits 1:0 are ignored. An offset in ``0x100`` to ``0x1FF`` is reserved
+and reads zero with no error, and every other offset without a register gives ``pslverr``.
+
+Field rules
+-----------
+
+Each shadow field sits in one register and takes each of its bytes from its own strobe. Two fields
+refuse values that the datapath cannot run: a write of 3 to ``RATE`` and a write of a ``CPE_N``
+outside 2 to 8 leave that field unchanged, while the other fields of the same write are taken. The
+active registers read ``registers.active`` through the same packing as the shadow, so the two layouts
+cannot drift apart.
+
+``CONTROL.COMMIT`` produces a one-cycle ``registers.commit`` pulse in the cycle after the write. The
+supervisor copies the shadow registers in that cycle.
+
+Interrupt
+---------
+
+``IRQ_STATUS`` is updated every cycle as the old status without the bits that a write clears, ORed
+with ``registers.event_pulse``. The OR comes last, so a cause and its clear in the same cycle leave
+the bit set. ``irq`` is registered from the status and the enable, one cycle behind them.
+
+Tests
+-----
+
+``make test-regs`` runs ``dv/unit/regs/test_regs.py`` on the block alone, with the checker bound.
+The expected values come from the tables of the interface document, typed into the test, and from
+the register header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``reset_values``
+     - Every register reads its reset value, with one wait state and no error
+   * - ``access_types``
+     - 120 random writes with random strobes against a model of the field rules, the shadow port
+       against the same model, read-only writes ignored without error, enable mask strobes,
+       reserved space, one commit pulse per commit
+   * - ``error_responses``
+     - Unmapped offsets, window errors, window read data with three wait states, partial window
+       writes, window closed while ``datapath_ready`` or ``rst_n`` is low (no request sent), no answer
+   * - ``interrupts``
+     - Set, mask, line, clear, strobed clear, a set against its own clear for three causes, every
+       cause on the line
+   * - ``readouts``
+     - Random status and active configuration at every documented position and offset
+   * - ``register_reset_in_traffic``
+     - ``preset_n`` in the access phase of a write, held over by the requester, six times with
+       random traffic before it, then every reset value
+   * - ``first_access_after_reset``
+     - Read and write in the first cycle after ``preset_n``, register and window access in the first
+       cycle after ``rst_n``
+   * - ``header_matches_rtl``
+     - Offsets and reset values of ``sw/include/scv_regs.h`` against the document, each field written
+       through the header's mask and seen in its struct field
+
+Result of the last run: 8 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
+(setup then access, access held until ``pready``, ``pready`` only in an access and for one cycle,
+``pslverr`` only with ``pready``, nothing while ``preset_n`` is low), the one-cycle window request,
+that a cause always lands in the status, and that ``irq`` follows the enabled status.

@@ -1,0 +1,70 @@
+// APB4 protocol and interrupt rules of the register block
+module scv_regs_checker
+  import scv_pkg::*;
+(
+    input logic clk,
+    input logic preset_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [15:0] paddr,
+    input logic [31:0] pwdata,
+    input logic pready,
+    input logic pslverr,
+    input logic irq,
+    input logic [IRQ_W-1:0] irq_status,
+    input logic [IRQ_W-1:0] irq_enable,
+    input logic [IRQ_W-1:0] event_pulse,
+    input logic window_req,
+    input logic commit
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Requester side
+  setup_then_access :
+  assert property (disable iff (!preset_n) psel && !penable |=> psel && penable);
+
+  access_held :
+  assert property (disable iff (!preset_n) psel && penable && !pready
+      |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+
+  // Completer side
+  ready_in_access :
+  assert property (disable iff (!preset_n) pready |-> psel && penable);
+
+  error_only_with_ready :
+  assert property (disable iff (!preset_n) pslverr |-> pready);
+
+  ready_one_cycle :
+  assert property (disable iff (!preset_n) pready |=> !pready);
+
+  nothing_in_reset :
+  assert property (!preset_n |=> !pready && !window_req && !commit);
+
+  window_request_one_cycle :
+  assert property (disable iff (!preset_n) window_req |=> !window_req);
+
+  // Interrupt status: a cause always lands, even against its own clear
+  cause_sets_status :
+  assert property (disable iff (!preset_n) |event_pulse |=> (irq_status & $past(
+      event_pulse
+  )) == $past(
+      event_pulse
+  ));
+
+  line_follows_mask :
+  assert property (disable iff (!preset_n) $past(
+      preset_n
+  ) |-> irq == $past(
+      |(irq_status & irq_enable)
+  ));
+
+endmodule

@@ -1,0 +1,511 @@
+"""Register block tests: map, access types, errors, interrupts, resets and the software header."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from scv_testlib import (CFG, CFG_DEFAULT, IRQ, STATUS, Apb, cycles, read_header, start_clock,
+                         watchdog)
+
+# Register map as the interface document gives it: offset, reset value, access, writable bits
+MAP = {
+    "ID": (0x000, 0x53435644, "RO", 0),
+    "VERSION": (0x004, 0x00010000, "RO", 0),
+    "CONTROL": (0x008, 0, "WO", 0x1),
+    "STATUS": (0x00C, 0, "RO", 0),
+    "IRQ_STATUS": (0x010, 0, "W1C", 0x7FF),
+    "IRQ_ENABLE": (0x014, 0, "RW", 0x7FF),
+    "CFG_MODE": (0x020, 0x00003400, "RW", 0x0000FF33),
+    "CFG_SKEW": (0x024, 0, "RW", 0x00FFFFFF),
+    "CFG_LOOP": (0x028, 0x00698640, "RW", 0x00FFFFFF),
+    "CFG_LOS": (0x02C, 0x00100810, "RW", 0x00FF3F3F),
+    "CFG_LOS_FLOOR": (0x030, 0x40, "RW", 0x1FF),
+    "ACTIVE_MODE": (0x040, 0x00003400, "RO", 0),
+    "ACTIVE_SKEW": (0x044, 0, "RO", 0),
+    "ACTIVE_LOOP": (0x048, 0x00698640, "RO", 0),
+    "ACTIVE_LOS": (0x04C, 0x00100810, "RO", 0),
+    "ACTIVE_LOS_FLOOR": (0x050, 0x40, "RO", 0),
+    "CLIP_COUNT_X": (0x080, 0, "RO", 0),
+    "CLIP_COUNT_Y": (0x084, 0, "RO", 0),
+    "POWER": (0x088, 0, "RO", 0),
+    "AGC_GAIN": (0x08C, 0, "RO", 0),
+    "FREQ_OFFSET": (0x090, 0, "RO", 0),
+    "DOPPLER_RATE": (0x094, 0, "RO", 0),
+    "COARSE_FREQ": (0x098, 0, "RO", 0),
+    "NOISE_VAR": (0x09C, 0, "RO", 0),
+    "PILOT_ERRORS": (0x0A0, 0, "RO", 0),
+    "FRAME_COUNTS": (0x0A4, 0, "RO", 0),
+    "FRAME_ALIGN": (0x0A8, 0, "RO", 0),
+}
+
+# Configuration fields: register, shift, width, struct field (lane index for arrays)
+CFG_FIELDS = [
+    ("CFG_MODE", 0, 2, "rate", None), ("CFG_MODE", 4, 1, "modulation", None),
+    ("CFG_MODE", 5, 1, "diff_decode", None), ("CFG_MODE", 8, 4, "cpe_n", None),
+    ("CFG_MODE", 12, 4, "frame_miss_limit", None),
+    ("CFG_SKEW", 0, 4, "skew_int", 0), ("CFG_SKEW", 4, 4, "skew_int", 1),
+    ("CFG_SKEW", 8, 4, "skew_int", 2), ("CFG_SKEW", 12, 4, "skew_int", 3),
+    ("CFG_SKEW", 16, 2, "skew_frac", 0), ("CFG_SKEW", 18, 2, "skew_frac", 1),
+    ("CFG_SKEW", 20, 2, "skew_frac", 2), ("CFG_SKEW", 22, 2, "skew_frac", 3),
+    ("CFG_LOOP", 0, 8, "agc_target", None), ("CFG_LOOP", 8, 4, "timing_gain", None),
+    ("CFG_LOOP", 12, 4, "cma_step", None), ("CFG_LOOP", 16, 4, "dd_step", None),
+    ("CFG_LOOP", 20, 4, "freq_gain", None),
+    ("CFG_LOS", 0, 6, "los_drop", None), ("CFG_LOS", 8, 6, "los_rise", None),
+    ("CFG_LOS", 16, 8, "los_blocks", None), ("CFG_LOS_FLOOR", 0, 9, "los_floor", None),
+]
+
+HEADER_FIELD_NAMES = {
+    ("CFG_MODE", "rate"): "RATE", ("CFG_MODE", "modulation"): "MODULATION",
+    ("CFG_MODE", "diff_decode"): "DIFF_DECODE", ("CFG_MODE", "cpe_n"): "CPE_N",
+    ("CFG_MODE", "frame_miss_limit"): "FRAME_MISS_LIMIT", ("CFG_LOOP", "agc_target"): "AGC_TARGET",
+    ("CFG_LOOP", "timing_gain"): "TIMING_GAIN", ("CFG_LOOP", "cma_step"): "CMA_STEP",
+    ("CFG_LOOP", "dd_step"): "DD_STEP", ("CFG_LOOP", "freq_gain"): "FREQ_GAIN",
+    ("CFG_LOS", "los_drop"): "DROP", ("CFG_LOS", "los_rise"): "RISE", ("CFG_LOS", "los_blocks"): "BLOCKS",
+    ("CFG_LOS_FLOOR", "los_floor"): "FLOOR",
+}
+LANE_NAMES = ["XI", "XQ", "YI", "YQ"]
+
+# Read-only fields as the interface document places them: shift, width
+READOUT_FIELDS = {
+    "STATUS_LINK_STATE": (0, 4), "STATUS_FRAME_LOCKED": (4, 1), "STATUS_FADE": (5, 1),
+    "STATUS_COMMIT_PENDING": (8, 1), "STATUS_DATAPATH_READY": (9, 1), "CONTROL_COMMIT": (0, 1),
+    "CLIP_COUNT_X_XI": (0, 16), "CLIP_COUNT_X_XQ": (16, 16), "CLIP_COUNT_Y_YI": (0, 16),
+    "CLIP_COUNT_Y_YQ": (16, 16), "POWER_POWER": (0, 9), "AGC_GAIN_GAIN": (0, 16),
+    "NOISE_VAR_X": (0, 16), "NOISE_VAR_Y": (16, 16), "PILOT_ERRORS_X": (0, 16),
+    "PILOT_ERRORS_Y": (16, 16), "FRAME_COUNTS_SLIPS": (0, 16), "FRAME_COUNTS_FRAMES": (16, 16),
+    "FRAME_ALIGN_QUADRANT_X": (0, 2), "FRAME_ALIGN_QUADRANT_Y": (2, 2), "FRAME_ALIGN_POL_SWAP": (4, 1),
+    "FREQ_OFFSET_VALUE": (0, 32), "DOPPLER_RATE_VALUE": (0, 32), "COARSE_FREQ_VALUE": (0, 32),
+}
+
+UNMAPPED = [0x018, 0x01C, 0x034, 0x03C, 0x054, 0x07C, 0x0AC, 0x0FC, 0x200, 0x1000, 0x7FFC]
+RESERVED = [0x100, 0x120, 0x140, 0x180, 0x1C0, 0x1FC]
+
+
+def read_model(field_values):
+    """Register words that the shadow fields give, from the field table."""
+    words = {name: 0 for name in ("CFG_MODE", "CFG_SKEW", "CFG_LOOP", "CFG_LOS", "CFG_LOS_FLOOR")}
+    for register, shift, width, name, lane in CFG_FIELDS:
+        value = field_values[name][lane] if lane is not None else field_values[name]
+        words[register] |= (value & ((1 << width) - 1)) << shift
+    return words
+
+
+def write_model(field_values, register, data, strobe):
+    """Apply one write to a copy of the shadow fields, with the rules for unsupported values."""
+    fields = {k: (list(v) if isinstance(v, list) else v) for k, v in field_values.items()}
+    for name, shift, width, field, lane in CFG_FIELDS:
+        if name != register:
+            continue
+        bits = range(shift, shift + width)
+        if not all(strobe >> (bit // 8) & 1 for bit in bits):
+            if field == "los_floor":
+                old = fields[field]
+                mask = sum(1 << bit for bit in range(9) if strobe >> (bit // 8) & 1)
+                fields[field] = (old & ~mask) | (data & mask)
+            continue
+        value = (data >> shift) & ((1 << width) - 1)
+        if field == "rate" and value == 3:
+            continue
+        if field == "cpe_n" and not 2 <= value <= 8:
+            continue
+        if lane is None:
+            fields[field] = value
+        else:
+            fields[field][lane] = value
+    return fields
+
+
+async def reset_all(dut):
+    apb = Apb(dut)
+    dut.preset_n.value = 0
+    dut.rst_n.value = 0
+    dut.pprot.value = 0
+    dut.active.value = CFG.pack(CFG_DEFAULT)
+    dut.commit_pending.value = 0
+    dut.status.value = 0
+    dut.event_pulse.value = 0
+    dut.datapath_ready.value = 0
+    dut.window_ack.value = 0
+    dut.window_err.value = 0
+    dut.window_rdata.value = 0
+    dut.psel.value = 0
+    dut.penable.value = 0
+    start_clock(dut)
+    await cycles(dut, 4)
+    dut.preset_n.value = 1
+    dut.rst_n.value = 1
+    await cycles(dut, 1)
+    dut.datapath_ready.value = 1
+    await cycles(dut, 1)
+    return apb
+
+
+def window_responder(dut, answer="err", data=0):
+    """Datapath stand-in: answers every window request in the next cycle."""
+    async def run():
+        pending = False
+        while True:
+            await FallingEdge(dut.clk)
+            dut.window_ack.value = int(pending and answer == "ack")
+            dut.window_err.value = int(pending and answer == "err")
+            # Read data is driven in every answer, so that an error or a write must drop it
+            dut.window_rdata.value = data if pending else 0
+            pending = bool(int(dut.window_req.value))
+    return cocotb.start_soon(run())
+
+
+@cocotb.test()
+async def reset_values(dut):
+    """Every register reads its documented reset value, with one wait state and no error."""
+    watchdog(dut, 5000)
+    apb = await reset_all(dut)
+    for name, (offset, reset, access, _) in MAP.items():
+        data, error, waits = await apb.transfer(offset, False)
+        assert error == 0, f"{name}: PSLVERR on read"
+        assert waits == 1, f"{name}: {waits} wait states seen"
+        expected = reset | (0x200 if name == "STATUS" else 0)
+        assert data == expected, f"{name}: read {data:#010x}, expected {expected:#010x}"
+    assert CFG.unpack(int(dut.shadow.value)) == CFG.unpack(CFG.pack(CFG_DEFAULT))
+    assert int(dut.irq.value) == 0
+
+
+@cocotb.test()
+async def access_types(dut):
+    """Read-write fields keep what was written, read-only ignore writes, reserved reads zero."""
+    watchdog(dut, 40000)
+    apb = await reset_all(dut)
+    rng = random.Random(11)
+    fields = {k: (list(v) if isinstance(v, list) else v) for k, v in CFG_DEFAULT.items()}
+    for _ in range(120):
+        register = rng.choice(["CFG_MODE", "CFG_SKEW", "CFG_LOOP", "CFG_LOS", "CFG_LOS_FLOOR"])
+        data = rng.getrandbits(32)
+        strobe = rng.choice([0xF, 0xF, rng.getrandbits(4)])
+        assert await apb.write(MAP[register][0], data, strobe) == 0
+        fields = write_model(fields, register, data, strobe)
+        words = read_model(fields)
+        read, error = await apb.read(MAP[register][0])
+        assert error == 0
+        assert read == words[register], f"{register}: read {read:#x}, model {words[register]:#x}"
+        shadow = CFG.unpack(int(dut.shadow.value))
+        for key, value in fields.items():
+            assert shadow[key] == value, f"shadow {key}: {shadow[key]} against {value}"
+
+    # Read-only registers ignore writes without an error
+    for name, (offset, reset, access, _) in MAP.items():
+        if access != "RO":
+            continue
+        before, _ = await apb.read(offset)
+        assert await apb.write(offset, 0xFFFFFFFF) == 0, f"{name}: PSLVERR on a read-only write"
+        after, _ = await apb.read(offset)
+        assert after == before, f"{name}: changed by a write"
+
+    # Enable mask
+    assert await apb.write(MAP["IRQ_ENABLE"][0], 0xFFFFFFFF) == 0
+    assert (await apb.read(MAP["IRQ_ENABLE"][0]))[0] == 0x7FF
+    assert await apb.write(MAP["IRQ_ENABLE"][0], 0x00000000, strobe=0x2) == 0
+    assert (await apb.read(MAP["IRQ_ENABLE"][0]))[0] == 0x0FF
+
+    # Reserved space reads zero, ignores writes and gives no error
+    for offset in RESERVED:
+        assert await apb.write(offset, 0xFFFFFFFF) == 0
+        data, error = await apb.read(offset)
+        assert (data, error) == (0, 0), f"reserved {offset:#x}: {data:#x}, error {error}"
+
+    # The control register reads zero and a commit is one pulse
+    seen = []
+
+    async def count_commits():
+        while True:
+            await FallingEdge(dut.clk)
+            seen.append(int(dut.commit.value))
+    counter = cocotb.start_soon(count_commits())
+    assert await apb.write(MAP["CONTROL"][0], 0x1) == 0
+    assert await apb.write(MAP["CONTROL"][0], 0x1, strobe=0x2) == 0
+    assert await apb.write(MAP["CONTROL"][0], 0x0) == 0
+    await cycles(dut, 2)
+    counter.cancel()
+    assert sum(seen) == 1, f"{sum(seen)} commit pulses for one commit"
+    assert (await apb.read(MAP["CONTROL"][0]))[0] == 0
+
+
+@cocotb.test()
+async def error_responses(dut):
+    """PSLVERR on unmapped addresses and on the window whenever the datapath cannot answer."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+    for offset in UNMAPPED:
+        data, error = await apb.read(offset)
+        assert (data, error) == (0, 1), f"unmapped read {offset:#x}: {data:#x}, error {error}"
+        assert await apb.write(offset, 0xFFFFFFFF) == 1, f"unmapped write {offset:#x}"
+    assert (await apb.read(MAP["CFG_MODE"][0]))[0] == 0x3400
+
+    responder = window_responder(dut, "err", 0x5A5A5A5A)
+    for address in (0x8000, 0x9234, 0xC000, 0xFFFC):
+        data, error, waits = await apb.transfer(address, False)
+        assert (data, error) == (0, 1), f"window {address:#x} answered err but gave {error}"
+    responder.cancel()
+
+    responder = window_responder(dut, "ack", 0xCAFEF00D)
+    data, error, waits = await apb.transfer(0x8010, False)
+    assert (data, error) == (0xCAFEF00D, 0)
+    assert waits == 3, f"window read took {waits} wait cycles"
+    await FallingEdge(dut.clk)
+    data, error, _ = await apb.transfer(0x8010, True, 0x12345678)
+    assert (data, error) == (0, 0), f"window write returned {data:#x}, error {error}"
+    assert await apb.write(0x8010, 0x12345678, strobe=0x3) == 1, "partial window write accepted"
+
+    dut.datapath_ready.value = 0
+    requests = []
+
+    async def watch_requests():
+        while True:
+            await FallingEdge(dut.clk)
+            requests.append(int(dut.window_req.value))
+    watcher = cocotb.start_soon(watch_requests())
+    assert (await apb.read(0x8010))[1] == 1, "window open while datapath not ready"
+    dut.datapath_ready.value = 1
+    dut.rst_n.value = 0
+    assert (await apb.read(0x8010))[1] == 1, "window open while rst_n low"
+    assert (await apb.read(MAP["ID"][0])) == (0x53435644, 0), "registers closed during rst_n"
+    watcher.cancel()
+    assert sum(requests) == 0, "request sent to a datapath that cannot answer"
+    dut.rst_n.value = 1
+    responder.cancel()
+
+    # No answer at all ends the access with an error instead of a hang
+    dut.window_ack.value = 0
+    dut.window_err.value = 0
+    assert (await apb.read(0x8000))[1] == 1
+
+
+@cocotb.test()
+async def interrupts(dut):
+    """Causes set status, the mask gates the line, write-one clears, and a set beats a clear."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+
+    async def pulse(bits):
+        await FallingEdge(dut.clk)
+        dut.event_pulse.value = bits
+        await FallingEdge(dut.clk)
+        dut.event_pulse.value = 0
+
+    await pulse((1 << IRQ["LOCK"]) | (1 << IRQ["SLIP"]))
+    await cycles(dut, 2)
+    assert (await apb.read(MAP["IRQ_STATUS"][0]))[0] == 0x11
+    assert int(dut.irq.value) == 0, "irq with every cause masked"
+
+    assert await apb.write(MAP["IRQ_ENABLE"][0], 1 << IRQ["SLIP"]) == 0
+    await cycles(dut, 1)
+    assert int(dut.irq.value) == 1
+    assert await apb.write(MAP["IRQ_STATUS"][0], 1 << IRQ["SLIP"]) == 0
+    await cycles(dut, 1)
+    assert int(dut.irq.value) == 0
+    assert (await apb.read(MAP["IRQ_STATUS"][0]))[0] == 0x01
+
+    # Clear with its byte strobe off does nothing
+    assert await apb.write(MAP["IRQ_STATUS"][0], 0x7FF, strobe=0x2) == 0
+    assert (await apb.read(MAP["IRQ_STATUS"][0]))[0] == 0x01
+
+    # A cause in the cycle its clear takes effect stays set
+    for cause in ("LOCK", "CLIP", "COMMIT_DONE"):
+        bit = 1 << IRQ[cause]
+        await pulse(bit)
+        await FallingEdge(dut.clk)
+        apb.setup(MAP["IRQ_STATUS"][0], True, 0x7FF)
+        await FallingEdge(dut.clk)
+        dut.event_pulse.value = bit
+        apb.dut.penable.value = 1
+        await FallingEdge(dut.clk)
+        dut.event_pulse.value = 0
+        assert int(dut.pready.value) == 1
+        await FallingEdge(dut.clk)
+        apb.idle()
+        status, _ = await apb.read(MAP["IRQ_STATUS"][0])
+        assert status == bit, f"{cause}: status {status:#x} after set against clear"
+        assert await apb.write(MAP["IRQ_STATUS"][0], 0x7FF) == 0
+
+    # Line follows the OR of every enabled cause
+    assert await apb.write(MAP["IRQ_ENABLE"][0], 0x7FF) == 0
+    for bit in range(11):
+        await pulse(1 << bit)
+        await cycles(dut, 2)
+        assert int(dut.irq.value) == 1, f"cause {bit} did not raise irq"
+        assert await apb.write(MAP["IRQ_STATUS"][0], 1 << bit) == 0
+        await cycles(dut, 1)
+        assert int(dut.irq.value) == 0
+
+
+@cocotb.test()
+async def readouts(dut):
+    """Status fields appear at their documented offsets and positions."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+    rng = random.Random(5)
+    for _ in range(10):
+        values = {name: ([rng.getrandbits(w) for _ in range(n)] if n > 1 else rng.getrandbits(w))
+                  for name, (_, w, n) in STATUS.positions().items()}
+        values["link_state"] = rng.randrange(11)
+        dut.status.value = STATUS.pack(values)
+        pending = rng.getrandbits(1)
+        dut.commit_pending.value = pending
+
+        def signed32(value):
+            return value - (1 << 24) if value >> 23 else value
+
+        expected = {
+            "STATUS": values["link_state"] | values["frame_locked"] << 4 | values["fade"] << 5
+            | pending << 8 | 1 << 9,
+            "CLIP_COUNT_X": values["clip_count"][0] | values["clip_count"][1] << 16,
+            "CLIP_COUNT_Y": values["clip_count"][2] | values["clip_count"][3] << 16,
+            "POWER": values["power"],
+            "AGC_GAIN": values["agc_gain"],
+            "FREQ_OFFSET": signed32(values["freq_offset"]) & 0xFFFFFFFF,
+            "DOPPLER_RATE": signed32(values["doppler_rate"]) & 0xFFFFFFFF,
+            "COARSE_FREQ": signed32(values["coarse_freq"]) & 0xFFFFFFFF,
+            "NOISE_VAR": values["noise_var"][0] | values["noise_var"][1] << 16,
+            "PILOT_ERRORS": values["pilot_errors"][0] | values["pilot_errors"][1] << 16,
+            "FRAME_COUNTS": values["slip_count"] | values["frame_count"] << 16,
+            "FRAME_ALIGN": values["quadrant_x"] | values["quadrant_y"] << 2 | values["pol_swap"] << 4,
+        }
+        for name, value in expected.items():
+            data, error = await apb.read(MAP[name][0])
+            assert (data, error) == (value, 0), f"{name}: {data:#x} against {value:#x}"
+
+        active = {k: (list(v) if isinstance(v, list) else v) for k, v in CFG_DEFAULT.items()}
+        for register, shift, width, name, lane in CFG_FIELDS:
+            value = rng.getrandbits(width)
+            if lane is None:
+                active[name] = value
+            else:
+                active[name][lane] = value
+        dut.active.value = CFG.pack(active)
+        words = read_model(active)
+        for register, word in words.items():
+            offset = MAP[register][0] + 0x20
+            data, _ = await apb.read(offset)
+            assert data == word, f"active copy of {register}: {data:#x} against {word:#x}"
+
+
+@cocotb.test()
+async def register_reset_in_traffic(dut):
+    """preset_n mid-access returns shadow, mask and status to defaults, and the next access works."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+    rng = random.Random(3)
+    for round_index in range(6):
+        for _ in range(rng.randrange(1, 6)):
+            await apb.write(MAP["CFG_LOOP"][0], rng.getrandbits(32))
+            await apb.write(MAP["IRQ_ENABLE"][0], 0x7FF)
+        dut.event_pulse.value = 0x7FF
+        await cycles(dut, 1)
+        dut.event_pulse.value = 0
+        await cycles(dut, 2)
+        assert int(dut.irq.value) == 1
+
+        # Reset lands in the access phase of a write, which the requester holds through it.
+        # The write gives CPE_N 1 (out of range, kept at 4) and FRAME_MISS_LIMIT 0.
+        await FallingEdge(dut.clk)
+        apb.setup(MAP["CFG_MODE"][0], True, 0x00000111)
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+        dut.preset_n.value = 0
+        await cycles(dut, 1 + round_index % 3)
+        assert int(dut.pready.value) == 0, "pready while preset_n low"
+        assert int(dut.irq.value) == 0
+        dut.preset_n.value = 1
+        data, error, waits = await apb.finish()
+        assert error == 0 and waits == 1, "access held over the reset did not complete as a new one"
+        mode, _ = await apb.read(MAP["CFG_MODE"][0])
+        assert mode == 0x0411, f"CFG_MODE {mode:#x}: write after the reset not applied alone"
+        for name in ("CFG_LOOP", "CFG_LOS", "CFG_LOS_FLOOR", "CFG_SKEW", "IRQ_STATUS", "IRQ_ENABLE"):
+            data, _ = await apb.read(MAP[name][0])
+            assert data == MAP[name][1], f"{name} not back to reset after preset_n: {data:#x}"
+        await apb.write(MAP["CFG_MODE"][0], 0x3400)
+
+
+@cocotb.test()
+async def first_access_after_reset(dut):
+    """An access whose first access cycle is the first cycle after either reset."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+    await apb.write(MAP["CFG_LOS"][0], 0x00123456 & 0x00FF3F3F)
+
+    # Register reset: setup phase in the last reset cycle, access right after
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 0
+    await cycles(dut, 2)
+    apb.setup(MAP["CFG_LOS"][0], False)
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 1
+    data, error, waits = await apb.finish()
+    assert (data, error, waits) == (0x00100810, 0, 1), f"read after preset_n: {data:#x} {error} {waits}"
+
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 0
+    await cycles(dut, 2)
+    apb.setup(MAP["CFG_LOS_FLOOR"][0], True, 0x155)
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 1
+    data, error, waits = await apb.finish()
+    assert (error, waits) == (0, 1)
+    assert (await apb.read(MAP["CFG_LOS_FLOOR"][0]))[0] == 0x155, "write after preset_n lost"
+
+    # Datapath reset: the window is closed in the first cycle after rst_n, registers are open
+    responder = window_responder(dut, "ack", 0x1234)
+    for address, expected in ((0x8000, (0, 1)), (MAP["ID"][0], (0x53435644, 0))):
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.datapath_ready.value = 0
+        await cycles(dut, 2)
+        apb.setup(address, False)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        penable_cycle = apb.finish()
+        ready_later = cocotb.start_soon(_raise_ready(dut))
+        data, error, _ = await penable_cycle
+        await ready_later
+        assert (data, error) == expected, f"{address:#x} after rst_n: {data:#x}, error {error}"
+    responder.cancel()
+
+
+async def _raise_ready(dut):
+    await FallingEdge(dut.clk)
+    dut.datapath_ready.value = 1
+
+
+@cocotb.test()
+async def header_matches_rtl(dut):
+    """The software header has the documented offsets, reset values and fields, and they work."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+    header = read_header()
+    for name, (offset, reset, access, _) in MAP.items():
+        assert header[f"SCV_{name}"] == offset, f"header offset of {name}"
+        assert header[f"SCV_{name}_RESET"] == reset, f"header reset value of {name}"
+        data, _ = await apb.read(header[f"SCV_{name}"])
+        expected = header[f"SCV_{name}_RESET"] | (0x200 if name == "STATUS" else 0)
+        assert data == expected, f"{name} at the header's offset reads {data:#x}"
+    for cause, bit in IRQ.items():
+        assert header[f"SCV_IRQ_{cause}_SHIFT"] == bit
+    for name, (shift, width) in READOUT_FIELDS.items():
+        assert header[f"SCV_{name}_SHIFT"] == shift, f"header shift of {name}"
+        assert header[f"SCV_{name}_MASK"] == ((1 << width) - 1) << shift, f"header mask of {name}"
+
+    # Each configuration field, written through the header's mask, lands in its struct field
+    for register, shift, width, name, lane in CFG_FIELDS:
+        key = (HEADER_FIELD_NAMES.get((register, name))
+               or f"{'INT' if name == 'skew_int' else 'FRAC'}_{LANE_NAMES[lane]}")
+        field_shift = header[f"SCV_{register}_{key}_SHIFT"]
+        field_mask = header[f"SCV_{register}_{key}_MASK"]
+        assert field_shift == shift and field_mask == ((1 << width) - 1) << shift, f"{register}.{key}"
+        value = {"rate": 2, "cpe_n": 7}.get(name, (1 << width) - 1)
+        offset = header[f"SCV_{register}"]
+        await apb.write(offset, (value << field_shift) & field_mask)
+        shadow = CFG.unpack(int(dut.shadow.value))
+        got = shadow[name][lane] if lane is not None else shadow[name]
+        assert got == value, f"{register}.{key} written {value}, struct field holds {got}"
+        data, _ = await apb.read(offset)
+        assert (data & field_mask) >> field_shift == value
+        await apb.write(offset, MAP[register][1])

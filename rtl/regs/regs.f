@@ -1,0 +1,1 @@
+rtl/regs/scv_regs.sv
