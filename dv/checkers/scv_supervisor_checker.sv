@@ -1,0 +1,76 @@
+// Link state, loop control and active configuration rules of the supervisor
+module scv_supervisor_checker
+  import scv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input scv_link_e state,
+    input logic [11:0] timer,
+    input scv_ctrl_t ctrl,
+    input logic fade,
+    input scv_cfg_t active,
+    input logic pending,
+    input logic apply,
+    input logic commit
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Exactly one legal link state
+  legal_state :
+  assert property (disable iff (!rst_n) state inside {LINK_RESET, LINK_AGC, LINK_TIMING, LINK_CMA,
+      LINK_FFT, LINK_FREQ, LINK_DD, LINK_FRAME, LINK_LOCKED, LINK_FADE, LINK_MODE});
+
+  reset_state_once :
+  assert property (disable iff (!rst_n) state == LINK_RESET |=> state != LINK_RESET);
+
+  // The active configuration moves only on rst_n release or an applied commit
+  active_only_at_commit :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
+      active
+  ) |-> $past(
+      state == LINK_RESET || apply
+  ));
+
+  pending_kept :
+  assert property (disable iff (!rst_n) pending && !apply |=> pending);
+
+  commit_lands :
+  assert property (disable iff (!rst_n) commit |=> pending);
+
+  // Loop control consistent with the state
+  hold_in_fade :
+  assert property (disable iff (!rst_n) ctrl.hold == (state == LINK_FADE));
+
+  fade_line :
+  assert property (disable iff (!rst_n) fade == (state == LINK_FADE));
+
+  restart_or_reseed :
+  assert property (disable iff (!rst_n) !(ctrl.cold_start && ctrl.eq_reseed));
+
+  dd_needs_equalizer :
+  assert property (disable iff (!rst_n) ctrl.eq_dd |-> ctrl.eq_run);
+
+  frame_needs_dd :
+  assert property (disable iff (!rst_n) ctrl.frame_run |-> ctrl.eq_dd);
+
+  cold_start_enters_agc :
+  assert property (disable iff (!rst_n) ctrl.cold_start |-> state == LINK_AGC);
+
+  // Progress: no acquisition state outlives its timeout
+  agc_bounded :
+  assert property (disable iff (!rst_n) state == LINK_AGC |-> timer < 12'd192);
+
+  timing_bounded :
+  assert property (disable iff (!rst_n) state == LINK_TIMING |-> timer < 12'd2048);
+
+  cma_bounded :
+  assert property (disable iff (!rst_n) state == LINK_CMA |-> timer < 12'd1024);
+
+  frame_bounded :
+  assert property (disable iff (!rst_n) state == LINK_FRAME |-> timer < 12'd544);
+
+endmodule

@@ -1,0 +1,332 @@
+// The link supervisor owns the active configuration and runs the acquisition sequence.
+// Each link state enables one more loop and has its own timeout in cycles. A timeout in the
+// equalizer states moves on to the next start matrix, and any other failure restarts cold.
+// Loss of signal freezes every loop until the signal returns, then restarts cold.
+module scv_supervisor #(
+    parameter bit FFT_PRESENT = 1'b0,
+    parameter int TIMEOUT_SHIFT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    scv_ctrl_if.supervisor control,
+    scv_reg_if.supervisor  registers,
+
+    output logic fade_detect
+);
+
+  import scv_pkg::*;
+
+  // Timeouts and dwell times in cycles of the full build. A build with fewer lanes moves fewer
+  // symbols per cycle, so its loops need proportionally more cycles and every limit is scaled
+  // up by 2^TIMEOUT_SHIFT.
+  localparam int AGC_TIMEOUT = 192;
+  localparam int TIMING_TIMEOUT = 2048;
+  localparam int CMA_TIMEOUT = 1024;
+  localparam int FFT_TIMEOUT = 2048;
+  localparam int FREQ_TIMEOUT = 896;
+  localparam int DD_DWELL = 128;
+  localparam int FRAME_TIMEOUT = 544;
+  localparam int MODE_CYCLES = 16;
+  localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
+  localparam logic [1:0] LAST_SEED = 2'd3;
+
+  scv_link_e state;
+  scv_link_e fade_from;
+  logic [TIMER_W-1:0] timer;
+  logic [1:0] seed;
+  scv_cfg_t active;
+  scv_cfg_t pending_cfg;
+  logic pending;
+  scv_ctrl_t ctrl;
+  logic fade;
+  logic [IRQ_W-1:0] sup_event;
+
+  scv_link_e next_state;
+  logic restart;
+  logic reseed;
+  logic apply;
+  logic mode_change;
+  logic timeout;
+  logic loss;
+  logic back;
+  logic [POWER_W-1:0] threshold;
+  logic pol_failure;
+  scv_ctrl_t ctrl_next;
+  logic [IRQ_W-1:0] event_next;
+
+  // Commit and the active configuration
+  assign apply = pending && state != LINK_RESET && (control.frame_boundary || !control.frame_locked);
+  assign mode_change = apply && (pending_cfg.rate != active.rate
+      || pending_cfg.modulation != active.modulation);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= CFG_DEFAULT;
+      pending_cfg <= CFG_DEFAULT;
+      pending <= 1'b0;
+    end else begin
+      if (state == LINK_RESET) begin
+        active <= registers.shadow;
+      end else if (apply) begin
+        active <= pending_cfg;
+      end
+
+      // A commit in the cycle that applies the previous one stays pending.
+      if (registers.commit) begin
+        pending_cfg <= registers.shadow;
+        pending <= 1'b1;
+      end else if (apply) begin
+        pending <= 1'b0;
+      end
+    end
+  end
+
+  // Loss of signal
+  scv_supervisor_los u_los (
+      .clk(clk),
+      .rst_n(rst_n),
+      .power_valid(control.power_valid),
+      .power(control.power),
+      .los_drop(active.los_drop),
+      .los_rise(active.los_rise),
+      .los_floor(active.los_floor),
+      .los_blocks(active.los_blocks),
+      .watch_loss(watch_loss(state)),
+      .watch_return(state == LINK_FADE),
+      .locked(state == LINK_LOCKED),
+      .lock_entry(next_state == LINK_LOCKED && state != LINK_LOCKED),
+      .loss(loss),
+      .back(back),
+      .threshold(threshold)
+  );
+
+  // Link state sequence
+  assign timeout = timer == TIMER_W'((state_limit(state) << TIMEOUT_SHIFT) - 1);
+  assign pol_failure = control.eq_singular || control.eq_false_lock;
+
+  always_comb begin
+    next_state = state;
+    restart = 1'b0;
+    reseed = 1'b0;
+    if (state == LINK_RESET) begin
+      restart = 1'b1;
+    end else if (mode_change) begin
+      next_state = LINK_MODE;
+    end else if (loss) begin
+      next_state = LINK_FADE;
+    end else begin
+      case (state)
+        LINK_AGC: begin
+          if (control.agc_settled) begin
+            next_state = LINK_TIMING;
+          end else if (timeout) begin
+            restart = 1'b1;
+          end
+        end
+        LINK_TIMING: begin
+          if (control.timing_locked) begin
+            next_state = LINK_CMA;
+          end else if (timeout) begin
+            restart = 1'b1;
+          end
+        end
+        LINK_CMA: begin
+          if (pol_failure || (timeout && !control.cma_converged)) begin
+            reseed  = seed != LAST_SEED;
+            restart = seed == LAST_SEED;
+          end else if (control.cma_converged) begin
+            next_state = FFT_PRESENT ? LINK_FFT : LINK_FREQ;
+          end
+        end
+        LINK_FFT: begin
+          if (control.fft_done) begin
+            next_state = LINK_FREQ;
+          end else if (timeout) begin
+            restart = 1'b1;
+          end
+        end
+        LINK_FREQ: begin
+          if (pol_failure) begin
+            reseed  = seed != LAST_SEED;
+            restart = seed == LAST_SEED;
+          end else if (control.freq_locked) begin
+            next_state = LINK_DD;
+          end else if (timeout) begin
+            restart = 1'b1;
+          end
+        end
+        LINK_DD: begin
+          if (pol_failure) begin
+            reseed  = seed != LAST_SEED;
+            restart = seed == LAST_SEED;
+          end else if (timeout) begin
+            next_state = LINK_FRAME;
+          end
+        end
+        LINK_FRAME: begin
+          // A frame search that times out is taken as a symmetric false lock.
+          if (control.frame_locked) begin
+            next_state = LINK_LOCKED;
+          end else if (pol_failure || timeout) begin
+            reseed  = seed != LAST_SEED;
+            restart = seed == LAST_SEED;
+          end
+        end
+        LINK_LOCKED: begin
+          if (control.lock_lost || !control.frame_locked) begin
+            restart = 1'b1;
+          end
+        end
+        LINK_FADE: begin
+          if (back) begin
+            restart = 1'b1;
+          end
+        end
+        LINK_MODE: begin
+          if (timeout) begin
+            restart = 1'b1;
+          end
+        end
+        default: begin
+          restart = 1'b1;
+        end
+      endcase
+    end
+    if (restart) begin
+      next_state = LINK_AGC;
+    end else if (reseed) begin
+      next_state = LINK_CMA;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= LINK_RESET;
+      fade_from <= LINK_RESET;
+      timer <= '0;
+      seed <= '0;
+    end else begin
+      state <= next_state;
+      if (next_state == LINK_FADE && state != LINK_FADE) begin
+        fade_from <= state;
+      end
+      if (next_state != state || restart || reseed) begin
+        timer <= '0;
+      end else if (timer != '1) begin
+        timer <= timer + 1'b1;
+      end
+      if (restart) begin
+        seed <= '0;
+      end else if (reseed) begin
+        seed <= seed + 1'b1;
+      end
+    end
+  end
+
+  // Loop control
+  always_comb begin
+    ctrl_next = loop_enables(
+        next_state == LINK_FADE ? (state == LINK_FADE ? fade_from : state) : next_state);
+    ctrl_next.hold = next_state == LINK_FADE;
+    ctrl_next.cold_start = restart;
+    ctrl_next.eq_reseed = reseed;
+    ctrl_next.eq_seed = restart ? 2'd0 : reseed ? seed + 1'b1 : seed;
+    ctrl_next.fft_start = next_state == LINK_FFT && state != LINK_FFT;
+    ctrl_next.los_threshold = threshold;
+  end
+
+  // Interrupt causes
+  always_comb begin
+    event_next = '0;
+    event_next[IRQ_LOCK] = next_state == LINK_LOCKED && state != LINK_LOCKED;
+    event_next[IRQ_LOCK_LOST] = state == LINK_LOCKED && next_state != LINK_LOCKED;
+    event_next[IRQ_FADE] = next_state == LINK_FADE && state != LINK_FADE;
+    event_next[IRQ_SIGNAL_BACK] = state == LINK_FADE && back;
+    event_next[IRQ_RESEED] = reseed;
+    event_next[IRQ_COLD_START] = restart;
+    event_next[IRQ_COMMIT_DONE] = apply;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl <= '0;
+      fade <= 1'b0;
+      sup_event <= '0;
+    end else begin
+      ctrl <= ctrl_next;
+      fade <= next_state == LINK_FADE;
+      sup_event <= event_next;
+    end
+  end
+
+  assign control.cfg = active;
+  assign control.ctrl = ctrl;
+  assign control.link_state = state;
+  assign control.fade = fade;
+  assign control.sup_event = sup_event;
+  assign registers.active = active;
+  assign registers.commit_pending = pending;
+  assign fade_detect = fade;
+
+  function automatic int state_limit(input scv_link_e link);
+    case (link)
+      LINK_AGC: return AGC_TIMEOUT;
+      LINK_TIMING: return TIMING_TIMEOUT;
+      LINK_CMA: return CMA_TIMEOUT;
+      LINK_FFT: return FFT_TIMEOUT;
+      LINK_FREQ: return FREQ_TIMEOUT;
+      LINK_DD: return DD_DWELL;
+      LINK_FRAME: return FRAME_TIMEOUT;
+      LINK_MODE: return MODE_CYCLES;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic watch_loss(input scv_link_e link);
+    return link inside {LINK_AGC, LINK_TIMING, LINK_CMA, LINK_FFT, LINK_FREQ, LINK_DD,
+        LINK_FRAME, LINK_LOCKED};
+  endfunction
+
+  // Loops that run in each state
+  function automatic scv_ctrl_t loop_enables(input scv_link_e link);
+    loop_enables = '0;
+    case (link)
+      LINK_AGC: begin
+        loop_enables.agc_run = 1'b1;
+      end
+      LINK_TIMING: begin
+        loop_enables.agc_run = 1'b1;
+        loop_enables.timing_run = 1'b1;
+      end
+      LINK_CMA, LINK_FFT: begin
+        loop_enables.agc_run = 1'b1;
+        loop_enables.timing_run = 1'b1;
+        loop_enables.eq_run = 1'b1;
+      end
+      LINK_FREQ: begin
+        loop_enables.agc_run = 1'b1;
+        loop_enables.timing_run = 1'b1;
+        loop_enables.eq_run = 1'b1;
+        loop_enables.freq_run = 1'b1;
+      end
+      LINK_DD: begin
+        loop_enables.agc_run = 1'b1;
+        loop_enables.timing_run = 1'b1;
+        loop_enables.eq_run = 1'b1;
+        loop_enables.freq_run = 1'b1;
+        loop_enables.eq_dd = 1'b1;
+      end
+      LINK_FRAME, LINK_LOCKED: begin
+        loop_enables.agc_run = 1'b1;
+        loop_enables.timing_run = 1'b1;
+        loop_enables.eq_run = 1'b1;
+        loop_enables.freq_run = 1'b1;
+        loop_enables.eq_dd = 1'b1;
+        loop_enables.frame_run = 1'b1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+endmodule

@@ -1,0 +1,122 @@
+// Loss-of-signal detector with its reference power, threshold and return rule
+module scv_supervisor_los
+  import scv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic power_valid,
+    input logic [POWER_W-1:0] power,
+    input logic [5:0] los_drop,
+    input logic [5:0] los_rise,
+    input logic [POWER_W-1:0] los_floor,
+    input logic [7:0] los_blocks,
+
+    input logic watch_loss,
+    input logic watch_return,
+    input logic locked,
+    input logic lock_entry,
+
+    output logic loss,
+    output logic back,
+    output logic [POWER_W-1:0] threshold
+);
+
+  localparam int REF_FRAC = 4;
+  localparam int REF_SHIFT = 4;
+  localparam int REF_W = POWER_W + REF_FRAC;
+  localparam int RETURN_BLOCKS = 4;
+  localparam int RETURN_W = $clog2(RETURN_BLOCKS + 1);
+
+  logic have_reference;
+  logic [REF_W-1:0] reference;
+  logic [POWER_W-1:0] last_power;
+  logic [7:0] low_count;
+  logic [RETURN_W-1:0] high_count;
+  logic [POWER_W-1:0] fade_min;
+
+  logic [POWER_W-1:0] reference_power;
+  logic signed [POWER_W+1:0] dropped;
+  logic power_low;
+  logic [8:0] low_count_next;
+  logic rise_seen;
+  logic [REF_W-1:0] reference_step;
+
+  // Threshold
+  assign reference_power = reference[REF_W-1:REF_FRAC];
+  assign dropped = $signed({2'b00, reference_power}) - $signed({5'b00000, los_drop});
+
+  always_comb begin
+    threshold = los_floor;
+    if (have_reference && dropped > $signed({2'b00, los_floor})) begin
+      threshold = dropped[POWER_W-1:0];
+    end
+  end
+
+  // Fade declaration
+  assign power_low = power < threshold;
+  assign low_count_next = {1'b0, low_count} + 9'd1;
+  assign loss = watch_loss && power_valid && power_low && low_count_next >= {1'b0, los_blocks};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_count <= '0;
+    end else if (!watch_loss || (power_valid && !power_low)) begin
+      low_count <= '0;
+    end else if (power_valid && low_count != 8'hFF) begin
+      low_count <= low_count_next[7:0];
+    end
+  end
+
+  // Signal return, measured against the lowest power of the fade
+  assign rise_seen = {1'b0, power} >= {1'b0, fade_min} + {4'b0000, los_rise} && power >= los_floor;
+  assign back = watch_return && power_valid && rise_seen
+      && {1'b0, high_count} + 1'b1 >= (RETURN_W + 1)'(RETURN_BLOCKS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_count <= '0;
+      fade_min   <= '0;
+    end else if (loss) begin
+      high_count <= '0;
+      fade_min   <= power;
+    end else if (watch_return && power_valid) begin
+      high_count <= rise_seen ? high_count + 1'b1 : '0;
+      if (power < fade_min) begin
+        fade_min <= power;
+      end
+    end
+  end
+
+  // Reference: new after every lock, tracked in lock, and upward only between a return and lock
+  assign reference_step = reference + REF_W'(($signed(
+      {2'b00, power, {REF_FRAC{1'b0}}}
+  ) - $signed(
+      {2'b00, reference}
+  )) >>> REF_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      have_reference <= 1'b0;
+      reference <= '0;
+      last_power <= '0;
+    end else begin
+      if (power_valid) begin
+        last_power <= power;
+      end
+      if (back) begin
+        have_reference <= 1'b1;
+        reference <= {power, {REF_FRAC{1'b0}}};
+      end else if (lock_entry) begin
+        have_reference <= 1'b1;
+        reference <= {power_valid ? power : last_power, {REF_FRAC{1'b0}}};
+      end else if (power_valid && locked && !power_low) begin
+        // Low blocks are kept out, or a slow fade would drag the reference down with it.
+        reference <= reference_step;
+      end else if (power_valid && have_reference && !watch_return && power > reference_power) begin
+        reference <= {power, {REF_FRAC{1'b0}}};
+      end
+    end
+  end
+
+endmodule
