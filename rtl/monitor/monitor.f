@@ -1,0 +1,2 @@
+rtl/monitor/scv_monitor_noise.sv
+rtl/monitor/scv_monitor.sv
