@@ -17,3 +17,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_reg_if.sv" -match "*'window_*
 // The package also holds the latency budgets and frame constants that the models and the
 // testbenches read, so some of them have no reader in the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/scv_pkg.sv"
+
+// The monitor counts pilot errors from pilot_error_count. The one-bit pilot flags and the pilot
+// totals have no reader until the status has a pilot-count field.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_event'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_error'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_count'*"

@@ -193,7 +193,9 @@ module scv_top #(
       .registers(registers.datapath)
   );
 
-  scv_supervisor u_supervisor (
+  scv_supervisor #(
+      .TIMEOUT_SHIFT($clog2(128 / ADC_PAR))
+  ) u_supervisor (
       .clk(clk),
       .rst_n(rst_n),
       .control(control.supervisor),
