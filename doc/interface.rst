@@ -207,7 +207,7 @@ there yet, so every window access completes with ``pslverr``.
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010000``
+     - ``0x00010001``
      - Major version in 31:16, minor in 15:0
    * - ``0x008``
      - ``CONTROL``
@@ -314,8 +314,21 @@ there yet, so every window access completes with ``pslverr``.
      - RO
      - 0
      - Quadrant correction of X (1:0) and Y (3:2), polarization swap (4)
+   * - ``0x0AC``
+     - ``PILOT_COUNTS``
+     - RO
+     - 0
+     - Judged pilots of X (15:0) and Y (31:16)
+   * - ``0x0B0``
+     - ``SIGNAL_AMPLITUDE``
+     - RO
+     - 0
+     - Mean signal amplitude per component of X (15:0) and Y (31:16), symbol LSBs with 6 fraction
+       bits
 
-The units of the frequency registers are those of the frequency estimator's section. Counters are
+The units of the frequency registers are those of the frequency estimator's section, and the
+monitor section gives how ``NOISE_VAR`` and ``SIGNAL_AMPLITUDE`` are estimated and how the SNR and
+the pilot error ratio follow from them and the counters. Counters are
 free-running 16-bit counters that wrap and are cleared only by ``rst_n``, so software takes
 differences. Two readouts are never captured together, so a pair read from two registers can come
 from different cycles.
@@ -335,7 +348,8 @@ Bits that no table lists read zero and ignore writes.
    * - ``CONTROL``
      - 0
      - ``COMMIT``
-     - Writing 1 (with ``pstrb[0]``) requests a commit of the shadow configuration
+     - Writing 1 (with ``pstrb[0]``) requests a commit of the shadow configuration. While ``rst_n``
+       is low the request is refused with ``pslverr``.
    * - ``STATUS``
      - 3:0
      - ``LINK_STATE``
@@ -506,21 +520,29 @@ Configuration and commit
 ------------------------
 
 Software writes the shadow configuration and then writes ``CONTROL.COMMIT``. The commit copies
-the shadow registers, as they stand in the cycle after the write, into a pending set held in the
-datapath, and sets ``COMMIT_PENDING``. The active configuration is loaded from the pending set at
-the next frame boundary, or in the next cycle when the frame unit has no frame lock, and then
-``COMMIT_PENDING`` clears and ``COMMIT_DONE`` is raised. Shadow writes after the commit, and a
-register reset, change nothing that the commit applies. A change of ``RATE`` or ``MODULATION`` is a
-cold start in the new mode once the current frame has completed. The link state then shows the
-mode change for 16 cycles before the cold start begins.
+the shadow registers into two places. One is the committed set in the register block, which
+``preset_n`` resets. The other is a pending set in the datapath, which only ``rst_n`` resets, and
+``COMMIT_PENDING`` is set. In frame lock the active configuration is loaded from the pending set at
+the next frame boundary. Without frame lock it is loaded as soon as no frame is in progress at the
+output, which is at once unless lock was lost within the last frame. Then ``COMMIT_PENDING`` clears
+and ``COMMIT_DONE`` is raised. Shadow writes after the commit, and a register reset, change nothing
+that the commit applies.
 
 For example, to move a locked link to N = 8, software writes ``CFG_MODE`` with ``CPE_N`` = 8, writes
 ``CONTROL`` = 1, and waits for ``COMMIT_DONE`` or for ``COMMIT_PENDING`` to clear. The frame that
 was running when the commit arrived finishes with N = 4, and the next frame runs with N = 8.
 
-When ``rst_n`` is released, the active configuration is loaded from the shadow registers in the
-first cycle after the release, so a configuration written during a datapath reset starts without a
-commit.
+Loop fields take effect at the boundary. ``MODULATION`` and ``DIFF_DECODE`` change how symbols are
+decoded, so each unit that uses them switches at the first symbol of a frame, and no frame is
+decoded half in one mode. A change of ``RATE`` or ``MODULATION`` is a cold start in the new mode
+once the running frame has left the output. The link state shows the mode change (10) meanwhile,
+for 69 cycles in the full build and 113 in the reduced one, and every loop holds. The supervisor
+section gives the frame counts behind these numbers.
+
+When ``rst_n`` is released, the active configuration is loaded from the committed set in the first
+cycle after the release. A configuration therefore takes effect only through a commit, and one
+committed before a datapath reset is running again after it. A commit cannot be written while
+``rst_n`` is low.
 
 ``fade_detect``
 ---------------
@@ -537,20 +559,23 @@ The two resets are synchronous and independent, and either may be asserted alone
 
 ``rst_n`` returns every datapath unit to its cold state. The ADC input is ignored and no output is
 valid while it is low. The active configuration returns to its reset value during the reset and is
-loaded from the shadow registers when it ends, and a cold start follows. Counters and the noise
-estimate are cleared. The register block keeps its shadow registers, mask and interrupt status and
-goes on answering register accesses, which show the datapath's reset values. A commit written while
-``rst_n`` is low is dropped, and the load at the release takes the shadow registers instead. A
-window access during ``rst_n`` completes with ``pslverr`` and never reaches the datapath.
+loaded from the committed set when it ends, and a cold start follows. A pending commit is dropped,
+but the committed set already holds it. Counters and the estimates of the monitor are cleared. The
+register block keeps its shadow registers, committed set, mask and interrupt status and goes on
+answering register accesses, which show the datapath's reset values. A commit written while
+``rst_n`` is low completes with ``pslverr`` and is ignored. A window access during ``rst_n``
+completes with ``pslverr`` and never reaches the datapath.
 
-``preset_n`` returns the shadow registers, ``IRQ_ENABLE`` and ``IRQ_STATUS`` to their reset values,
-drops ``irq``, and ends any access in progress without ``pready``. It never changes the running mode,
-because the active and pending configurations live in the datapath.
+``preset_n`` returns the shadow registers, the committed set, ``IRQ_ENABLE`` and ``IRQ_STATUS`` to
+their reset values, drops ``irq``, and ends any access in progress without ``pready``. It never
+changes the running mode, because the active and pending configurations live in the datapath. Note
+that the next ``rst_n`` then starts the datapath in the default configuration.
 
 An access whose first access cycle is the first cycle after either reset works. After ``preset_n``
-it is a normal register access with one wait state. After ``rst_n`` a register access is normal and
-a window access completes with ``pslverr``, because the datapath is ready only from the second cycle
-after the release.
+it is a normal register access with one wait state, and a commit there commits the reset shadow.
+After ``rst_n`` a register access is normal, a commit is accepted and applies at once, and a window
+access completes with ``pslverr``, because the datapath is ready only from the second cycle after
+the release.
 
 Datapath window
 ---------------
@@ -582,9 +607,14 @@ Requests that meet
    * - Shadow write after a commit, before it applies
      - Not applied, the pending set keeps the values of the commit
    * - ``preset_n`` while a commit is pending
-     - The commit applies as written
+     - The commit applies as written. The committed set returns to the defaults, which the next
+       ``rst_n`` loads
    * - ``rst_n`` while a commit is pending
-     - The commit is dropped, the release loads the shadow registers
+     - The pending set is dropped, and the release loads the same values from the committed set
+   * - Commit while ``rst_n`` is low
+     - ``pslverr``, nothing is committed
+   * - Frame lock lost while a commit is pending
+     - Applied when the frame in progress at the output has ended, at once if none is
    * - Mode change commit and loss of signal in one cycle
      - The mode change wins
    * - ``preset_n`` during an access

@@ -2,7 +2,7 @@ Monitor
 =======
 
 The monitor (``scv_monitor``) gathers what software reads from the datapath and estimates the
-noise of each polarization. It counts pilot errors, slips and frames, snapshots the status of every
+noise and signal amplitude of each polarization. It counts pilots, pilot errors, slips and frames, snapshots the status of every
 unit into ``scv_status_t`` for the register block, merges the interrupt causes into one event vector,
 and sends the demapper the LLR scale of each polarization. It also answers the datapath window. The
 histograms, the Jones-matrix snapshot and the logs come in the next release.
@@ -62,10 +62,11 @@ worth 90 LSB² at an amplitude of 180. At high SNR the estimate reads a little h
 from the 8-bit phase of the rotation. At low SNR the fold at the decision boundary makes it read low,
 which is the usual bias of a decision-directed estimate.
 
-SNR per component follows as ``(mean / 256)² / noise_var``, but ``scv_status_t`` has no field for
-the mean amplitude or the SNR yet, so software cannot read it in this release. The pilot BER needs
-the number of judged pilots as well, which ``pilot_count`` gives and for which the status has no
-field yet either.
+The mean goes out as ``signal_amplitude = min(mean >> 2, 65535)``, the mean folded component in
+symbol LSBs with 6 fraction bits, updated in the same cycle as ``noise_var``. Software forms the
+SNR per component as ``(signal_amplitude / 64)² / noise_var``. For example, an amplitude of 180 at
+σ = 20 reads about 11,430 and 401, which gives 79.5 (19.0 dB). The pilot error ratio is the
+difference of ``pilot_errors`` over the difference of ``pilot_count`` between two reads.
 
 LLR scale
 ---------
@@ -91,9 +92,9 @@ The division is done with a small table. The variance is normalized to a 5-bit m
 ``llr_scale = min(round(mean × R[M] × 2^(11 - p)), 255)`` with ``R[M] = round(1024 / M)``,
 
 where a right shift rounds half up. A variance of zero gives 255. The mantissa is truncated, so the
-scale can read up to about 6% high. Both outputs are updated a few cycles after the last block of a
-window. After ``rst_n`` they are 0 for the variance and 32 for the scale until the first window
-of 256 valid, unflagged blocks has completed, in both builds.
+scale can read up to about 6% high. The three outputs are updated a few cycles after the last block
+of a window. After ``rst_n`` the variance and the amplitude are 0 and the scale is 32 until the
+first window of 256 valid, unflagged blocks has completed, in both builds.
 
 Readouts and counters
 ---------------------
@@ -104,7 +105,9 @@ adapter, the frequency readouts from the frequency estimator, and the quadrant c
 from the frame unit. The monitor keeps these 16-bit counters, which wrap and are cleared only by
 ``rst_n``:
 
-* ``pilot_errors`` per polarization, which adds ``pilot_error_count`` (0 to 3 pilots per block)
+* ``pilot_count`` per polarization, which adds ``control.pilot_count`` (0 to 3 judged pilots per
+  block)
+* ``pilot_errors`` per polarization, which adds ``pilot_error_count`` in the same way
 * ``slip_count``, one per ``slip_event``
 * ``frame_count``, one per valid block of ``frame_tap`` with ``frame_first`` on any X lane
 
@@ -136,12 +139,14 @@ compares against ``noise_model.py``, a bit-exact model written from this section
      - Checks
    * - ``noise_variance``
      - Synthetic QPSK at noise σ of 8, 20, 40, 58 and 60 LSB and BPSK at 25, with a random phase
-       per symbol, 10% bubbles and random flagged lanes, on both polarizations. ``noise_var`` and
-       ``llr_scale`` must equal the model bit for bit, ``noise_var`` must lie within 12% of the true
+       per symbol, 10% bubbles and random flagged lanes, on both polarizations. ``noise_var``,
+       ``signal_amplitude`` and ``llr_scale`` must equal the model bit for bit, ``signal_amplitude``
+       must lie within 2% of the true amplitude for σ up to 20, ``noise_var`` must lie within 12% of the true
        variance for σ up to 40, and ``llr_scale`` within 15% of ``2^9 m/σ²``.
    * - ``events_counters_status``
-     - 600 random cycles of events, status, pilots, slips, frame starts and window requests, then
-       ``rst_n`` alone with ``datapath_ready`` low in the first cycle after it
+     - 600 random cycles of events, status, pilots, slips, frame starts and window requests, with
+       both pilot counters against a count kept by the test, then ``rst_n`` alone with
+       ``datapath_ready`` low in the first cycle after it and every counter cleared
 
 Result of the last run: 2 passed, 0 failed. The checker ``scv_monitor_checker`` asserts the
 one-cycle window answer, that no answer comes without a request, that ready stays high and is low

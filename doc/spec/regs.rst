@@ -2,11 +2,11 @@ Register block
 ==============
 
 The register block (``scv_regs``) is the APB4 completer of the design. It holds the shadow
-configuration, the interrupt status and mask, and the ``irq`` line, and it reads the active
-configuration and the status from the datapath through ``scv_reg_if``. It runs on ``preset_n`` and
-only observes ``rst_n``, which closes the datapath window. The register map, the access rules and the
-outcome of every pair of requests that can meet are in the interface document, and this section
-covers how the block is built.
+configuration, the committed set, the interrupt status and mask, and the ``irq`` line, and it reads
+the active configuration and the status from the datapath through ``scv_reg_if``. It runs on
+``preset_n`` and only observes ``rst_n``, which closes the datapath window and refuses commits. The
+register map, the access rules and the outcome of every pair of requests that can meet are in the
+interface document, and this section covers how the block is built.
 
 Ports
 -----
@@ -21,7 +21,8 @@ psel, penable, pwrite, paddr    in        APB4 request, 16-bit byte address
 pwdata, pstrb, pprot            in        Write data and byte strobes; ``pprot`` is not used
 pready, prdata, pslverr         out       Registered APB4 response
 irq                             out       Registered OR of the enabled interrupt status bits
-registers                       regs      ``scv_reg_if``: shadow and commit out, active, status, events in
+registers                       regs      ``scv_reg_if``: shadow (or committed set) and commit out,
+                                          active, status, events in
 =============================== ========= =============================================================
 
 Access handshake
@@ -76,8 +77,26 @@ outside 2 to 8 leave that field unchanged, while the other fields of the same wr
 active registers read ``registers.active`` through the same packing as the shadow, so the two layouts
 cannot drift apart.
 
-``CONTROL.COMMIT`` produces a one-cycle ``registers.commit`` pulse in the cycle after the write. The
-supervisor copies the shadow registers in that cycle.
+``CONTROL.COMMIT`` produces a one-cycle ``registers.commit`` pulse in the cycle after the write, and
+at the same edge the shadow registers are copied into the committed set. The supervisor copies the
+shadow lines in the pulse cycle, so it sees the same values. A commit whose first access cycle finds
+``rst_n`` low is refused. It completes with ``pslverr``, gives no pulse and leaves the committed set
+alone. A write of ``CONTROL`` without ``COMMIT`` set, or without ``pstrb[0]``, is no commit and
+completes without an error at any time.
+
+Committed set
+-------------
+
+The committed set is reset by ``preset_n`` to ``CFG_DEFAULT``, and the supervisor loads the active
+configuration from it in the first cycle after ``rst_n``. ``scv_reg_if`` has no lines of its own for
+it yet, so we put it on the shadow lines whenever the registered copy of ``rst_n`` is low, that is
+while ``rst_n`` is low and in the first cycle after it, and the shadow otherwise. The supervisor
+samples those lines only in that first cycle and with a commit pulse, which can never fall in it. The
+registered copy of ``rst_n`` is reset low by ``preset_n``, which puts the committed set on the lines
+for one cycle after a register reset, where nothing samples them.
+
+Once the interface has ``committed`` (register block out, supervisor in), the shadow lines carry the
+shadow at all times and the supervisor loads from ``committed``.
 
 Interrupt
 ---------
@@ -101,7 +120,7 @@ the register header.
    * - ``reset_values``
      - Every register reads its reset value, with one wait state and no error
    * - ``access_types``
-     - 120 random writes with random strobes against a model of the field rules, the shadow port
+     - 120 random writes with random strobes against a model of the field rules, the shadow lines
        against the same model, read-only writes ignored without error, enable mask strobes,
        reserved space, one commit pulse per commit
    * - ``error_responses``
@@ -111,7 +130,8 @@ the register header.
      - Set, mask, line, clear, strobed clear, a set against its own clear for three causes, every
        cause on the line
    * - ``readouts``
-     - Random status and active configuration at every documented position and offset
+     - Random status (pilot counts and signal amplitude included) and active configuration at every
+       documented position and offset
    * - ``register_reset_in_traffic``
      - ``preset_n`` in the access phase of a write, held over by the requester, six times with
        random traffic before it, then every reset value
@@ -121,8 +141,13 @@ the register header.
    * - ``header_matches_rtl``
      - Offsets and reset values of ``sw/include/scv_regs.h`` against the document, each field written
        through the header's mask and seen in its struct field
+   * - ``committed_set``
+     - The committed set on the lines while ``rst_n`` is low and up to the release, the shadow after
+       it, shadow writes after a commit kept out, a commit while ``rst_n`` is low refused with
+       ``pslverr`` and no pulse, commits in the first cycle after ``rst_n`` and after ``preset_n``,
+       the committed set back to the defaults after ``preset_n``
 
-Result of the last run: 8 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
+Result of the last run: 9 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
 (setup then access, access held until ``pready``, ``pready`` only in an access and for one cycle,
 ``pslverr`` only with ``pready``, nothing while ``preset_n`` is low), the one-cycle window request,
 that a cause always lands in the status, and that ``irq`` follows the enabled status.

@@ -7,8 +7,8 @@ timeout in cycles, and restarts when a state fails. It also watches the input po
 signal, drives ``fade_detect`` and holds every loop during a fade. Every output is registered, so
 the supervisor answers an input one cycle after the edge that samples it.
 
-Ports
------
+Ports and parameters
+--------------------
 
 =========== =========== =======================================================================
 Port        Direction   Description
@@ -16,38 +16,37 @@ Port        Direction   Description
 clk         in          Core clock
 rst_n       in          Synchronous datapath reset, active low
 control     supervisor  ``scv_ctrl_if``: cfg, ctrl, link state, fade and events out, status in
-registers   supervisor  ``scv_reg_if``: shadow and commit in, active and commit pending out
+registers   supervisor  ``scv_reg_if``: shadow, committed set and commit in, active and commit
+                        pending out
+power_sat   in          The block that ``power_valid`` qualifies holds a saturated sample
 fade_detect out         Loss of signal is declared
 =========== =========== =======================================================================
 
-The parameter ``FFT_PRESENT`` (0 by default) says whether the frequency estimator has its FFT
-search. It is 0 in this release, and the sequence then goes from CMA straight to fine frequency.
+``power_sat`` belongs in ``scv_ctrl_if`` beside ``power``, driven by the rate adapter from the
+saturation flags of the block it measures. Until the interface carries it, it is a port that reads
+0 when left open, which is how the top level leaves it. In that state every block counts as clean
+for the reference rules below.
 
-Active configuration
---------------------
+================= ======= ================================================================
+Parameter         Default Meaning
+================= ======= ================================================================
+``FFT_PRESENT``   0       The frequency estimator has its FFT search
+``TIMEOUT_SHIFT`` 0       Every state timeout is scaled by 2^``TIMEOUT_SHIFT``
+================= ======= ================================================================
 
-The active configuration (``control.cfg`` and ``registers.active``) is reset only by ``rst_n``. It
-holds ``CFG_DEFAULT`` during the reset and is loaded from the shadow registers in the first cycle
-after the release, while the link state is ``LINK_RESET``.
-
-A commit pulse copies the shadow registers into a pending set, which only ``rst_n`` resets, and
-sets ``commit_pending``. The pending set is applied when the frame unit reports a frame boundary,
-or in any cycle without frame lock. So shadow writes after the commit, and a ``preset_n`` pulse,
-change nothing that the commit applies. A second commit while one is pending replaces the pending
-set. If a commit arrives in the cycle that applies the older set, the older set is applied and the
-new one stays pending. A commit while ``rst_n`` is low is lost, which is harmless because the release
-loads the shadow registers anyway.
-
-When the applied set changes ``rate`` or ``modulation``, the supervisor enters ``LINK_MODE`` for 16
-cycles with every loop stopped and then starts cold in the new mode. Because a commit in lock waits
-for the frame boundary, the frame that was running completes in the old mode. Other fields take
-effect without a restart.
+``FFT_PRESENT`` is 0 in this release, and the sequence then goes from CMA straight to fine
+frequency. ``TIMEOUT_SHIFT`` is set by the top level to log2(128 / ``ADC_PAR``), so 0 in the full
+build and 3 in the reduced one. A 9-lane build moves about 7 times fewer symbols per cycle, and its
+loops need that many more cycles to settle, so we scale every limit by 8 there. The mode-change
+drain below is not scaled, because it is computed for each build from the frame unit and the
+demapper.
 
 Acquisition sequence
 --------------------
 
 A cold start pulses ``ctrl.cold_start``, sets ``eq_seed`` to 0 and enters ``LINK_AGC``. Each later
-state keeps the loops of the earlier ones running and adds its own.
+state keeps the loops of the earlier ones running and adds its own. The timeouts below are those of
+the full build.
 
 .. list-table::
    :header-rows: 1
@@ -101,64 +100,153 @@ state keeps the loops of the earlier ones running and adds its own.
 The timeouts are the cold budgets of the acquisition table in the architecture. Fine frequency and
 the switch to DD share that table's 1,024 cycles, as 896 cycles of search and a 128-cycle DD dwell.
 Without the FFT a cold attempt either locks or restarts within 192 + 2,048 + 4 × (1,024 + 896 +
-128 + 544) = 12,608 cycles, the worst case being four start matrices that each reach frame search
-and time out there.
+128 + 544) = 12,608 cycles in the full build and 8 times that (100,864) in the reduced one, the worst
+case being four start matrices that each reach frame search and time out there.
 
 ``eq_singular`` or ``eq_false_lock`` in ``LINK_CMA``, ``LINK_FREQ``, ``LINK_DD`` or ``LINK_FRAME``
-moves to the next start matrix at once: ``eq_reseed`` pulses with the new ``eq_seed`` in the same
-cycle and the state returns to ``LINK_CMA`` with a fresh timeout. A frame search that times out is
+moves to the next start matrix at once. ``eq_reseed`` pulses with the new ``eq_seed`` in the same
+cycle, and the state returns to ``LINK_CMA`` with a fresh timeout. A frame search that times out is
 taken as a symmetric false lock and is handled the same way. When the fourth matrix (seed 3) fails,
 the supervisor starts cold. A state timer counts cycles in the state and restarts on every state
 change, re-seed and cold start.
+
+Active configuration and commits
+--------------------------------
+
+The active configuration (``control.cfg`` and ``registers.active``) lives here and is reset only by
+``rst_n``. It holds ``CFG_DEFAULT`` during the reset. In the first cycle after the release, while
+the link state is ``LINK_RESET``, it is loaded from the committed set, which is the shadow
+configuration as it stood at the last accepted commit. The register block keeps that set and
+``preset_n`` returns it to ``CFG_DEFAULT``. Until ``scv_reg_if`` has lines of its own for it, the
+register block presents it on the shadow lines while ``rst_n`` is low and in that first cycle.
+
+A commit pulse copies the shadow registers into a pending set, which only ``rst_n`` resets, and
+sets ``commit_pending``. In frame lock the pending set is applied in the cycle in which the frame
+unit reports a frame boundary. Without frame lock it is applied as soon as no frame is left in
+progress at the output. We do not see the output, so we count it. Every boundary starts a count of
+one frame at the active rate plus the drain below, and the output counts as empty once it has run
+out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Frame at 30.72, 15.36, 7.68 GBd
+     - Drain
+     - Output empty after a boundary
+   * - full (``TIMEOUT_SHIFT`` = 0)
+     - 64, 128, 256 cycles
+     - 69 cycles
+     - 133, 197, 325 cycles
+   * - reduced (``TIMEOUT_SHIFT`` = 3)
+     - 512, 1,024, 2,048 cycles
+     - 113 cycles
+     - 625, 1,137, 2,161 cycles
+
+For example, in the full build at 30.72 GBd, when frame lock is lost 40 cycles after a boundary
+with a commit pending, the commit is applied 133 cycles after that boundary. Had the lock been lost
+200 cycles after the last boundary, it would apply in the next cycle.
+
+Shadow writes after a commit and a ``preset_n`` pulse change nothing that the pending set applies.
+A second commit while one is pending replaces the pending set. If a commit arrives in the cycle that
+applies the older set, the older set is applied and the new one stays pending. ``rst_n`` drops the
+pending set, but the release loads the committed set, which already holds that commit. A commit
+written while ``rst_n`` is low is refused by the register block with ``pslverr``.
+
+Every field of an applied set reaches the units at once, so loop parameters take effect at the
+boundary. Fields that change how a symbol is decoded (``modulation`` and ``diff_decode``) are
+switched by each unit that uses them at the symbol that carries ``frame_first``, so that no frame is
+decoded half in one mode and half in the other. That switch belongs to the frame unit and the
+demapper.
+
+Mode change
+~~~~~~~~~~~
+
+When an applied set changes ``rate`` or ``modulation``, the supervisor enters ``LINK_MODE`` and
+starts cold in the new mode once the frame that was running has left the demapper. We approximate
+that moment by a fixed drain after the boundary. At 7.68 GBd, the slowest case, one ADC block of
+``ADC_PAR``/2 symbols arrives every fourth cycle. The frame unit's delay line holds 13 blocks of 65
+symbols (845) in the full build and 22 blocks of 9 (198) in the reduced one, which take 14 and 25
+ADC blocks to push out. One block more covers a 50 ppm slow symbol clock. The frame unit's output
+follows its input block by 4 cycles, the demapper adds 6 and one more for a word that waits, and
+the boundary pulse comes 2 cycles after the input block. That gives 4 × 15 + 4 + 7 - 2 = 69 cycles
+in the full build and 4 × 26 + 4 + 7 - 2 = 113 in the reduced one.
+
+During ``LINK_MODE`` ``ctrl.hold`` is high and the run bits stay those of the state that the change
+interrupted, so ``frame_run`` stays high after a change in lock and the frame unit completes the
+frame. ``fade_detect`` stays low. A change applied without frame lock waits the same drain. Note
+that the frame unit may already have started the next frame at its output when the cold start drops
+``frame_run``. That frame then completes with erasures, as every started frame does.
 
 Loss of signal
 --------------
 
 Loss of signal is watched in every state from ``LINK_AGC`` to ``LINK_LOCKED``. The threshold is
-``los_floor`` until the first lock or signal return after ``rst_n``, and after that the larger of
-``los_floor`` and the reference minus ``los_drop``. Loss of signal is declared when ``los_blocks``
-consecutive valid power blocks lie below the threshold, and the state becomes ``LINK_FADE``. The
-threshold also goes out as ``ctrl.los_threshold``, which the rate adapter uses for its low-power
-flag. Saturated samples count at full scale in the power, so a clipped burst never looks like a
-fade.
-
-The reference is kept with 4 more fraction bits than the power.
-
-* On entry to ``LINK_LOCKED`` it is loaded with the current power.
-* In lock it follows the power with a first-order filter of gain 1/16, fed only by blocks at or
-  above the threshold, because a slow fade would otherwise pull the reference down with it.
-* When the signal is declared back, it is loaded with the returned power, and from then until lock
-  it only moves up, to any higher block power.
+``los_floor`` while there is no reference, and otherwise the larger of ``los_floor`` and the
+reference minus ``los_drop``. Loss of signal is declared when ``los_blocks`` consecutive valid power
+blocks lie below the threshold, and the state becomes ``LINK_FADE``. A block exactly at the
+threshold is not low. The threshold also goes out as ``ctrl.los_threshold``, which the rate adapter
+uses for its low-power flag. Saturated samples count at full scale in the power, so a clipped burst
+never looks like a fade.
 
 In ``LINK_FADE`` we keep the lowest power of the fade. The signal is declared back after 4
 consecutive valid blocks whose power is at least ``los_rise`` above that minimum and at least
-``los_floor``. A signal that comes back weaker than before is therefore still seen. For example,
-with the defaults and a lock at power 160, the threshold is 144. A fade to 40 that comes back at 123
-(7 dB weaker) is declared back, the reference becomes 123 and the threshold 107.
+``los_floor``. The floor test is a level, so every one of the 4 blocks must be at or above the
+floor, whether or not the fade went below it. A signal that comes back weaker than before is
+therefore still seen.
+
+The reference is kept with 4 more fraction bits than the power and is moved only by clean blocks,
+which are valid blocks without ``power_sat``. The filter below adds 1/16 of the difference between
+the block power and the reference, rounded toward minus infinity.
+
+* On entry to ``LINK_LOCKED`` it is loaded with the current power, or with the last clean power if
+  the current block is not clean.
+* In lock it follows the filter, fed only by blocks at or above the threshold, because a slow fade
+  would otherwise pull the reference down with it.
+* When the signal is declared back, it is taken from the first clean block, starting with the block
+  that completes the return. Until that block arrives there is no reference and the threshold is
+  ``los_floor``. From then until lock it follows the filter both ways.
+* After a lock ends without a fade (loss of lock, a mode change), it only moves up, to any higher
+  clean block power, until the next lock.
+
+For example, with the defaults and a lock at power 160, the threshold is 144. A fade to 40 that
+comes back at 123 (7 dB weaker) is declared back after 4 blocks. If those blocks are clipped and
+read 224 with ``power_sat``, the threshold drops to the floor (64) and the first clean block at 123
+sets the reference, so the threshold becomes 107. Without that rule the reference would be 224, the
+threshold 208, and the weaker signal would be declared lost again 16 blocks later.
 
 During ``LINK_FADE``, ``ctrl.hold`` and ``fade_detect`` are high and the run bits stay those of the
 state that the fade interrupted, so every loop freezes in place. In this release a return starts a
 cold start.
 
-Rules for the next release
---------------------------
+Warm reacquisition (next release)
+---------------------------------
 
-Warm reacquisition is planned for the next release. These rules came from a second review and
-change the plan, so they are fixed now.
+Warm reacquisition comes in the next release. Its rules are fixed now, and they are these.
 
-* When the signal is declared back, the loss-of-signal reference is replaced by the returned power
-  and tracked upward until lock. It serves both loss of signal and the low-power flag through
-  ``ctrl.los_threshold``. This part is built.
-* The loop state is saved while the pilots are good, which means no unexplained pilot error for a
-  stated span. Every warm attempt starts from that saved copy, extrapolated over the elapsed time
-  (frequency by the saved Doppler rate). A rise in power during a failed warm or cold attempt starts
-  a warm attempt.
-* Loss of lock from the frame unit (8 of 16 unexplained pilots) starts a warm reacquisition.
+* Loss of lock from the frame unit (8 of the last 16 pilots of a polarization unexplained) starts a
+  warm reacquisition, as does the return of the signal after a fade.
+* The loop state (taps, frequency, Doppler rate, timing and gain) is saved while the pilots are good,
+  meaning no unexplained pilot over a stated span. A snapshot is promoted to the saved copy only once
+  the pilots that cover it have been judged good, so the copy is at least one judgement span old.
+* A saved-copy-valid bit is cleared by ``rst_n`` and by a change of rate or modulation.
+* Every warm attempt starts from the saved copy, with the frequency extrapolated by the saved
+  Doppler rate over the cycles since the copy was taken. The elapsed-cycle counter saturates, and
+  the extrapolated frequency is clamped to ±2.5 GHz.
+* A rise in power during a failed warm or cold attempt starts a warm attempt. A rise is the power
+  reaching the fade minimum plus ``los_rise``. At most one rise restart is made per acquisition
+  attempt, and a rise with no valid saved copy starts a cold start instead.
+* A warm attempt that times out becomes a cold start.
 
-Not built in this release: the warm sequence and ``ctrl.warm_start`` and ``ctrl.frame_warm`` (both
-held low), the saved loop state and its extrapolation, the warm attempt on a power rise, warm
-reacquisition on loss of lock (a cold start is made instead), the FFT state (skipped while
-``FFT_PRESENT`` is 0) and the slip-rate interrupt.
+Not built in this release:
+
+* the warm sequence, with ``ctrl.warm_start`` and ``ctrl.frame_warm`` held low
+* the saved loop state, its valid bit, its promotion and its extrapolation
+* the warm or cold restart on a rise in power
+* warm reacquisition on loss of lock or signal return (a cold start is made instead)
+* the FFT state (skipped while ``FFT_PRESENT`` is 0)
+* the slip-rate interrupt
+* ``power_sat`` from the rate adapter (the port reads 0 at the top level)
 
 Outputs
 -------
@@ -169,7 +257,7 @@ Outputs
    * - Signal
      - Meaning
    * - ``ctrl.hold``
-     - High in ``LINK_FADE``
+     - High in ``LINK_FADE`` and ``LINK_MODE``
    * - ``ctrl.cold_start``
      - One-cycle pulse in the first cycle of each cold start, with ``eq_seed`` = 0
    * - ``ctrl.eq_reseed``, ``ctrl.eq_seed``
@@ -177,7 +265,8 @@ Outputs
    * - ``ctrl.fft_start``
      - Pulse on entry to ``LINK_FFT``
    * - ``ctrl.*_run``, ``ctrl.eq_dd``
-     - Levels as in the state table
+     - Levels as in the state table, those of the interrupted state in ``LINK_FADE`` and
+       ``LINK_MODE``
    * - ``ctrl.los_threshold``
      - Current loss-of-signal threshold, power format
    * - ``link_state``, ``fade``
@@ -193,8 +282,9 @@ Tests
 ``make test-supervisor`` runs ``dv/unit/supervisor/test_supervisor.py`` on the register block and
 the supervisor together, so that commits are written over APB. A cycle model written from this
 section (``supervisor_model.py``) runs beside the RTL, and every cycle the link state, fade, events,
-every ``ctrl`` field, the active configuration and ``commit_pending`` must match it. Each test also
-checks its own facts directly.
+every ``ctrl`` field, the active configuration and ``commit_pending`` must match it. The model keeps
+its own committed set from the commit pulses and ``preset_n``. Each test also checks its own facts
+directly, with values typed from this section.
 
 .. list-table::
    :header-rows: 1
@@ -209,22 +299,55 @@ checks its own facts directly.
    * - ``commit_rules``
      - Commit at the frame boundary in lock, shadow writes after the commit not applied, a second
        commit replacing the first, ``preset_n`` during a pending commit, rate change through
-       ``LINK_MODE`` to a cold start, commit at once without lock
+       ``LINK_MODE`` to a cold start, commit at once without lock and with the output empty
    * - ``datapath_reset_alone``
      - ``rst_n`` alone: ``LINK_RESET`` in the first cycle after the release, active configuration
-       from the shadow, interrupt status and shadow kept, a commit during ``rst_n`` dropped
+       from the committed set and not from a later shadow write, interrupt status and shadow kept,
+       a commit during ``rst_n`` refused with ``pslverr``
    * - ``loss_of_signal``
      - Fade during a cold start against the floor, hold of the loops, return below the rise, fade in
-       lock against the reference, a 7 dB weaker return, upward tracking, a full-scale burst
+       lock against the reference, a 7 dB weaker return, the filter both ways before lock, a
+       full-scale clipped burst
    * - ``random_stimulus``
-     - 400 random steps of status inputs, power, shadow writes, commits and both resets
+     - 400 random steps of status inputs, power and saturation, shadow writes, commits and both
+       resets
    * - ``fft_state``
      - Without the FFT, CMA goes straight to fine frequency with no ``fft_start``. In a second build
        with ``FFT_PRESENT`` = 1, one ``fft_start``, the 2,048-cycle timeout and the exit on ``fft_done``
+   * - ``commit_meets_boundary``
+     - A second commit before the boundary replaces the first. A commit seen in the cycle of the
+       boundary stays pending while the older set loads, and applies at the next boundary, with one
+       ``COMMIT_DONE`` each
+   * - ``commit_and_resets``
+     - ``rst_n`` while a commit is pending (the release loads it), a commit while ``rst_n`` is low
+       (``pslverr``, never applied), a commit in the first cycle after ``rst_n`` and after
+       ``preset_n``, and ``preset_n`` after a commit (the pending set applies, the next release
+       loads the defaults)
+   * - ``lock_lost_while_pending``
+     - Lock lost 10 cycles after a boundary applies the commit 64 + 69 cycles after it, and lock
+       lost with the output empty applies it in the next cycle
+   * - ``rate_change_mid_frame``
+     - A rate change committed mid-frame waits for the boundary, loads the loop fields there, holds
+       ``LINK_MODE`` for 69 cycles with ``hold`` and ``frame_run`` high, then starts cold
+   * - ``weaker_return_clipped``
+     - A return 7 dB weaker whose first blocks are clipped: threshold at the floor until the first
+       clean block, then 107, and no new fade
+   * - ``clipped_burst_in_lock``
+     - A 40-block clipped burst in lock leaves the threshold at 144. A burst inside the fade window
+       restarts the count of low blocks
+   * - ``block_at_threshold``
+     - A block exactly at the loss threshold is not low and feeds the filter. A return exactly at
+       the fade minimum plus ``los_rise`` counts and one step below does not
+   * - ``scaled_limits``
+     - The AGC timeout and the mode drain of the build. It also runs in a build with
+       ``TIMEOUT_SHIFT`` = 3 (1,536 and 113 cycles)
 
-Result of the last run: 7 passed, 0 failed, and 1 passed in the ``FFT_PRESENT`` = 1 build. The checker ``scv_supervisor_checker`` asserts a legal
-link state, one cycle of ``LINK_RESET``, that the active configuration changes only in the cycle
-after ``LINK_RESET`` or an applied commit, that a commit always becomes pending and stays pending
-until applied, the hold and fade levels, that ``cold_start`` and ``eq_reseed`` never meet, the run
-bit order and the timeout bound of AGC, timing, CMA and frame search. Not run: the formal proof of
-the return to lock.
+Result of the last run: 15 passed, 0 failed, 1 passed in the ``FFT_PRESENT`` = 1 build and 1 passed
+in the ``TIMEOUT_SHIFT`` = 3 build. The checker ``scv_supervisor_checker`` asserts a legal link
+state, one cycle of ``LINK_RESET``, that the active configuration changes only in the cycle after
+``LINK_RESET`` or an applied commit, that a commit is applied only at a boundary or with frame lock
+lost and the output empty, that a commit always becomes pending and stays pending until applied,
+the hold and fade levels, that ``frame_run`` stays high in a mode change from lock, that
+``cold_start`` and ``eq_reseed`` never meet, the run bit order, and the scaled timeout bounds of
+AGC, timing, CMA, frame search and the mode drain. Not run here: the formal proof of the return to
+lock, and the other sequence timeouts in the ``TIMEOUT_SHIFT`` = 3 build.

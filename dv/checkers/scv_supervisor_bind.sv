@@ -1,5 +1,8 @@
 // Attach the supervisor checker
-bind scv_supervisor scv_supervisor_checker u_supervisor_checker (
+bind scv_supervisor scv_supervisor_checker #(
+    .TIMEOUT_SHIFT(TIMEOUT_SHIFT),
+    .MODE_DRAIN(MODE_DRAIN)
+) u_supervisor_checker (
     .clk(clk),
     .rst_n(rst_n),
     .state(state),
@@ -9,5 +12,8 @@ bind scv_supervisor scv_supervisor_checker u_supervisor_checker (
     .active(active),
     .pending(pending),
     .apply(apply),
-    .commit(registers.commit)
+    .commit(registers.commit),
+    .frame_boundary(control.frame_boundary),
+    .frame_locked(control.frame_locked),
+    .output_idle(frame_tail == '0)
 );

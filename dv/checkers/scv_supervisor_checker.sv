@@ -1,18 +1,26 @@
 // Link state, loop control and active configuration rules of the supervisor
 module scv_supervisor_checker
   import scv_pkg::*;
-(
+#(
+    parameter int TIMEOUT_SHIFT = 0,
+    parameter int MODE_DRAIN = 69
+) (
     input logic clk,
     input logic rst_n,
     input scv_link_e state,
-    input logic [11:0] timer,
+    input logic [11+TIMEOUT_SHIFT:0] timer,
     input scv_ctrl_t ctrl,
     input logic fade,
     input scv_cfg_t active,
     input logic pending,
     input logic apply,
-    input logic commit
+    input logic commit,
+    input logic frame_boundary,
+    input logic frame_locked,
+    input logic output_idle
 );
+
+  localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -41,9 +49,18 @@ module scv_supervisor_checker
   commit_lands :
   assert property (disable iff (!rst_n) commit |=> pending);
 
+  // In frame lock only a boundary applies a commit, without it only an empty output
+  apply_at_boundary :
+  assert property (disable iff (!rst_n) apply |-> frame_boundary || (!frame_locked && output_idle));
+
   // Loop control consistent with the state
-  hold_in_fade :
-  assert property (disable iff (!rst_n) ctrl.hold == (state == LINK_FADE));
+  hold_in_fade_and_mode :
+  assert property (disable iff (!rst_n) ctrl.hold == (state inside {LINK_FADE, LINK_MODE}));
+
+  frame_kept_in_mode :
+  assert property (disable iff (!rst_n) state == LINK_MODE && $past(
+      state == LINK_LOCKED
+  ) |-> ctrl.frame_run);
 
   fade_line :
   assert property (disable iff (!rst_n) fade == (state == LINK_FADE));
@@ -62,15 +79,19 @@ module scv_supervisor_checker
 
   // Progress: no acquisition state outlives its timeout
   agc_bounded :
-  assert property (disable iff (!rst_n) state == LINK_AGC |-> timer < 12'd192);
+  assert property (disable iff (!rst_n) state == LINK_AGC |-> timer < TIMER_W'(192 << TIMEOUT_SHIFT));
 
   timing_bounded :
-  assert property (disable iff (!rst_n) state == LINK_TIMING |-> timer < 12'd2048);
+  assert property (disable iff (!rst_n)
+      state == LINK_TIMING |-> timer < TIMER_W'(2048 << TIMEOUT_SHIFT));
 
   cma_bounded :
-  assert property (disable iff (!rst_n) state == LINK_CMA |-> timer < 12'd1024);
+  assert property (disable iff (!rst_n) state == LINK_CMA |-> timer < TIMER_W'(1024 << TIMEOUT_SHIFT));
 
   frame_bounded :
-  assert property (disable iff (!rst_n) state == LINK_FRAME |-> timer < 12'd544);
+  assert property (disable iff (!rst_n) state == LINK_FRAME |-> timer < TIMER_W'(544 << TIMEOUT_SHIFT));
+
+  mode_bounded :
+  assert property (disable iff (!rst_n) state == LINK_MODE |-> timer < TIMER_W'(MODE_DRAIN));
 
 endmodule

@@ -180,6 +180,8 @@ package scv_pkg;
     logic [FREQ_W-1:0] coarse_freq;
     logic [POLS-1:0][15:0] noise_var;
     logic [POLS-1:0][COUNT_W-1:0] pilot_errors;
+    logic [POLS-1:0][COUNT_W-1:0] pilot_count;
+    logic [POLS-1:0][15:0] signal_amplitude;
     logic [COUNT_W-1:0] slip_count;
     logic [COUNT_W-1:0] frame_count;
     logic [1:0] quadrant_x;

@@ -1,6 +1,7 @@
-// The monitor gathers status for the register block, counts pilot errors, slips and frames, merges
-// interrupt causes, and estimates the noise variance and LLR scale of each polarization from the
-// symbols leaving the frame unit. It also answers the datapath window, where nothing is mapped yet.
+// The monitor gathers status for the register block, counts pilots, pilot errors, slips and frames,
+// merges interrupt causes, and estimates the noise variance, signal amplitude and LLR scale of each
+// polarization from the symbols leaving the frame unit. It also answers the datapath window, where
+// nothing is mapped yet.
 module scv_monitor
   import scv_pkg::*;
 #(
@@ -22,9 +23,11 @@ module scv_monitor
   logic datapath_ready;
   logic window_err;
   logic [POLS-1:0][COUNT_W-1:0] pilot_errors;
+  logic [POLS-1:0][COUNT_W-1:0] pilot_count;
   logic [COUNT_W-1:0] slip_count;
   logic [COUNT_W-1:0] frame_count;
   logic [POLS-1:0][15:0] noise_var;
+  logic [POLS-1:0][15:0] signal_amplitude;
   logic [POLS-1:0][7:0] llr_scale;
 
   logic frame_start;
@@ -42,12 +45,14 @@ module scv_monitor
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pilot_errors <= '0;
+      pilot_count  <= '0;
       slip_count   <= '0;
       frame_count  <= '0;
     end else begin
-      // A block can hold up to three pilots, so errors are added as a count
+      // A block can hold up to three pilots, so pilots and errors are added as counts
       for (int pol = 0; pol < POLS; pol++) begin
         pilot_errors[pol] <= pilot_errors[pol] + COUNT_W'(control.pilot_error_count[pol]);
+        pilot_count[pol]  <= pilot_count[pol] + COUNT_W'(control.pilot_count[pol]);
       end
       if (control.slip_event) begin
         slip_count <= slip_count + 1'b1;
@@ -74,6 +79,8 @@ module scv_monitor
       status.coarse_freq <= control.coarse_freq;
       status.noise_var <= control.noise_var;
       status.pilot_errors <= pilot_errors;
+      status.pilot_count <= pilot_count;
+      status.signal_amplitude <= signal_amplitude;
       status.slip_count <= slip_count;
       status.frame_count <= frame_count;
       status.quadrant_x <= control.quadrant_x;
@@ -132,6 +139,7 @@ module scv_monitor
         .data(data),
         .phase(phase),
         .noise_var(noise_var[pol]),
+        .signal_amplitude(signal_amplitude[pol]),
         .llr_scale(llr_scale[pol])
     );
   end

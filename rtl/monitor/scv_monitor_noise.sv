@@ -2,6 +2,7 @@
 // Each symbol is turned back by its phase estimate, folded into the first quadrant, and its
 // components and their squares are summed over a window of valid blocks. The spread of the folded
 // components is the noise variance, and the LLR scale is the mean amplitude over that variance.
+// The mean amplitude also goes out for the SNR readout.
 module scv_monitor_noise
   import scv_pkg::*;
 #(
@@ -18,6 +19,7 @@ module scv_monitor_noise
     input logic [MON_LANES-1:0][PHASE_W-1:0] phase,
 
     output logic [15:0] noise_var,
+    output logic [15:0] signal_amplitude,
     output logic [ 7:0] llr_scale
 );
 
@@ -33,6 +35,7 @@ module scv_monitor_noise
   localparam int VAR_W = 2 * MEAN_W;
   localparam int POS_W = $clog2(VAR_W);
   localparam logic [7:0] LLR_SCALE_RESET = 8'd32;
+  localparam int AMPLITUDE_FRAC = 6;
 
   typedef logic signed [ROT_W-1:0] rot_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
@@ -391,11 +394,14 @@ module scv_monitor_noise
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       noise_var <= '0;
+      signal_amplitude <= '0;
       llr_scale <= LLR_SCALE_RESET;
     end else begin
       if (variance_valid) begin
         noise_var <= (variance >> (2 * MEAN_FRAC)) > VAR_W'(16'hFFFF) ? 16'hFFFF
             : variance[2*MEAN_FRAC+:16];
+        signal_amplitude <= (variance_mean >> (MEAN_FRAC - AMPLITUDE_FRAC)) > MEAN_W'(16'hFFFF)
+            ? 16'hFFFF : variance_mean[MEAN_FRAC-AMPLITUDE_FRAC+:16];
       end
       if (product_valid) begin
         llr_scale <= (product_zero || scaled > SCALED_W'(255)) ? 8'd255 : scaled[7:0];

@@ -1,7 +1,8 @@
-// APB4 register block: shadow configuration, status readouts, interrupt and the datapath window.
-// Every access is decoded in its first access cycle and completes one cycle later with a registered
-// pready. Accesses to the upper half of the map go to the datapath as one window request, whose
-// answer comes back in the following cycle. The block runs on preset_n and only observes rst_n.
+// APB4 register block: shadow configuration, committed set, status readouts, interrupt and the
+// datapath window. Every access is decoded in its first access cycle and completes one cycle later
+// with a registered pready. Accesses to the upper half of the map go to the datapath as one window
+// request, whose answer comes back in the following cycle. The block runs on preset_n and only
+// observes rst_n, which closes the window and refuses commits.
 module scv_regs #(
     parameter int APB_ADDR_W = 16
 ) (
@@ -60,13 +61,15 @@ module scv_regs #(
   localparam logic [15:0] ADDR_PILOT_ERRORS = 16'h00A0;
   localparam logic [15:0] ADDR_FRAME_COUNTS = 16'h00A4;
   localparam logic [15:0] ADDR_FRAME_ALIGN = 16'h00A8;
+  localparam logic [15:0] ADDR_PILOT_COUNTS = 16'h00AC;
+  localparam logic [15:0] ADDR_SIGNAL_AMPLITUDE = 16'h00B0;
 
   // Reserved for next release: reads zero, writes ignored, no error
   localparam logic [15:0] RESERVED_BASE = 16'h0100;
   localparam logic [15:0] RESERVED_END = 16'h0200;
 
   localparam logic [31:0] ID_VALUE = 32'h5343_5644;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   typedef enum logic [1:0] {
     APB_IDLE,
@@ -77,6 +80,8 @@ module scv_regs #(
 
   apb_state_e state;
   scv_cfg_t shadow;
+  scv_cfg_t committed;
+  logic datapath_running;
   logic [IRQ_W-1:0] irq_status;
   logic [IRQ_W-1:0] irq_enable;
   logic commit;
@@ -90,6 +95,8 @@ module scv_regs #(
   logic in_window;
   logic window_open;
   logic write_now;
+  logic commit_write;
+  logic commit_refused;
   logic [IRQ_W-1:0] irq_bit_enable;
   logic [POWER_W-1:0] floor_bit_enable;
   logic mapped;
@@ -102,6 +109,8 @@ module scv_regs #(
   assign offset = 16'({paddr[APB_ADDR_W-2:2], 2'b00});
   assign window_open = rst_n && registers.datapath_ready && !(pwrite && pstrb != 4'hF);
   assign write_now = access && pwrite && !in_window;
+  assign commit_write = write_now && offset == ADDR_CONTROL && pstrb[0] && pwdata[0];
+  assign commit_refused = commit_write && !rst_n;
 
   always_comb begin
     for (int bit_index = 0; bit_index < IRQ_W; bit_index++) begin
@@ -200,6 +209,12 @@ module scv_regs #(
         read_value[3:2] = registers.status.quadrant_y;
         read_value[4]   = registers.status.pol_swap;
       end
+      ADDR_PILOT_COUNTS:
+      read_value = {registers.status.pilot_count[POL_Y], registers.status.pilot_count[POL_X]};
+      ADDR_SIGNAL_AMPLITUDE:
+      read_value = {
+        registers.status.signal_amplitude[POL_Y], registers.status.signal_amplitude[POL_X]
+      };
       default: mapped = offset >= RESERVED_BASE && offset < RESERVED_END;
     endcase
   end
@@ -231,7 +246,7 @@ module scv_regs #(
           end else if (access) begin
             state   <= APB_DONE;
             pready  <= 1'b1;
-            pslverr <= in_window || !mapped;
+            pslverr <= in_window || !mapped || commit_refused;
             prdata  <= (pwrite || in_window) ? '0 : read_value;
           end
         end
@@ -316,12 +331,24 @@ module scv_regs #(
     end
   end
 
-  // Commit request, one cycle
+  // Commit request and the committed set
   always_ff @(posedge clk) begin
     if (!preset_n) begin
       commit <= 1'b0;
+      committed <= CFG_DEFAULT;
     end else begin
-      commit <= write_now && offset == ADDR_CONTROL && pstrb[0] && pwdata[0];
+      commit <= commit_write && rst_n;
+      if (commit_write && rst_n) begin
+        committed <= shadow;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!preset_n) begin
+      datapath_running <= 1'b0;
+    end else begin
+      datapath_running <= rst_n;
     end
   end
 
@@ -344,7 +371,10 @@ module scv_regs #(
     end
   end
 
-  assign registers.shadow = shadow;
+  // The supervisor copies the shadow with a commit pulse and loads the committed set in the first
+  // cycle after rst_n. Until scv_reg_if has lines of its own for the committed set, it goes out on
+  // the shadow lines while rst_n is low and in that first cycle, where no commit pulse can occur.
+  assign registers.shadow = datapath_running ? shadow : committed;
   assign registers.commit = commit;
   assign registers.window_req = window_req;
   assign registers.window_write = window_write;

@@ -1,9 +1,10 @@
 // The link supervisor owns the active configuration and runs the acquisition sequence.
 // Each link state enables one more loop and has its own timeout in cycles. A timeout in the
 // equalizer states moves on to the next start matrix, and any other failure restarts cold.
-// Loss of signal freezes every loop until the signal returns, then restarts cold.
+// Loss of signal freezes every loop until the signal returns, then restarts cold. Commits wait
+// for a frame boundary, and a new rate or modulation lets the running frame drain first.
 module scv_supervisor #(
-    parameter bit FFT_PRESENT = 1'b0,
+    parameter bit FFT_PRESENT   = 1'b0,
     parameter int TIMEOUT_SHIFT = 0
 ) (
     input logic clk,
@@ -11,6 +12,10 @@ module scv_supervisor #(
 
     scv_ctrl_if.supervisor control,
     scv_reg_if.supervisor  registers,
+
+    // Saturation in the block that power_valid qualifies. It belongs in scv_ctrl_if beside the
+    // power; until the rate adapter drives it there, an open port reads as no saturation.
+    input logic power_sat = 1'b0,
 
     output logic fade_detect
 );
@@ -27,17 +32,29 @@ module scv_supervisor #(
   localparam int FREQ_TIMEOUT = 896;
   localparam int DD_DWELL = 128;
   localparam int FRAME_TIMEOUT = 544;
-  localparam int MODE_CYCLES = 16;
   localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
   localparam logic [1:0] LAST_SEED = 2'd3;
 
+  // Drain of a frame after its boundary: the frame unit's delay line and the demapper, timed at
+  // the slowest rate, where one valid ADC block of SYMBOLS symbols arrives every fourth cycle.
+  // One block more covers a 50 ppm slow symbol clock. Frame unit output 4 cycles after its input
+  // block, demapper 6 plus one for a waiting word, boundary pulse 2 after the input block.
+  localparam int SYMBOLS = 64 >> TIMEOUT_SHIFT;
+  localparam int FRAME_LANES = SYMBOLS + 1;
+  localparam int FRAME_DELAY = (FRAME_LANES + 94) / FRAME_LANES + 11;
+  localparam int DRAIN_BLOCKS = (FRAME_DELAY * FRAME_LANES + SYMBOLS - 1) / SYMBOLS + 1;
+  localparam int MODE_DRAIN = 4 * DRAIN_BLOCKS + 4 + 7 - 2;
+  localparam int FRAME_CYCLES = FRAME_LEN / SYMBOLS;
+  localparam int TAIL_W = $clog2(4 * FRAME_CYCLES + MODE_DRAIN + 1);
+
   scv_link_e state;
-  scv_link_e fade_from;
+  scv_link_e held_from;
   logic [TIMER_W-1:0] timer;
   logic [1:0] seed;
   scv_cfg_t active;
   scv_cfg_t pending_cfg;
   logic pending;
+  logic [TAIL_W-1:0] frame_tail;
   scv_ctrl_t ctrl;
   logic fade;
   logic [IRQ_W-1:0] sup_event;
@@ -47,16 +64,36 @@ module scv_supervisor #(
   logic reseed;
   logic apply;
   logic mode_change;
+  logic [TIMER_W-1:0] timer_limit;
   logic timeout;
+  logic holding;
+  logic held_next;
   logic loss;
   logic back;
   logic [POWER_W-1:0] threshold;
   logic pol_failure;
   scv_ctrl_t ctrl_next;
   logic [IRQ_W-1:0] event_next;
+  scv_cfg_t committed;
+
+  // Until scv_reg_if carries the committed set, the register block puts it on the shadow lines
+  // in the first cycle after rst_n.
+  assign committed = registers.shadow;
+
+  // Output frame still running: from a boundary, one frame plus its drain at the active rate
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_tail <= '0;
+    end else if (control.frame_boundary) begin
+      frame_tail <= TAIL_W'((FRAME_CYCLES << active.rate) + MODE_DRAIN);
+    end else if (frame_tail != '0) begin
+      frame_tail <= frame_tail - 1'b1;
+    end
+  end
 
   // Commit and the active configuration
-  assign apply = pending && state != LINK_RESET && (control.frame_boundary || !control.frame_locked);
+  assign apply = pending && state != LINK_RESET
+      && (control.frame_boundary || (!control.frame_locked && frame_tail == '0));
   assign mode_change = apply && (pending_cfg.rate != active.rate
       || pending_cfg.modulation != active.modulation);
 
@@ -67,7 +104,7 @@ module scv_supervisor #(
       pending <= 1'b0;
     end else begin
       if (state == LINK_RESET) begin
-        active <= registers.shadow;
+        active <= committed;
       end else if (apply) begin
         active <= pending_cfg;
       end
@@ -88,6 +125,7 @@ module scv_supervisor #(
       .rst_n(rst_n),
       .power_valid(control.power_valid),
       .power(control.power),
+      .power_sat(power_sat),
       .los_drop(active.los_drop),
       .los_rise(active.los_rise),
       .los_floor(active.los_floor),
@@ -102,7 +140,14 @@ module scv_supervisor #(
   );
 
   // Link state sequence
-  assign timeout = timer == TIMER_W'((state_limit(state) << TIMEOUT_SHIFT) - 1);
+  always_comb begin
+    timer_limit = TIMER_W'(state_limit(state) << TIMEOUT_SHIFT);
+    if (state == LINK_MODE) begin
+      timer_limit = TIMER_W'(MODE_DRAIN);
+    end
+  end
+
+  assign timeout = timer == timer_limit - 1'b1;
   assign pol_failure = control.eq_singular || control.eq_false_lock;
 
   always_comb begin
@@ -203,13 +248,13 @@ module scv_supervisor #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= LINK_RESET;
-      fade_from <= LINK_RESET;
+      held_from <= LINK_RESET;
       timer <= '0;
       seed <= '0;
     end else begin
       state <= next_state;
-      if (next_state == LINK_FADE && state != LINK_FADE) begin
-        fade_from <= state;
+      if (held_next && !holding) begin
+        held_from <= state;
       end
       if (next_state != state || restart || reseed) begin
         timer <= '0;
@@ -224,11 +269,14 @@ module scv_supervisor #(
     end
   end
 
-  // Loop control
+  // Loop control. A fade and a mode change freeze the loops of the state they interrupted, and
+  // frame_run stays up in a mode change so that the frame unit completes the running frame.
+  assign holding   = state inside {LINK_FADE, LINK_MODE};
+  assign held_next = next_state inside {LINK_FADE, LINK_MODE};
+
   always_comb begin
-    ctrl_next = loop_enables(
-        next_state == LINK_FADE ? (state == LINK_FADE ? fade_from : state) : next_state);
-    ctrl_next.hold = next_state == LINK_FADE;
+    ctrl_next = loop_enables(held_next ? (holding ? held_from : state) : next_state);
+    ctrl_next.hold = held_next;
     ctrl_next.cold_start = restart;
     ctrl_next.eq_reseed = reseed;
     ctrl_next.eq_seed = restart ? 2'd0 : reseed ? seed + 1'b1 : seed;
@@ -278,7 +326,6 @@ module scv_supervisor #(
       LINK_FREQ: return FREQ_TIMEOUT;
       LINK_DD: return DD_DWELL;
       LINK_FRAME: return FRAME_TIMEOUT;
-      LINK_MODE: return MODE_CYCLES;
       default: return 0;
     endcase
   endfunction

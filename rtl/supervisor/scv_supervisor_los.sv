@@ -7,6 +7,7 @@ module scv_supervisor_los
 
     input logic power_valid,
     input logic [POWER_W-1:0] power,
+    input logic power_sat,
     input logic [5:0] los_drop,
     input logic [5:0] los_rise,
     input logic [POWER_W-1:0] los_floor,
@@ -29,18 +30,24 @@ module scv_supervisor_los
   localparam int RETURN_W = $clog2(RETURN_BLOCKS + 1);
 
   logic have_reference;
+  logic awaiting;
+  logic returned;
   logic [REF_W-1:0] reference;
   logic [POWER_W-1:0] last_power;
   logic [7:0] low_count;
   logic [RETURN_W-1:0] high_count;
   logic [POWER_W-1:0] fade_min;
 
+  logic clean;
   logic [POWER_W-1:0] reference_power;
   logic signed [POWER_W+1:0] dropped;
   logic power_low;
   logic [8:0] low_count_next;
   logic rise_seen;
   logic [REF_W-1:0] reference_step;
+
+  // A block with a saturated sample reads high, so it never sets or moves the reference
+  assign clean = power_valid && !power_sat;
 
   // Threshold
   assign reference_power = reference[REF_W-1:REF_FRAC];
@@ -68,7 +75,7 @@ module scv_supervisor_los
     end
   end
 
-  // Signal return, measured against the lowest power of the fade
+  // Signal return: every counted block is at least los_rise above the fade minimum and at the floor
   assign rise_seen = {1'b0, power} >= {1'b0, fade_min} + {4'b0000, los_rise} && power >= los_floor;
   assign back = watch_return && power_valid && rise_seen
       && {1'b0, high_count} + 1'b1 >= (RETURN_W + 1)'(RETURN_BLOCKS);
@@ -88,32 +95,51 @@ module scv_supervisor_los
     end
   end
 
-  // Reference: new after every lock, tracked in lock, and upward only between a return and lock
+  // Reference filter, gain 1/16 per block
   assign reference_step = reference + REF_W'(($signed(
       {2'b00, power, {REF_FRAC{1'b0}}}
   ) - $signed(
       {2'b00, reference}
   )) >>> REF_SHIFT);
 
+  // Reference: taken after every lock and after every return, filtered in lock and from a
+  // return until lock, and moved up only between a lost lock and the next lock.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       have_reference <= 1'b0;
+      awaiting <= 1'b0;
+      returned <= 1'b0;
       reference <= '0;
       last_power <= '0;
     end else begin
-      if (power_valid) begin
+      if (clean) begin
         last_power <= power;
       end
+
       if (back) begin
-        have_reference <= 1'b1;
-        reference <= {power, {REF_FRAC{1'b0}}};
+        // Until a block without saturation arrives, the floor alone sets the threshold.
+        have_reference <= clean;
+        awaiting <= !clean;
+        returned <= 1'b1;
+        if (clean) begin
+          reference <= {power, {REF_FRAC{1'b0}}};
+        end
       end else if (lock_entry) begin
         have_reference <= 1'b1;
-        reference <= {power_valid ? power : last_power, {REF_FRAC{1'b0}}};
-      end else if (power_valid && locked && !power_low) begin
+        awaiting <= 1'b0;
+        returned <= 1'b0;
+        reference <= {clean ? power : last_power, {REF_FRAC{1'b0}}};
+      end else if (awaiting && clean) begin
+        have_reference <= 1'b1;
+        awaiting <= 1'b0;
+        reference <= {power, {REF_FRAC{1'b0}}};
+      end else if (clean && locked && !power_low) begin
         // Low blocks are kept out, or a slow fade would drag the reference down with it.
         reference <= reference_step;
-      end else if (power_valid && have_reference && !watch_return && power > reference_power) begin
+      end else if (clean && returned && !awaiting && !watch_return) begin
+        reference <= reference_step;
+      end else if (clean && have_reference && !returned && !locked && !watch_return
+          && power > reference_power) begin
         reference <= {power, {REF_FRAC{1'b0}}};
       end
     end

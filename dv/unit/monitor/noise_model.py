@@ -5,6 +5,7 @@ import math
 PHASE_W = 10
 QUARTER = [round(127 * math.cos(2 * math.pi * k / 256)) for k in range(65)]
 MEAN_FRAC = 8
+AMPLITUDE_FRAC = 6
 SCALE_LOG2 = 9
 RECIP = [round(1024 / m) for m in range(16, 32)]
 
@@ -42,6 +43,7 @@ class NoiseModel:
         self.sum_amplitude = 0
         self.sum_energy = 0
         self.results = []
+        self.amplitudes = []
 
     def block(self, symbols, phases, bpsk=False):
         """One valid, unskipped block: lists of (re, im) and phases of the sampled lanes."""
@@ -65,6 +67,7 @@ class NoiseModel:
         mean = total_amplitude >> (self.log2n + 1 - MEAN_FRAC)
         mean_square = total_energy << (2 * MEAN_FRAC - self.log2n - 1)
         variance = max(mean_square - mean * mean, 0)
+        self.amplitudes.append(min(mean >> (MEAN_FRAC - AMPLITUDE_FRAC), 0xFFFF))
         noise_var = min(variance >> (2 * MEAN_FRAC), 0xFFFF)
         if variance == 0:
             return noise_var, 255

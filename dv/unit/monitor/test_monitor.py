@@ -125,6 +125,13 @@ async def noise_variance(dut):
                     f"estimate {got_noise} far from the true variance {true_variance:.1f}")
             status = STATUS.unpack(int(dut.status.value))
             assert status["noise_var"][pol] == got_noise
+            assert status["signal_amplitude"][pol] == models[pol].amplitudes[-1], (
+                f"pol {pol} signal_amplitude {status['signal_amplitude'][pol]},"
+                f" model {models[pol].amplitudes[-1]}")
+            # Mean folded amplitude with 6 fraction bits, near the true one at low noise
+            if not bpsk and sigma <= 20:
+                true_amplitude = amplitude * 127 / 128 * 64
+                assert abs(status["signal_amplitude"][pol] - true_amplitude) <= 0.02 * true_amplitude
             # The scale is 2^9 times mean amplitude over noise variance, within its rounding
             ideal = min(512 * amplitude * 127 / 128 / true_variance, 255)
             if not bpsk and sigma <= 40:
@@ -142,6 +149,7 @@ async def events_counters_status(dut):
     assert int(dut.noise_var.value) == 0
     rng = random.Random(9)
     pilot_errors = [0, 0]
+    pilots = [0, 0]
     slips = frames = 0
     previous = None
     for cycle in range(600):
@@ -158,6 +166,7 @@ async def events_counters_status(dut):
                         "clip_count", "fade", "frame_locked"):
                 assert status[key] == previous["status"][key], f"status {key}"
             assert status["pilot_errors"] == previous["counts"][0]
+            assert status["pilot_count"] == previous["counts"][3]
             assert status["slip_count"] == previous["counts"][1]
             assert status["frame_count"] == previous["counts"][2]
             assert int(dut.datapath_ready.value) == 1
@@ -201,11 +210,12 @@ async def events_counters_status(dut):
         dut.frame_valid.value = 1
         for pol in range(2):
             pilot_errors[pol] = (pilot_errors[pol] + pilot_error_count[pol]) & 0xFFFF
+            pilots[pol] = (pilots[pol] + pilot_count[pol]) & 0xFFFF
         slips = (slips + slip) & 0xFFFF
         frames = (frames + int(frame_start)) & 0xFFFF
         # Counters are one cycle behind their inputs in the status snapshot, so checked next time
         previous = {"events": (sup, slip, clip), "window_req": window_req, "status": values,
-                    "counts": (list(pilot_errors), slips, frames)}
+                    "counts": (list(pilot_errors), slips, frames, list(pilots))}
         await FallingEdge(dut.clk)
         dut.window_req.value = 0
         dut.sup_event.value = 0
@@ -234,5 +244,6 @@ async def events_counters_status(dut):
     assert int(dut.datapath_ready.value) == 1
     status = STATUS.unpack(int(dut.status.value))
     assert status["slip_count"] == 0 and status["frame_count"] == 0 and status["pilot_errors"] == [0, 0]
+    assert status["pilot_count"] == [0, 0] and status["signal_amplitude"] == [0, 0]
     await cycles(dut, 20)
     assert int(dut.llr_scale.value) == 32 | 32 << 8 and int(dut.noise_var.value) == 0

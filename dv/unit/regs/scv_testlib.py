@@ -61,7 +61,8 @@ CFG_DEFAULT = {
 STATUS = Packed([
     ("link_state", 4), ("frame_locked", 1), ("fade", 1), ("clip_count", 16, 4), ("power", 9),
     ("agc_gain", 16), ("freq_offset", 24), ("doppler_rate", 24), ("coarse_freq", 24),
-    ("noise_var", 16, 2), ("pilot_errors", 16, 2), ("slip_count", 16), ("frame_count", 16),
+    ("noise_var", 16, 2), ("pilot_errors", 16, 2), ("pilot_count", 16, 2),
+    ("signal_amplitude", 16, 2), ("slip_count", 16), ("frame_count", 16),
     ("quadrant_x", 2), ("quadrant_y", 2), ("pol_swap", 1),
 ])
 

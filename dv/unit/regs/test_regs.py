@@ -11,7 +11,7 @@ from scv_testlib import (CFG, CFG_DEFAULT, IRQ, STATUS, Apb, cycles, read_header
 # Register map as the interface document gives it: offset, reset value, access, writable bits
 MAP = {
     "ID": (0x000, 0x53435644, "RO", 0),
-    "VERSION": (0x004, 0x00010000, "RO", 0),
+    "VERSION": (0x004, 0x00010001, "RO", 0),
     "CONTROL": (0x008, 0, "WO", 0x1),
     "STATUS": (0x00C, 0, "RO", 0),
     "IRQ_STATUS": (0x010, 0, "W1C", 0x7FF),
@@ -37,6 +37,8 @@ MAP = {
     "PILOT_ERRORS": (0x0A0, 0, "RO", 0),
     "FRAME_COUNTS": (0x0A4, 0, "RO", 0),
     "FRAME_ALIGN": (0x0A8, 0, "RO", 0),
+    "PILOT_COUNTS": (0x0AC, 0, "RO", 0),
+    "SIGNAL_AMPLITUDE": (0x0B0, 0, "RO", 0),
 }
 
 # Configuration fields: register, shift, width, struct field (lane index for arrays)
@@ -76,9 +78,11 @@ READOUT_FIELDS = {
     "PILOT_ERRORS_Y": (16, 16), "FRAME_COUNTS_SLIPS": (0, 16), "FRAME_COUNTS_FRAMES": (16, 16),
     "FRAME_ALIGN_QUADRANT_X": (0, 2), "FRAME_ALIGN_QUADRANT_Y": (2, 2), "FRAME_ALIGN_POL_SWAP": (4, 1),
     "FREQ_OFFSET_VALUE": (0, 32), "DOPPLER_RATE_VALUE": (0, 32), "COARSE_FREQ_VALUE": (0, 32),
+    "PILOT_COUNTS_X": (0, 16), "PILOT_COUNTS_Y": (16, 16), "SIGNAL_AMPLITUDE_X": (0, 16),
+    "SIGNAL_AMPLITUDE_Y": (16, 16),
 }
 
-UNMAPPED = [0x018, 0x01C, 0x034, 0x03C, 0x054, 0x07C, 0x0AC, 0x0FC, 0x200, 0x1000, 0x7FFC]
+UNMAPPED = [0x018, 0x01C, 0x034, 0x03C, 0x054, 0x07C, 0x0B4, 0x0FC, 0x200, 0x1000, 0x7FFC]
 RESERVED = [0x100, 0x120, 0x140, 0x180, 0x1C0, 0x1FC]
 
 
@@ -368,6 +372,8 @@ async def readouts(dut):
             "PILOT_ERRORS": values["pilot_errors"][0] | values["pilot_errors"][1] << 16,
             "FRAME_COUNTS": values["slip_count"] | values["frame_count"] << 16,
             "FRAME_ALIGN": values["quadrant_x"] | values["quadrant_y"] << 2 | values["pol_swap"] << 4,
+            "PILOT_COUNTS": values["pilot_count"][0] | values["pilot_count"][1] << 16,
+            "SIGNAL_AMPLITUDE": values["signal_amplitude"][0] | values["signal_amplitude"][1] << 16,
         }
         for name, value in expected.items():
             data, error = await apb.read(MAP[name][0])
@@ -509,3 +515,99 @@ async def header_matches_rtl(dut):
         data, _ = await apb.read(offset)
         assert (data & field_mask) >> field_shift == value
         await apb.write(offset, MAP[register][1])
+
+
+@cocotb.test()
+async def committed_set(dut):
+    """The committed set: taken by each accepted commit, reset by preset_n, loaded after rst_n."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+    pulses = []
+
+    async def count_commits():
+        while True:
+            await FallingEdge(dut.clk)
+            pulses.append(int(dut.commit.value))
+    cocotb.start_soon(count_commits())
+
+    def lines():
+        return CFG.unpack(int(dut.shadow.value))
+
+    def loop_fields(word):
+        fields = {k: (list(v) if isinstance(v, list) else v) for k, v in CFG_DEFAULT.items()}
+        return write_model(fields, "CFG_LOOP", word, 0xF)
+
+    async def datapath_reset(cycles_low=3):
+        """rst_n pulse; the lines in each cycle while low, the last one sampled at the release."""
+        seen = []
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for _ in range(cycles_low):
+            await FallingEdge(dut.clk)
+            seen.append(lines())
+        dut.rst_n.value = 1
+        for _ in range(2):
+            await FallingEdge(dut.clk)
+            seen.append(lines())
+        return seen
+
+    # A commit takes the shadow; later shadow writes stay off the committed set
+    assert await apb.write(MAP["CFG_LOOP"][0], 0x00123456) == 0
+    pulses.clear()
+    assert await apb.write(MAP["CONTROL"][0], 1) == 0
+    assert sum(pulses) == 1
+    assert await apb.write(MAP["CFG_LOOP"][0], 0x00654321) == 0
+    assert lines() == loop_fields(0x00654321), "shadow lines outside the release"
+    seen = await datapath_reset()
+    committed = loop_fields(0x00123456)
+    assert seen[:3] == [committed] * 3, "committed set not on the lines up to the release"
+    assert seen[3:] == [loop_fields(0x00654321)] * 2, "shadow not back on the lines after the release"
+
+    # A commit while rst_n is low is refused with an error, a write of zero is not
+    dut.rst_n.value = 0
+    pulses.clear()
+    assert await apb.write(MAP["CONTROL"][0], 1) == 1, "commit accepted while rst_n low"
+    assert await apb.write(MAP["CONTROL"][0], 0) == 0
+    assert await apb.write(MAP["CONTROL"][0], 1, strobe=0x2) == 0
+    assert sum(pulses) == 0, "commit pulse while rst_n low"
+    assert lines() == committed, "refused commit changed the committed set"
+    dut.rst_n.value = 1
+    await cycles(dut, 2)
+
+    # A commit in the first cycle after rst_n is accepted
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await cycles(dut, 2)
+    apb.setup(MAP["CONTROL"][0], True, 1)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    pulses.clear()
+    _, error, waits = await apb.finish()
+    assert (error, waits) == (0, 1) and sum(pulses) == 1, "commit after rst_n refused"
+    seen = await datapath_reset()
+    assert seen[2] == loop_fields(0x00654321), "commit after rst_n did not take the shadow"
+
+    # preset_n returns the committed set to the defaults
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 0
+    await cycles(dut, 2)
+    dut.preset_n.value = 1
+    await cycles(dut, 2)
+    assert await apb.write(MAP["CFG_LOOP"][0], 0x00777777) == 0
+    seen = await datapath_reset()
+    assert seen[2] == CFG.unpack(CFG.pack(CFG_DEFAULT)), "committed set survived preset_n"
+
+    # A commit in the first cycle after preset_n commits the reset shadow
+    assert await apb.write(MAP["CFG_LOOP"][0], 0x00555555) == 0
+    assert await apb.write(MAP["CONTROL"][0], 1) == 0
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 0
+    await cycles(dut, 2)
+    apb.setup(MAP["CONTROL"][0], True, 1)
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 1
+    pulses.clear()
+    _, error, waits = await apb.finish()
+    assert (error, waits) == (0, 1) and sum(pulses) == 1, "commit after preset_n refused"
+    seen = await datapath_reset()
+    assert seen[2] == CFG.unpack(CFG.pack(CFG_DEFAULT)), "commit after preset_n took stale values"

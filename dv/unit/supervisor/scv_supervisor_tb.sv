@@ -2,7 +2,8 @@
 module scv_supervisor_tb
   import scv_pkg::*;
 #(
-    parameter bit FFT_PRESENT = 1'b0
+    parameter bit FFT_PRESENT   = 1'b0,
+    parameter int TIMEOUT_SHIFT = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +23,7 @@ module scv_supervisor_tb
 
     input logic power_valid,
     input logic [POWER_W-1:0] power,
+    input logic power_sat,
     input logic agc_settled,
     input logic timing_locked,
     input logic cma_converged,
@@ -40,7 +42,8 @@ module scv_supervisor_tb
     output logic fade,
     output logic [IRQ_W-1:0] sup_event,
     output logic commit_pending,
-    output logic fft_present
+    output logic fft_present,
+    output logic [3:0] timeout_shift
 );
 
   scv_ctrl_if control ();
@@ -67,12 +70,14 @@ module scv_supervisor_tb
   );
 
   scv_supervisor #(
-      .FFT_PRESENT(FFT_PRESENT)
+      .FFT_PRESENT  (FFT_PRESENT),
+      .TIMEOUT_SHIFT(TIMEOUT_SHIFT)
   ) u_supervisor (
       .clk(clk),
       .rst_n(rst_n),
       .control(control.supervisor),
       .registers(registers.supervisor),
+      .power_sat(power_sat),
       .fade_detect(fade_detect)
   );
 
@@ -105,5 +110,6 @@ module scv_supervisor_tb
   assign sup_event = control.sup_event;
   assign commit_pending = registers.commit_pending;
   assign fft_present = FFT_PRESENT;
+  assign timeout_shift = 4'(TIMEOUT_SHIFT);
 
 endmodule
