@@ -33,6 +33,7 @@ ctrl.cold_start          Returns the gain to 1.0 and clears settled
 ctrl.los_threshold       Low-power threshold in the power format
 power                    Power of the last valid block, held until the next
 power_valid              High in the cycle in which a block and its power leave
+power_sat                With power_valid, the block held at least one saturated sample
 agc_gain                 Gain in Q4.12, unsigned (4096 is 1.0)
 agc_settled              The gain has settled (rule below)
 ======================== ==============================================================

@@ -87,16 +87,10 @@ completes without an error at any time.
 Committed set
 -------------
 
-The committed set is reset by ``preset_n`` to ``CFG_DEFAULT``, and the supervisor loads the active
-configuration from it in the first cycle after ``rst_n``. ``scv_reg_if`` has no lines of its own for
-it yet, so we put it on the shadow lines whenever the registered copy of ``rst_n`` is low, that is
-while ``rst_n`` is low and in the first cycle after it, and the shadow otherwise. The supervisor
-samples those lines only in that first cycle and with a commit pulse, which can never fall in it. The
-registered copy of ``rst_n`` is reset low by ``preset_n``, which puts the committed set on the lines
-for one cycle after a register reset, where nothing samples them.
-
-Once the interface has ``committed`` (register block out, supervisor in), the shadow lines carry the
-shadow at all times and the supervisor loads from ``committed``.
+The committed set is reset by ``preset_n`` to ``CFG_DEFAULT`` and takes the shadow registers with
+every accepted commit. It goes to the supervisor on the ``committed`` lines of ``scv_reg_if``, and the
+supervisor loads the active configuration from it in the first cycle after ``rst_n``. The
+``shadow`` lines carry the shadow registers at all times.
 
 Interrupt
 ---------

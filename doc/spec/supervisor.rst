@@ -18,14 +18,11 @@ rst_n       in          Synchronous datapath reset, active low
 control     supervisor  ``scv_ctrl_if``: cfg, ctrl, link state, fade and events out, status in
 registers   supervisor  ``scv_reg_if``: shadow, committed set and commit in, active and commit
                         pending out
-power_sat   in          The block that ``power_valid`` qualifies holds a saturated sample
 fade_detect out         Loss of signal is declared
 =========== =========== =======================================================================
 
-``power_sat`` belongs in ``scv_ctrl_if`` beside ``power``, driven by the rate adapter from the
-saturation flags of the block it measures. Until the interface carries it, it is a port that reads
-0 when left open, which is how the top level leaves it. In that state every block counts as clean
-for the reference rules below.
+The rate adapter drives ``control.power_sat`` beside ``power_valid`` when the block it measured holds
+a saturated sample. Such a block does not move the reference in the rules below.
 
 ================= ======= ================================================================
 Parameter         Default Meaning
@@ -117,8 +114,7 @@ The active configuration (``control.cfg`` and ``registers.active``) lives here a
 ``rst_n``. It holds ``CFG_DEFAULT`` during the reset. In the first cycle after the release, while
 the link state is ``LINK_RESET``, it is loaded from the committed set, which is the shadow
 configuration as it stood at the last accepted commit. The register block keeps that set and
-``preset_n`` returns it to ``CFG_DEFAULT``. Until ``scv_reg_if`` has lines of its own for it, the
-register block presents it on the shadow lines while ``rst_n`` is low and in that first cycle.
+``preset_n`` returns it to ``CFG_DEFAULT``. It arrives on the ``committed`` lines of ``scv_reg_if``.
 
 A commit pulse copies the shadow registers into a pending set, which only ``rst_n`` resets, and
 sets ``commit_pending``. In frame lock the pending set is applied in the cycle in which the frame
@@ -246,7 +242,6 @@ Not built in this release:
 * warm reacquisition on loss of lock or signal return (a cold start is made instead)
 * the FFT state (skipped while ``FFT_PRESENT`` is 0)
 * the slip-rate interrupt
-* ``power_sat`` from the rate adapter (the port reads 0 at the top level)
 
 Outputs
 -------

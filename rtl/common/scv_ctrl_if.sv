@@ -15,6 +15,7 @@ interface scv_ctrl_if;
 
   // Rate adapter
   logic power_valid;
+  logic power_sat;
   logic [POWER_W-1:0] power;
   logic [15:0] agc_gain;
   logic agc_settled;
@@ -58,6 +59,7 @@ interface scv_ctrl_if;
       output fade,
       output sup_event,
       input power_valid,
+      input power_sat,
       input power,
       input agc_settled,
       input timing_locked,
@@ -76,6 +78,7 @@ interface scv_ctrl_if;
       input cfg,
       input ctrl,
       output power_valid,
+      output power_sat,
       output power,
       output agc_gain,
       output agc_settled

@@ -4,6 +4,7 @@ interface scv_reg_if;
 
   // Register block to datapath
   scv_cfg_t shadow;
+  scv_cfg_t committed;
   logic commit;
 
   // Datapath to register block
@@ -24,6 +25,7 @@ interface scv_reg_if;
 
   modport regs(
       output shadow,
+      output committed,
       output commit,
       input active,
       input commit_pending,
@@ -40,6 +42,7 @@ interface scv_reg_if;
   );
   modport supervisor(
       input shadow,
+      input committed,
       input commit,
       output active,
       output commit_pending

@@ -40,6 +40,7 @@ module scv_rate_adapter
       .in_sat(block_sat),
       .los_threshold(control.ctrl.los_threshold),
       .power_valid(control.power_valid),
+      .power_sat(control.power_sat),
       .power(control.power),
       .low_power(low_power)
   );

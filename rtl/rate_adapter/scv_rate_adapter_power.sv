@@ -15,6 +15,7 @@ module scv_rate_adapter_power
     input logic [ADC_LANES-1:0][ADC_PAR-1:0] in_sat,
     input logic [POWER_W-1:0] los_threshold,
     output logic power_valid,
+    output logic power_sat,
     output logic [POWER_W-1:0] power,
     output logic low_power
 );
@@ -70,6 +71,22 @@ module scv_rate_adapter_power
       .out_sum(block_sum)
   );
 
+  // Saturation anywhere in the block, kept in step with the sum
+  localparam int SAT_DELAY = TREE_LEVELS + 1;
+
+  logic sat_square_q;
+  logic [SAT_DELAY-1:0] sat_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sat_square_q <= 1'b0;
+      sat_pipe <= '0;
+    end else begin
+      sat_square_q <= in_valid && (|in_sat);
+      sat_pipe <= {sat_pipe[SAT_DELAY-2:0], sat_square_q};
+    end
+  end
+
   // Leading one and mantissa
   logic valid_lead_q;
   logic [MSB_W-1:0] lead;
@@ -119,10 +136,12 @@ module scv_rate_adapter_power
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       power_valid <= 1'b0;
+      power_sat <= 1'b0;
       power <= '0;
       low_power <= 1'b0;
     end else begin
       power_valid <= valid_lead_q;
+      power_sat <= valid_lead_q && sat_pipe[SAT_DELAY-1];
       low_power   <= valid_lead_q && (power_next < los_threshold);
       if (valid_lead_q) begin
         power <= power_next;

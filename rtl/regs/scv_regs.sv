@@ -81,7 +81,6 @@ module scv_regs #(
   apb_state_e state;
   scv_cfg_t shadow;
   scv_cfg_t committed;
-  logic datapath_running;
   logic [IRQ_W-1:0] irq_status;
   logic [IRQ_W-1:0] irq_enable;
   logic commit;
@@ -344,14 +343,6 @@ module scv_regs #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!preset_n) begin
-      datapath_running <= 1'b0;
-    end else begin
-      datapath_running <= rst_n;
-    end
-  end
-
   // Interrupt status, mask and line
   assign irq_clear = (write_now && offset == ADDR_IRQ_STATUS)
       ? pwdata[IRQ_W-1:0] & irq_bit_enable : '0;
@@ -371,10 +362,8 @@ module scv_regs #(
     end
   end
 
-  // The supervisor copies the shadow with a commit pulse and loads the committed set in the first
-  // cycle after rst_n. Until scv_reg_if has lines of its own for the committed set, it goes out on
-  // the shadow lines while rst_n is low and in that first cycle, where no commit pulse can occur.
-  assign registers.shadow = datapath_running ? shadow : committed;
+  assign registers.shadow = shadow;
+  assign registers.committed = committed;
   assign registers.commit = commit;
   assign registers.window_req = window_req;
   assign registers.window_write = window_write;

@@ -13,9 +13,6 @@ module scv_supervisor #(
     scv_ctrl_if.supervisor control,
     scv_reg_if.supervisor  registers,
 
-    // Saturation in the block that power_valid qualifies. It belongs in scv_ctrl_if beside the
-    // power; until the rate adapter drives it there, an open port reads as no saturation.
-    input logic power_sat = 1'b0,
 
     output logic fade_detect
 );
@@ -76,9 +73,7 @@ module scv_supervisor #(
   logic [IRQ_W-1:0] event_next;
   scv_cfg_t committed;
 
-  // Until scv_reg_if carries the committed set, the register block puts it on the shadow lines
-  // in the first cycle after rst_n.
-  assign committed = registers.shadow;
+  assign committed = registers.committed;
 
   // Output frame still running: from a boundary, one frame plus its drain at the active rate
   always_ff @(posedge clk) begin
@@ -125,7 +120,7 @@ module scv_supervisor #(
       .rst_n(rst_n),
       .power_valid(control.power_valid),
       .power(control.power),
-      .power_sat(power_sat),
+      .power_sat(control.power_sat),
       .los_drop(active.los_drop),
       .los_rise(active.los_rise),
       .los_floor(active.los_floor),

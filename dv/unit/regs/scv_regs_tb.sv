@@ -19,6 +19,7 @@ module scv_regs_tb
     output logic irq,
 
     output logic [$bits(scv_cfg_t)-1:0] shadow,
+    output logic [$bits(scv_cfg_t)-1:0] committed,
     output logic commit,
     input logic [$bits(scv_cfg_t)-1:0] active,
     input logic commit_pending,
@@ -57,6 +58,7 @@ module scv_regs_tb
   );
 
   assign shadow = registers.shadow;
+  assign committed = registers.committed;
   assign commit = registers.commit;
   assign registers.active = active;
   assign registers.commit_pending = commit_pending;

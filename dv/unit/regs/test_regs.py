@@ -533,22 +533,25 @@ async def committed_set(dut):
     def lines():
         return CFG.unpack(int(dut.shadow.value))
 
+    def committed_lines():
+        return CFG.unpack(int(dut.committed.value))
+
     def loop_fields(word):
         fields = {k: (list(v) if isinstance(v, list) else v) for k, v in CFG_DEFAULT.items()}
         return write_model(fields, "CFG_LOOP", word, 0xF)
 
     async def datapath_reset(cycles_low=3):
-        """rst_n pulse; the lines in each cycle while low, the last one sampled at the release."""
+        """rst_n pulse; the committed lines in each cycle while low and after the release."""
         seen = []
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         for _ in range(cycles_low):
             await FallingEdge(dut.clk)
-            seen.append(lines())
+            seen.append(committed_lines())
         dut.rst_n.value = 1
         for _ in range(2):
             await FallingEdge(dut.clk)
-            seen.append(lines())
+            seen.append(committed_lines())
         return seen
 
     # A commit takes the shadow; later shadow writes stay off the committed set
@@ -557,11 +560,12 @@ async def committed_set(dut):
     assert await apb.write(MAP["CONTROL"][0], 1) == 0
     assert sum(pulses) == 1
     assert await apb.write(MAP["CFG_LOOP"][0], 0x00654321) == 0
-    assert lines() == loop_fields(0x00654321), "shadow lines outside the release"
-    seen = await datapath_reset()
     committed = loop_fields(0x00123456)
-    assert seen[:3] == [committed] * 3, "committed set not on the lines up to the release"
-    assert seen[3:] == [loop_fields(0x00654321)] * 2, "shadow not back on the lines after the release"
+    assert lines() == loop_fields(0x00654321), "shadow lines do not follow the shadow"
+    assert committed_lines() == committed, "later shadow write reached the committed set"
+    seen = await datapath_reset()
+    assert seen == [committed] * 5, "committed set changed across rst_n"
+    assert lines() == loop_fields(0x00654321), "shadow changed across rst_n"
 
     # A commit while rst_n is low is refused with an error, a write of zero is not
     dut.rst_n.value = 0
@@ -570,7 +574,7 @@ async def committed_set(dut):
     assert await apb.write(MAP["CONTROL"][0], 0) == 0
     assert await apb.write(MAP["CONTROL"][0], 1, strobe=0x2) == 0
     assert sum(pulses) == 0, "commit pulse while rst_n low"
-    assert lines() == committed, "refused commit changed the committed set"
+    assert committed_lines() == committed, "refused commit changed the committed set"
     dut.rst_n.value = 1
     await cycles(dut, 2)
 

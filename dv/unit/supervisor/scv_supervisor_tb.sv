@@ -77,9 +77,10 @@ module scv_supervisor_tb
       .rst_n(rst_n),
       .control(control.supervisor),
       .registers(registers.supervisor),
-      .power_sat(power_sat),
       .fade_detect(fade_detect)
   );
+
+  assign control.power_sat = power_sat;
 
   // Datapath side of the register interface stands in for the monitor
   assign registers.status = '0;
