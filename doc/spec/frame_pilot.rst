@@ -38,12 +38,19 @@ Control signal                   Direction Meaning
 ``frame_boundary``               out       One-cycle pulse, in lock, two cycles after the block holding
                                            frame symbol 0 is presented at the input
 ``lock_lost``                    out       One-cycle pulse when the lock-quality rule ends the lock
-``slip_event``                   out       One-cycle pulse for a block in which a slip was confirmed
-``pilot_event[p]``               out       Pilots of output polarization p were judged in this block
-``pilot_error[p]``               out       At least one of those pilots disagreed
+``slip_event``                   out       One-cycle pulse for a block in which a slip was confirmed on
+                                           either polarization
+``pilot_count[p]``               out       Pilots of output polarization p judged in this block (0 to 3)
+``pilot_error_count[p]``         out       Those of them whose hard offset disagreed with the correction
+                                           in force
+``pilot_event[p]``               out       ``pilot_count[p]`` is not zero
+``pilot_error[p]``               out       ``pilot_error_count[p]`` is not zero
 ``quadrant_x``, ``quadrant_y``   out       Correction in force per output polarization, quarter turns
 ``pol_swap``                     out       Input X carries the transmitted Y polarization
 ================================ ========= ===============================================================
+
+A block of the full build can hold up to three pilots, and the reduced build at most one. The four
+pilot outputs are registered together with ``slip_event``, one cycle after the chain stage.
 
 Training-word search
 --------------------
@@ -87,12 +94,14 @@ of the frame. ``frame_run`` low and ``lock_lost`` act in any cycle, also without
 
 When a detection moves the frame position or the swap, the blocks already in the pipeline have had
 their pilot lanes picked on the old grid. Their pilots, and those of the block that moved the
-position, are not judged. They count as disagreeing for erasure but not for lock quality. This only
-matters on a warm lock at a new position, where the first intervals of the first frame (up to about
-11 blocks of pilots) leave erased. A cold lock has set the grid one frame earlier.
+position, are not judged. They count as disagreeing for erasure but not for lock quality, and they
+are not counted in ``pilot_count``. This only matters on a warm lock at a new position, where the
+first intervals of the first frame (up to about 11 blocks of pilots) leave erased. A cold lock has set
+the grid one frame earlier. Pilots that are not judged always come right after the lock starts, so
+no slip window is open when they arrive.
 
-Pilot check
------------
+Pilot measurement
+-----------------
 
 Pilots sit at frame index ``64 + 32 k`` for k = 0 to 125. For each pilot and output polarization we
 measure, on the symbol of the input polarization that the swap selects:
@@ -105,40 +114,82 @@ measure, on the symbol of the input polarization that the swap selects:
   quadrant
 * the hard offset against correction 0, ``h0 = (decision - q) mod 4``
 
-For a correction c in force, the pilot's hard offset is ``h0 - c`` and its wrapped error is
-``e(c) = wrap(e - 256 c)`` in (-512, 512]. The gain of a slip to h0 is
-``t(c) = |e(c)| - |e(h0)|``, which is the rule's ``|eps| - |wrap(eps - m pi/2)|`` with m = h0 - c. The
-pilot checker precomputes, for all four values of c, the pair sum over this pilot and the previous
-pilot on the grid and the triple sum over this pilot and the two before it, so the chain only selects
-bits.
+With a correction c in force, the pilot's hard offset is ``h = h0 - c`` and its wrapped error is
+``e(c) = wrap(e - 256 c)`` in (-512, 512]. For a candidate slip of m quarter turns the pilot's gain is
 
-Slip chain
+``t(c, m) = |e(c)| - |e(c + m)|``
+
+which is ``|eps| - |wrap(eps - m pi/2)|`` in phase units. Note that ``|e(c)|`` and
+``|e(c + m)|`` always have the same parity, so every gain and every window sum is even.
+
+The pilot checker computes ``|e(c)|`` for all four values of c and keeps those of the last three
+pilots on the grid. For the window of four pilots that ends at each pilot it forms
+``S(c, m) = sum |e_k(c)| - sum |e_k(c + m)|`` and picks, for every c, the best slip m (the largest
+sum among m = 1, 2, 3, the lowest m on a tie, and always m = 2 in BPSK) and whether that sum passes its
+limit. The chain then only selects these bits with its own c.
+
+======================= ==================== ==========================
+Best slip               Limit on the sum     Meaning of the limit
+======================= ==================== ==========================
+m = 1 or 3 (quarter)    sum > 512            more than pi
+m = 2 (half)            sum > 1024           more than 2 pi
+======================= ==================== ==========================
+
+A true quarter-turn slip gives about 256 per pilot and a true half turn about 512, so each sum is
+twice its limit when the pilots are clean.
+
+Slip decision
+-------------
+
+Each output polarization keeps its correction c, an open window of up to three pending pilots with
+their hard offsets, the unexplained flags of the last 16 decided pilots, and a suspect flag. Pilots
+are taken in order. A pilot with a nonzero hard offset opens a window when none is open, and the next
+three pilots join it, whatever their offsets. A pilot with offset 0 and no window open is decided at
+once as agreeing.
+
+The fourth pilot of the window decides it. The window is confirmed when the best slip m passes its
+limit and, in BPSK, all four pilots show the hard offset 2. Then the correction becomes ``c + m`` from
+the first pilot of the window on, and ``slip_event`` is raised. Each of the four pilots is unexplained
+if its own hard offset differs from m.
+
+A window that is not confirmed slides. Its first pilot is decided as unexplained, the following pilots
+with offset 0 are decided as agreeing, and the first later pilot with a nonzero offset opens the new
+window with the pilots behind it. The new window needs more pilots before it can decide, since the
+last one is already in it. So when noise spoils the first window of a true slip, the slip is
+confirmed one or more pilots later, and the intervals in between are erased rather than rotated.
+
+Two examples with a quarter-turn slip in interval 39 (between pilots 39 and 40), all other pilots
+clean:
+
+* pilot 41 hit by noise so that it reads offset 0: the sum is about 256 + (2 e - 256) + 256 + 256, well
+  past 512, so the slip is confirmed from pilot 40. Pilot 41 disagrees with the new correction and is
+  unexplained, so intervals 39, 40 and 41 are erased.
+* pilots 40 to 43 all read an error of 192 against the old correction: each gains 128, the sum is 512
+  and does not pass. Pilot 40 is unexplained and the window slides to pilot 41, which confirms with
+  pilot 44. Intervals 39 and 40 are erased. With one of the errors at 193 the sum is 514 and the slip
+  is confirmed from pilot 40, erasing interval 39 only.
+
+Frame end
+---------
+
+A window still open when the next training word is judged is decided by that word. A hit with
+offset o confirms a slip of ``m = o - c`` from the first pending pilot on, with each pending pilot
+unexplained if its hard offset differs from m. A hit with ``o = c`` or a missed word confirms nothing,
+and every pending pilot with a nonzero offset is unexplained. A hit with ``o != c`` and no window open
+(a slip in interval 125, which no pilot sees) also changes the correction and raises ``slip_event``.
+
+Slip table
 ----------
 
-Each output polarization keeps the correction c, a run of up to two pending pilots that disagree with
-c by the same offset, the history of the last 16 finalized pilots and a suspect flag. Pilots are taken
-in order, and for a pilot with hard offset m = h0 - c:
+Every pilot owns a slot of a 64-entry table per polarization, slot ``(k + 1) mod 64``. The training
+word of a frame owns slot 0 and, as pilot 126 of the frame before, slot 63. Both are written together.
+A slot holds the correction of the interval that follows the pilot, whether the pilot disagrees with
+that correction, and a suspect flag.
 
-#. m = 0: the pilot agrees. Pending pilots are finalized as unexplained, this one as agreeing.
-#. m matches the pending run and the triple sum exceeds 384 (3 pi/4) with two pilots pending: the slip
-   is confirmed from the oldest pending pilot. All three pilots are explained.
-#. otherwise m matches the pending run and the pair sum exceeds 256 (pi/2): the slip is confirmed from
-   the pending pilot just before this one. An older pending pilot is finalized as unexplained.
-#. m matches the pending run without a confirmation: this pilot joins the run, and with two already
-   pending the oldest is finalized as unexplained.
-#. m differs from the run: pending pilots are finalized as unexplained and this pilot starts a new run.
-
-A confirmation sets c to h0, so the new correction applies from the first offset pilot on, and raises
-``slip_event``. The training word of the next frame is handled as pilot 126 with an unbounded gain: if
-it was hit with an offset that matches a pending run, it confirms the run, and in any case the next
-frame starts with the training word's offsets. A missed training word finalizes the pending pilots as
-unexplained.
-
-Every pilot owns a slot of a 64-entry table per polarization, slot ``(k + 1) mod 64``. The training word
-of a frame owns slot 0 and, as pilot 126 of the frame before, slot 63; both are written together. A
-slot holds the correction of the interval that follows the pilot, whether the pilot disagrees with
-it, and the suspect flag after the pilot's step. Pending pilots are written as disagreeing and
-rewritten when a confirmation explains them.
+Each step writes the slot of the pilot it takes, and a step that decides a window rewrites the slots
+of all pilots of that window. Every slot written by a step gets the suspect flag as it stands at the
+end of that step. A pending pilot with a nonzero offset is written as disagreeing, so an interval that
+must leave before its window is decided is erased, never rotated.
 
 Erasure and lock quality
 ------------------------
@@ -146,33 +197,44 @@ Erasure and lock quality
 The interval after pilot k (31 payload symbols) is erased on an output polarization when any of these
 hold:
 
-* pilot k or pilot k + 1 disagrees (the training word counts as pilot 126, a missed one disagrees)
+* slot k or slot k + 1 disagrees (the training word is pilot 126, and a missed one disagrees)
 * the corrections of slots k and k + 1 differ, which is the interval in which a confirmed slip happened
 * the suspect flag is set in slot k or slot k + 1
 * the output frame is being completed after the lock was lost or moved
 
-So a confirmed slip erases exactly the interval it happened in, an isolated wrong pilot erases the
-two intervals around it, and a pending offset is never handed on rotated.
+A decided pilot that disagrees with the correction finally applied to it is unexplained. Pending
+pilots are counted once their window is decided. After every decided pilot, in order, we update the
+last 16 flags and then test:
 
-A finalized pilot that disagreed without being explained by a confirmation is unexplained. The suspect
-flag of a polarization is set when at least 2 of its last 4 finalized pilots are unexplained and
-cleared when its last 4 all agree. ``lock_lost`` is raised when 8 of the last 16 finalized pilots of
-either polarization are unexplained. Pilots still pending are counted once finalized. Noise at a pilot
-error rate of 1/12, with errors just past the decision boundary, did not reach that in the tests.
+================================================ ==========================================
+Condition on the last decided pilots              Result
+================================================ ==========================================
+at least 2 of the last 4 unexplained              suspect (every interval erased)
+suspect and at most 1 of the last 16 unexplained  suspect ends
+at least 8 of the last 16 unexplained             ``lock_lost``, one cycle after the step
+================================================ ==========================================
+
+Note that the suspect state does not end after four agreeing pilots. With unexplained pilots 30 and
+32 and all others clean, it starts when pilot 32 is decided (with pilot 35) and ends when pilot 46 is
+decided, so intervals 29 to 45 are erased. The tests run after each pilot because one step can decide
+up to four pilots, and a count taken once per block could miss a moment at which 8 of 16 were
+unexplained.
 
 Delay line and output
 ---------------------
 
-A pilot can decide the erasure of an interval that started up to 95 symbols earlier. With the chain
-11 cycles behind the input and one cycle of table read at the output, the delay line holds
-``DELAY = floor((LANES + 94) / LANES) + 11`` valid blocks:
+Mid-frame, the interval after pilot k is settled once pilot k + 3 is judged, 95 symbols after the
+first symbol of the interval. At the frame end a window opened at pilot 123 waits for the next
+training word, whose last symbol comes 158 symbols after the first symbol behind pilot 123, so this
+span sets the delay line. With the chain 11 cycles behind the input and one cycle of table read at the
+output, the delay line holds ``DELAY = floor((LANES + 157) / LANES) + 11`` valid blocks:
 
-=============== ======= ========== ==========
-Build           LANES   Blocks     Symbols
-=============== ======= ========== ==========
-full            65      13         845
-reduced         9       22         198
-=============== ======= ========== ==========
+=============== ======= ========== ========== ==============
+Build           LANES   Blocks     Symbols    RAM (bits)
+=============== ======= ========== ========== ==============
+full            65      14         910        15 x 4,428
+reduced         9       29         261        30 x 620
+=============== ======= ========== ========== ==============
 
 The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words. Output block n is the input block
 n - ``DELAY``; it leaves 4 cycles after the input block n is presented and carries that block's tag.
@@ -199,36 +261,73 @@ lock quality and the counters.
 Numbers for verification
 ------------------------
 
-========================================= ====================================
+========================================= ==============================================
 Item                                      Value
-========================================= ====================================
+========================================= ==============================================
 Detection threshold, strong threshold     96, 120 of 128
-Pair and triple limits                    sum > 256, sum > 384 (phase units)
-Suspect, lost                             2 of 4, 8 of 16 unexplained
+Window                                    4 pilots from the first with a nonzero offset
+Window sum limits (phase units)           > 512 quarter turn, > 1024 half turn
+Tie between slips                         lowest m
+Suspect on, suspect off, lost             2 of 4, at most 1 of 16, 8 of 16 unexplained
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
-Delay line                                13 blocks (full), 22 blocks (reduced)
-========================================= ====================================
+Delay line                                14 blocks (full), 29 blocks (reduced)
+========================================= ==============================================
 
 Limits and known issues
 -----------------------
 
-* A slip that returns before the next pilot touches no pilot and is invisible to this unit. Its
-  symbols leave rotated and unerased (test ``test_slip_back_between_pilots`` fails for this reason).
-* In the full build a block holds two or three pilots, while ``pilot_event`` and ``pilot_error`` have
-  one bit per polarization and cycle. They report whether any pilot was judged and whether any
-  disagreed, so a per-pilot count needs a wider status field.
+* A slip that returns before the next pilot touches no pilot. Both pilots around it read the
+  correction in force, so no window opens, nothing disagrees, and its symbols leave rotated and
+  unerased. The pilots are the only phase reference this unit has, so this needs a detector outside
+  the pilot rules (the decision-error power, or differential decoding). The test
+  ``test_slip_back_between_pilots`` fails for this reason and stays in the suite.
+* Intervals that leave before a second unexplained pilot is decided are not covered by the suspect
+  state. After a short fade that returns with a new polarization, about 1.2 wrong intervals per event
+  are estimated to pass this way (not measured by these tests). Pilots alone cannot catch them, and
+  a detector on the decision-error power is needed.
+* A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
+  10^-3 (not measured here). A miss costs erased intervals, never rotated ones.
+* In the full build the chain takes the training word and up to three pilots in one cycle, and each
+  step can decide four pilots. This path has not been through synthesis since the four-pilot window
+  was added.
 
 Verification
 ------------
 
-The unit testbench drives decisions and phases directly and compares every output symbol against a
-NumPy model written from this section, and against the transmitted symbols. It covers training
-detection at every lane offset (nine chosen offsets in the full build) with swap and each quadrant
-offset, slips in mid-interval, on a block
-boundary with the confirming pilot in the first and in the last lane, in consecutive intervals, a half
-turn with errors of both signs, a quarter turn that needs the third pilot, a phase jump, a slip and
-slip back across one pilot, isolated pilot errors, noise-like pilot errors without loss of lock, a
-burst that loses lock, warm lock, ``frame_run`` dropped in mid-frame, BPSK and a reset under traffic,
-all with bubbles on the input. ``make test-frame_pilot`` runs the reduced build.
-``make test-frame_pilot-full`` runs the full build and is not part of CI.
+The unit testbench drives decisions and phases directly and compares every output symbol, the slip,
+loss and pilot-count outputs against a NumPy model written from this section, and checks every
+unerased payload symbol against the transmitted one. Pilots can be given an exact angle error, which
+the window tests use to put a sum exactly on its limit. All tests run with bubbles on the input.
+
+=================================== ==============================================================
+Test                                What it checks
+=================================== ==============================================================
+``test_training_every_lane``        Lock at every lane offset (nine chosen ones in the full build),
+                                    with swap and each quadrant offset
+``test_slip_mid_interval``          A quarter turn each way erases one interval
+``test_slip_and_back``              A slip across one pilot erases the two intervals around it
+``test_slip_back_between_pilots``   A slip that touches no pilot (fails, see above)
+``test_isolated_pilot_errors``      Single wrong pilots erase two intervals and confirm nothing
+``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
+``test_consecutive_slips``          Slips in two neighbouring intervals
+``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs
+``test_third_pilot``                A quarter turn with small margins on its first three pilots
+``test_phase_jump``                 A 100 degree carrier jump
+``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
+``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures
+``test_warm_lock``                  Warm lock on one strong word
+``test_frame_run_drop``             ``frame_run`` low in mid-frame
+``test_bpsk``                       Half-turn offsets and a half-turn slip in BPSK
+``test_reset_mid_traffic``          Reset while locked, traffic in the first cycle after it
+``test_window_threshold``           Sums of 510, 512, 514 (quarter) and 1022, 1024, 1026 (half)
+``test_noise_on_second_pilot``      Noise on pilot i + 1 of a true slip
+``test_window_slides``              An isolated error opens a window that slides to a slip
+``test_slip_at_frame_end``          Slips in intervals 122, 124 and 125 decided by the training word
+``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots
+``test_lock_loss_count``            7 of 16 unexplained keep the lock, 8 of 16 lose it
+=================================== ==============================================================
+
+``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
+runs the full build and is not part of CI. Both end with 21 passed and 1 failed
+(``test_slip_back_between_pilots``).

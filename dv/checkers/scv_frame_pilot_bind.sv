@@ -12,5 +12,9 @@ bind scv_frame_pilot scv_frame_pilot_checker #(
     .out_valid(out.valid),
     .out_flags(out.flags),
     .lock_lost(control.lock_lost),
+    .pilot_event(control.pilot_event),
+    .pilot_error(control.pilot_error),
+    .pilot_count(control.pilot_count),
+    .pilot_error_count(control.pilot_error_count),
     .locked(locked)
 );

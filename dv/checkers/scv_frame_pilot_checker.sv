@@ -1,4 +1,4 @@
-// Assertions on the frame unit: delay-line order, output roles and control pulses
+// Assertions on the frame unit: delay-line order, output roles, pilot counts and control pulses
 module scv_frame_pilot_checker
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -15,10 +15,14 @@ module scv_frame_pilot_checker
     input logic out_valid,
     input scv_flags_t [POLS-1:0][LANES-1:0] out_flags,
     input logic lock_lost,
+    input logic [POLS-1:0] pilot_event,
+    input logic [POLS-1:0] pilot_error,
+    input logic [POLS-1:0][1:0] pilot_count,
+    input logic [POLS-1:0][1:0] pilot_error_count,
     input logic locked
 );
 
-  localparam int DELAY = (LANES - 1 + 3 * PILOT_SPACING - 1) / LANES + CHAIN_STAGE;
+  localparam int DELAY = delay_blocks(LANES);
 
   // Blocks leave the delay line in order, exactly DELAY blocks behind the input
   logic [BLK_W-1:0] expected_block;
@@ -76,6 +80,29 @@ module scv_frame_pilot_checker
       endproperty
       assert property (pols_aligned);
     end
+  end
+
+  // Pilot counts and the event bits that OR them
+  localparam int PILOTS_PER_BLOCK = (LANES + PILOT_SPACING - 1) / PILOT_SPACING;
+
+  for (genvar p = 0; p < POLS; p++) begin : g_count
+    property errors_within_count;
+      @(posedge clk) disable iff (!rst_n) pilot_error_count[p] <= pilot_count[p];
+    endproperty
+    assert property (errors_within_count);
+
+    if (PILOTS_PER_BLOCK < 3) begin : g_bound
+      property count_bound;
+        @(posedge clk) disable iff (!rst_n) pilot_count[p] <= 2'(PILOTS_PER_BLOCK);
+      endproperty
+      assert property (count_bound);
+    end
+
+    property event_is_or;
+      @(posedge clk) disable iff (!rst_n)
+          pilot_event[p] == (pilot_count[p] != '0) && pilot_error[p] == (pilot_error_count[p] != '0);
+    endproperty
+    assert property (event_is_or);
   end
 
   // Loss of lock is a single pulse and drops the frame lock

@@ -9,8 +9,7 @@ module scv_frame_pilot
     parameter int LANES = 65,
     localparam int LANE_W = $clog2(LANES),
     localparam int SLOTS_PER_BLOCK = (LANES + PILOT_SPACING - 1) / PILOT_SPACING,
-    localparam int LOOKAHEAD = (LANES - 1 + 3 * PILOT_SPACING - 1) / LANES,
-    localparam int DELAY = LOOKAHEAD + CHAIN_STAGE
+    localparam int DELAY = delay_blocks(LANES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -176,8 +175,8 @@ module scv_frame_pilot
   logic check_valid;
   logic check_aligned;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] slot_offset;
-  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_pair_ok;
-  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_triple_ok;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_slip;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm;
 
   scv_frame_pilot_check #(
       .LANES(LANES)
@@ -196,8 +195,8 @@ module scv_frame_pilot
       .out_valid(check_valid),
       .out_aligned(check_aligned),
       .out_offset(slot_offset),
-      .out_pair_ok(slot_pair_ok),
-      .out_triple_ok(slot_triple_ok)
+      .out_slip(slot_slip),
+      .out_confirm(slot_confirm)
   );
 
   // Lock and slip chain
@@ -230,8 +229,9 @@ module scv_frame_pilot
       .expect_score(search[CHAIN_STAGE].expect_score),
       .expect_offset(search[CHAIN_STAGE].expect_offset),
       .slot_offset(slot_offset),
-      .slot_pair_ok(slot_pair_ok),
-      .slot_triple_ok(slot_triple_ok),
+      .bpsk(bpsk),
+      .slot_slip(slot_slip),
+      .slot_confirm(slot_confirm),
       .realign(realign),
       .realign_delta(realign_delta),
       .realign_swap(realign_swap),
@@ -246,7 +246,9 @@ module scv_frame_pilot
       .lock_lost(control.lock_lost),
       .slip_event(control.slip_event),
       .pilot_event(control.pilot_event),
-      .pilot_error(control.pilot_error)
+      .pilot_error(control.pilot_error),
+      .pilot_count(control.pilot_count),
+      .pilot_error_count(control.pilot_error_count)
   );
 
   assign control.frame_locked = locked;

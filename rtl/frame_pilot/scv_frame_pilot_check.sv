@@ -1,7 +1,7 @@
-// Pilot checker. The lanes that sit on the 32-symbol pilot grid are picked out of each block, their
-// angle against the expected pilot is measured, and for every possible correction the pair and
-// triple slip tests against the previous pilots are evaluated ahead of the slip chain, so the chain
-// itself only selects precomputed bits.
+// Pilot checker. The lanes that sit on the 32-symbol pilot grid are picked out of each block and
+// their angle against the expected pilot is measured. For every possible correction we sum the
+// four-pilot window that ends at each pilot and pick the best slip ahead of the slip chain, so the
+// chain itself only selects precomputed bits.
 module scv_frame_pilot_check
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -25,8 +25,8 @@ module scv_frame_pilot_check
     output logic out_valid,
     output logic out_aligned,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] out_offset,
-    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_pair_ok,
-    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_triple_ok
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] out_slip,
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_confirm
 );
 
   localparam int LAST = CHAIN_STAGE;
@@ -148,78 +148,81 @@ module scv_frame_pilot_check
     end
   end
 
-  // Residual gain t(c) = |e(c)| - |e(offset)|
-  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][T_W-1:0] gain_q;
-
-  always_ff @(posedge clk) begin
-    meta[9] <= meta[8];
-    for (int p = 0; p < POLS; p++) begin
-      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
-        for (int c = 0; c < 4; c++) begin
-          gain_q[p][s][c] <= T_W'(magnitude_q[p][s][c])
-              - T_W'(magnitude_q[p][s][meta[8].offset[p][s]]);
-        end
-      end
-    end
-  end
-
-  // Sums with the previous one and two pilots on the grid
-  logic [POLS-1:0][3:0][T_W-1:0] last_gain;
-  logic [POLS-1:0][3:0][T_W-1:0] before_last_gain;
-  logic [POLS-1:0][3:0][T_W-1:0] next_last_gain;
-  logic [POLS-1:0][3:0][T_W-1:0] next_before_last_gain;
-  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][SUM_W-1:0] pair_sum;
-  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][SUM_W-1:0] triple_sum;
+  // Magnitudes summed over this pilot and the three before it on the grid
+  logic [POLS-1:0][SLIP_WINDOW-2:0][3:0][ABS_W-1:0] recent;
+  logic [POLS-1:0][SLIP_WINDOW-2:0][3:0][ABS_W-1:0] next_recent;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][QUAD_W-1:0] quad_sum;
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
-      for (int c = 0; c < 4; c++) begin
-        logic [T_W-1:0] previous;
-        logic [T_W-1:0] before_previous;
-        previous = last_gain[p][c];
-        before_previous = before_last_gain[p][c];
-        for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
-          pair_sum[p][s][c] = SUM_W'($signed(previous)) + SUM_W'($signed(gain_q[p][s][c]));
-          triple_sum[p][s][c] = SUM_W'($signed(before_previous)) + SUM_W'($signed(previous)) +
-              SUM_W'($signed(gain_q[p][s][c]));
-          if (meta[9].slot_valid[s]) begin
-            before_previous = previous;
-            previous = gain_q[p][s][c];
-          end
+      logic [SLIP_WINDOW-2:0][3:0][ABS_W-1:0] window;
+      window = recent[p];
+      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        for (int c = 0; c < 4; c++) begin
+          quad_sum[p][s][c] = (QUAD_W'(window[0][c]) + QUAD_W'(window[1][c]))
+              + (QUAD_W'(window[2][c]) + QUAD_W'(magnitude_q[p][s][c]));
         end
-        next_last_gain[p][c] = previous;
-        next_before_last_gain[p][c] = before_previous;
+        if (meta[8].slot_valid[s]) begin
+          window = {magnitude_q[p][s], window[SLIP_WINDOW-2:1]};
+        end
       end
+      next_recent[p] = window;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_gain <= '0;
-      before_last_gain <= '0;
-    end else if (valid[9]) begin
-      last_gain <= next_last_gain;
-      before_last_gain <= next_before_last_gain;
+      recent <= '0;
+    end else if (valid[8]) begin
+      recent <= next_recent;
     end
   end
 
-  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][SUM_W-1:0] pair_q;
-  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][SUM_W-1:0] triple_q;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][QUAD_W-1:0] quad_q;
+
+  always_ff @(posedge clk) begin
+    meta[9] <= meta[8];
+    quad_q  <= quad_sum;
+  end
+
+  // Window sum for correction c and slip m, sum over k of |e_k(c)| - |e_k(c + m)|
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][3:1][SUM_W-1:0] gain_q;
 
   always_ff @(posedge clk) begin
     meta[10] <= meta[9];
-    pair_q   <= pair_sum;
-    triple_q <= triple_sum;
+    for (int p = 0; p < POLS; p++) begin
+      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        for (int c = 0; c < 4; c++) begin
+          for (int m = 1; m < 4; m++) begin
+            gain_q[p][s][c][m] <= SUM_W'(quad_q[p][s][c]) - SUM_W'(quad_q[p][s][(c+m)%4]);
+          end
+        end
+      end
+    end
   end
 
-  // Threshold compares
+  // Best slip and its limit, the lowest m on a tie
   always_ff @(posedge clk) begin
     meta[LAST] <= meta[10];
     for (int p = 0; p < POLS; p++) begin
       for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
         for (int c = 0; c < 4; c++) begin
-          out_pair_ok[p][s][c]   <= $signed(pair_q[p][s][c]) > $signed(SUM_W'(PAIR_LIMIT));
-          out_triple_ok[p][s][c] <= $signed(triple_q[p][s][c]) > $signed(SUM_W'(TRIPLE_LIMIT));
+          logic signed [SUM_W-1:0] one;
+          logic signed [SUM_W-1:0] two;
+          logic signed [SUM_W-1:0] three;
+          one   = $signed(gain_q[p][s][c][1]);
+          two   = $signed(gain_q[p][s][c][2]);
+          three = $signed(gain_q[p][s][c][3]);
+          if (bpsk || (two > one && two >= three)) begin
+            out_slip[p][s][c] <= 2'd2;
+            out_confirm[p][s][c] <= two > $signed(SUM_W'(HALF_LIMIT));
+          end else if (one >= three) begin
+            out_slip[p][s][c] <= 2'd1;
+            out_confirm[p][s][c] <= one > $signed(SUM_W'(QUARTER_LIMIT));
+          end else begin
+            out_slip[p][s][c] <= 2'd3;
+            out_confirm[p][s][c] <= three > $signed(SUM_W'(QUARTER_LIMIT));
+          end
         end
       end
     end

@@ -7,23 +7,26 @@ package scv_frame_pilot_pkg;
   localparam int COUNT7_W = 7;
   localparam int SCORE_W = 8;
   localparam int ABS_W = 10;
-  localparam int T_W = 11;
-  localparam int SUM_W = 12;
+  localparam int QUAD_W = 12;
+  localparam int SUM_W = 13;
   localparam int SLOTS = 64;
   localparam int SLOT_W = 6;
   localparam int MISS_W = 4;
   localparam int HIST = 16;
+  localparam int HIST_W = 5;
+  localparam int SLIP_WINDOW = 4;
 
   // Detection thresholds on the summed match count of both polarizations (128 at most)
   localparam int TH_COLD = 96;
   localparam int TH_WARM = 120;
 
-  // Slip confirmation thresholds in phase units (1024 a turn)
-  localparam int PAIR_LIMIT = 256;
-  localparam int TRIPLE_LIMIT = 384;
+  // Window sum limits in phase units (1024 a turn): pi for a quarter turn, 2 pi for a half turn
+  localparam int QUARTER_LIMIT = 512;
+  localparam int HALF_LIMIT = 1024;
 
-  // Lock quality
+  // Lock quality over the last 4 and the last 16 decided pilots
   localparam int SUSPECT_COUNT = 2;
+  localparam int CLEAR_COUNT = 1;
   localparam int LOST_COUNT = 8;
 
   // Pipeline stages counted from the registered input: the chain works on stage CHAIN_STAGE
@@ -34,6 +37,16 @@ package scv_frame_pilot_pkg;
   localparam int FIRST_PILOT = TRAIN_LEN;
   localparam int LAST_INDEX = FRAME_LEN - 1;
   localparam int TW_LAST = TRAIN_LEN - 1;
+
+  // A window opened at pilot 123 waits for the next training word, whose last symbol comes 158
+  // symbols after the first payload symbol behind pilot 123. Mid-frame the span is 95 symbols.
+  localparam int DECIDE_SPAN = FRAME_LEN + TW_LAST
+      - (FIRST_PILOT + PILOT_SPACING * (PILOTS - SLIP_WINDOW + 1) + 1);
+
+  // Delay line length in valid blocks for a symbol in any lane
+  function automatic int delay_blocks(input int lanes);
+    return (lanes - 1 + DECIDE_SPAN) / lanes + CHAIN_STAGE;
+  endfunction
 
   // Expected quadrant of a table label, QPSK or BPSK
   function automatic logic [1:0] label_quadrant(input logic [1:0] label, input logic bpsk);

@@ -1,8 +1,9 @@
 // Frame lock and slip chain. The lock state machine works on the correlator result of each block:
 // a cold lock needs a second detection one frame after the first, a warm one a single strong
-// detection. In lock, the training word and every pilot step a per-polarization chain that confirms
-// slips, writes the correction and disagreement of every pilot into a small table for the output
-// side, and keeps the lock-quality history.
+// detection. In lock, every pilot steps a per-polarization chain that opens a four-pilot window at
+// an offset pilot and confirms or slides it, and the training word decides a window left open at
+// the frame end. The chain writes the correction and disagreement of every pilot into a small table
+// for the output side and keeps the lock-quality history.
 module scv_frame_sync
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -31,8 +32,9 @@ module scv_frame_sync
     input logic [1:0][SCORE_W-1:0] expect_score,
     input logic [1:0][POLS-1:0][1:0] expect_offset,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] slot_offset,
-    input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_pair_ok,
-    input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_triple_ok,
+    input logic bpsk,
+    input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_slip,
+    input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm,
 
     // Alignment back to the input side
     output logic realign,
@@ -53,7 +55,9 @@ module scv_frame_sync
     output logic lock_lost,
     output logic slip_event,
     output logic [POLS-1:0] pilot_event,
-    output logic [POLS-1:0] pilot_error
+    output logic [POLS-1:0] pilot_error,
+    output logic [POLS-1:0][1:0] pilot_count,
+    output logic [POLS-1:0][1:0] pilot_error_count
 );
 
   typedef enum logic [1:0] {
@@ -64,10 +68,12 @@ module scv_frame_sync
 
   typedef struct packed {
     logic [1:0] correction;
-    logic [1:0] run_length;
-    logic [1:0] run_offset;
+    logic [1:0] pending;
+    logic [SLIP_WINDOW-2:0][1:0] offsets;
     logic [HIST-1:0] history;
+    logic [HIST_W-1:0] unexplained;
     logic suspect;
+    logic lost;
   } chain_t;
 
   frame_state_e state;
@@ -86,41 +92,29 @@ module scv_frame_sync
   logic aligned_once;
   logic aligned_once_d;
   logic slip_d;
-  logic [POLS-1:0] event_d;
-  logic [POLS-1:0] error_d;
+  logic [POLS-1:0][1:0] count_d;
+  logic [POLS-1:0][1:0] error_count_d;
 
-  // Lock quality
-  logic [POLS-1:0] too_many;
+  assign lost_now = (state == FRAME_LOCKED) && (chain[POL_X].lost || chain[POL_Y].lost);
 
-  always_comb begin
-    for (int p = 0; p < POLS; p++) begin
-      logic [4:0] count;
-      count = '0;
-      for (int k = 0; k < HIST; k++) begin
-        count = count + 5'(chain[p].history[k]);
-      end
-      too_many[p] = count >= 5'(LOST_COUNT);
-    end
-  end
-
-  assign lost_now = (state == FRAME_LOCKED) && (|too_many);
-
-  // Append finalized pilots to the history, oldest first, and update the suspect state
-  function automatic chain_t finalize(input chain_t value, input logic [2:0] bits, input int count);
+  // One decided pilot into the lock-quality history. The suspect and lost tests run after every
+  // pilot, not once per block, because a single step can decide up to four pilots.
+  function automatic chain_t push(input chain_t value, input logic unexplained);
     chain_t result;
     logic [2:0] recent;
     result = value;
-    for (int k = 0; k < 3; k++) begin
-      if (k < count) begin
-        result.history = {result.history[HIST-2:0], bits[k]};
-      end
-    end
+    result.unexplained = result.unexplained + HIST_W'(unexplained)
+        - HIST_W'(result.history[HIST-1]);
+    result.history = {result.history[HIST-2:0], unexplained};
     recent = 3'(result.history[0]) + 3'(result.history[1]) + 3'(result.history[2])
         + 3'(result.history[3]);
     if (recent >= 3'(SUSPECT_COUNT)) begin
       result.suspect = 1'b1;
-    end else if (recent == 3'd0) begin
+    end else if (result.unexplained <= HIST_W'(CLEAR_COUNT)) begin
       result.suspect = 1'b0;
+    end
+    if (result.unexplained >= HIST_W'(LOST_COUNT)) begin
+      result.lost = 1'b1;
     end
     return result;
   endfunction
@@ -149,8 +143,8 @@ module scv_frame_sync
     disagree_d = table_disagree;
     suspect_d = table_suspect;
     slip_d = 1'b0;
-    event_d = '0;
-    error_d = '0;
+    count_d = '0;
+    error_count_d = '0;
     realign = 1'b0;
     realign_delta = '0;
     realign_swap = swap;
@@ -242,10 +236,12 @@ module scv_frame_sync
         misses_d = '0;
         chain_d[p] = '{
             correction: word_offset[p],
-            run_length: 2'd0,
-            run_offset: 2'd0,
+            pending: 2'd0,
+            offsets: '0,
             history: '0,
-            suspect: 1'b0
+            unexplained: '0,
+            suspect: 1'b0,
+            lost: 1'b0
         };
         correction_d[0][p] = word_offset[p];
         disagree_d[0][p] = 1'b0;
@@ -255,35 +251,37 @@ module scv_frame_sync
         suspect_d[SLOTS-1][p] = 1'b0;
       end
 
-      // Training word closes the last interval and may confirm pending pilots
+      // Training word closes the last interval and decides an open window
       if (word_step) begin
-        logic differs;
-        logic confirm;
+        logic [1:0] c;
+        logic [1:0] m;
         logic [1:0] pending;
-        pending = chain_d[p].run_length;
-        differs = word_offset[p] != chain_d[p].correction;
-        confirm = !word_missed && differs && pending != 2'd0
-            && word_offset[p] == chain_d[p].run_offset;
-        chain_d[p] = finalize(chain_d[p], confirm ? 3'b000 : 3'b111, int'(pending));
-        if (confirm) begin
-          slip_d = 1'b1;
-          correction_d[SLOTS-2][p] = word_offset[p];
-          disagree_d[SLOTS-2][p] = 1'b0;
-          suspect_d[SLOTS-2][p] = chain_d[p].suspect;
-          if (pending == 2'd2) begin
-            correction_d[SLOTS-3][p] = word_offset[p];
-            disagree_d[SLOTS-3][p] = 1'b0;
-            suspect_d[SLOTS-3][p] = chain_d[p].suspect;
+        c = chain_d[p].correction;
+        m = word_missed ? 2'd0 : word_offset[p] - c;
+        pending = chain_d[p].pending;
+        for (int k = 0; k < SLIP_WINDOW - 1; k++) begin
+          if (k < int'(pending)) begin
+            chain_d[p] = push(chain_d[p], chain_d[p].offsets[k] != m);
           end
         end
-        if (!word_missed) begin
-          chain_d[p].correction = word_offset[p];
+        if (m != 2'd0) begin
+          slip_d = 1'b1;
         end
-        chain_d[p].run_length = 2'd0;
-        correction_d[SLOTS-1][p] = chain_d[p].correction;
+        chain_d[p].correction = c + m;
+        chain_d[p].pending = 2'd0;
+        for (int k = 0; k < SLIP_WINDOW - 1; k++) begin
+          if (k < int'(pending)) begin
+            logic [SLOT_W-1:0] slot;
+            slot = SLOT_W'(SLOTS - 1) - SLOT_W'(pending) + SLOT_W'(k);
+            correction_d[slot][p] = c + m;
+            disagree_d[slot][p] = chain_d[p].offsets[k] != m;
+            suspect_d[slot][p] = chain_d[p].suspect;
+          end
+        end
+        correction_d[SLOTS-1][p] = c + m;
         disagree_d[SLOTS-1][p] = word_missed;
         suspect_d[SLOTS-1][p] = chain_d[p].suspect;
-        correction_d[0][p] = chain_d[p].correction;
+        correction_d[0][p] = c + m;
         disagree_d[0][p] = word_missed;
         suspect_d[0][p] = chain_d[p].suspect;
       end
@@ -295,65 +293,69 @@ module scv_frame_sync
           logic [SLOT_W-1:0] slot;
           logic [1:0] c;
           logic [1:0] h;
-          logic [1:0] pending;
-          logic nonzero;
-          logic same;
-          logic triple;
-          logic pair;
+          logic [1:0] m;
+          logic [SLIP_WINDOW-1:0][1:0] window;
+          logic [SLIP_WINDOW-1:0] write;
+          logic [SLIP_WINDOW-1:0] write_disagree;
+          logic confirm;
           index = block_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s);
           slot = index_slot(index);
           c = chain_d[p].correction;
-          h = slot_offset[p][s];
-          pending = chain_d[p].run_length;
-          nonzero = h != c;
-          same = pending != 2'd0 && h == chain_d[p].run_offset;
-          triple = nonzero && same && pending == 2'd2 && slot_triple_ok[p][s][c];
-          pair = nonzero && same && slot_pair_ok[p][s][c];
+          h = slot_offset[p][s] - c;
+          m = 2'd0;
+          window = {h, chain_d[p].offsets};
+          write = '0;
+          write_disagree = '0;
+          confirm = 1'b0;
           if (int'(first_lane) + PILOT_SPACING * s < LANES && index >= POS_W'(FIRST_PILOT)) begin
-            if (!judged) begin
-              chain_d[p] = finalize(chain_d[p], 3'b111, int'(pending));
-              chain_d[p].run_length = 2'd0;
-              correction_d[slot][p] = c;
-              disagree_d[slot][p] = 1'b1;
-              suspect_d[slot][p] = chain_d[p].suspect;
-            end else begin
-              event_d[p] = 1'b1;
-              error_d[p] = error_d[p] | nonzero;
-              if (triple || pair) begin
-                slip_d = 1'b1;
-                chain_d[p] = finalize(chain_d[p], triple ? 3'b000 : {2'b00, pending[1]},
-                                      triple ? 3 : int'(pending) + 1);
-                chain_d[p].correction = h;
-                chain_d[p].run_length = 2'd0;
-                correction_d[slot][p] = h;
-                disagree_d[slot][p] = 1'b0;
-                suspect_d[slot][p] = chain_d[p].suspect;
-                correction_d[slot-SLOT_W'(1)][p] = h;
-                disagree_d[slot-SLOT_W'(1)][p] = 1'b0;
-                suspect_d[slot-SLOT_W'(1)][p] = chain_d[p].suspect;
-                if (triple) begin
-                  correction_d[slot-SLOT_W'(2)][p] = h;
-                  disagree_d[slot-SLOT_W'(2)][p] = 1'b0;
-                  suspect_d[slot-SLOT_W'(2)][p] = chain_d[p].suspect;
+            write[0] = 1'b1;
+            write_disagree[0] = 1'b1;
+            if (judged) begin
+              count_d[p] = count_d[p] + 1'b1;
+              error_count_d[p] = error_count_d[p] + 2'(h != 2'd0);
+              write_disagree[0] = h != 2'd0;
+              if (chain_d[p].pending != 2'(SLIP_WINDOW - 1)) begin
+                // An offset pilot opens a window, later ones join it
+                if (chain_d[p].pending == 2'd0 && h == 2'd0) begin
+                  chain_d[p] = push(chain_d[p], 1'b0);
+                end else begin
+                  chain_d[p].offsets[chain_d[p].pending] = h;
+                  chain_d[p].pending = chain_d[p].pending + 1'b1;
                 end
               end else begin
-                if (!nonzero) begin
-                  // Pending pilots first, then this agreeing one
-                  chain_d[p] = finalize(chain_d[p], (pending == 2'd2) ?
-                                        3'b011 : {2'b00, pending[0]}, int'(pending) + 1);
-                  chain_d[p].run_length = 2'd0;
-                end else if (same) begin
-                  chain_d[p] = finalize(chain_d[p], 3'b001, int'(pending == 2'd2));
-                  chain_d[p].run_length = 2'd2;
+                // Fourth pilot: confirm the window or slide it to the next offset pilot
+                confirm = slot_confirm[p][s][c] && (!bpsk || window == {SLIP_WINDOW{2'd2}});
+                chain_d[p].pending = 2'd0;
+                if (confirm) begin
+                  m = slot_slip[p][s][c];
+                  slip_d = 1'b1;
+                  for (int k = 0; k < SLIP_WINDOW; k++) begin
+                    chain_d[p] = push(chain_d[p], window[k] != m);
+                  end
                 end else begin
-                  chain_d[p] = finalize(chain_d[p], 3'b111, int'(pending));
-                  chain_d[p].run_length = 2'd1;
-                  chain_d[p].run_offset = h;
+                  chain_d[p] = push(chain_d[p], 1'b1);
+                  for (int k = 1; k < SLIP_WINDOW; k++) begin
+                    if (chain_d[p].pending == 2'd0 && window[k] == 2'd0) begin
+                      chain_d[p] = push(chain_d[p], 1'b0);
+                    end else begin
+                      chain_d[p].offsets[chain_d[p].pending] = window[k];
+                      chain_d[p].pending = chain_d[p].pending + 1'b1;
+                    end
+                  end
                 end
-                correction_d[slot][p] = c;
-                disagree_d[slot][p] = nonzero;
-                suspect_d[slot][p] = chain_d[p].suspect;
+                chain_d[p].correction = c + m;
+                for (int k = 0; k < SLIP_WINDOW; k++) begin
+                  write[k] = 1'b1;
+                  write_disagree[k] = window[SLIP_WINDOW-1-k] != m;
+                end
               end
+            end
+          end
+          for (int k = 0; k < SLIP_WINDOW; k++) begin
+            if (write[k]) begin
+              correction_d[slot-SLOT_W'(k)][p] = c + m;
+              disagree_d[slot-SLOT_W'(k)][p] = write_disagree[k];
+              suspect_d[slot-SLOT_W'(k)][p] = chain_d[p].suspect;
             end
           end
         end
@@ -376,8 +378,8 @@ module scv_frame_sync
       table_suspect <= '0;
       lock_lost <= 1'b0;
       slip_event <= 1'b0;
-      pilot_event <= '0;
-      pilot_error <= '0;
+      pilot_count <= '0;
+      pilot_error_count <= '0;
     end else begin
       state <= state_d;
       aligned_once <= aligned_once_d;
@@ -391,8 +393,8 @@ module scv_frame_sync
       table_suspect <= suspect_d;
       lock_lost <= lost_now;
       slip_event <= slip_d;
-      pilot_event <= event_d;
-      pilot_error <= error_d;
+      pilot_count <= count_d;
+      pilot_error_count <= error_count_d;
     end
   end
 
@@ -400,7 +402,9 @@ module scv_frame_sync
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
-      correction[p] = chain[p].correction;
+      correction[p]  = chain[p].correction;
+      pilot_event[p] = pilot_count[p] != 2'd0;
+      pilot_error[p] = pilot_error_count[p] != 2'd0;
     end
   end
 

@@ -22,11 +22,14 @@ SPACING = 32
 PILOTS = 126
 TH_COLD = 96
 TH_WARM = 120
-PAIR_LIMIT = 256
-TRIPLE_LIMIT = 384
+QUARTER_LIMIT = 512
+HALF_LIMIT = 1024
+WINDOW = 4
 CHAIN_STAGE = 11
 SLOTS = 64
 HIST = 16
+SUSPECT_COUNT = 2
+CLEAR_COUNT = 1
 LOST_COUNT = 8
 ATAN = [512, 302, 160, 81, 41, 20, 10, 5]
 
@@ -46,8 +49,13 @@ def pilot_quadrant(pol, k, bpsk):
     return label_quadrant(PILOT[pol][k], bpsk) if 0 <= k < PILOTS else 0
 
 
+def decide_span():
+    """Symbols from the first payload symbol behind pilot 123 to the end of the next training word."""
+    return FRAME_LEN + TRAIN_LEN - 1 - (TRAIN_LEN + SPACING * (PILOTS - WINDOW + 1) + 1)
+
+
 def delay_blocks(lanes):
-    return (lanes - 1 + 3 * SPACING - 1) // lanes + CHAIN_STAGE
+    return (lanes - 1 + decide_span()) // lanes + CHAIN_STAGE
 
 
 def index_slot(index):
@@ -87,18 +95,20 @@ class Chain:
 
     def __init__(self, correction):
         self.correction = correction
-        self.run_length = 0
-        self.run_offset = 0
+        self.window = []  # open window: (pilot, offset against the correction, magnitudes), oldest first
         self.history = []
         self.suspect = False
+        self.lost = False
 
-    def finalize(self, bits):
-        self.history = (self.history + list(bits))[-HIST:]
-        recent = sum(self.history[-4:])
-        if recent >= 2:
+    def push(self, unexplained):
+        """One decided pilot into the lock-quality history, with both tests after it."""
+        self.history = (self.history + [int(unexplained)])[-HIST:]
+        if sum(self.history[-4:]) >= SUSPECT_COUNT:
             self.suspect = True
-        elif recent == 0:
+        elif sum(self.history) <= CLEAR_COUNT:
             self.suspect = False
+        if sum(self.history) >= LOST_COUNT:
+            self.lost = True
 
 
 class FrameModel:
@@ -116,7 +126,6 @@ class FrameModel:
         self.next_block = 0
         self.chains = [Chain(0), Chain(0)]
         self.table = [[[0, 0, 0] for _ in range(2)] for _ in range(SLOTS)]
-        self.gains = [[], []]
         self.history = np.zeros((2, TRAIN_LEN - 1), dtype=np.int64)
         # output side
         self.active = False
@@ -127,6 +136,8 @@ class FrameModel:
         self.slips = 0
         self.lock_lost = 0
         self.locks = 0
+        self.decisions = []
+        self.pilot_count = [0, 0]
         self.pilot_errors = [0, 0]
         self.pilot_events = [0, 0]
         self.aligned_once = False
@@ -151,60 +162,70 @@ class FrameModel:
             result.append((scores, offsets))
         return result
 
+    def window_sums(self, window, c):
+        """Sum over the window of |e_k(c)| - |e_k(c + m)| for every candidate m."""
+        candidates = (2,) if self.bpsk else (1, 2, 3)
+        return {m: sum(mag[c] - mag[(c + m) % 4] for _, _, mag in window) for m in candidates}
+
+    def close(self, p, m):
+        """Decide the open window with slip m (0 for none) from its first pilot on."""
+        chain = self.chains[p]
+        new = (chain.correction + m) % 4
+        if m:
+            self.slips_block = True
+            self.decisions.append((p, chain.window[0][0] if chain.window else PILOTS, int(m)))
+        for _, offset, _ in chain.window:
+            chain.push(offset != m)
+        for pilot, offset, _ in chain.window:
+            self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m), chain.suspect]
+        chain.correction = new
+        chain.window = []
+
     def step_word(self, hit, offsets):
         for p in range(2):
             chain = self.chains[p]
-            pending = chain.run_length
-            confirm = hit and offsets[p] != chain.correction and pending and offsets[p] == chain.run_offset
-            chain.finalize([0 if confirm else 1] * pending)
-            if confirm:
-                self.slips_block = True
-                for back in range(pending):
-                    self.table[SLOTS - 2 - back][p] = [offsets[p], 0, chain.suspect]
-            if hit:
-                chain.correction = offsets[p]
-            chain.run_length = 0
+            self.close(p, (offsets[p] - chain.correction) % 4 if hit else 0)
             for slot in (SLOTS - 1, 0):
                 self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.suspect]
 
-    def step_pilot(self, p, slot, judged, h0, pair, triple):
+    def step_pilot(self, p, pilot, judged, h0, magnitude):
         chain = self.chains[p]
+        slot = (pilot + 1) % SLOTS
         c = chain.correction
-        pending = chain.run_length
         if not judged:
-            chain.finalize([1] * pending)
-            chain.run_length = 0
             self.table[slot][p] = [c, 1, chain.suspect]
             return
-        nonzero = h0 != c
-        same = pending and h0 == chain.run_offset
-        is_triple = nonzero and same and pending == 2 and triple[c] > TRIPLE_LIMIT
-        is_pair = nonzero and same and pair[c] > PAIR_LIMIT
+        offset = (h0 - c) % 4
         self.event_block[p] = True
-        self.pilot_errors[p] += int(nonzero)
-        if is_triple or is_pair:
-            self.slips_block = True
-            if is_triple:
-                chain.finalize([0, 0, 0])
-            else:
-                chain.finalize([1] * (pending - 1) + [0, 0])
-            chain.correction = h0
-            chain.run_length = 0
-            rewrite = 3 if is_triple else 2
-            for back in range(rewrite):
-                self.table[(slot - back) % SLOTS][p] = [h0, 0, chain.suspect]
+        self.pilot_count[p] += 1
+        self.pilot_errors[p] += int(offset != 0)
+        if not chain.window and offset == 0:
+            chain.push(False)
+            self.table[slot][p] = [c, 0, chain.suspect]
             return
-        if not nonzero:
-            chain.finalize([1] * pending + [0])
-            chain.run_length = 0
-        elif same:
-            chain.finalize([1] if pending == 2 else [])
-            chain.run_length = 2
-        else:
-            chain.finalize([1] * pending)
-            chain.run_length = 1
-            chain.run_offset = h0
-        self.table[slot][p] = [c, int(nonzero), chain.suspect]
+        chain.window.append((pilot, offset, magnitude))
+        if len(chain.window) < WINDOW:
+            self.table[slot][p] = [c, int(offset != 0), chain.suspect]
+            return
+        sums = self.window_sums(chain.window, c)
+        best = max(sums, key=lambda m: (sums[m], -m))
+        limit = HALF_LIMIT if best == 2 else QUARTER_LIMIT
+        confirmed = sums[best] > limit
+        if self.bpsk and any(o != 2 for _, o, _ in chain.window):
+            confirmed = False
+        if confirmed:
+            self.close(p, best)
+            return
+        # slide to the next offset pilot
+        window = chain.window
+        chain.push(True)
+        rest = window[1:]
+        while rest and rest[0][1] == 0:
+            chain.push(False)
+            rest = rest[1:]
+        chain.window = rest
+        for k, o, _ in window:
+            self.table[(k + 1) % SLOTS][p] = [c, int(o != 0), chain.suspect]
 
     def chain_block(self, block, frame_warm):
         """One block at the chain stage. Returns (delta, swap) when the input alignment moves."""
@@ -280,20 +301,17 @@ class FrameModel:
                 index = (block_pos + j) % FRAME_LEN
                 if index % SPACING or index < TRAIN_LEN:
                     continue
-                slot = index_slot(index)
+                pilot = (index - TRAIN_LEN) // SPACING
                 for p in range(2):
-                    if judged:
-                        h0, pair, triple = block["pilots"][j][p]
-                    else:
-                        h0, pair, triple = 0, None, None
-                    self.step_pilot(p, slot, judged, h0, pair, triple)
+                    h0, magnitude = block["pilots"][j][p] if judged else (0, None)
+                    self.step_pilot(p, pilot, judged, h0, magnitude)
         self.slips += int(self.slips_block)
         for p in range(2):
             self.pilot_events[p] += int(self.event_block[p])
         return realign
 
     def measure_factory(self, block, pos, swap):
-        """Pilot measurements of an aligned block, with pair and triple sums over the grid."""
+        """Pilot measurements of a block on the grid the input side holds."""
         lanes = self.lanes
         pilots = {}
         for j in range(lanes):
@@ -305,16 +323,9 @@ class FrameModel:
             for p in range(2):
                 source = p ^ swap
                 expected = pilot_quadrant(p, k, self.bpsk)
-                h0, magnitude = pilot_measure(int(block["re"][source, j]), int(block["im"][source, j]),
-                                              int(block["phase"][source, j]), int(block["decision"][source, j]),
-                                              expected, self.bpsk)
-                gain = [magnitude[c] - magnitude[h0] for c in range(4)]
-                previous = self.gains[p][-1] if self.gains[p] else [0] * 4
-                before = self.gains[p][-2] if len(self.gains[p]) > 1 else [0] * 4
-                pair = [previous[c] + gain[c] for c in range(4)]
-                triple = [before[c] + previous[c] + gain[c] for c in range(4)]
-                self.gains[p] = (self.gains[p] + [gain])[-2:]
-                results.append((h0, pair, triple))
+                results.append(pilot_measure(int(block["re"][source, j]), int(block["im"][source, j]),
+                                             int(block["phase"][source, j]), int(block["decision"][source, j]),
+                                             expected, self.bpsk))
             pilots[j] = results
         return pilots
 
@@ -391,10 +402,10 @@ class FrameModel:
         by_cycle = {b["cycle"]: b for b in blocks}
         outputs = []
         next_output = 0
-        for cycle in range(blocks[-1]["cycle"] + 2):
+        for cycle in range(blocks[-1]["cycle"] + CHAIN_STAGE + 2):
             # chain stage
             frame_run, frame_warm = controls(cycle)
-            lost_now = self.state == "locked" and any(sum(c.history) >= LOST_COUNT for c in self.chains)
+            lost_now = self.state == "locked" and any(c.lost for c in self.chains)
             block = chain_at.get(cycle)
             realign = None
             if not frame_run or lost_now:

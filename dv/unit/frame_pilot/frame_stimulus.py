@@ -4,7 +4,7 @@ import math
 
 import numpy as np
 
-from frame_model import FRAME_LEN, PILOT, SPACING, TRAIN_LEN, TRAINING, label_quadrant
+from frame_model import FRAME_LEN, PILOT, SPACING, TRAIN_LEN, TRAINING, cordic, label_quadrant
 
 AMPLITUDE = 200
 FLAG_SAT = 0
@@ -15,6 +15,19 @@ FLAG_PAYLOAD = 4
 FLAG_ERASED = 5
 FLAG_FIRST = 6
 FLAG_LAST = 7
+
+
+def exact_point(target):
+    """The measurable angle nearest to `target` (1/1024 turn) and a symbol of nominal amplitude on it."""
+    for distance in range(8):
+        for angle in ((target + distance) & 1023, (target - distance) & 1023):
+            ideal = AMPLITUDE * np.exp(2j * math.pi * angle / 1024)
+            for dre in range(-2, 3):
+                for dim in range(-2, 3):
+                    re, im = int(round(ideal.real)) + dre, int(round(ideal.imag)) + dim
+                    if ((cordic(re, im) + 2) >> 2) & 1023 == angle:
+                        return angle, re, im
+    raise ValueError(f"no measurable angle near {target}")
 
 
 def pilot_symbol(index):
@@ -28,11 +41,12 @@ class Stream:
     offsets: starting quadrant offset of each received polarization. slips: (symbol, pol, m), the
     estimator's quadrant reference moves by m from that symbol on. errors: {(symbol, pol): angle}, an
     extra angle on one symbol. jumps: (symbol, pol, angle), the carrier jumps and the estimate follows
-    modulo a quarter turn four symbols later.
+    modulo a quarter turn four symbols later. exact: {(symbol, pol): e}, a pilot whose measured angle
+    error against correction 0 is exactly e in phase units.
     """
 
     def __init__(self, rng, length, start, swap=False, offsets=(0, 0), slips=(), errors=None, jumps=(),
-                 bpsk=False, drift=0.002):
+                 bpsk=False, drift=0.002, exact=None):
         self.length = length
         self.start = start
         self.bpsk = bpsk
@@ -84,6 +98,13 @@ class Stream:
                 if pol == r:
                     estimate[symbol:symbol + 4] -= a
             field = np.round(estimate / (2 * math.pi) * 1024).astype(np.int64) & 1023
+            # the CORDIC measures only about a third of the phase codes, so the phase field of an
+            # exact pilot moves to the nearest code it can measure
+            for (n, pol), error in (exact or {}).items():
+                if pol == r:
+                    point = 256 * tx[source, n] + (0 if bpsk else 128)
+                    angle, self.re[r, n], self.im[r, n] = exact_point((int(field[n]) + point + error) & 1023)
+                    field[n] = (angle - point - error) & 1023
             self.phase[r] = field
             seen = np.arctan2(self.im[r], self.re[r]) - field * (2 * math.pi / 1024)
             if bpsk:

@@ -31,6 +31,8 @@ module scv_frame_pilot_tb
     output logic slip_event,
     output logic [POLS-1:0] pilot_event,
     output logic [POLS-1:0] pilot_error,
+    output logic [POLS-1:0][1:0] pilot_count,
+    output logic [POLS-1:0][1:0] pilot_error_count,
     output logic [1:0] quadrant_x,
     output logic [1:0] quadrant_y,
     output logic pol_swap
@@ -94,6 +96,8 @@ module scv_frame_pilot_tb
   assign slip_event = control.slip_event;
   assign pilot_event = control.pilot_event;
   assign pilot_error = control.pilot_error;
+  assign pilot_count = control.pilot_count;
+  assign pilot_error_count = control.pilot_error_count;
   assign quadrant_x = control.quadrant_x;
   assign quadrant_y = control.quadrant_y;
   assign pol_swap = control.pol_swap;

@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from frame_model import FRAME_LEN, SPACING, TRAIN_LEN, FrameModel, delay_blocks
+from frame_model import CHAIN_STAGE, FRAME_LEN, SPACING, TRAIN_LEN, FrameModel, delay_blocks
 from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_PAYLOAD, FLAG_PILOT, FLAG_TRAINING,
                             Stream, cadence, pilot_symbol)
 
@@ -44,7 +44,7 @@ class Bench:
         self.dut = dut
         self.lanes = int(dut.LANES.value)
         self.cycle = 0
-        self.events = {"slip": 0, "lost": 0, "boundary": 0, "pilot": [0, 0], "error": [0, 0]}
+        self.events = {}
         self.locked_trace = []
 
     async def start(self):
@@ -81,9 +81,12 @@ class Bench:
         blocks = stream.blocks(lanes)[:len(schedule_cycles)]
         by_cycle = dict(zip(schedule_cycles, range(len(blocks))))
         outputs = []
-        last = schedule_cycles[len(blocks) - 1] + 8
+        last = schedule_cycles[len(blocks) - 1] + CHAIN_STAGE + 4
         dut.bpsk.value = int(bpsk)
         dut.miss_limit.value = miss_limit
+        self.events = {"slip": 0, "lost": 0, "boundary": 0, "pilot": [0, 0], "error": [0, 0], "count": [0, 0],
+                       "error_count": [0, 0]}
+        self.locked_trace = []
         assert last < WATCHDOG, "watchdog"
         for cycle in range(last):
             run, warm = controls(cycle)
@@ -117,6 +120,8 @@ class Bench:
             for p in range(2):
                 self.events["pilot"][p] += (int(dut.pilot_event.value) >> p) & 1
                 self.events["error"][p] += (int(dut.pilot_error.value) >> p) & 1
+                self.events["count"][p] += (int(dut.pilot_count.value) >> (2 * p)) & 3
+                self.events["error_count"][p] += (int(dut.pilot_error_count.value) >> (2 * p)) & 3
             self.locked_trace.append(int(dut.frame_locked.value))
             await FallingEdge(dut.clk)
         dut.in_valid.value = 0
@@ -196,6 +201,9 @@ async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=
     assert any(0 in want["index"] for want in expected), "no frame left the unit"
     assert bench.events["slip"] == model.slips, (bench.events["slip"], model.slips)
     assert bench.events["lost"] == model.lock_lost, (bench.events["lost"], model.lock_lost)
+    assert bench.events["count"] == model.pilot_count, (bench.events["count"], model.pilot_count)
+    assert bench.events["error_count"] == model.pilot_errors, (bench.events["error_count"], model.pilot_errors)
+    assert bench.events["pilot"] == model.pilot_events, (bench.events["pilot"], model.pilot_events)
     return bench, stream, model, outputs, expected
 
 
@@ -270,12 +278,13 @@ async def test_isolated_pilot_errors(dut):
 
 @cocotb.test()
 async def test_slip_on_block_boundary(dut):
-    """The confirming pilot sits in the first and in the last lane of a block."""
+    """The fourth pilot of the window, which confirms the slip, sits in the first and in the last lane of a
+    block."""
     lanes = int(dut.LANES.value)
     start = FRAME_LEN - 300
     offset0 = (FRAME_LEN - start) % FRAME_LEN
     for wanted in (0, lanes - 1):
-        k = next(k for k in range(30, 120) if (offset0 + FRAME_LEN + pilot_symbol(k + 1)) % lanes == wanted)
+        k = next(k for k in range(30, 120) if (offset0 + FRAME_LEN + pilot_symbol(k + 3)) % lanes == wanted)
         slip = symbol_of(start, 1, pilot_symbol(k) - 1)
         bench, stream, model, outputs, expected = await scenario(dut, 5 + wanted, start=start, slips=[(slip, 0, 1)])
         assert model.slips == 1
@@ -305,7 +314,8 @@ async def test_pi_slip_both_signs(dut):
 
 @cocotb.test()
 async def test_third_pilot(dut):
-    """A quarter-turn slip with small pilot margins needs the third pilot, and still erases one interval."""
+    """A quarter-turn slip with small margins on its first three pilots still confirms from the first and
+    erases one interval."""
     start = FRAME_LEN - 300
     slip = symbol_of(start, 1, pilot_symbol(70) + 3)
     errors = {}
@@ -404,3 +414,96 @@ async def test_reset_mid_traffic(dut):
     cycles = frames_cycles(rng, stream, bench.lanes)
     await bench.run(stream, cycles, always_run)
     await scenario(dut, 16, frames=2.2, bench=bench)
+
+
+def window_errors(start, frame, pol, first, errors, correction):
+    """Exact pilot errors against the correction in force, from pilot `first` on."""
+    return {(symbol_of(start, frame, pilot_symbol(first + k)), pol): (e + 256 * correction) % 1024
+            for k, e in enumerate(errors)}
+
+
+@cocotb.test()
+async def test_window_threshold(dut):
+    """Window sums at the limit and one pilot LSB either side. The sum moves in steps of 2, because
+    |e(c)| and |e(c + m)| always have the same parity. X takes quarter turns against 512, Y half
+    turns against 1024. A window at the limit fails and the slip is confirmed one pilot later."""
+    start = FRAME_LEN - 300
+    slips = []
+    exact = {}
+    for n, (first, delta) in enumerate(((10, -1), (40, 0), (70, 1))):
+        slips.append((symbol_of(start, 1, pilot_symbol(first) - 5), 0, 1))
+        exact.update(window_errors(start, 1, 0, first, (192, 192, 192, 192 + delta), n))
+        slips.append((symbol_of(start, 1, pilot_symbol(first) - 5), 1, 2))
+        exact.update(window_errors(start, 1, 1, first, (448 + delta, -448, 320, -320), 2 * n))
+    bench, stream, model, outputs, expected = await scenario(dut, 20, frames=2.4, start=start, slips=slips,
+                                                             exact=exact)
+    assert sorted(model.decisions) == [(0, 11, 1), (0, 41, 1), (0, 70, 1), (1, 11, 2), (1, 41, 2), (1, 70, 2)]
+    assert erased_intervals(outputs, expected, 0) == {(1, 9), (1, 10), (1, 39), (1, 40), (1, 69)}
+
+
+@cocotb.test()
+async def test_noise_on_second_pilot(dut):
+    """A quarter-turn slip whose second pilot is hit by noise: confirmed from the first pilot, the noisy
+    pilot is unexplained and erases its two intervals."""
+    start = FRAME_LEN - 300
+    slip = symbol_of(start, 1, pilot_symbol(29) + 20)
+    errors = {(symbol_of(start, 1, pilot_symbol(31)), 0): -1.0}
+    bench, stream, model, outputs, expected = await scenario(dut, 21, frames=2.4, start=start, slips=[(slip, 0, 1)],
+                                                             errors=errors)
+    assert model.decisions == [(0, 30, 1)]
+    assert erased_intervals(outputs, expected, 0) == {(1, 29), (1, 30), (1, 31)}
+    assert not erased_intervals(outputs, expected, 1)
+
+
+@cocotb.test()
+async def test_window_slides(dut):
+    """An isolated pilot error opens a window that fails, and it slides to the slip two pilots later."""
+    start = FRAME_LEN - 300
+    slip = symbol_of(start, 1, pilot_symbol(21) + 9)
+    errors = {(symbol_of(start, 1, pilot_symbol(20)), 0): 1.0}
+    bench, stream, model, outputs, expected = await scenario(dut, 22, frames=2.4, start=start, slips=[(slip, 0, 1)],
+                                                             errors=errors)
+    assert model.decisions == [(0, 22, 1)]
+    assert erased_intervals(outputs, expected, 0) == {(1, 19), (1, 20), (1, 21)}
+
+
+@cocotb.test()
+async def test_slip_at_frame_end(dut):
+    """Windows still open at the frame end are decided by the next training word: a slip in interval 122
+    (window of pilots 123 to 125), one in interval 124 (pilot 125 alone), and one in interval 125 that no
+    pilot sees. Each erases its own interval only."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(122) + 10), 0, 1), (symbol_of(start, 1, pilot_symbol(124) + 10), 1, -1),
+             (symbol_of(start, 2, pilot_symbol(125) + 10), 0, 2)]
+    bench, stream, model, outputs, expected = await scenario(dut, 23, frames=3.4, start=start, slips=slips)
+    assert model.decisions == [(0, 123, 1), (1, 125, 3), (0, 126, 2)]
+    assert erased_intervals(outputs, expected, 0) == {(1, 122), (2, 125)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 124)}
+
+
+@cocotb.test()
+async def test_suspect_exit(dut):
+    """Unexplained pilots 30 and 32 start the suspect state. It holds past four agreeing pilots and ends
+    once only one of the last 16 pilots is unexplained, after pilot 46."""
+    start = FRAME_LEN - 300
+    errors = {(symbol_of(start, 1, pilot_symbol(k)), 0): 1.2 for k in (30, 32)}
+    bench, stream, model, outputs, expected = await scenario(dut, 24, frames=2.4, start=start, errors=errors)
+    assert not model.decisions and bench.events["lost"] == 0
+    assert erased_intervals(outputs, expected, 0) == {(1, k) for k in range(29, 46)}
+    assert not erased_intervals(outputs, expected, 1)
+
+
+@cocotb.test()
+async def test_lock_loss_count(dut):
+    """Seven unexplained pilots in 16 keep the lock (frame 1), eight lose it (frame 2)."""
+    start = FRAME_LEN - 300
+    errors = {}
+    for frame, last in ((1, 52), (2, 54)):
+        for n, k in enumerate(range(40, last + 1, 2)):
+            errors[(symbol_of(start, frame, pilot_symbol(k)), 0)] = 1.0 if n % 2 == 0 else -1.0
+    bench, stream, model, outputs, expected = await scenario(dut, 25, start=start, errors=errors)
+    assert not model.decisions and bench.events["lost"] == 1
+    erased = erased_intervals(outputs, expected, 0)
+    assert all((1, k) not in erased for k in range(70, 126)), "frame 1 lost its lock"
+    # the stream ends before the last intervals of frame 2 leave the full build
+    assert all((2, k) in erased for k in range(60, 120)), "frame 2 kept its lock"
