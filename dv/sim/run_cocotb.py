@@ -29,17 +29,35 @@ def read_filelist(path, sources, defines, includes):
             sources.append(str(base / line))
 
 
-def count_results(xml_path):
+def known_failures():
+    """Tests listed as known issues: they run and are reported, but do not fail the target."""
+    known = set()
+    path = ROOT / "dv/known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            name = line.split("#", 1)[0].strip()
+            if name:
+                known.add(name.split()[0])
+    return known
+
+
+def count_results(xml_path, module):
     tree = ET.parse(xml_path)
-    passed = failed = 0
+    known = known_failures()
+    passed = failed = known_failed = 0
     for case in tree.iter("testcase"):
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed += 1
-        elif case.find("skipped") is not None:
+        name = f"{module}.{case.get('name')}"
+        bad = any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+        if bad and name in known:
+            known_failed += 1
+            print(f"{name}: failed, listed as a known issue")
+        elif bad:
             failed += 1
         else:
             passed += 1
-    return passed, failed
+            if name in known:
+                print(f"{name}: passed, but is still listed as a known failure")
+    return passed, failed, known_failed
 
 
 def main():
@@ -104,8 +122,8 @@ def main():
     if not results.exists():
         print(f"{args.module}: no results file, counted as failed")
         sys.exit(1)
-    passed, failed = count_results(results)
-    print(f"{args.module}: {passed} passed, {failed} failed")
+    passed, failed, known_failed = count_results(results, args.module)
+    print(f"{args.module}: {passed} passed, {failed} failed, {known_failed} known failing")
     if passed == 0 or failed:
         sys.exit(1)
 
