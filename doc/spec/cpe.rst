@@ -1,0 +1,287 @@
+Carrier-phase estimator (scv_cpe)
+=================================
+
+The carrier-phase estimator takes the derotated symbol blocks of the frequency estimator and adds a
+carrier phase and a quadrant decision to every symbol. It works in the angle domain of chapter 4 of
+"Hardwareeffiziente Echtzeit-Signalverarbeitung für synchronen QPSK-Empfang": every symbol angle is
+taken to the fourth power (QPSK) or squared (BPSK) by a shift, the angles of a window of 2N+1 symbols
+are averaged by a tree of two-input averaging cells with reliability bits, and the result is
+unwrapped with jump numbers (chapter 2.5). It also returns the decision-directed error of every
+symbol to the polarization demultiplexer.
+
+Each polarization has its own trees, angles and unwrap state. The NCO phase field of the input is
+the same for both polarizations. It is taken from the X polarization and used only for the error
+return.
+
+Ports
+-----
+
+=========== ============================ ==========================================================
+Port        Type                         Use
+=========== ============================ ==========================================================
+clk, rst_n  logic                        Core clock, synchronous active-low reset
+in          scv_sym_if.sink (SPS = 1)    Derotated symbols, flags, NCO phase of each lane, tag
+out         scv_sym_if.source (SPS = 1)  Delayed symbols with carrier phase and decision
+dd_err      scv_dd_err_if.source         Decision-directed error, one per lane and polarization
+control     scv_ctrl_if.cpe              ``cfg.modulation`` and ``cfg.cpe_n``
+=========== ============================ ==========================================================
+
+The parameter ``LANES`` is 65 in the full build and 9 in the reduced build.
+
+Symbol stream and history
+-------------------------
+
+We number the symbols of one polarization in arrival order over valid blocks. Bubbles carry nothing
+and change no state. The output block that a valid input block produces holds the ``LANES`` symbols
+that start ``CPE_LAG`` = 8 symbols before lane 0 of that input block, so output lane i is the input
+symbol 8 symbols before input lane i. Output lanes 0 to 7 are the last 8 symbols of earlier valid
+blocks. A history of the last ``CPE_HISTORY`` = 16 symbols is kept across valid blocks for this. In
+the 9-lane build it spans two earlier blocks.
+
+The estimate for output lane i uses the window of input symbols k-N to k+N around it. With the lag
+of 8 and a history of 16, every window for N up to 8 lies inside the history and the current block.
+
+After reset the history is empty. A history slot that never received a symbol is absent. An absent
+symbol is read as zero data, zero NCO phase, zero angle, flags with only ``erased`` set, and it
+enters the trees with its valid bit cleared. The first valid block after reset therefore puts out 8
+absent symbols in lanes 0 to 7, with ``erased`` set and no error return.
+
+Configuration
+-------------
+
+``cfg.modulation`` and ``cfg.cpe_n`` are sampled with each valid input block and travel with it
+down the pipeline, so every block is processed with one setting. A value of ``cpe_n`` below 2 is
+taken as 2 and a value above 8 as 8. The history keeps the angles that earlier blocks got under
+their own setting. A change of modulation is meant to come with a cold start, so a window that
+spans the change mixes both kinds of angle.
+
+Symbol angles
+-------------
+
+A symbol z = (I, Q) gets a quadrant number q and the auxiliary coordinates m and n of chapter 3.1.
+
+================================ === ===== =====
+Condition                        q   m     n
+================================ === ===== =====
+I > 0 and Q >= 0, or I = Q = 0   0   I     Q
+I <= 0 and Q > 0                 1   Q     -I
+I < 0 and Q <= 0                 2   -I    -Q
+I >= 0 and Q < 0                 3   -Q    I
+================================ === ===== =====
+
+On an axis this rule keeps m nonzero. m and n lie in 0 to 512, so they take 10 bits.
+
+The bit reduction shifts m and n right by the same amount s, the smallest shift that brings both
+below 32. So m' = m >> s and n' = n >> s are 5 bits each, and the angle table has 1,024 entries of
+8 bits::
+
+   entry(m', n') = floor(128 * atan2(n', m') / (pi/2) + 0.5)     (0 for m' = n' = 0)
+
+An entry is 0 to 128 and 128 occurs only for m' = 0. The symbol angle ψ is a 9-bit fraction of a
+turn, ψ = (128 q + entry) mod 512.
+
+The leaf angle θ is the fourth power (QPSK) or the square (BPSK) of the symbol, in the angle domain.
+It is 4ψ or 2ψ modulo a turn, kept as an 8-bit fraction of one period (π/2 for QPSK, π for BPSK).
+For QPSK θ = 2 (ψ mod 128), and for BPSK θ = ψ mod 256. A leaf has a reliability bit R, cleared
+when the symbol carries ``flags.sat``, and a valid bit V, cleared for an absent symbol.
+
+Averaging cell
+--------------
+
+The cell ``scv_cpe_cell`` takes two angles α and β of W bits, each a fraction of one period, with
+their R and V bits. Its output μ has W+1 bits, so nothing is rounded inside the tree. It has no
+mode input, because every angle in it is a fraction of a period.
+
+With σ = α + β (W+1 bits) and δ = α - β (signed), the average is::
+
+   μ = σ                     for |δ| <= 2^(W-1)
+   μ = (σ + 2^W) mod 2^(W+1)  for |δ| >  2^(W-1)
+
+which is equation 4.6 with the half period 2^(W-1). At exactly half a period no half period is
+added, so the region without correction is closed on both sides (equation 4.7). The rule depends
+only on σ and |δ|, so the cell is commutative. The result lies within a quarter period of both
+inputs along the shorter arc, exactly a quarter in the tie.
+
+The cell reliability bit is 0 when 3·2^(W-3) <= |δ| <= 5·2^(W-3), that is when the distance of the
+inputs lies between 3/8 and 5/8 of a period inclusive (3π/16 to 5π/16 for QPSK, chapter 4.5).
+
+Inputs are selected before averaging:
+
+============================================== ================== =============== ==========
+Inputs                                         μ                  R               V
+============================================== ================== =============== ==========
+both valid, equal R                            average            cell R          1
+both valid, R differs                          reliable input     1               1
+only one valid                                 that input         its R           1
+neither valid                                  average            0               0
+============================================== ================== =============== ==========
+
+A passed input is extended to W+1 bits with a zero LSB. Two equal inputs return themselves with R
+= 1. If every leaf of a window has R = 0, the cells see equal R bits everywhere and the estimate is
+the plain tree of averages, bit for bit the one that the same angles give with R = 1. Invalid
+leaves are left out of a window and the estimate comes from the valid part. A window with no valid
+leaf gives estimate 0 with V = 0.
+
+Trees
+-----
+
+Let x index the 16 history symbols (x = 0 oldest, x = 15 newest) followed by the current block
+(x = 16 + lane), T = LANES + 16 leaves in all. Per polarization:
+
+======= ============================== ========== ==============
+Level   Cell inputs                    Out width  Indices j
+======= ============================== ========== ==============
+A1(j)   θ(j), θ(j+1)                   9          0 to T-2
+A2(j)   A1(j), A1(j+1)                 10         0 to T-3
+A3(j)   A2(j), A2(j+2)                 11         0 to T-5
+A4(j)   A3(j), A3(j+4)                 12         0 to T-9
+======= ============================== ========== ==============
+
+Output lane i is x = i + 8. Its estimate is one more cell, of A3(x-N) and A3(x+N-4) for N <= 4 and
+of A4(x-N) and A4(x+N-8) for N > 4. A3 values are extended to 12 bits with a zero LSB, so the
+estimate e has 13 bits of a period. This covers exactly x-N to x+N and weights the middle more than
+the edges. A full build has 374 cells per polarization.
+
+Unwrapping
+----------
+
+The estimate is rounded half up to the phase resolution, which is 8 bits of a period for QPSK and
+9 for BPSK. It is kept in a 9-bit field f (QPSK: f = 2·((e + 16) >> 5 mod 256), BPSK:
+f = (e + 8) >> 4 mod 512), with the V bit of the final cell.
+
+The jump number of equation 2.18 compares f with the previous symbol's f (for lane 0, the last lane
+of the previous valid block)::
+
+   Δ = f(k) - f(k-1)
+   n_j = -1 (3) for Δ >= 256,   +1 for Δ <= -256,   0 otherwise
+
+n_j is 0 if either estimate has V = 0. At exactly half a period the floor of equation 2.18 counts a
+jump. The reference quadrant number n_b (equations 2.22 to 2.24) is the running sum of n_j modulo 4
+(modulo 2 for BPSK, bit 1 cleared), formed by a parallel prefix within the block and added to the
+carry, which is n_b of the previous valid block's last lane. The carry and the previous estimate are
+cleared by reset.
+
+The unwrapped estimate is γ = {n_b[1:0], f[8:1]} for QPSK and γ = {n_b[0], f} for BPSK, a 10-bit
+fraction of a turn. Because the QPSK estimate includes the π/4 of the constellation (equation 2.15),
+the carrier phase put out is:
+
+============= ======================= ============================================
+Mode          ``phase``               ``decision``
+============= ======================= ============================================
+QPSK          γ - 128 (mod 1024)      d[9:8] with d = 2ψ - γ + 128 (mod 1024)
+BPSK          γ                       {d[9], 0} with d = 2ψ - γ + 256 (mod 1024)
+============= ======================= ============================================
+
+So ``decision`` is the quadrant number q of the conventions whose symbol angle lies nearest to ψ
+minus ``phase``, and ``data`` times e^(-j·phase) puts QPSK symbols at π/4 + qπ/2.
+
+Output
+------
+
+============ ==============================================================================
+Field        Content per output lane
+============ ==============================================================================
+valid, tag   Valid and tag of the input block that produced the output block
+data         Input symbol, delayed (0 for an absent symbol)
+flags        Input flags (only ``erased`` for an absent symbol)
+phase        Unwrapped carrier phase, 10-bit fraction of a turn
+decision     Quadrant number
+============ ==============================================================================
+
+Decision-directed error
+-----------------------
+
+The error of a symbol is the decision point in the estimator frame, rotated back by the carrier
+phase and the NCO phase, minus the equalizer output. The equalizer output y is the input z rotated
+back by the NCO phase φ, so the error is (d·e^(j·phase) - z)·e^(jφ). The decision radius is 256 LSB
+of the symbol format, which must match the amplitude to which the equalizer normalizes. We compute::
+
+   α  = γ + 256·decision (mod 1024)            angle of d·e^(j·phase)
+   r  = P(α) - 2z                              half-LSB units
+   err = sat10( floor( (r · P(φ) + 512) / 1024 ) )
+
+P(a) = (round(512 cos(2πa/1024)), round(512 sin(2πa/1024))) comes from a quarter-wave table of 257
+entries (round half up). The product r·P(φ) uses the three-multiplier form of appendix A.5. ``err``
+is in LSB of the symbol format and saturates at -512 and +511 per component. ``err_valid`` is 0 for
+an absent or saturated symbol.
+
+Error lane j of the block with tag t is output lane j of that tag. It belongs to the equalizer output
+symbol (t, j - 8) for j >= 8 and (t - 1, LANES - 8 + j) for j < 8.
+
+Latency and pipeline
+--------------------
+
+``out`` follows the input block by ``CPE_LAT`` = 16 cycles and ``dd_err`` by ``CPE_ERR_LAT`` = 24
+cycles, whatever the bubbles. Every stage holds at most two narrow adds or one multiply.
+
+===== ============================================================================
+Cycle Stage
+===== ============================================================================
+1     q, m, n
+2     Bit reduction
+3     Angle table, ψ, θ, R. The history takes the block at the end of this cycle
+4-7   Tree levels A1 to A4
+8     Window select by N
+9     Final cell
+10    Rounding
+11    Jump numbers
+12    Prefix sums
+13    Carry, n_b
+14    Phase and decision
+15-16 Output alignment
+15-21 Error: angle α and NCO phasor, decision point and coefficient sums, r,
+      pre-add, products, post-adds, rounding
+22-24 Error alignment
+===== ============================================================================
+
+The unwrap carry is the only recursion that closes in one cycle.
+
+Verification
+------------
+
+The testbench in dv/unit/cpe compares the unit with a bit-exact NumPy model written from this
+section. It checks every output field, the error return, and the rounded estimate f, n_j and n_b
+(read from inside the unit), block by block. It also checks that output and error valid follow the
+input valid at the fixed latencies. Every test starts from random register contents and runs on a
+fixed seed. The model counts the cases it passes through, and a test fails if its corner case did
+not occur.
+
+============================== ===============================================================
+Test                           Content
+============================== ===============================================================
+cell exhaustive                Every pair of 8-bit angles under all 16 combinations of R and V,
+                               in both input orders. Checks commutativity, the shorter arc for
+                               a period of π/2 and of π, and equal inputs returned with R = 1
+cell tie and band              The tie at half a period, the edges of the R = 0 band, a
+                               reliable input passed, an invalid input ignored
+windows (QPSK, BPSK)           Every N from 2 to 8 with phase noise, frequency offset, noise,
+                               bubbles, saturated runs, and neighbors exactly half a period
+                               apart. Requires a tie, a window with R = 0 throughout and a
+                               window with absent symbols
+all unreliable                 Blocks in which every symbol is saturated
+slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
+                               from the previous block, and π/2 jumps on input block boundaries
+clipped burst                  Full-scale clipped blocks followed by very small symbols, with
+                               errors that saturate
+configuration change           N (0 to 15) and modulation changed between blocks, no reset
+reset under traffic            rst_n in mid-stream, then a block in the first cycle after it
+============================== ===============================================================
+
+A checker bound to the unit asserts that output and error valid follow input valid at the fixed
+latencies, that output and error tags are those of the input block, that valid output tags advance
+by one, and that ``err_valid`` is low for every saturated symbol.
+
+``make test-cpe`` runs the cell tests and the 9-lane build (about a minute and a half on two
+cores). ``make test-cpe-full`` runs the same tests on the 65-lane build with shorter traffic and
+is not part of CI, because its simulator build takes 10 to 20 minutes.
+
+=============================== ====== ======= =====================================
+Run                             Tests  Passed  Line and branch coverage of the unit
+=============================== ====== ======= =====================================
+test-cpe-cell                   2      2       not measured
+test-cpe-reduced (9 lanes)      7      7       every line and branch
+test-cpe-full (65 lanes)        7      7       not measured
+=============================== ====== ======= =====================================
+
+An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not
+run yet: the formal proof of the cell, synthesis and timing of the unit.

@@ -1,0 +1,228 @@
+"""Bit-exact model of the carrier-phase estimator, one valid block at a time."""
+
+import numpy as np
+
+LAG = 8
+HISTORY = 16
+ANGLE_W = 8
+SAT = 0x01
+ERASED = 0x20
+
+
+def angle_table():
+    m = np.arange(32).reshape(32, 1)
+    n = np.arange(32).reshape(1, 32)
+    turns = np.arctan2(n, m) / (np.pi / 2)
+    table = np.floor(128 * turns + 0.5).astype(np.int64)
+    table[0, 0] = 0
+    return table
+
+
+def sine_table():
+    index = np.arange(257)
+    return np.floor(512 * np.sin(2 * np.pi * index / 1024) + 0.5).astype(np.int64)
+
+
+ANGLE_TABLE = angle_table()
+SINE_TABLE = sine_table()
+
+
+def phasor(angle):
+    """cos and sin of a 10-bit angle, scale 512, from the quarter-wave table."""
+    angle = np.asarray(angle, dtype=np.int64) & 1023
+
+    def sine(a):
+        quadrant = a >> 8
+        offset = a & 255
+        index = np.where(quadrant & 1, 256 - offset, offset)
+        value = SINE_TABLE[index]
+        return np.where(quadrant >= 2, -value, value)
+
+    return sine((angle + 256) & 1023), sine(angle)
+
+
+def symbol_angle(re, im):
+    """Quadrant number and 9-bit symbol angle psi of chapter 3.1 with the bit reduction."""
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    zero = (re == 0) & (im == 0)
+    q0 = ((re > 0) & (im >= 0)) | zero
+    q1 = (re <= 0) & (im > 0) & ~zero
+    q2 = (re < 0) & (im <= 0)
+    q = np.where(q0, 0, np.where(q1, 1, np.where(q2, 2, 3)))
+    m = np.select([q == 0, q == 1, q == 2], [re, im, -re], -im)
+    n = np.select([q == 0, q == 1, q == 2], [im, -re, -im], re)
+    top = m | n
+    length = np.zeros_like(top)
+    for bit in range(11):
+        length = np.where(top >= (1 << bit), bit + 1, length)
+    shift = np.maximum(length - 5, 0)
+    entry = ANGLE_TABLE[m >> shift, n >> shift]
+    return q, (128 * q + entry) & 511
+
+
+def cell(a, ra, va, b, rb, vb, width, stats=None):
+    """Averaging cell: W-bit angles in, W+1-bit angle out, with R and V bits."""
+    a = np.asarray(a, dtype=np.int64)
+    b = np.asarray(b, dtype=np.int64)
+    ra, va, rb, vb = (np.asarray(x, dtype=bool) for x in (ra, va, rb, vb))
+    total = a + b
+    diff = np.abs(a - b)
+    wrap = diff > (1 << (width - 1))
+    mean = (total + np.where(wrap, 1 << width, 0)) & ((1 << (width + 1)) - 1)
+    eighth = 1 << (width - 3)
+    cell_r = ~((diff >= 3 * eighth) & (diff <= 5 * eighth))
+    pass_a = va & (~vb | (ra & ~rb))
+    pass_b = vb & (~va | (rb & ~ra))
+    if stats is not None:
+        averaged = va & vb & (ra == rb)
+        stats["ties"] += int(np.count_nonzero(averaged & (diff == (1 << (width - 1)))))
+        stats["one_invalid"] += int(np.count_nonzero(va ^ vb))
+    out = np.where(pass_a, a << 1, np.where(pass_b, b << 1, mean))
+    r = np.where(pass_a, ra, np.where(pass_b, rb, cell_r & va & vb))
+    return out, r, va | vb
+
+
+def prefix_mod4(values):
+    return np.cumsum(values) & 3
+
+
+def to_signed(value, width):
+    value = np.asarray(value, dtype=np.int64) & ((1 << width) - 1)
+    return np.where(value >= (1 << (width - 1)), value - (1 << width), value)
+
+
+class CpeModel:
+    """Keeps the 16-symbol history, the previous estimate and the unwrap carry of both polarizations."""
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.stats = {"ties": 0, "one_invalid": 0, "unreliable_windows": 0, "partial_windows": 0}
+        self.reset()
+
+    def reset(self):
+        h = HISTORY
+        self.hist_data = np.zeros((2, h, 2), dtype=np.int64)
+        self.hist_flags = np.full((2, h), ERASED, dtype=np.int64)
+        self.hist_nco = np.zeros(h, dtype=np.int64)
+        self.hist_psi = np.zeros((2, h), dtype=np.int64)
+        self.hist_theta = np.zeros((2, h), dtype=np.int64)
+        self.hist_r = np.zeros((2, h), dtype=bool)
+        self.hist_v = np.zeros(h, dtype=bool)
+        self.prev_f = np.zeros(2, dtype=np.int64)
+        self.prev_v = np.zeros(2, dtype=bool)
+        self.carry = np.zeros(2, dtype=np.int64)
+
+    def block(self, data, flags, nco, tag, bpsk, cpe_n):
+        """data[pol][lane][re/im] signed, flags[pol][lane], nco[lane]; returns one output block."""
+        lanes = self.lanes
+        n = min(max(cpe_n, 2), 8)
+        data = np.asarray(data, dtype=np.int64)
+        flags = np.asarray(flags, dtype=np.int64)
+        nco = np.asarray(nco, dtype=np.int64)
+
+        # Leaves of the current block
+        psi = np.zeros((2, lanes), dtype=np.int64)
+        for pol in range(2):
+            _, psi[pol] = symbol_angle(data[pol, :, 0], data[pol, :, 1])
+        theta = (psi & 255) if bpsk else ((psi & 127) << 1)
+        rel = (flags & SAT) == 0
+
+        # History followed by the current block
+        x_data = np.concatenate([self.hist_data, data], axis=1)
+        x_flags = np.concatenate([self.hist_flags, flags], axis=1)
+        x_nco = np.concatenate([self.hist_nco, nco])
+        x_psi = np.concatenate([self.hist_psi, psi], axis=1)
+        x_theta = np.concatenate([self.hist_theta, theta], axis=1)
+        x_r = np.concatenate([self.hist_r, rel], axis=1)
+        x_v = np.concatenate([self.hist_v, np.ones(lanes, dtype=bool)])
+
+        out_x = np.arange(lanes) + LAG
+        result = {"tag": tag, "f": [], "nj": [], "nb": [], "phase": [], "decision": [], "err": [],
+                  "err_valid": []}
+        result["data"] = x_data[:, out_x]
+        result["flags"] = x_flags[:, out_x]
+        for pol in range(2):
+            est, est_v = self._tree(x_theta[pol], x_r[pol], x_v, out_x, n)
+            f, nj, nb, gamma = self._unwrap(pol, est, est_v, bpsk)
+            offset = 256 if bpsk else 128
+            phase = (gamma - (0 if bpsk else 128)) & 1023
+            d = (2 * x_psi[pol, out_x] - gamma + offset) & 1023
+            decision = (d >> 9) << 1 if bpsk else d >> 8
+            err = self._error(gamma, decision, x_data[pol, out_x], x_nco[out_x])
+            sat = (x_flags[pol, out_x] & SAT) != 0
+            result["f"].append(f)
+            result["nj"].append(nj)
+            result["nb"].append(nb)
+            result["phase"].append(phase)
+            result["decision"].append(decision)
+            result["err"].append(err)
+            result["err_valid"].append(x_v[out_x] & ~sat)
+
+        # History keeps the newest 16 symbols
+        keep = slice(lanes, lanes + HISTORY)
+        self.hist_data = x_data[:, keep].copy()
+        self.hist_flags = x_flags[:, keep].copy()
+        self.hist_nco = x_nco[keep].copy()
+        self.hist_psi = x_psi[:, keep].copy()
+        self.hist_theta = x_theta[:, keep].copy()
+        self.hist_r = x_r[:, keep].copy()
+        self.hist_v = x_v[keep].copy()
+        return result
+
+    def _tree(self, theta, rel, valid, out_x, n):
+        t = len(theta)
+        stats = self.stats
+        for x in out_x:
+            window = slice(x - n, x + n + 1)
+            if valid[window].all() and not rel[window].any():
+                stats["unreliable_windows"] += 1
+            if valid[x] and not valid[window].all():
+                stats["partial_windows"] += 1
+        a1 = cell(theta[0:t - 1], rel[0:t - 1], valid[0:t - 1], theta[1:t], rel[1:t], valid[1:t], 8, stats)
+        a2 = cell(a1[0][0:t - 2], a1[1][0:t - 2], a1[2][0:t - 2],
+                  a1[0][1:t - 1], a1[1][1:t - 1], a1[2][1:t - 1], 9, stats)
+        a3 = cell(a2[0][0:t - 4], a2[1][0:t - 4], a2[2][0:t - 4],
+                  a2[0][2:t - 2], a2[1][2:t - 2], a2[2][2:t - 2], 10, stats)
+        a4 = cell(a3[0][0:t - 8], a3[1][0:t - 8], a3[2][0:t - 8],
+                  a3[0][4:t - 4], a3[1][4:t - 4], a3[2][4:t - 4], 11, stats)
+        if n <= 4:
+            left, right = out_x - n, out_x + n - 4
+            level = (a3[0] << 1, a3[1], a3[2])
+        else:
+            left, right = out_x - n, out_x + n - 8
+            level = a4
+        est, _, est_v = cell(level[0][left], level[1][left], level[2][left],
+                             level[0][right], level[1][right], level[2][right], 12, stats)
+        return est, est_v
+
+    def _unwrap(self, pol, est, est_v, bpsk):
+        if bpsk:
+            f = ((est + 8) >> 4) & 511
+        else:
+            f = (((est + 16) >> 5) & 255) << 1
+        prev_f = np.concatenate([[self.prev_f[pol]], f[:-1]])
+        prev_v = np.concatenate([[self.prev_v[pol]], est_v[:-1]])
+        delta = f - prev_f
+        nj = np.where(delta >= 256, 3, np.where(delta <= -256, 1, 0))
+        nj = np.where(est_v & prev_v, nj, 0)
+        mask = 1 if bpsk else 3
+        nb = (self.carry[pol] + prefix_mod4(nj)) & mask
+        self.carry[pol] = nb[-1]
+        self.prev_f[pol] = f[-1]
+        self.prev_v[pol] = est_v[-1]
+        gamma = ((nb & 1) << 9 | f) if bpsk else (nb << 8 | f >> 1)
+        return f, nj, nb, gamma
+
+    @staticmethod
+    def _error(gamma, decision, z, nco):
+        alpha = (gamma + 256 * decision) & 1023
+        pc, ps = phasor(alpha)
+        a = pc - 2 * z[:, 0]
+        b = ps - 2 * z[:, 1]
+        c, d = phasor(nco)
+        re = a * c - b * d
+        im = a * d + b * c
+        re = np.clip((re + 512) >> 10, -512, 511)
+        im = np.clip((im + 512) >> 10, -512, 511)
+        return np.stack([re, im], axis=1)

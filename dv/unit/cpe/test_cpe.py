@@ -1,0 +1,393 @@
+"""Carrier-phase estimator against its bit-exact model."""
+
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from cpe_model import ERASED, SAT, CpeModel
+
+CPE_LAT = 16
+CPE_ERR_LAT = 24
+SYM_W = 10
+ERR_W = 10
+PHASE_W = 10
+FLAGS_W = 8
+TAG_W = 8
+QPSK = 0
+BPSK = 1
+TIMEOUT_US = int(os.environ.get("SCV_TIMEOUT_US", "2000"))
+
+
+def pack(values, width):
+    word = 0
+    mask = (1 << width) - 1
+    for index, value in enumerate(np.asarray(values).ravel().tolist()):
+        word |= (int(value) & mask) << (index * width)
+    return word
+
+
+def unpack(word, width, count, signed=False):
+    mask = (1 << width) - 1
+    values = [(word >> (index * width)) & mask for index in range(count)]
+    if signed:
+        values = [v - (1 << width) if v >= (1 << (width - 1)) else v for v in values]
+    return np.array(values, dtype=np.int64)
+
+
+class Channel:
+    """Symbols of both polarizations with carrier phase noise, offset, noise and clipping."""
+
+    def __init__(self, rng, lanes, bpsk, linewidth=2e-3, offset=1e-3, noise=0.15, sat_rate=0.01):
+        self.amplitude = 256
+        self.rng = rng
+        self.lanes = lanes
+        self.bpsk = bpsk
+        self.linewidth = linewidth
+        self.offset = offset
+        self.noise = noise
+        self.sat_rate = sat_rate
+        self.phase = rng.uniform(0, 2 * np.pi)
+        self.jump_next = 0.0
+        self.jump_lane = 0
+        self.sat_run = 0
+        self.sat_runs = sat_rate > 0
+        self.ties = False
+
+    def block(self):
+        lanes = self.lanes
+        steps = self.rng.normal(0, np.sqrt(2 * np.pi * self.linewidth), lanes) + 2 * np.pi * self.offset
+        phases = self.phase + np.cumsum(steps)
+        phases[self.jump_lane:] += self.jump_next
+        self.jump_next = 0.0
+        self.jump_lane = 0
+        self.phase = phases[-1]
+        if self.bpsk:
+            quadrant = 2 * self.rng.integers(0, 2, (2, lanes))
+            angle = quadrant * np.pi / 2 + phases
+        else:
+            quadrant = self.rng.integers(0, 4, (2, lanes))
+            angle = np.pi / 4 + quadrant * np.pi / 2 + phases
+        z = self.amplitude * np.exp(1j * angle)
+        z += self.amplitude * self.noise * (self.rng.normal(size=z.shape) + 1j * self.rng.normal(size=z.shape))
+        data = np.stack([np.round(z.real), np.round(z.imag)], axis=-1).astype(np.int64)
+        flags = np.zeros((2, lanes), dtype=np.int64)
+        clip = (data > 511) | (data < -512)
+        data = np.clip(data, -512, 511)
+        flags[clip.any(axis=-1)] |= SAT
+        flags[self.rng.random((2, lanes)) < self.sat_rate] |= SAT
+        for lane in range(lanes):
+            if self.sat_run > 0:
+                flags[:, lane] |= SAT
+                self.sat_run -= 1
+            elif self.sat_runs and self.rng.random() < 0.01:
+                self.sat_run = 20
+        flags |= self.rng.integers(0, 2, (2, lanes)) << 1
+        if self.ties and self.rng.random() < 0.5:
+            self._insert_tie(data, flags)
+        nco = self.rng.integers(0, 1 << PHASE_W, lanes)
+        return data, flags, nco
+
+    def _insert_tie(self, data, flags):
+        """Two neighbors exactly half a period apart in the leaf domain."""
+        pol = int(self.rng.integers(0, 2))
+        lane = int(self.rng.integers(0, self.lanes - 1))
+        if self.bpsk:
+            data[pol, lane] = (300, 0)
+            data[pol, lane + 1] = (0, 300)
+        else:
+            data[pol, lane] = (300, 0)
+            data[pol, lane + 1] = (212, 212)
+        flags[pol, lane:lane + 2] &= ~SAT
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.lanes = len(dut.in_phase) // PHASE_W
+        self.model = CpeModel(self.lanes)
+        self.cycle = 0
+        self.expected_out = []
+        self.expected_err = []
+        self.expected_rounded = []
+        self.expected_jump = []
+        self.expected_reference = []
+        self.checked = {"out": 0, "err": 0, "rounded": 0, "jump": 0, "reference": 0}
+        self.valid_history = {}
+        self.lane_zero_jumps = 0
+        self.ties_seen = 0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        self.dut.in_valid.value = 0
+        self.dut.in_tag.value = 0
+        self.dut.in_data.value = 0
+        self.dut.in_flags.value = 0
+        self.dut.in_phase.value = 0
+        self.dut.cfg_modulation.value = QPSK
+        self.dut.cfg_cpe_n.value = 4
+        await self.reset()
+
+    async def reset(self, cycles=3):
+        self.dut.rst_n.value = 0
+        self.dut.in_valid.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.model.reset()
+        self.expected_out.clear()
+        self.expected_err.clear()
+        self.expected_rounded.clear()
+        self.expected_jump.clear()
+        self.expected_reference.clear()
+        self.valid_history.clear()
+
+    async def step(self, block=None, tag=0, bpsk=0, cpe_n=4):
+        """Drive one cycle (a block or a bubble) and check what the unit puts out in it."""
+        dut = self.dut
+        dut.cfg_modulation.value = bpsk
+        dut.cfg_cpe_n.value = cpe_n
+        if block is None:
+            dut.in_valid.value = 0
+        else:
+            data, flags, nco = block
+            dut.in_valid.value = 1
+            dut.in_tag.value = tag
+            dut.in_data.value = pack(data, SYM_W)
+            dut.in_flags.value = pack(flags, FLAGS_W)
+            dut.in_phase.value = pack(nco, PHASE_W)
+            result = self.model.block(data, flags, nco, tag, bpsk, cpe_n)
+            self.expected_out.append(result)
+            self.expected_err.append(result)
+            self.expected_rounded.append(result)
+            self.expected_jump.append(result)
+            self.expected_reference.append(result)
+            self.lane_zero_jumps += int(np.count_nonzero(np.array(result["nj"])[:, 0]))
+        self.valid_history[self.cycle] = block is not None
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        self.check_outputs()
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+
+    async def drain(self, cycles=CPE_ERR_LAT + 2):
+        for _ in range(cycles):
+            await self.step(None)
+        assert not self.expected_out, f"{len(self.expected_out)} output blocks never came"
+        assert not self.expected_err, f"{len(self.expected_err)} error blocks never came"
+
+    def check_outputs(self):
+        dut = self.dut
+        lanes = self.lanes
+        count = 2 * lanes
+        out_valid = int(dut.out_valid.value)
+        assert out_valid == int(self.valid_history.get(self.cycle - CPE_LAT + 1, False)), \
+            f"out_valid {out_valid} at cycle {self.cycle} does not follow the input"
+        err_valid = int(dut.err_block_valid.value)
+        assert err_valid == int(self.valid_history.get(self.cycle - CPE_ERR_LAT + 1, False)), \
+            f"dd_err valid {err_valid} at cycle {self.cycle} does not follow the input"
+
+        if int(dut.rounded_valid.value):
+            want = self.expected_rounded.pop(0)
+            got = unpack(dut.rounded.value.to_unsigned(), 9, count).reshape(2, lanes)
+            assert np.array_equal(got, np.array(want["f"])), f"rounded estimate\n{got}\n{np.array(want['f'])}"
+            self.checked["rounded"] += 1
+        if int(dut.jump_valid.value):
+            want = self.expected_jump.pop(0)
+            got = unpack(dut.jump.value.to_unsigned(), 2, count).reshape(2, lanes)
+            assert np.array_equal(got, np.array(want["nj"])), f"jump numbers\n{got}\n{np.array(want['nj'])}"
+            self.checked["jump"] += 1
+        if int(dut.quadrant_reference_valid.value):
+            want = self.expected_reference.pop(0)
+            got = unpack(dut.quadrant_reference.value.to_unsigned(), 2, count).reshape(2, lanes)
+            assert np.array_equal(got, np.array(want["nb"])), f"reference numbers\n{got}\n{np.array(want['nb'])}"
+            self.checked["reference"] += 1
+
+        if out_valid:
+            want = self.expected_out.pop(0)
+            assert int(dut.out_tag.value) == want["tag"], "output tag"
+            data = unpack(dut.out_data.value.to_unsigned(), SYM_W, count * 2, signed=True).reshape(2, lanes, 2)
+            assert np.array_equal(data, want["data"]), f"output data\n{data}\n{want['data']}"
+            flags = unpack(dut.out_flags.value.to_unsigned(), FLAGS_W, count).reshape(2, lanes)
+            assert np.array_equal(flags, want["flags"]), f"output flags\n{flags}\n{want['flags']}"
+            phase = unpack(dut.out_phase.value.to_unsigned(), PHASE_W, count).reshape(2, lanes)
+            assert np.array_equal(phase, np.array(want["phase"])), f"phase\n{phase}\n{np.array(want['phase'])}"
+            decision = unpack(dut.out_decision.value.to_unsigned(), 2, count).reshape(2, lanes)
+            assert np.array_equal(decision, np.array(want["decision"])), \
+                f"decision\n{decision}\n{np.array(want['decision'])}"
+            self.checked["out"] += 1
+
+        if err_valid:
+            want = self.expected_err.pop(0)
+            assert int(dut.err_tag.value) == want["tag"], "error tag"
+            err = unpack(dut.err_data.value.to_unsigned(), ERR_W, count * 2, signed=True).reshape(2, lanes, 2)
+            assert np.array_equal(err, np.array(want["err"])), f"error\n{err}\n{np.array(want['err'])}"
+            usable = unpack(dut.err_valid.value.to_unsigned(), 1, count).reshape(2, lanes)
+            assert np.array_equal(usable, np.array(want["err_valid"]).astype(np.int64)), "err_valid"
+            self.checked["err"] += 1
+
+
+def seed():
+    return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+
+def block_count(bench, short, long):
+    return short if bench.lanes > 16 else long
+
+
+async def run_traffic(bench, rng, channel, blocks, bpsk, cpe_n, tag=0, bubble_rate=0.3):
+    sent = 0
+    while sent < blocks:
+        if rng.random() < bubble_rate:
+            await bench.step(None, bpsk=bpsk, cpe_n=cpe_n)
+        else:
+            await bench.step(channel.block(), tag=tag % 256, bpsk=bpsk, cpe_n=cpe_n)
+            tag = (tag + 1) % (1 << TAG_W)
+            sent += 1
+    return tag
+
+
+async def window_sweep(dut, bpsk):
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 17 * bpsk)
+    blocks = block_count(bench, 30, 40)
+    for cpe_n in range(2, 9):
+        channel = Channel(rng, bench.lanes, bpsk)
+        channel.ties = True
+        await run_traffic(bench, rng, channel, blocks, bpsk, cpe_n)
+        await bench.drain()
+        await bench.reset()
+    stats = bench.model.stats
+    dut._log.info(f"checked {bench.checked}, model {stats}")
+    assert bench.checked["out"] == 7 * blocks
+    assert stats["ties"] > 0, "no cell saw inputs exactly half a period apart"
+    assert stats["unreliable_windows"] > 0, "no window had R = 0 throughout"
+    assert stats["partial_windows"] > 0, "no window held absent symbols"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_windows_qpsk(dut):
+    """Every N from 2 to 8 in QPSK with bubbles, saturated runs and half-period ties."""
+    await window_sweep(dut, QPSK)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_windows_bpsk(dut):
+    """Every N from 2 to 8 in BPSK with bubbles, saturated runs and half-period ties."""
+    await window_sweep(dut, BPSK)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_all_unreliable(dut):
+    """A stretch in which every symbol is saturated, so whole windows have R = 0."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 5)
+    for bpsk in (QPSK, BPSK):
+        channel = Channel(rng, bench.lanes, bpsk, sat_rate=1.0)
+        tag = await run_traffic(bench, rng, channel, block_count(bench, 4, 8), bpsk, 8)
+        channel.sat_rate = 0.0
+        await run_traffic(bench, rng, channel, block_count(bench, 3, 6), bpsk, 3, tag=tag)
+        await bench.drain()
+        await bench.reset()
+    assert bench.model.stats["unreliable_windows"] > 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_slip_on_block_boundary(dut):
+    """Estimate wraps at output lane 0, and quadrant slips on input block boundaries."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 11)
+    lanes = bench.lanes
+    for bpsk in (QPSK, BPSK):
+        channel = Channel(rng, lanes, bpsk, linewidth=0.0, offset=0.0, noise=0.02, sat_rate=0.0)
+        period = np.pi if bpsk else np.pi / 2
+        below_edge = 0.95 * period - (0.0 if bpsk else np.pi / 4)
+        tag = 0
+        for repeat in range(block_count(bench, 2, 4)):
+            cpe_n = 2 + (3 * repeat + 4 * bpsk) % 7
+            for shift in (-1, 0, 1):
+                # Output lane 0 holds input lane LANES - 8 of the previous block
+                channel.phase = below_edge
+                for _ in range(2):
+                    await bench.step(channel.block(), tag=tag % 256, bpsk=bpsk, cpe_n=cpe_n)
+                    tag += 1
+                channel.jump_lane = lanes - 8 + shift
+                channel.jump_next = 0.1 * period
+                await bench.step(channel.block(), tag=tag % 256, bpsk=bpsk, cpe_n=cpe_n)
+                await bench.step(None, bpsk=bpsk, cpe_n=cpe_n)
+                tag += 1
+                for _ in range(2):
+                    await bench.step(channel.block(), tag=tag % 256, bpsk=bpsk, cpe_n=cpe_n)
+                    tag += 1
+            # A quadrant slip exactly on an input block boundary, and back
+            for jump in (np.pi / 2, -np.pi / 2):
+                channel.jump_next = jump
+                await bench.step(channel.block(), tag=tag % 256, bpsk=bpsk, cpe_n=cpe_n)
+                await bench.step(None, bpsk=bpsk, cpe_n=cpe_n)
+                await bench.step(channel.block(), tag=(tag + 1) % 256, bpsk=bpsk, cpe_n=cpe_n)
+                tag += 2
+        await bench.drain()
+        await bench.reset()
+    dut._log.info(f"jumps at lane 0: {bench.lane_zero_jumps}")
+    assert bench.lane_zero_jumps > 0, "no jump number landed on lane 0"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_clipped_burst(dut):
+    """A full-scale clipped burst at the edge of a fade, with saturating errors and tiny symbols."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 31)
+    largest = 0
+    for bpsk in (QPSK, BPSK):
+        channel = Channel(rng, bench.lanes, bpsk, noise=0.3)
+        tag = 0
+        for amplitude, blocks in ((256, 3), (900, 4), (12, 4), (256, 3)):
+            channel.amplitude = amplitude
+            for _ in range(blocks):
+                await bench.step(channel.block(), tag=tag, bpsk=bpsk, cpe_n=5)
+                largest = max(largest, int(np.abs(np.array(bench.expected_err[-1]["err"])).max()))
+                tag += 1
+        await bench.drain()
+        await bench.reset()
+    assert largest >= 511, f"no error reached full scale (largest {largest})"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_config_change(dut):
+    """N and modulation changed between blocks without reset."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 23)
+    channel = Channel(rng, bench.lanes, QPSK)
+    tag = 0
+    for index in range(block_count(bench, 10, 40)):
+        bpsk = int(index // 10) % 2
+        channel.bpsk = bpsk
+        cpe_n = int(rng.integers(0, 16))
+        if rng.random() < 0.3:
+            await bench.step(None, bpsk=bpsk, cpe_n=cpe_n)
+        await bench.step(channel.block(), tag=tag % 256, bpsk=bpsk, cpe_n=cpe_n)
+        tag = (tag + 1) % (1 << TAG_W)
+    await bench.drain()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_under_traffic(dut):
+    """A reset in mid-stream drops the blocks in flight and starts from an empty history."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 29)
+    channel = Channel(rng, bench.lanes, QPSK)
+    tag = await run_traffic(bench, rng, channel, block_count(bench, 5, 20), QPSK, 6, bubble_rate=0.0)
+    await bench.reset(cycles=1)
+    await bench.step(channel.block(), tag=tag, bpsk=QPSK, cpe_n=6)
+    await run_traffic(bench, rng, channel, block_count(bench, 5, 20), QPSK, 6, tag=tag + 1)
+    await bench.drain()
+    assert bench.checked["out"] > 0
