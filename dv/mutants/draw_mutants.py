@@ -39,11 +39,12 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"\b\w*(state|valid|count|enable|hold|run|lock|fill|pointer|tag|commit|pending|start|timeout|"
-    r"flag|mode|select|ready|done|event|search|miss|slip|erase|strobe|req|ack|err|wait)\w*\b",
+    r"flag|mode|select|ready|done|event|search|miss|slip|erase|strobe|req|ack|err|wait|rst_n|reset)\w*\b",
     re.IGNORECASE)
 SKIP_START = re.compile(
     r"^\s*(//|logic\b|localparam\b|parameter\b|input\b|output\b|typedef\b|import\b|module\b|"
-    r"endmodule\b|assert\b|assume\b|cover\b|`|\.|\)|function\b|endfunction\b|return\b)")
+    r"endmodule\b|assert\b|assume\b|cover\b|`|\.|\)|function\b|endfunction\b|return\b|for\b|"
+    r"genvar\b|generate\b)")
 
 
 def strip_comment(text):
