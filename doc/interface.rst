@@ -536,7 +536,7 @@ Loop fields take effect at the boundary. ``MODULATION`` and ``DIFF_DECODE`` chan
 decoded, so each unit that uses them switches at the first symbol of a frame, and no frame is
 decoded half in one mode. A change of ``RATE`` or ``MODULATION`` is a cold start in the new mode
 once the running frame has left the output. The link state shows the mode change (10) meanwhile,
-for 69 cycles in the full build and 113 in the reduced one, and every loop holds. The supervisor
+for 73 cycles in the full build and 145 in the reduced one, and every loop holds. The supervisor
 section gives the frame counts behind these numbers.
 
 When ``rst_n`` is released, the active configuration is loaded from the committed set in the first

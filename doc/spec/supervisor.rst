@@ -132,15 +132,15 @@ out.
      - Output empty after a boundary
    * - full (``TIMEOUT_SHIFT`` = 0)
      - 64, 128, 256 cycles
-     - 69 cycles
-     - 133, 197, 325 cycles
+     - 73 cycles
+     - 137, 201, 329 cycles
    * - reduced (``TIMEOUT_SHIFT`` = 3)
      - 512, 1,024, 2,048 cycles
-     - 113 cycles
-     - 625, 1,137, 2,161 cycles
+     - 145 cycles
+     - 657, 1,169, 2,193 cycles
 
 For example, in the full build at 30.72 GBd, when frame lock is lost 40 cycles after a boundary
-with a commit pending, the commit is applied 133 cycles after that boundary. Had the lock been lost
+with a commit pending, the commit is applied 137 cycles after that boundary. Had the lock been lost
 200 cycles after the last boundary, it would apply in the next cycle.
 
 Shadow writes after a commit and a ``preset_n`` pulse change nothing that the pending set applies.
@@ -161,12 +161,13 @@ Mode change
 When an applied set changes ``rate`` or ``modulation``, the supervisor enters ``LINK_MODE`` and
 starts cold in the new mode once the frame that was running has left the demapper. We approximate
 that moment by a fixed drain after the boundary. At 7.68 GBd, the slowest case, one ADC block of
-``ADC_PAR``/2 symbols arrives every fourth cycle. The frame unit's delay line holds 13 blocks of 65
-symbols (845) in the full build and 22 blocks of 9 (198) in the reduced one, which take 14 and 25
+``ADC_PAR``/2 symbols arrives every fourth cycle. The frame unit's delay line holds 14 blocks of 65
+symbols (910) in the full build and 29 blocks of 9 (261) in the reduced one, which take 15 and 33
 ADC blocks to push out. One block more covers a 50 ppm slow symbol clock. The frame unit's output
 follows its input block by 4 cycles, the demapper adds 6 and one more for a word that waits, and
-the boundary pulse comes 2 cycles after the input block. That gives 4 × 15 + 4 + 7 - 2 = 69 cycles
-in the full build and 4 × 26 + 4 + 7 - 2 = 113 in the reduced one.
+the boundary pulse comes 2 cycles after the input block. That gives 4 × 16 + 4 + 7 - 2 = 73 cycles
+in the full build and 4 × 34 + 4 + 7 - 2 = 145 in the reduced one. A further mode change while
+the supervisor waits in ``LINK_MODE`` starts the drain again.
 
 During ``LINK_MODE`` ``ctrl.hold`` is high and the run bits stay those of the state that the change
 interrupted, so ``frame_run`` stays high after a change in lock and the frame unit completes the
@@ -319,11 +320,11 @@ directly, with values typed from this section.
        ``preset_n``, and ``preset_n`` after a commit (the pending set applies, the next release
        loads the defaults)
    * - ``lock_lost_while_pending``
-     - Lock lost 10 cycles after a boundary applies the commit 64 + 69 cycles after it, and lock
+     - Lock lost 10 cycles after a boundary applies the commit 64 + 73 cycles after it, and lock
        lost with the output empty applies it in the next cycle
    * - ``rate_change_mid_frame``
      - A rate change committed mid-frame waits for the boundary, loads the loop fields there, holds
-       ``LINK_MODE`` for 69 cycles with ``hold`` and ``frame_run`` high, then starts cold
+       ``LINK_MODE`` for 73 cycles with ``hold`` and ``frame_run`` high, then starts cold
    * - ``weaker_return_clipped``
      - A return 7 dB weaker whose first blocks are clipped: threshold at the floor until the first
        clean block, then 107, and no new fade
@@ -335,7 +336,7 @@ directly, with values typed from this section.
        the fade minimum plus ``los_rise`` counts and one step below does not
    * - ``scaled_limits``
      - The AGC timeout and the mode drain of the build. It also runs in a build with
-       ``TIMEOUT_SHIFT`` = 3 (1,536 and 113 cycles)
+       ``TIMEOUT_SHIFT`` = 3 (1,536 and 145 cycles)
 
 Result of the last run: 15 passed, 0 failed, 1 passed in the ``FFT_PRESENT`` = 1 build and 1 passed
 in the ``TIMEOUT_SHIFT`` = 3 build. The checker ``scv_supervisor_checker`` asserts a legal link

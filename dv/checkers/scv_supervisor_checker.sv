@@ -3,7 +3,7 @@ module scv_supervisor_checker
   import scv_pkg::*;
 #(
     parameter int TIMEOUT_SHIFT = 0,
-    parameter int MODE_DRAIN = 69
+    parameter int MODE_DRAIN = 73
 ) (
     input logic clk,
     input logic rst_n,

@@ -38,7 +38,7 @@ module scv_supervisor #(
   // block, demapper 6 plus one for a waiting word, boundary pulse 2 after the input block.
   localparam int SYMBOLS = 64 >> TIMEOUT_SHIFT;
   localparam int FRAME_LANES = SYMBOLS + 1;
-  localparam int FRAME_DELAY = (FRAME_LANES + 94) / FRAME_LANES + 11;
+  localparam int FRAME_DELAY = (FRAME_LANES + 157) / FRAME_LANES + 11;
   localparam int DRAIN_BLOCKS = (FRAME_DELAY * FRAME_LANES + SYMBOLS - 1) / SYMBOLS + 1;
   localparam int MODE_DRAIN = 4 * DRAIN_BLOCKS + 4 + 7 - 2;
   localparam int FRAME_CYCLES = FRAME_LEN / SYMBOLS;
@@ -251,7 +251,9 @@ module scv_supervisor #(
       if (held_next && !holding) begin
         held_from <= state;
       end
-      if (next_state != state || restart || reseed) begin
+      // A further mode change inside LINK_MODE starts the drain again, or the timer would run
+      // past its limit and the link would stay held until rst_n.
+      if (next_state != state || restart || reseed || mode_change) begin
         timer <= '0;
       end else if (timer != '1) begin
         timer <= timer + 1'b1;

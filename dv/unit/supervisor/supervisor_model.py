@@ -7,7 +7,7 @@ LINK = {"RESET": 0, "AGC": 1, "TIMING": 2, "CMA": 3, "FFT": 4, "FREQ": 5, "DD": 
 NAME = {value: key for key, value in LINK.items()}
 LIMIT = {"AGC": 192, "TIMING": 2048, "CMA": 1024, "FFT": 2048, "FREQ": 896, "DD": 128, "FRAME": 544}
 # Frame drain after a boundary and cycles of one frame at full rate, by TIMEOUT_SHIFT
-MODE_DRAIN = {0: 69, 3: 113}
+MODE_DRAIN = {0: 73, 3: 145}
 FRAME_CYCLES = {0: 64, 3: 512}
 IRQ = {"LOCK": 0, "LOCK_LOST": 1, "FADE": 2, "SIGNAL_BACK": 3, "RESEED": 5, "COLD_START": 6,
        "COMMIT_DONE": 7}
@@ -260,7 +260,7 @@ class SupervisorModel:
         # State
         if next_state in HELD and state not in HELD:
             self.held_from = state
-        if next_state != state or restart or reseed:
+        if next_state != state or restart or reseed or mode_change:
             self.timer = 0
         elif self.timer != self.timer_max:
             self.timer += 1

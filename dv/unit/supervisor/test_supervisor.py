@@ -655,6 +655,30 @@ async def rate_change_mid_frame(dut):
 
 
 @cocotb.test()
+async def mode_change_inside_drain(dut):
+    """A second mode change while the first drains starts the drain again and ends in a cold start."""
+    bench = await lock_with_boundary(dut)
+    apb = bench.apb
+    model = bench.model
+    await apb.write(CFG_MODE, 0x00003402)
+    await apb.write(CONTROL, 1)
+    bench.log = []
+    await bench.boundary()
+    await cycles(dut, model.drain - 10)
+    assert bench.state() == "MODE"
+    await apb.write(CFG_MODE, 0x00003400)
+    await apb.write(CONTROL, 1)
+    await bench.boundary()
+    await cycles(dut, 2 * model.drain)
+    starts = [index for index, entry in enumerate(bench.log) if entry["state"] == "AGC"]
+    assert starts, "link stayed in the mode change"
+    applied = [index for index, entry in enumerate(bench.log) if entry["state"] == "MODE"]
+    assert starts[0] == applied[-1] + 1
+    assert bench.log[starts[0]]["ctrl"]["cold_start"] == 1
+    assert bench.log[starts[0]]["active"]["rate"] == 0
+
+
+@cocotb.test()
 async def weaker_return_clipped(dut):
     """A signal back 7 dB weaker that clips on the way up takes its reference from a clean block."""
     bench = await new_bench(dut, 100000)
@@ -749,7 +773,7 @@ async def scaled_limits(dut):
     await cycles(dut, 3 * (192 << bench.shift))
     starts = [index for index, entry in enumerate(bench.log) if entry["ctrl"]["cold_start"]]
     assert starts[1] - starts[0] == 192 << bench.shift, "AGC timeout not scaled"
-    drain = {0: 69, 3: 113}[bench.shift]
+    drain = {0: 73, 3: 145}[bench.shift]
     await apb.write(CFG_MODE, 0x00003401)
     bench.log = []
     await apb.write(CONTROL, 1)
