@@ -8,7 +8,7 @@ RUN_COCOTB := $(PYTHON) dv/sim/run_cocotb.py
 
 .PHONY: ci lint lint-verilator lint-slang test elab coverage formal mutants synth pnr clean
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # Lint of each shipped build
 lint: lint-verilator lint-slang
@@ -33,6 +33,14 @@ include $(UNIT_FRAGMENTS)
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@echo "all test targets passed: $(UNIT_TESTS) $(TOP_TESTS)"
+
+# Formal proofs
+include dv/formal/formal.mk
+
+# Planted faults of dv/mutants/mutants.tsv, each run on a copy against its unit's test
+MUTANT_JOBS ?= 4
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
 
 # Elaboration, synthesis and layout steps live with the tools
 include tools/tools.mk

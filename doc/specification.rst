@@ -257,6 +257,7 @@ Unit sections
 .. include:: spec/monitor.rst
 .. include:: spec/supervisor.rst
 .. include:: spec/regs.rst
+.. include:: spec/formal.rst
 
 Channel model for verification
 ------------------------------

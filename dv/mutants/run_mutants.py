@@ -8,6 +8,7 @@ not listed in dv/mutants/enabled_units.txt are not run and are reported as waiti
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
@@ -51,8 +52,8 @@ def run_one(row, timeout):
     if copy is None:
         return row["id"], "line-gone", ""
     try:
-        result = subprocess.run(["make", "-C", str(copy), row["test"]], capture_output=True, text=True,
-                                timeout=timeout)
+        result = subprocess.run(["make", "-C", str(copy), row["test"], "SCV_COVERAGE=0"], capture_output=True,
+                                text=True, timeout=timeout, env={**os.environ, "SCV_COVERAGE": "0"})
     except subprocess.TimeoutExpired:
         return row["id"], "timeout-no-kill", ""
     log = result.stdout + result.stderr

@@ -91,6 +91,9 @@ def main():
         name, _, value = item.partition("=")
         parameters[name] = int(value) if value.lstrip("-").isdigit() else value
 
+    # Line and branch coverage is on for every run unless SCV_COVERAGE=0
+    if os.environ.get("SCV_COVERAGE", "1") != "0":
+        args.coverage = True
     build_dir = pathlib.Path(args.build).resolve()
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                   "--x-initial", "unique", "-O2", "--output-split", "20000"]

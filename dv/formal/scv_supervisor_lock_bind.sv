@@ -1,0 +1,34 @@
+// Attach the lock checker to the supervisor, without fairness when SCV_FREE_STATUS is set
+`ifdef SCV_FREE_STATUS
+`define SCV_LOCK_FAIR 1'b0
+`else
+`define SCV_LOCK_FAIR 1'b1
+`endif
+
+bind scv_supervisor scv_supervisor_lock_checker #(
+    .FAIR(`SCV_LOCK_FAIR),
+    .TIMEOUT_SHIFT(TIMEOUT_SHIFT)
+) u_lock_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(state),
+    .timer(timer),
+    .seed(seed),
+    .ctrl(ctrl),
+    .threshold(threshold),
+    .power_valid(control.power_valid),
+    .power(control.power),
+    .agc_settled(control.agc_settled),
+    .timing_locked(control.timing_locked),
+    .cma_converged(control.cma_converged),
+    .eq_singular(control.eq_singular),
+    .eq_false_lock(control.eq_false_lock),
+    .freq_locked(control.freq_locked),
+    .frame_locked(control.frame_locked),
+    .commit(registers.commit),
+    .shadow(registers.shadow),
+    .committed(committed),
+    .active(active),
+    .pending(pending),
+    .pending_cfg(pending_cfg)
+);
