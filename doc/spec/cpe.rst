@@ -94,15 +94,15 @@ mode input, because every angle in it is a fraction of a period.
 
 With σ = α + β (W+1 bits) and δ = α - β (signed), the average is::
 
-   μ = σ                     for |δ| <= 2^(W-1)
-   μ = (σ + 2^W) mod 2^(W+1)  for |δ| >  2^(W-1)
+   μ = σ                     for \|δ\| <= 2^(W-1)
+   μ = (σ + 2^W) mod 2^(W+1)  for \|δ\| >  2^(W-1)
 
 which is equation 4.6 with the half period 2^(W-1). At exactly half a period no half period is
 added, so the region without correction is closed on both sides (equation 4.7). The rule depends
-only on σ and |δ|, so the cell is commutative. The result lies within a quarter period of both
+only on σ and \|δ\|, so the cell is commutative. The result lies within a quarter period of both
 inputs along the shorter arc, exactly a quarter in the tie.
 
-The cell reliability bit is 0 when 3·2^(W-3) <= |δ| <= 5·2^(W-3), that is when the distance of the
+The cell reliability bit is 0 when 3·2^(W-3) <= \|δ\| <= 5·2^(W-3), that is when the distance of the
 inputs lies between 3/8 and 5/8 of a period inclusive (3π/16 to 5π/16 for QPSK, chapter 4.5).
 
 Inputs are selected before averaging:

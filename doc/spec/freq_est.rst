@@ -167,8 +167,8 @@ Lock detector
 
 The error is reduced to *e*\ :sub:`L` = *e* >> 12 (18 bits, units of 2\ :sup:`−18` turn per symbol)
 and smoothed on each error while the loop runs, *a* ← *a* + ((*e*\ :sub:`L` − *a*) >> (6 − *c*)).
-``freq_locked`` is set when |\ *a*\ | < 1024 (2\ :sup:`−8` turn per symbol, 120 MHz at 30.72 GBd) for
-64 >> *c* consecutive errors, and cleared when an error leaves |\ *a*\ | ≥ 4096. The counter and the
+``freq_locked`` is set when \|\ *a*\ \| < 1024 (2\ :sup:`−8` turn per symbol, 120 MHz at 30.72 GBd) for
+64 >> *c* consecutive errors, and cleared when an error leaves \|\ *a*\ \| ≥ 4096. The counter and the
 flag are cleared while ``freq_run`` is low, and *a*, the counter and the flag are cleared on
 ``cold_start``. During ``hold`` they are frozen.
 

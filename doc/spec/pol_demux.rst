@@ -111,7 +111,7 @@ of saturated symbols are zero in every gradient and statistic, and DD terms whos
 low are zero for that polarization.
 
 CMA (``ctrl.eq_dd`` low). The error is formed from the output symbol y of the gradient lane as
-e = sat10(floor((y · (R2 - |y|²) + 2^16) / 2^17)). Output group g of the block shown in cycle o is
+e = sat10(floor((y · (R2 - \|y\|²) + 2^16) / 2^17)). Output group g of the block shown in cycle o is
 issued in cycle o + g.
 
 DD (``ctrl.eq_dd`` high). The cpe error is e = d - y, where d is the decision rotated back into the
@@ -194,11 +194,11 @@ Statistics
 ----------
 
 Over the same 8-cycle periods we sum, from the output side of every gradient lane that is not
-saturated: the dispersion |R2 - |y_x|²| of the X output and its count N, the powers
-Σ|y_x|² and Σ|y_y|², and the output cross-correlation Σ y_x·conj(y_y). From the DD slots we sum the
+saturated: the dispersion \|R2 - \|y_x\|²\| of the X output and its count N, the powers
+Σ\|y_x\|² and Σ\|y_y\|², and the output cross-correlation Σ y_x·conj(y_y). From the DD slots we sum the
 correlator K_pq = Σ y_p·conj(d_q) with d = y + e (equation 5.10). The center-tap determinant
-w_xx[4]w_yy[4] - w_xy[4]w_yx[4] and the norm Σ|w_pq[4]|² of the short center taps are formed every
-cycle, so that the normalized determinant 2|det|/norm can be compared without a divide. These are
+w_xx[4]w_yy[4] - w_xy[4]w_yx[4] and the norm Σ\|w_pq[4]\|² of the short center taps are formed every
+cycle, so that the normalized determinant 2\|det\|/norm can be compared without a divide. These are
 internal signals for the detectors of the next release.
 
 ``control.cma_converged`` is set when, for 16 consecutive periods, N > 0 and the dispersion sum is
@@ -213,7 +213,7 @@ DP-BPSK
 Acquisition in BPSK mode is not built in this release, and the unit runs the QPSK algorithms
 whatever ``cfg.modulation`` says. The rule that will come is this. In BPSK, CMA cannot separate the
 polarizations, because a real rotation of two BPSK signals keeps a constant modulus. Acquisition
-will therefore add a term that maximizes |⟨y_k² · conj(y_(k-1)²)⟩| per output, and the unit will
+will therefore add a term that maximizes \|⟨y_k² · conj(y_(k-1)²)⟩\| per output, and the unit will
 not leave CMA until that magnitude exceeds a minimum value that the register set will hold.
 
 Verification

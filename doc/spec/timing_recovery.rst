@@ -198,7 +198,7 @@ test                   stimulus                                                 
 ``jitter``             +30 ppm with sinusoidal jitter of 0.05 symbol              see below
 ``controls``           hold, cold start, loop stopped, low-power flags, clipping  3,000
 ``reset_mid``          reset in mid-traffic, then traffic from the next cycle     3,000
-``half_rate``          a valid block every second cycle, rate code 1             3,000
+``half_rate``          a valid block every second cycle, rate code 1              3,000
 =====================  =========================================================  ===============
 
 The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 21,000
