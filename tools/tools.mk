@@ -8,3 +8,5 @@ elab:
 	  echo "elaboration check, $$build build"; \
 	  $(GATESYN) lint --top scv_top --rules chip --no-latches -f rtl/scv_$$build.f || exit 1; \
 	done
+
+include tools/formal_sim.mk
