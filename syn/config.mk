@@ -1,0 +1,55 @@
+# Place-and-route settings of scv_top and its units on ASAP7
+
+SCV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+include $(SCV_ROOT)/syn/ram_macros.mk
+
+# Design
+# A unit is laid out through the synthesis wrapper that build/syn holds for it. ADC_PAR is 128 for
+# the full build and 16 for the reduced one.
+export PLATFORM = asap7
+export DESIGN_NAME ?= scv_top
+export DESIGN_NICKNAME ?= scv
+export ADC_PAR ?= 128
+export VERILOG_DEFINES = -D SCV_ADC_PAR=$(ADC_PAR)
+
+# The flow exports every variable, so the list reader is kept out of the environment.
+unexport scv_files
+scv_files = $(foreach word,$(shell sed -e '/^+/d' -e 's/^-f //' $(SCV_ROOT)/$(1)),\
+	$(if $(filter %.f,$(word)),$(call scv_files,$(word)),$(SCV_ROOT)/$(word)))
+
+ifeq ($(DESIGN_NAME),scv_top)
+export VERILOG_FILES := $(call scv_files,rtl/scv_full.f)
+else
+SCV_UNIT = $(patsubst scv_%_syn,%,$(DESIGN_NAME))
+SCV_BUILD = $(if $(filter 128,$(ADC_PAR)),full,reduced)
+export VERILOG_FILES := $(call scv_files,rtl/common/common.f) \
+	$(call scv_files,rtl/$(SCV_UNIT)/$(SCV_UNIT).f) \
+	$(SCV_ROOT)/build/syn/$(SCV_UNIT)_$(SCV_BUILD)/$(DESIGN_NAME).sv
+endif
+
+export SDC_FILE = $(SCV_ROOT)/syn/scv.sdc
+
+# Corners
+# Setup is signed off at the slow corner and hold at both.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export SYNTH_MEMORY_MAX_BITS = 4096
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+# A unit built alone carries its interfaces as pins, thousands of them, so pins take every track
+# on two layers each way.
+export IO_PLACER_H ?= M4 M6
+export IO_PLACER_V ?= M5 M7
+export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.60
+export NUM_CORES ?= $(shell nproc)
