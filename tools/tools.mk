@@ -10,3 +10,4 @@ elab:
 	done
 
 include tools/formal_sim.mk
+include tools/synth.mk
