@@ -30,5 +30,6 @@ bind scv_supervisor scv_supervisor_lock_checker #(
     .committed(committed),
     .active(active),
     .pending(pending),
-    .pending_cfg(pending_cfg)
+    .pending_cfg(pending_cfg),
+    .mode_change(mode_change)
 );

@@ -29,7 +29,8 @@ module scv_supervisor_lock_checker
     input scv_cfg_t committed,
     input scv_cfg_t active,
     input logic pending,
-    input scv_cfg_t pending_cfg
+    input scv_cfg_t pending_cfg,
+    input logic mode_change
 );
 
   // Timeouts of the full build, scaled by 2^TIMEOUT_SHIFT, and the drain of a mode change
@@ -53,10 +54,13 @@ module scv_supervisor_lock_checker
   logic [DWELL_W-1:0] last_dwell;
   logic [ATTEMPT_W-1:0] last_attempt;
   logic entered;
+  logic last_mode_change;
   logic [DWELL_W-1:0] dwell;
   logic [ATTEMPT_W-1:0] attempt;
 
-  assign entered = after_reset || state != last_state || ctrl.cold_start || ctrl.eq_reseed;
+  // A mode change inside LINK_MODE starts the drain again
+  assign entered = after_reset || state != last_state || ctrl.cold_start || ctrl.eq_reseed
+      || last_mode_change;
   assign dwell = entered ? '0 : last_dwell + DWELL_W'(last_dwell != '1);
   assign attempt = after_reset ? '0
       : (last_state == LINK_LOCKED && state != LINK_LOCKED) ? ATTEMPT_W'(1)
@@ -65,6 +69,7 @@ module scv_supervisor_lock_checker
   always_ff @(posedge clk) begin
     after_reset <= !rst_n;
     last_state <= state;
+    last_mode_change <= mode_change;
     last_dwell <= dwell;
     last_attempt <= attempt;
   end
