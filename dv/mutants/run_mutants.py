@@ -9,6 +9,7 @@ not listed in dv/mutants/enabled_units.txt are not run and are reported as waiti
 import argparse
 import concurrent.futures
 import os
+import re
 import pathlib
 import shutil
 import subprocess
@@ -62,7 +63,11 @@ def run_one(row, timeout):
         return row["id"], "survived", ""
     if "build failed" in log:
         return row["id"], "build-error-no-kill", ""
-    return row["id"], "killed", ""
+    # A kill needs a failed test, an assertion or the cycle watchdog inside the simulation
+    failed_counts = [int(count) for count in re.findall(r"(\d+) failed", log)]
+    if any(failed_counts) or "simulation ended without results" in log:
+        return row["id"], "killed", ""
+    return row["id"], "no-result", ""
 
 
 def main():
@@ -74,7 +79,7 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     units = enabled_units()
     rows = read_table()
-    active = [row for row in rows if row["unit"] in units and row["status"] != "waived"]
+    active = [row for row in rows if row["unit"] in units and row["status"] not in ("waived", "equivalent")]
     waiting = [row for row in rows if row["unit"] not in units]
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

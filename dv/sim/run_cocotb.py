@@ -119,11 +119,15 @@ def main():
     plusargs = [f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"]
     if args.coverage:
         plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
-    runner.test(hdl_toplevel=args.toplevel, test_module=args.module, test_dir=str(ROOT / args.test_dir),
-                build_dir=build_dir, results_xml=str(results), seed=args.seed, extra_env=extra_env,
-                plusargs=plusargs, testcase=args.testcase)
+    try:
+        runner.test(hdl_toplevel=args.toplevel, test_module=args.module, test_dir=str(ROOT / args.test_dir),
+                    build_dir=build_dir, results_xml=str(results), seed=args.seed, extra_env=extra_env,
+                    plusargs=plusargs, testcase=args.testcase)
+    except Exception as error:  # an assertion stop or a crash of the simulator
+        print(f"{args.module}: simulation ended without results ({error}), counted as failed")
+        sys.exit(1)
     if not results.exists():
-        print(f"{args.module}: no results file, counted as failed")
+        print(f"{args.module}: simulation ended without results, counted as failed")
         sys.exit(1)
     passed, failed, known_failed = count_results(results, args.module)
     print(f"{args.module}: {passed} passed, {failed} failed, {known_failed} known failing")
