@@ -4,40 +4,67 @@ module scv_demapper_checker
 #(
     parameter int LANES = 65,
     parameter int OUT_LANES = 64,
-    localparam int BUFFER = 2 * OUT_LANES + LANES,
-    localparam int FILL_W = $clog2(BUFFER + 1)
+    localparam int RANK_W = $clog2(LANES + 1),
+    localparam int RING = 4 * OUT_LANES,
+    localparam int RING_W = $clog2(RING)
 ) (
     input logic clk,
     input logic rst_n,
-    input logic in_valid,
-    input logic [$clog2(LANES+1)-1:0] in_count,
-    input logic [FILL_W-1:0] fill,
-    input logic [FILL_W-1:0] joined_fill,
-    input logic ends_frame,
-    input logic first_at_zero,
-    input logic first_in_block,
+    input logic rank_valid,
+    input logic [LANES-1:0] rank_payload,
+    input logic [LANES-1:0] rank_first,
+    input logic [LANES-1:0] rank_last,
+    input logic [LANES-1:0][RANK_W-1:0] rank_lane,
+    input logic [RING_W-1:0] tail,
+    input logic [RING_W:0] span_padded,
+    input logic [LANES-1:0] first_next,
     input logic out_valid,
     input logic out_frame_start,
     input logic [POLS-1:0][OUT_LANES-1:0] out_erasure,
     input logic [POLS-1:0][OUT_LANES-1:0][LLRS-1:0][LLR_W-1:0] out_llr
 );
 
-  // Packing never overflows
+  localparam int OFFSET_W = $clog2(OUT_LANES);
+
+  // The ring never overflows
   property no_overflow;
-    @(posedge clk) disable iff (!rst_n) in_valid |-> int'(fill) + int'(in_count) <= BUFFER;
+    @(posedge clk) disable iff (!rst_n) int'(span_padded) <= RING;
   endproperty
   assert property (no_overflow);
 
-  // A frame's first symbol joins at lane 0 or right behind the last symbol of a padded word
-  property frame_end_fits;
-    @(posedge clk) disable iff (!rst_n) ends_frame |=> fill < FILL_W'(OUT_LANES);
-  endproperty
-  assert property (frame_end_fits);
+  // Frame structure that the packing relies on
+  logic payload_after_last;
 
-  property first_in_lane_zero;
-    @(posedge clk) disable iff (!rst_n) first_in_block |-> first_at_zero;
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    payload_after_last = 1'b0;
+    for (int j = 0; j < LANES; j++) begin
+      payload_after_last |= seen && rank_payload[j];
+      seen |= rank_payload[j] && rank_last[j];
+    end
+  end
+
+  property last_ends_block;
+    @(posedge clk) disable iff (!rst_n) rank_valid |-> !payload_after_last;
   endproperty
-  assert property (first_in_lane_zero);
+  assert property (last_ends_block);
+
+  property one_first_a_block;
+    @(posedge clk) disable iff (!rst_n) rank_valid |-> $onehot0(
+        rank_first
+    );
+  endproperty
+  assert property (one_first_a_block);
+
+  // A frame's first payload symbol lands in lane 0 of a word
+  for (genvar j = 0; j < LANES; j++) begin : g_lane_in
+    property first_in_lane_zero;
+      @(posedge clk) disable iff (!rst_n)
+          first_next[j] |-> OFFSET_W'(tail + RING_W'(rank_lane[j])) == '0;
+    endproperty
+    assert property (first_in_lane_zero);
+  end
 
   property start_with_valid;
     @(posedge clk) disable iff (!rst_n) out_frame_start |-> out_valid;
@@ -49,13 +76,18 @@ module scv_demapper_checker
   endproperty
   assert property (quiet_in_reset);
 
-  // Erasure implies LLR 0
+  // Erased lanes carry LLR 0, kept lanes a decision
   for (genvar p = 0; p < POLS; p++) begin : g_pol
     for (genvar i = 0; i < OUT_LANES; i++) begin : g_lane
       property erased_is_zero;
         @(posedge clk) disable iff (!rst_n) out_valid && out_erasure[p][i] |-> out_llr[p][i] == '0;
       endproperty
       assert property (erased_is_zero);
+
+      property kept_is_decided;
+        @(posedge clk) disable iff (!rst_n) out_valid && !out_erasure[p][i] |-> out_llr[p][i][0] != '0;
+      endproperty
+      assert property (kept_is_decided);
     end
   end
 

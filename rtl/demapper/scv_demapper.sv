@@ -34,12 +34,32 @@ module scv_demapper
     end
   end
 
-  logic llr_valid;
-  logic [LANES-1:0] llr_payload;
-  logic [LANES-1:0] llr_first;
-  logic [LANES-1:0] llr_last;
-  logic [LANES-1:0][RANK_W-1:0] llr_rank;
-  logic [RANK_W-1:0] llr_count;
+  scv_flags_t [LANES-1:0] frame_flags;
+
+  assign frame_flags = in.flags[POL_X];
+
+  logic rank_valid;
+  logic [LANES-1:0] rank_payload;
+  logic [LANES-1:0] rank_first;
+  logic [LANES-1:0] rank_last;
+  logic [LANES-1:0][RANK_W-1:0] rank_lane;
+  logic [RANK_W-1:0] rank_count;
+
+  scv_demapper_rank #(
+      .LANES(LANES)
+  ) u_rank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in.valid),
+      .in_flags(frame_flags),
+      .out_valid(rank_valid),
+      .out_payload(rank_payload),
+      .out_first(rank_first),
+      .out_last(rank_last),
+      .out_rank(rank_lane),
+      .out_count(rank_count)
+  );
+
   logic [POLS-1:0][LANES-1:0] llr_erasure;
   logic [POLS-1:0][LANES-1:0][LLRS-1:0][LLR_W-1:0] llr_value;
 
@@ -47,19 +67,11 @@ module scv_demapper
       .LANES(LANES)
   ) u_llr (
       .clk(clk),
-      .rst_n(rst_n),
       .bpsk(control.cfg.modulation == MOD_BPSK),
       .llr_scale(control.llr_scale),
-      .in_valid(in.valid),
       .in_data(in_data),
       .in_phase(in.phase),
       .in_flags(in.flags),
-      .out_valid(llr_valid),
-      .out_payload(llr_payload),
-      .out_first(llr_first),
-      .out_last(llr_last),
-      .out_rank(llr_rank),
-      .out_count(llr_count),
       .out_erasure(llr_erasure),
       .out_llr(llr_value)
   );
@@ -75,12 +87,12 @@ module scv_demapper
   ) u_pack (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(llr_valid),
-      .in_payload(llr_payload),
-      .in_first(llr_first),
-      .in_last(llr_last),
-      .in_rank(llr_rank),
-      .in_count(llr_count),
+      .rank_valid(rank_valid),
+      .rank_payload(rank_payload),
+      .rank_first(rank_first),
+      .rank_last(rank_last),
+      .rank_lane(rank_lane),
+      .rank_count(rank_count),
       .in_erasure(llr_erasure),
       .in_llr(llr_value),
       .out_valid(word_valid),

@@ -3,25 +3,16 @@ module scv_demapper_llr
   import scv_pkg::*;
   import scv_demapper_table_pkg::*;
 #(
-    parameter  int LANES  = 65,
-    localparam int RANK_W = $clog2(LANES + 1)
+    parameter int LANES = 65
 ) (
     input logic clk,
-    input logic rst_n,
     input logic bpsk,
     input logic [POLS-1:0][7:0] llr_scale,
 
-    input logic in_valid,
     input logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] in_data,
     input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] in_phase,
     input scv_flags_t [POLS-1:0][LANES-1:0] in_flags,
 
-    output logic out_valid,
-    output logic [LANES-1:0] out_payload,
-    output logic [LANES-1:0] out_first,
-    output logic [LANES-1:0] out_last,
-    output logic [LANES-1:0][RANK_W-1:0] out_rank,
-    output logic [RANK_W-1:0] out_count,
     output logic [POLS-1:0][LANES-1:0] out_erasure,
     output logic [POLS-1:0][LANES-1:0][LLRS-1:0][LLR_W-1:0] out_llr
 );
@@ -33,26 +24,24 @@ module scv_demapper_llr
   localparam int Y_W = A_W + 1;
   localparam int S_W = Y_W + 9;
   localparam int LLR_MAX = (1 << (LLR_W - 1)) - 1;
+  localparam int GROUP = 8;
+  localparam int GROUPS = (LANES + GROUP - 1) / GROUP;
 
-  typedef struct packed {
-    logic [LANES-1:0] payload;
-    logic [LANES-1:0] frame_first;
-    logic [LANES-1:0] frame_last;
-    logic [LANES-1:0][RANK_W-1:0] rank;
-    logic [RANK_W-1:0] count;
-    logic [POLS-1:0][LANES-1:0] erasure;
-  } side_t;
+  typedef logic [ROT_STEPS-1:0][C_W-1:0] table_t;
 
-  logic [STAGES:1] valid;
-  side_t side[STAGES:1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid <= '0;
-    end else begin
-      valid <= {valid[STAGES-1:1], in_valid};
+  // Table sums for the three-multiplier form
+  function automatic table_t table_sum(input bit subtract);
+    table_t result;
+    for (int k = 0; k < ROT_STEPS; k++) begin
+      result[k] = subtract ? C_W'(ROT_COS[k]) - C_W'(ROT_SIN[k]) : C_W'(ROT_COS[k]) + C_W'(ROT_SIN[k]);
     end
-  end
+    return result;
+  endfunction
+
+  localparam table_t COS_PLUS_SIN = table_sum(1'b0);
+  localparam table_t COS_MINUS_SIN = table_sum(1'b1);
+
+  logic [POLS-1:0][LANES-1:0] erasure[STAGES:1];
 
   // Quarter turn by swap and negation, fine angle from the table
   logic signed [POLS-1:0][LANES-1:0][A_W-1:0] re_1;
@@ -95,33 +84,24 @@ module scv_demapper_llr
         im_1[p][j] <= b;
         sum_1[p][j] <= (A_W + 1)'(a) + (A_W + 1)'(b);
         cos_1[p][j] <= C_W'(ROT_COS[fine]);
-        cos_plus_sin_1[p][j] <= C_W'(ROT_COS[fine]) + C_W'(ROT_SIN[fine]);
-        cos_minus_sin_1[p][j] <= C_W'(ROT_COS[fine]) - C_W'(ROT_SIN[fine]);
+        cos_plus_sin_1[p][j] <= COS_PLUS_SIN[fine];
+        cos_minus_sin_1[p][j] <= COS_MINUS_SIN[fine];
       end
     end
   end
 
-  // Side information and payload ranks
+  // Erasure flags
   always_ff @(posedge clk) begin
-    logic [RANK_W-1:0] rank;
-    rank = '0;
-    for (int j = 0; j < LANES; j++) begin
-      side[1].payload[j] <= in_flags[POL_X][j].payload;
-      side[1].frame_first[j] <= in_flags[POL_X][j].frame_first;
-      side[1].frame_last[j] <= in_flags[POL_X][j].frame_last;
-      side[1].rank[j] <= rank;
-      rank = rank + RANK_W'(in_flags[POL_X][j].payload);
-      for (int p = 0; p < POLS; p++) begin
-        side[1].erasure[p][j] <= in_flags[p][j].sat || in_flags[p][j].low_power
-            || in_flags[p][j].erased;
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        erasure[1][p][j] <= in_flags[p][j].sat || in_flags[p][j].low_power || in_flags[p][j].erased;
       end
     end
-    side[1].count <= rank;
   end
 
-  for (genvar k = 2; k <= STAGES; k++) begin : g_side
+  for (genvar k = 2; k <= STAGES; k++) begin : g_erasure
     always_ff @(posedge clk) begin
-      side[k] <= side[k-1];
+      erasure[k] <= erasure[k-1];
     end
   end
 
@@ -156,6 +136,16 @@ module scv_demapper_llr
     end
   end
 
+  // The noise scale comes from a port and reaches every multiplier of the block, so we register it
+  // and keep one copy per group of lanes.
+  logic [GROUPS-1:0][POLS-1:0][7:0] scale_3;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      scale_3[g] <= llr_scale;
+    end
+  end
+
   // Noise scaling
   logic signed [POLS-1:0][LANES-1:0][IQ-1:0][S_W-1:0] scaled_4;
 
@@ -164,7 +154,7 @@ module scv_demapper_llr
       for (int j = 0; j < LANES; j++) begin
         for (int d = 0; d < IQ; d++) begin
           scaled_4[p][j][d] <= S_W'($signed(rotated_3[p][j][d])) *
-              S_W'($signed({1'b0, llr_scale[p]}));
+              S_W'($signed({1'b0, scale_3[j/GROUP][p]}));
         end
       end
     end
@@ -177,12 +167,15 @@ module scv_demapper_llr
         for (int d = 0; d < IQ; d++) begin
           logic signed [S_W-1:0] level;
           level = ($signed(scaled_4[p][j][d]) + S_W'(512)) >>> 10;
-          if (side[4].erasure[p][j] || (bpsk && d == IM)) begin
+          if (erasure[4][p][j] || (bpsk && d == IM)) begin
             out_llr[p][j][d] <= '0;
           end else if (level > S_W'(LLR_MAX)) begin
             out_llr[p][j][d] <= LLR_W'(LLR_MAX);
           end else if (level < -S_W'(LLR_MAX)) begin
             out_llr[p][j][d] <= LLR_W'(-LLR_MAX);
+          end else if (level == '0) begin
+            // Zero is kept for erased lanes, so a small value keeps its hard decision as +1 or -1.
+            out_llr[p][j][d] <= scaled_4[p][j][d][S_W-1] ? LLR_W'(-1) : LLR_W'(1);
           end else begin
             out_llr[p][j][d] <= LLR_W'(level);
           end
@@ -191,12 +184,6 @@ module scv_demapper_llr
     end
   end
 
-  assign out_valid = valid[STAGES];
-  assign out_payload = side[STAGES].payload;
-  assign out_first = side[STAGES].frame_first;
-  assign out_last = side[STAGES].frame_last;
-  assign out_rank = side[STAGES].rank;
-  assign out_count = side[STAGES].count;
-  assign out_erasure = side[STAGES].erasure;
+  assign out_erasure = erasure[STAGES];
 
 endmodule

@@ -24,7 +24,10 @@ def rotate(re, im, phase):
 
 
 def llr(value, scale):
-    level = (value * scale + 512) >> 10
+    product = value * scale
+    level = (product + 512) >> 10
+    if level == 0:
+        return -1 if product < 0 else 1
     return max(-LLR_MAX, min(LLR_MAX, level))
 
 
