@@ -8,7 +8,15 @@ RUN_COCOTB := $(PYTHON) dv/sim/run_cocotb.py
 
 .PHONY: ci lint lint-verilator lint-slang test elab coverage formal mutants synth pnr clean
 
-ci: lint test elab coverage formal mutants
+# The CI set runs its steps one after the other, each with the jobs make was given, and
+# reports every step before it fails.
+ci:
+	@status=0; \
+	for step in lint elab test coverage formal mutants; do \
+	  echo "== make $$step"; \
+	  $(MAKE) -k $$step || { echo "== make $$step failed"; status=1; }; \
+	done; \
+	exit $$status
 
 # Lint of each shipped build
 lint: lint-verilator lint-slang
@@ -36,6 +44,10 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 # Formal proofs
 include dv/formal/formal.mk
+
+# Line and branch coverage of the RTL, merged from every test run
+coverage:
+	$(PYTHON) dv/sim/coverage_report.py
 
 # Planted faults of dv/mutants/mutants.tsv, each run on a copy against its unit's test
 MUTANT_JOBS ?= 4
