@@ -304,3 +304,37 @@ Review of the changes
      - Figures restated in the channel section from the review's computation.
      - ``make model-ber``
      - fixed
+
+Review of the demapper packing
+------------------------------
+
+The demapper's payload packing was rebuilt for timing (a pipelined rank count and a ring of word
+slots in place of a shifting buffer) and reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - P-1
+     - Reduced build, back-to-back frames, a block that completes a full word and the padded last
+       word while another full word waits: the padded word left 8 cycles after its block, where the
+       specification promised at most 7.
+     - low
+     - The specification now states one extra cycle for every complete word waiting ahead, so at
+       most two in the reduced build and one in the full build.
+     - Reviewed against the unit model, which agrees with the RTL; not in the unit tests, whose
+       model sends one word a cycle
+     - fixed in the specification
+   * - P-2
+     - With ``llr_scale`` = 0 every kept bit leaves as LLR +1 and loses its hard decision.
+     - low
+     - Stated in the specification; the monitor gives 0 only far below the SNR of frame lock. A
+       sign taken from the rotated value would remove it.
+     - None yet
+     - open, listed as a known issue

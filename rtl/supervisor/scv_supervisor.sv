@@ -35,7 +35,7 @@ module scv_supervisor #(
   // Drain of a frame after its boundary: the frame unit's delay line and the demapper, timed at
   // the slowest rate, where one valid ADC block of SYMBOLS symbols arrives every fourth cycle.
   // One block more covers a 50 ppm slow symbol clock. Frame unit output 4 cycles after its input
-  // block, demapper 6 plus one for a waiting word, boundary pulse 2 after the input block.
+  // block, demapper 6 plus one for waiting words (none wait at the /4 rate), boundary pulse 2 after the input block.
   localparam int SYMBOLS = 64 >> TIMEOUT_SHIFT;
   localparam int FRAME_LANES = SYMBOLS + 1;
   localparam int FRAME_DELAY = (FRAME_LANES + 157) / FRAME_LANES + 11;
