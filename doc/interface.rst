@@ -146,7 +146,8 @@ high. A cycle with valid low carries nothing.
 An LLR is 4-bit two's complement from -7 to +7, and a positive value means that the bit is more
 likely 0. One LLR step is about 4 nats when the noise estimate has settled (the monitor section
 gives the scaling). Gray bit b1 is set for a negative in-phase component and b0 for a negative
-quadrature component.
+quadrature component. A lane that is not erased never carries LLR 0. A bit whose scaled value
+rounds to zero is sent as +1 or -1 by its sign.
 
 A frame has 3,906 payload symbols per polarization. Its payload starts at lane 0 of the word that
 carries ``frame_start``, and its last word is padded with erased lanes (LLR 0), so the next frame
