@@ -138,27 +138,60 @@ latencies of the specification. It stands for the design's algorithms, not its a
 Pilot rules
 ~~~~~~~~~~~
 
-The training word and the pilots of one polarization form one stream of reference points, and point
-k opens interval k. For a point with angle error e (wrapped to (-π, π] against the correction in
-force) and a candidate offset of m quarter turns (only m = 2 in BPSK), the margin is
-t(m) = |e| - |wrap(e - mπ/2)|. A slip of m is confirmed when two consecutive points both show the
-hard offset m and their margins sum past π/2, or, when two do not decide, when a third does too and
-the three sum past 3π/4. The new correction applies from the first offset point on. Points that wait
-in such a decision are decided when it ends. A point that disagrees with the correction in force
-and is not explained by a confirmed slip is unexplained.
+``dv/model/pilots.py`` follows the frame and pilot section of the specification. The training word
+and the pilots of one polarization form one stream of reference points, and point k opens interval
+k, so the interval after the training word is empty. Every point gives an angle error e against the
+correction in force, wrapped to (-π, π], and a hard offset. For a candidate slip of m quarter turns
+(only m = 2 in BPSK) the gain of a point is t(m) = \|e\| - \|wrap(e - mπ/2)\|.
 
-An interval is erased when either point that bounds it disagrees with the correction applied to
-it. While two of the last four decided points are unexplained the polarization is suspect, and every
-interval closed while it is suspect is erased. The suspect state ends after four consecutive
-agreeing points. Loss of lock is declared when 8 of the last 16 decided points are unexplained.
+A pilot with a nonzero hard offset opens a window, and the next three pilots join it. The fourth
+decides it. The best m is the one with the largest summed gain (the lowest m on a tie), and the
+window confirms when that sum exceeds π for a quarter turn or 2π for a half turn. In BPSK all four
+pilots must also show a half turn. A confirmed slip applies from the first pilot of the window on,
+and each pilot of the window is unexplained if its own offset differs from m. A window that does not
+confirm slides. Its first pilot is unexplained, the pilots with offset 0 behind it agree, and the
+next pilot with a nonzero offset opens the new window. A window still open at the next training word
+is decided by that word. When the word shows a quadrant other than the correction in force, that
+difference is the slip. When it does not, every pending pilot with a nonzero offset is unexplained.
 
-For example, a phase jump of π between pilots 39 and 40 whose first two pilots carry extra errors of
-+0.25 and -0.25 rad gives angle errors of -2.89 and +2.89 rad. Their plain sum is zero, but their
-margins are 2.64 rad each, so the slip is confirmed at pilot 41 and only interval 39 is erased.
+An interval is erased when either point that bounds it disagrees with its own correction, when the
+corrections of the two points differ, or when either point was last written while the polarization
+was suspect. The polarization becomes suspect when 2 of the last 4 decided pilots are unexplained and
+stays suspect until at most 1 of the last 16 is. Loss of lock is declared at 8 of the last 16, and
+the rest of that frame is then erased. The training word itself is never counted as a decided pilot
+for these windows.
 
-Where a unit section was not yet written (frame and pilot unit, demapper), the model follows the
-architecture and the changes to it. Step sizes are the model's own: CMA 0.1 and DD 0.05 per averaged
-update, 512 blocks of CMA before the FFT search, and DD from 256 blocks after it.
+Some examples, each with all other pilots clean:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Outcome
+     - Erased intervals
+   * - Half-turn jump in interval 39, pilots 40 and 41 off by +0.25 and -0.25 rad, so their errors
+       wrap to -2.89 and +2.89 rad
+     - Gains of 2.64, 2.64, π and π rad sum far past 2π, slip confirmed from pilot 40
+     - 39
+   * - Quarter-turn jump in interval 39, pilot 41 0.6 rad from the old correction (offset 0)
+     - Sum 4.34 rad, confirmed from pilot 40, pilot 41 unexplained
+     - 39, 40, 41
+   * - Pilots 40 to 43 all 3π/8 past the old correction, then a clean quarter turn
+     - Sum exactly π, the window slides and confirms from pilot 41
+     - 39, 40
+   * - Pilot 38 1.0 rad off, quarter-turn jump in interval 39
+     - Window 38 sums to 2.0 rad and slides, window 40 confirms
+     - 37, 38, 39
+   * - Quarter-turn jump in interval 123
+     - Window 124 still open at the training word, which confirms it
+     - 123
+   * - Pilot 30 a quarter turn off, pilot 32 three quarters off
+     - Suspect from the decision of pilot 32 to that of pilot 46, no slip
+     - 29 to 45
+
+The model self-tests check each of these, the 7 and 8 of 16 limits of loss of lock, a burst of ten
+wrong pilots and the BPSK rule. Step sizes of the rest of the model are its own: CMA 0.1 and DD
+0.05 per averaged update, 512 blocks of CMA before the FFT search, and DD from 256 blocks after it.
 
 FEC-side model
 --------------
@@ -175,19 +208,22 @@ one). It reports as a violation:
 - in BPSK, a nonzero LLR in slot 1.
 
 It matches each frame to the transmitted frame it agrees with best, then expects the following frames
-in order, and counts bit errors on unerased lanes (an LLR of zero counts as an error) and erased
-payload symbols. It keeps the erasure map of every frame for the slip tests. The word format is that
-of the interface: slot 0 of a lane carries b1 (sign of I), slot 1 carries b0 (sign of Q), and BPSK
-sends b1 in slot 0 with slot 1 at zero.
+in order. A frame that agrees with the expected one in fewer than 75% of its unerased bits is taken as
+another frame only if that one agrees in at least 75%, because a relock after a loss of lock skips
+frames, while a rotated frame must stay matched to the frame it should have been. It counts bit
+errors on unerased lanes (an LLR of zero counts as an error) and erased payload symbols, and it keeps
+the erasure map of every frame for the slip tests. The word format is that of the interface: slot 0
+of a lane carries b1 (sign of I), slot 1 carries b0 (sign of Q), and BPSK sends b1 in slot 0 with
+slot 1 at zero.
 
 Tests
 -----
 
 Functional tests run on the reduced build. ``make test-top`` is the CI set: the model self-tests and
-``dv/top/test_top.py``. The slip and lock-quality tests, the BER points and the penalty have their own
-targets, because each starts cold and runs for many frames. The register tests take offsets, fields,
-reset values and interrupt bits by name from the tables of ``doc/interface.rst`` and fail when a name
-they need is missing.
+``dv/top/test_top.py``, which includes one slip on the locked chain. The other slip and lock-quality
+tests, the full-size run, the BER points and the penalty have their own targets, because each starts
+cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
+bits by name from the tables of ``doc/interface.rst`` and fail when a name they need is missing.
 
 .. list-table::
    :header-rows: 1
@@ -198,9 +234,9 @@ they need is missing.
    * - Model self-tests
      - Front-end response, symbols and Es/N0 after a matched filter (within 0.3 dB), a 10 dB fade ahead
        of the noise, phase-noise increment variance, offset slope, clipping, piecewise streaming, the
-       /2 and /4 rates with a 2.5 GHz offset, the averaging cell, the pilot rules on every case below,
-       an error-free link at 20 dB, the four slip and lock-quality scenarios through channel and
-       model at 22 dB, the FEC-side model's framing checks
+       /2 and /4 rates with a 2.5 GHz offset, the averaging cell, the pilot rules on the examples
+       above, an error-free link at 20 dB, all eight slip and lock-quality scenarios through channel
+       and model at 22 dB, the FEC-side model's framing checks
      - ``test-top-model``
    * - ``register_reset_values``
      - With ``rst_n`` still low, every register reads its reset value; after the release every
@@ -216,11 +252,12 @@ they need is missing.
      - A commit without frame lock is applied at once and raises ``COMMIT_DONE``, which keeps ``irq``
        low while masked, raises it when enabled, clears on a written one and not on a zero
      - ``test-top``
-   * - ``link_static_reduced``
+   * - ``link_static``
      - From random initial state, no valid output before input, cold start on the static channel at
        14 dB with N = 8, 6 frames, each with ``frame_start``, no violation, no skipped frame, BER under
-       1e-3, no unknown output bit, link state locked
-     - ``test-top``
+       1e-3, no unknown output bit, link state locked. Logs the cycles from the ``rst_n`` release to
+       the first ``frame_start``, and on the full-size build requires at most 32,768
+     - ``test-top``, ``test-top-full``
    * - ``commit_pending_rules``
      - In lock and in mid-frame: a commit is pending and applies at the next frame boundary, a shadow
        write after it is not applied, ``preset_n`` while it is pending changes nothing it applies, a
@@ -228,30 +265,43 @@ they need is missing.
        stream stays clean
      - ``test-top``
    * - ``datapath_reset_in_traffic``
-     - ``rst_n`` alone in mid-traffic. No valid output during reset, ``CFG_MODE`` keeps its value and
-       reads it in the first cycle after, the active set is loaded from the shadow, frames resume with
-       ``frame_start`` and no partial frame
+     - ``rst_n`` alone in mid-traffic, with N = 5 written to the shadow but not committed. No valid
+       output during reset, ``CFG_MODE`` keeps its value and reads it in the first cycle after, the
+       active set is loaded from the committed set (N = 8), frames resume with ``frame_start`` and no
+       partial frame
      - ``test-top``
    * - ``register_reset_in_traffic``
      - ``preset_n`` alone in mid-frame. ``CFG_MODE`` reads its reset value in the first cycle after,
        the active set and the output stream are unchanged, no frame is cut
      - ``test-top``
+   * - ``slip_in_lock``
+     - The half-turn slip of ``slip_pi_wrapped_errors`` on the locked chain
+     - ``test-top``
    * - ``slip_pi_wrapped_errors``
-     - At 22 dB, a phase jump of π whose first two pilots carry +0.25 and -0.25 rad, so their errors
-       wrap to opposite signs. ``SLIP`` raised, slip count up, only the interval of the jump erased
-       among the six around it, no rotated span, no ``LOCK_LOST``
+     - Half-turn jump in interval 39, pilots 40 and 41 off by +0.25 and -0.25 rad. Interval 39 only
      - ``test-top-pilots``
-   * - ``slip_quarter_third_pilot``
-     - At 22 dB, a phase jump of π/2 whose first two pilots sit 0.49 rad short of it, so the third
-       pilot confirms it. Same checks as above
+   * - ``slip_quarter_edge_pilots``
+     - Quarter-turn jump in interval 39, pilots 40 and 41 0.49 rad short of it. Interval 39 only
+     - ``test-top-pilots``
+   * - ``slip_noise_on_second_pilot``
+     - Quarter-turn jump in interval 39, pilot 41 at 0.6 rad from the old correction. Intervals 39 to 41
+     - ``test-top-pilots``
+   * - ``slip_window_slides``
+     - Pilot 38 1.0 rad off, quarter-turn jump in interval 39. Intervals 37 to 39
+     - ``test-top-pilots``
+   * - ``slip_at_frame_end``
+     - Quarter-turn jump in interval 123, decided by the next training word. Interval 123 only
+     - ``test-top-pilots``
+   * - ``suspect_exit_one_of_sixteen``
+     - Pilot 30 a quarter turn off and pilot 32 three quarters off. Intervals 29 to 45, no slip
      - ``test-top-pilots``
    * - ``isolated_pilot_errors``
      - At 10.5 dB (model BER near 1e-3), two wrong pilots in every eight from pilot 8 to 117, never
-       neighbours. Both intervals around each are erased, no slip, never ``LOCK_LOST``
+       neighbours. At least the predicted intervals erased, no slip, never ``LOCK_LOST``
      - ``test-top-pilots``
    * - ``pilot_burst_loses_lock``
-     - At 22 dB, ten wrong pilots in a row with changing offsets. Every interval they bound is
-       erased, no slip, ``LOCK_LOST`` raised, no rotated span
+     - Ten wrong pilots from pilot 40 with offsets of one and three quarter turns in turn, so every
+       window sums to zero. At least the predicted intervals erased, no slip, ``LOCK_LOST`` raised
      - ``test-top-pilots``
    * - ``ber_points``
      - Static channel (fixed Jones matrix, 3 dB PDL after the noise, 2 GHz, linewidth times T 5e-5),
@@ -263,13 +313,32 @@ they need is missing.
        above theory. Also reports the SNR with PDL ahead of the noise (three points, no target)
      - ``test-top-penalty``, ``test-top-penalty-full``
 
-The slip checks count an interval as erased when all of its 31 payload symbols are. They hold the
-design to the intervals that the pilot rules must erase and to the slip containment target, and
-leave the extra erasures of the suspect state free, because its exact span depends on when the frame
-unit decides a pilot. Every test has a cycle watchdog (``SCV_TIMEOUT_CYCLES`` overrides it). The
-runner starts the design from random initial state with assertions on. ``make coverage-top`` runs the
-CI set with line and branch coverage and writes annotated sources and a summary to
-``build/top/coverage``. ``make model-ber`` runs the model's BER curve alone.
+Every slip and lock-quality test runs at 22 dB unless stated, locks cold, and places its stimulus two
+frames ahead of the channel. It then scores that frame and the next one. The expected intervals come
+from ``dv/model/pilots.py`` run on the clean pilot angles of the stimulus, and an interval counts as
+erased when all of its 31 payload symbols are. At 22 dB the erased set of both frames must equal the
+prediction, both ways. The two tests that add noise or lose the lock take the prediction as a lower
+bound. Every test also requires that no interval leaves rotated without erasure, that ``SLIP`` is
+raised and the slip count rises exactly when the model confirms a slip, and that ``LOCK_LOST`` is
+raised exactly when the model loses lock. At 22 dB no payload bit may be wrong.
+
+Every test has a cycle watchdog (``SCV_TIMEOUT_CYCLES`` overrides it). The runner starts the design
+from random initial state with assertions on. ``make model-ber`` runs the model's BER curve alone.
+
+Coverage
+~~~~~~~~
+
+Every run of the test runner measures line and branch coverage unless ``SCV_COVERAGE=0`` is set, and
+writes it to ``coverage.dat`` in its build folder. ``make coverage-top`` runs the CI module in the
+reduced build folder and writes annotated sources and a summary per unit to ``build/top/coverage``.
+Note that the next run in the reduced folder replaces its coverage file. The full-size run turns
+coverage off.
+``dv/sim/coverage_report.py`` reads one coverage file or every ``coverage.dat`` below a folder,
+merges them, and prints line and branch coverage per folder of ``rtl/`` with a closing total. It
+leaves out a coverage file that is older than an RTL file it covers, because its line numbers may have
+moved, and says so. It fails only when no coverage file can be read, so a figure below the 90% target
+is reported and not failed. The fragment adds ``coverage-top`` to ``COVERAGE_TESTS`` and gives the merge of the whole
+build folder as ``COVERAGE_REPORT``, for the project's ``coverage`` target.
 
 Cover points
 ~~~~~~~~~~~~
@@ -280,14 +349,24 @@ Cover points
    * - Cover point
      - Test
    * - Frame found after a cold start, both polarizations
-     - ``link_static_reduced``, ``ber_points``
+     - ``link_static``, ``ber_points``
+   * - Cold start within 32,768 cycles on the full-size build
+     - ``link_static`` (``test-top-full``)
    * - Last word of a frame padded with erased lanes
      - every traffic test
-   * - Slip confirmed on two pilots, errors of opposite signs
-     - ``slip_pi_wrapped_errors``
-   * - Slip confirmed only by a third pilot
-     - ``slip_quarter_third_pilot``
-   * - Suspect state entered and left, without loss of lock
+   * - Half-turn slip with errors that wrap to opposite signs
+     - ``slip_pi_wrapped_errors``, ``slip_in_lock``
+   * - Quarter-turn slip with pilots near the decision edge
+     - ``slip_quarter_edge_pilots``
+   * - Slip confirmed with an unexplained pilot in its window
+     - ``slip_noise_on_second_pilot``
+   * - Window that does not confirm and slides onto a slip
+     - ``slip_window_slides``
+   * - Window decided by the next training word
+     - ``slip_at_frame_end``
+   * - Suspect state entered and left at 1 of 16, without loss of lock
+     - ``suspect_exit_one_of_sixteen``
+   * - Suspect state held by recurring pilot errors near BER 1e-3
      - ``isolated_pilot_errors``
    * - Loss of lock on 8 of 16 unexplained pilots
      - ``pilot_burst_loses_lock``
@@ -302,7 +381,8 @@ Cover points
    * - Unmapped, reserved and window addresses
      - ``register_access_types``
 
-The other corner cases of the later releases (slip on a block boundary, symmetric false lock,
+The other corner cases of the later releases (slip on a block boundary, which needs a chosen lane and
+is left to the frame unit's own testbench, symmetric false lock,
 clipped burst at the edge of a fade, mode change in mid-frame, polarization tracking and acquisition
 after a fade) have channel support (events, SOP rotation, fades, loading) but no top-level test yet.
 
@@ -347,11 +427,137 @@ known issue of the model or of the target: the budget of the specification gives
 0.25 dB at N = 8, and the rest of the model's gap (equalizer adaptation in the scored frames, the
 frequency and timing loops) has not been taken apart yet.
 
-``make test-top`` on the reduced build gives 6 model self-tests passed and, in ``test_top``, 3
-passed and 4 failed. The register tests pass. The four tests that need a locked link fail, because
-the chain never leaves CMA. After 40,960 cycles the link state is still CMA with ``RESEED``,
-``COLD_START`` and ``COMMIT_DONE`` raised and no output word. A likely cause is that the equalizer
-section expects CMA to take about 4,000 cycles in the reduced build at the default step, while the
-supervisor gives each start matrix 1,024 cycles. The slip and
-lock-quality tests, the BER points and the penalty have not run on the design, because they all need
-a locked link. Coverage has not been measured.
+``make test-top`` on the reduced build gives 6 model self-tests passed and 8 of 8 tests passed in
+``test_top``. The cold start of ``link_static`` reaches the first ``frame_start`` 7,360 cycles after
+the ``rst_n`` release on the reduced build, which has no cycle target.
+
+``make test-top-full`` runs ``link_static`` on the full-size build and passes. The first
+``frame_start`` comes 2,405 cycles after the ``rst_n`` release, against the cold-start budget of
+32,768 cycles. About 80 of these cycles pass before the first ADC block, while the test checks the
+idle output and writes the configuration. The six frames that follow are free of errors and
+erasures. The simulation itself takes about 30 s, and building the full-size design took nearly all
+of the 14 minutes that the target needed on a shared machine.
+
+``make test-top`` was timed from an empty build folder on two cores, with coverage on as the runner
+sets it by default:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - Model self-tests
+     - 44 s
+   * - Verilating the reduced design
+     - 22 s
+   * - Compiling it
+     - 6 min 40 s
+   * - The 8 tests of ``test_top`` (``slip_in_lock`` 23 s of them)
+     - 2 min 10 s
+   * - Total
+     - 10 min
+
+The compile alone takes longer than the 5 minutes aimed at for this set, so a run from an empty build
+folder misses that aim by a factor of two. Without the compile the set takes about 3.5 minutes.
+
+``make test-top-pilots`` gives 8 passed. In the six tests at 22 dB that keep the lock, both
+polarizations erase exactly the intervals that the model predicts, and in the other two at least
+those. No test leaves an interval rotated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Erased payload symbols per polarization (7 frames)
+     - ``SLIP``, slip count
+     - ``LOCK_LOST``
+   * - ``slip_pi_wrapped_errors``
+     - 31 (interval 39)
+     - raised, +1
+     - no
+   * - ``slip_quarter_edge_pilots``
+     - 31 (interval 39)
+     - raised, +1
+     - no
+   * - ``slip_noise_on_second_pilot``
+     - 93 (intervals 39 to 41)
+     - raised, +1
+     - no
+   * - ``slip_window_slides``
+     - 93 (intervals 37 to 39)
+     - raised, +1
+     - no
+   * - ``slip_at_frame_end``
+     - 31 (interval 123)
+     - raised, +1
+     - no
+   * - ``suspect_exit_one_of_sixteen``
+     - 527 (intervals 29 to 45)
+     - no
+     - no
+   * - ``isolated_pilot_errors`` (10.5 dB)
+     - 3,754 and 3,816, BER 7.6e-4 and 7.0e-4 on the rest
+     - no
+     - no
+   * - ``pilot_burst_loses_lock``
+     - 2,697, no bit error
+     - no
+     - raised
+
+Line and branch coverage of the CI set (``make coverage-top``) per unit of ``rtl/``, counted by
+``dv/sim/coverage_report.py`` (a branch arm counts once over all instances):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 8 of 18 (44.4%)
+     - 4 of 4 (100%)
+   * - cpe
+     - 308 of 309 (99.7%)
+     - 50 of 50 (100%)
+   * - demapper
+     - 216 of 221 (97.7%)
+     - 37 of 40 (92.5%)
+   * - frame_pilot
+     - 588 of 624 (94.2%)
+     - 108 of 124 (87.1%)
+   * - freq_est
+     - 430 of 448 (96.0%)
+     - 82 of 88 (93.2%)
+   * - ingest
+     - 150 of 163 (92.0%)
+     - 30 of 30 (100%)
+   * - monitor
+     - 255 of 340 (75.0%)
+     - 64 of 66 (97.0%)
+   * - pol_demux
+     - 476 of 525 (90.7%)
+     - 133 of 142 (93.7%)
+   * - rate_adapter
+     - 150 of 202 (74.3%)
+     - 42 of 42 (100%)
+   * - regs
+     - 162 of 175 (92.6%)
+     - 42 of 44 (95.5%)
+   * - supervisor
+     - 170 of 235 (72.3%)
+     - 39 of 66 (59.1%)
+   * - timing_recovery
+     - 320 of 329 (97.3%)
+     - 56 of 60 (93.3%)
+   * - all
+     - 3,233 of 3,589 (90.1%)
+     - 687 of 756 (90.9%)
+
+The CI set alone leaves the monitor, the rate adapter and the supervisor below 90% of lines, and the
+supervisor and the frame unit below 90% of branches. The CI set runs at full rate in QPSK with no fade,
+so the /2 and /4 paths, BPSK, the monitor windows and the fade and warm-reacquisition states are not
+reached from it. The project's ``coverage`` target adds every unit run that writes a coverage file.
+No exclusion has been made.
+
+The BER points and the penalty were not rerun with these results, and the slip on a block boundary
+is covered by the frame unit's own testbench only.

@@ -13,6 +13,9 @@ import frame  # noqa: E402
 LLR_SLOT_B1 = 0
 LLR_SLOT_B0 = 1
 ROTATION_SHARE = 0.6
+# a later frame replaces the expected one only when it matches this well, so a rotated frame is still
+# scored against the frame it should have been
+RESYNC_AGREEMENT = 0.75
 
 
 @dataclasses.dataclass
@@ -108,16 +111,13 @@ class FecModel:
         hard = (llr[:, slots] < 0).astype(np.int8)
         undecided = llr[:, slots] == 0
 
-        # match the frame to a transmitted one, the next in order once the first is found
-        candidates = range(len(self.transmitted)) if self.next_index is None else [self.next_index]
-        best, best_agree = None, -1.0
-        for index in candidates:
-            if index >= len(self.transmitted):
-                continue
-            sent = self.transmitted[index][self.polarization]
-            agree = np.mean(hard[~erasure] == sent[~erasure]) if np.any(~erasure) else 0.0
-            if agree > best_agree:
-                best, best_agree = index, agree
+        # match the frame to a transmitted one, the next in order once the first is found. A frame that
+        # hardly matches the next one is searched for among all, because a relock skips frames.
+        best, best_agree = self._match(hard, erasure, None if self.next_index is None else [self.next_index])
+        if self.next_index is not None and best_agree < RESYNC_AGREEMENT:
+            other, other_agree = self._match(hard, erasure, None)
+            if other_agree >= RESYNC_AGREEMENT:
+                best, best_agree = other, other_agree
         if best is None:
             self.score.violations.append(f"pol {self.polarization}: frame beyond the transmitted data")
             return
@@ -145,6 +145,17 @@ class FecModel:
                 self.score.rotated_spans += 1
                 self.score.violations.append(
                     f"pol {self.polarization}: frame {best} interval {interval} rotated by {turn} quadrants, not erased")
+
+    def _match(self, hard, erasure, candidates):
+        best, best_agree = None, -1.0
+        for index in range(len(self.transmitted)) if candidates is None else candidates:
+            if index >= len(self.transmitted):
+                continue
+            sent = self.transmitted[index][self.polarization]
+            agree = np.mean(hard[~erasure] == sent[~erasure]) if np.any(~erasure) else 0.0
+            if agree > best_agree:
+                best, best_agree = index, agree
+        return best, best_agree
 
     def finish(self):
         """Count an open frame at the end of the run as incomplete only if it is still growing."""

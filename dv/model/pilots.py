@@ -1,15 +1,17 @@
-"""Pilot rules of one polarization: slip confirmation, erasure of intervals, suspect state and loss of lock."""
+"""Pilot rules of one polarization: slip windows, erasure of intervals, suspect state and loss of lock."""
 
 import dataclasses
 
 import numpy as np
 
 QUARTER = np.pi / 2
-PAIR_MARGIN = np.pi / 2
-TRIPLE_MARGIN = 3 * np.pi / 4
+WINDOW = 4
+# a window confirms when its summed gain passes twice the gain of one clean pilot
+WINDOW_LIMIT = {1: np.pi, 2: 2 * np.pi, 3: np.pi}
 SUSPECT_WINDOW = 4
 SUSPECT_COUNT = 2
-SUSPECT_CLEAR = 4
+SUSPECT_EXIT_WINDOW = 16
+SUSPECT_EXIT_COUNT = 1
 LOCK_WINDOW = 16
 LOCK_COUNT = 8
 
@@ -20,187 +22,267 @@ def wrap(angle):
     return np.where(wrapped == -np.pi, np.pi, wrapped)
 
 
-def margin(error, offset):
+def gain(error, slip):
     """t(m): how much closer the error lies to a rotation by m quarter turns than to none."""
-    return float(np.abs(error) - np.abs(wrap(error - offset * QUARTER)))
+    return float(np.abs(error) - np.abs(wrap(error - slip * QUARTER)))
 
 
 @dataclasses.dataclass
-class Outcome:
-    """Per reference point: hard offset against the correction in force, and how it was decided."""
-    offset: int = 0
+class Point:
+    """One reference point (training word or pilot) and what the rules made of it."""
+    error: float
+    offset: int
+    training: bool = False
+    correction: int = 0
     unexplained: bool = False
-    decided_at: int = -1
+    disagrees: bool = False
+    decided: bool = False
+    suspect: bool = False
 
 
 class PilotRules:
-    """Runs over the reference points of one polarization (training word, then pilots) in order.
+    """Runs over the reference points of one polarization (training word, then 126 pilots, per frame).
 
-    Point k opens interval k, so interval k lies between points k and k + 1. The whole run is kept, so
-    the correction applied to every interval is known once the later points are decided.
+    Point k opens interval k, so interval k lies between points k and k + 1 and the interval after the
+    training word is empty. Every point is one step. A slot keeps the suspect flag of the last step that
+    wrote it, and the whole run is kept so that erasures are read once every window is decided.
     """
 
     def __init__(self, modulation="qpsk", correction=0):
-        self.candidates = (1, 2, 3) if modulation == "qpsk" else (2,)
         self.bpsk = modulation != "qpsk"
+        self.candidates = (2,) if self.bpsk else (1, 2, 3)
         self.correction = correction
+        self.points = []
         self.pending = []
-        self.errors = []
-        self.outcomes = []
-        self.applied = []
         self.recent = []
         self.suspect = False
-        self.agree_run = 0
-        self.suspect_at = []
         self.slips = []
         self.lock_lost_at = []
+        self.frame_erased_from = []
 
     def _offset(self, error):
         if self.bpsk:
             return 2 * int(np.mod(np.round(error / np.pi), 2))
         return int(np.mod(np.round(error / QUARTER), 4))
 
-    def push(self, angle):
-        """Add the next point's angle error against the table (radians)."""
-        index = len(self.outcomes)
+    def push(self, angle, training=False):
+        """Take the next point's angle error against its table (radians) as one step."""
+        index = len(self.points)
         error = float(wrap(angle - self.correction * QUARTER))
-        offset = self._offset(error)
-        self.errors.append(error)
-        self.outcomes.append(Outcome(offset))
-        self.applied.append(self.correction)
+        point = Point(error, self._offset(error), training, self.correction)
+        self.points.append(point)
+        written = [index]
 
-        if self.pending:
-            first = self.pending[0]
-            same = offset != 0 and offset == self.outcomes[first].offset
-            if same:
-                self.pending.append(index)
-                total = sum(margin(self.errors[k], offset) for k in self.pending)
-                if len(self.pending) == 2 and total > PAIR_MARGIN:
-                    self._confirm(index)
-                elif len(self.pending) == 3:
-                    if total > TRIPLE_MARGIN:
-                        self._confirm(index)
-                    else:
-                        self._decide_pending(index)
-                self._suspect_flag(index)
-                return
-            self._decide_pending(index)
-
-        if offset and offset in self.candidates:
+        if training:
+            written += self._training(point)
+        elif self.pending:
+            self.pending.append(index)
+            point.disagrees = point.offset != 0
+            if len(self.pending) == WINDOW:
+                written += self._decide_window()
+        elif point.offset:
             self.pending = [index]
+            point.disagrees = True
         else:
-            self._decide(index, unexplained=offset != 0)
-        self._suspect_flag(index)
+            self._decide(index, False)
 
-    def _confirm(self, index):
-        offset = self.outcomes[self.pending[0]].offset
-        self.correction = (self.correction + offset) % 4
-        self.slips.append((self.pending[0], index, offset))
-        for k in self.pending:
-            self.applied[k] = self.correction
-            self.outcomes[k].offset = 0
-            self.errors[k] = float(wrap(self.errors[k] - offset * QUARTER))
-        for k in self.pending:
-            self._decide(k, unexplained=False, at=index)
-        self.pending = []
+        for k in written:
+            self.points[k].suspect = self.suspect
 
-    def _decide_pending(self, index):
-        for k in self.pending:
-            self._decide(k, unexplained=True, at=index)
-        self.pending = []
+    def _training(self, point):
+        """The training word decides an open window by its own quadrant and sets the correction."""
+        written = list(self.pending)
+        slip = point.offset
+        if len(self.points) == 1:
+            self.correction = slip
+        elif self.pending:
+            if slip in self.candidates:
+                self._apply(self.pending[0], slip)
+            for k in self.pending:
+                self._decide(k, self.points[k].offset != 0)
+            self.pending = []
+        elif slip:
+            self.correction = (self.correction + slip) % 4
+            self.slips.append((len(self.points) - 1, len(self.points) - 1, slip))
+        point.correction = self.correction
+        point.error = float(wrap(point.error - slip * QUARTER))
+        point.offset = 0
+        point.decided = True
+        return written
 
-    def _decide(self, k, unexplained, at=None):
-        outcome = self.outcomes[k]
-        outcome.unexplained = unexplained
-        outcome.decided_at = k if at is None else at
+    def _decide_window(self):
+        """The fourth pilot decides: confirm the best slip, or slide to the next offset pilot."""
+        window = list(self.pending)
+        sums = {m: sum(gain(self.points[k].error, m) for k in window) for m in self.candidates}
+        best = max(self.candidates, key=lambda m: (sums[m], -m))
+        confirmed = sums[best] > WINDOW_LIMIT[best]
+        if self.bpsk:
+            confirmed = confirmed and all(self.points[k].offset == 2 for k in window)
+
+        if confirmed:
+            self._apply(window[0], best)
+            self.pending = []
+            for k in window:
+                self._decide(k, self.points[k].offset != 0)
+            return window
+
+        self._decide(window[0], True)
+        rest = window[1:]
+        while rest and self.points[rest[0]].offset == 0:
+            self._decide(rest.pop(0), False)
+        self.pending = rest
+        return window
+
+    def _apply(self, first, slip):
+        """Slip of m quarter turns from point first on: corrections and hard offsets move with it."""
+        self.correction = (self.correction + slip) % 4
+        self.slips.append((first, len(self.points) - 1, slip))
+        for point in self.points[first:]:
+            if point.training:
+                continue
+            point.correction = (point.correction + slip) % 4
+            point.error = float(wrap(point.error - slip * QUARTER))
+            point.offset = (point.offset - slip) % 4
+
+    def _decide(self, k, unexplained):
+        point = self.points[k]
+        point.decided = True
+        point.unexplained = unexplained
+        point.disagrees = point.offset != 0
         self.recent.append(unexplained)
-        self.agree_run = 0 if unexplained else self.agree_run + 1
         if sum(self.recent[-SUSPECT_WINDOW:]) >= SUSPECT_COUNT:
             self.suspect = True
-        elif self.agree_run >= SUSPECT_CLEAR:
+        elif self.suspect and sum(self.recent[-SUSPECT_EXIT_WINDOW:]) <= SUSPECT_EXIT_COUNT:
             self.suspect = False
-        if sum(self.recent[-LOCK_WINDOW:]) >= LOCK_COUNT and (
-                not self.lock_lost_at or len(self.recent) - self.lock_lost_at[-1][1] >= LOCK_WINDOW):
-            self.lock_lost_at.append((outcome.decided_at, len(self.recent)))
+        if sum(self.recent[-LOCK_WINDOW:]) >= LOCK_COUNT:
+            self._lose_lock(k)
 
-    def _suspect_flag(self, index):
-        self.suspect_at.append(self.suspect)
+    def _lose_lock(self, k):
+        """Loss of lock: the frame in progress is completed erased and the next lock starts afresh."""
+        self.lock_lost_at.append(k)
+        self.frame_erased_from.append(len(self.points) - 1)
+        self.recent = []
+        self.suspect = False
 
     def finish(self):
-        """Decide what is still pending at the end of the run, as unexplained."""
-        if self.pending:
-            self._decide_pending(len(self.outcomes) - 1)
+        """Decide a window still open at the end of the run as if a missed word closed it."""
+        for k in self.pending:
+            self._decide(k, self.points[k].offset != 0)
+        self.pending = []
 
-    def erased_by_pilots(self):
-        """Interval k is erased when point k or point k + 1 disagrees with the correction applied to interval k."""
-        count = len(self.outcomes) - 1
-        erased = np.zeros(max(count, 0), dtype=bool)
+    def erased(self):
+        """Interval k is erased when a bounding slot disagrees or is suspect, or when the corrections differ."""
+        count = max(len(self.points) - 1, 0)
+        erased = np.zeros(count, dtype=bool)
         for k in range(count):
-            applied = self.applied[k]
-            for point in (k, k + 1):
-                error = wrap(self.errors[point] + (self.applied[point] - applied) * QUARTER)
-                if self._offset(float(error)):
-                    erased[k] = True
+            left, right = self.points[k], self.points[k + 1]
+            erased[k] = (left.disagrees or right.disagrees or left.suspect or right.suspect
+                         or left.correction != right.correction)
+        for start in self.frame_erased_from:
+            stop = next((k for k in range(start + 1, count) if self.points[k].training), count)
+            erased[start:stop] = True
         return erased
 
-    def erased_when_suspect(self):
-        """Intervals closed while the polarization is suspect."""
-        count = len(self.outcomes) - 1
-        return np.array([self.suspect_at[k + 1] for k in range(max(count, 0))], dtype=bool)
+    def unexplained(self):
+        return [k for k, point in enumerate(self.points) if point.unexplained]
+
+
+def run(angles, modulation="qpsk", frame_points=None):
+    """Rules over one list of angles. frame_points: points per frame, the first of each a training word."""
+    rules = PilotRules(modulation)
+    for k, angle in enumerate(angles):
+        rules.push(angle, training=bool(frame_points) and k % frame_points == 0)
+    rules.finish()
+    return rules
+
+
+def _intervals(erased):
+    return [k for k, value in enumerate(erased) if value]
+
+
+def _clean(count, rng):
+    return list(rng.normal(0, 0.05, count))
 
 
 def _self_test():
     rng = np.random.default_rng(3)
 
-    # pi slip with errors of both signs after wrapping: the plain angle sum cancels, the margins do not
-    rules = PilotRules()
-    for angle in [0.05, -0.03, np.pi + 0.25, np.pi - 0.25, np.pi + 0.02, np.pi - 0.01]:
-        rules.push(angle)
-    assert rules.slips == [(2, 3, 2)] and rules.correction == 2
-    assert list(rules.erased_by_pilots()) == [False, True, False, False, False]
-    assert not any(o.unexplained for o in rules.outcomes)
+    # pi slip with errors of both signs after wrapping: the plain angle sum cancels, the gains do not
+    angles = _clean(4, rng) + [np.pi + 0.25, np.pi - 0.25] + [np.pi + e for e in _clean(6, rng)]
+    rules = run(angles)
+    assert rules.slips == [(4, 7, 2)] and rules.correction == 2
+    assert _intervals(rules.erased()) == [3] and not rules.unexplained()
 
-    # pi/2 slip whose first two pilots sit near the decision edge: the third pilot decides
-    rules = PilotRules()
-    for angle in [0.0, 0.02, QUARTER - 0.49, QUARTER - 0.49, QUARTER, QUARTER + 0.01]:
-        rules.push(angle)
-    assert rules.slips == [(2, 4, 1)], rules.slips
-    assert list(rules.erased_by_pilots()) == [False, True, False, False, False]
+    # quarter slip, two pilots near the decision edge: the window of four confirms it from the first
+    angles = _clean(4, rng) + [QUARTER - 0.49, QUARTER - 0.49] + [QUARTER + e for e in _clean(6, rng)]
+    rules = run(angles)
+    assert rules.slips == [(4, 7, 1)] and _intervals(rules.erased()) == [3]
 
-    # three edge pilots without enough margin: no slip, all three unexplained, suspect, intervals erased
-    rules = PilotRules()
-    for angle in [0.0, QUARTER - 0.7, QUARTER - 0.7, QUARTER - 0.7, 0.0, 0.0, 0.0, 0.0, 0.0]:
-        rules.push(angle)
-    assert not rules.slips and [o.unexplained for o in rules.outcomes[1:4]] == [True] * 3
-    assert rules.erased_by_pilots()[:4].all() and any(rules.suspect_at) and not rules.suspect
+    # noise on the second pilot of a slip: confirmed, that pilot unexplained, three intervals erased
+    angles = [0.0] * 4 + [QUARTER, 0.6, QUARTER, QUARTER] + [QUARTER] * 4
+    rules = run(angles)
+    assert rules.slips == [(4, 7, 1)] and rules.unexplained() == [5]
+    assert _intervals(rules.erased()) == [3, 4, 5]
 
-    # isolated wrong pilots, two in every eight: suspect now and then, never loss of lock
-    rules = PilotRules()
-    for k in range(400):
-        rules.push((1 + k % 3) * QUARTER if k % 8 in (1, 3) else rng.normal(0, 0.2))
-    rules.finish()
-    assert not rules.lock_lost_at and not rules.slips and any(rules.suspect_at)
+    # all four at 3/8 of a quarter turn past the edge sum exactly to the limit: the window slides
+    limit_angle = QUARTER * 0.75
+    angles = [0.0] * 4 + [limit_angle] * 4 + [QUARTER] * 6
+    rules = run(angles)
+    assert rules.slips == [(5, 8, 1)] and rules.unexplained() == [4]
+    assert _intervals(rules.erased()) == [3, 4]
+    angles[4] += 0.01
+    rules = run(angles)
+    assert rules.slips == [(4, 7, 1)] and _intervals(rules.erased()) == [3]
+
+    # an isolated wrong pilot just ahead of a slip opens a window that slides onto the slip
+    angles = [0.0] * 4 + [1.0, 0.0] + [QUARTER] * 8
+    rules = run(angles)
+    assert rules.slips == [(6, 9, 1)] and rules.unexplained() == [4]
+    assert _intervals(rules.erased()) == [3, 4, 5]
+
+    # suspect from the second unexplained pilot until only one of the last 16 is left
+    angles = [0.0] * 30 + [QUARTER] + [0.0] + [3 * QUARTER] + [0.0] * 30
+    rules = run(angles)
+    assert not rules.slips and rules.unexplained() == [30, 32]
+    assert _intervals(rules.erased()) == list(range(29, 46))
+
+    # slips late in a frame, decided by the next training word
+    frame_points = 12
+    for first in (9, 10, 11, 12):
+        angles = [0.0] * first + [QUARTER] * (frame_points - first) + [QUARTER] + [QUARTER] * 4
+        rules = run(angles, frame_points=frame_points)
+        assert rules.correction == 1 and len(rules.slips) == 1, (first, rules.slips)
+        assert _intervals(rules.erased()) == [first - 1], (first, _intervals(rules.erased()))
+    angles = [0.0] * 10 + [QUARTER] + [0.0] + [0.0] * 4
+    rules = run(angles, frame_points=frame_points)
+    assert not rules.slips and rules.unexplained() == [10] and _intervals(rules.erased()) == [9, 10]
+
+    # isolated wrong pilots, two in every eight: suspect, never loss of lock, never a slip
+    angles = [(1 + k % 3) * QUARTER if k % 8 in (1, 3) else rng.normal(0, 0.2) for k in range(400)]
+    rules = run(angles)
+    assert not rules.lock_lost_at and not rules.slips and rules.points[200].suspect
 
     # natural pilot errors at a symbol error rate of 2e-3: never loss of lock
-    rules = PilotRules()
-    for k in range(200000):
-        rules.push(rng.choice((1, 2, 3)) * QUARTER if rng.random() < 2e-3 else 0.0)
-    rules.finish()
-    assert not rules.lock_lost_at
+    angles = np.where(rng.random(200000) < 2e-3, rng.choice((1, 2, 3), 200000) * QUARTER, 0.0)
+    assert not run(angles).lock_lost_at
 
-    # burst of wrong pilots with changing offsets: loss of lock at the eighth, every interval erased
-    rules = PilotRules()
-    offsets = [1, 3, 2, 1, 3, 2, 1, 3]
-    for angle in [0.0] * 6 + [m * QUARTER for m in offsets] + [0.0] * 6:
-        rules.push(angle)
-    assert not rules.slips and rules.lock_lost_at and rules.lock_lost_at[0][0] == 14
-    assert rules.erased_by_pilots()[5:14].all()
+    # 7 unexplained of 16 keep the lock, 8 lose it
+    for wrong, lost in ((7, False), (8, True)):
+        angles = [0.0] * 8 + [QUARTER if k % 2 == 0 and k < 2 * wrong else 0.0 for k in range(16)] + [0.0] * 8
+        rules = run(angles)
+        assert bool(rules.lock_lost_at) == lost and not rules.slips
 
-    # BPSK takes pi only
-    rules = PilotRules("bpsk")
-    for angle in [0.0, np.pi + 0.1, np.pi - 0.1, np.pi, QUARTER + 0.1]:
-        rules.push(angle)
-    assert rules.slips == [(1, 2, 2)]
+    # burst of wrong pilots with alternating offsets: every window sums to zero, lock lost at the eighth
+    angles = [0.0] * 6 + [(1, 3)[k % 2] * QUARTER for k in range(10)] + [0.0] * 6
+    rules = run(angles)
+    assert not rules.slips and rules.lock_lost_at == [13]
+    assert rules.erased()[5:16].all()
+
+    # BPSK takes half turns only, and only when all four pilots show them
+    angles = [0.0, np.pi + 0.1, np.pi - 0.1, np.pi, np.pi, QUARTER + 0.1]
+    assert run(angles, "bpsk").slips == [(1, 4, 2)]
+    angles = [0.0, np.pi + 0.1, 0.3, np.pi, np.pi, np.pi, np.pi, np.pi]
+    assert run(angles, "bpsk").slips == [(3, 6, 2)]
 
 
 def test_pilots():

@@ -349,7 +349,8 @@ class ReceiverModel:
         self.log["frame_start"] = found[0] if found else None
         if not found:
             return []
-        first = found[0]
+        # Output starts at the confirming training word, because a cold lock delivers no earlier frame
+        first = found[0] + frame.FRAME_LEN
 
         count = (corrected.shape[1] - first - frame.TRAIN_LEN) // frame.FRAME_LEN
         if count <= 0:
@@ -363,11 +364,8 @@ class ReceiverModel:
         for pol in range(2):
             angles = np.concatenate([self._reference_angles(body[pol], pol)[:-1] for body in bodies]
                                     + [self._reference_angles(bodies[-1][pol], pol)[-1:]])
-            judge = pilots.PilotRules(cfg.modulation, int(np.mod(np.round(angles[0] / (np.pi / 2)), 4)))
-            for angle in angles:
-                judge.push(angle)
-            judge.finish()
-            rules.append((judge, judge.erased_by_pilots() | judge.erased_when_suspect()))
+            judge = pilots.run(angles, cfg.modulation, frame_points=points)
+            rules.append((judge, judge.erased()))
         self.log["pilot_rules"] = [judge for judge, _ in rules]
 
         out = []
@@ -380,7 +378,7 @@ class ReceiverModel:
             interval = index * points + 1 + frame.PAYLOAD_INTERVAL
             for pol in range(2):
                 judge, bad = rules[pol]
-                applied = np.asarray(judge.applied)[interval]
+                applied = np.array([judge.points[k].correction for k in interval])
                 payload = body[pol, frame.PAYLOAD_POSITIONS] * np.exp(-1j * np.pi / 2 * applied)
                 noise = max(np.mean(np.abs(payload - _hard(payload, cfg.modulation)) ** 2), 1e-6)
                 if cfg.modulation == "qpsk":

@@ -127,3 +127,9 @@ async def locked_link(dut, snr_db=14.0, seed=1, frames=2, cpe_n=8, setup=None):
                              f"{status['FRAME_LOCKED'].get(value)}, IRQ_STATUS 0x{causes:08x}, "
                              f"{scoreboard.monitors[0].words} output words") from None
     return registers_map, apb, driver, scoreboard, config, source
+
+
+def acquisition_cycles(scoreboard):
+    """Cycles from the rst_n release to the first frame_start on either polarization."""
+    starts = [m.frame_start_times[0] for m in scoreboard.monitors if m.frame_start_times]
+    return tb.cycles_since_release(min(starts)) if starts else None

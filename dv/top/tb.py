@@ -7,6 +7,7 @@ import sys
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
+from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 ROOT = pathlib.Path(os.environ.get("SCV_ROOT", pathlib.Path(__file__).resolve().parents[2]))
@@ -17,6 +18,8 @@ import frame  # noqa: E402
 import receiver  # noqa: E402
 
 CLOCK_PERIOD_PS = 2084
+# simulation time of the last rst_n release, for acquisition times
+release = {"ps": None}
 
 
 def adc_par(dut):
@@ -67,7 +70,13 @@ async def start(dut, watchdog_cycles, release_datapath=True):
     await FallingEdge(dut.clk)
     dut.rst_n.value = int(release_datapath)
     dut.preset_n.value = 1
+    if release_datapath:
+        release["ps"] = get_sim_time("ps")
     return watchdog
+
+
+def cycles_since_release(time_ps):
+    return round((time_ps - release["ps"]) / CLOCK_PERIOD_PS)
 
 
 def pack_codes(codes):
@@ -135,6 +144,7 @@ class OutputMonitor:
         self.fec = fec.FecModel(polarization, self.lanes, transmitted, modulation)
         self.words = 0
         self.frame_starts = []
+        self.frame_start_times = []
         self.unknown = 0
         self.cycle = 0
         self.record = None
@@ -161,6 +171,7 @@ class OutputMonitor:
                             fec.unpack_word(int(llr_value), self.lanes))
             if word.frame_start:
                 self.frame_starts.append(self.cycle)
+                self.frame_start_times.append(get_sim_time("ps"))
             if self.record is not None:
                 self.record.append(word)
             self.words += 1

@@ -1,4 +1,4 @@
-"""Top-level functional tests on the reduced build: registers, interrupts, commits, resets and a locked static link."""
+"""Top-level functional tests on the reduced build: registers, interrupts, commits, resets, a locked link and a slip."""
 
 import os
 import pathlib
@@ -13,12 +13,15 @@ from cocotb.triggers import ClockCycles, FallingEdge  # noqa: E402
 import link  # noqa: E402
 import regmap  # noqa: E402
 import tb  # noqa: E402
+import test_top_pilots  # noqa: E402
+from test_top_pilots import scenarios  # noqa: E402
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 UNLISTED_REGISTER = 0x018
 UNMAPPED = 0x0200
 RESERVED = 0x0100
 WINDOW = 0x8000
+FULL_ADC_PAR = 128
 # fields that refuse some values: a write outside the legal range leaves them unchanged
 LEGAL = {"RATE": range(0, 3), "CPE_N": range(2, 9)}
 
@@ -158,13 +161,19 @@ async def interrupt_set_mask_clear(dut):
 
 
 @cocotb.test()
-async def link_static_reduced(dut):
+async def link_static(dut):
     """Random initial state, cold start on the static channel, frames with frame_start and no rotated span."""
     watchdog = await tb.start(dut, link.COLD_START_CYCLES + 20000)
     for _ in range(64):
         await FallingEdge(dut.clk)
         assert int(dut.out_x_valid.value) == 0 and int(dut.out_y_valid.value) == 0, "output valid before any input"
     registers_map, apb, driver, scoreboard, _, _ = await link.locked_link(dut, seed=SEED)
+    acquisition = link.acquisition_cycles(scoreboard)
+    dut._log.info("cold start: first frame_start %d cycles after the rst_n release (ADC_PAR %d)", acquisition,
+                  tb.adc_par(dut))
+    # the cold-start budget holds on the full-size build only
+    if tb.adc_par(dut) == FULL_ADC_PAR:
+        assert acquisition <= link.COLD_START_CYCLES, f"cold start took {acquisition} cycles"
     await link.wait_frames(dut, scoreboard, 6, 8 * 4096)
     score = link.check_stream(scoreboard, dut._log)
     assert link.frames_consecutive(scoreboard), "a frame was skipped or repeated"
@@ -243,10 +252,13 @@ async def commit_pending_rules(dut):
 
 @cocotb.test()
 async def datapath_reset_in_traffic(dut):
-    """rst_n alone in mid-traffic: output stops, registers keep their values, an access in the first cycle after."""
+    """rst_n alone in mid-traffic: output stops, registers keep their values, the committed set is loaded."""
     watchdog = await tb.start(dut, 2 * link.COLD_START_CYCLES + 30000)
     registers_map, apb, driver, scoreboard, _, _ = await link.locked_link(dut, seed=SEED)
     shadow = registers_map["CFG_MODE"]
+
+    # a shadow write that was never committed must not reach the active set at the release
+    await link.write_field(apb, registers_map, "CFG_MODE", "CPE_N", 5)
     before, _ = await apb.read(shadow.offset)
 
     await FallingEdge(dut.clk)
@@ -257,7 +269,8 @@ async def datapath_reset_in_traffic(dut):
     dut.rst_n.value = 1
     value, error = await apb.read(shadow.offset, immediate=True)
     assert not error and value == before, f"CFG_MODE 0x{value:08x} after rst_n, 0x{before:08x} before"
-    assert await link.read_field(apb, registers_map, "ACTIVE_MODE", "CPE_N") == 8, "active N not loaded at rst_n"
+    active = await link.read_field(apb, registers_map, "ACTIVE_MODE", "CPE_N")
+    assert active == 8, f"active N {active} after rst_n, 8 committed and 5 in the shadow"
 
     # the frame that was cut is never completed, new frames start with frame_start
     for monitor in scoreboard.monitors:
@@ -292,3 +305,9 @@ async def register_reset_in_traffic(dut):
     assert link.frames_consecutive(scoreboard), "preset_n cut or repeated a frame"
     driver.stop()
     watchdog.stop()
+
+
+@cocotb.test()
+async def slip_in_lock(dut):
+    """A half-turn slip on the locked chain: SLIP raised, one interval erased, no rotated span."""
+    await test_top_pilots.run_scenario(dut, scenarios.pi_slip)

@@ -23,7 +23,7 @@ FRAMES_AHEAD = 2
 FRAME_CYCLES_MARGIN = 4
 
 
-async def _run(dut, make_scenario, snr_db):
+async def run_scenario(dut, make_scenario, snr_db=CLEAN_SNR_DB):
     watchdog = await tb.start(dut, link.COLD_START_CYCLES + 80000)
     registers_map, apb, driver, scoreboard, config, source = await link.locked_link(dut, snr_db=snr_db, seed=SEED)
 
@@ -54,6 +54,10 @@ async def _run(dut, make_scenario, snr_db):
         failures.append("slip count unchanged")
     if not scenario.slip and slips:
         failures.append(f"slip count rose by {slips} without a slip")
+    # no payload bit is wrong at the clean SNR, so any error is data the pilots let through
+    if snr_db == CLEAN_SNR_DB:
+        failures += [f"pol {pol}: {score.bit_errors} bit errors at {snr_db} dB" for pol, score in enumerate(scores)
+                     if score.bit_errors]
     if causes["LOCK_LOST"] != scenario.lock_loss:
         failures.append(f"LOCK_LOST {'missing' if scenario.lock_loss else 'raised'}")
     dut._log.info("%s: SLIP %s, LOCK_LOST %s, slip count +%d", scenario.name, causes["SLIP"], causes["LOCK_LOST"], slips)
@@ -63,24 +67,47 @@ async def _run(dut, make_scenario, snr_db):
 
 @cocotb.test()
 async def slip_pi_wrapped_errors(dut):
-    """A pi slip whose first two pilot errors wrap to opposite signs is confirmed on two pilots and erases one interval."""
-    await _run(dut, lambda config, source, index: scenarios.pi_slip(config, source, index), CLEAN_SNR_DB)
+    """A half-turn slip whose first two pilot errors wrap to opposite signs erases only its own interval."""
+    await run_scenario(dut, scenarios.pi_slip)
 
 
 @cocotb.test()
-async def slip_quarter_third_pilot(dut):
-    """A pi/2 slip with two pilots near the decision edge is confirmed by the third and erases one interval."""
-    await _run(dut, lambda config, source, index: scenarios.quarter_slip_third_pilot(config, source, index),
-               CLEAN_SNR_DB)
+async def slip_quarter_edge_pilots(dut):
+    """A quarter-turn slip with its first two pilots near the decision edge is confirmed by the window of four."""
+    await run_scenario(dut, scenarios.quarter_slip_edge)
+
+
+@cocotb.test()
+async def slip_noise_on_second_pilot(dut):
+    """A quarter-turn slip whose second pilot reads offset 0: confirmed, and three intervals erased."""
+    await run_scenario(dut, scenarios.noise_on_second_pilot)
+
+
+@cocotb.test()
+async def slip_window_slides(dut):
+    """A wrong pilot ahead of a slip opens a window that does not confirm and slides onto the slip."""
+    await run_scenario(dut, scenarios.window_slides)
+
+
+@cocotb.test()
+async def slip_at_frame_end(dut):
+    """A slip ahead of pilot 124 is still open at the next training word, which confirms it."""
+    await run_scenario(dut, scenarios.frame_end_slip)
+
+
+@cocotb.test()
+async def suspect_exit_one_of_sixteen(dut):
+    """Wrong pilots 30 and 32: intervals 29 to 45 erased, the suspect state ends at one of sixteen."""
+    await run_scenario(dut, scenarios.suspect_exit)
 
 
 @cocotb.test()
 async def isolated_pilot_errors(dut):
     """Two wrong pilots in every eight near BER 1e-3: the intervals around them are erased, lock is never lost."""
-    await _run(dut, lambda config, source, index: scenarios.isolated_errors(config, source, index), NOISY_SNR_DB)
+    await run_scenario(dut, scenarios.isolated_errors, NOISY_SNR_DB)
 
 
 @cocotb.test()
 async def pilot_burst_loses_lock(dut):
-    """Ten wrong pilots in a row with changing offsets: every interval they bound is erased and lock is lost."""
-    await _run(dut, lambda config, source, index: scenarios.burst(config, source, index), CLEAN_SNR_DB)
+    """Ten wrong pilots in a row: every interval they bound is erased and lock is lost."""
+    await run_scenario(dut, scenarios.burst)

@@ -7,8 +7,8 @@ TOP_MODEL_FILES := dv/model/frame.py dv/model/fec.py dv/model/channel.py dv/mode
 
 TOP_TESTS := test-top
 
-.PHONY: test-top test-top-model test-top-reduced test-top-pilots test-top-ber test-top-ber-full test-top-penalty \
-	test-top-penalty-full model-ber coverage-top
+.PHONY: test-top test-top-model test-top-reduced test-top-pilots test-top-full test-top-ber test-top-ber-full \
+	test-top-penalty test-top-penalty-full model-ber coverage-top
 
 test-top: test-top-model test-top-reduced
 
@@ -18,9 +18,15 @@ test-top-model:
 test-top-reduced:
 	$(TOP_RUN) --module test_top --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
 
-# Slips and lock quality, each from a cold start; not in CI
+# Every slip and lock-quality scenario, each from a cold start; not in CI. It shares the reduced build
+# folder with test-top-reduced, so run the two one after the other.
 test-top-pilots:
 	$(TOP_RUN) --module test_top_pilots --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+# Cold start and locked link on the full-size build, with the acquisition time; not in CI. Coverage is
+# off here because the CI set measures it and it slows this build down.
+test-top-full:
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top --testcase link_static --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
 
 # BER curve of the floating-point model alone, with PDL after and ahead of the noise
 model-ber:
@@ -49,18 +55,15 @@ test-top-penalty-full:
 	SCV_RESULTS=$(abspath $(TOP_BUILD))/full/ber_results.json \
 	  $(TOP_RUN) --module test_top_ber --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
 
-# CI set with line and branch coverage, annotated sources and a summary. The simulator writes its
-# coverage file into the test folder, so it is moved to the build folder right after the run.
+# CI set with line and branch coverage, annotated sources and a summary per unit. Every run now measures
+# coverage, so this reuses the reduced build folder, whose coverage file the next run there replaces.
 coverage-top:
-	rm -f dv/top/coverage.dat $(TOP_BUILD)/coverage/coverage.dat
-	-$(TOP_RUN) --module test_top --build $(TOP_BUILD)/coverage -f rtl/scv_reduced.f --seed 1 --coverage
+	rm -f $(TOP_BUILD)/reduced/coverage.dat
+	-SCV_COVERAGE=1 $(TOP_RUN) --module test_top --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1 --coverage
 	mkdir -p $(TOP_BUILD)/coverage
-	mv dv/top/coverage.dat $(TOP_BUILD)/coverage/coverage.dat
-	verilator_coverage --annotate $(TOP_BUILD)/coverage/annotated --annotate-min 1 \
-	  --write-info $(TOP_BUILD)/coverage/coverage.info $(TOP_BUILD)/coverage/coverage.dat \
-	  | tee $(TOP_BUILD)/coverage/summary.txt
-	awk -F'[:,]' '/^DA:/{lines++; if ($$3 > 0) lines_hit++} \
-	  /^BRDA:/ && $$4 != "block" {branches++; if ($$5 > 0) branches_hit++} \
-	  END{printf "lines %d of %d (%.1f%%), branches %d of %d (%.1f%%)\n", lines_hit, lines, \
-	  lines ? 100 * lines_hit / lines : 0, branches_hit, branches, branches ? 100 * branches_hit / branches : 0}' \
-	  $(TOP_BUILD)/coverage/coverage.info | tee -a $(TOP_BUILD)/coverage/summary.txt
+	verilator_coverage --annotate $(TOP_BUILD)/coverage/annotated --annotate-min 1 $(TOP_BUILD)/reduced/coverage.dat
+	set -o pipefail; $(PYTHON) dv/sim/coverage_report.py $(TOP_BUILD)/reduced/coverage.dat | tee $(TOP_BUILD)/coverage/summary.txt
+
+# The coverage target merges every coverage file under the build folder, unit runs included
+COVERAGE_TESTS += coverage-top
+COVERAGE_REPORT = $(PYTHON) dv/sim/coverage_report.py --merge $(BUILD_DIR)/coverage.dat $(BUILD_DIR)
