@@ -138,6 +138,7 @@ module scv_top #(
       .clk(clk),
       .rst_n(rst_n),
       .in(demux_out.sink),
+      .samples(timing_out.monitor),
       .out(freq_out.source),
       .control(control.freq_est)
   );

@@ -7,8 +7,9 @@ detector measures what offset is left in the derotated symbols, and a second-ord
 measurement into the NCO frequency and a Doppler-rate register. The fine detector follows the
 shortest-path phase increments of chapter 2.7 of "Hardwareeffiziente Echtzeit-Signalverarbeitung für
 synchronen QPSK-Empfang", taken in the fourth-power domain for QPSK and in the square domain for BPSK.
-A coarse estimate from lag-one symbol products is exported for the supervisor. The 256-point FFT
-search is not built yet, and its load path into the NCO is defined below.
+A coarse estimate, taken from the T/2-lag autocorrelation of the timing-recovery samples, is exported
+so that it can later choose the alias of the FFT search. The 256-point FFT search is not built yet,
+and its load path into the NCO is defined below.
 
 The unit shifts no symbols between blocks, so its output lanes and tags equal its input lanes and
 tags. Its latency is ``FE_LAT`` = 8 cycles from ``in.valid`` to ``out.valid`` in every rate mode.
@@ -23,6 +24,10 @@ Ports
      - Use
    * - ``in`` (``scv_sym_if.sink``, SPS 1)
      - Equalized symbols, tag and flags. ``phase`` and ``decision`` are not used.
+   * - ``samples`` (``scv_sym_if.monitor``, SPS 2, ``SAMPLE_W``)
+     - T/2 sample pairs out of timing recovery with their own ``valid`` and flags (``sat``,
+       ``low_power``). ``tag``, ``phase`` and ``decision`` are not used. At the top level this is
+       ``timing_out``.
    * - ``out.data``
      - Derotated symbols, 10-bit two's complement.
    * - ``out.phase``
@@ -38,7 +43,7 @@ Ports
    * - ``control.cfg.freq_gain``
      - Loop gain exponent *g* (values below 4 are taken as 4).
    * - ``control.ctrl.freq_run``, ``hold``, ``cold_start``
-     - Loop control, see below.
+     - Loop control and the coarse window, see below.
    * - ``control.freq_offset``, ``doppler_rate``, ``coarse_freq``, ``freq_locked``
      - Readouts, see below.
    * - ``control.fft_done``
@@ -175,21 +180,114 @@ flag are cleared while ``freq_run`` is low, and *a*, the counter and the flag ar
 Coarse estimate
 ---------------
 
-Our input is one equalized symbol per lane, so the coarse estimate is taken from lag-one symbol
-products in the power domain. For lanes 1 to 8 of each polarization, the increment of the 9-bit power
-angle 256·\ *q*\ [0] + ϑ to the previous lane is reduced to 8 bits (bits 7 to 0 for QPSK, 8 to 1 for
-BPSK), rounded to 6 bits, and replaced by the unit phasor (round(31·cos), round(31·sin)) of that angle.
-Pairs with a flagged symbol are left out. The phasors are summed over 256 valid blocks, the window
-pauses during ``hold``, and ``cold_start`` restarts it. The angle of the sum comes from the same
-quadrant fold and a 1024-entry table over 5-bit mantissas. ``coarse_freq`` takes a quarter of that
-angle for QPSK (half for BPSK) in the units of ``freq_offset`` and is updated 4 cycles after each
-window closes.
+The coarse estimate is the angle of the T/2-lag autocorrelation of the samples out of timing recovery.
+Each T/2 sample is multiplied by the conjugate of the sample before it, and the products of both
+polarizations are summed over a window of 1,024 cycles. A rotation of 2π\ *f*\ ·T/2 = π\ *f*/Rs lies
+between neighboring samples, so the angle of the sum is π\ *f*/Rs. It is unambiguous to ±Rs and does not
+depend on the modulation. ±2.5 GHz is at most 0.33 Rs (at 7.68 GBd), well inside that range.
 
-This estimate is unambiguous only to ±Rs/8 (±Rs/4 for BPSK), the same range as the FFT. That covers
-±2.5 GHz at 30.72 GBd but not at 15.36 and 7.68 GBd, so it does not settle the alias choice there.
-The T/2-lag autocorrelation angle needs the sample pairs from timing recovery (the ``timing_out``
-stream of the top level), which this unit does not receive. Its quantization is about 2\ :sup:`−9` of
-the symbol rate (60 MHz at 30.72 GBd).
+The samples of one polarization form the sequence *x*\ (2\ *k* + *s*) = ``samples.data[p][k][s]``
+(lane *k*, *s* = 0 at the symbol point and 1 half a symbol later). Sample 0 of a block pairs with
+sample 1 of the last lane of the previous valid block, which is kept across bubbles. Every sample is
+first reduced to 7 bits, *r* = clip((*x* + 4) >>> 3, −63, 63) for I and Q, so the multipliers stay
+small. The product *r*\ (*n*)·conj(*r*\ (*n*−1)) uses three multipliers. With
+*r*\ (*n*) = *a* + *jb*, *c* = Re *r*\ (*n*−1) and *d* = −Im *r*\ (*n*−1), we form *a* + *b*, *d* − *c* and
+*c* + *d*, then *k*\ :sub:`1` = *c*\ (*a* + *b*), *k*\ :sub:`2` = *a*\ (*d* − *c*) and
+*k*\ :sub:`3` = *b*\ (*c* + *d*), and the product is (*k*\ :sub:`1` − *k*\ :sub:`3`) + *j*\ (*k*\ :sub:`1` + *k*\ :sub:`2`).
+A product is left out (taken as zero) when either of its samples belongs to a symbol with ``sat`` or
+``low_power`` set in that polarization, and the first product after reset is left out.
+
+The 4·LANES products of a block (260 at full size, 36 in the reduced build) are summed exactly in a
+tree that adds groups of four in its first three levels and pairs after them, so no stage holds more
+than two adds of up to 21 bits or one wider add. The full-size tree has six levels and the reduced one
+three. A 32-bit accumulator adds the tree output in every cycle of the window (zero in a cycle without
+a valid block). The window counts cycles, not blocks, so in the /2 and /4 modes it holds a half and a
+quarter of the products. The counter pauses during ``hold`` and blocks that arrive then are dropped.
+``cold_start`` clears the counter, the sum and the angle pipeline and sets ``coarse_freq`` to zero.
+
+The angle of the window sum (*X*, *Y*) is found without a divide. A quadrant fold gives *q* and
+non-negative (*m*, *n*) as in the fine detector (*X* > 0 and *Y* ≥ 0 take *q* = 0 with (*X*, *Y*),
+*X* ≤ 0 and *Y* > 0 take *q* = 1 with (*Y*, −\ *X*), *X* < 0 and *Y* ≤ 0 take *q* = 2 with (−\ *X*,
+−\ *Y*), and the rest take *q* = 3 with (−\ *Y*, *X*)). Both are shifted right by
+max(0, bit length of (*m* OR *n*) − 16). A CORDIC in vectoring mode then runs 14 steps from
+(*x*, *y*, *z*) = (*m*, *n*, 0) with 19-bit *x* and *y* and a 20-bit *z* in units of 2\ :sup:`−20` turn.
+Step *i* adds (*y* >>> *i*) to *x*, subtracts (*x* >>> *i*) from *y* and adds
+*A*\ :sub:`i` = round(2\ :sup:`20`·atan(2\ :sup:`−i`)/2π) to *z* when *y* ≥ 0, and does the opposite
+when *y* < 0. The lag angle is θ = (*q*·2\ :sup:`18` + *z*) mod 2\ :sup:`20`, read as a signed
+20-bit fraction of a turn.
+
+The offset in turns per symbol is twice the lag angle in turns, so ``coarse_freq`` = θ·2\ :sup:`5` in the
+units of ``freq_offset``. The 24-bit readout covers ±Rs/2, which holds ±2.5 GHz at every rate. A lag
+angle at or beyond a quarter turn (an offset of Rs/2 or more) reads as 0x7FFFFF or 0x800000 rather
+than wrapping to the other sign.
+
+.. list-table:: Coarse pipeline, in cycles after ``samples.valid``
+   :header-rows: 1
+
+   * - Cycle
+     - Register
+   * - 1
+     - Input register and exclusion flags
+   * - 2
+     - Reduced samples, pre-adds and history
+   * - 3
+     - Three products
+   * - 4
+     - Lag product or zero
+   * - 5 to 4 + *L*
+     - Tree levels (*L* = 6 full size, 3 reduced)
+   * - 5 + *L*
+     - Window sum
+   * - *w* + 1 to *w* + 3
+     - Fold, shift amount, shifted pair (*w* is the cycle in which the window closes)
+   * - *w* + 4 to *w* + 10
+     - CORDIC, two steps per stage
+   * - *w* + 11, *w* + 12
+     - Lag angle, ``coarse_freq``
+
+``coarse_freq`` therefore changes once every 1,024 cycles outside ``hold``, 12 cycles after the
+window closes. The resolution of the angle is about 2\ :sup:`−16` turn, far below the noise of one
+window.
+
+Bias
+~~~~
+
+For a band-limited signal the expected lag product is the integral of the received power spectrum
+times e\ :sup:`jπν/Rs`. Because we sum the products at both sample phases of every symbol, the cyclic
+part of the autocorrelation cancels and the timing phase does not matter. With the offset *f* the
+spectrum of the RRC signal is \|\ *P*\ (ν − *f*)\|\ :sup:`2`, which is symmetric about *f*, so the angle
+is exactly π\ *f*/Rs and roll-off 0.2 only lowers the magnitude of the sum (to about 0.63 of the signal
+power). A bias comes from anything that makes the received spectrum asymmetric about *f*.
+
+* A front-end low-pass whose edge lies inside the shifted band attenuates the outer edge of the
+  spectrum and pulls the estimate toward zero. The front end of the channel model is flat to 0.75 of
+  the full symbol rate and the shifted band reaches 0.6 Rs + 2.5 GHz = 0.68 Rs at 30.72 GBd, so it has
+  no effect there. At the lower rates the half-band decimators, not yet built, will set this edge.
+* The same low-pass colors the noise, whose T/2-lag correlation is then real and adds to the sum at
+  angle zero. This pulls the estimate toward zero by about (*N*\ :sub:`lag` / *S*\ :sub:`lag`)·sin(π\ *f*/Rs)
+  radians, so the bias grows with the offset and falls with the SNR.
+
+For a filter flat to 0.75 Rs and stopped from Rs, applied per symbol at every rate as in the test
+below, the expected bias computed from the spectra is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - *f*/Rs
+     - Noise-free
+     - Es/N0 10 dB
+   * - 0.081 (2.5 GHz at 30.72 GBd)
+     - 0
+     - −0.0035 Rs
+   * - 0.163 (2.5 GHz at 15.36 GBd)
+     - 0
+     - −0.0067 Rs
+   * - 0.326 (2.5 GHz at 7.68 GBd)
+     - −0.0054 Rs
+     - −0.0171 Rs
+
+Every entry is far below the Rs/8 that separates two aliases of the fourth-power FFT, so the coarse
+estimate picks the alias correctly even at this bias. The test below measures it.
 
 FFT load path
 -------------
@@ -228,7 +326,12 @@ Tests
 
 The testbench drives the unit and a cycle-accurate NumPy model written from this section in lockstep
 and compares every output in every cycle (``out`` data, tag, flags and phase when valid, and all
-readouts). The symbols are QPSK or BPSK with Gaussian noise. The reduced build runs in CI
+readouts). The symbols are QPSK or BPSK with Gaussian noise. The T/2 samples come from an RRC-shaped
+signal (roll-off 0.2) built on a grid of 4 points per symbol, with the offset and the noise applied
+ahead of a low-pass that is flat to 0.75 Rs and stopped from Rs at every rate, then taken at every
+second point and scaled to an RMS of 64 per component. At 30.72 GBd this is the front end of the
+channel model, and at the lower rates it stands in for the front end and the half-band decimators
+together. The sample and symbol blocks share one valid pattern. The reduced build runs in CI
 (``make test-freq_est``, LANES 9, same per-symbol offsets), and the full build has its own target
 (``make test-freq_est-full``, LANES 65).
 
@@ -239,7 +342,8 @@ readouts). The symbols are QPSK or BPSK with Gaussian noise. The reduced build r
      - What it checks besides the model
    * - ``pull_in_2ghz``
      - 2 GHz at 30.72 GBd, Es/N0 12 dB: lock within 1,500 cycles, mean error under 10 MHz and rms under
-       40 MHz over cycles 2,000 to 3,000, coarse estimate within 100 MHz
+       40 MHz over cycles 2,000 to 3,000, coarse estimate within Rs/32 (T/2 samples at the same
+       offset and Es/N0)
    * - ``doppler_ramp``
      - 100 MHz/s from 300 MHz: mean error under 5 MHz. Then 10 THz/s at 20 dB: mean *D* within 10% of
        the ramp and mean error under 2 MHz
@@ -255,17 +359,54 @@ readouts). The symbols are QPSK or BPSK with Gaussian noise. The reduced build r
    * - ``saturated_symbols``
      - 10% of symbols flagged and replaced by random values, lock within 1,500 cycles
    * - ``bpsk_square_domain``
-     - BPSK at 5 GHz (beyond the QPSK range), Es/N0 10 dB, lock and coarse estimate within 150 MHz
+     - BPSK at 5 GHz (beyond the QPSK range), Es/N0 10 dB, lock, and coarse estimate within Rs/32.
+       At this SNR and offset the T/2 estimate carries the expected bias of about −0.0067 Rs
+       (−206 MHz)
+
+The coarse bounds of 100 MHz and 150 MHz that ``pull_in_2ghz`` and ``bpsk_square_domain`` held for the
+earlier lag-one estimate are replaced by the Rs/32 tolerance, because the T/2 estimate carries the
+bias above and the noise of one window (about 0.001 Rs at full size and 0.003 Rs in the reduced
+build at 30.72 GBd).
    * - ``reset_mid_traffic``
      - Reset for 3 cycles in mid-traffic with blocks arriving in the first cycle after it
+   * - ``coarse_t2_offsets``
+     - Coarse estimate at −2.5, −1, 0, +1 and +2.5 GHz at 30.72 GBd and at ±2.5 GHz at 15.36 and
+       7.68 GBd (±0.163 Rs and ±0.326 Rs), Es/N0 12 dB, one window after a cold start, within Rs/32
+       of the true offset
+
+The tolerance of Rs/32 is a quarter of the Rs/8 within which the coarse estimate must lie to choose
+the alias of the fourth-power FFT. The errors measured by ``coarse_t2_offsets`` in the reduced build
+(one window each) were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol rate
+     - Offset
+     - Error
+   * - 30.72 GBd
+     - −2.5, −1, 0, +1, +2.5 GHz
+     - +43.5, +2.8, +0.8, −29.0, −153.3 MHz
+   * - 15.36 GBd
+     - −2.5, +2.5 GHz
+     - +43.2, −20.6 MHz
+   * - 7.68 GBd
+     - −2.5, +2.5 GHz
+     - +28.0, −50.4 MHz
+
+The largest error is 0.0066 Rs in the reduced build and 0.0129 Rs (+99.3 MHz at −2.5 GHz,
+7.68 GBd) in the full build. Most signs follow the bias toward zero, and the sizes agree with the bias
+table above within the noise of a single window.
 
 The checker ``scv_freq_est_checker`` asserts the valid latency, tag and flag pass-through, the shared
 output phase, zero decisions and ``fft_done``, that ``hold`` and a stopped loop freeze *F* (and
-*D*), and that ``cold_start`` clears the loop. A planted fault that ignored ``hold`` was caught by both
+*D*), and that ``cold_start`` clears the loop. For the coarse estimate it asserts that the window
+counter pauses during ``hold``, that a window closes after its last cycle, that ``coarse_freq``
+changes only when an angle leaves the pipeline, and that ``cold_start`` clears it. A planted fault that ignored ``hold`` was caught by both
 the model comparison and the assertion.
 
-All eight tests pass in both builds (about 50 s of simulation for the reduced build and 80 s for the
-full one, each after its build). The bit-exact comparison covers the loop trajectory, so the
-loop, lock and coarse readouts match the model exactly. Not run: the /2 and /4 modes at their own
-symbol rates with ±2.5 GHz offsets (which need the FFT and T/2 coarse estimate), synthesis and timing,
-and coverage.
+All nine tests pass in the reduced build (about 55 s of simulation after the build) and in the full
+build. The bit-exact
+comparison covers the loop trajectory and the coarse pipeline, so the loop, lock and coarse readouts
+match the model exactly. Not run: the full acquisition at the /2 and /4 symbol rates with ±2.5 GHz
+offsets (which needs the FFT search), and coverage.

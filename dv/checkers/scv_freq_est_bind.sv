@@ -19,5 +19,9 @@ bind scv_freq_est scv_freq_est_checker #(
     .frequency(u_loop.frequency),
     .doppler(u_loop.doppler),
     .freq_locked(control.freq_locked),
-    .fft_done(control.fft_done)
+    .fft_done(control.fft_done),
+    .window_count(u_coarse.window_count),
+    .window_done(u_coarse.window_done),
+    .angle_ready(u_coarse.post_done[CORDIC_STEPS/2+3]),
+    .coarse_freq(control.coarse_freq)
 );

@@ -24,7 +24,12 @@ module scv_freq_est_checker
     input logic [LOOP_W-1:0] frequency,
     input logic [RATE_W-1:0] doppler,
     input logic freq_locked,
-    input logic fft_done
+    input logic fft_done,
+
+    input logic [COARSE_WINDOW_W-1:0] window_count,
+    input logic window_done,
+    input logic angle_ready,
+    input logic [FREQ_W-1:0] coarse_freq
 );
 
   // Edges since reset, so that $past only reaches inputs taken after reset
@@ -85,9 +90,35 @@ module scv_freq_est_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cold_start |=> frequency == '0 && doppler == '0 && !freq_locked);
 
+  // Coarse estimate
+  window_paused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold && !cold_start |=> window_count == $past(
+      window_count
+  ) && !window_done);
+
+  window_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !hold && !cold_start && window_count == '1 |=> window_done && window_count == '0);
+
+  coarse_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cold_start && !angle_ready |=> coarse_freq == $past(
+      coarse_freq
+  ));
+
+  coarse_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> coarse_freq == '0);
+
   // Cover points
   locked_seen :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(freq_locked));
+
+  coarse_updated :
+  cover property (@(posedge clk) disable iff (!rst_n) angle_ready && !cold_start);
+
+  window_during_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) hold && window_count != '0);
 
   hold_while_locked :
   cover property (@(posedge clk) disable iff (!rst_n) hold && freq_locked);

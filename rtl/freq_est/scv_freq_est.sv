@@ -1,7 +1,7 @@
 // Frequency estimator and derotator. The NCO derotates every lane of each block, and a fine detector
 // measures the mean residual phase increment of the derotated symbols in the fourth-power (BPSK:
 // square) domain. A second-order loop turns that error into the NCO frequency and a Doppler-rate
-// register. A coarse estimate from lag-one symbol products is exported for the supervisor.
+// register. The coarse estimate comes from the T/2 samples of timing recovery and is exported.
 module scv_freq_est
   import scv_pkg::*;
   import scv_freq_pkg::*;
@@ -11,6 +11,7 @@ module scv_freq_est
     input logic clk,
     input logic rst_n,
     scv_sym_if.sink in,
+    scv_sym_if.monitor samples,
     scv_sym_if.source out,
     scv_ctrl_if.freq_est control
 );
@@ -75,9 +76,6 @@ module scv_freq_est
   assign out.decision = '0;
 
   // Fine detector
-  logic angle_valid;
-  logic [POLS-1:0][LANES-1:0][POWER_ANGLE_W-1:0] power_angle;
-  logic [POLS-1:0][LANES-1:0] angle_excluded;
   logic error_valid;
   logic signed [ERROR_W-1:0] error;
 
@@ -91,9 +89,6 @@ module scv_freq_est
       .in_flags(in_flags),
       .lane_phase(lane_phase),
       .modulation(control.cfg.modulation),
-      .angle_valid(angle_valid),
-      .power_angle(power_angle),
-      .angle_excluded(angle_excluded),
       .error_valid(error_valid),
       .error(error)
   );
@@ -131,10 +126,9 @@ module scv_freq_est
   ) u_coarse (
       .clk(clk),
       .rst_n(rst_n),
-      .angle_valid(angle_valid),
-      .power_angle(power_angle),
-      .angle_excluded(angle_excluded),
-      .modulation(control.cfg.modulation),
+      .sample_valid(samples.valid),
+      .sample_data(samples.data),
+      .sample_flags(samples.flags),
       .hold(control.ctrl.hold),
       .cold_start(control.ctrl.cold_start),
       .coarse_freq(control.coarse_freq)

@@ -42,11 +42,19 @@ package scv_freq_pkg;
   localparam int LOCK_COUNT_W = 7;
 
   // Coarse estimate
-  localparam int COARSE_LANES = 8;
-  localparam int COARSE_PHASOR_W = 6;
-  localparam int COARSE_BLOCKS_W = 8;
-  localparam int COARSE_ACC_W = 20;
-  localparam int COARSE_MANTISSA_W = 5;
+  localparam int COARSE_SAMPLE_W = 7;
+  localparam int COARSE_SAMPLE_SHIFT = 3;
+  localparam int COARSE_SAMPLE_MAX = 63;
+  localparam int COARSE_SUM_W = COARSE_SAMPLE_W + 1;
+  localparam int COARSE_TERM_W = 14;
+  localparam int COARSE_RADIX4_LEVELS = 3;
+  localparam int COARSE_WINDOW_W = 10;
+  localparam int COARSE_ACC_W = 32;
+  localparam int COARSE_NORM_W = 16;
+  localparam int COARSE_SHIFT_W = 5;
+  localparam int CORDIC_W = 19;
+  localparam int CORDIC_ANGLE_W = 20;
+  localparam int CORDIC_STEPS = 14;
 
   // Input to output, in cycles
   localparam int DEROTATOR_LAT = 8;

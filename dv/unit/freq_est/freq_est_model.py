@@ -10,8 +10,11 @@ SYM_MAX = 511
 SYM_MIN = -512
 DEROTATOR_LATENCY = 8
 ERROR_LATENCY = 10
-COARSE_BLOCK_LATENCY = 6
-COARSE_LANES = 8
+COARSE_SHIFT = 3
+COARSE_MAX = 63
+COARSE_WINDOW = 1024
+COARSE_ANGLE_LATENCY = 11
+CORDIC_STEPS = 14
 GAIN_MIN = 4
 LOCK_THRESHOLD = 1024
 UNLOCK_THRESHOLD = 4096
@@ -35,9 +38,7 @@ def quarter_angle(m, n):
 ROTATOR = [(round(2047 * math.cos(2 * math.pi * i / 1024)), round(2047 * math.sin(2 * math.pi * i / 1024)))
            for i in range(256)]
 FINE_ATAN = np.array([[quarter_angle(m, n) for n in range(16)] for m in range(16)], dtype=np.int64)
-COARSE_ATAN = [[quarter_angle(m, n) for n in range(32)] for m in range(32)]
-COARSE_PHASOR = np.array([(round(31 * math.cos(2 * math.pi * i / 64)), round(31 * math.sin(2 * math.pi * i / 64)))
-                          for i in range(64)], dtype=np.int64)
+CORDIC_ANGLE = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** 20) for i in range(CORDIC_STEPS)]
 RECIP = [0] + [round(65536 / n) for n in range(1, 256)]
 
 
@@ -63,9 +64,45 @@ def mantissa(value, both, bits):
     return (value >> shift) & ((1 << bits) - 1)
 
 
-def scalar_mantissa(value, both, bits):
-    shift = max(both.bit_length() - bits, 0)
-    return (value >> shift) & ((1 << bits) - 1)
+def coarse_tree_levels(lanes):
+    """Levels of the lag-product sum: groups of four for three levels, pairs after them."""
+    count, levels = 4 * lanes, 0
+    while count > 1:
+        count = (count + 3) >> 2 if levels < 3 else (count + 1) >> 1
+        levels += 1
+    return levels
+
+
+def reduce_samples(values):
+    return np.clip((values + (1 << (COARSE_SHIFT - 1))) >> COARSE_SHIFT, -COARSE_MAX, COARSE_MAX)
+
+
+def fold_scalar(x, y):
+    if x > 0 and y >= 0:
+        return 0, x, y
+    if x <= 0 and y > 0:
+        return 1, y, -x
+    if x < 0 and y <= 0:
+        return 2, -x, -y
+    return 3, -y, x
+
+
+def coarse_readout(x, y):
+    """coarse_freq from the window sum: fold, normalize to 16 bits, CORDIC, twice the lag angle."""
+    quadrant, m, n = fold_scalar(x, y)
+    shift = max((m | n).bit_length() - 16, 0)
+    x, y, z = m >> shift, n >> shift, 0
+    for i in range(CORDIC_STEPS):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + CORDIC_ANGLE[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - CORDIC_ANGLE[i]
+    angle = wrap((quadrant << 18) + z, 20)
+    if angle >= 1 << 18:
+        return 0x7FFFFF
+    if angle < -(1 << 18):
+        return 0x800000
+    return (angle << 5) & 0xFFFFFF
 
 
 class FreqEstModel:
@@ -96,17 +133,17 @@ class FreqEstModel:
         self.average_updated = False
         self.lock_count = 0
         self.freq_locked = False
-        self.coarse_line = deque([None] * (COARSE_BLOCK_LATENCY - 2))
-        self.block_reg = None
+        self.sample_reg = None
+        self.history = np.zeros((POLS, 2), dtype=np.int64)
+        self.history_usable = np.zeros(POLS, dtype=bool)
+        self.tree_line = deque([None] * (coarse_tree_levels(lanes) + 2))
+        self.tree_reg = None
         self.window_count = 0
-        self.sum_cos = 0
-        self.sum_sin = 0
+        self.sum_re = 0
+        self.sum_im = 0
         self.window_done = False
         self.window_vector = (0, 0)
-        self.fold_done = False
-        self.fold_vector = (0, 0, 0)
-        self.angle_done = False
-        self.angle_vector = (0, 0)
+        self.angle_line = deque([None] * COARSE_ANGLE_LATENCY)
         self.coarse_freq = 0
 
     # Visible state
@@ -165,34 +202,22 @@ class FreqEstModel:
         total = int(np.where(used, increment, 0).sum())
         return wrap(total * RECIP[count], 30)
 
-    def coarse_block(self, theta, odd, excluded, modulation):
-        power = (odd << 8) | theta
-        cos_sum = 0
-        sin_sum = 0
-        for p in range(POLS):
-            for k in range(1, COARSE_LANES + 1):
-                if excluded[p, k] or excluded[p, k - 1]:
-                    continue
-                difference = int(power[p, k] - power[p, k - 1]) & 0x1FF
-                increment = difference >> 1 if modulation == BPSK else difference & 0xFF
-                index = ((increment + 2) & 0xFF) >> 2
-                cos_sum += int(COARSE_PHASOR[index, 0])
-                sin_sum += int(COARSE_PHASOR[index, 1])
-        return cos_sum, sin_sum
-
-    @staticmethod
-    def fold_scalar(x, y):
-        if x > 0 and y >= 0:
-            return 0, x, y
-        if x <= 0 and y > 0:
-            return 1, y, -x
-        if x < 0 and y <= 0:
-            return 2, -x, -y
-        return 3, -y, x
+    def lag_block(self, data, excluded):
+        """Sum over both polarizations of each T/2 sample times the conjugate of the one before."""
+        points = reduce_samples(data).reshape(POLS, -1, 2)
+        point_excluded = np.repeat(excluded, 2, axis=1)
+        previous = np.concatenate([self.history[:, None, :], points[:, :-1, :]], axis=1)
+        previous_usable = np.concatenate([self.history_usable[:, None], ~point_excluded[:, :-1]], axis=1)
+        used = previous_usable & ~point_excluded
+        a, b = points[..., 0], points[..., 1]
+        c, d = previous[..., 0], -previous[..., 1]
+        self.history = points[:, -1, :].copy()
+        self.history_usable = ~excluded[:, -1]
+        return int(np.where(used, a * c - b * d, 0).sum()), int(np.where(used, a * d + b * c, 0).sum())
 
     # One clock edge
-    def step(self, valid, tag, data, flags, cfg, ctrl):
-        """Apply the inputs of this cycle and advance one clock."""
+    def step(self, valid, tag, data, flags, cfg, ctrl, samples=(False, None, None)):
+        """Apply the inputs of this cycle and advance one clock; samples is (valid, data, flags)."""
         rate, modulation, freq_gain = cfg
         freq_run, hold, cold_start = ctrl
         lanes = self.lanes
@@ -201,6 +226,8 @@ class FreqEstModel:
         new_out = None
         new_error = None
         new_block = None
+        if self.sample_reg is not None:
+            new_block = self.lag_block(*self.sample_reg)
         if self.in_reg is not None:
             in_tag, in_data, in_flags = self.in_reg
             lane_phase = (self.base_phase + self.lane_offset) & 0xFFFFFF
@@ -210,7 +237,6 @@ class FreqEstModel:
             new_out = (in_tag, out_data, in_flags, phase10)
             theta, odd = self.angles(in_data)
             new_error = ("v", self.fine_error(theta, odd, excluded, lane_phase, modulation))
-            new_block = self.coarse_block(theta, odd, excluded, modulation)
 
         # Loop registers
         run = freq_run and not hold
@@ -259,33 +285,26 @@ class FreqEstModel:
                     next_locked = True
 
         # Coarse window
-        block = self.block_reg
+        add = self.tree_reg if self.tree_reg is not None else (0, 0)
         next_window_count = self.window_count
-        next_sums = (self.sum_cos, self.sum_sin)
+        next_sums = (self.sum_re, self.sum_im)
         next_window_done = False
         next_window_vector = self.window_vector
-        if block is not None and not hold and self.window_count == 255:
-            next_window_vector = (wrap(self.sum_cos + block[0], 20), wrap(self.sum_sin + block[1], 20))
-        if block is not None and not hold:
-            next_window_count = (self.window_count + 1) & 0xFF
-            if self.window_count == 255:
+        if not hold:
+            next_window_count = (self.window_count + 1) % COARSE_WINDOW
+            if self.window_count == COARSE_WINDOW - 1:
+                next_window_vector = (wrap(self.sum_re + add[0], 32), wrap(self.sum_im + add[1], 32))
                 next_sums = (0, 0)
                 next_window_done = True
             else:
-                next_sums = (wrap(self.sum_cos + block[0], 20), wrap(self.sum_sin + block[1], 20))
-        next_fold_vector = self.fold_scalar(*self.window_vector)
-        quadrant, m, n = self.fold_vector
-        both = m | n
-        next_angle_vector = (quadrant, COARSE_ATAN[scalar_mantissa(m, both, 5)][scalar_mantissa(n, both, 5)])
-        next_coarse = self.coarse_freq
-        if self.angle_done:
-            angle = wrap((self.angle_vector[0] << 8) | self.angle_vector[1], 10)
-            next_coarse = angle << (13 if modulation == BPSK else 12)
-        next_fold_done = self.window_done
-        next_angle_done = self.fold_done
+                next_sums = (wrap(self.sum_re + add[0], 32), wrap(self.sum_im + add[1], 32))
+        self.angle_line.append(coarse_readout(*self.window_vector) if self.window_done else None)
+        angle = self.angle_line.popleft()
+        next_coarse = angle if angle is not None else self.coarse_freq
         if cold_start:
             next_window_count, next_sums, next_window_done = 0, (0, 0), False
-            next_fold_done, next_angle_done, next_coarse = False, False, 0
+            self.angle_line = deque([None] * COARSE_ANGLE_LATENCY)
+            next_coarse = 0
 
         # NCO
         nco = self.nco_freq()
@@ -301,17 +320,20 @@ class FreqEstModel:
         self.error_line.append(new_error)
         popped = self.error_line.popleft()
         self.error_reg = popped[1] if popped is not None else None
-        self.coarse_line.append(new_block)
-        self.block_reg = self.coarse_line.popleft()
+        self.tree_line.append(new_block)
+        self.tree_reg = self.tree_line.popleft()
         self.term_valid, self.proportional, self.integral = next_term_valid, next_proportional, next_integral
         self.update, self.frequency, self.doppler = next_update, next_frequency, next_doppler
         self.doppler_rate = next_rate
         self.average, self.average_updated = next_average, next_updated
         self.lock_count, self.freq_locked = next_count, next_locked
-        self.window_count, (self.sum_cos, self.sum_sin) = next_window_count, next_sums
+        self.window_count, (self.sum_re, self.sum_im) = next_window_count, next_sums
         self.window_done, self.window_vector = next_window_done, next_window_vector
-        self.fold_done, self.fold_vector = next_fold_done, next_fold_vector
-        self.angle_done, self.angle_vector = next_angle_done, next_angle_vector
         self.coarse_freq = next_coarse
         self.block_step, self.lane_offset, self.base_phase = next_step, next_offset, next_base
         self.in_reg = (tag, np.array(data, dtype=np.int64), np.array(flags, dtype=np.int64)) if valid else None
+        sample_valid, sample_data, sample_flags = samples
+        self.sample_reg = None
+        if sample_valid:
+            self.sample_reg = (np.array(sample_data, dtype=np.int64).reshape(POLS, self.lanes, 2, 2),
+                               (np.array(sample_flags, dtype=np.int64) & 0x3) != 0)

@@ -12,6 +12,11 @@ module scv_freq_est_tb
     input logic [POLS*LANES*IQ*SYM_W-1:0] in_data,
     input logic [POLS*LANES*FLAGS_W-1:0] in_flags,
 
+    input logic samples_valid,
+    input logic [TAG_W-1:0] samples_tag,
+    input logic [POLS*LANES*2*IQ*SAMPLE_W-1:0] samples_data,
+    input logic [POLS*LANES*FLAGS_W-1:0] samples_flags,
+
     input logic [1:0] cfg_rate,
     input logic cfg_modulation,
     input logic [3:0] cfg_freq_gain,
@@ -43,6 +48,11 @@ module scv_freq_est_tb
       .SPS(1),
       .W(SYM_W)
   ) sym_out ();
+  scv_sym_if #(
+      .LANES(LANES),
+      .SPS(2),
+      .W(SAMPLE_W)
+  ) sym_samples ();
   scv_ctrl_if control ();
 
   assign sym_in.valid = in_valid;
@@ -51,6 +61,13 @@ module scv_freq_est_tb
   assign sym_in.flags = in_flags;
   assign sym_in.phase = '0;
   assign sym_in.decision = '0;
+
+  assign sym_samples.valid = samples_valid;
+  assign sym_samples.tag = samples_tag;
+  assign sym_samples.data = samples_data;
+  assign sym_samples.flags = samples_flags;
+  assign sym_samples.phase = '0;
+  assign sym_samples.decision = '0;
 
   always_comb begin
     control.cfg = CFG_DEFAULT;
@@ -69,6 +86,7 @@ module scv_freq_est_tb
       .clk(clk),
       .rst_n(rst_n),
       .in(sym_in.sink),
+      .samples(sym_samples.monitor),
       .out(sym_out.source),
       .control(control.freq_est)
   );

@@ -7,15 +7,18 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from freq_channel import Channel, cadence_valid
+from freq_channel import Channel, SampleChannel, cadence_valid
 from freq_est_model import BPSK, QPSK, RATE_FULL, RATE_HALF, RATE_QUARTER, FreqEstModel
 
 SYM_W = 10
+SAMPLE_W = 10
 FLAGS_W = 8
 PHASE_W = 10
 CLOCK_NS = 2
 LANES_DEFAULT = 9
 FULL_RATE_BUBBLES = 1 / 65
+SYMBOL_RATE = {RATE_FULL: 30.72e9, RATE_HALF: 15.36e9, RATE_QUARTER: 7.68e9}
+COARSE_TOLERANCE = 1 / 32
 
 
 def pack(values, width):
@@ -56,7 +59,7 @@ class Bench:
         dut = self.dut
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         dut.rst_n.value = 0
-        self.drive(False, None, None)
+        self.drive(False, None, None, False, None, None)
         for _ in range(4):
             await RisingEdge(dut.clk)
         self.model.reset()
@@ -64,13 +67,18 @@ class Bench:
         dut.rst_n.value = 1
         self.model.step(False, self.tag, None, None, self.cfg, self.ctrl)
 
-    def drive(self, valid, data, flags):
+    def drive(self, valid, data, flags, sample_valid, sample_data, sample_flags):
         dut = self.dut
         dut.in_valid.value = int(valid)
         dut.in_tag.value = self.tag
         if valid:
             dut.in_data.value = pack(data, SYM_W)
             dut.in_flags.value = pack(flags, FLAGS_W)
+        dut.samples_valid.value = int(sample_valid)
+        dut.samples_tag.value = self.tag
+        if sample_valid:
+            dut.samples_data.value = pack(sample_data, SAMPLE_W)
+            dut.samples_flags.value = pack(sample_flags, FLAGS_W)
         rate, modulation, gain = self.cfg
         dut.cfg_rate.value = rate
         dut.cfg_modulation.value = modulation
@@ -102,8 +110,12 @@ class Bench:
             assert got == expected[name], f"cycle {self.cycle}: {name} {got:#x} expected {expected[name]:#x}"
         assert read(dut.fft_done) == 0, f"cycle {self.cycle}: fft_done"
 
-    async def run(self, cycles, channel=None, bubbles=FULL_RATE_BUBBLES, rng=None, control=None, reset=None):
-        """Run cycles with blocks from channel; control(cycle) may change cfg and ctrl before each cycle."""
+    async def run(self, cycles, channel=None, bubbles=FULL_RATE_BUBBLES, rng=None, control=None, reset=None,
+                  samples=None):
+        """Run cycles with blocks from channel and T/2 pairs from samples on the same valid pattern.
+
+        control(bench, cycle) may change cfg and ctrl before each cycle.
+        """
         dut = self.dut
         rng = rng or np.random.default_rng(17)
         for _ in range(cycles):
@@ -117,16 +129,20 @@ class Bench:
             await FallingEdge(dut.clk)
             if control:
                 control(self, self.cycle)
-            valid = channel is not None and cadence_valid(self.cfg[0], self.cycle, rng, bubbles)
+            block = cadence_valid(self.cfg[0], self.cycle, rng, bubbles)
+            valid = channel is not None and block
             data, flags = channel.block() if valid else (None, None)
+            sample_valid = samples is not None and block
+            sample_data, sample_flags = samples.block() if sample_valid else (None, None)
             in_reset = reset is not None and reset(self.cycle)
             dut.rst_n.value = 0 if in_reset else 1
-            self.drive(valid, data, flags)
+            self.drive(valid, data, flags, sample_valid, sample_data, sample_flags)
             if in_reset:
                 self.model.reset()
             else:
-                self.model.step(valid, self.tag, data, flags, self.cfg, self.ctrl)
-            if valid:
+                self.model.step(valid, self.tag, data, flags, self.cfg, self.ctrl,
+                                samples=(sample_valid, sample_data, sample_flags))
+            if valid or sample_valid:
                 self.tag = (self.tag + 1) & 0xFF
             if channel:
                 channel.tick()
@@ -145,6 +161,12 @@ class Bench:
         return np.mean(error) * symbol_rate / 1e6, np.sqrt(np.mean(error ** 2)) * symbol_rate / 1e6
 
 
+def coarse_turns(bench):
+    """coarse_freq as a signed offset in turns per symbol."""
+    value = bench.model.coarse_freq
+    return (value - (1 << 24) if value >> 23 else value) / 2.0 ** 24
+
+
 def per_symbol_offset_hz(hz_at_full_rate, rate):
     """The same offset in turns per symbol, as Hz at another symbol rate."""
     return hz_at_full_rate / {RATE_FULL: 1, RATE_HALF: 2, RATE_QUARTER: 4}[rate]
@@ -156,14 +178,16 @@ async def pull_in_2ghz(dut):
     bench = Bench(dut)
     await bench.start()
     channel = Channel(bench.lanes, seed=1, offset_hz=2e9, esn0_db=12.0)
-    await bench.run(3000, channel)
+    samples = SampleChannel(bench.lanes, seed=1, offset_per_symbol=2e9 / 30.72e9, esn0_db=12.0)
+    await bench.run(3000, channel, samples=samples)
     lock = bench.lock_cycle()
     assert lock is not None and lock < 1500, f"locked at {lock}"
     mean, rms = bench.tracking(2000, 3000, 30.72e9)
     dut._log.info("lock at cycle %s, residual mean %.2f MHz rms %.2f MHz", lock, mean, rms)
     assert abs(mean) < 10 and rms < 40
-    coarse = bench.model.coarse_freq / 2.0 ** 24 * 30.72e9
-    assert abs(coarse - 2e9) < 100e6, f"coarse {coarse / 1e6:.1f} MHz"
+    coarse = coarse_turns(bench) * 30.72e9
+    dut._log.info("coarse %.1f MHz", coarse / 1e6)
+    assert abs(coarse - 2e9) < COARSE_TOLERANCE * 30.72e9, f"coarse {coarse / 1e6:.1f} MHz"
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -280,13 +304,15 @@ async def bpsk_square_domain(dut):
     bench.cfg = (RATE_FULL, BPSK, 6)
     await bench.start()
     channel = Channel(bench.lanes, seed=11, offset_hz=5e9, esn0_db=10.0, modulation=1)
-    await bench.run(2500, channel)
+    samples = SampleChannel(bench.lanes, seed=11, offset_per_symbol=5e9 / 30.72e9, esn0_db=10.0, modulation=1)
+    await bench.run(2500, channel, samples=samples)
     lock = bench.lock_cycle()
     assert lock is not None and lock < 2000
     mean, _ = bench.tracking(2000, 2500, 30.72e9)
     assert abs(mean) < 10
-    coarse = bench.model.coarse_freq / 2.0 ** 24 * 30.72e9
-    assert abs(coarse - 5e9) < 150e6, f"coarse {coarse / 1e6:.1f} MHz"
+    coarse = coarse_turns(bench) * 30.72e9
+    dut._log.info("coarse %.1f MHz", coarse / 1e6)
+    assert abs(coarse - 5e9) < COARSE_TOLERANCE * 30.72e9, f"coarse {coarse / 1e6:.1f} MHz"
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -299,3 +325,30 @@ async def reset_mid_traffic(dut):
     assert bench.lock_cycle(since=703) is None or bench.lock_cycle(since=703) > 703
     await bench.run(600, channel)
     assert bench.lock_cycle(since=703) is not None
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def coarse_t2_offsets(dut):
+    """T/2-lag estimate at -2.5 to +2.5 GHz at 30.72 GBd and at +-2.5 GHz at 15.36 and 7.68 GBd."""
+    bench = Bench(dut)
+    await bench.start()
+    cases = [(RATE_FULL, hz) for hz in (-2.5e9, -1e9, 0.0, 1e9, 2.5e9)]
+    cases += [(rate, hz) for rate in (RATE_HALF, RATE_QUARTER) for hz in (-2.5e9, 2.5e9)]
+    worst = 0.0
+    for index, (rate, hz) in enumerate(cases):
+        bench.cfg = (rate, QPSK, 6)
+        offset = hz / SYMBOL_RATE[rate]
+        samples = SampleChannel(bench.lanes, seed=20 + index, offset_per_symbol=offset, esn0_db=12.0)
+        start = bench.cycle
+
+        def restart(b, cycle, start=start):
+            b.ctrl = (True, False, cycle < start + 16)
+
+        # One full window after the cold start, then the angle pipeline
+        await bench.run(16 + 1024 + 20, samples=samples, bubbles=0.0, control=restart)
+        error = coarse_turns(bench) - offset
+        worst = max(worst, abs(error))
+        dut._log.info("%.2f GBd, %+.1f GHz: error %+.4f Rs (%+.1f MHz)", SYMBOL_RATE[rate] / 1e9, hz / 1e9,
+                      error, error * SYMBOL_RATE[rate] / 1e6)
+        assert abs(error) < COARSE_TOLERANCE, f"coarse error {error:.4f} Rs at {hz / 1e9} GHz, rate mode {rate}"
+    dut._log.info("largest coarse error %.4f Rs", worst)
