@@ -130,8 +130,9 @@ First review
        7.68 GBd.
      - high
      - The alias is chosen by a coarse T/2-lag estimate unambiguous to ±Rs.
-     - Not built: the coarse estimate is taken from lag-one symbol products and covers ±Rs/8 only
-     - open, listed as a known issue
+     - ``test-freq_est`` (``coarse_t2_offsets``: ±2.5 GHz at each symbol rate, within Rs/32); cold
+       acquisition at ±2.5 GHz needs the FFT search, which is not built
+     - coarse estimate built and passes; alias choice not built
    * - DR-14
      - The fourth-power tone vanishes before polarization demultiplexing for some states.
      - medium
