@@ -402,6 +402,7 @@ class FrameModel:
         by_cycle = {b["cycle"]: b for b in blocks}
         outputs = []
         next_output = 0
+        self.status_trace = []
         for cycle in range(blocks[-1]["cycle"] + CHAIN_STAGE + 2):
             # chain stage
             frame_run, frame_warm = controls(cycle)
@@ -416,6 +417,7 @@ class FrameModel:
                     self.next_block = (block["number"] + 1) % 256
             elif block is not None:
                 realign = self.chain_block(block, frame_warm)
+            self.status_trace.append((int(self.state == "locked"), self.swap))
             # input side
             b = by_cycle.get(cycle)
             if b is not None:

@@ -46,6 +46,7 @@ class Bench:
         self.cycle = 0
         self.events = {}
         self.locked_trace = []
+        self.status_trace = []
 
     async def start(self):
         self.dut.rst_n.value = 0
@@ -87,6 +88,7 @@ class Bench:
         self.events = {"slip": 0, "lost": 0, "boundary": 0, "pilot": [0, 0], "error": [0, 0], "count": [0, 0],
                        "error_count": [0, 0]}
         self.locked_trace = []
+        self.status_trace = []
         assert last < WATCHDOG, "watchdog"
         for cycle in range(last):
             run, warm = controls(cycle)
@@ -123,6 +125,7 @@ class Bench:
                 self.events["count"][p] += (int(dut.pilot_count.value) >> (2 * p)) & 3
                 self.events["error_count"][p] += (int(dut.pilot_error_count.value) >> (2 * p)) & 3
             self.locked_trace.append(int(dut.frame_locked.value))
+            self.status_trace.append((int(dut.frame_locked.value), int(dut.pol_swap.value)))
             await FallingEdge(dut.clk)
         dut.in_valid.value = 0
         model = FrameModel(lanes, bpsk=bpsk, miss_limit=miss_limit)
@@ -507,3 +510,18 @@ async def test_lock_loss_count(dut):
     assert all((1, k) not in erased for k in range(70, 126)), "frame 1 lost its lock"
     # the stream ends before the last intervals of frame 2 leave the full build
     assert all((2, k) in erased for k in range(60, 120)), "frame 2 kept its lock"
+
+
+@cocotb.test()
+async def test_status_after_reset(dut):
+    """frame_locked and pol_swap follow the model in every cycle, from reset through a swapped lock,
+    a reset while locked and a straight lock after it."""
+    bench = Bench(dut)
+    await bench.start()
+    for seed, swap in ((17, True), (18, False)):
+        _, _, model, _, _ = await scenario(dut, seed, frames=2.2, bench=bench, swap=swap, offsets=(1, 3))
+        assert model.locks >= 1 and bench.status_trace[-1] == (1, int(swap))
+        length = min(len(bench.status_trace), len(model.status_trace))
+        for cycle in range(length):
+            assert bench.status_trace[cycle] == model.status_trace[cycle], (
+                f"cycle {cycle}: locked, swap {bench.status_trace[cycle]} expected {model.status_trace[cycle]}")

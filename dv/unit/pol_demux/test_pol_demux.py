@@ -385,3 +385,34 @@ def output_sinr(bench, sent, lanes, blocks=100):
             best = value if best is None else max(best, value)
         result.append(round(float(best), 1))
     return result
+
+
+
+@cocotb.test()
+async def test_reseed_restarts_convergence(dut):
+    """A re-seed while converged must count 16 fresh periods before cma_converged returns."""
+    bench = Bench(dut, 61)
+    await bench.start()
+
+    # Seed 0 already separates an identity channel at the CMA radius. With adaptation off the taps
+    # stay on the seed, so every period passes.
+    channel = stim.Channel(bench.rng, None, snr_db=25, amplitude=256.0)
+    bench.ctrl.update(cma_step=steps_for(bench)[0], eq_run=0)
+    await drive(bench, channel, 400, bubble_rate=0.05)
+    assert bench.model.conv_count == model.CONV_PERIODS, "not converged before the re-seed"
+
+    for _ in range(2):
+        bench.ctrl.update(eq_reseed=1, eq_seed=0)
+        await drive(bench, channel, 1)
+        bench.ctrl['eq_reseed'] = 0
+        converged = []
+        for cycle in range(400):
+            entry = None
+            if cycle % 2 == 0:
+                entry = bench.block(channel.samples(bench.lanes)[0])
+            shown = await bench.run_cycle(entry)
+            converged.append(shown['cma_converged'])
+        assert 1 in converged, "cma_converged did not return after the re-seed"
+        first = converged.index(1)
+        assert first >= model.CONV_PERIODS * model.PERIOD, f"converged {first} cycles after the re-seed"
+    bench.report("reseed")

@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from rate_adapter_model import LANES, RateAdapterModel
+from rate_adapter_model import LANES, RateAdapterModel, block_power, log_power
 
 SAMPLE_W = 10
 MAX_CYCLES = int(os.environ.get("SCV_TIMEOUT_CYCLES", "20000"))
@@ -283,3 +283,47 @@ async def test_reset_and_first_cycle(dut):
     for _ in range(100):
         await bench.cycle(*gaussian(rng, par, 40.0), valid=rng.random() < 0.8)
     assert bench.checked > 150
+
+
+def level_block(rng, par, power):
+    """Random-sign block of one constant magnitude, the smallest whose model power equals `power`."""
+    zero = np.zeros((LANES, par), dtype=bool)
+    for magnitude in range(1, 512):
+        data = np.full((LANES, par), magnitude, dtype=np.int64)
+        if block_power(data, zero, par) == power:
+            signs = np.where(rng.random((LANES, par)) < 0.5, -1, 1)
+            return data * signs, zero
+    raise AssertionError(f"no constant-magnitude block has power {power}")
+
+
+@cocotb.test()
+async def test_settle_tolerance_edges(dut):
+    """From a cold gain, blocks 16 steps off target give |e| = 1024 at the first update, which counts
+    toward settled; 17 steps off give 1088, which does not."""
+    rng = np.random.default_rng(27)
+    bench = Bench(dut)
+    par = bench.par
+    await bench.reset()
+    await bench.idle(4)
+    target_power = log_power(bench.agc_target ** 2, 0)
+
+    # Updates needed before settled: the first one counts only when |e| <= 1024
+    for offset, updates in ((16, 8), (-16, 8), (17, 9), (-17, 9)):
+        bench.cold_start = 1
+        await bench.idle(1)
+        bench.cold_start = 0
+        await bench.idle(14)
+        start = len(bench.outputs)
+        data, sat = level_block(rng, par, target_power + offset)
+        for _ in range(40):
+            await bench.cycle(data, sat)
+        await bench.idle(20)
+
+        # settled shows two cycles after the power of the block that completes the run
+        trace = bench.outputs[start:]
+        power_cycles = [i for i, o in enumerate(trace) if o["power_valid"]]
+        assert all(trace[i]["power"] == target_power + offset for i in power_cycles)
+        first = next(i for i, o in enumerate(trace) if o["settled"])
+        assert first == power_cycles[updates - 1] + 2, (
+            f"offset {offset}: settled in cycle {first}, expected after update {updates}")
+        assert all(o["settled"] for o in trace[first:]), f"offset {offset}: settled dropped"
