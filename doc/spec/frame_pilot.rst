@@ -326,8 +326,10 @@ Test                                What it checks
 ``test_slip_at_frame_end``          Slips in intervals 122, 124 and 125 decided by the training word
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots
 ``test_lock_loss_count``            7 of 16 unexplained keep the lock, 8 of 16 lose it
+``test_status_after_reset``         ``frame_locked`` and ``pol_swap`` against the model in every cycle
+                                    through a swapped lock, a reset and a straight lock
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. Both end with 21 passed and 1 failed
+runs the full build and is not part of CI. Both end with 22 passed and 1 failed
 (``test_slip_back_between_pilots``).

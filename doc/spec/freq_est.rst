@@ -363,16 +363,17 @@ together. The sample and symbol blocks share one valid pattern. The reduced buil
        At this SNR and offset the T/2 estimate carries the expected bias of about −0.0067 Rs
        (−206 MHz)
 
-The coarse bounds of 100 MHz and 150 MHz that ``pull_in_2ghz`` and ``bpsk_square_domain`` held for the
-earlier lag-one estimate are replaced by the Rs/32 tolerance, because the T/2 estimate carries the
-bias above and the noise of one window (about 0.001 Rs at full size and 0.003 Rs in the reduced
-build at 30.72 GBd).
    * - ``reset_mid_traffic``
      - Reset for 3 cycles in mid-traffic with blocks arriving in the first cycle after it
    * - ``coarse_t2_offsets``
      - Coarse estimate at −2.5, −1, 0, +1 and +2.5 GHz at 30.72 GBd and at ±2.5 GHz at 15.36 and
        7.68 GBd (±0.163 Rs and ±0.326 Rs), Es/N0 12 dB, one window after a cold start, within Rs/32
        of the true offset
+
+The coarse bounds of 100 MHz and 150 MHz that ``pull_in_2ghz`` and ``bpsk_square_domain`` held for the
+earlier lag-one estimate are replaced by the Rs/32 tolerance, because the T/2 estimate carries the
+bias above and the noise of one window (about 0.001 Rs at full size and 0.003 Rs in the reduced
+build at 30.72 GBd).
 
 The tolerance of Rs/32 is a quarter of the Rs/8 within which the coarse estimate must lie to choose
 the alias of the fourth-power FFT. The errors measured by ``coarse_t2_offsets`` in the reduced build

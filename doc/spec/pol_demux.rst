@@ -225,21 +225,23 @@ slot returned by the testbench 32 cycles after our output with the lane mapping 
 asserts the fixed latency, the tag, the cadence, that every DD pair's window tag and lane equal the
 error's, the constraint after CMA updates, and that the unbuilt detector outputs stay low.
 
-=============================== ===============================================================
-Test                            What it covers
-=============================== ===============================================================
-test_cma_bubbles                CMA at full rate with random bubbles and saturation flags
-test_dd_cadence_full            CMA then DD at full rate with bubbles
-test_dd_cadence_half            CMA then DD in the /2 cadence
-test_dd_cadence_quarter         CMA then DD in the /4 cadence
-test_control                    hold, eq_run low, reseed with every seed, cold start, steps
-test_reset_mid_traffic          rst_n in mid-traffic and a block in the first cycle after it
-test_convergence                3 dB PDL and an arbitrary Jones matrix, CMA then DD
-=============================== ===============================================================
+================================== ===============================================================
+Test                               What it covers
+================================== ===============================================================
+test_cma_bubbles                   CMA at full rate with random bubbles and saturation flags
+test_dd_cadence_full               CMA then DD at full rate with bubbles
+test_dd_cadence_half               CMA then DD in the /2 cadence
+test_dd_cadence_quarter            CMA then DD in the /4 cadence
+test_control                       hold, eq_run low, reseed with every seed, cold start, steps
+test_reset_mid_traffic             rst_n in mid-traffic and a block in the first cycle after it
+test_convergence                   3 dB PDL and an arbitrary Jones matrix, CMA then DD
+test_reseed_restarts_convergence   A re-seed while converged clears the count, and
+                                   cma_converged returns only after 16 new periods
+================================== ===============================================================
 
 The make target ``test-pol_demux`` runs the reduced build (9 lanes, G = 2), where the tests use
 ``cma_step`` = 6 and ``dd_step`` = 7 so that the loop moves as fast in cycles as the full build does
-at the defaults. All seven tests pass with every output block and every tap update equal to the
+at the defaults. All eight tests pass with every output block and every tap update equal to the
 model. In the convergence test (arbitrary Jones matrix, 3 dB PDL, 20 dB SNR) the outputs reach
 19.0 and 13.7 dB SINR after 2,500 cycles of CMA, the second one limited by the constraint, and
 18.9 and 21.1 dB after 2,500 cycles of DD. The full build has been linted but not simulated, and

@@ -158,10 +158,13 @@ test_low_power_flag              Flag on every sample of exactly the blocks belo
 test_clipped_burst_after_fade    A full-scale clipped burst after a fade reads 288, never
                                  low power, the fade blocks are flagged
 test_reset_and_first_cycle       Random start, reset under traffic, block in the first cycle
+test_settle_tolerance_edges      Blocks 16 and 17 power steps either side of the target from
+                                 a cold gain: an error of 1024 counts toward settled, 1088
+                                 does not
 ================================ ========================================================
 
-All six tests run in CI on the reduced build (``make test-rate_adapter``, under a minute with
-the build), and all six pass. The power and step tests run on the full-size build outside CI
+All seven tests run in CI on the reduced build (``make test-rate_adapter``, under a minute with
+the build), and all seven pass. The power and step tests run on the full-size build outside CI
 (``make test-rate_adapter-full``, about a minute), and both pass. Line and branch coverage has
 not been measured yet.
 

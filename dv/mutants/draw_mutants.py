@@ -97,6 +97,7 @@ def write_table(rows):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, default=None, help="control rows, the rest datapath")
     parser.add_argument("--salt", default="draw1")
     args = parser.parse_args()
 
@@ -121,7 +122,7 @@ def main():
                     picked.append(by_unit[unit].pop(0))
         return picked
 
-    half = args.count // 2
+    half = args.count // 2 if args.control is None else args.control
     drawn = spread(control, half, args.salt + "-control") + spread(data, args.count - half, args.salt + "-data")
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for unit, file, number, kind, text in drawn:
