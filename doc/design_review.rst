@@ -42,7 +42,7 @@ First review
      - ``test-frame_pilot`` (``test_slip_mid_interval``, ``test_slip_and_back``,
        ``test_isolated_pilot_errors``, ``test_slip_on_block_boundary``, ``test_consecutive_slips``,
        ``test_phase_jump``)
-     - passes in the unit testbench; top-level ``test-top-pilots`` not yet run on a locked chain
+     - passes in the unit testbench and in ``test-top-pilots`` on the locked chain
    * - DR-03
      - The DD error paired with the equalizer window by a fixed cycle delay was paired with the wrong
        window after every bubble, because the phase estimator sends its last 8 lanes with the next
@@ -68,7 +68,8 @@ First review
        fed a stage ahead.
      - Synthesis of every unit at the slow corner (``make synth-unit``) and of the whole block
        (``make synth``)
-     - see the README for the figures run so far
+     - every unit meets by the synthesis estimate except the frame unit (114 ps short), see the
+       README
    * - DR-06
      - A register reset mid-frame at 7.68 GBd returned the running mode to its defaults, and a
        histogram read right after ``rst_n`` returned old counts.
@@ -77,7 +78,7 @@ First review
        window answers with an error until its clear sweep is done.
      - ``test-regs`` (``register_reset_in_traffic``, ``first_access_after_reset``),
        ``test-supervisor`` (``commit_rules``), ``test-top`` (``register_reset_in_traffic``)
-     - unit tests pass; top-level test needs a locked chain
+     - passes
    * - DR-07
      - A clipped burst read as zero power and raised loss of signal. A fade that returned 7 dB weaker
        never cleared. A fade during a cold start was not seen.
@@ -94,7 +95,7 @@ First review
      - Lock quality from unexplained pilots, low-power flags erased before loss of signal, and the
        interval erasure rule. Refined by C1 and C1-1 below.
      - ``test-frame_pilot`` (``test_burst_loses_lock``, ``test_suspect_exit``); a top-level test of
-       the short fade is not written yet
+       the short fade is not written yet (fade handling is not built)
      - unit tests pass; residual listed as a known issue
    * - DR-09
      - Loops that update per valid block take 2 or 4 times longer at the lower rates, so warm
@@ -103,15 +104,16 @@ First review
      - Loops designed in cycles, warm frame lock on one training word, CMA with the orthogonality
        constraint on the Y filter, room for one re-seed.
      - ``test-pol_demux`` (cadence tests), ``test-freq_est`` (``cadences_and_bubbles``); the
-       acquisition-time tests on the full build are not written yet
-     - unit tests pass; targets not measured
+       cold start on the full build in ``test-top-full`` (2,405 cycles against 32,768); warm
+       reacquisition is not built
+     - cold start measured; warm target not measured
    * - DR-10
      - The phase estimator alone costs 0.48 dB at N = 4, and PDL ahead of the noise costs an ideal
        receiver up to 1.15 dB, leaving no room within 0.8 dB.
      - high
      - Penalty measured at N = 8; noise added at the receiver input ahead of the PDL element.
      - ``test-top-penalty``
-     - not yet run on a locked chain
+     - 0.39 dB above theory and 0.09 dB below the model
    * - DR-11
      - Saturation flags ORed over every tap erased 0.4% of symbols at full rate for harmless clips.
      - medium
@@ -194,7 +196,7 @@ Second review
      - medium
      - The commit copies the shadow registers into a pending set in the datapath.
      - ``test-supervisor`` (``commit_rules``), ``test-top`` (``commit_pending_rules``)
-     - fixed in the unit; top-level test needs a locked chain
+     - fixed; passes in the unit and at the top level
 
 Review of the changes
 ---------------------
@@ -223,8 +225,8 @@ Review of the changes
      - high
      - Take the returned reference from the first block without saturated samples and track it
        both ways until lock; the floor test is a level.
-     - ``test-supervisor``
-     - see the supervisor section
+     - ``test-supervisor`` (``weaker_return_clipped``, ``clipped_burst_in_lock``)
+     - fixed
    * - C3-1
      - A power rise after ``rst_n`` started a warm attempt from a saved copy that was never written.
      - medium
@@ -257,20 +259,21 @@ Review of the changes
      - high
      - Decide on four pilots with an argmax over the offset and a threshold of twice the largest
        residual difference.
-     - ``test-frame_pilot`` (``test_window_threshold``, ``test_noise_on_second_pilot``)
-     - see the frame unit section
+     - ``test-frame_pilot`` (``test_window_threshold``, ``test_noise_on_second_pilot``),
+       ``test-top-pilots``
+     - fixed
    * - C5-2
      - No outcome was defined when neither rule decided.
      - medium
      - The window slides to the next disagreeing pilot.
-     - ``test-frame_pilot`` (``test_window_slides``)
-     - see the frame unit section
+     - ``test-frame_pilot`` (``test_window_slides``), ``test-top-pilots``
+     - fixed
    * - C5-3
      - A slip late in a frame needed pilots beyond the frame end.
      - medium
      - The next training word decides a pending offset.
-     - ``test-frame_pilot`` (``test_slip_at_frame_end``)
-     - see the frame unit section
+     - ``test-frame_pilot`` (``test_slip_at_frame_end``), ``test-top-pilots``
+     - fixed
    * - C6-1
      - A commit in the same cycle as the boundary load could be lost.
      - medium
@@ -283,22 +286,25 @@ Review of the changes
      - medium
      - Load from the last committed set at ``rst_n`` release; PSLVERR for a commit while ``rst_n``
        is low.
-     - ``test-regs``, ``test-supervisor``
-     - see the supervisor section
+     - ``test-regs`` (``committed_set``), ``test-supervisor`` (``commit_and_resets``),
+       ``test-top`` (``datapath_reset_in_traffic``)
+     - fixed
    * - C6-3
      - Lock lost while a commit was pending either never applied it or cut a frame short.
      - medium
      - Apply at the end of the frame in progress, or at once if none is in progress.
-     - ``test-supervisor``
-     - see the supervisor section
+     - ``test-supervisor`` (``lock_lost_while_pending``)
+     - fixed
    * - C6-4
      - A single-cycle load at the frame unit's input switched units ahead of and behind it at
        different symbols, so a decoding change could decode a frame tail in the wrong mode.
      - medium
      - Decoding fields switch with the frame's first symbol in each unit; a mode change cold start
        waits for the frame's last word to leave.
-     - ``test-supervisor``
-     - see the supervisor section
+     - ``test-supervisor`` (``rate_change_mid_frame``, ``mode_change_inside_drain``), formal
+       ``supervisor/mode_dwell``
+     - fixed in the supervisor; the switch of decoding fields with the frame's first symbol waits
+       for differential decoding and BPSK
    * - C7
      - Two figures given for the new channel could not be reproduced.
      - low
