@@ -20,7 +20,7 @@ define FORMAL_RULE
 .PHONY: formal-$(1)-$(2)
 formal-$(1)-$(2):
 	@mkdir -p $(FORMAL_DIR)
-	@$(SBY) -f --prefix $(FORMAL_DIR)/$(1) dv/formal/scv_$(1).sby $(2) \
+	@$(SBY) -f -d $(FORMAL_DIR)/$(1)_$(2) dv/formal/scv_$(1).sby $(2) \
 	  > $(FORMAL_DIR)/$(1)_$(2).log 2>&1 || { tail -n 20 $(FORMAL_DIR)/$(1)_$(2).log; exit 1; }
 	@grep -h "DONE" $(FORMAL_DIR)/$(1)_$(2).log
 endef
