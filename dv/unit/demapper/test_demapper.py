@@ -189,6 +189,23 @@ async def test_llr_qpsk(dut):
 
 
 @cocotb.test()
+async def test_full_scale_negative(dut):
+    """Components at -512 under every quarter turn, where the turned value needs the full width."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(8)
+    count = int(1.3 * FRAME_LEN) // bench.lanes
+    blocks = make_blocks(rng, bench.lanes, count, amplitude=511)
+    for block in blocks:
+        for key in ("re", "im"):
+            block[key][rng.random(block[key].shape) < 0.3] = -512
+    cycles = cadence(rng, count)
+    words, expected = await bench.run(blocks, cycles, (20, 5), False)
+    compare(words, expected)
+    assert words
+
+
+@cocotb.test()
 async def test_llr_bpsk(dut):
     """BPSK: one LLR from the in-phase part, the second LLR 0."""
     bench, words = await scenario(dut, 2, bpsk=True, scales=(120, 255))

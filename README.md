@@ -72,8 +72,9 @@ Figures from the runs named; the reduced build unless stated. SNR is Es/N0 per p
 | Cold start to the first frame_start, full build (ADC_PAR 128), static channel at 14 dB | 2,405 cycles | 32,768 cycles | `make test-top-full` |
 | Cold start to the first frame_start, reduced build | 7,360 cycles | (budgets are measured on the full build) | `make test-top-reduced` |
 | Slip containment in the locked chain: half-turn, quarter-turn, slips decided by a sliding window or the training word | every confirmed slip erased exactly one interval, no rotated interval left unerased | at most one 32-symbol interval, erased | `make test-top-pilots` |
-| Line and branch coverage of rtl/ by the top-level CI set | 90.1% of lines, 90.9% of branches | 90% | `make coverage-top` |
+| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 92.7% of lines, 96.8% of branches; below 90% of lines: monitor 75.0%, rate adapter 75.2% | 90% | `make coverage` after `make test` |
 | Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds and return to lock | all pass, unbounded (k-induction or pdr) except the mode-change dwell, bounded at depth 80 | prove | `make formal` |
+| Planted faults (30 one-line faults, half in control logic) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` | every fault killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis estimate of each unit at full size against 2.083 ns, slow corner | every unit meets but the frame unit, which misses by 114 ps (a path from the frame_run port into the slot table); tightest that meet: rate adapter 0 ps, monitor 1 ps, timing recovery 7 ps, demapper 9 ps | 480 MHz | `make synth-unit` |
 
 ## Known issues
