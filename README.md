@@ -95,6 +95,9 @@ Figures from the runs named; the reduced build unless stated. SNR is Es/N0 per p
   own. The RAM wrappers are not yet mapped to macros, so the top cannot go through layout.
 - The elaboration check reports 36 reads whose index can pass the end of an array (in pol_demux,
   frame_pilot and the RAM wrapper), where simulation gives X and a netlist any value.
+- Line coverage of the monitor (75.0%) and the rate adapter (75.2%) is below 90%, because the CI
+  set exercises neither fades nor the /2 and /4 modes. The cover points of `doc/verification.rst`
+  are not yet collected by a tool.
 - `make test-top` takes about 10 minutes from an empty build folder on 2 cores, most of it compiling,
   against an aim of 5.
 - Not built yet: the /2 and /4 rate modes and the half-band decimators, DP-BPSK acquisition, the FFT
