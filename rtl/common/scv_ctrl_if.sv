@@ -27,6 +27,7 @@ interface scv_ctrl_if;
   logic cma_converged;
   logic eq_singular;
   logic eq_false_lock;
+  logic [POLS-1:0][POLS-1:0][IQ-1:0][JONES_W-1:0] eq_center_tap;
 
   // Frequency estimator
   logic freq_locked;
@@ -71,7 +72,9 @@ interface scv_ctrl_if;
       input frame_locked,
       input frame_boundary,
       input lock_lost,
-      input slip_event
+      input slip_event,
+      input pilot_event,
+      input pilot_error
   );
   modport ingest(input cfg, input ctrl, output clip_count, output clip_event);
   modport rate_adapter(
@@ -87,9 +90,13 @@ interface scv_ctrl_if;
   modport pol_demux(
       input cfg,
       input ctrl,
+      input frame_locked,
+      input pilot_event,
+      input pilot_error,
       output cma_converged,
       output eq_singular,
-      output eq_false_lock
+      output eq_false_lock,
+      output eq_center_tap
   );
   modport freq_est(
       input cfg,
@@ -131,6 +138,7 @@ interface scv_ctrl_if;
       input freq_offset,
       input doppler_rate,
       input coarse_freq,
+      input eq_center_tap,
       input frame_locked,
       input slip_event,
       input pilot_event,

@@ -26,6 +26,9 @@ package scv_pkg;
   localparam int POWER_W = 9;
   localparam int COUNT_W = 16;
   localparam int FREQ_W = 24;
+  localparam int AGE_W = 24;
+  localparam int SEED_W = 4;
+  localparam int JONES_W = 12;
 
   // Equalizer and phase estimator geometry
   localparam int EQ_TAPS = 9;
@@ -96,6 +99,8 @@ package scv_pkg;
     logic [POWER_W-1:0] los_floor;
     logic [7:0] los_blocks;
     logic [3:0] frame_miss_limit;
+    logic [3:0] slip_rate_window;
+    logic [7:0] slip_rate_limit;
   } scv_cfg_t;
 
   localparam scv_cfg_t CFG_DEFAULT = '{
@@ -114,7 +119,9 @@ package scv_pkg;
     los_rise: 6'd8,
     los_floor: 9'd64,
     los_blocks: 8'd16,
-    frame_miss_limit: 4'd3
+    frame_miss_limit: 4'd3,
+    slip_rate_window: 4'd4,
+    slip_rate_limit: 8'd8
   };
 
   // Link supervisor states
@@ -142,7 +149,10 @@ package scv_pkg;
     logic eq_run;
     logic eq_dd;
     logic eq_reseed;
-    logic [1:0] eq_seed;
+    logic [SEED_W-1:0] eq_seed;
+    logic snapshot;
+    logic promote;
+    logic [AGE_W-1:0] saved_age;
     logic fft_start;
     logic freq_run;
     logic frame_run;

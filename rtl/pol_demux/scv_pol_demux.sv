@@ -438,6 +438,13 @@ module scv_pol_demux
       .center_norm(center_norm)
   );
 
+  // Center taps for the Jones readout, w_pq with p the output and q the input polarization
+  for (genvar p = 0; p < POLS; p++) begin : g_jones_out
+    for (genvar q = 0; q < POLS; q++) begin : g_jones_in
+      assign control.eq_center_tap[p][q] = short_taps[p*POLS+q][CENTER];
+    end
+  end
+
   // Detectors of the next release
   assign control.eq_singular   = 1'b0;
   assign control.eq_false_lock = 1'b0;

@@ -6,7 +6,7 @@ module scv_pol_demux_update
     input logic clk,
     input logic rst_n,
     input logic seed,
-    input logic [1:0] seed_index,
+    input logic [SEED_W-1:0] seed_index,
     input logic eq_run,
     input logic hold,
     input logic eq_dd,
@@ -162,7 +162,7 @@ module scv_pol_demux_update
       for (int f = 0; f < FILTERS; f++) begin
         for (int i = 0; i < TAPS; i++) begin
           for (int c = 0; c < IQ; c++) begin
-            long_taps[f][i][c] <= (i == CENTER) ? seed_value(seed_index, f, c) : '0;
+            long_taps[f][i][c] <= (i == CENTER) ? seed_value(seed_index[1:0], f, c) : '0;
           end
         end
       end

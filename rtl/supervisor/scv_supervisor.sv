@@ -30,7 +30,7 @@ module scv_supervisor #(
   localparam int DD_DWELL = 128;
   localparam int FRAME_TIMEOUT = 544;
   localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
-  localparam logic [1:0] LAST_SEED = 2'd3;
+  localparam logic [SEED_W-1:0] LAST_SEED = SEED_W'(3);
 
   // Drain of a frame after its boundary: the frame unit's delay line and the demapper, timed at
   // the slowest rate, where one valid ADC block of SYMBOLS symbols arrives every fourth cycle.
@@ -47,7 +47,7 @@ module scv_supervisor #(
   scv_link_e state;
   scv_link_e held_from;
   logic [TIMER_W-1:0] timer;
-  logic [1:0] seed;
+  logic [SEED_W-1:0] seed;
   scv_cfg_t active;
   scv_cfg_t pending_cfg;
   logic pending;
@@ -276,7 +276,7 @@ module scv_supervisor #(
     ctrl_next.hold = held_next;
     ctrl_next.cold_start = restart;
     ctrl_next.eq_reseed = reseed;
-    ctrl_next.eq_seed = restart ? 2'd0 : reseed ? seed + 1'b1 : seed;
+    ctrl_next.eq_seed = restart ? '0 : reseed ? seed + 1'b1 : seed;
     ctrl_next.fft_start = next_state == LINK_FFT && state != LINK_FFT;
     ctrl_next.los_threshold = threshold;
   end
