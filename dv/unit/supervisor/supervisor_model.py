@@ -22,8 +22,8 @@ RUN = {
     "LOCKED": {"agc_run", "timing_run", "eq_run", "freq_run", "eq_dd", "frame_run"},
 }
 CTRL_FIELDS = ["hold", "cold_start", "warm_start", "agc_run", "timing_run", "eq_run", "eq_dd",
-               "eq_reseed", "eq_seed", "fft_start", "freq_run", "frame_run", "frame_warm",
-               "los_threshold"]
+               "eq_reseed", "eq_seed", "snapshot", "promote", "saved_age", "fft_start", "freq_run",
+               "frame_run", "frame_warm", "los_threshold"]
 RETURN_BLOCKS = 4
 WATCH_LOSS = {"AGC", "TIMING", "CMA", "FFT", "FREQ", "DD", "FRAME", "LOCKED"}
 HELD = {"FADE", "MODE"}
