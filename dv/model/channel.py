@@ -83,11 +83,20 @@ class Event:
 
 @dataclasses.dataclass
 class Fade:
-    """Power envelope: ramps down over edge symbols to depth_db, holds, and ramps back."""
+    """Power envelope: ramps down over edge symbols to depth_db, holds, and ramps back over rise symbols.
+
+    A negative depth is a rise in power, which the clipped bursts use.
+    """
     start: int
     hold: int
     depth_db: float
     edge: int = 64
+    rise: int = None
+
+    @property
+    def back(self):
+        """First transmit symbol at which the envelope is back at clear sky."""
+        return self.start + self.edge + self.hold + (self.edge if self.rise is None else self.rise)
 
 
 @dataclasses.dataclass
@@ -257,8 +266,9 @@ class Channel:
     def _envelope(self, symbol_time):
         gain_db = np.zeros_like(symbol_time)
         for fade in self.config.fades:
+            rise = fade.edge if fade.rise is None else fade.rise
             down = np.clip((symbol_time - fade.start) / max(fade.edge, 1), 0, 1)
-            up = np.clip((fade.start + fade.edge + fade.hold + fade.edge - symbol_time) / max(fade.edge, 1), 0, 1)
+            up = np.clip((fade.back - symbol_time) / max(rise, 1), 0, 1)
             gain_db = gain_db - fade.depth_db * np.minimum(down, up)
         return 10 ** (gain_db / 20)
 

@@ -16,6 +16,8 @@ ROTATION_SHARE = 0.6
 # a later frame replaces the expected one only when it matches this well, so a rotated frame is still
 # scored against the frame it should have been
 RESYNC_AGREEMENT = 0.75
+# symbol shifts tried when an interval is checked for a slip
+SLIP_SHIFTS = (-2, -1, 1, 2)
 
 
 @dataclasses.dataclass
@@ -23,6 +25,7 @@ class Word:
     frame_start: bool
     erasure: np.ndarray
     llr: np.ndarray
+    time: int = None
 
 
 @dataclasses.dataclass
@@ -33,16 +36,23 @@ class Score:
     erased_symbols: int = 0
     payload_symbols: int = 0
     rotated_spans: int = 0
+    swapped_spans: int = 0
+    slipped_spans: int = 0
+    # unerased symbols with a wrong bit, and those of them in a rotated, swapped or slipped span
+    wrong_symbols: int = 0
+    misplaced_symbols: int = 0
     violations: list = dataclasses.field(default_factory=list)
     frame_index: list = dataclasses.field(default_factory=list)
     erasures: list = dataclasses.field(default_factory=list)
+    frames_seen: list = dataclasses.field(default_factory=list)
 
     @property
     def ber(self):
         return self.bit_errors / self.bits if self.bits else float("nan")
 
     def add(self, other):
-        for name in ("frames", "bits", "bit_errors", "erased_symbols", "payload_symbols", "rotated_spans"):
+        for name in ("frames", "bits", "bit_errors", "erased_symbols", "payload_symbols", "rotated_spans",
+                     "swapped_spans", "slipped_spans", "wrong_symbols", "misplaced_symbols"):
             setattr(self, name, getattr(self, name) + getattr(other, name))
         self.violations += other.violations
 
@@ -62,14 +72,31 @@ def unpack_bits(value, count):
     return np.array([(int(value) >> index) & 1 for index in range(count)], dtype=bool)
 
 
-class FecModel:
-    """Collects the words of one polarization, cuts them into frames and scores each frame."""
+@dataclasses.dataclass
+class FrameSeen:
+    """One closed frame: the time of its first word, the transmitted frame it matched and what was wrong."""
+    time: int
+    index: int
+    erased: int
+    bits: int
+    bit_errors: int
+    misplaced: int
+    wrong_intervals: list = dataclasses.field(default_factory=list)
 
-    def __init__(self, polarization, out_lanes, transmitted, modulation="qpsk"):
+
+class FecModel:
+    """Collects the words of one polarization, cuts them into frames and scores each frame.
+
+    With labels (the transmitted frames' Gray labels of both polarizations, indexed like transmitted),
+    an interval is also checked for the other polarization's data and for a slip of up to two symbols.
+    """
+
+    def __init__(self, polarization, out_lanes, transmitted, modulation="qpsk", labels=None):
         self.polarization = polarization
         self.out_lanes = out_lanes
         self.transmitted = transmitted
         self.modulation = modulation
+        self.labels = labels
         self.words = []
         self.current = None
         self.frames = []
@@ -103,9 +130,9 @@ class FecModel:
         if self.modulation == "bpsk" and np.any(llr[:, LLR_SLOT_B0] != 0):
             self.score.violations.append(f"pol {self.polarization}: BPSK word with a nonzero b0 LLR")
         self.frames.append((erasure[: frame.PAYLOAD_LEN], llr[: frame.PAYLOAD_LEN]))
-        self._score(erasure[: frame.PAYLOAD_LEN], llr[: frame.PAYLOAD_LEN])
+        self._score(erasure[: frame.PAYLOAD_LEN], llr[: frame.PAYLOAD_LEN], words[0].time)
 
-    def _score(self, erasure, llr):
+    def _score(self, erasure, llr, time=None):
         bits_per_symbol = 2 if self.modulation == "qpsk" else 1
         slots = [LLR_SLOT_B1, LLR_SLOT_B0][:bits_per_symbol]
         hard = (llr[:, slots] < 0).astype(np.int8)
@@ -132,19 +159,61 @@ class FecModel:
         self.score.bit_errors += int(np.sum(wrong[keep]))
         self.score.erased_symbols += int(np.sum(erasure))
         self.score.payload_symbols += frame.PAYLOAD_LEN
+        wrong_symbol = np.any(wrong, axis=1) & keep
+        self.score.wrong_symbols += int(np.sum(wrong_symbol))
 
-        # a pilot interval that a rotation explains better than the identity must be erased
+        # a pilot interval that a rotation, the other polarization or a slip explains better than the
+        # identity must be erased
+        candidates = self._candidates(best)
+        misplaced = 0
         for interval in range(frame.PILOTS):
             members = np.flatnonzero((frame.PAYLOAD_INTERVAL == interval) & keep)
             if len(members) < 8:
                 continue
-            shares = [np.mean(np.all(_rotate(sent[members], turn, self.modulation) == hard[members], axis=1))
-                      for turn in range(4)]
-            turn = int(np.argmax(shares))
-            if turn and shares[turn] >= ROTATION_SHARE:
+            cause, turn, share = None, 0, 0.0
+            for name, reference in candidates:
+                for candidate_turn in range(4):
+                    if name == "own" and candidate_turn == 0:
+                        continue
+                    value = np.mean(np.all(_rotate(reference[members], candidate_turn, self.modulation)
+                                           == hard[members], axis=1))
+                    if value > share:
+                        cause, turn, share = name, candidate_turn, value
+            identity = np.mean(np.all(sent[members] == hard[members], axis=1))
+            if share < ROTATION_SHARE or share <= identity:
+                continue
+            misplaced += int(np.sum(wrong_symbol[members]))
+            if cause == "own":
                 self.score.rotated_spans += 1
                 self.score.violations.append(
                     f"pol {self.polarization}: frame {best} interval {interval} rotated by {turn} quadrants, not erased")
+            elif cause == "other":
+                self.score.swapped_spans += 1
+                self.score.violations.append(
+                    f"pol {self.polarization}: frame {best} interval {interval} carries the other polarization, "
+                    f"not erased")
+            else:
+                self.score.slipped_spans += 1
+                self.score.violations.append(
+                    f"pol {self.polarization}: frame {best} interval {interval} slipped by {cause} symbols, not erased")
+        self.score.misplaced_symbols += misplaced
+        self.score.frames_seen.append(FrameSeen(time, best, int(np.sum(erasure)), int(np.sum(keep)) * bits_per_symbol,
+                                                int(np.sum(wrong[keep])), misplaced,
+                                                sorted(set(frame.PAYLOAD_INTERVAL[wrong_symbol].tolist()))))
+
+    def _candidates(self, index):
+        """Payload bits of this polarization, of the other one, and of this one slipped by each shift."""
+        bits_per_symbol = 2 if self.modulation == "qpsk" else 1
+        own = self.transmitted[index][self.polarization]
+        if self.labels is None:
+            return [("own", own)]
+        labels = self.labels[index]
+        result = [("own", own), ("other", self.transmitted[index][1 - self.polarization])]
+        for shift in SLIP_SHIFTS:
+            positions = np.clip(frame.PAYLOAD_POSITIONS + shift, 0, frame.FRAME_LEN - 1)
+            shifted = frame.label_bits(labels[self.polarization, positions])[:, :bits_per_symbol]
+            result.append((f"{shift:+d}", shifted))
+        return result
 
     def _match(self, hard, erasure, candidates):
         best, best_agree = None, -1.0
@@ -215,6 +284,20 @@ def _self_test():
     for word in words_from_payload(bits, 64):
         model.push(word)
     assert model.score.rotated_spans == 1 and model.score.frame_index == [1]
+
+    # with the labels, the other polarization's data and a slipped span are flagged too
+    model = FecModel(0, 64, transmitted, labels=source.labels)
+    bits = transmitted[2][0].copy()
+    swapped = frame.PAYLOAD_INTERVAL == 50
+    bits[swapped] = transmitted[2][1][swapped]
+    slipped = frame.PAYLOAD_INTERVAL == 70
+    bits[slipped] = frame.label_bits(source.labels[2][0, frame.PAYLOAD_POSITIONS[slipped] + 1])
+    for word in words_from_payload(bits, 64):
+        model.push(word)
+    score = model.score
+    assert score.swapped_spans == 1 and score.slipped_spans == 1 and score.rotated_spans == 0, score
+    assert score.misplaced_symbols == score.wrong_symbols > 31, score
+    assert score.frames_seen[0].misplaced == score.misplaced_symbols
 
     # framing faults
     model = FecModel(0, 8, transmitted)

@@ -96,6 +96,7 @@ class AdcDriver:
         self.sent = []
         self.enabled = True
         self.cycles = 0
+        self.first_time = None
         self.task = None
 
     def start(self):
@@ -105,6 +106,10 @@ class AdcDriver:
         if self.task:
             self.task.cancel()
         self.dut.adc_valid.value = 0
+
+    def time_of_cycle(self, cycle):
+        """Simulation time (ps) at which ADC block number cycle is driven; the driver never pauses."""
+        return self.first_time + cycle * CLOCK_PERIOD_PS
 
     def codes(self):
         """Every code driven so far, shape (4, samples)."""
@@ -126,13 +131,15 @@ class AdcDriver:
             self.pending = self.pending[1:]
             self.dut.adc_data.value = pack_codes(block)
             self.dut.adc_valid.value = 1
+            if self.first_time is None:
+                self.first_time = get_sim_time("ps")
             self.cycles += 1
 
 
 class OutputMonitor:
     """Samples one polarization's output at every falling edge and feeds the FEC-side model."""
 
-    def __init__(self, dut, polarization, transmitted, modulation="qpsk"):
+    def __init__(self, dut, polarization, transmitted, modulation="qpsk", labels=None):
         self.dut = dut
         self.polarization = polarization
         prefix = "out_x_" if polarization == 0 else "out_y_"
@@ -141,7 +148,7 @@ class OutputMonitor:
         self.erasure = getattr(dut, prefix + "erasure")
         self.llr = getattr(dut, prefix + "llr")
         self.lanes = out_lanes(dut)
-        self.fec = fec.FecModel(polarization, self.lanes, transmitted, modulation)
+        self.fec = fec.FecModel(polarization, self.lanes, transmitted, modulation, labels)
         self.words = 0
         self.frame_starts = []
         self.frame_start_times = []
@@ -167,11 +174,12 @@ class OutputMonitor:
             if not (start_value.is_resolvable and erasure_value.is_resolvable and llr_value.is_resolvable):
                 self.unknown += 1
                 continue
+            now = get_sim_time("ps")
             word = fec.Word(bool(int(start_value)), fec.unpack_bits(int(erasure_value), self.lanes),
-                            fec.unpack_word(int(llr_value), self.lanes))
+                            fec.unpack_word(int(llr_value), self.lanes), now)
             if word.frame_start:
                 self.frame_starts.append(self.cycle)
-                self.frame_start_times.append(get_sim_time("ps"))
+                self.frame_start_times.append(now)
             if self.record is not None:
                 self.record.append(word)
             self.words += 1
@@ -233,7 +241,8 @@ class Scoreboard:
 
     def __init__(self, dut, source, modulation="qpsk"):
         self.source = source
-        self.monitors = [OutputMonitor(dut, pol, _per_polarization(source), modulation) for pol in range(2)]
+        self.monitors = [OutputMonitor(dut, pol, _per_polarization(source), modulation, source.labels)
+                         for pol in range(2)]
 
     def score(self):
         total = fec.Score()
@@ -244,9 +253,10 @@ class Scoreboard:
     def report(self, log):
         for monitor in self.monitors:
             s = monitor.fec.score
-            log.info("pol %d: %d frames, %d bits, %d errors (BER %.3g), %d erased of %d, %d rotated spans, "
-                     "%d violations", monitor.polarization, s.frames, s.bits, s.bit_errors, s.ber,
-                     s.erased_symbols, s.payload_symbols, s.rotated_spans, len(s.violations))
+            log.info("pol %d: %d frames, %d bits, %d errors (BER %.3g), %d erased of %d, %d rotated, %d swapped and "
+                     "%d slipped spans, %d violations", monitor.polarization, s.frames, s.bits, s.bit_errors, s.ber,
+                     s.erased_symbols, s.payload_symbols, s.rotated_spans, s.swapped_spans, s.slipped_spans,
+                     len(s.violations))
             for violation in s.violations[:10]:
                 log.error(violation)
 
