@@ -56,7 +56,7 @@ applied in this order:
      - ``phase_jump`` events
    * - 6
      - Fade envelope
-     - power envelope in dB with linear edges
+     - power envelope in dB with linear edges, each edge its own length (a negative depth is a burst)
    * - 7
      - AWGN at the receiver input
      - ``snr_db``
@@ -207,6 +207,13 @@ one). It reports as a violation:
   explains in at least 60% of its symbols (a rotated span that was not erased),
 - in BPSK, a nonzero LLR in slot 1.
 
+When the testbench gives it the transmitted labels, it also reports an interval that the other
+polarization's payload, or this polarization's frame slipped by one or two symbols, explains in at
+least 60% of its symbols and better than the identity (a swapped or slipped span that was not
+erased). Every unerased symbol with a wrong bit is counted, and so is each one that lies in a rotated,
+swapped or slipped span. Each frame is kept with the time of its first word, so that the tests can
+tell when valid frames resume.
+
 It matches each frame to the transmitted frame it agrees with best, then expects the following frames
 in order. A frame that agrees with the expected one in fewer than 75% of its unerased bits is taken as
 another frame only if that one agrees in at least 75%, because a relock after a loss of lock skips
@@ -216,11 +223,71 @@ the erasure map of every frame for the slip tests. The word format is that of th
 of a lane carries b1 (sign of I), slot 1 carries b0 (sign of Q), and BPSK sends b1 in slot 0 with
 slot 1 at zero.
 
+Link events
+-----------
+
+Fades, polarization steps and Doppler changes are placed in transmit symbol time by
+``dv/model/scenarios.py``, two frames ahead of what the channel has made once the chain is locked.
+Each event is built from the elements of the channel above, in their order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Stimulus
+   * - Abrupt fade
+     - 30 dB for 64 loss-of-signal blocks, edges of 2 symbols. In the middle of the fade the Doppler
+       steps by 20 MHz and the Jones matrix and the phase jump to random values (uniform on the
+       Poincaré sphere)
+   * - Gradual fade
+     - Es/N0 sinks from 10 dB to 0 dB over 48,000 cycles of the build, holds for 64 blocks and returns
+       within 2 symbols, with a Doppler step of -20 MHz, a new polarization and a new phase
+   * - Short fade
+     - 30 dB for 12 blocks, 4 fewer than the loss-of-signal window, returning with the polarization
+       rotated by 45 degrees and a new phase
+   * - Symmetric false lock
+     - A step of the Jones matrix by a real 45-degree rotation, with no fade
+   * - Clipped burst before a dip
+     - +40 dB for 4 blocks, so the ADC sits at full scale, then a 30 dB dip of 10 blocks
+   * - Clipped burst on return
+     - An abrupt fade of 64 blocks that returns through 8 blocks at +40 dB
+   * - Doppler ramp
+     - 100 MHz/s from 2 GHz, in lock
+   * - SOP rotation
+     - 0.5 Mrad/s about an axis off every axis of the Jones matrices, with the 3 dB PDL of the static
+       channel
+   * - Singular start
+     - A cold start on a 45-degree rotation with an eighth turn between the sources, and 3 dB PDL at
+       45 degrees
+
+A block here is an ADC block of ``ADC_PAR`` samples, so the fades scale with the build in cycles.
+The real 45-degree rotation is the state of figure 5.2 of the reference: each output carries both
+sources at equal power, their sums form a symmetric constellation, and the averaged correlation of
+the outputs with their own decisions is the identity. The model's self-test computes that correlation
+for the state, for the identity, for a 22.5-degree rotation and for the singular start, and only the
+first two give off-diagonal terms under 0.03 of the diagonal. The singular start has the same power
+split, so the power transfer from the sources to the outputs of the first start matrix is singular,
+but its crosstalk is not symmetric.
+
+Whether a fade should be declared is decided by a model of the loss-of-signal rule of the supervisor
+section, run on the block powers of the codes that the design got (power format of the rate adapter,
+saturated samples at full scale, the default ``CFG_LOS`` and floor). Its reference is the median power
+of the 256 blocks before the event. A clipped symbol is one whose ADC samples from two before to three
+after its own pair are saturated on all four lanes, which covers the main taps at any timing phase.
+
+A frame is valid when at most half of it is erased, its unerased BER is at most 1e-2 and it holds no
+rotated, swapped or slipped symbol. The return time is the cycle in which the ADC block that holds the
+first clear-sky symbol is driven, and the resumption time runs from there to the first valid
+``frame_start`` on both polarizations. The targets are given in cycles of the full build (4,096 after
+a fade and 32,768 for a cold start). The reduced build moves 8 times fewer symbols per cycle, and the
+supervisor scales every timeout by 8 there, so its bounds are 32,768 and 262,144 cycles.
+
 Tests
 -----
 
-Functional tests run on the reduced build. ``make test-top`` is the CI set: the model self-tests and
-``dv/top/test_top.py``, which includes one slip on the locked chain. The other slip and lock-quality
+Functional tests run on the reduced build. ``make test-top`` is the CI set: the model self-tests,
+``dv/top/test_top.py``, which includes one slip on the locked chain, and
+``dv/top/test_top_acquisition.py`` (cold starts, fades, false lock, clipping and Doppler). The other slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
 bits by name from the tables of ``doc/interface.rst`` and fail when a name they need is missing.
@@ -236,7 +303,10 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
        of the noise, phase-noise increment variance, offset slope, clipping, piecewise streaming, the
        /2 and /4 rates with a 2.5 GHz offset, the averaging cell, the pilot rules on the examples
        above, an error-free link at 20 dB, all eight slip and lock-quality scenarios through channel
-       and model at 22 dB, the FEC-side model's framing checks
+       and model at 22 dB, the FEC-side model's framing, swap and slip checks, and the link events:
+       identity correlation of the false-lock state, the loss-of-signal prediction of each fade,
+       full-scale bursts, the gradual envelope, a 20 MHz Doppler step, a Doppler ramp, a Jones step and
+       SOP rotation at 0.5 Mrad/s measured on the generated codes
      - ``test-top-model``
    * - ``register_reset_values``
      - With ``rst_n`` still low, every register reads its reset value; after the release every
@@ -303,6 +373,52 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
      - Ten wrong pilots from pilot 40 with offsets of one and three quarter turns in turn, so every
        window sums to zero. At least the predicted intervals erased, no slip, ``LOCK_LOST`` raised
      - ``test-top-pilots``
+   * - ``cold_start_lower_edge``, ``cold_start_upper_edge``, ``cold_start_fft_bin_edge``,
+       ``cold_start_zero_offset``
+     - Cold start at -2.5 GHz, +2.5 GHz, halfway between bins 33 and 34 of the FFT search (1.005 GHz)
+       and 0, at 14 dB with a random polarization and phase, 3 dB PDL and linewidth times T 5e-5. Lock
+       within the cold bound, six frames with no violation, rotated, swapped or slipped span, none
+       skipped, BER under 1e-3
+     - ``test-top``, ``test-top-acquisition``, ``test-top-acquisition-full``
+   * - ``fade_doppler_polarization``
+     - The abrupt fade at 20 dB. ``fade_detect`` rises as often as the loss-of-signal model says, valid
+       frames resume within the fade bound, and no wrong symbol leaves without an erasure
+     - same
+   * - ``short_fade_new_polarization``
+     - The short fade at 20 dB. No ``fade_detect`` (as the model says), valid frames within the fade
+       bound, and every LLR scored: no wrong symbol, and so no rotated, swapped or slipped one, leaves
+       without an erasure
+     - same
+   * - ``symmetric_false_lock``
+     - The false-lock step at 20 dB from an identity channel, placed at a training word. Valid frames
+       within the cold bound, no wrong symbol without an erasure
+     - same
+   * - ``symmetric_false_lock_mid_frame``
+     - The same step in the middle of pilot interval 60
+     - same
+   * - ``clipped_burst_before_dip``
+     - No ``fade_detect``, every clipped payload symbol erased, no wrong symbol without an erasure
+     - same
+   * - ``clipped_burst_on_return``
+     - ``fade_detect`` rises once only, valid frames within the fade bound, clean stream
+     - same
+   * - ``doppler_ramp_in_lock``
+     - Eight frames under the ramp with no ``LOCK_LOST``, ``SLIP`` or ``FADE``, none skipped, clean
+       stream
+     - same
+   * - ``singular_start``
+     - Cold start on the singular state at 14 dB, lock within the cold bound, six clean frames with BER
+       under 1e-3
+     - same
+   * - ``gradual_fade``
+     - Lock at 10 dB, the gradual fade, the return. ``fade_detect`` as the model says, valid frames
+       within the fade bound, no rotated, swapped or slipped symbol (noise errors allowed)
+     - ``test-top-gradual``, ``test-top-gradual-full``
+   * - ``tracking_penalty``
+     - The static channel of ``ber_points`` without and with SOP rotation, same seeds, five SNR points
+       of at least 2e5 bits each. The SNR at BER 1e-3 from straight-line fits may rise by at most
+       0.5 dB under rotation
+     - ``test-top-tracking``, ``test-top-tracking-full``
    * - ``ber_points``
      - Static channel (fixed Jones matrix, 3 dB PDL after the noise, 2 GHz, linewidth times T 5e-5),
        N = 8, SNR 9.5, 10.0, 10.5, 11.0 and 11.5 dB, at least 2e5 bits each. No violation or rotated
@@ -380,11 +496,25 @@ Cover points
      - ``interrupt_set_mask_clear``
    * - Unmapped, reserved and window addresses
      - ``register_access_types``
+   * - Cold start at both edges of ±2.5 GHz, at an FFT bin edge and at zero offset
+     - ``cold_start_*``
+   * - Fade with a Doppler step and a new polarization, resumption within the bound
+     - ``fade_doppler_polarization``, ``gradual_fade``
+   * - Fade shorter than the loss-of-signal window, every wrong symbol erased
+     - ``short_fade_new_polarization``
+   * - Symmetric false lock whose averaged correlation is identity
+     - ``symmetric_false_lock``, ``symmetric_false_lock_mid_frame``
+   * - Full-scale clipped burst at the edge of a fade, no false loss of signal
+     - ``clipped_burst_before_dip``, ``clipped_burst_on_return``
+   * - Doppler ramp of 100 MHz/s in lock
+     - ``doppler_ramp_in_lock``
+   * - Singular start
+     - ``singular_start``
+   * - SOP rotation at 0.5 Mrad/s with 3 dB PDL
+     - ``tracking_penalty``
 
-The other corner cases of the later releases (slip on a block boundary, which needs a chosen lane and
-is left to the frame unit's own testbench, symmetric false lock,
-clipped burst at the edge of a fade, mode change in mid-frame, polarization tracking and acquisition
-after a fade) have channel support (events, SOP rotation, fades, loading) but no top-level test yet.
+The slip on a block boundary needs a chosen lane and is left to the frame unit's own testbench. The
+mode change in mid-frame has no top-level test yet.
 
 Results
 -------

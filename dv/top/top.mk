@@ -8,15 +8,55 @@ TOP_MODEL_FILES := dv/model/frame.py dv/model/fec.py dv/model/channel.py dv/mode
 TOP_TESTS := test-top
 
 .PHONY: test-top test-top-model test-top-reduced test-top-pilots test-top-full test-top-ber test-top-ber-full \
-	test-top-penalty test-top-penalty-full model-ber coverage-top
+	test-top-penalty test-top-penalty-full model-ber coverage-top test-top-acquisition test-top-acquisition-full \
+	test-top-gradual test-top-gradual-full test-top-tracking test-top-tracking-full
+
+# Modules of the CI set on the reduced build
+TOP_CI_MODULES := test_top test_top_acquisition
 
 test-top: test-top-model test-top-reduced
 
 test-top-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider $(TOP_MODEL_FILES)
 
+# The CI modules share one build folder, so they run one after the other. Each run replaces the folder's
+# coverage file, so every module's file is moved to a folder of its own for the merge.
 test-top-reduced:
-	$(TOP_RUN) --module test_top --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	@status=0; \
+	for module in $(TOP_CI_MODULES); do \
+	  $(TOP_RUN) --module $$module --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1 || status=1; \
+	  if [ -f $(TOP_BUILD)/reduced/coverage.dat ]; then \
+	    mkdir -p $(TOP_BUILD)/runs/$$module; \
+	    mv -f $(TOP_BUILD)/reduced/coverage.dat $(TOP_BUILD)/runs/$$module/coverage.dat; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Acquisition, fades, false lock, clipping and Doppler alone; shares the reduced build folder
+test-top-acquisition:
+	$(TOP_RUN) --module test_top_acquisition --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+# The same tests on the full-size build, where the acquisition targets hold in cycles; not in CI
+test-top-acquisition-full:
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_acquisition --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+
+# The gradual fade runs for 48,000 cycles of fade alone; not in CI
+test-top-gradual:
+	$(TOP_RUN) --module test_top_gradual --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-gradual-full:
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_gradual --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+
+# Polarization-tracking penalty, ten BER points of at least 2e5 bits; not in CI
+test-top-tracking:
+	mkdir -p $(TOP_BUILD)/reduced
+	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/tracking_results.json \
+	  $(TOP_RUN) --module test_top_tracking --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-tracking-full:
+	mkdir -p $(TOP_BUILD)/full
+	SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/tracking_results.json \
+	  $(TOP_RUN) --module test_top_tracking --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
 
 # Every slip and lock-quality scenario, each from a cold start; not in CI. It shares the reduced build
 # folder with test-top-reduced, so run the two one after the other.
