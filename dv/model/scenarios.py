@@ -342,12 +342,14 @@ def block_power(codes, adc_par):
     return np.clip(power, 0, 511).astype(int), saturated.any(axis=(0, 2))
 
 
-def loss_of_signal(power, saturated, reference, drop=LOS_DROP, blocks=LOS_BLOCKS, floor=LOS_FLOOR, rise=LOS_RISE):
+def loss_of_signal(power, saturated, reference, drop=LOS_DROP, blocks=LOS_BLOCKS, floor=LOS_FLOOR, rise=LOS_RISE,
+                   locked=True):
     """Loss-of-signal rule of the supervisor on block powers from lock on, starting from a reference.
 
     Returns the blocks at which a fade is declared and the longest run of low blocks outside a fade.
-    Before the first fade the reference follows clean blocks at or above the threshold, as in lock.
-    After a return it is the first clean block and then follows clean blocks both ways, as until lock.
+    Before the first fade the reference follows clean blocks at or above the threshold, as in lock, or
+    with locked false only moves up, as after a loss of lock. After a return it is the first clean block
+    and then follows clean blocks both ways, as until lock.
     """
     declared, longest, run = [], 0, 0
     fading, returned, minimum, high = False, False, None, 0
@@ -366,7 +368,7 @@ def loss_of_signal(power, saturated, reference, drop=LOS_DROP, blocks=LOS_BLOCKS
         if run >= blocks:
             declared.append(index)
             fading, minimum, high, run = True, value, 0, 0
-        elif reference is not None and not sat and (returned or value >= threshold):
+        elif reference is not None and not sat and (returned or (value >= threshold and (locked or value > reference))):
             reference += np.floor(value - reference) / 16
     return declared, longest
 

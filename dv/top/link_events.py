@@ -124,13 +124,21 @@ async def wait_valid_frames(dut, run, time, limit_cycles):
 
 
 def predicted_fades(run, from_symbol):
-    """Fades that the loss-of-signal rule declares on the driven codes from from_symbol on."""
+    """Fades that the loss-of-signal rule declares on the driven codes from from_symbol on, as a range.
+
+    The fewest come with the lock held throughout and the most with the lock lost at the event, because a
+    slow fade drags the reference down only while the link is locked.
+    """
     codes = run.driver.codes()
     power, saturated = scenarios.block_power(codes, run.driver.par)
     first = 2 * from_symbol // run.driver.par
     reference = float(np.median(power[max(0, first - 256):first]))
-    declared, longest = scenarios.loss_of_signal(power[first:], saturated[first:], reference)
-    return len(declared), longest
+    counts, longest = [], 0
+    for locked in (True, False):
+        declared, low_run = scenarios.loss_of_signal(power[first:], saturated[first:], reference, locked=locked)
+        counts.append(len(declared))
+        longest = max(longest, low_run)
+    return min(counts), max(counts), longest
 
 
 def clipped_symbols(run, span):
@@ -201,9 +209,9 @@ async def run_event(dut, config, make_event, full_bound=None, allow_wrong=False,
     run.scoreboard.report(dut._log)
     causes = await link.causes_seen(run.apb, run.registers_map, "FADE", "SIGNAL_BACK", "LOCK_LOST", "RESEED",
                                     "COLD_START")
-    expected_fades, longest = predicted_fades(run, at)
-    dut._log.info("%s: fade_detect rose %d times (model %d, longest low run %d blocks), causes %s, valid frames "
-                  "%s cycles after the return (bound %d)", event.name, len(run.fades.rises), expected_fades,
+    fewest, most, longest = predicted_fades(run, at)
+    dut._log.info("%s: fade_detect rose %d times (model %d to %d, longest low run %d blocks), causes %s, valid "
+                  "frames %s cycles after the return (bound %d)", event.name, len(run.fades.rises), fewest, most,
                   longest, causes, resumed, limit)
     for monitor in run.scoreboard.monitors:
         for seen in monitor.fec.score.frames_seen:
@@ -212,8 +220,9 @@ async def run_event(dut, config, make_event, full_bound=None, allow_wrong=False,
                               monitor.polarization, seen.index, seen.bit_errors, seen.misplaced, seen.erased,
                               seen.wrong_intervals)
     failures = stream_failures(run, allow_wrong)
-    if len(run.fades.rises) != expected_fades:
-        failures.append(f"fade_detect rose {len(run.fades.rises)} times, the loss-of-signal rule gives {expected_fades}")
+    if not fewest <= len(run.fades.rises) <= most:
+        failures.append(f"fade_detect rose {len(run.fades.rises)} times, the loss-of-signal rule gives {fewest} "
+                        f"to {most}")
     if resumed is None:
         failures.append(f"no valid frame on both polarizations within {limit} cycles of the return")
     elif resumed > limit:
