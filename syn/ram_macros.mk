@@ -1,5 +1,8 @@
 # RAM macros of the ASAP7 platform that the RAM wrappers map to
 
-# scv_ram_1r1w tiles onto the one-write, one-read register file. Every 1R1W user is at most 64
-# words deep (the equalizer buffers and the frame delay line in both builds).
-RAM_MACROS = fakeregfile_64x64
+# scv_ram_1r1w tiles onto the one-write, one-read register file: every 1R1W user is at most 64 words
+# deep (the equalizer buffers and the frame delay line in both builds). scv_ram_1rw tiles onto the
+# 256-word or the 2,048-word one-port RAM. Arrays of 4,096 bits or fewer stay in flip-flops.
+RAM_MACROS = fakeregfile_64x64 fakeram7_256x32 fakeram7_2048x39
+RAM_DEFINE = SCV_RAM_MACROS
+RAM_MODELS = syn/ram_models/ram_models.f

@@ -13,18 +13,62 @@ module scv_ram_1r1w #(
     output logic [WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+`ifdef SCV_RAM_MACROS
+  // Arrays over 4,096 bits tile the 64-word register file, smaller ones stay in flip-flops
+  localparam int FLOP_LIMIT = 4096;
+  localparam int MACRO_DEPTH = 64;
+  localparam int MACRO_WIDTH = 64;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_LIMIT;
 
-  always_ff @(posedge clk) begin
-    if (write) begin
-      mem[write_addr] <= wdata;
+  if (USE_MACRO) begin : g_macro
+    if (DEPTH > MACRO_DEPTH) begin : g_too_deep
+      $error("scv_ram_1r1w: %0d words do not fit the %0d-word register file", DEPTH, MACRO_DEPTH);
+    end
+
+    // Width tiles. The padding of the last tile is written as zeros and never read
+    logic [COLUMNS*MACRO_WIDTH-1:0] wide_wdata;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [COLUMNS*MACRO_WIDTH-1:0] wide_rdata;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign wide_wdata = (COLUMNS * MACRO_WIDTH)'(wdata);
+    assign rdata = wide_rdata[WIDTH-1:0];
+
+    for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+      fakeregfile_64x64 u_macro (
+          .rclk(clk),
+          .wclk(clk),
+          .ren_in(read),
+          .raddr_in(MACRO_ADDR_W'(read_addr)),
+          .rdata_out(wide_rdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wen_in(write),
+          .waddr_in(MACRO_ADDR_W'(write_addr)),
+          .wdata_in(wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wmask_in({MACRO_WIDTH{1'b1}})
+      );
     end
   end
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  // Read during a write to the same address returns the old word
-  always_ff @(posedge clk) begin
-    if (read) begin
-      rdata <= mem[read_addr];
+  if (!USE_MACRO) begin : g_flops
+    // Every address value has a word, so no read can pass the end
+    logic [WIDTH-1:0] mem[2**ADDR_W];
+
+    always_ff @(posedge clk) begin
+      if (write) begin
+        mem[write_addr] <= wdata;
+      end
+    end
+
+    // Read during a write to the same address returns the old word
+    always_ff @(posedge clk) begin
+      if (read) begin
+        rdata <= mem[read_addr];
+      end
     end
   end
 
