@@ -25,10 +25,9 @@ SYN_LEFS = \
 	$(ASAP7_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# The RAM wrappers hold behavioural arrays until they instantiate the macros, and arrays over 4,096
-# bits are refused. Until then they are built as black boxes, whose pins are timed by the tool's
-# default guess (outputs at 0.4 of the period, inputs due at 0.6).
-SYN_BLACKBOX ?= scv_ram_1rw scv_ram_1r1w
+# With the RAM define the wrappers instantiate the platform's macros, which come from their Liberty
+# files. The lint pass reads our own models of them instead.
+SYN_BLACKBOX ?=
 
 # Built flat, the full top ran out of memory at 19 GB. With each unit kept as a module and built on
 # its own it peaks at 13 GB.
@@ -70,12 +69,12 @@ synth-unit:
 	@mkdir -p $(SYN_ROOT)/$(UNIT)_$(BUILD)
 	@$(PYTHON) syn/unit_wrapper.py $(UNIT) $(SYN_ROOT)/$(UNIT)_$(BUILD)/scv_$(UNIT)_syn.sv
 	$(call syn_run,scv_$(UNIT)_syn,$(SYN_ROOT)/$(UNIT)_$(BUILD),\
-	  -D SCV_ADC_PAR=$(SYN_ADC_PAR) -f rtl/common/common.f -f rtl/$(UNIT)/$(UNIT).f \
-	  $(SYN_ROOT)/$(UNIT)_$(BUILD)/scv_$(UNIT)_syn.sv,\
-	  -define SCV_ADC_PAR=$(SYN_ADC_PAR) -f rtl/common/common.f -f rtl/$(UNIT)/$(UNIT).f \
-	  -source $(SYN_ROOT)/$(UNIT)_$(BUILD)/scv_$(UNIT)_syn.sv)
+	  -D SCV_ADC_PAR=$(SYN_ADC_PAR) -D $(RAM_DEFINE) -f rtl/common/common.f -f rtl/$(UNIT)/$(UNIT).f \
+	  -f $(RAM_MODELS) $(SYN_ROOT)/$(UNIT)_$(BUILD)/scv_$(UNIT)_syn.sv,\
+	  -define SCV_ADC_PAR=$(SYN_ADC_PAR) -define $(RAM_DEFINE) -f rtl/common/common.f \
+	  -f rtl/$(UNIT)/$(UNIT).f -source $(SYN_ROOT)/$(UNIT)_$(BUILD)/scv_$(UNIT)_syn.sv)
 
 synth:
 	@mkdir -p $(SYN_ROOT)/top_full
-	$(call syn_run,scv_top,$(SYN_ROOT)/top_full,-f rtl/scv_full.f,\
-	  -f rtl/scv_full.f $(foreach module,$(SYN_TOP_KEEP),-keep $(module)))
+	$(call syn_run,scv_top,$(SYN_ROOT)/top_full,-D $(RAM_DEFINE) -f rtl/scv_full.f -f $(RAM_MODELS),\
+	  -define $(RAM_DEFINE) -f rtl/scv_full.f $(foreach module,$(SYN_TOP_KEEP),-keep $(module)))
