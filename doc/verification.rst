@@ -691,3 +691,156 @@ No exclusion has been made.
 
 The BER points and the penalty were not rerun with these results, and the slip on a block boundary
 is covered by the frame unit's own testbench only.
+
+Acquisition and fades
+~~~~~~~~~~~~~~~~~~~~~
+
+On the reduced build the CI module ``test_top_acquisition`` gives 9 of 12 passed. The three that fail
+are listed in ``dv/known_failures.txt`` and the module takes about 2.5 minutes of simulation. The
+top-level CI set (``test_top`` and ``test_top_acquisition``) then covers 90.9% of the lines and 92.8%
+of the branches of ``rtl/``, against 89.6% and 90.0% for ``test_top`` alone, mostly in the supervisor
+(82.1% of lines, from 72.3%).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (reduced build)
+     - Cycles
+     - Bound
+     - Outcome
+   * - ``cold_start_*``
+     - 3,712 to 4,224
+     - 262,144
+     - pass
+   * - ``fade_doppler_polarization``
+     - 4,147
+     - 32,768
+     - pass
+   * - ``clipped_burst_on_return``
+     - 3,115
+     - 32,768
+     - pass
+   * - ``short_fade_new_polarization``
+     - 3,687
+     - 32,768
+     - fail: no ``fade_detect`` as predicted, but ``LOCK_LOST`` and a cold start, and 76 bit errors
+       of Y in intervals 1 to 5 of the frame after the fade leave unerased (none rotated, swapped or
+       slipped by the 60% rule)
+   * - ``symmetric_false_lock``
+     - 6,772
+     - 262,144
+     - fail: interval 0 of the frame whose training word carries the step leaves rotated by three
+       quadrants on X and swapped on Y (30 and 47 bit errors unerased)
+   * - ``symmetric_false_lock_mid_frame``
+     - 8,569
+     - 262,144
+     - fail: 34 and 23 bit errors in intervals 60 and 62 leave unerased
+   * - ``clipped_burst_before_dip``
+     - 101
+     - 262,144
+     - pass, 17 clipped symbols, all erased, no ``fade_detect``
+   * - ``doppler_ramp_in_lock``, ``singular_start``
+     - 3,201 (cold start)
+     - 262,144
+     - pass
+
+``make test-top-gradual`` fails. Lock holds down to about 7 dB, where single intervals leave rotated by
+a quarter turn without an erasure (two on each polarization). ``fade_detect`` rises once, within the
+range of the loss-of-signal model, whose reference follows a fade this slow for as long as the lock
+holds and declares it only once the lock is lost. Valid frames resume 6,323 cycles after the return,
+within the 32,768 of the reduced build.
+
+``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
+build, before the RAM macro models were merged (the reduced build gave the same results before and
+after that merge). Every cold start and every return stayed within its target. Cycles are counted from the
+``rst_n`` release to the first ``frame_start`` for a cold start, and from the return of the signal to
+the first valid frame on both polarizations otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Full build (cycles)
+     - Target
+     - Outcome on the full build
+   * - ``cold_start_lower_edge`` (-2.5 GHz)
+     - 1,189
+     - 32,768
+     - pass
+   * - ``cold_start_upper_edge`` (+2.5 GHz)
+     - 1,253
+     - 32,768
+     - pass
+   * - ``cold_start_fft_bin_edge`` (1.005 GHz)
+     - 742
+     - 32,768
+     - pass
+   * - ``cold_start_zero_offset``
+     - 806
+     - 32,768
+     - pass
+   * - ``fade_doppler_polarization``
+     - 1,240
+     - 4,096
+     - pass, one ``fade_detect`` as predicted
+   * - ``clipped_burst_on_return``
+     - 1,104
+     - 4,096
+     - pass, one ``fade_detect`` as predicted
+   * - ``short_fade_new_polarization``
+     - 12 (frames never stopped)
+     - 4,096
+     - pass
+   * - ``symmetric_false_lock``
+     - 24
+     - 32,768
+     - fail: interval 1 of the first frame after the step leaves swapped on X, intervals 1, 3 and 7
+       rotated or swapped on Y, 77 and 118 bit errors unerased
+   * - ``symmetric_false_lock_mid_frame``
+     - 2,170
+     - 32,768
+     - pass, ``RESEED`` and ``LOCK_LOST`` raised
+   * - ``clipped_burst_before_dip``
+     - 10
+     - 32,768
+     - fail: 129 clipped symbols all erased, but the lock was lost and 43 bit errors in intervals 6
+       and 7 of Y, at the start of the dip, left unerased
+   * - ``doppler_ramp_in_lock``
+     - (lock held)
+     -
+     - pass
+   * - ``singular_start``
+     - 870
+     - 32,768
+     - pass
+
+Polarization tracking
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test-top-tracking`` on the reduced build gives a penalty of 0.11 dB under SOP rotation at
+0.5 Mrad/s with 3 dB PDL, against the 0.5 dB allowed. The static channel needs 10.16 dB and the
+rotating one 10.28 dB for BER 1e-3. Each point holds about 2.3e5 bits, over which the polarization
+turns by 1.8 to 1.9 rad on the Poincaré sphere. No point had a violation or a rotated, swapped or
+slipped symbol. The full-size run (``make test-top-tracking-full``) was not made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - BER, static
+     - BER, rotating
+   * - 9.5
+     - 2.2e-3
+     - 2.6e-3
+   * - 10.0
+     - 1.3e-3
+     - 1.5e-3
+   * - 10.5
+     - 6.6e-4
+     - 7.4e-4
+   * - 11.0
+     - 4.0e-4
+     - 4.4e-4
+   * - 11.5
+     - 1.3e-4
+     - 1.9e-4
