@@ -447,7 +447,8 @@ Coverage
 Every run of the test runner measures line and branch coverage unless ``SCV_COVERAGE=0`` is set, and
 writes it to ``coverage.dat`` in its build folder. ``make coverage-top`` runs the CI module in the
 reduced build folder and writes annotated sources and a summary per unit to ``build/top/coverage``.
-Note that the next run in the reduced folder replaces its coverage file. The full-size run turns
+Note that the next run in the reduced folder replaces its coverage file, so ``make test-top``
+moves the file of each CI module to ``build/top/runs/<module>`` before the next module runs. The full-size run turns
 coverage off.
 ``dv/sim/coverage_report.py`` reads one coverage file or every ``coverage.dat`` below a folder,
 merges them, and prints line and branch coverage per folder of ``rtl/`` with a closing total. It
