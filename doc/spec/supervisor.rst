@@ -2,10 +2,12 @@ Link supervisor
 ===============
 
 The supervisor (``scv_supervisor``) owns the active configuration and decides what every loop of
-the datapath does. It walks the cold-start acquisition through the link states, gives each state a
-timeout in cycles, and restarts when a state fails. It also watches the input power for loss of
-signal, drives ``fade_detect`` and holds every loop during a fade. Every output is registered, so
-the supervisor answers an input one cycle after the edge that samples it.
+the datapath does. It walks the link through a cold or a warm acquisition, gives each state a
+timeout in cycles, and restarts when a state fails. While the pilots are good it has every loop
+unit save its state, and after a fade or a loss of lock it starts a warm attempt from that saved
+copy. It also watches the input power for loss of signal, drives ``fade_detect``, holds every loop
+during a fade, and raises the slip-rate interrupt. Every output is registered, so the supervisor
+answers an input one cycle after the edge that samples it.
 
 Ports and parameters
 --------------------
@@ -22,28 +24,55 @@ fade_detect out         Loss of signal is declared
 =========== =========== =======================================================================
 
 The rate adapter drives ``control.power_sat`` beside ``power_valid`` when the block it measured holds
-a saturated sample. Such a block does not move the reference in the rules below.
+a saturated sample. Such a block does not move the reference in the rules below. From the frame unit
+we read ``frame_locked``, ``frame_boundary``, ``lock_lost``, ``slip_event``, ``pilot_event`` and
+``pilot_error``. A block is a pilot block when ``pilot_event`` is set on either polarization, and a
+bad pilot block when ``pilot_error`` is set on either polarization.
 
 ================= ======= ================================================================
 Parameter         Default Meaning
 ================= ======= ================================================================
-``FFT_PRESENT``   0       The frequency estimator has its FFT search
 ``TIMEOUT_SHIFT`` 0       Every state timeout is scaled by 2^``TIMEOUT_SHIFT``
 ================= ======= ================================================================
 
-``FFT_PRESENT`` is 0 in this release, and the sequence then goes from CMA straight to fine
-frequency. ``TIMEOUT_SHIFT`` is set by the top level to log2(128 / ``ADC_PAR``), so 0 in the full
-build and 3 in the reduced one. A 9-lane build moves about 7 times fewer symbols per cycle, and its
-loops need that many more cycles to settle, so we scale every limit by 8 there. The mode-change
-drain below is not scaled, because it is computed for each build from the frame unit and the
-demapper.
+``TIMEOUT_SHIFT`` is set by the top level to log2(128 / ``ADC_PAR``), so 0 in the full build and 3
+in the reduced one. A 9-lane build moves about 7 times fewer symbols per cycle, and its loops need
+that many more cycles to settle, so we scale every limit by 8 there. The mode-change drain and the
+timing of the saved state below are not scaled, because they follow pipeline latencies, which are
+the same in both builds.
 
-Acquisition sequence
---------------------
+Slip-rate interrupt
+-------------------
 
-A cold start pulses ``ctrl.cold_start``, sets ``eq_seed`` to 0 and enters ``LINK_AGC``. Each later
-state keeps the loops of the earlier ones running and adds its own. The timeouts below are those of
-the full build.
+Software watches the slip rate to decide whether both ends should change to differential decoding.
+Two fields of the active configuration set the rule.
+
+====================== ===== ======= ===========================================================
+Field                  Bits  Default Meaning
+====================== ===== ======= ===========================================================
+``slip_rate_window``   4     4       Window length, 2^``slip_rate_window`` frames (1 to 32,768)
+``slip_rate_limit``    8     8       Slips in one window that raise ``IRQ_SLIP_RATE``, 0 disables
+====================== ===== ======= ===========================================================
+
+Windows follow each other without overlap and are counted in ``frame_boundary`` pulses. The window
+ends at the boundary that makes its frame count reach 2^``slip_rate_window``, and the next window
+starts with that boundary. ``slip_event`` pulses are counted in the window, saturating at 255, and
+``IRQ_SLIP_RATE`` pulses in the cycle after the count reaches ``slip_rate_limit``, so at most once per
+window. A slip in the cycle of the boundary that ends a window counts in the new window. Frames are
+counted in frames whatever the rate, so the limit is a rate per symbol. With the defaults the
+interrupt comes when 8 slips fall within 16 frames (65,536 symbols). A commit that shortens the
+window takes effect at the next boundary, which ends the window if its count is already at or past
+the new length. Only ``rst_n`` clears the counts.
+
+Cold and warm acquisition
+-------------------------
+
+An acquisition attempt is either cold or warm. A cold start pulses ``ctrl.cold_start`` and every unit
+returns to its cold state. A warm start pulses ``ctrl.warm_start`` and every loop unit loads its live
+state from its saved copy and clears its short-term state (accumulators, convergence counters, lock
+flags). Both enter ``LINK_AGC``. Each later state keeps the loops of the earlier ones running and
+adds its own. The warm attempt skips the FFT search, because its frequency comes from the saved
+copy, and its frame search locks on one training word above the high threshold (``frame_warm``).
 
 .. list-table::
    :header-rows: 1
@@ -51,62 +80,204 @@ the full build.
    * - State
      - Loops running
      - Leaves when
-     - Timeout (cycles)
+     - Cold timeout
+     - Warm timeout
      - On timeout
    * - ``LINK_AGC``
      - agc
      - ``agc_settled``
      - 192
+     - 128
      - Cold start
    * - ``LINK_TIMING``
      - agc, timing
      - ``timing_locked``
      - 2,048
+     - 384
      - Cold start
    * - ``LINK_CMA``
      - agc, timing, eq
      - ``cma_converged``
-     - 1,024 per start matrix
-     - Next start matrix, cold start after the fourth
-   * - ``LINK_FFT``
+     - 1,024
+     - 1,024
+     - Next start matrix, or cold start
+   * - ``LINK_FFT`` (cold only)
      - agc, timing, eq (``fft_start`` pulse on entry)
      - ``fft_done``
      - 2,048
+     -
      - Cold start
    * - ``LINK_FREQ``
      - agc, timing, eq, freq
      - ``freq_locked``
      - 896
+     - 256
      - Cold start
    * - ``LINK_DD``
      - agc, timing, eq, freq, eq_dd
-     - after 128 cycles
-     - (dwell)
+     - after the dwell
+     - 128 (dwell)
+     - 128 (dwell)
      -
    * - ``LINK_FRAME``
-     - all, frame_run
+     - all, frame_run (and ``frame_warm`` in a warm attempt)
      - ``frame_locked``
      - 544
-     - Next start matrix, cold start after the fourth
+     - 288
+     - Next start matrix, or cold start
    * - ``LINK_LOCKED``
      - all, frame_run
      - ``lock_lost`` or frame lock dropped
      - none
-     - (cold start on loss of lock)
+     - none
+     - Warm start, or cold start without a valid copy
 
-The timeouts are the cold budgets of the acquisition table in the architecture. Fine frequency and
-the switch to DD share that table's 1,024 cycles, as 896 cycles of search and a 128-cycle DD dwell.
-Without the FFT a cold attempt either locks or restarts within 192 + 2,048 + 4 × (1,024 + 896 +
-128 + 544) = 12,608 cycles in the full build and 8 times that (100,864) in the reduced one, the worst
-case being four start matrices that each reach frame search and time out there.
+Timeouts are in cycles of the full build. They are the budgets of the acquisition table in the
+architecture. Fine frequency and the switch to DD share that table's row, as 896 (cold) or 256
+(warm) cycles of search and a 128-cycle DD dwell. The warm AGC row also covers the detection of the
+return, whose 4 blocks lie before the warm start.
 
-``eq_singular`` or ``eq_false_lock`` in ``LINK_CMA``, ``LINK_FREQ``, ``LINK_DD`` or ``LINK_FRAME``
-moves to the next start matrix at once. ``eq_reseed`` pulses with the new ``eq_seed`` in the same
-cycle, and the state returns to ``LINK_CMA`` with a fresh timeout. A frame search that times out is
-taken as a symmetric false lock and is handled the same way. When the fourth matrix (seed 3) fails,
-the supervisor starts cold. A state timer counts cycles in the state and restarts on every state
-change, re-seed and cold start.
+``eq_singular`` or ``eq_false_lock`` in ``LINK_CMA``, ``LINK_FFT``, ``LINK_FREQ``, ``LINK_DD`` or
+``LINK_FRAME``, a CMA timeout and a frame-search timeout all count as a failed start matrix. A cold
+attempt then re-seeds up to three times, so it tries at most four matrices, and starts cold after the
+fourth. A warm attempt re-seeds once (its first matrix is the held taps) and starts cold on the
+second failure. A re-seed pulses ``eq_reseed`` with the new ``eq_seed`` and returns to ``LINK_CMA``
+with a fresh timeout. A cold attempt goes through ``LINK_FFT`` again after every re-seed. A warm
+attempt never enters it. A state timer counts cycles in the state and restarts on every state
+change, re-seed, cold start and warm start.
 
+Start matrices
+~~~~~~~~~~~~~~
+
+``eq_seed`` indexes a list of 16 start matrices. It moves to the next entry at every re-seed and at
+every cold start, wrapping after 15, so that successive attempts start from different polarization
+states. The first cold start after ``rst_n`` uses entry 0. A warm start keeps the entry. For example,
+after ``rst_n`` a cold attempt that fails on all four matrices uses entries 0, 1, 2 and 3, and the
+cold start after it uses entry 4. A later warm attempt that re-seeds once moves to the next entry
+after the one in force.
+
+Budgets
+~~~~~~~
+
+A warm attempt either locks or starts cold within 128 + 384 + 2 × (1,024 + 256 + 128 + 288) = 3,904
+cycles, which leaves the one re-seed inside the 4,096 cycles of the requirements. A cold attempt
+either locks or starts again within 192 + 2,048 + 4 × (1,024 + 2,048 + 896 + 128 + 544) = 20,800
+cycles, below 32,768. The reduced build takes 8 times as long (31,232 and 166,400 cycles).
+
+Starting an attempt
+~~~~~~~~~~~~~~~~~~~
+
+================================================== ==============================================
+Event                                              Start
+================================================== ==============================================
+release of ``rst_n`` (``LINK_RESET``)              cold
+end of the mode-change drain                       cold
+a timeout or the last failed matrix of an attempt  cold
+``lock_lost`` or frame lock dropped in lock        warm with a valid copy, else cold
+signal declared back after a fade                  warm with a valid copy, else cold
+power rise during an attempt (below)               warm with a valid copy, else cold
+================================================== ==============================================
+
+The first three are always cold because the saved copy is either missing or has just failed.
+
+Power rise
+~~~~~~~~~~
+
+A fade that is too slow for the loss-of-signal detector can end the lock through the pilots and
+then make the attempts that follow fail. When the power comes back, no return is declared, so we
+watch for it. An episode begins at every attempt started from ``LINK_RESET``, ``LINK_LOCKED``,
+``LINK_FADE`` or ``LINK_MODE`` and ends at the next lock. Each episode allows one power rise. During
+the acquisition states of an episode with its rise still allowed we keep the lowest block power since
+the episode began. A rise is 4 consecutive valid blocks whose power is at least ``los_rise`` above
+that minimum and at least ``los_floor``, the same rule as the return from a fade. A rise starts a
+fresh attempt (warm with a valid copy, else cold) and uses up the rise of that episode. A rise that
+meets any other transition in its cycle is ignored for that cycle and the count goes on. Attempts
+that follow a timeout belong to the same episode, so an episode sees at most one rise restart and
+locks within 2 × (3,904 + 20,800) = 49,408 cycles when its cold attempts lock.
+
+Freeze-and-hold policy
+----------------------
+
+A fade and a mode change raise ``ctrl.hold`` and keep the run bits of the state they interrupted,
+so every loop freezes where it was. What each loop then starts from is set by the pulse that ends
+the hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - During the hold
+     - Warm start
+     - Cold start
+   * - Gain (rate adapter)
+     - Gain held, power estimate keeps running
+     - Saved gain
+     - Cold gain
+   * - DC and orthogonality (ingest)
+     - Estimates held
+     - Held estimates go on (not saved)
+     - Cold state
+   * - Timing (loop integrator)
+     - Integrator held, the NCO steps at the held rate
+     - Saved integrator
+     - Cold state
+   * - Equalizer (long taps)
+     - Taps held, the filter keeps running
+     - Saved long taps, CMA
+     - Start matrix ``eq_seed``, CMA
+   * - Frequency and Doppler rate
+     - Both held, the derotator turns at the held frequency
+     - Saved frequency plus saved rate times ``saved_age``, clamped to ±2.5 GHz, and saved rate
+     - FFT search, then fine frequency
+   * - Phase unwrapping (cpe)
+     - No loop state, runs on
+     - Unwrap carry cleared
+     - Unwrap carry cleared
+   * - Frame (flywheel)
+     - ``frame_run`` as before the hold, count held
+     - Search, one word above the high threshold
+     - Search, two words one frame apart
+
+Saved loop state
+----------------
+
+Each loop unit (rate adapter, timing recovery, pol_demux, freq_est) keeps a snapshot register and a
+saved copy of its loop state. The supervisor pulses ``ctrl.snapshot`` to fill the snapshot registers
+and ``ctrl.promote`` to copy them into the saved copies. If both pulse in one cycle, the saved copy
+takes the older snapshot and the snapshot register the new state. Neither pulse meets ``cold_start``
+or ``warm_start``, because both are made only in ``LINK_LOCKED`` with the next state ``LINK_LOCKED``.
+
+A loop change reaches the pilot outputs only after the pipeline between them. The longest such path
+starts at the gain control: rate adapter 12 cycles, timing recovery 10, the elastic buffer up to one
+valid block, equalizer 10, frequency estimator 8, phase estimator 16 and its 8-symbol lag of up to
+one valid block, and the frame unit's 11-cycle chain and output register. That is 70 cycles at full
+rate and up to 100 at 7.68 GBd, where a valid block arrives every fourth cycle. We wait
+``JUDGE_LAG`` = 128 cycles.
+
+Counts below are of pilot blocks, not pilots, and every count restarts outside ``LINK_LOCKED``.
+
+* The good run counts pilot blocks since the last bad pilot block.
+* A snapshot is taken when the good run reaches ``GOOD_BLOCKS`` = 4 and no snapshot is pending. The
+  snapshot is then pending and its age counts cycles, 0 in the cycle of the ``snapshot`` pulse.
+* A pending snapshot is promoted at the fourth (``COVER_BLOCKS``) good pilot block that arrives at
+  an age of at least ``JUDGE_LAG``. Those pilots were judged on symbols that the snapshot's loop state
+  produced.
+* A bad pilot block, or any next state other than ``LINK_LOCKED``, drops the pending snapshot. So does
+  a bad block in the cycle that would promote it.
+* In the cycle of a promotion the good run is at least 4, so a new snapshot is taken at once.
+
+The saved copy is valid from its first promotion until ``rst_n`` or an applied commit that changes
+the rate or the modulation. ``cold_start`` leaves it valid. ``ctrl.saved_age`` is the age of the
+snapshot that the saved copy came from, so a promotion loads it with the pending age plus one. It
+counts every cycle, including fades, and saturates at 2^24 - 1. From the ``warm_start`` pulse to the
+end of that warm attempt (lock, cold start, fade or mode change) the output stays at the value shown
+with the pulse, while the count itself runs on. A later warm start shows the true age again. The
+frequency estimator extrapolates over that age.
+
+For example, at full rate with a pilot block in every cycle, a snapshot shown in cycle 0 sees its
+fourth late pilot block in cycle 131 (ages 128 to 131), so ``promote`` pulses in cycle 132 with
+``saved_age`` 132, and a new ``snapshot`` pulses with it. In a clean lock the saved copy is then
+refreshed every 132 cycles and is never younger than 132 cycles.
 Active configuration and commits
 --------------------------------
 
@@ -158,11 +329,12 @@ demapper.
 Mode change
 ~~~~~~~~~~~
 
-When an applied set changes ``rate`` or ``modulation``, the supervisor enters ``LINK_MODE`` and
-starts cold in the new mode once the frame that was running has left the demapper. We approximate
+When an applied set changes ``rate`` or ``modulation``, the supervisor clears the saved-copy-valid
+bit, enters ``LINK_MODE`` and starts cold in the new mode once the frame that was running has left the demapper. We approximate
 that moment by a fixed drain after the boundary. At 7.68 GBd, the slowest case, one ADC block of
 ``ADC_PAR``/2 symbols arrives every fourth cycle. The frame unit's delay line holds 14 blocks of 65
-symbols (910) in the full build and 29 blocks of 9 (261) in the reduced one, which take 15 and 33
+symbols (910) in the full build and 29 blocks of 9 (261) in the reduced one, as
+``scv_pkg::frame_delay_blocks`` gives them, which take 15 and 33
 ADC blocks to push out. One block more covers a 50 ppm slow symbol clock. The frame unit's output
 follows its input block by 4 cycles, the demapper adds 6 and one more for a word that waits, and
 the boundary pulse comes 2 cycles after the input block. That gives 4 × 16 + 4 + 7 - 2 = 73 cycles
@@ -213,36 +385,24 @@ sets the reference, so the threshold becomes 107. Without that rule the referenc
 threshold 208, and the weaker signal would be declared lost again 16 blocks later.
 
 During ``LINK_FADE``, ``ctrl.hold`` and ``fade_detect`` are high and the run bits stay those of the
-state that the fade interrupted, so every loop freezes in place. In this release a return starts a
-cold start.
+state that the fade interrupted, so every loop freezes in place. A return starts a warm attempt when
+the saved copy is valid and a cold start otherwise.
 
-Warm reacquisition (next release)
----------------------------------
+Resets and corner cases
+-----------------------
 
-Warm reacquisition comes in the next release. Its rules are fixed now, and they are these.
+``rst_n`` returns the supervisor to ``LINK_RESET``, clears the saved-copy-valid bit, the pending
+snapshot, the counts of the saved state and the slip-rate window, and sets ``saved_age`` to 0. The
+first cycle after the release is ``LINK_RESET`` and the next one starts cold with entry 0, also when
+the reset fell in the middle of a warm attempt. ``preset_n`` changes nothing here.
 
-* Loss of lock from the frame unit (8 of the last 16 pilots of a polarization unexplained) starts a
-  warm reacquisition, as does the return of the signal after a fade.
-* The loop state (taps, frequency, Doppler rate, timing and gain) is saved while the pilots are good,
-  meaning no unexplained pilot over a stated span. A snapshot is promoted to the saved copy only once
-  the pilots that cover it have been judged good, so the copy is at least one judgement span old.
-* A saved-copy-valid bit is cleared by ``rst_n`` and by a change of rate or modulation.
-* Every warm attempt starts from the saved copy, with the frequency extrapolated by the saved
-  Doppler rate over the cycles since the copy was taken. The elapsed-cycle counter saturates, and
-  the extrapolated frequency is clamped to ±2.5 GHz.
-* A rise in power during a failed warm or cold attempt starts a warm attempt. A rise is the power
-  reaching the fade minimum plus ``los_rise``. At most one rise restart is made per acquisition
-  attempt, and a rise with no valid saved copy starts a cold start instead.
-* A warm attempt that times out becomes a cold start.
-
-Not built in this release:
-
-* the warm sequence, with ``ctrl.warm_start`` and ``ctrl.frame_warm`` held low
-* the saved loop state, its valid bit, its promotion and its extrapolation
-* the warm or cold restart on a rise in power
-* warm reacquisition on loss of lock or signal return (a cold start is made instead)
-* the FFT state (skipped while ``FFT_PRESENT`` is 0)
-* the slip-rate interrupt
+* A loss of signal during a warm attempt enters ``LINK_FADE`` like any other. The return starts a new
+  warm attempt from the same saved copy, with the age it has reached by then.
+* A mode change during a warm attempt clears the valid bit, so the attempt after the drain is cold.
+* ``lock_lost`` in the cycle of a promotion cannot happen together with it, because the promotion
+  needs the next state to be ``LINK_LOCKED``.
+* A rise and a loss of signal in one cycle give the fade. A rise never acts in ``LINK_FADE`` or
+  ``LINK_MODE``.
 
 Outputs
 -------
@@ -254,12 +414,18 @@ Outputs
      - Meaning
    * - ``ctrl.hold``
      - High in ``LINK_FADE`` and ``LINK_MODE``
-   * - ``ctrl.cold_start``
-     - One-cycle pulse in the first cycle of each cold start, with ``eq_seed`` = 0
+   * - ``ctrl.cold_start``, ``ctrl.warm_start``
+     - One-cycle pulses in the first cycle of each cold or warm attempt, never together
    * - ``ctrl.eq_reseed``, ``ctrl.eq_seed``
-     - Pulse and new start matrix (0 to 3)
+     - Re-seed pulse, and the start-matrix entry in force (0 to 15)
    * - ``ctrl.fft_start``
      - Pulse on entry to ``LINK_FFT``
+   * - ``ctrl.frame_warm``
+     - High in ``LINK_FRAME`` of a warm attempt
+   * - ``ctrl.snapshot``, ``ctrl.promote``
+     - One-cycle pulses of the saved state
+   * - ``ctrl.saved_age``
+     - Age of the saved copy in cycles, saturating, steady during a warm attempt
    * - ``ctrl.*_run``, ``ctrl.eq_dd``
      - Levels as in the state table, those of the interrupted state in ``LINK_FADE`` and
        ``LINK_MODE``
@@ -269,8 +435,8 @@ Outputs
      - Current state, and loss of signal declared
    * - ``sup_event``
      - One-cycle pulses of ``IRQ_LOCK``, ``IRQ_LOCK_LOST``, ``IRQ_FADE``, ``IRQ_SIGNAL_BACK``,
-       ``IRQ_RESEED``, ``IRQ_COLD_START`` and ``IRQ_COMMIT_DONE``, in the cycle that the state
-       change shows
+       ``IRQ_RESEED``, ``IRQ_COLD_START``, ``IRQ_COMMIT_DONE`` and ``IRQ_SLIP_RATE``, in the cycle
+       that the change shows
 
 Tests
 -----
@@ -280,7 +446,8 @@ the supervisor together, so that commits are written over APB. A cycle model wri
 section (``supervisor_model.py``) runs beside the RTL, and every cycle the link state, fade, events,
 every ``ctrl`` field, the active configuration and ``commit_pending`` must match it. The model keeps
 its own committed set from the commit pulses and ``preset_n``. Each test also checks its own facts
-directly, with values typed from this section.
+directly, with values typed from this section. The testbench drives ``fft_done``, ``pilot_event`` and
+``pilot_error`` itself.
 
 .. list-table::
    :header-rows: 1
@@ -288,9 +455,9 @@ directly, with values typed from this section.
    * - Test
      - Checks
    * - ``cold_start_to_lock``
-     - The sequence to lock three times with random delays, cold start on ``lock_lost``
+     - The sequence to lock three times with random delays, a warm start on ``lock_lost``
    * - ``timeouts_restart``
-     - AGC, timing and frequency timeouts at exactly 192, 2,048 and 896 cycles, seeds 1, 2, 3 then
+     - AGC, timing and frequency timeouts at exactly 192, 2,048 and 896 cycles, three re-seeds then
        a cold start in CMA, frame search timeout back to CMA, re-seed on a singular equalizer in DD
    * - ``commit_rules``
      - Commit at the frame boundary in lock, shadow writes after the commit not applied, a second
@@ -305,11 +472,10 @@ directly, with values typed from this section.
        lock against the reference, a 7 dB weaker return, the filter both ways before lock, a
        full-scale clipped burst
    * - ``random_stimulus``
-     - 400 random steps of status inputs, power and saturation, shadow writes, commits and both
-       resets
+     - 400 random steps of status inputs, pilots, slips, power and saturation, shadow writes, commits
+       and both resets
    * - ``fft_state``
-     - Without the FFT, CMA goes straight to fine frequency with no ``fft_start``. In a second build
-       with ``FFT_PRESENT`` = 1, one ``fft_start``, the 2,048-cycle timeout and the exit on ``fft_done``
+     - One ``fft_start`` per cold matrix, the 2,048-cycle timeout and the exit on ``fft_done``
    * - ``commit_meets_boundary``
      - A second commit before the boundary replaces the first. A commit seen in the cycle of the
        boundary stays pending while the older set loads, and applies at the next boundary, with one
@@ -325,6 +491,8 @@ directly, with values typed from this section.
    * - ``rate_change_mid_frame``
      - A rate change committed mid-frame waits for the boundary, loads the loop fields there, holds
        ``LINK_MODE`` for 73 cycles with ``hold`` and ``frame_run`` high, then starts cold
+   * - ``mode_change_inside_drain``
+     - A second mode change in the drain starts it again and ends in a cold start
    * - ``weaker_return_clipped``
      - A return 7 dB weaker whose first blocks are clipped: threshold at the floor until the first
        clean block, then 107, and no new fade
@@ -337,13 +505,36 @@ directly, with values typed from this section.
    * - ``scaled_limits``
      - The AGC timeout and the mode drain of the build. It also runs in a build with
        ``TIMEOUT_SHIFT`` = 3 (1,536 and 145 cycles)
+   * - ``promotion_timing``
+     - Snapshot after 4 good pilot blocks, promotion at the fourth good block from age 128 with
+       ``saved_age`` 132, a new snapshot with it, a bad block dropping the pending snapshot
+   * - ``warm_after_fade``
+     - A fade in lock with a valid copy returns with ``warm_start``, warm timeouts and
+       ``frame_warm``, no FFT, and ``saved_age`` steady. Without a valid copy (a fade before the
+       first promotion, and after a rate change) the return starts cold
+   * - ``lock_lost_to_warm``
+     - ``lock_lost`` and a dropped frame lock each start a warm attempt that locks
+   * - ``warm_timeout_to_cold``
+     - Every warm timeout (128, 384, 256 and 288 after one re-seed) ends in a cold start
+   * - ``rise_restart_once``
+     - A rise during a cold attempt starts a warm one, a second rise in the same episode does not
+   * - ``gradual_fade``
+     - A slow fade in lock with bad pilots: no promotion on the fading signal, a failed warm and cold
+       attempt, then the rise starts warm from the copy saved before the fade
+   * - ``seed_walk``
+     - Entries 0, 1, 2, 3 in the first cold attempt, 4 at the next cold start, wrap after 15, the
+       warm attempt keeping its entry and re-seeding once
+   * - ``slip_rate_interrupt``
+     - ``IRQ_SLIP_RATE`` at the eighth slip in a 16-frame window, once, a new window after 16
+       boundaries, a slip on the ending boundary counted in the new window, limit 0 disabled
+   * - ``reset_mid_warm``
+     - ``rst_n`` in a warm attempt: cold start with entry 0, the copy invalid, a fade then returns cold
 
-Result of the last run: 15 passed, 0 failed, 1 passed in the ``FFT_PRESENT`` = 1 build and 1 passed
-in the ``TIMEOUT_SHIFT`` = 3 build. The checker ``scv_supervisor_checker`` asserts a legal link
-state, one cycle of ``LINK_RESET``, that the active configuration changes only in the cycle after
-``LINK_RESET`` or an applied commit, that a commit is applied only at a boundary or with frame lock
-lost and the output empty, that a commit always becomes pending and stays pending until applied,
-the hold and fade levels, that ``frame_run`` stays high in a mode change from lock, that
-``cold_start`` and ``eq_reseed`` never meet, the run bit order, and the scaled timeout bounds of
-AGC, timing, CMA, frame search and the mode drain. Not run here: the formal proof of the return to
-lock, and the other sequence timeouts in the ``TIMEOUT_SHIFT`` = 3 build.
+The checker ``scv_supervisor_checker`` asserts a legal link state, one cycle of ``LINK_RESET``, that
+the active configuration changes only in the cycle after ``LINK_RESET`` or an applied commit, that a
+commit is applied only at a boundary or with frame lock lost and the output empty, that a commit
+always becomes pending and stays pending until applied, the hold and fade levels, that
+``frame_run`` stays high in a mode change from lock, that ``cold_start``, ``warm_start`` and
+``eq_reseed`` never meet, that ``snapshot`` and ``promote`` come only in lock, the run bit order, the
+scaled timeouts of every state in both kinds of attempt, and that a warm attempt ends within its
+3,904-cycle budget.
