@@ -56,13 +56,18 @@ Field                  Bits  Default Meaning
 
 Windows follow each other without overlap and are counted in ``frame_boundary`` pulses. The window
 ends at the boundary that makes its frame count reach 2^``slip_rate_window``, and the next window
-starts with that boundary. ``slip_event`` pulses are counted in the window, saturating at 255, and
-``IRQ_SLIP_RATE`` pulses in the cycle after the count reaches ``slip_rate_limit``, so at most once per
-window. A slip in the cycle of the boundary that ends a window counts in the new window. Frames are
-counted in frames whatever the rate, so the limit is a rate per symbol. With the defaults the
-interrupt comes when 8 slips fall within 16 frames (65,536 symbols). A commit that shortens the
-window takes effect at the next boundary, which ends the window if its count is already at or past
-the new length. Only ``rst_n`` clears the counts.
+starts with that boundary. ``slip_event`` pulses are counted in the window, saturating at 255.
+``IRQ_SLIP_RATE`` pulses in the cycle after the count is at or above a nonzero ``slip_rate_limit``
+for the first time in the window, so at most once per window. A slip in the cycle of the boundary
+that ends a window counts in the new window. Windows are counted in frames whatever the rate, so the
+limit is a rate per symbol. With the defaults the interrupt comes when 8 slips fall within 16 frames
+(65,536 symbols).
+
+Both fields come from the active configuration, so a new value applies from the boundary at which
+its commit is applied. A limit lowered to or below the count of the running window raises the
+interrupt in the cycle after that boundary, unless it was already raised in this window, and a limit
+of 0 raises nothing. A shorter window ends at the next boundary if its frame count is already at or
+past the new length. Only ``rst_n`` clears the counts.
 
 Cold and warm acquisition
 -------------------------
@@ -134,8 +139,14 @@ copy, and its frame search locks on one training word above the high threshold (
 
 Timeouts are in cycles of the full build. They are the budgets of the acquisition table in the
 architecture. Fine frequency and the switch to DD share that table's row, as 896 (cold) or 256
-(warm) cycles of search and a 128-cycle DD dwell. The warm AGC row also covers the detection of the
-return, whose 4 blocks lie before the warm start.
+(warm) cycles of search and a 128-cycle DD dwell.
+
+The units clear their status flags on ``cold_start``, ``warm_start`` and ``eq_reseed``, and their
+registered flags are low only from the cycle after the pulse. In the cycle that shows one of these
+pulses we therefore ignore ``agc_settled``, ``timing_locked``, ``cma_converged``, ``eq_singular``,
+``eq_false_lock``, ``fft_done`` and ``freq_locked``, and in the cycle that shows ``fft_start`` we
+ignore ``fft_done``. Without this, a re-seed made after CMA had converged would leave ``LINK_CMA``
+at once on the old ``cma_converged``, and one detector fault would count as two failed matrices.
 
 ``eq_singular`` or ``eq_false_lock`` in ``LINK_CMA``, ``LINK_FFT``, ``LINK_FREQ``, ``LINK_DD`` or
 ``LINK_FRAME``, a CMA timeout and a frame-search timeout all count as a failed start matrix. A cold
@@ -160,9 +171,17 @@ Budgets
 ~~~~~~~
 
 A warm attempt either locks or starts cold within 128 + 384 + 2 × (1,024 + 256 + 128 + 288) = 3,904
-cycles, which leaves the one re-seed inside the 4,096 cycles of the requirements. A cold attempt
-either locks or starts again within 192 + 2,048 + 4 × (1,024 + 2,048 + 896 + 128 + 544) = 20,800
-cycles, below 32,768. The reduced build takes 8 times as long (31,232 and 166,400 cycles).
+cycles of its ``warm_start``. A cold attempt either locks or starts again within 192 + 2,048 + 4 ×
+(1,024 + 2,048 + 896 + 128 + 544) = 20,800 cycles, below 32,768. The reduced build takes 8 times as
+long (31,232 and 166,400 cycles).
+
+The requirement counts from the power step at the ADC to the first ``frame_start`` word at the
+output, so fixed latencies come on top of the warm budget. Before ``warm_start`` come the 4 power
+blocks of the return (16 cycles at 7.68 GBd), the rate adapter's power latency (12) and our own
+register (1). After frame lock come the frame unit's delay line (14 blocks, 56 cycles at 7.68 GBd,
+plus 4) and the demapper (7). The worst case, a warm attempt at 7.68 GBd that uses its re-seed and
+locks in the last cycle of its second frame search, is therefore about 29 + 3,904 + 67 = 4,000
+cycles, which leaves 96 cycles of margin. Without the re-seed it is about 2,300 cycles.
 
 Starting an attempt
 ~~~~~~~~~~~~~~~~~~~
@@ -173,12 +192,17 @@ Event                                              Start
 release of ``rst_n`` (``LINK_RESET``)              cold
 end of the mode-change drain                       cold
 a timeout or the last failed matrix of an attempt  cold
-``lock_lost`` or frame lock dropped in lock        warm with a valid copy, else cold
-signal declared back after a fade                  warm with a valid copy, else cold
-power rise during an attempt (below)               warm with a valid copy, else cold
+``lock_lost`` or frame lock dropped in lock        warm with a valid copy that has not failed
+signal declared back after a fade                  warm with a valid copy that has not failed
+power rise during an attempt (below)               warm with a valid copy
 ================================================== ==============================================
 
-The first three are always cold because the saved copy is either missing or has just failed.
+Every other case starts cold. A copy has failed when a warm attempt from it ended in a cold start,
+and only the next promotion clears that mark. The rise may still use a failed copy, because the
+warm attempt that failed ran on the faded signal, which is the case the rise is there for. For
+example, copy C is saved in a lock, the lock is lost, the warm attempt from C times out and the cold
+attempt after it locks. A fade that comes before the first promotion of that lock then returns
+cold, not warm from C.
 
 Power rise
 ~~~~~~~~~~
@@ -187,13 +211,20 @@ A fade that is too slow for the loss-of-signal detector can end the lock through
 then make the attempts that follow fail. When the power comes back, no return is declared, so we
 watch for it. An episode begins at every attempt started from ``LINK_RESET``, ``LINK_LOCKED``,
 ``LINK_FADE`` or ``LINK_MODE`` and ends at the next lock. Each episode allows one power rise. During
-the acquisition states of an episode with its rise still allowed we keep the lowest block power since
-the episode began. A rise is 4 consecutive valid blocks whose power is at least ``los_rise`` above
+the acquisition states of an episode with its rise still allowed, we keep the lowest power of the
+valid blocks that lie below the loss-of-signal threshold (``ctrl.los_threshold``). Such low blocks
+that do not last ``los_blocks`` in a row are the mark of a slow fade at its deepest. Once a low
+block has been seen, a rise is 4 consecutive valid blocks whose power is at least ``los_rise`` above
 that minimum and at least ``los_floor``, the same rule as the return from a fade. A rise starts a
-fresh attempt (warm with a valid copy, else cold) and uses up the rise of that episode. A rise that
-meets any other transition in its cycle is ignored for that cycle and the count goes on. Attempts
-that follow a timeout belong to the same episode, so an episode sees at most one rise restart and
-locks within 2 × (3,904 + 20,800) = 49,408 cycles when its cold attempts lock.
+fresh attempt and uses up the rise of that episode. A rise that meets any other transition in its
+cycle is ignored for that cycle and the count goes on. Attempts that follow a timeout belong to the
+same episode, so an episode sees at most one rise restart and locks within 2 × (3,904 + 20,800) =
+49,408 cycles when its cold attempts lock.
+
+Measuring from low blocks keeps the rule quiet on a steady signal. The power of a reduced-build block
+scatters by about 4 steps, so a minimum over every block would fall with each low outlier and a rise
+of ``los_rise`` (8 steps) would come in nearly every attempt. A return ramp after a fade and
+scintillation above the threshold do not trigger it either.
 
 Freeze-and-hold policy
 ----------------------
@@ -227,16 +258,21 @@ the hold.
      - Start matrix ``eq_seed``, CMA
    * - Frequency and Doppler rate
      - Both held, the derotator turns at the held frequency
-     - Saved frequency plus saved rate times ``saved_age``, clamped to ±2.5 GHz, and saved rate
+     - Saved frequency, extrapolated over ``saved_age`` as the frequency estimator section states
+       and clamped to ±2.5 GHz
      - FFT search, then fine frequency
    * - Phase unwrapping (cpe)
      - No loop state, runs on
-     - Unwrap carry cleared
-     - Unwrap carry cleared
+     - Runs on
+     - Runs on
    * - Frame (flywheel)
-     - ``frame_run`` as before the hold, count held
+     - ``frame_run`` as before the hold. The flywheel counts the missed training words, frame lock
+       drops after ``frame_miss_limit`` of them, and the frame in progress completes with erasures
      - Search, one word above the high threshold
      - Search, two words one frame apart
+
+The phase estimator takes neither pulse. Its unwrap carry follows the symbols within a block, so it
+needs no state from before the fade.
 
 Saved loop state
 ----------------
@@ -267,7 +303,8 @@ Counts below are of pilot blocks, not pilots, and every count restarts outside `
 * In the cycle of a promotion the good run is at least 4, so a new snapshot is taken at once.
 
 The saved copy is valid from its first promotion until ``rst_n`` or an applied commit that changes
-the rate or the modulation. ``cold_start`` leaves it valid. ``ctrl.saved_age`` is the age of the
+the rate or the modulation. ``cold_start`` leaves it valid. The failed mark of the start table is set
+when a warm attempt ends in a cold start and cleared by a promotion and by ``rst_n``. ``ctrl.saved_age`` is the age of the
 snapshot that the saved copy came from, so a promotion loads it with the pending age plus one. It
 counts every cycle, including fades, and saturates at 2^24 - 1. From the ``warm_start`` pulse to the
 end of that warm attempt (lock, cold start, fade or mode change) the output stays at the value shown
@@ -391,7 +428,8 @@ the saved copy is valid and a cold start otherwise.
 Resets and corner cases
 -----------------------
 
-``rst_n`` returns the supervisor to ``LINK_RESET``, clears the saved-copy-valid bit, the pending
+``rst_n`` returns the supervisor to ``LINK_RESET``, clears the saved-copy-valid bit and the failed
+mark, the pending
 snapshot, the counts of the saved state and the slip-rate window, and sets ``saved_age`` to 0. The
 first cycle after the release is ``LINK_RESET`` and the next one starts cold with entry 0, also when
 the reset fell in the middle of a warm attempt. ``preset_n`` changes nothing here.
@@ -455,7 +493,8 @@ directly, with values typed from this section. The testbench drives ``fft_done``
    * - Test
      - Checks
    * - ``cold_start_to_lock``
-     - The sequence to lock three times with random delays, a warm start on ``lock_lost``
+     - The sequence to lock three times with random delays, a cold start on ``lock_lost`` without a
+       saved copy
    * - ``timeouts_restart``
      - AGC, timing and frequency timeouts at exactly 192, 2,048 and 896 cycles, three re-seeds then
        a cold start in CMA, frame search timeout back to CMA, re-seed on a singular equalizer in DD
@@ -509,15 +548,27 @@ directly, with values typed from this section. The testbench drives ``fft_done``
      - Snapshot after 4 good pilot blocks, promotion at the fourth good block from age 128 with
        ``saved_age`` 132, a new snapshot with it, a bad block dropping the pending snapshot
    * - ``warm_after_fade``
-     - A fade in lock with a valid copy returns with ``warm_start``, warm timeouts and
-       ``frame_warm``, no FFT, and ``saved_age`` steady. Without a valid copy (a fade before the
-       first promotion, and after a rate change) the return starts cold
+     - A fade in lock with a valid copy returns with ``warm_start``, ``frame_warm`` and no FFT, and
+       ``saved_age`` stays steady through the attempt. After a rate change the return starts cold
+   * - ``fade_before_first_promotion``
+     - A fade while the first snapshot is still pending returns cold
+   * - ``failed_copy_not_reused``
+     - A warm attempt that times out, a cold lock and a fade before the next promotion: the return
+       starts cold, and after a promotion a lost lock starts warm again
    * - ``lock_lost_to_warm``
      - ``lock_lost`` and a dropped frame lock each start a warm attempt that locks
    * - ``warm_timeout_to_cold``
      - Every warm timeout (128, 384, 256 and 288 after one re-seed) ends in a cold start
    * - ``rise_restart_once``
-     - A rise during a cold attempt starts a warm one, a second rise in the same episode does not
+     - No rise without a low block. A rise after low blocks during a cold attempt starts a warm one
+       4 blocks after the first high block, and a second rise in the same episode does not
+   * - ``rise_quiet_on_scatter``
+     - Block power scattering by 2.5 steps and a return ramp of about 10 dB over 1,000 cycles make
+       no rise restart
+   * - ``reseed_ignores_stale_flags``
+     - With a stand-in equalizer that clears its flags a cycle after the pulse, a singular fault in
+       DD and a frame-search timeout each give one re-seed and a CMA pass that waits for a fresh
+       ``cma_converged``
    * - ``gradual_fade``
      - A slow fade in lock with bad pilots: no promotion on the fading signal, a failed warm and cold
        attempt, then the rise starts warm from the copy saved before the fade
@@ -526,7 +577,8 @@ directly, with values typed from this section. The testbench drives ``fft_done``
        warm attempt keeping its entry and re-seeding once
    * - ``slip_rate_interrupt``
      - ``IRQ_SLIP_RATE`` at the eighth slip in a 16-frame window, once, a new window after 16
-       boundaries, a slip on the ending boundary counted in the new window, limit 0 disabled
+       boundaries, and a slip on the ending boundary counted in the new window, with the default
+       fields
    * - ``reset_mid_warm``
      - ``rst_n`` in a warm attempt: cold start with entry 0, the copy invalid, a fade then returns cold
 
