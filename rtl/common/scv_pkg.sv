@@ -44,6 +44,18 @@ package scv_pkg;
   localparam int PILOTS = 126;
   localparam int PAYLOAD_LEN = 3906;
 
+  // Frame unit delay line. A slip window opened at pilot 123 waits for the next training word, and
+  // the pilot chain runs 11 cycles behind the unit's input.
+  localparam int FRAME_SLIP_WINDOW = 4;
+  localparam int FRAME_CHAIN_STAGE = 11;
+  localparam int FRAME_DECIDE_SPAN = FRAME_LEN + TRAIN_LEN - 1
+      - (TRAIN_LEN + PILOT_SPACING * (PILOTS - FRAME_SLIP_WINDOW + 1) + 1);
+
+  // Delay line length in valid blocks for a symbol in any lane
+  function automatic int frame_delay_blocks(input int lanes);
+    return (lanes - 1 + FRAME_DECIDE_SPAN) / lanes + FRAME_CHAIN_STAGE;
+  endfunction
+
   // Fixed unit latencies in cycles, input valid to output valid at full rate
   localparam int INGEST_LAT = 6;
   localparam int RATE_LAT = 12;
