@@ -7,6 +7,8 @@ bind scv_supervisor scv_supervisor_checker #(
     .rst_n(rst_n),
     .state(state),
     .timer(timer),
+    .warm(warm),
+    .saved_valid(saved_valid),
     .ctrl(ctrl),
     .fade(fade),
     .active(active),

@@ -9,6 +9,8 @@ module scv_supervisor_checker
     input logic rst_n,
     input scv_link_e state,
     input logic [11+TIMEOUT_SHIFT:0] timer,
+    input logic warm,
+    input logic saved_valid,
     input scv_ctrl_t ctrl,
     input logic fade,
     input scv_cfg_t active,
@@ -21,6 +23,25 @@ module scv_supervisor_checker
 );
 
   localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
+
+  // A warm attempt ends in lock or a cold start within 128 + 384 + 2 x (1,024 + 256 + 128 + 288)
+  localparam int WARM_BUDGET = 3904 << TIMEOUT_SHIFT;
+  localparam int ATTEMPT_W = 16 + TIMEOUT_SHIFT;
+
+  logic acquiring;
+  logic [ATTEMPT_W-1:0] warm_cycles;
+
+  assign acquiring = state inside {LINK_AGC, LINK_TIMING, LINK_CMA, LINK_FFT, LINK_FREQ, LINK_DD,
+      LINK_FRAME};
+
+  // Cycles since the last warm start
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.warm_start) begin
+      warm_cycles <= '0;
+    end else if (warm_cycles != '1) begin
+      warm_cycles <= warm_cycles + 1'b1;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -68,6 +89,35 @@ module scv_supervisor_checker
   restart_or_reseed :
   assert property (disable iff (!rst_n) !(ctrl.cold_start && ctrl.eq_reseed));
 
+  one_start :
+  assert property (disable iff (!rst_n) !(ctrl.warm_start && (ctrl.cold_start || ctrl.eq_reseed)));
+
+  warm_start_enters_agc :
+  assert property (disable iff (!rst_n) ctrl.warm_start |-> state == LINK_AGC && warm);
+
+  warm_needs_copy :
+  assert property (disable iff (!rst_n) ctrl.warm_start |-> saved_valid);
+
+  // Saved state only in lock, never beside a start
+  saved_state_in_lock :
+  assert property (disable iff (!rst_n) ctrl.snapshot || ctrl.promote |-> state == LINK_LOCKED);
+
+  frame_warm_in_warm_search :
+  assert property (disable iff (!rst_n) ctrl.frame_warm |-> state == LINK_FRAME && warm);
+
+  no_fft_in_warm :
+  assert property (disable iff (!rst_n) state == LINK_FFT |-> !warm);
+
+  age_steady_in_warm :
+  assert property (disable iff (!rst_n) warm && acquiring && !ctrl.warm_start |=>
+      !(warm && acquiring && !ctrl.warm_start) || $stable(
+      ctrl.saved_age
+  ));
+
+  warm_in_budget :
+  assert property (disable iff (!rst_n)
+      warm && acquiring && !ctrl.warm_start |-> warm_cycles < ATTEMPT_W'(WARM_BUDGET - 1));
+
   dd_needs_equalizer :
   assert property (disable iff (!rst_n) ctrl.eq_dd |-> ctrl.eq_run);
 
@@ -90,6 +140,22 @@ module scv_supervisor_checker
 
   frame_bounded :
   assert property (disable iff (!rst_n) state == LINK_FRAME |-> timer < TIMER_W'(544 << TIMEOUT_SHIFT));
+
+  warm_agc_bounded :
+  assert property (disable iff (!rst_n)
+      warm && state == LINK_AGC |-> timer < TIMER_W'(128 << TIMEOUT_SHIFT));
+
+  warm_timing_bounded :
+  assert property (disable iff (!rst_n)
+      warm && state == LINK_TIMING |-> timer < TIMER_W'(384 << TIMEOUT_SHIFT));
+
+  warm_freq_bounded :
+  assert property (disable iff (!rst_n)
+      warm && state == LINK_FREQ |-> timer < TIMER_W'(256 << TIMEOUT_SHIFT));
+
+  warm_frame_bounded :
+  assert property (disable iff (!rst_n)
+      warm && state == LINK_FRAME |-> timer < TIMER_W'(288 << TIMEOUT_SHIFT));
 
   mode_bounded :
   assert property (disable iff (!rst_n) state == LINK_MODE |-> timer < TIMER_W'(MODE_DRAIN));

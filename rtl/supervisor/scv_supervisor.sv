@@ -1,10 +1,10 @@
-// The link supervisor owns the active configuration and runs the acquisition sequence.
-// Each link state enables one more loop and has its own timeout in cycles. A timeout in the
-// equalizer states moves on to the next start matrix, and any other failure restarts cold.
-// Loss of signal freezes every loop until the signal returns, then restarts cold. Commits wait
-// for a frame boundary, and a new rate or modulation lets the running frame drain first.
+// The link supervisor owns the active configuration and runs cold and warm acquisition attempts.
+// Each link state enables one more loop and has its own timeout in cycles, shorter in a warm
+// attempt. A failed start matrix moves on to the next one and any other failure starts cold. While
+// the pilots are good the loop units save their state, and a fade, a lost lock or a power rise
+// restarts warm from that copy. Commits wait for a frame boundary, and a new rate or modulation
+// lets the running frame drain first.
 module scv_supervisor #(
-    parameter bit FFT_PRESENT   = 1'b0,
     parameter int TIMEOUT_SHIFT = 0
 ) (
     input logic clk,
@@ -29,8 +29,16 @@ module scv_supervisor #(
   localparam int FREQ_TIMEOUT = 896;
   localparam int DD_DWELL = 128;
   localparam int FRAME_TIMEOUT = 544;
+  localparam int WARM_AGC_TIMEOUT = 128;
+  localparam int WARM_TIMING_TIMEOUT = 384;
+  localparam int WARM_FREQ_TIMEOUT = 256;
+  localparam int WARM_FRAME_TIMEOUT = 288;
   localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
-  localparam logic [SEED_W-1:0] LAST_SEED = SEED_W'(3);
+  localparam int TRIES_W = 2;
+
+  // Start matrices per attempt: a warm attempt begins on the held taps and may re-seed once
+  localparam logic [TRIES_W-1:0] COLD_LAST_TRY = TRIES_W'(3);
+  localparam logic [TRIES_W-1:0] WARM_LAST_TRY = TRIES_W'(1);
 
   // Drain of a frame after its boundary: the frame unit's delay line and the demapper, timed at
   // the slowest rate, where one valid ADC block of SYMBOLS symbols arrives every fourth cycle.
@@ -38,7 +46,7 @@ module scv_supervisor #(
   // block, demapper 6 plus one for waiting words (none wait at the /4 rate), boundary pulse 2 after the input block.
   localparam int SYMBOLS = 64 >> TIMEOUT_SHIFT;
   localparam int FRAME_LANES = SYMBOLS + 1;
-  localparam int FRAME_DELAY = (FRAME_LANES + 157) / FRAME_LANES + 11;
+  localparam int FRAME_DELAY = frame_delay_blocks(FRAME_LANES);
   localparam int DRAIN_BLOCKS = (FRAME_DELAY * FRAME_LANES + SYMBOLS - 1) / SYMBOLS + 1;
   localparam int MODE_DRAIN = 4 * DRAIN_BLOCKS + 4 + 7 - 2;
   localparam int FRAME_CYCLES = FRAME_LEN / SYMBOLS;
@@ -48,6 +56,10 @@ module scv_supervisor #(
   scv_link_e held_from;
   logic [TIMER_W-1:0] timer;
   logic [SEED_W-1:0] seed;
+  logic [TRIES_W-1:0] tries;
+  logic warm;
+  logic copy_failed;
+  logic rise_armed;
   scv_cfg_t active;
   scv_cfg_t pending_cfg;
   logic pending;
@@ -59,6 +71,28 @@ module scv_supervisor #(
   scv_link_e next_state;
   logic restart;
   logic reseed;
+  logic warm_go;
+  logic rise_restart;
+  logic episode_start;
+  logic warm_next;
+  logic [SEED_W-1:0] seed_next;
+  logic last_try;
+  logic rise;
+  logic watch_rise;
+  logic in_lock;
+  logic snapshot;
+  logic promote;
+  logic saved_valid;
+  logic [AGE_W-1:0] age_next;
+  logic age_frozen;
+  logic slip_rate;
+  logic stale;
+  logic agc_settled;
+  logic timing_locked;
+  logic cma_converged;
+  logic fft_done;
+  logic freq_locked;
+  logic warm_allowed;
   logic apply;
   logic mode_change;
   logic [TIMER_W-1:0] timer_limit;
@@ -127,28 +161,46 @@ module scv_supervisor #(
       .los_blocks(active.los_blocks),
       .watch_loss(watch_loss(state)),
       .watch_return(state == LINK_FADE),
+      .watch_rise(watch_rise),
+      .episode_start(episode_start),
       .locked(state == LINK_LOCKED),
       .lock_entry(next_state == LINK_LOCKED && state != LINK_LOCKED),
       .loss(loss),
       .back(back),
+      .rise(rise),
       .threshold(threshold)
   );
 
+  assign watch_rise = rise_armed && acquiring(state);
+
   // Link state sequence
   always_comb begin
-    timer_limit = TIMER_W'(state_limit(state) << TIMEOUT_SHIFT);
+    timer_limit = TIMER_W'((warm ? warm_limit(state) : state_limit(state)) << TIMEOUT_SHIFT);
     if (state == LINK_MODE) begin
       timer_limit = TIMER_W'(MODE_DRAIN);
     end
   end
 
   assign timeout = timer == timer_limit - 1'b1;
-  assign pol_failure = control.eq_singular || control.eq_false_lock;
+  // The units clear their flags on our start and re-seed pulses, so in the cycle that shows one of
+  // them the flags still come from before it and are ignored.
+  assign stale = ctrl.cold_start || ctrl.warm_start || ctrl.eq_reseed;
+  assign agc_settled = control.agc_settled && !stale;
+  assign timing_locked = control.timing_locked && !stale;
+  assign cma_converged = control.cma_converged && !stale;
+  assign fft_done = control.fft_done && !stale && !ctrl.fft_start;
+  assign freq_locked = control.freq_locked && !stale;
+  assign pol_failure = (control.eq_singular || control.eq_false_lock) && !stale;
+  assign warm_allowed = saved_valid && !copy_failed;
+  assign last_try = tries == (warm ? WARM_LAST_TRY : COLD_LAST_TRY);
 
+  // A lost lock, a return and a power rise start warm when the saved copy is valid.
   always_comb begin
     next_state = state;
     restart = 1'b0;
     reseed = 1'b0;
+    warm_go = 1'b0;
+    rise_restart = 1'b0;
     if (state == LINK_RESET) begin
       restart = 1'b1;
     end else if (mode_change) begin
@@ -158,29 +210,32 @@ module scv_supervisor #(
     end else begin
       case (state)
         LINK_AGC: begin
-          if (control.agc_settled) begin
+          if (agc_settled) begin
             next_state = LINK_TIMING;
           end else if (timeout) begin
             restart = 1'b1;
           end
         end
         LINK_TIMING: begin
-          if (control.timing_locked) begin
+          if (timing_locked) begin
             next_state = LINK_CMA;
           end else if (timeout) begin
             restart = 1'b1;
           end
         end
         LINK_CMA: begin
-          if (pol_failure || (timeout && !control.cma_converged)) begin
-            reseed  = seed != LAST_SEED;
-            restart = seed == LAST_SEED;
-          end else if (control.cma_converged) begin
-            next_state = FFT_PRESENT ? LINK_FFT : LINK_FREQ;
+          if (pol_failure || (timeout && !cma_converged)) begin
+            reseed  = !last_try;
+            restart = last_try;
+          end else if (cma_converged) begin
+            next_state = warm ? LINK_FREQ : LINK_FFT;
           end
         end
         LINK_FFT: begin
-          if (control.fft_done) begin
+          if (pol_failure) begin
+            reseed  = !last_try;
+            restart = last_try;
+          end else if (fft_done) begin
             next_state = LINK_FREQ;
           end else if (timeout) begin
             restart = 1'b1;
@@ -188,9 +243,9 @@ module scv_supervisor #(
         end
         LINK_FREQ: begin
           if (pol_failure) begin
-            reseed  = seed != LAST_SEED;
-            restart = seed == LAST_SEED;
-          end else if (control.freq_locked) begin
+            reseed  = !last_try;
+            restart = last_try;
+          end else if (freq_locked) begin
             next_state = LINK_DD;
           end else if (timeout) begin
             restart = 1'b1;
@@ -198,8 +253,8 @@ module scv_supervisor #(
         end
         LINK_DD: begin
           if (pol_failure) begin
-            reseed  = seed != LAST_SEED;
-            restart = seed == LAST_SEED;
+            reseed  = !last_try;
+            restart = last_try;
           end else if (timeout) begin
             next_state = LINK_FRAME;
           end
@@ -209,18 +264,20 @@ module scv_supervisor #(
           if (control.frame_locked) begin
             next_state = LINK_LOCKED;
           end else if (pol_failure || timeout) begin
-            reseed  = seed != LAST_SEED;
-            restart = seed == LAST_SEED;
+            reseed  = !last_try;
+            restart = last_try;
           end
         end
         LINK_LOCKED: begin
           if (control.lock_lost || !control.frame_locked) begin
-            restart = 1'b1;
+            warm_go = warm_allowed;
+            restart = !warm_allowed;
           end
         end
         LINK_FADE: begin
           if (back) begin
-            restart = 1'b1;
+            warm_go = warm_allowed;
+            restart = !warm_allowed;
           end
         end
         LINK_MODE: begin
@@ -233,19 +290,38 @@ module scv_supervisor #(
         end
       endcase
     end
-    if (restart) begin
+
+    // A rise that meets another transition waits, and its count goes on. It may use a failed copy,
+    // because the attempt that failed ran on the faded signal.
+    if (rise && next_state == state && !restart && !reseed && !warm_go) begin
+      rise_restart = 1'b1;
+      warm_go = saved_valid;
+      restart = !saved_valid;
+    end
+
+    if (restart || warm_go) begin
       next_state = LINK_AGC;
     end else if (reseed) begin
       next_state = LINK_CMA;
     end
   end
 
+  assign episode_start = (restart || warm_go)
+      && state inside {LINK_RESET, LINK_LOCKED, LINK_FADE, LINK_MODE};
+  assign warm_next = warm_go || (warm && !restart);
+  assign seed_next = restart || reseed ? seed + 1'b1 : seed;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= LINK_RESET;
       held_from <= LINK_RESET;
       timer <= '0;
-      seed <= '0;
+      // The first cold start after reset steps the entry on to 0.
+      seed <= '1;
+      tries <= '0;
+      warm <= 1'b0;
+      copy_failed <= 1'b0;
+      rise_armed <= 1'b0;
     end else begin
       state <= next_state;
       if (held_next && !holding) begin
@@ -253,18 +329,62 @@ module scv_supervisor #(
       end
       // A further mode change inside LINK_MODE starts the drain again, or the timer would run
       // past its limit and the link would stay held until rst_n.
-      if (next_state != state || restart || reseed || mode_change) begin
+      if (next_state != state || restart || reseed || warm_go || mode_change) begin
         timer <= '0;
       end else if (timer != '1) begin
         timer <= timer + 1'b1;
       end
-      if (restart) begin
-        seed <= '0;
+
+      // Attempt, start matrix and the one rise restart of an episode
+      seed <= seed_next;
+      warm <= warm_next;
+      if (restart || warm_go) begin
+        tries <= '0;
       end else if (reseed) begin
-        seed <= seed + 1'b1;
+        tries <= tries + 1'b1;
+      end
+      if (promote) begin
+        copy_failed <= 1'b0;
+      end else if (restart && warm && acquiring(state)) begin
+        copy_failed <= 1'b1;
+      end
+      if (episode_start) begin
+        rise_armed <= 1'b1;
+      end else if (rise_restart) begin
+        rise_armed <= 1'b0;
       end
     end
   end
+
+  // Saved loop state, taken only while the link stays locked
+  assign in_lock = state == LINK_LOCKED && next_state == LINK_LOCKED;
+
+  scv_supervisor_saved u_saved (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_lock(in_lock),
+      .pilot_block(|control.pilot_event),
+      .pilot_bad(|control.pilot_error),
+      .invalidate(mode_change),
+      .snapshot(snapshot),
+      .promote(promote),
+      .valid(saved_valid),
+      .age_next(age_next)
+  );
+
+  // The age shown with a warm start stays for the whole warm attempt.
+  assign age_frozen = warm_next && acquiring(next_state) && !warm_go;
+
+  // Slip-rate interrupt
+  scv_supervisor_slip_rate u_slip_rate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frame_boundary(control.frame_boundary),
+      .slip_event(control.slip_event),
+      .window(active.slip_rate_window),
+      .limit(active.slip_rate_limit),
+      .rate_event(slip_rate)
+  );
 
   // Loop control. A fade and a mode change freeze the loops of the state they interrupted, and
   // frame_run stays up in a mode change so that the frame unit completes the running frame.
@@ -275,9 +395,14 @@ module scv_supervisor #(
     ctrl_next = loop_enables(held_next ? (holding ? held_from : state) : next_state);
     ctrl_next.hold = held_next;
     ctrl_next.cold_start = restart;
+    ctrl_next.warm_start = warm_go;
     ctrl_next.eq_reseed = reseed;
-    ctrl_next.eq_seed = restart ? '0 : reseed ? seed + 1'b1 : seed;
+    ctrl_next.eq_seed = seed_next;
+    ctrl_next.snapshot = snapshot;
+    ctrl_next.promote = promote;
+    ctrl_next.saved_age = age_frozen ? ctrl.saved_age : age_next;
     ctrl_next.fft_start = next_state == LINK_FFT && state != LINK_FFT;
+    ctrl_next.frame_warm = warm_next && next_state == LINK_FRAME;
     ctrl_next.los_threshold = threshold;
   end
 
@@ -291,6 +416,7 @@ module scv_supervisor #(
     event_next[IRQ_RESEED] = reseed;
     event_next[IRQ_COLD_START] = restart;
     event_next[IRQ_COMMIT_DONE] = apply;
+    event_next[IRQ_SLIP_RATE] = slip_rate;
   end
 
   always_ff @(posedge clk) begin
@@ -327,9 +453,24 @@ module scv_supervisor #(
     endcase
   endfunction
 
+  function automatic int warm_limit(input scv_link_e link);
+    case (link)
+      LINK_AGC: return WARM_AGC_TIMEOUT;
+      LINK_TIMING: return WARM_TIMING_TIMEOUT;
+      LINK_CMA: return CMA_TIMEOUT;
+      LINK_FREQ: return WARM_FREQ_TIMEOUT;
+      LINK_DD: return DD_DWELL;
+      LINK_FRAME: return WARM_FRAME_TIMEOUT;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic acquiring(input scv_link_e link);
+    return link inside {LINK_AGC, LINK_TIMING, LINK_CMA, LINK_FFT, LINK_FREQ, LINK_DD, LINK_FRAME};
+  endfunction
+
   function automatic logic watch_loss(input scv_link_e link);
-    return link inside {LINK_AGC, LINK_TIMING, LINK_CMA, LINK_FFT, LINK_FREQ, LINK_DD,
-        LINK_FRAME, LINK_LOCKED};
+    return acquiring(link) || link == LINK_LOCKED;
   endfunction
 
   // Loops that run in each state

@@ -1,4 +1,4 @@
-// Loss-of-signal detector with its reference power, threshold and return rule
+// Loss-of-signal detector with its reference power, threshold, return rule and power rise
 module scv_supervisor_los
   import scv_pkg::*;
 (
@@ -15,11 +15,14 @@ module scv_supervisor_los
 
     input logic watch_loss,
     input logic watch_return,
+    input logic watch_rise,
+    input logic episode_start,
     input logic locked,
     input logic lock_entry,
 
     output logic loss,
     output logic back,
+    output logic rise,
     output logic [POWER_W-1:0] threshold
 );
 
@@ -37,6 +40,8 @@ module scv_supervisor_los
   logic [7:0] low_count;
   logic [RETURN_W-1:0] high_count;
   logic [POWER_W-1:0] fade_min;
+  logic [RETURN_W-1:0] rise_count;
+  logic [POWER_W-1:0] attempt_min;
 
   logic clean;
   logic [POWER_W-1:0] reference_power;
@@ -44,6 +49,7 @@ module scv_supervisor_los
   logic power_low;
   logic [8:0] low_count_next;
   logic rise_seen;
+  logic attempt_rise_seen;
   logic [REF_W-1:0] reference_step;
 
   // A block with a saturated sample reads high, so it never sets or moves the reference
@@ -91,6 +97,33 @@ module scv_supervisor_los
       high_count <= rise_seen ? high_count + 1'b1 : '0;
       if (power < fade_min) begin
         fade_min <= power;
+      end
+    end
+  end
+
+  // Power rise during an attempt, against the lowest block below the threshold since the episode
+  // began. The minimum starts at full scale, which no block can rise above, so a rise needs a low
+  // block first.
+  assign attempt_rise_seen = {1'b0, power} >= {1'b0, attempt_min} + {4'b0000, los_rise}
+      && power >= los_floor;
+  assign rise = watch_rise && power_valid && attempt_rise_seen
+      && {1'b0, rise_count} + 1'b1 >= (RETURN_W + 1)'(RETURN_BLOCKS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rise_count  <= '0;
+      attempt_min <= '1;
+    end else if (episode_start) begin
+      rise_count  <= '0;
+      attempt_min <= '1;
+    end else if (watch_rise && power_valid) begin
+      if (!attempt_rise_seen) begin
+        rise_count <= '0;
+      end else if (rise_count != RETURN_W'(RETURN_BLOCKS)) begin
+        rise_count <= rise_count + 1'b1;
+      end
+      if (power_low && power < attempt_min) begin
+        attempt_min <= power;
       end
     end
   end

@@ -2,7 +2,6 @@
 module scv_supervisor_tb
   import scv_pkg::*;
 #(
-    parameter bit FFT_PRESENT   = 1'b0,
     parameter int TIMEOUT_SHIFT = 0
 ) (
     input logic clk,
@@ -35,6 +34,8 @@ module scv_supervisor_tb
     input logic frame_boundary,
     input logic lock_lost,
     input logic slip_event,
+    input logic [POLS-1:0] pilot_event,
+    input logic [POLS-1:0] pilot_error,
 
     output logic [$bits(scv_cfg_t)-1:0] cfg,
     output logic [$bits(scv_ctrl_t)-1:0] ctrl,
@@ -42,7 +43,6 @@ module scv_supervisor_tb
     output logic fade,
     output logic [IRQ_W-1:0] sup_event,
     output logic commit_pending,
-    output logic fft_present,
     output logic [3:0] timeout_shift
 );
 
@@ -70,7 +70,6 @@ module scv_supervisor_tb
   );
 
   scv_supervisor #(
-      .FFT_PRESENT  (FFT_PRESENT),
       .TIMEOUT_SHIFT(TIMEOUT_SHIFT)
   ) u_supervisor (
       .clk(clk),
@@ -103,6 +102,8 @@ module scv_supervisor_tb
   assign control.frame_boundary = frame_boundary;
   assign control.lock_lost = lock_lost;
   assign control.slip_event = slip_event;
+  assign control.pilot_event = pilot_event;
+  assign control.pilot_error = pilot_error;
 
   assign cfg = control.cfg;
   assign ctrl = control.ctrl;
@@ -110,7 +111,6 @@ module scv_supervisor_tb
   assign fade = control.fade;
   assign sup_event = control.sup_event;
   assign commit_pending = registers.commit_pending;
-  assign fft_present = FFT_PRESENT;
   assign timeout_shift = 4'(TIMEOUT_SHIFT);
 
 endmodule

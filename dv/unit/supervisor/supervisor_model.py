@@ -6,11 +6,21 @@ LINK = {"RESET": 0, "AGC": 1, "TIMING": 2, "CMA": 3, "FFT": 4, "FREQ": 5, "DD": 
         "LOCKED": 8, "FADE": 9, "MODE": 10}
 NAME = {value: key for key, value in LINK.items()}
 LIMIT = {"AGC": 192, "TIMING": 2048, "CMA": 1024, "FFT": 2048, "FREQ": 896, "DD": 128, "FRAME": 544}
+WARM_LIMIT = {"AGC": 128, "TIMING": 384, "CMA": 1024, "FREQ": 256, "DD": 128, "FRAME": 288}
+SEEDS = 16
+COLD_MATRICES = 4
+WARM_MATRICES = 2
+# Saved loop state: pilot blocks before a snapshot, loop-to-pilot lag, late pilot blocks to promote
+GOOD_BLOCKS = 4
+JUDGE_LAG = 128
+COVER_BLOCKS = 4
+AGE_MAX = (1 << 24) - 1
+POWER_MAX = 511
 # Frame drain after a boundary and cycles of one frame at full rate, by TIMEOUT_SHIFT
 MODE_DRAIN = {0: 73, 3: 145}
 FRAME_CYCLES = {0: 64, 3: 512}
 IRQ = {"LOCK": 0, "LOCK_LOST": 1, "FADE": 2, "SIGNAL_BACK": 3, "RESEED": 5, "COLD_START": 6,
-       "COMMIT_DONE": 7}
+       "COMMIT_DONE": 7, "SLIP_RATE": 10}
 RUN = {
     "AGC": {"agc_run"},
     "TIMING": {"agc_run", "timing_run"},
@@ -25,14 +35,15 @@ CTRL_FIELDS = ["hold", "cold_start", "warm_start", "agc_run", "timing_run", "eq_
                "eq_reseed", "eq_seed", "snapshot", "promote", "saved_age", "fft_start", "freq_run",
                "frame_run", "frame_warm", "los_threshold"]
 RETURN_BLOCKS = 4
-WATCH_LOSS = {"AGC", "TIMING", "CMA", "FFT", "FREQ", "DD", "FRAME", "LOCKED"}
+ACQUIRE = {"AGC", "TIMING", "CMA", "FFT", "FREQ", "DD", "FRAME"}
+WATCH_LOSS = ACQUIRE | {"LOCKED"}
+EPISODE_FROM = {"RESET", "LOCKED", "FADE", "MODE"}
 HELD = {"FADE", "MODE"}
 
 
 class SupervisorModel:
-    def __init__(self, cfg_default, fft_present=False, timeout_shift=0):
+    def __init__(self, cfg_default, timeout_shift=0):
         self.cfg_default = cfg_default
-        self.fft_present = fft_present
         self.shift = timeout_shift
         self.drain = MODE_DRAIN[timeout_shift]
         self.frame_cycles = FRAME_CYCLES[timeout_shift]
@@ -40,10 +51,11 @@ class SupervisorModel:
         self.committed = copy.deepcopy(cfg_default)
         self.reset()
 
-    def limit(self, state):
+    def limit(self, state, warm=False):
         if state == "MODE":
             return self.drain
-        return LIMIT.get(state, 4096) << self.shift
+        table = WARM_LIMIT if warm else LIMIT
+        return table.get(state, 4096) << self.shift
 
     def register_reset(self):
         """preset_n: the committed set in the register block returns to the defaults."""
@@ -54,7 +66,23 @@ class SupervisorModel:
         self.held_from = "RESET"
         self.frame_tail = 0
         self.timer = 0
-        self.seed = 0
+        # The first cold start steps the entry from 15 to 0
+        self.seed = SEEDS - 1
+        self.tries = 0
+        self.warm = False
+        self.rise_armed = False
+        self.attempt_min = POWER_MAX
+        self.rise_count = 0
+        self.good_run = 0
+        self.snap_pending = False
+        self.snap_age = 0
+        self.cover = 0
+        self.valid = False
+        self.failed = False
+        self.age = 0
+        self.frames = 0
+        self.slips = 0
+        self.slip_raised = False
         self.active = copy.deepcopy(self.cfg_default)
         self.pending_cfg = copy.deepcopy(self.cfg_default)
         self.pending = 0
@@ -105,15 +133,35 @@ class SupervisorModel:
         rise = power >= self.fade_min + cfg["los_rise"] and power >= cfg["los_floor"]
         back = state == "FADE" and power_valid and rise and self.high_count + 1 >= RETURN_BLOCKS
 
-        # Sequence
-        next_state, restart, reseed = state, False, False
-        failure = ins["eq_singular"] or ins["eq_false_lock"]
-        timeout = self.timer == self.limit(state) - 1
+        # Power rise during an attempt
+        watch_rise = state in ACQUIRE and self.rise_armed
+        rise_seen = power >= self.attempt_min + cfg["los_rise"] and power >= cfg["los_floor"]
+        power_rise = watch_rise and power_valid and rise_seen and self.rise_count + 1 >= RETURN_BLOCKS
 
-        def lose_seed():
+        # Status flags are stale in the cycle of our own start or re-seed pulse
+        status = dict(ins)
+        if self.ctrl["cold_start"] or self.ctrl["warm_start"] or self.ctrl["eq_reseed"]:
+            for name in ("agc_settled", "timing_locked", "cma_converged", "eq_singular",
+                         "eq_false_lock", "fft_done", "freq_locked"):
+                status[name] = 0
+        if self.ctrl["fft_start"]:
+            status["fft_done"] = 0
+
+        # Sequence
+        next_state, restart, reseed, warm_go = state, False, False, False
+        failure = status["eq_singular"] or status["eq_false_lock"]
+        timeout = self.timer == self.limit(state, self.warm) - 1
+        last_matrix = self.tries == (WARM_MATRICES if self.warm else COLD_MATRICES) - 1
+
+        def lose_matrix():
             nonlocal reseed, restart
-            reseed = self.seed != 3
-            restart = self.seed == 3
+            reseed = not last_matrix
+            restart = last_matrix
+
+        def start(rise=False):
+            nonlocal restart, warm_go
+            warm_go = self.valid and (rise or not self.failed)
+            restart = not warm_go
 
         if state == "RESET":
             restart = True
@@ -122,55 +170,96 @@ class SupervisorModel:
         elif loss:
             next_state = "FADE"
         elif state == "AGC":
-            if ins["agc_settled"]:
+            if status["agc_settled"]:
                 next_state = "TIMING"
             elif timeout:
                 restart = True
         elif state == "TIMING":
-            if ins["timing_locked"]:
+            if status["timing_locked"]:
                 next_state = "CMA"
             elif timeout:
                 restart = True
         elif state == "CMA":
-            if failure or (timeout and not ins["cma_converged"]):
-                lose_seed()
-            elif ins["cma_converged"]:
-                next_state = "FFT" if self.fft_present else "FREQ"
+            if failure or (timeout and not status["cma_converged"]):
+                lose_matrix()
+            elif status["cma_converged"]:
+                next_state = "FREQ" if self.warm else "FFT"
         elif state == "FFT":
-            if ins["fft_done"]:
+            if failure:
+                lose_matrix()
+            elif status["fft_done"]:
                 next_state = "FREQ"
             elif timeout:
                 restart = True
         elif state == "FREQ":
             if failure:
-                lose_seed()
-            elif ins["freq_locked"]:
+                lose_matrix()
+            elif status["freq_locked"]:
                 next_state = "DD"
             elif timeout:
                 restart = True
         elif state == "DD":
             if failure:
-                lose_seed()
+                lose_matrix()
             elif timeout:
                 next_state = "FRAME"
         elif state == "FRAME":
             if ins["frame_locked"]:
                 next_state = "LOCKED"
             elif failure or timeout:
-                lose_seed()
+                lose_matrix()
         elif state == "LOCKED":
             if ins["lock_lost"] or not ins["frame_locked"]:
-                restart = True
+                start()
         elif state == "FADE":
             if back:
-                restart = True
+                start()
         elif state == "MODE":
             if timeout:
                 restart = True
-        if restart:
+        rise_restart = power_rise and next_state == state and not (restart or reseed or warm_go)
+        if rise_restart:
+            start(rise=True)
+        episode = (restart or warm_go) and state in EPISODE_FROM
+        if restart or warm_go:
             next_state = "AGC"
         elif reseed:
             next_state = "CMA"
+        warm_next = warm_go or (self.warm and not restart)
+        tries_next = 0 if (restart or warm_go) else self.tries + 1 if reseed else self.tries
+        seed_next = (self.seed + 1) % SEEDS if (restart or reseed) else self.seed
+
+        # Saved loop state
+        in_lock = state == "LOCKED" and next_state == "LOCKED"
+        bad = any(ins.get("pilot_error", [0, 0]))
+        block = any(ins.get("pilot_event", [0, 0]))
+        late = self.snap_pending and self.snap_age >= JUDGE_LAG
+        promote = (in_lock and late and block and not bad
+                   and self.cover + 1 >= COVER_BLOCKS)
+        if not in_lock or bad:
+            good_run = 0
+        elif block:
+            good_run = min(self.good_run + 1, GOOD_BLOCKS)
+        else:
+            good_run = self.good_run
+        snapshot = in_lock and (not self.snap_pending or promote) and good_run >= GOOD_BLOCKS
+        age_next = min((self.snap_age if promote else self.age) + 1, AGE_MAX)
+        frozen = warm_next and next_state in ACQUIRE and not warm_go
+
+        failed_next = (self.failed or (restart and self.warm and state in ACQUIRE)) and not promote
+
+        # Slip-rate window
+        slip = ins.get("slip_event", 0)
+        window_end = ins["frame_boundary"] and self.frames + 1 >= 1 << cfg["slip_rate_window"]
+        if window_end:
+            frames_next, slips_next = 0, slip
+        else:
+            frames_next = self.frames + ins["frame_boundary"]
+            slips_next = min(self.slips + slip, 255)
+        limit = cfg["slip_rate_limit"]
+        slip_rate = (limit != 0 and slips_next >= limit
+                     and (window_end or not self.slip_raised))
+        self.slip_raised = slip_rate or (self.slip_raised and not window_end)
 
         # Outputs of this edge
         source = next_state
@@ -181,9 +270,14 @@ class SupervisorModel:
             ctrl[name] = 1
         ctrl["hold"] = int(next_state in HELD)
         ctrl["cold_start"] = int(restart)
+        ctrl["warm_start"] = int(warm_go)
         ctrl["eq_reseed"] = int(reseed)
-        ctrl["eq_seed"] = 0 if restart else (self.seed + 1) % 4 if reseed else self.seed
+        ctrl["eq_seed"] = seed_next
         ctrl["fft_start"] = int(next_state == "FFT" and state != "FFT")
+        ctrl["frame_warm"] = int(warm_next and next_state == "FRAME")
+        ctrl["snapshot"] = int(snapshot)
+        ctrl["promote"] = int(promote)
+        ctrl["saved_age"] = self.ctrl["saved_age"] if frozen else age_next
         ctrl["los_threshold"] = threshold
         events = 0
         if next_state == "LOCKED" and state != "LOCKED":
@@ -200,6 +294,38 @@ class SupervisorModel:
             events |= 1 << IRQ["COLD_START"]
         if apply:
             events |= 1 << IRQ["COMMIT_DONE"]
+        if slip_rate:
+            events |= 1 << IRQ["SLIP_RATE"]
+
+        # Saved-state registers
+        if snapshot:
+            self.snap_pending, self.snap_age, self.cover = True, 0, 0
+        else:
+            if promote or bad or not in_lock:
+                self.snap_pending = False
+            elif late and block:
+                self.cover += 1
+            self.snap_age = min(self.snap_age + 1, AGE_MAX)
+        self.good_run = good_run
+        self.age = age_next
+        if promote:
+            self.valid = True
+        elif mode_change:
+            self.valid = False
+        self.failed = failed_next
+        self.frames, self.slips = frames_next, slips_next
+
+        # Rise registers
+        if episode:
+            self.rise_armed = True
+            self.attempt_min = POWER_MAX
+            self.rise_count = 0
+        elif rise_restart:
+            self.rise_armed = False
+        elif watch_rise and power_valid:
+            self.rise_count = min(self.rise_count + 1, RETURN_BLOCKS) if rise_seen else 0
+            if low:
+                self.attempt_min = min(self.attempt_min, power)
 
         # Loss-of-signal state
         if state not in WATCH_LOSS or (power_valid and not low):
@@ -260,14 +386,13 @@ class SupervisorModel:
         # State
         if next_state in HELD and state not in HELD:
             self.held_from = state
-        if next_state != state or restart or reseed or mode_change:
+        if next_state != state or restart or reseed or warm_go or mode_change:
             self.timer = 0
         elif self.timer != self.timer_max:
             self.timer += 1
-        if restart:
-            self.seed = 0
-        elif reseed:
-            self.seed = (self.seed + 1) % 4
+        self.seed = seed_next
+        self.tries = tries_next
+        self.warm = warm_next
         self.state = next_state
         self.ctrl = ctrl
         self.fade = int(next_state == "FADE")

@@ -14,7 +14,8 @@ from supervisor_model import LINK, NAME, SupervisorModel  # noqa: E402
 
 INPUTS = ["power_valid", "power", "power_sat", "agc_settled", "timing_locked", "cma_converged",
           "eq_singular", "eq_false_lock", "freq_locked", "fft_done", "frame_locked", "frame_boundary",
-          "lock_lost", "slip_event"]
+          "lock_lost", "slip_event", "pilot_event", "pilot_error"]
+PILOTS = ("pilot_event", "pilot_error")
 CFG_LOOP = 0x028
 CFG_MODE = 0x020
 CFG_LOS = 0x02C
@@ -37,13 +38,15 @@ class Bench:
         self.rst_n = 0
         self.preset_n = 0
         self.shift = int(dut.timeout_shift.value)
-        self.model = SupervisorModel(CFG_DEFAULT, fft_present=bool(int(dut.fft_present.value)),
-                                     timeout_shift=self.shift)
+        self.model = SupervisorModel(CFG_DEFAULT, timeout_shift=self.shift)
         self.synced = False
         self.checked = 0
         self.trace = []
         self.boundary_on_commit = False
         self.log = None
+        # Stand-in for the equalizer, which clears its flags one cycle after a seeding pulse shows
+        self.equalizer = False
+        self.clear_flags = False
 
     def start(self):
         self.dut.rst_n.value = 0
@@ -61,11 +64,17 @@ class Bench:
             if self.boundary_on_commit and int(self.dut.u_regs.commit.value):
                 self.inputs["frame_boundary"] = 1
                 self.boundary_on_commit = False
+            if self.equalizer:
+                if self.clear_flags:
+                    self.inputs.update(cma_converged=0, eq_singular=0, eq_false_lock=0)
+                ctrl = CTRL.unpack(int(self.dut.ctrl.value))
+                self.clear_flags = bool(ctrl["eq_reseed"] or ctrl["cold_start"] or ctrl["warm_start"])
             for name, value in self.inputs.items():
                 getattr(self.dut, name).value = value
-            # Boundaries are one-cycle pulses
+            # Boundaries, slips and lock loss are one-cycle pulses
             self.inputs["frame_boundary"] = 0
             self.inputs["lock_lost"] = 0
+            self.inputs["slip_event"] = 0
 
     async def check(self):
         while True:
@@ -95,8 +104,12 @@ class Bench:
                 if self.log is not None:
                     got["boundary"] = int(dut.frame_boundary.value)
                     got["frame_locked"] = int(dut.frame_locked.value)
+                    got["pilot_error"] = int(dut.pilot_error.value)
+                    got["power"] = int(dut.power.value)
                     self.log.append(got)
             ins = {name: int(getattr(dut, name).value) for name in INPUTS}
+            for name in PILOTS:
+                ins[name] = [ins[name] & 1, ins[name] >> 1 & 1]
             ins["rst_n"] = int(dut.rst_n.value)
             ins["preset_n"] = int(dut.preset_n.value)
             ins["commit"] = int(dut.u_regs.commit.value)
@@ -135,10 +148,12 @@ class Bench:
         await cycles(self.dut, 2)
 
     async def acquire(self, rng=None):
-        """Walk the cold-start sequence to lock, each condition after a short delay."""
+        """Walk a cold or warm attempt to lock, each condition after a short delay."""
         rng = rng or random.Random(1)
         for state, flag in (("AGC", "agc_settled"), ("TIMING", "timing_locked"),
-                            ("CMA", "cma_converged"), ("FREQ", "freq_locked")):
+                            ("CMA", "cma_converged"), ("FFT", "fft_done"), ("FREQ", "freq_locked")):
+            if state == "FFT" and self.model.warm:
+                continue
             await self.until(state)
             await cycles(self.dut, rng.randrange(1, 40))
             self.inputs[flag] = 1
@@ -147,9 +162,44 @@ class Bench:
         self.inputs["frame_locked"] = 1
         await self.until("LOCKED")
 
+    async def lock_and_save(self, rng=None):
+        """Lock with clean pilots in every block until the next promotion."""
+        await self.acquire(rng)
+        self.inputs.update(pilot_event=3, pilot_error=0)
+        for _ in range(400):
+            if self.model.ctrl["promote"]:
+                return
+            await cycles(self.dut, 1)
+        raise AssertionError("saved copy never promoted")
+
+    async def start_after(self, name, value=1):
+        """Set one input and return the control word of the start or re-seed that follows."""
+        self.inputs[name] = value
+        for _ in range(5):
+            await cycles(self.dut, 1)
+            if name not in ("lock_lost", "frame_locked"):
+                self.inputs[name] = 0
+            ctrl = dict(self.model.ctrl)
+            if ctrl["warm_start"] or ctrl["cold_start"] or ctrl["eq_reseed"]:
+                return ctrl
+        raise AssertionError(f"no start after {name}")
+
+    async def lose_lock(self):
+        """A lock_lost pulse in lock, returning the kind of start that follows it."""
+        self.clear_status()
+        self.inputs["frame_locked"] = 1
+        ctrl = await self.start_after("lock_lost")
+        self.clear_status()
+        return "warm_start" if ctrl["warm_start"] else "cold_start"
+
+    async def pulse(self, name):
+        self.inputs[name] = 1
+        await cycles(self.dut, 1)
+        self.inputs[name] = 0
+
     def clear_status(self):
-        for name in ("agc_settled", "timing_locked", "cma_converged", "freq_locked", "frame_locked",
-                     "eq_singular", "eq_false_lock"):
+        for name in ("agc_settled", "timing_locked", "cma_converged", "fft_done", "freq_locked",
+                     "frame_locked", "eq_singular", "eq_false_lock"):
             self.inputs[name] = 0
 
 
@@ -199,7 +249,8 @@ async def timeouts_restart(dut):
             break
     assert spent == 192, f"AGC timed out after {spent} cycles"
     for flags, state, budget in ((["agc_settled"], "TIMING", 2048),
-                                 (["agc_settled", "timing_locked", "cma_converged"], "FREQ", 896)):
+                                 (["agc_settled", "timing_locked", "cma_converged", "fft_done"], "FREQ",
+                                  896)):
         bench.clear_status()
         await bench.until("AGC")
         for flag in flags:
@@ -212,23 +263,25 @@ async def timeouts_restart(dut):
         assert bench.state() == "AGC", f"{state} left for {bench.state()}"
         assert spent == budget, f"{state} timed out after {spent} cycles"
 
-    # CMA: three re-seeds, then a cold start
+    # CMA: three re-seeds to the next entries, then a cold start on the entry after them
     bench.clear_status()
     await bench.until("AGC")
     bench.inputs.update(agc_settled=1, timing_locked=1)
     seeds = []
     await bench.until("CMA")
+    first_seed = CTRL.unpack(int(dut.ctrl.value))["eq_seed"]
     while bench.state() in ("CMA", "TIMING"):
         await cycles(dut, 1)
         ctrl = CTRL.unpack(int(dut.ctrl.value))
         if ctrl["eq_reseed"]:
             seeds.append(ctrl["eq_seed"])
-    assert seeds == [1, 2, 3] and bench.state() == "AGC"
+    assert seeds == [(first_seed + step) % 16 for step in (1, 2, 3)] and bench.state() == "AGC"
+    assert CTRL.unpack(int(dut.ctrl.value))["eq_seed"] == (first_seed + 4) % 16
 
     # Frame search timing out counts as a false lock
     bench.clear_status()
     await bench.until("AGC")
-    bench.inputs.update(agc_settled=1, timing_locked=1, cma_converged=1, freq_locked=1)
+    bench.inputs.update(agc_settled=1, timing_locked=1, cma_converged=1, fft_done=1, freq_locked=1)
     await bench.until("FRAME")
     await bench.until("CMA", 700)
     await bench.until("FRAME", 2000)
@@ -236,7 +289,7 @@ async def timeouts_restart(dut):
     # A singular equalizer in the DD state re-seeds at once
     bench.clear_status()
     await bench.until("AGC", 4000)
-    bench.inputs.update(agc_settled=1, timing_locked=1, cma_converged=1, freq_locked=1)
+    bench.inputs.update(agc_settled=1, timing_locked=1, cma_converged=1, fft_done=1, freq_locked=1)
     await bench.until("DD")
     bench.inputs["eq_singular"] = 1
     await cycles(dut, 2)
@@ -421,7 +474,7 @@ async def random_stimulus(dut):
         choice = rng.random()
         if choice < 0.5:
             name = rng.choice(INPUTS[2:])
-            bench.inputs[name] = rng.getrandbits(1)
+            bench.inputs[name] = rng.getrandbits(2 if name in PILOTS else 1)
         elif choice < 0.7:
             bench.inputs["power"] = rng.choice([30, 60, 100, 140, 160, 200, 224])
         elif choice < 0.8:
@@ -442,9 +495,8 @@ async def random_stimulus(dut):
 
 @cocotb.test()
 async def fft_state(dut):
-    """The FFT search runs only where the frequency estimator has one, with its own timeout."""
+    """Every cold matrix runs the FFT search, with its own timeout and the exit on fft_done."""
     bench = await new_bench(dut, 40000)
-    present = bool(int(dut.fft_present.value))
     bench.inputs.update(agc_settled=1, timing_locked=1)
     await bench.until("CMA")
     await cycles(dut, 5)
@@ -453,9 +505,6 @@ async def fft_state(dut):
     for _ in range(4):
         await cycles(dut, 1)
         starts += CTRL.unpack(int(dut.ctrl.value))["fft_start"]
-    if not present:
-        assert bench.state() == "FREQ" and starts == 0, "FFT state entered without an FFT"
-        return
     assert bench.state() == "FFT" and starts == 1
     spent = 0
     while bench.state() == "FFT":
@@ -467,6 +516,14 @@ async def fft_state(dut):
     bench.inputs["fft_done"] = 1
     await cycles(dut, 3)
     assert bench.state() == "FREQ"
+
+    # A re-seed goes through the FFT search again
+    bench.inputs.update(fft_done=0, eq_singular=1)
+    await cycles(dut, 2)
+    bench.inputs["eq_singular"] = 0
+    assert bench.state() == "CMA"
+    await bench.until("FFT", 10)
+    assert CTRL.unpack(int(dut.ctrl.value))["fft_start"] == 1
 
 
 def first(log, predicate, start=0):
@@ -779,3 +836,419 @@ async def scaled_limits(dut):
     await apb.write(CONTROL, 1)
     await cycles(dut, drain + 10)
     assert len([entry for entry in bench.log if entry["state"] == "MODE"]) == drain
+
+
+def starts(log, kind):
+    return [index for index, entry in enumerate(log) if entry["ctrl"][kind]]
+
+
+async def dwell(bench, state):
+    """Cycles the link stays in its current state, which must be the one named."""
+    assert bench.state() == state, f"in {bench.state()}, expected {state}"
+    spent = 0
+    while True:
+        await cycles(bench.dut, 1)
+        spent += 1
+        ctrl = bench.model.ctrl
+        if bench.state() != state or ctrl["eq_reseed"] or ctrl["cold_start"] or ctrl["warm_start"]:
+            return spent
+
+
+@cocotb.test()
+async def promotion_timing(dut):
+    """Snapshot after four good pilot blocks, promotion 132 cycles later, a bad block drops it."""
+    bench = await new_bench(dut, 100000)
+    await bench.acquire()
+    bench.log = []
+    bench.inputs.update(pilot_event=3, pilot_error=0)
+    await cycles(dut, 300)
+    snaps = starts(bench.log, "snapshot")
+    promotes = starts(bench.log, "promote")
+    # Pilot blocks from the first logged cycle, so the fourth lands in cycle 3
+    assert snaps[0] == 4, f"first snapshot in cycle {snaps[0]}"
+    assert promotes[0] == snaps[0] + 132, f"promoted {promotes[0] - snaps[0]} cycles after the snapshot"
+    assert bench.log[promotes[0]]["ctrl"]["saved_age"] == 132
+    assert promotes[0] in snaps, "no new snapshot with the promotion"
+    assert promotes[1] == promotes[0] + 132
+
+    # A bad block drops the pending snapshot, and four good blocks start a new one
+    bench.log = []
+    await cycles(dut, 60)
+    bench.inputs["pilot_error"] = 2
+    await cycles(dut, 1)
+    bench.inputs["pilot_error"] = 0
+    await cycles(dut, 300)
+    bad = first(bench.log, lambda entry: entry["pilot_error"])
+    snaps = starts(bench.log, "snapshot")
+    promotes = starts(bench.log, "promote")
+    after = [index for index in snaps if index > bad]
+    assert after[0] == bad + 5, f"snapshot {after[0] - bad} cycles after the bad block"
+    assert all(index > after[0] for index in promotes), "dropped snapshot promoted"
+    assert promotes[0] == after[0] + 132
+
+    # Age of the saved copy keeps counting without promotions
+    bench.inputs["pilot_event"] = 0
+    await cycles(dut, 10)
+    age = bench.ctrl()["saved_age"]
+    await cycles(dut, 20)
+    assert bench.ctrl()["saved_age"] == age + 20
+
+
+@cocotb.test()
+async def warm_after_fade(dut):
+    """A return with a valid copy starts warm, without one it starts cold."""
+    bench = await new_bench(dut, 200000)
+    await bench.lock_and_save()
+    bench.log = []
+    bench.inputs["power"] = 40
+    await bench.until("FADE", 40)
+    bench.clear_status()
+    bench.inputs["pilot_event"] = 0
+    await cycles(dut, 50)
+    bench.inputs["power"] = 160
+    await bench.until("AGC", 10)
+    ctrl = bench.ctrl()
+    assert ctrl["warm_start"] == 1 and ctrl["cold_start"] == 0, "return did not start warm"
+    age = ctrl["saved_age"]
+    assert age > 60, f"saved age {age} does not cover the fade"
+
+    # Warm sequence: no FFT, one training word, the age steady throughout
+    await bench.acquire()
+    await cycles(dut, 2)
+    visited = {entry["state"] for entry in bench.log}
+    assert "FFT" not in visited, "warm attempt ran the FFT search"
+    attempt = bench.log[first(bench.log, lambda entry: entry["ctrl"]["warm_start"]):]
+    attempt = attempt[:first(attempt, lambda entry: entry["state"] == "LOCKED")]
+    assert all(entry["ctrl"]["saved_age"] == age for entry in attempt), "saved age moved in the attempt"
+    frame = [entry for entry in attempt if entry["state"] == "FRAME"]
+    assert frame and all(entry["ctrl"]["frame_warm"] for entry in frame)
+    assert not any(entry["ctrl"]["frame_warm"] for entry in attempt if entry["state"] != "FRAME")
+    await cycles(dut, 5)
+    assert bench.ctrl()["saved_age"] > age, "saved age did not resume after lock"
+
+    # A rate change clears the copy, so the next return starts cold
+    await bench.apb.write(CFG_MODE, 0x00003401)
+    await bench.apb.write(CONTROL, 1)
+    await bench.boundary()
+    await bench.until("MODE", 5)
+    bench.inputs["pilot_event"] = 0
+    await bench.until("AGC", 200)
+    assert bench.ctrl()["cold_start"] == 1
+    bench.clear_status()
+    await bench.acquire()
+    bench.inputs["power"] = 40
+    await bench.until("FADE", 40)
+    bench.clear_status()
+    await cycles(dut, 20)
+    bench.inputs["power"] = 160
+    await bench.until("AGC", 10)
+    assert bench.ctrl()["cold_start"] == 1, "return after a rate change started warm"
+
+
+@cocotb.test()
+async def fade_before_first_promotion(dut):
+    """A fade before any saved copy returns cold."""
+    bench = await new_bench(dut, 100000)
+    await bench.acquire()
+    bench.inputs.update(pilot_event=3, pilot_error=0)
+    await cycles(dut, 60)
+    assert bench.model.snap_pending and not bench.model.valid
+    bench.inputs["power"] = 40
+    await bench.until("FADE", 40)
+    bench.clear_status()
+    await cycles(dut, 200)
+    bench.inputs["power"] = 160
+    await bench.until("AGC", 10)
+    assert bench.ctrl()["cold_start"] == 1 and bench.ctrl()["warm_start"] == 0
+
+
+@cocotb.test()
+async def lock_lost_to_warm(dut):
+    """lock_lost and a dropped frame lock each start a warm attempt that locks."""
+    bench = await new_bench(dut, 100000)
+    await bench.lock_and_save()
+    assert await bench.lose_lock() == "warm_start"
+    await bench.acquire(random.Random(3))
+    await cycles(dut, 20)
+    bench.clear_status()
+    bench.inputs["frame_locked"] = 1
+    ctrl = await bench.start_after("frame_locked", 0)
+    assert ctrl["warm_start"] == 1, "dropped frame lock did not start warm"
+    bench.clear_status()
+    await bench.acquire(random.Random(4))
+    assert bench.state() == "LOCKED"
+
+
+@cocotb.test()
+async def warm_timeout_to_cold(dut):
+    """Every warm timeout ends in a cold start, the frame search after one re-seed."""
+    bench = await new_bench(dut, 200000)
+    await bench.lock_and_save()
+    for flags, state, budget in (([], "AGC", 128), (["agc_settled"], "TIMING", 384),
+                                 (["agc_settled", "timing_locked", "cma_converged"], "FREQ", 256)):
+        assert await bench.lose_lock() == "warm_start"
+        for flag in flags:
+            bench.inputs[flag] = 1
+        await bench.until(state, 2000)
+        spent = await dwell(bench, state)
+        assert spent == budget, f"warm {state} timed out after {spent} cycles"
+        assert bench.state() == "AGC" and bench.ctrl()["cold_start"] == 1
+        bench.clear_status()
+        await bench.lock_and_save()
+
+    # Frame search: re-seed once, then a cold start
+    assert await bench.lose_lock() == "warm_start"
+    bench.inputs.update(agc_settled=1, timing_locked=1, cma_converged=1, freq_locked=1)
+    await bench.until("FRAME", 2000)
+    assert await dwell(bench, "FRAME") == 288
+    assert bench.model.ctrl["eq_reseed"] == 1
+    await bench.until("FRAME", 2000)
+    spent = await dwell(bench, "FRAME")
+    assert spent == 288 and bench.ctrl()["cold_start"] == 1, f"second frame search {spent}"
+
+
+@cocotb.test()
+async def rise_restart_once(dut):
+    """A rise during an attempt starts a warm attempt once per episode."""
+    bench = await new_bench(dut, 100000)
+    await bench.lock_and_save()
+    assert await bench.lose_lock() == "warm_start"
+
+    # The warm attempt times out into a cold one, whose power dips and comes back
+    assert await dwell(bench, "AGC") == 128
+    await cycles(dut, 1)
+    assert bench.model.warm is False
+    bench.log = []
+    assert bench.threshold() == 144
+    bench.inputs["power"] = 152
+    await cycles(dut, 20)
+    assert not starts(bench.log, "warm_start"), "rise without a low block"
+    bench.inputs["power"] = 140
+    await cycles(dut, 6)
+    bench.inputs["power"] = 148
+    await cycles(dut, 6)
+    warm = starts(bench.log, "warm_start")
+    assert len(warm) == 1, f"{len(warm)} warm starts on the rise"
+    rise = first(bench.log, lambda entry: entry["power"] == 148)
+    assert warm[0] == rise + 4, f"rise restart {warm[0] - rise} cycles after the rise"
+
+    # A second rise in the same episode is ignored
+    bench.inputs["power"] = 140
+    await cycles(dut, 6)
+    bench.inputs["power"] = 160
+    await cycles(dut, 40)
+    assert len(starts(bench.log, "warm_start")) == 1
+    assert not starts(bench.log, "cold_start")
+
+
+@cocotb.test()
+async def gradual_fade(dut):
+    """A slow fade with bad pilots keeps the copy saved before it and restarts warm on the rise."""
+    bench = await new_bench(dut, 200000)
+    await bench.lock_and_save()
+    bench.log = []
+
+    # Power slides down while every other pilot block is bad
+    for power in range(160, 119, -1):
+        bench.inputs["power"] = power
+        for _ in range(12):
+            bench.inputs["pilot_error"] = 1 - bench.inputs["pilot_error"]
+            await cycles(dut, 1)
+    assert bench.state() == "LOCKED", "slow slide declared a fade"
+    # A snapshot pending when the slide began can still be promoted by the edge before it
+    assert all(index < 2 for index in starts(bench.log, "promote")), "promoted on the fading signal"
+    age_at_loss = bench.ctrl()["saved_age"]
+    bench.inputs.update(pilot_event=0, pilot_error=0)
+    assert await bench.lose_lock() == "warm_start"
+
+    # The warm attempt and the cold attempt after it fail while the power sinks further
+    threshold = bench.threshold()
+    bench.inputs["power"] = threshold + 6
+    await cycles(dut, 300)
+    assert bench.state() == "AGC" and not bench.model.warm
+    assert starts(bench.log, "cold_start"), "warm attempt did not end in a cold start"
+    assert len(starts(bench.log, "warm_start")) == 1
+
+    # At its deepest the fade dips below the threshold for a few blocks, then the rise restarts
+    # warm from the copy saved before the slide
+    bench.inputs["power"] = threshold - 6
+    await cycles(dut, 8)
+    bench.log = []
+    bench.inputs["power"] = threshold + 10
+    await cycles(dut, 8)
+    warm = starts(bench.log, "warm_start")
+    assert len(warm) == 1
+    assert bench.log[warm[0]]["ctrl"]["saved_age"] > age_at_loss + 300
+    assert not any(entry["fade_detect"] for entry in bench.log)
+
+
+@cocotb.test()
+async def seed_walk(dut):
+    """Entries step on at every re-seed and cold start, wrap after 15, and a warm attempt keeps its own."""
+    bench = await new_bench(dut, 200000)
+    bench.inputs.update(agc_settled=1, timing_locked=1)
+    seen = []
+    for _ in range(18):
+        await bench.until("CMA", 3000)
+        seen.append(bench.ctrl()["eq_seed"])
+        await bench.pulse("eq_singular")
+        await cycles(dut, 1)
+    assert seen == [entry % 16 for entry in range(18)], f"entries {seen}"
+
+    # A warm attempt keeps the entry in force and re-seeds once
+    bench.clear_status()
+    await bench.lock_and_save()
+    entry = bench.ctrl()["eq_seed"]
+    assert await bench.lose_lock() == "warm_start"
+    assert bench.ctrl()["eq_seed"] == entry
+    bench.inputs.update(agc_settled=1, timing_locked=1)
+    await bench.until("CMA", 1000)
+    ctrl = await bench.start_after("eq_false_lock")
+    assert ctrl["eq_reseed"] == 1 and ctrl["eq_seed"] == (entry + 1) % 16
+    await cycles(dut, 2)
+    ctrl = await bench.start_after("eq_false_lock")
+    assert ctrl["cold_start"] == 1 and ctrl["eq_seed"] == (entry + 2) % 16
+
+
+@cocotb.test()
+async def slip_rate_interrupt(dut):
+    """Eight slips within a 16-frame window raise the slip-rate cause once."""
+    bench = await new_bench(dut, 100000)
+    await bench.acquire()
+    bench.log = []
+
+    async def frame(slip=False, boundary=True):
+        if slip:
+            bench.inputs["slip_event"] = 1
+        if boundary:
+            bench.inputs["frame_boundary"] = 1
+        await cycles(dut, 3)
+
+    # Window 1: boundaries 1 to 16, slips in frames 2 to 12
+    for index in range(16):
+        await frame(slip=1 <= index <= 10, boundary=False)
+        await frame()
+    assert events(bench.log, "SLIP_RATE") == 1, "slip-rate cause not raised exactly once"
+    eighth = [index for index, entry in enumerate(bench.log) if entry["events"] >> 10 & 1][0]
+    assert bench.log[eighth]["events"] >> IRQ["SLIP_RATE"] & 1
+
+    # Window 2: a slip on the boundary that ended window 1 is not there, 7 slips raise nothing
+    for index in range(7):
+        await frame(slip=True, boundary=False)
+    await cycles(dut, 3)
+    assert events(bench.log, "SLIP_RATE") == 1
+    # The eighth slip arrives on the boundary that ends window 2 and counts in window 3
+    for _ in range(15):
+        await frame()
+    await frame(slip=True)
+    assert events(bench.log, "SLIP_RATE") == 1, "slip on the ending boundary counted in the old window"
+    for _ in range(7):
+        await frame(slip=True, boundary=False)
+    assert events(bench.log, "SLIP_RATE") == 2
+    assert (await bench.apb.read(IRQ_STATUS))[0] >> IRQ["SLIP_RATE"] & 1
+
+
+@cocotb.test()
+async def reset_mid_warm(dut):
+    """rst_n in a warm attempt starts cold on entry 0 with no valid copy."""
+    bench = await new_bench(dut, 100000)
+    await bench.lock_and_save()
+    bench.inputs["pilot_event"] = 0
+    assert await bench.lose_lock() == "warm_start"
+    bench.inputs["agc_settled"] = 1
+    await bench.until("TIMING", 200)
+    bench.log = []
+    bench.rst_n = 0
+    await cycles(dut, 3)
+    bench.rst_n = 1
+    await cycles(dut, 3)
+    cold = starts(bench.log, "cold_start")
+    assert len(cold) == 1 and bench.log[cold[0]]["ctrl"]["eq_seed"] == 0
+    assert bench.log[cold[0]]["ctrl"]["saved_age"] <= 2
+    assert not bench.model.valid
+    bench.clear_status()
+    await bench.acquire()
+    bench.inputs["power"] = 40
+    await bench.until("FADE", 40)
+    await cycles(dut, 10)
+    bench.inputs["power"] = 160
+    await bench.until("AGC", 10)
+    assert bench.ctrl()["cold_start"] == 1, "return after rst_n started warm"
+
+
+@cocotb.test()
+async def rise_quiet_on_scatter(dut):
+    """Block power scatter and a return ramp never make a rise restart."""
+    bench = await new_bench(dut, 100000)
+    rng = random.Random(11)
+    await bench.lock_and_save()
+    bench.log = []
+    assert await bench.lose_lock() == "warm_start"
+    for _ in range(600):
+        bench.inputs["power"] = 160 + round(rng.gauss(0, 2.5))
+        await cycles(dut, 1)
+    assert len(starts(bench.log, "warm_start")) == 1 and bench.model.rise_armed, (
+        "scatter made a rise restart")
+
+    # A fade that returns as a ramp of about 10 dB over 1,000 cycles
+    bench.inputs["power"] = 40
+    await bench.until("FADE", 40)
+    bench.log = []
+    for step in range(1000):
+        bench.inputs["power"] = 70 + step * 53 // 1000 + round(rng.gauss(0, 1))
+        await cycles(dut, 1)
+    # The warm attempt before the fade failed, so the return starts cold and its timeouts follow
+    assert starts(bench.log, "cold_start") and bench.model.rise_armed, "return ramp made a rise restart"
+
+
+@cocotb.test()
+async def failed_copy_not_reused(dut):
+    """After a warm attempt from a copy fails, a fade before the next promotion returns cold."""
+    bench = await new_bench(dut, 100000)
+    await bench.lock_and_save()
+    assert await bench.lose_lock() == "warm_start"
+    assert await dwell(bench, "AGC") == 128
+    assert bench.model.ctrl["cold_start"] == 1
+    await bench.acquire()
+    bench.inputs["pilot_event"] = 0
+    bench.inputs["power"] = 40
+    await bench.until("FADE", 40)
+    bench.clear_status()
+    await cycles(dut, 20)
+    bench.inputs["power"] = 160
+    await bench.until("AGC", 10)
+    assert bench.ctrl()["cold_start"] == 1, "return started warm from the failed copy"
+
+    # A promotion clears the mark
+    await bench.lock_and_save()
+    assert await bench.lose_lock() == "warm_start"
+
+
+@cocotb.test()
+async def reseed_ignores_stale_flags(dut):
+    """One fault gives one re-seed and a full CMA pass, with the flags cleared a cycle late."""
+    bench = await new_bench(dut, 100000)
+    bench.equalizer = True
+    bench.inputs.update(agc_settled=1, timing_locked=1, cma_converged=1, fft_done=1, freq_locked=1)
+    await bench.until("DD", 3000)
+    bench.log = []
+    bench.inputs["eq_singular"] = 1
+    await cycles(dut, 40)
+    assert len(starts(bench.log, "eq_reseed")) == 1, "one fault gave more than one re-seed"
+    assert bench.state() == "CMA", f"left CMA on a stale flag, in {bench.state()}"
+    bench.inputs["cma_converged"] = 1
+    await bench.until("FRAME", 3000)
+
+    # Frame search timeout with the equalizer converged
+    bench.log = []
+    await bench.until("CMA", 1000)
+    await cycles(dut, 40)
+    assert len(starts(bench.log, "eq_reseed")) == 1
+    assert bench.state() == "CMA", "left CMA on the converged flag of the old matrix"
+
+    # A stale fft_done in the cycle of fft_start is ignored
+    bench.equalizer = False
+    bench.inputs.update(cma_converged=1, fft_done=1)
+    await bench.until("FFT", 10)
+    await cycles(dut, 1)
+    assert bench.state() == "FFT" or bench.model.timer == 0

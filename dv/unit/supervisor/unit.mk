@@ -1,5 +1,5 @@
-# Supervisor unit tests, with the register block in front of it: full-build limits, the FFT state,
-# and the limits of the reduced build
+# Supervisor unit tests, with the register block in front of it: full-build limits, then the
+# limits of the reduced build
 .PHONY: test-supervisor
 
 SUPERVISOR_SOURCES := -f rtl/common/common.f -f rtl/regs/regs.f -f rtl/supervisor/supervisor.f \
@@ -10,9 +10,6 @@ SUPERVISOR_SOURCES := -f rtl/common/common.f -f rtl/regs/regs.f -f rtl/superviso
 test-supervisor:
 	$(RUN_COCOTB) --toplevel scv_supervisor_tb --module test_supervisor \
 	  --test-dir dv/unit/supervisor --build $(BUILD_DIR)/supervisor $(SUPERVISOR_SOURCES) --seed 1
-	$(RUN_COCOTB) --toplevel scv_supervisor_tb --module test_supervisor \
-	  --test-dir dv/unit/supervisor --build $(BUILD_DIR)/supervisor/fft $(SUPERVISOR_SOURCES) \
-	  -G FFT_PRESENT=1 --testcase fft_state --seed 1
 	$(RUN_COCOTB) --toplevel scv_supervisor_tb --module test_supervisor \
 	  --test-dir dv/unit/supervisor --build $(BUILD_DIR)/supervisor/reduced $(SUPERVISOR_SOURCES) \
 	  -G TIMEOUT_SHIFT=3 --testcase scaled_limits --seed 1
