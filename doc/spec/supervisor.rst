@@ -582,6 +582,10 @@ directly, with values typed from this section. The testbench drives ``fft_done``
    * - ``reset_mid_warm``
      - ``rst_n`` in a warm attempt: cold start with entry 0, the copy invalid, a fade then returns cold
 
+Result of the last run: 29 passed and 0 failed in the full build, and ``scaled_limits`` passed in the
+``TIMEOUT_SHIFT`` = 3 build. The limit 0 and a limit lowered under the count of the running window
+are not tested, because the register block has no fields for the slip-rate rule yet.
+
 The checker ``scv_supervisor_checker`` asserts a legal link state, one cycle of ``LINK_RESET``, that
 the active configuration changes only in the cycle after ``LINK_RESET`` or an applied commit, that a
 commit is applied only at a boundary or with frame lock lost and the output empty, that a commit

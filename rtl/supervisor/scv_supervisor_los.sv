@@ -42,6 +42,7 @@ module scv_supervisor_los
   logic [POWER_W-1:0] fade_min;
   logic [RETURN_W-1:0] rise_count;
   logic [POWER_W-1:0] attempt_min;
+  logic low_seen;
 
   logic clean;
   logic [POWER_W-1:0] reference_power;
@@ -102,10 +103,9 @@ module scv_supervisor_los
   end
 
   // Power rise during an attempt, against the lowest block below the threshold since the episode
-  // began. The minimum starts at full scale, which no block can rise above, so a rise needs a low
-  // block first.
-  assign attempt_rise_seen = {1'b0, power} >= {1'b0, attempt_min} + {4'b0000, los_rise}
-      && power >= los_floor;
+  // began
+  assign attempt_rise_seen = low_seen
+      && {1'b0, power} >= {1'b0, attempt_min} + {4'b0000, los_rise} && power >= los_floor;
   assign rise = watch_rise && power_valid && attempt_rise_seen
       && {1'b0, rise_count} + 1'b1 >= (RETURN_W + 1)'(RETURN_BLOCKS);
 
@@ -113,14 +113,19 @@ module scv_supervisor_los
     if (!rst_n) begin
       rise_count  <= '0;
       attempt_min <= '1;
+      low_seen    <= 1'b0;
     end else if (episode_start) begin
       rise_count  <= '0;
       attempt_min <= '1;
+      low_seen    <= 1'b0;
     end else if (watch_rise && power_valid) begin
       if (!attempt_rise_seen) begin
         rise_count <= '0;
       end else if (rise_count != RETURN_W'(RETURN_BLOCKS)) begin
         rise_count <= rise_count + 1'b1;
+      end
+      if (power_low) begin
+        low_seen <= 1'b1;
       end
       if (power_low && power < attempt_min) begin
         attempt_min <= power;

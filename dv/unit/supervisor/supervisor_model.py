@@ -72,6 +72,7 @@ class SupervisorModel:
         self.warm = False
         self.rise_armed = False
         self.attempt_min = POWER_MAX
+        self.low_seen = False
         self.rise_count = 0
         self.good_run = 0
         self.snap_pending = False
@@ -135,7 +136,8 @@ class SupervisorModel:
 
         # Power rise during an attempt
         watch_rise = state in ACQUIRE and self.rise_armed
-        rise_seen = power >= self.attempt_min + cfg["los_rise"] and power >= cfg["los_floor"]
+        rise_seen = (self.low_seen and power >= self.attempt_min + cfg["los_rise"]
+                     and power >= cfg["los_floor"])
         power_rise = watch_rise and power_valid and rise_seen and self.rise_count + 1 >= RETURN_BLOCKS
 
         # Status flags are stale in the cycle of our own start or re-seed pulse
@@ -319,12 +321,14 @@ class SupervisorModel:
         if episode:
             self.rise_armed = True
             self.attempt_min = POWER_MAX
+            self.low_seen = False
             self.rise_count = 0
         elif rise_restart:
             self.rise_armed = False
         elif watch_rise and power_valid:
             self.rise_count = min(self.rise_count + 1, RETURN_BLOCKS) if rise_seen else 0
             if low:
+                self.low_seen = True
                 self.attempt_min = min(self.attempt_min, power)
 
         # Loss-of-signal state
