@@ -32,7 +32,8 @@ Results
 -------
 
 Results of the last run, at the sizes named in each row. Times are wall clock on a shared machine
-with two cores, where ``make -j2 formal`` took 4 min 22 s in all.
+with two cores, where ``make -j2 formal`` took 4 min 22 s in all before the warm path was added. The
+supervisor rows come from single task runs made since, on a machine loaded by other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -58,25 +59,25 @@ with two cores, where ``make -j2 formal`` took 4 min 22 s in all.
      - Unbounded, k-induction, depth 2
      - Pass, about 3 min
    * - ``supervisor`` dwell, dwell_reduced
-     - ``scv_supervisor``, FFT_PRESENT 0, TIMEOUT_SHIFT 0 and 3
+     - ``scv_supervisor``, TIMEOUT_SHIFT 0 and 3
      - smtbmc bitwuzla
      - Unbounded, k-induction, depth 3
-     - Pass, 2 s each
+     - Pass, 2 s and 3 s
    * - ``supervisor`` mode_dwell
      - as above, TIMEOUT_SHIFT 0
      - smtbmc bitwuzla
      - Bounded, BMC, depth 80
-     - **Fail**, counterexample in 72 steps (known issue below)
+     - Pass, 4 min
    * - ``supervisor`` lock, lock_reduced
      - as above, TIMEOUT_SHIFT 0 and 3, fair status inputs
      - smtbmc bitwuzla
      - Unbounded, k-induction, depth 3
-     - Pass, 2 s each
+     - Pass, 6 s and 3 s
    * - ``supervisor`` lock_cover
-     - as above, TIMEOUT_SHIFT 0, fair status inputs
-     - smtbmc bitwuzla
-     - Cover, BMC, depth 140
-     - Reached ``LINK_LOCKED`` in step 135, about 4 min
+     - as above, TIMEOUT_SHIFT 0, fair status inputs, quiet pilots and registers
+     - smtbmc yices
+     - Cover, BMC, steps 138 to 140
+     - Reached ``LINK_LOCKED`` in step 138, 19 s
 
 Averaging cell
 --------------
@@ -178,40 +179,60 @@ Return to lock
 --------------
 
 The checker keeps its own count of the cycles spent in the current state (reset on a state change,
-a re-seed or a cold start) and of the cycles since reset or the last loss of lock. The timeouts,
-the mode-change drain (69 cycles in the full build, 113 in the reduced one) and the budget are the
-numbers of the supervisor section, written into the checker independently of the RTL. We prove
-the full build's timeouts (``TIMEOUT_SHIFT`` = 0) and the reduced build's, which are 8 times
-longer (``TIMEOUT_SHIFT`` = 3). Nothing is scaled down, because k-induction does not depend on the
-length of a timeout.
+a re-seed, a cold or warm start), of the cycles since the start of the current attempt, and of the
+cycles of the episode since reset or the last loss of lock. The timeouts of both kinds of attempt,
+the mode-change drain (73 cycles in the full build, 145 in the reduced one) and the budgets are the
+numbers of the supervisor section, written into the checker independently of the RTL. We prove the
+full build's timeouts (``TIMEOUT_SHIFT`` = 0) and the reduced build's, which are 8 times longer
+(``TIMEOUT_SHIFT`` = 3). Nothing is scaled down, because k-induction does not depend on the length
+of a timeout.
 
-Without fairness (task dwell) the status inputs, power, commits and resets are all free.
-``dwell_bound`` then states that no state other than ``LINK_LOCKED``, ``LINK_FADE`` and
-``LINK_MODE`` outstays its timeout (1 cycle for ``LINK_RESET``). ``mode_dwell_bound`` states the
-same for ``LINK_MODE`` and its drain, and fails.
+Without fairness (task dwell) the status inputs, pilots, power, commits and resets are all free.
+These properties hold there, and in every other task:
+
+* ``dwell_bound``: no state other than ``LINK_LOCKED``, ``LINK_FADE`` and ``LINK_MODE`` outstays its
+  timeout, which in ``LINK_AGC``, ``LINK_TIMING``, ``LINK_FREQ`` and ``LINK_FRAME`` depends on the kind
+  of attempt (1 cycle for ``LINK_RESET``). ``mode_dwell_bound`` states the same for ``LINK_MODE`` and
+  its drain, in its own bounded task.
+* ``warm_in_budget``: every cycle of a warm attempt lies within 3,904 cycles of its ``warm_start``
+  (31,232 in the reduced build), so a warm attempt locks, starts cold, or is ended by a fade or a
+  mode change within its budget, whatever the units report.
+* ``cold_in_budget``: likewise within 20,800 cycles (166,400) of a ``cold_start``.
+* ``attempt_on_schedule``, ``timer_tracks_dwell``, ``seed_shown``, ``warm_tries``, ``no_fft_in_warm``
+  and the three ``*_at_entry`` properties (start, re-seed and ``fft_start`` pulses only in the first
+  cycle of their state) make these inductive.
 
 With fairness (task lock) the inputs stay free except for these assumptions:
 
-* Every power block is at or above the loss-of-signal threshold. No commit changes the rate or
-  the modulation, and the committed set that ``rst_n`` loads has the rate and modulation that stay
-  active. A fade or a mode change starts a new cold start and is outside this budget.
-* ``agc_settled``, ``timing_locked`` and ``freq_locked`` arrive at the latest in the last cycle
-  before their state's timeout. In ``LINK_FREQ`` a polarization failure on start matrices 0 to 2
-  also counts.
-* On start matrix 3 there is no singularity or false lock, and ``cma_converged`` and
-  ``frame_locked`` arrive at the latest in the last cycle before their timeouts.
+* Every power block is at or above the loss-of-signal threshold, so there is no fade and no power
+  rise. No commit changes the rate or the modulation, and the committed set that ``rst_n`` loads has
+  the rate and modulation that stay active.
+* In a cold attempt, ``agc_settled``, ``timing_locked``, ``fft_done`` and ``freq_locked`` arrive at
+  the latest in the last cycle before their state's timeout. In ``LINK_FFT`` and ``LINK_FREQ`` a
+  polarization failure on the first three matrices also counts.
+* On the fourth matrix of a cold attempt there is no singularity or false lock, and
+  ``cma_converged`` and ``frame_locked`` arrive at the latest in the last cycle before their
+  timeouts.
+* A warm attempt gets no help, so it may fail anywhere, and the saved copy, its failed mark and the
+  pilots are free.
 
-On matrices 0 to 2 the equalizer, frame search and failure inputs are free, so each of them can time
-out or fail at any point. ``lock_in_budget`` then states that the link is in ``LINK_LOCKED`` within
-192 + 2,048 + 4 × (1,024 + 896 + 128 + 544) = 12,608 cycles (100,864 in the reduced build) of the
-first ``LINK_AGC`` cycle after reset or after lock was lost. ``cold_start_only_from_lock`` states
-that no cold start happens during an attempt. ``attempt_on_schedule``, ``timer_tracks_dwell``,
-``seed_shown``, ``pending_same_mode`` and ``no_fade_or_mode`` make the proof inductive. The cover
-task shows that the assumptions leave a path to ``LINK_LOCKED``, so the proof is not vacuous.
+``lock_in_budget`` then states that the link is in ``LINK_LOCKED`` within 3,904 + 20,800 = 24,704
+cycles (197,632 in the reduced build) of reset or of the loss of lock: a warm attempt that fails,
+followed by a cold attempt that locks. ``warm_start_from_lock`` and ``cold_start_on_schedule`` state
+that a warm attempt starts only at the loss of lock and a cold one only after reset, at the loss of
+lock or when a warm attempt fails, and ``episode_tracks_attempt`` ties the episode count to the
+attempt count. The rise checker bound to the loss-of-signal detector states that no low block arms
+the rise under these assumptions. The cover task shows that the assumptions leave a path to
+``LINK_LOCKED``, so the proof is not vacuous. It holds the pilots, slips, ``lock_lost``, saturation
+and the register side quiet (``SCV_QUIET_COVER`` in the harness), and it checks only steps 138 to
+140, because a cold attempt cannot lock sooner: 1 step of reset, 1 of ``LINK_RESET``, 2 in
+``LINK_AGC`` and in ``LINK_FFT`` (the flags are ignored in the pulse cycle), 1 each in the timing, CMA
+and frequency states, the 128-cycle DD dwell and 1 in ``LINK_FRAME``. With every step checked and
+free inputs, bitwuzla took minutes per step past step 130.
 
-In trials on copies of the supervisor, a frame timeout of 545 cycles and a cold start after the
-third start matrix were both caught. We did not prove that 12,608 is reached, only that it is not
-exceeded, and the build with the FFT state is not proved.
+A fade, a mode change and a power rise start a new episode, with its own warm or cold attempt, and
+are outside this budget. An episode with its one power rise locks within 2 × (3,904 + 20,800) =
+49,408 cycles, which follows from the two attempt budgets but is not proved as one property.
 
 Simulation of the same properties
 ---------------------------------
@@ -234,21 +255,8 @@ What is not covered
   frame proof at 9 lanes are the small sizes.
 * The frame unit's correlator, pilot check and slip chain are not proved. The order proof holds
   whatever they do.
-* The lock proof leaves out fades, mode changes and the FFT state, and says nothing about warm
-  reacquisition, which is not built.
+* The lock proof leaves out fades, mode changes and power rises. The warm path is proved to end
+  within its budget, but not to lock, because nothing assumed about the units makes it lock.
+* No cover shows a warm lock, which needs a promotion and so over 400 steps. The simulation below
+  counts warm locks instead.
 * The cell is proved alone, not inside the tree.
-
-Known issues
-------------
-
-``supervisor`` mode_dwell fails. A commit that changes the rate or modulation and is applied while
-the state is ``LINK_MODE`` keeps the state in ``LINK_MODE`` without restarting the timer. If it is
-applied in the last cycle of the drain (timer 68 in the full build), the timeout test never holds
-again, because the timer only counts up, and the link stays in ``LINK_MODE`` with every loop held
-until ``rst_n``. The counterexample commits a rate change in the first cycle after reset, which
-applies at once without frame lock and enters ``LINK_MODE`` in step 3. With frame lock and boundary
-pulses from the free inputs, further mode-changing commits apply inside ``LINK_MODE``, the last one
-at timer 68 in step 71, and the timer passes 68 in step 72. Software reaches this with two
-mode-changing commits written one drain apart, since frame_run stays up during the drain and the
-frame unit keeps sending boundaries. A second, milder effect of the same rule is that a mode change
-applied during the drain does not restart it.

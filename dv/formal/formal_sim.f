@@ -9,6 +9,8 @@ rtl/cpe/scv_cpe_cell.sv
 rtl/timing_recovery/scv_timing_pkg.sv
 rtl/timing_recovery/scv_timing_elastic_buffer.sv
 rtl/supervisor/scv_supervisor_los.sv
+rtl/supervisor/scv_supervisor_saved.sv
+rtl/supervisor/scv_supervisor_slip_rate.sv
 rtl/supervisor/scv_supervisor.sv
 rtl/frame_pilot/scv_frame_pilot_pkg.sv
 rtl/frame_pilot/scv_frame_cordic.sv
@@ -23,6 +25,7 @@ dv/formal/scv_elastic_buffer_checker.sv
 dv/formal/scv_elastic_buffer_bind.sv
 dv/formal/scv_elastic_buffer_harness.sv
 dv/formal/scv_supervisor_lock_checker.sv
+dv/formal/scv_supervisor_rise_checker.sv
 dv/formal/scv_supervisor_lock_bind.sv
 dv/formal/scv_supervisor_harness.sv
 dv/formal/scv_frame_pilot_order_checker.sv

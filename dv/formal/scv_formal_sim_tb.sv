@@ -96,6 +96,9 @@ module scv_formal_sim_tb;
   logic eq_singular;
   logic eq_false_lock;
   logic freq_locked;
+  logic fft_done;
+  logic [POLS-1:0] pilot_event;
+  logic [POLS-1:0] pilot_error;
   logic frame_locked;
   logic frame_boundary;
   logic lock_lost;
@@ -109,20 +112,23 @@ module scv_formal_sim_tb;
   logic [12:0] limit;
   logic [POWER_W-1:0] threshold;
   logic last_matrix;
+  logic warm;
   scv_link_e last_state;
   int locks = 0;
+  int warm_locks = 0;
 
   assign dwell = u_supervisor.u_supervisor.u_lock_checker.dwell;
   assign limit = u_supervisor.u_supervisor.u_lock_checker.limit;
   assign threshold = u_supervisor.u_supervisor.threshold;
-  assign last_matrix = ctrl.eq_seed == 2'd3;
+  assign warm = u_supervisor.u_supervisor.warm;
+  assign last_matrix = !warm && u_supervisor.u_supervisor.tries == 2'd3;
   assign last_state = u_supervisor.u_supervisor.u_lock_checker.last_state;
 
   always @(posedge clk) begin
     logic due;
     due = 1'b0;
     case (link_state)
-      LINK_AGC, LINK_TIMING, LINK_FREQ: due = {1'b0, dwell} + 13'd2 == limit;
+      LINK_AGC, LINK_TIMING, LINK_FFT, LINK_FREQ: due = !warm && {1'b0, dwell} + 13'd2 == limit;
       LINK_CMA, LINK_FRAME: due = last_matrix && {1'b0, dwell} + 13'd2 == limit;
       default: due = 1'b0;
     endcase
@@ -132,7 +138,10 @@ module scv_formal_sim_tb;
     agc_settled <= due || $urandom_range(0, 63) == 0;
     timing_locked <= due || $urandom_range(0, 255) == 0;
     cma_converged <= due || $urandom_range(0, 511) == 0;
+    fft_done <= due || $urandom_range(0, 255) == 0;
     freq_locked <= due || $urandom_range(0, 255) == 0;
+    pilot_event <= 2'($urandom_range(0, 3));
+    pilot_error <= $urandom_range(0, 63) == 0 ? 2'b01 : 2'b00;
     frame_locked <= link_state == LINK_LOCKED ? $urandom_range(0, 4095) != 0
         : due || $urandom_range(0, 511) == 0;
     eq_singular <= !last_matrix && $urandom_range(0, 2047) == 0;
@@ -145,6 +154,7 @@ module scv_formal_sim_tb;
     shadow.los_blocks <= 8'($urandom_range(4, 32));
     if (link_state == LINK_LOCKED && last_state != LINK_LOCKED) begin
       locks <= locks + 1;
+      warm_locks <= warm_locks + int'(warm);
     end
   end
 
@@ -160,11 +170,13 @@ module scv_formal_sim_tb;
       .eq_singular(eq_singular),
       .eq_false_lock(eq_false_lock),
       .freq_locked(freq_locked),
-      .fft_done(1'b0),
+      .fft_done(fft_done),
       .frame_locked(frame_locked),
       .frame_boundary(frame_boundary),
       .lock_lost(lock_lost),
       .slip_event(1'b0),
+      .pilot_event(pilot_event),
+      .pilot_error(pilot_error),
       .commit(commit),
       .shadow(shadow),
       .committed(CFG_DEFAULT),
@@ -217,10 +229,12 @@ module scv_formal_sim_tb;
 
   initial begin
     wait (cycle == CYCLES);
-    if (locks < 2) begin
-      $error("supervisor locked %0d times, expected at least 2", locks);
+    if (locks < 2 || warm_locks < 1) begin
+      $error("supervisor locked %0d times (%0d warm), expected at least 2 and 1 warm", locks,
+             warm_locks);
     end
-    $display("formal properties in simulation: %0d cycles, %0d locks", CYCLES, locks);
+    $display("formal properties in simulation: %0d cycles, %0d locks, %0d warm", CYCLES, locks,
+             warm_locks);
     $finish;
   end
 

@@ -13,18 +13,20 @@ mode_dwell: mode bmc
 mode_dwell: depth 80
 lock_cover: mode cover
 lock_cover: depth 140
+lock_cover: skip 138
 timeout 300
 vcd_sim on
 
 [engines]
-smtbmc bitwuzla
+~lock_cover: smtbmc bitwuzla
+lock_cover: smtbmc yices
 
 [script]
 dwell: read_slang -D FORMAL -D SCV_FREE_STATUS -G TIMEOUT_SHIFT=0 -f supervisor.f
 mode_dwell: read_slang -D FORMAL -D SCV_FREE_STATUS -G TIMEOUT_SHIFT=0 -f supervisor.f
 dwell_reduced: read_slang -D FORMAL -D SCV_FREE_STATUS -G TIMEOUT_SHIFT=3 -f supervisor.f
 lock: read_slang -D FORMAL -G TIMEOUT_SHIFT=0 -f supervisor.f
-lock_cover: read_slang -D FORMAL -G TIMEOUT_SHIFT=0 -f supervisor.f
+lock_cover: read_slang -D FORMAL -D SCV_QUIET_COVER -G TIMEOUT_SHIFT=0 -f supervisor.f
 lock_reduced: read_slang -D FORMAL -G TIMEOUT_SHIFT=3 -f supervisor.f
 prep -top scv_supervisor_harness
 memory_map -rom-only
@@ -39,8 +41,11 @@ scv_pkg.sv
 scv_ctrl_if.sv
 scv_reg_if.sv
 scv_supervisor_los.sv
+scv_supervisor_saved.sv
+scv_supervisor_slip_rate.sv
 scv_supervisor.sv
 scv_supervisor_lock_checker.sv
+scv_supervisor_rise_checker.sv
 scv_supervisor_lock_bind.sv
 scv_supervisor_harness.sv
 
@@ -49,8 +54,11 @@ rtl/common/scv_pkg.sv
 rtl/common/scv_ctrl_if.sv
 rtl/common/scv_reg_if.sv
 rtl/supervisor/scv_supervisor_los.sv
+rtl/supervisor/scv_supervisor_saved.sv
+rtl/supervisor/scv_supervisor_slip_rate.sv
 rtl/supervisor/scv_supervisor.sv
 dv/formal/scv_formal_assert.svh
 dv/formal/scv_supervisor_lock_checker.sv
+dv/formal/scv_supervisor_rise_checker.sv
 dv/formal/scv_supervisor_lock_bind.sv
 dv/formal/scv_supervisor_harness.sv

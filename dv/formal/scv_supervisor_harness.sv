@@ -1,4 +1,6 @@
 // Supervisor with every status input and the register side left to the stimulus
+`include "scv_formal_assert.svh"
+
 module scv_supervisor_harness
   import scv_pkg::*;
 #(
@@ -20,6 +22,8 @@ module scv_supervisor_harness
     input logic frame_boundary,
     input logic lock_lost,
     input logic slip_event,
+    input logic [POLS-1:0] pilot_event,
+    input logic [POLS-1:0] pilot_error,
     input logic commit,
     input scv_cfg_t shadow,
     input scv_cfg_t committed,
@@ -53,12 +57,23 @@ module scv_supervisor_harness
   assign control.frame_boundary = frame_boundary;
   assign control.lock_lost = lock_lost;
   assign control.slip_event = slip_event;
+  assign control.pilot_event = pilot_event;
+  assign control.pilot_error = pilot_error;
   assign registers.commit = commit;
   assign registers.shadow = shadow;
   assign registers.committed = committed;
   assign link_state = control.link_state;
   assign ctrl = control.ctrl;
   assign active = registers.active;
+
+`ifdef SCV_QUIET_COVER
+  // The cover run holds the inputs that play no part in reaching lock, which shortens its search.
+  `SCV_ASSUME(quiet_pilots, pilot_event == '0 && pilot_error == '0 && !slip_event && !lock_lost)
+
+  `SCV_ASSUME(quiet_registers, !commit && shadow == CFG_DEFAULT && committed == CFG_DEFAULT)
+
+  `SCV_ASSUME(quiet_power, !power_sat)
+`endif
 
   scv_supervisor #(
       .TIMEOUT_SHIFT(TIMEOUT_SHIFT)

@@ -1,4 +1,4 @@
-// Attach the lock checker to the supervisor, without fairness when SCV_FREE_STATUS is set
+// Attach the lock and rise checkers, without fairness when SCV_FREE_STATUS is set
 `ifdef SCV_FREE_STATUS
 `define SCV_LOCK_FAIR 1'b0
 `else
@@ -14,6 +14,8 @@ bind scv_supervisor scv_supervisor_lock_checker #(
     .state(state),
     .timer(timer),
     .seed(seed),
+    .tries(tries),
+    .warm(warm),
     .ctrl(ctrl),
     .threshold(threshold),
     .power_valid(control.power_valid),
@@ -23,6 +25,7 @@ bind scv_supervisor scv_supervisor_lock_checker #(
     .cma_converged(control.cma_converged),
     .eq_singular(control.eq_singular),
     .eq_false_lock(control.eq_false_lock),
+    .fft_done(control.fft_done),
     .freq_locked(control.freq_locked),
     .frame_locked(control.frame_locked),
     .commit(registers.commit),
@@ -32,4 +35,12 @@ bind scv_supervisor scv_supervisor_lock_checker #(
     .pending(pending),
     .pending_cfg(pending_cfg),
     .mode_change(mode_change)
+);
+
+bind scv_supervisor_los scv_supervisor_rise_checker #(
+    .FAIR(`SCV_LOCK_FAIR)
+) u_rise_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .low_seen(low_seen)
 );

@@ -1,4 +1,4 @@
-// Dwell limits of the link states and the return to lock within the cold budget
+// Dwell limits of the link states, the attempt budgets and the return to lock
 `include "scv_formal_assert.svh"
 
 module scv_supervisor_lock_checker
@@ -12,7 +12,9 @@ module scv_supervisor_lock_checker
     input logic rst_n,
     input scv_link_e state,
     input logic [11+TIMEOUT_SHIFT:0] timer,
-    input logic [1:0] seed,
+    input logic [SEED_W-1:0] seed,
+    input logic [1:0] tries,
+    input logic warm,
     input scv_ctrl_t ctrl,
     input logic [POWER_W-1:0] threshold,
     input logic power_valid,
@@ -22,6 +24,7 @@ module scv_supervisor_lock_checker
     input logic cma_converged,
     input logic eq_singular,
     input logic eq_false_lock,
+    input logic fft_done,
     input logic freq_locked,
     input logic frame_locked,
     input logic commit,
@@ -41,73 +44,106 @@ module scv_supervisor_lock_checker
   localparam int FREQ_LIMIT = 896 << TIMEOUT_SHIFT;
   localparam int DD_LIMIT = 128 << TIMEOUT_SHIFT;
   localparam int FRAME_LIMIT = 544 << TIMEOUT_SHIFT;
-  localparam int SEEDS = 4;
-  localparam int MATRIX_BUDGET = CMA_LIMIT + FREQ_LIMIT + DD_LIMIT + FRAME_LIMIT;
-  localparam int COLD_BUDGET = AGC_LIMIT + TIMING_LIMIT + SEEDS * MATRIX_BUDGET;
+  localparam int WARM_AGC_LIMIT = 128 << TIMEOUT_SHIFT;
+  localparam int WARM_TIMING_LIMIT = 384 << TIMEOUT_SHIFT;
+  localparam int WARM_FREQ_LIMIT = 256 << TIMEOUT_SHIFT;
+  localparam int WARM_FRAME_LIMIT = 288 << TIMEOUT_SHIFT;
+
+  // Budgets: four cold matrices, the held taps and one re-seed in a warm attempt
+  localparam int COLD_MATRIX = CMA_LIMIT + FFT_LIMIT + FREQ_LIMIT + DD_LIMIT + FRAME_LIMIT;
+  localparam int COLD_BUDGET = AGC_LIMIT + TIMING_LIMIT + 4 * COLD_MATRIX;
+  localparam int WARM_MATRIX = CMA_LIMIT + WARM_FREQ_LIMIT + DD_LIMIT + WARM_FRAME_LIMIT;
+  localparam int WARM_BUDGET = WARM_AGC_LIMIT + WARM_TIMING_LIMIT + 2 * WARM_MATRIX;
   localparam int DWELL_W = 12 + TIMEOUT_SHIFT;
   localparam int ATTEMPT_W = 15 + TIMEOUT_SHIFT;
-  localparam logic [1:0] LAST_SEED = 2'(SEEDS - 1);
 
-  // Cycles spent in the state since it was entered, and since reset or the last loss of lock
+  // Cycles in the state, since the start of the attempt, and since reset or the loss of lock
   logic after_reset;
   scv_link_e last_state;
+  logic last_warm;
+  logic last_mode_change;
   logic [DWELL_W-1:0] last_dwell;
   logic [ATTEMPT_W-1:0] last_attempt;
+  logic [ATTEMPT_W-1:0] last_episode;
   logic entered;
-  logic last_mode_change;
+  logic started;
+  logic acquiring;
   logic [DWELL_W-1:0] dwell;
   logic [ATTEMPT_W-1:0] attempt;
+  logic [ATTEMPT_W-1:0] episode;
+
+  assign started = ctrl.cold_start || ctrl.warm_start;
+  assign acquiring = state inside {LINK_AGC, LINK_TIMING, LINK_CMA, LINK_FFT, LINK_FREQ, LINK_DD,
+      LINK_FRAME};
 
   // A mode change inside LINK_MODE starts the drain again
-  assign entered = after_reset || state != last_state || ctrl.cold_start || ctrl.eq_reseed
+  assign entered = after_reset || state != last_state || started || ctrl.eq_reseed
       || last_mode_change;
   assign dwell = entered ? '0 : last_dwell + DWELL_W'(last_dwell != '1);
-  assign attempt = after_reset ? '0
-      : (last_state == LINK_LOCKED && state != LINK_LOCKED) ? ATTEMPT_W'(1)
-      : last_attempt + ATTEMPT_W'(last_attempt != '1);
+  assign attempt = after_reset || started ? '0 : last_attempt + ATTEMPT_W'(last_attempt != '1);
+  assign episode = after_reset || (last_state == LINK_LOCKED && state != LINK_LOCKED) ? '0
+      : last_episode + ATTEMPT_W'(last_episode != '1);
 
   always_ff @(posedge clk) begin
     after_reset <= !rst_n;
     last_state <= state;
+    last_warm <= warm;
     last_mode_change <= mode_change;
     last_dwell <= dwell;
     last_attempt <= attempt;
+    last_episode <= episode;
   end
 
-  // Timeout of each state, and the worst-case cycles of an attempt spent before entering it
+  // Timeout of each state
   logic [DWELL_W:0] limit;
-  logic [ATTEMPT_W-1:0] matrix_start;
-  logic [ATTEMPT_W-1:0] spent;
 
   always_comb begin
     case (state)
       LINK_RESET: limit = 1;
-      LINK_AGC: limit = AGC_LIMIT;
-      LINK_TIMING: limit = TIMING_LIMIT;
+      LINK_AGC: limit = warm ? WARM_AGC_LIMIT : AGC_LIMIT;
+      LINK_TIMING: limit = warm ? WARM_TIMING_LIMIT : TIMING_LIMIT;
       LINK_CMA: limit = CMA_LIMIT;
       LINK_FFT: limit = FFT_LIMIT;
-      LINK_FREQ: limit = FREQ_LIMIT;
+      LINK_FREQ: limit = warm ? WARM_FREQ_LIMIT : FREQ_LIMIT;
       LINK_DD: limit = DD_LIMIT;
-      LINK_FRAME: limit = FRAME_LIMIT;
+      LINK_FRAME: limit = warm ? WARM_FRAME_LIMIT : FRAME_LIMIT;
       LINK_MODE: limit = MODE_LIMIT;
       default: limit = '0;
     endcase
   end
 
-  // The FFT state is left out, as in the release build
-  assign matrix_start = ATTEMPT_W'(AGC_LIMIT + TIMING_LIMIT)
-      + ATTEMPT_W'(ctrl.eq_seed) * ATTEMPT_W'(MATRIX_BUDGET);
+  // Worst-case cycles of an attempt spent before entering the state on this start matrix
+  logic [ATTEMPT_W-1:0] matrix_start;
+  logic [ATTEMPT_W-1:0] spent;
 
   always_comb begin
-    case (state)
-      LINK_AGC: spent = '0;
-      LINK_TIMING: spent = ATTEMPT_W'(AGC_LIMIT);
-      LINK_CMA: spent = matrix_start;
-      LINK_FREQ: spent = matrix_start + ATTEMPT_W'(CMA_LIMIT);
-      LINK_DD: spent = matrix_start + ATTEMPT_W'(CMA_LIMIT + FREQ_LIMIT);
-      LINK_FRAME: spent = matrix_start + ATTEMPT_W'(CMA_LIMIT + FREQ_LIMIT + DD_LIMIT);
-      default: spent = ATTEMPT_W'(COLD_BUDGET);
-    endcase
+    if (warm) begin
+      matrix_start = ATTEMPT_W'(WARM_AGC_LIMIT + WARM_TIMING_LIMIT)
+          + ATTEMPT_W'(tries) * ATTEMPT_W'(WARM_MATRIX);
+      case (state)
+        LINK_AGC: spent = '0;
+        LINK_TIMING: spent = ATTEMPT_W'(WARM_AGC_LIMIT);
+        LINK_CMA: spent = matrix_start;
+        LINK_FREQ: spent = matrix_start + ATTEMPT_W'(CMA_LIMIT);
+        LINK_DD: spent = matrix_start + ATTEMPT_W'(CMA_LIMIT + WARM_FREQ_LIMIT);
+        LINK_FRAME: spent = matrix_start + ATTEMPT_W'(CMA_LIMIT + WARM_FREQ_LIMIT + DD_LIMIT);
+        default: spent = ATTEMPT_W'(WARM_BUDGET);
+      endcase
+    end else begin
+      matrix_start = ATTEMPT_W'(AGC_LIMIT + TIMING_LIMIT)
+          + ATTEMPT_W'(tries) * ATTEMPT_W'(COLD_MATRIX);
+      case (state)
+        LINK_AGC: spent = '0;
+        LINK_TIMING: spent = ATTEMPT_W'(AGC_LIMIT);
+        LINK_CMA: spent = matrix_start;
+        LINK_FFT: spent = matrix_start + ATTEMPT_W'(CMA_LIMIT);
+        LINK_FREQ: spent = matrix_start + ATTEMPT_W'(CMA_LIMIT + FFT_LIMIT);
+        LINK_DD: spent = matrix_start + ATTEMPT_W'(CMA_LIMIT + FFT_LIMIT + FREQ_LIMIT);
+        LINK_FRAME:
+        spent = matrix_start + ATTEMPT_W'(CMA_LIMIT + FFT_LIMIT + FREQ_LIMIT + DD_LIMIT);
+        default: spent = ATTEMPT_W'(COLD_BUDGET);
+      endcase
+    end
   end
 
   // Dwell in each state, where fade and lock have no limit
@@ -116,16 +152,35 @@ module scv_supervisor_lock_checker
 
   `SCV_ASSERT(mode_dwell_bound, state != LINK_MODE || {1'b0, dwell} < limit)
 
-  // The state timer and the seed are the ones seen outside
+  // The state timer and the start-matrix entry are the ones seen outside
   `SCV_ASSERT(timer_tracks_dwell, timer == dwell)
 
-  `SCV_ASSERT(seed_shown, ctrl.eq_seed == seed)
+  `SCV_ASSERT(seed_shown, state == LINK_RESET || ctrl.eq_seed == seed)
+
+  // Start, re-seed and search pulses show in the first cycle of their state only, which is where the
+  // supervisor ignores the status flags that the units have not yet cleared
+  `SCV_ASSERT(start_at_entry, !started || (state == LINK_AGC && dwell == '0))
+
+  `SCV_ASSERT(reseed_at_entry, !ctrl.eq_reseed || (state == LINK_CMA && dwell == '0))
+
+  `SCV_ASSERT(fft_start_at_entry, !ctrl.fft_start || (state == LINK_FFT && dwell == '0))
+
+  // Every attempt keeps to its schedule, so it locks or starts again within its budget
+  `SCV_ASSERT(warm_tries, !warm || tries <= 2'd1)
+
+  `SCV_ASSERT(no_fft_in_warm, !(warm && state == LINK_FFT))
+
+  `SCV_ASSERT(attempt_on_schedule, !acquiring || attempt <= spent + ATTEMPT_W'(dwell))
+
+  `SCV_ASSERT(warm_in_budget, !(warm && acquiring) || attempt < ATTEMPT_W'(WARM_BUDGET))
+
+  `SCV_ASSERT(cold_in_budget, !(!warm && acquiring) || attempt < ATTEMPT_W'(COLD_BUDGET))
 
   if (FAIR) begin : g_fair
     logic last_matrix;
     logic polarization_failure;
 
-    assign last_matrix = ctrl.eq_seed == LAST_SEED;
+    assign last_matrix = tries == 2'd3;
     assign polarization_failure = eq_singular || eq_false_lock;
 
     // Signal present and no change of rate or modulation
@@ -137,46 +192,52 @@ module scv_supervisor_lock_checker
     `SCV_ASSUME(committed_mode_kept, state == LINK_RESET
         || (committed.rate == active.rate && committed.modulation == active.modulation))
 
-    // Steps that end in a cold start on timeout finish in time on every start matrix
-    `SCV_ASSUME(agc_in_time, !(state == LINK_AGC && dwell == DWELL_W'(AGC_LIMIT - 1))
+    // Cold steps that end in a cold start on timeout finish in time on every start matrix. A warm
+    // attempt gets no such help, so it may fail anywhere.
+    `SCV_ASSUME(agc_in_time, !(!warm && state == LINK_AGC && dwell == DWELL_W'(AGC_LIMIT - 1))
         || agc_settled)
 
-    `SCV_ASSUME(timing_in_time, !(state == LINK_TIMING && dwell == DWELL_W'(TIMING_LIMIT - 1))
-        || timing_locked)
+    `SCV_ASSUME(timing_in_time,
+        !(!warm && state == LINK_TIMING && dwell == DWELL_W'(TIMING_LIMIT - 1)) || timing_locked)
 
-    `SCV_ASSUME(freq_in_time, !(state == LINK_FREQ && dwell == DWELL_W'(FREQ_LIMIT - 1))
+    `SCV_ASSUME(fft_in_time, !(!warm && state == LINK_FFT && dwell == DWELL_W'(FFT_LIMIT - 1))
+        || fft_done || (polarization_failure && !last_matrix))
+
+    `SCV_ASSUME(freq_in_time, !(!warm && state == LINK_FREQ && dwell == DWELL_W'(FREQ_LIMIT - 1))
         || freq_locked || (polarization_failure && !last_matrix))
 
-    // The last start matrix converges and frames in time, with no polarization failure
-    `SCV_ASSUME(last_matrix_clean,
-        !(last_matrix && state inside {LINK_CMA, LINK_FREQ, LINK_DD, LINK_FRAME})
-        || !polarization_failure)
+    // The last cold start matrix converges and frames in time, with no polarization failure
+    `SCV_ASSUME(last_matrix_clean, !(!warm && last_matrix && state inside {LINK_CMA, LINK_FFT,
+        LINK_FREQ, LINK_DD, LINK_FRAME}) || !polarization_failure)
 
-    `SCV_ASSUME(cma_in_time,
-        !(last_matrix && state == LINK_CMA && dwell == DWELL_W'(CMA_LIMIT - 1)) || cma_converged)
+    `SCV_ASSUME(cma_in_time, !(!warm && last_matrix && state == LINK_CMA
+        && dwell == DWELL_W'(CMA_LIMIT - 1)) || cma_converged)
 
-    `SCV_ASSUME(frame_in_time,
-        !(last_matrix && state == LINK_FRAME && dwell == DWELL_W'(FRAME_LIMIT - 1))
-        || frame_locked)
+    `SCV_ASSUME(frame_in_time, !(!warm && last_matrix && state == LINK_FRAME
+        && dwell == DWELL_W'(FRAME_LIMIT - 1)) || frame_locked)
 
-    // We count an attempt from reset or from the loss of lock, not from the cold start pulse, so
-    // that a cold start in the middle of an attempt cannot hide a missed budget.
-    `SCV_ASSERT(lock_in_budget, state == LINK_LOCKED || attempt <= ATTEMPT_W'(COLD_BUDGET))
+    // A warm attempt starts only at the loss of lock, and a cold one only after reset, at the loss
+    // of lock or when a warm attempt fails. We count the episode from reset or the loss of lock,
+    // so a cold start in the middle of a cold attempt cannot hide a missed budget.
+    `SCV_ASSERT(warm_start_from_lock, !ctrl.warm_start || (!after_reset
+        && last_state == LINK_LOCKED))
 
-    `SCV_ASSERT(attempt_on_schedule,
-        !(state inside {LINK_AGC, LINK_TIMING, LINK_CMA, LINK_FREQ, LINK_DD, LINK_FRAME})
-        || attempt <= spent + ATTEMPT_W'(dwell) + 1'b1)
+    `SCV_ASSERT(cold_start_on_schedule, !ctrl.cold_start || after_reset
+        || last_state inside {LINK_RESET, LINK_LOCKED} || last_warm)
 
-    `SCV_ASSERT(cold_start_only_from_lock, !ctrl.cold_start || after_reset
-        || last_state == LINK_RESET || last_state == LINK_LOCKED)
+    `SCV_ASSERT(episode_tracks_attempt, !acquiring || (warm ? episode == attempt
+        : episode <= attempt + ATTEMPT_W'(WARM_BUDGET)))
+
+    `SCV_ASSERT(lock_in_budget, state == LINK_LOCKED || state == LINK_RESET
+        || episode <= ATTEMPT_W'(WARM_BUDGET + COLD_BUDGET))
 
     `SCV_ASSERT(pending_same_mode, !pending
         || (pending_cfg.rate == active.rate && pending_cfg.modulation == active.modulation))
 
+    `SCV_ASSERT(no_fade_or_mode, !(state inside {LINK_FADE, LINK_MODE}))
+
     // The assumptions still let the link lock
     `SCV_COVER(lock_reached, state == LINK_LOCKED)
-
-    `SCV_ASSERT(no_fade_or_mode, !(state inside {LINK_FADE, LINK_MODE, LINK_FFT}))
   end
 
 endmodule
