@@ -230,6 +230,10 @@ and the register side quiet (``SCV_QUIET_COVER`` in the harness), and it checks 
 and frequency states, the 128-cycle DD dwell and 1 in ``LINK_FRAME``. With every step checked and
 free inputs, bitwuzla took minutes per step past step 130.
 
+In trials on copies of the supervisor, a warm frame timeout of 289 cycles (``dwell_bound`` and
+``warm_in_budget``) and a warm attempt allowed a second re-seed (``warm_tries``) both failed the dwell
+task.
+
 A fade, a mode change and a power rise start a new episode, with its own warm or cold attempt, and
 are outside this budget. An episode with its one power rise locks within 2 × (3,904 + 20,800) =
 49,408 cycles, which follows from the two attempt budgets but is not proved as one property.
@@ -241,11 +245,14 @@ Simulation of the same properties
 at cycle 40,000. It sweeps every pair of 8-bit angles through the cell with random R and V bits and
 takes random pairs at widths 9 to 12. It runs the elastic buffer at LANES 3 and 9, the frame unit at
 LANES 9 with its real correlator and slip chain, and the supervisor with fair random status inputs
-(full-build timeouts), and fails if the link locks fewer than 2 times. The assumptions are checked
-as assertions there, so the stimulus is held to them. In the last run every assertion held and the
-link locked 37 times. A copy of the elastic buffer with a wrong carry index, a copy of the
-supervisor with a 545-cycle frame timeout and a copy of the frame unit that ignores the swap on one
-polarization each failed it. The random decisions rarely form a training word, so the swap itself is
+(full-build timeouts), random pilots, and a frame lock that holds for about 4,096 cycles once found.
+It fails if the link locks fewer than 2 times or never from a warm attempt. The assumptions are
+checked as assertions there, so the stimulus is held to them. The stimulus also brings the warm
+states to their exits in time, which the proof does not assume. In the last run every assertion held
+and the link locked 20 times, 12 of them from warm attempts, with 19 warm starts and 234 promotions.
+A copy of the elastic buffer with a wrong carry index, a copy of the supervisor with a 545-cycle
+frame timeout and a copy of the frame unit that ignores the swap on one polarization each failed an
+earlier version of it. The random decisions rarely form a training word, so the swap itself is
 left to the proof.
 
 What is not covered

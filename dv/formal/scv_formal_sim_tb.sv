@@ -116,6 +116,8 @@ module scv_formal_sim_tb;
   scv_link_e last_state;
   int locks = 0;
   int warm_locks = 0;
+  int promotions = 0;
+  int warm_starts = 0;
 
   assign dwell = u_supervisor.u_supervisor.u_lock_checker.dwell;
   assign limit = u_supervisor.u_supervisor.u_lock_checker.limit;
@@ -128,8 +130,8 @@ module scv_formal_sim_tb;
     logic due;
     due = 1'b0;
     case (link_state)
-      LINK_AGC, LINK_TIMING, LINK_FFT, LINK_FREQ: due = !warm && {1'b0, dwell} + 13'd2 == limit;
-      LINK_CMA, LINK_FRAME: due = last_matrix && {1'b0, dwell} + 13'd2 == limit;
+      LINK_AGC, LINK_TIMING, LINK_FFT, LINK_FREQ: due = {1'b0, dwell} + 13'd2 == limit;
+      LINK_CMA, LINK_FRAME: due = (last_matrix || warm) && {1'b0, dwell} + 13'd2 == limit;
       default: due = 1'b0;
     endcase
     power_valid <= $urandom_range(0, 3) != 0;
@@ -141,9 +143,10 @@ module scv_formal_sim_tb;
     fft_done <= due || $urandom_range(0, 255) == 0;
     freq_locked <= due || $urandom_range(0, 255) == 0;
     pilot_event <= 2'($urandom_range(0, 3));
-    pilot_error <= $urandom_range(0, 63) == 0 ? 2'b01 : 2'b00;
-    frame_locked <= link_state == LINK_LOCKED ? $urandom_range(0, 4095) != 0
-        : due || $urandom_range(0, 511) == 0;
+    pilot_error <= $urandom_range(0, 511) == 0 ? 2'b01 : 2'b00;
+    // Frame lock, once found, holds for about 4,096 cycles
+    frame_locked <= frame_locked && link_state inside {LINK_FRAME, LINK_LOCKED}
+        ? $urandom_range(0, 4095) != 0 : due || $urandom_range(0, 511) == 0;
     eq_singular <= !last_matrix && $urandom_range(0, 2047) == 0;
     eq_false_lock <= !last_matrix && $urandom_range(0, 2047) == 0;
     frame_boundary <= $urandom_range(0, 127) == 0;
@@ -156,6 +159,8 @@ module scv_formal_sim_tb;
       locks <= locks + 1;
       warm_locks <= warm_locks + int'(warm);
     end
+    promotions <= promotions + int'(ctrl.promote);
+    warm_starts <= warm_starts + int'(ctrl.warm_start);
   end
 
   scv_supervisor_harness u_supervisor (
@@ -233,8 +238,8 @@ module scv_formal_sim_tb;
       $error("supervisor locked %0d times (%0d warm), expected at least 2 and 1 warm", locks,
              warm_locks);
     end
-    $display("formal properties in simulation: %0d cycles, %0d locks, %0d warm", CYCLES, locks,
-             warm_locks);
+    $display("formal properties in simulation: %0d cycles, %0d locks, %0d warm (%0d warm starts, %0d promotions)",
+             CYCLES, locks, warm_locks, warm_starts, promotions);
     $finish;
   end
 
