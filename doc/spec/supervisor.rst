@@ -591,6 +591,7 @@ the active configuration changes only in the cycle after ``LINK_RESET`` or an ap
 commit is applied only at a boundary or with frame lock lost and the output empty, that a commit
 always becomes pending and stays pending until applied, the hold and fade levels, that
 ``frame_run`` stays high in a mode change from lock, that ``cold_start``, ``warm_start`` and
-``eq_reseed`` never meet, that ``snapshot`` and ``promote`` come only in lock, the run bit order, the
+``eq_reseed`` never meet, that no re-seed follows a re-seed in the next cycle, that a warm start
+needs a valid copy, that ``snapshot`` and ``promote`` come only in lock, the run bit order, the
 scaled timeouts of every state in both kinds of attempt, and that a warm attempt ends within its
 3,904-cycle budget.

@@ -89,6 +89,10 @@ module scv_supervisor_checker
   restart_or_reseed :
   assert property (disable iff (!rst_n) !(ctrl.cold_start && ctrl.eq_reseed));
 
+  // The flags that made a re-seed are ignored in the cycle of its pulse, so one fault re-seeds once
+  reseed_once :
+  assert property (disable iff (!rst_n) ctrl.eq_reseed |=> !ctrl.eq_reseed);
+
   one_start :
   assert property (disable iff (!rst_n) !(ctrl.warm_start && (ctrl.cold_start || ctrl.eq_reseed)));
 
