@@ -551,7 +551,9 @@ committed before a datapath reset is running again after it. A commit cannot be 
 ``fade_detect`` is high while loss of signal is declared. It rises when the input power has stayed
 ``DROP`` below the reference for ``BLOCKS`` consecutive valid blocks and falls when the signal is
 declared back. Every loop holds its state meanwhile, and the output marks erasures until frames
-stop. The supervisor section gives the reference, the floor and the return rule.
+stop. When the signal is back, the link starts a warm reacquisition from the loop state saved while
+the pilots were good, or a cold start when no such copy is valid. The supervisor section gives the
+reference, the floor, the return rule and the saved state.
 
 Resets
 ------
