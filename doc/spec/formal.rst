@@ -62,7 +62,7 @@ supervisor rows come from single task runs made since, on a machine loaded by ot
      - ``scv_supervisor``, TIMEOUT_SHIFT 0 and 3
      - smtbmc bitwuzla
      - Unbounded, k-induction, depth 3
-     - Pass, 2 s and 3 s
+     - Pass, under 5 s each
    * - ``supervisor`` mode_dwell
      - as above, TIMEOUT_SHIFT 0
      - smtbmc bitwuzla
@@ -72,7 +72,7 @@ supervisor rows come from single task runs made since, on a machine loaded by ot
      - as above, TIMEOUT_SHIFT 0 and 3, fair status inputs
      - smtbmc bitwuzla
      - Unbounded, k-induction, depth 3
-     - Pass, 6 s and 3 s
+     - Pass, under 10 s each
    * - ``supervisor`` lock_cover
      - as above, TIMEOUT_SHIFT 0, fair status inputs, quiet pilots and registers
      - smtbmc yices
