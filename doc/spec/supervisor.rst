@@ -542,8 +542,8 @@ directly, with values typed from this section. The testbench drives ``fft_done``
      - A block exactly at the loss threshold is not low and feeds the filter. A return exactly at
        the fade minimum plus ``los_rise`` counts and one step below does not
    * - ``scaled_limits``
-     - The AGC timeout and the mode drain of the build. It also runs in a build with
-       ``TIMEOUT_SHIFT`` = 3 (1,536 and 145 cycles)
+     - The cold and warm AGC timeouts and the mode drain of the build. It also runs in a build with
+       ``TIMEOUT_SHIFT`` = 3 (1,536, 1,024 and 145 cycles)
    * - ``promotion_timing``
      - Snapshot after 4 good pilot blocks, promotion at the fourth good block from age 128 with
        ``saved_age`` 132, a new snapshot with it, a bad block dropping the pending snapshot

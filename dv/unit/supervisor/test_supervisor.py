@@ -837,6 +837,13 @@ async def scaled_limits(dut):
     await cycles(dut, drain + 10)
     assert len([entry for entry in bench.log if entry["state"] == "MODE"]) == drain
 
+    # Warm timeouts scale too, while the promotion timing follows pipeline latencies and does not
+    bench.clear_status()
+    await bench.lock_and_save()
+    assert await bench.lose_lock() == "warm_start"
+    assert await dwell(bench, "AGC") == 128 << bench.shift, "warm AGC timeout not scaled"
+    assert bench.model.ctrl["cold_start"] == 1
+
 
 def starts(log, kind):
     return [index for index, entry in enumerate(log) if entry["ctrl"][kind]]
