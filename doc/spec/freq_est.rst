@@ -7,9 +7,10 @@ detector measures what offset is left in the derotated symbols, and a second-ord
 measurement into the NCO frequency and a Doppler-rate register. The fine detector follows the
 shortest-path phase increments of chapter 2.7 of "Hardwareeffiziente Echtzeit-Signalverarbeitung für
 synchronen QPSK-Empfang", taken in the fourth-power domain for QPSK and in the square domain for BPSK.
-A coarse estimate, taken from the T/2-lag autocorrelation of the timing-recovery samples, is exported
-so that it can later choose the alias of the FFT search. The 256-point FFT search is not built yet,
-and its load path into the NCO is defined below.
+For acquisition a 256-point FFT search of the fourth-power spectrum (square for BPSK) finds the
+offset modulo Rs/4 (Rs/2), and a coarse estimate from the T/2-lag autocorrelation of the
+timing-recovery samples chooses the alias. The result seeds the loop. A saved copy of the loop state
+lets a warm attempt start from the frequency and Doppler rate that held before a fade.
 
 The unit shifts no symbols between blocks, so its output lanes and tags equal its input lanes and
 tags. Its latency is ``FE_LAT`` = 8 cycles from ``in.valid`` to ``out.valid`` in every rate mode.
@@ -44,10 +45,14 @@ Ports
      - Loop gain exponent *g* (values below 4 are taken as 4).
    * - ``control.ctrl.freq_run``, ``hold``, ``cold_start``
      - Loop control and the coarse window, see below.
+   * - ``control.ctrl.fft_start``
+     - Starts the FFT search (pulse).
+   * - ``control.ctrl.snapshot``, ``promote``, ``warm_start``, ``saved_age``
+     - Saved loop state and warm start, see below.
    * - ``control.freq_offset``, ``doppler_rate``, ``coarse_freq``, ``freq_locked``
      - Readouts, see below.
    * - ``control.fft_done``
-     - Driven low until the FFT search is built.
+     - One-cycle pulse in the first cycle in which ``freq_offset`` shows the FFT result.
 
 Derotator
 ---------
@@ -148,6 +153,8 @@ This keeps one wide add per stage. The NCO frequency and ``freq_offset`` are *F*
      - *F* and *D*
    * - ``cold_start``
      - Both zero
+   * - warm load
+     - *F* ← extrapolated saved frequency, *D* ← saved rate
    * - FFT load
      - *F* ← load value·2\ :sup:`24`, *D* kept
    * - ``freq_run`` and not ``hold``
@@ -155,8 +162,9 @@ This keeps one wide add per stage. The NCO frequency and ``freq_offset`` are *F*
    * - otherwise
      - Held
 
-The NCO keeps turning at the held frequency while the loop is held. A warm start resumes from the held
-*F* and *D*, and we do not extrapolate *F* by the held rate during the hold.
+The NCO keeps turning at the held frequency while the loop is held. ``hold`` freezes *F* and *D*
+against the loop's own updates only. The three loads are commands and take effect during ``hold``
+too, as ``cold_start`` always has.
 
 The loop latency is 13 cycles. The error of a block that enters at cycle *t* is registered at *t* + 10,
 its terms at *t* + 11, *U* at *t* + 12 and *F* at *t* + 13, and the block that enters at *t* + 13 is
@@ -175,7 +183,7 @@ and smoothed on each error while the loop runs, *a* ← *a* + ((*e*\ :sub:`L` �
 ``freq_locked`` is set when \|\ *a*\ \| < 1024 (2\ :sup:`−8` turn per symbol, 120 MHz at 30.72 GBd) for
 64 >> *c* consecutive errors, and cleared when an error leaves \|\ *a*\ \| ≥ 4096. The counter and the
 flag are cleared while ``freq_run`` is low, and *a*, the counter and the flag are cleared on
-``cold_start``. During ``hold`` they are frozen.
+``cold_start`` and ``warm_start``. During ``hold`` they are frozen.
 
 Coarse estimate
 ---------------
@@ -289,12 +297,219 @@ below, the expected bias computed from the spectra is:
 Every entry is far below the Rs/8 that separates two aliases of the fourth-power FFT, so the coarse
 estimate picks the alias correctly even at this bias. The test below measures it.
 
-FFT load path
--------------
+FFT search
+----------
 
-The FFT engine will assert a one-cycle load with a 24-bit frequency in the units of ``freq_offset``.
-The load sets *F* to that value times 2\ :sup:`24` and keeps *D*, and ``cold_start`` takes priority.
-The load input is driven low for now.
+The search runs once per cold attempt, after CMA has converged, because the fourth-power tone of a
+received polarization vanishes for some polarization states before the equalizer has separated
+them. The supervisor starts it with ``ctrl.fft_start``. We capture 256 consecutive symbols of each
+polarization three times, stream the six captures through one pipelined radix-2 FFT, sum the six
+power spectra bin by bin and find the peak with a running compare on the last spectrum as it
+streams out. The peak bin gives the offset modulo a quarter of the symbol rate (QPSK) or half of it
+(BPSK), and the coarse estimate picks the alias. The result is loaded into the loop as its
+frequency.
+
+Input
+~~~~~
+
+The FFT input is the unit-magnitude phasor e\ :sup:`j4ψ` (BPSK e\ :sup:`j2ψ`) of each equalized
+symbol, after the normalization of chapter 3.4 of "Hardwareeffiziente Echtzeit-Signalverarbeitung
+für synchronen QPSK-Empfang", taken from a table so that no multiplier is needed. The angle comes from
+the fine detector's fold and angle table (ϑ and *q* above), on the input symbols before the
+derotator, so the search measures the absolute offset whatever the NCO is doing. Each symbol is kept
+as a 10-bit code, an exclusion bit and a 9-bit power angle *a* in 1/512 turn:
+
+* QPSK: *a* = 2ϑ, since 4ψ = ϑ/256 turn modulo one turn,
+* BPSK: *a* = 256·\ *q*\ [0] + ϑ, since 2ψ = (256·\ *q*\ [0] + ϑ)/512 turn modulo one turn.
+
+The exclusion bit is set for a symbol with ``sat`` or ``low_power``, and such a symbol enters the FFT
+as zero. Otherwise the phasor is read from the derotator's quarter-turn table at the 10-bit phase
+2\ *a*, with the same quadrant mapping, and each component is shifted right by 4 (arithmetic). The
+input is therefore two 8-bit components, cos and sin of 2π\ *a*/512 times about 128.
+
+Capture
+~~~~~~~
+
+A capture is ``FFT_BLOCKS`` = ⌈256/LANES⌉ consecutive valid blocks (4 at full size, 29 in the
+reduced build), of which symbols 0 to 255 of each polarization are used, counted from lane 0 of the
+first block. The three captures are 3·\ ``FFT_BLOCKS`` consecutive valid blocks (12 and 87), taken
+at the detector's angle stage, which holds a block 3 cycles after it was on ``in.valid``. The first
+block taken is the first one at the angle stage in the cycle after ``fft_start``, which is the first
+valid block on ``in.valid`` from 2 cycles before ``fft_start`` on. Bubbles are skipped, and since every
+valid block carries exactly LANES consecutive symbols the captures have no gaps.
+
+Each valid block is written as one word of 2·LANES codes into the capture RAM (``scv_ram_1r1w``,
+3·\ ``FFT_BLOCKS`` words of 20·LANES bits, 15,600 bits at full size and 15,660 in the reduced build).
+
+Stream
+~~~~~~
+
+Let *a*\ :sub:`L` be the cycle in which the last captured block is written. Streaming starts in
+*a*\ :sub:`L` + 1 and reads one symbol per cycle for 1,536 cycles, in the order X of capture 0, Y of
+capture 0, X of capture 1 and so on, symbols 0 to 255 each. A read takes a RAM read, a register that
+selects the symbol from the word and a register for the phasor, so symbol *n* of the stream is at the
+FFT input in cycle *a*\ :sub:`L` + 4 + *n*. The six transforms follow each other with no gap.
+
+Transform
+~~~~~~~~~
+
+The FFT is a radix-2 decimation-in-frequency pipeline with a single delay feedback per stage. Stage
+*s* (0 to 7) has a delay line of *D* = 128 >> *s* words and a counter of its input position modulo
+2\ *D*. In the first half of each group of 2\ *D* inputs the stage stores its input and sends out the
+difference stored in the second half of the previous group. In the second half it sends out the sum
+*a* + *b* of the stored word *a* and the input *b* and stores the difference *a* − *b*. The output
+stream is therefore the in-place array of the textbook algorithm in natural order, *D* cycles late,
+and after stage 7 word *i* of each transform holds bin bitrev\ :sub:`8`\ (*i*).
+
+The difference at position *j* (0 to *D* − 1) of its group is multiplied by the twiddle
+W\ :sup:`k` = cos θ − *j* sin θ with *k* = *j*·2\ :sup:`s` and θ = 2π\ *k*/256, read from the derotator's
+table at the 10-bit phase 4\ *k*. Sums and differences with *k* = 0 pass unchanged, and stage 7 has no
+multiplier. The product uses the three-multiplier form of appendix A.5, as in the derotator: with
+the word *x* + *jy* and the twiddle *c* + *jd*, *k*\ :sub:`1` = *c*\ (*x* + *y*),
+*k*\ :sub:`2` = *x*\ (*d* − *c*), *k*\ :sub:`3` = *y*\ (*c* + *d*), and the result is
+((*k*\ :sub:`1` − *k*\ :sub:`3` + 1024) >> 11, (*k*\ :sub:`1` + *k*\ :sub:`2` + 1024) >> 11). Nothing is
+scaled between stages. The words after stage *s* are 10 + *s* bits wide, which holds the growth for
+any input (a component after *s* + 1 stages stays below 181·2\ :sup:`s+1`), so no stage saturates. The
+final words are 17 bits.
+
+Each stage except the last takes 5 pipeline registers besides its delay: the butterfly with the
+twiddle lookup, the pre-adds (*x* + *y*, *d* − *c*, *c* + *d*), the three products, the two sums, and
+the rounded result. Words that are not multiplied pass through the same registers. Stage 7 has one.
+Word 0 of the first transform leaves stage 7 in cycle *a*\ :sub:`L` + 4 + 291, where
+291 = (128 + 64 + ... + 2) + 7·5 + 2.
+
+The delay lines hold at most 128·2·10 = 2,560 bits each and stay in flip-flops.
+
+Power, sum and peak
+~~~~~~~~~~~~~~~~~~~
+
+Each output word is reduced to (*x* >> 4, *y* >> 4) and its power *x*\ :sup:`2` + *y*\ :sup:`2` (24 bits
+unsigned) is added to the bin's entry in the sum RAM (``scv_ram_1r1w``, 256 words of 27 bits,
+6,912 bits). The first transform writes its power without adding, so the RAM needs no clearing.
+Squares, power and sum take one register each, and the sum is written back in the cycle after. A bin
+is read again 256 cycles later, so the read never meets a pending write.
+
+While the last transform streams out, a running compare keeps the largest sum and its bin. A sum
+replaces the kept one only when it is strictly larger, so among equal sums the one earliest in stream
+(bit-reversed) order wins. The first word of the last transform is always taken.
+
+Alias and load
+~~~~~~~~~~~~~~
+
+The peak bin *k* is read as a signed number *k*' (*k* − 256 for *k* ≥ 128). In the units of
+``freq_offset`` (2\ :sup:`−24` turn per symbol) the FFT offset is *f* = *k*'·2\ :sup:`14` for QPSK and
+*k*'·2\ :sup:`15` for BPSK, one bin being Rs/1,024 (30 MHz at 30.72 GBd) or Rs/512. Aliases are
+*A* = 2\ :sup:`22` (QPSK) or 2\ :sup:`23` (BPSK) apart. With *c* the ``coarse_freq`` register, we
+compute in three registered steps
+
+* *d* = *c* − *f* (25 bits signed),
+* *m* = (*d* + *A*/2) >> log\ :sub:`2` *A* (floor),
+* *r* = (*f* + *m*·\ *A*) mod 2\ :sup:`24`,
+
+and load *F* ← *r*·2\ :sup:`24`. The alias is right whenever the coarse estimate lies within *A*/2
+(Rs/8 for QPSK, Rs/4 for BPSK) of the true offset, which the coarse section shows for every offset
+within ±2.5 GHz at every rate. The coarse value is the one in the register in the cycle of the first
+step. A coarse window closes every 1,024 cycles and its angle is in the register 12 cycles later,
+so in the full build the value used comes from a window that closed at least 810 cycles after
+``fft_start``, and at most its first 214 cycles precede ``fft_start``. ``coarse_freq`` is zero until
+the first window after a cold start has closed.
+
+Timing
+~~~~~~
+
+The search ends 1,838 cycles after *a*\ :sub:`L`. The peak is known 1,833 cycles after
+*a*\ :sub:`L` + 1, the three alias steps follow, the load reaches *F* in cycle *a*\ :sub:`L` + 1,838,
+and ``fft_done`` pulses high for exactly that cycle. From that cycle on ``freq_offset`` shows *r*.
+
+.. list-table:: Cycles from ``fft_start`` (cycle *s*) to ``fft_done``
+   :header-rows: 1
+
+   * - Build and cadence
+     - *a*\ :sub:`L`
+     - ``fft_done``
+   * - Full size, full rate, no bubble
+     - *s* + 12
+     - *s* + 1,850
+   * - Full size, /4 rate
+     - about *s* + 48
+     - about *s* + 1,886
+   * - Reduced, full rate, no bubble
+     - *s* + 87
+     - *s* + 1,925
+   * - Reduced, /4 rate
+     - about *s* + 348
+     - about *s* + 2,186
+
+Each bubble adds one cycle. The cold budget of ``LINK_FFT`` is 2,048 cycles in the full build and
+8 times that in the reduced one.
+
+Control
+~~~~~~~
+
+.. list-table:: Search control, in priority order
+   :header-rows: 1
+
+   * - Condition in a cycle
+     - Search
+   * - ``rst_n`` low
+     - Idle, nothing loaded
+   * - ``cold_start``, ``warm_start`` or ``hold``
+     - Idle (a running search is abandoned, no load and no ``fft_done``)
+   * - ``fft_start``
+     - Starts again from the capture, whether idle or running
+   * - otherwise
+     - Runs on
+
+So ``fft_start`` during ``hold`` is ignored, and a second ``fft_start`` while a search runs restarts
+it, so that the result always comes from symbols taken after the latest start. The datapath registers
+of the FFT are not reset. Only the capture count and the stream counter are, and every step of the
+pipeline is decoded from the stream counter, so an abandoned search leaves nothing behind. ``freq_run``
+does not affect the search, and the FFT load takes effect whatever ``freq_run`` and ``hold`` are.
+
+Saved state and warm start
+--------------------------
+
+Three copies of (*F*, *D*) exist, the live loop registers, the snapshot register and the saved
+copy. Only ``rst_n`` clears the snapshot register and the saved copy. ``cold_start`` leaves them alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pulse in cycle *w*
+     - Effect
+   * - ``snapshot``
+     - The snapshot register takes the live *F* and *D* of cycle *w*.
+   * - ``promote``
+     - The saved copy takes the snapshot register of cycle *w* (so with ``snapshot`` in the same
+       cycle it takes the older snapshot).
+   * - ``warm_start``
+     - The lock detector (average, count, ``freq_locked``) is cleared, a running FFT search is
+       abandoned, and the extrapolation below starts from the saved copy and ``saved_age`` of cycle
+       *w*. In cycle *w* + 7 the loop shows the result.
+
+The extrapolated frequency is *F*\ :sub:`s` + *D*\ :sub:`s`·\ *t*, with *t* the saved age in cycles,
+because the loop adds *D* to *F* in every cycle. It is computed in six registered steps at a
+precision of 2\ :sup:`−40` turn per symbol:
+
+#. *R* = *D*\ :sub:`s` >> 8 saturated to 24 bits (the ``doppler_rate`` format), *t*, *B* = *F*\ :sub:`s` >> 8
+   (40 bits), and the limit *L* = 1,365,333·2\ :sup:`c`·2\ :sup:`16` with *c* = 0, 1, 2 for the full,
+   /2 and /4 rates (2.5 GHz rounded down, in the same units),
+#. the four 12-bit partial products of *R* (signed upper half, unsigned lower half) and *t*,
+#. the middle sum and the outer products placed side by side (they do not overlap),
+#. the product *P* = *R*·\ *t* (48 bits signed, exact),
+#. *B* + *P* (49 bits, so it cannot wrap),
+#. clamped to ±\ *L*,
+
+and *F* ← result·2\ :sup:`8`, *D* ← *D*\ :sub:`s`. The 8 lowest bits of *F* (below 2\ :sup:`−40` turn
+per symbol) are dropped. ``saved_age`` saturates at 2\ :sup:`24` − 1 in the supervisor (35 ms), and
+*R*·\ *t* at the largest rate and age still fits, so the sum is exact and only the clamp limits it.
+For example, a saved frequency of 2.4 GHz at 30.72 GBd with a rate of +100 MHz/s (``doppler_rate``
+7, since one unit is 13.41 MHz/s) and an age of 2\ :sup:`23` cycles (17.5 ms) gives
+*P* = 7·2\ :sup:`23` = 896 ``freq_offset`` units, so the result is 2.4 GHz plus 1.64 MHz. With a rate of
+2 THz/s the sum passes 2.5 GHz and the result is 1,365,333 (0x14D555).
+
+``hold`` does not stop the extrapolation or the load. ``cold_start`` in cycles *w* + 1 to *w* + 6
+cancels the load. A snapshot during the extrapolation copies the live registers as they are.
 
 Units
 -----
