@@ -21,6 +21,10 @@ module scv_freq_est_checker
     input logic hold,
     input logic cold_start,
     input logic load,
+    input logic warm_start,
+    input logic warm_load,
+    input logic fft_start,
+    input logic searching,
     input logic [LOOP_W-1:0] frequency,
     input logic [RATE_W-1:0] doppler,
     input logic freq_locked,
@@ -68,13 +72,31 @@ module scv_freq_est_checker
   decision_zero :
   assert property (@(posedge clk) disable iff (!rst_n) out_decision == '0);
 
-  fft_done_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !fft_done);
+  // FFT search
+  fft_done_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> fft_done == $past(load));
+
+  fft_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_done |=> !fft_done);
+
+  load_only_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !hold && !cold_start && !warm_start);
+
+  abort_stops_search :
+  assert property (@(posedge clk) disable iff (!rst_n) hold || cold_start || warm_start |=> !searching);
+
+  start_begins_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_start && !hold && !cold_start && !warm_start |=> searching);
+
+  load_seeds_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && !warm_load |=> frequency[LOOP_W-FREQ_W-1:0] == '0);
 
   // Loop registers
   hold_freezes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold && !cold_start && !load |=> frequency == $past(
+      hold && !cold_start && !load && !warm_load |=> frequency == $past(
       frequency
   ) && doppler == $past(
       doppler
@@ -82,13 +104,16 @@ module scv_freq_est_checker
 
   stopped_freezes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !freq_run && !cold_start && !load |=> frequency == $past(
+      !freq_run && !cold_start && !load && !warm_load |=> frequency == $past(
       frequency
   ) && !freq_locked);
 
   cold_start_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
       cold_start |=> frequency == '0 && doppler == '0 && !freq_locked);
+
+  warm_start_unlocks :
+  assert property (@(posedge clk) disable iff (!rst_n) warm_start |=> !freq_locked);
 
   // Coarse estimate
   window_paused :
@@ -122,5 +147,17 @@ module scv_freq_est_checker
 
   hold_while_locked :
   cover property (@(posedge clk) disable iff (!rst_n) hold && freq_locked);
+
+  search_done :
+  cover property (@(posedge clk) disable iff (!rst_n) fft_done);
+
+  search_restarted :
+  cover property (@(posedge clk) disable iff (!rst_n) fft_start && searching && !hold);
+
+  search_abandoned :
+  cover property (@(posedge clk) disable iff (!rst_n) hold && searching);
+
+  warm_loaded :
+  cover property (@(posedge clk) disable iff (!rst_n) warm_load);
 
 endmodule

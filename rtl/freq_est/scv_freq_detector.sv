@@ -19,14 +19,14 @@ module scv_freq_detector
     input scv_mod_e modulation,
 
     output logic error_valid,
-    output logic signed [ERROR_W-1:0] error
+    output logic signed [ERROR_W-1:0] error,
+    output logic angle_valid,
+    output logic [POLS-1:0][LANES-1:0][POWER_ANGLE_W-1:0] power_angle,
+    output logic [POLS-1:0][LANES-1:0] angle_excluded
 );
 
   localparam int TERMS = POLS * LANES;
 
-  logic angle_valid;
-  logic [POLS-1:0][LANES-1:0][POWER_ANGLE_W-1:0] power_angle;
-  logic [POLS-1:0][LANES-1:0] angle_excluded;
 
   function automatic int tree_width(input int stage);
     int width = TERMS;

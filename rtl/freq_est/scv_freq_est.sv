@@ -1,7 +1,8 @@
 // Frequency estimator and derotator. The NCO derotates every lane of each block, and a fine detector
 // measures the mean residual phase increment of the derotated symbols in the fourth-power (BPSK:
 // square) domain. A second-order loop turns that error into the NCO frequency and a Doppler-rate
-// register. The coarse estimate comes from the T/2 samples of timing recovery and is exported.
+// register. For acquisition an FFT search of the fourth-power spectrum seeds the loop, with the
+// alias chosen by the coarse estimate from the T/2 samples, and a warm start loads a saved state.
 module scv_freq_est
   import scv_pkg::*;
   import scv_freq_pkg::*;
@@ -78,6 +79,9 @@ module scv_freq_est
   // Fine detector
   logic error_valid;
   logic signed [ERROR_W-1:0] error;
+  logic angle_valid;
+  logic [POLS-1:0][LANES-1:0][POWER_ANGLE_W-1:0] power_angle;
+  logic [POLS-1:0][LANES-1:0] angle_excluded;
 
   scv_freq_detector #(
       .LANES(LANES)
@@ -90,16 +94,57 @@ module scv_freq_est
       .lane_phase(lane_phase),
       .modulation(control.cfg.modulation),
       .error_valid(error_valid),
-      .error(error)
+      .error(error),
+      .angle_valid(angle_valid),
+      .power_angle(power_angle),
+      .angle_excluded(angle_excluded)
   );
 
-  // The FFT search will drive this load of the NCO frequency; until then it stays low.
+  // FFT search
   logic fft_load;
   logic [FREQ_W-1:0] fft_freq;
 
-  assign fft_load = 1'b0;
-  assign fft_freq = '0;
-  assign control.fft_done = 1'b0;
+  scv_freq_fft #(
+      .LANES(LANES)
+  ) u_fft (
+      .clk(clk),
+      .rst_n(rst_n),
+      .angle_valid(angle_valid),
+      .power_angle(power_angle),
+      .angle_excluded(angle_excluded),
+      .modulation(control.cfg.modulation),
+      .coarse_freq(control.coarse_freq),
+      .fft_start(control.ctrl.fft_start),
+      .hold(control.ctrl.hold),
+      .cold_start(control.ctrl.cold_start),
+      .warm_start(control.ctrl.warm_start),
+      .load(fft_load),
+      .load_freq(fft_freq),
+      .fft_done(control.fft_done)
+  );
+
+  // Saved state
+  logic signed [LOOP_W-1:0] frequency;
+  logic signed [RATE_W-1:0] doppler;
+  logic warm_load;
+  logic [LOOP_W-1:0] warm_frequency;
+  logic [RATE_W-1:0] warm_doppler;
+
+  scv_freq_warm u_warm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .snapshot(control.ctrl.snapshot),
+      .promote(control.ctrl.promote),
+      .warm_start(control.ctrl.warm_start),
+      .cold_start(control.ctrl.cold_start),
+      .saved_age(control.ctrl.saved_age),
+      .rate(control.cfg.rate),
+      .frequency(frequency),
+      .doppler(doppler),
+      .warm_load(warm_load),
+      .warm_frequency(warm_frequency),
+      .warm_doppler(warm_doppler)
+  );
 
   // Loop
   scv_freq_loop u_loop (
@@ -114,6 +159,12 @@ module scv_freq_est
       .cold_start(control.ctrl.cold_start),
       .load(fft_load),
       .load_freq(fft_freq),
+      .warm_start(control.ctrl.warm_start),
+      .warm_load(warm_load),
+      .warm_frequency(warm_frequency),
+      .warm_doppler(warm_doppler),
+      .frequency(frequency),
+      .doppler(doppler),
       .nco_freq(nco_freq),
       .freq_offset(control.freq_offset),
       .doppler_rate(control.doppler_rate),

@@ -19,7 +19,13 @@ module scv_freq_loop
 
     input logic load,
     input logic [FREQ_W-1:0] load_freq,
+    input logic warm_start,
+    input logic warm_load,
+    input logic [LOOP_W-1:0] warm_frequency,
+    input logic [RATE_W-1:0] warm_doppler,
 
+    output logic signed [LOOP_W-1:0] frequency,
+    output logic signed [RATE_W-1:0] doppler,
     output logic [NCO_W-1:0] nco_freq,
     output logic [FREQ_W-1:0] freq_offset,
     output logic [FREQ_W-1:0] doppler_rate,
@@ -66,8 +72,6 @@ module scv_freq_loop
   end
 
   // Rate plus proportional term, a stage ahead of the frequency register
-  logic signed [LOOP_W-1:0] frequency;
-  logic signed [RATE_W-1:0] doppler;
   logic signed [LOOP_W-1:0] update;
 
   always_ff @(posedge clk) begin
@@ -86,6 +90,9 @@ module scv_freq_loop
     end else if (cold_start) begin
       frequency <= '0;
       doppler   <= '0;
+    end else if (warm_load) begin
+      frequency <= warm_frequency;
+      doppler   <= warm_doppler;
     end else if (load) begin
       frequency <= {load_freq, (LOOP_W - FREQ_W)'(0)};
     end else if (run) begin
@@ -139,7 +146,7 @@ module scv_freq_loop
       average_updated <= 1'b0;
       lock_count <= '0;
       freq_locked <= 1'b0;
-    end else if (cold_start) begin
+    end else if (cold_start || warm_start) begin
       average <= '0;
       average_updated <= 1'b0;
       lock_count <= '0;

@@ -2,6 +2,7 @@
 package scv_freq_pkg;
 
   import scv_pkg::*;
+  import scv_freq_table_pkg::*;
 
   // NCO phase and frequency, unsigned and signed fractions of a turn
   localparam int NCO_W = 24;
@@ -56,6 +57,43 @@ package scv_freq_pkg;
   localparam int CORDIC_ANGLE_W = 20;
   localparam int CORDIC_STEPS = 14;
 
+  // FFT search
+  localparam int FFT_POINTS = 256;
+  localparam int FFT_STAGES = 8;
+  localparam int FFT_CAPTURES = 3;
+  localparam int FFT_TRANSFORMS = POLS * FFT_CAPTURES;
+  localparam int FFT_STREAM = FFT_TRANSFORMS * FFT_POINTS;
+  localparam int FFT_CODE_W = POWER_ANGLE_W + 1;
+  localparam int FFT_IN_W = 8;
+  localparam int FFT_IN_SHIFT = COEF_W - FFT_IN_W;
+  localparam int FFT_OUT_W = 17;
+  localparam int FFT_POWER_SHIFT = 4;
+  localparam int FFT_POWER_W = 24;
+  localparam int FFT_SUM_W = 27;
+  localparam int FFT_RUN_W = 11;
+  localparam int FFT_TWIDDLE_LAT = 5;
+
+  // Stream counter values: first FFT input, first output, peak known, load
+  localparam int FFT_READ_LAT = 3;
+  localparam int FFT_PIPE_LAT = 291;
+  localparam int FFT_OUT_FIRST = FFT_READ_LAT + FFT_PIPE_LAT;
+  localparam int FFT_PEAK_COUNT = FFT_OUT_FIRST + FFT_STREAM + 3;
+  localparam int FFT_LOAD_COUNT = FFT_PEAK_COUNT + 3;
+
+  // Alias step of the power domain in freq_offset units, as a power of two
+  localparam int FFT_ALIAS_QPSK = 22;
+  localparam int FFT_ALIAS_BPSK = 23;
+  localparam int FFT_BIN_QPSK = 14;
+  localparam int FFT_BIN_BPSK = 15;
+
+  // Warm start: 2.5 GHz at 30.72 GBd in freq_offset units, extrapolation at 2^-40 turn
+  localparam int WARM_LIMIT = 1365333;
+  localparam int WARM_SHIFT = 8;
+  localparam int WARM_HALF_W = 12;
+  localparam int WARM_PRODUCT_W = 48;
+  localparam int WARM_SUM_W = 49;
+  localparam int WARM_STEPS = 6;
+
   // Input to output, in cycles
   localparam int DEROTATOR_LAT = 8;
 
@@ -65,6 +103,22 @@ package scv_freq_pkg;
       RATE_HALF: return 2'd1;
       RATE_QUARTER: return 2'd2;
       default: return 2'd0;
+    endcase
+  endfunction
+
+  // cos and sin of a 10-bit phase from the quarter-turn table
+  function automatic logic [1:0][COEF_W-1:0] rotator_phasor(input logic [PHASE_W-1:0] phase);
+    logic [2*COEF_FRAC-1:0] entry;
+    logic signed [COEF_W-1:0] table_cos;
+    logic signed [COEF_W-1:0] table_sin;
+    entry = ROTATOR_TABLE[phase[QUARTER_W-1:0]];
+    table_cos = COEF_W'(entry[2*COEF_FRAC-1-:COEF_FRAC]);
+    table_sin = COEF_W'(entry[COEF_FRAC-1:0]);
+    case (phase[PHASE_W-1-:2])
+      2'd0: return {table_sin, table_cos};
+      2'd1: return {table_cos, -table_sin};
+      2'd2: return {-table_sin, -table_cos};
+      default: return {-table_cos, table_sin};
     endcase
   endfunction
 

@@ -21,6 +21,17 @@ UNLOCK_THRESHOLD = 4096
 LOCK_COUNT = 64
 RATE_FULL, RATE_HALF, RATE_QUARTER = 0, 1, 2
 QPSK, BPSK = 0, 1
+FFT_POINTS = 256
+FFT_STAGES = 8
+FFT_CAPTURES = 3
+FFT_STREAM = POLS * FFT_CAPTURES * FFT_POINTS
+FFT_PIPE_LATENCY = 291
+FFT_READ_LATENCY = 3
+FFT_PEAK_COUNT = FFT_READ_LATENCY + FFT_PIPE_LATENCY + FFT_STREAM + 3
+FFT_LOAD_COUNT = FFT_PEAK_COUNT + 3
+FFT_POWER_SHIFT = 4
+WARM_STEPS = 6
+WARM_LIMIT = 1365333
 
 
 def wrap(value, bits):
@@ -40,6 +51,84 @@ ROTATOR = [(round(2047 * math.cos(2 * math.pi * i / 1024)), round(2047 * math.si
 FINE_ATAN = np.array([[quarter_angle(m, n) for n in range(16)] for m in range(16)], dtype=np.int64)
 CORDIC_ANGLE = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** 20) for i in range(CORDIC_STEPS)]
 RECIP = [0] + [round(65536 / n) for n in range(1, 256)]
+
+
+def rotator(phase):
+    """cos and sin of a 10-bit phase from the quarter-turn table (arrays)."""
+    phase = np.asarray(phase, dtype=np.int64)
+    entry = np.array(ROTATOR, dtype=np.int64)[phase & 0xFF]
+    c, s = entry[..., 0], entry[..., 1]
+    quadrant = (phase >> 8) & 3
+    cos = np.choose(quadrant, [c, -s, -c, s])
+    sin = np.choose(quadrant, [s, c, -s, -c])
+    return cos, sin
+
+
+def bit_reverse(index, bits=FFT_STAGES):
+    return int(f"{index:0{bits}b}"[::-1], 2)
+
+
+def fft_fixed(re, im):
+    """Radix-2 decimation in frequency with three-multiplier twiddles; result in in-place order."""
+    re = np.array(re, dtype=np.int64)
+    im = np.array(im, dtype=np.int64)
+    for stage in range(FFT_STAGES):
+        half = FFT_POINTS // 2 >> stage
+        re, im = re.reshape(-1, 2, half), im.reshape(-1, 2, half)
+        top_re, top_im = re[:, 0] + re[:, 1], im[:, 0] + im[:, 1]
+        bottom_re, bottom_im = re[:, 0] - re[:, 1], im[:, 0] - im[:, 1]
+        if stage < FFT_STAGES - 1:
+            k = np.arange(half, dtype=np.int64) << stage
+            cos, sin = rotator(k << 2)
+            c, d = cos[None, :], -sin[None, :]
+            k1 = c * (bottom_re + bottom_im)
+            k2 = bottom_re * (d - c)
+            k3 = bottom_im * (c + d)
+            rotate = (k != 0)[None, :]
+            bottom_re = np.where(rotate, (k1 - k3 + 1024) >> 11, bottom_re)
+            bottom_im = np.where(rotate, (k1 + k2 + 1024) >> 11, bottom_im)
+        re = np.stack([top_re, bottom_re], axis=1).reshape(-1)
+        im = np.stack([top_im, bottom_im], axis=1).reshape(-1)
+    return re, im
+
+
+def fft_codes(theta, odd, excluded, modulation):
+    """10-bit capture codes: exclusion bit and power angle in 1/512 turn."""
+    angle = ((odd << 8) | theta) if modulation == BPSK else (theta << 1)
+    return (excluded.astype(np.int64) << 9) | angle
+
+
+def fft_peak(words, lanes):
+    """Peak bin of the summed power spectra of the captured words (stream order, first maximum)."""
+    blocks = -(-FFT_POINTS // lanes)
+    total = np.zeros(FFT_POINTS, dtype=np.int64)
+    for capture in range(FFT_CAPTURES):
+        run = np.stack(words[capture * blocks:(capture + 1) * blocks], axis=1)
+        for pol in range(POLS):
+            codes = run[pol].reshape(-1)[:FFT_POINTS]
+            cos, sin = rotator((codes & 0x1FF) << 1)
+            used = (codes >> 9) == 0
+            re, im = fft_fixed(np.where(used, cos >> 4, 0), np.where(used, sin >> 4, 0))
+            total += (re >> FFT_POWER_SHIFT) ** 2 + (im >> FFT_POWER_SHIFT) ** 2
+    return bit_reverse(int(np.argmax(total))), total
+
+
+def fft_alias(peak, coarse, modulation):
+    """Offset of the peak bin with the alias nearest the coarse estimate, in freq_offset units."""
+    signed_bin = peak - FFT_POINTS if peak >= FFT_POINTS // 2 else peak
+    bin_shift, alias = (15, 23) if modulation == BPSK else (14, 22)
+    freq = wrap(signed_bin << bin_shift, 24)
+    count = (wrap(coarse, 24) - freq + (1 << (alias - 1))) >> alias
+    return (freq + (count << alias)) & 0xFFFFFF
+
+
+def warm_extrapolate(frequency, doppler, age, rate):
+    """Saved frequency plus rate times age, at 2^-40 turn per symbol, clamped to 2.5 GHz."""
+    cadence = {RATE_HALF: 1, RATE_QUARTER: 2}.get(rate, 0)
+    rate_read = min(max(doppler >> 8, -(1 << 23)), (1 << 23) - 1)
+    total = (frequency >> 8) + rate_read * age
+    limit = WARM_LIMIT << cadence << 16
+    return min(max(total, -limit), limit) << 8
 
 
 def fold(re, im):
@@ -145,6 +234,19 @@ class FreqEstModel:
         self.window_vector = (0, 0)
         self.angle_line = deque([None] * COARSE_ANGLE_LATENCY)
         self.coarse_freq = 0
+        self.fold_stage = None
+        self.angle_stage = None
+        self.search = "idle"
+        self.capture_count = 0
+        self.run_count = 0
+        self.capture_words = [None] * (FFT_CAPTURES * -(-FFT_POINTS // self.lanes))
+        self.fft_result = 0
+        self.fft_done = False
+        self.snap = (0, 0)
+        self.saved = (0, 0)
+        self.warm_pipe = [None] * WARM_STEPS
+        self.warm_doppler = 0
+        self.search_log = []
 
     # Visible state
     def nco_freq(self):
@@ -157,6 +259,7 @@ class FreqEstModel:
             "doppler_rate": self.doppler_rate & 0xFFFFFF,
             "coarse_freq": self.coarse_freq & 0xFFFFFF,
             "freq_locked": int(self.freq_locked),
+            "fft_done": int(self.fft_done),
         }
 
     # Block functions
@@ -216,10 +319,19 @@ class FreqEstModel:
         return int(np.where(used, a * c - b * d, 0).sum()), int(np.where(used, a * d + b * c, 0).sum())
 
     # One clock edge
-    def step(self, valid, tag, data, flags, cfg, ctrl, samples=(False, None, None)):
-        """Apply the inputs of this cycle and advance one clock; samples is (valid, data, flags)."""
+    def step(self, valid, tag, data, flags, cfg, ctrl, samples=(False, None, None), pulses=None):
+        """Apply the inputs of this cycle and advance one clock; samples is (valid, data, flags).
+
+        pulses holds fft_start, snapshot, promote, warm_start and saved_age (all zero when None).
+        """
         rate, modulation, freq_gain = cfg
         freq_run, hold, cold_start = ctrl
+        pulses = pulses or {}
+        fft_start = bool(pulses.get("fft_start", 0))
+        snapshot = bool(pulses.get("snapshot", 0))
+        promote = bool(pulses.get("promote", 0))
+        warm_start = bool(pulses.get("warm_start", 0))
+        saved_age = int(pulses.get("saved_age", 0))
         lanes = self.lanes
 
         # Block in the input register enters the derotator and the detector
@@ -237,6 +349,47 @@ class FreqEstModel:
             new_out = (in_tag, out_data, in_flags, phase10)
             theta, odd = self.angles(in_data)
             new_error = ("v", self.fine_error(theta, odd, excluded, lane_phase, modulation))
+        new_fold = (theta, odd, excluded) if self.in_reg is not None else None
+
+        # FFT search
+        abort = cold_start or warm_start or hold
+        capture_write = self.search == "capture" and self.angle_stage is not None
+        words = len(self.capture_words)
+        run_start = capture_write and self.capture_count == words - 1 and not abort and not fft_start
+        if capture_write:
+            self.capture_words[self.capture_count] = fft_codes(*self.angle_stage, modulation)
+        fft_load = self.search == "run" and self.run_count == FFT_LOAD_COUNT and not abort
+        if self.search == "run" and self.run_count == FFT_PEAK_COUNT:
+            peak, total = fft_peak(self.capture_words, lanes)
+            self.fft_result = fft_alias(peak, self.coarse_freq, modulation)
+            self.search_log.append((peak, int(total[bit_reverse(peak)]), self.coarse_freq, self.fft_result))
+        next_search, next_capture, next_run = self.search, self.capture_count, self.run_count
+        if abort:
+            next_search = "idle"
+        elif fft_start:
+            next_search, next_capture = "capture", 0
+        elif self.search == "capture":
+            if run_start:
+                next_search, next_run = "run", 0
+            elif capture_write:
+                next_capture += 1
+        elif self.search == "run":
+            if self.run_count == FFT_LOAD_COUNT:
+                next_search = "idle"
+            else:
+                next_run += 1
+
+        # Saved state and warm start
+        warm_load = self.warm_pipe[-1] is not None and not cold_start
+        warm_value = self.warm_pipe[-1]
+        next_pipe = [None if cold_start else slot for slot in self.warm_pipe[:-1]]
+        first = None
+        if warm_start and not cold_start:
+            first = warm_extrapolate(self.saved[0], self.saved[1], saved_age, rate)
+        next_pipe = [first] + next_pipe
+        next_warm_doppler = self.saved[1] if warm_start else self.warm_doppler
+        next_snap = (self.frequency, self.doppler) if snapshot else self.snap
+        next_saved = self.snap if promote else self.saved
 
         # Loop registers
         run = freq_run and not hold
@@ -252,6 +405,10 @@ class FreqEstModel:
         next_frequency, next_doppler = self.frequency, self.doppler
         if cold_start:
             next_frequency, next_doppler = 0, 0
+        elif warm_load:
+            next_frequency, next_doppler = wrap(warm_value, 48), self.warm_doppler
+        elif fft_load:
+            next_frequency = wrap(self.fft_result << 24, 48)
         elif run:
             next_frequency = wrap(self.frequency + self.update, 48)
             if self.term_valid:
@@ -265,7 +422,7 @@ class FreqEstModel:
         next_locked = self.freq_locked
         in_band = -LOCK_THRESHOLD < self.average < LOCK_THRESHOLD
         out_band = self.average >= UNLOCK_THRESHOLD or self.average <= -UNLOCK_THRESHOLD
-        if cold_start:
+        if cold_start or warm_start:
             next_average, next_updated, next_count, next_locked = 0, False, 0, False
         else:
             next_updated = error_valid and run
@@ -330,6 +487,11 @@ class FreqEstModel:
         self.window_count, (self.sum_re, self.sum_im) = next_window_count, next_sums
         self.window_done, self.window_vector = next_window_done, next_window_vector
         self.coarse_freq = next_coarse
+        self.angle_stage, self.fold_stage = self.fold_stage, new_fold
+        self.search, self.capture_count, self.run_count = next_search, next_capture, next_run
+        self.fft_done = fft_load
+        self.warm_pipe, self.warm_doppler = next_pipe, next_warm_doppler
+        self.snap, self.saved = next_snap, next_saved
         self.block_step, self.lane_offset, self.base_phase = next_step, next_offset, next_base
         self.in_reg = (tag, np.array(data, dtype=np.int64), np.array(flags, dtype=np.int64)) if valid else None
         sample_valid, sample_data, sample_flags = samples

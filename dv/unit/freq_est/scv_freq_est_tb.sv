@@ -23,6 +23,11 @@ module scv_freq_est_tb
     input logic freq_run,
     input logic hold,
     input logic cold_start,
+    input logic fft_start,
+    input logic snapshot,
+    input logic promote,
+    input logic warm_start,
+    input logic [AGE_W-1:0] saved_age,
 
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
@@ -78,6 +83,11 @@ module scv_freq_est_tb
     control.ctrl.freq_run = freq_run;
     control.ctrl.hold = hold;
     control.ctrl.cold_start = cold_start;
+    control.ctrl.fft_start = fft_start;
+    control.ctrl.snapshot = snapshot;
+    control.ctrl.promote = promote;
+    control.ctrl.warm_start = warm_start;
+    control.ctrl.saved_age = saved_age;
   end
 
   scv_freq_est #(

@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from freq_channel import Channel, SampleChannel, cadence_valid
-from freq_est_model import BPSK, QPSK, RATE_FULL, RATE_HALF, RATE_QUARTER, FreqEstModel
+from freq_est_model import BPSK, QPSK, RATE_FULL, RATE_HALF, RATE_QUARTER, FreqEstModel, warm_extrapolate
 
 SYM_W = 10
 SAMPLE_W = 10
@@ -53,6 +53,9 @@ class Bench:
         self.cfg = (RATE_FULL, QPSK, 6)
         self.ctrl = (True, False, False)
         self.history = []
+        self.pulses = {}
+        self.age = 0
+        self.done_cycles = []
         self.limit = int(os.environ.get("SCV_TIMEOUT_CYCLES", "200000"))
 
     async def start(self):
@@ -87,6 +90,9 @@ class Bench:
         dut.freq_run.value = int(freq_run)
         dut.hold.value = int(hold)
         dut.cold_start.value = int(cold_start)
+        for name in ("fft_start", "snapshot", "promote", "warm_start"):
+            getattr(dut, name).value = int(self.pulses.get(name, 0))
+        dut.saved_age.value = self.age
 
     def compare(self):
         dut = self.dut
@@ -105,10 +111,11 @@ class Bench:
             assert np.array_equal(got_phase[0], phase) and np.array_equal(got_phase[1], phase), \
                 f"cycle {self.cycle}: out_phase"
             assert read(dut.out_decision) == 0, f"cycle {self.cycle}: out_decision"
-        for name in ("freq_offset", "doppler_rate", "coarse_freq", "freq_locked"):
+        for name in ("freq_offset", "doppler_rate", "coarse_freq", "freq_locked", "fft_done"):
             got = read(getattr(dut, name))
             assert got == expected[name], f"cycle {self.cycle}: {name} {got:#x} expected {expected[name]:#x}"
-        assert read(dut.fft_done) == 0, f"cycle {self.cycle}: fft_done"
+        if expected["fft_done"]:
+            self.done_cycles.append(self.cycle)
 
     async def run(self, cycles, channel=None, bubbles=FULL_RATE_BUBBLES, rng=None, control=None, reset=None,
                   samples=None):
@@ -127,6 +134,7 @@ class Bench:
                                  channel.frequency() if channel else 0.0, self.model.doppler,
                                  self.model.freq_locked))
             await FallingEdge(dut.clk)
+            self.pulses = {}
             if control:
                 control(self, self.cycle)
             block = cadence_valid(self.cfg[0], self.cycle, rng, bubbles)
@@ -141,7 +149,8 @@ class Bench:
                 self.model.reset()
             else:
                 self.model.step(valid, self.tag, data, flags, self.cfg, self.ctrl,
-                                samples=(sample_valid, sample_data, sample_flags))
+                                samples=(sample_valid, sample_data, sample_flags),
+                                pulses=dict(self.pulses, saved_age=self.age))
             if valid or sample_valid:
                 self.tag = (self.tag + 1) & 0xFF
             if channel:
@@ -352,3 +361,206 @@ async def coarse_t2_offsets(dut):
                       error, error * SYMBOL_RATE[rate] / 1e6)
         assert abs(error) < COARSE_TOLERANCE, f"coarse error {error:.4f} Rs at {hz / 1e9} GHz, rate mode {rate}"
     dut._log.info("largest coarse error %.4f Rs", worst)
+
+
+FFT_BIN = 1 / 1024
+FFT_WAIT = 2600
+
+
+def signed_offset(value):
+    return (value - (1 << 24) if value >> 23 else value) / 2.0 ** 24
+
+
+async def fft_acquire(bench, hz, rate=RATE_FULL, modulation=QPSK, esn0_db=12.0, seed=40, bubbles=FULL_RATE_BUBBLES,
+                      warmup=1100):
+    """Cold start, one coarse window with the loop stopped, then one FFT search; returns (error, cycles)."""
+    dut = bench.dut
+    bench.cfg = (rate, modulation, 6)
+    offset = hz / SYMBOL_RATE[rate]
+    channel = Channel(bench.lanes, seed=seed, offset_hz=hz, esn0_db=esn0_db, rate=rate, modulation=modulation)
+    samples = SampleChannel(bench.lanes, seed=seed, offset_per_symbol=offset, esn0_db=esn0_db,
+                            modulation=modulation)
+    start = bench.cycle + 4 + warmup
+
+    def sequence(b, cycle):
+        b.ctrl = (False, False, cycle < start - warmup)
+        if cycle == start:
+            b.pulses = {"fft_start": 1}
+
+    first_done = len(bench.done_cycles)
+    await bench.run(4 + warmup + 1, channel, samples=samples, bubbles=bubbles, control=sequence)
+    waited = 0
+    while len(bench.done_cycles) == first_done and waited < FFT_WAIT * (1 << rate):
+        await bench.run(50, channel, samples=samples, bubbles=bubbles, control=sequence)
+        waited += 50
+    assert len(bench.done_cycles) > first_done, f"no fft_done at {hz / 1e9:+.3f} GHz"
+    cycles = bench.done_cycles[first_done] - start
+    error = signed_offset(bench.model.nco_freq()) - offset
+    error = (error + 0.5) % 1.0 - 0.5
+    peak, power, coarse, _ = bench.model.search_log[-1]
+    dut._log.info("%.2f GBd %s %+.4f GHz: bin %d, coarse %+.1f MHz, error %+.2f MHz, %d cycles to fft_done",
+                  SYMBOL_RATE[rate] / 1e9, "BPSK" if modulation else "QPSK", hz / 1e9, peak,
+                  signed_offset(coarse) * SYMBOL_RATE[rate] / 1e6, error * SYMBOL_RATE[rate] / 1e6, cycles)
+    return error, cycles
+
+
+def bin_width(modulation):
+    return FFT_BIN * (2 if modulation == BPSK else 1)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def fft_offsets_full_rate(dut):
+    """Search across -2.5 to +2.5 GHz at 30.72 GBd, zero offset included: the bin nearest the tone."""
+    bench = Bench(dut)
+    await bench.start()
+    for index, hz in enumerate((-2.5e9, -1.73e9, -0.52e9, 0.0, 0.77e9, 1.9e9, 2.5e9)):
+        error, cycles = await fft_acquire(bench, hz, seed=40 + index)
+        assert abs(error) <= 0.5 * FFT_BIN + 0.1 * FFT_BIN, f"{hz / 1e9} GHz: error {error / FFT_BIN:.2f} bins"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def fft_bin_and_band_edges(dut):
+    """A tone half way between two bins, a tone on a bin, and tones on the edge of the fourth-power range."""
+    bench = Bench(dut)
+    await bench.start()
+    between = (37.5 * FFT_BIN) * 30.72e9
+    on_bin = (-90 * FFT_BIN) * 30.72e9
+    for index, hz in enumerate((between, on_bin)):
+        error, _ = await fft_acquire(bench, hz, seed=50 + index)
+        assert abs(error) <= 0.5 * FFT_BIN + 0.05 * FFT_BIN, f"{hz / 1e9} GHz: error {error / FFT_BIN:.2f} bins"
+    # Rs/8 at 15.36 GBd lies on the alias boundary of the fourth power
+    for index, hz in enumerate((15.36e9 / 8, -15.36e9 / 8)):
+        error, _ = await fft_acquire(bench, hz, rate=RATE_HALF, seed=52 + index, bubbles=0.05)
+        assert abs(error) <= 0.6 * FFT_BIN, f"{hz / 1e9} GHz: error {error / FFT_BIN:.2f} bins"
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def fft_lower_rates(dut):
+    """+-2.5 GHz at 15.36 and 7.68 GBd, beyond the fourth-power range, resolved by the coarse estimate."""
+    bench = Bench(dut)
+    await bench.start()
+    for index, (rate, hz) in enumerate([(RATE_HALF, -2.5e9), (RATE_HALF, 2.5e9),
+                                        (RATE_QUARTER, -2.5e9), (RATE_QUARTER, 2.5e9)]):
+        error, _ = await fft_acquire(bench, hz, rate=rate, seed=60 + index, bubbles=0.05)
+        assert abs(error) <= 0.6 * FFT_BIN, f"rate {rate}, {hz / 1e9} GHz: error {error / FFT_BIN:.2f} bins"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def fft_noise_and_bpsk(dut):
+    """A noisy QPSK search at 7 dB, and BPSK at +-2.5 GHz at 30.72 and 7.68 GBd."""
+    bench = Bench(dut)
+    await bench.start()
+    error, _ = await fft_acquire(bench, 1.21e9, esn0_db=7.0, seed=70)
+    assert abs(error) <= 1.5 * FFT_BIN, f"noisy search: error {error / FFT_BIN:.2f} bins"
+    for index, (rate, hz) in enumerate([(RATE_FULL, 2.5e9), (RATE_QUARTER, -2.5e9), (RATE_QUARTER, 2.5e9)]):
+        error, _ = await fft_acquire(bench, hz, rate=rate, modulation=BPSK, esn0_db=10.0, seed=71 + index,
+                                     bubbles=0.05 if rate else FULL_RATE_BUBBLES)
+        assert abs(error) <= 0.6 * bin_width(BPSK), f"BPSK {hz / 1e9} GHz: error {error / bin_width(BPSK):.2f} bins"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def fft_start_rules(dut):
+    """fft_start during hold is ignored, a second fft_start restarts, hold abandons, reset mid-search."""
+    bench = Bench(dut)
+    await bench.start()
+    channel = Channel(bench.lanes, seed=80, offset_hz=1.1e9, esn0_db=12.0)
+    samples = SampleChannel(bench.lanes, seed=80, offset_per_symbol=1.1e9 / 30.72e9, esn0_db=12.0)
+    base = bench.cycle
+    events = {}
+
+    def sequence(b, cycle):
+        t = cycle - base
+        b.ctrl = (False, 1200 <= t < 1300 or 6000 <= t < 6010, False)
+        if t in (1250, 1500, 2400, 5000, 8000):
+            b.pulses = {"fft_start": 1}
+            events.setdefault("starts", []).append(cycle)
+
+    # Start in hold at 1250: ignored. Start at 1500, restart at 2400: done from the restart only.
+    await bench.run(5000, channel, samples=samples, control=sequence)
+    dones = [c - base for c in bench.done_cycles]
+    dut._log.info("fft_done at %s (starts at 1250 in hold, 1500, 2400)", dones)
+    assert len(dones) == 1 and dones[0] > 2400 + 1838, f"done cycles {dones}"
+    assert abs(signed_offset(bench.model.nco_freq()) - 1.1e9 / 30.72e9) < FFT_BIN
+
+    # Start at 5000, hold at 6000 abandons it. Start at 8000, reset at 9000, start again after reset.
+    await bench.run(3500, channel, samples=samples, control=sequence)
+    assert [c - base for c in bench.done_cycles] == dones, "a held search finished"
+    reset_at = bench.cycle + 500
+
+    def after_reset(b, cycle):
+        b.ctrl = (False, False, False)
+        if cycle == reset_at + 3:
+            b.pulses = {"fft_start": 1}
+
+    await bench.run(500, channel, samples=samples, control=sequence)
+    await bench.run(4000, channel, samples=samples, control=after_reset,
+                    reset=lambda cycle: reset_at <= cycle < reset_at + 3)
+    late = [c for c in bench.done_cycles if c >= reset_at]
+    dut._log.info("after reset: fft_done at %s", [c - reset_at for c in late])
+    assert len(late) == 1 and late[0] > reset_at + 3 + 1838
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def warm_start_extrapolation(dut):
+    """Snapshot, promote and warm start with the extrapolation over the saved age, saturated and clamped."""
+    bench = Bench(dut)
+    await bench.start()
+    channel = Channel(bench.lanes, seed=90, offset_hz=2.4e9, ramp_hz_per_s=1e13, esn0_db=20.0)
+    await bench.run(3000, channel)
+    assert bench.model.freq_locked and bench.model.doppler > 0
+    snap_at = bench.cycle + 10
+    rows = []
+
+    def pulses(plan):
+        def control(b, cycle):
+            b.ctrl = (True, False, False)
+            for at, names, age in plan:
+                if cycle == at:
+                    b.pulses = {name: 1 for name in names}
+                    if age is not None:
+                        b.age = age
+        return control
+
+    # Snapshot and promote in one cycle keep the older snapshot in the saved copy
+    plan = [(snap_at, ("snapshot",), None), (snap_at + 5, ("promote",), None),
+            (snap_at + 20, ("snapshot", "promote"), None)]
+    await bench.run(40, channel, control=pulses(plan))
+    saved = bench.model.saved
+    assert saved != bench.model.snap
+
+    # Warm start with a small age, with the saturated age (clamped to 2.5 GHz), and one cancelled by a cold start
+    for age, cancel in ((1000, False), ((1 << 24) - 1, False), ((1 << 24) - 1, True)):
+        start = bench.cycle + 5
+        plan = [(start, ("warm_start",), age)]
+        if cancel:
+            plan.append((start + 3, ("warm_start",), None))
+        control = pulses(plan)
+
+        def with_cold(b, cycle, control=control, start=start, cancel=cancel):
+            control(b, cycle)
+            if cancel and cycle >= start + 3:
+                b.pulses = {}
+                b.ctrl = (False, False, cycle == start + 3)
+
+        await bench.run(12, channel, control=with_cold)
+        value = bench.model.nco_freq()
+        expected = warm_extrapolate(saved[0], saved[1], age, RATE_FULL) >> 24 & 0xFFFFFF
+        dut._log.info("age %d%s: freq_offset %#x, extrapolated %#x", age, " then cold start" if cancel else "",
+                      value, expected)
+        rows.append(value)
+        if cancel:
+            assert value == 0 and not bench.model.freq_locked
+        else:
+            assert value == expected
+    assert rows[1] == 0x14D555, "saturated age not clamped to 2.5 GHz"
+
+    # A cold start leaves the saved copy, and a warm start during hold still loads it
+    def held(b, cycle, at=bench.cycle + 5):
+        b.ctrl = (True, True, False)
+        if cycle == at:
+            b.pulses = {"warm_start": 1}
+            b.age = 0
+
+    await bench.run(12, channel, control=held)
+    assert bench.model.saved == saved
+    assert bench.model.nco_freq() == warm_extrapolate(saved[0], saved[1], 0, RATE_FULL) >> 24 & 0xFFFFFF
