@@ -300,7 +300,7 @@ estimate picks the alias correctly even at this bias. The test below measures it
 FFT search
 ----------
 
-The search runs once per cold attempt, after CMA has converged, because the fourth-power tone of a
+The search runs once per start matrix of a cold attempt, after CMA has converged, because the fourth-power tone of a
 received polarization vanishes for some polarization states before the equalizer has separated
 them. The supervisor starts it with ``ctrl.fft_start``. We capture 256 consecutive symbols of each
 polarization three times, stream the six captures through one pipelined radix-2 FFT, sum the six
@@ -453,24 +453,38 @@ Control
      - Search
    * - ``rst_n`` low
      - Idle, nothing loaded
-   * - ``cold_start``, ``warm_start`` or ``hold``
+   * - ``cold_start``, ``warm_start``, ``eq_reseed`` or ``hold``
      - Idle (a running search is abandoned, no load and no ``fft_done``)
    * - ``fft_start``
-     - Starts again from the capture, whether idle or running
+     - Starts again from the capture, whether idle or running, and a load due in this cycle is
+       dropped
    * - otherwise
      - Runs on
 
 So ``fft_start`` during ``hold`` is ignored, and a second ``fft_start`` while a search runs restarts
-it, so that the result always comes from symbols taken after the latest start. The datapath registers
-of the FFT are not reset. Only the capture count and the stream counter are, and every step of the
-pipeline is decoded from the stream counter, so an abandoned search leaves nothing behind. ``freq_run``
-does not affect the search, and the FFT load takes effect whatever ``freq_run`` and ``hold`` are.
+it, so that the result always comes from symbols taken after the latest start. A re-seed abandons the
+search because the equalizer that produced its symbols has been given up. The supervisor leaves
+``LINK_FFT`` only on ``fft_done`` or on one of the abandoning pulses (a timeout starts cold), so an
+``fft_done`` can never answer an earlier search. The datapath registers of the FFT are not reset.
+Only the capture count and the stream counter are, and every step of the pipeline is decoded from the
+stream counter, so an abandoned search leaves nothing behind. ``freq_run`` does not affect the
+search, and the FFT load takes effect whatever ``freq_run`` and ``hold`` are.
 
 Saved state and warm start
 --------------------------
 
-Three copies of (*F*, *D*) exist, the live loop registers, the snapshot register and the saved
-copy. Only ``rst_n`` clears the snapshot register and the saved copy. ``cold_start`` leaves them alone.
+The loop's own *D* is no measure of the Doppler rate. In lock at Es/N0 12 dB its noise is about
+36 kHz per cycle rms (1.3·10\ :sup:`6` ``doppler_rate`` LSB), while 100 MHz/s is 0.21 Hz per cycle, so
+extrapolating with *D* would move the frequency by about 150 MHz over 4,096 cycles. We therefore keep
+a rate average *V* beside the loop and extrapolate with it, clamped to the requirement's Doppler
+rate. *V* is 40 bits signed in units of 2\ :sup:`−16` ``doppler_rate`` LSB. In every cycle the
+difference Δ = *r*·2\ :sup:`16` − *V* is registered, with *r* the ``doppler_rate`` register, and in every
+cycle in which ``freq_locked`` is high and the loop runs (``freq_run`` and not ``hold``)
+*V* ← *V* + (Δ >> 16). This is a first-order average with a time constant of 2\ :sup:`16` cycles
+(0.14 ms). ``cold_start`` clears *V*.
+
+Three copies of (*F*, *D*, *V*) exist, the live registers, the snapshot register and the saved copy.
+Only ``rst_n`` clears the snapshot register and the saved copy. ``cold_start`` leaves them alone.
 
 .. list-table::
    :header-rows: 1
@@ -478,7 +492,7 @@ copy. Only ``rst_n`` clears the snapshot register and the saved copy. ``cold_sta
    * - Pulse in cycle *w*
      - Effect
    * - ``snapshot``
-     - The snapshot register takes the live *F* and *D* of cycle *w*.
+     - The snapshot register takes the live *F*, *D* and *V* of cycle *w*.
    * - ``promote``
      - The saved copy takes the snapshot register of cycle *w* (so with ``snapshot`` in the same
        cycle it takes the older snapshot).
@@ -487,26 +501,28 @@ copy. Only ``rst_n`` clears the snapshot register and the saved copy. ``cold_sta
        abandoned, and the extrapolation below starts from the saved copy and ``saved_age`` of cycle
        *w*. In cycle *w* + 7 the loop shows the result.
 
-The extrapolated frequency is *F*\ :sub:`s` + *D*\ :sub:`s`·\ *t*, with *t* the saved age in cycles,
-because the loop adds *D* to *F* in every cycle. It is computed in six registered steps at a
-precision of 2\ :sup:`−40` turn per symbol:
+The extrapolated frequency is *F*\ :sub:`s` + *R*·\ *t*, with *t* the saved age in cycles and *R* the
+saved average rate, because the loop adds the rate to *F* in every cycle. It is computed in six
+registered steps at a precision of 2\ :sup:`−40` turn per symbol:
 
-#. *R* = *D*\ :sub:`s` >> 8 saturated to 24 bits (the ``doppler_rate`` format), *t*, *B* = *F*\ :sub:`s` >> 8
-   (40 bits), and the limit *L* = 1,365,333·2\ :sup:`c`·2\ :sup:`16` with *c* = 0, 1, 2 for the full,
-   /2 and /4 rates (2.5 GHz rounded down, in the same units),
+#. *R* = *V*\ :sub:`s` >> 16 clamped to ±7·2\ :sup:`c` (in ``doppler_rate`` LSB, 93.9 MHz/s at every
+   rate), *t*, *B* = *F*\ :sub:`s` >> 8 (40 bits), and the limit *L* = 1,365,333·2\ :sup:`c`·2\ :sup:`16`
+   with *c* = 0, 1, 2 for the full, /2 and /4 rates (2.5 GHz rounded down, in the same units),
 #. the four 12-bit partial products of *R* (signed upper half, unsigned lower half) and *t*,
 #. the middle sum and the outer products placed side by side (they do not overlap),
 #. the product *P* = *R*·\ *t* (48 bits signed, exact),
 #. *B* + *P* (49 bits, so it cannot wrap),
 #. clamped to ±\ *L*,
 
-and *F* ← result·2\ :sup:`8`, *D* ← *D*\ :sub:`s`. The 8 lowest bits of *F* (below 2\ :sup:`−40` turn
-per symbol) are dropped. ``saved_age`` saturates at 2\ :sup:`24` − 1 in the supervisor (35 ms), and
-*R*·\ *t* at the largest rate and age still fits, so the sum is exact and only the clamp limits it.
-For example, a saved frequency of 2.4 GHz at 30.72 GBd with a rate of +100 MHz/s (``doppler_rate``
-7, since one unit is 13.41 MHz/s) and an age of 2\ :sup:`23` cycles (17.5 ms) gives
-*P* = 7·2\ :sup:`23` = 896 ``freq_offset`` units, so the result is 2.4 GHz plus 1.64 MHz. With a rate of
-2 THz/s the sum passes 2.5 GHz and the result is 1,365,333 (0x14D555).
+and *F* ← result·2\ :sup:`8`, *D* ← *D*\ :sub:`s`, *V* ← *V*\ :sub:`s`. The 8 lowest bits of *F* (below
+2\ :sup:`−40` turn per symbol) are dropped. ``saved_age`` saturates at 2\ :sup:`24` − 1 in the supervisor
+(35 ms), so the extrapolation moves *F* by at most 7·2\ :sup:`24` units of 2\ :sup:`−40` turn per symbol,
+1,792 ``freq_offset`` LSB or 3.3 MHz at any rate, and the noise of the rate can cost no more than
+that. The clamp to ±2.5 GHz then only acts on a saved frequency that already lies within 3.3 MHz of
+the limit. For example, a saved frequency of 2.4 GHz at 30.72 GBd with an average rate of
++100 MHz/s (*R* = 7) and an age of 2\ :sup:`23` cycles (17.5 ms) gives *P* = 7·2\ :sup:`23`, which is
+896 ``freq_offset`` LSB, so the result is 2.4 GHz plus 1.64 MHz. A saved frequency of 2.499 GHz with
+the same rate and the saturated age reaches the limit, 1,365,333 (0x14D555).
 
 ``hold`` does not stop the extrapolation or the load. ``cold_start`` in cycles *w* + 1 to *w* + 6
 cancels the load. A snapshot during the extrapolation copies the live registers as they are.
