@@ -19,6 +19,7 @@ bind scv_freq_est scv_freq_est_checker #(
     .warm_start(control.ctrl.warm_start),
     .warm_load(warm_load),
     .fft_start(control.ctrl.fft_start),
+    .eq_reseed(control.ctrl.eq_reseed),
     .searching(u_fft.state != 2'd0),
     .frequency(u_loop.frequency),
     .doppler(u_loop.doppler),

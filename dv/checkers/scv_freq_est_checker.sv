@@ -24,6 +24,7 @@ module scv_freq_est_checker
     input logic warm_start,
     input logic warm_load,
     input logic fft_start,
+    input logic eq_reseed,
     input logic searching,
     input logic [LOOP_W-1:0] frequency,
     input logic [RATE_W-1:0] doppler,
@@ -80,14 +81,14 @@ module scv_freq_est_checker
   assert property (@(posedge clk) disable iff (!rst_n) fft_done |=> !fft_done);
 
   load_only_unheld :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> !hold && !cold_start && !warm_start);
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !hold && !cold_start && !warm_start && !fft_start);
 
   abort_stops_search :
-  assert property (@(posedge clk) disable iff (!rst_n) hold || cold_start || warm_start |=> !searching);
+  assert property (@(posedge clk) disable iff (!rst_n) hold || cold_start || warm_start || eq_reseed |=> !searching);
 
   start_begins_search :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_start && !hold && !cold_start && !warm_start |=> searching);
+      fft_start && !hold && !cold_start && !warm_start && !eq_reseed |=> searching);
 
   load_seeds_loop :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -118,6 +118,7 @@ module scv_freq_est
       .hold(control.ctrl.hold),
       .cold_start(control.ctrl.cold_start),
       .warm_start(control.ctrl.warm_start),
+      .eq_reseed(control.ctrl.eq_reseed),
       .load(fft_load),
       .load_freq(fft_freq),
       .fft_done(control.fft_done)
@@ -126,9 +127,11 @@ module scv_freq_est
   // Saved state
   logic signed [LOOP_W-1:0] frequency;
   logic signed [RATE_W-1:0] doppler;
+  logic signed [AVERAGE_W-1:0] rate_average;
   logic warm_load;
   logic [LOOP_W-1:0] warm_frequency;
   logic [RATE_W-1:0] warm_doppler;
+  logic [AVERAGE_W-1:0] warm_average;
 
   scv_freq_warm u_warm (
       .clk(clk),
@@ -141,9 +144,11 @@ module scv_freq_est
       .rate(control.cfg.rate),
       .frequency(frequency),
       .doppler(doppler),
+      .average(rate_average),
       .warm_load(warm_load),
       .warm_frequency(warm_frequency),
-      .warm_doppler(warm_doppler)
+      .warm_doppler(warm_doppler),
+      .warm_average(warm_average)
   );
 
   // Loop
@@ -163,8 +168,10 @@ module scv_freq_est
       .warm_load(warm_load),
       .warm_frequency(warm_frequency),
       .warm_doppler(warm_doppler),
+      .warm_average(warm_average),
       .frequency(frequency),
       .doppler(doppler),
+      .rate_average(rate_average),
       .nco_freq(nco_freq),
       .freq_offset(control.freq_offset),
       .doppler_rate(control.doppler_rate),

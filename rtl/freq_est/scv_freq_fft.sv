@@ -21,6 +21,7 @@ module scv_freq_fft
     input logic hold,
     input logic cold_start,
     input logic warm_start,
+    input logic eq_reseed,
 
     output logic load,
     output logic [FREQ_W-1:0] load_freq,
@@ -50,7 +51,7 @@ module scv_freq_fft
   logic capture_write;
   logic run_start;
 
-  assign abort = cold_start || warm_start || hold;
+  assign abort = cold_start || warm_start || eq_reseed || hold;
   assign capture_write = state == SEARCH_CAPTURE && angle_valid;
   assign run_start = capture_write && capture_count == WORD_ADDR_W'(WORDS - 1) && !abort && !fft_start;
 
@@ -338,7 +339,7 @@ module scv_freq_fft
     end
   end
 
-  assign load = state == SEARCH_RUN && run_count == FFT_RUN_W'(FFT_LOAD_COUNT) && !abort;
+  assign load = state == SEARCH_RUN && run_count == FFT_RUN_W'(FFT_LOAD_COUNT) && !abort && !fft_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -23,9 +23,11 @@ module scv_freq_loop
     input logic warm_load,
     input logic [LOOP_W-1:0] warm_frequency,
     input logic [RATE_W-1:0] warm_doppler,
+    input logic [AVERAGE_W-1:0] warm_average,
 
     output logic signed [LOOP_W-1:0] frequency,
     output logic signed [RATE_W-1:0] doppler,
+    output logic signed [AVERAGE_W-1:0] rate_average,
     output logic [NCO_W-1:0] nco_freq,
     output logic [FREQ_W-1:0] freq_offset,
     output logic [FREQ_W-1:0] doppler_rate,
@@ -119,6 +121,25 @@ module scv_freq_loop
       doppler_rate <= RATE_READ_MIN[FREQ_W-1:0];
     end else begin
       doppler_rate <= doppler_read[FREQ_W-1:0];
+    end
+  end
+
+  // Rate average for the warm start, updated while locked
+  logic signed [AVERAGE_W-1:0] rate_difference;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rate_difference <= '0;
+      rate_average <= '0;
+    end else begin
+      rate_difference <= $signed({doppler_rate, AVERAGE_SHIFT'(0)}) - rate_average;
+      if (cold_start) begin
+        rate_average <= '0;
+      end else if (warm_load) begin
+        rate_average <= warm_average;
+      end else if (freq_locked && run) begin
+        rate_average <= rate_average + (rate_difference >>> AVERAGE_SHIFT);
+      end
     end
   end
 

@@ -88,6 +88,9 @@ package scv_freq_pkg;
 
   // Warm start: 2.5 GHz at 30.72 GBd in freq_offset units, extrapolation at 2^-40 turn
   localparam int WARM_LIMIT = 1365333;
+  localparam int WARM_RATE_LIMIT = 7;
+  localparam int AVERAGE_SHIFT = 16;
+  localparam int AVERAGE_W = FREQ_W + AVERAGE_SHIFT;
   localparam int WARM_SHIFT = 8;
   localparam int WARM_HALF_W = 12;
   localparam int WARM_PRODUCT_W = 48;

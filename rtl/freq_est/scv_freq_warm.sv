@@ -1,6 +1,6 @@
-// Saved loop state of the frequency estimator. A snapshot copies the live frequency and Doppler
-// rate, a promote moves the snapshot into the saved copy, and a warm start extrapolates the saved
-// frequency by the saved rate over the saved age, clamped to 2.5 GHz, for the loop to load.
+// Saved loop state of the frequency estimator. A snapshot copies the live frequency, Doppler rate
+// and rate average, a promote moves the snapshot into the saved copy, and a warm start extrapolates
+// the saved frequency by the clamped average rate over the saved age, within 2.5 GHz, for the loop.
 module scv_freq_warm
   import scv_pkg::*;
   import scv_freq_pkg::*;
@@ -17,38 +17,44 @@ module scv_freq_warm
 
     input logic [LOOP_W-1:0] frequency,
     input logic [RATE_W-1:0] doppler,
+    input logic [AVERAGE_W-1:0] average,
 
     output logic warm_load,
     output logic [LOOP_W-1:0] warm_frequency,
-    output logic [RATE_W-1:0] warm_doppler
+    output logic [RATE_W-1:0] warm_doppler,
+    output logic [AVERAGE_W-1:0] warm_average
 );
 
   localparam int BASE_W = LOOP_W - WARM_SHIFT;
-  localparam int READ_W = RATE_W - WARM_SHIFT;
-  localparam logic signed [READ_W-1:0] RATE_MAX = (READ_W'(1) <<< (FREQ_W - 1)) - 1;
-  localparam logic signed [READ_W-1:0] RATE_MIN = -(READ_W'(1) <<< (FREQ_W - 1));
+  localparam int READ_W = AVERAGE_W - AVERAGE_SHIFT;
   localparam int LIMIT_SHIFT = LOOP_W - WARM_SHIFT - FREQ_W;
 
   // Snapshot register and saved copy
   logic [LOOP_W-1:0] snap_frequency;
   logic [RATE_W-1:0] snap_doppler;
+  logic [AVERAGE_W-1:0] snap_average;
   logic [LOOP_W-1:0] saved_frequency;
   logic [RATE_W-1:0] saved_doppler;
+  logic [AVERAGE_W-1:0] saved_average;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snap_frequency <= '0;
       snap_doppler <= '0;
+      snap_average <= '0;
       saved_frequency <= '0;
       saved_doppler <= '0;
+      saved_average <= '0;
     end else begin
       if (snapshot) begin
         snap_frequency <= frequency;
         snap_doppler   <= doppler;
+        snap_average   <= average;
       end
       if (promote) begin
         saved_frequency <= snap_frequency;
         saved_doppler   <= snap_doppler;
+        saved_average   <= snap_average;
       end
     end
   end
@@ -66,28 +72,31 @@ module scv_freq_warm
 
   assign warm_load = step[WARM_STEPS] && !cold_start;
 
-  // Operands: rate in readout format, age, base frequency and limit
+  // Operands: average rate clamped to the Doppler-rate limit, age, base frequency and limit
   logic signed [READ_W-1:0] rate_wide;
+  logic signed [READ_W-1:0] rate_limit;
   logic signed [FREQ_W-1:0] rate_read;
   logic [AGE_W-1:0] age;
   logic signed [BASE_W-1:0] base[1:4];
   logic signed [WARM_SUM_W-1:0] limit[1:5];
 
-  assign rate_wide = READ_W'($signed(saved_doppler) >>> WARM_SHIFT);
+  assign rate_wide  = READ_W'($signed(saved_average) >>> AVERAGE_SHIFT);
+  assign rate_limit = READ_W'(WARM_RATE_LIMIT) <<< cadence_log2(rate);
 
   always_ff @(posedge clk) begin
-    if (rate_wide > RATE_MAX) begin
-      rate_read <= RATE_MAX[FREQ_W-1:0];
-    end else if (rate_wide < RATE_MIN) begin
-      rate_read <= RATE_MIN[FREQ_W-1:0];
+    if (rate_wide > rate_limit) begin
+      rate_read <= FREQ_W'(rate_limit);
+    end else if (rate_wide < -rate_limit) begin
+      rate_read <= FREQ_W'(-rate_limit);
     end else begin
-      rate_read <= rate_wide[FREQ_W-1:0];
+      rate_read <= FREQ_W'(rate_wide);
     end
     age <= saved_age;
     base[1] <= BASE_W'($signed(saved_frequency) >>> WARM_SHIFT);
     limit[1] <= WARM_SUM_W'(WARM_LIMIT) <<< (LIMIT_SHIFT + 32'(cadence_log2(rate)));
     if (warm_start) begin
       warm_doppler <= saved_doppler;
+      warm_average <= saved_average;
     end
   end
 

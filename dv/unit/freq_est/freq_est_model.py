@@ -32,6 +32,8 @@ FFT_LOAD_COUNT = FFT_PEAK_COUNT + 3
 FFT_POWER_SHIFT = 4
 WARM_STEPS = 6
 WARM_LIMIT = 1365333
+WARM_RATE_LIMIT = 7
+AVERAGE_SHIFT = 16
 
 
 def wrap(value, bits):
@@ -122,10 +124,11 @@ def fft_alias(peak, coarse, modulation):
     return (freq + (count << alias)) & 0xFFFFFF
 
 
-def warm_extrapolate(frequency, doppler, age, rate):
-    """Saved frequency plus rate times age, at 2^-40 turn per symbol, clamped to 2.5 GHz."""
+def warm_extrapolate(frequency, average, age, rate):
+    """Saved frequency plus the clamped average rate times age, at 2^-40 turn per symbol, within 2.5 GHz."""
     cadence = {RATE_HALF: 1, RATE_QUARTER: 2}.get(rate, 0)
-    rate_read = min(max(doppler >> 8, -(1 << 23)), (1 << 23) - 1)
+    rate_limit = WARM_RATE_LIMIT << cadence
+    rate_read = min(max(average >> AVERAGE_SHIFT, -rate_limit), rate_limit)
     total = (frequency >> 8) + rate_read * age
     limit = WARM_LIMIT << cadence << 16
     return min(max(total, -limit), limit) << 8
@@ -242,10 +245,13 @@ class FreqEstModel:
         self.capture_words = [None] * (FFT_CAPTURES * -(-FFT_POINTS // self.lanes))
         self.fft_result = 0
         self.fft_done = False
-        self.snap = (0, 0)
-        self.saved = (0, 0)
+        self.snap = (0, 0, 0)
+        self.saved = (0, 0, 0)
         self.warm_pipe = [None] * WARM_STEPS
         self.warm_doppler = 0
+        self.warm_average = 0
+        self.rate_difference = 0
+        self.rate_average = 0
         self.search_log = []
 
     # Visible state
@@ -331,6 +337,7 @@ class FreqEstModel:
         snapshot = bool(pulses.get("snapshot", 0))
         promote = bool(pulses.get("promote", 0))
         warm_start = bool(pulses.get("warm_start", 0))
+        eq_reseed = bool(pulses.get("eq_reseed", 0))
         saved_age = int(pulses.get("saved_age", 0))
         lanes = self.lanes
 
@@ -352,13 +359,13 @@ class FreqEstModel:
         new_fold = (theta, odd, excluded) if self.in_reg is not None else None
 
         # FFT search
-        abort = cold_start or warm_start or hold
+        abort = cold_start or warm_start or eq_reseed or hold
         capture_write = self.search == "capture" and self.angle_stage is not None
         words = len(self.capture_words)
         run_start = capture_write and self.capture_count == words - 1 and not abort and not fft_start
         if capture_write:
             self.capture_words[self.capture_count] = fft_codes(*self.angle_stage, modulation)
-        fft_load = self.search == "run" and self.run_count == FFT_LOAD_COUNT and not abort
+        fft_load = self.search == "run" and self.run_count == FFT_LOAD_COUNT and not abort and not fft_start
         if self.search == "run" and self.run_count == FFT_PEAK_COUNT:
             peak, total = fft_peak(self.capture_words, lanes)
             self.fft_result = fft_alias(peak, self.coarse_freq, modulation)
@@ -385,10 +392,11 @@ class FreqEstModel:
         next_pipe = [None if cold_start else slot for slot in self.warm_pipe[:-1]]
         first = None
         if warm_start and not cold_start:
-            first = warm_extrapolate(self.saved[0], self.saved[1], saved_age, rate)
+            first = warm_extrapolate(self.saved[0], self.saved[2], saved_age, rate)
         next_pipe = [first] + next_pipe
         next_warm_doppler = self.saved[1] if warm_start else self.warm_doppler
-        next_snap = (self.frequency, self.doppler) if snapshot else self.snap
+        next_warm_average = self.saved[2] if warm_start else self.warm_average
+        next_snap = (self.frequency, self.doppler, self.rate_average) if snapshot else self.snap
         next_saved = self.snap if promote else self.saved
 
         # Loop registers
@@ -414,6 +422,14 @@ class FreqEstModel:
             if self.term_valid:
                 next_doppler = wrap(self.doppler + self.integral, 44)
         next_rate = min(max(self.doppler >> 8, -(1 << 23)), (1 << 23) - 1)
+        next_difference = wrap((self.doppler_rate << AVERAGE_SHIFT) - self.rate_average, 40)
+        next_rate_average = self.rate_average
+        if cold_start:
+            next_rate_average = 0
+        elif warm_load:
+            next_rate_average = self.warm_average
+        elif self.freq_locked and run:
+            next_rate_average = wrap(self.rate_average + (self.rate_difference >> AVERAGE_SHIFT), 40)
 
         # Lock detector
         next_average = self.average
@@ -490,7 +506,8 @@ class FreqEstModel:
         self.angle_stage, self.fold_stage = self.fold_stage, new_fold
         self.search, self.capture_count, self.run_count = next_search, next_capture, next_run
         self.fft_done = fft_load
-        self.warm_pipe, self.warm_doppler = next_pipe, next_warm_doppler
+        self.warm_pipe, self.warm_doppler, self.warm_average = next_pipe, next_warm_doppler, next_warm_average
+        self.rate_difference, self.rate_average = next_difference, next_rate_average
         self.snap, self.saved = next_snap, next_saved
         self.block_step, self.lane_offset, self.base_phase = next_step, next_offset, next_base
         self.in_reg = (tag, np.array(data, dtype=np.int64), np.array(flags, dtype=np.int64)) if valid else None

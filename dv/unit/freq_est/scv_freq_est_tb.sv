@@ -27,6 +27,7 @@ module scv_freq_est_tb
     input logic snapshot,
     input logic promote,
     input logic warm_start,
+    input logic eq_reseed,
     input logic [AGE_W-1:0] saved_age,
 
     output logic out_valid,
@@ -87,6 +88,7 @@ module scv_freq_est_tb
     control.ctrl.snapshot = snapshot;
     control.ctrl.promote = promote;
     control.ctrl.warm_start = warm_start;
+    control.ctrl.eq_reseed = eq_reseed;
     control.ctrl.saved_age = saved_age;
   end
 

@@ -8,7 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from freq_channel import Channel, SampleChannel, cadence_valid
-from freq_est_model import BPSK, QPSK, RATE_FULL, RATE_HALF, RATE_QUARTER, FreqEstModel, warm_extrapolate
+from freq_est_model import (BPSK, FFT_LOAD_COUNT, QPSK, RATE_FULL, RATE_HALF, RATE_QUARTER, FreqEstModel,
+                            warm_extrapolate)
 
 SYM_W = 10
 SAMPLE_W = 10
@@ -90,7 +91,7 @@ class Bench:
         dut.freq_run.value = int(freq_run)
         dut.hold.value = int(hold)
         dut.cold_start.value = int(cold_start)
-        for name in ("fft_start", "snapshot", "promote", "warm_start"):
+        for name in ("fft_start", "snapshot", "promote", "warm_start", "eq_reseed"):
             getattr(dut, name).value = int(self.pulses.get(name, 0))
         dut.saved_age.value = self.age
 
@@ -499,13 +500,34 @@ async def fft_start_rules(dut):
     dut._log.info("after reset: fft_done at %s", [c - reset_at for c in late])
     assert len(late) == 1 and late[0] > reset_at + 3 + 1838
 
+    # A re-seed abandons a search, and a start in the cycle of the load drops the load and restarts
+    origin = bench.cycle
+    restarted = []
+
+    def reseed_and_restart(b, cycle):
+        b.ctrl = (False, False, False)
+        if cycle in (origin + 10, origin + 1500):
+            b.pulses = {"fft_start": 1}
+        if cycle == origin + 1000:
+            b.pulses = {"eq_reseed": 1}
+        if not restarted and b.model.search == "run" and b.model.run_count == FFT_LOAD_COUNT:
+            b.pulses = {"fft_start": 1}
+            restarted.append(cycle)
+
+    await bench.run(6000, channel, samples=samples, control=reseed_and_restart)
+    late = [c - origin for c in bench.done_cycles if c >= origin]
+    dut._log.info("re-seed at 1000, starts at 10 and 1500, restart at the load %s: fft_done at %s",
+                  [c - origin for c in restarted], late)
+    assert len(restarted) == 1 and len(late) == 1 and late[0] > restarted[0] - origin + 1838
+
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def warm_start_extrapolation(dut):
     """Snapshot, promote and warm start with the extrapolation over the saved age, saturated and clamped."""
     bench = Bench(dut)
     await bench.start()
-    channel = Channel(bench.lanes, seed=90, offset_hz=2.4e9, ramp_hz_per_s=1e13, esn0_db=20.0)
+    # The ramp ends above 2.5 GHz, so the saturated age is clamped whatever the sign of the average rate
+    channel = Channel(bench.lanes, seed=90, offset_hz=2.45e9, ramp_hz_per_s=1e13, esn0_db=20.0)
     await bench.run(3000, channel)
     assert bench.model.freq_locked and bench.model.doppler > 0
     snap_at = bench.cycle + 10
@@ -528,7 +550,7 @@ async def warm_start_extrapolation(dut):
     saved = bench.model.saved
     assert saved != bench.model.snap
 
-    # Warm start with a small age, with the saturated age (clamped to 2.5 GHz), and one cancelled by a cold start
+    # Warm start with a small age and with the saturated age, both clamped, and one cancelled by a cold start
     for age, cancel in ((1000, False), ((1 << 24) - 1, False), ((1 << 24) - 1, True)):
         start = bench.cycle + 5
         plan = [(start, ("warm_start",), age)]
@@ -544,7 +566,7 @@ async def warm_start_extrapolation(dut):
 
         await bench.run(12, channel, control=with_cold)
         value = bench.model.nco_freq()
-        expected = warm_extrapolate(saved[0], saved[1], age, RATE_FULL) >> 24 & 0xFFFFFF
+        expected = warm_extrapolate(saved[0], saved[2], age, RATE_FULL) >> 24 & 0xFFFFFF
         dut._log.info("age %d%s: freq_offset %#x, extrapolated %#x", age, " then cold start" if cancel else "",
                       value, expected)
         rows.append(value)
@@ -552,7 +574,7 @@ async def warm_start_extrapolation(dut):
             assert value == 0 and not bench.model.freq_locked
         else:
             assert value == expected
-    assert rows[1] == 0x14D555, "saturated age not clamped to 2.5 GHz"
+    assert rows[0] == 0x14D555 and rows[1] == 0x14D555, "not clamped to 2.5 GHz"
 
     # A cold start leaves the saved copy, and a warm start during hold still loads it
     def held(b, cycle, at=bench.cycle + 5):
@@ -563,4 +585,42 @@ async def warm_start_extrapolation(dut):
 
     await bench.run(12, channel, control=held)
     assert bench.model.saved == saved
-    assert bench.model.nco_freq() == warm_extrapolate(saved[0], saved[1], 0, RATE_FULL) >> 24 & 0xFFFFFF
+    assert bench.model.nco_freq() == warm_extrapolate(saved[0], saved[2], 0, RATE_FULL) >> 24 & 0xFFFFFF
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def warm_start_static_offset(dut):
+    """Warm starts after ages of 1e4 and 1e6 cycles on a static offset land within 20 MHz and relock."""
+    bench = Bench(dut)
+    await bench.start()
+    for rate, hz in ((RATE_FULL, 1.3e9), (RATE_QUARTER, 0.7e9)):
+        bench.cfg = (rate, QPSK, 6)
+        offset = hz / SYMBOL_RATE[rate]
+        channel = Channel(bench.lanes, seed=95 + rate, offset_hz=hz, esn0_db=12.0, rate=rate)
+        origin = bench.cycle
+
+        def lock(b, cycle, origin=origin):
+            b.ctrl = (True, False, cycle < origin + 4)
+            if cycle == origin + 2500:
+                b.pulses = {"snapshot": 1}
+            if cycle == origin + 2501:
+                b.pulses = {"promote": 1}
+
+        await bench.run(2510, channel, bubbles=0.05 if rate else FULL_RATE_BUBBLES, control=lock)
+        assert bench.model.freq_locked
+        for age in (10 ** 4, 10 ** 6):
+            start = bench.cycle + 100
+
+            def fade(b, cycle, start=start, age=age):
+                b.ctrl = (cycle >= start, cycle < start, False)
+                if cycle == start:
+                    b.pulses = {"warm_start": 1}
+                    b.age = age
+
+            await bench.run(108, channel, bubbles=0.05 if rate else FULL_RATE_BUBBLES, control=fade)
+            error = (signed_offset(bench.model.nco_freq()) - offset) * SYMBOL_RATE[rate]
+            await bench.run(256, channel, bubbles=0.05 if rate else FULL_RATE_BUBBLES, control=fade)
+            lock_at = bench.lock_cycle(since=start)
+            dut._log.info("%.2f GBd, age %d: loaded %+.2f MHz from the offset, locked %s cycles after warm_start",
+                          SYMBOL_RATE[rate] / 1e9, age, error / 1e6, None if lock_at is None else lock_at - start)
+            assert abs(error) < 20e6 and lock_at is not None and lock_at - start <= 256
