@@ -300,9 +300,9 @@ estimate picks the alias correctly even at this bias. The test below measures it
 FFT search
 ----------
 
-The search runs once per start matrix of a cold attempt, after CMA has converged, because the fourth-power tone of a
-received polarization vanishes for some polarization states before the equalizer has separated
-them. The supervisor starts it with ``ctrl.fft_start``. We capture 256 consecutive symbols of each
+The search runs once per start matrix of a cold attempt, after CMA has converged, because the
+fourth-power tone of a received polarization vanishes for some polarization states before the
+equalizer has separated them. The supervisor starts it with ``ctrl.fft_start``. We capture 256 consecutive symbols of each
 polarization three times, stream the six captures through one pipelined radix-2 FFT, sum the six
 power spectra bin by bin and find the peak with a running compare on the last spectrum as it
 streams out. The peak bin gives the offset modulo a quarter of the symbol rate (QPSK) or half of it
@@ -344,9 +344,9 @@ Each valid block is written as one word of 2·LANES codes into the capture RAM (
 Stream
 ~~~~~~
 
-Let *a*\ :sub:`L` be the cycle in which the last captured block is written. Streaming starts in
-*a*\ :sub:`L` + 1 and reads one symbol per cycle for 1,536 cycles, in the order X of capture 0, Y of
-capture 0, X of capture 1 and so on, symbols 0 to 255 each. A read takes a RAM read, a register that
+Let *a*\ :sub:`L` be the cycle in which the last captured block is at the angle stage and is
+written. Streaming starts in *a*\ :sub:`L` + 1 and reads one symbol per cycle for 1,536 cycles, in
+the order X of capture 0, Y of capture 0, X of capture 1 and so on, symbols 0 to 255 each. A read takes a RAM read, a register that
 selects the symbol from the word and a register for the phasor, so symbol *n* of the stream is at the
 FFT input in cycle *a*\ :sub:`L` + 4 + *n*. The six transforms follow each other with no gap.
 
@@ -600,6 +600,31 @@ together. The sample and symbol blocks share one valid pattern. The reduced buil
      - Coarse estimate at −2.5, −1, 0, +1 and +2.5 GHz at 30.72 GBd and at ±2.5 GHz at 15.36 and
        7.68 GBd (±0.163 Rs and ±0.326 Rs), Es/N0 12 dB, one window after a cold start, within Rs/32
        of the true offset
+   * - ``fft_offsets_full_rate``
+     - FFT search at −2.5, −1.73, −0.52, 0, +0.77, +1.9 and +2.5 GHz at 30.72 GBd, Es/N0 12 dB, one
+       coarse window after a cold start with the loop stopped: the loaded frequency lies within
+       0.6 bin of the offset
+   * - ``fft_bin_and_band_edges``
+     - A tone half way between bins 37 and 38 and a tone on bin −90 (within 0.55 bin), and ±Rs/8 at
+       15.36 GBd, where the fourth-power tone sits on the alias boundary (within 0.6 bin)
+   * - ``fft_lower_rates``
+     - ±2.5 GHz at 15.36 and 7.68 GBd with 5% bubbles, beyond the fourth-power range, within 0.6 bin
+   * - ``fft_noise_and_bpsk``
+     - QPSK at 1.21 GHz and Es/N0 7 dB within 1.5 bins, BPSK at +2.5 GHz (30.72 GBd) and ±2.5 GHz
+       (7.68 GBd) at 10 dB within 0.6 of a BPSK bin
+   * - ``fft_start_rules``
+     - ``fft_start`` during ``hold`` is ignored, a second start restarts (one ``fft_done``, from the
+       restart), ``hold`` and ``eq_reseed`` abandon a search, a start in the load cycle drops the
+       load, a reset in mid-search leaves no ``fft_done`` and a start in the first cycles after it
+       completes
+   * - ``warm_start_extrapolation``
+     - Snapshot and promote in one cycle keep the older snapshot, warm starts at ages 1,000 and
+       2\ :sup:`24` − 1 give the extrapolation computed from the saved copy and are clamped to
+       0x14D555, a cold start three cycles after ``warm_start`` cancels the load, a cold start keeps
+       the saved copy, and a warm start during ``hold`` loads
+   * - ``warm_start_static_offset``
+     - Static offset at Es/N0 12 dB (1.3 GHz at 30.72 GBd, 0.7 GHz at 7.68 GBd): warm starts at ages
+       10\ :sup:`4` and 10\ :sup:`6` load within 20 MHz of the offset and lock within 256 cycles
 
 The coarse bounds of 100 MHz and 150 MHz that ``pull_in_2ghz`` and ``bpsk_square_domain`` held for the
 earlier lag-one estimate are replaced by the Rs/32 tolerance, because the T/2 estimate carries the
@@ -631,14 +656,39 @@ The largest error is 0.0066 Rs in the reduced build and 0.0129 Rs (+99.3 MHz at 
 table above within the noise of a single window.
 
 The checker ``scv_freq_est_checker`` asserts the valid latency, tag and flag pass-through, the shared
-output phase, zero decisions and ``fft_done``, that ``hold`` and a stopped loop freeze *F* (and
-*D*), and that ``cold_start`` clears the loop. For the coarse estimate it asserts that the window
-counter pauses during ``hold``, that a window closes after its last cycle, that ``coarse_freq``
-changes only when an angle leaves the pipeline, and that ``cold_start`` clears it. A planted fault that ignored ``hold`` was caught by both
-the model comparison and the assertion.
+output phase and zero decisions, that ``hold`` and a stopped loop freeze *F* (and *D*) unless a load
+is due, that ``cold_start`` clears the loop and ``warm_start`` the lock flag. For the coarse estimate
+it asserts that the window counter pauses during ``hold``, that a window closes after its last
+cycle, that ``coarse_freq`` changes only when an angle leaves the pipeline, and that ``cold_start``
+clears it. For the search it asserts that ``fft_done`` follows each load by one cycle and lasts one
+cycle, that no load comes with ``hold``, ``cold_start``, ``warm_start`` or ``fft_start``, that the
+abandoning pulses stop the search and ``fft_start`` starts it, and that an FFT load leaves the low
+24 bits of *F* clear. A planted fault that ignored ``hold`` was caught by both the model comparison
+and the assertion.
 
-All nine tests pass in the reduced build (about 55 s of simulation after the build) and in the full
-build. The bit-exact
-comparison covers the loop trajectory and the coarse pipeline, so the loop, lock and coarse readouts
-match the model exactly. Not run: the full acquisition at the /2 and /4 symbol rates with ±2.5 GHz
-offsets (which needs the FFT search), and coverage.
+All sixteen tests pass in the reduced build (``make test-freq_est``, about 120 s of simulation after
+the build) and in the full build (``make test-freq_est-full``, about 220 s), with the model and the
+unit agreeing in every output in every cycle. Every search found the bin nearest the tone with the
+right alias, so the loaded frequency erred by at most half a bin (15 MHz at 30.72 GBd for the tone
+between bins, 20 MHz of a 60 MHz BPSK bin). The cycles from ``fft_start`` to ``fft_done`` were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cadence
+     - Full build
+     - Reduced build
+   * - Full rate (bubbles 1 in 65)
+     - 1,850
+     - 1,929
+   * - /2 rate (5% bubbles)
+     - 1,863 to 1,864
+     - 2,035 to 2,036
+   * - /4 rate (5% bubbles)
+     - 1,887 to 1,890
+     - 2,211 to 2,212
+
+The warm starts after ages of 10\ :sup:`4` and 10\ :sup:`6` cycles loaded within 7.8 MHz (full build)
+and 15.9 MHz (reduced build, where the loop noise is larger) of the offset and locked 68 cycles after
+``warm_start``. Not run: acquisition through the supervisor at the top level with the search, and
+coverage of the new RTL.
