@@ -169,10 +169,24 @@ module scv_freq_fft
   logic signed [FFT_IN_W-1:0] input_re;
   logic signed [FFT_IN_W-1:0] input_im;
 
+  // Lanes past the last read as zero, so the select cannot pass the end of the word
+  logic [(1<<LANE_W)-1:0][FFT_CODE_W-1:0] lane_codes;
+
+  always_comb begin
+    lane_codes = '0;
+    for (int k = 0; k < LANES; k++) begin
+      if (select_pol) begin
+        lane_codes[k] = read_data[(LANES+k)*FFT_CODE_W+:FFT_CODE_W];
+      end else begin
+        lane_codes[k] = read_data[k*FFT_CODE_W+:FFT_CODE_W];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     select_lane <= read_lane;
     select_pol <= read_pol;
-    code <= read_data[(32'(select_pol)*LANES+32'(select_lane))*FFT_CODE_W+:FFT_CODE_W];
+    code <= lane_codes[select_lane];
   end
 
   assign phasor = rotator_phasor({code[POWER_ANGLE_W-1:0], 1'b0});

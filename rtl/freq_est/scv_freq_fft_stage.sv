@@ -44,9 +44,11 @@ module scv_freq_fft_stage
   assign second_half = count[POSITION_W-1];
   assign pointer = (DELAY > 1) ? PTR_W'(count) : '0;
 
-  // Butterfly and delay line
-  logic signed [OUT_W-1:0] line_re[DELAY];
-  logic signed [OUT_W-1:0] line_im[DELAY];
+  // Butterfly and delay line, one word deeper in the last stage so the pointer cannot pass its end
+  localparam int LINE_DEPTH = 1 << PTR_W;
+
+  logic signed [OUT_W-1:0] line_re[LINE_DEPTH];
+  logic signed [OUT_W-1:0] line_im[LINE_DEPTH];
   logic signed [OUT_W-1:0] stored_re;
   logic signed [OUT_W-1:0] stored_im;
   logic signed [OUT_W-1:0] wide_re;
