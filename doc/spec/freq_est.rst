@@ -690,5 +690,9 @@ between bins, 20 MHz of a 60 MHz BPSK bin). The cycles from ``fft_start`` to ``f
 
 The warm starts after ages of 10\ :sup:`4` and 10\ :sup:`6` cycles loaded within 7.8 MHz (full build)
 and 15.9 MHz (reduced build, where the loop noise is larger) of the offset and locked 68 cycles after
-``warm_start``. Not run: acquisition through the supervisor at the top level with the search, and
-coverage of the new RTL.
+``warm_start``. The unit tests of the reduced build alone cover 93.1% of the lines and 93.2% of the
+branches of ``rtl/freq_est`` (``dv/sim/coverage_report.py`` on that build's coverage file). The
+unit's own synthesis at full size (``make synth-unit UNIT=freq_est BUILD=full``) meets 2.083 ns with
+22 ps to spare by the layout estimate, and its latest paths run from the loop's frequency register,
+not through the search or the warm-start steps. Not run: acquisition through the supervisor at the
+top level with the search.
