@@ -47,6 +47,8 @@ Ports
      - Loop control and the coarse window, see below.
    * - ``control.ctrl.fft_start``
      - Starts the FFT search (pulse).
+   * - ``control.ctrl.eq_reseed``
+     - Abandons a running FFT search (pulse).
    * - ``control.ctrl.snapshot``, ``promote``, ``warm_start``, ``saved_age``
      - Saved loop state and warm start, see below.
    * - ``control.freq_offset``, ``doppler_rate``, ``coarse_freq``, ``freq_locked``
@@ -413,6 +415,13 @@ step. A coarse window closes every 1,024 cycles and its angle is in the register
 so in the full build the value used comes from a window that closed at least 810 cycles after
 ``fft_start``, and at most its first 214 cycles precede ``fft_start``. ``coarse_freq`` is zero until
 the first window after a cold start has closed.
+
+In BPSK the search needs an equalizer output that carries one source. CMA also accepts the
+quadrature mix (*s*\ :sub:`1` + *j*\ *s*\ :sub:`2`)/√2 of two BPSK sources, which has constant modulus.
+Its square is ±\ *j*\ *s*\ :sub:`1`\ *s*\ :sub:`2` with a random sign, so the square-law spectrum is
+flat, the peak bin is noise, and the fine loop cannot recover either, since its square-domain
+increments jump by half a turn. The equalizer's BPSK acquisition term, which rejects that state, is
+not built, so cold BPSK acquisition is not yet supported even though the search itself handles BPSK.
 
 Timing
 ~~~~~~
