@@ -165,8 +165,9 @@ This keeps one wide add per stage. The NCO frequency and ``freq_offset`` are *F*
      - Held
 
 The NCO keeps turning at the held frequency while the loop is held. ``hold`` freezes *F* and *D*
-against the loop's own updates only. The three loads are commands and take effect during ``hold``
-too, as ``cold_start`` always has.
+against the loop's own updates only. The warm load is a command and takes effect during ``hold``
+too, as ``cold_start`` always has. An FFT load never comes during ``hold``, because ``hold`` abandons
+the search.
 
 The loop latency is 13 cycles. The error of a block that enters at cycle *t* is registered at *t* + 10,
 its terms at *t* + 11, *U* at *t* + 12 and *F* at *t* + 13, and the block that enters at *t* + 13 is
