@@ -156,7 +156,7 @@ This keeps one wide add per stage. The NCO frequency and ``freq_offset`` are *F*
    * - ``cold_start``
      - Both zero
    * - warm load
-     - *F* ← extrapolated saved frequency, *D* ← saved rate
+     - *F* ← extrapolated saved frequency, *D* and the rate average *V* ← their saved copies
    * - FFT load
      - *F* ← load value·2\ :sup:`24`, *D* kept
    * - ``freq_run`` and not ``hold``
