@@ -1,8 +1,9 @@
 // Two-port RAM wrapper, one write and one read port, read data one cycle after the address
 module scv_ram_1r1w #(
-    parameter int DEPTH = 64,
-    parameter int WIDTH = 64,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 64,
+    localparam int ADDR_W = $clog2(DEPTH),
+    localparam int WORDS  = 1 << ADDR_W
 ) (
     input logic clk,
     input logic write,
@@ -13,7 +14,8 @@ module scv_ram_1r1w #(
     output logic [WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Whole address range, as the macro has it, so no address can pass the end of the array
+  logic [WIDTH-1:0] mem[WORDS];
 
   always_ff @(posedge clk) begin
     if (write) begin

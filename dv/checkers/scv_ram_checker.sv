@@ -1,0 +1,24 @@
+// Address range of the RAM wrappers
+module scv_ram_checker #(
+    parameter int DEPTH  = 64,
+    parameter int ADDR_W = 6
+) (
+    input logic clk,
+    input logic write,
+    input logic [ADDR_W-1:0] write_addr,
+    input logic read,
+    input logic [ADDR_W-1:0] read_addr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The array is rounded up to a power of two, so an address past DEPTH would reach words that
+  // the macro of the next size down does not have.
+  write_in_range :
+  assert property (write |-> 32'(write_addr) < DEPTH);
+
+  read_in_range :
+  assert property (read |-> 32'(read_addr) < DEPTH);
+
+endmodule
