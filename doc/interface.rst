@@ -167,9 +167,8 @@ every writable field, and a field that spans bytes takes each of its bytes from 
 Writes to read-only registers are ignored and complete without an error.
 
 The 64 KiB map has two halves. The lower half holds the registers below. The upper half
-(``0x8000`` to ``0xFFFF``) is the datapath window, which is routed to the datapath and will hold
-the histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``). Nothing is mapped
-there yet, so every window access completes with ``pslverr``.
+(``0x8000`` to ``0xFFFF``) is the datapath window, which is routed to the datapath and holds the
+histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``).
 
 .. list-table::
    :header-rows: 1
@@ -182,9 +181,10 @@ there yet, so every window access completes with ``pslverr``.
      - An address that the table does not list completes with ``pslverr``. A read returns zero
        and a write is ignored.
    * - ``0x0100`` to ``0x01FF``
-     - Reserved for the next release (Jones matrix ``0x100``, FFT ``0x140``, rate and BPSK
-       controls beyond the configuration ``0x180``, histogram and log control ``0x1C0``)
-     - Reads zero, writes are ignored, no error
+     - Jones snapshot (``0x100`` to ``0x11C``) and histogram control (``0x1C0``, ``0x1C4``) in the
+       table below. The rest is reserved (FFT ``0x140``, rate and BPSK controls beyond the
+       configuration ``0x180``).
+     - An offset without a register reads zero, writes are ignored, no error
    * - ``0x0200`` to ``0x7FFF``
      - Unmapped
      - ``pslverr``, reads zero, writes ignored
@@ -255,8 +255,14 @@ there yet, so every window access completes with ``pslverr``.
      - RW
      - ``0x00000040``
      - Shadow configuration: absolute loss-of-signal floor
-   * - ``0x040`` to ``0x050``
-     - ``ACTIVE_MODE``, ``ACTIVE_SKEW``, ``ACTIVE_LOOP``, ``ACTIVE_LOS``, ``ACTIVE_LOS_FLOOR``
+   * - ``0x034``
+     - ``CFG_SLIP_RATE``
+     - RW
+     - ``0x00000804``
+     - Shadow configuration: slip-rate interrupt window and limit
+   * - ``0x040`` to ``0x054``
+     - ``ACTIVE_MODE``, ``ACTIVE_SKEW``, ``ACTIVE_LOOP``, ``ACTIVE_LOS``, ``ACTIVE_LOS_FLOOR``,
+       ``ACTIVE_SLIP_RATE``
      - RO
      - as ``CFG_*``
      - Active configuration, same layout as the shadow register 0x20 below it
@@ -326,13 +332,55 @@ there yet, so every window access completes with ``pslverr``.
      - 0
      - Mean signal amplitude per component of X (15:0) and Y (31:16), symbol LSBs with 6 fraction
        bits
+   * - ``0x0B4``
+     - ``SNR``
+     - RO
+     - 0
+     - SNR per component of X (15:0) and Y (31:16), 16-bit two's complement in 1/16 dB
+   * - ``0x0B8``
+     - ``PILOT_BER``
+     - RO
+     - 0
+     - Pilot errors of X (15:0) and Y (31:16) in the last window of 4,096 to 4,098 judged pilots
+   * - ``0x0BC``
+     - ``TIME``
+     - RO
+     - 0
+     - Cycles since ``rst_n`` was released, wrapping, the time base of the logs
+   * - ``0x100``
+     - ``JONES_CONTROL``
+     - WO
+     - ``0x00000000``
+     - Jones snapshot request, reads zero
+   * - ``0x104``
+     - ``JONES_STATUS``
+     - RO
+     - 0
+     - Snapshot taken since ``rst_n`` and snapshot count
+   * - ``0x110`` to ``0x11C``
+     - ``JONES_XX``, ``JONES_XY``, ``JONES_YX``, ``JONES_YY``
+     - RO
+     - 0
+     - Snapshot of the center tap ``w_pq`` (output p, input q): real part (15:0), imaginary part
+       (31:16), each the 12-bit tap sign-extended
+   * - ``0x1C0``
+     - ``HIST_COMMAND``
+     - WO
+     - ``0x00000000``
+     - Histogram clear request, reads zero
+   * - ``0x1C4``
+     - ``HIST_CONTROL``
+     - RW
+     - ``0x00000000``
+     - Histogram source polarization
 
 The units of the frequency registers are those of the frequency estimator's section, and the
 monitor section gives how ``NOISE_VAR`` and ``SIGNAL_AMPLITUDE`` are estimated and how the SNR and
 the pilot error ratio follow from them and the counters. Counters are
 free-running 16-bit counters that wrap and are cleared only by ``rst_n``, so software takes
 differences. Two readouts are never captured together, so a pair read from two registers can come
-from different cycles.
+from different cycles. The Jones registers are the exception: they hold one snapshot until the next
+``JONES_CONTROL.CAPTURE``.
 
 Fields
 ~~~~~~
@@ -371,6 +419,27 @@ Bits that no table lists read zero and ignore writes.
      - 9
      - ``DATAPATH_READY``
      - The datapath window can be accessed
+   * - ``JONES_CONTROL``
+     - 0
+     - ``CAPTURE``
+     - Writing 1 (with ``pstrb[0]``) copies all four center taps into the snapshot registers in one
+       cycle
+   * - ``JONES_STATUS``
+     - 0
+     - ``VALID``
+     - A snapshot has been taken since ``rst_n``
+   * - ``JONES_STATUS``
+     - 15:8
+     - ``COUNT``
+     - Snapshots taken since ``rst_n``, wrapping
+   * - ``HIST_COMMAND``
+     - 0
+     - ``CLEAR``
+     - Writing 1 (with ``pstrb[0]``) clears both histograms and ``HIST_SAMPLES``
+   * - ``HIST_CONTROL``
+     - 0
+     - ``POL``
+     - Polarization whose symbols the histograms count, 0 for X and 1 for Y
 
 The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA, 4 FFT search,
 5 fine frequency, 6 switch to DD, 7 frame search, 8 locked, 9 fade and 10 mode change.
@@ -463,8 +532,19 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
      - ``FLOOR``
      - 64
      - Absolute power floor, same format as ``POWER``
+   * - ``CFG_SLIP_RATE``
+     - 3:0
+     - ``WINDOW``
+     - 4
+     - Window of the slip-rate interrupt (``slip_rate_window``)
+   * - ``CFG_SLIP_RATE``
+     - 15:8
+     - ``LIMIT``
+     - 8
+     - Slip count within the window that raises ``SLIP_RATE`` (``slip_rate_limit``)
 
-The meaning of the loop fields is given in the section of the unit that uses them.
+The meaning of the loop fields and of the slip-rate fields is given in the section of the unit that
+uses them (the supervisor for ``CFG_SLIP_RATE``).
 
 .. list-table:: Interrupt causes (``IRQ_STATUS`` and ``IRQ_ENABLE``)
    :header-rows: 1
@@ -501,7 +581,7 @@ The meaning of the loop fields is given in the section of the unit that uses the
      - Ingest counts a clipped sample
    * - 9
      - ``LOG_OVERFLOW``
-     - Reserved, raised by the logs of the next release
+     - A clip or fade log entry is dropped because its log is full, once per dropped entry
    * - 10
      - ``SLIP_RATE``
      - Reserved, raised by the slip-rate check of the next release
@@ -561,7 +641,8 @@ The two resets are synchronous and independent, and either may be asserted alone
 ``rst_n`` returns every datapath unit to its cold state. The ADC input is ignored and no output is
 valid while it is low. The active configuration returns to its reset value during the reset and is
 loaded from the committed set when it ends, and a cold start follows. A pending commit is dropped,
-but the committed set already holds it. Counters and the estimates of the monitor are cleared. The
+but the committed set already holds it. Counters, estimates, readouts, the Jones snapshot and both
+logs of the monitor are cleared, and the histograms are cleared by the sweep that follows. The
 register block keeps its shadow registers, committed set, mask and interrupt status and goes on
 answering register accesses, which show the datapath's reset values. A commit written while
 ``rst_n`` is low completes with ``pslverr`` and is ignored. A window access during ``rst_n``
@@ -575,19 +656,75 @@ that the next ``rst_n`` then starts the datapath in the default configuration.
 An access whose first access cycle is the first cycle after either reset works. After ``preset_n``
 it is a normal register access with one wait state, and a commit there commits the reset shadow.
 After ``rst_n`` a register access is normal, a commit is accepted and applies at once, and a window
-access completes with ``pslverr``, because the datapath is ready only from the second cycle after
-the release.
+access completes with ``pslverr``, because the datapath is ready only once the histogram clear sweep
+is done (see Datapath window).
 
 Datapath window
 ---------------
 
 A window access is accepted when ``rst_n`` is high and ``DATAPATH_READY`` is set, and a write must
-have every strobe set. The register block sends one request to the datapath and the datapath
-answers in the following cycle, so a window access takes three wait states. An access that is not
-accepted completes with ``pslverr`` after one wait state. An access that gets no answer, or whose
-datapath is reset while it is in flight, completes with ``pslverr`` after three. ``DATAPATH_READY`` rises once ``rst_n`` has been
-released and the histogram clear sweep is done. The histograms are not built in this release, so
-the sweep has length zero and every window access is answered with an error.
+have every strobe set. The register block sends one request to the datapath in the cycle after the
+first access cycle, and the datapath answers in the following cycle, so a window access takes three
+wait states. An access that is not accepted completes with ``pslverr`` after one wait state. An
+access that the datapath refuses, that gets no answer, or whose datapath is reset while it is in
+flight, completes with ``pslverr`` after three. A refused read returns zero, and a refused write
+changes nothing.
+
+.. list-table:: Window map
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Read
+     - Write
+   * - ``0x8000`` to ``0x8FFC``
+     - Constellation bins
+     - 32-bit count of bin ``32 q + i``, at ``0x8000 + 4 (32 q + i)``
+     - ``pslverr``
+   * - ``0x9000`` to ``0x93FC``
+     - Correlation bins
+     - 32-bit count of bin ``b`` at ``0x9000 + 4 b``
+     - ``pslverr``
+   * - ``0x9400``
+     - ``HIST_SAMPLES``
+     - Samples counted since the last clear
+     - ``pslverr``
+   * - ``0xC000``, ``0xC100``
+     - ``CLIP_LOG_STATUS``, ``FADE_LOG_STATUS``
+     - ``FILL`` (6:0), entries in the log, and ``OVERFLOW`` (8)
+     - 1 in bit 8 clears ``OVERFLOW``
+   * - ``0xC004``, ``0xC104``
+     - ``CLIP_LOG_TIME``, ``FADE_LOG_TIME``
+     - Start time of the oldest entry, in ``TIME`` units
+     - ``pslverr``
+   * - ``0xC008``, ``0xC108``
+     - ``CLIP_LOG_LENGTH``, ``FADE_LOG_LENGTH``
+     - Length of the oldest entry in cycles, and the entry leaves the log
+     - ``pslverr``
+
+Every other window address completes with ``pslverr``. Counts, ``HIST_SAMPLES`` and lengths
+saturate at 2^32 - 1. The monitor section gives which symbols are counted, the bin rules, what an
+entry stands for and the times in cycles that the tests use.
+
+The histograms count lane 0 of the polarization that ``HIST_CONTROL.POL`` selects, one symbol per
+valid block, after the phase estimate has been taken off. Bin ``i`` of the constellation is 16 LSB
+of the in-phase component wide and bin ``q`` 16 LSB of the quadrature component, with the outer bins
+taking everything beyond ±256. The correlation histogram counts the projection of the symbol on its
+own decision in bins of 4 LSB. For example, a symbol that leaves the phase rotation at (179, -169)
+counts in constellation bin ``32 × 5 + 27`` = 187 (address ``0x82EC``) and in correlation bin 87
+(address ``0x915C``).
+
+After ``rst_n`` both histograms are cleared by a sweep of 1,024 cycles, in both builds.
+``DATAPATH_READY`` is set from the 1,025th cycle after the release, and until then every window
+access completes with ``pslverr``. A write of ``HIST_COMMAND.CLEAR`` starts the same sweep two
+cycles after the first access cycle of the write, and ``DATAPATH_READY`` stays set. While it runs,
+histogram reads complete with ``pslverr`` and log accesses are served. So a histogram read whose
+first access cycle comes at least 1,024 cycles after that of the clear write reads the cleared
+histograms.
+
+A log holds up to 64 entries. An entry that finds its log full is dropped, which sets ``OVERFLOW``
+and raises ``LOG_OVERFLOW``. A read of the time or length of an empty log completes with
+``pslverr``.
 
 Requests that meet
 ------------------
@@ -626,5 +763,36 @@ Requests that meet
    * - Register read and a status change in the same cycle
      - The read returns the value before the change
    * - APB read of a histogram bin and an update of that bin
-     - Reserved. The read will return every update that entered the histogram pipeline before the
-       read.
+     - The read returns every update whose sample reached the histograms before the request
+       cycle. The sample that reaches them in the request cycle is counted nowhere, in either
+       histogram or in ``HIST_SAMPLES``, whatever histogram word is read.
+   * - Two updates of one bin in consecutive cycles
+     - Both count
+   * - Histogram read during a clear sweep
+     - ``pslverr``, log accesses are served
+   * - ``HIST_COMMAND.CLEAR`` during a clear sweep
+     - The sweep starts again from bin 0 and runs its full length
+   * - ``HIST_COMMAND.CLEAR`` and a sample in the same cycle
+     - The sample is not counted
+   * - ``HIST_CONTROL.POL`` written while samples arrive
+     - Samples from the cycle after the write on are taken from the new polarization. Nothing is
+       cleared, so software clears after changing it.
+   * - ``rst_n`` during a clear sweep
+     - The sweep starts again after the release
+   * - ``JONES_CONTROL.CAPTURE`` in the cycle of a tap update
+     - The snapshot takes all four taps of that cycle, so it is never torn. pol_demux updates all
+       four in one cycle.
+   * - A capture between reads of the four Jones registers
+     - Later reads return the newer snapshot. ``JONES_STATUS.COUNT`` shows that a capture came
+       between.
+   * - ``JONES_CONTROL.CAPTURE`` or ``HIST_COMMAND.CLEAR`` while ``rst_n`` is low
+     - Completes without error and has no effect
+   * - Log entry and the log full, in a cycle that pops an entry
+     - The new entry is dropped, ``OVERFLOW`` is set and ``LOG_OVERFLOW`` raised
+   * - ``OVERFLOW`` clear and a dropped entry in the same cycle
+     - ``OVERFLOW`` stays set
+   * - Log read and an entry written in the same cycle
+     - The read sees the log as it was before the entry, so a read of an empty log completes with
+       ``pslverr``
+   * - Log read and the end of a clip or fade run
+     - Order free: the run's entry appears one cycle after its last cycle

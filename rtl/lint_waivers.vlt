@@ -11,9 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_sym_if.sv" -match "*'decision
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'ctrl'*"
 
-// The histogram and log window is answered with an error until the histograms exist.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_reg_if.sv" -match "*'window_*"
-
 // The package also holds the latency budgets and frame constants that the models and the
 // testbenches read, so some of them have no reader in the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/scv_pkg.sv"
@@ -24,7 +21,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_e
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_error'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_count'*"
 
-// The center taps go to the Jones readout of the monitor, which is being added. The start-matrix
-// list has four entries until the re-seed sequence is widened to the seed field.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'eq_center_tap'*"
+// The start-matrix list has four entries until the re-seed sequence is widened to the seed field.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pol_demux/scv_pol_demux_update.sv" -match "*'seed_index'*"

@@ -1,11 +1,12 @@
 Monitor
 =======
 
-The monitor (``scv_monitor``) gathers what software reads from the datapath and estimates the
-noise and signal amplitude of each polarization. It counts pilots, pilot errors, slips and frames, snapshots the status of every
-unit into ``scv_status_t`` for the register block, merges the interrupt causes into one event vector,
-and sends the demapper the LLR scale of each polarization. It also answers the datapath window. The
-histograms, the Jones-matrix snapshot and the logs come in the next release.
+The monitor (``scv_monitor``) gathers what software reads from the datapath. It estimates the noise,
+signal amplitude and SNR of each polarization, counts pilots, pilot errors, slips and frames, keeps
+a pilot error count per window, snapshots the status of every unit into ``scv_status_t`` for the
+register block, merges the interrupt causes into one event vector, and sends the demapper the LLR
+scale of each polarization. It also holds the Jones-matrix snapshot, the constellation and
+correlation histograms and the clip and fade logs, and it answers the datapath window.
 
 Ports
 -----
@@ -15,10 +16,10 @@ Port      Direction Description
 ========= ========= ======================================================================
 clk       in        Core clock
 rst_n     in        Synchronous datapath reset, active low
-cpe_tap   monitor   ``scv_sym_if`` after the phase estimator, not used in this release
+cpe_tap   monitor   ``scv_sym_if`` after the phase estimator, not used
 frame_tap monitor   ``scv_sym_if`` after the frame unit, source of the noise estimate
-control   monitor   ``scv_ctrl_if``: status of every unit in, noise variance and LLR scale out
-registers datapath  ``scv_reg_if``: status, events, ready and window answers out
+control   monitor   ``scv_ctrl_if``: status and center taps in, noise variance and LLR scale out
+registers datapath  ``scv_reg_if``: requests in, status, events, ready and window answers out
 ========= ========= ======================================================================
 
 Parameters: ``LANES`` (65 or 9), ``MON_LANES`` (sampled lanes per polarization, 4) and
@@ -96,14 +97,172 @@ scale can read up to about 6% high. The three outputs are updated a few cycles a
 of a window. After ``rst_n`` the variance and the amplitude are 0 and the scale is 32 until the
 first window of 256 valid, unflagged blocks has completed, in both builds.
 
+SNR
+---
+
+The SNR readout turns ``signal_amplitude`` (``A``, 6 fraction bits) and ``noise_var`` (``V``) of
+each polarization into the SNR per component, ``(A/64)² / V``, in steps of 1/16 dB. We take both to
+log2 with six fraction bits and multiply the difference by a constant, so no divider is needed.
+
+For a nonzero 16-bit value ``v`` with its leading one at bit ``p``, ``m`` is the six bits below the
+leading one, ``(v << (15 - p)) >> 9`` modulo 64, and ``L(v) = 64p + T[m]`` with
+``T[k] = round(64 log2(1 + k/64))``. Then
+
+``D = 2 L(A) - L(V) - 768`` and ``SNR = (D × 49321 + 32768) >> 16`` (arithmetic shift),
+
+where 768 removes the six fraction bits of the amplitude and 49321 is ``160 log10(2) / 64`` in units
+of 2^-16. The readout is 0 while ``A`` is 0 (after ``rst_n`` and until the first noise window) and
+32767 when ``A`` is nonzero and ``V`` is 0. Truncating the mantissa to six bits makes the readout up
+to about 0.15 dB off its inputs. For example, ``A`` = 11,430 and ``V`` = 401 (the example of the
+noise section) give ``L(A)`` = 862, ``L(V)`` = 553, ``D`` = 403 and a readout of 303, which is
+18.94 dB against the exact 19.01 dB. Software reads the word as signed and divides by 16. The pipeline is five cycles long and runs continuously from the registered
+``A`` and ``V``, so the readout settles five cycles after each noise window.
+
+Pilot error window
+------------------
+
+Per polarization, the monitor adds ``pilot_count`` and ``pilot_error_count`` of every cycle into a
+window. In the cycle in which the window holds 4,096 or more judged pilots, its error count becomes
+``pilot_ber`` and the window starts again empty. A window therefore covers 4,096 to 4,098 pilots,
+and the pilot symbol error ratio is ``pilot_ber`` / 4,096 to within 0.05%. A wrong pilot is a
+quadrant error of one QPSK symbol, and with Gray labels nearly all of those cost one bit in two, so
+the pilot bit error ratio is about half the symbol error ratio. ``pilot_ber`` is 0 until the first
+window has completed after ``rst_n`` (about 33 frames).
+
+Jones-matrix snapshot
+---------------------
+
+pol_demux drives ``eq_center_tap[p][q]``, the short center tap ``w_pq[4]`` of output ``p`` and input
+``q`` (12 bits per part), and updates all four taps in one cycle. A one-cycle ``jones_capture``
+request from the register block copies all eight parts into the snapshot at the end of that cycle.
+The snapshot therefore holds the taps of exactly one cycle, before or after any update, and is never
+torn. It changes only on the next capture, however long software takes to read the four registers.
+A capture in the cycle of a tap update takes the taps that pol_demux drives in that cycle, which are
+the updated ones. ``jones_valid`` is set by the first capture after ``rst_n``, and the 8-bit
+``jones_count`` counts captures and wraps, so software can tell whether a capture came between two
+reads. ``rst_n`` clears the snapshot and a capture while ``rst_n`` is low is lost.
+
+Histograms
+----------
+
+Both histograms count the same samples: lane 0 of the polarization that ``hist_pol`` selects, after
+the rotation of the noise estimator (``x``, ``y`` before folding), one sample per valid block. A
+block that the noise estimator leaves out (any sampled lane with ``sat``, ``erased`` or
+``low_power``) is left out here too. A symbol that leaves the frame unit in cycle ``t`` reaches the
+histograms in cycle ``t + 6``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Histogram
+     - Bins
+     - Bin of a sample
+   * - Constellation
+     - 1,024 (32 × 32)
+     - ``32 c(y) + c(x)`` with ``c(v) = min(max(v >> 4, -16), 15) + 16``, so 16 LSB per bin and the
+       outer bins take everything beyond ±256
+   * - Correlation
+     - 256
+     - ``min(r >> 2, 255)`` with ``r = |x| + |y|`` (QPSK) or ``2|x|`` (BPSK), the correlation of the
+       sample with its own decision, 4 LSB per bin
+
+Each bin is a 32-bit count that saturates at 2^32 - 1, in a ``scv_ram_1r1w`` of 1,024 × 32 and one of
+256 × 32. ``hist_samples`` counts the samples taken since the last clear and saturates in the same
+way. At full rate one sample is taken per valid block, so a bin saturates after 9 s at the earliest.
+
+An update is a read-modify-write over two cycles. In the cycle in which a sample arrives, its bin is
+read. In the next cycle the count is incremented and written back. The RAM returns the old word when
+a word is read in the cycle in which it is written, so the count written in the cycle before is
+forwarded whenever its bin matches. Two updates of one bin in consecutive cycles therefore both
+count, and any longer run does too. The correlation histogram works the same way with its own RAM.
+
+A window read of a bin takes the read port in its request cycle and gets the same forwarding. The
+sample that arrives in that cycle is not counted in either histogram or in ``hist_samples``, which
+keeps the two histograms and the sample count consistent. So a read returns every update whose
+sample arrived before the request cycle. Software that needs the exact loss can compare
+``hist_samples`` with the number of valid blocks. One read every four cycles, the fastest the APB
+allows, skips at most one sample in four.
+
+The clear sweep writes zero to word ``k`` of both RAMs in its cycle ``k``, for ``k`` = 0 to 1,023
+(the correlation RAM ignores ``k`` above 255). It lasts 1,024 cycles in both builds, because the
+histograms have the same size in both. It runs after every ``rst_n`` and after every ``hist_clear``
+request. While it runs no sample is counted and an update in flight is dropped, and a window access
+to the histogram area is answered with an error. A clear request also zeroes ``hist_samples`` and
+restarts a sweep that is running. The sweep after ``rst_n`` starts in the first cycle after the
+release, and ``datapath_ready`` rises in cycle 1,025 after the release, when it is done. A requested
+sweep starts in the cycle after the request and leaves ``datapath_ready`` high.
+
+Logs
+----
+
+There are two logs, one for clips and one for fades, each a FIFO of 64 entries in a
+``scv_ram_1r1w`` of 64 × 64. An entry stands for one run of consecutive cycles in which the event
+input was high: ``clip_event`` from ingest for the clip log and the ``fade`` level from the supervisor
+for the fade log. It holds the start time, the value of ``TIME`` in the first cycle of the run, and
+the length of the run in cycles, saturating at 2^32 - 1. ``TIME`` counts cycles from 0 in the first
+cycle after ``rst_n`` is released and wraps after 2^32 cycles (8.9 s). The entry is written in the
+first cycle after the run and can be read from the cycle after that. A run in progress is not in
+the log yet, and ``STATUS.FADE`` shows a fade in progress.
+
+An entry that finds its log full is dropped, so the oldest entries are kept. The drop sets the log's
+sticky ``OVERFLOW`` bit and raises ``IRQ_LOG_OVERFLOW`` one cycle later, once per dropped entry. An
+entry is dropped even if the same cycle pops one, because the fill is taken at the start of the
+cycle. ``OVERFLOW`` is cleared by a window write of 1 to it, and a drop in the cycle of the clear
+leaves it set. ``rst_n`` empties both logs and clears both bits.
+
+Datapath window
+---------------
+
+The register block sends one request at a time and takes the answer in the next cycle. The monitor
+answers every request in that cycle with exactly one of ``window_ack`` and ``window_err``, and
+``window_rdata`` is zero unless the answer is an acknowledged read. Word addresses are
+``window_addr``, which is the byte offset from ``0x8000`` divided by 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word address
+     - Contents
+     - Read
+     - Write
+   * - ``0x000`` to ``0x3FF``
+     - Constellation bins
+     - Count, error during a sweep
+     - Error
+   * - ``0x400`` to ``0x4FF``
+     - Correlation bins
+     - Count, error during a sweep
+     - Error
+   * - ``0x500``
+     - ``HIST_SAMPLES``
+     - Samples taken since the last clear, error during a sweep
+     - Error
+   * - ``0x1000``, ``0x1040``
+     - Clip and fade log status
+     - ``FILL`` (6:0), ``OVERFLOW`` (8)
+     - Bit 8 set clears ``OVERFLOW``
+   * - ``0x1001``, ``0x1041``
+     - Start time of the oldest entry
+     - Time, error if the log is empty
+     - Error
+   * - ``0x1002``, ``0x1042``
+     - Length of the oldest entry
+     - Length, and the entry leaves the log, error if the log is empty
+     - Error
+
+Every other word of the window is answered with an error. A window read of the histogram area,
+including one that ends in an error, holds back the sample of its cycle. Log reads see the log as it
+stood at the start of the request cycle.
+
 Readouts and counters
 ---------------------
 
 The status snapshot is registered, one cycle behind its sources. Link state, fade and frame lock
 come from the supervisor and the frame unit, clip counts from ingest, power and gain from the rate
-adapter, the frequency readouts from the frequency estimator, and the quadrant correction and swap
-from the frame unit. The monitor keeps these 16-bit counters, which wrap and are cleared only by
-``rst_n``:
+adapter, the frequency offset, Doppler rate and coarse estimate from the frequency estimator, and
+the quadrant correction and swap from the frame unit. The SNR and the pilot error window are one
+cycle behind their own registers. The monitor keeps these 16-bit counters, which wrap and are
+cleared only by ``rst_n``:
 
 * ``pilot_count`` per polarization, which adds ``control.pilot_count`` (0 to 3 judged pilots per
   block)
@@ -114,23 +273,24 @@ from the frame unit. The monitor keeps these 16-bit counters, which wrap and are
 Events
 ------
 
-``registers.event_pulse`` is ``sup_event``, with ``slip_event`` ORed into ``IRQ_SLIP`` and
-``clip_event`` into ``IRQ_CLIP``, registered once, so every cause reaches the register block one
-cycle after its source pulse.
+``registers.event_pulse`` is ``sup_event``, with ``slip_event`` ORed into ``IRQ_SLIP``,
+``clip_event`` into ``IRQ_CLIP`` and a dropped log entry into ``IRQ_LOG_OVERFLOW``, registered once,
+so every cause reaches the register block one cycle after its source pulse.
 
-Window and ready
-----------------
+Resets
+------
 
-``datapath_ready`` is low during ``rst_n`` and rises in the second cycle after the release. The
-histogram clear sweep has length zero in this release, and will be the number of bins to clear when
-the histograms exist. Every window request is answered with ``window_err`` in the next cycle, and
-``window_ack`` stays low.
+``rst_n`` clears every counter, estimate, readout, the snapshot and both logs, and starts the clear
+sweep. ``datapath_ready`` is low during ``rst_n`` and until the sweep is done. The monitor has no
+state on ``preset_n``. The ``hist_pol`` line returns to X with ``preset_n`` because the register
+block holds it.
 
 Tests
 -----
 
-``make test-monitor`` runs ``dv/unit/monitor/test_monitor.py`` on the 9-lane build. The noise test
-compares against ``noise_model.py``, a bit-exact model written from this section.
+``make test-monitor`` runs ``dv/unit/monitor/test_monitor.py`` on the 9-lane build with the checkers
+bound. The noise test compares against ``noise_model.py`` and the other tests against
+``monitor_model.py``, both written from this section.
 
 .. list-table::
    :header-rows: 1
@@ -144,11 +304,40 @@ compares against ``noise_model.py``, a bit-exact model written from this section
        must lie within 2% of the true amplitude for σ up to 20, ``noise_var`` must lie within 12% of the true
        variance for σ up to 40, and ``llr_scale`` within 15% of ``2^9 m/σ²``.
    * - ``events_counters_status``
-     - 600 random cycles of events, status, pilots, slips, frame starts and window requests, with
-       both pilot counters against a count kept by the test, then ``rst_n`` alone with
-       ``datapath_ready`` low in the first cycle after it and every counter cleared
+     - 600 random cycles of events, status, pilots, slips, frame starts and window requests to an
+       unmapped word, with both pilot counters against a count kept by the test, then ``rst_n``
+       alone with ``datapath_ready`` low for exactly 1,024 cycles after it and every counter cleared
+   * - ``jones_snapshot``
+     - 600 cycles in which all four taps change together in 70% of cycles and 15% of cycles
+       capture. The snapshot must equal the taps of the capture cycle in every later cycle, with the
+       count and valid bit. A capture while ``rst_n`` is low, ``rst_n`` clearing the snapshot, and a
+       capture in the first cycle after ``rst_n``
+   * - ``snr_and_pilot_ber``
+     - SNR bit-exact against the model for noise windows at σ of 0, 6, 20 and 45 LSB, within 0.15 dB
+       of its inputs, within 0.6 dB of the true SNR for σ up to 20, and 32767 without noise.
+       9,000 cycles of random pilot and error counts with the window readout against the model
+       every cycle
+   * - ``histogram_counts``
+     - Over 6,000 cycles of samples, half of them repeating the previous bin, with 10% bubbles and
+       5% flagged blocks, and random window reads of the bin just being updated, other bins, the
+       sample count and the log. Every read must return the model's count of the samples that
+       arrived before it. All bins are read back after the traffic from ``rst_n`` (whose sweep
+       overlaps it), after a requested clear with the Y polarization selected, reads during the
+       sweep and in its last and first cycle after, writes refused, and ``rst_n`` in mid-traffic
+       with a read in the first cycle after it and every bin zero after the sweep
+   * - ``clip_and_fade_logs``
+     - 4,000 cycles of clip bursts and fades with reads of status, times and lengths against the
+       model, then 2,000 cycles without reads until the clip log overflows, the interrupt cause one
+       cycle after every drop, clearing ``OVERFLOW`` and a clear that meets a drop, writes refused,
+       both logs drained in order, empty reads refused, and ``rst_n`` with a read in the first
+       cycle after it
 
-Result of the last run: 2 passed, 0 failed. The checker ``scv_monitor_checker`` asserts the
-one-cycle window answer, that no answer comes without a request, that ready stays high and is low
-after a reset cycle, and the event merge. Not run: the full-size build (65 lanes), which only
-changes the frame-start OR.
+The checker ``scv_monitor_checker`` asserts the one-cycle window answer, that no answer comes
+without a request, that ready stays high and is low after a reset cycle, the event merge including
+dropped log entries, that no sample is taken during a sweep or a histogram read, the fill bound of
+both logs, no pop from an empty log, the sticky overflow bit, and that the Jones snapshot changes
+only on a capture. ``scv_ram_checker`` asserts that every RAM access stays below the wrapper's
+``DEPTH``.
+
+Result of the last run: 6 passed, 0 failed. Not run: the full-size build (65 lanes), which only
+changes the frame-start OR, and the window through the register block at the top level.

@@ -2,8 +2,9 @@ Register block
 ==============
 
 The register block (``scv_regs``) is the APB4 completer of the design. It holds the shadow
-configuration, the committed set, the interrupt status and mask, and the ``irq`` line, and it reads
-the active configuration and the status from the datapath through ``scv_reg_if``. It runs on
+configuration, the committed set, the interrupt status and mask, the histogram source, and the
+``irq`` line, and it reads the active configuration and the status from the datapath through
+``scv_reg_if``. It runs on
 ``preset_n`` and only observes ``rst_n``, which closes the datapath window and refuses commits. The
 register map, the access rules and the outcome of every pair of requests that can meet are in the
 interface document, and this section covers how the block is built.
@@ -21,8 +22,9 @@ psel, penable, pwrite, paddr    in        APB4 request, 16-bit byte address
 pwdata, pstrb, pprot            in        Write data and byte strobes; ``pprot`` is not used
 pready, prdata, pslverr         out       Registered APB4 response
 irq                             out       Registered OR of the enabled interrupt status bits
-registers                       regs      ``scv_reg_if``: shadow (or committed set) and commit out,
-                                          active, status, events in
+registers                       regs      ``scv_reg_if``: shadow, committed set, commit, histogram
+                                          source, clear and capture requests out, active, status,
+                                          events in
 =============================== ========= =============================================================
 
 Access handshake
@@ -65,8 +67,8 @@ Address decode
 --------------
 
 ``paddr[15]`` selects the window, and ``paddr[14:2]`` is both the register offset and the window
-word address (``window_addr``). Bits 1:0 are ignored. An offset in ``0x100`` to ``0x1FF`` is reserved
-and reads zero with no error, and every other offset without a register gives ``pslverr``.
+word address (``window_addr``). Bits 1:0 are ignored. An offset in ``0x100`` to ``0x1FF`` without a
+register reads zero with no error, and every other offset without a register gives ``pslverr``.
 
 Field rules
 -----------
@@ -76,6 +78,13 @@ refuse values that the datapath cannot run: a write of 3 to ``RATE`` and a write
 outside 2 to 8 leave that field unchanged, while the other fields of the same write are taken. The
 active registers read ``registers.active`` through the same packing as the shadow, so the two layouts
 cannot drift apart.
+
+``JONES_CONTROL.CAPTURE`` and ``HIST_COMMAND.CLEAR`` work like ``COMMIT`` below: a write of 1 with
+``pstrb[0]`` gives a one-cycle ``jones_capture`` or ``hist_clear`` pulse in the cycle after the first
+access cycle, together with ``pready``. Neither is refused while ``rst_n`` is low, because the
+monitor ignores them in reset. ``HIST_CONTROL.POL`` drives the ``hist_pol`` line directly and is
+reset by ``preset_n``. The SNR, pilot error window, time, Jones snapshot and its status are read
+from ``registers.status`` like every other readout, so the register block keeps no copy of them.
 
 ``CONTROL.COMMIT`` produces a one-cycle ``registers.commit`` pulse in the cycle after the write, and
 at the same edge the shadow registers are copied into the committed set. The supervisor copies the
@@ -124,8 +133,8 @@ the register header.
      - Set, mask, line, clear, strobed clear, a set against its own clear for three causes, every
        cause on the line
    * - ``readouts``
-     - Random status (pilot counts and signal amplitude included) and active configuration at every
-       documented position and offset
+     - Random status (pilot counts, signal amplitude, SNR, pilot error window, time, Jones snapshot
+       and its status included) and active configuration at every documented position and offset
    * - ``register_reset_in_traffic``
      - ``preset_n`` in the access phase of a write, held over by the requester, six times with
        random traffic before it, then every reset value
@@ -133,15 +142,23 @@ the register header.
      - Read and write in the first cycle after ``preset_n``, register and window access in the first
        cycle after ``rst_n``
    * - ``header_matches_rtl``
-     - Offsets and reset values of ``sw/include/scv_regs.h`` against the document, each field written
-       through the header's mask and seen in its struct field
+     - Offsets and reset values of every register of ``sw/include/scv_regs.h`` against the
+       document, every readout and monitor field's shift and mask, the window addresses, sizes and
+       log fields, each configuration field (slip-rate fields included) written through the header's
+       mask and seen in its struct field
    * - ``committed_set``
      - The committed set on the lines while ``rst_n`` is low and up to the release, the shadow after
        it, shadow writes after a commit kept out, a commit while ``rst_n`` is low refused with
        ``pslverr`` and no pulse, commits in the first cycle after ``rst_n`` and after ``preset_n``,
        the committed set back to the defaults after ``preset_n``
 
-Result of the last run: 9 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
+   * - ``monitor_requests``
+     - One capture and one clear pulse with ``pready`` per write of bit 0, none without the bit or
+       its strobe, both registers reading zero, ``HIST_CONTROL.POL`` with its strobe, the line and
+       pulses low during ``preset_n`` and ``hist_pol`` back to X after it, a capture in the first
+       cycle after ``preset_n`` and a clear while ``rst_n`` is low
+
+Result of the last run: 10 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
 (setup then access, access held until ``pready``, ``pready`` only in an access and for one cycle,
 ``pslverr`` only with ``pready``, nothing while ``preset_n`` is low), the one-cycle window request,
 that a cause always lands in the status, and that ``irq`` follows the enabled status.

@@ -1,4 +1,4 @@
-// Window answer and event merge rules of the monitor
+// Window answer, event merge, histogram, log and Jones rules of the monitor
 module scv_monitor_checker
   import scv_pkg::*;
 (
@@ -11,7 +11,19 @@ module scv_monitor_checker
     input logic [IRQ_W-1:0] sup_event,
     input logic slip_event,
     input logic clip_event,
-    input logic [IRQ_W-1:0] event_pulse
+    input logic [IRQ_W-1:0] event_pulse,
+    input logic log_drop,
+    input logic sweep_active,
+    input logic hist_hold,
+    input logic hist_taken,
+    input logic jones_capture,
+    input logic [POLS*POLS*IQ*JONES_W-1:0] jones,
+    input logic [6:0] clip_fill,
+    input logic [6:0] fade_fill,
+    input logic clip_take,
+    input logic fade_take,
+    input logic clip_overflow,
+    input logic clip_clear_overflow
 );
 
   default clocking cb @(posedge clk);
@@ -43,6 +55,29 @@ module scv_monitor_checker
       slip_event
   )) << IRQ_SLIP) | (IRQ_W'($past(
       clip_event
-  )) << IRQ_CLIP)));
+  )) << IRQ_CLIP) | (IRQ_W'($past(
+      log_drop
+  )) << IRQ_LOG_OVERFLOW)));
+
+  // Histogram updates stay off the RAM while it is swept or read
+  no_update_in_sweep_or_read :
+  assert property (disable iff (!rst_n) hist_taken |-> !sweep_active && !hist_hold);
+
+  // Logs
+  clip_fill_bound :
+  assert property (disable iff (!rst_n) clip_fill <= 7'd64);
+
+  fade_fill_bound :
+  assert property (disable iff (!rst_n) fade_fill <= 7'd64);
+
+  no_pop_when_empty :
+  assert property (disable iff (!rst_n) (clip_take |-> clip_fill != '0) and (fade_take |-> fade_fill != '0));
+
+  overflow_sticky :
+  assert property (disable iff (!rst_n) clip_overflow && !clip_clear_overflow |=> clip_overflow);
+
+  // The Jones snapshot changes only on a capture request
+  jones_held :
+  assert property (disable iff (!rst_n) !jones_capture |=> $stable(jones));
 
 endmodule

@@ -197,6 +197,12 @@ package scv_pkg;
     logic [1:0] quadrant_x;
     logic [1:0] quadrant_y;
     logic pol_swap;
+    logic [POLS-1:0][15:0] snr;
+    logic [POLS-1:0][15:0] pilot_ber;
+    logic [31:0] timestamp;
+    logic jones_valid;
+    logic [7:0] jones_count;
+    logic [POLS-1:0][POLS-1:0][IQ-1:0][JONES_W-1:0] jones;
   } scv_status_t;
 
   // Quadrant labels: Gray b1 b0, b1 set for a negative I, b0 for a negative Q

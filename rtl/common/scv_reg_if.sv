@@ -6,6 +6,9 @@ interface scv_reg_if;
   scv_cfg_t shadow;
   scv_cfg_t committed;
   logic commit;
+  logic hist_pol;
+  logic hist_clear;
+  logic jones_capture;
 
   // Datapath to register block
   scv_cfg_t active;
@@ -27,6 +30,9 @@ interface scv_reg_if;
       output shadow,
       output committed,
       output commit,
+      output hist_pol,
+      output hist_clear,
+      output jones_capture,
       input active,
       input commit_pending,
       input status,
@@ -48,6 +54,9 @@ interface scv_reg_if;
       output commit_pending
   );
   modport datapath(
+      input hist_pol,
+      input hist_clear,
+      input jones_capture,
       output status,
       output event_pulse,
       output datapath_ready,

@@ -20,7 +20,10 @@ module scv_monitor_noise
 
     output logic [15:0] noise_var,
     output logic [15:0] signal_amplitude,
-    output logic [ 7:0] llr_scale
+    output logic [ 7:0] llr_scale,
+
+    output logic sample_valid,
+    output logic [IQ-1:0][SYM_W+1:0] sample
 );
 
   localparam int TRIG_W = 8;
@@ -36,6 +39,94 @@ module scv_monitor_noise
   localparam int POS_W = $clog2(VAR_W);
   localparam logic [7:0] LLR_SCALE_RESET = 8'd32;
   localparam int AMPLITUDE_FRAC = 6;
+
+  // round(127 cos(2 pi k / 256)) for k = 0 to 63; k = 64 gives 0
+  localparam logic signed [TRIG_W-1:0] QUARTER_WAVE[64] = '{
+      8'sd127,
+      8'sd127,
+      8'sd127,
+      8'sd127,
+      8'sd126,
+      8'sd126,
+      8'sd126,
+      8'sd125,
+      8'sd125,
+      8'sd124,
+      8'sd123,
+      8'sd122,
+      8'sd122,
+      8'sd121,
+      8'sd120,
+      8'sd118,
+      8'sd117,
+      8'sd116,
+      8'sd115,
+      8'sd113,
+      8'sd112,
+      8'sd111,
+      8'sd109,
+      8'sd107,
+      8'sd106,
+      8'sd104,
+      8'sd102,
+      8'sd100,
+      8'sd98,
+      8'sd96,
+      8'sd94,
+      8'sd92,
+      8'sd90,
+      8'sd88,
+      8'sd85,
+      8'sd83,
+      8'sd81,
+      8'sd78,
+      8'sd76,
+      8'sd73,
+      8'sd71,
+      8'sd68,
+      8'sd65,
+      8'sd63,
+      8'sd60,
+      8'sd57,
+      8'sd54,
+      8'sd51,
+      8'sd49,
+      8'sd46,
+      8'sd43,
+      8'sd40,
+      8'sd37,
+      8'sd34,
+      8'sd31,
+      8'sd28,
+      8'sd25,
+      8'sd22,
+      8'sd19,
+      8'sd16,
+      8'sd12,
+      8'sd9,
+      8'sd6,
+      8'sd3
+  };
+
+  // round(1024 / M) for the mantissa M = 16 + index
+  localparam logic [6:0] RECIP_TABLE[16] = '{
+      7'd64,
+      7'd60,
+      7'd57,
+      7'd54,
+      7'd51,
+      7'd49,
+      7'd47,
+      7'd45,
+      7'd43,
+      7'd41,
+      7'd39,
+      7'd38,
+      7'd37,
+      7'd35,
+      7'd34,
+      7'd33
+  };
 
   typedef logic signed [ROT_W-1:0] rot_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
@@ -157,6 +248,11 @@ module scv_monitor_noise
       stage4_im[lane] <= ROT_W'(rounded_im >>> (TRIG_W - 1));
     end
   end
+
+  // Lane 0 after the rotation, for the histograms
+  assign sample_valid = stage4_valid && !stage4_skip;
+  assign sample[RE]   = stage4_re[0];
+  assign sample[IM]   = stage4_im[0];
 
   // Stage 5: fold and square
   logic stage5_valid;
@@ -376,7 +472,7 @@ module scv_monitor_noise
   always_ff @(posedge clk) begin
     product_zero <= normal_zero;
     product_position <= normal_position;
-    product <= normal_mean * recip_table(normal_mantissa);
+    product <= normal_mean * RECIP_TABLE[normal_mantissa];
   end
 
   // Scale by 2^(11 - position), round and saturate
@@ -422,95 +518,7 @@ module scv_monitor_noise
   endfunction
 
   function automatic trig_t quarter_wave(input logic [6:0] step);
-    case (step)
-      7'd0: return 8'sd127;
-      7'd1: return 8'sd127;
-      7'd2: return 8'sd127;
-      7'd3: return 8'sd127;
-      7'd4: return 8'sd126;
-      7'd5: return 8'sd126;
-      7'd6: return 8'sd126;
-      7'd7: return 8'sd125;
-      7'd8: return 8'sd125;
-      7'd9: return 8'sd124;
-      7'd10: return 8'sd123;
-      7'd11: return 8'sd122;
-      7'd12: return 8'sd122;
-      7'd13: return 8'sd121;
-      7'd14: return 8'sd120;
-      7'd15: return 8'sd118;
-      7'd16: return 8'sd117;
-      7'd17: return 8'sd116;
-      7'd18: return 8'sd115;
-      7'd19: return 8'sd113;
-      7'd20: return 8'sd112;
-      7'd21: return 8'sd111;
-      7'd22: return 8'sd109;
-      7'd23: return 8'sd107;
-      7'd24: return 8'sd106;
-      7'd25: return 8'sd104;
-      7'd26: return 8'sd102;
-      7'd27: return 8'sd100;
-      7'd28: return 8'sd98;
-      7'd29: return 8'sd96;
-      7'd30: return 8'sd94;
-      7'd31: return 8'sd92;
-      7'd32: return 8'sd90;
-      7'd33: return 8'sd88;
-      7'd34: return 8'sd85;
-      7'd35: return 8'sd83;
-      7'd36: return 8'sd81;
-      7'd37: return 8'sd78;
-      7'd38: return 8'sd76;
-      7'd39: return 8'sd73;
-      7'd40: return 8'sd71;
-      7'd41: return 8'sd68;
-      7'd42: return 8'sd65;
-      7'd43: return 8'sd63;
-      7'd44: return 8'sd60;
-      7'd45: return 8'sd57;
-      7'd46: return 8'sd54;
-      7'd47: return 8'sd51;
-      7'd48: return 8'sd49;
-      7'd49: return 8'sd46;
-      7'd50: return 8'sd43;
-      7'd51: return 8'sd40;
-      7'd52: return 8'sd37;
-      7'd53: return 8'sd34;
-      7'd54: return 8'sd31;
-      7'd55: return 8'sd28;
-      7'd56: return 8'sd25;
-      7'd57: return 8'sd22;
-      7'd58: return 8'sd19;
-      7'd59: return 8'sd16;
-      7'd60: return 8'sd12;
-      7'd61: return 8'sd9;
-      7'd62: return 8'sd6;
-      7'd63: return 8'sd3;
-      default: return 8'sd0;
-    endcase
-  endfunction
-
-  // round(1024 / M) for the mantissa M = 16 + index
-  function automatic logic [6:0] recip_table(input logic [3:0] index);
-    case (index)
-      4'd0: return 7'd64;
-      4'd1: return 7'd60;
-      4'd2: return 7'd57;
-      4'd3: return 7'd54;
-      4'd4: return 7'd51;
-      4'd5: return 7'd49;
-      4'd6: return 7'd47;
-      4'd7: return 7'd45;
-      4'd8: return 7'd43;
-      4'd9: return 7'd41;
-      4'd10: return 7'd39;
-      4'd11: return 7'd38;
-      4'd12: return 7'd37;
-      4'd13: return 7'd35;
-      4'd14: return 7'd34;
-      default: return 7'd33;
-    endcase
+    return step[6] ? 8'sd0 : QUARTER_WAVE[step[5:0]];
   endfunction
 
 endmodule

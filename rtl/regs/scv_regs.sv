@@ -45,11 +45,13 @@ module scv_regs #(
   localparam logic [15:0] ADDR_CFG_LOOP = 16'h0028;
   localparam logic [15:0] ADDR_CFG_LOS = 16'h002C;
   localparam logic [15:0] ADDR_CFG_LOS_FLOOR = 16'h0030;
+  localparam logic [15:0] ADDR_CFG_SLIP_RATE = 16'h0034;
   localparam logic [15:0] ADDR_ACTIVE_MODE = 16'h0040;
   localparam logic [15:0] ADDR_ACTIVE_SKEW = 16'h0044;
   localparam logic [15:0] ADDR_ACTIVE_LOOP = 16'h0048;
   localparam logic [15:0] ADDR_ACTIVE_LOS = 16'h004C;
   localparam logic [15:0] ADDR_ACTIVE_LOS_FLOOR = 16'h0050;
+  localparam logic [15:0] ADDR_ACTIVE_SLIP_RATE = 16'h0054;
   localparam logic [15:0] ADDR_CLIP_COUNT_X = 16'h0080;
   localparam logic [15:0] ADDR_CLIP_COUNT_Y = 16'h0084;
   localparam logic [15:0] ADDR_POWER = 16'h0088;
@@ -63,8 +65,19 @@ module scv_regs #(
   localparam logic [15:0] ADDR_FRAME_ALIGN = 16'h00A8;
   localparam logic [15:0] ADDR_PILOT_COUNTS = 16'h00AC;
   localparam logic [15:0] ADDR_SIGNAL_AMPLITUDE = 16'h00B0;
+  localparam logic [15:0] ADDR_SNR = 16'h00B4;
+  localparam logic [15:0] ADDR_PILOT_BER = 16'h00B8;
+  localparam logic [15:0] ADDR_TIME = 16'h00BC;
+  localparam logic [15:0] ADDR_JONES_CONTROL = 16'h0100;
+  localparam logic [15:0] ADDR_JONES_STATUS = 16'h0104;
+  localparam logic [15:0] ADDR_JONES_XX = 16'h0110;
+  localparam logic [15:0] ADDR_JONES_XY = 16'h0114;
+  localparam logic [15:0] ADDR_JONES_YX = 16'h0118;
+  localparam logic [15:0] ADDR_JONES_YY = 16'h011C;
+  localparam logic [15:0] ADDR_HIST_COMMAND = 16'h01C0;
+  localparam logic [15:0] ADDR_HIST_CONTROL = 16'h01C4;
 
-  // Reserved for next release: reads zero, writes ignored, no error
+  // Offsets of this range without a register read zero, ignore writes and give no error
   localparam logic [15:0] RESERVED_BASE = 16'h0100;
   localparam logic [15:0] RESERVED_END = 16'h0200;
 
@@ -84,6 +97,9 @@ module scv_regs #(
   logic [IRQ_W-1:0] irq_status;
   logic [IRQ_W-1:0] irq_enable;
   logic commit;
+  logic hist_pol;
+  logic hist_clear;
+  logic jones_capture;
   logic window_req;
   logic window_write;
   logic [WINDOW_W-1:0] window_addr;
@@ -127,6 +143,7 @@ module scv_regs #(
   logic [1:0][31:0] loop_word;
   logic [1:0][31:0] los_word;
   logic [1:0][31:0] floor_word;
+  logic [1:0][31:0] slip_word;
 
   assign view = {registers.active, shadow};
 
@@ -159,6 +176,10 @@ module scv_regs #(
 
       floor_word[index] = '0;
       floor_word[index][POWER_W-1:0] = view[index].los_floor;
+
+      slip_word[index] = '0;
+      slip_word[index][3:0] = view[index].slip_rate_window;
+      slip_word[index][15:8] = view[index].slip_rate_limit;
     end
   end
 
@@ -184,11 +205,13 @@ module scv_regs #(
       ADDR_CFG_LOOP: read_value = loop_word[0];
       ADDR_CFG_LOS: read_value = los_word[0];
       ADDR_CFG_LOS_FLOOR: read_value = floor_word[0];
+      ADDR_CFG_SLIP_RATE: read_value = slip_word[0];
       ADDR_ACTIVE_MODE: read_value = mode_word[1];
       ADDR_ACTIVE_SKEW: read_value = skew_word[1];
       ADDR_ACTIVE_LOOP: read_value = loop_word[1];
       ADDR_ACTIVE_LOS: read_value = los_word[1];
       ADDR_ACTIVE_LOS_FLOOR: read_value = floor_word[1];
+      ADDR_ACTIVE_SLIP_RATE: read_value = slip_word[1];
       ADDR_CLIP_COUNT_X:
       read_value = {registers.status.clip_count[LANE_XQ], registers.status.clip_count[LANE_XI]};
       ADDR_CLIP_COUNT_Y:
@@ -214,6 +237,21 @@ module scv_regs #(
       read_value = {
         registers.status.signal_amplitude[POL_Y], registers.status.signal_amplitude[POL_X]
       };
+      ADDR_SNR: read_value = {registers.status.snr[POL_Y], registers.status.snr[POL_X]};
+      ADDR_PILOT_BER:
+      read_value = {registers.status.pilot_ber[POL_Y], registers.status.pilot_ber[POL_X]};
+      ADDR_TIME: read_value = registers.status.timestamp;
+      ADDR_JONES_CONTROL: read_value = '0;
+      ADDR_JONES_STATUS: begin
+        read_value[0] = registers.status.jones_valid;
+        read_value[15:8] = registers.status.jones_count;
+      end
+      ADDR_JONES_XX: read_value = jones_word(registers.status.jones[POL_X][POL_X]);
+      ADDR_JONES_XY: read_value = jones_word(registers.status.jones[POL_X][POL_Y]);
+      ADDR_JONES_YX: read_value = jones_word(registers.status.jones[POL_Y][POL_X]);
+      ADDR_JONES_YY: read_value = jones_word(registers.status.jones[POL_Y][POL_Y]);
+      ADDR_HIST_COMMAND: read_value = '0;
+      ADDR_HIST_CONTROL: read_value[0] = hist_pol;
       default: mapped = offset >= RESERVED_BASE && offset < RESERVED_END;
     endcase
   end
@@ -325,6 +363,14 @@ module scv_regs #(
           shadow.los_floor <= (shadow.los_floor & ~floor_bit_enable)
               | (pwdata[POWER_W-1:0] & floor_bit_enable);
         end
+        ADDR_CFG_SLIP_RATE: begin
+          if (pstrb[0]) begin
+            shadow.slip_rate_window <= pwdata[3:0];
+          end
+          if (pstrb[1]) begin
+            shadow.slip_rate_limit <= pwdata[15:8];
+          end
+        end
         default: ;
       endcase
     end
@@ -339,6 +385,21 @@ module scv_regs #(
       commit <= commit_write && rst_n;
       if (commit_write && rst_n) begin
         committed <= shadow;
+      end
+    end
+  end
+
+  // Monitor controls and requests
+  always_ff @(posedge clk) begin
+    if (!preset_n) begin
+      hist_pol <= 1'b0;
+      hist_clear <= 1'b0;
+      jones_capture <= 1'b0;
+    end else begin
+      hist_clear <= write_now && offset == ADDR_HIST_COMMAND && pstrb[0] && pwdata[0];
+      jones_capture <= write_now && offset == ADDR_JONES_CONTROL && pstrb[0] && pwdata[0];
+      if (write_now && offset == ADDR_HIST_CONTROL && pstrb[0]) begin
+        hist_pol <= pwdata[0];
       end
     end
   end
@@ -365,9 +426,17 @@ module scv_regs #(
   assign registers.shadow = shadow;
   assign registers.committed = committed;
   assign registers.commit = commit;
+  assign registers.hist_pol = hist_pol;
+  assign registers.hist_clear = hist_clear;
+  assign registers.jones_capture = jones_capture;
   assign registers.window_req = window_req;
   assign registers.window_write = window_write;
   assign registers.window_addr = window_addr;
   assign registers.window_wdata = window_wdata;
+
+  // One Jones coefficient, real part in the low half and imaginary in the high, sign-extended
+  function automatic logic [31:0] jones_word(input logic [IQ-1:0][JONES_W-1:0] coefficient);
+    return {16'($signed(coefficient[IM])), 16'($signed(coefficient[RE]))};
+  endfunction
 
 endmodule

@@ -133,6 +133,13 @@
 #define SCV_CFG_LOS_FLOOR_FLOOR_SHIFT 0
 #define SCV_CFG_LOS_FLOOR_FLOOR_MASK 0x000001ffu
 
+#define SCV_CFG_SLIP_RATE 0x0034u
+#define SCV_CFG_SLIP_RATE_RESET 0x00000804u
+#define SCV_CFG_SLIP_RATE_WINDOW_SHIFT 0
+#define SCV_CFG_SLIP_RATE_WINDOW_MASK 0x0000000fu
+#define SCV_CFG_SLIP_RATE_LIMIT_SHIFT 8
+#define SCV_CFG_SLIP_RATE_LIMIT_MASK 0x0000ff00u
+
 /* Active configuration, read only, same fields as the shadow */
 #define SCV_ACTIVE_MODE 0x0040u
 #define SCV_ACTIVE_MODE_RESET 0x00003400u
@@ -144,6 +151,8 @@
 #define SCV_ACTIVE_LOS_RESET 0x00100810u
 #define SCV_ACTIVE_LOS_FLOOR 0x0050u
 #define SCV_ACTIVE_LOS_FLOOR_RESET 0x00000040u
+#define SCV_ACTIVE_SLIP_RATE 0x0054u
+#define SCV_ACTIVE_SLIP_RATE_RESET 0x00000804u
 
 /* Readouts, read only */
 #define SCV_CLIP_COUNT_X 0x0080u
@@ -231,7 +240,69 @@
 #define SCV_SIGNAL_AMPLITUDE_Y_MASK 0xffff0000u
 #define SCV_SIGNAL_AMPLITUDE_FRAC_BITS 6
 
-/* Reserved for the next release: reads zero, writes ignored */
+/* SNR per component, 16-bit two's complement in 1/16 dB */
+#define SCV_SNR 0x00b4u
+#define SCV_SNR_RESET 0x00000000u
+#define SCV_SNR_X_SHIFT 0
+#define SCV_SNR_X_MASK 0x0000ffffu
+#define SCV_SNR_Y_SHIFT 16
+#define SCV_SNR_Y_MASK 0xffff0000u
+#define SCV_SNR_FRAC_BITS 4
+
+/* Pilot errors in the last window of at least SCV_PILOT_BER_WINDOW judged pilots */
+#define SCV_PILOT_BER 0x00b8u
+#define SCV_PILOT_BER_RESET 0x00000000u
+#define SCV_PILOT_BER_X_SHIFT 0
+#define SCV_PILOT_BER_X_MASK 0x0000ffffu
+#define SCV_PILOT_BER_Y_SHIFT 16
+#define SCV_PILOT_BER_Y_MASK 0xffff0000u
+#define SCV_PILOT_BER_WINDOW 4096u
+
+/* Cycles since rst_n was released, the time base of the logs */
+#define SCV_TIME 0x00bcu
+#define SCV_TIME_RESET 0x00000000u
+#define SCV_TIME_VALUE_SHIFT 0
+#define SCV_TIME_VALUE_MASK 0xffffffffu
+
+/* Jones-matrix snapshot of the equalizer center taps */
+#define SCV_JONES_CONTROL 0x0100u
+#define SCV_JONES_CONTROL_RESET 0x00000000u
+#define SCV_JONES_CONTROL_CAPTURE_SHIFT 0
+#define SCV_JONES_CONTROL_CAPTURE_MASK 0x00000001u
+
+#define SCV_JONES_STATUS 0x0104u
+#define SCV_JONES_STATUS_RESET 0x00000000u
+#define SCV_JONES_STATUS_VALID_SHIFT 0
+#define SCV_JONES_STATUS_VALID_MASK 0x00000001u
+#define SCV_JONES_STATUS_COUNT_SHIFT 8
+#define SCV_JONES_STATUS_COUNT_MASK 0x0000ff00u
+
+/* w_pq, output p and input q; each part 16-bit two's complement */
+#define SCV_JONES_XX 0x0110u
+#define SCV_JONES_XX_RESET 0x00000000u
+#define SCV_JONES_XY 0x0114u
+#define SCV_JONES_XY_RESET 0x00000000u
+#define SCV_JONES_YX 0x0118u
+#define SCV_JONES_YX_RESET 0x00000000u
+#define SCV_JONES_YY 0x011cu
+#define SCV_JONES_YY_RESET 0x00000000u
+#define SCV_JONES_RE_SHIFT 0
+#define SCV_JONES_RE_MASK 0x0000ffffu
+#define SCV_JONES_IM_SHIFT 16
+#define SCV_JONES_IM_MASK 0xffff0000u
+
+/* Histogram clear and source */
+#define SCV_HIST_COMMAND 0x01c0u
+#define SCV_HIST_COMMAND_RESET 0x00000000u
+#define SCV_HIST_COMMAND_CLEAR_SHIFT 0
+#define SCV_HIST_COMMAND_CLEAR_MASK 0x00000001u
+
+#define SCV_HIST_CONTROL 0x01c4u
+#define SCV_HIST_CONTROL_RESET 0x00000000u
+#define SCV_HIST_CONTROL_POL_SHIFT 0
+#define SCV_HIST_CONTROL_POL_MASK 0x00000001u
+
+/* Offsets of this range without a register read zero and ignore writes */
 #define SCV_RESERVED_BASE 0x0100u
 #define SCV_RESERVED_END 0x0200u
 
@@ -240,5 +311,28 @@
 #define SCV_HISTOGRAM_BASE 0x8000u
 #define SCV_LOG_BASE 0xc000u
 #define SCV_WINDOW_END 0x10000u
+
+/* Histograms: one 32-bit saturating count a word */
+#define SCV_HIST_CONSTELLATION 0x8000u
+#define SCV_HIST_CONSTELLATION_BINS 1024u
+#define SCV_HIST_CORRELATION 0x9000u
+#define SCV_HIST_CORRELATION_BINS 256u
+#define SCV_HIST_SAMPLES 0x9400u
+#define SCV_HIST_SWEEP_CYCLES 1024u
+#define SCV_HIST_CONSTELLATION_BIN(i_index, q_index) \
+  (SCV_HIST_CONSTELLATION + 4u * (32u * (q_index) + (i_index)))
+
+/* Logs: status, then the oldest entry's start time and length; reading the length pops it */
+#define SCV_CLIP_LOG_STATUS 0xc000u
+#define SCV_CLIP_LOG_TIME 0xc004u
+#define SCV_CLIP_LOG_LENGTH 0xc008u
+#define SCV_FADE_LOG_STATUS 0xc100u
+#define SCV_FADE_LOG_TIME 0xc104u
+#define SCV_FADE_LOG_LENGTH 0xc108u
+#define SCV_LOG_STATUS_FILL_SHIFT 0
+#define SCV_LOG_STATUS_FILL_MASK 0x0000007fu
+#define SCV_LOG_STATUS_OVERFLOW_SHIFT 8
+#define SCV_LOG_STATUS_OVERFLOW_MASK 0x00000100u
+#define SCV_LOG_DEPTH 64u
 
 #endif

@@ -33,6 +33,10 @@ module scv_monitor_tb
     input logic [1:0] quadrant_x,
     input logic [1:0] quadrant_y,
     input logic pol_swap,
+    input logic [POLS-1:0][POLS-1:0][IQ-1:0][JONES_W-1:0] eq_center_tap,
+    input logic hist_pol,
+    input logic hist_clear,
+    input logic jones_capture,
 
     output logic [POLS-1:0][15:0] noise_var,
     output logic [POLS-1:0][7:0] llr_scale,
@@ -113,6 +117,10 @@ module scv_monitor_tb
   assign control.quadrant_x = quadrant_x;
   assign control.quadrant_y = quadrant_y;
   assign control.pol_swap = pol_swap;
+  assign control.eq_center_tap = eq_center_tap;
+  assign registers.hist_pol = hist_pol;
+  assign registers.hist_clear = hist_clear;
+  assign registers.jones_capture = jones_capture;
 
   assign noise_var = control.noise_var;
   assign llr_scale = control.llr_scale;

@@ -11,6 +11,8 @@ from cocotb.triggers import FallingEdge, ReadOnly
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "regs"))
 from scv_testlib import STATUS, cycles, start_clock, watchdog  # noqa: E402
 from noise_model import NoiseModel  # noqa: E402
+from monitor_model import (CORR_BINS, HIST_LATENCY, LOG_DEPTH, SWEEP_CYCLES, HistogramModel,  # noqa: E402
+                           LogModel, PilotWindow, bins, signed16, snr_readout)
 
 LANES = 9
 MON_LANES = 4
@@ -18,6 +20,12 @@ SYM_W = 10
 PHASE_W = 10
 FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED, FLAG_FIRST = 0, 1, 5, 6
 SKIP_FLAGS = (1 << FLAG_SAT) | (1 << FLAG_LOW_POWER) | (1 << FLAG_ERASED)
+# Window word addresses of the monitor section
+CONST_BASE, CORR_BASE, HIST_SAMPLES = 0x000, 0x400, 0x500
+CLIP_STATUS, CLIP_TIME, CLIP_LENGTH = 0x1000, 0x1001, 0x1002
+FADE_STATUS, FADE_TIME, FADE_LENGTH = 0x1040, 0x1041, 0x1042
+UNMAPPED_WORD = 0x0501
+IRQ_LOG_OVERFLOW = 9
 
 
 def pack_block(symbols, phases, flags):
@@ -39,7 +47,7 @@ async def reset(dut):
                  "fade", "sup_event", "clip_count", "clip_event", "power", "agc_gain", "freq_offset",
                  "doppler_rate", "coarse_freq", "frame_locked", "slip_event", "pilot_event",
                  "pilot_error", "pilot_count", "pilot_error_count", "quadrant_x", "quadrant_y", "pol_swap", "window_req", "window_write",
-                 "window_addr", "window_wdata"):
+                 "window_addr", "window_wdata", "eq_center_tap", "hist_pol", "hist_clear", "jones_capture"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     start_clock(dut)
@@ -143,10 +151,12 @@ async def events_counters_status(dut):
     """Event merge, counters, status snapshot and the window answer, against the document."""
     watchdog(dut, 20000)
     await reset(dut)
-    # Reset values hold until a window completes
+    # Reset values hold until a window completes; the window opens after the clear sweep
     await cycles(dut, 20)
     assert int(dut.llr_scale.value) == 32 | 32 << 8, "LLR scale before the first window"
     assert int(dut.noise_var.value) == 0
+    await cycles(dut, SWEEP_CYCLES)
+    dut.window_addr.value = UNMAPPED_WORD
     rng = random.Random(9)
     pilot_errors = [0, 0]
     pilots = [0, 0]
@@ -230,7 +240,7 @@ async def events_counters_status(dut):
         previous["events"] = (0, 0, 0)
         previous["window_req"] = 0
 
-    # Datapath reset alone: counters cleared, ready low in reset and in the first cycle after it
+    # Datapath reset alone: counters cleared, ready low in reset and through the clear sweep
     dut.rst_n.value = 0
     await cycles(dut, 3)
     await ReadOnly()
@@ -239,11 +249,413 @@ async def events_counters_status(dut):
     dut.rst_n.value = 1
     await ReadOnly()
     assert int(dut.datapath_ready.value) == 0, "ready in the first cycle after rst_n"
+    for cycle in range(SWEEP_CYCLES - 1):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.datapath_ready.value) == 0, f"ready in cycle {cycle + 2} of the sweep"
     await FallingEdge(dut.clk)
     await ReadOnly()
-    assert int(dut.datapath_ready.value) == 1
+    assert int(dut.datapath_ready.value) == 1, "ready not set after the sweep"
     status = STATUS.unpack(int(dut.status.value))
     assert status["slip_count"] == 0 and status["frame_count"] == 0 and status["pilot_errors"] == [0, 0]
     assert status["pilot_count"] == [0, 0] and status["signal_amplitude"] == [0, 0]
     await cycles(dut, 20)
     assert int(dut.llr_scale.value) == 32 | 32 << 8 and int(dut.noise_var.value) == 0
+
+
+class Bench:
+    """Cycle-by-cycle driver: inputs set on a falling edge belong to the cycle that the next rising
+    edge ends, and cycle 0 is the first cycle after rst_n is released."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.requested = False
+
+    async def release(self, low_cycles=4):
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        await cycles(self.dut, low_cycles)
+        self.dut.rst_n.value = 1
+        self.cycle = 0
+
+    async def step(self):
+        """End the current cycle; returns the window answer to a request of the cycle just ended."""
+        requested, self.requested = self.requested, False
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        for name in ("window_req", "window_write", "hist_clear", "jones_capture", "frame_valid"):
+            getattr(self.dut, name).value = 0
+        if requested:
+            ack, err = int(self.dut.window_ack.value), int(self.dut.window_err.value)
+            assert ack + err == 1, f"cycle {self.cycle}: window answer ack {ack} err {err}"
+            return ack, int(self.dut.window_rdata.value)
+        return None
+
+    def request(self, address, write=False, data=0):
+        self.requested = True
+        self.dut.window_req.value = 1
+        self.dut.window_write.value = int(write)
+        self.dut.window_addr.value = address
+        self.dut.window_wdata.value = data
+
+    async def access(self, address, write=False, data=0):
+        self.request(address, write, data)
+        return await self.step()
+
+    def status(self):
+        return STATUS.unpack(int(self.dut.status.value))
+
+
+def pack_taps(taps):
+    word = 0
+    for index, value in enumerate(taps):
+        word |= (value & 0xFFF) << (12 * index)
+    return word
+
+
+@cocotb.test()
+async def jones_snapshot(dut):
+    """A capture takes all four center taps of its own cycle, also while they change every cycle."""
+    watchdog(dut, 20000)
+    await reset(dut)
+    bench = Bench(dut)
+    rng = random.Random(21)
+    taps = [0] * 8
+    expected, count = [0] * 8, 0
+    status = bench.status()
+    assert (status["jones_valid"], status["jones_count"], status["jones"]) == (0, 0, [0] * 8)
+    for cycle in range(600):
+        # Taps change together in most cycles, so most captures meet an update
+        if rng.random() < 0.7:
+            taps = [rng.getrandbits(12) for _ in range(8)]
+        dut.eq_center_tap.value = pack_taps(taps)
+        capture = rng.random() < 0.15
+        dut.jones_capture.value = int(capture)
+        if capture:
+            expected, count = list(taps), (count + 1) & 0xFF
+        await bench.step()
+        status = bench.status()
+        assert status["jones"] == expected, f"cycle {cycle}: snapshot {status['jones']} against {expected}"
+        assert status["jones_count"] == count and status["jones_valid"] == int(count > 0 or cycle > 600)
+
+    # A capture while rst_n is low does nothing, and rst_n clears the snapshot
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.jones_capture.value = 1
+    await cycles(dut, 2)
+    dut.jones_capture.value = 0
+    dut.rst_n.value = 1
+    await cycles(dut, 1)
+    status = bench.status()
+    assert (status["jones_valid"], status["jones_count"], status["jones"]) == (0, 0, [0] * 8)
+
+    # A capture in the first cycle after rst_n
+    dut.rst_n.value = 0
+    await cycles(dut, 2)
+    dut.rst_n.value = 1
+    dut.jones_capture.value = 1
+    await cycles(dut, 1)
+    dut.jones_capture.value = 0
+    status = bench.status()
+    assert status["jones"] == taps and status["jones_valid"] == 1 and status["jones_count"] == 1
+
+
+@cocotb.test()
+async def snr_and_pilot_ber(dut):
+    """SNR readout against its model and the true SNR, pilot errors per window against the model."""
+    watchdog(dut, 60000)
+    await reset(dut)
+    rng = np.random.default_rng(12)
+    models = [NoiseModel(MON_LANES, 8), NoiseModel(MON_LANES, 8)]
+    for sigma, amplitude in ((0.0, 150), (6.0, 180), (20.0, 180), (45.0, 160)):
+        target = len(models[0].results) + 1
+        while any(len(model.results) < target for model in models):
+            if sigma == 0:
+                symbols = [[(amplitude, amplitude)] * LANES for _ in range(2)]
+                phases = [[0] * LANES for _ in range(2)]
+            else:
+                symbols, phases = make_symbols(rng, sigma, amplitude, False)
+            data, phase_word, flag_word = pack_block(symbols, phases, [[0] * LANES] * 2)
+            await FallingEdge(dut.clk)
+            dut.frame_valid.value = 1
+            dut.frame_data.value = data
+            dut.frame_phase.value = phase_word
+            dut.frame_flags.value = flag_word
+            for pol in range(2):
+                if len(models[pol].results) < target:
+                    models[pol].block(symbols[pol][:MON_LANES], phases[pol][:MON_LANES])
+        await FallingEdge(dut.clk)
+        dut.frame_valid.value = 0
+        await cycles(dut, 30)
+        status = STATUS.unpack(int(dut.status.value))
+        for pol in range(2):
+            amplitude_word = models[pol].amplitudes[-1]
+            noise = models[pol].results[-1][0]
+            want = snr_readout(amplitude_word, noise)
+            got = status["snr"][pol]
+            dut._log.info(f"sigma {sigma} pol {pol}: SNR word {signed16(got)} ({signed16(got) / 16:.2f} dB)")
+            assert got == want, f"pol {pol} SNR {got:#x}, model {want:#x}"
+            if sigma == 0:
+                assert got == 0x7FFF, "SNR without noise"
+            else:
+                estimate = 10 * np.log10((amplitude_word / 64) ** 2 / noise)
+                assert abs(signed16(got) / 16 - estimate) < 0.15, "SNR word far from its inputs"
+                if sigma <= 20:
+                    true_snr = 10 * np.log10(amplitude ** 2 / sigma ** 2)
+                    assert abs(signed16(got) / 16 - true_snr) < 0.6, f"SNR far from the true {true_snr:.2f} dB"
+
+    # Pilot errors per window, against a count kept from the document's rule
+    pilot_rng = random.Random(5)
+    windows = [PilotWindow(), PilotWindow()]
+    history = []
+    for cycle in range(9000):
+        await FallingEdge(dut.clk)
+        counts = [pilot_rng.randrange(4) for _ in range(2)]
+        errors = [pilot_rng.randrange(count + 1) if pilot_rng.random() < 0.1 else 0 for count in counts]
+        dut.pilot_count.value = counts[0] | counts[1] << 2
+        dut.pilot_error_count.value = errors[0] | errors[1] << 2
+        for pol in range(2):
+            windows[pol].block(counts[pol], errors[pol])
+        history.append([window.value for window in windows])
+        # The readout is two cycles behind the counts
+        if len(history) > 2:
+            status = STATUS.unpack(int(dut.status.value))
+            assert status["pilot_ber"] == history[-3], f"cycle {cycle}: {status['pilot_ber']} against {history[-3]}"
+    assert all(window.value > 0 for window in windows), "no window completed"
+    dut.pilot_count.value = 0
+    dut.pilot_error_count.value = 0
+
+
+def histogram_block(rng, bench, previous):
+    """A block whose lane 0 repeats the previous symbol half of the time, for back-to-back updates."""
+    if previous is not None and rng.random() < 0.5:
+        symbol, phase = previous
+    else:
+        symbol = (rng.choice([-300, -180, -20, 0, 20, 180, 300]) + rng.randrange(-8, 8),
+                  rng.choice([-300, -180, -20, 0, 20, 180, 300]) + rng.randrange(-8, 8))
+        phase = rng.randrange(1024)
+    return symbol, phase
+
+
+@cocotb.test()
+async def histogram_counts(dut):
+    """Bins against the model with back-to-back updates of one bin, reads during updates and
+    during the clear sweep, and the sweep after rst_n."""
+    watchdog(dut, 80000)
+    await reset(dut)
+    bench = Bench(dut)
+    await bench.release()
+    rng = random.Random(33)
+    model = HistogramModel()
+    presented = {}
+    sweep_until = SWEEP_CYCLES - 1
+    pol = 0
+    previous = None
+
+    async def run(count, read_rate, clear_at=None, checks=None):
+        nonlocal sweep_until, previous
+        for _ in range(count):
+            cycle = bench.cycle
+            # Lane 0 of the selected polarization; the other polarization carries other symbols
+            symbol, phase = histogram_block(rng, bench, previous)
+            previous = (symbol, phase)
+            valid = rng.random() < 0.9
+            flags = [[0] * LANES for _ in range(2)]
+            skipped = rng.random() < 0.05
+            if skipped:
+                flags[pol][rng.randrange(MON_LANES)] = 1 << rng.choice([FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED])
+            symbols = [[(rng.randrange(-200, 200), rng.randrange(-200, 200))] * LANES for _ in range(2)]
+            phases = [[rng.randrange(1024)] * LANES for _ in range(2)]
+            symbols[pol][0], phases[pol][0] = symbol, phase
+            data, phase_word, flag_word = pack_block(symbols, phases, flags)
+            dut.frame_valid.value = int(valid)
+            dut.frame_data.value = data
+            dut.frame_phase.value = phase_word
+            dut.frame_flags.value = flag_word
+            if valid and not skipped:
+                presented[cycle + HIST_LATENCY] = bins(symbol[0], symbol[1], phase, False)
+
+            # A histogram read holds back the update of its own cycle
+            expect = None
+            update = presented.pop(cycle, None)
+            if clear_at == cycle:
+                dut.hist_clear.value = 1
+            elif rng.random() < read_rate:
+                kind = rng.random()
+                if kind < 0.4 and update is not None:
+                    address = CONST_BASE + update[0]
+                elif kind < 0.6 and update is not None:
+                    address = CORR_BASE + update[1]
+                elif kind < 0.7:
+                    address = HIST_SAMPLES
+                elif kind < 0.85:
+                    address = CONST_BASE + rng.randrange(1024)
+                else:
+                    address = CLIP_STATUS
+                bench.request(address)
+                in_sweep = cycle <= sweep_until
+                if address == CLIP_STATUS:
+                    expect = (1, 0)
+                elif in_sweep:
+                    expect = (0, 0)
+                elif address == HIST_SAMPLES:
+                    expect = (1, model.samples)
+                elif address >= CORR_BASE:
+                    expect = (1, model.correlation[address - CORR_BASE])
+                else:
+                    expect = (1, model.constellation[address - CONST_BASE])
+                if address != CLIP_STATUS:
+                    update = None
+            if update is not None and cycle > sweep_until:
+                model.update(*update)
+            if clear_at == cycle:
+                model.clear()
+                sweep_until = cycle + SWEEP_CYCLES
+            answer = await bench.step()
+            if expect is not None:
+                assert answer == expect, f"cycle {cycle}: read {address:#x} answered {answer}, expected {expect}"
+            if checks is not None:
+                checks(cycle)
+
+    # Traffic during and after the sweep that follows rst_n
+    await run(SWEEP_CYCLES + 3000, 0.08)
+    assert model.samples > 2000
+
+    async def drain():
+        for _ in range(HIST_LATENCY + 2):
+            update = presented.pop(bench.cycle, None)
+            if update is not None and bench.cycle > sweep_until:
+                model.update(*update)
+            await bench.step()
+
+    # Every bin after the traffic has drained
+    await drain()
+    for bin_index in range(1024):
+        assert await bench.access(CONST_BASE + bin_index) == (1, model.constellation[bin_index]), f"bin {bin_index}"
+    for bin_index in range(CORR_BINS):
+        assert await bench.access(CORR_BASE + bin_index) == (1, model.correlation[bin_index]), f"corr {bin_index}"
+    assert await bench.access(HIST_SAMPLES) == (1, model.samples)
+    assert await bench.access(UNMAPPED_WORD) == (0, 0)
+    assert await bench.access(CONST_BASE + 5, write=True, data=1) == (0, 0), "histogram write accepted"
+
+    # Clear on request with the other polarization selected, reads during the sweep and right after
+    pol = 1
+    dut.hist_pol.value = 1
+    await run(2500, 0.1, clear_at=bench.cycle + 200)
+    await drain()
+    for bin_index in range(1024):
+        assert await bench.access(CONST_BASE + bin_index) == (1, model.constellation[bin_index]), f"bin {bin_index}"
+    assert await bench.access(HIST_SAMPLES) == (1, model.samples)
+
+    # A read in the first cycle after the requested sweep, with no traffic
+    dut.hist_clear.value = 1
+    await bench.step()
+    model.clear()
+    for _ in range(SWEEP_CYCLES - 1):
+        await bench.step()
+    assert await bench.access(CONST_BASE) == (0, 0), "read in the last cycle of the sweep"
+    assert await bench.access(CONST_BASE) == (1, 0), "read in the first cycle after the sweep"
+
+    # rst_n in mid-traffic: the sweep runs again and every bin reads zero after it
+    await run(300, 0.05)
+    await bench.release(3)
+    sweep_until = SWEEP_CYCLES - 1
+    presented.clear()
+    model.clear()
+    assert await bench.access(CONST_BASE) == (0, 0), "histogram read in the first cycle after rst_n"
+    while bench.cycle < SWEEP_CYCLES:
+        await bench.step()
+    for bin_index in range(1024):
+        assert await bench.access(CONST_BASE + bin_index) == (1, 0), f"bin {bin_index} after rst_n"
+
+
+@cocotb.test()
+async def clip_and_fade_logs(dut):
+    """Entries in order with their times, overflow with its interrupt, and reads of empty logs."""
+    watchdog(dut, 60000)
+    await reset(dut)
+    bench = Bench(dut)
+    await bench.release()
+    rng = random.Random(44)
+    logs = {"clip": LogModel(), "fade": LogModel()}
+    words = {"clip": (CLIP_STATUS, CLIP_TIME, CLIP_LENGTH), "fade": (FADE_STATUS, FADE_TIME, FADE_LENGTH)}
+    levels = {"clip": 0, "fade": 0}
+    drops = []
+
+    async def run(count, change_rate, read_rate):
+        for _ in range(count):
+            cycle = bench.cycle
+            for name in logs:
+                if rng.random() < change_rate[name]:
+                    levels[name] ^= 1
+            dut.clip_event.value = levels["clip"]
+            dut.fade.value = levels["fade"]
+            # A read sees the log as it stood at the start of the cycle, and a pop makes no room
+            # for an entry of the same cycle
+            expect = pop = None
+            if rng.random() < read_rate:
+                name = rng.choice(list(logs))
+                status_word, time_word, length_word = words[name]
+                address = rng.choice([time_word, length_word, length_word, status_word])
+                bench.request(address)
+                entries = logs[name].entries
+                if address == status_word:
+                    expect = (1, len(entries) | int(logs[name].overflow) << 8)
+                elif not entries:
+                    expect = (0, 0)
+                elif address == time_word:
+                    expect = (1, entries[0][0])
+                else:
+                    expect = (1, entries[0][1])
+                    pop = name
+            dropped = any([logs[name].cycle(levels[name], cycle) for name in logs])
+            drops.append(dropped)
+            if pop is not None:
+                logs[pop].entries.pop(0)
+            answer = await bench.step()
+            if expect is not None:
+                assert answer == expect, f"cycle {cycle}: read answered {answer}, expected {expect}"
+            # A drop is seen on the interrupt cause one cycle later
+            assert (int(dut.event_pulse.value) >> IRQ_LOG_OVERFLOW & 1) == int(drops[-1])
+
+    # Bursts and fades with reads that keep the logs short
+    await run(4000, {"clip": 0.1, "fade": 0.02}, 0.3)
+    assert not logs["clip"].overflow and not logs["fade"].overflow
+
+    # No reads: the clip log fills, drops the newest entries and sets its sticky bit
+    await run(2000, {"clip": 0.2, "fade": 0.01}, 0.0)
+    assert logs["clip"].overflow and sum(drops) > 0
+    levels["clip"] = levels["fade"] = 0
+    await run(1, {"clip": 0.0, "fade": 0.0}, 0.0)
+    assert await bench.access(CLIP_STATUS) == (1, LOG_DEPTH | 1 << 8)
+
+    # Overflow clear, and a clear that meets a drop keeps the bit
+    assert await bench.access(CLIP_STATUS, write=True, data=1 << 8) == (1, 0)
+    logs["clip"].overflow = False
+    assert await bench.access(CLIP_STATUS) == (1, LOG_DEPTH)
+    dut.clip_event.value = 1
+    await bench.step()
+    dut.clip_event.value = 0
+    bench.request(CLIP_STATUS, write=True, data=1 << 8)
+    await bench.step()
+    assert await bench.access(CLIP_STATUS) == (1, LOG_DEPTH | 1 << 8), "clear beat a drop in its cycle"
+    assert await bench.access(CLIP_TIME, write=True, data=0) == (0, 0), "entry word written"
+
+    # Drain every entry in order, then the empty log answers entry reads with an error
+    for name, (status_word, time_word, length_word) in words.items():
+        for start, length in logs[name].entries:
+            assert await bench.access(time_word) == (1, start)
+            assert await bench.access(length_word) == (1, length)
+        logs[name].entries.clear()
+        assert await bench.access(length_word) == (0, 0)
+        assert await bench.access(time_word) == (0, 0)
+        assert (await bench.access(status_word))[1] & 0x7F == 0
+
+    # rst_n empties the logs and clears the sticky bit; a status read in the first cycle after it
+    dut.clip_event.value = 1
+    await bench.step()
+    await bench.release(2)
+    dut.clip_event.value = 0
+    assert await bench.access(CLIP_STATUS) == (1, 0)
+    assert await bench.access(FADE_LENGTH) == (0, 0)

@@ -5,4 +5,5 @@ test-monitor:
 	$(RUN_COCOTB) --toplevel scv_monitor_tb --module test_monitor --test-dir dv/unit/monitor \
 	  --build $(BUILD_DIR)/monitor -f rtl/common/common.f -f rtl/monitor/monitor.f \
 	  --source dv/unit/monitor/scv_monitor_tb.sv --source dv/checkers/scv_monitor_checker.sv \
-	  --source dv/checkers/scv_monitor_bind.sv -G LANES=9 --seed 1
+	  --source dv/checkers/scv_monitor_bind.sv --source dv/checkers/scv_ram_checker.sv \
+	  --source dv/checkers/scv_ram_bind.sv -G LANES=9 --seed 1

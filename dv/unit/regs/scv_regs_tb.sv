@@ -21,6 +21,9 @@ module scv_regs_tb
     output logic [$bits(scv_cfg_t)-1:0] shadow,
     output logic [$bits(scv_cfg_t)-1:0] committed,
     output logic commit,
+    output logic hist_pol,
+    output logic hist_clear,
+    output logic jones_capture,
     input logic [$bits(scv_cfg_t)-1:0] active,
     input logic commit_pending,
     input logic [$bits(scv_status_t)-1:0] status,
@@ -60,6 +63,9 @@ module scv_regs_tb
   assign shadow = registers.shadow;
   assign committed = registers.committed;
   assign commit = registers.commit;
+  assign hist_pol = registers.hist_pol;
+  assign hist_clear = registers.hist_clear;
+  assign jones_capture = registers.jones_capture;
   assign registers.active = active;
   assign registers.commit_pending = commit_pending;
   assign registers.status = status;

@@ -64,7 +64,8 @@ STATUS = Packed([
     ("agc_gain", 16), ("freq_offset", 24), ("doppler_rate", 24), ("coarse_freq", 24),
     ("noise_var", 16, 2), ("pilot_errors", 16, 2), ("pilot_count", 16, 2),
     ("signal_amplitude", 16, 2), ("slip_count", 16), ("frame_count", 16),
-    ("quadrant_x", 2), ("quadrant_y", 2), ("pol_swap", 1),
+    ("quadrant_x", 2), ("quadrant_y", 2), ("pol_swap", 1), ("snr", 16, 2), ("pilot_ber", 16, 2),
+    ("timestamp", 32), ("jones_valid", 1), ("jones_count", 8), ("jones", 12, 8),
 ])
 
 CTRL = Packed([

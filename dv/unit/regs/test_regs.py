@@ -21,11 +21,13 @@ MAP = {
     "CFG_LOOP": (0x028, 0x00698640, "RW", 0x00FFFFFF),
     "CFG_LOS": (0x02C, 0x00100810, "RW", 0x00FF3F3F),
     "CFG_LOS_FLOOR": (0x030, 0x40, "RW", 0x1FF),
+    "CFG_SLIP_RATE": (0x034, 0x00000804, "RW", 0x0000FF0F),
     "ACTIVE_MODE": (0x040, 0x00003400, "RO", 0),
     "ACTIVE_SKEW": (0x044, 0, "RO", 0),
     "ACTIVE_LOOP": (0x048, 0x00698640, "RO", 0),
     "ACTIVE_LOS": (0x04C, 0x00100810, "RO", 0),
     "ACTIVE_LOS_FLOOR": (0x050, 0x40, "RO", 0),
+    "ACTIVE_SLIP_RATE": (0x054, 0x00000804, "RO", 0),
     "CLIP_COUNT_X": (0x080, 0, "RO", 0),
     "CLIP_COUNT_Y": (0x084, 0, "RO", 0),
     "POWER": (0x088, 0, "RO", 0),
@@ -39,7 +41,19 @@ MAP = {
     "FRAME_ALIGN": (0x0A8, 0, "RO", 0),
     "PILOT_COUNTS": (0x0AC, 0, "RO", 0),
     "SIGNAL_AMPLITUDE": (0x0B0, 0, "RO", 0),
+    "SNR": (0x0B4, 0, "RO", 0),
+    "PILOT_BER": (0x0B8, 0, "RO", 0),
+    "TIME": (0x0BC, 0, "RO", 0),
+    "JONES_CONTROL": (0x100, 0, "WO", 0x1),
+    "JONES_STATUS": (0x104, 0, "RO", 0),
+    "JONES_XX": (0x110, 0, "RO", 0),
+    "JONES_XY": (0x114, 0, "RO", 0),
+    "JONES_YX": (0x118, 0, "RO", 0),
+    "JONES_YY": (0x11C, 0, "RO", 0),
+    "HIST_COMMAND": (0x1C0, 0, "WO", 0x1),
+    "HIST_CONTROL": (0x1C4, 0, "RW", 0x1),
 }
+CFG_REGISTERS = ("CFG_MODE", "CFG_SKEW", "CFG_LOOP", "CFG_LOS", "CFG_LOS_FLOOR", "CFG_SLIP_RATE")
 
 # Configuration fields: register, shift, width, struct field (lane index for arrays)
 CFG_FIELDS = [
@@ -55,6 +69,7 @@ CFG_FIELDS = [
     ("CFG_LOOP", 20, 4, "freq_gain", None),
     ("CFG_LOS", 0, 6, "los_drop", None), ("CFG_LOS", 8, 6, "los_rise", None),
     ("CFG_LOS", 16, 8, "los_blocks", None), ("CFG_LOS_FLOOR", 0, 9, "los_floor", None),
+    ("CFG_SLIP_RATE", 0, 4, "slip_rate_window", None), ("CFG_SLIP_RATE", 8, 8, "slip_rate_limit", None),
 ]
 
 HEADER_FIELD_NAMES = {
@@ -64,7 +79,8 @@ HEADER_FIELD_NAMES = {
     ("CFG_LOOP", "timing_gain"): "TIMING_GAIN", ("CFG_LOOP", "cma_step"): "CMA_STEP",
     ("CFG_LOOP", "dd_step"): "DD_STEP", ("CFG_LOOP", "freq_gain"): "FREQ_GAIN",
     ("CFG_LOS", "los_drop"): "DROP", ("CFG_LOS", "los_rise"): "RISE", ("CFG_LOS", "los_blocks"): "BLOCKS",
-    ("CFG_LOS_FLOOR", "los_floor"): "FLOOR",
+    ("CFG_LOS_FLOOR", "los_floor"): "FLOOR", ("CFG_SLIP_RATE", "slip_rate_window"): "WINDOW",
+    ("CFG_SLIP_RATE", "slip_rate_limit"): "LIMIT",
 }
 LANE_NAMES = ["XI", "XQ", "YI", "YQ"]
 
@@ -79,16 +95,29 @@ READOUT_FIELDS = {
     "FRAME_ALIGN_QUADRANT_X": (0, 2), "FRAME_ALIGN_QUADRANT_Y": (2, 2), "FRAME_ALIGN_POL_SWAP": (4, 1),
     "FREQ_OFFSET_VALUE": (0, 32), "DOPPLER_RATE_VALUE": (0, 32), "COARSE_FREQ_VALUE": (0, 32),
     "PILOT_COUNTS_X": (0, 16), "PILOT_COUNTS_Y": (16, 16), "SIGNAL_AMPLITUDE_X": (0, 16),
-    "SIGNAL_AMPLITUDE_Y": (16, 16),
+    "SIGNAL_AMPLITUDE_Y": (16, 16), "SNR_X": (0, 16), "SNR_Y": (16, 16), "PILOT_BER_X": (0, 16),
+    "PILOT_BER_Y": (16, 16), "TIME_VALUE": (0, 32), "JONES_CONTROL_CAPTURE": (0, 1),
+    "JONES_STATUS_VALID": (0, 1), "JONES_STATUS_COUNT": (8, 8), "JONES_RE": (0, 16), "JONES_IM": (16, 16),
+    "HIST_COMMAND_CLEAR": (0, 1), "HIST_CONTROL_POL": (0, 1),
+}
+# Window layout of the monitor section: header name, byte address
+WINDOW_WORDS = {
+    "HIST_CONSTELLATION": 0x8000, "HIST_CORRELATION": 0x9000, "HIST_SAMPLES": 0x9400,
+    "CLIP_LOG_STATUS": 0xC000, "CLIP_LOG_TIME": 0xC004, "CLIP_LOG_LENGTH": 0xC008,
+    "FADE_LOG_STATUS": 0xC100, "FADE_LOG_TIME": 0xC104, "FADE_LOG_LENGTH": 0xC108,
+    "HIST_CONSTELLATION_BINS": 1024, "HIST_CORRELATION_BINS": 256, "HIST_SWEEP_CYCLES": 1024,
+    "LOG_DEPTH": 64, "LOG_STATUS_FILL_SHIFT": 0, "LOG_STATUS_FILL_MASK": 0x7F,
+    "LOG_STATUS_OVERFLOW_SHIFT": 8, "LOG_STATUS_OVERFLOW_MASK": 0x100, "PILOT_BER_WINDOW": 4096,
+    "SNR_FRAC_BITS": 4,
 }
 
-UNMAPPED = [0x018, 0x01C, 0x034, 0x03C, 0x054, 0x07C, 0x0B4, 0x0FC, 0x200, 0x1000, 0x7FFC]
-RESERVED = [0x100, 0x120, 0x140, 0x180, 0x1C0, 0x1FC]
+UNMAPPED = [0x018, 0x01C, 0x038, 0x03C, 0x058, 0x07C, 0x0C0, 0x0FC, 0x200, 0x1000, 0x7FFC]
+RESERVED = [0x108, 0x10C, 0x120, 0x140, 0x180, 0x1C8, 0x1FC]
 
 
 def read_model(field_values):
     """Register words that the shadow fields give, from the field table."""
-    words = {name: 0 for name in ("CFG_MODE", "CFG_SKEW", "CFG_LOOP", "CFG_LOS", "CFG_LOS_FLOOR")}
+    words = {name: 0 for name in CFG_REGISTERS}
     for register, shift, width, name, lane in CFG_FIELDS:
         value = field_values[name][lane] if lane is not None else field_values[name]
         words[register] |= (value & ((1 << width) - 1)) << shift
@@ -182,7 +211,7 @@ async def access_types(dut):
     rng = random.Random(11)
     fields = {k: (list(v) if isinstance(v, list) else v) for k, v in CFG_DEFAULT.items()}
     for _ in range(120):
-        register = rng.choice(["CFG_MODE", "CFG_SKEW", "CFG_LOOP", "CFG_LOS", "CFG_LOS_FLOOR"])
+        register = rng.choice(list(CFG_REGISTERS))
         data = rng.getrandbits(32)
         strobe = rng.choice([0xF, 0xF, rng.getrandbits(4)])
         assert await apb.write(MAP[register][0], data, strobe) == 0
@@ -374,7 +403,21 @@ async def readouts(dut):
             "FRAME_ALIGN": values["quadrant_x"] | values["quadrant_y"] << 2 | values["pol_swap"] << 4,
             "PILOT_COUNTS": values["pilot_count"][0] | values["pilot_count"][1] << 16,
             "SIGNAL_AMPLITUDE": values["signal_amplitude"][0] | values["signal_amplitude"][1] << 16,
+            "SNR": values["snr"][0] | values["snr"][1] << 16,
+            "PILOT_BER": values["pilot_ber"][0] | values["pilot_ber"][1] << 16,
+            "TIME": values["timestamp"],
+            "JONES_STATUS": values["jones_valid"] | values["jones_count"] << 8,
         }
+
+        def signed16(value):
+            return (value - (1 << 12) if value >> 11 else value) & 0xFFFF
+
+        # jones[p][q][re/im] at list index 4p + 2q + part
+        for name, (p, q) in {"JONES_XX": (0, 0), "JONES_XY": (0, 1), "JONES_YX": (1, 0),
+                             "JONES_YY": (1, 1)}.items():
+            re = values["jones"][4 * p + 2 * q]
+            im = values["jones"][4 * p + 2 * q + 1]
+            expected[name] = signed16(re) | signed16(im) << 16
         for name, value in expected.items():
             data, error = await apb.read(MAP[name][0])
             assert (data, error) == (value, 0), f"{name}: {data:#x} against {value:#x}"
@@ -499,6 +542,9 @@ async def header_matches_rtl(dut):
         assert header[f"SCV_{name}_SHIFT"] == shift, f"header shift of {name}"
         assert header[f"SCV_{name}_MASK"] == ((1 << width) - 1) << shift, f"header mask of {name}"
 
+    for name, value in WINDOW_WORDS.items():
+        assert header[f"SCV_{name}"] == value, f"header window word {name}"
+
     # Each configuration field, written through the header's mask, lands in its struct field
     for register, shift, width, name, lane in CFG_FIELDS:
         key = (HEADER_FIELD_NAMES.get((register, name))
@@ -615,3 +661,67 @@ async def committed_set(dut):
     assert (error, waits) == (0, 1) and sum(pulses) == 1, "commit after preset_n refused"
     seen = await datapath_reset()
     assert seen[2] == CFG.unpack(CFG.pack(CFG_DEFAULT)), "commit after preset_n took stale values"
+
+
+@cocotb.test()
+async def monitor_requests(dut):
+    """Capture and clear pulses, the histogram source line, and their resets."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+    seen = {"jones_capture": [], "hist_clear": []}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            for name in seen:
+                seen[name].append((int(getattr(dut, name).value), int(dut.pready.value)))
+    watcher = cocotb.start_soon(watch())
+
+    for register, line in (("JONES_CONTROL", "jones_capture"), ("HIST_COMMAND", "hist_clear")):
+        # One pulse in the cycle after the first access cycle, for bit 0 with its strobe only
+        seen[line].clear()
+        await FallingEdge(dut.clk)
+        apb.setup(MAP[register][0], True, 0x1)
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+        seen[line].clear()
+        data, error, waits = await apb.finish()
+        assert (error, waits) == (0, 1)
+        # The pulse comes with pready, in the cycle after the first access cycle
+        assert [pulse for pulse, _ in seen[line]].count(1) == 1, f"{register}: pulses {seen[line]}"
+        assert (1, 1) in seen[line], f"{register}: pulse not with pready {seen[line]}"
+        seen[line].clear()
+        assert await apb.write(MAP[register][0], 0x1, strobe=0xE) == 0
+        assert await apb.write(MAP[register][0], 0xFFFFFFFE) == 0
+        assert (await apb.read(MAP[register][0])) == (0, 0), f"{register} does not read zero"
+        assert all(pulse == 0 for pulse, _ in seen[line]), f"{register}: pulse without its bit or strobe"
+
+    # The histogram source follows HIST_CONTROL.POL and returns to X with preset_n
+    assert int(dut.hist_pol.value) == 0
+    assert await apb.write(MAP["HIST_CONTROL"][0], 0xFFFFFFFF, strobe=0xE) == 0
+    assert int(dut.hist_pol.value) == 0, "HIST_CONTROL taken without its strobe"
+    assert await apb.write(MAP["HIST_CONTROL"][0], 0xFFFFFFFF) == 0
+    assert int(dut.hist_pol.value) == 1
+    assert (await apb.read(MAP["HIST_CONTROL"][0])) == (1, 0)
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 0
+    await cycles(dut, 2)
+    assert int(dut.hist_pol.value) == 0 and int(dut.jones_capture.value) == 0 and int(dut.hist_clear.value) == 0
+    dut.preset_n.value = 1
+
+    # A capture in the first cycle after preset_n, and requests while rst_n is low still pulse
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 0
+    await cycles(dut, 2)
+    apb.setup(MAP["JONES_CONTROL"][0], True, 0x1)
+    await FallingEdge(dut.clk)
+    dut.preset_n.value = 1
+    seen["jones_capture"].clear()
+    _, error, waits = await apb.finish()
+    assert (error, waits) == (0, 1) and (1, 1) in seen["jones_capture"], "capture after preset_n"
+    dut.rst_n.value = 0
+    seen["hist_clear"].clear()
+    assert await apb.write(MAP["HIST_COMMAND"][0], 1) == 0
+    assert [pulse for pulse, _ in seen["hist_clear"]].count(1) == 1, "clear request while rst_n is low"
+    dut.rst_n.value = 1
+    watcher.cancel()
