@@ -112,10 +112,11 @@ leading one, ``(v << (15 - p)) >> 9`` modulo 64, and ``L(v) = 64p + T[m]`` with
 
 where 768 removes the six fraction bits of the amplitude and 49321 is ``160 log10(2) / 64`` in units
 of 2^-16. The readout is 0 while ``A`` is 0 (after ``rst_n`` and until the first noise window) and
-32767 when ``A`` is nonzero and ``V`` is 0. Truncating the mantissa to six bits makes the readout up
-to about 0.15 dB off its inputs. For example, ``A`` = 11,430 and ``V`` = 401 (the example of the
-noise section) give ``L(A)`` = 862, ``L(V)`` = 553, ``D`` = 403 and a readout of 303, which is
-18.94 dB against the exact 19.01 dB. Software reads the word as signed and divides by 16. The pipeline is five cycles long and runs continuously from the registered
+32767 when ``A`` is nonzero and ``V`` is 0. The six-bit mantissas and the table put the readout
+between 0.22 dB below and 0.15 dB above the exact ratio of its inputs. For example, ``A`` = 11,430
+and ``V`` = 401 (the example of the noise section) give ``L(A)`` = 862, ``L(V)`` = 553, ``D`` = 403
+and a readout of 303, which is 18.94 dB against the exact 19.01 dB. Software reads the word as
+signed and divides by 16. The pipeline is five cycles long and runs continuously from the registered
 ``A`` and ``V``, so the readout settles five cycles after each noise window.
 
 Pilot error window
@@ -167,7 +168,9 @@ histograms in cycle ``t + 6``.
        sample with its own decision, 4 LSB per bin
 
 Each bin is a 32-bit count that saturates at 2^32 - 1, in a ``scv_ram_1r1w`` of 1,024 × 32 and one of
-256 × 32. ``hist_samples`` counts the samples taken since the last clear and saturates in the same
+256 × 32. The RMW needs a read and a write in every cycle, so both are two-port RAMs. In synthesis
+the wrapper tiles them onto 16 and 4 of the platform's 64-word register files, selected by the upper
+address bits, which costs half of each file's width because a count is 32 bits. ``hist_samples`` counts the samples taken since the last clear and saturates in the same
 way. At full rate one sample is taken per valid block, so a bin saturates after 9 s at the earliest.
 
 An update is a read-modify-write over two cycles. In the cycle in which a sample arrives, its bin is
@@ -313,7 +316,7 @@ bound. The noise test compares against ``noise_model.py`` and the other tests ag
        count and valid bit. A capture while ``rst_n`` is low, ``rst_n`` clearing the snapshot, and a
        capture in the first cycle after ``rst_n``
    * - ``snr_and_pilot_ber``
-     - SNR bit-exact against the model for noise windows at σ of 0, 6, 20 and 45 LSB, within 0.15 dB
+     - SNR bit-exact against the model for noise windows at σ of 0, 6, 20 and 45 LSB, within 0.22 dB
        of its inputs, within 0.6 dB of the true SNR for σ up to 20, and 32767 without noise.
        9,000 cycles of random pilot and error counts with the window readout against the model
        every cycle

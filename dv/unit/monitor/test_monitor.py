@@ -400,7 +400,7 @@ async def snr_and_pilot_ber(dut):
                 assert got == 0x7FFF, "SNR without noise"
             else:
                 estimate = 10 * np.log10((amplitude_word / 64) ** 2 / noise)
-                assert abs(signed16(got) / 16 - estimate) < 0.15, "SNR word far from its inputs"
+                assert -0.22 <= signed16(got) / 16 - estimate <= 0.15, "SNR word far from its inputs"
                 if sigma <= 20:
                     true_snr = 10 * np.log10(amplitude ** 2 / sigma ** 2)
                     assert abs(signed16(got) / 16 - true_snr) < 0.6, f"SNR far from the true {true_snr:.2f} dB"
