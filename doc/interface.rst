@@ -536,12 +536,12 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
      - 3:0
      - ``WINDOW``
      - 4
-     - Window of the slip-rate interrupt (``slip_rate_window``)
+     - Slip-rate window of 2^``WINDOW`` frames (``slip_rate_window``)
    * - ``CFG_SLIP_RATE``
      - 15:8
      - ``LIMIT``
      - 8
-     - Slip count within the window that raises ``SLIP_RATE`` (``slip_rate_limit``)
+     - Slips within one window that raise ``SLIP_RATE``, 0 disables it (``slip_rate_limit``)
 
 The meaning of the loop fields and of the slip-rate fields is given in the section of the unit that
 uses them (the supervisor for ``CFG_SLIP_RATE``).

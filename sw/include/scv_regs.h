@@ -133,6 +133,7 @@
 #define SCV_CFG_LOS_FLOOR_FLOOR_SHIFT 0
 #define SCV_CFG_LOS_FLOOR_FLOOR_MASK 0x000001ffu
 
+/* Slip-rate interrupt: windows of 2^WINDOW frames, LIMIT slips in one raise it, 0 disables */
 #define SCV_CFG_SLIP_RATE 0x0034u
 #define SCV_CFG_SLIP_RATE_RESET 0x00000804u
 #define SCV_CFG_SLIP_RATE_WINDOW_SHIFT 0
