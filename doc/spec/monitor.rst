@@ -335,6 +335,32 @@ bound. The noise test compares against ``noise_model.py`` and the other tests ag
        both logs drained in order, empty reads refused, and ``rst_n`` with a read in the first
        cycle after it
 
+The same target runs ``dv/unit/monitor/test_monitor_apb.py`` on the register block and the monitor
+joined by ``scv_reg_if`` (``scv_monitor_apb_tb``), with both checkers bound, so that the window is
+seen as software sees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``window_through_apb``
+     - A bin read in the first cycle after ``rst_n`` ends with ``pslverr``, ``DATAPATH_READY`` and
+       the window closed for exactly the accesses whose first access cycle comes before cycle
+       1,024 of the sweep, twelve reads of the constellation bin, the correlation bin and
+       ``HIST_SAMPLES`` under an update in every cycle, each equal to the count of the samples
+       that arrived before its request cycle, a requested clear with histogram reads refused to
+       the last cycle of its sweep and log reads served, a bin read in the first cycle after
+       ``preset_n`` alone that keeps the datapath's count, and ``rst_n`` alone in mid-traffic with
+       ``TIME`` read in the first cycle after it
+   * - ``jones_through_apb``
+     - Five captures while the taps change in every cycle, each snapshot equal to the taps of the
+       cycle after the write's first access cycle in all four registers, and the count
+   * - ``logs_through_apb``
+     - 66 clip bursts and a fade of 100 cycles, ``LOG_OVERFLOW`` on ``irq``, the log status, the
+       64 oldest entries with their times in order, an empty read refused, the fade entry, and
+       both clears
+
 The checker ``scv_monitor_checker`` asserts the one-cycle window answer, that no answer comes
 without a request, that ready stays high and is low after a reset cycle, the event merge including
 dropped log entries, that no sample is taken during a sweep or a histogram read, the fill bound of
@@ -342,5 +368,7 @@ both logs, no pop from an empty log, the sticky overflow bit, and that the Jones
 only on a capture. ``scv_ram_checker`` asserts that every RAM access stays below the wrapper's
 ``DEPTH``.
 
-Result of the last run: 6 passed, 0 failed. Not run: the full-size build (65 lanes), which only
-changes the frame-start OR, and the window through the register block at the top level.
+Result of the last run: 6 and 3 passed, 0 failed. Line coverage of ``rtl/monitor`` in the first
+run is 98.7% (467 of 473) and branch coverage 96.2%. Not run: the full-size build (65 lanes), which
+only changes the frame-start OR, and the window through the top level. ``histogram_counts`` was
+also run once with the RAM wrappers mapped onto the simulation models of the macros, and passed.
