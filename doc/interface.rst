@@ -775,8 +775,9 @@ Requests that meet
    * - ``HIST_COMMAND.CLEAR`` and a sample in the same cycle
      - The sample is not counted
    * - ``HIST_CONTROL.POL`` written while samples arrive
-     - Samples from the cycle after the write on are taken from the new polarization. Nothing is
-       cleared, so software clears after changing it.
+     - Samples that reach the histograms from the third cycle after the first access cycle of the
+       write on are taken from the new polarization. Nothing is cleared, so software clears after
+       changing it.
    * - ``rst_n`` during a clear sweep
      - The sweep starts again after the release
    * - ``JONES_CONTROL.CAPTURE`` in the cycle of a tap update
