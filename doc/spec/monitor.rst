@@ -356,6 +356,10 @@ seen as software sees it.
    * - ``jones_through_apb``
      - Five captures while the taps change in every cycle, each snapshot equal to the taps of the
        cycle after the write's first access cycle in all four registers, and the count
+   * - ``polarization_switch_through_apb``
+     - Different symbols on X and Y, ``HIST_CONTROL.POL`` written under traffic, the X bin holding
+       exactly the samples up to the second cycle after the write's first access cycle and the Y
+       bin the rest
    * - ``logs_through_apb``
      - 66 clip bursts and a fade of 100 cycles, ``LOG_OVERFLOW`` on ``irq``, the log status, the
        64 oldest entries with their times in order, an empty read refused, the fade entry, and
@@ -368,7 +372,7 @@ both logs, no pop from an empty log, the sticky overflow bit, and that the Jones
 only on a capture. ``scv_ram_checker`` asserts that every RAM access stays below the wrapper's
 ``DEPTH``.
 
-Result of the last run: 6 and 3 passed, 0 failed. Line coverage of ``rtl/monitor`` in the first
+Result of the last run: 6 and 4 passed, 0 failed. Line coverage of ``rtl/monitor`` in the first
 run is 98.7% (467 of 473) and branch coverage 96.2%. Not run: the full-size build (65 lanes), which
 only changes the frame-start OR, and the window through the top level. ``histogram_counts`` was
 also run once with the RAM wrappers mapped onto the simulation models of the macros, and passed.

@@ -16,7 +16,7 @@ LANES = 9
 SYM_W = 10
 STATUS, TIME, IRQ_STATUS, IRQ_ENABLE = 0x00C, 0x0BC, 0x010, 0x014
 JONES_CONTROL, JONES_STATUS, JONES = 0x100, 0x104, (0x110, 0x114, 0x118, 0x11C)
-HIST_COMMAND = 0x1C0
+HIST_COMMAND, HIST_CONTROL = 0x1C0, 0x1C4
 CONST, CORR, HIST_SAMPLES = 0x8000, 0x9000, 0x9400
 CLIP_STATUS, CLIP_TIME, CLIP_LENGTH = 0xC000, 0xC004, 0xC008
 FADE_TIME, FADE_LENGTH = 0xC104, 0xC108
@@ -74,14 +74,19 @@ async def start(dut):
     start_clock(dut)
     await cycles(dut, 4)
     dut.preset_n.value = 1
+    dut.frame_data.value = pack_symbols([SYMBOL, SYMBOL])
+    return bench
+
+
+def pack_symbols(symbols):
+    """One symbol per polarization in every lane."""
     data = 0
-    for pol in range(2):
+    for pol, (re, im) in enumerate(symbols):
         for lane in range(LANES):
             base = ((pol * LANES + lane) * 2) * SYM_W
-            data |= (SYMBOL[0] & 0x3FF) << base
-            data |= (SYMBOL[1] & 0x3FF) << (base + SYM_W)
-    dut.frame_data.value = data
-    return bench
+            data |= (re & 0x3FF) << base
+            data |= (im & 0x3FF) << (base + SYM_W)
+    return data
 
 
 def tap_stimulus(bench):
@@ -232,3 +237,33 @@ async def logs_through_apb(dut):
     assert (await bench.access(IRQ_STATUS, True, LOG_OVERFLOW | CLIP))[1] == (0, 0)
     await cycles(dut, 2)
     assert int(dut.irq.value) == 0
+
+
+@cocotb.test()
+async def polarization_switch_through_apb(dut):
+    """HIST_CONTROL.POL moves the samples to the other polarization from the third cycle after the
+    first access cycle of its write."""
+    watchdog(dut, 20000)
+    bench = await start(dut)
+    other = (-100, 60)
+    dut.frame_data.value = pack_symbols([SYMBOL, other])
+    dut.frame_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.released()
+    x_bin = CONST + 4 * bins(SYMBOL[0], SYMBOL[1], 0, False)[0]
+    y_bin = CONST + 4 * bins(other[0], other[1], 0, False)[0]
+    assert x_bin != y_bin
+    while bench.now() < SWEEP_CYCLES:
+        await FallingEdge(dut.clk)
+
+    switch_first, result = await bench.access(HIST_CONTROL, True, 1)
+    assert result == (0, 0)
+    switch = switch_first + 3
+    await cycles(dut, 20)
+    x_first, (x_count, error) = await bench.access(x_bin)
+    assert error == 0 and x_count == switch - SWEEP_CYCLES, f"X bin {x_count}, switch at cycle {switch}"
+    y_first, (y_count, error) = await bench.access(y_bin)
+    # The X read held back one Y sample
+    assert error == 0 and y_count == y_first + 1 - switch - 1, f"Y bin {y_count}"
+    dut.frame_valid.value = 0
