@@ -648,13 +648,14 @@ answering register accesses, which show the datapath's reset values. A commit wr
 ``rst_n`` is low completes with ``pslverr`` and is ignored. A window access during ``rst_n``
 completes with ``pslverr`` and never reaches the datapath.
 
-``preset_n`` returns the shadow registers, the committed set, ``IRQ_ENABLE`` and ``IRQ_STATUS`` to
-their reset values, drops ``irq``, and ends any access in progress without ``pready``. It never
+``preset_n`` returns the shadow registers, the committed set, ``IRQ_ENABLE``, ``IRQ_STATUS`` and
+``HIST_CONTROL`` to their reset values, drops ``irq``, and ends any access in progress without ``pready``. It never
 changes the running mode, because the active and pending configurations live in the datapath. Note
 that the next ``rst_n`` then starts the datapath in the default configuration.
 
 An access whose first access cycle is the first cycle after either reset works. After ``preset_n``
-it is a normal register access with one wait state, and a commit there commits the reset shadow.
+it is a normal register access with one wait state, a commit there commits the reset shadow, and a
+window access is served, because the datapath and its histograms, logs and snapshot are untouched.
 After ``rst_n`` a register access is normal, a commit is accepted and applies at once, and a window
 access completes with ``pslverr``, because the datapath is ready only once the histogram clear sweep
 is done (see Datapath window).
