@@ -161,4 +161,5 @@ the register header.
 Result of the last run: 10 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
 (setup then access, access held until ``pready``, ``pready`` only in an access and for one cycle,
 ``pslverr`` only with ``pready``, nothing while ``preset_n`` is low), the one-cycle window request,
-that a cause always lands in the status, and that ``irq`` follows the enabled status.
+that a cause always lands in the status, that ``irq`` follows the enabled status, and that the
+capture and clear requests are one-cycle pulses that follow a write and stay low in reset.

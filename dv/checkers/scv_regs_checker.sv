@@ -16,7 +16,9 @@ module scv_regs_checker
     input logic [IRQ_W-1:0] irq_enable,
     input logic [IRQ_W-1:0] event_pulse,
     input logic window_req,
-    input logic commit
+    input logic commit,
+    input logic hist_clear,
+    input logic jones_capture
 );
 
   default clocking cb @(posedge clk);
@@ -48,6 +50,19 @@ module scv_regs_checker
 
   nothing_in_reset :
   assert property (!preset_n |=> !pready && !window_req && !commit);
+
+  // Monitor requests are one-cycle pulses, each from one write
+  requests_one_cycle :
+  assert property (disable iff (!preset_n) (hist_clear |=> !hist_clear)
+      and (jones_capture |=> !jones_capture));
+
+  requests_need_write :
+  assert property (disable iff (!preset_n) hist_clear || jones_capture |-> $past(
+      psel && penable && pwrite
+  ));
+
+  no_request_in_reset :
+  assert property (!preset_n |=> !hist_clear && !jones_capture);
 
   window_request_one_cycle :
   assert property (disable iff (!preset_n) window_req |=> !window_req);
