@@ -584,7 +584,8 @@ uses them (the supervisor for ``CFG_SLIP_RATE``).
      - A clip or fade log entry is dropped because its log is full, once per dropped entry
    * - 10
      - ``SLIP_RATE``
-     - Reserved, raised by the slip-rate check of the next release
+     - The slips confirmed in the current slip-rate window reach ``CFG_SLIP_RATE.LIMIT``, once per
+       window
 
 The register header ``sw/include/scv_regs.h`` gives every offset, field shift, mask and reset value
 of these tables. A unit test reads it and checks it against the RTL.
