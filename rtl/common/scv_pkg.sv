@@ -44,6 +44,18 @@ package scv_pkg;
   localparam int PILOTS = 126;
   localparam int PAYLOAD_LEN = 3906;
 
+  // Frame unit delay line. A slip window opened at pilot 123 waits for the next training word, and
+  // the pilot chain runs 11 cycles behind the unit's input.
+  localparam int FRAME_SLIP_WINDOW = 4;
+  localparam int FRAME_CHAIN_STAGE = 11;
+  localparam int FRAME_DECIDE_SPAN = FRAME_LEN + TRAIN_LEN - 1
+      - (TRAIN_LEN + PILOT_SPACING * (PILOTS - FRAME_SLIP_WINDOW + 1) + 1);
+
+  // Delay line length in valid blocks for a symbol in any lane
+  function automatic int frame_delay_blocks(input int lanes);
+    return (lanes - 1 + FRAME_DECIDE_SPAN) / lanes + FRAME_CHAIN_STAGE;
+  endfunction
+
   // Fixed unit latencies in cycles, input valid to output valid at full rate
   localparam int INGEST_LAT = 6;
   localparam int RATE_LAT = 12;
@@ -197,6 +209,12 @@ package scv_pkg;
     logic [1:0] quadrant_x;
     logic [1:0] quadrant_y;
     logic pol_swap;
+    logic [POLS-1:0][15:0] snr;
+    logic [POLS-1:0][15:0] pilot_ber;
+    logic [31:0] timestamp;
+    logic jones_valid;
+    logic [7:0] jones_count;
+    logic [POLS-1:0][POLS-1:0][IQ-1:0][JONES_W-1:0] jones;
   } scv_status_t;
 
   // Quadrant labels: Gray b1 b0, b1 set for a negative I, b0 for a negative Q
