@@ -558,9 +558,10 @@ known issue of the model or of the target: the budget of the specification gives
 0.25 dB at N = 8, and the rest of the model's gap (equalizer adaptation in the scored frames, the
 frequency and timing loops) has not been taken apart yet.
 
-``make test-top`` on the reduced build gives 6 model self-tests passed and 8 of 8 tests passed in
-``test_top``. The cold start of ``link_static`` reaches the first ``frame_start`` 7,360 cycles after
-the ``rst_n`` release on the reduced build, which has no cycle target.
+``make test-top`` on the reduced build gives 7 model self-tests passed, 8 of 8 tests passed in
+``test_top`` and 9 of 12 in ``test_top_acquisition``. The cold start of ``link_static`` reaches the
+first ``frame_start`` 8,384 cycles after the ``rst_n`` release on the reduced build with the FFT
+search in the sequence (7,360 without it), within the 262,144 cycles of that build.
 
 ``make test-top-full`` runs ``link_static`` on the full-size build and passes. The first
 ``frame_start`` comes 2,405 cycles after the ``rst_n`` release, against the cold-start budget of
@@ -696,11 +697,13 @@ is covered by the frame unit's own testbench only.
 Acquisition and fades
 ~~~~~~~~~~~~~~~~~~~~~
 
-On the reduced build the CI module ``test_top_acquisition`` gives 9 of 12 passed. The three that fail
-are listed in ``dv/known_failures.txt`` and the module takes about 2.5 minutes of simulation. The
-top-level CI set (``test_top`` and ``test_top_acquisition``) then covers 90.9% of the lines and 92.8%
-of the branches of ``rtl/``, against 89.6% and 90.0% for ``test_top`` alone, mostly in the supervisor
-(82.1% of lines, from 72.3%).
+On the reduced build, with warm reacquisition and the FFT search in the design, the CI module
+``test_top_acquisition`` gives 9 of 12 passed. The three that fail are listed in
+``dv/known_failures.txt``. The module takes about 2.5 minutes of simulation, and ``make test-top``
+with both CI modules took 9.5 minutes including the compile on a loaded machine. Before warm
+reacquisition landed, the top-level CI set (``test_top`` and ``test_top_acquisition``) covered 90.9%
+of the lines and 92.8% of the branches of ``rtl/``, against 89.6% and 90.0% for ``test_top`` alone,
+mostly in the supervisor (82.1% of lines, from 72.3%).
 
 .. list-table::
    :header-rows: 1
@@ -710,40 +713,44 @@ of the branches of ``rtl/``, against 89.6% and 90.0% for ``test_top`` alone, mos
      - Bound
      - Outcome
    * - ``cold_start_*``
-     - 3,712 to 4,224
+     - 5,248 to 5,760
      - 262,144
      - pass
    * - ``fade_doppler_polarization``
-     - 4,147
+     - 1,587
      - 32,768
-     - pass
+     - pass, warm reacquisition
    * - ``clipped_burst_on_return``
-     - 3,115
+     - 1,579
      - 32,768
-     - pass
+     - pass, warm reacquisition
    * - ``short_fade_new_polarization``
-     - 3,687
+     - 2,663
      - 32,768
-     - fail: no ``fade_detect`` as predicted, but ``LOCK_LOST`` and a cold start, and 76 bit errors
-       of Y in intervals 1 to 5 of the frame after the fade leave unerased (none rotated, swapped or
-       slipped by the 60% rule)
+     - fail: no ``fade_detect`` as predicted, ``LOCK_LOST`` and a warm attempt, but 36 and 21 bit
+       errors in intervals 1 to 3 of the frame after the fade leave unerased (none rotated, swapped
+       or slipped by the 60% rule)
    * - ``symmetric_false_lock``
-     - 6,772
+     - 5,747
      - 262,144
-     - fail: interval 0 of the frame whose training word carries the step leaves rotated by three
-       quadrants on X and swapped on Y (30 and 47 bit errors unerased)
+     - fail: 19 bit errors of X in interval 0 of the frame whose training word carries the step leave
+       unerased, no ``RESEED``
    * - ``symmetric_false_lock_mid_frame``
-     - 8,569
+     - 7,033
      - 262,144
-     - fail: 34 and 23 bit errors in intervals 60 and 62 leave unerased
+     - fail: 42 bit errors of X in intervals 63 and 66 leave unerased, no ``RESEED``
    * - ``clipped_burst_before_dip``
-     - 101
+     - 102
      - 262,144
-     - pass, 17 clipped symbols, all erased, no ``fade_detect``
+     - pass, 9 clipped symbols, all erased, no ``fade_detect``
    * - ``doppler_ramp_in_lock``, ``singular_start``
-     - 3,201 (cold start)
+     - 5,248 and 4,736 (cold start)
      - 262,144
      - pass
+
+Before warm reacquisition and the FFT search landed, the same module also gave 9 of 12, with cold
+starts of 3,201 to 4,224 cycles and returns after a fade of 3,115 to 4,147 cycles (each a cold start),
+and the false lock at the training word then left interval 0 rotated on X and swapped on Y.
 
 ``make test-top-gradual`` fails. Lock holds down to about 7 dB, where single intervals leave rotated by
 a quarter turn without an erasure (two on each polarization). ``fade_detect`` rises once, within the
