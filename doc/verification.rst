@@ -752,11 +752,12 @@ Before warm reacquisition and the FFT search landed, the same module also gave 9
 starts of 3,201 to 4,224 cycles and returns after a fade of 3,115 to 4,147 cycles (each a cold start),
 and the false lock at the training word then left interval 0 rotated on X and swapped on Y.
 
-``make test-top-gradual`` fails. Lock holds down to about 7 dB, where single intervals leave rotated by
-a quarter turn without an erasure (two on each polarization). ``fade_detect`` rises once, within the
-range of the loss-of-signal model, whose reference follows a fade this slow for as long as the lock
-holds and declares it only once the lock is lost. Valid frames resume 6,323 cycles after the return,
-within the 32,768 of the reduced build.
+``make test-top-gradual`` fails. Lock holds down to about 6 dB, where one interval of Y leaves
+rotated by three quarter turns without an erasure (before warm reacquisition landed, two on each
+polarization near 7 dB). ``fade_detect`` rises once, within the range of the loss-of-signal model,
+whose reference follows a fade this slow for as long as the lock holds and declares it only once the
+lock is lost. The return is a warm attempt with one re-seed and no cold start, and valid frames resume
+2,227 cycles after it, within the 32,768 of the reduced build (6,323 cycles with a cold start before).
 
 ``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
 build, before the RAM macro models were merged (the reduced build gave the same results before and
