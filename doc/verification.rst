@@ -826,11 +826,12 @@ the first valid frame on both polarizations otherwise.
 Polarization tracking
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make test-top-tracking`` on the reduced build gives a penalty of 0.11 dB under SOP rotation at
-0.5 Mrad/s with 3 dB PDL, against the 0.5 dB allowed. The static channel needs 10.16 dB and the
-rotating one 10.28 dB for BER 1e-3. Each point holds about 2.3e5 bits, over which the polarization
-turns by 1.8 to 1.9 rad on the Poincaré sphere. No point had a violation or a rotated, swapped or
-slipped symbol. The full-size run (``make test-top-tracking-full``) was not made.
+``make test-top-tracking`` on the reduced build gives a penalty of 0.13 dB under SOP rotation at
+0.5 Mrad/s with 3 dB PDL, against the 0.5 dB allowed (0.11 dB before warm reacquisition and the FFT
+search landed). The static channel needs 10.16 dB and the rotating one 10.28 dB for BER 1e-3. Each
+point holds about 2.3e5 bits, over which the polarization turns by 2.0 to 2.2 rad on the Poincaré
+sphere. No point had a violation or a rotated, swapped or slipped symbol. The full-size run
+(``make test-top-tracking-full``) was not made.
 
 .. list-table::
    :header-rows: 1
@@ -839,17 +840,17 @@ slipped symbol. The full-size run (``make test-top-tracking-full``) was not made
      - BER, static
      - BER, rotating
    * - 9.5
-     - 2.2e-3
-     - 2.6e-3
+     - 2.3e-3
+     - 2.7e-3
    * - 10.0
-     - 1.3e-3
-     - 1.5e-3
+     - 1.2e-3
+     - 1.6e-3
    * - 10.5
-     - 6.6e-4
+     - 6.5e-4
      - 7.4e-4
    * - 11.0
-     - 4.0e-4
-     - 4.4e-4
+     - 4.2e-4
+     - 4.3e-4
    * - 11.5
-     - 1.3e-4
-     - 1.9e-4
+     - 1.6e-4
+     - 1.8e-4
