@@ -760,10 +760,10 @@ lock is lost. The return is a warm attempt with one re-seed and no cold start, a
 2,227 cycles after it, within the 32,768 of the reduced build (6,323 cycles with a cold start before).
 
 ``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
-build, before the RAM macro models were merged (the reduced build gave the same results before and
-after that merge). Every cold start and every return stayed within its target. Cycles are counted from the
-``rst_n`` release to the first ``frame_start`` for a cold start, and from the return of the signal to
-the first valid frame on both polarizations otherwise.
+build with warm reacquisition and the FFT search, and gave 10 of 12 passed. Every cold start and
+every return stayed within its target. Cycles are counted from the ``rst_n`` release to the first
+``frame_start`` for a cold start, and from the return of the signal to the first valid frame on both
+polarizations otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -773,29 +773,29 @@ the first valid frame on both polarizations otherwise.
      - Target
      - Outcome on the full build
    * - ``cold_start_lower_edge`` (-2.5 GHz)
-     - 1,189
+     - 2,533
      - 32,768
      - pass
    * - ``cold_start_upper_edge`` (+2.5 GHz)
-     - 1,253
+     - 2,597
      - 32,768
      - pass
    * - ``cold_start_fft_bin_edge`` (1.005 GHz)
-     - 742
+     - 2,725
      - 32,768
      - pass
    * - ``cold_start_zero_offset``
-     - 806
+     - 2,661
      - 32,768
      - pass
    * - ``fade_doppler_polarization``
-     - 1,240
+     - 729
      - 4,096
-     - pass, one ``fade_detect`` as predicted
+     - pass, one ``fade_detect`` as predicted, warm reacquisition
    * - ``clipped_burst_on_return``
-     - 1,104
+     - 465
      - 4,096
-     - pass, one ``fade_detect`` as predicted
+     - pass, one ``fade_detect`` as predicted, warm reacquisition
    * - ``short_fade_new_polarization``
      - 12 (frames never stopped)
      - 4,096
@@ -803,25 +803,29 @@ the first valid frame on both polarizations otherwise.
    * - ``symmetric_false_lock``
      - 24
      - 32,768
-     - fail: interval 1 of the first frame after the step leaves swapped on X, intervals 1, 3 and 7
-       rotated or swapped on Y, 77 and 118 bit errors unerased
+     - pass
    * - ``symmetric_false_lock_mid_frame``
-     - 2,170
+     - 1,210
      - 32,768
-     - pass, ``RESEED`` and ``LOCK_LOST`` raised
+     - fail: 19 bit errors of Y in intervals 60 and 64 leave unerased, no ``RESEED``
    * - ``clipped_burst_before_dip``
      - 10
      - 32,768
-     - fail: 129 clipped symbols all erased, but the lock was lost and 43 bit errors in intervals 6
-       and 7 of Y, at the start of the dip, left unerased
+     - fail: the 126 clipped symbols are all erased, but one wrong symbol of X in the last interval
+       before the burst leaves unerased, and the lock is lost
    * - ``doppler_ramp_in_lock``
-     - (lock held)
-     -
-     - pass
+     - 2,725 (cold start)
+     - 32,768
+     - pass, lock held
    * - ``singular_start``
-     - 870
+     - 2,533
      - 32,768
      - pass
+
+Before warm reacquisition and the FFT search landed, the full build gave cold starts of 742 to 1,253
+cycles and returns of 1,104 and 1,240 cycles (each a cold start). The false lock at the training word
+then failed with rotated and swapped intervals, the mid-frame one passed, and the burst before the dip
+lost the lock with 43 bit errors of Y at the start of the dip left unerased.
 
 Polarization tracking
 ~~~~~~~~~~~~~~~~~~~~~
