@@ -25,8 +25,12 @@ control     scv_ctrl_if.pol_demux          Configuration and loop control, ``cma
 ``LANES`` is 65 in the full build and 9 in the reduced build. ``GRAD_LANES`` (G) is the number of
 gradient lanes per cycle. It defaults to 8 when ``LANES`` is 33 or more and to 2 otherwise, because
 4G lanes must fit in one block for the /4 cadence. The ``phase`` and ``decision`` fields of ``out``
-are driven to zero. ``control.eq_singular`` and ``control.eq_false_lock`` are driven low because
-the singularity and false-lock detectors are not built in this release.
+are driven to zero.
+
+From ``control`` the unit reads ``cfg``, ``ctrl``, ``frame_locked``, ``pilot_event`` and
+``pilot_error``, and it drives ``cma_converged``, ``eq_singular``, ``eq_false_lock`` and
+``eq_center_tap``. ``eq_center_tap[p][q]`` is the short center tap w_pq[4] (p the output, q the input
+polarization, 12 bits per part), so the readout shows all four taps of one cycle together.
 
 Formats
 -------
@@ -133,16 +137,18 @@ pairing is exact for a return latency of up to 45 cycles from our output to the 
 Update
 ------
 
-A free-running 3-bit period counter starts at 0 after reset or seeding. At the end of each cycle in
-which it is 7, the accumulated sums A (including that cycle's terms) are dumped and the
+A free-running 3-bit period counter starts at 0 after reset, seeding or a warm start. At the end of
+each cycle in which it is 7, the accumulated sums A (including that cycle's terms) are dumped and the
 accumulators restart. With s equal to ``cfg.cma_step`` (CMA) or ``cfg.dd_step`` (DD), sampled with
 ``ctrl.eq_dd`` in that cycle, the long taps become
 
    w_long = sat18( w_long + floor((A + 2^(s-1)) / 2^s) )    (A itself for s = 0)
 
-two cycles after the dump, if ``ctrl.eq_run`` was high and ``ctrl.hold`` low in the dump cycle. In
-CMA the Y row is replaced in the same cycle by the time-reversed conjugate orthogonal complement of
-the new X row, with each component saturated:
+two cycles after the dump, if ``ctrl.eq_run`` was high and ``ctrl.hold`` low in the dump cycle and
+``ctrl.hold`` is still low in the cycle that writes the taps. The long taps therefore never change at
+the end of a cycle in which ``ctrl.hold`` is high, even for an update that was on its way when the hold
+came. In CMA the Y row is replaced in the same cycle by the time-reversed conjugate orthogonal
+complement of the new X row, with each component saturated:
 
    w_yx[i] = -conj(w_xy[8 - i]),   w_yy[i] = conj(w_xx[8 - i])
 
@@ -165,47 +171,157 @@ Control
 Signal                            Effect
 ================================= ==============================================================
 ``ctrl.eq_run``                   Enables adaptation; low skips every update
-``ctrl.hold``                     Freezes the taps (updates are skipped), the filter runs
+``ctrl.hold``                     Freezes the long taps and clears the detector windows; the
+                                  filter runs
 ``ctrl.eq_dd``                    Selects DD (high) or CMA (low) for gradients and step
 ``ctrl.cold_start``,              While high, the long taps are loaded with start matrix
-``ctrl.eq_reseed``                ``ctrl.eq_seed`` in the center taps and zero elsewhere; the
-                                  period counter, accumulators, convergence count and every
-                                  gradient term in flight are cleared
+``ctrl.eq_reseed``                ``ctrl.eq_seed`` in the center taps and zero elsewhere
+``ctrl.warm_start``               The long taps are loaded from the saved copy
+``ctrl.snapshot``                 The snapshot register takes the long taps of this cycle
+``ctrl.promote``                  The saved copy takes the snapshot register
 ``cfg.rate``                      F for the gradient lanes; a change must come with a cold start
 ``cfg.cma_step``, ``cfg.dd_step`` Update shift s
 ================================= ==============================================================
 
-The four start matrices form a regular tetrahedron on the Poincaré sphere, so that no two of them
-are orthogonal and successive re-seeds start from clearly different polarization states. Each
-satisfies the CMA constraint. The X row (xx, xy) in long units is:
+Seeding (``cold_start`` or ``eq_reseed``) and ``warm_start`` both restart the short-term state: the
+period counter, the gradient and statistics accumulators, every gradient term in flight, the
+convergence count, the detector windows and counts, and both detector flags. They differ only in
+where the long taps come from. If ``warm_start`` meets a seeding pulse, the seed wins.
 
-===== ================= ========================
-Seed  xx                xy
-===== ================= ========================
-0     32768             0
-1     18919             26755
-2     18919             -13377 + j23171
-3     18919             -13377 - j23171
-===== ================= ========================
+Saved taps
+----------
 
-The Y row is (-conj(xy), conj(xx)). Reset loads seed 0.
+The unit keeps two copies of the 36 long taps next to the live ones. ``ctrl.snapshot`` copies the
+long taps shown in its cycle into the snapshot register, so an update written at the end of that
+cycle is not in the snapshot. ``ctrl.promote`` copies the snapshot register into the saved copy. When
+both pulse in one cycle, the saved copy takes the older snapshot and the snapshot register the new
+taps. ``ctrl.warm_start`` loads the live long taps from the saved copy, and the short taps and
+coefficient sums follow one and two cycles later, as after any update. ``cold_start`` and
+``eq_reseed`` leave both copies alone. Only ``rst_n`` clears them, to start matrix 0. ``saved_age``
+is not used here, because taps do not drift with time the way a frequency does.
+
+Start matrices
+--------------
+
+The list holds 16 start matrices, indexed by the 4-bit ``ctrl.eq_seed``. Every one satisfies the CMA
+constraint, so its Y row is (-conj(xy), conj(xx)) of its X row and the matrix is unitary up to
+rounding. The X row picks an input polarization state, which we place on the Poincaré sphere by its
+Stokes vector. Because the Y output takes the orthogonal state, a start matrix and its
+polarization-swapped twin are the same start for CMA, so what matters is the axis through each point
+rather than the point. The list is built as follows:
+
+- Entries 0 to 3 are the regular tetrahedron of the first release (0 at the pole s1 = 1, 1 to 3 at
+  s1 = -1/3 and 120 degrees apart). The axes of any regular tetrahedron are 70.5 degrees apart, the
+  most that four axes can be.
+- Entries 4 to 7, 8 to 11 and 12 to 15 are the same tetrahedron under three rotations chosen by a
+  numerical search to keep all 16 axes apart. Any two of the 16 axes are at least 23 degrees apart,
+  and any four entries that follow each other in the list (with wrap-around from 15 to 0) at least 46
+  degrees.
+
+A cold attempt tries four consecutive entries, so it always starts from well-spread states, and the
+next cold attempt continues with four states it has not tried. The X row is given in long units
+(1.0 = 32768), with xx real:
+
+===== ======== ================= ===== ======== =================
+Entry xx       xy                Entry xx       xy
+===== ======== ================= ===== ======== =================
+0     32768    0                 8     14104    -3473 - j29373
+1     18919    26755             9     24300    -19549 + j10055
+2     18919    -13377 + j23171   10    18500    19424 + j18819
+3     18919    -13377 - j23171   11    31871    5166 - j5592
+4     29797    -8649 + j10538    12    31050    -9909 + j3386
+5     21148    23226 + j9330     13    13150    -21750 - j20682
+6     8680     -31552 - j1705    14    26244    16101 - j11215
+7     27148    1487 - j18290     15    17938    9541 + j25709
+===== ======== ================= ===== ======== =================
+
+Reset loads entry 0.
 
 Statistics
 ----------
 
 Over the same 8-cycle periods we sum, from the output side of every gradient lane that is not
 saturated: the dispersion \|R2 - \|y_x\|²\| of the X output and its count N, the powers
-Σ\|y_x\|² and Σ\|y_y\|², and the output cross-correlation Σ y_x·conj(y_y). From the DD slots we sum the
-correlator K_pq = Σ y_p·conj(d_q) with d = y + e (equation 5.10). The center-tap determinant
-w_xx[4]w_yy[4] - w_xy[4]w_yx[4] and the norm Σ\|w_pq[4]\|² of the short center taps are formed every
-cycle, so that the normalized determinant 2\|det\|/norm can be compared without a divide. These are
-internal signals for the detectors of the next release.
+P_x = Σ\|y_x\|² and P_y = Σ\|y_y\|², and the output cross-correlation C = Σ y_x·conj(y_y). These
+sums are taken in CMA and in DD. From the DD slots only we sum the correlator K_pq = Σ y_p·conj(d_q)
+with d = y + e (equation 5.10), over the symbols whose errors are valid on both p and q, and the
+decision-error power E = Σ_p \|e_p\|² over the symbols whose error on p is valid. The center-tap
+determinant D = w_xx[4]w_yy[4] - w_xy[4]w_yx[4] and the norm S = Σ\|w_pq[4]\|² of the short center
+taps are formed every cycle. D and S of cycle t come from the long taps shown in cycle t - 5.
 
 ``control.cma_converged`` is set when, for 16 consecutive periods, N > 0 and the dispersion sum is
 below N·R2/2 (mean dispersion under half the radius squared). One failing period clears the count,
-and so does seeding. Only the X output counts, because in CMA the constrained Y row has the same
-gain as X and cannot equalize PDL, so with 3 dB PDL the Y output sits about 3 dB off the radius
-until DD takes over.
+and so do seeding and a warm start. Only the X output counts, because in CMA the constrained Y row has
+the same gain as X and cannot equalize PDL, so with 3 dB PDL the Y output sits about 3 dB off the
+radius until DD takes over.
+
+Singularity and false-lock detection
+------------------------------------
+
+Both detectors judge windows of 16 periods (128 cycles, 256 gradient symbols in the reduced build and
+1,024 in the full build) and raise their flag when two windows in a row show the fault. The flags
+are the supervisor's cue to re-seed, and they stay high until the next seeding, warm start or reset.
+
+*Singularity* is both outputs converging on one source. It shows in two ways. When the center taps
+carry the signal, the normalized determinant 2\|D\|/S falls towards 0 (it is 1 for a unitary
+matrix, 0.94 for a matrix that equalizes 3 dB of PDL, and exactly 1 under the CMA constraint). When
+both outputs carry one symbol stream, their cross-correlation \|C\|/((P_x + P_y)/2) rises towards 1.
+For independent sources it stays near 0, and 3 dB of PDL left in the outputs bounds it by 1/3. A
+window shows singularity if
+
+- 8·mag(D) < S in every one of its 16 period samples (2\|D\|/S below 1/4), or
+- 4·mag(C_w) > P_w, with C_w and P_w = Σ(P_x + P_y) the window sums (\|C\| above half the mean
+  power).
+
+mag(v) = max(\|Re v\|, \|Im v\|) + floor(min(\|Re v\|, \|Im v\|) / 2) stands in for the magnitude.
+It is never below it and at most 11.8% above, which only makes both tests a little more cautious.
+
+*Symmetric false lock* (chapter 5.7 of the reference, its figure on the suboptimal lock) is a matrix
+that leaves crosstalk in both outputs arranged so symmetrically that the averaged correlation matrix
+⟨K⟩ cannot be told from that of a good setting. The update then stops at that point. A 45-degree real
+rotation of the two QPSK signals is the textbook case: each output component is (a_1 ± a_2)/√2, the
+decisions of the two outputs are uncorrelated with the other stream, and ⟨K⟩ is exactly a multiple of
+the identity. The decisions are wrong much of the time, so the error power gives the case away. With
+K_w, E_w and the trace T = Re K_w,xx + Re K_w,yy summed over the window, a window shows false lock if
+K_w is near a multiple of the identity,
+
+   4·(\|K_xy\|₁ + \|K_yx\|₁ + \|K_xx - K_yy\|₁ + \|Im K_xx\| + \|Im K_yy\|) < T,
+
+with \|v\|₁ = \|Re v\| + \|Im v\|, and at the same time one of these holds:
+
+- 4·E_w > T, a mean decision-error power above a quarter of the decision power. At the 45-degree
+  lock it is about 0.8 of it without noise and 0.5 at 10.5 dB, and at the SNR of BER 10^-3 in a
+  good lock about 0.09.
+- The pilot error ratio is high: ``frame_locked`` is high, the window saw at least 8 pilot events
+  and more than a quarter of them were errors. A pilot event counts once per polarization and cycle
+  in which ``pilot_event`` is high, and an error likewise with ``pilot_error``.
+
+Without DD slots K_w and T are zero, so the false-lock test cannot pass in CMA.
+
+Windows and timing. After seeding, a warm start, reset or the end of a hold, the first window opens
+with the next period dump. Window sums are taken from the registered period sums in the cycle after
+each dump, and the 16th such cycle closes the window. D and S are sampled in the same cycles. The
+pilot counts cover every cycle from the one after the previous close up to and including the closing
+cycle. The verdict of a window is reached 6 cycles after it closes, and a flag rises in the
+cycle after the second verdict in a row. A fault that is present from the start of a window is
+therefore flagged 262 cycles later, and one that begins inside a window within 390 cycles, well
+inside the 1,024 cycles that the acquisition budget gives each start matrix. While ``ctrl.hold`` is
+high the window sums, the pilot counts, the window position and the counts of faulty windows are held
+at zero, and a flag that is already high stays high.
+
+Window sums and the verdict arithmetic are 32 bits wide (the largest sum, P_w in the full build, stays
+below 2^31), the pilot counts 9 bits. A verdict takes four pipeline stages with one wide add or compare
+each.
+
+Corner cases:
+
+- ⟨K⟩ exactly equal to a multiple of the identity with correct decisions (a good lock) passes the
+  near-identity test but not the error tests, so it is not flagged.
+- A window in which every gradient lane is saturated has zero sums. Neither test passes on zeros,
+  because both compare with a strict inequality against a sum that is then zero.
+- All center taps near zero, with the signal on the outer taps, gives small D and S together. The
+  strict test 8·mag(D) < S then fails when both are zero, and the cross-correlation test still
+  covers that case.
 
 DP-BPSK
 -------
@@ -219,11 +335,13 @@ not leave CMA until that magnitude exceeds a minimum value that the register set
 Verification
 ------------
 
-The unit testbench drives a wrapper with flat ports and compares every output and every long tap
-after every update with the bit-exact model in ``dv/unit/pol_demux``, with the error of every DD
-slot returned by the testbench 32 cycles after our output with the lane mapping above. A checker
-asserts the fixed latency, the tag, the cadence, that every DD pair's window tag and lane equal the
-error's, the constraint after CMA updates, and that the unbuilt detector outputs stay low.
+The unit testbench drives a wrapper with flat ports and compares every output, every long tap after
+every update or load, both detector flags, ``cma_converged`` and ``eq_center_tap`` in every cycle with
+the bit-exact model in ``dv/unit/pol_demux``. The error of every DD slot is returned by the testbench
+32 cycles after our output with the lane mapping above. A checker asserts the fixed latency, the tag,
+the cadence, that every DD pair's window tag and lane equal the error's, the constraint after CMA
+updates, that the long taps stay still under hold, and that a detector flag only rises after a
+verdict and falls only with seeding, a warm start or reset.
 
 ================================== ===============================================================
 Test                               What it covers
@@ -237,12 +355,20 @@ test_reset_mid_traffic             rst_n in mid-traffic and a block in the first
 test_convergence                   3 dB PDL and an arbitrary Jones matrix, CMA then DD
 test_reseed_restarts_convergence   A re-seed while converged clears the count, and
                                    cma_converged returns only after 16 new periods
+test_seed_list                     Every one of the 16 entries in list order, its taps and its
+                                   center-tap readout, and the spread of the list
+test_warm_restore                  Snapshot, promote, both in one cycle, warm start, and a cold
+                                   start and re-seed that leave the saved copy alone
+test_hold_freezes_taps             Hold raised in every cycle of an update in flight
+test_quiet_pdl                     No flag on a converged static channel with 3 dB PDL
+test_quiet_noise                   No flag at the SNR of BER 10^-3
+test_false_lock_identity           The 45-degree lock whose ⟨K⟩ is a multiple of the identity,
+                                   flagged, with ⟨K⟩ checked against the identity
+test_false_lock_pilots             The same case seen through the pilot error ratio alone
+test_singular_recovery             Both outputs on one source after a DD start, flagged, and
+                                   recovered by re-seeding from the list
 ================================== ===============================================================
 
 The make target ``test-pol_demux`` runs the reduced build (9 lanes, G = 2), where the tests use
 ``cma_step`` = 6 and ``dd_step`` = 7 so that the loop moves as fast in cycles as the full build does
-at the defaults. All eight tests pass with every output block and every tap update equal to the
-model. In the convergence test (arbitrary Jones matrix, 3 dB PDL, 20 dB SNR) the outputs reach
-19.0 and 13.7 dB SINR after 2,500 cycles of CMA, the second one limited by the constraint, and
-18.9 and 21.1 dB after 2,500 cycles of DD. The full build has been linted but not simulated, and
-the singularity and false-lock detectors, DP-BPSK acquisition and synthesis timing are not done.
+at the defaults.
