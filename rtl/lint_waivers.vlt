@@ -24,7 +24,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_e
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_error'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_count'*"
 
-// The center taps go to the Jones readout of the monitor, which is being added. The start-matrix
-// list has four entries until the re-seed sequence is widened to the seed field.
+// The center taps go to the Jones readout of the monitor, which is being added.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'eq_center_tap'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pol_demux/scv_pol_demux_update.sv" -match "*'seed_index'*"

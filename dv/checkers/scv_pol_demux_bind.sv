@@ -18,6 +18,9 @@ bind scv_pol_demux scv_pol_demux_checker #(
     .tap_update(tap_update),
     .update_cma(u_update.delta_cma),
     .long_taps(long_taps),
+    .restart(restart),
+    .hold(control.ctrl.hold),
+    .verdict(u_detect.verdict),
     .eq_singular(control.eq_singular),
     .eq_false_lock(control.eq_false_lock),
     .cma_converged(control.cma_converged)

@@ -22,6 +22,9 @@ module scv_pol_demux_checker
     input logic tap_update,
     input logic update_cma,
     input logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] long_taps,
+    input logic restart,
+    input logic hold,
+    input logic verdict,
     input logic eq_singular,
     input logic eq_false_lock,
     input logic cma_converged
@@ -107,11 +110,32 @@ module scv_pol_demux_checker
       update_cma
   ) |-> constrained);
 
-  // Detectors not built in this release
-  a_detectors_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !eq_singular && !eq_false_lock);
+  // Hold freezes the long taps
+  a_hold_freezes :
+  assert property (@(posedge clk) disable iff (!rst_n) hold && !restart |=> $stable(long_taps));
+
+  // Detector flags rise only on a verdict and fall only with a restart
+  a_flags_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> !eq_singular && !eq_false_lock);
+  a_singular_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_singular && !restart |=> eq_singular);
+  a_false_lock_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_false_lock && !restart |=> eq_false_lock);
+  a_singular_on_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) !eq_singular ##1 eq_singular |-> $past(
+      verdict
+  ));
+  a_false_lock_on_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) !eq_false_lock ##1 eq_false_lock |-> $past(
+      verdict
+  ));
+
+  c_singular :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_singular));
+  c_false_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_false_lock));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, cma_converged}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, cma_converged, eq_singular, eq_false_lock}));
 
 endmodule

@@ -30,9 +30,11 @@ module scv_pol_demux
   // Mode and control
   logic [1:0] factor_code;
   logic seed;
+  logic restart;
 
   assign factor_code = rate_code(control.cfg.rate);
   assign seed = control.ctrl.cold_start || control.ctrl.eq_reseed;
+  assign restart = seed || control.ctrl.warm_start;
 
   // Input capture and symbol history
   logic capture_valid;
@@ -181,8 +183,16 @@ module scv_pol_demux
       assign sat[c] = ext_flags[POL_X][LANE+1][0] | ext_flags[POL_X][LANE+2][0] |
           ext_flags[POL_Y][LANE+1][0] | ext_flags[POL_Y][LANE+2][0];
     end
-    assign write_window[k] = window[write_combo];
-    assign write_sat[k] = sat[write_combo];
+    always_comb begin
+      write_window[k] = window[0];
+      write_sat[k] = sat[0];
+      for (int c = 1; c < COMBOS; c++) begin
+        if (write_combo == 3'(c)) begin
+          write_window[k] = window[c];
+          write_sat[k] = sat[c];
+        end
+      end
+    end
   end
 
   // Output side: one group of output symbols per cycle from the output register
@@ -226,8 +236,16 @@ module scv_pol_demux
       assign y[c]   = {fir_data[POL_Y][LANE], fir_data[POL_X][LANE]};
       assign sat[c] = fir_flags[POL_X][LANE].sat;
     end
-    assign out_y[k]   = y[out_combo];
-    assign out_sat[k] = sat[out_combo];
+    always_comb begin
+      out_y[k]   = y[0];
+      out_sat[k] = sat[0];
+      for (int c = 1; c < COMBOS; c++) begin
+        if (out_combo == 3'(c)) begin
+          out_y[k]   = y[c];
+          out_sat[k] = sat[c];
+        end
+      end
+    end
   end
 
   // Decision-directed errors
@@ -287,7 +305,7 @@ module scv_pol_demux
   ) : out_address;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || seed) begin
+    if (!rst_n || restart) begin
       slot_valid <= '0;
       slot_dd <= '0;
       pair_valid <= 1'b0;
@@ -356,23 +374,26 @@ module scv_pol_demux
   logic period_end;
   logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][ERR_W-1:0] cma_err;
 
-  // Period sums for the singularity and false-lock detectors of the next release
+  // The dispersion sums drive only the convergence rule inside the statistics
   // verilator lint_off UNUSEDSIGNAL
   logic [ACC_W-1:0] disp_sum;
   logic [7:0] disp_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Period sums and center taps for the detectors
   logic [POLS-1:0][ACC_W-1:0] power_sum;
   logic [IQ-1:0][ACC_W-1:0] xcorr_sum;
   logic [POLS-1:0][POLS-1:0][IQ-1:0][ACC_W-1:0] kcorr_sum;
-  logic [IQ-1:0][2*SHORT_W+1:0] center_det;
-  logic [2*SHORT_W+2:0] center_norm;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [ACC_W-1:0] error_power_sum;
+  logic [IQ-1:0][DET_W-1:0] center_det;
+  logic [NORM_W-1:0] center_norm;
 
   scv_pol_demux_stats #(
       .GRAD_LANES(GRAD_LANES)
   ) u_stats (
       .clk(clk),
       .rst_n(rst_n),
-      .seed(seed),
+      .seed(restart),
       .period_end(period_end),
       .issue_valid(out_issue),
       .issue_y(out_y),
@@ -394,7 +415,7 @@ module scv_pol_demux
   ) u_grad (
       .clk(clk),
       .rst_n(rst_n),
-      .seed(seed),
+      .seed(restart),
       .period_end(period_end),
       .pair_valid(pair_valid),
       .pair_dd(pair_dd),
@@ -405,7 +426,8 @@ module scv_pol_demux
       .pair_mask(pair_dd ? pair_dd_mask : '1),
       .grad_valid(grad_valid),
       .grad_term(grad_term),
-      .kcorr_sum(kcorr_sum)
+      .kcorr_sum(kcorr_sum),
+      .error_power_sum(error_power_sum)
   );
 
   // Taps, observed by the checker and the testbench
@@ -420,6 +442,9 @@ module scv_pol_demux
       .rst_n(rst_n),
       .seed(seed),
       .seed_index(control.ctrl.eq_seed),
+      .warm_start(control.ctrl.warm_start),
+      .snapshot(control.ctrl.snapshot),
+      .promote(control.ctrl.promote),
       .eq_run(control.ctrl.eq_run),
       .hold(control.ctrl.hold),
       .eq_dd(control.ctrl.eq_dd),
@@ -445,8 +470,24 @@ module scv_pol_demux
     end
   end
 
-  // Detectors of the next release
-  assign control.eq_singular   = 1'b0;
-  assign control.eq_false_lock = 1'b0;
+  // Singularity and false-lock detectors
+  scv_pol_demux_detect u_detect (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(restart),
+      .hold(control.ctrl.hold),
+      .period_end(period_end),
+      .power_sum(power_sum),
+      .xcorr_sum(xcorr_sum),
+      .kcorr_sum(kcorr_sum),
+      .error_power_sum(error_power_sum),
+      .center_det(center_det),
+      .center_norm(center_norm),
+      .frame_locked(control.frame_locked),
+      .pilot_event(control.pilot_event),
+      .pilot_error(control.pilot_error),
+      .singular(control.eq_singular),
+      .false_lock(control.eq_false_lock)
+  );
 
 endmodule

@@ -1,4 +1,4 @@
-// Gradient terms e_p * conj(z_q) and correlator terms y_p * conj(d_q) of one group of lanes
+// Gradient terms e_p * conj(z_q), correlator terms y_p * conj(d_q) and error power of one group
 module scv_pol_demux_grad
   import scv_pkg::*;
   import scv_pol_demux_pkg::*;
@@ -23,7 +23,8 @@ module scv_pol_demux_grad
     output logic grad_valid,
     output logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][ACC_W-1:0] grad_term,
 
-    output logic [POLS-1:0][POLS-1:0][IQ-1:0][ACC_W-1:0] kcorr_sum
+    output logic [POLS-1:0][POLS-1:0][IQ-1:0][ACC_W-1:0] kcorr_sum,
+    output logic [ACC_W-1:0] error_power_sum
 );
 
   localparam int LAT = 3 + LANE_TREE_LEVELS;
@@ -34,11 +35,14 @@ module scv_pol_demux_grad
   localparam int DSUM_W = DATA_W + 1;
   localparam int KPROD_W = DATA_W + DSUM_W;
   localparam int KTERM_W = KPROD_W + 1;
+  localparam int ESQ_W = 2 * ERR_W - 1;
+  localparam int ETERM_W = ESQ_W + 3;
 
   logic [LAT:1] valid_pipe;
   logic [LAT:1] dd_pipe;
   logic [GRAD_LANES-1:0][FILTERS-1:0][TAPS-1:0][IQ-1:0][GTERM_W-1:0] lane_term;
   logic [GRAD_LANES-1:0][POLS-1:0][POLS-1:0][IQ-1:0][KTERM_W-1:0] lane_kterm;
+  logic [GRAD_LANES-1:0][ETERM_W-1:0] lane_eterm;
 
   always_ff @(posedge clk) begin
     if (!rst_n || seed) begin
@@ -53,6 +57,8 @@ module scv_pol_demux_grad
   for (genvar k = 0; k < GRAD_LANES; k++) begin : g_lane
     logic [POLS-1:0] keep;
     logic signed [POLS-1:0][ERR_W-1:0] e_re;
+    logic signed [POLS-1:0][ERR_W-1:0] e_im;
+    logic [POLS-1:0][IQ-1:0][ESQ_W-1:0] e_square;
     logic signed [POLS-1:0][ESUM_W-1:0] e_dmc;
     logic signed [POLS-1:0][ESUM_W-1:0] e_cpd;
     logic [POLS-1:0][TAPS-1:0][IQ-1:0][SAMPLE_W-1:0] z;
@@ -80,6 +86,7 @@ module scv_pol_demux_grad
     always_ff @(posedge clk) begin
       for (int p = 0; p < POLS; p++) begin
         e_re[p] <= keep[p] ? pair_err[k][p][RE] : '0;
+        e_im[p] <= keep[p] ? pair_err[k][p][IM] : '0;
         e_dmc[p] <= keep[p] ? ESUM_W'($signed(
             pair_err[k][p][IM]
         )) - ESUM_W'($signed(
@@ -126,6 +133,8 @@ module scv_pol_demux_grad
     always_ff @(posedge clk) begin
       use2 <= use1;
       for (int p = 0; p < POLS; p++) begin
+        e_square[p][RE] <= ESQ_W'($signed(e_re[p]) * $signed(e_re[p]));
+        e_square[p][IM] <= ESQ_W'($signed(e_im[p]) * $signed(e_im[p]));
         for (int q = 0; q < POLS; q++) begin
           for (int i = 0; i < TAPS; i++) begin
             gk1[p][q][i] <= $signed(e_re[p]) * $signed(z_sum[q][i]);
@@ -141,6 +150,8 @@ module scv_pol_demux_grad
 
     // Re = k1 + k3, Im = k1 + k2 for the gradient, Re = k1 - k3, Im = k1 - k2 for K
     always_ff @(posedge clk) begin
+      lane_eterm[k] <= (ETERM_W'(e_square[POL_X][RE]) + ETERM_W'(e_square[POL_X][IM])) +
+          (ETERM_W'(e_square[POL_Y][RE]) + ETERM_W'(e_square[POL_Y][IM]));
       for (int p = 0; p < POLS; p++) begin
         for (int q = 0; q < POLS; q++) begin
           for (int i = 0; i < TAPS; i++) begin
@@ -232,6 +243,38 @@ module scv_pol_demux_grad
           end
         end
       end
+    end
+  end
+
+  // Decision-error power over the update period
+  logic [ACC_W-1:0] error_lanes;
+  logic [ACC_W-1:0] error_acc;
+  logic [ACC_W-1:0] error_next;
+
+  scv_pol_demux_adder_tree #(
+      .TERMS (GRAD_LANES),
+      .IN_W  (ETERM_W),
+      .OUT_W (ACC_W),
+      .LEVELS(LANE_TREE_LEVELS)
+  ) u_error_tree (
+      .clk  (clk),
+      .terms(lane_eterm),
+      .sum  (error_lanes)
+  );
+
+  assign error_next = error_acc + (dd_pipe[LAT] ? error_lanes : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || seed || period_end) begin
+      error_acc <= '0;
+    end else begin
+      error_acc <= error_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (period_end) begin
+      error_power_sum <= error_next;
     end
   end
 

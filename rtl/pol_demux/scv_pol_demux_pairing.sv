@@ -62,8 +62,6 @@ module scv_pol_demux_pairing
     scv_pd_slot_t [2:0] head;
     scv_pd_slot_t [2:0] tail;
     logic [2:0] is_tail;
-    logic [1:0] code;
-    assign code = (factor_code > 2'd2) ? 2'd0 : factor_code;
 
     for (genvar option = 0; option < 3; option++) begin : g_option
       localparam int FACTOR = factor_of_code(option);
@@ -91,13 +89,30 @@ module scv_pol_demux_pairing
       end
     end
 
+    scv_pd_slot_t head_mode;
+    scv_pd_slot_t tail_mode;
+    logic is_tail_mode;
+
+    always_comb begin
+      head_mode = head[0];
+      tail_mode = tail[0];
+      is_tail_mode = is_tail[0];
+      for (int option = 1; option < 3; option++) begin
+        if (factor_code == 2'(option)) begin
+          head_mode = head[option];
+          tail_mode = tail[option];
+          is_tail_mode = is_tail[option];
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (dd_valid) begin
-        pend[m] <= head[code];
+        pend[m] <= head_mode;
       end
       if (complete) begin
-        comp[m] <= is_tail[code] ? tail[code] : pend[m];
-        comp_tail[m] <= is_tail[code];
+        comp[m] <= is_tail_mode ? tail_mode : pend[m];
+        comp_tail[m] <= is_tail_mode;
       end
     end
   end

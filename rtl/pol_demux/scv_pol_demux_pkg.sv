@@ -37,6 +37,16 @@ package scv_pol_demux_pkg;
   localparam int CONV_LEVEL_SHIFT = 15;
   localparam int LANE_TREE_LEVELS = 3;
 
+  // Detector windows
+  localparam int DET_W = 2 * SHORT_W + 2;
+  localparam int NORM_W = 2 * SHORT_W + 3;
+  localparam int WINDOW_PERIODS = 16;
+  localparam int WINDOW_COUNT_W = 4;
+  localparam int WIN_W = ACC_W + 5;
+  localparam int VERDICT_W = WIN_W + 7;
+  localparam int PILOT_COUNT_W = 9;
+  localparam int PILOT_MIN_EVENTS = 8;
+
   // Window buffer
   localparam int BUF_WORDS = 64;
   localparam int BUF_ADDR_W = 6;
@@ -112,41 +122,46 @@ package scv_pol_demux_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Start matrices: a regular tetrahedron on the Poincare sphere, X row in long units
-  function automatic logic signed [LONG_W-1:0] seed_value(input logic [1:0] seed, input int filter,
-                                                          input int part);
+  // Start matrices: four rotated regular tetrahedra on the Poincare sphere, X row (xx, Re xy, Im xy)
+  // in long units. The list order keeps any four consecutive entries well apart.
+  typedef struct packed {
     logic signed [LONG_W-1:0] xx_re;
     logic signed [LONG_W-1:0] xy_re;
     logic signed [LONG_W-1:0] xy_im;
+  } scv_pd_seed_t;
+
+  function automatic scv_pd_seed_t seed_row(input logic [SEED_W-1:0] seed);
     case (seed)
-      2'd0: begin
-        xx_re = 18'sd32768;
-        xy_re = 18'sd0;
-        xy_im = 18'sd0;
-      end
-      2'd1: begin
-        xx_re = 18'sd18919;
-        xy_re = 18'sd26755;
-        xy_im = 18'sd0;
-      end
-      2'd2: begin
-        xx_re = 18'sd18919;
-        xy_re = -18'sd13377;
-        xy_im = 18'sd23171;
-      end
-      default: begin
-        xx_re = 18'sd18919;
-        xy_re = -18'sd13377;
-        xy_im = -18'sd23171;
-      end
+      4'd0: seed_row = '{18'sd32768, 18'sd0, 18'sd0};
+      4'd1: seed_row = '{18'sd18919, 18'sd26755, 18'sd0};
+      4'd2: seed_row = '{18'sd18919, -18'sd13377, 18'sd23171};
+      4'd3: seed_row = '{18'sd18919, -18'sd13377, -18'sd23171};
+      4'd4: seed_row = '{18'sd29797, -18'sd8649, 18'sd10538};
+      4'd5: seed_row = '{18'sd21148, 18'sd23226, 18'sd9330};
+      4'd6: seed_row = '{18'sd8680, -18'sd31552, -18'sd1705};
+      4'd7: seed_row = '{18'sd27148, 18'sd1487, -18'sd18290};
+      4'd8: seed_row = '{18'sd14104, -18'sd3473, -18'sd29373};
+      4'd9: seed_row = '{18'sd24300, -18'sd19549, 18'sd10055};
+      4'd10: seed_row = '{18'sd18500, 18'sd19424, 18'sd18819};
+      4'd11: seed_row = '{18'sd31871, 18'sd5166, -18'sd5592};
+      4'd12: seed_row = '{18'sd31050, -18'sd9909, 18'sd3386};
+      4'd13: seed_row = '{18'sd13150, -18'sd21750, -18'sd20682};
+      4'd14: seed_row = '{18'sd26244, 18'sd16101, -18'sd11215};
+      default: seed_row = '{18'sd17938, 18'sd9541, 18'sd25709};
     endcase
+  endfunction
+
+  function automatic logic signed [LONG_W-1:0] seed_value(input logic [SEED_W-1:0] seed,
+                                                          input int filter, input int part);
+    scv_pd_seed_t row;
+    row = seed_row(seed);
 
     // Y row is (-conj(xy), conj(xx)), and xx is real
     case (filter)
-      0: return (part == RE) ? xx_re : '0;
-      1: return (part == RE) ? xy_re : xy_im;
-      2: return (part == RE) ? -xy_re : xy_im;
-      default: return (part == RE) ? xx_re : '0;
+      0: return (part == RE) ? row.xx_re : '0;
+      1: return (part == RE) ? row.xy_re : row.xy_im;
+      2: return (part == RE) ? -row.xy_re : row.xy_im;
+      default: return (part == RE) ? row.xx_re : '0;
     endcase
   endfunction
 

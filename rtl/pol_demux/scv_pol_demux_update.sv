@@ -1,4 +1,4 @@
-// Tap update: 8-cycle gradient periods, long taps, CMA constraint, seeding, short taps and sums
+// Tap update: 8-cycle gradient periods, long taps, CMA constraint, seeding, saved taps, short taps
 module scv_pol_demux_update
   import scv_pkg::*;
   import scv_pol_demux_pkg::*;
@@ -7,6 +7,9 @@ module scv_pol_demux_update
     input logic rst_n,
     input logic seed,
     input logic [SEED_W-1:0] seed_index,
+    input logic warm_start,
+    input logic snapshot,
+    input logic promote,
     input logic eq_run,
     input logic hold,
     input logic eq_dd,
@@ -45,11 +48,16 @@ module scv_pol_demux_update
     return value[LONG_W-1:0];
   endfunction
 
+  // Seeding and warm start restart the short-term state alike
+  logic restart;
+
+  assign restart = seed || warm_start;
+
   // Period counter
   logic [PERIOD_W-1:0] period;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || seed) begin
+    if (!rst_n || restart) begin
       period <= '0;
     end else begin
       period <= period + 1'b1;
@@ -78,7 +86,7 @@ module scv_pol_demux_update
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || seed || period_end) begin
+    if (!rst_n || restart || period_end) begin
       acc <= '0;
     end else begin
       acc <= acc_next;
@@ -86,7 +94,7 @@ module scv_pol_demux_update
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || seed) begin
+    if (!rst_n || restart) begin
       dump_valid <= 1'b0;
       dump_apply <= 1'b0;
       dump_cma   <= 1'b0;
@@ -111,7 +119,7 @@ module scv_pol_demux_update
   logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][ACC_W-1:0] delta;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || seed) begin
+    if (!rst_n || restart) begin
       delta_valid <= 1'b0;
       delta_cma   <= 1'b0;
     end else begin
@@ -133,6 +141,12 @@ module scv_pol_demux_update
 
   // Long taps: add, saturate, and in CMA replace Y by the constrained X row
   logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] long_sum;
+  logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] snapshot_taps;
+  logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] saved_taps;
+  logic apply;
+
+  // An update already on its way is dropped if hold rises before it lands.
+  assign apply = delta_valid && !hold;
 
   for (genvar f = 0; f < FILTERS; f++) begin : g_sum_f
     for (genvar i = 0; i < TAPS; i++) begin : g_sum_i
@@ -154,7 +168,7 @@ module scv_pol_demux_update
       for (int f = 0; f < FILTERS; f++) begin
         for (int i = 0; i < TAPS; i++) begin
           for (int c = 0; c < IQ; c++) begin
-            long_taps[f][i][c] <= (i == CENTER) ? seed_value(2'd0, f, c) : '0;
+            long_taps[f][i][c] <= (i == CENTER) ? seed_value(SEED_W'(0), f, c) : '0;
           end
         end
       end
@@ -162,11 +176,13 @@ module scv_pol_demux_update
       for (int f = 0; f < FILTERS; f++) begin
         for (int i = 0; i < TAPS; i++) begin
           for (int c = 0; c < IQ; c++) begin
-            long_taps[f][i][c] <= (i == CENTER) ? seed_value(seed_index[1:0], f, c) : '0;
+            long_taps[f][i][c] <= (i == CENTER) ? seed_value(seed_index, f, c) : '0;
           end
         end
       end
-    end else if (delta_valid) begin
+    end else if (warm_start) begin
+      long_taps <= saved_taps;
+    end else if (apply) begin
       long_taps[XX] <= long_sum[XX];
       long_taps[XY] <= long_sum[XY];
       if (delta_cma) begin
@@ -187,7 +203,28 @@ module scv_pol_demux_update
     if (!rst_n) begin
       tap_update <= 1'b0;
     end else begin
-      tap_update <= delta_valid && !seed;
+      tap_update <= apply && !restart;
+    end
+  end
+
+  // Snapshot and saved copy; only rst_n clears them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < FILTERS; f++) begin
+        for (int i = 0; i < TAPS; i++) begin
+          for (int c = 0; c < IQ; c++) begin
+            snapshot_taps[f][i][c] <= (i == CENTER) ? seed_value(SEED_W'(0), f, c) : '0;
+            saved_taps[f][i][c] <= (i == CENTER) ? seed_value(SEED_W'(0), f, c) : '0;
+          end
+        end
+      end
+    end else begin
+      if (snapshot) begin
+        snapshot_taps <= long_taps;
+      end
+      if (promote) begin
+        saved_taps <= snapshot_taps;
+      end
     end
   end
 

@@ -38,7 +38,25 @@ ONE = 1 << 15
 SEED_X = [((ONE, 0), (0, 0)),
           ((18919, 0), (26755, 0)),
           ((18919, 0), (-13377, 23171)),
-          ((18919, 0), (-13377, -23171))]
+          ((18919, 0), (-13377, -23171)),
+          ((29797, 0), (-8649, 10538)),
+          ((21148, 0), (23226, 9330)),
+          ((8680, 0), (-31552, -1705)),
+          ((27148, 0), (1487, -18290)),
+          ((14104, 0), (-3473, -29373)),
+          ((24300, 0), (-19549, 10055)),
+          ((18500, 0), (19424, 18819)),
+          ((31871, 0), (5166, -5592)),
+          ((31050, 0), (-9909, 3386)),
+          ((13150, 0), (-21750, -20682)),
+          ((26244, 0), (16101, -11215)),
+          ((17938, 0), (9541, 25709))]
+
+# Detector windows
+WINDOW_PERIODS = 16
+JUDGE_LAT = 7
+DET_DELAY = 8
+PILOT_MIN_EVENTS = 8
 
 
 def _seed_table():
@@ -139,10 +157,16 @@ class PolDemuxModel:
         self.kcorr = np.zeros((2, 2, 2), dtype=np.int64)
         self.xcorr = np.zeros(2, dtype=np.int64)
         self.power = np.zeros(2, dtype=np.int64)
+        self.epow = 0
+        self.snapshot = seed_taps(0)
+        self.saved = seed_taps(0)
+        self.detector = Detector()
+        self.long_history = {}
 
     def clear_accumulators(self):
         self.acc = np.zeros((2, 2, TAPS, 2), dtype=np.int64)
         self.acc_k = np.zeros((2, 2, 2), dtype=np.int64)
+        self.acc_e = 0
         self.acc_x = np.zeros(2, dtype=np.int64)
         self.acc_p = np.zeros(2, dtype=np.int64)
         self.acc_disp = 0
@@ -208,12 +232,22 @@ class PolDemuxModel:
     def step(self, inp):
         x = self.cycle
         shown = self.visible()
+        self.long_history[x] = self.long
+        self.long_history.pop(x - 2 * DET_DELAY, None)
         if not inp['rst_n']:
             self.reset()
             self.cycle += 1
             return shown
         factor = rate_factor(inp['rate'])
         seeding = inp['cold_start'] or inp['eq_reseed']
+        warm = bool(inp.get('warm_start', 0)) and not seeding
+        restart = seeding or warm
+
+        # Detectors see the registered period sums and center taps of this cycle
+        self.detector.step(x, inp, restart, self.phase == PERIOD - 1,
+                           dict(power=self.power.copy(), xcorr=self.xcorr.copy(), kcorr=self.kcorr.copy(),
+                                epow=self.epow),
+                           det_small(self.long_history.get(x - DET_DELAY, seed_taps(0))))
 
         # Events that land in this cycle
         terms = []
@@ -269,6 +303,7 @@ class PolDemuxModel:
         for term in k_terms:
             if term['issue'] >= self.kill_before:
                 self.acc_k += term['value']
+                self.acc_e += term['epow']
         for term in stat_terms:
             if term['issue'] >= self.kill_before:
                 self.acc_x += term['xcorr']
@@ -278,7 +313,7 @@ class PolDemuxModel:
 
         # Update stages (registered values from the previous cycles)
         long_next = self.long.copy()
-        if self.delta is not None and self.delta['apply']:
+        if self.delta is not None and self.delta['apply'] and not inp['hold']:
             long_next = self.apply_delta(self.delta)
         delta_next = None
         if self.dump is not None:
@@ -300,6 +335,7 @@ class PolDemuxModel:
             self.kcorr = self.acc_k.copy()
             self.xcorr = self.acc_x.copy()
             self.power = self.acc_p.copy()
+            self.epow = self.acc_e
             self.clear_accumulators()
 
         # Decision-directed error arrival
@@ -313,6 +349,13 @@ class PolDemuxModel:
             self.schedule(x + PD_LAT, 'out', dict(tag=self.block_tag, y=y, flags=flags))
             self.write_group = 0
 
+        # Snapshot and saved copy
+        saved_shown = self.saved
+        snapshot_next = self.long.copy() if inp.get('snapshot', 0) else self.snapshot
+        if inp.get('promote', 0):
+            self.saved = self.snapshot
+        self.snapshot = snapshot_next
+
         # Register transfers
         self.long_prev = self.long
         self.long = long_next
@@ -321,8 +364,8 @@ class PolDemuxModel:
         self.stat_dump = stat_dump_next
         self.conv_count = conv_next
         self.phase = (self.phase + 1) % PERIOD
-        if seeding:
-            self.long = seed_taps(int(inp['eq_seed']))
+        if restart:
+            self.long = seed_taps(int(inp['eq_seed'])) if seeding else saved_shown.copy()
             self.delta = None
             self.dump = None
             self.stat_dump = None
@@ -406,13 +449,14 @@ class PolDemuxModel:
             y = slot['yword'] if slot['yword'] is not None else np.zeros((g, 2, 2), dtype=np.int64)
             d = y + slot['err']
             kval = np.zeros((2, 2, 2), dtype=np.int64)
+            epow = int((err[:, :, 0] ** 2 + err[:, :, 1] ** 2).sum())
             for p in range(2):
                 for q in range(2):
                     use = mask[:, p] & mask[:, q]
                     re, im = cmul(y[:, p, 0], y[:, p, 1], d[:, q, 0], -d[:, q, 1])
                     kval[p, q, 0] = (re * use).sum()
                     kval[p, q, 1] = (im * use).sum()
-            self.schedule(slot['issue'] + KCORR_LAT, 'kcorr', dict(issue=slot['issue'], value=kval))
+            self.schedule(slot['issue'] + KCORR_LAT, 'kcorr', dict(issue=slot['issue'], value=kval, epow=epow))
 
     def receive_errors(self, inp, factor):
         g = self.grad_lanes
@@ -450,9 +494,113 @@ class PolDemuxModel:
     def visible(self):
         out = self.events.get(self.cycle, [])
         shown = dict(out_valid=False, cma_converged=self.conv_count >= CONV_PERIODS,
-                     long=self.long.copy(), cycle=self.cycle)
+                     long=self.long.copy(), cycle=self.cycle, center=long_to_short(self.long_prev)[:, :, CENTER, :],
+                     singular=self.detector.singular, false_lock=self.detector.false_lock)
         for kind, payload in out:
             if kind == 'out':
                 shown.update(out_valid=True, out_tag=payload['tag'], out_y=payload['y'],
                              out_flags=payload['flags'])
         return shown
+
+
+def magnitude(re, im):
+    """Stand-in for the magnitude: the larger part plus half the smaller."""
+    a, b = abs(int(re)), abs(int(im))
+    return max(a, b) + (min(a, b) >> 1)
+
+
+def det_small(long_taps):
+    """Normalized center-tap determinant below 1/4: 8 mag(D) < S on the short center taps."""
+    short = long_to_short(long_taps)[:, :, CENTER, :].astype(object)
+    w = [[complex(int(short[p, q, 0]), int(short[p, q, 1])) for q in range(2)] for p in range(2)]
+    det = w[0][0] * w[1][1] - w[0][1] * w[1][0]
+    norm = int(sum(int(v) ** 2 for v in short.ravel()))
+    return 8 * magnitude(det.real, det.imag) < norm
+
+
+def window_verdict(total):
+    """Singularity and false-lock verdicts of one window from its sums."""
+    k = total['kcorr']
+    trace = int(k[0, 0, 0]) + int(k[1, 1, 0])
+    off = (abs(int(k[0, 1, 0])) + abs(int(k[0, 1, 1])) + abs(int(k[1, 0, 0])) + abs(int(k[1, 0, 1]))
+           + abs(int(k[0, 0, 1])) + abs(int(k[1, 1, 1])) + abs(int(k[0, 0, 0]) - int(k[1, 1, 0])))
+    near = 4 * off < trace
+    error_high = 4 * int(total['epow']) > trace
+    pilot_high = total['events'] >= PILOT_MIN_EVENTS and 4 * total['errors'] > total['events']
+    power = int(total['power'][0]) + int(total['power'][1])
+    xcorr_high = 4 * magnitude(total['xcorr'][0], total['xcorr'][1]) > power
+    return bool(total['det_all'] or xcorr_high), bool(near and (error_high or pilot_high))
+
+
+class Detector:
+    """Window sums, verdict pipeline and flags of the singularity and false-lock detectors."""
+
+    def __init__(self):
+        self.singular = False
+        self.false_lock = False
+        self.wipe()
+
+    def wipe(self):
+        self.sample = False
+        self.count = 0
+        self.sums = self.empty()
+        self.det_all = False
+        self.events = 0
+        self.errors = 0
+        self.pending = []
+        self.singular_run = False
+        self.false_lock_run = False
+
+    @staticmethod
+    def empty():
+        return dict(power=np.zeros(2, dtype=object), xcorr=np.zeros(2, dtype=object),
+                    kcorr=np.zeros((2, 2, 2), dtype=object), epow=0)
+
+    def step(self, x, inp, restart, period_end, period, small):
+        hold = bool(inp['hold'])
+
+        # Verdict of a window that closed JUDGE_LAT cycles ago
+        verdict = None
+        if self.pending and self.pending[0][0] == x:
+            verdict = self.pending.pop(0)[1]
+        if verdict is not None and not restart and not hold:
+            singular, false_lock = verdict
+            self.singular = self.singular or (self.singular_run and singular)
+            self.false_lock = self.false_lock or (self.false_lock_run and false_lock)
+
+        # Window sums and pilot counts
+        close = self.sample and self.count == WINDOW_PERIODS - 1
+        sums = self.sums
+        det_next = self.det_all
+        if self.sample:
+            sums = dict(power=self.sums['power'] + period['power'], xcorr=self.sums['xcorr'] + period['xcorr'],
+                        kcorr=self.sums['kcorr'] + period['kcorr'], epow=self.sums['epow'] + period['epow'])
+            det_next = (self.det_all or self.count == 0) and small
+        locked = bool(inp.get('frame_locked', 0))
+        events = self.events + (sum(int(v) for v in inp.get('pilot_event', (0, 0))) if locked else 0)
+        errors = self.errors + (sum(int(v) for v in inp.get('pilot_error', (0, 0))) if locked else 0)
+
+        if restart or hold:
+            if restart:
+                self.singular = False
+                self.false_lock = False
+            self.wipe()
+            return
+        if verdict is not None:
+            self.singular_run, self.false_lock_run = verdict
+        if close:
+            total = dict(sums, det_all=det_next, events=events, errors=errors)
+            self.pending.append((x + JUDGE_LAT, window_verdict(total)))
+            self.sums = self.empty()
+            self.det_all = False
+            self.events = 0
+            self.errors = 0
+            self.count = 0
+        else:
+            if self.sample:
+                self.sums = sums
+                self.det_all = det_next
+                self.count += 1
+            self.events = events
+            self.errors = errors
+        self.sample = period_end

@@ -27,7 +27,13 @@ module scv_pol_demux_tb
     input logic eq_run,
     input logic eq_dd,
     input logic eq_reseed,
-    input logic [1:0] eq_seed,
+    input logic [SEED_W-1:0] eq_seed,
+    input logic warm_start,
+    input logic snapshot,
+    input logic promote,
+    input logic frame_locked,
+    input logic [POLS-1:0] pilot_event,
+    input logic [POLS-1:0] pilot_error,
 
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
@@ -37,7 +43,8 @@ module scv_pol_demux_tb
     output logic eq_singular,
     output logic eq_false_lock,
     output logic tap_update,
-    output logic [FILTERS*TAPS*IQ*LONG_W-1:0] long_taps
+    output logic [FILTERS*TAPS*IQ*LONG_W-1:0] long_taps,
+    output logic [POLS*POLS*IQ*JONES_W-1:0] center_tap
 );
 
   scv_sym_if #(
@@ -88,7 +95,14 @@ module scv_pol_demux_tb
     control.ctrl.eq_dd = eq_dd;
     control.ctrl.eq_reseed = eq_reseed;
     control.ctrl.eq_seed = eq_seed;
+    control.ctrl.warm_start = warm_start;
+    control.ctrl.snapshot = snapshot;
+    control.ctrl.promote = promote;
   end
+
+  assign control.frame_locked = frame_locked;
+  assign control.pilot_event = pilot_event;
+  assign control.pilot_error = pilot_error;
 
   scv_pol_demux #(
       .LANES(LANES)
@@ -110,5 +124,6 @@ module scv_pol_demux_tb
   assign eq_false_lock = control.eq_false_lock;
   assign tap_update = u_dut.tap_update;
   assign long_taps = u_dut.long_taps;
+  assign center_tap = control.eq_center_tap;
 
 endmodule

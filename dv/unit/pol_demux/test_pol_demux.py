@@ -64,7 +64,9 @@ class Bench:
         self.compared_updates = 0
         self.tag = 0
         self.ctrl = dict(rst_n=1, rate=0, cma_step=8, dd_step=9, hold=0, cold_start=0, eq_run=1,
-                         eq_dd=0, eq_reseed=0, eq_seed=0)
+                         eq_dd=0, eq_reseed=0, eq_seed=0, warm_start=0, snapshot=0, promote=0,
+                         frame_locked=0, pilot_event=(0, 0), pilot_error=(0, 0))
+        self.flags_seen = []
         self.out_blocks = []
         self.next_valid = 0
 
@@ -120,6 +122,12 @@ class Bench:
         d.eq_dd.value = int(inp['eq_dd'])
         d.eq_reseed.value = int(inp['eq_reseed'])
         d.eq_seed.value = int(inp['eq_seed'])
+        d.warm_start.value = int(inp['warm_start'])
+        d.snapshot.value = int(inp['snapshot'])
+        d.promote.value = int(inp['promote'])
+        d.frame_locked.value = int(inp['frame_locked'])
+        d.pilot_event.value = bits(inp['pilot_event'])
+        d.pilot_error.value = bits(inp['pilot_error'])
         d.in_valid.value = int(inp['in_valid'])
         if inp['in_valid']:
             d.in_tag.value = int(inp['in_tag'])
@@ -153,16 +161,16 @@ class Bench:
         d = self.dut
         lanes = self.lanes
         shown = dict(out_valid=int(d.out_valid.value), cma_converged=int(d.cma_converged.value),
-                     tap_update=int(d.tap_update.value))
-        assert int(d.eq_singular.value) == 0 and int(d.eq_false_lock.value) == 0
+                     tap_update=int(d.tap_update.value), singular=int(d.eq_singular.value),
+                     false_lock=int(d.eq_false_lock.value))
+        shown['long'] = unpack(d.long_taps.value.to_unsigned(), model.LONG_TO_SHORT + 12,
+                               4 * 9 * 2).reshape(2, 2, 9, 2)
+        shown['center'] = unpack(d.center_tap.value.to_unsigned(), 12, 8).reshape(2, 2, 2)
         if shown['out_valid']:
             shown['out_tag'] = int(d.out_tag.value)
             shown['out_y'] = unpack(d.out_data.value.to_unsigned(), SYM_W, 2 * lanes * 2).reshape(2, lanes, 2)
             flags = d.out_flags.value.to_unsigned()
             shown['out_flags'] = np.array([(flags >> (FLAGS_W * k)) & 0xff for k in range(2 * lanes)]).reshape(2, lanes)
-        if shown['tap_update']:
-            shown['long'] = unpack(d.long_taps.value.to_unsigned(), model.LONG_TO_SHORT + 12,
-                                   4 * 9 * 2).reshape(2, 2, 9, 2)
         return shown
 
     def compare(self, shown, expected):
@@ -172,16 +180,20 @@ class Bench:
                   and np.array_equal(shown['out_flags'], expected['out_flags']))
             self.compared_outputs += 1
         ok = ok and shown['cma_converged'] == int(expected['cma_converged'])
+        ok = ok and shown['singular'] == int(expected['singular'])
+        ok = ok and shown['false_lock'] == int(expected['false_lock'])
+        ok = ok and np.array_equal(shown['long'], expected['long'])
+        ok = ok and np.array_equal(shown['center'], expected['center'])
+        self.flags_seen.append((shown['singular'], shown['false_lock']))
         if shown['tap_update']:
-            ok = ok and np.array_equal(shown['long'], expected['long'])
             self.compared_updates += 1
         if not ok:
             self.mismatches += 1
             if self.mismatches <= 5:
                 self.dut._log.error("cycle %d: DUT %s model %s", self.cycle,
-                                    {k: v for k, v in shown.items() if k != 'long'},
-                                    {k: v for k, v in expected.items() if k != 'long'})
-                if shown['tap_update']:
+                                    {k: v for k, v in shown.items() if k not in ('long', 'center')},
+                                    {k: v for k, v in expected.items() if k not in ('long', 'center')})
+                if not np.array_equal(shown['long'], expected['long']):
                     self.dut._log.error("taps DUT %s model %s", shown['long'][:, :, 4].tolist(),
                                         expected['long'][:, :, 4].tolist())
 
