@@ -45,6 +45,10 @@ long tap (update)                18       signed, 15 fractional bits (1.0 = 3276
 tap coefficient sums             13       c + d and d - c of the short tap c + jd
 error e (CMA and DD)             10       signed, output symbol units
 gradient accumulator             28       signed integer, exact
+period statistics                28       integer, exact
+detector window sums             33       integer, exact
+detector verdict arithmetic      40       signed integer, exact
+pilot counts per window          9        unsigned
 ================================ ======== ====================================================
 
 The short tap is ``sat12(floor((long + 32) / 64))``. The CMA radius is R2 = 65536, so a converged
@@ -188,6 +192,12 @@ period counter, the gradient and statistics accumulators, every gradient term in
 convergence count, the detector windows and counts, and both detector flags. They differ only in
 where the long taps come from. If ``warm_start`` meets a seeding pulse, the seed wins.
 
+In the cycle of any of these pulses ``cma_converged``, ``eq_singular`` and ``eq_false_lock`` read
+low, and from the next cycle on their registers are clear. The supervisor registers its pulses, so
+it still looks at our status in the cycle of its own pulse. Without this it would take the old
+``cma_converged`` as the new matrix converging, or the old flag as a second fault, and re-seed
+twice for one fault.
+
 Saved taps
 ----------
 
@@ -292,9 +302,15 @@ with \|v\|₁ = \|Re v\| + \|Im v\|, and at the same time one of these holds:
 - 4·E_w > T, a mean decision-error power above a quarter of the decision power. At the 45-degree
   lock it is about 0.8 of it without noise and 0.5 at 10.5 dB, and at the SNR of BER 10^-3 in a
   good lock about 0.09.
-- The pilot error ratio is high: ``frame_locked`` is high, the window saw at least 8 pilot events
-  and more than a quarter of them were errors. A pilot event counts once per polarization and cycle
-  in which ``pilot_event`` is high, and an error likewise with ``pilot_error``.
+- The pilot error ratio is high: the window saw at least 8 pilot events and more than a quarter of
+  them were errors. A pilot event counts once per polarization and cycle in which ``pilot_event``
+  and ``frame_locked`` are high, and an error likewise with ``pilot_error``.
+
+The error-power branch is the one that acts during acquisition, because a false lock keeps the frame
+unit from locking (at the 45-degree lock only about 56% of the decisions are right). The pilot branch
+can only pass in frame lock, for a lock that has drifted into heavy crosstalk. The flag then stays
+high until the supervisor restarts the equalizer, and it is up to the supervisor to act on it in
+that state.
 
 Without DD slots K_w and T are zero, so the false-lock test cannot pass in CMA.
 
@@ -302,16 +318,16 @@ Windows and timing. After seeding, a warm start, reset or the end of a hold, the
 with the next period dump. Window sums are taken from the registered period sums in the cycle after
 each dump, and the 16th such cycle closes the window. D and S are sampled in the same cycles. The
 pilot counts cover every cycle from the one after the previous close up to and including the closing
-cycle. The verdict of a window is reached 6 cycles after it closes, and a flag rises in the
-cycle after the second verdict in a row. A fault that is present from the start of a window is
-therefore flagged 262 cycles later, and one that begins inside a window within 390 cycles, well
+cycle. The verdict of a window is reached 7 cycles after it closes, and a flag rises in the
+cycle after the second verdict in a row, 8 cycles after the second window closes. No flag can
+therefore rise within 256 cycles of a restart, and a checker asserts this. A fault that is present from the start of a window is
+therefore flagged 264 cycles later, and one that begins inside a window within 392 cycles, well
 inside the 1,024 cycles that the acquisition budget gives each start matrix. While ``ctrl.hold`` is
 high the window sums, the pilot counts, the window position and the counts of faulty windows are held
 at zero, and a flag that is already high stays high.
 
-Window sums and the verdict arithmetic are 32 bits wide (the largest sum, P_w in the full build, stays
-below 2^31), the pilot counts 9 bits. A verdict takes four pipeline stages with one wide add or compare
-each.
+The largest window sum, P_w in the full build, stays below 2^31, so the 33-bit sums are exact. A
+verdict takes six pipeline stages with one wide add or compare each.
 
 Corner cases:
 
@@ -322,6 +338,9 @@ Corner cases:
 - All center taps near zero, with the signal on the outer taps, gives small D and S together. The
   strict test 8·mag(D) < S then fails when both are zero, and the cross-correlation test still
   covers that case.
+- A DD loop that has not settled (for example with steps far too large for the input level) can
+  show ⟨K⟩ near the identity with a high error power. It is flagged like a false lock, which is
+  what we want, because such a loop does not deliver usable decisions either.
 
 DP-BPSK
 -------

@@ -21,6 +21,8 @@ bind scv_pol_demux scv_pol_demux_checker #(
     .restart(restart),
     .hold(control.ctrl.hold),
     .verdict(u_detect.verdict),
+    .singular_flag(singular),
+    .false_lock_flag(false_lock),
     .eq_singular(control.eq_singular),
     .eq_false_lock(control.eq_false_lock),
     .cma_converged(control.cma_converged)

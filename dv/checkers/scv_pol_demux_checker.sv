@@ -25,6 +25,8 @@ module scv_pol_demux_checker
     input logic restart,
     input logic hold,
     input logic verdict,
+    input logic singular_flag,
+    input logic false_lock_flag,
     input logic eq_singular,
     input logic eq_false_lock,
     input logic cma_converged
@@ -34,6 +36,7 @@ module scv_pol_demux_checker
   localparam int XY = 1;
   localparam int YX = 2;
   localparam int YY = 3;
+  localparam int MIN_FLAG_CYCLES = 2 * WINDOW_PERIODS * PERIOD;
 
   // Fixed latency and tag
   property p_latency;
@@ -116,19 +119,30 @@ module scv_pol_demux_checker
 
   // Detector flags rise only on a verdict and fall only with a restart
   a_flags_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) restart |=> !eq_singular && !eq_false_lock);
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> !singular_flag && !false_lock_flag);
   a_singular_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) eq_singular && !restart |=> eq_singular);
+  assert property (@(posedge clk) disable iff (!rst_n) singular_flag && !restart |=> singular_flag);
   a_false_lock_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) eq_false_lock && !restart |=> eq_false_lock);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   false_lock_flag && !restart |=> false_lock_flag);
   a_singular_on_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) !eq_singular ##1 eq_singular |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) !singular_flag ##1 singular_flag |-> $past(
       verdict
   ));
   a_false_lock_on_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) !eq_false_lock ##1 eq_false_lock |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !false_lock_flag ##1 false_lock_flag |-> $past(
       verdict
   ));
+
+  // One fault gives one re-seed: status is low in the pulse cycle, and no flag can come back
+  // before two new windows have been judged
+  a_status_low_on_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restart |-> !eq_singular && !eq_false_lock && !cma_converged);
+  a_no_early_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restart |=> (!singular_flag && !false_lock_flag) [* MIN_FLAG_CYCLES]);
 
   c_singular :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_singular));
@@ -136,6 +150,8 @@ module scv_pol_demux_checker
   cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_false_lock));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, cma_converged, eq_singular, eq_false_lock}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {out_valid, cma_converged, eq_singular, eq_false_lock}
+  ));
 
 endmodule

@@ -372,6 +372,7 @@ module scv_pol_demux
 
   // Output-side statistics and CMA error
   logic period_end;
+  logic converged;
   logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][ERR_W-1:0] cma_err;
 
   // The dispersion sums drive only the convergence rule inside the statistics
@@ -403,7 +404,7 @@ module scv_pol_demux
       .disp_count(disp_count),
       .power_sum(power_sum),
       .xcorr_sum(xcorr_sum),
-      .cma_converged(control.cma_converged)
+      .cma_converged(converged)
   );
 
   // Gradient and correlator
@@ -471,6 +472,9 @@ module scv_pol_demux
   end
 
   // Singularity and false-lock detectors
+  logic singular;
+  logic false_lock;
+
   scv_pol_demux_detect u_detect (
       .clk(clk),
       .rst_n(rst_n),
@@ -486,8 +490,14 @@ module scv_pol_demux
       .frame_locked(control.frame_locked),
       .pilot_event(control.pilot_event),
       .pilot_error(control.pilot_error),
-      .singular(control.eq_singular),
-      .false_lock(control.eq_false_lock)
+      .singular(singular),
+      .false_lock(false_lock)
   );
+
+  // Status reads low in the cycle of a restart pulse. The supervisor registers its pulse, so it
+  // would otherwise see the old status once more and act twice on one fault.
+  assign control.cma_converged = converged && !restart;
+  assign control.eq_singular   = singular && !restart;
+  assign control.eq_false_lock = false_lock && !restart;
 
 endmodule

@@ -289,10 +289,10 @@ module scv_pol_demux_detect
   // Stage 5: off-identity total, cross-correlation test
   wide_t trace_5;
   wide_t off_identity_5;
-  logic xcorr_high_5;
-  logic error_high_5;
-  logic det_5;
-  logic pilot_5;
+  logic  xcorr_high_5;
+  logic  error_high_5;
+  logic  det_5;
+  logic  pilot_5;
 
   always_ff @(posedge clk) begin
     trace_5 <= trace_4;
@@ -308,7 +308,7 @@ module scv_pol_demux_detect
   logic false_lock_window;
 
   always_ff @(posedge clk) begin
-    singular_window <= det_5 || xcorr_high_5;
+    singular_window   <= det_5 || xcorr_high_5;
     false_lock_window <= ((off_identity_5 <<< 2) < trace_5) && (error_high_5 || pilot_5);
   end
 

@@ -234,6 +234,10 @@ class PolDemuxModel:
         shown = self.visible()
         self.long_history[x] = self.long
         self.long_history.pop(x - 2 * DET_DELAY, None)
+
+        # Status reads low in the cycle of a restart pulse
+        if inp['cold_start'] or inp['eq_reseed'] or inp.get('warm_start', 0):
+            shown.update(cma_converged=False, singular=False, false_lock=False)
         if not inp['rst_n']:
             self.reset()
             self.cycle += 1

@@ -101,8 +101,8 @@ module scv_pol_demux_tb
   end
 
   assign control.frame_locked = frame_locked;
-  assign control.pilot_event = pilot_event;
-  assign control.pilot_error = pilot_error;
+  assign control.pilot_event  = pilot_event;
+  assign control.pilot_error  = pilot_error;
 
   scv_pol_demux #(
       .LANES(LANES)

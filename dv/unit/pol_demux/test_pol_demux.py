@@ -428,3 +428,308 @@ async def test_reseed_restarts_convergence(dut):
         first = converged.index(1)
         assert first >= model.CONV_PERIODS * model.PERIOD, f"converged {first} cycles after the re-seed"
     bench.report("reseed")
+
+
+def record_sent(channel):
+    """Keep the transmitted symbols of every block the channel produces."""
+    sent = []
+    original = channel.samples
+
+    def samples(count):
+        z, s = original(count)
+        sent.append(s)
+        return z, s
+
+    channel.samples = samples
+    return sent
+
+
+def output_ber(bench, sent, lanes, blocks=200):
+    """Bit error ratio of each output against its best transmitted polarization, gain and phase fitted."""
+    first = len(bench.out_blocks) - blocks
+    recent = [shown for _, shown in bench.out_blocks[first:]]
+    symbols = np.concatenate(sent, axis=1)
+    errors = 0
+    total = 0
+    bench.sources = []
+    for p in range(2):
+        y = np.concatenate([s['out_y'][p, :, 0] + 1j * s['out_y'][p, :, 1] for s in recent])
+        index = np.concatenate([np.arange(lanes) + (first + k) * lanes - 2 for k in range(blocks)])
+        ref = symbols[:, index]
+        q = max(range(2), key=lambda q: abs(np.vdot(ref[q], y)))
+        bench.sources.append(q)
+        gain = np.vdot(ref[q], y) / np.vdot(ref[q], ref[q])
+        z = y / gain
+        errors += int(np.sum(np.sign(z.real) != np.sign(ref[q].real)) + np.sum(np.sign(z.imag) != np.sign(ref[q].imag)))
+        total += 2 * len(y)
+    return errors / total
+
+
+def flag_cycles(bench, start, which):
+    return [k for k, flags in enumerate(bench.flags_seen[start:]) if flags[which]]
+
+
+ROTATION_45 = np.array([[1.0, 1.0], [-1.0, 1.0]]) / np.sqrt(2.0)
+
+
+@cocotb.test()
+async def test_seed_list(dut):
+    """Every entry of the list in order, its taps and center readout, and the spread the spec states."""
+    bench = Bench(dut, 71)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    bench.ctrl.update(cma_step=steps_for(bench)[0])
+    for seed in range(16):
+        bench.ctrl.update(eq_reseed=1, eq_seed=seed)
+        await drive(bench, channel, 1)
+        bench.ctrl['eq_reseed'] = 0
+        shown = await bench.run_cycle(None)
+        assert np.array_equal(shown['long'], model.seed_taps(seed)), f"entry {seed} not loaded"
+        shown = await bench.run_cycle(None)
+        short = model.long_to_short(model.seed_taps(seed))[:, :, model.CENTER, :]
+        assert np.array_equal(shown['center'], short), f"center readout of entry {seed}"
+        await drive(bench, channel, 40, bubble_rate=0.05)
+
+    # The list itself: unit rows, the CMA constraint, and the axis spread on the Poincare sphere
+    axes = []
+    for (xx, xy) in model.SEED_X:
+        a = complex(*xx) / model.ONE
+        b = complex(*xy) / model.ONE
+        assert abs(abs(a) ** 2 + abs(b) ** 2 - 1.0) < 1e-4
+        axes.append(np.array([abs(a) ** 2 - abs(b) ** 2, 2 * (a * b.conjugate()).real, 2 * (a * b.conjugate()).imag]))
+    axes = np.array(axes)
+    angle = np.degrees(np.arccos(np.clip(np.abs(axes @ axes.T), 0.0, 1.0)))
+    np.fill_diagonal(angle, 180.0)
+    spread = angle.min()
+    window = min(angle[(s + i) % 16, (s + j) % 16] for s in range(16) for i in range(4) for j in range(i + 1, 4))
+    dut._log.info("seed list: axes at least %.1f degrees apart, four consecutive at least %.1f", spread, window)
+    for group in range(4):
+        block = angle[4 * group:4 * group + 4, 4 * group:4 * group + 4]
+        assert block.min() > 70.0, f"entries {4 * group} to {4 * group + 3} are not a tetrahedron"
+    assert spread >= 23.0 and window >= 46.0
+    bench.report("seed_list")
+
+
+@cocotb.test()
+async def test_warm_restore(dut):
+    """Snapshot, promote, both in one cycle, and a warm start after a cold start and a re-seed."""
+    bench = Bench(dut, 81)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    cma, dd = steps_for(bench)
+    bench.ctrl.update(cma_step=cma, dd_step=dd)
+    await drive(bench, channel, 700, bubble_rate=0.05)
+
+    async def pulse(**names):
+        bench.ctrl.update(names)
+        await drive(bench, channel, 1)
+        bench.ctrl.update({name: 0 for name in names})
+
+    # Snapshot A, promote A, snapshot B and promote A again in one cycle
+    snapshot_a = bench.model.long.copy()
+    await pulse(snapshot=1)
+    await drive(bench, channel, 300, bubble_rate=0.05)
+    await pulse(promote=1)
+    await drive(bench, channel, 300, bubble_rate=0.05)
+    snapshot_b = bench.model.long.copy()
+    await pulse(snapshot=1, promote=1)
+    assert np.array_equal(bench.model.saved, snapshot_a)
+    assert np.array_equal(bench.model.snapshot, snapshot_b)
+    assert not np.array_equal(snapshot_a, snapshot_b), "taps did not move between the snapshots"
+
+    # A cold start and a re-seed leave the saved copy alone
+    await pulse(cold_start=1, eq_seed=3)
+    await drive(bench, channel, 200, bubble_rate=0.05)
+    await pulse(eq_reseed=1, eq_seed=4)
+    await drive(bench, channel, 200, bubble_rate=0.05)
+    await pulse(warm_start=1)
+    shown = await bench.run_cycle(None)
+    assert np.array_equal(shown['long'], snapshot_a), "warm start did not restore the saved taps"
+
+    # Promote B, then warm start again while an update is due
+    await drive(bench, channel, 100, bubble_rate=0.05)
+    await pulse(promote=1)
+    await drive(bench, channel, 13)
+    await pulse(warm_start=1)
+    shown = await bench.run_cycle(None)
+    assert np.array_equal(shown['long'], snapshot_b)
+    await drive(bench, channel, 300, bubble_rate=0.05)
+    bench.report("warm_restore")
+
+
+@cocotb.test()
+async def test_hold_freezes_taps(dut):
+    """Hold raised in every cycle of an update period, with the update in flight."""
+    bench = Bench(dut, 91)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    bench.ctrl.update(cma_step=steps_for(bench)[0])
+    await drive(bench, channel, 200)
+    for offset in range(9):
+        await drive(bench, channel, offset + 8)
+        bench.ctrl['hold'] = 1
+        before = bench.model.long.copy()
+        for _ in range(1 + offset % 3):
+            shown = await bench.run_cycle(None)
+            assert np.array_equal(shown['long'], before)
+        bench.ctrl['hold'] = 0
+        shown = await bench.run_cycle(None)
+        assert np.array_equal(shown['long'], before), "taps changed under hold"
+    await drive(bench, channel, 200)
+    bench.report("hold")
+
+
+async def converge(bench, channel, cma_cycles, dd_cycles, rate=0, steps=None):
+    cma, dd = steps or steps_for(bench)
+    bench.ctrl.update(cma_step=cma, dd_step=dd, eq_dd=0, rate=rate)
+    await drive(bench, channel, cma_cycles, rate=rate)
+    bench.errors_phase = estimate_phase(bench)
+    bench.ctrl['eq_dd'] = 1
+    await drive(bench, channel, dd_cycles, rate=rate)
+
+
+@cocotb.test()
+async def test_quiet_pdl(dut):
+    """No flag on a converged static channel with 3 dB PDL, in CMA and in DD."""
+    bench = Bench(dut, 101)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    sent = record_sent(channel)
+    await converge(bench, channel, 2500, 3000)
+    ber = output_ber(bench, sent, bench.lanes)
+    dut._log.info("quiet_pdl: BER %.2e, flags raised %d", ber, sum(map(sum, bench.flags_seen)))
+    assert not any(map(any, bench.flags_seen)), "a detector fired on a good channel"
+    assert ber < 1e-4
+    bench.report("quiet_pdl")
+
+
+QUIET_NOISE_SNR_DB = 7.2
+
+
+@cocotb.test()
+async def test_quiet_noise(dut):
+    """No flag on noise at the SNR where the outputs show a BER near 1e-3."""
+    bench = Bench(dut, 111)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 0.0), snr_db=QUIET_NOISE_SNR_DB)
+    sent = record_sent(channel)
+    await converge(bench, channel, 2500, 3000)
+    ber = output_ber(bench, sent, bench.lanes, blocks=1000)
+    dut._log.info("quiet_noise: channel SNR %.1f dB, BER %.2e", QUIET_NOISE_SNR_DB, ber)
+    assert not any(map(any, bench.flags_seen)), "a detector fired on noise"
+    assert 3e-4 < ber < 3e-3, "SNR is not at the BER 1e-3 point"
+    bench.report("quiet_noise")
+
+
+def window_correlation(bench, blocks):
+    """<K> = <y conj(d)> over the last output blocks, from the outputs and the testbench's own decisions."""
+    y = np.concatenate([shown['out_y'] for _, shown in bench.out_blocks[-blocks:]], axis=1)
+    err = stim.dd_errors(y, bench.errors_phase)
+    yc = y[..., 0] + 1j * y[..., 1]
+    d = yc + err[..., 0] + 1j * err[..., 1]
+    k = yc @ d.conj().T
+    return k / np.real(np.trace(k)) * 2.0, float(np.sum(np.abs(d - yc) ** 2) / np.real(np.trace(k)))
+
+
+@cocotb.test()
+async def test_false_lock_identity(dut):
+    """The 45-degree lock: <K> is a multiple of the identity, the flag rises, a re-seed recovers.
+
+    The taps sit on start matrix 0 with adaptation off, so that the lock holds still. The input is at
+    the decision radius, so the steps are raised by 3 to keep the loop as fast as at the usual level.
+    """
+    bench = Bench(dut, 121)
+    await bench.start()
+    channel = stim.Channel(bench.rng, ROTATION_45, snr_db=20, amplitude=256.0)
+    sent = record_sent(channel)
+    cma, dd = (step + 3 for step in steps_for(bench))
+    bench.ctrl.update(cma_step=cma, dd_step=dd, eq_dd=1, eq_run=0)
+    start = bench.cycle
+    await drive(bench, channel, 500, bubble_rate=0.05)
+    k, ratio = window_correlation(bench, 400)
+    dut._log.info("false lock: <K>/mean %s, error power %.2f of the trace", np.round(k, 3).tolist(), ratio)
+    assert np.max(np.abs(k - np.eye(2))) < 0.08, "<K> is not the identity"
+    assert ratio > 0.4
+    raised = flag_cycles(bench, start, 1)
+    assert raised, "eq_false_lock did not rise"
+    assert raised[0] <= 392 + 16, f"flagged {raised[0]} cycles after the lock"
+    assert not flag_cycles(bench, start, 0), "eq_singular rose on a false lock"
+
+    # The supervisor re-seeds with the next entry; CMA and DD then separate the channel
+    bench.ctrl.update(eq_reseed=1, eq_seed=1, eq_dd=0, eq_run=1)
+    await drive(bench, channel, 1)
+    bench.ctrl['eq_reseed'] = 0
+    restart = bench.cycle
+    await converge(bench, channel, 2000, 2000, steps=(cma, dd))
+    ber = output_ber(bench, sent, bench.lanes)
+    dut._log.info("false lock: flagged after %d cycles, BER after the re-seed %.2e", raised[0], ber)
+    assert not any(map(any, bench.flags_seen[restart:])), "flag after recovery"
+    assert ber < 1e-4 and bench.sources[0] != bench.sources[1]
+    bench.report("false_lock_identity")
+
+
+@cocotb.test()
+async def test_false_lock_pilots(dut):
+    """A good DD lock stays quiet at a low pilot error ratio and is flagged at a high one in frame lock."""
+    bench = Bench(dut, 131)
+    await bench.start()
+    channel = stim.Channel(bench.rng, None, snr_db=25, amplitude=256.0)
+    bench.ctrl.update(eq_run=0, eq_dd=1)
+
+    def pilots(error_rate, locked=1):
+        def hook(b):
+            event = b.rng.random(2) < 0.3
+            error = event & (b.rng.random(2) < error_rate)
+            b.ctrl.update(frame_locked=locked, pilot_event=tuple(int(v) for v in event),
+                          pilot_error=tuple(int(v) for v in error))
+        return hook
+
+    start = bench.cycle
+    await drive(bench, channel, 600, hook=pilots(0.002))
+    await drive(bench, channel, 600, hook=pilots(0.4, locked=0))
+    assert not any(map(any, bench.flags_seen[start:])), "flag without a pilot fault"
+    start = bench.cycle
+    await drive(bench, channel, 500, hook=pilots(0.4))
+    raised = flag_cycles(bench, start, 1)
+    assert raised and raised[0] <= 392 + 16, "high pilot error ratio not flagged"
+    assert not flag_cycles(bench, start, 0)
+    bench.report("false_lock_pilots")
+
+
+@cocotb.test()
+async def test_singular_recovery(dut):
+    """A DD start with both outputs on one source converges singular, is flagged, and recovers by re-seeds."""
+    bench = Bench(dut, 141)
+    await bench.start()
+    matrix = np.array([[1.0, 0.7], [1.0, -0.7]]) / np.sqrt(1.49)
+    channel = stim.Channel(bench.rng, matrix, snr_db=20)
+    sent = record_sent(channel)
+    cma, dd = steps_for(bench)
+    bench.ctrl.update(cma_step=cma, dd_step=dd, eq_dd=1)
+    start = bench.cycle
+    seed = 0
+    flagged = []
+    while bench.cycle - start < 4000 and not flagged:
+        await drive(bench, channel, 50)
+        flagged = flag_cycles(bench, start, 0)
+    assert flagged, "eq_singular did not rise"
+    dut._log.info("singular: flagged %d cycles after the DD start", flagged[0])
+
+    # Re-seed through the list until CMA and DD stay clean
+    attempts = 0
+    while True:
+        seed += 1
+        attempts += 1
+        assert attempts <= 4, "no entry recovered"
+        bench.ctrl.update(eq_reseed=1, eq_seed=seed, eq_dd=0)
+        await drive(bench, channel, 1)
+        bench.ctrl['eq_reseed'] = 0
+        restart = bench.cycle
+        await converge(bench, channel, 2000, 2500)
+        if not any(map(any, bench.flags_seen[restart:])):
+            break
+    ber = output_ber(bench, sent, bench.lanes)
+    sinr = output_sinr(bench, sent, bench.lanes)
+    dut._log.info("singular: recovered with entry %d, SINR %s dB, BER %.2e", seed, sinr, ber)
+    assert ber < 1e-4 and bench.sources[0] != bench.sources[1], "outputs not on both sources"
+    bench.report("singular_recovery")
