@@ -172,7 +172,8 @@ meets and every loop latency.
      - Gardner detector, loop, Farrow interpolator, elastic buffer
      - see its section (the elastic buffer adds a variable fill)
    * - ``scv_pol_demux``
-     - 2x2 butterfly of 9 T/2-spaced taps, CMA and DD LMS
+     - 2x2 butterfly of 9 T/2-spaced taps, CMA and DD LMS, singularity and false-lock detection,
+       saved taps for warm starts
      - 10
    * - ``scv_freq_est``
      - Derotator, fine estimator, frequency loop, coarse estimate

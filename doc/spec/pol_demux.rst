@@ -316,7 +316,8 @@ Without DD slots K_w and T are zero, so the false-lock test cannot pass in CMA.
 
 Windows and timing. After seeding, a warm start, reset or the end of a hold, the first window opens
 with the next period dump. Window sums are taken from the registered period sums in the cycle after
-each dump, and the 16th such cycle closes the window. D and S are sampled in the same cycles. The
+each dump, and the 16th such cycle closes the window. The determinant test of such a cycle t uses D
+and S of cycle t - 3, which come from the long taps shown in cycle t - 8. The
 pilot counts cover every cycle from the one after the previous close up to and including the closing
 cycle. The verdict of a window is reached 7 cycles after it closes, and a flag rises in the
 cycle after the second verdict in a row, 8 cycles after the second window closes. No flag can
@@ -390,4 +391,27 @@ test_singular_recovery             Both outputs on one source after a DD start, 
 
 The make target ``test-pol_demux`` runs the reduced build (9 lanes, G = 2), where the tests use
 ``cma_step`` = 6 and ``dd_step`` = 7 so that the loop moves as fast in cycles as the full build does
-at the defaults.
+at the defaults. The target ``test-pol_demux-full`` runs the same tests on the full build (65 lanes,
+G = 8) outside CI.
+
+All sixteen tests pass on the reduced build with every output block, every long tap, the center-tap
+readout, ``cma_converged`` and both flags equal to the model in every cycle. The figures they report
+are these:
+
+===================================== ==========================================================
+Case                                  Result
+===================================== ==========================================================
+3 dB PDL, 20 dB, CMA then DD          no flag in 5,500 cycles, no bit error
+Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
+/2 and /4 cadences, CMA then DD       no flag
+45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of
+                                      the trace, ``eq_false_lock`` 264 cycles after DD starts,
+                                      no bit error after a re-seed to entry 1
+Pilot errors 40% in frame lock        ``eq_false_lock`` raised, quiet at 0.2% and out of lock
+DD start with both outputs on one     ``eq_singular`` 264 cycles after DD starts, recovered with
+source (3.1 dB PDL)                   entry 1 at 22.4 and 20.0 dB SINR, no bit error
+Start-matrix list                     axes at least 23.1 degrees apart, 46.8 within any four
+                                      consecutive entries
+===================================== ==========================================================
+
+DP-BPSK acquisition and synthesis timing of the detectors are not done.
