@@ -207,7 +207,7 @@ module scv_pol_demux_update
     end
   end
 
-  // Snapshot and saved copy; only rst_n clears them
+  // Snapshot and saved copy, cleared by rst_n only
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int f = 0; f < FILTERS; f++) begin

@@ -283,6 +283,8 @@ async def cma_then_dd(dut, rate, seed):
     bench.ctrl['eq_dd'] = 1
     await drive(bench, channel, 2000, rate=rate, bubble_rate=0.05, sat_rate=0.005)
     bench.report(f"rate {rate}")
+    assert not any(map(any, bench.flags_seen)), "a detector fired on a good channel"
+
 
 
 @cocotb.test()
