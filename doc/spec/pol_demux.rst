@@ -295,7 +295,7 @@ the identity. The decisions are wrong much of the time, so the error power gives
 K_w, E_w and the trace T = Re K_w,xx + Re K_w,yy summed over the window, a window shows false lock if
 K_w is near a multiple of the identity,
 
-   4·(\|K_xy\|₁ + \|K_yx\|₁ + \|K_xx - K_yy\|₁ + \|Im K_xx\| + \|Im K_yy\|) < T,
+   4·(\|K_xy\|₁ + \|K_yx\|₁ + \|Re K_xx - Re K_yy\| + \|Im K_xx\| + \|Im K_yy\|) < T,
 
 with \|v\|₁ = \|Re v\| + \|Im v\|, and at the same time one of these holds:
 
@@ -317,13 +317,13 @@ Without DD slots K_w and T are zero, so the false-lock test cannot pass in CMA.
 Windows and timing. After seeding, a warm start, reset or the end of a hold, the first window opens
 with the next period dump. Window sums are taken from the registered period sums in the cycle after
 each dump, and the 16th such cycle closes the window. The determinant test of such a cycle t uses D
-and S of cycle t - 3, which come from the long taps shown in cycle t - 8. The
-pilot counts cover every cycle from the one after the previous close up to and including the closing
-cycle. The verdict of a window is reached 7 cycles after it closes, and a flag rises in the
-cycle after the second verdict in a row, 8 cycles after the second window closes. No flag can
-therefore rise within 256 cycles of a restart, and a checker asserts this. A fault that is present from the start of a window is
-therefore flagged 264 cycles later, and one that begins inside a window within 392 cycles, well
-inside the 1,024 cycles that the acquisition budget gives each start matrix. While ``ctrl.hold`` is
+and S of cycle t - 3, which come from the long taps shown in cycle t - 8. The pilot counts cover
+every cycle from the one after the previous close up to and including the closing cycle. The verdict
+of a window is reached 7 cycles after it closes, and a flag rises in the cycle after the second
+verdict in a row, 8 cycles after the second window closes. No flag can rise within 256 cycles of a
+restart, and a checker asserts this. A fault that is present from the start of a window is flagged
+264 cycles later, and one that begins inside a window within 392 cycles, well inside the 1,024
+cycles that the acquisition budget gives each start matrix. While ``ctrl.hold`` is
 high the window sums, the pilot counts, the window position and the counts of faulty windows are held
 at zero, and a flag that is already high stays high.
 
