@@ -46,8 +46,8 @@ tap coefficient sums             13       c + d and d - c of the short tap c + j
 error e (CMA and DD)             10       signed, output symbol units
 gradient accumulator             28       signed integer, exact
 period statistics                28       integer, exact
-detector window sums             33       integer, exact
-detector verdict arithmetic      40       signed integer, exact
+detector window sums             32       integer, exact
+detector verdict arithmetic      36       signed integer, exact
 pilot counts per window          9        unsigned
 ================================ ======== ====================================================
 
@@ -327,8 +327,12 @@ cycles that the acquisition budget gives each start matrix. While ``ctrl.hold`` 
 high the window sums, the pilot counts, the window position and the counts of faulty windows are held
 at zero, and a flag that is already high stays high.
 
-The largest window sum, P_w in the full build, stays below 2^31, so the 33-bit sums are exact. A
-verdict takes six pipeline stages with one wide add or compare each.
+A window holds at most 1,024 gradient symbols (the full build), and no symbol adds more than 2^20 to
+any sum, so every window sum stays within 2^30 in magnitude and the 32-bit sums are exact. The
+largest verdict term, four times the off-identity total, stays below 2^35, so 36 bits hold every
+step of the verdict. A verdict takes six pipeline stages with one add or compare each. With 40-bit
+verdict arithmetic the reduced build missed the clock by 3 ps in the synthesis estimate, and at 36
+bits the unit meets it with 30 ps to spare.
 
 Corner cases:
 

@@ -42,8 +42,8 @@ package scv_pol_demux_pkg;
   localparam int NORM_W = 2 * SHORT_W + 3;
   localparam int WINDOW_PERIODS = 16;
   localparam int WINDOW_COUNT_W = 4;
-  localparam int WIN_W = ACC_W + 5;
-  localparam int VERDICT_W = WIN_W + 7;
+  localparam int WIN_W = ACC_W + 4;
+  localparam int VERDICT_W = WIN_W + 4;
   localparam int PILOT_COUNT_W = 9;
   localparam int PILOT_MIN_EVENTS = 8;
 
