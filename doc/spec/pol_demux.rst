@@ -420,4 +420,6 @@ Start-matrix list                     axes at least 23.1 degrees apart, 46.8 wit
 
 The full build passes the same sixteen tests, with 1.2e-3 BER in the noise case, both flags 264
 cycles after the fault starts, and 22.7 and 19.9 dB SINR after the singular start recovers.
-DP-BPSK acquisition and synthesis timing of the detectors are not done.
+The synthesis estimate of the reduced build (``make synth-unit UNIT=pol_demux BUILD=reduced``)
+meets 2.083 ns with 30 ps to spare, its latest path in the tap update. The full build has not been
+synthesized with the detectors, and DP-BPSK acquisition is not built.
