@@ -22,6 +22,11 @@ module scv_pol_demux_checker
     input logic tap_update,
     input logic update_cma,
     input logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] long_taps,
+    input logic restart,
+    input logic hold,
+    input logic verdict,
+    input logic singular_flag,
+    input logic false_lock_flag,
     input logic eq_singular,
     input logic eq_false_lock,
     input logic cma_converged
@@ -31,6 +36,7 @@ module scv_pol_demux_checker
   localparam int XY = 1;
   localparam int YX = 2;
   localparam int YY = 3;
+  localparam int MIN_FLAG_CYCLES = 2 * WINDOW_PERIODS * PERIOD;
 
   // Fixed latency and tag
   property p_latency;
@@ -107,11 +113,45 @@ module scv_pol_demux_checker
       update_cma
   ) |-> constrained);
 
-  // Detectors not built in this release
-  a_detectors_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !eq_singular && !eq_false_lock);
+  // Hold freezes the long taps
+  a_hold_freezes :
+  assert property (@(posedge clk) disable iff (!rst_n) hold && !restart |=> $stable(long_taps));
+
+  // Detector flags rise only on a verdict and fall only with a restart
+  a_flags_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> !singular_flag && !false_lock_flag);
+  a_singular_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) singular_flag && !restart |=> singular_flag);
+  a_false_lock_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   false_lock_flag && !restart |=> false_lock_flag);
+  a_singular_on_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) !singular_flag ##1 singular_flag |-> $past(
+      verdict
+  ));
+  a_false_lock_on_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !false_lock_flag ##1 false_lock_flag |-> $past(
+      verdict
+  ));
+
+  // One fault gives one re-seed: status is low in the pulse cycle, and no flag can come back
+  // before two new windows have been judged
+  a_status_low_on_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restart |-> !eq_singular && !eq_false_lock && !cma_converged);
+  a_no_early_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restart |=> (!singular_flag && !false_lock_flag) [* MIN_FLAG_CYCLES]);
+
+  c_singular :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_singular));
+  c_false_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_false_lock));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, cma_converged}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {out_valid, cma_converged, eq_singular, eq_false_lock}
+  ));
 
 endmodule
