@@ -23,6 +23,7 @@ clk, rst_n  logic                        Core clock, synchronous active-low rese
 in          scv_sym_if.sink (SPS = 1)    Derotated symbols, flags, NCO phase of each lane, tag
 out         scv_sym_if.source (SPS = 1)  Delayed symbols with carrier phase and decision
 dd_err      scv_dd_err_if.source         Decision-directed error, one per lane and polarization
+doubt       scv_doubt_if.source          Estimate step of each output lane, flagged when large
 control     scv_ctrl_if.cpe              ``cfg.modulation`` and ``cfg.cpe_n``
 =========== ============================ ==========================================================
 
@@ -161,6 +162,44 @@ jump. The reference quadrant number n_b (equations 2.22 to 2.24) is the running 
 carry, which is n_b of the previous valid block's last lane. The carry and the previous estimate are
 cleared by reset.
 
+Doubtful steps
+~~~~~~~~~~~~~~
+
+The same difference Δ also tells us how far the estimate moved from one symbol to the next. With a
+narrow linewidth it moves a few units of 512 a period, but an unwrapping error needs a step near half a
+period, because only there can noise push n_j the wrong way. We therefore flag a symbol as doubtful
+when both estimates are valid and the step, taken on the shorter arc, is at least a quarter period::
+
+   doubt(k) = 1   for 128 <= |Δ| <= 384   (both V = 1)
+
+A slip that the unwrapping makes and takes back before the next pilot leaves every pilot in
+agreement, so the frame unit uses these flags to erase the interval that holds them. The rule is the
+same in QPSK and BPSK, since f is a 9-bit fraction of the period in both. Like n_j, ``doubt`` of lane
+0 compares with the last lane of the previous valid block, and the first valid estimate after reset
+has no doubt. The flag leaves on the ``doubt`` interface in the same cycle and output lane as its
+symbol on ``out``.
+
+The cost and the benefit were measured with the bit-exact model (``make measure-cpe-doubt``, 97,500
+symbols per point, linewidth times symbol period 5·10^-5, QPSK). The overhead column is the share of
+32-symbol intervals that hold a flag. A slip counts as caught when a flag lies within 16 symbols of
+where the estimate error crosses the midpoint between the old and the new quadrant.
+
+============ === ================== ================= ==============
+Es/N0        N   Flagged intervals  Slips             Caught
+============ === ================== ================= ==============
+10.2 dB      4   0.49 %             0                 none to catch
+10.2 dB      8   0                  0                 none to catch
+8.0 dB       4   13.7 %             76                71
+6.5 dB       8   16.1 %             93                91
+============ === ================== ================= ==============
+
+At the SNR of BER 10^-3 (10.2 dB here) no slip occurred and the flags erase about 0.5% of the
+payload at N = 4 and none at N = 8. A slip that builds up over several moderate steps (a few percent
+of the slips at low SNR) raises no flag. If it returns before the next pilot it is not erased.
+
+Phase and decision
+~~~~~~~~~~~~~~~~~~
+
 The unwrapped estimate is γ = {n_b[1:0], f[8:1]} for QPSK and γ = {n_b[0], f} for BPSK, a 10-bit
 fraction of a turn. Because the QPSK estimate includes the π/4 of the constellation (equation 2.15),
 the carrier phase put out is:
@@ -224,11 +263,11 @@ Cycle Stage
 8     Window select by N
 9     Final cell
 10    Rounding
-11    Jump numbers
+11    Jump numbers and doubt flags
 12    Prefix sums
 13    Carry, n_b
 14    Phase and decision
-15-16 Output alignment
+15-16 Output alignment (also of the doubt flags)
 15-21 Error: angle α and NCO phasor, decision point and coefficient sums, r,
       pre-add, products, post-adds, rounding
 22-24 Error alignment

@@ -20,6 +20,7 @@ Port               Direction Use
 ================== ========= ==========================================================================
 ``in``             sink      Symbol blocks from the phase estimator: data, unwrapped phase, decisions
                              as quadrant numbers, flags and tag
+``doubt``          sink      Doubt flag of every input symbol, from the phase estimator, with ``in``
 ``out``            source    Marked and corrected symbol blocks to the demapper and the monitor tap
 ``control``        modport   ``frame_pilot`` view of the control interface (tables below)
 ``LANES``          parameter Symbols per block and polarization
@@ -51,6 +52,9 @@ Control signal                   Direction Meaning
 
 A block of the full build can hold up to three pilots, and the reduced build at most one. The four
 pilot outputs are registered together with ``slip_event``, one cycle after the chain stage.
+
+``frame_run`` and ``frame_warm`` are registered on entry, so every rule below sees them one cycle
+after they change. This keeps the control port off the paths into the slip table.
 
 Training-word search
 --------------------
@@ -191,6 +195,58 @@ of all pilots of that window. Every slot written by a step gets the suspect flag
 end of that step. A pending pilot with a nonzero offset is written as disagreeing, so an interval that
 must leave before its window is decided is erased, never rotated.
 
+Fade hold
+---------
+
+A fade that ends before loss of signal is declared can leave the equalizer on a new polarization. Its
+pilots then disagree one at a time, and until two unexplained ones fall among the last four the
+suspect state does not cover the intervals in between. So we erase from the fade on. The phase
+estimator passes the rate adapter's ``low_power`` flag with every symbol. When a block at the chain
+stage holds a symbol with ``low_power`` on either input polarization while the lock holds (or starts in
+that block), both output polarizations enter the fade hold and their count of agreeing pilots is
+cleared. This happens before the block's training word and pilots are taken.
+
+While a polarization is in the fade hold, every slot written for it carries the suspect flag, so
+every interval bounded by such a slot is erased. Each decided pilot updates the count: an unexplained
+pilot clears it and an agreeing one adds 1. The hold ends when the count reaches 16
+(``FADE_CLEAR``), in the step that decides that pilot. After a 45° rotation about 56% of the pilots
+agree by chance, so 16 in a row pass wrongly about once in 10^4 fades. Pilots in one step are taken in
+order, so a window of four decided at once can end the hold at any of its pilots, and the slots written
+by that step then carry the suspect flag only if a later pilot of the step starts it again.
+
+A lock that starts clears the hold, and the hold does not change the suspect, lost or slip rules. A
+clean link has no low-power blocks and pays nothing for the hold. A fade costs its own intervals and
+the 16 that follow it on each polarization (about 500 payload symbols).
+
+Doubtful estimates
+------------------
+
+A slip that the phase estimator makes and takes back before the next pilot touches no pilot, so the
+pilot rules cannot see it. The estimator flags each symbol whose estimate moved by a quarter period
+or more from the one before (``doubt``, see the phase estimator). An unwrapping error cannot happen
+without such a step, so we erase the interval that holds a flagged symbol.
+
+The doubt table has one bit per slot and input polarization. It is written from the registered input
+block, on the grid the input side holds (``input_pos``), while that grid is aligned. A symbol at frame
+index 64 or later belongs to the slot of its interval, ``index_slot(index)``, which counts the pilot
+that opens the interval as its first symbol. Training symbols belong to no slot. For each slot that
+the block touches, the bit is set to the OR of the block's flags in that interval when the block
+holds the interval's pilot, and the OR is added to the bit otherwise. The table takes the block two
+cycles after the input register.
+
+A flag on output polarization p is read from input polarization ``p xor swap``. The flags of the last
+symbol of an interval are in the table at the latest 2 cycles after its block enters, long before the
+interval's first symbol leaves the delay line, so the order of writes and reads needs no care. A slot
+is reused 64 intervals (2,048 symbols) later, after its interval has left.
+
+Blocks in flight when the input grid moves write on the old grid. Their intervals are erased anyway,
+because their pilots are not judged, and a bit they leave elsewhere can only erase more. Reset clears
+the table. ``frame_run`` and the lock state do not touch it.
+
+On a clean link at the SNR of BER 10^-3 the flags erase about 0.5% of the payload at N = 4 and none
+at N = 8 (measured on the phase estimator's model). The cost of such an erasure rate is far below
+that of one rotated span.
+
 Erasure and lock quality
 ------------------------
 
@@ -200,6 +256,7 @@ hold:
 * slot k or slot k + 1 disagrees (the training word is pilot 126, and a missed one disagrees)
 * the corrections of slots k and k + 1 differ, which is the interval in which a confirmed slip happened
 * the suspect flag is set in slot k or slot k + 1
+* the doubt bit of the interval's own slot is set (``index_slot`` of the symbol)
 * the output frame is being completed after the lock was lost or moved
 
 A decided pilot that disagrees with the correction finally applied to it is unexplained. Pending
@@ -252,7 +309,7 @@ symbol's slot (of slot 0 for training symbols).
 Differential decoding
 ---------------------
 
-The configuration field ``cfg.diff_decode`` is read by nothing in this release. In the next release it
+The configuration field ``cfg.diff_decode`` is read by nothing yet. In the next release it
 will switch the payload to differential decoding with the jump numbers of the phase estimator, as in
 chapter 2 of "Hardwareeffiziente Echtzeit-Signalverarbeitung für synchronen QPSK-Empfang". A slip then
 costs one symbol pair, no interval is erased for a pilot disagreement, and the pilot checks only feed
@@ -269,6 +326,8 @@ Window                                    4 pilots from the first with a nonzero
 Window sum limits (phase units)           > 512 quarter turn, > 1024 half turn
 Tie between slips                         lowest m
 Suspect on, suspect off, lost             2 of 4, at most 1 of 16, 8 of 16 unexplained
+Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
+Doubt step                                at least a quarter period (phase estimator)
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                14 blocks (full), 29 blocks (reduced)
@@ -277,15 +336,11 @@ Delay line                                14 blocks (full), 29 blocks (reduced)
 Limits and known issues
 -----------------------
 
-* A slip that returns before the next pilot touches no pilot. Both pilots around it read the
-  correction in force, so no window opens, nothing disagrees, and its symbols leave rotated and
-  unerased. The pilots are the only phase reference this unit has, so this needs a detector outside
-  the pilot rules (the decision-error power, or differential decoding). The test
-  ``test_slip_back_between_pilots`` fails for this reason and stays in the suite.
-* Intervals that leave before a second unexplained pilot is decided are not covered by the suspect
-  state. After a short fade that returns with a new polarization, about 1.2 wrong intervals per event
-  are estimated to pass this way (not measured by these tests). Pilots alone cannot catch them, and
-  a detector on the decision-error power is needed.
+* A slip that builds up over several moderate steps of the estimate raises no doubt flag. If it
+  returns before the next pilot its symbols leave rotated. The phase estimator's model caught 162 of
+  169 slips at 8 and 6.5 dB and saw none at 10.2 dB.
+* The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
+  left to the suspect state as before.
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
   10^-3 (not measured here). A miss costs erased intervals, never rotated ones.
 * In the full build the chain takes the training word and up to three pilots in one cycle, and each
@@ -307,7 +362,7 @@ Test                                What it checks
                                     with swap and each quadrant offset
 ``test_slip_mid_interval``          A quarter turn each way erases one interval
 ``test_slip_and_back``              A slip across one pilot erases the two intervals around it
-``test_slip_back_between_pilots``   A slip that touches no pilot (fails, see above)
+``test_slip_back_between_pilots``   A slip that touches no pilot, flagged by the estimator
 ``test_isolated_pilot_errors``      Single wrong pilots erase two intervals and confirm nothing
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
@@ -331,5 +386,4 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. Both end with 22 passed and 1 failed
-(``test_slip_back_between_pilots``).
+runs the full build and is not part of CI.
