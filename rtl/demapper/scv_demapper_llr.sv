@@ -148,6 +148,7 @@ module scv_demapper_llr
 
   // Noise scaling
   logic signed [POLS-1:0][LANES-1:0][IQ-1:0][S_W-1:0] scaled_4;
+  logic [POLS-1:0][LANES-1:0][IQ-1:0] negative_4;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < POLS; p++) begin
@@ -155,6 +156,7 @@ module scv_demapper_llr
         for (int d = 0; d < IQ; d++) begin
           scaled_4[p][j][d] <= S_W'($signed(rotated_3[p][j][d])) *
               S_W'($signed({1'b0, scale_3[j/GROUP][p]}));
+          negative_4[p][j][d] <= rotated_3[p][j][d][Y_W-1];
         end
       end
     end
@@ -174,8 +176,9 @@ module scv_demapper_llr
           end else if (level < -S_W'(LLR_MAX)) begin
             out_llr[p][j][d] <= LLR_W'(-LLR_MAX);
           end else if (level == '0) begin
-            // Zero is kept for erased lanes, so a small value keeps its hard decision as +1 or -1.
-            out_llr[p][j][d] <= scaled_4[p][j][d][S_W-1] ? LLR_W'(-1) : LLR_W'(1);
+            // Zero is kept for erased lanes, so a small value leaves as +1 or -1. The sign comes from
+            // the rotated value, because a scale of 0 leaves no sign in the product.
+            out_llr[p][j][d] <= negative_4[p][j][d] ? LLR_W'(-1) : LLR_W'(1);
           end else begin
             out_llr[p][j][d] <= LLR_W'(level);
           end

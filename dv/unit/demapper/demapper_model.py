@@ -24,10 +24,9 @@ def rotate(re, im, phase):
 
 
 def llr(value, scale):
-    product = value * scale
-    level = (product + 512) >> 10
+    level = (value * scale + 512) >> 10
     if level == 0:
-        return -1 if product < 0 else 1
+        return -1 if value < 0 else 1
     return max(-LLR_MAX, min(LLR_MAX, level))
 
 

@@ -258,3 +258,73 @@ async def test_frame_completed_erased(dut):
     counts = frame_words(bench, words)
     assert counts and all(c == per_frame for c in counts)
     assert np.all(words[-1][3] == 1)
+
+
+def kept_values(words, pol):
+    """LLR pairs of the kept lanes of one polarization, in output order."""
+    kept = []
+    for _, _, llrs, erasure in words:
+        for i in range(llrs.shape[1]):
+            if not erasure[pol, i]:
+                kept.append(llrs[pol, i])
+    return kept
+
+
+def payload_symbols(blocks, pol):
+    """Payload symbols of one polarization in input order, as (re, im, phase, flags)."""
+    found = []
+    for block in blocks:
+        for j, flags in enumerate(block["flags"][pol]):
+            if flags["payload"]:
+                found.append((int(block["re"][pol, j]), int(block["im"][pol, j]), int(block["phase"][pol, j]), flags))
+    return found
+
+
+@cocotb.test()
+async def test_zero_scale(dut):
+    """With a scale of 0 every kept bit still leaves with the sign of its rotated value."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(9)
+    count = int(1.3 * FRAME_LEN) // bench.lanes
+    blocks = make_blocks(rng, bench.lanes, count)
+    words, expected = await bench.run(blocks, cadence(rng, count), (0, 0), False)
+    compare(words, expected)
+    for pol in range(2):
+        kept = kept_values(words, pol)
+        symbols = payload_symbols(blocks, pol)[:len(kept)]
+        assert len(kept) > 1000
+        checked = 0
+        for (re, im, phase, _), pair in zip(symbols, kept):
+            angle = 2 * np.pi * phase / 1024
+            x = re * np.cos(angle) + im * np.sin(angle)
+            y = im * np.cos(angle) - re * np.sin(angle)
+            assert set(np.abs(pair).tolist()) == {1}, pair
+            for value, bit in ((x, pair[0]), (y, pair[1])):
+                if abs(value) > 2:
+                    assert bit == (-1 if value < 0 else 1), (re, im, phase, pair)
+                    checked += 1
+        assert checked > 1000
+
+
+@cocotb.test()
+async def test_clipped_span(dut):
+    """A full-scale clipped span on X leaves erased symbol by symbol, and Y around it keeps its LLRs."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(10)
+    count = int(1.3 * FRAME_LEN) // bench.lanes
+    blocks = make_blocks(rng, bench.lanes, count)
+    span = range(1500, 1800)
+    for n in span:
+        block = blocks[n // bench.lanes]
+        j = n % bench.lanes
+        block["re"][0, j] = 511 if rng.random() < 0.5 else -512
+        block["im"][0, j] = 511 if rng.random() < 0.5 else -512
+        block["flags"][0][j]["sat"] = True
+    words, expected = await bench.run(blocks, cadence(rng, count), (200, 90), False)
+    compare(words, expected)
+    clipped = sum(1 for n in span if blocks[n // bench.lanes]["flags"][0][n % bench.lanes]["payload"])
+    erased_x = sum(int(np.sum(w[3][0])) for w in words)
+    erased_y = sum(int(np.sum(w[3][1])) for w in words)
+    assert clipped > 250 and erased_x - erased_y == clipped
