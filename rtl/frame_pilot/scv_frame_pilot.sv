@@ -199,6 +199,21 @@ module scv_frame_pilot
       .out_confirm(slot_confirm)
   );
 
+  // The control inputs reach every slot of the slip table through the chain, so they are registered
+  // here to keep the port's input delay off that path.
+  logic frame_run;
+  logic frame_warm;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_run  <= 1'b0;
+      frame_warm <= 1'b0;
+    end else begin
+      frame_run  <= control.ctrl.frame_run;
+      frame_warm <= control.ctrl.frame_warm;
+    end
+  end
+
   // Lock and slip chain
   logic swap;
   logic [POS_W-1:0] next_pos;
@@ -213,8 +228,8 @@ module scv_frame_pilot
   ) u_sync (
       .clk(clk),
       .rst_n(rst_n),
-      .frame_run(control.ctrl.frame_run),
-      .frame_warm(control.ctrl.frame_warm),
+      .frame_run(frame_run),
+      .frame_warm(frame_warm),
       .miss_limit(control.cfg.frame_miss_limit),
       .in_valid(check_valid),
       .in_aligned(check_aligned),

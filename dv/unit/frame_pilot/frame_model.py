@@ -404,8 +404,8 @@ class FrameModel:
         next_output = 0
         self.status_trace = []
         for cycle in range(blocks[-1]["cycle"] + CHAIN_STAGE + 2):
-            # chain stage
-            frame_run, frame_warm = controls(cycle)
+            # chain stage, with the control inputs registered on entry
+            frame_run, frame_warm = controls(cycle - 1) if cycle > 0 else (False, False)
             lost_now = self.state == "locked" and any(c.lost for c in self.chains)
             block = chain_at.get(cycle)
             realign = None
