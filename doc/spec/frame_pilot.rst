@@ -53,8 +53,9 @@ Control signal                   Direction Meaning
 A block of the full build can hold up to three pilots, and the reduced build at most one. The four
 pilot outputs are registered together with ``slip_event``, one cycle after the chain stage.
 
-``frame_run`` and ``frame_warm`` are registered on entry, so every rule below sees them one cycle
-after they change. This keeps the control port off the paths into the slip table.
+``frame_run``, ``frame_warm``, ``cfg.modulation`` and ``cfg.frame_miss_limit`` are registered on
+entry, so every rule below sees them one cycle after they change. This keeps the control port off
+the paths into the slip table and the correlator.
 
 Training-word search
 --------------------
@@ -289,11 +290,13 @@ output, the delay line holds ``DELAY = floor((LANES + 157) / LANES) + 11`` valid
 =============== ======= ========== ========== ==============
 Build           LANES   Blocks     Symbols    RAM (bits)
 =============== ======= ========== ========== ==============
-full            65      14         910        15 x 4,428
-reduced         9       29         261        30 x 620
+full            65      14         910        16 x 4,428
+reduced         9       29         261        32 x 620
 =============== ======= ========== ========== ==============
 
-The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words. Output block n is the input block
+The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words rounded up to a power of two, so that
+every address value names a word. A block is written at the write pointer and the block written
+``DELAY`` valid blocks earlier is read at the same time. Output block n is the input block
 n - ``DELAY``; it leaves 4 cycles after the input block n is presented and carries that block's tag.
 The first ``DELAY`` blocks after reset produce no output. The unit passes every symbol exactly once and
 in order.

@@ -178,11 +178,22 @@ module scv_frame_correlator
   end
 
   // Lane where the flywheel expects the last training symbol
-  logic [ POS_W-1:0] expect_index;
-  logic [LANE_W-1:0] expect_lane;
+  logic [POS_W-1:0] expect_index;
+  logic [1:0][SCORE_W-1:0] lane_score;
+  logic [1:0][POLS-1:0][1:0] lane_offset;
 
   assign expect_index = POS_W'(TW_LAST) - pos_3;
-  assign expect_lane  = (expect_index < POS_W'(LANES)) ? LANE_W'(expect_index) : '0;
+
+  always_comb begin
+    lane_score  = score_q[0];
+    lane_offset = offset_q[0];
+    for (int j = 1; j < LANES; j++) begin
+      if (expect_index == POS_W'(j)) begin
+        lane_score  = score_q[j];
+        lane_offset = offset_q[j];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     detect <= found;
@@ -191,8 +202,8 @@ module scv_frame_correlator
     detect_swap <= found_swap;
     detect_offset <= found_offset;
     expect_here <= expect_index < POS_W'(LANES);
-    expect_score <= score_q[expect_lane];
-    expect_offset <= offset_q[expect_lane];
+    expect_score <= lane_score;
+    expect_offset <= lane_offset;
   end
 
 endmodule

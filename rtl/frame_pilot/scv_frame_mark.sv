@@ -38,7 +38,10 @@ module scv_frame_mark
     output scv_flags_t [POLS-1:0][LANES-1:0] out_flags
 );
 
-  localparam int READS = (LANES + PILOT_SPACING - 2) / PILOT_SPACING + 2;
+  // Slots read around a block, rounded up to a power of two so that every value of a lane's slot
+  // distance names an entry
+  localparam int NEAR_W = $clog2((LANES + PILOT_SPACING - 2) / PILOT_SPACING + 2);
+  localparam int READS = 1 << NEAR_W;
 
   // Frame state of the output side
   logic active;
@@ -122,14 +125,13 @@ module scv_frame_mark
       logic in_old;
       logic in_new;
       logic [POS_W-1:0] index;
-      logic [SLOT_W-1:0] near;
+      logic [NEAR_W-1:0] near;
+      logic [NEAR_W-1:0] after;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
       index  = in_old ? position + POS_W'(j) : POS_W'(j) - start_lane;
-      near   = index_slot(index) - base_slot;
-      if (near > SLOT_W'(READS - 2)) begin
-        near = '0;
-      end
+      near   = NEAR_W'(index_slot(index) - base_slot);
+      after  = near + 1'b1;
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
@@ -150,9 +152,9 @@ module scv_frame_mark
         for (int p = 0; p < POLS; p++) begin
           erased_1[j][p] <= erase_now;
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
-            erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[near+1][p]
-                || near_suspect[near][p] || near_suspect[near+1][p]
-                || near_correction[near][p] != near_correction[near+1][p];
+            erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
+                || near_suspect[near][p] || near_suspect[after][p]
+                || near_correction[near][p] != near_correction[after][p];
           end
         end
       end

@@ -20,12 +20,22 @@ module scv_frame_pilot
 
   localparam int SYMBOL_W = IQ * SYM_W + PHASE_W + 2 + 2;
   localparam int WORD_W = POLS * LANES * SYMBOL_W + BLK_W;
-  localparam int DEPTH = DELAY + 1;
-  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int ADDR_W = $clog2(DELAY + 1);
+  localparam int DEPTH = 1 << ADDR_W;
 
+  // Configuration registered on entry, because it fans out to every lane and slot
   logic bpsk;
+  logic [MISS_W-1:0] miss_limit;
 
-  assign bpsk = control.cfg.modulation == MOD_BPSK;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bpsk <= 1'b0;
+      miss_limit <= '0;
+    end else begin
+      bpsk <= control.cfg.modulation == MOD_BPSK;
+      miss_limit <= control.cfg.frame_miss_limit;
+    end
+  end
 
   // Input register and input-side frame position
   logic realign;
@@ -137,7 +147,7 @@ module scv_frame_pilot
     logic detect_swap;
     logic [POLS-1:0][1:0] detect_offset;
     logic expect_here;
-    logic [1:0][SCORE_W-1:0] expect_score;
+    logic [1:0] expect_hit;
     logic [1:0][POLS-1:0][1:0] expect_offset;
   } search_t;
 
@@ -152,7 +162,7 @@ module scv_frame_pilot
           detect_swap: detect_swap,
           detect_offset: detect_offset,
           expect_here: expect_here,
-          expect_score: expect_score,
+          expect_hit: {expect_score[1] >= SCORE_W'(TH_COLD), expect_score[0] >= SCORE_W'(TH_COLD)},
           expect_offset: expect_offset
       };
 
@@ -230,7 +240,7 @@ module scv_frame_pilot
       .rst_n(rst_n),
       .frame_run(frame_run),
       .frame_warm(frame_warm),
-      .miss_limit(control.cfg.frame_miss_limit),
+      .miss_limit(miss_limit),
       .in_valid(check_valid),
       .in_aligned(check_aligned),
       .in_pos(pos_pipe[CHAIN_STAGE]),
@@ -241,7 +251,7 @@ module scv_frame_pilot
       .detect_swap(search[CHAIN_STAGE].detect_swap),
       .detect_offset(search[CHAIN_STAGE].detect_offset),
       .expect_here(search[CHAIN_STAGE].expect_here),
-      .expect_score(search[CHAIN_STAGE].expect_score),
+      .expect_hit(search[CHAIN_STAGE].expect_hit),
       .expect_offset(search[CHAIN_STAGE].expect_offset),
       .slot_offset(slot_offset),
       .bpsk(bpsk),
@@ -292,14 +302,14 @@ module scv_frame_pilot
   end
 
   assign filled = fill == ($clog2(DELAY + 1))'(DELAY);
-  assign read_addr = (write_addr == ADDR_W'(DEPTH - 1)) ? '0 : write_addr + 1'b1;
+  assign read_addr = write_addr - ADDR_W'(DELAY);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_addr <= '0;
       fill <= '0;
     end else if (valid_0) begin
-      write_addr <= read_addr;
+      write_addr <= write_addr + 1'b1;
       if (!filled) begin
         fill <= fill + 1'b1;
       end

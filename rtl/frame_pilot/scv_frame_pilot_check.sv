@@ -70,14 +70,15 @@ module scv_frame_pilot_check
       for (int p = 0; p < POLS; p++) begin
         int source;
         source = p ^ int'(in_swap);
-        if (lane < LANES) begin
-          pick_data[p][s] <= in_data[source][lane];
-          pick_phase[p][s] <= in_phase[source][lane];
-          pick_decision[p][s] <= in_decision[source][lane];
-        end else begin
-          pick_data[p][s] <= '0;
-          pick_phase[p][s] <= '0;
-          pick_decision[p][s] <= '0;
+        pick_data[p][s] <= '0;
+        pick_phase[p][s] <= '0;
+        pick_decision[p][s] <= '0;
+        for (int j = 0; j < LANES; j++) begin
+          if (j == lane) begin
+            pick_data[p][s] <= in_data[source][j];
+            pick_phase[p][s] <= in_phase[source][j];
+            pick_decision[p][s] <= in_decision[source][j];
+          end
         end
       end
     end

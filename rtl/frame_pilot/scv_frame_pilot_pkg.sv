@@ -62,12 +62,10 @@ package scv_frame_pilot_pkg;
     return word[2*index+:2];
   endfunction
 
+  // Pilot numbers past the last pilot read label 0 from the padding
   function automatic logic [1:0] pilot_label(input logic pol, input logic [6:0] index);
-    logic [2*PILOTS-1:0] word;
-    word = pol ? scv_frame_pkg::PILOT_Y : scv_frame_pkg::PILOT_X;
-    if (int'(index) >= PILOTS) begin
-      return 2'b00;
-    end
+    logic [2*128-1:0] word;
+    word = {{(2 * (128 - PILOTS)) {1'b0}}, pol ? scv_frame_pkg::PILOT_Y : scv_frame_pkg::PILOT_X};
     return word[2*index+:2];
   endfunction
 

@@ -29,7 +29,7 @@ module scv_frame_sync
     input logic detect_swap,
     input logic [POLS-1:0][1:0] detect_offset,
     input logic expect_here,
-    input logic [1:0][SCORE_W-1:0] expect_score,
+    input logic [1:0] expect_hit,
     input logic [1:0][POLS-1:0][1:0] expect_offset,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] slot_offset,
     input logic bpsk,
@@ -157,7 +157,7 @@ module scv_frame_sync
 
     expect_index = POS_W'(TW_LAST) - next_pos;
     here = expect_index < POS_W'(LANES);
-    hit = in_aligned && expect_here && (expect_score[swap] >= SCORE_W'(TH_COLD));
+    hit = in_aligned && expect_here && expect_hit[swap];
     word_offset = expect_offset[swap];
 
     if (in_valid) begin
