@@ -82,6 +82,9 @@ module scv_top #(
       .SPS(1),
       .W(SYM_W)
   ) frame_out ();
+  scv_doubt_if #(
+      .LANES(LANES)
+  ) cpe_doubt ();
   scv_dd_err_if #(
       .LANES(LANES),
       .W(ERR_W)
@@ -151,6 +154,7 @@ module scv_top #(
       .in(freq_out.sink),
       .out(cpe_out.source),
       .dd_err(dd_err.source),
+      .doubt(cpe_doubt.source),
       .control(control.cpe)
   );
 
@@ -160,6 +164,7 @@ module scv_top #(
       .clk(clk),
       .rst_n(rst_n),
       .in(cpe_out.sink),
+      .doubt(cpe_doubt.sink),
       .out(frame_out.source),
       .control(control.frame_pilot)
   );

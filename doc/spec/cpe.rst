@@ -179,7 +179,7 @@ same in QPSK and BPSK, since f is a 9-bit fraction of the period in both. Like n
 has no doubt. The flag leaves on the ``doubt`` interface in the same cycle and output lane as its
 symbol on ``out``.
 
-The cost and the benefit were measured with the bit-exact model (``make measure-cpe-doubt``, 97,500
+The cost and the benefit were measured with the bit-exact model (``make measure-cpe-doubt``, 97,200
 symbols per point, linewidth times symbol period 5·10^-5, QPSK). The overhead column is the share of
 32-symbol intervals that hold a flag. A slip counts as caught when a flag lies within 16 symbols of
 where the estimate error crosses the midpoint between the old and the new quadrant.
@@ -298,6 +298,8 @@ windows (QPSK, BPSK)           Every N from 2 to 8 with phase noise, frequency o
                                apart. Requires a tie, a window with R = 0 throughout and a
                                window with absent symbols
 all unreliable                 Blocks in which every symbol is saturated
+doubt flags                    Noise far below lock SNR at N = 2 to 4, QPSK and BPSK. Requires
+                               doubt flags, also on output lane 0
 slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
                                from the previous block, and π/2 jumps on input block boundaries
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with
@@ -318,8 +320,8 @@ is not part of CI, because its simulator build takes 10 to 20 minutes.
 Run                             Tests  Passed  Line and branch coverage of the unit
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
-test-cpe-reduced (9 lanes)      7      7       every line and branch
-test-cpe-full (65 lanes)        7      7       not measured
+test-cpe-reduced (9 lanes)      8      8       not measured since the doubt flags
+test-cpe-full (65 lanes)        8      not run not measured
 =============================== ====== ======= =====================================
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not

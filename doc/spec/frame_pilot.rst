@@ -225,7 +225,11 @@ Doubtful estimates
 A slip that the phase estimator makes and takes back before the next pilot touches no pilot, so the
 pilot rules cannot see it. The estimator flags each symbol whose estimate moved by a quarter period
 or more from the one before (``doubt``, see the phase estimator). An unwrapping error cannot happen
-without such a step, so we erase the interval that holds a flagged symbol.
+without such a step, so we erase the interval that holds a flagged symbol. Note that this covers the
+estimator's own slips only. A carrier jump of close to a quarter turn moves the fourth-power angle by
+little (a 100° jump by 40°, or 57 units of 512), so the estimate follows it in small steps and the
+decisions turn by a whole quarter. If it returns before the next pilot, no rule of this unit sees it
+(see the limits below).
 
 The doubt table has one bit per slot and input polarization. It is written from the registered input
 block, on the grid the input side holds (``input_pos``), while that grid is aligned. A symbol at frame
@@ -294,9 +298,8 @@ full            65      14         910        16 x 4,428
 reduced         9       29         261        32 x 620
 =============== ======= ========== ========== ==============
 
-The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words rounded up to a power of two, so that
-every address value names a word. A block is written at the write pointer and the block written
-``DELAY`` valid blocks earlier is read at the same time. Output block n is the input block
+The delay line is a ring of ``DELAY + 1`` words in a ``scv_ram_1r1w`` whose size is rounded up to a
+power of two, so that every address value names a word (the words above the ring are never used). Output block n is the input block
 n - ``DELAY``; it leaves 4 cycles after the input block n is presented and carries that block's tag.
 The first ``DELAY`` blocks after reset produce no output. The unit passes every symbol exactly once and
 in order.
@@ -339,6 +342,12 @@ Delay line                                14 blocks (full), 29 blocks (reduced)
 Limits and known issues
 -----------------------
 
+* A carrier jump of about a quarter turn (for example 100°, or exactly 90°) that returns before the
+  next pilot moves no pilot and leaves no large step on the estimate, so its symbols leave rotated
+  by a quarter turn with normal LLRs. No blind detector can see it, because the decision error stays
+  small. Only differential decoding or denser pilots cover it. ``test_jump_back_between_pilots``
+  drives such a pair and fails for this reason (listed in ``dv/known_failures.txt``). The
+  requirement on injected phase jumps is therefore met only for jumps that persist to the next pilot.
 * A slip that builds up over several moderate steps of the estimate raises no doubt flag. If it
   returns before the next pilot its symbols leave rotated. The phase estimator's model caught 162 of
   169 slips at 8 and 6.5 dB and saw none at 10.2 dB.
@@ -365,7 +374,14 @@ Test                                What it checks
                                     with swap and each quadrant offset
 ``test_slip_mid_interval``          A quarter turn each way erases one interval
 ``test_slip_and_back``              A slip across one pilot erases the two intervals around it
-``test_slip_back_between_pilots``   A slip that touches no pilot, flagged by the estimator
+``test_slip_back_between_pilots``   An estimator slip that touches no pilot, erased by its doubt
+                                    flags
+``test_jump_back_between_pilots``   A 100° carrier jump and back between two pilots (fails, see
+                                    the limits above)
+``test_doubt_flags``                Doubt flags on a pilot, on both ends of an interval and in the
+                                    training word, with the polarizations swapped
+``test_fade_new_polarization``      A short fade that returns with a 45° polarization rotation
+``test_fade_hold_ends``             The hold after a short fade ends after 16 agreeing pilots
 ``test_isolated_pilot_errors``      Single wrong pilots erase two intervals and confirm nothing
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
@@ -389,4 +405,5 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI.
+runs the full build and is not part of CI. The reduced build ends with 26 passed and 1 failed
+(``test_jump_back_between_pilots``).

@@ -2,6 +2,7 @@
 rtl/common/scv_pkg.sv
 rtl/common/scv_frame_pkg.sv
 rtl/common/scv_sym_if.sv
+rtl/common/scv_doubt_if.sv
 rtl/common/scv_ctrl_if.sv
 rtl/common/scv_reg_if.sv
 rtl/common/scv_ram_1r1w.sv
@@ -15,6 +16,7 @@ rtl/frame_pilot/scv_frame_cordic.sv
 rtl/frame_pilot/scv_frame_correlator.sv
 rtl/frame_pilot/scv_frame_pilot_check.sv
 rtl/frame_pilot/scv_frame_sync.sv
+rtl/frame_pilot/scv_frame_doubt.sv
 rtl/frame_pilot/scv_frame_mark.sv
 rtl/frame_pilot/scv_frame_pilot.sv
 dv/formal/scv_cpe_cell_checker.sv

@@ -183,6 +183,7 @@ module scv_formal_sim_tb;
   logic [POLS-1:0][FP_LANES-1:0][PHASE_W-1:0] in_phase;
   logic [POLS-1:0][FP_LANES-1:0][1:0] in_decision;
   scv_flags_t [POLS-1:0][FP_LANES-1:0] in_flags;
+  logic [POLS-1:0][FP_LANES-1:0] in_doubt;
 
   always @(posedge clk) begin
     frame_run <= $urandom_range(0, 999) != 0;
@@ -195,6 +196,7 @@ module scv_formal_sim_tb;
         in_phase[p][lane] <= PHASE_W'($urandom);
         in_decision[p][lane] <= 2'($urandom);
         in_flags[p][lane] <= FLAGS_W'($urandom);
+        in_doubt[p][lane] <= $urandom_range(0, 99) == 0;
       end
     end
   end
@@ -212,7 +214,8 @@ module scv_formal_sim_tb;
       .in_tag(in_tag),
       .in_phase(in_phase),
       .in_decision(in_decision),
-      .in_flags(in_flags)
+      .in_flags(in_flags),
+      .in_doubt(in_doubt)
   );
 
   initial begin

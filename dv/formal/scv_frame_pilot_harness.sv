@@ -14,7 +14,8 @@ module scv_frame_pilot_harness
     input logic [TAG_W-1:0] in_tag,
     input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] in_phase,
     input logic [POLS-1:0][LANES-1:0][1:0] in_decision,
-    input scv_flags_t [POLS-1:0][LANES-1:0] in_flags
+    input scv_flags_t [POLS-1:0][LANES-1:0] in_flags,
+    input logic [POLS-1:0][LANES-1:0] in_doubt
 );
 
   scv_sym_if #(
@@ -27,6 +28,9 @@ module scv_frame_pilot_harness
       .SPS(1),
       .W(SYM_W)
   ) sym_out ();
+  scv_doubt_if #(
+      .LANES(LANES)
+  ) doubt ();
   scv_ctrl_if control ();
 
   logic [SYM_W-1:0] blocks;
@@ -70,6 +74,7 @@ module scv_frame_pilot_harness
   assign sym_in.phase = in_phase;
   assign sym_in.decision = in_decision;
   assign sym_in.flags = in_flags;
+  assign doubt.doubt = in_doubt;
 
   scv_frame_pilot #(
       .LANES(LANES)
@@ -77,6 +82,7 @@ module scv_frame_pilot_harness
       .clk(clk),
       .rst_n(rst_n),
       .in(sym_in.sink),
+      .doubt(doubt.sink),
       .out(sym_out.source),
       .control(control.frame_pilot)
   );

@@ -20,7 +20,7 @@ module scv_frame_pilot_order_checker
     input logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] data_0,
     input logic [ADDR_W-1:0] write_addr,
     input logic [FILL_W-1:0] fill,
-    input logic [WORD_W-1:0] line[DEPTH],
+    input logic [WORD_W-1:0] line[1<<ADDR_W],
     input logic read_valid,
     input logic [WORD_W-1:0] read_word,
     input logic valid_1,

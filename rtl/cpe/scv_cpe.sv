@@ -13,6 +13,7 @@ module scv_cpe
     scv_sym_if.sink in,
     scv_sym_if.source out,
     scv_dd_err_if.source dd_err,
+    scv_doubt_if.source doubt,
     scv_ctrl_if.cpe control
 );
 
@@ -77,12 +78,14 @@ module scv_cpe
   logic [POLS-1:0][LANES-1:0] estimate_valid;
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] fraction;
   logic [POLS-1:0][LANES-1:0][1:0] reference;
+  logic [POLS-1:0][LANES-1:0] large_step;
   lane_payload_t lane_payload, lane_payload_q;
 
   // Phase and decision
   logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] gamma, gamma_q;
   logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] phase, phase_q;
   logic [POLS-1:0][LANES-1:0][1:0] decision, decision_q;
+  logic [POLS-1:0][LANES-1:0] doubt_q;
   logic [POLS-1:0][LANES-1:0] usable_q;
   symbol_t [POLS-1:0][LANES-1:0] data_q;
   scv_flags_t [POLS-1:0][LANES-1:0] flags_q;
@@ -243,7 +246,8 @@ module scv_cpe
       .estimate(estimate),
       .estimate_valid(estimate_valid),
       .fraction(fraction),
-      .reference(reference)
+      .reference(reference),
+      .doubt(large_step)
   );
 
   // Carrier phase and decision
@@ -270,6 +274,7 @@ module scv_cpe
     gamma_q <= gamma;
     phase_q <= phase;
     decision_q <= decision;
+    doubt_q <= large_step;
     data_q <= lane_payload_q.data;
     flags_q <= lane_payload_q.flags;
     nco_q <= lane_payload_q.nco;
@@ -291,12 +296,13 @@ module scv_cpe
   );
 
   scv_cpe_delay #(
-      .WIDTH(TAG_W + $bits(data_q) + $bits(flags_q) + $bits(phase_q) + $bits(decision_q)),
+      .WIDTH(TAG_W + $bits(data_q) + $bits(flags_q) + $bits(phase_q) + $bits(decision_q)
+          + $bits(doubt_q)),
       .DEPTH(OUT_ALIGN)
   ) u_out_delay (
       .clk(clk),
-      .in ({stage_tag[DECISION_STAGE], data_q, flags_q, phase_q, decision_q}),
-      .out({out.tag, out_symbol, out.flags, out.phase, out.decision})
+      .in ({stage_tag[DECISION_STAGE], data_q, flags_q, phase_q, decision_q, doubt_q}),
+      .out({out.tag, out_symbol, out.flags, out.phase, out.decision, doubt.doubt})
   );
 
   for (genvar p = 0; p < POLS; p++) begin : g_out_pol

@@ -15,12 +15,14 @@ module scv_cpe_unwrap
     input logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate,
     input logic [POLS-1:0][LANES-1:0] estimate_valid,
     output logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] fraction,
-    output logic [POLS-1:0][LANES-1:0][1:0] reference
+    output logic [POLS-1:0][LANES-1:0][1:0] reference,
+    output logic [POLS-1:0][LANES-1:0] doubt
 );
 
   localparam int STAGES = 3;
   localparam int STEPS = $clog2(LANES);
   localparam logic signed [FRACTION_W:0] HALF = 256;
+  localparam logic signed [FRACTION_W:0] QUARTER = 128;
 
   typedef logic [LANES-1:0][1:0] lane_numbers_t;
 
@@ -31,6 +33,7 @@ module scv_cpe_unwrap
   logic [POLS-1:0][FRACTION_W-1:0] previous_fraction;
   logic [POLS-1:0] previous_valid;
   logic [POLS-1:0][LANES-1:0][1:0] jump, jump_q;
+  logic [POLS-1:0][LANES-1:0] wide_step, wide_q, wide_prefix_q;
   lane_numbers_t prefix[POLS];
   logic [POLS-1:0][LANES-1:0][1:0] prefix_q;
   logic [1:0] reference_mask;
@@ -95,12 +98,17 @@ module scv_cpe_unwrap
         else if (step >= HALF) jump[p][i] = 2'd3;
         else if (step <= -HALF) jump[p][i] = 2'd1;
         else jump[p][i] = 2'd0;
+
+        // A step of a quarter period or more on the shorter arc
+        wide_step[p][i] = both_valid && step >= -(HALF + QUARTER) && step <= HALF + QUARTER
+            && (step >= QUARTER || step <= -QUARTER);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     jump_q <= jump;
+    wide_q <= wide_step;
     rounded_jump_q <= rounded_q;
   end
 
@@ -126,6 +134,7 @@ module scv_cpe_unwrap
       prefix_q[p] <= prefix[p];
     end
     rounded_prefix_q <= rounded_jump_q;
+    wide_prefix_q <= wide_q;
   end
 
   // Carry across blocks, modulo 2 for BPSK
@@ -148,6 +157,7 @@ module scv_cpe_unwrap
       end
     end
     fraction <= rounded_prefix_q;
+    doubt <= wide_prefix_q;
   end
 
 endmodule

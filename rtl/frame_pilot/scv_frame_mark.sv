@@ -29,6 +29,7 @@ module scv_frame_mark
     input logic [SLOTS-1:0][POLS-1:0][1:0] table_correction,
     input logic [SLOTS-1:0][POLS-1:0] table_disagree,
     input logic [SLOTS-1:0][POLS-1:0] table_suspect,
+    input logic [SLOTS-1:0][POLS-1:0] table_doubt,
 
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
@@ -94,6 +95,7 @@ module scv_frame_mark
   logic [READS-1:0][POLS-1:0][1:0] near_correction;
   logic [READS-1:0][POLS-1:0] near_disagree;
   logic [READS-1:0][POLS-1:0] near_suspect;
+  logic [READS-1:0][POLS-1:0] near_doubt;
 
   assign base_slot = index_slot(position);
 
@@ -104,6 +106,7 @@ module scv_frame_mark
       near_correction[r] = table_correction[slot];
       near_disagree[r] = table_disagree[slot];
       near_suspect[r] = table_suspect[slot];
+      near_doubt[r] = table_doubt[slot];
     end
   end
 
@@ -127,11 +130,13 @@ module scv_frame_mark
       logic [POS_W-1:0] index;
       logic [NEAR_W-1:0] near;
       logic [NEAR_W-1:0] after;
+      logic [POLS-1:0] doubt;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
       index  = in_old ? position + POS_W'(j) : POS_W'(j) - start_lane;
       near   = NEAR_W'(index_slot(index) - base_slot);
       after  = near + 1'b1;
+      doubt  = frame_swap ? {near_doubt[near][POL_X], near_doubt[near][POL_Y]} : near_doubt[near];
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
@@ -154,7 +159,7 @@ module scv_frame_mark
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
             erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
                 || near_suspect[near][p] || near_suspect[after][p]
-                || near_correction[near][p] != near_correction[after][p];
+                || near_correction[near][p] != near_correction[after][p] || doubt[p];
           end
         end
       end

@@ -14,14 +14,15 @@ module scv_frame_pilot
     input logic clk,
     input logic rst_n,
     scv_sym_if.sink in,
+    scv_doubt_if.sink doubt,
     scv_sym_if.source out,
     scv_ctrl_if.frame_pilot control
 );
 
   localparam int SYMBOL_W = IQ * SYM_W + PHASE_W + 2 + 2;
   localparam int WORD_W = POLS * LANES * SYMBOL_W + BLK_W;
-  localparam int ADDR_W = $clog2(DELAY + 1);
-  localparam int DEPTH = 1 << ADDR_W;
+  localparam int DEPTH = DELAY + 1;
+  localparam int ADDR_W = $clog2(DEPTH);
 
   // Configuration registered on entry, because it fans out to every lane and slot
   logic bpsk;
@@ -53,6 +54,7 @@ module scv_frame_pilot
   logic [POLS-1:0][LANES-1:0][1:0] decision_0;
   logic [POLS-1:0][LANES-1:0] sat_0;
   logic [POLS-1:0][LANES-1:0] low_power_0;
+  logic [POLS-1:0][LANES-1:0] doubt_0;
   logic [POS_W-1:0] pos_0;
   logic [BLK_W-1:0] block_0;
   logic aligned_0;
@@ -85,6 +87,7 @@ module scv_frame_pilot
     data_0 <= in.data;
     phase_0 <= in.phase;
     decision_0 <= in.decision;
+    doubt_0 <= doubt.doubt;
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         sat_0[p][j] <= in.flags[p][j].sat;
@@ -154,6 +157,7 @@ module scv_frame_pilot
   search_t search[CHAIN_STAGE:CORR_STAGE];
   logic [POS_W-1:0] pos_pipe[CHAIN_STAGE:1];
   logic [BLK_W-1:0] block_pipe[CHAIN_STAGE:1];
+  logic [CHAIN_STAGE:1] low_power_pipe;
 
   assign search[CORR_STAGE] = '{
           detect: detect,
@@ -170,6 +174,10 @@ module scv_frame_pilot
     always_ff @(posedge clk) begin
       search[k] <= search[k-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    low_power_pipe <= {low_power_pipe[CHAIN_STAGE-1:1], |low_power_0};
   end
 
   always_ff @(posedge clk) begin
@@ -245,6 +253,7 @@ module scv_frame_pilot
       .in_aligned(check_aligned),
       .in_pos(pos_pipe[CHAIN_STAGE]),
       .in_block(block_pipe[CHAIN_STAGE]),
+      .in_low_power(low_power_pipe[CHAIN_STAGE]),
       .detect(search[CHAIN_STAGE].detect),
       .detect_warm(search[CHAIN_STAGE].detect_warm),
       .detect_lane(search[CHAIN_STAGE].detect_lane),
@@ -281,6 +290,21 @@ module scv_frame_pilot
   assign control.quadrant_y = correction[POL_Y];
   assign control.pol_swap = swap;
 
+  // Doubt flags of the estimator, kept per interval
+  logic [SLOTS-1:0][POLS-1:0] table_doubt;
+
+  scv_frame_doubt #(
+      .LANES(LANES)
+  ) u_doubt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(valid_0),
+      .in_aligned(aligned_0),
+      .in_pos(pos_0),
+      .in_doubt(doubt_0),
+      .table_doubt(table_doubt)
+  );
+
   // Delay line, DELAY valid blocks
   logic [WORD_W-1:0] write_word;
   logic [WORD_W-1:0] read_word;
@@ -302,22 +326,23 @@ module scv_frame_pilot
   end
 
   assign filled = fill == ($clog2(DELAY + 1))'(DELAY);
-  assign read_addr = write_addr - ADDR_W'(DELAY);
+  assign read_addr = (write_addr == ADDR_W'(DEPTH - 1)) ? '0 : write_addr + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_addr <= '0;
       fill <= '0;
     end else if (valid_0) begin
-      write_addr <= write_addr + 1'b1;
+      write_addr <= read_addr;
       if (!filled) begin
         fill <= fill + 1'b1;
       end
     end
   end
 
+  // The ring uses DEPTH words of a RAM that has one for every address value
   scv_ram_1r1w #(
-      .DEPTH(DEPTH),
+      .DEPTH(1 << ADDR_W),
       .WIDTH(WORD_W)
   ) u_delay (
       .clk(clk),
@@ -381,6 +406,7 @@ module scv_frame_pilot
       .table_correction(table_correction),
       .table_disagree(table_disagree),
       .table_suspect(table_suspect),
+      .table_doubt(table_doubt),
       .out_valid(out.valid),
       .out_tag(out.tag),
       .out_data(out.data),

@@ -29,6 +29,10 @@ package scv_frame_pilot_pkg;
   localparam int CLEAR_COUNT = 1;
   localparam int LOST_COUNT = 8;
 
+  // Agreeing pilots in a row that end the fade hold
+  localparam int FADE_CLEAR = 16;
+  localparam int FADE_W = 5;
+
   // Pipeline stages counted from the registered input: the chain works on stage CHAIN_STAGE
   localparam int CORR_STAGE = 4;
   localparam int CHAIN_STAGE = 11;

@@ -23,6 +23,7 @@ module scv_frame_sync
     input logic in_aligned,
     input logic [POS_W-1:0] in_pos,
     input logic [BLK_W-1:0] in_block,
+    input logic in_low_power,
     input logic detect,
     input logic detect_warm,
     input logic [LANE_W-1:0] detect_lane,
@@ -74,6 +75,8 @@ module scv_frame_sync
     logic [HIST_W-1:0] unexplained;
     logic suspect;
     logic lost;
+    logic fade;
+    logic [FADE_W-1:0] agree;
   } chain_t;
 
   frame_state_e state;
@@ -103,6 +106,12 @@ module scv_frame_sync
     chain_t result;
     logic [2:0] recent;
     result = value;
+    if (result.fade) begin
+      result.agree = unexplained ? '0 : result.agree + 1'b1;
+      if (result.agree >= FADE_W'(FADE_CLEAR)) begin
+        result.fade = 1'b0;
+      end
+    end
     result.unexplained = result.unexplained + HIST_W'(unexplained)
         - HIST_W'(result.history[HIST-1]);
     result.history = {result.history[HIST-2:0], unexplained};
@@ -241,7 +250,9 @@ module scv_frame_sync
             history: '0,
             unexplained: '0,
             suspect: 1'b0,
-            lost: 1'b0
+            lost: 1'b0,
+            fade: 1'b0,
+            agree: '0
         };
         correction_d[0][p] = word_offset[p];
         disagree_d[0][p] = 1'b0;
@@ -249,6 +260,13 @@ module scv_frame_sync
         correction_d[SLOTS-1][p] = word_offset[p];
         disagree_d[SLOTS-1][p] = 1'b0;
         suspect_d[SLOTS-1][p] = 1'b0;
+      end
+
+      // A low-power block starts the fade hold before its training word and pilots are taken
+      if (in_valid && in_low_power && frame_run && !lost_now && !stop
+          && (state == FRAME_LOCKED || start)) begin
+        chain_d[p].fade  = 1'b1;
+        chain_d[p].agree = '0;
       end
 
       // Training word closes the last interval and decides an open window
@@ -275,15 +293,15 @@ module scv_frame_sync
             slot = SLOT_W'(SLOTS - 1) - SLOT_W'(pending) + SLOT_W'(k);
             correction_d[slot][p] = c + m;
             disagree_d[slot][p] = chain_d[p].offsets[k] != m;
-            suspect_d[slot][p] = chain_d[p].suspect;
+            suspect_d[slot][p] = chain_d[p].suspect || chain_d[p].fade;
           end
         end
         correction_d[SLOTS-1][p] = c + m;
         disagree_d[SLOTS-1][p] = word_missed;
-        suspect_d[SLOTS-1][p] = chain_d[p].suspect;
+        suspect_d[SLOTS-1][p] = chain_d[p].suspect || chain_d[p].fade;
         correction_d[0][p] = c + m;
         disagree_d[0][p] = word_missed;
-        suspect_d[0][p] = chain_d[p].suspect;
+        suspect_d[0][p] = chain_d[p].suspect || chain_d[p].fade;
       end
 
       // Pilots in lane order
@@ -355,7 +373,7 @@ module scv_frame_sync
             if (write[k]) begin
               correction_d[slot-SLOT_W'(k)][p] = c + m;
               disagree_d[slot-SLOT_W'(k)][p] = write_disagree[k];
-              suspect_d[slot-SLOT_W'(k)][p] = chain_d[p].suspect;
+              suspect_d[slot-SLOT_W'(k)][p] = chain_d[p].suspect || chain_d[p].fade;
             end
           end
         end

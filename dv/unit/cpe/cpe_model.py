@@ -138,13 +138,13 @@ class CpeModel:
         x_v = np.concatenate([self.hist_v, np.ones(lanes, dtype=bool)])
 
         out_x = np.arange(lanes) + LAG
-        result = {"tag": tag, "f": [], "nj": [], "nb": [], "phase": [], "decision": [], "err": [],
+        result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "phase": [], "decision": [], "err": [],
                   "err_valid": []}
         result["data"] = x_data[:, out_x]
         result["flags"] = x_flags[:, out_x]
         for pol in range(2):
             est, est_v = self._tree(x_theta[pol], x_r[pol], x_v, out_x, n)
-            f, nj, nb, gamma = self._unwrap(pol, est, est_v, bpsk)
+            f, nj, nb, doubt, gamma = self._unwrap(pol, est, est_v, bpsk)
             offset = 256 if bpsk else 128
             phase = (gamma - (0 if bpsk else 128)) & 1023
             d = (2 * x_psi[pol, out_x] - gamma + offset) & 1023
@@ -154,6 +154,7 @@ class CpeModel:
             result["f"].append(f)
             result["nj"].append(nj)
             result["nb"].append(nb)
+            result["doubt"].append(doubt)
             result["phase"].append(phase)
             result["decision"].append(decision)
             result["err"].append(err)
@@ -206,13 +207,14 @@ class CpeModel:
         delta = f - prev_f
         nj = np.where(delta >= 256, 3, np.where(delta <= -256, 1, 0))
         nj = np.where(est_v & prev_v, nj, 0)
+        doubt = est_v & prev_v & (np.abs(delta) >= 128) & (np.abs(delta) <= 384)
         mask = 1 if bpsk else 3
         nb = (self.carry[pol] + prefix_mod4(nj)) & mask
         self.carry[pol] = nb[-1]
         self.prev_f[pol] = f[-1]
         self.prev_v[pol] = est_v[-1]
         gamma = ((nb & 1) << 9 | f) if bpsk else (nb << 8 | f >> 1)
-        return f, nj, nb, gamma
+        return f, nj, nb, doubt, gamma
 
     @staticmethod
     def _error(gamma, decision, z, nco):

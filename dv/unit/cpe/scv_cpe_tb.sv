@@ -19,6 +19,7 @@ module scv_cpe_tb
     output logic [POLS*LANES*FLAGS_W-1:0] out_flags,
     output logic [POLS*LANES*PHASE_W-1:0] out_phase,
     output logic [POLS*LANES*2-1:0] out_decision,
+    output logic [POLS*LANES-1:0] out_doubt,
     output logic err_block_valid,
     output logic [TAG_W-1:0] err_tag,
     output logic [POLS*LANES*IQ*ERR_W-1:0] err_data,
@@ -45,6 +46,9 @@ module scv_cpe_tb
       .LANES(LANES),
       .W(ERR_W)
   ) err_if ();
+  scv_doubt_if #(
+      .LANES(LANES)
+  ) doubt_if ();
   scv_ctrl_if control ();
 
   // Stimulus
@@ -71,6 +75,7 @@ module scv_cpe_tb
       .in(in_if.sink),
       .out(out_if.source),
       .dd_err(err_if.source),
+      .doubt(doubt_if.source),
       .control(control.cpe)
   );
 
@@ -81,6 +86,7 @@ module scv_cpe_tb
   assign out_flags = out_if.flags;
   assign out_phase = out_if.phase;
   assign out_decision = out_if.decision;
+  assign out_doubt = doubt_if.doubt;
   assign err_block_valid = err_if.valid;
   assign err_tag = err_if.tag;
   assign err_data = err_if.err;

@@ -118,6 +118,8 @@ class Bench:
         self.checked = {"out": 0, "err": 0, "rounded": 0, "jump": 0, "reference": 0}
         self.valid_history = {}
         self.lane_zero_jumps = 0
+        self.doubts = 0
+        self.lane_zero_doubts = 0
         self.ties_seen = 0
 
     async def start(self):
@@ -218,6 +220,11 @@ class Bench:
             decision = unpack(dut.out_decision.value.to_unsigned(), 2, count).reshape(2, lanes)
             assert np.array_equal(decision, np.array(want["decision"])), \
                 f"decision\n{decision}\n{np.array(want['decision'])}"
+            doubt = unpack(dut.out_doubt.value.to_unsigned(), 1, count).reshape(2, lanes)
+            assert np.array_equal(doubt, np.array(want["doubt"]).astype(np.int64)), \
+                f"doubt\n{doubt}\n{np.array(want['doubt'])}"
+            self.doubts += int(np.count_nonzero(doubt))
+            self.lane_zero_doubts += int(np.count_nonzero(doubt[:, 0]))
             self.checked["out"] += 1
 
         if err_valid:
@@ -336,6 +343,24 @@ async def test_slip_on_block_boundary(dut):
         await bench.reset()
     dut._log.info(f"jumps at lane 0: {bench.lane_zero_jumps}")
     assert bench.lane_zero_jumps > 0, "no jump number landed on lane 0"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_doubt_flags(dut):
+    """Noise far below lock SNR makes large estimate steps, so doubt flags appear, also on output lane 0
+    where the step is taken against the previous block."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 37)
+    for bpsk in (QPSK, BPSK):
+        channel = Channel(rng, bench.lanes, bpsk, noise=0.5, sat_rate=0.0)
+        tag = 0
+        for cpe_n in (2, 3, 4):
+            tag = await run_traffic(bench, rng, channel, block_count(bench, 8, 30), bpsk, cpe_n, tag=tag)
+        await bench.drain()
+        await bench.reset()
+    dut._log.info(f"doubt flags: {bench.doubts}, on lane 0: {bench.lane_zero_doubts}")
+    assert bench.doubts > 0 and bench.lane_zero_doubts > 0
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

@@ -9,7 +9,7 @@ CPE_CELL = --toplevel scv_cpe_cell_tb --module test_cpe_cell --source rtl/cpe/sc
 CPE_LINT = verilator --lint-only -Wall dv/unit/cpe/lint.vlt -f rtl/common/common.f -f rtl/cpe/cpe.f \
 	dv/unit/cpe/scv_cpe_tb.sv --top-module scv_cpe_tb
 
-.PHONY: test-cpe test-cpe-cell test-cpe-reduced test-cpe-full lint-cpe
+.PHONY: test-cpe test-cpe-cell test-cpe-reduced test-cpe-full lint-cpe measure-cpe-doubt
 
 test-cpe: test-cpe-cell test-cpe-reduced
 
@@ -27,3 +27,7 @@ lint-cpe:
 	$(CPE_LINT) -GLANES=65
 	slang --top scv_cpe_tb -GLANES=9 -f rtl/common/common.f -f rtl/cpe/cpe.f dv/unit/cpe/scv_cpe_tb.sv
 	slang --top scv_cpe_tb -GLANES=65 -f rtl/common/common.f -f rtl/cpe/cpe.f dv/unit/cpe/scv_cpe_tb.sv
+
+# Doubt-flag overhead and slip catch ratio on the model, not in CI
+measure-cpe-doubt:
+	cd dv/unit/cpe && python3 doubt_rate.py

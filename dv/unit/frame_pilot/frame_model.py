@@ -31,6 +31,7 @@ HIST = 16
 SUSPECT_COUNT = 2
 CLEAR_COUNT = 1
 LOST_COUNT = 8
+FADE_CLEAR = 16
 ATAN = [512, 302, 160, 81, 41, 20, 10, 5]
 
 GRAY_TO_QUADRANT = {0b00: 0, 0b10: 1, 0b11: 2, 0b01: 3}
@@ -99,9 +100,19 @@ class Chain:
         self.history = []
         self.suspect = False
         self.lost = False
+        self.fade = False
+        self.agree = 0
+
+    def marked(self):
+        """Suspect flag written into a slot: the suspect state or the fade hold."""
+        return self.suspect or self.fade
 
     def push(self, unexplained):
         """One decided pilot into the lock-quality history, with both tests after it."""
+        if self.fade:
+            self.agree = 0 if unexplained else self.agree + 1
+            if self.agree >= FADE_CLEAR:
+                self.fade = False
         self.history = (self.history + [int(unexplained)])[-HIST:]
         if sum(self.history[-4:]) >= SUSPECT_COUNT:
             self.suspect = True
@@ -126,6 +137,8 @@ class FrameModel:
         self.next_block = 0
         self.chains = [Chain(0), Chain(0)]
         self.table = [[[0, 0, 0] for _ in range(2)] for _ in range(SLOTS)]
+        self.doubt = [[False, False] for _ in range(SLOTS)]
+        self.fades = 0
         self.history = np.zeros((2, TRAIN_LEN - 1), dtype=np.int64)
         # output side
         self.active = False
@@ -177,7 +190,7 @@ class FrameModel:
         for _, offset, _ in chain.window:
             chain.push(offset != m)
         for pilot, offset, _ in chain.window:
-            self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m), chain.suspect]
+            self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m), chain.marked()]
         chain.correction = new
         chain.window = []
 
@@ -186,14 +199,14 @@ class FrameModel:
             chain = self.chains[p]
             self.close(p, (offsets[p] - chain.correction) % 4 if hit else 0)
             for slot in (SLOTS - 1, 0):
-                self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.suspect]
+                self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.marked()]
 
     def step_pilot(self, p, pilot, judged, h0, magnitude):
         chain = self.chains[p]
         slot = (pilot + 1) % SLOTS
         c = chain.correction
         if not judged:
-            self.table[slot][p] = [c, 1, chain.suspect]
+            self.table[slot][p] = [c, 1, chain.marked()]
             return
         offset = (h0 - c) % 4
         self.event_block[p] = True
@@ -201,11 +214,11 @@ class FrameModel:
         self.pilot_errors[p] += int(offset != 0)
         if not chain.window and offset == 0:
             chain.push(False)
-            self.table[slot][p] = [c, 0, chain.suspect]
+            self.table[slot][p] = [c, 0, chain.marked()]
             return
         chain.window.append((pilot, offset, magnitude))
         if len(chain.window) < WINDOW:
-            self.table[slot][p] = [c, int(offset != 0), chain.suspect]
+            self.table[slot][p] = [c, int(offset != 0), chain.marked()]
             return
         sums = self.window_sums(chain.window, c)
         best = max(sums, key=lambda m: (sums[m], -m))
@@ -225,7 +238,7 @@ class FrameModel:
             rest = rest[1:]
         chain.window = rest
         for k, o, _ in window:
-            self.table[(k + 1) % SLOTS][p] = [c, int(o != 0), chain.suspect]
+            self.table[(k + 1) % SLOTS][p] = [c, int(o != 0), chain.marked()]
 
     def chain_block(self, block, frame_warm):
         """One block at the chain stage. Returns (delta, swap) when the input alignment moves."""
@@ -293,6 +306,11 @@ class FrameModel:
             for p in range(2):
                 self.table[0][p] = [offsets[p], 0, False]
                 self.table[SLOTS - 1][p] = [offsets[p], 0, False]
+        if (self.state == "locked" or start) and not stop and block["low_power"].any():
+            self.fades += 1
+            for chain in self.chains:
+                chain.fade = True
+                chain.agree = 0
         if word:
             self.step_word(not missed, offsets if not missed else (0, 0))
         if (self.state == "locked" or start) and not stop:
@@ -328,6 +346,24 @@ class FrameModel:
                                              expected, self.bpsk))
             pilots[j] = results
         return pilots
+
+    def write_doubt(self, block, pos, aligned):
+        """Doubt flags of a block into the table of its intervals, on the input side's grid."""
+        if not aligned:
+            return
+        touched = {}
+        for j in range(self.lanes):
+            index = (pos + j) % FRAME_LEN
+            if index < TRAIN_LEN:
+                continue
+            slot = index_slot(index)
+            opened, flags = touched.get(slot, (False, [False, False]))
+            opened = opened or index % SPACING == 0
+            flags = [flags[r] or bool(block["doubt"][r, j]) for r in range(2)]
+            touched[slot] = (opened, flags)
+        for slot, (opened, flags) in touched.items():
+            for r in range(2):
+                self.doubt[slot][r] = flags[r] if opened else (self.doubt[slot][r] or flags[r])
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""
@@ -369,6 +405,7 @@ class FrameModel:
                 erased = erase_now
                 if role == "payload":
                     erased = erased or entry[1] or after[1] or entry[2] or after[2] or entry[0] != after[0]
+                    erased = erased or self.doubt[slot][p ^ self.frame_swap]
                 out["erased"][p, j] = bool(erased)
         if starts_here:
             self.active = True
@@ -425,6 +462,7 @@ class FrameModel:
                 b["aligned"] = input_aligned and realign is None
                 b["carried_pos"] = input_pos
                 b["pilots"] = self.measure_factory(b, input_pos, input_swap)
+                self.write_doubt(b, input_pos, b["aligned"])
             if realign is not None:
                 delta, swap = realign
                 input_pos = (input_pos + delta) % FRAME_LEN

@@ -42,11 +42,18 @@ class Stream:
     estimator's quadrant reference moves by m from that symbol on. errors: {(symbol, pol): angle}, an
     extra angle on one symbol. jumps: (symbol, pol, angle), the carrier jumps and the estimate follows
     modulo a quarter turn four symbols later. exact: {(symbol, pol): e}, a pilot whose measured angle
-    error against correction 0 is exactly e in phase units.
+    error against correction 0 is exactly e in phase units. fade: (first, end), symbols that arrive
+    with low power and little amplitude on both polarizations. mix: (symbol, angle), the polarizations
+    are rotated into each other by angle from that symbol on. doubts: (symbol, pol), extra symbols
+    that the estimator flags.
+
+    The estimator flags the symbol where its quadrant reference moves (every slip), and the symbol
+    where it catches up with a jump when the jump leaves a step of a quarter period or more (an eighth
+    of a turn, in QPSK) on the estimate.
     """
 
     def __init__(self, rng, length, start, swap=False, offsets=(0, 0), slips=(), errors=None, jumps=(),
-                 bpsk=False, drift=0.002, exact=None):
+                 bpsk=False, drift=0.002, exact=None, fade=None, mix=None, doubts=()):
         self.length = length
         self.start = start
         self.bpsk = bpsk
@@ -73,6 +80,30 @@ class Stream:
         self.phase = np.zeros((2, length), dtype=np.int64)
         self.decision = np.zeros((2, length), dtype=np.int64)
         self.offset = np.zeros((2, length), dtype=np.int64)
+        self.doubt = np.zeros((2, length), dtype=np.int64)
+        self.low_power = np.zeros((2, length), dtype=np.int64)
+        period = math.pi if bpsk else math.pi / 2
+        for symbol, pol, _ in slips:
+            self.doubt[pol, symbol] = 1
+        for symbol, pol, angle in jumps:
+            step = abs(angle - period * round(angle / period))
+            if step >= period / 4:
+                self.doubt[pol, symbol + 4] = 1
+        for symbol, pol in doubts:
+            self.doubt[pol, symbol] = 1
+        # received baseband before the carrier phase, with the polarization mixing and the fade
+        base_angle = [(math.pi / 2) * tx[r ^ int(swap)] + (0 if bpsk else math.pi / 4) for r in range(2)]
+        baseband = [np.exp(1j * a) for a in base_angle]
+        if mix is not None:
+            symbol, angle = mix
+            first, second = baseband[0].copy(), baseband[1].copy()
+            baseband[0][symbol:] = math.cos(angle) * first[symbol:] + math.sin(angle) * second[symbol:]
+            baseband[1][symbol:] = -math.sin(angle) * first[symbol:] + math.cos(angle) * second[symbol:]
+        if fade is not None:
+            first, end = fade
+            self.low_power[:, first:end] = 1
+            for r in range(2):
+                baseband[r][first:end] = 0.1 * np.exp(1j * rng.uniform(0, 2 * math.pi, end - first))
         base = rng.uniform(0, 2 * math.pi, 2)
         for r in range(2):
             source = r ^ int(swap)
@@ -87,11 +118,11 @@ class Stream:
                     m = int(round(angle / (math.pi / 2)))
                     quadrant[symbol + 4:] += m
             self.offset[r] = quadrant & 3
-            symbol_angle = (math.pi / 2) * tx[source] + (0 if bpsk else math.pi / 4)
             noise = np.array([errors.get((n, r), 0.0) for n in range(length)])
-            angle = symbol_angle + true_phase + noise
-            self.re[r] = np.round(AMPLITUDE * np.cos(angle)).astype(np.int64)
-            self.im[r] = np.round(AMPLITUDE * np.sin(angle)).astype(np.int64)
+            angle = np.angle(baseband[r]) + true_phase + noise
+            amplitude = AMPLITUDE * np.abs(baseband[r])
+            self.re[r] = np.round(amplitude * np.cos(angle)).astype(np.int64)
+            self.im[r] = np.round(amplitude * np.sin(angle)).astype(np.int64)
             estimate = true_phase - (math.pi / 2) * quadrant
             # before the estimate catches up with a jump it still holds the old phase
             for symbol, pol, a in jumps:
@@ -120,6 +151,7 @@ class Stream:
             result.append({
                 "re": self.re[:, part], "im": self.im[:, part], "phase": self.phase[:, part],
                 "decision": self.decision[:, part], "first": b * lanes,
+                "doubt": self.doubt[:, part], "low_power": self.low_power[:, part],
             })
         return result
 

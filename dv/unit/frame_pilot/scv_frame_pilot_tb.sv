@@ -17,6 +17,7 @@ module scv_frame_pilot_tb
     input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] in_phase,
     input logic [POLS-1:0][LANES-1:0][1:0] in_decision,
     input logic [POLS-1:0][LANES-1:0][FLAGS_W-1:0] in_flags,
+    input logic [POLS-1:0][LANES-1:0] in_doubt,
 
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
@@ -48,6 +49,9 @@ module scv_frame_pilot_tb
       .SPS(1),
       .W(SYM_W)
   ) sym_out ();
+  scv_doubt_if #(
+      .LANES(LANES)
+  ) doubt ();
   scv_ctrl_if control ();
 
   always_comb begin
@@ -63,6 +67,7 @@ module scv_frame_pilot_tb
   assign sym_in.tag = in_tag;
   assign sym_in.phase = in_phase;
   assign sym_in.decision = in_decision;
+  assign doubt.doubt = in_doubt;
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
@@ -86,6 +91,7 @@ module scv_frame_pilot_tb
       .clk(clk),
       .rst_n(rst_n),
       .in(sym_in.sink),
+      .doubt(doubt.sink),
       .out(sym_out.source),
       .control(control.frame_pilot)
   );

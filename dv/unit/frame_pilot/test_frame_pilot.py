@@ -9,8 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from frame_model import CHAIN_STAGE, FRAME_LEN, SPACING, TRAIN_LEN, FrameModel, delay_blocks
-from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_PAYLOAD, FLAG_PILOT, FLAG_TRAINING,
-                            Stream, cadence, pilot_symbol)
+from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_LOW_POWER, FLAG_PAYLOAD, FLAG_PILOT,
+                            FLAG_TRAINING, Stream, cadence, pilot_symbol)
 
 SYM_W = 10
 PHASE_W = 10
@@ -68,6 +68,7 @@ class Bench:
         dut.in_phase.value = 0
         dut.in_decision.value = 0
         dut.in_flags.value = 0
+        dut.in_doubt.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -105,7 +106,8 @@ class Bench:
                 dut.in_data.value = pack(data, SYM_W)
                 dut.in_phase.value = pack(b["phase"], PHASE_W)
                 dut.in_decision.value = pack(b["decision"], 2)
-                dut.in_flags.value = 0
+                dut.in_flags.value = pack(b["low_power"] << FLAG_LOW_POWER, FLAGS_W)
+                dut.in_doubt.value = pack(b["doubt"], 1)
             await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.out_valid.value):
@@ -259,11 +261,70 @@ async def test_slip_and_back(dut):
 
 @cocotb.test()
 async def test_slip_back_between_pilots(dut):
-    """A half-turn slip from symbol 2000 to 2009 touches no pilot. Nothing can see it, so its ten
-    symbols leave rotated and unerased, and the ground-truth check fails."""
+    """A half-turn slip from symbol 2000 to 2009 touches no pilot. The estimator's doubt flags on its
+    two steps erase the one interval that holds it."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, 2000), 1, 2), (symbol_of(start, 1, 2010), 1, -2)]
-    await scenario(dut, 3, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 3, start=start, slips=slips)
+    assert model.slips == 0
+    assert erased_intervals(outputs, expected, 1) == {(1, 60)}
+    assert not erased_intervals(outputs, expected, 0)
+
+
+@cocotb.test()
+async def test_jump_back_between_pilots(dut):
+    """A carrier jump of 100 degrees and back within one interval. The estimator follows it modulo a
+    quarter turn with steps far below its doubt limit, and both pilots agree, so the symbols between
+    leave rotated by a quarter turn without an erasure mark (known failure)."""
+    start = FRAME_LEN - 300
+    jumps = [(symbol_of(start, 1, 1990), 0, math.radians(100)), (symbol_of(start, 1, 2008), 0, -math.radians(100))]
+    await scenario(dut, 17, start=start, jumps=jumps)
+
+
+@cocotb.test()
+async def test_doubt_flags(dut):
+    """Doubt flags on a pilot, on the first and last payload symbols of an interval and in the training
+    word, with the polarizations swapped, erase exactly the intervals that hold them."""
+    start = FRAME_LEN - 300
+    marks = [(TRAIN_LEN - 5, 0), (pilot_symbol(7), 0), (pilot_symbol(20) + 1, 1), (pilot_symbol(33) - 1, 1),
+             (pilot_symbol(90) + 17, 0), (pilot_symbol(125) + 31, 1)]
+    doubts = [(symbol_of(start, 1, index), pol) for index, pol in marks]
+    bench, stream, model, outputs, expected = await scenario(dut, 14, start=start, swap=True, doubts=doubts)
+    for p in range(2):
+        wanted = {(1, (index - TRAIN_LEN) // SPACING) for index, pol in marks if pol == p ^ 1 and index >= TRAIN_LEN}
+        assert erased_intervals(outputs, expected, p) == wanted, (p, erased_intervals(outputs, expected, p))
+
+
+@cocotb.test()
+async def test_fade_new_polarization(dut):
+    """A short fade that returns with the polarizations rotated by 45 degrees: every interval from the
+    fade on is erased until the lock is lost, and no wrong symbol leaves unerased."""
+    start = FRAME_LEN - 300
+    first = symbol_of(start, 1, 1500)
+    bench, stream, model, outputs, expected = await scenario(dut, 15, start=start, fade=(first, first + 40),
+                                                             mix=(first + 40, np.pi / 4))
+    assert model.fades >= 1 and model.lock_lost == 1
+    for p in range(2):
+        erased = {k for frame, k in erased_intervals(outputs, expected, p) if frame == 1}
+        assert set(range((1500 - TRAIN_LEN) // SPACING, 126)) <= erased
+
+
+@cocotb.test()
+async def test_fade_hold_ends(dut):
+    """A short fade with no change behind it: the hold erases the fade and the intervals up to the
+    sixteenth agreeing pilot after it, then the frame leaves clean."""
+    start = FRAME_LEN - 300
+    first = symbol_of(start, 1, 1500)
+    bench, stream, model, outputs, expected = await scenario(dut, 16, start=start, fade=(first, first + 40))
+    assert model.fades >= 1 and model.lock_lost == 0
+    fade_first = (1500 - TRAIN_LEN) // SPACING
+    fade_last = (1540 - TRAIN_LEN) // SPACING
+    for p in range(2):
+        erased = sorted(k for frame, k in erased_intervals(outputs, expected, p) if frame == 1)
+        assert erased == list(range(erased[0], erased[-1] + 1)), erased
+        assert erased[0] <= fade_first and erased[-1] >= fade_last + 14, erased
+        assert erased[-1] <= fade_last + 19, erased
+        assert not {k for frame, k in erased_intervals(outputs, expected, p) if frame == 2}
 
 
 @cocotb.test()

@@ -1,0 +1,11 @@
+// Doubt flag of every symbol of a block, from the phase estimator to the frame unit
+interface scv_doubt_if #(
+    parameter int LANES = 65
+);
+  import scv_pkg::*;
+
+  logic [POLS-1:0][LANES-1:0] doubt;
+
+  modport source(output doubt);
+  modport sink(input doubt);
+endinterface
