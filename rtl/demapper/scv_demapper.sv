@@ -67,7 +67,10 @@ module scv_demapper
       .LANES(LANES)
   ) u_llr (
       .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in.valid),
       .bpsk(control.cfg.modulation == MOD_BPSK),
+      .diff_decode(control.cfg.diff_decode),
       .llr_scale(control.llr_scale),
       .in_data(in_data),
       .in_phase(in.phase),

@@ -1,4 +1,6 @@
-// Final rotation and LLRs of every symbol of a block, five register stages
+// Final rotation and LLRs of every symbol of a block, five register stages. In a frame decoded
+// differentially the last stage turns the absolute LLRs of each symbol and the one before it into the
+// LLRs of their difference.
 module scv_demapper_llr
   import scv_pkg::*;
   import scv_demapper_table_pkg::*;
@@ -6,7 +8,10 @@ module scv_demapper_llr
     parameter int LANES = 65
 ) (
     input logic clk,
+    input logic rst_n,
+    input logic in_valid,
     input logic bpsk,
+    input logic diff_decode,
     input logic [POLS-1:0][7:0] llr_scale,
 
     input logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] in_data,
@@ -42,6 +47,40 @@ module scv_demapper_llr
   localparam table_t COS_MINUS_SIN = table_sum(1'b1);
 
   logic [POLS-1:0][LANES-1:0] erasure[STAGES:1];
+
+  // Decoding mode of every lane, switched at the frame's first symbol
+  logic [STAGES-1:1] valid;
+  logic [LANES-1:0] differential[STAGES-1:1];
+  logic mode;
+  logic [LANES-1:0] lane_mode;
+  logic frame_starts;
+
+  always_comb begin
+    frame_starts = 1'b0;
+    for (int j = 0; j < LANES; j++) begin
+      frame_starts = frame_starts || in_flags[POL_X][j].frame_first;
+      lane_mode[j] = frame_starts ? diff_decode : mode;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode  <= 1'b0;
+      valid <= '0;
+    end else begin
+      if (in_valid && frame_starts) begin
+        mode <= diff_decode;
+      end
+      valid <= {valid[STAGES-2:1], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    differential[1] <= lane_mode;
+    for (int k = 2; k < STAGES; k++) begin
+      differential[k] <= differential[k-1];
+    end
+  end
 
   // Quarter turn by swap and negation, fine angle from the table
   logic signed [POLS-1:0][LANES-1:0][A_W-1:0] re_1;
@@ -99,7 +138,7 @@ module scv_demapper_llr
     end
   end
 
-  for (genvar k = 2; k <= STAGES; k++) begin : g_erasure
+  for (genvar k = 2; k < STAGES; k++) begin : g_erasure
     always_ff @(posedge clk) begin
       erasure[k] <= erasure[k-1];
     end
@@ -162,26 +201,85 @@ module scv_demapper_llr
     end
   end
 
-  // Round, saturate and erase
-  always_ff @(posedge clk) begin
+  // Round and saturate
+  logic [POLS-1:0][LANES-1:0][LLRS-1:0][LLR_W-1:0] absolute;
+
+  always_comb begin
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         for (int d = 0; d < IQ; d++) begin
           logic signed [S_W-1:0] level;
           level = ($signed(scaled_4[p][j][d]) + S_W'(512)) >>> 10;
           if (erasure[4][p][j] || (bpsk && d == IM)) begin
-            out_llr[p][j][d] <= '0;
+            absolute[p][j][d] = '0;
           end else if (level > S_W'(LLR_MAX)) begin
-            out_llr[p][j][d] <= LLR_W'(LLR_MAX);
+            absolute[p][j][d] = LLR_W'(LLR_MAX);
           end else if (level < -S_W'(LLR_MAX)) begin
-            out_llr[p][j][d] <= LLR_W'(-LLR_MAX);
+            absolute[p][j][d] = LLR_W'(-LLR_MAX);
           end else if (level == '0) begin
             // Zero is kept for erased lanes, so a small value leaves as +1 or -1. The sign comes from
             // the rotated value, because a scale of 0 leaves no sign in the product.
-            out_llr[p][j][d] <= negative_4[p][j][d] ? LLR_W'(-1) : LLR_W'(1);
+            absolute[p][j][d] = negative_4[p][j][d] ? LLR_W'(-1) : LLR_W'(1);
           end else begin
-            out_llr[p][j][d] <= LLR_W'(level);
+            absolute[p][j][d] = LLR_W'(level);
           end
+        end
+      end
+    end
+  end
+
+  // Last symbol of the previous valid block, the reference of lane 0
+  logic [POLS-1:0][LLRS-1:0][LLR_W-1:0] carry_llr;
+  logic [POLS-1:0] carry_erased;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_llr <= '0;
+      carry_erased <= '1;
+    end else if (valid[4]) begin
+      for (int p = 0; p < POLS; p++) begin
+        carry_llr[p] <= absolute[p][LANES-1];
+        carry_erased[p] <= erasure[4][p][LANES-1];
+      end
+    end
+  end
+
+  // Difference of two hard quadrants, as sure as the weaker of their four decisions
+  function automatic logic [LLR_W-1:0] magnitude(input logic [LLR_W-1:0] value);
+    return value[LLR_W-1] ? -value : value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LANES; j++) begin
+        logic [LLRS-1:0][LLR_W-1:0] previous;
+        logic erased_previous;
+        logic [1:0] quadrant;
+        logic [1:0] quadrant_previous;
+        logic [1:0] step;
+        logic [LLRS-1:0] bits;
+        logic [LLR_W-1:0] size;
+        previous = j == 0 ? carry_llr[p] : absolute[p][(j+LANES-1)%LANES];
+        erased_previous = j == 0 ? carry_erased[p] : erasure[4][p][(j+LANES-1)%LANES];
+        quadrant = {absolute[p][j][1][LLR_W-1],
+                    absolute[p][j][0][LLR_W-1] ^ absolute[p][j][1][LLR_W-1]};
+        quadrant_previous = {previous[1][LLR_W-1], previous[0][LLR_W-1] ^ previous[1][LLR_W-1]};
+        step = quadrant - quadrant_previous;
+        bits = {step[1], bpsk ? step[0] : step[1] ^ step[0]};
+        size = magnitude(absolute[p][j][0]);
+        if (magnitude(previous[0]) < size) size = magnitude(previous[0]);
+        if (!bpsk && magnitude(absolute[p][j][1]) < size) size = magnitude(absolute[p][j][1]);
+        if (!bpsk && magnitude(previous[1]) < size) size = magnitude(previous[1]);
+        if (!differential[4][j]) begin
+          out_llr[p][j] <= absolute[p][j];
+          erasure[5][p][j] <= erasure[4][p][j];
+        end else if (erasure[4][p][j] || erased_previous) begin
+          out_llr[p][j] <= '0;
+          erasure[5][p][j] <= 1'b1;
+        end else begin
+          out_llr[p][j][0] <= bits[0] ? -size : size;
+          out_llr[p][j][1] <= bpsk ? '0 : bits[1] ? -size : size;
+          erasure[5][p][j] <= 1'b0;
         end
       end
     end

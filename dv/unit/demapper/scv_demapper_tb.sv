@@ -8,6 +8,7 @@ module scv_demapper_tb
     input logic clk,
     input logic rst_n,
     input logic bpsk,
+    input logic diff_decode,
     input logic [POLS-1:0][7:0] llr_scale,
 
     input logic in_valid,
@@ -37,6 +38,7 @@ module scv_demapper_tb
   always_comb begin
     control.cfg = CFG_DEFAULT;
     control.cfg.modulation = bpsk ? MOD_BPSK : MOD_QPSK;
+    control.cfg.diff_decode = diff_decode;
     control.ctrl = '0;
     control.llr_scale = llr_scale;
   end

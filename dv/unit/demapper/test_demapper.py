@@ -96,6 +96,7 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         dut.in_valid.value = 0
+        dut.diff_decode.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -103,7 +104,7 @@ class Bench:
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    async def run(self, blocks, cycles, scales, bpsk=False):
+    async def run(self, blocks, cycles, scales, bpsk=False, diff=lambda cycle: False):
         dut = self.dut
         lanes = self.lanes
         dut.bpsk.value = int(bpsk)
@@ -114,6 +115,7 @@ class Bench:
         assert end < WATCHDOG, "watchdog"
         for cycle in range(end):
             number = by_cycle.get(cycle)
+            dut.diff_decode.value = int(diff(cycle))
             if number is None:
                 dut.in_valid.value = 0
             else:
@@ -144,7 +146,7 @@ class Bench:
             await FallingEdge(dut.clk)
         dut.in_valid.value = 0
         model = DemapperModel(lanes, self.out_lanes, bpsk)
-        expected = model.run(list(zip(cycles, blocks)), scales)
+        expected = model.run(list(zip(cycles, blocks)), scales, diff)
         return words, expected
 
 
@@ -328,3 +330,80 @@ async def test_clipped_span(dut):
     erased_x = sum(int(np.sum(w[3][0])) for w in words)
     erased_y = sum(int(np.sum(w[3][1])) for w in words)
     assert clipped > 250 and erased_x - erased_y == clipped
+
+
+def differential_source(rng, count, slips=()):
+    """Quadrants of a differentially precoded stream: payload carries its information as the quarter
+    turns from the symbol before it, pilots and training are absolute. A slip turns every later
+    received symbol by a quarter."""
+    info = rng.integers(0, 4, count)
+    sent = np.zeros(count, dtype=np.int64)
+    for n in range(count):
+        sent[n] = (sent[n - 1] + info[n]) & 3 if n else info[n]
+    turn = np.zeros(count, dtype=np.int64)
+    for n in slips:
+        turn[n:] += 1
+    return info, (sent + turn) & 3
+
+
+@cocotb.test()
+async def test_differential(dut):
+    """Differential frames with two slips: the model's LLRs match, and every kept payload bit decodes
+    to the transmitted information except the symbols at the slips."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(11)
+    lanes = bench.lanes
+    count = int(2.3 * FRAME_LEN) // lanes
+    blocks = make_blocks(rng, lanes, count)
+    total = count * lanes
+    slips = (2000, 6000)
+    info, received = differential_source(rng, total, slips)
+    for n in range(total):
+        block = blocks[n // lanes]
+        j = n % lanes
+        for p in range(2):
+            angle = np.pi / 4 + np.pi / 2 * received[n] + rng.normal(0, 0.1)
+            block["re"][p, j] = int(round(150 * np.cos(angle)))
+            block["im"][p, j] = int(round(150 * np.sin(angle)))
+            block["phase"][p, j] = 0
+    cycles = cadence(rng, count)
+    switch = cycles[300]
+    words, expected = await bench.run(blocks, cycles, (200, 90), False, diff=lambda cycle: cycle >= switch)
+    compare(words, expected)
+    # payload of the frames that started after the switch, in input order
+    kept = kept_values(words, 0)
+    symbols = []
+    mode = False
+    for n in range(total):
+        flags = blocks[n // lanes]["flags"][0][n % lanes]
+        if flags["first"]:
+            mode = cycles[n // lanes] >= switch
+        if flags["payload"]:
+            symbols.append((n, mode))
+    assert len(symbols) == len(kept)
+    wrong = []
+    decoded = 0
+    label = {0: (0, 0), 1: (1, 0), 2: (1, 1), 3: (0, 1)}
+    for (n, differential_mode), pair in zip(symbols, kept):
+        if not differential_mode:
+            continue
+        decoded += 1
+        bits = (int(pair[0] < 0), int(pair[1] < 0))
+        if bits != label[int(info[n])]:
+            wrong.append(n)
+    assert decoded > 3000
+    assert set(wrong) <= set(slips), wrong
+
+
+@cocotb.test()
+async def test_differential_bpsk(dut):
+    """BPSK decoded differentially from the first frame on, with erasures, against the model."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(12)
+    count = int(1.3 * FRAME_LEN) // bench.lanes
+    blocks = make_blocks(rng, bench.lanes, count, erase_rate=0.05)
+    words, expected = await bench.run(blocks, cadence(rng, count), (120, 255), True, diff=lambda cycle: True)
+    compare(words, expected)
+    assert all(not np.any(w[2][:, :, 1]) for w in words)
