@@ -34,7 +34,7 @@ Control signal                   Direction Meaning
 ``cfg.modulation``               in        QPSK or BPSK tables and quadrant set
 ``cfg.frame_miss_limit``         in        Consecutive missed training words that end frame lock
                                            (0 acts as 1)
-``cfg.diff_decode``              in        Reserved for the next release, see below
+``cfg.diff_decode``              in        Differential decoding from the next frame on
 ``frame_locked``                 out       Lock state at the chain stage
 ``frame_boundary``               out       One-cycle pulse, in lock, two cycles after the block holding
                                            frame symbol 0 is presented at the input
@@ -53,8 +53,8 @@ Control signal                   Direction Meaning
 A block of the full build can hold up to three pilots, and the reduced build at most one. The four
 pilot outputs are registered together with ``slip_event``, one cycle after the chain stage.
 
-``frame_run``, ``frame_warm``, ``cfg.modulation`` and ``cfg.frame_miss_limit`` are registered on
-entry, so every rule below sees them one cycle after they change. This keeps the control port off
+``frame_run``, ``frame_warm``, ``cfg.modulation``, ``cfg.frame_miss_limit`` and ``cfg.diff_decode``
+are registered on entry, so every rule below sees them one cycle after they change. This keeps the control port off
 the paths into the slip table and the correlator.
 
 Training-word search
@@ -204,16 +204,17 @@ pilots then disagree one at a time, and until two unexplained ones fall among th
 suspect state does not cover the intervals in between. So we erase from the fade on. The phase
 estimator passes the rate adapter's ``low_power`` flag with every symbol. When a block at the chain
 stage holds a symbol with ``low_power`` on either input polarization while the lock holds (or starts in
-that block), both output polarizations enter the fade hold and their count of agreeing pilots is
+that block), both output polarizations enter the fade hold and their count of decided pilots is
 cleared. This happens before the block's training word and pilots are taken.
 
 While a polarization is in the fade hold, every slot written for it carries the suspect flag, so
-every interval bounded by such a slot is erased. Each decided pilot updates the count: an unexplained
-pilot clears it and an agreeing one adds 1. The hold ends when the count reaches 16
-(``FADE_CLEAR``), in the step that decides that pilot. After a 45° rotation about 56% of the pilots
-agree by chance, so 16 in a row pass wrongly about once in 10^4 fades. Pilots in one step are taken in
-order, so a window of four decided at once can end the hold at any of its pilots, and the slots written
-by that step then carry the suspect flag only if a later pilot of the step starts it again.
+every interval bounded by such a slot is erased. Every decided pilot adds 1 to the count, which stops
+at 16 (``FADE_CLEAR``). At the end of each step, after its slots are written, the hold ends when the
+count is 16 and none of the last 16 decided pilots is unexplained, which is the same as 16 agreeing
+pilots in a row since the fade. The slots written in that step still carry the suspect flag. We test
+once a step rather than after every pilot to keep the test off the path of the slot writes. After a
+45° rotation about 56% of the pilots agree by chance, so 16 in a row pass wrongly about once in 10^4
+fades.
 
 A lock that starts clears the hold, and the hold does not change the suspect, lost or slip rules. A
 clean link has no low-power blocks and pays nothing for the hold. A fade costs its own intervals and
@@ -315,11 +316,32 @@ symbol's slot (of slot 0 for training symbols).
 Differential decoding
 ---------------------
 
-The configuration field ``cfg.diff_decode`` is read by nothing yet. In the next release it
-will switch the payload to differential decoding with the jump numbers of the phase estimator, as in
-chapter 2 of "Hardwareeffiziente Echtzeit-Signalverarbeitung für synchronen QPSK-Empfang". A slip then
-costs one symbol pair, no interval is erased for a pilot disagreement, and the pilot checks only feed
-lock quality and the counters.
+Some transmitters precode the payload differentially: each payload symbol carries its information as
+the quarter turns from the symbol before it in the frame, which is a payload symbol, a pilot or the
+last training symbol. ``cfg.diff_decode`` selects this mode. It is registered on entry and latched by
+the output side at the first symbol of every frame, so a frame never changes mode. The demapper forms
+the difference of consecutive decisions (equation 2.19 of "Hardwareeffiziente
+Echtzeit-Signalverarbeitung für synchronen QPSK-Empfang", with the jump numbers already in our
+unwrapped decisions) and gives its LLR rule.
+
+An unwrapping slip at symbol k turns every decision from k on by the same quarter, so only the
+difference at k is wrong, and symbol k carries the estimator's doubt flag. The frame unit therefore
+changes its marking in a frame decoded differentially:
+
+* decision and phase leave without the frame correction, because a correction that changes at a pilot
+  would turn one difference there and the differences do not need it
+* a payload symbol is erased when the frame is being completed after a lost or moved lock, when the
+  suspect flag (which includes the fade hold) is set in either slot of its interval, or when the
+  symbol itself carries a doubt flag (from input polarization ``p xor swap``)
+* pilot disagreements, corrections and the doubt table erase nothing
+
+The training word, the pilot measurements, slip decisions, lock quality, the fade hold and every
+status output run as in the absolute mode. For example, a slip at frame index 2000 in a differential
+frame erases symbol 2000 only, and the demapper also erases 2001, whose difference takes 2000 as its
+reference, so the slip costs one pair of symbols. A carrier jump that the estimator follows modulo a
+quarter turn costs the few symbols around it where the estimate lags.
+
+The doubt flags travel with their symbols through the delay line for this (two more bits a lane).
 
 Numbers for verification
 ------------------------
@@ -347,7 +369,8 @@ Limits and known issues
   by a quarter turn with normal LLRs. No blind detector can see it, because the decision error stays
   small. Only differential decoding or denser pilots cover it. ``test_jump_back_between_pilots``
   drives such a pair and fails for this reason (listed in ``dv/known_failures.txt``). The
-  requirement on injected phase jumps is therefore met only for jumps that persist to the next pilot.
+  requirement on injected phase jumps is therefore met in the absolute mode only for jumps that
+  persist to the next pilot.
 * A slip that builds up over several moderate steps of the estimate raises no doubt flag. If it
   returns before the next pilot its symbols leave rotated. The phase estimator's model caught 162 of
   169 slips at 8 and 6.5 dB and saw none at 10.2 dB.

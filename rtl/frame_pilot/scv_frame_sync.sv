@@ -76,7 +76,7 @@ module scv_frame_sync
     logic suspect;
     logic lost;
     logic fade;
-    logic [FADE_W-1:0] agree;
+    logic [FADE_W-1:0] since;
   } chain_t;
 
   frame_state_e state;
@@ -106,11 +106,8 @@ module scv_frame_sync
     chain_t result;
     logic [2:0] recent;
     result = value;
-    if (result.fade) begin
-      result.agree = unexplained ? '0 : result.agree + 1'b1;
-      if (result.agree >= FADE_W'(FADE_CLEAR)) begin
-        result.fade = 1'b0;
-      end
+    if (result.since != FADE_W'(FADE_CLEAR)) begin
+      result.since = result.since + 1'b1;
     end
     result.unexplained = result.unexplained + HIST_W'(unexplained)
         - HIST_W'(result.history[HIST-1]);
@@ -252,7 +249,7 @@ module scv_frame_sync
             suspect: 1'b0,
             lost: 1'b0,
             fade: 1'b0,
-            agree: '0
+            since: '0
         };
         correction_d[0][p] = word_offset[p];
         disagree_d[0][p] = 1'b0;
@@ -266,7 +263,7 @@ module scv_frame_sync
       if (in_valid && in_low_power && frame_run && !lost_now && !stop
           && (state == FRAME_LOCKED || start)) begin
         chain_d[p].fade  = 1'b1;
-        chain_d[p].agree = '0;
+        chain_d[p].since = '0;
       end
 
       // Training word closes the last interval and decides an open window
@@ -377,6 +374,14 @@ module scv_frame_sync
             end
           end
         end
+      end
+
+      // The hold ends after the step in which the last 16 decided pilots all agree and all came
+      // after the fade started. Testing once a step keeps it off the path of the slot writes.
+      if (in_valid && frame_run && !lost_now && !stop && (state == FRAME_LOCKED || start)
+          && chain_d[p].fade && chain_d[p].since == FADE_W'(FADE_CLEAR)
+          && chain_d[p].unexplained == '0) begin
+        chain_d[p].fade = 1'b0;
       end
     end
   end

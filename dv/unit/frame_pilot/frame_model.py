@@ -101,7 +101,7 @@ class Chain:
         self.suspect = False
         self.lost = False
         self.fade = False
-        self.agree = 0
+        self.since = 0
 
     def marked(self):
         """Suspect flag written into a slot: the suspect state or the fade hold."""
@@ -109,10 +109,7 @@ class Chain:
 
     def push(self, unexplained):
         """One decided pilot into the lock-quality history, with both tests after it."""
-        if self.fade:
-            self.agree = 0 if unexplained else self.agree + 1
-            if self.agree >= FADE_CLEAR:
-                self.fade = False
+        self.since = min(self.since + 1, FADE_CLEAR)
         self.history = (self.history + [int(unexplained)])[-HIST:]
         if sum(self.history[-4:]) >= SUSPECT_COUNT:
             self.suspect = True
@@ -310,7 +307,7 @@ class FrameModel:
             self.fades += 1
             for chain in self.chains:
                 chain.fade = True
-                chain.agree = 0
+                chain.since = 0
         if word:
             self.step_word(not missed, offsets if not missed else (0, 0))
         if (self.state == "locked" or start) and not stop:
@@ -323,6 +320,10 @@ class FrameModel:
                 for p in range(2):
                     h0, magnitude = block["pilots"][j][p] if judged else (0, None)
                     self.step_pilot(p, pilot, judged, h0, magnitude)
+            # the fade hold ends once a step, after its slots are written
+            for chain in self.chains:
+                if chain.fade and chain.since >= FADE_CLEAR and sum(chain.history[-HIST:]) == 0:
+                    chain.fade = False
         self.slips += int(self.slips_block)
         for p in range(2):
             self.pilot_events[p] += int(self.event_block[p])
