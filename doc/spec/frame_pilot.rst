@@ -339,7 +339,9 @@ The training word, the pilot measurements, slip decisions, lock quality, the fad
 status output run as in the absolute mode. For example, a slip at frame index 2000 in a differential
 frame erases symbol 2000 only, and the demapper also erases 2001, whose difference takes 2000 as its
 reference, so the slip costs one pair of symbols. A carrier jump that the estimator follows modulo a
-quarter turn costs the few symbols around it where the estimate lags.
+quarter turn raises no flag. It turns the difference at the jump, and those of the few symbols after
+it where the estimate still lags, and these leave with normal LLRs. A jump and its return between
+two pilots therefore cost a handful of wrong symbols instead of a rotated span.
 
 The doubt flags travel with their symbols through the delay line for this (two more bits a lane).
 
@@ -405,6 +407,9 @@ Test                                What it checks
                                     training word, with the polarizations swapped
 ``test_fade_new_polarization``      A short fade that returns with a 45° polarization rotation
 ``test_fade_hold_ends``             The hold after a short fade ends after 16 agreeing pilots
+``test_differential_slips``         Differential frames with a confirmed slip, a slip back between
+                                    pilots and a slip on a pilot: only the flagged symbols are
+                                    erased, and every kept difference is the transmitted one
 ``test_isolated_pilot_errors``      Single wrong pilots erase two intervals and confirm nothing
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
@@ -428,5 +433,5 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 26 passed and 1 failed
+runs the full build and is not part of CI. The reduced build ends with 27 passed and 1 failed
 (``test_jump_back_between_pilots``).

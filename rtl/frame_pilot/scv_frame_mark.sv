@@ -20,6 +20,8 @@ module scv_frame_mark
     input logic [POLS-1:0][LANES-1:0][1:0] in_decision,
     input logic [POLS-1:0][LANES-1:0] in_sat,
     input logic [POLS-1:0][LANES-1:0] in_low_power,
+    input logic [POLS-1:0][LANES-1:0] in_doubt,
+    input logic diff_decode,
 
     // Lock and slip table
     input logic locked,
@@ -49,6 +51,7 @@ module scv_frame_mark
   logic [POS_W-1:0] position;
   logic erase_rest;
   logic frame_swap;
+  logic frame_diff;
 
   // Where the lock puts this block
   logic [BLK_W-1:0] distance;
@@ -74,12 +77,14 @@ module scv_frame_mark
       position <= '0;
       erase_rest <= 1'b0;
       frame_swap <= 1'b0;
+      frame_diff <= 1'b0;
     end else if (in_valid) begin
       if (starts_here) begin
         active <= 1'b1;
         position <= POS_W'(LANES) - start_lane;
         erase_rest <= 1'b0;
         frame_swap <= swap;
+        frame_diff <= diff_decode;
       end else if (ends_here) begin
         active <= 1'b0;
         erase_rest <= 1'b0;
@@ -131,12 +136,15 @@ module scv_frame_mark
       logic [NEAR_W-1:0] near;
       logic [NEAR_W-1:0] after;
       logic [POLS-1:0] doubt;
+      logic [POLS-1:0] doubt_here;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
       index  = in_old ? position + POS_W'(j) : POS_W'(j) - start_lane;
       near   = NEAR_W'(index_slot(index) - base_slot);
       after  = near + 1'b1;
       doubt  = frame_swap ? {near_doubt[near][POL_X], near_doubt[near][POL_Y]} : near_doubt[near];
+      doubt_here = frame_swap ? {in_doubt[POL_X][j], in_doubt[POL_Y][j]}
+          : {in_doubt[POL_Y][j], in_doubt[POL_X][j]};
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
@@ -150,16 +158,22 @@ module scv_frame_mark
         role_1[j].frame_last <= index == POS_W'(LAST_INDEX);
         swap_1[j] <= in_old ? frame_swap : swap;
       end
+      // A differential frame takes no correction and erases only for lock, suspect and doubt
       if (in_new) begin
-        correction_1[j] <= table_correction[0];
+        correction_1[j] <= diff_decode ? '0 : table_correction[0];
       end else if (in_old) begin
-        correction_1[j] <= near_correction[near];
+        correction_1[j] <= frame_diff ? '0 : near_correction[near];
         for (int p = 0; p < POLS; p++) begin
           erased_1[j][p] <= erase_now;
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
-            erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
-                || near_suspect[near][p] || near_suspect[after][p]
-                || near_correction[near][p] != near_correction[after][p] || doubt[p];
+            if (frame_diff) begin
+              erased_1[j][p] <= erase_now || near_suspect[near][p] || near_suspect[after][p]
+                  || doubt_here[p];
+            end else begin
+              erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
+                  || near_suspect[near][p] || near_suspect[after][p]
+                  || near_correction[near][p] != near_correction[after][p] || doubt[p];
+            end
           end
         end
       end

@@ -19,22 +19,22 @@ module scv_frame_pilot
     scv_ctrl_if.frame_pilot control
 );
 
-  localparam int SYMBOL_W = IQ * SYM_W + PHASE_W + 2 + 2;
+  localparam int SYMBOL_W = IQ * SYM_W + PHASE_W + 2 + 3;
   localparam int WORD_W = POLS * LANES * SYMBOL_W + BLK_W;
   localparam int DEPTH = DELAY + 1;
   localparam int ADDR_W = $clog2(DEPTH);
 
   // Configuration registered on entry, because it fans out to every lane and slot
   logic bpsk;
-  logic [MISS_W-1:0] miss_limit;
+  logic diff_decode;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bpsk <= 1'b0;
-      miss_limit <= '0;
+      diff_decode <= 1'b0;
     end else begin
       bpsk <= control.cfg.modulation == MOD_BPSK;
-      miss_limit <= control.cfg.frame_miss_limit;
+      diff_decode <= control.cfg.diff_decode;
     end
   end
 
@@ -248,7 +248,7 @@ module scv_frame_pilot
       .rst_n(rst_n),
       .frame_run(frame_run),
       .frame_warm(frame_warm),
-      .miss_limit(miss_limit),
+      .miss_limit(control.cfg.frame_miss_limit),
       .in_valid(check_valid),
       .in_aligned(check_aligned),
       .in_pos(pos_pipe[CHAIN_STAGE]),
@@ -318,7 +318,7 @@ module scv_frame_pilot
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         write_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W] = {
-          data_0[p][j], phase_0[p][j], decision_0[p][j], sat_0[p][j], low_power_0[p][j]
+          data_0[p][j], phase_0[p][j], decision_0[p][j], sat_0[p][j], low_power_0[p][j], doubt_0[p][j]
         };
       end
     end
@@ -362,6 +362,7 @@ module scv_frame_pilot
   logic [POLS-1:0][LANES-1:0][1:0] read_decision;
   logic [POLS-1:0][LANES-1:0] read_sat;
   logic [POLS-1:0][LANES-1:0] read_low_power;
+  logic [POLS-1:0][LANES-1:0] read_doubt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -379,7 +380,7 @@ module scv_frame_pilot
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         {read_data[p][j], read_phase[p][j], read_decision[p][j], read_sat[p][j],
-         read_low_power[p][j]} = read_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W];
+         read_low_power[p][j], read_doubt[p][j]} = read_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W];
       end
     end
     read_block = read_word[WORD_W-1-:BLK_W];
@@ -399,6 +400,8 @@ module scv_frame_pilot
       .in_decision(read_decision),
       .in_sat(read_sat),
       .in_low_power(read_low_power),
+      .in_doubt(read_doubt),
+      .diff_decode(diff_decode),
       .locked(locked),
       .swap(swap),
       .next_pos(next_pos),

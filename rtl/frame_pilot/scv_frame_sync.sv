@@ -83,6 +83,9 @@ module scv_frame_sync
   frame_state_e state_d;
   logic [MISS_W-1:0] misses;
   logic [MISS_W-1:0] misses_d;
+  logic last_miss;
+  logic here_next;
+  logic here_q;
   logic swap_d;
   logic [POS_W-1:0] next_pos_d;
   logic [BLK_W-1:0] next_block_d;
@@ -128,7 +131,6 @@ module scv_frame_sync
   // Training word and pilot steps of one block
   always_comb begin
     logic here;
-    logic [POS_W-1:0] expect_index;
     logic hit;
     logic [POLS-1:0][1:0] word_offset;
     logic start;
@@ -161,8 +163,7 @@ module scv_frame_sync
     word_step = 1'b0;
     word_missed = 1'b0;
 
-    expect_index = POS_W'(TW_LAST) - next_pos;
-    here = expect_index < POS_W'(LANES);
+    here = here_q;
     hit = in_aligned && expect_here && expect_hit[swap];
     word_offset = expect_offset[swap];
 
@@ -208,7 +209,7 @@ module scv_frame_sync
             if (hit) begin
               misses_d  = '0;
               word_step = 1'b1;
-            end else if (misses + 1'b1 >= miss_limit) begin
+            end else if (last_miss) begin
               state_d = FRAME_SEARCH;
               stop = 1'b1;
             end else begin
@@ -383,6 +384,20 @@ module scv_frame_sync
           && chain_d[p].unexplained == '0) begin
         chain_d[p].fade = 1'b0;
       end
+    end
+  end
+
+  // The training-word position and the last allowed miss are known a cycle ahead, which keeps two
+  // compares off the chain's path into the slot table.
+  assign here_next = POS_W'(TW_LAST) - next_pos_d < POS_W'(LANES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      here_q <= POS_W'(TW_LAST) < POS_W'(LANES);
+      last_miss <= 1'b1;
+    end else begin
+      here_q <= here_next;
+      last_miss <= misses_d + 1'b1 >= miss_limit;
     end
   end
 

@@ -120,9 +120,11 @@ class Chain:
 
 
 class FrameModel:
-    def __init__(self, lanes, bpsk=False, miss_limit=3):
+    def __init__(self, lanes, bpsk=False, miss_limit=3, diff=False):
         self.lanes = lanes
         self.bpsk = bpsk
+        self.diff = diff
+        self.frame_diff = False
         self.miss_limit = miss_limit
         self.delay = delay_blocks(lanes)
         self.expected = [training_quadrants(0, bpsk), training_quadrants(1, bpsk)]
@@ -398,13 +400,15 @@ class FrameModel:
             slot = index_slot(index)
             for p in range(2):
                 if in_new:
-                    out["correction"][p, j] = self.table[0][p][0]
+                    out["correction"][p, j] = 0 if self.diff else self.table[0][p][0]
                     continue
                 entry = self.table[slot][p]
                 after = self.table[(slot + 1) % SLOTS][p]
-                out["correction"][p, j] = entry[0]
+                out["correction"][p, j] = 0 if self.frame_diff else entry[0]
                 erased = erase_now
-                if role == "payload":
+                if role == "payload" and self.frame_diff:
+                    erased = erased or entry[2] or after[2] or block["doubt"][p ^ self.frame_swap, j]
+                elif role == "payload":
                     erased = erased or entry[1] or after[1] or entry[2] or after[2] or entry[0] != after[0]
                     erased = erased or self.doubt[slot][p ^ self.frame_swap]
                 out["erased"][p, j] = bool(erased)
@@ -413,6 +417,7 @@ class FrameModel:
             self.position = lanes - start_lane
             self.erase_rest = False
             self.frame_swap = self.swap
+            self.frame_diff = self.diff
         elif ends_here:
             self.active = False
             self.erase_rest = False

@@ -10,6 +10,7 @@ module scv_frame_pilot_tb
     input logic frame_warm,
     input logic bpsk,
     input logic [3:0] miss_limit,
+    input logic diff_decode,
 
     input logic in_valid,
     input logic [TAG_W-1:0] in_tag,
@@ -58,6 +59,7 @@ module scv_frame_pilot_tb
     control.cfg = CFG_DEFAULT;
     control.cfg.modulation = bpsk ? MOD_BPSK : MOD_QPSK;
     control.cfg.frame_miss_limit = miss_limit;
+    control.cfg.diff_decode = diff_decode;
     control.ctrl = '0;
     control.ctrl.frame_run = frame_run;
     control.ctrl.frame_warm = frame_warm;

@@ -63,6 +63,7 @@ class Bench:
         dut.frame_warm.value = 0
         dut.bpsk.value = 0
         dut.miss_limit.value = 3
+        dut.diff_decode.value = 0
         dut.in_tag.value = 0
         dut.in_data.value = 0
         dut.in_phase.value = 0
@@ -76,7 +77,7 @@ class Bench:
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    async def run(self, stream, schedule_cycles, controls, bpsk=False, miss_limit=3):
+    async def run(self, stream, schedule_cycles, controls, bpsk=False, miss_limit=3, diff=False):
         """Drive the stream's blocks on the given cycles and return the output blocks."""
         dut = self.dut
         lanes = self.lanes
@@ -86,6 +87,7 @@ class Bench:
         last = schedule_cycles[len(blocks) - 1] + CHAIN_STAGE + 4
         dut.bpsk.value = int(bpsk)
         dut.miss_limit.value = miss_limit
+        dut.diff_decode.value = int(diff)
         self.events = {"slip": 0, "lost": 0, "boundary": 0, "pilot": [0, 0], "error": [0, 0], "count": [0, 0],
                        "error_count": [0, 0]}
         self.locked_trace = []
@@ -130,12 +132,12 @@ class Bench:
             self.status_trace.append((int(dut.frame_locked.value), int(dut.pol_swap.value)))
             await FallingEdge(dut.clk)
         dut.in_valid.value = 0
-        model = FrameModel(lanes, bpsk=bpsk, miss_limit=miss_limit)
+        model = FrameModel(lanes, bpsk=bpsk, miss_limit=miss_limit, diff=diff)
         expected = model.run(list(zip(schedule_cycles, blocks)), controls)
         return model, outputs, expected, blocks
 
 
-def compare(bench, stream, model, outputs, expected, blocks):
+def compare(bench, stream, model, outputs, expected, blocks, diff=False):
     """Every output block against the model, then against the transmitted symbols."""
     lanes = bench.lanes
     delay = delay_blocks(lanes)
@@ -162,7 +164,16 @@ def compare(bench, stream, model, outputs, expected, blocks):
                 assert got["data"][p, j, 0] == b["re"][source, j] and got["data"][p, j, 1] == b["im"][source, j], where
                 if role == "payload" and not flags >> FLAG_ERASED & 1:
                     n = b["first"] + j
-                    if got["decision"][p, j] != stream.tx[p, n]:
+                    if diff:
+                        # the demapper erases a difference whose reference symbol is erased
+                        before = outputs[o - 1] if j == 0 else got
+                        lane = lanes - 1 if j == 0 else j - 1
+                        if before["flags"][p, lane] >> FLAG_ERASED & 1:
+                            continue
+                        step = (int(got["decision"][p, j]) - int(before["decision"][p, lane])) & 3
+                        if step != (stream.tx[p, n] - stream.tx[p, n - 1]) & 3:
+                            rotated += 1
+                    elif got["decision"][p, j] != stream.tx[p, n]:
                         rotated += 1
     assert rotated == 0, f"{rotated} rotated payload symbols left without an erasure mark"
 
@@ -189,7 +200,7 @@ def frames_cycles(rng, stream, lanes):
 
 
 async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=False, miss_limit=3, bench=None,
-                   **kwargs):
+                   diff=False, **kwargs):
     if bench is None:
         bench = Bench(dut)
         await bench.start()
@@ -201,8 +212,9 @@ async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=
         start = FRAME_LEN - 300
     stream = Stream(rng, int(frames * FRAME_LEN), start, bpsk=bpsk, **kwargs)
     cycles = frames_cycles(rng, stream, lanes)
-    model, outputs, expected, blocks = await bench.run(stream, cycles, controls, bpsk=bpsk, miss_limit=miss_limit)
-    compare(bench, stream, model, outputs, expected, blocks)
+    model, outputs, expected, blocks = await bench.run(stream, cycles, controls, bpsk=bpsk, miss_limit=miss_limit,
+                                                       diff=diff)
+    compare(bench, stream, model, outputs, expected, blocks, diff=diff)
     assert any(0 in want["index"] for want in expected), "no frame left the unit"
     assert bench.events["slip"] == model.slips, (bench.events["slip"], model.slips)
     assert bench.events["lost"] == model.lock_lost, (bench.events["lost"], model.lock_lost)
@@ -586,3 +598,19 @@ async def test_status_after_reset(dut):
         for cycle in range(length):
             assert bench.status_trace[cycle] == model.status_trace[cycle], (
                 f"cycle {cycle}: locked, swap {bench.status_trace[cycle]} expected {model.status_trace[cycle]}")
+
+
+@cocotb.test()
+async def test_differential_slips(dut):
+    """Differential frames: a confirmed slip, a slip back between pilots and a slip on a pilot each
+    cost the flagged symbol only, no correction is applied, and every difference that the demapper
+    keeps matches the transmitted one."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(20) + 13), 0, 1), (symbol_of(start, 1, 2000), 1, 2),
+             (symbol_of(start, 1, 2010), 1, -2), (symbol_of(start, 1, pilot_symbol(90)), 0, -1)]
+    bench, stream, model, outputs, expected = await scenario(dut, 18, start=start, slips=slips, diff=True)
+    assert model.slips == 2
+    erased = [sum(1 for got, want in zip(outputs, expected) for j in range(bench.lanes)
+                  if want["role"][j] == "payload" and got["flags"][p, j] >> FLAG_ERASED & 1) for p in range(2)]
+    assert erased == [1, 2], erased
+    assert all(not np.any(want["correction"]) for want in expected)
