@@ -147,7 +147,10 @@ An LLR is 4-bit two's complement from -7 to +7, and a positive value means that 
 likely 0. One LLR step is about 4 nats when the noise estimate has settled (the monitor section
 gives the scaling). Gray bit b1 is set for a negative in-phase component and b0 for a negative
 quadrature component. A lane that is not erased never carries LLR 0. A bit whose scaled value
-rounds to zero is sent as +1 or -1 by its sign.
+rounds to zero is sent as +1 or -1 by the sign of its rotated component, so it keeps its hard
+decision even with a noise scale of 0. With ``DIFF_DECODE`` set, every frame that starts afterwards
+is decoded differentially: the LLRs of a payload symbol describe its quarter turns from the symbol
+before it, with the magnitude of the weaker of the two (the demapper section gives the rule).
 
 A frame has 3,906 payload symbols per polarization. Its payload starts at lane 0 of the word that
 carries ``frame_start``, and its last word is padded with erased lanes (LLR 0), so the next frame
@@ -155,7 +158,9 @@ again starts at lane 0. In the full build a frame is 62 words and the last word 
 in the reduced build it is 489 words with 2 symbols in the last. A frame that has begun is always
 completed, with erasures if lock is lost, and a new frame starts only in frame lock. Symbols that
 were clipped, received at low power, or lie in a pilot interval that the pilot rules reject are
-erased. The word format is taken from the demapper's RTL as it stands; its section has the detail.
+erased. So are the intervals in which the phase estimator doubted its own estimate, and, after a
+low-power block, every interval until 16 pilots in a row agree (the frame unit section has the
+rules, and those of a differential frame). The word format is taken from the demapper's RTL as it stands; its section has the detail.
 
 Registers
 ---------
