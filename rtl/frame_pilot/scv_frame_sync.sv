@@ -30,8 +30,8 @@ module scv_frame_sync
     input logic detect_swap,
     input logic [POLS-1:0][1:0] detect_offset,
     input logic expect_here,
-    input logic [1:0] expect_hit,
-    input logic [1:0][POLS-1:0][1:0] expect_offset,
+    input logic [1:0] ahead_hit,
+    input logic [1:0][POLS-1:0][1:0] ahead_offset,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] slot_offset,
     input logic bpsk,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_slip,
@@ -86,6 +86,8 @@ module scv_frame_sync
   logic last_miss;
   logic here_next;
   logic here_q;
+  logic hit_ahead;
+  logic [POLS-1:0][1:0] offset_ahead;
   logic swap_d;
   logic [POS_W-1:0] next_pos_d;
   logic [BLK_W-1:0] next_block_d;
@@ -164,8 +166,8 @@ module scv_frame_sync
     word_missed = 1'b0;
 
     here = here_q;
-    hit = in_aligned && expect_here && expect_hit[swap];
-    word_offset = expect_offset[swap];
+    hit = in_aligned && expect_here && hit_ahead;
+    word_offset = offset_ahead;
 
     if (in_valid) begin
       next_pos_d   = next_pos + POS_W'(LANES);
@@ -398,6 +400,18 @@ module scv_frame_sync
     end else begin
       here_q <= here_next;
       last_miss <= misses_d + 1'b1 >= miss_limit;
+    end
+  end
+
+  // The training-word result of the next block, one stage before the chain, is picked here with
+  // the swap that the chain will hold, so the swap register does not start the chain's path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_ahead <= 1'b0;
+      offset_ahead <= '0;
+    end else begin
+      hit_ahead <= ahead_hit[swap_d];
+      offset_ahead <= ahead_offset[swap_d];
     end
   end
 
