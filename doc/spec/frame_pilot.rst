@@ -295,12 +295,11 @@ output, the delay line holds ``DELAY = floor((LANES + 157) / LANES) + 11`` valid
 =============== ======= ========== ========== ==============
 Build           LANES   Blocks     Symbols    RAM (bits)
 =============== ======= ========== ========== ==============
-full            65      14         910        16 x 4,428
-reduced         9       29         261        32 x 620
+full            65      14         910        15 x 4,558
+reduced         9       29         261        30 x 638
 =============== ======= ========== ========== ==============
 
-The delay line is a ring of ``DELAY + 1`` words in a ``scv_ram_1r1w`` whose size is rounded up to a
-power of two, so that every address value names a word (the words above the ring are never used). Output block n is the input block
+The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words. Output block n is the input block
 n - ``DELAY``; it leaves 4 cycles after the input block n is presented and carries that block's tag.
 The first ``DELAY`` blocks after reset produce no output. The unit passes every symbol exactly once and
 in order.

@@ -11,7 +11,7 @@ bind scv_frame_pilot scv_frame_pilot_order_checker #(
     .data_0(data_0),
     .write_addr(write_addr),
     .fill(fill),
-    .line(u_delay.mem),
+    .line(u_delay.g_flops.mem),
     .read_valid(read_valid),
     .read_word(read_word),
     .valid_1(u_mark.valid_1),

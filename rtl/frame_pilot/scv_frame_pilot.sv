@@ -340,9 +340,8 @@ module scv_frame_pilot
     end
   end
 
-  // The ring uses DEPTH words of a RAM that has one for every address value
   scv_ram_1r1w #(
-      .DEPTH(1 << ADDR_W),
+      .DEPTH(DEPTH),
       .WIDTH(WORD_W)
   ) u_delay (
       .clk(clk),
