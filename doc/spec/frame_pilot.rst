@@ -290,7 +290,8 @@ Mid-frame, the interval after pilot k is settled once pilot k + 3 is judged, 95 
 first symbol of the interval. At the frame end a window opened at pilot 123 waits for the next
 training word, whose last symbol comes 158 symbols after the first symbol behind pilot 123, so this
 span sets the delay line. With the chain 11 cycles behind the input and one cycle of table read at the
-output, the delay line holds ``DELAY = floor((LANES + 157) / LANES) + 11`` valid blocks:
+output, the delay line holds ``DELAY = floor((LANES + 157) / LANES) + 11`` valid blocks
+(``scv_pkg::frame_delay_blocks``, which the supervisor uses too):
 
 =============== ======= ========== ========== ==============
 Build           LANES   Blocks     Symbols    RAM (bits)

@@ -22,7 +22,7 @@ module scv_frame_pilot_checker
     input logic locked
 );
 
-  localparam int DELAY = delay_blocks(LANES);
+  localparam int DELAY = frame_delay_blocks(LANES);
 
   // Blocks leave the delay line in order, exactly DELAY blocks behind the input
   logic [BLK_W-1:0] expected_block;

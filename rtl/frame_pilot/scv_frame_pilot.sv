@@ -9,7 +9,7 @@ module scv_frame_pilot
     parameter int LANES = 65,
     localparam int LANE_W = $clog2(LANES),
     localparam int SLOTS_PER_BLOCK = (LANES + PILOT_SPACING - 1) / PILOT_SPACING,
-    localparam int DELAY = delay_blocks(LANES)
+    localparam int DELAY = frame_delay_blocks(LANES)
 ) (
     input logic clk,
     input logic rst_n,

@@ -14,7 +14,7 @@ package scv_frame_pilot_pkg;
   localparam int MISS_W = 4;
   localparam int HIST = 16;
   localparam int HIST_W = 5;
-  localparam int SLIP_WINDOW = 4;
+  localparam int SLIP_WINDOW = FRAME_SLIP_WINDOW;
 
   // Detection thresholds on the summed match count of both polarizations (128 at most)
   localparam int TH_COLD = 96;
@@ -35,22 +35,12 @@ package scv_frame_pilot_pkg;
 
   // Pipeline stages counted from the registered input: the chain works on stage CHAIN_STAGE
   localparam int CORR_STAGE = 4;
-  localparam int CHAIN_STAGE = 11;
+  localparam int CHAIN_STAGE = FRAME_CHAIN_STAGE;
 
   // Pilot and training positions inside the frame
   localparam int FIRST_PILOT = TRAIN_LEN;
   localparam int LAST_INDEX = FRAME_LEN - 1;
   localparam int TW_LAST = TRAIN_LEN - 1;
-
-  // A window opened at pilot 123 waits for the next training word, whose last symbol comes 158
-  // symbols after the first payload symbol behind pilot 123. Mid-frame the span is 95 symbols.
-  localparam int DECIDE_SPAN = FRAME_LEN + TW_LAST
-      - (FIRST_PILOT + PILOT_SPACING * (PILOTS - SLIP_WINDOW + 1) + 1);
-
-  // Delay line length in valid blocks for a symbol in any lane
-  function automatic int delay_blocks(input int lanes);
-    return (lanes - 1 + DECIDE_SPAN) / lanes + CHAIN_STAGE;
-  endfunction
 
   // Expected quadrant of a table label, QPSK or BPSK
   function automatic logic [1:0] label_quadrant(input logic [1:0] label, input logic bpsk);
