@@ -381,8 +381,11 @@ Limits and known issues
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
   10^-3 (not measured here). A miss costs erased intervals, never rotated ones.
 * In the full build the chain takes the training word and up to three pilots in one cycle, and each
-  step can decide four pilots. This path has not been through synthesis since the four-pilot window
-  was added.
+  step can decide four pilots. Synthesis of the unit at full size (``make synth-unit
+  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 26 ps to spare by the layout estimate, with
+  the chain into the slot table as the latest path. The margin moved between -122 ps and +32 ps
+  over the last changes to the chain, so it is the path to watch. Deciding a window's four pilots
+  in parallel rather than one after the other would give it room.
 
 Verification
 ------------
