@@ -20,6 +20,8 @@ module scv_frame_mark
     input logic [POLS-1:0][LANES-1:0][1:0] in_decision,
     input logic [POLS-1:0][LANES-1:0] in_sat,
     input logic [POLS-1:0][LANES-1:0] in_low_power,
+    input logic [POLS-1:0][LANES-1:0] in_doubt,
+    input logic diff_decode,
 
     // Lock and slip table
     input logic locked,
@@ -29,6 +31,7 @@ module scv_frame_mark
     input logic [SLOTS-1:0][POLS-1:0][1:0] table_correction,
     input logic [SLOTS-1:0][POLS-1:0] table_disagree,
     input logic [SLOTS-1:0][POLS-1:0] table_suspect,
+    input logic [SLOTS-1:0][POLS-1:0] table_doubt,
 
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
@@ -38,13 +41,17 @@ module scv_frame_mark
     output scv_flags_t [POLS-1:0][LANES-1:0] out_flags
 );
 
-  localparam int READS = (LANES + PILOT_SPACING - 2) / PILOT_SPACING + 2;
+  // Slots read around a block, rounded up to a power of two so that every value of a lane's slot
+  // distance names an entry
+  localparam int NEAR_W = $clog2((LANES + PILOT_SPACING - 2) / PILOT_SPACING + 2);
+  localparam int READS = 1 << NEAR_W;
 
   // Frame state of the output side
   logic active;
   logic [POS_W-1:0] position;
   logic erase_rest;
   logic frame_swap;
+  logic frame_diff;
 
   // Where the lock puts this block
   logic [BLK_W-1:0] distance;
@@ -70,12 +77,14 @@ module scv_frame_mark
       position <= '0;
       erase_rest <= 1'b0;
       frame_swap <= 1'b0;
+      frame_diff <= 1'b0;
     end else if (in_valid) begin
       if (starts_here) begin
         active <= 1'b1;
         position <= POS_W'(LANES) - start_lane;
         erase_rest <= 1'b0;
         frame_swap <= swap;
+        frame_diff <= diff_decode;
       end else if (ends_here) begin
         active <= 1'b0;
         erase_rest <= 1'b0;
@@ -91,6 +100,7 @@ module scv_frame_mark
   logic [READS-1:0][POLS-1:0][1:0] near_correction;
   logic [READS-1:0][POLS-1:0] near_disagree;
   logic [READS-1:0][POLS-1:0] near_suspect;
+  logic [READS-1:0][POLS-1:0] near_doubt;
 
   assign base_slot = index_slot(position);
 
@@ -101,6 +111,7 @@ module scv_frame_mark
       near_correction[r] = table_correction[slot];
       near_disagree[r] = table_disagree[slot];
       near_suspect[r] = table_suspect[slot];
+      near_doubt[r] = table_doubt[slot];
     end
   end
 
@@ -122,14 +133,18 @@ module scv_frame_mark
       logic in_old;
       logic in_new;
       logic [POS_W-1:0] index;
-      logic [SLOT_W-1:0] near;
+      logic [NEAR_W-1:0] near;
+      logic [NEAR_W-1:0] after;
+      logic [POLS-1:0] doubt;
+      logic [POLS-1:0] doubt_here;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
       index  = in_old ? position + POS_W'(j) : POS_W'(j) - start_lane;
-      near   = index_slot(index) - base_slot;
-      if (near > SLOT_W'(READS - 2)) begin
-        near = '0;
-      end
+      near   = NEAR_W'(index_slot(index) - base_slot);
+      after  = near + 1'b1;
+      doubt  = frame_swap ? {near_doubt[near][POL_X], near_doubt[near][POL_Y]} : near_doubt[near];
+      doubt_here = frame_swap ? {in_doubt[POL_X][j], in_doubt[POL_Y][j]}
+          : {in_doubt[POL_Y][j], in_doubt[POL_X][j]};
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
@@ -143,16 +158,22 @@ module scv_frame_mark
         role_1[j].frame_last <= index == POS_W'(LAST_INDEX);
         swap_1[j] <= in_old ? frame_swap : swap;
       end
+      // A differential frame takes no correction and erases only for lock, suspect and doubt
       if (in_new) begin
-        correction_1[j] <= table_correction[0];
+        correction_1[j] <= diff_decode ? '0 : table_correction[0];
       end else if (in_old) begin
-        correction_1[j] <= near_correction[near];
+        correction_1[j] <= frame_diff ? '0 : near_correction[near];
         for (int p = 0; p < POLS; p++) begin
           erased_1[j][p] <= erase_now;
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
-            erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[near+1][p]
-                || near_suspect[near][p] || near_suspect[near+1][p]
-                || near_correction[near][p] != near_correction[near+1][p];
+            if (frame_diff) begin
+              erased_1[j][p] <= erase_now || near_suspect[near][p] || near_suspect[after][p]
+                  || doubt_here[p];
+            end else begin
+              erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
+                  || near_suspect[near][p] || near_suspect[after][p]
+                  || near_correction[near][p] != near_correction[after][p] || doubt[p];
+            end
           end
         end
       end

@@ -9,23 +9,34 @@ module scv_frame_pilot
     parameter int LANES = 65,
     localparam int LANE_W = $clog2(LANES),
     localparam int SLOTS_PER_BLOCK = (LANES + PILOT_SPACING - 1) / PILOT_SPACING,
-    localparam int DELAY = delay_blocks(LANES)
+    localparam int DELAY = frame_delay_blocks(LANES)
 ) (
     input logic clk,
     input logic rst_n,
     scv_sym_if.sink in,
+    scv_doubt_if.sink doubt,
     scv_sym_if.source out,
     scv_ctrl_if.frame_pilot control
 );
 
-  localparam int SYMBOL_W = IQ * SYM_W + PHASE_W + 2 + 2;
+  localparam int SYMBOL_W = IQ * SYM_W + PHASE_W + 2 + 3;
   localparam int WORD_W = POLS * LANES * SYMBOL_W + BLK_W;
   localparam int DEPTH = DELAY + 1;
   localparam int ADDR_W = $clog2(DEPTH);
 
+  // Configuration registered on entry, because it fans out to every lane and slot
   logic bpsk;
+  logic diff_decode;
 
-  assign bpsk = control.cfg.modulation == MOD_BPSK;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bpsk <= 1'b0;
+      diff_decode <= 1'b0;
+    end else begin
+      bpsk <= control.cfg.modulation == MOD_BPSK;
+      diff_decode <= control.cfg.diff_decode;
+    end
+  end
 
   // Input register and input-side frame position
   logic realign;
@@ -43,6 +54,7 @@ module scv_frame_pilot
   logic [POLS-1:0][LANES-1:0][1:0] decision_0;
   logic [POLS-1:0][LANES-1:0] sat_0;
   logic [POLS-1:0][LANES-1:0] low_power_0;
+  logic [POLS-1:0][LANES-1:0] doubt_0;
   logic [POS_W-1:0] pos_0;
   logic [BLK_W-1:0] block_0;
   logic aligned_0;
@@ -75,6 +87,7 @@ module scv_frame_pilot
     data_0 <= in.data;
     phase_0 <= in.phase;
     decision_0 <= in.decision;
+    doubt_0 <= doubt.doubt;
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         sat_0[p][j] <= in.flags[p][j].sat;
@@ -137,13 +150,14 @@ module scv_frame_pilot
     logic detect_swap;
     logic [POLS-1:0][1:0] detect_offset;
     logic expect_here;
-    logic [1:0][SCORE_W-1:0] expect_score;
+    logic [1:0] expect_hit;
     logic [1:0][POLS-1:0][1:0] expect_offset;
   } search_t;
 
   search_t search[CHAIN_STAGE:CORR_STAGE];
   logic [POS_W-1:0] pos_pipe[CHAIN_STAGE:1];
   logic [BLK_W-1:0] block_pipe[CHAIN_STAGE:1];
+  logic [CHAIN_STAGE:1] low_power_pipe;
 
   assign search[CORR_STAGE] = '{
           detect: detect,
@@ -152,7 +166,7 @@ module scv_frame_pilot
           detect_swap: detect_swap,
           detect_offset: detect_offset,
           expect_here: expect_here,
-          expect_score: expect_score,
+          expect_hit: {expect_score[1] >= SCORE_W'(TH_COLD), expect_score[0] >= SCORE_W'(TH_COLD)},
           expect_offset: expect_offset
       };
 
@@ -160,6 +174,10 @@ module scv_frame_pilot
     always_ff @(posedge clk) begin
       search[k] <= search[k-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    low_power_pipe <= {low_power_pipe[CHAIN_STAGE-1:1], |low_power_0};
   end
 
   always_ff @(posedge clk) begin
@@ -199,6 +217,21 @@ module scv_frame_pilot
       .out_confirm(slot_confirm)
   );
 
+  // The control inputs reach every slot of the slip table through the chain, so they are registered
+  // here to keep the port's input delay off that path.
+  logic frame_run;
+  logic frame_warm;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_run  <= 1'b0;
+      frame_warm <= 1'b0;
+    end else begin
+      frame_run  <= control.ctrl.frame_run;
+      frame_warm <= control.ctrl.frame_warm;
+    end
+  end
+
   // Lock and slip chain
   logic swap;
   logic [POS_W-1:0] next_pos;
@@ -213,21 +246,22 @@ module scv_frame_pilot
   ) u_sync (
       .clk(clk),
       .rst_n(rst_n),
-      .frame_run(control.ctrl.frame_run),
-      .frame_warm(control.ctrl.frame_warm),
+      .frame_run(frame_run),
+      .frame_warm(frame_warm),
       .miss_limit(control.cfg.frame_miss_limit),
       .in_valid(check_valid),
       .in_aligned(check_aligned),
       .in_pos(pos_pipe[CHAIN_STAGE]),
       .in_block(block_pipe[CHAIN_STAGE]),
+      .in_low_power(low_power_pipe[CHAIN_STAGE]),
       .detect(search[CHAIN_STAGE].detect),
       .detect_warm(search[CHAIN_STAGE].detect_warm),
       .detect_lane(search[CHAIN_STAGE].detect_lane),
       .detect_swap(search[CHAIN_STAGE].detect_swap),
       .detect_offset(search[CHAIN_STAGE].detect_offset),
       .expect_here(search[CHAIN_STAGE].expect_here),
-      .expect_score(search[CHAIN_STAGE].expect_score),
-      .expect_offset(search[CHAIN_STAGE].expect_offset),
+      .ahead_hit(search[CHAIN_STAGE-1].expect_hit),
+      .ahead_offset(search[CHAIN_STAGE-1].expect_offset),
       .slot_offset(slot_offset),
       .bpsk(bpsk),
       .slot_slip(slot_slip),
@@ -256,6 +290,21 @@ module scv_frame_pilot
   assign control.quadrant_y = correction[POL_Y];
   assign control.pol_swap = swap;
 
+  // Doubt flags of the estimator, kept per interval
+  logic [SLOTS-1:0][POLS-1:0] table_doubt;
+
+  scv_frame_doubt #(
+      .LANES(LANES)
+  ) u_doubt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(valid_0),
+      .in_aligned(aligned_0),
+      .in_pos(pos_0),
+      .in_doubt(doubt_0),
+      .table_doubt(table_doubt)
+  );
+
   // Delay line, DELAY valid blocks
   logic [WORD_W-1:0] write_word;
   logic [WORD_W-1:0] read_word;
@@ -269,7 +318,7 @@ module scv_frame_pilot
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         write_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W] = {
-          data_0[p][j], phase_0[p][j], decision_0[p][j], sat_0[p][j], low_power_0[p][j]
+          data_0[p][j], phase_0[p][j], decision_0[p][j], sat_0[p][j], low_power_0[p][j], doubt_0[p][j]
         };
       end
     end
@@ -312,6 +361,7 @@ module scv_frame_pilot
   logic [POLS-1:0][LANES-1:0][1:0] read_decision;
   logic [POLS-1:0][LANES-1:0] read_sat;
   logic [POLS-1:0][LANES-1:0] read_low_power;
+  logic [POLS-1:0][LANES-1:0] read_doubt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -329,7 +379,7 @@ module scv_frame_pilot
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         {read_data[p][j], read_phase[p][j], read_decision[p][j], read_sat[p][j],
-         read_low_power[p][j]} = read_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W];
+         read_low_power[p][j], read_doubt[p][j]} = read_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W];
       end
     end
     read_block = read_word[WORD_W-1-:BLK_W];
@@ -349,6 +399,8 @@ module scv_frame_pilot
       .in_decision(read_decision),
       .in_sat(read_sat),
       .in_low_power(read_low_power),
+      .in_doubt(read_doubt),
+      .diff_decode(diff_decode),
       .locked(locked),
       .swap(swap),
       .next_pos(next_pos),
@@ -356,6 +408,7 @@ module scv_frame_pilot
       .table_correction(table_correction),
       .table_disagree(table_disagree),
       .table_suspect(table_suspect),
+      .table_doubt(table_doubt),
       .out_valid(out.valid),
       .out_tag(out.tag),
       .out_data(out.data),

@@ -14,7 +14,7 @@ package scv_frame_pilot_pkg;
   localparam int MISS_W = 4;
   localparam int HIST = 16;
   localparam int HIST_W = 5;
-  localparam int SLIP_WINDOW = 4;
+  localparam int SLIP_WINDOW = FRAME_SLIP_WINDOW;
 
   // Detection thresholds on the summed match count of both polarizations (128 at most)
   localparam int TH_COLD = 96;
@@ -29,24 +29,18 @@ package scv_frame_pilot_pkg;
   localparam int CLEAR_COUNT = 1;
   localparam int LOST_COUNT = 8;
 
+  // Agreeing pilots in a row that end the fade hold
+  localparam int FADE_CLEAR = 16;
+  localparam int FADE_W = 5;
+
   // Pipeline stages counted from the registered input: the chain works on stage CHAIN_STAGE
   localparam int CORR_STAGE = 4;
-  localparam int CHAIN_STAGE = 11;
+  localparam int CHAIN_STAGE = FRAME_CHAIN_STAGE;
 
   // Pilot and training positions inside the frame
   localparam int FIRST_PILOT = TRAIN_LEN;
   localparam int LAST_INDEX = FRAME_LEN - 1;
   localparam int TW_LAST = TRAIN_LEN - 1;
-
-  // A window opened at pilot 123 waits for the next training word, whose last symbol comes 158
-  // symbols after the first payload symbol behind pilot 123. Mid-frame the span is 95 symbols.
-  localparam int DECIDE_SPAN = FRAME_LEN + TW_LAST
-      - (FIRST_PILOT + PILOT_SPACING * (PILOTS - SLIP_WINDOW + 1) + 1);
-
-  // Delay line length in valid blocks for a symbol in any lane
-  function automatic int delay_blocks(input int lanes);
-    return (lanes - 1 + DECIDE_SPAN) / lanes + CHAIN_STAGE;
-  endfunction
 
   // Expected quadrant of a table label, QPSK or BPSK
   function automatic logic [1:0] label_quadrant(input logic [1:0] label, input logic bpsk);
@@ -62,12 +56,10 @@ package scv_frame_pilot_pkg;
     return word[2*index+:2];
   endfunction
 
+  // Pilot numbers past the last pilot read label 0 from the padding
   function automatic logic [1:0] pilot_label(input logic pol, input logic [6:0] index);
-    logic [2*PILOTS-1:0] word;
-    word = pol ? scv_frame_pkg::PILOT_Y : scv_frame_pkg::PILOT_X;
-    if (int'(index) >= PILOTS) begin
-      return 2'b00;
-    end
+    logic [2*128-1:0] word;
+    word = {{(2 * (128 - PILOTS)) {1'b0}}, pol ? scv_frame_pkg::PILOT_Y : scv_frame_pkg::PILOT_X};
     return word[2*index+:2];
   endfunction
 

@@ -9,8 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from frame_model import CHAIN_STAGE, FRAME_LEN, SPACING, TRAIN_LEN, FrameModel, delay_blocks
-from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_PAYLOAD, FLAG_PILOT, FLAG_TRAINING,
-                            Stream, cadence, pilot_symbol)
+from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_LOW_POWER, FLAG_PAYLOAD, FLAG_PILOT,
+                            FLAG_TRAINING, Stream, cadence, pilot_symbol)
 
 SYM_W = 10
 PHASE_W = 10
@@ -63,11 +63,13 @@ class Bench:
         dut.frame_warm.value = 0
         dut.bpsk.value = 0
         dut.miss_limit.value = 3
+        dut.diff_decode.value = 0
         dut.in_tag.value = 0
         dut.in_data.value = 0
         dut.in_phase.value = 0
         dut.in_decision.value = 0
         dut.in_flags.value = 0
+        dut.in_doubt.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -75,7 +77,7 @@ class Bench:
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    async def run(self, stream, schedule_cycles, controls, bpsk=False, miss_limit=3):
+    async def run(self, stream, schedule_cycles, controls, bpsk=False, miss_limit=3, diff=False):
         """Drive the stream's blocks on the given cycles and return the output blocks."""
         dut = self.dut
         lanes = self.lanes
@@ -85,6 +87,7 @@ class Bench:
         last = schedule_cycles[len(blocks) - 1] + CHAIN_STAGE + 4
         dut.bpsk.value = int(bpsk)
         dut.miss_limit.value = miss_limit
+        dut.diff_decode.value = int(diff)
         self.events = {"slip": 0, "lost": 0, "boundary": 0, "pilot": [0, 0], "error": [0, 0], "count": [0, 0],
                        "error_count": [0, 0]}
         self.locked_trace = []
@@ -105,7 +108,8 @@ class Bench:
                 dut.in_data.value = pack(data, SYM_W)
                 dut.in_phase.value = pack(b["phase"], PHASE_W)
                 dut.in_decision.value = pack(b["decision"], 2)
-                dut.in_flags.value = 0
+                dut.in_flags.value = pack(b["low_power"] << FLAG_LOW_POWER, FLAGS_W)
+                dut.in_doubt.value = pack(b["doubt"], 1)
             await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.out_valid.value):
@@ -128,12 +132,12 @@ class Bench:
             self.status_trace.append((int(dut.frame_locked.value), int(dut.pol_swap.value)))
             await FallingEdge(dut.clk)
         dut.in_valid.value = 0
-        model = FrameModel(lanes, bpsk=bpsk, miss_limit=miss_limit)
+        model = FrameModel(lanes, bpsk=bpsk, miss_limit=miss_limit, diff=diff)
         expected = model.run(list(zip(schedule_cycles, blocks)), controls)
         return model, outputs, expected, blocks
 
 
-def compare(bench, stream, model, outputs, expected, blocks):
+def compare(bench, stream, model, outputs, expected, blocks, diff=False):
     """Every output block against the model, then against the transmitted symbols."""
     lanes = bench.lanes
     delay = delay_blocks(lanes)
@@ -160,7 +164,16 @@ def compare(bench, stream, model, outputs, expected, blocks):
                 assert got["data"][p, j, 0] == b["re"][source, j] and got["data"][p, j, 1] == b["im"][source, j], where
                 if role == "payload" and not flags >> FLAG_ERASED & 1:
                     n = b["first"] + j
-                    if got["decision"][p, j] != stream.tx[p, n]:
+                    if diff:
+                        # the demapper erases a difference whose reference symbol is erased
+                        before = outputs[o - 1] if j == 0 else got
+                        lane = lanes - 1 if j == 0 else j - 1
+                        if before["flags"][p, lane] >> FLAG_ERASED & 1:
+                            continue
+                        step = (int(got["decision"][p, j]) - int(before["decision"][p, lane])) & 3
+                        if step != (stream.tx[p, n] - stream.tx[p, n - 1]) & 3:
+                            rotated += 1
+                    elif got["decision"][p, j] != stream.tx[p, n]:
                         rotated += 1
     assert rotated == 0, f"{rotated} rotated payload symbols left without an erasure mark"
 
@@ -187,7 +200,7 @@ def frames_cycles(rng, stream, lanes):
 
 
 async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=False, miss_limit=3, bench=None,
-                   **kwargs):
+                   diff=False, **kwargs):
     if bench is None:
         bench = Bench(dut)
         await bench.start()
@@ -199,8 +212,9 @@ async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=
         start = FRAME_LEN - 300
     stream = Stream(rng, int(frames * FRAME_LEN), start, bpsk=bpsk, **kwargs)
     cycles = frames_cycles(rng, stream, lanes)
-    model, outputs, expected, blocks = await bench.run(stream, cycles, controls, bpsk=bpsk, miss_limit=miss_limit)
-    compare(bench, stream, model, outputs, expected, blocks)
+    model, outputs, expected, blocks = await bench.run(stream, cycles, controls, bpsk=bpsk, miss_limit=miss_limit,
+                                                       diff=diff)
+    compare(bench, stream, model, outputs, expected, blocks, diff=diff)
     assert any(0 in want["index"] for want in expected), "no frame left the unit"
     assert bench.events["slip"] == model.slips, (bench.events["slip"], model.slips)
     assert bench.events["lost"] == model.lock_lost, (bench.events["lost"], model.lock_lost)
@@ -259,11 +273,70 @@ async def test_slip_and_back(dut):
 
 @cocotb.test()
 async def test_slip_back_between_pilots(dut):
-    """A half-turn slip from symbol 2000 to 2009 touches no pilot. Nothing can see it, so its ten
-    symbols leave rotated and unerased, and the ground-truth check fails."""
+    """A half-turn slip from symbol 2000 to 2009 touches no pilot. The estimator's doubt flags on its
+    two steps erase the one interval that holds it."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, 2000), 1, 2), (symbol_of(start, 1, 2010), 1, -2)]
-    await scenario(dut, 3, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 3, start=start, slips=slips)
+    assert model.slips == 0
+    assert erased_intervals(outputs, expected, 1) == {(1, 60)}
+    assert not erased_intervals(outputs, expected, 0)
+
+
+@cocotb.test()
+async def test_jump_back_between_pilots(dut):
+    """A carrier jump of 100 degrees and back within one interval. The estimator follows it modulo a
+    quarter turn with steps far below its doubt limit, and both pilots agree, so the symbols between
+    leave rotated by a quarter turn without an erasure mark (known failure)."""
+    start = FRAME_LEN - 300
+    jumps = [(symbol_of(start, 1, 1990), 0, math.radians(100)), (symbol_of(start, 1, 2008), 0, -math.radians(100))]
+    await scenario(dut, 17, start=start, jumps=jumps)
+
+
+@cocotb.test()
+async def test_doubt_flags(dut):
+    """Doubt flags on a pilot, on the first and last payload symbols of an interval and in the training
+    word, with the polarizations swapped, erase exactly the intervals that hold them."""
+    start = FRAME_LEN - 300
+    marks = [(TRAIN_LEN - 5, 0), (pilot_symbol(7), 0), (pilot_symbol(20) + 1, 1), (pilot_symbol(33) - 1, 1),
+             (pilot_symbol(90) + 17, 0), (pilot_symbol(125) + 31, 1)]
+    doubts = [(symbol_of(start, 1, index), pol) for index, pol in marks]
+    bench, stream, model, outputs, expected = await scenario(dut, 14, start=start, swap=True, doubts=doubts)
+    for p in range(2):
+        wanted = {(1, (index - TRAIN_LEN) // SPACING) for index, pol in marks if pol == p ^ 1 and index >= TRAIN_LEN}
+        assert erased_intervals(outputs, expected, p) == wanted, (p, erased_intervals(outputs, expected, p))
+
+
+@cocotb.test()
+async def test_fade_new_polarization(dut):
+    """A short fade that returns with the polarizations rotated by 45 degrees: every interval from the
+    fade on is erased until the lock is lost, and no wrong symbol leaves unerased."""
+    start = FRAME_LEN - 300
+    first = symbol_of(start, 1, 1500)
+    bench, stream, model, outputs, expected = await scenario(dut, 15, start=start, fade=(first, first + 40),
+                                                             mix=(first + 40, np.pi / 4))
+    assert model.fades >= 1 and model.lock_lost == 1
+    for p in range(2):
+        erased = {k for frame, k in erased_intervals(outputs, expected, p) if frame == 1}
+        assert set(range((1500 - TRAIN_LEN) // SPACING, 126)) <= erased
+
+
+@cocotb.test()
+async def test_fade_hold_ends(dut):
+    """A short fade with no change behind it: the hold erases the fade and the intervals up to the
+    sixteenth agreeing pilot after it, then the frame leaves clean."""
+    start = FRAME_LEN - 300
+    first = symbol_of(start, 1, 1500)
+    bench, stream, model, outputs, expected = await scenario(dut, 16, start=start, fade=(first, first + 40))
+    assert model.fades >= 1 and model.lock_lost == 0
+    fade_first = (1500 - TRAIN_LEN) // SPACING
+    fade_last = (1540 - TRAIN_LEN) // SPACING
+    for p in range(2):
+        erased = sorted(k for frame, k in erased_intervals(outputs, expected, p) if frame == 1)
+        assert erased == list(range(erased[0], erased[-1] + 1)), erased
+        assert erased[0] <= fade_first and erased[-1] >= fade_last + 14, erased
+        assert erased[-1] <= fade_last + 19, erased
+        assert not {k for frame, k in erased_intervals(outputs, expected, p) if frame == 2}
 
 
 @cocotb.test()
@@ -525,3 +598,19 @@ async def test_status_after_reset(dut):
         for cycle in range(length):
             assert bench.status_trace[cycle] == model.status_trace[cycle], (
                 f"cycle {cycle}: locked, swap {bench.status_trace[cycle]} expected {model.status_trace[cycle]}")
+
+
+@cocotb.test()
+async def test_differential_slips(dut):
+    """Differential frames: a confirmed slip, a slip back between pilots and a slip on a pilot each
+    cost the flagged symbol only, no correction is applied, and every difference that the demapper
+    keeps matches the transmitted one."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(20) + 13), 0, 1), (symbol_of(start, 1, 2000), 1, 2),
+             (symbol_of(start, 1, 2010), 1, -2), (symbol_of(start, 1, pilot_symbol(90)), 0, -1)]
+    bench, stream, model, outputs, expected = await scenario(dut, 18, start=start, slips=slips, diff=True)
+    assert model.slips == 2
+    erased = [sum(1 for got, want in zip(outputs, expected) for j in range(bench.lanes)
+                  if want["role"][j] == "payload" and got["flags"][p, j] >> FLAG_ERASED & 1) for p in range(2)]
+    assert erased == [1, 2], erased
+    assert all(not np.any(want["correction"]) for want in expected)
