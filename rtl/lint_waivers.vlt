@@ -7,7 +7,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_sym_if.sv" -match "*'phase'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_sym_if.sv" -match "*'decision'*"
 
 // The supervisor reads the loss-of-signal and slip-rate fields from its own active configuration,
-// so the units' copy of them has no reader. Differential decoding has none until it is built.
+// so the units' copy of them has no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'cfg'*"
 
 // The package also holds the latency budgets and frame constants that the models and the
