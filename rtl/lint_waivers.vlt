@@ -6,20 +6,10 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_sym_if.sv" -match "*'phase'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_sym_if.sv" -match "*'decision'*"
 
-// Loss-of-signal fields, differential decoding, warm start and the FFT start belong to logic of
-// the next release. They are in the shared structs now so that the register map stays fixed.
+// The supervisor reads the loss-of-signal and slip-rate fields from its own active configuration,
+// so the units' copy of them has no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'ctrl'*"
 
 // The package also holds the latency budgets and frame constants that the models and the
 // testbenches read, so some of them have no reader in the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/scv_pkg.sv"
-
-// The monitor counts pilot errors from pilot_error_count. The one-bit pilot flags and the pilot
-// totals have no reader until the status has a pilot-count field.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_event'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_error'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/scv_ctrl_if.sv" -match "*'pilot_count'*"
-
-// The start-matrix list has four entries until the re-seed sequence is widened to the seed field.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pol_demux/scv_pol_demux_update.sv" -match "*'seed_index'*"
