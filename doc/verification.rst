@@ -697,13 +697,13 @@ is covered by the frame unit's own testbench only.
 Acquisition and fades
 ~~~~~~~~~~~~~~~~~~~~~
 
-On the reduced build, with warm reacquisition and the FFT search in the design, the CI module
-``test_top_acquisition`` gives 9 of 12 passed. The three that fail are listed in
-``dv/known_failures.txt``. The module takes about 2.5 minutes of simulation, and ``make test-top``
-with both CI modules took 9.5 minutes including the compile on a loaded machine. Before warm
-reacquisition landed, the top-level CI set (``test_top`` and ``test_top_acquisition``) covered 90.9%
-of the lines and 92.8% of the branches of ``rtl/``, against 89.6% and 90.0% for ``test_top`` alone,
-mostly in the supervisor (82.1% of lines, from 72.3%).
+On the reduced build, with warm reacquisition, the FFT search, the equalizer's detectors and the frame
+unit's post-fade erasures in the design, the CI module ``test_top_acquisition`` gives 11 of 12
+passed. The one that fails is listed in ``dv/known_failures.txt``. The module takes about 2.2 minutes
+of simulation, and ``make test-top`` with both CI modules took 8 minutes including the compile on a
+loaded machine. Before warm reacquisition landed, the top-level CI set (``test_top`` and
+``test_top_acquisition``) covered 90.9% of the lines and 92.8% of the branches of ``rtl/``, against
+89.6% and 90.0% for ``test_top`` alone, mostly in the supervisor (82.1% of lines, from 72.3%).
 
 .. list-table::
    :header-rows: 1
@@ -717,7 +717,7 @@ mostly in the supervisor (82.1% of lines, from 72.3%).
      - 262,144
      - pass
    * - ``fade_doppler_polarization``
-     - 1,587
+     - 3,123
      - 32,768
      - pass, warm reacquisition
    * - ``clipped_burst_on_return``
@@ -727,18 +727,16 @@ mostly in the supervisor (82.1% of lines, from 72.3%).
    * - ``short_fade_new_polarization``
      - 2,663
      - 32,768
-     - fail: no ``fade_detect`` as predicted, ``LOCK_LOST`` and a warm attempt, but 36 and 21 bit
-       errors in intervals 1 to 3 of the frame after the fade leave unerased (none rotated, swapped
-       or slipped by the 60% rule)
+     - pass, no ``fade_detect`` as predicted, ``LOCK_LOST`` and a warm attempt
    * - ``symmetric_false_lock``
      - 5,747
      - 262,144
      - fail: 19 bit errors of X in interval 0 of the frame whose training word carries the step leave
-       unerased, no ``RESEED``
+       unerased; ``LOCK_LOST`` and a warm attempt, no ``RESEED``
    * - ``symmetric_false_lock_mid_frame``
-     - 7,033
+     - 8,057
      - 262,144
-     - fail: 42 bit errors of X in intervals 63 and 66 leave unerased, no ``RESEED``
+     - pass, through ``LOCK_LOST`` and a warm attempt, no ``RESEED``
    * - ``clipped_burst_before_dip``
      - 102
      - 262,144
@@ -748,16 +746,23 @@ mostly in the supervisor (82.1% of lines, from 72.3%).
      - 262,144
      - pass
 
-Before warm reacquisition and the FFT search landed, the same module also gave 9 of 12, with cold
-starts of 3,201 to 4,224 cycles and returns after a fade of 3,115 to 4,147 cycles (each a cold start),
-and the false lock at the training word then left interval 0 rotated on X and swapped on Y.
+The false-lock detector raised no ``RESEED`` in either false-lock test. Both recovered through the
+pilots' loss of lock and a warm attempt. Earlier designs gave 9 of 12 on this module. Before the
+frame unit's post-fade erasures and the equalizer's detectors landed, the short fade, the mid-frame
+false lock and the false lock at the training word each left 19 to 76 wrong bits unerased. Before
+warm reacquisition and the FFT search landed, cold starts took 3,201 to 4,224 cycles and each return
+after a fade was a cold start (3,115 and 4,147 cycles).
 
-``make test-top-gradual`` fails. Lock holds down to about 6 dB, where one interval of Y leaves
-rotated by three quarter turns without an erasure (before warm reacquisition landed, two on each
-polarization near 7 dB). ``fade_detect`` rises once, within the range of the loss-of-signal model,
+``make test-top-gradual`` passes on the reduced build with the present design. No interval leaves
+rotated, swapped or slipped as Es/N0 sinks, although about 0.6% of the bits that leave unerased are
+wrong at the lowest SNRs. ``fade_detect`` rises once, within the range of the loss-of-signal model,
 whose reference follows a fade this slow for as long as the lock holds and declares it only once the
-lock is lost. The return is a warm attempt with one re-seed and no cold start, and valid frames resume
-2,227 cycles after it, within the 32,768 of the reduced build (6,323 cycles with a cold start before).
+lock is lost. Valid frames resume 2,740 cycles after the return, within the 32,768 of the reduced
+build. Before the frame unit's post-fade erasures landed, single intervals left rotated by a quarter
+turn without an erasure near 6 to 7 dB. ``make test-top-gradual-full`` was last run on the design
+before the equalizer's detectors and the frame unit's post-fade erasures. It failed with 18 rotated
+intervals per polarization left unerased, no ``fade_detect``, and valid frames 728 cycles after the
+return (target 4,096).
 
 ``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
 build with warm reacquisition and the FFT search, and gave 10 of 12 passed. Every cold start and
