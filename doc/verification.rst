@@ -754,8 +754,8 @@ warm reacquisition and the FFT search landed, cold starts took 3,201 to 4,224 cy
 after a fade was a cold start (3,115 and 4,147 cycles).
 
 ``make test-top-gradual`` passes on the reduced build with the present design. No interval leaves
-rotated, swapped or slipped as Es/N0 sinks, although about 0.6% of the bits that leave unerased are
-wrong at the lowest SNRs. ``fade_detect`` rises once, within the range of the loss-of-signal model,
+rotated, swapped or slipped as Es/N0 sinks. The unerased bits of the run have a BER of about 6e-3,
+from noise at the lowest SNRs. ``fade_detect`` rises once, within the range of the loss-of-signal model,
 whose reference follows a fade this slow for as long as the lock holds and declares it only once the
 lock is lost. Valid frames resume 2,740 cycles after the return, within the 32,768 of the reduced
 build. Before the frame unit's post-fade erasures landed, single intervals left rotated by a quarter
