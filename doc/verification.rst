@@ -835,9 +835,9 @@ lost the lock with 43 bit errors of Y at the start of the dip left unerased.
 Polarization tracking
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make test-top-tracking`` on the reduced build gives a penalty of 0.13 dB under SOP rotation at
-0.5 Mrad/s with 3 dB PDL, against the 0.5 dB allowed (0.11 dB before warm reacquisition and the FFT
-search landed). The static channel needs 10.16 dB and the rotating one 10.28 dB for BER 1e-3. Each
+``make test-top-tracking`` on the reduced build gives a penalty of 0.12 dB under SOP rotation at
+0.5 Mrad/s with 3 dB PDL, against the 0.5 dB allowed (0.11 and 0.13 dB on two earlier designs). The
+static channel needs 10.16 dB and the rotating one 10.28 dB for BER 1e-3. Each
 point holds about 2.3e5 bits, over which the polarization turns by 2.0 to 2.2 rad on the Poincaré
 sphere. No point had a violation or a rotated, swapped or slipped symbol. The full-size run
 (``make test-top-tracking-full``) was not made.
@@ -849,11 +849,11 @@ sphere. No point had a violation or a rotated, swapped or slipped symbol. The fu
      - BER, static
      - BER, rotating
    * - 9.5
-     - 2.3e-3
-     - 2.7e-3
+     - 2.2e-3
+     - 2.6e-3
    * - 10.0
      - 1.2e-3
-     - 1.6e-3
+     - 1.5e-3
    * - 10.5
      - 6.5e-4
      - 7.4e-4
