@@ -765,10 +765,10 @@ intervals per polarization left unerased, no ``fade_detect``, and valid frames 7
 return (target 4,096).
 
 ``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
-build with warm reacquisition and the FFT search, and gave 10 of 12 passed. Every cold start and
-every return stayed within its target. Cycles are counted from the ``rst_n`` release to the first
-``frame_start`` for a cold start, and from the return of the signal to the first valid frame on both
-polarizations otherwise.
+build with the present design and gave 11 of 12 passed. Every cold start and every return stayed
+within its target. Cycles are counted from the ``rst_n`` release to the first ``frame_start`` for a
+cold start, and from the return of the signal to the first valid frame on both polarizations
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -794,11 +794,11 @@ polarizations otherwise.
      - 32,768
      - pass
    * - ``fade_doppler_polarization``
-     - 729
+     - 665
      - 4,096
      - pass, one ``fade_detect`` as predicted, warm reacquisition
    * - ``clipped_burst_on_return``
-     - 465
+     - 529
      - 4,096
      - pass, one ``fade_detect`` as predicted, warm reacquisition
    * - ``short_fade_new_polarization``
@@ -808,11 +808,11 @@ polarizations otherwise.
    * - ``symmetric_false_lock``
      - 24
      - 32,768
-     - pass
+     - pass, ``RESEED`` raised
    * - ``symmetric_false_lock_mid_frame``
-     - 1,210
+     - 1,338
      - 32,768
-     - fail: 19 bit errors of Y in intervals 60 and 64 leave unerased, no ``RESEED``
+     - pass
    * - ``clipped_burst_before_dip``
      - 10
      - 32,768
@@ -827,10 +827,11 @@ polarizations otherwise.
      - 32,768
      - pass
 
-Before warm reacquisition and the FFT search landed, the full build gave cold starts of 742 to 1,253
-cycles and returns of 1,104 and 1,240 cycles (each a cold start). The false lock at the training word
-then failed with rotated and swapped intervals, the mid-frame one passed, and the burst before the dip
-lost the lock with 43 bit errors of Y at the start of the dip left unerased.
+On the design before the equalizer's detectors and the frame unit's post-fade erasures, the full
+build gave the same cold starts and returns of 465 and 729 cycles, and the mid-frame false lock left
+19 wrong bits of Y unerased. Before warm reacquisition and the FFT search, cold starts took 742 to
+1,253 cycles, returns 1,104 and 1,240 (each a cold start), and the false lock at the training word
+left rotated and swapped intervals unerased.
 
 Polarization tracking
 ~~~~~~~~~~~~~~~~~~~~~
