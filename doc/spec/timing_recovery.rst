@@ -119,10 +119,36 @@ Control
 -------
 
 The loop updates on a block whose error reaches the filter in a cycle with ``ctrl.timing_run`` high,
-``ctrl.hold`` low and ``ctrl.cold_start`` low. Otherwise the error is dropped and ``integ`` and ``d``
+``ctrl.hold`` low, ``ctrl.cold_start`` low and ``ctrl.warm_start`` low. Otherwise the error is dropped and ``integ`` and ``d``
 keep their values, so the NCO keeps running at the held step. In any cycle with ``ctrl.cold_start`` high
 ``integ``, ``d`` and the lock detector are cleared and loop updates already in the filter are dropped.
 Cold start and hold never stop the datapath or the elastic buffer.
+
+Saved integrator and warm start
+-------------------------------
+
+A warm reacquisition starts the loop from the integrator of the last good lock, so the clock
+offset need not be learned again. Two registers of the width of ``integ`` hold it, the snapshot
+and the saved integrator, and both are cleared only by ``rst_n``.
+
+================ =================================================================
+Pulse            Effect at the end of its cycle
+================ =================================================================
+ctrl.snapshot    The snapshot register takes ``integ``
+ctrl.promote     The saved integrator takes the snapshot register. With a snapshot
+                 in the same cycle it takes the older snapshot, and the snapshot
+                 register the new ``integ``.
+ctrl.warm_start  ``integ`` takes the saved integrator and ``d`` takes
+                 ``saved >>> 8``, its integral part alone. The lock detector is
+                 cleared as on a cold start, and loop updates in the filter are
+                 dropped.
+ctrl.cold_start  As described above, the two registers are kept
+================ =================================================================
+
+A warm start loads the loop even while ``ctrl.hold`` is high, and the NCO then runs at the
+loaded step until hold falls. The NCO position is not part of the saved state, because the
+symbol phase after a fade is unknown. The supervisor never pulses ``warm_start`` and
+``cold_start`` in the same cycle. If it did, the cold start would win.
 
 Lock detector
 -------------

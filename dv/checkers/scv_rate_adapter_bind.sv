@@ -15,6 +15,7 @@ bind scv_rate_adapter scv_rate_adapter_checker #(
     .los_threshold(control.ctrl.los_threshold),
     .hold(control.ctrl.hold),
     .cold_start(control.ctrl.cold_start),
+    .warm_start(control.ctrl.warm_start),
     .agc_gain(control.agc_gain),
     .agc_settled(control.agc_settled)
 );

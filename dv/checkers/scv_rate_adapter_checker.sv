@@ -17,6 +17,7 @@ module scv_rate_adapter_checker
     input logic [POWER_W-1:0] los_threshold,
     input logic hold,
     input logic cold_start,
+    input logic warm_start,
     input logic [15:0] agc_gain,
     input logic agc_settled
 );
@@ -70,6 +71,8 @@ module scv_rate_adapter_checker
       hold, 2
   ) && !$past(
       cold_start, 2
+  ) && !$past(
+      warm_start, 2
   ) |-> $stable(
       agc_gain
   ))
@@ -77,6 +80,9 @@ module scv_rate_adapter_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> !agc_settled)
   else $error("rate_adapter: settled right after a cold start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) warm_start |=> !agc_settled)
+  else $error("rate_adapter: settled right after a warm start");
 
   assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> ##1 agc_gain == 16'd4096)
   else $error("rate_adapter: cold start did not return the gain to one");

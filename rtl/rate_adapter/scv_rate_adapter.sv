@@ -57,6 +57,9 @@ module scv_rate_adapter
       .agc_run(control.ctrl.agc_run),
       .hold(control.ctrl.hold),
       .cold_start(control.ctrl.cold_start),
+      .warm_start(control.ctrl.warm_start),
+      .snapshot(control.ctrl.snapshot),
+      .promote(control.ctrl.promote),
       .gain(gain),
       .settled(control.agc_settled)
   );

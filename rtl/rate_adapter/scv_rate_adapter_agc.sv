@@ -14,6 +14,9 @@ module scv_rate_adapter_agc
     input logic agc_run,
     input logic hold,
     input logic cold_start,
+    input logic warm_start,
+    input logic snapshot,
+    input logic promote,
     output logic [GAIN_W-1:0] gain,
     output logic settled
 );
@@ -81,6 +84,7 @@ module scv_rate_adapter_agc
   // Gain accumulator
   logic update;
   logic signed [ACC_W-1:0] gain_acc;
+  logic signed [ACC_W-1:0] saved_acc;
   logic signed [ERROR_W-1:0] error;
   logic signed [ERROR_W-1:0] acc_next;
   logic within_tolerance;
@@ -94,6 +98,8 @@ module scv_rate_adapter_agc
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start) begin
       gain_acc <= '0;
+    end else if (warm_start) begin
+      gain_acc <= saved_acc;
     end else if (update) begin
       if (acc_next > ERROR_W'(ACC_MAX)) begin
         gain_acc <= ACC_MAX;
@@ -105,9 +111,26 @@ module scv_rate_adapter_agc
     end
   end
 
+  // Saved gain for a warm start. Only rst_n clears it, a cold start leaves it.
+  logic signed [ACC_W-1:0] snapshot_acc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snapshot_acc <= '0;
+      saved_acc <= '0;
+    end else begin
+      if (snapshot) begin
+        snapshot_acc <= gain_acc;
+      end
+      if (promote) begin
+        saved_acc <= snapshot_acc;
+      end
+    end
+  end
+
   // Settled after SETTLE_BLOCKS updates in a row within tolerance
   always_ff @(posedge clk) begin
-    if (!rst_n || cold_start) begin
+    if (!rst_n || cold_start || warm_start) begin
       settle_count <= '0;
     end else if (update) begin
       if (!within_tolerance) begin

@@ -17,6 +17,9 @@ module scv_timing_loop
     input logic timing_run,
     input logic hold,
     input logic cold_start,
+    input logic warm_start,
+    input logic snapshot,
+    input logic promote,
     output logic signed [STEP_W-1:0] step,
     output logic timing_locked
 );
@@ -45,6 +48,7 @@ module scv_timing_loop
   logic update_2;
   logic signed [SCALED_W-1:0] prop_2;
   logic signed [INTEG_W-1:0] integ;
+  logic signed [INTEG_W-1:0] saved_integ;
 
   logic [COUNTER_W-1:0] window_count;
   logic window_done;
@@ -52,7 +56,7 @@ module scv_timing_loop
   logic signed [SUM_W-1:0] error_sum;
   logic [SUM_W-1:0] spread_sum;
 
-  assign run = timing_run && !hold && !cold_start;
+  assign run = timing_run && !hold && !cold_start && !warm_start;
 
   // Gain shifts
   assign rate_code = (rate == RATE_FULL) ? 2'd0 : (rate == RATE_HALF) ? 2'd1 : 2'd2;
@@ -86,6 +90,9 @@ module scv_timing_loop
     end else if (cold_start) begin
       update_2 <= 1'b0;
       integ <= '0;
+    end else if (warm_start) begin
+      update_2 <= 1'b0;
+      integ <= saved_integ;
     end else begin
       update_2 <= update_1;
       if (update_1) begin
@@ -106,12 +113,31 @@ module scv_timing_loop
     prop_2 <= prop_1;
   end
 
+  // Saved integrator for a warm start. Only rst_n clears it, a cold start leaves it.
+  logic signed [INTEG_W-1:0] snapshot_integ;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snapshot_integ <= '0;
+      saved_integ <= '0;
+    end else begin
+      if (snapshot) begin
+        snapshot_integ <= integ;
+      end
+      if (promote) begin
+        saved_integ <= snapshot_integ;
+      end
+    end
+  end
+
   // Step offset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step <= '0;
     end else if (cold_start) begin
       step <= '0;
+    end else if (warm_start) begin
+      step <= STEP_W'(saved_integ >>> INTEG_GUARD);
     end else if (update_2) begin
       logic signed [SCALED_W-1:0] step_sum;
       step_sum = SCALED_W'(integ >>> INTEG_GUARD) + prop_2;
@@ -128,6 +154,11 @@ module scv_timing_loop
   // Lock windows
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start) begin
+      window_count <= '0;
+      window_done <= 1'b0;
+      error_sum <= '0;
+      spread_sum <= '0;
+    end else if (warm_start) begin
       window_count <= '0;
       window_done <= 1'b0;
       error_sum <= '0;
@@ -149,6 +180,9 @@ module scv_timing_loop
   // Lock decision with two windows of hysteresis
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start) begin
+      last_pass <= 1'b0;
+      timing_locked <= 1'b0;
+    end else if (warm_start) begin
       last_pass <= 1'b0;
       timing_locked <= 1'b0;
     end else if (window_done) begin

@@ -259,6 +259,9 @@ module scv_timing_recovery
       .timing_run(control.ctrl.timing_run),
       .hold(control.ctrl.hold),
       .cold_start(control.ctrl.cold_start),
+      .warm_start(control.ctrl.warm_start),
+      .snapshot(control.ctrl.snapshot),
+      .promote(control.ctrl.promote),
       .step(step),
       .timing_locked(control.timing_locked)
   );

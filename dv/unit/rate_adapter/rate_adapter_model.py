@@ -1,4 +1,4 @@
-"""Cycle model of the rate adapter at full rate, written from its specification."""
+"""Cycle model of the rate adapter in every rate mode, written from its specification."""
 
 import math
 
@@ -14,6 +14,13 @@ STEP_SHIFT = 3
 ACC_MIN, ACC_MAX = -(1 << 13), (1 << 13) - 1
 SETTLE_TOLERANCE = 16
 SETTLE_BLOCKS = 8
+
+RATE_FULL, RATE_HALF, RATE_QUARTER = 0, 1, 2
+HALFBAND = {0: 64, 1: 39, 3: -9, 5: 2}
+HALFBAND_SHIFT = 7
+HALFBAND_HISTORY = 10
+HALFBAND_LATENCY = 3
+MAIN_TAPS = 2
 
 LOG_FRACTION = [round(16 * math.log2(1 + (k + 0.5) / 32)) for k in range(32)]
 GAIN_MANTISSA = [round(4096 * 2 ** (k / 32)) for k in range(32)]
@@ -42,6 +49,38 @@ def linear_gain(acc):
     return (mantissa << exponent) if exponent >= 0 else (mantissa >> -exponent)
 
 
+def rate_parts(rate):
+    """Parts per output block and the stage that feeds the assembler, for a rate code."""
+    return (2, 1) if rate == RATE_HALF else (4, 2)
+
+
+class HalfBand:
+    """One decimate-by-2 stage with its own history of input samples."""
+
+    def __init__(self):
+        self.history = np.zeros((LANES, HALFBAND_HISTORY), dtype=np.int64)
+        self.history_sat = np.zeros((LANES, HALFBAND_HISTORY), dtype=bool)
+
+    def run(self, data, sat):
+        window = np.concatenate([self.history, data], axis=1)
+        window_sat = np.concatenate([self.history_sat, sat], axis=1)
+        count = data.shape[1] // 2
+        centers = 2 * np.arange(count) + HALFBAND_HISTORY // 2
+        total = np.full((LANES, count), 1 << (HALFBAND_SHIFT - 1), dtype=np.int64)
+        for offset, coefficient in HALFBAND.items():
+            if offset == 0:
+                total += coefficient * window[:, centers]
+            else:
+                total += coefficient * (window[:, centers - offset] + window[:, centers + offset])
+        out = np.clip(total >> HALFBAND_SHIFT, SAMPLE_MIN, SAMPLE_MAX)
+        out_sat = np.zeros((LANES, count), dtype=bool)
+        for offset in range(-MAIN_TAPS, MAIN_TAPS + 1):
+            out_sat |= window_sat[:, centers + offset]
+        self.history = window[:, -HALFBAND_HISTORY:].copy()
+        self.history_sat = window_sat[:, -HALFBAND_HISTORY:].copy()
+        return out, out_sat
+
+
 class RateAdapterModel:
     def __init__(self, par):
         self.par = par
@@ -57,14 +96,57 @@ class RateAdapterModel:
         self.diff = 0
         self.diff_valid = 0
         self.acc = 0
+        self.snapshot_acc = 0
+        self.saved_acc = 0
         self.settle_count = 0
         self.gain = GAIN_ONE
         self.pending = {}
+        self.stages = (HalfBand(), HalfBand())
+        self.rate_before = RATE_FULL
+        self.part_count = 0
+        self.part_data = None
+        self.part_sat = None
 
     def _at(self, cycle):
         return self.pending.setdefault(cycle, {})
 
-    def step(self, rst_n, valid, data, sat, agc_target, agc_run, hold, cold_start, los_threshold):
+    def decimate(self, cycle, slot, valid, data, sat, rate):
+        """Half-band stages and assembler; returns the block that enters power and gain in this cycle."""
+        if valid:
+            self._at(cycle + HALFBAND_LATENCY)["part1"] = self.stages[0].run(data, sat)
+        if "part1" in slot:
+            self._at(cycle + HALFBAND_LATENCY)["part2"] = self.stages[1].run(*slot["part1"])
+
+        if rate == RATE_FULL:
+            self.part_count = 0
+        else:
+            parts, stage = rate_parts(rate)
+            index = 0 if rate != self.rate_before else self.part_count
+            part = slot.get(f"part{stage}")
+            if part is not None:
+                if index == 0:
+                    self.part_data = np.zeros((LANES, self.par), dtype=np.int64)
+                    self.part_sat = np.zeros((LANES, self.par), dtype=bool)
+                size = self.par // parts
+                self.part_data[:, index * size:(index + 1) * size] = part[0]
+                self.part_sat[:, index * size:(index + 1) * size] = part[1]
+                if index == parts - 1:
+                    self._at(cycle + 1)["assembled"] = (self.part_data.copy(), self.part_sat.copy())
+                    self.part_count = 0
+                else:
+                    self.part_count = index + 1
+            elif rate != self.rate_before:
+                self.part_count = 0
+        self.rate_before = rate
+
+        if rate == RATE_FULL:
+            return valid, data, sat
+        if "assembled" in slot:
+            return True, slot["assembled"][0], slot["assembled"][1]
+        return False, None, None
+
+    def step(self, rst_n, valid, data, sat, agc_target, agc_run, hold, cold_start, los_threshold,
+             warm_start=0, snapshot=0, promote=0, rate=RATE_FULL):
         """Advance one cycle and return the outputs visible in it."""
         cycle = self.cycle
         self.cycle += 1
@@ -86,6 +168,8 @@ class RateAdapterModel:
         if valid:
             data = np.asarray(data, dtype=np.int64)
             sat = np.asarray(sat, dtype=bool)
+        valid, data, sat = self.decimate(cycle, slot, valid, data, sat, rate)
+        if valid:
             self._at(cycle + 11)["power"] = block_power(data, sat, self.par)
             self._at(cycle + 10)["block"] = (data, sat)
         if "block" in slot:
@@ -107,12 +191,21 @@ class RateAdapterModel:
         self.target_square = agc_target * agc_target
         self.gain = linear_gain(self.acc)
         update = self.diff_valid and agc_run and not hold
+        acc, saved = self.acc, self.saved_acc
+        if promote:
+            self.saved_acc = self.snapshot_acc
+        if snapshot:
+            self.snapshot_acc = acc
         if cold_start:
             self.acc = 0
             self.settle_count = 0
+        elif warm_start:
+            self.acc = saved
+            self.settle_count = 0
         elif update:
             error = (self.diff << ACC_FRAC) - self.acc
-            self.acc = min(max(self.acc + (error >> STEP_SHIFT), ACC_MIN), ACC_MAX)
+            step_shift = STEP_SHIFT - min(rate, RATE_QUARTER)
+            self.acc = min(max(self.acc + (error >> step_shift), ACC_MIN), ACC_MAX)
             if abs(error) <= SETTLE_TOLERANCE << ACC_FRAC:
                 self.settle_count = min(self.settle_count + 1, SETTLE_BLOCKS)
             else:

@@ -13,6 +13,10 @@ module scv_rate_adapter_tb
     input logic hold,
     input logic cold_start,
     input logic agc_run,
+    input logic warm_start,
+    input logic snapshot,
+    input logic promote,
+    input logic [1:0] rate,
     input logic [POWER_W-1:0] los_threshold,
     output logic out_valid,
     output logic [ADC_LANES-1:0][ADC_PAR-1:0][SAMPLE_W-1:0] out_data,
@@ -46,6 +50,10 @@ module scv_rate_adapter_tb
     control.ctrl.hold = hold;
     control.ctrl.cold_start = cold_start;
     control.ctrl.agc_run = agc_run;
+    control.ctrl.warm_start = warm_start;
+    control.ctrl.snapshot = snapshot;
+    control.ctrl.promote = promote;
+    control.cfg.rate = scv_rate_e'(rate);
     control.ctrl.los_threshold = los_threshold;
   end
 

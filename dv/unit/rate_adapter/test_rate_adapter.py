@@ -41,11 +41,15 @@ class Bench:
         self.agc_run = 1
         self.hold = 0
         self.cold_start = 0
+        self.warm_start = 0
+        self.snapshot = 0
+        self.promote = 0
+        self.rate = 0
         self.los_threshold = 64
         self.outputs = []
         dut.rst_n.value = 0
         dut.in_valid.value = 0
-        for name in ("hold", "cold_start", "agc_run"):
+        for name in ("hold", "cold_start", "agc_run", "warm_start", "snapshot", "promote", "rate"):
             getattr(dut, name).value = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
 
@@ -82,9 +86,14 @@ class Bench:
         dut.agc_run.value = self.agc_run
         dut.hold.value = self.hold
         dut.cold_start.value = self.cold_start
+        dut.warm_start.value = self.warm_start
+        dut.snapshot.value = self.snapshot
+        dut.promote.value = self.promote
+        dut.rate.value = self.rate
         dut.los_threshold.value = self.los_threshold
         expected = self.model.step(rst_n, valid, data, sat, self.agc_target, self.agc_run, self.hold,
-                                   self.cold_start, self.los_threshold)
+                                   self.cold_start, self.los_threshold, self.warm_start, self.snapshot,
+                                   self.promote)
         if self.compare:
             self.check(got, expected)
         if not rst_n:
@@ -327,3 +336,67 @@ async def test_settle_tolerance_edges(dut):
         assert first == power_cycles[updates - 1] + 2, (
             f"offset {offset}: settled in cycle {first}, expected after update {updates}")
         assert all(o["settled"] for o in trace[first:]), f"offset {offset}: settled dropped"
+
+
+async def pulse(bench, name, data_source):
+    setattr(bench, name, 1)
+    got = await bench.cycle(*data_source())
+    setattr(bench, name, 0)
+    return got
+
+
+@cocotb.test()
+async def test_agc_warm_start(dut):
+    """Snapshot, promote and warm start of the gain: the saved copy survives a cold start and a later
+    snapshot, a warm start loads it and clears settled, and only rst_n clears it."""
+    rng = np.random.default_rng(28)
+    bench = Bench(dut)
+    par = bench.par
+
+    def quiet():
+        return gaussian(rng, par, 20.0)
+
+    def loud():
+        return gaussian(rng, par, 150.0)
+
+    await bench.reset()
+    for _ in range(200):
+        await bench.cycle(*quiet())
+    quiet_gain = bench.outputs[-1]["gain"]
+    await pulse(bench, "snapshot", quiet)
+    await pulse(bench, "promote", quiet)
+    for _ in range(200):
+        await bench.cycle(*loud())
+    loud_gain = bench.outputs[-1]["gain"]
+    assert loud_gain < 4096 < quiet_gain
+
+    # Both pulses in one cycle: the saved copy keeps the older snapshot
+    bench.snapshot = bench.promote = 1
+    await bench.cycle(*loud())
+    bench.snapshot = bench.promote = 0
+    await pulse(bench, "cold_start", loud)
+    bench.hold = 1
+    for _ in range(20):
+        await bench.cycle(*loud())
+    await pulse(bench, "warm_start", loud)
+    for _ in range(3):
+        got = await bench.cycle(*loud())
+    assert abs(got["gain"] - quiet_gain) <= quiet_gain // 16, "warm start did not load the saved gain"
+    assert not got["settled"]
+    for _ in range(30):
+        await bench.cycle(*loud())
+    assert bench.outputs[-1]["gain"] == got["gain"], "gain moved on hold after the warm start"
+    bench.hold = 0
+
+    # A second promote takes the loud snapshot, and reset clears the saved copy
+    await pulse(bench, "promote", loud)
+    await pulse(bench, "warm_start", loud)
+    for _ in range(3):
+        got = await bench.cycle(*quiet())
+    assert abs(got["gain"] - loud_gain) <= loud_gain // 16, "warm start did not load the newer snapshot"
+    await bench.reset(2)
+    await pulse(bench, "warm_start", quiet)
+    for _ in range(3):
+        got = await bench.cycle(*quiet())
+    assert got["gain"] == 4096, "reset did not clear the saved gain"
+    assert bench.checked > 400

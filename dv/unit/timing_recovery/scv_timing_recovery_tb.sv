@@ -17,6 +17,9 @@ module scv_timing_recovery_tb
     input logic timing_run,
     input logic hold,
     input logic cold_start,
+    input logic warm_start,
+    input logic snapshot,
+    input logic promote,
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
     output logic [POLS-1:0][LANES-1:0][SPS-1:0][IQ-1:0][SAMPLE_W-1:0] out_data,
@@ -49,6 +52,9 @@ module scv_timing_recovery_tb
     control.ctrl.timing_run = timing_run;
     control.ctrl.hold = hold;
     control.ctrl.cold_start = cold_start;
+    control.ctrl.warm_start = warm_start;
+    control.ctrl.snapshot = snapshot;
+    control.ctrl.promote = promote;
   end
 
   scv_timing_recovery #(

@@ -69,6 +69,9 @@ class Bench:
         dut.timing_run.value = 1
         dut.hold.value = 0
         dut.cold_start.value = 0
+        dut.warm_start.value = 0
+        dut.snapshot.value = 0
+        dut.promote.value = 0
 
     def check_outputs(self):
         dut = self.dut
@@ -78,6 +81,8 @@ class Bench:
         assert got_valid == int(valid), f"{where}: out_valid {got_valid}, model {int(valid)}"
         assert int(dut.timing_locked.value) == int(locked), f"{where}: timing_locked differs from model"
         assert int(dut.out_extra_zero.value) == 1, f"{where}: phase or decision not zero"
+        got_step = dut.dut.step.value.to_signed()
+        assert got_step == self.model.step, f"{where}: step {got_step}, model {self.model.step}"
         self.locked_cycles += int(locked)
         if not valid:
             return
@@ -95,7 +100,7 @@ class Bench:
         self.compared += 1
 
     async def step(self, rst_n=True, valid=False, code=None, sat=None, low=None, run=True, hold=False,
-                   cold=False, gain=6, rate=0):
+                   cold=False, gain=6, rate=0, warm=False, snapshot=False, promote=False):
         """One cycle: compare the outputs, drive the inputs, advance the model, wait for the next cycle."""
         await FallingEdge(self.dut.clk)
         if self.compare_from is not None and self.cycle >= self.compare_from:
@@ -110,10 +115,13 @@ class Bench:
         dut.timing_run.value = int(run)
         dut.hold.value = int(hold)
         dut.cold_start.value = int(cold)
+        dut.warm_start.value = int(warm)
+        dut.snapshot.value = int(snapshot)
+        dut.promote.value = int(promote)
         dut.timing_gain.value = gain
         dut.rate.value = rate
         self.model.cycle(self.cycle, rst_n, valid, code, sat, low, run=run, hold=hold, cold=cold, gain=gain,
-                         rate=rate)
+                         rate=rate, warm=warm, snapshot=snapshot, promote=promote)
         if not rst_n and self.compare_from is None:
             self.compare_from = self.cycle + 1
         self.cycle += 1
@@ -249,3 +257,43 @@ async def half_rate_case(dut):
 @cocotb.test()
 async def half_rate(dut):
     await with_timeout(half_rate_case(dut), watchdog(3000), "ns")
+
+
+async def warm_start_case(dut):
+    bench = Bench(dut, 51)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=50.0, delay=0.45, noise_rms=8.0)
+    trace = []
+
+    def controls(t):
+        trace.append((t, bench.model.integ, bench.model.saved_integ, bench.model.step, bench.model.locked))
+        return {
+            "snapshot": t in (1500, 1700),
+            "promote": t in (1600, 1700),
+            "cold": t == 1800,
+            "hold": 1900 <= t < 1950,
+            "warm": t in (2000, 2600),
+            "run": not (2600 <= t < 2700),
+        }
+
+    await run_traffic(bench, source, 3000, controls=controls)
+    bench.report("warm_start")
+    at = {t: (integ, saved, step, locked) for t, integ, saved, step, locked in trace}
+
+    # The saved copy is the snapshot of cycle 1500, promoted in 1600 and kept through 1700 and the cold start
+    integ_1500 = at[1500][0]
+    assert abs(integ_1500) > 1000, f"integrator {integ_1500} has not learned the +50 ppm offset"
+    assert at[1601][1] == integ_1500 and at[1701][1] == integ_1500 and at[1999][1] == integ_1500
+    assert at[1801][0] == 0 and at[1801][2] == 0, "cold start did not clear the loop"
+    assert at[2001][0] == integ_1500 and at[2001][2] == integ_1500 >> 8, "warm start did not load the saved copy"
+    assert not at[2001][3], "lock flag survived the warm start"
+    assert at[2601][0] == integ_1500, "second warm start did not reload the saved copy"
+    relock = next(t for t in range(2001, 2600) if at[t][3]) - 2000
+    dut._log.info(f"warm_start: locked {relock} cycles after the warm start")
+    assert relock <= 384, f"timing lock {relock} cycles after a warm start"
+    assert bench.compared > 2000
+
+
+@cocotb.test()
+async def warm_start(dut):
+    await with_timeout(warm_start_case(dut), watchdog(3000), "ns")

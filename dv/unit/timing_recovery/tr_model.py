@@ -69,6 +69,8 @@ class TimingRecoveryModel:
         self.step_nco = 0
         self.step = 0
         self.integ = 0
+        self.snapshot_integ = 0
+        self.saved_integ = 0
         self.hist_data = np.zeros((4, HISTORY), dtype=np.int64)
         self.hist_sat = np.zeros((4, HISTORY), dtype=bool)
         self.hist_low = np.zeros(HISTORY, dtype=bool)
@@ -166,7 +168,7 @@ class TimingRecoveryModel:
         return self.out_valid, self.out_tag, self.out_data, self.out_sat, self.out_low, self.locked
 
     def cycle(self, t, rst_n, valid, data=None, sat=None, low_power=None, run=True, hold=False, cold=False,
-              gain=6, rate=0):
+              gain=6, rate=0, warm=False, snapshot=False, promote=False):
         """Advance one clock edge at the end of cycle t. Call outputs() before for the values seen in cycle t."""
         if not rst_n:
             self.reset()
@@ -193,10 +195,12 @@ class TimingRecoveryModel:
             self.fill = len(self.carry)
 
         # Loop filter, last stage first
-        run_now = run and not hold and not cold
+        run_now = run and not hold and not cold and not warm
         step_next = self.step
         if cold:
             step_next = 0
+        elif warm:
+            step_next = self.saved_integ >> INTEG_GUARD
         elif self.l2 is not None:
             value = (self.integ >> INTEG_GUARD) + self.l2
             step_next = max(-STEP_LIMIT, min(STEP_LIMIT, value))
@@ -204,13 +208,15 @@ class TimingRecoveryModel:
         integ_next = self.integ
         if cold:
             integ_next = 0
+        elif warm:
+            integ_next = self.saved_integ
         elif self.l1 is not None:
             prop, inc = self.l1
             integ_next = max(-INTEG_LIMIT, min(INTEG_LIMIT, self.integ + inc))
             l2_next = prop
         l1_next = None
         measure = self.errors.pop(t, None)
-        if cold:
+        if cold or warm:
             self.error_sum = 0
             self.spread_sum = 0
             self.lock_count = 0
@@ -252,6 +258,12 @@ class TimingRecoveryModel:
             self.pos = pos_next
             self.symbols_in += n
             self.block_counts.append(n)
+
+        # Saved integrator: promote takes the snapshot held before this edge
+        if promote:
+            self.saved_integ = self.snapshot_integ
+        if snapshot:
+            self.snapshot_integ = self.integ
 
         self.step_nco = step_nco_next
         self.step = step_next
