@@ -1,13 +1,15 @@
 Rate adapter
 ============
 
-The rate adapter sits between ingest and timing recovery. It measures the power of every valid
-block, applies a digital gain that brings the output RMS amplitude to ``cfg.agc_target``, and
-marks blocks whose power is below the loss-of-signal threshold as low power. This release has
-the full-rate path only. The half-band decimators of the /2 and /4 modes will sit between the
-input and the power estimate, so that the power, the gain and the low-power flag all work on
-the decimated blocks. The latency at full rate is 12 cycles from ``in.valid`` to ``out.valid``
-in both builds.
+The rate adapter sits between ingest and timing recovery. At full rate it passes every block on.
+In the /2 and /4 modes one or two half-band decimators bring the 4 or 8 samples per symbol of the
+15.36 and 7.68 GBd signals back to 2, and an assembler packs the decimated samples of 2 or 4
+input blocks into one block of ``ADC_PAR`` samples. Downstream then sees a valid block every
+second or fourth cycle. The power of every block that leaves the assembler (or of every input
+block at full rate) is measured, a digital gain brings the output RMS amplitude to
+``cfg.agc_target``, and blocks whose power is below the loss-of-signal threshold are marked as
+low power. The latency is 12 cycles at full rate, and the decimated modes add the filter and
+assembly delay given under `Latency by mode`_.
 
 Ports
 -----
@@ -26,10 +28,14 @@ control rate_adapter ``scv_ctrl_if``: cfg and ctrl in, power, gain and settled o
 Field                    Use
 ======================== ==============================================================
 cfg.agc_target           Output RMS amplitude in sample units (default 64)
-cfg.rate                 Not used in this release, every mode runs at full rate
+cfg.rate                 ``RATE_FULL``, ``RATE_HALF`` (/2) or ``RATE_QUARTER`` (/4); code 3
+                         acts as /4
 ctrl.agc_run             The gain adapts while this is high and hold is low
 ctrl.hold                Freezes the gain and the settled state
 ctrl.cold_start          Returns the gain to 1.0 and clears settled
+ctrl.snapshot            Copies the gain accumulator into the snapshot register
+ctrl.promote             Copies the snapshot register into the saved gain
+ctrl.warm_start          Loads the gain accumulator from the saved gain, clears settled
 ctrl.los_threshold       Low-power threshold in the power format
 power                    Power of the last valid block, held until the next
 power_valid              High in the cycle in which a block and its power leave
@@ -37,6 +43,98 @@ power_sat                With power_valid, the block held at least one saturated
 agc_gain                 Gain in Q4.12, unsigned (4096 is 1.0)
 agc_settled              The gain has settled (rule below)
 ======================== ==============================================================
+
+Half-band decimators
+--------------------
+
+Both modes use one half-band filter of 11 taps, of which the four even taps beside the center
+are zero and are skipped::
+
+   h = [2, 0, -9, 0, 39, 64, 39, 0, -9, 0, 2] / 128
+
+The taps sum to 128, so the DC gain is exactly 1. Each product is a shift or a sum of shifts
+(39 = 32 + 8 - 1, 9 = 8 + 1), and the symmetric pairs are added before they are scaled. For an
+output centered on input sample ``x[c]``::
+
+   s = 64*x[c] + 39*(x[c-1] + x[c+1]) - 9*(x[c-3] + x[c+3]) + 2*(x[c-5] + x[c+5])
+   y = clamp(floor((s + 64) / 128), -512, 511)
+
+The /2 mode runs one stage on the 61.44 GS/s input. The /4 mode runs a second, identical stage
+on the output of the first. Every lane (XI, XQ, YI, YQ) is filtered on its own.
+
+The filter was chosen for these bands:
+
+========= ============== ======================= ================ =============================
+Mode      Signal band    Passband ripple         Alias band       Alias rejection
+========= ============== ======================= ================ =============================
+/2        ±9.216 GHz     -0.07 to +0.07 dB       21.50 - 30.72    41.3 dB
+                                                 GHz
+/4        ±4.608 GHz     -0.08 to +0.05 dB       10.75 - 20.99    42.4 dB
+                         (both stages)           and 26.11 -
+                                                 30.72 GHz
+========= ============== ======================= ================ =============================
+
+The signal band is that of the 15.36 and 7.68 GBd signals with roll-off 0.2. The alias bands
+hold every input frequency that folds into the signal band on decimation. The figures are
+those of the exact coefficients. The required figures, which the tone sweep checks on the
+bit-exact output, are a passband ripple within ±0.1 dB and an alias rejection of at least 40 dB.
+The filter is a half-band, so its response at a quarter of the input rate is 0.5 (-6 dB). That
+region lies between the signal band and the alias band, folds onto frequencies outside the
+signal band, and is removed later by the equalizer.
+
+Each stage keeps the last 10 samples of its input as history, taken only from valid input and
+held across bubbles. The window of a valid input of ``K`` samples is the history followed by the
+new samples, ``w[0]`` to ``w[K+9]``, and output ``j`` (0 to ``K/2 - 1``) is centered on
+``w[2j + 5]``. An output therefore lags the newest input sample by at least 5 samples, which
+is the look-ahead of the filter. The first stage sees ``K = ADC_PAR`` and the second
+``K = ADC_PAR/2``, so in the reduced build (``K = 8``) the second stage's history spans more
+than one input. The histories are reset to zero.
+
+The saturation flag of an output is the OR of the flags of ``w[2j + 3]`` to ``w[2j + 7]``, the
+center and its two neighbors on each side. The outer taps never set it, so an occasional clip
+does not flag a whole filter span. The low-power flags of the input are not used.
+
+Each stage is three register stages deep. The first adds the symmetric pairs and ORs the flags,
+the second forms the shifted terms and adds them two levels deep, and the third makes the last
+add, rounds and saturates. The rounding constant 64 enters as one of the terms, so no stage
+holds more than two adds of at most 18 bits. A stage output is valid 3 cycles after its input.
+Both stages run on every valid input in every mode, so a change of mode finds their histories
+filled.
+
+Block assembly
+--------------
+
+In the /2 mode every valid output of the first stage is one part of ``ADC_PAR/2`` samples, and
+two parts make a block. In the /4 mode every valid output of the second stage is a part of
+``ADC_PAR/4`` samples, and four parts make a block. Parts fill the block from sample 0 upward in
+the order they arrive, and the block is valid in the cycle after its last part arrived. With a
+valid input in every cycle the assembler therefore delivers a block every second or fourth
+cycle, and a bubble at the input delays the next block by one cycle.
+
+The assembler reads ``cfg.rate`` in every cycle. When it differs from the value of the cycle
+before, a partly assembled block is dropped and the next part starts a new block. A block from
+the assembler is passed on in any cycle in which ``cfg.rate`` is not ``RATE_FULL``, and an input
+block is passed on directly in any cycle in which it is ``RATE_FULL``, so a block in flight
+across a mode change is dropped, never mixed. For example, with a valid input in every cycle
+from cycle 0 in the /2 mode, the first stage delivers parts in cycles 3, 4, 5 and so on, and
+blocks are passed on in cycles 5, 7, 9 and so on. If ``cfg.rate`` changes to /4 in cycle 6, the
+part of cycle 6 starts a new block. The second stage, which has run all along, delivers its
+parts in cycles 6, 7, 8 and 9, and the first /4 block is passed on in cycle 10.
+
+Latency by mode
+---------------
+
+The latency is counted from the input block that completes an output block.
+
+======== ========================================= =========
+Mode     Path                                      Cycles
+======== ========================================= =========
+full     input, power and gain                     12
+/2       first stage 3, assembly 1, power and      16
+         gain 12
+/4       two stages 6, assembly 1, power and       19
+         gain 12
+======== ========================================= =========
 
 Power format and estimate
 -------------------------
@@ -75,16 +173,21 @@ The gain is kept as a log value ``G``, 32 times log2 of the amplitude gain. This
 step as the power format, so the output power of a block is simply its input power plus ``G``.
 The target power ``T_p`` is the power format applied to ``agc_target^2`` with no offset (192 for
 the default target of 64). For every valid block, while ``ctrl.agc_run`` is high and
-``ctrl.hold`` is low, the accumulator ``A`` (14-bit signed, ``G`` with 6 fraction bits) moves an
-eighth of the way toward ``T_p`` minus the block power::
+``ctrl.hold`` is low, the accumulator ``A`` (14-bit signed, ``G`` with 6 fraction bits) moves a
+fraction ``2^-k`` of the way toward ``T_p`` minus the block power::
 
    e = 64 * (T_p - power) - A
-   A = clamp(A + floor(e / 8), -8192, 8191)
+   A = clamp(A + floor(e / 2^k), -8192, 8191)
    G = floor(A / 64)
 
 The power is measured before the gain, so the gain does not feed back into its own measurement.
 The only recursion is the accumulator, and the settling time in blocks is the same at every
-signal level. A step in input level decays by 7/8 per valid block.
+signal level.
+
+The loop is designed in cycles. At full rate ``k = 3``, so a step in input level decays by 7/8
+per block. The /2 and /4 modes deliver a block every second or fourth cycle, so ``k`` is 2 and 1
+there. A step then decays by 3/4 per two cycles and by 1/2 per four, against 0.77 and 0.59 at
+full rate over the same cycles. ``k`` follows ``cfg.rate`` in the cycle of the update.
 
 The linear gain is ``M[G mod 32]`` shifted left by ``floor(G / 32)`` (right, truncating, for a
 negative exponent) with ``M[k] = round(4096 * 2^(k/32))``, 4096 to 8016. It is 16-bit unsigned
@@ -120,6 +223,30 @@ scales the block accepted in cycle c + 5. The loop latency of the gain control i
 the recursion of ``A`` is a single cycle. ``agc_target`` reaches ``T_p`` two cycles after it
 changes. ``ctrl.hold``, ``ctrl.agc_run`` and ``ctrl.cold_start`` act on the update in cycle 13.
 
+Saved gain and warm start
+-------------------------
+
+The supervisor keeps the gain of the last good lock for a warm reacquisition. Two registers of
+the width of ``A`` hold it, the snapshot and the saved gain, and both are cleared only by
+``rst_n``.
+
+================ =================================================================
+Pulse            Effect at the end of its cycle
+================ =================================================================
+ctrl.snapshot    The snapshot register takes ``A``
+ctrl.promote     The saved gain takes the snapshot register. With a snapshot in the
+                 same cycle it takes the older snapshot, and the snapshot register
+                 the new ``A``.
+ctrl.warm_start  ``A`` takes the saved gain, the settled count is cleared, and an
+                 update in the same cycle is dropped
+ctrl.cold_start  ``A`` and the settled count are cleared, the two registers are kept
+================ =================================================================
+
+A warm start loads ``A`` even while ``ctrl.hold`` is high, and the gain then stays frozen at
+the loaded value until hold falls. The linear gain follows ``A`` two cycles later, as after any
+update. The supervisor never pulses ``warm_start`` and ``cold_start`` in the same cycle. If it
+did, the cold start would win.
+
 Low-power flag
 --------------
 
@@ -132,8 +259,11 @@ Reset
 -----
 
 While ``rst_n`` is low the input is ignored, and ``out.valid`` and ``power_valid`` are low from
-the cycle after the first low ``rst_n`` until 12 cycles after the first accepted block. Reset
-returns ``power`` to 0, the gain to 1.0 and settled to low.
+the cycle after the first low ``rst_n`` until the first accepted block has gone through the
+latency of its mode. Reset returns ``power`` to 0, the gain to 1.0, settled to low, the snapshot
+and saved gain to zero (a gain of 1.0), the decimator histories to zero and the assembler to an
+empty block. Blocks and parts in flight are dropped. A valid input in the first cycle after reset
+is taken like any other, and in the /2 mode it is the first part of the first block.
 
 Verification
 ------------

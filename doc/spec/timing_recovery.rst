@@ -153,13 +153,27 @@ symbol phase after a fade is unknown. The supervisor never pulses ``warm_start``
 Lock detector
 -------------
 
-The lock detector sums ``E`` and ``A`` over windows of 32 loop updates. A window passes when
-``|sum E| * 16 <= sum A``, which is a mean timing error of roughly a tenth of a symbol or less at a
-roll-off of 0.2. ``control.timing_locked`` is set after two passing windows in a row and cleared after
-two failing windows in a row, and otherwise keeps its value. The result of a window is taken in the
-cycle after its 32nd update and shows on ``timing_locked`` one cycle later. Reset and cold start clear
-the flag and the window, and count the previous window as failed. At full rate the flag can be set at
-the earliest 64 updates after a cold start.
+The lock detector sums ``E`` and ``A`` over windows of ``W`` loop updates, where ``W`` is 32 at full
+rate, 16 at /2 and 8 at /4 (``W = 32 >> m``). With a valid block every cycle, every second or every
+fourth cycle, a window then spans the same 32 cycles in every mode, which keeps the lock time in cycles
+the same as well. A window passes when ``|sum E| * 16 <= sum A``, which is a mean timing error of
+roughly a tenth of a symbol or less at a roll-off of 0.2. ``control.timing_locked`` is set after two
+passing windows in a row and cleared after two failing windows in a row, and otherwise keeps its
+value. The result of a window is taken in the cycle after its ``W``-th update and shows on
+``timing_locked`` one cycle later. Reset, cold start and warm start clear the flag and the window, and
+count the previous window as failed. The flag can therefore be set at the earliest ``2W`` updates, or
+64 cycles of continuous input, after a cold or warm start.
+
+The update counter is 5 bits wide. It returns to zero after update ``W``, and it simply counts on
+(wrapping at 32) if ``cfg.rate`` changes in mid-window so that it already lies past ``W - 1``. The
+supervisor changes the rate only together with a cold start, so this case only delays the next
+window in a test.
+
+A window of 8 updates holds ``8 * 4 * (N0 - 1)`` Gardner terms, 2,016 at full size and 224 in the
+reduced build. The full-size build keeps a steady flag at /4. The reduced build, with a ninth of the
+terms, passes a locked window only about half of the time at /4, so its flag there is set later and
+can drop for a while. The reduced build is a regression build, and lock times are measured on the full
+size.
 
 Elastic buffer
 --------------
