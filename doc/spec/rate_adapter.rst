@@ -269,10 +269,12 @@ Verification
 ------------
 
 The testbench compares every output sample, flag, power, gain and settled value in every cycle
-with a cycle model written from this section. Checker assertions cover the fixed latency,
-no valid output after a reset cycle, the power leaving with its block, unchanged saturation
-flags, a uniform low-power flag that agrees with the power and threshold, the gain range, and
-the gain frozen on hold and returned to 1.0 after a cold start.
+with a cycle model written from this section, in every rate mode. Checker assertions cover the
+fixed latency from a block that goes on to its output, no valid output after a reset cycle,
+decimated blocks never in consecutive cycles, the power leaving with its block, unchanged
+saturation flags, a uniform low-power flag that agrees with the power and threshold, the gain
+range, the gain frozen on hold unless a warm start loads it, settled low after a cold or warm
+start, and the gain returned to 1.0 after a cold start.
 
 ================================ ========================================================
 Test                             What it checks
@@ -291,12 +293,41 @@ test_reset_and_first_cycle       Random start, reset under traffic, block in the
 test_settle_tolerance_edges      Blocks 16 and 17 power steps either side of the target from
                                  a cold gain: an error of 1024 counts toward settled, 1088
                                  does not
+test_agc_warm_start              Snapshot and promote in separate cycles and in one cycle,
+                                 saved gain kept through a cold start, warm start under
+                                 hold, settled cleared, saved gain cleared by reset
+test_tone_sweep                  Tones across the signal band and the alias bands of both
+                                 decimated modes with the gain at 1.0: ripple within
+                                 ±0.1 dB, alias rejection at least 40 dB
+test_half_rate_random            700 cycles of random blocks at /2 with clipped samples,
+                                 bubbles and level steps, gain control running
+test_quarter_rate_random         The same at /4 and then with rate code 3
+test_decimated_gain_settling     Level steps at /2 and /4: output RMS within 0.6 dB of the
+                                 target, settled within 128 cycles of each step
+test_mode_change                 Every change between full rate, /2, /4 and code 3, with
+                                 and without a part in flight and with bubbles
+test_decimated_reset_mid_stream  Reset under traffic at /2 and /4, first output exactly 17
+                                 and 22 cycles after the first block after reset
+test_gain_limits                 The accumulator clamps at 1/16 and at 15.66
 ================================ ========================================================
 
-All seven tests run in CI on the reduced build (``make test-rate_adapter``, under a minute with
-the build), and all seven pass. The power and step tests run on the full-size build outside CI
-(``make test-rate_adapter-full``, about a minute), and both pass. Line and branch coverage has
-not been measured yet.
+All fifteen tests run in CI on the reduced build (``make test-rate_adapter``, about two minutes
+with the build), and all pass. The power and step tests run on the full-size build outside CI
+(``make test-rate_adapter-full``). The unit's own test run collects line and branch coverage.
+
+========================================= =========================== ===================
+Result (reduced build)                    Figure                      Required
+========================================= =========================== ===================
+Passband ripple at /2 (tone sweep)        -0.070 to +0.070 dB         within ±0.1 dB
+Alias rejection at /2                     41.9 dB                     at least 40 dB
+Passband ripple at /4                     -0.080 to +0.049 dB         within ±0.1 dB
+Alias rejection at /4                     42.4 dB                     at least 40 dB
+Settled after a level step, full rate     28 to 36 cycles             128 cycles
+Settled after a level step, /2            41 to 49 cycles             128 cycles
+Settled after a level step, /4            24 to 62 cycles             128 cycles
+Output RMS after a step at /2 and /4      60.4 to 64.5 (64)           within 0.6 dB
+Line coverage of the unit, own tests      232 of 232 lines (100%)     90%
+========================================= =========================== ===================
 
 ========== ================================= ===============================
 Build      Output RMS after a step (target)  Settled after the step
@@ -305,10 +336,7 @@ Reduced    64.0 to 64.1 (64)                 28 to 36 cycles
 Full size  63.1 to 63.5 (64)                 27 to 37 cycles
 ========== ================================= ===============================
 
-Known issues
-------------
-
-* ``cfg.rate`` other than ``RATE_FULL`` runs at full rate, because the half-band decimators
-  are not built yet.
-* The latency is 12 cycles, so ``RATE_LAT`` in the shared package (4) does not describe this
-  unit.
+The tone sweep measures each tone on the bit-exact output with a little noise added to the input
+(1 LSB RMS), so that the rounding of a small aliased tone does not correlate with it, and averages
+the power over the four lanes. The alias figures agree with those of the exact coefficients
+within the measurement scatter of a few tenths of a dB.

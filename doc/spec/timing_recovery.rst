@@ -226,25 +226,37 @@ limits carry the sat flag. Every output sample, flag, tag and valid and ``timing
 in every cycle. The symbol count of the design is checked against the model's, and after acquisition
 the symbols placed must match the symbols sent within 1.5, so a lost or repeated symbol fails the test.
 The checker bound to the unit asserts the fill bound, the tag sequence, symbol conservation through the
-buffer, the range of the symbol count and the step, the lock flag after reset and cold start, and valid
-low in reset.
+buffer, the range of the symbol count and the step, the lock flag after reset, cold start and warm
+start, and valid low in reset. The loop output ``d`` is also compared with the model in every cycle.
 
-=====================  =========================================================  ===============
-test                   stimulus                                                   cycles
-=====================  =========================================================  ===============
-``ppm_zero``           0 ppm, fractional delay, noise                             see below
-``ppm_plus``           +50 ppm, noise                                             see below
-``ppm_minus``          -50 ppm, noise                                             see below
-``jitter``             +30 ppm with sinusoidal jitter of 0.05 symbol              see below
-``controls``           hold, cold start, loop stopped, low-power flags, clipping  3,000
-``reset_mid``          reset in mid-traffic, then traffic from the next cycle     3,000
-``half_rate``          a valid block every second cycle, rate code 1              3,000
-=====================  =========================================================  ===============
+=======================  =======================================================  ===============
+test                     stimulus                                                 cycles
+=======================  =======================================================  ===============
+``ppm_zero``             0 ppm, fractional delay, noise                           see below
+``ppm_plus``             +50 ppm, noise                                           see below
+``ppm_minus``            -50 ppm, noise                                           see below
+``jitter``               +30 ppm with sinusoidal jitter of 0.05 symbol            see below
+``controls``             hold, cold start, loop stopped, low-power flags,         3,000
+                         clipping
+``reset_mid``            reset in mid-traffic, then traffic from the next cycle   3,000
+``half_rate``            a valid block every second cycle, rate code 1            3,000
+``warm_start``           +50 ppm, snapshot and promote in separate cycles and in  3,000
+                         one, cold start, hold, two warm starts
+``lock_time_full``       cold lock, fade under hold, symbol phase moved by 0.4    up to 3,000
+                         symbol, warm start from the integrator saved in lock
+``lock_time_half``       the same with a valid block every second cycle, /2       up to 4,600
+``lock_time_quarter``    the same with a valid block every fourth cycle, /4       up to 4,600
+``quarter_rate``         a valid block every fourth cycle, rate code 2            3,000
+=======================  =======================================================  ===============
+
+The lock-time tests count cycles from the cold start and from the warm start to ``timing_locked`` and
+hold them to the budgets of 2,048 and 384 cycles. On the reduced build, whose lock windows stay at 32
+updates in every mode, the warm lock at /2 and /4 is held to the cold budget only.
 
 The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 21,000
 cycles in all. The long run (``make test-timing_recovery-long``) gives them 25,000 each, 109,000 cycles
-in all, and takes several minutes, so it stays out of CI. Both run the reduced build. The full-size
-build is linted but not simulated by these tests.
+in all, and takes several minutes, so it stays out of CI. Both run the reduced build. The lock-time
+tests also run on the full-size build outside CI (``make test-timing_recovery-lock-full``).
 
 Results
 -------
@@ -252,12 +264,25 @@ Results
 =======================================  =============================================================
 run                                      result
 =======================================  =============================================================
-``make test-timing_recovery``            7 of 7 tests pass, 21,000 cycles, every output block exact
-``make test-timing_recovery-long``       7 of 7 tests pass, 109,000 cycles, every output block exact
-full-size build, ``ppm_plus``, 1,200     passes, 1,171 output blocks exact (run by hand, not in a
-cycles                                   make target)
+``make test-timing_recovery``            12 of 12 tests pass, every output block exact
+``make test-timing_recovery-long``       7 of 7 tests passed before the warm start and the /4 tests
+                                         were added; not run since
+``make test-timing_recovery-lock-full``  3 of 3 tests pass, every output block exact
 lint, both builds                        clean in the unit's own files
 =======================================  =============================================================
 
-Synthesis and timing of the unit have not been run. The formal proof of the fill bound and of
-ordering through the buffer is not written yet.
+=============  ========================  ========================  ========================
+build          mode                      cold lock (cycles)        warm lock (cycles)
+=============  ========================  ========================  ========================
+reduced        full rate                 304                       194
+reduced        /2                        400                       322
+reduced        /4                        526                       258
+full size      full rate                 273                       130
+full size      /2                        337                       322
+full size      /4                        303                       162
+=============  ========================  ========================  ========================
+
+The budgets are 2,048 cycles for a cold and 384 for a warm timing lock, in every mode.
+
+Synthesis and timing of the unit have not been run in this round. The fill bound and the order of
+symbols through the buffer are also proved formally.

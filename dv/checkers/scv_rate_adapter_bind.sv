@@ -5,8 +5,9 @@ bind scv_rate_adapter scv_rate_adapter_checker #(
 ) u_rate_adapter_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(in.valid),
-    .in_sat(in.sat),
+    .full_rate(full_rate),
+    .block_valid(block_valid),
+    .block_sat(block_sat),
     .out_valid(out.valid),
     .out_sat(out.sat),
     .out_low_power(out.low_power),

@@ -1,4 +1,4 @@
-// Assertions on the rate adapter's valid timing, flags, power and gain control
+// Assertions on the rate adapter's valid timing, block cadence, flags, power and gain control
 module scv_rate_adapter_checker
   import scv_pkg::*;
 #(
@@ -7,8 +7,9 @@ module scv_rate_adapter_checker
 ) (
     input logic clk,
     input logic rst_n,
-    input logic in_valid,
-    input logic [ADC_LANES-1:0][ADC_PAR-1:0] in_sat,
+    input logic full_rate,
+    input logic block_valid,
+    input logic [ADC_LANES-1:0][ADC_PAR-1:0] block_sat,
     input logic out_valid,
     input logic [ADC_LANES-1:0][ADC_PAR-1:0] out_sat,
     input logic [ADC_PAR-1:0] out_low_power,
@@ -25,17 +26,17 @@ module scv_rate_adapter_checker
   localparam logic [15:0] GAIN_MIN = 16'd256;
   localparam logic [15:0] GAIN_MAX = 16'd64128;
 
-  // Input history over the latency
+  // Block history over the latency
   logic [RATE_LATENCY-1:0] valid_history;
   logic [RATE_LATENCY-1:0][ADC_LANES-1:0][ADC_PAR-1:0] sat_history;
 
   always_ff @(posedge clk) begin
-    valid_history <= {valid_history[RATE_LATENCY-2:0], in_valid && rst_n};
-    sat_history   <= {sat_history[RATE_LATENCY-2:0], in_sat};
+    valid_history <= {valid_history[RATE_LATENCY-2:0], block_valid && rst_n};
+    sat_history   <= {sat_history[RATE_LATENCY-2:0], block_sat};
   end
 
   // Fixed latency, nothing valid in or right after reset
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##RATE_LATENCY out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) block_valid |-> ##RATE_LATENCY out_valid)
   else $error("rate_adapter: accepted block did not leave after the fixed latency");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> valid_history[RATE_LATENCY-1])
@@ -43,6 +44,11 @@ module scv_rate_adapter_checker
 
   assert property (@(posedge clk) !rst_n |=> !out_valid && !power_valid)
   else $error("rate_adapter: valid after a reset cycle");
+
+  // Decimated blocks never in consecutive cycles
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_valid && !full_rate |=> !block_valid || full_rate)
+  else $error("rate_adapter: decimated blocks in consecutive cycles");
 
   // Power and flags leave with their block
   assert property (@(posedge clk) disable iff (!rst_n) power_valid == out_valid)

@@ -11,5 +11,6 @@ bind scv_timing_recovery scv_timing_recovery_checker #(
     .out_tag(out_tag),
     .step(step),
     .cold_start(control.ctrl.cold_start),
+    .warm_start(control.ctrl.warm_start),
     .timing_locked(control.timing_locked)
 );

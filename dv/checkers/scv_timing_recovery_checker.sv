@@ -17,6 +17,7 @@ module scv_timing_recovery_checker
     input logic [TAG_W-1:0] out_tag,
     input logic signed [STEP_W-1:0] step,
     input logic cold_start,
+    input logic warm_start,
     input logic timing_locked
 );
 
@@ -64,6 +65,9 @@ module scv_timing_recovery_checker
 
   unlocked_after_cold_start :
   assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> !timing_locked);
+
+  unlocked_after_warm_start :
+  assert property (@(posedge clk) disable iff (!rst_n) warm_start |=> !timing_locked);
 
   unlocked_after_reset :
   assert property (@(posedge clk) !rst_n |=> !timing_locked);

@@ -3,4 +3,6 @@ rtl/rate_adapter/scv_rate_adapter_sum_tree.sv
 rtl/rate_adapter/scv_rate_adapter_power.sv
 rtl/rate_adapter/scv_rate_adapter_agc.sv
 rtl/rate_adapter/scv_rate_adapter_gain.sv
+rtl/rate_adapter/scv_rate_adapter_halfband.sv
+rtl/rate_adapter/scv_rate_adapter_assembler.sv
 rtl/rate_adapter/scv_rate_adapter.sv

@@ -1,7 +1,8 @@
-// Rate adapter between ingest and timing recovery. The half-band decimators of the /2 and /4
-// modes belong between the input and the power estimate, and this release connects that point
-// straight through. The power of every valid block is measured before gain, drives the log-domain
-// gain control, and flags the block as low power, and the block is delayed to leave with its flag.
+// Rate adapter between ingest and timing recovery. In the /2 and /4 modes one or two half-band
+// stages decimate every input block and an assembler packs their parts into full blocks, which
+// then arrive every second or fourth cycle. The power of every block that goes on is measured
+// before gain, drives the log-domain gain control and flags the block as low power, and the block
+// is delayed to leave with its flag.
 module scv_rate_adapter
   import scv_pkg::*;
   import scv_rate_adapter_pkg::*;
@@ -18,14 +19,76 @@ module scv_rate_adapter
   localparam int RATE_LATENCY = 12;
   localparam int GAIN_DELAY = RATE_LATENCY - 2;
 
-  // Decimator insertion point, full rate only in this release
+  logic in_valid;
+
+  assign in_valid = in.valid && rst_n;
+
+  // Half-band stages, both running in every mode
+  logic half_valid;
+  logic [ADC_LANES-1:0][ADC_PAR/2-1:0][SAMPLE_W-1:0] half_data;
+  logic [ADC_LANES-1:0][ADC_PAR/2-1:0] half_sat;
+  logic quarter_valid;
+  logic [ADC_LANES-1:0][ADC_PAR/4-1:0][SAMPLE_W-1:0] quarter_data;
+  logic [ADC_LANES-1:0][ADC_PAR/4-1:0] quarter_sat;
+
+  scv_rate_adapter_halfband #(
+      .IN_PAR(ADC_PAR)
+  ) u_half (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .in_data(in.data),
+      .in_sat(in.sat),
+      .out_valid(half_valid),
+      .out_data(half_data),
+      .out_sat(half_sat)
+  );
+
+  scv_rate_adapter_halfband #(
+      .IN_PAR(ADC_PAR / 2)
+  ) u_quarter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(half_valid),
+      .in_data(half_data),
+      .in_sat(half_sat),
+      .out_valid(quarter_valid),
+      .out_data(quarter_data),
+      .out_sat(quarter_sat)
+  );
+
+  // Block assembly
+  logic assembled_valid;
+  logic [ADC_LANES-1:0][ADC_PAR-1:0][SAMPLE_W-1:0] assembled_data;
+  logic [ADC_LANES-1:0][ADC_PAR-1:0] assembled_sat;
+
+  scv_rate_adapter_assembler #(
+      .ADC_PAR(ADC_PAR)
+  ) u_assembler (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rate(control.cfg.rate),
+      .half_valid(half_valid),
+      .half_data(half_data),
+      .half_sat(half_sat),
+      .quarter_valid(quarter_valid),
+      .quarter_data(quarter_data),
+      .quarter_sat(quarter_sat),
+      .out_valid(assembled_valid),
+      .out_data(assembled_data),
+      .out_sat(assembled_sat)
+  );
+
+  // Blocks that go on, straight from the input at full rate
+  logic full_rate;
   logic block_valid;
   logic [ADC_LANES-1:0][ADC_PAR-1:0][SAMPLE_W-1:0] block_data;
   logic [ADC_LANES-1:0][ADC_PAR-1:0] block_sat;
 
-  assign block_valid = in.valid && rst_n;
-  assign block_data  = in.data;
-  assign block_sat   = in.sat;
+  assign full_rate   = control.cfg.rate == RATE_FULL;
+  assign block_valid = full_rate ? in_valid : assembled_valid;
+  assign block_data  = full_rate ? in.data : assembled_data;
+  assign block_sat   = full_rate ? in.sat : assembled_sat;
 
   // Power estimate
   logic low_power;
@@ -54,6 +117,7 @@ module scv_rate_adapter
       .power_valid(control.power_valid),
       .power(control.power),
       .agc_target(control.cfg.agc_target),
+      .rate(control.cfg.rate),
       .agc_run(control.ctrl.agc_run),
       .hold(control.ctrl.hold),
       .cold_start(control.ctrl.cold_start),

@@ -11,6 +11,7 @@ module scv_rate_adapter_agc
     input logic power_valid,
     input logic [POWER_W-1:0] power,
     input logic [7:0] agc_target,
+    input scv_rate_e rate,
     input logic agc_run,
     input logic hold,
     input logic cold_start,
@@ -26,6 +27,7 @@ module scv_rate_adapter_agc
   localparam int ACC_FRAC = 6;
   localparam int ACC_W = 8 + ACC_FRAC;
   localparam int STEP_SHIFT = 3;
+  localparam int STEP_SHIFT_W = 2;
   localparam int ERROR_W = DIFF_W + ACC_FRAC + 1;
   localparam int SETTLE_TOLERANCE = 16;
   localparam int SETTLE_BLOCKS = 8;
@@ -81,6 +83,17 @@ module scv_rate_adapter_agc
     end
   end
 
+  // Step per update, larger where blocks arrive every second or fourth cycle
+  logic [STEP_SHIFT_W-1:0] step_shift;
+
+  always_comb begin
+    case (rate)
+      RATE_FULL: step_shift = STEP_SHIFT_W'(STEP_SHIFT);
+      RATE_HALF: step_shift = STEP_SHIFT_W'(STEP_SHIFT - 1);
+      default:   step_shift = STEP_SHIFT_W'(STEP_SHIFT - 2);
+    endcase
+  end
+
   // Gain accumulator
   logic update;
   logic signed [ACC_W-1:0] gain_acc;
@@ -92,7 +105,7 @@ module scv_rate_adapter_agc
 
   assign update = diff_valid && agc_run && !hold;
   assign error = (ERROR_W'(diff) <<< ACC_FRAC) - ERROR_W'(gain_acc);
-  assign acc_next = ERROR_W'(gain_acc) + (error >>> STEP_SHIFT);
+  assign acc_next = ERROR_W'(gain_acc) + (error >>> step_shift);
   assign within_tolerance = (error <= ERROR_LIMIT) && (error >= -ERROR_LIMIT);
 
   always_ff @(posedge clk) begin

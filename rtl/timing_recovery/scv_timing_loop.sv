@@ -51,6 +51,7 @@ module scv_timing_loop
   logic signed [INTEG_W-1:0] saved_integ;
 
   logic [COUNTER_W-1:0] window_count;
+  logic [COUNTER_W-1:0] window_last;
   logic window_done;
   logic last_pass;
   logic signed [SUM_W-1:0] error_sum;
@@ -151,7 +152,20 @@ module scv_timing_loop
     end
   end
 
-  // Lock windows
+  // Lock windows of 32 cycles of continuous input in every mode, but of no fewer than
+  // LOCK_SYMBOLS symbols, which in a small build keeps the full-rate window in every mode
+  localparam int MIN_WINDOW = LOCK_SYMBOLS / NOMINAL;
+  localparam int WINDOW_HALF = (LOCK_WINDOW / 2 > MIN_WINDOW) ? LOCK_WINDOW / 2 : MIN_WINDOW;
+  localparam int WINDOW_QUARTER = (LOCK_WINDOW / 4 > MIN_WINDOW) ? LOCK_WINDOW / 4 : MIN_WINDOW;
+
+  always_comb begin
+    case (rate_code)
+      2'd0: window_last = COUNTER_W'(LOCK_WINDOW - 1);
+      2'd1: window_last = COUNTER_W'(WINDOW_HALF - 1);
+      default: window_last = COUNTER_W'(WINDOW_QUARTER - 1);
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start) begin
       window_count <= '0;
@@ -164,8 +178,8 @@ module scv_timing_loop
       error_sum <= '0;
       spread_sum <= '0;
     end else if (error_valid && run) begin
-      window_count <= window_count + 1'b1;
-      window_done <= window_count == COUNTER_W'(LOCK_WINDOW - 1);
+      window_count <= (window_count == window_last) ? '0 : window_count + 1'b1;
+      window_done <= window_count == window_last;
       error_sum <= (window_done ? '0 : error_sum) + SUM_W'(error);
       spread_sum <= (window_done ? '0 : spread_sum) + SUM_W'(spread);
     end else begin

@@ -23,6 +23,7 @@ package scv_timing_pkg;
   localparam int INTEG_GUARD = 8;
   localparam int INTEG_W = POS_FRAC - 7 + INTEG_GUARD + 2;
   localparam int LOCK_WINDOW = 32;
+  localparam int LOCK_SYMBOLS = 256;
   localparam int LOCK_SHIFT = 4;
 
   typedef struct packed {

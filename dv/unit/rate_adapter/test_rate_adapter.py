@@ -93,7 +93,7 @@ class Bench:
         dut.los_threshold.value = self.los_threshold
         expected = self.model.step(rst_n, valid, data, sat, self.agc_target, self.agc_run, self.hold,
                                    self.cold_start, self.los_threshold, self.warm_start, self.snapshot,
-                                   self.promote)
+                                   self.promote, self.rate)
         if self.compare:
             self.check(got, expected)
         if not rst_n:
@@ -400,3 +400,181 @@ async def test_agc_warm_start(dut):
         got = await bench.cycle(*quiet())
     assert got["gain"] == 4096, "reset did not clear the saved gain"
     assert bench.checked > 400
+
+
+def fold(frequency):
+    """Frequency in cycles per sample folded into -0.5 .. 0.5."""
+    return (frequency + 0.5) % 1.0 - 0.5
+
+
+def tone_amplitude(samples, frequency):
+    """Least-squares amplitude of a tone of known frequency in a run of samples of one lane."""
+    n = np.arange(len(samples))
+    basis = np.stack([np.cos(2 * np.pi * frequency * n), np.sin(2 * np.pi * frequency * n), np.ones(len(n))], 1)
+    coefficients = np.linalg.lstsq(basis, samples.astype(float), rcond=None)[0]
+    return math.hypot(coefficients[0], coefficients[1])
+
+
+async def tone_response(bench, rng, rate, frequencies, blocks, amplitude=480.0, skip=12, dither=1.0):
+    """Gain in dB of each input tone at its decimated frequency, from one segment of input per tone.
+    A little noise is added so that output rounding does not correlate with a small aliased tone,
+    and the power is averaged over the four lanes, which carry the tone at different phases."""
+    par = bench.par
+    factor = 2 if rate == 1 else 4
+    responses = []
+    sample = 0
+    for frequency in frequencies:
+        start = len(bench.outputs)
+        for _ in range((blocks + 2 * skip) * factor):
+            n = sample + np.arange(par)
+            tone = np.stack([amplitude * np.cos(2 * np.pi * frequency * n + 0.9 * lane) for lane in range(LANES)])
+            data = np.rint(tone + rng.normal(0.0, dither, tone.shape)).astype(np.int64)
+            sample += par
+            await bench.cycle(data, np.zeros((LANES, par), dtype=bool))
+        kept = [o["data"] for o in bench.outputs[start:] if o["valid"]][skip:]
+        assert len(kept) >= blocks, f"only {len(kept)} blocks at {frequency}"
+        gains = [tone_amplitude(np.concatenate([block[lane] for block in kept]), fold(frequency * factor))
+                 for lane in range(LANES)]
+        responses.append(10 * math.log10(np.mean(np.square(gains)) / amplitude ** 2))
+    return responses
+
+
+@cocotb.test()
+async def test_tone_sweep(dut):
+    """Passband ripple within 0.1 dB and alias rejection of at least 40 dB in both decimated modes,
+    measured on the output, which is compared sample by sample with the model."""
+    rng = np.random.default_rng(30)
+    bench = Bench(dut)
+    bench.agc_run = 0
+    await bench.reset()
+    for rate, passband, aliases in (
+            (1, np.linspace(0.005, 0.15, 7), np.linspace(0.35, 0.49, 7)),
+            (2, np.linspace(0.005, 0.075, 6),
+             np.concatenate([np.linspace(0.175, 0.24, 3), np.linspace(0.26, 0.325, 3), np.linspace(0.425, 0.49, 3)]))):
+        bench.rate = rate
+        await bench.idle(30)
+        passed = await tone_response(bench, rng, rate, passband, 24)
+        rejected = await tone_response(bench, rng, rate, aliases, 64)
+        dut._log.info("rate code %d: passband %.3f to %.3f dB, worst alias %.1f dB", rate, min(passed),
+                      max(passed), max(rejected))
+        assert max(abs(value) for value in passed) <= 0.1, f"rate code {rate}: passband {passed}"
+        assert max(rejected) <= -40.0, f"rate code {rate}: alias rejection {rejected}"
+    assert bench.checked > 300
+
+
+def random_block(rng, par, rms, sat_rate=0.02):
+    data, sat = gaussian(rng, par, rms)
+    return data, sat | (rng.random((LANES, par)) < sat_rate)
+
+
+async def random_traffic(bench, rng, cycles, bubble=0.15, rms_choices=(12.0, 40.0, 150.0)):
+    rms = rms_choices[0]
+    for index in range(cycles):
+        if index % 97 == 0:
+            rms = rms_choices[int(rng.integers(len(rms_choices)))]
+        await bench.cycle(*random_block(rng, bench.par, rms), valid=rng.random() >= bubble)
+
+
+@cocotb.test()
+async def test_half_rate_random(dut):
+    """Random blocks with saturated samples and bubbles at /2, gain control running, against the model."""
+    rng = np.random.default_rng(31)
+    bench = Bench(dut)
+    bench.rate = 1
+    await bench.reset()
+    await random_traffic(bench, rng, 700)
+    await bench.idle(20)
+    assert bench.checked > 250
+
+
+@cocotb.test()
+async def test_quarter_rate_random(dut):
+    """Random blocks with saturated samples and bubbles at /4 and with the unused rate code 3."""
+    rng = np.random.default_rng(32)
+    bench = Bench(dut)
+    bench.rate = 2
+    await bench.reset()
+    await random_traffic(bench, rng, 700)
+    bench.rate = 3
+    await random_traffic(bench, rng, 300)
+    await bench.idle(25)
+    assert bench.checked > 200
+
+
+@cocotb.test()
+async def test_decimated_gain_settling(dut):
+    """After steps in input level the gain settles within the cycle budget of the full rate."""
+    rng = np.random.default_rng(33)
+    bench = Bench(dut)
+    await bench.reset()
+    for rate in (1, 2):
+        bench.rate = rate
+        for rms in (30.0, 120.0, 8.0):
+            start = len(bench.outputs)
+            for _ in range(300):
+                await bench.cycle(*gaussian(rng, bench.par, rms))
+            trace = bench.outputs[start:]
+            settled_at = next(i for i in range(24, len(trace)) if trace[i]["settled"])
+            level = output_rms([o for o in trace[-100:] if o["valid"]])
+            dut._log.info("rate code %d, input RMS %.0f: settled %d cycles after the step, output RMS %.1f",
+                          rate, rms, settled_at, level)
+            assert settled_at < 128, f"rate code {rate}: settled {settled_at} cycles after the step"
+            assert abs(20 * math.log10(level / bench.agc_target)) < 0.6
+
+
+@cocotb.test()
+async def test_mode_change(dut):
+    """Mode changes between every pair of modes, each at a block boundary of the new mode, with and
+    without a part in flight, against the model."""
+    rng = np.random.default_rng(34)
+    bench = Bench(dut)
+    await bench.reset()
+    counts = []
+    for rate, cycles in ((0, 40), (1, 41), (2, 70), (1, 33), (0, 30), (2, 61), (3, 40), (0, 25), (1, 60)):
+        bench.rate = rate
+        start = len(bench.outputs)
+        for _ in range(cycles):
+            await bench.cycle(*random_block(rng, bench.par, 40.0), valid=rng.random() >= 0.05)
+        counts.append(sum(o["valid"] for o in bench.outputs[start:]))
+    await bench.idle(25)
+    dut._log.info("blocks out per mode segment: %s", counts)
+    assert bench.checked > 150
+
+
+@cocotb.test()
+async def test_decimated_reset_mid_stream(dut):
+    """Reset under traffic in the /2 and /4 modes: no output until the first blocks after the reset
+    have gone through the latency of their mode, 16 or 19 cycles after the block that completes them."""
+    rng = np.random.default_rng(35)
+    bench = Bench(dut)
+    await bench.reset()
+    for rate, first_out in ((1, 17), (2, 22)):
+        bench.rate = rate
+        for _ in range(60):
+            await bench.cycle(*random_block(rng, bench.par, 40.0))
+        await bench.reset(3, traffic=lambda: random_block(rng, bench.par, 40.0)[0])
+        start = len(bench.outputs)
+        for _ in range(40):
+            await bench.cycle(*random_block(rng, bench.par, 40.0))
+        trace = bench.outputs[start:]
+        first = next(i for i, o in enumerate(trace) if o["valid"])
+        assert first == first_out, f"rate code {rate}: first block after reset in cycle {first}"
+    assert bench.checked > 40
+
+
+@cocotb.test()
+async def test_gain_limits(dut):
+    """The accumulator clamps at both ends: a full-scale clipped input with a target of 4 takes the
+    gain to 1/16 (256), and an input near zero with a target of 255 takes it to 15.66 (64,128)."""
+    rng = np.random.default_rng(36)
+    bench = Bench(dut)
+    await bench.reset()
+    bench.agc_target = 4
+    full = np.where(rng.random((LANES, bench.par)) < 0.5, 511, -512)
+    for _ in range(80):
+        await bench.cycle(full, np.ones((LANES, bench.par), dtype=bool))
+    assert bench.outputs[-1]["gain"] == 256, f"gain {bench.outputs[-1]['gain']} at the lower limit"
+    bench.agc_target = 255
+    for _ in range(120):
+        await bench.cycle(*gaussian(rng, bench.par, 0.6))
+    assert bench.outputs[-1]["gain"] == 64128, f"gain {bench.outputs[-1]['gain']} at the upper limit"

@@ -297,3 +297,77 @@ async def warm_start_case(dut):
 @cocotb.test()
 async def warm_start(dut):
     await with_timeout(warm_start_case(dut), watchdog(3000), "ns")
+
+
+# Budgets in cycles of the full-size build. The reduced build keeps 32-update lock windows in every
+# mode (256 symbols at least), so its warm lock at /2 and /4 is held only to the cold budget.
+COLD_BUDGET = 2048
+WARM_BUDGET = 384
+FULL_SIZE_PAR = 128
+
+
+async def lock_time_case(dut, name, rate, seed, ppm, delay):
+    """Cold lock, then a fade under hold after which the symbol phase has moved by 0.4 symbol, and
+    a warm start from the integrator saved in lock. Both lock times are counted in cycles."""
+    bench = Bench(dut, seed)
+    await bench.start()
+    cadence = 1 << rate
+    source = QpskSource(bench.rng, ppm=ppm, delay=delay, noise_rms=8.0)
+
+    async def run_until_locked(budget, **controls):
+        for local in range(budget):
+            valid = bench.cycle % cadence == 0
+            if valid:
+                code, sat = source.samples(bench.par)
+                await bench.step(valid=True, code=code, sat=sat, low=np.zeros(bench.par, bool), rate=rate,
+                                 **controls)
+            else:
+                await bench.step(valid=False, rate=rate, **controls)
+            controls = {}
+            if bench.model.locked:
+                return local + 1
+        return None
+
+    cold = await run_until_locked(COLD_BUDGET + 1)
+    assert cold is not None, f"{name}: no timing lock within {COLD_BUDGET} cycles of the cold start"
+    await run_traffic(bench, source, 256, cadence=cadence, rate=rate)
+    await run_traffic(bench, source, 2, cadence=cadence, rate=rate,
+                      controls=lambda t: {"snapshot": t == 0, "promote": t == 1})
+    await run_traffic(bench, source, 300, cadence=cadence, rate=rate, controls=lambda t: {"hold": True})
+    source.delay += 0.4
+    warm_budget = WARM_BUDGET if bench.par == FULL_SIZE_PAR or rate == 0 else COLD_BUDGET
+    warm = await run_until_locked(warm_budget + 1, warm=True)
+    bench.report(name)
+    dut._log.info(f"{name}: cold lock after {cold} cycles, warm lock after {warm} cycles")
+    assert warm is not None, f"{name}: no timing lock within {warm_budget} cycles of the warm start"
+    assert bench.compared > 100
+
+
+@cocotb.test()
+async def lock_time_full(dut):
+    await with_timeout(lock_time_case(dut, "lock_time_full", 0, 61, 40.0, 0.3), watchdog(5000), "ns")
+
+
+@cocotb.test()
+async def lock_time_half(dut):
+    await with_timeout(lock_time_case(dut, "lock_time_half", 1, 62, -40.0, 0.7), watchdog(5000), "ns")
+
+
+@cocotb.test()
+async def lock_time_quarter(dut):
+    await with_timeout(lock_time_case(dut, "lock_time_quarter", 2, 63, 40.0, 0.1), watchdog(5000), "ns")
+
+
+async def quarter_rate_case(dut):
+    bench = Bench(dut, 42)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=-25.0, delay=0.6, noise_rms=8.0)
+    await run_traffic(bench, source, 3000, cadence=4, rate=2)
+    bench.report("quarter_rate")
+    assert bench.compared > 500
+    assert bench.locked_cycles > 0
+
+
+@cocotb.test()
+async def quarter_rate(dut):
+    await with_timeout(quarter_rate_case(dut), watchdog(3000), "ns")

@@ -12,6 +12,7 @@ INTEG_GUARD = 8
 INTEG_LIMIT = STEP_LIMIT << INTEG_GUARD
 ERROR_SCALE = 8
 LOCK_WINDOW = 32
+LOCK_SYMBOLS = 256
 LOCK_SHIFT = 4
 SAMPLE_MIN = -512
 SAMPLE_MAX = 511
@@ -241,8 +242,9 @@ class TimingRecoveryModel:
                 l1_next = (scaled >> prop_shift(self.nominal, gain, r), scaled >> integ_shift(self.nominal, gain, r))
                 self.error_sum = error_base + error
                 self.spread_sum = spread_base + spread
-                self.window_done = self.lock_count == LOCK_WINDOW - 1
-                self.lock_count = (self.lock_count + 1) % LOCK_WINDOW
+                last = max(LOCK_WINDOW >> r, LOCK_SYMBOLS // self.nominal) - 1
+                self.window_done = self.lock_count == last
+                self.lock_count = 0 if self.lock_count == last else (self.lock_count + 1) % LOCK_WINDOW
             else:
                 self.error_sum = error_base
                 self.spread_sum = spread_base

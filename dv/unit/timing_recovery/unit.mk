@@ -1,13 +1,13 @@
-# Timing recovery unit tests, reduced build
-TIMING_RECOVERY_RUN = python3 dv/sim/run_cocotb.py --toplevel scv_timing_recovery_tb \
-	--module test_timing_recovery --test-dir dv/unit/timing_recovery --build build/timing_recovery \
-	-f rtl/common/common.f -f rtl/timing_recovery/timing_recovery.f \
+# Timing recovery unit tests, reduced build, and the lock times on the full-size build outside CI
+TIMING_RECOVERY_SOURCES = -f rtl/common/common.f -f rtl/timing_recovery/timing_recovery.f \
 	--source dv/unit/timing_recovery/scv_timing_recovery_tb.sv \
 	--source dv/checkers/scv_timing_recovery_checker.sv \
-	--source dv/checkers/scv_timing_recovery_bind.sv \
-	-G ADC_PAR=16 --seed 1
+	--source dv/checkers/scv_timing_recovery_bind.sv
+TIMING_RECOVERY_RUN = python3 dv/sim/run_cocotb.py --toplevel scv_timing_recovery_tb \
+	--module test_timing_recovery --test-dir dv/unit/timing_recovery --build build/timing_recovery \
+	$(TIMING_RECOVERY_SOURCES) -G ADC_PAR=16 --seed 1
 
-.PHONY: test-timing_recovery test-timing_recovery-long
+.PHONY: test-timing_recovery test-timing_recovery-long test-timing_recovery-lock-full
 
 test-timing_recovery:
 	$(TIMING_RECOVERY_RUN)
@@ -15,3 +15,9 @@ test-timing_recovery:
 # Over 10^5 cycles in total, outside CI
 test-timing_recovery-long:
 	SCV_TR_LONG=1 $(TIMING_RECOVERY_RUN)
+
+# Cold and warm lock times in every rate mode at full size, outside CI
+test-timing_recovery-lock-full:
+	python3 dv/sim/run_cocotb.py --toplevel scv_timing_recovery_tb --module test_timing_recovery \
+		--test-dir dv/unit/timing_recovery --build build/timing_recovery_full $(TIMING_RECOVERY_SOURCES) \
+		-G ADC_PAR=128 --seed 1 --testcase lock_time_full,lock_time_half,lock_time_quarter
