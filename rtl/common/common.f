@@ -5,5 +5,6 @@ rtl/common/scv_sym_if.sv
 rtl/common/scv_dd_err_if.sv
 rtl/common/scv_ctrl_if.sv
 rtl/common/scv_reg_if.sv
+rtl/common/scv_sum_tree.sv
 rtl/common/scv_ram_1rw.sv
 rtl/common/scv_ram_1r1w.sv

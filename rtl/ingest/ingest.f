@@ -1,4 +1,3 @@
-rtl/ingest/scv_ingest_sum_tree.sv
 rtl/ingest/scv_ingest_deskew.sv
 rtl/ingest/scv_ingest_dc.sv
 rtl/ingest/scv_ingest_orthogonalize.sv

@@ -43,7 +43,8 @@ module scv_ingest_clip_count
       assign flag[sample] = {1'b0, sat_q[lane][sample]};
     end
 
-    scv_ingest_sum_tree #(
+    scv_sum_tree #(
+        .SIGNED(1'b1),
         .N(ADC_PAR),
         .W(FLAG_W),
         .LEVELS(TREE_LEVELS),

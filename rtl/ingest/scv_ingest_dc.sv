@@ -63,7 +63,8 @@ module scv_ingest_dc
     logic signed [BLOCK_SUM_W-1:0] block_sum;
     logic signed [ACC_W-1:0] dc_acc;
 
-    scv_ingest_sum_tree #(
+    scv_sum_tree #(
+        .SIGNED(1'b1),
         .N(ADC_PAR),
         .W(Y_W),
         .LEVELS(TREE_LEVELS),

@@ -125,7 +125,8 @@ module scv_ingest_orthogonalize
       end
     end
 
-    scv_ingest_sum_tree #(
+    scv_sum_tree #(
+        .SIGNED(1'b1),
         .N(ADC_PAR),
         .W(CORR_W),
         .LEVELS(TREE_LEVELS),

@@ -1,5 +1,4 @@
 rtl/rate_adapter/scv_rate_adapter_pkg.sv
-rtl/rate_adapter/scv_rate_adapter_sum_tree.sv
 rtl/rate_adapter/scv_rate_adapter_power.sv
 rtl/rate_adapter/scv_rate_adapter_agc.sv
 rtl/rate_adapter/scv_rate_adapter_gain.sv

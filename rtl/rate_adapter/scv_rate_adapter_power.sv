@@ -57,7 +57,8 @@ module scv_rate_adapter_power
   logic sum_valid;
   logic [SUM_W-1:0] block_sum;
 
-  scv_rate_adapter_sum_tree #(
+  scv_sum_tree #(
+      .SIGNED(1'b0),
       .N(SAMPLES),
       .W(SQUARE_W),
       .LEVELS(TREE_LEVELS),
@@ -141,7 +142,7 @@ module scv_rate_adapter_power
       low_power <= 1'b0;
     end else begin
       power_valid <= valid_lead_q;
-      power_sat <= valid_lead_q && sat_pipe[SAT_DELAY-1];
+      power_sat   <= valid_lead_q && sat_pipe[SAT_DELAY-1];
       low_power   <= valid_lead_q && (power_next < los_threshold);
       if (valid_lead_q) begin
         power <= power_next;

@@ -1,9 +1,11 @@
-// Pipelined sum of a block of signed values with the same number of stages in every build
-module scv_ingest_sum_tree #(
+// Pipelined adder tree over a block of signed or unsigned values, with the same stage count in
+// every build because short blocks are padded with zeros to 2**LEVELS leaves
+module scv_sum_tree #(
     parameter int N = 16,
     parameter int W = 8,
     parameter int LEVELS = 7,
     parameter int LEVELS_PER_STAGE = 2,
+    parameter bit SIGNED = 1'b0,
     localparam int STAGES = (LEVELS + LEVELS_PER_STAGE - 1) / LEVELS_PER_STAGE,
     localparam int SUM_W = W + LEVELS
 ) (
@@ -17,24 +19,27 @@ module scv_ingest_sum_tree #(
 
   localparam int LEAVES = 2 ** LEVELS;
 
-  // Leaves, zero padded to a full tree
-  logic signed [SUM_W-1:0] leaf[LEAVES];
+  // Leaves, extended by sign or by zeros
+  logic [SUM_W-1:0] leaf[LEAVES];
 
   for (genvar i = 0; i < LEAVES; i++) begin : g_leaf
-    if (i < N) begin : g_data
-      assign leaf[i] = SUM_W'($signed(in_data[i]));
-    end else begin : g_pad
+    if (i >= N) begin : g_pad
       assign leaf[i] = '0;
+    end else if (SIGNED) begin : g_signed
+      assign leaf[i] = SUM_W'($signed(in_data[i]));
+    end else begin : g_unsigned
+      assign leaf[i] = SUM_W'(in_data[i]);
     end
   end
 
   // Node i adds nodes 2i and 2i+1, node 1 is the root. A node is registered when its
   // height above the leaves is a multiple of LEVELS_PER_STAGE, and the root always is.
+  // The sum is the same bit pattern in both signedness modes, so the nodes are plain vectors.
   for (genvar i = 1; i < LEAVES; i++) begin : g_node
     localparam int HEIGHT = LEVELS - $clog2(i + 1) + 1;
-    logic signed [SUM_W-1:0] left;
-    logic signed [SUM_W-1:0] right;
-    logic signed [SUM_W-1:0] value;
+    logic [SUM_W-1:0] left;
+    logic [SUM_W-1:0] right;
+    logic [SUM_W-1:0] value;
 
     if (2 * i < LEAVES) begin : g_inner
       assign left  = g_node[2*i].value;
