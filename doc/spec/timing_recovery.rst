@@ -153,27 +153,26 @@ symbol phase after a fade is unknown. The supervisor never pulses ``warm_start``
 Lock detector
 -------------
 
-The lock detector sums ``E`` and ``A`` over windows of ``W`` loop updates, where ``W`` is 32 at full
-rate, 16 at /2 and 8 at /4 (``W = 32 >> m``). With a valid block every cycle, every second or every
-fourth cycle, a window then spans the same 32 cycles in every mode, which keeps the lock time in cycles
-the same as well. A window passes when ``|sum E| * 16 <= sum A``, which is a mean timing error of
-roughly a tenth of a symbol or less at a roll-off of 0.2. ``control.timing_locked`` is set after two
-passing windows in a row and cleared after two failing windows in a row, and otherwise keeps its
-value. The result of a window is taken in the cycle after its ``W``-th update and shows on
-``timing_locked`` one cycle later. Reset, cold start and warm start clear the flag and the window, and
-count the previous window as failed. The flag can therefore be set at the earliest ``2W`` updates, or
-64 cycles of continuous input, after a cold or warm start.
+The lock detector sums ``E`` and ``A`` over windows of ``W`` loop updates. At full size ``W`` is 32 at
+full rate, 16 at /2 and 8 at /4 (``32 >> m``), so with a valid block every cycle, every second or every
+fourth cycle a window spans the same 32 cycles in every mode, and the lock time in cycles stays the
+same. A window must also hold at least 256 symbols, so ``W = max(32 >> m, 256 / N0)``. A window of 8
+updates at full size holds 512 symbols (2,016 Gardner terms), while in the reduced build it would hold
+only 64 and pass a locked window about half of the time. The reduced build therefore keeps ``W = 32``
+in every mode, and its lock flag at /2 and /4 is set later in cycles but stays steady.
 
-The update counter is 5 bits wide. It returns to zero after update ``W``, and it simply counts on
-(wrapping at 32) if ``cfg.rate`` changes in mid-window so that it already lies past ``W - 1``. The
-supervisor changes the rate only together with a cold start, so this case only delays the next
-window in a test.
+A window passes when ``|sum E| * 16 <= sum A``, which is a mean timing error of roughly a tenth of a
+symbol or less at a roll-off of 0.2. ``control.timing_locked`` is set after two passing windows in a row
+and cleared after two failing windows in a row, and otherwise keeps its value. The result of a window
+is taken in the cycle after its ``W``-th update and shows on ``timing_locked`` one cycle later. Reset,
+cold start and warm start clear the flag and the window, and count the previous window as failed. The
+flag can therefore be set at the earliest ``2W`` updates after a cold or warm start, which is 64 cycles
+of continuous input at full size in every mode.
 
-A window of 8 updates holds ``8 * 4 * (N0 - 1)`` Gardner terms, 2,016 at full size and 224 in the
-reduced build. The full-size build keeps a steady flag at /4. The reduced build, with a ninth of the
-terms, passes a locked window only about half of the time at /4, so its flag there is set later and
-can drop for a while. The reduced build is a regression build, and lock times are measured on the full
-size.
+The update counter is 5 bits wide. It returns to zero after update ``W``, and if ``cfg.rate`` changes in
+mid-window so that the counter already lies past ``W - 1``, it counts on and wraps at 32. The supervisor
+changes the rate only together with a cold start, which clears the counter, so this case can only
+delay one window in a test.
 
 Elastic buffer
 --------------
