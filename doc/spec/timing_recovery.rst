@@ -119,21 +119,60 @@ Control
 -------
 
 The loop updates on a block whose error reaches the filter in a cycle with ``ctrl.timing_run`` high,
-``ctrl.hold`` low and ``ctrl.cold_start`` low. Otherwise the error is dropped and ``integ`` and ``d``
+``ctrl.hold`` low, ``ctrl.cold_start`` low and ``ctrl.warm_start`` low. Otherwise the error is dropped and ``integ`` and ``d``
 keep their values, so the NCO keeps running at the held step. In any cycle with ``ctrl.cold_start`` high
 ``integ``, ``d`` and the lock detector are cleared and loop updates already in the filter are dropped.
 Cold start and hold never stop the datapath or the elastic buffer.
 
+Saved integrator and warm start
+-------------------------------
+
+A warm reacquisition starts the loop from the integrator of the last good lock, so the clock
+offset need not be learned again. Two registers of the width of ``integ`` hold it, the snapshot
+and the saved integrator, and both are cleared only by ``rst_n``.
+
+================ =================================================================
+Pulse            Effect at the end of its cycle
+================ =================================================================
+ctrl.snapshot    The snapshot register takes ``integ``
+ctrl.promote     The saved integrator takes the snapshot register. With a snapshot
+                 in the same cycle it takes the older snapshot, and the snapshot
+                 register the new ``integ``.
+ctrl.warm_start  ``integ`` takes the saved integrator and ``d`` takes
+                 ``saved >>> 8``, its integral part alone. The lock detector is
+                 cleared as on a cold start, and loop updates in the filter are
+                 dropped.
+ctrl.cold_start  As described above, the two registers are kept
+================ =================================================================
+
+A warm start loads the loop even while ``ctrl.hold`` is high, and the NCO then runs at the
+loaded step until hold falls. The NCO position is not part of the saved state, because the
+symbol phase after a fade is unknown. The supervisor never pulses ``warm_start`` and
+``cold_start`` in the same cycle. If it did, the cold start would win.
+
 Lock detector
 -------------
 
-The lock detector sums ``E`` and ``A`` over windows of 32 loop updates. A window passes when
-``|sum E| * 16 <= sum A``, which is a mean timing error of roughly a tenth of a symbol or less at a
-roll-off of 0.2. ``control.timing_locked`` is set after two passing windows in a row and cleared after
-two failing windows in a row, and otherwise keeps its value. The result of a window is taken in the
-cycle after its 32nd update and shows on ``timing_locked`` one cycle later. Reset and cold start clear
-the flag and the window, and count the previous window as failed. At full rate the flag can be set at
-the earliest 64 updates after a cold start.
+The lock detector sums ``E`` and ``A`` over windows of ``W`` loop updates. At full size ``W`` is 32 at
+full rate, 16 at /2 and 8 at /4 (``32 >> m``), so with a valid block every cycle, every second or every
+fourth cycle a window spans the same 32 cycles in every mode, and the lock time in cycles stays the
+same. A window must also hold at least 256 symbols, so ``W = max(32 >> m, 256 / N0)``. A window of 8
+updates at full size holds 512 symbols (2,016 Gardner terms), while in the reduced build it would hold
+only 64 and pass a locked window about half of the time. The reduced build therefore keeps ``W = 32``
+in every mode, and its lock flag at /2 and /4 is set later in cycles but stays steady.
+
+A window passes when ``|sum E| * 16 <= sum A``, which is a mean timing error of roughly a tenth of a
+symbol or less at a roll-off of 0.2. ``control.timing_locked`` is set after two passing windows in a row
+and cleared after two failing windows in a row, and otherwise keeps its value. The result of a window
+is taken in the cycle after its ``W``-th update and shows on ``timing_locked`` one cycle later. Reset,
+cold start and warm start clear the flag and the window, and count the previous window as failed. The
+flag can therefore be set at the earliest ``2W`` updates after a cold or warm start, which is 64 cycles
+of continuous input at full size in every mode.
+
+The update counter is 5 bits wide. It returns to zero after update ``W``, and if ``cfg.rate`` changes in
+mid-window so that the counter already lies past ``W - 1``, it counts on and wraps at 32. The supervisor
+changes the rate only together with a cold start, which clears the counter, so this case can only
+delay one window in a test.
 
 Elastic buffer
 --------------
@@ -186,25 +225,37 @@ limits carry the sat flag. Every output sample, flag, tag and valid and ``timing
 in every cycle. The symbol count of the design is checked against the model's, and after acquisition
 the symbols placed must match the symbols sent within 1.5, so a lost or repeated symbol fails the test.
 The checker bound to the unit asserts the fill bound, the tag sequence, symbol conservation through the
-buffer, the range of the symbol count and the step, the lock flag after reset and cold start, and valid
-low in reset.
+buffer, the range of the symbol count and the step, the lock flag after reset, cold start and warm
+start, and valid low in reset. The loop output ``d`` is also compared with the model in every cycle.
 
-=====================  =========================================================  ===============
-test                   stimulus                                                   cycles
-=====================  =========================================================  ===============
-``ppm_zero``           0 ppm, fractional delay, noise                             see below
-``ppm_plus``           +50 ppm, noise                                             see below
-``ppm_minus``          -50 ppm, noise                                             see below
-``jitter``             +30 ppm with sinusoidal jitter of 0.05 symbol              see below
-``controls``           hold, cold start, loop stopped, low-power flags, clipping  3,000
-``reset_mid``          reset in mid-traffic, then traffic from the next cycle     3,000
-``half_rate``          a valid block every second cycle, rate code 1              3,000
-=====================  =========================================================  ===============
+=======================  =======================================================  ===============
+test                     stimulus                                                 cycles
+=======================  =======================================================  ===============
+``ppm_zero``             0 ppm, fractional delay, noise                           see below
+``ppm_plus``             +50 ppm, noise                                           see below
+``ppm_minus``            -50 ppm, noise                                           see below
+``jitter``               +30 ppm with sinusoidal jitter of 0.05 symbol            see below
+``controls``             hold, cold start, loop stopped, low-power flags,         3,000
+                         clipping
+``reset_mid``            reset in mid-traffic, then traffic from the next cycle   3,000
+``half_rate``            a valid block every second cycle, rate code 1            3,000
+``warm_start``           +50 ppm, snapshot and promote in separate cycles and in  3,000
+                         one, cold start, hold, two warm starts
+``lock_time_full``       cold lock, fade under hold, symbol phase moved by 0.4    up to 3,000
+                         symbol, warm start from the integrator saved in lock
+``lock_time_half``       the same with a valid block every second cycle, /2       up to 4,600
+``lock_time_quarter``    the same with a valid block every fourth cycle, /4       up to 4,600
+``quarter_rate``         a valid block every fourth cycle, rate code 2            3,000
+=======================  =======================================================  ===============
+
+The lock-time tests count cycles from the cold start and from the warm start to ``timing_locked`` and
+hold them to the budgets of 2,048 and 384 cycles. On the reduced build, whose lock windows stay at 32
+updates in every mode, the warm lock at /2 and /4 is held to the cold budget only.
 
 The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 21,000
 cycles in all. The long run (``make test-timing_recovery-long``) gives them 25,000 each, 109,000 cycles
-in all, and takes several minutes, so it stays out of CI. Both run the reduced build. The full-size
-build is linted but not simulated by these tests.
+in all, and takes several minutes, so it stays out of CI. Both run the reduced build. The lock-time
+tests also run on the full-size build outside CI (``make test-timing_recovery-lock-full``).
 
 Results
 -------
@@ -212,12 +263,25 @@ Results
 =======================================  =============================================================
 run                                      result
 =======================================  =============================================================
-``make test-timing_recovery``            7 of 7 tests pass, 21,000 cycles, every output block exact
-``make test-timing_recovery-long``       7 of 7 tests pass, 109,000 cycles, every output block exact
-full-size build, ``ppm_plus``, 1,200     passes, 1,171 output blocks exact (run by hand, not in a
-cycles                                   make target)
+``make test-timing_recovery``            12 of 12 tests pass, every output block exact
+``make test-timing_recovery-long``       7 of 7 tests passed before the warm start and the /4 tests
+                                         were added; not run since
+``make test-timing_recovery-lock-full``  3 of 3 tests pass, every output block exact
 lint, both builds                        clean in the unit's own files
 =======================================  =============================================================
 
-Synthesis and timing of the unit have not been run. The formal proof of the fill bound and of
-ordering through the buffer is not written yet.
+=============  ========================  ========================  ========================
+build          mode                      cold lock (cycles)        warm lock (cycles)
+=============  ========================  ========================  ========================
+reduced        full rate                 304                       194
+reduced        /2                        400                       322
+reduced        /4                        526                       258
+full size      full rate                 273                       130
+full size      /2                        337                       322
+full size      /4                        303                       162
+=============  ========================  ========================  ========================
+
+The budgets are 2,048 cycles for a cold and 384 for a warm timing lock, in every mode.
+
+Synthesis and timing of the unit have not been run in this round. The fill bound and the order of
+symbols through the buffer are also proved formally.

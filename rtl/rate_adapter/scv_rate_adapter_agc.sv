@@ -11,9 +11,13 @@ module scv_rate_adapter_agc
     input logic power_valid,
     input logic [POWER_W-1:0] power,
     input logic [7:0] agc_target,
+    input scv_rate_e rate,
     input logic agc_run,
     input logic hold,
     input logic cold_start,
+    input logic warm_start,
+    input logic snapshot,
+    input logic promote,
     output logic [GAIN_W-1:0] gain,
     output logic settled
 );
@@ -23,6 +27,7 @@ module scv_rate_adapter_agc
   localparam int ACC_FRAC = 6;
   localparam int ACC_W = 8 + ACC_FRAC;
   localparam int STEP_SHIFT = 3;
+  localparam int STEP_SHIFT_W = 2;
   localparam int ERROR_W = DIFF_W + ACC_FRAC + 1;
   localparam int SETTLE_TOLERANCE = 16;
   localparam int SETTLE_BLOCKS = 8;
@@ -78,9 +83,21 @@ module scv_rate_adapter_agc
     end
   end
 
+  // Step per update, larger where blocks arrive every second or fourth cycle
+  logic [STEP_SHIFT_W-1:0] step_shift;
+
+  always_comb begin
+    case (rate)
+      RATE_FULL: step_shift = STEP_SHIFT_W'(STEP_SHIFT);
+      RATE_HALF: step_shift = STEP_SHIFT_W'(STEP_SHIFT - 1);
+      default:   step_shift = STEP_SHIFT_W'(STEP_SHIFT - 2);
+    endcase
+  end
+
   // Gain accumulator
   logic update;
   logic signed [ACC_W-1:0] gain_acc;
+  logic signed [ACC_W-1:0] saved_acc;
   logic signed [ERROR_W-1:0] error;
   logic signed [ERROR_W-1:0] acc_next;
   logic within_tolerance;
@@ -88,12 +105,14 @@ module scv_rate_adapter_agc
 
   assign update = diff_valid && agc_run && !hold;
   assign error = (ERROR_W'(diff) <<< ACC_FRAC) - ERROR_W'(gain_acc);
-  assign acc_next = ERROR_W'(gain_acc) + (error >>> STEP_SHIFT);
+  assign acc_next = ERROR_W'(gain_acc) + (error >>> step_shift);
   assign within_tolerance = (error <= ERROR_LIMIT) && (error >= -ERROR_LIMIT);
 
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start) begin
       gain_acc <= '0;
+    end else if (warm_start) begin
+      gain_acc <= saved_acc;
     end else if (update) begin
       if (acc_next > ERROR_W'(ACC_MAX)) begin
         gain_acc <= ACC_MAX;
@@ -105,9 +124,26 @@ module scv_rate_adapter_agc
     end
   end
 
+  // Saved gain for a warm start. Only rst_n clears it, a cold start leaves it.
+  logic signed [ACC_W-1:0] snapshot_acc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snapshot_acc <= '0;
+      saved_acc <= '0;
+    end else begin
+      if (snapshot) begin
+        snapshot_acc <= gain_acc;
+      end
+      if (promote) begin
+        saved_acc <= snapshot_acc;
+      end
+    end
+  end
+
   // Settled after SETTLE_BLOCKS updates in a row within tolerance
   always_ff @(posedge clk) begin
-    if (!rst_n || cold_start) begin
+    if (!rst_n || cold_start || warm_start) begin
       settle_count <= '0;
     end else if (update) begin
       if (!within_tolerance) begin
