@@ -390,7 +390,8 @@ class ReceiverModel:
                     labels[pol] = 2 * (payload.real < 0)
                 erased[pol] = bad[interval] | body_sat[pol, frame.PAYLOAD_POSITIONS]
             llrs[erased] = 0
-            out.append({"labels": labels, "llr": llrs, "erased": erased})
+            out.append({"labels": labels, "llr": llrs, "erased": erased,
+                        "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat})
         return out
 
     def _reference_angles(self, body, pol):

@@ -1,0 +1,142 @@
+"""Differential precoding of the payload and its decoding with jump numbers (reference, equations 2.5, 2.18, 2.19)."""
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import frame  # noqa: E402
+
+QUARTER = np.pi / 2
+ROLE_PAYLOAD = frame.ROLES == frame.ROLE_PAYLOAD
+
+
+def quadrant_of_label(labels):
+    return frame.GRAY_TO_QUADRANT[np.asarray(labels)]
+
+
+def label_of_quadrant(quadrants):
+    return frame.QUADRANT_TO_GRAY[np.asarray(quadrants) % 4]
+
+
+def precode(labels):
+    """Turn the payload labels of one frame (2, FRAME_LEN) into their differential form in place of the labels.
+
+    Each payload symbol takes the quadrant of the symbol before it in the frame, payload, pilot or training,
+    plus its own information quadrant (equation 2.5). Training and pilot symbols stay as they are.
+    """
+    sent = np.array(labels, dtype=np.int8)
+    quadrants = quadrant_of_label(sent).astype(np.int64)
+    for k in np.flatnonzero(ROLE_PAYLOAD):
+        quadrants[:, k] = (quadrants[:, k] + quadrants[:, k - 1]) % 4
+    sent[:, ROLE_PAYLOAD] = label_of_quadrant(quadrants[:, ROLE_PAYLOAD])
+    return sent
+
+
+def jump_numbers(phase):
+    """Jump numbers of a one-quadrant phase estimate in [0, pi/2), equation 2.18: nonzero where the estimate steps
+    by pi/4 or more between neighbours.
+
+    When the carrier passes a quarter period forward the estimate drops by about pi/2 and every later decision
+    turns forward by one quadrant, so we give that step the jump number -1, which equation 2.19 then adds back.
+    """
+    step = np.diff(np.asarray(phase, dtype=float), prepend=phase[0])
+    return (np.sign(step) * np.floor(np.abs(step) / (np.pi / 4))).astype(np.int64)
+
+
+def decode(received, erased=None, jumps=None):
+    """Information quadrants of the payload of one frame and polarization, equation 2.19.
+
+    received: quadrant decisions of all FRAME_LEN symbols, erased: erasure of every symbol in the absolute mode,
+    jumps: jump numbers of every symbol (zero when the decisions come from an unwrapped phase). A payload symbol
+    is erased when it or the symbol before it is erased.
+    """
+    received = np.asarray(received, dtype=np.int64)
+    jumps = np.zeros_like(received) if jumps is None else np.asarray(jumps, dtype=np.int64)
+    erased = np.zeros(len(received), dtype=bool) if erased is None else np.asarray(erased, dtype=bool)
+    positions = frame.PAYLOAD_POSITIONS
+    info = (received[positions] - received[positions - 1] + jumps[positions]) % 4
+    return info, erased[positions] | erased[positions - 1]
+
+
+class DifferentialSource(frame.FrameSource):
+    """Frames whose payload is precoded differentially. frames holds the information bits, labels what is sent."""
+
+    def next_frame(self):
+        labels = super().next_frame()
+        sent = precode(labels)
+        self.labels[-1] = sent
+        return sent
+
+
+def model_frames(results, modulation="qpsk"):
+    """Decode the frames of the receiver model differentially, from its decisions over every symbol of a frame."""
+    out = []
+    for result in results:
+        labels = np.zeros((2, frame.PAYLOAD_LEN), dtype=np.int8)
+        erased = np.zeros((2, frame.PAYLOAD_LEN), dtype=bool)
+        for pol in range(2):
+            info, erased[pol] = decode(result["quadrants"][pol], result["sat"][pol])
+            labels[pol] = label_of_quadrant(info)
+        bits = frame.label_bits(labels).astype(float)
+        llr = np.where(bits > 0, -4.0, 4.0)
+        if modulation == "bpsk":
+            llr[..., 1] = 0
+        llr[erased] = 0
+        out.append({"labels": labels, "llr": llr, "erased": erased})
+    return out
+
+
+def _self_test():
+    rng = np.random.default_rng(7)
+    source = DifferentialSource(seed=11)
+    source.next_frame()
+    truth = quadrant_of_label(source.labels[-1])
+
+    # a constant rotation and a slip in mid-frame cost one symbol each, nothing else
+    for pol in range(2):
+        payload_info = frame.GRAY_TO_QUADRANT[(source.frames[-1][pol][:, 0] << 1) | source.frames[-1][pol][:, 1]]
+        received = (truth[pol] + 3) % 4
+        decoded, _ = decode(received)
+        assert np.array_equal(decoded, payload_info)
+        slip_at = 2000
+        received[slip_at:] = (received[slip_at:] + 1) % 4
+        decoded, _ = decode(received)
+        wrong = np.flatnonzero(decoded != payload_info)
+        assert list(frame.PAYLOAD_POSITIONS[wrong]) == [slip_at], wrong
+
+    # the one-quadrant phase needs its jump numbers: a phase that wraps past pi/2 turns the decisions back
+    phase = np.mod(np.linspace(0.0, 3.0, frame.FRAME_LEN), QUARTER)
+    jumps = jump_numbers(phase)
+    assert set(np.unique(jumps)) <= {-1, 0, 1} and np.sum(jumps == 1) == 0 and np.sum(jumps == -1) == 1
+    turns = np.cumsum(jumps == -1)
+    received = (truth[0] + turns) % 4
+    decoded, _ = decode(received, jumps=jumps)
+    payload_info = frame.GRAY_TO_QUADRANT[(source.frames[-1][0][:, 0] << 1) | source.frames[-1][0][:, 1]]
+    assert np.array_equal(decoded, payload_info)
+
+    # an erased symbol erases itself and the one after it
+    erased = np.zeros(frame.FRAME_LEN, dtype=bool)
+    erased[frame.PAYLOAD_POSITIONS[100]] = True
+    _, gone = decode(truth[0], erased)
+    assert list(np.flatnonzero(gone)) == [100, 101]
+
+    # precoding against a random reference: pilots and training untouched
+    labels = np.zeros((2, frame.FRAME_LEN), dtype=np.int8)
+    labels[:, :frame.TRAIN_LEN] = frame.TRAINING_LABELS
+    labels[:, frame.PILOT_POSITIONS] = frame.PILOT_LABELS
+    labels[:, ROLE_PAYLOAD] = rng.integers(0, 4, size=(2, frame.PAYLOAD_LEN))
+    sent = precode(labels)
+    assert np.array_equal(sent[:, ~ROLE_PAYLOAD], labels[:, ~ROLE_PAYLOAD])
+    decoded, _ = decode(quadrant_of_label(sent[1]))
+    assert np.array_equal(label_of_quadrant(decoded), labels[1, ROLE_PAYLOAD])
+
+
+def test_differential():
+    _self_test()
+
+
+if __name__ == "__main__":
+    _self_test()
+    print("differential model self-test passed")
