@@ -287,7 +287,9 @@ Tests
 
 Functional tests run on the reduced build. ``make test-top`` is the CI set: the model self-tests,
 ``dv/top/test_top.py``, which includes one slip on the locked chain, and
-``dv/top/test_top_acquisition.py`` (cold starts, fades, false lock, clipping and Doppler). The other slip and lock-quality
+``dv/top/test_top_acquisition.py`` (cold starts, fades, false lock, clipping and Doppler), and the
+short versions of ``test_top_slips.py``, ``test_top_llr.py``, ``test_top_regs.py`` and ``test_top_diff.py``
+(slip containment, LLR integrity, resets, readouts and differential decoding). The other slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
 bits by name from the tables of ``doc/interface.rst`` and fail when a name they need is missing.
@@ -428,6 +430,69 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
      - SNR at BER 1e-3 from straight-line fits of log BER, at most 0.3 dB above the model and 0.8 dB
        above theory. Also reports the SNR with PDL ahead of the noise (three points, no target)
      - ``test-top-penalty``, ``test-top-penalty-full``
+   * - ``penalty_window``
+     - The five points and fits of ``penalty`` at the default window N = 4 (``SCV_CPE_N`` sets another),
+       against the same targets, with the model run at the same N
+     - ``test-top-penalty-n4``, ``test-top-penalty-n4-full``
+   * - ``slip_containment``
+     - Locked link at 10.5 dB and N = 4 with channel phase jumps of 3 to 180 degrees of both signs,
+       jumps that return within one interval, and quarter and half turns over 2 to 6 symbols that the
+       estimator may follow or slip on, with and without their return. Events are 1,800 to 3,400
+       symbols apart, and every fifth starts on a 64-symbol block boundary. For each event we look at
+       the interval before it to four after it on both outputs. An interval is corrupted when both
+       outputs erase it (16 or more erased symbols) or when either delivers three or more wrong
+       unerased symbols. At most one corrupted interval per event, none with wrong unerased data, no
+       rotated span and no loss of lock. The log gives the histogram of corrupted intervals per event,
+       the intervals erased on one output only, and the background rates outside the event windows
+     - ``test-top-slips`` (40 events, in CI), ``test-top-slips-long`` (1,000 events)
+   * - ``erasure_overhead``
+     - The same link without events: the share of the payload erased, per polarization
+     - same
+   * - ``clipped_bursts_and_signs``
+     - Eight full-scale bursts (+40 dB, 1 to 16 symbols) inside the payload of single intervals on a
+       locked link at 10.5 dB. Every symbol whose samples are saturated on every lane is erased, every
+       symbol with no saturated code within three symbols keeps its LLRs, no kept lane carries LLR 0,
+       and the kept bits at +1 and -1 balance, so the bits that round to zero keep their signs. The
+       demapper's zero scale itself cannot be reached at the top, because the monitor gives it only far
+       below the SNR of lock
+     - ``test-top-llr``
+   * - ``datapath_reset_alone``
+     - ``rst_n`` alone in mid-frame: no valid output and ``fade_detect`` low, the datapath readouts and
+       ``ACTIVE_MODE`` at their reset values and a commit refused while it is low, a window read in the
+       first cycle after refused, every RW register unchanged, the committed N and the reset loop value
+       active (the shadow loop value was never committed), the window open after the sweep, and a commit
+       in the first cycle after a second ``rst_n`` applied at once. Frames resume cleanly
+     - ``test-top-regs``
+   * - ``register_reset_alone``
+     - ``preset_n`` alone in mid-frame, falling in the access phase of a read: no ``pready``, ``irq`` or
+       read data while it is low, a window read in the first cycle after served, every RW register and
+       ``IRQ_STATUS`` at reset, the active N and ``TIME`` untouched, and a commit in the first cycle after
+       a second ``preset_n`` applying the reset shadow at the next boundary. Output frames run on
+       without a cut
+     - same
+   * - ``monitor_readouts``
+     - Locked link at 10 dB. Means of 64 reads of ``FREQ_OFFSET`` and ``DOPPLER_RATE`` against the
+       channel's offset and rate, within four standard errors of the reads plus 5 MHz and 100 MHz/s.
+       ``SNR`` of both polarizations within 1 dB below and 0.5 dB above Es/N0. The Jones snapshot times
+       the channel's polarization matrix leaves at most 0.2 crosstalk. ``PILOT_BER`` against the payload
+       symbol error ratio at the output (three standard deviations), the pilot and frame counters
+       against the frames delivered. After a clear, both histograms and ``HIST_SAMPLES`` agree, each
+       quadrant holds a quarter of the samples, and the spread of the correlation histogram gives the
+       channel's SNR within 1.5 dB. The clip counters equal the saturated codes per lane that the
+       channel produced, and the clip log holds their runs with the same lengths and spacing. The fade
+       log stays empty
+     - same
+   * - ``header_against_interface``
+     - Every offset, reset value, field shift and mask, interrupt cause and link state of
+       ``doc/interface.rst`` in ``sw/include/scv_regs.h``, and every register read at the header's
+       address returns the header's reset value
+     - same
+   * - ``differential_two_points``
+     - Differential precoding at the transmitter (``dv/model/differential.py``), ``DIFF_DECODE`` set,
+       N = 8, 10.5 and 12 dB, one quarter-turn jump per frame in mid-interval. The design's BER at most
+       1.6 times the model's on the same codes, and each jump costs no erasure in its interval beyond
+       the 18 symbols around it and at most two wrong unerased symbols there
+     - ``test-top-diff``
 
 Every slip and lock-quality test runs at 22 dB unless stated, locks cold, and places its stimulus two
 frames ahead of the channel. It then scores that frame and the next one. The expected intervals come

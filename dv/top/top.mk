@@ -107,3 +107,40 @@ coverage-top:
 # The coverage target merges every coverage file under the build folder, unit runs included
 COVERAGE_TESTS += coverage-top
 COVERAGE_REPORT = $(PYTHON) dv/sim/coverage_report.py --merge $(BUILD_DIR)/coverage.dat $(BUILD_DIR)
+
+# Slip containment, LLR integrity, differential decoding, resets, registers and readouts on the reduced build.
+# The CI set runs the short versions; they share the reduced build folder with the modules above.
+TOP_CI_MODULES += test_top_slips test_top_llr test_top_regs test_top_diff
+TOP_MODEL_FILES += dv/model/differential.py
+
+.PHONY: test-top-slips test-top-slips-long test-top-llr test-top-regs test-top-diff test-top-penalty-n4 \
+	test-top-penalty-n4-full
+
+test-top-slips:
+	$(TOP_RUN) --module test_top_slips --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+# 1,000 events and 100 clean frames for the erasure overhead; not in CI
+test-top-slips-long:
+	mkdir -p $(TOP_BUILD)/reduced
+	SCV_SLIP_EVENTS=1000 SCV_OVERHEAD_FRAMES=100 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/slip_results.json \
+	  $(TOP_RUN) --module test_top_slips --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-llr:
+	$(TOP_RUN) --module test_top_llr --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-regs:
+	$(TOP_RUN) --module test_top_regs --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-diff:
+	$(TOP_RUN) --module test_top_diff --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+# Penalty at the default window N = 4, against the same targets as test-top-penalty at N = 8; not in CI
+test-top-penalty-n4:
+	mkdir -p $(TOP_BUILD)/reduced
+	SCV_CPE_N=4 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/penalty_n4.json \
+	  $(TOP_RUN) --module test_top_penalty --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-penalty-n4-full:
+	mkdir -p $(TOP_BUILD)/full
+	SCV_COVERAGE=0 SCV_CPE_N=4 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/penalty_n4.json \
+	  $(TOP_RUN) --module test_top_penalty --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1

@@ -1,0 +1,118 @@
+"""Differential decoding at the top level against the frame-level model, with carrier jumps that slip the estimate."""
+
+import json
+import os
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
+from cocotb.triggers import ClockCycles  # noqa: E402
+
+import link  # noqa: E402
+import tb  # noqa: E402
+
+tb.sys.path.insert(0, str(tb.ROOT / "dv" / "model"))
+import differential  # noqa: E402
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+SNR_POINTS = [float(x) for x in os.environ.get("SCV_DIFF_SNR_POINTS", "10.5,12.0").split(",")]
+FRAMES = int(os.environ.get("SCV_DIFF_FRAMES", "6"))
+CPE_N = 8
+# the RTL may lose at most 0.3 dB against the model, which near BER 1e-3 is about this ratio of BERs
+BER_RATIO = 1.6
+FRAME_LEN = tb.frame.FRAME_LEN
+# a quarter-turn jump per frame, in the payload between pilots, which no estimator can follow modulo pi/2
+JUMP = np.pi / 2
+# symbols around a jump that may be erased or wrong: its own pair and the lag of the estimate
+JUMP_SPAN = 2 * CPE_N + 2
+
+
+def _jump_symbols(first_frame, frames, rng):
+    symbols = []
+    for index in range(first_frame, first_frame + frames):
+        interval = int(rng.integers(2, tb.frame.PILOTS - 6))
+        offset = int(rng.integers(4, tb.frame.PILOT_SPACING - 4))
+        symbols.append(index * FRAME_LEN + tb.frame.PILOT_POSITIONS[interval] + offset)
+    return symbols
+
+
+async def _point(dut, snr_db, seed):
+    watchdog = await tb.start(dut, link.COLD_START_CYCLES + 16384 + 4 * (FRAMES + 6) * FRAME_LEN // tb.out_lanes(dut))
+    registers_map = link.registers()
+    apb = tb.Apb(dut)
+    await link.write_field(apb, registers_map, "CFG_MODE", "CPE_N", CPE_N)
+    await link.write_field(apb, registers_map, "CFG_MODE", "DIFF_DECODE", 1)
+    await link.commit(apb, registers_map)
+    config = link.static_channel(snr_db, seed)
+    source = differential.DifferentialSource(seed=config.seed + 1000)
+    channel = tb.channel.Channel(config, source)
+    driver = tb.AdcDriver(dut, channel)
+    scoreboard = tb.Scoreboard(dut, source)
+    driver.start()
+    await link.wait_frames(dut, scoreboard, 1, link.COLD_START_CYCLES + 16384)
+
+    rng = np.random.default_rng(seed)
+    jumps = _jump_symbols(len(source.frames) + 2, FRAMES, rng)
+    for symbol in jumps:
+        config.events.append(tb.channel.Event(int(symbol), "phase_jump", JUMP if rng.random() < 0.5 else -JUMP))
+    last_frame = jumps[-1] // FRAME_LEN
+    await link.wait_transmit_frame(dut, scoreboard, last_frame, 4 * (FRAMES + 4) * FRAME_LEN // tb.out_lanes(dut))
+    await ClockCycles(dut.clk, 8)
+    driver.stop()
+    for monitor in scoreboard.monitors:
+        monitor.stop()
+    rtl = scoreboard.score()
+    scoreboard.report(dut._log)
+
+    # the model decodes the same codes
+    model = tb.receiver.ReceiverModel(tb.receiver.ReceiverConfig(cpe_n=CPE_N))
+    frames_out = differential.model_frames(model.run(driver.codes()))
+    model_score = tb.fec.Score()
+    for item in tb.receiver.score(frames_out, source.frames, out_lanes=tb.out_lanes(dut)):
+        model_score.add(item)
+
+    # what each jump costs at the output
+    costs = []
+    for monitor in scoreboard.monitors:
+        fec = monitor.fec
+        for symbol in jumps:
+            index, position = divmod(symbol, FRAME_LEN)
+            if index not in fec.score.frame_index or len(fec.frames) != len(fec.score.frame_index):
+                costs.append(None)
+                continue
+            erasure, llr = fec.frames[fec.score.frame_index.index(index)]
+            sent = fec.transmitted[index][monitor.polarization]
+            payload = np.searchsorted(tb.frame.PAYLOAD_POSITIONS, position)
+            interval = tb.frame.PAYLOAD_INTERVAL == tb.frame.PAYLOAD_INTERVAL[payload]
+            near = np.abs(tb.frame.PAYLOAD_POSITIONS - position) <= JUMP_SPAN
+            wrong = np.any((llr < 0).astype(np.int8) != sent, axis=1) & ~erasure
+            costs.append({"erased_in_interval": int(np.sum(erasure & interval)),
+                          "erased_away": int(np.sum(erasure & interval & ~near)),
+                          "wrong_near": int(np.sum(wrong & near))})
+    result = {"snr_db": snr_db, "rtl_ber": rtl.ber, "rtl_bits": rtl.bits, "rtl_erased": rtl.erased_symbols,
+              "model_ber": model_score.ber, "model_bits": model_score.bits, "jumps": len(jumps), "costs": costs}
+    dut._log.info("differential point %s", json.dumps(result))
+    failures = list(rtl.violations[:2])
+    if not rtl.bits or not model_score.bits:
+        failures.append(f"{snr_db} dB: no bits scored (RTL {rtl.bits}, model {model_score.bits})")
+    elif rtl.ber > BER_RATIO * model_score.ber + 10 / rtl.bits:
+        failures.append(f"{snr_db} dB: RTL BER {rtl.ber:.3g}, model {model_score.ber:.3g}")
+    for cost in costs:
+        if cost is None:
+            failures.append(f"{snr_db} dB: a frame with a jump was not delivered")
+        elif cost["erased_away"] or cost["wrong_near"] > 2:
+            failures.append(f"{snr_db} dB: a jump cost {cost}, a symbol pair and the estimate's lag allowed")
+    watchdog.stop()
+    return failures
+
+
+@cocotb.test()
+async def differential_two_points(dut):
+    """Differential frames at two SNR points: BER against the model, and a quarter-turn jump costs a symbol pair."""
+    failures = []
+    for number, snr_db in enumerate(SNR_POINTS):
+        failures += await _point(dut, snr_db, SEED + 300 + number)
+    assert not failures, "; ".join(failures[:8])
