@@ -584,7 +584,8 @@ uses them (the supervisor for ``CFG_SLIP_RATE``).
      - A clip or fade log entry is dropped because its log is full, once per dropped entry
    * - 10
      - ``SLIP_RATE``
-     - Reserved, raised by the slip-rate check of the next release
+     - The slips confirmed in the current slip-rate window reach ``CFG_SLIP_RATE.LIMIT``, once per
+       window
 
 The register header ``sw/include/scv_regs.h`` gives every offset, field shift, mask and reset value
 of these tables. A unit test reads it and checks it against the RTL.
@@ -631,7 +632,9 @@ committed before a datapath reset is running again after it. A commit cannot be 
 ``fade_detect`` is high while loss of signal is declared. It rises when the input power has stayed
 ``DROP`` below the reference for ``BLOCKS`` consecutive valid blocks and falls when the signal is
 declared back. Every loop holds its state meanwhile, and the output marks erasures until frames
-stop. The supervisor section gives the reference, the floor and the return rule.
+stop. When the signal is back, the link starts a warm reacquisition from the loop state saved while
+the pilots were good, or a cold start when no such copy is valid. The supervisor section gives the
+reference, the floor, the return rule and the saved state.
 
 Resets
 ------

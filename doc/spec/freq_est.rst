@@ -47,6 +47,8 @@ Ports
      - Loop control and the coarse window, see below.
    * - ``control.ctrl.fft_start``
      - Starts the FFT search (pulse).
+   * - ``control.ctrl.eq_reseed``
+     - Abandons a running FFT search (pulse).
    * - ``control.ctrl.snapshot``, ``promote``, ``warm_start``, ``saved_age``
      - Saved loop state and warm start, see below.
    * - ``control.freq_offset``, ``doppler_rate``, ``coarse_freq``, ``freq_locked``
@@ -154,7 +156,7 @@ This keeps one wide add per stage. The NCO frequency and ``freq_offset`` are *F*
    * - ``cold_start``
      - Both zero
    * - warm load
-     - *F* ← extrapolated saved frequency, *D* ← saved rate
+     - *F* ← extrapolated saved frequency, *D* and the rate average *V* ← their saved copies
    * - FFT load
      - *F* ← load value·2\ :sup:`24`, *D* kept
    * - ``freq_run`` and not ``hold``
@@ -163,8 +165,9 @@ This keeps one wide add per stage. The NCO frequency and ``freq_offset`` are *F*
      - Held
 
 The NCO keeps turning at the held frequency while the loop is held. ``hold`` freezes *F* and *D*
-against the loop's own updates only. The three loads are commands and take effect during ``hold``
-too, as ``cold_start`` always has.
+against the loop's own updates only. The warm load is a command and takes effect during ``hold``
+too, as ``cold_start`` always has. An FFT load never comes during ``hold``, because ``hold`` abandons
+the search.
 
 The loop latency is 13 cycles. The error of a block that enters at cycle *t* is registered at *t* + 10,
 its terms at *t* + 11, *U* at *t* + 12 and *F* at *t* + 13, and the block that enters at *t* + 13 is
@@ -413,6 +416,13 @@ step. A coarse window closes every 1,024 cycles and its angle is in the register
 so in the full build the value used comes from a window that closed at least 810 cycles after
 ``fft_start``, and at most its first 214 cycles precede ``fft_start``. ``coarse_freq`` is zero until
 the first window after a cold start has closed.
+
+In BPSK the search needs an equalizer output that carries one source. CMA also accepts the
+quadrature mix (*s*\ :sub:`1` + *j*\ *s*\ :sub:`2`)/√2 of two BPSK sources, which has constant modulus.
+Its square is ±\ *j*\ *s*\ :sub:`1`\ *s*\ :sub:`2` with a random sign, so the square-law spectrum is
+flat, the peak bin is noise, and the fine loop cannot recover either, since its square-domain
+increments jump by half a turn. The equalizer's BPSK acquisition term, which rejects that state, is
+not built, so cold BPSK acquisition is not yet supported even though the search itself handles BPSK.
 
 Timing
 ~~~~~~
@@ -690,5 +700,9 @@ between bins, 20 MHz of a 60 MHz BPSK bin). The cycles from ``fft_start`` to ``f
 
 The warm starts after ages of 10\ :sup:`4` and 10\ :sup:`6` cycles loaded within 7.8 MHz (full build)
 and 15.9 MHz (reduced build, where the loop noise is larger) of the offset and locked 68 cycles after
-``warm_start``. Not run: acquisition through the supervisor at the top level with the search, and
-coverage of the new RTL.
+``warm_start``. The unit tests of the reduced build alone cover 93.1% of the lines and 93.2% of the
+branches of ``rtl/freq_est`` (``dv/sim/coverage_report.py`` on that build's coverage file). The
+unit's own synthesis at full size (``make synth-unit UNIT=freq_est BUILD=full``) meets 2.083 ns with
+22 ps to spare by the layout estimate, and its latest paths run from the loop's frequency register,
+not through the search or the warm-start steps. Not run: acquisition through the supervisor at the
+top level with the search.

@@ -542,8 +542,8 @@ directly, with values typed from this section. The testbench drives ``fft_done``
      - A block exactly at the loss threshold is not low and feeds the filter. A return exactly at
        the fade minimum plus ``los_rise`` counts and one step below does not
    * - ``scaled_limits``
-     - The AGC timeout and the mode drain of the build. It also runs in a build with
-       ``TIMEOUT_SHIFT`` = 3 (1,536 and 145 cycles)
+     - The cold and warm AGC timeouts and the mode drain of the build. It also runs in a build with
+       ``TIMEOUT_SHIFT`` = 3 (1,536, 1,024 and 145 cycles)
    * - ``promotion_timing``
      - Snapshot after 4 good pilot blocks, promotion at the fourth good block from age 128 with
        ``saved_age`` 132, a new snapshot with it, a bad block dropping the pending snapshot
@@ -582,11 +582,16 @@ directly, with values typed from this section. The testbench drives ``fft_done``
    * - ``reset_mid_warm``
      - ``rst_n`` in a warm attempt: cold start with entry 0, the copy invalid, a fade then returns cold
 
+Result of the last run: 29 passed and 0 failed in the full build, and ``scaled_limits`` passed in the
+``TIMEOUT_SHIFT`` = 3 build. The limit 0 and a limit lowered under the count of the running window
+are not tested, because the register block has no fields for the slip-rate rule yet.
+
 The checker ``scv_supervisor_checker`` asserts a legal link state, one cycle of ``LINK_RESET``, that
 the active configuration changes only in the cycle after ``LINK_RESET`` or an applied commit, that a
 commit is applied only at a boundary or with frame lock lost and the output empty, that a commit
 always becomes pending and stays pending until applied, the hold and fade levels, that
 ``frame_run`` stays high in a mode change from lock, that ``cold_start``, ``warm_start`` and
-``eq_reseed`` never meet, that ``snapshot`` and ``promote`` come only in lock, the run bit order, the
+``eq_reseed`` never meet, that no re-seed follows a re-seed in the next cycle, that a warm start
+needs a valid copy, that ``snapshot`` and ``promote`` come only in lock, the run bit order, the
 scaled timeouts of every state in both kinds of attempt, and that a warm attempt ends within its
 3,904-cycle budget.
