@@ -39,6 +39,9 @@ PILOT_WINDOW = 4096
 # about -14 dB of the other polarization left after the snapshot's inverse of the channel
 JONES_CROSSTALK = 0.2
 HISTOGRAM_SNR_TOLERANCE_DB = 1.5
+SLIP_RATE_SNR_DB = 22.0
+SLIP_RATE_LIMIT = 2
+SLIPS_PER_FRAME = (1, 2, 0, 3, 1)
 
 
 def signed(value, bits):
@@ -464,4 +467,54 @@ async def header_against_interface(dut):
             failures.append(f"{register.name} reads 0x{value:08x} at reset, header 0x"
                             f"{defines.get(f'SCV_{register.name}_RESET', -1):08x}")
     assert not failures, "; ".join(failures[:12])
+    watchdog.stop()
+
+
+@cocotb.test()
+async def slip_rate_interrupt(dut):
+    """SLIP_RATE with a one-frame window and a limit of two: raised once in each frame that holds two or more
+    clean quarter-turn slips, never in a frame with one, and the slip count rises by every slip."""
+    watchdog = await tb.start(dut, link.COLD_START_CYCLES + 16384 + 12 * 4096 // tb.out_lanes(dut) * 4)
+    registers_map, apb, driver, scoreboard, config, source = await link.locked_link(dut, snr_db=SLIP_RATE_SNR_DB,
+                                                                                    seed=SEED)
+    register = registers_map["CFG_SLIP_RATE"]
+    value = register["LIMIT"].put(register["WINDOW"].put(0, 0), SLIP_RATE_LIMIT)
+    assert not await apb.write(register.offset, value)
+    await link.commit(apb, registers_map)
+    await _wait_applied(apb, registers_map)
+
+    # slips per frame from the frame two ahead of the channel on, each in mid-frame with its own interval
+    first = len(source.frames) + 2
+    rng = np.random.default_rng(SEED + 5)
+    for offset, count in enumerate(SLIPS_PER_FRAME):
+        intervals = sorted(rng.choice(np.arange(12, 100, 12), size=count, replace=False)) if count else []
+        for interval in intervals:
+            symbol = (first + offset) * tb.frame.FRAME_LEN + tb.frame.PILOT_POSITIONS[interval] + 15
+            config.events.append(tb.channel.Event(int(symbol), "phase_jump", float(rng.choice([-1, 1]) * np.pi / 2)))
+    slips_before = (await link.read(apb, registers_map, "FRAME_COUNTS")) & 0xFFFF
+    await link.clear_causes(apb, registers_map, "SLIP_RATE", "LOCK_LOST")
+
+    # count the raises by clearing the cause whenever it is seen
+    raises = 0
+    last = first + len(SLIPS_PER_FRAME)
+    while not all(m.fec.score.frame_index and m.fec.score.frame_index[-1] >= last for m in scoreboard.monitors):
+        if (await link.causes_seen(apb, registers_map, "SLIP_RATE"))["SLIP_RATE"]:
+            raises += 1
+            await link.clear_causes(apb, registers_map, "SLIP_RATE")
+        await ClockCycles(dut.clk, 64)
+    slips = ((await link.read(apb, registers_map, "FRAME_COUNTS")) - slips_before) & 0xFFFF
+    lost = (await link.causes_seen(apb, registers_map, "LOCK_LOST"))["LOCK_LOST"]
+    driver.stop()
+    expected = sum(1 for count in SLIPS_PER_FRAME if count >= SLIP_RATE_LIMIT)
+    dut._log.info("SLIP_RATE raised %d times, %d expected; slip count +%d for %d injected slips", raises, expected,
+                  slips, sum(SLIPS_PER_FRAME))
+    failures = []
+    if raises != expected:
+        failures.append(f"SLIP_RATE raised {raises} times, {expected} frames hold {SLIP_RATE_LIMIT} or more slips")
+    if slips != sum(SLIPS_PER_FRAME):
+        failures.append(f"slip count rose by {slips}, {sum(SLIPS_PER_FRAME)} slips injected")
+    if lost:
+        failures.append("lock lost during the slips")
+    failures += [v for m in scoreboard.monitors for v in m.fec.score.violations][:4]
+    assert not failures, "; ".join(failures)
     watchdog.stop()
