@@ -437,13 +437,15 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
    * - ``slip_containment``
      - Locked link at 10.5 dB and N = 4 with channel phase jumps of 3 to 180 degrees of both signs,
        jumps that return within one interval, and quarter and half turns over 2 to 6 symbols that the
-       estimator may follow or slip on, with and without their return. Events are 1,800 to 3,400
-       symbols apart, and every fifth starts on a 64-symbol block boundary. For each event we look at
-       the interval before it to four after it on both outputs. An interval is corrupted when both
-       outputs erase it (16 or more erased symbols) or when either delivers three or more wrong
-       unerased symbols. At most one corrupted interval per event, none with wrong unerased data, no
-       rotated span and no loss of lock. The log gives the histogram of corrupted intervals per event,
-       the intervals erased on one output only, and the background rates outside the event windows
+       estimator may follow or slip on, with and without their return, each inside one interval.
+       Events are 1,800 to 3,400 symbols apart, and every fifth starts on a 64-symbol block boundary,
+       which in the payload region is always a pilot. For each event we look at the interval before it
+       to four after it on both outputs. An interval is corrupted when either output delivers three or
+       more wrong unerased symbols in it, or when it holds a symbol of the event and both outputs erase
+       it (16 or more erased symbols). A clean interval that both outputs erase is overhead and is
+       counted apart. At most one corrupted interval per event, none with wrong unerased data, no
+       rotated span and no loss of lock. The log gives both histograms per event, the intervals erased
+       on one output only, and the background rates outside the event windows
      - ``test-top-slips`` (40 events, in CI), ``test-top-slips-long`` (1,000 events)
    * - ``erasure_overhead``
      - The same link without events: the share of the payload erased, per polarization

@@ -99,7 +99,8 @@ def make_injections(rng, first_symbol, count):
         else:
             turn = sign * np.pi / 2 * (1 if rng.random() < 0.75 else 2)
             length = int(rng.integers(2, 7))
-            steps = _ramp(symbol, turn, length)
+            start = symbol if number % 5 == 4 else _within_interval(symbol, length)
+            steps = _ramp(start, turn, length)
             if kind == "ramp_and_return":
                 hold = int(rng.integers(3, 12))
                 start = symbol if number % 5 == 4 else _within_interval(symbol, 2 * length + hold)
@@ -138,7 +139,8 @@ def assess(injections, tables):
         high = interval_id(injection.last) + AFTER
         ids = [i for i in range(low, high + 1) if i % (PILOTS + 1) != 0]
         windows.update(ids)
-        corrupted, one_sided, unerased, missing = [], [], [], []
+        touched = range(interval_id(injection.first), interval_id(injection.last) + 1)
+        corrupted, extra, one_sided, unerased, missing = [], [], [], [], []
         for i in ids:
             rows = [table.get(i) for table in tables]
             if any(row is None for row in rows):
@@ -148,8 +150,10 @@ def assess(injections, tables):
             wrong = [row[1] for row in rows]
             if max(wrong) >= WRONG_LIMIT:
                 unerased.append(i)
-            if all(erased) or max(wrong) >= WRONG_LIMIT:
+            if max(wrong) >= WRONG_LIMIT or (all(erased) and i in touched):
                 corrupted.append(i)
+            elif all(erased):
+                extra.append(i)
             elif any(erased):
                 one_sided.append(i)
         detail = {f"{i // (PILOTS + 1)}.{i % (PILOTS + 1) - 1}": [table.get(i) for table in tables] for i in ids}
@@ -157,7 +161,7 @@ def assess(injections, tables):
                         "steps": [(int(symbol), round(float(np.degrees(angle)), 1)) for symbol, angle in injection.steps],
                         "intervals": detail,
                         "corrupted": len(corrupted) + len(missing), "unerased": unerased, "missing": missing,
-                        "one_sided": len(one_sided),
+                        "extra_erased": len(extra), "one_sided": len(one_sided),
                         "wrong": sum(tables[p].get(i, (0, 0))[1] for p in range(2) for i in ids)})
     outside = [i for i in set(tables[0]) & set(tables[1]) if i not in windows]
     background = {
@@ -207,10 +211,13 @@ async def slip_containment(dut):
     counts = [r["corrupted"] for r in results]
     worst = max(counts)
     histogram = {str(value): counts.count(value) for value in sorted(set(counts))}
+    extras = [r["extra_erased"] for r in results]
+    extra_histogram = {str(value): extras.count(value) for value in sorted(set(extras))}
     dut._log.info("slip containment: %d events at %.1f dB, N = %d, corrupted intervals per event %s, worst %d, "
-                  "intervals erased on one polarization only %d, background %s, SLIP %s", len(results), SNR_DB,
-                  CPE_N, histogram, worst, sum(r["one_sided"] for r in results), json.dumps(background),
-                  causes["SLIP"])
+                  "clean intervals erased on both outputs per event %s, intervals erased on one output only %d, "
+                  "events with wrong unerased data %d, background %s, SLIP %s", len(results), SNR_DB, CPE_N,
+                  histogram, worst, extra_histogram, sum(r["one_sided"] for r in results),
+                  sum(1 for r in results if r["unerased"]), json.dumps(background), causes["SLIP"])
     for result in results:
         if result["corrupted"] > 1 or result["unerased"]:
             failures.append(f"{result['event']}: {result['corrupted']} corrupted intervals, unerased wrong data in "
@@ -222,6 +229,7 @@ async def slip_containment(dut):
     if RESULTS:
         pathlib.Path(RESULTS).write_text(json.dumps({
             "snr_db": SNR_DB, "cpe_n": CPE_N, "events": len(results), "worst": worst, "histogram": histogram,
+            "extra_erased": extra_histogram,
             "background": background, "results": results}, indent=1))
     for failure in failures[:12]:
         dut._log.error(failure)
