@@ -489,6 +489,17 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
        ``doc/interface.rst`` in ``sw/include/scv_regs.h``, and every register read at the header's
        address returns the header's reset value
      - same
+   * - ``slip_rate_interrupt``
+     - Locked link at 22 dB with ``CFG_SLIP_RATE`` set to a one-frame window and a limit of two, and 1, 2,
+       0, 3 and 1 clean quarter-turn slips in five frames. ``SLIP_RATE`` is raised exactly twice, the slip
+       count rises by every slip, and the lock holds
+     - same
+   * - ``fade_log_readout``
+     - A 30 dB fade of 64 blocks on a locked link at 20 dB. ``STATUS.FADE`` in the middle of it, ``FADE``
+       and ``SIGNAL_BACK`` raised, and one fade log entry whose length is that of the loss-of-signal rule
+       run on the channel's block powers (within 4 cycles) and whose start lies at most 64 cycles after
+       the ADC block at which the rule declares the fade
+     - same
    * - ``differential_two_points``
      - Differential precoding at the transmitter (``dv/model/differential.py``), ``DIFF_DECODE`` set,
        N = 8, 10.5 and 12 dB, one quarter-turn jump per frame in mid-interval. The design's BER at most

@@ -14,6 +14,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge  # noqa: E402
 import link  # noqa: E402
 import tb  # noqa: E402
 
+tb.sys.path.insert(0, str(tb.ROOT / "dv" / "model"))
+import scenarios  # noqa: E402
+
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 HEADER = tb.ROOT / "sw" / "include" / "scv_regs.h"
 WINDOW_SAMPLES = 0x9400
@@ -42,6 +45,12 @@ HISTOGRAM_SNR_TOLERANCE_DB = 1.5
 SLIP_RATE_SNR_DB = 22.0
 SLIP_RATE_LIMIT = 2
 SLIPS_PER_FRAME = (1, 2, 0, 3, 1)
+FADE_SNR_DB = 20.0
+FADE_BLOCKS = 64
+FADE_SETTLE_CYCLES = 2048
+# the entry's edges both lag the ADC block by the same pipeline, so its length matches the rule to a few cycles
+FADE_LENGTH_TOLERANCE = 4
+FADE_START_LATENCY = 64
 
 
 def signed(value, bits):
@@ -516,5 +525,71 @@ async def slip_rate_interrupt(dut):
     if lost:
         failures.append("lock lost during the slips")
     failures += [v for m in scoreboard.monitors for v in m.fec.score.violations][:4]
+    assert not failures, "; ".join(failures)
+    watchdog.stop()
+
+
+def _fade_span(power, saturated, reference):
+    """First and last block of the fade that the loss-of-signal rule declares, as the supervisor section gives it."""
+    declared, _ = scenarios.loss_of_signal(power, saturated, reference, locked=True)
+    if not declared:
+        return None
+    start = declared[0]
+    minimum, high = power[start], 0
+    for index in range(start + 1, len(power)):
+        minimum = min(minimum, power[index])
+        high = high + 1 if power[index] >= minimum + scenarios.LOS_RISE and power[index] >= scenarios.LOS_FLOOR else 0
+        if high >= scenarios.RETURN_BLOCKS:
+            return start, index
+    return start, None
+
+
+@cocotb.test()
+async def fade_log_readout(dut):
+    """A 30 dB fade in lock: one fade log entry whose length and start time follow the loss-of-signal rule on the
+    channel's block powers, STATUS.FADE during it, and FADE and SIGNAL_BACK raised."""
+    watchdog = await tb.start(dut, link.COLD_START_CYCLES + 80000)
+    registers_map, apb, driver, scoreboard, config, source = await link.locked_link(dut, snr_db=FADE_SNR_DB, seed=SEED)
+    at = (len(source.frames) + 2) * tb.frame.FRAME_LEN
+    fade = tb.channel.Fade(at, FADE_BLOCKS * driver.par // 2, scenarios.DEEP_FADE_DB, edge=2)
+    config.fades.append(fade)
+    await link.clear_causes(apb, registers_map, "FADE", "SIGNAL_BACK")
+    failures = []
+
+    middle = 2 * (fade.start + fade.hold // 2) // driver.par
+    while driver.cycles < middle:
+        await ClockCycles(dut.clk, 16)
+    if not await link.read_field(apb, registers_map, "STATUS", "FADE"):
+        failures.append("STATUS.FADE low in the middle of the fade")
+    back = 2 * fade.back // driver.par
+    while driver.cycles < back + FADE_SETTLE_CYCLES:
+        await ClockCycles(dut.clk, 16)
+    causes = await link.causes_seen(apb, registers_map, "FADE", "SIGNAL_BACK")
+    status, _ = await apb.read(FADE_LOG)
+    start, start_error = await apb.read(FADE_LOG + 4)
+    length, length_error = await apb.read(FADE_LOG + 8)
+    driver.stop()
+
+    codes = driver.codes()
+    power, saturated = scenarios.block_power(codes, driver.par)
+    first = 2 * fade.start // driver.par
+    reference = float(np.median(power[first - 256:first]))
+    span = _fade_span(power[first:], saturated[first:], reference)
+    dut._log.info("fade log status 0x%x, entry start %d length %d; rule on the channel's powers: %s blocks after the "
+                  "fade start, driver began %d cycles after the release, causes %s", status, start, length, span,
+                  tb.cycles_since_release(driver.first_time), causes)
+    if span is None or span[1] is None:
+        failures.append(f"the loss-of-signal rule declares no complete fade on the channel's powers: {span}")
+    else:
+        expected_length = span[1] - span[0]
+        expected_start = tb.cycles_since_release(driver.first_time) + first + span[0]
+        if status & 0x7F != 1 or start_error or length_error:
+            failures.append(f"fade log status 0x{status:x}, PSLVERR {start_error} {length_error}")
+        if abs(length - expected_length) > FADE_LENGTH_TOLERANCE:
+            failures.append(f"fade entry of {length} cycles, the rule gives {expected_length}")
+        if not 0 <= start - expected_start <= FADE_START_LATENCY:
+            failures.append(f"fade entry starts at TIME {start}, the rule's block arrives at {expected_start}")
+    if not (causes["FADE"] and causes["SIGNAL_BACK"]):
+        failures.append(f"causes after the fade {causes}")
     assert not failures, "; ".join(failures)
     watchdog.stop()
