@@ -34,7 +34,7 @@ Control signal                   Direction Meaning
 ``cfg.modulation``               in        QPSK or BPSK tables and quadrant set
 ``cfg.frame_miss_limit``         in        Consecutive missed training words that end frame lock
                                            (0 acts as 1)
-``cfg.diff_decode``              in        Reserved for the next release, see below
+``cfg.diff_decode``              in        Differential decoding from the next frame on
 ``frame_locked``                 out       Lock state at the chain stage
 ``frame_boundary``               out       One-cycle pulse, in lock, two cycles after the block holding
                                            frame symbol 0 is presented at the input
@@ -53,8 +53,8 @@ Control signal                   Direction Meaning
 A block of the full build can hold up to three pilots, and the reduced build at most one. The four
 pilot outputs are registered together with ``slip_event``, one cycle after the chain stage.
 
-``frame_run``, ``frame_warm``, ``cfg.modulation`` and ``cfg.frame_miss_limit`` are registered on
-entry, so every rule below sees them one cycle after they change. This keeps the control port off
+``frame_run``, ``frame_warm``, ``cfg.modulation``, ``cfg.frame_miss_limit`` and ``cfg.diff_decode``
+are registered on entry, so every rule below sees them one cycle after they change. This keeps the control port off
 the paths into the slip table and the correlator.
 
 Training-word search
@@ -204,16 +204,17 @@ pilots then disagree one at a time, and until two unexplained ones fall among th
 suspect state does not cover the intervals in between. So we erase from the fade on. The phase
 estimator passes the rate adapter's ``low_power`` flag with every symbol. When a block at the chain
 stage holds a symbol with ``low_power`` on either input polarization while the lock holds (or starts in
-that block), both output polarizations enter the fade hold and their count of agreeing pilots is
+that block), both output polarizations enter the fade hold and their count of decided pilots is
 cleared. This happens before the block's training word and pilots are taken.
 
 While a polarization is in the fade hold, every slot written for it carries the suspect flag, so
-every interval bounded by such a slot is erased. Each decided pilot updates the count: an unexplained
-pilot clears it and an agreeing one adds 1. The hold ends when the count reaches 16
-(``FADE_CLEAR``), in the step that decides that pilot. After a 45° rotation about 56% of the pilots
-agree by chance, so 16 in a row pass wrongly about once in 10^4 fades. Pilots in one step are taken in
-order, so a window of four decided at once can end the hold at any of its pilots, and the slots written
-by that step then carry the suspect flag only if a later pilot of the step starts it again.
+every interval bounded by such a slot is erased. Every decided pilot adds 1 to the count, which stops
+at 16 (``FADE_CLEAR``). At the end of each step, after its slots are written, the hold ends when the
+count is 16 and none of the last 16 decided pilots is unexplained, which is the same as 16 agreeing
+pilots in a row since the fade. The slots written in that step still carry the suspect flag. We test
+once a step rather than after every pilot to keep the test off the path of the slot writes. After a
+45° rotation about 56% of the pilots agree by chance, so 16 in a row pass wrongly about once in 10^4
+fades.
 
 A lock that starts clears the hold, and the hold does not change the suspect, lost or slip rules. A
 clean link has no low-power blocks and pays nothing for the hold. A fade costs its own intervals and
@@ -225,7 +226,11 @@ Doubtful estimates
 A slip that the phase estimator makes and takes back before the next pilot touches no pilot, so the
 pilot rules cannot see it. The estimator flags each symbol whose estimate moved by a quarter period
 or more from the one before (``doubt``, see the phase estimator). An unwrapping error cannot happen
-without such a step, so we erase the interval that holds a flagged symbol.
+without such a step, so we erase the interval that holds a flagged symbol. Note that this covers the
+estimator's own slips only. A carrier jump of close to a quarter turn moves the fourth-power angle by
+little (a 100° jump by 40°, or 57 units of 512), so the estimate follows it in small steps and the
+decisions turn by a whole quarter. If it returns before the next pilot, no rule of this unit sees it
+(see the limits below).
 
 The doubt table has one bit per slot and input polarization. It is written from the registered input
 block, on the grid the input side holds (``input_pos``), while that grid is aligned. A symbol at frame
@@ -285,18 +290,17 @@ Mid-frame, the interval after pilot k is settled once pilot k + 3 is judged, 95 
 first symbol of the interval. At the frame end a window opened at pilot 123 waits for the next
 training word, whose last symbol comes 158 symbols after the first symbol behind pilot 123, so this
 span sets the delay line. With the chain 11 cycles behind the input and one cycle of table read at the
-output, the delay line holds ``DELAY = floor((LANES + 157) / LANES) + 11`` valid blocks:
+output, the delay line holds ``DELAY = floor((LANES + 157) / LANES) + 11`` valid blocks
+(``scv_pkg::frame_delay_blocks``, which the supervisor uses too):
 
 =============== ======= ========== ========== ==============
 Build           LANES   Blocks     Symbols    RAM (bits)
 =============== ======= ========== ========== ==============
-full            65      14         910        16 x 4,428
-reduced         9       29         261        32 x 620
+full            65      14         910        15 x 4,558
+reduced         9       29         261        30 x 638
 =============== ======= ========== ========== ==============
 
-The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words rounded up to a power of two, so that
-every address value names a word. A block is written at the write pointer and the block written
-``DELAY`` valid blocks earlier is read at the same time. Output block n is the input block
+The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words. Output block n is the input block
 n - ``DELAY``; it leaves 4 cycles after the input block n is presented and carries that block's tag.
 The first ``DELAY`` blocks after reset produce no output. The unit passes every symbol exactly once and
 in order.
@@ -312,11 +316,34 @@ symbol's slot (of slot 0 for training symbols).
 Differential decoding
 ---------------------
 
-The configuration field ``cfg.diff_decode`` is read by nothing yet. In the next release it
-will switch the payload to differential decoding with the jump numbers of the phase estimator, as in
-chapter 2 of "Hardwareeffiziente Echtzeit-Signalverarbeitung für synchronen QPSK-Empfang". A slip then
-costs one symbol pair, no interval is erased for a pilot disagreement, and the pilot checks only feed
-lock quality and the counters.
+Some transmitters precode the payload differentially: each payload symbol carries its information as
+the quarter turns from the symbol before it in the frame, which is a payload symbol, a pilot or the
+last training symbol. ``cfg.diff_decode`` selects this mode. It is registered on entry and latched by
+the output side at the first symbol of every frame, so a frame never changes mode. The demapper forms
+the difference of consecutive decisions (equation 2.19 of "Hardwareeffiziente
+Echtzeit-Signalverarbeitung für synchronen QPSK-Empfang", with the jump numbers already in our
+unwrapped decisions) and gives its LLR rule.
+
+An unwrapping slip at symbol k turns every decision from k on by the same quarter, so only the
+difference at k is wrong, and symbol k carries the estimator's doubt flag. The frame unit therefore
+changes its marking in a frame decoded differentially:
+
+* decision and phase leave without the frame correction, because a correction that changes at a pilot
+  would turn one difference there and the differences do not need it
+* a payload symbol is erased when the frame is being completed after a lost or moved lock, when the
+  suspect flag (which includes the fade hold) is set in either slot of its interval, or when the
+  symbol itself carries a doubt flag (from input polarization ``p xor swap``)
+* pilot disagreements, corrections and the doubt table erase nothing
+
+The training word, the pilot measurements, slip decisions, lock quality, the fade hold and every
+status output run as in the absolute mode. For example, a slip at frame index 2000 in a differential
+frame erases symbol 2000 only, and the demapper also erases 2001, whose difference takes 2000 as its
+reference, so the slip costs one pair of symbols. A carrier jump that the estimator follows modulo a
+quarter turn raises no flag. It turns the difference at the jump, and those of the few symbols after
+it where the estimate still lags, and these leave with normal LLRs. A jump and its return between
+two pilots therefore cost a handful of wrong symbols instead of a rotated span.
+
+The doubt flags travel with their symbols through the delay line for this (two more bits a lane).
 
 Numbers for verification
 ------------------------
@@ -339,6 +366,13 @@ Delay line                                14 blocks (full), 29 blocks (reduced)
 Limits and known issues
 -----------------------
 
+* A carrier jump of about a quarter turn (for example 100°, or exactly 90°) that returns before the
+  next pilot moves no pilot and leaves no large step on the estimate, so its symbols leave rotated
+  by a quarter turn with normal LLRs. No blind detector can see it, because the decision error stays
+  small. Only differential decoding or denser pilots cover it. ``test_jump_back_between_pilots``
+  drives such a pair and fails for this reason (listed in ``dv/known_failures.txt``). The
+  requirement on injected phase jumps is therefore met in the absolute mode only for jumps that
+  persist to the next pilot.
 * A slip that builds up over several moderate steps of the estimate raises no doubt flag. If it
   returns before the next pilot its symbols leave rotated. The phase estimator's model caught 162 of
   169 slips at 8 and 6.5 dB and saw none at 10.2 dB.
@@ -347,8 +381,11 @@ Limits and known issues
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
   10^-3 (not measured here). A miss costs erased intervals, never rotated ones.
 * In the full build the chain takes the training word and up to three pilots in one cycle, and each
-  step can decide four pilots. This path has not been through synthesis since the four-pilot window
-  was added.
+  step can decide four pilots. Synthesis of the unit at full size (``make synth-unit
+  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 26 ps to spare by the layout estimate, with
+  the chain into the slot table as the latest path. The margin moved between -122 ps and +32 ps
+  over the last changes to the chain, so it is the path to watch. Deciding a window's four pilots
+  in parallel rather than one after the other would give it room.
 
 Verification
 ------------
@@ -365,7 +402,17 @@ Test                                What it checks
                                     with swap and each quadrant offset
 ``test_slip_mid_interval``          A quarter turn each way erases one interval
 ``test_slip_and_back``              A slip across one pilot erases the two intervals around it
-``test_slip_back_between_pilots``   A slip that touches no pilot, flagged by the estimator
+``test_slip_back_between_pilots``   An estimator slip that touches no pilot, erased by its doubt
+                                    flags
+``test_jump_back_between_pilots``   A 100° carrier jump and back between two pilots (fails, see
+                                    the limits above)
+``test_doubt_flags``                Doubt flags on a pilot, on both ends of an interval and in the
+                                    training word, with the polarizations swapped
+``test_fade_new_polarization``      A short fade that returns with a 45° polarization rotation
+``test_fade_hold_ends``             The hold after a short fade ends after 16 agreeing pilots
+``test_differential_slips``         Differential frames with a confirmed slip, a slip back between
+                                    pilots and a slip on a pilot: only the flagged symbols are
+                                    erased, and every kept difference is the transmitted one
 ``test_isolated_pilot_errors``      Single wrong pilots erase two intervals and confirm nothing
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
@@ -389,4 +436,5 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI.
+runs the full build and is not part of CI. Both builds end with 27 passed and 1 failed
+(``test_jump_back_between_pilots``).

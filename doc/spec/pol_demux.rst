@@ -46,8 +46,8 @@ tap coefficient sums             13       c + d and d - c of the short tap c + j
 error e (CMA and DD)             10       signed, output symbol units
 gradient accumulator             28       signed integer, exact
 period statistics                28       integer, exact
-detector window sums             33       integer, exact
-detector verdict arithmetic      40       signed integer, exact
+detector window sums             32       integer, exact
+detector verdict arithmetic      36       signed integer, exact
 pilot counts per window          9        unsigned
 ================================ ======== ====================================================
 
@@ -295,7 +295,7 @@ the identity. The decisions are wrong much of the time, so the error power gives
 K_w, E_w and the trace T = Re K_w,xx + Re K_w,yy summed over the window, a window shows false lock if
 K_w is near a multiple of the identity,
 
-   4·(\|K_xy\|₁ + \|K_yx\|₁ + \|K_xx - K_yy\|₁ + \|Im K_xx\| + \|Im K_yy\|) < T,
+   4·(\|K_xy\|₁ + \|K_yx\|₁ + \|Re K_xx - Re K_yy\| + \|Im K_xx\| + \|Im K_yy\|) < T,
 
 with \|v\|₁ = \|Re v\| + \|Im v\|, and at the same time one of these holds:
 
@@ -316,18 +316,23 @@ Without DD slots K_w and T are zero, so the false-lock test cannot pass in CMA.
 
 Windows and timing. After seeding, a warm start, reset or the end of a hold, the first window opens
 with the next period dump. Window sums are taken from the registered period sums in the cycle after
-each dump, and the 16th such cycle closes the window. D and S are sampled in the same cycles. The
-pilot counts cover every cycle from the one after the previous close up to and including the closing
-cycle. The verdict of a window is reached 7 cycles after it closes, and a flag rises in the
-cycle after the second verdict in a row, 8 cycles after the second window closes. No flag can
-therefore rise within 256 cycles of a restart, and a checker asserts this. A fault that is present from the start of a window is
-therefore flagged 264 cycles later, and one that begins inside a window within 392 cycles, well
-inside the 1,024 cycles that the acquisition budget gives each start matrix. While ``ctrl.hold`` is
+each dump, and the 16th such cycle closes the window. The determinant test of such a cycle t uses D
+and S of cycle t - 3, which come from the long taps shown in cycle t - 8. The pilot counts cover
+every cycle from the one after the previous close up to and including the closing cycle. The verdict
+of a window is reached 7 cycles after it closes, and a flag rises in the cycle after the second
+verdict in a row, 8 cycles after the second window closes. No flag can rise within 256 cycles of a
+restart, and a checker asserts this. A fault that is present from the start of a window is flagged
+264 cycles later, and one that begins inside a window within 392 cycles, well inside the 1,024
+cycles that the acquisition budget gives each start matrix. While ``ctrl.hold`` is
 high the window sums, the pilot counts, the window position and the counts of faulty windows are held
 at zero, and a flag that is already high stays high.
 
-The largest window sum, P_w in the full build, stays below 2^31, so the 33-bit sums are exact. A
-verdict takes six pipeline stages with one wide add or compare each.
+A window holds at most 1,024 gradient symbols (the full build), and no symbol adds more than 2^20 to
+any sum, so every window sum stays within 2^30 in magnitude and the 32-bit sums are exact. The
+largest verdict term, four times the off-identity total, stays below 2^35, so 36 bits hold every
+step of the verdict. A verdict takes six pipeline stages with one add or compare each. With 40-bit
+verdict arithmetic the reduced build missed the clock by 3 ps in the synthesis estimate, and at 36
+bits the unit meets it with 30 ps to spare.
 
 Corner cases:
 
@@ -390,4 +395,31 @@ test_singular_recovery             Both outputs on one source after a DD start, 
 
 The make target ``test-pol_demux`` runs the reduced build (9 lanes, G = 2), where the tests use
 ``cma_step`` = 6 and ``dd_step`` = 7 so that the loop moves as fast in cycles as the full build does
-at the defaults.
+at the defaults. The target ``test-pol_demux-full`` runs the same tests on the full build (65 lanes,
+G = 8) outside CI.
+
+All sixteen tests pass on the reduced build with every output block, every long tap, the center-tap
+readout, ``cma_converged`` and both flags equal to the model in every cycle. The figures they report
+are these:
+
+===================================== ==========================================================
+Case                                  Result
+===================================== ==========================================================
+3 dB PDL, 20 dB, CMA then DD          no flag in 5,500 cycles, no bit error
+Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
+/2 and /4 cadences, CMA then DD       no flag
+45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of
+                                      the trace, ``eq_false_lock`` 264 cycles after DD starts,
+                                      no bit error after a re-seed to entry 1
+Pilot errors 40% in frame lock        ``eq_false_lock`` raised, quiet at 0.2% and out of lock
+DD start with both outputs on one     ``eq_singular`` 264 cycles after DD starts, recovered with
+source (3.1 dB PDL)                   entry 1 at 22.4 and 20.0 dB SINR, no bit error
+Start-matrix list                     axes at least 23.1 degrees apart, 46.8 within any four
+                                      consecutive entries
+===================================== ==========================================================
+
+The full build passes the same sixteen tests, with 1.2e-3 BER in the noise case, both flags 264
+cycles after the fault starts, and 22.7 and 19.9 dB SINR after the singular start recovers.
+The synthesis estimate of the reduced build (``make synth-unit UNIT=pol_demux BUILD=reduced``)
+meets 2.083 ns with 30 ps to spare, its latest path in the tap update. The full build has not been
+synthesized with the detectors, and DP-BPSK acquisition is not built.

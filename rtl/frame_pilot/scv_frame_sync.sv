@@ -23,14 +23,15 @@ module scv_frame_sync
     input logic in_aligned,
     input logic [POS_W-1:0] in_pos,
     input logic [BLK_W-1:0] in_block,
+    input logic in_low_power,
     input logic detect,
     input logic detect_warm,
     input logic [LANE_W-1:0] detect_lane,
     input logic detect_swap,
     input logic [POLS-1:0][1:0] detect_offset,
     input logic expect_here,
-    input logic [1:0] expect_hit,
-    input logic [1:0][POLS-1:0][1:0] expect_offset,
+    input logic [1:0] ahead_hit,
+    input logic [1:0][POLS-1:0][1:0] ahead_offset,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] slot_offset,
     input logic bpsk,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_slip,
@@ -74,12 +75,19 @@ module scv_frame_sync
     logic [HIST_W-1:0] unexplained;
     logic suspect;
     logic lost;
+    logic fade;
+    logic [FADE_W-1:0] since;
   } chain_t;
 
   frame_state_e state;
   frame_state_e state_d;
   logic [MISS_W-1:0] misses;
   logic [MISS_W-1:0] misses_d;
+  logic last_miss;
+  logic here_next;
+  logic here_q;
+  logic hit_ahead;
+  logic [POLS-1:0][1:0] offset_ahead;
   logic swap_d;
   logic [POS_W-1:0] next_pos_d;
   logic [BLK_W-1:0] next_block_d;
@@ -103,6 +111,9 @@ module scv_frame_sync
     chain_t result;
     logic [2:0] recent;
     result = value;
+    if (result.since != FADE_W'(FADE_CLEAR)) begin
+      result.since = result.since + 1'b1;
+    end
     result.unexplained = result.unexplained + HIST_W'(unexplained)
         - HIST_W'(result.history[HIST-1]);
     result.history = {result.history[HIST-2:0], unexplained};
@@ -122,7 +133,6 @@ module scv_frame_sync
   // Training word and pilot steps of one block
   always_comb begin
     logic here;
-    logic [POS_W-1:0] expect_index;
     logic hit;
     logic [POLS-1:0][1:0] word_offset;
     logic start;
@@ -155,10 +165,9 @@ module scv_frame_sync
     word_step = 1'b0;
     word_missed = 1'b0;
 
-    expect_index = POS_W'(TW_LAST) - next_pos;
-    here = expect_index < POS_W'(LANES);
-    hit = in_aligned && expect_here && expect_hit[swap];
-    word_offset = expect_offset[swap];
+    here = here_q;
+    hit = in_aligned && expect_here && hit_ahead;
+    word_offset = offset_ahead;
 
     if (in_valid) begin
       next_pos_d   = next_pos + POS_W'(LANES);
@@ -202,7 +211,7 @@ module scv_frame_sync
             if (hit) begin
               misses_d  = '0;
               word_step = 1'b1;
-            end else if (misses + 1'b1 >= miss_limit) begin
+            end else if (last_miss) begin
               state_d = FRAME_SEARCH;
               stop = 1'b1;
             end else begin
@@ -241,7 +250,9 @@ module scv_frame_sync
             history: '0,
             unexplained: '0,
             suspect: 1'b0,
-            lost: 1'b0
+            lost: 1'b0,
+            fade: 1'b0,
+            since: '0
         };
         correction_d[0][p] = word_offset[p];
         disagree_d[0][p] = 1'b0;
@@ -249,6 +260,13 @@ module scv_frame_sync
         correction_d[SLOTS-1][p] = word_offset[p];
         disagree_d[SLOTS-1][p] = 1'b0;
         suspect_d[SLOTS-1][p] = 1'b0;
+      end
+
+      // A low-power block starts the fade hold before its training word and pilots are taken
+      if (in_valid && in_low_power && frame_run && !lost_now && !stop
+          && (state == FRAME_LOCKED || start)) begin
+        chain_d[p].fade  = 1'b1;
+        chain_d[p].since = '0;
       end
 
       // Training word closes the last interval and decides an open window
@@ -275,15 +293,15 @@ module scv_frame_sync
             slot = SLOT_W'(SLOTS - 1) - SLOT_W'(pending) + SLOT_W'(k);
             correction_d[slot][p] = c + m;
             disagree_d[slot][p] = chain_d[p].offsets[k] != m;
-            suspect_d[slot][p] = chain_d[p].suspect;
+            suspect_d[slot][p] = chain_d[p].suspect || chain_d[p].fade;
           end
         end
         correction_d[SLOTS-1][p] = c + m;
         disagree_d[SLOTS-1][p] = word_missed;
-        suspect_d[SLOTS-1][p] = chain_d[p].suspect;
+        suspect_d[SLOTS-1][p] = chain_d[p].suspect || chain_d[p].fade;
         correction_d[0][p] = c + m;
         disagree_d[0][p] = word_missed;
-        suspect_d[0][p] = chain_d[p].suspect;
+        suspect_d[0][p] = chain_d[p].suspect || chain_d[p].fade;
       end
 
       // Pilots in lane order
@@ -355,11 +373,45 @@ module scv_frame_sync
             if (write[k]) begin
               correction_d[slot-SLOT_W'(k)][p] = c + m;
               disagree_d[slot-SLOT_W'(k)][p] = write_disagree[k];
-              suspect_d[slot-SLOT_W'(k)][p] = chain_d[p].suspect;
+              suspect_d[slot-SLOT_W'(k)][p] = chain_d[p].suspect || chain_d[p].fade;
             end
           end
         end
       end
+
+      // The hold ends after the step in which the last 16 decided pilots all agree and all came
+      // after the fade started. Testing once a step keeps it off the path of the slot writes.
+      if (in_valid && frame_run && !lost_now && !stop && (state == FRAME_LOCKED || start)
+          && chain_d[p].fade && chain_d[p].since == FADE_W'(FADE_CLEAR)
+          && chain_d[p].unexplained == '0) begin
+        chain_d[p].fade = 1'b0;
+      end
+    end
+  end
+
+  // The training-word position and the last allowed miss are known a cycle ahead, which keeps two
+  // compares off the chain's path into the slot table.
+  assign here_next = POS_W'(TW_LAST) - next_pos_d < POS_W'(LANES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      here_q <= POS_W'(TW_LAST) < POS_W'(LANES);
+      last_miss <= 1'b1;
+    end else begin
+      here_q <= here_next;
+      last_miss <= misses_d + 1'b1 >= miss_limit;
+    end
+  end
+
+  // The training-word result of the next block, one stage before the chain, is picked here with
+  // the swap that the chain will hold, so the swap register does not start the chain's path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_ahead <= 1'b0;
+      offset_ahead <= '0;
+    end else begin
+      hit_ahead <= ahead_hit[swap_d];
+      offset_ahead <= ahead_offset[swap_d];
     end
   end
 
