@@ -22,6 +22,9 @@ module scv_rate_adapter_assembler
 
   localparam int HALF_PAR = ADC_PAR / 2;
   localparam int QUARTER_PAR = ADC_PAR / 4;
+  localparam int PART_W = 2;
+  localparam logic [PART_W-1:0] HALF_LAST = PART_W'(1);
+  localparam logic [PART_W-1:0] QUARTER_LAST = PART_W'(3);
 
   logic is_half;
   logic is_full;
@@ -29,16 +32,16 @@ module scv_rate_adapter_assembler
   logic restart;
   logic last_part;
   scv_rate_e rate_before;
-  logic [1:0] part_count;
-  logic [1:0] part_index;
+  logic [PART_W-1:0] part_count;
+  logic [PART_W-1:0] part_index;
 
   // Part selection, the unused rate code acts as /4
   assign is_full = rate == RATE_FULL;
   assign is_half = rate == RATE_HALF;
   assign part_valid = is_half ? half_valid : (quarter_valid && !is_full);
   assign restart = rate != rate_before;
-  assign part_index = restart ? 2'd0 : part_count;
-  assign last_part = part_index == (is_half ? 2'd1 : 2'd3);
+  assign part_index = restart ? '0 : part_count;
+  assign last_part = part_index == (is_half ? HALF_LAST : QUARTER_LAST);
 
   // Part counter
   always_ff @(posedge clk) begin
@@ -50,7 +53,7 @@ module scv_rate_adapter_assembler
       rate_before <= rate;
       out_valid   <= part_valid && last_part;
       if (part_valid) begin
-        part_count <= last_part ? 2'd0 : part_index + 2'd1;
+        part_count <= last_part ? '0 : part_index + 1'b1;
       end else if (restart || is_full) begin
         part_count <= '0;
       end
@@ -65,8 +68,8 @@ module scv_rate_adapter_assembler
     logic [ADC_LANES-1:0][SAMPLE_W-1:0] value;
     logic [ADC_LANES-1:0] value_sat;
 
-    assign write = part_valid && (is_half ? part_index == 2'(HALF_PART) :
-                                            part_index == 2'(QUARTER_PART));
+    assign write = part_valid && (is_half ? part_index == PART_W'(HALF_PART) :
+                                            part_index == PART_W'(QUARTER_PART));
 
     always_ff @(posedge clk) begin
       if (write) begin

@@ -25,6 +25,7 @@ module scv_rate_adapter_halfband
   localparam int PAIR_W = SAMPLE_W + 1;
   localparam int SUM_W = SAMPLE_W + 8;
   localparam int SHIFT = 7;
+  localparam int LATENCY = 3;
   localparam logic signed [SUM_W-1:0] ROUNDING = SUM_W'(1 << (SHIFT - 1));
   localparam logic signed [SUM_W-1:0] SAMPLE_MAX = SUM_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] SAMPLE_MIN = -SUM_W'(1 << (SAMPLE_W - 1));
@@ -68,17 +69,17 @@ module scv_rate_adapter_halfband
   end
 
   // Valid pipeline
-  logic [2:0] valid_pipe;
+  logic [LATENCY-1:0] valid_pipe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_pipe <= '0;
     end else begin
-      valid_pipe <= {valid_pipe[1:0], in_valid};
+      valid_pipe <= {valid_pipe[LATENCY-2:0], in_valid};
     end
   end
 
-  assign out_valid = valid_pipe[2];
+  assign out_valid = valid_pipe[LATENCY-1];
 
   for (genvar lane = 0; lane < ADC_LANES; lane++) begin : g_lane
     for (genvar out_index = 0; out_index < OUT_PAR; out_index++) begin : g_out
