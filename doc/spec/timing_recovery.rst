@@ -252,10 +252,11 @@ The lock-time tests count cycles from the cold start and from the warm start to 
 hold them to the budgets of 2,048 and 384 cycles. On the reduced build, whose lock windows stay at 32
 updates in every mode, the warm lock at /2 and /4 is held to the cold budget only.
 
-The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 21,000
-cycles in all. The long run (``make test-timing_recovery-long``) gives them 25,000 each, 109,000 cycles
-in all, and takes several minutes, so it stays out of CI. Both run the reduced build. The lock-time
-tests also run on the full-size build outside CI (``make test-timing_recovery-lock-full``).
+The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 30,700
+cycles in all with the other tests, and takes about a minute after the build. The long run
+(``make test-timing_recovery-long``) gives them 25,000 each, 118,700 cycles in all, and takes about
+eleven minutes, so it stays out of CI. Both run the reduced build. The lock-time tests also run on the
+full-size build outside CI (``make test-timing_recovery-lock-full``).
 
 Results
 -------
@@ -263,9 +264,8 @@ Results
 =======================================  =============================================================
 run                                      result
 =======================================  =============================================================
-``make test-timing_recovery``            12 of 12 tests pass, every output block exact
-``make test-timing_recovery-long``       7 of 7 tests passed before the warm start and the /4 tests
-                                         were added; not run since
+``make test-timing_recovery``            12 of 12 tests pass, 30,700 cycles, every output block exact
+``make test-timing_recovery-long``       12 of 12 tests pass, 118,700 cycles, every output block exact
 ``make test-timing_recovery-lock-full``  3 of 3 tests pass, every output block exact
 lint, both builds                        clean in the unit's own files
 =======================================  =============================================================
