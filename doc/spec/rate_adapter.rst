@@ -312,8 +312,9 @@ test_gain_limits                 The accumulator clamps at 1/16 and at 15.66
 ================================ ========================================================
 
 All fifteen tests run in CI on the reduced build (``make test-rate_adapter``, about two minutes
-with the build), and all pass. The power and step tests run on the full-size build outside CI
-(``make test-rate_adapter-full``). The unit's own test run collects line and branch coverage.
+with the build), and all pass. The power, step, /2, /4 and mode-change tests also run on the
+full-size build outside CI (``make test-rate_adapter-full``), and all five pass. The unit's own
+test run collects line and branch coverage.
 
 ========================================= =========================== ===================
 Result (reduced build)                    Figure                      Required

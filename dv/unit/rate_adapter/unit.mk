@@ -15,4 +15,5 @@ test-rate_adapter:
 test-rate_adapter-full:
 	python3 dv/sim/run_cocotb.py --toplevel scv_rate_adapter_tb --module test_rate_adapter \
 		--test-dir dv/unit/rate_adapter --build build/rate_adapter/full $(RATE_ADAPTER_SOURCES) \
-		-G ADC_PAR=128 --seed 1 --testcase test_power_estimate,test_agc_step
+		-G ADC_PAR=128 --seed 1 \
+		--testcase test_power_estimate,test_agc_step,test_half_rate_random,test_quarter_rate_random,test_mode_change
