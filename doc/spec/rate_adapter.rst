@@ -304,8 +304,8 @@ test_half_rate_random            700 cycles of random blocks at /2 with clipped 
 test_quarter_rate_random         The same at /4 and then with rate code 3
 test_decimated_gain_settling     Level steps at /2 and /4: output RMS within 0.6 dB of the
                                  target, settled within 128 cycles of each step
-test_mode_change                 Every change between full rate, /2, /4 and code 3, with
-                                 and without a part in flight and with bubbles
+test_mode_change                 Changes between full rate, /2, /4 and code 3 on a block
+                                 boundary and with a part in flight, with bubbles
 test_decimated_reset_mid_stream  Reset under traffic at /2 and /4, first output exactly 17
                                  and 22 cycles after the first block after reset
 test_gain_limits                 The accumulator clamps at 1/16 and at 15.66

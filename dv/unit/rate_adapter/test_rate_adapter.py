@@ -524,8 +524,8 @@ async def test_decimated_gain_settling(dut):
 
 @cocotb.test()
 async def test_mode_change(dut):
-    """Mode changes between every pair of modes, each at a block boundary of the new mode, with and
-    without a part in flight, against the model."""
+    """Mode changes between the modes at several phases of the assembly, so that some land on a block
+    boundary and some drop a partly filled block, with bubbles, against the model."""
     rng = np.random.default_rng(34)
     bench = Bench(dut)
     await bench.reset()
