@@ -17,6 +17,9 @@ module scv_timing_loop
     input logic timing_run,
     input logic hold,
     input logic cold_start,
+    input logic warm_start,
+    input logic snapshot,
+    input logic promote,
     output logic signed [STEP_W-1:0] step,
     output logic timing_locked
 );
@@ -45,14 +48,16 @@ module scv_timing_loop
   logic update_2;
   logic signed [SCALED_W-1:0] prop_2;
   logic signed [INTEG_W-1:0] integ;
+  logic signed [INTEG_W-1:0] saved_integ;
 
   logic [COUNTER_W-1:0] window_count;
+  logic [COUNTER_W-1:0] window_last;
   logic window_done;
   logic last_pass;
   logic signed [SUM_W-1:0] error_sum;
   logic [SUM_W-1:0] spread_sum;
 
-  assign run = timing_run && !hold && !cold_start;
+  assign run = timing_run && !hold && !cold_start && !warm_start;
 
   // Gain shifts
   assign rate_code = (rate == RATE_FULL) ? 2'd0 : (rate == RATE_HALF) ? 2'd1 : 2'd2;
@@ -86,6 +91,9 @@ module scv_timing_loop
     end else if (cold_start) begin
       update_2 <= 1'b0;
       integ <= '0;
+    end else if (warm_start) begin
+      update_2 <= 1'b0;
+      integ <= saved_integ;
     end else begin
       update_2 <= update_1;
       if (update_1) begin
@@ -106,12 +114,31 @@ module scv_timing_loop
     prop_2 <= prop_1;
   end
 
+  // Saved integrator for a warm start. Only rst_n clears it, a cold start leaves it.
+  logic signed [INTEG_W-1:0] snapshot_integ;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snapshot_integ <= '0;
+      saved_integ <= '0;
+    end else begin
+      if (snapshot) begin
+        snapshot_integ <= integ;
+      end
+      if (promote) begin
+        saved_integ <= snapshot_integ;
+      end
+    end
+  end
+
   // Step offset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step <= '0;
     end else if (cold_start) begin
       step <= '0;
+    end else if (warm_start) begin
+      step <= STEP_W'(saved_integ >>> INTEG_GUARD);
     end else if (update_2) begin
       logic signed [SCALED_W-1:0] step_sum;
       step_sum = SCALED_W'(integ >>> INTEG_GUARD) + prop_2;
@@ -125,16 +152,34 @@ module scv_timing_loop
     end
   end
 
-  // Lock windows
+  // Lock windows of 32 cycles of continuous input in every mode, but of no fewer than
+  // LOCK_SYMBOLS symbols, which in a small build keeps the full-rate window in every mode
+  localparam int MIN_WINDOW = LOCK_SYMBOLS / NOMINAL;
+  localparam int WINDOW_HALF = (LOCK_WINDOW / 2 > MIN_WINDOW) ? LOCK_WINDOW / 2 : MIN_WINDOW;
+  localparam int WINDOW_QUARTER = (LOCK_WINDOW / 4 > MIN_WINDOW) ? LOCK_WINDOW / 4 : MIN_WINDOW;
+
+  always_comb begin
+    case (rate_code)
+      2'd0: window_last = COUNTER_W'(LOCK_WINDOW - 1);
+      2'd1: window_last = COUNTER_W'(WINDOW_HALF - 1);
+      default: window_last = COUNTER_W'(WINDOW_QUARTER - 1);
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start) begin
       window_count <= '0;
       window_done <= 1'b0;
       error_sum <= '0;
       spread_sum <= '0;
+    end else if (warm_start) begin
+      window_count <= '0;
+      window_done <= 1'b0;
+      error_sum <= '0;
+      spread_sum <= '0;
     end else if (error_valid && run) begin
-      window_count <= window_count + 1'b1;
-      window_done <= window_count == COUNTER_W'(LOCK_WINDOW - 1);
+      window_count <= (window_count == window_last) ? '0 : window_count + 1'b1;
+      window_done <= window_count == window_last;
       error_sum <= (window_done ? '0 : error_sum) + SUM_W'(error);
       spread_sum <= (window_done ? '0 : spread_sum) + SUM_W'(spread);
     end else begin
@@ -149,6 +194,9 @@ module scv_timing_loop
   // Lock decision with two windows of hysteresis
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start) begin
+      last_pass <= 1'b0;
+      timing_locked <= 1'b0;
+    end else if (warm_start) begin
       last_pass <= 1'b0;
       timing_locked <= 1'b0;
     end else if (window_done) begin

@@ -12,6 +12,7 @@ INTEG_GUARD = 8
 INTEG_LIMIT = STEP_LIMIT << INTEG_GUARD
 ERROR_SCALE = 8
 LOCK_WINDOW = 32
+LOCK_SYMBOLS = 256
 LOCK_SHIFT = 4
 SAMPLE_MIN = -512
 SAMPLE_MAX = 511
@@ -69,6 +70,8 @@ class TimingRecoveryModel:
         self.step_nco = 0
         self.step = 0
         self.integ = 0
+        self.snapshot_integ = 0
+        self.saved_integ = 0
         self.hist_data = np.zeros((4, HISTORY), dtype=np.int64)
         self.hist_sat = np.zeros((4, HISTORY), dtype=bool)
         self.hist_low = np.zeros(HISTORY, dtype=bool)
@@ -166,7 +169,7 @@ class TimingRecoveryModel:
         return self.out_valid, self.out_tag, self.out_data, self.out_sat, self.out_low, self.locked
 
     def cycle(self, t, rst_n, valid, data=None, sat=None, low_power=None, run=True, hold=False, cold=False,
-              gain=6, rate=0):
+              gain=6, rate=0, warm=False, snapshot=False, promote=False):
         """Advance one clock edge at the end of cycle t. Call outputs() before for the values seen in cycle t."""
         if not rst_n:
             self.reset()
@@ -193,10 +196,12 @@ class TimingRecoveryModel:
             self.fill = len(self.carry)
 
         # Loop filter, last stage first
-        run_now = run and not hold and not cold
+        run_now = run and not hold and not cold and not warm
         step_next = self.step
         if cold:
             step_next = 0
+        elif warm:
+            step_next = self.saved_integ >> INTEG_GUARD
         elif self.l2 is not None:
             value = (self.integ >> INTEG_GUARD) + self.l2
             step_next = max(-STEP_LIMIT, min(STEP_LIMIT, value))
@@ -204,13 +209,15 @@ class TimingRecoveryModel:
         integ_next = self.integ
         if cold:
             integ_next = 0
+        elif warm:
+            integ_next = self.saved_integ
         elif self.l1 is not None:
             prop, inc = self.l1
             integ_next = max(-INTEG_LIMIT, min(INTEG_LIMIT, self.integ + inc))
             l2_next = prop
         l1_next = None
         measure = self.errors.pop(t, None)
-        if cold:
+        if cold or warm:
             self.error_sum = 0
             self.spread_sum = 0
             self.lock_count = 0
@@ -235,8 +242,9 @@ class TimingRecoveryModel:
                 l1_next = (scaled >> prop_shift(self.nominal, gain, r), scaled >> integ_shift(self.nominal, gain, r))
                 self.error_sum = error_base + error
                 self.spread_sum = spread_base + spread
-                self.window_done = self.lock_count == LOCK_WINDOW - 1
-                self.lock_count = (self.lock_count + 1) % LOCK_WINDOW
+                last = max(LOCK_WINDOW >> r, LOCK_SYMBOLS // self.nominal) - 1
+                self.window_done = self.lock_count == last
+                self.lock_count = 0 if self.lock_count == last else (self.lock_count + 1) % LOCK_WINDOW
             else:
                 self.error_sum = error_base
                 self.spread_sum = spread_base
@@ -252,6 +260,12 @@ class TimingRecoveryModel:
             self.pos = pos_next
             self.symbols_in += n
             self.block_counts.append(n)
+
+        # Saved integrator: promote takes the snapshot held before this edge
+        if promote:
+            self.saved_integ = self.snapshot_integ
+        if snapshot:
+            self.snapshot_integ = self.integ
 
         self.step_nco = step_nco_next
         self.step = step_next
