@@ -132,15 +132,17 @@ First review
        7.68 GBd.
      - high
      - The alias is chosen by a coarse T/2-lag estimate unambiguous to ±Rs.
-     - ``test-freq_est`` (``coarse_t2_offsets``: ±2.5 GHz at each symbol rate, within Rs/32); cold
-       acquisition at ±2.5 GHz needs the FFT search, which is not built
-     - coarse estimate built and passes; alias choice not built
+     - ``test-freq_est`` (``coarse_t2_offsets``, ``fft_offsets_full_rate``, ``fft_lower_rates``:
+       ±2.5 GHz at each symbol rate); ``test-top-reduced`` (``cold_start_lower_edge``,
+       ``cold_start_upper_edge`` at full rate)
+     - passes; cold acquisition at the lower rates not run at the top level
    * - DR-14
      - The fourth-power tone vanishes before polarization demultiplexing for some states.
      - medium
      - The FFT search runs on equalized symbols after CMA.
-     - Not built (the FFT search comes with Doppler acquisition)
-     - open
+     - ``test-freq_est`` (``fft_offsets_full_rate``, ``fft_noise_and_bpsk``); the cold starts of
+       ``test-top-reduced`` from arbitrary polarization states
+     - passes; the tone-free state itself is not driven at the top level
 
 Second review
 -------------
@@ -231,21 +233,21 @@ Review of the changes
      - A power rise after ``rst_n`` started a warm attempt from a saved copy that was never written.
      - medium
      - A saved-copy-valid bit; a rise without a valid copy starts cold; one rise restart per attempt.
-     - Rule in the supervisor section
-     - not built yet
+     - ``test-supervisor`` (``warm_after_fade``, ``reset_mid_warm``, ``rise_restart_once``)
+     - passes
    * - C3-2
      - The save ran about 40 cycles ahead of the pilot judgement, so the copy held updates made on
        the fading signal.
      - low
      - Promote a snapshot only once the pilots covering it are judged good.
-     - Rule in the supervisor section
-     - not built yet
+     - ``test-supervisor`` (``promotion_timing``, ``fade_before_first_promotion``)
+     - passes
    * - C3-3
      - The extrapolation over a long fade wrapped its counter and passed 2.5 GHz.
      - low
      - Saturate the counter and clamp the frequency.
-     - Rule in the supervisor section
-     - not built yet
+     - ``test-freq_est`` (``warm_start_extrapolation``)
+     - passes
    * - C4-1
      - The stated BPSK degenerate family was wrong; at the quadrature 45° state both gradients
        vanish and no detector fires.
@@ -341,7 +343,125 @@ slots in place of a shifting buffer) and reviewed in the same way.
    * - P-2
      - With ``llr_scale`` = 0 every kept bit leaves as LLR +1 and loses its hard decision.
      - low
-     - Stated in the specification; the monitor gives 0 only far below the SNR of frame lock. A
-       sign taken from the rotated value would remove it.
-     - None yet
-     - open, listed as a known issue
+     - An LLR that rounds to 0 takes its sign from the rotated value, so every kept bit keeps its
+       hard decision.
+     - ``test-demapper`` (``test_zero_scale``)
+     - fixed
+
+Review of the acquisition, fade and slip changes
+------------------------------------------------
+
+The FFT search, the equalizer's detectors and saved taps, the supervisor's warm path and saved loop
+state, and the frame unit's doubt flags, fade hold and differential decoding changed the plan. Each
+changed plan was reviewed before its RTL by a reviewer who had no part in it, in the same way as
+before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - R4-1
+     - The power-rise restart compares with the lowest block power since the episode began and
+       needs only 8 steps (1.5 dB). On a steady signal in the reduced build (block scatter about
+       4 steps) it fired in every simulated attempt after a median of 155 to 557 blocks. It
+       restarted attempts and used up the one rise. In the full build a return ramp or 1.5 dB of
+       scintillation does the same.
+     - medium
+     - Arm the rise only after a block of the episode lay below the loss-of-signal threshold, and
+       measure it from the minimum taken while low.
+     - ``test-supervisor`` (``rise_quiet_on_scatter``, ``rise_restart_once``)
+     - fixed in the supervisor; passes
+   * - R4-2
+     - The warm budget of 3,904 cycles starts at ``warm_start``. It leaves out the return
+       detection, the power latency and the delay from frame lock to the first output word, about
+       100 cycles at 7.68 GBd. About 4,010 of 4,096 cycles remain, with no margin, and the first
+       complete frame comes after 4,096.
+     - low
+     - State the interval as power back at the ADC to the first ``frame_start`` word, and fit the
+       fixed latencies into the warm timeouts.
+     - Top-level warm reacquisition at 7.68 GBd with one forced re-seed, timed from the ADC power
+       step
+     - interval and latencies stated in the supervisor section (about 4,000 of 4,096 cycles at 7.68 GBd); not measured, the lower rates do not run at the top level yet
+   * - R4-3
+     - The supervisor's hold table holds the frame flywheel count during a fade and clears the
+       unwrap carry on warm and cold start. Neither unit has such an input, so frame lock drops
+       after 3 missed words and the carry is kept.
+     - low
+     - Describe the units' real behaviour, or add the inputs to the frame unit and the phase
+       estimator.
+     - ``test-supervisor`` and a top-level fade of 5 frames in lock, against the stated rule
+     - fixed in the specification, which now states what the frame unit and the phase estimator do; the top-level long fade is not run
+   * - R4-4
+     - A commit that lowers ``slip_rate_limit`` below the current count in mid-window leaves it
+       undefined whether ``IRQ_SLIP_RATE`` comes.
+     - low
+     - Fire once per window in the cycle after the count is first at or above a nonzero limit,
+       with the new limit in force from its boundary.
+     - ``test-supervisor`` (``slip_rate_interrupt``)
+     - level rule built; STATE_R44
+   * - R4-5
+     - The equalizer clears ``cma_converged`` and its detector flags at the end of the
+       ``eq_reseed`` cycle. In that cycle the supervisor, already in ``LINK_CMA``, still reads
+       them. So every re-seed after CMA had converged skips CMA. A detector fault counts twice, so
+       a warm attempt starts cold instead of re-seeding once.
+     - high
+     - Drive ``cma_converged``, ``eq_singular`` and ``eq_false_lock`` low in any cycle with a
+       seeding or start pulse (or ignore them in that cycle), and assert one re-seed per fault.
+     - ``test-supervisor`` (``reseed_ignores_stale_flags``), ``test-pol_demux`` (checker assertions on the status in a restart cycle), ``test-top-reduced`` (``singular_start``)
+     - fixed in both units; passes
+   * - R4-6
+     - The warm start adds the saved Doppler rate times ``saved_age``. The loop's rate register is
+       noise. The loop modelled at Es/N0 12 dB gave 36 kHz per cycle rms, against 0.21 Hz per
+       cycle for 100 MHz/s. The load is then 360 MHz off after a 21 µs fade and on the 2.5 GHz
+       clamp after about 0.1 ms. Pull-in then misses the 256-cycle warm timeout, and at 7.68 GBd
+       the loop locks one alias off.
+     - high
+     - Drop the extrapolation, or clamp the rate to the required ±100 MHz/s so that it adds at
+       most 3.5 MHz. A 2^16-cycle average of the loop's rate is still noise (about 1,660 LSB).
+       The fix must say that the extrapolation is bounded, not measured.
+     - ``test-freq_est`` (``warm_start_static_offset``)
+     - fixed: a rate average over 2^16 cycles, clamped to 93.9 MHz/s, moves the frequency by at most 3.3 MHz; passes
+   * - R4-7
+     - A re-seed in ``LINK_FFT`` does not stop the search. If the return to ``LINK_FFT`` falls in
+       the cycle of the old search's ``fft_done``, the supervisor leaves with the old result. The
+       restarted search then loads the frequency about 1,850 cycles later, during DD, frame search
+       or lock.
+     - low
+     - ``eq_reseed`` abandons the search, and ``fft_done`` and the load are suppressed in a cycle
+       with ``fft_start``.
+     - ``test-freq_est`` (``fft_start_rules``)
+     - fixed; passes
+   * - R4-8
+     - In BPSK, CMA accepts the quadrature mix (s1 + j·s2)/√2, whose square is ±j·s1·s2 on both
+       outputs. The square-law spectrum is then flat, so the FFT search returns noise and the
+       matrix is lost.
+     - low
+     - State that the BPSK search waits for the equalizer's BPSK acquisition term, and list cold
+       BPSK acquisition as not built until then.
+     - Cold BPSK acquisition from the quadrature-mixed state
+     - stated; cold BPSK acquisition waits for the equalizer's BPSK term, which is not built
+   * - R4-9
+     - Injected phase jumps of ±90° or ±100° within one pilot interval move the fourth-power
+       estimate by 0 or 57 of 512 units. So no doubt flag is set, both pilots agree, and about 20
+       symbols leave rotated with full LLRs. The plan claims that this gap is closed.
+     - high
+     - Restrict the doubt claim to slips made by the unwrapping. Keep a top-level jump-pair test
+       in the known failures, because only differential decoding or denser pilots can cover it,
+       and state it as a limit of pilot-based slip containment.
+     - ``test-frame_pilot`` (``test_jump_back_between_pilots``, listed as a known failure)
+     - claim narrowed to the estimator's own slips; open as a limit of pilot-based containment
+   * - R4-10
+     - The pilot-ratio branch of the false-lock test needs frame lock. The supervisor ignores
+       ``eq_false_lock`` in ``LINK_LOCKED``, so the branch never leads to a re-seed, and a lock
+       with 25% to 50% pilot errors stays erased with no recovery.
+     - low
+     - Start a warm attempt with an immediate re-seed when ``eq_false_lock`` rises in lock, or drop
+       the branch and its test.
+     - Top-level lock held at 30% pilot errors, with the stated reaction
+     - STATE_R410

@@ -69,6 +69,9 @@ class Bench:
         dut.timing_run.value = 1
         dut.hold.value = 0
         dut.cold_start.value = 0
+        dut.warm_start.value = 0
+        dut.snapshot.value = 0
+        dut.promote.value = 0
 
     def check_outputs(self):
         dut = self.dut
@@ -78,6 +81,8 @@ class Bench:
         assert got_valid == int(valid), f"{where}: out_valid {got_valid}, model {int(valid)}"
         assert int(dut.timing_locked.value) == int(locked), f"{where}: timing_locked differs from model"
         assert int(dut.out_extra_zero.value) == 1, f"{where}: phase or decision not zero"
+        got_step = dut.dut.step.value.to_signed()
+        assert got_step == self.model.step, f"{where}: step {got_step}, model {self.model.step}"
         self.locked_cycles += int(locked)
         if not valid:
             return
@@ -95,7 +100,7 @@ class Bench:
         self.compared += 1
 
     async def step(self, rst_n=True, valid=False, code=None, sat=None, low=None, run=True, hold=False,
-                   cold=False, gain=6, rate=0):
+                   cold=False, gain=6, rate=0, warm=False, snapshot=False, promote=False):
         """One cycle: compare the outputs, drive the inputs, advance the model, wait for the next cycle."""
         await FallingEdge(self.dut.clk)
         if self.compare_from is not None and self.cycle >= self.compare_from:
@@ -110,10 +115,13 @@ class Bench:
         dut.timing_run.value = int(run)
         dut.hold.value = int(hold)
         dut.cold_start.value = int(cold)
+        dut.warm_start.value = int(warm)
+        dut.snapshot.value = int(snapshot)
+        dut.promote.value = int(promote)
         dut.timing_gain.value = gain
         dut.rate.value = rate
         self.model.cycle(self.cycle, rst_n, valid, code, sat, low, run=run, hold=hold, cold=cold, gain=gain,
-                         rate=rate)
+                         rate=rate, warm=warm, snapshot=snapshot, promote=promote)
         if not rst_n and self.compare_from is None:
             self.compare_from = self.cycle + 1
         self.cycle += 1
@@ -249,3 +257,117 @@ async def half_rate_case(dut):
 @cocotb.test()
 async def half_rate(dut):
     await with_timeout(half_rate_case(dut), watchdog(3000), "ns")
+
+
+async def warm_start_case(dut):
+    bench = Bench(dut, 51)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=50.0, delay=0.45, noise_rms=8.0)
+    trace = []
+
+    def controls(t):
+        trace.append((t, bench.model.integ, bench.model.saved_integ, bench.model.step, bench.model.locked))
+        return {
+            "snapshot": t in (1500, 1700),
+            "promote": t in (1600, 1700),
+            "cold": t == 1800,
+            "hold": 1900 <= t < 1950,
+            "warm": t in (2000, 2600),
+            "run": not (2600 <= t < 2700),
+        }
+
+    await run_traffic(bench, source, 3000, controls=controls)
+    bench.report("warm_start")
+    at = {t: (integ, saved, step, locked) for t, integ, saved, step, locked in trace}
+
+    # The saved copy is the snapshot of cycle 1500, promoted in 1600 and kept through 1700 and the cold start
+    integ_1500 = at[1500][0]
+    assert abs(integ_1500) > 1000, f"integrator {integ_1500} has not learned the +50 ppm offset"
+    assert at[1601][1] == integ_1500 and at[1701][1] == integ_1500 and at[1999][1] == integ_1500
+    assert at[1801][0] == 0 and at[1801][2] == 0, "cold start did not clear the loop"
+    assert at[2001][0] == integ_1500 and at[2001][2] == integ_1500 >> 8, "warm start did not load the saved copy"
+    assert not at[2001][3], "lock flag survived the warm start"
+    assert at[2601][0] == integ_1500, "second warm start did not reload the saved copy"
+    relock = next(t for t in range(2001, 2600) if at[t][3]) - 2000
+    dut._log.info(f"warm_start: locked {relock} cycles after the warm start")
+    assert relock <= 384, f"timing lock {relock} cycles after a warm start"
+    assert bench.compared > 2000
+
+
+@cocotb.test()
+async def warm_start(dut):
+    await with_timeout(warm_start_case(dut), watchdog(3000), "ns")
+
+
+# Budgets in cycles of the full-size build. The reduced build keeps 32-update lock windows in every
+# mode (256 symbols at least), so its warm lock at /2 and /4 is held only to the cold budget.
+COLD_BUDGET = 2048
+WARM_BUDGET = 384
+FULL_SIZE_PAR = 128
+
+
+async def lock_time_case(dut, name, rate, seed, ppm, delay):
+    """Cold lock, then a fade under hold after which the symbol phase has moved by 0.4 symbol, and
+    a warm start from the integrator saved in lock. Both lock times are counted in cycles."""
+    bench = Bench(dut, seed)
+    await bench.start()
+    cadence = 1 << rate
+    source = QpskSource(bench.rng, ppm=ppm, delay=delay, noise_rms=8.0)
+
+    async def run_until_locked(budget, **controls):
+        for local in range(budget):
+            valid = bench.cycle % cadence == 0
+            if valid:
+                code, sat = source.samples(bench.par)
+                await bench.step(valid=True, code=code, sat=sat, low=np.zeros(bench.par, bool), rate=rate,
+                                 **controls)
+            else:
+                await bench.step(valid=False, rate=rate, **controls)
+            controls = {}
+            if bench.model.locked:
+                return local + 1
+        return None
+
+    cold = await run_until_locked(COLD_BUDGET + 1)
+    assert cold is not None, f"{name}: no timing lock within {COLD_BUDGET} cycles of the cold start"
+    await run_traffic(bench, source, 256, cadence=cadence, rate=rate)
+    await run_traffic(bench, source, 2, cadence=cadence, rate=rate,
+                      controls=lambda t: {"snapshot": t == 0, "promote": t == 1})
+    await run_traffic(bench, source, 300, cadence=cadence, rate=rate, controls=lambda t: {"hold": True})
+    source.delay += 0.4
+    warm_budget = WARM_BUDGET if bench.par == FULL_SIZE_PAR or rate == 0 else COLD_BUDGET
+    warm = await run_until_locked(warm_budget + 1, warm=True)
+    bench.report(name)
+    dut._log.info(f"{name}: cold lock after {cold} cycles, warm lock after {warm} cycles")
+    assert warm is not None, f"{name}: no timing lock within {warm_budget} cycles of the warm start"
+    assert bench.compared > 100
+
+
+@cocotb.test()
+async def lock_time_full(dut):
+    await with_timeout(lock_time_case(dut, "lock_time_full", 0, 61, 40.0, 0.3), watchdog(5000), "ns")
+
+
+@cocotb.test()
+async def lock_time_half(dut):
+    await with_timeout(lock_time_case(dut, "lock_time_half", 1, 62, -40.0, 0.7), watchdog(5000), "ns")
+
+
+@cocotb.test()
+async def lock_time_quarter(dut):
+    await with_timeout(lock_time_case(dut, "lock_time_quarter", 2, 63, 40.0, 0.1), watchdog(5000), "ns")
+
+
+async def quarter_rate_case(dut):
+    bench = Bench(dut, 42)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=-25.0, delay=0.6, noise_rms=8.0)
+    await run_traffic(bench, source, 3000, cadence=4, rate=2)
+    bench.report("quarter_rate")
+    assert bench.compared > 500
+    assert bench.locked_cycles > 0
+
+
+@cocotb.test()
+async def quarter_rate(dut):
+    await with_timeout(quarter_rate_case(dut), watchdog(3000), "ns")
