@@ -795,7 +795,7 @@ loaded machine. Before warm reacquisition landed, the top-level CI set (``test_t
      - 262,144
      - pass
    * - ``fade_doppler_polarization``
-     - 3,123
+     - 2,099
      - 32,768
      - pass, warm reacquisition
    * - ``clipped_burst_on_return``
@@ -812,7 +812,7 @@ loaded machine. Before warm reacquisition landed, the top-level CI set (``test_t
      - fail: 19 bit errors of X in interval 0 of the frame whose training word carries the step leave
        unerased; ``LOCK_LOST`` and a warm attempt, no ``RESEED``
    * - ``symmetric_false_lock_mid_frame``
-     - 8,057
+     - 7,545
      - 262,144
      - pass, through ``LOCK_LOST`` and a warm attempt, no ``RESEED``
    * - ``clipped_burst_before_dip``
