@@ -132,7 +132,7 @@ copy, and its frame search locks on one training word above the high threshold (
      - Next start matrix, or cold start
    * - ``LINK_LOCKED``
      - all, frame_run
-     - ``lock_lost`` or frame lock dropped
+     - ``lock_lost``, frame lock dropped or ``eq_false_lock``
      - none
      - none
      - Warm start, or cold start without a valid copy
@@ -157,6 +157,29 @@ with a fresh timeout. A cold attempt goes through ``LINK_FFT`` again after every
 attempt never enters it. A state timer counts cycles in the state and restarts on every state
 change, re-seed, cold start and warm start.
 
+False lock in lock
+~~~~~~~~~~~~~~~~~~
+
+In frame lock the equalizer raises ``eq_false_lock`` through its pilot branch, when a window sees at
+least 8 pilot events and more than a quarter of them are errors. The frame unit keeps such a lock,
+because half of the pilots are still right, but its frames go out erased. We therefore leave
+``LINK_LOCKED`` when the flag is seen there. With a valid copy that has not failed, we start a warm
+attempt that re-seeds at once: ``warm_start`` and ``eq_reseed`` pulse in the same cycle with the
+next ``eq_seed``, and the state becomes ``LINK_AGC``. The gain, timing and frequency loops load their
+saved copies, and pol_demux loads the new start matrix, because a seeding pulse wins over
+``warm_start`` there. The saved taps are skipped, since they may hold the false lock itself. The
+re-seed counts like any other. It raises ``IRQ_RESEED`` and uses up the one re-seed of the warm
+attempt, so the first failure of that attempt starts cold. Without such a copy we start cold, which
+moves to the next entry anyway, and the cold attempt gets its four matrices.
+
+For example, with entry 5 in force and a good copy, a false lock in lock shows ``warm_start``,
+``eq_reseed`` and ``eq_seed`` = 6 in one cycle, together with ``IRQ_LOCK_LOST`` and ``IRQ_RESEED``.
+If CMA then times out on entry 6, the cold start that follows uses entry 7.
+
+When the flag meets ``lock_lost`` or a dropped frame lock in one cycle, the false lock decides,
+because the held taps are known to be bad. A loss of signal or an applied mode change in that cycle
+wins, as in every other state, and the start that ends the fade or the drain clears the flag.
+
 Start matrices
 ~~~~~~~~~~~~~~
 
@@ -171,7 +194,8 @@ Budgets
 ~~~~~~~
 
 A warm attempt either locks or starts cold within 128 + 384 + 2 × (1,024 + 256 + 128 + 288) = 3,904
-cycles of its ``warm_start``. A cold attempt either locks or starts again within 192 + 2,048 + 4 ×
+cycles of its ``warm_start``. A warm attempt that began with a re-seed has one matrix and ends
+within 128 + 384 + 1,024 + 256 + 128 + 288 = 2,208 cycles. A cold attempt either locks or starts again within 192 + 2,048 + 4 ×
 (1,024 + 2,048 + 896 + 128 + 544) = 20,800 cycles, below 32,768. The reduced build takes 8 times as
 long (31,232 and 166,400 cycles).
 
@@ -193,6 +217,8 @@ release of ``rst_n`` (``LINK_RESET``)              cold
 end of the mode-change drain                       cold
 a timeout or the last failed matrix of an attempt  cold
 ``lock_lost`` or frame lock dropped in lock        warm with a valid copy that has not failed
+``eq_false_lock`` in lock                          warm and re-seeded, with a valid copy that has
+                                                   not failed
 signal declared back after a fade                  warm with a valid copy that has not failed
 power rise during an attempt (below)               warm with a valid copy
 ================================================== ==============================================
@@ -455,7 +481,8 @@ Outputs
    * - ``ctrl.cold_start``, ``ctrl.warm_start``
      - One-cycle pulses in the first cycle of each cold or warm attempt, never together
    * - ``ctrl.eq_reseed``, ``ctrl.eq_seed``
-     - Re-seed pulse, and the start-matrix entry in force (0 to 15)
+     - Re-seed pulse, and the start-matrix entry in force (0 to 15). The pulse never meets
+       ``cold_start``, and meets ``warm_start`` only when a false lock ends a lock
    * - ``ctrl.fft_start``
      - Pulse on entry to ``LINK_FFT``
    * - ``ctrl.frame_warm``
@@ -578,9 +605,15 @@ directly, with values typed from this section. The testbench drives ``fft_done``
    * - ``slip_rate_interrupt``
      - ``IRQ_SLIP_RATE`` at the eighth slip in a 16-frame window, once, a new window after 16
        boundaries, and a slip on the ending boundary counted in the new window, with the default
-       fields
+       fields. Then, committed over APB, a limit of 0 that raises nothing at 20 slips, and a limit
+       lowered below the count in mid-window that raises the interrupt in the cycle after the
+       boundary that applies it, and not again in that window
    * - ``reset_mid_warm``
      - ``rst_n`` in a warm attempt: cold start with entry 0, the copy invalid, a fade then returns cold
+   * - ``false_lock_in_lock``
+     - ``eq_false_lock`` in lock with a good copy: ``warm_start``, ``eq_reseed`` and the next entry
+       in one cycle, the attempt locks, a later false lock whose CMA times out starts cold. Without
+       a copy a false lock starts cold, and a false lock beside ``lock_lost`` still re-seeds
 
 Result of the last run: 29 passed and 0 failed in the full build, and ``scaled_limits`` passed in the
 ``TIMEOUT_SHIFT`` = 3 build. The limit 0 and a limit lowered under the count of the running window
@@ -590,8 +623,10 @@ The checker ``scv_supervisor_checker`` asserts a legal link state, one cycle of 
 the active configuration changes only in the cycle after ``LINK_RESET`` or an applied commit, that a
 commit is applied only at a boundary or with frame lock lost and the output empty, that a commit
 always becomes pending and stays pending until applied, the hold and fade levels, that
-``frame_run`` stays high in a mode change from lock, that ``cold_start``, ``warm_start`` and
-``eq_reseed`` never meet, that no re-seed follows a re-seed in the next cycle, that a warm start
-needs a valid copy, that ``snapshot`` and ``promote`` come only in lock, the run bit order, the
+``frame_run`` stays high in a mode change from lock, that ``cold_start`` meets neither
+``warm_start`` nor ``eq_reseed``, that ``warm_start`` meets ``eq_reseed`` only after lock, that no
+re-seed follows a re-seed in the next cycle, that a warm start needs a valid copy, that
+``eq_false_lock`` in lock always ends the lock with a cold start, a re-seeded warm start, a fade or
+a mode change, that ``snapshot`` and ``promote`` come only in lock, the run bit order, the
 scaled timeouts of every state in both kinds of attempt, and that a warm attempt ends within its
 3,904-cycle budget.
