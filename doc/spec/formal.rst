@@ -67,7 +67,7 @@ supervisor rows come from single task runs made since, on a machine loaded by ot
      - as above, TIMEOUT_SHIFT 0
      - smtbmc bitwuzla
      - Bounded, BMC, depth 80
-     - Pass, 4 min
+     - Pass, 72 s
    * - ``supervisor`` lock, lock_reduced
      - as above, TIMEOUT_SHIFT 0 and 3, fair status inputs
      - smtbmc bitwuzla
@@ -77,7 +77,7 @@ supervisor rows come from single task runs made since, on a machine loaded by ot
      - as above, TIMEOUT_SHIFT 0, fair status inputs, quiet pilots and registers
      - smtbmc yices
      - Cover, BMC, steps 138 to 140
-     - Reached ``LINK_LOCKED`` in step 138, 19 s
+     - Reached ``LINK_LOCKED`` in step 138, 26 s
 
 Averaging cell
 --------------
@@ -200,7 +200,8 @@ These properties hold there, and in every other task:
 * ``cold_in_budget``: likewise within 20,800 cycles (166,400) of a ``cold_start``.
 * ``attempt_on_schedule``, ``timer_tracks_dwell``, ``seed_shown``, ``warm_tries``, ``no_fft_in_warm``
   and the three ``*_at_entry`` properties (start, re-seed and ``fft_start`` pulses only in the first
-  cycle of their state) make these inductive.
+  cycle of their state) make these inductive. A re-seed shows in the first cycle of ``LINK_CMA``, or
+  in the first cycle of ``LINK_AGC`` together with the warm start that a false lock in lock makes.
 
 With fairness (task lock) the inputs stay free except for these assumptions:
 
@@ -221,8 +222,10 @@ cycles (197,632 in the reduced build) of reset or of the loss of lock: a warm at
 followed by a cold attempt that locks. ``warm_start_from_lock`` and ``cold_start_on_schedule`` state
 that a warm attempt starts only at the loss of lock and a cold one only after reset, at the loss of
 lock or when a warm attempt fails, and ``episode_tracks_attempt`` ties the episode count to the
-attempt count. The rise checker bound to the loss-of-signal detector states that no low block arms
-the rise under these assumptions. The cover task shows that the assumptions leave a path to
+attempt count. A false lock in lock (``eq_false_lock`` is free there) counts as a loss of lock. Its
+warm attempt starts with the re-seed and so has one matrix (2,208 cycles), which the checker's
+schedule covers with its ``tries`` term, so the bound is unchanged. The rise checker bound to the
+loss-of-signal detector states that no low block arms the rise under these assumptions. The cover task shows that the assumptions leave a path to
 ``LINK_LOCKED``, so the proof is not vacuous. It holds the pilots, slips, ``lock_lost``, saturation
 and the register side quiet (``SCV_QUIET_COVER`` in the harness), and it checks only steps 138 to
 140, because a cold attempt cannot lock sooner: 1 step of reset, 1 of ``LINK_RESET``, 2 in

@@ -17,5 +17,6 @@ bind scv_supervisor scv_supervisor_checker #(
     .commit(registers.commit),
     .frame_boundary(control.frame_boundary),
     .frame_locked(control.frame_locked),
+    .eq_false_lock(control.eq_false_lock),
     .output_idle(frame_tail == '0)
 );

@@ -19,6 +19,7 @@ module scv_supervisor_checker
     input logic commit,
     input logic frame_boundary,
     input logic frame_locked,
+    input logic eq_false_lock,
     input logic output_idle
 );
 
@@ -94,7 +95,17 @@ module scv_supervisor_checker
   assert property (disable iff (!rst_n) ctrl.eq_reseed |=> !ctrl.eq_reseed);
 
   one_start :
-  assert property (disable iff (!rst_n) !(ctrl.warm_start && (ctrl.cold_start || ctrl.eq_reseed)));
+  assert property (disable iff (!rst_n) !(ctrl.warm_start && ctrl.cold_start));
+
+  // A warm start re-seeds only when a false lock ends the lock
+  warm_reseed_after_lock :
+  assert property (disable iff (!rst_n) ctrl.warm_start && ctrl.eq_reseed |-> $past(
+      state == LINK_LOCKED
+  ));
+
+  false_lock_ends_lock :
+  assert property (disable iff (!rst_n) state == LINK_LOCKED && eq_false_lock |=>
+      ctrl.cold_start || (ctrl.warm_start && ctrl.eq_reseed) || state inside {LINK_FADE, LINK_MODE});
 
   warm_start_enters_agc :
   assert property (disable iff (!rst_n) ctrl.warm_start |-> state == LINK_AGC && warm);

@@ -161,7 +161,9 @@ module scv_supervisor_lock_checker
   // supervisor ignores the status flags that the units have not yet cleared
   `SCV_ASSERT(start_at_entry, !started || (state == LINK_AGC && dwell == '0))
 
-  `SCV_ASSERT(reseed_at_entry, !ctrl.eq_reseed || (state == LINK_CMA && dwell == '0))
+  // A false lock in lock re-seeds with the warm start that leaves it
+  `SCV_ASSERT(reseed_at_entry, !ctrl.eq_reseed || ((state == LINK_CMA || ctrl.warm_start)
+      && dwell == '0))
 
   `SCV_ASSERT(fft_start_at_entry, !ctrl.fft_start || (state == LINK_FFT && dwell == '0))
 

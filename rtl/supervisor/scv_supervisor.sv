@@ -269,7 +269,12 @@ module scv_supervisor #(
           end
         end
         LINK_LOCKED: begin
-          if (control.lock_lost || !control.frame_locked) begin
+          // The held taps of a false lock are not reused, so the warm attempt re-seeds at once.
+          if (control.eq_false_lock && !stale) begin
+            warm_go = warm_allowed;
+            restart = !warm_allowed;
+            reseed  = warm_allowed;
+          end else if (control.lock_lost || !control.frame_locked) begin
             warm_go = warm_allowed;
             restart = !warm_allowed;
           end
@@ -339,7 +344,7 @@ module scv_supervisor #(
       seed <= seed_next;
       warm <= warm_next;
       if (restart || warm_go) begin
-        tries <= '0;
+        tries <= TRIES_W'(reseed);
       end else if (reseed) begin
         tries <= tries + 1'b1;
       end

@@ -211,7 +211,11 @@ class SupervisorModel:
             elif failure or timeout:
                 lose_matrix()
         elif state == "LOCKED":
-            if ins["lock_lost"] or not ins["frame_locked"]:
+            # A false lock in lock restarts warm on the next start matrix, never on the held taps
+            if status["eq_false_lock"]:
+                start()
+                reseed = warm_go
+            elif ins["lock_lost"] or not ins["frame_locked"]:
                 start()
         elif state == "FADE":
             if back:
@@ -228,7 +232,10 @@ class SupervisorModel:
         elif reseed:
             next_state = "CMA"
         warm_next = warm_go or (self.warm and not restart)
-        tries_next = 0 if (restart or warm_go) else self.tries + 1 if reseed else self.tries
+        if restart or warm_go:
+            tries_next = int(reseed)
+        else:
+            tries_next = self.tries + 1 if reseed else self.tries
         seed_next = (self.seed + 1) % SEEDS if (restart or reseed) else self.seed
 
         # Saved loop state
