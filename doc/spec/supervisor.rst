@@ -65,8 +65,9 @@ limit is a rate per symbol. With the defaults the interrupt comes when 8 slips f
 
 Both fields come from the active configuration, so a new value applies from the boundary at which
 its commit is applied. A limit lowered to or below the count of the running window raises the
-interrupt in the cycle after that boundary, unless it was already raised in this window, and a limit
-of 0 raises nothing. A shorter window ends at the next boundary if its frame count is already at or
+interrupt in the second cycle after that boundary, unless it was already raised in this window. The
+new limit is active from the cycle after the boundary, and the pulse is registered like every other
+cause. A limit of 0 raises nothing. A shorter window ends at the next boundary if its frame count is already at or
 past the new length. Only ``rst_n`` clears the counts.
 
 Cold and warm acquisition
@@ -605,9 +606,10 @@ directly, with values typed from this section. The testbench drives ``fft_done``
    * - ``slip_rate_interrupt``
      - ``IRQ_SLIP_RATE`` at the eighth slip in a 16-frame window, once, a new window after 16
        boundaries, and a slip on the ending boundary counted in the new window, with the default
-       fields. Then, committed over APB, a limit of 0 that raises nothing at 20 slips, and a limit
-       lowered below the count in mid-window that raises the interrupt in the cycle after the
-       boundary that applies it, and not again in that window
+       fields. Then, committed over APB, a limit of 0 that raises nothing at 20 slips in a fresh
+       window, then in that window a limit of 200 that raises nothing at 25 slips, lowered to 12,
+       which raises the interrupt in the second cycle after the boundary that applies it, and not
+       again in that window
    * - ``reset_mid_warm``
      - ``rst_n`` in a warm attempt: cold start with entry 0, the copy invalid, a fade then returns cold
    * - ``false_lock_in_lock``
@@ -615,9 +617,8 @@ directly, with values typed from this section. The testbench drives ``fft_done``
        in one cycle, the attempt locks, a later false lock whose CMA times out starts cold. Without
        a copy a false lock starts cold, and a false lock beside ``lock_lost`` still re-seeds
 
-Result of the last run: 29 passed and 0 failed in the full build, and ``scaled_limits`` passed in the
-``TIMEOUT_SHIFT`` = 3 build. The limit 0 and a limit lowered under the count of the running window
-are not tested, because the register block has no fields for the slip-rate rule yet.
+Result of the last run: 30 passed and 0 failed in the full build, and ``scaled_limits`` passed in the
+``TIMEOUT_SHIFT`` = 3 build.
 
 The checker ``scv_supervisor_checker`` asserts a legal link state, one cycle of ``LINK_RESET``, that
 the active configuration changes only in the cycle after ``LINK_RESET`` or an applied commit, that a

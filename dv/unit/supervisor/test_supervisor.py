@@ -25,6 +25,8 @@ IRQ_STATUS = 0x010
 CFG_LOOP_RESET = 0x00698640
 ACTIVE_LOOP = 0x048
 ACTIVE_MODE = 0x040
+CFG_SLIP_RATE = 0x034
+ACTIVE_SLIP_RATE = 0x054
 
 
 class Bench:
@@ -1154,6 +1156,40 @@ async def slip_rate_interrupt(dut):
     assert events(bench.log, "SLIP_RATE") == 2
     assert (await bench.apb.read(IRQ_STATUS))[0] >> IRQ["SLIP_RATE"] & 1
 
+    async def commit(limit, window=4):
+        await bench.apb.write(CFG_SLIP_RATE, limit << 8 | window)
+        await bench.apb.write(CONTROL, 1)
+        await cycles(dut, 2)
+        bench.log = []
+        await frame()
+        assert (await bench.apb.read(ACTIVE_SLIP_RATE))[0] == limit << 8 | window
+
+    # Limit 0 from the first boundary of window 3, then 20 slips in a fresh window 4
+    await commit(0)
+    for _ in range(15):
+        await frame()
+    for _ in range(20):
+        await frame(slip=True, boundary=False)
+    await cycles(dut, 4)
+    assert events(bench.log, "SLIP_RATE") == 0, "limit 0 raised the slip-rate cause"
+
+    # Window 4 at 20 slips: a limit of 200 raises nothing, then 12 raises it once after its boundary
+    await commit(200)
+    for _ in range(5):
+        await frame(slip=True, boundary=False)
+    assert events(bench.log, "SLIP_RATE") == 0
+    await commit(12)
+    await cycles(dut, 4)
+    applied = first(bench.log, lambda entry: entry["boundary"])
+    raised = [index for index, entry in enumerate(bench.log)
+              if entry["events"] >> IRQ["SLIP_RATE"] & 1]
+    assert raised == [applied + 2], f"lowered limit raised at {raised}, boundary at {applied}"
+    for _ in range(5):
+        await frame(slip=True, boundary=False)
+    for _ in range(12):
+        await frame()
+    assert events(bench.log, "SLIP_RATE") == 1, "raised twice in one window"
+
 
 @cocotb.test()
 async def reset_mid_warm(dut):
@@ -1259,3 +1295,53 @@ async def reseed_ignores_stale_flags(dut):
     await bench.until("FFT", 10)
     await cycles(dut, 1)
     assert bench.state() == "FFT" or bench.model.timer == 0
+
+
+@cocotb.test()
+async def false_lock_in_lock(dut):
+    """A false lock in lock restarts warm on the next start matrix, or cold without a good copy."""
+    bench = await new_bench(dut, 200000)
+    await bench.lock_and_save()
+    entry = bench.ctrl()["eq_seed"]
+    bench.log = []
+    ctrl = await bench.start_after("eq_false_lock")
+    bench.clear_status()
+    assert ctrl["warm_start"] and ctrl["eq_reseed"] and not ctrl["cold_start"]
+    assert ctrl["eq_seed"] == (entry + 1) % 16 and bench.state() == "AGC"
+    await cycles(dut, 2)
+    shown = bench.log[starts(bench.log, "warm_start")[0]]["events"]
+    assert shown >> IRQ["LOCK_LOST"] & 1 and shown >> IRQ["RESEED"] & 1
+    await bench.acquire(random.Random(5))
+    assert bench.ctrl()["eq_seed"] == (entry + 1) % 16
+
+    # The re-seed used up the one of the warm attempt, so a CMA timeout starts cold
+    ctrl = await bench.start_after("eq_false_lock")
+    assert ctrl["warm_start"] and ctrl["eq_seed"] == (entry + 2) % 16
+    bench.clear_status()
+    bench.inputs.update(agc_settled=1, timing_locked=1)
+    await bench.until("CMA", 1000)
+    assert await dwell(bench, "CMA") == 1024
+    assert bench.ctrl()["cold_start"] == 1 and bench.ctrl()["eq_seed"] == (entry + 3) % 16
+
+    # Beside lock_lost the false lock still re-seeds
+    bench.clear_status()
+    await bench.lock_and_save()
+    bench.inputs.update(eq_false_lock=1)
+    ctrl = await bench.start_after("lock_lost")
+    assert ctrl["warm_start"] and ctrl["eq_reseed"]
+    bench.clear_status()
+
+    # With no saved copy after rst_n the false lock starts cold
+    bench.rst_n = 0
+    await cycles(dut, 3)
+    bench.rst_n = 1
+    bench.inputs["pilot_event"] = 0
+    await bench.acquire(random.Random(6))
+    assert not bench.model.valid
+    bench.log = []
+    ctrl = await bench.start_after("eq_false_lock")
+    assert ctrl["cold_start"] and not ctrl["warm_start"] and not ctrl["eq_reseed"]
+    assert ctrl["eq_seed"] == 1
+    await cycles(dut, 2)
+    shown = bench.log[starts(bench.log, "cold_start")[0]]["events"]
+    assert shown >> IRQ["LOCK_LOST"] & 1 and not shown >> IRQ["RESEED"] & 1
