@@ -4,7 +4,9 @@ Design review
 The plan of the block was reviewed before any design work by reviewers who had no part in it and got
 only the requirements and the plan. They worked concrete cases through it, recomputed its budgets
 and reported the faults they could show. A second review of the fixed plan found six more cases, and
-the changes made for them were reviewed again in the same way before they were built. This page keeps
+the changes made for them were reviewed again in the same way before they were built. The
+acquisition, fade and slip work that followed was reviewed once more before its RTL (the last
+table). This page keeps
 every finding with its failing case, the fix, and the test or run that covers it. The state column
 says what has been run on the design as it stands.
 
@@ -22,7 +24,8 @@ First review
      - Test or run
      - State
    * - DR-01
-     - QPSK averaging cell with inputs 0.30 and 0 of a period added half a period when the difference
+     - QPSK averaging cell with inputs 0.30 and 0 of a period added half a period when the
+       difference
        passed a quarter period and returned 0.65 instead of 0.15. About 16% of first-level cells came
        out π/4 wrong with R = 1.
      - high
@@ -32,7 +35,8 @@ First review
        the formal proof of the cell in ``make formal``
      - cell tests pass; formal in ``doc/spec/formal.rst``
    * - DR-02
-     - Two consecutive wrong pilots at BER 1e-3 confirmed false slips thousands of times a second and
+     - Two consecutive wrong pilots at BER 1e-3 confirmed false slips thousands of times a
+       second and
        left 31 rotated symbols unerased. A slip and slip back across one pilot left rotated symbols.
        The delay line was too short for a confirming pilot in lane 0.
      - high
@@ -42,9 +46,13 @@ First review
      - ``test-frame_pilot`` (``test_slip_mid_interval``, ``test_slip_and_back``,
        ``test_isolated_pilot_errors``, ``test_slip_on_block_boundary``, ``test_consecutive_slips``,
        ``test_phase_jump``)
-     - passes in the unit testbench and in ``test-top-pilots`` on the locked chain
+     - passes in the unit testbench and in ``test-top-pilots`` on the locked chain. An estimator
+       slip that returns between two pilots is erased through the phase estimator's doubt flags
+       (``test_slip_back_between_pilots``); a carrier excursion that returns between pilots is not
+       (R4-9, ``test-top-slips``)
    * - DR-03
-     - The DD error paired with the equalizer window by a fixed cycle delay was paired with the wrong
+     - The DD error paired with the equalizer window by a fixed cycle delay was paired with
+       the wrong
        window after every bubble, because the phase estimator sends its last 8 lanes with the next
        valid block.
      - medium
@@ -80,7 +88,8 @@ First review
        ``test-supervisor`` (``commit_rules``), ``test-top`` (``register_reset_in_traffic``)
      - passes
    * - DR-07
-     - A clipped burst read as zero power and raised loss of signal. A fade that returned 7 dB weaker
+     - A clipped burst read as zero power and raised loss of signal. A fade that returned 7
+       dB weaker
        never cleared. A fade during a cold start was not seen.
      - high
      - Saturated samples count as full scale; return is measured from the fade minimum or an
@@ -94,19 +103,20 @@ First review
      - high
      - Lock quality from unexplained pilots, low-power flags erased before loss of signal, and the
        interval erasure rule. Refined by C1 and C1-1 below.
-     - ``test-frame_pilot`` (``test_burst_loses_lock``, ``test_suspect_exit``); a top-level test of
-       the short fade is not written yet (fade handling is not built)
-     - unit tests pass; residual listed as a known issue
+     - ``test-frame_pilot`` (``test_burst_loses_lock``, ``test_suspect_exit``,
+       ``test_fade_new_polarization``); ``test-top-reduced`` (``short_fade_new_polarization``)
+     - passes on both builds
    * - DR-09
      - Loops that update per valid block take 2 or 4 times longer at the lower rates, so warm
        acquisition missed 4,096 cycles; a 45° real rotation put CMA at a saddle.
      - high
      - Loops designed in cycles, warm frame lock on one training word, CMA with the orthogonality
        constraint on the Y filter, room for one re-seed.
-     - ``test-pol_demux`` (cadence tests), ``test-freq_est`` (``cadences_and_bubbles``); the
-       cold start on the full build in ``test-top-full`` (2,405 cycles against 32,768); warm
-       reacquisition is not built
-     - cold start measured; warm target not measured
+     - ``test-pol_demux`` (cadence tests), ``test-freq_est`` (``cadences_and_bubbles``),
+       ``test-rate_adapter`` and ``test-timing_recovery`` (the /2 and /4 cadences);
+       ``make test-top-acquisition-full`` (cold starts of 2,533 to 2,725 cycles against 32,768,
+       valid frames 665 cycles after a fade against 4,096)
+     - measured at 30.72 GBd; the lower rates are not run at the top level
    * - DR-10
      - The phase estimator alone costs 0.48 dB at N = 4, and PDL ahead of the noise costs an ideal
        receiver up to 1.15 dB, leaving no room within 0.8 dB.
@@ -177,8 +187,8 @@ Second review
        signal froze it.
      - high
      - Save the loop state while pilots are good and start warm attempts from that copy.
-     - Rule in the supervisor section; warm reacquisition is not built
-     - not built yet
+     - ``test-supervisor`` (``gradual_fade``); ``make test-top-gradual``
+     - passes in the unit and on the reduced build; the full-build run is a listed known issue
    * - R2-4
      - In DP-BPSK, CMA cannot separate the polarizations, because both outputs keep unit modulus
        under quadrature mixing.
@@ -219,8 +229,10 @@ Review of the changes
      - medium
      - The suspect state ends only when at most 1 of the last 16 pilots is unexplained. About 1.2
        wrong intervals per such event can still leave before a second unexplained pilot exists.
-     - ``test-frame_pilot`` (``test_suspect_exit``)
-     - fixed; residual listed as a known issue
+     - ``test-frame_pilot`` (``test_suspect_exit``, ``test_fade_new_polarization``,
+       ``test_fade_hold_ends``); ``test-top-reduced`` (``short_fade_new_polarization``)
+     - fixed: a low-power block in lock now erases every interval until 16 pilots in a row agree;
+       passes
    * - C2-1
      - A return whose first blocks clip set the new reference to full scale, so every later block
        was flagged low power and acquisition could not converge.
@@ -232,7 +244,8 @@ Review of the changes
    * - C3-1
      - A power rise after ``rst_n`` started a warm attempt from a saved copy that was never written.
      - medium
-     - A saved-copy-valid bit; a rise without a valid copy starts cold; one rise restart per attempt.
+     - A saved-copy-valid bit; a rise without a valid copy starts cold; one rise restart per
+       attempt.
      - ``test-supervisor`` (``warm_after_fade``, ``reset_mid_warm``, ``rise_restart_once``)
      - passes
    * - C3-2
@@ -387,7 +400,8 @@ before.
        fixed latencies into the warm timeouts.
      - Top-level warm reacquisition at 7.68 GBd with one forced re-seed, timed from the ADC power
        step
-     - interval and latencies stated in the supervisor section (about 4,000 of 4,096 cycles at 7.68 GBd); not measured, the lower rates do not run at the top level yet
+     - interval and latencies stated in the supervisor section (about 4,000 of 4,096 cycles
+       at 7.68 GBd); not measured, the lower rates do not run at the top level yet
    * - R4-3
      - The supervisor's hold table holds the frame flywheel count during a fade and clears the
        unwrap carry on warm and cold start. Neither unit has such an input, so frame lock drops
@@ -396,7 +410,8 @@ before.
      - Describe the units' real behaviour, or add the inputs to the frame unit and the phase
        estimator.
      - ``test-supervisor`` and a top-level fade of 5 frames in lock, against the stated rule
-     - fixed in the specification, which now states what the frame unit and the phase estimator do; the top-level long fade is not run
+     - fixed in the specification, which now states what the frame unit and the phase
+       estimator do; the top-level long fade is not run
    * - R4-4
      - A commit that lowers ``slip_rate_limit`` below the current count in mid-window leaves it
        undefined whether ``IRQ_SLIP_RATE`` comes.
@@ -404,7 +419,7 @@ before.
      - Fire once per window in the cycle after the count is first at or above a nonzero limit,
        with the new limit in force from its boundary.
      - ``test-supervisor`` (``slip_rate_interrupt``)
-     - level rule built; STATE_R44
+     - level rule built; limit 0 and a limit lowered in mid-window pass
    * - R4-5
      - The equalizer clears ``cma_converged`` and its detector flags at the end of the
        ``eq_reseed`` cycle. In that cycle the supervisor, already in ``LINK_CMA``, still reads
@@ -413,7 +428,9 @@ before.
      - high
      - Drive ``cma_converged``, ``eq_singular`` and ``eq_false_lock`` low in any cycle with a
        seeding or start pulse (or ignore them in that cycle), and assert one re-seed per fault.
-     - ``test-supervisor`` (``reseed_ignores_stale_flags``), ``test-pol_demux`` (checker assertions on the status in a restart cycle), ``test-top-reduced`` (``singular_start``)
+     - ``test-supervisor`` (``reseed_ignores_stale_flags``), ``test-pol_demux`` (checker
+       assertions on the status in a restart cycle), ``test-top-reduced``
+       (``singular_start``)
      - fixed in both units; passes
    * - R4-6
      - The warm start adds the saved Doppler rate times ``saved_age``. The loop's rate register is
@@ -426,7 +443,8 @@ before.
        most 3.5 MHz. A 2^16-cycle average of the loop's rate is still noise (about 1,660 LSB).
        The fix must say that the extrapolation is bounded, not measured.
      - ``test-freq_est`` (``warm_start_static_offset``)
-     - fixed: a rate average over 2^16 cycles, clamped to 93.9 MHz/s, moves the frequency by at most 3.3 MHz; passes
+     - fixed: a rate average over 2^16 cycles, clamped to 93.9 MHz/s, moves the frequency by
+       at most 3.3 MHz; passes
    * - R4-7
      - A re-seed in ``LINK_FFT`` does not stop the search. If the return to ``LINK_FFT`` falls in
        the cycle of the old search's ``fft_done``, the supervisor leaves with the old result. The
@@ -463,5 +481,6 @@ before.
      - low
      - Start a warm attempt with an immediate re-seed when ``eq_false_lock`` rises in lock, or drop
        the branch and its test.
-     - Top-level lock held at 30% pilot errors, with the stated reaction
-     - STATE_R410
+     - ``test-supervisor`` (``false_lock_in_lock``); a top-level lock held at 30% pilot errors is
+       not run
+     - fixed: a false lock in lock starts a warm attempt that re-seeds at once; passes
