@@ -131,7 +131,8 @@ def main():
         sys.exit(1)
     passed, failed, known_failed = count_results(results, args.module)
     print(f"{args.module}: {passed} passed, {failed} failed, {known_failed} known failing")
-    if passed == 0 or failed:
+    # A module that ran nothing fails; one whose only tests are listed known failures ran them
+    if passed + known_failed == 0 or failed:
         sys.exit(1)
 
 
