@@ -105,7 +105,7 @@ were not repeated on it.
 | Timing lock, full size, cold and warm, at full rate, /2 and /4 | cold 273, 337, 303 cycles; warm 130, 322, 162 cycles | 2,048 and 384 cycles | `make test-timing_recovery-lock-full` |
 | Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 96.8% of lines, 97.4% of branches; every unit at 93% of lines or more, rtl/common at 55.6% (15 of 27 lines) | 90% | `make coverage` after `make test` |
 | Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds and return to lock with warm attempts | all pass, unbounded (k-induction or pdr) except the mode-change dwell, bounded at depth 80; the simulation twins ran 80,000 cycles with 24 locks, 11 of them warm | prove | `make formal` |
-| Planted faults (30 one-line faults, half in control logic) | MUTANT_FIGURE | every fault killed or proved equivalent, at most two waived | `make mutants` |
+| Planted faults (30 one-line faults, half in control logic) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt`; M32 was drawn in place of M17, whose file became the shared adder tree | every fault killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis estimate of units at full size against 2.083 ns, slow corner, RAMs on the platform's macros | frame unit meets by 26 ps, freq_est by 22 ps, demapper by 63 ps; the equalizer (reduced build) by 30 ps, the monitor (reduced build) by 16 ps; the other units were not rerun | 480 MHz | `make synth-unit` |
 | Synthesis estimate of the whole top at full size, RAMs on the platform's macros | 6,484,562 cells; misses 2.083 ns by 75 ps; the latest path runs from the equalizer's tap-coefficient registers into a FIR product of lane 38 | 480 MHz | `make synth` |
 
@@ -151,4 +151,9 @@ them report apart from failures. They and the other open points are these.
 - The histograms use half the width of their 20 register-file macros. The monitor has not been
   simulated on the full build. The cover points of `doc/verification.rst` are not yet collected by
   a tool.
-- CI_TIME_ISSUE
+- `.ci/run` took about 25 minutes on an 8-core machine, within the 30-minute aim; on 2 cores it
+  will take several times longer. The M24 waiver rests on a bound proof of the noise module
+  (`dv/mutants/equivalence/M24_bound.sby`) that `make mutants` does not run.
+- Left for a later change: the snapshot, promote and warm-start logic of the saved loop state is
+  written four times, in the rate adapter, timing recovery, the equalizer and the frequency
+  estimator, and one shared module with a width parameter would serve all four.
