@@ -153,7 +153,8 @@ them report apart from failures. They and the other open points are these.
   a tool.
 - `.ci/run` took about 25 minutes on an 8-core machine, within the 30-minute aim; on 2 cores it
   will take several times longer. The M24 waiver rests on a bound proof of the noise module
-  (`dv/mutants/equivalence/M24_bound.sby`) that `make mutants` does not run.
+  (`dv/mutants/equivalence/M24_bound.sby`) that `make mutants` does not run; it passes on the
+  present noise module when run by hand.
 - Left for a later change: the snapshot, promote and warm-start logic of the saved loop state is
   written four times, in the rate adapter, timing recovery, the equalizer and the frequency
   estimator, and one shared module with a width parameter would serve all four.
