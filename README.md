@@ -151,7 +151,7 @@ them report apart from failures. They and the other open points are these.
 - The histograms use half the width of their 20 register-file macros. The monitor has not been
   simulated on the full build. The cover points of `doc/verification.rst` are not yet collected by
   a tool.
-- `.ci/run` took about 25 minutes on an 8-core machine, within the 30-minute aim; on 2 cores it
+- `.ci/run` took 20 to 25 minutes on an 8-core machine, within the 30-minute aim; on 2 cores it
   will take several times longer. The M24 waiver rests on a bound proof of the noise module
   (`dv/mutants/equivalence/M24_bound.sby`) that `make mutants` does not run; it passes on the
   present noise module when run by hand.
