@@ -113,6 +113,7 @@ package scv_pkg;
     logic [3:0] frame_miss_limit;
     logic [3:0] slip_rate_window;
     logic [7:0] slip_rate_limit;
+    logic [7:0] bpsk_gate;
   } scv_cfg_t;
 
   localparam scv_cfg_t CFG_DEFAULT = '{
@@ -133,7 +134,8 @@ package scv_pkg;
     los_blocks: 8'd16,
     frame_miss_limit: 4'd3,
     slip_rate_window: 4'd4,
-    slip_rate_limit: 8'd8
+    slip_rate_limit: 8'd8,
+    bpsk_gate: 8'd128
   };
 
   // Link supervisor states

@@ -168,6 +168,7 @@ module scv_regs #(
       loop_word[index][15:12] = view[index].cma_step;
       loop_word[index][19:16] = view[index].dd_step;
       loop_word[index][23:20] = view[index].freq_gain;
+      loop_word[index][31:24] = view[index].bpsk_gate;
 
       los_word[index] = '0;
       los_word[index][5:0] = view[index].los_drop;
@@ -346,6 +347,9 @@ module scv_regs #(
           if (pstrb[2]) begin
             shadow.dd_step   <= pwdata[19:16];
             shadow.freq_gain <= pwdata[23:20];
+          end
+          if (pstrb[3]) begin
+            shadow.bpsk_gate <= pwdata[31:24];
           end
         end
         ADDR_CFG_LOS: begin
