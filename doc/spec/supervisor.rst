@@ -216,6 +216,7 @@ Event                                              Start
 ================================================== ==============================================
 release of ``rst_n`` (``LINK_RESET``)              cold
 end of the mode-change drain                       cold
+a new mode taken at an empty output                cold
 a timeout or the last failed matrix of an attempt  cold
 ``lock_lost`` or frame lock dropped in lock        warm with a valid copy that has not failed
 ``eq_false_lock`` in lock                          warm and re-seeded, with a valid copy that has
@@ -237,7 +238,7 @@ Power rise
 A fade that is too slow for the loss-of-signal detector can end the lock through the pilots and
 then make the attempts that follow fail. When the power comes back, no return is declared, so we
 watch for it. An episode begins at every attempt started from ``LINK_RESET``, ``LINK_LOCKED``,
-``LINK_FADE`` or ``LINK_MODE`` and ends at the next lock. Each episode allows one power rise. During
+``LINK_FADE`` or ``LINK_MODE``, and at every cold start in a new mode, and ends at the next lock. Each episode allows one power rise. During
 the acquisition states of an episode with its rise still allowed, we keep the lowest power of the
 valid blocks that lie below the loss-of-signal threshold (``ctrl.los_threshold``). Such low blocks
 that do not last ``los_blocks`` in a row are the mark of a slow fade at its deepest. Once a low
@@ -352,11 +353,11 @@ configuration as it stood at the last accepted commit. The register block keeps 
 ``preset_n`` returns it to ``CFG_DEFAULT``. It arrives on the ``committed`` lines of ``scv_reg_if``.
 
 A commit pulse copies the shadow registers into a pending set, which only ``rst_n`` resets, and
-sets ``commit_pending``. In frame lock the pending set is applied in the cycle in which the frame
-unit reports a frame boundary. Without frame lock it is applied as soon as no frame is left in
-progress at the output. We do not see the output, so we count it. Every boundary starts a count of
-one frame at the active rate plus the drain below, and the output counts as empty once it has run
-out.
+sets ``commit_pending``. The pending set is taken at an apply point. In frame lock that is the cycle
+in which the frame unit reports a frame boundary. Without frame lock it is any cycle in which no
+frame is left in progress at the output. We do not see the output, so we count it. Every boundary
+starts a count of one frame at the active rate plus the drain below, and the output counts as empty
+once it has run out.
 
 .. list-table::
    :header-rows: 1
@@ -374,42 +375,79 @@ out.
      - 145 cycles
      - 657, 1,169, 2,193 cycles
 
+What happens at an apply point depends on whether the pending set keeps the ``rate`` and
+``modulation`` of the active configuration.
+
+* Same mode: the set is applied there. ``commit_pending`` clears and ``IRQ_COMMIT_DONE`` pulses.
+  Every field reaches the units at once, so loop parameters and ``cpe_n`` take effect from the
+  boundary on. This is allowed in every state except ``LINK_RESET`` and ``LINK_MODE``.
+* New mode at a frame boundary: the set stays pending and the state becomes ``LINK_MODE``, where the
+  frame that the boundary ended drains in the old mode (below).
+* New mode at an empty output: the set is applied and a cold start in the new mode follows in the
+  same cycle, with ``IRQ_COMMIT_DONE`` and ``IRQ_COLD_START`` together.
+* A new mode is never taken in ``LINK_FADE``. The set stays pending through the fade, and the first
+  apply point after the attempt that ends the fade takes it.
+
 For example, in the full build at 30.72 GBd, when frame lock is lost 40 cycles after a boundary
-with a commit pending, the commit is applied 137 cycles after that boundary. Had the lock been lost
-200 cycles after the last boundary, it would apply in the next cycle.
+with a commit pending, the commit is taken 137 cycles after that boundary. Had the lock been lost
+200 cycles after the last boundary, it would be taken in the next cycle.
 
 Shadow writes after a commit and a ``preset_n`` pulse change nothing that the pending set applies.
-A second commit while one is pending replaces the pending set. If a commit arrives in the cycle that
-applies the older set, the older set is applied and the new one stays pending. ``rst_n`` drops the
-pending set, but the release loads the committed set, which already holds that commit. A commit
-written while ``rst_n`` is low is refused by the register block with ``pslverr``.
+A second commit while one is pending replaces the pending set, also during ``LINK_MODE``. If a
+commit arrives in the cycle that applies the older set, the older set is applied and the new one
+stays pending. ``rst_n`` drops the pending set, but the release loads the committed set, which
+already holds that commit. A commit written while ``rst_n`` is low is refused by the register block
+with ``pslverr``.
 
-Every field of an applied set reaches the units at once, so loop parameters take effect at the
-boundary. Fields that change how a symbol is decoded (``modulation`` and ``diff_decode``) are
-switched by each unit that uses them at the symbol that carries ``frame_first``, so that no frame is
-decoded half in one mode and half in the other. That switch belongs to the frame unit and the
-demapper.
+The phase estimator takes a new ``cpe_n`` at the block edge where the applied set reaches it, which
+lies in the first blocks of the next frame, because the boundary is reported behind the estimator.
+Its trees share only the partial averages A1 to A4, which do not depend on N, so every estimate is
+formed with one window and no symbol is decided across the change. ``diff_decode`` is latched by the
+frame unit and the demapper at the first symbol of each frame, and the boundary comes at least 14
+cycles before that symbol reaches the frame unit's output, so the frame after the boundary is the
+first one decoded in the new way.
 
 Mode change
 ~~~~~~~~~~~
 
-When an applied set changes ``rate`` or ``modulation``, the supervisor clears the saved-copy-valid
-bit, enters ``LINK_MODE`` and starts cold in the new mode once the frame that was running has left the demapper. We approximate
-that moment by a fixed drain after the boundary. At 7.68 GBd, the slowest case, one ADC block of
-``ADC_PAR``/2 symbols arrives every fourth cycle. The frame unit's delay line holds 14 blocks of 65
-symbols (910) in the full build and 29 blocks of 9 (261) in the reduced one, as
-``scv_pkg::frame_delay_blocks`` gives them, which take 15 and 33
-ADC blocks to push out. One block more covers a 50 ppm slow symbol clock. The frame unit's output
-follows its input block by 4 cycles, the demapper adds 6 and one more for a word that waits, and
-the boundary pulse comes 2 cycles after the input block. That gives 4 × 16 + 4 + 7 - 2 = 73 cycles
-in the full build and 4 × 34 + 4 + 7 - 2 = 145 in the reduced one. A further mode change while
-the supervisor waits in ``LINK_MODE`` starts the drain again.
+A change of ``rate`` or ``modulation`` is a cold start in the new mode after the current frame has
+been completed. The datapath keeps running in the old mode until then, because every unit from the
+rate adapter to the demapper reads ``rate`` and ``modulation`` as levels, and the frame that a
+boundary ends still has its last symbols in the frame unit's delay line and in the demapper. So
+neither field changes before that frame has left. The whole pending set is applied in one cycle,
+together with the cold start, and no unit ever sees a new mode beside an old one.
+
+When the state becomes ``LINK_MODE`` the supervisor clears the saved-copy-valid bit and waits a
+fixed drain, after which the frame that the boundary ended has left the demapper. At 7.68 GBd, the
+slowest case, one ADC block of ``ADC_PAR``/2 symbols arrives every fourth cycle. The frame unit's
+delay line holds 14 blocks of 65 symbols (910) in the full build and 29 blocks of 9 (261) in the
+reduced one, as ``scv_pkg::frame_delay_blocks`` gives them, which take 15 and 33 ADC blocks to push
+out. One block more covers a 50 ppm slow symbol clock. The frame unit's output follows its input
+block by 4 cycles, the demapper adds 6 and one more for a word that waits, and the boundary pulse
+comes 2 cycles after the input block. That gives 4 × 16 + 4 + 7 - 2 = 73 cycles in the full build
+and 4 × 34 + 4 + 7 - 2 = 145 in the reduced one. The drain is the same at every rate, so at the
+higher rates it is longer than it needs to be.
+
+In the cycle after the drain's last cycle, the pending set becomes active, ``IRQ_COMMIT_DONE`` and
+``IRQ_COLD_START`` pulse, ``commit_pending`` clears (unless a commit arrives in that cycle) and the
+state is ``LINK_AGC`` of a cold attempt. A commit during the drain replaces the pending set and does
+not restart the drain, because nothing more is in flight that needs it. The set applied at the end
+is the newest one, and the cold start follows even if that set no longer changes the mode. No other
+set is applied during ``LINK_MODE``, and frame boundaries in it only restart the output count.
 
 During ``LINK_MODE`` ``ctrl.hold`` is high and the run bits stay those of the state that the change
 interrupted, so ``frame_run`` stays high after a change in lock and the frame unit completes the
-frame. ``fade_detect`` stays low. A change applied without frame lock waits the same drain. Note
-that the frame unit may already have started the next frame at its output when the cold start drops
-``frame_run``. That frame then completes with erasures, as every started frame does.
+frame. ``fade_detect`` stays low and loss of signal is not watched. The frame unit starts no new
+frame at its output while ``ctrl.hold`` is high, so the frame after the boundary, which the far end
+may already send in the new mode, is never handed on in the old one. That rule belongs to the frame
+unit, and without it the next frame would start and be erased from the cold start on.
+
+For example, in the full build at 7.68 GBd with a rate change committed in mid-frame: at the next
+boundary (cycle 0) the state becomes ``LINK_MODE`` in cycle 1 with ``hold`` and ``frame_run`` high
+and ``commit_pending`` still set. The frame's last payload word leaves the demapper by cycle 73, and
+in cycle 74 the active ``rate`` changes, ``cold_start`` pulses with the next ``eq_seed`` and
+``IRQ_COMMIT_DONE`` and ``IRQ_COLD_START`` are raised. If software commits a second set in cycle 40,
+that set is the one applied in cycle 74.
 
 Loss of signal
 --------------
@@ -463,7 +501,14 @@ the reset fell in the middle of a warm attempt. ``preset_n`` changes nothing her
 
 * A loss of signal during a warm attempt enters ``LINK_FADE`` like any other. The return starts a new
   warm attempt from the same saved copy, with the age it has reached by then.
-* A mode change during a warm attempt clears the valid bit, so the attempt after the drain is cold.
+* A new mode committed during a warm attempt is taken once the output is empty, which ends the
+  attempt with a cold start in the new mode and clears the valid bit.
+* A new mode and a loss of signal in one cycle: the mode wins, into ``LINK_MODE`` at a boundary or
+  into the cold start at an empty output. A new mode pending when a fade is declared waits for the
+  end of the fade, and the fade declared in its cycle is kept.
+* ``rst_n`` during ``LINK_MODE`` drops the pending set, and the release loads the committed set,
+  which holds the same values, so the link starts cold in the new mode. ``preset_n`` during the drain
+  changes neither the pending set nor the drain.
 * ``lock_lost`` in the cycle of a promotion cannot happen together with it, because the promotion
   needs the next state to be ``LINK_LOCKED``.
 * A rise and a loss of signal in one cycle give the fade. A rise never acts in ``LINK_FADE`` or
