@@ -47,7 +47,9 @@ Per symbol we add an amplitude ``|x| + |y|`` and an energy ``x² + y²`` (in BPS
 ``2^WINDOW_LOG2`` valid blocks give ``A`` and ``E``, over ``2N`` components with
 ``N = MON_LANES × 2^WINDOW_LOG2`` = 1,024 symbols. A block is left out, and does not count toward
 the window, when any of its sampled lanes has ``sat``, ``erased`` or ``low_power`` set. The window
-of each polarization runs on its own.
+of each polarization runs on its own. Because the window counts valid blocks, an estimate covers
+the same 1,024 symbols at every rate and takes 256, 512 or 1,024 cycles at 30.72, 15.36 and
+7.68 GBd when no block is left out.
 
 At the end of a window, with ``L = log2(N) = 10``:
 
@@ -66,7 +68,9 @@ which is the usual bias of a decision-directed estimate.
 The mean goes out as ``signal_amplitude = min(mean >> 2, 65535)``, the mean folded component in
 symbol LSBs with 6 fraction bits, updated in the same cycle as ``noise_var``. Software forms the
 SNR per component as ``(signal_amplitude / 64)² / noise_var``. For example, an amplitude of 180 at
-σ = 20 reads about 11,430 and 401, which gives 79.5 (19.0 dB). The pilot error ratio is the
+σ = 20 reads about 11,430 and 401, which gives 79.5 (19.0 dB). In BPSK the whole symbol amplitude
+lies on one axis, so at the same symbol energy and noise the amplitude reads √2 times the QPSK
+component and the ratio 3 dB higher, which is Es/σ² of the BPSK symbol. The pilot error ratio is the
 difference of ``pilot_errors`` over the difference of ``pilot_count`` between two reads.
 
 LLR scale
@@ -127,8 +131,9 @@ window. In the cycle in which the window holds 4,096 or more judged pilots, its 
 ``pilot_ber`` and the window starts again empty. A window therefore covers 4,096 to 4,098 pilots,
 and the pilot symbol error ratio is ``pilot_ber`` / 4,096 to within 0.05%. A wrong pilot is a
 quadrant error of one QPSK symbol, and with Gray labels nearly all of those cost one bit in two, so
-the pilot bit error ratio is about half the symbol error ratio. ``pilot_ber`` is 0 until the first
-window has completed after ``rst_n`` (about 33 frames).
+the pilot bit error ratio is about half the symbol error ratio. In BPSK a wrong pilot is a half
+turn and costs its one bit, so the two ratios are equal. ``pilot_ber`` is 0 until the first
+window has completed after ``rst_n`` (about 33 frames, at any rate).
 
 Jones-matrix snapshot
 ---------------------
@@ -180,11 +185,15 @@ forwarded whenever its bin matches. Two updates of one bin in consecutive cycles
 count, and any longer run does too. The correlation histogram works the same way with its own RAM.
 
 A window read of a bin takes the read port in its request cycle and gets the same forwarding. The
-sample that arrives in that cycle is not counted in either histogram or in ``hist_samples``, which
-keeps the two histograms and the sample count consistent. So a read returns every update whose
-sample arrived before the request cycle. Software that needs the exact loss can compare
-``hist_samples`` with the number of valid blocks. One read every four cycles, the fastest the APB
-allows, skips at most one sample in four.
+sample that arrives in that cycle waits one cycle and is counted in the next one, unless that cycle
+brings a sample or a histogram read of its own, in which case the waiting sample is dropped from
+both histograms and from ``hist_samples``. So a read returns every update whose sample arrived
+before the request cycle. At 15.36 and 7.68 GBd a sample never follows a sample, and an APB
+access takes at least two cycles, so a read never costs a sample there. Software that polls bins
+every fourth cycle at 7.68 GBd would otherwise meet every sample and stop the histograms. At full
+rate the waiting sample is dropped unless a bubble follows, so one read every four cycles, the
+fastest the APB allows, skips at most one sample in four. Software that needs the exact loss can
+compare ``hist_samples`` with the number of valid blocks.
 
 The clear sweep writes zero to word ``k`` of both RAMs in its cycle ``k``, for ``k`` = 0 to 1,023
 (the correlation RAM ignores ``k`` above 255). It lasts 1,024 cycles in both builds, because the
@@ -203,7 +212,10 @@ There are two logs, one for clips and one for fades, each a FIFO of 64 entries i
 input was high: ``clip_event`` from ingest for the clip log and the ``fade`` level from the supervisor
 for the fade log. It holds the start time, the value of ``TIME`` in the first cycle of the run, and
 the length of the run in cycles, saturating at 2^32 - 1. ``TIME`` counts cycles from 0 in the first
-cycle after ``rst_n`` is released and wraps after 2^32 cycles (8.9 s). The entry is written in the
+cycle after ``rst_n`` is released and wraps after 2^32 cycles (8.9 s). Times and lengths are in
+cycles at every rate. Ingest sees the ADC in every cycle whatever the rate, so a clip run is as long
+as the clipped input, while the fade level follows valid power blocks, so at 7.68 GBd a fade entry
+starts and ends on the 4-cycle block grid. The entry is written in the
 first cycle after the run and can be read from the cycle after that. A run in progress is not in
 the log yet, and ``STATUS.FADE`` shows a fade in progress.
 
@@ -254,7 +266,7 @@ answers every request in that cycle with exactly one of ``window_ack`` and ``win
      - Error
 
 Every other word of the window is answered with an error. A window read of the histogram area,
-including one that ends in an error, holds back the sample of its cycle. Log reads see the log as it
+including one that ends in an error, makes the sample of its cycle wait as described above. Log reads see the log as it
 stood at the start of the request cycle.
 
 Readouts and counters
@@ -304,8 +316,13 @@ bound. The noise test compares against ``noise_model.py`` and the other tests ag
      - Synthetic QPSK at noise σ of 8, 20, 40, 58 and 60 LSB and BPSK at 25, with a random phase
        per symbol, 10% bubbles and random flagged lanes, on both polarizations. ``noise_var``,
        ``signal_amplitude`` and ``llr_scale`` must equal the model bit for bit, ``signal_amplitude``
-       must lie within 2% of the true amplitude for σ up to 20, ``noise_var`` must lie within 12% of the true
-       variance for σ up to 40, and ``llr_scale`` within 15% of ``2^9 m/σ²``.
+       must lie within 2% of the true amplitude where σ is at most 12% of it, ``noise_var`` must
+       lie within 12% of the true variance for σ up to 40, and ``llr_scale`` within 15% of
+       ``2^9 m/σ²``, in both modulations.
+   * - ``noise_at_lower_rates``
+     - The same comparison with a block in exactly every second and every fourth cycle, QPSK at σ
+       of 20 and 40 and BPSK at 14 and 30 with an amplitude of 127, including the accuracy bounds
+       (the BPSK amplitude taken as √2 times the component)
    * - ``events_counters_status``
      - 600 random cycles of events, status, pilots, slips, frame starts and window requests to an
        unmapped word, with both pilot counters against a count kept by the test, then ``rst_n``
@@ -327,7 +344,13 @@ bound. The noise test compares against ``noise_model.py`` and the other tests ag
        arrived before it. All bins are read back after the traffic from ``rst_n`` (whose sweep
        overlaps it), after a requested clear with the Y polarization selected, reads during the
        sweep and in its last and first cycle after, writes refused, and ``rst_n`` in mid-traffic
-       with a read in the first cycle after it and every bin zero after the sweep
+       with a read in the first cycle after it and every bin zero after the sweep. A sample met by
+       a read waits one cycle as the model does
+   * - ``histogram_at_lower_rates``
+     - 2,000 cycles with a block every second and every fourth cycle and a bin read every fourth
+       cycle, each landing on an update cycle. Every read returns the model's count, and
+       afterwards ``HIST_SAMPLES`` equals the number of samples sent and every bin of both
+       histograms equals the model
    * - ``clip_and_fade_logs``
      - 4,000 cycles of clip bursts and fades with reads of status, times and lengths against the
        model, then 2,000 cycles without reads until the clip log overflows, the interrupt cause one
@@ -372,7 +395,7 @@ both logs, no pop from an empty log, the sticky overflow bit, and that the Jones
 only on a capture. ``scv_ram_checker`` asserts that every RAM access stays below the wrapper's
 ``DEPTH``.
 
-Result of the last run: 6 and 4 passed, 0 failed. Line coverage of ``rtl/monitor`` in the first
+Result of the last run: 8 and 4 passed, 0 failed. Line coverage of ``rtl/monitor`` in the first
 run is 98.7% (467 of 473) and branch coverage 96.2%. Not run: the full-size build (65 lanes), which
 only changes the frame-start OR, and the window through the top level. ``histogram_counts`` was
 also run once with the RAM wrappers mapped onto the simulation models of the macros, and passed.

@@ -297,6 +297,36 @@ module scv_monitor
   assign request_ok = const_read || corr_read || samples_read || clip_status_access
       || fade_status_access || clip_entry_read || fade_entry_read;
 
+  // A sample that meets a histogram read is taken in the next cycle instead, unless that cycle
+  // brings its own sample or read. At the /2 and /4 cadences the cycle after a sample is always
+  // free, so reads polled at the block period cannot starve the histograms.
+  logic hist_hold;
+  logic deferred;
+  logic [$clog2(CONST_BINS)-1:0] deferred_const;
+  logic [$clog2(CORR_BINS)-1:0] deferred_corr;
+  logic hist_update;
+  logic [$clog2(CONST_BINS)-1:0] hist_const;
+  logic [$clog2(CORR_BINS)-1:0] hist_corr;
+
+  assign hist_hold = request_read && hist_area;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deferred <= 1'b0;
+    end else begin
+      deferred <= update_valid && hist_hold && !sweep_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    deferred_const <= update_const;
+    deferred_corr  <= update_corr;
+  end
+
+  assign hist_update = update_valid || deferred;
+  assign hist_const  = update_valid ? update_const : deferred_const;
+  assign hist_corr   = update_valid ? update_corr : deferred_corr;
+
   // Histograms
   logic [BIN_COUNT_W-1:0] const_data;
   logic [BIN_COUNT_W-1:0] corr_data;
@@ -312,9 +342,9 @@ module scv_monitor
       .rst_n(rst_n),
       .sweep(sweep_active),
       .sweep_addr(sweep_addr),
-      .update(update_valid),
-      .hold(request_read && hist_area),
-      .update_bin(update_const),
+      .update(hist_update),
+      .hold(hist_hold),
+      .update_bin(hist_const),
       .taken(const_taken),
       .read(const_read),
       .read_bin(address[9:0]),
@@ -332,9 +362,9 @@ module scv_monitor
       .rst_n(rst_n),
       .sweep(sweep_active),
       .sweep_addr(sweep_addr),
-      .update(update_valid),
-      .hold(request_read && hist_area),
-      .update_bin(update_corr),
+      .update(hist_update),
+      .hold(hist_hold),
+      .update_bin(hist_corr),
       .taken(),
       .read(corr_read),
       .read_bin(address[7:0]),

@@ -83,10 +83,28 @@ async def noise_variance(dut):
     """Noise variance and LLR scale per polarization, bit-exact, and close to the true variance."""
     watchdog(dut, 60000)
     await reset(dut)
-    rng = np.random.default_rng(4)
-    models = [NoiseModel(MON_LANES, 8), NoiseModel(MON_LANES, 8)]
     cases = [(8.0, 180, False), (20.0, 180, False), (40.0, 150, False), (60.0, 200, False),
              (58.0, 180, False), (25.0, 180, True)]
+    await run_noise(dut, np.random.default_rng(4), cases)
+
+
+@cocotb.test()
+async def noise_at_lower_rates(dut):
+    """The same estimates with a block every second and every fourth cycle, in QPSK and BPSK."""
+    watchdog(dut, 120000)
+    await reset(dut)
+    cases = [(20.0, 180, False), (40.0, 150, False), (14.0, 127, True), (30.0, 127, True)]
+    await run_noise(dut, np.random.default_rng(7), cases, cadence=2)
+    await run_noise(dut, np.random.default_rng(8), cases, cadence=4)
+
+
+async def run_noise(dut, rng, cases, cadence=None):
+    """Windows of synthetic symbols, one per case, checked against the model and the true values.
+
+    Without a cadence about 10% of the cycles are bubbles; with one, a block comes exactly every
+    cadence cycles, as the rate adapter delivers them at 15.36 and 7.68 GBd."""
+    models = [NoiseModel(MON_LANES, 8), NoiseModel(MON_LANES, 8)]
+    cycle = 0
     for sigma, amplitude, bpsk in cases:
         dut.modulation.value = int(bpsk)
         await cycles(dut, 8)
@@ -103,7 +121,8 @@ async def noise_variance(dut):
                         [FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED]))
             # A flag outside the sampled lanes changes nothing
             flags[0][MON_LANES] |= int(rng.random() < 0.1) << FLAG_ERASED
-            valid = rng.random() > 0.1
+            valid = rng.random() > 0.1 if cadence is None else cycle % cadence == 0
+            cycle += 1
             data, phase_word, flag_word = pack_block(symbols, phases, flags)
             await FallingEdge(dut.clk)
             dut.frame_valid.value = int(valid)
@@ -128,7 +147,7 @@ async def noise_variance(dut):
             assert got_noise == want_noise, f"pol {pol} noise_var {got_noise}, model {want_noise}"
             assert got_scale == want_scale, f"pol {pol} llr_scale {got_scale}, model {want_scale}"
             true_variance = sigma ** 2 * (127 / 128) ** 2
-            if not bpsk and sigma <= 40:
+            if sigma <= 40:
                 assert abs(got_noise - true_variance) <= 0.12 * true_variance + 2, (
                     f"estimate {got_noise} far from the true variance {true_variance:.1f}")
             status = STATUS.unpack(int(dut.status.value))
@@ -136,13 +155,15 @@ async def noise_variance(dut):
             assert status["signal_amplitude"][pol] == models[pol].amplitudes[-1], (
                 f"pol {pol} signal_amplitude {status['signal_amplitude'][pol]},"
                 f" model {models[pol].amplitudes[-1]}")
-            # Mean folded amplitude with 6 fraction bits, near the true one at low noise
-            if not bpsk and sigma <= 20:
-                true_amplitude = amplitude * 127 / 128 * 64
+            # Mean folded amplitude with 6 fraction bits, near the true one at low noise. A BPSK
+            # symbol carries its whole amplitude, sqrt(2) times a QPSK component, on one axis.
+            component = amplitude * (np.sqrt(2) if bpsk else 1) * 127 / 128
+            if sigma / component <= 0.12:
+                true_amplitude = component * 64
                 assert abs(status["signal_amplitude"][pol] - true_amplitude) <= 0.02 * true_amplitude
             # The scale is 2^9 times mean amplitude over noise variance, within its rounding
-            ideal = min(512 * amplitude * 127 / 128 / true_variance, 255)
-            if not bpsk and sigma <= 40:
+            ideal = min(512 * component / true_variance, 255)
+            if sigma <= 40:
                 assert abs(got_scale - ideal) <= 0.15 * ideal + 1, f"llr_scale {got_scale}, ideal {ideal:.1f}"
 
 
@@ -452,6 +473,20 @@ async def histogram_counts(dut):
     sweep_until = SWEEP_CYCLES - 1
     pol = 0
     previous = None
+    deferred = None
+
+    def settle(cycle, update, held):
+        """Count the update of this cycle, or defer it past a read, or take the deferred one."""
+        nonlocal deferred
+        taken = None
+        if update is not None and held:
+            later = update if cycle > sweep_until else None
+        else:
+            later = None
+            taken = update if update is not None else (None if held else deferred)
+        deferred = later
+        if taken is not None and cycle > sweep_until:
+            model.update(*taken)
 
     async def run(count, read_rate, clear_at=None, checks=None):
         nonlocal sweep_until, previous
@@ -476,8 +511,9 @@ async def histogram_counts(dut):
             if valid and not skipped:
                 presented[cycle + HIST_LATENCY] = bins(symbol[0], symbol[1], phase, False)
 
-            # A histogram read holds back the update of its own cycle
+            # A histogram read defers the update of its own cycle to the next free cycle
             expect = None
+            held = False
             update = presented.pop(cycle, None)
             if clear_at == cycle:
                 dut.hist_clear.value = 1
@@ -505,10 +541,8 @@ async def histogram_counts(dut):
                     expect = (1, model.correlation[address - CORR_BASE])
                 else:
                     expect = (1, model.constellation[address - CONST_BASE])
-                if address != CLIP_STATUS:
-                    update = None
-            if update is not None and cycle > sweep_until:
-                model.update(*update)
+                held = address != CLIP_STATUS
+            settle(cycle, update, held)
             if clear_at == cycle:
                 model.clear()
                 sweep_until = cycle + SWEEP_CYCLES
@@ -524,9 +558,7 @@ async def histogram_counts(dut):
 
     async def drain():
         for _ in range(HIST_LATENCY + 2):
-            update = presented.pop(bench.cycle, None)
-            if update is not None and bench.cycle > sweep_until:
-                model.update(*update)
+            settle(bench.cycle, presented.pop(bench.cycle, None), False)
             await bench.step()
 
     # Every bin after the traffic has drained
@@ -562,12 +594,73 @@ async def histogram_counts(dut):
     await bench.release(3)
     sweep_until = SWEEP_CYCLES - 1
     presented.clear()
+    deferred = None
     model.clear()
     assert await bench.access(CONST_BASE) == (0, 0), "histogram read in the first cycle after rst_n"
     while bench.cycle < SWEEP_CYCLES:
         await bench.step()
     for bin_index in range(1024):
         assert await bench.access(CONST_BASE + bin_index) == (1, 0), f"bin {bin_index} after rst_n"
+
+
+@cocotb.test()
+async def histogram_at_lower_rates(dut):
+    """At the /2 and /4 cadences, reads polled every fourth cycle on the update cycle lose no sample."""
+    watchdog(dut, 40000)
+    await reset(dut)
+    bench = Bench(dut)
+    await bench.release()
+    rng = random.Random(35)
+    while bench.cycle < SWEEP_CYCLES:
+        await bench.step()
+    for cadence in (2, 4):
+        dut.hist_clear.value = 1
+        await bench.step()
+        for _ in range(SWEEP_CYCLES):
+            await bench.step()
+        model = HistogramModel()
+        presented = {}
+        sent = 0
+        start = bench.cycle
+        for _ in range(2000):
+            cycle = bench.cycle
+            if (cycle - start) % cadence == 0:
+                symbol = (rng.randrange(-300, 300), rng.randrange(-300, 300))
+                phase = rng.randrange(1024)
+                symbols = [[symbol] * LANES for _ in range(2)]
+                phases = [[phase] * LANES for _ in range(2)]
+                data, phase_word, flag_word = pack_block(symbols, phases, [[0] * LANES for _ in range(2)])
+                dut.frame_valid.value = 1
+                dut.frame_data.value = data
+                dut.frame_phase.value = phase_word
+                dut.frame_flags.value = flag_word
+                presented[cycle + HIST_LATENCY] = bins(symbol[0], symbol[1], phase, False)
+                sent += 1
+            # Every read lands on an update cycle, so each update is deferred by one cycle
+            expect = None
+            update = presented.pop(cycle, None)
+            if (cycle - start - HIST_LATENCY) % 4 == 0 and update is not None:
+                address = CONST_BASE + update[0]
+                bench.request(address)
+                expect = (1, model.constellation[update[0]])
+                model.update(*update)
+            elif update is not None:
+                model.update(*update)
+            answer = await bench.step()
+            if expect is not None:
+                assert answer == expect, f"cadence {cadence}, cycle {cycle}: bin read {answer}, expected {expect}"
+        for _ in range(HIST_LATENCY + 2):
+            update = presented.pop(bench.cycle, None)
+            if update is not None:
+                model.update(*update)
+            await bench.step()
+        assert await bench.access(HIST_SAMPLES) == (1, sent), f"cadence {cadence}: samples lost to reads"
+        for bin_index in range(1024):
+            assert await bench.access(CONST_BASE + bin_index) == (1, model.constellation[bin_index]), (
+                f"cadence {cadence}, bin {bin_index}")
+        for bin_index in range(CORR_BINS):
+            assert await bench.access(CORR_BASE + bin_index) == (1, model.correlation[bin_index]), (
+                f"cadence {cadence}, correlation bin {bin_index}")
 
 
 @cocotb.test()
