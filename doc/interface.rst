@@ -615,22 +615,29 @@ Configuration and commit
 Software writes the shadow configuration and then writes ``CONTROL.COMMIT``. The commit copies
 the shadow registers into two places. One is the committed set in the register block, which
 ``preset_n`` resets. The other is a pending set in the datapath, which only ``rst_n`` resets, and
-``COMMIT_PENDING`` is set. In frame lock the active configuration is loaded from the pending set at
-the next frame boundary. Without frame lock it is loaded as soon as no frame is in progress at the
-output, which is at once unless lock was lost within the last frame. Then ``COMMIT_PENDING`` clears
-and ``COMMIT_DONE`` is raised. Shadow writes after the commit, and a register reset, change nothing
-that the commit applies.
+``COMMIT_PENDING`` is set. A set that keeps ``RATE`` and ``MODULATION`` is applied at the next frame
+boundary in frame lock, and without frame lock as soon as no frame is in progress at the output,
+which is at once unless lock was lost within the last frame. Then the ``ACTIVE_*`` registers show
+it, ``COMMIT_PENDING`` clears and ``COMMIT_DONE`` is raised. Shadow writes after the commit, and a
+register reset, change nothing that the commit applies.
 
 For example, to move a locked link to N = 8, software writes ``CFG_MODE`` with ``CPE_N`` = 8, writes
-``CONTROL`` = 1, and waits for ``COMMIT_DONE`` or for ``COMMIT_PENDING`` to clear. The frame that
-was running when the commit arrived finishes with N = 4, and the next frame runs with N = 8.
+``CONTROL`` = 1, and waits for ``COMMIT_DONE`` or for ``COMMIT_PENDING`` to clear. The phase
+estimator takes N = 8 from the first block it receives after the boundary, which at 30.72 GBd holds
+frame symbols of about 1,170 to 1,235 of the next frame, because the estimator lies upstream of the
+frame unit. Every estimate uses one window, so no symbol is decided across the change.
 
-Loop fields take effect at the boundary. ``MODULATION`` and ``DIFF_DECODE`` change how symbols are
-decoded, so each unit that uses them switches at the first symbol of a frame, and no frame is
-decoded half in one mode. A change of ``RATE`` or ``MODULATION`` is a cold start in the new mode
-once the running frame has left the output. The link state shows the mode change (10) meanwhile,
-for 73 cycles in the full build and 145 in the reduced one, and every loop holds. The supervisor
-section gives the frame counts behind these numbers.
+Loop fields take effect at the boundary. ``DIFF_DECODE`` changes how symbols are decoded, so the
+frame unit and the demapper switch it at the first symbol of a frame, and the frame after the
+boundary is the first one decoded in the new way. A set that changes ``RATE`` or ``MODULATION`` is
+a cold start in the new mode once the running frame has left the output. At a boundary in frame
+lock the link state shows the mode change (10) for 73 cycles in the full build and 145 in the
+reduced one, every loop holds, the datapath keeps the old mode, the ``ACTIVE_*`` registers show the
+old set and ``COMMIT_PENDING`` stays set. In the cycle after the drain the whole set is applied
+together with the cold start, ``COMMIT_DONE`` and ``COLD_START`` are raised together and
+``COMMIT_PENDING`` clears. Without frame lock and with no frame in progress the set is applied with
+a cold start at once. During a fade such a set waits, and it is taken at the first apply point after
+the fade has ended. The supervisor section gives the frame counts behind these numbers.
 
 When ``rst_n`` is released, the active configuration is loaded from the committed set in the first
 cycle after the release. A configuration therefore takes effect only through a commit, and one
@@ -755,8 +762,11 @@ Requests that meet
      - The commit is pending and applies at the next boundary
    * - Commit while a commit is pending
      - The new commit replaces the pending set, and one ``COMMIT_DONE`` follows
-   * - Commit in the cycle that applies the pending one
-     - The older set is applied, and the new one is pending for the next boundary
+   * - Commit during the drain of a mode change (link state 10)
+     - The new commit replaces the pending set, the drain is not restarted, and the newest set is
+       applied with the cold start at the end of the drain
+   * - Commit in the cycle that applies the pending one, also at the end of a drain
+     - The older set is applied, and the new one is pending for the next apply point
    * - Shadow write after a commit, before it applies
      - Not applied, the pending set keeps the values of the commit
    * - ``preset_n`` while a commit is pending
@@ -769,7 +779,9 @@ Requests that meet
    * - Frame lock lost while a commit is pending
      - Applied when the frame in progress at the output has ended, at once if none is
    * - Mode change commit and loss of signal in one cycle
-     - The mode change wins
+     - The mode change wins, into the drain at a boundary or into the cold start at an empty output
+   * - Mode change pending when loss of signal is declared
+     - The set waits through the fade, and the first apply point after it takes it
    * - ``preset_n`` during an access
      - The access ends without ``pready``. If the requester still holds it after the reset, it is
        served as a new access.

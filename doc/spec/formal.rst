@@ -66,8 +66,8 @@ supervisor rows come from single task runs made since, on a machine loaded by ot
    * - ``supervisor`` mode_dwell
      - as above, TIMEOUT_SHIFT 0
      - smtbmc bitwuzla
-     - Bounded, BMC, depth 80
-     - Pass, 72 s
+     - Unbounded, k-induction, depth 3
+     - Pass, under 5 s
    * - ``supervisor`` lock, lock_reduced
      - as above, TIMEOUT_SHIFT 0 and 3, fair status inputs
      - smtbmc bitwuzla
@@ -192,8 +192,14 @@ These properties hold there, and in every other task:
 
 * ``dwell_bound``: no state other than ``LINK_LOCKED``, ``LINK_FADE`` and ``LINK_MODE`` outstays its
   timeout, which in ``LINK_AGC``, ``LINK_TIMING``, ``LINK_FREQ`` and ``LINK_FRAME`` depends on the kind
-  of attempt (1 cycle for ``LINK_RESET``). ``mode_dwell_bound`` states the same for ``LINK_MODE`` and
-  its drain, in its own bounded task.
+  of attempt (1 cycle for ``LINK_RESET``). The ``mode_dwell_*`` properties cover ``LINK_MODE`` in a
+  task of their own, with ``timer_tracks_dwell`` kept there to make them inductive:
+  ``mode_dwell_bound`` (the drain never outstays its 73 cycles, whatever commits and boundaries
+  come), ``mode_dwell_entry`` (entered only in the cycle after a frame boundary),
+  ``mode_dwell_not_in_fade`` (never entered from ``LINK_FADE``), ``mode_dwell_steady`` (the active
+  configuration does not move during the drain), ``mode_dwell_exit`` (left only with a cold start)
+  and ``mode_dwell_with_start`` (outside the load after ``rst_n``, the active rate and modulation
+  change only in the cycle of a cold start).
 * ``warm_in_budget``: every cycle of a warm attempt lies within 3,904 cycles of its ``warm_start``
   (31,232 in the reduced build), so a warm attempt locks, starts cold, or is ended by a fade or a
   mode change within its budget, whatever the units report.

@@ -399,10 +399,14 @@ stays pending. ``rst_n`` drops the pending set, but the release loads the commit
 already holds that commit. A commit written while ``rst_n`` is low is refused by the register block
 with ``pslverr``.
 
-The phase estimator takes a new ``cpe_n`` at the block edge where the applied set reaches it, which
-lies in the first blocks of the next frame, because the boundary is reported behind the estimator.
-Its trees share only the partial averages A1 to A4, which do not depend on N, so every estimate is
-formed with one window and no symbol is decided across the change. ``diff_decode`` is latched by the
+The phase estimator samples ``cpe_n`` with every input block, so a new window applies from the
+first block that it takes in the cycle after the boundary pulse. The boundary is reported behind the
+estimator (2 cycles in the frame unit and 16 in the estimator), so that block lies inside the next
+frame: at 30.72 GBd it carries frame symbols of about 1,170 to 1,235, at 7.68 GBd about 260 to 300,
+depending on the lane of symbol 0. Its trees share only the partial averages A1 to A4, which do not
+depend on N, so every estimate is formed with one window and no symbol is decided across the
+change. A frame cannot take a new window exactly at its symbol 0, because the estimator switches at
+block edges and symbol 0 can lie anywhere in a block. ``diff_decode`` is latched by the
 frame unit and the demapper at the first symbol of each frame, and the boundary comes at least 14
 cycles before that symbol reaches the frame unit's output, so the frame after the boundary is the
 first one decoded in the new way.
@@ -415,7 +419,16 @@ been completed. The datapath keeps running in the old mode until then, because e
 rate adapter to the demapper reads ``rate`` and ``modulation`` as levels, and the frame that a
 boundary ends still has its last symbols in the frame unit's delay line and in the demapper. So
 neither field changes before that frame has left. The whole pending set is applied in one cycle,
-together with the cold start, and no unit ever sees a new mode beside an old one.
+together with the cold start, so no symbol of a frame is decided in a mode other than its own.
+
+Blocks that the rate adapter made before that cycle are still in flight towards the equalizer: its
+own 12 to 19 cycles of power and gain pipeline and the 10 cycles of timing recovery, about 22
+blocks at a change from 30.72 to 7.68 GBd. They meet units that are in their cold state, where no
+loop runs on them, and only the coarse frequency window that the cold start opens takes them in.
+At 7.68 GBd and +2.5 GHz, 22 such blocks against 256 new ones move its lag angle by about 0.02 Rs,
+well inside the alias margin of ±Rs. The equalizer paces its gradient lanes by the rate, and it
+must not take these blocks for blocks of the new cadence. Dropping them belongs to the rate adapter
+and timing recovery, which see the new rate first, and their sections state how.
 
 When the state becomes ``LINK_MODE`` the supervisor clears the saved-copy-valid bit and waits a
 fixed drain, after which the frame that the boundary ended has left the demapper. At 7.68 GBd, the
@@ -601,10 +614,12 @@ directly, with values typed from this section. The testbench drives ``fft_done``
      - Lock lost 10 cycles after a boundary applies the commit 64 + 73 cycles after it, and lock
        lost with the output empty applies it in the next cycle
    * - ``rate_change_mid_frame``
-     - A rate change committed mid-frame waits for the boundary, loads the loop fields there, holds
-       ``LINK_MODE`` for 73 cycles with ``hold`` and ``frame_run`` high, then starts cold
+     - A rate change committed mid-frame waits for the boundary, holds ``LINK_MODE`` for 73 cycles
+       with ``hold`` and ``frame_run`` high and the old set active, then applies the whole set with
+       the cold start, ``COMMIT_DONE`` and ``COLD_START`` in one cycle
    * - ``mode_change_inside_drain``
-     - A second mode change in the drain starts it again and ends in a cold start
+     - A commit and a boundary inside the drain replace the pending set without restarting the
+       drain, and the newest set is applied at its end
    * - ``weaker_return_clipped``
      - A return 7 dB weaker whose first blocks are clipped: threshold at the floor until the first
        clean block, then 107, and no new fade
@@ -657,18 +672,46 @@ directly, with values typed from this section. The testbench drives ``fft_done``
        again in that window
    * - ``reset_mid_warm``
      - ``rst_n`` in a warm attempt: cold start with entry 0, the copy invalid, a fade then returns cold
+   * - ``modulation_change_mid_frame``
+     - BPSK committed mid-frame: QPSK stays active through the drain and BPSK comes with the cold
+       start
+   * - ``window_change_mid_frame``
+     - A new ``cpe_n`` applies at the boundary with no hold, no restart and one ``COMMIT_DONE``
+   * - ``mode_commit_meets_boundary``
+     - A mode commit in the cycle of the boundary that applies an older set stays pending and
+       drains from the next boundary
+   * - ``commit_at_drain_end``
+     - A commit in the last cycle of the drain stays pending while the older set is applied with
+       the cold start, and is taken with a second cold start once the output is empty, without a
+       drain
+   * - ``mode_change_without_lock``
+     - A new mode during a warm attempt at an empty output starts cold at once with
+       ``COMMIT_DONE``, never enters ``LINK_MODE`` and clears the saved copy
+   * - ``mode_change_in_fade``
+     - A new mode pending through a fade with flywheel boundaries keeps ``fade_detect`` high, the
+       return starts warm in the old mode, and the set is taken with a cold start once the output
+       is empty
+   * - ``mode_change_and_resets``
+     - ``preset_n`` in the drain changes neither the drain nor the set, and ``rst_n`` in the drain
+       starts cold in the new mode from the committed set
+   * - ``mode_change_beats_loss``
+     - A new mode at a boundary and the block that completes a loss of signal in one cycle: the
+       state becomes ``LINK_MODE`` and no fade is declared
    * - ``false_lock_in_lock``
      - ``eq_false_lock`` in lock with a good copy: ``warm_start``, ``eq_reseed`` and the next entry
        in one cycle, the attempt locks, a later false lock whose CMA times out starts cold. Without
        a copy a false lock starts cold, and a false lock beside ``lock_lost`` still re-seeds
 
-Result of the last run: 30 passed and 0 failed in the full build, and ``scaled_limits`` passed in the
+Result of the last run: 38 passed and 0 failed in the full build, and ``scaled_limits`` passed in the
 ``TIMEOUT_SHIFT`` = 3 build.
 
 The checker ``scv_supervisor_checker`` asserts a legal link state, one cycle of ``LINK_RESET``, that
 the active configuration changes only in the cycle after ``LINK_RESET`` or an applied commit, that a
-commit is applied only at a boundary or with frame lock lost and the output empty, that a commit
-always becomes pending and stays pending until applied, the hold and fade levels, that
+commit is applied only at a boundary, with frame lock lost and the output empty, or in the last
+cycle of a drain, that ``rate`` and ``modulation`` change only with ``cold_start``, that
+``LINK_MODE`` is entered only at a boundary, never from ``LINK_FADE``, and always left with a cold
+start, that a commit always becomes pending and stays pending until applied, the hold and fade
+levels, that
 ``frame_run`` stays high in a mode change from lock, that ``cold_start`` meets neither
 ``warm_start`` nor ``eq_reseed``, that ``warm_start`` meets ``eq_reseed`` only after lock, that no
 re-seed follows a re-seed in the next cycle, that a warm start needs a valid copy, that

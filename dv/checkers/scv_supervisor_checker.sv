@@ -71,9 +71,36 @@ module scv_supervisor_checker
   commit_lands :
   assert property (disable iff (!rst_n) commit |=> pending);
 
-  // In frame lock only a boundary applies a commit, without it only an empty output
+  // In frame lock only a boundary applies a commit, without it only an empty output, and a mode
+  // change only at the end of its drain
   apply_at_boundary :
-  assert property (disable iff (!rst_n) apply |-> frame_boundary || (!frame_locked && output_idle));
+  assert property (disable iff (!rst_n) apply |-> state == LINK_MODE
+      || frame_boundary || (!frame_locked && output_idle));
+
+  apply_in_mode_at_end :
+  assert property (disable iff (!rst_n)
+      state == LINK_MODE && apply |-> timer == TIMER_W'(MODE_DRAIN - 1));
+
+  // Rate and modulation change only with a cold start, so no unit sees them mid-frame
+  mode_with_cold_start :
+  assert property (disable iff (!rst_n) $past(
+      rst_n && state != LINK_RESET
+  ) && (active.rate != $past(
+      active.rate
+  ) || active.modulation != $past(
+      active.modulation
+  )) |-> ctrl.cold_start);
+
+  mode_entered_at_boundary :
+  assert property (disable iff (!rst_n) state != LINK_MODE ##1 state == LINK_MODE |-> $past(
+      frame_boundary
+  ));
+
+  mode_ends_cold :
+  assert property (disable iff (!rst_n) state == LINK_MODE ##1 state != LINK_MODE |-> ctrl.cold_start);
+
+  no_mode_from_fade :
+  assert property (disable iff (!rst_n) state == LINK_FADE |=> state != LINK_MODE);
 
   // Loop control consistent with the state
   hold_in_fade_and_mode :

@@ -9,8 +9,8 @@ lock_cover
 [options]
 prove: mode prove
 prove: depth 3
-mode_dwell: mode bmc
-mode_dwell: depth 80
+mode_dwell: mode prove
+mode_dwell: depth 3
 lock_cover: mode cover
 lock_cover: depth 140
 lock_cover: skip 138
@@ -31,9 +31,9 @@ lock_reduced: read_slang -D FORMAL -G TIMEOUT_SHIFT=3 -f supervisor.f
 prep -top scv_supervisor_harness
 memory_map -rom-only
 opt_clean
-dwell: chformal -remove c:*mode_dwell_bound
-dwell_reduced: chformal -remove c:*mode_dwell_bound
-mode_dwell: chformal -assert -remove c:* c:*mode_dwell_bound %d
+dwell: chformal -remove c:*mode_dwell_*
+dwell_reduced: chformal -remove c:*mode_dwell_*
+mode_dwell: chformal -assert -remove c:* c:*mode_dwell_* c:*timer_tracks_dwell %u %d
 
 [file supervisor.f]
 --top scv_supervisor_harness

@@ -28,13 +28,13 @@ bind scv_supervisor scv_supervisor_lock_checker #(
     .fft_done(control.fft_done),
     .freq_locked(control.freq_locked),
     .frame_locked(control.frame_locked),
+    .frame_boundary(control.frame_boundary),
     .commit(registers.commit),
     .shadow(registers.shadow),
     .committed(committed),
     .active(active),
     .pending(pending),
-    .pending_cfg(pending_cfg),
-    .mode_change(mode_change)
+    .pending_cfg(pending_cfg)
 );
 
 bind scv_supervisor_los scv_supervisor_rise_checker #(

@@ -27,13 +27,13 @@ module scv_supervisor_lock_checker
     input logic fft_done,
     input logic freq_locked,
     input logic frame_locked,
+    input logic frame_boundary,
     input logic commit,
     input scv_cfg_t shadow,
     input scv_cfg_t committed,
     input scv_cfg_t active,
     input logic pending,
-    input scv_cfg_t pending_cfg,
-    input logic mode_change
+    input scv_cfg_t pending_cfg
 );
 
   // Timeouts of the full build, scaled by 2^TIMEOUT_SHIFT, and the drain of a mode change
@@ -61,7 +61,8 @@ module scv_supervisor_lock_checker
   logic after_reset;
   scv_link_e last_state;
   logic last_warm;
-  logic last_mode_change;
+  logic last_boundary;
+  scv_cfg_t last_active;
   logic [DWELL_W-1:0] last_dwell;
   logic [ATTEMPT_W-1:0] last_attempt;
   logic [ATTEMPT_W-1:0] last_episode;
@@ -76,9 +77,7 @@ module scv_supervisor_lock_checker
   assign acquiring = state inside {LINK_AGC, LINK_TIMING, LINK_CMA, LINK_FFT, LINK_FREQ, LINK_DD,
       LINK_FRAME};
 
-  // A mode change inside LINK_MODE starts the drain again
-  assign entered = after_reset || state != last_state || started || ctrl.eq_reseed
-      || last_mode_change;
+  assign entered = after_reset || state != last_state || started || ctrl.eq_reseed;
   assign dwell = entered ? '0 : last_dwell + DWELL_W'(last_dwell != '1);
   assign attempt = after_reset || started ? '0 : last_attempt + ATTEMPT_W'(last_attempt != '1);
   assign episode = after_reset || (last_state == LINK_LOCKED && state != LINK_LOCKED) ? '0
@@ -88,7 +87,8 @@ module scv_supervisor_lock_checker
     after_reset <= !rst_n;
     last_state <= state;
     last_warm <= warm;
-    last_mode_change <= mode_change;
+    last_boundary <= frame_boundary;
+    last_active <= active;
     last_dwell <= dwell;
     last_attempt <= attempt;
     last_episode <= episode;
@@ -150,7 +150,22 @@ module scv_supervisor_lock_checker
   `SCV_ASSERT(dwell_bound, state inside {LINK_LOCKED, LINK_FADE, LINK_MODE}
       || {1'b0, dwell} < limit)
 
+  // The drain of a mode change runs from the boundary to its end whatever commits come, keeps the
+  // old mode throughout, and applies the new one only with the cold start that ends it
   `SCV_ASSERT(mode_dwell_bound, state != LINK_MODE || {1'b0, dwell} < limit)
+
+  `SCV_ASSERT(mode_dwell_entry, state != LINK_MODE || last_state == LINK_MODE || last_boundary)
+
+  `SCV_ASSERT(mode_dwell_steady, state != LINK_MODE || after_reset || active == last_active)
+
+  `SCV_ASSERT(mode_dwell_exit, after_reset || last_state != LINK_MODE || state == LINK_MODE
+      || ctrl.cold_start)
+
+  `SCV_ASSERT(mode_dwell_with_start, after_reset || last_state == LINK_RESET
+      || (active.rate == last_active.rate && active.modulation == last_active.modulation)
+      || ctrl.cold_start)
+
+  `SCV_ASSERT(mode_dwell_not_in_fade, !(state == LINK_MODE && last_state == LINK_FADE))
 
   // The state timer and the start-matrix entry are the ones seen outside
   `SCV_ASSERT(timer_tracks_dwell, timer == dwell)

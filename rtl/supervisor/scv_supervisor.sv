@@ -3,7 +3,7 @@
 // attempt. A failed start matrix moves on to the next one and any other failure starts cold. While
 // the pilots are good the loop units save their state, and a fade, a lost lock or a power rise
 // restarts warm from that copy. Commits wait for a frame boundary, and a new rate or modulation
-// lets the running frame drain first.
+// lets the running frame drain in the old mode and then takes effect with a cold start.
 module scv_supervisor #(
     parameter int TIMEOUT_SHIFT = 0
 ) (
@@ -93,8 +93,11 @@ module scv_supervisor #(
   logic fft_done;
   logic freq_locked;
   logic warm_allowed;
+  logic ready;
+  logic new_mode;
   logic apply;
   logic mode_change;
+  logic mode_now;
   logic [TIMER_W-1:0] timer_limit;
   logic timeout;
   logic holding;
@@ -120,11 +123,14 @@ module scv_supervisor #(
     end
   end
 
-  // Commit and the active configuration
-  assign apply = pending && state != LINK_RESET
+  // Commit and the active configuration. A new mode drains the frame that a boundary ended, starts
+  // cold at once at an empty output, and waits for the end of a fade.
+  assign ready = pending && !(state inside {LINK_RESET, LINK_MODE})
       && (control.frame_boundary || (!control.frame_locked && frame_tail == '0));
-  assign mode_change = apply && (pending_cfg.rate != active.rate
-      || pending_cfg.modulation != active.modulation);
+  assign new_mode = pending_cfg.rate != active.rate || pending_cfg.modulation != active.modulation;
+  assign mode_change = ready && new_mode && state != LINK_FADE && control.frame_boundary;
+  assign mode_now = ready && new_mode && state != LINK_FADE && !control.frame_boundary;
+  assign apply = (ready && !new_mode) || mode_now || (state == LINK_MODE && timeout);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,6 +211,8 @@ module scv_supervisor #(
       restart = 1'b1;
     end else if (mode_change) begin
       next_state = LINK_MODE;
+    end else if (mode_now) begin
+      restart = 1'b1;
     end else if (loss) begin
       next_state = LINK_FADE;
     end else begin
@@ -311,8 +319,8 @@ module scv_supervisor #(
     end
   end
 
-  assign episode_start = (restart || warm_go)
-      && state inside {LINK_RESET, LINK_LOCKED, LINK_FADE, LINK_MODE};
+  assign episode_start = ((restart || warm_go)
+      && state inside {LINK_RESET, LINK_LOCKED, LINK_FADE, LINK_MODE}) || mode_now;
   assign warm_next = warm_go || (warm && !restart);
   assign seed_next = restart || reseed ? seed + 1'b1 : seed;
 
@@ -332,9 +340,7 @@ module scv_supervisor #(
       if (held_next && !holding) begin
         held_from <= state;
       end
-      // A further mode change inside LINK_MODE starts the drain again, or the timer would run
-      // past its limit and the link would stay held until rst_n.
-      if (next_state != state || restart || reseed || warm_go || mode_change) begin
+      if (next_state != state || restart || reseed || warm_go) begin
         timer <= '0;
       end else if (timer != '1) begin
         timer <= timer + 1'b1;
@@ -370,7 +376,7 @@ module scv_supervisor #(
       .in_lock(in_lock),
       .pilot_block(|control.pilot_event),
       .pilot_bad(|control.pilot_error),
-      .invalidate(mode_change),
+      .invalidate(mode_change || mode_now),
       .snapshot(snapshot),
       .promote(promote),
       .valid(saved_valid),

@@ -119,10 +119,16 @@ class SupervisorModel:
         cfg = self.active
         state = self.state
         idle = self.frame_tail == 0
-        apply = self.pending and state != "RESET" and (
+        ready = self.pending and state not in ("RESET", "MODE") and (
             ins["frame_boundary"] or (not ins["frame_locked"] and idle))
-        mode_change = apply and (self.pending_cfg["rate"] != cfg["rate"]
-                                 or self.pending_cfg["modulation"] != cfg["modulation"])
+        new_mode = (self.pending_cfg["rate"] != cfg["rate"]
+                    or self.pending_cfg["modulation"] != cfg["modulation"])
+        # A new mode drains the frame that a boundary ended, starts cold at once at an empty
+        # output, and waits for the end of a fade
+        mode_change = ready and new_mode and state != "FADE" and bool(ins["frame_boundary"])
+        mode_now = ready and new_mode and state != "FADE" and not ins["frame_boundary"]
+        drained = state == "MODE" and self.timer == self.drain - 1
+        apply = (ready and not new_mode) or mode_now or drained
 
         # Loss of signal
         threshold = self.threshold()
@@ -169,6 +175,8 @@ class SupervisorModel:
             restart = True
         elif mode_change:
             next_state = "MODE"
+        elif mode_now:
+            restart = True
         elif loss:
             next_state = "FADE"
         elif state == "AGC":
@@ -226,7 +234,7 @@ class SupervisorModel:
         rise_restart = power_rise and next_state == state and not (restart or reseed or warm_go)
         if rise_restart:
             start(rise=True)
-        episode = (restart or warm_go) and state in EPISODE_FROM
+        episode = ((restart or warm_go) and state in EPISODE_FROM) or mode_now
         if restart or warm_go:
             next_state = "AGC"
         elif reseed:
@@ -319,7 +327,7 @@ class SupervisorModel:
         self.age = age_next
         if promote:
             self.valid = True
-        elif mode_change:
+        elif mode_change or mode_now:
             self.valid = False
         self.failed = failed_next
         self.frames, self.slips = frames_next, slips_next
@@ -397,7 +405,7 @@ class SupervisorModel:
         # State
         if next_state in HELD and state not in HELD:
             self.held_from = state
-        if next_state != state or restart or reseed or warm_go or mode_change:
+        if next_state != state or restart or reseed or warm_go:
             self.timer = 0
         elif self.timer != self.timer_max:
             self.timer += 1

@@ -49,6 +49,8 @@ class Bench:
         # Stand-in for the equalizer, which clears its flags one cycle after a seeding pulse shows
         self.equalizer = False
         self.clear_flags = False
+        self.steps = 0
+        self.commit_step = None
 
     def start(self):
         self.dut.rst_n.value = 0
@@ -116,7 +118,10 @@ class Bench:
             ins["preset_n"] = int(dut.preset_n.value)
             ins["commit"] = int(dut.u_regs.commit.value)
             ins["shadow"] = CFG.unpack(int(dut.u_regs.shadow.value))
+            if ins["commit"]:
+                self.commit_step = self.steps
             self.model.step(ins)
+            self.steps += 1
             if not ins["rst_n"]:
                 self.synced = True
 
@@ -685,7 +690,7 @@ async def lock_lost_while_pending(dut):
 
 @cocotb.test()
 async def rate_change_mid_frame(dut):
-    """A rate change committed mid-frame waits for the boundary, drains the frame, then starts cold."""
+    """A rate change committed mid-frame drains the frame in the old mode, then applies with a cold start."""
     bench = await lock_with_boundary(dut)
     apb = bench.apb
     model = bench.model
@@ -700,22 +705,24 @@ async def rate_change_mid_frame(dut):
     await cycles(dut, model.drain + 10)
     hit = first(bench.log, lambda entry: entry["boundary"])
     after = bench.log[hit + 1]
-    assert after["state"] == "MODE" and after["active"]["rate"] == 2
-    assert after["active"]["agc_target"] == 0x56, "loop fields not applied at the boundary"
+    assert after["state"] == "MODE" and after["pending"] == 1
     mode = [entry for entry in bench.log if entry["state"] == "MODE"]
     assert len(mode) == model.drain, f"mode change lasted {len(mode)} cycles"
     for entry in mode:
         assert entry["ctrl"]["hold"] == 1 and entry["ctrl"]["frame_run"] == 1, "frame not kept running"
         assert entry["fade_detect"] == 0
+        assert entry["active"]["rate"] == 0 and entry["active"]["agc_target"] == 0x40, "set applied in the drain"
     start = first(bench.log, lambda entry: entry["state"] == "AGC")
-    assert bench.log[start]["ctrl"]["cold_start"] == 1
     assert start == hit + 1 + model.drain
+    assert bench.log[start]["ctrl"]["cold_start"] == 1 and bench.log[start]["pending"] == 0
+    assert bench.log[start]["active"]["rate"] == 2 and bench.log[start]["active"]["agc_target"] == 0x56
+    assert bench.log[start]["events"] >> IRQ["COMMIT_DONE"] & 1, "COMMIT_DONE not with the cold start"
     assert events(bench.log, "COMMIT_DONE") == 1 and events(bench.log, "COLD_START") == 1
 
 
 @cocotb.test()
 async def mode_change_inside_drain(dut):
-    """A second mode change while the first drains starts the drain again and ends in a cold start."""
+    """A commit and a boundary in the drain replace the pending set, and the drain runs on to its end."""
     bench = await lock_with_boundary(dut)
     apb = bench.apb
     model = bench.model
@@ -723,18 +730,18 @@ async def mode_change_inside_drain(dut):
     await apb.write(CONTROL, 1)
     bench.log = []
     await bench.boundary()
-    await cycles(dut, model.drain - 10)
+    await cycles(dut, model.drain - 30)
     assert bench.state() == "MODE"
-    await apb.write(CFG_MODE, 0x00003400)
+    await apb.write(CFG_MODE, 0x00003401)
     await apb.write(CONTROL, 1)
     await bench.boundary()
     await cycles(dut, 2 * model.drain)
-    starts = [index for index, entry in enumerate(bench.log) if entry["state"] == "AGC"]
-    assert starts, "link stayed in the mode change"
-    applied = [index for index, entry in enumerate(bench.log) if entry["state"] == "MODE"]
-    assert starts[0] == applied[-1] + 1
-    assert bench.log[starts[0]]["ctrl"]["cold_start"] == 1
-    assert bench.log[starts[0]]["active"]["rate"] == 0
+    hit = first(bench.log, lambda entry: entry["boundary"])
+    start = first(bench.log, lambda entry: entry["state"] == "AGC")
+    assert start == hit + 1 + model.drain, "drain restarted by the commit or the boundary"
+    assert bench.log[start]["ctrl"]["cold_start"] == 1
+    assert bench.log[start]["active"]["rate"] == 1, "newest pending set not applied"
+    assert events(bench.log, "COMMIT_DONE") == 1
 
 
 @cocotb.test()
@@ -835,8 +842,12 @@ async def scaled_limits(dut):
     drain = {0: 73, 3: 145}[bench.shift]
     await apb.write(CFG_MODE, 0x00003401)
     bench.log = []
+    bench.inputs["frame_locked"] = 1
     await apb.write(CONTROL, 1)
+    await cycles(dut, 3)
+    await bench.boundary()
     await cycles(dut, drain + 10)
+    bench.inputs["frame_locked"] = 0
     assert len([entry for entry in bench.log if entry["state"] == "MODE"]) == drain
 
     # Warm timeouts scale too, while the promotion timing follows pipeline latencies and does not
@@ -1345,3 +1356,193 @@ async def false_lock_in_lock(dut):
     await cycles(dut, 2)
     shown = bench.log[starts(bench.log, "cold_start")[0]]["events"]
     assert shown >> IRQ["LOCK_LOST"] & 1 and not shown >> IRQ["RESEED"] & 1
+
+
+async def commit_mode(bench, value):
+    await bench.apb.write(CFG_MODE, value)
+    await bench.apb.write(CONTROL, 1)
+
+
+@cocotb.test()
+async def modulation_change_mid_frame(dut):
+    """BPSK committed mid-frame keeps QPSK through the drain and takes effect with the cold start."""
+    bench = await lock_with_boundary(dut)
+    model = bench.model
+    await commit_mode(bench, 0x00003410)
+    await cycles(dut, 20)
+    bench.log = []
+    await bench.boundary()
+    await cycles(dut, model.drain + 5)
+    hit = first(bench.log, lambda entry: entry["boundary"])
+    start = first(bench.log, lambda entry: entry["ctrl"]["cold_start"])
+    assert start == hit + 1 + model.drain
+    assert all(entry["active"]["modulation"] == 0 for entry in bench.log[:start]), "BPSK before the cold start"
+    assert bench.log[start]["active"]["modulation"] == 1
+    assert not any(entry["ctrl"]["warm_start"] for entry in bench.log)
+
+
+@cocotb.test()
+async def window_change_mid_frame(dut):
+    """A new cpe_n applies at the boundary with no mode change, no hold and no restart."""
+    bench = await lock_with_boundary(dut)
+    await commit_mode(bench, 0x00003800)
+    await cycles(dut, 20)
+    bench.log = []
+    await bench.boundary()
+    await cycles(dut, 10)
+    hit = first(bench.log, lambda entry: entry["boundary"])
+    assert bench.log[hit]["active"]["cpe_n"] == 4 and bench.log[hit + 1]["active"]["cpe_n"] == 8
+    assert all(entry["state"] == "LOCKED" and not entry["ctrl"]["hold"] for entry in bench.log)
+    assert events(bench.log, "COMMIT_DONE") == 1 and events(bench.log, "COLD_START") == 0
+
+
+@cocotb.test()
+async def mode_commit_meets_boundary(dut):
+    """A mode commit in the cycle of the boundary that applies an older set waits for the next one."""
+    bench = await lock_with_boundary(dut)
+    apb = bench.apb
+    model = bench.model
+    await apb.write(CFG_LOOP, 0x00111111)
+    await apb.write(CONTROL, 1)
+    bench.log = []
+    await apb.write(CFG_MODE, 0x00003401)
+    bench.boundary_on_commit = True
+    await apb.write(CONTROL, 1)
+    await cycles(dut, 4)
+    hit = first(bench.log, lambda entry: entry["boundary"])
+    assert bench.log[hit + 1]["state"] == "LOCKED" and bench.log[hit + 1]["pending"] == 1
+    assert bench.log[hit + 1]["active"]["agc_target"] == 0x11, "older set not applied"
+    assert bench.log[hit + 1]["active"]["rate"] == 0
+    await bench.boundary()
+    await bench.until("AGC", model.drain + 5)
+    assert bench.ctrl()["cold_start"] == 1 and bench.model.active["rate"] == 1
+    await cycles(dut, 2)
+    assert events(bench.log, "COMMIT_DONE") == 2
+
+
+@cocotb.test()
+async def commit_at_drain_end(dut):
+    """A commit in the last cycle of the drain stays pending and is taken once the output is empty."""
+    bench = await lock_with_boundary(dut)
+    model = bench.model
+    await bench.apb.write(CFG_MODE, 0x00003402)
+    written = bench.steps
+    await bench.apb.write(CONTROL, 1)
+    latency = bench.commit_step - written
+    await bench.boundary()
+    await bench.apb.write(CFG_MODE, 0x00003400)
+    while model.state == "MODE" and model.timer < model.drain - 1 - latency:
+        await cycles(dut, 1)
+    assert model.timer == model.drain - 1 - latency
+    bench.log = []
+    await bench.apb.write(CONTROL, 1)
+    await cycles(dut, 2)
+    start = first(bench.log, lambda entry: entry["ctrl"]["cold_start"])
+    assert bench.log[start]["active"]["rate"] == 2 and bench.log[start]["pending"] == 1
+    bench.clear_status()
+    tail = (model.frame_cycles << 2) + model.drain
+    await cycles(dut, tail + 10)
+    starts_seen = starts(bench.log, "cold_start")
+    assert len(starts_seen) >= 2, f"{len(starts_seen)} cold starts"
+    second = bench.log[starts_seen[1]]
+    assert second["active"]["rate"] == 0 and second["pending"] == 0, "pending set not taken at the empty output"
+    assert second["events"] >> IRQ["COMMIT_DONE"] & 1
+    assert all(entry["state"] != "MODE" for entry in bench.log[start:]), "empty output drained again"
+
+
+@cocotb.test()
+async def mode_change_without_lock(dut):
+    """A new mode at an empty output during a warm attempt starts cold at once, with COMMIT_DONE."""
+    bench = await new_bench(dut, 100000)
+    await bench.lock_and_save()
+    assert await bench.lose_lock() == "warm_start"
+    bench.inputs.update(pilot_event=0, agc_settled=1, timing_locked=1)
+    await cycles(dut, 2 * bench.model.frame_cycles + bench.model.drain)
+    assert bench.model.warm and bench.state() == "CMA"
+    bench.log = []
+    await commit_mode(bench, 0x00003401)
+    await cycles(dut, 4)
+    start = first(bench.log, lambda entry: entry["ctrl"]["cold_start"])
+    shown = bench.log[start]
+    assert shown["active"]["rate"] == 1 and shown["state"] == "AGC"
+    assert shown["events"] >> IRQ["COMMIT_DONE"] & 1 and shown["events"] >> IRQ["COLD_START"] & 1
+    assert all(entry["state"] != "MODE" for entry in bench.log)
+    assert not bench.model.valid, "copy kept after the mode change"
+
+
+@cocotb.test()
+async def mode_change_in_fade(dut):
+    """A new mode pending through a fade waits, keeps fade_detect, and is taken after the return."""
+    bench = await new_bench(dut, 100000)
+    await bench.lock_and_save()
+    bench.log = []
+    bench.inputs["power"] = 40
+    await bench.until("FADE", 40)
+    bench.inputs["pilot_event"] = 0
+    await commit_mode(bench, 0x00003402)
+    # Flywheel boundaries in the fade apply nothing
+    for _ in range(3):
+        await bench.boundary()
+        await cycles(dut, 20)
+    assert bench.state() == "FADE" and bench.model.pending == 1
+    assert all(entry["fade_detect"] for entry in bench.log[first(bench.log, lambda e: e["fade"]):])
+    bench.clear_status()
+    bench.inputs["power"] = 160
+    await bench.until("AGC", 20)
+    assert bench.ctrl()["warm_start"] == 1 and bench.model.active["rate"] == 0
+    bench.inputs.update(agc_settled=1, timing_locked=1)
+    await cycles(dut, bench.model.frame_cycles + bench.model.drain + 20)
+    start = starts(bench.log, "cold_start")
+    assert start, "pending mode never taken"
+    assert bench.log[start[0]]["active"]["rate"] == 2 and bench.log[start[0]]["pending"] == 0
+    assert all(entry["state"] != "MODE" for entry in bench.log)
+
+
+@cocotb.test()
+async def mode_change_and_resets(dut):
+    """preset_n in the drain changes nothing, rst_n in the drain starts cold in the new mode."""
+    bench = await lock_with_boundary(dut)
+    model = bench.model
+    await commit_mode(bench, 0x00003401)
+    bench.log = []
+    await bench.boundary()
+    await cycles(dut, 10)
+    bench.preset_n = 0
+    await cycles(dut, 3)
+    bench.preset_n = 1
+    await cycles(dut, model.drain)
+    start = first(bench.log, lambda entry: entry["ctrl"]["cold_start"])
+    hit = first(bench.log, lambda entry: entry["boundary"])
+    assert start == hit + 1 + model.drain and bench.log[start]["active"]["rate"] == 1
+
+    # rst_n in the drain: the release loads the committed set, which holds the new mode
+    bench.clear_status()
+    await bench.acquire()
+    await commit_mode(bench, 0x00003402)
+    await bench.boundary()
+    await cycles(dut, 20)
+    assert bench.state() == "MODE"
+    bench.rst_n = 0
+    await cycles(dut, 3)
+    bench.rst_n = 1
+    bench.log = []
+    await cycles(dut, 4)
+    start = first(bench.log, lambda entry: entry["ctrl"]["cold_start"])
+    assert bench.log[start]["active"]["rate"] == 2 and bench.log[start]["pending"] == 0
+
+
+@cocotb.test()
+async def mode_change_beats_loss(dut):
+    """A new mode at a boundary and the block that declares loss of signal in one cycle: the mode wins."""
+    bench = await lock_with_boundary(dut)
+    model = bench.model
+    await commit_mode(bench, 0x00003401)
+    bench.inputs["power"] = 40
+    while model.low_count + 1 < model.active["los_blocks"]:
+        await cycles(dut, 1)
+    bench.log = []
+    await bench.boundary()
+    await cycles(dut, 3)
+    hit = first(bench.log, lambda entry: entry["boundary"])
+    assert bench.log[hit + 1]["state"] == "MODE" and not bench.log[hit + 1]["fade"]
+    bench.inputs["power"] = 160
