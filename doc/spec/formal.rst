@@ -200,8 +200,8 @@ These properties hold there, and in every other task:
   configuration does not move during the drain), ``mode_dwell_exit`` (left only with a cold start)
   and ``mode_dwell_with_start`` (outside the load after ``rst_n``, the active rate and modulation
   change only in the cycle of a cold start).
-* ``warm_in_budget``: every cycle of a warm attempt lies within 3,904 cycles of its ``warm_start``
-  (31,232 in the reduced build), so a warm attempt locks, starts cold, or is ended by a fade or a
+* ``warm_in_budget``: every cycle of a warm attempt lies within 3,872 cycles of its ``warm_start``
+  (30,976 in the reduced build), so a warm attempt locks, starts cold, or is ended by a fade or a
   mode change within its budget, whatever the units report.
 * ``cold_in_budget``: likewise within 20,800 cycles (166,400) of a ``cold_start``.
 * ``attempt_on_schedule``, ``timer_tracks_dwell``, ``seed_shown``, ``warm_tries``, ``no_fft_in_warm``
@@ -223,13 +223,13 @@ With fairness (task lock) the inputs stay free except for these assumptions:
 * A warm attempt gets no help, so it may fail anywhere, and the saved copy, its failed mark and the
   pilots are free.
 
-``lock_in_budget`` then states that the link is in ``LINK_LOCKED`` within 3,904 + 20,800 = 24,704
-cycles (197,632 in the reduced build) of reset or of the loss of lock: a warm attempt that fails,
+``lock_in_budget`` then states that the link is in ``LINK_LOCKED`` within 3,872 + 20,800 = 24,672
+cycles (197,376 in the reduced build) of reset or of the loss of lock: a warm attempt that fails,
 followed by a cold attempt that locks. ``warm_start_from_lock`` and ``cold_start_on_schedule`` state
 that a warm attempt starts only at the loss of lock and a cold one only after reset, at the loss of
 lock or when a warm attempt fails, and ``episode_tracks_attempt`` ties the episode count to the
 attempt count. A false lock in lock (``eq_false_lock`` is free there) counts as a loss of lock. Its
-warm attempt starts with the re-seed and so has one matrix (2,208 cycles), which the checker's
+warm attempt starts with the re-seed and so has one matrix (2,192 cycles), which the checker's
 schedule covers with its ``tries`` term, so the bound is unchanged. The rise checker bound to the
 loss-of-signal detector states that no low block arms the rise under these assumptions. The cover task shows that the assumptions leave a path to
 ``LINK_LOCKED``, so the proof is not vacuous. It holds the pilots, slips, ``lock_lost``, saturation
@@ -239,13 +239,13 @@ and the register side quiet (``SCV_QUIET_COVER`` in the harness), and it checks 
 and frequency states, the 128-cycle DD dwell and 1 in ``LINK_FRAME``. With every step checked and
 free inputs, bitwuzla took minutes per step past step 130.
 
-In trials on copies of the supervisor, a warm frame timeout of 289 cycles (``dwell_bound`` and
+In trials on copies of the supervisor, a warm frame timeout one cycle longer than the section's (``dwell_bound`` and
 ``warm_in_budget``) and a warm attempt allowed a second re-seed (``warm_tries``) both failed the dwell
 task.
 
 A fade, a mode change and a power rise start a new episode, with its own warm or cold attempt, and
-are outside this budget. An episode with its one power rise locks within 2 × (3,904 + 20,800) =
-49,408 cycles, which follows from the two attempt budgets but is not proved as one property.
+are outside this budget. An episode with its one power rise locks within 2 × (3,872 + 20,800) =
+49,344 cycles, which follows from the two attempt budgets but is not proved as one property.
 
 Simulation of the same properties
 ---------------------------------

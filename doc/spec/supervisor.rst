@@ -129,7 +129,7 @@ copy, and its frame search locks on one training word above the high threshold (
      - all, frame_run (and ``frame_warm`` in a warm attempt)
      - ``frame_locked``
      - 544
-     - 288
+     - 272
      - Next start matrix, or cold start
    * - ``LINK_LOCKED``
      - all, frame_run
@@ -139,8 +139,14 @@ copy, and its frame search locks on one training word above the high threshold (
      - Warm start, or cold start without a valid copy
 
 Timeouts are in cycles of the full build. They are the budgets of the acquisition table in the
-architecture. Fine frequency and the switch to DD share that table's row, as 896 (cold) or 256
-(warm) cycles of search and a 128-cycle DD dwell.
+architecture, except the warm frame search. Fine frequency and the switch to DD share that table's
+row, as 896 (cold) or 256 (warm) cycles of search and a 128-cycle DD dwell. The warm frame search
+keeps 272 of its 288-cycle row, because one training word needs at most 263 cycles of
+``LINK_FRAME`` at 7.68 GBd, where a frame is longest. ``frame_run`` reaches the frame unit's sync
+two cycles after the state is entered. The word just missed then has its chain decision at about
+the first cycle, and the next one comes 4,096 symbols later, which is 63 or 64 blocks of 65 symbols
+at one block per 4.06 cycles, so at most 260 cycles, and its lock is read in the cycle it rises. The
+9 cycles left cover a bubble more. The 16 cycles saved count twice in the warm budget below.
 
 The units clear their status flags on ``cold_start``, ``warm_start`` and ``eq_reseed``, and their
 registered flags are low only from the cycle after the pulse. In the cycle that shows one of these
@@ -194,19 +200,32 @@ after the one in force.
 Budgets
 ~~~~~~~
 
-A warm attempt either locks or starts cold within 128 + 384 + 2 × (1,024 + 256 + 128 + 288) = 3,904
+A warm attempt either locks or starts cold within 128 + 384 + 2 × (1,024 + 256 + 128 + 272) = 3,872
 cycles of its ``warm_start``. A warm attempt that began with a re-seed has one matrix and ends
-within 128 + 384 + 1,024 + 256 + 128 + 288 = 2,208 cycles. A cold attempt either locks or starts again within 192 + 2,048 + 4 ×
-(1,024 + 2,048 + 896 + 128 + 544) = 20,800 cycles, below 32,768. The reduced build takes 8 times as
-long (31,232 and 166,400 cycles).
+within 128 + 384 + 1,024 + 256 + 128 + 272 = 2,192 cycles. A cold attempt either locks or starts
+again within 192 + 2,048 + 4 × (1,024 + 2,048 + 896 + 128 + 544) = 20,800 cycles, below 32,768. The
+reduced build takes 8 times as long (30,976 and 166,400 cycles). These timeouts are the same in
+cycles at every rate, because every loop is designed in cycles.
 
 The requirement counts from the power step at the ADC to the first ``frame_start`` word at the
-output, so fixed latencies come on top of the warm budget. Before ``warm_start`` come the 4 power
-blocks of the return (16 cycles at 7.68 GBd), the rate adapter's power latency (12) and our own
-register (1). After frame lock come the frame unit's delay line (14 blocks, 56 cycles at 7.68 GBd,
-plus 4) and the demapper (7). The worst case, a warm attempt at 7.68 GBd that uses its re-seed and
-locks in the last cycle of its second frame search, is therefore about 29 + 3,904 + 67 = 4,000
-cycles, which leaves 96 cycles of margin. Without the re-seed it is about 2,300 cycles.
+output, so fixed latencies come on top of the warm budget. They are longest at 7.68 GBd, where a
+valid block comes every fourth cycle.
+
+* Before ``warm_start``: the 4 return blocks, up to 20 cycles because the block that holds the
+  step may read low, then ingest (6 cycles) and the rate adapter, whose power leaves 19 cycles
+  after its input block at the /4 rate (12 at full rate and 16 at /2), and our own register (1).
+  That is 46 cycles.
+* After frame lock: the lock comes 11 cycles after the block that holds training symbol 63, and the
+  block that holds symbol 0 is that block or the one before. It leaves the frame unit's delay line
+  of 14 blocks about 57 + 4 cycles after it entered. The word that carries ``frame_start`` starts
+  with symbol 65 from the next block, and the demapper adds 7 cycles. That is at most 61 cycles
+  after the lock.
+
+The worst case, a warm attempt at 7.68 GBd that uses its re-seed and locks in the last cycle of its
+second frame search, is therefore 46 + 3,872 + 61 = 3,979 cycles, which leaves 117 cycles of margin
+against 4,096. With a 288-cycle warm frame search it would be 4,011. Without the re-seed it is
+about 2,300 cycles. The fixed latencies before the start and after the lock are about 33 and 31
+cycles at 15.36 GBd, and 24 and 15 at 30.72 GBd.
 
 Starting an attempt
 ~~~~~~~~~~~~~~~~~~~
@@ -246,8 +265,8 @@ block has been seen, a rise is 4 consecutive valid blocks whose power is at leas
 that minimum and at least ``los_floor``, the same rule as the return from a fade. A rise starts a
 fresh attempt and uses up the rise of that episode. A rise that meets any other transition in its
 cycle is ignored for that cycle and the count goes on. Attempts that follow a timeout belong to the
-same episode, so an episode sees at most one rise restart and locks within 2 × (3,904 + 20,800) =
-49,408 cycles when its cold attempts lock.
+same episode, so an episode sees at most one rise restart and locks within 2 × (3,872 + 20,800) =
+49,344 cycles when its cold attempts lock.
 
 Measuring from low blocks keeps the rule quiet on a steady signal. The power of a reduced-build block
 scatters by about 4 steps, so a minimum over every block would fall with each low outlier and a rise
@@ -646,7 +665,7 @@ directly, with values typed from this section. The testbench drives ``fft_done``
    * - ``lock_lost_to_warm``
      - ``lock_lost`` and a dropped frame lock each start a warm attempt that locks
    * - ``warm_timeout_to_cold``
-     - Every warm timeout (128, 384, 256 and 288 after one re-seed) ends in a cold start
+     - Every warm timeout (128, 384, 256 and 272 after one re-seed) ends in a cold start
    * - ``rise_restart_once``
      - No rise without a low block. A rise after low blocks during a cold attempt starts a warm one
        4 blocks after the first high block, and a second rise in the same episode does not
@@ -718,4 +737,4 @@ re-seed follows a re-seed in the next cycle, that a warm start needs a valid cop
 ``eq_false_lock`` in lock always ends the lock with a cold start, a re-seeded warm start, a fade or
 a mode change, that ``snapshot`` and ``promote`` come only in lock, the run bit order, the
 scaled timeouts of every state in both kinds of attempt, and that a warm attempt ends within its
-3,904-cycle budget.
+3,872-cycle budget.

@@ -25,8 +25,8 @@ module scv_supervisor_checker
 
   localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
 
-  // A warm attempt ends in lock or a cold start within 128 + 384 + 2 x (1,024 + 256 + 128 + 288)
-  localparam int WARM_BUDGET = 3904 << TIMEOUT_SHIFT;
+  // A warm attempt ends in lock or a cold start within 128 + 384 + 2 x (1,024 + 256 + 128 + 272)
+  localparam int WARM_BUDGET = 3872 << TIMEOUT_SHIFT;
   localparam int ATTEMPT_W = 16 + TIMEOUT_SHIFT;
 
   logic acquiring;
@@ -197,7 +197,7 @@ module scv_supervisor_checker
 
   warm_frame_bounded :
   assert property (disable iff (!rst_n)
-      warm && state == LINK_FRAME |-> timer < TIMER_W'(288 << TIMEOUT_SHIFT));
+      warm && state == LINK_FRAME |-> timer < TIMER_W'(272 << TIMEOUT_SHIFT));
 
   mode_bounded :
   assert property (disable iff (!rst_n) state == LINK_MODE |-> timer < TIMER_W'(MODE_DRAIN));

@@ -47,7 +47,7 @@ module scv_supervisor_lock_checker
   localparam int WARM_AGC_LIMIT = 128 << TIMEOUT_SHIFT;
   localparam int WARM_TIMING_LIMIT = 384 << TIMEOUT_SHIFT;
   localparam int WARM_FREQ_LIMIT = 256 << TIMEOUT_SHIFT;
-  localparam int WARM_FRAME_LIMIT = 288 << TIMEOUT_SHIFT;
+  localparam int WARM_FRAME_LIMIT = 272 << TIMEOUT_SHIFT;
 
   // Budgets: four cold matrices, the held taps and one re-seed in a warm attempt
   localparam int COLD_MATRIX = CMA_LIMIT + FFT_LIMIT + FREQ_LIMIT + DD_LIMIT + FRAME_LIMIT;

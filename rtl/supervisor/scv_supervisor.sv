@@ -32,7 +32,7 @@ module scv_supervisor #(
   localparam int WARM_AGC_TIMEOUT = 128;
   localparam int WARM_TIMING_TIMEOUT = 384;
   localparam int WARM_FREQ_TIMEOUT = 256;
-  localparam int WARM_FRAME_TIMEOUT = 288;
+  localparam int WARM_FRAME_TIMEOUT = 272;
   localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
   localparam int TRIES_W = 2;
 

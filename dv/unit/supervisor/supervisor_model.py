@@ -6,7 +6,7 @@ LINK = {"RESET": 0, "AGC": 1, "TIMING": 2, "CMA": 3, "FFT": 4, "FREQ": 5, "DD": 
         "LOCKED": 8, "FADE": 9, "MODE": 10}
 NAME = {value: key for key, value in LINK.items()}
 LIMIT = {"AGC": 192, "TIMING": 2048, "CMA": 1024, "FFT": 2048, "FREQ": 896, "DD": 128, "FRAME": 544}
-WARM_LIMIT = {"AGC": 128, "TIMING": 384, "CMA": 1024, "FREQ": 256, "DD": 128, "FRAME": 288}
+WARM_LIMIT = {"AGC": 128, "TIMING": 384, "CMA": 1024, "FREQ": 256, "DD": 128, "FRAME": 272}
 SEEDS = 16
 COLD_MATRICES = 4
 WARM_MATRICES = 2

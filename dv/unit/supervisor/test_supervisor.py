@@ -1020,11 +1020,11 @@ async def warm_timeout_to_cold(dut):
     assert await bench.lose_lock() == "warm_start"
     bench.inputs.update(agc_settled=1, timing_locked=1, cma_converged=1, freq_locked=1)
     await bench.until("FRAME", 2000)
-    assert await dwell(bench, "FRAME") == 288
+    assert await dwell(bench, "FRAME") == 272
     assert bench.model.ctrl["eq_reseed"] == 1
     await bench.until("FRAME", 2000)
     spent = await dwell(bench, "FRAME")
-    assert spent == 288 and bench.ctrl()["cold_start"] == 1, f"second frame search {spent}"
+    assert spent == 272 and bench.ctrl()["cold_start"] == 1, f"second frame search {spent}"
 
 
 @cocotb.test()
