@@ -236,10 +236,10 @@ Configuration and modes
 
 Software writes shadow registers. A commit copies them into a pending set in the datapath and into a
 committed set in the register block. The active configuration is loaded from the pending set at the
-next frame boundary, or at once when no frame is in progress. Fields that change how a symbol is
-decoded (modulation, differential decoding) take effect with the first symbol of the frame at each
-unit that uses them, and a change of rate or modulation starts a cold start in the new mode once the
-last word of the current frame has left the demapper. The active configuration is reset only by
+next frame boundary, or at once when no frame is in progress. Differential decoding takes effect with
+the first symbol of a frame at each unit that uses it. A set that changes the rate or the modulation
+keeps the old mode running until the last word of the current frame has left the demapper, and is
+then applied together with a cold start in the new mode. The active configuration is reset only by
 ``rst_n`` and is loaded from the committed set when ``rst_n`` is released. A register reset returns
 the shadow registers, the committed set, the interrupt mask and status to their defaults and never
 changes the running mode. Details are in the supervisor section and in ``interface.rst``.
