@@ -258,7 +258,7 @@ LANES 9 with its real correlator and slip chain, and the supervisor with fair ra
 It fails if the link locks fewer than 2 times or never from a warm attempt. The assumptions are
 checked as assertions there, so the stimulus is held to them. The stimulus also brings the warm
 states to their exits in time, which the proof does not assume. In the last run every assertion held
-and the link locked 20 times, 12 of them from warm attempts, with 19 warm starts and 234 promotions.
+and the link locked 25 times, 13 of them from warm attempts, with 22 warm starts and 120 promotions.
 A copy of the elastic buffer with a wrong carry index, a copy of the supervisor with a 545-cycle
 frame timeout and a copy of the frame unit that ignores the swap on one polarization each failed an
 earlier version of it. The random decisions rarely form a training word, so the swap itself is
