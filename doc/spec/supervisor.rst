@@ -146,7 +146,10 @@ keeps 272 of its 288-cycle row, because one training word needs at most 263 cycl
 two cycles after the state is entered. The word just missed then has its chain decision at about
 the first cycle, and the next one comes 4,096 symbols later, which is 63 or 64 blocks of 65 symbols
 at one block per 4.06 cycles, so at most 260 cycles, and its lock is read in the cycle it rises. The
-9 cycles left cover a bubble more. The 16 cycles saved count twice in the warm budget below.
+9 cycles left cover a bubble more. The 16 cycles saved count twice in the warm budget below. The
+cold search needs two words one frame apart, at most 2 + 2 × 260 = 522 cycles at 7.68 GBd against
+its 544. In the reduced build a frame at 7.68 GBd is 2,048 cycles of 9-symbol blocks, so the two
+searches need at most about 2,060 and 4,120 cycles against 2,176 and 4,352.
 
 The units clear their status flags on ``cold_start``, ``warm_start`` and ``eq_reseed``, and their
 registered flags are low only from the cycle after the pulse. In the cycle that shows one of these
