@@ -396,6 +396,7 @@ only on a capture. ``scv_ram_checker`` asserts that every RAM access stays below
 ``DEPTH``.
 
 Result of the last run: 8 and 4 passed, 0 failed. Line coverage of ``rtl/monitor`` in the first
-run is 98.7% (467 of 473) and branch coverage 96.2%. Not run: the full-size build (65 lanes), which
+run is 98.8% (477 of 483) and branch coverage 96.4%. Not run: the full-size build (65 lanes), which
 only changes the frame-start OR, and the window through the top level. ``histogram_counts`` was
-also run once with the RAM wrappers mapped onto the simulation models of the macros, and passed.
+run once, before the deferred sample, with the RAM wrappers mapped onto the simulation models of
+the macros, and passed.
