@@ -450,7 +450,8 @@ loop runs on them, and only the coarse frequency window that the cold start open
 At 7.68 GBd and +2.5 GHz, 22 such blocks against 256 new ones move its lag angle by about 0.02 Rs,
 well inside the alias margin of ±Rs. The equalizer paces its gradient lanes by the rate, and it
 must not take these blocks for blocks of the new cadence. Dropping them belongs to the rate adapter
-and timing recovery, which see the new rate first, and their sections state how.
+and timing recovery, which see the new rate first. Until they do, these blocks reach the equalizer
+one per cycle after a change to a lower rate, and its cadence assertion fails there.
 
 When the state becomes ``LINK_MODE`` the supervisor clears the saved-copy-valid bit and waits a
 fixed drain, after which the frame that the boundary ended has left the demapper. At 7.68 GBd, the
@@ -472,10 +473,12 @@ set is applied during ``LINK_MODE``, and frame boundaries in it only restart the
 
 During ``LINK_MODE`` ``ctrl.hold`` is high and the run bits stay those of the state that the change
 interrupted, so ``frame_run`` stays high after a change in lock and the frame unit completes the
-frame. ``fade_detect`` stays low and loss of signal is not watched. The frame unit starts no new
-frame at its output while ``ctrl.hold`` is high, so the frame after the boundary, which the far end
-may already send in the new mode, is never handed on in the old one. That rule belongs to the frame
-unit, and without it the next frame would start and be erased from the cold start on.
+frame. ``fade_detect`` stays low and loss of signal is not watched. The frame after the boundary,
+which the far end may already send in the new mode, must not be handed on in the old one, so the
+frame unit must start no new frame at its output while ``ctrl.hold`` is high. That rule belongs to
+the frame unit and is not built yet. Without it the next frame starts at the output during the
+drain and is erased only from the cold start on. In a reduced-build run at 30.72 GBd, 822 of its
+3,906 payload symbols left unerased in the old mode before the cold start.
 
 For example, in the full build at 7.68 GBd with a rate change committed in mid-frame: at the next
 boundary (cycle 0) the state becomes ``LINK_MODE`` in cycle 1 with ``hold`` and ``frame_run`` high
