@@ -444,14 +444,12 @@ neither field changes before that frame has left. The whole pending set is appli
 together with the cold start, so no symbol of a frame is decided in a mode other than its own.
 
 Blocks that the rate adapter made before that cycle are still in flight towards the equalizer: its
-own 12 to 19 cycles of power and gain pipeline and the 10 cycles of timing recovery, about 22
-blocks at a change from 30.72 to 7.68 GBd. They meet units that are in their cold state, where no
-loop runs on them, and only the coarse frequency window that the cold start opens takes them in.
-At 7.68 GBd and +2.5 GHz, 22 such blocks against 256 new ones move its lag angle by about 0.02 Rs,
-well inside the alias margin of ±Rs. The equalizer paces its gradient lanes by the rate, and it
-must not take these blocks for blocks of the new cadence. Dropping them belongs to the rate adapter
-and timing recovery, which see the new rate first. Until they do, these blocks reach the equalizer
-one per cycle after a change to a lower rate, and its cadence assertion fails there.
+own 12 cycles of power and gain pipeline and the 10 cycles of timing recovery, about 22 blocks at a
+change from 30.72 to 7.68 GBd. The equalizer paces its gradient lanes by the rate, so it must not
+take them for blocks of the new cadence, and the coarse frequency window that the cold start opens
+would take them in. The rate adapter and timing recovery see the new rate first and drop these
+blocks, as their sections state, so the equalizer sees at most the one block that leaves timing
+recovery in the cycle of the change and then nothing until the first block of the new rate.
 
 When the state becomes ``LINK_MODE`` the supervisor clears the saved-copy-valid bit and waits a
 fixed drain, after which the frame that the boundary ended has left the demapper. At 7.68 GBd, the
@@ -475,10 +473,10 @@ During ``LINK_MODE`` ``ctrl.hold`` is high and the run bits stay those of the st
 interrupted, so ``frame_run`` stays high after a change in lock and the frame unit completes the
 frame. ``fade_detect`` stays low and loss of signal is not watched. The frame after the boundary,
 which the far end may already send in the new mode, must not be handed on in the old one, so the
-frame unit must start no new frame at its output while ``ctrl.hold`` is high. That rule belongs to
-the frame unit and is not built yet. Without it the next frame starts at the output during the
-drain and is erased only from the cold start on. In a reduced-build run at 30.72 GBd, 822 of its
-3,906 payload symbols left unerased in the old mode before the cold start.
+frame unit starts no new frame at its output while ``ctrl.hold`` is high, as its section states.
+Without that rule the next frame would start at the output during the drain and be erased only
+from the cold start on. In a reduced-build run at 30.72 GBd without it, 822 of that frame's 3,906
+payload symbols left unerased in the old mode before the cold start.
 
 For example, in the full build at 7.68 GBd with a rate change committed in mid-frame: at the next
 boundary (cycle 0) the state becomes ``LINK_MODE`` in cycle 1 with ``hold`` and ``frame_run`` high

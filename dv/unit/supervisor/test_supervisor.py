@@ -9,7 +9,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "regs"))
-from scv_testlib import CFG, CFG_DEFAULT, CTRL, IRQ, Apb, cycles, start_clock, watchdog  # noqa: E402
+from scv_testlib import CFG, CFG_DEFAULT, CTRL, IRQ, Apb, cycles, read_header, start_clock, watchdog  # noqa: E402
 from supervisor_model import LINK, NAME, SupervisorModel  # noqa: E402
 
 INPUTS = ["power_valid", "power", "power_sat", "agc_settled", "timing_locked", "cma_converged",
@@ -22,7 +22,7 @@ CFG_LOS = 0x02C
 CONTROL = 0x008
 STATUS = 0x00C
 IRQ_STATUS = 0x010
-CFG_LOOP_RESET = 0x80698640
+CFG_LOOP_RESET = read_header()["SCV_CFG_LOOP_RESET"]
 ACTIVE_LOOP = 0x048
 ACTIVE_MODE = 0x040
 CFG_SLIP_RATE = 0x034
@@ -318,7 +318,7 @@ async def commit_rules(dut):
     assert (await apb.read(STATUS))[0] >> 8 & 1 == 1, "commit not pending"
     await apb.write(CFG_LOOP, 0x00654321)
     await cycles(dut, 30)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x80698640, "applied before the frame boundary"
+    assert (await apb.read(ACTIVE_LOOP))[0] == CFG_LOOP_RESET, "applied before the frame boundary"
     bench.inputs["frame_boundary"] = 1
     await cycles(dut, 3)
     assert (await apb.read(ACTIVE_LOOP))[0] == 0x00123456, "shadow write after the commit applied"
@@ -340,7 +340,7 @@ async def commit_rules(dut):
     await cycles(dut, 3)
     bench.preset_n = 1
     await cycles(dut, 2)
-    assert (await apb.read(CFG_LOOP))[0] == 0x80698640, "shadow not back to reset"
+    assert (await apb.read(CFG_LOOP))[0] == CFG_LOOP_RESET, "shadow not back to reset"
     assert (await apb.read(ACTIVE_LOOP))[0] == 0x00222222, "preset_n changed the running mode"
     assert bench.state() == "LOCKED"
     bench.inputs["frame_boundary"] = 1
