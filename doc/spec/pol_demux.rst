@@ -355,13 +355,15 @@ DP-BPSK
 -------
 
 CMA alone cannot separate two BPSK sources. With real symbols s1 and s2, an output
-y = e^(jφ)·(cos θ·s1 ± j·sin θ·s2) has the constant modulus 1 for every θ, so CMA stops anywhere on
-this family of quadrature mixes. Only θ = 0 and θ = 90 degrees are separated states. At the
+y = e^(jφ)·(cos θ·s1 ± j·sin θ·s2) has a constant modulus for every θ, so CMA stops anywhere on
+this family of quadrature mixes, and only θ = 0 and θ = 90 degrees are separated. At the
 quadrature 45-degree state (s1 ± j·s2)/√2 the square y² = ±j·s1·s2 carries no carrier line, so the
-frequency search and the cpe both fail (the design review has this case). In BPSK mode
-(``cfg.modulation`` = BPSK) we therefore add a square-law term to the CMA error that moves the
-matrix along the family towards a separated state, and we keep ``cma_converged`` low until a
-normalized square-law correlation shows the separation on both outputs.
+frequency search and the cpe both fail. The CMA cost does not even stay neutral along the family,
+because residual ISI and PDL make a separated BPSK output fluctuate more in modulus than a mix of
+two sources, so CMA drifts towards the quadrature state. In BPSK mode (``cfg.modulation`` = BPSK)
+we therefore add a square-law term to the X error that turns the matrix along the family towards a
+separated state, and ``cma_converged`` stays low until a normalized square-law correlation shows
+the separation on both outputs.
 
 Statistic. For symbol k of an output and its successor we form t_k = y_(k+1)·conj(y_k), so that
 t_k² = y_(k+1)²·conj(y_k²). A residual carrier offset ω turns every t_k by the same ω, so
@@ -373,18 +375,22 @@ at the quadrature 45-degree state, and 1/(1 + sin²(2θ)) for a real rotation by
 degrees). A real rotation never passes, because it fails the dispersion test (\|y\|² is 0 or twice
 the radius at 45 degrees).
 
-Error term. We maximize \|M\|² for the X output. Taking the derivative through y_k only (the part
-through y_(k+1) has the same mean) and keeping the radius fixed gives the error
+Error term. The gradient of \|M\|²/Q² through y_k (the part through y_(k+1) has the same mean) is
+the error
 
-   e_B = conj(m)·y_(k+1)²·conj(y_k) - \|m\|²·y_k
+   e_B = 2^g·( conj(m)·y_(k+1)²·conj(y_k) - h·\|y_k\|²·y_k ),  h = \|m\|² / q
 
-with m the value of M from an earlier period, scaled so that 1.0 is the CMA radius. For a separated
-output y_k = e^(j(ωk + φ))·s_k on the radius, both parts are y_k and cancel, so e_B does not pull on
-the gain. Without the second part the first one grows with the sixth power of the gain and wins
-over CMA. The X error in BPSK is e_x = sat10(e_CMA,x + e_B). The Y error stays the CMA error, since
-the Y row is replaced by the orthogonal complement of the X row after every CMA update anyway. On
-the family, e_B turns θ away from 45 degrees at a rate proportional to sin(4θ), so the quadrature
-45-degree state is an unstable rest point where e_CMA and e_B both vanish.
+with m and q the leaky averages of M and Q, both scaled so that 1.0 is the CMA radius at the
+nominal term count. The second part removes the radial pull of the first exactly, whatever the
+gain, the term count or the noise, because \|M\|²/Q² does not change with the output scale.
+Without it the first part grows with the sixth power of the gain and wins over CMA. Near the
+quadrature state \|m\| falls like the square of the distance, so the plain gradient would leave it
+at a rate that falls with the cube of the distance, too slowly for the budget and slower than CMA
+drifts back. The gain 2^g, with g the power of two that brings the larger part of m to 256 or
+above (at most 2^5), undoes most of that, so the pull depends on the direction of m and stays
+within a factor of two of the plain gradient at a separated state. The X error in BPSK is
+e_x = sat10(e_CMA,x + e_B). The Y error stays the CMA error, because the Y row is replaced by the
+orthogonal complement of the X row after every CMA update anyway.
 
 Fixed point. Rounding is round(v / 2^n) = floor((v + 2^(n-1)) / 2^n), as elsewhere in the unit.
 L = log2(8·G) is 4 in the reduced build and 6 in the full build (G must be a power of two).
@@ -393,95 +399,106 @@ L = log2(8·G) is 4 in the reduced build and 6 in the full build (G must be a po
 Quantity                         Bits     Definition
 ================================ ======== ======================================================
 t' (per lane and output)         13       round(y_(k+1)·conj(y_k) / 2^8), 1.0 = 256
-s' (X only)                      13       round(conj(m)·y_(k+1) / 2^8)
+s' (X only)                      13       round(conj(m_g)·y_(k+1) / 2^8)
 v = t'²                          26       exact
-p' = \|y_k\|² scaled             12       round(\|y_k\|² / 2^8), 1.0 = 256
+p' (per lane and output)         12       round(\|y_k\|² / 2^8), 1.0 = 256
 q = p'²                          23       exact
+r (X only)                       27       round(h_g·y_k / 2^8)·p'
+e_B                              22       floor((s'·t' - r + 2^9) / 2^10)
 period sums M_p (re, im), Q_p    32, 30   sums of v and q over the period, exact
-m                                10       sat10(round(M_x / 2^(8 + L))) per part, 1.0 = 256
-h                                12       round((m_re² + m_im²) / 2^8), 1.0 = 256
-e_B                              18       floor((s'·t' - h·y_k + 2^8) / 2^9)
+leaky averages A_M, A_Q          33       A ← A + floor((S - A) / 8), S the period sum of X
+m                                10       sat10(round(A_M / 2^(8 + L))) per part
+q                                30       round(A_Q / 2^(8 + L))
+h                                12       see below, saturated at 4,095
+g                                3        5 - (number of leading magnitude bits of m above bit 3),
+                                          0 when either part of m reaches 256
+m_g, h_g                         10, 12   m·2^g and h·2^g (h_g saturated at 4,095)
 ================================ ======== ======================================================
 
-So e_B is half of the expression above in output units, and a separated state has m = 256 at the
-nominal count of 8·G terms per period. A period with bubbles has fewer terms, which only lowers m
-and with it the pull. A term is zero (in e_B, M and Q) when symbol k or symbol k + 1 is flagged
-saturated. In QPSK the statistic runs in the same way, but neither e_B nor the gate is used.
+h is \|m\|²/q in units of 1/256, formed without a divide. With e the position of the leading one
+of q, the mantissa n = floor(q·2^(8 - e)) lies in 256 to 511, and a 64-entry table holds
+R(i) = round(2^17 / (258 + 4i)) for the bins i = floor((n - 256) / 4). Then
+h = floor((round((m_re² + m_im²) / 2^8)·R(i) + 2^e) / 2^(e + 1)), and h = 0 when q = 0. The table
+error is below 0.8%. At a separated state on the radius, m = q = 256 and h = 254.
+
+A term is zero (in e_B, M and Q) when symbol k or symbol k + 1 is flagged saturated. In QPSK the
+statistic runs in the same way, but neither e_B nor the gate is used.
 
 Gradient lanes. Symbol k + 1 of gradient lane j is output lane j + 1 of the same block, which always
 exists, because the highest gradient lane is ``floor((4G - 1)·LANES / (4G))`` < ``LANES`` - 1 in
 every cadence. So the /2 and /4 cadences need nothing else. Every group contributes G terms per
 cycle, so a period holds at most 8·G terms in every rate mode.
 
-Pipeline. For a CMA slot issued in cycle i, i+1 to i+3 form t', s', h·y_k and p' (pre-adds,
-multiplies of at most 13 bits, post-adds with the rounding), i+4 to i+6 form s'·t', v and q in the
-three-multiplier form and e_B, and e_x is registered for cycle i+7. In BPSK a CMA slot therefore
-reads the window buffer two cycles later than in QPSK, in cycle i+6, and its gradient terms enter the
-accumulator in cycle i+13 instead of i+11. A term from group g of the input block in cycle c enters
-the accumulator in cycle c + 23 + g and reaches the filter at the latest with the block in cycle
-c + 34 + g. The slot uses m and h as shown in cycle i+1. DD slots read in cycle i+4 as before. If a
-switch of ``ctrl.eq_dd`` makes a DD read and a late CMA read fall in one cycle, the DD slot reads and
-the CMA slot is dropped. ``cfg.modulation`` is sampled with ``ctrl.eq_dd`` at issue, and a change of
-modulation must come with a cold start, like a change of rate. The lane terms of v and q enter the
-period sums in cycle i+9.
+Pipeline. For a CMA slot issued in cycle i, i+1 to i+3 form t', s', h_g·y_k and p' (pre-adds,
+multiplies of at most 13 bits, post-adds with the rounding), i+4 to i+6 form s'·t', r, v and q in
+the three-multiplier form and e_B, and e_x is registered for cycle i+7. In BPSK a CMA slot
+therefore reads the window buffer two cycles later than in QPSK, in cycle i+6, and its gradient
+terms enter the accumulator in cycle i+13 instead of i+11. A term from group g of the input block
+in cycle c enters the accumulator in cycle c + 23 + g and reaches the filter at the latest with the
+block in cycle c + 34 + g. The slot uses m_g and h_g as shown in cycle i+1. DD slots read in cycle
+i+4 as before. If a switch of ``ctrl.eq_dd`` makes a DD read and a late CMA read fall in one cycle,
+the DD slot reads and the CMA slot is dropped. ``cfg.modulation`` is sampled with ``ctrl.eq_dd`` at
+issue, and a change of modulation must come with a cold start, like a change of rate. The lane
+terms of v and q enter the period sums in cycle i+9.
 
 Period values. The period sums are dumped with the others at the end of period cycle 7 (cycle x).
-Then m is rounded and saturated in x+1, squared in x+2, and m and h change together in cycle x+4.
-The gate verdict takes four stages (absolute values and gate·Q_p, larger and smaller part, mag,
-compare) and reaches the gate count at the end of cycle x+5. ``cfg.bpsk_gate`` is sampled in
-cycle x+1.
+The averages take the new sums at the end of x+2, and m_g and h_g change together in cycle x+10
+after nine stages (differences, averages, rounding, squares and leading one, table index, table,
+product, shift, gain). The gate verdict takes four stages (absolute values and gate·Q_p, larger and
+smaller part, mag, compare), and the gate count takes it at the end of cycle x+5.
+``cfg.bpsk_gate`` is sampled in cycle x+1.
 
 Gate. Output p passes the gate in a period if Q_p > 0 and
 
    256·mag(M_p) >= ``cfg.bpsk_gate``·Q_p
 
-with mag() the magnitude stand-in of the detectors. So ``bpsk_gate`` is the lowest ρ in units of
-1/256 that passes, read through mag(), which is up to 11.8% above the magnitude. A period passes if
-both outputs pass. A gate count runs like the convergence count: it counts passing periods up to 16
-and clears on a failing one. In BPSK, ``cma_converged`` is high when both the convergence count and
-the gate count are at 16, so the dispersion test and the gate have both held for the last 16
-periods. In QPSK the gate count is ignored.
+on the period sums (not the averages), with mag() the magnitude stand-in of the detectors. So
+``bpsk_gate`` is the lowest ρ in units of 1/256 that passes, read through mag(), which is up to
+11.8% above the magnitude. A period passes if both outputs pass. A gate count runs like the
+convergence count: it counts passing periods up to 16 and clears on a failing one. In BPSK,
+``cma_converged`` is high when both the convergence count and the gate count are at 16, so the
+dispersion test and the gate have both held for the last 16 periods. In QPSK the gate count is
+ignored.
 
 The default gate is 64 (ρ of 0.25). Under CMA with 3 dB PDL the X output reaches ρ of about 0.95,
 but the constrained Y row cannot equalize the PDL, and its ρ ends between 0.5 and 0.9 depending on
 the channel, so a gate at 0.5 would hold a good start back. At the quadrature 45-degree state t_k²
-is ±e^(2jω) with a random sign, so the period estimate of ρ is that of a random walk: 8·G steps of
-±1 along a line. In the reduced build (16 terms) it passes 0.25 in 45% of the periods, and 16
+is ±e^(2jω) with a random sign, so the period estimate of ρ is that of a random walk of 8·G steps
+of ±1 along a line. In the reduced build (16 terms) it passes 0.25 in 45% of the periods, and 16
 passing periods in a row occur with a probability of 3·10^-6. In the full build (64 terms) the
-probability per period is about 0.07 and a false pass is out of reach.
+probability per period is about 0.07, and a false pass is out of reach.
 
-Degenerate family and re-seed. A start that CMA drives close to the quadrature 45-degree state
-escapes slowly, and the exact state does not move at all. It keeps ``cma_converged`` low, so the
-supervisor's CMA timeout (1,024 cycles in the full build) counts it as a failed start matrix and
-re-seeds with the next entry. Four consecutive entries lie at least 46 degrees apart, so one channel
-cannot put all four of them near its degenerate state. ``eq_singular`` and
-``eq_false_lock`` keep their meanings, and the supervisor needs no change. The singularity test does
-not fire at the quadrature state, because there C = Σ s1·s2 averages to zero.
+Degenerate family and re-seed. A start that lands close to the quadrature 45-degree state keeps
+``cma_converged`` low, so the supervisor's CMA timeout (1,024 cycles in the full build) counts it
+as a failed start matrix and re-seeds with the next entry. ``eq_singular`` and ``eq_false_lock``
+keep their meanings, and the supervisor needs no change. The singularity test does not fire at the
+quadrature state, because there C = Σ s1·s2 averages to zero. The band of starts that fail is
+not small (see the results below), so a BPSK acquisition often needs a second or third entry.
 
-Budget. Each start has the 1,024 cycles of the CMA timeout for CMA, the escape along the family and
-the 16 gated periods (128 cycles). A cold attempt that loses one start to the degenerate state
-spends 1,024 cycles more than one that does not, well inside the supervisor's cold budget of 20,800
-cycles, and its timeouts are unchanged. A warm start loads separated taps, so the gate passes with
-the first 16 periods and ``cma_converged`` rises about 140 cycles after ``warm_start``, as in QPSK.
+Budget. Each start has the 1,024 cycles of the CMA timeout for CMA, the turn along the family and
+the 16 gated periods (128 cycles). The supervisor's timeouts and its cold budget of 20,800 cycles
+are unchanged. A warm start loads separated taps, so the gate passes with the first 16 periods
+when the polarization has not moved much. After a fade that rotates the polarization arbitrarily,
+the held taps are just another start, and a warm attempt that misses on them and on its one
+re-seed ends in a cold start.
 
-Hold, restarts and reset. ``ctrl.hold`` does not stop the statistic, m or the gate count, just as
-it leaves the convergence count running. Seeding, a warm start and reset clear the period sums, m,
-h, the verdict pipeline and the gate count, and drop every term in flight, so the first period after
-a restart runs plain CMA (m = 0). ``cma_converged`` reads low in the cycle of a restart pulse, as
-before.
-
-Tests. A BPSK start counts as separated when both outputs are above 8 dB SINR after CMA (the
-QPSK figure, set by the PDL that the constrained Y row leaves) and ``cma_converged`` has risen
-within 1,024 cycles of the start. The unit tests start from the quadrature 45-degree state (which
-must time out and recover with the next entry), from random Jones matrices and from a real
-45-degree rotation, all with 3 dB PDL, and at the full, /2 and /4 cadences.
+Hold, restarts and reset. ``ctrl.hold`` does not stop the statistic, the averages or the gate
+count, just as it leaves the convergence count running. Seeding, a warm start and reset clear the
+period sums, the averages, m_g, h_g, both period pipelines and the gate count, and drop every term
+in flight, so the first period after a restart runs plain CMA (m = 0). ``cma_converged`` reads low
+in the cycle of a restart pulse, as before.
 
 DD in BPSK. The cpe returns e = d - y with d the BPSK decision (radius 256, on the carrier phase
 axis) rotated back, so the DD gradient pulls each output onto the real axis of its carrier phase.
 This removes the quadrature crosstalk that CMA cannot see and equalizes PDL with all four filters
 free. The correlator K_pq = Σ y_p·conj(d_q) is near a multiple of the identity in a good BPSK lock,
-and at the 45-degree real false lock, with outputs (s1 ± s2)/√2, the decision-error power is about
-0.6 of the trace per symbol, so the false-lock test works unchanged. DD is the same in both modes.
+so the near-identity test is unchanged. The error test is not. The BPSK error keeps the whole
+quadrature noise, so on a good lock E/T is the noise variance σ² per symbol, as in QPSK, and
+4·E_w > T would flag a good BPSK lock below an Es/N0 of 6.0 dB, only 0.8 dB under the BPSK point
+of BER 10^-3. In BPSK the test is therefore 2·E_w > T, which keeps a good lock down to 3.0 dB. At
+the 45-degree real false lock in BPSK (outputs (s1 ± s2)/√2) E/T is about 0.83 without noise, so
+it is still flagged. ``cfg.modulation`` for this test is sampled in the cycle after the window
+closes.
 
 Verification
 ------------

@@ -29,10 +29,12 @@ module scv_pol_demux
 
   // Mode and control
   logic [1:0] factor_code;
+  logic bpsk;
   logic seed;
   logic restart;
 
   assign factor_code = rate_code(control.cfg.rate);
+  assign bpsk = control.cfg.modulation == MOD_BPSK;
   assign seed = control.ctrl.cold_start || control.ctrl.eq_reseed;
   assign restart = seed || control.ctrl.warm_start;
 
@@ -202,7 +204,9 @@ module scv_pol_demux
   logic [1:0] out_issue_group;
   logic [2:0] out_combo;
   logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][SYM_W-1:0] out_y;
+  logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][SYM_W-1:0] out_next_y;
   logic [GRAD_LANES-1:0] out_sat;
+  logic [GRAD_LANES-1:0] out_next_sat;
   logic [BUF_ADDR_W-1:0] out_address;
 
   always_ff @(posedge clk) begin
@@ -228,21 +232,29 @@ module scv_pol_demux
 
   for (genvar k = 0; k < GRAD_LANES; k++) begin : g_out_slot
     logic [COMBOS-1:0][POLS-1:0][IQ-1:0][SYM_W-1:0] y;
+    logic [COMBOS-1:0][POLS-1:0][IQ-1:0][SYM_W-1:0] next_y;
     logic [COMBOS-1:0] sat;
+    logic [COMBOS-1:0] next_sat;
     for (genvar c = 0; c < COMBOS; c++) begin : g_combo
       localparam int LANE = gradient_lane(
           LANES, GRAD_LANES, combo_factor(c), combo_group(c) * GRAD_LANES + k
       );
-      assign y[c]   = {fir_data[POL_Y][LANE], fir_data[POL_X][LANE]};
+      assign y[c] = {fir_data[POL_Y][LANE], fir_data[POL_X][LANE]};
+      assign next_y[c] = {fir_data[POL_Y][LANE+1], fir_data[POL_X][LANE+1]};
       assign sat[c] = fir_flags[POL_X][LANE].sat;
+      assign next_sat[c] = fir_flags[POL_X][LANE+1].sat;
     end
     always_comb begin
-      out_y[k]   = y[0];
+      out_y[k] = y[0];
+      out_next_y[k] = next_y[0];
       out_sat[k] = sat[0];
+      out_next_sat[k] = next_sat[0];
       for (int c = 1; c < COMBOS; c++) begin
         if (out_combo == 3'(c)) begin
-          out_y[k]   = y[c];
+          out_y[k] = y[c];
+          out_next_y[k] = next_y[c];
           out_sat[k] = sat[c];
+          out_next_sat[k] = next_sat[c];
         end
       end
     end
@@ -277,9 +289,18 @@ module scv_pol_demux
       .issue_src_lane(dd_src_lane)
   );
 
-  // Issue: the mode picks the slot that owns the buffer read
+  // Issue: the mode picks the slot that owns the buffer read. A CMA slot in BPSK reads
+  // BPSK_DELAY cycles later, because its square-law term takes that much longer than the CMA error.
   logic issue_dd;
   logic issue_valid;
+  logic issue_late;
+  logic [ISSUE_TO_READ+BPSK_DELAY:1] late_valid;
+  logic [ISSUE_TO_READ+BPSK_DELAY:1][BUF_ADDR_W-1:0] late_address;
+  logic read_early;
+  logic read_late;
+  logic read_valid;
+  logic [BUF_ADDR_W-1:0] read_address;
+  logic pair_late;
   logic [BUF_ADDR_W-1:0] issue_address;
   logic [ISSUE_TO_READ:1] slot_valid;
   logic [ISSUE_TO_READ:1] slot_dd;
@@ -299,7 +320,8 @@ module scv_pol_demux
   // verilator lint_on UNUSEDSIGNAL
 
   assign issue_dd = control.ctrl.eq_dd;
-  assign issue_valid = issue_dd ? dd_issue : out_issue;
+  assign issue_valid = issue_dd ? dd_issue : out_issue && !bpsk;
+  assign issue_late = !issue_dd && out_issue && bpsk;
   assign issue_address = issue_dd ? buffer_address(
       dd_block_tag, factor_code, dd_group
   ) : out_address;
@@ -308,15 +330,30 @@ module scv_pol_demux
     if (!rst_n || restart) begin
       slot_valid <= '0;
       slot_dd <= '0;
+      late_valid <= '0;
       pair_valid <= 1'b0;
       pair_dd <= 1'b0;
+      pair_late <= 1'b0;
     end else begin
       slot_valid <= {slot_valid[ISSUE_TO_READ-1:1], issue_valid};
       slot_dd <= {slot_dd[ISSUE_TO_READ-1:1], issue_dd && dd_issue};
-      pair_valid <= slot_valid[ISSUE_TO_READ];
+      late_valid <= {late_valid[ISSUE_TO_READ+BPSK_DELAY-1:1], issue_late};
+      pair_valid <= read_valid;
       pair_dd <= slot_dd[ISSUE_TO_READ];
+      pair_late <= read_late;
     end
   end
+
+  always_ff @(posedge clk) begin
+    late_address <= {late_address[ISSUE_TO_READ+BPSK_DELAY-1:1], out_address};
+  end
+
+  // A late read that meets an early one is dropped. Only a switch of eq_dd can cause it.
+  assign read_early = slot_valid[ISSUE_TO_READ];
+  assign read_late = late_valid[ISSUE_TO_READ+BPSK_DELAY] && !read_early;
+  assign read_valid = read_early || read_late;
+  assign read_address = read_early ? slot_address[ISSUE_TO_READ] :
+      late_address[ISSUE_TO_READ+BPSK_DELAY];
 
   always_ff @(posedge clk) begin
     slot_address <= {slot_address[ISSUE_TO_READ-1:1], issue_address};
@@ -349,8 +386,8 @@ module scv_pol_demux
       .write(write_active),
       .write_addr(buffer_address(block_tag, factor_code, write_group)),
       .wdata({write_meta, write_sat, write_window}),
-      .read(slot_valid[ISSUE_TO_READ]),
-      .read_addr(slot_address[ISSUE_TO_READ]),
+      .read(read_valid),
+      .read_addr(read_address),
       .rdata(window_rdata)
   );
 
@@ -362,8 +399,8 @@ module scv_pol_demux
       .write(out_issue),
       .write_addr(out_address),
       .wdata(out_y),
-      .read(slot_valid[ISSUE_TO_READ]),
-      .read_addr(slot_address[ISSUE_TO_READ]),
+      .read(read_valid),
+      .read_addr(read_address),
       .rdata(symbol_rdata)
   );
 
@@ -407,6 +444,28 @@ module scv_pol_demux
       .cma_converged(converged)
   );
 
+  // Square-law term and gate of DP-BPSK
+  logic [GRAD_LANES-1:0][POLS-1:0][IQ-1:0][ERR_W-1:0] bpsk_err;
+  logic gate_open;
+
+  scv_pol_demux_bpsk #(
+      .GRAD_LANES(GRAD_LANES)
+  ) u_bpsk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(restart),
+      .period_end(period_end),
+      .bpsk_gate(control.cfg.bpsk_gate),
+      .issue_valid(out_issue),
+      .issue_y(out_y),
+      .issue_next_y(out_next_y),
+      .issue_sat(out_sat),
+      .issue_next_sat(out_next_sat),
+      .cma_err(cma_err),
+      .bpsk_err(bpsk_err),
+      .gate_open(gate_open)
+  );
+
   // Gradient and correlator
   logic grad_valid;
   logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][ACC_W-1:0] grad_term;
@@ -423,7 +482,7 @@ module scv_pol_demux
       .pair_window(pair_window),
       .pair_sat(pair_sat),
       .pair_y(pair_y),
-      .pair_err(pair_dd ? pair_dd_err : cma_err),
+      .pair_err(pair_dd ? pair_dd_err : pair_late ? bpsk_err : cma_err),
       .pair_mask(pair_dd ? pair_dd_mask : '1),
       .grad_valid(grad_valid),
       .grad_term(grad_term),
@@ -480,6 +539,7 @@ module scv_pol_demux
       .rst_n(rst_n),
       .restart(restart),
       .hold(control.ctrl.hold),
+      .bpsk(bpsk),
       .period_end(period_end),
       .power_sum(power_sum),
       .xcorr_sum(xcorr_sum),
@@ -496,7 +556,7 @@ module scv_pol_demux
 
   // Status reads low in the cycle of a restart pulse. The supervisor registers its pulse, so it
   // would otherwise see the old status once more and act twice on one fault.
-  assign control.cma_converged = converged && !restart;
+  assign control.cma_converged = converged && (gate_open || !bpsk) && !restart;
   assign control.eq_singular   = singular && !restart;
   assign control.eq_false_lock = false_lock && !restart;
 

@@ -10,6 +10,7 @@ module scv_pol_demux_detect
     input logic rst_n,
     input logic restart,
     input logic hold,
+    input logic bpsk,
     input logic period_end,
 
     // Period sums, steady from the cycle after period_end
@@ -204,7 +205,7 @@ module scv_pol_demux_detect
     trace_1 <= widen(kcorr_total[XX][XX][RE]) + widen(kcorr_total[YY][YY][RE]);
     diagonal_1 <= widen(kcorr_total[XX][XX][RE]) - widen(kcorr_total[YY][YY][RE]);
     power_1 <= VERDICT_W'(power_total[POL_X]) + VERDICT_W'(power_total[POL_Y]);
-    error_1 <= VERDICT_W'(error_total);
+    error_1 <= VERDICT_W'(error_total) <<< (bpsk ? 1 : 2);
     part_1[0] <= widen(kcorr_total[XX][YY][RE]);
     part_1[1] <= widen(kcorr_total[XX][YY][IM]);
     part_1[2] <= widen(kcorr_total[YY][XX][RE]);
@@ -237,7 +238,7 @@ module scv_pol_demux_detect
     diagonal_2 <= magnitude(diagonal_1);
     xcorr_2[RE] <= magnitude(part_1[6]);
     xcorr_2[IM] <= magnitude(part_1[7]);
-    error_high_2 <= (error_1 <<< 2) > trace_1;
+    error_high_2 <= error_1 > trace_1;
     det_2 <= det_1;
     pilot_2 <= pilot_1;
   end

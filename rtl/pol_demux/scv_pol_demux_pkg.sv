@@ -47,6 +47,23 @@ package scv_pol_demux_pkg;
   localparam int PILOT_COUNT_W = 9;
   localparam int PILOT_MIN_EVENTS = 8;
 
+  // DP-BPSK square-law term, gate and period values
+  localparam int BPSK_DELAY = 2;
+  localparam int BPSK_SCALE_SHIFT = 8;
+  localparam int BPSK_ERR_SHIFT = 10;
+  localparam int BPSK_T_W = 13;
+  localparam int BPSK_P_W = 12;
+  localparam int BPSK_H_W = 12;
+  localparam int BPSK_V_W = 26;
+  localparam int BPSK_Q_W = 23;
+  localparam int BPSK_M_SUM_W = 32;
+  localparam int BPSK_Q_SUM_W = 30;
+  localparam int BPSK_E_W = 22;
+  localparam int BPSK_LEAK_SHIFT = 3;
+  localparam int BPSK_GAIN_MAX = 5;
+  localparam int BPSK_STAT_LAT = 9;
+  localparam int BPSK_GATE_W = BPSK_Q_SUM_W + 11;
+
   // Window buffer
   localparam int BUF_WORDS = 64;
   localparam int BUF_ADDR_W = 6;

@@ -52,6 +52,21 @@ SEED_X = [((ONE, 0), (0, 0)),
           ((26244, 0), (16101, -11215)),
           ((17938, 0), (9541, 25709))]
 
+# DP-BPSK square-law term and gate
+MOD_BPSK = 1
+BPSK_GATE_DEFAULT = 64
+BPSK_DELAY = 2
+BPSK_STAT_LAT = 9
+BPSK_SAMPLE_LAT = 1
+BPSK_MH_LAT = 10
+BPSK_GATE_LAT = 5
+BPSK_SCALE_SHIFT = 8
+BPSK_ERR_SHIFT = 10
+BPSK_M_MAX = 511
+BPSK_GAIN_MAX = 5
+BPSK_LEAK_SHIFT = 3
+BPSK_H_MAX = (1 << 12) - 1
+
 # Detector windows
 WINDOW_PERIODS = 16
 JUDGE_LAT = 7
@@ -162,6 +177,12 @@ class PolDemuxModel:
         self.saved = seed_taps(0)
         self.detector = Detector()
         self.long_history = {}
+        self.bpsk = False
+        self.bpsk_m = (0, 0)
+        self.bpsk_h = 0
+        self.bpsk_avg = np.zeros(2, dtype=np.int64)
+        self.bpsk_avg_q = 0
+        self.gate_count = 0
 
     def clear_accumulators(self):
         self.acc = np.zeros((2, 2, TAPS, 2), dtype=np.int64)
@@ -171,6 +192,8 @@ class PolDemuxModel:
         self.acc_p = np.zeros(2, dtype=np.int64)
         self.acc_disp = 0
         self.acc_count = 0
+        self.acc_bm = np.zeros((2, 2), dtype=np.int64)
+        self.acc_bq = np.zeros(2, dtype=np.int64)
 
     def schedule(self, cycle, kind, payload):
         self.events.setdefault(cycle, []).append((kind, payload))
@@ -232,6 +255,8 @@ class PolDemuxModel:
     def step(self, inp):
         x = self.cycle
         shown = self.visible()
+        if int(inp.get('modulation', 0)) == MOD_BPSK and self.gate_count < CONV_PERIODS:
+            shown['cma_converged'] = False
         self.long_history[x] = self.long
         self.long_history.pop(x - 2 * DET_DELAY, None)
 
@@ -243,6 +268,7 @@ class PolDemuxModel:
             self.cycle += 1
             return shown
         factor = rate_factor(inp['rate'])
+        self.bpsk = int(inp.get('modulation', 0)) == MOD_BPSK
         seeding = inp['cold_start'] or inp['eq_reseed']
         warm = bool(inp.get('warm_start', 0)) and not seeding
         restart = seeding or warm
@@ -258,6 +284,9 @@ class PolDemuxModel:
         stat_terms = []
         k_terms = []
         reads = []
+        bpsk_terms = []
+        samples = []
+        gate_verdicts = []
         for kind, payload in self.events.pop(x, []):
             if kind == 'out':
                 self.out_reg = payload
@@ -270,6 +299,28 @@ class PolDemuxModel:
                 stat_terms.append(payload)
             elif kind == 'kcorr':
                 k_terms.append(payload)
+            elif kind == 'bstat':
+                bpsk_terms.append(payload)
+            elif kind == 'mh':
+                if payload['dump'] >= self.kill_before:
+                    self.bpsk_m, self.bpsk_h = payload['m'], payload['h']
+            elif kind == 'bsample':
+                samples.append(payload)
+            elif kind == 'bgate':
+                if payload['dump'] >= self.kill_before:
+                    self.schedule(x + BPSK_GATE_LAT - BPSK_SAMPLE_LAT, 'gate',
+                                  dict(dump=payload['dump'], pass_=self.gate_verdict(payload, inp)))
+            elif kind == 'gate':
+                if payload['dump'] >= self.kill_before:
+                    gate_verdicts.append(payload['pass_'])
+
+        # BPSK slots take m and h as shown one cycle after their issue
+        for slot in samples:
+            self.bpsk_error(slot)
+
+        # A late CMA read that meets a DD read is dropped
+        if any(not slot.get('late') for slot in reads):
+            reads = [slot for slot in reads if not slot.get('late')]
 
         # Buffer reads see the words written before this cycle
         for slot in reads:
@@ -314,6 +365,10 @@ class PolDemuxModel:
                 self.acc_p += term['power']
                 self.acc_disp += term['disp']
                 self.acc_count += term['count']
+        for term in bpsk_terms:
+            if term['issue'] >= self.kill_before:
+                self.acc_bm += term['m']
+                self.acc_bq += term['q']
 
         # Update stages (registered values from the previous cycles)
         long_next = self.long.copy()
@@ -325,6 +380,9 @@ class PolDemuxModel:
             delta_next = dict(value=round_shift(self.dump['acc'], sh), apply=self.dump['apply'],
                               dd=self.dump['dd'])
         conv_next = self.conv_count
+        gate_next = self.gate_count
+        for verdict in gate_verdicts:
+            gate_next = min(self.gate_count + 1, CONV_PERIODS) if verdict else 0
         if self.stat_dump is not None:
             ok = self.stat_dump['count'] > 0 and \
                 self.stat_dump['disp'] < (self.stat_dump['count'] << CONV_LEVEL_SHIFT)
@@ -340,6 +398,7 @@ class PolDemuxModel:
             self.xcorr = self.acc_x.copy()
             self.power = self.acc_p.copy()
             self.epow = self.acc_e
+            self.bpsk_period(x)
             self.clear_accumulators()
 
         # Decision-directed error arrival
@@ -367,6 +426,7 @@ class PolDemuxModel:
         self.dump = dump_next
         self.stat_dump = stat_dump_next
         self.conv_count = conv_next
+        self.gate_count = gate_next
         self.phase = (self.phase + 1) % PERIOD
         if restart:
             self.long = seed_taps(int(inp['eq_seed'])) if seeding else saved_shown.copy()
@@ -374,6 +434,11 @@ class PolDemuxModel:
             self.dump = None
             self.stat_dump = None
             self.conv_count = 0
+            self.gate_count = 0
+            self.bpsk_m = (0, 0)
+            self.bpsk_h = 0
+            self.bpsk_avg = np.zeros(2, dtype=np.int64)
+            self.bpsk_avg_q = 0
             self.phase = 0
             self.kill_before = x + 1
             self.clear_accumulators()
@@ -411,7 +476,19 @@ class PolDemuxModel:
                     disp=int((np.abs(dev[:, 0]) * keep[:, 0]).sum()),
                     count=int(keep.sum()))
         self.schedule(x + STAT_LAT, 'stat', stat)
-        if not eq_dd:
+        following = [lane + 1 for lane in lanes]
+        y_next = out['y'][:, following, :].transpose(1, 0, 2)
+        sats_next = np.array([(out['flags'][0, lane] & FLAG_SAT) != 0 for lane in following])
+        use = ~(sats | sats_next)
+        t_scaled, v, q, power = square_law(y, y_next)
+        self.schedule(x + BPSK_STAT_LAT, 'bstat',
+                      dict(issue=x, m=(v * use[:, None, None]).sum(axis=0), q=(q * use[:, None]).sum(axis=0)))
+        if not eq_dd and self.bpsk:
+            slot = dict(issue=x, address=address, err=err, mask=np.ones((g, 2), dtype=bool), dd=False,
+                        late=True, y=y, y_next=y_next, t=t_scaled, power=power, use=use)
+            self.schedule(x + BPSK_SAMPLE_LAT, 'bsample', slot)
+            self.schedule(x + ISSUE_TO_RAM + BPSK_DELAY, 'read', slot)
+        elif not eq_dd:
             self.schedule(x + ISSUE_TO_RAM, 'read',
                           dict(issue=x, address=address, err=err, mask=np.ones((g, 2), dtype=bool),
                                dd=False))
@@ -448,7 +525,8 @@ class PolDemuxModel:
                               windows[:, q, :, 0], -windows[:, q, :, 1])
                 value[p, q, :, 0] = re.sum(axis=0)
                 value[p, q, :, 1] = im.sum(axis=0)
-        self.schedule(slot['issue'] + GRAD_LAT, 'grad', dict(issue=slot['issue'], value=value))
+        delay = BPSK_DELAY if slot.get('late') else 0
+        self.schedule(slot['issue'] + GRAD_LAT + delay, 'grad', dict(issue=slot['issue'], value=value))
         if slot['dd']:
             y = slot['yword'] if slot['yword'] is not None else np.zeros((g, 2, 2), dtype=np.int64)
             d = y + slot['err']
@@ -461,6 +539,52 @@ class PolDemuxModel:
                     kval[p, q, 0] = (re * use).sum()
                     kval[p, q, 1] = (im * use).sum()
             self.schedule(slot['issue'] + KCORR_LAT, 'kcorr', dict(issue=slot['issue'], value=kval, epow=epow))
+
+    def bpsk_error(self, slot):
+        """X error of a BPSK CMA slot: the CMA error plus the square-law term."""
+        mr, mi = self.bpsk_m
+        yk = slot['y'][:, 0, :]
+        yn = slot['y_next'][:, 0, :]
+        s_re = round_shift(mr * yn[:, 0] + mi * yn[:, 1], BPSK_SCALE_SHIFT)
+        s_im = round_shift(mr * yn[:, 1] - mi * yn[:, 0], BPSK_SCALE_SHIFT)
+        t_re = slot['t'][:, 0, 0]
+        t_im = slot['t'][:, 0, 1]
+        p_re = s_re * t_re - s_im * t_im
+        p_im = s_re * t_im + s_im * t_re
+        power = slot['power'][:, 0]
+        r_re = round_shift(self.bpsk_h * yk[:, 0], BPSK_SCALE_SHIFT) * power
+        r_im = round_shift(self.bpsk_h * yk[:, 1], BPSK_SCALE_SHIFT) * power
+        e_re = (p_re - r_re + (1 << (BPSK_ERR_SHIFT - 1))) >> BPSK_ERR_SHIFT
+        e_im = (p_im - r_im + (1 << (BPSK_ERR_SHIFT - 1))) >> BPSK_ERR_SHIFT
+        err = slot['err'].copy()
+        use = slot['use']
+        err[:, 0, 0] = sat(err[:, 0, 0] + e_re * use, SYM_MAX)
+        err[:, 0, 1] = sat(err[:, 0, 1] + e_im * use, SYM_MAX)
+        slot['err'] = err
+
+    def bpsk_period(self, x):
+        """Period sums of the square-law statistic: m and h for the error, and the gate verdict."""
+        sums = dict(dump=x, m=self.acc_bm.copy(), q=self.acc_bq.copy())
+        self.bpsk_avg = self.bpsk_avg + ((sums['m'][0] - self.bpsk_avg) >> BPSK_LEAK_SHIFT)
+        self.bpsk_avg_q = self.bpsk_avg_q + ((int(sums['q'][0]) - self.bpsk_avg_q) >> BPSK_LEAK_SHIFT)
+        shift = BPSK_SCALE_SHIFT + (PERIOD * self.grad_lanes).bit_length() - 1
+        m = tuple(int(v) for v in sat(round_shift(self.bpsk_avg, shift), BPSK_M_MAX))
+        q = int(round_shift(self.bpsk_avg_q, shift))
+        h = radius_coefficient(int(round_shift(m[0] * m[0] + m[1] * m[1], BPSK_SCALE_SHIFT)), q)
+        top = max(abs(m[0]), abs(m[1])).bit_length() - 1
+        gain = min(max(BPSK_SCALE_SHIFT - top, 0), BPSK_GAIN_MAX) if top >= 0 else BPSK_GAIN_MAX
+        self.schedule(x + BPSK_MH_LAT, 'mh', dict(dump=x, m=(m[0] << gain, m[1] << gain),
+                                                  h=min(h << gain, BPSK_H_MAX)))
+        self.schedule(x + BPSK_SAMPLE_LAT, 'bgate', sums)
+
+    @staticmethod
+    def gate_verdict(sums, inp):
+        gate = int(inp.get('bpsk_gate', BPSK_GATE_DEFAULT))
+        ok = True
+        for p in range(2):
+            q = int(sums['q'][p])
+            ok = ok and q > 0 and 256 * magnitude(sums['m'][p][0], sums['m'][p][1]) >= gate * q
+        return ok
 
     def receive_errors(self, inp, factor):
         g = self.grad_lanes
@@ -507,6 +631,33 @@ class PolDemuxModel:
         return shown
 
 
+def square_law(y, y_next):
+    """Scaled t = y_next conj(y), its square v and the squared scaled power q, per lane and output."""
+    a, b = y[..., 0], y[..., 1]
+    an, bn = y_next[..., 0], y_next[..., 1]
+    t = np.stack([round_shift(an * a + bn * b, BPSK_SCALE_SHIFT),
+                  round_shift(bn * a - an * b, BPSK_SCALE_SHIFT)], axis=-1)
+    v = np.stack([t[..., 0] * t[..., 0] - t[..., 1] * t[..., 1], 2 * t[..., 0] * t[..., 1]], axis=-1)
+    power = round_shift(a * a + b * b, BPSK_SCALE_SHIFT)
+    return t, v, power * power, power
+
+
+def reciprocal(index):
+    """Table entry: 2^17 over the center of mantissa bin index (mantissas 256 to 511 in bins of 4)."""
+    center = 258 + 4 * index
+    return ((1 << 17) + center // 2) // center
+
+
+def radius_coefficient(square, q):
+    """|m|^2 / q in units of 1/256 through the reciprocal table: square is |m|^2 / 256."""
+    if q == 0:
+        return 0
+    top = q.bit_length() - 1
+    mantissa = (q << BPSK_SCALE_SHIFT) >> top
+    value = (square * reciprocal((mantissa >> 2) & 63) + (1 << top)) >> (top + 1)
+    return min(value, BPSK_H_MAX)
+
+
 def magnitude(re, im):
     """Stand-in for the magnitude: the larger part plus half the smaller."""
     a, b = abs(int(re)), abs(int(im))
@@ -522,14 +673,14 @@ def det_small(long_taps):
     return 8 * magnitude(det.real, det.imag) < norm
 
 
-def window_verdict(total):
+def window_verdict(total, bpsk=False):
     """Singularity and false-lock verdicts of one window from its sums."""
     k = total['kcorr']
     trace = int(k[0, 0, 0]) + int(k[1, 1, 0])
     off = (abs(int(k[0, 1, 0])) + abs(int(k[0, 1, 1])) + abs(int(k[1, 0, 0])) + abs(int(k[1, 0, 1]))
            + abs(int(k[0, 0, 1])) + abs(int(k[1, 1, 1])) + abs(int(k[0, 0, 0]) - int(k[1, 1, 0])))
     near = 4 * off < trace
-    error_high = 4 * int(total['epow']) > trace
+    error_high = (2 if bpsk else 4) * int(total['epow']) > trace
     pilot_high = total['events'] >= PILOT_MIN_EVENTS and 4 * total['errors'] > total['events']
     power = int(total['power'][0]) + int(total['power'][1])
     xcorr_high = 4 * magnitude(total['xcorr'][0], total['xcorr'][1]) > power
@@ -552,6 +703,7 @@ class Detector:
         self.events = 0
         self.errors = 0
         self.pending = []
+        self.judge = None
         self.singular_run = False
         self.false_lock_run = False
 
@@ -562,6 +714,12 @@ class Detector:
 
     def step(self, x, inp, restart, period_end, period, small):
         hold = bool(inp['hold'])
+
+        # The modulation of the cycle after the close picks the error test
+        if self.judge is not None:
+            when, total = self.judge
+            self.pending.append((when, window_verdict(total, int(inp.get('modulation', 0)) == MOD_BPSK)))
+            self.judge = None
 
         # Verdict of a window that closed JUDGE_LAT cycles ago
         verdict = None
@@ -594,7 +752,7 @@ class Detector:
             self.singular_run, self.false_lock_run = verdict
         if close:
             total = dict(sums, det_all=det_next, events=events, errors=errors)
-            self.pending.append((x + JUDGE_LAT, window_verdict(total)))
+            self.judge = (x + JUDGE_LAT, total)
             self.sums = self.empty()
             self.det_all = False
             self.events = 0

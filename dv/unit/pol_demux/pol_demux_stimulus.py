@@ -1,4 +1,4 @@
-"""T/2 sample stream of a dual-polarization QPSK signal through a Jones matrix with PDL, and DD errors."""
+"""T/2 sample stream of a dual-polarization QPSK or BPSK signal through a Jones matrix with PDL, and DD errors."""
 
 import numpy as np
 
@@ -27,8 +27,12 @@ def jones(rng, pdl_db):
 
 
 class Channel:
-    def __init__(self, rng, matrix=None, snr_db=30.0, amplitude=100.0, beta=0.2, span=8):
+    def __init__(self, rng, matrix=None, snr_db=30.0, amplitude=100.0, beta=0.2, span=8, bpsk=False,
+                 offset=0.0):
         self.rng = rng
+        self.bpsk = bpsk
+        self.offset = offset
+        self.sample_count = 0
         self.matrix = np.eye(2) if matrix is None else matrix
         self.snr_db = snr_db
         self.amplitude = amplitude
@@ -37,6 +41,8 @@ class Channel:
         self.tail = np.zeros((2, 2 * span), dtype=complex)
 
     def symbols(self, count):
+        if self.bpsk:
+            return (2.0 * self.rng.integers(0, 2, size=(2, count)) - 1.0).astype(complex)
         bits = self.rng.integers(0, 4, size=(2, count))
         return np.exp(1j * (np.pi / 4 + bits * np.pi / 2))
 
@@ -56,6 +62,11 @@ class Channel:
             out[p, 0::2] = on_time[start:start + count]
             out[p, 1::2] = half[start:start + count]
         mixed = self.matrix @ out
+        if self.offset:
+            # Carrier offset in radians per symbol, continuous across calls
+            index = self.sample_count + np.arange(2 * count)
+            mixed = mixed * np.exp(0.5j * self.offset * index)[None, :]
+        self.sample_count += 2 * count
         noise_rms = np.sqrt(10.0 ** (-self.snr_db / 10.0) / 2.0)
         mixed += noise_rms * (self.rng.standard_normal(mixed.shape) + 1j * self.rng.standard_normal(mixed.shape))
         scaled = mixed * self.amplitude
@@ -68,6 +79,15 @@ def dd_errors(y, phase):
     """Decision-directed error as the cpe forms it, for a known carrier phase per polarization."""
     z = (y[..., 0] + 1j * y[..., 1]) * np.exp(-1j * phase)[:, None]
     d = DECISION_RADIUS * np.exp(1j * (np.pi / 4 + np.pi / 2 * np.floor(np.angle(z * np.exp(-1j * np.pi / 4)) / (np.pi / 2) + 0.5)))
+    err = d * np.exp(1j * phase)[:, None] - (y[..., 0] + 1j * y[..., 1])
+    out = np.stack([np.round(err.real), np.round(err.imag)], axis=-1)
+    return np.clip(out, -SAMPLE_MAX - 1, SAMPLE_MAX).astype(np.int64)
+
+
+def dd_errors_bpsk(y, phase):
+    """BPSK decision-directed error: the decision lies on the real axis of the carrier phase."""
+    z = (y[..., 0] + 1j * y[..., 1]) * np.exp(-1j * phase)[:, None]
+    d = DECISION_RADIUS * np.where(z.real >= 0, 1.0, -1.0)
     err = d * np.exp(1j * phase)[:, None] - (y[..., 0] + 1j * y[..., 1])
     out = np.stack([np.round(err.real), np.round(err.imag)], axis=-1)
     return np.clip(out, -SAMPLE_MAX - 1, SAMPLE_MAX).astype(np.int64)

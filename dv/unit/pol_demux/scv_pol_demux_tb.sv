@@ -22,6 +22,8 @@ module scv_pol_demux_tb
     input logic [1:0] rate,
     input logic [3:0] cma_step,
     input logic [3:0] dd_step,
+    input logic modulation,
+    input logic [7:0] bpsk_gate,
     input logic hold,
     input logic cold_start,
     input logic eq_run,
@@ -88,6 +90,8 @@ module scv_pol_demux_tb
     control.cfg.rate = scv_rate_e'(rate);
     control.cfg.cma_step = cma_step;
     control.cfg.dd_step = dd_step;
+    control.cfg.modulation = scv_mod_e'(modulation);
+    control.cfg.bpsk_gate = bpsk_gate;
     control.ctrl = '0;
     control.ctrl.hold = hold;
     control.ctrl.cold_start = cold_start;

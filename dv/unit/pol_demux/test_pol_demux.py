@@ -63,12 +63,15 @@ class Bench:
         self.compared_outputs = 0
         self.compared_updates = 0
         self.tag = 0
-        self.ctrl = dict(rst_n=1, rate=0, cma_step=8, dd_step=9, hold=0, cold_start=0, eq_run=1,
+        self.ctrl = dict(rst_n=1, rate=0, cma_step=8, dd_step=9, modulation=0, bpsk_gate=model.BPSK_GATE_DEFAULT,
+                         hold=0, cold_start=0, eq_run=1,
                          eq_dd=0, eq_reseed=0, eq_seed=0, warm_start=0, snapshot=0, promote=0,
                          frame_locked=0, pilot_event=(0, 0), pilot_error=(0, 0))
         self.flags_seen = []
         self.out_blocks = []
         self.next_valid = 0
+        self.dd_errors = stim.dd_errors
+        self.converged = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -116,6 +119,8 @@ class Bench:
         d.rate.value = int(inp['rate'])
         d.cma_step.value = int(inp['cma_step'])
         d.dd_step.value = int(inp['dd_step'])
+        d.modulation.value = int(inp['modulation'])
+        d.bpsk_gate.value = int(inp['bpsk_gate'])
         d.hold.value = int(inp['hold'])
         d.cold_start.value = int(inp['cold_start'])
         d.eq_run.value = int(inp['eq_run'])
@@ -145,6 +150,7 @@ class Bench:
         shown = self.read_outputs()
         expected = self.model.step(inp)
         self.compare(shown, expected)
+        self.converged = shown['cma_converged']
         if not inp['rst_n']:
             self.pending_errors.clear()
             self.prev_errors = None
@@ -201,7 +207,7 @@ class Bench:
         """Return DD errors as the cpe does: CPE_LAG lanes later, RETURN_LATENCY cycles after our output."""
         lanes = self.lanes
         lag = model.CPE_LAG
-        err = stim.dd_errors(shown['out_y'], self.errors_phase)
+        err = self.dd_errors(shown['out_y'], self.errors_phase)
         valid = self.rng.random((2, lanes)) < self.error_valid_rate
         if self.prev_errors is None:
             prev_err = np.zeros_like(err)
@@ -381,8 +387,9 @@ async def test_convergence(dut):
     assert min(dd_sinr) > 17.0, "DD did not equalize the PDL"
 
 
-def output_sinr(bench, sent, lanes, blocks=100):
-    """SINR of each output against the best transmitted polarization, over the last blocks."""
+def output_sinr(bench, sent, lanes, blocks=100, offset=0.0):
+    """SINR of each output against the best transmitted polarization, over the last blocks, after
+    turning back a carrier offset given in radians per symbol."""
     first = len(bench.out_blocks) - blocks
     recent = [shown for _, shown in bench.out_blocks[first:]]
     symbols = np.concatenate(sent, axis=1)
@@ -390,6 +397,7 @@ def output_sinr(bench, sent, lanes, blocks=100):
     for p in range(2):
         y = np.concatenate([s['out_y'][p, :, 0] + 1j * s['out_y'][p, :, 1] for s in recent])
         index = np.concatenate([np.arange(lanes) + (first + k) * lanes - 2 for k in range(blocks)])
+        y = y * np.exp(-1j * offset * index)
         ref = symbols[:, index]
         best = None
         for q in range(2):
@@ -735,3 +743,115 @@ async def test_singular_recovery(dut):
     dut._log.info("singular: recovered with entry %d, SINR %s dB, BER %.2e", seed, sinr, ber)
     assert ber < 1e-4 and bench.sources[0] != bench.sources[1], "outputs not on both sources"
     bench.report("singular_recovery")
+
+
+# DP-BPSK acquisition
+
+CMA_TIMEOUT = 1024
+PDL_3DB = 10.0 ** (-3.0 / 20.0)
+
+# Seed 0 on this channel gives the quadrature 45-degree mix on X, with 3 dB PDL behind it
+QUADRATURE_45 = np.diag([1.0, PDL_3DB]) @ np.array([[1.0, 1.0j], [1.0j, 1.0]]) / np.sqrt(2.0)
+REAL_45_PDL = np.diag([1.0, PDL_3DB]) @ ROTATION_45
+
+
+async def bpsk_acquire(bench, channel, rate, first_entry, bubble_rate=0.05):
+    """Cold start and re-seed in list order on every CMA timeout, as the supervisor does."""
+    starts = []
+    for attempt in range(4):
+        entry = (first_entry + attempt) % 16
+        pulse = 'cold_start' if attempt == 0 else 'eq_reseed'
+        bench.ctrl.update({pulse: 1, 'eq_seed': entry})
+        await drive(bench, channel, 1, rate=rate)
+        bench.ctrl[pulse] = 0
+        start = bench.cycle
+        while bench.cycle - start < CMA_TIMEOUT:
+            await drive(bench, channel, 1, rate=rate, bubble_rate=bubble_rate)
+            if bench.converged:
+                break
+        starts.append((entry, bench.cycle - start))
+        if bench.cycle - start < CMA_TIMEOUT:
+            return starts
+    return starts
+
+
+async def bpsk_case(bench, matrix, rate=0, offset=0.0, first_entry=0, dd=False):
+    dut = bench.dut
+    bench.ctrl['eq_dd'] = 0
+
+    # Let the blocks of an earlier channel leave, so that output blocks and sent symbols line up
+    for _ in range(model.PD_LAT + 2):
+        await bench.run_cycle(None)
+    bench.out_blocks = []
+    bench.prev_errors = None
+    bench.pending_errors.clear()
+    if matrix is None:
+        matrix = stim.jones(bench.rng, 3.0)
+    channel = stim.Channel(bench.rng, matrix, snr_db=20, bpsk=True, offset=offset)
+    sent = record_sent(channel)
+    cma, dd_step = steps_for(bench)
+    bench.ctrl.update(rate=rate, cma_step=cma, dd_step=dd_step, modulation=model.MOD_BPSK)
+    starts = await bpsk_acquire(bench, channel, rate, first_entry)
+    total = sum(cycles for _, cycles in starts) + len(starts)
+    await drive(bench, channel, 200, rate=rate, bubble_rate=0.05)
+    cma_sinr = output_sinr(bench, sent, bench.lanes, blocks=40, offset=offset)
+    dut._log.info("BPSK starts (entry, cycles) %s, %d cycles in all, SINR after CMA %s dB", starts, total,
+                  cma_sinr)
+    assert starts[-1][1] < CMA_TIMEOUT, "no start matrix passed the gate"
+    assert min(cma_sinr) > 8.0, "CMA and the square-law term did not separate the polarizations"
+    if dd:
+        bench.errors_phase = estimate_phase_bpsk(bench)
+        bench.dd_errors = stim.dd_errors_bpsk
+        bench.ctrl['eq_dd'] = 1
+        await drive(bench, channel, 2000, rate=rate, bubble_rate=0.05)
+        dd_sinr = output_sinr(bench, sent, bench.lanes)
+        dut._log.info("SINR after DD %s dB", dd_sinr)
+        assert min(dd_sinr) > 17.0, "BPSK DD did not equalize the PDL"
+        assert not any(map(any, bench.flags_seen)), "a detector fired on a good BPSK channel"
+    return starts
+
+
+async def bpsk_bench(dut, seed):
+    bench = Bench(dut, seed)
+    await bench.start()
+    return bench
+
+
+def estimate_phase_bpsk(bench, count=40):
+    y = np.concatenate([shown['out_y'] for _, shown in bench.out_blocks[-count:]], axis=1)
+    z = y[..., 0] + 1j * y[..., 1]
+    return np.angle(np.sum(z ** 2, axis=1)) / 2
+
+
+@cocotb.test()
+async def test_bpsk_quadrature(dut):
+    """The quadrature 45-degree mix holds CMA still; the gate keeps it, and the next entry separates."""
+    bench = await bpsk_bench(dut, 91)
+    starts = await bpsk_case(bench, QUADRATURE_45)
+    assert starts[0] == (0, CMA_TIMEOUT), "the quadrature state passed the gate"
+    bench.report("bpsk_quadrature")
+
+
+@cocotb.test()
+async def test_bpsk_random(dut):
+    """Random Jones matrices with 3 dB PDL, one with a carrier offset, one followed by BPSK DD."""
+    bench = await bpsk_bench(dut, 92)
+    await bpsk_case(bench, None, offset=0.05, first_entry=4)
+    await bpsk_case(bench, None, first_entry=8, dd=True)
+    bench.report("bpsk_random")
+
+
+@cocotb.test()
+async def test_bpsk_real_rotation(dut):
+    """A real 45-degree rotation with 3 dB PDL, in the /2 cadence."""
+    bench = await bpsk_bench(dut, 95)
+    await bpsk_case(bench, REAL_45_PDL, rate=1)
+    bench.report("bpsk_real_rotation")
+
+
+@cocotb.test()
+async def test_bpsk_cadence_quarter(dut):
+    """A random Jones matrix with 3 dB PDL in the /4 cadence."""
+    bench = await bpsk_bench(dut, 96)
+    await bpsk_case(bench, None, rate=2, offset=0.1)
+    bench.report("bpsk_cadence_quarter")
