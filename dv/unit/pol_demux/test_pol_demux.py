@@ -855,3 +855,32 @@ async def test_bpsk_cadence_quarter(dut):
     bench = await bpsk_bench(dut, 96)
     await bpsk_case(bench, None, rate=2, offset=0.1)
     bench.report("bpsk_cadence_quarter")
+
+
+@cocotb.test()
+async def test_bpsk_false_lock(dut):
+    """BPSK DD: a good lock at 5 dB stays quiet, and the real 45-degree lock is still flagged.
+
+    The taps stay on start matrix 0 with adaptation off and the input at the decision radius. With
+    the QPSK error test, a good BPSK lock would be flagged below 6 dB.
+    """
+    bench = Bench(dut, 131)
+    await bench.start()
+    cma, dd = (step + 3 for step in steps_for(bench))
+    bench.dd_errors = stim.dd_errors_bpsk
+    bench.ctrl.update(cma_step=cma, dd_step=dd, eq_dd=1, eq_run=0, modulation=model.MOD_BPSK)
+    channel = stim.Channel(bench.rng, None, snr_db=5.0, amplitude=256.0, bpsk=True)
+    start = bench.cycle
+    await drive(bench, channel, 800, bubble_rate=0.05)
+    assert not any(map(any, bench.flags_seen[start:])), "a good BPSK lock at 5 dB was flagged"
+
+    bench.ctrl.update(cold_start=1, eq_seed=0)
+    await drive(bench, channel, 1)
+    bench.ctrl['cold_start'] = 0
+    channel = stim.Channel(bench.rng, ROTATION_45, snr_db=20, amplitude=256.0, bpsk=True)
+    start = bench.cycle
+    await drive(bench, channel, 500, bubble_rate=0.05)
+    raised = flag_cycles(bench, start, 1)
+    dut._log.info("BPSK false lock flagged %s cycles after the lock", raised[0] if raised else None)
+    assert raised and raised[0] <= 392 + 16, "the real 45-degree BPSK lock was not flagged"
+    bench.report("bpsk_false_lock")
