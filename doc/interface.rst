@@ -248,7 +248,7 @@ histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``).
    * - ``0x028``
      - ``CFG_LOOP``
      - RW
-     - ``0x80698640``
+     - ``0x40698640``
      - Shadow configuration: loop targets and gains
    * - ``0x02C``
      - ``CFG_LOS``
@@ -520,7 +520,7 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
    * - ``CFG_LOOP``
      - 31:24
      - ``BPSK_GATE``
-     - 128
+     - 64
      - Lowest normalized square-law correlation that ends CMA in BPSK, in units of 1/256
        (``bpsk_gate``)
    * - ``CFG_LOS``

@@ -135,7 +135,7 @@ package scv_pkg;
     frame_miss_limit: 4'd3,
     slip_rate_window: 4'd4,
     slip_rate_limit: 8'd8,
-    bpsk_gate: 8'd128
+    bpsk_gate: 8'd64
   };
 
   // Link supervisor states
