@@ -381,8 +381,8 @@ the error
    e_B = 2^g·( conj(m)·y_(k+1)²·conj(y_k) - h·\|y_k\|²·y_k ),  h = \|m\|² / q
 
 with m and q the leaky averages of M and Q, both scaled so that 1.0 is the CMA radius at the
-nominal term count. The second part removes the radial pull of the first exactly, whatever the
-gain, the term count or the noise, because \|M\|²/Q² does not change with the output scale.
+nominal term count. The second part removes the radial pull of the first, up to the rounding of
+h, whatever the gain, the term count or the noise, because \|M\|²/Q² does not change with the output scale.
 Without it the first part grows with the sixth power of the gain and wins over CMA. Near the
 quadrature state \|m\| falls like the square of the distance, so the plain gradient would leave it
 at a rate that falls with the cube of the distance, too slowly for the budget and slower than CMA
@@ -410,8 +410,8 @@ leaky averages A_M, A_Q          33       A ← A + floor((S - A) / 8), S the pe
 m                                10       sat10(round(A_M / 2^(8 + L))) per part
 q                                30       round(A_Q / 2^(8 + L))
 h                                12       see below, saturated at 4,095
-g                                3        5 - (number of leading magnitude bits of m above bit 3),
-                                          0 when either part of m reaches 256
+g                                3        min(5, max(0, 8 - b)), b the position of the leading one
+                                          of \|m_re\| OR \|m_im\| (5 when m = 0)
 m_g, h_g                         10, 12   m·2^g and h·2^g (h_g saturated at 4,095)
 ================================ ======== ======================================================
 
@@ -419,7 +419,8 @@ h is \|m\|²/q in units of 1/256, formed without a divide. With e the position o
 of q, the mantissa n = floor(q·2^(8 - e)) lies in 256 to 511, and a 64-entry table holds
 R(i) = round(2^17 / (258 + 4i)) for the bins i = floor((n - 256) / 4). Then
 h = floor((round((m_re² + m_im²) / 2^8)·R(i) + 2^e) / 2^(e + 1)), and h = 0 when q = 0. The table
-error is below 0.8%. At a separated state on the radius, m = q = 256 and h = 254.
+error is below 0.8%. At a separated state on the radius, m = q = 256 and h = 254. In output units
+e_B is a quarter of the bracket above with m, h and y in radius units.
 
 A term is zero (in e_B, M and Q) when symbol k or symbol k + 1 is flagged saturated. In QPSK the
 statistic runs in the same way, but neither e_B nor the gate is used.
@@ -535,6 +536,16 @@ test_false_lock_identity           The 45-degree lock whose ⟨K⟩ is a multipl
 test_false_lock_pilots             The same case seen through the pilot error ratio alone
 test_singular_recovery             Both outputs on one source after a DD start, flagged, and
                                    recovered by re-seeding from the list
+test_bpsk_quadrature               BPSK from the quadrature 45-degree state with 3 dB PDL, which
+                                   must hold ``cma_converged`` low for the whole CMA timeout, then
+                                   re-seeds in list order as the supervisor does
+test_bpsk_random                   BPSK from random Jones matrices with 3 dB PDL, one with a carrier
+                                   offset of 0.05 rad per symbol, one followed by BPSK DD
+test_bpsk_real_rotation            BPSK from a real 45-degree rotation with 3 dB PDL, /2 cadence
+test_bpsk_cadence_quarter          BPSK from a random Jones matrix with 3 dB PDL and an offset of
+                                   0.1 rad per symbol, /4 cadence
+test_bpsk_false_lock               BPSK DD on a good lock at 5 dB (no flag) and on the real
+                                   45-degree lock (flagged)
 ================================== ===============================================================
 
 The make target ``test-pol_demux`` runs the reduced build (9 lanes, G = 2), where the tests use
@@ -542,7 +553,14 @@ The make target ``test-pol_demux`` runs the reduced build (9 lanes, G = 2), wher
 at the defaults. The target ``test-pol_demux-full`` runs the same tests on the full build (65 lanes,
 G = 8) outside CI.
 
-All sixteen tests pass on the reduced build with every output block, every long tap, the center-tap
+In the BPSK tests the testbench plays the supervisor. It pulses ``cold_start`` with an entry, waits
+up to 1,024 cycles for ``cma_converged``, and re-seeds with the next entry on a timeout, for at most
+four entries. A start counts as separated when both outputs are above 8 dB SINR after CMA, the
+figure of the QPSK test, which the PDL left by the constrained Y row sets. The SINR of an output is
+taken against its best transmitted polarization with the gain fitted and a known carrier offset
+turned back. The DD part of ``test_bpsk_random`` returns BPSK decision errors.
+
+All 21 tests pass on the reduced build with every output block, every long tap, the center-tap
 readout, ``cma_converged`` and both flags equal to the model in every cycle. The figures they report
 are these:
 
@@ -560,10 +578,38 @@ DD start with both outputs on one     ``eq_singular`` 264 cycles after DD starts
 source (3.1 dB PDL)                   entry 1 at 22.4 and 20.0 dB SINR, no bit error
 Start-matrix list                     axes at least 23.1 degrees apart, 46.8 within any four
                                       consecutive entries
+BPSK, quadrature 45-degree state      entries 0 and 1 time out, entry 2 passes the gate after
+                                      330 cycles, 17.1 and 11.2 dB SINR after CMA
+BPSK, random Jones matrices           gate passed after 410 cycles (with offset) and 718 cycles
+                                      from the first entry, 19.4/8.4 and 19.0/9.1 dB after CMA,
+                                      20.3 and 19.0 dB after BPSK DD, no flag
+BPSK, real 45-degree rotation, /2     entry 0 times out, entry 1 passes after 378 cycles,
+                                      20.2 and 9.2 dB after CMA
+BPSK, random Jones matrix, /4         passes after 366 cycles, 18.7 and 8.8 dB after CMA
+BPSK DD, good lock at 5 dB            no flag in 800 cycles
+BPSK DD, real 45-degree lock          ``eq_false_lock`` 264 cycles after DD starts
 ===================================== ==========================================================
+
+The share of BPSK starts that pass the gate within the 1,024 cycles of a start was measured on the
+bit-exact model alone (reduced build, steps 6 and 7, 20 random Jones matrices with 3 dB PDL, entry
+0, no bubbles). It is the figure that sets how often the supervisor has to re-seed:
+
+============================ ========== ================= ============================
+Channel SNR                  Gate       Starts that pass  Cycles to ``cma_converged``
+============================ ========== ================= ============================
+20 dB                        64         19 of 20          median 434, at most 630
+20 dB                        128        19 of 20          median 558, at most 710
+6.8 dB, near BPSK BER 1e-3   64         11 of 20          median 706, at most 1,006
+6.8 dB, near BPSK BER 1e-3   128        0 of 20           none
+============================ ========== ================= ============================
+
+The starts that miss sit near the quadrature state and were still there after 1,100 cycles, so a
+longer timeout would not help them. At 6.8 dB the constrained Y output stays below ρ of 0.5, which
+is why the default gate is 64.
 
 The full build passes the same sixteen tests, with 1.2e-3 BER in the noise case, both flags 264
 cycles after the fault starts, and 22.7 and 19.9 dB SINR after the singular start recovers.
 The synthesis estimate of the reduced build (``make synth-unit UNIT=pol_demux BUILD=reduced``)
 meets 2.083 ns with 30 ps to spare, its latest path in the tap update. The full build has not been
-synthesized with the detectors, and DP-BPSK acquisition is not built.
+synthesized with the detectors. Neither build has been synthesized with the DP-BPSK term, and the
+BPSK tests have not been run on the full build.
