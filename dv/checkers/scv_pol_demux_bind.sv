@@ -25,5 +25,11 @@ bind scv_pol_demux scv_pol_demux_checker #(
     .false_lock_flag(false_lock),
     .eq_singular(control.eq_singular),
     .eq_false_lock(control.eq_false_lock),
-    .cma_converged(control.cma_converged)
+    .cma_converged(control.cma_converged),
+    .bpsk(bpsk),
+    .gate_open(gate_open),
+    .issue_late(issue_late),
+    .read_early(read_early),
+    .read_late(read_late),
+    .pair_late(pair_late)
 );

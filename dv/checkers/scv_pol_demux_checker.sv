@@ -29,7 +29,13 @@ module scv_pol_demux_checker
     input logic false_lock_flag,
     input logic eq_singular,
     input logic eq_false_lock,
-    input logic cma_converged
+    input logic cma_converged,
+    input logic bpsk,
+    input logic gate_open,
+    input logic issue_late,
+    input logic read_early,
+    input logic read_late,
+    input logic pair_late
 );
 
   localparam int XX = 0;
@@ -143,6 +149,22 @@ module scv_pol_demux_checker
   a_no_early_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
                    restart |=> (!singular_flag && !false_lock_flag) [* MIN_FLAG_CYCLES]);
+
+  // DP-BPSK: the gate holds cma_converged, a late CMA read comes BPSK_DELAY cycles after an early
+  // one would, and it never meets an early read
+  a_bpsk_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) cma_converged && bpsk |-> gate_open);
+  a_late_read :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) read_late |-> $past(
+      issue_late, ISSUE_TO_READ + BPSK_DELAY
+  ) && !read_early);
+  a_late_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_late |-> pair_valid && !pair_dd);
+
+  c_late_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_late);
+  c_bpsk_converged :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(cma_converged) && bpsk);
 
   c_singular :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_singular));
