@@ -509,8 +509,10 @@ every update or load, both detector flags, ``cma_converged`` and ``eq_center_tap
 the bit-exact model in ``dv/unit/pol_demux``. The error of every DD slot is returned by the testbench
 32 cycles after our output with the lane mapping above. A checker asserts the fixed latency, the tag,
 the cadence, that every DD pair's window tag and lane equal the error's, the constraint after CMA
-updates, that the long taps stay still under hold, and that a detector flag only rises after a
-verdict and falls only with seeding, a warm start or reset.
+updates, that the long taps stay still under hold, that a detector flag only rises after a
+verdict and falls only with seeding, a warm start or reset, that ``cma_converged`` in BPSK implies
+an open gate, and that a late CMA read comes exactly 6 cycles after its issue and never meets an
+early read.
 
 ================================== ===============================================================
 Test                               What it covers
