@@ -445,9 +445,9 @@ terms of v and q enter the period sums in cycle i+9.
 Period values. The period sums are dumped with the others at the end of period cycle 7 (cycle x).
 The averages take the new sums at the end of x+2, and m_g and h_g change together in cycle x+10
 after nine stages (differences, averages, rounding, squares and leading one, table index, table,
-product, shift, gain). The gate verdict takes four stages (absolute values and gate·Q_p, larger and
-smaller part, mag, compare), and the gate count takes it at the end of cycle x+5.
-``cfg.bpsk_gate`` is sampled in cycle x+1.
+product, shift, gain). The gate verdict takes four stages (absolute values, larger and smaller part,
+mag, compare), with gate·Q_p formed beside them from registered inputs in two 15-bit halves, and
+the gate count takes it at the end of cycle x+5. ``cfg.bpsk_gate`` is sampled in cycle x+1.
 
 Gate. Output p passes the gate in a period if Q_p > 0 and
 
@@ -461,9 +461,9 @@ convergence count: it counts passing periods up to 16 and clears on a failing on
 dispersion test and the gate have both held for the last 16 periods. In QPSK the gate count is
 ignored.
 
-The default gate is 64 (ρ of 0.25). Under CMA with 3 dB PDL the X output reaches ρ of about 0.95,
-but the constrained Y row cannot equalize the PDL, and its ρ ends between 0.5 and 0.9 depending on
-the channel, so a gate at 0.5 would hold a good start back. At the quadrature 45-degree state t_k²
+The default gate is 64 (ρ of 0.25). Under CMA with 3 dB PDL at 20 dB the X output reaches ρ of
+about 0.95, but the constrained Y row cannot equalize the PDL, and its ρ ends between 0.5 and 0.9
+depending on the channel. Noise lowers both, so a gate at 0.5 holds good starts back at low SNR. At the quadrature 45-degree state t_k²
 is ±e^(2jω) with a random sign, so the period estimate of ρ is that of a random walk of 8·G steps
 of ±1 along a line. In the reduced build (16 terms) it passes 0.25 in 45% of the periods, and 16
 passing periods in a row occur with a probability of 3·10^-6. In the full build (64 terms) the
@@ -609,9 +609,18 @@ The starts that miss sit near the quadrature state and were still there after 1,
 longer timeout would not help them. At 6.8 dB the constrained Y output stays below ρ of 0.5, which
 is why the default gate is 64.
 
-The full build passes the same sixteen tests, with 1.2e-3 BER in the noise case, both flags 264
-cycles after the fault starts, and 22.7 and 19.9 dB SINR after the singular start recovers.
+Before the DP-BPSK term was added, the full build passed the sixteen QPSK tests, with 1.2e-3 BER
+in the noise case, both flags 264 cycles after the fault starts, and 22.7 and 19.9 dB SINR after
+the singular start recovers. These have not been rerun on the full build since. The five BPSK tests
+pass on the full build with every output equal to the model: the quadrature state times out on
+entries 0 and 1 and entry 2 passes after 346 cycles (18.1 and 10.6 dB), the random matrices pass
+after 338 and 298 cycles and reach 20.6 and 19.4 dB after BPSK DD, the real rotation passes on
+entry 1 after 330 cycles, the /4 case after 362 cycles, and the false lock is flagged after 264
+cycles.
+
 The synthesis estimate of the reduced build (``make synth-unit UNIT=pol_demux BUILD=reduced``)
-meets 2.083 ns with 30 ps to spare, its latest path in the tap update. The full build has not been
-synthesized with the detectors. Neither build has been synthesized with the DP-BPSK term, and the
-BPSK tests have not been run on the full build.
+misses 2.083 ns on the present tools. Without the DP-BPSK term it missed by up to 217 ps, its
+latest paths in the CMA error product, the tap update and the filter. With it the latest path is
+206 ps late in the same places, and the latest paths of the DP-BPSK module (the 33-bit mag add of
+the gate and the period accumulator) are 118 ps late. The full build has not been synthesized
+with the detectors or the DP-BPSK term.

@@ -307,13 +307,15 @@ module scv_pol_demux_bpsk
   // Period pipeline: the gate verdict in four stages, m and h in nine
   logic [9:2] stage_valid;
   logic [POLS-1:0][IQ-1:0][BPSK_M_SUM_W-1:0] abs_part;
-  logic [POLS-1:0][BPSK_GATE_W-1:0] gate_q;
+  logic [7:0] gate_1;
+  logic [POLS-1:0][BPSK_Q_SUM_W-1:0] q_1;
+  logic [POLS-1:0][BPSK_GATE_W-16:0] gate_q_low;
+  logic [POLS-1:0][BPSK_GATE_W-16:0] gate_q_high;
   logic [POLS-1:0] q_nonzero;
   logic [POLS-1:0][BPSK_M_SUM_W-1:0] larger;
   logic [POLS-1:0][BPSK_M_SUM_W-1:0] smaller;
   logic [POLS-1:0][BPSK_M_SUM_W:0] magnitude;
   logic [POLS-1:0][BPSK_GATE_W-1:0] gate_q3;
-  logic [POLS-1:0][BPSK_GATE_W-1:0] gate_q2;
   logic [POLS-1:0] q_nonzero2;
   logic [POLS-1:0] q_nonzero3;
   logic gate_pass;
@@ -331,31 +333,36 @@ module scv_pol_demux_bpsk
     return value[BPSK_M_SUM_W-1] ? -value : value;
   endfunction
 
-  // Gate: absolute parts and gate Q, larger and smaller part, mag, compare
+  // Gate: absolute parts, larger and smaller part, mag, compare. Beside it gate Q is formed from
+  // registered inputs in two halves of 15 bits of Q that are then added, because one 30-bit
+  // product straight from the configuration missed the clock.
   always_ff @(posedge clk) begin
     for (int p = 0; p < POLS; p++) begin
       for (int c = 0; c < IQ; c++) begin
         abs_part[p][c] <= absolute(m_sum[p][c]);
       end
-      gate_q[p] <= BPSK_GATE_W'(bpsk_gate) * BPSK_GATE_W'(q_sum[p]);
       q_nonzero[p] <= q_sum[p] != '0;
     end
+    gate_1 <= bpsk_gate;
+    q_1 <= q_sum;
   end
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < POLS; p++) begin
-      larger[p]  <= (abs_part[p][RE] > abs_part[p][IM]) ? abs_part[p][RE] : abs_part[p][IM];
+      larger[p] <= (abs_part[p][RE] > abs_part[p][IM]) ? abs_part[p][RE] : abs_part[p][IM];
       smaller[p] <= (abs_part[p][RE] > abs_part[p][IM]) ? abs_part[p][IM] : abs_part[p][RE];
+      gate_q_low[p] <= (BPSK_GATE_W - 15)'(gate_1) * (BPSK_GATE_W - 15)'(q_1[p][14:0]);
+      gate_q_high[p] <= (BPSK_GATE_W - 15)'(gate_1) *
+          (BPSK_GATE_W - 15)'(q_1[p][BPSK_Q_SUM_W-1:15]);
     end
-    gate_q2 <= gate_q;
     q_nonzero2 <= q_nonzero;
   end
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < POLS; p++) begin
       magnitude[p] <= (BPSK_M_SUM_W + 1)'(larger[p]) + (BPSK_M_SUM_W + 1)'(smaller[p] >> 1);
+      gate_q3[p]   <= BPSK_GATE_W'(gate_q_low[p]) + (BPSK_GATE_W'(gate_q_high[p]) << 15);
     end
-    gate_q3 <= gate_q2;
     q_nonzero3 <= q_nonzero2;
   end
 
