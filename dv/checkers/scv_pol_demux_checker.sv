@@ -59,12 +59,32 @@ module scv_pol_demux_checker
       in_tag, PD_LAT
   ));
 
-  // Cadence of the /2 and /4 modes
+  // Cadence of the /2 and /4 modes. A rate change comes with a cold start, and blocks of the old
+  // rate still arrive for a while after it, so the cadence is not checked for RATE_SETTLE cycles
+  // after the factor changes.
+  localparam int RATE_SETTLE = 256;
+  logic [1:0] factor_previous;
+  logic [$clog2(RATE_SETTLE)-1:0] settle_count;
+  logic settling;
+
+  always_ff @(posedge clk) begin
+    factor_previous <= factor_code;
+    if (!rst_n) begin
+      settle_count <= '0;
+    end else if (factor_code != factor_previous) begin
+      settle_count <= '1;
+    end else if (settle_count != '0) begin
+      settle_count <= settle_count - 1'b1;
+    end
+  end
+
+  assign settling = settle_count != '0 || factor_code != factor_previous;
+
   a_cadence_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || settling)
                    in_valid && factor_code == 2'd1 |=> !in_valid);
   a_cadence_quarter :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || settling)
                    in_valid && factor_code == 2'd2 |=> !in_valid [* 3]);
 
   // Every DD error is paired with the window of its own symbol
