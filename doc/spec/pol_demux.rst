@@ -103,7 +103,8 @@ Let F be 1, 2 or 4 for ``cfg.rate`` full, /2 and /4. Each valid block contribute
 lanes, slot m = 0 to F·G - 1 taking lane ``floor(m · LANES / (F·G))``, in F groups of G slots.
 Group g is handled in the g-th cycle after the block, so G lanes are taken per cycle in every
 cadence. A valid block that arrives before the groups of the previous one are done cuts that block
-short. The rate adapter never does this, and a checker asserts the cadence.
+short. The rate adapter does this only in the blocks that follow a rate change, and a checker
+asserts the cadence outside them.
 
 The tap-input windows of the gradient lanes are kept in a 64-word buffer (``scv_ram_1r1w``), one
 word per group, at address ``(tag·F + g) mod 64``. A word holds the G windows, the saturation flag
@@ -508,7 +509,8 @@ The unit testbench drives a wrapper with flat ports and compares every output, e
 every update or load, both detector flags, ``cma_converged`` and ``eq_center_tap`` in every cycle with
 the bit-exact model in ``dv/unit/pol_demux``. The error of every DD slot is returned by the testbench
 32 cycles after our output with the lane mapping above. A checker asserts the fixed latency, the tag,
-the cadence, that every DD pair's window tag and lane equal the error's, the constraint after CMA
+the cadence (except for 256 cycles after a rate change, when blocks of the old rate may still
+come), that every DD pair's window tag and lane equal the error's, the constraint after CMA
 updates, that the long taps stay still under hold, that a detector flag only rises after a
 verdict and falls only with seeding, a warm start or reset, that ``cma_converged`` in BPSK implies
 an open gate, and that a late CMA read comes exactly 6 cycles after its issue and never meets an
@@ -548,6 +550,8 @@ test_bpsk_cadence_quarter          BPSK from a random Jones matrix with 3 dB PDL
                                    0.1 rad per symbol, /4 cadence
 test_bpsk_false_lock               BPSK DD on a good lock at 5 dB (no flag) and on the real
                                    45-degree lock (flagged)
+test_bpsk_cadences                 The quadrature state with an offset of 0.1 rad per symbol in
+                                   the /4 cadence, and a random Jones matrix in the /2 cadence
 ================================== ===============================================================
 
 The make target ``test-pol_demux`` runs the reduced build (9 lanes, G = 2), where the tests use
@@ -562,7 +566,7 @@ figure of the QPSK test, which the PDL left by the constrained Y row sets. The S
 taken against its best transmitted polarization with the gain fitted and a known carrier offset
 turned back. The DD part of ``test_bpsk_random`` returns BPSK decision errors.
 
-All 21 tests pass on the reduced build with every output block, every long tap, the center-tap
+All 22 tests pass on the reduced build with every output block, every long tap, the center-tap
 readout, ``cma_converged`` and both flags equal to the model in every cycle. The figures they report
 are these:
 
@@ -588,6 +592,10 @@ BPSK, random Jones matrices           gate passed after 410 cycles (with offset)
 BPSK, real 45-degree rotation, /2     entry 0 times out, entry 1 passes after 378 cycles,
                                       20.2 and 9.2 dB after CMA
 BPSK, random Jones matrix, /4         passes after 366 cycles, 18.7 and 8.8 dB after CMA
+BPSK, quadrature state, /4            entries 0 and 1 time out, entry 2 passes after 346
+                                      cycles, 16.5 and 11.6 dB after CMA
+BPSK, random Jones matrix, /2         entry 8 times out, entry 9 passes after 398 cycles,
+                                      20.4 and 16.0 dB after CMA
 BPSK DD, good lock at 5 dB            no flag in 800 cycles
 BPSK DD, real 45-degree lock          ``eq_false_lock`` 264 cycles after DD starts
 ===================================== ==========================================================

@@ -884,3 +884,13 @@ async def test_bpsk_false_lock(dut):
     dut._log.info("BPSK false lock flagged %s cycles after the lock", raised[0] if raised else None)
     assert raised and raised[0] <= 392 + 16, "the real 45-degree BPSK lock was not flagged"
     bench.report("bpsk_false_lock")
+
+
+@cocotb.test()
+async def test_bpsk_cadences(dut):
+    """The quadrature 45-degree state in the /4 cadence and a random Jones matrix in the /2 cadence."""
+    bench = await bpsk_bench(dut, 97)
+    starts = await bpsk_case(bench, QUADRATURE_45, rate=2, offset=0.1)
+    assert starts[0] == (0, CMA_TIMEOUT), "the quadrature state passed the gate"
+    await bpsk_case(bench, None, rate=1, offset=0.05, first_entry=8)
+    bench.report("bpsk_cadences")
