@@ -1,6 +1,7 @@
 // Polarization demultiplexer: a 2x2 butterfly of complex 9-tap T/2 filters that separates the
-// polarizations and equalizes them. The taps adapt by CMA during acquisition and by the DD error of
-// the cpe during tracking, from gradients of a few lanes per cycle averaged over 8-cycle periods.
+// polarizations and equalizes them. The taps adapt by CMA (with a square-law term in BPSK) during
+// acquisition and by the DD error of the cpe during tracking, from gradients of a few lanes per
+// cycle averaged over 8-cycle periods.
 // DD errors come back much later and are paired with the stored tap-input windows by tag and lane.
 module scv_pol_demux
   import scv_pkg::*;
