@@ -617,14 +617,13 @@ The starts that miss sit near the quadrature state and were still there after 1,
 longer timeout would not help them. At 6.8 dB the constrained Y output stays below ρ of 0.5, which
 is why the default gate is 64.
 
-Before the DP-BPSK term was added, the full build passed the sixteen QPSK tests, with 1.2e-3 BER
-in the noise case, both flags 264 cycles after the fault starts, and 22.7 and 19.9 dB SINR after
-the singular start recovers. These have not been rerun on the full build since. The five BPSK tests
-pass on the full build with every output equal to the model: the quadrature state times out on
-entries 0 and 1 and entry 2 passes after 346 cycles (18.1 and 10.6 dB), the random matrices pass
-after 338 and 298 cycles and reach 20.6 and 19.4 dB after BPSK DD, the real rotation passes on
-entry 1 after 330 cycles, the /4 case after 362 cycles, and the false lock is flagged after 264
-cycles.
+The full build (``make test-pol_demux-full``) passes the same 22 tests. The QPSK figures are
+unchanged: 1.2e-3 BER in the noise case, both flags 264 cycles after the fault starts, and 22.7 and
+19.9 dB SINR after the singular start recovers. In the BPSK tests the quadrature state times out on
+entries 0 and 1 and entry 2 passes after 346 cycles (18.1 and 10.6 dB, and 17.0 and 11.3 dB at /4),
+the random matrices pass after 338 and 298 cycles and reach 20.6 and 19.4 dB after BPSK DD, the
+real rotation passes on entry 1 after 330 cycles, the /4 case after 362 cycles, the /2 case after
+430 cycles, and the real 45-degree BPSK lock is flagged after 264 cycles.
 
 The synthesis estimate of the reduced build (``make synth-unit UNIT=pol_demux BUILD=reduced``)
 misses 2.083 ns on the present tools. Without the DP-BPSK term it missed by up to 217 ps, its
