@@ -29,7 +29,13 @@ module scv_pol_demux_checker
     input logic false_lock_flag,
     input logic eq_singular,
     input logic eq_false_lock,
-    input logic cma_converged
+    input logic cma_converged,
+    input logic bpsk,
+    input logic gate_open,
+    input logic issue_late,
+    input logic read_early,
+    input logic read_late,
+    input logic pair_late
 );
 
   localparam int XX = 0;
@@ -53,12 +59,32 @@ module scv_pol_demux_checker
       in_tag, PD_LAT
   ));
 
-  // Cadence of the /2 and /4 modes
+  // Cadence of the /2 and /4 modes. A rate change comes with a cold start, and blocks of the old
+  // rate still arrive for a while after it, so the cadence is not checked for RATE_SETTLE cycles
+  // after the factor changes.
+  localparam int RATE_SETTLE = 256;
+  logic [1:0] factor_previous;
+  logic [$clog2(RATE_SETTLE)-1:0] settle_count;
+  logic settling;
+
+  always_ff @(posedge clk) begin
+    factor_previous <= factor_code;
+    if (!rst_n) begin
+      settle_count <= '0;
+    end else if (factor_code != factor_previous) begin
+      settle_count <= '1;
+    end else if (settle_count != '0) begin
+      settle_count <= settle_count - 1'b1;
+    end
+  end
+
+  assign settling = settle_count != '0 || factor_code != factor_previous;
+
   a_cadence_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || settling)
                    in_valid && factor_code == 2'd1 |=> !in_valid);
   a_cadence_quarter :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || settling)
                    in_valid && factor_code == 2'd2 |=> !in_valid [* 3]);
 
   // Every DD error is paired with the window of its own symbol
@@ -143,6 +169,22 @@ module scv_pol_demux_checker
   a_no_early_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
                    restart |=> (!singular_flag && !false_lock_flag) [* MIN_FLAG_CYCLES]);
+
+  // DP-BPSK: the gate holds cma_converged, a late CMA read comes BPSK_DELAY cycles after an early
+  // one would, and it never meets an early read
+  a_bpsk_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) cma_converged && bpsk |-> gate_open);
+  a_late_read :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) read_late |-> $past(
+      issue_late, ISSUE_TO_READ + BPSK_DELAY
+  ) && !read_early);
+  a_late_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_late |-> pair_valid && !pair_dd);
+
+  c_late_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_late);
+  c_bpsk_converged :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(cma_converged) && bpsk);
 
   c_singular :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_singular));
