@@ -144,3 +144,19 @@ test-top-penalty-n4-full:
 	mkdir -p $(TOP_BUILD)/full
 	SCV_COVERAGE=0 SCV_CPE_N=4 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/penalty_n4.json \
 	  $(TOP_RUN) --module test_top_penalty --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+
+# Mode changes committed in mid-frame, back-to-back commits and a commit during a fade, in CI. The resets in
+# the 7.68 GBd BPSK and 15.36 GBd differential modes each lock twice at a lower rate and run only in the long
+# target.
+TOP_CI_MODULES += test_top_mode_change
+TOP_MODEL_FILES += dv/top/mode_change.py
+
+.PHONY: test-top-mode-change test-top-mode-change-long
+
+test-top-mode-change:
+	$(TOP_RUN) --module test_top_mode_change --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-mode-change-long:
+	SCV_MODE_CHANGE_LONG=1 $(TOP_RUN) --module test_top_mode_change \
+	  --testcase resets_quarter_rate_bpsk,resets_half_rate_differential \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
