@@ -289,7 +289,8 @@ Functional tests run on the reduced build. ``make test-top`` is the CI set: the 
 ``dv/top/test_top.py``, which includes one slip on the locked chain, and
 ``dv/top/test_top_acquisition.py`` (cold starts, fades, false lock, clipping and Doppler), and the
 short versions of ``test_top_slips.py``, ``test_top_llr.py``, ``test_top_regs.py`` and ``test_top_diff.py``
-(slip containment, LLR integrity, resets, readouts and differential decoding). The other slip and lock-quality
+(slip containment, LLR integrity, resets, readouts and differential decoding), and
+``test_top_mode_change.py`` without its reset tests (mode changes and commits). The other slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
 bits by name from the tables of ``doc/interface.rst`` and fail when a name they need is missing.
@@ -506,40 +507,36 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
        1.6 times the model's on the same codes, and each jump costs no erasure in its interval beyond
        the 18 symbols around it and at most two wrong unerased symbols there
      - ``test-top-diff``
-   * - ``window_change_mid_frame``
-     - Locked link at 20 dB on the static channel, N = 4 committed in the middle of a frame. ``ACTIVE_MODE``
-       and ``COMMIT_PENDING``, read back to back, change exactly in the cycle after the boundary that
-       ``COMMIT_DONE`` dates, that boundary lies 32 to 160 cycles after the ADC block with symbol 0 of the
-       next frame, ``irq`` rises once, the frames around it arrive whole and in order with no wrong
-       unerased bit, and the lock holds
-     - ``test-top``, ``test-top-mode-change``
    * - ``diff_decode_change_mid_frame``
-     - The same link with the transmitter switching to differential precoding, and later back, at the
-       frame after the commit. The frame in progress is decoded in the old mode and the next one in the
-       new mode, judged by which decoding of the sent labels explains each frame's bits, and the registers
-       change as above
-     - same
+     - Locked link at 20 dB on the static channel, differential decoding committed in the middle of a
+       frame with the transmitter switching to differential precoding at the next frame, and later
+       back. ``ACTIVE_MODE`` and ``COMMIT_PENDING``, read back to back, change exactly in the cycle after
+       the boundary that ``COMMIT_DONE`` dates, and ``irq`` rises once per commit. The frame in progress
+       is decoded in the old mode and the next one in the new mode, judged by which decoding of the sent
+       labels explains each frame's bits. The frames around each change arrive whole and in order with
+       no wrong unerased bit, and the lock holds
+     - ``test-top``, ``test-top-mode-change``
    * - ``back_to_back_commits``
-     - A second commit while one is pending (one ``COMMIT_DONE``, its value applied, the first never seen),
-       then a pending commit with a second one aimed at the cycle before the boundary, the boundary cycle
-       and the cycle after it, until each has been hit (at most 10 frames). Before the boundary the second
+     - On one locked link, each step checked as above: N = 4 committed in mid-frame, then a second
+       commit while one is pending (one ``COMMIT_DONE``, its value applied, the first never seen), then
+       a pending commit with a second one aimed at the cycle before the boundary, the boundary cycle and
+       the cycle after it until each has been hit (at most 10 frames). Before the boundary the second
        replaces the first, from the boundary cycle on the first applies and the second waits a frame.
-       Then ``preset_n`` with a commit pending: ``CFG_MODE`` at reset in the first cycle after, the commit
-       applied as written. Every boundary at the same distance from its frame's first ADC block within one
-       cycle, no frame cut, skipped or wrong
-     - same
-   * - ``commit_during_fade``
-     - A 30 dB fade of 64 blocks in a frame, differential decoding committed while ``fade_detect`` is high
-       and the transmitter precoding from the next frame. One ``COMMIT_DONE``, valid frames within the fade
-       bound, every frame decoded in the mode it was sent in, no wrong unerased symbol
+       Then ``preset_n`` with a commit pending (``CFG_MODE`` at reset in the first cycle after, the
+       commit applied as written), and last a 30 dB fade of 64 blocks with differential decoding
+       committed while ``fade_detect`` is high and the transmitter precoding from the next frame (one
+       ``COMMIT_DONE``, valid frames within the fade bound, every frame in the mode it was sent in).
+       Every boundary lies 32 to 160 cycles after the ADC block with symbol 0 of its frame, all at one
+       distance within a cycle
      - same
    * - ``rate_change_mid_frame``, ``modulation_change_mid_frame``
      - Locked link at 30.72 GBd QPSK, 15.36 GBd or BPSK committed in mid-frame, and the transmitter
-       changing with the next frame (a new channel segment for the rate). ``ACTIVE_MODE`` as above,
-       ``LINK_STATE`` in mode change for the drain (145 cycles, one cycle later through the status
-       snapshot), ``COLD_START``, the frames before the change delivered whole, valid frames in the new
-       mode within the cold bound, and no wrong unerased symbol in any frame, the one that starts during
-       the drain included
+       changing with the next frame (a new channel segment for the rate). ``COLD_START`` in the cycle
+       after the drain (145 cycles) that follows the boundary, ``LINK_STATE`` in mode change for the
+       drain (one cycle later through the status snapshot), ``COMMIT_DONE`` and ``ACTIVE_MODE`` at the
+       boundary or with the cold start, the frames before the change delivered whole, valid frames in
+       the new mode within the cold bound, and no wrong unerased symbol in any frame, the one that starts
+       during the drain included
      - same
    * - ``resets_half_rate_differential``, ``resets_quarter_rate_bpsk``
      - Locked link in 15.36 GBd QPSK with differential decoding, or 7.68 GBd BPSK, from a commit at reset.
@@ -615,10 +612,10 @@ Cover points
    * - ``rst_n`` and ``preset_n`` alone in mid-traffic, access in the first cycle after each
      - ``datapath_reset_in_traffic``, ``register_reset_in_traffic``
    * - Mode change requested mid-frame: rate, modulation, window and differential decoding
-     - ``rate_change_mid_frame``, ``modulation_change_mid_frame``, ``window_change_mid_frame``,
+     - ``rate_change_mid_frame``, ``modulation_change_mid_frame``, ``back_to_back_commits``,
        ``diff_decode_change_mid_frame``
    * - Commit in the cycle of a frame boundary, and during a fade
-     - ``back_to_back_commits``, ``commit_during_fade``
+     - ``back_to_back_commits``
    * - Both resets alone at 15.36 GBd differential and at 7.68 GBd BPSK
      - ``resets_half_rate_differential``, ``resets_quarter_rate_bpsk``
    * - Interrupt cause set while masked, unmasked, cleared

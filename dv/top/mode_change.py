@@ -268,6 +268,13 @@ class ModeFec(fec.FecModel):
 
         if mode.modulation == "bpsk" and np.any(llr[keep, fec.LLR_SLOT_B0] != 0):
             self.score.violations.append(f"pol {self.polarization}: frame {best} was sent in BPSK and carries b0 LLRs")
+        if mode.modulation == "qpsk":
+            silent = [interval for interval in range(frame.PILOTS)
+                      if np.any(keep & (frame.PAYLOAD_INTERVAL == interval))
+                      and np.all(llr[keep & (frame.PAYLOAD_INTERVAL == interval), fec.LLR_SLOT_B0] == 0)]
+            if silent:
+                self.score.violations.append(f"pol {self.polarization}: frame {best} was sent in QPSK and intervals "
+                                             f"{silent[:4]}{' and more' if len(silent) > 4 else ''} carry no b0 LLR")
         decoded_as = self._decoded_as(best, llr, keep)
         self.decoded_as.append((best, decoded_as))
         if decoded_as is not None and decoded_as != Mode(modulation=mode.modulation, diff=mode.diff):

@@ -27,9 +27,10 @@ LONG = os.environ.get("SCV_MODE_CHANGE_LONG", "0") == "1"
 SNR_DB = 20.0
 CPE_N = 8
 FRAME_LEN = tb.frame.FRAME_LEN
-# COMMIT_DONE pulses in the cycle after the applying boundary, passes the monitor's event register, lands in
-# IRQ_STATUS a cycle later and on irq one cycle after that
-IRQ_AFTER_BOUNDARY = 4
+# An interrupt cause passes the monitor's event register, lands in IRQ_STATUS a cycle later and on irq one
+# cycle after that. COMMIT_DONE shows in the cycle after the boundary that applies the commit.
+IRQ_AFTER_EVENT = 3
+IRQ_AFTER_BOUNDARY = IRQ_AFTER_EVENT + 1
 # STATUS.LINK_STATE comes through the monitor's status snapshot, a cycle behind the supervisor
 STATUS_LAG = 1
 # The boundary comes 2 cycles after the frame unit sees frame symbol 0. Ahead of it lie ingest, the rate
@@ -197,32 +198,24 @@ async def _lock_held(run, failures):
         failures.append(f"link state {state} at the end, locked expected")
 
 
-@cocotb.test()
-async def window_change_mid_frame(dut):
+async def _window_change(run, failures, boundaries):
     """N from 8 to 4 committed in mid-frame: applied at the next boundary, lock held, no frame cut."""
-    run = await Link().start(dut, Mode(), link_events.bound(dut, scenarios.COLD_LOCK_CYCLES) + 40000)
-    failures = []
     index = run.next_frame()
     await mode_change.write_mode(run.apb, run.registers_map, Mode(), cpe_n=4)
     await run.reach(index - 1)
-    pulse = await run.commit()
+    await run.commit()
     rises = len(run.irq.rises)
     reads = await run.watch(rises + 1)
     boundary = run.irq.rises[rises] - IRQ_AFTER_BOUNDARY
-    dut._log.info("commit pulse in cycle %d, boundary in cycle %d", pulse, boundary)
+    boundaries.append((boundary, index))
     failures += run.check_reads(reads, boundary, CPE_N, 4)
-    failures += _boundary_checks(run, [(boundary, index)], "N change")
-
-    await link.wait_transmit_frame(dut, run.scoreboard, index + 1, 8 * 4096)
+    await link.wait_transmit_frame(run.dut, run.scoreboard, index + 1, 8 * 4096)
     if len(run.irq.rises) != rises + 1:
         failures.append(f"irq rose {len(run.irq.rises) - rises} times for one commit")
-    await _lock_held(run, failures)
-    failures += mode_change.stream_failures(run.scoreboard)
     missing = mode_change.frames_delivered(run.scoreboard, index - 2, index + 1)
     if missing:
-        failures.append(f"frames not delivered around the change (polarization, frame): {missing}")
-    run.stop()
-    assert not failures, "; ".join(failures[:8])
+        failures.append(f"frames not delivered around the N change (polarization, frame): {missing}")
+    await run.clear("COMMIT_DONE")
 
 
 @cocotb.test()
@@ -266,12 +259,13 @@ async def diff_decode_change_mid_frame(dut):
 
 @cocotb.test()
 async def back_to_back_commits(dut):
-    """A second commit while one is pending, commits swept across a frame boundary cycle by cycle, and
-    preset_n with a commit pending, on a locked link."""
-    run = await Link().start(dut, Mode(), link_events.bound(dut, scenarios.COLD_LOCK_CYCLES) + 60000)
+    """On one locked link: N changed in mid-frame, a second commit while one is pending, commits swept across
+    a frame boundary cycle by cycle, preset_n with a commit pending, and a commit during a fade."""
+    run = await Link().start(dut, Mode(), link_events.bound(dut, scenarios.COLD_LOCK_CYCLES) + 100000)
     failures = []
     boundaries = []
     active = run.registers_map["ACTIVE_MODE"]
+    await _window_change(run, failures, boundaries)
 
     # second commit replaces the pending one
     index = run.next_frame()
@@ -284,7 +278,7 @@ async def back_to_back_commits(dut):
     reads = await run.watch(rises + 1)
     boundary = run.irq.rises[rises] - IRQ_AFTER_BOUNDARY
     boundaries.append((boundary, index))
-    failures += run.check_reads(reads, boundary, CPE_N, 6)
+    failures += run.check_reads(reads, boundary, 4, 6)
     await ClockCycles(dut.clk, 512)
     if len(run.irq.rises) != rises + 1:
         failures.append(f"irq rose {len(run.irq.rises) - rises} times for a replaced and a replacing commit")
@@ -352,19 +346,19 @@ async def back_to_back_commits(dut):
 
     await link.wait_transmit_frame(dut, run.scoreboard, index + 1, 8 * 4096)
     await _lock_held(run, failures)
-    failures += mode_change.stream_failures(run.scoreboard)
     if not link.frames_consecutive(run.scoreboard):
         failures.append("a frame was skipped in lock")
+
+    await _commit_during_fade(run, failures)
+    failures += mode_change.stream_failures(run.scoreboard)
     run.stop()
     assert not failures, "; ".join(failures[:8])
 
 
-@cocotb.test()
-async def commit_during_fade(dut):
+async def _commit_during_fade(run, failures):
     """Differential decoding committed while fade_detect is high: COMMIT_DONE once, and every frame after the
     return decoded in the mode it was sent in, within the fade budget."""
-    run = await Link().start(dut, Mode(), link_events.bound(dut, scenarios.COLD_LOCK_CYCLES) + 60000)
-    failures = []
+    dut = run.dut
     index = run.next_frame()
     fade_start = (index - 1) * FRAME_LEN + FRAME_LEN // 4
     hold = FADE_BLOCKS * run.par() // 2
@@ -373,7 +367,7 @@ async def commit_during_fade(dut):
         segment["channel"].config.fades.append(fade)
     run.transmitter.switch_at(index, Mode(diff=True))
     await mode_change.write_mode(run.apb, run.registers_map, Mode(diff=True), cpe_n=CPE_N)
-    await run.clear("FADE", "SIGNAL_BACK", "LOCK_LOST")
+    await run.clear("FADE", "SIGNAL_BACK", "LOCK_LOST", "COMMIT_DONE")
 
     while not int(dut.fade_detect.value):
         await FallingEdge(dut.clk)
@@ -406,32 +400,68 @@ async def commit_during_fade(dut):
         failures.append("FADE not raised")
     if not await link.read_field(run.apb, run.registers_map, "ACTIVE_MODE", "DIFF_DECODE"):
         failures.append("differential decoding not active after the fade")
-    failures += mode_change.stream_failures(run.scoreboard)
-    run.stop()
-    assert not failures, "; ".join(failures[:8])
+
+
+async def _watch_change(run):
+    """Reads of STATUS and ACTIVE_MODE through a mode change, and the cycles in which COMMIT_DONE and
+    COLD_START showed. Both causes are enabled. After every rise of irq, IRQ_STATUS tells which came,
+    and those are cleared so that the next one raises irq again."""
+    registers_map = run.registers_map
+    dated = {"COMMIT_DONE": None, "COLD_START": None}
+    bits = {name: 1 << registers_map.cause(name) for name in dated}
+    status_offset = registers_map["IRQ_STATUS"].offset
+    reads = []
+    handled = len(run.irq.rises)
+    names = ("STATUS", "ACTIVE_MODE")
+    for step in range(4 * 4096):
+        if len(run.irq.rises) > handled:
+            rise = run.irq.rises[handled]
+            handled += 1
+            _, value, _ = await run.apb.timed(status_offset)
+            seen = [name for name in dated if value & bits[name] and dated[name] is None]
+            for name in seen:
+                dated[name] = rise - IRQ_AFTER_EVENT
+            assert not await run.apb.write(status_offset, sum(bits[name] for name in seen))
+            continue
+        if all(dated.values()) and run.counter.now > dated["COLD_START"] + 16:
+            return reads, dated["COMMIT_DONE"], dated["COLD_START"]
+        name = names[step % 2]
+        access, value, error = await run.apb.timed(registers_map[name].offset)
+        assert not error and value is not None, f"read of {name} failed"
+        reads.append((access, name, value))
+    raise AssertionError(f"COMMIT_DONE and COLD_START not both seen after the mode change: {dated}")
 
 
 async def _change_and_relock(dut, new, label):
     """A mode change that needs a cold start: committed in mid-frame, LINK_MODE for the drain, relock in time."""
     run = await Link().start(dut, Mode(), 3 * link_events.bound(dut, scenarios.COLD_LOCK_CYCLES))
     failures = []
+    drain = MODE_DRAIN_CYCLES[tb.out_lanes(dut)]
     index = run.next_frame()
     run.transmitter.switch_at(index, new)
     dut._log.info("transmitter in %s from frame %d", new.describe(), index)
     await mode_change.write_mode(run.apb, run.registers_map, new, cpe_n=CPE_N)
+    causes = sum(1 << run.registers_map.cause(name) for name in ("COMMIT_DONE", "COLD_START"))
+    assert not await run.apb.write(run.registers_map["IRQ_ENABLE"].offset, causes)
     await run.reach(index - 1)
-    rises = len(run.irq.rises)
     await run.commit()
-    reads = await run.watch(rises + 1, extra=MODE_DRAIN_CYCLES[tb.out_lanes(dut)] + 32)
-    boundary = run.irq.rises[rises] - IRQ_AFTER_BOUNDARY
+    reads, done, cold = await _watch_change(run)
+
+    # The boundary starts LINK_MODE in the next cycle, and the cold start comes in the cycle after the
+    # drain. The set is applied at the boundary, or with the cold start where the supervisor keeps the old
+    # mode through the drain, and ACTIVE_MODE changes with COMMIT_DONE in either case.
+    boundary = cold - 1 - drain
     boundary_time = run.counter.time_of(boundary)
+    dut._log.info("%s: COMMIT_DONE %d and COLD_START %d cycles after the boundary", label, done - boundary,
+                  cold - boundary)
+    if done not in (boundary + 1, cold):
+        failures.append(f"COMMIT_DONE {done - boundary} cycles after the boundary, 1 or {cold - boundary} expected")
     field = "RATE" if new.rate != "full" else "MODULATION"
     code = mode_change.RATE_CODES[new.rate] if field == "RATE" else mode_change.MODULATION_CODES[new.modulation]
-    failures += run.check_reads(reads, boundary, 0, code, field=field)
+    failures += run.check_reads(reads, done - 1, 0, code, field=field)
     failures += _boundary_checks(run, [(boundary, index)], label)
 
     # LINK_MODE from the cycle after the boundary for the drain, then the cold start
-    drain = MODE_DRAIN_CYCLES[tb.out_lanes(dut)]
     state = run.registers_map["STATUS"]["LINK_STATE"]
     for access, name, value in reads:
         if name != "STATUS" or access <= boundary + STATUS_LAG:
@@ -457,10 +487,6 @@ async def _change_and_relock(dut, new, label):
             failures.append(f"valid frames in {new.describe()} {cycles} cycles after the change, bound {limit}")
         frames = [m.fec.score.frames for m in run.scoreboard.monitors]
         await link.wait_frames(dut, run.scoreboard, max(frames) + 1, 4 * 8 * 4096)
-    if len(run.irq.rises) != rises + 1:
-        failures.append(f"irq rose {len(run.irq.rises) - rises} times for one commit")
-    if not (await run.causes("COLD_START"))["COLD_START"]:
-        failures.append("no cold start after the mode change")
     missing = mode_change.frames_delivered(run.scoreboard, index - 2, index - 1)
     if missing:
         failures.append(f"frames before the change not delivered (polarization, frame): {missing}")
