@@ -994,3 +994,43 @@ sphere. No point had a violation or a rotated, swapped or slipped symbol. The fu
    * - 11.5
      - 1.6e-4
      - 1.8e-4
+
+Mode changes and resets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-top-mode-change`` and ``make test-top-mode-change-long`` were run on the reduced build at
+20 dB on the static channel. Every commit in lock was applied at the boundary 65 or 66 cycles after the
+ADC block that carried symbol 0 of the next frame, and ``ACTIVE_MODE`` and ``COMMIT_PENDING`` changed
+in the cycle after it. The mode changes took ``COMMIT_DONE`` at the boundary and ``COLD_START`` 146
+cycles after it, the end of the 145-cycle drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``diff_decode_change_mid_frame``
+     - pass: 12 frames per polarization, the frame before each change in the old mode and the next in
+       the new one, no error or erasure
+   * - ``back_to_back_commits``
+     - pass: second commits 2 and 1 cycles before the boundary replaced the pending one, those in the
+       boundary cycle and 1 and 2 cycles after it waited a frame, each with one ``COMMIT_DONE``. After
+       the fade, valid differential frames came 1,459 cycles after the return (bound 32,768), and only
+       the faded frame was erased
+   * - ``rate_change_mid_frame``
+     - pass: valid 15.36 GBd frames 6,241 cycles after the boundary (bound 262,144), and the frame that
+       started during the drain was erased
+   * - ``modulation_change_mid_frame``
+     - fail: BPSK frames were valid 5,169 cycles after the boundary, but the last 290 payload symbols of
+       the QPSK frame before the change left with a b0 LLR of 0, because the demapper takes the
+       modulation as a level and not at the frame's first symbol
+   * - ``resets_half_rate_differential``
+     - pass: lock 6,326 cycles after the first ``rst_n`` release, relock 8,698 cycles after a
+       ``rst_n`` in mid-frame, ``preset_n`` cut no frame
+   * - ``resets_quarter_rate_bpsk``
+     - pass: lock 39,187 and relock 39,939 cycles after the releases (bound 262,144)
+
+The CI share, the four tests of ``make test-top-mode-change``, took 199 s of simulation (3 min 23 s
+with start-up, 2 min 5 s of processor time) on an 8-core machine shared with seven other jobs. The two
+reset tests of ``make test-top-mode-change-long`` took 4 min of simulation, most of it in the two
+cold starts at 7.68 GBd.
