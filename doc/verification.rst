@@ -1032,5 +1032,5 @@ cycles after it, the end of the 145-cycle drain.
 
 The CI share, the four tests of ``make test-top-mode-change``, took 199 s of simulation (3 min 23 s
 with start-up, 2 min 5 s of processor time) on an 8-core machine shared with seven other jobs. The two
-reset tests of ``make test-top-mode-change-long`` took 4 min of simulation, most of it in the two
-cold starts at 7.68 GBd.
+reset tests of ``make test-top-mode-change-long`` took 6 min of simulation (3 min of processor time), most
+of it in the two cold starts at 7.68 GBd.
