@@ -889,10 +889,12 @@ from noise at the lowest SNRs. ``fade_detect`` rises once, within the range of t
 whose reference follows a fade this slow for as long as the lock holds and declares it only once the
 lock is lost. Valid frames resume 2,740 cycles after the return, within the 32,768 of the reduced
 build. Before the frame unit's post-fade erasures landed, single intervals left rotated by a quarter
-turn without an erasure near 6 to 7 dB. ``make test-top-gradual-full`` was last run on the design
-before the equalizer's detectors and the frame unit's post-fade erasures. It failed with 18 rotated
-intervals per polarization left unerased, no ``fade_detect``, and valid frames 728 cycles after the
-return (target 4,096).
+turn without an erasure near 6 to 7 dB. ``make test-top-gradual-full`` passes on the present design.
+Over 271 frames per polarization no interval leaves rotated, swapped or slipped, the unerased bits have
+a BER of about 7e-3, ``fade_detect`` rises once (the model allows 0 to 1), and valid frames resume
+2,713 cycles after the return, within the 4,096 of the full build. On the design before the equalizer's
+detectors and the frame unit's post-fade erasures it failed with 18 rotated intervals per polarization
+left unerased, no ``fade_detect``, and valid frames 728 cycles after the return.
 
 ``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
 build with the present design and gave 11 of 12 passed. Every cold start and every return stayed
