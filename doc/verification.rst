@@ -898,7 +898,8 @@ left unerased, no ``fade_detect``, and valid frames 728 cycles after the return.
 
 ``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
 build with the present design and gave 11 of 12 passed. Every cold start and every return stayed
-within its target. Cycles are counted from the ``rst_n`` release to the first ``frame_start`` for a
+within its target. The table gives the last run. The run before it, on the same units, gave the same
+figures except 529 cycles for ``clipped_burst_on_return`` and 1,338 for the mid-frame false lock. Cycles are counted from the ``rst_n`` release to the first ``frame_start`` for a
 cold start, and from the return of the signal to the first valid frame on both polarizations
 otherwise.
 
@@ -930,7 +931,7 @@ otherwise.
      - 4,096
      - pass, one ``fade_detect`` as predicted, warm reacquisition
    * - ``clipped_burst_on_return``
-     - 529
+     - 401
      - 4,096
      - pass, one ``fade_detect`` as predicted, warm reacquisition
    * - ``short_fade_new_polarization``
@@ -942,7 +943,7 @@ otherwise.
      - 32,768
      - pass, ``RESEED`` raised
    * - ``symmetric_false_lock_mid_frame``
-     - 1,338
+     - 1,722
      - 32,768
      - pass
    * - ``clipped_burst_before_dip``
