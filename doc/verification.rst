@@ -898,7 +898,7 @@ left unerased, no ``fade_detect``, and valid frames 728 cycles after the return.
 
 ``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
 build with the present design and gave 11 of 12 passed. Every cold start and every return stayed
-within its target. The table gives the last run. The run before it, on the same units, gave the same
+within its target. The table gives the last run. The run recorded before it gave the same
 figures except 529 cycles for ``clipped_burst_on_return`` and 1,338 for the mid-frame false lock. Cycles are counted from the ``rst_n`` release to the first ``frame_start`` for a
 cold start, and from the return of the signal to the first valid frame on both polarizations
 otherwise.
