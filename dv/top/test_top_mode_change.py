@@ -2,7 +2,8 @@
 
 The transmitter changes mode with the first frame that starts after the receiver's commit. Software on
 both ends agrees on that frame, and the receiver commits while the frame before it is being received,
-so the commit is pending at the frame unit's boundary of that frame and applies there.
+so the commit is pending at the frame unit's boundary of that frame. A rate or modulation change then
+drains the frame before it and starts cold in the new mode.
 """
 
 import os
