@@ -1025,8 +1025,10 @@ cycles after it, the end of the 145-cycle drain.
        started during the drain was erased
    * - ``modulation_change_mid_frame``
      - fail: BPSK frames were valid 5,169 cycles after the boundary, but the last 290 payload symbols of
-       the QPSK frame before the change left with a b0 LLR of 0, because the demapper takes the
-       modulation as a level and not at the frame's first symbol
+       the QPSK frame before the change left with a b0 LLR of 0, because the set applies at the
+       boundary while the frame unit and the demapper take the modulation as a level. Keeping the old
+       mode through the drain cures that frame, and the frame after it must then not start at the
+       output during the drain
    * - ``resets_half_rate_differential``
      - pass: lock 6,326 cycles after the first ``rst_n`` release, relock 8,698 cycles after a
        ``rst_n`` in mid-frame, ``preset_n`` cut no frame
