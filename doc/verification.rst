@@ -1035,7 +1035,7 @@ cycles after it, the end of the 145-cycle drain.
    * - ``resets_quarter_rate_bpsk``
      - pass: lock 39,187 and relock 39,939 cycles after the releases (bound 262,144)
 
-The CI share, the four tests of ``make test-top-mode-change``, took 199 s of simulation (3 min 23 s
-with start-up, 2 min 5 s of processor time) on an 8-core machine shared with seven other jobs. The two
+The CI share, the four tests of ``make test-top-mode-change``, took 71 s of simulation (1 min 14 s
+with start-up) on an 8-core machine, and 199 s (3 min 23 s) while seven other jobs shared it. The two
 reset tests of ``make test-top-mode-change-long`` took 6 min of simulation (3 min of processor time), most
 of it in the two cold starts at 7.68 GBd.
