@@ -289,7 +289,8 @@ Functional tests run on the reduced build. ``make test-top`` is the CI set: the 
 ``dv/top/test_top.py``, which includes one slip on the locked chain, and
 ``dv/top/test_top_acquisition.py`` (cold starts, fades, false lock, clipping and Doppler), and the
 short versions of ``test_top_slips.py``, ``test_top_llr.py``, ``test_top_regs.py`` and ``test_top_diff.py``
-(slip containment, LLR integrity, resets, readouts and differential decoding). The other slip and lock-quality
+(slip containment, LLR integrity, resets, readouts and differential decoding), and
+``test_top_mode_change.py`` without its reset tests (mode changes and commits). The other slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
 bits by name from the tables of ``doc/interface.rst`` and fail when a name they need is missing.
@@ -506,6 +507,45 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
        1.6 times the model's on the same codes, and each jump costs no erasure in its interval beyond
        the 18 symbols around it and at most two wrong unerased symbols there
      - ``test-top-diff``
+   * - ``diff_decode_change_mid_frame``
+     - Locked link at 20 dB on the static channel, differential decoding committed in the middle of a
+       frame with the transmitter switching to differential precoding at the next frame, and later
+       back. ``ACTIVE_MODE`` and ``COMMIT_PENDING``, read back to back, change exactly in the cycle after
+       the boundary that ``COMMIT_DONE`` dates, and ``irq`` rises once per commit. The frame in progress
+       is decoded in the old mode and the next one in the new mode, judged by which decoding of the sent
+       labels explains each frame's bits. The frames around each change arrive whole and in order with
+       no wrong unerased bit, and the lock holds
+     - ``test-top``, ``test-top-mode-change``
+   * - ``back_to_back_commits``
+     - On one locked link, each step checked as above: N = 4 committed in mid-frame, then a second
+       commit while one is pending (one ``COMMIT_DONE``, its value applied, the first never seen), then
+       a pending commit with a second one aimed at the cycle before the boundary, the boundary cycle and
+       the cycle after it until each has been hit (at most 10 frames). Before the boundary the second
+       replaces the first, from the boundary cycle on the first applies and the second waits a frame.
+       Then ``preset_n`` with a commit pending (``CFG_MODE`` at reset in the first cycle after, the
+       commit applied as written), and last a 30 dB fade of 64 blocks with differential decoding
+       committed while ``fade_detect`` is high and the transmitter precoding from the next frame (one
+       ``COMMIT_DONE``, valid frames within the fade bound, every frame in the mode it was sent in).
+       Every boundary lies 32 to 160 cycles after the ADC block with symbol 0 of its frame, all at one
+       distance within a cycle
+     - same
+   * - ``rate_change_mid_frame``, ``modulation_change_mid_frame``
+     - Locked link at 30.72 GBd QPSK, 15.36 GBd or BPSK committed in mid-frame, and the transmitter
+       changing with the next frame (a new channel segment for the rate). ``COLD_START`` in the cycle
+       after the drain (145 cycles) that follows the boundary, ``LINK_STATE`` in mode change for the
+       drain (one cycle later through the status snapshot), ``COMMIT_DONE`` and ``ACTIVE_MODE`` at the
+       boundary or with the cold start, the frames before the change delivered whole, valid frames in
+       the new mode within the cold bound, and no wrong unerased symbol in any frame, the one that starts
+       during the drain included
+     - same
+   * - ``resets_half_rate_differential``, ``resets_quarter_rate_bpsk``
+     - Locked link in 15.36 GBd QPSK with differential decoding, or 7.68 GBd BPSK, from a commit at reset.
+       ``rst_n`` alone in mid-frame (outputs low, a window read in the first cycle after refused, the
+       committed mode active after, relock in it within the cold bound), then ``preset_n`` alone in
+       mid-frame (``CFG_MODE`` at reset in the first cycle after, the mode, the lock and the frame sequence
+       unchanged), then a last ``rst_n`` that loads the defaults. The ADC drives a block in every cycle,
+       the first cycle after each reset included
+     - ``test-top-mode-change-long``
 
 Every slip and lock-quality test runs at 22 dB unless stated, locks cold, and places its stimulus two
 frames ahead of the channel. It then scores that frame and the next one. The expected intervals come
@@ -571,6 +611,13 @@ Cover points
      - ``interrupt_set_mask_clear``
    * - ``rst_n`` and ``preset_n`` alone in mid-traffic, access in the first cycle after each
      - ``datapath_reset_in_traffic``, ``register_reset_in_traffic``
+   * - Mode change requested mid-frame: rate, modulation, window and differential decoding
+     - ``rate_change_mid_frame``, ``modulation_change_mid_frame``, ``back_to_back_commits``,
+       ``diff_decode_change_mid_frame``
+   * - Commit in the cycle of a frame boundary, and during a fade
+     - ``back_to_back_commits``
+   * - Both resets alone at 15.36 GBd differential and at 7.68 GBd BPSK
+     - ``resets_half_rate_differential``, ``resets_quarter_rate_bpsk``
    * - Interrupt cause set while masked, unmasked, cleared
      - ``interrupt_set_mask_clear``
    * - Unmapped, reserved and window addresses
@@ -592,8 +639,7 @@ Cover points
    * - SOP rotation at 0.5 Mrad/s with 3 dB PDL
      - ``tracking_penalty``
 
-The slip on a block boundary needs a chosen lane and is left to the frame unit's own testbench. The
-mode change in mid-frame has no top-level test yet.
+The slip on a block boundary needs a chosen lane and is left to the frame unit's own testbench.
 
 Results
 -------
@@ -843,14 +889,17 @@ from noise at the lowest SNRs. ``fade_detect`` rises once, within the range of t
 whose reference follows a fade this slow for as long as the lock holds and declares it only once the
 lock is lost. Valid frames resume 2,740 cycles after the return, within the 32,768 of the reduced
 build. Before the frame unit's post-fade erasures landed, single intervals left rotated by a quarter
-turn without an erasure near 6 to 7 dB. ``make test-top-gradual-full`` was last run on the design
-before the equalizer's detectors and the frame unit's post-fade erasures. It failed with 18 rotated
-intervals per polarization left unerased, no ``fade_detect``, and valid frames 728 cycles after the
-return (target 4,096).
+turn without an erasure near 6 to 7 dB. ``make test-top-gradual-full`` passes on the present design.
+Over 271 frames per polarization no interval leaves rotated, swapped or slipped, the unerased bits have
+a BER of about 7e-3, ``fade_detect`` rises once (the model allows 0 to 1), and valid frames resume
+2,713 cycles after the return, within the 4,096 of the full build. On the design before the equalizer's
+detectors and the frame unit's post-fade erasures it failed with 18 rotated intervals per polarization
+left unerased, no ``fade_detect``, and valid frames 728 cycles after the return.
 
 ``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
 build with the present design and gave 11 of 12 passed. Every cold start and every return stayed
-within its target. Cycles are counted from the ``rst_n`` release to the first ``frame_start`` for a
+within its target. The table gives the last run. The run recorded before it gave the same
+figures except 529 cycles for ``clipped_burst_on_return`` and 1,338 for the mid-frame false lock. Cycles are counted from the ``rst_n`` release to the first ``frame_start`` for a
 cold start, and from the return of the signal to the first valid frame on both polarizations
 otherwise.
 
@@ -882,7 +931,7 @@ otherwise.
      - 4,096
      - pass, one ``fade_detect`` as predicted, warm reacquisition
    * - ``clipped_burst_on_return``
-     - 529
+     - 401
      - 4,096
      - pass, one ``fade_detect`` as predicted, warm reacquisition
    * - ``short_fade_new_polarization``
@@ -894,7 +943,7 @@ otherwise.
      - 32,768
      - pass, ``RESEED`` raised
    * - ``symmetric_false_lock_mid_frame``
-     - 1,338
+     - 1,722
      - 32,768
      - pass
    * - ``clipped_burst_before_dip``
@@ -948,3 +997,45 @@ sphere. No point had a violation or a rotated, swapped or slipped symbol. The fu
    * - 11.5
      - 1.6e-4
      - 1.8e-4
+
+Mode changes and resets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-top-mode-change`` and ``make test-top-mode-change-long`` were run on the reduced build at
+20 dB on the static channel. Every commit in lock was applied at the boundary 65 or 66 cycles after the
+ADC block that carried symbol 0 of the next frame, and ``ACTIVE_MODE`` and ``COMMIT_PENDING`` changed
+in the cycle after it. The mode changes took ``COMMIT_DONE`` at the boundary and ``COLD_START`` 146
+cycles after it, the end of the 145-cycle drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``diff_decode_change_mid_frame``
+     - pass: 12 frames per polarization, the frame before each change in the old mode and the next in
+       the new one, no error or erasure
+   * - ``back_to_back_commits``
+     - pass: second commits 2 and 1 cycles before the boundary replaced the pending one, those in the
+       boundary cycle and 1 and 2 cycles after it waited a frame, each with one ``COMMIT_DONE``. After
+       the fade, valid differential frames came 1,459 cycles after the return (bound 32,768), and only
+       the faded frame was erased
+   * - ``rate_change_mid_frame``
+     - pass: valid 15.36 GBd frames 6,241 cycles after the boundary (bound 262,144), and the frame that
+       started during the drain was erased
+   * - ``modulation_change_mid_frame``
+     - fail: BPSK frames were valid 5,169 cycles after the boundary, but the last 290 payload symbols of
+       the QPSK frame before the change left with a b0 LLR of 0, because the set applies at the
+       boundary while the frame unit and the demapper take the modulation as a level. Keeping the old
+       mode through the drain cures that frame, and the frame after it must then not start at the
+       output during the drain
+   * - ``resets_half_rate_differential``
+     - pass: lock 6,326 cycles after the first ``rst_n`` release, relock 8,698 cycles after a
+       ``rst_n`` in mid-frame, ``preset_n`` cut no frame
+   * - ``resets_quarter_rate_bpsk``
+     - pass: lock 39,187 and relock 39,939 cycles after the releases (bound 262,144)
+
+The CI share, the four tests of ``make test-top-mode-change``, took 71 s of simulation (1 min 14 s
+with start-up) on an 8-core machine, and 199 s (3 min 23 s) while seven other jobs shared it. The two
+reset tests of ``make test-top-mode-change-long`` took 6 min of simulation (3 min of processor time), most
+of it in the two cold starts at 7.68 GBd.
