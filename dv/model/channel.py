@@ -147,6 +147,8 @@ class Channel:
         self.noise_rng = [np.random.default_rng(stream) for stream in streams[1:5]]
         self.jitter_rng = [np.random.default_rng(stream) for stream in streams[5:9]]
         self.source = source or frame.FrameSource(seed=config.seed + 1000, modulation=config.modulation)
+        if self.source.modulation != config.modulation:
+            raise ValueError(f"frame source sends {self.source.modulation}, channel is set to {config.modulation}")
         self.symbol_rate = SYMBOL_RATES[config.rate]
         self.adc_per_symbol = int(round(ADC_RATE / self.symbol_rate))
         self.oversampling = self.adc_per_symbol * FINE_PER_ADC_SAMPLE
@@ -331,6 +333,17 @@ def theory_ber_qpsk(snr_db):
     return np.vectorize(lambda s: 0.5 * erfc(sqrt(s / 2)))(snr)
 
 
+def theory_ber_bpsk(snr_db):
+    """BPSK bit error rate at Es/N0 per polarization in dB."""
+    from math import erfc, sqrt
+    snr = 10 ** (np.asarray(snr_db, dtype=float) / 10)
+    return np.vectorize(lambda s: 0.5 * erfc(sqrt(s)))(snr)
+
+
+def theory_ber(snr_db, modulation):
+    return theory_ber_qpsk(snr_db) if modulation == "qpsk" else theory_ber_bpsk(snr_db)
+
+
 def _sent(source, pol):
     return source.map(np.concatenate(source.labels, axis=1))[pol]
 
@@ -417,6 +430,24 @@ def _self_test():
         channel = Channel(ChannelConfig(rate=rate, snr_db=60, loading=6.0, seed=11, freq_offset=2.5e9))
         rx = _matched(channel.samples(per * 1024), 0, per, offset=2.5e9)
         assert _fit(rx, _sent(channel.source, 0))[2] > 30
+
+    # Es/N0 holds at the lower rates too, where the front end lets in two and four times the noise band
+    for rate, per in (("half", 4), ("quarter", 8)):
+        channel = Channel(ChannelConfig(rate=rate, snr_db=10, loading=12.0, seed=13))
+        measured = _fit(_matched(channel.samples(per * 16384), 0, per), _sent(channel.source, 0))[2]
+        assert abs(measured - 10) < 0.3, (rate, measured)
+
+    # BPSK sends b1 on the in-phase axis at unit energy, and its theory needs 3 dB less than QPSK
+    channel = Channel(ChannelConfig(modulation="bpsk", snr_db=60, loading=6.0, seed=14))
+    _, error, _ = _fit(_matched(channel.samples(2 * 4096), 1, 2), _sent(channel.source, 1))
+    assert np.max(np.abs(error)) < 0.1 and np.all(np.isin(_sent(channel.source, 1).real, (-1, 1)))
+    assert abs(theory_ber_bpsk(6.79) - 1e-3) < 2e-5 and abs(theory_ber_qpsk(9.80) - 1e-3) < 2e-5
+    try:
+        Channel(ChannelConfig(modulation="bpsk"), frame.FrameSource(seed=1))
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a QPSK source was taken by a BPSK channel")
 
 
 def test_channel():

@@ -13,12 +13,21 @@ import pilots  # noqa: E402
 BLOCK = 64
 EQ_TAPS = 9
 EQ_CENTER = EQ_TAPS // 2
-AVERAGE_BLOCKS = 8
-# DD error return in cycles: FE_LAT + CPE_ERR_LAT, plus one valid block for the lagged lanes
-DD_LATENCY = 8 + 24 + 1
-FREQ_LATENCY = 8
+# gradient period and loop latencies in cycles; a valid block arrives every RATE_FACTOR cycles
+AVERAGE_CYCLES = 8
+# DD error return: FE_LAT + CPE_ERR_LAT, plus one valid block for the lagged lanes
+DD_RETURN_CYCLES = 8 + 24
+FREQ_LATENCY_CYCLES = 8
+RATE_FACTOR = {"full": 1, "half": 2, "quarter": 4}
+FULL_SYMBOL_RATE = 30.72e9
 QPSK_PERIOD = np.pi / 2
 BPSK_PERIOD = np.pi
+# half-band decimator of the rate adapter, exact coefficients
+HALFBAND = np.array([2, 0, -9, 0, 39, 64, 39, 0, -9, 0, 2]) / 128
+# T/2 sample of the first symbol instant after the decimators, whose outputs sit on odd input samples
+FIRST_INSTANT = {"full": 2.0, "half": 1.5, "quarter": 1.25}
+# start matrices 0 to 3 of the equalizer's list, X row (xx, xy) with 1.0 = 32768
+START_MATRICES = ((32768, 0), (18919, 26755), (18919, -13377 + 23171j), (18919, -13377 - 23171j))
 
 
 @dataclasses.dataclass
@@ -38,6 +47,15 @@ class ReceiverConfig:
     freq_rate_gain: float = 5e-4
     dd_after_blocks: int = 256
     frame_threshold: float = 0.75
+    # BPSK acquisition: the lowest square-law correlation that ends CMA, low enough for 6 dB
+    bpsk_gate: float = 0.25
+    gate_blocks: int = 64
+
+    def __post_init__(self):
+        if self.rate not in RATE_FACTOR:
+            raise ValueError(f"unknown rate {self.rate}")
+        if self.rate != "full" and self.symbol_rate == FULL_SYMBOL_RATE:
+            self.symbol_rate = FULL_SYMBOL_RATE / RATE_FACTOR[self.rate]
 
 
 # helpers shared by the stages
@@ -161,12 +179,11 @@ class ReceiverModel:
         return out, sat
 
     def rate_adapt(self, samples, sat):
+        """Half-band stages for the /2 and /4 modes, each output centered on an odd input sample."""
         stages = {"full": 0, "half": 1, "quarter": 2}[self.config.rate]
-        halfband = _halfband()
         for _ in range(stages):
-            samples = np.stack([np.convolve(samples[p], halfband, mode="same")[::2] for p in range(2)])
-            center = np.stack([np.convolve(sat[p].astype(float), np.ones(5), mode="same")[::2] > 0 for p in range(2)])
-            sat = center
+            samples = np.stack([np.convolve(samples[p], HALFBAND, mode="same")[1::2] for p in range(2)])
+            sat = np.stack([np.convolve(sat[p].astype(float), np.ones(5), mode="same")[1::2] > 0 for p in range(2)])
         power = _running_mean(np.sum(np.abs(samples) ** 2, axis=0) / 2, 2048)
         gain = 1 / np.sqrt(np.maximum(power, 1e-12))
         return samples * gain, sat
@@ -177,8 +194,10 @@ class ReceiverModel:
         blocks = count // BLOCK
         out = np.empty((2, blocks * BLOCK * 2), dtype=complex)
         out_sat = np.zeros((2, blocks * BLOCK * 2), dtype=bool)
-        tau, integral = 2.0, 0.0
-        gain = self.config.timing_gain
+        tau, integral = FIRST_INSTANT[self.config.rate], 0.0
+        # the loop is designed in cycles, so the gains per valid block grow with the decimation
+        factor = RATE_FACTOR[self.config.rate]
+        gain = self.config.timing_gain * factor
         for block in range(blocks):
             base = tau + 2 * (block * BLOCK + np.arange(BLOCK))
             position = np.stack([base, base + 1]).T.reshape(-1)
@@ -194,22 +213,28 @@ class ReceiverModel:
             middle = chunk[:, 1::2]
             error = np.sum(np.real(np.conj(middle[:, :-1]) * (on_time[:, 1:] - on_time[:, :-1])))
             error /= (2 * (BLOCK - 1))
-            integral += gain * gain / 16 * error
-            tau += gain * error + integral
+            integral += self.config.timing_gain ** 2 * factor ** 2 / 16 * error
+            # this detector reads positive when the points lie late, so the position moves against it
+            tau -= gain * error + integral
         self.log["timing"] = tau
         return out, out_sat
 
     # equalizer, frequency and phase loops
     def carrier(self, samples, sat):
         cfg = self.config
+        factor = RATE_FACTOR[cfg.rate]
+        period_blocks = AVERAGE_CYCLES // factor
+        dd_latency = -(-DD_RETURN_CYCLES // factor) + 1
+        freq_latency = FREQ_LATENCY_CYCLES // factor
         blocks = samples.shape[1] // (2 * BLOCK) - 1
-        taps = np.zeros((2, 2, EQ_TAPS), dtype=complex)
-        taps[0, 0, EQ_CENTER] = taps[1, 1, EQ_CENTER] = 1
+        seed = 0
+        taps = _start_matrix(seed)
         padded = np.concatenate([np.zeros((2, EQ_CENTER), dtype=complex), samples,
                                  np.zeros((2, EQ_TAPS), dtype=complex)], axis=1)
         padded_sat = np.concatenate([np.zeros((2, EQ_CENTER), dtype=bool), sat,
                                      np.zeros((2, EQ_TAPS), dtype=bool)], axis=1)
-        power = 4 if cfg.modulation == "qpsk" else 2
+        bpsk = cfg.modulation == "bpsk"
+        power = 2 if bpsk else 4
         lag = cfg.cpe_n
         phase_nco, frequency, rate = 0.0, None, 0.0
         gradient = np.zeros_like(taps)
@@ -220,6 +245,8 @@ class ReceiverModel:
         coarse_sum = 0.0
         previous = None
         dd_start = None
+        cma_end = cfg.cma_blocks
+        gate = []
 
         for block in range(blocks):
             index = 2 * (block * BLOCK + np.arange(BLOCK))
@@ -230,26 +257,47 @@ class ReceiverModel:
             coarse_sum += np.sum(samples[:, span][:, 1:] * np.conj(samples[:, span][:, :-1]))
             dd_mode = dd_start is not None and block >= dd_start
 
-            # cma until the switch to decision-directed updates
-            if not dd_mode:
+            # cma until the switch to decision-directed updates; in BPSK the separated taps wait for DD,
+            # because CMA would let them drift along its flat set of mixes
+            if not dd_mode and not (bpsk and frequency is not None):
                 error = output * (np.abs(output) ** 2 - 1)
                 keep = ~symbol_sat
                 gradient += np.einsum("pk,qkt->pqt", error[:, keep], np.conj(window[:, keep])) / BLOCK
                 gradient_count += 1
-                if gradient_count == AVERAGE_BLOCKS:
-                    taps -= cfg.cma_step * gradient / AVERAGE_BLOCKS
+                if gradient_count == period_blocks:
+                    taps -= cfg.cma_step * gradient / period_blocks
                     taps[1, 0] = -np.conj(taps[0, 1, ::-1])
                     taps[1, 1] = np.conj(taps[0, 0, ::-1])
                     gradient[:] = 0
                     gradient_count = 0
 
             if frequency is None:
-                if block >= cfg.cma_blocks - cfg.fft_captures * 256 // BLOCK:
+                if block >= cma_end - cfg.fft_captures * 256 // BLOCK:
                     capture.append(output)
-                if block + 1 == cfg.cma_blocks:
-                    frequency = self._fft_search(np.concatenate(capture, axis=1), power, coarse_sum)
-                    dd_start = block + 1 + cfg.dd_after_blocks
-                    self.log["first_block"] = block + 1
+                if bpsk and block >= cma_end - cfg.gate_blocks:
+                    gate.append(output)
+                if block + 1 < cma_end:
+                    continue
+                # BPSK separates the sources within the CMA solution, or re-seeds when the gate still fails
+                if bpsk:
+                    first, second = _separating_rotation(np.concatenate(gate, axis=1))
+                    rotate = np.array([[first, second], [-np.conj(second), np.conj(first)]])
+                    taps = np.einsum("ab,bqt->aqt", rotate, taps)
+                    capture = [rotate @ item for item in capture]
+                    gate = rotate @ np.concatenate(gate, axis=1)
+                    self.log.setdefault("square_correlation", []).append(_square_correlation(gate))
+                    if self.log["square_correlation"][-1] < cfg.bpsk_gate:
+                        seed += 1
+                        self.log.setdefault("reseeds", []).append(block + 1)
+                        taps = _start_matrix(seed)
+                        gradient[:] = 0
+                        gradient_count = 0
+                        capture, gate = [], []
+                        cma_end += cfg.cma_blocks
+                        continue
+                frequency = self._fft_search(np.concatenate(capture, axis=1), power, coarse_sum)
+                dd_start = block + 1 + cfg.dd_after_blocks
+                self.log["first_block"] = block + 1
                 continue
 
             # derotator, lane phase from the block base and the increment
@@ -257,13 +305,13 @@ class ReceiverModel:
             derotated = output * np.exp(-1j * lane_phase)
             phase_nco = np.mod(phase_nco + frequency * BLOCK, 2 * np.pi)
 
-            # fine estimate, applied after the loop latency
+            # fine estimate, applied after the loop latency; the loop gains are per cycle
             increment = np.angle((derotated[:, 1:] * np.conj(derotated[:, :-1])) ** power) / power
             freq_queue.append(np.mean(increment[:, ~(symbol_sat[1:] | symbol_sat[:-1])]) if np.any(~symbol_sat) else 0.0)
-            if len(freq_queue) > FREQ_LATENCY:
+            if len(freq_queue) > freq_latency:
                 error = freq_queue.pop(0)
-                rate += cfg.freq_rate_gain * error
-                frequency += cfg.freq_gain * error + rate
+                rate += factor * cfg.freq_rate_gain * error
+                frequency += factor * (cfg.freq_gain * error + rate)
 
             # phase estimator and decisions, n symbols behind the derotator
             outs = [cpe[pol].run(derotated[pol], symbol_sat) for pol in range(2)]
@@ -275,23 +323,24 @@ class ReceiverModel:
                 win = np.concatenate([previous[0][:, -lag:], window[:, :-lag]], axis=1)
                 nco = np.concatenate([previous[1][-lag:], lane_phase[:-lag]])
                 decision = results["decision"][-1]
-                points = quadrant_point(decision) if cfg.modulation == "qpsk" else np.exp(1j * np.pi / 2 * decision)
+                points = np.exp(1j * np.pi / 2 * decision) if bpsk else quadrant_point(decision)
                 target = points * np.exp(1j * (results["phase"][-1] + nco))
                 error = target - results["symbols"][-1] * np.exp(1j * nco)
                 error[results["sat"][-1]] = 0
                 dd_queue.append(np.einsum("pk,qkt->pqt", error, np.conj(win)) / BLOCK)
-                if len(dd_queue) > DD_LATENCY:
+                if len(dd_queue) > dd_latency:
                     late = dd_queue.pop(0)
                     if dd_mode:
                         gradient += late
                         gradient_count += 1
-                        if gradient_count == AVERAGE_BLOCKS:
-                            taps += cfg.dd_step * gradient / AVERAGE_BLOCKS
+                        if gradient_count == period_blocks:
+                            taps += cfg.dd_step * gradient / period_blocks
                             gradient[:] = 0
                             gradient_count = 0
             previous = (window, lane_phase)
 
         self.log["taps"] = taps
+        self.log["seed"] = seed
         self.log["frequency"] = None if frequency is None else frequency * cfg.symbol_rate / (2 * np.pi)
         self.log["dd_start"] = dd_start
         return results
@@ -320,10 +369,10 @@ class ReceiverModel:
     # frame search, pilots, slips and demapping
     def frames(self, results):
         cfg = self.config
-        if not results["symbols"]:
+        start = cfg.dd_after_blocks
+        if len(results["symbols"]) <= start:
             self.log["frame_start"] = None
             return []
-        start = cfg.dd_after_blocks
         symbols = np.concatenate(results["symbols"][start:], axis=1)
         phase = np.concatenate(results["phase"][start:], axis=1)
         sat = np.concatenate(results["sat"][start:], axis=1)
@@ -405,6 +454,39 @@ class ReceiverModel:
         return np.array(angles)
 
 
+def _start_matrix(seed):
+    """Taps of a start matrix: the X row of the list entry in the center taps and its CMA complement."""
+    xx, xy = (complex(value) / 32768 for value in START_MATRICES[seed % len(START_MATRICES)])
+    taps = np.zeros((2, 2, EQ_TAPS), dtype=complex)
+    taps[0, 0, EQ_CENTER], taps[0, 1, EQ_CENTER] = xx, xy
+    taps[1, 0, EQ_CENTER], taps[1, 1, EQ_CENTER] = -np.conj(xy), np.conj(xx)
+    return taps
+
+
+def _square_correlation(output):
+    """Normalized square-law correlation |<y_k^2 conj(y_(k-1)^2)>| / <|y_k|^4> of the X output."""
+    y = output[0]
+    product = y[1:] ** 2 * np.conj(y[:-1] ** 2)
+    return float(np.abs(np.mean(product)) / max(np.mean(np.abs(y) ** 4), 1e-12))
+
+
+def _separating_rotation(output, steps=24):
+    """Unitary mix of the two CMA outputs that maximizes the square-law correlation of the new X output.
+
+    CMA takes any mix a s1 + b s2 of two BPSK sources with Re(a conj(b)) = 0, so its minima do not
+    separate them. The square-law correlation is |a^2 + b^2|^2, largest for a separated output and zero
+    for the quadrature mix, so a search over the mixes of the two outputs finds the separated one.
+    """
+    best, chosen = -1.0, (1.0, 0j)
+    for theta in np.linspace(0, np.pi / 2, steps + 1):
+        for phi in np.linspace(0, 2 * np.pi, 2 * steps, endpoint=False):
+            mix = (np.cos(theta), np.sin(theta) * np.exp(1j * phi))
+            value = _square_correlation((mix[0] * output[0] + mix[1] * output[1])[None])
+            if value > best:
+                best, chosen = value, mix
+    return chosen
+
+
 def _hard(points, modulation):
     if modulation == "qpsk":
         return (np.sign(points.real) + 1j * np.sign(points.imag)) / np.sqrt(2)
@@ -419,12 +501,6 @@ def _running_mean(values, length):
     shifted[..., length:] = total[..., :-length]
     count = np.minimum(np.arange(1, values.shape[-1] + 1), length)
     return (total - shifted) / count
-
-
-def _halfband():
-    n = np.arange(-15, 16)
-    taps = 0.5 * np.sinc(n / 2) * np.hamming(31)
-    return taps / np.sum(taps)
 
 
 def score(frames_out, transmitted, modulation="qpsk", out_lanes=64):
@@ -483,6 +559,36 @@ def _self_test():
     assert len(frames_out) >= 3, model.log
     for result in score(frames_out, link.source.frames):
         assert result.bit_errors == 0 and not result.violations and result.erased_symbols == 0, result
+
+    # the square-law search separates the quadrature mix that CMA accepts in BPSK
+    rng = np.random.default_rng(2)
+    sources = 1 - 2 * rng.integers(0, 2, size=(2, 4096)).astype(float)
+    mixed = np.array([[1, 1j], [1, -1j]]) @ sources / np.sqrt(2) * np.exp(0.01j * np.arange(4096))
+    assert _square_correlation(mixed) < 0.05
+    first, second = _separating_rotation(mixed)
+    assert _square_correlation((first * mixed[0] + second * mixed[1])[None]) > 0.95
+
+    # the timing loop pulls towards the symbol instants from a tenth of a symbol off
+    link = channel.Channel(channel.ChannelConfig(snr_db=20, seed=22, timing_phase=0.1, loading=6.0))
+    model = ReceiverModel(ReceiverConfig())
+    samples, sat = model.rate_adapt(*model.ingest(link.samples(2 * 40000)))
+    model.timing(samples, sat)
+    assert 1.8 < model.log["timing"] < 1.9, model.log["timing"]
+
+    # lower rates and BPSK, from the quadrature polarization state whose square-law tone vanishes
+    cases = (("quarter", "qpsk", 20.0, channel.jones_matrix(0.4, 0.2, 0.1)),
+             ("full", "bpsk", 14.0, channel.jones_matrix(np.pi / 4, 0.0, np.pi / 4)))
+    for rate, modulation, snr_db, jones in cases:
+        config = channel.ChannelConfig(rate=rate, modulation=modulation, snr_db=snr_db, linewidth_t=5e-5,
+                                       freq_offset=2e9, pdl_db=3, jones=jones, seed=23)
+        link = channel.Channel(config)
+        codes = link.samples(link.adc_per_symbol * frame.FRAME_LEN * 16)
+        model = ReceiverModel(ReceiverConfig(rate=rate, modulation=modulation, cpe_n=8))
+        frames_out = model.run(codes)
+        assert len(frames_out) >= 2, (rate, modulation, model.log)
+        assert abs(model.log["frequency"] - 2e9) < 20e6, (rate, modulation, model.log["frequency"])
+        for result in score(frames_out, link.source.frames, modulation):
+            assert result.bit_errors == 0 and not result.violations, (rate, modulation, result)
 
 
 def test_receiver():
