@@ -112,17 +112,26 @@ latencies of the specification. It stands for the design's algorithms, not its a
      - Deskew by the register values (cubic interpolation), DC removal and Gram-Schmidt
        orthogonalization over a running window of 4,096 samples, saturation flag for codes -128 and +127
    * - Rate adapter
-     - Half-band filter (31 taps) and decimation by 2 per stage for the /2 and /4 modes, gain to unit power
+     - The 11-tap half-band filter of the rate-adapter section, decimating by 2 per stage for the /2 and
+       /4 modes with every output on an odd input sample, gain to unit power
    * - Timing recovery
-     - Gardner detector summed over each block, second-order loop, cubic interpolation, two samples per symbol
+     - Gardner detector summed over each block, second-order loop, cubic interpolation, two samples per
+       symbol. The loop starts at the first symbol instant of the mode (T/2 sample 2, 1.5 or 1.25 after
+       the decimators) and its gains per block are 2 and 4 times (proportional) and 4 and 16 times
+       (integral) those of full rate at /2 and /4
    * - Equalizer
      - 2x2 butterfly of 9 T/2 taps, CMA with the Y filter held to the orthogonal complement of the X
-       filter, then decision-directed LMS, gradients averaged over 8 blocks, the DD error applied
-       33 blocks late (``FE_LAT`` + ``CPE_ERR_LAT`` + one block for the lagged lanes)
+       filter, then decision-directed LMS, gradients averaged over 8 cycles (8, 4 or 2 blocks), the DD
+       error applied 32 cycles (``FE_LAT`` + ``CPE_ERR_LAT``) and one block late. In BPSK, where CMA
+       accepts any mix a s1 + b s2 with Re(a conj(b)) = 0, the model picks the unitary mix of the two
+       CMA outputs with the largest square-law correlation \|<y_k² conj(y_(k-1)²)>\| / <\|y_k\|⁴>,
+       re-seeds from the next of start matrices 0 to 3 when that stays below 0.25, and holds the
+       taps from the FFT search to DD
    * - Frequency
      - 256-point FFT of the fourth power over 4 captures of both polarizations, alias chosen by the
-       T/2-lag autocorrelation, then the mean of shortest-path increments into a second-order loop with
-       a latency of 8 blocks
+       T/2-lag autocorrelation (the square in BPSK), then the mean of shortest-path increments into a
+       second-order loop with a latency of 8 cycles, whose gains per block grow with the mode as in
+       the frequency-estimator section
    * - Phase estimator
      - The averaging cell and the A1 to A4 trees of the phase-estimator section, with its tie rule and
        reliability bits, jump numbers and unwrapping
@@ -948,3 +957,39 @@ sphere. No point had a violation or a rotated, swapped or slipped symbol. The fu
    * - 11.5
      - 1.6e-4
      - 1.8e-4
+
+Rate and modulation modes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/test_top_modes.py`` runs each of the six modes (30.72, 15.36 and 7.68 GBd, DP-QPSK and
+DP-BPSK) from a cold start on the reduced build, in CI. A test commits ``RATE``, ``MODULATION`` and
+N = 8, then pulses ``rst_n``, whose release loads the committed set, and starts the ADC in the same
+cycle. So the cold start is timed from the ADC power step to the first ``frame_start``. The channel
+has a random Jones matrix and phase, a 1.5 GHz offset, 3 dB PDL and linewidth times T of 5e-5 at the
+symbol rate of the mode, at 10 dB (QPSK) or 7 dB (BPSK), where the model's BER lies near 1e-3.
+
+Each mode test then scores at least 6e4 bits in lock and runs the model on the same codes, with its
+CMA and DD starts scaled to the same cycles as the design's. The model's first frame is left out,
+because its DD loop is still settling there. The design fails when its BER lies more than 0.3 dB
+above the model's, where both BERs are turned into SNR by the theoretical curve of the modulation.
+With about 100 errors on each side, and the same noise behind both, a 0.3 dB shift (a factor of about
+1.4 in BER) stands out. Every scored frame must carry ``frame_start``, follow the one before it, and
+hold no violation and no rotated, swapped or slipped span. Last, a 30 dB fade of 64 blocks with a
+20 MHz Doppler step, a new polarization and a new phase inside it must raise ``fade_detect`` once
+and bring valid frames back within 32,768 cycles (the 4,096 of the requirement, scaled by 8 as the
+supervisor scales its timeouts). A seventh test starts DP-BPSK at full rate from the polarization
+state whose CMA outputs are (s1 + j s2)/√2 (design review C4-1 and R4-8), at 12 dB, and requires
+three frames without a single wrong unerased bit.
+
+A cold start is given 32,768 cycles before the CI run of that mode ends. That is 5.7 times the
+reduced build's measured full-rate cold start, and it keeps a mode that does not lock from holding
+CI for the 262,144 cycles that the scaled bound allows. Every cold start is also held to that bound.
+
+Two targets run outside CI. ``make test-top-modes-ber`` runs ``test_top_modes_long.ber_points``:
+five SNR points a mode (9 to 11 dB for QPSK, 6 to 8 dB for BPSK), each from a cold start with at
+least 2e5 bits, and fits the SNR at BER 1e-3 for the design and the model. The design may lie at most
+0.3 dB above the model and 0.8 dB above the theoretical curve of its modulation. ``make
+test-top-modes-full`` runs on the full build: cold starts at -2.5 GHz, 0 and +2.5 GHz at 14 dB (QPSK)
+and 11 dB (BPSK) in every mode against 32,768 cycles, the fade after the +2.5 GHz start against 4,096
+cycles, and at 7.68 GBd a fade whose return puts the held taps at a 45-degree real rotation, so that
+the warm attempt must use its one re-seed, against 4,096 cycles from the ADC power step.

@@ -1,6 +1,7 @@
 """Shared steps of the top-level tests: the static channel, register access by name, waiting for frames."""
 
 import numpy as np
+from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import regmap
@@ -11,6 +12,11 @@ import ber_curve  # noqa: E402
 
 COLD_START_CYCLES = 32768
 LOCKED = 8
+# the six rate and modulation modes, with their CFG_MODE codes
+MODES = (("full", "qpsk"), ("half", "qpsk"), ("quarter", "qpsk"), ("full", "bpsk"), ("half", "bpsk"),
+         ("quarter", "bpsk"))
+RATE_CODES = {"full": 0, "half": 1, "quarter": 2}
+MODULATION_CODES = {"qpsk": 0, "bpsk": 1}
 
 
 def static_channel(snr_db, seed, pdl_before_noise=False):
@@ -133,3 +139,37 @@ def acquisition_cycles(scoreboard):
     """Cycles from the rst_n release to the first frame_start on either polarization."""
     starts = [m.frame_start_times[0] for m in scoreboard.monitors if m.frame_start_times]
     return tb.cycles_since_release(min(starts)) if starts else None
+
+
+async def reset_into_mode(dut, apb, registers_map, rate, modulation, cpe_n=8):
+    """Commit rate, modulation and N, then pulse rst_n, whose release loads the committed set and starts cold.
+
+    Returns at the falling edge of the release, so that the caller can start the ADC in that cycle.
+    """
+    register = registers_map["CFG_MODE"]
+    value = await read(apb, registers_map, "CFG_MODE")
+    for field, number in (("RATE", RATE_CODES[rate]), ("MODULATION", MODULATION_CODES[modulation]),
+                          ("CPE_N", cpe_n)):
+        value = register[field].put(value, number)
+    assert not await apb.write(register.offset, value), "write of CFG_MODE answered PSLVERR"
+    await commit(apb, registers_map)
+    status = registers_map["STATUS"]
+    for _ in range(64):
+        if not status["COMMIT_PENDING"].get(await read(apb, registers_map, "STATUS")):
+            break
+    else:
+        raise AssertionError("the mode commit stayed pending without frame lock")
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 8)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    tb.release["ps"] = get_sim_time("ps")
+
+
+async def check_active_mode(apb, registers_map, rate, modulation):
+    active = registers_map["ACTIVE_MODE"]
+    value = await read(apb, registers_map, "ACTIVE_MODE")
+    seen = (active["RATE"].get(value), active["MODULATION"].get(value))
+    assert seen == (RATE_CODES[rate], MODULATION_CODES[modulation]), f"ACTIVE_MODE shows {seen} after the reset"

@@ -144,3 +144,32 @@ test-top-penalty-n4-full:
 	mkdir -p $(TOP_BUILD)/full
 	SCV_COVERAGE=0 SCV_CPE_N=4 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/penalty_n4.json \
 	  $(TOP_RUN) --module test_top_penalty --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+
+# The six rate and modulation modes on the reduced build: cold start, BER against the model and a fade
+TOP_CI_MODULES += test_top_modes
+
+.PHONY: test-top-modes test-top-modes-ber test-top-modes-full
+
+test-top-modes:
+	mkdir -p $(TOP_BUILD)/reduced
+	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/modes_results.json \
+	  $(TOP_RUN) --module test_top_modes --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+# Five SNR points a mode of at least 2e5 bits each, against the model and the theory; not in CI
+test-top-modes-ber:
+	mkdir -p $(TOP_BUILD)/reduced_nocov
+	SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced_nocov/modes_ber.json \
+	  $(TOP_RUN) --module test_top_modes_long --testcase ber_points --build $(TOP_BUILD)/reduced_nocov \
+	  -f rtl/scv_reduced.f --seed 1
+
+# Cold starts at -2.5, 0 and +2.5 GHz and the fade in every mode, and the warm start at 7.68 GBd with one
+# re-seed, on the full-size build against 32,768 and 4,096 cycles; not in CI
+test-top-modes-full:
+	mkdir -p $(TOP_BUILD)/full
+	@status=0; \
+	for test in acquisition_all_modes warm_reseed_quarter_rate; do \
+	  SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/modes_$$test.json \
+	    $(TOP_RUN) --module test_top_modes_long --testcase $$test --build $(TOP_BUILD)/full -f rtl/scv_full.f \
+	    --seed 1 || status=1; \
+	done; \
+	exit $$status

@@ -1,0 +1,155 @@
+"""Long runs of the six modes: BER curves against the model and theory, and acquisition on the full build."""
+
+import json
+import os
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
+
+import link  # noqa: E402
+import link_events  # noqa: E402
+import tb  # noqa: E402
+import test_top_modes as modes  # noqa: E402
+from link_events import scenarios  # noqa: E402
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+SNR_POINTS = {"qpsk": (9.0, 9.5, 10.0, 10.5, 11.0), "bpsk": (6.0, 6.5, 7.0, 7.5, 8.0)}
+MIN_BITS = int(float(os.environ.get("SCV_MIN_BITS", "2e5")))
+TARGET_BER = 1e-3
+ACQUISITION_SNR_DB = {"qpsk": 14.0, "bpsk": 11.0}
+EDGE_OFFSETS_HZ = (-2.5e9, 0.0, 2.5e9)
+RESULTS = pathlib.Path(os.environ.get("SCV_RESULTS", "modes_long.json"))
+CHOSEN = [tuple(item.split("-")) for item in os.environ.get("SCV_MODES", "").split(",") if item]
+
+
+def chosen_modes():
+    return [mode for mode in link.MODES if not CHOSEN or mode in CHOSEN]
+
+
+def snr_at(points, key):
+    """SNR at which a straight line through log10 BER crosses 1e-3."""
+    usable = [p for p in points if p.get(key, 0) > 0]
+    if len(usable) < 2:
+        return None
+    slope, offset = np.polyfit([p["snr_db"] for p in usable], np.log10([p[key] for p in usable]), 1)
+    return float((np.log10(TARGET_BER) - offset) / slope)
+
+
+async def _stop(run):
+    run.driver.stop()
+    run.fades.stop()
+    for monitor in run.scoreboard.monitors:
+        monitor.stop()
+
+
+@cocotb.test()
+async def ber_points(dut):
+    """Five SNR points a mode, each from a cold start, with at least 2e5 bits a point."""
+    watchdog = await tb.start(dut, 10 ** 9)
+    failures, summary = [], []
+    for number, (rate, modulation) in enumerate(chosen_modes()):
+        points = []
+        for index, snr_db in enumerate(SNR_POINTS[modulation]):
+            config = modes.channel_config(rate, modulation, snr_db, 500 + 10 * number + index)
+            try:
+                run = await modes.cold_lock(dut, rate, modulation, config)
+            except AssertionError as error:
+                failures.append(str(error))
+                break
+            result, point_failures = await modes.measure_ber(dut, run, rate, modulation, MIN_BITS)
+            point_failures += modes.span_failures(run)
+            await _stop(run)
+            points.append(result)
+            failures += [f"{rate} {modulation} {snr_db} dB: {text}" for text in point_failures]
+        curve = {"rate": rate, "modulation": modulation, "points": points,
+                 "rtl_snr_db": snr_at(points, "rtl_ber"), "model_snr_db": snr_at(points, "model_ber"),
+                 "theory_snr_db": modes.snr_for_ber(TARGET_BER, modulation)}
+        if curve["rtl_snr_db"] is not None and curve["model_snr_db"] is not None:
+            curve["penalty_vs_model_db"] = curve["rtl_snr_db"] - curve["model_snr_db"]
+            curve["penalty_vs_theory_db"] = curve["rtl_snr_db"] - curve["theory_snr_db"]
+            if curve["penalty_vs_model_db"] > modes.MODEL_MARGIN_DB:
+                failures.append(f"{rate} {modulation}: {curve['penalty_vs_model_db']:.2f} dB above the model")
+            if curve["penalty_vs_theory_db"] > modes.THEORY_MARGIN_DB:
+                failures.append(f"{rate} {modulation}: {curve['penalty_vs_theory_db']:.2f} dB above theory")
+        elif len(points) == len(SNR_POINTS[modulation]):
+            failures.append(f"{rate} {modulation}: too few points with errors for a curve")
+        dut._log.info("curve %s", json.dumps({k: v for k, v in curve.items() if k != "points"}))
+        summary.append(curve)
+        RESULTS.write_text(json.dumps(summary, indent=1))
+    watchdog.stop()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def acquisition_all_modes(dut):
+    """Cold starts at -2.5, 0 and +2.5 GHz and a fade in every mode, timed from the ADC power step."""
+    watchdog = await tb.start(dut, 10 ** 9)
+    failures, results = [], []
+    for number, (rate, modulation) in enumerate(chosen_modes()):
+        for index, offset_hz in enumerate(EDGE_OFFSETS_HZ):
+            seed = 600 + 10 * number + index
+            config = modes.channel_config(rate, modulation, ACQUISITION_SNR_DB[modulation], seed, offset_hz=offset_hz)
+            bound = link_events.bound(dut, scenarios.COLD_LOCK_CYCLES)
+            try:
+                run = await modes.cold_lock(dut, rate, modulation, config, cap_cycles=bound)
+            except AssertionError as error:
+                failures.append(str(error))
+                results.append({"rate": rate, "modulation": modulation, "offset_hz": offset_hz, "cold_cycles": None})
+                continue
+            result = {"rate": rate, "modulation": modulation, "offset_hz": offset_hz, "cold_cycles": run.cold_cycles}
+            run_failures = modes.span_failures(run)
+            if offset_hz == EDGE_OFFSETS_HZ[-1] and not run_failures:
+                result["fade_return_cycles"], result["fade_cold_start"], fade_failures = await modes.fade(
+                    dut, run, rate, seed)
+                run_failures += [f"fade: {text}" for text in fade_failures]
+                run_failures += modes.span_failures(run, consecutive=False)
+            await _stop(run)
+            results.append(result)
+            failures += [f"{rate} {modulation} {offset_hz / 1e9:+.1f} GHz: {text}" for text in run_failures]
+            dut._log.info("acquisition %s", json.dumps(result))
+            RESULTS.write_text(json.dumps(results, indent=1))
+    watchdog.stop()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def warm_reseed_quarter_rate(dut):
+    """7.68 GBd: a fade whose return puts the held taps at a 45-degree real rotation, so the warm attempt
+    re-seeds once; valid frames within 4,096 cycles of the ADC power step."""
+    watchdog = await tb.start(dut, 10 ** 9)
+    config = modes.channel_config("quarter", "qpsk", ACQUISITION_SNR_DB["qpsk"], SEED + 70)
+    bound = link_events.bound(dut, scenarios.COLD_LOCK_CYCLES)
+    run = await modes.cold_lock(dut, "quarter", "qpsk", config, cap_cycles=bound, frames=4)
+    at = link_events.event_symbol(run)
+    hold = 4 * scenarios.LOS_BLOCKS * run.driver.par // 2
+    fade = tb.channel.Fade(at, hold, scenarios.DEEP_FADE_DB, edge=2)
+    config.fades.append(fade)
+    rng = np.random.default_rng(SEED + 71)
+    jones = scenarios.FALSE_LOCK_JONES @ np.asarray(config.jones)
+    config.events.extend([tb.channel.Event(at + hold // 2, "freq_step", scenarios.DOPPLER_STEP_HZ),
+                          tb.channel.Event(at + hold // 2, "jones", jones),
+                          tb.channel.Event(at + hold // 2, "phase_jump", rng.uniform(-np.pi, np.pi))])
+    await link.clear_causes(run.apb, run.registers_map, "FADE", "RESEED", "COLD_START")
+    await modes.wait_symbol(dut, run, fade.back)
+    limit = link_events.bound(dut, scenarios.FADE_RETURN_CYCLES)
+    back_time = run.driver.time_of_cycle(modes.symbol_cycle(run, fade.back))
+    resumed = await link_events.wait_valid_frames(dut, run, back_time, limit + link_events.bound(dut, 1024))
+    causes = await link.causes_seen(run.apb, run.registers_map, "FADE", "RESEED", "COLD_START")
+    await _stop(run)
+    run.scoreboard.report(dut._log)
+    result = {"rate": "quarter", "modulation": "qpsk", "case": "warm_reseed", "return_cycles": resumed, **causes}
+    RESULTS.write_text(json.dumps([result], indent=1))
+    dut._log.info("warm re-seed %s", json.dumps(result))
+    failures = modes.span_failures(run, consecutive=False)
+    if resumed is None or resumed > limit:
+        failures.append(f"valid frames {resumed} cycles after the return, bound {limit}")
+    if not causes["RESEED"]:
+        failures.append("the warm attempt did not re-seed, so this was not the worst case")
+    if causes["COLD_START"]:
+        failures.append("the return started cold")
+    watchdog.stop()
+    assert not failures, "; ".join(failures)
