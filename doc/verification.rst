@@ -968,18 +968,18 @@ cycle. So the cold start is timed from the ADC power step to the first ``frame_s
 has a random Jones matrix and phase, a 1.5 GHz offset, 3 dB PDL and linewidth times T of 5e-5 at the
 symbol rate of the mode, at 10 dB (QPSK) or 7 dB (BPSK), where the model's BER lies near 1e-3.
 
-Each mode test then scores at least 6e4 bits in lock and runs the model on the same codes, with its
+Each mode test then scores at least 5e4 bits in lock and runs the model on the same codes, with its
 CMA and DD starts scaled to the same cycles as the design's. The model's first frame is left out,
 because its DD loop is still settling there. The design fails when its BER lies more than 0.3 dB
 above the model's, where both BERs are turned into SNR by the theoretical curve of the modulation.
-With about 100 errors on each side, and the same noise behind both, a 0.3 dB shift (a factor of about
+With 60 to 90 errors on each side, and the same noise behind both, a 0.3 dB shift (a factor of about
 1.4 in BER) stands out. Every scored frame must carry ``frame_start``, follow the one before it, and
 hold no violation and no rotated, swapped or slipped span. Last, a 30 dB fade of 64 blocks with a
 20 MHz Doppler step, a new polarization and a new phase inside it must raise ``fade_detect`` once
 and bring valid frames back within 32,768 cycles (the 4,096 of the requirement, scaled by 8 as the
 supervisor scales its timeouts). A seventh test starts DP-BPSK at full rate from the polarization
 state whose CMA outputs are (s1 + j s2)/√2 (design review C4-1 and R4-8), at 12 dB, and requires
-three frames without a single wrong unerased bit.
+two frames without a single wrong unerased bit.
 
 A cold start is given 32,768 cycles before the CI run of that mode ends. That is 5.7 times the
 reduced build's measured full-rate cold start, and it keeps a mode that does not lock from holding

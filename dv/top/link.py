@@ -152,13 +152,9 @@ async def reset_into_mode(dut, apb, registers_map, rate, modulation, cpe_n=8):
                           ("CPE_N", cpe_n)):
         value = register[field].put(value, number)
     assert not await apb.write(register.offset, value), "write of CFG_MODE answered PSLVERR"
+    # The commit writes the committed set at once, so the release loads it even where the pending copy
+    # still waits for a frame boundary that a stopped ADC never brings.
     await commit(apb, registers_map)
-    status = registers_map["STATUS"]
-    for _ in range(64):
-        if not status["COMMIT_PENDING"].get(await read(apb, registers_map, "STATUS")):
-            break
-    else:
-        raise AssertionError("the mode commit stayed pending without frame lock")
 
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0

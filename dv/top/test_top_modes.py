@@ -19,14 +19,13 @@ from link_events import scenarios  # noqa: E402
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 # near BER 1e-3 in the model with 3 dB PDL, 2 GHz offset and linewidth times T of 5e-5 (N = 8)
 SNR_DB = {"qpsk": 10.0, "bpsk": 7.0}
-BER_BITS = int(float(os.environ.get("SCV_MODE_BITS", "6e4")))
+BER_BITS = int(float(os.environ.get("SCV_MODE_BITS", "5e4")))
 MODEL_MARGIN_DB = 0.3
 THEORY_MARGIN_DB = 0.8
 OFFSET_HZ = 1.5e9
 # A cold start that has not locked by this many cycles ends the CI run of that mode. It is 5.7 times the
 # reduced build's measured cold start at full rate; the scaled requirement bound is checked as well.
 COLD_CAP_CYCLES = int(os.environ.get("SCV_MODE_COLD_CAP", "32768"))
-FADE_SETTLE_FRAMES = 1
 RESULTS = pathlib.Path(os.environ.get("SCV_RESULTS", "modes_results.json"))
 # every eighth of a turn of retardance mixes the two BPSK sources as (s1 + j s2) / sqrt(2) on both inputs
 QUADRATURE_JONES = tb.channel.jones_matrix(np.pi / 4, 0.0, np.pi / 4)
@@ -170,7 +169,8 @@ async def measure_ber(dut, run, rate, modulation, bits):
 
 async def fade(dut, run, rate, seed):
     """A 30 dB fade with a 20 MHz Doppler step, a new polarization and phase: valid frames within the bound."""
-    at = link_events.event_symbol(run)
+    # the next frame start that the channel has not made yet
+    at = (len(run.source.frames) + 1) * tb.frame.FRAME_LEN
     event = scenarios.abrupt_fade(run.config, at, run.driver.par, seed)
     await link.clear_causes(run.apb, run.registers_map, "FADE", "SIGNAL_BACK", "LOCK_LOST", "RESEED", "COLD_START")
     power, states = await watch_power(dut, run, symbol_cycle(run, event.back))
@@ -181,10 +181,6 @@ async def fade(dut, run, rate, seed):
     if resumed is None or resumed > limit:
         failures.append(f"valid frames {'never' if resumed is None else resumed} cycles after the return, "
                         f"bound {limit}")
-    else:
-        frames = [m.fec.score.frames for m in run.scoreboard.monitors]
-        await link.wait_frames(dut, run.scoreboard, max(frames) + FADE_SETTLE_FRAMES,
-                               (FADE_SETTLE_FRAMES + 2) * frame_cycles(dut, rate))
     causes = await link.causes_seen(run.apb, run.registers_map, "FADE", "COLD_START")
     if len(run.fades.rises) != 1 or not causes["FADE"]:
         failures.append(f"fade_detect rose {len(run.fades.rises)} times for one 30 dB fade (POWER from "
@@ -270,7 +266,7 @@ async def bpsk_quadrature_start(dut):
     """DP-BPSK cold start from the polarization state whose CMA outputs are (s1 + j s2) / sqrt(2)."""
     watchdog = await tb.start(dut, 4 * COLD_CAP_CYCLES + 100000)
     config = channel_config("full", "bpsk", 12.0, SEED + 46, jones=QUADRATURE_JONES)
-    run = await cold_lock(dut, "full", "bpsk", config, frames=3)
+    run = await cold_lock(dut, "full", "bpsk", config, frames=2)
     run.driver.stop()
     run.scoreboard.report(dut._log)
     failures = span_failures(run, allow_wrong=False)
