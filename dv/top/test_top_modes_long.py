@@ -97,9 +97,10 @@ async def acquisition_all_modes(dut):
             try:
                 run = await modes.cold_lock(dut, rate, modulation, config, cap_cycles=bound)
             except AssertionError as error:
+                # a mode that does not lock at one offset is not tried at the others, to keep the run short
                 failures.append(str(error))
                 results.append({"rate": rate, "modulation": modulation, "offset_hz": offset_hz, "cold_cycles": None})
-                continue
+                break
             result = {"rate": rate, "modulation": modulation, "offset_hz": offset_hz, "cold_cycles": run.cold_cycles}
             run_failures = modes.span_failures(run)
             if offset_hz == EDGE_OFFSETS_HZ[-1] and not run_failures:
