@@ -19,6 +19,8 @@ from link_events import scenarios  # noqa: E402
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 SNR_POINTS = {"qpsk": (9.0, 9.5, 10.0, 10.5, 11.0), "bpsk": (6.0, 6.5, 7.0, 7.5, 8.0)}
 MIN_BITS = int(float(os.environ.get("SCV_MIN_BITS", "2e5")))
+# a point that has not locked by then is left out of its curve; acquisition is measured by the full-build run
+BER_COLD_CAP_CYCLES = 65536
 TARGET_BER = 1e-3
 ACQUISITION_SNR_DB = {"qpsk": 14.0, "bpsk": 11.0}
 EDGE_OFFSETS_HZ = (-2.5e9, 0.0, 2.5e9)
@@ -56,10 +58,10 @@ async def ber_points(dut):
         for index, snr_db in enumerate(SNR_POINTS[modulation]):
             config = modes.channel_config(rate, modulation, snr_db, 500 + 10 * number + index)
             try:
-                run = await modes.cold_lock(dut, rate, modulation, config)
+                run = await modes.cold_lock(dut, rate, modulation, config, cap_cycles=BER_COLD_CAP_CYCLES)
             except AssertionError as error:
-                failures.append(str(error))
-                break
+                failures.append(f"{snr_db} dB: {error}")
+                continue
             result, point_failures = await modes.measure_ber(dut, run, rate, modulation, MIN_BITS)
             point_failures += modes.span_failures(run)
             await _stop(run)
