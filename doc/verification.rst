@@ -991,5 +991,5 @@ least 2e5 bits, and fits the SNR at BER 1e-3 for the design and the model. The d
 0.3 dB above the model and 0.8 dB above the theoretical curve of its modulation. ``make
 test-top-modes-full`` runs on the full build: cold starts at -2.5 GHz, 0 and +2.5 GHz at 14 dB (QPSK)
 and 11 dB (BPSK) in every mode against 32,768 cycles, the fade after the +2.5 GHz start against 4,096
-cycles, and at 7.68 GBd a fade whose return puts the held taps at a 45-degree real rotation, so that
+cycles, and at 7.68 GBd a fade whose return leaves the held taps facing the singular start, so that
 the warm attempt must use its one re-seed, against 4,096 cycles from the ADC power step.

@@ -121,7 +121,7 @@ async def acquisition_all_modes(dut):
 
 @cocotb.test()
 async def warm_reseed_quarter_rate(dut):
-    """7.68 GBd: a fade whose return puts the held taps at a 45-degree real rotation, so the warm attempt
+    """7.68 GBd: a fade whose return leaves the held taps at the singular start, so the warm attempt
     re-seeds once; valid frames within 4,096 cycles of the ADC power step."""
     watchdog = await tb.start(dut, 10 ** 9)
     config = modes.channel_config("quarter", "qpsk", ACQUISITION_SNR_DB["qpsk"], SEED + 70)
@@ -132,7 +132,9 @@ async def warm_reseed_quarter_rate(dut):
     fade = tb.channel.Fade(at, hold, scenarios.DEEP_FADE_DB, edge=2)
     config.fades.append(fade)
     rng = np.random.default_rng(SEED + 71)
-    jones = scenarios.FALSE_LOCK_JONES @ np.asarray(config.jones)
+    # The held taps undo the old Jones matrix, so a new one of old times X leaves them facing X. X is the
+    # singular start, whose outputs carry both sources at equal power.
+    jones = np.asarray(config.jones) @ scenarios.SINGULAR_JONES
     config.events.extend([tb.channel.Event(at + hold // 2, "freq_step", scenarios.DOPPLER_STEP_HZ),
                           tb.channel.Event(at + hold // 2, "jones", jones),
                           tb.channel.Event(at + hold // 2, "phase_jump", rng.uniform(-np.pi, np.pi))])
