@@ -993,3 +993,78 @@ test-top-modes-full`` runs on the full build: cold starts at -2.5 GHz, 0 and +2.
 and 11 dB (BPSK) in every mode against 32,768 cycles, the fade after the +2.5 GHz start against 4,096
 cycles, and at 7.68 GBd a fade whose return leaves the held taps facing the singular start, so that
 the warm attempt must use its one re-seed, against 4,096 cycles from the ADC power step.
+
+On the reduced build the CI module passed six of its seven tests. Cold starts took 5,235 to 8,446
+cycles for QPSK and 7,283 and 12,451 for BPSK at 30.72 and 15.36 GBd, and the quadrature-state BPSK
+start locked in 4,723 cycles with no wrong bit. Every mode but one came within 0.15 dB of the model
+at its point, and every fade returned within the scaled bound (1,587 to 2,082 cycles with a warm
+start for QPSK). After the BPSK fades at 30.72 and 15.36 GBd the warm attempt failed and a cold start
+brought the frames back (22,579 and 12,322 cycles, within the 32,768 allowed). At 7.68 GBd DP-BPSK
+the reduced build does not lock at 7 dB: it keeps re-seeding in CMA and starting cold, so
+``quarter_rate_bpsk`` is listed in ``dv/known_failures.txt``. The module simulated 183,000 cycles,
+which took 4.4 minutes on a lightly loaded machine and up to 13.5 minutes while other builds ran.
+
+``make test-top-modes-full`` passed both tests on the full build. The cold starts were timed from the
+ADC power step to the first ``frame_start``, and the fades from the ADC block at which the signal is
+back to the first valid frame on both outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Cold start at -2.5, 0 and +2.5 GHz (cycles)
+     - Fade return (cycles)
+   * - 30.72 GBd QPSK
+     - 2,520, 2,584, 2,648
+     - 408
+   * - 15.36 GBd QPSK
+     - 2,669, 2,669, 2,797
+     - 493
+   * - 7.68 GBd QPSK
+     - 11,410, 3,478, 9,106
+     - 658
+   * - 30.72 GBd BPSK
+     - 2,904, 2,712, 2,776
+     - 409
+   * - 15.36 GBd BPSK
+     - 6,253, 2,797, 2,797
+     - 493
+   * - 7.68 GBd BPSK
+     - 22,674, 3,478, 22,418
+     - 1,170
+
+The targets are 32,768 and 4,096 cycles. Every fade return was warm. At 7.68 GBd the starts at the
+band edges took three to six times as long as the one at zero offset. The warm case at 7.68 GBd,
+whose return leaves the held taps facing the singular start, re-seeded once and brought valid frames
+back 1,938 cycles after the ADC power step.
+
+``make test-top-modes-ber`` gave these SNRs at BER 1e-3 from straight-line fits through five points
+of 2.0e5 to 3.0e5 bits each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Design (dB)
+     - Model (dB)
+     - Theory (dB)
+     - Against the model
+     - Against theory
+   * - 30.72 GBd QPSK
+     - 10.19
+     - 10.22
+     - 9.80
+     - -0.03
+     - 0.39
+   * - 15.36 GBd QPSK
+     - 10.25
+     - 10.30
+     - 9.80
+     - -0.05
+     - 0.45
+   * - 7.68 GBd QPSK
+     - 10.46
+     - 10.30
+     - 9.80
+     - 0.16
+     - 0.66
