@@ -298,7 +298,8 @@ Functional tests run on the reduced build. ``make test-top`` is the CI set: the 
 ``dv/top/test_top.py``, which includes one slip on the locked chain, and
 ``dv/top/test_top_acquisition.py`` (cold starts, fades, false lock, clipping and Doppler), and the
 short versions of ``test_top_slips.py``, ``test_top_llr.py``, ``test_top_regs.py`` and ``test_top_diff.py``
-(slip containment, LLR integrity, resets, readouts and differential decoding). The other slip and lock-quality
+(slip containment, LLR integrity, resets, readouts and differential decoding), and ``test_top_modes.py`` (the
+six rate and modulation modes, below). The other slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
 bits by name from the tables of ``doc/interface.rst`` and fail when a name they need is missing.
@@ -994,15 +995,18 @@ and 11 dB (BPSK) in every mode against 32,768 cycles, the fade after the +2.5 GH
 cycles, and at 7.68 GBd a fade whose return leaves the held taps facing the singular start, so that
 the warm attempt must use its one re-seed, against 4,096 cycles from the ADC power step.
 
-On the reduced build the CI module passed six of its seven tests. Cold starts took 5,235 to 8,446
-cycles for QPSK and 7,283 and 12,451 for BPSK at 30.72 and 15.36 GBd, and the quadrature-state BPSK
-start locked in 4,723 cycles with no wrong bit. Every mode but one came within 0.15 dB of the model
-at its point, and every fade returned within the scaled bound (1,587 to 2,082 cycles with a warm
-start for QPSK). After the BPSK fades at 30.72 and 15.36 GBd the warm attempt failed and a cold start
-brought the frames back (22,579 and 12,322 cycles, within the 32,768 allowed). At 7.68 GBd DP-BPSK
-the reduced build does not lock at 7 dB: it keeps re-seeding in CMA and starting cold, so
-``quarter_rate_bpsk`` is listed in ``dv/known_failures.txt``. The module simulated 183,000 cycles,
-which took 4.4 minutes on a lightly loaded machine and up to 13.5 minutes while other builds ran.
+On the reduced build the CI module passes six of its seven tests. Cold starts took 5,235, 7,331 and
+8,446 cycles for QPSK at 30.72, 15.36 and 7.68 GBd and 7,283 and 12,451 for BPSK at the first two,
+and the quadrature-state BPSK start locked in 4,723 cycles with no wrong bit. Against the model the
+design lay -0.31, 0.01 and 0.10 dB (QPSK) and 0.03 and 0.20 dB (BPSK) away. The -0.31 dB at full rate
+comes from the model, whose frames in so short a run all follow its DD start closely. Every fade came
+back warm, 1,587 to 3,108 cycles after the signal, within the scaled 32,768. At 7.68 GBd DP-BPSK the
+reduced build does not lock at 7 dB: it keeps re-seeding in CMA and starting cold, so
+``quarter_rate_bpsk`` is listed in ``dv/known_failures.txt``. The module simulates 152,000 cycles,
+which took 3.2 minutes on a lightly loaded machine. A run of 183,000 cycles took 13.5 minutes while
+other builds shared the machine.
+In an earlier run with the fade one frame later, the BPSK fades at 30.72 and 15.36 GBd came back
+through a failed warm attempt and a cold start (22,579 and 12,322 cycles), still within the bound.
 
 ``make test-top-modes-full`` passed both tests on the full build. The cold starts were timed from the
 ADC power step to the first ``frame_start``, and the fades from the ADC block at which the signal is
