@@ -1042,8 +1042,8 @@ band edges took three to six times as long as the one at zero offset. The warm c
 whose return leaves the held taps facing the singular start, re-seeded once and brought valid frames
 back 1,938 cycles after the ADC power step.
 
-``make test-top-modes-ber`` gave these SNRs at BER 1e-3 from straight-line fits through five points
-of 2.0e5 to 3.0e5 bits each:
+``make test-top-modes-ber`` gave these SNRs at BER 1e-3 from straight-line fits through the points
+that locked, each of 2.0e5 to 3.0e5 bits:
 
 .. list-table::
    :header-rows: 1
@@ -1072,3 +1072,28 @@ of 2.0e5 to 3.0e5 bits each:
      - 9.80
      - 0.16
      - 0.66
+   * - 30.72 GBd BPSK (6.5 to 8 dB)
+     - 7.01
+     - 6.94
+     - 6.79
+     - 0.06
+     - 0.22
+   * - 15.36 GBd BPSK (6.5 to 8 dB)
+     - 7.11
+     - 7.01
+     - 6.79
+     - 0.10
+     - 0.32
+   * - 7.68 GBd BPSK (7 to 8 dB)
+     - 8.22
+     - 7.02
+     - 6.79
+     - 1.20
+     - 1.43
+
+The target fails at 7.68 GBd BPSK, and the run fails. None of the BPSK modes locked at 6 dB within
+the 65,536 cycles a point is given, nor did 7.68 GBd BPSK at 6.5 dB. At 7.68 GBd BPSK erased 14,205
+to 95,908 symbols a point, lost lock again and again at 7 dB, and once delivered an interval slipped
+by one symbol without an erasure. At 7.68 GBd QPSK, 9 and 10 dB each lost one whole frame in lock
+and erased about ten times as much as the other rates, and the design lay 0.09 to 0.25 dB above the
+model at every point, against -0.09 to 0 dB at the other rates.
