@@ -112,17 +112,26 @@ latencies of the specification. It stands for the design's algorithms, not its a
      - Deskew by the register values (cubic interpolation), DC removal and Gram-Schmidt
        orthogonalization over a running window of 4,096 samples, saturation flag for codes -128 and +127
    * - Rate adapter
-     - Half-band filter (31 taps) and decimation by 2 per stage for the /2 and /4 modes, gain to unit power
+     - The 11-tap half-band filter of the rate-adapter section, decimating by 2 per stage for the /2 and
+       /4 modes with every output on an odd input sample, gain to unit power
    * - Timing recovery
-     - Gardner detector summed over each block, second-order loop, cubic interpolation, two samples per symbol
+     - Gardner detector summed over each block, second-order loop, cubic interpolation, two samples per
+       symbol. The loop starts at the first symbol instant of the mode (T/2 sample 2, 1.5 or 1.25 after
+       the decimators) and its gains per block are 2 and 4 times (proportional) and 4 and 16 times
+       (integral) those of full rate at /2 and /4
    * - Equalizer
      - 2x2 butterfly of 9 T/2 taps, CMA with the Y filter held to the orthogonal complement of the X
-       filter, then decision-directed LMS, gradients averaged over 8 blocks, the DD error applied
-       33 blocks late (``FE_LAT`` + ``CPE_ERR_LAT`` + one block for the lagged lanes)
+       filter, then decision-directed LMS, gradients averaged over 8 cycles (8, 4 or 2 blocks), the DD
+       error applied 32 cycles (``FE_LAT`` + ``CPE_ERR_LAT``) and one block late. In BPSK, where CMA
+       accepts any mix a s1 + b s2 with Re(a conj(b)) = 0, the model picks the unitary mix of the two
+       CMA outputs with the largest square-law correlation \|<y_k² conj(y_(k-1)²)>\| / <\|y_k\|⁴>,
+       re-seeds from the next of start matrices 0 to 3 when that stays below 0.25, and holds the
+       taps from the FFT search to DD
    * - Frequency
      - 256-point FFT of the fourth power over 4 captures of both polarizations, alias chosen by the
-       T/2-lag autocorrelation, then the mean of shortest-path increments into a second-order loop with
-       a latency of 8 blocks
+       T/2-lag autocorrelation (the square in BPSK), then the mean of shortest-path increments into a
+       second-order loop with a latency of 8 cycles, whose gains per block grow with the mode as in
+       the frequency-estimator section
    * - Phase estimator
      - The averaging cell and the A1 to A4 trees of the phase-estimator section, with its tie rule and
        reliability bits, jump numbers and unwrapping
@@ -289,8 +298,9 @@ Functional tests run on the reduced build. ``make test-top`` is the CI set: the 
 ``dv/top/test_top.py``, which includes one slip on the locked chain, and
 ``dv/top/test_top_acquisition.py`` (cold starts, fades, false lock, clipping and Doppler), and the
 short versions of ``test_top_slips.py``, ``test_top_llr.py``, ``test_top_regs.py`` and ``test_top_diff.py``
-(slip containment, LLR integrity, resets, readouts and differential decoding), and
-``test_top_mode_change.py`` without its reset tests (mode changes and commits). The other slip and lock-quality
+(slip containment, LLR integrity, resets, readouts and differential decoding),
+``test_top_mode_change.py`` without its reset tests (mode changes and commits) and ``test_top_modes.py`` (the
+six rate and modulation modes, below). The other slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
 bits by name from the tables of ``doc/interface.rst`` and fail when a name they need is missing.
@@ -1039,3 +1049,142 @@ The CI share, the four tests of ``make test-top-mode-change``, took 71 s of simu
 with start-up) on an 8-core machine, and 199 s (3 min 23 s) while seven other jobs shared it. The two
 reset tests of ``make test-top-mode-change-long`` took 6 min of simulation (3 min of processor time), most
 of it in the two cold starts at 7.68 GBd.
+
+Rate and modulation modes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/test_top_modes.py`` runs each of the six modes (30.72, 15.36 and 7.68 GBd, DP-QPSK and
+DP-BPSK) from a cold start on the reduced build, in CI. A test commits ``RATE``, ``MODULATION`` and
+N = 8, then pulses ``rst_n``, whose release loads the committed set, and starts the ADC in the same
+cycle. So the cold start is timed from the ADC power step to the first ``frame_start``. The channel
+has a random Jones matrix and phase, a 1.5 GHz offset, 3 dB PDL and linewidth times T of 5e-5 at the
+symbol rate of the mode, at 10 dB (QPSK) or 7 dB (BPSK), where the model's BER lies near 1e-3.
+
+Each mode test then scores at least 5e4 bits in lock and runs the model on the same codes, with its
+CMA and DD starts scaled to the same cycles as the design's. The model's first frame is left out,
+because its DD loop is still settling there. The design fails when its BER lies more than 0.3 dB
+above the model's, where both BERs are turned into SNR by the theoretical curve of the modulation.
+With 60 to 90 errors on each side, and the same noise behind both, a 0.3 dB shift (a factor of about
+1.4 in BER) stands out. Every scored frame must carry ``frame_start``, follow the one before it, and
+hold no violation and no rotated, swapped or slipped span. Last, a 30 dB fade of 64 blocks with a
+20 MHz Doppler step, a new polarization and a new phase inside it must raise ``fade_detect`` once
+and bring valid frames back within 32,768 cycles (the 4,096 of the requirement, scaled by 8 as the
+supervisor scales its timeouts). A seventh test starts DP-BPSK at full rate from the polarization
+state whose CMA outputs are (s1 + j s2)/√2 (design review C4-1 and R4-8), at 12 dB, and requires
+two frames without a single wrong unerased bit.
+
+A cold start is given 32,768 cycles before the CI run of that mode ends. That is 5.7 times the
+reduced build's measured full-rate cold start, and it keeps a mode that does not lock from holding
+CI for the 262,144 cycles that the scaled bound allows. Every cold start is also held to that bound.
+
+Two targets run outside CI. ``make test-top-modes-ber`` runs ``test_top_modes_long.ber_points``:
+five SNR points a mode (9 to 11 dB for QPSK, 6 to 8 dB for BPSK), each from a cold start with at
+least 2e5 bits, and fits the SNR at BER 1e-3 for the design and the model. The design may lie at most
+0.3 dB above the model and 0.8 dB above the theoretical curve of its modulation. ``make
+test-top-modes-full`` runs on the full build: cold starts at -2.5 GHz, 0 and +2.5 GHz at 14 dB (QPSK)
+and 11 dB (BPSK) in every mode against 32,768 cycles, the fade after the +2.5 GHz start against 4,096
+cycles, and at 7.68 GBd a fade whose return leaves the held taps facing the singular start, so that
+the warm attempt must use its one re-seed, against 4,096 cycles from the ADC power step.
+
+On the reduced build the CI module passes six of its seven tests. Cold starts took 5,235, 7,331 and
+8,446 cycles for QPSK at 30.72, 15.36 and 7.68 GBd and 7,283 and 12,451 for BPSK at the first two,
+and the quadrature-state BPSK start locked in 4,723 cycles with no wrong bit. Against the model the
+design lay -0.31, 0.01 and 0.10 dB (QPSK) and 0.03 and 0.20 dB (BPSK) away. The -0.31 dB at full rate
+comes from the model, whose frames in so short a run all follow its DD start closely. Every fade came
+back warm, 1,587 to 3,108 cycles after the signal, within the scaled 32,768. At 7.68 GBd DP-BPSK the
+reduced build does not lock at 7 dB: it keeps re-seeding in CMA and starting cold, so
+``quarter_rate_bpsk`` is listed in ``dv/known_failures.txt``. The module simulates 152,000 cycles,
+which took 3.2 minutes on a lightly loaded machine. A run of 183,000 cycles took 13.5 minutes while
+other builds shared the machine.
+In an earlier run with the fade one frame later, the BPSK fades at 30.72 and 15.36 GBd came back
+through a failed warm attempt and a cold start (22,579 and 12,322 cycles), still within the bound.
+
+``make test-top-modes-full`` passed both tests on the full build. The cold starts were timed from the
+ADC power step to the first ``frame_start``, and the fades from the ADC block at which the signal is
+back to the first valid frame on both outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Cold start at -2.5, 0 and +2.5 GHz (cycles)
+     - Fade return (cycles)
+   * - 30.72 GBd QPSK
+     - 2,520, 2,584, 2,648
+     - 408
+   * - 15.36 GBd QPSK
+     - 2,669, 2,669, 2,797
+     - 493
+   * - 7.68 GBd QPSK
+     - 11,410, 3,478, 9,106
+     - 658
+   * - 30.72 GBd BPSK
+     - 2,904, 2,712, 2,776
+     - 409
+   * - 15.36 GBd BPSK
+     - 6,253, 2,797, 2,797
+     - 493
+   * - 7.68 GBd BPSK
+     - 22,674, 3,478, 22,418
+     - 1,170
+
+The targets are 32,768 and 4,096 cycles. Every fade return was warm. At 7.68 GBd the starts at the
+band edges took three to six times as long as the one at zero offset. The warm case at 7.68 GBd,
+whose return leaves the held taps facing the singular start, re-seeded once and brought valid frames
+back 1,938 cycles after the ADC power step.
+
+``make test-top-modes-ber`` gave these SNRs at BER 1e-3 from straight-line fits through the points
+that locked, each of 2.0e5 to 3.0e5 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Design (dB)
+     - Model (dB)
+     - Theory (dB)
+     - Against the model
+     - Against theory
+   * - 30.72 GBd QPSK
+     - 10.19
+     - 10.22
+     - 9.80
+     - -0.03
+     - 0.39
+   * - 15.36 GBd QPSK
+     - 10.25
+     - 10.30
+     - 9.80
+     - -0.05
+     - 0.45
+   * - 7.68 GBd QPSK
+     - 10.46
+     - 10.30
+     - 9.80
+     - 0.16
+     - 0.66
+   * - 30.72 GBd BPSK (6.5 to 8 dB)
+     - 7.01
+     - 6.94
+     - 6.79
+     - 0.06
+     - 0.22
+   * - 15.36 GBd BPSK (6.5 to 8 dB)
+     - 7.11
+     - 7.01
+     - 6.79
+     - 0.10
+     - 0.32
+   * - 7.68 GBd BPSK (7 to 8 dB)
+     - 8.22
+     - 7.02
+     - 6.79
+     - 1.20
+     - 1.43
+
+The target fails at 7.68 GBd BPSK, and the run fails. None of the BPSK modes locked at 6 dB within
+the 65,536 cycles a point is given, nor did 7.68 GBd BPSK at 6.5 dB. At 7.68 GBd BPSK erased 14,205
+to 95,908 symbols a point, lost lock again and again at 7 dB, and once delivered an interval slipped
+by one symbol without an erasure. At 7.68 GBd QPSK, 9 and 10 dB each lost one whole frame in lock
+and erased about ten times as much as the other rates, and the design lay 0.09 to 0.25 dB above the
+model at every point, against -0.09 to 0 dB at the other rates.
