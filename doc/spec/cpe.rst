@@ -162,27 +162,106 @@ jump. The reference quadrant number n_b (equations 2.22 to 2.24) is the running 
 carry, which is n_b of the previous valid block's last lane. The carry and the previous estimate are
 cleared by reset.
 
-Doubtful steps
-~~~~~~~~~~~~~~
+Doubtful estimates
+~~~~~~~~~~~~~~~~~~
 
-The same difference Δ also tells us how far the estimate moved from one symbol to the next. With a
-narrow linewidth it moves a few units of 512 a period, but an unwrapping error needs a step near half a
-period, because only there can noise push n_j the wrong way. We therefore flag a symbol as doubtful
-when both estimates are valid and the step, taken on the shorter arc, is at least a quarter period::
+The estimate can go wrong in two ways that no pilot sees when they end before the next pilot: the
+unwrapping slips and slips back, or the carrier makes an excursion that the estimate follows only
+modulo a period and that returns. We flag a symbol as doubtful (``doubt``) when either of two rules
+holds. Both compare estimates with V = 1 only, and both are the same in QPSK and BPSK, since f is a
+9-bit fraction of the period in both.
 
-   doubt(k) = 1   for 128 <= |Δ| <= 384   (both V = 1)
+The step rule looks at the same difference Δ as the jump number. With a narrow linewidth the estimate
+moves a few units of 512 a period from one symbol to the next, but an unwrapping error needs a step
+near half a period, because only there can noise push n_j the wrong way. So a step of a quarter
+period or more on the shorter arc is doubtful::
 
-A slip that the unwrapping makes and takes back before the next pilot leaves every pilot in
-agreement, so the frame unit uses these flags to erase the interval that holds them. The rule is the
-same in QPSK and BPSK, since f is a 9-bit fraction of the period in both. Like n_j, ``doubt`` of lane
-0 compares with the last lane of the previous valid block, and the first valid estimate after reset
-has no doubt. The flag leaves on the ``doubt`` interface in the same cycle and output lane as its
-symbol on ``out``.
+   step(k) = 1   for 128 <= |Δ| <= 384
 
-The cost and the benefit were measured with the bit-exact model (``make measure-cpe-doubt``, 97,200
-symbols per point, linewidth times symbol period 5·10^-5, QPSK). The overhead column is the share of
-32-symbol intervals that hold a flag. A slip counts as caught when a flag lies within 16 symbols of
-where the estimate error crosses the midpoint between the old and the new quadrant.
+The excursion rule looks at the net movement of the unwrapped estimate over ``CPE_SPAN`` = 8
+symbols. We form u = 512·n_b + f, an 11-bit count of periods and fractions (n_b has bit 1 cleared
+in BPSK, so u is a 10-bit count there), and take its difference with the symbol 8 earlier on the
+shorter arc of a turn::
+
+   ν(k) = u(k) - u(k-8)   wrapped to -1024 .. 1023 (QPSK) or -512 .. 511 (BPSK)
+   excursion(k) = 1   for |ν(k)| >= 160
+
+160 is 5/16 of a period (28.1° of carrier phase in QPSK, 56.3° in BPSK). A slip that builds up over
+several moderate steps moves u by a whole period, and a carrier excursion moves it by the part of the
+excursion that the estimate can see (below), so both show here even when no single step is large.
+The window of 8 is about the time the estimate needs to follow a jump at N = 4, and the threshold
+keeps the clean-link cost small (table below).
+
+``doubt(k)`` is step(k) or excursion(k). For lanes below 8 the earlier estimates are the last 8 of the
+previous valid block, kept in a register per polarization (u and V). Reset clears their V bits, so
+the first 8 estimates after reset have no excursion flag, and the first valid estimate after reset
+has no step flag. An absent symbol has V = 0 and neither flag. The flag leaves on the ``doubt``
+interface in the same cycle and output lane as its symbol on ``out``.
+
+A change of ``cpe_n`` or of modulation between blocks can move u and raise flags around the change.
+They only erase, and a change of modulation comes with a cold start.
+
+What the estimate can see
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The estimate averages the fourth power of the symbols (the square in BPSK). A carrier excursion by
+an angle a moves the fourth-power angle by 4a, so the estimate follows a modulo a quarter turn and
+shows only a - 90°·round(a/90°). A rotation by a multiple of 90° in QPSK (180° in BPSK) leaves every
+fourth-power (square) angle as it was, so no estimator of this kind can tell a 90° or 180° excursion
+that returns between two pilots from no excursion at all. Only a pilot inside the excursion or
+differential decoding can. For QPSK:
+
+============ ======================= ==============================
+Excursion a  Decisions while it lasts Estimate follows by
+============ ======================= ==============================
+below 45°    right, after the lag     a
+50°          a quarter turn off       -40°
+70°          a quarter turn off       -20°
+90°          a quarter turn off       0
+110°         a quarter turn off       +20°
+135°         a quarter or half off    ±45° (half a period)
+160°         half a turn off          -20°
+180°         half a turn off          0
+============ ======================= ==============================
+
+The estimate noise at the default window is large against 20°, so only the excursions the estimate
+follows by about 40° or more can be flagged without erasing a large part of a clean link. The model
+ran carrier excursions that return after 2, 3, 5, 8, 12 and 19 symbols, both signs, 72 of each size,
+200 symbols apart, at 10.5 dB and N = 4 (``make measure-cpe-doubt``). An excursion counts as harmful
+when it leaves 3 or more wrong decisions, and as caught when a flag lies between 8 symbols before it
+and 24 after its end.
+
+=========== ======== =================== ======================
+Excursion   Harmful  Caught, step only   Caught, both rules
+=========== ======== =================== ======================
+3° to 25°   2        2                   2
+40°         21       14                  21
+45°         43       30                  40
+50°         48       26                  45
+70°         60       3                   11
+90°         60       0                   0
+110°        61       1                   13
+135°        62       35                  57
+160°        61       1                   8
+180°        61       0                   0
+=========== ======== =================== ======================
+
+Quarter and half turns made as ramps over 2 to 6 symbols and taken back after 3 to 11 symbols (192
+harmful) are caught 57 times by the step rule and 73 times with both rules, through the estimate's
+disturbance while the fourth-power angle sweeps a whole turn.
+
+The cost on a clean link is the share of 32-symbol intervals that hold a flag (linewidth times
+symbol period 5·10^-5, QPSK, 195,000 symbols a point):
+
+============ === ================== ====================
+Es/N0        N   Step rule only     Both rules
+============ === ================== ====================
+10.5 dB      4   0.28 %             0.67 %
+10.5 dB      8   0                  0
+============ === ================== ====================
+
+The catch rate of the estimator's own slips was measured with the step rule alone and stays as it
+was, since the excursion rule only adds flags:
 
 ============ === ================== ================= ==============
 Es/N0        N   Flagged intervals  Slips             Caught
@@ -192,10 +271,6 @@ Es/N0        N   Flagged intervals  Slips             Caught
 8.0 dB       4   13.7 %             76                71
 6.5 dB       8   16.1 %             93                91
 ============ === ================== ================= ==============
-
-At the SNR of BER 10^-3 (10.2 dB here) no slip occurred and the flags erase about 0.5% of the
-payload at N = 4 and none at N = 8. A slip that builds up over several moderate steps (a few percent
-of the slips at low SNR) raises no flag. If it returns before the next pilot it is not erased.
 
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
@@ -263,11 +338,12 @@ Cycle Stage
 8     Window select by N
 9     Final cell
 10    Rounding
-11    Jump numbers and doubt flags
+11    Jump numbers and step flags
 12    Prefix sums
 13    Carry, n_b
-14    Phase and decision
-15-16 Output alignment (also of the doubt flags)
+14    Phase and decision, u
+15    Excursion flags, ORed with the step flags
+15-16 Output alignment
 15-21 Error: angle α and NCO phasor, decision point and coefficient sums, r,
       pre-add, products, post-adds, rounding
 22-24 Error alignment
@@ -299,7 +375,11 @@ windows (QPSK, BPSK)           Every N from 2 to 8 with phase noise, frequency o
                                window with absent symbols
 all unreliable                 Blocks in which every symbol is saturated
 doubt flags                    Noise far below lock SNR at N = 2 to 4, QPSK and BPSK. Requires
-                               doubt flags, also on output lane 0
+                               step and excursion flags, also on output lane 0 and on lanes
+                               whose earlier estimate lies in the previous block
+carrier excursions             Jumps of 50°, 135° and 90° that return within 20 symbols, QPSK
+                               and BPSK, checked against the model. Requires an excursion flag
+                               without a step flag
 slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
                                from the previous block, and π/2 jumps on input block boundaries
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with

@@ -223,14 +223,13 @@ the 16 that follow it on each polarization (about 500 payload symbols).
 Doubtful estimates
 ------------------
 
-A slip that the phase estimator makes and takes back before the next pilot touches no pilot, so the
-pilot rules cannot see it. The estimator flags each symbol whose estimate moved by a quarter period
-or more from the one before (``doubt``, see the phase estimator). An unwrapping error cannot happen
-without such a step, so we erase the interval that holds a flagged symbol. Note that this covers the
-estimator's own slips only. A carrier jump of close to a quarter turn moves the fourth-power angle by
-little (a 100° jump by 40°, or 57 units of 512), so the estimate follows it in small steps and the
-decisions turn by a whole quarter. If it returns before the next pilot, no rule of this unit sees it
-(see the limits below).
+A slip that the phase estimator makes and takes back before the next pilot touches no pilot, and
+neither does a carrier excursion that returns before the next pilot, so the pilot rules cannot see
+them. The estimator flags each symbol whose estimate stepped by a quarter period or more, or moved
+by 5/16 of a period or more over the last 8 symbols (``doubt``, see the phase estimator), and we
+erase the interval that holds a flagged symbol. An unwrapping error cannot happen without such a
+movement. A carrier excursion is flagged only as far as the estimate can follow it: by a - 90°
+round(a/90°) in QPSK, so a 90° or 180° excursion leaves no trace at all (see the limits below).
 
 The doubt table has one bit per slot and input polarization. It is written from the registered input
 block, on the grid the input side holds (``input_pos``), while that grid is aligned. A symbol at frame
@@ -249,9 +248,9 @@ Blocks in flight when the input grid moves write on the old grid. Their interval
 because their pilots are not judged, and a bit they leave elsewhere can only erase more. Reset clears
 the table. ``frame_run`` and the lock state do not touch it.
 
-On a clean link at the SNR of BER 10^-3 the flags erase about 0.5% of the payload at N = 4 and none
-at N = 8 (measured on the phase estimator's model). The cost of such an erasure rate is far below
-that of one rotated span.
+On a clean link at 10.5 dB the flags erase about 0.7% of the payload at N = 4 and none at N = 8
+(measured on the phase estimator's model). The cost of such an erasure rate is far below that of
+one rotated span.
 
 Erasure and lock quality
 ------------------------
@@ -306,7 +305,12 @@ The first ``DELAY`` blocks after reset produce no output. The unit passes every 
 in order.
 
 The output side keeps its own frame counter. A frame starts only where the lock (in lock at that
-moment) places frame index 0, and only when no earlier frame is still running. A started frame always
+moment) places frame index 0, only when no earlier frame is still running, and only while
+``ctrl.hold`` is low. ``ctrl.hold`` is registered on entry like ``frame_run``. The supervisor raises it
+for a mode change one cycle after ``frame_boundary``, long before the next frame's index 0 reaches
+the output side (at least 14 cycles), so the frame after a boundary at which the mode changes is
+never handed on in the old mode. In a fade it means that no further all-erased frame starts after
+the running one. A started frame always
 runs to index 4095. If the lock drops or moves while it runs, every symbol of that frame from then on
 is erased. Symbols outside a frame carry no role flag and no correction. The flags ``sat`` and
 ``low_power`` pass through with the swap. On the symbols of a frame, the decision leaves as
@@ -366,16 +370,17 @@ Delay line                                14 blocks (full), 29 blocks (reduced)
 Limits and known issues
 -----------------------
 
-* A carrier jump of about a quarter turn (for example 100°, or exactly 90°) that returns before the
-  next pilot moves no pilot and leaves no large step on the estimate, so its symbols leave rotated
-  by a quarter turn with normal LLRs. No blind detector can see it, because the decision error stays
-  small. Only differential decoding or denser pilots cover it. ``test_jump_back_between_pilots``
-  drives such a pair and fails for this reason (listed in ``dv/known_failures.txt``). The
-  requirement on injected phase jumps is therefore met in the absolute mode only for jumps that
-  persist to the next pilot.
-* A slip that builds up over several moderate steps of the estimate raises no doubt flag. If it
-  returns before the next pilot its symbols leave rotated. The phase estimator's model caught 162 of
-  169 slips at 8 and 6.5 dB and saw none at 10.2 dB.
+* A carrier excursion that returns before the next pilot is seen only through the phase estimator's
+  flags. A 90° or 180° excursion leaves every fourth-power angle as it was, so its symbols leave
+  rotated with normal LLRs, and no estimator of that kind can see it. Excursions of 70°, 110° and
+  160°, which the estimate follows by only 20°, are flagged in 13 to 21% of the harmful cases on
+  the model at 10.5 dB and N = 4, and those of 40° to 50° and 135° in 92 to 100%. Only
+  differential decoding or denser pilots cover the rest. ``test_jump_back_between_pilots`` drives a
+  100° excursion and fails for this reason (listed in ``dv/known_failures.txt``). The requirement on
+  injected phase jumps is therefore met in the absolute mode only for jumps that persist to the
+  next pilot and for excursions that the estimate can follow.
+* A slip that builds up over several moderate steps of the estimate now raises the excursion flag
+  once its net movement over 8 symbols reaches 5/16 of a period.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
   left to the suspect state as before.
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
