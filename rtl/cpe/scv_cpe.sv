@@ -22,6 +22,7 @@ module scv_cpe
   localparam int LEAF_W = 8;
   localparam int ESTIMATE_W = 13;
   localparam int FRACTION_W = 9;
+  localparam int POSITION_W = 11;
   localparam int LEAF_STAGE = 3;
   localparam int A4_STAGE = 7;
   localparam int ESTIMATE_STAGE = 9;
@@ -79,7 +80,14 @@ module scv_cpe
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] fraction;
   logic [POLS-1:0][LANES-1:0][1:0] reference;
   logic [POLS-1:0][LANES-1:0] large_step;
+  logic [POLS-1:0][LANES-1:0] fraction_valid;
   lane_payload_t lane_payload, lane_payload_q;
+
+  // Net movement of the estimate
+  logic [POLS-1:0][LANES-1:0][POSITION_W-1:0] position_q;
+  logic [POLS-1:0][LANES-1:0] position_valid_q;
+  logic [POLS-1:0][LANES-1:0] excursion;
+  logic [POLS-1:0][LANES-1:0] flagged;
 
   // Phase and decision
   logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] gamma, gamma_q;
@@ -250,6 +258,15 @@ module scv_cpe
       .doubt(large_step)
   );
 
+  scv_cpe_delay #(
+      .WIDTH($bits(estimate_valid)),
+      .DEPTH(UNWRAP_STAGE - ESTIMATE_STAGE)
+  ) u_estimate_valid_delay (
+      .clk(clk),
+      .in (estimate_valid),
+      .out(fraction_valid)
+  );
+
   // Carrier phase and decision
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
@@ -275,15 +292,48 @@ module scv_cpe
     phase_q <= phase;
     decision_q <= decision;
     doubt_q <= large_step;
+    position_valid_q <= fraction_valid;
     data_q <= lane_payload_q.data;
     flags_q <= lane_payload_q.flags;
     nco_q <= lane_payload_q.nco;
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LANES; i++) begin
+        position_q[p][i] <= {reference[p][i], fraction[p][i]};
         usable_q[p][i] <= lane_payload_q.present[p][i] && !lane_payload_q.flags[p][i].sat;
       end
     end
   end
+
+  // Doubt flags, one cycle of them spent on the excursion rule
+  scv_cpe_excursion #(
+      .LANES(LANES)
+  ) u_excursion (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stage_valid[DECISION_STAGE]),
+      .in_modulation(stage_modulation[DECISION_STAGE]),
+      .position(position_q),
+      .position_valid(position_valid_q),
+      .excursion(excursion)
+  );
+
+  scv_cpe_delay #(
+      .WIDTH($bits(doubt_q)),
+      .DEPTH(1)
+  ) u_step_delay (
+      .clk(clk),
+      .in (doubt_q),
+      .out(flagged)
+  );
+
+  scv_cpe_delay #(
+      .WIDTH($bits(flagged)),
+      .DEPTH(OUT_ALIGN - 1)
+  ) u_doubt_delay (
+      .clk(clk),
+      .in (flagged | excursion),
+      .out(doubt.doubt)
+  );
 
   // Output alignment
   scv_cpe_valid_delay #(
@@ -296,13 +346,12 @@ module scv_cpe
   );
 
   scv_cpe_delay #(
-      .WIDTH(TAG_W + $bits(data_q) + $bits(flags_q) + $bits(phase_q) + $bits(decision_q)
-          + $bits(doubt_q)),
+      .WIDTH(TAG_W + $bits(data_q) + $bits(flags_q) + $bits(phase_q) + $bits(decision_q)),
       .DEPTH(OUT_ALIGN)
   ) u_out_delay (
       .clk(clk),
-      .in ({stage_tag[DECISION_STAGE], data_q, flags_q, phase_q, decision_q, doubt_q}),
-      .out({out.tag, out_symbol, out.flags, out.phase, out.decision, doubt.doubt})
+      .in ({stage_tag[DECISION_STAGE], data_q, flags_q, phase_q, decision_q}),
+      .out({out.tag, out_symbol, out.flags, out.phase, out.decision})
   );
 
   for (genvar p = 0; p < POLS; p++) begin : g_out_pol

@@ -4,6 +4,8 @@ import numpy as np
 
 LAG = 8
 HISTORY = 16
+SPAN = 8
+EXCURSION = 160
 ANGLE_W = 8
 SAT = 0x01
 ERASED = 0x20
@@ -97,7 +99,8 @@ class CpeModel:
 
     def __init__(self, lanes):
         self.lanes = lanes
-        self.stats = {"ties": 0, "one_invalid": 0, "unreliable_windows": 0, "partial_windows": 0}
+        self.stats = {"ties": 0, "one_invalid": 0, "unreliable_windows": 0, "partial_windows": 0, "excursions": 0,
+                      "early_excursions": 0}
         self.reset()
 
     def reset(self):
@@ -112,6 +115,8 @@ class CpeModel:
         self.prev_f = np.zeros(2, dtype=np.int64)
         self.prev_v = np.zeros(2, dtype=bool)
         self.carry = np.zeros(2, dtype=np.int64)
+        self.prev_u = np.zeros((2, SPAN), dtype=np.int64)
+        self.prev_uv = np.zeros((2, SPAN), dtype=bool)
 
     def block(self, data, flags, nco, tag, bpsk, cpe_n):
         """data[pol][lane][re/im] signed, flags[pol][lane], nco[lane]; returns one output block."""
@@ -207,12 +212,26 @@ class CpeModel:
         delta = f - prev_f
         nj = np.where(delta >= 256, 3, np.where(delta <= -256, 1, 0))
         nj = np.where(est_v & prev_v, nj, 0)
-        doubt = est_v & prev_v & (np.abs(delta) >= 128) & (np.abs(delta) <= 384)
+        step = est_v & prev_v & (np.abs(delta) >= 128) & (np.abs(delta) <= 384)
         mask = 1 if bpsk else 3
         nb = (self.carry[pol] + prefix_mod4(nj)) & mask
         self.carry[pol] = nb[-1]
         self.prev_f[pol] = f[-1]
         self.prev_v[pol] = est_v[-1]
+
+        # Net movement over SPAN symbols, on the shorter arc of a turn
+        u = (nb << 9) | f
+        all_u = np.concatenate([self.prev_u[pol], u])
+        all_v = np.concatenate([self.prev_uv[pol], est_v])
+        turn = 1024 if bpsk else 2048
+        nu = (u - all_u[:len(u)]) % turn
+        nu = np.where(nu >= turn // 2, nu - turn, nu)
+        excursion = est_v & all_v[:len(u)] & (np.abs(nu) >= EXCURSION)
+        self.prev_u[pol] = all_u[-SPAN:]
+        self.prev_uv[pol] = all_v[-SPAN:]
+        doubt = step | excursion
+        self.stats["excursions"] += int(np.count_nonzero(excursion & ~step))
+        self.stats["early_excursions"] += int(np.count_nonzero((excursion & ~step)[:SPAN]))
         gamma = ((nb & 1) << 9 | f) if bpsk else (nb << 8 | f >> 1)
         return f, nj, nb, doubt, gamma
 

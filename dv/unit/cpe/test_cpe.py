@@ -56,6 +56,8 @@ class Channel:
         self.sat_run = 0
         self.sat_runs = sat_rate > 0
         self.ties = False
+        self.symbol = 0
+        self.steps = []
 
     def block(self):
         lanes = self.lanes
@@ -64,6 +66,10 @@ class Channel:
         phases[self.jump_lane:] += self.jump_next
         self.jump_next = 0.0
         self.jump_lane = 0
+        for symbol, angle in self.steps:
+            if self.symbol <= symbol < self.symbol + lanes:
+                phases[symbol - self.symbol:] += angle
+        self.symbol += lanes
         self.phase = phases[-1]
         if self.bpsk:
             quadrant = 2 * self.rng.integers(0, 2, (2, lanes))
@@ -361,6 +367,32 @@ async def test_doubt_flags(dut):
         await bench.reset()
     dut._log.info(f"doubt flags: {bench.doubts}, on lane 0: {bench.lane_zero_doubts}")
     assert bench.doubts > 0 and bench.lane_zero_doubts > 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_carrier_excursions(dut):
+    """Carrier excursions that return within 20 symbols, some of which the estimate follows by a large net
+    movement but in steps below a quarter period, so only the excursion rule flags them."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 43)
+    for bpsk in (QPSK, BPSK):
+        channel = Channel(rng, bench.lanes, bpsk, linewidth=1e-5, offset=0.0, noise=0.05, sat_rate=0.0)
+        degrees = (100, 135, 180) if bpsk else (50, 135, 90)
+        symbol = 3 * bench.lanes
+        for angle in degrees:
+            for length in (5, 12, 19):
+                for sign in (1, -1):
+                    symbol += int(rng.integers(40, 60))
+                    channel.steps += [(symbol, sign * np.radians(angle)), (symbol + length, -sign * np.radians(angle))]
+        blocks = symbol // bench.lanes + 3
+        await run_traffic(bench, rng, channel, blocks, bpsk, 4, bubble_rate=0.2)
+        await bench.drain()
+        await bench.reset()
+    stats = bench.model.stats
+    dut._log.info(f"doubt flags: {bench.doubts}, model {stats}")
+    assert stats["excursions"] > 0, "no excursion flag without a step flag"
+    assert stats["early_excursions"] > 0, "no excursion flag against the previous block"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
