@@ -118,10 +118,8 @@ neither valid                                  average            0             
 ============================================== ================== =============== ==========
 
 A passed input is extended to W+1 bits with a zero LSB. Two equal inputs return themselves with R
-= 1. If every leaf of a window has R = 0, the cells see equal R bits everywhere and the estimate is
-the plain tree of averages, bit for bit the one that the same angles give with R = 1. Invalid
-leaves are left out of a window and the estimate comes from the valid part. A window with no valid
-leaf gives estimate 0 with V = 0.
+= 1. Invalid leaves are left out of a window and the estimate comes from the valid part. A window
+with no valid leaf gives estimate 0 with V = 0.
 
 Trees
 -----
@@ -142,6 +140,42 @@ Output lane i is x = i + 8. Its estimate is one more cell, of A3(x-N) and A3(x+N
 of A4(x-N) and A4(x+N-8) for N > 4. A3 values are extended to 12 bits with a zero LSB, so the
 estimate e has 13 bits of a period. This covers exactly x-N to x+N and weights the middle more than
 the edges. A full build has 374 cells per polarization.
+
+Saturated symbols
+~~~~~~~~~~~~~~~~~
+
+Every tree value also carries a support bit S, set when at least one valid leaf with R = 1 lies
+beneath it (for a leaf, S = R and V). A value enters the cell of the next level with R and S in place
+of its R. The cell itself is unchanged. Without this, two saturated leaves that happen to lie close
+together would leave their cell with R = 1 and be averaged with reliable values at the next level.
+A clipped symbol sits on a diagonal of the ADC frame, so in the estimator frame its fourth-power
+angle is close to random, and such averages pull the estimate of the unclipped symbols around a
+burst. With S, a partial average of saturated symbols loses to any reliable sibling.
+
+If every leaf of a window has R = 0, every value in its tree has S = 0, the cells see R = 0 on both
+inputs everywhere and the estimate is the plain tree of averages, with no input dropped. That
+estimate comes from clipped angles only, so a burst of 2N+1 saturated symbols or more can move the
+estimate by a quarter period and make the unwrapping slip. The doubt flags catch such a move, and
+the frame unit then erases the interval that holds the burst. This is wanted, because a slip inside
+the burst rotates the unclipped symbols after it until the next pilot.
+
+The model ran full-scale bursts of 1 to 16 symbols at 10.5 dB, 391 bursts at each N, with the
+clipped angles drawn as diagonals of a frame turned at random from symbol to symbol, as the
+frequency offset turns it (``make measure-cpe-doubt``). A burst counts as flagged when a doubt flag
+lies within 12 symbols of it, and as slipped when the quadrant reference after it differs from the
+one before. The rows without S were run on the model before S was added.
+
+=============================== ============== =============== ============== ===============
+Burst length and tree           N = 4 flagged  N = 4 slips     N = 8 flagged  N = 8 slips
+=============================== ============== =============== ============== ===============
+1 to 8 symbols, without S       43 of 191      12              6 of 191       0
+1 to 8 symbols, with S          14 of 191      1               1 of 191       0
+9 to 16 symbols, without S      152 of 200     52              76 of 200      19
+9 to 16 symbols, with S         171 of 200     49              17 of 200      2
+=============================== ============== =============== ============== ===============
+
+Every slip was flagged. At the default N = 4 a burst longer than 8 symbols still erases its
+interval in most cases, and at N = 8 a burst of up to 16 symbols rarely does.
 
 Unwrapping
 ----------

@@ -1,6 +1,8 @@
 // Window average of the leaf angles of one polarization, for every output lane of a block. The
 // trees share partial averages between neighboring symbols: A1 to A4 span 2, 3, 5 and 9 leaves, and
-// the estimate of each lane is one more cell over two A3 or two A4 values picked by N.
+// the estimate of each lane is one more cell over two A3 or two A4 values picked by N. A partial
+// average with no reliable leaf beneath it enters the next cell as unreliable, whatever R its own
+// cell gave it, so that averages of saturated symbols never outweigh reliable ones.
 module scv_cpe_tree
   import scv_pkg::*;
 #(
@@ -54,6 +56,13 @@ module scv_cpe_tree
   level4_t [A4_COUNT-1:0] a4, a4_q;
   level4_t [LANES-1:0] left, right, left_q, right_q;
   logic [LANES-1:0][ESTIMATE_W-1:0] final_mean;
+
+  // A reliable leaf lies beneath
+  logic [A1_COUNT-1:0] s1, s1_q;
+  logic [A2_COUNT-1:0] s2, s2_q;
+  logic [A3_COUNT-1:0] s3, s3_q, s3_hold_q;
+  logic [A4_COUNT-1:0] s4, s4_q;
+  logic [LANES-1:0] left_supported, right_supported, left_supported_q, right_supported_q;
   logic [LANES-1:0] final_valid;
   logic [LANES-1:0] final_reliable;
 
@@ -74,7 +83,16 @@ module scv_cpe_tree
     );
   end
 
-  always_ff @(posedge clk) a1_q <= a1;
+  always_comb begin
+    for (int j = 0; j < A1_COUNT; j++) begin
+      s1[j] = (leaf_reliable[j] && leaf_valid[j]) || (leaf_reliable[j+1] && leaf_valid[j+1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a1_q <= a1;
+    s1_q <= s1;
+  end
 
   // Level A2
   for (genvar j = 0; j < A2_COUNT; j++) begin : g_a2
@@ -82,10 +100,10 @@ module scv_cpe_tree
         .WIDTH(LEAF_W + 1)
     ) u_cell (
         .a(a1_q[j].angle),
-        .a_reliable(a1_q[j].reliable),
+        .a_reliable(a1_q[j].reliable && s1_q[j]),
         .a_valid(a1_q[j].valid),
         .b(a1_q[j+1].angle),
-        .b_reliable(a1_q[j+1].reliable),
+        .b_reliable(a1_q[j+1].reliable && s1_q[j+1]),
         .b_valid(a1_q[j+1].valid),
         .mean(a2[j].angle),
         .mean_reliable(a2[j].reliable),
@@ -93,7 +111,16 @@ module scv_cpe_tree
     );
   end
 
-  always_ff @(posedge clk) a2_q <= a2;
+  always_comb begin
+    for (int j = 0; j < A2_COUNT; j++) begin
+      s2[j] = s1_q[j] || s1_q[j+1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a2_q <= a2;
+    s2_q <= s2;
+  end
 
   // Level A3
   for (genvar j = 0; j < A3_COUNT; j++) begin : g_a3
@@ -101,10 +128,10 @@ module scv_cpe_tree
         .WIDTH(LEAF_W + 2)
     ) u_cell (
         .a(a2_q[j].angle),
-        .a_reliable(a2_q[j].reliable),
+        .a_reliable(a2_q[j].reliable && s2_q[j]),
         .a_valid(a2_q[j].valid),
         .b(a2_q[j+2].angle),
-        .b_reliable(a2_q[j+2].reliable),
+        .b_reliable(a2_q[j+2].reliable && s2_q[j+2]),
         .b_valid(a2_q[j+2].valid),
         .mean(a3[j].angle),
         .mean_reliable(a3[j].reliable),
@@ -112,7 +139,16 @@ module scv_cpe_tree
     );
   end
 
-  always_ff @(posedge clk) a3_q <= a3;
+  always_comb begin
+    for (int j = 0; j < A3_COUNT; j++) begin
+      s3[j] = s2_q[j] || s2_q[j+2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a3_q <= a3;
+    s3_q <= s3;
+  end
 
   // Level A4
   for (genvar j = 0; j < A4_COUNT; j++) begin : g_a4
@@ -120,10 +156,10 @@ module scv_cpe_tree
         .WIDTH(LEAF_W + 3)
     ) u_cell (
         .a(a3_q[j].angle),
-        .a_reliable(a3_q[j].reliable),
+        .a_reliable(a3_q[j].reliable && s3_q[j]),
         .a_valid(a3_q[j].valid),
         .b(a3_q[j+4].angle),
-        .b_reliable(a3_q[j+4].reliable),
+        .b_reliable(a3_q[j+4].reliable && s3_q[j+4]),
         .b_valid(a3_q[j+4].valid),
         .mean(a4[j].angle),
         .mean_reliable(a4[j].reliable),
@@ -131,9 +167,17 @@ module scv_cpe_tree
     );
   end
 
+  always_comb begin
+    for (int j = 0; j < A4_COUNT; j++) begin
+      s4[j] = s3_q[j] || s3_q[j+4];
+    end
+  end
+
   always_ff @(posedge clk) begin
     a4_q <= a4;
     a3_hold_q <= a3_q;
+    s4_q <= s4;
+    s3_hold_q <= s3_q;
   end
 
   // Window select, output lane i sits at leaf i + CPE_LAG
@@ -141,6 +185,8 @@ module scv_cpe_tree
     for (int i = 0; i < LANES; i++) begin
       left[i]  = '0;
       right[i] = '0;
+      left_supported[i] = 1'b0;
+      right_supported[i] = 1'b0;
       for (int window = CPE_N_MIN; window <= 4; window++) begin
         if (window_n == 4'(window)) begin
           left[i] = '{
@@ -153,12 +199,16 @@ module scv_cpe_tree
               reliable: a3_hold_q[i+CPE_LAG+window-4].reliable,
               valid: a3_hold_q[i+CPE_LAG+window-4].valid
           };
+          left_supported[i] = s3_hold_q[i+CPE_LAG-window];
+          right_supported[i] = s3_hold_q[i+CPE_LAG+window-4];
         end
       end
       for (int window = 5; window <= CPE_N_MAX; window++) begin
         if (window_n == 4'(window)) begin
           left[i]  = a4_q[i+CPE_LAG-window];
           right[i] = a4_q[i+CPE_LAG+window-8];
+          left_supported[i] = s4_q[i+CPE_LAG-window];
+          right_supported[i] = s4_q[i+CPE_LAG+window-8];
         end
       end
     end
@@ -167,6 +217,8 @@ module scv_cpe_tree
   always_ff @(posedge clk) begin
     left_q  <= left;
     right_q <= right;
+    left_supported_q <= left_supported;
+    right_supported_q <= right_supported;
   end
 
   // Final cell
@@ -175,10 +227,10 @@ module scv_cpe_tree
         .WIDTH(SELECT_W)
     ) u_cell (
         .a(left_q[i].angle),
-        .a_reliable(left_q[i].reliable),
+        .a_reliable(left_q[i].reliable && left_supported_q[i]),
         .a_valid(left_q[i].valid),
         .b(right_q[i].angle),
-        .b_reliable(right_q[i].reliable),
+        .b_reliable(right_q[i].reliable && right_supported_q[i]),
         .b_valid(right_q[i].valid),
         .mean(final_mean[i]),
         .mean_reliable(final_reliable[i]),

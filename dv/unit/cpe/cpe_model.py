@@ -100,7 +100,7 @@ class CpeModel:
     def __init__(self, lanes):
         self.lanes = lanes
         self.stats = {"ties": 0, "one_invalid": 0, "unreliable_windows": 0, "partial_windows": 0, "excursions": 0,
-                      "early_excursions": 0}
+                      "early_excursions": 0, "unsupported": 0}
         self.reset()
 
     def reset(self):
@@ -143,13 +143,13 @@ class CpeModel:
         x_v = np.concatenate([self.hist_v, np.ones(lanes, dtype=bool)])
 
         out_x = np.arange(lanes) + LAG
-        result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "phase": [], "decision": [], "err": [],
-                  "err_valid": []}
+        result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "step": [], "phase": [], "decision": [],
+                  "err": [], "err_valid": []}
         result["data"] = x_data[:, out_x]
         result["flags"] = x_flags[:, out_x]
         for pol in range(2):
             est, est_v = self._tree(x_theta[pol], x_r[pol], x_v, out_x, n)
-            f, nj, nb, doubt, gamma = self._unwrap(pol, est, est_v, bpsk)
+            f, nj, nb, doubt, step, gamma = self._unwrap(pol, est, est_v, bpsk)
             offset = 256 if bpsk else 128
             phase = (gamma - (0 if bpsk else 128)) & 1023
             d = (2 * x_psi[pol, out_x] - gamma + offset) & 1023
@@ -160,6 +160,7 @@ class CpeModel:
             result["nj"].append(nj)
             result["nb"].append(nb)
             result["doubt"].append(doubt)
+            result["step"].append(step)
             result["phase"].append(phase)
             result["decision"].append(decision)
             result["err"].append(err)
@@ -185,19 +186,27 @@ class CpeModel:
                 stats["unreliable_windows"] += 1
             if valid[x] and not valid[window].all():
                 stats["partial_windows"] += 1
+        # a partial average with no reliable valid leaf beneath it enters the next cell with R = 0
+        s0 = rel & valid
         a1 = cell(theta[0:t - 1], rel[0:t - 1], valid[0:t - 1], theta[1:t], rel[1:t], valid[1:t], 8, stats)
-        a2 = cell(a1[0][0:t - 2], a1[1][0:t - 2], a1[2][0:t - 2],
-                  a1[0][1:t - 1], a1[1][1:t - 1], a1[2][1:t - 1], 9, stats)
-        a3 = cell(a2[0][0:t - 4], a2[1][0:t - 4], a2[2][0:t - 4],
-                  a2[0][2:t - 2], a2[1][2:t - 2], a2[2][2:t - 2], 10, stats)
-        a4 = cell(a3[0][0:t - 8], a3[1][0:t - 8], a3[2][0:t - 8],
-                  a3[0][4:t - 4], a3[1][4:t - 4], a3[2][4:t - 4], 11, stats)
+        s1 = s0[0:t - 1] | s0[1:t]
+        a2 = cell(a1[0][0:t - 2], a1[1][0:t - 2] & s1[0:t - 2], a1[2][0:t - 2],
+                  a1[0][1:t - 1], a1[1][1:t - 1] & s1[1:t - 1], a1[2][1:t - 1], 9, stats)
+        s2 = s1[0:t - 2] | s1[1:t - 1]
+        a3 = cell(a2[0][0:t - 4], a2[1][0:t - 4] & s2[0:t - 4], a2[2][0:t - 4],
+                  a2[0][2:t - 2], a2[1][2:t - 2] & s2[2:t - 2], a2[2][2:t - 2], 10, stats)
+        s3 = s2[0:t - 4] | s2[2:t - 2]
+        a4 = cell(a3[0][0:t - 8], a3[1][0:t - 8] & s3[0:t - 8], a3[2][0:t - 8],
+                  a3[0][4:t - 4], a3[1][4:t - 4] & s3[4:t - 4], a3[2][4:t - 4], 11, stats)
+        s4 = s3[0:t - 8] | s3[4:t - 4]
+        for level, support in ((a1, s1), (a2, s2), (a3, s3), (a4, s4)):
+            stats["unsupported"] += int(np.count_nonzero(level[1] & level[2] & ~support))
         if n <= 4:
             left, right = out_x - n, out_x + n - 4
-            level = (a3[0] << 1, a3[1], a3[2])
+            level = (a3[0] << 1, a3[1] & s3, a3[2])
         else:
             left, right = out_x - n, out_x + n - 8
-            level = a4
+            level = (a4[0], a4[1] & s4, a4[2])
         est, _, est_v = cell(level[0][left], level[1][left], level[2][left],
                              level[0][right], level[1][right], level[2][right], 12, stats)
         return est, est_v
@@ -233,7 +242,7 @@ class CpeModel:
         self.stats["excursions"] += int(np.count_nonzero(excursion & ~step))
         self.stats["early_excursions"] += int(np.count_nonzero((excursion & ~step)[:SPAN]))
         gamma = ((nb & 1) << 9 | f) if bpsk else (nb << 8 | f >> 1)
-        return f, nj, nb, doubt, gamma
+        return f, nj, nb, doubt, step, gamma
 
     @staticmethod
     def _error(gamma, decision, z, nco):

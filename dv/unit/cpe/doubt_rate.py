@@ -1,52 +1,78 @@
 #!/usr/bin/env python3
-"""Doubt-flag overhead and slip catch ratio of the phase estimator's bit-exact model.
+"""Doubt-flag overhead, slip catch ratio and carrier-excursion catch ratio of the phase estimator's model.
 
-Each point runs QPSK symbols with Wiener phase noise and AWGN through the model, counts the 32-symbol
-intervals that hold a doubt flag, and finds every slip as a move of the unwrapped estimate error to a
-new quadrant. A slip is caught when a flag lies within 16 symbols of where the error crossed the
-midpoint between the old and the new quadrant.
+The first table runs QPSK symbols with Wiener phase noise and AWGN through the model, counts the
+32-symbol intervals that hold a flag of the step rule and of both rules, and finds every slip as a move
+of the unwrapped estimate error to a new quadrant. A slip is caught when a step flag lies within 16
+symbols of where the error crossed the midpoint between the old and the new quadrant.
+
+The second table puts carrier excursions that return after a few symbols into the same channel. An
+excursion is harmful when 3 or more decisions around it are off the quadrant held before it, and
+caught when a flag lies between 8 symbols before it and 24 after its end.
+
+The third table clips bursts of 1 to 16 symbols to full scale. A clipped symbol lies on a diagonal of
+the ADC frame, which the frequency offset turns from symbol to symbol against the estimator frame.
+A burst is flagged when a flag lies within 12 symbols of it, and slips when the quadrant held after
+it differs from the one before.
 """
 
 import argparse
 
 import numpy as np
 
-from cpe_model import LAG, CpeModel
+from cpe_model import LAG, SAT, CpeModel
 
 SETTLE = 300
 INTERVAL = 32
 NEAR = 16
+SIZES = (3, 10, 25, 40, 45, 50, 70, 90, 110, 135, 160, 180)
+LENGTHS = (2, 3, 5, 8, 12, 19)
+SPACING = 200
+HARMFUL = 3
 
 
-def run(snr_db, window, blocks, lanes, seed, linewidth):
-    rng = np.random.default_rng(seed)
+def estimator(snr_db, window, lanes, phases, rng, bursts=()):
+    """X polarization of the model over a carrier phase track: f, n_j, both flags, step flags, quadrant offset."""
     model = CpeModel(lanes)
     sigma = 256 / np.sqrt(2 * 10 ** (snr_db / 10))
-    phase = 0.3
-    fractions, jumps, doubts, truth = [], [], [], []
+    blocks = len(phases) // lanes
+    quadrant = rng.integers(0, 4, (2, blocks * lanes))
+    z = 256 * np.exp(1j * (np.pi / 4 + quadrant * np.pi / 2 + phases[:blocks * lanes]))
+    z += sigma * (rng.normal(size=z.shape) + 1j * rng.normal(size=z.shape))
+    flags = np.zeros((2, blocks * lanes), dtype=np.int64)
+    for start, length in bursts:
+        turn = np.exp(1j * rng.uniform(0, 2 * np.pi, length))
+        turned = z[:, start:start + length] * turn
+        z[:, start:start + length] = 400 * (np.sign(turned.real) + 1j * np.sign(turned.imag)) / turn
+        flags[:, start:start + length] |= SAT
+    data = np.clip(np.stack([np.round(z.real), np.round(z.imag)], -1).astype(np.int64), -512, 511)
+    fields = {"f": [], "nj": [], "doubt": [], "step": [], "decision": []}
     for number in range(blocks):
-        steps = rng.normal(0, np.sqrt(2 * np.pi * linewidth), lanes)
-        phases = phase + np.cumsum(steps)
-        phase = phases[-1]
-        quadrant = rng.integers(0, 4, (2, lanes))
-        z = 256 * np.exp(1j * (np.pi / 4 + quadrant * np.pi / 2 + phases))
-        z += sigma * (rng.normal(size=z.shape) + 1j * rng.normal(size=z.shape))
-        data = np.clip(np.stack([np.round(z.real), np.round(z.imag)], -1).astype(np.int64), -512, 511)
-        result = model.block(data, np.zeros((2, lanes), dtype=np.int64), np.zeros(lanes, dtype=np.int64),
-                             number & 255, False, window)
-        truth.append(phases)
-        fractions.append(result["f"][0])
-        jumps.append(result["nj"][0])
-        doubts.append(result["doubt"][0])
-    f = np.concatenate(fractions)
-    nj = np.concatenate(jumps)
-    doubt = np.concatenate(doubts)[SETTLE:]
+        span = slice(number * lanes, (number + 1) * lanes)
+        result = model.block(data[:, span], flags[:, span], np.zeros(lanes, dtype=np.int64), number & 255, False,
+                             window)
+        for name, values in fields.items():
+            values.append(result[name][0])
     # output lane i carries the input symbol LAG symbols earlier
-    true_phase = np.concatenate([np.zeros(LAG), np.concatenate(truth)[:-LAG]])
-    nj = np.where(nj == 3, -1, nj)
-    estimate = (np.cumsum(nj) * 512 + f) / 512 * np.pi / 2 - np.pi / 4
+    out = {name: np.concatenate(values)[LAG:] for name, values in fields.items()}
+    out["offset"] = (out["decision"] - quadrant[0][:len(out["decision"])]) % 4
+    return out
+
+
+def wiener(rng, count, linewidth):
+    return 0.3 + np.cumsum(rng.normal(0, np.sqrt(2 * np.pi * linewidth), count))
+
+
+def clean_link(snr_db, window, blocks, lanes, seed, linewidth):
+    rng = np.random.default_rng(seed)
+    phases = wiener(rng, blocks * lanes, linewidth)
+    out = estimator(snr_db, window, lanes, phases, rng)
+    true_phase = phases[:len(out["f"])]
+    nj = np.where(out["nj"] == 3, -1, out["nj"])
+    estimate = (np.cumsum(nj) * 512 + out["f"]) / 512 * np.pi / 2 - np.pi / 4
     error = estimate - true_phase
     error = error[SETTLE:] - error[SETTLE]
+    step = out["step"][SETTLE:]
     level = 0
     slips = []
     for k in range(len(error)):
@@ -56,24 +82,88 @@ def run(snr_db, window, blocks, lanes, seed, linewidth):
                 start -= 1
             slips.append(start + 1)
             level = int(np.round(error[k] / (np.pi / 2)))
-    caught = sum(1 for s in slips if doubt[max(s - NEAR, 0):s + NEAR].any())
-    count = len(doubt) // INTERVAL
-    flagged = doubt[:count * INTERVAL].reshape(count, INTERVAL).any(axis=1).mean()
-    return flagged, len(slips), caught, len(doubt)
+    caught = sum(1 for s in slips if step[max(s - NEAR, 0):s + NEAR].any())
+    count = len(step) // INTERVAL
+
+    def share(flags):
+        return flags[:count * INTERVAL].reshape(count, INTERVAL).any(axis=1).mean()
+
+    return share(step), share(out["doubt"][SETTLE:]), len(slips), caught, len(step)
+
+
+def excursions(snr_db, window, lanes, seed, linewidth, repeats):
+    rng = np.random.default_rng(seed)
+    events = [(size, length, sign) for size in SIZES for length in LENGTHS for sign in (1, -1)] * repeats
+    rng.shuffle(events)
+    count = (SPACING * (len(events) + 2) // lanes + 1) * lanes
+    phases = wiener(rng, count, linewidth)
+    starts = []
+    for number, (size, length, sign) in enumerate(events):
+        start = SPACING * (number + 1) + int(rng.integers(0, 40))
+        phases[start:start + length] += sign * np.radians(size)
+        starts.append(start)
+    out = estimator(snr_db, window, lanes, phases, rng)
+    table = {size: [0, 0, 0, 0] for size in SIZES}
+    for (size, length, _), start in zip(events, starts):
+        held = np.bincount(out["offset"][start - 60:start - 10], minlength=4).argmax()
+        wrong = np.count_nonzero((out["offset"][start - 10:start + length + 20] - held) % 4)
+        row = table[size]
+        row[0] += 1
+        if wrong >= HARMFUL:
+            row[1] += 1
+            near = slice(start - 8, start + length + 24)
+            row[2] += bool(out["step"][near].any())
+            row[3] += bool(out["doubt"][near].any())
+    return table
+
+
+def clipped_bursts(snr_db, window, lanes, seed, linewidth, blocks):
+    rng = np.random.default_rng(seed)
+    count = blocks * lanes
+    bursts = []
+    start = SETTLE
+    while start < count - SETTLE:
+        bursts.append((start, int(rng.integers(1, 17))))
+        start += int(rng.integers(150, 250))
+    out = estimator(snr_db, window, lanes, wiener(rng, count, linewidth), rng, bursts)
+    table = {"1 to 8": [0, 0, 0], "9 to 16": [0, 0, 0]}
+    for start, length in bursts:
+        before = np.bincount(out["offset"][start - 60:start - 10], minlength=4).argmax()
+        after = np.bincount(out["offset"][start + length + 20:start + length + 80], minlength=4).argmax()
+        row = table["1 to 8" if length <= 8 else "9 to 16"]
+        row[0] += 1
+        row[1] += bool(out["doubt"][start - 12:start + length + 12].any())
+        row[2] += int(after != before)
+    return table
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--blocks", type=int, default=1500)
+    parser.add_argument("--blocks", type=int, default=3000)
     parser.add_argument("--lanes", type=int, default=65)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--linewidth", type=float, default=5e-5)
+    parser.add_argument("--repeats", type=int, default=6)
     args = parser.parse_args()
-    print(f"{'Es/N0':>8} {'N':>3} {'flagged intervals':>18} {'slips':>6} {'caught':>7} {'symbols':>8}")
-    for snr_db, window in ((10.2, 4), (10.2, 8), (8.0, 4), (6.5, 8)):
-        flagged, slips, caught, symbols = run(snr_db, window, args.blocks, args.lanes, args.seed,
-                                              args.linewidth)
-        print(f"{snr_db:>6.1f}dB {window:>3} {100 * flagged:>17.2f}% {slips:>6} {caught:>7} {symbols:>8}")
+    print(f"{'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'slips':>6} {'caught':>7} {'symbols':>8}")
+    for snr_db, window in ((10.5, 4), (10.5, 8), (10.2, 4), (10.2, 8), (8.0, 4), (6.5, 8)):
+        step, both, slips, caught, symbols = clean_link(snr_db, window, args.blocks, args.lanes, args.seed,
+                                                        args.linewidth)
+        print(f"{snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% {slips:>6} {caught:>7} "
+              f"{symbols:>8}")
+    print()
+    print("Carrier excursions at 10.5 dB, N = 4")
+    print(f"{'size':>5} {'events':>7} {'harmful':>8} {'step rule':>10} {'both rules':>11}")
+    table = excursions(10.5, 4, args.lanes, args.seed, args.linewidth, args.repeats)
+    for size, (events, harmful, step, both) in table.items():
+        print(f"{size:>5} {events:>7} {harmful:>8} {step:>10} {both:>11}")
+    for window in (4, 8):
+        print()
+        print(f"Clipped bursts at 10.5 dB, N = {window}")
+        print(f"{'length':>8} {'bursts':>7} {'flagged':>8} {'slips':>6}")
+        for length, (bursts, flagged, slips) in clipped_bursts(10.5, window, args.lanes, args.seed + 4,
+                                                               args.linewidth, 1200).items():
+            print(f"{length:>8} {bursts:>7} {flagged:>8} {slips:>6}")
 
 
 if __name__ == "__main__":

@@ -280,6 +280,7 @@ async def window_sweep(dut, bpsk):
     assert stats["ties"] > 0, "no cell saw inputs exactly half a period apart"
     assert stats["unreliable_windows"] > 0, "no window had R = 0 throughout"
     assert stats["partial_windows"] > 0, "no window held absent symbols"
+    assert stats["unsupported"] > 0, "no average of saturated symbols came out of its cell with R = 1"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
