@@ -49,6 +49,13 @@ def cadence(rng, count, period=9, extra=0.03):
     return cycles
 
 
+def rate_cadence(count, step, period=9):
+    """A valid block every step cycles at the /2 and /4 rates, with a bubble from the elastic buffer in
+    every period-th of those slots."""
+    slots = [slot for slot in range(2 * count) if slot % period != period - 1][:count]
+    return [slot * step for slot in slots]
+
+
 def make_blocks(rng, lanes, count, start=FRAME_LEN - 200, in_frame=None, erase_rate=0.0, amplitude=160,
                 erase_after=None):
     """Blocks in the frame unit's output format. in_frame(n) tells whether stream symbol n belongs to
@@ -160,7 +167,7 @@ def compare(words, expected):
         assert not np.any((got[3] == 1) & np.any(got[2] != 0, axis=-1)), f"word {k}: erased lane with LLR"
 
 
-async def scenario(dut, seed, frames=1.3, scales=(200, 90), bpsk=False, bench=None, **kwargs):
+async def scenario(dut, seed, frames=1.3, scales=(200, 90), bpsk=False, bench=None, step=1, **kwargs):
     if bench is None:
         bench = Bench(dut)
         await bench.start()
@@ -169,7 +176,7 @@ async def scenario(dut, seed, frames=1.3, scales=(200, 90), bpsk=False, bench=No
     rng = np.random.default_rng(seed)
     count = int(frames * FRAME_LEN) // bench.lanes
     blocks = make_blocks(rng, bench.lanes, count, **kwargs)
-    cycles = cadence(rng, count)
+    cycles = cadence(rng, count) if step == 1 else rate_cadence(count, step)
     words, expected = await bench.run(blocks, cycles, scales, bpsk)
     compare(words, expected)
     return bench, words
@@ -407,3 +414,37 @@ async def test_differential_bpsk(dut):
     words, expected = await bench.run(blocks, cadence(rng, count), (120, 255), True, diff=lambda cycle: True)
     compare(words, expected)
     assert all(not np.any(w[2][:, :, 1]) for w in words)
+
+
+@cocotb.test()
+async def test_rate_cadences(dut):
+    """The /2 and /4 rates, a valid block every second or fourth cycle with the elastic buffer's bubbles,
+    in QPSK and BPSK with erasures: every word and its cycle against the model, and whole frames."""
+    bench = None
+    for step in (2, 4):
+        for bpsk in (False, True):
+            bench, words = await scenario(dut, 60 + 2 * step + bpsk, frames=2.2, bpsk=bpsk, bench=bench, step=step,
+                                          erase_rate=0.05)
+            counts = frame_words(bench, words)
+            assert counts and all(count == -(-PAYLOAD // bench.out_lanes) for count in counts), counts
+
+
+@cocotb.test()
+async def test_modulation_change_between_frames(dut):
+    """A QPSK frame, a gap as long as the supervisor's drain, then a BPSK frame without a reset, as after
+    a modulation change committed in mid-frame: each frame leaves whole and in its own mode."""
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    lead = 50
+    count = -(-(FRAME_LEN + 2 * lead) // lanes)
+    for number, bpsk in enumerate((False, True)):
+        rng = np.random.default_rng(70 + number)
+        blocks = make_blocks(rng, lanes, count, start=FRAME_LEN - lead, erase_rate=0.02,
+                             in_frame=lambda n: lead <= n < lead + FRAME_LEN)
+        words, expected = await bench.run(blocks, cadence(rng, count), (150, 110), bpsk)
+        compare(words, expected)
+        starts = [k for k, w in enumerate(words) if w[1]]
+        assert len(starts) == 1 and len(words) - starts[0] == -(-PAYLOAD // bench.out_lanes), (starts, len(words))
+        if bpsk:
+            assert all(not np.any(w[2][:, :, 1]) for w in words)
