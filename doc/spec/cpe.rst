@@ -224,7 +224,11 @@ shorter arc of a turn::
 several moderate steps moves u by a whole period, and a carrier excursion moves it by the part of the
 excursion that the estimate can see (below), so both show here even when no single step is large.
 The window of 8 is about the time the estimate needs to follow a jump at N = 4, and the threshold
-keeps the clean-link cost small (table below).
+keeps the clean-link cost small (table below). The rule applies at N = 4 and above only. At N = 2
+and 3 the estimate follows a jump within a few symbols, so the step rule sees what there is to see,
+and the step rule alone already flags 7 to 10% of the intervals at 9.8 dB (table below), which the
+excursion rule would only raise. At N = 8 the estimate needs about 17 symbols to follow a jump, so an excursion
+moves u by less over 8 symbols and fewer are caught (table below).
 
 ``doubt(k)`` is step(k) or excursion(k). For lanes below 8 the earlier estimates are the last 8 of the
 previous valid block, kept in a register per polarization (u and V). Reset clears their V bits, so

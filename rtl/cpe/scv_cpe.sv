@@ -47,7 +47,7 @@ module scv_cpe
   logic [DECISION_STAGE:1] stage_valid;
   logic [TAG_W-1:0] stage_tag[1:DECISION_STAGE];
   scv_mod_e stage_modulation[1:DECISION_STAGE];
-  logic [3:0] stage_window[1:A4_STAGE];
+  logic [3:0] stage_window[1:DECISION_STAGE];
 
   // Current block at the leaf stage
   symbol_t [POLS-1:0][LANES-1:0] in_symbol;
@@ -124,7 +124,7 @@ module scv_cpe
       stage_tag[s] <= stage_tag[s-1];
       stage_modulation[s] <= stage_modulation[s-1];
     end
-    for (int s = 2; s <= A4_STAGE; s++) begin
+    for (int s = 2; s <= DECISION_STAGE; s++) begin
       stage_window[s] <= stage_window[s-1];
     end
   end
@@ -312,6 +312,7 @@ module scv_cpe
       .rst_n(rst_n),
       .in_valid(stage_valid[DECISION_STAGE]),
       .in_modulation(stage_modulation[DECISION_STAGE]),
+      .in_window(stage_window[DECISION_STAGE]),
       .position(position_q),
       .position_valid(position_valid_q),
       .excursion(excursion)

@@ -1,6 +1,7 @@
 // Excursion flags: the unwrapped estimate of each symbol is compared with the one CPE_SPAN symbols
 // earlier, and a net movement of CPE_EXCURSION or more on the shorter arc of a turn is flagged.
-// The earlier estimates of the first lanes come from the previous valid block.
+// The earlier estimates of the first lanes come from the previous valid block. Windows of N = 2 and
+// 3 follow a jump within a few symbols, so there the step rule alone is used.
 module scv_cpe_excursion
   import scv_pkg::*;
 #(
@@ -11,12 +12,14 @@ module scv_cpe_excursion
     input logic rst_n,
     input logic in_valid,
     input scv_mod_e in_modulation,
+    input logic [3:0] in_window,
     input logic [POLS-1:0][LANES-1:0][POSITION_W-1:0] position,
     input logic [POLS-1:0][LANES-1:0] position_valid,
     output logic [POLS-1:0][LANES-1:0] excursion
 );
 
   localparam int SPAN = 8;
+  localparam int N_FIRST = 4;
   localparam int BPSK_W = POSITION_W - 1;
   localparam logic signed [POSITION_W-1:0] LIMIT = 160;
   localparam logic signed [BPSK_W-1:0] BPSK_LIMIT = 160;
@@ -49,7 +52,7 @@ module scv_cpe_excursion
         end else begin
           moved[p][i] = movement >= LIMIT || movement <= -LIMIT;
         end
-        moved[p][i] = moved[p][i] && earlier_valid && position_valid[p][i];
+        moved[p][i] = moved[p][i] && earlier_valid && position_valid[p][i] && in_window >= 4'(N_FIRST);
       end
     end
   end

@@ -6,6 +6,7 @@ LAG = 8
 HISTORY = 16
 SPAN = 8
 EXCURSION = 160
+EXCURSION_N = 4
 ANGLE_W = 8
 SAT = 0x01
 ERASED = 0x20
@@ -149,7 +150,7 @@ class CpeModel:
         result["flags"] = x_flags[:, out_x]
         for pol in range(2):
             est, est_v = self._tree(x_theta[pol], x_r[pol], x_v, out_x, n)
-            f, nj, nb, doubt, step, gamma = self._unwrap(pol, est, est_v, bpsk)
+            f, nj, nb, doubt, step, gamma = self._unwrap(pol, est, est_v, bpsk, n)
             offset = 256 if bpsk else 128
             phase = (gamma - (0 if bpsk else 128)) & 1023
             d = (2 * x_psi[pol, out_x] - gamma + offset) & 1023
@@ -211,7 +212,7 @@ class CpeModel:
                              level[0][right], level[1][right], level[2][right], 12, stats)
         return est, est_v
 
-    def _unwrap(self, pol, est, est_v, bpsk):
+    def _unwrap(self, pol, est, est_v, bpsk, n):
         if bpsk:
             f = ((est + 8) >> 4) & 511
         else:
@@ -235,7 +236,7 @@ class CpeModel:
         turn = 1024 if bpsk else 2048
         nu = (u - all_u[:len(u)]) % turn
         nu = np.where(nu >= turn // 2, nu - turn, nu)
-        excursion = est_v & all_v[:len(u)] & (np.abs(nu) >= EXCURSION)
+        excursion = est_v & all_v[:len(u)] & (np.abs(nu) >= EXCURSION) & (n >= EXCURSION_N)
         self.prev_u[pol] = all_u[-SPAN:]
         self.prev_uv[pol] = all_v[-SPAN:]
         doubt = step | excursion
