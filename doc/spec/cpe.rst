@@ -163,19 +163,21 @@ The model ran full-scale bursts of 1 to 16 symbols at 10.5 dB, 391 bursts at eac
 clipped angles drawn as diagonals of a frame turned at random from symbol to symbol, as the
 frequency offset turns it (``make measure-cpe-doubt``). A burst counts as flagged when a doubt flag
 lies within 12 symbols of it, and as slipped when the quadrant reference after it differs from the
-one before. The rows without S were run on the model before S was added.
+one before. The rows without S come from the same measurement on the model before S was added, on
+another draw of bursts (191 and 200 bursts).
 
 =============================== ============== =============== ============== ===============
 Burst length and tree           N = 4 flagged  N = 4 slips     N = 8 flagged  N = 8 slips
 =============================== ============== =============== ============== ===============
 1 to 8 symbols, without S       43 of 191      12              6 of 191       0
-1 to 8 symbols, with S          14 of 191      1               1 of 191       0
+1 to 8 symbols, with S          11 of 203      2               2 of 203       0
 9 to 16 symbols, without S      152 of 200     52              76 of 200      19
-9 to 16 symbols, with S         171 of 200     49              17 of 200      2
+9 to 16 symbols, with S         156 of 188     53              8 of 188       0
 =============================== ============== =============== ============== ===============
 
-Every slip was flagged. At the default N = 4 a burst longer than 8 symbols still erases its
-interval in most cases, and at N = 8 a burst of up to 16 symbols rarely does.
+In the runs without S every slip was flagged. At the default N = 4 a burst longer than 8 symbols
+still erases its interval in most cases, and rightly so, since more than a quarter of them slip. At N = 8 a
+burst of up to 16 symbols rarely does.
 
 Unwrapping
 ----------
@@ -284,31 +286,64 @@ Excursion   Harmful  Caught, step only   Caught, both rules
 180°        61       0                   0
 =========== ======== =================== ======================
 
+At larger N the estimate follows more slowly and its noise is lower. The same run with 36 events of
+each size (harmful, then caught with both rules):
+
+=========== ============ ============
+Excursion   N = 6        N = 8
+=========== ============ ============
+40°         14, 14       12, 11
+45°         18, 17       16, 12
+50°         28, 23       28, 20
+70°         32, 3        30, 0
+90°         30, 0        30, 0
+110°        30, 5        30, 1
+135°        31, 26       30, 19
+160°        30, 7        30, 2
+180°        30, 0        30, 0
+=========== ============ ============
+
 Quarter and half turns made as ramps over 2 to 6 symbols and taken back after 3 to 11 symbols (192
 harmful) are caught 57 times by the step rule and 73 times with both rules, through the estimate's
 disturbance while the fourth-power angle sweeps a whole turn.
 
 The cost on a clean link is the share of 32-symbol intervals that hold a flag (linewidth times
-symbol period 5·10^-5, QPSK, 195,000 symbols a point):
+symbol period 5·10^-5, QPSK). The estimator's own slips are counted as in the first table of
+``make measure-cpe-doubt``, and a slip counts as caught when a step flag lies within 16 symbols of
+it. The first rows come from that target (195,000 symbols a point), the sweep over N from the same
+model with 78,000 symbols a point. Flags come in clusters, so the two runs differ by up to a factor
+of two at the same point (10.5 dB, N = 4).
 
-============ === ================== ====================
-Es/N0        N   Step rule only     Both rules
-============ === ================== ====================
-10.5 dB      4   0.28 %             0.67 %
-10.5 dB      8   0                  0
-============ === ================== ====================
+============ === ============= ============= ======= ========
+Es/N0        N   Step rule     Both rules    Slips   Caught
+============ === ============= ============= ======= ========
+10.5 dB      4   0.28 %        0.67 %        0       none
+10.5 dB      8   0.03 %        0.03 %        0       none
+10.2 dB      4   0.71 %        1.33 %        4       4
+10.2 dB      8   0.07 %        0.07 %        0       none
+8.0 dB       4   13.5 %        23.4 %        158     146
+6.5 dB       8   16.5 %        20.6 %        242     238
+9.8 dB       2   7.0 %         (step only)   54      41
+9.8 dB       3   10.3 %        (step only)   41      40
+9.8 dB       4   1.28 %        2.55 %        7       7
+9.8 dB       5   1.03 %        1.81 %        2       2
+9.8 dB       6   0.95 %        1.40 %        4       4
+9.8 dB       7   0.41 %        0.54 %        0       none
+9.8 dB       8   0.08 %        0.12 %        0       none
+10.5 dB      2   3.5 %         (step only)   24      15
+10.5 dB      3   5.2 %         (step only)   26      25
+10.5 dB      4   0.54 %        1.15 %        0       none
+10.5 dB      6   0.33 %        0.41 %        1       1
+10.5 dB      8   0             0             0       none
+============ === ============= ============= ======= ========
 
-The catch rate of the estimator's own slips was measured with the step rule alone and stays as it
-was, since the excursion rule only adds flags:
-
-============ === ================== ================= ==============
-Es/N0        N   Flagged intervals  Slips             Caught
-============ === ================== ================= ==============
-10.2 dB      4   0.49 %             0                 none to catch
-10.2 dB      8   0                  0                 none to catch
-8.0 dB       4   13.7 %             76                71
-6.5 dB       8   16.1 %             93                91
-============ === ================== ================= ==============
+An erased symbol carries nothing to the FEC decoder, so an erased share ε costs about as much as a
+code rate lowered by ε. At the SNR of BER 10^-3 in theory (9.8 dB) the default N = 4 erases 2.6% of
+the intervals, about twice what the step rule alone erases. N = 7 and 8 cost almost nothing. The
+penalty targets are measured on the kept bits (``make test-top-penalty`` and
+``make test-top-penalty-n4``), so this share is stated beside them rather than inside them. The same
+lasers at 7.68 GBd have four times the linewidth times symbol period (2·10^-4). There, at 10.2 dB
+and N = 4, the step rule flags 0.78% of the intervals and both rules 2.43%.
 
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
@@ -438,8 +473,8 @@ is not part of CI, because its simulator build takes 10 to 20 minutes.
 Run                             Tests  Passed  Line and branch coverage of the unit
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
-test-cpe-reduced (9 lanes)      8      8       not measured since the doubt flags
-test-cpe-full (65 lanes)        8      not run not measured
+test-cpe-reduced (9 lanes)      9      9       not measured since the doubt flags
+test-cpe-full (65 lanes)        9      not run not measured
 =============================== ====== ======= =====================================
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not

@@ -226,10 +226,11 @@ Doubtful estimates
 A slip that the phase estimator makes and takes back before the next pilot touches no pilot, and
 neither does a carrier excursion that returns before the next pilot, so the pilot rules cannot see
 them. The estimator flags each symbol whose estimate stepped by a quarter period or more, or moved
-by 5/16 of a period or more over the last 8 symbols (``doubt``, see the phase estimator), and we
-erase the interval that holds a flagged symbol. An unwrapping error cannot happen without such a
-movement. A carrier excursion is flagged only as far as the estimate can follow it: by a - 90°
-round(a/90°) in QPSK, so a 90° or 180° excursion leaves no trace at all (see the limits below).
+by 5/16 of a period or more over the last 8 symbols at N = 4 and above (``doubt``, see the phase
+estimator), and we erase the interval that holds a flagged symbol. An unwrapping error cannot
+happen without such a movement. A carrier excursion is flagged only as far as the estimate can
+follow it, by a - 90°·round(a/90°) in QPSK, so a 90° or 180° excursion leaves no trace at all (see
+the limits below).
 
 The doubt table has one bit per slot and input polarization. It is written from the registered input
 block, on the grid the input side holds (``input_pos``), while that grid is aligned. A symbol at frame
@@ -259,6 +260,9 @@ The interval after pilot k (31 payload symbols) is erased on an output polarizat
 hold:
 
 * slot k or slot k + 1 disagrees (the training word is pilot 126, and a missed one disagrees)
+* for the first interval of a frame (after pilot 0), slot 0 disagrees, so a missed training word
+  erases the interval on each side of it. Pilot 0 alone cannot vouch for that interval, for
+  example after a polarization step at the word that leaves pilots 0 and 1 agreeing by chance
 * the corrections of slots k and k + 1 differ, which is the interval in which a confirmed slip happened
 * the suspect flag is set in slot k or slot k + 1
 * the doubt bit of the interval's own slot is set (``index_slot`` of the symbol)
@@ -361,7 +365,7 @@ Window sum limits (phase units)           > 512 quarter turn, > 1024 half turn
 Tie between slips                         lowest m
 Suspect on, suspect off, lost             2 of 4, at most 1 of 16, 8 of 16 unexplained
 Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
-Doubt step                                at least a quarter period (phase estimator)
+Doubt flags                               phase estimator (step and excursion rules)
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                14 blocks (full), 29 blocks (reduced)
@@ -374,7 +378,8 @@ Limits and known issues
   flags. A 90° or 180° excursion leaves every fourth-power angle as it was, so its symbols leave
   rotated with normal LLRs, and no estimator of that kind can see it. Excursions of 70°, 110° and
   160°, which the estimate follows by only 20°, are flagged in 13 to 21% of the harmful cases on
-  the model at 10.5 dB and N = 4, and those of 40° to 50° and 135° in 92 to 100%. Only
+  the model at 10.5 dB and N = 4, and those of 40° to 50° and 135° in 92 to 100%. At N = 8 the
+  figures fall to at most 7% and to 63 to 92%, and at N = 2 and 3 only the step rule applies. Only
   differential decoding or denser pilots cover the rest. ``test_jump_back_between_pilots`` drives a
   100° excursion and fails for this reason (listed in ``dv/known_failures.txt``). The requirement on
   injected phase jumps is therefore met in the absolute mode only for jumps that persist to the
@@ -438,6 +443,15 @@ Test                                What it checks
 ``test_lock_loss_count``            7 of 16 unexplained keep the lock, 8 of 16 lose it
 ``test_status_after_reset``         ``frame_locked`` and ``pol_swap`` against the model in every cycle
                                     through a swapped lock, a reset and a straight lock
+``test_rate_cadences``              The /2 and /4 rates (a valid block every second or fourth
+                                    cycle, with the elastic buffer's bubbles), slips and doubt
+                                    flags in QPSK, a half-turn slip in BPSK
+``test_hold_stops_frame_start``     ``ctrl.hold`` across the first symbol of a frame: the frame
+                                    before completes, that frame is not started, the next one is
+``test_diff_change_at_boundary``    ``cfg.diff_decode`` set and cleared in mid-frame: each frame
+                                    leaves whole in the mode present at its first symbol
+``test_missed_word_erases_first_``  A training word missed in lock erases interval 125 before it
+``interval``                        and interval 0 after it, on both outputs
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``

@@ -1,7 +1,7 @@
 // Output side of the frame unit. Blocks leave the delay line here and get their frame position,
 // role, swap, quadrant correction and erasure from the slip table. A frame starts only while the
-// lock holds and then runs to its last symbol on its own counter, erased from the point where the
-// lock was lost or moved.
+// lock holds and no mode change or fade holds the link, and then runs to its last symbol on its own
+// counter, erased from the point where the lock was lost or moved.
 module scv_frame_mark
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -22,6 +22,7 @@ module scv_frame_mark
     input logic [POLS-1:0][LANES-1:0] in_low_power,
     input logic [POLS-1:0][LANES-1:0] in_doubt,
     input logic diff_decode,
+    input logic hold,
 
     // Lock and slip table
     input logic locked,
@@ -67,7 +68,7 @@ module scv_frame_mark
   assign end_lane = POS_W'(LAST_INDEX) - position;
   assign ends_here = active && end_lane < POS_W'(LANES);
   assign start_lane = -lock_pos;
-  assign starts_here = locked && start_lane < POS_W'(LANES)
+  assign starts_here = locked && !hold && start_lane < POS_W'(LANES)
       && (!active || (ends_here && start_lane > end_lane));
   assign erase_now = erase_rest || (active && (!locked || lock_pos != position));
 
@@ -137,11 +138,13 @@ module scv_frame_mark
       logic [NEAR_W-1:0] after;
       logic [POLS-1:0] doubt;
       logic [POLS-1:0] doubt_here;
+      logic opening;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
       index  = in_old ? position + POS_W'(j) : POS_W'(j) - start_lane;
       near   = NEAR_W'(index_slot(index) - base_slot);
       after  = near + 1'b1;
+      opening = index_slot(index) == SLOT_W'(1);
       doubt  = frame_swap ? {near_doubt[near][POL_X], near_doubt[near][POL_Y]} : near_doubt[near];
       doubt_here = frame_swap ? {in_doubt[POL_X][j], in_doubt[POL_Y][j]}
           : {in_doubt[POL_Y][j], in_doubt[POL_X][j]};
@@ -158,7 +161,9 @@ module scv_frame_mark
         role_1[j].frame_last <= index == POS_W'(LAST_INDEX);
         swap_1[j] <= in_old ? frame_swap : swap;
       end
-      // A differential frame takes no correction and erases only for lock, suspect and doubt
+      // A differential frame takes no correction and erases only for lock, suspect and doubt. A
+      // missed training word also erases the first interval of the frame it opens, which no pilot
+      // before it bounds.
       if (in_new) begin
         correction_1[j] <= diff_decode ? '0 : table_correction[0];
       end else if (in_old) begin
@@ -172,7 +177,8 @@ module scv_frame_mark
             end else begin
               erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
                   || near_suspect[near][p] || near_suspect[after][p]
-                  || near_correction[near][p] != near_correction[after][p] || doubt[p];
+                  || near_correction[near][p] != near_correction[after][p] || doubt[p]
+                  || (opening && table_disagree[0][p]);
             end
           end
         end

@@ -221,14 +221,17 @@ module scv_frame_pilot
   // here to keep the port's input delay off that path.
   logic frame_run;
   logic frame_warm;
+  logic hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_run  <= 1'b0;
       frame_warm <= 1'b0;
+      hold       <= 1'b0;
     end else begin
       frame_run  <= control.ctrl.frame_run;
       frame_warm <= control.ctrl.frame_warm;
+      hold       <= control.ctrl.hold;
     end
   end
 
@@ -401,6 +404,7 @@ module scv_frame_pilot
       .in_low_power(read_low_power),
       .in_doubt(read_doubt),
       .diff_decode(diff_decode),
+      .hold(hold),
       .locked(locked),
       .swap(swap),
       .next_pos(next_pos),

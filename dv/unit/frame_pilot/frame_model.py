@@ -125,6 +125,8 @@ class FrameModel:
         self.bpsk = bpsk
         self.diff = diff
         self.frame_diff = False
+        self.hold = False
+        self.frame_modes = []
         self.miss_limit = miss_limit
         self.delay = delay_blocks(lanes)
         self.expected = [training_quadrants(0, bpsk), training_quadrants(1, bpsk)]
@@ -377,7 +379,8 @@ class FrameModel:
         end_lane = (FRAME_LEN - 1 - self.position) % FRAME_LEN
         ends_here = self.active and end_lane < lanes
         start_lane = (-lock_pos) % FRAME_LEN
-        starts_here = locked and start_lane < lanes and (not self.active or (ends_here and start_lane > end_lane))
+        starts_here = (locked and not self.hold and start_lane < lanes
+                       and (not self.active or (ends_here and start_lane > end_lane)))
         erase_now = self.erase_rest or (self.active and (not locked or lock_pos != self.position))
         out = {"role": [], "erased": np.zeros((2, lanes), dtype=bool), "correction": np.zeros((2, lanes), dtype=np.int64),
                "swap": np.zeros(lanes, dtype=np.int64), "index": [-1] * lanes}
@@ -411,6 +414,7 @@ class FrameModel:
                 elif role == "payload":
                     erased = erased or entry[1] or after[1] or entry[2] or after[2] or entry[0] != after[0]
                     erased = erased or self.doubt[slot][p ^ self.frame_swap]
+                    erased = erased or (slot == 1 and bool(self.table[0][p][1]))
                 out["erased"][p, j] = bool(erased)
         if starts_here:
             self.active = True
@@ -418,6 +422,7 @@ class FrameModel:
             self.erase_rest = False
             self.frame_swap = self.swap
             self.frame_diff = self.diff
+            self.frame_modes.append(self.diff)
         elif ends_here:
             self.active = False
             self.erase_rest = False
@@ -429,7 +434,8 @@ class FrameModel:
     def run(self, schedule, controls):
         """schedule: list of (cycle, block) with block arrays re, im, phase, decision (pol, lane).
 
-        controls(cycle) returns (frame_run, frame_warm). Returns the expected output blocks in order.
+        controls(cycle) returns (frame_run, frame_warm), optionally followed by ctrl.hold and
+        cfg.diff_decode. Returns the expected output blocks in order.
         """
         lanes = self.lanes
         input_pos = 0
@@ -448,7 +454,7 @@ class FrameModel:
         self.status_trace = []
         for cycle in range(blocks[-1]["cycle"] + CHAIN_STAGE + 2):
             # chain stage, with the control inputs registered on entry
-            frame_run, frame_warm = controls(cycle - 1) if cycle > 0 else (False, False)
+            frame_run, frame_warm = controls(cycle - 1)[:2] if cycle > 0 else (False, False)
             lost_now = self.state == "locked" and any(c.lost for c in self.chains)
             block = chain_at.get(cycle)
             realign = None
@@ -481,6 +487,9 @@ class FrameModel:
                 input_pos = (input_pos + lanes) % FRAME_LEN
             # marking sees the chain state registered at the end of this cycle
             while next_output + self.delay < len(blocks) and blocks[next_output + self.delay]["cycle"] + 1 == cycle:
+                registered = controls(cycle)
+                self.hold = bool(registered[2]) if len(registered) > 2 else False
+                self.diff = bool(registered[3]) if len(registered) > 3 else self.diff
                 marked = self.mark(blocks[next_output])
                 marked["block"] = blocks[next_output]
                 outputs.append(marked)

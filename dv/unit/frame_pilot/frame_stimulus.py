@@ -165,3 +165,15 @@ def cadence(rng, count, period=9, extra=0.03):
             cycles.append(cycle)
         cycle += 1
     return cycles
+
+
+def rate_cadence(count, step, period=9):
+    """Input cycles of count blocks at the /2 or /4 rate: a valid block every step cycles, with a bubble
+    from the elastic buffer in every period-th of those slots."""
+    cycles = []
+    slot = 0
+    while len(cycles) < count:
+        if slot % period != period - 1:
+            cycles.append(slot * step)
+        slot += 1
+    return cycles

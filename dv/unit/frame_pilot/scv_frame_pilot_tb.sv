@@ -11,6 +11,7 @@ module scv_frame_pilot_tb
     input logic bpsk,
     input logic [3:0] miss_limit,
     input logic diff_decode,
+    input logic hold,
 
     input logic in_valid,
     input logic [TAG_W-1:0] in_tag,
@@ -63,6 +64,7 @@ module scv_frame_pilot_tb
     control.ctrl = '0;
     control.ctrl.frame_run = frame_run;
     control.ctrl.frame_warm = frame_warm;
+    control.ctrl.hold = hold;
   end
 
   assign sym_in.valid = in_valid;

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from frame_model import CHAIN_STAGE, FRAME_LEN, SPACING, TRAIN_LEN, FrameModel, delay_blocks
 from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_LOW_POWER, FLAG_PAYLOAD, FLAG_PILOT,
-                            FLAG_TRAINING, Stream, cadence, pilot_symbol)
+                            FLAG_TRAINING, Stream, cadence, pilot_symbol, rate_cadence)
 
 SYM_W = 10
 PHASE_W = 10
@@ -64,6 +64,7 @@ class Bench:
         dut.bpsk.value = 0
         dut.miss_limit.value = 3
         dut.diff_decode.value = 0
+        dut.hold.value = 0
         dut.in_tag.value = 0
         dut.in_data.value = 0
         dut.in_phase.value = 0
@@ -94,9 +95,13 @@ class Bench:
         self.status_trace = []
         assert last < WATCHDOG, "watchdog"
         for cycle in range(last):
-            run, warm = controls(cycle)
+            values = controls(cycle)
+            run, warm = values[:2]
             dut.frame_run.value = int(run)
             dut.frame_warm.value = int(warm)
+            dut.hold.value = int(values[2]) if len(values) > 2 else 0
+            if len(values) > 3:
+                dut.diff_decode.value = int(values[3])
             number = by_cycle.get(cycle)
             if number is None:
                 dut.in_valid.value = 0
@@ -200,7 +205,7 @@ def frames_cycles(rng, stream, lanes):
 
 
 async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=False, miss_limit=3, bench=None,
-                   diff=False, **kwargs):
+                   diff=False, step=1, **kwargs):
     if bench is None:
         bench = Bench(dut)
         await bench.start()
@@ -211,7 +216,9 @@ async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=
     if start is None:
         start = FRAME_LEN - 300
     stream = Stream(rng, int(frames * FRAME_LEN), start, bpsk=bpsk, **kwargs)
-    cycles = frames_cycles(rng, stream, lanes)
+    cycles = frames_cycles(rng, stream, lanes) if step == 1 else rate_cadence(stream.length // lanes, step)
+    if callable(getattr(controls, "place", None)):
+        controls.place(cycles, lanes)
     model, outputs, expected, blocks = await bench.run(stream, cycles, controls, bpsk=bpsk, miss_limit=miss_limit,
                                                        diff=diff)
     compare(bench, stream, model, outputs, expected, blocks, diff=diff)
@@ -614,3 +621,89 @@ async def test_differential_slips(dut):
                   if want["role"][j] == "payload" and got["flags"][p, j] >> FLAG_ERASED & 1) for p in range(2)]
     assert erased == [1, 2], erased
     assert all(not np.any(want["correction"]) for want in expected)
+
+
+@cocotb.test()
+async def test_rate_cadences(dut):
+    """The /2 and /4 rates, a valid block every second or fourth cycle with the elastic buffer's bubbles:
+    slips, doubt flags and a slip on a pilot are judged and marked as at full rate, in QPSK and BPSK."""
+    start = FRAME_LEN - 300
+    bench = None
+    for step in (2, 4):
+        slips = [(symbol_of(start, 1, pilot_symbol(20) + 13), 0, 1), (symbol_of(start, 1, pilot_symbol(70)), 1, -1)]
+        doubts = [(symbol_of(start, 1, pilot_symbol(40) + 3), 0), (symbol_of(start, 2, pilot_symbol(9) + 30), 1)]
+        bench, stream, model, outputs, expected = await scenario(dut, 30 + step, start=start, slips=slips,
+                                                                 doubts=doubts, step=step, bench=bench)
+        assert model.slips == 2
+        assert len(model.frame_modes) == 3, model.frame_modes
+        bench, stream, model, outputs, expected = await scenario(
+            dut, 40 + step, start=start, bpsk=True, step=step, bench=bench,
+            slips=[(symbol_of(start, 1, pilot_symbol(50) + 9), 0, 2)])
+        assert model.slips == 1
+
+
+class FrameControls:
+    """frame_run high throughout, with ctrl.hold and cfg.diff_decode set by frame: hold from shortly
+    before the output side reaches a frame's first symbol until after it, and diff_decode switched in
+    the middle of the frame before the one it is meant for."""
+
+    def __init__(self, start, held=(), differential=()):
+        self.start = start
+        self.held = held
+        self.differential = differential
+        self.hold_spans = []
+        self.diff_spans = []
+
+    def place(self, cycles, lanes):
+        delay = delay_blocks(lanes)
+
+        def output_cycle(frame, index):
+            return cycles[symbol_of(self.start, frame, index) // lanes + delay] + 1
+
+        self.hold_spans = [(output_cycle(frame, 0) - 200, output_cycle(frame, 0) + 40) for frame in self.held]
+        self.diff_spans = [(output_cycle(frame - 1, 2000), output_cycle(frame, 2000)) for frame in self.differential]
+
+    def __call__(self, cycle):
+        hold = any(first <= cycle < last for first, last in self.hold_spans)
+        diff = any(first <= cycle < last for first, last in self.diff_spans)
+        return True, False, hold, diff
+
+
+@cocotb.test()
+async def test_hold_stops_frame_start(dut):
+    """ctrl.hold high across the first symbol of frame 2 at the output: frame 1 completes, frame 2 is not
+    started at all, and frame 3 starts as usual. This is what a mode change committed in mid-frame sees."""
+    start = FRAME_LEN - 300
+    controls = FrameControls(start, held=(2,))
+    bench, stream, model, outputs, expected = await scenario(dut, 21, frames=3.4, start=start, controls=controls)
+    firsts = [o for o, want in enumerate(expected) for j in range(bench.lanes) if want["index"][j] == 0]
+    lasts = [o for o, want in enumerate(expected) for j in range(bench.lanes) if want["index"][j] == FRAME_LEN - 1]
+    assert len(firsts) == 2 and len(lasts) == 1, (firsts, lasts)
+    assert firsts[1] - lasts[0] >= FRAME_LEN // bench.lanes - 1, "frame 2 was started"
+
+
+@cocotb.test()
+async def test_diff_change_at_boundary(dut):
+    """cfg.diff_decode set in the middle of frame 1 and cleared in the middle of frame 2: frame 1 leaves
+    absolute, frame 2 differential and frame 3 absolute again, each whole. Doubt flags in every frame
+    show the mode by what they erase."""
+    start = FRAME_LEN - 300
+    controls = FrameControls(start, differential=(2,))
+    doubts = [(symbol_of(start, frame, pilot_symbol(30) + 5), 0) for frame in (1, 2, 3)]
+    bench, stream, model, outputs, expected = await scenario(dut, 22, frames=3.5, start=start, controls=controls,
+                                                             doubts=doubts)
+    assert model.frame_modes == [False, True, False], model.frame_modes
+    erased = [sum(1 for got, want in zip(outputs, expected) for j in range(bench.lanes)
+                  if want["role"][j] == "payload" and got["flags"][0, j] >> FLAG_ERASED & 1)]
+    assert erased[0] == 2 * (SPACING - 1) + 1, erased
+
+
+@cocotb.test()
+async def test_missed_word_erases_first_interval(dut):
+    """A training word missed in lock disagrees, so it erases the last interval of the frame before it
+    and, since pilot 0 alone cannot vouch for it, the first interval of its own frame."""
+    start = FRAME_LEN - 300
+    errors = {(symbol_of(start, 2, index), p): math.pi / 2 for index in range(40) for p in range(2)}
+    bench, stream, model, outputs, expected = await scenario(dut, 23, start=start, errors=errors)
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 125), (2, 0)}, erased_intervals(outputs, expected, p)
