@@ -250,8 +250,10 @@ because their pilots are not judged, and a bit they leave elsewhere can only era
 the table. ``frame_run`` and the lock state do not touch it.
 
 On a clean link at 10.5 dB the flags erase about 0.7% of the payload at N = 4 and none at N = 8
-(measured on the phase estimator's model). The cost of such an erasure rate is far below that of
-one rotated span.
+(measured on the phase estimator's model). At the top level the whole erasure overhead at that
+point rose from 0.82% (X) and 0.92% (Y) to 1.58% and 1.61% with the excursion rule
+(``make test-top-slips-long``). The cost of such an erasure rate is far below that of one rotated
+span, but it is not free, and the phase estimator's section gives it at the SNR of BER 10^-3.
 
 Erasure and lock quality
 ------------------------
@@ -384,6 +386,16 @@ Limits and known issues
   100° excursion and fails for this reason (listed in ``dv/known_failures.txt``). The requirement on
   injected phase jumps is therefore met in the absolute mode only for jumps that persist to the
   next pilot and for excursions that the estimate can follow.
+* At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
+  build, seed 1) corrupted at most one interval per event (133 events none, 867 one), and 261
+  events left wrong symbols unerased, against 307 before the excursion rule. Every one of them is
+  an excursion that returns within one interval. Quarter and half turns made as ramps and taken
+  back fail in 178 of 250 events (90°: 138 of 194, 180°: 40 of 56). Jumps that return fail in 83
+  of 130 events of 70° or more, by size and sign: 70° 11 of 13 (+) and 6 of 10 (-), 90° 6 of 9 and
+  11 of 12, 110° 6 of 8 and 11 of 13, 135° 2 of 15 and 2 of 11, 160° 5 of 9 and 6 of 12, 180° 11
+  of 11 and 6 of 7. None of the 120 returning jumps below 70° and none of the 500 one-way jumps and
+  ramps failed. The erasure overhead of the same run on a clean link is 1.58% (X) and 1.61% (Y) of
+  the payload.
 * A slip that builds up over several moderate steps of the estimate now raises the excursion flag
   once its net movement over 8 symbols reaches 5/16 of a period.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
