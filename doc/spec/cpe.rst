@@ -315,8 +315,8 @@ disturbance while the fourth-power angle sweeps a whole turn.
 The cost on a clean link is the share of 32-symbol intervals that hold a flag (linewidth times
 symbol period 5·10^-5, QPSK). The estimator's own slips are counted as in the first table of
 ``make measure-cpe-doubt``, and a slip counts as caught when a step flag lies within 16 symbols of
-it. The first rows come from that target (195,000 symbols a point), the sweep over N from the same
-model with 78,000 symbols a point. Flags come in clusters, so the two runs differ by up to a factor
+it. The first rows come from that target (195,000 symbols a point), the sweep over N from its
+second part (78,000 symbols a point). Flags come in clusters, so the two runs differ by up to a factor
 of two at the same point (10.5 dB, N = 4).
 
 ============ === ============= ============= ======= ========

@@ -137,6 +137,22 @@ def clipped_bursts(snr_db, window, lanes, seed, linewidth, blocks):
     return table
 
 
+def sweep(args):
+    print(f"{'linewidth':>9} {'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'slips':>6} {'caught':>7}")
+    points = [(5e-5, snr_db, window) for snr_db in (9.8, 10.5) for window in range(2, 9)]
+    points += [(2e-4, 10.2, 4), (2e-4, 10.2, 8)]
+    for linewidth, snr_db, window in points:
+        step, both, slips, caught, _ = clean_link(snr_db, window, 1200, args.lanes, args.seed, linewidth)
+        print(f"{linewidth:>9.0e} {snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% {slips:>6} "
+              f"{caught:>7}")
+    for window in (6, 8):
+        print()
+        print(f"Carrier excursions at 10.5 dB, N = {window}")
+        print(f"{'size':>5} {'events':>7} {'harmful':>8} {'step rule':>10} {'both rules':>11}")
+        for size, (events, harmful, step, both) in excursions(10.5, window, args.lanes, args.seed, 5e-5, 3).items():
+            print(f"{size:>5} {events:>7} {harmful:>8} {step:>10} {both:>11}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--blocks", type=int, default=3000)
@@ -144,7 +160,11 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--linewidth", type=float, default=5e-5)
     parser.add_argument("--repeats", type=int, default=6)
+    parser.add_argument("--sweep", action="store_true", help="every N at 9.8 and 10.5 dB, and excursions at N = 6, 8")
     args = parser.parse_args()
+    if args.sweep:
+        sweep(args)
+        return
     print(f"{'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'slips':>6} {'caught':>7} {'symbols':>8}")
     for snr_db, window in ((10.5, 4), (10.5, 8), (10.2, 4), (10.2, 8), (8.0, 4), (6.5, 8)):
         step, both, slips, caught, symbols = clean_link(snr_db, window, args.blocks, args.lanes, args.seed,

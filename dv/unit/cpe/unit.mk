@@ -31,3 +31,4 @@ lint-cpe:
 # Doubt-flag overhead and slip catch ratio on the model, not in CI
 measure-cpe-doubt:
 	cd dv/unit/cpe && python3 doubt_rate.py
+	cd dv/unit/cpe && python3 doubt_rate.py --sweep
