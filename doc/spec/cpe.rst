@@ -449,8 +449,9 @@ cell tie and band              The tie at half a period, the edges of the R = 0 
                                reliable input passed, an invalid input ignored
 windows (QPSK, BPSK)           Every N from 2 to 8 with phase noise, frequency offset, noise,
                                bubbles, saturated runs, and neighbors exactly half a period
-                               apart. Requires a tie, a window with R = 0 throughout and a
-                               window with absent symbols
+                               apart. Requires a tie, a window with R = 0 throughout, a
+                               window with absent symbols and an average of saturated
+                               symbols that its cell marked R = 1
 all unreliable                 Blocks in which every symbol is saturated
 doubt flags                    Noise far below lock SNR at N = 2 to 4, QPSK and BPSK. Requires
                                step and excursion flags, also on output lane 0 and on lanes
