@@ -219,10 +219,10 @@ period or more on the shorter arc is doubtful::
 
    step(k) = 1   for 128 <= |Δ| <= 384
 
-The excursion rule looks at the net movement of the unwrapped estimate over ``CPE_SPAN`` = 8
-symbols. We form u = 512·n_b + f, an 11-bit count of periods and fractions (n_b has bit 1 cleared
-in BPSK, so u is a 10-bit count there), and take its difference with the symbol 8 earlier on the
-shorter arc of a turn::
+The excursion rule looks at the net movement of the unwrapped estimate over a span of 8 symbols.
+We form u = 512·n_b + f, an 11-bit count of periods and fractions (n_b has bit 1 cleared in BPSK,
+so u is a 10-bit count there), and take its difference with the symbol 8 earlier on the shorter
+arc of a turn::
 
    ν(k) = u(k) - u(k-8)   wrapped to -1024 .. 1023 (QPSK) or -512 .. 511 (BPSK)
    excursion(k) = 1   for |ν(k)| >= 160
@@ -234,8 +234,8 @@ The window of 8 is about the time the estimate needs to follow a jump at N = 4, 
 keeps the clean-link cost small (table below). The rule applies at N = 4 and above only. At N = 2
 and 3 the estimate follows a jump within a few symbols, so the step rule sees what there is to see,
 and the step rule alone already flags 7 to 10% of the intervals at 9.8 dB (table below), which the
-excursion rule would only raise. At N = 8 the estimate needs about 17 symbols to follow a jump, so an excursion
-moves u by less over 8 symbols and fewer are caught (table below).
+excursion rule would only raise. At N = 8 the estimate needs about 17 symbols to follow a jump, so
+an excursion moves u by less over 8 symbols and fewer are caught (table below).
 
 ``doubt(k)`` is step(k) or excursion(k). For lanes below 8 the earlier estimates are the last 8 of the
 previous valid block, kept in a register per polarization (u and V). Reset clears their V bits, so

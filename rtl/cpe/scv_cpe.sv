@@ -299,7 +299,7 @@ module scv_cpe
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LANES; i++) begin
         position_q[p][i] <= {reference[p][i], fraction[p][i]};
-        usable_q[p][i] <= lane_payload_q.present[p][i] && !lane_payload_q.flags[p][i].sat;
+        usable_q[p][i]   <= lane_payload_q.present[p][i] && !lane_payload_q.flags[p][i].sat;
       end
     end
   end

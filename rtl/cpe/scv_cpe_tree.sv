@@ -183,7 +183,7 @@ module scv_cpe_tree
   // Window select, output lane i sits at leaf i + CPE_LAG
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      left[i]  = '0;
+      left[i] = '0;
       right[i] = '0;
       left_supported[i] = 1'b0;
       right_supported[i] = 1'b0;
@@ -205,7 +205,7 @@ module scv_cpe_tree
       end
       for (int window = 5; window <= CPE_N_MAX; window++) begin
         if (window_n == 4'(window)) begin
-          left[i]  = a4_q[i+CPE_LAG-window];
+          left[i] = a4_q[i+CPE_LAG-window];
           right[i] = a4_q[i+CPE_LAG+window-8];
           left_supported[i] = s4_q[i+CPE_LAG-window];
           right_supported[i] = s4_q[i+CPE_LAG+window-8];
@@ -215,7 +215,7 @@ module scv_cpe_tree
   end
 
   always_ff @(posedge clk) begin
-    left_q  <= left;
+    left_q <= left;
     right_q <= right;
     left_supported_q <= left_supported;
     right_supported_q <= right_supported;

@@ -144,10 +144,10 @@ module scv_frame_mark
       index  = in_old ? position + POS_W'(j) : POS_W'(j) - start_lane;
       near   = NEAR_W'(index_slot(index) - base_slot);
       after  = near + 1'b1;
-      opening = index_slot(index) == SLOT_W'(1);
       doubt  = frame_swap ? {near_doubt[near][POL_X], near_doubt[near][POL_Y]} : near_doubt[near];
       doubt_here = frame_swap ? {in_doubt[POL_X][j], in_doubt[POL_Y][j]}
           : {in_doubt[POL_Y][j], in_doubt[POL_X][j]};
+      opening = index_slot(index) == SLOT_W'(1);
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
