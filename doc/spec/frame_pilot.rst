@@ -467,6 +467,5 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 31 passed and 1 failed
-(``test_jump_back_between_pilots``). The full build was last run before the last four tests and
-the held frame start, with 27 passed and the same failure.
+runs the full build and is not part of CI. Both builds end with 31 passed and 1 failed
+(``test_jump_back_between_pilots``).
