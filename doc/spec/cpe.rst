@@ -118,10 +118,8 @@ neither valid                                  average            0             
 ============================================== ================== =============== ==========
 
 A passed input is extended to W+1 bits with a zero LSB. Two equal inputs return themselves with R
-= 1. If every leaf of a window has R = 0, the cells see equal R bits everywhere and the estimate is
-the plain tree of averages, bit for bit the one that the same angles give with R = 1. Invalid
-leaves are left out of a window and the estimate comes from the valid part. A window with no valid
-leaf gives estimate 0 with V = 0.
+= 1. Invalid leaves are left out of a window and the estimate comes from the valid part. A window
+with no valid leaf gives estimate 0 with V = 0.
 
 Trees
 -----
@@ -143,6 +141,49 @@ of A4(x-N) and A4(x+N-8) for N > 4. A3 values are extended to 12 bits with a zer
 estimate e has 13 bits of a period. This covers exactly x-N to x+N and weights the middle more than
 the edges. A full build has 374 cells per polarization.
 
+Saturated symbols
+~~~~~~~~~~~~~~~~~
+
+Every tree value also carries a support bit S, set when at least one valid leaf with R = 1 lies
+beneath it (for a leaf, S = R and V). A value enters the cell of the next level with R and S in place
+of its R. The cell itself is unchanged. Without this, two saturated leaves that happen to lie close
+together would leave their cell with R = 1 and be averaged with reliable values at the next level.
+A clipped symbol sits on a diagonal of the ADC frame, so in the estimator frame its fourth-power
+angle is close to random, and such averages pull the estimate of the unclipped symbols around a
+burst. With S, a partial average of saturated symbols loses to any reliable sibling.
+
+If every leaf of a window has R = 0, every value in its tree has S = 0, the cells see R = 0 on both
+inputs everywhere and the estimate is the plain tree of averages, with no input dropped. That
+estimate comes from clipped angles only, so a burst of 2N+1 saturated symbols or more can move the
+estimate by a quarter period and make the unwrapping slip. The doubt flags catch such a move, and
+the frame unit then erases the interval that holds the burst. This is wanted, because a slip inside
+the burst rotates the unclipped symbols after it until the next pilot.
+
+The model ran full-scale bursts of 1 to 16 symbols at 10.5 dB, 391 bursts at each N, with the
+clipped angles drawn as diagonals of a frame turned at random from symbol to symbol, as the
+frequency offset turns it (``make measure-cpe-doubt``). A burst counts as flagged when a doubt flag
+lies within 12 symbols of it, and as slipped when the quadrant reference after it differs from the
+one before. The rows without S come from the same measurement on the model before S was added, on
+another draw of bursts (191 and 200 bursts).
+
+=============================== ============== =============== ============== ===============
+Burst length and tree           N = 4 flagged  N = 4 slips     N = 8 flagged  N = 8 slips
+=============================== ============== =============== ============== ===============
+1 to 8 symbols, without S       43 of 191      12              6 of 191       0
+1 to 8 symbols, with S          11 of 203      2               2 of 203       0
+9 to 16 symbols, without S      152 of 200     52              76 of 200      19
+9 to 16 symbols, with S         156 of 188     53              8 of 188       0
+=============================== ============== =============== ============== ===============
+
+In the runs without S every slip was flagged. At the default N = 4 a burst longer than 8 symbols
+still erases its interval in most cases, and rightly so, since more than a quarter of them slip. At
+N = 8 a burst of up to 16 symbols rarely does in the model. At the top level it still does more
+often (``test_top_llr.clipped_bursts_and_signs`` at N = 8 erased the interval for 7 of 16 burst and
+polarization pairs, bursts of 3 to 13 symbols). The model clips only the burst's own symbols. The
+symbols on each side of a burst, which the equalizer's outer taps reach but which carry no ``sat``
+flag, are the likely difference. Clearing R also for the leaves within two symbols of a saturated
+one would cover them, and is not built.
+
 Unwrapping
 ----------
 
@@ -162,40 +203,152 @@ jump. The reference quadrant number n_b (equations 2.22 to 2.24) is the running 
 carry, which is n_b of the previous valid block's last lane. The carry and the previous estimate are
 cleared by reset.
 
-Doubtful steps
-~~~~~~~~~~~~~~
+Doubtful estimates
+~~~~~~~~~~~~~~~~~~
 
-The same difference Δ also tells us how far the estimate moved from one symbol to the next. With a
-narrow linewidth it moves a few units of 512 a period, but an unwrapping error needs a step near half a
-period, because only there can noise push n_j the wrong way. We therefore flag a symbol as doubtful
-when both estimates are valid and the step, taken on the shorter arc, is at least a quarter period::
+The estimate can go wrong in two ways that no pilot sees when they end before the next pilot: the
+unwrapping slips and slips back, or the carrier makes an excursion that the estimate follows only
+modulo a period and that returns. We flag a symbol as doubtful (``doubt``) when either of two rules
+holds. Both compare estimates with V = 1 only, and both are the same in QPSK and BPSK, since f is a
+9-bit fraction of the period in both.
 
-   doubt(k) = 1   for 128 <= |Δ| <= 384   (both V = 1)
+The step rule looks at the same difference Δ as the jump number. With a narrow linewidth the estimate
+moves a few units of 512 a period from one symbol to the next, but an unwrapping error needs a step
+near half a period, because only there can noise push n_j the wrong way. So a step of a quarter
+period or more on the shorter arc is doubtful::
 
-A slip that the unwrapping makes and takes back before the next pilot leaves every pilot in
-agreement, so the frame unit uses these flags to erase the interval that holds them. The rule is the
-same in QPSK and BPSK, since f is a 9-bit fraction of the period in both. Like n_j, ``doubt`` of lane
-0 compares with the last lane of the previous valid block, and the first valid estimate after reset
-has no doubt. The flag leaves on the ``doubt`` interface in the same cycle and output lane as its
-symbol on ``out``.
+   step(k) = 1   for 128 <= |Δ| <= 384
 
-The cost and the benefit were measured with the bit-exact model (``make measure-cpe-doubt``, 97,200
-symbols per point, linewidth times symbol period 5·10^-5, QPSK). The overhead column is the share of
-32-symbol intervals that hold a flag. A slip counts as caught when a flag lies within 16 symbols of
-where the estimate error crosses the midpoint between the old and the new quadrant.
+The excursion rule looks at the net movement of the unwrapped estimate over a span of 8 symbols.
+We form u = 512·n_b + f, an 11-bit count of periods and fractions (n_b has bit 1 cleared in BPSK,
+so u is a 10-bit count there), and take its difference with the symbol 8 earlier on the shorter
+arc of a turn::
 
-============ === ================== ================= ==============
-Es/N0        N   Flagged intervals  Slips             Caught
-============ === ================== ================= ==============
-10.2 dB      4   0.49 %             0                 none to catch
-10.2 dB      8   0                  0                 none to catch
-8.0 dB       4   13.7 %             76                71
-6.5 dB       8   16.1 %             93                91
-============ === ================== ================= ==============
+   ν(k) = u(k) - u(k-8)   wrapped to -1024 .. 1023 (QPSK) or -512 .. 511 (BPSK)
+   excursion(k) = 1   for |ν(k)| >= 160
 
-At the SNR of BER 10^-3 (10.2 dB here) no slip occurred and the flags erase about 0.5% of the
-payload at N = 4 and none at N = 8. A slip that builds up over several moderate steps (a few percent
-of the slips at low SNR) raises no flag. If it returns before the next pilot it is not erased.
+160 is 5/16 of a period (28.1° of carrier phase in QPSK, 56.3° in BPSK). A slip that builds up over
+several moderate steps moves u by a whole period, and a carrier excursion moves it by the part of the
+excursion that the estimate can see (below), so both show here even when no single step is large.
+The window of 8 is about the time the estimate needs to follow a jump at N = 4, and the threshold
+keeps the clean-link cost small (table below). The rule applies at N = 4 and above only. At N = 2
+and 3 the estimate follows a jump within a few symbols, so the step rule sees what there is to see,
+and the step rule alone already flags 7 to 10% of the intervals at 9.8 dB (table below), which the
+excursion rule would only raise. At N = 8 the estimate needs about 17 symbols to follow a jump, so
+an excursion moves u by less over 8 symbols and fewer are caught (table below).
+
+``doubt(k)`` is step(k) or excursion(k). For lanes below 8 the earlier estimates are the last 8 of the
+previous valid block, kept in a register per polarization (u and V). Reset clears their V bits, so
+the first 8 estimates after reset have no excursion flag, and the first valid estimate after reset
+has no step flag. An absent symbol has V = 0 and neither flag. The flag leaves on the ``doubt``
+interface in the same cycle and output lane as its symbol on ``out``.
+
+A change of ``cpe_n`` or of modulation between blocks can move u and raise flags around the change.
+They only erase, and a change of modulation comes with a cold start.
+
+What the estimate can see
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The estimate averages the fourth power of the symbols (the square in BPSK). A carrier excursion by
+an angle a moves the fourth-power angle by 4a, so the estimate follows a modulo a quarter turn and
+shows only a - 90°·round(a/90°). A rotation by a multiple of 90° in QPSK (180° in BPSK) leaves every
+fourth-power (square) angle as it was, so no estimator of this kind can tell a 90° or 180° excursion
+that returns between two pilots from no excursion at all. Only a pilot inside the excursion or
+differential decoding can. For QPSK:
+
+============ ======================= ==============================
+Excursion a  Decisions while it lasts Estimate follows by
+============ ======================= ==============================
+below 45°    right, after the lag     a
+50°          a quarter turn off       -40°
+70°          a quarter turn off       -20°
+90°          a quarter turn off       0
+110°         a quarter turn off       +20°
+135°         a quarter or half off    ±45° (half a period)
+160°         half a turn off          -20°
+180°         half a turn off          0
+============ ======================= ==============================
+
+The estimate noise at the default window is large against 20°, so only the excursions the estimate
+follows by about 40° or more can be flagged without erasing a large part of a clean link. The model
+ran carrier excursions that return after 2, 3, 5, 8, 12 and 19 symbols, both signs, 72 of each size,
+200 symbols apart, at 10.5 dB and N = 4 (``make measure-cpe-doubt``). An excursion counts as harmful
+when it leaves 3 or more wrong decisions, and as caught when a flag lies between 8 symbols before it
+and 24 after its end.
+
+=========== ======== =================== ======================
+Excursion   Harmful  Caught, step only   Caught, both rules
+=========== ======== =================== ======================
+3° to 25°   2        2                   2
+40°         21       14                  21
+45°         43       30                  40
+50°         48       26                  45
+70°         60       3                   11
+90°         60       0                   0
+110°        61       1                   13
+135°        62       35                  57
+160°        61       1                   8
+180°        61       0                   0
+=========== ======== =================== ======================
+
+At larger N the estimate follows more slowly and its noise is lower. The same run with 36 events of
+each size (harmful, then caught with both rules):
+
+=========== ============ ============
+Excursion   N = 6        N = 8
+=========== ============ ============
+40°         14, 14       12, 11
+45°         18, 17       16, 12
+50°         28, 23       28, 20
+70°         32, 3        30, 0
+90°         30, 0        30, 0
+110°        30, 5        30, 1
+135°        31, 26       30, 19
+160°        30, 7        30, 2
+180°        30, 0        30, 0
+=========== ============ ============
+
+Quarter and half turns made as ramps over 2 to 6 symbols and taken back after 3 to 11 symbols (192
+harmful) are caught 57 times by the step rule and 73 times with both rules, through the estimate's
+disturbance while the fourth-power angle sweeps a whole turn.
+
+The cost on a clean link is the share of 32-symbol intervals that hold a flag (linewidth times
+symbol period 5·10^-5, QPSK). The estimator's own slips are counted as in the first table of
+``make measure-cpe-doubt``, and a slip counts as caught when a step flag lies within 16 symbols of
+it. The first rows come from that target (195,000 symbols a point), the sweep over N from its
+second part (78,000 symbols a point). Flags come in clusters, so the two runs differ by up to a factor
+of two at the same point (10.5 dB, N = 4).
+
+============ === ============= ============= ======= ========
+Es/N0        N   Step rule     Both rules    Slips   Caught
+============ === ============= ============= ======= ========
+10.5 dB      4   0.28 %        0.67 %        0       none
+10.5 dB      8   0.03 %        0.03 %        0       none
+10.2 dB      4   0.71 %        1.33 %        4       4
+10.2 dB      8   0.07 %        0.07 %        0       none
+8.0 dB       4   13.5 %        23.4 %        158     146
+6.5 dB       8   16.5 %        20.6 %        242     238
+9.8 dB       2   7.0 %         (step only)   54      41
+9.8 dB       3   10.3 %        (step only)   41      40
+9.8 dB       4   1.28 %        2.55 %        7       7
+9.8 dB       5   1.03 %        1.81 %        2       2
+9.8 dB       6   0.95 %        1.40 %        4       4
+9.8 dB       7   0.41 %        0.54 %        0       none
+9.8 dB       8   0.08 %        0.12 %        0       none
+10.5 dB      2   3.5 %         (step only)   24      15
+10.5 dB      3   5.2 %         (step only)   26      25
+10.5 dB      4   0.54 %        1.15 %        0       none
+10.5 dB      6   0.33 %        0.41 %        1       1
+10.5 dB      8   0             0             0       none
+============ === ============= ============= ======= ========
+
+An erased symbol carries nothing to the FEC decoder, so an erased share ε costs about as much as a
+code rate lowered by ε. At the SNR of BER 10^-3 in theory (9.8 dB) the default N = 4 erases 2.6% of
+the intervals, about twice what the step rule alone erases. N = 7 and 8 cost almost nothing. The
+penalty targets are measured on the kept bits (``make test-top-penalty`` and
+``make test-top-penalty-n4``), so this share is stated beside them rather than inside them. The same
+lasers at 7.68 GBd have four times the linewidth times symbol period (2·10^-4). There, at 10.2 dB
+and N = 4, the step rule flags 0.78% of the intervals and both rules 2.43%.
 
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
@@ -263,11 +416,12 @@ Cycle Stage
 8     Window select by N
 9     Final cell
 10    Rounding
-11    Jump numbers and doubt flags
+11    Jump numbers and step flags
 12    Prefix sums
 13    Carry, n_b
-14    Phase and decision
-15-16 Output alignment (also of the doubt flags)
+14    Phase and decision, u
+15    Excursion flags, ORed with the step flags
+15-16 Output alignment
 15-21 Error: angle α and NCO phasor, decision point and coefficient sums, r,
       pre-add, products, post-adds, rounding
 22-24 Error alignment
@@ -295,11 +449,16 @@ cell tie and band              The tie at half a period, the edges of the R = 0 
                                reliable input passed, an invalid input ignored
 windows (QPSK, BPSK)           Every N from 2 to 8 with phase noise, frequency offset, noise,
                                bubbles, saturated runs, and neighbors exactly half a period
-                               apart. Requires a tie, a window with R = 0 throughout and a
-                               window with absent symbols
+                               apart. Requires a tie, a window with R = 0 throughout, a
+                               window with absent symbols and an average of saturated
+                               symbols that its cell marked R = 1
 all unreliable                 Blocks in which every symbol is saturated
 doubt flags                    Noise far below lock SNR at N = 2 to 4, QPSK and BPSK. Requires
-                               doubt flags, also on output lane 0
+                               step and excursion flags, also on output lane 0 and on lanes
+                               whose earlier estimate lies in the previous block
+carrier excursions             Jumps of 50°, 135° and 90° that return within 20 symbols, QPSK
+                               and BPSK, checked against the model. Requires an excursion flag
+                               without a step flag
 slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
                                from the previous block, and π/2 jumps on input block boundaries
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with
@@ -320,8 +479,8 @@ is not part of CI, because its simulator build takes 10 to 20 minutes.
 Run                             Tests  Passed  Line and branch coverage of the unit
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
-test-cpe-reduced (9 lanes)      8      8       not measured since the doubt flags
-test-cpe-full (65 lanes)        8      not run not measured
+test-cpe-reduced (9 lanes)      9      9       not measured since the doubt flags
+test-cpe-full (65 lanes)        9      9       not measured
 =============================== ====== ======= =====================================
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not
