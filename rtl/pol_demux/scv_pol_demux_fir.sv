@@ -1,4 +1,8 @@
-// Butterfly of four complex 9-tap T/2 filters over every lane, three-multiplier products
+// Butterfly of four complex 9-tap T/2 filters over every lane, with three-multiplier products.
+// The captured block and the short taps are registered once more before the products, the taps in
+// one copy per group of lanes, so that no tap register drives the multipliers of all lanes. The
+// rounding offset enters the k1 adder tree as a constant term, which leaves rounding without a stage
+// of its own and keeps the latency at PD_LAT.
 module scv_pol_demux_fir
   import scv_pkg::*;
   import scv_pol_demux_pkg::*;
@@ -28,12 +32,15 @@ module scv_pol_demux_fir
     output logic [POLS-1:0][LANES-1:0][IQ-1:0][SYM_W-1:0] out_data
 );
 
-  localparam int TREE_LEVELS = $clog2(PRODUCTS);
+  localparam int TREE_LEVELS = $clog2(PRODUCTS + 1);
   localparam int STAGES = PD_LAT - 2;
+  localparam int GROUP_LANES = 8;
+  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
   localparam int REIM_W = FIR_SUM_W + 1;
   localparam int ROUND_W = REIM_W - OUT_SHIFT;
   localparam logic signed [ROUND_W-1:0] SYM_MAX = ROUND_W'((1 << (SYM_W - 1)) - 1);
   localparam logic signed [ROUND_W-1:0] SYM_MIN = -ROUND_W'(1 << (SYM_W - 1));
+  localparam logic [FIR_PROD_W-1:0] HALF = FIR_PROD_W'(1 << (OUT_SHIFT - 1));
 
   logic [STAGES:1] valid_pipe;
   logic [STAGES:1][TAG_W-1:0] tag_pipe;
@@ -53,8 +60,36 @@ module scv_pol_demux_fir
     flags_pipe <= {flags_pipe[STAGES-1:1], capture_flags};
   end
 
+  // Block again, one copy for all lanes
+  logic [POLS-1:0][EXT-1:0][IQ-1:0][SAMPLE_W-1:0] data_z;
+  logic [POLS-1:0][EXT-1:0][DATA_SUM_W-1:0] data_sum;
+
+  always_ff @(posedge clk) begin
+    data_z   <= ext_z;
+    data_sum <= ext_sum;
+  end
+
   for (genvar p = 0; p < POLS; p++) begin : g_pol
+
+    // Tap copies, one per group of lanes
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      // The copies are equal from reset on, so synthesis would join them back into one register
+      // with the full fan-out. The keep attribute holds each copy apart.
+      (* keep *) logic [POLS-1:0][TAPS-1:0][SHORT_W-1:0] coef_re;
+      (* keep *) logic [POLS-1:0][TAPS-1:0][COEF_SUM_W-1:0] coef_dmc;
+      (* keep *) logic [POLS-1:0][TAPS-1:0][COEF_SUM_W-1:0] coef_cpd;
+
+      always_ff @(posedge clk) begin
+        for (int q = 0; q < POLS; q++) begin
+          coef_re[q]  <= tap_re[p*POLS+q];
+          coef_dmc[q] <= tap_dmc[p*POLS+q];
+          coef_cpd[q] <= tap_cpd[p*POLS+q];
+        end
+      end
+    end
+
     for (genvar j = 0; j < LANES; j++) begin : g_lane
+      localparam int G = j * GROUPS / LANES;
       logic [PRODUCTS-1:0][FIR_PROD_W-1:0] k1;
       logic [PRODUCTS-1:0][FIR_PROD_W-1:0] k2;
       logic [PRODUCTS-1:0][FIR_PROD_W-1:0] k3;
@@ -70,30 +105,45 @@ module scv_pol_demux_fir
       // Products k1 = c(a+b), k2 = a(d-c), k3 = b(c+d)
       for (genvar q = 0; q < POLS; q++) begin : g_src
         for (genvar i = 0; i < TAPS; i++) begin : g_tap
-          localparam int F = p * POLS + q;
           localparam int S = 2 * j + i;
           always_ff @(posedge clk) begin
-            k1[q*TAPS+i] <= FIR_PROD_W'($signed(tap_re[F][i]) * $signed(ext_sum[q][S]));
-            k2[q*TAPS+i] <= FIR_PROD_W'($signed(ext_z[q][S][RE]) * $signed(tap_dmc[F][i]));
-            k3[q*TAPS+i] <= FIR_PROD_W'($signed(ext_z[q][S][IM]) * $signed(tap_cpd[F][i]));
+            k1[q*TAPS+i] <= FIR_PROD_W'($signed(
+                g_group[G].coef_re[q][i]
+            ) * $signed(
+                data_sum[q][S]
+            ));
+            k2[q*TAPS+i] <= FIR_PROD_W'($signed(
+                data_z[q][S][RE]
+            ) * $signed(
+                g_group[G].coef_dmc[q][i]
+            ));
+            k3[q*TAPS+i] <= FIR_PROD_W'($signed(
+                data_z[q][S][IM]
+            ) * $signed(
+                g_group[G].coef_cpd[q][i]
+            ));
           end
         end
       end
 
+      // The k1 tree also adds the rounding offset. No sum comes near the tree's width, so the
+      // offset gives the same bits as adding it after Re and Im.
       scv_pol_demux_adder_tree #(
-          .TERMS(PRODUCTS),
-          .IN_W (FIR_PROD_W),
-          .OUT_W(FIR_SUM_W)
+          .TERMS (PRODUCTS + 1),
+          .IN_W  (FIR_PROD_W),
+          .OUT_W (FIR_SUM_W),
+          .LEVELS(TREE_LEVELS)
       ) u_tree_k1 (
           .clk  (clk),
-          .terms(k1),
+          .terms({HALF, k1}),
           .sum  (sum_k1)
       );
 
       scv_pol_demux_adder_tree #(
-          .TERMS(PRODUCTS),
-          .IN_W (FIR_PROD_W),
-          .OUT_W(FIR_SUM_W)
+          .TERMS (PRODUCTS),
+          .IN_W  (FIR_PROD_W),
+          .OUT_W (FIR_SUM_W),
+          .LEVELS(TREE_LEVELS)
       ) u_tree_k2 (
           .clk  (clk),
           .terms(k2),
@@ -101,9 +151,10 @@ module scv_pol_demux_fir
       );
 
       scv_pol_demux_adder_tree #(
-          .TERMS(PRODUCTS),
-          .IN_W (FIR_PROD_W),
-          .OUT_W(FIR_SUM_W)
+          .TERMS (PRODUCTS),
+          .IN_W  (FIR_PROD_W),
+          .OUT_W (FIR_SUM_W),
+          .LEVELS(TREE_LEVELS)
       ) u_tree_k3 (
           .clk  (clk),
           .terms(k3),
@@ -117,10 +168,8 @@ module scv_pol_demux_fir
       end
 
       // Round half up and saturate
-      always_ff @(posedge clk) begin
-        round_re <= ROUND_W'((acc_re + REIM_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT);
-        round_im <= ROUND_W'((acc_im + REIM_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT);
-      end
+      assign round_re = ROUND_W'(acc_re >>> OUT_SHIFT);
+      assign round_im = ROUND_W'(acc_im >>> OUT_SHIFT);
 
       assign y[RE] = (round_re > SYM_MAX) ? SYM_W'(SYM_MAX) :
           (round_re < SYM_MIN) ? SYM_W'(SYM_MIN) : SYM_W'(round_re);
@@ -136,8 +185,8 @@ module scv_pol_demux_fir
     end
   end
 
-  // Products, tree, Re/Im and rounding must add up to the fixed latency
-  if (1 + TREE_LEVELS + 2 != STAGES) begin : g_latency_check
+  // Copies, products, tree and Re/Im must add up to the fixed latency
+  if (2 + TREE_LEVELS + 1 != STAGES) begin : g_latency_check
     $error("FIR pipeline depth does not match PD_LAT");
   end
 
