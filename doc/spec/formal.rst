@@ -66,8 +66,8 @@ supervisor rows come from single task runs made since, on a machine loaded by ot
    * - ``supervisor`` mode_dwell
      - as above, TIMEOUT_SHIFT 0
      - smtbmc bitwuzla
-     - Bounded, BMC, depth 80
-     - Pass, 72 s
+     - Unbounded, k-induction, depth 3
+     - Pass, under 5 s
    * - ``supervisor`` lock, lock_reduced
      - as above, TIMEOUT_SHIFT 0 and 3, fair status inputs
      - smtbmc bitwuzla
@@ -192,10 +192,16 @@ These properties hold there, and in every other task:
 
 * ``dwell_bound``: no state other than ``LINK_LOCKED``, ``LINK_FADE`` and ``LINK_MODE`` outstays its
   timeout, which in ``LINK_AGC``, ``LINK_TIMING``, ``LINK_FREQ`` and ``LINK_FRAME`` depends on the kind
-  of attempt (1 cycle for ``LINK_RESET``). ``mode_dwell_bound`` states the same for ``LINK_MODE`` and
-  its drain, in its own bounded task.
-* ``warm_in_budget``: every cycle of a warm attempt lies within 3,904 cycles of its ``warm_start``
-  (31,232 in the reduced build), so a warm attempt locks, starts cold, or is ended by a fade or a
+  of attempt (1 cycle for ``LINK_RESET``). The ``mode_dwell_*`` properties cover ``LINK_MODE`` in a
+  task of their own, with ``timer_tracks_dwell`` kept there to make them inductive:
+  ``mode_dwell_bound`` (the drain never outstays its 73 cycles, whatever commits and boundaries
+  come), ``mode_dwell_entry`` (entered only in the cycle after a frame boundary),
+  ``mode_dwell_not_in_fade`` (never entered from ``LINK_FADE``), ``mode_dwell_steady`` (the active
+  configuration does not move during the drain), ``mode_dwell_exit`` (left only with a cold start)
+  and ``mode_dwell_with_start`` (outside the load after ``rst_n``, the active rate and modulation
+  change only in the cycle of a cold start).
+* ``warm_in_budget``: every cycle of a warm attempt lies within 3,872 cycles of its ``warm_start``
+  (30,976 in the reduced build), so a warm attempt locks, starts cold, or is ended by a fade or a
   mode change within its budget, whatever the units report.
 * ``cold_in_budget``: likewise within 20,800 cycles (166,400) of a ``cold_start``.
 * ``attempt_on_schedule``, ``timer_tracks_dwell``, ``seed_shown``, ``warm_tries``, ``no_fft_in_warm``
@@ -217,13 +223,13 @@ With fairness (task lock) the inputs stay free except for these assumptions:
 * A warm attempt gets no help, so it may fail anywhere, and the saved copy, its failed mark and the
   pilots are free.
 
-``lock_in_budget`` then states that the link is in ``LINK_LOCKED`` within 3,904 + 20,800 = 24,704
-cycles (197,632 in the reduced build) of reset or of the loss of lock: a warm attempt that fails,
+``lock_in_budget`` then states that the link is in ``LINK_LOCKED`` within 3,872 + 20,800 = 24,672
+cycles (197,376 in the reduced build) of reset or of the loss of lock: a warm attempt that fails,
 followed by a cold attempt that locks. ``warm_start_from_lock`` and ``cold_start_on_schedule`` state
 that a warm attempt starts only at the loss of lock and a cold one only after reset, at the loss of
 lock or when a warm attempt fails, and ``episode_tracks_attempt`` ties the episode count to the
 attempt count. A false lock in lock (``eq_false_lock`` is free there) counts as a loss of lock. Its
-warm attempt starts with the re-seed and so has one matrix (2,208 cycles), which the checker's
+warm attempt starts with the re-seed and so has one matrix (2,192 cycles), which the checker's
 schedule covers with its ``tries`` term, so the bound is unchanged. The rise checker bound to the
 loss-of-signal detector states that no low block arms the rise under these assumptions. The cover task shows that the assumptions leave a path to
 ``LINK_LOCKED``, so the proof is not vacuous. It holds the pilots, slips, ``lock_lost``, saturation
@@ -233,13 +239,13 @@ and the register side quiet (``SCV_QUIET_COVER`` in the harness), and it checks 
 and frequency states, the 128-cycle DD dwell and 1 in ``LINK_FRAME``. With every step checked and
 free inputs, bitwuzla took minutes per step past step 130.
 
-In trials on copies of the supervisor, a warm frame timeout of 289 cycles (``dwell_bound`` and
+In trials on copies of the supervisor, a warm frame timeout one cycle longer than the section's (``dwell_bound`` and
 ``warm_in_budget``) and a warm attempt allowed a second re-seed (``warm_tries``) both failed the dwell
 task.
 
 A fade, a mode change and a power rise start a new episode, with its own warm or cold attempt, and
-are outside this budget. An episode with its one power rise locks within 2 × (3,904 + 20,800) =
-49,408 cycles, which follows from the two attempt budgets but is not proved as one property.
+are outside this budget. An episode with its one power rise locks within 2 × (3,872 + 20,800) =
+49,344 cycles, which follows from the two attempt budgets but is not proved as one property.
 
 Simulation of the same properties
 ---------------------------------
@@ -252,7 +258,7 @@ LANES 9 with its real correlator and slip chain, and the supervisor with fair ra
 It fails if the link locks fewer than 2 times or never from a warm attempt. The assumptions are
 checked as assertions there, so the stimulus is held to them. The stimulus also brings the warm
 states to their exits in time, which the proof does not assume. In the last run every assertion held
-and the link locked 20 times, 12 of them from warm attempts, with 19 warm starts and 234 promotions.
+and the link locked 25 times, 13 of them from warm attempts, with 22 warm starts and 120 promotions.
 A copy of the elastic buffer with a wrong carry index, a copy of the supervisor with a 545-cycle
 frame timeout and a copy of the frame unit that ignores the swap on one polarization each failed an
 earlier version of it. The random decisions rarely form a training word, so the swap itself is

@@ -103,7 +103,8 @@ Let F be 1, 2 or 4 for ``cfg.rate`` full, /2 and /4. Each valid block contribute
 lanes, slot m = 0 to F·G - 1 taking lane ``floor(m · LANES / (F·G))``, in F groups of G slots.
 Group g is handled in the g-th cycle after the block, so G lanes are taken per cycle in every
 cadence. A valid block that arrives before the groups of the previous one are done cuts that block
-short. The rate adapter never does this, and a checker asserts the cadence.
+short. The rate adapter does this only in the blocks that follow a rate change, and a checker
+asserts the cadence outside them.
 
 The tap-input windows of the gradient lanes are kept in a 64-word buffer (``scv_ram_1r1w``), one
 word per group, at address ``(tag·F + g) mod 64``. A word holds the G windows, the saturation flag
@@ -185,6 +186,10 @@ Signal                            Effect
 ``ctrl.promote``                  The saved copy takes the snapshot register
 ``cfg.rate``                      F for the gradient lanes; a change must come with a cold start
 ``cfg.cma_step``, ``cfg.dd_step`` Update shift s
+``cfg.modulation``                BPSK adds the square-law term and the gate to CMA; a change
+                                  must come with a cold start
+``cfg.bpsk_gate``                 Lowest square-law correlation that lets ``cma_converged`` rise
+                                  in BPSK
 ================================= ==============================================================
 
 Seeding (``cold_start`` or ``eq_reseed``) and ``warm_start`` both restart the short-term state: the
@@ -350,11 +355,152 @@ Corner cases:
 DP-BPSK
 -------
 
-Acquisition in BPSK mode is not built in this release, and the unit runs the QPSK algorithms
-whatever ``cfg.modulation`` says. The rule that will come is this. In BPSK, CMA cannot separate the
-polarizations, because a real rotation of two BPSK signals keeps a constant modulus. Acquisition
-will therefore add a term that maximizes \|⟨y_k² · conj(y_(k-1)²)⟩\| per output, and the unit will
-not leave CMA until that magnitude exceeds a minimum value that the register set will hold.
+CMA alone cannot separate two BPSK sources. With real symbols s1 and s2, an output
+y = e^(jφ)·(cos θ·s1 ± j·sin θ·s2) has a constant modulus for every θ, so CMA stops anywhere on
+this family of quadrature mixes, and only θ = 0 and θ = 90 degrees are separated. At the
+quadrature 45-degree state (s1 ± j·s2)/√2 the square y² = ±j·s1·s2 carries no carrier line, so the
+frequency search and the cpe both fail. The CMA cost does not even stay neutral along the family,
+because residual ISI and PDL make a separated BPSK output fluctuate more in modulus than a mix of
+two sources, so CMA drifts towards the quadrature state. In BPSK mode (``cfg.modulation`` = BPSK)
+we therefore add a square-law term to the X error that turns the matrix along the family towards a
+separated state, and ``cma_converged`` stays low until a normalized square-law correlation shows
+the separation on both outputs.
+
+Statistic. For symbol k of an output and its successor we form t_k = y_(k+1)·conj(y_k), so that
+t_k² = y_(k+1)²·conj(y_k²). A residual carrier offset ω turns every t_k by the same ω, so
+
+   M = ⟨t_k²⟩,  Q = ⟨\|y_k\|⁴⟩,  ρ = \|M\| / Q
+
+does not depend on the offset. On the family above ρ = cos²(2θ). It is 1 for a separated output, 0
+at the quadrature 45-degree state, and 1/(1 + sin²(2θ)) for a real rotation by θ (0.5 at 45
+degrees). A real rotation never passes, because it fails the dispersion test (\|y\|² is 0 or twice
+the radius at 45 degrees).
+
+Error term. The gradient of \|M\|²/Q² through y_k (the part through y_(k+1) has the same mean) is
+the error
+
+   e_B = 2^g·( conj(m)·y_(k+1)²·conj(y_k) - h·\|y_k\|²·y_k ),  h = \|m\|² / q
+
+with m and q the leaky averages of M and Q, both scaled so that 1.0 is the CMA radius at the
+nominal term count. The second part removes the radial pull of the first, up to the rounding of
+h, whatever the gain, the term count or the noise, because \|M\|²/Q² does not change with the output scale.
+Without it the first part grows with the sixth power of the gain and wins over CMA. Near the
+quadrature state \|m\| falls like the square of the distance, so the plain gradient would leave it
+at a rate that falls with the cube of the distance, too slowly for the budget and slower than CMA
+drifts back. The gain 2^g, with g the power of two that brings the larger part of m to 256 or
+above (at most 2^5), undoes most of that, so the pull depends on the direction of m and stays
+within a factor of two of the plain gradient at a separated state. The X error in BPSK is
+e_x = sat10(e_CMA,x + e_B). The Y error stays the CMA error, because the Y row is replaced by the
+orthogonal complement of the X row after every CMA update anyway.
+
+Fixed point. Rounding is round(v / 2^n) = floor((v + 2^(n-1)) / 2^n), as elsewhere in the unit.
+L = log2(8·G) is 4 in the reduced build and 6 in the full build (G must be a power of two).
+
+================================ ======== ======================================================
+Quantity                         Bits     Definition
+================================ ======== ======================================================
+t' (per lane and output)         13       round(y_(k+1)·conj(y_k) / 2^8), 1.0 = 256
+s' (X only)                      13       round(conj(m_g)·y_(k+1) / 2^8)
+v = t'²                          26       exact
+p' (per lane and output)         12       round(\|y_k\|² / 2^8), 1.0 = 256
+q = p'²                          23       exact
+r (X only)                       27       round(h_g·y_k / 2^8)·p'
+e_B                              22       floor((s'·t' - r + 2^9) / 2^10)
+period sums M_p (re, im), Q_p    32, 30   sums of v and q over the period, exact
+leaky averages A_M, A_Q          33       A ← A + floor((S - A) / 8), S the period sum of X
+m                                10       sat10(round(A_M / 2^(8 + L))) per part
+q                                30       round(A_Q / 2^(8 + L))
+h                                12       see below, saturated at 4,095
+g                                3        min(5, max(0, 8 - b)), b the position of the leading one
+                                          of \|m_re\| OR \|m_im\| (5 when m = 0)
+m_g, h_g                         10, 12   m·2^g and h·2^g (h_g saturated at 4,095)
+================================ ======== ======================================================
+
+h is \|m\|²/q in units of 1/256, formed without a divide. With e the position of the leading one
+of q, the mantissa n = floor(q·2^(8 - e)) lies in 256 to 511, and a 64-entry table holds
+R(i) = round(2^17 / (258 + 4i)) for the bins i = floor((n - 256) / 4). Then
+h = floor((round((m_re² + m_im²) / 2^8)·R(i) + 2^e) / 2^(e + 1)), and h = 0 when q = 0. The table
+error is below 0.8%. At a separated state on the radius, m = q = 256 and h = 254. In output units
+e_B is a quarter of the bracket above with m, h and y in radius units.
+
+A term is zero (in e_B, M and Q) when symbol k or symbol k + 1 is flagged saturated. In QPSK the
+statistic runs in the same way, but neither e_B nor the gate is used.
+
+Gradient lanes. Symbol k + 1 of gradient lane j is output lane j + 1 of the same block, which always
+exists, because the highest gradient lane is ``floor((4G - 1)·LANES / (4G))`` < ``LANES`` - 1 in
+every cadence. So the /2 and /4 cadences need nothing else. Every group contributes G terms per
+cycle, so a period holds at most 8·G terms in every rate mode.
+
+Pipeline. For a CMA slot issued in cycle i, i+1 to i+3 form t', s', h_g·y_k and p' (pre-adds,
+multiplies of at most 13 bits, post-adds with the rounding), i+4 to i+6 form s'·t', r, v and q in
+the three-multiplier form and e_B, and e_x is registered for cycle i+7. In BPSK a CMA slot
+therefore reads the window buffer two cycles later than in QPSK, in cycle i+6, and its gradient
+terms enter the accumulator in cycle i+13 instead of i+11. A term from group g of the input block
+in cycle c enters the accumulator in cycle c + 23 + g and reaches the filter at the latest with the
+block in cycle c + 34 + g. The slot uses m_g and h_g as shown in cycle i+1. DD slots read in cycle
+i+4 as before. If a switch of ``ctrl.eq_dd`` makes a DD read and a late CMA read fall in one cycle,
+the DD slot reads and the CMA slot is dropped. ``cfg.modulation`` is sampled with ``ctrl.eq_dd`` at
+issue, and a change of modulation must come with a cold start, like a change of rate. The lane
+terms of v and q enter the period sums in cycle i+9.
+
+Period values. The period sums are dumped with the others at the end of period cycle 7 (cycle x).
+The averages take the new sums at the end of x+2, and m_g and h_g change together in cycle x+10
+after nine stages (differences, averages, rounding, squares and leading one, table index, table,
+product, shift, gain). The gate verdict takes four stages (absolute values, larger and smaller part,
+mag, compare), with gate·Q_p formed beside them from registered inputs in two 15-bit halves, and
+the gate count takes it at the end of cycle x+5. ``cfg.bpsk_gate`` is sampled in cycle x+1.
+
+Gate. Output p passes the gate in a period if Q_p > 0 and
+
+   256·mag(M_p) >= ``cfg.bpsk_gate``·Q_p
+
+on the period sums (not the averages), with mag() the magnitude stand-in of the detectors. So
+``bpsk_gate`` is the lowest ρ in units of 1/256 that passes, read through mag(), which is up to
+11.8% above the magnitude. A period passes if both outputs pass. A gate count runs like the
+convergence count: it counts passing periods up to 16 and clears on a failing one. In BPSK,
+``cma_converged`` is high when both the convergence count and the gate count are at 16, so the
+dispersion test and the gate have both held for the last 16 periods. In QPSK the gate count is
+ignored.
+
+The default gate is 64 (ρ of 0.25). Under CMA with 3 dB PDL at 20 dB the X output reaches ρ of
+about 0.95, but the constrained Y row cannot equalize the PDL, and its ρ ends between 0.5 and 0.9
+depending on the channel. Noise lowers both, so a gate at 0.5 holds good starts back at low SNR. At the quadrature 45-degree state t_k²
+is ±e^(2jω) with a random sign, so the period estimate of ρ is that of a random walk of 8·G steps
+of ±1 along a line. In the reduced build (16 terms) it passes 0.25 in 45% of the periods, and 16
+passing periods in a row occur with a probability of 3·10^-6. In the full build (64 terms) the
+probability per period is about 0.07, and a false pass is out of reach.
+
+Degenerate family and re-seed. A start that lands close to the quadrature 45-degree state keeps
+``cma_converged`` low, so the supervisor's CMA timeout (1,024 cycles in the full build) counts it
+as a failed start matrix and re-seeds with the next entry. ``eq_singular`` and ``eq_false_lock``
+keep their meanings, and the supervisor needs no change. The singularity test does not fire at the
+quadrature state, because there C = Σ s1·s2 averages to zero. The band of starts that fail is
+not small (see the results below), so a BPSK acquisition often needs a second or third entry.
+
+Budget. Each start has the 1,024 cycles of the CMA timeout for CMA, the turn along the family and
+the 16 gated periods (128 cycles). The supervisor's timeouts and its cold budget of 20,800 cycles
+are unchanged. A warm start loads separated taps, so the gate passes with the first 16 periods
+when the polarization has not moved much. After a fade that rotates the polarization arbitrarily,
+the held taps are just another start, and a warm attempt that misses on them and on its one
+re-seed ends in a cold start.
+
+Hold, restarts and reset. ``ctrl.hold`` does not stop the statistic, the averages or the gate
+count, just as it leaves the convergence count running. Seeding, a warm start and reset clear the
+period sums, the averages, m_g, h_g, both period pipelines and the gate count, and drop every term
+in flight, so the first period after a restart runs plain CMA (m = 0). ``cma_converged`` reads low
+in the cycle of a restart pulse, as before.
+
+DD in BPSK. The cpe returns e = d - y with d the BPSK decision (radius 256, on the carrier phase
+axis) rotated back, so the DD gradient pulls each output onto the real axis of its carrier phase.
+This removes the quadrature crosstalk that CMA cannot see and equalizes PDL with all four filters
+free. The correlator K_pq = Σ y_p·conj(d_q) is near a multiple of the identity in a good BPSK lock,
+so the near-identity test is unchanged. The error test is not. The BPSK error keeps the whole
+quadrature noise, so on a good lock E/T is the noise variance σ² per symbol, as in QPSK, and
+4·E_w > T would flag a good BPSK lock below an Es/N0 of 6.0 dB, only 0.8 dB under the BPSK point
+of BER 10^-3. In BPSK the test is therefore 2·E_w > T, which keeps a good lock down to 3.0 dB. At
+the 45-degree real false lock in BPSK (outputs (s1 ± s2)/√2) E/T is about 0.83 without noise, so
+it is still flagged. ``cfg.modulation`` for this test is sampled in the cycle after the window
+closes.
 
 Verification
 ------------
@@ -363,9 +509,12 @@ The unit testbench drives a wrapper with flat ports and compares every output, e
 every update or load, both detector flags, ``cma_converged`` and ``eq_center_tap`` in every cycle with
 the bit-exact model in ``dv/unit/pol_demux``. The error of every DD slot is returned by the testbench
 32 cycles after our output with the lane mapping above. A checker asserts the fixed latency, the tag,
-the cadence, that every DD pair's window tag and lane equal the error's, the constraint after CMA
-updates, that the long taps stay still under hold, and that a detector flag only rises after a
-verdict and falls only with seeding, a warm start or reset.
+the cadence (except for 256 cycles after a rate change, when blocks of the old rate may still
+come), that every DD pair's window tag and lane equal the error's, the constraint after CMA
+updates, that the long taps stay still under hold, that a detector flag only rises after a
+verdict and falls only with seeding, a warm start or reset, that ``cma_converged`` in BPSK implies
+an open gate, and that a late CMA read comes exactly 6 cycles after its issue and never meets an
+early read.
 
 ================================== ===============================================================
 Test                               What it covers
@@ -391,6 +540,18 @@ test_false_lock_identity           The 45-degree lock whose ⟨K⟩ is a multipl
 test_false_lock_pilots             The same case seen through the pilot error ratio alone
 test_singular_recovery             Both outputs on one source after a DD start, flagged, and
                                    recovered by re-seeding from the list
+test_bpsk_quadrature               BPSK from the quadrature 45-degree state with 3 dB PDL, which
+                                   must hold ``cma_converged`` low for the whole CMA timeout, then
+                                   re-seeds in list order as the supervisor does
+test_bpsk_random                   BPSK from random Jones matrices with 3 dB PDL, one with a carrier
+                                   offset of 0.05 rad per symbol, one followed by BPSK DD
+test_bpsk_real_rotation            BPSK from a real 45-degree rotation with 3 dB PDL, /2 cadence
+test_bpsk_cadence_quarter          BPSK from a random Jones matrix with 3 dB PDL and an offset of
+                                   0.1 rad per symbol, /4 cadence
+test_bpsk_false_lock               BPSK DD on a good lock at 5 dB (no flag) and on the real
+                                   45-degree lock (flagged)
+test_bpsk_cadences                 The quadrature state with an offset of 0.1 rad per symbol in
+                                   the /4 cadence, and a random Jones matrix in the /2 cadence
 ================================== ===============================================================
 
 The make target ``test-pol_demux`` runs the reduced build (9 lanes, G = 2), where the tests use
@@ -398,7 +559,14 @@ The make target ``test-pol_demux`` runs the reduced build (9 lanes, G = 2), wher
 at the defaults. The target ``test-pol_demux-full`` runs the same tests on the full build (65 lanes,
 G = 8) outside CI.
 
-All sixteen tests pass on the reduced build with every output block, every long tap, the center-tap
+In the BPSK tests the testbench plays the supervisor. It pulses ``cold_start`` with an entry, waits
+up to 1,024 cycles for ``cma_converged``, and re-seeds with the next entry on a timeout, for at most
+four entries. A start counts as separated when both outputs are above 8 dB SINR after CMA, the
+figure of the QPSK test, which the PDL left by the constrained Y row sets. The SINR of an output is
+taken against its best transmitted polarization with the gain fitted and a known carrier offset
+turned back. The DD part of ``test_bpsk_random`` returns BPSK decision errors.
+
+All 22 tests pass on the reduced build with every output block, every long tap, the center-tap
 readout, ``cma_converged`` and both flags equal to the model in every cycle. The figures they report
 are these:
 
@@ -416,10 +584,50 @@ DD start with both outputs on one     ``eq_singular`` 264 cycles after DD starts
 source (3.1 dB PDL)                   entry 1 at 22.4 and 20.0 dB SINR, no bit error
 Start-matrix list                     axes at least 23.1 degrees apart, 46.8 within any four
                                       consecutive entries
+BPSK, quadrature 45-degree state      entries 0 and 1 time out, entry 2 passes the gate after
+                                      330 cycles, 17.1 and 11.2 dB SINR after CMA
+BPSK, random Jones matrices           gate passed after 410 cycles (with offset) and 718 cycles
+                                      from the first entry, 19.4/8.4 and 19.0/9.1 dB after CMA,
+                                      20.3 and 19.0 dB after BPSK DD, no flag
+BPSK, real 45-degree rotation, /2     entry 0 times out, entry 1 passes after 378 cycles,
+                                      20.2 and 9.2 dB after CMA
+BPSK, random Jones matrix, /4         passes after 366 cycles, 18.7 and 8.8 dB after CMA
+BPSK, quadrature state, /4            entries 0 and 1 time out, entry 2 passes after 346
+                                      cycles, 16.5 and 11.6 dB after CMA
+BPSK, random Jones matrix, /2         entry 8 times out, entry 9 passes after 398 cycles,
+                                      20.4 and 16.0 dB after CMA
+BPSK DD, good lock at 5 dB            no flag in 800 cycles
+BPSK DD, real 45-degree lock          ``eq_false_lock`` 264 cycles after DD starts
 ===================================== ==========================================================
 
-The full build passes the same sixteen tests, with 1.2e-3 BER in the noise case, both flags 264
-cycles after the fault starts, and 22.7 and 19.9 dB SINR after the singular start recovers.
+The share of BPSK starts that pass the gate within the 1,024 cycles of a start was measured on the
+bit-exact model alone (reduced build, steps 6 and 7, 20 random Jones matrices with 3 dB PDL, entry
+0, no bubbles). It is the figure that sets how often the supervisor has to re-seed:
+
+============================ ========== ================= ============================
+Channel SNR                  Gate       Starts that pass  Cycles to ``cma_converged``
+============================ ========== ================= ============================
+20 dB                        64         19 of 20          median 434, at most 630
+20 dB                        128        19 of 20          median 558, at most 710
+6.8 dB, near BPSK BER 1e-3   64         11 of 20          median 706, at most 1,006
+6.8 dB, near BPSK BER 1e-3   128        0 of 20           none
+============================ ========== ================= ============================
+
+The starts that miss sit near the quadrature state and were still there after 1,100 cycles, so a
+longer timeout would not help them. At 6.8 dB the constrained Y output stays below ρ of 0.5, which
+is why the default gate is 64.
+
+The full build (``make test-pol_demux-full``) passes the same 22 tests. The QPSK figures are
+unchanged: 1.2e-3 BER in the noise case, both flags 264 cycles after the fault starts, and 22.7 and
+19.9 dB SINR after the singular start recovers. In the BPSK tests the quadrature state times out on
+entries 0 and 1 and entry 2 passes after 346 cycles (18.1 and 10.6 dB, and 17.0 and 11.3 dB at /4),
+the random matrices pass after 338 and 298 cycles and reach 20.6 and 19.4 dB after BPSK DD, the
+real rotation passes on entry 1 after 330 cycles, the /4 case after 362 cycles, the /2 case after
+430 cycles, and the real 45-degree BPSK lock is flagged after 264 cycles.
+
 The synthesis estimate of the reduced build (``make synth-unit UNIT=pol_demux BUILD=reduced``)
-meets 2.083 ns with 30 ps to spare, its latest path in the tap update. The full build has not been
-synthesized with the detectors, and DP-BPSK acquisition is not built.
+misses 2.083 ns on the present tools. Without the DP-BPSK term it missed by up to 217 ps, its
+latest paths in the CMA error product, the tap update and the filter. With it the latest path is
+206 ps late in the same places, and the latest paths of the DP-BPSK module (the 33-bit mag add of
+the gate and the period accumulator) are 118 ps late. The full build has not been synthesized
+with the detectors or the DP-BPSK term.

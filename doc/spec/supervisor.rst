@@ -129,7 +129,7 @@ copy, and its frame search locks on one training word above the high threshold (
      - all, frame_run (and ``frame_warm`` in a warm attempt)
      - ``frame_locked``
      - 544
-     - 288
+     - 272
      - Next start matrix, or cold start
    * - ``LINK_LOCKED``
      - all, frame_run
@@ -139,8 +139,17 @@ copy, and its frame search locks on one training word above the high threshold (
      - Warm start, or cold start without a valid copy
 
 Timeouts are in cycles of the full build. They are the budgets of the acquisition table in the
-architecture. Fine frequency and the switch to DD share that table's row, as 896 (cold) or 256
-(warm) cycles of search and a 128-cycle DD dwell.
+architecture, except the warm frame search. Fine frequency and the switch to DD share that table's
+row, as 896 (cold) or 256 (warm) cycles of search and a 128-cycle DD dwell. The warm frame search
+keeps 272 of its 288-cycle row, because one training word needs at most 263 cycles of
+``LINK_FRAME`` at 7.68 GBd, where a frame is longest. ``frame_run`` reaches the frame unit's sync
+two cycles after the state is entered. The word just missed then has its chain decision at about
+the first cycle, and the next one comes 4,096 symbols later, which is 63 or 64 blocks of 65 symbols
+at one block per 4.06 cycles, so at most 260 cycles, and its lock is read in the cycle it rises. The
+9 cycles left cover a bubble more. The 16 cycles saved count twice in the warm budget below. The
+cold search needs two words one frame apart, at most 2 + 2 × 260 = 522 cycles at 7.68 GBd against
+its 544. In the reduced build a frame at 7.68 GBd is 2,048 cycles of 9-symbol blocks, so the two
+searches need at most about 2,060 and 4,120 cycles against 2,176 and 4,352.
 
 The units clear their status flags on ``cold_start``, ``warm_start`` and ``eq_reseed``, and their
 registered flags are low only from the cycle after the pulse. In the cycle that shows one of these
@@ -194,19 +203,32 @@ after the one in force.
 Budgets
 ~~~~~~~
 
-A warm attempt either locks or starts cold within 128 + 384 + 2 × (1,024 + 256 + 128 + 288) = 3,904
+A warm attempt either locks or starts cold within 128 + 384 + 2 × (1,024 + 256 + 128 + 272) = 3,872
 cycles of its ``warm_start``. A warm attempt that began with a re-seed has one matrix and ends
-within 128 + 384 + 1,024 + 256 + 128 + 288 = 2,208 cycles. A cold attempt either locks or starts again within 192 + 2,048 + 4 ×
-(1,024 + 2,048 + 896 + 128 + 544) = 20,800 cycles, below 32,768. The reduced build takes 8 times as
-long (31,232 and 166,400 cycles).
+within 128 + 384 + 1,024 + 256 + 128 + 272 = 2,192 cycles. A cold attempt either locks or starts
+again within 192 + 2,048 + 4 × (1,024 + 2,048 + 896 + 128 + 544) = 20,800 cycles, below 32,768. The
+reduced build takes 8 times as long (30,976 and 166,400 cycles). These timeouts are the same in
+cycles at every rate, because every loop is designed in cycles.
 
 The requirement counts from the power step at the ADC to the first ``frame_start`` word at the
-output, so fixed latencies come on top of the warm budget. Before ``warm_start`` come the 4 power
-blocks of the return (16 cycles at 7.68 GBd), the rate adapter's power latency (12) and our own
-register (1). After frame lock come the frame unit's delay line (14 blocks, 56 cycles at 7.68 GBd,
-plus 4) and the demapper (7). The worst case, a warm attempt at 7.68 GBd that uses its re-seed and
-locks in the last cycle of its second frame search, is therefore about 29 + 3,904 + 67 = 4,000
-cycles, which leaves 96 cycles of margin. Without the re-seed it is about 2,300 cycles.
+output, so fixed latencies come on top of the warm budget. They are longest at 7.68 GBd, where a
+valid block comes every fourth cycle.
+
+* Before ``warm_start``: the 4 return blocks, up to 20 cycles because the block that holds the
+  step may read low, then ingest (6 cycles) and the rate adapter, whose power leaves 19 cycles
+  after its input block at the /4 rate (12 at full rate and 16 at /2), and our own register (1).
+  That is 46 cycles.
+* After frame lock: the lock comes 11 cycles after the block that holds training symbol 63, and the
+  block that holds symbol 0 is that block or the one before. It leaves the frame unit's delay line
+  of 14 blocks about 57 + 4 cycles after it entered. The word that carries ``frame_start`` starts
+  with symbol 65 from the next block, and the demapper adds 7 cycles. That is at most 61 cycles
+  after the lock.
+
+The worst case, a warm attempt at 7.68 GBd that uses its re-seed and locks in the last cycle of its
+second frame search, is therefore 46 + 3,872 + 61 = 3,979 cycles, which leaves 117 cycles of margin
+against 4,096. With a 288-cycle warm frame search it would be 4,011. Without the re-seed it is
+about 2,300 cycles. The fixed latencies before the start and after the lock are about 33 and 31
+cycles at 15.36 GBd, and 24 and 15 at 30.72 GBd.
 
 Starting an attempt
 ~~~~~~~~~~~~~~~~~~~
@@ -216,6 +238,7 @@ Event                                              Start
 ================================================== ==============================================
 release of ``rst_n`` (``LINK_RESET``)              cold
 end of the mode-change drain                       cold
+a new mode taken at an empty output                cold
 a timeout or the last failed matrix of an attempt  cold
 ``lock_lost`` or frame lock dropped in lock        warm with a valid copy that has not failed
 ``eq_false_lock`` in lock                          warm and re-seeded, with a valid copy that has
@@ -237,7 +260,7 @@ Power rise
 A fade that is too slow for the loss-of-signal detector can end the lock through the pilots and
 then make the attempts that follow fail. When the power comes back, no return is declared, so we
 watch for it. An episode begins at every attempt started from ``LINK_RESET``, ``LINK_LOCKED``,
-``LINK_FADE`` or ``LINK_MODE`` and ends at the next lock. Each episode allows one power rise. During
+``LINK_FADE`` or ``LINK_MODE``, and at every cold start in a new mode, and ends at the next lock. Each episode allows one power rise. During
 the acquisition states of an episode with its rise still allowed, we keep the lowest power of the
 valid blocks that lie below the loss-of-signal threshold (``ctrl.los_threshold``). Such low blocks
 that do not last ``los_blocks`` in a row are the mark of a slow fade at its deepest. Once a low
@@ -245,8 +268,8 @@ block has been seen, a rise is 4 consecutive valid blocks whose power is at leas
 that minimum and at least ``los_floor``, the same rule as the return from a fade. A rise starts a
 fresh attempt and uses up the rise of that episode. A rise that meets any other transition in its
 cycle is ignored for that cycle and the count goes on. Attempts that follow a timeout belong to the
-same episode, so an episode sees at most one rise restart and locks within 2 × (3,904 + 20,800) =
-49,408 cycles when its cold attempts lock.
+same episode, so an episode sees at most one rise restart and locks within 2 × (3,872 + 20,800) =
+49,344 cycles when its cold attempts lock.
 
 Measuring from low blocks keeps the rule quiet on a steady signal. The power of a reduced-build block
 scatters by about 4 steps, so a minimum over every block would fall with each low outlier and a rise
@@ -352,11 +375,11 @@ configuration as it stood at the last accepted commit. The register block keeps 
 ``preset_n`` returns it to ``CFG_DEFAULT``. It arrives on the ``committed`` lines of ``scv_reg_if``.
 
 A commit pulse copies the shadow registers into a pending set, which only ``rst_n`` resets, and
-sets ``commit_pending``. In frame lock the pending set is applied in the cycle in which the frame
-unit reports a frame boundary. Without frame lock it is applied as soon as no frame is left in
-progress at the output. We do not see the output, so we count it. Every boundary starts a count of
-one frame at the active rate plus the drain below, and the output counts as empty once it has run
-out.
+sets ``commit_pending``. The pending set is taken at an apply point. In frame lock that is the cycle
+in which the frame unit reports a frame boundary. Without frame lock it is any cycle in which no
+frame is left in progress at the output. We do not see the output, so we count it. Every boundary
+starts a count of one frame at the active rate plus the drain below, and the output counts as empty
+once it has run out.
 
 .. list-table::
    :header-rows: 1
@@ -374,42 +397,93 @@ out.
      - 145 cycles
      - 657, 1,169, 2,193 cycles
 
+What happens at an apply point depends on whether the pending set keeps the ``rate`` and
+``modulation`` of the active configuration.
+
+* Same mode: the set is applied there. ``commit_pending`` clears and ``IRQ_COMMIT_DONE`` pulses.
+  Every field reaches the units at once, so loop parameters and ``cpe_n`` take effect from the
+  boundary on. This is allowed in every state except ``LINK_RESET`` and ``LINK_MODE``.
+* New mode at a frame boundary: the set stays pending and the state becomes ``LINK_MODE``, where the
+  frame that the boundary ended drains in the old mode (below).
+* New mode at an empty output: the set is applied and a cold start in the new mode follows in the
+  same cycle, with ``IRQ_COMMIT_DONE`` and ``IRQ_COLD_START`` together.
+* A new mode is never taken in ``LINK_FADE``. The set stays pending through the fade, and the first
+  apply point after the attempt that ends the fade takes it.
+
 For example, in the full build at 30.72 GBd, when frame lock is lost 40 cycles after a boundary
-with a commit pending, the commit is applied 137 cycles after that boundary. Had the lock been lost
-200 cycles after the last boundary, it would apply in the next cycle.
+with a commit pending, the commit is taken 137 cycles after that boundary. Had the lock been lost
+200 cycles after the last boundary, it would be taken in the next cycle.
 
 Shadow writes after a commit and a ``preset_n`` pulse change nothing that the pending set applies.
-A second commit while one is pending replaces the pending set. If a commit arrives in the cycle that
-applies the older set, the older set is applied and the new one stays pending. ``rst_n`` drops the
-pending set, but the release loads the committed set, which already holds that commit. A commit
-written while ``rst_n`` is low is refused by the register block with ``pslverr``.
+A second commit while one is pending replaces the pending set, also during ``LINK_MODE``. If a
+commit arrives in the cycle that applies the older set, the older set is applied and the new one
+stays pending. ``rst_n`` drops the pending set, but the release loads the committed set, which
+already holds that commit. A commit written while ``rst_n`` is low is refused by the register block
+with ``pslverr``.
 
-Every field of an applied set reaches the units at once, so loop parameters take effect at the
-boundary. Fields that change how a symbol is decoded (``modulation`` and ``diff_decode``) are
-switched by each unit that uses them at the symbol that carries ``frame_first``, so that no frame is
-decoded half in one mode and half in the other. That switch belongs to the frame unit and the
-demapper.
+The phase estimator samples ``cpe_n`` with every input block, so a new window applies from the
+first block that it takes in the cycle after the boundary pulse. The boundary is reported behind the
+estimator (2 cycles in the frame unit and 16 in the estimator), so that block lies inside the next
+frame: at 30.72 GBd it carries frame symbols of about 1,170 to 1,235, at 7.68 GBd about 260 to 300,
+depending on the lane of symbol 0. Its trees share only the partial averages A1 to A4, which do not
+depend on N, so every estimate is formed with one window and no symbol is decided across the
+change. A frame cannot take a new window exactly at its symbol 0, because the estimator switches at
+block edges and symbol 0 can lie anywhere in a block. ``diff_decode`` is latched by the
+frame unit and the demapper at the first symbol of each frame, and the boundary comes at least 14
+cycles before that symbol reaches the frame unit's output, so the frame after the boundary is the
+first one decoded in the new way.
 
 Mode change
 ~~~~~~~~~~~
 
-When an applied set changes ``rate`` or ``modulation``, the supervisor clears the saved-copy-valid
-bit, enters ``LINK_MODE`` and starts cold in the new mode once the frame that was running has left the demapper. We approximate
-that moment by a fixed drain after the boundary. At 7.68 GBd, the slowest case, one ADC block of
-``ADC_PAR``/2 symbols arrives every fourth cycle. The frame unit's delay line holds 14 blocks of 65
-symbols (910) in the full build and 29 blocks of 9 (261) in the reduced one, as
-``scv_pkg::frame_delay_blocks`` gives them, which take 15 and 33
-ADC blocks to push out. One block more covers a 50 ppm slow symbol clock. The frame unit's output
-follows its input block by 4 cycles, the demapper adds 6 and one more for a word that waits, and
-the boundary pulse comes 2 cycles after the input block. That gives 4 × 16 + 4 + 7 - 2 = 73 cycles
-in the full build and 4 × 34 + 4 + 7 - 2 = 145 in the reduced one. A further mode change while
-the supervisor waits in ``LINK_MODE`` starts the drain again.
+A change of ``rate`` or ``modulation`` is a cold start in the new mode after the current frame has
+been completed. The datapath keeps running in the old mode until then, because every unit from the
+rate adapter to the demapper reads ``rate`` and ``modulation`` as levels, and the frame that a
+boundary ends still has its last symbols in the frame unit's delay line and in the demapper. So
+neither field changes before that frame has left. The whole pending set is applied in one cycle,
+together with the cold start, so no symbol of a frame is decided in a mode other than its own.
+
+Blocks that the rate adapter made before that cycle are still in flight towards the equalizer: its
+own 12 cycles of power and gain pipeline and the 10 cycles of timing recovery, about 22 blocks at a
+change from 30.72 to 7.68 GBd. The equalizer paces its gradient lanes by the rate, so it must not
+take them for blocks of the new cadence, and the coarse frequency window that the cold start opens
+would take them in. The rate adapter and timing recovery see the new rate first and drop these
+blocks, as their sections state, so the equalizer sees at most the one block that leaves timing
+recovery in the cycle of the change and then nothing until the first block of the new rate.
+
+When the state becomes ``LINK_MODE`` the supervisor clears the saved-copy-valid bit and waits a
+fixed drain, after which the frame that the boundary ended has left the demapper. At 7.68 GBd, the
+slowest case, one ADC block of ``ADC_PAR``/2 symbols arrives every fourth cycle. The frame unit's
+delay line holds 14 blocks of 65 symbols (910) in the full build and 29 blocks of 9 (261) in the
+reduced one, as ``scv_pkg::frame_delay_blocks`` gives them, which take 15 and 33 ADC blocks to push
+out. One block more covers a 50 ppm slow symbol clock. The frame unit's output follows its input
+block by 4 cycles, the demapper adds 6 and one more for a word that waits, and the boundary pulse
+comes 2 cycles after the input block. That gives 4 × 16 + 4 + 7 - 2 = 73 cycles in the full build
+and 4 × 34 + 4 + 7 - 2 = 145 in the reduced one. The drain is the same at every rate, so at the
+higher rates it is longer than it needs to be.
+
+In the cycle after the drain's last cycle, the pending set becomes active, ``IRQ_COMMIT_DONE`` and
+``IRQ_COLD_START`` pulse, ``commit_pending`` clears (unless a commit arrives in that cycle) and the
+state is ``LINK_AGC`` of a cold attempt. A commit during the drain replaces the pending set and does
+not restart the drain, because nothing more is in flight that needs it. The set applied at the end
+is the newest one, and the cold start follows even if that set no longer changes the mode. No other
+set is applied during ``LINK_MODE``, and frame boundaries in it only restart the output count.
 
 During ``LINK_MODE`` ``ctrl.hold`` is high and the run bits stay those of the state that the change
 interrupted, so ``frame_run`` stays high after a change in lock and the frame unit completes the
-frame. ``fade_detect`` stays low. A change applied without frame lock waits the same drain. Note
-that the frame unit may already have started the next frame at its output when the cold start drops
-``frame_run``. That frame then completes with erasures, as every started frame does.
+frame. ``fade_detect`` stays low and loss of signal is not watched. The frame after the boundary,
+which the far end may already send in the new mode, must not be handed on in the old one, so the
+frame unit starts no new frame at its output while ``ctrl.hold`` is high, as its section states.
+Without that rule the next frame would start at the output during the drain and be erased only
+from the cold start on. In a reduced-build run at 30.72 GBd without it, 822 of that frame's 3,906
+payload symbols left unerased in the old mode before the cold start.
+
+For example, in the full build at 7.68 GBd with a rate change committed in mid-frame: at the next
+boundary (cycle 0) the state becomes ``LINK_MODE`` in cycle 1 with ``hold`` and ``frame_run`` high
+and ``commit_pending`` still set. The frame's last payload word leaves the demapper by cycle 73, and
+in cycle 74 the active ``rate`` changes, ``cold_start`` pulses with the next ``eq_seed`` and
+``IRQ_COMMIT_DONE`` and ``IRQ_COLD_START`` are raised. If software commits a second set in cycle 40,
+that set is the one applied in cycle 74.
 
 Loss of signal
 --------------
@@ -463,7 +537,14 @@ the reset fell in the middle of a warm attempt. ``preset_n`` changes nothing her
 
 * A loss of signal during a warm attempt enters ``LINK_FADE`` like any other. The return starts a new
   warm attempt from the same saved copy, with the age it has reached by then.
-* A mode change during a warm attempt clears the valid bit, so the attempt after the drain is cold.
+* A new mode committed during a warm attempt is taken once the output is empty, which ends the
+  attempt with a cold start in the new mode and clears the valid bit.
+* A new mode and a loss of signal in one cycle: the mode wins, into ``LINK_MODE`` at a boundary or
+  into the cold start at an empty output. A new mode pending when a fade is declared waits for the
+  end of the fade, and the fade declared in its cycle is kept.
+* ``rst_n`` during ``LINK_MODE`` drops the pending set, and the release loads the committed set,
+  which holds the same values, so the link starts cold in the new mode. ``preset_n`` during the drain
+  changes neither the pending set nor the drain.
 * ``lock_lost`` in the cycle of a promotion cannot happen together with it, because the promotion
   needs the next state to be ``LINK_LOCKED``.
 * A rise and a loss of signal in one cycle give the fade. A rise never acts in ``LINK_FADE`` or
@@ -556,10 +637,12 @@ directly, with values typed from this section. The testbench drives ``fft_done``
      - Lock lost 10 cycles after a boundary applies the commit 64 + 73 cycles after it, and lock
        lost with the output empty applies it in the next cycle
    * - ``rate_change_mid_frame``
-     - A rate change committed mid-frame waits for the boundary, loads the loop fields there, holds
-       ``LINK_MODE`` for 73 cycles with ``hold`` and ``frame_run`` high, then starts cold
+     - A rate change committed mid-frame waits for the boundary, holds ``LINK_MODE`` for 73 cycles
+       with ``hold`` and ``frame_run`` high and the old set active, then applies the whole set with
+       the cold start, ``COMMIT_DONE`` and ``COLD_START`` in one cycle
    * - ``mode_change_inside_drain``
-     - A second mode change in the drain starts it again and ends in a cold start
+     - A commit and a boundary inside the drain replace the pending set without restarting the
+       drain, and the newest set is applied at its end
    * - ``weaker_return_clipped``
      - A return 7 dB weaker whose first blocks are clipped: threshold at the floor until the first
        clean block, then 107, and no new fade
@@ -586,7 +669,7 @@ directly, with values typed from this section. The testbench drives ``fft_done``
    * - ``lock_lost_to_warm``
      - ``lock_lost`` and a dropped frame lock each start a warm attempt that locks
    * - ``warm_timeout_to_cold``
-     - Every warm timeout (128, 384, 256 and 288 after one re-seed) ends in a cold start
+     - Every warm timeout (128, 384, 256 and 272 after one re-seed) ends in a cold start
    * - ``rise_restart_once``
      - No rise without a low block. A rise after low blocks during a cold attempt starts a warm one
        4 blocks after the first high block, and a second rise in the same episode does not
@@ -612,22 +695,50 @@ directly, with values typed from this section. The testbench drives ``fft_done``
        again in that window
    * - ``reset_mid_warm``
      - ``rst_n`` in a warm attempt: cold start with entry 0, the copy invalid, a fade then returns cold
+   * - ``modulation_change_mid_frame``
+     - BPSK committed mid-frame: QPSK stays active through the drain and BPSK comes with the cold
+       start
+   * - ``window_change_mid_frame``
+     - A new ``cpe_n`` applies at the boundary with no hold, no restart and one ``COMMIT_DONE``
+   * - ``mode_commit_meets_boundary``
+     - A mode commit in the cycle of the boundary that applies an older set stays pending and
+       drains from the next boundary
+   * - ``commit_at_drain_end``
+     - A commit in the last cycle of the drain stays pending while the older set is applied with
+       the cold start, and is taken with a second cold start once the output is empty, without a
+       drain
+   * - ``mode_change_without_lock``
+     - A new mode during a warm attempt at an empty output starts cold at once with
+       ``COMMIT_DONE``, never enters ``LINK_MODE`` and clears the saved copy
+   * - ``mode_change_in_fade``
+     - A new mode pending through a fade with flywheel boundaries keeps ``fade_detect`` high, the
+       return starts warm in the old mode, and the set is taken with a cold start once the output
+       is empty
+   * - ``mode_change_and_resets``
+     - ``preset_n`` in the drain changes neither the drain nor the set, and ``rst_n`` in the drain
+       starts cold in the new mode from the committed set
+   * - ``mode_change_beats_loss``
+     - A new mode at a boundary and the block that completes a loss of signal in one cycle: the
+       state becomes ``LINK_MODE`` and no fade is declared
    * - ``false_lock_in_lock``
      - ``eq_false_lock`` in lock with a good copy: ``warm_start``, ``eq_reseed`` and the next entry
        in one cycle, the attempt locks, a later false lock whose CMA times out starts cold. Without
        a copy a false lock starts cold, and a false lock beside ``lock_lost`` still re-seeds
 
-Result of the last run: 30 passed and 0 failed in the full build, and ``scaled_limits`` passed in the
+Result of the last run: 38 passed and 0 failed in the full build, and ``scaled_limits`` passed in the
 ``TIMEOUT_SHIFT`` = 3 build.
 
 The checker ``scv_supervisor_checker`` asserts a legal link state, one cycle of ``LINK_RESET``, that
 the active configuration changes only in the cycle after ``LINK_RESET`` or an applied commit, that a
-commit is applied only at a boundary or with frame lock lost and the output empty, that a commit
-always becomes pending and stays pending until applied, the hold and fade levels, that
+commit is applied only at a boundary, with frame lock lost and the output empty, or in the last
+cycle of a drain, that ``rate`` and ``modulation`` change only with ``cold_start``, that
+``LINK_MODE`` is entered only at a boundary, never from ``LINK_FADE``, and always left with a cold
+start, that a commit always becomes pending and stays pending until applied, the hold and fade
+levels, that
 ``frame_run`` stays high in a mode change from lock, that ``cold_start`` meets neither
 ``warm_start`` nor ``eq_reseed``, that ``warm_start`` meets ``eq_reseed`` only after lock, that no
 re-seed follows a re-seed in the next cycle, that a warm start needs a valid copy, that
 ``eq_false_lock`` in lock always ends the lock with a cold start, a re-seeded warm start, a fade or
 a mode change, that ``snapshot`` and ``promote`` come only in lock, the run bit order, the
 scaled timeouts of every state in both kinds of attempt, and that a warm attempt ends within its
-3,904-cycle budget.
+3,872-cycle budget.
