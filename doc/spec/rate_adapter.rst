@@ -121,6 +121,18 @@ blocks are passed on in cycles 5, 7, 9 and so on. If ``cfg.rate`` changes to /4 
 part of cycle 6 starts a new block. The second stage, which has run all along, delivers its
 parts in cycles 6, 7, 8 and 9, and the first /4 block is passed on in cycle 10.
 
+Blocks that are already in the power and gain pipeline when ``cfg.rate`` changes are dropped at
+the output, so timing recovery never sees a block of the old rate at the new cadence. In the cycle
+in which ``cfg.rate`` differs from the cycle before, and in the 12 cycles after it, ``out.valid``,
+``power_valid``, ``power_sat`` and the low-power flag are held low. Every block that entered the
+pipeline up to and including the cycle of the change is dropped this way, and the gain control
+takes no update from its power. ``power`` itself still shows the dropped block's value, which no
+unit reads without ``power_valid``. In the example above, the /2 block passed on in cycle 5,
+which would leave in cycle 17, is dropped, and the first block to leave is the /4 block passed on
+in cycle 10, in cycle 22. A change from full rate drops the input blocks of the 12
+cycles before the change and of the cycle itself. The register that holds the rate of the cycle
+before is loaded with ``cfg.rate`` by reset, so a reset alone never starts a drop.
+
 Latency by mode
 ---------------
 
@@ -270,7 +282,8 @@ Verification
 
 The testbench compares every output sample, flag, power, gain and settled value in every cycle
 with a cycle model written from this section, in every rate mode. Checker assertions cover the
-fixed latency from a block that goes on to its output, no valid output after a reset cycle,
+fixed latency from a block that goes on to its output unless a rate change drops it, no output
+in the 13 cycles from a rate change, no valid output after a reset cycle,
 decimated blocks never in consecutive cycles, the power leaving with its block, unchanged
 saturation flags, a uniform low-power flag that agrees with the power and threshold, the gain
 range, the gain frozen on hold unless a warm start loads it, settled low after a cold or warm
@@ -305,7 +318,8 @@ test_quarter_rate_random         The same at /4 and then with rate code 3
 test_decimated_gain_settling     Level steps at /2 and /4: output RMS within 0.6 dB of the
                                  target, settled within 128 cycles of each step
 test_mode_change                 Changes between full rate, /2, /4 and code 3 on a block
-                                 boundary and with a part in flight, with bubbles
+                                 boundary and with a part in flight, with bubbles, and
+                                 nothing out in the 13 cycles from each change
 test_decimated_reset_mid_stream  Reset under traffic at /2 and /4, first output exactly 17
                                  and 22 cycles after the first block after reset
 test_gain_limits                 The accumulator clamps at 1/16 and at 15.66

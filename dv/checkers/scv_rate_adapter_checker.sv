@@ -8,6 +8,8 @@ module scv_rate_adapter_checker
     input logic clk,
     input logic rst_n,
     input logic full_rate,
+    input logic rate_change,
+    input logic flushing,
     input logic block_valid,
     input logic [ADC_LANES-1:0][ADC_PAR-1:0] block_sat,
     input logic out_valid,
@@ -36,11 +38,17 @@ module scv_rate_adapter_checker
   end
 
   // Fixed latency, nothing valid in or right after reset
-  assert property (@(posedge clk) disable iff (!rst_n) block_valid |-> ##RATE_LATENCY out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_valid |-> ##RATE_LATENCY (out_valid || flushing))
   else $error("rate_adapter: accepted block did not leave after the fixed latency");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> valid_history[RATE_LATENCY-1])
   else $error("rate_adapter: output valid without an accepted block");
+
+  // Nothing leaves in the cycle of a rate change and the 12 after it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rate_change |-> (!out_valid && !power_valid) [* RATE_LATENCY + 1])
+  else $error("rate_adapter: a block in flight across a rate change left");
 
   assert property (@(posedge clk) !rst_n |=> !out_valid && !power_valid)
   else $error("rate_adapter: valid after a reset cycle");

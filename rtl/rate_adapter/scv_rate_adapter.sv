@@ -90,8 +90,36 @@ module scv_rate_adapter
   assign block_data  = full_rate ? in.data : assembled_data;
   assign block_sat   = full_rate ? in.sat : assembled_sat;
 
+  // Drop of blocks in flight across a rate change. The held rate is loaded by reset, so that a
+  // reset alone starts no drop.
+  localparam int FLUSH_W = $clog2(RATE_LATENCY + 1);
+
+  scv_rate_e rate_held;
+  logic rate_change;
+  logic [FLUSH_W-1:0] flush_count;
+  logic flushing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rate_held <= control.cfg.rate;
+      flush_count <= '0;
+    end else begin
+      rate_held <= control.cfg.rate;
+      if (rate_change) begin
+        flush_count <= FLUSH_W'(RATE_LATENCY);
+      end else if (flush_count != '0) begin
+        flush_count <= flush_count - 1'b1;
+      end
+    end
+  end
+
+  assign rate_change = control.cfg.rate != rate_held;
+  assign flushing = rate_change || flush_count != '0;
+
   // Power estimate
   logic low_power;
+  logic power_valid;
+  logic power_sat;
 
   scv_rate_adapter_power #(
       .ADC_PAR(ADC_PAR)
@@ -102,11 +130,14 @@ module scv_rate_adapter
       .in_data(block_data),
       .in_sat(block_sat),
       .los_threshold(control.ctrl.los_threshold),
-      .power_valid(control.power_valid),
-      .power_sat(control.power_sat),
+      .power_valid(power_valid),
+      .power_sat(power_sat),
       .power(control.power),
       .low_power(low_power)
   );
+
+  assign control.power_valid = power_valid && !flushing;
+  assign control.power_sat   = power_sat && !flushing;
 
   // Gain control
   logic [GAIN_W-1:0] gain;
@@ -131,6 +162,8 @@ module scv_rate_adapter
   assign control.agc_gain = gain;
 
   // Gain
+  logic gain_valid;
+
   scv_rate_adapter_gain #(
       .ADC_PAR(ADC_PAR),
       .DELAY  (GAIN_DELAY)
@@ -141,11 +174,12 @@ module scv_rate_adapter
       .in_data(block_data),
       .in_sat(block_sat),
       .gain(gain),
-      .out_valid(out.valid),
+      .out_valid(gain_valid),
       .out_data(out.data),
       .out_sat(out.sat)
   );
 
-  assign out.low_power = {ADC_PAR{low_power}};
+  assign out.valid = gain_valid && !flushing;
+  assign out.low_power = {ADC_PAR{low_power && !flushing}};
 
 endmodule

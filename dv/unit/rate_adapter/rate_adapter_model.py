@@ -85,6 +85,7 @@ class RateAdapterModel:
     def __init__(self, par):
         self.par = par
         self.cycle = 0
+        self.rate_held = RATE_FULL
         self.reset()
 
     def reset(self):
@@ -106,6 +107,7 @@ class RateAdapterModel:
         self.part_count = 0
         self.part_data = None
         self.part_sat = None
+        self.flush_count = 0
 
     def _at(self, cycle):
         return self.pending.setdefault(cycle, {})
@@ -151,19 +153,29 @@ class RateAdapterModel:
         cycle = self.cycle
         self.cycle += 1
         slot = self.pending.pop(cycle, {})
+
+        # blocks in flight across a rate change are dropped at the output
+        rate_change = rate != self.rate_held
+        flushing = rate_change or self.flush_count > 0
         output = {
-            "valid": "out" in slot,
+            "valid": "out" in slot and not flushing,
             "data": slot.get("out", (None, None))[0],
             "sat": slot.get("out", (None, None))[1],
-            "low_power": self.low,
-            "power_valid": self.power_valid,
+            "low_power": 0 if flushing else self.low,
+            "power_valid": 0 if flushing else self.power_valid,
             "power": self.power,
             "gain": self.gain,
             "settled": int(self.settle_count == SETTLE_BLOCKS),
         }
         if not rst_n:
             self.reset()
+            self.rate_held = rate
             return output
+        if rate_change:
+            self.flush_count = LATENCY
+        elif self.flush_count:
+            self.flush_count -= 1
+        self.rate_held = rate
 
         if valid:
             data = np.asarray(data, dtype=np.int64)
@@ -179,7 +191,7 @@ class RateAdapterModel:
 
         # Register updates at the end of the cycle
         diff = self.target_power - self.power
-        diff_valid = self.power_valid
+        diff_valid = self.power_valid and not flushing
         if "power" in slot:
             self.power = slot["power"]
             self.power_valid = 1

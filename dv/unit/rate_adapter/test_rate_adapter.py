@@ -6,7 +6,7 @@ import os
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from rate_adapter_model import LANES, RateAdapterModel, block_power, log_power
 
@@ -71,7 +71,6 @@ class Bench:
         self.cycles += 1
         assert self.cycles <= MAX_CYCLES, "cycle watchdog expired"
         await FallingEdge(self.dut.clk)
-        got = self.read_outputs()
         valid = int(data is not None) if valid is None else int(valid)
         if data is None:
             data = np.zeros((LANES, self.par), dtype=np.int64)
@@ -91,6 +90,10 @@ class Bench:
         dut.promote.value = self.promote
         dut.rate.value = self.rate
         dut.los_threshold.value = self.los_threshold
+
+        # outputs are read after this cycle's inputs settle, because a rate change drops blocks at once
+        await ReadOnly()
+        got = self.read_outputs()
         expected = self.model.step(rst_n, valid, data, sat, self.agc_target, self.agc_run, self.hold,
                                    self.cold_start, self.los_threshold, self.warm_start, self.snapshot,
                                    self.promote, self.rate)
@@ -530,12 +533,17 @@ async def test_mode_change(dut):
     bench = Bench(dut)
     await bench.reset()
     counts = []
-    for rate, cycles in ((0, 40), (1, 41), (2, 70), (1, 33), (0, 30), (2, 61), (3, 40), (0, 25), (1, 60)):
+    segments = ((0, 40), (1, 41), (2, 70), (1, 33), (0, 30), (2, 61), (3, 40), (0, 25), (1, 60), (0, 40))
+    for index, (rate, cycles) in enumerate(segments):
         bench.rate = rate
         start = len(bench.outputs)
         for _ in range(cycles):
             await bench.cycle(*random_block(rng, bench.par, 40.0), valid=rng.random() >= 0.05)
         counts.append(sum(o["valid"] for o in bench.outputs[start:]))
+
+        # the blocks in flight at a change never leave
+        assert index == 0 or not any(o["valid"] or o["power_valid"] for o in bench.outputs[start:start + 13]), \
+            f"a block left within 13 cycles of the change to rate code {rate}"
     await bench.idle(25)
     dut._log.info("blocks out per mode segment: %s", counts)
     assert bench.checked > 150
