@@ -84,12 +84,19 @@ Gardner detector
 Each valid block gives an error ``E`` and a spread ``A``. For each polarization and each of I and Q, the
 pair of symbols ``i - 1`` and ``i`` (``1 <= i <= n - 1``) contributes
 
-* ``term = (b(i-1) * (a(i-1) - a(i))) >>> 8``,
+* ``term = (b(i-1) * (a(i-1) - a(i)) + 128) >>> 8``,
 
 where ``a`` is the symbol-point sample and ``b`` the half-symbol sample. A pair is left out when either
 symbol has its sat flag set in that polarization. ``E`` is the sum of the terms and ``A`` the sum of
 their magnitudes. The pair that straddles two blocks is not used. A positive ``E`` means that the
 symbol points lie early, so the step must grow.
+
+The term is rounded, not floored. A floor adds a bias of -1/2 to every term, -14 per block in the
+reduced build, and with a carrier offset the detector's useful output shrinks while that bias stays.
+At 7.68 GBd with a 2 GHz offset (0.26 Rs) and Es/N0 of 11 dB, or at 30.72 GBd with 8 GHz, the floored
+detector walked the step to about -7,500 within 3,000 cycles on a channel without clock offset, so the
+symbol clock slipped and the equalizer could not converge. Rounded, the step stays within its noise
+around zero in the same runs.
 
 Loop filter
 -----------
@@ -123,6 +130,25 @@ The loop updates on a block whose error reaches the filter in a cycle with ``ctr
 keep their values, so the NCO keeps running at the held step. In any cycle with ``ctrl.cold_start`` high
 ``integ``, ``d`` and the lock detector are cleared and loop updates already in the filter are dropped.
 Cold start and hold never stop the datapath or the elastic buffer.
+
+Rate change
+-----------
+
+A block that arrived before a change of ``cfg.rate`` is dropped before the detector and the elastic
+buffer, so pol_demux never sees a block of the old rate at the new cadence and the loop takes no error
+from it. Interpolated blocks reach the detector and the buffer 9 cycles after their input block. In the
+cycle in which ``cfg.rate`` differs from the cycle before, and in the 8 cycles after it, the
+interpolated block is discarded. Blocks that arrive in the cycle of the change or later are kept. The
+register that holds the rate of the cycle before is loaded with ``cfg.rate`` by reset, so a reset alone
+never drops a block.
+
+Two kinds of old data are left, and both come with the ``ctrl.cold_start`` that every rate change
+brings. The block that leaves the buffer in the cycle of the change itself was made at the old rate. It
+is a single block in the cold-start cycle, not a run of blocks at the wrong cadence. The
+symbols that the buffer holds at the change (at most ``LANES - 1``) go out at the head of the first
+block of the new rate, because the buffer keeps every symbol it accepted and in order. The rate adapter
+drops its own blocks in flight in the 13 cycles from the change, so in the chain no block arrives here in
+the 9 cycles that follow the change.
 
 Saved integrator and warm start
 -------------------------------
@@ -226,7 +252,7 @@ in every cycle. The symbol count of the design is checked against the model's, a
 the symbols placed must match the symbols sent within 1.5, so a lost or repeated symbol fails the test.
 The checker bound to the unit asserts the fill bound, the tag sequence, symbol conservation through the
 buffer, the range of the symbol count and the step, the lock flag after reset, cold start and warm
-start, and valid low in reset. The loop output ``d`` is also compared with the model in every cycle.
+start, no interpolated block in the 9 cycles from a rate change, and valid low in reset. The loop output ``d`` is also compared with the model in every cycle.
 
 =======================  =======================================================  ===============
 test                     stimulus                                                 cycles
@@ -246,15 +272,17 @@ test                     stimulus                                               
 ``lock_time_half``       the same with a valid block every second cycle, /2       up to 4,600
 ``lock_time_quarter``    the same with a valid block every fourth cycle, /4       up to 4,600
 ``quarter_rate``         a valid block every fourth cycle, rate code 2            3,000
+``rate_change``          full rate, /4, /2, full rate and /2 at their cadences,   1,940
+                         a cold start with every change but the last
 =======================  =======================================================  ===============
 
 The lock-time tests count cycles from the cold start and from the warm start to ``timing_locked`` and
 hold them to the budgets of 2,048 and 384 cycles. On the reduced build, whose lock windows stay at 32
 updates in every mode, the warm lock at /2 and /4 is held to the cold budget only.
 
-The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 30,700
+The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 32,640
 cycles in all with the other tests, and takes about a minute after the build. The long run
-(``make test-timing_recovery-long``) gives them 25,000 each, 118,700 cycles in all, and takes about
+(``make test-timing_recovery-long``) gives them 25,000 each, 120,640 cycles in all, and takes about
 eleven minutes, so it stays out of CI. Both run the reduced build. The lock-time tests also run on the
 full-size build outside CI (``make test-timing_recovery-lock-full``).
 
@@ -264,8 +292,10 @@ Results
 =======================================  =============================================================
 run                                      result
 =======================================  =============================================================
-``make test-timing_recovery``            12 of 12 tests pass, 30,700 cycles, every output block exact
-``make test-timing_recovery-long``       12 of 12 tests pass, 118,700 cycles, every output block exact
+``make test-timing_recovery``            13 of 13 tests pass, 32,640 cycles, every output block exact
+``make test-timing_recovery-long``       12 of 12 tests pass, 118,700 cycles, every output block exact,
+                                         last run before the rounded detector term and the rate-change
+                                         drop
 ``make test-timing_recovery-lock-full``  3 of 3 tests pass, every output block exact
 lint, both builds                        clean in the unit's own files
 =======================================  =============================================================

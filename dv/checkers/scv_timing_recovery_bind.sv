@@ -12,5 +12,6 @@ bind scv_timing_recovery scv_timing_recovery_checker #(
     .step(step),
     .cold_start(control.ctrl.cold_start),
     .warm_start(control.ctrl.warm_start),
+    .rate_change(rate_change),
     .timing_locked(control.timing_locked)
 );

@@ -18,6 +18,7 @@ module scv_timing_recovery_checker
     input logic signed [STEP_W-1:0] step,
     input logic cold_start,
     input logic warm_start,
+    input logic rate_change,
     input logic timing_locked
 );
 
@@ -62,6 +63,10 @@ module scv_timing_recovery_checker
   step_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       step >= -STEP_W'(STEP_LIMIT) && step <= STEP_W'(STEP_LIMIT));
+
+  // Interpolated blocks of the old rate never reach the buffer or the detector
+  rate_change_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_change |-> !block_valid [* 9]);
 
   unlocked_after_cold_start :
   assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> !timing_locked);

@@ -68,12 +68,15 @@ module scv_timing_ted
     end
   end
 
-  // Scaled terms and magnitudes
+  // Rounded terms and magnitudes. A plain floor would bias every term by half an LSB, and with a
+  // large carrier offset that bias outweighs the detector's pull and walks the loop off lock.
+  localparam logic signed [PRODUCT_W-1:0] TERM_HALF = PRODUCT_W'(1) <<< (TERM_SHIFT - 1);
+
   always_ff @(posedge clk) begin
     for (int index = 0; index < SIZE; index++) begin
       logic signed [PRODUCT_W-1:0] scaled;
       if (index < TERMS && keep_2[index]) begin
-        scaled = product_2[index] >>> TERM_SHIFT;
+        scaled = (product_2[index] + TERM_HALF) >>> TERM_SHIFT;
         term_3[index] <= scaled[TERM_W-1:0];
         magnitude_3[index] <= scaled[PRODUCT_W-1] ? TERM_W'(-scaled) : TERM_W'(scaled);
       end else begin

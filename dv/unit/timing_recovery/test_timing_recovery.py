@@ -371,3 +371,32 @@ async def quarter_rate_case(dut):
 @cocotb.test()
 async def quarter_rate(dut):
     await with_timeout(quarter_rate_case(dut), watchdog(3000), "ns")
+
+
+async def rate_change_case(dut):
+    bench = Bench(dut, 71)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=20.0, delay=0.45, noise_rms=8.0)
+
+    # each change comes with a cold start, as in the chain, except the last
+    segments = ((0, 300, True), (2, 500, True), (1, 400, True), (0, 300, True), (1, 400, False))
+    for rate, cycles, cold in segments:
+        def controls(t, cold=cold):
+            return {"cold": cold and t == 0}
+
+        await run_traffic(bench, source, cycles, cadence=1 << rate, rate=rate, controls=controls)
+    await run_traffic(bench, source, 40, cadence=2, rate=1)
+    bench.report("rate_change")
+
+    # blocks in flight at each change never reached the buffer
+    in_flight = sum(block.data.shape[1] for block in bench.model.arrivals.values())
+    dropped = bench.model.symbols_in - bench.model.symbols_out - bench.model.fill - in_flight
+    dut._log.info(f"rate_change: {dropped} symbols dropped over four changes")
+    assert dropped > 0
+    assert bench.compared > 900
+
+
+@cocotb.test()
+async def rate_change(dut):
+    """Rate changes with and without a cold start under traffic, against the model in every cycle."""
+    await with_timeout(rate_change_case(dut), watchdog(2000), "ns")

@@ -58,6 +58,8 @@ class Block:
 class TimingRecoveryModel:
     def __init__(self, adc_par):
         self.par = adc_par
+        self.rate_held = 0
+        self.flush_count = 0
         self.nominal = adc_par // 2
         self.lanes = self.nominal + 1
         self.ted_lat = BUFFER_LAT + 3 + tree_stages(self.lanes)
@@ -156,7 +158,7 @@ class TimingRecoveryModel:
             for iq in range(2):
                 a = sym[pol, :n, 0, iq]
                 b = sym[pol, :n, 1, iq]
-                term = (b[:-1] * (a[:-1] - a[1:])) >> TERM_SHIFT
+                term = (b[:-1] * (a[:-1] - a[1:]) + (1 << (TERM_SHIFT - 1))) >> TERM_SHIFT
                 error += int(np.sum(term[keep]))
                 spread += int(np.sum(np.abs(term[keep])))
 
@@ -173,7 +175,18 @@ class TimingRecoveryModel:
         """Advance one clock edge at the end of cycle t. Call outputs() before for the values seen in cycle t."""
         if not rst_n:
             self.reset()
+            self.rate_held = rate
+            self.flush_count = 0
             return
+
+        # Interpolated blocks of inputs before a rate change are dropped ahead of buffer and detector
+        if rate != self.rate_held:
+            self.flush_count = BUFFER_LAT
+        if self.flush_count:
+            self.flush_count -= 1
+            self.arrivals.pop(t, None)
+            self.errors.pop(t - BUFFER_LAT + self.ted_lat, None)
+        self.rate_held = rate
 
         # Elastic buffer and output register
         block = self.arrivals.pop(t, None)
