@@ -304,11 +304,11 @@ lint, both builds                        clean in the unit's own files
 build          mode                      cold lock (cycles)        warm lock (cycles)
 =============  ========================  ========================  ========================
 reduced        full rate                 304                       194
-reduced        /2                        400                       322
+reduced        /2                        336                       386
 reduced        /4                        526                       258
 full size      full rate                 273                       130
-full size      /2                        337                       322
-full size      /4                        303                       162
+full size      /2                        305                       258
+full size      /4                        303                       258
 =============  ========================  ========================  ========================
 
 The budgets are 2,048 cycles for a cold and 384 for a warm timing lock, in every mode.
