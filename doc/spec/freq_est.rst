@@ -635,6 +635,10 @@ together. The sample and symbol blocks share one valid pattern. The reduced buil
    * - ``warm_start_static_offset``
      - Static offset at Es/N0 12 dB (1.3 GHz at 30.72 GBd, 0.7 GHz at 7.68 GBd): warm starts at ages
        10\ :sup:`4` and 10\ :sup:`6` load within 20 MHz of the offset and lock within 256 cycles
+   * - ``pull_in_20mhz_step``
+     - Locked at 300 MHz on noise-free symbols at each rate, the offset steps by 20 MHz: the loop is
+       back within 2 MHz of it, and stays there, within the 384 cycles of the warm row for fine
+       frequency and the DD switch in the acquisition budget
 
 The coarse bounds of 100 MHz and 150 MHz that ``pull_in_2ghz`` and ``bpsk_square_domain`` held for the
 earlier lag-one estimate are replaced by the Rs/32 tolerance, because the T/2 estimate carries the
@@ -676,10 +680,13 @@ abandoning pulses stop the search and ``fft_start`` starts it, and that an FFT l
 24 bits of *F* clear. A planted fault that ignored ``hold`` was caught by both the model comparison
 and the assertion.
 
-All sixteen tests pass in the reduced build (``make test-freq_est``, about 120 s of simulation after
-the build) and in the full build (``make test-freq_est-full``, about 220 s), with the model and the
-unit agreeing in every output in every cycle. Every search found the bin nearest the tone with the
-right alias, so the loaded frequency erred by at most half a bin (15 MHz at 30.72 GBd for the tone
+All sixteen tests before ``pull_in_20mhz_step`` pass in the reduced build (``make test-freq_est``,
+about 120 s of simulation after the build) and in the full build (``make test-freq_est-full``, about
+220 s), with the model and the unit agreeing in every output in every cycle. The full-build searches
+and the step response are also a target of their own, ``make measure-freq_est-full``, which runs
+``fft_offsets_full_rate``, ``fft_lower_rates`` and ``pull_in_20mhz_step``.
+
+Every search found the bin nearest the tone with the right alias, so the loaded frequency erred by at most half a bin (15 MHz at 30.72 GBd for the tone
 between bins, 20 MHz of a 60 MHz BPSK bin). The cycles from ``fft_start`` to ``fft_done`` were:
 
 .. list-table::
@@ -697,6 +704,25 @@ between bins, 20 MHz of a 60 MHz BPSK bin). The cycles from ``fft_start`` to ``f
    * - /4 rate (5% bubbles)
      - 1,887 to 1,890
      - 2,211 to 2,212
+
+After the 20 MHz step the loop was back within 2 MHz of the offset in about the same cycles at
+every rate, against a budget of 384 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol rate
+     - Full build
+     - Reduced build
+   * - 30.72 GBd
+     - 324
+     - 345
+   * - 15.36 GBd
+     - 339
+     - 351
+   * - 7.68 GBd
+     - 337
+     - 345
 
 The warm starts after ages of 10\ :sup:`4` and 10\ :sup:`6` cycles loaded within 7.8 MHz (full build)
 and 15.9 MHz (reduced build, where the loop noise is larger) of the offset and locked 68 cycles after

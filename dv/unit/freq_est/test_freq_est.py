@@ -624,3 +624,40 @@ async def warm_start_static_offset(dut):
             dut._log.info("%.2f GBd, age %d: loaded %+.2f MHz from the offset, locked %s cycles after warm_start",
                           SYMBOL_RATE[rate] / 1e9, age, error / 1e6, None if lock_at is None else lock_at - start)
             assert abs(error) < 20e6 and lock_at is not None and lock_at - start <= 256
+
+
+# Warm budget of fine frequency and the DD switch, in cycles
+STEP_PULL_IN_BUDGET = 384
+STEP_HZ = 20e6
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def pull_in_20mhz_step(dut):
+    """A 20 MHz step in lock settles to within a tenth of the step in the same cycles at every rate."""
+    bench = Bench(dut)
+    await bench.start()
+    settled = {}
+    for rate in (RATE_FULL, RATE_HALF, RATE_QUARTER):
+        bench.cfg = (rate, QPSK, 6)
+        bubbles = 0.05 if rate else FULL_RATE_BUBBLES
+        channel = Channel(bench.lanes, seed=120 + rate, offset_hz=300e6, esn0_db=None, rate=rate)
+        origin = bench.cycle
+
+        def cold_then_run(b, cycle, origin=origin):
+            b.ctrl = (True, False, cycle < origin + 4)
+
+        await bench.run(3000, channel, bubbles=bubbles, control=cold_then_run)
+        assert bench.model.freq_locked, f"rate mode {rate}: not locked before the step"
+
+        # noise-free symbols, so that the response itself is measured
+        step = bench.cycle
+        channel.offset += STEP_HZ / SYMBOL_RATE[rate]
+        await bench.run(1024, channel, bubbles=bubbles)
+        residual = np.array([((f - t + 0.5) % 1.0 - 0.5) * SYMBOL_RATE[rate]
+                             for c, f, t, _, _ in bench.history if c >= step])
+        outside = np.nonzero(np.abs(residual) > STEP_HZ / 10)[0]
+        settled[rate] = int(outside[-1]) + 1 if len(outside) else 0
+        dut._log.info("%.2f GBd: 20 MHz step settled within 2 MHz %d cycles after the step, peak residual %.1f MHz",
+                      SYMBOL_RATE[rate] / 1e9, settled[rate], np.max(np.abs(residual)) / 1e6)
+    late = {rate: cycles for rate, cycles in settled.items() if cycles > STEP_PULL_IN_BUDGET}
+    assert not late, f"settled after the {STEP_PULL_IN_BUDGET}-cycle budget: {late}"

@@ -12,3 +12,10 @@ test-freq_est:
 
 test-freq_est-full:
 	$(FREQ_EST_RUN) --build $(BUILD_DIR)/freq_est/full -G LANES=65 --seed 1
+
+# FFT search and the 20 MHz step at every rate on the full-size build, where the budgets are in cycles
+.PHONY: measure-freq_est-full
+
+measure-freq_est-full:
+	$(FREQ_EST_RUN) --build $(BUILD_DIR)/freq_est/full -G LANES=65 --seed 1 \
+		--testcase fft_offsets_full_rate,fft_lower_rates,pull_in_20mhz_step
