@@ -102,8 +102,9 @@ Loop filter
 -----------
 
 The loop is a proportional and integral filter on ``E``. Let ``g = cfg.timing_gain``, ``m`` the rate
-code (0 at full rate, 1 at /2, 2 at /4 and for the unused code 3) and ``B = 2*log2(N0) + 5`` (17 at full
-size, 11 reduced). Then
+step and ``B = 2*log2(N0) + 5`` (17 at full size, 11 reduced). While ``timing_locked`` is low, ``m`` is
+the rate code (0 at full rate, 1 at /2, 2 at /4 and for the unused code 3). While it is high, ``m`` is 0
+in every mode. Then
 
 * ``kp = clamp(B - g - m, 0, 31)`` and ``ki = clamp(B + 5 - 2*g - 2*m, 0, 31)``,
 * ``prop = (E << 8) >>> kp`` and ``inc = (E << 8) >>> ki``,
@@ -117,10 +118,25 @@ at roll-off 0.2) and the integral path is close to critical damping. In model ru
 build at 0 and ±50 ppm from six starting phases, ``timing_locked`` rose 80 to 530 cycles after a cold
 start, against a cold budget of 2,048 cycles.
 
-The loop updates once per valid block. We design it in cycles: in the /2 and /4 modes a valid block
-arrives every second or fourth cycle and still holds one block of symbols, so the proportional gain is
-doubled and the integral gain quadrupled per rate step. The bandwidth in cycles, and with it the
-acquisition time in cycles, is then the same in every mode.
+The loop updates once per valid block. We design its acquisition in cycles: in the /2 and /4 modes a
+valid block arrives every second or fourth cycle and still holds one block of symbols, so until
+``timing_locked`` rises the proportional gain is doubled and the integral gain quadrupled per rate step.
+The bandwidth in cycles, and with it the acquisition time in cycles, is then the same in every mode.
+
+Once ``timing_locked`` is high the loop tracks with the full-rate gains in every mode, which gives the
+same bandwidth per symbol as at full rate and a quarter (at /4) of it in cycles. The higher gains would
+cost too much jitter there, because a lower-rate block carries the same detector noise as a full-rate
+one. In the reduced build at 7.68 GBd with a 2.5 GHz offset and Es/N0 of 11 dB, the step ``d`` in lock
+had an rms of about 2,000 with the acquisition gains, against about 500 at full rate. The equalizer then
+raised false-lock alarms in lock, and the BER was 1.9e-3 against the model's 4.7e-4. The loop only has
+to hold the clock offset, which the integrator carries over the change of gains. ``d`` moves at the
+change only by the change of the proportional term.
+
+The shifts are taken from ``timing_locked`` in the cycle in which an error enters the filter, so an
+error already in the filter keeps the gains it entered with. ``timing_locked`` is cleared by reset, cold
+start and warm start, so every acquisition, warm ones included, starts with the acquisition gains and
+the lock times are those of the rate-scaled loop. If the lock detector drops ``timing_locked`` in lock,
+the next error gets the acquisition gains again. At full rate ``m`` is 0 either way and nothing changes.
 
 Control
 -------
