@@ -102,11 +102,11 @@ Loop filter
 -----------
 
 The loop is a proportional and integral filter on ``E``. Let ``g = cfg.timing_gain``, ``m`` the rate
-step and ``B = 2*log2(N0) + 5`` (17 at full size, 11 reduced). While ``timing_locked`` is low, ``m`` is
-the rate code (0 at full rate, 1 at /2, 2 at /4 and for the unused code 3). While it is high, ``m`` is 0
-in every mode. Then
+code (0 at full rate, 1 at /2, 2 at /4 and for the unused code 3) and ``B = 2*log2(N0) + 5`` (17 at full
+size, 11 reduced). A tracking flag ``T`` selects the proportional gain. Then
 
-* ``kp = clamp(B - g - m, 0, 31)`` and ``ki = clamp(B + 5 - 2*g - 2*m, 0, 31)``,
+* ``kp = clamp(B - g - m, 0, 31)`` while ``T`` is low and ``kp = clamp(B - g, 0, 31)`` while it is high,
+* ``ki = clamp(B + 5 - 2*g, 0, 31)`` in every mode and state,
 * ``prop = (E << 8) >>> kp`` and ``inc = (E << 8) >>> ki``,
 * ``integ = clamp(integ + inc, -2^21, 2^21)`` in units of ``2^-8`` of ``d``,
 * ``d = clamp((integ >>> 8) + prop, -STEP_LIMIT, STEP_LIMIT)``.
@@ -119,24 +119,32 @@ build at 0 and ±50 ppm from six starting phases, ``timing_locked`` rose 80 to 5
 start, against a cold budget of 2,048 cycles.
 
 The loop updates once per valid block. We design its acquisition in cycles: in the /2 and /4 modes a
-valid block arrives every second or fourth cycle and still holds one block of symbols, so until
-``timing_locked`` rises the proportional gain is doubled and the integral gain quadrupled per rate step.
-The bandwidth in cycles, and with it the acquisition time in cycles, is then the same in every mode.
+valid block arrives every second or fourth cycle and still holds one block of symbols, so until the loop
+tracks, the proportional gain is doubled per rate step. The phase pull-in, and with it the acquisition
+time in cycles, is then about the same in every mode. The integral path keeps its full-rate gain per
+block in every mode. It only has to learn the clock offset (±50 ppm is ±105 in units of ``d``). Scaled
+with the rate it also integrates the detector noise of the faster phase loop. In a model run at /4 in the
+reduced build (2.5 GHz offset, Es/N0 11 dB, no clock offset) it then held about +900 when the loop began
+to track, and the tracking loop, whose pull-in range that exceeds, let the symbol clock slip for the
+next 10,000 cycles. With the integral gain unscaled the same run tracked with a mean ``d`` within ±200.
 
-Once ``timing_locked`` is high the loop tracks with the full-rate gains in every mode, which gives the
-same bandwidth per symbol as at full rate and a quarter (at /4) of it in cycles. The higher gains would
+Once the loop tracks, the proportional gain is the full-rate one in every mode, which gives the same
+bandwidth per symbol as at full rate and a quarter (at /4) of it in cycles. The acquisition gain would
 cost too much jitter there, because a lower-rate block carries the same detector noise as a full-rate
 one. In the reduced build at 7.68 GBd with a 2.5 GHz offset and Es/N0 of 11 dB, the step ``d`` in lock
-had an rms of about 2,000 with the acquisition gains, against about 500 at full rate. The equalizer then
-raised false-lock alarms in lock, and the BER was 1.9e-3 against the model's 4.7e-4. The loop only has
-to hold the clock offset, which the integrator carries over the change of gains. ``d`` moves at the
-change only by the change of the proportional term.
+had an rms of about 2,000 with the rate-scaled gains, against about 500 at full rate. The equalizer then
+raised false-lock alarms in lock, and the BER was 1.9e-3 against the model's 4.7e-4. With the full-rate
+gains in the same run the BER was 4.8e-4.
 
-The shifts are taken from ``timing_locked`` in the cycle in which an error enters the filter, so an
-error already in the filter keeps the gains it entered with. ``timing_locked`` is cleared by reset, cold
-start and warm start, so every acquisition, warm ones included, starts with the acquisition gains and
-the lock times are those of the rate-scaled loop. If the lock detector drops ``timing_locked`` in lock,
-the next error gets the acquisition gains again. At full rate ``m`` is 0 either way and nothing changes.
+``T`` is a register. It is set in the cycle after one with ``timing_locked`` high, and cleared by reset,
+cold start and warm start, so every acquisition, warm ones included, starts with the acquisition gain,
+and the lock times are those of the rate-scaled loop. It is not cleared when the lock detector drops
+``timing_locked``. In lock the detector's windows pass and fail now and then at low SNR, and if every
+failure brought back the acquisition gain, the jitter it adds would keep the loop from settling. Loss of
+signal is the supervisor's to act on, with a warm or cold start. The shift is taken from ``T`` in the
+cycle in which an error enters the filter, so an error already in the filter keeps the gain it entered
+with. ``d`` moves at the change only by the change of the proportional term. At full rate ``m`` is 0
+and ``T`` changes nothing. ``T`` is not a port, but the checker sees it.
 
 Control
 -------
