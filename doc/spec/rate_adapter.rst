@@ -277,6 +277,12 @@ and saved gain to zero (a gain of 1.0), the decimator histories to zero and the 
 empty block. Blocks and parts in flight are dropped. A valid input in the first cycle after reset
 is taken like any other, and in the /2 mode it is the first part of the first block.
 
+In the chain there is one exception. The supervisor holds the default configuration (full rate) during
+``rst_n`` and loads the committed one in the first cycle after the release, so with a committed rate
+other than full rate ``cfg.rate`` changes in the second cycle after the release. That change drops the
+full-rate block of the first cycle after the release, as any rate change drops the blocks in flight. A
+cold start follows, so the gain control loses nothing it would keep.
+
 Verification
 ------------
 

@@ -126,7 +126,7 @@ block in every mode. It only has to learn the clock offset (±50 ppm is ±105 in
 with the rate it also integrates the detector noise of the faster phase loop. In a model run at /4 in the
 reduced build (2.5 GHz offset, Es/N0 11 dB, no clock offset) it then held about +900 when the loop began
 to track, and the tracking loop, whose pull-in range that exceeds, let the symbol clock slip for the
-next 10,000 cycles. With the integral gain unscaled the same run tracked with a mean ``d`` within ±200.
+next 10,000 cycles. With the integral gain unscaled the same run tracked with a mean ``d`` within ±250.
 
 Once the loop tracks, the proportional gain is the full-rate one in every mode, which gives the same
 bandwidth per symbol as at full rate and a quarter (at /4) of it in cycles. The acquisition gain would
@@ -171,8 +171,8 @@ brings. The block that leaves the buffer in the cycle of the change itself was m
 is a single block in the cold-start cycle, not a run of blocks at the wrong cadence. The
 symbols that the buffer holds at the change (at most ``LANES - 1``) go out at the head of the first
 block of the new rate, because the buffer keeps every symbol it accepted and in order. The rate adapter
-drops its own blocks in flight in the 13 cycles from the change, so in the chain no block arrives here in
-the 9 cycles that follow the change.
+drops its own blocks in flight in the 13 cycles from the change (rate adapter section, "Block
+assembly"), so in the chain no block arrives here in the 9 cycles that follow the change.
 
 Saved integrator and warm start
 -------------------------------
@@ -259,10 +259,16 @@ loop in the datapath.
 Reset
 -----
 
-``rst_n`` clears the NCO position, the step, the loop filter, the lock detector, the history, the
-fill, the tag and every pipeline valid, so blocks in flight are dropped. ``out.valid`` is low from the
-first cycle after ``rst_n`` is sampled low. A valid input block in the first cycle after the release is
-taken like any other, and its symbols can leave no earlier than 10 cycles later.
+``rst_n`` clears the NCO position, the step, the loop filter, the lock detector, the tracking flag, the
+history, the fill, the tag and every pipeline valid, so blocks in flight are dropped. ``out.valid`` is
+low from the first cycle after ``rst_n`` is sampled low. A valid input block in the first cycle after
+the release is taken like any other, and its symbols can leave no earlier than 10 cycles later.
+
+There is one exception in the chain. The supervisor holds the default configuration (full rate) during
+``rst_n`` and loads the committed one in the first cycle after the release, so with a committed rate
+other than full rate ``cfg.rate`` changes in the second cycle after the release. That is a rate change
+like any other, and the interpolated block of an input taken in the first cycle after the release is
+dropped. A cold start follows in the chain, so nothing is lost that a unit would use.
 
 Verification
 ------------
