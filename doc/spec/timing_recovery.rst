@@ -301,18 +301,23 @@ test                     stimulus                                               
                          symbol, warm start from the integrator saved in lock
 ``lock_time_half``       the same with a valid block every second cycle, /2       up to 4,600
 ``lock_time_quarter``    the same with a valid block every fourth cycle, /4       up to 4,600
+``lock_time_quarter_``   the same at /4 with a carrier offset of 2.5 GHz at       up to 4,600
+``offset``               7.68 GBd (0.326 turn per symbol)
 ``quarter_rate``         a valid block every fourth cycle, rate code 2            3,000
 ``rate_change``          full rate, /4, /2, full rate and /2 at their cadences,   1,940
                          a cold start with every change but the last
+``tracking_gains``       noise of 20 rms per sample, lock at full rate and at /4: 5,600
+                         the rms of ``d`` in lock at /4 below 1.5 times that at
+                         full rate
 =======================  =======================================================  ===============
 
 The lock-time tests count cycles from the cold start and from the warm start to ``timing_locked`` and
 hold them to the budgets of 2,048 and 384 cycles. On the reduced build, whose lock windows stay at 32
 updates in every mode, the warm lock at /2 and /4 is held to the cold budget only.
 
-The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 32,640
-cycles in all with the other tests, and takes about a minute after the build. The long run
-(``make test-timing_recovery-long``) gives them 25,000 each, 120,640 cycles in all, and takes about
+The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 39,100
+cycles in all with the other tests, and takes about a minute and a half after the build. The long run
+(``make test-timing_recovery-long``) gives them 25,000 each, 127,100 cycles in all, and takes about
 eleven minutes, so it stays out of CI. Both run the reduced build. The lock-time tests also run on the
 full-size build outside CI (``make test-timing_recovery-lock-full``).
 
@@ -322,11 +327,11 @@ Results
 =======================================  =============================================================
 run                                      result
 =======================================  =============================================================
-``make test-timing_recovery``            13 of 13 tests pass, 32,640 cycles, every output block exact
+``make test-timing_recovery``            15 of 15 tests pass, 39,100 cycles, every output block exact
 ``make test-timing_recovery-long``       12 of 12 tests pass, 118,700 cycles, every output block exact,
-                                         last run before the rounded detector term and the rate-change
-                                         drop
-``make test-timing_recovery-lock-full``  3 of 3 tests pass, every output block exact
+                                         last run before the rounded detector term, the rate-change
+                                         drop and the tracking gain
+``make test-timing_recovery-lock-full``  4 of 4 tests pass, every output block exact
 lint, both builds                        clean in the unit's own files
 =======================================  =============================================================
 
@@ -334,11 +339,13 @@ lint, both builds                        clean in the unit's own files
 build          mode                      cold lock (cycles)        warm lock (cycles)
 =============  ========================  ========================  ========================
 reduced        full rate                 304                       194
-reduced        /2                        336                       386
-reduced        /4                        526                       258
+reduced        /2                        208                       194
+reduced        /4                        398                       514
+reduced        /4, 2.5 GHz carrier       270                       258
 full size      full rate                 273                       130
-full size      /2                        305                       258
-full size      /4                        303                       258
+full size      /2                        369                       162
+full size      /4                        175                       66
+full size      /4, 2.5 GHz carrier       79                        66
 =============  ========================  ========================  ========================
 
 The budgets are 2,048 cycles for a cold and 384 for a warm timing lock, in every mode.

@@ -19,6 +19,7 @@ module scv_timing_recovery_checker
     input logic cold_start,
     input logic warm_start,
     input logic rate_change,
+    input logic tracking,
     input logic timing_locked
 );
 
@@ -67,6 +68,13 @@ module scv_timing_recovery_checker
   // Interpolated blocks of the old rate never reach the buffer or the detector
   rate_change_drops :
   assert property (@(posedge clk) disable iff (!rst_n) rate_change |-> !block_valid [* 9]);
+
+  // The loop tracks only after a lock, and every start returns it to acquisition
+  tracking_after_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(tracking) |-> $past(timing_locked));
+
+  acquiring_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cold_start || warm_start |=> !tracking);
 
   unlocked_after_cold_start :
   assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> !timing_locked);

@@ -1,6 +1,7 @@
 // Second-order timing loop and lock detector. Each error from the detector moves a proportional and an
-// integral path, and their sum is the step offset of the NCO. Gains are shifts set by timing_gain and
-// raised with the rate mode so that the bandwidth in cycles is the same in every mode.
+// integral path, and their sum is the step offset of the NCO. Gains are shifts set by timing_gain. The
+// proportional gain is raised with the rate mode while the loop acquires, so that it pulls in within
+// the same cycles in every mode, and returns to its full-rate value once the loop tracks.
 module scv_timing_loop
   import scv_pkg::*;
   import scv_timing_pkg::*;
@@ -35,7 +36,9 @@ module scv_timing_loop
   localparam logic signed [SCALED_W-1:0] STEP_HIGH = SCALED_W'(STEP_LIMIT);
 
   logic run;
+  logic tracking;
   logic [1:0] rate_code;
+  logic [1:0] prop_rate;
   logic signed [SHIFT_W+1:0] prop_shift_raw;
   logic signed [SHIFT_W+1:0] integ_shift_raw;
   logic [SHIFT_W-1:0] prop_shift;
@@ -59,12 +62,22 @@ module scv_timing_loop
 
   assign run = timing_run && !hold && !cold_start && !warm_start;
 
-  // Gain shifts
+  // Tracking state, from the first lock after a start until the next start. A lock detector that
+  // drops in lock must not bring back the acquisition gain, whose jitter would keep it dropping.
+  always_ff @(posedge clk) begin
+    if (!rst_n || cold_start || warm_start) begin
+      tracking <= 1'b0;
+    end else if (timing_locked) begin
+      tracking <= 1'b1;
+    end
+  end
+
+  // Gain shifts. Only the proportional gain is raised with the rate mode, and only until the loop tracks.
   assign rate_code = (rate == RATE_FULL) ? 2'd0 : (rate == RATE_HALF) ? 2'd1 : 2'd2;
+  assign prop_rate = tracking ? 2'd0 : rate_code;
   assign prop_shift_raw = (SHIFT_W + 2)'(SHIFT_BASE) - (SHIFT_W + 2)'(timing_gain) -
-      (SHIFT_W + 2)'(rate_code);
-  assign integ_shift_raw = (SHIFT_W + 2)'(SHIFT_BASE + 5) - ((SHIFT_W + 2)'(timing_gain) <<< 1) -
-      ((SHIFT_W + 2)'(rate_code) <<< 1);
+      (SHIFT_W + 2)'(prop_rate);
+  assign integ_shift_raw = (SHIFT_W + 2)'(SHIFT_BASE + 5) - ((SHIFT_W + 2)'(timing_gain) <<< 1);
   assign prop_shift = prop_shift_raw[SHIFT_W+1] ? '0 : SHIFT_W'(prop_shift_raw);
   assign integ_shift = integ_shift_raw[SHIFT_W+1] ? '0 : SHIFT_W'(integ_shift_raw);
   assign scaled_error = SCALED_W'(error) <<< ERROR_SCALE;

@@ -306,13 +306,13 @@ WARM_BUDGET = 384
 FULL_SIZE_PAR = 128
 
 
-async def lock_time_case(dut, name, rate, seed, ppm, delay):
+async def lock_time_case(dut, name, rate, seed, ppm, delay, carrier=0.0):
     """Cold lock, then a fade under hold after which the symbol phase has moved by 0.4 symbol, and
     a warm start from the integrator saved in lock. Both lock times are counted in cycles."""
     bench = Bench(dut, seed)
     await bench.start()
     cadence = 1 << rate
-    source = QpskSource(bench.rng, ppm=ppm, delay=delay, noise_rms=8.0)
+    source = QpskSource(bench.rng, ppm=ppm, delay=delay, noise_rms=8.0, carrier=carrier)
 
     async def run_until_locked(budget, **controls):
         for local in range(budget):
@@ -358,6 +358,13 @@ async def lock_time_quarter(dut):
     await with_timeout(lock_time_case(dut, "lock_time_quarter", 2, 63, 40.0, 0.1), watchdog(5000), "ns")
 
 
+@cocotb.test()
+async def lock_time_quarter_offset(dut):
+    """The /4 lock times with a 2.5 GHz carrier offset at 7.68 GBd, where the detector gain is about halved."""
+    await with_timeout(lock_time_case(dut, "lock_time_quarter_offset", 2, 64, -40.0, 0.5, carrier=2.5e9 / 7.68e9),
+                       watchdog(5000), "ns")
+
+
 async def quarter_rate_case(dut):
     bench = Bench(dut, 42)
     await bench.start()
@@ -400,3 +407,39 @@ async def rate_change_case(dut):
 async def rate_change(dut):
     """Rate changes with and without a cold start under traffic, against the model in every cycle."""
     await with_timeout(rate_change_case(dut), watchdog(2000), "ns")
+
+
+async def tracking_gains_case(dut):
+    bench = Bench(dut, 81)
+    await bench.start()
+    source = QpskSource(bench.rng, ppm=30.0, delay=0.65, noise_rms=20.0)
+
+    # step in lock at full rate, then at /4 after a cold start, over the same cycles
+    spread = {}
+    for rate in (0, 2):
+        steps = []
+
+        def controls(t):
+            return {"cold": t == 0}
+
+        await run_traffic(bench, source, 1200, cadence=1 << rate, rate=rate, controls=controls)
+        assert bench.model.locked, f"rate code {rate}: not locked after 1,200 cycles"
+        for local in range(1600):
+            valid = local % (1 << rate) == 0
+            if valid:
+                code, sat = source.samples(bench.par)
+                await bench.step(valid=True, code=code, sat=sat, low=np.zeros(bench.par, bool), rate=rate)
+            else:
+                await bench.step(valid=False, rate=rate)
+            if bench.model.locked:
+                steps.append(bench.model.step)
+        spread[rate] = float(np.std(steps))
+    bench.report("tracking_gains")
+    dut._log.info(f"tracking_gains: rms of d in lock {spread[0]:.0f} at full rate, {spread[2]:.0f} at /4")
+    assert spread[2] < 1.5 * spread[0], f"d in lock at /4 spreads {spread[2]:.0f} against {spread[0]:.0f} at full rate"
+
+
+@cocotb.test()
+async def tracking_gains(dut):
+    """In lock the loop runs at the full-rate gains, so d spreads no more at /4 than at full rate."""
+    await with_timeout(tracking_gains_case(dut), watchdog(6000), "ns")

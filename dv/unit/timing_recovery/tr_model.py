@@ -88,6 +88,7 @@ class TimingRecoveryModel:
         self.window_done = False
         self.lock_last_pass = False
         self.locked = False
+        self.tracking = False
         self.arrivals = {}
         self.errors = {}
         self.out_valid = False
@@ -208,8 +209,10 @@ class TimingRecoveryModel:
                 self.carry = joined
             self.fill = len(self.carry)
 
-        # Loop filter, last stage first
+        # Loop filter, last stage first. The gains follow the tracking flag of this cycle.
         run_now = run and not hold and not cold and not warm
+        tracking_now = self.tracking
+        self.tracking = not cold and not warm and (self.tracking or self.locked)
         step_next = self.step
         if cold:
             step_next = 0
@@ -251,8 +254,10 @@ class TimingRecoveryModel:
             if measure is not None and run_now:
                 error, spread = measure
                 r = rate_code(rate)
+                gear = 0 if tracking_now else r
                 scaled = error << ERROR_SCALE
-                l1_next = (scaled >> prop_shift(self.nominal, gain, r), scaled >> integ_shift(self.nominal, gain, r))
+                l1_next = (scaled >> prop_shift(self.nominal, gain, gear),
+                           scaled >> integ_shift(self.nominal, gain, 0))
                 self.error_sum = error_base + error
                 self.spread_sum = spread_base + spread
                 last = max(LOCK_WINDOW >> r, LOCK_SYMBOLS // self.nominal) - 1

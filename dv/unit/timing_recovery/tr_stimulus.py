@@ -20,11 +20,12 @@ class QpskSource:
     """Continuous-time QPSK of both polarizations, sampled at chosen instants.
 
     Sample m is taken at symbol time (m / 2) * (1 + ppm * 1e-6) + delay + jitter(m), so a positive ppm
-    means the transmit symbol clock runs fast against the ADC clock.
+    means the transmit symbol clock runs fast against the ADC clock. A carrier offset, in turns per symbol,
+    rotates both polarizations.
     """
 
     def __init__(self, rng, ppm=0.0, delay=0.0, jitter=0.0, jitter_period=5000.0, noise_rms=0.0,
-                 amplitude=110.0, beta=0.2, span=12, clip=SAMPLE_MAX):
+                 amplitude=110.0, beta=0.2, span=12, clip=SAMPLE_MAX, carrier=0.0):
         self.rng = rng
         self.ppm = ppm
         self.delay = delay
@@ -35,6 +36,7 @@ class QpskSource:
         self.beta = beta
         self.span = span
         self.clip = clip
+        self.carrier = carrier
         self.symbols = np.zeros((2, 0), dtype=np.complex128)
         self.sample_index = 0
 
@@ -60,6 +62,8 @@ class QpskSource:
             pulse = raised_cosine(t - k, self.beta)
             out += self.symbols[:, k] * pulse[None, :]
         out *= self.amplitude * np.sqrt(2.0)
+        if self.carrier:
+            out *= np.exp(2j * np.pi * self.carrier * t)[None, :]
         if self.noise_rms:
             out += self.noise_rms * (self.rng.standard_normal(out.shape) + 1j * self.rng.standard_normal(out.shape))
         real = np.stack([out[0].real, out[0].imag, out[1].real, out[1].imag])
