@@ -125,8 +125,8 @@ time in cycles, is then about the same in every mode. The integral path keeps it
 block in every mode. It only has to learn the clock offset (±50 ppm is ±105 in units of ``d``). Scaled
 with the rate it also integrates the detector noise of the faster phase loop. In a model run at /4 in the
 reduced build (2.5 GHz offset, Es/N0 11 dB, no clock offset) it then held about +900 when the loop began
-to track, and the tracking loop, whose pull-in range that exceeds, let the symbol clock slip for the
-next 10,000 cycles. With the integral gain unscaled the same run tracked with a mean ``d`` within ±250.
+to track. The tracking loop could not pull that back, and the symbol clock slipped for the next
+10,000 cycles. With the integral gain unscaled the same run tracked with a mean ``d`` within ±250.
 
 Once the loop tracks, the proportional gain is the full-rate one in every mode, which gives the same
 bandwidth per symbol as at full rate and a quarter (at /4) of it in cycles. The acquisition gain would
@@ -134,7 +134,7 @@ cost too much jitter there, because a lower-rate block carries the same detector
 one. In the reduced build at 7.68 GBd with a 2.5 GHz offset and Es/N0 of 11 dB, the step ``d`` in lock
 had an rms of about 2,000 with the rate-scaled gains, against about 500 at full rate. The equalizer then
 raised false-lock alarms in lock, and the BER was 1.9e-3 against the model's 4.7e-4. With the full-rate
-gains in the same run the BER was 4.8e-4.
+shifts in the same run (``timing_gain`` 4, which gives them at /4) the BER was 4.8e-4.
 
 ``T`` is a register. It is set in the cycle after one with ``timing_locked`` high, and cleared by reset,
 cold start and warm start, so every acquisition, warm ones included, starts with the acquisition gain,
