@@ -318,7 +318,7 @@ updates in every mode, the warm lock at /2 and /4 is held to the cold budget onl
 The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 39,100
 cycles in all with the other tests, and takes about a minute and a half after the build. The long run
 (``make test-timing_recovery-long``) gives them 25,000 each, 127,100 cycles in all, and takes about
-eleven minutes, so it stays out of CI. Both run the reduced build. The lock-time tests also run on the
+seven minutes, so it stays out of CI. Both run the reduced build. The lock-time tests also run on the
 full-size build outside CI (``make test-timing_recovery-lock-full``).
 
 Results
@@ -328,9 +328,7 @@ Results
 run                                      result
 =======================================  =============================================================
 ``make test-timing_recovery``            15 of 15 tests pass, 39,100 cycles, every output block exact
-``make test-timing_recovery-long``       12 of 12 tests pass, 118,700 cycles, every output block exact,
-                                         last run before the rounded detector term, the rate-change
-                                         drop and the tracking gain
+``make test-timing_recovery-long``       15 of 15 tests pass, 127,100 cycles, every output block exact
 ``make test-timing_recovery-lock-full``  4 of 4 tests pass, every output block exact
 lint, both builds                        clean in the unit's own files
 =======================================  =============================================================
