@@ -347,7 +347,7 @@ Settled after a level step, full rate     28 to 36 cycles             128 cycles
 Settled after a level step, /2            41 to 49 cycles             128 cycles
 Settled after a level step, /4            24 to 62 cycles             128 cycles
 Output RMS after a step at /2 and /4      60.4 to 64.5 (64)           within 0.6 dB
-Line coverage of the unit, own tests      232 of 232 lines (100%)     90%
+Line coverage of the unit, own tests      242 of 242 lines (100%)     90%
 ========================================= =========================== ===================
 
 ========== ================================= ===============================
