@@ -84,21 +84,29 @@ Gardner detector
 Each valid block gives an error ``E`` and a spread ``A``. For each polarization and each of I and Q, the
 pair of symbols ``i - 1`` and ``i`` (``1 <= i <= n - 1``) contributes
 
-* ``term = (b(i-1) * (a(i-1) - a(i))) >>> 8``,
+* ``term = (b(i-1) * (a(i-1) - a(i)) + 128) >>> 8``,
 
 where ``a`` is the symbol-point sample and ``b`` the half-symbol sample. A pair is left out when either
 symbol has its sat flag set in that polarization. ``E`` is the sum of the terms and ``A`` the sum of
 their magnitudes. The pair that straddles two blocks is not used. A positive ``E`` means that the
 symbol points lie early, so the step must grow.
 
+The term is rounded, not floored. A floor adds a bias of -1/2 to every term, -14 per block in the
+reduced build, and with a carrier offset the detector's useful output shrinks while that bias stays.
+At 7.68 GBd with a 2 GHz offset (0.26 Rs) and Es/N0 of 11 dB, or at 30.72 GBd with 8 GHz, the floored
+detector walked the step to about -7,500 within 3,000 cycles on a channel without clock offset, so the
+symbol clock slipped and the equalizer could not converge. Rounded, the step stays within its noise
+around zero in the same runs.
+
 Loop filter
 -----------
 
 The loop is a proportional and integral filter on ``E``. Let ``g = cfg.timing_gain``, ``m`` the rate
 code (0 at full rate, 1 at /2, 2 at /4 and for the unused code 3) and ``B = 2*log2(N0) + 5`` (17 at full
-size, 11 reduced). Then
+size, 11 reduced). A tracking flag ``T`` selects the proportional gain. Then
 
-* ``kp = clamp(B - g - m, 0, 31)`` and ``ki = clamp(B + 5 - 2*g - 2*m, 0, 31)``,
+* ``kp = clamp(B - g - m, 0, 31)`` while ``T`` is low and ``kp = clamp(B - g, 0, 31)`` while it is high,
+* ``ki = clamp(B + 5 - 2*g, 0, 31)`` in every mode and state,
 * ``prop = (E << 8) >>> kp`` and ``inc = (E << 8) >>> ki``,
 * ``integ = clamp(integ + inc, -2^21, 2^21)`` in units of ``2^-8`` of ``d``,
 * ``d = clamp((integ >>> 8) + prop, -STEP_LIMIT, STEP_LIMIT)``.
@@ -110,10 +118,33 @@ at roll-off 0.2) and the integral path is close to critical damping. In model ru
 build at 0 and ±50 ppm from six starting phases, ``timing_locked`` rose 80 to 530 cycles after a cold
 start, against a cold budget of 2,048 cycles.
 
-The loop updates once per valid block. We design it in cycles: in the /2 and /4 modes a valid block
-arrives every second or fourth cycle and still holds one block of symbols, so the proportional gain is
-doubled and the integral gain quadrupled per rate step. The bandwidth in cycles, and with it the
-acquisition time in cycles, is then the same in every mode.
+The loop updates once per valid block. We design its acquisition in cycles: in the /2 and /4 modes a
+valid block arrives every second or fourth cycle and still holds one block of symbols, so until the loop
+tracks, the proportional gain is doubled per rate step. The phase pull-in, and with it the acquisition
+time in cycles, is then about the same in every mode. The integral path keeps its full-rate gain per
+block in every mode. It only has to learn the clock offset (±50 ppm is ±105 in units of ``d``). Scaled
+with the rate it also integrates the detector noise of the faster phase loop. In a model run at /4 in the
+reduced build (2.5 GHz offset, Es/N0 11 dB, no clock offset) it then held about +900 when the loop began
+to track. The tracking loop could not pull that back, and the symbol clock slipped for the next
+10,000 cycles. With the integral gain unscaled the same run tracked with a mean ``d`` within ±250.
+
+Once the loop tracks, the proportional gain is the full-rate one in every mode, which gives the same
+bandwidth per symbol as at full rate and a quarter (at /4) of it in cycles. The acquisition gain would
+cost too much jitter there, because a lower-rate block carries the same detector noise as a full-rate
+one. In the reduced build at 7.68 GBd with a 2.5 GHz offset and Es/N0 of 11 dB, the step ``d`` in lock
+had an rms of about 2,000 with the rate-scaled gains, against about 500 at full rate. The equalizer then
+raised false-lock alarms in lock, and the BER was 1.9e-3 against the model's 4.7e-4. With the full-rate
+shifts in the same run (``timing_gain`` 4, which gives them at /4) the BER was 4.8e-4.
+
+``T`` is a register. It is set in the cycle after one with ``timing_locked`` high, and cleared by reset,
+cold start and warm start, so every acquisition, warm ones included, starts with the acquisition gain,
+and the lock times are those of the rate-scaled loop. It is not cleared when the lock detector drops
+``timing_locked``. In lock the detector's windows pass and fail now and then at low SNR, and if every
+failure brought back the acquisition gain, the jitter it adds would keep the loop from settling. Loss of
+signal is the supervisor's to act on, with a warm or cold start. The shift is taken from ``T`` in the
+cycle in which an error enters the filter, so an error already in the filter keeps the gain it entered
+with. ``d`` moves at the change only by the change of the proportional term. At full rate ``m`` is 0
+and ``T`` changes nothing. ``T`` is not a port, but the checker sees it.
 
 Control
 -------
@@ -123,6 +154,25 @@ The loop updates on a block whose error reaches the filter in a cycle with ``ctr
 keep their values, so the NCO keeps running at the held step. In any cycle with ``ctrl.cold_start`` high
 ``integ``, ``d`` and the lock detector are cleared and loop updates already in the filter are dropped.
 Cold start and hold never stop the datapath or the elastic buffer.
+
+Rate change
+-----------
+
+A block that arrived before a change of ``cfg.rate`` is dropped before the detector and the elastic
+buffer, so pol_demux never sees a block of the old rate at the new cadence and the loop takes no error
+from it. Interpolated blocks reach the detector and the buffer 9 cycles after their input block. In the
+cycle in which ``cfg.rate`` differs from the cycle before, and in the 8 cycles after it, the
+interpolated block is discarded. Blocks that arrive in the cycle of the change or later are kept. The
+register that holds the rate of the cycle before is loaded with ``cfg.rate`` by reset, so a reset alone
+never drops a block.
+
+Two kinds of old data are left, and both come with the ``ctrl.cold_start`` that every rate change
+brings. The block that leaves the buffer in the cycle of the change itself was made at the old rate. It
+is a single block in the cold-start cycle, not a run of blocks at the wrong cadence. The
+symbols that the buffer holds at the change (at most ``LANES - 1``) go out at the head of the first
+block of the new rate, because the buffer keeps every symbol it accepted and in order. The rate adapter
+drops its own blocks in flight in the 13 cycles from the change (rate adapter section, "Block
+assembly"), so in the chain no block arrives here in the 9 cycles that follow the change.
 
 Saved integrator and warm start
 -------------------------------
@@ -209,10 +259,16 @@ loop in the datapath.
 Reset
 -----
 
-``rst_n`` clears the NCO position, the step, the loop filter, the lock detector, the history, the
-fill, the tag and every pipeline valid, so blocks in flight are dropped. ``out.valid`` is low from the
-first cycle after ``rst_n`` is sampled low. A valid input block in the first cycle after the release is
-taken like any other, and its symbols can leave no earlier than 10 cycles later.
+``rst_n`` clears the NCO position, the step, the loop filter, the lock detector, the tracking flag, the
+history, the fill, the tag and every pipeline valid, so blocks in flight are dropped. ``out.valid`` is
+low from the first cycle after ``rst_n`` is sampled low. A valid input block in the first cycle after
+the release is taken like any other, and its symbols can leave no earlier than 10 cycles later.
+
+There is one exception in the chain. The supervisor holds the default configuration (full rate) during
+``rst_n`` and loads the committed one in the first cycle after the release, so with a committed rate
+other than full rate ``cfg.rate`` changes in the second cycle after the release. That is a rate change
+like any other, and the interpolated block of an input taken in the first cycle after the release is
+dropped. A cold start follows in the chain, so nothing is lost that a unit would use.
 
 Verification
 ------------
@@ -226,7 +282,7 @@ in every cycle. The symbol count of the design is checked against the model's, a
 the symbols placed must match the symbols sent within 1.5, so a lost or repeated symbol fails the test.
 The checker bound to the unit asserts the fill bound, the tag sequence, symbol conservation through the
 buffer, the range of the symbol count and the step, the lock flag after reset, cold start and warm
-start, and valid low in reset. The loop output ``d`` is also compared with the model in every cycle.
+start, no interpolated block in the 9 cycles from a rate change, and valid low in reset. The loop output ``d`` is also compared with the model in every cycle.
 
 =======================  =======================================================  ===============
 test                     stimulus                                                 cycles
@@ -245,17 +301,24 @@ test                     stimulus                                               
                          symbol, warm start from the integrator saved in lock
 ``lock_time_half``       the same with a valid block every second cycle, /2       up to 4,600
 ``lock_time_quarter``    the same with a valid block every fourth cycle, /4       up to 4,600
+``lock_time_quarter_``   the same at /4 with a carrier offset of 2.5 GHz at       up to 4,600
+``offset``               7.68 GBd (0.326 turn per symbol)
 ``quarter_rate``         a valid block every fourth cycle, rate code 2            3,000
+``rate_change``          full rate, /4, /2, full rate and /2 at their cadences,   1,940
+                         a cold start with every change but the last
+``tracking_gains``       noise of 20 rms per sample, lock at full rate and at /4: 5,600
+                         the rms of ``d`` in lock at /4 below 1.5 times that at
+                         full rate
 =======================  =======================================================  ===============
 
 The lock-time tests count cycles from the cold start and from the warm start to ``timing_locked`` and
 hold them to the budgets of 2,048 and 384 cycles. On the reduced build, whose lock windows stay at 32
 updates in every mode, the warm lock at /2 and /4 is held to the cold budget only.
 
-The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 30,700
-cycles in all with the other tests, and takes about a minute after the build. The long run
-(``make test-timing_recovery-long``) gives them 25,000 each, 118,700 cycles in all, and takes about
-eleven minutes, so it stays out of CI. Both run the reduced build. The lock-time tests also run on the
+The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 39,100
+cycles in all with the other tests, and takes about a minute and a half after the build. The long run
+(``make test-timing_recovery-long``) gives them 25,000 each, 127,100 cycles in all, and takes about
+seven minutes, so it stays out of CI. Both run the reduced build. The lock-time tests also run on the
 full-size build outside CI (``make test-timing_recovery-lock-full``).
 
 Results
@@ -264,9 +327,9 @@ Results
 =======================================  =============================================================
 run                                      result
 =======================================  =============================================================
-``make test-timing_recovery``            12 of 12 tests pass, 30,700 cycles, every output block exact
-``make test-timing_recovery-long``       12 of 12 tests pass, 118,700 cycles, every output block exact
-``make test-timing_recovery-lock-full``  3 of 3 tests pass, every output block exact
+``make test-timing_recovery``            15 of 15 tests pass, 39,100 cycles, every output block exact
+``make test-timing_recovery-long``       15 of 15 tests pass, 127,100 cycles, every output block exact
+``make test-timing_recovery-lock-full``  4 of 4 tests pass, every output block exact
 lint, both builds                        clean in the unit's own files
 =======================================  =============================================================
 
@@ -274,11 +337,13 @@ lint, both builds                        clean in the unit's own files
 build          mode                      cold lock (cycles)        warm lock (cycles)
 =============  ========================  ========================  ========================
 reduced        full rate                 304                       194
-reduced        /2                        400                       322
-reduced        /4                        526                       258
+reduced        /2                        208                       194
+reduced        /4                        398                       514
+reduced        /4, 2.5 GHz carrier       270                       258
 full size      full rate                 273                       130
-full size      /2                        337                       322
-full size      /4                        303                       162
+full size      /2                        369                       162
+full size      /4                        175                       66
+full size      /4, 2.5 GHz carrier       79                        66
 =============  ========================  ========================  ========================
 
 The budgets are 2,048 cycles for a cold and 384 for a warm timing lock, in every mode.

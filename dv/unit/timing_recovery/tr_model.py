@@ -58,6 +58,8 @@ class Block:
 class TimingRecoveryModel:
     def __init__(self, adc_par):
         self.par = adc_par
+        self.rate_held = 0
+        self.flush_count = 0
         self.nominal = adc_par // 2
         self.lanes = self.nominal + 1
         self.ted_lat = BUFFER_LAT + 3 + tree_stages(self.lanes)
@@ -86,6 +88,7 @@ class TimingRecoveryModel:
         self.window_done = False
         self.lock_last_pass = False
         self.locked = False
+        self.tracking = False
         self.arrivals = {}
         self.errors = {}
         self.out_valid = False
@@ -156,7 +159,7 @@ class TimingRecoveryModel:
             for iq in range(2):
                 a = sym[pol, :n, 0, iq]
                 b = sym[pol, :n, 1, iq]
-                term = (b[:-1] * (a[:-1] - a[1:])) >> TERM_SHIFT
+                term = (b[:-1] * (a[:-1] - a[1:]) + (1 << (TERM_SHIFT - 1))) >> TERM_SHIFT
                 error += int(np.sum(term[keep]))
                 spread += int(np.sum(np.abs(term[keep])))
 
@@ -173,7 +176,18 @@ class TimingRecoveryModel:
         """Advance one clock edge at the end of cycle t. Call outputs() before for the values seen in cycle t."""
         if not rst_n:
             self.reset()
+            self.rate_held = rate
+            self.flush_count = 0
             return
+
+        # Interpolated blocks of inputs before a rate change are dropped ahead of buffer and detector
+        if rate != self.rate_held:
+            self.flush_count = BUFFER_LAT
+        if self.flush_count:
+            self.flush_count -= 1
+            self.arrivals.pop(t, None)
+            self.errors.pop(t - BUFFER_LAT + self.ted_lat, None)
+        self.rate_held = rate
 
         # Elastic buffer and output register
         block = self.arrivals.pop(t, None)
@@ -195,8 +209,10 @@ class TimingRecoveryModel:
                 self.carry = joined
             self.fill = len(self.carry)
 
-        # Loop filter, last stage first
+        # Loop filter, last stage first. The gains follow the tracking flag of this cycle.
         run_now = run and not hold and not cold and not warm
+        tracking_now = self.tracking
+        self.tracking = not cold and not warm and (self.tracking or self.locked)
         step_next = self.step
         if cold:
             step_next = 0
@@ -238,8 +254,10 @@ class TimingRecoveryModel:
             if measure is not None and run_now:
                 error, spread = measure
                 r = rate_code(rate)
+                gear = 0 if tracking_now else r
                 scaled = error << ERROR_SCALE
-                l1_next = (scaled >> prop_shift(self.nominal, gain, r), scaled >> integ_shift(self.nominal, gain, r))
+                l1_next = (scaled >> prop_shift(self.nominal, gain, gear),
+                           scaled >> integ_shift(self.nominal, gain, 0))
                 self.error_sum = error_base + error
                 self.spread_sum = spread_base + spread
                 last = max(LOCK_WINDOW >> r, LOCK_SYMBOLS // self.nominal) - 1
