@@ -1,7 +1,9 @@
 # Top-level tests: model self-tests, functional tests on the reduced build, BER and penalty runs, coverage
 
 TOP_BUILD := $(BUILD_DIR)/top
-TOP_RUN = $(RUN_COCOTB) --toplevel scv_top --test-dir dv/top
+# Every unit's checker is bound in the top-level builds too, so the tests run with the unit assertions on
+TOP_CHECKERS := $(addprefix --source ,$(sort $(wildcard dv/checkers/*_checker.sv)) $(sort $(wildcard dv/checkers/*_bind.sv)))
+TOP_RUN = $(RUN_COCOTB) --toplevel scv_top --test-dir dv/top $(TOP_CHECKERS)
 TOP_MODEL_FILES := dv/model/frame.py dv/model/fec.py dv/model/channel.py dv/model/pilots.py dv/model/receiver.py \
 	dv/model/scenarios.py
 
