@@ -188,14 +188,16 @@ Second review
      - high
      - Save the loop state while pilots are good and start warm attempts from that copy.
      - ``test-supervisor`` (``gradual_fade``); ``make test-top-gradual``
-     - passes in the unit and on the reduced build; the full-build run is a listed known issue
+     - passes in the unit and on both builds (``make test-top-gradual-full``, valid frames 2,713
+       cycles after the return)
    * - R2-4
      - In DP-BPSK, CMA cannot separate the polarizations, because both outputs keep unit modulus
        under quadrature mixing.
      - high
      - An acquisition term on the squared outputs with a normalized minimum before leaving CMA.
-     - Rule in the equalizer section; DP-BPSK acquisition is not built
-     - not built yet
+     - ``test-pol_demux`` (``test_bpsk_quadrature``, ``test_bpsk_random``,
+       ``test_bpsk_real_rotation``, ``test_bpsk_cadences``); ``test-top-modes``
+     - built: a square-law term and a gate on ``BPSK_GATE``; passes, with the limit of R5-5
    * - R2-5
      - The signed sum of two pilot errors rejected half of all π slips and about 1% of π/2 slips.
      - high
@@ -266,8 +268,8 @@ Review of the changes
        vanish and no detector fires.
      - medium
      - Restate the family, re-seed there within the budget, normalize the gate.
-     - Rule in the equalizer section
-     - not built yet
+     - ``test-pol_demux`` (``test_bpsk_quadrature``, ``test_bpsk_cadence_quarter``)
+     - built: the quadrature state is left to the CMA timeout and a re-seed; passes (R5-5)
    * - C5-1
      - The two-pilot soft rule let noise confirm about 20 false quarter-turn slips a second per
        polarization (500 in BPSK), each sending 31 rotated symbols unerased.
@@ -462,8 +464,9 @@ before.
      - low
      - State that the BPSK search waits for the equalizer's BPSK acquisition term, and list cold
        BPSK acquisition as not built until then.
-     - Cold BPSK acquisition from the quadrature-mixed state
-     - stated; cold BPSK acquisition waits for the equalizer's BPSK term, which is not built
+     - Cold BPSK acquisition from the quadrature-mixed state (``test_top_modes``,
+       ``bpsk_quadrature_start``)
+     - built: the equalizer's BPSK term; the top-level quadrature start is in CI
    * - R4-9
      - Injected phase jumps of ±90° or ±100° within one pilot interval move the fourth-power
        estimate by 0 or 57 of 512 units. So no doubt flag is set, both pilots agree, and about 20
@@ -473,7 +476,10 @@ before.
        in the known failures, because only differential decoding or denser pilots can cover it,
        and state it as a limit of pilot-based slip containment.
      - ``test-frame_pilot`` (``test_jump_back_between_pilots``, listed as a known failure)
-     - claim narrowed to the estimator's own slips; open as a limit of pilot-based containment
+     - open as a limit of pilot-based containment: an excursion rule now flags those that the
+       estimate follows (261 of 1,000 events still leave wrong symbols unerased in
+       ``make test-top-slips-long``, against 307), and a 90° or 180° excursion that returns inside
+       one interval leaves no trace on the estimate
    * - R4-10
      - The pilot-ratio branch of the false-lock test needs frame lock. The supervisor ignores
        ``eq_false_lock`` in ``LINK_LOCKED``, so the branch never leads to a re-seed, and a lock
@@ -484,3 +490,211 @@ before.
      - ``test-supervisor`` (``false_lock_in_lock``); a top-level lock held at 30% pilot errors is
        not run
      - fixed: a false lock in lock starts a warm attempt that re-seeds at once; passes
+
+Review of the rate, BPSK and slip changes
+-----------------------------------------
+
+Four plans changed the design in this round: mode changes that drain in the old mode and apply with
+the cold start, the equalizer's DP-BPSK acquisition term and gate, the phase estimator's excursion
+rule and support bit, and timing gains that return to the full-rate value once the loop is locked.
+Each was reviewed before its RTL by a reviewer who had no part in it. Several of the reviewer's
+figures come from small floating-point models written from the plans, not from the bit-exact
+models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - R5-1
+     - A rate change from 30.72 to 7.68 GBd applies the new set with the cold start, but about 22
+       blocks made at full rate are still in the rate adapter's power and gain stages and in
+       timing recovery. They reach the equalizer one per cycle while it reads F = 4, so its
+       cadence assertion fires in every change to a lower rate. The claim that no unit sees a new
+       mode beside an old one does not hold for blocks in flight.
+     - medium
+     - State a flush after a mode cold start, or carry the rate code with each block and check the
+       cadence per code, and correct the claim. The rates plan drops the blocks inside timing
+       recovery. It relies on a 13-cycle drop in the rate adapter that neither the rate adapter's
+       section nor any plan specifies, and without it about 12 full-rate blocks still arrive back
+       to back.
+     - ``test-rate_adapter`` (``test_mode_change``, no block in the stated cycles); top-level mode
+       change from 30.72 to 7.68 GBd and back in lock, with every checker bound, on both builds
+     - fixed: the rate adapter holds its outputs low for 13 cycles and timing recovery drops 9
+       cycles of blocks on any change of ``cfg.rate``; ``test-rate_adapter``, ``test-
+       timing_recovery`` (``rate_change``) pass; one block made in the change cycle itself still
+       leaves, as the timing section states
+   * - R5-2
+     - Under the new rule a mode change is applied at the end of the drain, which is not a frame
+       boundary, usually with frame lock still held. The kept checker assertion (applied only at a
+       boundary or with lock lost and the output empty) fails there. ``rate_change_mid_frame`` and
+       ``mode_change_inside_drain`` still expect the old behaviour. The register description still
+       loads the active set and raises ``COMMIT_DONE`` at the boundary.
+     - low
+     - Allow three apply points in the assertion (a boundary for a set that keeps the mode, the end
+       of the drain, an empty output without lock), and update both tests and the register
+       description.
+     - ``test-supervisor`` (``rate_change_mid_frame``, ``mode_change_inside_drain``) with the checker
+     - fixed: three apply points in the checker, both tests and the register description updated;
+       passes
+   * - R5-3
+     - A committed ``cpe_n`` reaches the phase estimator about 18 input blocks after the block that
+       holds frame symbol 0 has passed it. So at full rate it changes about 1,200 symbols into the
+       next frame (about 300 at 7.68 GBd), where the plan says the first blocks and the register
+       description says the next frame.
+     - low
+     - State the block at which the new ``cpe_n`` applies, and correct the register description's
+       example. Or switch it at frame symbol 0 if the frame must be whole.
+     - Top-level commit of N = 4 to 8 in lock, with the model switching at the stated block
+     - stated: the block at which a new window takes effect is given in the supervisor section and
+       doc/interface.rst
+   * - R5-4
+     - The addendum cuts the warm frame-search timeout from 288 to 272 cycles. The recount holds,
+       at 3,979 of 4,096 cycles at 7.68 GBd, with one word needing at most 262 cycles. But the state
+       table, ``warm_timeout_to_cold`` and the checker's scaled timeouts still use 288.
+     - low
+     - Give 272 (2,176 scaled) in the state table, the test and the checker, and keep 288 only as
+       the budget allowance.
+     - ``test-supervisor`` (``warm_timeout_to_cold``, ``scaled_limits``); warm reacquisition at
+       7.68 GBd timed from the ADC power step
+     - fixed: 272 in the state table, the tests and both checkers; passes
+   * - R5-5
+     - The BPSK square-law term is weighted by conj(m), and \|m\| = cos²2θ on the family. So the pull
+       along the family is proportional to cos²2θ·sin 4θ, cubic near the quadrature state, not to
+       sin 4θ. In a one-tap model a start at θ = 40° is still at 38.5° after 1,024 cycles. From
+       entry 0 over random channels, 13% of starts miss the 1,024-cycle CMA timeout noise-free
+       (QPSK 2%), and 71% at 6.8 dB with 3 dB PDL (QPSK at 9.8 dB: 43%). A warm attempt after an
+       arbitrary rotation then fails both of its starts about half the time at 6.8 dB with PDL.
+     - high
+     - Normalize the pull: e_B = conj(m/\|m\|)·y(k+1)²·conj(y(k)) - \|m\|·y(k), with the phasor and
+       magnitude of m from small tables once a period. The pull is then ½·sin 4θ with no radial
+       part (2% and 46% in the same model). State the escape time and the share of starts missing
+       the budget at the BPSK BER-1e-3 SNR with PDL. The response uses a power-of-two scale (g up
+       to 5), which leaves about ±5° around the quadrature state slow. It reports 9 of 20 starts
+       missing at 6.8 dB with PDL, so about 20% of rotating BPSK fades miss 4,096 cycles, and it
+       states this as a limit.
+     - ``test-pol_demux`` BPSK starts on the family at 35°, 40° and 42° with bounded cycles to
+       ``cma_converged``; top-level BPSK warm reacquisition after an arbitrary rotation at 6.8 dB
+       and 3 dB PDL
+     - mitigated, open at low SNR: a power-of-two gain and a leaky average of m; 9 of 20 modelled
+       starts at 6.8 dB still wait for the CMA timeout and a re-seed, stated as a limit in the
+       equalizer section
+   * - R5-6
+     - In BPSK the DD error keeps the quadrature noise, so a good lock has E/T = σ², as in QPSK.
+       The false-lock test (4·E > T) then fires below Es/N0 = 6.0 dB, which is BER 2.4e-3 in BPSK.
+       At 5.5 dB (BER 3.9e-3) every window flags, and the link re-seeds from lock and never holds
+       it. The fallback loses the range it exists for.
+     - high
+     - In BPSK sum only the in-phase error into E, so that a good lock fires only below about
+       3.9 dB (BER 1.3e-2) and the real 45° lock stays at 0.83. Or use 2·E > T. State the SNR
+       down to which a BPSK lock holds. The response adopts 2·E > T (a lock then holds to about
+       2.8 dB).
+     - ``test-pol_demux`` (``test_quiet_noise`` in BPSK at 5.0 dB, ``test_false_lock_identity``
+       with the real 45° BPSK lock)
+     - fixed: 2·E > T in BPSK; ``test_bpsk_false_lock`` passes (no flag on a good lock at 5 dB, the
+       real 45-degree lock flagged)
+   * - R5-7
+     - m is scaled for 8·G terms, so a period with fewer terms scales m by c and h = \|m\|² by c²,
+       and e_B pulls the gain up by about c·(1 - c). The reduced build at full rate has c of about
+       0.89 in every period, and the output power settles 6% high (1.42 for a period with c = 0.5
+       at /4). That eats into the dispersion test's margin at the BPSK SNR.
+     - low
+     - Scale M by the term count through a reciprocal table, or take \|m\| and its phasor from the
+       count-normalized sum. The response uses h = \|m\|²/q through a reciprocal table, which
+       cancels the count if the radius term carries the same 2^g as the first term.
+     - ``test-pol_demux`` BPSK on the reduced build with bubbles, output radius against the model
+     - fixed: h = \|m\|²/q from averages of both sums through a reciprocal table; the radius is not
+       asserted on its own
+   * - R5-8
+     - The excursion rule uses a span of 8 and a threshold of 160 for every N. At N = 8 (the
+       penalty setting) it erases 21 of 31 harmful 40° excursions, 78 of 161 at 50°, 123 of 232 at
+       135° and 2 to 3% at 70°, 110° and 160° (N = 4: 81 to 100% and about 19%). At N = 2 and 3
+       the clean-link cost is 11% and 9% of intervals at 10.5 dB, and 22% and 18% at 9.8 dB.
+     - medium
+     - Take span and threshold from a table by N (span about 2N, threshold set for a stated cost).
+       State catch rates and cost for every N, and the limits per N. The revised plan applies the
+       rule at N = 4 and above only and states the weaker N = 8 coverage as a limit. That limit
+       quotes 63 to 92% on 12 to 30 events, where the model gives 48 to 68%.
+     - ``make measure-cpe-doubt`` for N = 2 to 8; ``test-top-slips`` at N = 8 as well as N = 4
+     - partly fixed: the excursion rule acts only at N of 4 and above, and its catch rate and cost
+       are stated per N; no table by N, so fewer excursions are caught at N = 8
+   * - R5-9
+     - The clean-link cost is given at 10.5 dB. At the BER-1e-3 SNR of 9.8 dB both rules flag 2.85%
+       of intervals at N = 4 (1.6% at 10.2 dB, and 2.8% with the 7.68 GBd linewidth). For an FEC
+       working at 0.8 to 0.9 bit per bit, 2.85% erased costs 0.35 to 0.6 dB, more than the 0.25 dB
+       margin of the penalty budget. The penalty test scores only unerased bits, and the overhead
+       has no bound.
+     - medium
+     - State the cost at the BER-1e-3 SNR for every N and at the /2 and /4 linewidths, bound
+       ``erasure_overhead``, and carry its SNR equivalent in the penalty budget or count erased bits
+       in the penalty test. The revised plan states the costs, and leaves the bound and the SNR
+       equivalent to the verification plan.
+     - ``erasure_overhead`` at 9.8 dB, N = 4 and 8, full rate and 7.68 GBd, against the bound
+     - stated, open: the cost is given at 9.8 dB for every N (2.55% of intervals at N = 4) and at
+       the 7.68 GBd linewidth; ``erasure_overhead`` has no bound and the penalty test scores kept
+       bits only
+   * - R5-10
+     - Clipped symbols show a carrier phase shifted by the ADC-frame phase modulo 90°, and two
+       agreeing saturated leaves formed a cell with R = 1. So with the excursion rule, bursts of 8
+       and 16 symbols erased their whole interval in 83 and 91 of 200 cases (89 and 132 with mixed
+       polarizations), against 34 (56 and 73) with the step rule alone, and about 9% left a lasting
+       slip. The revised plan adds a support bit S, which fixes bursts up to 2N. At N = 4, bursts
+       of 12 and 16 symbols still flag their interval in 70 to 91% of cases and slip in 16 to 28%.
+       Each slip raises ``slip_event`` towards ``IRQ_SLIP_RATE``, and ``clipped_bursts_and_signs``
+       (1 to 16 symbols, LLRs kept beyond three symbols) still fails. At the top level it erased
+       7 of 16 burst intervals at N = 8, because the unflagged neighbours that the outer taps reach
+       enter the trees as reliable.
+     - medium
+     - Bridge the burst. Take n_j against the last estimate whose window is free of saturated
+       symbols, give no flag on estimates whose window holds one, and erase those N symbols on each
+       side, widening the window test by two symbols for the outer-tap neighbours. In the model
+       this leaves no lasting slip and no extra flagged interval. Otherwise, state the rule for
+       bursts longer than 2N in the test, keep burst slips out of the slip-rate count, and list the
+       failing test among the known issues.
+     - ``test-top-llr`` (``clipped_bursts_and_signs``) with bursts of 4, 8, 12 and 16 symbols at
+       random carrier phase, N = 4 and 8, with the erasures and ``slip_event`` count stated
+     - partly fixed: a support bit keeps averages of saturated symbols unreliable (10 of 391
+       modelled bursts flagged instead of 82); at the top 7 of 16 burst intervals are still erased
+       (``test_top_llr.clipped_bursts_and_signs``, a known failure)
+   * - R5-11
+     - Pilot k owns slot k + 1, so the interval after pilot k is bounded by slots k + 1 and k + 2,
+       but the erasure rule says slot k or slot k + 1. Read literally, an isolated wrong pilot j
+       erases the intervals after pilots j and j + 1 instead of j - 1 and j, and the new bullet
+       that adds slot 0 to interval 0 would be redundant. A model written from the text disagrees
+       with the RTL.
+     - low
+     - Write slot k + 1 or slot k + 2 (mod 64), or index intervals by their opening pilot's slot
+       throughout, and restate the interval-0 bullet in the same terms.
+     - ``test-frame_pilot`` (``test_isolated_pilot_errors``,
+       ``test_missed_word_erases_first_interval``) against a model written from the corrected text
+     - open: the text still names slots k and k + 1
+   * - R5-12
+     - With 7.68 GBd committed, ``cfg.rate`` goes from the reset default to 2 in the second cycle
+       after ``rst_n`` is released. Timing recovery's rate register was loaded with the default by
+       reset, so it discards the block taken in the first cycle after the release. This contradicts
+       "a reset alone never drops a block" and the reset rule that such a block is taken like any
+       other.
+     - low
+     - State the exception for a committed rate other than full rate, or let the rate register
+       follow ``cfg.rate`` while the link state is ``LINK_RESET``.
+     - Top-level ``rst_n`` in mid-traffic with 7.68 GBd committed and a block in the first cycle
+       after the release
+     - stated: the reset sections of the rate adapter and timing recovery give the exception; the
+       reset tests of ``test-top-mode-change-long`` drive such a block but do not check it
+   * - R5-13
+     - The timing plan now keeps the integral gain unscaled, so at /4 its corner moves from 128 to
+       2,048 cycles during acquisition. But the test results and the lock-time table are the same,
+       figure for figure, as in the version that scaled it, and the only run quoted for the new gain
+       has no clock offset.
+     - low
+     - Rerun the unit tests and lock times with the new gains and the tracking flag, including /2
+       and /4 at ±50 ppm, and say which figures come from which version.
+     - ``test-timing_recovery`` (``lock_time_half``, ``lock_time_quarter`` at ±50 ppm, both
+       builds)
+     - partly done: lock times rerun with the new gains on the full build (``test-timing_recovery-lock-full``,
+       also at /4 with a 2.5 GHz carrier); /2 and /4 at ±50 ppm not run
