@@ -35,19 +35,20 @@ elaboration check for latches, loops, undriven and multiply driven nets and arra
 can pass the end), `test` (every unit testbench and the top-level tests on the reduced build, with
 line and branch coverage collected), `coverage` (the coverage report), `formal` (the SymbiYosys
 proofs and their simulation twins) and `mutants` (the planted-fault table). The testbenches are
-cocotb 2.1 with NumPy models and run under Verilator. `.ci/run` installs cocotb, NumPy and pytest
+cocotb 2.1 with NumPy models and run under Verilator. The top-level builds bind every unit's checker,
+so the top-level tests run with the unit assertions on. `.ci/run` installs cocotb, NumPy and pytest
 first.
 
 Two builds share the RTL: the full build (`ADC_PAR` = 128, 65 lanes after the elastic buffer,
 `rtl/scv_full.f`) and the reduced build (`ADC_PAR` = 16, 9 lanes, `rtl/scv_reduced.f`) used for
-regression and for place and route. The supervisor scales its timeouts by 8 in the reduced build,
+regression. The supervisor scales its timeouts by 8 in the reduced build,
 so acquisition targets in cycles are measured on the full build.
 
 ## Features
 
 Working in this release, as measured by the targets named:
 
-- The whole chain from ADC bus to LLR words at DP-QPSK full rate: deskew, DC removal, I/Q
+- The whole chain from ADC bus to LLR words: deskew, DC removal, I/Q
   orthogonalization, clip counting and saturation flags; gain control with power estimate and
   low-power flag; Gardner timing recovery with a cubic Farrow interpolator and a 65-lane elastic
   buffer; 2x2 9-tap T/2 equalizer with CMA and decision-directed LMS paired by valid-block tag;
@@ -55,6 +56,13 @@ Working in this release, as measured by the targets named:
   angle-domain phase estimator with reliability bits, N from 2 to 8 and unwrapping across blocks;
   training-word frame sync with swap and quadrant resolution, four-pilot slip confirmation and
   interval erasures; LLR demapping scaled by the noise estimate with payload packing.
+- Rate and modulation modes: 30.72, 15.36 and 7.68 GBd in DP-QPSK and DP-BPSK, chosen at run time by
+  the committed configuration. Half-band decimators return the /2 and /4 modes to 2 samples per
+  symbol, the loops are scaled so that they move the same in cycles, and timing acquires with a
+  rate-scaled gain and tracks with the full-rate gain. In DP-BPSK a square-law term in the
+  equalizer separates the quadrature mixes that CMA accepts, and CMA is left only once the
+  square-law correlation passes `BPSK_GATE` on both outputs. Blocks in flight across a rate change
+  are dropped.
 - Acquisition: a 256-point FFT search of the fourth power of the equalized symbols with the alias
   chosen by the T/2-lag coarse estimate, over ±2.5 GHz; singularity and symmetric false-lock
   detection in the equalizer with re-seeding from a list of 16 start matrices; the cold-start
@@ -64,15 +72,19 @@ Working in this release, as measured by the targets named:
   with the frequency extrapolated by a clamped Doppler-rate average, a cold start when the warm
   attempt fails, a single warm restart on a power rise, and a false lock in lock answered by a
   re-seeded warm attempt.
+- Mode changes: a commit of a new rate or modulation lets the running frame drain in the old mode
+  and then applies with a cold start; a window or differential-decoding change applies at the frame
+  boundary. No output frame starts while the link is held.
 - Output integrity: doubt flags from the phase estimator that erase an interval in which the
-  estimate itself slipped, erasure of every interval after a low-power block in lock until 16
+  estimate itself slipped or made an excursion (at N of 4 and above), a support bit that keeps
+  averages of saturated symbols unreliable, erasure of interval 0 after a missed training word,
+  erasure of every interval after a low-power block in lock until 16
   pilots in a row agree, LLR signs kept at a zero noise scale, saturated symbols erased, and a
   differential-decoding mode selected by register (a slip then costs one symbol pair).
-- Half-band decimators for the /2 and /4 rate modes with mode-scaled gain and timing loops, tested
-  in the units; the chain at the lower rates is not yet run at the top level.
 - Monitors: SNR, pilot error window, frequency offset and Doppler rate, a coherent Jones-matrix
   snapshot of the equalizer's center taps, constellation and correlation histograms in RAM with a
-  clear sweep, clip and fade logs with time stamps and an overflow interrupt.
+  clear sweep (a sample that meets a window read is counted in the next free cycle), clip and fade
+  logs with time stamps and an overflow interrupt.
 - APB4 register block with the full register set and its C header, shadow and committed
   configuration applied at frame boundaries, interrupt status, mask and clear, the slip-rate
   interrupt, and PSLVERR for unmapped addresses and for the datapath window during reset and the
