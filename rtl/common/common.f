@@ -9,3 +9,4 @@ rtl/common/scv_reg_if.sv
 rtl/common/scv_sum_tree.sv
 rtl/common/scv_ram_1rw.sv
 rtl/common/scv_ram_1r1w.sv
+rtl/common/scv_saved_state.sv

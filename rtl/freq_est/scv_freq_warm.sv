@@ -30,34 +30,20 @@ module scv_freq_warm
   localparam int LIMIT_SHIFT = LOOP_W - WARM_SHIFT - FREQ_W;
 
   // Snapshot register and saved copy
-  logic [LOOP_W-1:0] snap_frequency;
-  logic [RATE_W-1:0] snap_doppler;
-  logic [AVERAGE_W-1:0] snap_average;
   logic [LOOP_W-1:0] saved_frequency;
   logic [RATE_W-1:0] saved_doppler;
   logic [AVERAGE_W-1:0] saved_average;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snap_frequency <= '0;
-      snap_doppler <= '0;
-      snap_average <= '0;
-      saved_frequency <= '0;
-      saved_doppler <= '0;
-      saved_average <= '0;
-    end else begin
-      if (snapshot) begin
-        snap_frequency <= frequency;
-        snap_doppler   <= doppler;
-        snap_average   <= average;
-      end
-      if (promote) begin
-        saved_frequency <= snap_frequency;
-        saved_doppler   <= snap_doppler;
-        saved_average   <= snap_average;
-      end
-    end
-  end
+  scv_saved_state #(
+      .WIDTH(LOOP_W + RATE_W + AVERAGE_W)
+  ) u_saved (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .snapshot(snapshot),
+      .promote (promote),
+      .live    ({frequency, doppler, average}),
+      .saved   ({saved_frequency, saved_doppler, saved_average})
+  );
 
   // Step valid bits, a cold start cancels the load
   logic [WARM_STEPS:1] step;

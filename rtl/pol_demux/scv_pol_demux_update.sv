@@ -48,6 +48,22 @@ module scv_pol_demux_update
     return value[LONG_W-1:0];
   endfunction
 
+  typedef logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] scv_pd_taps_t;
+
+  function automatic scv_pd_taps_t first_seed_taps();
+    scv_pd_taps_t taps;
+    for (int f = 0; f < FILTERS; f++) begin
+      for (int i = 0; i < TAPS; i++) begin
+        for (int c = 0; c < IQ; c++) begin
+          taps[f][i][c] = (i == CENTER) ? seed_value(SEED_W'(0), f, c) : '0;
+        end
+      end
+    end
+    return taps;
+  endfunction
+
+  localparam scv_pd_taps_t FIRST_SEED_TAPS = first_seed_taps();
+
   // Seeding and warm start restart the short-term state alike
   logic restart;
 
@@ -141,7 +157,6 @@ module scv_pol_demux_update
 
   // Long taps: add, saturate, and in CMA replace Y by the constrained X row
   logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] long_sum;
-  logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] snapshot_taps;
   logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][LONG_W-1:0] saved_taps;
   logic apply;
 
@@ -165,13 +180,7 @@ module scv_pol_demux_update
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int f = 0; f < FILTERS; f++) begin
-        for (int i = 0; i < TAPS; i++) begin
-          for (int c = 0; c < IQ; c++) begin
-            long_taps[f][i][c] <= (i == CENTER) ? seed_value(SEED_W'(0), f, c) : '0;
-          end
-        end
-      end
+      long_taps <= FIRST_SEED_TAPS;
     end else if (seed) begin
       for (int f = 0; f < FILTERS; f++) begin
         for (int i = 0; i < TAPS; i++) begin
@@ -207,26 +216,18 @@ module scv_pol_demux_update
     end
   end
 
-  // Snapshot and saved copy, cleared by rst_n only
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int f = 0; f < FILTERS; f++) begin
-        for (int i = 0; i < TAPS; i++) begin
-          for (int c = 0; c < IQ; c++) begin
-            snapshot_taps[f][i][c] <= (i == CENTER) ? seed_value(SEED_W'(0), f, c) : '0;
-            saved_taps[f][i][c] <= (i == CENTER) ? seed_value(SEED_W'(0), f, c) : '0;
-          end
-        end
-      end
-    end else begin
-      if (snapshot) begin
-        snapshot_taps <= long_taps;
-      end
-      if (promote) begin
-        saved_taps <= snapshot_taps;
-      end
-    end
-  end
+  // Snapshot and saved copy, cleared by rst_n only to the first start matrix
+  scv_saved_state #(
+      .WIDTH($bits(saved_taps)),
+      .RESET_VALUE(FIRST_SEED_TAPS)
+  ) u_saved (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .snapshot(snapshot),
+      .promote (promote),
+      .live    (long_taps),
+      .saved   (saved_taps)
+  );
 
   // Short taps and coefficient sums, one cycle each
   always_ff @(posedge clk) begin

@@ -125,21 +125,16 @@ module scv_rate_adapter_agc
   end
 
   // Saved gain for a warm start. Only rst_n clears it, a cold start leaves it.
-  logic signed [ACC_W-1:0] snapshot_acc;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snapshot_acc <= '0;
-      saved_acc <= '0;
-    end else begin
-      if (snapshot) begin
-        snapshot_acc <= gain_acc;
-      end
-      if (promote) begin
-        saved_acc <= snapshot_acc;
-      end
-    end
-  end
+  scv_saved_state #(
+      .WIDTH(ACC_W)
+  ) u_saved (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .snapshot(snapshot),
+      .promote (promote),
+      .live    (gain_acc),
+      .saved   (saved_acc)
+  );
 
   // Settled after SETTLE_BLOCKS updates in a row within tolerance
   always_ff @(posedge clk) begin

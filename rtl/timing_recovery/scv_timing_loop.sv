@@ -128,21 +128,16 @@ module scv_timing_loop
   end
 
   // Saved integrator for a warm start. Only rst_n clears it, a cold start leaves it.
-  logic signed [INTEG_W-1:0] snapshot_integ;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snapshot_integ <= '0;
-      saved_integ <= '0;
-    end else begin
-      if (snapshot) begin
-        snapshot_integ <= integ;
-      end
-      if (promote) begin
-        saved_integ <= snapshot_integ;
-      end
-    end
-  end
+  scv_saved_state #(
+      .WIDTH(INTEG_W)
+  ) u_saved (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .snapshot(snapshot),
+      .promote (promote),
+      .live    (integ),
+      .saved   (saved_integ)
+  );
 
   // Step offset
   always_ff @(posedge clk) begin
