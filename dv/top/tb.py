@@ -53,7 +53,8 @@ class Watchdog:
 
 async def start(dut, watchdog_cycles, release_datapath=True):
     """Clock, idle inputs, both resets for 8 cycles (rst_n stays low unless release_datapath). Returns the watchdog."""
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start())
+    # Resets are driven before the first rising edge, which the clock gives half a period in. The
+    # inputs start from random values, and a checker samples its properties from the first edge on.
     dut.rst_n.value = 0
     dut.preset_n.value = 0
     dut.adc_valid.value = 0
@@ -65,6 +66,7 @@ async def start(dut, watchdog_cycles, release_datapath=True):
     dut.pwdata.value = 0
     dut.pstrb.value = 0
     dut.pprot.value = 0
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
     watchdog = Watchdog(dut, timeout_cycles(watchdog_cycles))
     await ClockCycles(dut.clk, 8)
     await FallingEdge(dut.clk)
