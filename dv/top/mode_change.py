@@ -195,17 +195,6 @@ class Transmitter:
         return len(self.source.frames)
 
 
-class _Frames:
-    def __init__(self, source):
-        self.source = source
-
-    def __len__(self):
-        return len(self.source.frames)
-
-    def __getitem__(self, index):
-        return self.source.frames[index]
-
-
 class ModeFec(fec.FecModel):
     """FEC-side model that scores every frame in the mode its transmitted frame was sent in.
 
@@ -214,7 +203,7 @@ class ModeFec(fec.FecModel):
     """
 
     def __init__(self, polarization, out_lanes, source):
-        super().__init__(polarization, out_lanes, _Frames(source), "qpsk", None)
+        super().__init__(polarization, out_lanes, tb.per_polarization(source), "qpsk", None)
         self.source = source
         self.decoded_as = []
 

@@ -243,7 +243,7 @@ class Scoreboard:
 
     def __init__(self, dut, source, modulation="qpsk"):
         self.source = source
-        self.monitors = [OutputMonitor(dut, pol, _per_polarization(source), modulation, source.labels)
+        self.monitors = [OutputMonitor(dut, pol, per_polarization(source), modulation, source.labels)
                          for pol in range(2)]
 
     def score(self):
@@ -276,7 +276,7 @@ class _PerPolarization:
         return self.source.frames[index]
 
 
-def _per_polarization(source):
+def per_polarization(source):
     return _PerPolarization(source)
 
 
