@@ -6,7 +6,7 @@ bind scv_rate_adapter scv_rate_adapter_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .full_rate(full_rate),
-    .rate_change(rate_change),
+    .rate_change(u_flush.rate_change),
     .flushing(flushing),
     .block_valid(block_valid),
     .block_sat(block_sat),

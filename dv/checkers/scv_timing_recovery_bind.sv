@@ -12,7 +12,7 @@ bind scv_timing_recovery scv_timing_recovery_checker #(
     .step(step),
     .cold_start(control.ctrl.cold_start),
     .warm_start(control.ctrl.warm_start),
-    .rate_change(rate_change),
+    .rate_change(u_flush.rate_change),
     .tracking(u_loop.tracking),
     .timing_locked(control.timing_locked)
 );

@@ -10,3 +10,4 @@ rtl/common/scv_sum_tree.sv
 rtl/common/scv_ram_1rw.sv
 rtl/common/scv_ram_1r1w.sv
 rtl/common/scv_saved_state.sv
+rtl/common/scv_rate_flush.sv

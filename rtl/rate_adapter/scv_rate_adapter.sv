@@ -90,31 +90,17 @@ module scv_rate_adapter
   assign block_data  = full_rate ? in.data : assembled_data;
   assign block_sat   = full_rate ? in.sat : assembled_sat;
 
-  // Drop of blocks in flight across a rate change. The held rate is loaded by reset, so that a
-  // reset alone starts no drop.
-  localparam int FLUSH_W = $clog2(RATE_LATENCY + 1);
-
-  scv_rate_e rate_held;
-  logic rate_change;
-  logic [FLUSH_W-1:0] flush_count;
+  // Drop of blocks in flight across a rate change
   logic flushing;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rate_held <= control.cfg.rate;
-      flush_count <= '0;
-    end else begin
-      rate_held <= control.cfg.rate;
-      if (rate_change) begin
-        flush_count <= FLUSH_W'(RATE_LATENCY);
-      end else if (flush_count != '0) begin
-        flush_count <= flush_count - 1'b1;
-      end
-    end
-  end
-
-  assign rate_change = control.cfg.rate != rate_held;
-  assign flushing = rate_change || flush_count != '0;
+  scv_rate_flush #(
+      .CYCLES(RATE_LATENCY + 1)
+  ) u_flush (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rate    (control.cfg.rate),
+      .flushing(flushing)
+  );
 
   // Power estimate
   logic low_power;

@@ -228,30 +228,16 @@ module scv_timing_recovery
   end
 
   // Interpolated blocks of inputs before a rate change are dropped, 9 cycles from the change
-  localparam int FLUSH_CYCLES = 9;
-  localparam int FLUSH_W = $clog2(FLUSH_CYCLES + 1);
-
-  scv_rate_e rate_held;
-  logic rate_change;
-  logic [FLUSH_W-1:0] flush_count;
   logic flushing;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rate_held <= control.cfg.rate;
-      flush_count <= '0;
-    end else begin
-      rate_held <= control.cfg.rate;
-      if (rate_change) begin
-        flush_count <= FLUSH_W'(FLUSH_CYCLES - 1);
-      end else if (flush_count != '0) begin
-        flush_count <= flush_count - 1'b1;
-      end
-    end
-  end
-
-  assign rate_change = control.cfg.rate != rate_held;
-  assign flushing = rate_change || flush_count != '0;
+  scv_rate_flush #(
+      .CYCLES(9)
+  ) u_flush (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rate    (control.cfg.rate),
+      .flushing(flushing)
+  );
 
   assign block_valid = symbol_valid_pipe[FARROW_LAT-1] && !flushing;
   assign block_count = symbol_count_pipe[FARROW_LAT-1];
