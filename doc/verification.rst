@@ -567,7 +567,10 @@ raised and the slip count rises exactly when the model confirms a slip, and that
 raised exactly when the model loses lock. At 22 dB no payload bit may be wrong.
 
 Every test has a cycle watchdog (``SCV_TIMEOUT_CYCLES`` overrides it). The runner starts the design
-from random initial state with assertions on. ``make model-ber`` runs the model's BER curve alone.
+from random initial state with assertions on, and the top-level builds bind every unit's checker from
+``dv/checkers``, so a unit assertion that fails in a top-level test fails that test. The testbench
+drives both resets before the first rising clock edge, because the checkers sample from that edge
+on and the inputs start from random values. ``make model-ber`` runs the model's BER curve alone.
 
 Coverage
 ~~~~~~~~
