@@ -107,6 +107,8 @@ class _SegmentView:
         self.shared = shared
         self.first = first
         self.stop = None
+        # The mode the segment's channel is set to; later frames may carry another modulation
+        self.modulation = modulation
         self.frames = []
         self.filler = frame.FrameSource(seed=seed, modulation=modulation)
 
