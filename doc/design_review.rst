@@ -116,7 +116,9 @@ First review
        ``test-rate_adapter`` and ``test-timing_recovery`` (the /2 and /4 cadences);
        ``make test-top-acquisition-full`` (cold starts of 2,533 to 2,725 cycles against 32,768,
        valid frames 665 cycles after a fade against 4,096)
-     - measured at 30.72 GBd; the lower rates are not run at the top level
+     - measured in every mode on the full build (``make test-top-modes-full``): cold starts of
+       2,520 to 6,546 cycles against 32,768 and fade returns of 408 to 658 cycles against 4,096,
+       all warm; the re-seeded warm worst case at 7.68 GBd is counted (3,979 cycles), not measured
    * - DR-10
      - The phase estimator alone costs 0.48 dB at N = 4, and PDL ahead of the noise costs an ideal
        receiver up to 1.15 dB, leaving no room within 0.8 dB.
@@ -145,7 +147,8 @@ First review
      - ``test-freq_est`` (``coarse_t2_offsets``, ``fft_offsets_full_rate``, ``fft_lower_rates``:
        ±2.5 GHz at each symbol rate); ``test-top-reduced`` (``cold_start_lower_edge``,
        ``cold_start_upper_edge`` at full rate)
-     - passes; cold acquisition at the lower rates not run at the top level
+     - passes; cold starts at -2.5 and +2.5 GHz in every mode on the full build
+       (``make test-top-modes-full``)
    * - DR-14
      - The fourth-power tone vanishes before polarization demultiplexing for some states.
      - medium
@@ -402,8 +405,10 @@ before.
        fixed latencies into the warm timeouts.
      - Top-level warm reacquisition at 7.68 GBd with one forced re-seed, timed from the ADC power
        step
-     - interval and latencies stated in the supervisor section (about 4,000 of 4,096 cycles
-       at 7.68 GBd); not measured, the lower rates do not run at the top level yet
+     - interval and latencies stated in the supervisor section (3,979 of 4,096 cycles at
+       7.68 GBd after the warm frame timeout was cut to 272); the full-build test meant to force
+       the re-seed returned warm without one (``warm_reseed_quarter_rate``, a known failure), so
+       the worst case is counted, not measured
    * - R4-3
      - The supervisor's hold table holds the frame flywheel count during a fade and clears the
        unwrap carry on warm and cold start. Neither unit has such an input, so frame lock drops

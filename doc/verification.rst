@@ -1017,8 +1017,8 @@ Mode changes and resets
 ``make test-top-mode-change`` and ``make test-top-mode-change-long`` were run on the reduced build at
 20 dB on the static channel. Every commit in lock was applied at the boundary 65 or 66 cycles after the
 ADC block that carried symbol 0 of the next frame, and ``ACTIVE_MODE`` and ``COMMIT_PENDING`` changed
-in the cycle after it. The mode changes took ``COMMIT_DONE`` at the boundary and ``COLD_START`` 146
-cycles after it, the end of the 145-cycle drain.
+in the cycle after it. On the merged design the mode changes took ``COMMIT_DONE`` and ``COLD_START`` 146
+cycles after the boundary, at the end of the 145-cycle drain, in which the old mode is kept.
 
 .. list-table::
    :header-rows: 1
@@ -1037,11 +1037,10 @@ cycles after it, the end of the 145-cycle drain.
      - pass: valid 15.36 GBd frames 6,241 cycles after the boundary (bound 262,144), and the frame that
        started during the drain was erased
    * - ``modulation_change_mid_frame``
-     - fail: BPSK frames were valid 5,169 cycles after the boundary, but the last 290 payload symbols of
-       the QPSK frame before the change left with a b0 LLR of 0, because the set applies at the
-       boundary while the frame unit and the demapper take the modulation as a level. Keeping the old
-       mode through the drain cures that frame, and the frame after it must then not start at the
-       output during the drain
+     - pass on the merged design: BPSK frames valid 5,169 cycles after the boundary, and the QPSK
+       frame before the change completed in QPSK with no wrong bit. On the earlier design, which
+       applied the set at the boundary, the last 290 payload symbols of that frame left with a b0
+       LLR of 0
    * - ``resets_half_rate_differential``
      - pass: lock 6,326 cycles after the first ``rst_n`` release, relock 8,698 cycles after a
        ``rst_n`` in mid-frame, ``preset_n`` cut no frame
@@ -1089,22 +1088,18 @@ and 11 dB (BPSK) in every mode against 32,768 cycles, the fade after the +2.5 GH
 cycles, and at 7.68 GBd a fade whose return leaves the held taps facing the singular start, so that
 the warm attempt must use its one re-seed, against 4,096 cycles from the ADC power step.
 
-On the reduced build the CI module passes six of its seven tests. Cold starts took 5,235, 7,331 and
-8,446 cycles for QPSK at 30.72, 15.36 and 7.68 GBd and 7,283 and 12,451 for BPSK at the first two,
-and the quadrature-state BPSK start locked in 4,723 cycles with no wrong bit. Against the model the
-design lay -0.31, 0.01 and 0.10 dB (QPSK) and 0.03 and 0.20 dB (BPSK) away. The -0.31 dB at full rate
-comes from the model, whose frames in so short a run all follow its DD start closely. Every fade came
-back warm, 1,587 to 3,108 cycles after the signal, within the scaled 32,768. At 7.68 GBd DP-BPSK the
-reduced build does not lock at 7 dB: it keeps re-seeding in CMA and starting cold, so
-``quarter_rate_bpsk`` is listed in ``dv/known_failures.txt``. The module simulates 152,000 cycles,
-which took 3.2 minutes on a lightly loaded machine. A run of 183,000 cycles took 13.5 minutes while
-other builds shared the machine.
-In an earlier run with the fade one frame later, the BPSK fades at 30.72 and 15.36 GBd came back
-through a failed warm attempt and a cold start (22,579 and 12,322 cycles), still within the bound.
+On the merged design the CI module passes all seven tests on the reduced build. Cold starts took
+5,235, 7,331 and 8,446 cycles for QPSK at 30.72, 15.36 and 7.68 GBd and 5,747, 10,403 and 20,734 for
+BPSK. Against the model the design lay -0.33, -0.05 and -0.13 dB (QPSK) and -0.02, 0.11 and -0.10 dB
+(BPSK) away. The -0.33 dB at full rate comes from the model, whose frames in so short a run all
+follow its DD start closely. Every fade came back warm, 1,588 to 2,099 cycles after the signal, and
+12,322 for BPSK at 15.36 GBd, within the scaled 32,768. Before the equalizer's DP-BPSK term was
+merged, 7.68 GBd DP-BPSK did not lock at 7 dB in this module. The module simulated 152,000 cycles in
+3.2 minutes on a lightly loaded machine.
 
-``make test-top-modes-full`` passed both tests on the full build. The cold starts were timed from the
-ADC power step to the first ``frame_start``, and the fades from the ADC block at which the signal is
-back to the first valid frame on both outputs.
+``make test-top-modes-full`` was run on the full build of the merged design. The cold starts were
+timed from the ADC power step to the first ``frame_start``, and the fades from the ADC block at which
+the signal is back to the first valid frame on both outputs.
 
 .. list-table::
    :header-rows: 1
@@ -1119,25 +1114,27 @@ back to the first valid frame on both outputs.
      - 2,669, 2,669, 2,797
      - 493
    * - 7.68 GBd QPSK
-     - 11,410, 3,478, 9,106
+     - 6,034, 3,222, 6,546
      - 658
    * - 30.72 GBd BPSK
-     - 2,904, 2,712, 2,776
+     - 2,840, 2,648, 2,904
      - 409
    * - 15.36 GBd BPSK
-     - 6,253, 2,797, 2,797
+     - 3,309, 2,925, 2,797
      - 493
    * - 7.68 GBd BPSK
-     - 22,674, 3,478, 22,418
-     - 1,170
+     - 4,754, 3,990, 5,266
+     - 658
 
-The targets are 32,768 and 4,096 cycles. Every fade return was warm. At 7.68 GBd the starts at the
-band edges took three to six times as long as the one at zero offset. The warm case at 7.68 GBd,
-whose return leaves the held taps facing the singular start, re-seeded once and brought valid frames
-back 1,938 cycles after the ADC power step.
+The targets are 32,768 and 4,096 cycles, and every fade return was warm, so
+``acquisition_all_modes`` passes. ``warm_reseed_quarter_rate`` fails and is listed in
+``dv/known_failures.txt``. Its fade, which left the held taps facing the singular start on the
+earlier design (a re-seed, 1,938 cycles), returned warm without a re-seed in 1,170 cycles on the
+merged design, so the worst case it is meant to time was not reached.
 
-``make test-top-modes-ber`` gave these SNRs at BER 1e-3 from straight-line fits through the points
-that locked, each of 2.0e5 to 3.0e5 bits:
+``make test-top-modes-ber`` was run on the merged design. It gave these SNRs at BER 1e-3 from
+straight-line fits through five points of 2.0e5 to 3.0e5 bits each (9 to 11 dB for QPSK, 6 to 8 dB
+for BPSK), and passes:
 
 .. list-table::
    :header-rows: 1
@@ -1155,39 +1152,36 @@ that locked, each of 2.0e5 to 3.0e5 bits:
      - -0.03
      - 0.39
    * - 15.36 GBd QPSK
-     - 10.25
+     - 10.20
      - 10.30
      - 9.80
-     - -0.05
-     - 0.45
+     - -0.10
+     - 0.40
    * - 7.68 GBd QPSK
-     - 10.46
-     - 10.30
+     - 10.22
+     - 10.31
      - 9.80
+     - -0.09
+     - 0.42
+   * - 30.72 GBd BPSK
+     - 6.95
+     - 6.92
+     - 6.79
+     - 0.03
      - 0.16
-     - 0.66
-   * - 30.72 GBd BPSK (6.5 to 8 dB)
-     - 7.01
+   * - 15.36 GBd BPSK
+     - 6.95
      - 6.94
      - 6.79
-     - 0.06
-     - 0.22
-   * - 15.36 GBd BPSK (6.5 to 8 dB)
-     - 7.11
-     - 7.01
+     - 0.01
+     - 0.16
+   * - 7.68 GBd BPSK
+     - 6.99
+     - 6.97
      - 6.79
-     - 0.10
-     - 0.32
-   * - 7.68 GBd BPSK (7 to 8 dB)
-     - 8.22
-     - 7.02
-     - 6.79
-     - 1.20
-     - 1.43
+     - 0.02
+     - 0.20
 
-The target fails at 7.68 GBd BPSK, and the run fails. None of the BPSK modes locked at 6 dB within
-the 65,536 cycles a point is given, nor did 7.68 GBd BPSK at 6.5 dB. At 7.68 GBd BPSK erased 14,205
-to 95,908 symbols a point, lost lock again and again at 7 dB, and once delivered an interval slipped
-by one symbol without an erasure. At 7.68 GBd QPSK, 9 and 10 dB each lost one whole frame in lock
-and erased about ten times as much as the other rates, and the design lay 0.09 to 0.25 dB above the
-model at every point, against -0.09 to 0 dB at the other rates.
+On the earlier design, before the equalizer's DP-BPSK term and the timing changes, 7.68 GBd BPSK
+lay 1.2 dB above the model, lost lock and once left a slipped interval unerased, and no BPSK mode
+locked at 6 dB. None of that was seen in this run.
