@@ -1045,7 +1045,8 @@ cycles after the boundary, at the end of the 145-cycle drain, in which the old m
      - pass: lock 6,326 cycles after the first ``rst_n`` release, relock 8,698 cycles after a
        ``rst_n`` in mid-frame, ``preset_n`` cut no frame
    * - ``resets_quarter_rate_bpsk``
-     - pass: lock 39,187 and relock 39,939 cycles after the releases (bound 262,144)
+     - pass: lock 39,187 and relock 39,939 cycles after the releases on the earlier design, 8,463
+       and 9,215 on the merged design (bound 262,144)
 
 The CI share, the four tests of ``make test-top-mode-change``, took 71 s of simulation (1 min 14 s
 with start-up) on an 8-core machine, and 199 s (3 min 23 s) while seven other jobs shared it. The two
