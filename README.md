@@ -92,81 +92,96 @@ Working in this release, as measured by the targets named:
 
 ## Measured results
 
-Figures from the runs named; the reduced build unless stated. SNR is Es/N0 per polarization. Rows
-marked "earlier design" were last run before this release's acquisition, fade and slip work and
-were not repeated on it.
+Figures from the runs named; the reduced build unless stated. SNR is Es/N0 per polarization. A row
+marked "earlier design" was last run before this release's changes and was not repeated on it; a
+row marked "branch" was run on the unit's own branch of this release before the branches were
+merged.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
-| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, about 2.3e5 bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8) | RTL 0.04 to 0.14 dB better than the model at every point, on kept bits (the RTL erases up to 2.4% of payload symbols a point); no rotated, swapped or slipped span, frame_start on every frame | match the model | `make test-top-penalty` |
+| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, about 2.3e5 bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), branch | RTL 0.05 to 0.16 dB better than the model at every point, on kept bits (the RTL erases up to 2.6% of payload symbols a point); no rotated, swapped or slipped span, frame_start on every frame | match the model | `make test-top-penalty` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
-| SNR at BER 1e-3, same channel, N = 8 (straight-line fit) | RTL 10.18 dB, model 10.27 dB, theory 9.80 dB: 0.38 dB above theory, 0.09 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| Same with PDL ahead of the noise, no target | RTL 10.77 dB, model 10.94 dB | none | `make test-top-penalty` |
-| SNR at BER 1e-3 at the default window N = 4 (kept bits only; the RTL erases up to 7,905 symbols a point) | RTL 10.34 dB, model 10.52 dB, theory 9.80 dB: 0.54 dB above theory, 0.17 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
-| Cold start to the first frame_start at -2.5 GHz, +2.5 GHz, an FFT bin edge and zero offset, arbitrary polarization and phase, full build | 2,533 to 2,725 cycles | 32,768 cycles | `make test-top-acquisition-full` |
-| Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization and phase, full build | 665 cycles (529 on a clipped return) | 4,096 cycles | `make test-top-acquisition-full` |
-| The same two on the reduced build, whose timeouts are 8 times longer | cold 5,248 to 5,760 cycles, after a fade 2,099 (1,579) | 262,144 and 32,768 cycles | `make test-top-reduced` (CI) |
-| Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary | at most 1 corrupted interval per event (216 with none, 784 with one); 307 excursions that returned within one interval left wrong symbols unerased, no one-way event did | at most one 32-symbol interval, erased | `make test-top-slips-long` |
-| Erasure overhead on a clean link, same SNR, 100 frames | 0.82% (X) and 0.92% (Y) of payload | stated | `make test-top-slips-long` |
-| Phase-estimator doubt flags at 10.2 dB | 0.49% of intervals flagged at N = 4, none at N = 8; 71 of 76 estimator slips flagged at 8 dB | stated | `make measure-cpe-doubt` |
-| Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.83e-4; each jump costs one symbol | match the model | `make test-top-diff` |
-| FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 at /2, 1,890 at /4 | 2,048 cycles | `make test-freq_est-full` |
-| Equalizer detectors: singularity and the identity-correlation false lock | flagged 264 cycles after onset (at most 392), quiet at BER 1.2e-3 and with 3 dB PDL | within 1,024 cycles a start matrix | `make test-pol_demux` |
+| SNR at BER 1e-3, same channel, N = 8 (straight-line fit), branch | RTL 10.17 dB, model 10.27 dB, theory 9.80 dB: 0.37 dB above theory, 0.10 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| Same with PDL ahead of the noise, no target, branch | RTL 10.77 dB, model 10.94 dB | none | `make test-top-penalty` |
+| SNR at BER 1e-3 at the default window N = 4 (kept bits only; the RTL erases up to 15,283 symbols a point, at 9.5 dB), branch | RTL 10.31 dB, model 10.51 dB, theory 9.80 dB: 0.51 dB above theory, 0.20 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
+| SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
+| Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
+| Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, each mode | 408 and 409 (30.72 GBd), 493 (15.36), 658 cycles (7.68), every return warm | 4,096 cycles | `make test-top-modes-full` |
+| The six modes in CI, reduced build: cold start, BER against the model at one point, a fade, and a DP-BPSK start from the quadrature state | all seven tests pass | match the model; 262,144 and 32,768 cycles (the full-build budgets scaled by 8) | `make test-top-modes` (CI) |
+| Cold start to the first frame_start at -2.5 GHz, +2.5 GHz, an FFT bin edge and zero offset, arbitrary polarization and phase, full build, 30.72 GBd QPSK | 2,533 to 2,725 cycles | 32,768 cycles | `make test-top-acquisition-full` |
+| Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization and phase, full build | 665 and 401 cycles | 4,096 cycles | `make test-top-acquisition-full` |
+| Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
+| Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
+| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, branch | at most 1 corrupted interval per event (133 with none, 867 with one); 261 excursions that returned within one interval left wrong symbols unerased (307 before the excursion rule), no one-way event did | at most one 32-symbol interval, erased | `make test-top-slips-long` |
+| Erasure overhead on a clean link, same SNR, 100 frames, branch | 1.58% (X) and 1.61% (Y) of payload | stated | `make test-top-slips-long` |
+| Phase-estimator doubt flags, model, N = 4, at 9.8 dB (the SNR of BER 1e-3) | 2.55% of intervals flagged (1.28% by the step rule alone); 92 to 100% of returning 40 to 50 and 135 degree excursions flagged at 10.5 dB, none of 90 or 180 | stated | `make measure-cpe-doubt` |
+| Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
+| FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
+| Frequency loop after a 20 MHz step, back within 2 MHz, full build | 324, 339 and 337 cycles at full rate, /2 and /4 | 384 cycles (the warm budget row) | `make measure-freq_est-full` |
+| Timing lock, full size, cold and warm, at full rate, /2 and /4 | cold 273, 369, 175 cycles; warm 130, 162, 66 cycles; /4 with a 2.5 GHz carrier 79 and 66 | 2,048 and 384 cycles | `make test-timing_recovery-lock-full` |
+| Equalizer detectors: singularity and the identity-correlation false lock | flagged 264 cycles after onset (at most 392), quiet at BER 1.2e-3 and with 3 dB PDL; in BPSK a good lock at 5 dB stays unflagged and the real 45-degree lock is flagged after 264 cycles | within 1,024 cycles a start matrix | `make test-pol_demux` |
+| DP-BPSK acquisition in the equalizer, 3 dB PDL | starts that pass the gate take 330 to 718 cycles, X 16.5 to 20.4 dB and Y 8.4 to 16.0 dB SINR after CMA, at least 19.0 dB after DD; the quadrature start waits for the timeout and a re-seed | 1,024 cycles a start matrix | `make test-pol_demux` |
 | Half-band decimators, /2 and /4 | passband ripple within ±0.08 dB, alias rejection 41.9 and 42.4 dB | ±0.1 dB, 40 dB | `make test-rate_adapter` |
-| Timing lock, full size, cold and warm, at full rate, /2 and /4 | cold 273, 337, 303 cycles; warm 130, 322, 162 cycles | 2,048 and 384 cycles | `make test-timing_recovery-lock-full` |
-| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 96.8% of lines, 97.4% of branches; every unit at 93% of lines or more, rtl/common at 55.6% (15 of 27 lines) | 90% | `make coverage` after `make test` |
-| Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds and return to lock with warm attempts | all pass, unbounded (k-induction or pdr) except the mode-change dwell, bounded at depth 80; the simulation twins ran 80,000 cycles with 24 locks, 11 of them warm | prove | `make formal` |
-| Planted faults (30 one-line faults, half in control logic) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt`; M32 was drawn in place of M17, whose file became the shared adder tree | every fault killed or proved equivalent, at most two waived | `make mutants` |
-| Synthesis estimate of units at full size against 2.083 ns, slow corner, RAMs on the platform's macros | frame unit meets by 26 ps, freq_est by 22 ps, demapper by 63 ps; the equalizer (reduced build) by 30 ps, the monitor (reduced build) by 16 ps; the other units were not rerun | 480 MHz | `make synth-unit` |
-| Synthesis estimate of the whole top at full size, RAMs on the platform's macros | 6,484,562 cells; misses 2.083 ns by 75 ps; the latest path runs from the equalizer's tap-coefficient registers into a FIR product of lane 38 | 480 MHz | `make synth` |
+| Warm return at 7.68 GBd with one re-seed, counted from the unit latencies and timeouts | 3,979 cycles from the ADC power step to the first frame_start | 4,096 cycles | supervisor section |
+| Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 65 or 66 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 145 cycles in the old mode, then starts cold; valid frames 6,242 and 5,169 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
+| Both resets alone in mid-frame at 15.36 GBd differential and 7.68 GBd BPSK, an access in the first cycle after each | lock 6,326 and 8,463 cycles, relock 8,698 and 9,215 after the rst_n release; preset_n cut no frame | 262,144 cycles | `make test-top-mode-change-long` |
+| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 96.9% of lines, 97.1% of branches; every unit at 93% of lines or more, rtl/common at 73.9% (34 of 46 lines) | 90% | `make coverage` after `make test` |
+| Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock with warm attempts | all pass, unbounded (k-induction or pdr), the mode-change rules included; the simulation twins ran 80,000 cycles with 25 locks, 13 of them warm | prove | `make formal` |
+| Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (the M24 bound proof passes on the present noise module, run by hand); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
+| Synthesis estimate of units against 2.083 ns, slow corner, RAMs on the platform's macros | the equalizer at full size by 63 ps (before the DP-BPSK term) and at the reduced size by 0 ps (with it); frame unit by 26 ps, freq_est by 22 ps, demapper by 63 ps and the monitor (reduced build) by 16 ps on the earlier design | 480 MHz | `make synth-unit` |
+| Synthesis estimate of the whole top at full size, RAMs on the platform's macros, before the rate-adapter, timing-recovery and frame-unit changes of this release were merged | 6,708,766 cells; misses 2.083 ns by 57 ps; the latest path runs from the rate adapter's low-power register to its module output; the worst register paths are in timing recovery (23 ps short), the rate adapter (20 ps) and the frame unit (16 ps); the equalizer meets by 58 ps | 480 MHz | `make synth` |
 
 ## Known issues
 
 Tests that fail on the design as it stands are listed in `dv/known_failures.txt`, which makes
 them report apart from failures. They and the other open points are these.
 
-- Slip containment misses its target for a carrier excursion of more than about 45 degrees that
-  returns within one pilot interval: no pilot sees it, and the phase estimate follows it in steps
-  below the doubt threshold, so its rotated symbols leave without an erasure (design review R4-9,
-  `test_top_slips.slip_containment`, `test_frame_pilot.test_jump_back_between_pilots`). One-way
-  jumps and the estimator's own slips are contained. Pilots alone cannot see such an excursion;
-  the differential-decoding mode limits it to a few symbols.
-- On the reduced build a polarization step exactly at a training word leaves wrong symbols of
-  interval 0 unerased, and no re-seed follows (`test_top_acquisition.symmetric_false_lock`). The
-  full build passes this case.
+- Slip containment misses its target for a carrier excursion that returns within one pilot
+  interval (design review R4-9 and R5-8, `test_top_slips.slip_containment`,
+  `test_frame_pilot.test_jump_back_between_pilots`). No pilot sees such an excursion. A rotation by
+  90 or 180 degrees leaves no trace on a fourth-power estimate at all, and one of 70, 110 or 160
+  degrees moves it by only 20 degrees, so it is rarely flagged. In 1,000 events 261 left wrong
+  symbols unerased, all of them returning excursions; one-way jumps and the estimator's own slips
+  are contained. The differential-decoding mode limits such an excursion to a few symbols. This
+  was the second attempt at the target.
+- The excursion rule doubles the erasure overhead on a clean link (1.58% and 1.61% of payload at
+  10.5 dB, N = 4, from 0.82% and 0.92%), and at the SNR of BER 1e-3 it flags about 2.6% of
+  intervals at N = 4. The penalty runs score kept bits only, so this cost is stated and not
+  counted in the penalty (design review R5-9). The rule is off below N = 4.
+- A full-scale burst inside one interval still erases the whole interval on 7 of 16 outputs at
+  N = 8, where the demapper section erases only the clipped symbols
+  (`test_top_llr.clipped_bursts_and_signs`). This costs erasures, not wrong data.
 - On the full build, a full-scale clipped burst in lock that runs straight into a 30 dB dip lets
   one wrong symbol next to the burst leave unerased, and the lock is lost
-  (`test_top_acquisition.clipped_burst_before_dip`). The reduced build passes it.
-- The gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles) passes on the reduced build; on the
-  full build it was last run before the post-fade erasures and left rotated intervals unerased
-  (`test_top_gradual.gradual_fade`). With lock held, the in-lock power reference follows a fade
-  that slow, so loss of signal is not declared.
-- A full-scale burst inside one interval erases the whole interval on some outputs, where the
-  demapper section erases only the clipped symbols (`test_top_llr.clipped_bursts_and_signs`). This
-  costs erasures, not wrong data.
-- The whole top at full size misses 2.083 ns by 75 ps in the synthesis estimate (`make synth`), on
-  a path from the equalizer's tap-coefficient registers into the FIR products, where one
-  coefficient drives 65 lanes. Two runs were made this release (49 ps, then 75 ps after the last
-  unit changes); no RTL change for this path has been tried yet. The estimate does not know the
-  slack of paths across module borders. Place and route (`make pnr`) is not written.
-- The frame unit's own margin moved between -122 and +32 ps over this release's changes and stands
-  at 26 ps; it is the unit path to watch.
+  (`test_top_acquisition.clipped_burst_before_dip`). The symbol lies within the equalizer's reach
+  of the clipped training word but outside the main taps that carry the saturation flag. The
+  reduced build passes it.
+- DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
+  (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5), so a warm BPSK return
+  after an arbitrary rotation can fall back to a cold start.
+- The full-build test meant to time the warm return at 7.68 GBd with one re-seed no longer forces a
+  re-seed on this design (`test_top_modes_long.warm_reseed_quarter_rate`): its fade returned warm in
+  1,170 cycles without one. The re-seeded worst case is counted at 3,979 of 4,096 cycles from the
+  unit latencies and timeouts, and is not measured.
+- At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
+  offset (up to 6,546 cycles), within the 32,768-cycle budget.
+- The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, run
+  before the rate-adapter, timing-recovery and frame-unit changes of this release were merged). The
+  equalizer's tap-to-product path that missed by 75 ps now meets, with per-group tap copies. Most
+  late paths now run from registers to the output ports of units kept as separate modules, whose
+  budget the estimate sets without seeing the far side, and a few register paths miss by up to
+  23 ps (timing-recovery NCO, rate-adapter gain product, frame-unit sync state, derotator). This
+  is listed after two attempts. Place and route (`make pnr`) is not written.
 - The `DOPPLER_RATE` readout shows the loop register, whose noise (8.5e13 Hz/s rms on a static
   channel) is far above the 100 MHz/s that the link needs, so only its mean is meaningful.
-- The warm worst case at 7.68 GBd, with one re-seed, is computed at about 4,000 of 4,096 cycles from
-  the ADC power step to the first frame_start. It is not measured, because the lower rates do not
-  run at the top level yet.
-- Not built yet: DP-BPSK acquisition in the equalizer (so a cold BPSK start cannot acquire), and the
-  chain end to end at 15.36 and 7.68 GBd and in DP-BPSK, with its BER and acquisition tests and the
-  mode changes committed mid-frame at the top level.
+- The erasure rule in the frame unit's section names slots k and k + 1 where the slot mapping
+  gives k + 1 and k + 2 (design review R5-11); the RTL and its tests follow the mapping.
+- With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
+  to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
 - The histograms use half the width of their 20 register-file macros. The monitor has not been
   simulated on the full build. The cover points of `doc/verification.rst` are not yet collected by
   a tool.
-- `.ci/run` took 20 to 25 minutes on an 8-core machine, within the 30-minute aim; on 2 cores it
-  will take several times longer. The M24 waiver rests on a bound proof of the noise module
-  (`dv/mutants/equivalence/M24_bound.sby`) that `make mutants` does not run; it passes on the
-  present noise module when run by hand.
-- Left for a later change: the snapshot, promote and warm-start logic of the saved loop state is
-  written four times, in the rate adapter, timing recovery, the equalizer and the frequency
-  estimator, and one shared module with a width parameter would serve all four.
+- `.ci/run` took 28 minutes on an 8-core machine (231 tests passed, 0 failed, known failures apart),
+  near the 30-minute aim; on 2 cores it will take several times longer. The M24 waiver rests on a
+  bound proof of the noise module (`dv/mutants/equivalence/M24_bound.sby`) that `make mutants`
+  does not run; it passes on the present noise module when run by hand.
