@@ -95,6 +95,7 @@ package scv_pkg;
 
   // Configuration, shadow and active
   typedef struct packed {
+    logic [4:0] doppler_window;
     scv_rate_e rate;
     scv_mod_e modulation;
     logic diff_decode;
@@ -117,6 +118,7 @@ package scv_pkg;
   } scv_cfg_t;
 
   localparam scv_cfg_t CFG_DEFAULT = '{
+    doppler_window: 5'd22,
     rate: RATE_FULL,
     modulation: MOD_QPSK,
     diff_decode: 1'b0,
