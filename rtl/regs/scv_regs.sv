@@ -46,12 +46,14 @@ module scv_regs #(
   localparam logic [15:0] ADDR_CFG_LOS = 16'h002C;
   localparam logic [15:0] ADDR_CFG_LOS_FLOOR = 16'h0030;
   localparam logic [15:0] ADDR_CFG_SLIP_RATE = 16'h0034;
+  localparam logic [15:0] ADDR_CFG_DOPPLER = 16'h0038;
   localparam logic [15:0] ADDR_ACTIVE_MODE = 16'h0040;
   localparam logic [15:0] ADDR_ACTIVE_SKEW = 16'h0044;
   localparam logic [15:0] ADDR_ACTIVE_LOOP = 16'h0048;
   localparam logic [15:0] ADDR_ACTIVE_LOS = 16'h004C;
   localparam logic [15:0] ADDR_ACTIVE_LOS_FLOOR = 16'h0050;
   localparam logic [15:0] ADDR_ACTIVE_SLIP_RATE = 16'h0054;
+  localparam logic [15:0] ADDR_ACTIVE_DOPPLER = 16'h0058;
   localparam logic [15:0] ADDR_CLIP_COUNT_X = 16'h0080;
   localparam logic [15:0] ADDR_CLIP_COUNT_Y = 16'h0084;
   localparam logic [15:0] ADDR_POWER = 16'h0088;
@@ -83,6 +85,10 @@ module scv_regs #(
 
   localparam logic [31:0] ID_VALUE = 32'h5343_5644;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+
+  // Doppler-rate window exponents that the frequency estimator supports
+  localparam logic [4:0] DOPPLER_WINDOW_MIN = 5'd13;
+  localparam logic [4:0] DOPPLER_WINDOW_MAX = 5'd26;
 
   typedef enum logic [1:0] {
     APB_IDLE,
@@ -144,6 +150,7 @@ module scv_regs #(
   logic [1:0][31:0] los_word;
   logic [1:0][31:0] floor_word;
   logic [1:0][31:0] slip_word;
+  logic [1:0][31:0] doppler_word;
 
   assign view = {registers.active, shadow};
 
@@ -181,6 +188,9 @@ module scv_regs #(
       slip_word[index] = '0;
       slip_word[index][3:0] = view[index].slip_rate_window;
       slip_word[index][15:8] = view[index].slip_rate_limit;
+
+      doppler_word[index] = '0;
+      doppler_word[index][4:0] = view[index].doppler_window;
     end
   end
 
@@ -207,12 +217,14 @@ module scv_regs #(
       ADDR_CFG_LOS: read_value = los_word[0];
       ADDR_CFG_LOS_FLOOR: read_value = floor_word[0];
       ADDR_CFG_SLIP_RATE: read_value = slip_word[0];
+      ADDR_CFG_DOPPLER: read_value = doppler_word[0];
       ADDR_ACTIVE_MODE: read_value = mode_word[1];
       ADDR_ACTIVE_SKEW: read_value = skew_word[1];
       ADDR_ACTIVE_LOOP: read_value = loop_word[1];
       ADDR_ACTIVE_LOS: read_value = los_word[1];
       ADDR_ACTIVE_LOS_FLOOR: read_value = floor_word[1];
       ADDR_ACTIVE_SLIP_RATE: read_value = slip_word[1];
+      ADDR_ACTIVE_DOPPLER: read_value = doppler_word[1];
       ADDR_CLIP_COUNT_X:
       read_value = {registers.status.clip_count[LANE_XQ], registers.status.clip_count[LANE_XI]};
       ADDR_CLIP_COUNT_Y:
@@ -373,6 +385,11 @@ module scv_regs #(
           end
           if (pstrb[1]) begin
             shadow.slip_rate_limit <= pwdata[15:8];
+          end
+        end
+        ADDR_CFG_DOPPLER: begin
+          if (pstrb[0] && pwdata[4:0] >= DOPPLER_WINDOW_MIN && pwdata[4:0] <= DOPPLER_WINDOW_MAX) begin
+            shadow.doppler_window <= pwdata[4:0];
           end
         end
         default: ;

@@ -143,6 +143,14 @@
 #define SCV_CFG_SLIP_RATE_LIMIT_SHIFT 8
 #define SCV_CFG_SLIP_RATE_LIMIT_MASK 0x0000ff00u
 
+/* Doppler-rate readout: windows of 2^WINDOW cycles, WINDOW from 13 to 26, other values ignored */
+#define SCV_CFG_DOPPLER 0x0038u
+#define SCV_CFG_DOPPLER_RESET 0x00000016u
+#define SCV_CFG_DOPPLER_WINDOW_SHIFT 0
+#define SCV_CFG_DOPPLER_WINDOW_MASK 0x0000001fu
+#define SCV_CFG_DOPPLER_WINDOW_MIN 13
+#define SCV_CFG_DOPPLER_WINDOW_MAX 26
+
 /* Active configuration, read only, same fields as the shadow */
 #define SCV_ACTIVE_MODE 0x0040u
 #define SCV_ACTIVE_MODE_RESET 0x00003400u
@@ -156,6 +164,8 @@
 #define SCV_ACTIVE_LOS_FLOOR_RESET 0x00000040u
 #define SCV_ACTIVE_SLIP_RATE 0x0054u
 #define SCV_ACTIVE_SLIP_RATE_RESET 0x00000804u
+#define SCV_ACTIVE_DOPPLER 0x0058u
+#define SCV_ACTIVE_DOPPLER_RESET 0x00000016u
 
 /* Readouts, read only */
 #define SCV_CLIP_COUNT_X 0x0080u
@@ -187,6 +197,7 @@
 #define SCV_FREQ_OFFSET_VALUE_SHIFT 0
 #define SCV_FREQ_OFFSET_VALUE_MASK 0xffffffffu
 
+/* Slope of FREQ_OFFSET over the last full window, 2^-48 turn per symbol per cycle */
 #define SCV_DOPPLER_RATE 0x0094u
 #define SCV_DOPPLER_RATE_RESET 0x00000000u
 #define SCV_DOPPLER_RATE_VALUE_SHIFT 0

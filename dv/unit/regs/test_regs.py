@@ -22,12 +22,14 @@ MAP = {
     "CFG_LOS": (0x02C, 0x00100810, "RW", 0x00FF3F3F),
     "CFG_LOS_FLOOR": (0x030, 0x40, "RW", 0x1FF),
     "CFG_SLIP_RATE": (0x034, 0x00000804, "RW", 0x0000FF0F),
+    "CFG_DOPPLER": (0x038, 0x00000016, "RW", 0x0000001F),
     "ACTIVE_MODE": (0x040, 0x00003400, "RO", 0),
     "ACTIVE_SKEW": (0x044, 0, "RO", 0),
     "ACTIVE_LOOP": (0x048, 0x40698640, "RO", 0),
     "ACTIVE_LOS": (0x04C, 0x00100810, "RO", 0),
     "ACTIVE_LOS_FLOOR": (0x050, 0x40, "RO", 0),
     "ACTIVE_SLIP_RATE": (0x054, 0x00000804, "RO", 0),
+    "ACTIVE_DOPPLER": (0x058, 0x00000016, "RO", 0),
     "CLIP_COUNT_X": (0x080, 0, "RO", 0),
     "CLIP_COUNT_Y": (0x084, 0, "RO", 0),
     "POWER": (0x088, 0, "RO", 0),
@@ -53,7 +55,7 @@ MAP = {
     "HIST_COMMAND": (0x1C0, 0, "WO", 0x1),
     "HIST_CONTROL": (0x1C4, 0, "RW", 0x1),
 }
-CFG_REGISTERS = ("CFG_MODE", "CFG_SKEW", "CFG_LOOP", "CFG_LOS", "CFG_LOS_FLOOR", "CFG_SLIP_RATE")
+CFG_REGISTERS = ("CFG_MODE", "CFG_SKEW", "CFG_LOOP", "CFG_LOS", "CFG_LOS_FLOOR", "CFG_SLIP_RATE", "CFG_DOPPLER")
 
 # Configuration fields: register, shift, width, struct field (lane index for arrays)
 CFG_FIELDS = [
@@ -70,6 +72,7 @@ CFG_FIELDS = [
     ("CFG_LOS", 0, 6, "los_drop", None), ("CFG_LOS", 8, 6, "los_rise", None),
     ("CFG_LOS", 16, 8, "los_blocks", None), ("CFG_LOS_FLOOR", 0, 9, "los_floor", None),
     ("CFG_SLIP_RATE", 0, 4, "slip_rate_window", None), ("CFG_SLIP_RATE", 8, 8, "slip_rate_limit", None),
+    ("CFG_DOPPLER", 0, 5, "doppler_window", None),
 ]
 
 HEADER_FIELD_NAMES = {
@@ -81,7 +84,7 @@ HEADER_FIELD_NAMES = {
     ("CFG_LOOP", "bpsk_gate"): "BPSK_GATE",
     ("CFG_LOS", "los_drop"): "DROP", ("CFG_LOS", "los_rise"): "RISE", ("CFG_LOS", "los_blocks"): "BLOCKS",
     ("CFG_LOS_FLOOR", "los_floor"): "FLOOR", ("CFG_SLIP_RATE", "slip_rate_window"): "WINDOW",
-    ("CFG_SLIP_RATE", "slip_rate_limit"): "LIMIT",
+    ("CFG_SLIP_RATE", "slip_rate_limit"): "LIMIT", ("CFG_DOPPLER", "doppler_window"): "WINDOW",
 }
 LANE_NAMES = ["XI", "XQ", "YI", "YQ"]
 
@@ -112,7 +115,7 @@ WINDOW_WORDS = {
     "SNR_FRAC_BITS": 4,
 }
 
-UNMAPPED = [0x018, 0x01C, 0x038, 0x03C, 0x058, 0x07C, 0x0C0, 0x0FC, 0x200, 0x1000, 0x7FFC]
+UNMAPPED = [0x018, 0x01C, 0x03C, 0x05C, 0x07C, 0x0C0, 0x0FC, 0x200, 0x1000, 0x7FFC]
 RESERVED = [0x108, 0x10C, 0x120, 0x140, 0x180, 0x1C8, 0x1FC]
 
 
@@ -142,6 +145,8 @@ def write_model(field_values, register, data, strobe):
         if field == "rate" and value == 3:
             continue
         if field == "cpe_n" and not 2 <= value <= 8:
+            continue
+        if field == "doppler_window" and not 13 <= value <= 26:
             continue
         if lane is None:
             fields[field] = value
@@ -553,7 +558,7 @@ async def header_matches_rtl(dut):
         field_shift = header[f"SCV_{register}_{key}_SHIFT"]
         field_mask = header[f"SCV_{register}_{key}_MASK"]
         assert field_shift == shift and field_mask == ((1 << width) - 1) << shift, f"{register}.{key}"
-        value = {"rate": 2, "cpe_n": 7}.get(name, (1 << width) - 1)
+        value = {"rate": 2, "cpe_n": 7, "doppler_window": 26}.get(name, (1 << width) - 1)
         offset = header[f"SCV_{register}"]
         await apb.write(offset, (value << field_shift) & field_mask)
         shadow = CFG.unpack(int(dut.shadow.value))
