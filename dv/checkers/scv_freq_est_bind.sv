@@ -28,5 +28,9 @@ bind scv_freq_est scv_freq_est_checker #(
     .window_count(u_coarse.window_count),
     .window_done(u_coarse.window_done),
     .angle_ready(u_coarse.post_done[CORDIC_STEPS/2+3]),
-    .coarse_freq(control.coarse_freq)
+    .coarse_freq(control.coarse_freq),
+    .rate_sample_valid(u_rate.sample_valid),
+    .rate_slope_valid(u_rate.slope_valid),
+    .rate_count(u_rate.count),
+    .doppler_rate(control.doppler_rate)
 );

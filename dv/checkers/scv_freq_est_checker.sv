@@ -34,7 +34,12 @@ module scv_freq_est_checker
     input logic [COARSE_WINDOW_W-1:0] window_count,
     input logic window_done,
     input logic angle_ready,
-    input logic [FREQ_W-1:0] coarse_freq
+    input logic [FREQ_W-1:0] coarse_freq,
+
+    input logic rate_sample_valid,
+    input logic rate_slope_valid,
+    input logic [DOPPLER_WINDOW_MAX-1:0] rate_count,
+    input logic [FREQ_W-1:0] doppler_rate
 );
 
   // Edges since reset, so that $past only reaches inputs taken after reset
@@ -136,6 +141,21 @@ module scv_freq_est_checker
   coarse_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> coarse_freq == '0);
 
+  // Doppler-rate readout
+  rate_untracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !freq_run || hold || !freq_locked || cold_start || warm_start || load || warm_load |=> !rate_sample_valid
+      && rate_count == '0);
+
+  rate_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cold_start && !rate_slope_valid |=> doppler_rate == $past(
+      doppler_rate
+  ));
+
+  rate_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> doppler_rate == '0);
+
   // Cover points
   locked_seen :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(freq_locked));
@@ -160,5 +180,11 @@ module scv_freq_est_checker
 
   warm_loaded :
   cover property (@(posedge clk) disable iff (!rst_n) warm_load);
+
+  rate_published :
+  cover property (@(posedge clk) disable iff (!rst_n) rate_slope_valid && !cold_start);
+
+  rate_held_in_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) hold && doppler_rate != '0);
 
 endmodule

@@ -1,8 +1,9 @@
 // Frequency estimator and derotator. The NCO derotates every lane of each block, and a fine detector
 // measures the mean residual phase increment of the derotated symbols in the fourth-power (BPSK:
-// square) domain. A second-order loop turns that error into the NCO frequency and a Doppler-rate
-// register. For acquisition an FFT search of the fourth-power spectrum seeds the loop, with the
-// alias chosen by the coarse estimate from the T/2 samples, and a warm start loads a saved state.
+// square) domain. A second-order loop turns that error into the NCO frequency, whose slope over a set
+// window is the Doppler-rate readout. For acquisition an FFT search of the fourth-power spectrum seeds
+// the loop, with the alias chosen by the coarse estimate from the T/2 samples, and a warm start loads
+// a saved state.
 module scv_freq_est
   import scv_pkg::*;
   import scv_freq_pkg::*;
@@ -174,8 +175,23 @@ module scv_freq_est
       .rate_average(rate_average),
       .nco_freq(nco_freq),
       .freq_offset(control.freq_offset),
-      .doppler_rate(control.doppler_rate),
       .freq_locked(control.freq_locked)
+  );
+
+  // Doppler-rate readout
+  scv_freq_rate u_rate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .freq_offset(control.freq_offset),
+      .window(control.cfg.doppler_window),
+      .freq_run(control.ctrl.freq_run),
+      .hold(control.ctrl.hold),
+      .freq_locked(control.freq_locked),
+      .cold_start(control.ctrl.cold_start),
+      .warm_start(control.ctrl.warm_start),
+      .warm_load(warm_load),
+      .load(fft_load),
+      .doppler_rate(control.doppler_rate)
   );
 
   // Coarse estimate

@@ -30,7 +30,6 @@ module scv_freq_loop
     output logic signed [AVERAGE_W-1:0] rate_average,
     output logic [NCO_W-1:0] nco_freq,
     output logic [FREQ_W-1:0] freq_offset,
-    output logic [FREQ_W-1:0] doppler_rate,
     output logic freq_locked
 );
 
@@ -108,19 +107,21 @@ module scv_freq_loop
   assign nco_freq = frequency[LOOP_W-1-:NCO_W];
   assign freq_offset = frequency[LOOP_W-1-:FREQ_W];
 
+  // Loop rate in 2^-40 turn per symbol per cycle, saturated, the input of the rate average
   logic signed [RATE_W-1:0] doppler_read;
+  logic [FREQ_W-1:0] rate_register;
 
   assign doppler_read = doppler >>> RATE_READ_SHIFT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      doppler_rate <= '0;
+      rate_register <= '0;
     end else if (doppler_read > RATE_READ_MAX) begin
-      doppler_rate <= RATE_READ_MAX[FREQ_W-1:0];
+      rate_register <= RATE_READ_MAX[FREQ_W-1:0];
     end else if (doppler_read < RATE_READ_MIN) begin
-      doppler_rate <= RATE_READ_MIN[FREQ_W-1:0];
+      rate_register <= RATE_READ_MIN[FREQ_W-1:0];
     end else begin
-      doppler_rate <= doppler_read[FREQ_W-1:0];
+      rate_register <= doppler_read[FREQ_W-1:0];
     end
   end
 
@@ -132,7 +133,7 @@ module scv_freq_loop
       rate_difference <= '0;
       rate_average <= '0;
     end else begin
-      rate_difference <= $signed({doppler_rate, AVERAGE_SHIFT'(0)}) - rate_average;
+      rate_difference <= $signed({rate_register, AVERAGE_SHIFT'(0)}) - rate_average;
       if (cold_start) begin
         rate_average <= '0;
       end else if (warm_load) begin

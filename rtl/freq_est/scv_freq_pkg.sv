@@ -97,6 +97,14 @@ package scv_freq_pkg;
   localparam int WARM_SUM_W = 49;
   localparam int WARM_STEPS = 6;
 
+  // Doppler-rate readout: window of 2^k cycles, slope in 2^-48 turn per symbol per cycle
+  localparam int DOPPLER_WINDOW_MIN = 13;
+  localparam int DOPPLER_WINDOW_MAX = 26;
+  localparam int DOPPLER_WINDOW_W = 5;
+  localparam int DOPPLER_SHIFT_W = 5;
+  localparam int DOPPLER_TERM_W = FREQ_W + 1;
+  localparam int DOPPLER_SUM_W = FREQ_W + DOPPLER_WINDOW_MAX;
+
   // Input to output, in cycles
   localparam int DEROTATOR_LAT = 8;
 

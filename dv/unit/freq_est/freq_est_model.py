@@ -34,6 +34,11 @@ WARM_STEPS = 6
 WARM_LIMIT = 1365333
 WARM_RATE_LIMIT = 7
 AVERAGE_SHIFT = 16
+# Doppler-rate readout: window of 2^k cycles, result visible 4 cycles after its last sample
+RATE_WINDOW_MIN = 13
+RATE_WINDOW_MAX = 26
+RATE_WINDOW_DEFAULT = 22
+RATE_LATENCY = 4
 
 
 def wrap(value, bits):
@@ -221,6 +226,13 @@ class FreqEstModel:
         self.frequency = 0
         self.doppler = 0
         self.doppler_rate = 0
+        self.rate_window = RATE_WINDOW_MIN
+        self.rate_count = 0
+        self.rate_sums = [0, 0]
+        self.rate_primed = False
+        self.rate_line = deque([None] * (RATE_LATENCY - 1))
+        self.rate_readout = 0
+        self.rate_windows = 0
         self.average = 0
         self.average_updated = False
         self.lock_count = 0
@@ -262,7 +274,7 @@ class FreqEstModel:
         return {
             "out": self.out_reg,
             "freq_offset": self.nco_freq(),
-            "doppler_rate": self.doppler_rate & 0xFFFFFF,
+            "doppler_rate": self.rate_readout & 0xFFFFFF,
             "coarse_freq": self.coarse_freq & 0xFFFFFF,
             "freq_locked": int(self.freq_locked),
             "fft_done": int(self.fft_done),
@@ -325,10 +337,43 @@ class FreqEstModel:
         return int(np.where(used, a * c - b * d, 0).sum()), int(np.where(used, a * d + b * c, 0).sum())
 
     # One clock edge
-    def step(self, valid, tag, data, flags, cfg, ctrl, samples=(False, None, None), pulses=None):
+    def rate_step(self, window, take, cold_start):
+        """Doppler-rate readout: second-half sum minus first-half sum of freq_offset, scaled to 2^-48.
+
+        The first window after a restart only primes the readout, because it can hold the loop's pull-in.
+        """
+        window = min(max(window, RATE_WINDOW_MIN), RATE_WINDOW_MAX)
+        take = take and window == self.rate_window
+        self.rate_window = window
+        result = None
+        if not take:
+            self.rate_count, self.rate_sums, self.rate_primed = 0, [0, 0], False
+        else:
+            value = self.nco_freq()
+            value = value - (1 << 24) if value >> 23 else value
+            self.rate_sums[self.rate_count >> (window - 1)] += value
+            self.rate_count += 1
+            if self.rate_count == 1 << window:
+                difference = self.rate_sums[1] - self.rate_sums[0]
+                if self.rate_primed:
+                    result = min(max(difference >> (2 * window - 26), -(1 << 23)), (1 << 23) - 1)
+                self.rate_count, self.rate_sums, self.rate_primed = 0, [0, 0], True
+        if cold_start:
+            self.rate_line = deque([None] * (RATE_LATENCY - 1))
+            self.rate_readout = 0
+            return
+        self.rate_line.append(result)
+        finished = self.rate_line.popleft()
+        if finished is not None:
+            self.rate_readout = finished
+            self.rate_windows += 1
+
+    def step(self, valid, tag, data, flags, cfg, ctrl, samples=(False, None, None), pulses=None,
+             window=RATE_WINDOW_DEFAULT):
         """Apply the inputs of this cycle and advance one clock; samples is (valid, data, flags).
 
-        pulses holds fft_start, snapshot, promote, warm_start and saved_age (all zero when None).
+        pulses holds fft_start, snapshot, promote, warm_start and saved_age (all zero when None), and window
+        is the Doppler-rate window k.
         """
         rate, modulation, freq_gain = cfg
         freq_run, hold, cold_start = ctrl
@@ -456,6 +501,10 @@ class FreqEstModel:
                     next_locked = False
                 elif in_band and self.lock_count == (LOCK_COUNT >> cadence) - 1:
                     next_locked = True
+
+        # Doppler-rate readout, from this cycle's frequency and lock flag
+        take = run and self.freq_locked and not (cold_start or warm_start or warm_load or fft_load)
+        self.rate_step(window, take, cold_start)
 
         # Coarse window
         add = self.tree_reg if self.tree_reg is not None else (0, 0)

@@ -20,6 +20,7 @@ module scv_freq_est_tb
     input logic [1:0] cfg_rate,
     input logic cfg_modulation,
     input logic [3:0] cfg_freq_gain,
+    input logic [4:0] cfg_doppler_window,
     input logic freq_run,
     input logic hold,
     input logic cold_start,
@@ -80,6 +81,7 @@ module scv_freq_est_tb
     control.cfg.rate = scv_rate_e'(cfg_rate);
     control.cfg.modulation = scv_mod_e'(cfg_modulation);
     control.cfg.freq_gain = cfg_freq_gain;
+    control.cfg.doppler_window = cfg_doppler_window;
     control.ctrl = '0;
     control.ctrl.freq_run = freq_run;
     control.ctrl.hold = hold;

@@ -8,8 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from freq_channel import Channel, SampleChannel, cadence_valid
-from freq_est_model import (BPSK, FFT_LOAD_COUNT, QPSK, RATE_FULL, RATE_HALF, RATE_QUARTER, FreqEstModel,
-                            warm_extrapolate)
+from freq_est_model import (BPSK, FFT_LOAD_COUNT, QPSK, RATE_FULL, RATE_HALF, RATE_QUARTER,
+                            RATE_WINDOW_DEFAULT, FreqEstModel, warm_extrapolate)
 
 SYM_W = 10
 SAMPLE_W = 10
@@ -52,6 +52,7 @@ class Bench:
         self.cycle = 0
         self.tag = 0
         self.cfg = (RATE_FULL, QPSK, 6)
+        self.window = RATE_WINDOW_DEFAULT
         self.ctrl = (True, False, False)
         self.history = []
         self.pulses = {}
@@ -69,7 +70,7 @@ class Bench:
         self.model.reset()
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
-        self.model.step(False, self.tag, None, None, self.cfg, self.ctrl)
+        self.model.step(False, self.tag, None, None, self.cfg, self.ctrl, window=self.window)
 
     def drive(self, valid, data, flags, sample_valid, sample_data, sample_flags):
         dut = self.dut
@@ -87,6 +88,7 @@ class Bench:
         dut.cfg_rate.value = rate
         dut.cfg_modulation.value = modulation
         dut.cfg_freq_gain.value = gain
+        dut.cfg_doppler_window.value = self.window
         freq_run, hold, cold_start = self.ctrl
         dut.freq_run.value = int(freq_run)
         dut.hold.value = int(hold)
@@ -151,7 +153,7 @@ class Bench:
             else:
                 self.model.step(valid, self.tag, data, flags, self.cfg, self.ctrl,
                                 samples=(sample_valid, sample_data, sample_flags),
-                                pulses=dict(self.pulses, saved_age=self.age))
+                                pulses=dict(self.pulses, saved_age=self.age), window=self.window)
             if valid or sample_valid:
                 self.tag = (self.tag + 1) & 0xFF
             if channel:
@@ -661,3 +663,87 @@ async def pull_in_20mhz_step(dut):
                       SYMBOL_RATE[rate] / 1e9, settled[rate], np.max(np.abs(residual)) / 1e6)
     late = {rate: cycles for rate, cycles in settled.items() if cycles > STEP_PULL_IN_BUDGET}
     assert not late, f"settled after the {STEP_PULL_IN_BUDGET}-cycle budget: {late}"
+
+
+# Doppler-rate readout in 2^-48 turn per symbol per cycle, on windows of 2^13 cycles here
+RATE_LSB = 2.0 ** -48
+SHORT_WINDOW = 13
+RATE_READ_MAX = (1 << 23) - 1
+
+
+def readout(bench):
+    value = read(bench.dut.doppler_rate)
+    return value - (1 << 24) if value >> 23 else value
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def doppler_readout_ramp(dut):
+    """A falling ramp of 200 GHz/s reads its slope within 2% from the second window after lock on."""
+    bench = Bench(dut)
+    bench.window = SHORT_WINDOW
+    await bench.start()
+    channel = Channel(bench.lanes, seed=130, offset_hz=300e6, ramp_hz_per_s=-2e11, esn0_db=20.0)
+    expected = channel.ramp / RATE_LSB
+    reads = []
+
+    def collect(b, cycle):
+        if b.model.rate_windows > len(reads):
+            reads.append((cycle, readout(b)))
+
+    await bench.run(1500 + 3 * (1 << SHORT_WINDOW), channel, control=collect)
+    lock = bench.lock_cycle()
+    dut._log.info("lock at %s, readouts %s, expected %.0f", lock, reads, expected)
+    assert lock is not None and lock < 1500
+    assert len(reads) >= 2, "fewer than two readouts"
+    assert reads[0][0] >= lock + 2 * (1 << SHORT_WINDOW), "a readout from the priming window"
+    for cycle, value in reads:
+        assert abs(value / expected - 1) < 0.02, f"cycle {cycle}: readout {value}, expected {expected:.0f}"
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def doppler_readout_rules(dut):
+    """Saturation, a hold that abandons the window, a window change, freq_run low and a cold start."""
+    bench = Bench(dut)
+    bench.window = SHORT_WINDOW
+    await bench.start()
+
+    # 1 THz/s lies beyond the 24-bit range (4.4e11 Hz/s at 30.72 GBd)
+    channel = Channel(bench.lanes, seed=131, offset_hz=300e6, ramp_hz_per_s=1e12, esn0_db=20.0)
+    while bench.model.rate_windows == 0:
+        await bench.run(256, channel)
+        assert bench.cycle < 1500 + 2 * (1 << SHORT_WINDOW) + 256, "no readout"
+    assert readout(bench) == RATE_READ_MAX
+
+    # a hold early in a window abandons it: nothing is published at its end, and the value is kept
+    start = bench.cycle + 512
+    window_end = start - 512 - bench.model.rate_count + (1 << SHORT_WINDOW)
+
+    def hold(b, cycle):
+        b.ctrl = (True, start <= cycle < start + 300, False)
+
+    await bench.run(window_end + 64 - bench.cycle, channel, control=hold)
+    assert bench.model.rate_windows == 1 and readout(bench) == RATE_READ_MAX
+    assert not bench.model.rate_primed
+
+    # a new window length restarts, and so does freq_run low
+    bench.window = SHORT_WINDOW + 1
+    await bench.run(2, channel)
+    assert bench.model.rate_count <= 1
+    bench.window = SHORT_WINDOW
+    await bench.run(600, channel)
+    stop = bench.cycle
+
+    def stopped(b, cycle):
+        b.ctrl = (not stop <= cycle < stop + 3, False, False)
+
+    await bench.run(4, channel, control=stopped)
+    assert bench.model.rate_count == 0
+
+    # a cold start clears the readout
+    cold = bench.cycle
+
+    def cold_start(b, cycle):
+        b.ctrl = (True, False, cycle == cold)
+
+    await bench.run(4, channel, control=cold_start)
+    assert readout(bench) == 0
