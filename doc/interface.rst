@@ -265,9 +265,14 @@ histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``).
      - RW
      - ``0x00000804``
      - Shadow configuration: slip-rate interrupt window and limit
-   * - ``0x040`` to ``0x054``
+   * - ``0x038``
+     - ``CFG_DOPPLER``
+     - RW
+     - ``0x00000016``
+     - Shadow configuration: Doppler-rate window
+   * - ``0x040`` to ``0x058``
      - ``ACTIVE_MODE``, ``ACTIVE_SKEW``, ``ACTIVE_LOOP``, ``ACTIVE_LOS``, ``ACTIVE_LOS_FLOOR``,
-       ``ACTIVE_SLIP_RATE``
+       ``ACTIVE_SLIP_RATE``, ``ACTIVE_DOPPLER``
      - RO
      - as ``CFG_*``
      - Active configuration, same layout as the shadow register 0x20 below it
@@ -300,7 +305,7 @@ histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``).
      - ``DOPPLER_RATE``
      - RO
      - 0
-     - Doppler rate, 24-bit two's complement sign-extended to 32
+     - Doppler rate, 24-bit two's complement sign-extended to 32 (fields below)
    * - ``0x098``
      - ``COARSE_FREQ``
      - RO
@@ -556,6 +561,42 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
 
 The meaning of the loop fields and of the slip-rate fields is given in the section of the unit that
 uses them (the supervisor for ``CFG_SLIP_RATE``).
+
+``DOPPLER_RATE`` is the slope of ``FREQ_OFFSET`` over a window of 2^\ ``WINDOW`` cycles in which the
+frequency loop tracks in lock, measured as the difference of the means of the window's two halves.
+The window length follows the active configuration, so a new ``WINDOW`` takes effect through a
+commit like every other field. Its LSB is 2^-48 turn per symbol per cycle, which is 52.39 kHz/s at
+30.72 GBd, 26.20 kHz/s at 15.36 GBd and 13.10 kHz/s at 7.68 GBd on the full build (a cycle of
+2.083 ns). A ramp of 100 MHz/s at 30.72 GBd reads 1,909. The default window of 2^22 cycles lasts
+8.74 ms.
+
+.. list-table:: Doppler-rate readout
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``CFG_DOPPLER``
+     - 4:0
+     - ``WINDOW``
+     - 22
+     - Window of 2^\ ``WINDOW`` cycles, 13 to 26. A write outside that range leaves the field
+       unchanged.
+   * - ``DOPPLER_RATE``
+     - 31:0
+     - ``VALUE``
+     - 0
+     - Slope of the last full window, saturated to 24 bits and sign-extended. It changes once per
+       full window, 4 cycles after the window's last cycle, and holds otherwise. A window runs only
+       while ``freq_run`` is set, ``hold`` is clear and the loop is locked, and any other cycle
+       abandons it. The first full window after such a break is dropped. ``rst_n`` and every cold
+       start, including a change of rate or modulation, clear the value to 0.
+
+A fade therefore keeps the last reading, and the next one comes two windows after the loop is locked
+again. For example, with the default window and a steady ramp of +100 MHz/s at 30.72 GBd, the
+register reads about ``0x00000775`` (1,909) from 17.5 ms after lock on, updated every 8.74 ms.
 
 .. list-table:: Interrupt causes (``IRQ_STATUS`` and ``IRQ_ENABLE``)
    :header-rows: 1

@@ -4,7 +4,8 @@ Frequency estimator
 The frequency estimator (``scv_freq_est``) removes the carrier frequency offset from the equalized
 symbols before they reach the phase estimator. An NCO derotates every lane of each block, a fine
 detector measures what offset is left in the derotated symbols, and a second-order loop turns that
-measurement into the NCO frequency and a Doppler-rate register. The fine detector follows the
+measurement into the NCO frequency and a Doppler-rate register, and a readout takes the slope of the
+NCO frequency over a long window. The fine detector follows the
 shortest-path phase increments of chapter 2.7 of "Hardwareeffiziente Echtzeit-Signalverarbeitung für
 synchronen QPSK-Empfang", taken in the fourth-power domain for QPSK and in the square domain for BPSK.
 For acquisition a 256-point FFT search of the fourth-power spectrum (square for BPSK) finds the
@@ -43,6 +44,8 @@ Ports
      - Block cadence (1, 2 or 4 cycles), which scales the loop gains.
    * - ``control.cfg.freq_gain``
      - Loop gain exponent *g* (values below 4 are taken as 4).
+   * - ``control.cfg.doppler_window``
+     - Doppler-rate window exponent *k* (values are clamped to 13 to 26).
    * - ``control.ctrl.freq_run``, ``hold``, ``cold_start``
      - Loop control and the coarse window, see below.
    * - ``control.ctrl.fft_start``
@@ -175,8 +178,8 @@ the first one derotated with it. The default ``freq_gain`` of 6 gives a time con
 cycles, and a static offset of 2 GHz at 30.72 GBd locks in about 530 cycles in the tests below.
 
 A Doppler ramp of 100 MHz/s moves the offset by 0.21 Hz per cycle at 30.72 GBd. The loop follows it
-with no measurable lag, but the rate register reading at that slope lies far inside its noise, so the
-reading is meaningful only for steep ramps or after averaging.
+with no measurable lag, but *D* at that slope lies far inside its noise, so ``doppler_rate`` is
+measured from *F* instead (see Doppler-rate readout).
 
 Lock detector
 -------------
@@ -187,6 +190,107 @@ and smoothed on each error while the loop runs, *a* ← *a* + ((*e*\ :sub:`L` �
 64 >> *c* consecutive errors, and cleared when an error leaves \|\ *a*\ \| ≥ 4096. The counter and the
 flag are cleared while ``freq_run`` is low, and *a*, the counter and the flag are cleared on
 ``cold_start`` and ``warm_start``. During ``hold`` they are frozen.
+
+Doppler-rate readout
+--------------------
+
+The readout ``doppler_rate`` is the slope of the NCO frequency over a window of *W* = 2\ :sup:`k`
+cycles, with *k* from ``cfg.doppler_window``. We take *x* = ``freq_offset`` (*F*\ [47:24]) once per
+cycle and add it to a window sum *A* with a minus sign in the first half of the window and a plus
+sign in the second half, so *A* is the difference of the two half sums. For a straight ramp
+*x* = *a* + *b*\ ·\ *t* this gives *A* = *b*\ ·(*W*/2)\ :sup:`2` exactly, and
+*A* >> (2\ *k* − 26) (arithmetic, rounded down) is *b* in 2\ :sup:`−48` turn per symbol per cycle. The
+result is saturated to 24 bits. *F* moves by *D* in every cycle in every rate mode, so the cycle is the
+time unit at every rate. For example, 100 MHz/s at 30.72 GBd on the full build is
+6.78·10\ :sup:`−12` turn per symbol per cycle, or 1.14·10\ :sup:`−4` ``freq_offset`` LSB per cycle. At
+the default *k* = 22 the sum is then 1.14·10\ :sup:`−4`·2\ :sup:`42` = 5.0·10\ :sup:`8`, and the shift by
+18 gives 1,909.
+
+We chose the difference of two half means over a least-squares fit because it needs one
+accumulator and a shift, where the fit needs a second accumulator and a multiply. For white
+frequency noise its error is about 15% larger. No divide is needed because the window is a power of
+two.
+
+A cycle is taken into the window when ``freq_run`` is high, ``hold`` is low, ``freq_locked`` is high,
+no ``cold_start``, ``warm_start``, warm load or FFT load comes in that cycle, and the clamped *k*
+equals the *k* of the cycle before. Any other cycle abandons the running window, and the next taken
+cycle starts a new one. Windows follow each other without a gap while the loop tracks. The first
+full window after a break is dropped, because ``freq_locked`` is set while *F* can still be settling
+from the pull-in (the lock flag needs only 64 errors inside 120 MHz). So a reading is published two
+windows after
+lock on, which holds the pull-in if the window is long against the loop time constant (about
+128 cycles at the default gain, doubling with each step of ``freq_gain``).
+
+.. list-table:: Doppler-rate readout control, in priority order
+   :header-rows: 1
+
+   * - Condition
+     - Window and readout
+   * - ``rst_n`` low
+     - Counter, flags and readout cleared
+   * - ``cold_start``
+     - Window abandoned, readout cleared, and a result whose window ended in the three cycles before
+       is dropped
+   * - Cycle not taken (see above)
+     - Window abandoned, readout held
+   * - Last cycle of a window after a full window
+     - Result shown 4 cycles later
+   * - Last cycle of the first window after a break
+     - No result
+
+A fade therefore keeps the last reading, through ``hold`` and the warm start, and the first reading
+after it comes two windows after the loop is locked again. A change of rate or modulation is a cold
+start and clears the readout.
+
+.. list-table:: Doppler-rate pipeline, in cycles after the last cycle *t* of a window
+   :header-rows: 1
+
+   * - Cycle
+     - Register
+   * - *t* + 1
+     - ±\ *x* (a 25-bit negate), first, last and primed flags, shift 2\ *k* − 26, sample counter
+   * - *t* + 2
+     - Window sum *A* (50 bits, the one wide add)
+   * - *t* + 3
+     - *A* >> (2\ *k* − 26)
+   * - *t* + 4
+     - Saturated ``doppler_rate``
+
+The sum holds 24 + 26 bits, so it cannot wrap at *k* = 26 even with *x* at full scale. The counter has
+26 bits, and its last value 2\ :sup:`k` − 1 is decoded from *k* without an add.
+
+Noise
+~~~~~
+
+The readout follows the true carrier frequency, so the frequency noise of the lasers is part of what
+it reads. With Wiener phase noise the frequency is white with a two-sided spectrum of Δν/2π, which is
+2.4·10\ :sup:`5` Hz\ :sup:`2`/Hz for linewidth × T = 5·10\ :sup:`−5` at 30.72 GBd (Δν = 1.5 MHz). The
+fine detector adds white frequency noise of its own through its shortest-path increments, which jump
+by a quarter turn when the noise carries the fourth-power angle past π. At Es/N0 12 dB this is about
+0.17% of the increments, and we expect about 1.6·10\ :sup:`6` Hz\ :sup:`2`/Hz. At 20 dB it is
+negligible. For white frequency noise *S* and half windows of τ seconds the error of the readout is
+(2\ *S*/τ\ :sup:`3`)\ :sup:`1/2`. Combined, at 12 dB with that linewidth on the full build, this
+estimate gives
+
+.. list-table::
+   :header-rows: 1
+
+   * - *k*
+     - Window
+     - Estimated rms error
+   * - 21
+     - 4.37 ms
+     - 19 MHz/s
+   * - 22 (default)
+     - 8.74 ms
+     - 6.6 MHz/s
+   * - 23
+     - 17.5 ms
+     - 2.3 MHz/s
+
+These are estimates from the formula, not measurements. The error depends on the channel time that a
+window holds. A cycle of the reduced build carries 8 symbols, an eighth of the full build's channel
+time, so the same *k* there holds an eighth of the time and has about 22 times the error.
 
 Coarse estimate
 ---------------
@@ -484,11 +588,13 @@ Saved state and warm start
 --------------------------
 
 The loop's own *D* is no measure of the Doppler rate. In lock at Es/N0 12 dB its noise is about
-36 kHz per cycle rms (1.3·10\ :sup:`6` ``doppler_rate`` LSB), while 100 MHz/s is 0.21 Hz per cycle, so
+36 kHz per cycle rms (1.3·10\ :sup:`6` LSB of the rate register *r* below), while 100 MHz/s is 0.21 Hz per cycle, so
 extrapolating with *D* would move the frequency by about 150 MHz over 4,096 cycles. We therefore keep
 a rate average *V* beside the loop and extrapolate with it, clamped to the requirement's Doppler
-rate. *V* is 40 bits signed in units of 2\ :sup:`−16` ``doppler_rate`` LSB. In every cycle the
-difference Δ = *r*·2\ :sup:`16` − *V* is registered, with *r* the ``doppler_rate`` register, and in every
+rate. The rate register *r* is *D* >> 8 saturated to 24 bits, in 2\ :sup:`−40` turn per symbol per
+cycle (13.41 MHz/s at 30.72 GBd, 6.71 MHz/s at 15.36 GBd and 3.35 MHz/s at 7.68 GBd on the full
+build). *V* is 40 bits signed in units of 2\ :sup:`−16` LSB of *r*. In every cycle the
+difference Δ = *r*·2\ :sup:`16` − *V* is registered, and in every
 cycle in which ``freq_locked`` is high and the loop runs (``freq_run`` and not ``hold``)
 *V* ← *V* + (Δ >> 16). This is a first-order average with a time constant of 2\ :sup:`16` cycles
 (0.14 ms). ``cold_start`` clears *V*.
@@ -515,7 +621,7 @@ The extrapolated frequency is *F*\ :sub:`s` + *R*·\ *t*, with *t* the saved age
 saved average rate, because the loop adds the rate to *F* in every cycle. It is computed in six
 registered steps at a precision of 2\ :sup:`−40` turn per symbol:
 
-#. *R* = *V*\ :sub:`s` >> 16 clamped to ±7·2\ :sup:`c` (in ``doppler_rate`` LSB, 93.9 MHz/s at every
+#. *R* = *V*\ :sub:`s` >> 16 clamped to ±7·2\ :sup:`c` (in LSB of *r*, 93.9 MHz/s at every
    rate), *t*, *B* = *F*\ :sub:`s` >> 8 (40 bits), and the limit *L* = 1,365,333·2\ :sup:`c`·2\ :sup:`16`
    with *c* = 0, 1, 2 for the full, /2 and /4 rates (2.5 GHz rounded down, in the same units),
 #. the four 12-bit partial products of *R* (signed upper half, unsigned lower half) and *t*,
@@ -553,14 +659,8 @@ Units
      - 1831.1 Hz
      - 915.5 Hz
      - 457.8 Hz
-   * - ``doppler_rate``
-     - 2\ :sup:`−40` turn per symbol per cycle
-     - 13.41 MHz/s
-     - 6.71 MHz/s
-     - 3.35 MHz/s
-
-All three are signed. ``doppler_rate`` is *D* >> 8 saturated to 24 bits. For example, 2 GHz at
-30.72 GBd reads 0x10AAAB in ``freq_offset``.
+Both are signed. For example, 2 GHz at 30.72 GBd reads 0x10AAAB in ``freq_offset``. The units of
+``doppler_rate`` are given with ``DOPPLER_RATE`` in the interface document.
 
 Tests
 -----

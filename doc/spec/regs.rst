@@ -73,9 +73,10 @@ register reads zero with no error, and every other offset without a register giv
 Field rules
 -----------
 
-Each shadow field sits in one register and takes each of its bytes from its own strobe. Two fields
-refuse values that the datapath cannot run: a write of 3 to ``RATE`` and a write of a ``CPE_N``
-outside 2 to 8 leave that field unchanged, while the other fields of the same write are taken. The
+Each shadow field sits in one register and takes each of its bytes from its own strobe. Three fields
+refuse values that the datapath cannot run: a write of 3 to ``RATE``, a write of a ``CPE_N``
+outside 2 to 8 and a write of a ``CFG_DOPPLER.WINDOW`` outside 13 to 26 leave that field unchanged,
+while the other fields of the same write are taken. The
 active registers read ``registers.active`` through the same packing as the shadow, so the two layouts
 cannot drift apart.
 
