@@ -565,10 +565,11 @@ uses them (the supervisor for ``CFG_SLIP_RATE``).
 ``DOPPLER_RATE`` is the slope of ``FREQ_OFFSET`` over a window of 2^\ ``WINDOW`` cycles in which the
 frequency loop tracks in lock, measured as the difference of the means of the window's two halves.
 The window length follows the active configuration, so a new ``WINDOW`` takes effect through a
-commit like every other field. Its LSB is 2^-48 turn per symbol per cycle, which is 52.39 kHz/s at
-30.72 GBd, 26.20 kHz/s at 15.36 GBd and 13.10 kHz/s at 7.68 GBd on the full build (a cycle of
-2.083 ns). A ramp of 100 MHz/s at 30.72 GBd reads 1,909. The default window of 2^22 cycles lasts
-8.74 ms.
+commit like every other field, and it abandons the running window. The LSB is 2^-48 turn per symbol
+per cycle, which is 52.39 kHz/s at 30.72 GBd, 26.20 kHz/s at 15.36 GBd and 13.10 kHz/s at 7.68 GBd on
+the full build (a cycle of 2.083 ns). A ramp of 100 MHz/s at 30.72 GBd reads 1,909, and the default
+window of 2^22 cycles lasts 8.74 ms. A cycle holds ``ADC_PAR`` samples of 61.44 GS/s, so the reduced
+build (``ADC_PAR`` 16) reads a given ramp 8 times smaller.
 
 .. list-table:: Doppler-rate readout
    :header-rows: 1
@@ -590,7 +591,7 @@ commit like every other field. Its LSB is 2^-48 turn per symbol per cycle, which
      - 0
      - Slope of the last full window, saturated to 24 bits and sign-extended. It changes once per
        full window, 4 cycles after the window's last cycle, and holds otherwise. A window runs only
-       while ``freq_run`` is set, ``hold`` is clear and the loop is locked, and any other cycle
+       while the frequency loop runs in lock and is not held for a fade, and any other cycle
        abandons it. The first full window after such a break is dropped. ``rst_n`` and every cold
        start, including a change of rate or modulation, clear the value to 0.
 
