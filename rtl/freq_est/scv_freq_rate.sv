@@ -47,7 +47,7 @@ module scv_freq_rate
 
   assign window_offset = (DOPPLER_SHIFT_W - 1)'(window_running - DOPPLER_WINDOW_W'(DOPPLER_WINDOW_MIN));
   assign last_count = ~(~DOPPLER_WINDOW_MAX'(0) << window_running);
-  assign second_half = count[window_running-1'b1];
+  assign second_half = |(count & last_count & ~(last_count >> 1));
   assign take = freq_run && !hold && freq_locked && !cold_start && !warm_start && !warm_load && !load
       && window_clamped == window_running;
 
