@@ -191,3 +191,28 @@ test-top-modes-full:
 	    --seed 1 || status=1; \
 	done; \
 	exit $$status
+
+# Doppler-rate readout against a steep ramp on a short window, in CI (the scaling is stated in the test)
+TOP_CI_MODULES += test_top_doppler
+
+.PHONY: test-top-doppler measure-top-doppler measure-top-doppler-steep
+
+test-top-doppler:
+	$(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+# The CI test with eight readouts, for the bias and rms error at its scaled point; not in CI
+measure-top-doppler-steep:
+	mkdir -p $(TOP_BUILD)/reduced
+	SCV_DOPPLER_READOUTS=8 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/doppler_steep.json \
+	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+# 100 MHz/s at the default window of 2^22 cycles, Es/N0 12 dB and linewidth x T = 5e-5: bias and rms error
+# of four readouts against the ramp. Each window takes 4.2 million cycles, so this runs for hours; not in CI.
+# The bound of 10 times the ramp only catches a broken readout, because on this build a window holds an
+# eighth of the channel time of the full build.
+measure-top-doppler:
+	mkdir -p $(TOP_BUILD)/reduced_nocov
+	SCV_COVERAGE=0 SCV_DOPPLER_RAMP=1e8 SCV_DOPPLER_WINDOW=22 SCV_DOPPLER_SNR=12 \
+	  SCV_DOPPLER_LINEWIDTH=5e-5 SCV_DOPPLER_READOUTS=4 SCV_DOPPLER_TOLERANCE=10 \
+	  SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced_nocov/doppler_results.json \
+	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced_nocov -f rtl/scv_reduced.f --seed 1
