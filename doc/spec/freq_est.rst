@@ -739,6 +739,13 @@ together. The sample and symbol blocks share one valid pattern. The reduced buil
      - Locked at 300 MHz on noise-free symbols at each rate, the offset steps by 20 MHz: the loop is
        back within 2 MHz of it, and stays there, within the 384 cycles of the warm row for fine
        frequency and the DD switch in the acquisition budget
+   * - ``doppler_readout_ramp``
+     - A ramp of −200 GHz/s at Es/N0 20 dB with *k* = 13: no reading from the first window after lock
+       on, and the next two readings within 2% of the ramp
+   * - ``doppler_readout_rules``
+     - 1 THz/s saturates at 0x7FFFFF. A hold early in a window abandons it, so nothing is published
+       at its end and the value is kept. A change of *k* and ``freq_run`` low restart the window, and
+       ``cold_start`` clears the readout
 
 The coarse bounds of 100 MHz and 150 MHz that ``pull_in_2ghz`` and ``bpsk_square_domain`` held for the
 earlier lag-one estimate are replaced by the Rs/32 tolerance, because the T/2 estimate carries the
@@ -774,7 +781,9 @@ output phase and zero decisions, that ``hold`` and a stopped loop freeze *F* (an
 is due, that ``cold_start`` clears the loop and ``warm_start`` the lock flag. For the coarse estimate
 it asserts that the window counter pauses during ``hold``, that a window closes after its last
 cycle, that ``coarse_freq`` changes only when an angle leaves the pipeline, and that ``cold_start``
-clears it. For the search it asserts that ``fft_done`` follows each load by one cycle and lasts one
+clears it. For the Doppler-rate readout it asserts that no sample is taken and the counter is zero
+after a cycle without tracking, that the readout changes only when a result leaves the pipeline or on
+``cold_start``, and that ``cold_start`` clears it. For the search it asserts that ``fft_done`` follows each load by one cycle and lasts one
 cycle, that no load comes with ``hold``, ``cold_start``, ``warm_start`` or ``fft_start``, that the
 abandoning pulses stop the search and ``fft_start`` starts it, and that an FFT load leaves the low
 24 bits of *F* clear. A planted fault that ignored ``hold`` was caught by both the model comparison
