@@ -35,9 +35,6 @@ SNR_BELOW_DB, SNR_ABOVE_DB = 1.0, 0.5
 OFFSET_TOLERANCE_HZ = 5e6
 FREQUENCY_READS = 64
 FREQUENCY_READ_GAP = 40
-# one DOPPLER_RATE LSB is 2^-40 turn per symbol per cycle
-DOPPLER_LSB_HZ_PER_S = tb.channel.SYMBOL_RATES["full"] * 2.0 ** -40 / (tb.CLOCK_PERIOD_PS * 1e-12)
-DOPPLER_TOLERANCE_HZ_PER_S = 100e6
 PILOT_WINDOW = 4096
 # about -14 dB of the other polarization left after the snapshot's inverse of the channel
 JONES_CROSSTALK = 0.2
@@ -298,22 +295,21 @@ async def monitor_readouts(dut):
     failures = []
     symbol_rate = tb.channel.SYMBOL_RATES["full"]
 
-    # frequency readouts in 2^-24 turn per symbol. Both follow the loop's own registers, whose noise in lock is
-    # far above the Doppler rates of the requirement, so we compare means over many reads with their own scatter.
+    # FREQ_OFFSET in 2^-24 turn per symbol follows the loop's frequency register, so we compare the mean of many
+    # reads with its own scatter. DOPPLER_RATE publishes only the second full window of 2^22 cycles after lock on,
+    # which this test does not reach, so it still reads its reset value; test_top_doppler checks its slope.
     offsets, rates = [], []
     for _ in range(FREQUENCY_READS):
         offsets.append(signed(await link.read(apb, registers_map, "FREQ_OFFSET"), 32) / 2 ** 24 * symbol_rate)
-        rates.append(signed(await link.read(apb, registers_map, "DOPPLER_RATE"), 32) * DOPPLER_LSB_HZ_PER_S)
+        rates.append(await link.read(apb, registers_map, "DOPPLER_RATE"))
         await ClockCycles(dut.clk, FREQUENCY_READ_GAP)
     offset, offset_error = np.mean(offsets), np.std(offsets) / np.sqrt(len(offsets))
-    rate, rate_error = np.mean(rates), np.std(rates) / np.sqrt(len(rates))
-    dut._log.info("FREQ_OFFSET mean %.3f MHz (rms %.3f MHz over %d reads), channel %.3f MHz; DOPPLER_RATE mean "
-                  "%.3g Hz/s (rms %.3g Hz/s), channel %.3g Hz/s", offset / 1e6, np.std(offsets) / 1e6, len(offsets),
-                  config.freq_offset / 1e6, rate, np.std(rates), config.doppler_rate)
+    dut._log.info("FREQ_OFFSET mean %.3f MHz (rms %.3f MHz over %d reads), channel %.3f MHz", offset / 1e6,
+                  np.std(offsets) / 1e6, len(offsets), config.freq_offset / 1e6)
     if abs(offset - config.freq_offset) > 4 * offset_error + OFFSET_TOLERANCE_HZ:
         failures.append(f"FREQ_OFFSET mean {offset / 1e6:.2f} MHz, channel {config.freq_offset / 1e6:.2f} MHz")
-    if abs(rate - config.doppler_rate) > 4 * rate_error + DOPPLER_TOLERANCE_HZ_PER_S:
-        failures.append(f"DOPPLER_RATE mean {rate:.3g} Hz/s, channel {config.doppler_rate:.3g} Hz/s")
+    if any(rates):
+        failures.append(f"DOPPLER_RATE read {max(rates):#x} before a full window")
 
     # SNR per component against Es/N0 of the channel
     for pol, raw in enumerate(halves(await link.read(apb, registers_map, "SNR"))):
