@@ -81,7 +81,8 @@ Working in this release, as measured by the targets named:
   erasure of every interval after a low-power block in lock until 16
   pilots in a row agree, LLR signs kept at a zero noise scale, saturated symbols erased, and a
   differential-decoding mode selected by register (a slip then costs one symbol pair).
-- Monitors: SNR, pilot error window, frequency offset and Doppler rate, a coherent Jones-matrix
+- Monitors: SNR, pilot error window, frequency offset, a Doppler-rate readout taken as the slope of
+  the NCO frequency over a register-set window of 2^13 to 2^26 cycles, a coherent Jones-matrix
   snapshot of the equalizer's center taps, constellation and correlation histograms in RAM with a
   clear sweep (a sample that meets a window read is counted in the next free cycle), clip and fade
   logs with time stamps and an overflow interrupt.
@@ -117,6 +118,8 @@ merged.
 | Phase-estimator doubt flags, model, N = 4, at 9.8 dB (the SNR of BER 1e-3) | 2.55% of intervals flagged (1.28% by the step rule alone); 92 to 100% of returning 40 to 50 and 135 degree excursions flagged at 10.5 dB, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
+| `DOPPLER_RATE` against the channel's ramp, scaled from 100 MHz/s at the default window of 2^22 cycles to 2.5 THz/s at 2^13 cycles (2.5e4 times the signal, about 11,600 times the error for white frequency noise), Es/N0 20 dB, no laser phase noise | 5,957,531 and 5,973,382 against 5,965,232 LSB from the ramp: -0.13% and +0.13% | readable at 100 MHz/s (the test allows 2%) | `make test-top-doppler` (CI) |
+| The same readout in the frequency estimator alone, -200 GHz/s, 2^13 cycles, Es/N0 20 dB, 9 lanes | -3,824,946 and -3,823,862 against -3,817,749 LSB: 0.19% and 0.16% | 2% | `make test-freq_est` (CI) |
 | Frequency loop after a 20 MHz step, back within 2 MHz, full build | 324, 339 and 337 cycles at full rate, /2 and /4 | 384 cycles (the warm budget row) | `make measure-freq_est-full` |
 | Timing lock, full size, cold and warm, at full rate, /2 and /4 | cold 273, 369, 175 cycles; warm 130, 162, 66 cycles; /4 with a 2.5 GHz carrier 79 and 66 | 2,048 and 384 cycles | `make test-timing_recovery-lock-full` |
 | Equalizer detectors: singularity and the identity-correlation false lock | flagged 264 cycles after onset (at most 392), quiet at BER 1.2e-3 and with 3 dB PDL; in BPSK a good lock at 5 dB stays unflagged and the real 45-degree lock is flagged after 264 cycles | within 1,024 cycles a start matrix | `make test-pol_demux` |
@@ -172,8 +175,11 @@ them report apart from failures. They and the other open points are these.
   budget the estimate sets without seeing the far side, and a few register paths miss by up to
   23 ps (timing-recovery NCO, rate-adapter gain product, frame-unit sync state, derotator). This
   is listed after two attempts. Place and route (`make pnr`) is not written.
-- The `DOPPLER_RATE` readout shows the loop register, whose noise (8.5e13 Hz/s rms on a static
-  channel) is far above the 100 MHz/s that the link needs, so only its mean is meaningful.
+- The error of `DOPPLER_RATE` at 100 MHz/s at the default window is not measured. Its target,
+  `make measure-top-doppler` (Es/N0 12 dB, linewidth x T = 5e-5, four readings), needs about
+  21 million cycles of the reduced build and was not run. From the laser and detector noise we
+  estimate 6.6 MHz/s rms on the full build and about 22 times that on the reduced build, whose
+  window holds an eighth of the channel time (frequency estimator section).
 - The erasure rule in the frame unit's section names slots k and k + 1 where the slot mapping
   gives k + 1 and k + 2 (design review R5-11); the RTL and its tests follow the mapping.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
