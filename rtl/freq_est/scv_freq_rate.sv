@@ -1,8 +1,7 @@
 // Doppler-rate readout. Over a window of 2^k cycles in which the loop tracks in lock, we subtract the
-// sum of freq_offset over the first half from the sum over the second half, which is the slope times
-// 2^(2k-2) for a straight ramp. A shift by 2k - 26 then gives the slope in 2^-48 turn per symbol per
-// cycle. Any cycle without tracking abandons the window, and the readout keeps the last full window.
-// The first window after a restart is dropped, because it can still hold the loop's pull-in.
+// sum of freq_offset over the first half from the sum over the second half, and a shift by 2k - 26
+// turns that into the slope in 2^-48 turn per symbol per cycle. Any cycle without tracking abandons
+// the window, and the first full window after that is dropped because it can hold the pull-in.
 module scv_freq_rate
   import scv_pkg::*;
   import scv_freq_pkg::*;
