@@ -795,6 +795,26 @@ about 120 s of simulation after the build) and in the full build (``make test-fr
 and the step response are also a target of their own, ``make measure-freq_est-full``, which runs
 ``fft_offsets_full_rate``, ``fft_lower_rates`` and ``pull_in_20mhz_step``.
 
+All nineteen tests pass in the reduced build (``make test-freq_est``) on the design with the
+Doppler-rate readout. The two readout tests were also run alone in the full build (the
+``doppler_readout_*`` cases of ``make test-freq_est-full``), and the other seventeen were not rerun
+there. The readings of ``doppler_readout_ramp`` against −3,817,749 from the ramp were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Readings
+     - Error
+   * - Reduced (9 lanes)
+     - −3,824,946 and −3,823,862
+     - 0.19% and 0.16%
+   * - Full (65 lanes)
+     - −3,817,903 and −3,817,884
+     - 0.004% and 0.004%
+
+The full build carries seven times the symbols per cycle, so its detector noise is far lower.
+
 Every search found the bin nearest the tone with the right alias, so the loaded frequency erred by at most half a bin (15 MHz at 30.72 GBd for the tone
 between bins, 20 MHz of a 60 MHz BPSK bin). The cycles from ``fft_start`` to ``fft_done`` were:
 
