@@ -200,10 +200,15 @@ TOP_CI_MODULES += test_top_doppler
 test-top-doppler:
 	$(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
 
-# The CI test with eight readouts, for the bias and rms error at its scaled point; not in CI
+# The CI test with eight readouts, for the bias and rms error at its scaled point, then the same at
+# Es/N0 12 dB with linewidth x T = 5e-5, where the bound of 10 times the ramp only catches a broken
+# readout; not in CI
 measure-top-doppler-steep:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_DOPPLER_READOUTS=8 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/doppler_steep.json \
+	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	SCV_DOPPLER_READOUTS=8 SCV_DOPPLER_SNR=12 SCV_DOPPLER_LINEWIDTH=5e-5 SCV_DOPPLER_TOLERANCE=10 \
+	  SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/doppler_steep_noisy.json \
 	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
 
 # 100 MHz/s at the default window of 2^22 cycles, Es/N0 12 dB and linewidth x T = 5e-5: bias and rms error
