@@ -590,7 +590,8 @@ build (``ADC_PAR`` 16) reads a given ramp 8 times smaller.
      - ``VALUE``
      - 0
      - Slope of the last full window, saturated to 24 bits and sign-extended. It changes once per
-       full window, 4 cycles after the window's last cycle, and holds otherwise. A window runs only
+       full window, 5 cycles after the window's last cycle (4 in the frequency estimator and 1 in
+       the status snapshot), and holds otherwise. A window runs only
        while the frequency loop runs in lock and is not held for a fade, and any other cycle
        abandons it. The first full window after such a break is dropped. ``rst_n`` and every cold
        start, including a change of rate or modulation, clear the value to 0.
