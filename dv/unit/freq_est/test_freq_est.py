@@ -725,10 +725,19 @@ async def doppler_readout_rules(dut):
     assert bench.model.rate_windows == 1 and readout(bench) == RATE_READ_MAX
     assert not bench.model.rate_primed
 
-    # a new window length restarts, and so does freq_run low
+    # a new window length restarts, and so does freq_run low; values out of range are clamped
     bench.window = SHORT_WINDOW + 1
     await bench.run(2, channel)
     assert bench.model.rate_count <= 1
+    bench.window = SHORT_WINDOW
+    await bench.run(600, channel)
+    count = bench.model.rate_count
+    bench.window = 3
+    await bench.run(2, channel)
+    assert bench.model.rate_count == count + 2, "a window below 13 is not taken as 13"
+    bench.window = 31
+    await bench.run(2, channel)
+    assert bench.model.rate_count <= 1 and bench.model.rate_window == 26
     bench.window = SHORT_WINDOW
     await bench.run(600, channel)
     stop = bench.cycle
