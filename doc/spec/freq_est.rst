@@ -744,8 +744,8 @@ together. The sample and symbol blocks share one valid pattern. The reduced buil
        on, and the next two readings within 2% of the ramp
    * - ``doppler_readout_rules``
      - 1 THz/s saturates at 0x7FFFFF. A hold early in a window abandons it, so nothing is published
-       at its end and the value is kept. A change of *k* and ``freq_run`` low restart the window, and
-       ``cold_start`` clears the readout
+       at its end and the value is kept. A change of *k* and ``freq_run`` low restart the window, a
+       *k* of 3 is taken as 13 and one of 31 as 26, and ``cold_start`` clears the readout
 
 The coarse bounds of 100 MHz and 150 MHz that ``pull_in_2ghz`` and ``bpsk_square_domain`` held for the
 earlier lag-one estimate are replaced by the Rs/32 tolerance, because the T/2 estimate carries the
