@@ -72,17 +72,22 @@ async def readout_follows_ramp(dut):
         raise AssertionError(f"not locked {link.COLD_START_CYCLES} cycles after the start")
     assert await link.read_field(apb, registers_map, "ACTIVE_DOPPLER", "WINDOW") == WINDOW
 
+    # The first reading is found by polling. Windows then follow back to back, so every later reading is
+    # taken one window after the one before, which also counts a reading equal to the last one.
     expected = expected_lsb(dut, RAMP_HZ_PER_S, symbol_rate)
-    readouts = []
-    last = await link.read(apb, registers_map, "DOPPLER_RATE")
-    while len(readouts) < READOUTS:
+    first = await link.read(apb, registers_map, "DOPPLER_RATE")
+    value = first
+    while value == first:
         await ClockCycles(dut.clk, POLL_CYCLES)
         value = await link.read(apb, registers_map, "DOPPLER_RATE")
-        if value != last:
-            readouts.append(signed(value, 32))
-            dut._log.info("DOPPLER_RATE %d (%.4g Hz/s), channel ramp %.0f (%.4g Hz/s)", readouts[-1],
-                          hz_per_s(dut, readouts[-1], symbol_rate), expected, RAMP_HZ_PER_S)
-        last = value
+    readouts = [signed(value, 32)]
+    while True:
+        dut._log.info("DOPPLER_RATE %d (%.4g Hz/s), channel ramp %.0f (%.4g Hz/s)", readouts[-1],
+                      hz_per_s(dut, readouts[-1], symbol_rate), expected, RAMP_HZ_PER_S)
+        if len(readouts) == READOUTS:
+            break
+        await ClockCycles(dut.clk, window_cycles)
+        readouts.append(signed(await link.read(apb, registers_map, "DOPPLER_RATE"), 32))
     driver.stop()
     watchdog.stop()
 
