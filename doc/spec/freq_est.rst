@@ -292,6 +292,12 @@ These are estimates from the formula, not measurements. The error depends on the
 window holds. A cycle of the reduced build carries 8 symbols, an eighth of the full build's channel
 time, so the same *k* there holds an eighth of the time and has about 22 times the error.
 
+One point of the formula was checked on the reduced build. A ramp of 2.5 THz/s at *k* = 13, Es/N0
+12 dB and linewidth × T = 5·10\ :sup:`−5` (``make measure-top-doppler-steep``, 16 readings over two
+channel seeds) gave an rms error of 55% with a bias of −0.2%, where the formula gives 70%
+(1.7 THz/s). Seven of the readings sat at the 24-bit limit, which clips errors above +41%, so the
+measured figure is low. The same point at 20 dB without laser noise read within 0.2%.
+
 Coarse estimate
 ---------------
 

@@ -13,7 +13,8 @@ from cocotb.triggers import ClockCycles  # noqa: E402
 import link  # noqa: E402
 import tb  # noqa: E402
 
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+# the channel seed can be set apart from the simulator's, whose random start state some checkers do not take
+SEED = int(os.environ.get("SCV_DOPPLER_SEED", os.environ.get("COCOTB_RANDOM_SEED", "1")))
 # DOPPLER_RATE LSB, turn per symbol per cycle
 RATE_LSB = 2.0 ** -48
 POLL_CYCLES = 512

@@ -119,6 +119,8 @@ merged.
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
 | `DOPPLER_RATE` against the channel's ramp, scaled from 100 MHz/s at the default window of 2^22 cycles to 2.5 THz/s at 2^13 cycles (2.5e4 times the signal, about 11,600 times the error for white frequency noise), Es/N0 20 dB, no laser phase noise | 5,957,531 and 5,973,382 against 5,965,232 LSB from the ramp: -0.13% and +0.13% | readable at 100 MHz/s (the test allows 2%) | `make test-top-doppler` (CI) |
+| Bias and rms error of eight `DOPPLER_RATE` readings at the same scaled point | bias -0.035%, rms error 0.19% (4.7 GHz/s of 2.5 THz/s) | none | `make measure-top-doppler-steep` |
+| The same scaled point at Es/N0 12 dB with linewidth x T = 5e-5, eight readings with channel seed 1 and eight with seed 2 | bias -0.2%, rms error 55% of 2.5 THz/s over the 16; 7 readings sit at the 24-bit limit, which clips errors above +41%; the noise estimate of the frequency estimator section gives 70% (1.7 THz/s) unclipped | none | `make measure-top-doppler-steep` (seed 2 with `SCV_DOPPLER_SEED=2`) |
 | The same readout in the frequency estimator alone, -200 GHz/s, 2^13 cycles, Es/N0 20 dB, 9 lanes | -3,824,946 and -3,823,862 against -3,817,749 LSB: 0.19% and 0.16% | 2% | `make test-freq_est` (CI) |
 | Frequency loop after a 20 MHz step, back within 2 MHz, full build | 324, 339 and 337 cycles at full rate, /2 and /4 | 384 cycles (the warm budget row) | `make measure-freq_est-full` |
 | Timing lock, full size, cold and warm, at full rate, /2 and /4 | cold 273, 369, 175 cycles; warm 130, 162, 66 cycles; /4 with a 2.5 GHz carrier 79 and 66 | 2,048 and 384 cycles | `make test-timing_recovery-lock-full` |
