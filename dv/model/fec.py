@@ -33,6 +33,7 @@ class Score:
     frames: int = 0
     bits: int = 0
     bit_errors: int = 0
+    erased_bits: int = 0
     erased_symbols: int = 0
     payload_symbols: int = 0
     rotated_spans: int = 0
@@ -48,10 +49,26 @@ class Score:
 
     @property
     def ber(self):
+        """BER of the kept bits."""
         return self.bit_errors / self.bits if self.bits else float("nan")
 
+    @property
+    def payload_bits(self):
+        return self.bits + self.erased_bits
+
+    @property
+    def counted_ber(self):
+        """BER as the FEC decoder sees it: an erased bit arrives as LLR 0 and counts as half an error."""
+        if not self.payload_bits:
+            return float("nan")
+        return (self.bit_errors + self.erased_bits / 2) / self.payload_bits
+
+    @property
+    def erased_share(self):
+        return self.erased_symbols / self.payload_symbols if self.payload_symbols else float("nan")
+
     def add(self, other):
-        for name in ("frames", "bits", "bit_errors", "erased_symbols", "payload_symbols", "rotated_spans",
+        for name in ("frames", "bits", "bit_errors", "erased_bits", "erased_symbols", "payload_symbols", "rotated_spans",
                      "swapped_spans", "slipped_spans", "wrong_symbols", "misplaced_symbols"):
             setattr(self, name, getattr(self, name) + getattr(other, name))
         self.violations += other.violations
@@ -157,6 +174,7 @@ class FecModel:
         self.score.erasures.append(erasure.copy())
         self.score.bits += int(np.sum(keep)) * bits_per_symbol
         self.score.bit_errors += int(np.sum(wrong[keep]))
+        self.score.erased_bits += int(np.sum(erasure)) * bits_per_symbol
         self.score.erased_symbols += int(np.sum(erasure))
         self.score.payload_symbols += frame.PAYLOAD_LEN
         wrong_symbol = np.any(wrong, axis=1) & keep
@@ -275,6 +293,35 @@ def _self_test():
     for word in words_from_payload(transmitted[0][1], 64, erased=erased, flip=flip):
         model.push(word)
     assert model.score.bit_errors == 2 and model.score.erased_symbols == 31
+
+    # counted BER: 2 wrong kept bits and 62 erased bits at half an error each, over every payload bit
+    score = model.score
+    assert score.erased_bits == 62 and score.payload_bits == 2 * frame.PAYLOAD_LEN
+    assert score.bits == 2 * (frame.PAYLOAD_LEN - 31)
+    assert np.isclose(score.counted_ber, (2 + 31) / (2 * frame.PAYLOAD_LEN))
+    assert np.isclose(score.ber, 2 / (2 * (frame.PAYLOAD_LEN - 31)))
+
+    # a wholly erased frame counts as a coin toss, and BPSK erases one bit a symbol
+    model = FecModel(0, 64, transmitted)
+    for word in words_from_payload(transmitted[0][0], 64, erased=np.ones(frame.PAYLOAD_LEN, dtype=bool)):
+        model.push(word)
+    assert model.score.counted_ber == 0.5 and model.score.bits == 0 and np.isnan(model.score.ber)
+    bpsk = [[bits[:, :1] for bits in pair] for pair in transmitted]
+    model = FecModel(0, 64, bpsk, "bpsk")
+    erased = np.zeros(frame.PAYLOAD_LEN, dtype=bool)
+    erased[:100] = True
+    words = words_from_payload(transmitted[0][0], 64, erased=erased)
+    for word in words:
+        word.llr[:, LLR_SLOT_B0] = 0
+        model.push(word)
+    assert model.score.erased_bits == 100 and model.score.payload_bits == frame.PAYLOAD_LEN, model.score
+    assert np.isclose(model.score.counted_ber, 50 / frame.PAYLOAD_LEN)
+
+    # the sum of two scores counts alike
+    total = Score()
+    total.add(score)
+    total.add(model.score)
+    assert total.erased_bits == 162 and np.isclose(total.counted_ber, (2 + 81) / (3 * frame.PAYLOAD_LEN))
 
     # a rotated interval left unerased is flagged
     model = FecModel(0, 64, transmitted)
