@@ -14,6 +14,9 @@ SUSPECT_EXIT_WINDOW = 16
 SUSPECT_EXIT_COUNT = 1
 LOCK_WINDOW = 16
 LOCK_COUNT = 8
+# A pilot off by more than 192/1024 of a turn (67.5 degrees) is strong. Under the integrity rules a lone
+# offset pilot that is neither strong nor repeated in its window reads weak rather than disagreeing.
+STRONG_LIMIT = 192 / 1024 * 2 * np.pi
 
 
 def wrap(angle):
@@ -38,6 +41,7 @@ class Point:
     disagrees: bool = False
     decided: bool = False
     suspect: bool = False
+    weak: bool = False
 
 
 class PilotRules:
@@ -59,6 +63,7 @@ class PilotRules:
         self.slips = []
         self.lock_lost_at = []
         self.frame_erased_from = []
+        self._erased = {}
 
     def _offset(self, error):
         if self.bpsk:
@@ -98,6 +103,9 @@ class PilotRules:
         elif self.pending:
             if slip in self.candidates:
                 self._apply(self.pending[0], slip)
+            elif slip == 0:
+                for k in self.pending:
+                    self._mark_weak(k, self.pending)
             for k in self.pending:
                 self._decide(k, self.points[k].offset != 0)
             self.pending = []
@@ -126,12 +134,20 @@ class PilotRules:
                 self._decide(k, self.points[k].offset != 0)
             return window
 
+        self._mark_weak(window[0], window)
         self._decide(window[0], True)
         rest = window[1:]
         while rest and self.points[rest[0]].offset == 0:
             self._decide(rest.pop(0), False)
         self.pending = rest
         return window
+
+    def _mark_weak(self, k, window):
+        """An offset pilot that is not strong and shares its offset with no other pilot of its window is weak."""
+        point = self.points[k]
+        if point.offset == 0 or abs(point.error) > STRONG_LIMIT:
+            return
+        point.weak = not any(self.points[j].offset == point.offset for j in window if j != k)
 
     def _apply(self, first, slip):
         """Slip of m quarter turns from point first on: corrections and hard offsets move with it."""
@@ -170,18 +186,29 @@ class PilotRules:
             self._decide(k, self.points[k].offset != 0)
         self.pending = []
 
-    def erased(self):
-        """Interval k is erased when a bounding slot disagrees or is suspect, or when the corrections differ."""
+    def erased(self, weak_pilots=False):
+        """Interval k is erased when a bounding slot disagrees or is suspect, or when the corrections differ.
+
+        With weak_pilots, a weak pilot does not count as disagreeing (the integrity rules).
+        """
+        if weak_pilots in self._erased:
+            return self._erased[weak_pilots].copy()
         count = max(len(self.points) - 1, 0)
         erased = np.zeros(count, dtype=bool)
         for k in range(count):
             left, right = self.points[k], self.points[k + 1]
-            erased[k] = (left.disagrees or right.disagrees or left.suspect or right.suspect
-                         or left.correction != right.correction)
+            disagrees = [point.disagrees and not (weak_pilots and point.weak) for point in (left, right)]
+            erased[k] = (any(disagrees) or left.suspect or right.suspect or left.correction != right.correction)
         for start in self.frame_erased_from:
             stop = next((k for k in range(start + 1, count) if self.points[k].training), count)
             erased[start:stop] = True
-        return erased
+        self._erased[weak_pilots] = erased
+        return erased.copy()
+
+    def weak_bounded(self):
+        """Intervals with a weak pilot at either end."""
+        weak = np.array([point.weak for point in self.points], dtype=bool)
+        return weak[:-1] | weak[1:]
 
     def unexplained(self):
         return [k for k, point in enumerate(self.points) if point.unexplained]
@@ -277,6 +304,41 @@ def _self_test():
     rules = run(angles)
     assert not rules.slips and rules.lock_lost_at == [13]
     assert rules.erased()[5:16].all()
+
+    # weak pilots: a lone 55 degree pilot reads weak, erases nothing under the integrity rules and two
+    # intervals under the present ones; a lone 80 degree pilot is strong and disagrees under both
+    for degrees, weak in ((55, True), (-55, True), (80, False), (100, False)):
+        angles = [0.0] * 40 + [np.radians(degrees)] + [0.0] * 20
+        rules = run(angles)
+        assert not rules.slips and rules.unexplained() == [40] and rules.points[40].weak == weak, degrees
+        assert _intervals(rules.erased()) == [39, 40]
+        assert _intervals(rules.erased(weak_pilots=True)) == ([] if weak else [39, 40]), degrees
+        assert _intervals(rules.weak_bounded()) == ([39, 40] if weak else [])
+
+    # the same offset twice in one window makes the first disagree; both are unexplained, so the suspect
+    # state erases intervals 39 to 55 under either rules
+    angles = [0.0] * 40 + [np.radians(55), 0.0, np.radians(55)] + [0.0] * 30
+    rules = run(angles)
+    assert not rules.points[40].weak and rules.unexplained() == [40, 42]
+    assert _intervals(rules.erased(weak_pilots=True)) == list(range(39, 56))
+
+    # two different offsets in one window: the first stays weak, and so does the second when its own
+    # window slides
+    angles = [0.0] * 40 + [np.radians(55), 0.0, 0.0, np.radians(-55)] + [0.0] * 30
+    rules = run(angles)
+    assert rules.points[40].weak and rules.points[43].weak
+
+    # a weak pilot in a window that the training word closes with its own quadrant
+    frame_points = 12
+    angles = [0.0] * 10 + [np.radians(55)] + [0.0] + [0.0] * 4
+    rules = run(angles, frame_points=frame_points)
+    assert rules.points[10].weak and not rules.slips and _intervals(rules.erased(weak_pilots=True)) == []
+
+    # a confirmed slip leaves no weak pilot, and erases its own interval under both rules
+    angles = [0.0] * 4 + [QUARTER - 0.49, QUARTER - 0.49] + [QUARTER] * 6
+    rules = run(angles)
+    assert not any(point.weak for point in rules.points)
+    assert _intervals(rules.erased(weak_pilots=True)) == _intervals(rules.erased()) == [3]
 
     # BPSK takes half turns only, and only when all four pilots show them
     angles = [0.0, np.pi + 0.1, np.pi - 0.1, np.pi, np.pi, QUARTER + 0.1]

@@ -22,6 +22,12 @@ RATE_FACTOR = {"full": 1, "half": 2, "quarter": 4}
 FULL_SYMBOL_RATE = 30.72e9
 QPSK_PERIOD = np.pi / 2
 BPSK_PERIOD = np.pi
+# Doubt rules of the phase estimator, in periods of the estimate: the shorter arc between neighbours and
+# the unwrapped movement over DOUBT_SPAN symbols. Each set of erasure rules has its own thresholds.
+DOUBT_SPAN = 8
+DOUBT_LIMITS = {"present": (1 / 4, 5 / 16), "integrity": (3 / 8, 7 / 16)}
+# guard in symbols around the flagged span of an interval, integrity rules
+DOUBT_GUARD = 2
 # half-band decimator of the rate adapter, exact coefficients
 HALFBAND = np.array([2, 0, -9, 0, 39, 64, 39, 0, -9, 0, 2]) / 128
 # T/2 sample of the first symbol instant after the decimators, whose outputs sit on odd input samples
@@ -50,10 +56,14 @@ class ReceiverConfig:
     # BPSK acquisition: the lowest square-law correlation that ends CMA, low enough for 6 dB
     bpsk_gate: float = 0.25
     gate_blocks: int = 64
+    # a key of ERASURE_RULES
+    erasure: str = "present"
 
     def __post_init__(self):
         if self.rate not in RATE_FACTOR:
             raise ValueError(f"unknown rate {self.rate}")
+        if self.erasure not in ERASURE_RULES:
+            raise ValueError(f"unknown erasure rules {self.erasure}")
         if self.rate != "full" and self.symbol_rate == FULL_SYMBOL_RATE:
             self.symbol_rate = FULL_SYMBOL_RATE / RATE_FACTOR[self.rate]
 
@@ -117,9 +127,14 @@ class CarrierPhase:
         self.history_sat = np.ones(2 * n, dtype=bool)
         self.last_estimate = None
         self.reference = 0
+        self.recent_phase = np.zeros(0)
 
     def run(self, symbols, saturated):
-        """Feed a block, return (phase, decision, symbol, sat) for the block n symbols behind it."""
+        """Feed a block, return (phase, decision, symbol, sat, step, movement) for the block n symbols behind it.
+
+        step is the shorter arc from the previous estimate and movement the unwrapped movement over the last
+        DOUBT_SPAN estimates (zero below N = 4), both in periods, for the doubt rules.
+        """
         stream = np.concatenate([self.history, symbols])
         sat = np.concatenate([self.history_sat, saturated])
         theta = np.mod(np.angle(stream) - self.offset, self.period)
@@ -129,8 +144,9 @@ class CarrierPhase:
         jumps = np.where(step > self.period / 2, -1, np.where(step < -self.period / 2, 1, 0))
         reference = self.reference + np.cumsum(jumps)
         self.reference = reference[-1]
-        self.last_estimate = estimate[-1]
         phase = estimate + self.period * reference
+        step_size, movement = self._doubt_measures(step, phase)
+        self.last_estimate = estimate[-1]
         out = stream[self.n:len(stream) - self.n]
         wraps = int(round(2 * np.pi / self.period))
         decision = np.mod(np.round((np.angle(out) - self.offset - phase) / self.period), wraps).astype(np.int64)
@@ -138,7 +154,23 @@ class CarrierPhase:
             decision = 2 * decision
         self.history = stream[-2 * self.n:]
         self.history_sat = sat[-2 * self.n:]
-        return phase, decision, out, sat[self.n:len(stream) - self.n]
+        return phase, decision, out, sat[self.n:len(stream) - self.n], step_size, movement
+
+    def _doubt_measures(self, step, phase):
+        shorter = np.abs(np.mod(step + self.period / 2, self.period) - self.period / 2) / self.period
+        moved = np.zeros(len(phase))
+        if self.n >= 4:
+            span = np.concatenate([self.recent_phase, phase])
+            index = np.arange(len(phase)) + len(span) - len(phase)
+            has_earlier = index >= DOUBT_SPAN
+            movement = span[index[has_earlier]] - span[index[has_earlier] - DOUBT_SPAN]
+            moved[has_earlier] = np.abs(np.mod(movement + np.pi, 2 * np.pi) - np.pi) / self.period
+            self.recent_phase = span[-DOUBT_SPAN:]
+        # The first call's estimates rest partly on the zero history, which stands for absent symbols
+        if self.last_estimate is None:
+            shorter[:2 * self.n + DOUBT_SPAN] = 0
+            moved[:2 * self.n + DOUBT_SPAN] = 0
+        return shorter, moved
 
 
 def quadrant_point(decision):
@@ -241,7 +273,7 @@ class ReceiverModel:
         gradient_count = 0
         freq_queue, dd_queue, capture = [], [], []
         cpe = [CarrierPhase(cfg.cpe_n, cfg.modulation) for _ in range(2)]
-        results = {"symbols": [], "phase": [], "decision": [], "sat": []}
+        results = {"symbols": [], "phase": [], "decision": [], "sat": [], "step": [], "movement": []}
         coarse_sum = 0.0
         previous = None
         dd_start = None
@@ -315,7 +347,8 @@ class ReceiverModel:
 
             # phase estimator and decisions, n symbols behind the derotator
             outs = [cpe[pol].run(derotated[pol], symbol_sat) for pol in range(2)]
-            for key, position in (("phase", 0), ("decision", 1), ("symbols", 2), ("sat", 3)):
+            for key, position in (("phase", 0), ("decision", 1), ("symbols", 2), ("sat", 3), ("step", 4),
+                                  ("movement", 5)):
                 results[key].append(np.stack([outs[0][position], outs[1][position]]))
 
             # decision-directed error against the windows that produced the delayed symbols
@@ -363,8 +396,13 @@ class ReceiverModel:
         samples, sat = self.ingest(codes)
         samples, sat = self.rate_adapt(samples, sat)
         samples, sat = self.timing(samples, sat)
-        results = self.carrier(samples, sat)
-        return self.frames(results)
+        self.results = self.carrier(samples, sat)
+        return self.frames(self.results)
+
+    def rerun_frames(self, erasure):
+        """Frames of the last run again under other erasure rules (a key of ERASURE_RULES)."""
+        self.config = dataclasses.replace(self.config, erasure=erasure)
+        return self.frames(self.results)
 
     # frame search, pilots, slips and demapping
     def frames(self, results):
@@ -376,6 +414,7 @@ class ReceiverModel:
         symbols = np.concatenate(results["symbols"][start:], axis=1)
         phase = np.concatenate(results["phase"][start:], axis=1)
         sat = np.concatenate(results["sat"][start:], axis=1)
+        measures = np.stack([np.concatenate(results[key][start:], axis=1) for key in ("step", "movement")], axis=1)
         corrected = symbols * np.exp(-1j * phase)
         mapper = frame.map_qpsk if cfg.modulation == "qpsk" else frame.map_bpsk
         reference = mapper(frame.TRAINING_LABELS)
@@ -391,7 +430,7 @@ class ReceiverModel:
         swap = crossed.max() > straight.max()
         strength = crossed if swap else straight
         if swap:
-            corrected, sat = corrected[::-1], sat[::-1]
+            corrected, sat, measures = corrected[::-1], sat[::-1], measures[::-1]
         found = [k for k in np.flatnonzero(strength > 2 * cfg.frame_threshold)
                  if k + frame.FRAME_LEN < len(strength) and strength[k + frame.FRAME_LEN] > 2 * cfg.frame_threshold]
         self.log["swap"] = swap
@@ -413,20 +452,21 @@ class ReceiverModel:
         for pol in range(2):
             angles = np.concatenate([self._reference_angles(body[pol], pol)[:-1] for body in bodies]
                                     + [self._reference_angles(bodies[-1][pol], pol)[-1:]])
-            judge = pilots.run(angles, cfg.modulation, frame_points=points)
-            rules.append((judge, judge.erased()))
-        self.log["pilot_rules"] = [judge for judge, _ in rules]
+            rules.append(pilots.run(angles, cfg.modulation, frame_points=points))
+        self.log["pilot_rules"] = rules
+        erase = ERASURE_RULES[cfg.erasure]
 
         out = []
         for index, body in enumerate(bodies):
             base = first + index * frame.FRAME_LEN
             body_sat = sat[:, base:base + frame.FRAME_LEN]
+            body_measures = measures[:, :, base:base + frame.FRAME_LEN]
             labels = np.zeros((2, frame.PAYLOAD_LEN), dtype=np.int8)
             llrs = np.zeros((2, frame.PAYLOAD_LEN, 2))
             erased = np.zeros((2, frame.PAYLOAD_LEN), dtype=bool)
             interval = index * points + 1 + frame.PAYLOAD_INTERVAL
             for pol in range(2):
-                judge, bad = rules[pol]
+                judge = rules[pol]
                 applied = np.array([judge.points[k].correction for k in interval])
                 payload = body[pol, frame.PAYLOAD_POSITIONS] * np.exp(-1j * np.pi / 2 * applied)
                 noise = max(np.mean(np.abs(payload - _hard(payload, cfg.modulation)) ** 2), 1e-6)
@@ -437,10 +477,11 @@ class ReceiverModel:
                 else:
                     llrs[pol, :, 0] = 4 * payload.real / noise
                     labels[pol] = 2 * (payload.real < 0)
-                erased[pol] = bad[interval] | body_sat[pol, frame.PAYLOAD_POSITIONS]
+                erased[pol] = erase(ErasureInputs(judge, index * points, body_measures[pol], body_sat[pol]))
             llrs[erased] = 0
             out.append({"labels": labels, "llr": llrs, "erased": erased,
-                        "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat})
+                        "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
+                        "doubt_measures": body_measures})
         return out
 
     def _reference_angles(self, body, pol):
@@ -452,6 +493,60 @@ class ReceiverModel:
         angles += list(np.angle(body[frame.PILOT_POSITIONS] * np.conj(pilots)))
         angles.append(np.angle(np.sum(body[frame.FRAME_LEN:] * np.conj(train))))
         return np.array(angles)
+
+
+@dataclasses.dataclass
+class ErasureInputs:
+    """What the erasure rules of one output polarization see of one frame.
+
+    judge holds the pilot rules over the whole run, in which the frame's training word is point first_point.
+    measures holds the phase estimator's step and movement (in periods) for every symbol of the frame, and
+    sat the saturation flags.
+    """
+    judge: pilots.PilotRules
+    first_point: int
+    measures: np.ndarray
+    sat: np.ndarray
+
+    @property
+    def intervals(self):
+        """Pilot-rule interval of every payload symbol."""
+        return self.first_point + 1 + frame.PAYLOAD_INTERVAL
+
+    def doubt(self, limits):
+        step_limit, excursion_limit = limits
+        return (self.measures[0] >= step_limit) | (self.measures[1] >= excursion_limit)
+
+    def slot_doubt(self, limits):
+        """Doubt flags of every pilot slot, by offset: the pilot (0) and the 31 payload symbols behind it."""
+        return self.doubt(limits)[frame.TRAIN_LEN:].reshape(frame.PILOTS, frame.PILOT_SPACING)
+
+
+def present_erasure(inputs):
+    """Pilot rules by interval, a doubt flag anywhere in a slot erases its interval, and saturated symbols."""
+    slot_doubt = inputs.slot_doubt(DOUBT_LIMITS["present"]).any(axis=1)
+    return (inputs.judge.erased()[inputs.intervals] | slot_doubt[frame.PAYLOAD_INTERVAL]
+            | inputs.sat[frame.PAYLOAD_POSITIONS])
+
+
+def integrity_erasure(inputs):
+    """Pilot rules with weak pilots, the flagged span of a slot with a guard, a weak pilot next to a flagged
+    slot, and saturated symbols."""
+    flags = inputs.slot_doubt(DOUBT_LIMITS["integrity"])
+    flagged = flags.any(axis=1)
+    offsets = np.arange(frame.PILOT_SPACING)
+    first = np.where(flagged, np.argmax(flags, axis=1), frame.PILOT_SPACING)
+    last = np.where(flagged, frame.PILOT_SPACING - 1 - np.argmax(flags[:, ::-1], axis=1), -1)
+    span = (offsets >= first[:, None] - DOUBT_GUARD) & (offsets <= last[:, None] + DOUBT_GUARD)
+    offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
+    weak = inputs.judge.weak_bounded()[inputs.intervals] & flagged[frame.PAYLOAD_INTERVAL]
+    return (inputs.judge.erased(weak_pilots=True)[inputs.intervals] | weak
+            | span[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS])
+
+
+# The erasure rules the model applies, chosen by ReceiverConfig.erasure. The present rules are those of the
+# specification as it stands; the integrity rules add weak pilots and erase only the flagged span.
+ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure}
 
 
 def _start_matrix(seed):
@@ -549,6 +644,54 @@ def _self_test():
         assert np.allclose(passed, a) and np.all(reliable)
     tie, reliable = average_cell(np.array([0.0]), np.array([True]), np.array([np.pi / 4]), np.array([True]), QPSK_PERIOD)
     assert np.isclose(tie[0], np.pi / 8) and not reliable[0]
+
+    # doubt measures: below both sets of limits on a clean carrier; a 50 degree excursion, which the estimate
+    # follows by -40 degrees, moves it by 40/90 of a period over 8 symbols with no large single step, and
+    # the movement is not measured below N = 4
+    rng = np.random.default_rng(5)
+    points = quadrant_point(rng.integers(0, 4, 64 * 8)) * np.exp(0.02j * rng.standard_normal(64 * 8))
+    for n in (2, 4, 8):
+        cpe = CarrierPhase(n, "qpsk")
+        outs = [cpe.run(points[k:k + 64], np.zeros(64, dtype=bool)) for k in range(0, 256, 64)]
+        assert max(np.max(out[4]) for out in outs) < 0.05 and max(np.max(out[5]) for out in outs) < 0.05, n
+    bent = points.copy()
+    bent[300:310] *= np.exp(1j * np.radians(50))
+    measures = {}
+    for n in (2, 4):
+        cpe = CarrierPhase(n, "qpsk")
+        outs = [cpe.run(bent[k:k + 64], np.zeros(64, dtype=bool)) for k in range(0, len(bent), 64)]
+        measures[n] = [np.concatenate([out[position] for out in outs]) for position in (4, 5)]
+    step, movement = measures[4]
+    assert 7 / 16 <= movement[300 - 4 - 8:320].max() < 0.5 and movement[340:].max() < 0.1
+    assert step[64:].max() < 1 / 4 and not measures[2][1].any()
+
+    # erasure rules over a frame with a strong lone pilot (10), a weak one (40), doubt measures above both
+    # sets of limits (slots 20, 30 and 40), above the present ones only (slots 50 and 60) and in the training
+    # word, and one saturated symbol
+    angles = np.zeros(2 * (frame.PILOTS + 1) + 1)
+    angles[frame.PILOTS + 2 + 10] = np.radians(80)
+    angles[frame.PILOTS + 2 + 40] = np.radians(55)
+    judge = pilots.run(angles, frame_points=frame.PILOTS + 1)
+    measures = np.zeros((2, frame.FRAME_LEN))
+    for slot, offset, kind, value in ((20, 10, 0, 0.5), (20, 12, 0, 0.5), (30, 0, 1, 0.5), (40, 20, 0, 0.5),
+                                      (50, 5, 0, 0.3), (60, 7, 1, 0.4)):
+        measures[kind, frame.PILOT_POSITIONS[slot] + offset] = value
+    measures[0, 5] = 0.5
+    sat = np.zeros(frame.FRAME_LEN, dtype=bool)
+    sat[frame.PAYLOAD_POSITIONS[1000]] = True
+    inputs = ErasureInputs(judge, frame.PILOTS + 1, measures, sat)
+    expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 20, 30, 39, 40, 50, 60))
+    expected[1000] = True
+    assert np.array_equal(present_erasure(inputs), expected)
+    offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
+    expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 40))
+    expected |= (frame.PAYLOAD_INTERVAL == 20) & (offset >= 8) & (offset <= 14)
+    expected |= (frame.PAYLOAD_INTERVAL == 30) & (offset <= 2)
+    expected[1000] = True
+    assert np.array_equal(integrity_erasure(inputs), expected)
+    quiet = ErasureInputs(pilots.run(np.zeros(frame.PILOTS + 2), frame_points=frame.PILOTS + 1), 0,
+                          np.zeros((2, frame.FRAME_LEN)), np.zeros(frame.FRAME_LEN, dtype=bool))
+    assert not any(rule(quiet).any() for rule in ERASURE_RULES.values())
 
     # clean channel: frames found, no bit errors, nothing erased
     link = channel.Channel(channel.ChannelConfig(snr_db=20, linewidth_t=5e-5, freq_offset=1e9, pdl_db=3,
