@@ -1,4 +1,4 @@
-"""BER of the floating-point model on the static target channel, and the SNR at which it reaches 1e-3."""
+"""Counted and kept-bit BER of the floating-point model on the static target channel, and the SNR of 1e-3."""
 
 import argparse
 import json
@@ -26,25 +26,28 @@ def static_channel(snr_db, seed, pdl_before_noise=False):
 
 
 def run_point(job):
+    """One point, scored under every set of erasure rules from one run of the chain."""
     snr_db, seed, pdl_before_noise, frames, cpe_n = job
     link = channel.Channel(static_channel(snr_db, seed, pdl_before_noise))
     codes = link.samples(2 * frame.FRAME_LEN * frames)
     model = receiver.ReceiverModel(receiver.ReceiverConfig(cpe_n=cpe_n))
-    results = model.run(codes)
-    total = receiver.score(results, link.source.frames)
-    bits = sum(item.bits for item in total)
-    errors = sum(item.bit_errors for item in total)
-    return {"snr_db": snr_db, "pdl_before_noise": pdl_before_noise, "frames": sum(item.frames for item in total),
-            "bits": bits, "errors": errors, "ber": errors / bits if bits else float("nan"),
-            "erased": sum(item.erased_symbols for item in total),
-            "violations": sum(len(item.violations) for item in total),
-            "theory_ber": float(channel.theory_ber_qpsk(snr_db))}
+    model.run(codes)
+    point = {"snr_db": snr_db, "pdl_before_noise": pdl_before_noise, "cpe_n": cpe_n,
+             "theory_ber": float(channel.theory_ber_qpsk(snr_db)), "rules": {}}
+    for name in receiver.ERASURE_RULES:
+        total = receiver.score(model.rerun_frames(name), link.source.frames)
+        score = total[0]
+        score.add(total[1])
+        point["rules"][name] = {"frames": score.frames, "bits": score.bits, "errors": score.bit_errors,
+                                "ber": score.ber, "counted_ber": score.counted_ber, "erased": score.erased_symbols,
+                                "erased_share": score.erased_share, "violations": len(score.violations)}
+    return point
 
 
-def snr_at(points, ber=TARGET_BER):
+def snr_at(points, key="ber", ber=TARGET_BER):
     """SNR where a straight line through log10 BER crosses ber."""
     snr = np.array([p["snr_db"] for p in points])
-    value = np.array([p["ber"] for p in points])
+    value = np.array([p[key] for p in points])
     keep = value > 0
     slope, offset = np.polyfit(snr[keep], np.log10(value[keep]), 1)
     return float((np.log10(ber) - offset) / slope)
@@ -72,25 +75,29 @@ def main():
     with multiprocessing.Pool(args.jobs) as pool:
         points = pool.map(run_point, jobs)
 
-    summary = {"theory_snr_db": theory_snr()}
+    summary = {"theory_snr_db": theory_snr(), "cpe_n": args.cpe_n}
     for before in (False, True):
         chosen = [p for p in points if p["pdl_before_noise"] == before]
         if not chosen:
             continue
-        print(f"PDL {'ahead of' if before else 'after'} the noise")
-        print(" SNR dB   bits     errors  BER       theory    erased  violations")
-        for p in chosen:
-            print(f" {p['snr_db']:5.2f}  {p['bits']:7d}  {p['errors']:6d}  {p['ber']:.2e}  {p['theory_ber']:.2e}"
-                  f"  {p['erased']:6d}  {p['violations']}")
-        key = "pdl_before_noise_snr_db" if before else "model_snr_db"
-        summary[key] = snr_at(chosen)
-        print(f" SNR at BER 1e-3: {summary[key]:.2f} dB, theory {summary['theory_snr_db']:.2f} dB, "
-              f"gap {summary[key] - summary['theory_snr_db']:.2f} dB")
+        for name in receiver.ERASURE_RULES:
+            rows = [dict(p["rules"][name], snr_db=p["snr_db"]) for p in chosen]
+            print(f"PDL {'ahead of' if before else 'after'} the noise, N = {args.cpe_n}, {name} erasure rules")
+            print(" SNR dB   kept bits  errors  kept BER  counted   theory    erased  violations")
+            for p, row in zip(chosen, rows):
+                print(f" {row['snr_db']:5.2f}  {row['bits']:9d}  {row['errors']:6d}  {row['ber']:.2e}  "
+                      f"{row['counted_ber']:.2e}  {p['theory_ber']:.2e}  {row['erased_share']:6.2%}  {row['violations']}")
+            result = {"counted_snr_db": snr_at(rows, "counted_ber"), "kept_snr_db": snr_at(rows, "ber")}
+            order = sorted(rows, key=lambda row: row["snr_db"])
+            result["erased_share_at_counted_snr"] = float(np.interp(
+                result["counted_snr_db"], [row["snr_db"] for row in order], [row["erased_share"] for row in order]))
+            summary[f"{'pdl_before_noise' if before else 'pdl_after_noise'}_{name}"] = result
+            print(f" SNR at BER 1e-3: counted {result['counted_snr_db']:.2f} dB, kept {result['kept_snr_db']:.2f} dB, "
+                  f"theory {summary['theory_snr_db']:.2f} dB, erased there {result['erased_share_at_counted_snr']:.2%}")
     if args.output:
         pathlib.Path(args.output).write_text(json.dumps({"summary": summary, "points": points}, indent=1))
-    if any(p["violations"] for p in points):
+    if any(row["violations"] for p in points for row in p["rules"].values()):
         sys.exit(1)
-
 
 if __name__ == "__main__":
     main()

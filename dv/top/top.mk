@@ -191,3 +191,10 @@ test-top-modes-full:
 	    --seed 1 || status=1; \
 	done; \
 	exit $$status
+
+# The model's curve at the default window N = 4, under every set of erasure rules
+.PHONY: model-ber-n4
+
+model-ber-n4:
+	mkdir -p $(TOP_BUILD)/model
+	$(PYTHON) dv/model/ber_curve.py --cpe-n 4 --output $(TOP_BUILD)/model/ber_curve_n4.json
