@@ -21,14 +21,35 @@ THEORY_MARGIN_DB = 0.8
 TARGET_BER = 1e-3
 RESULTS = pathlib.Path(os.environ.get("SCV_RESULTS", "ber_results.json"))
 
+# Erasure rules that the RTL under test applies, so that the model erases alike (a key of ERASURE_RULES)
+RTL_ERASURE = os.environ.get("SCV_ERASURE_RULES", "present")
+
 _points = []
 
 
-async def _run_point(dut, snr_db, seed, pdl_before_noise=False):
+def model_scores_by_rules(codes, config, source):
+    """Model scores under every set of erasure rules, from one run of the chain."""
+    model = tb.receiver.ReceiverModel(config)
+    model.run(codes)
+    scores = {}
+    for name in tb.receiver.ERASURE_RULES:
+        total = tb.fec.Score()
+        for item in tb.receiver.score(model.rerun_frames(name), source.frames):
+            total.add(item)
+        scores[name] = total
+    return scores
+
+
+def _rates(score):
+    return {"counted_ber": score.counted_ber, "kept_ber": score.ber, "erased_share": score.erased_share}
+
+
+async def run_point(dut, snr_db, seed, cpe_n=8, pdl_before_noise=False):
+    """One BER point: lock, collect MIN_BITS kept bits, then score the model on exactly the codes driven."""
     watchdog = await tb.start(dut, link.COLD_START_CYCLES + 400000)
     registers_map = link.registers()
     apb = tb.Apb(dut)
-    await link.write_field(apb, registers_map, "CFG_MODE", "CPE_N", 8)
+    await link.write_field(apb, registers_map, "CFG_MODE", "CPE_N", cpe_n)
     await link.commit(apb, registers_map)
     channel = tb.channel.Channel(link.static_channel(snr_db, seed, pdl_before_noise))
     driver = tb.AdcDriver(dut, channel)
@@ -43,24 +64,39 @@ async def _run_point(dut, snr_db, seed, pdl_before_noise=False):
     rtl = scoreboard.score()
     scoreboard.report(dut._log)
 
-    # the model runs on exactly the codes the design got
-    config = tb.receiver.ReceiverConfig(cpe_n=8)
-    model_scores, log = tb.model_scores(driver.codes(), config, channel.source)
-    model = tb.fec.Score()
-    for item in model_scores:
-        model.add(item)
+    config = tb.receiver.ReceiverConfig(cpe_n=cpe_n)
+    by_rules = model_scores_by_rules(driver.codes(), config, channel.source)
+    model = by_rules[RTL_ERASURE]
     frame_starts = [len(m.frame_starts) for m in scoreboard.monitors]
     result = {
-        "snr_db": snr_db, "pdl_before_noise": pdl_before_noise,
-        "rtl_ber": rtl.ber, "rtl_bits": rtl.bits, "rtl_errors": rtl.bit_errors, "rtl_frames": rtl.frames,
-        "rtl_erased": rtl.erased_symbols, "rtl_rotated": rtl.rotated_spans, "rtl_violations": len(rtl.violations),
-        "frame_starts": frame_starts, "cycles": driver.cycles,
-        "model_ber": model.ber, "model_bits": model.bits, "model_errors": model.bit_errors,
+        "snr_db": snr_db, "seed": seed, "cpe_n": cpe_n, "pdl_before_noise": pdl_before_noise,
+        "rtl_counted_ber": rtl.counted_ber, "rtl_ber": rtl.ber, "rtl_bits": rtl.bits,
+        "rtl_payload_bits": rtl.payload_bits, "rtl_errors": rtl.bit_errors, "rtl_erased": rtl.erased_symbols,
+        "rtl_erased_share": rtl.erased_share, "rtl_frames": rtl.frames, "rtl_rotated": rtl.rotated_spans,
+        "rtl_violations": len(rtl.violations), "frame_starts": frame_starts, "cycles": driver.cycles,
+        "model_erasure": RTL_ERASURE, "model_counted_ber": model.counted_ber, "model_ber": model.ber,
+        "model_bits": model.bits, "model_payload_bits": model.payload_bits, "model_errors": model.bit_errors,
+        "model_erased_share": model.erased_share,
+        "model_by_rules": {name: _rates(score) for name, score in by_rules.items()},
         "theory_ber": float(tb.channel.theory_ber_qpsk(snr_db)),
     }
     dut._log.info("point %s", json.dumps(result))
     watchdog.stop()
     return result, rtl
+
+
+def point_failures(result, rtl):
+    failures = []
+    snr_db = result["snr_db"]
+    if rtl.violations:
+        failures.append(f"{snr_db} dB: {rtl.violations[0]}")
+    if rtl.rotated_spans:
+        failures.append(f"{snr_db} dB: {rtl.rotated_spans} rotated spans")
+    if rtl.bits < MIN_BITS:
+        failures.append(f"{snr_db} dB: only {rtl.bits} bits")
+    if min(result["frame_starts"]) < rtl.frames // 2:
+        failures.append(f"{snr_db} dB: frame_start missing")
+    return failures
 
 
 def snr_at(points, key, ber):
@@ -77,32 +113,62 @@ def theory_snr(ber):
     return float(np.interp(-np.log10(ber), -np.log10(tb.channel.theory_ber_qpsk(grid)), grid))
 
 
+def summarize(points):
+    """SNR at BER 1e-3 of the RTL and the model, counted and on kept bits, and the erased share there."""
+    ideal = theory_snr(TARGET_BER)
+    summary = {"model_erasure": RTL_ERASURE, "theory_snr_db": ideal}
+    for name, rtl_key, model_key in (("counted", "rtl_counted_ber", "model_counted_ber"), ("kept", "rtl_ber", "model_ber")):
+        rtl_snr = snr_at(points, rtl_key, TARGET_BER)
+        model_snr = snr_at(points, model_key, TARGET_BER)
+        summary[name] = {"rtl_snr_db": rtl_snr, "model_snr_db": model_snr, "penalty_vs_model_db": rtl_snr - model_snr,
+                         "penalty_vs_theory_db": rtl_snr - ideal}
+
+    # erased share on the clean link, interpolated to the SNR at which the RTL's counted BER is 1e-3
+    order = sorted(points, key=lambda p: p["snr_db"])
+    snr = [p["snr_db"] for p in order]
+    at = summary["counted"]["rtl_snr_db"]
+    summary["erased_share_at_penalty_snr"] = {
+        "snr_db": at, "rtl": float(np.interp(at, snr, [p["rtl_erased_share"] for p in order])),
+        "model": float(np.interp(at, snr, [p["model_erased_share"] for p in order]))}
+    # the model's counted SNR under every set of erasure rules, for the comparison of rule sets
+    names = points[0]["model_by_rules"]
+    summary["model_counted_snr_db_by_rules"] = {
+        name: snr_at([{"snr_db": p["snr_db"], "ber": p["model_by_rules"][name]["counted_ber"]} for p in points], "ber",
+                     TARGET_BER) for name in names}
+    return summary
+
+
+def summary_failures(summary, label=""):
+    counted = summary["counted"]
+    failures = []
+    if not counted["penalty_vs_model_db"] <= MODEL_MARGIN_DB:
+        failures.append(f"{label}counted BER: {counted['penalty_vs_model_db']:.2f} dB against the model")
+    if not counted["penalty_vs_theory_db"] <= THEORY_MARGIN_DB:
+        failures.append(f"{label}counted BER: {counted['penalty_vs_theory_db']:.2f} dB against theory")
+    return failures
+
+
 @cocotb.test()
 async def ber_points(dut):
     failures = []
     for number, snr_db in enumerate(SNR_POINTS):
-        result, rtl = await _run_point(dut, snr_db, seed=100 + number)
+        result, rtl = await run_point(dut, snr_db, seed=100 + number)
         _points.append(result)
-        if rtl.violations:
-            failures.append(f"{snr_db} dB: {rtl.violations[0]}")
-        if rtl.rotated_spans:
-            failures.append(f"{snr_db} dB: {rtl.rotated_spans} rotated spans")
-        if rtl.bits < MIN_BITS:
-            failures.append(f"{snr_db} dB: only {rtl.bits} bits")
-        if min(result["frame_starts"]) < rtl.frames // 2:
-            failures.append(f"{snr_db} dB: frame_start missing")
+        failures += point_failures(result, rtl)
     RESULTS.write_text(json.dumps(_points, indent=1))
 
-    # each RTL point lies within 0.3 dB of the model curve
+    # each RTL point lies within 0.3 dB of the model curve, both counted
     for point in _points:
-        if point["rtl_ber"] <= 0:
+        if point["rtl_counted_ber"] <= 0:
             continue
-        equivalent = snr_at(_points, "model_ber", point["rtl_ber"])
+        equivalent = snr_at(_points, "model_counted_ber", point["rtl_counted_ber"])
         gap = point["snr_db"] - equivalent
-        dut._log.info("%.1f dB: RTL BER %.3g, model %.3g, gap %.2f dB", point["snr_db"], point["rtl_ber"],
-                      point["model_ber"], gap)
+        dut._log.info("%.1f dB: counted BER RTL %.3g, model %.3g, gap %.2f dB; kept BER RTL %.3g, model %.3g; "
+                      "erased RTL %.2f%%, model %.2f%%", point["snr_db"], point["rtl_counted_ber"],
+                      point["model_counted_ber"], gap, point["rtl_ber"], point["model_ber"],
+                      100 * point["rtl_erased_share"], 100 * point["model_erased_share"])
         if abs(gap) > MODEL_MARGIN_DB:
-            failures.append(f"{point['snr_db']} dB: RTL {gap:+.2f} dB from the model")
+            failures.append(f"{point['snr_db']} dB: RTL {gap:+.2f} dB from the model, counted BER")
     assert not failures, "; ".join(failures)
 
 
@@ -110,21 +176,17 @@ async def ber_points(dut):
 async def penalty(dut):
     """Penalty at BER 1e-3 against the model and the theory, and the PDL-ahead-of-noise figure."""
     assert len(_points) == len(SNR_POINTS), "the BER points did not run in this session"
-    rtl_snr = snr_at(_points, "rtl_ber", TARGET_BER)
-    model_snr = snr_at(_points, "model_ber", TARGET_BER)
-    ideal = theory_snr(TARGET_BER)
-    summary = {"rtl_snr_db": rtl_snr, "model_snr_db": model_snr, "theory_snr_db": ideal,
-               "penalty_vs_model_db": rtl_snr - model_snr, "penalty_vs_theory_db": rtl_snr - ideal}
+    summary = summarize(_points)
 
     # same channel with the PDL element ahead of the noise, reported without a target
     before = []
     for number, snr_db in enumerate(SNR_POINTS[1:4]):
-        result, _ = await _run_point(dut, snr_db, seed=200 + number, pdl_before_noise=True)
+        result, _ = await run_point(dut, snr_db, seed=200 + number, pdl_before_noise=True)
         before.append(result)
-    summary["pdl_before_noise_rtl_snr_db"] = snr_at(before, "rtl_ber", TARGET_BER)
-    summary["pdl_before_noise_model_snr_db"] = snr_at(before, "model_ber", TARGET_BER)
+    ahead = summarize(before)
+    summary["pdl_before_noise"] = {"counted": ahead["counted"], "kept": ahead["kept"]}
     RESULTS.with_name("penalty_results.json").write_text(json.dumps({"summary": summary, "points": _points,
                                                                       "pdl_before_noise": before}, indent=1))
     dut._log.info("penalty %s", json.dumps(summary))
-    assert summary["penalty_vs_model_db"] <= MODEL_MARGIN_DB, f"{summary['penalty_vs_model_db']:.2f} dB against the model"
-    assert summary["penalty_vs_theory_db"] <= THEORY_MARGIN_DB, f"{summary['penalty_vs_theory_db']:.2f} dB against theory"
+    failures = summary_failures(summary)
+    assert not failures, "; ".join(failures)
