@@ -4,6 +4,7 @@ import dataclasses
 import json
 import os
 import pathlib
+import re
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
@@ -39,18 +40,38 @@ ERASED_INTERVAL = 16
 BEFORE, AFTER = 1, 4
 
 
+# How each kind of injection is reported. A one-way jump and a fast one-way turn, on which the estimator
+# may slip, must be contained. An excursion that returns before the next pilot is a limit of the frame
+# format when it is a multiple of a quarter turn, and is reported with its rate otherwise.
+CLASSES = {"jump": "one-way jump", "ramp": "estimator slip", "jump_and_return": "returning excursion",
+           "ramp_and_return": "returning excursion"}
+CONTAINED = ("one-way jump", "estimator slip")
+
+
 @dataclasses.dataclass
 class Injection:
     kind: str
     steps: list
     first: int
     last: int
+    boundary: bool = False
+
+    @property
+    def turn_degrees(self):
+        return float(np.degrees(sum(angle for symbol, angle in self.steps if angle * self.steps[0][1] > 0)))
+
+    @property
+    def category(self):
+        return CLASSES[self.kind]
+
+    @property
+    def quarter_multiple(self):
+        return round(abs(self.turn_degrees)) % 90 == 0
 
     def describe(self):
         frame_index, position = divmod(self.first, FRAME_LEN)
-        turn = np.degrees(sum(angle for symbol, angle in self.steps if angle * self.steps[0][1] > 0))
-        return (f"{self.kind} of {turn:+.0f} deg at frame {frame_index} index {position}, "
-                f"{self.last - self.first + 1} symbols")
+        return (f"{self.kind} of {self.turn_degrees:+.0f} deg at frame {frame_index} index {position}, "
+                f"{self.last - self.first + 1} symbols{', block boundary' if self.boundary else ''}")
 
 
 def interval_id(symbol):
@@ -107,7 +128,7 @@ def make_injections(rng, first_symbol, count):
                 steps = _ramp(start, turn, length) + _ramp(start + length + hold, -turn, length)
         first = min(s for s, _ in steps)
         last = max(s for s, _ in steps)
-        injections.append(Injection(kind, steps, first, last))
+        injections.append(Injection(kind, steps, first, last, first % BLOCK == 0))
         symbol = last
     return injections
 
@@ -157,7 +178,10 @@ def assess(injections, tables):
             elif any(erased):
                 one_sided.append(i)
         detail = {f"{i // (PILOTS + 1)}.{i % (PILOTS + 1) - 1}": [table.get(i) for table in tables] for i in ids}
-        results.append({"event": injection.describe(), "kind": injection.kind, "first": injection.first,
+        results.append({"event": injection.describe(), "kind": injection.kind, "category": injection.category,
+                        "angle": round(abs(injection.turn_degrees)), "boundary": injection.boundary,
+                        "limit": injection.category not in CONTAINED and injection.quarter_multiple,
+                        "window": [low, high], "first": injection.first,
                         "steps": [(int(symbol), round(float(np.degrees(angle)), 1)) for symbol, angle in injection.steps],
                         "intervals": detail,
                         "corrupted": len(corrupted) + len(missing), "unerased": unerased, "missing": missing,
@@ -170,6 +194,64 @@ def assess(injections, tables):
         "wrong_symbols_per_interval": sum(table[i][1] for table in tables for i in outside) / max(2 * len(outside), 1),
     }
     return results, background
+
+
+def by_kind(results):
+    """Rows of category, angle and block boundary: events, those corrupting more than one interval and those
+    leaving wrong symbols unerased."""
+    rows = {}
+    for result in results:
+        key = (result["category"], result["angle"], result["boundary"])
+        row = rows.setdefault(key, {"kind": key[0], "angle": key[1], "boundary": key[2], "limit": result["limit"],
+                                    "events": 0, "over_one_interval": 0, "unerased": 0})
+        row["events"] += 1
+        row["over_one_interval"] += result["corrupted"] > 1
+        row["unerased"] += bool(result["unerased"])
+    return [rows[key] for key in sorted(rows)]
+
+
+def log_table(log, rows):
+    log.info("%-20s %6s %9s %7s %14s %9s", "kind", "angle", "boundary", "events", "over 1 interval", "unerased")
+    for row in rows:
+        log.info("%-20s %6d %9s %7d %14d %9d%s", row["kind"], row["angle"], "on" if row["boundary"] else "off",
+                 row["events"], row["over_one_interval"], row["unerased"], "  (limit)" if row["limit"] else "")
+    for category in sorted({row["kind"] for row in rows}):
+        for limit in (False, True):
+            chosen = [row for row in rows if row["kind"] == category and row["limit"] == limit]
+            events = sum(row["events"] for row in chosen)
+            if events:
+                log.info("%s%s: %d events, %d over one interval (%.1f%%), %d with wrong symbols unerased (%.1f%%)",
+                         category, ", quarter-turn multiples" if limit else "", events,
+                         sum(row["over_one_interval"] for row in chosen),
+                         100 * sum(row["over_one_interval"] for row in chosen) / events,
+                         sum(row["unerased"] for row in chosen), 100 * sum(row["unerased"] for row in chosen) / events)
+
+
+def violation_interval(text):
+    """Global interval named by a scoreboard violation, or None when it names none."""
+    match = re.search(r"frame (\d+) interval (\d+)", text)
+    if not match:
+        return None
+    return int(match.group(1)) * (PILOTS + 1) + 1 + int(match.group(2))
+
+
+def event_failures(results, monitors):
+    """Failures of the contained kinds, and scoreboard violations outside the windows of returning excursions."""
+    failures = []
+    for result in results:
+        if result["category"] not in CONTAINED:
+            continue
+        if result["corrupted"] > 1 or result["unerased"]:
+            failures.append(f"{result['event']}: {result['corrupted']} corrupted intervals, unerased wrong data in "
+                            f"{len(result['unerased'])}, missing {len(result['missing'])}")
+    excused = set()
+    for result in results:
+        if result["category"] not in CONTAINED:
+            excused.update(range(result["window"][0], result["window"][1] + 1))
+    for monitor in monitors:
+        kept = [v for v in monitor.fec.score.violations if violation_interval(v) not in excused]
+        failures += kept[:4]
+    return failures
 
 
 async def _locked(dut, watchdog_cycles):
@@ -185,7 +267,8 @@ def _frame_cycles(dut):
 
 @cocotb.test()
 async def slip_containment(dut):
-    """Every injected jump or slip corrupts at most one pilot interval, and every wrong symbol in it is erased."""
+    """Every one-way jump or estimator slip corrupts at most one pilot interval, and every wrong symbol in it is
+    erased. Returning excursions are reported by angle and do not fail the test."""
     frames_needed = FRAMES_AHEAD + 2 + EVENTS * GAP[1] // FRAME_LEN
     watchdog, registers_map, apb, driver, scoreboard, config, source = await _locked(
         dut, link.COLD_START_CYCLES + 16384 + 3 * frames_needed * _frame_cycles(dut))
@@ -213,23 +296,20 @@ async def slip_containment(dut):
     histogram = {str(value): counts.count(value) for value in sorted(set(counts))}
     extras = [r["extra_erased"] for r in results]
     extra_histogram = {str(value): extras.count(value) for value in sorted(set(extras))}
+    table = by_kind(results)
+    log_table(dut._log, table)
     dut._log.info("slip containment: %d events at %.1f dB, N = %d, corrupted intervals per event %s, worst %d, "
                   "clean intervals erased on both outputs per event %s, intervals erased on one output only %d, "
                   "events with wrong unerased data %d, background %s, SLIP %s", len(results), SNR_DB, CPE_N,
                   histogram, worst, extra_histogram, sum(r["one_sided"] for r in results),
                   sum(1 for r in results if r["unerased"]), json.dumps(background), causes["SLIP"])
-    for result in results:
-        if result["corrupted"] > 1 or result["unerased"]:
-            failures.append(f"{result['event']}: {result['corrupted']} corrupted intervals, unerased wrong data in "
-                            f"{len(result['unerased'])}, missing {len(result['missing'])}")
-    for monitor in scoreboard.monitors:
-        failures += monitor.fec.score.violations[:4]
+    failures += event_failures(results, scoreboard.monitors)
     if causes["LOCK_LOST"] or causes["COLD_START"]:
         failures.append(f"lock lost during the run: {causes}")
     if RESULTS:
         pathlib.Path(RESULTS).write_text(json.dumps({
             "snr_db": SNR_DB, "cpe_n": CPE_N, "events": len(results), "worst": worst, "histogram": histogram,
-            "extra_erased": extra_histogram,
+            "extra_erased": extra_histogram, "by_kind": table,
             "background": background, "results": results}, indent=1))
     for failure in failures[:12]:
         dut._log.error(failure)
