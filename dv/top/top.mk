@@ -192,6 +192,15 @@ test-top-modes-full:
 	done; \
 	exit $$status
 
+# One-way jumps and estimator slips at several angles, two of them on a block boundary, at 14 dB so that
+# every wrong symbol in an event window is the event's own
+TOP_CI_MODULES += test_top_slip_ci
+
+.PHONY: test-top-slip-ci
+
+test-top-slip-ci:
+	$(TOP_RUN) --module test_top_slip_ci --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
 # The model's curve at the default window N = 4, under every set of erasure rules
 .PHONY: model-ber-n4
 

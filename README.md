@@ -144,6 +144,10 @@ them report apart from failures. They and the other open points are these.
   symbols unerased, all of them returning excursions; one-way jumps and the estimator's own slips
   are contained. The differential-decoding mode limits such an excursion to a few symbols. This
   was the second attempt at the target.
+- A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, erases the
+  interval before that pilot as well as the one after it (`test_top_slip_ci.slips_one_interval`, a
+  -90 degree jump at frame index 3,968 at 14 dB and N = 4). The phase estimator's window reaches N
+  symbols ahead, so its doubt flags probably fall in both slots. No wrong symbol leaves unerased.
 - The excursion rule doubles the erasure overhead on a clean link (1.58% and 1.61% of payload at
   10.5 dB, N = 4, from 0.82% and 0.92%), and at the SNR of BER 1e-3 it flags about 2.6% of
   intervals at N = 4. The penalty runs score kept bits only, so this cost is stated and not
