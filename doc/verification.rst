@@ -134,15 +134,25 @@ latencies of the specification. It stands for the design's algorithms, not its a
        the frequency-estimator section
    * - Phase estimator
      - The averaging cell and the A1 to A4 trees of the phase-estimator section, with its tie rule and
-       reliability bits, jump numbers and unwrapping
+       reliability bits, jump numbers and unwrapping. For the doubt rules it puts out, per symbol, the
+       step from the previous estimate on the shorter arc and the unwrapped movement over 8 symbols
+       (N = 4 and above), both in periods, and the erasure rules compare them with their own limits
    * - Frame and pilots
      - Training-word correlation of both outputs against both words (swap and quadrant), lock on two
        detections one frame apart. The training word and every pilot give an angle error against the
        correction in force, and ``dv/model/pilots.py`` applies the slip, erasure and lock-quality rules
        below.
    * - Demapper
-     - LLRs scaled by the noise variance measured over the frame, erasures for erased intervals and
-       saturated symbols
+     - LLRs scaled by the noise variance measured over the frame. Erasures come from one function of
+       ``ERASURE_RULES`` in ``receiver.py``, chosen by ``ReceiverConfig.erasure``. ``present`` applies
+       the rules of the frame-unit and demapper sections as they stand: intervals erased by the pilot
+       rules, every interval whose slot holds a doubt flag (a step of a quarter period or more, or a
+       movement of 5/16 of a period or more), and saturated symbols. ``integrity`` applies the rules
+       proposed for the next design: weak pilots (an offset pilot within 67.5 degrees whose offset no
+       other pilot of its window repeats) erase nothing alone, doubt limits of 3/8 and 7/16 of a
+       period, only the flagged span of a slot with two symbols either side, and the whole interval
+       when a weak pilot bounds it and its slot is flagged. The tests score the model under every set
+       and compare the RTL with the set it applies (``SCV_ERASURE_RULES``, ``present`` by default)
 
 Pilot rules
 ~~~~~~~~~~~
@@ -228,7 +238,10 @@ in order. A frame that agrees with the expected one in fewer than 75% of its une
 another frame only if that one agrees in at least 75%, because a relock after a loss of lock skips
 frames, while a rotated frame must stay matched to the frame it should have been. It counts bit
 errors on unerased lanes (an LLR of zero counts as an error) and erased payload symbols, and it keeps
-the erasure map of every frame for the slip tests. The word format is that of the interface: slot 0
+the erasure map of every frame for the slip tests. Besides the BER of the kept bits it gives the
+counted BER, (errors on kept bits + erased bits / 2) / all payload bits, because the FEC decoder gets
+an erased bit as LLR 0. For example, a frame with 2 wrong kept bits and 31 erased QPSK symbols has a
+counted BER of (2 + 31) / 7,812. The word format is that of the interface: slot 0
 of a lane carries b1 (sign of I), slot 1 carries b0 (sign of Q), and BPSK sends b1 in slot 0 with
 slot 1 at zero.
 
@@ -300,7 +313,8 @@ Functional tests run on the reduced build. ``make test-top`` is the CI set: the 
 short versions of ``test_top_slips.py``, ``test_top_llr.py``, ``test_top_regs.py`` and ``test_top_diff.py``
 (slip containment, LLR integrity, resets, readouts and differential decoding),
 ``test_top_mode_change.py`` without its reset tests (mode changes and commits) and ``test_top_modes.py`` (the
-six rate and modulation modes, below). The other slip and lock-quality
+six rate and modulation modes, below) and ``test_top_slip_ci.py`` (one-way jumps and estimator slips,
+two on a block boundary). The other slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
 bits by name from the tables of ``doc/interface.rst`` and fail when a name they need is missing.
@@ -434,12 +448,17 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
      - ``test-top-tracking``, ``test-top-tracking-full``
    * - ``ber_points``
      - Static channel (fixed Jones matrix, 3 dB PDL after the noise, 2 GHz, linewidth times T 5e-5),
-       N = 8, SNR 9.5, 10.0, 10.5, 11.0 and 11.5 dB, at least 2e5 bits each. No violation or rotated
-       span, ``frame_start`` on every frame, and each point within 0.3 dB of the model's fitted curve
+       N = 8, SNR 9.5, 10.0, 10.5, 11.0 and 11.5 dB, at least 2e5 kept bits each. No violation or
+       rotated span, ``frame_start`` on every frame, and each point within 0.3 dB of the model's fitted
+       curve of counted BER. An erased bit reaches the FEC decoder as LLR 0, so the counted BER takes
+       it as half an error: (errors on kept bits + erased bits / 2) / all payload bits. The model
+       applies the erasure rules of the frame unit and the demapper (pilot rules, doubt flags by slot,
+       saturated symbols), so both sides are counted alike. The kept-bit BER is logged beside it
      - ``test-top-ber`` (reduced), ``test-top-ber-full``
    * - ``penalty``
-     - SNR at BER 1e-3 from straight-line fits of log BER, at most 0.3 dB above the model and 0.8 dB
-       above theory. Also reports the SNR with PDL ahead of the noise (three points, no target)
+     - SNR at counted BER 1e-3 from straight-line fits of log BER, at most 0.3 dB above the model and
+       0.8 dB above theory. Also reports the same fits on kept bits, the erased share of RTL and model
+       at the RTL's SNR, and the SNR with PDL ahead of the noise (three points, no target)
      - ``test-top-penalty``, ``test-top-penalty-full``
    * - ``penalty_window``
      - The five points and fits of ``penalty`` at the default window N = 4 (``SCV_CPE_N`` sets another),
@@ -454,13 +473,27 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
        to four after it on both outputs. An interval is corrupted when either output delivers three or
        more wrong unerased symbols in it, or when it holds a symbol of the event and both outputs erase
        it (16 or more erased symbols). A clean interval that both outputs erase is overhead and is
-       counted apart. At most one corrupted interval per event, none with wrong unerased data, no
-       rotated span and no loss of lock. The log gives both histograms per event, the intervals erased
-       on one output only, and the background rates outside the event windows
+       counted apart. The events fall into three kinds: one-way jumps, estimator slips (the one-way
+       turns over 2 to 6 symbols) and returning excursions (every event that is taken back). One-way
+       jumps and estimator slips must corrupt at most one interval and leave no wrong unerased data.
+       Returning excursions are reported and do not fail the test, those by a multiple of a quarter
+       turn apart from the others, because no pilot and no fourth-power estimate can see them. No
+       rotated span outside a returning excursion's window and no loss of lock. The log gives a table
+       by kind, angle and block boundary (events, events with more than one corrupted interval, events
+       with wrong unerased data), both histograms per event, the intervals erased on one output only,
+       and the background rates outside the event windows
      - ``test-top-slips`` (40 events, in CI), ``test-top-slips-long`` (1,000 events)
    * - ``erasure_overhead``
      - The same link without events: the share of the payload erased, per polarization
      - same
+   * - ``slips_one_interval``
+     - Locked link at 14 dB and N = 4, where noise leaves no wrong symbol in an event window. One-way
+       jumps of 10, -45, 90, -135, 180 and 70 degrees and ramps of 90 and -180 degrees inside an
+       interval, then a -90 degree jump and a 90 degree ramp that start on a 64-symbol block boundary.
+       For each event, from the interval before it to four after it: no wrong unerased symbol on either
+       output, and at most one interval erased (16 or more erased symbols on either output). No
+       violation and no loss of lock
+     - ``test-top-slip-ci`` (in CI)
    * - ``clipped_bursts_and_signs``
      - Eight full-scale bursts (+40 dB, 1 to 16 symbols) inside the payload of single intervals on a
        locked link at 10.5 dB. Every symbol whose samples are saturated on every lane is erased, every
@@ -657,43 +690,62 @@ The slip on a block boundary needs a chosen lane and is left to the frame unit's
 Results
 -------
 
-The model self-tests pass. The model alone (``make model-ber``), on the static channel with N = 8
-and about 2.6e5 bits per point, gives:
+The model self-tests pass. The model alone, on the static channel with about 2.5e5 bits per point
+at 9.5 to 11.5 dB, gives the SNR at BER 1e-3 below (straight-line fits of log BER, theory 9.80 dB).
+The erased share is read from the points at the counted SNR. A fit beyond 11.5 dB is extrapolated,
+and there the share is that of the 11.5 dB point.
 
 .. list-table::
    :header-rows: 1
 
-   * - SNR (dB)
-     - Model BER, PDL after the noise
-     - Model BER, PDL ahead of the noise
-     - Theory BER
-   * - 9.5
-     - 2.9e-3
-     - 4.2e-3
-     - 1.4e-3
-   * - 10.0
-     - 1.7e-3
-     - 2.7e-3
-     - 7.8e-4
-   * - 10.5
-     - 1.05e-3
-     - 1.7e-3
-     - 4.0e-4
-   * - 11.0
-     - 6.5e-4
-     - 8.4e-4
-     - 1.9e-4
-   * - 11.5
-     - 3.1e-4
-     - 6.3e-4
-     - 8.6e-5
+   * - Window, PDL, erasure rules
+     - Counted BER
+     - Kept bits
+     - Erased share
+     - Target
+   * - N = 8, PDL after the noise, present
+     - 11.23 dB
+     - 10.32 dB
+     - 0.14%
+     - ``make model-ber``
+   * - N = 8, PDL after the noise, integrity
+     - 10.45 dB
+     - 10.32 dB
+     - 0.01%
+     - ``make model-ber``
+   * - N = 8, PDL ahead of the noise, present
+     - 11.95 dB
+     - 10.89 dB
+     - 0.22%
+     - ``make model-ber``
+   * - N = 8, PDL ahead of the noise, integrity
+     - 11.07 dB
+     - 10.90 dB
+     - 0.01%
+     - ``make model-ber``
+   * - N = 4, PDL after the noise, present
+     - 12.28 dB
+     - 10.48 dB
+     - 0.55%
+     - ``make model-ber-n4``
+   * - N = 4, PDL after the noise, integrity
+     - 10.99 dB
+     - 10.55 dB
+     - 0.09%
+     - ``make model-ber-n4``
 
-A straight-line fit puts the model at 10.51 dB for BER 1e-3, 0.71 dB above the theoretical 9.80 dB.
-With the PDL element ahead of the noise it needs 10.97 dB (1.17 dB above theory). The model alone
-thus uses most of the 0.8 dB allowed against theory, leaving about 0.1 dB for the design. This is a
-known issue of the model or of the target: the budget of the specification gives the phase estimator
-0.25 dB at N = 8, and the rest of the model's gap (equalizer adaptation in the scored frames, the
+Under the present rules the model's erasures alone cost 0.9 dB at N = 8 and 1.8 dB at N = 4, so the
+counted penalty against theory cannot meet 0.8 dB in a design that follows them. Under the integrity rules
+the model meets it at N = 8 (0.65 dB) and misses it at N = 4 (1.19 dB). The kept-bit gap to theory
+(0.5 to 0.75 dB with PDL after the noise) is the model's own. The budget of the specification gives
+the phase estimator 0.25 dB at N = 8, and the rest (equalizer adaptation in the scored frames, the
 frequency and timing loops) has not been taken apart yet.
+
+``make model-ber-n4`` exits with an error because one point breaks the integrity rules. At 9.5 dB
+(seed 300) an estimator slip builds up over 14 symbols of one interval of X (transmit frame 16,
+interval 25). Its flagged span with the guard covers offsets 3 to 16, the symbols from offset 17 to
+the next pilot leave rotated, and that pilot reads no offset, so the slip is confirmed one interval
+later. The present rules erase the whole interval.
 
 ``make test-top`` on the reduced build gives 7 model self-tests passed, 8 of 8 tests passed in
 ``test_top`` and 9 of 12 in ``test_top_acquisition``. The cold start of ``link_static`` reaches the

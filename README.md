@@ -99,11 +99,11 @@ merged.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
-| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, about 2.3e5 bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), branch | RTL 0.05 to 0.16 dB better than the model at every point, on kept bits (the RTL erases up to 2.6% of payload symbols a point); no rotated, swapped or slipped span, frame_start on every frame | match the model | `make test-top-penalty` |
+| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, 2.3e5 to 2.4e5 kept bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the present erasure rules | RTL within 0.3 dB of the model at four points and 0.43 dB worse at 11.0 dB, where it erased 0.48% of the payload against the model's 0.37%; no rotated, swapped or slipped span | match the model | `make test-top-penalty` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
-| SNR at BER 1e-3, same channel, N = 8 (straight-line fit), branch | RTL 10.17 dB, model 10.27 dB, theory 9.80 dB: 0.37 dB above theory, 0.10 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| Same with PDL ahead of the noise, no target, branch | RTL 10.77 dB, model 10.94 dB | none | `make test-top-penalty` |
-| SNR at BER 1e-3 at the default window N = 4 (kept bits only; the RTL erases up to 15,283 symbols a point, at 9.5 dB), branch | RTL 10.31 dB, model 10.51 dB, theory 9.80 dB: 0.51 dB above theory, 0.20 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
+| SNR at counted BER 1e-3, same channel, N = 8 (straight-line fit) | RTL 11.40 dB, model 11.32 dB, theory 9.80 dB: 1.60 dB above theory, 0.08 dB above the model. On kept bits RTL 10.18 dB, model 10.26 dB (0.38 dB above theory). Erased at 11.40 dB: 0.18% (RTL), 0.14% (model) | at most 0.8 dB above theory and 0.3 dB above the model, counted | `make test-top-penalty` |
+| Same with PDL ahead of the noise, three points from 10 to 11 dB, no target | counted RTL 12.63 dB, model 12.13 dB (both extrapolated); kept RTL 10.75 dB, model 10.93 dB | none | `make test-top-penalty` |
+| SNR at counted BER 1e-3 at the default window N = 4, same channel and points | RTL 11.75 dB, model 12.20 dB (both extrapolated past 11.5 dB), theory 9.80 dB: 1.95 dB above theory, 0.45 dB below the model. On kept bits RTL 10.31 dB, model 10.42 dB (0.51 dB above theory). The RTL erased 11.0% of the payload at 9.5 dB and 0.19% at 11.5 dB | at most 0.8 dB above theory and 0.3 dB above the model, counted | `make test-top-penalty-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, each mode | 408 and 409 (30.72 GBd), 493 (15.36), 658 cycles (7.68), every return warm | 4,096 cycles | `make test-top-modes-full` |
@@ -148,10 +148,14 @@ them report apart from failures. They and the other open points are these.
   interval before that pilot as well as the one after it (`test_top_slip_ci.slips_one_interval`, a
   -90 degree jump at frame index 3,968 at 14 dB and N = 4). The phase estimator's window reaches N
   symbols ahead, so its doubt flags probably fall in both slots. No wrong symbol leaves unerased.
-- The excursion rule doubles the erasure overhead on a clean link (1.58% and 1.61% of payload at
-  10.5 dB, N = 4, from 0.82% and 0.92%), and at the SNR of BER 1e-3 it flags about 2.6% of
-  intervals at N = 4. The penalty runs score kept bits only, so this cost is stated and not
-  counted in the penalty (design review R5-9). The rule is off below N = 4.
+- The penalty misses its target against theory once erased bits are counted as half errors
+  (`test_top_ber.penalty`, `test_top_penalty.penalty_window`): 1.60 dB at N = 8 and 1.95 dB at
+  N = 4, with the RTL within 0.1 dB of the model at N = 8 and better than it at N = 4. The present
+  erasure rules cost this themselves. An isolated wrong pilot erases two intervals and a doubt flag
+  its whole interval, so the model under the same rules needs 11.23 dB at N = 8 and 12.28 dB at
+  N = 4 (`make model-ber`, `make model-ber-n4`). The counted BER also varies more between points,
+  because erasures come in whole intervals, and `test_top_ber.ber_points` finds the 11.0 dB point
+  0.43 dB from the model. The excursion rule is off below N = 4.
 - A full-scale burst inside one interval still erases the whole interval on 7 of 16 outputs at
   N = 8, where the demapper section erases only the clipped symbols
   (`test_top_llr.clipped_bursts_and_signs`). This costs erasures, not wrong data.
