@@ -747,6 +747,27 @@ interval 25). Its flagged span with the guard covers offsets 3 to 16, the symbol
 the next pilot leave rotated, and that pilot reads no offset, so the slip is confirmed one interval
 later. The present rules erase the whole interval.
 
+``make model-slips`` drives the first 200 events of ``slip_containment`` (10.5 dB, N = 4, seed 1)
+through the model and scores them as the top test does. No one-way jump or estimator slip corrupts
+more than one interval or leaves wrong symbols unerased, under either set of rules. The returning
+excursions and the background differ:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Erasure rules
+     - Returning, other angles (41)
+     - Returning, quarter-turn multiples (59)
+     - Intervals erased outside the events (X, Y)
+   * - present
+     - 13 with wrong symbols unerased
+     - 44
+     - 1.61%, 1.41%
+   * - integrity
+     - 15
+     - 58
+     - 0.04%, 0.15%
+
 ``make test-top`` on the reduced build gives 7 model self-tests passed, 8 of 8 tests passed in
 ``test_top`` and 9 of 12 in ``test_top_acquisition``. The cold start of ``link_static`` reaches the
 first ``frame_start`` 8,384 cycles after the ``rst_n`` release on the reduced build with the FFT

@@ -207,3 +207,10 @@ test-top-slip-ci:
 model-ber-n4:
 	mkdir -p $(TOP_BUILD)/model
 	$(PYTHON) dv/model/ber_curve.py --cpe-n 4 --output $(TOP_BUILD)/model/ber_curve_n4.json
+
+# Slip containment of the model under every set of erasure rules, 200 events of the top test's kinds
+.PHONY: model-slips
+
+model-slips:
+	mkdir -p $(TOP_BUILD)/model
+	$(PYTHON) dv/model/slip_curve.py --output $(TOP_BUILD)/model/slip_curve.json
