@@ -768,6 +768,42 @@ excursions and the background differ:
      - 58
      - 0.04%, 0.15%
 
+On the merged design, which applies the present rules, ``make test-top-slips-long`` (1,000 events,
+seed 1) passes. No event corrupted more than one interval. The events that left wrong symbols
+unerased, by kind and block boundary:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Off a block boundary
+     - On a block boundary
+   * - One-way jump, 3 to 180 degrees
+     - 0 of 197
+     - 0 of 53
+   * - Estimator slip, 90 and 180 degrees
+     - 0 of 200
+     - 0 of 50
+   * - Returning excursion, 90 and 180 degrees
+     - 170 of 230
+     - 36 of 59
+   * - Returning excursion, other angles
+     - 41 of 170
+     - 5 of 41
+
+Every returning excursion at another angle that left wrong symbols was one of 70, 110, 135 or 160
+degrees (16 of 23 at 70, 17 of 21 at 110, 2 of 26 at 135, 10 of 21 at 160). Outside the events,
+1.8% of the intervals were erased on each output, and the clean link of ``erasure_overhead`` erased
+1.72% (X) and 1.66% (Y) of the payload. Five intervals inside returning excursions left rotated by
+a quarter or half turn, which the test reports and does not fail.
+
+The penalty runs on the merged design, with the model under the present rules, give the figures of
+the README. At N = 8 (``make test-top-penalty``) the RTL needs 11.40 dB for counted BER 1e-3 against
+the model's 11.32 dB and theory's 9.80 dB, and at N = 4 (``make test-top-penalty-n4``) 11.75 dB
+against 12.20 dB, both fits extrapolated past 11.5 dB. Both miss the target against theory, and
+``ber_points`` finds the 11.0 dB point 0.43 dB from the model. The RTL with the integrity rules was
+not run.
+
 ``make test-top`` on the reduced build gives 7 model self-tests passed, 8 of 8 tests passed in
 ``test_top`` and 9 of 12 in ``test_top_acquisition``. The cold start of ``link_static`` reaches the
 first ``frame_start`` 8,384 cycles after the ``rst_n`` release on the reduced build with the FFT
