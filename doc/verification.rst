@@ -792,7 +792,7 @@ unerased, by kind and block boundary:
      - 5 of 41
 
 Every returning excursion at another angle that left wrong symbols was one of 70, 110, 135 or 160
-degrees (16 of 23 at 70, 17 of 21 at 110, 2 of 26 at 135, 10 of 21 at 160). Outside the events,
+degrees (17 of 23 at 70, 17 of 21 at 110, 2 of 26 at 135, 10 of 21 at 160). Outside the events,
 1.8% of the intervals were erased on each output, and the clean link of ``erasure_overhead`` erased
 1.72% (X) and 1.66% (Y) of the payload. Five intervals inside returning excursions left rotated by
 a quarter or half turn, which the test reports and does not fail.
