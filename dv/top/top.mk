@@ -221,3 +221,26 @@ measure-top-doppler:
 	  SCV_DOPPLER_LINEWIDTH=5e-5 SCV_DOPPLER_READOUTS=4 SCV_DOPPLER_TOLERANCE=10 \
 	  SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced_nocov/doppler_results.json \
 	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced_nocov -f rtl/scv_reduced.f --seed 1
+
+# One-way jumps and estimator slips at several angles, two of them on a block boundary, at 14 dB so that
+# every wrong symbol in an event window is the event's own
+TOP_CI_MODULES += test_top_slip_ci
+
+.PHONY: test-top-slip-ci
+
+test-top-slip-ci:
+	$(TOP_RUN) --module test_top_slip_ci --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+# The model's curve at the default window N = 4, under every set of erasure rules
+.PHONY: model-ber-n4
+
+model-ber-n4:
+	mkdir -p $(TOP_BUILD)/model
+	$(PYTHON) dv/model/ber_curve.py --cpe-n 4 --output $(TOP_BUILD)/model/ber_curve_n4.json
+
+# Slip containment of the model under every set of erasure rules, 200 events of the top test's kinds
+.PHONY: model-slips
+
+model-slips:
+	mkdir -p $(TOP_BUILD)/model
+	$(PYTHON) dv/model/slip_curve.py --output $(TOP_BUILD)/model/slip_curve.json
