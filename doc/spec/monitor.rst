@@ -172,17 +172,20 @@ histograms in cycle ``t + 6``.
      - ``min(r >> 2, 255)`` with ``r = |x| + |y|`` (QPSK) or ``2|x|`` (BPSK), the correlation of the
        sample with its own decision, 4 LSB per bin
 
-Each bin is a 32-bit count that saturates at 2^32 - 1, in a ``scv_ram_1r1w`` of 1,024 × 32 and one of
-256 × 32. The RMW needs a read and a write in every cycle, so both are two-port RAMs. In synthesis
-the wrapper tiles them onto 16 and 4 of the platform's 64-word register files, selected by the upper
-address bits, which costs half of each file's width because a count is 32 bits. ``hist_samples`` counts the samples taken since the last clear and saturates in the same
-way. At full rate one sample is taken per valid block, so a bin saturates after 9 s at the earliest.
+Each bin is a 32-bit count that saturates at 2^32 - 1. A RAM word holds two neighbouring bins, bin
+``2k`` in bits 31:0 and bin ``2k + 1`` in bits 63:32 of word ``k``, so the histograms are a
+``scv_ram_1r1w`` of 512 × 64 and one of 128 × 64. The RMW needs a read and a write in every cycle, so
+both are two-port RAMs. In synthesis the wrapper tiles them onto 8 and 2 of the platform's 64 × 64
+register files, selected by the upper address bits, and every file is used at its full width.
+``hist_samples`` counts the samples taken since the last clear and saturates in the same way. At full
+rate one sample is taken per valid block, so a bin saturates after 9 s at the earliest.
 
-An update is a read-modify-write over two cycles. In the cycle in which a sample arrives, its bin is
-read. In the next cycle the count is incremented and written back. The RAM returns the old word when
-a word is read in the cycle in which it is written, so the count written in the cycle before is
-forwarded whenever its bin matches. Two updates of one bin in consecutive cycles therefore both
-count, and any longer run does too. The correlation histogram works the same way with its own RAM.
+An update is a read-modify-write over two cycles. In the cycle in which a sample arrives, the word
+of its bin is read. In the next cycle the bin's count is incremented and the whole word is written
+back, with the other bin as it was read. The RAM returns the old word when a word is read in the
+cycle in which it is written, so the word written in the cycle before is forwarded whenever its word
+address matches. Two updates of one bin, or of the two bins of one word, in consecutive cycles
+therefore both count, and any longer run does too. The correlation histogram works the same way with its own RAM.
 
 A window read of a bin takes the read port in its request cycle and gets the same forwarding. The
 sample that arrives in that cycle waits one cycle and is counted in the next one, unless that cycle
@@ -196,7 +199,7 @@ fastest the APB allows, skips at most one sample in four. Software that needs th
 compare ``hist_samples`` with the number of valid blocks.
 
 The clear sweep writes zero to word ``k`` of both RAMs in its cycle ``k``, for ``k`` = 0 to 1,023
-(the correlation RAM ignores ``k`` above 255). It lasts 1,024 cycles in both builds, because the
+(the constellation RAM ignores ``k`` above 511 and the correlation RAM ``k`` above 127). It lasts 1,024 cycles in both builds, because the
 histograms have the same size in both. It runs after every ``rst_n`` and after every ``hist_clear``
 request. While it runs no sample is counted and an update in flight is dropped, and a window access
 to the histogram area is answered with an error. A clear request also zeroes ``hist_samples`` and
