@@ -43,7 +43,7 @@ module scv_monitor_histogram #(
   logic sweep_write;
   logic ram_write;
   logic [WORD_ADDR_W-1:0] ram_write_addr;
-  logic [BIN_ADDR_W-1:0] ram_read_bin;
+  logic [WORD_ADDR_W-1:0] ram_read_addr;
 
   assign taken = update && !hold && !sweep;
 
@@ -93,7 +93,7 @@ module scv_monitor_histogram #(
     last_word <= next_word;
   end
 
-  assign ram_read_bin = read ? read_bin : update_bin;
+  assign ram_read_addr = read ? read_bin[BIN_ADDR_W-1:1] : update_bin[BIN_ADDR_W-1:1];
 
   scv_ram_1r1w #(
       .DEPTH(WORDS),
@@ -104,7 +104,7 @@ module scv_monitor_histogram #(
       .write_addr(ram_write_addr),
       .wdata(sweep ? '0 : next_word),
       .read(taken || read),
-      .read_addr(ram_read_bin[BIN_ADDR_W-1:1]),
+      .read_addr(ram_read_addr),
       .rdata(ram_rdata)
   );
 
