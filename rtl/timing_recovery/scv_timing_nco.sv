@@ -1,6 +1,8 @@
 // Symbol NCO: picks the symbol count of each valid block and places its symbol points in every lane.
 // The count and position update is the only single-cycle recursion, and lane positions pos + i * step
-// follow in two pipelined stages (lane multiply, then add).
+// follow in two pipelined stages (lane multiply, then add). The lane multiply splits i into 8a + b,
+// so that the products a * 8 * step and b * step are registered a stage early, from the step that
+// the block stage would have held, and each lane then adds one pair.
 module scv_timing_nco
   import scv_timing_pkg::*;
 #(
@@ -40,6 +42,12 @@ module scv_timing_nco
   logic [NUM_W-1:0] count_1;
   logic signed [POS_W-1:0] pos_1;
   logic signed [STEP_W-1:0] step_1;
+
+  localparam int LOW_LANES = 8;
+  localparam int HIGH_LANES = (LANES + LOW_LANES - 1) / LOW_LANES;
+
+  logic signed [POS_W-1:0] step_low_1[LOW_LANES];
+  logic signed [POS_W-1:0] step_high_1[HIGH_LANES];
 
   logic valid_2;
   logic [NUM_W-1:0] count_2;
@@ -106,6 +114,16 @@ module scv_timing_nco
     step_1  <= step_nco;
   end
 
+  // Partial lane products of the step that step_1 takes
+  always_ff @(posedge clk) begin
+    for (int low = 0; low < LOW_LANES; low++) begin
+      step_low_1[low] <= POS_W'(low) * POS_W'(step_nco);
+    end
+    for (int high = 0; high < HIGH_LANES; high++) begin
+      step_high_1[high] <= POS_W'(high * LOW_LANES) * POS_W'(step_nco);
+    end
+  end
+
   // Lane multiply
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,7 +138,7 @@ module scv_timing_nco
     symbol_base_2 <= pos_1;
     half_base_2 <= pos_1 + POS_W'(step_1 >>> 1) + ONE;
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_delta_2[lane] <= POS_W'(lane) * POS_W'(step_1);
+      lane_delta_2[lane] <= step_high_1[lane/LOW_LANES] + step_low_1[lane%LOW_LANES];
     end
   end
 
