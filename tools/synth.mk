@@ -29,10 +29,13 @@ SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # files. The lint pass reads our own models of them instead.
 SYN_BLACKBOX ?=
 
-# Built flat, the full top ran out of memory at 19 GB. With each unit kept as a module and built on
-# its own it peaks at 13 GB.
+# Built flat, the full top ran out of memory at 19 GB. With each datapath unit kept as a module and
+# built on its own it peaks at 13 GB. A kept unit is built against port budgets that the tool
+# estimates, and above 4 million cells it cannot time a path across a kept border, so the kept units
+# drive their outputs from registers. The monitor, supervisor and register block are small and
+# built flat in the top, so that the window answer (RAM to monitor mux to prdata) is timed whole.
 SYN_TOP_KEEP ?= scv_ingest scv_rate_adapter scv_timing_recovery scv_pol_demux scv_freq_est scv_cpe \
-	scv_frame_pilot scv_demapper scv_monitor scv_supervisor scv_regs
+	scv_frame_pilot scv_demapper
 
 SYN_COMMON = -sdc syn/scv.sdc -threads $(SYN_THREADS) -paths $(SYN_PATHS) -tie ASAP7_75t_R \
 	$(foreach lib,$(SYN_LIBS),-lib $(lib)) \
@@ -51,7 +54,7 @@ define syn_run
 	@echo "synthesis of $(1) into $(2)"
 	@$(GATESYN) tools/synth.tcl -top $(1) -out $(2) $(4) $(SYN_COMMON) > $(2)/synth.log 2>&1 || \
 	  { echo "synthesis of $(1) failed (see $(2)/synth.log)"; grep -m5 ERROR $(2)/synth.log; exit 1; }
-	@grep -h "FLOW-04[02]" $(2)/synth.log | sed 's/^Note: //' >> $(2)/summary.txt || true
+	@grep -h "FLOW-04[0246]" $(2)/synth.log | sed 's/^Note: //' >> $(2)/summary.txt || true
 	@echo "initial_values_dropped $$(grep -c . $(2)/lint_init.txt)" >> $(2)/summary.txt
 	@cat $(2)/summary.txt
 	@echo "latest paths by the layout estimate:"
@@ -60,7 +63,7 @@ define syn_run
 	@head -n 10 $(2)/failing.txt
 endef
 
-.PHONY: synth-unit synth
+.PHONY: synth-unit synth synth-reduced
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<unit> and BUILD=reduced|full"; exit 1; }
@@ -78,3 +81,10 @@ synth:
 	@mkdir -p $(SYN_ROOT)/top_full
 	$(call syn_run,scv_top,$(SYN_ROOT)/top_full,-D $(RAM_DEFINE) -f rtl/scv_full.f -f $(RAM_MODELS),\
 	  -define $(RAM_DEFINE) -f rtl/scv_full.f $(foreach module,$(SYN_TOP_KEEP),-keep $(module)))
+
+# The reduced top stays under the 4 million cells up to which the tool times paths across the borders
+# of kept units as a whole, so its summary shows any late path from one unit into the next.
+synth-reduced:
+	@mkdir -p $(SYN_ROOT)/top_reduced
+	$(call syn_run,scv_top,$(SYN_ROOT)/top_reduced,-D $(RAM_DEFINE) -f rtl/scv_reduced.f -f $(RAM_MODELS),\
+	  -define $(RAM_DEFINE) -f rtl/scv_reduced.f $(foreach module,$(SYN_TOP_KEEP),-keep $(module)))

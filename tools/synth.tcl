@@ -130,6 +130,7 @@ foreach pin $endpoints {
 set summary [open $out/summary.txt w]
 puts $summary "top $top"
 puts $summary "cells [llength [get_cells *]]"
+puts $summary "macros [llength [get_cells -filter {is_macro == true} *]]"
 puts $summary "registers [llength [all_registers -cells]]"
 puts $summary "setup_slack_before_repair_ps [format %.1f [worst_slack -max]]"
 puts $summary "tns_before_repair_ps [format %.1f [total_negative_slack -max]]"
