@@ -74,9 +74,23 @@ where S(t) is the number of lane 0 of block t. A history of the last 4 symbols (
 polarization) is kept across valid blocks. After reset the history holds zeros, so lanes 0 and 1 of
 the first output block are formed partly from zero samples.
 
-The flags of output symbol n follow the main taps only: ``sat`` and ``low_power`` are the OR over
-both polarizations of the input flags of symbols n - 1 and n (samples 2n - 1, 2n, 2n + 1). The
-other flag bits are zero, and both polarizations carry the same flags.
+The flags of output symbol n follow the main taps: ``sat`` and ``low_power`` are the OR over both
+polarizations of the input flags of symbols n - 1 and n (samples 2n - 1, 2n, 2n + 1). In addition,
+``sat`` is set when any symbol of the reach, n - 2 to n + 2, has ``sat`` on both polarizations. We
+call such a symbol a burst symbol. The other flag bits are zero, and both polarizations carry the
+same flags.
+
+The burst rule is there because a full-scale burst puts clipped samples into the outer taps of the
+symbols next to it, with a weight that is small but a sample far above the normal level. For
+example, with a burst starting at symbol b, symbol b - 1 takes clipped samples into taps 6 to 8 and
+symbol b - 2 into tap 8, and neither is flagged by the main taps. At the ADC loading of the clipping
+analysis a burst drives all four lanes into clipping, while isolated clips come lane by lane and
+nothing before us mixes X and Y, so a symbol flagged on both polarizations is rare for isolated
+clips. With q the probability of ``sat`` on one polarization of a symbol, the main taps flag
+1 - (1 - q)^4 of the symbols and the burst rule adds at most 5·q². At 6e-5 clips per ADC sample, q
+is about 3.6e-4 at full rate and about 4.7e-3 at 7.68 GBd (from the 4.6% that an OR over every tap
+would erase). The main taps then flag 0.14% and 1.9% of the symbols, and the burst rule adds
+6.5e-7 and 1.1e-4, so the OR over the whole reach (0.4% and 4.6%) stays far off.
 
 Latency
 -------
@@ -116,7 +130,8 @@ Error and gradient
 ------------------
 
 The gradient term of one symbol is e_p · conj(z_q(2n - 4 + i)) for every filter pq and tap i. Terms
-of saturated symbols are zero in every gradient and statistic, and DD terms whose ``err_valid`` is
+of saturated symbols (``sat`` of the output symbol, burst rule included) are zero in every gradient
+and statistic, and DD terms whose ``err_valid`` is
 low are zero for that polarization.
 
 CMA (``ctrl.eq_dd`` low). The error is formed from the output symbol y of the gradient lane as
@@ -510,7 +525,7 @@ every update or load, both detector flags, ``cma_converged`` and ``eq_center_tap
 the bit-exact model in ``dv/unit/pol_demux``. The error of every DD slot is returned by the testbench
 32 cycles after our output with the lane mapping above. A checker asserts the fixed latency, the tag,
 the cadence (except for 256 cycles after a rate change, when blocks of the old rate may still
-come), that every DD pair's window tag and lane equal the error's, the constraint after CMA
+come), the ``sat`` rule of every lane and its fixed delay to the output, that every DD pair's window tag and lane equal the error's, the constraint after CMA
 updates, that the long taps stay still under hold, that a detector flag only rises after a
 verdict and falls only with seeding, a warm start or reset, that ``cma_converged`` in BPSK implies
 an open gate, and that a late CMA read comes exactly 6 cycles after its issue and never meets an
@@ -520,6 +535,10 @@ early read.
 Test                               What it covers
 ================================== ===============================================================
 test_cma_bubbles                   CMA at full rate with random bubbles and saturation flags
+test_clip_burst                    Bursts of 1, 2, 7 and 30 symbols clipped on both
+                                   polarizations, on and off block edges, among isolated
+                                   clips at 1% per polarization, checked against the ``sat``
+                                   rule written in the test
 test_dd_cadence_full               CMA then DD at full rate with bubbles
 test_dd_cadence_half               CMA then DD in the /2 cadence
 test_dd_cadence_quarter            CMA then DD in the /4 cadence
@@ -566,7 +585,7 @@ figure of the QPSK test, which the PDL left by the constrained Y row sets. The S
 taken against its best transmitted polarization with the gain fitted and a known carrier offset
 turned back. The DD part of ``test_bpsk_random`` returns BPSK decision errors.
 
-All 22 tests pass on the reduced build with every output block, every long tap, the center-tap
+All 23 tests pass on the reduced build with every output block, every long tap, the center-tap
 readout, ``cma_converged`` and both flags equal to the model in every cycle. The figures they report
 are these:
 
@@ -574,6 +593,10 @@ are these:
 Case                                  Result
 ===================================== ==========================================================
 3 dB PDL, 20 dB, CMA then DD          no flag in 5,500 cycles, no bit error
+Clipped bursts among isolated clips   every output in reach of the four bursts flagged. Away
+at 1% per polarization                from them 3.73% of 3,540 symbols are flagged by the main
+                                      taps and 3.81% in all (3 symbols more, where 5·q² gives
+                                      1.8 on average)
 Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
 /2 and /4 cadences, CMA then DD       no flag
 45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of
@@ -617,7 +640,8 @@ The starts that miss sit near the quadrature state and were still there after 1,
 longer timeout would not help them. At 6.8 dB the constrained Y output stays below ρ of 0.5, which
 is why the default gate is 64.
 
-The full build (``make test-pol_demux-full``) passes the same 22 tests. The QPSK figures are
+The full build (``make test-pol_demux-full``) passed the 22 tests that came before
+``test_clip_burst``, which has not been run there yet. The QPSK figures are
 unchanged: 1.2e-3 BER in the noise case, both flags 264 cycles after the fault starts, and 22.7 and
 19.9 dB SINR after the singular start recovers. In the BPSK tests the quadrature state times out on
 entries 0 and 1 and entry 2 passes after 346 cycles (18.1 and 10.6 dB, and 17.0 and 11.3 dB at /4),

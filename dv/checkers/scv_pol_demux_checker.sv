@@ -11,6 +11,10 @@ module scv_pol_demux_checker
     input logic rst_n,
     input logic in_valid,
     input logic [TAG_W-1:0] in_tag,
+    input logic capture_valid,
+    input logic [POLS-1:0][HIST_SYMBOLS+LANES-1:0] ext_sat,
+    input scv_flags_t [POLS-1:0][LANES-1:0] capture_flags,
+    input scv_flags_t [POLS-1:0][LANES-1:0] out_flags,
     input logic out_valid,
     input logic [TAG_W-1:0] out_tag,
     input logic [1:0] factor_code,
@@ -58,6 +62,25 @@ module scv_pol_demux_checker
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_tag == $past(
       in_tag, PD_LAT
   ));
+
+  // Saturation flags: main taps of both polarizations, and the whole reach for a symbol clipped on both
+  for (genvar j = 0; j < LANES; j++) begin : g_sat_lane
+    logic main_sat;
+    logic burst_in_reach;
+    assign main_sat = ext_sat[POL_X][j+1] || ext_sat[POL_X][j+2] || ext_sat[POL_Y][j+1] ||
+        ext_sat[POL_Y][j+2];
+    assign burst_in_reach = |(ext_sat[POL_X][j+:REACH_SYMBOLS] & ext_sat[POL_Y][j+:REACH_SYMBOLS]);
+
+    a_sat_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     capture_valid |-> capture_flags[POL_X][j].sat == (main_sat || burst_in_reach) &&
+                     capture_flags[POL_Y][j].sat == capture_flags[POL_X][j].sat);
+
+    a_sat_carried :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     out_valid |-> out_flags[POL_X][j].sat == $past(capture_flags[POL_X][j].sat, PD_LAT - 1) &&
+                     out_flags[POL_Y][j].sat == $past(capture_flags[POL_Y][j].sat, PD_LAT - 1));
+  end
 
   // Cadence of the /2 and /4 modes. A rate change comes with a cold start, and blocks of the old
   // rate still arrive for a while after it, so the cadence is not checked for RATE_SETTLE cycles

@@ -93,16 +93,38 @@ module scv_pol_demux
     assign ext_flags[p] = {block_flags[p], hist_flags[p]};
   end
 
-  // Flags from the center sample and its neighbours: symbols n - 1 and n of both polarizations
+  // Burst symbols
+  // A clip on both polarizations of one symbol marks a dense burst, because isolated clips come
+  // lane by lane. Such a symbol flags every output within the filter's reach, while a clip on one
+  // polarization flags only the main taps to keep isolated clips from erasing good symbols.
+  logic [POLS-1:0][EXT_SYMBOLS-1:0] ext_sat;
+  logic [EXT_SYMBOLS-1:0] burst;
+  logic [LANES-1:0] lane_sat;
+  logic [LANES-1:0] lane_low_power;
+
+  for (genvar p = 0; p < POLS; p++) begin : g_sat_pol
+    for (genvar s = 0; s < EXT_SYMBOLS; s++) begin : g_sat_symbol
+      assign ext_sat[p][s] = ext_flags[p][s][0];
+    end
+  end
+
+  assign burst = ext_sat[POL_X] & ext_sat[POL_Y];
+
+  // Flags from the main taps and from bursts in reach
+  for (genvar j = 0; j < LANES; j++) begin : g_flags_lane
+    logic [1:0] main;
+    assign main = ext_flags[POL_X][j+1] | ext_flags[POL_X][j+2] |
+        ext_flags[POL_Y][j+1] | ext_flags[POL_Y][j+2];
+    assign lane_sat[j] = main[0] || (|burst[j+:REACH_SYMBOLS]);
+    assign lane_low_power[j] = main[1];
+  end
+
   for (genvar p = 0; p < POLS; p++) begin : g_flags_pol
-    for (genvar j = 0; j < LANES; j++) begin : g_flags_lane
-      logic [1:0] main;
-      assign main = ext_flags[POL_X][j+1] | ext_flags[POL_X][j+2] |
-          ext_flags[POL_Y][j+1] | ext_flags[POL_Y][j+2];
+    for (genvar j = 0; j < LANES; j++) begin : g_flags_out
       always_comb begin
         capture_flags[p][j] = '0;
-        capture_flags[p][j].sat = main[0];
-        capture_flags[p][j].low_power = main[1];
+        capture_flags[p][j].sat = lane_sat[j];
+        capture_flags[p][j].low_power = lane_low_power[j];
       end
     end
   end
@@ -183,8 +205,7 @@ module scv_pol_demux
       for (genvar p = 0; p < POLS; p++) begin : g_pol
         assign window[c][p] = ext_z[p][2*LANE+:TAPS];
       end
-      assign sat[c] = ext_flags[POL_X][LANE+1][0] | ext_flags[POL_X][LANE+2][0] |
-          ext_flags[POL_Y][LANE+1][0] | ext_flags[POL_Y][LANE+2][0];
+      assign sat[c] = lane_sat[LANE];
     end
     always_comb begin
       write_window[k] = window[0];

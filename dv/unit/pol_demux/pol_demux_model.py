@@ -225,21 +225,29 @@ class PolDemuxModel:
                 acc_im += im.sum(axis=1)
             y[p, :, 0] = sat(round_shift(acc_re, ROUND_SHIFT_OUT), SYM_MAX)
             y[p, :, 1] = sat(round_shift(acc_im, ROUND_SHIFT_OUT), SYM_MAX)
-        lane = np.arange(lanes)
-        main = flags[:, lane + 1] | flags[:, lane + 2]
-        merged = (main[0] | main[1]) & (FLAG_SAT | FLAG_LOW_POWER)
+        merged = np.array([self.lane_flags(flags, lane) for lane in range(lanes)], dtype=np.int64)
         out_flags = np.stack([merged, merged])
         return y, out_flags
+
+    @staticmethod
+    def lane_flags(flags, lane):
+        """Flags of output lane: main taps of both polarizations, and sat for a burst symbol in reach.
+
+        A burst symbol is saturated on both polarizations. The reach is symbols n - 2 to n + 2.
+        """
+        main = flags[:, lane + 1] | flags[:, lane + 2]
+        merged = int((main[0] | main[1]) & (FLAG_SAT | FLAG_LOW_POWER))
+        reach = flags[:, lane:lane + 2 * LOOK_AHEAD + 1] & FLAG_SAT
+        if np.any(reach[0] & reach[1]):
+            merged |= FLAG_SAT
+        return merged
 
     def write_word(self, group, factor):
         z, flags = self.extended()
         slots = range(group * self.grad_lanes, (group + 1) * self.grad_lanes)
         lanes = [lane_of(self.lanes, self.grad_lanes, factor, m) for m in slots]
         windows = np.stack([self.window(z, lane) for lane in lanes])
-        sats = []
-        for lane in lanes:
-            main = flags[:, lane + 1] | flags[:, lane + 2]
-            sats.append(int(((main[0] | main[1]) & FLAG_SAT) != 0))
+        sats = [int((self.lane_flags(flags, lane) & FLAG_SAT) != 0) for lane in lanes]
         address = buffer_address(self.block_tag, factor, group)
         self.ram_window[address] = dict(tag=self.block_tag, factor=factor, group=group,
                                         windows=windows, sat=np.array(sats, dtype=np.int64))

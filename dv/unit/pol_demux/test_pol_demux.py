@@ -277,6 +277,54 @@ async def test_cma_bubbles(dut):
     bench.report("cma_bubbles")
 
 
+
+def expected_sat(sat, symbol):
+    """Output sat of a symbol from the input flags: main taps, or a clip on both polarizations in reach."""
+    main = sat[:, symbol - 1:symbol + 1].any()
+    reach = sat[:, max(symbol - 2, 0):symbol + 3]
+    return bool(main or (reach[0] & reach[1]).any())
+
+
+@cocotb.test()
+async def test_clip_burst(dut):
+    """Bursts clipped on both polarizations flag every output in reach; isolated clips only the main taps."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
+    bench.ctrl.update(cma_step=steps_for(bench)[0])
+    lanes = bench.lanes
+    blocks = 400
+    sat = (bench.rng.random((2, blocks * lanes)) < 0.01).astype(np.int64)
+    # bursts of 1, 2, 7 and 30 symbols, starting on and off block edges
+    bursts = [(40 * lanes, 1), (90 * lanes - 1, 2), (150 * lanes + 3, 7), (250 * lanes - 4, 30)]
+    for first, length in bursts:
+        sat[:, first:first + length] = 1
+    for block in range(blocks):
+        z, _ = channel.samples(lanes)
+        await bench.run_cycle(bench.block(z, sat[:, block * lanes:(block + 1) * lanes]))
+        if bench.rng.random() < 0.1:
+            await bench.run_cycle(None)
+    await drive(bench, channel, 20)
+
+    # output lane j of block t is symbol t * LANES + j - 2
+    shown = np.concatenate([out['out_flags'][0] for _, out in bench.out_blocks])
+    shown = (shown & model.FLAG_SAT) != 0
+    symbols = np.arange(2, blocks * lanes - 2)
+    flagged = shown[symbols + 2]
+    expected = np.array([expected_sat(sat, n) for n in symbols])
+    wrong = symbols[flagged != expected]
+    assert wrong.size == 0, f"sat differs from the rule at symbols {wrong[:8].tolist()}"
+    for first, length in bursts:
+        assert shown[first:first + length + 4].all(), f"burst at {first} left an output in reach unflagged"
+
+    main = np.array([sat[:, n - 1:n + 1].any() for n in symbols])
+    away = np.ones(symbols.size, dtype=bool)
+    for first, length in bursts:
+        away &= (symbols < first - 2) | (symbols >= first + length + 2)
+    dut._log.info("clip_burst: %d symbols away from bursts, %.4f flagged by the main taps, %.4f flagged",
+                  away.sum(), main[away].mean(), flagged[away].mean())
+    bench.report("clip_burst")
+
 async def cma_then_dd(dut, rate, seed):
     bench = Bench(dut, seed)
     await bench.start()
