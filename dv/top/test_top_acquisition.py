@@ -19,6 +19,8 @@ COLD_SNR_DB = 14.0
 COLD_FRAMES = 4
 # bin 33 puts the edge near 1 GHz at 30.72 GBd
 EDGE_BIN = 33
+# frames scored after the first valid one, enough to see the first frame with no erasure
+SETTLE_FRAMES = 4
 
 
 def _channel(snr_db, seed, **fields):
@@ -70,9 +72,36 @@ async def cold_start_zero_offset(dut):
     await _cold_start_at(dut, 0.0, SEED + 13)
 
 
+def clean_frames_after(run, time):
+    """First frame on each polarization that starts after time with no erased and no misplaced symbol."""
+    firsts = []
+    for monitor in run.scoreboard.monitors:
+        found = None
+        for seen in monitor.fec.score.frames_seen:
+            if seen.time is not None and seen.time > time and not seen.erased and not seen.misplaced:
+                found = seen
+                break
+        firsts.append(found)
+    return firsts
+
+
+def clean_cycles(run, time):
+    """Cycles from time to the first frame with no erasure on both polarizations, None if none was seen."""
+    firsts = clean_frames_after(run, time)
+    if not all(firsts):
+        return None
+    return round((max(seen.time for seen in firsts) - time) / tb.CLOCK_PERIOD_PS)
+
+
 async def _event(dut, make_event, config, **options):
     watchdog = await tb.start(dut, 2 * link_events.bound(dut, scenarios.COLD_LOCK_CYCLES) + 120000)
+    options.setdefault("settle_frames", SETTLE_FRAMES)
     run, event, resumed, failures = await link_events.run_event(dut, config, make_event, **options)
+    # The scored frames run on past the first valid one, so the first frame free of erasures is read
+    # from what was seen. It is logged only, since the targets count a frame half erased as valid.
+    clean = clean_cycles(run, link_events.symbol_time(run, event.back))
+    dut._log.info("%s: valid frames %s cycles after the return, first frame with no erasure %s cycles after it",
+                  event.name, resumed, "not seen" if clean is None else clean)
     watchdog.stop()
     return run, event, resumed, failures
 
