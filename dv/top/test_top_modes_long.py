@@ -9,10 +9,12 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
+from cocotb.triggers import ClockCycles  # noqa: E402
 
 import link  # noqa: E402
 import link_events  # noqa: E402
 import tb  # noqa: E402
+import test_top_acquisition as acquisition  # noqa: E402
 import test_top_modes as modes  # noqa: E402
 from link_events import scenarios  # noqa: E402
 
@@ -26,6 +28,10 @@ ACQUISITION_SNR_DB = {"qpsk": 14.0, "bpsk": 11.0}
 EDGE_OFFSETS_HZ = (-2.5e9, 0.0, 2.5e9)
 RESULTS = pathlib.Path(os.environ.get("SCV_RESULTS", "modes_long.json"))
 CHOSEN = [tuple(item.split("-")) for item in os.environ.get("SCV_MODES", "").split(",") if item]
+# frames waited for past the fade bound for the first frame with no erasure
+CLEAN_FRAMES = 8
+# five degrees of rotation off the quadrature state, inside the band where BPSK CMA stays slow
+NEAR_QUADRATURE_JONES = tb.channel.jones_matrix(np.pi / 4 - np.radians(5.0), 0.0, np.pi / 4)
 
 
 def chosen_modes():
@@ -39,6 +45,58 @@ def snr_at(points, key):
         return None
     slope, offset = np.polyfit([p["snr_db"] for p in usable], np.log10([p[key] for p in usable]), 1)
     return float((np.log10(TARGET_BER) - offset) / slope)
+
+
+def _record(result):
+    results = json.loads(RESULTS.read_text()) if RESULTS.exists() else []
+    results = [item for item in results if (item["rate"], item["modulation"], item.get("case")) !=
+               (result["rate"], result["modulation"], result.get("case"))]
+    RESULTS.write_text(json.dumps(results + [result], indent=1))
+
+
+def _current_jones(config):
+    jones = np.asarray(config.jones)
+    for event in sorted(config.events, key=lambda item: item.symbol):
+        if event.kind == "jones":
+            jones = np.asarray(event.value)
+    return jones
+
+
+async def _wait_clean_frames(dut, run, time, limit_cycles):
+    for _ in range(limit_cycles // 16 + 1):
+        cycles = acquisition.clean_cycles(run, time)
+        if cycles is not None:
+            return cycles
+        await ClockCycles(dut.clk, 16)
+    return None
+
+
+async def _held_taps_fade(dut, run, rate, relative_jones, seed):
+    """A 30 dB fade with a Doppler step and a phase jump whose new Jones matrix is the old one times
+    relative_jones, so that the held taps face relative_jones when the signal returns.
+
+    Returns the cycles from the return to valid frames and to the first frame with no erasure, and the
+    interrupt causes seen.
+    """
+    config = run.config
+    at = link_events.event_symbol(run)
+    hold = 4 * scenarios.LOS_BLOCKS * run.driver.par // 2
+    fade = tb.channel.Fade(at, hold, scenarios.DEEP_FADE_DB, edge=2)
+    config.fades.append(fade)
+    rng = np.random.default_rng(seed)
+    # The held taps undo the old Jones matrix, so a new one of old times X leaves them facing X
+    jones = _current_jones(config) @ relative_jones
+    config.events.extend([tb.channel.Event(at + hold // 2, "freq_step", scenarios.DOPPLER_STEP_HZ),
+                          tb.channel.Event(at + hold // 2, "jones", jones),
+                          tb.channel.Event(at + hold // 2, "phase_jump", rng.uniform(-np.pi, np.pi))])
+    await link.clear_causes(run.apb, run.registers_map, "FADE", "RESEED", "COLD_START")
+    await modes.wait_symbol(dut, run, fade.back)
+    limit = link_events.bound(dut, scenarios.FADE_RETURN_CYCLES)
+    back_time = run.driver.time_of_cycle(modes.symbol_cycle(run, fade.back))
+    resumed = await link_events.wait_valid_frames(dut, run, back_time, limit + link_events.bound(dut, 1024))
+    clean = await _wait_clean_frames(dut, run, back_time, CLEAN_FRAMES * modes.frame_cycles(dut, rate))
+    causes = await link.causes_seen(run.apb, run.registers_map, "FADE", "RESEED", "COLD_START")
+    return resumed, clean, causes
 
 
 async def _stop(run):
@@ -121,34 +179,20 @@ async def acquisition_all_modes(dut):
 
 @cocotb.test()
 async def warm_reseed_quarter_rate(dut):
-    """7.68 GBd: a fade whose return leaves the held taps at the singular start, so the warm attempt
-    re-seeds once; valid frames within 4,096 cycles of the ADC power step."""
+    """7.68 GBd DP-BPSK: a fade whose return leaves the held taps at the quadrature state, where CMA
+    stalls, so the warm attempt re-seeds once; valid frames within 4,096 cycles of the ADC power step."""
     watchdog = await tb.start(dut, 10 ** 9)
-    config = modes.channel_config("quarter", "qpsk", ACQUISITION_SNR_DB["qpsk"], SEED + 70)
+    config = modes.channel_config("quarter", "bpsk", ACQUISITION_SNR_DB["bpsk"], SEED + 70)
     bound = link_events.bound(dut, scenarios.COLD_LOCK_CYCLES)
-    run = await modes.cold_lock(dut, "quarter", "qpsk", config, cap_cycles=bound, frames=4)
-    at = link_events.event_symbol(run)
-    hold = 4 * scenarios.LOS_BLOCKS * run.driver.par // 2
-    fade = tb.channel.Fade(at, hold, scenarios.DEEP_FADE_DB, edge=2)
-    config.fades.append(fade)
-    rng = np.random.default_rng(SEED + 71)
-    # The held taps undo the old Jones matrix, so a new one of old times X leaves them facing X. X is the
-    # singular start, whose outputs carry both sources at equal power.
-    jones = np.asarray(config.jones) @ scenarios.SINGULAR_JONES
-    config.events.extend([tb.channel.Event(at + hold // 2, "freq_step", scenarios.DOPPLER_STEP_HZ),
-                          tb.channel.Event(at + hold // 2, "jones", jones),
-                          tb.channel.Event(at + hold // 2, "phase_jump", rng.uniform(-np.pi, np.pi))])
-    await link.clear_causes(run.apb, run.registers_map, "FADE", "RESEED", "COLD_START")
-    await modes.wait_symbol(dut, run, fade.back)
-    limit = link_events.bound(dut, scenarios.FADE_RETURN_CYCLES)
-    back_time = run.driver.time_of_cycle(modes.symbol_cycle(run, fade.back))
-    resumed = await link_events.wait_valid_frames(dut, run, back_time, limit + link_events.bound(dut, 1024))
-    causes = await link.causes_seen(run.apb, run.registers_map, "FADE", "RESEED", "COLD_START")
+    run = await modes.cold_lock(dut, "quarter", "bpsk", config, cap_cycles=bound, frames=4)
+    resumed, clean, causes = await _held_taps_fade(dut, run, "quarter", modes.QUADRATURE_JONES, SEED + 71)
     await _stop(run)
     run.scoreboard.report(dut._log)
-    result = {"rate": "quarter", "modulation": "qpsk", "case": "warm_reseed", "return_cycles": resumed, **causes}
-    RESULTS.write_text(json.dumps([result], indent=1))
+    result = {"rate": "quarter", "modulation": "bpsk", "case": "warm_reseed", "return_cycles": resumed,
+              "clean_cycles": clean, **causes}
+    _record(result)
     dut._log.info("warm re-seed %s", json.dumps(result))
+    limit = link_events.bound(dut, scenarios.FADE_RETURN_CYCLES)
     failures = modes.span_failures(run, consecutive=False)
     if resumed is None or resumed > limit:
         failures.append(f"valid frames {resumed} cycles after the return, bound {limit}")
@@ -158,3 +202,46 @@ async def warm_reseed_quarter_rate(dut):
         failures.append("the return started cold")
     watchdog.stop()
     assert not failures, "; ".join(failures)
+
+
+async def _bpsk_quadrature_return(dut, rate, number):
+    """DP-BPSK lock, then two fades whose returns leave the held taps at and near the quadrature state."""
+    watchdog = await tb.start(dut, 10 ** 9)
+    config = modes.channel_config(rate, "bpsk", ACQUISITION_SNR_DB["bpsk"], SEED + 80 + number)
+    bound = link_events.bound(dut, scenarios.COLD_LOCK_CYCLES)
+    run = await modes.cold_lock(dut, rate, "bpsk", config, cap_cycles=bound, frames=4)
+    limit = link_events.bound(dut, scenarios.FADE_RETURN_CYCLES)
+    failures = []
+    for index, (case, relative) in enumerate((("quadrature", modes.QUADRATURE_JONES),
+                                              ("near_quadrature", NEAR_QUADRATURE_JONES))):
+        resumed, clean, causes = await _held_taps_fade(dut, run, rate, relative, SEED + 90 + 2 * number + index)
+        result = {"rate": rate, "modulation": "bpsk", "case": f"{case}_return", "cold_cycles": run.cold_cycles,
+                  "return_cycles": resumed, "clean_cycles": clean, **causes}
+        _record(result)
+        dut._log.info("BPSK return %s", json.dumps(result))
+        if resumed is None or resumed > limit:
+            failures.append(f"{case}: valid frames {resumed} cycles after the return, bound {limit}"
+                            f"{', after a cold start' if causes['COLD_START'] else ''}")
+    await _stop(run)
+    run.scoreboard.report(dut._log)
+    failures += modes.span_failures(run, consecutive=False)
+    watchdog.stop()
+    assert not failures, f"{rate} bpsk: " + "; ".join(failures)
+
+
+@cocotb.test()
+async def bpsk_quadrature_return_full(dut):
+    """30.72 GBd DP-BPSK: returns at and near the quadrature state, valid frames within 4,096 cycles."""
+    await _bpsk_quadrature_return(dut, "full", 0)
+
+
+@cocotb.test()
+async def bpsk_quadrature_return_half(dut):
+    """15.36 GBd DP-BPSK: returns at and near the quadrature state, valid frames within 4,096 cycles."""
+    await _bpsk_quadrature_return(dut, "half", 1)
+
+
+@cocotb.test()
+async def bpsk_quadrature_return_quarter(dut):
+    """7.68 GBd DP-BPSK: returns at and near the quadrature state, valid frames within 4,096 cycles."""
+    await _bpsk_quadrature_return(dut, "quarter", 2)

@@ -191,3 +191,36 @@ test-top-modes-full:
 	    --seed 1 || status=1; \
 	done; \
 	exit $$status
+
+# DP-BPSK fades whose returns leave the held taps at and near the quadrature state, at each rate, and the
+# warm return at 7.68 GBd that needs one re-seed; full-size build against 4,096 cycles, not in CI
+.PHONY: test-top-modes-quadrature-full test-top-modes-warm-reseed-full
+
+test-top-modes-quadrature-full:
+	mkdir -p $(TOP_BUILD)/full
+	SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/modes_quadrature.json \
+	  $(TOP_RUN) --module test_top_modes_long \
+	  --testcase bpsk_quadrature_return_full,bpsk_quadrature_return_half,bpsk_quadrature_return_quarter \
+	  --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+
+test-top-modes-warm-reseed-full:
+	mkdir -p $(TOP_BUILD)/full
+	SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/modes_warm_reseed.json \
+	  $(TOP_RUN) --module test_top_modes_long --testcase warm_reseed_quarter_rate \
+	  --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+
+# The same returns on the reduced build, against the scaled bound of 32,768 cycles; minutes each, not in CI
+.PHONY: test-top-modes-quadrature test-top-modes-warm-reseed
+
+test-top-modes-quadrature:
+	mkdir -p $(TOP_BUILD)/reduced
+	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/modes_quadrature.json \
+	  $(TOP_RUN) --module test_top_modes_long \
+	  --testcase bpsk_quadrature_return_full,bpsk_quadrature_return_half,bpsk_quadrature_return_quarter \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-modes-warm-reseed:
+	mkdir -p $(TOP_BUILD)/reduced
+	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/modes_warm_reseed.json \
+	  $(TOP_RUN) --module test_top_modes_long --testcase warm_reseed_quarter_rate \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
