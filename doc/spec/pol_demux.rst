@@ -499,6 +499,18 @@ when the polarization has not moved much. After a fade that rotates the polariza
 the held taps are just another start, and a warm attempt that misses on them and on its one
 re-seed ends in a cold start.
 
+The top-level tests ``bpsk_quadrature_return_full``, ``_half`` and ``_quarter`` lock DP-BPSK at
+11 dB and then fade twice, so that the held taps face the quadrature state and then a state 5
+degrees off it. On the reduced build (``make test-top-modes-quadrature``, bound 32,768 cycles) the
+returns at the quadrature state took 8,244, 7,202 and 12,284 cycles at 30.72, 15.36
+and 7.68 GBd, and only the last one re-seeded. The returns 5 degrees off it took 6,195, 3,106 and
+4,096 cycles without a re-seed. None started cold, so the re-seed order and start are unchanged.
+The first frames with no erasure at all came 8,244, 8,226 and 16,380 cycles after the returns at the
+quadrature state. The re-seeded return of ``warm_reseed_quarter_rate`` (``make
+test-top-modes-warm-reseed``, 7.68 GBd, another channel) also took 12,284 cycles, and no frame
+without an erasure came within the 8 frames that followed.
+The full-build run (``make test-top-modes-quadrature-full``) has not been made.
+
 Hold, restarts and reset. ``ctrl.hold`` does not stop the statistic, the averages or the gate
 count, just as it leaves the convergence count running. Seeding, a warm start and reset clear the
 period sums, the averages, m_g, h_g, both period pipelines and the gate count, and drop every term

@@ -163,6 +163,17 @@ them report apart from failures. They and the other open points are these.
   re-seed on this design (`test_top_modes_long.warm_reseed_quarter_rate`): its fade returned warm in
   1,170 cycles without one. The re-seeded worst case is counted at 3,979 of 4,096 cycles from the
   unit latencies and timeouts, and is not measured.
+- The equalizer now carries the saturation flag across its whole reach for symbols clipped on both
+  polarizations. With it `test_top_acquisition.clipped_burst_before_dip` passes on the reduced build,
+  but the full-build run (`make test-top-acquisition-full`) has not been made, so the test stays
+  listed. On the full build the lock was also lost in this test. The 640-symbol dip after the burst
+  spans about 20 pilots there (2.5 on the reduced build), which is enough for the frame unit's rule
+  of 8 unexplained pilots in 16 to end the lock, although the dip is shorter than the
+  loss-of-signal window. This has not been confirmed by a run.
+- `test_top_modes_long.warm_reseed_quarter_rate` now returns DP-BPSK at the quadrature state, where
+  the held taps stall CMA, and re-seeds once. It passes on the reduced build
+  (`make test-top-modes-warm-reseed`, 12,284 of 32,768 cycles), but its full-build figure
+  (`make test-top-modes-warm-reseed-full`) is not measured, so it stays listed.
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
 - The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, run
