@@ -164,12 +164,12 @@ them report apart from failures. They and the other open points are these.
   1,170 cycles without one. The re-seeded worst case is counted at 3,979 of 4,096 cycles from the
   unit latencies and timeouts, and is not measured.
 - The equalizer now carries the saturation flag across its whole reach for symbols clipped on both
-  polarizations. With it `test_top_acquisition.clipped_burst_before_dip` passes on the reduced build,
-  but the full-build run (`make test-top-acquisition-full`) has not been made, so the test stays
-  listed. On the full build the lock was also lost in this test. The 640-symbol dip after the burst
-  spans about 20 pilots there (2.5 on the reduced build), which is enough for the frame unit's rule
-  of 8 unexplained pilots in 16 to end the lock, although the dip is shorter than the
-  loss-of-signal window. This has not been confirmed by a run.
+  polarizations, and `test_top_acquisition.clipped_burst_before_dip` passes on both builds (run
+  alone on the full build with the options of `make test-top-acquisition-full`: 126 clipped symbols,
+  all erased, valid frames 10 cycles after the return). The lock is still lost there (`LOCK_LOST`,
+  then a warm return). The 640-symbol dip after the burst spans about 20 pilots on the full build
+  (2.5 on the reduced build), enough for the frame unit's rule of 8 unexplained pilots in 16 to end
+  the lock, although the dip is shorter than the loss-of-signal window.
 - `test_top_modes_long.warm_reseed_quarter_rate` now returns DP-BPSK at the quadrature state, where
   the held taps stall CMA, and re-seeds once. It passes on the reduced build
   (`make test-top-modes-warm-reseed`, 12,284 of 32,768 cycles), but its full-build figure
