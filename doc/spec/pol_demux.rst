@@ -506,9 +506,10 @@ returns at the quadrature state took 8,244, 7,202 and 12,284 cycles at 30.72, 15
 and 7.68 GBd, and only the last one re-seeded. The returns 5 degrees off it took 6,195, 3,106 and
 4,096 cycles without a re-seed. None started cold, so the re-seed order and start are unchanged.
 The first frames with no erasure at all came 8,244, 8,226 and 16,380 cycles after the returns at the
-quadrature state. The re-seeded return of ``warm_reseed_quarter_rate`` (``make
-test-top-modes-warm-reseed``, 7.68 GBd, another channel) also took 12,284 cycles, and no frame
-without an erasure came within the 8 frames that followed.
+quadrature state. The re-seeded return of ``warm_reseed_quarter_rate`` (7.68 GBd, another channel) took 12,284
+cycles on the reduced build (``make test-top-modes-warm-reseed``) and 1,938 of 4,096 on the full
+build (``make test-top-modes-warm-reseed-full``). On neither build did a frame without an erasure
+come within the 8 frames that followed.
 The full-build run (``make test-top-modes-quadrature-full``) has not been made.
 
 Hold, restarts and reset. ``ctrl.hold`` does not stop the statistic, the averages or the gate

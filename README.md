@@ -171,9 +171,10 @@ them report apart from failures. They and the other open points are these.
   (2.5 on the reduced build), enough for the frame unit's rule of 8 unexplained pilots in 16 to end
   the lock, although the dip is shorter than the loss-of-signal window.
 - `test_top_modes_long.warm_reseed_quarter_rate` now returns DP-BPSK at the quadrature state, where
-  the held taps stall CMA, and re-seeds once. It passes on the reduced build
-  (`make test-top-modes-warm-reseed`, 12,284 of 32,768 cycles), but its full-build figure
-  (`make test-top-modes-warm-reseed-full`) is not measured, so it stays listed.
+  the held taps stall CMA, and re-seeds once. It passes on both builds: 1,938 of 4,096 cycles on the
+  full build (`make test-top-modes-warm-reseed-full`) and 12,284 of 32,768 on the reduced build
+  (`make test-top-modes-warm-reseed`). No frame free of erasures followed within 8 frames on
+  either build.
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
 - The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, run
