@@ -151,18 +151,9 @@ them report apart from failures. They and the other open points are these.
 - A full-scale burst inside one interval still erases the whole interval on 7 of 16 outputs at
   N = 8, where the demapper section erases only the clipped symbols
   (`test_top_llr.clipped_bursts_and_signs`). This costs erasures, not wrong data.
-- On the full build, a full-scale clipped burst in lock that runs straight into a 30 dB dip lets
-  one wrong symbol next to the burst leave unerased, and the lock is lost
-  (`test_top_acquisition.clipped_burst_before_dip`). The symbol lies within the equalizer's reach
-  of the clipped training word but outside the main taps that carry the saturation flag. The
-  reduced build passes it.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5), so a warm BPSK return
   after an arbitrary rotation can fall back to a cold start.
-- The full-build test meant to time the warm return at 7.68 GBd with one re-seed no longer forces a
-  re-seed on this design (`test_top_modes_long.warm_reseed_quarter_rate`): its fade returned warm in
-  1,170 cycles without one. The re-seeded worst case is counted at 3,979 of 4,096 cycles from the
-  unit latencies and timeouts, and is not measured.
 - The equalizer now carries the saturation flag across its whole reach for symbols clipped on both
   polarizations, and `test_top_acquisition.clipped_burst_before_dip` passes on both builds (run
   alone on the full build with the options of `make test-top-acquisition-full`: 126 clipped symbols,
