@@ -510,7 +510,11 @@ quadrature state. The re-seeded return of ``warm_reseed_quarter_rate`` (7.68 GBd
 cycles on the reduced build (``make test-top-modes-warm-reseed``) and 1,938 of 4,096 on the full
 build (``make test-top-modes-warm-reseed-full``). On neither build did a frame without an erasure
 come within the 8 frames that followed.
-The full-build run (``make test-top-modes-quadrature-full``) has not been made.
+On the full build (``make test-top-modes-quadrature-full``, bound 4,096 cycles) every return at
+the quadrature state re-seeded once and took 1,817, 2,157 and 1,938 cycles, and the returns 5
+degrees off it took 792, 751 and 1,174 cycles without a re-seed. The first frames with no erasure
+came 2,136 and 2,157 cycles after the quadrature returns at 30.72 and 15.36 GBd, and none within 8
+frames at 7.68 GBd.
 
 Hold, restarts and reset. ``ctrl.hold`` does not stop the statistic, the averages or the gate
 count, just as it leaves the convergence count running. Seeding, a warm start and reset clear the
