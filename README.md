@@ -164,18 +164,21 @@ them report apart from failures. They and the other open points are these.
 - A full-scale burst inside one interval still erases the whole interval on 7 of 16 outputs at
   N = 8, where the demapper section erases only the clipped symbols
   (`test_top_llr.clipped_bursts_and_signs`). This costs erasures, not wrong data.
-- On the full build, a full-scale clipped burst in lock that runs straight into a 30 dB dip lets
-  one wrong symbol next to the burst leave unerased, and the lock is lost
-  (`test_top_acquisition.clipped_burst_before_dip`). The symbol lies within the equalizer's reach
-  of the clipped training word but outside the main taps that carry the saturation flag. The
-  reduced build passes it.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5), so a warm BPSK return
   after an arbitrary rotation can fall back to a cold start.
-- The full-build test meant to time the warm return at 7.68 GBd with one re-seed no longer forces a
-  re-seed on this design (`test_top_modes_long.warm_reseed_quarter_rate`): its fade returned warm in
-  1,170 cycles without one. The re-seeded worst case is counted at 3,979 of 4,096 cycles from the
-  unit latencies and timeouts, and is not measured.
+- The equalizer now carries the saturation flag across its whole reach for symbols clipped on both
+  polarizations, and `test_top_acquisition.clipped_burst_before_dip` passes on both builds (run
+  alone on the full build with the options of `make test-top-acquisition-full`: 126 clipped symbols,
+  all erased, valid frames 10 cycles after the return). The lock is still lost there (`LOCK_LOST`,
+  then a warm return). The 640-symbol dip after the burst spans about 20 pilots on the full build
+  (2.5 on the reduced build), enough for the frame unit's rule of 8 unexplained pilots in 16 to end
+  the lock, although the dip is shorter than the loss-of-signal window.
+- `test_top_modes_long.warm_reseed_quarter_rate` now returns DP-BPSK at the quadrature state, where
+  the held taps stall CMA, and re-seeds once. It passes on both builds: 1,938 of 4,096 cycles on the
+  full build (`make test-top-modes-warm-reseed-full`) and 12,284 of 32,768 on the reduced build
+  (`make test-top-modes-warm-reseed`). No frame free of erasures followed within 8 frames on
+  either build.
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
 - The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, run
