@@ -145,7 +145,10 @@ Every sample carries a saturation flag, and every symbol carries the flags of ``
 A filter carries the saturation flag only from its main taps: the two Farrow samples around the
 interpolation point, and the equalizer's center T/2 sample with its two neighbours on each side.
 ORing the flag over every tap would erase about 0.4% of symbols at full rate for clips that chapter
-3.3 of the reference finds harmless. Saturated symbols enter the phase-estimator trees with the
+3.3 of the reference finds harmless. A burst is the exception. A symbol whose flag is set on both
+polarizations marks every equalizer output within the filter's reach (two symbols either side),
+because a full-scale burst clips every lane at once, while isolated clips almost never coincide on
+both polarizations. Saturated symbols enter the phase-estimator trees with the
 reliability bit cleared, are left out of every gradient and frequency estimate, and are erased by the
 demapper. The loss-of-signal detector counts them as signal present.
 
@@ -230,6 +233,17 @@ a search over the sequence found (11.2 against a peak of 64). In BPSK mode only 
 sent. ``dv/model/frame_tables.py`` generates the table below and ``rtl/common/scv_frame_pkg.sv``.
 
 .. include:: spec/frame_tables.rst
+
+Valid frames
+~~~~~~~~~~~~
+
+The acquisition targets count cycles to the first valid frame on both polarizations. A frame is
+valid when its ``frame_start`` marks the transmitted frame boundary, its payload is neither
+rotated, swapped nor slipped, at most half of its 3,906 payload symbols are erased, and its kept bits
+have a pre-FEC BER of at most 10\ :sup:`-2`. The time runs from the ADC block that carries the first
+symbol after the fade to the later of the two ``frame_start`` markers. A frame just after a return
+often carries erased intervals from the fade hold and the lock-quality rules, so the tests also
+report the cycles to the first frame with no erased symbol at all, which no target bounds.
 
 Configuration and modes
 -----------------------
