@@ -4,18 +4,20 @@ SCV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 include $(SCV_ROOT)/syn/ram_macros.mk
 
 # Design
-# A unit is laid out through the synthesis wrapper that build/syn holds for it. ADC_PAR is 128 for
-# the full build and 16 for the reduced one.
+# A unit is laid out through the flat-port wrapper that syn/unit_wrapper.py writes into the unit's
+# layout folder. ADC_PAR is 128 for the full build and 16 for the reduced one. The flow starts from
+# the synthesized netlist, so the sources below only name what it was built from.
 export PLATFORM = asap7
 export DESIGN_NAME ?= scv_top
 export DESIGN_NICKNAME ?= scv
 export ADC_PAR ?= 128
 export VERILOG_DEFINES = -D SCV_ADC_PAR=$(ADC_PAR)
 
-# The flow exports every variable, so the list reader is kept out of the environment.
+# The flow exports every variable, so the list reader is kept out of the environment. It also
+# expands every variable once with no argument, which the reader must pass over.
 unexport scv_files
-scv_files = $(foreach word,$(shell sed -e '/^+/d' -e 's/^-f //' $(SCV_ROOT)/$(1)),\
-	$(if $(filter %.f,$(word)),$(call scv_files,$(word)),$(SCV_ROOT)/$(word)))
+scv_files = $(if $(1),$(foreach word,$(shell sed -e '/^+/d' -e 's/^-f //' $(SCV_ROOT)/$(1)),\
+	$(if $(filter %.f,$(word)),$(call scv_files,$(word)),$(SCV_ROOT)/$(word))))
 
 ifeq ($(DESIGN_NAME),scv_top)
 export VERILOG_FILES := $(call scv_files,rtl/scv_full.f)
@@ -24,7 +26,7 @@ SCV_UNIT = $(patsubst scv_%_syn,%,$(DESIGN_NAME))
 SCV_BUILD = $(if $(filter 128,$(ADC_PAR)),full,reduced)
 export VERILOG_FILES := $(call scv_files,rtl/common/common.f) \
 	$(call scv_files,rtl/$(SCV_UNIT)/$(SCV_UNIT).f) \
-	$(SCV_ROOT)/build/syn/$(SCV_UNIT)_$(SCV_BUILD)/$(DESIGN_NAME).sv
+	$(SCV_ROOT)/build/pnr/$(SCV_UNIT)_$(SCV_BUILD)/src/$(DESIGN_NAME).sv
 endif
 
 export SDC_FILE = $(SCV_ROOT)/syn/scv.sdc
@@ -53,3 +55,14 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
 export NUM_CORES ?= $(shell nproc)
+
+# Reset timing
+# The reset ports fan out to every register of their domain and stay unbuffered until the resizer
+# after global placement, so floorplan repair and timing-driven placement time data paths only.
+export PRE_FLOORPLAN_TCL = $(SCV_ROOT)/syn/untime_resets.tcl
+export POST_FLOORPLAN_TCL = $(SCV_ROOT)/syn/time_resets.tcl
+export PRE_GLOBAL_PLACE_TCL = $(SCV_ROOT)/syn/untime_resets.tcl
+export POST_GLOBAL_PLACE_TCL = $(SCV_ROOT)/syn/time_resets.tcl
+
+# Sign-off figures per corner, read by syn/check_reports.py
+export POST_FINAL_REPORT_TCL = $(SCV_ROOT)/syn/signoff_report.tcl
