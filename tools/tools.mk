@@ -18,3 +18,4 @@ elab:
 
 include tools/formal_sim.mk
 include tools/synth.mk
+include tools/pnr.mk
