@@ -64,5 +64,17 @@ export POST_FLOORPLAN_TCL = $(SCV_ROOT)/syn/time_resets.tcl
 export PRE_GLOBAL_PLACE_TCL = $(SCV_ROOT)/syn/untime_resets.tcl
 export POST_GLOBAL_PLACE_TCL = $(SCV_ROOT)/syn/time_resets.tcl
 
+# Slew margin
+# Detailed routing adds load that the global-route estimate misses, so design rules are repaired
+# with a fifth of margin, and once more after timing repair.
+export SLEW_MARGIN = 20
+export CAP_MARGIN = 20
+export POST_GLOBAL_ROUTE_TCL = $(SCV_ROOT)/syn/repair_slew.tcl
+
+# Hold margin
+# The second design-rule repair left the frame unit 11 ps short of hold at the fast corner, so
+# hold repair aims 25 ps past zero.
+export HOLD_SLACK_MARGIN = 25
+
 # Sign-off figures per corner, read by syn/check_reports.py
 export POST_FINAL_REPORT_TCL = $(SCV_ROOT)/syn/signoff_report.tcl
