@@ -10,7 +10,7 @@ PNR_BUILD := reduced
 EQ_BUDGET_S ?= 3600
 
 # Units from the smallest up, by the cell counts of make synth-unit
-PNR_UNITS ?= regs supervisor
+PNR_UNITS ?= regs supervisor frame_pilot demapper ingest monitor rate_adapter freq_est cpe timing_recovery pol_demux
 
 pnr_dir = $(abspath $(PNR_ROOT)/$(1)_$(PNR_BUILD))
 pnr_results = $(call pnr_dir,$(1))/flow/results/asap7/scv/base
@@ -39,9 +39,11 @@ endef
 
 # Flow from the netlist
 # The flow's own synthesis is skipped: the netlist and SDC are put in its results folder and make
-# is told with -o not to remake them.
+# is told with -o not to remake them. Under -o a new netlist would not remake the later stages
+# either, so every run starts from an empty flow folder.
 # $(1) unit
 define pnr_flow
+	@rm -rf $(call pnr_dir,$(1))/flow
 	@mkdir -p $(call pnr_results,$(1))
 	@cp $(call pnr_dir,$(1))/syn/netlist.v $(call pnr_results,$(1))/1_2_yosys.v
 	@cp syn/scv.sdc $(call pnr_results,$(1))/1_2_yosys.sdc

@@ -19,3 +19,4 @@ elab:
 include tools/formal_sim.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gate.mk

@@ -1,0 +1,59 @@
+# Gate-level runs of the reduced top: gatesyn's netlist in Poppy, under cocotb and from X
+
+POPPY ?= poppy
+GATE_ROOT := build/gate
+GATE_CORES ?= 4
+GATE_SEED ?= 1
+GATE_TEST ?= link_static
+GATE_STDCELL = $(ASAP7_PLATFORM)/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v
+
+.PHONY: gate-netlist test-gate test-gate-x
+
+# Netlist of the reduced top, each unit kept as a module to bound the memory of the run
+$(GATE_ROOT)/netlist.v:
+	@test -d "$(ASAP7_PLATFORM)/lib" || { echo "gate: no ASAP7 platform at '$(ASAP7_PLATFORM)'"; exit 1; }
+	@mkdir -p $(GATE_ROOT)
+	@echo "gate: synthesis of the reduced top"
+	@$(GATESYN) --top scv_top $(foreach lib,$(SYN_LIBS),--lib $(lib)) $(foreach lef,$(SYN_LEFS),--lef $(lef)) \
+	  $(foreach cell,$(SYN_DONT_USE),--dont-use '$(cell)') --tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H \
+	  --same-polarity --sdc syn/scv.sdc --threads $(GATE_CORES) $(foreach module,$(SYN_TOP_KEEP),--keep $(module)) \
+	  -o $(GATE_ROOT)/netlist.tmp.v -D $(RAM_DEFINE) -f rtl/scv_reduced.f > $(GATE_ROOT)/synth.log 2>&1 || \
+	  { echo "gate: synthesis failed (see $(GATE_ROOT)/synth.log)"; grep -m5 ERROR $(GATE_ROOT)/synth.log; exit 1; }
+	@mv $(GATE_ROOT)/netlist.tmp.v $@
+	@grep -h "FLOW-040" $(GATE_ROOT)/synth.log | sed 's/^Note: //'
+
+gate-netlist: $(GATE_ROOT)/netlist.v
+
+# Netlist, the platform's cell models and our RAM macro models, timing checks off
+$(GATE_ROOT)/gate.f: $(GATE_ROOT)/netlist.v
+	@{ for model in $(GATE_CELL_MODELS); do echo $$model; done; \
+	  sed 's/^/$(subst /,\/,$(CURDIR))\//' $(RAM_MODELS); \
+	  echo $(abspath $(GATE_ROOT)/netlist.v); } > $@
+
+# One top-level cocotb test on the netlist. The simulator exits 0 on a failed test, so the
+# results file decides.
+test-gate: $(GATE_ROOT)/gate.f
+	@mkdir -p $(GATE_ROOT)/cocotb
+	@rm -f $(GATE_ROOT)/cocotb/results.xml
+	@echo "gate: test_top.$(GATE_TEST) on the reduced netlist"
+	@start=$$(date +%s); \
+	cd $(GATE_ROOT)/cocotb && COCOTB_TEST_MODULES=test_top COCOTB_TESTCASE=$(GATE_TEST) COCOTB_TOPLEVEL=scv_top \
+	  TOPLEVEL_LANG=verilog COCOTB_RESULTS_FILE=results.xml COCOTB_RANDOM_SEED=$(GATE_SEED) \
+	  SCV_ROOT=$(CURDIR) SCV_GATE=1 PYTHONPATH=$(CURDIR)/dv/top:$$PYTHONPATH \
+	  PYGPI_PYTHON_BIN=$$($(PYTHON) -c 'import sys; print(sys.executable)') \
+	  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	  $(POPPY) sim -f $(abspath $(GATE_ROOT)/gate.f) --top scv_top -nospecify --timescale-override 1ns/1ps \
+	    --threads $(GATE_CORES) --seed $(GATE_SEED) -vpi $$(cocotb-config --lib-name-path vpi icarus) \
+	    > sim.log 2>&1; \
+	echo "gate_seconds $$(( $$(date +%s) - start ))" > time.txt; cat time.txt
+	@$(PYTHON) dv/gate/read_results.py $(GATE_ROOT)/cocotb/results.xml test_top.$(GATE_TEST)
+
+# The netlist from X: every control output known after reset, and PRDATA on a read
+test-gate-x: $(GATE_ROOT)/gate.f
+	@mkdir -p $(GATE_ROOT)/x
+	@echo "gate: reduced netlist from X"
+	@cd $(GATE_ROOT)/x && $(POPPY) sim -f $(abspath $(GATE_ROOT)/gate.f) $(CURDIR)/dv/gate/tb_gate_x.sv \
+	  --top tb_gate_x -nospecify --timescale 1ns/1ps --threads $(GATE_CORES) --seed $(GATE_SEED) \
+	  > sim.log 2>&1; status=$$?; tail -n 20 sim.log; \
+	  if [ $$status -ne 0 ] || ! grep -q "gate from X: pass" sim.log; then echo "gate: netlist from X failed"; exit 1; fi
