@@ -65,10 +65,11 @@ export PRE_GLOBAL_PLACE_TCL = $(SCV_ROOT)/syn/untime_resets.tcl
 export POST_GLOBAL_PLACE_TCL = $(SCV_ROOT)/syn/time_resets.tcl
 
 # Slew margin
-# Detailed routing adds load that the global-route estimate misses, so design rules are repaired
-# with a fifth of margin, and once more after timing repair.
-export SLEW_MARGIN = 20
-export CAP_MARGIN = 20
+# Extracted wires after detailed routing load more than the global-route estimate. With a repair
+# margin of 20% the frame unit still ended with 39 pins up to 9% over the 320 ps limit, so design
+# rules are repaired with 40% of margin, and once more after timing repair.
+export SLEW_MARGIN = 40
+export CAP_MARGIN = 40
 export POST_GLOBAL_ROUTE_TCL = $(SCV_ROOT)/syn/repair_slew.tcl
 
 # Hold margin
