@@ -32,15 +32,16 @@ $(GATE_ROOT)/gate.f: $(GATE_ROOT)/netlist.v
 	  echo $(abspath $(GATE_ROOT)/netlist.v); } > $@
 
 # One top-level cocotb test on the netlist. The simulator exits 0 on a failed test, so the
-# results file decides.
+# results file decides. GATE_TIMEOUT_CYCLES cuts the test's watchdog short, which fails the test
+# but gives the simulated time and run time of so many cycles.
 test-gate: $(GATE_ROOT)/gate.f
 	@mkdir -p $(GATE_ROOT)/cocotb
 	@rm -f $(GATE_ROOT)/cocotb/results.xml
 	@echo "gate: test_top.$(GATE_TEST) on the reduced netlist"
 	@start=$$(date +%s); \
-	cd $(GATE_ROOT)/cocotb && COCOTB_TEST_MODULES=test_top COCOTB_TESTCASE=$(GATE_TEST) COCOTB_TOPLEVEL=scv_top \
+	cd $(GATE_ROOT)/cocotb && COCOTB_TEST_MODULES=test_top COCOTB_TEST_FILTER='\.$(GATE_TEST)$$' COCOTB_TOPLEVEL=scv_top \
 	  TOPLEVEL_LANG=verilog COCOTB_RESULTS_FILE=results.xml COCOTB_RANDOM_SEED=$(GATE_SEED) \
-	  SCV_ROOT=$(CURDIR) SCV_GATE=1 PYTHONPATH=$(CURDIR)/dv/top:$$PYTHONPATH \
+	  SCV_ROOT=$(CURDIR) PYTHONPATH=$(CURDIR)/dv/top:$$PYTHONPATH $(if $(GATE_TIMEOUT_CYCLES),SCV_TIMEOUT_CYCLES=$(GATE_TIMEOUT_CYCLES)) \
 	  PYGPI_PYTHON_BIN=$$($(PYTHON) -c 'import sys; print(sys.executable)') \
 	  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
 	  $(POPPY) sim -f $(abspath $(GATE_ROOT)/gate.f) --top scv_top -nospecify --timescale-override 1ns/1ps \
