@@ -15,8 +15,10 @@ def main():
     for case in ET.parse(path).iter("testcase"):
         if case.get("name") == test and case.get("classname", module).endswith(module):
             bad = [tag for tag in ("failure", "error", "skipped") if case.find(tag) is not None]
+            properties = {item.get("name"): item.get("value") for item in case.iter("property")}
+            simulated = float(properties.get("sim_time_duration", "nan"))
             print(f"{name}: {'failed (' + ', '.join(bad) + ')' if bad else 'passed'}, "
-                  f"{case.get('sim_time_ns', '?')} ns simulated in {case.get('time', '?')} s")
+                  f"{simulated:.1f} {properties.get('sim_time_unit', '')} simulated in {case.get('time', '?')} s")
             return 1 if bad else 0
     print(f"{name}: not in {path}, counted as failed")
     return 1
