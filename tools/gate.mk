@@ -11,7 +11,7 @@ GATE_CELL_MODELS = $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v
 .PHONY: gate-netlist test-gate test-gate-x
 
 # Netlist of the reduced top, each unit kept as a module to bound the memory of the run
-$(GATE_ROOT)/netlist.v:
+$(GATE_ROOT)/netlist.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f) syn/scv.sdc
 	@test -d "$(ASAP7_PLATFORM)/lib" || { echo "gate: no ASAP7 platform at '$(ASAP7_PLATFORM)'"; exit 1; }
 	@mkdir -p $(GATE_ROOT)
 	@echo "gate: synthesis of the reduced top"
