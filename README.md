@@ -90,6 +90,65 @@ Working in this release, as measured by the targets named:
   interrupt, and PSLVERR for unmapped addresses and for the datapath window during reset and the
   histogram clear.
 
+## Layout and gate-level runs
+
+We lay out the design unit by unit at the reduced size (`ADC_PAR` = 16). The reduced top
+synthesizes to 1,125,332 cells (`make gate-netlist`), far past the 40,000 cells up to which the
+whole block would be laid out at once, and the equalizer alone is 517,445 cells at this size
+(`make synth-unit UNIT=pol_demux BUILD=reduced`). Each unit goes through the flat-port wrapper that
+`syn/unit_wrapper.py` writes, so every interface signal of the unit becomes a pin.
+
+`make pnr UNIT=<unit>` synthesizes the unit, runs the stock OpenROAD-flow-scripts flow on ASAP7
+from `syn/config.mk` and `syn/scv.sdc` (the SDC that synthesis reads) with the slow and fast
+corners (`CORNERS = WC BC`), and then runs `syn/check_reports.py`. The check fails on negative
+setup or hold slack at either corner, an unrouted net, a router DRC violation, a slew, capacitance,
+setup or hold violation count above zero, a missing report or section, and any line it cannot
+parse. `make pnr` without `UNIT` runs every unit from the smallest up, one at a time. RAM macros are
+placed with a halo of 2 um. The reset ports stay out of timing during floorplan repair and global
+placement, where they are still unbuffered, and are timed from the resizer on. The hold buffers that
+the flow adds after global routing left slews over the 320 ps limit on the frame unit, so we
+repair slew once more after them. Extracted wires load more than the global-route estimate, so
+slew is repaired with 40% of margin (10% on the frame unit, where 40% overflowed global routing),
+and hold with 25 ps. `make eqcheck UNIT=<unit>` proves the routed netlist
+equal to the unit's RTL at the same size. The tools that run each step are listed in
+`tools/README.rst`.
+
+The table gives each unit's result at 2.083 ns. Cells are counted after synthesis and after layout
+(with buffers, clock tree and hold cells, without fill and tap cells). Slack is in ps at the slow
+(WC) and fast (BC) corner.
+
+| Unit | Cells, synthesis / layout | Area (µm²) | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted nets | Report check | Equivalence (run time) | Flow run time | Make targets |
+|---|---|---|---|---|---|---|---|---|---|---|
+| regs | 1,542 / 2,781 | 315 | 1071.7 / 1381.8 | 31.1 / 25.1 | 0 | 0 | pass | equal (6 s) | 2 min 58 s | `make pnr UNIT=regs`, `make eqcheck UNIT=regs` |
+| supervisor | 2,200 / 3,147 | 380 | 378.8 / 1070.6 | 36.4 / 26.6 | 0 | 0 | pass | equal (5 s) | 1 min 27 s | `make pnr UNIT=supervisor`, `make eqcheck UNIT=supervisor` |
+| frame_pilot | 38,836 / 49,869 | 9,188 | 157.0 / 1036.8 | 46.2 / 7.9 | 0 | 0 | fail: 4 pins up to 0.32 ps over the 320 ps slew limit | equal (313 s) | 8 min 5 s | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
+| demapper | 44,455 / 50,973 | 6,328 | 154.0 / 955.0 | 49.8 / 23.3 | 0 | 0 | pass | equal (88 s) | 3 min 35 s | `make pnr UNIT=demapper`, `make eqcheck UNIT=demapper` |
+| ingest | 53,764 / 62,686 | 8,881 | 313.8 / 1016.9 | 53.0 / 24.7 | 0 | 0 | pass | equal (317 s) | 3 min 20 s | `make pnr UNIT=ingest`, `make eqcheck UNIT=ingest` |
+| monitor | 53,998 / 76,148 | 14,547 | -6.6 / 914.9 | 56.2 / 25.5 | 0 | 0 | fail: 2 endpoints miss setup at WC | not run | 6 min 18 s | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
+
+The frame unit ends 4 pins over the slew limit by at most 0.32 ps, and fails the check. The monitor
+misses setup by 6.6 ps on two paths from its `control_pilot_count` input pins, where hold repair put
+a chain of buffers. The SDC's minimum input delay of 30 ps does not count the clock tree's latency
+of about 210 ps at the capturing register, which a register of the neighboring unit would also
+see, so hold repair pads input paths by about that much.
+
+The other units were not laid out in this round: freq_est (112,686 cells after synthesis), cpe
+(113,174), timing_recovery (128,371) and pol_demux (517,445). `make pnr` without `UNIT` runs them
+in that order after the rest.
+
+The gate-level runs use the synthesized reduced top (not a routed one) with the platform's cell
+models and our RAM macro models, timing checks off. `make test-gate-x` starts the netlist from X,
+holds both resets for 16 cycles with idle inputs, and checks for 256 cycles after the release that
+the output valids, frame starts, erasure markers beside a valid, `irq`, `fade_detect`, `pready` and
+`pslverr` are known. It then reads the ID register and the 15 registers after it and checks that
+`prdata` and `pslverr` are known and that ID reads `0x53435644`. This passes, in 14 s of run time.
+`make test-gate` runs `test_top.link_static` (cold start on the static channel, six frames
+checked against the model) on the same netlist under cocotb. The netlist is too large for this in
+reasonable time. A run cut short at 400 cycles (`make test-gate GATE_TIMEOUT_CYCLES=400`) took
+641 s, about 0.6 cycles a second on a shared 8-core machine, while the test needs several thousand
+cycles to lock and 3,072 more for six frames. The full test was not run, so the netlist has passed
+no top-level test yet.
+
 ## Measured results
 
 Figures from the runs named; the reduced build unless stated. SNR is Es/N0 per polarization. A row
@@ -171,7 +230,13 @@ them report apart from failures. They and the other open points are these.
   late paths now run from registers to the output ports of units kept as separate modules, whose
   budget the estimate sets without seeing the far side, and a few register paths miss by up to
   23 ps (timing-recovery NCO, rate-adapter gain product, frame-unit sync state, derotator). This
-  is listed after two attempts. Place and route (`make pnr`) is not written.
+  is listed after two attempts.
+- Place and route was run on six of the eleven units at the reduced size. The frame unit ends 4
+  pins over the slew limit by at most 0.32 ps, and the monitor misses setup by 6.6 ps on two input
+  paths padded by hold repair (see the layout section). freq_est, cpe, timing_recovery and
+  pol_demux were not laid out. The reduced top's netlist passes the start from X but has not
+  passed a top-level test in the simulator, because at about 0.6 cycles a second
+  `make test-gate` would take hours.
 - The `DOPPLER_RATE` readout shows the loop register, whose noise (8.5e13 Hz/s rms on a static
   channel) is far above the 100 MHz/s that the link needs, so only its mean is meaningful.
 - The erasure rule in the frame unit's section names slots k and k + 1 where the slot mapping
