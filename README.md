@@ -124,7 +124,8 @@ The table gives each unit's result at 2.083 ns. Cells are counted after synthesi
 | frame_pilot | 38,836 / 49,869 | 9,188 | 157.0 / 1036.8 | 46.2 / 7.9 | 0 | 0 | fail: 4 pins up to 0.32 ps over the 320 ps slew limit | equal (313 s) | 8 min 5 s | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
 | demapper | 44,455 / 50,973 | 6,328 | 154.0 / 955.0 | 49.8 / 23.3 | 0 | 0 | pass | equal (88 s) | 3 min 35 s | `make pnr UNIT=demapper`, `make eqcheck UNIT=demapper` |
 | ingest | 53,764 / 62,686 | 8,881 | 313.8 / 1016.9 | 53.0 / 24.7 | 0 | 0 | pass | equal (317 s) | 3 min 20 s | `make pnr UNIT=ingest`, `make eqcheck UNIT=ingest` |
-| monitor | 53,998 / 76,148 | 14,547 | -6.6 / 914.9 | 56.2 / 25.5 | 0 | 0 | fail: 2 endpoints miss setup at WC | not run | 6 min 18 s | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
+| monitor | 53,998 / 76,148 | 14,547 | -6.6 / 914.9 | 56.2 / 25.5 | 0 | 0 | fail: 2 endpoints miss setup at WC | equal (61 s) | 6 min 18 s | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
+| rate_adapter | 71,027 / 94,454 | 12,911 | 202.5 / 921.2 | 42.1 / 21.4 | 0 | 0 | pass | equal (50 s) | 3 min 42 s | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
 
 The frame unit ends 4 pins over the slew limit by at most 0.32 ps, and fails the check. The monitor
 misses setup by 6.6 ps on two paths from its `control_pilot_count` input pins, where hold repair put
@@ -132,8 +133,8 @@ a chain of buffers. The SDC's minimum input delay of 30 ps does not count the cl
 of about 210 ps at the capturing register, which a register of the neighboring unit would also
 see, so hold repair pads input paths by about that much.
 
-The other units were not laid out in this round: freq_est (112,686 cells after synthesis), cpe
-(113,174), timing_recovery (128,371) and pol_demux (517,445). `make pnr` without `UNIT` runs them
+The other units were not laid out in this round: cpe (113,174 cells after synthesis),
+timing_recovery (128,371) and pol_demux (517,445). `make pnr` without `UNIT` runs them
 in that order after the rest.
 
 The gate-level runs use the synthesized reduced top (not a routed one) with the platform's cell
@@ -231,7 +232,7 @@ them report apart from failures. They and the other open points are these.
   budget the estimate sets without seeing the far side, and a few register paths miss by up to
   23 ps (timing-recovery NCO, rate-adapter gain product, frame-unit sync state, derotator). This
   is listed after two attempts.
-- Place and route was run on six of the eleven units at the reduced size. The frame unit ends 4
+- Place and route was run on seven of the eleven units at the reduced size. The frame unit ends 4
   pins over the slew limit by at most 0.32 ps, and the monitor misses setup by 6.6 ps on two input
   paths padded by hold repair (see the layout section). freq_est, cpe, timing_recovery and
   pol_demux were not laid out. The reduced top's netlist passes the start from X but has not
