@@ -126,6 +126,7 @@ The table gives each unit's result at 2.083 ns. Cells are counted after synthesi
 | ingest | 53,764 / 62,686 | 8,881 | 313.8 / 1016.9 | 53.0 / 24.7 | 0 | 0 | pass | equal (317 s) | 3 min 20 s | `make pnr UNIT=ingest`, `make eqcheck UNIT=ingest` |
 | monitor | 53,998 / 76,148 | 14,547 | -6.6 / 914.9 | 56.2 / 25.5 | 0 | 0 | fail: 2 endpoints miss setup at WC | equal (61 s) | 6 min 18 s | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
 | rate_adapter | 71,027 / 94,454 | 12,911 | 202.5 / 921.2 | 42.1 / 21.4 | 0 | 0 | pass | equal (50 s) | 3 min 42 s | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
+| freq_est | 112,686 / 139,904 | 21,113 | 71.4 / 947.5 | 44.2 / 24.5 | 0 | 0 | pass | equal (142 s) | 4 min 33 s | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
 
 The frame unit ends 4 pins over the slew limit by at most 0.32 ps, and fails the check. The monitor
 misses setup by 6.6 ps on two paths from its `control_pilot_count` input pins, where hold repair put
@@ -232,9 +233,9 @@ them report apart from failures. They and the other open points are these.
   budget the estimate sets without seeing the far side, and a few register paths miss by up to
   23 ps (timing-recovery NCO, rate-adapter gain product, frame-unit sync state, derotator). This
   is listed after two attempts.
-- Place and route was run on seven of the eleven units at the reduced size. The frame unit ends 4
+- Place and route was run on eight of the eleven units at the reduced size. The frame unit ends 4
   pins over the slew limit by at most 0.32 ps, and the monitor misses setup by 6.6 ps on two input
-  paths padded by hold repair (see the layout section). freq_est, cpe, timing_recovery and
+  paths padded by hold repair (see the layout section). cpe, timing_recovery and
   pol_demux were not laid out. The reduced top's netlist passes the start from X but has not
   passed a top-level test in the simulator, because at about 0.6 cycles a second
   `make test-gate` would take hours.
