@@ -127,6 +127,7 @@ The table gives each unit's result at 2.083 ns. Cells are counted after synthesi
 | monitor | 53,998 / 76,148 | 14,547 | -6.6 / 914.9 | 56.2 / 25.5 | 0 | 0 | fail: 2 endpoints miss setup at WC | equal (61 s) | 6 min 18 s | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
 | rate_adapter | 71,027 / 94,454 | 12,911 | 202.5 / 921.2 | 42.1 / 21.4 | 0 | 0 | pass | equal (50 s) | 3 min 42 s | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
 | freq_est | 112,686 / 139,904 | 21,113 | 71.4 / 947.5 | 44.2 / 24.5 | 0 | 0 | pass | equal (142 s) | 4 min 33 s | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
+| cpe | 113,174 / 128,054 | 17,180 | 504.5 / 1152.8 | 47.8 / 23.5 | 0 | 0 | pass | equal (139 s) | 4 min 6 s | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
 
 The frame unit ends 4 pins over the slew limit by at most 0.32 ps, and fails the check. The monitor
 misses setup by 6.6 ps on two paths from its `control_pilot_count` input pins, where hold repair put
@@ -134,9 +135,8 @@ a chain of buffers. The SDC's minimum input delay of 30 ps does not count the cl
 of about 210 ps at the capturing register, which a register of the neighboring unit would also
 see, so hold repair pads input paths by about that much.
 
-The other units were not laid out in this round: cpe (113,174 cells after synthesis),
-timing_recovery (128,371) and pol_demux (517,445). `make pnr` without `UNIT` runs them
-in that order after the rest.
+Two units were not laid out in this round: timing_recovery (128,371 cells after synthesis) and
+pol_demux (517,445). `make pnr` without `UNIT` runs them in that order after the rest.
 
 The gate-level runs use the synthesized reduced top (not a routed one) with the platform's cell
 models and our RAM macro models, timing checks off. `make test-gate-x` starts the netlist from X,
@@ -233,10 +233,10 @@ them report apart from failures. They and the other open points are these.
   budget the estimate sets without seeing the far side, and a few register paths miss by up to
   23 ps (timing-recovery NCO, rate-adapter gain product, frame-unit sync state, derotator). This
   is listed after two attempts.
-- Place and route was run on eight of the eleven units at the reduced size. The frame unit ends 4
+- Place and route was run on nine of the eleven units at the reduced size. The frame unit ends 4
   pins over the slew limit by at most 0.32 ps, and the monitor misses setup by 6.6 ps on two input
-  paths padded by hold repair (see the layout section). cpe, timing_recovery and
-  pol_demux were not laid out. The reduced top's netlist passes the start from X but has not
+  paths padded by hold repair (see the layout section). timing_recovery and pol_demux were not
+  laid out. The reduced top's netlist passes the start from X but has not
   passed a top-level test in the simulator, because at about 0.6 cycles a second
   `make test-gate` would take hours.
 - The `DOPPLER_RATE` readout shows the loop register, whose noise (8.5e13 Hz/s rms on a static
