@@ -18,3 +18,5 @@ elab:
 
 include tools/formal_sim.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gate.mk
