@@ -2,10 +2,8 @@
 
 import dataclasses
 
-import cocotb
 import numpy as np
-from cocotb.simtime import get_sim_time
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
 import link
 import tb
@@ -26,26 +24,11 @@ def bound(dut, full_cycles):
     return full_cycles * scenarios.timeout_scale(tb.adc_par(dut))
 
 
-class FadeWatch:
-    """Counts the rising edges of fade_detect and keeps their times."""
+class FadeWatch(tb.EdgeWatch):
+    """Simulation times (ps) of the rising edges of fade_detect."""
 
     def __init__(self, dut):
-        self.dut = dut
-        self.rises = []
-        self.task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        last = 0
-        while True:
-            await FallingEdge(self.dut.clk)
-            value = self.dut.fade_detect.value
-            level = int(value) if value.is_resolvable else 0
-            if level and not last:
-                self.rises.append(get_sim_time("ps"))
-            last = level
-
-    def stop(self):
-        self.task.cancel()
+        super().__init__(dut, dut.fade_detect)
 
 
 @dataclasses.dataclass

@@ -2,10 +2,9 @@
 
 import dataclasses
 
-import cocotb
 import numpy as np
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 
 import link
 import tb
@@ -351,63 +350,6 @@ class CycleCounter:
 
     def time_of(self, cycle):
         return self.origin + cycle * tb.CLOCK_PERIOD_PS
-
-
-class IrqWatch:
-    """Cycles at which irq rises. With only COMMIT_DONE enabled, each rise dates one applied commit."""
-
-    def __init__(self, dut, counter):
-        self.dut = dut
-        self.counter = counter
-        self.rises = []
-        self.task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        last = 0
-        while True:
-            await FallingEdge(self.dut.clk)
-            value = self.dut.irq.value
-            level = int(value) if value.is_resolvable else 0
-            if level and not last:
-                self.rises.append(self.counter.now)
-            last = level
-
-    def stop(self):
-        self.task.cancel()
-
-
-class TimedApb(tb.Apb):
-    """APB master that also returns the cycle of each access's first access cycle."""
-
-    def __init__(self, dut, counter):
-        super().__init__(dut)
-        self.counter = counter
-
-    async def timed(self, address, write=False, data=0, immediate=False):
-        dut = self.dut
-        if not immediate:
-            await FallingEdge(dut.clk)
-        dut.psel.value = 1
-        dut.penable.value = 0
-        dut.pwrite.value = int(write)
-        dut.paddr.value = address
-        dut.pwdata.value = data if write else 0
-        dut.pstrb.value = 0xF if write else 0
-        await FallingEdge(dut.clk)
-        dut.penable.value = 1
-        access = self.counter.now
-        for _ in range(self.limit):
-            await RisingEdge(dut.clk)
-            if dut.pready.value.is_resolvable and int(dut.pready.value):
-                break
-        else:
-            raise AssertionError(f"APB access to 0x{address:04x} got no pready in {self.limit} cycles")
-        read, error = dut.prdata.value, dut.pslverr.value
-        await FallingEdge(dut.clk)
-        dut.psel.value = 0
-        dut.penable.value = 0
-        dut.pwrite.value = 0
-        return access, (int(read) if read.is_resolvable else None), bool(int(error))
 
 
 def mode_fields(registers_map, value, mode, cpe_n=None):

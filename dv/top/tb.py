@@ -1,4 +1,5 @@
-"""Top-level testbench parts: clock and resets, ADC driver, output monitors, APB driver, watchdog, scoreboard."""
+"""Top-level testbench parts: clock and resets, ADC driver, output monitors, edge watcher, APB driver, watchdog,
+scoreboard."""
 
 import os
 import pathlib
@@ -191,14 +192,42 @@ class OutputMonitor:
         self.task.cancel()
 
 
-class Apb:
-    """APB4 master on the falling edge: setup, access, wait for pready."""
+class EdgeWatch:
+    """Stamps of the rising edges of a one-bit output, sampled at every falling edge. An unknown level
+    counts as low. The stamp is the simulation time in ps unless a stamp function is given."""
 
-    def __init__(self, dut, limit=64):
+    def __init__(self, dut, signal, stamp=None):
+        self.dut = dut
+        self.signal = signal
+        self.stamp = stamp or (lambda: get_sim_time("ps"))
+        self.rises = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        last = 0
+        while True:
+            await FallingEdge(self.dut.clk)
+            value = self.signal.value
+            level = int(value) if value.is_resolvable else 0
+            if level and not last:
+                self.rises.append(self.stamp())
+            last = level
+
+    def stop(self):
+        self.task.cancel()
+
+
+class Apb:
+    """APB4 master on the falling edge: setup, access, wait for pready. Each transfer also returns the
+    stamp of its first access cycle, the simulation time in ps unless a stamp function is given."""
+
+    def __init__(self, dut, limit=64, stamp=None):
         self.dut = dut
         self.limit = limit
+        self.stamp = stamp or (lambda: get_sim_time("ps"))
 
-    async def _transfer(self, address, write, data=0, strobe=0xF, immediate=False):
+    async def transfer(self, address, write, data=0, strobe=0xF, immediate=False):
+        """Returns the access stamp, the read data (0 for a write or an error with unknown data) and pslverr."""
         dut = self.dut
         if not immediate:
             await FallingEdge(dut.clk)
@@ -211,6 +240,7 @@ class Apb:
         dut.pprot.value = 0
         await FallingEdge(dut.clk)
         dut.penable.value = 1
+        access = self.stamp()
         for _ in range(self.limit):
             await RisingEdge(dut.clk)
             if dut.pready.value.is_resolvable and int(dut.pready.value):
@@ -227,14 +257,18 @@ class Apb:
         dut.pwrite.value = 0
         if not write and not read.is_resolvable and not int(error):
             raise AssertionError(f"APB read of 0x{address:04x} returned unknown bits {read}")
-        return (int(read) if read.is_resolvable else 0), bool(int(error))
+        return access, (int(read) if read.is_resolvable else 0), bool(int(error))
+
+    async def timed(self, address, write=False, data=0, immediate=False):
+        return await self.transfer(address, write, data, immediate=immediate)
 
     async def read(self, address, immediate=False):
         """immediate: start the setup phase at this falling edge, for an access in the very next cycle."""
-        return await self._transfer(address, False, immediate=immediate)
+        _, value, error = await self.transfer(address, False, immediate=immediate)
+        return value, error
 
     async def write(self, address, data, strobe=0xF, immediate=False):
-        _, error = await self._transfer(address, True, data, strobe, immediate)
+        _, _, error = await self.transfer(address, True, data, strobe, immediate)
         return error
 
 

@@ -65,9 +65,9 @@ class Link:
         self.dut = dut
         self.watchdog = await tb.start(dut, watchdog_cycles)
         self.counter = mode_change.CycleCounter(dut)
-        self.apb = mode_change.TimedApb(dut, self.counter)
+        self.apb = tb.Apb(dut, stamp=lambda: self.counter.now)
         self.registers_map = link.registers()
-        self.irq = mode_change.IrqWatch(dut, self.counter)
+        self.irq = tb.EdgeWatch(dut, dut.irq, stamp=lambda: self.counter.now)
         await self.enable_commit_irq()
         await mode_change.write_mode(self.apb, self.registers_map, mode, cpe_n)
         await link.commit(self.apb, self.registers_map)
