@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage per RTL unit from one or more simulator coverage files."""
+"""Line and branch coverage per RTL unit and the test plan's cover points from simulator coverage files."""
 
 import argparse
 import collections
@@ -12,6 +12,9 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TARGET = 90.0
 HEADER = "# SystemC::Coverage"
+COVER_FILES = ROOT / "dv/checkers"
+COVER_EXCLUSIONS = ROOT / "dv/checkers/cover_exclusions.txt"
+LINE_EXCLUSIONS = ROOT / "dv/sim/line_exclusions.txt"
 
 
 def find_files(paths):
@@ -54,6 +57,53 @@ def unit_of(source):
     return parts[0] if len(parts) > 1 else "top"
 
 
+def read_exclusions(path):
+    """{key: reason} from a file of 'key  # reason' lines. A key without a reason is an error."""
+    exclusions, errors = {}, []
+    if not path.exists():
+        return exclusions, errors
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if not raw.strip() or raw.lstrip().startswith("#"):
+            continue
+        key, _, reason = raw.partition("#")
+        if not reason.strip():
+            errors.append(f"{path.relative_to(ROOT)}:{number}: exclusion of {key.strip()} gives no reason")
+        exclusions[key.strip()] = reason.strip()
+    return exclusions, errors
+
+
+def expected_cover_points():
+    """[(module, name)] of every named cover property in the cover files of dv/checkers."""
+    points = []
+    for path in sorted(COVER_FILES.glob("*_cover.sv")):
+        module = None
+        for row in path.read_text().splitlines():
+            found = re.match(r"\s*module\s+(\w+)", row)
+            if found:
+                module = found.group(1)
+            found = re.match(r"\s*(\w+)\s*:\s*cover\s+property", row)
+            if found and module:
+                points.append((module, found.group(1)))
+    return points
+
+
+def parse_cover_points(path):
+    """{(module, name): hits} of the user cover points in the merged file, summed over instances."""
+    hits = collections.Counter()
+    with open(path, errors="replace") as handle:
+        for row in handle:
+            if not row.startswith("C '"):
+                continue
+            key, _, count = row.rstrip().rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key[3:].split("\x01") if "\x02" in item)
+            if fields.get("t") != "user" or not fields.get("page", "").startswith("v_user/"):
+                continue
+            # A parameterized module's page carries its parameters after a double underscore
+            module = fields["page"][len("v_user/"):].split("__")[0]
+            hits[(module, fields.get("o"))] += int(count)
+    return hits
+
+
 def parse_lines(text):
     """Per unit, {(file, line): hit} from the lcov form of the merged file."""
     lines = collections.defaultdict(dict)
@@ -67,6 +117,45 @@ def parse_lines(text):
             key = (source, int(line))
             lines[unit][key] = lines[unit].get(key, False) or int(count) > 0
     return lines
+
+
+def apply_line_exclusions(lines, branches, exclusions):
+    """Drop excluded lines, and the branch arms on them, from the counts. Returns the keys used."""
+    used = set()
+    for table in (lines, branches):
+        for unit in table:
+            for key in list(table[unit]):
+                name = f"{pathlib.Path(key[0]).resolve().relative_to(ROOT)}:{key[1]}"
+                if name in exclusions:
+                    used.add(name)
+                    del table[unit][key]
+    return used
+
+
+def report_cover_points(hits, exclusions):
+    """Print every cover point and return how many are missed without an exclusion."""
+    missed = 0
+    points = expected_cover_points()
+    print(f"{'cover point':<58}{'hits':>8}  outcome")
+    for module, name in points:
+        key = f"{module}.{name}"
+        count = hits.get((module, name), 0)
+        if count:
+            outcome = "hit" + (" (also listed as excluded)" if key in exclusions else "")
+        elif key in exclusions:
+            outcome = f"excluded: {exclusions[key]}"
+        else:
+            outcome = "MISSED"
+            missed += 1
+        print(f"{key:<58}{count:>8}  {outcome}")
+    known = {f"{module}.{name}" for module, name in points}
+    for key in sorted(set(exclusions) - known):
+        print(f"{key}: excluded, but no cover file declares it")
+        missed += 1
+    hit = sum(1 for point in points if hits.get(point, 0))
+    print(f"cover points: {hit} of {len(points)} hit, {sum(1 for m, n in points if not hits.get((m, n), 0) and f'{m}.{n}' in exclusions)} "
+          f"excluded with a reason, {missed} missed")
+    return missed
 
 
 def parse_branches(path):
@@ -142,18 +231,39 @@ def main():
             return 1
         lines = parse_lines(info.read_text())
         branches = parse_branches(merged)
+        hits = parse_cover_points(merged)
+
+    cover_exclusions, errors = read_exclusions(COVER_EXCLUSIONS)
+    line_exclusions, line_errors = read_exclusions(LINE_EXCLUSIONS)
+    errors += line_errors
+    used = apply_line_exclusions(lines, branches, line_exclusions)
+    for key in sorted(set(line_exclusions) - used):
+        errors.append(f"line exclusion {key} matches no measured line")
 
     print(f"{'unit':<18}{'lines':>20}{'branches':>22}")
     totals = [0, 0, 0, 0]
+    below = []
     for unit in sorted(set(lines) | set(branches)):
         line_hit, line_total = sum(lines[unit].values()), len(lines[unit])
         branch_hit, branch_total = sum(branches[unit].values()), len(branches[unit])
         totals = [a + b for a, b in zip(totals, (line_hit, line_total, branch_hit, branch_total))]
         print(f"rtl/{unit:<14}{share(line_hit, line_total)}{share(branch_hit, branch_total)}")
+        if percent(line_hit, line_total) < TARGET or percent(branch_hit, branch_total) < TARGET:
+            below.append(f"rtl/{unit}")
     print(f"all rtl from {len(inputs)} coverage files: lines {totals[0]} of {totals[1]} "
           f"({percent(totals[0], totals[1]):.1f}%), branches {totals[2]} of {totals[3]} "
-          f"({percent(totals[2], totals[3]):.1f}%), target {TARGET:.0f}%")
-    return 0
+          f"({percent(totals[2], totals[3]):.1f}%), target {TARGET:.0f}%, {len(used)} lines excluded")
+    print()
+    missed = report_cover_points(hits, cover_exclusions)
+
+    failures = list(errors)
+    if below:
+        failures.append(f"below {TARGET:.0f}% of lines or branches: {', '.join(below)}")
+    if missed:
+        failures.append(f"{missed} cover points missed without an exclusion")
+    for failure in failures:
+        print(f"coverage: {failure}")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

@@ -4,6 +4,7 @@
 import argparse
 import os
 import pathlib
+import re
 import sys
 import xml.etree.ElementTree as ET
 
@@ -27,6 +28,24 @@ def read_filelist(path, sources, defines, includes):
             read_filelist(base / line[3:].strip(), sources, defines, includes)
         else:
             sources.append(str(base / line))
+
+
+def cover_sources(sources):
+    """Every cover module of dv/checkers whose bind targets are all defined in the build's sources."""
+    text = ""
+    for source in sources:
+        path = pathlib.Path(source)
+        if path.suffix in (".sv", ".v") and path.exists():
+            text += path.read_text(errors="replace")
+    defined = set(re.findall(r"^\s*module\s+(\w+)", text, re.M))
+    present = {pathlib.Path(source).resolve() for source in sources}
+    extra = []
+    for bind in sorted((ROOT / "dv/checkers").glob("*_cover_bind.sv")):
+        targets = set(re.findall(r"^\s*bind\s+(\w+)", bind.read_text(), re.M))
+        cover = bind.with_name(bind.name.replace("_cover_bind.sv", "_cover.sv"))
+        if targets and targets <= defined and cover.exists():
+            extra += [str(path) for path in (cover, bind) if path.resolve() not in present]
+    return extra
 
 
 def known_failures():
@@ -83,6 +102,8 @@ def main():
     for filelist in args.filelist:
         read_filelist(ROOT / filelist, sources, defines, includes)
     sources += [str(ROOT / s) for s in args.source]
+    # The cover points of dv/checkers join every build that holds the modules they bind to
+    sources += cover_sources(sources)
     for item in args.define:
         name, _, value = item.partition("=")
         defines[name] = value if value else 1

@@ -1,0 +1,48 @@
+// Cover points of the phase estimator's trees and unwrapping
+module scv_cpe_tree_cover #(
+    parameter int LANES = 65,
+    parameter int LEAVES = 73,
+    parameter int LEAF_W = 8
+) (
+    input logic clk,
+    input logic [LEAVES-1:0][LEAF_W-1:0] leaf,
+    input logic [LEAVES-1:0] leaf_valid,
+    input logic [LANES-1:0] final_valid,
+    input logic [LANES-1:0] supported
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Two valid leaves exactly half a period apart, which is pi/4 in QPSK (the tie of the cell)
+  logic [LEAVES-2:0] tie;
+
+  always_comb begin
+    for (int j = 0; j < LEAVES - 1; j++) begin
+      tie[j] = leaf_valid[j] && leaf_valid[j+1] && LEAF_W'(leaf[j] - leaf[j+1]) == LEAF_W'(1) << (LEAF_W - 1);
+    end
+  end
+
+  cell_input_difference_quarter_pi: cover property (|tie);
+  window_without_reliable_leaf: cover property (|(final_valid & ~supported));
+
+endmodule
+
+module scv_cpe_unwrap_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic block_valid,
+    input logic jump_at_edge,
+    input logic wide_step_at_edge
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Lane 0 against the last symbol of the previous block
+  quadrant_jump_at_block_edge: cover property (block_valid && jump_at_edge);
+  quarter_step_at_block_edge: cover property (block_valid && wide_step_at_edge);
+
+endmodule

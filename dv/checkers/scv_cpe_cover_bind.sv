@@ -1,0 +1,20 @@
+// Cover points of the phase estimator
+bind scv_cpe_tree scv_cpe_tree_cover #(
+    .LANES(LANES),
+    .LEAVES(LEAVES),
+    .LEAF_W(LEAF_W)
+) u_tree_cover (
+    .clk(clk),
+    .leaf(leaf),
+    .leaf_valid(leaf_valid),
+    .final_valid(final_valid),
+    .supported(left_supported_q | right_supported_q)
+);
+
+bind scv_cpe_unwrap scv_cpe_unwrap_cover u_unwrap_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .block_valid(stage_valid[0]),
+    .jump_at_edge(jump[0][0] != 2'd0 || jump[1][0] != 2'd0),
+    .wide_step_at_edge(wide_step[0][0] || wide_step[1][0])
+);
