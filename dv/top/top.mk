@@ -191,3 +191,18 @@ test-top-modes-full:
 	    --seed 1 || status=1; \
 	done; \
 	exit $$status
+
+# The monitor once on the full-size build: SNR, Jones snapshot, both logs past overflow and the histograms after a
+# clear, against the channel and the loss-of-signal rule; not in CI
+.PHONY: test-top-monitor-full
+
+test-top-monitor-full:
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_monitor --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+
+# A window access in flight when rst_n falls, and the accesses in the first cycle after it, in CI
+TOP_CI_MODULES += test_top_window
+
+.PHONY: test-top-window
+
+test-top-window:
+	$(TOP_RUN) --module test_top_window --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
