@@ -14,5 +14,7 @@ bind scv_supervisor scv_supervisor_cover u_supervisor_cover (
     .reseed(ctrl.eq_reseed),
     .rate(active.rate),
     .modulation(active.modulation),
-    .diff_decode(active.diff_decode)
+    .diff_decode(active.diff_decode),
+    .clipped_block(control.power_valid && control.power_sat),
+    .low_block(control.power_valid && !control.power_sat && control.power < u_los.threshold)
 );

@@ -1,13 +1,11 @@
 // Cover points seen at the ports of the top
 module scv_top_cover #(
-    parameter int CODES = 64,
     parameter int COLD_BOUND = 32768
 ) (
     input logic clk,
     input logic rst_n,
     input logic preset_n,
     input logic adc_valid,
-    input logic [CODES-1:0][7:0] adc_codes,
     input logic out_valid,
     input logic frame_start_x,
     input logic frame_start_y,
@@ -18,30 +16,11 @@ module scv_top_cover #(
   default clocking cb @(posedge clk);
   endclocking
 
-  // A block at full scale on every lane, and one at least 30 dB under the default loading
-  localparam logic signed [7:0] FAINT = 8'sd2;
-
-  logic full_scale;
-  logic faint;
-
-  always_comb begin
-    full_scale = adc_valid;
-    faint = adc_valid;
-    for (int i = 0; i < CODES; i++) begin
-      full_scale = full_scale && (adc_codes[i] == 8'h80 || adc_codes[i] == 8'h7F);
-      faint = faint && $signed(adc_codes[i]) >= -FAINT && $signed(adc_codes[i]) <= FAINT;
-    end
-  end
-
   // Each reset alone in traffic, and an access in the first cycle after it
   datapath_reset_alone_in_traffic: cover property ($past(rst_n && out_valid) && !rst_n && preset_n && adc_valid);
   register_reset_alone_in_traffic: cover property ($past(preset_n && out_valid) && !preset_n && rst_n && out_valid);
   access_after_datapath_reset: cover property (rst_n && !$past(rst_n) && preset_n && psel);
   access_after_register_reset: cover property (preset_n && !$past(preset_n) && rst_n && psel);
-
-  // Full-scale burst at the edge of a fade, ahead of the dip and on the return
-  clipped_burst_before_dip: cover property (disable iff (!rst_n) full_scale ##[1:32] faint);
-  clipped_burst_on_return: cover property (disable iff (!rst_n) faint ##[1:32] full_scale);
 
   // Frames on both outputs since the last datapath reset
   logic seen_x;
