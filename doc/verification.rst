@@ -299,11 +299,17 @@ Functional tests run on the reduced build. ``make test-top`` is the CI set: the 
 ``dv/top/test_top_acquisition.py`` (cold starts, fades, false lock, clipping and Doppler), and the
 short versions of ``test_top_slips.py``, ``test_top_llr.py``, ``test_top_regs.py`` and ``test_top_diff.py``
 (slip containment, LLR integrity, resets, readouts and differential decoding),
-``test_top_mode_change.py`` without its reset tests (mode changes and commits) and ``test_top_modes.py`` (the
-six rate and modulation modes, below). The other slip and lock-quality
+``test_top_mode_change.py`` without its reset tests (mode changes and commits), ``test_top_modes.py`` (the
+six rate and modulation modes, below) and ``test_top_window.py`` (a window access that meets
+``rst_n``). The other slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
 bits by name from the tables of ``doc/interface.rst`` and fail when a name they need is missing.
+The shared modules of ``rtl/common`` have their own unit bench (``make test-common``). It drives the
+rate flush, the saved state, a signed and an unsigned adder tree, both RAM wrappers and the two label
+maps with random traffic (reads of the address written in the same cycle, a flush restarted inside its
+window, snapshot and promote in one cycle, resets with blocks in flight) and checks them against
+behavioral models written from the modules' header comments.
 
 .. list-table::
    :header-rows: 1
@@ -511,6 +517,22 @@ bits by name from the tables of ``doc/interface.rst`` and fail when a name they 
        run on the channel's block powers (within 4 cycles) and whose start lies at most 64 cycles after
        the ADC block at which the rule declares the fade
      - same
+   * - ``window_access_meets_datapath_reset``
+     - After the sweep, a window read (``HIST_SAMPLES``) with ``rst_n`` falling while it waits for the
+       datapath's answer ends with ``pslverr`` and zero data. A register read starting in the first
+       cycle after the release is served, a window read there is refused, and the window opens again
+       after the sweep
+     - ``test-top``, ``test-top-window``
+   * - ``monitor_full_build``
+     - On the full-size build, locked at 10 dB. ``SNR`` and the Jones snapshot as in
+       ``monitor_readouts``, read after two SNR windows in lock. Then 66 full-scale bursts and 66 fades of
+       30 dB for 32 blocks, 1,024 blocks apart, so that the link locks again and the loss-of-signal
+       reference is restored before the next fade. Both logs read 64 entries with ``OVERFLOW`` set, ``LOG_OVERFLOW`` is raised, the clip
+       entries follow the saturated codes of the channel in length and spacing, the fade entries follow
+       the loss-of-signal rule on the channel's block powers (lengths and start spacing within 4 cycles),
+       and ``OVERFLOW`` stays set once the logs are drained. After the link is back, the histograms after
+       a clear are checked as in ``monitor_readouts``
+     - ``test-top-monitor-full``
    * - ``differential_two_points``
      - Differential precoding at the transmitter (``dv/model/differential.py``), ``DIFF_DECODE`` set,
        N = 8, 10.5 and 12 dB, one quarter-turn jump per frame in mid-interval. The design's BER at most
@@ -575,84 +597,171 @@ on and the inputs start from random values. ``make model-ber`` runs the model's 
 Coverage
 ~~~~~~~~
 
-Every run of the test runner measures line and branch coverage unless ``SCV_COVERAGE=0`` is set, and
-writes it to ``coverage.dat`` in its build folder. ``make coverage-top`` runs the CI module in the
-reduced build folder and writes annotated sources and a summary per unit to ``build/top/coverage``.
-Note that the next run in the reduced folder replaces its coverage file, so ``make test-top``
-moves the file of each CI module to ``build/top/runs/<module>`` before the next module runs. The full-size run turns
-coverage off.
-``dv/sim/coverage_report.py`` reads one coverage file or every ``coverage.dat`` below a folder,
-merges them, and prints line and branch coverage per folder of ``rtl/`` with a closing total. It
-leaves out a coverage file that is older than an RTL file it covers, because its line numbers may have
-moved, and says so. It fails only when no coverage file can be read, so a figure below the 90% target
-is reported and not failed. The fragment adds ``coverage-top`` to ``COVERAGE_TESTS`` and gives the merge of the whole
-build folder as ``COVERAGE_REPORT``, for the project's ``coverage`` target.
+Every run of the test runner measures line and branch coverage and the cover properties unless
+``SCV_COVERAGE=0`` is set, and writes them to ``coverage.dat`` in its build folder. ``make
+coverage-top`` runs the CI module in the reduced build folder and writes annotated sources and a
+summary per unit to ``build/top/coverage``. Note that the next run in the reduced folder replaces its
+coverage file, so ``make test-top`` moves the file of each CI module to ``build/top/runs/<module>``
+before the next module runs. The full-size runs turn coverage off.
+
+``make coverage`` (``dv/sim/coverage_report.py``) merges every ``coverage.dat`` below ``build/``
+and prints line and branch coverage per folder of ``rtl/``, then every cover point with its hit
+count. It leaves out a coverage file that is older than an RTL file it covers, because its line
+numbers may have moved, and says so. It fails when no coverage file can be read, when a folder of
+``rtl/`` lies below 90% of its lines or branches, when a cover point is not hit and has no exclusion,
+and when an exclusion has no reason or matches nothing. A branch arm counts once over all instances.
+
+Lines are excluded in ``dv/sim/line_exclusions.txt`` and cover points in
+``dv/checkers/cover_exclusions.txt``, one per row with its reason after a ``#``. The line exclusions
+are all in ``rtl/common/scv_pkg.sv``. ``frame_delay_blocks`` is a constant function that only runs
+at elaboration. The simulator counts no hit on the case arms of ``gray_to_quadrant`` and
+``quadrant_to_gray``, although ``label_maps`` of ``make test-common`` drives every value through
+both and checks the result (the function lines themselves are counted). Note that
+``quadrant_to_gray`` has no caller in the RTL.
 
 Cover points
 ~~~~~~~~~~~~
+
+The cover points are SVA cover properties in ``dv/checkers/scv_<unit>_cover.sv``, each bound by
+its ``scv_<unit>_cover_bind.sv``. The test runner adds every cover module whose bind targets are
+compiled in a build, so one property counts in the unit and in the top-level builds alike. The
+simulator keeps one count per instance, and the report sums them. A property name below stands for
+``<module>.<name>`` of the report.
+
+We chose properties that the RTL shows directly. Where the scenario itself lives in the channel
+(a Doppler ramp, an offset at the edge of the range), the property marks what the design does with
+it, and the test's own checks judge the outcome. The SOP rotation and the FFT bin edge have no such
+event, so they have no property and are judged by ``tracking_penalty`` and
+``cold_start_fft_bin_edge`` alone.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Test
-   * - Frame found after a cold start, both polarizations
-     - ``link_static``, ``ber_points``
-   * - Cold start within 32,768 cycles on the full-size build
-     - ``link_static`` (``test-top-full``)
-   * - Last word of a frame padded with erased lanes
-     - every traffic test
-   * - Half-turn slip with errors that wrap to opposite signs
-     - ``slip_pi_wrapped_errors``, ``slip_in_lock``
-   * - Quarter-turn slip with pilots near the decision edge
-     - ``slip_quarter_edge_pilots``
-   * - Slip confirmed with an unexplained pilot in its window
-     - ``slip_noise_on_second_pilot``
-   * - Window that does not confirm and slides onto a slip
-     - ``slip_window_slides``
-   * - Window decided by the next training word
-     - ``slip_at_frame_end``
-   * - Suspect state entered and left at 1 of 16, without loss of lock
-     - ``suspect_exit_one_of_sixteen``
-   * - Suspect state held by recurring pilot errors near BER 1e-3
-     - ``isolated_pilot_errors``
-   * - Loss of lock on 8 of 16 unexplained pilots
-     - ``pilot_burst_loses_lock``
-   * - Commit pending in lock, shadow write, ``preset_n`` and second commit while pending
-     - ``commit_pending_rules``
-   * - Commit without lock
-     - ``interrupt_set_mask_clear``
-   * - ``rst_n`` and ``preset_n`` alone in mid-traffic, access in the first cycle after each
-     - ``datapath_reset_in_traffic``, ``register_reset_in_traffic``
-   * - Mode change requested mid-frame: rate, modulation, window and differential decoding
-     - ``rate_change_mid_frame``, ``modulation_change_mid_frame``, ``back_to_back_commits``,
-       ``diff_decode_change_mid_frame``
-   * - Commit in the cycle of a frame boundary, and during a fade
-     - ``back_to_back_commits``
-   * - Both resets alone at 15.36 GBd differential and at 7.68 GBd BPSK
-     - ``resets_half_rate_differential``, ``resets_quarter_rate_bpsk``
-   * - Interrupt cause set while masked, unmasked, cleared
-     - ``interrupt_set_mask_clear``
-   * - Unmapped, reserved and window addresses
-     - ``register_access_types``
-   * - Cold start at both edges of ±2.5 GHz, at an FFT bin edge and at zero offset
-     - ``cold_start_*``
-   * - Fade with a Doppler step and a new polarization, resumption within the bound
-     - ``fade_doppler_polarization``, ``gradual_fade``
-   * - Fade shorter than the loss-of-signal window, every wrong symbol erased
-     - ``short_fade_new_polarization``
+     - Properties
+     - Tests that hit them (target)
+   * - Cell input difference of exactly π/4 (half a period of the mod-π/2 angle, the cell's tie)
+     - ``scv_cpe_tree_cover.cell_input_difference_quarter_pi``
+     - ``test_cpe`` (``test-cpe``), every top-level traffic test (``test-top``)
+   * - Window whose reliability bits are all zero
+     - ``scv_cpe_tree_cover.window_without_reliable_leaf``
+     - ``test_cpe`` (``test-cpe``), ``clipped_bursts_and_signs`` (``test-top``)
+   * - Slip on a 64-symbol block boundary
+     - ``scv_cpe_unwrap_cover.quadrant_jump_at_block_edge``,
+       ``scv_cpe_unwrap_cover.quarter_step_at_block_edge``, ``scv_frame_pilot_cover.slip_confirmed``
+     - ``slip_containment``, whose every fifth event starts on a block boundary (``test-top``)
    * - Symmetric false lock whose averaged correlation is identity
-     - ``symmetric_false_lock``, ``symmetric_false_lock_mid_frame``
+     - ``scv_pol_demux_cover.false_lock_window_judged``, ``scv_pol_demux_cover.false_lock_flagged``,
+       ``scv_supervisor_cover.equalizer_reseed``
+     - ``test_pol_demux`` (``test-pol_demux``), ``test_supervisor`` (``test-supervisor``),
+       ``symmetric_false_lock`` (``test-top``)
    * - Full-scale clipped burst at the edge of a fade, no false loss of signal
-     - ``clipped_burst_before_dip``, ``clipped_burst_on_return``
+     - ``scv_supervisor_cover.clipped_burst_before_dip``, ``scv_supervisor_cover.clipped_burst_on_return``
+       (a block with a saturated sample within 32 blocks before or after one below the loss-of-signal
+       threshold)
+     - ``clipped_burst_before_dip``, ``clipped_burst_on_return`` (``test-top``)
+   * - Mode change requested mid-frame: rate, modulation, window and differential decoding
+     - ``scv_supervisor_cover.mode_change_requested_mid_frame``,
+       ``scv_supervisor_cover.mode_change_at_boundary``, ``scv_supervisor_cover.commit_mid_frame``
+     - ``rate_change_mid_frame``, ``modulation_change_mid_frame``, ``back_to_back_commits``,
+       ``diff_decode_change_mid_frame`` (``test-top``), ``test_supervisor``
+   * - ``pslverr`` for each cause: unmapped offset, window access during ``rst_n``, before
+       ``DATAPATH_READY``, or as a write without every strobe, commit during ``rst_n``, window access
+       refused by the datapath, window access without an answer, ``rst_n`` while a window access is in
+       flight
+     - ``scv_regs_cover.pslverr_unmapped``, ``pslverr_window_in_reset``, ``pslverr_window_not_ready``,
+       ``pslverr_window_strobes``, ``pslverr_commit_in_reset``, ``pslverr_window_refused``,
+       ``pslverr_no_answer``, ``pslverr_reset_in_flight``
+     - ``test_regs`` (``test-regs``), ``register_access_types``, ``datapath_reset_alone``
+       (``test-top``)
+   * - Log overflow
+     - ``scv_monitor_cover.clip_log_overflow``, ``scv_monitor_cover.fade_log_overflow``
+     - ``test_monitor`` (``test-monitor``), ``monitor_full_build`` (``test-top-monitor-full``)
+   * - Histogram update meeting a window read and the clear sweep
+     - ``scv_monitor_cover.hist_update_meets_read``, ``hist_update_meets_sweep``,
+       ``hist_read_during_sweep``, ``clear_sweep_done``
+     - ``test_monitor`` (``test-monitor``), ``monitor_readouts`` (``test-top``)
+   * - Commit meeting a frame boundary, and a commit in the cycle that applies the one before
+     - ``scv_supervisor_cover.commit_meets_frame_boundary``, ``scv_supervisor_cover.commit_meets_apply``
+     - ``back_to_back_commits`` (``test-top``), ``test_supervisor``
+   * - ``rst_n`` and ``preset_n`` alone in mid-traffic, access in the first cycle after each
+     - ``scv_top_cover.datapath_reset_alone_in_traffic``, ``register_reset_alone_in_traffic``,
+       ``access_after_datapath_reset``, ``access_after_register_reset``
+     - ``datapath_reset_in_traffic``, ``register_reset_in_traffic``, ``datapath_reset_alone``,
+       ``register_reset_alone`` (``test-top``)
+   * - Frame found after a cold start, both polarizations
+     - ``scv_top_cover.frame_start_both_outputs``, ``scv_frame_pilot_cover.frame_lock_found``
+     - ``link_static`` and every cold start (``test-top``)
+   * - Cold start within its bound (32,768 cycles, or 262,144 on the reduced build)
+     - ``scv_top_cover.cold_start_within_bound``
+     - ``link_static`` (``test-top``, ``test-top-full``)
+   * - Last word of a frame padded with erased lanes
+     - ``scv_demapper_cover.last_word_padded``
+     - every traffic test, ``test_demapper`` (``test-demapper``)
+   * - Slips: half turn with wrapped errors, quarter turn near the decision edge, an unexplained pilot
+       in the window, a window that slides, a window decided by the training word
+     - ``scv_frame_pilot_cover.slip_confirmed``, ``slip_confirmed_in_lock_twice``, ``pilot_error_seen``
+     - ``slip_in_lock``, ``slip_containment`` (``test-top``), the slip tests of ``test-top-pilots``,
+       ``test_frame_pilot`` (``test-frame_pilot``)
+   * - Suspect state entered and left, and held by recurring pilot errors
+     - ``scv_frame_pilot_cover.interval_written_suspect``
+     - ``slip_containment`` (``test-top``), ``suspect_exit_one_of_sixteen``, ``isolated_pilot_errors``
+       (``test-top-pilots``)
+   * - Loss of lock on 8 of 16 unexplained pilots
+     - ``scv_frame_pilot_cover.lock_lost_on_pilots``
+     - ``symmetric_false_lock`` (``test-top``), ``pilot_burst_loses_lock`` (``test-top-pilots``),
+       ``test_frame_pilot``
+   * - Swap or quadrant realigned by the training word
+     - ``scv_frame_pilot_cover.swap_or_quadrant_realigned``
+     - ``test_frame_pilot``, ``symmetric_false_lock`` (``test-top``)
+   * - Commit pending in lock, shadow write, ``preset_n`` and a second commit while pending
+     - ``scv_supervisor_cover.commit_mid_frame``, ``scv_supervisor_cover.commit_replaces_pending``
+     - ``commit_pending_rules``, ``back_to_back_commits`` (``test-top``)
+   * - Commit without lock
+     - ``scv_supervisor_cover.commit_without_lock``
+     - ``interrupt_set_mask_clear`` (``test-top``)
+   * - Commit during a fade
+     - ``scv_supervisor_cover.commit_during_fade``
+     - ``back_to_back_commits`` (``test-top``), ``test_supervisor``
+   * - Both resets alone at 15.36 GBd differential and at 7.68 GBd BPSK
+     - ``scv_supervisor_cover.reset_at_half_rate_differential``,
+       ``scv_supervisor_cover.reset_at_quarter_rate_bpsk``
+     - ``resets_half_rate_differential``, ``resets_quarter_rate_bpsk`` (``test-top-mode-change-long``),
+       ``test_supervisor``
+   * - Interrupt cause set while masked, unmasked, cleared
+     - ``scv_regs_cover.interrupt_cause_masked``, ``interrupt_raised``, ``interrupt_cause_cleared``
+     - ``interrupt_set_mask_clear`` (``test-top``), ``test_regs``
+   * - Unmapped, reserved and window addresses
+     - ``scv_regs_cover.pslverr_unmapped``, ``scv_regs_cover.reserved_offset_access``,
+       ``scv_monitor_cover.window_access_refused``
+     - ``register_access_types`` (``test-top``), ``test_regs``, ``test_monitor``
+   * - Cold start at both edges of ±2.5 GHz and at zero offset
+     - ``scv_freq_est_cover.lock_at_lower_offset_edge``, ``lock_at_upper_offset_edge``,
+       ``lock_near_zero_offset``
+     - ``cold_start_*`` (``test-top``)
+   * - Fade with a Doppler step and a new polarization, resumption within the bound
+     - ``scv_supervisor_cover.fade_declared``, ``scv_supervisor_cover.fade_ends_warm``,
+       ``scv_top_cover.fade_detect_raised``
+     - ``fade_doppler_polarization`` (``test-top``), ``gradual_fade`` (``test-top-gradual``)
+   * - Fade shorter than the loss-of-signal window
+     - ``scv_supervisor_cover.warm_attempt_without_fade``
+     - ``short_fade_new_polarization`` (``test-top``), ``test_supervisor``
    * - Doppler ramp of 100 MHz/s in lock
-     - ``doppler_ramp_in_lock``
+     - ``scv_freq_est_cover.doppler_ramp_tracked``
+     - ``doppler_ramp_in_lock`` (``test-top``)
    * - Singular start
-     - ``singular_start``
-   * - SOP rotation at 0.5 Mrad/s with 3 dB PDL
-     - ``tracking_penalty``
+     - ``scv_pol_demux_cover.singular_window_judged``, ``scv_pol_demux_cover.singular_flagged``
+     - ``test_pol_demux``, ``singular_start`` (``test-top``)
+   * - Clip and fade log entries and the Jones snapshot
+     - ``scv_monitor_cover.clip_logged``, ``fade_logged``, ``jones_snapshot``
+     - ``test_monitor``, ``monitor_readouts``, ``fade_log_readout`` (``test-top``)
+   * - SOP rotation at 0.5 Mrad/s with 3 dB PDL, cold start at an FFT bin edge
+     - none (a channel condition with no event of its own in the RTL)
+     - ``tracking_penalty`` (``test-top-tracking``), ``cold_start_fft_bin_edge`` (``test-top``)
 
-The slip on a block boundary needs a chosen lane and is left to the frame unit's own testbench.
+One cover point is excluded in ``dv/checkers/cover_exclusions.txt``, because only a run outside CI
+reaches it: ``reset_at_half_rate_differential``, which ``make test-top-mode-change-long`` hits. The
+other property of that row is hit in CI by the supervisor's own testbench.
 
 Results
 -------
@@ -828,14 +937,24 @@ The CI set alone leaves the monitor, the rate adapter and the supervisor below 9
 supervisor and the frame unit below 90% of branches. The CI set runs at full rate in QPSK with no fade,
 so the /2 and /4 paths, BPSK, the monitor windows and the fade and warm-reacquisition states are not
 reached from it. The project's ``coverage`` target adds every unit run that writes a coverage file.
-No exclusion has been made.
+``make coverage`` after every target of ``make test`` (each unit's target, ``test-common``,
+``test-top-reduced`` and ``test-top-window``) on the present design merged 24 coverage files to 4,839
+of 4,984 lines (97.1%) and 1,092 of 1,124 branches (97.2%), with the 10 lines of
+``dv/sim/line_exclusions.txt`` left out. Every unit has at least 93.4% of its lines and 92.9% of its
+branches. ``rtl/common`` has 42 of 42 lines and 20 of 20 branches, up from 34 of 46 lines (73.9%)
+before ``test-common`` and the exclusions. In that run 62 of the 65 cover points were hit and one was
+excluded. The two misses were the first form of the clipped-burst points at the top, which looked for a
+block at full scale next to one whose codes all lay within 2 LSB. The faded blocks never qualified,
+because the fade acts ahead of the receiver noise, which stays at a few LSB. They were replaced by
+the supervisor's two properties in the table, which compare the block power with the loss-of-signal
+threshold, and those have not yet been measured in a full run.
 
-``make coverage`` after ``make test`` on the present design merges 20 coverage files (every unit run
-and every top-level CI module) to 96.8% of lines and 97.4% of branches. Every unit has at least 93%
-of its lines, the rate adapter and the monitor now among them; ``rtl/common`` has 15 of 27 lines.
+``make test-common`` took 72 s from an empty build folder and ``test_top_window`` 4 s on the built
+reduced design. What the cover properties add to the compile time of the builds was not measured.
+The proof behind the M24 waiver, which ``make mutants`` now runs, needs about 11 minutes of one core
+beside the mutant jobs.
 
-The BER points and the penalty were not rerun with these results, and the slip on a block boundary
-is covered by the frame unit's own testbench only.
+The BER points and the penalty were not rerun with these results.
 
 Acquisition and fades
 ~~~~~~~~~~~~~~~~~~~~~
