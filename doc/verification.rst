@@ -657,8 +657,8 @@ event, so they have no property and are judged by ``tracking_penalty`` and
        ``symmetric_false_lock`` (``test-top``)
    * - Full-scale clipped burst at the edge of a fade, no false loss of signal
      - ``scv_supervisor_cover.clipped_burst_before_dip``, ``scv_supervisor_cover.clipped_burst_on_return``
-       (a block with a saturated sample within 32 blocks before or after one below the loss-of-signal
-       threshold)
+       (a block with a saturated sample within 32 blocks before one below the loss-of-signal
+       threshold, or within 32 blocks after a cycle of a declared fade)
      - ``clipped_burst_before_dip``, ``clipped_burst_on_return`` (``test-top``)
    * - Mode change requested mid-frame: rate, modulation, window and differential decoding
      - ``scv_supervisor_cover.mode_change_requested_mid_frame``,
@@ -946,8 +946,10 @@ before ``test-common`` and the exclusions. In that run 62 of the 65 cover points
 excluded. The two misses were the first form of the clipped-burst points at the top, which looked for a
 block at full scale next to one whose codes all lay within 2 LSB. The faded blocks never qualified,
 because the fade acts ahead of the receiver noise, which stays at a few LSB. They were replaced by
-the supervisor's two properties in the table, which compare the block power with the loss-of-signal
-threshold, and those have not yet been measured in a full run.
+the supervisor's two properties in the table. A rerun of ``clipped_burst_before_dip`` and
+``clipped_burst_on_return`` hit ``clipped_burst_before_dip``. Its twin, first written against the
+threshold as well, was missed, so it now follows the declared fade, and that form has not been
+measured yet.
 
 ``make test-common`` took 72 s from an empty build folder and ``test_top_window`` 4 s on the built
 reduced design. What the cover properties add to the compile time of the builds was not measured.

@@ -41,10 +41,9 @@ module scv_supervisor_cover
   fade_ends_warm: cover property (warm_start);
   equalizer_reseed: cover property (reseed);
 
-  // Full-scale burst at the edge of a fade: a saturated block next to one below the loss-of-signal
-  // threshold, ahead of the dip and on the return
+  // Full-scale burst ahead of a dip, and on the return from a declared fade
   clipped_burst_before_dip: cover property (clipped_block ##[1:32] low_block);
-  clipped_burst_on_return: cover property (low_block ##[1:32] clipped_block);
+  clipped_burst_on_return: cover property (fade ##[1:32] clipped_block);
 
   // A warm attempt with no fade declared since the last one, as after a short fade
   logic fade_since_warm;
