@@ -956,6 +956,16 @@ reduced design. What the cover properties add to the compile time of the builds 
 The proof behind the M24 waiver, which ``make mutants`` now runs, needs about 11 minutes of one core
 beside the mutant jobs.
 
+``make test-top-monitor-full`` has not yet passed. Its first run, with the readouts taken right
+after lock and the fades 96 blocks apart, failed on its own test design. ``SNR`` of Y read 8.19 dB
+(X 9.56 dB) while its window still held the acquisition, and only 16 fades were logged where the
+rule gave 13, because the link had not locked again between fades. The rest held. The clip log
+overflowed with its 64 entries matching the saturated codes in length and spacing, the Jones
+snapshot left 0.108 crosstalk, and after the clear both histograms summed to ``HIST_SAMPLES`` (318)
+with even quadrants and a spread that gives 9.68 dB. The test now waits two SNR windows and spaces
+the fades by 1,024 blocks. In its second run ``SNR`` read 9.75 and 9.94 dB and the snapshot left
+0.071 crosstalk, and the run had not reached the logs when this was written.
+
 The BER points and the penalty were not rerun with these results.
 
 Acquisition and fades
