@@ -184,7 +184,9 @@ them report apart from failures. They and the other open points are these.
 - The clipped-burst cover point on the return from a fade was redefined after the last run, so
   `make coverage` reports it missed until `make test` runs again with it.
 - The histograms use half the width of their 20 register-file macros. The monitor's full-build
-  test (`make test-top-monitor-full`) is written and has not yet run to completion.
+  test (`make test-top-monitor-full`) has not yet passed. Its first run failed on its own timing and
+  fade spacing, which are corrected, and the corrected run had not finished (see
+  `doc/verification.rst`).
 - `.ci/run` took 28 minutes on an 8-core machine (231 tests passed, 0 failed, known failures apart),
   near the 30-minute aim; on 2 cores it will take several times longer. The M24 waiver rests on a
   bound proof of the noise module (`dv/mutants/equivalence/M24_bound.sby`), which `make mutants`
