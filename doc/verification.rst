@@ -947,9 +947,10 @@ excluded. The two misses were the first form of the clipped-burst points at the 
 block at full scale next to one whose codes all lay within 2 LSB. The faded blocks never qualified,
 because the fade acts ahead of the receiver noise, which stays at a few LSB. They were replaced by
 the supervisor's two properties in the table. A rerun of ``clipped_burst_before_dip`` and
-``clipped_burst_on_return`` hit ``clipped_burst_before_dip``. Its twin, first written against the
-threshold as well, was missed, so it now follows the declared fade, and that form has not been
-measured yet.
+``clipped_burst_on_return`` hit ``clipped_burst_before_dip``. Its twin, written first against the
+threshold and then after the declared fade, was missed in both forms by ``clipped_burst_on_return``,
+so ``make coverage`` fails on it. Why no saturated block reaches the supervisor within 32 cycles of
+the fade has not been found yet.
 
 ``make test-common`` took 72 s from an empty build folder and ``test_top_window`` 4 s on the built
 reduced design. What the cover properties add to the compile time of the builds was not measured.
