@@ -965,7 +965,9 @@ overflowed with its 64 entries matching the saturated codes in length and spacin
 snapshot left 0.108 crosstalk, and after the clear both histograms summed to ``HIST_SAMPLES`` (318)
 with even quadrants and a spread that gives 9.68 dB. The test now waits two SNR windows and spaces
 the fades by 1,024 blocks. In its second run ``SNR`` read 9.75 and 9.94 dB and the snapshot left
-0.071 crosstalk, and the run had not reached the logs when this was written.
+0.071 crosstalk. Both logs then read 64 entries with ``OVERFLOW`` set, but the loss-of-signal rule,
+as the test runs it on the block powers, declared only 9 of the 66 fades, so the fade check fails
+until the test's use of the rule or the design is found at fault. The run was stopped there.
 
 The BER points and the penalty were not rerun with these results.
 
