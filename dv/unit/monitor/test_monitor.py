@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "regs"))
 from scv_testlib import STATUS, cycles, start_clock, watchdog  # noqa: E402
-from noise_model import NoiseModel  # noqa: E402
+from noise_model import NoiseModel, rotate_back  # noqa: E402
 from monitor_model import (CORR_BINS, HIST_LATENCY, LOG_DEPTH, SWEEP_CYCLES, HistogramModel,  # noqa: E402
                            LogModel, PilotWindow, bins, signed16, snr_readout)
 
@@ -661,6 +661,158 @@ async def histogram_at_lower_rates(dut):
         for bin_index in range(CORR_BINS):
             assert await bench.access(CORR_BASE + bin_index) == (1, model.correlation[bin_index]), (
                 f"cadence {cadence}, correlation bin {bin_index}")
+
+
+class BinAiming:
+    """Symbols at phase 0 aimed at chosen bins, through the model's own rotation and bin rule."""
+
+    def __init__(self):
+        # At phase 0 the rotation is separable, x from re and y from im
+        values = range(-512, 512)
+        x = np.array([rotate_back(re, 0, 0)[0] for re in values])
+        y = np.array([rotate_back(0, im, 0)[1] for im in values])
+        column = np.clip(x >> 4, -16, 15) + 16
+        row = np.clip(y >> 4, -16, 15) + 16
+        self.constellation = row[:, None] * 32 + column[None, :]
+        self.correlation = np.minimum((np.abs(y)[:, None] + np.abs(x)[None, :]) >> 2, CORR_BINS - 1)
+
+    def symbol(self, constellation=None, correlation=None):
+        mask = np.ones(self.constellation.shape, dtype=bool)
+        if constellation is not None:
+            mask &= self.constellation == constellation
+        if correlation is not None:
+            mask &= self.correlation == correlation
+        hits = np.argwhere(mask)
+        if len(hits) == 0:
+            return None
+        im, re = (int(value) - 512 for value in hits[len(hits) // 2])
+        got = bins(re, im, 0, False)
+        assert constellation is None or got[0] == constellation, f"aimed at {constellation}, model gives {got}"
+        assert correlation is None or got[1] == correlation, f"aimed at {correlation}, model gives {got}"
+        return re, im
+
+    def reachable(self, constellation):
+        return set(int(value) for value in np.unique(self.correlation[self.constellation == constellation]))
+
+    def constellation_word(self, word):
+        """Samples in bins 2j and 2j + 1, whose correlation bins share a word too where one exists."""
+        low, high = self.reachable(2 * word), self.reachable(2 * word + 1)
+        for even in range(0, CORR_BINS, 2):
+            for first, second in ((even, even + 1), (even + 1, even)):
+                if first in low and second in high:
+                    return self.symbol(2 * word, first), self.symbol(2 * word + 1, second)
+        return self.symbol(2 * word), self.symbol(2 * word + 1)
+
+    def correlation_word(self, word):
+        return self.symbol(correlation=2 * word), self.symbol(correlation=2 * word + 1)
+
+
+@cocotb.test()
+async def histogram_word_pairs(dut):
+    """Back-to-back samples in the two bins of one RAM word, at both ends of both histograms, with
+    and without window reads of those bins meeting the updates."""
+    watchdog(dut, 20000)
+    await reset(dut)
+    bench = Bench(dut)
+    await bench.release()
+    while bench.cycle < SWEEP_CYCLES:
+        await bench.step()
+    aiming = BinAiming()
+
+    # Words under test
+    top_correlation = max(word for word in range(CORR_BINS // 2)
+                          if None not in aiming.correlation_word(word))
+    qpsk_point = bins(181, 181, 0, False)[0] // 2
+    pairs = [("constellation", CONST_BASE, aiming.constellation_word(0)),
+             ("constellation", CONST_BASE, aiming.constellation_word(qpsk_point)),
+             ("constellation", CONST_BASE, aiming.constellation_word(1023 // 2)),
+             ("correlation", CORR_BASE, aiming.correlation_word(0)),
+             ("correlation", CORR_BASE, aiming.correlation_word(top_correlation))]
+    # The top correlation bin needs |x| + |y| of 1020, beyond the rotation's reach
+    assert aiming.symbol(correlation=CORR_BINS - 1) is None
+    top_single = aiming.symbol(correlation=2 * top_correlation + 2)
+
+    # Runs of samples on one word, and reads placed by offset from the first sample of a run
+    def episodes(low, high, base, low_bin):
+        patterns = [[low, high], [high, low], [low, high, low], [high, low, high], [low, low], [high, high]]
+        if low == high:
+            patterns = [[low, low], [low, low, low]]
+        for samples in patterns:
+            last = len(samples) - 1
+            reads = [[], [(last + 1, 0)], [(last + 1, 1)], [(last, 0), (last + 2, 1)],
+                     [(last, 1), (last + 2, 0)], [(0, 0), (last + 1, 1)]]
+            for placed in reads:
+                yield samples, [(offset, base + low_bin + which) for offset, which in placed]
+
+    plan = []
+    for name, base, (low, high) in pairs:
+        low_bin = bins(*low, 0, False)[0 if base == CONST_BASE else 1] & ~1
+        dut._log.info(f"{name} bins {low_bin}, {low_bin + 1}: symbols {low}, {high}")
+        plan.extend(episodes(low, high, base, low_bin))
+    if top_single is not None:
+        plan.extend(episodes(top_single, top_single, CORR_BASE, 2 * top_correlation + 2))
+
+    # Timeline in histogram cycles, runs four idle cycles apart
+    arrivals, reads = {}, {}
+    cycle = bench.cycle + HIST_LATENCY + 2
+    first = cycle
+    for samples, placed in plan:
+        for offset, symbol in enumerate(samples):
+            arrivals[cycle + offset] = symbol
+        for offset, address in placed:
+            reads[cycle + offset] = address
+        cycle += max([len(samples)] + [offset + 1 for offset, _ in placed]) + 4
+    last = cycle
+
+    # Counts from the stimulus: a read defers its cycle's sample by one cycle, and a sample or
+    # read in that next cycle drops it
+    constellation, correlation = [0] * 1024, [0] * CORR_BINS
+    taken = 0
+    expected = {}
+    deferred = None
+    for cycle in range(first, last):
+        symbol = arrivals.get(cycle)
+        address = reads.get(cycle)
+        if address is not None:
+            expected[cycle] = (constellation[address - CONST_BASE] if address < CORR_BASE
+                               else correlation[address - CORR_BASE])
+        take = deferred if symbol is None and address is None else None
+        deferred = None
+        if symbol is not None:
+            if address is None:
+                take = symbol
+            else:
+                deferred = symbol
+        if take is not None:
+            constellation_bin, correlation_bin = bins(*take, 0, False)
+            constellation[constellation_bin] += 1
+            correlation[correlation_bin] += 1
+            taken += 1
+
+    # Drive the samples HIST_LATENCY cycles ahead and check every read
+    while bench.cycle < last + 2:
+        cycle = bench.cycle
+        symbol = arrivals.get(cycle + HIST_LATENCY)
+        if symbol is not None:
+            data, phase_word, flag_word = pack_block([[symbol] * LANES] * 2, [[0] * LANES] * 2,
+                                                     [[0] * LANES] * 2)
+            dut.frame_valid.value = 1
+            dut.frame_data.value = data
+            dut.frame_phase.value = phase_word
+            dut.frame_flags.value = flag_word
+        if cycle in reads:
+            bench.request(reads[cycle])
+        answer = await bench.step()
+        if cycle in reads:
+            assert answer == (1, expected[cycle]), (
+                f"cycle {cycle - first}: read {reads[cycle]:#x} answered {answer}, expected {expected[cycle]}")
+
+    # Every bin afterwards
+    for bin_index in range(1024):
+        assert await bench.access(CONST_BASE + bin_index) == (1, constellation[bin_index]), f"bin {bin_index}"
+    for bin_index in range(CORR_BINS):
+        assert await bench.access(CORR_BASE + bin_index) == (1, correlation[bin_index]), f"corr {bin_index}"
+    assert await bench.access(HIST_SAMPLES) == (1, taken)
 
 
 @cocotb.test()
