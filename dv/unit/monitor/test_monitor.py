@@ -751,9 +751,11 @@ async def histogram_word_pairs(dut):
         plan.extend(episodes(low, high, base, low_bin))
     if top_single is not None:
         plan.extend(episodes(top_single, top_single, CORR_BASE, 2 * top_correlation + 2))
+    dut._log.info(f"{len(plan)} runs, {sum(len(samples) for samples, _ in plan)} samples,"
+                  f" {sum(len(placed) for _, placed in plan)} reads")
 
     # Timeline in histogram cycles, runs four idle cycles apart
-    arrivals, reads = {}, {}
+    arrivals, reads, runs = {}, {}, {}
     cycle = bench.cycle + HIST_LATENCY + 2
     first = cycle
     for samples, placed in plan:
@@ -761,6 +763,8 @@ async def histogram_word_pairs(dut):
             arrivals[cycle + offset] = symbol
         for offset, address in placed:
             reads[cycle + offset] = address
+            runs[cycle + offset] = (f"samples in bins {[bins(*symbol, 0, False) for symbol in samples]}"
+                                    f" from cycle {cycle - first}, reads {placed} by offset")
         cycle += max([len(samples)] + [offset + 1 for offset, _ in placed]) + 4
     last = cycle
 
@@ -805,7 +809,8 @@ async def histogram_word_pairs(dut):
         answer = await bench.step()
         if cycle in reads:
             assert answer == (1, expected[cycle]), (
-                f"cycle {cycle - first}: read {reads[cycle]:#x} answered {answer}, expected {expected[cycle]}")
+                f"cycle {cycle - first}: read {reads[cycle]:#x} answered {answer}, expected {(1, expected[cycle])},"
+                f" {runs[cycle]}")
 
     # Every bin afterwards
     for bin_index in range(1024):
