@@ -728,9 +728,11 @@ async def histogram_word_pairs(dut):
              ("constellation", CONST_BASE, aiming.constellation_word(1023 // 2)),
              ("correlation", CORR_BASE, aiming.correlation_word(0)),
              ("correlation", CORR_BASE, aiming.correlation_word(top_correlation))]
+    assert all(None not in symbols for _, _, symbols in pairs), "a bin of a pair cannot be reached"
     # The top correlation bin needs |x| + |y| of 1020, beyond the rotation's reach
     assert aiming.symbol(correlation=CORR_BINS - 1) is None
     top_single = aiming.symbol(correlation=2 * top_correlation + 2)
+    assert top_single is not None
 
     # Runs of samples on one word, and reads placed by offset from the first sample of a run
     def episodes(low, high, base, low_bin):
@@ -739,6 +741,7 @@ async def histogram_word_pairs(dut):
             patterns = [[low, low], [low, low, low]]
         for samples in patterns:
             last = len(samples) - 1
+            # A read on the first sample of a run drops that sample, because a sample follows it
             reads = [[], [(last + 1, 0)], [(last + 1, 1)], [(last, 0), (last + 2, 1)],
                      [(last, 1), (last + 2, 0)], [(0, 0), (last + 1, 1)]]
             for placed in reads:
@@ -749,8 +752,7 @@ async def histogram_word_pairs(dut):
         low_bin = bins(*low, 0, False)[0 if base == CONST_BASE else 1] & ~1
         dut._log.info(f"{name} bins {low_bin}, {low_bin + 1}: symbols {low}, {high}")
         plan.extend(episodes(low, high, base, low_bin))
-    if top_single is not None:
-        plan.extend(episodes(top_single, top_single, CORR_BASE, 2 * top_correlation + 2))
+    plan.extend(episodes(top_single, top_single, CORR_BASE, 2 * top_correlation + 2))
     dut._log.info(f"{len(plan)} runs, {sum(len(samples) for samples, _ in plan)} samples,"
                   f" {sum(len(placed) for _, placed in plan)} reads")
 
