@@ -23,7 +23,7 @@ RESERVED = 0x0100
 WINDOW = 0x8000
 FULL_ADC_PAR = 128
 # fields that refuse some values: a write outside the legal range leaves them unchanged
-LEGAL = {"RATE": range(0, 3), "CPE_N": range(2, 9)}
+LEGAL = {"RATE": range(0, 3), "CPE_N": range(2, 9), ("CFG_DOPPLER", "WINDOW"): range(13, 27)}
 
 
 def _writable(registers_map, register):
@@ -32,7 +32,7 @@ def _writable(registers_map, register):
     return register.fields
 
 
-def _expected(fields, old, written, strobe):
+def _expected(fields, old, written, strobe, register_name=None):
     """Register value after a write, from the field rules of the interface."""
     value = old
     for field in fields.values():
@@ -41,7 +41,8 @@ def _expected(fields, old, written, strobe):
             if strobe >> byte & 1:
                 mask = field.mask & (0xFF << (8 * byte))
                 new = (new & ~mask) | (written & mask)
-        if field.get(new) in LEGAL.get(field.name, range(1 << field.width)):
+        legal = LEGAL.get((register_name, field.name), LEGAL.get(field.name, range(1 << field.width)))
+        if field.get(new) in legal:
             value = field.put(value, field.get(new))
     return value
 
@@ -90,7 +91,7 @@ async def register_access_types(dut):
         patterns = [(0xFFFFFFFF, 0xF), (0, 0xF)] + [(rng.getrandbits(32), rng.getrandbits(4)) for _ in range(12)]
         for written, strobe in patterns:
             await apb.write(register.offset, written, strobe)
-            value = _expected(fields, value, written, strobe)
+            value = _expected(fields, value, written, strobe, register.name)
             seen, _ = await apb.read(register.offset)
             if seen != value:
                 wrong.append(f"{register.name}: 0x{seen:08x} after writing 0x{written:08x} with strobes "
