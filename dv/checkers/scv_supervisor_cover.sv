@@ -18,7 +18,11 @@ module scv_supervisor_cover
     input scv_mod_e modulation,
     input logic diff_decode,
     input logic clipped_block,
-    input logic low_block
+    input logic low_block,
+    input logic loss,
+    input logic power_valid,
+    input logic [POWER_W-1:0] power,
+    input logic [POWER_W-1:0] threshold
 );
 
   default clocking cb @(posedge clk);
@@ -41,9 +45,28 @@ module scv_supervisor_cover
   fade_ends_warm: cover property (warm_start);
   equalizer_reseed: cover property (reseed);
 
-  // Full-scale burst ahead of a dip, and on the return from a declared fade
+  // Full-scale burst ahead of a dip
   clipped_burst_before_dip: cover property (clipped_block ##[1:32] low_block);
-  clipped_burst_on_return: cover property (fade ##[1:32] clipped_block);
+
+  // Full-scale burst on the return from a declared fade, as the first block back at the threshold
+  // the fade was declared against. We do not look for it in the fade state, because noise in a deep
+  // fade can meet the return rule and end that state long before the signal comes back.
+  logic returning;
+  logic [POWER_W-1:0] fade_threshold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      returning <= 1'b0;
+      fade_threshold <= '0;
+    end else if (loss) begin
+      returning <= 1'b1;
+      fade_threshold <= threshold;
+    end else if (power_valid && power >= fade_threshold) begin
+      returning <= 1'b0;
+    end
+  end
+
+  clipped_burst_on_return: cover property (returning && clipped_block && power >= fade_threshold);
 
   // A warm attempt with no fade declared since the last one, as after a short fade
   logic fade_since_warm;

@@ -16,5 +16,9 @@ bind scv_supervisor scv_supervisor_cover u_supervisor_cover (
     .modulation(active.modulation),
     .diff_decode(active.diff_decode),
     .clipped_block(control.power_valid && control.power_sat),
-    .low_block(control.power_valid && !control.power_sat && control.power < u_los.threshold)
+    .low_block(control.power_valid && !control.power_sat && control.power < u_los.threshold),
+    .loss(loss),
+    .power_valid(control.power_valid),
+    .power(control.power),
+    .threshold(u_los.threshold)
 );
