@@ -658,7 +658,8 @@ event, so they have no property and are judged by ``tracking_penalty`` and
    * - Full-scale clipped burst at the edge of a fade, no false loss of signal
      - ``scv_supervisor_cover.clipped_burst_before_dip``, ``scv_supervisor_cover.clipped_burst_on_return``
        (a block with a saturated sample within 32 blocks before one below the loss-of-signal
-       threshold, or within 32 blocks after a cycle of a declared fade)
+       threshold, or a block with a saturated sample that is the first after a declared fade to
+       reach the threshold the fade was declared against)
      - ``clipped_burst_before_dip``, ``clipped_burst_on_return`` (``test-top``)
    * - Mode change requested mid-frame: rate, modulation, window and differential decoding
      - ``scv_supervisor_cover.mode_change_requested_mid_frame``,
@@ -947,10 +948,17 @@ excluded. The two misses were the first form of the clipped-burst points at the 
 block at full scale next to one whose codes all lay within 2 LSB. The faded blocks never qualified,
 because the fade acts ahead of the receiver noise, which stays at a few LSB. They were replaced by
 the supervisor's two properties in the table. A rerun of ``clipped_burst_before_dip`` and
-``clipped_burst_on_return`` hit ``clipped_burst_before_dip``. Its twin, written first against the
-threshold and then after the declared fade, was missed in both forms by ``clipped_burst_on_return``,
-so ``make coverage`` fails on it. Why no saturated block reaches the supervisor within 32 cycles of
-the fade has not been found yet.
+``clipped_burst_on_return`` hit ``clipped_burst_before_dip``. Its twin was missed, first against the
+threshold and then within 32 cycles after the fade state. A trace of ``clipped_burst_on_return``
+alone showed why. The supervisor declared the fade and then declared the signal back 10 blocks later,
+while the channel was still 30 dB down. In the fade the block powers scattered between 124 and 141
+steps, well above the default floor of 64, so 4 blocks in a row came ``los_rise`` above the running
+minimum. The burst reached the supervisor 39 cycles after the fade state had ended, with the warm
+attempt in ``LINK_TIMING``. The property now takes the return as the first block back at the
+threshold that the fade was declared against (207 steps in that run). Run alone on the
+reduced build (the test runner's ``--testcase``), ``clipped_burst_on_return`` passed and hit it once,
+and ``make test-supervisor`` passed and hit it 13 times. ``make coverage`` has not been run again
+since.
 
 ``make test-common`` took 72 s from an empty build folder and ``test_top_window`` 4 s on the built
 reduced design. What the cover properties add to the compile time of the builds was not measured.
