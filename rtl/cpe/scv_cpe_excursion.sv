@@ -21,8 +21,8 @@ module scv_cpe_excursion
   localparam int SPAN = 8;
   localparam int N_FIRST = 4;
   localparam int BPSK_W = POSITION_W - 1;
-  localparam logic signed [POSITION_W-1:0] LIMIT = 160;
-  localparam logic signed [BPSK_W-1:0] BPSK_LIMIT = 160;
+  localparam logic signed [POSITION_W-1:0] LIMIT = 224;
+  localparam logic signed [BPSK_W-1:0] BPSK_LIMIT = 224;
 
   logic [POLS-1:0][SPAN-1:0][POSITION_W-1:0] history;
   logic [POLS-1:0][SPAN-1:0] history_valid;

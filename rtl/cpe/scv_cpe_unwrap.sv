@@ -22,7 +22,8 @@ module scv_cpe_unwrap
   localparam int STAGES = 3;
   localparam int STEPS = $clog2(LANES);
   localparam logic signed [FRACTION_W:0] HALF = 256;
-  localparam logic signed [FRACTION_W:0] QUARTER = 128;
+  localparam logic signed [FRACTION_W:0] STEP_LOW = 192;
+  localparam logic signed [FRACTION_W:0] STEP_HIGH = 320;
 
   typedef logic [LANES-1:0][1:0] lane_numbers_t;
 
@@ -99,9 +100,10 @@ module scv_cpe_unwrap
         else if (step <= -HALF) jump[p][i] = 2'd1;
         else jump[p][i] = 2'd0;
 
-        // A step of a quarter period or more on the shorter arc
-        wide_step[p][i] = both_valid && step >= -(HALF + QUARTER) && step <= HALF + QUARTER
-            && (step >= QUARTER || step <= -QUARTER);
+        // A step of 3/8 of a period or more on the shorter arc. Smaller steps never come near the
+        // jump threshold, and flagging them erased too much at the SNR of BER 1e-3.
+        wide_step[p][i] = both_valid && step >= -STEP_HIGH && step <= STEP_HIGH
+            && (step >= STEP_LOW || step <= -STEP_LOW);
       end
     end
   end

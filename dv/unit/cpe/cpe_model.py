@@ -5,8 +5,10 @@ import numpy as np
 LAG = 8
 HISTORY = 16
 SPAN = 8
-EXCURSION = 160
+EXCURSION = 224
 EXCURSION_N = 4
+STEP_LOW = 192
+STEP_HIGH = 320
 ANGLE_W = 8
 SAT = 0x01
 ERASED = 0x20
@@ -222,7 +224,7 @@ class CpeModel:
         delta = f - prev_f
         nj = np.where(delta >= 256, 3, np.where(delta <= -256, 1, 0))
         nj = np.where(est_v & prev_v, nj, 0)
-        step = est_v & prev_v & (np.abs(delta) >= 128) & (np.abs(delta) <= 384)
+        step = est_v & prev_v & (np.abs(delta) >= STEP_LOW) & (np.abs(delta) <= STEP_HIGH)
         mask = 1 if bpsk else 3
         nb = (self.carry[pol] + prefix_mod4(nj)) & mask
         self.carry[pol] = nb[-1]

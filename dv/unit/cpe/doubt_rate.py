@@ -2,8 +2,9 @@
 """Doubt-flag overhead, slip catch ratio and carrier-excursion catch ratio of the phase estimator's model.
 
 The first table runs QPSK symbols with Wiener phase noise and AWGN through the model, counts the
-32-symbol intervals that hold a flag of the step rule and of both rules, and finds every slip as a move
-of the unwrapped estimate error to a new quadrant. A slip is caught when a step flag lies within 16
+32-symbol intervals that hold a flag of the step rule and of both rules, the share of symbols that the
+frame unit's span rule erases (first to last flag of an interval, two more on each side), and finds
+every slip as a move of the unwrapped estimate error to a new quadrant. A slip is caught when a step flag lies within 16
 symbols of where the error crossed the midpoint between the old and the new quadrant.
 
 The second table puts carrier excursions that return after a few symbols into the same channel. An
@@ -25,6 +26,7 @@ from cpe_model import LAG, SAT, CpeModel
 SETTLE = 300
 INTERVAL = 32
 NEAR = 16
+GUARD = 2
 SIZES = (3, 10, 25, 40, 45, 50, 70, 90, 110, 135, 160, 180)
 LENGTHS = (2, 3, 5, 8, 12, 19)
 SPACING = 200
@@ -88,7 +90,18 @@ def clean_link(snr_db, window, blocks, lanes, seed, linewidth):
     def share(flags):
         return flags[:count * INTERVAL].reshape(count, INTERVAL).any(axis=1).mean()
 
-    return share(step), share(out["doubt"][SETTLE:]), len(slips), caught, len(step)
+    return (share(step), share(out["doubt"][SETTLE:]), span_share(out["doubt"][SETTLE:], count), len(slips), caught,
+            len(step))
+
+
+def span_share(flags, count):
+    """Share of the symbols that the span rule erases, each interval taken from its first flag to its last."""
+    erased = 0
+    for row in flags[:count * INTERVAL].reshape(count, INTERVAL):
+        marked = np.flatnonzero(row)
+        if len(marked):
+            erased += min(marked[-1] + GUARD, INTERVAL - 1) - max(marked[0] - GUARD, 0) + 1
+    return erased / (count * INTERVAL)
 
 
 def excursions(snr_db, window, lanes, seed, linewidth, repeats):
@@ -138,13 +151,14 @@ def clipped_bursts(snr_db, window, lanes, seed, linewidth, blocks):
 
 
 def sweep(args):
-    print(f"{'linewidth':>9} {'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'slips':>6} {'caught':>7}")
+    print(f"{'linewidth':>9} {'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'slips':>6} "
+          f"{'caught':>7}")
     points = [(5e-5, snr_db, window) for snr_db in (9.8, 10.5) for window in range(2, 9)]
     points += [(2e-4, 10.2, 4), (2e-4, 10.2, 8)]
     for linewidth, snr_db, window in points:
-        step, both, slips, caught, _ = clean_link(snr_db, window, 1200, args.lanes, args.seed, linewidth)
-        print(f"{linewidth:>9.0e} {snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% {slips:>6} "
-              f"{caught:>7}")
+        step, both, span, slips, caught, _ = clean_link(snr_db, window, 1200, args.lanes, args.seed, linewidth)
+        print(f"{linewidth:>9.0e} {snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% "
+              f"{100 * span:>7.3f}% {slips:>6} {caught:>7}")
     for window in (6, 8):
         print()
         print(f"Carrier excursions at 10.5 dB, N = {window}")
@@ -165,12 +179,13 @@ def main():
     if args.sweep:
         sweep(args)
         return
-    print(f"{'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'slips':>6} {'caught':>7} {'symbols':>8}")
-    for snr_db, window in ((10.5, 4), (10.5, 8), (10.2, 4), (10.2, 8), (8.0, 4), (6.5, 8)):
-        step, both, slips, caught, symbols = clean_link(snr_db, window, args.blocks, args.lanes, args.seed,
-                                                        args.linewidth)
-        print(f"{snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% {slips:>6} {caught:>7} "
-              f"{symbols:>8}")
+    print(f"{'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'slips':>6} {'caught':>7} "
+          f"{'symbols':>8}")
+    for snr_db, window in ((10.5, 4), (10.5, 8), (10.2, 4), (10.2, 8), (9.8, 4), (9.8, 8), (8.0, 4), (6.5, 8)):
+        step, both, span, slips, caught, symbols = clean_link(snr_db, window, args.blocks, args.lanes, args.seed,
+                                                              args.linewidth)
+        print(f"{snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% {100 * span:>7.3f}% {slips:>6} "
+              f"{caught:>7} {symbols:>8}")
     print()
     print("Carrier excursions at 10.5 dB, N = 4")
     print(f"{'size':>5} {'events':>7} {'harmful':>8} {'step rule':>10} {'both rules':>11}")
