@@ -158,8 +158,8 @@ again starts at lane 0. In the full build a frame is 62 words and the last word 
 in the reduced build it is 489 words with 2 symbols in the last. A frame that has begun is always
 completed, with erasures if lock is lost, and a new frame starts only in frame lock. Symbols that
 were clipped, received at low power, or lie in a pilot interval that the pilot rules reject are
-erased. So are the intervals in which the phase estimator doubted its own estimate, and, after a
-low-power block, every interval until 16 pilots in a row agree (the frame unit section has the
+erased. So are the symbols of an interval from the first to the last one whose phase estimate was
+doubted, with two more on each side, and, after a low-power block, every interval until 16 pilots in a row agree (the frame unit section has the
 rules, and those of a differential frame). The word format is taken from the demapper's RTL as it stands; its section has the detail.
 
 Registers

@@ -143,6 +143,11 @@ m = 2 (half)            sum > 1024           more than 2 pi
 A true quarter-turn slip gives about 256 per pilot and a true half turn about 512, so each sum is
 twice its limit when the pilots are clean.
 
+The checker also marks a pilot as strong for correction c when ``|e(c)| > 192`` (``STRONG_LIMIT``,
+67.5°). A real quarter-turn rotation puts a pilot about 90° off, while noise at the SNR of BER
+10^-3 passes 67.5° about 37 times less often than it passes the 45° decision boundary. The strong
+flag decides how much a lone wrong pilot erases (below). It plays no part in slip decisions.
+
 Slip decision
 -------------
 
@@ -188,13 +193,38 @@ Slip table
 
 Every pilot owns a slot of a 64-entry table per polarization, slot ``(k + 1) mod 64``. The training
 word of a frame owns slot 0 and, as pilot 126 of the frame before, slot 63. Both are written together.
-A slot holds the correction of the interval that follows the pilot, whether the pilot disagrees with
-that correction, and a suspect flag.
+A slot holds the correction of the interval that follows the pilot, the pilot's class (agreeing,
+weak or disagreeing, below) and a suspect flag. The interval after pilot k is therefore bounded by
+slots k + 1 and k + 2.
 
 Each step writes the slot of the pilot it takes, and a step that decides a window rewrites the slots
 of all pilots of that window. Every slot written by a step gets the suspect flag as it stands at the
 end of that step. A pending pilot with a nonzero offset is written as disagreeing, so an interval that
 must leave before its window is decided is erased, never rotated.
+
+A decided pilot gets its class from the way its window ended. c is the correction before the
+decision, and h the pilot's hard offset against it.
+
+================================================ =============================================
+Pilot                                            Class
+================================================ =============================================
+decided at once (h = 0, no window open)          agreeing
+in a confirmed window with slip m                disagreeing if h differs from m, else agreeing
+first pilot of a window that slides              disagreeing if strong or if another pilot of
+                                                 the window has the same h, else weak
+in a window closed by a hit with o = c           h = 0 agreeing, otherwise as the first pilot
+                                                 of a sliding window (among the pending pilots)
+in a window closed by a hit with o != c          as in a confirmed window with m = o - c
+in a window closed by a missed word              disagreeing if h is not 0
+not judged                                       disagreeing
+================================================ =============================================
+
+A weak pilot is one that reads a wrong quadrant by less than 67.5° and whose offset no other pilot
+of its window repeats, which is what noise does. It still counts as unexplained for lock quality. The
+same-offset test keeps a true slip covered when its window slides: the pilots behind the rotation
+show the same offset, so the first one disagrees whatever its error. For example, pilots 40 and 42
+both 55° off and the pilots around them clean make pilot 40 disagree (pilot 42 repeats its offset),
+and the window then slides to pilot 42, which is weak because no later pilot repeats it.
 
 Fade hold
 ---------
@@ -225,20 +255,27 @@ Doubtful estimates
 
 A slip that the phase estimator makes and takes back before the next pilot touches no pilot, and
 neither does a carrier excursion that returns before the next pilot, so the pilot rules cannot see
-them. The estimator flags each symbol whose estimate stepped by a quarter period or more, or moved
-by 5/16 of a period or more over the last 8 symbols at N = 4 and above (``doubt``, see the phase
-estimator), and we erase the interval that holds a flagged symbol. An unwrapping error cannot
-happen without such a movement. A carrier excursion is flagged only as far as the estimate can
+them. The estimator flags each symbol whose estimate stepped by 3/8 of a period or more, or moved
+by 7/16 of a period or more over the last 8 symbols at N = 4 and above (``doubt``, see the phase
+estimator). We erase the span of an interval from its first flagged symbol to its last, widened by
+two symbols on each side (``DOUBT_GUARD``) and clipped to the interval. An estimator slip that
+returns before the next pilot lies inside that span, and one that does not return turns the next
+pilot, which the pilot rules then handle. A slip that returns after crossing a pilot turns that
+pilot by exactly a quarter or half turn. The pilot is then strong about 95% of the time, and
+otherwise weak with a flag in the intervals on both sides, which erases both intervals whole. An
+unwrapping error cannot happen without such a movement. A carrier excursion is flagged only as far as the estimate can
 follow it, by a - 90°·round(a/90°) in QPSK, so a 90° or 180° excursion leaves no trace at all (see
 the limits below).
 
-The doubt table has one bit per slot and input polarization. It is written from the registered input
-block, on the grid the input side holds (``input_pos``), while that grid is aligned. A symbol at frame
-index 64 or later belongs to the slot of its interval, ``index_slot(index)``, which counts the pilot
-that opens the interval as its first symbol. Training symbols belong to no slot. For each slot that
-the block touches, the bit is set to the OR of the block's flags in that interval when the block
-holds the interval's pilot, and the OR is added to the bit otherwise. The table takes the block two
-cycles after the input register.
+The doubt table holds, per slot and input polarization, a flag bit and the offsets within the
+interval (0 for the pilot to 31) of the first and the last flagged symbol. It is written from the
+registered input block, on the grid the input side holds (``input_pos``), while that grid is
+aligned. A symbol at frame index 64 or later belongs to the slot of its interval,
+``index_slot(index)``, which counts the pilot that opens the interval as its first symbol. Training
+symbols belong to no slot. For each slot that the block touches, a block that holds the interval's
+pilot starts the entry afresh from its own flags. A later block sets the flag bit and the first
+offset if the entry had no flag yet, and moves the last offset to its own last flag. The table
+takes the block two cycles after the input register.
 
 A flag on output polarization p is read from input polarization ``p xor swap``. The flags of the last
 symbol of an interval are in the table at the latest 2 cycles after its block enters, long before the
@@ -249,26 +286,30 @@ Blocks in flight when the input grid moves write on the old grid. Their interval
 because their pilots are not judged, and a bit they leave elsewhere can only erase more. Reset clears
 the table. ``frame_run`` and the lock state do not touch it.
 
-On a clean link at 10.5 dB the flags erase about 0.7% of the payload at N = 4 and none at N = 8
-(measured on the phase estimator's model). At the top level the whole erasure overhead at that
-point rose from 0.82% (X) and 0.92% (Y) to 1.58% and 1.61% with the excursion rule
-(``make test-top-slips-long``). The cost of such an erasure rate is far below that of one rotated
-span, but it is not free, and the phase estimator's section gives it at the SNR of BER 10^-3.
+The phase estimator's section gives the share of payload that the flagged spans erase on a clean
+link. It is 0.04% to 0.18% at N = 4 between 10.5 and 9.8 dB, where erasing each flagged interval
+whole had cost 0.9% to 2.6% of the intervals.
 
 Erasure and lock quality
 ------------------------
 
-The interval after pilot k (31 payload symbols) is erased on an output polarization when any of these
-hold:
+The interval after pilot k (31 payload symbols) is bounded by slots k + 1 and k + 2. It is erased
+whole on an output polarization when any of these hold:
 
-* slot k or slot k + 1 disagrees (the training word is pilot 126, and a missed one disagrees)
-* for the first interval of a frame (after pilot 0), slot 0 disagrees, so a missed training word
-  erases the interval on each side of it. Pilot 0 alone cannot vouch for that interval, for
-  example after a polarization step at the word that leaves pilots 0 and 1 agreeing by chance
-* the corrections of slots k and k + 1 differ, which is the interval in which a confirmed slip happened
-* the suspect flag is set in slot k or slot k + 1
-* the doubt bit of the interval's own slot is set (``index_slot`` of the symbol)
+* slot k + 1 or slot k + 2 disagrees (the training word is pilot 126, and a missed one disagrees)
+* for the first interval of a frame (k = 0), slot 0 disagrees, so a missed training word erases the
+  interval on each side of it. Pilot 0 alone cannot vouch for that interval, for example after a
+  polarization step at the word that leaves pilots 0 and 1 agreeing by chance
+* the corrections of slots k + 1 and k + 2 differ, which is the interval in which a confirmed slip
+  happened
+* the suspect flag is set in slot k + 1 or slot k + 2
+* slot k + 1 or slot k + 2 is weak and the doubt flag of slot k + 1 is set
 * the output frame is being completed after the lock was lost or moved
+
+Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
+symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example, flags at
+offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases 28 to
+31.
 
 A decided pilot that disagrees with the correction finally applied to it is unexplained. Pending
 pilots are counted once their window is decided. After every decided pilot, in order, we update the
@@ -365,9 +406,11 @@ Detection threshold, strong threshold     96, 120 of 128
 Window                                    4 pilots from the first with a nonzero offset
 Window sum limits (phase units)           > 512 quarter turn, > 1024 half turn
 Tie between slips                         lowest m
+Strong pilot                              ``|e(c)| > 192`` (67.5°)
 Suspect on, suspect off, lost             2 of 4, at most 1 of 16, 8 of 16 unexplained
 Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
 Doubt flags                               phase estimator (step and excursion rules)
+Doubt span guard                          2 symbols on each side (``DOUBT_GUARD``)
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                14 blocks (full), 29 blocks (reduced)
@@ -396,8 +439,11 @@ Limits and known issues
   of 11 and 6 of 7. None of the 120 returning jumps below 70° and none of the 500 one-way jumps and
   ramps failed. The erasure overhead of the same run on a clean link is 1.58% (X) and 1.61% (Y) of
   the payload.
-* A slip that builds up over several moderate steps of the estimate now raises the excursion flag
-  once its net movement over 8 symbols reaches 5/16 of a period.
+* A slip that builds up over several moderate steps of the estimate raises the excursion flag once
+  its net movement over 8 symbols reaches 7/16 of a period.
+* A carrier excursion of about a quarter turn that covers exactly one pilot and returns turns only
+  that pilot. When noise leaves that pilot within 67.5° of the correction (about 5% at the SNR of
+  BER 10^-3) and no doubt flag falls in the intervals around it, the excursion leaves unerased.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
   left to the suspect state as before.
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
@@ -435,7 +481,14 @@ Test                                What it checks
 ``test_differential_slips``         Differential frames with a confirmed slip, a slip back between
                                     pilots and a slip on a pilot: only the flagged symbols are
                                     erased, and every kept difference is the transmitted one
-``test_isolated_pilot_errors``      Single wrong pilots erase two intervals and confirm nothing
+``test_isolated_pilot_errors``      Single strong wrong pilots erase two intervals and confirm nothing
+``test_weak_pilot_errors``          Wrong pilots within 67.5° erase nothing alone (one of them decided
+                                    by the training word), a weak pilot erases a flagged interval
+                                    whole, and a strong one erases both of its intervals
+``test_weak_pilot_repeated``        Two weak pilots two apart with the same offset: the first
+                                    disagrees, and the suspect state follows
+``test_doubt_span``                 Flags erase their interval from the first to the last flag and two
+                                    symbols on each side, clipped to the interval
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs
@@ -467,5 +520,6 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. Both builds end with 31 passed and 1 failed
-(``test_jump_back_between_pilots``).
+runs the full build and is not part of CI. The reduced build ends with 34 passed and 1 failed
+(``test_jump_back_between_pilots``). The full build ended with 31 passed and 1 failed before the
+pilot classes and the doubt spans were added, and has not been run since.

@@ -16,5 +16,10 @@ bind scv_frame_pilot scv_frame_pilot_checker #(
     .pilot_error(control.pilot_error),
     .pilot_count(control.pilot_count),
     .pilot_error_count(control.pilot_error_count),
-    .locked(locked)
+    .locked(locked),
+    .table_disagree(table_disagree),
+    .table_weak(table_weak),
+    .table_doubt(table_doubt),
+    .table_first(table_first),
+    .table_last(table_last)
 );

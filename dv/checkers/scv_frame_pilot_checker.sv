@@ -19,7 +19,12 @@ module scv_frame_pilot_checker
     input logic [POLS-1:0] pilot_error,
     input logic [POLS-1:0][1:0] pilot_count,
     input logic [POLS-1:0][1:0] pilot_error_count,
-    input logic locked
+    input logic locked,
+    input logic [SLOTS-1:0][POLS-1:0] table_disagree,
+    input logic [SLOTS-1:0][POLS-1:0] table_weak,
+    input logic [SLOTS-1:0][POLS-1:0] table_doubt,
+    input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
+    input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last
 );
 
   localparam int DELAY = frame_delay_blocks(LANES);
@@ -103,6 +108,21 @@ module scv_frame_pilot_checker
           pilot_event[p] == (pilot_count[p] != '0) && pilot_error[p] == (pilot_error_count[p] != '0);
     endproperty
     assert property (event_is_or);
+  end
+
+  // A slot is never weak and disagreeing at once, and a flagged span never runs backwards
+  property weak_or_disagree;
+    @(posedge clk) disable iff (!rst_n) (table_weak & table_disagree) == '0;
+  endproperty
+  assert property (weak_or_disagree);
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+    for (genvar p = 0; p < POLS; p++) begin : g_pol
+      property span_order;
+        @(posedge clk) disable iff (!rst_n) table_doubt[k][p] |-> table_first[k][p] <= table_last[k][p];
+      endproperty
+      assert property (span_order);
+    end
   end
 
   // Loss of lock is a single pulse and drops the frame lock

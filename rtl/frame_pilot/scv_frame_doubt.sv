@@ -1,6 +1,7 @@
-// Doubt table of the frame unit: one bit per pilot slot and input polarization, set when the phase
-// estimator flagged a symbol of that slot's interval. A block that holds an interval's pilot starts
-// the bit afresh, later blocks of the interval add to it.
+// Doubt table of the frame unit: per pilot slot and input polarization, whether the phase estimator
+// flagged a symbol of that slot's interval, and the offsets of the first and the last flagged symbol.
+// A block that holds an interval's pilot starts the entry afresh, later blocks of the interval add
+// to it.
 module scv_frame_doubt
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -14,7 +15,9 @@ module scv_frame_doubt
     input logic in_aligned,
     input logic [POS_W-1:0] in_pos,
     input logic [POLS-1:0][LANES-1:0] in_doubt,
-    output logic [SLOTS-1:0][POLS-1:0] table_doubt
+    output logic [SLOTS-1:0][POLS-1:0] table_doubt,
+    output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
+    output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last
 );
 
   // A block touches at most SLOTS_PER_BLOCK + 1 slots counted from the slot of its lane 0, the last
@@ -28,6 +31,7 @@ module scv_frame_doubt
   logic [LANES-1:0][TOUCHED_W-1:0] distance_1;
   logic [LANES-1:0] counted_1;
   logic [LANES-1:0] opens_1;
+  logic [LANES-1:0][OFFSET_W-1:0] offset_1;
   logic [POLS-1:0][LANES-1:0] doubt_1;
 
   always_ff @(posedge clk) begin
@@ -47,22 +51,38 @@ module scv_frame_doubt
       distance_1[j] <= TOUCHED_W'(index_slot(index) - index_slot(in_pos));
       counted_1[j] <= index >= POS_W'(FIRST_PILOT);
       opens_1[j] <= index >= POS_W'(FIRST_PILOT) && index[4:0] == '0;
+      offset_1[j] <= index[OFFSET_W-1:0];
     end
   end
 
-  // Flags and pilots per touched slot
+  // Flags, pilots and flagged span per touched slot. Lanes run in frame order, so the lowest
+  // flagged lane gives the first offset and the highest the last.
   logic [TOUCHED-1:0][POLS-1:0] flagged;
+  logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] first;
+  logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] last;
   logic [TOUCHED-1:0] opened;
 
   always_comb begin
     flagged = '0;
-    opened  = '0;
+    first = '0;
+    last = '0;
+    opened = '0;
     for (int r = 0; r < TOUCHED; r++) begin
-      for (int j = 0; j < LANES; j++) begin
+      for (int j = LANES - 1; j >= 0; j--) begin
         if (counted_1[j] && distance_1[j] == TOUCHED_W'(r)) begin
           opened[r] = opened[r] || opens_1[j];
           for (int p = 0; p < POLS; p++) begin
-            flagged[r][p] = flagged[r][p] || doubt_1[p][j];
+            if (doubt_1[p][j]) begin
+              flagged[r][p] = 1'b1;
+              first[r][p] = offset_1[j];
+            end
+          end
+        end
+      end
+      for (int j = 0; j < LANES; j++) begin
+        for (int p = 0; p < POLS; p++) begin
+          if (counted_1[j] && distance_1[j] == TOUCHED_W'(r) && doubt_1[p][j]) begin
+            last[r][p] = offset_1[j];
           end
         end
       end
@@ -73,11 +93,23 @@ module scv_frame_doubt
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_doubt <= '0;
+      table_first <= '0;
+      table_last  <= '0;
     end else if (write_1) begin
       for (int r = 0; r < TOUCHED; r++) begin
         logic [SLOT_W-1:0] slot;
         slot = base_1 + SLOT_W'(r);
-        table_doubt[slot] <= opened[r] ? flagged[r] : table_doubt[slot] | flagged[r];
+        for (int p = 0; p < POLS; p++) begin
+          if (opened[r] || !table_doubt[slot][p]) begin
+            table_doubt[slot][p] <= flagged[r][p];
+            table_first[slot][p] <= first[r][p];
+          end
+          if (flagged[r][p]) begin
+            table_last[slot][p] <= last[r][p];
+          end else if (opened[r]) begin
+            table_last[slot][p] <= '0;
+          end
+        end
       end
     end
   end

@@ -31,8 +31,11 @@ module scv_frame_mark
     input logic [BLK_W-1:0] next_block,
     input logic [SLOTS-1:0][POLS-1:0][1:0] table_correction,
     input logic [SLOTS-1:0][POLS-1:0] table_disagree,
+    input logic [SLOTS-1:0][POLS-1:0] table_weak,
     input logic [SLOTS-1:0][POLS-1:0] table_suspect,
     input logic [SLOTS-1:0][POLS-1:0] table_doubt,
+    input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
+    input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last,
 
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
@@ -100,8 +103,11 @@ module scv_frame_mark
   logic [SLOT_W-1:0] base_slot;
   logic [READS-1:0][POLS-1:0][1:0] near_correction;
   logic [READS-1:0][POLS-1:0] near_disagree;
+  logic [READS-1:0][POLS-1:0] near_weak;
   logic [READS-1:0][POLS-1:0] near_suspect;
   logic [READS-1:0][POLS-1:0] near_doubt;
+  logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_first;
+  logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_last;
 
   assign base_slot = index_slot(position);
 
@@ -111,8 +117,11 @@ module scv_frame_mark
       slot = base_slot + SLOT_W'(r);
       near_correction[r] = table_correction[slot];
       near_disagree[r] = table_disagree[slot];
+      near_weak[r] = table_weak[slot];
       near_suspect[r] = table_suspect[slot];
       near_doubt[r] = table_doubt[slot];
+      near_first[r] = table_first[slot];
+      near_last[r] = table_last[slot];
     end
   end
 
@@ -138,6 +147,7 @@ module scv_frame_mark
       logic [NEAR_W-1:0] after;
       logic [POLS-1:0] doubt;
       logic [POLS-1:0] doubt_here;
+      logic [POLS-1:0] in_span;
       logic opening;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
@@ -148,6 +158,14 @@ module scv_frame_mark
       doubt_here = frame_swap ? {in_doubt[POL_X][j], in_doubt[POL_Y][j]}
           : {in_doubt[POL_Y][j], in_doubt[POL_X][j]};
       opening = index_slot(index) == SLOT_W'(1);
+      for (int p = 0; p < POLS; p++) begin
+        int source;
+        logic [OFFSET_W:0] offset;
+        source = p ^ int'(frame_swap);
+        offset = {1'b0, index[OFFSET_W-1:0]};
+        in_span[p] = offset + (OFFSET_W + 1)'(DOUBT_GUARD) >= {1'b0, near_first[near][source]}
+            && offset <= {1'b0, near_last[near][source]} + (OFFSET_W + 1)'(DOUBT_GUARD);
+      end
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
@@ -163,7 +181,8 @@ module scv_frame_mark
       end
       // A differential frame takes no correction and erases only for lock, suspect and doubt. A
       // missed training word also erases the first interval of the frame it opens, which no pilot
-      // before it bounds.
+      // before it bounds. A weak pilot erases an interval only next to a doubt flag, which is how
+      // an estimator slip across that pilot shows.
       if (in_new) begin
         correction_1[j] <= diff_decode ? '0 : table_correction[0];
       end else if (in_old) begin
@@ -177,7 +196,8 @@ module scv_frame_mark
             end else begin
               erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
                   || near_suspect[near][p] || near_suspect[after][p]
-                  || near_correction[near][p] != near_correction[after][p] || doubt[p]
+                  || near_correction[near][p] != near_correction[after][p]
+                  || (doubt[p] && (in_span[p] || near_weak[near][p] || near_weak[after][p]))
                   || (opening && table_disagree[0][p]);
             end
           end

@@ -195,6 +195,7 @@ module scv_frame_pilot
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] slot_offset;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_slip;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_strong;
 
   scv_frame_pilot_check #(
       .LANES(LANES)
@@ -214,7 +215,8 @@ module scv_frame_pilot
       .out_aligned(check_aligned),
       .out_offset(slot_offset),
       .out_slip(slot_slip),
-      .out_confirm(slot_confirm)
+      .out_confirm(slot_confirm),
+      .out_strong(slot_strong)
   );
 
   // The control inputs reach every slot of the slip table through the chain, so they are registered
@@ -241,6 +243,7 @@ module scv_frame_pilot
   logic [BLK_W-1:0] next_block;
   logic [SLOTS-1:0][POLS-1:0][1:0] table_correction;
   logic [SLOTS-1:0][POLS-1:0] table_disagree;
+  logic [SLOTS-1:0][POLS-1:0] table_weak;
   logic [SLOTS-1:0][POLS-1:0] table_suspect;
   logic [POLS-1:0][1:0] correction;
 
@@ -269,6 +272,7 @@ module scv_frame_pilot
       .bpsk(bpsk),
       .slot_slip(slot_slip),
       .slot_confirm(slot_confirm),
+      .slot_strong(slot_strong),
       .realign(realign),
       .realign_delta(realign_delta),
       .realign_swap(realign_swap),
@@ -278,6 +282,7 @@ module scv_frame_pilot
       .next_block(next_block),
       .table_correction(table_correction),
       .table_disagree(table_disagree),
+      .table_weak(table_weak),
       .table_suspect(table_suspect),
       .correction(correction),
       .lock_lost(control.lock_lost),
@@ -295,6 +300,8 @@ module scv_frame_pilot
 
   // Doubt flags of the estimator, kept per interval
   logic [SLOTS-1:0][POLS-1:0] table_doubt;
+  logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first;
+  logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last;
 
   scv_frame_doubt #(
       .LANES(LANES)
@@ -305,7 +312,9 @@ module scv_frame_pilot
       .in_aligned(aligned_0),
       .in_pos(pos_0),
       .in_doubt(doubt_0),
-      .table_doubt(table_doubt)
+      .table_doubt(table_doubt),
+      .table_first(table_first),
+      .table_last(table_last)
   );
 
   // Delay line, DELAY valid blocks
@@ -411,8 +420,11 @@ module scv_frame_pilot
       .next_block(next_block),
       .table_correction(table_correction),
       .table_disagree(table_disagree),
+      .table_weak(table_weak),
       .table_suspect(table_suspect),
       .table_doubt(table_doubt),
+      .table_first(table_first),
+      .table_last(table_last),
       .out_valid(out.valid),
       .out_tag(out.tag),
       .out_data(out.data),

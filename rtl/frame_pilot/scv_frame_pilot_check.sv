@@ -26,7 +26,8 @@ module scv_frame_pilot_check
     output logic out_aligned,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] out_offset,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] out_slip,
-    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_confirm
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_confirm,
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_strong
 );
 
   localparam int LAST = CHAIN_STAGE;
@@ -133,8 +134,9 @@ module scv_frame_pilot_check
     end
   end
 
-  // Wrapped magnitude for each correction
+  // Wrapped magnitude and strong flag for each correction
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][ABS_W-1:0] magnitude_q;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] strong_error[LAST-1:8];
 
   always_ff @(posedge clk) begin
     meta[8] <= meta[7];
@@ -142,11 +144,24 @@ module scv_frame_pilot_check
       for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
         for (int c = 0; c < 4; c++) begin
           logic [PHASE_W-1:0] shifted;
+          logic [ABS_W-1:0] magnitude;
           shifted = error_q[p][s] - {2'(c), 8'd0};
-          magnitude_q[p][s][c] <= shifted[PHASE_W-1] ? ABS_W'(-shifted) : ABS_W'(shifted);
+          magnitude = shifted[PHASE_W-1] ? ABS_W'(-shifted) : ABS_W'(shifted);
+          magnitude_q[p][s][c] <= magnitude;
+          strong_error[8][p][s][c] <= magnitude > ABS_W'(STRONG_LIMIT);
         end
       end
     end
+  end
+
+  for (genvar k = 9; k < LAST; k++) begin : g_strong
+    always_ff @(posedge clk) begin
+      strong_error[k] <= strong_error[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_strong <= strong_error[LAST-1];
   end
 
   // Magnitudes summed over this pilot and the three before it on the grid

@@ -24,6 +24,15 @@ package scv_frame_pilot_pkg;
   localparam int QUARTER_LIMIT = 512;
   localparam int HALF_LIMIT = 1024;
 
+  // A pilot whose error against the correction passes 3/16 of a turn (67.5 degrees) is strong
+  // evidence of a rotation. Noise reaches it about 37 times less often than the 45-degree
+  // decision boundary at the SNR of BER 1e-3.
+  localparam int STRONG_LIMIT = 192;
+
+  // Symbols erased on each side of the flagged span of an interval
+  localparam int DOUBT_GUARD = 2;
+  localparam int OFFSET_W = 5;
+
   // Lock quality over the last 4 and the last 16 decided pilots
   localparam int SUSPECT_COUNT = 2;
   localparam int CLEAR_COUNT = 1;

@@ -36,6 +36,7 @@ module scv_frame_sync
     input logic bpsk,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_slip,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm,
+    input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_strong,
 
     // Alignment back to the input side
     output logic realign,
@@ -49,6 +50,7 @@ module scv_frame_sync
     output logic [BLK_W-1:0] next_block,
     output logic [SLOTS-1:0][POLS-1:0][1:0] table_correction,
     output logic [SLOTS-1:0][POLS-1:0] table_disagree,
+    output logic [SLOTS-1:0][POLS-1:0] table_weak,
     output logic [SLOTS-1:0][POLS-1:0] table_suspect,
 
     // Status
@@ -71,6 +73,7 @@ module scv_frame_sync
     logic [1:0] correction;
     logic [1:0] pending;
     logic [SLIP_WINDOW-2:0][1:0] offsets;
+    logic [SLIP_WINDOW-2:0] strong_error;
     logic [HIST-1:0] history;
     logic [HIST_W-1:0] unexplained;
     logic suspect;
@@ -95,6 +98,7 @@ module scv_frame_sync
   chain_t [POLS-1:0] chain_d;
   logic [SLOTS-1:0][POLS-1:0][1:0] correction_d;
   logic [SLOTS-1:0][POLS-1:0] disagree_d;
+  logic [SLOTS-1:0][POLS-1:0] weak_d;
   logic [SLOTS-1:0][POLS-1:0] suspect_d;
   logic lost_now;
   logic aligned_once;
@@ -151,6 +155,7 @@ module scv_frame_sync
     chain_d = chain;
     correction_d = table_correction;
     disagree_d = table_disagree;
+    weak_d = table_weak;
     suspect_d = table_suspect;
     slip_d = 1'b0;
     count_d = '0;
@@ -247,6 +252,7 @@ module scv_frame_sync
             correction: word_offset[p],
             pending: 2'd0,
             offsets: '0,
+            strong_error: '0,
             history: '0,
             unexplained: '0,
             suspect: 1'b0,
@@ -256,9 +262,11 @@ module scv_frame_sync
         };
         correction_d[0][p] = word_offset[p];
         disagree_d[0][p] = 1'b0;
+        weak_d[0][p] = 1'b0;
         suspect_d[0][p] = 1'b0;
         correction_d[SLOTS-1][p] = word_offset[p];
         disagree_d[SLOTS-1][p] = 1'b0;
+        weak_d[SLOTS-1][p] = 1'b0;
         suspect_d[SLOTS-1][p] = 1'b0;
       end
 
@@ -290,17 +298,31 @@ module scv_frame_sync
         for (int k = 0; k < SLIP_WINDOW - 1; k++) begin
           if (k < int'(pending)) begin
             logic [SLOT_W-1:0] slot;
+            logic repeated;
+            logic weak_pilot;
             slot = SLOT_W'(SLOTS - 1) - SLOT_W'(pending) + SLOT_W'(k);
+            repeated = 1'b0;
+            for (int j = 0; j < SLIP_WINDOW - 1; j++) begin
+              if (j != k && j < int'(pending) && chain_d[p].offsets[j] == chain_d[p].offsets[k]) begin
+                repeated = 1'b1;
+              end
+            end
+            // A hit that confirms no slip keeps a lone weak pilot from erasing
+            weak_pilot = !word_missed && m == 2'd0 && chain_d[p].offsets[k] != 2'd0
+                && !chain_d[p].strong_error[k] && !repeated;
             correction_d[slot][p] = c + m;
-            disagree_d[slot][p] = chain_d[p].offsets[k] != m;
+            disagree_d[slot][p] = chain_d[p].offsets[k] != m && !weak_pilot;
+            weak_d[slot][p] = weak_pilot;
             suspect_d[slot][p] = chain_d[p].suspect || chain_d[p].fade;
           end
         end
         correction_d[SLOTS-1][p] = c + m;
         disagree_d[SLOTS-1][p] = word_missed;
+        weak_d[SLOTS-1][p] = 1'b0;
         suspect_d[SLOTS-1][p] = chain_d[p].suspect || chain_d[p].fade;
         correction_d[0][p] = c + m;
         disagree_d[0][p] = word_missed;
+        weak_d[0][p] = 1'b0;
         suspect_d[0][p] = chain_d[p].suspect || chain_d[p].fade;
       end
 
@@ -313,8 +335,10 @@ module scv_frame_sync
           logic [1:0] h;
           logic [1:0] m;
           logic [SLIP_WINDOW-1:0][1:0] window;
+          logic [SLIP_WINDOW-1:0] window_strong;
           logic [SLIP_WINDOW-1:0] write;
           logic [SLIP_WINDOW-1:0] write_disagree;
+          logic [SLIP_WINDOW-1:0] write_weak;
           logic confirm;
           index = block_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s);
           slot = index_slot(index);
@@ -322,8 +346,10 @@ module scv_frame_sync
           h = slot_offset[p][s] - c;
           m = 2'd0;
           window = {h, chain_d[p].offsets};
+          window_strong = {slot_strong[p][s][c], chain_d[p].strong_error};
           write = '0;
           write_disagree = '0;
+          write_weak = '0;
           confirm = 1'b0;
           if (int'(first_lane) + PILOT_SPACING * s < LANES && index >= POS_W'(FIRST_PILOT)) begin
             write[0] = 1'b1;
@@ -338,6 +364,7 @@ module scv_frame_sync
                   chain_d[p] = push(chain_d[p], 1'b0);
                 end else begin
                   chain_d[p].offsets[chain_d[p].pending] = h;
+                  chain_d[p].strong_error[chain_d[p].pending] = slot_strong[p][s][c];
                   chain_d[p].pending = chain_d[p].pending + 1'b1;
                 end
               end else begin
@@ -357,6 +384,7 @@ module scv_frame_sync
                       chain_d[p] = push(chain_d[p], 1'b0);
                     end else begin
                       chain_d[p].offsets[chain_d[p].pending] = window[k];
+                      chain_d[p].strong_error[chain_d[p].pending] = window_strong[k];
                       chain_d[p].pending = chain_d[p].pending + 1'b1;
                     end
                   end
@@ -366,6 +394,13 @@ module scv_frame_sync
                   write[k] = 1'b1;
                   write_disagree[k] = window[SLIP_WINDOW-1-k] != m;
                 end
+
+                // The first pilot of a sliding window erases only on strong or repeated evidence
+                if (!confirm && !window_strong[0] && window[1] != window[0] && window[2] != window[0]
+                    && window[3] != window[0]) begin
+                  write_disagree[SLIP_WINDOW-1] = 1'b0;
+                  write_weak[SLIP_WINDOW-1] = 1'b1;
+                end
               end
             end
           end
@@ -373,6 +408,7 @@ module scv_frame_sync
             if (write[k]) begin
               correction_d[slot-SLOT_W'(k)][p] = c + m;
               disagree_d[slot-SLOT_W'(k)][p] = write_disagree[k];
+              weak_d[slot-SLOT_W'(k)][p] = write_weak[k];
               suspect_d[slot-SLOT_W'(k)][p] = chain_d[p].suspect || chain_d[p].fade;
             end
           end
@@ -427,6 +463,7 @@ module scv_frame_sync
       chain <= '0;
       table_correction <= '0;
       table_disagree <= '0;
+      table_weak <= '0;
       table_suspect <= '0;
       lock_lost <= 1'b0;
       slip_event <= 1'b0;
@@ -442,6 +479,7 @@ module scv_frame_sync
       chain <= chain_d;
       table_correction <= correction_d;
       table_disagree <= disagree_d;
+      table_weak <= weak_d;
       table_suspect <= suspect_d;
       lock_lost <= lost_now;
       slip_event <= slip_d;

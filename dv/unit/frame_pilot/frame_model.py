@@ -24,6 +24,8 @@ TH_COLD = 96
 TH_WARM = 120
 QUARTER_LIMIT = 512
 HALF_LIMIT = 1024
+STRONG_LIMIT = 192
+DOUBT_GUARD = 2
 WINDOW = 4
 CHAIN_STAGE = 11
 SLOTS = 64
@@ -137,8 +139,10 @@ class FrameModel:
         self.next_pos = 0
         self.next_block = 0
         self.chains = [Chain(0), Chain(0)]
-        self.table = [[[0, 0, 0] for _ in range(2)] for _ in range(SLOTS)]
-        self.doubt = [[False, False] for _ in range(SLOTS)]
+        # slot entries: correction, disagree, suspect, weak
+        self.table = [[[0, 0, 0, 0] for _ in range(2)] for _ in range(SLOTS)]
+        # doubt entries per input polarization: flagged, first and last flagged offset
+        self.doubt = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
         self.fades = 0
         self.history = np.zeros((2, TRAIN_LEN - 1), dtype=np.int64)
         # output side
@@ -181,33 +185,42 @@ class FrameModel:
         candidates = (2,) if self.bpsk else (1, 2, 3)
         return {m: sum(mag[c] - mag[(c + m) % 4] for _, _, mag in window) for m in candidates}
 
-    def close(self, p, m):
+    @staticmethod
+    def weak(window, k, c):
+        """Pilot k of a window that confirms no slip: its offset is neither strong nor repeated."""
+        _, offset, magnitude = window[k]
+        repeated = any(o == offset for i, (_, o, _) in enumerate(window) if i != k)
+        return offset != 0 and magnitude[c] <= STRONG_LIMIT and not repeated
+
+    def close(self, p, m, missed=False):
         """Decide the open window with slip m (0 for none) from its first pilot on."""
         chain = self.chains[p]
-        new = (chain.correction + m) % 4
+        c = chain.correction
+        new = (c + m) % 4
         if m:
             self.slips_block = True
             self.decisions.append((p, chain.window[0][0] if chain.window else PILOTS, int(m)))
         for _, offset, _ in chain.window:
             chain.push(offset != m)
-        for pilot, offset, _ in chain.window:
-            self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m), chain.marked()]
+        for k, (pilot, offset, _) in enumerate(chain.window):
+            weak = not missed and m == 0 and self.weak(chain.window, k, c)
+            self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m and not weak), chain.marked(), int(weak)]
         chain.correction = new
         chain.window = []
 
     def step_word(self, hit, offsets):
         for p in range(2):
             chain = self.chains[p]
-            self.close(p, (offsets[p] - chain.correction) % 4 if hit else 0)
+            self.close(p, (offsets[p] - chain.correction) % 4 if hit else 0, missed=not hit)
             for slot in (SLOTS - 1, 0):
-                self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.marked()]
+                self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.marked(), 0]
 
     def step_pilot(self, p, pilot, judged, h0, magnitude):
         chain = self.chains[p]
         slot = (pilot + 1) % SLOTS
         c = chain.correction
         if not judged:
-            self.table[slot][p] = [c, 1, chain.marked()]
+            self.table[slot][p] = [c, 1, chain.marked(), 0]
             return
         offset = (h0 - c) % 4
         self.event_block[p] = True
@@ -215,11 +228,11 @@ class FrameModel:
         self.pilot_errors[p] += int(offset != 0)
         if not chain.window and offset == 0:
             chain.push(False)
-            self.table[slot][p] = [c, 0, chain.marked()]
+            self.table[slot][p] = [c, 0, chain.marked(), 0]
             return
         chain.window.append((pilot, offset, magnitude))
         if len(chain.window) < WINDOW:
-            self.table[slot][p] = [c, int(offset != 0), chain.marked()]
+            self.table[slot][p] = [c, int(offset != 0), chain.marked(), 0]
             return
         sums = self.window_sums(chain.window, c)
         best = max(sums, key=lambda m: (sums[m], -m))
@@ -238,8 +251,10 @@ class FrameModel:
             chain.push(False)
             rest = rest[1:]
         chain.window = rest
-        for k, o, _ in window:
-            self.table[(k + 1) % SLOTS][p] = [c, int(o != 0), chain.marked()]
+        first_weak = self.weak(window, 0, c)
+        for number, (k, o, _) in enumerate(window):
+            weak = number == 0 and first_weak
+            self.table[(k + 1) % SLOTS][p] = [c, int(o != 0 and not weak), chain.marked(), int(weak)]
 
     def chain_block(self, block, frame_warm):
         """One block at the chain stage. Returns (delta, swap) when the input alignment moves."""
@@ -305,8 +320,8 @@ class FrameModel:
             self.misses = 0
             self.chains = [Chain(offsets[0]), Chain(offsets[1])]
             for p in range(2):
-                self.table[0][p] = [offsets[p], 0, False]
-                self.table[SLOTS - 1][p] = [offsets[p], 0, False]
+                self.table[0][p] = [offsets[p], 0, False, 0]
+                self.table[SLOTS - 1][p] = [offsets[p], 0, False, 0]
         if (self.state == "locked" or start) and not stop and block["low_power"].any():
             self.fades += 1
             for chain in self.chains:
@@ -362,13 +377,20 @@ class FrameModel:
             if index < TRAIN_LEN:
                 continue
             slot = index_slot(index)
-            opened, flags = touched.get(slot, (False, [False, False]))
+            opened, flagged = touched.get(slot, (False, [[], []]))
             opened = opened or index % SPACING == 0
-            flags = [flags[r] or bool(block["doubt"][r, j]) for r in range(2)]
-            touched[slot] = (opened, flags)
-        for slot, (opened, flags) in touched.items():
             for r in range(2):
-                self.doubt[slot][r] = flags[r] if opened else (self.doubt[slot][r] or flags[r])
+                if block["doubt"][r, j]:
+                    flagged[r].append(index % SPACING)
+            touched[slot] = (opened, flagged)
+        for slot, (opened, flagged) in touched.items():
+            for r in range(2):
+                entry = self.doubt[slot][r]
+                if opened or not entry[0]:
+                    entry = [False, 0, 0]
+                if flagged[r]:
+                    entry = [True, entry[1] if entry[0] else flagged[r][0], flagged[r][-1]]
+                self.doubt[slot][r] = entry
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""
@@ -413,7 +435,9 @@ class FrameModel:
                     erased = erased or entry[2] or after[2] or block["doubt"][p ^ self.frame_swap, j]
                 elif role == "payload":
                     erased = erased or entry[1] or after[1] or entry[2] or after[2] or entry[0] != after[0]
-                    erased = erased or self.doubt[slot][p ^ self.frame_swap]
+                    flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
+                    in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
+                    erased = erased or (flagged and (in_span or entry[3] or after[3]))
                     erased = erased or (slot == 1 and bool(self.table[0][p][1]))
                 out["erased"][p, j] = bool(erased)
         if starts_here:

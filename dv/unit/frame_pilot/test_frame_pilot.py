@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from frame_model import CHAIN_STAGE, FRAME_LEN, SPACING, TRAIN_LEN, FrameModel, delay_blocks
+from frame_model import CHAIN_STAGE, DOUBT_GUARD, FRAME_LEN, SPACING, TRAIN_LEN, FrameModel, delay_blocks
 from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_LOW_POWER, FLAG_PAYLOAD, FLAG_PILOT,
                             FLAG_TRAINING, Stream, cadence, pilot_symbol, rate_cadence)
 
@@ -196,6 +196,19 @@ def erased_intervals(outputs, expected, pol):
     return seen
 
 
+def erased_symbols(outputs, expected, pol):
+    """(frame number, frame index) pairs of the erased payload symbols of one output polarization."""
+    seen = set()
+    frame = 0
+    for got, want in zip(outputs, expected):
+        for j, index in enumerate(want["index"]):
+            if index == 0:
+                frame += 1
+            if want["role"][j] == "payload" and got["flags"][pol, j] >> FLAG_ERASED & 1:
+                seen.add((frame, index))
+    return seen
+
+
 def always_run(cycle):
     return True, False
 
@@ -357,6 +370,54 @@ async def test_isolated_pilot_errors(dut):
     assert model.slips == 0
     assert erased_intervals(outputs, expected, 0) == {(1, 9), (1, 10), (1, 89), (1, 90)}
     assert erased_intervals(outputs, expected, 1) == {(1, 39), (1, 40)}
+
+
+@cocotb.test()
+async def test_weak_pilot_errors(dut):
+    """Wrong pilots whose error stays within 67.5 degrees of the correction erase nothing on their own. Next to
+    a doubt flag such a pilot erases the flagged interval whole, and a strong one erases both of its
+    intervals."""
+    start = FRAME_LEN - 300
+    errors = {}
+    for k, pol, angle in ((12, 0, 55), (30, 1, -60), (50, 0, 62), (70, 1, 75), (124, 0, 58)):
+        errors[(symbol_of(start, 1, pilot_symbol(k)), pol)] = math.radians(angle)
+    # the flag of pilot 50's interval sits on input polarization 0, the one that output 0 reads
+    doubts = [(symbol_of(start, 1, pilot_symbol(50) + 6), 0)]
+    bench, stream, model, outputs, expected = await scenario(dut, 18, start=start, errors=errors, doubts=doubts)
+    assert model.slips == 0
+    assert erased_intervals(outputs, expected, 0) == {(1, 50)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 69), (1, 70)}
+    # the weak pilot erases the whole flagged interval, not only the span around the flag
+    assert len(erased_symbols(outputs, expected, 0)) == SPACING - 1
+
+
+@cocotb.test()
+async def test_weak_pilot_repeated(dut):
+    """Two weak pilots two apart with the same offset. The first disagrees because the second repeats its
+    offset, and the two unexplained pilots among four start the suspect state, which holds until pilot 40
+    leaves the last 16, as in test_suspect_exit."""
+    start = FRAME_LEN - 300
+    errors = {(symbol_of(start, 1, pilot_symbol(k)), 1): math.radians(55) for k in (40, 42)}
+    bench, stream, model, outputs, expected = await scenario(dut, 19, start=start, errors=errors)
+    assert model.slips == 0
+    assert erased_intervals(outputs, expected, 1) == {(1, k) for k in range(39, 56)}
+    assert not erased_intervals(outputs, expected, 0)
+
+
+@cocotb.test()
+async def test_doubt_span(dut):
+    """Doubt flags erase the span from the first to the last flag of their interval and two symbols on each
+    side, clipped to the interval, on the output polarization that reads them."""
+    start = FRAME_LEN - 300
+    marks = [(pilot_symbol(20) + 10, 0), (pilot_symbol(20) + 14, 0), (pilot_symbol(45) + 1, 1),
+             (pilot_symbol(60) + 30, 1), (pilot_symbol(61) + 3, 1), (pilot_symbol(61) + 9, 1)]
+    doubts = [(symbol_of(start, 1, index), pol) for index, pol in marks]
+    bench, stream, model, outputs, expected = await scenario(dut, 20, start=start, doubts=doubts)
+    want = {0: set(range(pilot_symbol(20) + 8, pilot_symbol(20) + 17)),
+            1: set(range(pilot_symbol(45) + 1, pilot_symbol(45) + 4)) | set(range(pilot_symbol(60) + 28, pilot_symbol(61)))
+            | set(range(pilot_symbol(61) + 1, pilot_symbol(61) + 12))}
+    for p in range(2):
+        assert erased_symbols(outputs, expected, p) == {(1, index) for index in want[p]}, p
 
 
 @cocotb.test()
@@ -695,7 +756,8 @@ async def test_diff_change_at_boundary(dut):
     assert model.frame_modes == [False, True, False], model.frame_modes
     erased = [sum(1 for got, want in zip(outputs, expected) for j in range(bench.lanes)
                   if want["role"][j] == "payload" and got["flags"][0, j] >> FLAG_ERASED & 1)]
-    assert erased[0] == 2 * (SPACING - 1) + 1, erased
+    # an absolute frame erases the flagged symbol and two on each side, a differential one the symbol alone
+    assert erased[0] == 2 * (2 * DOUBT_GUARD + 1) + 1, erased
 
 
 @cocotb.test()
