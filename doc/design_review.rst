@@ -677,7 +677,8 @@ models.
        throughout, and restate the interval-0 bullet in the same terms.
      - ``test-frame_pilot`` (``test_isolated_pilot_errors``,
        ``test_missed_word_erases_first_interval``) against a model written from the corrected text
-     - open: the text still names slots k and k + 1
+     - fixed: the frame unit's section bounds the interval after pilot k by slots k + 1 and k + 2
+       in every rule, and the interval-0 rule names slot 0; both tests pass
    * - R5-12
      - With 7.68 GBd committed, ``cfg.rate`` goes from the reset default to 2 in the second cycle
        after ``rst_n`` is released. Timing recovery's rate register was loaded with the default by
