@@ -251,6 +251,7 @@ module scv_cpe
       .rst_n(rst_n),
       .in_valid(stage_valid[ESTIMATE_STAGE]),
       .in_modulation(stage_modulation[ESTIMATE_STAGE]),
+      .in_window(stage_window[ESTIMATE_STAGE]),
       .estimate(estimate),
       .estimate_valid(estimate_valid),
       .fraction(fraction),

@@ -12,6 +12,7 @@ module scv_cpe_unwrap
     input logic rst_n,
     input logic in_valid,
     input scv_mod_e in_modulation,
+    input logic [3:0] in_window,
     input logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate,
     input logic [POLS-1:0][LANES-1:0] estimate_valid,
     output logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] fraction,
@@ -24,11 +25,15 @@ module scv_cpe_unwrap
   localparam logic signed [FRACTION_W:0] HALF = 256;
   localparam logic signed [FRACTION_W:0] STEP_LOW = 192;
   localparam logic signed [FRACTION_W:0] STEP_HIGH = 320;
+  localparam logic signed [FRACTION_W:0] NARROW_STEP_LOW = 128;
+  localparam logic signed [FRACTION_W:0] NARROW_STEP_HIGH = 384;
+  localparam int N_WIDE_STEP = 4;
 
   typedef logic [LANES-1:0][1:0] lane_numbers_t;
 
   logic [STAGES-1:0] stage_valid;
   scv_mod_e stage_modulation[STAGES];
+  logic [3:0] stage_window;
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] rounded_q, rounded_jump_q, rounded_prefix_q;
   logic [POLS-1:0][LANES-1:0] rounded_valid_q;
   logic [POLS-1:0][FRACTION_W-1:0] previous_fraction;
@@ -50,6 +55,7 @@ module scv_cpe_unwrap
   end
 
   always_ff @(posedge clk) begin
+    stage_window <= in_window;
     stage_modulation[0] <= in_modulation;
     for (int s = 1; s < STAGES; s++) begin
       stage_modulation[s] <= stage_modulation[s-1];
@@ -100,10 +106,15 @@ module scv_cpe_unwrap
         else if (step <= -HALF) jump[p][i] = 2'd1;
         else jump[p][i] = 2'd0;
 
-        // A step of 3/8 of a period or more on the shorter arc. Smaller steps never come near the
-        // jump threshold, and flagging them erased too much at the SNR of BER 1e-3.
-        wide_step[p][i] = both_valid && step >= -STEP_HIGH && step <= STEP_HIGH
-            && (step >= STEP_LOW || step <= -STEP_LOW);
+        // A step of 3/8 of a period or more on the shorter arc from N = 4 on, where the excursion
+        // rule catches slower moves. Below, without that rule, a quarter period is kept.
+        if (stage_window >= 4'(N_WIDE_STEP)) begin
+          wide_step[p][i] = both_valid && step >= -STEP_HIGH && step <= STEP_HIGH
+              && (step >= STEP_LOW || step <= -STEP_LOW);
+        end else begin
+          wide_step[p][i] = both_valid && step >= -NARROW_STEP_HIGH && step <= NARROW_STEP_HIGH
+              && (step >= NARROW_STEP_LOW || step <= -NARROW_STEP_LOW);
+        end
       end
     end
   end

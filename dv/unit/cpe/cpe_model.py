@@ -9,6 +9,8 @@ EXCURSION = 224
 EXCURSION_N = 4
 STEP_LOW = 192
 STEP_HIGH = 320
+NARROW_STEP_LOW = 128
+NARROW_STEP_HIGH = 384
 ANGLE_W = 8
 SAT = 0x01
 ERASED = 0x20
@@ -224,7 +226,8 @@ class CpeModel:
         delta = f - prev_f
         nj = np.where(delta >= 256, 3, np.where(delta <= -256, 1, 0))
         nj = np.where(est_v & prev_v, nj, 0)
-        step = est_v & prev_v & (np.abs(delta) >= STEP_LOW) & (np.abs(delta) <= STEP_HIGH)
+        low, high = (STEP_LOW, STEP_HIGH) if n >= EXCURSION_N else (NARROW_STEP_LOW, NARROW_STEP_HIGH)
+        step = est_v & prev_v & (np.abs(delta) >= low) & (np.abs(delta) <= high)
         mask = 1 if bpsk else 3
         nb = (self.carry[pol] + prefix_mod4(nj)) & mask
         self.carry[pol] = nb[-1]

@@ -5,7 +5,8 @@ The first table runs QPSK symbols with Wiener phase noise and AWGN through the m
 32-symbol intervals that hold a flag of the step rule and of both rules, the share of symbols that the
 frame unit's span rule erases (first to last flag of an interval, two more on each side), and finds
 every slip as a move of the unwrapped estimate error to a new quadrant. A slip is caught when a step flag lies within 16
-symbols of where the error crossed the midpoint between the old and the new quadrant.
+symbols of where the error crossed the midpoint between the old and the new quadrant, counted for the
+step rule alone and for both rules.
 
 The second table puts carrier excursions that return after a few symbols into the same channel. An
 excursion is harmful when 3 or more decisions around it are off the quadrant held before it, and
@@ -84,14 +85,15 @@ def clean_link(snr_db, window, blocks, lanes, seed, linewidth):
                 start -= 1
             slips.append(start + 1)
             level = int(np.round(error[k] / (np.pi / 2)))
+    doubt = out["doubt"][SETTLE:]
     caught = sum(1 for s in slips if step[max(s - NEAR, 0):s + NEAR].any())
+    caught_both = sum(1 for s in slips if doubt[max(s - NEAR, 0):s + NEAR].any())
     count = len(step) // INTERVAL
 
     def share(flags):
         return flags[:count * INTERVAL].reshape(count, INTERVAL).any(axis=1).mean()
 
-    return (share(step), share(out["doubt"][SETTLE:]), span_share(out["doubt"][SETTLE:], count), len(slips), caught,
-            len(step))
+    return share(step), share(doubt), span_share(doubt, count), len(slips), caught, caught_both, len(step)
 
 
 def span_share(flags, count):
@@ -152,13 +154,14 @@ def clipped_bursts(snr_db, window, lanes, seed, linewidth, blocks):
 
 def sweep(args):
     print(f"{'linewidth':>9} {'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'slips':>6} "
-          f"{'caught':>7}")
+          f"{'caught':>7} {'by both':>8}")
     points = [(5e-5, snr_db, window) for snr_db in (9.8, 10.5) for window in range(2, 9)]
     points += [(2e-4, 10.2, 4), (2e-4, 10.2, 8)]
     for linewidth, snr_db, window in points:
-        step, both, span, slips, caught, _ = clean_link(snr_db, window, 1200, args.lanes, args.seed, linewidth)
+        step, both, span, slips, caught, caught_both, _ = clean_link(snr_db, window, 1200, args.lanes, args.seed,
+                                                                     linewidth)
         print(f"{linewidth:>9.0e} {snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% "
-              f"{100 * span:>7.3f}% {slips:>6} {caught:>7}")
+              f"{100 * span:>7.3f}% {slips:>6} {caught:>7} {caught_both:>8}")
     for window in (6, 8):
         print()
         print(f"Carrier excursions at 10.5 dB, N = {window}")
@@ -180,12 +183,12 @@ def main():
         sweep(args)
         return
     print(f"{'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'slips':>6} {'caught':>7} "
-          f"{'symbols':>8}")
+          f"{'by both':>8} {'symbols':>8}")
     for snr_db, window in ((10.5, 4), (10.5, 8), (10.2, 4), (10.2, 8), (9.8, 4), (9.8, 8), (8.0, 4), (6.5, 8)):
-        step, both, span, slips, caught, symbols = clean_link(snr_db, window, args.blocks, args.lanes, args.seed,
-                                                              args.linewidth)
+        step, both, span, slips, caught, caught_both, symbols = clean_link(snr_db, window, args.blocks, args.lanes,
+                                                                           args.seed, args.linewidth)
         print(f"{snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% {100 * span:>7.3f}% {slips:>6} "
-              f"{caught:>7} {symbols:>8}")
+              f"{caught:>7} {caught_both:>8} {symbols:>8}")
     print()
     print("Carrier excursions at 10.5 dB, N = 4")
     print(f"{'size':>5} {'events':>7} {'harmful':>8} {'step rule':>10} {'both rules':>11}")
