@@ -164,15 +164,15 @@ clipped angles drawn as diagonals of a frame turned at random from symbol to sym
 frequency offset turns it (``make measure-cpe-doubt``). A burst counts as flagged when a doubt flag
 lies within 12 symbols of it, and as slipped when the quadrant reference after it differs from the
 one before. The rows without S come from the same measurement on the model before S was added, on
-another draw of bursts (191 and 200 bursts).
+another draw of bursts (191 and 200 bursts), and with the earlier doubt limits.
 
 =============================== ============== =============== ============== ===============
 Burst length and tree           N = 4 flagged  N = 4 slips     N = 8 flagged  N = 8 slips
 =============================== ============== =============== ============== ===============
 1 to 8 symbols, without S       43 of 191      12              6 of 191       0
-1 to 8 symbols, with S          11 of 203      2               2 of 203       0
+1 to 8 symbols, with S          4 of 203       2               1 of 203       0
 9 to 16 symbols, without S      152 of 200     52              76 of 200      19
-9 to 16 symbols, with S         156 of 188     53              8 of 188       0
+9 to 16 symbols, with S         124 of 188     53              4 of 188       0
 =============================== ============== =============== ============== ===============
 
 In the runs without S every slip was flagged. At the default N = 4 a burst longer than 8 symbols
@@ -214,10 +214,16 @@ holds. Both compare estimates with V = 1 only, and both are the same in QPSK and
 
 The step rule looks at the same difference Δ as the jump number. With a narrow linewidth the estimate
 moves a few units of 512 a period from one symbol to the next, but an unwrapping error needs a step
-near half a period, because only there can noise push n_j the wrong way. So a step of a quarter
+near half a period, because only there can noise push n_j the wrong way. So a step of 3/8 of a
 period or more on the shorter arc is doubtful::
 
-   step(k) = 1   for 128 <= |Δ| <= 384
+   step(k) = 1   for 192 <= |Δ| <= 320   (N >= 4)
+   step(k) = 1   for 128 <= |Δ| <= 384   (N = 2 and 3)
+
+A step of a quarter period, the limit we used before at every N, stays 64 units clear of the jump
+threshold and flagged about four times as many intervals at N = 4 and the SNR of BER 10^-3, nearly
+all of them noise. At N = 2 and 3 the excursion rule is off and the estimate slips more often, so the
+step rule keeps the quarter period there, and the span rule of the frame unit keeps its cost down.
 
 The excursion rule looks at the net movement of the unwrapped estimate over a span of 8 symbols.
 We form u = 512·n_b + f, an 11-bit count of periods and fractions (n_b has bit 1 cleared in BPSK,
@@ -225,13 +231,17 @@ so u is a 10-bit count there), and take its difference with the symbol 8 earlier
 arc of a turn::
 
    ν(k) = u(k) - u(k-8)   wrapped to -1024 .. 1023 (QPSK) or -512 .. 511 (BPSK)
-   excursion(k) = 1   for |ν(k)| >= 160
+   excursion(k) = 1   for |ν(k)| >= 224
 
-160 is 5/16 of a period (28.1° of carrier phase in QPSK, 56.3° in BPSK). A slip that builds up over
+224 is 7/16 of a period (39.4° of carrier phase in QPSK, 78.8° in BPSK). The earlier limit of 5/16
+caught more of the 40° to 50° excursions but flagged 2.6% of the intervals at 9.8 dB and N = 4, which
+the counted BER cannot afford. A slip that builds up over
 several moderate steps moves u by a whole period, and a carrier excursion moves it by the part of the
 excursion that the estimate can see (below), so both show here even when no single step is large.
 The window of 8 is about the time the estimate needs to follow a jump at N = 4, and the threshold
-keeps the clean-link cost small (table below). The rule applies at N = 4 and above only. At N = 2
+keeps the clean-link cost small (table below). The frame unit erases only the span of an interval
+between its first and last flag, widened by two symbols, so the cost of a flag is a few symbols
+rather than the whole interval. The rule applies at N = 4 and above only. At N = 2
 and 3 the estimate follows a jump within a few symbols, so the step rule sees what there is to see,
 and the step rule alone already flags 7 to 10% of the intervals at 9.8 dB (table below), which the
 excursion rule would only raise. At N = 8 the estimate needs about 17 symbols to follow a jump, so
@@ -279,76 +289,92 @@ and 24 after its end.
 =========== ======== =================== ======================
 Excursion   Harmful  Caught, step only   Caught, both rules
 =========== ======== =================== ======================
-3° to 25°   2        2                   2
-40°         21       14                  21
-45°         43       30                  40
-50°         48       26                  45
-70°         60       3                   11
+3° to 25°   2        1                   2
+40°         21       6                   20
+45°         43       13                  36
+50°         48       17                  43
+70°         60       1                   1
 90°         60       0                   0
-110°        61       1                   13
-135°        62       35                  57
-160°        61       1                   8
+110°        61       1                   1
+135°        62       21                  43
+160°        61       1                   1
 180°        61       0                   0
 =========== ======== =================== ======================
 
-At larger N the estimate follows more slowly and its noise is lower. The same run with 36 events of
-each size (harmful, then caught with both rules):
+With the earlier limits the same run caught 21, 40, 45 and 57 of the 40°, 45°, 50° and 135°
+excursions and 8 to 13 of those at 70°, 110° and 160°. A caught excursion is erased only over the
+span between its first and last flag, so one whose return raises no flag can still leave symbols
+unerased. The top-level run gives the rate of what leaves (frame unit section).
+
+At larger N the estimate follows more slowly and its noise is lower. The sweep of
+``make measure-cpe-doubt`` runs 36 events of each size (harmful, then caught with both rules):
 
 =========== ============ ============
 Excursion   N = 6        N = 8
 =========== ============ ============
 40°         14, 14       12, 11
-45°         18, 17       16, 12
-50°         28, 23       28, 20
-70°         32, 3        30, 0
+45°         18, 16       16, 9
+50°         28, 22       28, 17
+70°         32, 0        30, 0
 90°         30, 0        30, 0
-110°        30, 5        30, 1
-135°        31, 26       30, 19
-160°        30, 7        30, 2
+110°        30, 2        30, 0
+135°        31, 23       30, 16
+160°        30, 1        30, 1
 180°        30, 0        30, 0
 =========== ============ ============
 
 Quarter and half turns made as ramps over 2 to 6 symbols and taken back after 3 to 11 symbols (192
-harmful) are caught 57 times by the step rule and 73 times with both rules, through the estimate's
-disturbance while the fourth-power angle sweeps a whole turn.
+harmful) were caught 57 times by the step rule and 73 times with both rules under the earlier
+limits, through the estimate's disturbance while the fourth-power angle sweeps a whole turn. This
+run was not repeated with the present limits.
 
-The cost on a clean link is the share of 32-symbol intervals that hold a flag (linewidth times
-symbol period 5·10^-5, QPSK). The estimator's own slips are counted as in the first table of
-``make measure-cpe-doubt``, and a slip counts as caught when a step flag lies within 16 symbols of
-it. The first rows come from that target (195,000 symbols a point), the sweep over N from its
-second part (78,000 symbols a point). Flags come in clusters, so the two runs differ by up to a factor
-of two at the same point (10.5 dB, N = 4).
+The cost on a clean link is the share of 32-symbol intervals that hold a flag, and the share of
+symbols that the frame unit's span rule erases (linewidth times symbol period 5·10^-5, QPSK). The
+estimator's own slips are counted as in the first table of ``make measure-cpe-doubt``, and a slip
+counts as caught when a flag lies within 16 symbols of it, by the step rule alone or by either rule.
+The first rows come from that target (195,000 symbols a point), the sweep over N from its second
+part (78,000 symbols a point, with the 7.68 GBd linewidth of 2·10^-4 in the last two rows).
 
-============ === ============= ============= ======= ========
-Es/N0        N   Step rule     Both rules    Slips   Caught
-============ === ============= ============= ======= ========
-10.5 dB      4   0.28 %        0.67 %        0       none
-10.5 dB      8   0.03 %        0.03 %        0       none
-10.2 dB      4   0.71 %        1.33 %        4       4
-10.2 dB      8   0.07 %        0.07 %        0       none
-8.0 dB       4   13.5 %        23.4 %        158     146
-6.5 dB       8   16.5 %        20.6 %        242     238
-9.8 dB       2   7.0 %         (step only)   54      41
-9.8 dB       3   10.3 %        (step only)   41      40
-9.8 dB       4   1.28 %        2.55 %        7       7
-9.8 dB       5   1.03 %        1.81 %        2       2
-9.8 dB       6   0.95 %        1.40 %        4       4
-9.8 dB       7   0.41 %        0.54 %        0       none
-9.8 dB       8   0.08 %        0.12 %        0       none
-10.5 dB      2   3.5 %         (step only)   24      15
-10.5 dB      3   5.2 %         (step only)   26      25
-10.5 dB      4   0.54 %        1.15 %        0       none
-10.5 dB      6   0.33 %        0.41 %        1       1
-10.5 dB      8   0             0             0       none
-============ === ============= ============= ======= ========
+============ === ============= ============= ========== ======= ======== ==========
+Es/N0        N   Step rule     Both rules    Span       Slips   Caught   By either
+============ === ============= ============= ========== ======= ======== ==========
+10.5 dB      4   0.07 %        0.12 %        0.026 %    0       none     none
+10.5 dB      8   0             0.03 %        0.005 %    0       none     none
+10.2 dB      4   0.20 %        0.31 %        0.074 %    4       3        4
+10.2 dB      8   0             0.03 %        0.005 %    0       none     none
+9.8 dB       4   0.51 %        0.66 %        0.153 %    6       4        6
+9.8 dB       8   0.03 %        0.10 %        0.020 %    0       none     none
+8.0 dB       4   6.48 %        9.55 %        2.58 %     158     122      158
+6.5 dB       8   9.37 %        12.6 %        3.77 %     242     233      241
+9.8 dB       2   6.96 %        (step only)   1.35 %     54      41       41
+9.8 dB       3   10.3 %        (step only)   1.90 %     41      40       40
+9.8 dB       4   0.58 %        0.91 %        0.25 %     7       5        7
+9.8 dB       5   0.33 %        0.45 %        0.12 %     2       2        2
+9.8 dB       6   0.33 %        0.45 %        0.11 %     4       4        4
+9.8 dB       7   0.12 %        0.16 %        0.044 %    0       none     none
+9.8 dB       8   0.04 %        0.08 %        0.014 %    0       none     none
+10.5 dB      2   3.50 %        (step only)   0.62 %     24      15       15
+10.5 dB      3   5.19 %        (step only)   0.87 %     26      25       25
+10.5 dB      4   0.16 %        0.16 %        0.037 %    0       none     none
+10.5 dB      6   0.12 %        0.12 %        0.049 %    1       1        1
+10.5 dB      8   0             0             0          0       none     none
+10.2 dB (a)  4   0.37 %        0.49 %        0.11 %     2       2        2
+10.2 dB (a)  8   0             0             0          0       none     none
+============ === ============= ============= ========== ======= ======== ==========
 
-An erased symbol carries nothing to the FEC decoder, so an erased share ε costs about as much as a
-code rate lowered by ε. At the SNR of BER 10^-3 in theory (9.8 dB) the default N = 4 erases 2.6% of
-the intervals, about twice what the step rule alone erases. N = 7 and 8 cost almost nothing. The
-penalty targets are measured on the kept bits (``make test-top-penalty`` and
-``make test-top-penalty-n4``), so this share is stated beside them rather than inside them. The same
-lasers at 7.68 GBd have four times the linewidth times symbol period (2·10^-4). There, at 10.2 dB
-and N = 4, the step rule flags 0.78% of the intervals and both rules 2.43%.
+(a) linewidth times symbol period 2·10^-4 (7.68 GBd).
+
+At N of 4 and above every slip near the SNR of BER 10^-3 lies within 16 symbols of a flag. At N = 2
+and 3 only the step rule applies, and a quarter of the slips at N = 2 raise no flag nearby. A slip that returns before the
+next pilot therefore lies inside the erased span, and one that does not return is left to the pilots.
+With the earlier limits (a quarter period for a step, 5/16 of a period for the excursion rule) the same
+run flagged 2.55% of the intervals at 9.8 dB and N = 4, and each of them was erased whole.
+
+An erased bit reaches the FEC decoder as LLR 0, which counts as half an error. At 9.8 dB and N = 4 the
+span rule erases 0.15% of the payload, which adds about 7.7·10^-4 to the counted BER, and 0.074% at
+10.2 dB adds about 3.7·10^-4. At N = 8 the cost is at most 0.02%. The penalty runs
+(``make test-top-penalty`` and ``make test-top-penalty-n4``) give the erased share of every point
+beside the BER of the kept bits.
 
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
