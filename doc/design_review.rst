@@ -664,8 +664,9 @@ models.
      - ``test-top-llr`` (``clipped_bursts_and_signs``) with bursts of 4, 8, 12 and 16 symbols at
        random carrier phase, N = 4 and 8, with the erasures and ``slip_event`` count stated
      - partly fixed: a support bit keeps averages of saturated symbols unreliable (10 of 391
-       modelled bursts flagged instead of 82); at the top 7 of 16 burst intervals are still erased
-       (``test_top_llr.clipped_bursts_and_signs``, a known failure)
+       modelled bursts flagged instead of 82), and the frame unit now erases only the flagged span
+       of an interval; at the top no burst interval is erased whole, but 2 of 16 outputs still erase
+       symbols beyond the taps' reach (``test_top_llr.clipped_bursts_and_signs``, a known failure)
    * - R5-11
      - Pilot k owns slot k + 1, so the interval after pilot k is bounded by slots k + 1 and k + 2,
        but the erasure rule says slot k or slot k + 1. Read literally, an isolated wrong pilot j

@@ -176,13 +176,15 @@ Burst length and tree           N = 4 flagged  N = 4 slips     N = 8 flagged  N 
 =============================== ============== =============== ============== ===============
 
 In the runs without S every slip was flagged. At the default N = 4 a burst longer than 8 symbols
-still erases its interval in most cases, and rightly so, since more than a quarter of them slip. At
-N = 8 a burst of up to 16 symbols rarely does in the model. At the top level it still does more
-often (``test_top_llr.clipped_bursts_and_signs`` at N = 8 erased the interval for 7 of 16 burst and
-polarization pairs, bursts of 3 to 13 symbols). The model clips only the burst's own symbols. The
-symbols on each side of a burst, which the equalizer's outer taps reach but which carry no ``sat``
-flag, are the likely difference. Clearing R also for the leaves within two symbols of a saturated
-one would cover them, and is not built.
+is still flagged in most cases, and rightly so, since more than a quarter of them slip. The frame
+unit then erases the flagged span around it rather than the whole interval. At N = 8 a burst of up
+to 16 symbols is rarely flagged in the model. At the top level it still is more often
+(``test_top_llr.clipped_bursts_and_signs`` at N = 8 erased symbols beyond the taps' reach for 2 of
+16 burst and polarization pairs, 7 symbols after a 12-symbol burst and 16 before a 3-symbol one,
+where it had erased the whole interval for 7 of 16 with the earlier rules). The model clips only the
+burst's own symbols. The symbols on each side of a burst, which the equalizer's outer taps reach but
+which carry no ``sat`` flag, are the likely difference. Clearing R also for the leaves within two
+symbols of a saturated one would cover them, and is not built.
 
 Unwrapping
 ----------
