@@ -640,9 +640,10 @@ models.
        in the penalty test. The revised plan states the costs, and leaves the bound and the SNR
        equivalent to the verification plan.
      - ``erasure_overhead`` at 9.8 dB, N = 4 and 8, full rate and 7.68 GBd, against the bound
-     - stated, open: the cost is given at 9.8 dB for every N (2.55% of intervals at N = 4) and at
-       the 7.68 GBd linewidth; ``erasure_overhead`` has no bound and the penalty test scores kept
-       bits only
+     - partly fixed: the frame unit erases only the flagged span of an interval, which costs 0.15%
+       of the payload at 9.8 dB and N = 4 in the model (2.55% of intervals before); the erased share
+       of every penalty point is stated, and counted as half errors the N = 4 penalty still misses
+       its target (about 1.0 dB above theory); ``erasure_overhead`` has no bound
    * - R5-10
      - Clipped symbols show a carrier phase shifted by the ADC-frame phase modulo 90°, and two
        agreeing saturated leaves formed a cell with R = 1. So with the excursion rule, bursts of 8

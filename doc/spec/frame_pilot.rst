@@ -421,24 +421,24 @@ Limits and known issues
 
 * A carrier excursion that returns before the next pilot is seen only through the phase estimator's
   flags. A 90° or 180° excursion leaves every fourth-power angle as it was, so its symbols leave
-  rotated with normal LLRs, and no estimator of that kind can see it. Excursions of 70°, 110° and
-  160°, which the estimate follows by only 20°, are flagged in 13 to 21% of the harmful cases on
-  the model at 10.5 dB and N = 4, and those of 40° to 50° and 135° in 92 to 100%. At N = 8 the
-  figures fall to at most 7% and to 63 to 92%, and at N = 2 and 3 only the step rule applies. Only
-  differential decoding or denser pilots cover the rest. ``test_jump_back_between_pilots`` drives a
-  100° excursion and fails for this reason (listed in ``dv/known_failures.txt``). The requirement on
-  injected phase jumps is therefore met in the absolute mode only for jumps that persist to the
-  next pilot and for excursions that the estimate can follow.
+  rotated with normal LLRs, and no estimator of that kind can see it. This is a limit of the frame
+  format. Excursions of 70°, 110° and 160°, which the estimate follows by only 20°, are rarely
+  flagged (1 or 2% of the harmful cases on the model at 10.5 dB and N = 4), and those of 40° to 50°
+  and 135° in 69 to 95%. A flagged excursion is erased only between its first and last flag, so
+  one whose return raises no flag still leaves symbols. Only differential decoding or denser pilots
+  cover the rest. ``test_jump_back_between_pilots`` drives a 100° excursion and fails for this
+  reason (listed in ``dv/known_failures.txt``). The requirement on injected phase jumps is therefore
+  met in the absolute mode only for jumps that persist to the next pilot and for excursions that the
+  estimate can follow.
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
-  build, seed 1) corrupted at most one interval per event (133 events none, 867 one), and 261
-  events left wrong symbols unerased, against 307 before the excursion rule. Every one of them is
-  an excursion that returns within one interval. Quarter and half turns made as ramps and taken
-  back fail in 178 of 250 events (90°: 138 of 194, 180°: 40 of 56). Jumps that return fail in 83
-  of 130 events of 70° or more, by size and sign: 70° 11 of 13 (+) and 6 of 10 (-), 90° 6 of 9 and
-  11 of 12, 110° 6 of 8 and 11 of 13, 135° 2 of 15 and 2 of 11, 160° 5 of 9 and 6 of 12, 180° 11
-  of 11 and 6 of 7. None of the 120 returning jumps below 70° and none of the 500 one-way jumps and
-  ramps failed. The erasure overhead of the same run on a clean link is 1.58% (X) and 1.61% (Y) of
-  the payload.
+  build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
+  500 one-way jumps and turns left a wrong symbol unerased. 361 returning events did, against 261
+  with the earlier doubt limits and whole-interval erasure. Quarter and half turns made as ramps
+  and taken back fail in 241 of 250 events, and jumps of 90° and 180° that return in 37 of 39.
+  Returning jumps of other sizes fail in 83 of 211 events: 25° 1 of 19, 45° 2 of 19, 50° 10 of 29,
+  70° 20 of 23, 110° 21 of 21, 135° 12 of 26, 160° 17 of 21, and none of those of 3°, 10° and 40°.
+  The erasure overhead of the same run on a clean link is 0.13% (X) and 0.10% (Y) of the payload,
+  against 1.58% and 1.61% before.
 * A slip that builds up over several moderate steps of the estimate raises the excursion flag once
   its net movement over 8 symbols reaches 7/16 of a period.
 * A carrier excursion of about a quarter turn that covers exactly one pilot and returns turns only

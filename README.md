@@ -75,8 +75,11 @@ Working in this release, as measured by the targets named:
 - Mode changes: a commit of a new rate or modulation lets the running frame drain in the old mode
   and then applies with a cold start; a window or differential-decoding change applies at the frame
   boundary. No output frame starts while the link is held.
-- Output integrity: doubt flags from the phase estimator that erase an interval in which the
-  estimate itself slipped or made an excursion (at N of 4 and above), a support bit that keeps
+- Output integrity: doubt flags from the phase estimator (a step of 3/8 of a period, or a net move
+  of 7/16 over 8 symbols at N of 4 and above) that erase the span of an interval from the first to
+  the last doubted estimate with two symbols on each side, pilots graded by their angle error so that
+  a lone wrong pilot within 67.5 degrees of the correction erases nothing unless a doubt flag lies
+  beside it or another pilot of its window repeats its offset, a support bit that keeps
   averages of saturated symbols unreliable, erasure of interval 0 after a missed training word,
   erasure of every interval after a low-power block in lock until 16
   pilots in a row agree, LLR signs kept at a zero noise scale, saturated symbols erased, and a
@@ -103,7 +106,10 @@ merged.
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
 | SNR at BER 1e-3, same channel, N = 8 (straight-line fit), branch | RTL 10.17 dB, model 10.27 dB, theory 9.80 dB: 0.37 dB above theory, 0.10 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
 | Same with PDL ahead of the noise, no target, branch | RTL 10.77 dB, model 10.94 dB | none | `make test-top-penalty` |
-| SNR at BER 1e-3 at the default window N = 4 (kept bits only; the RTL erases up to 15,283 symbols a point, at 9.5 dB), branch | RTL 10.31 dB, model 10.51 dB, theory 9.80 dB: 0.51 dB above theory, 0.20 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
+| SNR at BER 1e-3, same channel, N = 8, kept bits only, with the pilot classes and doubt spans (reduced build without coverage, built before the N < 4 step change) | RTL 10.18 dB, model 10.27 dB, theory 9.80 dB: 0.38 dB above theory, 0.09 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| Erased share of payload at the five N = 8 points, and the counted BER | 0.49%, 0.029%, 0.003%, 0.009% and 0.003% at 9.5 to 11.5 dB; counted BER 4.62e-3, 1.43e-3, 7.17e-4, 4.35e-4 and 1.92e-4, so 1e-3 at about 10.26 dB by interpolation, 0.46 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty` |
+| SNR at BER 1e-3 at the default window N = 4, kept bits only, with the pilot classes and doubt spans (reduced build without coverage, built before the N < 4 step change, which does not act at N = 4) | RTL 10.38 dB, model 10.51 dB, theory 9.80 dB: 0.58 dB above theory, 0.13 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
+| Erased share of payload at the same five points, N = 4, and the counted BER (errors on kept bits plus half the erased bits, over all payload bits) | 2.45%, 0.22%, 0.21%, 0.040% and 0.003% at 9.5 to 11.5 dB (15,283 symbols at 9.5 dB before); counted BER 1.48e-2, 2.77e-3, 1.95e-3, 6.96e-4 and 2.56e-4, so 1e-3 at about 10.8 dB by interpolation, about 1.0 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, each mode | 408 and 409 (30.72 GBd), 493 (15.36), 658 cycles (7.68), every return warm | 4,096 cycles | `make test-top-modes-full` |
@@ -112,9 +118,9 @@ merged.
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization and phase, full build | 665 and 401 cycles | 4,096 cycles | `make test-top-acquisition-full` |
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, branch | at most 1 corrupted interval per event (133 with none, 867 with one); 261 excursions that returned within one interval left wrong symbols unerased (307 before the excursion rule), no one-way event did | at most one 32-symbol interval, erased | `make test-top-slips-long` |
-| Erasure overhead on a clean link, same SNR, 100 frames, branch | 1.58% (X) and 1.61% (Y) of payload | stated | `make test-top-slips-long` |
-| Phase-estimator doubt flags, model, N = 4, at 9.8 dB (the SNR of BER 1e-3) | 2.55% of intervals flagged (1.28% by the step rule alone); 92 to 100% of returning 40 to 50 and 135 degree excursions flagged at 10.5 dB, none of 90 or 180 | stated | `make measure-cpe-doubt` |
+| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the pilot classes and doubt spans (reduced build without coverage) | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 361 returning events did (261 with the earlier rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 37 of 39 (a limit of the frame format), jumps of other angles 83 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 20 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
+| Erasure overhead on a clean link, same SNR, 100 frames, with the pilot classes and doubt spans | 0.13% (X) and 0.10% (Y) of payload (1.58% and 1.61% before), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
+| Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
 | Frequency loop after a 20 MHz step, back within 2 MHz, full build | 324, 339 and 337 cycles at full rate, /2 and /4 | 384 cycles (the warm budget row) | `make measure-freq_est-full` |
@@ -139,18 +145,23 @@ them report apart from failures. They and the other open points are these.
 - Slip containment misses its target for a carrier excursion that returns within one pilot
   interval (design review R4-9 and R5-8, `test_top_slips.slip_containment`,
   `test_frame_pilot.test_jump_back_between_pilots`). No pilot sees such an excursion. A rotation by
-  90 or 180 degrees leaves no trace on a fourth-power estimate at all, and one of 70, 110 or 160
-  degrees moves it by only 20 degrees, so it is rarely flagged. In 1,000 events 261 left wrong
-  symbols unerased, all of them returning excursions; one-way jumps and the estimator's own slips
-  are contained. The differential-decoding mode limits such an excursion to a few symbols. This
-  was the second attempt at the target.
-- The excursion rule doubles the erasure overhead on a clean link (1.58% and 1.61% of payload at
-  10.5 dB, N = 4, from 0.82% and 0.92%), and at the SNR of BER 1e-3 it flags about 2.6% of
-  intervals at N = 4. The penalty runs score kept bits only, so this cost is stated and not
-  counted in the penalty (design review R5-9). The rule is off below N = 4.
-- A full-scale burst inside one interval still erases the whole interval on 7 of 16 outputs at
-  N = 8, where the demapper section erases only the clipped symbols
-  (`test_top_llr.clipped_bursts_and_signs`). This costs erasures, not wrong data.
+  90 or 180 degrees leaves no trace on a fourth-power estimate at all, which is a limit of the frame
+  format. One of 70, 110 or 160 degrees moves the estimate by only 20 degrees, and the stricter
+  doubt limits that the counted penalty needs flag fewer of the others, so in 1,000 events 361 left
+  wrong symbols unerased (261 with the earlier limits), 83 of them excursions by other angles than
+  90 and 180 degrees. No one-way jump or turn did, and none corrupted more than one interval. The
+  differential-decoding mode limits such an excursion to a few symbols. This was the third attempt
+  at the target.
+- Counted as the FEC sees it (an erased bit is half an error), the penalty at N = 4 misses its
+  target: the counted BER reaches 1e-3 at about 10.8 dB, about 1.0 dB above theory
+  (`make test-top-penalty-n4`). The erased share is 0.21% of payload at 10.5 dB and 2.45% at
+  9.5 dB, where the doubt spans alone erase 0.04% to 0.25% in the estimator's model. The test does
+  not split the rest by cause. The suspect rule, which still counts weak pilots, is estimated at
+  about 0.1% near 10 dB. The penalty runs themselves still score kept bits only (design review R5-9).
+- Doubt flags around a full-scale burst at N = 8 still erase symbols beyond the taps' reach on 2
+  of 16 outputs (7 symbols after a 12-symbol burst, 16 before a 3-symbol one), where the demapper
+  section keeps the symbols around a clipped span (`test_top_llr.clipped_bursts_and_signs`). No
+  burst interval is erased whole any more. This costs erasures, not wrong data.
 - On the full build, a full-scale clipped burst in lock that runs straight into a 30 dB dip lets
   one wrong symbol next to the burst leave unerased, and the lock is lost
   (`test_top_acquisition.clipped_burst_before_dip`). The symbol lies within the equalizer's reach
@@ -174,8 +185,6 @@ them report apart from failures. They and the other open points are these.
   is listed after two attempts. Place and route (`make pnr`) is not written.
 - The `DOPPLER_RATE` readout shows the loop register, whose noise (8.5e13 Hz/s rms on a static
   channel) is far above the 100 MHz/s that the link needs, so only its mean is meaningful.
-- The erasure rule in the frame unit's section names slots k and k + 1 where the slot mapping
-  gives k + 1 and k + 2 (design review R5-11); the RTL and its tests follow the mapping.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
 - The histograms use half the width of their 20 register-file macros. The monitor has not been
