@@ -74,7 +74,7 @@ module scv_frame_doubt
           for (int p = 0; p < POLS; p++) begin
             if (doubt_1[p][j]) begin
               flagged[r][p] = 1'b1;
-              first[r][p] = offset_1[j];
+              first[r][p]   = offset_1[j];
             end
           end
         end

@@ -144,8 +144,8 @@ module scv_frame_pilot_check
       for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
         for (int c = 0; c < 4; c++) begin
           logic [PHASE_W-1:0] shifted;
-          logic [ABS_W-1:0] magnitude;
-          shifted = error_q[p][s] - {2'(c), 8'd0};
+          logic [  ABS_W-1:0] magnitude;
+          shifted   = error_q[p][s] - {2'(c), 8'd0};
           magnitude = shifted[PHASE_W-1] ? ABS_W'(-shifted) : ABS_W'(shifted);
           magnitude_q[p][s][c] <= magnitude;
           strong_error[8][p][s][c] <= magnitude > ABS_W'(STRONG_LIMIT);
