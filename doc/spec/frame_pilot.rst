@@ -219,12 +219,14 @@ in a window closed by a missed word              disagreeing if h is not 0
 not judged                                       disagreeing
 ================================================ =============================================
 
-A weak pilot is one that reads a wrong quadrant by less than 67.5° and whose offset no other pilot
-of its window repeats, which is what noise does. It still counts as unexplained for lock quality. The
-same-offset test keeps a true slip covered when its window slides: the pilots behind the rotation
-show the same offset, so the first one disagrees whatever its error. For example, pilots 40 and 42
-both 55° off and the pilots around them clean make pilot 40 disagree (pilot 42 repeats its offset),
-and the window then slides to pilot 42, which is weak because no later pilot repeats it.
+A weak pilot reads a wrong quadrant with an error of at most 67.5° against the correction, and no
+other pilot of its window repeats its offset, which is what noise does. It still counts as
+unexplained for lock quality. The same-offset test keeps a true slip covered when its window slides:
+the pilots behind the rotation show the same offset, so the first one disagrees whatever its error.
+For example, pilots 40 and 42 both 55° off and the pilots around them clean make pilot 40 disagree
+(pilot 42 repeats its offset), and the window then slides to pilot 42, which is weak because no later
+pilot repeats it. The two unexplained pilots among four still start the suspect state, which erases
+intervals 39 to 55.
 
 Fade hold
 ---------
