@@ -522,6 +522,5 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 34 passed and 1 failed
-(``test_jump_back_between_pilots``). The full build ended with 31 passed and 1 failed before the
-pilot classes and the doubt spans were added, and has not been run since.
+runs the full build and is not part of CI. Both builds end with 34 passed and 1 failed
+(``test_jump_back_between_pilots``).
