@@ -19,6 +19,7 @@ bind scv_frame_pilot scv_frame_pilot_checker #(
     .locked(locked),
     .table_disagree(table_disagree),
     .table_weak(table_weak),
+    .table_offset(table_offset),
     .table_doubt(table_doubt),
     .table_first(table_first),
     .table_last(table_last)

@@ -22,6 +22,7 @@ module scv_frame_pilot_checker
     input logic locked,
     input logic [SLOTS-1:0][POLS-1:0] table_disagree,
     input logic [SLOTS-1:0][POLS-1:0] table_weak,
+    input logic [SLOTS-1:0][POLS-1:0][1:0] table_offset,
     input logic [SLOTS-1:0][POLS-1:0] table_doubt,
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last
@@ -122,6 +123,13 @@ module scv_frame_pilot_checker
         @(posedge clk) disable iff (!rst_n) table_doubt[k][p] |-> table_first[k][p] <= table_last[k][p];
       endproperty
       assert property (span_order);
+
+      // A weak pilot read a wrong quadrant on this polarization only
+      property weak_alone;
+        @(posedge clk) disable iff (!rst_n)
+            table_weak[k][p] |-> table_offset[k][p] != 2'd0 && table_offset[k][p] != table_offset[k][p^1];
+      endproperty
+      assert property (weak_alone);
     end
   end
 

@@ -106,6 +106,7 @@ module scv_frame_mark
   logic [READS-1:0][POLS-1:0] near_weak;
   logic [READS-1:0][POLS-1:0] near_suspect;
   logic [READS-1:0][POLS-1:0] near_doubt;
+  logic [READS-1:0][POLS-1:0] near_doubt_before;
   logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_first;
   logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_last;
 
@@ -120,6 +121,7 @@ module scv_frame_mark
       near_weak[r] = table_weak[slot];
       near_suspect[r] = table_suspect[slot];
       near_doubt[r] = table_doubt[slot];
+      near_doubt_before[r] = table_doubt[slot-1'b1];
       near_first[r] = table_first[slot];
       near_last[r] = table_last[slot];
     end
@@ -146,18 +148,29 @@ module scv_frame_mark
       logic [NEAR_W-1:0] near;
       logic [NEAR_W-1:0] after;
       logic [POLS-1:0] doubt;
+      logic [POLS-1:0] doubt_before;
+      logic [POLS-1:0] doubt_after;
       logic [POLS-1:0] doubt_here;
       logic [POLS-1:0] in_span;
       logic opening;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
-      index  = in_old ? position + POS_W'(j) : POS_W'(j) - start_lane;
-      near   = NEAR_W'(index_slot(index) - base_slot);
-      after  = near + 1'b1;
-      doubt  = frame_swap ? {near_doubt[near][POL_X], near_doubt[near][POL_Y]} : near_doubt[near];
+      index = in_old ? position + POS_W'(j) : POS_W'(j) - start_lane;
+      near = NEAR_W'(index_slot(index) - base_slot);
+      after = near + 1'b1;
+      doubt = frame_swap ? {near_doubt[near][POL_X], near_doubt[near][POL_Y]} : near_doubt[near];
+      doubt_before = frame_swap ? {near_doubt_before[near][POL_X], near_doubt_before[near][POL_Y]}
+          : near_doubt_before[near];
+      doubt_after = frame_swap ? {near_doubt[after][POL_X], near_doubt[after][POL_Y]}
+          : near_doubt[after];
       doubt_here = frame_swap ? {in_doubt[POL_X][j], in_doubt[POL_Y][j]}
           : {in_doubt[POL_Y][j], in_doubt[POL_X][j]};
       opening = index_slot(index) == SLOT_W'(1);
+
+      // Slot 0 before the first interval still holds an interval of the previous frame
+      if (opening) begin
+        doubt_before = '0;
+      end
       for (int p = 0; p < POLS; p++) begin
         int source;
         logic [OFFSET_W:0] offset;
@@ -181,8 +194,8 @@ module scv_frame_mark
       end
       // A differential frame takes no correction and erases only for lock, suspect and doubt. A
       // missed training word also erases the first interval of the frame it opens, which no pilot
-      // before it bounds. A weak pilot erases an interval only next to a doubt flag, which is how
-      // an estimator slip across that pilot shows.
+      // before it bounds. A weak pilot erases an interval only when a doubt flag lies on either
+      // side of it, which is how an estimator slip across that pilot shows.
       if (in_new) begin
         correction_1[j] <= diff_decode ? '0 : table_correction[0];
       end else if (in_old) begin
@@ -197,7 +210,9 @@ module scv_frame_mark
               erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
                   || near_suspect[near][p] || near_suspect[after][p]
                   || near_correction[near][p] != near_correction[after][p]
-                  || (doubt[p] && (in_span[p] || near_weak[near][p] || near_weak[after][p]))
+                  || (doubt[p] && in_span[p])
+                  || (near_weak[near][p] && (doubt[p] || doubt_before[p]))
+                  || (near_weak[after][p] && (doubt[p] || doubt_after[p]))
                   || (opening && table_disagree[0][p]);
             end
           end

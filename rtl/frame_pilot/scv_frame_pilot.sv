@@ -245,6 +245,10 @@ module scv_frame_pilot
   logic [SLOTS-1:0][POLS-1:0] table_disagree;
   logic [SLOTS-1:0][POLS-1:0] table_weak;
   logic [SLOTS-1:0][POLS-1:0] table_suspect;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLOTS-1:0][POLS-1:0][1:0] table_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [POLS-1:0][1:0] correction;
 
   scv_frame_sync #(
@@ -284,6 +288,7 @@ module scv_frame_pilot
       .table_disagree(table_disagree),
       .table_weak(table_weak),
       .table_suspect(table_suspect),
+      .table_offset(table_offset),
       .correction(correction),
       .lock_lost(control.lock_lost),
       .slip_event(control.slip_event),

@@ -52,6 +52,7 @@ module scv_frame_sync
     output logic [SLOTS-1:0][POLS-1:0] table_disagree,
     output logic [SLOTS-1:0][POLS-1:0] table_weak,
     output logic [SLOTS-1:0][POLS-1:0] table_suspect,
+    output logic [SLOTS-1:0][POLS-1:0][1:0] table_offset,
 
     // Status
     output logic [POLS-1:0][1:0] correction,
@@ -75,6 +76,7 @@ module scv_frame_sync
     logic [SLIP_WINDOW-2:0][1:0] offsets;
     logic [SLIP_WINDOW-2:0] strong_error;
     logic [HIST-1:0] history;
+    logic [SLIP_WINDOW-1:0] recent_disagree;
     logic [HIST_W-1:0] unexplained;
     logic suspect;
     logic lost;
@@ -100,6 +102,7 @@ module scv_frame_sync
   logic [SLOTS-1:0][POLS-1:0] disagree_d;
   logic [SLOTS-1:0][POLS-1:0] weak_d;
   logic [SLOTS-1:0][POLS-1:0] suspect_d;
+  logic [SLOTS-1:0][POLS-1:0][1:0] offset_d;
   logic lost_now;
   logic aligned_once;
   logic aligned_once_d;
@@ -110,8 +113,11 @@ module scv_frame_sync
   assign lost_now = (state == FRAME_LOCKED) && (chain[POL_X].lost || chain[POL_Y].lost);
 
   // One decided pilot into the lock-quality history. The suspect and lost tests run after every
-  // pilot, not once per block, because a single step can decide up to four pilots.
-  function automatic chain_t push(input chain_t value, input logic unexplained);
+  // pilot, not once per block, because a single step can decide up to four pilots. A weak pilot
+  // counts toward lost but not toward suspect, where noise pairs would erase whole runs of
+  // intervals.
+  function automatic chain_t push(input chain_t value, input logic unexplained,
+                                  input logic weak_pilot);
     chain_t result;
     logic [2:0] recent;
     result = value;
@@ -121,8 +127,9 @@ module scv_frame_sync
     result.unexplained = result.unexplained + HIST_W'(unexplained)
         - HIST_W'(result.history[HIST-1]);
     result.history = {result.history[HIST-2:0], unexplained};
-    recent = 3'(result.history[0]) + 3'(result.history[1]) + 3'(result.history[2])
-        + 3'(result.history[3]);
+    result.recent_disagree = {result.recent_disagree[SLIP_WINDOW-2:0], unexplained && !weak_pilot};
+    recent = 3'(result.recent_disagree[0]) + 3'(result.recent_disagree[1])
+        + 3'(result.recent_disagree[2]) + 3'(result.recent_disagree[3]);
     if (recent >= 3'(SUSPECT_COUNT)) begin
       result.suspect = 1'b1;
     end else if (result.unexplained <= HIST_W'(CLEAR_COUNT)) begin
@@ -157,6 +164,7 @@ module scv_frame_sync
     disagree_d = table_disagree;
     weak_d = table_weak;
     suspect_d = table_suspect;
+    offset_d = table_offset;
     slip_d = 1'b0;
     count_d = '0;
     error_count_d = '0;
@@ -254,6 +262,7 @@ module scv_frame_sync
             offsets: '0,
             strong_error: '0,
             history: '0,
+            recent_disagree: '0,
             unexplained: '0,
             suspect: 1'b0,
             lost: 1'b0,
@@ -282,12 +291,34 @@ module scv_frame_sync
         logic [1:0] c;
         logic [1:0] m;
         logic [1:0] pending;
+        logic [SLIP_WINDOW-2:0] word_weak;
         c = chain_d[p].correction;
         m = word_missed ? 2'd0 : word_offset[p] - c;
         pending = chain_d[p].pending;
+
+        // A hit that confirms no slip keeps a lone weak pilot from erasing, unless the same pilot
+        // on the other polarization shows the same offset, as a carrier excursion does
+        word_weak = '0;
         for (int k = 0; k < SLIP_WINDOW - 1; k++) begin
           if (k < int'(pending)) begin
-            chain_d[p] = push(chain_d[p], chain_d[p].offsets[k] != m);
+            logic [SLOT_W-1:0] slot;
+            logic repeated;
+            slot = SLOT_W'(SLOTS - 1) - SLOT_W'(pending) + SLOT_W'(k);
+            repeated = 1'b0;
+            for (int j = 0; j < SLIP_WINDOW - 1; j++) begin
+              if (j != k && j < int'(pending) && chain_d[p].offsets[j] == chain_d[p].offsets[k]) begin
+                repeated = 1'b1;
+              end
+            end
+            word_weak[k] = !word_missed && m == 2'd0 && chain_d[p].offsets[k] != 2'd0
+                && !chain_d[p].strong_error[k] && !repeated
+                && table_offset[slot][p ^ 1] != chain_d[p].offsets[k];
+          end
+        end
+
+        for (int k = 0; k < SLIP_WINDOW - 1; k++) begin
+          if (k < int'(pending)) begin
+            chain_d[p] = push(chain_d[p], chain_d[p].offsets[k] != m, word_weak[k]);
           end
         end
         if (m != 2'd0) begin
@@ -298,21 +329,10 @@ module scv_frame_sync
         for (int k = 0; k < SLIP_WINDOW - 1; k++) begin
           if (k < int'(pending)) begin
             logic [SLOT_W-1:0] slot;
-            logic repeated;
-            logic weak_pilot;
             slot = SLOT_W'(SLOTS - 1) - SLOT_W'(pending) + SLOT_W'(k);
-            repeated = 1'b0;
-            for (int j = 0; j < SLIP_WINDOW - 1; j++) begin
-              if (j != k && j < int'(pending) && chain_d[p].offsets[j] == chain_d[p].offsets[k]) begin
-                repeated = 1'b1;
-              end
-            end
-            // A hit that confirms no slip keeps a lone weak pilot from erasing
-            weak_pilot = !word_missed && m == 2'd0 && chain_d[p].offsets[k] != 2'd0
-                && !chain_d[p].strong_error[k] && !repeated;
             correction_d[slot][p] = c + m;
-            disagree_d[slot][p] = chain_d[p].offsets[k] != m && !weak_pilot;
-            weak_d[slot][p] = weak_pilot;
+            disagree_d[slot][p] = chain_d[p].offsets[k] != m && !word_weak[k];
+            weak_d[slot][p] = word_weak[k];
             suspect_d[slot][p] = chain_d[p].suspect || chain_d[p].fade;
           end
         end
@@ -340,6 +360,7 @@ module scv_frame_sync
           logic [SLIP_WINDOW-1:0] write_disagree;
           logic [SLIP_WINDOW-1:0] write_weak;
           logic confirm;
+          logic first_weak;
           index = block_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s);
           slot = index_slot(index);
           c = chain_d[p].correction;
@@ -351,17 +372,20 @@ module scv_frame_sync
           write_disagree = '0;
           write_weak = '0;
           confirm = 1'b0;
+          first_weak = 1'b0;
           if (int'(first_lane) + PILOT_SPACING * s < LANES && index >= POS_W'(FIRST_PILOT)) begin
             write[0] = 1'b1;
             write_disagree[0] = 1'b1;
+            offset_d[slot][p] = 2'd0;
             if (judged) begin
               count_d[p] = count_d[p] + 1'b1;
               error_count_d[p] = error_count_d[p] + 2'(h != 2'd0);
               write_disagree[0] = h != 2'd0;
+              offset_d[slot][p] = h;
               if (chain_d[p].pending != 2'(SLIP_WINDOW - 1)) begin
                 // An offset pilot opens a window, later ones join it
                 if (chain_d[p].pending == 2'd0 && h == 2'd0) begin
-                  chain_d[p] = push(chain_d[p], 1'b0);
+                  chain_d[p] = push(chain_d[p], 1'b0, 1'b0);
                 end else begin
                   chain_d[p].offsets[chain_d[p].pending] = h;
                   chain_d[p].strong_error[chain_d[p].pending] = slot_strong[p][s][c];
@@ -371,17 +395,24 @@ module scv_frame_sync
                 // Fourth pilot: confirm the window or slide it to the next offset pilot
                 confirm = slot_confirm[p][s][c] && (!bpsk || window == {SLIP_WINDOW{2'd2}});
                 chain_d[p].pending = 2'd0;
+
+                // The first pilot of a sliding window erases only on strong or repeated evidence,
+                // or when the other polarization shows the same offset on that pilot
+                first_weak = !confirm && !window_strong[0] && window[1] != window[0]
+                    && window[2] != window[0] && window[3] != window[0]
+                    && table_offset[slot-SLOT_W'(SLIP_WINDOW-1)][p ^ 1] != window[0];
+
                 if (confirm) begin
                   m = slot_slip[p][s][c];
                   slip_d = 1'b1;
                   for (int k = 0; k < SLIP_WINDOW; k++) begin
-                    chain_d[p] = push(chain_d[p], window[k] != m);
+                    chain_d[p] = push(chain_d[p], window[k] != m, 1'b0);
                   end
                 end else begin
-                  chain_d[p] = push(chain_d[p], 1'b1);
+                  chain_d[p] = push(chain_d[p], 1'b1, first_weak);
                   for (int k = 1; k < SLIP_WINDOW; k++) begin
                     if (chain_d[p].pending == 2'd0 && window[k] == 2'd0) begin
-                      chain_d[p] = push(chain_d[p], 1'b0);
+                      chain_d[p] = push(chain_d[p], 1'b0, 1'b0);
                     end else begin
                       chain_d[p].offsets[chain_d[p].pending] = window[k];
                       chain_d[p].strong_error[chain_d[p].pending] = window_strong[k];
@@ -394,10 +425,7 @@ module scv_frame_sync
                   write[k] = 1'b1;
                   write_disagree[k] = window[SLIP_WINDOW-1-k] != m;
                 end
-
-                // The first pilot of a sliding window erases only on strong or repeated evidence
-                if (!confirm && !window_strong[0] && window[1] != window[0] && window[2] != window[0]
-                    && window[3] != window[0]) begin
+                if (first_weak) begin
                   write_disagree[SLIP_WINDOW-1] = 1'b0;
                   write_weak[SLIP_WINDOW-1] = 1'b1;
                 end
@@ -465,6 +493,7 @@ module scv_frame_sync
       table_disagree <= '0;
       table_weak <= '0;
       table_suspect <= '0;
+      table_offset <= '0;
       lock_lost <= 1'b0;
       slip_event <= 1'b0;
       pilot_count <= '0;
@@ -481,6 +510,7 @@ module scv_frame_sync
       table_disagree <= disagree_d;
       table_weak <= weak_d;
       table_suspect <= suspect_d;
+      table_offset <= offset_d;
       lock_lost <= lost_now;
       slip_event <= slip_d;
       pilot_count <= count_d;

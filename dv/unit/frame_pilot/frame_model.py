@@ -100,6 +100,7 @@ class Chain:
         self.correction = correction
         self.window = []  # open window: (pilot, offset against the correction, magnitudes), oldest first
         self.history = []
+        self.recent = []  # last four decided pilots, weak ones counted as explained
         self.suspect = False
         self.lost = False
         self.fade = False
@@ -109,11 +110,13 @@ class Chain:
         """Suspect flag written into a slot: the suspect state or the fade hold."""
         return self.suspect or self.fade
 
-    def push(self, unexplained):
-        """One decided pilot into the lock-quality history, with both tests after it."""
+    def push(self, unexplained, weak=False):
+        """One decided pilot into the lock-quality history, with both tests after it. A weak pilot counts
+        toward lost and toward the suspect exit, but not toward the suspect entry."""
         self.since = min(self.since + 1, FADE_CLEAR)
         self.history = (self.history + [int(unexplained)])[-HIST:]
-        if sum(self.history[-4:]) >= SUSPECT_COUNT:
+        self.recent = (self.recent + [int(unexplained and not weak)])[-4:]
+        if sum(self.recent) >= SUSPECT_COUNT:
             self.suspect = True
         elif sum(self.history) <= CLEAR_COUNT:
             self.suspect = False
@@ -141,6 +144,8 @@ class FrameModel:
         self.chains = [Chain(0), Chain(0)]
         # slot entries: correction, disagree, suspect, weak
         self.table = [[[0, 0, 0, 0] for _ in range(2)] for _ in range(SLOTS)]
+        # hard offset of every judged pilot against the correction of its own polarization
+        self.offsets = [[0, 0] for _ in range(SLOTS)]
         # doubt entries per input polarization: flagged, first and last flagged offset
         self.doubt = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
         self.fades = 0
@@ -185,12 +190,13 @@ class FrameModel:
         candidates = (2,) if self.bpsk else (1, 2, 3)
         return {m: sum(mag[c] - mag[(c + m) % 4] for _, _, mag in window) for m in candidates}
 
-    @staticmethod
-    def weak(window, k, c):
-        """Pilot k of a window that confirms no slip: its offset is neither strong nor repeated."""
-        _, offset, magnitude = window[k]
+    def weak(self, p, window, k, c):
+        """Pilot k of a window that confirms no slip: its offset is neither strong nor repeated, and the
+        same pilot on the other polarization does not show the same offset."""
+        pilot, offset, magnitude = window[k]
         repeated = any(o == offset for i, (_, o, _) in enumerate(window) if i != k)
-        return offset != 0 and magnitude[c] <= STRONG_LIMIT and not repeated
+        both = self.offsets[(pilot + 1) % SLOTS][1 - p] == offset
+        return offset != 0 and magnitude[c] <= STRONG_LIMIT and not repeated and not both
 
     def close(self, p, m, missed=False):
         """Decide the open window with slip m (0 for none) from its first pilot on."""
@@ -200,11 +206,11 @@ class FrameModel:
         if m:
             self.slips_block = True
             self.decisions.append((p, chain.window[0][0] if chain.window else PILOTS, int(m)))
-        for _, offset, _ in chain.window:
-            chain.push(offset != m)
+        weak = [not missed and m == 0 and self.weak(p, chain.window, k, c) for k in range(len(chain.window))]
+        for k, (_, offset, _) in enumerate(chain.window):
+            chain.push(offset != m, weak[k])
         for k, (pilot, offset, _) in enumerate(chain.window):
-            weak = not missed and m == 0 and self.weak(chain.window, k, c)
-            self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m and not weak), chain.marked(), int(weak)]
+            self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m and not weak[k]), chain.marked(), int(weak[k])]
         chain.correction = new
         chain.window = []
 
@@ -221,8 +227,10 @@ class FrameModel:
         c = chain.correction
         if not judged:
             self.table[slot][p] = [c, 1, chain.marked(), 0]
+            self.offsets[slot][p] = 0
             return
         offset = (h0 - c) % 4
+        self.offsets[slot][p] = offset
         self.event_block[p] = True
         self.pilot_count[p] += 1
         self.pilot_errors[p] += int(offset != 0)
@@ -245,13 +253,13 @@ class FrameModel:
             return
         # slide to the next offset pilot
         window = chain.window
-        chain.push(True)
+        first_weak = self.weak(p, window, 0, c)
+        chain.push(True, first_weak)
         rest = window[1:]
         while rest and rest[0][1] == 0:
             chain.push(False)
             rest = rest[1:]
         chain.window = rest
-        first_weak = self.weak(window, 0, c)
         for number, (k, o, _) in enumerate(window):
             weak = number == 0 and first_weak
             self.table[(k + 1) % SLOTS][p] = [c, int(o != 0 and not weak), chain.marked(), int(weak)]
@@ -437,7 +445,10 @@ class FrameModel:
                     erased = erased or entry[1] or after[1] or entry[2] or after[2] or entry[0] != after[0]
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
-                    erased = erased or (flagged and (in_span or entry[3] or after[3]))
+                    before = slot != 1 and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]
+                    beyond = self.doubt[(slot + 1) % SLOTS][p ^ self.frame_swap][0]
+                    erased = erased or (flagged and in_span)
+                    erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
                     erased = erased or (slot == 1 and bool(self.table[0][p][1]))
                 out["erased"][p, j] = bool(erased)
         if starts_here:

@@ -374,9 +374,9 @@ async def test_isolated_pilot_errors(dut):
 
 @cocotb.test()
 async def test_weak_pilot_errors(dut):
-    """Wrong pilots whose error stays within 67.5 degrees of the correction erase nothing on their own. Next to
-    a doubt flag such a pilot erases the flagged interval whole, and a strong one erases both of its
-    intervals."""
+    """Wrong pilots whose error stays within 67.5 degrees of the correction erase nothing on their own. A doubt
+    flag on either side of such a pilot erases both of its intervals whole, and a strong one erases both of
+    its intervals."""
     start = FRAME_LEN - 300
     errors = {}
     for k, pol, angle in ((12, 0, 55), (30, 1, -60), (50, 0, 62), (70, 1, 75), (124, 0, 58)):
@@ -385,23 +385,66 @@ async def test_weak_pilot_errors(dut):
     doubts = [(symbol_of(start, 1, pilot_symbol(50) + 6), 0)]
     bench, stream, model, outputs, expected = await scenario(dut, 18, start=start, errors=errors, doubts=doubts)
     assert model.slips == 0
-    assert erased_intervals(outputs, expected, 0) == {(1, 50)}
+    assert erased_intervals(outputs, expected, 0) == {(1, 49), (1, 50)}
     assert erased_intervals(outputs, expected, 1) == {(1, 69), (1, 70)}
-    # the weak pilot erases the whole flagged interval, not only the span around the flag
-    assert len(erased_symbols(outputs, expected, 0)) == SPACING - 1
+    # the weak pilot erases both intervals whole, not only the span around the flag
+    assert len(erased_symbols(outputs, expected, 0)) == 2 * (SPACING - 1)
 
 
 @cocotb.test()
 async def test_weak_pilot_repeated(dut):
     """Two weak pilots two apart with the same offset. The first disagrees because the second repeats its
-    offset, and the two unexplained pilots among four start the suspect state, which holds until pilot 40
-    leaves the last 16, as in test_suspect_exit."""
+    offset and erases its two intervals. The second stays weak, and a weak pilot does not count toward
+    the suspect state, so no suspect run follows."""
     start = FRAME_LEN - 300
     errors = {(symbol_of(start, 1, pilot_symbol(k)), 1): math.radians(55) for k in (40, 42)}
     bench, stream, model, outputs, expected = await scenario(dut, 19, start=start, errors=errors)
     assert model.slips == 0
-    assert erased_intervals(outputs, expected, 1) == {(1, k) for k in range(39, 56)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 39), (1, 40)}
     assert not erased_intervals(outputs, expected, 0)
+
+
+@cocotb.test()
+async def test_weak_pilots_not_suspect(dut):
+    """Two weak pilots with opposite offsets two apart on one polarization. Both stay weak and erase
+    nothing, and together they start no suspect state."""
+    start = FRAME_LEN - 300
+    errors = {(symbol_of(start, 1, pilot_symbol(40)), 1): math.radians(55),
+              (symbol_of(start, 1, pilot_symbol(42)), 1): -math.radians(55)}
+    bench, stream, model, outputs, expected = await scenario(dut, 21, start=start, errors=errors)
+    assert model.slips == 0
+    assert not erased_intervals(outputs, expected, 1)
+    assert not erased_intervals(outputs, expected, 0)
+
+
+@cocotb.test()
+async def test_weak_pilot_both_polarizations(dut):
+    """A pilot that reads the same weak offset on both polarizations, as a carrier excursion over it does,
+    disagrees and erases its two intervals on both. Opposite weak offsets on the two polarizations stay
+    weak. Pilot 124 is decided by the training word."""
+    start = FRAME_LEN - 300
+    errors = {}
+    for k, angles in ((30, (60, 60)), (80, (58, -58)), (124, (-57, -57))):
+        for pol in range(2):
+            errors[(symbol_of(start, 1, pilot_symbol(k)), pol)] = math.radians(angles[pol])
+    bench, stream, model, outputs, expected = await scenario(dut, 22, start=start, errors=errors)
+    assert model.slips == 0
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 29), (1, 30), (1, 123), (1, 124)}, p
+
+
+@cocotb.test()
+async def test_weak_pilot_doubt_before(dut):
+    """A weak pilot with a doubt flag only in the interval before it, as an estimator slip that crosses
+    the pilot and returns on the next pilot leaves it. Both intervals of the weak pilot are erased."""
+    start = FRAME_LEN - 300
+    errors = {(symbol_of(start, 1, pilot_symbol(50)), 0): math.radians(55),
+              (symbol_of(start, 1, pilot_symbol(90)), 1): -math.radians(55)}
+    doubts = [(symbol_of(start, 1, pilot_symbol(49) + 20), 0), (symbol_of(start, 1, pilot_symbol(90) + 5), 1)]
+    bench, stream, model, outputs, expected = await scenario(dut, 23, start=start, errors=errors, doubts=doubts)
+    assert model.slips == 0
+    assert erased_intervals(outputs, expected, 0) == {(1, 49), (1, 50)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 89), (1, 90)}
 
 
 @cocotb.test()
