@@ -3,8 +3,9 @@
 
 The first table runs QPSK symbols with Wiener phase noise and AWGN through the model, counts the
 32-symbol intervals that hold a flag of the step rule and of both rules, the share of symbols that the
-frame unit's span rule erases (first to last flag of an interval, two more on each side), and finds
-every slip as a move of the unwrapped estimate error to a new quadrant. A slip is caught when a step flag lies within 16
+frame unit's span rule erases (first to last flag of an interval, two more on each side), the share
+erased when an interval with an excursion-only flag goes whole and only step flags keep the span, and
+finds every slip as a move of the unwrapped estimate error to a new quadrant. A slip is caught when a step flag lies within 16
 symbols of where the error crossed the midpoint between the old and the new quadrant, counted for the
 step rule alone and for both rules.
 
@@ -93,7 +94,8 @@ def clean_link(snr_db, window, blocks, lanes, seed, linewidth):
     def share(flags):
         return flags[:count * INTERVAL].reshape(count, INTERVAL).any(axis=1).mean()
 
-    return share(step), share(doubt), span_share(doubt, count), len(slips), caught, caught_both, len(step)
+    return (share(step), share(doubt), span_share(doubt, count), whole_share(doubt, step, count), len(slips), caught,
+            caught_both, len(step))
 
 
 def span_share(flags, count):
@@ -102,6 +104,21 @@ def span_share(flags, count):
     for row in flags[:count * INTERVAL].reshape(count, INTERVAL):
         marked = np.flatnonzero(row)
         if len(marked):
+            erased += min(marked[-1] + GUARD, INTERVAL - 1) - max(marked[0] - GUARD, 0) + 1
+    return erased / (count * INTERVAL)
+
+
+def whole_share(flags, step, count):
+    """Share erased when an interval with an excursion-only flag is erased whole and the span rule is kept
+    for intervals whose flags all come from the step rule."""
+    erased = 0
+    rows = flags[:count * INTERVAL].reshape(count, INTERVAL)
+    steps = step[:count * INTERVAL].reshape(count, INTERVAL)
+    for row, step_row in zip(rows, steps):
+        marked = np.flatnonzero(row)
+        if (row & ~step_row).any():
+            erased += INTERVAL
+        elif len(marked):
             erased += min(marked[-1] + GUARD, INTERVAL - 1) - max(marked[0] - GUARD, 0) + 1
     return erased / (count * INTERVAL)
 
@@ -158,7 +175,7 @@ def sweep(args):
     points = [(5e-5, snr_db, window) for snr_db in (9.8, 10.5) for window in range(2, 9)]
     points += [(2e-4, 10.2, 4), (2e-4, 10.2, 8)]
     for linewidth, snr_db, window in points:
-        step, both, span, slips, caught, caught_both, _ = clean_link(snr_db, window, 1200, args.lanes, args.seed,
+        step, both, span, _, slips, caught, caught_both, _ = clean_link(snr_db, window, 1200, args.lanes, args.seed,
                                                                      linewidth)
         print(f"{linewidth:>9.0e} {snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% "
               f"{100 * span:>7.3f}% {slips:>6} {caught:>7} {caught_both:>8}")
@@ -182,13 +199,13 @@ def main():
     if args.sweep:
         sweep(args)
         return
-    print(f"{'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'slips':>6} {'caught':>7} "
-          f"{'by both':>8} {'symbols':>8}")
+    print(f"{'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'whole':>8} {'slips':>6} "
+          f"{'caught':>7} {'by both':>8} {'symbols':>8}")
     for snr_db, window in ((10.5, 4), (10.5, 8), (10.2, 4), (10.2, 8), (9.8, 4), (9.8, 8), (8.0, 4), (6.5, 8)):
-        step, both, span, slips, caught, caught_both, symbols = clean_link(snr_db, window, args.blocks, args.lanes,
-                                                                           args.seed, args.linewidth)
-        print(f"{snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% {100 * span:>7.3f}% {slips:>6} "
-              f"{caught:>7} {caught_both:>8} {symbols:>8}")
+        step, both, span, whole, slips, caught, caught_both, symbols = clean_link(snr_db, window, args.blocks,
+                                                                                  args.lanes, args.seed, args.linewidth)
+        print(f"{snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% {100 * span:>7.3f}% "
+              f"{100 * whole:>7.3f}% {slips:>6} {caught:>7} {caught_both:>8} {symbols:>8}")
     print()
     print("Carrier excursions at 10.5 dB, N = 4")
     print(f"{'size':>5} {'events':>7} {'harmful':>8} {'step rule':>10} {'both rules':>11}")
