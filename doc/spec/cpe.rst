@@ -378,6 +378,26 @@ span rule erases 0.15% of the payload, which adds about 7.7·10^-4 to the counte
 (``make test-top-penalty`` and ``make test-top-penalty-n4``) give the erased share of every point
 beside the BER of the kept bits.
 
+The span misses the start of some returning excursions, because the excursion rule looks back 8
+symbols while the estimate lags (frame unit, limits). Erasing the whole interval around a flag of the
+excursion rule alone, and keeping the span for step flags, would cover them. It is not built, since
+the doubt output carries one bit a symbol. The first table of ``make measure-cpe-doubt`` also gives
+what that rule would erase on a clean link, as a share of all symbols:
+
+========= === ========== ================
+Es/N0     N   Span       Whole interval
+                         for excursions
+========= === ========== ================
+10.5 dB   4   0.026 %    0.088 %
+10.2 dB   4   0.074 %    0.257 %
+9.8 dB    4   0.153 %    0.385 %
+10.2 dB   8   0.005 %    0.033 %
+9.8 dB    8   0.020 %    0.085 %
+========= === ========== ================
+
+At 10.2 dB and N = 4 the difference of 0.18% would add about 9·10^-4 to the counted BER, nearly as
+much again as the BER itself at the target point.
+
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
 

@@ -194,8 +194,9 @@ Slip table
 Every pilot owns a slot of a 64-entry table per polarization, slot ``(k + 1) mod 64``. The training
 word of a frame owns slot 0 and, as pilot 126 of the frame before, slot 63. Both are written together.
 A slot holds the correction of the interval that follows the pilot, the pilot's class (agreeing,
-weak or disagreeing, below) and a suspect flag. The interval after pilot k is therefore bounded by
-slots k + 1 and k + 2.
+weak or disagreeing, below), a suspect flag and the pilot's hard offset h against the correction in
+force when the pilot was taken (0 for a pilot that is not judged). The interval after pilot k is
+therefore bounded by slots k + 1 and k + 2.
 
 Each step writes the slot of the pilot it takes, and a step that decides a window rewrites the slots
 of all pilots of that window. Every slot written by a step gets the suspect flag as it stands at the
@@ -210,8 +211,10 @@ Pilot                                            Class
 ================================================ =============================================
 decided at once (h = 0, no window open)          agreeing
 in a confirmed window with slip m                disagreeing if h differs from m, else agreeing
-first pilot of a window that slides              disagreeing if strong or if another pilot of
-                                                 the window has the same h, else weak
+first pilot of a window that slides              disagreeing if strong, if another pilot of
+                                                 the window has the same h, or if the same pilot
+                                                 on the other output polarization has the same
+                                                 h, else weak
 in a window closed by a hit with o = c           h = 0 agreeing, otherwise as the first pilot
                                                  of a sliding window (among the pending pilots)
 in a window closed by a hit with o != c          as in a confirmed window with m = o - c
@@ -219,14 +222,21 @@ in a window closed by a missed word              disagreeing if h is not 0
 not judged                                       disagreeing
 ================================================ =============================================
 
-A weak pilot reads a wrong quadrant with an error of at most 67.5° against the correction, and no
-other pilot of its window repeats its offset, which is what noise does. It still counts as
-unexplained for lock quality. The same-offset test keeps a true slip covered when its window slides:
-the pilots behind the rotation show the same offset, so the first one disagrees whatever its error.
-For example, pilots 40 and 42 both 55° off and the pilots around them clean make pilot 40 disagree
-(pilot 42 repeats its offset), and the window then slides to pilot 42, which is weak because no later
-pilot repeats it. The two unexplained pilots among four still start the suspect state, which erases
-intervals 39 to 55.
+A weak pilot reads a wrong quadrant with an error of at most 67.5° against the correction, no other
+pilot of its window repeats its offset, and the other polarization reads that pilot correctly or
+with another offset, which is what noise does. It still counts as unexplained for the lost test and
+for the end of the suspect state, but not for its start (below). The same-offset test keeps a true
+slip covered when its window slides: the pilots behind the rotation show the same offset, so the
+first one disagrees whatever its error. A carrier excursion turns both polarizations alike, so a
+pilot that it covers shows the same offset on both and disagrees, even when noise leaves it within
+67.5° on each. The other polarization's offset is read from its slot, which was written when that
+pilot was taken, always in an earlier step than any decision on it.
+
+For example, pilots 40 and 42 both 55° off on one polarization and the pilots around them clean make
+pilot 40 disagree (pilot 42 repeats its offset), and the window then slides to pilot 42, which is
+weak because no later pilot repeats it. Intervals 39 and 40 are erased and no suspect state follows.
+With pilot 30 60° off on both polarizations, it disagrees on both and erases intervals 29 and 30 on
+both, while pilot 80 at +58° on X and -58° on Y stays weak on each (offsets 1 and 3).
 
 Fade hold
 ---------
@@ -305,7 +315,9 @@ whole on an output polarization when any of these hold:
 * the corrections of slots k + 1 and k + 2 differ, which is the interval in which a confirmed slip
   happened
 * the suspect flag is set in slot k + 1 or slot k + 2
-* slot k + 1 or slot k + 2 is weak and the doubt flag of slot k + 1 is set
+* slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
+  the training word has no doubt entry)
+* slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
 * the output frame is being completed after the lock was lost or moved
 
 Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
@@ -313,17 +325,38 @@ symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. Fo
 offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases 28 to
 31.
 
+The weak-pilot rules follow how an estimator slip that crosses a pilot shows. It flags the
+interval where it starts and the one where it returns, and these need not be the two intervals of
+the pilot. For example, a slip that starts at offset 20 of interval 49 and returns exactly on pilot
+51's symbol leaves flags in intervals 49 and 51 only, with pilot 50 turned and perhaps weak. Pilot 50
+is slot 51, interval 50 is bounded by slots 51 and 52, and the flag of slot 50 (interval 49) erases
+interval 50 through the first of the two rules.
+
+Each block reads the slots as they stand when it leaves the delay line, and a symbol's erasure uses
+the class, correction and suspect flag in force at that moment. Mid-frame every window is decided
+before the intervals it bounds leave. At the frame end, however, a window opened at pilot 123 is
+decided by the training word up to 190 symbols after interval 122 starts, beyond the 158 symbols the
+delay line covers. The blocks of interval 122 that leave first then see pilot 123 still pending,
+written as disagreeing, and are erased even when the pilot is decided as weak later. The same holds
+for interval 123 before a window opened at pilot 124 and so on. This only erases more, never less.
+
 A decided pilot that disagrees with the correction finally applied to it is unexplained. Pending
 pilots are counted once their window is decided. After every decided pilot, in order, we update the
-last 16 flags and then test:
+last 16 flags, note whether the pilot is unexplained and not weak, and then test:
 
-================================================ ==========================================
-Condition on the last decided pilots              Result
-================================================ ==========================================
-at least 2 of the last 4 unexplained              suspect (every interval erased)
-suspect and at most 1 of the last 16 unexplained  suspect ends
-at least 8 of the last 16 unexplained             ``lock_lost``, one cycle after the step
-================================================ ==========================================
+=================================================== ==========================================
+Condition on the last decided pilots                Result
+=================================================== ==========================================
+at least 2 of the last 4 unexplained and not weak   suspect (every interval erased)
+suspect and at most 1 of the last 16 unexplained    suspect ends
+at least 8 of the last 16 unexplained               ``lock_lost``, one cycle after the step
+=================================================== ==========================================
+
+We leave weak pilots out of the suspect start because at the SNR of BER 10^-3 about 2 to 3 pilots in
+a thousand read a wrong quadrant from noise, nearly all of them weak. Two of those among four pilots
+happen about once in 10^4 pilots, and each such pair erased about 17 intervals, as much payload as
+all the doubt spans together. They still count toward loss of lock and hold the suspect state once
+it runs.
 
 Note that the suspect state does not end after four agreeing pilots. With unexplained pilots 30 and
 32 and all others clean, it starts when pilot 32 is decided (with pilot 35) and ends when pilot 46 is
@@ -409,7 +442,8 @@ Window                                    4 pilots from the first with a nonzero
 Window sum limits (phase units)           > 512 quarter turn, > 1024 half turn
 Tie between slips                         lowest m
 Strong pilot                              ``|e(c)| > 192`` (67.5°)
-Suspect on, suspect off, lost             2 of 4, at most 1 of 16, 8 of 16 unexplained
+Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
+                                          unexplained
 Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
 Doubt flags                               phase estimator (step and excursion rules)
 Doubt span guard                          2 symbols on each side (``DOUBT_GUARD``)
@@ -422,16 +456,26 @@ Limits and known issues
 -----------------------
 
 * A carrier excursion that returns before the next pilot is seen only through the phase estimator's
-  flags. A 90° or 180° excursion leaves every fourth-power angle as it was, so its symbols leave
-  rotated with normal LLRs, and no estimator of that kind can see it. This is a limit of the frame
-  format. Excursions of 70°, 110° and 160°, which the estimate follows by only 20°, are rarely
-  flagged (1 or 2% of the harmful cases on the model at 10.5 dB and N = 4), and those of 40° to 50°
-  and 135° in 69 to 95%. A flagged excursion is erased only between its first and last flag, so
-  one whose return raises no flag still leaves symbols. Only differential decoding or denser pilots
-  cover the rest. ``test_jump_back_between_pilots`` drives a 100° excursion and fails for this
-  reason (listed in ``dv/known_failures.txt``). The requirement on injected phase jumps is therefore
-  met in the absolute mode only for jumps that persist to the next pilot and for excursions that the
-  estimate can follow.
+  flags, and the estimate moves by the excursion's distance to the nearest multiple of 90° (see the
+  phase estimator). Every excursion within about 25° of a multiple of 90° moves it by less than the
+  39.4° of the excursion rule, so the rules cannot see it. At 90° and 180° nothing can, which is a
+  limit of the frame format. On the model at 10.5 dB and N = 4 (``make measure-cpe-doubt``) the
+  harmful excursions flagged were 1 of 60 at 70°, 0 of 60 at 90°, 1 of 61 at 110°, 1 of 61 at 160°
+  and 0 of 61 at 180°, against 20 of 21 at 40°, 43 of 48 at 50° and 43 of 62 at 135°. Their symbols
+  leave rotated with normal LLRs. Only differential decoding or denser pilots cover them.
+  ``test_jump_back_between_pilots`` drives a 100° excursion and fails for this reason (listed in
+  ``dv/known_failures.txt``). The requirement on injected phase jumps is therefore met in the
+  absolute mode only for jumps that persist to the next pilot and for excursions that the estimate
+  can follow.
+* A flagged excursion is erased only between its first and last flag, plus two symbols. An excursion
+  of 40° to 50° or 135° is often flagged only some symbols after it starts, because the excursion
+  rule looks back 8 symbols while the estimate lags. For example, a 50° excursion on offsets 1 to 12
+  of an interval at N = 4 and 10.2 dB first raises a flag at offset 14, and offsets 1 to 11 leave a
+  quarter turn off. Erasing the whole interval around a flag that comes from the excursion rule
+  alone, and keeping the span for step flags and flags next to saturated symbols, would close this.
+  It needs the estimator to pass its two flags apart, which the present doubt interface (one bit a
+  symbol) does not, so it is not built. The clean-link cost of that rule is given by ``make
+  measure-cpe-doubt`` (column "whole" against "span" in the phase estimator's section).
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
   500 one-way jumps and turns left a wrong symbol unerased. 361 returning events did, against 261
@@ -444,8 +488,16 @@ Limits and known issues
 * A slip that builds up over several moderate steps of the estimate raises the excursion flag once
   its net movement over 8 symbols reaches 7/16 of a period.
 * A carrier excursion of about a quarter turn that covers exactly one pilot and returns turns only
-  that pilot. When noise leaves that pilot within 67.5° of the correction (about 5% at the SNR of
-  BER 10^-3) and no doubt flag falls in the intervals around it, the excursion leaves unerased.
+  that pilot, on both polarizations. The pilot then disagrees unless it is weak on one polarization
+  (about 3.5% at the SNR of BER 10^-3) and noise also moves it back to another offset on the other
+  one (about 10^-3), with no doubt flag in the intervals around it.
+* A one-way quarter-turn slip whose next pilot is moved back below 45° by noise (about 1 to 2 slips
+  in 10^3 at the SNR of BER 10^-3) has that pilot agree at once, and the window opens one pilot
+  later. The interval in which the slip happened keeps the old correction in both of its slots and
+  is erased only over its flagged span, so the symbols after the span leave rotated, and the slip
+  corrupts two intervals. Marking the pilot before a confirmed window as disagreeing when its error
+  leans toward the slip by more than 64 would cover this. It needs the signed error of that pilot and
+  a delay line one block (full) or four blocks (reduced) longer, and is not built.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
   left to the suspect state as before.
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
@@ -485,10 +537,17 @@ Test                                What it checks
                                     erased, and every kept difference is the transmitted one
 ``test_isolated_pilot_errors``      Single strong wrong pilots erase two intervals and confirm nothing
 ``test_weak_pilot_errors``          Wrong pilots within 67.5° erase nothing alone (one of them decided
-                                    by the training word), a weak pilot erases a flagged interval
-                                    whole, and a strong one erases both of its intervals
+                                    by the training word), a weak pilot with a flagged interval
+                                    erases both of its intervals whole, and so does a strong one
 ``test_weak_pilot_repeated``        Two weak pilots two apart with the same offset: the first
-                                    disagrees, and the suspect state follows
+                                    disagrees, the second stays weak, and no suspect state follows
+``test_weak_pilots_not_suspect``    Two weak pilots with opposite offsets erase nothing and start
+                                    no suspect state
+``test_weak_pilot_both_``           A pilot with the same weak offset on both polarizations
+``polarizations``                   disagrees (also one decided by the training word), opposite
+                                    weak offsets stay weak
+``test_weak_pilot_doubt_before``    A weak pilot with a doubt flag only in the interval on the
+                                    other side erases both of its intervals
 ``test_doubt_span``                 Flags erase their interval from the first to the last flag and two
                                     symbols on each side, clipped to the interval
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
@@ -522,5 +581,6 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. Both builds end with 34 passed and 1 failed
-(``test_jump_back_between_pilots``).
+runs the full build and is not part of CI. The reduced build ends with 37 passed and 1 failed
+(``test_jump_back_between_pilots``). The full build was not rerun after the cross-polarization and
+suspect changes (34 passed and 1 failed before them).
