@@ -581,6 +581,5 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 37 passed and 1 failed
-(``test_jump_back_between_pilots``). The full build was not rerun after the cross-polarization and
-suspect changes (34 passed and 1 failed before them).
+runs the full build and is not part of CI. Both builds end with 37 passed and 1 failed
+(``test_jump_back_between_pilots``).
