@@ -706,3 +706,94 @@ models.
        builds)
      - partly done: lock times rerun with the new gains on the full build (``test-timing_recovery-lock-full``,
        also at /4 with a 2.5 GHz carrier); /2 and /4 at ±50 ppm not run
+
+Review of the erasure-rule changes
+----------------------------------
+
+The pilot classes, the stricter doubt limits and the flagged-span erasure were reviewed before their
+RTL by a reviewer who had no part in them, with the bit-exact model of the phase estimator. The
+first three findings below concern rotated symbols that leave unerased, the fifth the erasure
+budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - R6-1
+     - A +50° carrier excursion on offsets 1 to 12 of an interval at N = 4 and 10.2 dB first
+       raises a flag at offset 14, so the span rule erases offsets 12 to 21 and offsets 1 to 11
+       leave a quarter turn off, where erasing the flagged interval whole had covered them. The
+       reviewer counted 27 of 39 harmful 45° excursions left rotated (6 before), 41 of 55 at 50°
+       and 53 of 72 at 135°.
+     - high
+     - Use the span only around step flags and flags next to a saturated symbol, and erase the
+       whole interval around a flag of the excursion rule alone.
+     - ``make measure-cpe-doubt`` (clean-link cost of that rule); ``make test-top-slips-long``
+     - open: the estimator passes one doubt bit a symbol, and the rule needs its two flags apart
+       on the doubt interface. The rule would erase 0.385%, 0.257% and 0.088% of the symbols at
+       9.8, 10.2 and 10.5 dB (N = 4) against 0.153%, 0.074% and 0.026% for the span, and 0.033%
+       against 0.005% at N = 8. Stated as a limit in the frame unit's section
+   * - R6-2
+     - A 90° carrier jump at offset 20 of interval k that returns at offset 10 of interval k + 1
+       turns pilot k + 1 only. When noise leaves it within 67.5° it is weak, no estimator flag
+       is raised, and 22 rotated symbols leave with normal LLRs (2.5 to 3.8% of such events in
+       the reviewer's model). An estimator slip that crosses a pilot and returns exactly on the
+       next one leaves its flags outside the intervals that the weak pilot bounds.
+     - high
+     - Make a weak pilot disagree when the same pilot on the other polarization shows the same
+       nonzero offset, and let a weak pilot also look at the doubt flag of the interval on its
+       other side.
+     - ``test-frame_pilot`` (``test_weak_pilot_both_polarizations``,
+       ``test_weak_pilot_doubt_before``, ``test_weak_pilot_errors``)
+     - fixed: both rules built in the frame unit and its unit model; the tests pass
+   * - R6-3
+     - A one-way quarter-turn slip at offset 8 of interval k whose pilot k + 1 noise moves back
+       below 45° (about 1 to 2 slips in 10^3) has that pilot agree at once. The window opens at
+       pilot k + 2 and confirms, so interval k keeps the old correction in both of its slots and
+       loses only its flagged span. Offsets 18 to 31 leave rotated, and the slip corrupts two
+       intervals.
+     - medium
+     - When a window confirms slip m from pilot j, mark pilot j - 1 as disagreeing if its error
+       leans toward m by more than 64. Interval j - 2 then waits for pilot j + 3, which needs one
+       more block of delay line on the full build and four on the reduced one at the frame end.
+     - none
+     - open: needs the pilot's signed error and a longer delay line, whose depth the supervisor
+       shares. Listed as a limit in the frame unit's section
+   * - R6-4
+     - Pilot 123 reads a weak offset from noise. Its window is decided only by the next training
+       word, 190 symbols after interval 122 starts, while the delay line covers 158. The first
+       blocks of interval 122 leave while the pilot is pending, written as disagreeing, and are
+       erased though its final class is weak. A model written from the class table disagrees with
+       the RTL at the frame end.
+     - low
+     - State that a block uses the classes in force when it leaves, or lengthen the delay line.
+     - ``test-frame_pilot`` (``test_slip_at_frame_end``, ``test_weak_pilot_errors``, pilot 124)
+     - stated: the frame unit's section says that every block reads the slots as they stand when
+       it leaves the delay line
+   * - R6-5
+     - The budget left out noise-made suspect episodes. Two unexplained pilots among four happen
+       about 3p² a pilot (p = 2.2·10^-3 at 10.2 dB), and each erases about 17 intervals, 2.5·10^-4
+       of payload at 10.2 dB and 7·10^-4 at 9.8 dB, which takes the counted penalty at N = 4
+       beyond its target.
+     - high
+     - Keep weak pilots out of the 2-of-4 suspect test (they still count toward loss of lock), or
+       state the N = 4 target as unmet.
+     - ``test-frame_pilot`` (``test_weak_pilots_not_suspect``, ``test_weak_pilot_repeated``);
+       ``make test-top-penalty-n4``
+     - fixed: weak pilots no longer start the suspect state; the unit tests pass
+   * - R6-6
+     - Excursions of 70°, 110° and 160° that return between two pilots move the estimate by
+       about 20°, below the excursion limit, and are almost never erased (118 of 118, 118 of 120
+       and 119 of 120 left rotated at N = 4 and 10.2 dB in the reviewer's model).
+     - medium
+     - State every excursion within about 25° of a multiple of 90° as a limit of the frame format,
+       or rely on differential decoding or denser pilots.
+     - ``make measure-cpe-doubt``; ``make test-top-slips-long``
+     - stated: the frame unit's limits give the flagged share per angle from ``make
+       measure-cpe-doubt`` (1 of 60 at 70°, 1 of 61 at 110° and 160°, none at 90° and 180°)
