@@ -79,7 +79,8 @@ Working in this release, as measured by the targets named:
   of 7/16 over 8 symbols at N of 4 and above) that erase the span of an interval from the first to
   the last doubted estimate with two symbols on each side, pilots graded by their angle error so that
   a lone wrong pilot within 67.5 degrees of the correction erases nothing unless a doubt flag lies
-  beside it or another pilot of its window repeats its offset, a support bit that keeps
+  on either side of it, another pilot of its window repeats its offset or the other polarization
+  reads the same offset on it (such weak pilots do not start the suspect state), a support bit that keeps
   averages of saturated symbols unreliable, erasure of interval 0 after a missed training word,
   erasure of every interval after a low-power block in lock until 16
   pilots in a row agree, LLR signs kept at a zero noise scale, saturated symbols erased, and a
@@ -156,8 +157,17 @@ them report apart from failures. They and the other open points are these.
   target: the counted BER reaches 1e-3 at about 10.8 dB, about 1.0 dB above theory
   (`make test-top-penalty-n4`). The erased share is 0.21% of payload at 10.5 dB and 2.45% at
   9.5 dB, where the doubt spans alone erase 0.04% to 0.25% in the estimator's model. The test does
-  not split the rest by cause. The suspect rule, which still counts weak pilots, is estimated at
-  about 0.1% near 10 dB. The penalty runs themselves still score kept bits only (design review R5-9).
+  not split the rest by cause. These figures were measured while weak pilots still started the
+  suspect state, which was estimated at about 0.1% near 10 dB and no longer applies (design review
+  R6-5). The penalty runs themselves still score kept bits only (design review R5-9).
+- A returning carrier excursion of 40 to 50 or 135 degrees is erased only from its first doubt flag,
+  which can come some symbols after it starts, so its first symbols can leave rotated (design review
+  R6-1). Erasing the whole interval around a flag of the excursion rule alone would cover them, but
+  the phase estimator passes one doubt bit a symbol, and on the model that rule would erase 0.257%
+  of the symbols at 10.2 dB and N = 4 against 0.074% for the span (`make measure-cpe-doubt`).
+- A one-way quarter-turn slip whose next pilot noise moves back below 45 degrees (about 1 to 2
+  slips in 1,000 near BER 1e-3) corrupts two intervals, the second only partly erased (design
+  review R6-3, not built).
 - Doubt flags around a full-scale burst at N = 8 still erase symbols beyond the taps' reach on 2
   of 16 outputs (7 symbols after a 12-symbol burst, 16 before a 3-symbol one), where the demapper
   section keeps the symbols around a clipped span (`test_top_llr.clipped_bursts_and_signs`). No
