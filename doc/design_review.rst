@@ -786,7 +786,10 @@ budget.
        state the N = 4 target as unmet.
      - ``test-frame_pilot`` (``test_weak_pilots_not_suspect``, ``test_weak_pilot_repeated``);
        ``make test-top-penalty-n4``
-     - fixed: weak pilots no longer start the suspect state; the unit tests pass
+     - fixed: weak pilots no longer start the suspect state; the unit tests pass. ``make
+       test-top-penalty-n4`` erased 1.04% at 9.5 dB (2.45% before) and the same as before at 10
+       to 11.5 dB, so the counted BER still reaches 1e-3 at about 10.82 dB and the N = 4 target
+       stays unmet
    * - R6-6
      - Excursions of 70°, 110° and 160° that return between two pilots move the estimate by
        about 20°, below the excursion limit, and are almost never erased (118 of 118, 118 of 120

@@ -109,8 +109,8 @@ merged.
 | Same with PDL ahead of the noise, no target, branch | RTL 10.77 dB, model 10.94 dB | none | `make test-top-penalty` |
 | SNR at BER 1e-3, same channel, N = 8, kept bits only, with the pilot classes and doubt spans (reduced build without coverage, built before the N < 4 step change) | RTL 10.18 dB, model 10.27 dB, theory 9.80 dB: 0.38 dB above theory, 0.09 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
 | Erased share of payload at the five N = 8 points, and the counted BER | 0.49%, 0.029%, 0.003%, 0.009% and 0.003% at 9.5 to 11.5 dB; counted BER 4.62e-3, 1.43e-3, 7.17e-4, 4.35e-4 and 1.92e-4, so 1e-3 at about 10.26 dB by interpolation, 0.46 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty` |
-| SNR at BER 1e-3 at the default window N = 4, kept bits only, with the pilot classes and doubt spans (reduced build without coverage, built before the N < 4 step change, which does not act at N = 4) | RTL 10.38 dB, model 10.51 dB, theory 9.80 dB: 0.58 dB above theory, 0.13 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
-| Erased share of payload at the same five points, N = 4, and the counted BER (errors on kept bits plus half the erased bits, over all payload bits) | 2.45%, 0.22%, 0.21%, 0.040% and 0.003% at 9.5 to 11.5 dB (15,283 symbols at 9.5 dB before); counted BER 1.48e-2, 2.77e-3, 1.95e-3, 6.96e-4 and 2.56e-4, so 1e-3 at about 10.8 dB by interpolation, about 1.0 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty-n4` |
+| SNR at BER 1e-3 at the default window N = 4, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | RTL 10.38 dB, model 10.51 dB, theory 9.80 dB: 0.58 dB above theory, 0.13 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
+| Erased share of payload at the same five points, N = 4, and the counted BER (errors on kept bits plus half the erased bits, over all payload bits) | 1.04%, 0.22%, 0.21%, 0.040% and 0.003% at 9.5 to 11.5 dB (1,221, 260, 241, 47 and 4 symbols; 2.45% at 9.5 dB while weak pilots started the suspect state, the other points unchanged); counted BER 7.82e-3, 2.77e-3, 1.95e-3, 6.96e-4 and 2.56e-4, so 1e-3 at about 10.82 dB by interpolation, about 1.0 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, each mode | 408 and 409 (30.72 GBd), 493 (15.36), 658 cycles (7.68), every return warm | 4,096 cycles | `make test-top-modes-full` |
@@ -155,11 +155,12 @@ them report apart from failures. They and the other open points are these.
   at the target.
 - Counted as the FEC sees it (an erased bit is half an error), the penalty at N = 4 misses its
   target: the counted BER reaches 1e-3 at about 10.8 dB, about 1.0 dB above theory
-  (`make test-top-penalty-n4`). The erased share is 0.21% of payload at 10.5 dB and 2.45% at
+  (`make test-top-penalty-n4`). The erased share is 0.21% of payload at 10.5 dB and 1.04% at
   9.5 dB, where the doubt spans alone erase 0.04% to 0.25% in the estimator's model. The test does
-  not split the rest by cause. These figures were measured while weak pilots still started the
-  suspect state, which was estimated at about 0.1% near 10 dB and no longer applies (design review
-  R6-5). The penalty runs themselves still score kept bits only (design review R5-9).
+  not split the rest by cause. Keeping weak pilots out of the suspect start (design review R6-5)
+  lowered the share at 9.5 dB from 2.45% and left the other four points of this seed unchanged, so
+  the remaining erasures near 10 dB come from other causes. The penalty runs themselves still score
+  kept bits only (design review R5-9).
 - A returning carrier excursion of 40 to 50 or 135 degrees is erased only from its first doubt flag,
   which can come some symbols after it starts, so its first symbols can leave rotated (design review
   R6-1). Erasing the whole interval around a flag of the excursion rule alone would cover them, but
