@@ -107,8 +107,8 @@ merged.
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
 | SNR at BER 1e-3, same channel, N = 8 (straight-line fit), branch | RTL 10.17 dB, model 10.27 dB, theory 9.80 dB: 0.37 dB above theory, 0.10 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
 | Same with PDL ahead of the noise, no target, branch | RTL 10.77 dB, model 10.94 dB | none | `make test-top-penalty` |
-| SNR at BER 1e-3, same channel, N = 8, kept bits only, with the pilot classes and doubt spans (reduced build without coverage, built before the N < 4 step change) | RTL 10.18 dB, model 10.27 dB, theory 9.80 dB: 0.38 dB above theory, 0.09 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| Erased share of payload at the five N = 8 points, and the counted BER | 0.49%, 0.029%, 0.003%, 0.009% and 0.003% at 9.5 to 11.5 dB; counted BER 4.62e-3, 1.43e-3, 7.17e-4, 4.35e-4 and 1.92e-4, so 1e-3 at about 10.26 dB by interpolation, 0.46 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty` |
+| SNR at BER 1e-3, same channel, N = 8, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | RTL 10.18 dB, model 10.27 dB, theory 9.80 dB: 0.38 dB above theory, 0.09 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| Erased share of payload at the five N = 8 points, and the counted BER | 0.096%, 0.029%, 0.003%, 0.009% and 0.003% at 9.5 to 11.5 dB (112, 34, 4, 10 and 4 symbols; 0.49% at 9.5 dB while weak pilots started the suspect state); counted BER 2.64e-3, 1.43e-3, 7.17e-4, 4.35e-4 and 1.92e-4, so 1e-3 at about 10.26 dB by interpolation, 0.46 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty` |
 | SNR at BER 1e-3 at the default window N = 4, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | RTL 10.38 dB, model 10.51 dB, theory 9.80 dB: 0.58 dB above theory, 0.13 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
 | Erased share of payload at the same five points, N = 4, and the counted BER (errors on kept bits plus half the erased bits, over all payload bits) | 1.04%, 0.22%, 0.21%, 0.040% and 0.003% at 9.5 to 11.5 dB (1,221, 260, 241, 47 and 4 symbols; 2.45% at 9.5 dB while weak pilots started the suspect state, the other points unchanged); counted BER 7.82e-3, 2.77e-3, 1.95e-3, 6.96e-4 and 2.56e-4, so 1e-3 at about 10.82 dB by interpolation, about 1.0 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
