@@ -751,7 +751,10 @@ budget.
        other side.
      - ``test-frame_pilot`` (``test_weak_pilot_both_polarizations``,
        ``test_weak_pilot_doubt_before``, ``test_weak_pilot_errors``)
-     - fixed: both rules built in the frame unit and its unit model; the tests pass
+     - fixed: both rules built in the frame unit and its unit model; the tests pass. ``make
+       test-top-slips-long`` left wrong symbols in 35 of 39 returning 90° and 180° jumps (37
+       before) and 358 of 1,000 events in all (361 before), with the clean-link overhead unchanged
+       (0.13% and 0.11%)
    * - R6-3
      - A one-way quarter-turn slip at offset 8 of interval k whose pilot k + 1 noise moves back
        below 45° (about 1 to 2 slips in 10^3) has that pilot agree at once. The window opens at

@@ -478,13 +478,13 @@ Limits and known issues
   measure-cpe-doubt`` (column "whole" against "span" in the phase estimator's section).
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
-  500 one-way jumps and turns left a wrong symbol unerased. 361 returning events did, against 261
+  500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
   with the earlier doubt limits and whole-interval erasure. Quarter and half turns made as ramps
-  and taken back fail in 241 of 250 events, and jumps of 90° and 180° that return in 37 of 39.
-  Returning jumps of other sizes fail in 83 of 211 events: 25° 1 of 19, 45° 2 of 19, 50° 10 of 29,
-  70° 20 of 23, 110° 21 of 21, 135° 12 of 26, 160° 17 of 21, and none of those of 3°, 10° and 40°.
-  The erasure overhead of the same run on a clean link is 0.13% (X) and 0.10% (Y) of the payload,
-  against 1.58% and 1.61% before.
+  and taken back fail in 241 of 250 events, and jumps of 90° and 180° that return in 35 of 39.
+  Returning jumps of other sizes fail in 82 of 211 events: 25° 1 of 19, 45° 2 of 19, 50° 10 of 29,
+  70° 19 of 23, 110° 21 of 21, 135° 12 of 26, 160° 17 of 21, and none of those of 3°, 10° and 40°.
+  The erasure overhead of the same run on a clean link is 0.13% (X) and 0.11% (Y) of the payload,
+  against 1.58% and 1.61% with the earlier doubt limits.
 * A slip that builds up over several moderate steps of the estimate raises the excursion flag once
   its net movement over 8 symbols reaches 7/16 of a period.
 * A carrier excursion of about a quarter turn that covers exactly one pilot and returns turns only

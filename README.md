@@ -119,8 +119,8 @@ merged.
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization and phase, full build | 665 and 401 cycles | 4,096 cycles | `make test-top-acquisition-full` |
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the pilot classes and doubt spans (reduced build without coverage) | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 361 returning events did (261 with the earlier rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 37 of 39 (a limit of the frame format), jumps of other angles 83 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 20 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
-| Erasure overhead on a clean link, same SNR, 100 frames, with the pilot classes and doubt spans | 0.13% (X) and 0.10% (Y) of payload (1.58% and 1.61% before), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
+| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 358 returning events did (361 before this change, 261 with the earlier doubt rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 35 of 39 (a limit of the frame format), jumps of other angles 82 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 19 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
+| Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.13% (X) and 0.11% (Y) of payload (1.58% and 1.61% with the earlier doubt rules), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
@@ -148,8 +148,8 @@ them report apart from failures. They and the other open points are these.
   `test_frame_pilot.test_jump_back_between_pilots`). No pilot sees such an excursion. A rotation by
   90 or 180 degrees leaves no trace on a fourth-power estimate at all, which is a limit of the frame
   format. One of 70, 110 or 160 degrees moves the estimate by only 20 degrees, and the stricter
-  doubt limits that the counted penalty needs flag fewer of the others, so in 1,000 events 361 left
-  wrong symbols unerased (261 with the earlier limits), 83 of them excursions by other angles than
+  doubt limits that the counted penalty needs flag fewer of the others, so in 1,000 events 358 left
+  wrong symbols unerased (261 with the earlier limits), 82 of them excursions by other angles than
   90 and 180 degrees. No one-way jump or turn did, and none corrupted more than one interval. The
   differential-decoding mode limits such an excursion to a few symbols. This was the third attempt
   at the target.
