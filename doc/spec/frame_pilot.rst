@@ -143,6 +143,11 @@ m = 2 (half)            sum > 1024           more than 2 pi
 A true quarter-turn slip gives about 256 per pilot and a true half turn about 512, so each sum is
 twice its limit when the pilots are clean.
 
+The checker also marks a pilot as strong for correction c when ``|e(c)| > 192`` (``STRONG_LIMIT``,
+67.5°). A real quarter-turn rotation puts a pilot about 90° off, while noise at the SNR of BER
+10^-3 passes 67.5° about 37 times less often than it passes the 45° decision boundary. The strong
+flag decides how much a lone wrong pilot erases (below). It plays no part in slip decisions.
+
 Slip decision
 -------------
 
@@ -188,13 +193,50 @@ Slip table
 
 Every pilot owns a slot of a 64-entry table per polarization, slot ``(k + 1) mod 64``. The training
 word of a frame owns slot 0 and, as pilot 126 of the frame before, slot 63. Both are written together.
-A slot holds the correction of the interval that follows the pilot, whether the pilot disagrees with
-that correction, and a suspect flag.
+A slot holds the correction of the interval that follows the pilot, the pilot's class (agreeing,
+weak or disagreeing, below), a suspect flag and the pilot's hard offset h against the correction in
+force when the pilot was taken (0 for a pilot that is not judged). The interval after pilot k is
+therefore bounded by slots k + 1 and k + 2.
 
 Each step writes the slot of the pilot it takes, and a step that decides a window rewrites the slots
 of all pilots of that window. Every slot written by a step gets the suspect flag as it stands at the
 end of that step. A pending pilot with a nonzero offset is written as disagreeing, so an interval that
 must leave before its window is decided is erased, never rotated.
+
+A decided pilot gets its class from the way its window ended. c is the correction before the
+decision, and h the pilot's hard offset against it.
+
+================================================ =============================================
+Pilot                                            Class
+================================================ =============================================
+decided at once (h = 0, no window open)          agreeing
+in a confirmed window with slip m                disagreeing if h differs from m, else agreeing
+first pilot of a window that slides              disagreeing if strong, if another pilot of
+                                                 the window has the same h, or if the same pilot
+                                                 on the other output polarization has the same
+                                                 h, else weak
+in a window closed by a hit with o = c           h = 0 agreeing, otherwise as the first pilot
+                                                 of a sliding window (among the pending pilots)
+in a window closed by a hit with o != c          as in a confirmed window with m = o - c
+in a window closed by a missed word              disagreeing if h is not 0
+not judged                                       disagreeing
+================================================ =============================================
+
+A weak pilot reads a wrong quadrant with an error of at most 67.5° against the correction, no other
+pilot of its window repeats its offset, and the other polarization reads that pilot correctly or
+with another offset, which is what noise does. It still counts as unexplained for the lost test and
+for the end of the suspect state, but not for its start (below). The same-offset test keeps a true
+slip covered when its window slides: the pilots behind the rotation show the same offset, so the
+first one disagrees whatever its error. A carrier excursion turns both polarizations alike, so a
+pilot that it covers shows the same offset on both and disagrees, even when noise leaves it within
+67.5° on each. The other polarization's offset is read from its slot, which was written when that
+pilot was taken, always in an earlier step than any decision on it.
+
+For example, pilots 40 and 42 both 55° off on one polarization and the pilots around them clean make
+pilot 40 disagree (pilot 42 repeats its offset), and the window then slides to pilot 42, which is
+weak because no later pilot repeats it. Intervals 39 and 40 are erased and no suspect state follows.
+With pilot 30 60° off on both polarizations, it disagrees on both and erases intervals 29 and 30 on
+both, while pilot 80 at +58° on X and -58° on Y stays weak on each (offsets 1 and 3).
 
 Fade hold
 ---------
@@ -225,20 +267,27 @@ Doubtful estimates
 
 A slip that the phase estimator makes and takes back before the next pilot touches no pilot, and
 neither does a carrier excursion that returns before the next pilot, so the pilot rules cannot see
-them. The estimator flags each symbol whose estimate stepped by a quarter period or more, or moved
-by 5/16 of a period or more over the last 8 symbols at N = 4 and above (``doubt``, see the phase
-estimator), and we erase the interval that holds a flagged symbol. An unwrapping error cannot
-happen without such a movement. A carrier excursion is flagged only as far as the estimate can
+them. The estimator flags each symbol whose estimate stepped by 3/8 of a period or more, or moved
+by 7/16 of a period or more over the last 8 symbols at N = 4 and above (``doubt``, see the phase
+estimator). We erase the span of an interval from its first flagged symbol to its last, widened by
+two symbols on each side (``DOUBT_GUARD``) and clipped to the interval. An estimator slip that
+returns before the next pilot lies inside that span, and one that does not return turns the next
+pilot, which the pilot rules then handle. A slip that returns after crossing a pilot turns that
+pilot by exactly a quarter or half turn. The pilot is then strong about 95% of the time, and
+otherwise weak with a flag in the intervals on both sides, which erases both intervals whole. An
+unwrapping error cannot happen without such a movement. A carrier excursion is flagged only as far as the estimate can
 follow it, by a - 90°·round(a/90°) in QPSK, so a 90° or 180° excursion leaves no trace at all (see
 the limits below).
 
-The doubt table has one bit per slot and input polarization. It is written from the registered input
-block, on the grid the input side holds (``input_pos``), while that grid is aligned. A symbol at frame
-index 64 or later belongs to the slot of its interval, ``index_slot(index)``, which counts the pilot
-that opens the interval as its first symbol. Training symbols belong to no slot. For each slot that
-the block touches, the bit is set to the OR of the block's flags in that interval when the block
-holds the interval's pilot, and the OR is added to the bit otherwise. The table takes the block two
-cycles after the input register.
+The doubt table holds, per slot and input polarization, a flag bit and the offsets within the
+interval (0 for the pilot to 31) of the first and the last flagged symbol. It is written from the
+registered input block, on the grid the input side holds (``input_pos``), while that grid is
+aligned. A symbol at frame index 64 or later belongs to the slot of its interval,
+``index_slot(index)``, which counts the pilot that opens the interval as its first symbol. Training
+symbols belong to no slot. For each slot that the block touches, a block that holds the interval's
+pilot starts the entry afresh from its own flags. A later block sets the flag bit and the first
+offset if the entry had no flag yet, and moves the last offset to its own last flag. The table
+takes the block two cycles after the input register.
 
 A flag on output polarization p is read from input polarization ``p xor swap``. The flags of the last
 symbol of an interval are in the table at the latest 2 cycles after its block enters, long before the
@@ -249,38 +298,65 @@ Blocks in flight when the input grid moves write on the old grid. Their interval
 because their pilots are not judged, and a bit they leave elsewhere can only erase more. Reset clears
 the table. ``frame_run`` and the lock state do not touch it.
 
-On a clean link at 10.5 dB the flags erase about 0.7% of the payload at N = 4 and none at N = 8
-(measured on the phase estimator's model). At the top level the whole erasure overhead at that
-point rose from 0.82% (X) and 0.92% (Y) to 1.58% and 1.61% with the excursion rule
-(``make test-top-slips-long``). The cost of such an erasure rate is far below that of one rotated
-span, but it is not free, and the phase estimator's section gives it at the SNR of BER 10^-3.
+The phase estimator's section gives the share of payload that the flagged spans erase on a clean
+link. It is 0.04% to 0.18% at N = 4 between 10.5 and 9.8 dB, where erasing each flagged interval
+whole had cost 0.9% to 2.6% of the intervals.
 
 Erasure and lock quality
 ------------------------
 
-The interval after pilot k (31 payload symbols) is erased on an output polarization when any of these
-hold:
+The interval after pilot k (31 payload symbols) is bounded by slots k + 1 and k + 2. It is erased
+whole on an output polarization when any of these hold:
 
-* slot k or slot k + 1 disagrees (the training word is pilot 126, and a missed one disagrees)
-* for the first interval of a frame (after pilot 0), slot 0 disagrees, so a missed training word
-  erases the interval on each side of it. Pilot 0 alone cannot vouch for that interval, for
-  example after a polarization step at the word that leaves pilots 0 and 1 agreeing by chance
-* the corrections of slots k and k + 1 differ, which is the interval in which a confirmed slip happened
-* the suspect flag is set in slot k or slot k + 1
-* the doubt bit of the interval's own slot is set (``index_slot`` of the symbol)
+* slot k + 1 or slot k + 2 disagrees (the training word is pilot 126, and a missed one disagrees)
+* for the first interval of a frame (k = 0), slot 0 disagrees, so a missed training word erases the
+  interval on each side of it. Pilot 0 alone cannot vouch for that interval, for example after a
+  polarization step at the word that leaves pilots 0 and 1 agreeing by chance
+* the corrections of slots k + 1 and k + 2 differ, which is the interval in which a confirmed slip
+  happened
+* the suspect flag is set in slot k + 1 or slot k + 2
+* slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
+  the training word has no doubt entry)
+* slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
 * the output frame is being completed after the lock was lost or moved
+
+Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
+symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example, flags at
+offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases 28 to
+31.
+
+The weak-pilot rules follow how an estimator slip that crosses a pilot shows. It flags the
+interval where it starts and the one where it returns, and these need not be the two intervals of
+the pilot. For example, a slip that starts at offset 20 of interval 49 and returns exactly on pilot
+51's symbol leaves flags in intervals 49 and 51 only, with pilot 50 turned and perhaps weak. Pilot 50
+is slot 51, interval 50 is bounded by slots 51 and 52, and the flag of slot 50 (interval 49) erases
+interval 50 through the first of the two rules.
+
+Each block reads the slots as they stand when it leaves the delay line, and a symbol's erasure uses
+the class, correction and suspect flag in force at that moment. Mid-frame every window is decided
+before the intervals it bounds leave. At the frame end, however, a window opened at pilot 123 is
+decided by the training word up to 190 symbols after interval 122 starts, beyond the 158 symbols the
+delay line covers. The blocks of interval 122 that leave first then see pilot 123 still pending,
+written as disagreeing, and are erased even when the pilot is decided as weak later. The same holds
+for interval 123 before a window opened at pilot 124 and so on. This only erases more, never less.
 
 A decided pilot that disagrees with the correction finally applied to it is unexplained. Pending
 pilots are counted once their window is decided. After every decided pilot, in order, we update the
-last 16 flags and then test:
+last 16 flags, note whether the pilot is unexplained and not weak, and then test:
 
-================================================ ==========================================
-Condition on the last decided pilots              Result
-================================================ ==========================================
-at least 2 of the last 4 unexplained              suspect (every interval erased)
-suspect and at most 1 of the last 16 unexplained  suspect ends
-at least 8 of the last 16 unexplained             ``lock_lost``, one cycle after the step
-================================================ ==========================================
+=================================================== ==========================================
+Condition on the last decided pilots                Result
+=================================================== ==========================================
+at least 2 of the last 4 unexplained and not weak   suspect (every interval erased)
+suspect and at most 1 of the last 16 unexplained    suspect ends
+at least 8 of the last 16 unexplained               ``lock_lost``, one cycle after the step
+=================================================== ==========================================
+
+We leave weak pilots out of the suspect start because at the SNR of BER 10^-3 about 2 to 3 pilots in
+a thousand read a wrong quadrant from noise, nearly all of them weak. Two of those among four pilots
+happen about once in 10^4 pilots, and each such pair erased about 17 intervals, as much payload as
+all the doubt spans together. They still count toward loss of lock and hold the suspect state once
+it runs.
 
 Note that the suspect state does not end after four agreeing pilots. With unexplained pilots 30 and
 32 and all others clean, it starts when pilot 32 is decided (with pilot 35) and ends when pilot 46 is
@@ -365,9 +441,12 @@ Detection threshold, strong threshold     96, 120 of 128
 Window                                    4 pilots from the first with a nonzero offset
 Window sum limits (phase units)           > 512 quarter turn, > 1024 half turn
 Tie between slips                         lowest m
-Suspect on, suspect off, lost             2 of 4, at most 1 of 16, 8 of 16 unexplained
+Strong pilot                              ``|e(c)| > 192`` (67.5°)
+Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
+                                          unexplained
 Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
 Doubt flags                               phase estimator (step and excursion rules)
+Doubt span guard                          2 symbols on each side (``DOUBT_GUARD``)
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                14 blocks (full), 29 blocks (reduced)
@@ -377,27 +456,48 @@ Limits and known issues
 -----------------------
 
 * A carrier excursion that returns before the next pilot is seen only through the phase estimator's
-  flags. A 90° or 180° excursion leaves every fourth-power angle as it was, so its symbols leave
-  rotated with normal LLRs, and no estimator of that kind can see it. Excursions of 70°, 110° and
-  160°, which the estimate follows by only 20°, are flagged in 13 to 21% of the harmful cases on
-  the model at 10.5 dB and N = 4, and those of 40° to 50° and 135° in 92 to 100%. At N = 8 the
-  figures fall to at most 7% and to 63 to 92%, and at N = 2 and 3 only the step rule applies. Only
-  differential decoding or denser pilots cover the rest. ``test_jump_back_between_pilots`` drives a
-  100° excursion and fails for this reason (listed in ``dv/known_failures.txt``). The requirement on
-  injected phase jumps is therefore met in the absolute mode only for jumps that persist to the
-  next pilot and for excursions that the estimate can follow.
+  flags, and the estimate moves by the excursion's distance to the nearest multiple of 90° (see the
+  phase estimator). Every excursion within about 25° of a multiple of 90° moves it by less than the
+  39.4° of the excursion rule, so the rules cannot see it. At 90° and 180° nothing can, which is a
+  limit of the frame format. On the model at 10.5 dB and N = 4 (``make measure-cpe-doubt``) the
+  harmful excursions flagged were 1 of 60 at 70°, 0 of 60 at 90°, 1 of 61 at 110°, 1 of 61 at 160°
+  and 0 of 61 at 180°, against 20 of 21 at 40°, 43 of 48 at 50° and 43 of 62 at 135°. Their symbols
+  leave rotated with normal LLRs. Only differential decoding or denser pilots cover them.
+  ``test_jump_back_between_pilots`` drives a 100° excursion and fails for this reason (listed in
+  ``dv/known_failures.txt``). The requirement on injected phase jumps is therefore met in the
+  absolute mode only for jumps that persist to the next pilot and for excursions that the estimate
+  can follow.
+* A flagged excursion is erased only between its first and last flag, plus two symbols. An excursion
+  of 40° to 50° or 135° is often flagged only some symbols after it starts, because the excursion
+  rule looks back 8 symbols while the estimate lags. For example, a 50° excursion on offsets 1 to 12
+  of an interval at N = 4 and 10.2 dB first raises a flag at offset 14, and offsets 1 to 11 leave a
+  quarter turn off. Erasing the whole interval around a flag that comes from the excursion rule
+  alone, and keeping the span for step flags and flags next to saturated symbols, would close this.
+  It needs the estimator to pass its two flags apart, which the present doubt interface (one bit a
+  symbol) does not, so it is not built. The clean-link cost of that rule is given by ``make
+  measure-cpe-doubt`` (column "whole" against "span" in the phase estimator's section).
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
-  build, seed 1) corrupted at most one interval per event (133 events none, 867 one), and 261
-  events left wrong symbols unerased, against 307 before the excursion rule. Every one of them is
-  an excursion that returns within one interval. Quarter and half turns made as ramps and taken
-  back fail in 178 of 250 events (90°: 138 of 194, 180°: 40 of 56). Jumps that return fail in 83
-  of 130 events of 70° or more, by size and sign: 70° 11 of 13 (+) and 6 of 10 (-), 90° 6 of 9 and
-  11 of 12, 110° 6 of 8 and 11 of 13, 135° 2 of 15 and 2 of 11, 160° 5 of 9 and 6 of 12, 180° 11
-  of 11 and 6 of 7. None of the 120 returning jumps below 70° and none of the 500 one-way jumps and
-  ramps failed. The erasure overhead of the same run on a clean link is 1.58% (X) and 1.61% (Y) of
-  the payload.
-* A slip that builds up over several moderate steps of the estimate now raises the excursion flag
-  once its net movement over 8 symbols reaches 5/16 of a period.
+  build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
+  500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
+  with the earlier doubt limits and whole-interval erasure. Quarter and half turns made as ramps
+  and taken back fail in 241 of 250 events, and jumps of 90° and 180° that return in 35 of 39.
+  Returning jumps of other sizes fail in 82 of 211 events: 25° 1 of 19, 45° 2 of 19, 50° 10 of 29,
+  70° 19 of 23, 110° 21 of 21, 135° 12 of 26, 160° 17 of 21, and none of those of 3°, 10° and 40°.
+  The erasure overhead of the same run on a clean link is 0.13% (X) and 0.11% (Y) of the payload,
+  against 1.58% and 1.61% with the earlier doubt limits.
+* A slip that builds up over several moderate steps of the estimate raises the excursion flag once
+  its net movement over 8 symbols reaches 7/16 of a period.
+* A carrier excursion of about a quarter turn that covers exactly one pilot and returns turns only
+  that pilot, on both polarizations. The pilot then disagrees unless it is weak on one polarization
+  (about 3.5% at the SNR of BER 10^-3) and noise also moves it back to another offset on the other
+  one (about 10^-3), with no doubt flag in the intervals around it.
+* A one-way quarter-turn slip whose next pilot is moved back below 45° by noise (about 1 to 2 slips
+  in 10^3 at the SNR of BER 10^-3) has that pilot agree at once, and the window opens one pilot
+  later. The interval in which the slip happened keeps the old correction in both of its slots and
+  is erased only over its flagged span, so the symbols after the span leave rotated, and the slip
+  corrupts two intervals. Marking the pilot before a confirmed window as disagreeing when its error
+  leans toward the slip by more than 64 would cover this. It needs the signed error of that pilot and
+  a delay line one block (full) or four blocks (reduced) longer, and is not built.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
   left to the suspect state as before.
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
@@ -435,7 +535,21 @@ Test                                What it checks
 ``test_differential_slips``         Differential frames with a confirmed slip, a slip back between
                                     pilots and a slip on a pilot: only the flagged symbols are
                                     erased, and every kept difference is the transmitted one
-``test_isolated_pilot_errors``      Single wrong pilots erase two intervals and confirm nothing
+``test_isolated_pilot_errors``      Single strong wrong pilots erase two intervals and confirm nothing
+``test_weak_pilot_errors``          Wrong pilots within 67.5° erase nothing alone (one of them decided
+                                    by the training word), a weak pilot with a flagged interval
+                                    erases both of its intervals whole, and so does a strong one
+``test_weak_pilot_repeated``        Two weak pilots two apart with the same offset: the first
+                                    disagrees, the second stays weak, and no suspect state follows
+``test_weak_pilots_not_suspect``    Two weak pilots with opposite offsets erase nothing and start
+                                    no suspect state
+``test_weak_pilot_both_``           A pilot with the same weak offset on both polarizations
+``polarizations``                   disagrees (also one decided by the training word), opposite
+                                    weak offsets stay weak
+``test_weak_pilot_doubt_before``    A weak pilot with a doubt flag only in the interval on the
+                                    other side erases both of its intervals
+``test_doubt_span``                 Flags erase their interval from the first to the last flag and two
+                                    symbols on each side, clipped to the interval
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs
@@ -467,5 +581,5 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. Both builds end with 31 passed and 1 failed
+runs the full build and is not part of CI. Both builds end with 37 passed and 1 failed
 (``test_jump_back_between_pilots``).

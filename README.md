@@ -77,8 +77,12 @@ Working in this release, as measured by the targets named:
 - Mode changes: a commit of a new rate or modulation lets the running frame drain in the old mode
   and then applies with a cold start; a window or differential-decoding change applies at the frame
   boundary. No output frame starts while the link is held.
-- Output integrity: doubt flags from the phase estimator that erase an interval in which the
-  estimate itself slipped or made an excursion (at N of 4 and above), a support bit that keeps
+- Output integrity: doubt flags from the phase estimator (a step of 3/8 of a period, or a net move
+  of 7/16 over 8 symbols at N of 4 and above) that erase the span of an interval from the first to
+  the last doubted estimate with two symbols on each side, pilots graded by their angle error so that
+  a lone wrong pilot within 67.5 degrees of the correction erases nothing unless a doubt flag lies
+  on either side of it, another pilot of its window repeats its offset or the other polarization
+  reads the same offset on it (such weak pilots do not start the suspect state), a support bit that keeps
   averages of saturated symbols unreliable, erasure of interval 0 after a missed training word,
   erasure of every interval after a low-power block in lock until 16
   pilots in a row agree, LLR signs kept at a zero noise scale, saturated symbols erased, and a
@@ -165,9 +169,12 @@ merged.
 |---|---|---|---|
 | BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, 2.3e5 to 2.4e5 kept bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the present erasure rules | RTL within 0.3 dB of the model at four points and 0.43 dB worse at 11.0 dB, where it erased 0.48% of the payload against the model's 0.37%; no rotated, swapped or slipped span | match the model | `make test-top-penalty` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
-| SNR at counted BER 1e-3, same channel, N = 8 (straight-line fit) | RTL 11.40 dB, model 11.32 dB, theory 9.80 dB: 1.60 dB above theory, 0.08 dB above the model. On kept bits RTL 10.18 dB, model 10.26 dB (0.38 dB above theory). Erased at 11.40 dB: 0.18% (RTL), 0.14% (model) | at most 0.8 dB above theory and 0.3 dB above the model, counted | `make test-top-penalty` |
-| Same with PDL ahead of the noise, three points from 10 to 11 dB, no target | counted RTL 12.63 dB, model 12.13 dB (both extrapolated); kept RTL 10.75 dB, model 10.93 dB | none | `make test-top-penalty` |
-| SNR at counted BER 1e-3 at the default window N = 4, same channel and points | RTL 11.75 dB, model 12.20 dB (both extrapolated past 11.5 dB), theory 9.80 dB: 1.95 dB above theory, 0.45 dB below the model. On kept bits RTL 10.31 dB, model 10.42 dB (0.51 dB above theory). The RTL erased 11.0% of the payload at 9.5 dB and 0.19% at 11.5 dB | at most 0.8 dB above theory and 0.3 dB above the model, counted | `make test-top-penalty-n4` |
+| SNR at BER 1e-3, same channel, N = 8, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | RTL 10.18 dB, model 10.27 dB, theory 9.80 dB: 0.38 dB above theory, 0.09 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| Erased share of payload at the five N = 8 points, and the counted BER | 0.096%, 0.029%, 0.003%, 0.009% and 0.003% at 9.5 to 11.5 dB (112, 34, 4, 10 and 4 symbols; 0.49% at 9.5 dB while weak pilots started the suspect state); counted BER 2.64e-3, 1.43e-3, 7.17e-4, 4.35e-4 and 1.92e-4, so 1e-3 at about 10.26 dB by interpolation, 0.46 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty` |
+| SNR at BER 1e-3 at the default window N = 4, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | RTL 10.38 dB, model 10.51 dB, theory 9.80 dB: 0.58 dB above theory, 0.13 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
+| Erased share of payload at the same five points, N = 4, and the counted BER (errors on kept bits plus half the erased bits, over all payload bits) | 1.04%, 0.22%, 0.21%, 0.040% and 0.003% at 9.5 to 11.5 dB (1,221, 260, 241, 47 and 4 symbols; 2.45% at 9.5 dB while weak pilots started the suspect state, the other points unchanged); counted BER 7.82e-3, 2.77e-3, 1.95e-3, 6.96e-4 and 2.56e-4, so 1e-3 at about 10.82 dB by interpolation, about 1.0 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty-n4` |
+| Same with PDL ahead of the noise, three points from 10 to 11 dB, no target, before the weak-pilot rules (earlier design) | counted RTL 12.63 dB, model 12.13 dB (both extrapolated); kept RTL 10.75 dB, model 10.93 dB | none | `make test-top-penalty` |
+| The model alone, counted BER 1e-3, with the weak-pilot and span rules as first planned (before the cross-polarization rule and the suspect-start change) and with the earlier rules | N = 8: 10.45 dB (earlier rules 11.23 dB); N = 4: 10.99 dB (earlier rules 12.28 dB); kept bits 10.32 and 10.55 dB | none | `make model-ber`, `make model-ber-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, each mode | 408 and 409 (30.72 GBd), 493 (15.36), 658 cycles (7.68), every return warm | 4,096 cycles | `make test-top-modes-full` |
@@ -176,9 +183,9 @@ merged.
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization and phase, full build | 665 and 401 cycles | 4,096 cycles | `make test-top-acquisition-full` |
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment, 10.5 dB, N = 4, 1,000 injected events, every fifth on a 64-symbol block boundary: 250 one-way jumps of 3 to 180 degrees, 250 estimator slips (one-way turns of 90 and 180 degrees over 2 to 6 symbols), 500 excursions that return within one interval | no event corrupted more than one interval (135 none, 865 one). No one-way jump or estimator slip left a wrong symbol unerased, on or off a block boundary. Returning excursions that did: 206 of 289 by 90 or 180 degrees (the frame format's limit), 46 of 211 at other angles, all of them at 70, 110, 135 and 160 degrees | at most one 32-symbol interval, erased | `make test-top-slips-long` |
-| Erasure overhead on a clean link, same SNR, 100 frames | 1.72% (X) and 1.66% (Y) of payload | stated | `make test-top-slips-long` |
-| Phase-estimator doubt flags, model, N = 4, at 9.8 dB (the SNR of BER 1e-3) | 2.55% of intervals flagged (1.28% by the step rule alone); 92 to 100% of returning 40 to 50 and 135 degree excursions flagged at 10.5 dB, none of 90 or 180 | stated | `make measure-cpe-doubt` |
+| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 358 returning events did (361 before this change, 261 with the earlier doubt rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 35 of 39 (a limit of the frame format), jumps of other angles 82 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 19 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
+| Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.13% (X) and 0.11% (Y) of payload (1.58% and 1.61% with the earlier doubt rules), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
+| Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
 | `DOPPLER_RATE` against the channel's ramp, scaled from 100 MHz/s at the default window of 2^22 cycles to 2.5 THz/s at 2^13 cycles (2.5e4 times the signal, about 11,600 times the error for white frequency noise), Es/N0 20 dB, no laser phase noise | 5,957,531 and 5,973,382 against 5,965,232 LSB from the ramp: -0.13% and +0.13% | readable at 100 MHz/s (the test allows 2%) | `make test-top-doppler` (CI) |
@@ -206,28 +213,38 @@ Tests that fail on the design as it stands are listed in `dv/known_failures.txt`
 them report apart from failures. They and the other open points are these.
 
 - Slip containment misses its target for a carrier excursion that returns within one pilot
-  interval (design review R4-9 and R5-8, `test_frame_pilot.test_jump_back_between_pilots`). No
-  pilot sees such an excursion. A rotation by 90 or 180 degrees leaves no trace on a fourth-power
-  estimate at all, and one of 70, 110 or 160 degrees moves it by only 20 degrees, so it is rarely
-  flagged. In 1,000 events 252 left wrong symbols unerased, all of them returning excursions, and
-  `make test-top-slips-long` reports them by angle without failing. One-way jumps and the
-  estimator's own slips are contained. The differential-decoding mode limits such an excursion to a
-  few symbols. This was the second attempt at the target.
+  interval (design review R4-9 and R5-8, `test_frame_pilot.test_jump_back_between_pilots`;
+  `make test-top-slips-long` reports these by angle without failing). No pilot sees such an excursion. A rotation by
+  90 or 180 degrees leaves no trace on a fourth-power estimate at all, which is a limit of the frame
+  format. One of 70, 110 or 160 degrees moves the estimate by only 20 degrees, and the stricter
+  doubt limits that the counted penalty needs flag fewer of the others, so in 1,000 events 358 left
+  wrong symbols unerased (261 with the earlier limits), 82 of them excursions by other angles than
+  90 and 180 degrees. No one-way jump or turn did, and none corrupted more than one interval. The
+  differential-decoding mode limits such an excursion to a few symbols. This was the third attempt
+  at the target.
+- Counted as the FEC sees it (an erased bit is half an error), the penalty at N = 4 misses its
+  target: the counted BER reaches 1e-3 at about 10.8 dB, about 1.0 dB above theory
+  (`make test-top-penalty-n4`, `test_top_penalty.penalty_window`). The erased share is 0.21% of payload at 10.5 dB and 1.04% at
+  9.5 dB, where the doubt spans alone erase 0.04% to 0.25% in the estimator's model. The test does
+  not split the rest by cause. Keeping weak pilots out of the suspect start (design review R6-5)
+  lowered the share at 9.5 dB from 2.45% and left the other four points of this seed unchanged, so
+  the remaining erasures near 10 dB come from other causes.
+- A returning carrier excursion of 40 to 50 or 135 degrees is erased only from its first doubt flag,
+  which can come some symbols after it starts, so its first symbols can leave rotated (design review
+  R6-1). Erasing the whole interval around a flag of the excursion rule alone would cover them, but
+  the phase estimator passes one doubt bit a symbol, and on the model that rule would erase 0.257%
+  of the symbols at 10.2 dB and N = 4 against 0.074% for the span (`make measure-cpe-doubt`).
+- A one-way quarter-turn slip whose next pilot noise moves back below 45 degrees (about 1 to 2
+  slips in 1,000 near BER 1e-3) corrupts two intervals, the second only partly erased (design
+  review R6-3, not built).
+- Doubt flags around a full-scale burst at N = 8 still erase symbols beyond the taps' reach on 2
+  of 16 outputs (7 symbols after a 12-symbol burst, 16 before a 3-symbol one), where the demapper
+  section keeps the symbols around a clipped span (`test_top_llr.clipped_bursts_and_signs`). No
+  burst interval is erased whole any more. This costs erasures, not wrong data.
 - A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, erases the
   interval before that pilot as well as the one after it (`test_top_slip_ci.slips_one_interval`, a
   -90 degree jump at frame index 3,968 at 14 dB and N = 4). The phase estimator's window reaches N
   symbols ahead, so its doubt flags probably fall in both slots. No wrong symbol leaves unerased.
-- The penalty misses its target against theory once erased bits are counted as half errors
-  (`test_top_ber.penalty`, `test_top_penalty.penalty_window`): 1.60 dB at N = 8 and 1.95 dB at
-  N = 4, with the RTL within 0.1 dB of the model at N = 8 and better than it at N = 4. The present
-  erasure rules cost this themselves. An isolated wrong pilot erases two intervals and a doubt flag
-  its whole interval, so the model under the same rules needs 11.23 dB at N = 8 and 12.28 dB at
-  N = 4 (`make model-ber`, `make model-ber-n4`). The counted BER also varies more between points,
-  because erasures come in whole intervals, and `test_top_ber.ber_points` finds the 11.0 dB point
-  0.43 dB from the model. The excursion rule is off below N = 4.
-- A full-scale burst inside one interval still erases the whole interval on 7 of 16 outputs at
-  N = 8, where the demapper section erases only the clipped symbols
-  (`test_top_llr.clipped_bursts_and_signs`). This costs erasures, not wrong data.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5), so a warm BPSK return
   after an arbitrary rotation can fall back to a cold start.
@@ -263,8 +280,6 @@ them report apart from failures. They and the other open points are these.
   21 million cycles of the reduced build and was not run. From the laser and detector noise we
   estimate 6.6 MHz/s rms on the full build and about 22 times that on the reduced build, whose
   window holds an eighth of the channel time (frequency estimator section).
-- The erasure rule in the frame unit's section names slots k and k + 1 where the slot mapping
-  gives k + 1 and k + 2 (design review R5-11); the RTL and its tests follow the mapping.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
 - `make coverage` has not been run again since the clipped-burst cover point on the return from a
