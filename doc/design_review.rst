@@ -803,3 +803,70 @@ budget.
      - ``make measure-cpe-doubt``; ``make test-top-slips-long``
      - stated: the frame unit's limits give the flagged share per angle from ``make
        measure-cpe-doubt`` (1 of 60 at 70°, 1 of 61 at 110° and 160°, none at 90° and 180°)
+
+Review of the equalizer's burst flag, the Doppler-rate readout and the monitor's histogram words
+-----------------------------------------------------------------------------------------------
+
+The same reviewer worked cases through three more plans before their RTL: the saturation flag that
+crosses the equalizer's whole reach for symbols clipped on both polarizations, the Doppler-rate
+readout from the slope of the NCO frequency, and the histograms that pack two bins into each RAM
+word. A fourth plan, registering every output of the rate adapter and the ingest skew, was reviewed
+too and found sound, but it is not in this design (see the README's known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - R6-7
+     - The burst flag also clears R in the phase estimator, so a burst of L symbols leaves every
+       window unreliable once L + 4 ≥ 2N + 1. In the reviewer's model at 10.2 dB, full-scale
+       bursts of 5 to 8 symbols at N = 4 went from 0 to 15 lasting slips of 112, and bursts of 13
+       to 16 at N = 8 from 3 to 22 of 127. Each such slip raises a slip event and is erased as one.
+     - medium
+     - Carry the reach-only flag as a bit of its own, which the demapper erases on and the
+       gradients skip, while the estimator keeps R = 1; or bridge the burst in the estimator
+       (R5-10).
+     - ``test_top_llr.clipped_bursts_and_signs``; ``test_top_acquisition.clipped_burst_before_dip``
+     - open: the flag format has one saturation bit; costs erasures and slip events, not wrong
+       data
+   * - R6-8
+     - A DP-BPSK warm re-seed that turns the held taps by a fixed 22.5° along the real-rotation
+       family lands on the quadrature state when the held taps already face 22.5°, and the cold
+       fallback that follows misses 4,096 cycles at 7.68 GBd.
+     - low
+     - Turn by 45°, or take the sign from the square-law correlation at the timeout.
+     - ``make test-top-modes-quadrature-full``
+     - not needed: the turn was not built, because the quadrature returns re-seed from the start
+       list and come back warm in 1,817 to 2,157 cycles at the three rates
+   * - R6-9
+     - The warm-start rate average of the frequency loop was fed from the register that the
+       readout replaces. The slope readout is 256 times finer and changes once a window, so a true
+       1 MHz/s would clamp the average and extrapolate 93.9 MHz/s after a fade.
+     - medium
+     - Keep the loop's rate register inside the unit as the source of the average and give the
+       readout a register of its own.
+     - ``test-freq_est``
+     - fixed: the loop's rate register stays internal and feeds the average; the readout has its
+       own register
+   * - R6-10
+     - A commit of a new window size in the cycle after a window ends made the finished window's
+       shift use the new size, so a 2^22 window read with the 2^13 shift and saturated.
+     - low
+     - Carry the shift amount down the pipeline with the window's last sample.
+     - ``test-freq_est`` (``doppler_readout_restarts``)
+     - fixed: the shift travels with the window
+   * - R6-11
+     - With two bins in one RAM word, samples in consecutive cycles in bins 2j and 2j + 1 read the
+       old word while it is being written. Forwarding matched on the bin would write back a stale
+       copy of bin 2j and lose a count.
+     - medium
+     - Forward the whole word on a word match, or add a write mask; test the pairs directly.
+     - ``test-monitor`` (``histogram_word_pairs``)
+     - fixed: forwarding matches on the word; the directed test passes and fails on a copy with
+       forwarding matched on the bin
