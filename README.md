@@ -85,11 +85,12 @@ Working in this release, as measured by the targets named:
   reads the same offset on it (such weak pilots do not start the suspect state), a support bit that keeps
   averages of saturated symbols unreliable, erasure of interval 0 after a missed training word,
   erasure of every interval after a low-power block in lock until 16
-  pilots in a row agree, LLR signs kept at a zero noise scale, saturated symbols erased, and a
+  pilots in a row agree, LLR signs kept at a zero noise scale, saturated symbols erased (for a symbol clipped on both
+  polarizations, every equalizer output within the filter's reach), and a
   differential-decoding mode selected by register (a slip then costs one symbol pair).
 - Monitors: SNR, pilot error window, frequency offset, a Doppler-rate readout taken as the slope of
   the NCO frequency over a register-set window of 2^13 to 2^26 cycles, a coherent Jones-matrix
-  snapshot of the equalizer's center taps, constellation and correlation histograms in RAM with a
+  snapshot of the equalizer's center taps, constellation and correlation histograms in RAM, two bins a word, with a
   clear sweep (a sample that meets a window read is counted in the next free cycle), clip and fade
   logs with time stamps and an overflow interrupt.
 - APB4 register block with the full register set and its C header, shadow and committed
@@ -142,7 +143,9 @@ a chain of buffers. The SDC's minimum input delay of 30 ps does not count the cl
 of about 210 ps at the capturing register, which a register of the neighboring unit would also
 see, so hold repair pads input paths by about that much.
 
-Two units were not laid out in this round: timing_recovery (128,371 cells after synthesis) and
+The layouts were made on the RTL as it stood before the phase-estimator, frame-unit, frequency-estimator
+and monitor changes of this release were merged, and were not repeated on it. Two units were not
+laid out: timing_recovery (128,371 cells after synthesis) and
 pol_demux (517,445). `make pnr` without `UNIT` runs them in that order after the rest.
 
 The gate-level runs use the synthesized reduced top (not a routed one) with the platform's cell
@@ -167,12 +170,12 @@ merged.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
-| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, 2.3e5 to 2.4e5 kept bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the present erasure rules | RTL within 0.3 dB of the model at four points and 0.43 dB worse at 11.0 dB, where it erased 0.48% of the payload against the model's 0.37%; no rotated, swapped or slipped span | match the model | `make test-top-penalty` |
+| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, 2.3e5 to 2.4e5 kept bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the present erasure rules, earlier design | RTL within 0.3 dB of the model at four points and 0.43 dB worse at 11.0 dB, where it erased 0.48% of the payload against the model's 0.37%; no rotated, swapped or slipped span | match the model | `make test-top-penalty` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
-| SNR at BER 1e-3, same channel, N = 8, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | RTL 10.18 dB, model 10.27 dB, theory 9.80 dB: 0.38 dB above theory, 0.09 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| Erased share of payload at the five N = 8 points, and the counted BER | 0.096%, 0.029%, 0.003%, 0.009% and 0.003% at 9.5 to 11.5 dB (112, 34, 4, 10 and 4 symbols; 0.49% at 9.5 dB while weak pilots started the suspect state); counted BER 2.64e-3, 1.43e-3, 7.17e-4, 4.35e-4 and 1.92e-4, so 1e-3 at about 10.26 dB by interpolation, 0.46 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty` |
-| SNR at BER 1e-3 at the default window N = 4, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | RTL 10.38 dB, model 10.51 dB, theory 9.80 dB: 0.58 dB above theory, 0.13 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
-| Erased share of payload at the same five points, N = 4, and the counted BER (errors on kept bits plus half the erased bits, over all payload bits) | 1.04%, 0.22%, 0.21%, 0.040% and 0.003% at 9.5 to 11.5 dB (1,221, 260, 241, 47 and 4 symbols; 2.45% at 9.5 dB while weak pilots started the suspect state, the other points unchanged); counted BER 7.82e-3, 2.77e-3, 1.95e-3, 6.96e-4 and 2.56e-4, so 1e-3 at about 10.82 dB by interpolation, about 1.0 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty-n4` |
+| SNR at BER 1e-3, same channel, N = 8, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | RTL 10.18 dB, model 10.27 dB, theory 9.80 dB: 0.38 dB above theory, 0.09 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| Erased share of payload at the five N = 8 points, and the counted BER, branch | 0.096%, 0.029%, 0.003%, 0.009% and 0.003% at 9.5 to 11.5 dB (112, 34, 4, 10 and 4 symbols; 0.49% at 9.5 dB while weak pilots started the suspect state); counted BER 2.64e-3, 1.43e-3, 7.17e-4, 4.35e-4 and 1.92e-4, so 1e-3 at about 10.26 dB by interpolation, 0.46 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty` |
+| SNR at BER 1e-3 at the default window N = 4, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | RTL 10.38 dB, model 10.51 dB, theory 9.80 dB: 0.58 dB above theory, 0.13 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
+| Erased share of payload at the same five points, N = 4, and the counted BER (errors on kept bits plus half the erased bits, over all payload bits), branch | 1.04%, 0.22%, 0.21%, 0.040% and 0.003% at 9.5 to 11.5 dB (1,221, 260, 241, 47 and 4 symbols; 2.45% at 9.5 dB while weak pilots started the suspect state, the other points unchanged); counted BER 7.82e-3, 2.77e-3, 1.95e-3, 6.96e-4 and 2.56e-4, so 1e-3 at about 10.82 dB by interpolation, about 1.0 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty-n4` |
 | Same with PDL ahead of the noise, three points from 10 to 11 dB, no target, before the weak-pilot rules (earlier design) | counted RTL 12.63 dB, model 12.13 dB (both extrapolated); kept RTL 10.75 dB, model 10.93 dB | none | `make test-top-penalty` |
 | The model alone, counted BER 1e-3, with the weak-pilot and span rules as first planned (before the cross-polarization rule and the suspect-start change) and with the earlier rules | N = 8: 10.45 dB (earlier rules 11.23 dB); N = 4: 10.99 dB (earlier rules 12.28 dB); kept bits 10.32 and 10.55 dB | none | `make model-ber`, `make model-ber-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
@@ -183,27 +186,34 @@ merged.
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization and phase, full build | 665 and 401 cycles | 4,096 cycles | `make test-top-acquisition-full` |
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build) | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 358 returning events did (361 before this change, 261 with the earlier doubt rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 35 of 39 (a limit of the frame format), jumps of other angles 82 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 19 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
-| Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.13% (X) and 0.11% (Y) of payload (1.58% and 1.61% with the earlier doubt rules), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
+| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 358 returning events did (361 before this change, 261 with the earlier doubt rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 35 of 39 (a limit of the frame format), jumps of other angles 82 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 19 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
+| Erasure overhead on a clean link, same SNR, 100 frames, same build, branch | 0.13% (X) and 0.11% (Y) of payload (1.58% and 1.61% with the earlier doubt rules), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
-| `DOPPLER_RATE` against the channel's ramp, scaled from 100 MHz/s at the default window of 2^22 cycles to 2.5 THz/s at 2^13 cycles (2.5e4 times the signal, about 11,600 times the error for white frequency noise), Es/N0 20 dB, no laser phase noise | 5,957,531 and 5,973,382 against 5,965,232 LSB from the ramp: -0.13% and +0.13% | readable at 100 MHz/s (the test allows 2%) | `make test-top-doppler` (CI) |
-| Bias and rms error of eight `DOPPLER_RATE` readings at the same scaled point | bias -0.035%, rms error 0.19% (4.7 GHz/s of 2.5 THz/s) | none | `make measure-top-doppler-steep` |
-| The same scaled point at Es/N0 12 dB with linewidth x T = 5e-5, eight readings with channel seed 1 and eight with seed 2 | bias -0.2%, rms error 55% of 2.5 THz/s over the 16; 7 readings sit at the 24-bit limit, which clips errors above +41%; the noise estimate of the frequency estimator section gives 70% (1.7 THz/s) unclipped | none | `make measure-top-doppler-steep` (seed 2 with `SCV_DOPPLER_SEED=2`) |
-| The same readout in the frequency estimator alone, -200 GHz/s, 2^13 cycles, Es/N0 20 dB, 9 lanes | -3,824,946 and -3,823,862 against -3,817,749 LSB: 0.19% and 0.16% | 2% | `make test-freq_est` (CI) |
+| `DOPPLER_RATE` against the channel's ramp, scaled from 100 MHz/s at the default window of 2^22 cycles to 2.5 THz/s at 2^13 cycles (2.5e4 times the signal, about 11,600 times the error for white frequency noise), Es/N0 20 dB, no laser phase noise, branch | 5,957,531 and 5,973,382 against 5,965,232 LSB from the ramp: -0.13% and +0.13% | readable at 100 MHz/s (the test allows 2%) | `make test-top-doppler` (CI) |
+| Bias and rms error of eight `DOPPLER_RATE` readings at the same scaled point, branch | bias -0.035%, rms error 0.19% (4.7 GHz/s of 2.5 THz/s) | none | `make measure-top-doppler-steep` |
+| The same scaled point at Es/N0 12 dB with linewidth x T = 5e-5, eight readings with channel seed 1 and eight with seed 2, branch | bias -0.2%, rms error 55% of 2.5 THz/s over the 16; 7 readings sit at the 24-bit limit, which clips errors above +41%; the noise estimate of the frequency estimator section gives 70% (1.7 THz/s) unclipped | none | `make measure-top-doppler-steep` (seed 2 with `SCV_DOPPLER_SEED=2`) |
+| The same readout in the frequency estimator alone, -200 GHz/s, 2^13 cycles, Es/N0 20 dB, 9 lanes, branch | -3,824,946 and -3,823,862 against -3,817,749 LSB: 0.19% and 0.16% | 2% | `make test-freq_est` (CI) |
 | Frequency loop after a 20 MHz step, back within 2 MHz, full build | 324, 339 and 337 cycles at full rate, /2 and /4 | 384 cycles (the warm budget row) | `make measure-freq_est-full` |
 | Timing lock, full size, cold and warm, at full rate, /2 and /4 | cold 273, 369, 175 cycles; warm 130, 162, 66 cycles; /4 with a 2.5 GHz carrier 79 and 66 | 2,048 and 384 cycles | `make test-timing_recovery-lock-full` |
 | Equalizer detectors: singularity and the identity-correlation false lock | flagged 264 cycles after onset (at most 392), quiet at BER 1.2e-3 and with 3 dB PDL; in BPSK a good lock at 5 dB stays unflagged and the real 45-degree lock is flagged after 264 cycles | within 1,024 cycles a start matrix | `make test-pol_demux` |
 | DP-BPSK acquisition in the equalizer, 3 dB PDL | starts that pass the gate take 330 to 718 cycles, X 16.5 to 20.4 dB and Y 8.4 to 16.0 dB SINR after CMA, at least 19.0 dB after DD; the quadrature start waits for the timeout and a re-seed | 1,024 cycles a start matrix | `make test-pol_demux` |
 | Half-band decimators, /2 and /4 | passband ripple within ±0.08 dB, alias rejection 41.9 and 42.4 dB | ±0.1 dB, 40 dB | `make test-rate_adapter` |
 | Warm return at 7.68 GBd with one re-seed, counted from the unit latencies and timeouts | 3,979 cycles from the ADC power step to the first frame_start | 4,096 cycles | supervisor section |
+| Warm return at 7.68 GBd with one re-seed, DP-BPSK returning at the quadrature state, full build, branch | 1,938 cycles to valid frames, one re-seed, no cold start; no frame free of erasures within 8 frames | 4,096 cycles | `make test-top-modes-warm-reseed-full` |
+| DP-BPSK fade returning at the quadrature polarization state and 5 degrees off it, full build, valid frames after the return (first frame with no erasure), branch | 1,817 (2,136) and 792 cycles at 30.72 GBd, 2,157 (2,157) and 751 at 15.36 GBd, 1,938 (none within 8 frames) and 1,174 at 7.68 GBd; one re-seed at the quadrature state, none off it, no cold start | 4,096 cycles | `make test-top-modes-quadrature-full` |
+| Full-scale clipped burst in lock straight into a 30 dB dip, full build, branch | all 126 clipped symbols erased, no wrong symbol unerased; valid frames 10 cycles and the first frame with no erasure 459 cycles after the return (reduced build 102 and 613) | no unerased wrong data | `make test-top-acquisition-full` (this case alone), `make test-top-acquisition` (CI) |
+| First frame with no erasure after each event of the acquisition set, reduced build, branch | fade 1,587, short fade 2,663, false lock 6,259, false lock in mid-frame 10,617, burst on return 1,579 cycles | none (the valid-frame rule of the specification bounds the targets) | `make test-top-acquisition` (CI) |
+| Histogram updates of the two bins of one RAM word in consecutive cycles, with window reads meeting them, at both ends of both histograms | 192 runs, 450 samples, 256 reads, every count as kept from the stimulus | exact | `make test-monitor` (CI) |
 | Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 65 or 66 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 145 cycles in the old mode, then starts cold; valid frames 6,242 and 5,169 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
 | Both resets alone in mid-frame at 15.36 GBd differential and 7.68 GBd BPSK, an access in the first cycle after each | lock 6,326 and 8,463 cycles, relock 8,698 and 9,215 after the rst_n release; preset_n cut no frame | 262,144 cycles | `make test-top-mode-change-long` |
 | Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 97.1% of lines, 97.2% of branches; every unit at 93.4% of lines and 92.9% of branches or more, rtl/common at 100% (42 of 42 lines, 10 excluded with reasons) | 90% | `make coverage` after `make test` |
 | Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 63 of 65 hit, 1 excluded (reached outside CI only); the clipped-burst point on the return from a fade was missed there, and its restated form was hit by its own test run alone | every point hit or excluded with a reason | `make coverage` after `make test` |
 | Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock with warm attempts | all pass, unbounded (k-induction or pdr), the mode-change rules included; the simulation twins ran 80,000 cycles with 25 locks, 13 of them warm | prove | `make formal` |
 | Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (the M24 bound proof passed on the present noise module when run by hand; `make mutants` now runs it, and on a heavily loaded machine it ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
+| Synthesis estimate of the monitor at full size, two bins a RAM word, branch | meets 2.083 ns by 25 ps; 54,403 cells, 10 register-file macros (20 half-filled before), area 10,168 µm² | 480 MHz | `make synth-unit UNIT=monitor BUILD=full` |
+| Synthesis estimate of timing recovery at full size, NCO lane products registered as two partial products a stage early, branch | meets 2.083 ns by 23 ps (was 23 ps short); 948,780 cells, area 144,207 µm²; run with the rate-change drop at 10 cycles, where this design drops 9 | 480 MHz | `make synth-unit UNIT=timing_recovery BUILD=full` |
 | Synthesis estimate of units against 2.083 ns, slow corner, RAMs on the platform's macros | the equalizer at full size by 63 ps (before the DP-BPSK term) and at the reduced size by 0 ps (with it); frame unit by 26 ps, freq_est by 22 ps, demapper by 63 ps and the monitor (reduced build) by 16 ps on the earlier design | 480 MHz | `make synth-unit` |
 | Synthesis estimate of the whole top at full size, RAMs on the platform's macros, before the rate-adapter, timing-recovery and frame-unit changes of this release were merged | 6,708,766 cells; misses 2.083 ns by 57 ps; the latest path runs from the rate adapter's low-power register to its module output; the worst register paths are in timing recovery (23 ps short), the rate adapter (20 ps) and the frame unit (16 ps); the equalizer meets by 58 ps | 480 MHz | `make synth` |
 
@@ -246,29 +256,42 @@ them report apart from failures. They and the other open points are these.
   -90 degree jump at frame index 3,968 at 14 dB and N = 4). The phase estimator's window reaches N
   symbols ahead, so its doubt flags probably fall in both slots. No wrong symbol leaves unerased.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
-  (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5), so a warm BPSK return
-  after an arbitrary rotation can fall back to a cold start.
-- The equalizer now carries the saturation flag across its whole reach for symbols clipped on both
-  polarizations, and `test_top_acquisition.clipped_burst_before_dip` passes on both builds (run
-  alone on the full build with the options of `make test-top-acquisition-full`: 126 clipped symbols,
-  all erased, valid frames 10 cycles after the return). The lock is still lost there (`LOCK_LOST`,
-  then a warm return). The 640-symbol dip after the burst spans about 20 pilots on the full build
-  (2.5 on the reduced build), enough for the frame unit's rule of 8 unexplained pilots in 16 to end
-  the lock, although the dip is shorter than the loss-of-signal window.
-- `test_top_modes_long.warm_reseed_quarter_rate` now returns DP-BPSK at the quadrature state, where
-  the held taps stall CMA, and re-seeds once. It passes on both builds: 1,938 of 4,096 cycles on the
-  full build (`make test-top-modes-warm-reseed-full`) and 12,284 of 32,768 on the reduced build
-  (`make test-top-modes-warm-reseed`). No frame free of erasures followed within 8 frames on
-  either build.
+  (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
+  that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
+  but at 7.68 GBd no frame free of erasures followed within 8 frames.
+- On the full build a full-scale clipped burst that runs straight into a 30 dB dip shorter than the
+  loss-of-signal window still ends the lock (`LOCK_LOST`, then a warm return in time), although no
+  wrong symbol leaves unerased. The dip spans about 20 pilots on the full build, enough for the
+  frame unit's rule of 8 unexplained pilots in 16. The fade hold erases those intervals but leaves
+  that rule running.
+- The supervisor can end a fade on noise. Its return rule counts blocks 8 steps above the lowest
+  power seen in the fade, and with the default floor of 64 steps, well below the receiver noise of
+  about 130, four noise blocks in a row can pass it. In `clipped_burst_on_return` the fade ended
+  10 blocks after it was declared, with the channel still 30 dB down, and a warm attempt began
+  before the burst arrived. The test still passes with one loss of signal.
+- The burst flag of the equalizer also clears the reliability bit in the phase estimator, so a
+  burst of 5 or more symbols at N = 4 (13 at N = 8) leaves the estimator without a reliable
+  input and can make it slip, which costs an erased interval and a slip event (design review R6-7).
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
-- The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, run
-  before the rate-adapter, timing-recovery and frame-unit changes of this release were merged). The
+- The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, last
+  completed before the rate-adapter, timing-recovery and frame-unit changes of this release were
+  merged). Two later runs of `make synth` ran out of the machine's memory while other jobs shared
+  it, so no whole-top figure exists for this design. The
   equalizer's tap-to-product path that missed by 75 ps now meets, with per-group tap copies. Most
   late paths now run from registers to the output ports of units kept as separate modules, whose
   budget the estimate sets without seeing the far side, and a few register paths miss by up to
   23 ps (timing-recovery NCO, rate-adapter gain product, frame-unit sync state, derotator). This
-  is listed after two attempts.
+  is listed after two attempts. Registering every output of the rate adapter (unit latency 12 to
+  13 cycles) and the ingest lane skew took the reduced top, timed across unit borders
+  (`make synth-reduced`), to an 86 ps miss in the frame unit's sync state, but it moved the cycle
+  at which acquisition ends, and `test_top_diff.differential_two_points` then counted a noise error
+  18 symbols from a jump as part of that jump's cost, so the change is not in this design. The
+  frame unit's `frame_locked`, `pilot_event` and `pilot_error`, and the equalizer's detector flags,
+  are not yet driven straight from registers.
+- `test_top_diff.differential_two_points` counts every wrong symbol within 2N + 2 symbols of a jump
+  as its cost, although the estimator reaches only N symbols, so a noise error near the window's
+  edge can fail it on some channel realizations. It passes with seed 1.
 - Place and route was run on nine of the eleven units at the reduced size. The frame unit ends 4
   pins over the slew limit by at most 0.32 ps, and the monitor misses setup by 6.6 ps on two input
   paths padded by hold repair (see the layout section). timing_recovery and pol_demux were not
@@ -280,12 +303,14 @@ them report apart from failures. They and the other open points are these.
   21 million cycles of the reduced build and was not run. From the laser and detector noise we
   estimate 6.6 MHz/s rms on the full build and about 22 times that on the reduced build, whose
   window holds an eighth of the channel time (frequency estimator section).
+- With the simulator's seed 2 the register checker's `error_only_with_ready` assertion fails at
+  time 0 from the random start state, before reset. CI runs seed 1.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
 - `make coverage` has not been run again since the clipped-burst cover point on the return from a
   fade (`scv_supervisor_cover.clipped_burst_on_return`) was restated. Its test alone hits it (see
   `doc/verification.rst`).
-- The histograms use half the width of their 20 register-file macros. The monitor's full-build
+- The monitor's full-build
   test (`make test-top-monitor-full`) has not yet passed. Its first run failed on its own timing and
   fade spacing, which are corrected, and the corrected run had not finished (see
   `doc/verification.rst`).
