@@ -6,7 +6,7 @@ BUILDS := reduced full
 BUILD_DIR := build
 RUN_COCOTB := $(PYTHON) dv/sim/run_cocotb.py
 
-.PHONY: ci lint lint-verilator lint-slang test elab coverage formal mutants synth pnr clean
+.PHONY: ci lint lint-verilator lint-slang lint-checkers test elab coverage formal mutants synth pnr clean
 
 # The CI set runs its steps one after the other, each with the jobs make was given, and
 # reports every step before it fails.
@@ -19,7 +19,7 @@ ci:
 	exit $$status
 
 # Lint of each shipped build
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-checkers
 
 lint-verilator:
 	@for build in $(BUILDS); do \
@@ -32,6 +32,18 @@ lint-slang:
 	  echo "slang, $$build build"; \
 	  slang --quiet --top scv_top -Werror -f rtl/scv_$$build.f || exit 1; \
 	done
+
+# Checkers, cover modules and their binds on the reduced top. A bind that names a signal the unit
+# no longer has would connect an implicit net and silently never fire, so those warnings are errors
+# here and the others, which the checkers' spare inputs raise, are not.
+CHECKER_SOURCES = $(filter-out %_bind.sv,$(sort $(wildcard dv/checkers/*.sv))) $(sort $(wildcard dv/checkers/*_bind.sv))
+
+lint-checkers:
+	@mkdir -p $(BUILD_DIR)
+	@echo "verilator lint of the bound checkers, reduced build"
+	@verilator --lint-only -Wall -Wno-fatal -Werror-IMPLICIT -Werror-PINNOTFOUND --top-module scv_top \
+	  rtl/lint_waivers.vlt -f rtl/scv_reduced.f $(CHECKER_SOURCES) > $(BUILD_DIR)/lint_checkers.log 2>&1 || \
+	  { grep -E "%Error" $(BUILD_DIR)/lint_checkers.log; exit 1; }
 
 # Unit and top-level tests
 UNIT_FRAGMENTS := $(wildcard dv/unit/*/unit.mk)

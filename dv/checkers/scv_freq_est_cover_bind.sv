@@ -4,5 +4,5 @@ bind scv_freq_loop scv_freq_est_cover u_freq_est_cover (
     .rst_n(rst_n),
     .locked(freq_locked),
     .offset(freq_offset),
-    .rate(doppler_rate)
+    .rate(rate_register)
 );

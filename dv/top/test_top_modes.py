@@ -26,7 +26,8 @@ OFFSET_HZ = 1.5e9
 # A cold start that has not locked by this many cycles ends the CI run of that mode. It is 5.7 times the
 # reduced build's measured cold start at full rate; the scaled requirement bound is checked as well.
 COLD_CAP_CYCLES = int(os.environ.get("SCV_MODE_COLD_CAP", "32768"))
-RESULTS = pathlib.Path(os.environ.get("SCV_RESULTS", "modes_results.json"))
+# the make targets that gather figures name a results file; the CI run keeps none
+RESULTS = pathlib.Path(os.environ["SCV_RESULTS"]) if os.environ.get("SCV_RESULTS") else None
 # every eighth of a turn of retardance mixes the two BPSK sources as (s1 + j s2) / sqrt(2) on both inputs
 QUADRATURE_JONES = tb.channel.jones_matrix(np.pi / 4, 0.0, np.pi / 4)
 
@@ -219,6 +220,8 @@ async def mode_run(dut, rate, modulation, seed):
 
 
 def _record(result):
+    if RESULTS is None:
+        return
     results = json.loads(RESULTS.read_text()) if RESULTS.exists() else []
     results = [item for item in results if (item["rate"], item["modulation"]) != (result["rate"], result["modulation"])
                or item.get("case") != result.get("case")]
