@@ -30,7 +30,8 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
+It runs `lint` (Verilator `-Wall` and slang on both builds, and the bound checkers and cover
+modules on the reduced build, where a bind to a missing signal fails), `elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets and array reads whose index
 can pass the end), `test` (every unit testbench and the top-level tests on the reduced build, with
 line and branch coverage and the cover points collected), `coverage` (the coverage report, which
