@@ -209,10 +209,10 @@ merged.
 | Histogram updates of the two bins of one RAM word in consecutive cycles, with window reads meeting them, at both ends of both histograms | 192 runs, 450 samples, 256 reads, every count as kept from the stimulus | exact | `make test-monitor` (CI) |
 | Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 65 or 66 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 145 cycles in the old mode, then starts cold; valid frames 6,242 and 5,169 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
 | Both resets alone in mid-frame at 15.36 GBd differential and 7.68 GBd BPSK, an access in the first cycle after each | lock 6,326 and 8,463 cycles, relock 8,698 and 9,215 after the rst_n release; preset_n cut no frame | 262,144 cycles | `make test-top-mode-change-long` |
-| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 97.1% of lines, 97.2% of branches; every unit at 93.4% of lines and 92.9% of branches or more, rtl/common at 100% (42 of 42 lines, 10 excluded with reasons) | 90% | `make coverage` after `make test` |
-| Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 63 of 65 hit, 1 excluded (reached outside CI only); the clipped-burst point on the return from a fade was missed there, and its restated form was hit by its own test run alone | every point hit or excluded with a reason | `make coverage` after `make test` |
+| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 97.1% of lines, 97.3% of branches; every unit at 93.6% of lines and 93.6% of branches or more, rtl/common at 90.5% of lines (38 of 42, 10 more excluded with reasons) and 100% of branches | 90% | `make coverage` after `make test` |
+| Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 64 of 65 hit, 1 excluded (reached outside CI only, by `make test-top-mode-change-long`) | every point hit or excluded with a reason | `make coverage` after `make test` |
 | Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock with warm attempts | all pass, unbounded (k-induction or pdr), the mode-change rules included; the simulation twins ran 80,000 cycles with 25 locks, 13 of them warm | prove | `make formal` |
-| Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (the M24 bound proof passed on the present noise module when run by hand; `make mutants` now runs it, and on a heavily loaded machine it ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
+| Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (`make mutants` now runs the M24 bound proof, which passed in the CI run; on a heavily loaded machine it once ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis estimate of the monitor at full size, two bins a RAM word, branch | meets 2.083 ns by 25 ps; 54,403 cells, 10 register-file macros (20 half-filled before), area 10,168 µm² | 480 MHz | `make synth-unit UNIT=monitor BUILD=full` |
 | Synthesis estimate of timing recovery at full size, NCO lane products registered as two partial products a stage early, branch | meets 2.083 ns by 23 ps (was 23 ps short); 948,780 cells, area 144,207 µm²; run with the rate-change drop at 10 cycles, where this design drops 9 | 480 MHz | `make synth-unit UNIT=timing_recovery BUILD=full` |
 | Synthesis estimate of units against 2.083 ns, slow corner, RAMs on the platform's macros | the equalizer at full size by 63 ps (before the DP-BPSK term) and at the reduced size by 0 ps (with it); frame unit by 26 ps, freq_est by 22 ps, demapper by 63 ps and the monitor (reduced build) by 16 ps on the earlier design | 480 MHz | `make synth-unit` |
@@ -308,15 +308,13 @@ them report apart from failures. They and the other open points are these.
   time 0 from the random start state, before reset. CI runs seed 1.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
-- `make coverage` has not been run again since the clipped-burst cover point on the return from a
-  fade (`scv_supervisor_cover.clipped_burst_on_return`) was restated. Its test alone hits it (see
-  `doc/verification.rst`).
 - The monitor's full-build
   test (`make test-top-monitor-full`) has not yet passed. Its first run failed on its own timing and
   fade spacing, which are corrected, and the corrected run had not finished (see
   `doc/verification.rst`).
-- `.ci/run` took 28 minutes on an 8-core machine (231 tests passed, 0 failed, known failures apart),
-  near the 30-minute aim; on 2 cores it will take several times longer. The M24 waiver rests on a
-  bound proof of the noise module (`dv/mutants/equivalence/M24_bound.sby`), which `make mutants`
-  now runs and fails on. It needs about 11 minutes of one core, and on a heavily loaded machine it
-  ended at the script's 1,800-second time-out, which fails the target.
+- `.ci/run` took 29 minutes on an 8-core machine (249 tests passed, 0 failed, known failures apart),
+  near the 30-minute aim. The top-level modules run one after the other on one core, so on 2 cores
+  the run will take longer, and it has not been measured there yet. The M24 waiver rests on a bound
+  proof of the noise module (`dv/mutants/equivalence/M24_bound.sby`), which `make mutants` runs and
+  fails on. It needs about 11 minutes of one core, and on a heavily loaded machine it once ended at
+  the script's 1,800-second time-out, which fails the target.
