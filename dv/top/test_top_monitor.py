@@ -73,29 +73,7 @@ async def monitor_full_build(dut):
     # The full build locks in far fewer cycles than an SNR window spans, so two whole windows pass in lock first
     await ClockCycles(dut.clk, SETTLE_CYCLES)
 
-    # SNR per component against Es/N0
-    for pol, raw in enumerate(regs.halves(await link.read(apb, registers_map, "SNR"))):
-        snr = regs.signed(raw, 16) / 16
-        dut._log.info("SNR readout pol %d: %.2f dB, channel Es/N0 %.2f dB", pol, snr, config.snr_db)
-        if not config.snr_db - regs.SNR_BELOW_DB <= snr <= config.snr_db + regs.SNR_ABOVE_DB:
-            failures.append(f"SNR pol {pol} reads {snr:.2f} dB, channel {config.snr_db:.2f} dB")
-
-    # Jones snapshot against the channel's polarization matrix
-    assert not await apb.write(registers_map["JONES_CONTROL"].offset, 1)
-    taps = np.zeros((2, 2), dtype=complex)
-    for p in range(2):
-        for q in range(2):
-            word = await link.read(apb, registers_map, "JONES_" + "XY"[p] + "XY"[q])
-            taps[p, q] = regs.signed(word, 16) + 1j * regs.signed(word >> 16, 16)
-    status = await link.read(apb, registers_map, "JONES_STATUS")
-    if status & 1 != 1 or (status >> 8) & 0xFF != 1:
-        failures.append(f"JONES_STATUS 0x{status:08x} after one capture")
-    product = np.abs(taps @ tb.channel.pdl_matrix(config.pdl_db, config.pdl_angle) @ np.asarray(config.jones))
-    crosstalk = min(max(product[0, 1] / product[0, 0], product[1, 0] / product[1, 1]),
-                    max(product[0, 0] / product[0, 1], product[1, 1] / product[1, 0]))
-    dut._log.info("Jones snapshot %s, crosstalk left on the channel %.3f", taps.tolist(), crosstalk)
-    if crosstalk > regs.JONES_CROSSTALK:
-        failures.append(f"Jones snapshot leaves crosstalk {crosstalk:.3f} on the channel matrix")
+    failures += await regs.snr_and_jones_failures(dut, apb, registers_map, config)
 
     # Clipped bursts, then deep fades, placed two frames ahead of what the channel has made
     symbols_per_block = driver.par // 2

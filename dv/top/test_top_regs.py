@@ -286,6 +286,35 @@ def _histogram_snr(correlation):
     return 10 * np.log10(mean ** 2 / (2 * variance))
 
 
+async def snr_and_jones_failures(dut, apb, registers_map, config):
+    """SNR readout against the channel's Es/N0 and one Jones snapshot against its polarization matrix."""
+    failures = []
+    # SNR per component against Es/N0 of the channel
+    for pol, raw in enumerate(halves(await link.read(apb, registers_map, "SNR"))):
+        snr = signed(raw, 16) / 16
+        dut._log.info("SNR readout pol %d: %.2f dB, channel Es/N0 %.2f dB", pol, snr, config.snr_db)
+        if not config.snr_db - SNR_BELOW_DB <= snr <= config.snr_db + SNR_ABOVE_DB:
+            failures.append(f"SNR pol {pol} reads {snr:.2f} dB, channel {config.snr_db:.2f} dB")
+
+    # Jones snapshot times the channel's polarization matrix is diagonal, or anti-diagonal for a swapped lock
+    assert not await apb.write(registers_map["JONES_CONTROL"].offset, 1)
+    taps = np.zeros((2, 2), dtype=complex)
+    for p in range(2):
+        for q in range(2):
+            word = await link.read(apb, registers_map, "JONES_" + "XY"[p] + "XY"[q])
+            taps[p, q] = signed(word, 16) + 1j * signed(word >> 16, 16)
+    status = await link.read(apb, registers_map, "JONES_STATUS")
+    if status & 1 != 1 or (status >> 8) & 0xFF != 1:
+        failures.append(f"JONES_STATUS 0x{status:08x} after one capture")
+    product = np.abs(taps @ tb.channel.pdl_matrix(config.pdl_db, config.pdl_angle) @ np.asarray(config.jones))
+    crosstalk = min(max(product[0, 1] / product[0, 0], product[1, 0] / product[1, 1]),
+                    max(product[0, 0] / product[0, 1], product[1, 1] / product[1, 0]))
+    dut._log.info("Jones snapshot %s, crosstalk left on the channel %.3f", taps.tolist(), crosstalk)
+    if crosstalk > JONES_CROSSTALK:
+        failures.append(f"Jones snapshot leaves crosstalk {crosstalk:.3f} on the channel matrix, {taps.tolist()}")
+    return failures
+
+
 @cocotb.test()
 async def monitor_readouts(dut):
     """SNR, pilot error window, offset, Doppler rate, Jones snapshot, histograms, clip counts and logs against the
@@ -311,29 +340,7 @@ async def monitor_readouts(dut):
     if any(rates):
         failures.append(f"DOPPLER_RATE read {max(rates):#x} before a full window")
 
-    # SNR per component against Es/N0 of the channel
-    for pol, raw in enumerate(halves(await link.read(apb, registers_map, "SNR"))):
-        snr = signed(raw, 16) / 16
-        dut._log.info("SNR readout pol %d: %.2f dB, channel Es/N0 %.2f dB", pol, snr, config.snr_db)
-        if not config.snr_db - SNR_BELOW_DB <= snr <= config.snr_db + SNR_ABOVE_DB:
-            failures.append(f"SNR pol {pol} reads {snr:.2f} dB, channel {config.snr_db:.2f} dB")
-
-    # Jones snapshot times the channel's polarization matrix is diagonal, or anti-diagonal for a swapped lock
-    assert not await apb.write(registers_map["JONES_CONTROL"].offset, 1)
-    taps = np.zeros((2, 2), dtype=complex)
-    for p in range(2):
-        for q in range(2):
-            word = await link.read(apb, registers_map, "JONES_" + "XY"[p] + "XY"[q])
-            taps[p, q] = signed(word, 16) + 1j * signed(word >> 16, 16)
-    status = await link.read(apb, registers_map, "JONES_STATUS")
-    if status & 1 != 1 or (status >> 8) & 0xFF != 1:
-        failures.append(f"JONES_STATUS 0x{status:08x} after one capture")
-    product = np.abs(taps @ tb.channel.pdl_matrix(config.pdl_db, config.pdl_angle) @ np.asarray(config.jones))
-    crosstalk = min(max(product[0, 1] / product[0, 0], product[1, 0] / product[1, 1]),
-                    max(product[0, 0] / product[0, 1], product[1, 1] / product[1, 0]))
-    dut._log.info("Jones snapshot %s, crosstalk left on the channel %.3f", taps.tolist(), crosstalk)
-    if crosstalk > JONES_CROSSTALK:
-        failures.append(f"Jones snapshot leaves crosstalk {crosstalk:.3f} on the channel matrix, {taps.tolist()}")
+    failures += await snr_and_jones_failures(dut, apb, registers_map, config)
 
     # pilot errors and the error window against the payload symbol error ratio at the output
     pilots_before = halves(await link.read(apb, registers_map, "PILOT_COUNTS"))
