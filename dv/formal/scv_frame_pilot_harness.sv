@@ -74,7 +74,8 @@ module scv_frame_pilot_harness
   assign sym_in.phase = in_phase;
   assign sym_in.decision = in_decision;
   assign sym_in.flags = in_flags;
-  assign doubt.doubt = in_doubt;
+  assign doubt.step = in_doubt;
+  assign doubt.excursion = '0;
 
   scv_frame_pilot #(
       .LANES(LANES)

@@ -70,6 +70,7 @@ package scv_pkg;
 
   // Flags that travel with every sample or symbol
   typedef struct packed {
+    logic burst;
     logic frame_last;
     logic frame_first;
     logic erased;

@@ -331,10 +331,19 @@ module scv_cpe
   scv_cpe_delay #(
       .WIDTH($bits(flagged)),
       .DEPTH(OUT_ALIGN - 1)
-  ) u_doubt_delay (
+  ) u_step_out_delay (
       .clk(clk),
-      .in (flagged | excursion),
-      .out(doubt.doubt)
+      .in (flagged),
+      .out(doubt.step)
+  );
+
+  scv_cpe_delay #(
+      .WIDTH($bits(excursion)),
+      .DEPTH(OUT_ALIGN - 1)
+  ) u_excursion_out_delay (
+      .clk(clk),
+      .in (excursion),
+      .out(doubt.excursion)
   );
 
   // Output alignment

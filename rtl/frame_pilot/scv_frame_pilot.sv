@@ -87,7 +87,7 @@ module scv_frame_pilot
     data_0 <= in.data;
     phase_0 <= in.phase;
     decision_0 <= in.decision;
-    doubt_0 <= doubt.doubt;
+    doubt_0 <= doubt.step | doubt.excursion;
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         sat_0[p][j] <= in.flags[p][j].sat;

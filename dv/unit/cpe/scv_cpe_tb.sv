@@ -86,7 +86,7 @@ module scv_cpe_tb
   assign out_flags = out_if.flags;
   assign out_phase = out_if.phase;
   assign out_decision = out_if.decision;
-  assign out_doubt = doubt_if.doubt;
+  assign out_doubt = doubt_if.step | doubt_if.excursion;
   assign err_block_valid = err_if.valid;
   assign err_tag = err_if.tag;
   assign err_data = err_if.err;

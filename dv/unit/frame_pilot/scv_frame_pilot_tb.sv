@@ -71,7 +71,8 @@ module scv_frame_pilot_tb
   assign sym_in.tag = in_tag;
   assign sym_in.phase = in_phase;
   assign sym_in.decision = in_decision;
-  assign doubt.doubt = in_doubt;
+  assign doubt.step = in_doubt;
+  assign doubt.excursion = '0;
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin

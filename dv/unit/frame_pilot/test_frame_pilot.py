@@ -14,7 +14,7 @@ from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_LOW_POWER, 
 
 SYM_W = 10
 PHASE_W = 10
-FLAGS_W = 8
+FLAGS_W = 9
 WATCHDOG = int(os.environ.get("SCV_TIMEOUT_CYCLES", "200000"))
 
 

@@ -14,7 +14,7 @@ SAMPLE_W = 10
 SYM_W = 10
 ERR_W = 10
 TAG_W = 8
-FLAGS_W = 8
+FLAGS_W = 9
 RETURN_LATENCY = 32
 CYCLE_LIMIT = int(os.environ.get("SCV_TIMEOUT_CYCLES", "60000"))
 
@@ -176,7 +176,7 @@ class Bench:
             shown['out_tag'] = int(d.out_tag.value)
             shown['out_y'] = unpack(d.out_data.value.to_unsigned(), SYM_W, 2 * lanes * 2).reshape(2, lanes, 2)
             flags = d.out_flags.value.to_unsigned()
-            shown['out_flags'] = np.array([(flags >> (FLAGS_W * k)) & 0xff for k in range(2 * lanes)]).reshape(2, lanes)
+            shown['out_flags'] = np.array([(flags >> (FLAGS_W * k)) & ((1 << FLAGS_W) - 1) for k in range(2 * lanes)]).reshape(2, lanes)
         return shown
 
     def compare(self, shown, expected):
