@@ -42,6 +42,8 @@ class Point:
     decided: bool = False
     suspect: bool = False
     weak: bool = False
+    # hard offset against the correction in force when the point was taken, as its slot keeps it
+    taken: int = 0
 
 
 class PilotRules:
@@ -50,15 +52,22 @@ class PilotRules:
     Point k opens interval k, so interval k lies between points k and k + 1 and the interval after the
     training word is empty. Every point is one step. A slot keeps the suspect flag of the last step that
     wrote it, and the whole run is kept so that erasures are read once every window is decided.
+
+    weak_starts_suspect lets weak pilots count toward the start of the suspect state, as in the rules before
+    the cross-polarization change. partner is the other output polarization's rules, run in step with these;
+    when it is set, a pilot with the same offset there cannot be weak.
     """
 
-    def __init__(self, modulation="qpsk", correction=0):
+    def __init__(self, modulation="qpsk", correction=0, weak_starts_suspect=True):
+        self.weak_starts_suspect = weak_starts_suspect
+        self.partner = None
         self.bpsk = modulation != "qpsk"
         self.candidates = (2,) if self.bpsk else (1, 2, 3)
         self.correction = correction
         self.points = []
         self.pending = []
         self.recent = []
+        self.recent_strong = []
         self.suspect = False
         self.slips = []
         self.lock_lost_at = []
@@ -75,6 +84,7 @@ class PilotRules:
         index = len(self.points)
         error = float(wrap(angle - self.correction * QUARTER))
         point = Point(error, self._offset(error), training, self.correction)
+        point.taken = point.offset
         self.points.append(point)
         written = [index]
 
@@ -143,11 +153,15 @@ class PilotRules:
         return window
 
     def _mark_weak(self, k, window):
-        """An offset pilot that is not strong and shares its offset with no other pilot of its window is weak."""
+        """An offset pilot that is not strong and shares its offset with no other pilot of its window, nor with
+        the same pilot on the other polarization, is weak."""
         point = self.points[k]
         if point.offset == 0 or abs(point.error) > STRONG_LIMIT:
             return
-        point.weak = not any(self.points[j].offset == point.offset for j in window if j != k)
+        repeated = any(self.points[j].offset == point.offset for j in window if j != k)
+        if self.partner is not None and k < len(self.partner.points):
+            repeated |= self.partner.points[k].taken == point.offset
+        point.weak = not repeated
 
     def _apply(self, first, slip):
         """Slip of m quarter turns from point first on: corrections and hard offsets move with it."""
@@ -166,7 +180,8 @@ class PilotRules:
         point.unexplained = unexplained
         point.disagrees = point.offset != 0
         self.recent.append(unexplained)
-        if sum(self.recent[-SUSPECT_WINDOW:]) >= SUSPECT_COUNT:
+        self.recent_strong.append(unexplained and (self.weak_starts_suspect or not point.weak))
+        if sum(self.recent_strong[-SUSPECT_WINDOW:]) >= SUSPECT_COUNT:
             self.suspect = True
         elif self.suspect and sum(self.recent[-SUSPECT_EXIT_WINDOW:]) <= SUSPECT_EXIT_COUNT:
             self.suspect = False
@@ -178,6 +193,7 @@ class PilotRules:
         self.lock_lost_at.append(k)
         self.frame_erased_from.append(len(self.points) - 1)
         self.recent = []
+        self.recent_strong = []
         self.suspect = False
 
     def finish(self):
@@ -221,6 +237,23 @@ def run(angles, modulation="qpsk", frame_points=None):
         rules.push(angle, training=bool(frame_points) and k % frame_points == 0)
     rules.finish()
     return rules
+
+
+def run_pair(angles, modulation="qpsk", frame_points=None, cross_polarization=True, weak_starts_suspect=False):
+    """Rules of both output polarizations over their angle lists (two of equal length), taken point by point.
+
+    Each point is pushed to X and then to Y. The decision on a pilot comes with a later point, so the other
+    polarization has always taken that pilot by then, whichever goes first.
+    """
+    pair = [PilotRules(modulation, weak_starts_suspect=weak_starts_suspect) for _ in range(2)]
+    if cross_polarization:
+        pair[0].partner, pair[1].partner = pair[1], pair[0]
+    for k in range(len(angles[0])):
+        for rules, pol_angles in zip(pair, angles):
+            rules.push(pol_angles[k], training=bool(frame_points) and k % frame_points == 0)
+    for rules in pair:
+        rules.finish()
+    return pair
 
 
 def _intervals(erased):
@@ -339,6 +372,26 @@ def _self_test():
     rules = run(angles)
     assert not any(point.weak for point in rules.points)
     assert _intervals(rules.erased(weak_pilots=True)) == _intervals(rules.erased()) == [3]
+
+    # the other polarization: the same offset there makes a pilot within 67.5 degrees disagree (pilot 30 at 60
+    # degrees on both), opposite offsets leave it weak on each (pilot 80 at +58 and -58 degrees)
+    angles = np.zeros((2, 120))
+    angles[:, 30] = np.radians(60)
+    angles[:, 80] = np.radians((58, -58))
+    pair = run_pair(angles)
+    for rules in pair:
+        assert not rules.points[30].weak and rules.points[80].weak and not rules.slips
+        assert _intervals(rules.erased(weak_pilots=True)) == [29, 30]
+    assert all(rules.points[30].weak for rules in run_pair(angles, cross_polarization=False))
+
+    # two weak pilots with opposite offsets start the suspect state only when weak pilots count toward its start
+    angles = np.zeros((2, 80))
+    angles[0, 40], angles[0, 42] = np.radians(55), np.radians(-55)
+    pair = run_pair(angles)
+    assert pair[0].unexplained() == [40, 42] and pair[0].points[42].weak and not pair[0].points[45].suspect
+    assert not pair[0].erased(weak_pilots=True).any() and not pair[1].erased(weak_pilots=True).any()
+    earlier = run_pair(angles, cross_polarization=False, weak_starts_suspect=True)
+    assert _intervals(earlier[0].erased(weak_pilots=True)) == list(range(41, 56))
 
     # BPSK takes half turns only, and only when all four pilots show them
     angles = [0.0, np.pi + 0.1, np.pi - 0.1, np.pi, np.pi, QUARTER + 0.1]
