@@ -1,6 +1,7 @@
 """Floating-point frame-level model of the receive chain, from ADC codes to decisions, LLRs and erasures."""
 
 import dataclasses
+import functools
 import pathlib
 import sys
 
@@ -57,7 +58,7 @@ class ReceiverConfig:
     bpsk_gate: float = 0.25
     gate_blocks: int = 64
     # a key of ERASURE_RULES
-    erasure: str = "present"
+    erasure: str = "specified"
 
     def __post_init__(self):
         if self.rate not in RATE_FACTOR:
@@ -125,20 +126,32 @@ class CarrierPhase:
         # the history starts as unreliable zeros, so every call returns a full block
         self.history = np.zeros(2 * n, dtype=complex)
         self.history_sat = np.ones(2 * n, dtype=bool)
+        self.history_marked = np.ones(2 * n, dtype=bool)
         self.last_estimate = None
+        # estimate held for windows without a reliable leaf, zero until the first reliable one
+        self.held = 0.0
         self.reference = 0
         self.recent_phase = np.zeros(0)
 
-    def run(self, symbols, saturated):
-        """Feed a block, return (phase, decision, symbol, sat, step, movement) for the block n symbols behind it.
+    def run(self, symbols, saturated, burst=None):
+        """Feed a block, return (phase, decision, symbol, marked, step, movement) for the block n symbols behind it.
 
-        step is the shorter arc from the previous estimate and movement the unwrapped movement over the last
-        DOUBT_SPAN estimates (zero below N = 4), both in periods, for the doubt rules.
+        saturated clears a leaf's reliability, burst only marks the symbol. marked is saturated or burst, delayed
+        with the symbols. step is the shorter arc from the previous estimate and movement the unwrapped movement
+        over the last DOUBT_SPAN estimates (zero below N = 4), both in periods, for the doubt rules.
         """
+        burst = np.zeros(len(symbols), dtype=bool) if burst is None else burst
         stream = np.concatenate([self.history, symbols])
         sat = np.concatenate([self.history_sat, saturated])
+        marked = np.concatenate([self.history_marked, saturated | burst])
         theta = np.mod(np.angle(stream) - self.offset, self.period)
         estimate = tree_estimate(theta, ~sat, self.n, self.period)[self.n:len(stream) - self.n]
+
+        # a window without a reliable leaf takes the last estimate that had one, so the unwrapping sees no step
+        support = np.convolve((~sat).astype(int), np.ones(2 * self.n + 1, dtype=int), mode="valid") > 0
+        latest = np.maximum.accumulate(np.where(support, np.arange(len(support)), -1))
+        estimate = np.where(latest >= 0, estimate[np.maximum(latest, 0)], self.held)
+        self.held = estimate[-1]
         previous = estimate[0] if self.last_estimate is None else self.last_estimate
         step = np.diff(np.concatenate([[previous], estimate]))
         jumps = np.where(step > self.period / 2, -1, np.where(step < -self.period / 2, 1, 0))
@@ -154,7 +167,8 @@ class CarrierPhase:
             decision = 2 * decision
         self.history = stream[-2 * self.n:]
         self.history_sat = sat[-2 * self.n:]
-        return phase, decision, out, sat[self.n:len(stream) - self.n], step_size, movement
+        self.history_marked = marked[-2 * self.n:]
+        return phase, decision, out, marked[self.n:len(stream) - self.n], step_size, movement
 
     def _doubt_measures(self, step, phase):
         shorter = np.abs(np.mod(step + self.period / 2, self.period) - self.period / 2) / self.period
@@ -285,6 +299,8 @@ class ReceiverModel:
             window = np.stack([padded[:, index + t] for t in range(EQ_TAPS)], axis=-1)[:, :, ::-1]
             output = np.einsum("pqt,qkt->pk", taps, window)
             symbol_sat = np.any(np.stack([padded_sat[:, index + EQ_CENTER + d] for d in range(-2, 3)]), axis=(0, 1))
+            burst = _burst(padded_sat, index)
+            skip = symbol_sat | burst
             span = slice(2 * block * BLOCK, 2 * (block + 1) * BLOCK)
             coarse_sum += np.sum(samples[:, span][:, 1:] * np.conj(samples[:, span][:, :-1]))
             dd_mode = dd_start is not None and block >= dd_start
@@ -293,7 +309,7 @@ class ReceiverModel:
             # because CMA would let them drift along its flat set of mixes
             if not dd_mode and not (bpsk and frequency is not None):
                 error = output * (np.abs(output) ** 2 - 1)
-                keep = ~symbol_sat
+                keep = ~skip
                 gradient += np.einsum("pk,qkt->pqt", error[:, keep], np.conj(window[:, keep])) / BLOCK
                 gradient_count += 1
                 if gradient_count == period_blocks:
@@ -339,14 +355,14 @@ class ReceiverModel:
 
             # fine estimate, applied after the loop latency; the loop gains are per cycle
             increment = np.angle((derotated[:, 1:] * np.conj(derotated[:, :-1])) ** power) / power
-            freq_queue.append(np.mean(increment[:, ~(symbol_sat[1:] | symbol_sat[:-1])]) if np.any(~symbol_sat) else 0.0)
+            freq_queue.append(np.mean(increment[:, ~(skip[1:] | skip[:-1])]) if np.any(~skip) else 0.0)
             if len(freq_queue) > freq_latency:
                 error = freq_queue.pop(0)
                 rate += factor * cfg.freq_rate_gain * error
                 frequency += factor * (cfg.freq_gain * error + rate)
 
             # phase estimator and decisions, n symbols behind the derotator
-            outs = [cpe[pol].run(derotated[pol], symbol_sat) for pol in range(2)]
+            outs = [cpe[pol].run(derotated[pol], symbol_sat, burst) for pol in range(2)]
             for key, position in (("phase", 0), ("decision", 1), ("symbols", 2), ("sat", 3), ("step", 4),
                                   ("movement", 5)):
                 results[key].append(np.stack([outs[0][position], outs[1][position]]))
@@ -448,11 +464,10 @@ class ReceiverModel:
 
         # pilot rules over the whole run, training word and 126 pilots per frame, then the closing word
         points = frame.PILOTS + 1
-        rules = []
-        for pol in range(2):
-            angles = np.concatenate([self._reference_angles(body[pol], pol)[:-1] for body in bodies]
-                                    + [self._reference_angles(bodies[-1][pol], pol)[-1:]])
-            rules.append(pilots.run(angles, cfg.modulation, frame_points=points))
+        angles = [np.concatenate([self._reference_angles(body[pol], pol)[:-1] for body in bodies]
+                                 + [self._reference_angles(bodies[-1][pol], pol)[-1:]]) for pol in range(2)]
+        runs = PilotRuns(angles, cfg.modulation, points)
+        rules = [runs.rules(pol) for pol in range(2)]
         self.log["pilot_rules"] = rules
         erase = ERASURE_RULES[cfg.erasure]
 
@@ -477,7 +492,8 @@ class ReceiverModel:
                 else:
                     llrs[pol, :, 0] = 4 * payload.real / noise
                     labels[pol] = 2 * (payload.real < 0)
-                erased[pol] = erase(ErasureInputs(judge, index * points, body_measures[pol], body_sat[pol]))
+                erased[pol] = erase(ErasureInputs(judge, index * points, body_measures[pol], body_sat[pol], cfg.cpe_n,
+                                                  functools.partial(runs.rules, pol)))
             llrs[erased] = 0
             out.append({"labels": labels, "llr": llrs, "erased": erased,
                         "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
@@ -495,18 +511,45 @@ class ReceiverModel:
         return np.array(angles)
 
 
+class PilotRuns:
+    """Pilot rules of both output polarizations over one run, kept for each set of rule options asked for.
+
+    The options change only how pilots are classed and when the suspect state starts, never a slip or a loss
+    of lock, so every set applies the same corrections.
+    """
+
+    def __init__(self, angles, modulation, frame_points):
+        self.angles = angles
+        self.modulation = modulation
+        self.frame_points = frame_points
+        self._runs = {}
+
+    def rules(self, pol, cross_polarization=False, weak_starts_suspect=True):
+        key = (cross_polarization, weak_starts_suspect)
+        if key not in self._runs:
+            if key == (False, True):
+                self._runs[key] = [pilots.run(self.angles[p], self.modulation, self.frame_points) for p in range(2)]
+            else:
+                self._runs[key] = pilots.run_pair(self.angles, self.modulation, self.frame_points,
+                                                  cross_polarization, weak_starts_suspect)
+        return self._runs[key][pol]
+
+
 @dataclasses.dataclass
 class ErasureInputs:
     """What the erasure rules of one output polarization see of one frame.
 
     judge holds the pilot rules over the whole run, in which the frame's training word is point first_point.
     measures holds the phase estimator's step and movement (in periods) for every symbol of the frame, and
-    sat the saturation flags.
+    sat the saturation flags. pilot_rules returns this polarization's rules under other options (keywords of
+    PilotRuns.rules), for rule sets that class pilots differently.
     """
     judge: pilots.PilotRules
     first_point: int
     measures: np.ndarray
     sat: np.ndarray
+    cpe_n: int = 8
+    pilot_rules: object = None
 
     @property
     def intervals(self):
@@ -544,9 +587,49 @@ def integrity_erasure(inputs):
             | span[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS])
 
 
-# The erasure rules the model applies, chosen by ReceiverConfig.erasure. The present rules are those of the
-# specification as it stands; the integrity rules add weak pilots and erase only the flagged span.
-ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure}
+def specified_erasure(inputs):
+    """The frame unit's rules: weak pilots that the other polarization does not repeat and that start no suspect
+    state, the step limit of 3/8 of a period (a quarter below N = 4), the flagged span of a slot with its guard,
+    the whole interval when a weak pilot bounds it and a slot next to that pilot is flagged, and saturated
+    symbols."""
+    judge = inputs.pilot_rules(cross_polarization=True, weak_starts_suspect=False)
+    step_limit = 3 / 8 if inputs.cpe_n >= 4 else 1 / 4
+    flags = inputs.slot_doubt((step_limit, 7 / 16))
+    flagged = flags.any(axis=1)
+    before = np.concatenate([[False], flagged[:-1]])
+    after = np.concatenate([flagged[1:], [False]])
+
+    # pilot k opens interval k, pilot k + 1 closes it (the next training word after interval 125)
+    points = inputs.first_point + 1 + np.arange(frame.PILOTS)
+    weak = np.array([point.weak for point in judge.points])
+    whole = judge.erased(weak_pilots=True)[points]
+    whole |= weak[points] & (before | flagged)
+    whole |= weak[points + 1] & (flagged | after)
+
+    offsets = np.arange(frame.PILOT_SPACING)
+    first = np.where(flagged, np.argmax(flags, axis=1), frame.PILOT_SPACING)
+    last = np.where(flagged, frame.PILOT_SPACING - 1 - np.argmax(flags[:, ::-1], axis=1), -1)
+    span = (offsets >= first[:, None] - DOUBT_GUARD) & (offsets <= last[:, None] + DOUBT_GUARD)
+    offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
+    return whole[frame.PAYLOAD_INTERVAL] | span[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS]
+
+
+# The erasure rules the model applies, chosen by ReceiverConfig.erasure. present holds the rules before weak
+# pilots, integrity the weak-pilot and span rules as first planned, and specified the frame unit's rules as its
+# section gives them.
+ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure, "specified": specified_erasure}
+
+
+def _burst(padded_sat, index):
+    """Symbols within two of a symbol clipped on both polarizations, whose outer taps take its samples.
+
+    A symbol counts as clipped on a polarization when a sample at its main taps (T/2 samples -1 to +1) is.
+    """
+    def clipped(shift):
+        taps = [padded_sat[:, index + EQ_CENTER + 2 * shift + d] for d in (-1, 0, 1)]
+        return np.all(np.any(np.stack(taps), axis=0), axis=0)
+
+    return np.any(np.stack([clipped(shift) for shift in range(-2, 3)]), axis=0)
 
 
 def _start_matrix(seed):
@@ -665,34 +748,6 @@ def _self_test():
     assert 7 / 16 <= movement[300 - 4 - 8:320].max() < 0.5 and movement[340:].max() < 0.1
     assert step[64:].max() < 1 / 4 and not measures[2][1].any()
 
-    # erasure rules over a frame with a strong lone pilot (10), a weak one (40), doubt measures above both
-    # sets of limits (slots 20, 30 and 40), above the present ones only (slots 50 and 60) and in the training
-    # word, and one saturated symbol
-    angles = np.zeros(2 * (frame.PILOTS + 1) + 1)
-    angles[frame.PILOTS + 2 + 10] = np.radians(80)
-    angles[frame.PILOTS + 2 + 40] = np.radians(55)
-    judge = pilots.run(angles, frame_points=frame.PILOTS + 1)
-    measures = np.zeros((2, frame.FRAME_LEN))
-    for slot, offset, kind, value in ((20, 10, 0, 0.5), (20, 12, 0, 0.5), (30, 0, 1, 0.5), (40, 20, 0, 0.5),
-                                      (50, 5, 0, 0.3), (60, 7, 1, 0.4)):
-        measures[kind, frame.PILOT_POSITIONS[slot] + offset] = value
-    measures[0, 5] = 0.5
-    sat = np.zeros(frame.FRAME_LEN, dtype=bool)
-    sat[frame.PAYLOAD_POSITIONS[1000]] = True
-    inputs = ErasureInputs(judge, frame.PILOTS + 1, measures, sat)
-    expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 20, 30, 39, 40, 50, 60))
-    expected[1000] = True
-    assert np.array_equal(present_erasure(inputs), expected)
-    offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
-    expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 40))
-    expected |= (frame.PAYLOAD_INTERVAL == 20) & (offset >= 8) & (offset <= 14)
-    expected |= (frame.PAYLOAD_INTERVAL == 30) & (offset <= 2)
-    expected[1000] = True
-    assert np.array_equal(integrity_erasure(inputs), expected)
-    quiet = ErasureInputs(pilots.run(np.zeros(frame.PILOTS + 2), frame_points=frame.PILOTS + 1), 0,
-                          np.zeros((2, frame.FRAME_LEN)), np.zeros(frame.FRAME_LEN, dtype=bool))
-    assert not any(rule(quiet).any() for rule in ERASURE_RULES.values())
-
     # clean channel: frames found, no bit errors, nothing erased
     link = channel.Channel(channel.ChannelConfig(snr_db=20, linewidth_t=5e-5, freq_offset=1e9, pdl_db=3,
                                                  jones=channel.jones_matrix(0.4, 0.2, 0.1), seed=21))
@@ -734,10 +789,110 @@ def _self_test():
             assert result.bit_errors == 0 and not result.violations, (rate, modulation, result)
 
 
+def _erasure_self_test():
+    # erasure rules over a frame with a strong lone pilot (10), a weak one (40), doubt measures above both
+    # sets of limits (slots 20, 30 and 40), above the present ones only (slots 50 and 60) and in the training
+    # word, and one saturated symbol
+    angles = np.zeros(2 * (frame.PILOTS + 1) + 1)
+    angles[frame.PILOTS + 2 + 10] = np.radians(80)
+    angles[frame.PILOTS + 2 + 40] = np.radians(55)
+    judge = pilots.run(angles, frame_points=frame.PILOTS + 1)
+    measures = np.zeros((2, frame.FRAME_LEN))
+    for slot, offset, kind, value in ((20, 10, 0, 0.5), (20, 12, 0, 0.5), (30, 0, 1, 0.5), (40, 20, 0, 0.5),
+                                      (50, 5, 0, 0.3), (60, 7, 1, 0.4)):
+        measures[kind, frame.PILOT_POSITIONS[slot] + offset] = value
+    measures[0, 5] = 0.5
+    sat = np.zeros(frame.FRAME_LEN, dtype=bool)
+    sat[frame.PAYLOAD_POSITIONS[1000]] = True
+    inputs = ErasureInputs(judge, frame.PILOTS + 1, measures, sat)
+    expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 20, 30, 39, 40, 50, 60))
+    expected[1000] = True
+    assert np.array_equal(present_erasure(inputs), expected)
+    offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
+    expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 40))
+    expected |= (frame.PAYLOAD_INTERVAL == 20) & (offset >= 8) & (offset <= 14)
+    expected |= (frame.PAYLOAD_INTERVAL == 30) & (offset <= 2)
+    expected[1000] = True
+    assert np.array_equal(integrity_erasure(inputs), expected)
+    quiet_runs = PilotRuns([np.zeros(frame.PILOTS + 2)] * 2, "qpsk", frame.PILOTS + 1)
+    quiet = ErasureInputs(quiet_runs.rules(0), 0, np.zeros((2, frame.FRAME_LEN)), np.zeros(frame.FRAME_LEN, dtype=bool),
+                          8, functools.partial(quiet_runs.rules, 0))
+    assert not any(rule(quiet).any() for rule in ERASURE_RULES.values())
+
+    # specified rules on X: a strong pilot (10), a weak one with a flag in the interval before it (40), the same
+    # 55 degree offset on both polarizations (70), +58 and -58 degrees (90, weak on each), flags of both rules
+    # in slots 20 and 30, and a step of 0.3 periods (slot 50) that only the quarter limit below N = 4 sees
+    angles = np.zeros((2, 2 * (frame.PILOTS + 1) + 1))
+    for pilot, x_degrees, y_degrees in ((10, 80, 0), (40, 55, 0), (70, 55, 55), (90, 58, -58)):
+        angles[:, frame.PILOTS + 2 + pilot] = np.radians((x_degrees, y_degrees))
+    runs = PilotRuns(list(angles), "qpsk", frame.PILOTS + 1)
+    measures = np.zeros((2, frame.FRAME_LEN))
+    for slot, position, kind, value in ((20, 10, 0, 0.4), (20, 12, 1, 0.45), (30, 0, 1, 0.45), (39, 20, 0, 0.5),
+                                        (50, 6, 0, 0.3)):
+        measures[kind, frame.PILOT_POSITIONS[slot] + position] = value
+    by_window = {}
+    for n in (8, 2):
+        inputs = ErasureInputs(runs.rules(0), frame.PILOTS + 1, measures, sat, n, functools.partial(runs.rules, 0))
+        by_window[n] = specified_erasure(inputs)
+    expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 39, 40, 69, 70))
+    expected |= (frame.PAYLOAD_INTERVAL == 20) & (offset >= 8) & (offset <= 14)
+    expected |= (frame.PAYLOAD_INTERVAL == 30) & (offset <= 2)
+    expected[1000] = True
+    assert np.array_equal(by_window[8], expected)
+    expected |= (frame.PAYLOAD_INTERVAL == 50) & (offset >= 4) & (offset <= 8)
+    assert np.array_equal(by_window[2], expected)
+    pair = runs.rules(0, cross_polarization=True, weak_starts_suspect=False), runs.rules(1, True, False)
+    assert [pair[0].points[frame.PILOTS + 2 + k].weak for k in (40, 70, 90)] == [True, False, True]
+    assert pair[1].points[frame.PILOTS + 2 + 90].weak and runs.rules(0).points[frame.PILOTS + 2 + 70].weak
+
+
+def _phase_hold_self_test():
+    # a clipped burst of 2N + 5 symbols with random angles: the outputs whose windows hold no reliable leaf
+    # keep the last reliable estimate and step by nothing; a burst mark alone leaves the estimate as it is
+    rng = np.random.default_rng(9)
+    points = quadrant_point(rng.integers(0, 4, 256)) * np.exp(1j * (0.1 + 0.02 * rng.standard_normal(256)))
+    for n in (4, 8):
+        clipped = np.zeros(256, dtype=bool)
+        clipped[100:100 + 2 * n + 5] = True
+        hit = points.copy()
+        hit[clipped] = np.exp(2j * np.pi * rng.random(int(clipped.sum())))
+        cpe = CarrierPhase(n, "qpsk")
+        outs = [cpe.run(hit[k:k + 64], clipped[k:k + 64]) for k in range(0, 256, 64)]
+        phase, marked, step = (np.concatenate([out[position] for out in outs]) for position in (0, 3, 4))
+        # output k of the stream is symbol k - n
+        held = slice(100 + 2 * n, 100 + 2 * n + 5)
+        assert np.allclose(phase[held], phase[100 + 2 * n - 1]) and not step[held].any(), n
+        assert np.array_equal(marked[n:], clipped[:-n])
+        plain = CarrierPhase(n, "qpsk")
+        marks = CarrierPhase(n, "qpsk")
+        clear = np.zeros(64, dtype=bool)
+        alone = [plain.run(points[k:k + 64], clear) for k in range(0, 256, 64)]
+        flagged = [marks.run(points[k:k + 64], clear, clipped[k:k + 64]) for k in range(0, 256, 64)]
+        assert all(np.array_equal(a[0], b[0]) for a, b in zip(alone, flagged))
+        assert np.array_equal(np.concatenate([out[3] for out in flagged])[n:], clipped[:-n])
+
+    # burst marks reach two symbols either side of a symbol clipped on both polarizations, and no further
+    padded = np.zeros((2, 2 * 64 + EQ_TAPS + EQ_CENTER), dtype=bool)
+    padded[:, EQ_CENTER + 2 * 30] = True
+    padded[0, EQ_CENTER + 2 * 10] = True
+    burst = _burst(padded, 2 * np.arange(64))
+    assert list(np.flatnonzero(burst)) == [28, 29, 30, 31, 32]
+
+
 def test_receiver():
     _self_test()
 
 
+def test_phase_hold():
+    _phase_hold_self_test()
+
+
+def test_erasure_rules():
+    _erasure_self_test()
+
+
 if __name__ == "__main__":
+    _erasure_self_test()
+    _phase_hold_self_test()
     _self_test()
     print("receiver: ok")
