@@ -22,7 +22,10 @@ TARGET_BER = 1e-3
 RESULTS = pathlib.Path(os.environ.get("SCV_RESULTS", "ber_results.json"))
 
 # Erasure rules that the RTL under test applies, so that the model erases alike (a key of ERASURE_RULES)
-RTL_ERASURE = os.environ.get("SCV_ERASURE_RULES", "present")
+RTL_ERASURE = os.environ.get("SCV_ERASURE_RULES", "specified")
+# Folder in which every point keeps its driven codes and transmitted frames, so that the model can score a run
+# again after its rules change
+KEEP_CODES = os.environ.get("SCV_KEEP_CODES")
 
 _points = []
 
@@ -63,6 +66,13 @@ async def run_point(dut, snr_db, seed, cpe_n=8, pdl_before_noise=False):
         monitor.stop()
     rtl = scoreboard.score()
     scoreboard.report(dut._log)
+
+    if KEEP_CODES:
+        pathlib.Path(KEEP_CODES).mkdir(parents=True, exist_ok=True)
+        np.savez_compressed(pathlib.Path(KEEP_CODES) / f"point_n{cpe_n}_{seed}.npz", codes=driver.codes(),
+                            frames=np.stack(channel.source.frames), snr_db=snr_db, cpe_n=cpe_n,
+                            pdl_before_noise=pdl_before_noise, rtl_counted_ber=rtl.counted_ber, rtl_ber=rtl.ber,
+                            rtl_erased_share=rtl.erased_share)
 
     config = tb.receiver.ReceiverConfig(cpe_n=cpe_n)
     by_rules = model_scores_by_rules(driver.codes(), config, channel.source)
@@ -138,12 +148,12 @@ def summarize(points):
     return summary
 
 
-def summary_failures(summary, label=""):
+def summary_failures(summary, label="", against_theory=True):
     counted = summary["counted"]
     failures = []
     if not counted["penalty_vs_model_db"] <= MODEL_MARGIN_DB:
         failures.append(f"{label}counted BER: {counted['penalty_vs_model_db']:.2f} dB against the model")
-    if not counted["penalty_vs_theory_db"] <= THEORY_MARGIN_DB:
+    if against_theory and not counted["penalty_vs_theory_db"] <= THEORY_MARGIN_DB:
         failures.append(f"{label}counted BER: {counted['penalty_vs_theory_db']:.2f} dB against theory")
     return failures
 

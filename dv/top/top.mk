@@ -136,7 +136,7 @@ test-top-regs:
 test-top-diff:
 	$(TOP_RUN) --module test_top_diff --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
 
-# Penalty at the default window N = 4, against the same targets as test-top-penalty at N = 8; not in CI
+# Penalty at the default window N = 4 against the model, with the figure against theory reported; not in CI
 test-top-penalty-n4:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_CPE_N=4 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/penalty_n4.json \
