@@ -17,6 +17,10 @@ LOCK_COUNT = 8
 # A pilot off by more than 192/1024 of a turn (67.5 degrees) is strong. Under the integrity rules a lone
 # offset pilot that is neither strong nor repeated in its window reads weak rather than disagreeing.
 STRONG_LIMIT = 192 / 1024 * 2 * np.pi
+# lean of the pilot before a confirmed slip toward that slip, 64/1024 of a turn
+LEAN_LIMIT = 64 / 1024 * 2 * np.pi
+# agreeing pilots in a row that end the fade hold
+FADE_CLEAR = 16
 
 
 def wrap(angle):
@@ -44,6 +48,10 @@ class Point:
     weak: bool = False
     # hard offset against the correction in force when the point was taken, as its slot keeps it
     taken: int = 0
+    # leans toward the slip confirmed from the next pilot
+    leans: bool = False
+    # taken in the fade hold, so left out of the suspect start and the loss of lock
+    held: bool = False
 
 
 class PilotRules:
@@ -55,12 +63,20 @@ class PilotRules:
 
     weak_starts_suspect lets weak pilots count toward the start of the suspect state, as in the rules before
     the cross-polarization change. partner is the other output polarization's rules, run in step with these;
-    when it is set, a pilot with the same offset there cannot be weak.
+    when it is set, a pilot with the same offset there cannot be weak. With leaning, the pilot just before the
+    first pilot of a confirmed slip disagrees when its error leans toward the slip by LEAN_LIMIT or more.
+
+    A point taken with low_power starts the fade hold, in which every slot written is suspect and no pilot
+    counts toward the suspect start or the loss of lock. FADE_CLEAR agreeing pilots in a row end it.
     """
 
-    def __init__(self, modulation="qpsk", correction=0, weak_starts_suspect=True):
+    def __init__(self, modulation="qpsk", correction=0, weak_starts_suspect=True, leaning=False):
         self.weak_starts_suspect = weak_starts_suspect
+        self.leaning = leaning
         self.partner = None
+        self.hold = False
+        self.hold_decided = []
+        self.rewritten = []
         self.bpsk = modulation != "qpsk"
         self.candidates = (2,) if self.bpsk else (1, 2, 3)
         self.correction = correction
@@ -79,13 +95,17 @@ class PilotRules:
             return 2 * int(np.mod(np.round(error / np.pi), 2))
         return int(np.mod(np.round(error / QUARTER), 4))
 
-    def push(self, angle, training=False):
+    def push(self, angle, training=False, low_power=False):
         """Take the next point's angle error against its table (radians) as one step."""
+        if low_power:
+            self.hold = True
+            self.hold_decided = []
         index = len(self.points)
         error = float(wrap(angle - self.correction * QUARTER))
-        point = Point(error, self._offset(error), training, self.correction)
+        point = Point(error, self._offset(error), training, self.correction, held=self.hold)
         point.taken = point.offset
         self.points.append(point)
+        self.rewritten = []
         written = [index]
 
         if training:
@@ -101,8 +121,10 @@ class PilotRules:
         else:
             self._decide(index, False)
 
-        for k in written:
-            self.points[k].suspect = self.suspect
+        for k in written + self.rewritten:
+            self.points[k].suspect = self.suspect or self.hold
+        if self.hold and len(self.hold_decided) >= FADE_CLEAR and not any(self.hold_decided[-FADE_CLEAR:]):
+            self.hold = False
 
     def _training(self, point):
         """The training word decides an open window by its own quadrant and sets the correction."""
@@ -167,6 +189,12 @@ class PilotRules:
         """Slip of m quarter turns from point first on: corrections and hard offsets move with it."""
         self.correction = (self.correction + slip) % 4
         self.slips.append((first, len(self.points) - 1, slip))
+        if self.leaning and first > 0 and not self.points[first - 1].training:
+            before = self.points[first - 1]
+            toward = {1: before.error, 3: -before.error, 2: abs(before.error)}[slip]
+            if toward >= LEAN_LIMIT:
+                before.leans = True
+                self.rewritten.append(first - 1)
         for point in self.points[first:]:
             if point.training:
                 continue
@@ -179,8 +207,11 @@ class PilotRules:
         point.decided = True
         point.unexplained = unexplained
         point.disagrees = point.offset != 0
-        self.recent.append(unexplained)
-        self.recent_strong.append(unexplained and (self.weak_starts_suspect or not point.weak))
+        if self.hold:
+            self.hold_decided.append(unexplained)
+        counted = unexplained and not point.held
+        self.recent.append(counted)
+        self.recent_strong.append(counted and (self.weak_starts_suspect or not point.weak))
         if sum(self.recent_strong[-SUSPECT_WINDOW:]) >= SUSPECT_COUNT:
             self.suspect = True
         elif self.suspect and sum(self.recent[-SUSPECT_EXIT_WINDOW:]) <= SUSPECT_EXIT_COUNT:
@@ -195,6 +226,7 @@ class PilotRules:
         self.recent = []
         self.recent_strong = []
         self.suspect = False
+        self.hold = False
 
     def finish(self):
         """Decide a window still open at the end of the run as if a missed word closed it."""
@@ -213,7 +245,7 @@ class PilotRules:
         erased = np.zeros(count, dtype=bool)
         for k in range(count):
             left, right = self.points[k], self.points[k + 1]
-            disagrees = [point.disagrees and not (weak_pilots and point.weak) for point in (left, right)]
+            disagrees = [(point.disagrees and not (weak_pilots and point.weak)) or point.leans for point in (left, right)]
             erased[k] = (any(disagrees) or left.suspect or right.suspect or left.correction != right.correction)
         for start in self.frame_erased_from:
             stop = next((k for k in range(start + 1, count) if self.points[k].training), count)
@@ -230,22 +262,24 @@ class PilotRules:
         return [k for k, point in enumerate(self.points) if point.unexplained]
 
 
-def run(angles, modulation="qpsk", frame_points=None):
-    """Rules over one list of angles. frame_points: points per frame, the first of each a training word."""
-    rules = PilotRules(modulation)
+def run(angles, modulation="qpsk", frame_points=None, low_power=(), **options):
+    """Rules over one list of angles. frame_points: points per frame, the first of each a training word.
+    low_power: the points taken with a low-power block."""
+    rules = PilotRules(modulation, **options)
     for k, angle in enumerate(angles):
-        rules.push(angle, training=bool(frame_points) and k % frame_points == 0)
+        rules.push(angle, training=bool(frame_points) and k % frame_points == 0, low_power=k in low_power)
     rules.finish()
     return rules
 
 
-def run_pair(angles, modulation="qpsk", frame_points=None, cross_polarization=True, weak_starts_suspect=False):
+def run_pair(angles, modulation="qpsk", frame_points=None, cross_polarization=True, weak_starts_suspect=False,
+             leaning=False):
     """Rules of both output polarizations over their angle lists (two of equal length), taken point by point.
 
     Each point is pushed to X and then to Y. The decision on a pilot comes with a later point, so the other
     polarization has always taken that pilot by then, whichever goes first.
     """
-    pair = [PilotRules(modulation, weak_starts_suspect=weak_starts_suspect) for _ in range(2)]
+    pair = [PilotRules(modulation, weak_starts_suspect=weak_starts_suspect, leaning=leaning) for _ in range(2)]
     if cross_polarization:
         pair[0].partner, pair[1].partner = pair[1], pair[0]
     for k in range(len(angles[0])):
@@ -392,6 +426,25 @@ def _self_test():
     assert not pair[0].erased(weak_pilots=True).any() and not pair[1].erased(weak_pilots=True).any()
     earlier = run_pair(angles, cross_polarization=False, weak_starts_suspect=True)
     assert _intervals(earlier[0].erased(weak_pilots=True)) == list(range(41, 56))
+
+    # a quarter slip in interval 38 whose next pilot reads 30 degrees agrees at once, and the window confirms from
+    # pilot 40; pilot 39 leans toward the slip and erases interval 38 too, while 20 degrees or a lean the other way
+    # do not
+    for degrees, slip, leans in ((30, 1, True), (20, 1, False), (-30, 1, False), (-30, 3, True)):
+        angles = [0.0] * 39 + [np.radians(degrees)] + [slip * QUARTER] * 20
+        rules = run(angles, leaning=True)
+        assert rules.slips == [(40, 43, slip)] and rules.points[39].leans == leans and not rules.unexplained()
+        assert _intervals(rules.erased(weak_pilots=True)) == ([38, 39] if leans else [39]), (degrees, slip)
+        assert _intervals(run(angles).erased()) == [39]
+
+    # fade hold: the pilots from the low-power point on are suspect until 16 in a row agree, and wrong pilots
+    # in the hold count toward neither the suspect start nor the loss of lock
+    rules = run([0.0] * 40, low_power=(10,))
+    assert _intervals(rules.erased()) == list(range(9, 26))
+    angles = [0.0] * 12 + [(1, 3)[k // 2 % 2] * QUARTER if k % 2 == 0 else 0.0 for k in range(16)] + [0.0] * 40
+    assert run(angles).lock_lost_at
+    rules = run(angles, low_power=(10,))
+    assert not rules.lock_lost_at and not rules.slips and rules.points[30].suspect and not rules.points[60].suspect
 
     # BPSK takes half turns only, and only when all four pilots show them
     angles = [0.0, np.pi + 0.1, np.pi - 0.1, np.pi, np.pi, QUARTER + 0.1]
