@@ -128,10 +128,14 @@ class CarrierPhase:
         self.history_sat = np.ones(2 * n, dtype=bool)
         self.history_marked = np.ones(2 * n, dtype=bool)
         self.last_estimate = None
-        # estimate held for windows without a reliable leaf, zero until the first reliable one
+        self.last_valid = False
+        # Estimate held for windows without a clean leaf. Until the first clean window it is zero and not
+        # valid, so nothing steps or jumps against it.
         self.held = 0.0
+        self.held_valid = False
         self.reference = 0
         self.recent_phase = np.zeros(0)
+        self.recent_valid = np.zeros(0, dtype=bool)
 
     def run(self, symbols, saturated, burst=None):
         """Feed a block, return (phase, decision, symbol, marked, step, movement) for the block n symbols behind it.
@@ -147,19 +151,22 @@ class CarrierPhase:
         theta = np.mod(np.angle(stream) - self.offset, self.period)
         estimate = tree_estimate(theta, ~sat, self.n, self.period)[self.n:len(stream) - self.n]
 
-        # a window without a reliable leaf takes the last estimate that had one, so the unwrapping sees no step
-        support = np.convolve((~sat).astype(int), np.ones(2 * self.n + 1, dtype=int), mode="valid") > 0
-        latest = np.maximum.accumulate(np.where(support, np.arange(len(support)), -1))
+        # A window whose leaves are all saturated or burst-marked takes the last estimate from a window that
+        # had a clean leaf. Burst leaves still average where a clean one is present.
+        clean = np.convolve((~marked).astype(int), np.ones(2 * self.n + 1, dtype=int), mode="valid") > 0
+        latest = np.maximum.accumulate(np.where(clean, np.arange(len(clean)), -1))
         estimate = np.where(latest >= 0, estimate[np.maximum(latest, 0)], self.held)
-        self.held = estimate[-1]
+        valid = (latest >= 0) | self.held_valid
+        self.held, self.held_valid = estimate[-1], bool(valid[-1])
         previous = estimate[0] if self.last_estimate is None else self.last_estimate
         step = np.diff(np.concatenate([[previous], estimate]))
+        step[~(valid & np.concatenate([[self.last_estimate is not None and self.last_valid], valid[:-1]]))] = 0
         jumps = np.where(step > self.period / 2, -1, np.where(step < -self.period / 2, 1, 0))
         reference = self.reference + np.cumsum(jumps)
         self.reference = reference[-1]
         phase = estimate + self.period * reference
-        step_size, movement = self._doubt_measures(step, phase)
-        self.last_estimate = estimate[-1]
+        step_size, movement = self._doubt_measures(step, phase, valid)
+        self.last_estimate, self.last_valid = estimate[-1], bool(valid[-1])
         out = stream[self.n:len(stream) - self.n]
         wraps = int(round(2 * np.pi / self.period))
         decision = np.mod(np.round((np.angle(out) - self.offset - phase) / self.period), wraps).astype(np.int64)
@@ -170,16 +177,19 @@ class CarrierPhase:
         self.history_marked = marked[-2 * self.n:]
         return phase, decision, out, marked[self.n:len(stream) - self.n], step_size, movement
 
-    def _doubt_measures(self, step, phase):
+    def _doubt_measures(self, step, phase, valid):
         shorter = np.abs(np.mod(step + self.period / 2, self.period) - self.period / 2) / self.period
         moved = np.zeros(len(phase))
         if self.n >= 4:
             span = np.concatenate([self.recent_phase, phase])
+            span_valid = np.concatenate([self.recent_valid, valid])
             index = np.arange(len(phase)) + len(span) - len(phase)
-            has_earlier = index >= DOUBT_SPAN
+            has_earlier = (index >= DOUBT_SPAN) & valid
+            has_earlier[has_earlier] = span_valid[index[has_earlier] - DOUBT_SPAN]
             movement = span[index[has_earlier]] - span[index[has_earlier] - DOUBT_SPAN]
             moved[has_earlier] = np.abs(np.mod(movement + np.pi, 2 * np.pi) - np.pi) / self.period
             self.recent_phase = span[-DOUBT_SPAN:]
+            self.recent_valid = span_valid[-DOUBT_SPAN:]
         # The first call's estimates rest partly on the zero history, which stands for absent symbols
         if self.last_estimate is None:
             shorter[:2 * self.n + DOUBT_SPAN] = 0
@@ -475,7 +485,8 @@ class ReceiverModel:
         for index, body in enumerate(bodies):
             base = first + index * frame.FRAME_LEN
             body_sat = sat[:, base:base + frame.FRAME_LEN]
-            body_measures = measures[:, :, base:base + frame.FRAME_LEN]
+            # the next frame's first interval of training symbols belongs to the excursion reach of interval 125
+            body_measures = measures[:, :, base:base + frame.FRAME_LEN + frame.PILOT_SPACING]
             labels = np.zeros((2, frame.PAYLOAD_LEN), dtype=np.int8)
             llrs = np.zeros((2, frame.PAYLOAD_LEN, 2))
             erased = np.zeros((2, frame.PAYLOAD_LEN), dtype=bool)
@@ -497,7 +508,7 @@ class ReceiverModel:
             llrs[erased] = 0
             out.append({"labels": labels, "llr": llrs, "erased": erased,
                         "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
-                        "doubt_measures": body_measures})
+                        "doubt_measures": body_measures[:, :, :frame.FRAME_LEN]})
         return out
 
     def _reference_angles(self, body, pol):
@@ -515,7 +526,8 @@ class PilotRuns:
     """Pilot rules of both output polarizations over one run, kept for each set of rule options asked for.
 
     The options change only how pilots are classed and when the suspect state starts, never a slip or a loss
-    of lock, so every set applies the same corrections.
+    of lock, so every set applies the same corrections. leaning marks the pilot before a confirmed slip as
+    disagreeing when its error leans toward the slip.
     """
 
     def __init__(self, angles, modulation, frame_points):
@@ -524,14 +536,14 @@ class PilotRuns:
         self.frame_points = frame_points
         self._runs = {}
 
-    def rules(self, pol, cross_polarization=False, weak_starts_suspect=True):
-        key = (cross_polarization, weak_starts_suspect)
+    def rules(self, pol, cross_polarization=False, weak_starts_suspect=True, leaning=False):
+        key = (cross_polarization, weak_starts_suspect, leaning)
         if key not in self._runs:
-            if key == (False, True):
+            if key == (False, True, False):
                 self._runs[key] = [pilots.run(self.angles[p], self.modulation, self.frame_points) for p in range(2)]
             else:
                 self._runs[key] = pilots.run_pair(self.angles, self.modulation, self.frame_points,
-                                                  cross_polarization, weak_starts_suspect)
+                                                  cross_polarization, weak_starts_suspect, leaning)
         return self._runs[key][pol]
 
 
@@ -540,9 +552,10 @@ class ErasureInputs:
     """What the erasure rules of one output polarization see of one frame.
 
     judge holds the pilot rules over the whole run, in which the frame's training word is point first_point.
-    measures holds the phase estimator's step and movement (in periods) for every symbol of the frame, and
-    sat the saturation flags. pilot_rules returns this polarization's rules under other options (keywords of
-    PilotRuns.rules), for rule sets that class pilots differently.
+    measures holds the phase estimator's step and movement (in periods) for every symbol of the frame and, where
+    the run has them, the first 32 symbols of the next one. sat holds the saturation and burst marks.
+    pilot_rules returns this polarization's rules under other options (keywords of PilotRuns.rules), for rule
+    sets that class pilots differently.
     """
     judge: pilots.PilotRules
     first_point: int
@@ -562,7 +575,20 @@ class ErasureInputs:
 
     def slot_doubt(self, limits):
         """Doubt flags of every pilot slot, by offset: the pilot (0) and the 31 payload symbols behind it."""
-        return self.doubt(limits)[frame.TRAIN_LEN:].reshape(frame.PILOTS, frame.PILOT_SPACING)
+        return _by_slot(self.doubt(limits))
+
+
+def _by_slot(flags):
+    return flags[frame.TRAIN_LEN:frame.FRAME_LEN].reshape(frame.PILOTS, frame.PILOT_SPACING)
+
+
+def _span(flags):
+    """Flagged span of every slot, from the first flag to the last with the guard on each side."""
+    flagged = flags.any(axis=1)
+    offsets = np.arange(frame.PILOT_SPACING)
+    first = np.where(flagged, np.argmax(flags, axis=1), frame.PILOT_SPACING)
+    last = np.where(flagged, frame.PILOT_SPACING - 1 - np.argmax(flags[:, ::-1], axis=1), -1)
+    return (offsets >= first[:, None] - DOUBT_GUARD) & (offsets <= last[:, None] + DOUBT_GUARD)
 
 
 def present_erasure(inputs):
@@ -576,25 +602,19 @@ def integrity_erasure(inputs):
     """Pilot rules with weak pilots, the flagged span of a slot with a guard, a weak pilot next to a flagged
     slot, and saturated symbols."""
     flags = inputs.slot_doubt(DOUBT_LIMITS["integrity"])
-    flagged = flags.any(axis=1)
-    offsets = np.arange(frame.PILOT_SPACING)
-    first = np.where(flagged, np.argmax(flags, axis=1), frame.PILOT_SPACING)
-    last = np.where(flagged, frame.PILOT_SPACING - 1 - np.argmax(flags[:, ::-1], axis=1), -1)
-    span = (offsets >= first[:, None] - DOUBT_GUARD) & (offsets <= last[:, None] + DOUBT_GUARD)
     offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
-    weak = inputs.judge.weak_bounded()[inputs.intervals] & flagged[frame.PAYLOAD_INTERVAL]
+    weak = inputs.judge.weak_bounded()[inputs.intervals] & flags.any(axis=1)[frame.PAYLOAD_INTERVAL]
     return (inputs.judge.erased(weak_pilots=True)[inputs.intervals] | weak
-            | span[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS])
+            | _span(flags)[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS])
 
 
 def specified_erasure(inputs):
-    """The frame unit's rules: weak pilots that the other polarization does not repeat and that start no suspect
-    state, the step limit of 3/8 of a period (a quarter below N = 4), the flagged span of a slot with its guard,
-    the whole interval when a weak pilot bounds it and a slot next to that pilot is flagged, and saturated
-    symbols."""
-    judge = inputs.pilot_rules(cross_polarization=True, weak_starts_suspect=False)
-    step_limit = 3 / 8 if inputs.cpe_n >= 4 else 1 / 4
-    flags = inputs.slot_doubt((step_limit, 7 / 16))
+    """The frame unit's rules as its section gives them, with saturated and burst symbols."""
+    judge = inputs.pilot_rules(cross_polarization=True, weak_starts_suspect=False, leaning=True)
+    n = inputs.cpe_n
+    step = inputs.measures[0] >= (3 / 8 if n >= 4 else 1 / 4)
+    excursion = inputs.measures[1] >= 7 / 16
+    flags = _by_slot(step | excursion)
     flagged = flags.any(axis=1)
     before = np.concatenate([[False], flagged[:-1]])
     after = np.concatenate([flagged[1:], [False]])
@@ -606,12 +626,21 @@ def specified_erasure(inputs):
     whole |= weak[points] & (before | flagged)
     whole |= weak[points + 1] & (flagged | after)
 
+    # An excursion flag erases its interval whole, and reaches back 8 + N symbols from its first flag into the
+    # interval before. The next frame's first 32 training symbols follow interval 125.
+    excursions = _by_slot(excursion)
+    whole |= excursions.any(axis=1)
+    following = np.zeros((frame.PILOTS, frame.PILOT_SPACING), dtype=bool)
+    following[:-1] = excursions[1:]
+    training = excursion[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING]
+    following[-1, :len(training)] = training
+    first = np.where(following.any(axis=1), np.argmax(following, axis=1), 2 * frame.PILOT_SPACING)
     offsets = np.arange(frame.PILOT_SPACING)
-    first = np.where(flagged, np.argmax(flags, axis=1), frame.PILOT_SPACING)
-    last = np.where(flagged, frame.PILOT_SPACING - 1 - np.argmax(flags[:, ::-1], axis=1), -1)
-    span = (offsets >= first[:, None] - DOUBT_GUARD) & (offsets <= last[:, None] + DOUBT_GUARD)
+    reach = offsets[None, :] + DOUBT_SPAN + n >= frame.PILOT_SPACING + first[:, None]
+
     offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
-    return whole[frame.PAYLOAD_INTERVAL] | span[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS]
+    partial = _span(flags) | reach
+    return whole[frame.PAYLOAD_INTERVAL] | partial[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS]
 
 
 # The erasure rules the model applies, chosen by ReceiverConfig.erasure. present holds the rules before weak
@@ -820,27 +849,28 @@ def _erasure_self_test():
     assert not any(rule(quiet).any() for rule in ERASURE_RULES.values())
 
     # specified rules on X: a strong pilot (10), a weak one with a flag in the interval before it (40), the same
-    # 55 degree offset on both polarizations (70), +58 and -58 degrees (90, weak on each), flags of both rules
-    # in slots 20 and 30, and a step of 0.3 periods (slot 50) that only the quarter limit below N = 4 sees
+    # 55 degree offset on both polarizations (70), +58 and -58 degrees (90, weak on each), a step flag alone
+    # (slot 39), step and excursion flags (slot 20), an excursion flag on a pilot (slot 30) and in the next
+    # frame's training word, and a step of 0.3 periods (slot 50) that only the quarter limit below N = 4 sees.
+    # Each excursion erases its interval and reaches 8 + N symbols before its first flag.
     angles = np.zeros((2, 2 * (frame.PILOTS + 1) + 1))
     for pilot, x_degrees, y_degrees in ((10, 80, 0), (40, 55, 0), (70, 55, 55), (90, 58, -58)):
         angles[:, frame.PILOTS + 2 + pilot] = np.radians((x_degrees, y_degrees))
     runs = PilotRuns(list(angles), "qpsk", frame.PILOTS + 1)
-    measures = np.zeros((2, frame.FRAME_LEN))
+    measures = np.zeros((2, frame.FRAME_LEN + frame.PILOT_SPACING))
     for slot, position, kind, value in ((20, 10, 0, 0.4), (20, 12, 1, 0.45), (30, 0, 1, 0.45), (39, 20, 0, 0.5),
                                         (50, 6, 0, 0.3)):
         measures[kind, frame.PILOT_POSITIONS[slot] + position] = value
-    by_window = {}
+    measures[1, frame.FRAME_LEN + 5] = 0.45
     for n in (8, 2):
         inputs = ErasureInputs(runs.rules(0), frame.PILOTS + 1, measures, sat, n, functools.partial(runs.rules, 0))
-        by_window[n] = specified_erasure(inputs)
-    expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 39, 40, 69, 70))
-    expected |= (frame.PAYLOAD_INTERVAL == 20) & (offset >= 8) & (offset <= 14)
-    expected |= (frame.PAYLOAD_INTERVAL == 30) & (offset <= 2)
-    expected[1000] = True
-    assert np.array_equal(by_window[8], expected)
-    expected |= (frame.PAYLOAD_INTERVAL == 50) & (offset >= 4) & (offset <= 8)
-    assert np.array_equal(by_window[2], expected)
+        expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 20, 30, 39, 40, 69, 70))
+        for interval, first in ((19, 12), (29, 0), (125, 5)):
+            expected |= (frame.PAYLOAD_INTERVAL == interval) & (offset + 8 + n >= 32 + first)
+        if n < 4:
+            expected |= (frame.PAYLOAD_INTERVAL == 50) & (offset >= 4) & (offset <= 8)
+        expected[1000] = True
+        assert np.array_equal(specified_erasure(inputs), expected), n
     pair = runs.rules(0, cross_polarization=True, weak_starts_suspect=False), runs.rules(1, True, False)
     assert [pair[0].points[frame.PILOTS + 2 + k].weak for k in (40, 70, 90)] == [True, False, True]
     assert pair[1].points[frame.PILOTS + 2 + 90].weak and runs.rules(0).points[frame.PILOTS + 2 + 70].weak
@@ -863,13 +893,31 @@ def _phase_hold_self_test():
         held = slice(100 + 2 * n, 100 + 2 * n + 5)
         assert np.allclose(phase[held], phase[100 + 2 * n - 1]) and not step[held].any(), n
         assert np.array_equal(marked[n:], clipped[:-n])
-        plain = CarrierPhase(n, "qpsk")
-        marks = CarrierPhase(n, "qpsk")
+
+        # burst marks keep the leaves reliable, so a short run changes nothing, while a run with no clean leaf
+        # in some window holds the estimate as saturation does
         clear = np.zeros(64, dtype=bool)
-        alone = [plain.run(points[k:k + 64], clear) for k in range(0, 256, 64)]
-        flagged = [marks.run(points[k:k + 64], clear, clipped[k:k + 64]) for k in range(0, 256, 64)]
-        assert all(np.array_equal(a[0], b[0]) for a, b in zip(alone, flagged))
-        assert np.array_equal(np.concatenate([out[3] for out in flagged])[n:], clipped[:-n])
+        short = np.zeros(256, dtype=bool)
+        short[100:105] = True
+        plain, marks, long_marks = (CarrierPhase(n, "qpsk") for _ in range(3))
+        alone = np.concatenate([plain.run(points[k:k + 64], clear)[0] for k in range(0, 256, 64)])
+        flagged = [marks.run(points[k:k + 64], clear, short[k:k + 64]) for k in range(0, 256, 64)]
+        assert np.array_equal(alone, np.concatenate([out[0] for out in flagged]))
+        assert np.array_equal(np.concatenate([out[3] for out in flagged])[n:], short[:-n])
+        outs = [long_marks.run(hit[k:k + 64], clear, clipped[k:k + 64]) for k in range(0, 256, 64)]
+        phase = np.concatenate([out[0] for out in outs])
+        assert np.allclose(phase[held], phase[100 + 2 * n - 1]), n
+
+    # before the first window with a clean leaf the estimate is zero and invalid: the first clean estimate, a
+    # third of a period from zero, takes no jump and raises no step flag
+    cpe = CarrierPhase(4, "qpsk")
+    marked = np.zeros(128, dtype=bool)
+    marked[:70] = True
+    tilted = points[:128] * np.exp(1j * 0.4)
+    outs = [cpe.run(tilted[k:k + 64], clear, marked[k:k + 64]) for k in (0, 64)]
+    phase, step = (np.concatenate([out[position] for out in outs]) for position in (0, 4))
+    assert not phase[:70].any() and np.all(np.abs(phase[70:] - (0.4 + 0.1)) < 0.05)
+    assert step[70] == 0 and step.max() < 0.05
 
     # burst marks reach two symbols either side of a symbol clipped on both polarizations, and no further
     padded = np.zeros((2, 2 * 64 + EQ_TAPS + EQ_CENTER), dtype=bool)
