@@ -136,7 +136,12 @@ latencies of the specification. It stands for the design's algorithms, not its a
      - The averaging cell and the A1 to A4 trees of the phase-estimator section, with its tie rule and
        reliability bits, jump numbers and unwrapping. For the doubt rules it puts out, per symbol, the
        step from the previous estimate on the shorter arc and the unwrapped movement over 8 symbols
-       (N = 4 and above), both in periods, and the erasure rules compare them with their own limits
+       (N = 4 and above), both in periods, and the erasure rules compare them with their own limits.
+       Only ``sat`` clears a leaf's reliability. A symbol within two of one clipped on both
+       polarizations is marked as a burst, which the equalizer's gradients skip and the demapper
+       erases, but which still averages in the trees. An output whose window holds no clean leaf (one
+       neither saturated nor burst) repeats the last estimate whose window had one. Before the first
+       such estimate the held value is zero and invalid, so nothing steps or jumps against it
    * - Frame and pilots
      - Training-word correlation of both outputs against both words (swap and quadrant), lock on two
        detections one frame apart. The training word and every pilot give an angle error against the
@@ -144,15 +149,41 @@ latencies of the specification. It stands for the design's algorithms, not its a
        below.
    * - Demapper
      - LLRs scaled by the noise variance measured over the frame. Erasures come from one function of
-       ``ERASURE_RULES`` in ``receiver.py``, chosen by ``ReceiverConfig.erasure``. ``present`` applies
-       the rules of the frame-unit and demapper sections as they stand: intervals erased by the pilot
-       rules, every interval whose slot holds a doubt flag (a step of a quarter period or more, or a
-       movement of 5/16 of a period or more), and saturated symbols. ``integrity`` applies the rules
-       proposed for the next design: weak pilots (an offset pilot within 67.5 degrees whose offset no
-       other pilot of its window repeats) erase nothing alone, doubt limits of 3/8 and 7/16 of a
-       period, only the flagged span of a slot with two symbols either side, and the whole interval
-       when a weak pilot bounds it and its slot is flagged. The tests score the model under every set
-       and compare the RTL with the set it applies (``SCV_ERASURE_RULES``, ``present`` by default)
+       ``ERASURE_RULES`` in ``receiver.py``, chosen by ``ReceiverConfig.erasure`` (table below). The
+       tests score the model under every set and compare the RTL with the set it applies
+       (``SCV_ERASURE_RULES``, ``specified`` by default)
+
+The sets of erasure rules are kept side by side, so that one run of the chain shows what each costs.
+Every set also erases the symbols marked ``sat`` or burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Rules
+   * - ``specified``
+     - The frame unit's section as it stands, and the default. Intervals erased by the pilot rules, in
+       which a weak pilot does not disagree. A pilot is weak when its offset is within 67.5 degrees, no
+       other pilot of its window repeats it and the same pilot on the other polarization was not taken
+       with it, and weak pilots do not count toward the start of the suspect state. The pilot just
+       before a confirmed slip disagrees when it leans toward the slip (below). A step flag (3/8 of a
+       period, a quarter below N = 4) erases the span of its slot from the first to the last flag with
+       two symbols either side. An excursion flag (movement of 7/16) erases its whole interval, and in
+       the interval before it every symbol at offset o with o + 8 + N >= 32 + F, where F is the offset
+       of the first excursion flag. The first 32 symbols of the next training word count as the
+       interval after interval 125. The whole interval is also erased when a weak pilot bounds it and
+       the slot on either side of that pilot holds a flag of either kind
+   * - ``integrity``
+     - The weak-pilot rules as first planned: no cross-polarization test, weak pilots start the suspect
+       state, and a weak pilot erases its intervals only when their own slot holds a flag
+   * - ``present``
+     - The rules before weak pilots: a doubt flag (a step of a quarter period or a movement of 5/16)
+       erases its whole interval, and every offset pilot disagrees
+
+The model has no missed training word and no moved lock, so the rules for these (the first
+interval after a missed word, pilots that are not judged) are not modeled. The pilot rules hold the
+fade hold, but the chain model raises no ``low_power``, so it never starts there. The static channel
+of the BER runs reaches none of them.
 
 Pilot rules
 ~~~~~~~~~~~
@@ -208,8 +239,31 @@ Some examples, each with all other pilots clean:
      - Suspect from the decision of pilot 32 to that of pilot 46, no slip
      - 29 to 45
 
+A wrong pilot within 67.5 degrees can be weak, under the rule sets that use weak pilots. Both
+polarizations then run their rules point by point, so that the other polarization's offset of a
+pilot, taken when that pilot arrived, is there when the pilot is decided. For example, pilot 30 at 60
+degrees on both polarizations disagrees on both and erases intervals 29 and 30, while pilot 80 at
++58 degrees on X and -58 degrees on Y stays weak on each and erases nothing. Pilots 40 and 42 at +55
+and -55 degrees on X are both weak and unexplained, and start no suspect state. Under the earlier
+suspect rule they would erase intervals 41 to 55.
+
+A slip that the next pilot does not yet show opens its window one pilot late. For example, with a
+quarter turn in interval 38 and pilot 39 read at +30 degrees, pilot 39 agrees at once and the window
+confirms from pilot 40. Interval 39 is erased because its corrections differ, and under the
+``specified`` rules pilot 39 disagrees because it leans toward the slip by at least 64/1024 of a turn
+(22.5 degrees, toward +90 for m = 1, -90 for m = 3, either way for a half turn), so interval 38 goes
+too. At +20 degrees, or at -30 degrees for m = 1, only interval 39 is erased. The leaning pilot does
+not become unexplained. The training word never leans.
+
+A point taken with ``low_power`` starts the fade hold. Every slot written from then on is suspect,
+and the hold ends at the end of the step in which the last 16 decided pilots since the fade all agree.
+Pilots taken in the hold count as explained for the suspect start and the loss of lock. For example,
+with the fade at pilot 10 and all pilots clean, intervals 9 to 25 are erased, and eight wrong
+pilots in the 16 after the fade lose the lock only without the hold.
+
 The model self-tests check each of these, the 7 and 8 of 16 limits of loss of lock, a burst of ten
-wrong pilots and the BPSK rule. Step sizes of the rest of the model are its own: CMA 0.1 and DD
+wrong pilots, the BPSK rule, the hold of the phase estimate and every rule of the ``specified`` set.
+Step sizes of the rest of the model are its own: CMA 0.1 and DD
 0.05 per averaged update, 512 blocks of CMA before the FFT search, and DD from 256 blocks after it.
 
 FEC-side model
@@ -458,8 +512,9 @@ behavioral models written from the modules' header comments.
        rotated span, ``frame_start`` on every frame, and each point within 0.3 dB of the model's fitted
        curve of counted BER. An erased bit reaches the FEC decoder as LLR 0, so the counted BER takes
        it as half an error: (errors on kept bits + erased bits / 2) / all payload bits. The model
-       applies the erasure rules of the frame unit and the demapper (pilot rules, doubt flags by slot,
-       saturated symbols), so both sides are counted alike. The kept-bit BER is logged beside it
+       applies the erasure rules of the frame unit and the demapper (pilot rules, step spans and
+       excursion intervals, saturated and burst symbols), so both sides are counted alike. The kept-bit
+       BER is logged beside it
      - ``test-top-ber`` (reduced), ``test-top-ber-full``
    * - ``penalty``
      - SNR at counted BER 1e-3 from straight-line fits of log BER, at most 0.3 dB above the model and
@@ -468,7 +523,10 @@ behavioral models written from the modules' header comments.
      - ``test-top-penalty``, ``test-top-penalty-full``
    * - ``penalty_window``
      - The five points and fits of ``penalty`` at the default window N = 4 (``SCV_CPE_N`` sets another),
-       against the same targets, with the model run at the same N
+       with the model run at the same N. The counted SNR at BER 1e-3 may be at most 0.3 dB above the
+       model's. The figure against theory is reported without a target below N = 8, because the
+       estimator alone costs about 0.48 dB at N = 4 (penalty budget of the specification), so the
+       0.8 dB target is measured at N = 8 by ``penalty``
      - ``test-top-penalty-n4``, ``test-top-penalty-n4-full``
    * - ``slip_containment``
      - Locked link at 10.5 dB and N = 4 with channel phase jumps of 3 to 180 degrees of both signs,
@@ -569,8 +627,11 @@ behavioral models written from the modules' header comments.
    * - ``differential_two_points``
      - Differential precoding at the transmitter (``dv/model/differential.py``), ``DIFF_DECODE`` set,
        N = 8, 10.5 and 12 dB, one quarter-turn jump per frame in mid-interval. The design's BER at most
-       1.6 times the model's on the same codes, and each jump costs no erasure in its interval beyond
-       the 18 symbols around it and at most two wrong unerased symbols there
+       1.6 times the model's on the same codes. A jump can turn the decisions whose estimator window
+       holds it (N symbols either side) and the differences that take those as reference, so its cost
+       is counted from N symbols before it to N + 1 after: at most two wrong unerased symbols there.
+       Wrong symbols elsewhere in the interval are logged as noise. Erasures in the interval may lie
+       only from N before the jump to N + 9 after, since the excursion rule looks back 8 symbols
      - ``test-top-diff``
    * - ``diff_decode_change_mid_frame``
      - Locked link at 20 dB on the static channel, differential decoding committed in the middle of a
@@ -800,10 +861,11 @@ other property of that row is hit in CI by the supervisor's own testbench.
 Results
 -------
 
-The model self-tests pass. The model alone, on the static channel with about 2.5e5 bits per point
-at 9.5 to 11.5 dB, gives the SNR at BER 1e-3 below (straight-line fits of log BER, theory 9.80 dB).
-The erased share is read from the points at the counted SNR. A fit beyond 11.5 dB is extrapolated,
-and there the share is that of the 11.5 dB point.
+The model self-tests pass (``make test-top-model``). The model alone, on the static channel with
+about 2.5e5 bits per point at 9.5 to 11.5 dB, gives the SNR at BER 1e-3 below against 9.80 dB for
+theoretical DP-QPSK. Each figure is given from the straight-line fit of log BER over the five points
+and, in parentheses, by interpolation between the two points around 1e-3. The erased share is read
+from the points at the counted SNR of the fit.
 
 .. list-table::
    :header-rows: 1
@@ -813,53 +875,94 @@ and there the share is that of the 11.5 dB point.
      - Kept bits
      - Erased share
      - Target
-   * - N = 8, PDL after the noise, present
-     - 11.23 dB
-     - 10.32 dB
-     - 0.14%
+   * - N = 8, PDL after the noise, specified
+     - 10.55 dB (10.44 dB)
+     - 10.32 dB (10.37 dB)
+     - 0.01%
      - ``make model-ber``
    * - N = 8, PDL after the noise, integrity
-     - 10.45 dB
-     - 10.32 dB
+     - 10.45 dB (10.42 dB)
+     - 10.32 dB (10.37 dB)
      - 0.01%
      - ``make model-ber``
-   * - N = 8, PDL ahead of the noise, present
-     - 11.95 dB
-     - 10.89 dB
-     - 0.22%
+   * - N = 8, PDL after the noise, present
+     - 11.23 dB (11.25 dB)
+     - 10.32 dB (10.37 dB)
+     - 0.14%
      - ``make model-ber``
-   * - N = 8, PDL ahead of the noise, integrity
-     - 11.07 dB
-     - 10.90 dB
-     - 0.01%
+   * - N = 8, PDL ahead of the noise, specified
+     - 11.13 dB (11.03 dB)
+     - 10.89 dB (10.82 dB)
+     - 0.04%
      - ``make model-ber``
-   * - N = 4, PDL after the noise, present
-     - 12.28 dB
-     - 10.48 dB
-     - 0.55%
+   * - N = 4, PDL after the noise, specified
+     - 11.18 dB (11.15 dB)
+     - 10.54 dB (10.57 dB)
+     - 0.10%
      - ``make model-ber-n4``
    * - N = 4, PDL after the noise, integrity
-     - 10.99 dB
-     - 10.55 dB
+     - 10.99 dB (11.00 dB)
+     - 10.55 dB (10.57 dB)
      - 0.09%
      - ``make model-ber-n4``
+   * - N = 4, PDL after the noise, present
+     - 12.28 dB
+     - 10.48 dB (10.51 dB)
+     - 0.55%
+     - ``make model-ber-n4``
 
-Under the present rules the model's erasures alone cost 0.9 dB at N = 8 and 1.8 dB at N = 4, so the
-counted penalty against theory cannot meet 0.8 dB in a design that follows them. Under the integrity rules
-the model meets it at N = 8 (0.65 dB) and misses it at N = 4 (1.19 dB). The kept-bit gap to theory
-(0.5 to 0.75 dB with PDL after the noise) is the model's own. The budget of the specification gives
-the phase estimator 0.25 dB at N = 8, and the rest (equalizer adaptation in the scored frames, the
-frequency and timing loops) has not been taken apart yet.
+Under the specified rules the model's counted BER reaches 1e-3 0.64 dB (0.75 dB by the fit) above
+theory at N = 8, and 1.35 to 1.38 dB above it at N = 4. The whole-interval rule for excursions costs
+the N = 8 curve about 0.1 dB by the fit against the integrity rules, mostly through the 9.5 and 10.0
+dB points. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
+Part of it is the equalizer still settling in the first scored frames. The RTL settles faster, so
+its kept BER can lie below the model's. One point of ``make test-top-ber`` at 10 dB
+(``SCV_SNR_POINTS=10.0``, on the design before excursion flags erased their interval) gave a kept BER
+of 1.26e-3 for the RTL against 1.37e-3 for the model on the same codes.
 
-``make model-ber-n4`` exits with an error because one point breaks the integrity rules. At 9.5 dB
-(seed 300) an estimator slip builds up over 14 symbols of one interval of X (transmit frame 16,
-interval 25). Its flagged span with the guard covers offsets 3 to 16, the symbols from offset 17 to
-the next pilot leave rotated, and that pilot reads no offset, so the slip is confirmed one interval
-later. The present rules erase the whole interval.
+Both targets also give the erased share of the payload on the clean link, at 9.8 and 10.2 dB on the
+same channel with 7.1e5 bits a point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Rules
+     - 9.8 dB
+     - 10.2 dB
+     - Target
+   * - N = 8
+     - specified
+     - 0.104%
+     - 0.057%
+     - ``make model-ber``
+   * - N = 8
+     - integrity
+     - 0.064%
+     - 0.019%
+     - ``make model-ber``
+   * - N = 4
+     - specified
+     - 0.897%
+     - 0.463%
+     - ``make model-ber-n4``
+   * - N = 4
+     - integrity
+     - 0.462%
+     - 0.264%
+     - ``make model-ber-n4``
+
+The targets fail only on a violation under the default rules. The integrity rules leave a slipped
+span at N = 4 at 9.5 and 10.2 dB, which the output lists. At 9.5 dB (seed 300) an estimator slip
+builds up over 14 symbols of one interval of X. Its flagged span covers offsets 3 to 16, the symbols
+from offset 17 to the next pilot leave rotated, and that pilot reads no offset, so the slip is
+confirmed one interval later. The specified rules erase that interval whole, and either of two
+rules would do it alone: the slip raises excursion flags, and the pilot that reads no offset leans
+toward the slip.
 
 ``make model-slips`` drives the first 200 events of ``slip_containment`` (10.5 dB, N = 4, seed 1)
 through the model and scores them as the top test does. No one-way jump or estimator slip corrupts
-more than one interval or leaves wrong symbols unerased, under either set of rules. The returning
+more than one interval or leaves wrong symbols unerased, under any set of rules. The returning
 excursions and the background differ:
 
 .. list-table::
@@ -877,6 +980,10 @@ excursions and the background differ:
      - 15
      - 58
      - 0.04%, 0.15%
+   * - specified
+     - 15
+     - 55
+     - 0.19%, 0.11%
 
 On the merged design, which applies the present rules, ``make test-top-slips-long`` (1,000 events,
 seed 1) passes. No event corrupted more than one interval. The events that left wrong symbols
