@@ -178,7 +178,7 @@ merged.
 | SNR at BER 1e-3 at the default window N = 4, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | RTL 10.38 dB, model 10.51 dB, theory 9.80 dB: 0.58 dB above theory, 0.13 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
 | Erased share of payload at the same five points, N = 4, and the counted BER (errors on kept bits plus half the erased bits, over all payload bits), branch | 1.04%, 0.22%, 0.21%, 0.040% and 0.003% at 9.5 to 11.5 dB (1,221, 260, 241, 47 and 4 symbols; 2.45% at 9.5 dB while weak pilots started the suspect state, the other points unchanged); counted BER 7.82e-3, 2.77e-3, 1.95e-3, 6.96e-4 and 2.56e-4, so 1e-3 at about 10.82 dB by interpolation, about 1.0 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty-n4` |
 | Same with PDL ahead of the noise, three points from 10 to 11 dB, no target, before the weak-pilot rules (earlier design) | counted RTL 12.63 dB, model 12.13 dB (both extrapolated); kept RTL 10.75 dB, model 10.93 dB | none | `make test-top-penalty` |
-| The model alone, counted BER 1e-3, with the weak-pilot and span rules as first planned (before the cross-polarization rule and the suspect-start change) and with the earlier rules | N = 8: 10.45 dB (earlier rules 11.23 dB); N = 4: 10.99 dB (earlier rules 12.28 dB); kept bits 10.32 and 10.55 dB | none | `make model-ber`, `make model-ber-n4` |
+| The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules (straight-line fit, and by interpolation in parentheses) | N = 8: 10.55 dB (10.44 dB), 0.75 dB (0.64 dB) above theory; N = 4: 11.18 dB (11.15 dB); kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.104% and 0.057% (N = 8), 0.897% and 0.463% (N = 4) | none | `make model-ber`, `make model-ber-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, each mode | 408 and 409 (30.72 GBd), 493 (15.36), 658 cycles (7.68), every return warm | 4,096 cycles | `make test-top-modes-full` |
