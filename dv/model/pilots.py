@@ -50,8 +50,8 @@ class Point:
     taken: int = 0
     # leans toward the slip confirmed from the next pilot
     leans: bool = False
-    # taken in the fade hold, so left out of the suspect start and the loss of lock
-    held: bool = False
+    # taken with a low-power block or first after one, so left out of the lock quality and the hold's count
+    excused: bool = False
 
 
 class PilotRules:
@@ -66,8 +66,9 @@ class PilotRules:
     when it is set, a pilot with the same offset there cannot be weak. With leaning, the pilot just before the
     first pilot of a confirmed slip disagrees when its error leans toward the slip by LEAN_LIMIT or more.
 
-    A point taken with low_power starts the fade hold, in which every slot written is suspect and no pilot
-    counts toward the suspect start or the loss of lock. FADE_CLEAR agreeing pilots in a row end it.
+    A point taken with low_power starts the fade hold, in which every slot written is suspect, until
+    FADE_CLEAR agreeing pilots in a row end it. That point and the first pilot after the low-power points are
+    excused: they enter neither the lock-quality history nor the hold's count.
     """
 
     def __init__(self, modulation="qpsk", correction=0, weak_starts_suspect=True, leaning=False):
@@ -76,7 +77,7 @@ class PilotRules:
         self.partner = None
         self.hold = False
         self.hold_decided = []
-        self.rewritten = []
+        self.excuse_next = False
         self.bpsk = modulation != "qpsk"
         self.candidates = (2,) if self.bpsk else (1, 2, 3)
         self.correction = correction
@@ -102,10 +103,12 @@ class PilotRules:
             self.hold_decided = []
         index = len(self.points)
         error = float(wrap(angle - self.correction * QUARTER))
-        point = Point(error, self._offset(error), training, self.correction, held=self.hold)
+        excused = low_power or (self.excuse_next and not training)
+        point = Point(error, self._offset(error), training, self.correction, excused=excused)
         point.taken = point.offset
         self.points.append(point)
-        self.rewritten = []
+        if low_power or not training:
+            self.excuse_next = low_power
         written = [index]
 
         if training:
@@ -121,7 +124,7 @@ class PilotRules:
         else:
             self._decide(index, False)
 
-        for k in written + self.rewritten:
+        for k in written:
             self.points[k].suspect = self.suspect or self.hold
         if self.hold and len(self.hold_decided) >= FADE_CLEAR and not any(self.hold_decided[-FADE_CLEAR:]):
             self.hold = False
@@ -144,6 +147,7 @@ class PilotRules:
         elif slip:
             self.correction = (self.correction + slip) % 4
             self.slips.append((len(self.points) - 1, len(self.points) - 1, slip))
+            self._lean(len(self.points) - 2, slip)
         point.correction = self.correction
         point.error = float(wrap(point.error - slip * QUARTER))
         point.offset = 0
@@ -189,12 +193,7 @@ class PilotRules:
         """Slip of m quarter turns from point first on: corrections and hard offsets move with it."""
         self.correction = (self.correction + slip) % 4
         self.slips.append((first, len(self.points) - 1, slip))
-        if self.leaning and first > 0 and not self.points[first - 1].training:
-            before = self.points[first - 1]
-            toward = {1: before.error, 3: -before.error, 2: abs(before.error)}[slip]
-            if toward >= LEAN_LIMIT:
-                before.leans = True
-                self.rewritten.append(first - 1)
+        self._lean(first - 1, slip)
         for point in self.points[first:]:
             if point.training:
                 continue
@@ -202,16 +201,26 @@ class PilotRules:
             point.error = float(wrap(point.error - slip * QUARTER))
             point.offset = (point.offset - slip) % 4
 
+    def _lean(self, k, slip):
+        """The pilot before a confirmed slip disagrees when its error leans toward the slip. Only its class
+        changes: its slot keeps its suspect flag and the pilot stays explained."""
+        if not self.leaning or k < 0 or self.points[k].training:
+            return
+        error = self.points[k].error
+        if {1: error, 3: -error, 2: abs(error)}[slip] >= LEAN_LIMIT:
+            self.points[k].leans = True
+
     def _decide(self, k, unexplained):
         point = self.points[k]
         point.decided = True
         point.unexplained = unexplained
         point.disagrees = point.offset != 0
+        if point.excused:
+            return
         if self.hold:
             self.hold_decided.append(unexplained)
-        counted = unexplained and not point.held
-        self.recent.append(counted)
-        self.recent_strong.append(counted and (self.weak_starts_suspect or not point.weak))
+        self.recent.append(unexplained)
+        self.recent_strong.append(unexplained and (self.weak_starts_suspect or not point.weak))
         if sum(self.recent_strong[-SUSPECT_WINDOW:]) >= SUSPECT_COUNT:
             self.suspect = True
         elif self.suspect and sum(self.recent[-SUSPECT_EXIT_WINDOW:]) <= SUSPECT_EXIT_COUNT:
@@ -437,14 +446,23 @@ def _self_test():
         assert _intervals(rules.erased(weak_pilots=True)) == ([38, 39] if leans else [39]), (degrees, slip)
         assert _intervals(run(angles).erased()) == [39]
 
-    # fade hold: the pilots from the low-power point on are suspect until 16 in a row agree, and wrong pilots
-    # in the hold count toward neither the suspect start nor the loss of lock
+    # a slip taken at the training word with no window open checks the last pilot of the frame
+    frame_points = 12
+    for degrees, leans in ((30, True), (20, False)):
+        angles = [0.0] * 11 + [np.radians(degrees)] + [QUARTER] * 5
+        rules = run(angles, frame_points=frame_points, leaning=True)
+        assert rules.slips == [(12, 12, 1)] and rules.points[11].leans == leans
+        assert _intervals(rules.erased(weak_pilots=True)) == ([10, 11] if leans else [11]), degrees
+
+    # fade hold: the pilots from the low-power point on are suspect until 16 in a row agree; pilots taken with
+    # a low-power block and the first after them are excused from the lock quality and the hold's count
     rules = run([0.0] * 40, low_power=(10,))
-    assert _intervals(rules.erased()) == list(range(9, 26))
+    assert _intervals(rules.erased()) == list(range(9, 28))
     angles = [0.0] * 12 + [(1, 3)[k // 2 % 2] * QUARTER if k % 2 == 0 else 0.0 for k in range(16)] + [0.0] * 40
-    assert run(angles).lock_lost_at
-    rules = run(angles, low_power=(10,))
-    assert not rules.lock_lost_at and not rules.slips and rules.points[30].suspect and not rules.points[60].suspect
+    assert run(angles).lock_lost_at and run(angles, low_power=(10,)).lock_lost_at
+    rules = run(angles, low_power=range(10, 27))
+    assert not rules.lock_lost_at and not rules.slips and [k for k in range(60) if rules.points[k].excused] == list(range(10, 28))
+    assert rules.points[43].suspect and not rules.points[44].suspect
 
     # BPSK takes half turns only, and only when all four pilots show them
     angles = [0.0, np.pi + 0.1, np.pi - 0.1, np.pi, np.pi, QUARTER + 0.1]
