@@ -253,13 +253,16 @@ confirms from pilot 40. Interval 39 is erased because its corrections differ, an
 ``specified`` rules pilot 39 disagrees because it leans toward the slip by at least 64/1024 of a turn
 (22.5 degrees, toward +90 for m = 1, -90 for m = 3, either way for a half turn), so interval 38 goes
 too. At +20 degrees, or at -30 degrees for m = 1, only interval 39 is erased. The leaning pilot does
-not become unexplained. The training word never leans.
+not become unexplained, and its slot keeps the suspect flag it had. When the training word confirms
+a slip with no window open, pilot 125 is the one checked. The training word itself never leans.
 
 A point taken with ``low_power`` starts the fade hold. Every slot written from then on is suspect,
 and the hold ends at the end of the step in which the last 16 decided pilots since the fade all agree.
-Pilots taken in the hold count as explained for the suspect start and the loss of lock. For example,
-with the fade at pilot 10 and all pilots clean, intervals 9 to 25 are erased, and eight wrong
-pilots in the 16 after the fade lose the lock only without the hold.
+The pilots taken with ``low_power`` and the first pilot after them are excused. They enter neither
+the lock-quality history nor the count of the hold. For example, with one low-power point at pilot
+10 and all pilots clean, pilots 10 and 11 are excused and intervals 9 to 27 are erased. Eight wrong
+pilots in 16 from pilot 12 on lose the lock, unless the low-power points cover them. The model has
+no ``ctrl.hold``, which excuses pilots in the same way.
 
 The model self-tests check each of these, the 7 and 8 of 16 limits of loss of lock, a burst of ten
 wrong pilots, the BPSK rule, the hold of the phase estimate and every rule of the ``specified`` set.
