@@ -17,6 +17,10 @@ LOCK_COUNT = 8
 # A pilot off by more than 192/1024 of a turn (67.5 degrees) is strong. Under the integrity rules a lone
 # offset pilot that is neither strong nor repeated in its window reads weak rather than disagreeing.
 STRONG_LIMIT = 192 / 1024 * 2 * np.pi
+# lean of the pilot before a confirmed slip toward that slip, 64/1024 of a turn
+LEAN_LIMIT = 64 / 1024 * 2 * np.pi
+# agreeing pilots in a row that end the fade hold
+FADE_CLEAR = 16
 
 
 def wrap(angle):
@@ -42,6 +46,12 @@ class Point:
     decided: bool = False
     suspect: bool = False
     weak: bool = False
+    # hard offset against the correction in force when the point was taken, as its slot keeps it
+    taken: int = 0
+    # leans toward the slip confirmed from the next pilot
+    leans: bool = False
+    # taken with a low-power block or first after one, so left out of the lock quality and the hold's count
+    excused: bool = False
 
 
 class PilotRules:
@@ -50,15 +60,31 @@ class PilotRules:
     Point k opens interval k, so interval k lies between points k and k + 1 and the interval after the
     training word is empty. Every point is one step. A slot keeps the suspect flag of the last step that
     wrote it, and the whole run is kept so that erasures are read once every window is decided.
+
+    weak_starts_suspect lets weak pilots count toward the start of the suspect state, as in the rules before
+    the cross-polarization change. partner is the other output polarization's rules, run in step with these;
+    when it is set, a pilot with the same offset there cannot be weak. With leaning, the pilot just before the
+    first pilot of a confirmed slip disagrees when its error leans toward the slip by LEAN_LIMIT or more.
+
+    A point taken with low_power starts the fade hold, in which every slot written is suspect, until
+    FADE_CLEAR agreeing pilots in a row end it. That point and the first pilot after the low-power points are
+    excused: they enter neither the lock-quality history nor the hold's count.
     """
 
-    def __init__(self, modulation="qpsk", correction=0):
+    def __init__(self, modulation="qpsk", correction=0, weak_starts_suspect=True, leaning=False):
+        self.weak_starts_suspect = weak_starts_suspect
+        self.leaning = leaning
+        self.partner = None
+        self.hold = False
+        self.hold_decided = []
+        self.excuse_next = False
         self.bpsk = modulation != "qpsk"
         self.candidates = (2,) if self.bpsk else (1, 2, 3)
         self.correction = correction
         self.points = []
         self.pending = []
         self.recent = []
+        self.recent_strong = []
         self.suspect = False
         self.slips = []
         self.lock_lost_at = []
@@ -70,12 +96,19 @@ class PilotRules:
             return 2 * int(np.mod(np.round(error / np.pi), 2))
         return int(np.mod(np.round(error / QUARTER), 4))
 
-    def push(self, angle, training=False):
+    def push(self, angle, training=False, low_power=False):
         """Take the next point's angle error against its table (radians) as one step."""
+        if low_power:
+            self.hold = True
+            self.hold_decided = []
         index = len(self.points)
         error = float(wrap(angle - self.correction * QUARTER))
-        point = Point(error, self._offset(error), training, self.correction)
+        excused = low_power or (self.excuse_next and not training)
+        point = Point(error, self._offset(error), training, self.correction, excused=excused)
+        point.taken = point.offset
         self.points.append(point)
+        if low_power or not training:
+            self.excuse_next = low_power
         written = [index]
 
         if training:
@@ -92,7 +125,9 @@ class PilotRules:
             self._decide(index, False)
 
         for k in written:
-            self.points[k].suspect = self.suspect
+            self.points[k].suspect = self.suspect or self.hold
+        if self.hold and len(self.hold_decided) >= FADE_CLEAR and not any(self.hold_decided[-FADE_CLEAR:]):
+            self.hold = False
 
     def _training(self, point):
         """The training word decides an open window by its own quadrant and sets the correction."""
@@ -112,6 +147,7 @@ class PilotRules:
         elif slip:
             self.correction = (self.correction + slip) % 4
             self.slips.append((len(self.points) - 1, len(self.points) - 1, slip))
+            self._lean(len(self.points) - 2, slip)
         point.correction = self.correction
         point.error = float(wrap(point.error - slip * QUARTER))
         point.offset = 0
@@ -143,16 +179,21 @@ class PilotRules:
         return window
 
     def _mark_weak(self, k, window):
-        """An offset pilot that is not strong and shares its offset with no other pilot of its window is weak."""
+        """An offset pilot that is not strong and shares its offset with no other pilot of its window, nor with
+        the same pilot on the other polarization, is weak."""
         point = self.points[k]
         if point.offset == 0 or abs(point.error) > STRONG_LIMIT:
             return
-        point.weak = not any(self.points[j].offset == point.offset for j in window if j != k)
+        repeated = any(self.points[j].offset == point.offset for j in window if j != k)
+        if self.partner is not None and k < len(self.partner.points):
+            repeated |= self.partner.points[k].taken == point.offset
+        point.weak = not repeated
 
     def _apply(self, first, slip):
         """Slip of m quarter turns from point first on: corrections and hard offsets move with it."""
         self.correction = (self.correction + slip) % 4
         self.slips.append((first, len(self.points) - 1, slip))
+        self._lean(first - 1, slip)
         for point in self.points[first:]:
             if point.training:
                 continue
@@ -160,13 +201,27 @@ class PilotRules:
             point.error = float(wrap(point.error - slip * QUARTER))
             point.offset = (point.offset - slip) % 4
 
+    def _lean(self, k, slip):
+        """The pilot before a confirmed slip disagrees when its error leans toward the slip. Only its class
+        changes: its slot keeps its suspect flag and the pilot stays explained."""
+        if not self.leaning or k < 0 or self.points[k].training:
+            return
+        error = self.points[k].error
+        if {1: error, 3: -error, 2: abs(error)}[slip] >= LEAN_LIMIT:
+            self.points[k].leans = True
+
     def _decide(self, k, unexplained):
         point = self.points[k]
         point.decided = True
         point.unexplained = unexplained
         point.disagrees = point.offset != 0
+        if point.excused:
+            return
+        if self.hold:
+            self.hold_decided.append(unexplained)
         self.recent.append(unexplained)
-        if sum(self.recent[-SUSPECT_WINDOW:]) >= SUSPECT_COUNT:
+        self.recent_strong.append(unexplained and (self.weak_starts_suspect or not point.weak))
+        if sum(self.recent_strong[-SUSPECT_WINDOW:]) >= SUSPECT_COUNT:
             self.suspect = True
         elif self.suspect and sum(self.recent[-SUSPECT_EXIT_WINDOW:]) <= SUSPECT_EXIT_COUNT:
             self.suspect = False
@@ -178,7 +233,9 @@ class PilotRules:
         self.lock_lost_at.append(k)
         self.frame_erased_from.append(len(self.points) - 1)
         self.recent = []
+        self.recent_strong = []
         self.suspect = False
+        self.hold = False
 
     def finish(self):
         """Decide a window still open at the end of the run as if a missed word closed it."""
@@ -197,7 +254,7 @@ class PilotRules:
         erased = np.zeros(count, dtype=bool)
         for k in range(count):
             left, right = self.points[k], self.points[k + 1]
-            disagrees = [point.disagrees and not (weak_pilots and point.weak) for point in (left, right)]
+            disagrees = [(point.disagrees and not (weak_pilots and point.weak)) or point.leans for point in (left, right)]
             erased[k] = (any(disagrees) or left.suspect or right.suspect or left.correction != right.correction)
         for start in self.frame_erased_from:
             stop = next((k for k in range(start + 1, count) if self.points[k].training), count)
@@ -214,13 +271,32 @@ class PilotRules:
         return [k for k, point in enumerate(self.points) if point.unexplained]
 
 
-def run(angles, modulation="qpsk", frame_points=None):
-    """Rules over one list of angles. frame_points: points per frame, the first of each a training word."""
-    rules = PilotRules(modulation)
+def run(angles, modulation="qpsk", frame_points=None, low_power=(), **options):
+    """Rules over one list of angles. frame_points: points per frame, the first of each a training word.
+    low_power: the points taken with a low-power block."""
+    rules = PilotRules(modulation, **options)
     for k, angle in enumerate(angles):
-        rules.push(angle, training=bool(frame_points) and k % frame_points == 0)
+        rules.push(angle, training=bool(frame_points) and k % frame_points == 0, low_power=k in low_power)
     rules.finish()
     return rules
+
+
+def run_pair(angles, modulation="qpsk", frame_points=None, cross_polarization=True, weak_starts_suspect=False,
+             leaning=False):
+    """Rules of both output polarizations over their angle lists (two of equal length), taken point by point.
+
+    Each point is pushed to X and then to Y. The decision on a pilot comes with a later point, so the other
+    polarization has always taken that pilot by then, whichever goes first.
+    """
+    pair = [PilotRules(modulation, weak_starts_suspect=weak_starts_suspect, leaning=leaning) for _ in range(2)]
+    if cross_polarization:
+        pair[0].partner, pair[1].partner = pair[1], pair[0]
+    for k in range(len(angles[0])):
+        for rules, pol_angles in zip(pair, angles):
+            rules.push(pol_angles[k], training=bool(frame_points) and k % frame_points == 0)
+    for rules in pair:
+        rules.finish()
+    return pair
 
 
 def _intervals(erased):
@@ -339,6 +415,54 @@ def _self_test():
     rules = run(angles)
     assert not any(point.weak for point in rules.points)
     assert _intervals(rules.erased(weak_pilots=True)) == _intervals(rules.erased()) == [3]
+
+    # the other polarization: the same offset there makes a pilot within 67.5 degrees disagree (pilot 30 at 60
+    # degrees on both), opposite offsets leave it weak on each (pilot 80 at +58 and -58 degrees)
+    angles = np.zeros((2, 120))
+    angles[:, 30] = np.radians(60)
+    angles[:, 80] = np.radians((58, -58))
+    pair = run_pair(angles)
+    for rules in pair:
+        assert not rules.points[30].weak and rules.points[80].weak and not rules.slips
+        assert _intervals(rules.erased(weak_pilots=True)) == [29, 30]
+    assert all(rules.points[30].weak for rules in run_pair(angles, cross_polarization=False))
+
+    # two weak pilots with opposite offsets start the suspect state only when weak pilots count toward its start
+    angles = np.zeros((2, 80))
+    angles[0, 40], angles[0, 42] = np.radians(55), np.radians(-55)
+    pair = run_pair(angles)
+    assert pair[0].unexplained() == [40, 42] and pair[0].points[42].weak and not pair[0].points[45].suspect
+    assert not pair[0].erased(weak_pilots=True).any() and not pair[1].erased(weak_pilots=True).any()
+    earlier = run_pair(angles, cross_polarization=False, weak_starts_suspect=True)
+    assert _intervals(earlier[0].erased(weak_pilots=True)) == list(range(41, 56))
+
+    # a quarter slip in interval 38 whose next pilot reads 30 degrees agrees at once, and the window confirms from
+    # pilot 40; pilot 39 leans toward the slip and erases interval 38 too, while 20 degrees or a lean the other way
+    # do not
+    for degrees, slip, leans in ((30, 1, True), (20, 1, False), (-30, 1, False), (-30, 3, True)):
+        angles = [0.0] * 39 + [np.radians(degrees)] + [slip * QUARTER] * 20
+        rules = run(angles, leaning=True)
+        assert rules.slips == [(40, 43, slip)] and rules.points[39].leans == leans and not rules.unexplained()
+        assert _intervals(rules.erased(weak_pilots=True)) == ([38, 39] if leans else [39]), (degrees, slip)
+        assert _intervals(run(angles).erased()) == [39]
+
+    # a slip taken at the training word with no window open checks the last pilot of the frame
+    frame_points = 12
+    for degrees, leans in ((30, True), (20, False)):
+        angles = [0.0] * 11 + [np.radians(degrees)] + [QUARTER] * 5
+        rules = run(angles, frame_points=frame_points, leaning=True)
+        assert rules.slips == [(12, 12, 1)] and rules.points[11].leans == leans
+        assert _intervals(rules.erased(weak_pilots=True)) == ([10, 11] if leans else [11]), degrees
+
+    # fade hold: the pilots from the low-power point on are suspect until 16 in a row agree; pilots taken with
+    # a low-power block and the first after them are excused from the lock quality and the hold's count
+    rules = run([0.0] * 40, low_power=(10,))
+    assert _intervals(rules.erased()) == list(range(9, 28))
+    angles = [0.0] * 12 + [(1, 3)[k // 2 % 2] * QUARTER if k % 2 == 0 else 0.0 for k in range(16)] + [0.0] * 40
+    assert run(angles).lock_lost_at and run(angles, low_power=(10,)).lock_lost_at
+    rules = run(angles, low_power=range(10, 27))
+    assert not rules.lock_lost_at and not rules.slips and [k for k in range(60) if rules.points[k].excused] == list(range(10, 28))
+    assert rules.points[43].suspect and not rules.points[44].suspect
 
     # BPSK takes half turns only, and only when all four pilots show them
     angles = [0.0, np.pi + 0.1, np.pi - 0.1, np.pi, np.pi, QUARTER + 0.1]
