@@ -75,10 +75,14 @@ polarization) is kept across valid blocks. After reset the history holds zeros, 
 the first output block are formed partly from zero samples.
 
 The flags of output symbol n follow the main taps: ``sat`` and ``low_power`` are the OR over both
-polarizations of the input flags of symbols n - 1 and n (samples 2n - 1, 2n, 2n + 1). In addition,
-``sat`` is set when any symbol of the reach, n - 2 to n + 2, has ``sat`` on both polarizations. We
-call such a symbol a burst symbol. The other flag bits are zero, and both polarizations carry the
-same flags.
+polarizations of the input flags of symbols n - 1 and n (samples 2n - 1, 2n, 2n + 1). ``burst`` is
+set when any symbol of the reach, n - 2 to n + 2, has ``sat`` on both polarizations. We call such a
+symbol a burst symbol. The other flag bits are zero, and both polarizations carry the same flags.
+
+``burst`` is kept apart from ``sat`` because the two are treated differently further on. The cpe
+takes a ``sat`` symbol out of its averages, while a ``burst`` symbol stays reliable there, so a long
+burst no longer leaves whole windows of the phase estimator without a reliable leaf. The demapper
+erases both, and our own gradients and statistics skip both.
 
 The burst rule is there because a full-scale burst puts clipped samples into the outer taps of the
 symbols next to it, with a weight that is small but a sample far above the normal level. For
@@ -87,10 +91,10 @@ symbol b - 2 into tap 8, and neither is flagged by the main taps. At the ADC loa
 analysis a burst drives all four lanes into clipping, while isolated clips come lane by lane and
 nothing before us mixes X and Y, so a symbol flagged on both polarizations is rare for isolated
 clips. With q the probability of ``sat`` on one polarization of a symbol, the main taps flag
-1 - (1 - q)^4 of the symbols and the burst rule adds at most 5·q². At 6e-5 clips per ADC sample, q
-is about 3.6e-4 at full rate and about 4.7e-3 at 7.68 GBd (from the 4.6% that an OR over every tap
-would erase). The main taps then flag 0.14% and 1.9% of the symbols, and the burst rule adds
-6.5e-7 and 1.1e-4, so the OR over the whole reach (0.4% and 4.6%) stays far off.
+1 - (1 - q)^4 of the symbols and the burst rule marks at most 5·q² more. At 6e-5 clips per ADC
+sample, q is about 3.6e-4 at full rate and about 4.7e-3 at 7.68 GBd (from the 4.6% that an OR over
+every tap would erase). The main taps then flag 0.14% and 1.9% of the symbols, and the burst rule
+adds 6.5e-7 and 1.1e-4, so the OR over the whole reach (0.4% and 4.6%) stays far off.
 
 Latency
 -------
@@ -130,9 +134,8 @@ Error and gradient
 ------------------
 
 The gradient term of one symbol is e_p · conj(z_q(2n - 4 + i)) for every filter pq and tap i. Terms
-of saturated symbols (``sat`` of the output symbol, burst rule included) are zero in every gradient
-and statistic, and DD terms whose ``err_valid`` is
-low are zero for that polarization.
+of skipped symbols (``sat`` or ``burst`` on the output symbol) are zero in every gradient and
+statistic, and DD terms whose ``err_valid`` is low are zero for that polarization.
 
 CMA (``ctrl.eq_dd`` low). The error is formed from the output symbol y of the gradient lane as
 e = sat10(floor((y · (R2 - \|y\|²) + 2^16) / 2^17)). Output group g of the block shown in cycle o is
@@ -271,7 +274,7 @@ Statistics
 ----------
 
 Over the same 8-cycle periods we sum, from the output side of every gradient lane that is not
-saturated: the dispersion \|R2 - \|y_x\|²\| of the X output and its count N, the powers
+skipped: the dispersion \|R2 - \|y_x\|²\| of the X output and its count N, the powers
 P_x = Σ\|y_x\|² and P_y = Σ\|y_y\|², and the output cross-correlation C = Σ y_x·conj(y_y). These
 sums are taken in CMA and in DD. From the DD slots only we sum the correlator K_pq = Σ y_p·conj(d_q)
 with d = y + e (equation 5.10), over the symbols whose errors are valid on both p and q, and the
@@ -358,7 +361,7 @@ Corner cases:
 
 - ⟨K⟩ exactly equal to a multiple of the identity with correct decisions (a good lock) passes the
   near-identity test but not the error tests, so it is not flagged.
-- A window in which every gradient lane is saturated has zero sums. Neither test passes on zeros,
+- A window in which every gradient lane is skipped has zero sums. Neither test passes on zeros,
   because both compare with a strict inequality against a sum that is then zero.
 - All center taps near zero, with the signal on the outer taps, gives small D and S together. The
   strict test 8·mag(D) < S then fails when both are zero, and the cross-correlation test still
@@ -438,7 +441,7 @@ h = floor((round((m_re² + m_im²) / 2^8)·R(i) + 2^e) / 2^(e + 1)), and h = 0 w
 error is below 0.8%. At a separated state on the radius, m = q = 256 and h = 254. In output units
 e_B is a quarter of the bracket above with m, h and y in radius units.
 
-A term is zero (in e_B, M and Q) when symbol k or symbol k + 1 is flagged saturated. In QPSK the
+A term is zero (in e_B, M and Q) when symbol k or symbol k + 1 is skipped. In QPSK the
 statistic runs in the same way, but neither e_B nor the gate is used.
 
 Gradient lanes. Symbol k + 1 of gradient lane j is output lane j + 1 of the same block, which always
@@ -542,7 +545,7 @@ every update or load, both detector flags, ``cma_converged`` and ``eq_center_tap
 the bit-exact model in ``dv/unit/pol_demux``. The error of every DD slot is returned by the testbench
 32 cycles after our output with the lane mapping above. A checker asserts the fixed latency, the tag,
 the cadence (except for 256 cycles after a rate change, when blocks of the old rate may still
-come), the ``sat`` rule of every lane and its fixed delay to the output, that every DD pair's window tag and lane equal the error's, the constraint after CMA
+come), the ``sat`` and ``burst`` rules of every lane and their fixed delay to the output, that every DD pair's window tag and lane equal the error's, the constraint after CMA
 updates, that the long taps stay still under hold, that a detector flag only rises after a
 verdict and falls only with seeding, a warm start or reset, that ``cma_converged`` in BPSK implies
 an open gate, and that a late CMA read comes exactly 6 cycles after its issue and never meets an
@@ -555,7 +558,7 @@ test_cma_bubbles                   CMA at full rate with random bubbles and satu
 test_clip_burst                    Bursts of 1, 2, 7 and 30 symbols clipped on both
                                    polarizations, on and off block edges, among isolated
                                    clips at 1% per polarization, checked against the ``sat``
-                                   rule written in the test
+                                   and ``burst`` rules written in the test
 test_dd_cadence_full               CMA then DD at full rate with bubbles
 test_dd_cadence_half               CMA then DD in the /2 cadence
 test_dd_cadence_quarter            CMA then DD in the /4 cadence
@@ -610,10 +613,11 @@ are these:
 Case                                  Result
 ===================================== ==========================================================
 3 dB PDL, 20 dB, CMA then DD          no flag in 5,500 cycles, no bit error
-Clipped bursts among isolated clips   every output in reach of the four bursts flagged. Away
-at 1% per polarization                from them 3.73% of 3,540 symbols are flagged by the main
-                                      taps and 3.81% in all (3 symbols more, where 5·q² gives
-                                      1.8 on average)
+Clipped bursts among isolated clips   every output in reach of the four bursts marked ``burst``
+at 1% per polarization                and none past it. Away from them 3.73% of 3,540 symbols
+                                      carry ``sat`` from the main taps and 3.81% carry ``sat``
+                                      or ``burst`` (3 symbols more, where 5·q² gives 1.8 on
+                                      average)
 Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
 /2 and /4 cadences, CMA then DD       no flag
 45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of

@@ -63,7 +63,8 @@ module scv_pol_demux_checker
       in_tag, PD_LAT
   ));
 
-  // Saturation flags: main taps of both polarizations, and the whole reach for a symbol clipped on both
+  // Saturation flags from the main taps of both polarizations, burst over the whole reach of a
+  // symbol clipped on both
   for (genvar j = 0; j < LANES; j++) begin : g_sat_lane
     logic main_sat;
     logic burst_in_reach;
@@ -73,13 +74,20 @@ module scv_pol_demux_checker
 
     a_sat_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     capture_valid |-> capture_flags[POL_X][j].sat == (main_sat || burst_in_reach) &&
+                     capture_valid |-> capture_flags[POL_X][j].sat == main_sat &&
                      capture_flags[POL_Y][j].sat == capture_flags[POL_X][j].sat);
+
+    a_burst_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     capture_valid |-> capture_flags[POL_X][j].burst == burst_in_reach &&
+                     capture_flags[POL_Y][j].burst == capture_flags[POL_X][j].burst);
 
     a_sat_carried :
     assert property (@(posedge clk) disable iff (!rst_n)
                      out_valid |-> out_flags[POL_X][j].sat == $past(capture_flags[POL_X][j].sat, PD_LAT - 1) &&
-                     out_flags[POL_Y][j].sat == $past(capture_flags[POL_Y][j].sat, PD_LAT - 1));
+                     out_flags[POL_Y][j].sat == $past(capture_flags[POL_Y][j].sat, PD_LAT - 1) &&
+                     out_flags[POL_X][j].burst == $past(capture_flags[POL_X][j].burst, PD_LAT - 1) &&
+                     out_flags[POL_Y][j].burst == $past(capture_flags[POL_Y][j].burst, PD_LAT - 1));
   end
 
   // Cadence of the /2 and /4 modes. A rate change comes with a cold start, and blocks of the old

@@ -95,11 +95,14 @@ module scv_pol_demux
 
   // Burst symbols
   // A clip on both polarizations of one symbol marks a dense burst, because isolated clips come
-  // lane by lane. Such a symbol flags every output within the filter's reach, while a clip on one
-  // polarization flags only the main taps to keep isolated clips from erasing good symbols.
+  // lane by lane. Such a symbol sets burst on every output within the filter's reach, and sat
+  // comes from the main taps alone, so the cpe can still trust the outputs next to a burst. The
+  // gradients skip both.
   logic [POLS-1:0][EXT_SYMBOLS-1:0] ext_sat;
   logic [EXT_SYMBOLS-1:0] burst;
   logic [LANES-1:0] lane_sat;
+  logic [LANES-1:0] lane_burst;
+  logic [LANES-1:0] lane_skip;
   logic [LANES-1:0] lane_low_power;
 
   for (genvar p = 0; p < POLS; p++) begin : g_sat_pol
@@ -115,7 +118,9 @@ module scv_pol_demux
     logic [1:0] main;
     assign main = ext_flags[POL_X][j+1] | ext_flags[POL_X][j+2] |
         ext_flags[POL_Y][j+1] | ext_flags[POL_Y][j+2];
-    assign lane_sat[j] = main[0] || (|burst[j+:REACH_SYMBOLS]);
+    assign lane_sat[j] = main[0];
+    assign lane_burst[j] = |burst[j+:REACH_SYMBOLS];
+    assign lane_skip[j] = lane_sat[j] || lane_burst[j];
     assign lane_low_power[j] = main[1];
   end
 
@@ -124,6 +129,7 @@ module scv_pol_demux
       always_comb begin
         capture_flags[p][j] = '0;
         capture_flags[p][j].sat = lane_sat[j];
+        capture_flags[p][j].burst = lane_burst[j];
         capture_flags[p][j].low_power = lane_low_power[j];
       end
     end
@@ -205,7 +211,7 @@ module scv_pol_demux
       for (genvar p = 0; p < POLS; p++) begin : g_pol
         assign window[c][p] = ext_z[p][2*LANE+:TAPS];
       end
-      assign sat[c] = lane_sat[LANE];
+      assign sat[c] = lane_skip[LANE];
     end
     always_comb begin
       write_window[k] = window[0];
@@ -263,8 +269,8 @@ module scv_pol_demux
       );
       assign y[c] = {fir_data[POL_Y][LANE], fir_data[POL_X][LANE]};
       assign next_y[c] = {fir_data[POL_Y][LANE+1], fir_data[POL_X][LANE+1]};
-      assign sat[c] = fir_flags[POL_X][LANE].sat;
-      assign next_sat[c] = fir_flags[POL_X][LANE+1].sat;
+      assign sat[c] = fir_flags[POL_X][LANE].sat || fir_flags[POL_X][LANE].burst;
+      assign next_sat[c] = fir_flags[POL_X][LANE+1].sat || fir_flags[POL_X][LANE+1].burst;
     end
     always_comb begin
       out_y[k] = y[0];

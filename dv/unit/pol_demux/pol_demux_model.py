@@ -29,6 +29,8 @@ KCORR_LAT = 11
 
 FLAG_SAT = 1
 FLAG_LOW_POWER = 2
+FLAG_BURST = 1 << 8
+FLAG_SKIP = FLAG_SAT | FLAG_BURST
 
 # Center-tap start matrices, X row then Y row, in long-tap units (1.0 = 2^15)
 ONE = 1 << 15
@@ -231,7 +233,8 @@ class PolDemuxModel:
 
     @staticmethod
     def lane_flags(flags, lane):
-        """Flags of output lane: main taps of both polarizations, and sat for a burst symbol in reach.
+        """Flags of output lane: sat and low_power from the main taps of both polarizations, and
+        burst for a burst symbol in reach.
 
         A burst symbol is saturated on both polarizations. The reach is symbols n - 2 to n + 2.
         """
@@ -239,7 +242,7 @@ class PolDemuxModel:
         merged = int((main[0] | main[1]) & (FLAG_SAT | FLAG_LOW_POWER))
         reach = flags[:, lane:lane + 2 * LOOK_AHEAD + 1] & FLAG_SAT
         if np.any(reach[0] & reach[1]):
-            merged |= FLAG_SAT
+            merged |= FLAG_BURST
         return merged
 
     def write_word(self, group, factor):
@@ -247,7 +250,7 @@ class PolDemuxModel:
         slots = range(group * self.grad_lanes, (group + 1) * self.grad_lanes)
         lanes = [lane_of(self.lanes, self.grad_lanes, factor, m) for m in slots]
         windows = np.stack([self.window(z, lane) for lane in lanes])
-        sats = [int((self.lane_flags(flags, lane) & FLAG_SAT) != 0) for lane in lanes]
+        sats = [int((self.lane_flags(flags, lane) & FLAG_SKIP) != 0) for lane in lanes]
         address = buffer_address(self.block_tag, factor, group)
         self.ram_window[address] = dict(tag=self.block_tag, factor=factor, group=group,
                                         windows=windows, sat=np.array(sats, dtype=np.int64))
@@ -472,7 +475,7 @@ class PolDemuxModel:
         g = self.grad_lanes
         lanes = [lane_of(self.lanes, g, factor, m) for m in range(group * g, (group + 1) * g)]
         y = out['y'][:, lanes, :].transpose(1, 0, 2)
-        sats = np.array([(out['flags'][0, lane] & FLAG_SAT) != 0 for lane in lanes])
+        sats = np.array([(out['flags'][0, lane] & FLAG_SKIP) != 0 for lane in lanes])
         address = buffer_address(out['tag'], factor, group)
         self.ram_y[address] = y.copy()
         err, power, dev = self.cma_error(y)
@@ -486,7 +489,7 @@ class PolDemuxModel:
         self.schedule(x + STAT_LAT, 'stat', stat)
         following = [lane + 1 for lane in lanes]
         y_next = out['y'][:, following, :].transpose(1, 0, 2)
-        sats_next = np.array([(out['flags'][0, lane] & FLAG_SAT) != 0 for lane in following])
+        sats_next = np.array([(out['flags'][0, lane] & FLAG_SKIP) != 0 for lane in following])
         use = ~(sats | sats_next)
         t_scaled, v, q, power = square_law(y, y_next)
         self.schedule(x + BPSK_STAT_LAT, 'bstat',

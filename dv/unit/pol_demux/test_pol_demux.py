@@ -278,16 +278,17 @@ async def test_cma_bubbles(dut):
 
 
 
-def expected_sat(sat, symbol):
-    """Output sat of a symbol from the input flags: main taps, or a clip on both polarizations in reach."""
+def expected_flags(sat, symbol):
+    """Output sat and burst of a symbol from the input flags: sat from the main taps, burst for a
+    clip on both polarizations in reach."""
     main = sat[:, symbol - 1:symbol + 1].any()
     reach = sat[:, max(symbol - 2, 0):symbol + 3]
-    return bool(main or (reach[0] & reach[1]).any())
+    return bool(main), bool((reach[0] & reach[1]).any())
 
 
 @cocotb.test()
 async def test_clip_burst(dut):
-    """Bursts clipped on both polarizations flag every output in reach; isolated clips only the main taps."""
+    """Bursts clipped on both polarizations set burst on every output in reach; sat comes from the main taps."""
     bench = Bench(dut, 17)
     await bench.start()
     channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
@@ -308,21 +309,23 @@ async def test_clip_burst(dut):
 
     # output lane j of block t is symbol t * LANES + j - 2
     shown = np.concatenate([out['out_flags'][0] for _, out in bench.out_blocks])
-    shown = (shown & model.FLAG_SAT) != 0
+    shown_sat = (shown & model.FLAG_SAT) != 0
+    shown_burst = (shown & model.FLAG_BURST) != 0
     symbols = np.arange(2, blocks * lanes - 2)
-    flagged = shown[symbols + 2]
-    expected = np.array([expected_sat(sat, n) for n in symbols])
-    wrong = symbols[flagged != expected]
-    assert wrong.size == 0, f"sat differs from the rule at symbols {wrong[:8].tolist()}"
+    expected = np.array([expected_flags(sat, n) for n in symbols])
+    for name, seen, rule in (("sat", shown_sat, expected[:, 0]), ("burst", shown_burst, expected[:, 1])):
+        wrong = symbols[seen[symbols + 2] != rule]
+        assert wrong.size == 0, f"{name} differs from the rule at symbols {wrong[:8].tolist()}"
     for first, length in bursts:
-        assert shown[first:first + length + 4].all(), f"burst at {first} left an output in reach unflagged"
+        assert shown_burst[first:first + length + 4].all(), f"burst at {first} left an output in reach unmarked"
+        assert not shown_burst[first - 1] and not shown_burst[first + length + 4], f"burst at {first} marked past its reach"
 
-    main = np.array([sat[:, n - 1:n + 1].any() for n in symbols])
+    flagged = shown_sat[symbols + 2] | shown_burst[symbols + 2]
     away = np.ones(symbols.size, dtype=bool)
     for first, length in bursts:
         away &= (symbols < first - 2) | (symbols >= first + length + 2)
-    dut._log.info("clip_burst: %d symbols away from bursts, %.4f flagged by the main taps, %.4f flagged",
-                  away.sum(), main[away].mean(), flagged[away].mean())
+    dut._log.info("clip_burst: %d symbols away from bursts, %.4f with sat, %.4f with sat or burst",
+                  away.sum(), expected[away, 0].mean(), flagged[away].mean())
     bench.report("clip_burst")
 
 async def cma_then_dd(dut, rate, seed):
