@@ -133,7 +133,8 @@ module scv_demapper_llr
   always_ff @(posedge clk) begin
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
-        erasure[1][p][j] <= in_flags[p][j].sat || in_flags[p][j].low_power || in_flags[p][j].erased;
+        erasure[1][p][j] <= in_flags[p][j].sat || in_flags[p][j].burst || in_flags[p][j].low_power ||
+            in_flags[p][j].erased;
       end
     end
   end

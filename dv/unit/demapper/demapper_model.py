@@ -88,7 +88,7 @@ class DemapperModel:
                     values = []
                     for p in range(2):
                         f = block["flags"][p][j]
-                        erased = f["sat"] or f["low_power"] or f["erased"]
+                        erased = f["sat"] or f["burst"] or f["low_power"] or f["erased"]
                         absolute = symbol_llrs(int(block["re"][p, j]), int(block["im"][p, j]),
                                                int(block["phase"][p, j]), scales[p], erased, self.bpsk)
                         values.append(differential(absolute, previous[p], self.bpsk) if mode else absolute)

@@ -16,7 +16,8 @@ PAYLOAD = 3906
 SYM_W = 10
 WATCHDOG = int(os.environ.get("SCV_TIMEOUT_CYCLES", "200000"))
 FLAG_BITS = {"sat": 0, "low_power": 1, "training": 2, "pilot": 3, "payload": 4, "erased": 5, "first": 6,
-             "last": 7}
+             "last": 7, "burst": 8}
+FLAGS_W = 9
 
 
 def pack(values, width):
@@ -80,7 +81,7 @@ def make_blocks(rng, lanes, count, start=FRAME_LEN - 200, in_frame=None, erase_r
                 if erase_after is not None and n >= erase_after:
                     f["erased"] = True
                 if rng.random() < erase_rate:
-                    f[["sat", "low_power", "erased"][int(rng.integers(0, 3))]] = True
+                    f[["sat", "burst", "low_power", "erased"][int(rng.integers(0, 4))]] = True
                 block["flags"][p][j] = f
         blocks.append(block)
     return blocks
@@ -134,7 +135,7 @@ class Bench:
                 dut.in_data.value = pack(np.stack([b["re"], b["im"]], axis=-1), SYM_W)
                 dut.in_phase.value = pack(b["phase"], 10)
                 dut.in_decision.value = 0
-                dut.in_flags.value = pack(flags, 8)
+                dut.in_flags.value = pack(flags, FLAGS_W)
             await RisingEdge(dut.clk)
             await ReadOnly()
             x_valid = int(dut.out_x_valid.value)
@@ -318,7 +319,8 @@ async def test_zero_scale(dut):
 
 @cocotb.test()
 async def test_clipped_span(dut):
-    """A full-scale clipped span on X leaves erased symbol by symbol, and Y around it keeps its LLRs."""
+    """A full-scale clipped span on X leaves erased symbol by symbol, and Y around it keeps its LLRs. A
+    span marked burst alone on Y is erased in the same way."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(10)
@@ -331,12 +333,20 @@ async def test_clipped_span(dut):
         block["re"][0, j] = 511 if rng.random() < 0.5 else -512
         block["im"][0, j] = 511 if rng.random() < 0.5 else -512
         block["flags"][0][j]["sat"] = True
+    burst = range(2500, 2560)
+    for n in burst:
+        blocks[n // bench.lanes]["flags"][1][n % bench.lanes]["burst"] = True
     words, expected = await bench.run(blocks, cadence(rng, count), (200, 90), False)
     compare(words, expected)
-    clipped = sum(1 for n in span if blocks[n // bench.lanes]["flags"][0][n % bench.lanes]["payload"])
+
+    def payload(symbols):
+        return sum(1 for n in symbols if blocks[n // bench.lanes]["flags"][0][n % bench.lanes]["payload"])
+
+    clipped = payload(span)
+    marked = payload(burst)
     erased_x = sum(int(np.sum(w[3][0])) for w in words)
     erased_y = sum(int(np.sum(w[3][1])) for w in words)
-    assert clipped > 250 and erased_x - erased_y == clipped
+    assert clipped > 250 and marked > 50 and erased_x - erased_y == clipped - marked
 
 
 def differential_source(rng, count, slips=()):
