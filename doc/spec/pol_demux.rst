@@ -215,11 +215,11 @@ period counter, the gradient and statistics accumulators, every gradient term in
 convergence count, the detector windows and counts, and both detector flags. They differ only in
 where the long taps come from. If ``warm_start`` meets a seeding pulse, the seed wins.
 
-In the cycle of any of these pulses ``cma_converged``, ``eq_singular`` and ``eq_false_lock`` read
-low, and from the next cycle on their registers are clear. The supervisor registers its pulses, so
-it still looks at our status in the cycle of its own pulse. Without this it would take the old
-``cma_converged`` as the new matrix converging, or the old flag as a second fault, and re-seed
-twice for one fault.
+``cma_converged``, ``eq_singular`` and ``eq_false_lock`` are driven straight from registers. In the
+cycle of any of these pulses they still show their values from before it, and from the next cycle
+on they read low until they are set again. The supervisor ignores our status in the cycle of its own
+pulse, as its section states. Without that rule it would take the old ``cma_converged`` as the new
+matrix converging, or the old flag as a second fault, and re-seed twice for one fault.
 
 Saved taps
 ----------
@@ -282,9 +282,11 @@ decision-error power E = Σ_p \|e_p\|² over the symbols whose error on p is val
 determinant D = w_xx[4]w_yy[4] - w_xy[4]w_yx[4] and the norm S = Σ\|w_pq[4]\|² of the short center
 taps are formed every cycle. D and S of cycle t come from the long taps shown in cycle t - 5.
 
-``control.cma_converged`` is set when, for 16 consecutive periods, N > 0 and the dispersion sum is
+The convergence count reaches 16 when, for 16 consecutive periods, N > 0 and the dispersion sum is
 below N·R2/2 (mean dispersion under half the radius squared). One failing period clears the count,
-and so do seeding and a warm start. Only the X output counts, because in CMA the constrained Y row has
+and so do seeding and a warm start. ``control.cma_converged`` is a register that takes the count at
+16 (and in BPSK the open gate below) and is cleared by a restart pulse, so it follows the count by
+one cycle. Only the X output counts, because in CMA the constrained Y row has
 the same gain as X and cannot equalize PDL, so with 3 dB PDL the Y output sits about 3 dB off the
 radius until DD takes over.
 
@@ -476,8 +478,8 @@ on the period sums (not the averages), with mag() the magnitude stand-in of the 
 ``bpsk_gate`` is the lowest ρ in units of 1/256 that passes, read through mag(), which is up to
 11.8% above the magnitude. A period passes if both outputs pass. A gate count runs like the
 convergence count: it counts passing periods up to 16 and clears on a failing one. In BPSK,
-``cma_converged`` is high when both the convergence count and the gate count are at 16, so the
-dispersion test and the gate have both held for the last 16 periods. In QPSK the gate count is
+``cma_converged`` is high in the cycle after both the convergence count and the gate count are at
+16, so the dispersion test and the gate have both held for the last 16 periods. In QPSK the gate count is
 ignored.
 
 The default gate is 64 (ρ of 0.25). Under CMA with 3 dB PDL at 20 dB the X output reaches ρ of
@@ -523,7 +525,7 @@ Hold, restarts and reset. ``ctrl.hold`` does not stop the statistic, the average
 count, just as it leaves the convergence count running. Seeding, a warm start and reset clear the
 period sums, the averages, m_g, h_g, both period pipelines and the gate count, and drop every term
 in flight, so the first period after a restart runs plain CMA (m = 0). ``cma_converged`` reads low
-in the cycle of a restart pulse, as before.
+from the cycle after a restart pulse, as above.
 
 DD in BPSK. The cpe returns e = d - y with d the BPSK decision (radius 256, on the carrier phase
 axis) rotated back, so the DD gradient pulls each output onto the real axis of its carrier phase.
@@ -547,9 +549,10 @@ the bit-exact model in ``dv/unit/pol_demux``. The error of every DD slot is retu
 the cadence (except for 256 cycles after a rate change, when blocks of the old rate may still
 come), the ``sat`` and ``burst`` rules of every lane and their fixed delay to the output, that every DD pair's window tag and lane equal the error's, the constraint after CMA
 updates, that the long taps stay still under hold, that a detector flag only rises after a
-verdict and falls only with seeding, a warm start or reset, that ``cma_converged`` in BPSK implies
-an open gate, and that a late CMA read comes exactly 6 cycles after its issue and never meets an
-early read.
+verdict and falls only with seeding, a warm start or reset, that the status reads low in the cycle
+after a restart pulse, that ``cma_converged`` in BPSK implies a gate that was open in the cycle
+before, and that a late CMA read comes exactly 6 cycles after its issue and never meets an early
+read.
 
 ================================== ===============================================================
 Test                               What it covers

@@ -192,11 +192,11 @@ module scv_pol_demux_checker
       verdict
   ));
 
-  // One fault gives one re-seed: status is low in the pulse cycle, and no flag can come back
-  // before two new windows have been judged
+  // One fault gives one re-seed: status is low from the cycle after the pulse, and no flag can
+  // come back before two new windows have been judged
   a_status_low_on_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   restart |-> !eq_singular && !eq_false_lock && !cma_converged);
+                   restart |=> !eq_singular && !eq_false_lock && !cma_converged);
   a_no_early_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
                    restart |=> (!singular_flag && !false_lock_flag) [* MIN_FLAG_CYCLES]);
@@ -204,7 +204,7 @@ module scv_pol_demux_checker
   // DP-BPSK: the gate holds cma_converged, a late CMA read comes BPSK_DELAY cycles after an early
   // one would, and it never meets an early read
   a_bpsk_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) cma_converged && bpsk |-> gate_open);
+  assert property (@(posedge clk) disable iff (!rst_n) cma_converged |-> $past(!bpsk || gate_open));
   a_late_read :
   assert property (@(posedge clk) disable iff (!rst_n || restart) read_late |-> $past(
       issue_late, ISSUE_TO_READ + BPSK_DELAY

@@ -582,10 +582,20 @@ module scv_pol_demux
       .false_lock(false_lock)
   );
 
-  // Status reads low in the cycle of a restart pulse. The supervisor registers its pulse, so it
-  // would otherwise see the old status once more and act twice on one fault.
-  assign control.cma_converged = converged && (gate_open || !bpsk) && !restart;
-  assign control.eq_singular   = singular && !restart;
-  assign control.eq_false_lock = false_lock && !restart;
+  // Status straight from registers, low from the cycle after a restart pulse like the detector
+  // flags. The supervisor ignores the old values still shown in the pulse cycle.
+  logic converged_status;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      converged_status <= 1'b0;
+    end else begin
+      converged_status <= converged && (gate_open || !bpsk) && !restart;
+    end
+  end
+
+  assign control.cma_converged = converged_status;
+  assign control.eq_singular   = singular;
+  assign control.eq_false_lock = false_lock;
 
 endmodule

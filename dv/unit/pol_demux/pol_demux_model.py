@@ -170,6 +170,7 @@ class PolDemuxModel:
         self.dump = None
         self.delta = None
         self.conv_count = 0
+        self.converged_status = False
         self.stat_dump = None
         self.kcorr = np.zeros((2, 2, 2), dtype=np.int64)
         self.xcorr = np.zeros(2, dtype=np.int64)
@@ -266,14 +267,16 @@ class PolDemuxModel:
     def step(self, inp):
         x = self.cycle
         shown = self.visible()
-        if int(inp.get('modulation', 0)) == MOD_BPSK and self.gate_count < CONV_PERIODS:
-            shown['cma_converged'] = False
         self.long_history[x] = self.long
         self.long_history.pop(x - 2 * DET_DELAY, None)
 
-        # Status reads low in the cycle of a restart pulse
+        # cma_converged is registered: this cycle's count, gate and restart show in the next cycle
+        converged = self.conv_count >= CONV_PERIODS
+        if int(inp.get('modulation', 0)) == MOD_BPSK and self.gate_count < CONV_PERIODS:
+            converged = False
         if inp['cold_start'] or inp['eq_reseed'] or inp.get('warm_start', 0):
-            shown.update(cma_converged=False, singular=False, false_lock=False)
+            converged = False
+        self.converged_status = converged
         if not inp['rst_n']:
             self.reset()
             self.cycle += 1
@@ -632,7 +635,7 @@ class PolDemuxModel:
 
     def visible(self):
         out = self.events.get(self.cycle, [])
-        shown = dict(out_valid=False, cma_converged=self.conv_count >= CONV_PERIODS,
+        shown = dict(out_valid=False, cma_converged=self.converged_status,
                      long=self.long.copy(), cycle=self.cycle, center=long_to_short(self.long_prev)[:, :, CENTER, :],
                      singular=self.detector.singular, false_lock=self.detector.false_lock)
         for kind, payload in out:

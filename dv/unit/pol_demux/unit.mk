@@ -7,7 +7,7 @@ POL_DEMUX_SOURCES = \
 .PHONY: test-pol_demux
 test-pol_demux:
 	python3 dv/sim/run_cocotb.py --toplevel scv_pol_demux_tb --module test_pol_demux \
-		--test-dir dv/unit/pol_demux --build build/pol_demux/reduced \
+		--test-dir dv/unit/pol_demux --build $(BUILD_DIR)/pol_demux/reduced \
 		-f rtl/common/common.f -f rtl/pol_demux/pol_demux.f $(POL_DEMUX_SOURCES) \
 		-G LANES=9 --seed 1
 
@@ -15,6 +15,6 @@ test-pol_demux:
 .PHONY: test-pol_demux-full
 test-pol_demux-full:
 	python3 dv/sim/run_cocotb.py --toplevel scv_pol_demux_tb --module test_pol_demux \
-		--test-dir dv/unit/pol_demux --build build/pol_demux/full \
+		--test-dir dv/unit/pol_demux --build $(BUILD_DIR)/pol_demux/full \
 		-f rtl/common/common.f -f rtl/pol_demux/pol_demux.f $(POL_DEMUX_SOURCES) \
 		-G LANES=65 --seed 1
