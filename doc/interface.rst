@@ -253,8 +253,8 @@ histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``).
    * - ``0x02C``
      - ``CFG_LOS``
      - RW
-     - ``0x00100810``
-     - Shadow configuration: loss-of-signal drop, rise and block count
+     - ``0x10100810``
+     - Shadow configuration: loss-of-signal drop, rise, block count and return margin
    * - ``0x030``
      - ``CFG_LOS_FLOOR``
      - RW
@@ -537,12 +537,17 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
      - 13:8
      - ``RISE``
      - 8
-     - Rise above the lowest fade power that declares the signal back, same steps
+     - Rise above the lowest low block of an acquisition attempt that starts it again, same steps
    * - ``CFG_LOS``
      - 23:16
      - ``BLOCKS``
      - 16
      - Consecutive low power blocks that declare loss of signal
+   * - ``CFG_LOS``
+     - 29:24
+     - ``RETURN``
+     - 16
+     - Rise above the noise floor of a fade that declares the signal back, same steps
    * - ``CFG_LOS_FLOOR``
      - 8:0
      - ``FLOOR``

@@ -112,6 +112,7 @@ package scv_pkg;
     logic [5:0] los_rise;
     logic [POWER_W-1:0] los_floor;
     logic [7:0] los_blocks;
+    logic [5:0] los_return;
     logic [3:0] frame_miss_limit;
     logic [3:0] slip_rate_window;
     logic [7:0] slip_rate_limit;
@@ -135,6 +136,7 @@ package scv_pkg;
     los_rise: 6'd8,
     los_floor: 9'd64,
     los_blocks: 8'd16,
+    los_return: 6'd16,
     frame_miss_limit: 4'd3,
     slip_rate_window: 4'd4,
     slip_rate_limit: 8'd8,

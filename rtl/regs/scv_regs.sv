@@ -181,6 +181,7 @@ module scv_regs #(
       los_word[index][5:0] = view[index].los_drop;
       los_word[index][13:8] = view[index].los_rise;
       los_word[index][23:16] = view[index].los_blocks;
+      los_word[index][29:24] = view[index].los_return;
 
       floor_word[index] = '0;
       floor_word[index][POWER_W-1:0] = view[index].los_floor;
@@ -373,6 +374,9 @@ module scv_regs #(
           end
           if (pstrb[2]) begin
             shadow.los_blocks <= pwdata[23:16];
+          end
+          if (pstrb[3]) begin
+            shadow.los_return <= pwdata[29:24];
           end
         end
         ADDR_CFG_LOS_FLOOR: begin

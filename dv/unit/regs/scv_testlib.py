@@ -48,7 +48,7 @@ class Packed:
 CFG = Packed([
     ("doppler_window", 5), ("rate", 2), ("modulation", 1), ("diff_decode", 1), ("cpe_n", 4), ("skew_int", 4, 4),
     ("skew_frac", 2, 4), ("agc_target", 8), ("timing_gain", 4), ("cma_step", 4), ("dd_step", 4),
-    ("freq_gain", 4), ("los_drop", 6), ("los_rise", 6), ("los_floor", 9), ("los_blocks", 8),
+    ("freq_gain", 4), ("los_drop", 6), ("los_rise", 6), ("los_floor", 9), ("los_blocks", 8), ("los_return", 6),
     ("frame_miss_limit", 4), ("slip_rate_window", 4), ("slip_rate_limit", 8),
     ("bpsk_gate", 8),
 ])
@@ -56,7 +56,7 @@ CFG = Packed([
 CFG_DEFAULT = {
     "rate": 0, "modulation": 0, "diff_decode": 0, "cpe_n": 4, "skew_int": [0] * 4, "skew_frac": [0] * 4,
     "agc_target": 64, "timing_gain": 6, "cma_step": 8, "dd_step": 9, "freq_gain": 6, "los_drop": 16,
-    "los_rise": 8, "los_floor": 64, "los_blocks": 16, "frame_miss_limit": 3,
+    "los_rise": 8, "los_floor": 64, "los_blocks": 16, "los_return": 16, "frame_miss_limit": 3,
     "slip_rate_window": 4, "slip_rate_limit": 8, "bpsk_gate": 64, "doppler_window": 22,
 }
 

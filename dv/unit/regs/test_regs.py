@@ -19,14 +19,14 @@ MAP = {
     "CFG_MODE": (0x020, 0x00003400, "RW", 0x0000FF33),
     "CFG_SKEW": (0x024, 0, "RW", 0x00FFFFFF),
     "CFG_LOOP": (0x028, 0x40698640, "RW", 0xFFFFFFFF),
-    "CFG_LOS": (0x02C, 0x00100810, "RW", 0x00FF3F3F),
+    "CFG_LOS": (0x02C, 0x10100810, "RW", 0x3FFF3F3F),
     "CFG_LOS_FLOOR": (0x030, 0x40, "RW", 0x1FF),
     "CFG_SLIP_RATE": (0x034, 0x00000804, "RW", 0x0000FF0F),
     "CFG_DOPPLER": (0x038, 0x00000016, "RW", 0x0000001F),
     "ACTIVE_MODE": (0x040, 0x00003400, "RO", 0),
     "ACTIVE_SKEW": (0x044, 0, "RO", 0),
     "ACTIVE_LOOP": (0x048, 0x40698640, "RO", 0),
-    "ACTIVE_LOS": (0x04C, 0x00100810, "RO", 0),
+    "ACTIVE_LOS": (0x04C, 0x10100810, "RO", 0),
     "ACTIVE_LOS_FLOOR": (0x050, 0x40, "RO", 0),
     "ACTIVE_SLIP_RATE": (0x054, 0x00000804, "RO", 0),
     "ACTIVE_DOPPLER": (0x058, 0x00000016, "RO", 0),
@@ -70,7 +70,8 @@ CFG_FIELDS = [
     ("CFG_LOOP", 12, 4, "cma_step", None), ("CFG_LOOP", 16, 4, "dd_step", None),
     ("CFG_LOOP", 20, 4, "freq_gain", None), ("CFG_LOOP", 24, 8, "bpsk_gate", None),
     ("CFG_LOS", 0, 6, "los_drop", None), ("CFG_LOS", 8, 6, "los_rise", None),
-    ("CFG_LOS", 16, 8, "los_blocks", None), ("CFG_LOS_FLOOR", 0, 9, "los_floor", None),
+    ("CFG_LOS", 16, 8, "los_blocks", None), ("CFG_LOS", 24, 6, "los_return", None),
+    ("CFG_LOS_FLOOR", 0, 9, "los_floor", None),
     ("CFG_SLIP_RATE", 0, 4, "slip_rate_window", None), ("CFG_SLIP_RATE", 8, 8, "slip_rate_limit", None),
     ("CFG_DOPPLER", 0, 5, "doppler_window", None),
 ]
@@ -83,6 +84,7 @@ HEADER_FIELD_NAMES = {
     ("CFG_LOOP", "dd_step"): "DD_STEP", ("CFG_LOOP", "freq_gain"): "FREQ_GAIN",
     ("CFG_LOOP", "bpsk_gate"): "BPSK_GATE",
     ("CFG_LOS", "los_drop"): "DROP", ("CFG_LOS", "los_rise"): "RISE", ("CFG_LOS", "los_blocks"): "BLOCKS",
+    ("CFG_LOS", "los_return"): "RETURN",
     ("CFG_LOS_FLOOR", "los_floor"): "FLOOR", ("CFG_SLIP_RATE", "slip_rate_window"): "WINDOW",
     ("CFG_SLIP_RATE", "slip_rate_limit"): "LIMIT", ("CFG_DOPPLER", "doppler_window"): "WINDOW",
 }
@@ -485,7 +487,7 @@ async def first_access_after_reset(dut):
     """An access whose first access cycle is the first cycle after either reset."""
     watchdog(dut, 20000)
     apb = await reset_all(dut)
-    await apb.write(MAP["CFG_LOS"][0], 0x00123456 & 0x00FF3F3F)
+    await apb.write(MAP["CFG_LOS"][0], 0x12123456 & 0x3FFF3F3F)
 
     # Register reset: setup phase in the last reset cycle, access right after
     await FallingEdge(dut.clk)
@@ -495,7 +497,7 @@ async def first_access_after_reset(dut):
     await FallingEdge(dut.clk)
     dut.preset_n.value = 1
     data, error, waits = await apb.finish()
-    assert (data, error, waits) == (0x00100810, 0, 1), f"read after preset_n: {data:#x} {error} {waits}"
+    assert (data, error, waits) == (0x10100810, 0, 1), f"read after preset_n: {data:#x} {error} {waits}"
 
     await FallingEdge(dut.clk)
     dut.preset_n.value = 0
