@@ -696,11 +696,17 @@ committed before a datapath reset is running again after it. A commit cannot be 
 ---------------
 
 ``fade_detect`` is high while loss of signal is declared. It rises when the input power has stayed
-``DROP`` below the reference for ``BLOCKS`` consecutive valid blocks and falls when the signal is
-declared back. Every loop holds its state meanwhile, and the output marks erasures until frames
+``DROP`` below the reference for ``BLOCKS`` consecutive valid blocks. It falls when the signal is
+declared back, which takes 4 consecutive blocks at least ``RETURN`` above the noise floor measured
+in the fade and at or above ``FLOOR``, or when the fade has lasted 8,192 cycles (65,536 in the
+reduced build). Every loop holds its state meanwhile, and the output marks erasures until frames
 stop. When the signal is back, the link starts a warm reacquisition from the loop state saved while
-the pilots were good, or a cold start when no such copy is valid. The supervisor section gives the
-reference, the floor, the return rule and the saved state.
+the pilots were good, or a cold start when no such copy is valid. A fade that times out ends in a
+cold start and leaves no reference, so until the next lock or return the loss threshold is ``FLOOR``
+alone, as it is after ``rst_n``. A fade in those periods is seen only if the receiver noise lies
+below ``FLOOR``, so software sets ``FLOOR`` about 16 steps (3 dB) above the ``POWER`` reading with
+no signal at the input. The supervisor section gives the reference, the floor, the return rule and
+the saved state.
 
 Resets
 ------

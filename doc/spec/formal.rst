@@ -190,9 +190,9 @@ of a timeout.
 Without fairness (task dwell) the status inputs, pilots, power, commits and resets are all free.
 These properties hold there, and in every other task:
 
-* ``dwell_bound``: no state other than ``LINK_LOCKED``, ``LINK_FADE`` and ``LINK_MODE`` outstays its
-  timeout, which in ``LINK_AGC``, ``LINK_TIMING``, ``LINK_FREQ`` and ``LINK_FRAME`` depends on the kind
-  of attempt (1 cycle for ``LINK_RESET``). The ``mode_dwell_*`` properties cover ``LINK_MODE`` in a
+* ``dwell_bound``: no state other than ``LINK_LOCKED`` and ``LINK_MODE`` outstays its timeout, which
+  in ``LINK_AGC``, ``LINK_TIMING``, ``LINK_FREQ`` and ``LINK_FRAME`` depends on the kind of attempt
+  (1 cycle for ``LINK_RESET``, 8,192 for ``LINK_FADE``). The ``mode_dwell_*`` properties cover ``LINK_MODE`` in a
   task of their own, with ``timer_tracks_dwell`` kept there to make them inductive:
   ``mode_dwell_bound`` (the drain never outstays its 73 cycles, whatever commits and boundaries
   come), ``mode_dwell_entry`` (entered only in the cycle after a frame boundary),
@@ -204,6 +204,12 @@ These properties hold there, and in every other task:
   (30,976 in the reduced build), so a warm attempt locks, starts cold, or is ended by a fade or a
   mode change within its budget, whatever the units report.
 * ``cold_in_budget``: likewise within 20,800 cycles (166,400) of a ``cold_start``.
+* ``no_return_on_noise`` (rise checker, bound to the loss-of-signal detector): a fade never ends on
+  a block less than ``los_return`` above the lowest block power since the low run that declared it
+  began, so noise whose blocks spread by less than ``los_return`` cannot end a fade.
+  ``run_level_above_lowest``, ``level_above_lowest`` and ``floor_above_lowest`` (the level of the low
+  run, the fade's filtered power and its floor never lie below that block) make it inductive. On a copy whose return compared with ``los_rise`` instead, ``no_return_on_noise``
+  failed its induction step, so the dwell task did not pass.
 * ``attempt_on_schedule``, ``timer_tracks_dwell``, ``seed_shown``, ``warm_tries``, ``no_fft_in_warm``
   and the three ``*_at_entry`` properties (start, re-seed and ``fft_start`` pulses only in the first
   cycle of their state) make these inductive. A re-seed shows in the first cycle of ``LINK_CMA``, or
@@ -241,7 +247,7 @@ free inputs, bitwuzla took minutes per step past step 130.
 
 In trials on copies of the supervisor, a warm frame timeout one cycle longer than the section's (``dwell_bound`` and
 ``warm_in_budget``) and a warm attempt allowed a second re-seed (``warm_tries``) both failed the dwell
-task.
+task. So did a fade timeout of 8,193 cycles (``dwell_bound``, in its induction step).
 
 A fade, a mode change and a power rise start a new episode, with its own warm or cold attempt, and
 are outside this budget. An episode with its one power rise locks within 2 × (3,872 + 20,800) =

@@ -137,6 +137,12 @@ copy, and its frame search locks on one training word above the high threshold (
      - none
      - none
      - Warm start, or cold start without a valid copy
+   * - ``LINK_FADE``
+     - those of the interrupted state, held
+     - signal declared back
+     - 8,192
+     - 8,192
+     - Cold start without a reference
 
 Timeouts are in cycles of the full build. They are the budgets of the acquisition table in the
 architecture, except the warm frame search. Fine frequency and the switch to DD share that table's
@@ -240,6 +246,7 @@ release of ``rst_n`` (``LINK_RESET``)              cold
 end of the mode-change drain                       cold
 a new mode taken at an empty output                cold
 a timeout or the last failed matrix of an attempt  cold
+a fade that times out                              cold, reference dropped
 ``lock_lost`` or frame lock dropped in lock        warm with a valid copy that has not failed
 ``eq_false_lock`` in lock                          warm and re-seeded, with a valid copy that has
                                                    not failed
@@ -257,19 +264,19 @@ cold, not warm from C.
 Power rise
 ~~~~~~~~~~
 
-A fade that is too slow for the loss-of-signal detector can end the lock through the pilots and
-then make the attempts that follow fail. When the power comes back, no return is declared, so we
-watch for it. An episode begins at every attempt started from ``LINK_RESET``, ``LINK_LOCKED``,
-``LINK_FADE`` or ``LINK_MODE``, and at every cold start in a new mode, and ends at the next lock. Each episode allows one power rise. During
-the acquisition states of an episode with its rise still allowed, we keep the lowest power of the
-valid blocks that lie below the loss-of-signal threshold (``ctrl.los_threshold``). Such low blocks
-that do not last ``los_blocks`` in a row are the mark of a slow fade at its deepest. Once a low
-block has been seen, a rise is 4 consecutive valid blocks whose power is at least ``los_rise`` above
-that minimum and at least ``los_floor``, the same rule as the return from a fade. A rise starts a
-fresh attempt and uses up the rise of that episode. A rise that meets any other transition in its
-cycle is ignored for that cycle and the count goes on. Attempts that follow a timeout belong to the
-same episode, so an episode sees at most one rise restart and locks within 2 × (3,872 + 20,800) =
-49,344 cycles when its cold attempts lock.
+A fade that is too slow for the loss-of-signal detector can end the lock through the pilots and then
+make the attempts that follow fail. When the power comes back, no return is declared, so we watch
+for it. An episode begins at every attempt started from ``LINK_RESET``, ``LINK_LOCKED``,
+``LINK_FADE`` or ``LINK_MODE``, and at every cold start in a new mode, and ends at the next lock.
+Each episode allows one power rise. During the acquisition states of an episode with its rise still
+allowed, we keep the lowest power of the valid blocks that lie below the loss-of-signal threshold
+(``ctrl.los_threshold``). Such low blocks that do not last ``los_blocks`` in a row are the mark of a
+slow fade at its deepest. Once a low block has been seen, a rise is 4 consecutive valid blocks whose
+power is at least ``los_rise`` above that minimum and at least ``los_floor``. A rise starts a fresh
+attempt and uses up the rise of that episode. A rise that meets any other transition in its cycle is
+ignored for that cycle and the count goes on. Attempts that follow a timeout belong to the same
+episode, so an episode sees at most one rise restart and locks within 2 × (3,872 + 20,800) = 49,344
+cycles when its cold attempts lock.
 
 Measuring from low blocks keeps the rule quiet on a steady signal. The power of a reduced-build block
 scatters by about 4 steps, so a minimum over every block would fall with each low outlier and a rise
@@ -496,11 +503,35 @@ threshold is not low. The threshold also goes out as ``ctrl.los_threshold``, whi
 uses for its low-power flag. Saturated samples count at full scale in the power, so a clipped burst
 never looks like a fade.
 
-In ``LINK_FADE`` we keep the lowest power of the fade. The signal is declared back after 4
-consecutive valid blocks whose power is at least ``los_rise`` above that minimum and at least
-``los_floor``. The floor test is a level, so every one of the 4 blocks must be at or above the
-floor, whether or not the fade went below it. A signal that comes back weaker than before is
-therefore still seen.
+In ``LINK_FADE`` we measure the noise floor of the fade. While blocks are low, we keep the level of
+the low run, which starts at the power of its first low block and then adds 1/4 of the difference
+between each low block and itself, rounded toward minus infinity. A filtered fade power is loaded
+with that level, including the block that declares the fade, and then takes every clean block
+through the same 1/16 filter as the reference below. The floor is loaded with the integer part of
+the same level and follows the integer part of the filtered power down one cycle later, but never
+up. The signal is declared back after 4 consecutive valid blocks whose power is at least
+``los_return`` above the floor and at least ``los_floor``. The floor test is a level, so every one
+of the 4 blocks must be at or above ``los_floor``, whether or not the fade went below it. The rule
+is the same with or without a reference.
+
+We judge the return against the noise that the fade itself shows, so the rule does not depend on
+the power before the fade. With the default of 16 steps (3 dB), a return is any signal at least as
+strong as the receiver noise. A link that locked 20 dB over the noise and comes back 7 or 10 dB
+weaker reads about 70 or 55 steps over the noise and is seen. After a lock only 6 dB over the noise,
+the noise of the fade lies 37 steps below the reference, and it still does not end the fade. Noise
+blocks scatter by a few steps about their mean and the filter averages about 16 of them, so the
+floor settles a few steps below the mean, and 4 noise blocks in a row do not come 16 steps above
+it. The filter follows a slow return up, which is why only its lowest value serves as the floor.
+It starts from the level of the low run and not from the block that declares the fade, because that
+single block can lie 10 steps or more under the mean of the noise, and the floor would keep it. For
+example, 15 low blocks at 130 and a declaring block at 112 give a level of 125.5 and a floor of 125,
+so noise below 141 cannot end the fade, where a floor of 112 would let noise at 128 end it.
+
+Two simpler rules fail. The lowest block of the fade lies in the lower tail of the noise. With blocks
+that scatter by 8 steps, half of the noise blocks lie 8 steps above it, so a return of ``los_rise``
+over the lowest block comes from noise within a few windows. A return level set below the reference
+cannot serve every lock either, because the fade noise after a lock 6 dB over the noise lies 37 steps
+down, while a usable return 10 dB weaker after a lock 20 dB over the noise lies 51 steps down.
 
 The reference is kept with 4 more fraction bits than the power and is moved only by clean blocks,
 which are valid blocks without ``power_sat``. The filter below adds 1/16 of the difference between
@@ -515,16 +546,50 @@ the block power and the reference, rounded toward minus infinity.
   ``los_floor``. From then until lock it follows the filter both ways.
 * After a lock ends without a fade (loss of lock, a mode change), it only moves up, to any higher
   clean block power, until the next lock.
+* A fade that times out drops it, and the next lock or return takes a new one.
 
 For example, with the defaults and a lock at power 160, the threshold is 144. A fade to 40 that
-comes back at 123 (7 dB weaker) is declared back after 4 blocks. If those blocks are clipped and
-read 224 with ``power_sat``, the threshold drops to the floor (64) and the first clean block at 123
-sets the reference, so the threshold becomes 107. Without that rule the reference would be 224, the
-threshold 208, and the weaker signal would be declared lost again 16 blocks later.
+comes back at 123 (7 dB weaker) is declared back after 4 blocks, because the floor of the fade is
+40. If those blocks are clipped and read 224 with ``power_sat``, the threshold drops to the floor
+(64) and the first clean block at 123 sets the reference, so the threshold becomes 107. Without that
+rule the reference would be 224, the threshold 208, and the weaker signal would be declared lost
+again 16 blocks later.
 
 During ``LINK_FADE``, ``ctrl.hold`` and ``fade_detect`` are high and the run bits stay those of the
 state that the fade interrupted, so every loop freezes in place. A return starts a warm attempt when
 the saved copy is valid and a cold start otherwise.
+
+Fade timeout
+~~~~~~~~~~~~
+
+A fade that is not declared back within 8,192 cycles (65,536 in the reduced build) ends in a cold
+start, and that cold start also drops the reference, so until the next lock or return the threshold
+is ``los_floor``, as after reset. The timeout is there for a return that the rule misses. For
+example, a slow fade that settles on a signal 20 steps below a lock at 160 is declared, because its
+blocks are below the threshold of 144, but they never come ``los_return`` above their own floor.
+With the reference kept, the cold attempt would declare the same signal lost again ``los_blocks``
+blocks later.
+
+We took the value from the acquisition budgets. A return missed at the start of the fade costs at
+most 8,192 cycles of fade and a cold attempt of 20,800, plus the fixed latencies of about 110 cycles
+given under Budgets, about 29,100 cycles in all, so such a link still locks within the 32,768 cycles
+of a cold start. A longer value would serve long fades better, but it would break that figure.
+
+A fade that outlasts the timeout with the noise below ``los_floor`` is declared again against
+``los_floor`` ``los_blocks`` blocks into the cold attempt. ``fade_detect`` drops for those blocks,
+and ``IRQ_COLD_START`` and ``IRQ_FADE`` pulse once per timeout. The return then still starts warm,
+because a cold start from ``LINK_FADE`` does not mark the saved copy as failed.
+
+Fades without a reference
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Without a reference the threshold is ``los_floor`` alone. That holds in the first cold start after
+reset and after a fade timeout. If the receiver noise lies above ``los_floor`` (about 130 steps in
+the reduced-build tests, against the default of 64), a fade in such a cold start is not declared. No
+loop is held, ``fade_detect`` stays low, and the attempts run through their timeouts until the
+signal returns. The link then locks in the attempt after the return at the latest, within
+2 × 20,800 = 41,600 cycles, and a long fade with that floor returns cold. Software should therefore
+set ``los_floor`` about 16 steps (3 dB) above the noise that ``POWER`` reads with no signal.
 
 Resets and corner cases
 -----------------------
@@ -616,9 +681,9 @@ directly, with values typed from this section. The testbench drives ``fft_done``
        from the committed set and not from a later shadow write, interrupt status and shadow kept,
        a commit during ``rst_n`` refused with ``pslverr``
    * - ``loss_of_signal``
-     - Fade during a cold start against the floor, hold of the loops, return below the rise, fade in
-       lock against the reference, a 7 dB weaker return, the filter both ways before lock, a
-       full-scale clipped burst
+     - Fade during a cold start against the floor, hold of the loops, a return one step below the
+       floor plus ``los_return``, fade in lock against the reference, a 7 dB weaker return, the
+       filter both ways before lock, a full-scale clipped burst
    * - ``random_stimulus``
      - 400 random steps of status inputs, pilots, slips, power and saturation, shadow writes, commits
        and both resets
@@ -651,7 +716,18 @@ directly, with values typed from this section. The testbench drives ``fft_done``
        restarts the count of low blocks
    * - ``block_at_threshold``
      - A block exactly at the loss threshold is not low and feeds the filter. A return exactly at
-       the fade minimum plus ``los_rise`` counts and one step below does not
+       the fade's floor plus ``los_return`` (60 + 16) counts and one step below does not, also
+       after 100 blocks at that step have pulled the filtered power up
+   * - ``noise_does_not_end_fade``
+     - Noise scattering between 122 and 138 holds a fade for 10 windows of 16 blocks after locks
+       106 and 37 steps above it, and returns 7 and 10 dB weaker than the 106-step lock (36 and 51
+       steps down, scattering by 4 steps) and one at 160 after the 37-step lock end it. A fade
+       declared on a block at 112 after 15 at 130 gets the floor 125 and holds on noise of 127 to
+       133
+   * - ``fade_timeout``
+     - A fade to a signal 20 steps below the lock is held for its 8,192 cycles and ends in a cold
+       start with the threshold at ``los_floor``, that signal then stays out of the fade, and a
+       later fade below the floor is declared and returns warm from the copy saved before the first
    * - ``scaled_limits``
      - The cold and warm AGC timeouts and the mode drain of the build. It also runs in a build with
        ``TIMEOUT_SHIFT`` = 3 (1,536, 1,024 and 145 cycles)

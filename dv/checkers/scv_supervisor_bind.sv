@@ -18,5 +18,6 @@ bind scv_supervisor scv_supervisor_checker #(
     .frame_boundary(control.frame_boundary),
     .frame_locked(control.frame_locked),
     .eq_false_lock(control.eq_false_lock),
+    .back(back),
     .output_idle(frame_tail == '0)
 );

@@ -8,7 +8,7 @@ module scv_supervisor_checker
     input logic clk,
     input logic rst_n,
     input scv_link_e state,
-    input logic [11+TIMEOUT_SHIFT:0] timer,
+    input logic [13+TIMEOUT_SHIFT:0] timer,
     input logic warm,
     input logic saved_valid,
     input scv_ctrl_t ctrl,
@@ -20,10 +20,11 @@ module scv_supervisor_checker
     input logic frame_boundary,
     input logic frame_locked,
     input logic eq_false_lock,
+    input logic back,
     input logic output_idle
 );
 
-  localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
+  localparam int TIMER_W = 14 + TIMEOUT_SHIFT;
 
   // A warm attempt ends in lock or a cold start within 128 + 384 + 2 x (1,024 + 256 + 128 + 272)
   localparam int WARM_BUDGET = 3872 << TIMEOUT_SHIFT;
@@ -201,5 +202,18 @@ module scv_supervisor_checker
 
   mode_bounded :
   assert property (disable iff (!rst_n) state == LINK_MODE |-> timer < TIMER_W'(MODE_DRAIN));
+
+  fade_bounded :
+  assert property (disable iff (!rst_n)
+      state == LINK_FADE |-> timer < TIMER_W'(8192 << TIMEOUT_SHIFT));
+
+  // A fade ends only with a start, and its last cycle starts cold unless the signal is back
+  fade_ends_with_start :
+  assert property (disable iff (!rst_n) state == LINK_FADE ##1 state != LINK_FADE |->
+      ctrl.cold_start || ctrl.warm_start);
+
+  fade_expires_cold :
+  assert property (disable iff (!rst_n) state == LINK_FADE
+      && timer == TIMER_W'((8192 << TIMEOUT_SHIFT) - 1) && !back |=> ctrl.cold_start);
 
 endmodule

@@ -42,5 +42,17 @@ bind scv_supervisor_los scv_supervisor_rise_checker #(
 ) u_rise_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .low_seen(low_seen)
+    .low_seen(low_seen),
+    .watch_loss(watch_loss),
+    .power_low(power_low),
+    .low_count(low_count),
+    .low_level(low_level),
+    .loss(loss),
+    .back(back),
+    .watch_return(watch_return),
+    .power_valid(power_valid),
+    .power(power),
+    .los_return(los_return),
+    .fade_level(fade_level),
+    .fade_floor(fade_floor)
 );

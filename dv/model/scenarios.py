@@ -185,9 +185,9 @@ PLAN = (pi_slip, quarter_slip_edge, noise_on_second_pilot, window_slides, frame_
 
 # loss-of-signal defaults of the registers (CFG_LOS, CFG_LOS_FLOOR)
 LOS_DROP = 16
-LOS_RISE = 8
 LOS_BLOCKS = 16
 LOS_FLOOR = 64
+LOS_RETURN = 16
 RETURN_BLOCKS = 4
 # power of a saturated sample (10-bit full scale squared) and the scale of an 8-bit code at ingest
 SATURATED_SQUARE = 2 ** 18
@@ -342,35 +342,49 @@ def block_power(codes, adc_par):
     return np.clip(power, 0, 511).astype(int), saturated.any(axis=(0, 2))
 
 
-def loss_of_signal(power, saturated, reference, drop=LOS_DROP, blocks=LOS_BLOCKS, floor=LOS_FLOOR, rise=LOS_RISE,
-                   locked=True):
+def fade_spans(power, saturated, reference, drop=LOS_DROP, blocks=LOS_BLOCKS, floor=LOS_FLOOR, back=LOS_RETURN,
+               locked=True):
     """Loss-of-signal rule of the supervisor on block powers from lock on, starting from a reference.
 
-    Returns the blocks at which a fade is declared and the longest run of low blocks outside a fade.
-    Before the first fade the reference follows clean blocks at or above the threshold, as in lock, or
-    with locked false only moves up, as after a loss of lock. After a return it is the first clean block
-    and then follows clean blocks both ways, as until lock.
+    Returns the first and last block of every fade (the last is None while the fade lasts) and the longest
+    run of low blocks outside a fade. Before the first fade the reference follows clean blocks at or above
+    the threshold, as in lock, or with locked false only moves up, as after a loss of lock. After a return
+    it is the first clean block and then follows clean blocks both ways, as until lock. A fade returns at
+    back above its noise floor, the lowest value of a 1/16 filter of its clean blocks (in 1/16 steps,
+    rounded down, as the supervisor keeps it), and at the floor register. The filter starts from a 1/4
+    filter of the low run that declared the fade.
     """
-    declared, longest, run = [], 0, 0
-    fading, returned, minimum, high = False, False, None, 0
+    spans, longest, run = [], 0, 0
+    fading, returned, high, level, lowest, run_level = False, False, 0, 0, 0, 0
     for index, (value, sat) in enumerate(zip(power, saturated)):
         if fading:
-            minimum = min(minimum, value)
-            high = high + 1 if value >= minimum + rise and value >= floor else 0
+            high = high + 1 if value >= lowest + back and value >= floor else 0
+            lowest = min(lowest, level >> 4)
+            if not sat:
+                level += ((int(value) << 4) - level) >> 4
             if high >= RETURN_BLOCKS:
                 fading, returned, reference = False, True, None if sat else float(value)
+                spans[-1] = (spans[-1][0], index)
             continue
         if reference is None and not sat:
             reference = float(value)
         threshold = floor if reference is None else max(floor, int(reference) - drop)
+        if value < threshold:
+            run_level = int(value) << 4 if run == 0 else run_level + (((int(value) << 4) - run_level) >> 2)
         run = run + 1 if value < threshold else 0
         longest = max(longest, run)
         if run >= blocks:
-            declared.append(index)
-            fading, minimum, high, run = True, value, 0, 0
+            spans.append((index, None))
+            fading, high, run, level, lowest = True, 0, 0, run_level, run_level >> 4
         elif reference is not None and not sat and (returned or (value >= threshold and (locked or value > reference))):
             reference += np.floor(value - reference) / 16
-    return declared, longest
+    return spans, longest
+
+
+def loss_of_signal(power, saturated, reference, locked=True, **rule):
+    """Blocks at which the loss-of-signal rule declares a fade, and the longest run of low blocks outside one."""
+    spans, longest = fade_spans(power, saturated, reference, locked=locked, **rule)
+    return [start for start, _ in spans], longest
 
 
 def correlation_matrix(matrix, snr_db=30.0, count=40000, seed=5):

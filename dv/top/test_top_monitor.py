@@ -33,18 +33,7 @@ SETTLE_CYCLES = 2 * 256
 
 def fade_spans(power, saturated, reference):
     """First and last block of every fade that the loss-of-signal rule declares on the block powers."""
-    declared, _ = scenarios.loss_of_signal(power, saturated, reference, locked=True)
-    spans = []
-    for start in declared:
-        minimum, high, end = power[start], 0, None
-        for index in range(start + 1, len(power)):
-            minimum = min(minimum, power[index])
-            high = high + 1 if power[index] >= minimum + scenarios.LOS_RISE and power[index] >= scenarios.LOS_FLOOR \
-                else 0
-            if high >= scenarios.RETURN_BLOCKS:
-                end = index
-                break
-        spans.append((start, end))
+    spans, _ = scenarios.fade_spans(power, saturated, reference, locked=True)
     return spans
 
 

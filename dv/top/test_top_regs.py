@@ -534,17 +534,8 @@ async def slip_rate_interrupt(dut):
 
 def _fade_span(power, saturated, reference):
     """First and last block of the fade that the loss-of-signal rule declares, as the supervisor section gives it."""
-    declared, _ = scenarios.loss_of_signal(power, saturated, reference, locked=True)
-    if not declared:
-        return None
-    start = declared[0]
-    minimum, high = power[start], 0
-    for index in range(start + 1, len(power)):
-        minimum = min(minimum, power[index])
-        high = high + 1 if power[index] >= minimum + scenarios.LOS_RISE and power[index] >= scenarios.LOS_FLOOR else 0
-        if high >= scenarios.RETURN_BLOCKS:
-            return start, index
-    return start, None
+    spans, _ = scenarios.fade_spans(power, saturated, reference, locked=True)
+    return spans[0] if spans else None
 
 
 @cocotb.test()

@@ -33,7 +33,8 @@ module scv_supervisor #(
   localparam int WARM_TIMING_TIMEOUT = 384;
   localparam int WARM_FREQ_TIMEOUT = 256;
   localparam int WARM_FRAME_TIMEOUT = 272;
-  localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
+  localparam int FADE_TIMEOUT = 8192;
+  localparam int TIMER_W = 14 + TIMEOUT_SHIFT;
   localparam int TRIES_W = 2;
 
   // Start matrices per attempt: a warm attempt begins on the held taps and may re-seed once
@@ -104,6 +105,7 @@ module scv_supervisor #(
   logic held_next;
   logic loss;
   logic back;
+  logic fade_expired;
   logic [POWER_W-1:0] threshold;
   logic pol_failure;
   scv_ctrl_t ctrl_next;
@@ -163,6 +165,7 @@ module scv_supervisor #(
       .power_sat(control.power_sat),
       .los_drop(active.los_drop),
       .los_rise(active.los_rise),
+      .los_return(active.los_return),
       .los_floor(active.los_floor),
       .los_blocks(active.los_blocks),
       .watch_loss(watch_loss(state)),
@@ -171,6 +174,7 @@ module scv_supervisor #(
       .episode_start(episode_start),
       .locked(state == LINK_LOCKED),
       .lock_entry(next_state == LINK_LOCKED && state != LINK_LOCKED),
+      .fade_expired(fade_expired),
       .loss(loss),
       .back(back),
       .rise(rise),
@@ -207,6 +211,7 @@ module scv_supervisor #(
     reseed = 1'b0;
     warm_go = 1'b0;
     rise_restart = 1'b0;
+    fade_expired = 1'b0;
     if (state == LINK_RESET) begin
       restart = 1'b1;
     end else if (mode_change) begin
@@ -291,6 +296,11 @@ module scv_supervisor #(
           if (back) begin
             warm_go = warm_allowed;
             restart = !warm_allowed;
+          end else if (timeout) begin
+            // A return that the rule misses must not hold every loop for good. The cold start
+            // drops the reference too, so a weaker signal is not taken for the fade again.
+            restart = 1'b1;
+            fade_expired = 1'b1;
           end
         end
         LINK_MODE: begin
@@ -460,6 +470,7 @@ module scv_supervisor #(
       LINK_FREQ: return FREQ_TIMEOUT;
       LINK_DD: return DD_DWELL;
       LINK_FRAME: return FRAME_TIMEOUT;
+      LINK_FADE: return FADE_TIMEOUT;
       default: return 0;
     endcase
   endfunction
@@ -472,6 +483,7 @@ module scv_supervisor #(
       LINK_FREQ: return WARM_FREQ_TIMEOUT;
       LINK_DD: return DD_DWELL;
       LINK_FRAME: return WARM_FRAME_TIMEOUT;
+      LINK_FADE: return FADE_TIMEOUT;
       default: return 0;
     endcase
   endfunction

@@ -10,6 +10,7 @@ module scv_supervisor_los
     input logic power_sat,
     input logic [5:0] los_drop,
     input logic [5:0] los_rise,
+    input logic [5:0] los_return,
     input logic [POWER_W-1:0] los_floor,
     input logic [7:0] los_blocks,
 
@@ -19,6 +20,7 @@ module scv_supervisor_los
     input logic episode_start,
     input logic locked,
     input logic lock_entry,
+    input logic fade_expired,
 
     output logic loss,
     output logic back,
@@ -28,6 +30,7 @@ module scv_supervisor_los
 
   localparam int REF_FRAC = 4;
   localparam int REF_SHIFT = 4;
+  localparam int LOW_SHIFT = 2;
   localparam int REF_W = POWER_W + REF_FRAC;
   localparam int RETURN_BLOCKS = 4;
   localparam int RETURN_W = $clog2(RETURN_BLOCKS + 1);
@@ -38,8 +41,10 @@ module scv_supervisor_los
   logic [REF_W-1:0] reference;
   logic [POWER_W-1:0] last_power;
   logic [7:0] low_count;
+  logic [REF_W-1:0] low_level;
   logic [RETURN_W-1:0] high_count;
-  logic [POWER_W-1:0] fade_min;
+  logic [REF_W-1:0] fade_level;
+  logic [POWER_W-1:0] fade_floor;
   logic [RETURN_W-1:0] rise_count;
   logic [POWER_W-1:0] attempt_min;
   logic low_seen;
@@ -49,9 +54,12 @@ module scv_supervisor_los
   logic signed [POWER_W+1:0] dropped;
   logic power_low;
   logic [8:0] low_count_next;
+  logic [REF_W-1:0] low_next;
   logic rise_seen;
   logic attempt_rise_seen;
   logic [REF_W-1:0] reference_step;
+  logic [REF_W-1:0] fade_step;
+  logic [POWER_W-1:0] fade_level_power;
 
   // A block with a saturated sample reads high, so it never sets or moves the reference
   assign clean = power_valid && !power_sat;
@@ -72,32 +80,62 @@ module scv_supervisor_los
   assign low_count_next = {1'b0, low_count} + 9'd1;
   assign loss = watch_loss && power_valid && power_low && low_count_next >= {1'b0, los_blocks};
 
+  // Level of the low run, a 1/4 filter from its first block. It seeds the fade's noise floor,
+  // because the single block that declares the fade may lie deep in the tail of the noise.
+  assign low_next = low_count == '0 ? {power, {REF_FRAC{1'b0}}} : low_level + REF_W'(($signed(
+      {2'b00, power, {REF_FRAC{1'b0}}}
+  ) - $signed(
+      {2'b00, low_level}
+  )) >>> LOW_SHIFT);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       low_count <= '0;
+      low_level <= '0;
     end else if (!watch_loss || (power_valid && !power_low)) begin
       low_count <= '0;
-    end else if (power_valid && low_count != 8'hFF) begin
-      low_count <= low_count_next[7:0];
+    end else if (power_valid) begin
+      low_level <= low_next;
+      if (low_count != 8'hFF) begin
+        low_count <= low_count_next[7:0];
+      end
     end
   end
 
-  // Signal return: every counted block is at least los_rise above the fade minimum and at the floor
-  assign rise_seen = {1'b0, power} >= {1'b0, fade_min} + {4'b0000, los_rise} && power >= los_floor;
+  // Noise floor of the fade: the 1/16 filter of its clean blocks, and the lowest value the filter
+  // has reached. The filter follows a slow return up, so only its lowest value serves as the floor.
+  assign fade_step = fade_level + REF_W'(($signed(
+      {2'b00, power, {REF_FRAC{1'b0}}}
+  ) - $signed(
+      {2'b00, fade_level}
+  )) >>> REF_SHIFT);
+  assign fade_level_power = fade_level[REF_W-1:REF_FRAC];
+
+  // Signal return: every counted block is at least los_return above the fade's floor and at the
+  // floor register. Four noise blocks in a row do not come that far above the floor.
+  assign rise_seen = {1'b0, power} >= {1'b0, fade_floor} + {4'b0000, los_return}
+      && power >= los_floor;
   assign back = watch_return && power_valid && rise_seen
       && {1'b0, high_count} + 1'b1 >= (RETURN_W + 1)'(RETURN_BLOCKS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       high_count <= '0;
-      fade_min   <= '0;
+      fade_level <= '0;
+      fade_floor <= '0;
     end else if (loss) begin
       high_count <= '0;
-      fade_min   <= power;
-    end else if (watch_return && power_valid) begin
-      high_count <= rise_seen ? high_count + 1'b1 : '0;
-      if (power < fade_min) begin
-        fade_min <= power;
+      fade_level <= low_next;
+      fade_floor <= low_next[REF_W-1:REF_FRAC];
+    end else if (watch_return) begin
+      if (power_valid) begin
+        high_count <= rise_seen ? high_count + 1'b1 : '0;
+      end
+      if (clean) begin
+        fade_level <= fade_step;
+      end
+      if (fade_level_power < fade_floor) begin
+        fade_floor <= fade_level_power;
       end
     end
   end
@@ -154,7 +192,11 @@ module scv_supervisor_los
         last_power <= power;
       end
 
-      if (back) begin
+      if (fade_expired) begin
+        have_reference <= 1'b0;
+        awaiting <= 1'b0;
+        returned <= 1'b0;
+      end else if (back) begin
         // Until a block without saturation arrives, the floor alone sets the threshold.
         have_reference <= clean;
         awaiting <= !clean;

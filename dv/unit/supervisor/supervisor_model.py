@@ -7,6 +7,8 @@ LINK = {"RESET": 0, "AGC": 1, "TIMING": 2, "CMA": 3, "FFT": 4, "FREQ": 5, "DD": 
 NAME = {value: key for key, value in LINK.items()}
 LIMIT = {"AGC": 192, "TIMING": 2048, "CMA": 1024, "FFT": 2048, "FREQ": 896, "DD": 128, "FRAME": 544}
 WARM_LIMIT = {"AGC": 128, "TIMING": 384, "CMA": 1024, "FREQ": 256, "DD": 128, "FRAME": 272}
+# A fade that lasts this long ends in a cold start, warm attempt or not
+FADE_TIMEOUT = 8192
 SEEDS = 16
 COLD_MATRICES = 4
 WARM_MATRICES = 2
@@ -47,15 +49,20 @@ class SupervisorModel:
         self.shift = timeout_shift
         self.drain = MODE_DRAIN[timeout_shift]
         self.frame_cycles = FRAME_CYCLES[timeout_shift]
-        self.timer_max = (1 << (12 + timeout_shift)) - 1
+        self.timer_max = (1 << (14 + timeout_shift)) - 1
         self.committed = copy.deepcopy(cfg_default)
         self.reset()
 
     def limit(self, state, warm=False):
         if state == "MODE":
             return self.drain
+        if state == "FADE":
+            return FADE_TIMEOUT << self.shift
         table = WARM_LIMIT if warm else LIMIT
-        return table.get(state, 4096) << self.shift
+        if state not in table:
+            # No timeout: the saturated timer
+            return self.timer_max + 1
+        return table[state] << self.shift
 
     def register_reset(self):
         """preset_n: the committed set in the register block returns to the defaults."""
@@ -96,8 +103,10 @@ class SupervisorModel:
         self.reference = 0          # power in steps of 1/256 (four more fraction bits)
         self.last_power = 0
         self.low_count = 0
+        self.low_level = 0          # level of the low run, 1/4 filter, four more fraction bits
         self.high_count = 0
-        self.fade_min = 0
+        self.fade_level = 0         # filtered fade power, four more fraction bits
+        self.fade_floor = 0
 
     def threshold(self):
         floor = self.active["los_floor"]
@@ -135,9 +144,15 @@ class SupervisorModel:
         power, power_valid = ins["power"], ins["power_valid"]
         clean = power_valid and not ins.get("power_sat", 0)
         low = power < threshold
+        # The low run's level seeds the fade's floor
+        if self.low_count == 0:
+            low_next = power << 4
+        else:
+            low_next = self.low_level + (((power << 4) - self.low_level) >> 2)
         loss = (state in WATCH_LOSS and power_valid and low
                 and self.low_count + 1 >= cfg["los_blocks"])
-        rise = power >= self.fade_min + cfg["los_rise"] and power >= cfg["los_floor"]
+        # Return: los_return above the lowest value of the fade's filtered power, and at the floor
+        rise = power >= self.fade_floor + cfg["los_return"] and power >= cfg["los_floor"]
         back = state == "FADE" and power_valid and rise and self.high_count + 1 >= RETURN_BLOCKS
 
         # Power rise during an attempt
@@ -156,7 +171,7 @@ class SupervisorModel:
             status["fft_done"] = 0
 
         # Sequence
-        next_state, restart, reseed, warm_go = state, False, False, False
+        next_state, restart, reseed, warm_go, expired = state, False, False, False, False
         failure = status["eq_singular"] or status["eq_false_lock"]
         timeout = self.timer == self.limit(state, self.warm) - 1
         last_matrix = self.tries == (WARM_MATRICES if self.warm else COLD_MATRICES) - 1
@@ -228,6 +243,8 @@ class SupervisorModel:
         elif state == "FADE":
             if back:
                 start()
+            elif timeout:
+                restart = expired = True
         elif state == "MODE":
             if timeout:
                 restart = True
@@ -351,15 +368,23 @@ class SupervisorModel:
             self.low_count = 0
         elif power_valid:
             self.low_count = min(self.low_count + 1, 255)
+            self.low_level = low_next
         if loss:
             self.high_count = 0
-            self.fade_min = power
-        elif state == "FADE" and power_valid:
-            self.high_count = self.high_count + 1 if rise else 0
-            self.fade_min = min(self.fade_min, power)
+            self.fade_level = low_next
+            self.fade_floor = low_next >> 4
+        elif state == "FADE":
+            if power_valid:
+                self.high_count = self.high_count + 1 if rise else 0
+            self.fade_floor = min(self.fade_floor, self.fade_level >> 4)
+            if clean:
+                self.fade_level += ((power << 4) - self.fade_level) >> 4
         lock_entry = next_state == "LOCKED" and state != "LOCKED"
         step = self.reference + (((power << 4) - self.reference) >> 4)
-        if back:
+        if expired:
+            # A fade that timed out leaves no reference, as after reset
+            self.have_reference = self.awaiting = self.returned = False
+        elif back:
             # Reference from the first block without saturation, the floor alone until then
             self.have_reference = clean
             self.awaiting = not clean

@@ -422,10 +422,11 @@ async def loss_of_signal(dut):
     assert int(dut.fade_detect.value) == 1
     ctrl = CTRL.unpack(int(dut.ctrl.value))
     assert ctrl["hold"] == 1 and ctrl["agc_run"] == 1 and ctrl["timing_run"] == 0
-    bench.inputs["power"] = 66
+    # Return at los_return (16) above the fade's floor of 60
+    bench.inputs["power"] = 75
     await cycles(dut, 20)
-    assert bench.state() == "FADE", "returned below min plus rise"
-    bench.inputs["power"] = 68
+    assert bench.state() == "FADE", "returned below the floor plus los_return"
+    bench.inputs["power"] = 76
     await bench.until("AGC", 10)
     assert int(dut.fade_detect.value) == 0
 
@@ -818,16 +819,111 @@ async def block_at_threshold(dut):
     assert bench.state() == "LOCKED", "block at the threshold counted as low"
     await bench.until("FADE", 5)
 
-    # Return level is the fade minimum plus los_rise, 60 + 8
+    # The fade's filtered power settles on 60 and its floor with it. A return needs los_return
+    # above that floor, and the filter following the blocks at 75 up does not lift the floor.
     bench.inputs["power"] = 60
-    await cycles(dut, 10)
-    bench.inputs["power"] = 67
-    await cycles(dut, 20)
+    await cycles(dut, 200)
+    bench.inputs["power"] = 75
+    await cycles(dut, 100)
     assert bench.state() == "FADE"
-    bench.inputs["power"] = 68
+    bench.inputs["power"] = 76
     await cycles(dut, 3)
     assert bench.state() == "FADE"
     await bench.until("AGC", 3)
+
+
+@cocotb.test()
+async def noise_does_not_end_fade(dut):
+    """Receiver noise in a fade never ends it, whatever the power before the fade, and returns 7 and 10 dB
+    weaker than before end it."""
+    bench = await new_bench(dut, 100000)
+    rng = random.Random(11)
+
+    # Noise blocks scatter by 8 steps about 130
+    async def noise(blocks, mean=130, spread=8):
+        for _ in range(blocks):
+            bench.inputs["power"] = mean + rng.randint(-spread, spread)
+            await cycles(dut, 1)
+
+    async def fade_and_return(level, spread=4):
+        """Fade to noise for ten loss-of-signal windows, then a return at level."""
+        bench.log = []
+        await noise(16 + 4)
+        assert bench.state() == "FADE", "fade not declared on the noise"
+        await noise(10 * 16)
+        assert bench.state() == "FADE", "receiver noise ended the fade"
+        # The fourth block back is seen at the edge that ends its cycle
+        for _ in range(4):
+            bench.inputs["power"] = level + rng.randint(-spread, spread)
+            await cycles(dut, 1)
+        await cycles(dut, 1)
+        assert bench.state() != "FADE", f"return at {level} not seen within 4 blocks"
+        assert events(bench.log, "FADE") == 1 and events(bench.log, "SIGNAL_BACK") == 1
+        bench.clear_status()
+
+    # Lock at 20 dB over the noise (106 steps), returns 7 dB (36 steps) and 10 dB (51 steps) weaker
+    bench.inputs["power"] = 236
+    await bench.acquire()
+    await cycles(dut, 50)
+    await fade_and_return(200)
+    bench.inputs["power"] = 236
+    await bench.acquire()
+    await cycles(dut, 50)
+    await fade_and_return(185)
+
+    # Lock at 6 dB over the noise (37 steps), where a fade to noise reads only 37 steps down
+    bench.inputs["power"] = 167
+    await bench.acquire()
+    await cycles(dut, 50)
+    await fade_and_return(160)
+
+    # The block that declares the fade lies 18 steps under the noise. The floor starts from the
+    # level of the whole low run (125), so noise 15 to 21 steps above that block does not end the fade.
+    bench.inputs["power"] = 167
+    await bench.acquire()
+    await cycles(dut, 50)
+    bench.inputs["power"] = 130
+    await cycles(dut, 15)
+    bench.inputs["power"] = 112
+    await cycles(dut, 1)
+    await noise(5 * 16, spread=3)
+    assert bench.state() == "FADE", "noise ended a fade declared on a deep block"
+    assert bench.model.fade_floor == 125
+
+
+@cocotb.test()
+async def fade_timeout(dut):
+    """A fade that outlasts its timeout starts cold and drops the reference, so a weaker signal that never
+    counted as a return stays out of the fade, and a deep fade is declared against the floor and returns warm."""
+    bench = await new_bench(dut, 200000)
+    timeout = 8192 << bench.shift
+
+    # Slow fade to a signal 20 steps down, never los_return above the fade's floor
+    await bench.lock_and_save()
+    bench.inputs["pilot_event"] = 0
+    bench.inputs["power"] = 140
+    await bench.until("FADE", 40)
+    bench.clear_status()
+    await cycles(dut, 5)
+    bench.log = []
+    await cycles(dut, timeout)
+    assert events(bench.log, "COLD_START") == 1 and events(bench.log, "SIGNAL_BACK") == 0
+    held = len([entry for entry in bench.log if entry["state"] == "FADE"])
+    assert timeout - 8 < held < timeout, f"fade held {held} logged cycles, timeout {timeout}"
+    start = bench.log[first(bench.log, lambda entry: entry["ctrl"]["cold_start"])]
+    assert start["state"] == "AGC" and not start["ctrl"]["hold"] and not start["fade_detect"]
+    await cycles(dut, 2)
+    assert bench.threshold() == 64, "reference kept after the fade timed out"
+    await cycles(dut, 100)
+    assert bench.state() != "FADE", "weaker signal taken for a fade again"
+
+    # Below the floor the cold attempt declares a fade, and the return starts warm from the copy
+    # saved before the first fade
+    bench.inputs["power"] = 40
+    await bench.until("FADE", 40)
+    bench.inputs["power"] = 150
+    await bench.until("AGC", 10)
+    assert bench.ctrl()["warm_start"] == 1, "return after a timed-out fade did not start warm"
 
 
 @cocotb.test()
