@@ -698,7 +698,7 @@ committed before a datapath reset is running again after it. A commit cannot be 
 ``fade_detect`` is high while loss of signal is declared. It rises when the input power has stayed
 ``DROP`` below the reference for ``BLOCKS`` consecutive valid blocks. It falls when the signal is
 declared back, which takes 4 consecutive blocks at least ``RETURN`` above the noise floor measured
-in the fade and at or above ``FLOOR``, or when the fade has lasted 8,192 cycles (65,536 in the
+in the fade and at or above ``FLOOR``, or when the fade has lasted 4,000 cycles (32,000 in the
 reduced build). Every loop holds its state meanwhile, and the output marks erasures until frames
 stop. When the signal is back, the link starts a warm reacquisition from the loop state saved while
 the pilots were good, or a cold start when no such copy is valid. A fade that times out ends in a

@@ -192,7 +192,7 @@ These properties hold there, and in every other task:
 
 * ``dwell_bound``: no state other than ``LINK_LOCKED`` and ``LINK_MODE`` outstays its timeout, which
   in ``LINK_AGC``, ``LINK_TIMING``, ``LINK_FREQ`` and ``LINK_FRAME`` depends on the kind of attempt
-  (1 cycle for ``LINK_RESET``, 8,192 for ``LINK_FADE``). The ``mode_dwell_*`` properties cover ``LINK_MODE`` in a
+  (1 cycle for ``LINK_RESET``, 4,000 for ``LINK_FADE``). The ``mode_dwell_*`` properties cover ``LINK_MODE`` in a
   task of their own, with ``timer_tracks_dwell`` kept there to make them inductive:
   ``mode_dwell_bound`` (the drain never outstays its 73 cycles, whatever commits and boundaries
   come), ``mode_dwell_entry`` (entered only in the cycle after a frame boundary),
@@ -247,7 +247,7 @@ free inputs, bitwuzla took minutes per step past step 130.
 
 In trials on copies of the supervisor, a warm frame timeout one cycle longer than the section's (``dwell_bound`` and
 ``warm_in_budget``) and a warm attempt allowed a second re-seed (``warm_tries``) both failed the dwell
-task. So did a fade timeout of 8,193 cycles (``dwell_bound``, in its induction step).
+task. So did a fade timeout of 4,001 cycles (``dwell_bound``, in its induction step).
 
 A fade, a mode change and a power rise start a new episode, with its own warm or cold attempt, and
 are outside this budget. An episode with its one power rise locks within 2 × (3,872 + 20,800) =

@@ -140,8 +140,8 @@ copy, and its frame search locks on one training word above the high threshold (
    * - ``LINK_FADE``
      - those of the interrupted state, held
      - signal declared back
-     - 8,192
-     - 8,192
+     - 4,000
+     - 4,000
      - Cold start without a reference
 
 Timeouts are in cycles of the full build. They are the budgets of the acquisition table in the
@@ -562,7 +562,7 @@ the saved copy is valid and a cold start otherwise.
 Fade timeout
 ~~~~~~~~~~~~
 
-A fade that is not declared back within 8,192 cycles (65,536 in the reduced build) ends in a cold
+A fade that is not declared back within 4,000 cycles (32,000 in the reduced build) ends in a cold
 start, and that cold start also drops the reference, so until the next lock or return the threshold
 is ``los_floor``, as after reset. The timeout is there for a return that the rule misses. For
 example, a slow fade that settles on a signal 20 steps below a lock at 160 is declared, because its
@@ -571,9 +571,12 @@ With the reference kept, the cold attempt would declare the same signal lost aga
 blocks later.
 
 We took the value from the acquisition budgets. A return missed at the start of the fade costs at
-most 8,192 cycles of fade and a cold attempt of 20,800, plus the fixed latencies of about 110 cycles
-given under Budgets, about 29,100 cycles in all, so such a link still locks within the 32,768 cycles
-of a cold start. A longer value would serve long fades better, but it would break that figure.
+most 4,000 cycles of fade and a cold attempt of 20,800, plus the fixed latencies of about 110 cycles
+given under Budgets, about 24,900 cycles in all, so such a link still locks within the 32,768 cycles
+of a cold start. The budgets would allow up to about 11,800 cycles, and a longer timeout would turn
+fewer long fades into cold starts, but 4,000 keeps the 12-bit state timer of the other states. In a
+trial, the 14-bit timer that 8,192 cycles would need made the cover task of the lock proof take
+about twice as long.
 
 A fade that outlasts the timeout with the noise below ``los_floor`` is declared again against
 ``los_floor`` ``los_blocks`` blocks into the cold attempt. ``fade_detect`` drops for those blocks,
@@ -725,7 +728,7 @@ directly, with values typed from this section. The testbench drives ``fft_done``
        declared on a block at 112 after 15 at 130 gets the floor 125 and holds on noise of 127 to
        133
    * - ``fade_timeout``
-     - A fade to a signal 20 steps below the lock is held for its 8,192 cycles and ends in a cold
+     - A fade to a signal 20 steps below the lock is held for its 4,000 cycles and ends in a cold
        start with the threshold at ``los_floor``, that signal then stays out of the fade, and a
        later fade below the floor is declared and returns warm from the copy saved before the first
    * - ``scaled_limits``

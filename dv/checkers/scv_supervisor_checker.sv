@@ -8,7 +8,7 @@ module scv_supervisor_checker
     input logic clk,
     input logic rst_n,
     input scv_link_e state,
-    input logic [13+TIMEOUT_SHIFT:0] timer,
+    input logic [11+TIMEOUT_SHIFT:0] timer,
     input logic warm,
     input logic saved_valid,
     input scv_ctrl_t ctrl,
@@ -24,7 +24,7 @@ module scv_supervisor_checker
     input logic output_idle
 );
 
-  localparam int TIMER_W = 14 + TIMEOUT_SHIFT;
+  localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
 
   // A warm attempt ends in lock or a cold start within 128 + 384 + 2 x (1,024 + 256 + 128 + 272)
   localparam int WARM_BUDGET = 3872 << TIMEOUT_SHIFT;
@@ -205,7 +205,7 @@ module scv_supervisor_checker
 
   fade_bounded :
   assert property (disable iff (!rst_n)
-      state == LINK_FADE |-> timer < TIMER_W'(8192 << TIMEOUT_SHIFT));
+      state == LINK_FADE |-> timer < TIMER_W'(4000 << TIMEOUT_SHIFT));
 
   // A fade ends only with a start, and its last cycle starts cold unless the signal is back
   fade_ends_with_start :
@@ -214,6 +214,6 @@ module scv_supervisor_checker
 
   fade_expires_cold :
   assert property (disable iff (!rst_n) state == LINK_FADE
-      && timer == TIMER_W'((8192 << TIMEOUT_SHIFT) - 1) && !back |=> ctrl.cold_start);
+      && timer == TIMER_W'((4000 << TIMEOUT_SHIFT) - 1) && !back |=> ctrl.cold_start);
 
 endmodule

@@ -108,8 +108,8 @@ module scv_formal_sim_tb;
   scv_ctrl_t ctrl;
   scv_cfg_t active;
   logic fade_detect;
-  logic [13:0] dwell;
-  logic [14:0] limit;
+  logic [11:0] dwell;
+  logic [12:0] limit;
   logic [POWER_W-1:0] threshold;
   logic last_matrix;
   logic warm;
@@ -130,8 +130,8 @@ module scv_formal_sim_tb;
     logic due;
     due = 1'b0;
     case (link_state)
-      LINK_AGC, LINK_TIMING, LINK_FFT, LINK_FREQ: due = {1'b0, dwell} + 15'd2 == limit;
-      LINK_CMA, LINK_FRAME: due = (last_matrix || warm) && {1'b0, dwell} + 15'd2 == limit;
+      LINK_AGC, LINK_TIMING, LINK_FFT, LINK_FREQ: due = {1'b0, dwell} + 13'd2 == limit;
+      LINK_CMA, LINK_FRAME: due = (last_matrix || warm) && {1'b0, dwell} + 13'd2 == limit;
       default: due = 1'b0;
     endcase
     power_valid <= $urandom_range(0, 3) != 0;

@@ -11,7 +11,7 @@ module scv_supervisor_lock_checker
     input logic clk,
     input logic rst_n,
     input scv_link_e state,
-    input logic [13+TIMEOUT_SHIFT:0] timer,
+    input logic [11+TIMEOUT_SHIFT:0] timer,
     input logic [SEED_W-1:0] seed,
     input logic [1:0] tries,
     input logic warm,
@@ -48,14 +48,14 @@ module scv_supervisor_lock_checker
   localparam int WARM_TIMING_LIMIT = 384 << TIMEOUT_SHIFT;
   localparam int WARM_FREQ_LIMIT = 256 << TIMEOUT_SHIFT;
   localparam int WARM_FRAME_LIMIT = 272 << TIMEOUT_SHIFT;
-  localparam int FADE_LIMIT = 8192 << TIMEOUT_SHIFT;
+  localparam int FADE_LIMIT = 4000 << TIMEOUT_SHIFT;
 
   // Budgets: four cold matrices, the held taps and one re-seed in a warm attempt
   localparam int COLD_MATRIX = CMA_LIMIT + FFT_LIMIT + FREQ_LIMIT + DD_LIMIT + FRAME_LIMIT;
   localparam int COLD_BUDGET = AGC_LIMIT + TIMING_LIMIT + 4 * COLD_MATRIX;
   localparam int WARM_MATRIX = CMA_LIMIT + WARM_FREQ_LIMIT + DD_LIMIT + WARM_FRAME_LIMIT;
   localparam int WARM_BUDGET = WARM_AGC_LIMIT + WARM_TIMING_LIMIT + 2 * WARM_MATRIX;
-  localparam int DWELL_W = 14 + TIMEOUT_SHIFT;
+  localparam int DWELL_W = 12 + TIMEOUT_SHIFT;
   localparam int ATTEMPT_W = 15 + TIMEOUT_SHIFT;
 
   // Cycles in the state, since the start of the attempt, and since reset or the loss of lock

@@ -33,8 +33,8 @@ module scv_supervisor #(
   localparam int WARM_TIMING_TIMEOUT = 384;
   localparam int WARM_FREQ_TIMEOUT = 256;
   localparam int WARM_FRAME_TIMEOUT = 272;
-  localparam int FADE_TIMEOUT = 8192;
-  localparam int TIMER_W = 14 + TIMEOUT_SHIFT;
+  localparam int FADE_TIMEOUT = 4000;
+  localparam int TIMER_W = 12 + TIMEOUT_SHIFT;
   localparam int TRIES_W = 2;
 
   // Start matrices per attempt: a warm attempt begins on the held taps and may re-seed once

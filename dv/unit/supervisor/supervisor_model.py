@@ -8,7 +8,7 @@ NAME = {value: key for key, value in LINK.items()}
 LIMIT = {"AGC": 192, "TIMING": 2048, "CMA": 1024, "FFT": 2048, "FREQ": 896, "DD": 128, "FRAME": 544}
 WARM_LIMIT = {"AGC": 128, "TIMING": 384, "CMA": 1024, "FREQ": 256, "DD": 128, "FRAME": 272}
 # A fade that lasts this long ends in a cold start, warm attempt or not
-FADE_TIMEOUT = 8192
+FADE_TIMEOUT = 4000
 SEEDS = 16
 COLD_MATRICES = 4
 WARM_MATRICES = 2
@@ -49,7 +49,7 @@ class SupervisorModel:
         self.shift = timeout_shift
         self.drain = MODE_DRAIN[timeout_shift]
         self.frame_cycles = FRAME_CYCLES[timeout_shift]
-        self.timer_max = (1 << (14 + timeout_shift)) - 1
+        self.timer_max = (1 << (12 + timeout_shift)) - 1
         self.committed = copy.deepcopy(cfg_default)
         self.reset()
 

@@ -896,7 +896,7 @@ async def fade_timeout(dut):
     """A fade that outlasts its timeout starts cold and drops the reference, so a weaker signal that never
     counted as a return stays out of the fade, and a deep fade is declared against the floor and returns warm."""
     bench = await new_bench(dut, 200000)
-    timeout = 8192 << bench.shift
+    timeout = 4000 << bench.shift
 
     # Slow fade to a signal 20 steps down, never los_return above the fade's floor
     await bench.lock_and_save()
