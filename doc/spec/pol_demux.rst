@@ -76,8 +76,11 @@ the first output block are formed partly from zero samples.
 
 The flags of output symbol n follow the main taps: ``sat`` and ``low_power`` are the OR over both
 polarizations of the input flags of symbols n - 1 and n (samples 2n - 1, 2n, 2n + 1). ``burst`` is
-set when any symbol of the reach, n - 2 to n + 2, has ``sat`` on both polarizations. We call such a
-symbol a burst symbol. The other flag bits are zero, and both polarizations carry the same flags.
+set when any symbol of the reach, n - 2 to n + 2, is a burst symbol, which is a symbol with ``sat``
+on one polarization while the other polarization has ``sat`` on the same symbol or on the one before
+or after it. The last output lane of a block is formed before the symbol after n + 2 has arrived, so
+there that missing symbol counts as saturated and a clip on either polarization of n + 2 marks the
+output. The other flag bits are zero, and both polarizations carry the same flags.
 
 ``burst`` is kept apart from ``sat`` because the two are treated differently further on. The cpe
 takes a ``sat`` symbol out of its averages, while a ``burst`` symbol stays reliable there, so a long
@@ -87,14 +90,18 @@ erases both, and our own gradients and statistics skip both.
 The burst rule is there because a full-scale burst puts clipped samples into the outer taps of the
 symbols next to it, with a weight that is small but a sample far above the normal level. For
 example, with a burst starting at symbol b, symbol b - 1 takes clipped samples into taps 6 to 8 and
-symbol b - 2 into tap 8, and neither is flagged by the main taps. At the ADC loading of the clipping
-analysis a burst drives all four lanes into clipping, while isolated clips come lane by lane and
-nothing before us mixes X and Y, so a symbol flagged on both polarizations is rare for isolated
-clips. With q the probability of ``sat`` on one polarization of a symbol, the main taps flag
-1 - (1 - q)^4 of the symbols and the burst rule marks at most 5·q² more. At 6e-5 clips per ADC
-sample, q is about 3.6e-4 at full rate and about 4.7e-3 at 7.68 GBd (from the 4.6% that an OR over
-every tap would erase). The main taps then flag 0.14% and 1.9% of the symbols, and the burst rule
-adds 6.5e-7 and 1.1e-4, so the OR over the whole reach (0.4% and 4.6%) stays far off.
+symbol b - 2 into tap 8, and neither is flagged by the main taps. The neighbours in the rule are
+there for the edges of a burst. In the channel model a burst with a one-symbol edge often clips X a
+symbol before Y, and a rule that took only symbols clipped on both would leave b - 2 unmarked when
+symbol b clips on X alone. At the ADC loading of the clipping analysis a burst drives all four lanes
+into clipping, while isolated clips come lane by lane and nothing before us mixes X and Y, so a
+symbol flagged on both polarizations is rare for isolated clips. With q the probability of ``sat``
+on one polarization of a symbol, the main taps flag 1 - (1 - q)^4 of the symbols. A symbol is a
+burst symbol with probability at most 5·q², so the reach marks at most 25·q² more, and the last lane
+adds at most 2·q/``LANES``. At 6e-5 clips per ADC sample, q is about 3.6e-4 at full rate and about
+4.7e-3 at 7.68 GBd (from the 4.6% that an OR over every tap would erase). The main taps then flag
+0.14% and 1.9% of the symbols, and in the full build the burst rule adds at most 1.4e-5 and 7e-4, so
+the OR over the whole reach (0.4% and 4.6%) stays far off.
 
 Latency
 -------
@@ -559,9 +566,10 @@ Test                               What it covers
 ================================== ===============================================================
 test_cma_bubbles                   CMA at full rate with random bubbles and saturation flags
 test_clip_burst                    Bursts of 1, 2, 7 and 30 symbols clipped on both
-                                   polarizations, on and off block edges, among isolated
-                                   clips at 1% per polarization, checked against the ``sat``
-                                   and ``burst`` rules written in the test
+                                   polarizations, on and off block edges, and one of 5 whose
+                                   edges clip X a symbol early and Y a symbol late, among
+                                   isolated clips at 1% per polarization, checked against
+                                   the ``sat`` and ``burst`` rules written in the test
 test_dd_cadence_full               CMA then DD at full rate with bubbles
 test_dd_cadence_half               CMA then DD in the /2 cadence
 test_dd_cadence_quarter            CMA then DD in the /4 cadence
@@ -616,11 +624,11 @@ are these:
 Case                                  Result
 ===================================== ==========================================================
 3 dB PDL, 20 dB, CMA then DD          no flag in 5,500 cycles, no bit error
-Clipped bursts among isolated clips   every output in reach of the four bursts marked ``burst``
-at 1% per polarization                and none past it. Away from them 3.73% of 3,540 symbols
-                                      carry ``sat`` from the main taps and 3.81% carry ``sat``
-                                      or ``burst`` (3 symbols more, where 5·q² gives 1.8 on
-                                      average)
+Clipped bursts among isolated clips   every output in reach of the five bursts marked
+at 1% per polarization                ``burst``, and none past the edges of the fifth. Away
+                                      from them 3.74% of 3,529 symbols carry ``sat`` from the
+                                      main taps and 4.11% carry ``sat`` or ``burst`` (13
+                                      symbols more, where 25·q² + 2·q/9 bounds it at 16.6)
 Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
 /2 and /4 cadences, CMA then DD       no flag
 45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of
@@ -664,8 +672,9 @@ The starts that miss sit near the quadrature state and were still there after 1,
 longer timeout would not help them. At 6.8 dB the constrained Y output stays below ρ of 0.5, which
 is why the default gate is 64.
 
-The full build (``make test-pol_demux-full``) passes all 23 tests. In ``test_clip_burst`` there,
-away from the bursts, 3.80% of 25,940 symbols are flagged by the main taps and 3.83% in all. The QPSK figures are
+The full build (``make test-pol_demux-full``) passed all 23 tests before the burst rule took in
+neighbouring symbols, and it has not been run since. In ``test_clip_burst`` there, away from the
+bursts, 3.80% of 25,940 symbols were flagged by the main taps and 3.83% in all. The QPSK figures are
 unchanged: 1.2e-3 BER in the noise case, both flags 264 cycles after the fault starts, and 22.7 and
 19.9 dB SINR after the singular start recovers. In the BPSK tests the quadrature state times out on
 entries 0 and 1 and entry 2 passes after 346 cycles (18.1 and 10.6 dB, and 17.0 and 11.3 dB at /4),

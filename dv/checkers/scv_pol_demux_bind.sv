@@ -9,6 +9,7 @@ bind scv_pol_demux scv_pol_demux_checker #(
     .in_tag(in.tag),
     .capture_valid(capture_valid),
     .ext_sat(ext_sat),
+    .older_sat(older_sat),
     .capture_flags(capture_flags),
     .out_flags(fir_flags),
     .out_valid(fir_valid),

@@ -13,6 +13,7 @@ module scv_pol_demux_checker
     input logic [TAG_W-1:0] in_tag,
     input logic capture_valid,
     input logic [POLS-1:0][HIST_SYMBOLS+LANES-1:0] ext_sat,
+    input logic [POLS-1:0] older_sat,
     input scv_flags_t [POLS-1:0][LANES-1:0] capture_flags,
     input scv_flags_t [POLS-1:0][LANES-1:0] out_flags,
     input logic out_valid,
@@ -64,13 +65,27 @@ module scv_pol_demux_checker
   ));
 
   // Saturation flags from the main taps of both polarizations, burst over the whole reach of a
-  // symbol clipped on both
+  // symbol clipped on one polarization with the other clipped on it or a neighbour. The symbol
+  // after the newest one has not arrived and counts as clipped.
+  localparam int PADDED = HIST_SYMBOLS + LANES + 2;
+  logic [POLS-1:0][PADDED-1:0] padded_sat;
+  logic [PADDED-3:0] burst_symbol;
+
+  for (genvar p = 0; p < POLS; p++) begin : g_padded
+    assign padded_sat[p] = {1'b1, ext_sat[p], older_sat[p]};
+  end
+
+  for (genvar s = 0; s < PADDED - 2; s++) begin : g_burst_symbol
+    assign burst_symbol[s] = (padded_sat[POL_X][s+1] && |padded_sat[POL_Y][s+:3])
+        || (padded_sat[POL_Y][s+1] && |padded_sat[POL_X][s+:3]);
+  end
+
   for (genvar j = 0; j < LANES; j++) begin : g_sat_lane
     logic main_sat;
     logic burst_in_reach;
     assign main_sat = ext_sat[POL_X][j+1] || ext_sat[POL_X][j+2] || ext_sat[POL_Y][j+1] ||
         ext_sat[POL_Y][j+2];
-    assign burst_in_reach = |(ext_sat[POL_X][j+:REACH_SYMBOLS] & ext_sat[POL_Y][j+:REACH_SYMBOLS]);
+    assign burst_in_reach = |burst_symbol[j+:REACH_SYMBOLS];
 
     a_sat_rule :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -48,6 +48,7 @@ module scv_pol_demux
   logic [POLS-1:0][HIST_SAMPLES-1:0][IQ-1:0][SAMPLE_W-1:0] hist_z;
   logic [POLS-1:0][HIST_SAMPLES-1:0][DATA_SUM_W-1:0] hist_sum;
   logic [POLS-1:0][HIST_SYMBOLS-1:0][1:0] hist_flags;
+  logic [POLS-1:0] older_sat;
   logic [POLS-1:0][EXT-1:0][IQ-1:0][SAMPLE_W-1:0] ext_z;
   logic [POLS-1:0][EXT-1:0][DATA_SUM_W-1:0] ext_sum;
   logic [POLS-1:0][EXT_SYMBOLS-1:0][1:0] ext_flags;
@@ -70,12 +71,14 @@ module scv_pol_demux
       hist_z <= '0;
       hist_sum <= '0;
       hist_flags <= '0;
+      older_sat <= '0;
     end else if (in.valid) begin
       block_tag <= in.tag;
       for (int p = 0; p < POLS; p++) begin
         hist_z[p] <= block_z[p][2*LANES-1-:HIST_SAMPLES];
         hist_sum[p] <= block_sum[p][2*LANES-1-:HIST_SAMPLES];
         hist_flags[p] <= block_flags[p][LANES-1-:HIST_SYMBOLS];
+        older_sat[p] <= block_flags[p][LANES-1-HIST_SYMBOLS][0];
         block_z[p] <= in.data[p];
         for (int s = 0; s < 2 * LANES; s++) begin
           block_sum[p][s] <= $signed(in.data[p][s/2][s%2][RE]) + $signed(in.data[p][s/2][s%2][IM]);
@@ -94,11 +97,13 @@ module scv_pol_demux
   end
 
   // Burst symbols
-  // A clip on both polarizations of one symbol marks a dense burst, because isolated clips come
-  // lane by lane. Such a symbol sets burst on every output within the filter's reach, and sat
-  // comes from the main taps alone, so the cpe can still trust the outputs next to a burst. The
-  // gradients skip both.
+  // A clip on both polarizations of one symbol or of two neighbours marks a dense burst, because
+  // isolated clips come lane by lane. The neighbours catch the edges of a burst, where one
+  // polarization often clips a symbol before the other. Such a symbol sets burst on every output
+  // within the filter's reach, and sat comes from the main taps alone, so the cpe can still trust
+  // the outputs next to a burst. The gradients skip both.
   logic [POLS-1:0][EXT_SYMBOLS-1:0] ext_sat;
+  logic [POLS-1:0][EXT_SYMBOLS-1:0] near_sat;
   logic [EXT_SYMBOLS-1:0] burst;
   logic [LANES-1:0] lane_sat;
   logic [LANES-1:0] lane_burst;
@@ -111,7 +116,30 @@ module scv_pol_demux
     end
   end
 
-  assign burst = ext_sat[POL_X] & ext_sat[POL_Y];
+  // The newest symbol has no later neighbour yet, so it counts as clipped next to the other
+  // polarization. Only the last output lane reaches it before the next block arrives.
+  for (genvar p = 0; p < POLS; p++) begin : g_near_pol
+    for (genvar s = 0; s < EXT_SYMBOLS; s++) begin : g_near_symbol
+      logic earlier;
+      logic later;
+
+      if (s == 0) begin : g_first
+        assign earlier = older_sat[p];
+      end else begin : g_earlier
+        assign earlier = ext_sat[p][s-1];
+      end
+
+      if (s == EXT_SYMBOLS - 1) begin : g_last
+        assign later = 1'b1;
+      end else begin : g_later
+        assign later = ext_sat[p][s+1];
+      end
+
+      assign near_sat[p][s] = earlier || ext_sat[p][s] || later;
+    end
+  end
+
+  assign burst = (ext_sat[POL_X] & near_sat[POL_Y]) | (ext_sat[POL_Y] & near_sat[POL_X]);
 
   // Flags from the main taps and from bursts in reach
   for (genvar j = 0; j < LANES; j++) begin : g_flags_lane

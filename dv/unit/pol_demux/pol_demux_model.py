@@ -152,6 +152,7 @@ class PolDemuxModel:
         self.short = long_to_short(self.long)
         self.history_z = np.zeros((2, HISTORY * 2, 2), dtype=np.int64)
         self.history_flags = np.zeros((2, HISTORY), dtype=np.int64)
+        self.older_sat = np.zeros(2, dtype=bool)
         self.block_z = np.zeros((2, lanes * 2, 2), dtype=np.int64)
         self.block_flags = np.zeros((2, lanes), dtype=np.int64)
         self.block_tag = 0
@@ -232,17 +233,22 @@ class PolDemuxModel:
         out_flags = np.stack([merged, merged])
         return y, out_flags
 
-    @staticmethod
-    def lane_flags(flags, lane):
+    def lane_flags(self, flags, lane):
         """Flags of output lane: sat and low_power from the main taps of both polarizations, and
         burst for a burst symbol in reach.
 
-        A burst symbol is saturated on both polarizations. The reach is symbols n - 2 to n + 2.
+        A burst symbol is saturated on one polarization while the other is saturated on it or on a
+        neighbour. The newest symbol of the block counts its missing later neighbour as saturated.
+        The reach is symbols n - 2 to n + 2.
         """
         main = flags[:, lane + 1] | flags[:, lane + 2]
         merged = int((main[0] | main[1]) & (FLAG_SAT | FLAG_LOW_POWER))
-        reach = flags[:, lane:lane + 2 * LOOK_AHEAD + 1] & FLAG_SAT
-        if np.any(reach[0] & reach[1]):
+        sat = (flags & FLAG_SAT) != 0
+        earlier = np.concatenate([self.older_sat[:, None], sat[:, :-1]], axis=1)
+        later = np.concatenate([sat[:, 1:], np.ones((2, 1), dtype=bool)], axis=1)
+        near = earlier | sat | later
+        burst = (sat[0] & near[1]) | (sat[1] & near[0])
+        if burst[lane:lane + 2 * LOOK_AHEAD + 1].any():
             merged |= FLAG_BURST
         return merged
 
@@ -461,6 +467,7 @@ class PolDemuxModel:
 
     def capture(self, inp):
         self.history_z = self.block_z[:, -2 * HISTORY:, :].copy()
+        self.older_sat = (self.block_flags[:, -HISTORY - 1] & FLAG_SAT) != 0
         self.history_flags = self.block_flags[:, -HISTORY:].copy()
         z = np.asarray(inp['in_z'], dtype=np.int64)
         self.block_z = z.reshape(2, self.lanes * 2, 2).copy()

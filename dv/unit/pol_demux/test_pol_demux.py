@@ -278,12 +278,26 @@ async def test_cma_bubbles(dut):
 
 
 
-def expected_flags(sat, symbol):
-    """Output sat and burst of a symbol from the input flags: sat from the main taps, burst for a
-    clip on both polarizations in reach."""
-    main = sat[:, symbol - 1:symbol + 1].any()
-    reach = sat[:, max(symbol - 2, 0):symbol + 3]
-    return bool(main), bool((reach[0] & reach[1]).any())
+def expected_flags(sat, lanes):
+    """Output sat and burst of every symbol from the input flags: sat from the main taps, burst for a
+    burst symbol in reach.
+
+    A burst symbol is clipped on one polarization while the other is clipped on it or on a neighbour.
+    The last output lane of a block sees symbol n + 2 as the newest of its block, with no later
+    neighbour yet, so there a clip on either polarization of that symbol counts.
+    """
+    near = sat.copy()
+    near[:, 1:] |= sat[:, :-1]
+    near[:, :-1] |= sat[:, 1:]
+    burst = (sat[0] & near[1]) | (sat[1] & near[0])
+    rules = []
+    for symbol in range(2, sat.shape[1] - 2):
+        main = sat[:, symbol - 1:symbol + 1].any()
+        reach = burst[symbol - 2:symbol + 3].any()
+        if (symbol + 2) % lanes == lanes - 1 and sat[:, symbol + 2].any():
+            reach = True
+        rules.append((bool(main), bool(reach)))
+    return np.array(rules)
 
 
 @cocotb.test()
@@ -296,10 +310,16 @@ async def test_clip_burst(dut):
     lanes = bench.lanes
     blocks = 400
     sat = (bench.rng.random((2, blocks * lanes)) < 0.01).astype(np.int64)
-    # bursts of 1, 2, 7 and 30 symbols, starting on and off block edges
+    # bursts of 1, 2, 7 and 30 symbols, starting on and off block edges, and one of 5 whose edges
+    # clip one polarization a symbol early and the other a symbol late
     bursts = [(40 * lanes, 1), (90 * lanes - 1, 2), (150 * lanes + 3, 7), (250 * lanes - 4, 30)]
     for first, length in bursts:
         sat[:, first:first + length] = 1
+    edged = 330 * lanes + 2
+    sat[:, edged - 8:edged + 14] = 0
+    sat[:, edged:edged + 5] = 1
+    sat[0, edged - 1] = 1
+    sat[1, edged + 5] = 1
     for block in range(blocks):
         z, _ = channel.samples(lanes)
         await bench.run_cycle(bench.block(z, sat[:, block * lanes:(block + 1) * lanes]))
@@ -312,17 +332,18 @@ async def test_clip_burst(dut):
     shown_sat = (shown & model.FLAG_SAT) != 0
     shown_burst = (shown & model.FLAG_BURST) != 0
     symbols = np.arange(2, blocks * lanes - 2)
-    expected = np.array([expected_flags(sat, n) for n in symbols])
+    expected = expected_flags(sat, lanes)
     for name, seen, rule in (("sat", shown_sat, expected[:, 0]), ("burst", shown_burst, expected[:, 1])):
         wrong = symbols[seen[symbols + 2] != rule]
         assert wrong.size == 0, f"{name} differs from the rule at symbols {wrong[:8].tolist()}"
     for first, length in bursts:
         assert shown_burst[first:first + length + 4].all(), f"burst at {first} left an output in reach unmarked"
-        assert not shown_burst[first - 1] and not shown_burst[first + length + 4], f"burst at {first} marked past its reach"
+    assert shown_burst[edged - 1:edged + 5 + 5].all(), "an output in reach of a burst edge left unmarked"
+    assert not shown_burst[edged - 2] and not shown_burst[edged + 5 + 5], "burst edges marked past their reach"
 
     flagged = shown_sat[symbols + 2] | shown_burst[symbols + 2]
     away = np.ones(symbols.size, dtype=bool)
-    for first, length in bursts:
+    for first, length in bursts + [(edged - 1, 7)]:
         away &= (symbols < first - 2) | (symbols >= first + length + 2)
     dut._log.info("clip_burst: %d symbols away from bursts, %.4f with sat, %.4f with sat or burst",
                   away.sum(), expected[away, 0].mean(), flagged[away].mean())
