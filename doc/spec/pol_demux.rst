@@ -75,22 +75,33 @@ polarization) is kept across valid blocks. After reset the history holds zeros, 
 the first output block are formed partly from zero samples.
 
 The flags of output symbol n follow the main taps: ``sat`` and ``low_power`` are the OR over both
-polarizations of the input flags of symbols n - 1 and n (samples 2n - 1, 2n, 2n + 1). In addition,
-``sat`` is set when any symbol of the reach, n - 2 to n + 2, has ``sat`` on both polarizations. We
-call such a symbol a burst symbol. The other flag bits are zero, and both polarizations carry the
-same flags.
+polarizations of the input flags of symbols n - 1 and n (samples 2n - 1, 2n, 2n + 1). ``burst`` is
+set when any symbol of the reach, n - 2 to n + 2, is a burst symbol, which is a symbol with ``sat``
+on one polarization while the other polarization has ``sat`` on the same symbol or on the one before
+or after it. The last output lane of a block is formed before the symbol after n + 2 has arrived, so
+there that missing symbol counts as saturated and a clip on either polarization of n + 2 marks the
+output. The other flag bits are zero, and both polarizations carry the same flags.
+
+``burst`` is kept apart from ``sat`` because the two are treated differently further on. The cpe
+takes a ``sat`` symbol out of its averages, while a ``burst`` symbol stays reliable there, so a long
+burst no longer leaves whole windows of the phase estimator without a reliable leaf. The demapper
+erases both, and our own gradients and statistics skip both.
 
 The burst rule is there because a full-scale burst puts clipped samples into the outer taps of the
 symbols next to it, with a weight that is small but a sample far above the normal level. For
 example, with a burst starting at symbol b, symbol b - 1 takes clipped samples into taps 6 to 8 and
-symbol b - 2 into tap 8, and neither is flagged by the main taps. At the ADC loading of the clipping
-analysis a burst drives all four lanes into clipping, while isolated clips come lane by lane and
-nothing before us mixes X and Y, so a symbol flagged on both polarizations is rare for isolated
-clips. With q the probability of ``sat`` on one polarization of a symbol, the main taps flag
-1 - (1 - q)^4 of the symbols and the burst rule adds at most 5·q². At 6e-5 clips per ADC sample, q
-is about 3.6e-4 at full rate and about 4.7e-3 at 7.68 GBd (from the 4.6% that an OR over every tap
-would erase). The main taps then flag 0.14% and 1.9% of the symbols, and the burst rule adds
-6.5e-7 and 1.1e-4, so the OR over the whole reach (0.4% and 4.6%) stays far off.
+symbol b - 2 into tap 8, and neither is flagged by the main taps. The neighbours in the rule are
+there for the edges of a burst. In the channel model a burst with a one-symbol edge often clips X a
+symbol before Y, and a rule that took only symbols clipped on both would leave b - 2 unmarked when
+symbol b clips on X alone. At the ADC loading of the clipping analysis a burst drives all four lanes
+into clipping, while isolated clips come lane by lane and nothing before us mixes X and Y, so a
+symbol flagged on both polarizations is rare for isolated clips. With q the probability of ``sat``
+on one polarization of a symbol, the main taps flag 1 - (1 - q)^4 of the symbols. A symbol is a
+burst symbol with probability at most 5·q², so the reach marks at most 25·q² more, and the last lane
+adds at most 2·q/``LANES``. At 6e-5 clips per ADC sample, q is about 3.6e-4 at full rate and about
+4.7e-3 at 7.68 GBd (from the 4.6% that an OR over every tap would erase). The main taps then flag
+0.14% and 1.9% of the symbols, and in the full build the burst rule adds at most 1.4e-5 and 7e-4, so
+the OR over the whole reach (0.4% and 4.6%) stays far off.
 
 Latency
 -------
@@ -130,9 +141,8 @@ Error and gradient
 ------------------
 
 The gradient term of one symbol is e_p · conj(z_q(2n - 4 + i)) for every filter pq and tap i. Terms
-of saturated symbols (``sat`` of the output symbol, burst rule included) are zero in every gradient
-and statistic, and DD terms whose ``err_valid`` is
-low are zero for that polarization.
+of skipped symbols (``sat`` or ``burst`` on the output symbol) are zero in every gradient and
+statistic, and DD terms whose ``err_valid`` is low are zero for that polarization.
 
 CMA (``ctrl.eq_dd`` low). The error is formed from the output symbol y of the gradient lane as
 e = sat10(floor((y · (R2 - \|y\|²) + 2^16) / 2^17)). Output group g of the block shown in cycle o is
@@ -212,11 +222,11 @@ period counter, the gradient and statistics accumulators, every gradient term in
 convergence count, the detector windows and counts, and both detector flags. They differ only in
 where the long taps come from. If ``warm_start`` meets a seeding pulse, the seed wins.
 
-In the cycle of any of these pulses ``cma_converged``, ``eq_singular`` and ``eq_false_lock`` read
-low, and from the next cycle on their registers are clear. The supervisor registers its pulses, so
-it still looks at our status in the cycle of its own pulse. Without this it would take the old
-``cma_converged`` as the new matrix converging, or the old flag as a second fault, and re-seed
-twice for one fault.
+``cma_converged``, ``eq_singular`` and ``eq_false_lock`` are driven straight from registers. In the
+cycle of any of these pulses they still show their values from before it, and from the next cycle
+on they read low until they are set again. The supervisor ignores our status in the cycle of its own
+pulse, as its section states. Without that rule it would take the old ``cma_converged`` as the new
+matrix converging, or the old flag as a second fault, and re-seed twice for one fault.
 
 Saved taps
 ----------
@@ -271,7 +281,7 @@ Statistics
 ----------
 
 Over the same 8-cycle periods we sum, from the output side of every gradient lane that is not
-saturated: the dispersion \|R2 - \|y_x\|²\| of the X output and its count N, the powers
+skipped: the dispersion \|R2 - \|y_x\|²\| of the X output and its count N, the powers
 P_x = Σ\|y_x\|² and P_y = Σ\|y_y\|², and the output cross-correlation C = Σ y_x·conj(y_y). These
 sums are taken in CMA and in DD. From the DD slots only we sum the correlator K_pq = Σ y_p·conj(d_q)
 with d = y + e (equation 5.10), over the symbols whose errors are valid on both p and q, and the
@@ -279,9 +289,11 @@ decision-error power E = Σ_p \|e_p\|² over the symbols whose error on p is val
 determinant D = w_xx[4]w_yy[4] - w_xy[4]w_yx[4] and the norm S = Σ\|w_pq[4]\|² of the short center
 taps are formed every cycle. D and S of cycle t come from the long taps shown in cycle t - 5.
 
-``control.cma_converged`` is set when, for 16 consecutive periods, N > 0 and the dispersion sum is
+The convergence count reaches 16 when, for 16 consecutive periods, N > 0 and the dispersion sum is
 below N·R2/2 (mean dispersion under half the radius squared). One failing period clears the count,
-and so do seeding and a warm start. Only the X output counts, because in CMA the constrained Y row has
+and so do seeding and a warm start. ``control.cma_converged`` is a register that takes the count at
+16 (and in BPSK the open gate below) and is cleared by a restart pulse, so it follows the count by
+one cycle. Only the X output counts, because in CMA the constrained Y row has
 the same gain as X and cannot equalize PDL, so with 3 dB PDL the Y output sits about 3 dB off the
 radius until DD takes over.
 
@@ -358,7 +370,7 @@ Corner cases:
 
 - ⟨K⟩ exactly equal to a multiple of the identity with correct decisions (a good lock) passes the
   near-identity test but not the error tests, so it is not flagged.
-- A window in which every gradient lane is saturated has zero sums. Neither test passes on zeros,
+- A window in which every gradient lane is skipped has zero sums. Neither test passes on zeros,
   because both compare with a strict inequality against a sum that is then zero.
 - All center taps near zero, with the signal on the outer taps, gives small D and S together. The
   strict test 8·mag(D) < S then fails when both are zero, and the cross-correlation test still
@@ -438,7 +450,7 @@ h = floor((round((m_re² + m_im²) / 2^8)·R(i) + 2^e) / 2^(e + 1)), and h = 0 w
 error is below 0.8%. At a separated state on the radius, m = q = 256 and h = 254. In output units
 e_B is a quarter of the bracket above with m, h and y in radius units.
 
-A term is zero (in e_B, M and Q) when symbol k or symbol k + 1 is flagged saturated. In QPSK the
+A term is zero (in e_B, M and Q) when symbol k or symbol k + 1 is skipped. In QPSK the
 statistic runs in the same way, but neither e_B nor the gate is used.
 
 Gradient lanes. Symbol k + 1 of gradient lane j is output lane j + 1 of the same block, which always
@@ -473,8 +485,8 @@ on the period sums (not the averages), with mag() the magnitude stand-in of the 
 ``bpsk_gate`` is the lowest ρ in units of 1/256 that passes, read through mag(), which is up to
 11.8% above the magnitude. A period passes if both outputs pass. A gate count runs like the
 convergence count: it counts passing periods up to 16 and clears on a failing one. In BPSK,
-``cma_converged`` is high when both the convergence count and the gate count are at 16, so the
-dispersion test and the gate have both held for the last 16 periods. In QPSK the gate count is
+``cma_converged`` is high in the cycle after both the convergence count and the gate count are at
+16, so the dispersion test and the gate have both held for the last 16 periods. In QPSK the gate count is
 ignored.
 
 The default gate is 64 (ρ of 0.25). Under CMA with 3 dB PDL at 20 dB the X output reaches ρ of
@@ -520,7 +532,7 @@ Hold, restarts and reset. ``ctrl.hold`` does not stop the statistic, the average
 count, just as it leaves the convergence count running. Seeding, a warm start and reset clear the
 period sums, the averages, m_g, h_g, both period pipelines and the gate count, and drop every term
 in flight, so the first period after a restart runs plain CMA (m = 0). ``cma_converged`` reads low
-in the cycle of a restart pulse, as before.
+from the cycle after a restart pulse, as above.
 
 DD in BPSK. The cpe returns e = d - y with d the BPSK decision (radius 256, on the carrier phase
 axis) rotated back, so the DD gradient pulls each output onto the real axis of its carrier phase.
@@ -542,20 +554,22 @@ every update or load, both detector flags, ``cma_converged`` and ``eq_center_tap
 the bit-exact model in ``dv/unit/pol_demux``. The error of every DD slot is returned by the testbench
 32 cycles after our output with the lane mapping above. A checker asserts the fixed latency, the tag,
 the cadence (except for 256 cycles after a rate change, when blocks of the old rate may still
-come), the ``sat`` rule of every lane and its fixed delay to the output, that every DD pair's window tag and lane equal the error's, the constraint after CMA
+come), the ``sat`` and ``burst`` rules of every lane and their fixed delay to the output, that every DD pair's window tag and lane equal the error's, the constraint after CMA
 updates, that the long taps stay still under hold, that a detector flag only rises after a
-verdict and falls only with seeding, a warm start or reset, that ``cma_converged`` in BPSK implies
-an open gate, and that a late CMA read comes exactly 6 cycles after its issue and never meets an
-early read.
+verdict and falls only with seeding, a warm start or reset, that the status reads low in the cycle
+after a restart pulse, that ``cma_converged`` in BPSK implies a gate that was open in the cycle
+before, and that a late CMA read comes exactly 6 cycles after its issue and never meets an early
+read.
 
 ================================== ===============================================================
 Test                               What it covers
 ================================== ===============================================================
 test_cma_bubbles                   CMA at full rate with random bubbles and saturation flags
 test_clip_burst                    Bursts of 1, 2, 7 and 30 symbols clipped on both
-                                   polarizations, on and off block edges, among isolated
-                                   clips at 1% per polarization, checked against the ``sat``
-                                   rule written in the test
+                                   polarizations, on and off block edges, and one of 5 whose
+                                   edges clip X a symbol early and Y a symbol late, among
+                                   isolated clips at 1% per polarization, checked against
+                                   the ``sat`` and ``burst`` rules written in the test
 test_dd_cadence_full               CMA then DD at full rate with bubbles
 test_dd_cadence_half               CMA then DD in the /2 cadence
 test_dd_cadence_quarter            CMA then DD in the /4 cadence
@@ -610,10 +624,11 @@ are these:
 Case                                  Result
 ===================================== ==========================================================
 3 dB PDL, 20 dB, CMA then DD          no flag in 5,500 cycles, no bit error
-Clipped bursts among isolated clips   every output in reach of the four bursts flagged. Away
-at 1% per polarization                from them 3.73% of 3,540 symbols are flagged by the main
-                                      taps and 3.81% in all (3 symbols more, where 5·q² gives
-                                      1.8 on average)
+Clipped bursts among isolated clips   every output in reach of the five bursts marked
+at 1% per polarization                ``burst``, and none past the edges of the fifth. Away
+                                      from them 3.74% of 3,529 symbols carry ``sat`` from the
+                                      main taps and 4.11% carry ``sat`` or ``burst`` (13
+                                      symbols more, where 25·q² + 2·q/9 bounds it at 16.6)
 Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
 /2 and /4 cadences, CMA then DD       no flag
 45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of
@@ -657,8 +672,9 @@ The starts that miss sit near the quadrature state and were still there after 1,
 longer timeout would not help them. At 6.8 dB the constrained Y output stays below ρ of 0.5, which
 is why the default gate is 64.
 
-The full build (``make test-pol_demux-full``) passes all 23 tests. In ``test_clip_burst`` there,
-away from the bursts, 3.80% of 25,940 symbols are flagged by the main taps and 3.83% in all. The QPSK figures are
+The full build (``make test-pol_demux-full``) passed all 23 tests before the burst rule took in
+neighbouring symbols, and it has not been run since. In ``test_clip_burst`` there, away from the
+bursts, 3.80% of 25,940 symbols were flagged by the main taps and 3.83% in all. The QPSK figures are
 unchanged: 1.2e-3 BER in the noise case, both flags 264 cycles after the fault starts, and 22.7 and
 19.9 dB SINR after the singular start recovers. In the BPSK tests the quadrature state times out on
 entries 0 and 1 and entry 2 passes after 346 cycles (18.1 and 10.6 dB, and 17.0 and 11.3 dB at /4),

@@ -13,6 +13,7 @@ module scv_pol_demux_checker
     input logic [TAG_W-1:0] in_tag,
     input logic capture_valid,
     input logic [POLS-1:0][HIST_SYMBOLS+LANES-1:0] ext_sat,
+    input logic [POLS-1:0] older_sat,
     input scv_flags_t [POLS-1:0][LANES-1:0] capture_flags,
     input scv_flags_t [POLS-1:0][LANES-1:0] out_flags,
     input logic out_valid,
@@ -63,23 +64,45 @@ module scv_pol_demux_checker
       in_tag, PD_LAT
   ));
 
-  // Saturation flags: main taps of both polarizations, and the whole reach for a symbol clipped on both
+  // Saturation flags from the main taps of both polarizations, burst over the whole reach of a
+  // symbol clipped on one polarization with the other clipped on it or a neighbour. The symbol
+  // after the newest one has not arrived and counts as clipped.
+  localparam int PADDED = HIST_SYMBOLS + LANES + 2;
+  logic [POLS-1:0][PADDED-1:0] padded_sat;
+  logic [PADDED-3:0] burst_symbol;
+
+  for (genvar p = 0; p < POLS; p++) begin : g_padded
+    assign padded_sat[p] = {1'b1, ext_sat[p], older_sat[p]};
+  end
+
+  for (genvar s = 0; s < PADDED - 2; s++) begin : g_burst_symbol
+    assign burst_symbol[s] = (padded_sat[POL_X][s+1] && |padded_sat[POL_Y][s+:3])
+        || (padded_sat[POL_Y][s+1] && |padded_sat[POL_X][s+:3]);
+  end
+
   for (genvar j = 0; j < LANES; j++) begin : g_sat_lane
     logic main_sat;
     logic burst_in_reach;
     assign main_sat = ext_sat[POL_X][j+1] || ext_sat[POL_X][j+2] || ext_sat[POL_Y][j+1] ||
         ext_sat[POL_Y][j+2];
-    assign burst_in_reach = |(ext_sat[POL_X][j+:REACH_SYMBOLS] & ext_sat[POL_Y][j+:REACH_SYMBOLS]);
+    assign burst_in_reach = |burst_symbol[j+:REACH_SYMBOLS];
 
     a_sat_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     capture_valid |-> capture_flags[POL_X][j].sat == (main_sat || burst_in_reach) &&
+                     capture_valid |-> capture_flags[POL_X][j].sat == main_sat &&
                      capture_flags[POL_Y][j].sat == capture_flags[POL_X][j].sat);
+
+    a_burst_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     capture_valid |-> capture_flags[POL_X][j].burst == burst_in_reach &&
+                     capture_flags[POL_Y][j].burst == capture_flags[POL_X][j].burst);
 
     a_sat_carried :
     assert property (@(posedge clk) disable iff (!rst_n)
                      out_valid |-> out_flags[POL_X][j].sat == $past(capture_flags[POL_X][j].sat, PD_LAT - 1) &&
-                     out_flags[POL_Y][j].sat == $past(capture_flags[POL_Y][j].sat, PD_LAT - 1));
+                     out_flags[POL_Y][j].sat == $past(capture_flags[POL_Y][j].sat, PD_LAT - 1) &&
+                     out_flags[POL_X][j].burst == $past(capture_flags[POL_X][j].burst, PD_LAT - 1) &&
+                     out_flags[POL_Y][j].burst == $past(capture_flags[POL_Y][j].burst, PD_LAT - 1));
   end
 
   // Cadence of the /2 and /4 modes. A rate change comes with a cold start, and blocks of the old
@@ -184,11 +207,11 @@ module scv_pol_demux_checker
       verdict
   ));
 
-  // One fault gives one re-seed: status is low in the pulse cycle, and no flag can come back
-  // before two new windows have been judged
+  // One fault gives one re-seed: status is low from the cycle after the pulse, and no flag can
+  // come back before two new windows have been judged
   a_status_low_on_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   restart |-> !eq_singular && !eq_false_lock && !cma_converged);
+                   restart |=> !eq_singular && !eq_false_lock && !cma_converged);
   a_no_early_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
                    restart |=> (!singular_flag && !false_lock_flag) [* MIN_FLAG_CYCLES]);
@@ -196,7 +219,7 @@ module scv_pol_demux_checker
   // DP-BPSK: the gate holds cma_converged, a late CMA read comes BPSK_DELAY cycles after an early
   // one would, and it never meets an early read
   a_bpsk_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) cma_converged && bpsk |-> gate_open);
+  assert property (@(posedge clk) disable iff (!rst_n) cma_converged |-> $past(!bpsk || gate_open));
   a_late_read :
   assert property (@(posedge clk) disable iff (!rst_n || restart) read_late |-> $past(
       issue_late, ISSUE_TO_READ + BPSK_DELAY

@@ -20,6 +20,7 @@ module scv_supervisor_checker
     input logic frame_boundary,
     input logic frame_locked,
     input logic eq_false_lock,
+    input logic back,
     input logic output_idle
 );
 
@@ -201,5 +202,18 @@ module scv_supervisor_checker
 
   mode_bounded :
   assert property (disable iff (!rst_n) state == LINK_MODE |-> timer < TIMER_W'(MODE_DRAIN));
+
+  fade_bounded :
+  assert property (disable iff (!rst_n)
+      state == LINK_FADE |-> timer < TIMER_W'(4000 << TIMEOUT_SHIFT));
+
+  // A fade ends only with a start, and its last cycle starts cold unless the signal is back
+  fade_ends_with_start :
+  assert property (disable iff (!rst_n) state == LINK_FADE ##1 state != LINK_FADE |->
+      ctrl.cold_start || ctrl.warm_start);
+
+  fade_expires_cold :
+  assert property (disable iff (!rst_n) state == LINK_FADE
+      && timer == TIMER_W'((4000 << TIMEOUT_SHIFT) - 1) && !back |=> ctrl.cold_start);
 
 endmodule

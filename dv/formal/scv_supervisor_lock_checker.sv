@@ -48,6 +48,7 @@ module scv_supervisor_lock_checker
   localparam int WARM_TIMING_LIMIT = 384 << TIMEOUT_SHIFT;
   localparam int WARM_FREQ_LIMIT = 256 << TIMEOUT_SHIFT;
   localparam int WARM_FRAME_LIMIT = 272 << TIMEOUT_SHIFT;
+  localparam int FADE_LIMIT = 4000 << TIMEOUT_SHIFT;
 
   // Budgets: four cold matrices, the held taps and one re-seed in a warm attempt
   localparam int COLD_MATRIX = CMA_LIMIT + FFT_LIMIT + FREQ_LIMIT + DD_LIMIT + FRAME_LIMIT;
@@ -108,6 +109,7 @@ module scv_supervisor_lock_checker
       LINK_DD: limit = DD_LIMIT;
       LINK_FRAME: limit = warm ? WARM_FRAME_LIMIT : FRAME_LIMIT;
       LINK_MODE: limit = MODE_LIMIT;
+      LINK_FADE: limit = FADE_LIMIT;
       default: limit = '0;
     endcase
   end
@@ -146,9 +148,8 @@ module scv_supervisor_lock_checker
     end
   end
 
-  // Dwell in each state, where fade and lock have no limit
-  `SCV_ASSERT(dwell_bound, state inside {LINK_LOCKED, LINK_FADE, LINK_MODE}
-      || {1'b0, dwell} < limit)
+  // Dwell in each state, where only lock has no limit
+  `SCV_ASSERT(dwell_bound, state inside {LINK_LOCKED, LINK_MODE} || {1'b0, dwell} < limit)
 
   // The drain of a mode change runs from the boundary to its end whatever commits come, keeps the
   // old mode throughout, and applies the new one only with the cold start that ends it

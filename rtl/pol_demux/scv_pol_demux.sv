@@ -48,6 +48,7 @@ module scv_pol_demux
   logic [POLS-1:0][HIST_SAMPLES-1:0][IQ-1:0][SAMPLE_W-1:0] hist_z;
   logic [POLS-1:0][HIST_SAMPLES-1:0][DATA_SUM_W-1:0] hist_sum;
   logic [POLS-1:0][HIST_SYMBOLS-1:0][1:0] hist_flags;
+  logic [POLS-1:0] older_sat;
   logic [POLS-1:0][EXT-1:0][IQ-1:0][SAMPLE_W-1:0] ext_z;
   logic [POLS-1:0][EXT-1:0][DATA_SUM_W-1:0] ext_sum;
   logic [POLS-1:0][EXT_SYMBOLS-1:0][1:0] ext_flags;
@@ -70,12 +71,14 @@ module scv_pol_demux
       hist_z <= '0;
       hist_sum <= '0;
       hist_flags <= '0;
+      older_sat <= '0;
     end else if (in.valid) begin
       block_tag <= in.tag;
       for (int p = 0; p < POLS; p++) begin
         hist_z[p] <= block_z[p][2*LANES-1-:HIST_SAMPLES];
         hist_sum[p] <= block_sum[p][2*LANES-1-:HIST_SAMPLES];
         hist_flags[p] <= block_flags[p][LANES-1-:HIST_SYMBOLS];
+        older_sat[p] <= block_flags[p][LANES-1-HIST_SYMBOLS][0];
         block_z[p] <= in.data[p];
         for (int s = 0; s < 2 * LANES; s++) begin
           block_sum[p][s] <= $signed(in.data[p][s/2][s%2][RE]) + $signed(in.data[p][s/2][s%2][IM]);
@@ -94,12 +97,17 @@ module scv_pol_demux
   end
 
   // Burst symbols
-  // A clip on both polarizations of one symbol marks a dense burst, because isolated clips come
-  // lane by lane. Such a symbol flags every output within the filter's reach, while a clip on one
-  // polarization flags only the main taps to keep isolated clips from erasing good symbols.
+  // A clip on both polarizations of one symbol or of two neighbours marks a dense burst, because
+  // isolated clips come lane by lane. The neighbours catch the edges of a burst, where one
+  // polarization often clips a symbol before the other. Such a symbol sets burst on every output
+  // within the filter's reach, and sat comes from the main taps alone, so the cpe can still trust
+  // the outputs next to a burst. The gradients skip both.
   logic [POLS-1:0][EXT_SYMBOLS-1:0] ext_sat;
+  logic [POLS-1:0][EXT_SYMBOLS-1:0] near_sat;
   logic [EXT_SYMBOLS-1:0] burst;
   logic [LANES-1:0] lane_sat;
+  logic [LANES-1:0] lane_burst;
+  logic [LANES-1:0] lane_skip;
   logic [LANES-1:0] lane_low_power;
 
   for (genvar p = 0; p < POLS; p++) begin : g_sat_pol
@@ -108,14 +116,39 @@ module scv_pol_demux
     end
   end
 
-  assign burst = ext_sat[POL_X] & ext_sat[POL_Y];
+  // The newest symbol has no later neighbour yet, so it counts as clipped next to the other
+  // polarization. Only the last output lane reaches it before the next block arrives.
+  for (genvar p = 0; p < POLS; p++) begin : g_near_pol
+    for (genvar s = 0; s < EXT_SYMBOLS; s++) begin : g_near_symbol
+      logic earlier;
+      logic later;
+
+      if (s == 0) begin : g_first
+        assign earlier = older_sat[p];
+      end else begin : g_earlier
+        assign earlier = ext_sat[p][s-1];
+      end
+
+      if (s == EXT_SYMBOLS - 1) begin : g_last
+        assign later = 1'b1;
+      end else begin : g_later
+        assign later = ext_sat[p][s+1];
+      end
+
+      assign near_sat[p][s] = earlier || ext_sat[p][s] || later;
+    end
+  end
+
+  assign burst = (ext_sat[POL_X] & near_sat[POL_Y]) | (ext_sat[POL_Y] & near_sat[POL_X]);
 
   // Flags from the main taps and from bursts in reach
   for (genvar j = 0; j < LANES; j++) begin : g_flags_lane
     logic [1:0] main;
     assign main = ext_flags[POL_X][j+1] | ext_flags[POL_X][j+2] |
         ext_flags[POL_Y][j+1] | ext_flags[POL_Y][j+2];
-    assign lane_sat[j] = main[0] || (|burst[j+:REACH_SYMBOLS]);
+    assign lane_sat[j] = main[0];
+    assign lane_burst[j] = |burst[j+:REACH_SYMBOLS];
+    assign lane_skip[j] = lane_sat[j] || lane_burst[j];
     assign lane_low_power[j] = main[1];
   end
 
@@ -124,6 +157,7 @@ module scv_pol_demux
       always_comb begin
         capture_flags[p][j] = '0;
         capture_flags[p][j].sat = lane_sat[j];
+        capture_flags[p][j].burst = lane_burst[j];
         capture_flags[p][j].low_power = lane_low_power[j];
       end
     end
@@ -205,7 +239,7 @@ module scv_pol_demux
       for (genvar p = 0; p < POLS; p++) begin : g_pol
         assign window[c][p] = ext_z[p][2*LANE+:TAPS];
       end
-      assign sat[c] = lane_sat[LANE];
+      assign sat[c] = lane_skip[LANE];
     end
     always_comb begin
       write_window[k] = window[0];
@@ -263,8 +297,8 @@ module scv_pol_demux
       );
       assign y[c] = {fir_data[POL_Y][LANE], fir_data[POL_X][LANE]};
       assign next_y[c] = {fir_data[POL_Y][LANE+1], fir_data[POL_X][LANE+1]};
-      assign sat[c] = fir_flags[POL_X][LANE].sat;
-      assign next_sat[c] = fir_flags[POL_X][LANE+1].sat;
+      assign sat[c] = fir_flags[POL_X][LANE].sat || fir_flags[POL_X][LANE].burst;
+      assign next_sat[c] = fir_flags[POL_X][LANE+1].sat || fir_flags[POL_X][LANE+1].burst;
     end
     always_comb begin
       out_y[k] = y[0];
@@ -576,10 +610,20 @@ module scv_pol_demux
       .false_lock(false_lock)
   );
 
-  // Status reads low in the cycle of a restart pulse. The supervisor registers its pulse, so it
-  // would otherwise see the old status once more and act twice on one fault.
-  assign control.cma_converged = converged && (gate_open || !bpsk) && !restart;
-  assign control.eq_singular   = singular && !restart;
-  assign control.eq_false_lock = false_lock && !restart;
+  // Status straight from registers, low from the cycle after a restart pulse like the detector
+  // flags. The supervisor ignores the old values still shown in the pulse cycle.
+  logic converged_status;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      converged_status <= 1'b0;
+    end else begin
+      converged_status <= converged && (gate_open || !bpsk) && !restart;
+    end
+  end
+
+  assign control.cma_converged = converged_status;
+  assign control.eq_singular   = singular;
+  assign control.eq_false_lock = false_lock;
 
 endmodule

@@ -29,6 +29,8 @@ KCORR_LAT = 11
 
 FLAG_SAT = 1
 FLAG_LOW_POWER = 2
+FLAG_BURST = 1 << 8
+FLAG_SKIP = FLAG_SAT | FLAG_BURST
 
 # Center-tap start matrices, X row then Y row, in long-tap units (1.0 = 2^15)
 ONE = 1 << 15
@@ -150,6 +152,7 @@ class PolDemuxModel:
         self.short = long_to_short(self.long)
         self.history_z = np.zeros((2, HISTORY * 2, 2), dtype=np.int64)
         self.history_flags = np.zeros((2, HISTORY), dtype=np.int64)
+        self.older_sat = np.zeros(2, dtype=bool)
         self.block_z = np.zeros((2, lanes * 2, 2), dtype=np.int64)
         self.block_flags = np.zeros((2, lanes), dtype=np.int64)
         self.block_tag = 0
@@ -168,6 +171,7 @@ class PolDemuxModel:
         self.dump = None
         self.delta = None
         self.conv_count = 0
+        self.converged_status = False
         self.stat_dump = None
         self.kcorr = np.zeros((2, 2, 2), dtype=np.int64)
         self.xcorr = np.zeros(2, dtype=np.int64)
@@ -229,17 +233,23 @@ class PolDemuxModel:
         out_flags = np.stack([merged, merged])
         return y, out_flags
 
-    @staticmethod
-    def lane_flags(flags, lane):
-        """Flags of output lane: main taps of both polarizations, and sat for a burst symbol in reach.
+    def lane_flags(self, flags, lane):
+        """Flags of output lane: sat and low_power from the main taps of both polarizations, and
+        burst for a burst symbol in reach.
 
-        A burst symbol is saturated on both polarizations. The reach is symbols n - 2 to n + 2.
+        A burst symbol is saturated on one polarization while the other is saturated on it or on a
+        neighbour. The newest symbol of the block counts its missing later neighbour as saturated.
+        The reach is symbols n - 2 to n + 2.
         """
         main = flags[:, lane + 1] | flags[:, lane + 2]
         merged = int((main[0] | main[1]) & (FLAG_SAT | FLAG_LOW_POWER))
-        reach = flags[:, lane:lane + 2 * LOOK_AHEAD + 1] & FLAG_SAT
-        if np.any(reach[0] & reach[1]):
-            merged |= FLAG_SAT
+        sat = (flags & FLAG_SAT) != 0
+        earlier = np.concatenate([self.older_sat[:, None], sat[:, :-1]], axis=1)
+        later = np.concatenate([sat[:, 1:], np.ones((2, 1), dtype=bool)], axis=1)
+        near = earlier | sat | later
+        burst = (sat[0] & near[1]) | (sat[1] & near[0])
+        if burst[lane:lane + 2 * LOOK_AHEAD + 1].any():
+            merged |= FLAG_BURST
         return merged
 
     def write_word(self, group, factor):
@@ -247,7 +257,7 @@ class PolDemuxModel:
         slots = range(group * self.grad_lanes, (group + 1) * self.grad_lanes)
         lanes = [lane_of(self.lanes, self.grad_lanes, factor, m) for m in slots]
         windows = np.stack([self.window(z, lane) for lane in lanes])
-        sats = [int((self.lane_flags(flags, lane) & FLAG_SAT) != 0) for lane in lanes]
+        sats = [int((self.lane_flags(flags, lane) & FLAG_SKIP) != 0) for lane in lanes]
         address = buffer_address(self.block_tag, factor, group)
         self.ram_window[address] = dict(tag=self.block_tag, factor=factor, group=group,
                                         windows=windows, sat=np.array(sats, dtype=np.int64))
@@ -263,14 +273,16 @@ class PolDemuxModel:
     def step(self, inp):
         x = self.cycle
         shown = self.visible()
-        if int(inp.get('modulation', 0)) == MOD_BPSK and self.gate_count < CONV_PERIODS:
-            shown['cma_converged'] = False
         self.long_history[x] = self.long
         self.long_history.pop(x - 2 * DET_DELAY, None)
 
-        # Status reads low in the cycle of a restart pulse
+        # cma_converged is registered: this cycle's count, gate and restart show in the next cycle
+        converged = self.conv_count >= CONV_PERIODS
+        if int(inp.get('modulation', 0)) == MOD_BPSK and self.gate_count < CONV_PERIODS:
+            converged = False
         if inp['cold_start'] or inp['eq_reseed'] or inp.get('warm_start', 0):
-            shown.update(cma_converged=False, singular=False, false_lock=False)
+            converged = False
+        self.converged_status = converged
         if not inp['rst_n']:
             self.reset()
             self.cycle += 1
@@ -455,6 +467,7 @@ class PolDemuxModel:
 
     def capture(self, inp):
         self.history_z = self.block_z[:, -2 * HISTORY:, :].copy()
+        self.older_sat = (self.block_flags[:, -HISTORY - 1] & FLAG_SAT) != 0
         self.history_flags = self.block_flags[:, -HISTORY:].copy()
         z = np.asarray(inp['in_z'], dtype=np.int64)
         self.block_z = z.reshape(2, self.lanes * 2, 2).copy()
@@ -472,7 +485,7 @@ class PolDemuxModel:
         g = self.grad_lanes
         lanes = [lane_of(self.lanes, g, factor, m) for m in range(group * g, (group + 1) * g)]
         y = out['y'][:, lanes, :].transpose(1, 0, 2)
-        sats = np.array([(out['flags'][0, lane] & FLAG_SAT) != 0 for lane in lanes])
+        sats = np.array([(out['flags'][0, lane] & FLAG_SKIP) != 0 for lane in lanes])
         address = buffer_address(out['tag'], factor, group)
         self.ram_y[address] = y.copy()
         err, power, dev = self.cma_error(y)
@@ -486,7 +499,7 @@ class PolDemuxModel:
         self.schedule(x + STAT_LAT, 'stat', stat)
         following = [lane + 1 for lane in lanes]
         y_next = out['y'][:, following, :].transpose(1, 0, 2)
-        sats_next = np.array([(out['flags'][0, lane] & FLAG_SAT) != 0 for lane in following])
+        sats_next = np.array([(out['flags'][0, lane] & FLAG_SKIP) != 0 for lane in following])
         use = ~(sats | sats_next)
         t_scaled, v, q, power = square_law(y, y_next)
         self.schedule(x + BPSK_STAT_LAT, 'bstat',
@@ -629,7 +642,7 @@ class PolDemuxModel:
 
     def visible(self):
         out = self.events.get(self.cycle, [])
-        shown = dict(out_valid=False, cma_converged=self.conv_count >= CONV_PERIODS,
+        shown = dict(out_valid=False, cma_converged=self.converged_status,
                      long=self.long.copy(), cycle=self.cycle, center=long_to_short(self.long_prev)[:, :, CENTER, :],
                      singular=self.detector.singular, false_lock=self.detector.false_lock)
         for kind, payload in out:

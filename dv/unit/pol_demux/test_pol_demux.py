@@ -278,16 +278,31 @@ async def test_cma_bubbles(dut):
 
 
 
-def expected_sat(sat, symbol):
-    """Output sat of a symbol from the input flags: main taps, or a clip on both polarizations in reach."""
-    main = sat[:, symbol - 1:symbol + 1].any()
-    reach = sat[:, max(symbol - 2, 0):symbol + 3]
-    return bool(main or (reach[0] & reach[1]).any())
+def expected_flags(sat, lanes):
+    """Output sat and burst of every symbol from the input flags: sat from the main taps, burst for a
+    burst symbol in reach.
+
+    A burst symbol is clipped on one polarization while the other is clipped on it or on a neighbour.
+    The last output lane of a block sees symbol n + 2 as the newest of its block, with no later
+    neighbour yet, so there a clip on either polarization of that symbol counts.
+    """
+    near = sat.copy()
+    near[:, 1:] |= sat[:, :-1]
+    near[:, :-1] |= sat[:, 1:]
+    burst = (sat[0] & near[1]) | (sat[1] & near[0])
+    rules = []
+    for symbol in range(2, sat.shape[1] - 2):
+        main = sat[:, symbol - 1:symbol + 1].any()
+        reach = burst[symbol - 2:symbol + 3].any()
+        if (symbol + 2) % lanes == lanes - 1 and sat[:, symbol + 2].any():
+            reach = True
+        rules.append((bool(main), bool(reach)))
+    return np.array(rules)
 
 
 @cocotb.test()
 async def test_clip_burst(dut):
-    """Bursts clipped on both polarizations flag every output in reach; isolated clips only the main taps."""
+    """Bursts clipped on both polarizations set burst on every output in reach; sat comes from the main taps."""
     bench = Bench(dut, 17)
     await bench.start()
     channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20)
@@ -295,10 +310,16 @@ async def test_clip_burst(dut):
     lanes = bench.lanes
     blocks = 400
     sat = (bench.rng.random((2, blocks * lanes)) < 0.01).astype(np.int64)
-    # bursts of 1, 2, 7 and 30 symbols, starting on and off block edges
+    # bursts of 1, 2, 7 and 30 symbols, starting on and off block edges, and one of 5 whose edges
+    # clip one polarization a symbol early and the other a symbol late
     bursts = [(40 * lanes, 1), (90 * lanes - 1, 2), (150 * lanes + 3, 7), (250 * lanes - 4, 30)]
     for first, length in bursts:
         sat[:, first:first + length] = 1
+    edged = 330 * lanes + 2
+    sat[:, edged - 8:edged + 14] = 0
+    sat[:, edged:edged + 5] = 1
+    sat[0, edged - 1] = 1
+    sat[1, edged + 5] = 1
     for block in range(blocks):
         z, _ = channel.samples(lanes)
         await bench.run_cycle(bench.block(z, sat[:, block * lanes:(block + 1) * lanes]))
@@ -308,21 +329,24 @@ async def test_clip_burst(dut):
 
     # output lane j of block t is symbol t * LANES + j - 2
     shown = np.concatenate([out['out_flags'][0] for _, out in bench.out_blocks])
-    shown = (shown & model.FLAG_SAT) != 0
+    shown_sat = (shown & model.FLAG_SAT) != 0
+    shown_burst = (shown & model.FLAG_BURST) != 0
     symbols = np.arange(2, blocks * lanes - 2)
-    flagged = shown[symbols + 2]
-    expected = np.array([expected_sat(sat, n) for n in symbols])
-    wrong = symbols[flagged != expected]
-    assert wrong.size == 0, f"sat differs from the rule at symbols {wrong[:8].tolist()}"
+    expected = expected_flags(sat, lanes)
+    for name, seen, rule in (("sat", shown_sat, expected[:, 0]), ("burst", shown_burst, expected[:, 1])):
+        wrong = symbols[seen[symbols + 2] != rule]
+        assert wrong.size == 0, f"{name} differs from the rule at symbols {wrong[:8].tolist()}"
     for first, length in bursts:
-        assert shown[first:first + length + 4].all(), f"burst at {first} left an output in reach unflagged"
+        assert shown_burst[first:first + length + 4].all(), f"burst at {first} left an output in reach unmarked"
+    assert shown_burst[edged - 1:edged + 5 + 5].all(), "an output in reach of a burst edge left unmarked"
+    assert not shown_burst[edged - 2] and not shown_burst[edged + 5 + 5], "burst edges marked past their reach"
 
-    main = np.array([sat[:, n - 1:n + 1].any() for n in symbols])
+    flagged = shown_sat[symbols + 2] | shown_burst[symbols + 2]
     away = np.ones(symbols.size, dtype=bool)
-    for first, length in bursts:
+    for first, length in bursts + [(edged - 1, 7)]:
         away &= (symbols < first - 2) | (symbols >= first + length + 2)
-    dut._log.info("clip_burst: %d symbols away from bursts, %.4f flagged by the main taps, %.4f flagged",
-                  away.sum(), main[away].mean(), flagged[away].mean())
+    dut._log.info("clip_burst: %d symbols away from bursts, %.4f with sat, %.4f with sat or burst",
+                  away.sum(), expected[away, 0].mean(), flagged[away].mean())
     bench.report("clip_burst")
 
 async def cma_then_dd(dut, rate, seed):
