@@ -267,17 +267,37 @@ Doubtful estimates
 
 A slip that the phase estimator makes and takes back before the next pilot touches no pilot, and
 neither does a carrier excursion that returns before the next pilot, so the pilot rules cannot see
-them. The estimator flags each symbol whose estimate stepped by 3/8 of a period or more, or moved
-by 7/16 of a period or more over the last 8 symbols at N = 4 and above (``doubt``, see the phase
-estimator). We erase the span of an interval from its first flagged symbol to its last, widened by
-two symbols on each side (``DOUBT_GUARD``) and clipped to the interval. An estimator slip that
-returns before the next pilot lies inside that span, and one that does not return turns the next
-pilot, which the pilot rules then handle. A slip that returns after crossing a pilot turns that
-pilot by exactly a quarter or half turn. The pilot is then strong about 95% of the time, and
-otherwise weak with a flag in the intervals on both sides, which erases both intervals whole. An
-unwrapping error cannot happen without such a movement. A carrier excursion is flagged only as far as the estimate can
-follow it, by a - 90°·round(a/90°) in QPSK, so a 90° or 180° excursion leaves no trace at all (see
-the limits below).
+them. The estimator passes two flags with every symbol (see the phase estimator): ``step`` for an
+estimate that stepped by 3/8 of a period or more, and ``excursion`` for one that moved by 7/16 of a
+period or more over the last 8 symbols (N = 4 and above). The two are erased differently.
+
+A step flag marks the symbol where an unwrapping slip happens, so we erase the span of an interval
+from its first flagged symbol to its last, widened by two symbols on each side (``DOUBT_GUARD``) and
+clipped to the interval. An estimator slip that returns before the next pilot lies inside that span,
+and one that does not return turns the next pilot, which the pilot rules then handle. A slip that
+returns after crossing a pilot turns that pilot by exactly a quarter or half turn. The pilot is then
+strong about 95% of the time, and otherwise weak with a flag in the intervals on both sides, which
+erases both intervals whole. An unwrapping error cannot happen without such a movement.
+
+An excursion flag says less about where the damage lies. The excursion rule looks back 8 symbols
+while the estimate lags by up to N, and it often fires on only one edge of an excursion, so the
+rotated symbols can start well before the first flag. For example, a 50° excursion on offsets 1 to
+12 of an interval at N = 4 and 10.2 dB may first raise a flag at offset 14, on its return. We
+therefore erase every interval that holds an excursion flag whole. An excursion that returns before
+the next pilot can also have started in the interval before, but then its leading edge lies at most
+8 + N symbols before the first flag, which is the reach of the rule over the estimator's window. So
+a payload symbol at offset o is also erased when the next interval holds an excursion flag whose first
+offset F satisfies ``o + 8 + N >= 32 + F``. For example, at N = 4 a first excursion flag at offset 2
+erases offsets 22 to 31 of the interval before. N is ``cfg.cpe_n``, registered on entry. The first 32
+symbols of the training word count as the interval after interval 125 for this rule, so a flag there
+reaches into interval 125 in the same way. Step flags never reach across an interval boundary.
+
+We chose the whole interval rather than a span from the reach before the first flag to the last flag,
+because a span misses the excursions whose leading edge raises no flag, as in the example above. The
+price is paid on a clean link, where noise alone raises excursion flags (see the limits below).
+
+A carrier excursion is flagged only as far as the estimate can follow it, by a - 90°·round(a/90°) in
+QPSK, so a 90° or 180° excursion leaves no trace at all (see the limits below).
 
 The doubt table holds, per slot and input polarization, a flag bit and the offsets within the
 interval (0 for the pilot to 31) of the first and the last flagged symbol. It is written from the
@@ -288,6 +308,12 @@ symbols belong to no slot. For each slot that the block touches, a block that ho
 pilot starts the entry afresh from its own flags. A later block sets the flag bit and the first
 offset if the entry had no flag yet, and moves the last offset to its own last flag. The table
 takes the block two cycles after the input register.
+
+The table also holds, per slot and input polarization, an excursion bit and the offset of the first
+excursion flag, built in the same way from the excursion flags alone. The span entry takes both kinds
+of flag. Slot 63 takes, besides interval 62, the excursion flags of the first 32 training symbols,
+started afresh by the block that holds frame index 0. Interval 62 has left long before the training
+word enters, and the next frame's interval 62 enters long after interval 125 has left.
 
 A flag on output polarization p is read from input polarization ``p xor swap``. The flags of the last
 symbol of an interval are in the table at the latest 2 cycles after its block enters, long before the
@@ -300,7 +326,8 @@ the table. ``frame_run`` and the lock state do not touch it.
 
 The phase estimator's section gives the share of payload that the flagged spans erase on a clean
 link. It is 0.04% to 0.18% at N = 4 between 10.5 and 9.8 dB, where erasing each flagged interval
-whole had cost 0.9% to 2.6% of the intervals.
+whole had cost 0.9% to 2.6% of the intervals. The larger cost of erasing whole intervals for
+excursion flags is given in the limits.
 
 Erasure and lock quality
 ------------------------
@@ -318,12 +345,14 @@ whole on an output polarization when any of these hold:
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
 * slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
+* slot k + 1 holds an excursion flag
 * the output frame is being completed after the lock was lost or moved
 
 Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
 symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example, flags at
 offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases 28 to
-31.
+31. A symbol is also erased when slot k + 2 holds an excursion flag whose first offset F satisfies
+``o + 8 + N >= 32 + F``.
 
 The weak-pilot rules follow how an estimator slip that crosses a pilot shows. It flags the
 interval where it starts and the one where it returns, and these need not be the two intervals of
@@ -447,6 +476,7 @@ Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at mo
 Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
 Doubt flags                               phase estimator (step and excursion rules)
 Doubt span guard                          2 symbols on each side (``DOUBT_GUARD``)
+Excursion reach before the first flag     8 + N symbols (``EXCURSION_SPAN`` + ``cfg.cpe_n``)
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                14 blocks (full), 29 blocks (reduced)
@@ -467,15 +497,17 @@ Limits and known issues
   ``dv/known_failures.txt``). The requirement on injected phase jumps is therefore met in the
   absolute mode only for jumps that persist to the next pilot and for excursions that the estimate
   can follow.
-* A flagged excursion is erased only between its first and last flag, plus two symbols. An excursion
-  of 40° to 50° or 135° is often flagged only some symbols after it starts, because the excursion
-  rule looks back 8 symbols while the estimate lags. For example, a 50° excursion on offsets 1 to 12
-  of an interval at N = 4 and 10.2 dB first raises a flag at offset 14, and offsets 1 to 11 leave a
-  quarter turn off. Erasing the whole interval around a flag that comes from the excursion rule
-  alone, and keeping the span for step flags and flags next to saturated symbols, would close this.
-  It needs the estimator to pass its two flags apart, which the present doubt interface (one bit a
-  symbol) does not, so it is not built. The clean-link cost of that rule is given by ``make
-  measure-cpe-doubt`` (column "whole" against "span" in the phase estimator's section).
+* Erasing the whole interval of every excursion flag, and the reach before it, costs payload on a
+  clean link. The design review's estimate from the phase estimator's model is 0.436% of the symbols
+  at 10.2 dB and N = 4, against 0.103% for the span rule, which adds about 1.7·10^-3 to the counted
+  BER. At N = 8 it is 0.023% against 0.008% at 10.2 dB, and 0.046% against 0.008% at 9.8 dB. The
+  counted penalty at N = 8 should move by about 0.1 dB, and the known miss of the N = 4 penalty
+  target grows by about 0.3 dB. The penalty runs (``make test-top-penalty`` and ``make
+  test-top-penalty-n4``) were not repeated with this rule.
+* An excursion that returns before the next pilot, starts in one interval and is flagged only on its
+  return in the next one, later than 8 + N symbols after its start, leaves its first symbols rotated.
+  This needs an unflagged leading edge and a return within the last N + 7 symbols before the pilot.
+  How often it happens was not measured.
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
   500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
@@ -484,7 +516,8 @@ Limits and known issues
   Returning jumps of other sizes fail in 82 of 211 events: 25° 1 of 19, 45° 2 of 19, 50° 10 of 29,
   70° 19 of 23, 110° 21 of 21, 135° 12 of 26, 160° 17 of 21, and none of those of 3°, 10° and 40°.
   The erasure overhead of the same run on a clean link is 0.13% (X) and 0.11% (Y) of the payload,
-  against 1.58% and 1.61% with the earlier doubt limits.
+  against 1.58% and 1.61% with the earlier doubt limits. These figures were taken before
+  excursion flags erased their whole interval, and the run was not repeated since.
 * A slip that builds up over several moderate steps of the estimate raises the excursion flag once
   its net movement over 8 symbols reaches 7/16 of a period.
 * A carrier excursion of about a quarter turn that covers exactly one pilot and returns turns only
@@ -550,6 +583,10 @@ Test                                What it checks
                                     other side erases both of its intervals
 ``test_doubt_span``                 Flags erase their interval from the first to the last flag and two
                                     symbols on each side, clipped to the interval
+``test_excursion_reach``            50° and 135° excursions flagged late, on their return or across
+                                    an interval boundary and the training word: the flagged interval
+                                    is erased whole and the reach before the first flag, and no
+                                    rotated symbol leaves unerased
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs

@@ -1,7 +1,7 @@
 // Doubt table of the frame unit: per pilot slot and input polarization, whether the phase estimator
 // flagged a symbol of that slot's interval, and the offsets of the first and the last flagged symbol.
-// A block that holds an interval's pilot starts the entry afresh, later blocks of the interval add
-// to it.
+// Excursion flags also get an entry of their own with the offset of the first one. A block that holds
+// an interval's pilot starts the entry afresh, later blocks of the interval add to it.
 module scv_frame_doubt
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -15,9 +15,12 @@ module scv_frame_doubt
     input logic in_aligned,
     input logic [POS_W-1:0] in_pos,
     input logic [POLS-1:0][LANES-1:0] in_doubt,
+    input logic [POLS-1:0][LANES-1:0] in_excursion,
     output logic [SLOTS-1:0][POLS-1:0] table_doubt,
     output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
-    output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last
+    output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last,
+    output logic [SLOTS-1:0][POLS-1:0] table_excursion,
+    output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first
 );
 
   // A block touches at most SLOTS_PER_BLOCK + 1 slots counted from the slot of its lane 0, the last
@@ -33,6 +36,9 @@ module scv_frame_doubt
   logic [LANES-1:0] opens_1;
   logic [LANES-1:0][OFFSET_W-1:0] offset_1;
   logic [POLS-1:0][LANES-1:0] doubt_1;
+  logic [POLS-1:0][LANES-1:0] excursion_1;
+  logic [LANES-1:0] word_1;
+  logic [LANES-1:0] word_opens_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -43,8 +49,9 @@ module scv_frame_doubt
   end
 
   always_ff @(posedge clk) begin
-    base_1  <= index_slot(in_pos);
+    base_1 <= index_slot(in_pos);
     doubt_1 <= in_doubt;
+    excursion_1 <= in_excursion;
     for (int j = 0; j < LANES; j++) begin
       logic [POS_W-1:0] index;
       index = in_pos + POS_W'(j);
@@ -52,6 +59,8 @@ module scv_frame_doubt
       counted_1[j] <= index >= POS_W'(FIRST_PILOT);
       opens_1[j] <= index >= POS_W'(FIRST_PILOT) && index[4:0] == '0;
       offset_1[j] <= index[OFFSET_W-1:0];
+      word_1[j] <= index < POS_W'(PILOT_SPACING);
+      word_opens_1[j] <= index == '0;
     end
   end
 
@@ -60,12 +69,16 @@ module scv_frame_doubt
   logic [TOUCHED-1:0][POLS-1:0] flagged;
   logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] first;
   logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] last;
+  logic [TOUCHED-1:0][POLS-1:0] excursion;
+  logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] excursion_first;
   logic [TOUCHED-1:0] opened;
 
   always_comb begin
     flagged = '0;
     first = '0;
     last = '0;
+    excursion = '0;
+    excursion_first = '0;
     opened = '0;
     for (int r = 0; r < TOUCHED; r++) begin
       for (int j = LANES - 1; j >= 0; j--) begin
@@ -75,6 +88,10 @@ module scv_frame_doubt
             if (doubt_1[p][j]) begin
               flagged[r][p] = 1'b1;
               first[r][p]   = offset_1[j];
+            end
+            if (excursion_1[p][j]) begin
+              excursion[r][p] = 1'b1;
+              excursion_first[r][p] = offset_1[j];
             end
           end
         end
@@ -89,12 +106,37 @@ module scv_frame_doubt
     end
   end
 
+  // The first 32 symbols of the training word take the excursion entry of slot 63, the interval
+  // after pilot 126, so that an excursion flagged there also reaches into interval 125 before it.
+  logic word_opened;
+  logic [POLS-1:0] word_excursion;
+  logic [POLS-1:0][OFFSET_W-1:0] word_excursion_first;
+
+  always_comb begin
+    word_opened = 1'b0;
+    word_excursion = '0;
+    word_excursion_first = '0;
+    for (int j = LANES - 1; j >= 0; j--) begin
+      if (word_1[j]) begin
+        word_opened = word_opened || word_opens_1[j];
+        for (int p = 0; p < POLS; p++) begin
+          if (excursion_1[p][j]) begin
+            word_excursion[p] = 1'b1;
+            word_excursion_first[p] = offset_1[j];
+          end
+        end
+      end
+    end
+  end
+
   // Table update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_doubt <= '0;
       table_first <= '0;
-      table_last  <= '0;
+      table_last <= '0;
+      table_excursion <= '0;
+      table_excursion_first <= '0;
     end else if (write_1) begin
       for (int r = 0; r < TOUCHED; r++) begin
         logic [SLOT_W-1:0] slot;
@@ -109,6 +151,16 @@ module scv_frame_doubt
           end else if (opened[r]) begin
             table_last[slot][p] <= '0;
           end
+          if (opened[r] || !table_excursion[slot][p]) begin
+            table_excursion[slot][p] <= excursion[r][p];
+            table_excursion_first[slot][p] <= excursion_first[r][p];
+          end
+        end
+      end
+      for (int p = 0; p < POLS; p++) begin
+        if (word_opened || (|word_1 && !table_excursion[SLOTS-1][p])) begin
+          table_excursion[SLOTS-1][p] <= word_excursion[p];
+          table_excursion_first[SLOTS-1][p] <= word_excursion_first[p];
         end
       end
     end

@@ -23,6 +23,7 @@ module scv_frame_mark
     input logic [POLS-1:0][LANES-1:0] in_doubt,
     input logic diff_decode,
     input logic hold,
+    input logic [REACH_W-1:0] reach,
 
     // Lock and slip table
     input logic locked,
@@ -36,6 +37,8 @@ module scv_frame_mark
     input logic [SLOTS-1:0][POLS-1:0] table_doubt,
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last,
+    input logic [SLOTS-1:0][POLS-1:0] table_excursion,
+    input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first,
 
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
@@ -109,6 +112,8 @@ module scv_frame_mark
   logic [READS-1:0][POLS-1:0] near_doubt_before;
   logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_first;
   logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_last;
+  logic [READS-1:0][POLS-1:0] near_excursion;
+  logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_excursion_first;
 
   assign base_slot = index_slot(position);
 
@@ -124,6 +129,8 @@ module scv_frame_mark
       near_doubt_before[r] = table_doubt[slot-1'b1];
       near_first[r] = table_first[slot];
       near_last[r] = table_last[slot];
+      near_excursion[r] = table_excursion[slot];
+      near_excursion_first[r] = table_excursion_first[slot];
     end
   end
 
@@ -152,6 +159,8 @@ module scv_frame_mark
       logic [POLS-1:0] doubt_after;
       logic [POLS-1:0] doubt_here;
       logic [POLS-1:0] in_span;
+      logic [POLS-1:0] excursion;
+      logic [POLS-1:0] excursion_reach;
       logic opening;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
@@ -178,6 +187,11 @@ module scv_frame_mark
         offset = {1'b0, index[OFFSET_W-1:0]};
         in_span[p] = offset + (OFFSET_W + 1)'(DOUBT_GUARD) >= {1'b0, near_first[near][source]}
             && offset <= {1'b0, near_last[near][source]} + (OFFSET_W + 1)'(DOUBT_GUARD);
+
+        // An excursion flag erases its interval and the estimator's reach before its first flag
+        excursion[p] = near_excursion[near][source];
+        excursion_reach[p] = near_excursion[after][source]
+            && offset + (OFFSET_W + 1)'(reach) >= {1'b1, near_excursion_first[after][source]};
       end
 
       role_1[j] <= '0;
@@ -211,6 +225,8 @@ module scv_frame_mark
                   || near_suspect[near][p] || near_suspect[after][p]
                   || near_correction[near][p] != near_correction[after][p]
                   || (doubt[p] && in_span[p])
+                  || excursion[p]
+                  || excursion_reach[p]
                   || (near_weak[near][p] && (doubt[p] || doubt_before[p]))
                   || (near_weak[after][p] && (doubt[p] || doubt_after[p]))
                   || (opening && table_disagree[0][p]);

@@ -27,14 +27,17 @@ module scv_frame_pilot
   // Configuration registered on entry, because it fans out to every lane and slot
   logic bpsk;
   logic diff_decode;
+  logic [REACH_W-1:0] reach;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bpsk <= 1'b0;
       diff_decode <= 1'b0;
+      reach <= REACH_W'(EXCURSION_SPAN);
     end else begin
       bpsk <= control.cfg.modulation == MOD_BPSK;
       diff_decode <= control.cfg.diff_decode;
+      reach <= REACH_W'(EXCURSION_SPAN) + REACH_W'(control.cfg.cpe_n);
     end
   end
 
@@ -55,6 +58,7 @@ module scv_frame_pilot
   logic [POLS-1:0][LANES-1:0] sat_0;
   logic [POLS-1:0][LANES-1:0] low_power_0;
   logic [POLS-1:0][LANES-1:0] doubt_0;
+  logic [POLS-1:0][LANES-1:0] excursion_0;
   logic [POS_W-1:0] pos_0;
   logic [BLK_W-1:0] block_0;
   logic aligned_0;
@@ -88,6 +92,7 @@ module scv_frame_pilot
     phase_0 <= in.phase;
     decision_0 <= in.decision;
     doubt_0 <= doubt.step | doubt.excursion;
+    excursion_0 <= doubt.excursion;
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         sat_0[p][j] <= in.flags[p][j].sat;
@@ -307,6 +312,8 @@ module scv_frame_pilot
   logic [SLOTS-1:0][POLS-1:0] table_doubt;
   logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first;
   logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last;
+  logic [SLOTS-1:0][POLS-1:0] table_excursion;
+  logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first;
 
   scv_frame_doubt #(
       .LANES(LANES)
@@ -317,9 +324,12 @@ module scv_frame_pilot
       .in_aligned(aligned_0),
       .in_pos(pos_0),
       .in_doubt(doubt_0),
+      .in_excursion(excursion_0),
       .table_doubt(table_doubt),
       .table_first(table_first),
-      .table_last(table_last)
+      .table_last(table_last),
+      .table_excursion(table_excursion),
+      .table_excursion_first(table_excursion_first)
   );
 
   // Delay line, DELAY valid blocks
@@ -419,6 +429,7 @@ module scv_frame_pilot
       .in_doubt(read_doubt),
       .diff_decode(diff_decode),
       .hold(hold),
+      .reach(reach),
       .locked(locked),
       .swap(swap),
       .next_pos(next_pos),
@@ -430,6 +441,8 @@ module scv_frame_pilot
       .table_doubt(table_doubt),
       .table_first(table_first),
       .table_last(table_last),
+      .table_excursion(table_excursion),
+      .table_excursion_first(table_excursion_first),
       .out_valid(out.valid),
       .out_tag(out.tag),
       .out_data(out.data),

@@ -33,6 +33,11 @@ package scv_frame_pilot_pkg;
   localparam int DOUBT_GUARD = 2;
   localparam int OFFSET_W = 5;
 
+  // The estimator can have turned symbols up to its excursion span plus N before its first excursion
+  // flag
+  localparam int EXCURSION_SPAN = 8;
+  localparam int REACH_W = 5;
+
   // Lock quality over the last 4 and the last 16 decided pilots
   localparam int SUSPECT_COUNT = 2;
   localparam int CLEAR_COUNT = 1;

@@ -26,6 +26,7 @@ QUARTER_LIMIT = 512
 HALF_LIMIT = 1024
 STRONG_LIMIT = 192
 DOUBT_GUARD = 2
+EXCURSION_SPAN = 8
 WINDOW = 4
 CHAIN_STAGE = 11
 SLOTS = 64
@@ -125,8 +126,9 @@ class Chain:
 
 
 class FrameModel:
-    def __init__(self, lanes, bpsk=False, miss_limit=3, diff=False):
+    def __init__(self, lanes, bpsk=False, miss_limit=3, diff=False, cpe_n=4):
         self.lanes = lanes
+        self.reach = EXCURSION_SPAN + cpe_n
         self.bpsk = bpsk
         self.diff = diff
         self.frame_diff = False
@@ -148,6 +150,9 @@ class FrameModel:
         self.offsets = [[0, 0] for _ in range(SLOTS)]
         # doubt entries per input polarization: flagged, first and last flagged offset
         self.doubt = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
+        # excursion entries per input polarization: flagged and first flagged offset. Slot 63 also takes
+        # the first 32 symbols of the training word, the interval after pilot 126.
+        self.excursion = [[[False, 0], [False, 0]] for _ in range(SLOTS)]
         self.fades = 0
         self.history = np.zeros((2, TRAIN_LEN - 1), dtype=np.int64)
         # output side
@@ -379,26 +384,37 @@ class FrameModel:
         """Doubt flags of a block into the table of its intervals, on the input side's grid."""
         if not aligned:
             return
+        flags = block["doubt"] | block["excursion"]
         touched = {}
         for j in range(self.lanes):
             index = (pos + j) % FRAME_LEN
-            if index < TRAIN_LEN:
+            if TRAIN_LEN > index >= SPACING:
                 continue
-            slot = index_slot(index)
-            opened, flagged = touched.get(slot, (False, [[], []]))
+            # the first 32 training symbols take the excursion entry of slot 63 only
+            slot = index_slot(index) if index >= TRAIN_LEN else SLOTS - 1
+            opened, flagged, excursion = touched.get((slot, index < TRAIN_LEN), (False, [[], []], [[], []]))
             opened = opened or index % SPACING == 0
             for r in range(2):
-                if block["doubt"][r, j]:
+                if flags[r, j]:
                     flagged[r].append(index % SPACING)
-            touched[slot] = (opened, flagged)
-        for slot, (opened, flagged) in touched.items():
+                if block["excursion"][r, j]:
+                    excursion[r].append(index % SPACING)
+            touched[(slot, index < TRAIN_LEN)] = (opened, flagged, excursion)
+        for (slot, word), (opened, flagged, excursion) in sorted(touched.items(), key=lambda item: item[0][1]):
             for r in range(2):
-                entry = self.doubt[slot][r]
+                if not word:
+                    entry = self.doubt[slot][r]
+                    if opened or not entry[0]:
+                        entry = [False, 0, 0]
+                    if flagged[r]:
+                        entry = [True, entry[1] if entry[0] else flagged[r][0], flagged[r][-1]]
+                    self.doubt[slot][r] = entry
+                entry = self.excursion[slot][r]
                 if opened or not entry[0]:
-                    entry = [False, 0, 0]
-                if flagged[r]:
-                    entry = [True, entry[1] if entry[0] else flagged[r][0], flagged[r][-1]]
-                self.doubt[slot][r] = entry
+                    entry = [False, 0]
+                if excursion[r] and not entry[0]:
+                    entry = [True, excursion[r][0]]
+                self.excursion[slot][r] = entry
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""
@@ -439,8 +455,9 @@ class FrameModel:
                 after = self.table[(slot + 1) % SLOTS][p]
                 out["correction"][p, j] = 0 if self.frame_diff else entry[0]
                 erased = erase_now
+                source = p ^ self.frame_swap
                 if role == "payload" and self.frame_diff:
-                    erased = erased or entry[2] or after[2] or block["doubt"][p ^ self.frame_swap, j]
+                    erased = erased or entry[2] or after[2] or block["doubt"][source, j] or block["excursion"][source, j]
                 elif role == "payload":
                     erased = erased or entry[1] or after[1] or entry[2] or after[2] or entry[0] != after[0]
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
@@ -450,6 +467,10 @@ class FrameModel:
                     erased = erased or (flagged and in_span)
                     erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
                     erased = erased or (slot == 1 and bool(self.table[0][p][1]))
+                    # an excursion flag erases its interval and the estimator's reach before its first flag
+                    next_flagged, next_first = self.excursion[(slot + 1) % SLOTS][source]
+                    erased = erased or self.excursion[slot][source][0]
+                    erased = erased or (next_flagged and index % SPACING + self.reach >= SPACING + next_first)
                 out["erased"][p, j] = bool(erased)
         if starts_here:
             self.active = True

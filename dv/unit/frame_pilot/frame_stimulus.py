@@ -45,7 +45,9 @@ class Stream:
     error against correction 0 is exactly e in phase units. fade: (first, end), symbols that arrive
     with low power and little amplitude on both polarizations. mix: (symbol, angle), the polarizations
     are rotated into each other by angle from that symbol on. doubts: (symbol, pol), extra symbols
-    that the estimator flags.
+    that the estimator flags. excursions: (first, end, pol, angle), a carrier excursion from first up to
+    end that the estimate follows like a jump but without flags of its own. excursion_flags: (symbol,
+    pol), symbols that the estimator's excursion rule flags.
 
     The estimator flags the symbol where its quadrant reference moves (every slip), and the symbol
     where it catches up with a jump when the jump leaves a step of a quarter period or more (an eighth
@@ -53,7 +55,8 @@ class Stream:
     """
 
     def __init__(self, rng, length, start, swap=False, offsets=(0, 0), slips=(), errors=None, jumps=(),
-                 bpsk=False, drift=0.002, exact=None, fade=None, mix=None, doubts=()):
+                 bpsk=False, drift=0.002, exact=None, fade=None, mix=None, doubts=(), excursions=(),
+                 excursion_flags=()):
         self.length = length
         self.start = start
         self.bpsk = bpsk
@@ -82,6 +85,7 @@ class Stream:
         self.offset = np.zeros((2, length), dtype=np.int64)
         self.doubt = np.zeros((2, length), dtype=np.int64)
         self.low_power = np.zeros((2, length), dtype=np.int64)
+        self.excursion = np.zeros((2, length), dtype=np.int64)
         period = math.pi if bpsk else math.pi / 2
         for symbol, pol, _ in slips:
             self.doubt[pol, symbol] = 1
@@ -91,6 +95,11 @@ class Stream:
                 self.doubt[pol, symbol + 4] = 1
         for symbol, pol in doubts:
             self.doubt[pol, symbol] = 1
+        for symbol, pol in excursion_flags:
+            self.excursion[pol, symbol] = 1
+        jumps = list(jumps)
+        for first, end, pol, angle in excursions:
+            jumps += [(first, pol, angle), (end, pol, -angle)]
         # received baseband before the carrier phase, with the polarization mixing and the fade
         base_angle = [(math.pi / 2) * tx[r ^ int(swap)] + (0 if bpsk else math.pi / 4) for r in range(2)]
         baseband = [np.exp(1j * a) for a in base_angle]
@@ -151,7 +160,8 @@ class Stream:
             result.append({
                 "re": self.re[:, part], "im": self.im[:, part], "phase": self.phase[:, part],
                 "decision": self.decision[:, part], "first": b * lanes,
-                "doubt": self.doubt[:, part], "low_power": self.low_power[:, part],
+                "doubt": self.doubt[:, part], "excursion": self.excursion[:, part],
+                "low_power": self.low_power[:, part],
             })
         return result
 

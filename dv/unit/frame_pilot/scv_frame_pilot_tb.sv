@@ -20,6 +20,7 @@ module scv_frame_pilot_tb
     input logic [POLS-1:0][LANES-1:0][1:0] in_decision,
     input logic [POLS-1:0][LANES-1:0][FLAGS_W-1:0] in_flags,
     input logic [POLS-1:0][LANES-1:0] in_doubt,
+    input logic [POLS-1:0][LANES-1:0] in_excursion,
 
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
@@ -72,7 +73,7 @@ module scv_frame_pilot_tb
   assign sym_in.phase = in_phase;
   assign sym_in.decision = in_decision;
   assign doubt.step = in_doubt;
-  assign doubt.excursion = '0;
+  assign doubt.excursion = in_excursion;
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin

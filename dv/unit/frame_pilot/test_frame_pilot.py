@@ -71,6 +71,7 @@ class Bench:
         dut.in_decision.value = 0
         dut.in_flags.value = 0
         dut.in_doubt.value = 0
+        dut.in_excursion.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -115,6 +116,7 @@ class Bench:
                 dut.in_decision.value = pack(b["decision"], 2)
                 dut.in_flags.value = pack(b["low_power"] << FLAG_LOW_POWER, FLAGS_W)
                 dut.in_doubt.value = pack(b["doubt"], 1)
+                dut.in_excursion.value = pack(b["excursion"], 1)
             await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.out_valid.value):
@@ -459,6 +461,40 @@ async def test_doubt_span(dut):
     want = {0: set(range(pilot_symbol(20) + 8, pilot_symbol(20) + 17)),
             1: set(range(pilot_symbol(45) + 1, pilot_symbol(45) + 4)) | set(range(pilot_symbol(60) + 28, pilot_symbol(61)))
             | set(range(pilot_symbol(61) + 1, pilot_symbol(61) + 12))}
+    for p in range(2):
+        got = erased_symbols(outputs, expected, p)
+        wanted = {(1, index) for index in want[p]}
+        assert got == wanted, (p, sorted(got - wanted), sorted(wanted - got))
+
+
+@cocotb.test()
+async def test_excursion_reach(dut):
+    """Carrier excursions of 50 and 135 degrees that return before the next pilot, flagged only by the
+    excursion rule and only some symbols after they start or only on their return. Each erases its
+    flagged interval whole, and the estimator's reach of 8 + N symbols before its first flag in the
+    interval before, also across the training word. No rotated symbol leaves unerased."""
+    start = FRAME_LEN - 300
+    reach = 8 + 4
+    # (pol, angle, first, end, flag) as frame indices of frame 1, or of frame 2 past its end
+    events = [(0, 50, pilot_symbol(20) + 1, pilot_symbol(20) + 13, pilot_symbol(20) + 14),
+              (0, 50, pilot_symbol(60) + 27, pilot_symbol(60) + 30, pilot_symbol(61) + 2),
+              (0, 135, pilot_symbol(125) + 26, pilot_symbol(125) + 29, FRAME_LEN + 4),
+              (1, 135, pilot_symbol(80) + 1, pilot_symbol(80) + 11, pilot_symbol(80) + 6),
+              (1, 50, pilot_symbol(100) + 22, pilot_symbol(100) + 28, pilot_symbol(101) + 1)]
+    excursions = [(symbol_of(start, 1, first), symbol_of(start, 1, end), pol, math.radians(angle))
+                  for pol, angle, first, end, _ in events]
+    flags = [(symbol_of(start, 1, flag), pol) for pol, _, _, _, flag in events]
+    bench, stream, model, outputs, expected = await scenario(dut, 26, frames=2.4, start=start, excursions=excursions,
+                                                             excursion_flags=flags)
+    assert model.slips == 0
+
+    def whole(k):
+        return set(range(pilot_symbol(k) + 1, pilot_symbol(k + 1)))
+
+    def tail(k, flag_offset):
+        return set(range(pilot_symbol(k) + SPACING + flag_offset - reach, pilot_symbol(k + 1)))
+
+    want = {0: whole(20) | tail(60, 2) | whole(61) | tail(125, 4), 1: tail(79, 6) | whole(80) | tail(100, 1) | whole(101)}
     for p in range(2):
         assert erased_symbols(outputs, expected, p) == {(1, index) for index in want[p]}, p
 
