@@ -168,6 +168,12 @@ window with the pilots behind it. The new window needs more pilots before it can
 last one is already in it. So when noise spoils the first window of a true slip, the slip is
 confirmed one or more pilots later, and the intervals in between are erased rather than rotated.
 
+A slip confirmed from pilot j leaves the interval before pilot j between two different corrections,
+so that interval is erased whole. We never trim it to the symbols just before the pilot, even for a
+slip on a block boundary next to the pilot. A one-way jump of 90° at offset 8 of the interval moves
+no fourth-power estimate and raises no doubt flag, and an estimator slip without a flag (about a
+quarter of them at N = 2) does the same, so the unit cannot tell such a slip from one on the pilot.
+
 Two examples with a quarter-turn slip in interval 39 (between pilots 39 and 40), all other pilots
 clean:
 
@@ -556,6 +562,8 @@ Test                                What it checks
 ``test_training_every_lane``        Lock at every lane offset (nine chosen ones in the full build),
                                     with swap and each quadrant offset
 ``test_slip_mid_interval``          A quarter turn each way erases one interval
+``test_unflagged_jump``             One-way 90° jumps at offset 8 with no doubt flag erase their
+                                    whole interval, offsets 8 to 31 included
 ``test_slip_and_back``              A slip across one pilot erases the two intervals around it
 ``test_slip_back_between_pilots``   An estimator slip that touches no pilot, erased by its doubt
                                     flags

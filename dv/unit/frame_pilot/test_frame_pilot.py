@@ -283,6 +283,22 @@ async def test_slip_mid_interval(dut):
 
 
 @cocotb.test()
+async def test_unflagged_jump(dut):
+    """One-way quarter-turn jumps at offset 8 of an interval that raise no doubt flag, as the
+    fourth-power estimate does not move. The next pilot opens the window that confirms the slip, and
+    the interval of the jump leaves erased whole, offsets 8 to 31 included."""
+    start = FRAME_LEN - 300
+    jumps = [(symbol_of(start, 1, pilot_symbol(40) + 8), 0, math.radians(90)),
+             (symbol_of(start, 1, pilot_symbol(90) + 8), 1, math.radians(-90))]
+    bench, stream, model, outputs, expected = await scenario(dut, 12, start=start, jumps=jumps)
+    assert not stream.doubt.any()
+    assert model.slips == 2
+    for pol, k in ((0, 40), (1, 90)):
+        wanted = {(1, index) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
+        assert erased_symbols(outputs, expected, pol) == wanted, pol
+
+
+@cocotb.test()
 async def test_slip_and_back(dut):
     """A slip from symbol 100 to 139 spans pilot 128 only: the two intervals around it are erased."""
     start = FRAME_LEN - 300
