@@ -54,7 +54,7 @@ supervisor rows come from single task runs made since, on a machine loaded by ot
      - Unbounded, k-induction, depth 2
      - Pass, 4 s, 9 s, 21 s
    * - ``frame_pilot`` lanes9
-     - ``scv_frame_pilot``, LANES 9 (delay line of 29 blocks)
+     - ``scv_frame_pilot``, LANES 9 (delay line of 36 blocks)
      - smtbmc bitwuzla
      - Unbounded, k-induction, depth 2
      - Pass, about 3 min

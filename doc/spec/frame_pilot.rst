@@ -174,6 +174,23 @@ slip on a block boundary next to the pilot. A one-way jump of 90° at offset 8 o
 no fourth-power estimate and raises no doubt flag, and an estimator slip without a flag (about a
 quarter of them at N = 2) does the same, so the unit cannot tell such a slip from one on the pilot.
 
+Noise can also read the first pilot after a slip back into the old quadrant. For example, a quarter
+turn at offset 8 of interval 30 whose pilot 31 reads 35° instead of 90° lets pilot 31 agree, and the
+window opens at pilot 32. Interval 30 would then keep the old correction in both of its slots and
+leave offsets 11 to 31 rotated. So when a slip m is confirmed from pilot j, we look at the signed
+error e of the last pilot decided before it, pilot j - 1, against the correction finally applied to
+that pilot. The pilot leans toward the slip when e >= 64 for m = 1, e <= -64 for m = 3, and
+``|e| >= 64`` for m = 2, in phase units of 1,024 a turn (64 is 22.5°). A leaning pilot is rewritten
+as disagreeing, which erases the two intervals it bounds. In the example, intervals 30 and 31 are
+erased. The rewrite changes only the class in the slot. The pilot stays counted as agreeing in the
+lock-quality history, and its correction is not changed. The rule applies equally to a window decided
+by the training word, where the pilot before the first pending pilot is checked, or pilot 125 when
+none is pending. The training word itself never leans, so a window opened at pilot 0 marks nothing.
+A pilot that was not judged clears the candidate, since it already disagrees.
+
+By the design review's estimate, a clean pilot j - 1 leans 22.5° toward the slip in about 4% of
+confirmed slips, and then costs one interval more.
+
 Two examples with a quarter-turn slip in interval 39 (between pilots 39 and 40), all other pilots
 clean:
 
@@ -368,12 +385,9 @@ is slot 51, interval 50 is bounded by slots 51 and 52, and the flag of slot 50 (
 interval 50 through the first of the two rules.
 
 Each block reads the slots as they stand when it leaves the delay line, and a symbol's erasure uses
-the class, correction and suspect flag in force at that moment. Mid-frame every window is decided
-before the intervals it bounds leave. At the frame end, however, a window opened at pilot 123 is
-decided by the training word up to 190 symbols after interval 122 starts, beyond the 158 symbols the
-delay line covers. The blocks of interval 122 that leave first then see pilot 123 still pending,
-written as disagreeing, and are erased even when the pilot is decided as weak later. The same holds
-for interval 123 before a window opened at pilot 124 and so on. This only erases more, never less.
+the class, correction and suspect flag in force at that moment. Every window, and the pilot before
+it, is decided before the intervals they bound leave, at the frame end too (see the delay line
+below).
 
 A decided pilot that disagrees with the correction finally applied to it is unexplained. Pending
 pilots are counted once their window is decided. After every decided pilot, in order, we update the
@@ -402,18 +416,19 @@ unexplained.
 Delay line and output
 ---------------------
 
-Mid-frame, the interval after pilot k is settled once pilot k + 3 is judged, 95 symbols after the
-first symbol of the interval. At the frame end a window opened at pilot 123 waits for the next
-training word, whose last symbol comes 158 symbols after the first symbol behind pilot 123, so this
-span sets the delay line. With the chain 11 cycles behind the input and one cycle of table read at the
-output, the delay line holds ``DELAY = floor((LANES + 157) / LANES) + 11`` valid blocks
-(``scv_pkg::frame_delay_blocks``, which the supervisor uses too):
+Mid-frame, the interval after pilot k is settled once pilot k + 5 is judged, since a window opened at
+pilot k + 2 can still mark pilot k + 1 as leaning, 159 symbols after the first symbol of the interval. At the frame end a window
+opened at pilot 123 waits for the next training word and can then mark pilot 122. The last symbol of
+that word comes 222 symbols after the first symbol of interval 121, so this span
+(``FRAME_DECIDE_SPAN``) sets the delay line. With the chain 11 cycles behind the input and one cycle
+of table read at the output, the delay line holds ``DELAY = floor((LANES + 221) / LANES) + 11``
+valid blocks (``scv_pkg::frame_delay_blocks``, which the supervisor uses too):
 
 =============== ======= ========== ========== ==============
 Build           LANES   Blocks     Symbols    RAM (bits)
 =============== ======= ========== ========== ==============
-full            65      14         910        15 x 4,558
-reduced         9       29         261        30 x 638
+full            65      15         975        16 x 4,558
+reduced         9       36         324        37 x 638
 =============== ======= ========== ========== ==============
 
 The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words. Output block n is the input block
@@ -477,6 +492,8 @@ Window                                    4 pilots from the first with a nonzero
 Window sum limits (phase units)           > 512 quarter turn, > 1024 half turn
 Tie between slips                         lowest m
 Strong pilot                              ``|e(c)| > 192`` (67.5°)
+Pilot before a window leans toward m      e >= 64 (m = 1), e <= -64 (m = 3), ``|e| >= 64``
+                                          (m = 2), against its final correction
 Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
                                           unexplained
 Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
@@ -485,7 +502,7 @@ Doubt span guard                          2 symbols on each side (``DOUBT_GUARD`
 Excursion reach before the first flag     8 + N symbols (``EXCURSION_SPAN`` + ``cfg.cpe_n``)
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
-Delay line                                14 blocks (full), 29 blocks (reduced)
+Delay line                                15 blocks (full), 36 blocks (reduced)
 ========================================= ==============================================
 
 Limits and known issues
@@ -530,13 +547,10 @@ Limits and known issues
   that pilot, on both polarizations. The pilot then disagrees unless it is weak on one polarization
   (about 3.5% at the SNR of BER 10^-3) and noise also moves it back to another offset on the other
   one (about 10^-3), with no doubt flag in the intervals around it.
-* A one-way quarter-turn slip whose next pilot is moved back below 45° by noise (about 1 to 2 slips
-  in 10^3 at the SNR of BER 10^-3) has that pilot agree at once, and the window opens one pilot
-  later. The interval in which the slip happened keeps the old correction in both of its slots and
-  is erased only over its flagged span, so the symbols after the span leave rotated, and the slip
-  corrupts two intervals. Marking the pilot before a confirmed window as disagreeing when its error
-  leans toward the slip by more than 64 would cover this. It needs the signed error of that pilot and
-  a delay line one block (full) or four blocks (reduced) longer, and is not built.
+* A one-way quarter-turn slip whose next pilot is read back so far that it leans less than 22.5°
+  toward the slip, or away from it, still leaves the symbols of its interval after the flagged span
+  rotated. The read-back itself happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3, and
+  how many of those stay below the lean limit was not measured.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
   left to the suspect state as before.
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
@@ -610,6 +624,12 @@ Test                                What it checks
 ``test_noise_on_second_pilot``      Noise on pilot i + 1 of a true slip
 ``test_window_slides``              An isolated error opens a window that slides to a slip
 ``test_slip_at_frame_end``          Slips in intervals 122, 124 and 125 decided by the training word
+``test_slip_read_back``             Quarter turns at offset 8 whose next pilot reads back to 35°: the
+                                    leaning pilot disagrees, two intervals erased, none rotated
+``test_read_back_frame_end``        Read-back slips in intervals 121 and 122, decided by the next
+                                    training word within the delay line
+``test_lean_limit``                 Leans of 63, 64 and 65 units toward quarter turns of both
+                                    signs, and 65 away
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots
 ``test_lock_loss_count``            7 of 16 unexplained keep the lock, 8 of 16 lose it
 ``test_status_after_reset``         ``frame_locked`` and ``pol_swap`` against the model in every cycle

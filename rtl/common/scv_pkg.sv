@@ -44,12 +44,13 @@ package scv_pkg;
   localparam int PILOTS = 126;
   localparam int PAYLOAD_LEN = 3906;
 
-  // Frame unit delay line. A slip window opened at pilot 123 waits for the next training word, and
-  // the pilot chain runs 11 cycles behind the unit's input.
+  // Frame unit delay line. A slip window opened at pilot 123 waits for the next training word and can
+  // then mark pilot 122, which bounds interval 121, and the pilot chain runs 11 cycles behind the
+  // unit's input.
   localparam int FRAME_SLIP_WINDOW = 4;
   localparam int FRAME_CHAIN_STAGE = 11;
   localparam int FRAME_DECIDE_SPAN = FRAME_LEN + TRAIN_LEN - 1
-      - (TRAIN_LEN + PILOT_SPACING * (PILOTS - FRAME_SLIP_WINDOW + 1) + 1);
+      - (TRAIN_LEN + PILOT_SPACING * (PILOTS - FRAME_SLIP_WINDOW - 1) + 1);
 
   // Delay line length in valid blocks for a symbol in any lane
   function automatic int frame_delay_blocks(input int lanes);

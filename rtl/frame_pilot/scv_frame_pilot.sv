@@ -201,6 +201,7 @@ module scv_frame_pilot
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_slip;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_strong;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_lean;
 
   scv_frame_pilot_check #(
       .LANES(LANES)
@@ -221,7 +222,8 @@ module scv_frame_pilot
       .out_offset(slot_offset),
       .out_slip(slot_slip),
       .out_confirm(slot_confirm),
-      .out_strong(slot_strong)
+      .out_strong(slot_strong),
+      .out_lean(slot_lean)
   );
 
   // The control inputs reach every slot of the slip table through the chain, so they are registered
@@ -282,6 +284,7 @@ module scv_frame_pilot
       .slot_slip(slot_slip),
       .slot_confirm(slot_confirm),
       .slot_strong(slot_strong),
+      .slot_lean(slot_lean),
       .realign(realign),
       .realign_delta(realign_delta),
       .realign_swap(realign_swap),

@@ -27,7 +27,8 @@ module scv_frame_pilot_check
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] out_offset,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] out_slip,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_confirm,
-    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_strong
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_strong,
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] out_lean
 );
 
   localparam int LAST = CHAIN_STAGE;
@@ -134,9 +135,10 @@ module scv_frame_pilot_check
     end
   end
 
-  // Wrapped magnitude and strong flag for each correction
+  // Wrapped magnitude, strong flag and lean for each correction
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][ABS_W-1:0] magnitude_q;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] strong_error[LAST-1:8];
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] lean[LAST-1:8];
 
   always_ff @(posedge clk) begin
     meta[8] <= meta[7];
@@ -149,6 +151,8 @@ module scv_frame_pilot_check
           magnitude = shifted[PHASE_W-1] ? ABS_W'(-shifted) : ABS_W'(shifted);
           magnitude_q[p][s][c] <= magnitude;
           strong_error[8][p][s][c] <= magnitude > ABS_W'(STRONG_LIMIT);
+          lean[8][p][s][c][LEAN_UP] <= $signed(shifted) >= $signed(PHASE_W'(LEAN_LIMIT));
+          lean[8][p][s][c][LEAN_DOWN] <= $signed(shifted) <= -$signed(PHASE_W'(LEAN_LIMIT));
         end
       end
     end
@@ -157,11 +161,13 @@ module scv_frame_pilot_check
   for (genvar k = 9; k < LAST; k++) begin : g_strong
     always_ff @(posedge clk) begin
       strong_error[k] <= strong_error[k-1];
+      lean[k] <= lean[k-1];
     end
   end
 
   always_ff @(posedge clk) begin
     out_strong <= strong_error[LAST-1];
+    out_lean <= lean[LAST-1];
   end
 
   // Magnitudes summed over this pilot and the three before it on the grid

@@ -29,6 +29,12 @@ package scv_frame_pilot_pkg;
   // decision boundary at the SNR of BER 1e-3.
   localparam int STRONG_LIMIT = 192;
 
+  // A pilot whose signed error leans 1/16 of a turn (22.5 degrees) or more toward a slip confirmed
+  // from the pilot after it is taken as the first sign of that slip
+  localparam int LEAN_LIMIT = 64;
+  localparam int LEAN_UP = 0;
+  localparam int LEAN_DOWN = 1;
+
   // Symbols erased on each side of the flagged span of an interval
   localparam int DOUBT_GUARD = 2;
   localparam int OFFSET_W = 5;

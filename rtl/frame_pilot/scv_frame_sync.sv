@@ -37,6 +37,7 @@ module scv_frame_sync
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_slip,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_strong,
+    input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_lean,
 
     // Alignment back to the input side
     output logic realign,
@@ -75,6 +76,8 @@ module scv_frame_sync
     logic [1:0] pending;
     logic [SLIP_WINDOW-2:0][1:0] offsets;
     logic [SLIP_WINDOW-2:0] strong_error;
+    logic [SLIP_WINDOW-2:0][1:0] lean;
+    logic [1:0] before_lean;
     logic [HIST-1:0] history;
     logic [SLIP_WINDOW-1:0] recent_disagree;
     logic [HIST_W-1:0] unexplained;
@@ -139,6 +142,16 @@ module scv_frame_sync
       result.lost = 1'b1;
     end
     return result;
+  endfunction
+
+  // Whether a pilot's lean points toward slip m: either way for a half turn
+  function automatic logic toward(input logic [1:0] lean, input logic [1:0] m);
+    case (m)
+      2'd1: return lean[LEAN_UP];
+      2'd3: return lean[LEAN_DOWN];
+      2'd2: return |lean;
+      default: return 1'b0;
+    endcase
   endfunction
 
   // Training word and pilot steps of one block
@@ -261,6 +274,8 @@ module scv_frame_sync
             pending: 2'd0,
             offsets: '0,
             strong_error: '0,
+            lean: '0,
+            before_lean: '0,
             history: '0,
             recent_disagree: '0,
             unexplained: '0,
@@ -324,6 +339,13 @@ module scv_frame_sync
         if (m != 2'd0) begin
           slip_d = 1'b1;
         end
+
+        // The last pilot before the first pending one, or pilot 125 when none is pending
+        if (toward(chain_d[p].before_lean, m)) begin
+          disagree_d[SLOT_W'(SLOTS-2)-SLOT_W'(pending)][p] = 1'b1;
+          weak_d[SLOT_W'(SLOTS-2)-SLOT_W'(pending)][p] = 1'b0;
+        end
+        chain_d[p].before_lean = '0;
         chain_d[p].correction = c + m;
         chain_d[p].pending = 2'd0;
         for (int k = 0; k < SLIP_WINDOW - 1; k++) begin
@@ -356,9 +378,11 @@ module scv_frame_sync
           logic [1:0] m;
           logic [SLIP_WINDOW-1:0][1:0] window;
           logic [SLIP_WINDOW-1:0] window_strong;
+          logic [SLIP_WINDOW-1:0][1:0] window_lean;
           logic [SLIP_WINDOW-1:0] write;
           logic [SLIP_WINDOW-1:0] write_disagree;
           logic [SLIP_WINDOW-1:0] write_weak;
+          logic write_before;
           logic confirm;
           logic first_weak;
           index = block_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s);
@@ -368,7 +392,9 @@ module scv_frame_sync
           m = 2'd0;
           window = {h, chain_d[p].offsets};
           window_strong = {slot_strong[p][s][c], chain_d[p].strong_error};
+          window_lean = {slot_lean[p][s][c], chain_d[p].lean};
           write = '0;
+          write_before = 1'b0;
           write_disagree = '0;
           write_weak = '0;
           confirm = 1'b0;
@@ -377,6 +403,9 @@ module scv_frame_sync
             write[0] = 1'b1;
             write_disagree[0] = 1'b1;
             offset_d[slot][p] = 2'd0;
+            if (!judged && chain_d[p].pending == 2'd0) begin
+              chain_d[p].before_lean = '0;
+            end
             if (judged) begin
               count_d[p] = count_d[p] + 1'b1;
               error_count_d[p] = error_count_d[p] + 2'(h != 2'd0);
@@ -386,9 +415,11 @@ module scv_frame_sync
                 // An offset pilot opens a window, later ones join it
                 if (chain_d[p].pending == 2'd0 && h == 2'd0) begin
                   chain_d[p] = push(chain_d[p], 1'b0, 1'b0);
+                  chain_d[p].before_lean = slot_lean[p][s][c];
                 end else begin
                   chain_d[p].offsets[chain_d[p].pending] = h;
                   chain_d[p].strong_error[chain_d[p].pending] = slot_strong[p][s][c];
+                  chain_d[p].lean[chain_d[p].pending] = slot_lean[p][s][c];
                   chain_d[p].pending = chain_d[p].pending + 1'b1;
                 end
               end else begin
@@ -405,17 +436,22 @@ module scv_frame_sync
                 if (confirm) begin
                   m = slot_slip[p][s][c];
                   slip_d = 1'b1;
+                  write_before = toward(chain_d[p].before_lean, m);
                   for (int k = 0; k < SLIP_WINDOW; k++) begin
                     chain_d[p] = push(chain_d[p], window[k] != m, 1'b0);
                   end
+                  chain_d[p].before_lean = slot_lean[p][s][2'(c + m)];
                 end else begin
                   chain_d[p] = push(chain_d[p], 1'b1, first_weak);
+                  chain_d[p].before_lean = window_lean[0];
                   for (int k = 1; k < SLIP_WINDOW; k++) begin
                     if (chain_d[p].pending == 2'd0 && window[k] == 2'd0) begin
                       chain_d[p] = push(chain_d[p], 1'b0, 1'b0);
+                      chain_d[p].before_lean = window_lean[k];
                     end else begin
                       chain_d[p].offsets[chain_d[p].pending] = window[k];
                       chain_d[p].strong_error[chain_d[p].pending] = window_strong[k];
+                      chain_d[p].lean[chain_d[p].pending] = window_lean[k];
                       chain_d[p].pending = chain_d[p].pending + 1'b1;
                     end
                   end
@@ -439,6 +475,12 @@ module scv_frame_sync
               weak_d[slot-SLOT_W'(k)][p] = write_weak[k];
               suspect_d[slot-SLOT_W'(k)][p] = chain_d[p].suspect || chain_d[p].fade;
             end
+          end
+
+          // A pilot before the window that leans toward the confirmed slip disagrees after all
+          if (write_before) begin
+            disagree_d[slot-SLOT_W'(SLIP_WINDOW)][p] = 1'b1;
+            weak_d[slot-SLOT_W'(SLIP_WINDOW)][p] = 1'b0;
           end
         end
       end

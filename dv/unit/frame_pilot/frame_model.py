@@ -25,6 +25,7 @@ TH_WARM = 120
 QUARTER_LIMIT = 512
 HALF_LIMIT = 1024
 STRONG_LIMIT = 192
+LEAN_LIMIT = 64
 DOUBT_GUARD = 2
 EXCURSION_SPAN = 8
 WINDOW = 4
@@ -54,8 +55,10 @@ def pilot_quadrant(pol, k, bpsk):
 
 
 def decide_span():
-    """Symbols from the first payload symbol behind pilot 123 to the end of the next training word."""
-    return FRAME_LEN + TRAIN_LEN - 1 - (TRAIN_LEN + SPACING * (PILOTS - WINDOW + 1) + 1)
+    """Symbols from the first payload symbol behind pilot 121 to the end of the next training word. A
+    window opened at pilot 123 is decided by that word and can mark pilot 122, which bounds interval
+    121, as disagreeing."""
+    return FRAME_LEN + TRAIN_LEN - 1 - (TRAIN_LEN + SPACING * (PILOTS - WINDOW - 1) + 1)
 
 
 def delay_blocks(lanes):
@@ -86,12 +89,20 @@ def cordic(re, im):
 
 
 def pilot_measure(re, im, phase, decision, expected, bpsk):
-    """Hard offset h0 against correction 0 and the wrapped magnitudes |e(c)| for c = 0..3."""
+    """Hard offset h0 against correction 0 and the wrapped signed errors e(c) for c = 0..3."""
     angle = ((cordic(re, im) + 2) >> 2) & 1023
     reference = (phase + 256 * expected + (0 if bpsk else 128)) & 1023
     error = (angle - reference) & 1023
-    magnitude = [abs(signed(error - 256 * c, 10)) for c in range(4)]
-    return (decision - expected) & 3, magnitude
+    return (decision - expected) & 3, [signed(error - 256 * c, 10) for c in range(4)]
+
+
+def leans(error, m):
+    """Whether a signed pilot error leans toward slip m by LEAN_LIMIT or more."""
+    if m == 1:
+        return error >= LEAN_LIMIT
+    if m == 3:
+        return error <= -LEAN_LIMIT
+    return abs(error) >= LEAN_LIMIT
 
 
 class Chain:
@@ -99,7 +110,8 @@ class Chain:
 
     def __init__(self, correction):
         self.correction = correction
-        self.window = []  # open window: (pilot, offset against the correction, magnitudes), oldest first
+        self.window = []  # open window: (pilot, offset against the correction, signed errors), oldest first
+        self.before = None  # last pilot decided before the window: (pilot, signed error against its final correction)
         self.history = []
         self.recent = []  # last four decided pilots, weak ones counted as explained
         self.suspect = False
@@ -193,15 +205,28 @@ class FrameModel:
     def window_sums(self, window, c):
         """Sum over the window of |e_k(c)| - |e_k(c + m)| for every candidate m."""
         candidates = (2,) if self.bpsk else (1, 2, 3)
-        return {m: sum(mag[c] - mag[(c + m) % 4] for _, _, mag in window) for m in candidates}
+        return {m: sum(abs(e[c]) - abs(e[(c + m) % 4]) for _, _, e in window) for m in candidates}
 
     def weak(self, p, window, k, c):
         """Pilot k of a window that confirms no slip: its offset is neither strong nor repeated, and the
         same pilot on the other polarization does not show the same offset."""
-        pilot, offset, magnitude = window[k]
+        pilot, offset, errors = window[k]
         repeated = any(o == offset for i, (_, o, _) in enumerate(window) if i != k)
         both = self.offsets[(pilot + 1) % SLOTS][1 - p] == offset
-        return offset != 0 and magnitude[c] <= STRONG_LIMIT and not repeated and not both
+        return offset != 0 and abs(errors[c]) <= STRONG_LIMIT and not repeated and not both
+
+    def mark_leaning(self, p, m):
+        """A slip m confirmed from the first pilot of the window also makes the pilot before it disagree
+        when that pilot's error against its final correction leans toward m."""
+        chain = self.chains[p]
+        if chain.before is not None and leans(chain.before[1], m):
+            self.table[(chain.before[0] + 1) % SLOTS][p][1] = 1
+            self.table[(chain.before[0] + 1) % SLOTS][p][3] = 0
+
+    def decided(self, p, pilot, errors):
+        """Pilot decided in its final correction, the candidate before a later window."""
+        chain = self.chains[p]
+        chain.before = (pilot, errors[chain.correction]) if errors is not None else (pilot, 0)
 
     def close(self, p, m, missed=False):
         """Decide the open window with slip m (0 for none) from its first pilot on."""
@@ -211,12 +236,15 @@ class FrameModel:
         if m:
             self.slips_block = True
             self.decisions.append((p, chain.window[0][0] if chain.window else PILOTS, int(m)))
+            self.mark_leaning(p, m)
         weak = [not missed and m == 0 and self.weak(p, chain.window, k, c) for k in range(len(chain.window))]
         for k, (_, offset, _) in enumerate(chain.window):
             chain.push(offset != m, weak[k])
         for k, (pilot, offset, _) in enumerate(chain.window):
             self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m and not weak[k]), chain.marked(), int(weak[k])]
         chain.correction = new
+        if chain.window:
+            self.decided(p, *chain.window[-1][::2])
         chain.window = []
 
     def step_word(self, hit, offsets):
@@ -225,14 +253,17 @@ class FrameModel:
             self.close(p, (offsets[p] - chain.correction) % 4 if hit else 0, missed=not hit)
             for slot in (SLOTS - 1, 0):
                 self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.marked(), 0]
+            chain.before = None
 
-    def step_pilot(self, p, pilot, judged, h0, magnitude):
+    def step_pilot(self, p, pilot, judged, h0, errors):
         chain = self.chains[p]
         slot = (pilot + 1) % SLOTS
         c = chain.correction
         if not judged:
             self.table[slot][p] = [c, 1, chain.marked(), 0]
             self.offsets[slot][p] = 0
+            if not chain.window:
+                self.decided(p, pilot, None)
             return
         offset = (h0 - c) % 4
         self.offsets[slot][p] = offset
@@ -242,8 +273,9 @@ class FrameModel:
         if not chain.window and offset == 0:
             chain.push(False)
             self.table[slot][p] = [c, 0, chain.marked(), 0]
+            self.decided(p, pilot, errors)
             return
-        chain.window.append((pilot, offset, magnitude))
+        chain.window.append((pilot, offset, errors))
         if len(chain.window) < WINDOW:
             self.table[slot][p] = [c, int(offset != 0), chain.marked(), 0]
             return
@@ -260,9 +292,11 @@ class FrameModel:
         window = chain.window
         first_weak = self.weak(p, window, 0, c)
         chain.push(True, first_weak)
+        self.decided(p, *window[0][::2])
         rest = window[1:]
         while rest and rest[0][1] == 0:
             chain.push(False)
+            self.decided(p, *rest[0][::2])
             rest = rest[1:]
         chain.window = rest
         for number, (k, o, _) in enumerate(window):
@@ -350,8 +384,8 @@ class FrameModel:
                     continue
                 pilot = (index - TRAIN_LEN) // SPACING
                 for p in range(2):
-                    h0, magnitude = block["pilots"][j][p] if judged else (0, None)
-                    self.step_pilot(p, pilot, judged, h0, magnitude)
+                    h0, errors = block["pilots"][j][p] if judged else (0, None)
+                    self.step_pilot(p, pilot, judged, h0, errors)
             # the fade hold ends once a step, after its slots are written
             for chain in self.chains:
                 if chain.fade and chain.since >= FADE_CLEAR and sum(chain.history[-HIST:]) == 0:

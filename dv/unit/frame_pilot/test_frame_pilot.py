@@ -721,6 +721,62 @@ async def test_slip_at_frame_end(dut):
 
 
 @cocotb.test()
+async def test_slip_read_back(dut):
+    """One-way quarter turns at offset 8 of intervals 30 (X, +1) and 70 (Y, -1) whose next pilot is
+    read back to 35 degrees, so that the window opens one pilot later. The read-back pilot leans toward
+    the confirmed slip, disagrees, and the interval of the slip leaves erased whole with the one after
+    it."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(30) + 8), 0, 1), (symbol_of(start, 1, pilot_symbol(70) + 8), 1, -1)]
+    exact = {(symbol_of(start, 1, pilot_symbol(31)), 0): 100, (symbol_of(start, 1, pilot_symbol(71)), 1): -100 % 1024}
+    bench, stream, model, outputs, expected = await scenario(dut, 27, frames=2.4, start=start, slips=slips,
+                                                             exact=exact)
+    assert model.decisions == [(0, 32, 1), (1, 72, 3)]
+    assert erased_intervals(outputs, expected, 0) == {(1, 30), (1, 31)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 70), (1, 71)}
+
+
+@cocotb.test()
+async def test_read_back_frame_end(dut):
+    """Slips at offset 8 of intervals 121 (X) and 122 (Y) whose next pilot reads back. Their windows
+    open at pilots 123 and 124 and are decided by the next training word, which then marks pilot 122 or
+    123. Interval 121 must still be in the delay line at that point."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(121) + 8), 0, 1), (symbol_of(start, 1, pilot_symbol(122) + 8), 1, -1)]
+    exact = {(symbol_of(start, 1, pilot_symbol(122)), 0): 100, (symbol_of(start, 1, pilot_symbol(123)), 1): -100 % 1024}
+    bench, stream, model, outputs, expected = await scenario(dut, 28, frames=2.4, start=start, slips=slips,
+                                                             exact=exact)
+    assert model.decisions == [(0, 123, 1), (1, 124, 3)]
+    assert erased_intervals(outputs, expected, 0) == {(1, 121), (1, 122)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 122), (1, 123)}
+
+
+@cocotb.test()
+async def test_lean_limit(dut):
+    """Slips at offset 31 of an interval, with the pilot before them at a lean of 63, 64 and 65 units
+    toward the slip, up and down, and 65 away from it. From 64 on the pilot disagrees and the interval
+    before it is erased as well."""
+    start = FRAME_LEN - 300
+    # (pol, interval, slip, lean of pilot `interval` against the correction in force)
+    cases = [(0, 10, 1, 63), (0, 30, -1, -64), (0, 50, 1, 65), (0, 70, -1, 65), (0, 90, 1, -65),
+             (1, 10, -1, -63), (1, 30, 1, 64), (1, 50, -1, -65), (1, 70, 1, -65), (1, 90, -1, 65)]
+    slips = []
+    exact = {}
+    correction = [0, 0]
+    want = {0: set(), 1: set()}
+    for pol, k, m, lean in cases:
+        slips.append((symbol_of(start, 1, pilot_symbol(k + 1) - 1), pol, m))
+        exact.update(window_errors(start, 1, pol, k, (lean,), correction[pol]))
+        want[pol] |= {(1, k - 1), (1, k)} if lean * m >= 64 else {(1, k)}
+        correction[pol] = (correction[pol] + m) % 4
+    bench, stream, model, outputs, expected = await scenario(dut, 29, frames=2.4, start=start, slips=slips,
+                                                             exact=exact)
+    assert len(model.decisions) == len(cases)
+    for pol in range(2):
+        assert erased_intervals(outputs, expected, pol) == want[pol], pol
+
+
+@cocotb.test()
 async def test_suspect_exit(dut):
     """Unexplained pilots 30 and 32 start the suspect state. It holds past four agreeing pilots and ends
     once only one of the last 16 pilots is unexplained, after pilot 46."""
