@@ -273,7 +273,8 @@ that block), both output polarizations enter the fade hold and their count of de
 cleared. This happens before the block's training word and pilots are taken.
 
 While a polarization is in the fade hold, every slot written for it carries the suspect flag, so
-every interval bounded by such a slot is erased. Every decided pilot adds 1 to the count, which stops
+every interval bounded by such a slot is erased. Every decided pilot that is not excused (see the
+lock quality below) adds 1 to the count, which stops
 at 16 (``FADE_CLEAR``). At the end of each step, after its slots are written, the hold ends when the
 count is 16 and none of the last 16 decided pilots is unexplained, which is the same as 16 agreeing
 pilots in a row since the fade. The slots written in that step still carry the suspect flag. We test
@@ -281,7 +282,7 @@ once a step rather than after every pilot to keep the test off the path of the s
 45° rotation about 56% of the pilots agree by chance, so 16 in a row pass wrongly about once in 10^4
 fades.
 
-A lock that starts clears the hold, and the hold does not change the suspect, lost or slip rules. A
+A lock that starts clears the hold, and the hold does not change the slip rules. A
 clean link has no low-power blocks and pays nothing for the hold. A fade costs its own intervals and
 the 16 that follow it on each polarization (about 500 payload symbols).
 
@@ -413,6 +414,15 @@ decided, so intervals 29 to 45 are erased. The tests run after each pilot becaus
 up to four pilots, and a count taken once per block could miss a moment at which 8 of 16 were
 unexplained.
 
+Some pilots are excused from the lock quality. A pilot is excused when it is taken while
+``ctrl.hold`` is high, when its block at the chain stage holds a ``low_power`` symbol, or when it is
+the first pilot after such a block. An excused pilot is decided, classed and written to the slip
+table like any other, but it enters neither the last 4 nor the last 16 flags and is not counted
+toward the end of the fade hold. A fade turns the pilots under it to random angles, and without this
+a fade of a dozen pilots would reach 8 unexplained in 16 and drop a lock that the pilots after the
+fade still confirm. A pending pilot keeps the excuse it had when it was taken, whenever its window is
+decided.
+
 Delay line and output
 ---------------------
 
@@ -497,6 +507,8 @@ Pilot before a window leans toward m      e >= 64 (m = 1), e <= -64 (m = 3), ``|
 Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
                                           unexplained
 Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
+Excused pilots                            taken with ``ctrl.hold`` high, in a block with a
+                                          ``low_power`` symbol, or first after such a block
 Doubt flags                               phase estimator (step and excursion rules)
 Doubt span guard                          2 symbols on each side (``DOUBT_GUARD``)
 Excursion reach before the first flag     8 + N symbols (``EXCURSION_SPAN`` + ``cfg.cpe_n``)
@@ -632,6 +644,8 @@ Test                                What it checks
                                     signs, and 65 away
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots
 ``test_lock_loss_count``            7 of 16 unexplained keep the lock, 8 of 16 lose it
+``test_excused_pilots``             Twelve wrong pilots under ``ctrl.hold`` and a fade over twelve
+                                    pilots keep the lock
 ``test_status_after_reset``         ``frame_locked`` and ``pol_swap`` against the model in every cycle
                                     through a swapped lock, a reset and a straight lock
 ``test_rate_cadences``              The /2 and /4 rates (a valid block every second or fourth

@@ -265,6 +265,7 @@ module scv_frame_pilot
       .rst_n(rst_n),
       .frame_run(frame_run),
       .frame_warm(frame_warm),
+      .hold(hold),
       .miss_limit(control.cfg.frame_miss_limit),
       .in_valid(check_valid),
       .in_aligned(check_aligned),

@@ -16,6 +16,7 @@ module scv_frame_sync
     input logic rst_n,
     input logic frame_run,
     input logic frame_warm,
+    input logic hold,
     input logic [MISS_W-1:0] miss_limit,
 
     // Block at the chain stage
@@ -78,6 +79,7 @@ module scv_frame_sync
     logic [SLIP_WINDOW-2:0] strong_error;
     logic [SLIP_WINDOW-2:0][1:0] lean;
     logic [1:0] before_lean;
+    logic [SLIP_WINDOW-2:0] excused;
     logic [HIST-1:0] history;
     logic [SLIP_WINDOW-1:0] recent_disagree;
     logic [HIST_W-1:0] unexplained;
@@ -112,18 +114,24 @@ module scv_frame_sync
   logic slip_d;
   logic [POLS-1:0][1:0] count_d;
   logic [POLS-1:0][1:0] error_count_d;
+  logic after_low;
+  logic after_low_d;
 
   assign lost_now = (state == FRAME_LOCKED) && (chain[POL_X].lost || chain[POL_Y].lost);
 
   // One decided pilot into the lock-quality history. The suspect and lost tests run after every
   // pilot, not once per block, because a single step can decide up to four pilots. A weak pilot
   // counts toward lost but not toward suspect, where noise pairs would erase whole runs of
-  // intervals.
+  // intervals. An excused pilot, taken in a hold or next to a low-power symbol, leaves the history
+  // as it is.
   function automatic chain_t push(input chain_t value, input logic unexplained,
-                                  input logic weak_pilot);
+                                  input logic weak_pilot, input logic excused_pilot);
     chain_t result;
     logic [2:0] recent;
     result = value;
+    if (excused_pilot) begin
+      return result;
+    end
     if (result.since != FADE_W'(FADE_CLEAR)) begin
       result.since = result.since + 1'b1;
     end
@@ -166,6 +174,7 @@ module scv_frame_sync
     logic judged;
     logic [POS_W-1:0] block_pos;
     logic [4:0] first_lane;
+    logic excused_now;
 
     state_d = state;
     misses_d = misses;
@@ -193,6 +202,8 @@ module scv_frame_sync
 
     here = here_q;
     hit = in_aligned && expect_here && hit_ahead;
+    excused_now = hold || in_low_power || after_low;
+    after_low_d = after_low;
     word_offset = offset_ahead;
 
     if (in_valid) begin
@@ -266,6 +277,20 @@ module scv_frame_sync
     // Pilots picked on the old grid are not judged
     judged = in_aligned && !realign;
 
+    // The first pilot after a low-power block is excused too, since its interval held the dip
+    if (in_valid) begin
+      if (in_low_power) begin
+        after_low_d = 1'b1;
+      end else begin
+        for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+          if (int'(first_lane) + PILOT_SPACING * s < LANES
+              && block_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s) >= POS_W'(FIRST_PILOT)) begin
+            after_low_d = 1'b0;
+          end
+        end
+      end
+    end
+
     for (int p = 0; p < POLS; p++) begin
       if (start) begin
         misses_d = '0;
@@ -276,6 +301,7 @@ module scv_frame_sync
             strong_error: '0,
             lean: '0,
             before_lean: '0,
+            excused: '0,
             history: '0,
             recent_disagree: '0,
             unexplained: '0,
@@ -333,7 +359,8 @@ module scv_frame_sync
 
         for (int k = 0; k < SLIP_WINDOW - 1; k++) begin
           if (k < int'(pending)) begin
-            chain_d[p] = push(chain_d[p], chain_d[p].offsets[k] != m, word_weak[k]);
+            chain_d[p] = push(chain_d[p], chain_d[p].offsets[k] != m, word_weak[k],
+                              chain_d[p].excused[k]);
           end
         end
         if (m != 2'd0) begin
@@ -379,6 +406,7 @@ module scv_frame_sync
           logic [SLIP_WINDOW-1:0][1:0] window;
           logic [SLIP_WINDOW-1:0] window_strong;
           logic [SLIP_WINDOW-1:0][1:0] window_lean;
+          logic [SLIP_WINDOW-1:0] window_excused;
           logic [SLIP_WINDOW-1:0] write;
           logic [SLIP_WINDOW-1:0] write_disagree;
           logic [SLIP_WINDOW-1:0] write_weak;
@@ -393,6 +421,7 @@ module scv_frame_sync
           window = {h, chain_d[p].offsets};
           window_strong = {slot_strong[p][s][c], chain_d[p].strong_error};
           window_lean = {slot_lean[p][s][c], chain_d[p].lean};
+          window_excused = {excused_now, chain_d[p].excused};
           write = '0;
           write_before = 1'b0;
           write_disagree = '0;
@@ -414,12 +443,13 @@ module scv_frame_sync
               if (chain_d[p].pending != 2'(SLIP_WINDOW - 1)) begin
                 // An offset pilot opens a window, later ones join it
                 if (chain_d[p].pending == 2'd0 && h == 2'd0) begin
-                  chain_d[p] = push(chain_d[p], 1'b0, 1'b0);
+                  chain_d[p] = push(chain_d[p], 1'b0, 1'b0, excused_now);
                   chain_d[p].before_lean = slot_lean[p][s][c];
                 end else begin
                   chain_d[p].offsets[chain_d[p].pending] = h;
                   chain_d[p].strong_error[chain_d[p].pending] = slot_strong[p][s][c];
                   chain_d[p].lean[chain_d[p].pending] = slot_lean[p][s][c];
+                  chain_d[p].excused[chain_d[p].pending] = excused_now;
                   chain_d[p].pending = chain_d[p].pending + 1'b1;
                 end
               end else begin
@@ -438,20 +468,21 @@ module scv_frame_sync
                   slip_d = 1'b1;
                   write_before = toward(chain_d[p].before_lean, m);
                   for (int k = 0; k < SLIP_WINDOW; k++) begin
-                    chain_d[p] = push(chain_d[p], window[k] != m, 1'b0);
+                    chain_d[p] = push(chain_d[p], window[k] != m, 1'b0, window_excused[k]);
                   end
                   chain_d[p].before_lean = slot_lean[p][s][2'(c + m)];
                 end else begin
-                  chain_d[p] = push(chain_d[p], 1'b1, first_weak);
+                  chain_d[p] = push(chain_d[p], 1'b1, first_weak, window_excused[0]);
                   chain_d[p].before_lean = window_lean[0];
                   for (int k = 1; k < SLIP_WINDOW; k++) begin
                     if (chain_d[p].pending == 2'd0 && window[k] == 2'd0) begin
-                      chain_d[p] = push(chain_d[p], 1'b0, 1'b0);
+                      chain_d[p] = push(chain_d[p], 1'b0, 1'b0, window_excused[k]);
                       chain_d[p].before_lean = window_lean[k];
                     end else begin
                       chain_d[p].offsets[chain_d[p].pending] = window[k];
                       chain_d[p].strong_error[chain_d[p].pending] = window_strong[k];
                       chain_d[p].lean[chain_d[p].pending] = window_lean[k];
+                      chain_d[p].excused[chain_d[p].pending] = window_excused[k];
                       chain_d[p].pending = chain_d[p].pending + 1'b1;
                     end
                   end
@@ -526,6 +557,7 @@ module scv_frame_sync
     if (!rst_n) begin
       state <= FRAME_SEARCH;
       aligned_once <= 1'b0;
+      after_low <= 1'b0;
       misses <= '0;
       swap <= 1'b0;
       next_pos <= '0;
@@ -543,6 +575,7 @@ module scv_frame_sync
     end else begin
       state <= state_d;
       aligned_once <= aligned_once_d;
+      after_low <= after_low_d;
       misses <= misses_d;
       swap <= swap_d;
       next_pos <= next_pos_d;

@@ -110,7 +110,8 @@ class Chain:
 
     def __init__(self, correction):
         self.correction = correction
-        self.window = []  # open window: (pilot, offset against the correction, signed errors), oldest first
+        # open window: (pilot, offset against the correction, signed errors, excused), oldest first
+        self.window = []
         self.before = None  # last pilot decided before the window: (pilot, signed error against its final correction)
         self.history = []
         self.recent = []  # last four decided pilots, weak ones counted as explained
@@ -123,9 +124,12 @@ class Chain:
         """Suspect flag written into a slot: the suspect state or the fade hold."""
         return self.suspect or self.fade
 
-    def push(self, unexplained, weak=False):
+    def push(self, unexplained, weak=False, excused=False):
         """One decided pilot into the lock-quality history, with both tests after it. A weak pilot counts
-        toward lost and toward the suspect exit, but not toward the suspect entry."""
+        toward lost and toward the suspect exit, but not toward the suspect entry. An excused pilot
+        (taken in a hold or next to a low-power symbol) counts toward nothing."""
+        if excused:
+            return
         self.since = min(self.since + 1, FADE_CLEAR)
         self.history = (self.history + [int(unexplained)])[-HIST:]
         self.recent = (self.recent + [int(unexplained and not weak)])[-4:]
@@ -181,6 +185,7 @@ class FrameModel:
         self.pilot_errors = [0, 0]
         self.pilot_events = [0, 0]
         self.aligned_once = False
+        self.after_low = False
 
     # Correlation of one block at every lane
     def correlate(self, decision):
@@ -205,13 +210,13 @@ class FrameModel:
     def window_sums(self, window, c):
         """Sum over the window of |e_k(c)| - |e_k(c + m)| for every candidate m."""
         candidates = (2,) if self.bpsk else (1, 2, 3)
-        return {m: sum(abs(e[c]) - abs(e[(c + m) % 4]) for _, _, e in window) for m in candidates}
+        return {m: sum(abs(e[c]) - abs(e[(c + m) % 4]) for _, _, e, _ in window) for m in candidates}
 
     def weak(self, p, window, k, c):
         """Pilot k of a window that confirms no slip: its offset is neither strong nor repeated, and the
         same pilot on the other polarization does not show the same offset."""
-        pilot, offset, errors = window[k]
-        repeated = any(o == offset for i, (_, o, _) in enumerate(window) if i != k)
+        pilot, offset, errors, _ = window[k]
+        repeated = any(o == offset for i, (_, o, _, _) in enumerate(window) if i != k)
         both = self.offsets[(pilot + 1) % SLOTS][1 - p] == offset
         return offset != 0 and abs(errors[c]) <= STRONG_LIMIT and not repeated and not both
 
@@ -238,9 +243,9 @@ class FrameModel:
             self.decisions.append((p, chain.window[0][0] if chain.window else PILOTS, int(m)))
             self.mark_leaning(p, m)
         weak = [not missed and m == 0 and self.weak(p, chain.window, k, c) for k in range(len(chain.window))]
-        for k, (_, offset, _) in enumerate(chain.window):
-            chain.push(offset != m, weak[k])
-        for k, (pilot, offset, _) in enumerate(chain.window):
+        for k, (_, offset, _, excused) in enumerate(chain.window):
+            chain.push(offset != m, weak[k], excused)
+        for k, (pilot, offset, _, _) in enumerate(chain.window):
             self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m and not weak[k]), chain.marked(), int(weak[k])]
         chain.correction = new
         if chain.window:
@@ -255,7 +260,7 @@ class FrameModel:
                 self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.marked(), 0]
             chain.before = None
 
-    def step_pilot(self, p, pilot, judged, h0, errors):
+    def step_pilot(self, p, pilot, judged, h0, errors, excused=False):
         chain = self.chains[p]
         slot = (pilot + 1) % SLOTS
         c = chain.correction
@@ -271,11 +276,11 @@ class FrameModel:
         self.pilot_count[p] += 1
         self.pilot_errors[p] += int(offset != 0)
         if not chain.window and offset == 0:
-            chain.push(False)
+            chain.push(False, excused=excused)
             self.table[slot][p] = [c, 0, chain.marked(), 0]
             self.decided(p, pilot, errors)
             return
-        chain.window.append((pilot, offset, errors))
+        chain.window.append((pilot, offset, errors, excused))
         if len(chain.window) < WINDOW:
             self.table[slot][p] = [c, int(offset != 0), chain.marked(), 0]
             return
@@ -283,7 +288,7 @@ class FrameModel:
         best = max(sums, key=lambda m: (sums[m], -m))
         limit = HALF_LIMIT if best == 2 else QUARTER_LIMIT
         confirmed = sums[best] > limit
-        if self.bpsk and any(o != 2 for _, o, _ in chain.window):
+        if self.bpsk and any(o != 2 for _, o, _, _ in chain.window):
             confirmed = False
         if confirmed:
             self.close(p, best)
@@ -291,19 +296,30 @@ class FrameModel:
         # slide to the next offset pilot
         window = chain.window
         first_weak = self.weak(p, window, 0, c)
-        chain.push(True, first_weak)
+        chain.push(True, first_weak, window[0][3])
         self.decided(p, *window[0][::2])
         rest = window[1:]
         while rest and rest[0][1] == 0:
-            chain.push(False)
+            chain.push(False, excused=rest[0][3])
             self.decided(p, *rest[0][::2])
             rest = rest[1:]
         chain.window = rest
-        for number, (k, o, _) in enumerate(window):
+        for number, (k, o, _, _) in enumerate(window):
             weak = number == 0 and first_weak
             self.table[(k + 1) % SLOTS][p] = [c, int(o != 0 and not weak), chain.marked(), int(weak)]
 
-    def chain_block(self, block, frame_warm):
+    def note_low(self, block, block_pos):
+        """Whether pilots of this block are excused by a low-power symbol in it or since the pilot before."""
+        low_power = bool(block["low_power"].any())
+        excused = low_power or self.after_low
+        if low_power:
+            self.after_low = True
+        elif any((block_pos + j) % FRAME_LEN >= TRAIN_LEN and (block_pos + j) % SPACING == 0
+                 for j in range(self.lanes)):
+            self.after_low = False
+        return excused
+
+    def chain_block(self, block, frame_warm, hold=False):
         """One block at the chain stage. Returns (delta, swap) when the input alignment moves."""
         lanes = self.lanes
         corr = block["corr"]
@@ -376,6 +392,7 @@ class FrameModel:
                 chain.since = 0
         if word:
             self.step_word(not missed, offsets if not missed else (0, 0))
+        excused = self.note_low(block, block_pos) or hold
         if (self.state == "locked" or start) and not stop:
             judged = aligned and realign is None
             for j in range(lanes):
@@ -385,7 +402,7 @@ class FrameModel:
                 pilot = (index - TRAIN_LEN) // SPACING
                 for p in range(2):
                     h0, errors = block["pilots"][j][p] if judged else (0, None)
-                    self.step_pilot(p, pilot, judged, h0, errors)
+                    self.step_pilot(p, pilot, judged, h0, errors, excused)
             # the fade hold ends once a step, after its slots are written
             for chain in self.chains:
                 if chain.fade and chain.since >= FADE_CLEAR and sum(chain.history[-HIST:]) == 0:
@@ -544,7 +561,9 @@ class FrameModel:
         self.status_trace = []
         for cycle in range(blocks[-1]["cycle"] + CHAIN_STAGE + 2):
             # chain stage, with the control inputs registered on entry
-            frame_run, frame_warm = controls(cycle - 1)[:2] if cycle > 0 else (False, False)
+            registered = controls(cycle - 1) if cycle > 0 else (False, False)
+            frame_run, frame_warm = registered[:2]
+            hold = bool(registered[2]) if len(registered) > 2 else False
             lost_now = self.state == "locked" and any(c.lost for c in self.chains)
             block = chain_at.get(cycle)
             realign = None
@@ -552,10 +571,11 @@ class FrameModel:
                 self.lock_lost += int(lost_now)
                 self.state = "search"
                 if block is not None:
+                    self.note_low(block, self.next_pos)
                     self.next_pos = (self.next_pos + lanes) % FRAME_LEN
                     self.next_block = (block["number"] + 1) % 256
             elif block is not None:
-                realign = self.chain_block(block, frame_warm)
+                realign = self.chain_block(block, frame_warm, hold)
             self.status_trace.append((int(self.state == "locked"), self.swap))
             # input side
             b = by_cycle.get(cycle)

@@ -894,6 +894,43 @@ async def test_hold_stops_frame_start(dut):
     assert firsts[1] - lasts[0] >= FRAME_LEN // bench.lanes - 1, "frame 2 was started"
 
 
+class ChainHold:
+    """frame_run high throughout, and ctrl.hold high while the chain takes the pilots `first` to `last`
+    of a frame."""
+
+    def __init__(self, start, frame, first, last):
+        self.start = start
+        self.symbols = (symbol_of(start, frame, pilot_symbol(first) - 16), symbol_of(start, frame, pilot_symbol(last) + 16))
+        self.span = (0, 0)
+
+    def place(self, cycles, lanes):
+        self.span = tuple(cycles[symbol // lanes] + CHAIN_STAGE for symbol in self.symbols)
+
+    def __call__(self, cycle):
+        return True, False, self.span[0] <= cycle < self.span[1]
+
+
+@cocotb.test()
+async def test_excused_pilots(dut):
+    """Twelve wrong pilots in a row while ctrl.hold is high, and a fade over twelve pilots with low-power
+    symbols, count toward neither the suspect state nor loss of lock. The same runs of wrong pilots
+    would reach 8 of 16."""
+    start = FRAME_LEN - 300
+    errors = {(symbol_of(start, 1, pilot_symbol(k)), pol): (1.3 if k % 2 else -1.3) for k in range(60, 72) for pol in range(2)}
+    controls = ChainHold(start, 1, 60, 71)
+    bench, stream, model, outputs, expected = await scenario(dut, 30, frames=2.4, start=start, controls=controls,
+                                                             errors=errors)
+    assert bench.events["lost"] == 0 and bench.locked_trace[-1] == 1
+    assert {(1, k) for k in range(59, 72)} <= erased_intervals(outputs, expected, 0)
+    assert erased_intervals(outputs, expected, 0) <= {(1, k) for k in range(59, 72)}
+
+    first = symbol_of(start, 1, pilot_symbol(20) - 3)
+    bench, stream, model, outputs, expected = await scenario(dut, 31, frames=2.4, start=start, bench=bench,
+                                                             fade=(first, first + 12 * SPACING))
+    assert model.fades >= 1
+    assert bench.events["lost"] == 0 and bench.locked_trace[-1] == 1
+
+
 @cocotb.test()
 async def test_diff_change_at_boundary(dut):
     """cfg.diff_decode set in the middle of frame 1 and cleared in the middle of frame 2: frame 1 leaves
