@@ -50,8 +50,13 @@ Control signal                   Direction Meaning
 ``pol_swap``                     out       Input X carries the transmitted Y polarization
 ================================ ========= ===============================================================
 
-A block of the full build can hold up to three pilots, and the reduced build at most one. The four
-pilot outputs are registered together with ``slip_event``, one cycle after the chain stage.
+A block of the full build can hold up to three pilots, and the reduced build at most one. Every
+status output leaves a flip-flop. The four pilot outputs, ``slip_event``, ``lock_lost`` and
+``frame_locked`` are loaded together, one cycle after the chain stage, from the same next-state
+values, so ``pilot_event[p]`` is high exactly when ``pilot_count[p]`` is not zero and both line up
+with ``slip_event``. ``frame_locked`` is loaded from the next lock state, so it changes in the same
+cycle as a decode of the state register would. These registers add no cycle to any status output
+that the supervisor and the monitors read.
 
 ``frame_run``, ``frame_warm``, ``cfg.modulation``, ``cfg.frame_miss_limit`` and ``cfg.diff_decode``
 are registered on entry, so every rule below sees them one cycle after they change. This keeps the control port off
@@ -537,7 +542,10 @@ Limits and known issues
   at 10.2 dB and N = 4, against 0.103% for the span rule, which adds about 1.7·10^-3 to the counted
   BER. At N = 8 it is 0.023% against 0.008% at 10.2 dB, and 0.046% against 0.008% at 9.8 dB. The
   counted penalty at N = 8 should move by about 0.1 dB, and the known miss of the N = 4 penalty
-  target grows by about 0.3 dB. The penalty runs (``make test-top-penalty`` and ``make
+  target grows by about 0.3 dB. On the penalty channel (3 dB PDL, 2 GHz offset) the frame-level
+  model erases 0.897% and 0.463% of the payload at 9.8 and 10.2 dB and N = 4, of which whole
+  excursion intervals take 0.68% and 0.31% (``make model-ber-n4``), and 0.104% and 0.057% at N = 8
+  (``make model-ber``). The penalty runs (``make test-top-penalty`` and ``make
   test-top-penalty-n4``) were not repeated with this rule.
 * An excursion that returns before the next pilot, starts in one interval and is flagged only on its
   return in the next one, later than 8 + N symbols after its start, leaves its first symbols rotated.

@@ -104,11 +104,17 @@ module scv_frame_pilot_checker
       assert property (count_bound);
     end
 
+    // The event bits are registered beside the counts, not behind them
     property event_is_or;
       @(posedge clk) disable iff (!rst_n)
           pilot_event[p] == (pilot_count[p] != '0) && pilot_error[p] == (pilot_error_count[p] != '0);
     endproperty
     assert property (event_is_or);
+
+    property event_in_lock;
+      @(posedge clk) disable iff (!rst_n) pilot_event[p] |-> locked;
+    endproperty
+    assert property (event_in_lock);
   end
 
   // A slot is never weak and disagreeing at once, and a flagged span never runs backwards

@@ -568,10 +568,13 @@ module scv_frame_sync
       table_weak <= '0;
       table_suspect <= '0;
       table_offset <= '0;
+      locked <= 1'b0;
       lock_lost <= 1'b0;
       slip_event <= 1'b0;
       pilot_count <= '0;
       pilot_error_count <= '0;
+      pilot_event <= '0;
+      pilot_error <= '0;
     end else begin
       state <= state_d;
       aligned_once <= aligned_once_d;
@@ -586,20 +589,21 @@ module scv_frame_sync
       table_weak <= weak_d;
       table_suspect <= suspect_d;
       table_offset <= offset_d;
+      locked <= state_d == FRAME_LOCKED;
       lock_lost <= lost_now;
       slip_event <= slip_d;
       pilot_count <= count_d;
       pilot_error_count <= error_count_d;
+      for (int p = 0; p < POLS; p++) begin
+        pilot_event[p] <= count_d[p] != 2'd0;
+        pilot_error[p] <= error_count_d[p] != 2'd0;
+      end
     end
   end
 
-  assign locked = state == FRAME_LOCKED;
-
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
-      correction[p]  = chain[p].correction;
-      pilot_event[p] = pilot_count[p] != 2'd0;
-      pilot_error[p] = pilot_error_count[p] != 2'd0;
+      correction[p] = chain[p].correction;
     end
   end
 
