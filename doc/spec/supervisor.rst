@@ -220,15 +220,15 @@ valid block comes every fourth cycle.
   That is 46 cycles.
 * After frame lock: the lock comes 11 cycles after the block that holds training symbol 63, and the
   block that holds symbol 0 is that block or the one before. It leaves the frame unit's delay line
-  of 14 blocks about 57 + 4 cycles after it entered. The word that carries ``frame_start`` starts
-  with symbol 65 from the next block, and the demapper adds 7 cycles. That is at most 61 cycles
+  of 15 blocks about 61 + 4 cycles after it entered. The word that carries ``frame_start`` starts
+  with symbol 65 from the next block, and the demapper adds 7 cycles. That is at most 65 cycles
   after the lock.
 
 The worst case, a warm attempt at 7.68 GBd that uses its re-seed and locks in the last cycle of its
-second frame search, is therefore 46 + 3,872 + 61 = 3,979 cycles, which leaves 117 cycles of margin
-against 4,096. With a 288-cycle warm frame search it would be 4,011. Without the re-seed it is
-about 2,300 cycles. The fixed latencies before the start and after the lock are about 33 and 31
-cycles at 15.36 GBd, and 24 and 15 at 30.72 GBd.
+second frame search, is therefore 46 + 3,872 + 65 = 3,983 cycles, which leaves 113 cycles of margin
+against 4,096. With a 288-cycle warm frame search it would be 4,015. Without the re-seed it is
+about 2,300 cycles. The fixed latencies before the start and after the lock are about 33 and 33
+cycles at 15.36 GBd, and 24 and 16 at 30.72 GBd.
 
 Starting an attempt
 ~~~~~~~~~~~~~~~~~~~
@@ -454,12 +454,12 @@ recovery in the cycle of the change and then nothing until the first block of th
 When the state becomes ``LINK_MODE`` the supervisor clears the saved-copy-valid bit and waits a
 fixed drain, after which the frame that the boundary ended has left the demapper. At 7.68 GBd, the
 slowest case, one ADC block of ``ADC_PAR``/2 symbols arrives every fourth cycle. The frame unit's
-delay line holds 14 blocks of 65 symbols (910) in the full build and 29 blocks of 9 (261) in the
-reduced one, as ``scv_pkg::frame_delay_blocks`` gives them, which take 15 and 33 ADC blocks to push
+delay line holds 15 blocks of 65 symbols (975) in the full build and 36 blocks of 9 (324) in the
+reduced one, as ``scv_pkg::frame_delay_blocks`` gives them, which take 16 and 41 ADC blocks to push
 out. One block more covers a 50 ppm slow symbol clock. The frame unit's output follows its input
 block by 4 cycles, the demapper adds 6 and one more for a word that waits, and the boundary pulse
-comes 2 cycles after the input block. That gives 4 × 16 + 4 + 7 - 2 = 73 cycles in the full build
-and 4 × 34 + 4 + 7 - 2 = 145 in the reduced one. The drain is the same at every rate, so at the
+comes 2 cycles after the input block. That gives 4 × 17 + 4 + 7 - 2 = 77 cycles in the full build
+and 4 × 42 + 4 + 7 - 2 = 177 in the reduced one. The drain is the same at every rate, so at the
 higher rates it is longer than it needs to be.
 
 In the cycle after the drain's last cycle, the pending set becomes active, ``IRQ_COMMIT_DONE`` and

@@ -40,7 +40,7 @@ STATUS_LAG = 1
 # so the window is wide, and every boundary must lie at the same distance within a cycle of bubble jitter.
 BOUNDARY_WINDOW = (32, 160)
 BOUNDARY_JITTER = 1
-MODE_DRAIN_CYCLES = {8: 145, 64: 73}
+MODE_DRAIN_CYCLES = {8: 177, 64: 77}
 LINK_MODE = 10
 # The boundary moves by a cycle from frame to frame with the elastic buffer's bubbles, so the sweep aims
 # again until it has hit the cycle before the boundary, the boundary and the cycle after it

@@ -17,7 +17,7 @@ COVER_BLOCKS = 4
 AGE_MAX = (1 << 24) - 1
 POWER_MAX = 511
 # Frame drain after a boundary and cycles of one frame at full rate, by TIMEOUT_SHIFT
-MODE_DRAIN = {0: 73, 3: 145}
+MODE_DRAIN = {0: 77, 3: 177}
 FRAME_CYCLES = {0: 64, 3: 512}
 IRQ = {"LOCK": 0, "LOCK_LOST": 1, "FADE": 2, "SIGNAL_BACK": 3, "RESEED": 5, "COLD_START": 6,
        "COMMIT_DONE": 7, "SLIP_RATE": 10}

@@ -839,7 +839,7 @@ async def scaled_limits(dut):
     await cycles(dut, 3 * (192 << bench.shift))
     starts = [index for index, entry in enumerate(bench.log) if entry["ctrl"]["cold_start"]]
     assert starts[1] - starts[0] == 192 << bench.shift, "AGC timeout not scaled"
-    drain = {0: 73, 3: 145}[bench.shift]
+    drain = {0: 77, 3: 177}[bench.shift]
     await apb.write(CFG_MODE, 0x00003401)
     bench.log = []
     bench.inputs["frame_locked"] = 1

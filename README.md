@@ -201,7 +201,7 @@ merged.
 | Equalizer detectors: singularity and the identity-correlation false lock | flagged 264 cycles after onset (at most 392), quiet at BER 1.2e-3 and with 3 dB PDL; in BPSK a good lock at 5 dB stays unflagged and the real 45-degree lock is flagged after 264 cycles | within 1,024 cycles a start matrix | `make test-pol_demux` |
 | DP-BPSK acquisition in the equalizer, 3 dB PDL | starts that pass the gate take 330 to 718 cycles, X 16.5 to 20.4 dB and Y 8.4 to 16.0 dB SINR after CMA, at least 19.0 dB after DD; the quadrature start waits for the timeout and a re-seed | 1,024 cycles a start matrix | `make test-pol_demux` |
 | Half-band decimators, /2 and /4 | passband ripple within ±0.08 dB, alias rejection 41.9 and 42.4 dB | ±0.1 dB, 40 dB | `make test-rate_adapter` |
-| Warm return at 7.68 GBd with one re-seed, counted from the unit latencies and timeouts | 3,979 cycles from the ADC power step to the first frame_start | 4,096 cycles | supervisor section |
+| Warm return at 7.68 GBd with one re-seed, counted from the unit latencies and timeouts | 3,983 cycles from the ADC power step to the first frame_start | 4,096 cycles | supervisor section |
 | Warm return at 7.68 GBd with one re-seed, DP-BPSK returning at the quadrature state, full build, branch | 1,938 cycles to valid frames, one re-seed, no cold start; no frame free of erasures within 8 frames | 4,096 cycles | `make test-top-modes-warm-reseed-full` |
 | DP-BPSK fade returning at the quadrature polarization state and 5 degrees off it, full build, valid frames after the return (first frame with no erasure), branch | 1,817 (2,136) and 792 cycles at 30.72 GBd, 2,157 (2,157) and 751 at 15.36 GBd, 1,938 (none within 8 frames) and 1,174 at 7.68 GBd; one re-seed at the quadrature state, none off it, no cold start | 4,096 cycles | `make test-top-modes-quadrature-full` |
 | Full-scale clipped burst in lock straight into a 30 dB dip, full build, branch | all 126 clipped symbols erased, no wrong symbol unerased; valid frames 10 cycles and the first frame with no erasure 459 cycles after the return (reduced build 102 and 613) | no unerased wrong data | `make test-top-acquisition-full` (this case alone), `make test-top-acquisition` (CI) |
