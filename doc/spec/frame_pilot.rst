@@ -247,6 +247,8 @@ in a window closed by a hit with o = c           h = 0 agreeing, otherwise as th
                                                  of a sliding window (among the pending pilots)
 in a window closed by a hit with o != c          as in a confirmed window with m = o - c
 in a window closed by a missed word              disagreeing if h is not 0
+pilot before a window, leaning toward its slip   disagreeing (rewritten when the window is
+                                                 confirmed)
 not judged                                       disagreeing
 ================================================ =============================================
 
