@@ -433,10 +433,10 @@ decided.
 Delay line and output
 ---------------------
 
-Mid-frame, the interval after pilot k is settled once pilot k + 5 is judged, since a window opened at
-pilot k + 2 can still mark pilot k + 1 as leaning, 159 symbols after the first symbol of the interval. At the frame end a window
-opened at pilot 123 waits for the next training word and can then mark pilot 122. The last symbol of
-that word comes 222 symbols after the first symbol of interval 121, so this span
+Mid-frame, the interval after pilot k is settled once pilot k + 5 is judged, 159 symbols after its
+first symbol, since a window opened at pilot k + 2 can still mark pilot k + 1 as leaning. At the
+frame end a window opened at pilot 123 waits for the next training word and can then mark pilot 122.
+The last symbol of that word comes 222 symbols after the first symbol of interval 121, so this span
 (``FRAME_DECIDE_SPAN``) sets the delay line. With the chain 11 cycles behind the input and one cycle
 of table read at the output, the delay line holds ``DELAY = floor((LANES + 221) / LANES) + 11``
 valid blocks (``scv_pkg::frame_delay_blocks``, which the supervisor uses too):
