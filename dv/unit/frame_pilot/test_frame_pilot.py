@@ -895,16 +895,16 @@ async def test_hold_stops_frame_start(dut):
 
 
 class ChainHold:
-    """frame_run high throughout, and ctrl.hold high while the chain takes the pilots `first` to `last`
-    of a frame."""
+    """frame_run high throughout, and ctrl.hold high while the chain takes the blocks that hold the pilots
+    `first` to `last` of a frame. The chain reads the hold registered on entry, one cycle late."""
 
     def __init__(self, start, frame, first, last):
-        self.start = start
-        self.symbols = (symbol_of(start, frame, pilot_symbol(first) - 16), symbol_of(start, frame, pilot_symbol(last) + 16))
+        self.symbols = (symbol_of(start, frame, pilot_symbol(first)), symbol_of(start, frame, pilot_symbol(last)))
         self.span = (0, 0)
 
     def place(self, cycles, lanes):
-        self.span = tuple(cycles[symbol // lanes] + CHAIN_STAGE for symbol in self.symbols)
+        first, last = (cycles[symbol // lanes] + CHAIN_STAGE for symbol in self.symbols)
+        self.span = (first, last + 1)
 
     def __call__(self, cycle):
         return True, False, self.span[0] <= cycle < self.span[1]
@@ -921,8 +921,9 @@ async def test_excused_pilots(dut):
     bench, stream, model, outputs, expected = await scenario(dut, 30, frames=2.4, start=start, controls=controls,
                                                              errors=errors)
     assert bench.events["lost"] == 0 and bench.locked_trace[-1] == 1
-    assert {(1, k) for k in range(59, 72)} <= erased_intervals(outputs, expected, 0)
-    assert erased_intervals(outputs, expected, 0) <= {(1, k) for k in range(59, 72)}
+    erased = erased_intervals(outputs, expected, 0)
+    wanted = {(1, k) for k in range(59, 72)}
+    assert erased == wanted, (sorted(erased - wanted), sorted(wanted - erased))
 
     first = symbol_of(start, 1, pilot_symbol(20) - 3)
     bench, stream, model, outputs, expected = await scenario(dut, 31, frames=2.4, start=start, bench=bench,
