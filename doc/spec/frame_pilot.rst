@@ -50,8 +50,13 @@ Control signal                   Direction Meaning
 ``pol_swap``                     out       Input X carries the transmitted Y polarization
 ================================ ========= ===============================================================
 
-A block of the full build can hold up to three pilots, and the reduced build at most one. The four
-pilot outputs are registered together with ``slip_event``, one cycle after the chain stage.
+A block of the full build can hold up to three pilots, and the reduced build at most one. Every
+status output leaves a flip-flop. The four pilot outputs, ``slip_event``, ``lock_lost`` and
+``frame_locked`` are loaded together, one cycle after the chain stage, from the same next-state
+values, so ``pilot_event[p]`` is high exactly when ``pilot_count[p]`` is not zero and both line up
+with ``slip_event``. ``frame_locked`` is loaded from the next lock state, so it changes in the same
+cycle as a decode of the state register would. These registers add no cycle to any status output
+that the supervisor and the monitors read.
 
 ``frame_run``, ``frame_warm``, ``cfg.modulation``, ``cfg.frame_miss_limit`` and ``cfg.diff_decode``
 are registered on entry, so every rule below sees them one cycle after they change. This keeps the control port off
@@ -168,6 +173,29 @@ window with the pilots behind it. The new window needs more pilots before it can
 last one is already in it. So when noise spoils the first window of a true slip, the slip is
 confirmed one or more pilots later, and the intervals in between are erased rather than rotated.
 
+A slip confirmed from pilot j leaves the interval before pilot j between two different corrections,
+so that interval is erased whole. We never trim it to the symbols just before the pilot, even for a
+slip on a block boundary next to the pilot. A one-way jump of 90° at offset 8 of the interval moves
+no fourth-power estimate and raises no doubt flag, and an estimator slip without a flag (about a
+quarter of them at N = 2) does the same, so the unit cannot tell such a slip from one on the pilot.
+
+Noise can also read the first pilot after a slip back into the old quadrant. For example, a quarter
+turn at offset 8 of interval 30 whose pilot 31 reads 35° instead of 90° lets pilot 31 agree, and the
+window opens at pilot 32. Interval 30 would then keep the old correction in both of its slots and
+leave offsets 11 to 31 rotated. So when a slip m is confirmed from pilot j, we look at the signed
+error e of the last pilot decided before it, pilot j - 1, against the correction finally applied to
+that pilot. The pilot leans toward the slip when e >= 64 for m = 1, e <= -64 for m = 3, and
+``|e| >= 64`` for m = 2, in phase units of 1,024 a turn (64 is 22.5°). A leaning pilot is rewritten
+as disagreeing, which erases the two intervals it bounds. In the example, intervals 30 and 31 are
+erased. The rewrite changes only the class in the slot. The pilot stays counted as agreeing in the
+lock-quality history, and its correction is not changed. The rule applies equally to a window decided
+by the training word, where the pilot before the first pending pilot is checked, or pilot 125 when
+none is pending. The training word itself never leans, so a window opened at pilot 0 marks nothing.
+A pilot that was not judged clears the candidate, since it already disagrees.
+
+By the design review's estimate, a clean pilot j - 1 leans 22.5° toward the slip in about 4% of
+confirmed slips, and then costs one interval more.
+
 Two examples with a quarter-turn slip in interval 39 (between pilots 39 and 40), all other pilots
 clean:
 
@@ -219,6 +247,8 @@ in a window closed by a hit with o = c           h = 0 agreeing, otherwise as th
                                                  of a sliding window (among the pending pilots)
 in a window closed by a hit with o != c          as in a confirmed window with m = o - c
 in a window closed by a missed word              disagreeing if h is not 0
+pilot before a window, leaning toward its slip   disagreeing (rewritten when the window is
+                                                 confirmed)
 not judged                                       disagreeing
 ================================================ =============================================
 
@@ -250,7 +280,8 @@ that block), both output polarizations enter the fade hold and their count of de
 cleared. This happens before the block's training word and pilots are taken.
 
 While a polarization is in the fade hold, every slot written for it carries the suspect flag, so
-every interval bounded by such a slot is erased. Every decided pilot adds 1 to the count, which stops
+every interval bounded by such a slot is erased. Every decided pilot that is not excused (see the
+lock quality below) adds 1 to the count, which stops
 at 16 (``FADE_CLEAR``). At the end of each step, after its slots are written, the hold ends when the
 count is 16 and none of the last 16 decided pilots is unexplained, which is the same as 16 agreeing
 pilots in a row since the fade. The slots written in that step still carry the suspect flag. We test
@@ -258,7 +289,7 @@ once a step rather than after every pilot to keep the test off the path of the s
 45° rotation about 56% of the pilots agree by chance, so 16 in a row pass wrongly about once in 10^4
 fades.
 
-A lock that starts clears the hold, and the hold does not change the suspect, lost or slip rules. A
+A lock that starts clears the hold, and the hold does not change the slip rules. A
 clean link has no low-power blocks and pays nothing for the hold. A fade costs its own intervals and
 the 16 that follow it on each polarization (about 500 payload symbols).
 
@@ -267,17 +298,37 @@ Doubtful estimates
 
 A slip that the phase estimator makes and takes back before the next pilot touches no pilot, and
 neither does a carrier excursion that returns before the next pilot, so the pilot rules cannot see
-them. The estimator flags each symbol whose estimate stepped by 3/8 of a period or more, or moved
-by 7/16 of a period or more over the last 8 symbols at N = 4 and above (``doubt``, see the phase
-estimator). We erase the span of an interval from its first flagged symbol to its last, widened by
-two symbols on each side (``DOUBT_GUARD``) and clipped to the interval. An estimator slip that
-returns before the next pilot lies inside that span, and one that does not return turns the next
-pilot, which the pilot rules then handle. A slip that returns after crossing a pilot turns that
-pilot by exactly a quarter or half turn. The pilot is then strong about 95% of the time, and
-otherwise weak with a flag in the intervals on both sides, which erases both intervals whole. An
-unwrapping error cannot happen without such a movement. A carrier excursion is flagged only as far as the estimate can
-follow it, by a - 90°·round(a/90°) in QPSK, so a 90° or 180° excursion leaves no trace at all (see
-the limits below).
+them. The estimator passes two flags with every symbol (see the phase estimator): ``step`` for an
+estimate that stepped by 3/8 of a period or more, and ``excursion`` for one that moved by 7/16 of a
+period or more over the last 8 symbols (N = 4 and above). The two are erased differently.
+
+A step flag marks the symbol where an unwrapping slip happens, so we erase the span of an interval
+from its first flagged symbol to its last, widened by two symbols on each side (``DOUBT_GUARD``) and
+clipped to the interval. An estimator slip that returns before the next pilot lies inside that span,
+and one that does not return turns the next pilot, which the pilot rules then handle. A slip that
+returns after crossing a pilot turns that pilot by exactly a quarter or half turn. The pilot is then
+strong about 95% of the time, and otherwise weak with a flag in the intervals on both sides, which
+erases both intervals whole. An unwrapping error cannot happen without such a movement.
+
+An excursion flag says less about where the damage lies. The excursion rule looks back 8 symbols
+while the estimate lags by up to N, and it often fires on only one edge of an excursion, so the
+rotated symbols can start well before the first flag. For example, a 50° excursion on offsets 1 to
+12 of an interval at N = 4 and 10.2 dB may first raise a flag at offset 14, on its return. We
+therefore erase every interval that holds an excursion flag whole. An excursion that returns before
+the next pilot can also have started in the interval before, but then its leading edge lies at most
+8 + N symbols before the first flag, which is the reach of the rule over the estimator's window. So
+a payload symbol at offset o is also erased when the next interval holds an excursion flag whose first
+offset F satisfies ``o + 8 + N >= 32 + F``. For example, at N = 4 a first excursion flag at offset 2
+erases offsets 22 to 31 of the interval before. N is ``cfg.cpe_n``, registered on entry. The first 32
+symbols of the training word count as the interval after interval 125 for this rule, so a flag there
+reaches into interval 125 in the same way. Step flags never reach across an interval boundary.
+
+We chose the whole interval rather than a span from the reach before the first flag to the last flag,
+because a span misses the excursions whose leading edge raises no flag, as in the example above. The
+price is paid on a clean link, where noise alone raises excursion flags (see the limits below).
+
+A carrier excursion is flagged only as far as the estimate can follow it, by a - 90°·round(a/90°) in
+QPSK, so a 90° or 180° excursion leaves no trace at all (see the limits below).
 
 The doubt table holds, per slot and input polarization, a flag bit and the offsets within the
 interval (0 for the pilot to 31) of the first and the last flagged symbol. It is written from the
@@ -288,6 +339,12 @@ symbols belong to no slot. For each slot that the block touches, a block that ho
 pilot starts the entry afresh from its own flags. A later block sets the flag bit and the first
 offset if the entry had no flag yet, and moves the last offset to its own last flag. The table
 takes the block two cycles after the input register.
+
+The table also holds, per slot and input polarization, an excursion bit and the offset of the first
+excursion flag, built in the same way from the excursion flags alone. The span entry takes both kinds
+of flag. Slot 63 takes, besides interval 62, the excursion flags of the first 32 training symbols,
+started afresh by the block that holds frame index 0. Interval 62 has left long before the training
+word enters, and the next frame's interval 62 enters long after interval 125 has left.
 
 A flag on output polarization p is read from input polarization ``p xor swap``. The flags of the last
 symbol of an interval are in the table at the latest 2 cycles after its block enters, long before the
@@ -300,7 +357,8 @@ the table. ``frame_run`` and the lock state do not touch it.
 
 The phase estimator's section gives the share of payload that the flagged spans erase on a clean
 link. It is 0.04% to 0.18% at N = 4 between 10.5 and 9.8 dB, where erasing each flagged interval
-whole had cost 0.9% to 2.6% of the intervals.
+whole had cost 0.9% to 2.6% of the intervals. The larger cost of erasing whole intervals for
+excursion flags is given in the limits.
 
 Erasure and lock quality
 ------------------------
@@ -318,12 +376,14 @@ whole on an output polarization when any of these hold:
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
 * slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
+* slot k + 1 holds an excursion flag
 * the output frame is being completed after the lock was lost or moved
 
 Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
 symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example, flags at
 offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases 28 to
-31.
+31. A symbol is also erased when slot k + 2 holds an excursion flag whose first offset F satisfies
+``o + 8 + N >= 32 + F``.
 
 The weak-pilot rules follow how an estimator slip that crosses a pilot shows. It flags the
 interval where it starts and the one where it returns, and these need not be the two intervals of
@@ -333,12 +393,9 @@ is slot 51, interval 50 is bounded by slots 51 and 52, and the flag of slot 50 (
 interval 50 through the first of the two rules.
 
 Each block reads the slots as they stand when it leaves the delay line, and a symbol's erasure uses
-the class, correction and suspect flag in force at that moment. Mid-frame every window is decided
-before the intervals it bounds leave. At the frame end, however, a window opened at pilot 123 is
-decided by the training word up to 190 symbols after interval 122 starts, beyond the 158 symbols the
-delay line covers. The blocks of interval 122 that leave first then see pilot 123 still pending,
-written as disagreeing, and are erased even when the pilot is decided as weak later. The same holds
-for interval 123 before a window opened at pilot 124 and so on. This only erases more, never less.
+the class, correction and suspect flag in force at that moment. Every window, and the pilot before
+it, is decided before the intervals they bound leave, at the frame end too (see the delay line
+below).
 
 A decided pilot that disagrees with the correction finally applied to it is unexplained. Pending
 pilots are counted once their window is decided. After every decided pilot, in order, we update the
@@ -364,21 +421,31 @@ decided, so intervals 29 to 45 are erased. The tests run after each pilot becaus
 up to four pilots, and a count taken once per block could miss a moment at which 8 of 16 were
 unexplained.
 
+Some pilots are excused from the lock quality. A pilot is excused when it is taken while
+``ctrl.hold`` is high, when its block at the chain stage holds a ``low_power`` symbol, or when it is
+the first pilot after such a block. An excused pilot is decided, classed and written to the slip
+table like any other, but it enters neither the last 4 nor the last 16 flags and is not counted
+toward the end of the fade hold. A fade turns the pilots under it to random angles, and without this
+a fade of a dozen pilots would reach 8 unexplained in 16 and drop a lock that the pilots after the
+fade still confirm. A pending pilot keeps the excuse it had when it was taken, whenever its window is
+decided.
+
 Delay line and output
 ---------------------
 
-Mid-frame, the interval after pilot k is settled once pilot k + 3 is judged, 95 symbols after the
-first symbol of the interval. At the frame end a window opened at pilot 123 waits for the next
-training word, whose last symbol comes 158 symbols after the first symbol behind pilot 123, so this
-span sets the delay line. With the chain 11 cycles behind the input and one cycle of table read at the
-output, the delay line holds ``DELAY = floor((LANES + 157) / LANES) + 11`` valid blocks
-(``scv_pkg::frame_delay_blocks``, which the supervisor uses too):
+Mid-frame, the interval after pilot k is settled once pilot k + 5 is judged, 159 symbols after its
+first symbol, since a window opened at pilot k + 2 can still mark pilot k + 1 as leaning. At the
+frame end a window opened at pilot 123 waits for the next training word and can then mark pilot 122.
+The last symbol of that word comes 222 symbols after the first symbol of interval 121, so this span
+(``FRAME_DECIDE_SPAN``) sets the delay line. With the chain 11 cycles behind the input and one cycle
+of table read at the output, the delay line holds ``DELAY = floor((LANES + 221) / LANES) + 11``
+valid blocks (``scv_pkg::frame_delay_blocks``, which the supervisor uses too):
 
 =============== ======= ========== ========== ==============
 Build           LANES   Blocks     Symbols    RAM (bits)
 =============== ======= ========== ========== ==============
-full            65      14         910        15 x 4,558
-reduced         9       29         261        30 x 638
+full            65      15         975        16 x 4,558
+reduced         9       36         324        37 x 638
 =============== ======= ========== ========== ==============
 
 The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words. Output block n is the input block
@@ -442,14 +509,19 @@ Window                                    4 pilots from the first with a nonzero
 Window sum limits (phase units)           > 512 quarter turn, > 1024 half turn
 Tie between slips                         lowest m
 Strong pilot                              ``|e(c)| > 192`` (67.5°)
+Pilot before a window leans toward m      e >= 64 (m = 1), e <= -64 (m = 3), ``|e| >= 64``
+                                          (m = 2), against its final correction
 Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
                                           unexplained
 Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
+Excused pilots                            taken with ``ctrl.hold`` high, in a block with a
+                                          ``low_power`` symbol, or first after such a block
 Doubt flags                               phase estimator (step and excursion rules)
 Doubt span guard                          2 symbols on each side (``DOUBT_GUARD``)
+Excursion reach before the first flag     8 + N symbols (``EXCURSION_SPAN`` + ``cfg.cpe_n``)
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
-Delay line                                14 blocks (full), 29 blocks (reduced)
+Delay line                                15 blocks (full), 36 blocks (reduced)
 ========================================= ==============================================
 
 Limits and known issues
@@ -467,15 +539,20 @@ Limits and known issues
   ``dv/known_failures.txt``). The requirement on injected phase jumps is therefore met in the
   absolute mode only for jumps that persist to the next pilot and for excursions that the estimate
   can follow.
-* A flagged excursion is erased only between its first and last flag, plus two symbols. An excursion
-  of 40° to 50° or 135° is often flagged only some symbols after it starts, because the excursion
-  rule looks back 8 symbols while the estimate lags. For example, a 50° excursion on offsets 1 to 12
-  of an interval at N = 4 and 10.2 dB first raises a flag at offset 14, and offsets 1 to 11 leave a
-  quarter turn off. Erasing the whole interval around a flag that comes from the excursion rule
-  alone, and keeping the span for step flags and flags next to saturated symbols, would close this.
-  It needs the estimator to pass its two flags apart, which the present doubt interface (one bit a
-  symbol) does not, so it is not built. The clean-link cost of that rule is given by ``make
-  measure-cpe-doubt`` (column "whole" against "span" in the phase estimator's section).
+* Erasing the whole interval of every excursion flag, and the reach before it, costs payload on a
+  clean link. The design review's estimate from the phase estimator's model is 0.436% of the symbols
+  at 10.2 dB and N = 4, against 0.103% for the span rule, which adds about 1.7·10^-3 to the counted
+  BER. At N = 8 it is 0.023% against 0.008% at 10.2 dB, and 0.046% against 0.008% at 9.8 dB. The
+  counted penalty at N = 8 should move by about 0.1 dB, and the known miss of the N = 4 penalty
+  target grows by about 0.3 dB. On the penalty channel (3 dB PDL, 2 GHz offset) the frame-level
+  model erases 0.897% and 0.463% of the payload at 9.8 and 10.2 dB and N = 4, of which whole
+  excursion intervals take 0.68% and 0.31% (``make model-ber-n4``), and 0.104% and 0.057% at N = 8
+  (``make model-ber``). The penalty runs (``make test-top-penalty`` and ``make
+  test-top-penalty-n4``) were not repeated with this rule.
+* An excursion that returns before the next pilot, starts in one interval and is flagged only on its
+  return in the next one, later than 8 + N symbols after its start, leaves its first symbols rotated.
+  This needs an unflagged leading edge and a return within the last N + 7 symbols before the pilot.
+  How often it happens was not measured.
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
   500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
@@ -484,20 +561,18 @@ Limits and known issues
   Returning jumps of other sizes fail in 82 of 211 events: 25° 1 of 19, 45° 2 of 19, 50° 10 of 29,
   70° 19 of 23, 110° 21 of 21, 135° 12 of 26, 160° 17 of 21, and none of those of 3°, 10° and 40°.
   The erasure overhead of the same run on a clean link is 0.13% (X) and 0.11% (Y) of the payload,
-  against 1.58% and 1.61% with the earlier doubt limits.
+  against 1.58% and 1.61% with the earlier doubt limits. These figures were taken before
+  excursion flags erased their whole interval, and the run was not repeated since.
 * A slip that builds up over several moderate steps of the estimate raises the excursion flag once
   its net movement over 8 symbols reaches 7/16 of a period.
 * A carrier excursion of about a quarter turn that covers exactly one pilot and returns turns only
   that pilot, on both polarizations. The pilot then disagrees unless it is weak on one polarization
   (about 3.5% at the SNR of BER 10^-3) and noise also moves it back to another offset on the other
   one (about 10^-3), with no doubt flag in the intervals around it.
-* A one-way quarter-turn slip whose next pilot is moved back below 45° by noise (about 1 to 2 slips
-  in 10^3 at the SNR of BER 10^-3) has that pilot agree at once, and the window opens one pilot
-  later. The interval in which the slip happened keeps the old correction in both of its slots and
-  is erased only over its flagged span, so the symbols after the span leave rotated, and the slip
-  corrupts two intervals. Marking the pilot before a confirmed window as disagreeing when its error
-  leans toward the slip by more than 64 would cover this. It needs the signed error of that pilot and
-  a delay line one block (full) or four blocks (reduced) longer, and is not built.
+* A one-way quarter-turn slip whose next pilot is read back so far that it leans less than 22.5°
+  toward the slip, or away from it, still leaves the symbols of its interval after the flagged span
+  rotated. The read-back itself happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3, and
+  how many of those stay below the lean limit was not measured.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
   left to the suspect state as before.
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
@@ -523,6 +598,8 @@ Test                                What it checks
 ``test_training_every_lane``        Lock at every lane offset (nine chosen ones in the full build),
                                     with swap and each quadrant offset
 ``test_slip_mid_interval``          A quarter turn each way erases one interval
+``test_unflagged_jump``             One-way 90° jumps at offset 8 with no doubt flag erase their
+                                    whole interval, offsets 8 to 31 included
 ``test_slip_and_back``              A slip across one pilot erases the two intervals around it
 ``test_slip_back_between_pilots``   An estimator slip that touches no pilot, erased by its doubt
                                     flags
@@ -550,6 +627,10 @@ Test                                What it checks
                                     other side erases both of its intervals
 ``test_doubt_span``                 Flags erase their interval from the first to the last flag and two
                                     symbols on each side, clipped to the interval
+``test_excursion_reach``            50° and 135° excursions flagged late, on their return or across
+                                    an interval boundary and the training word: the flagged interval
+                                    is erased whole and the reach before the first flag, and no
+                                    rotated symbol leaves unerased
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs
@@ -565,8 +646,16 @@ Test                                What it checks
 ``test_noise_on_second_pilot``      Noise on pilot i + 1 of a true slip
 ``test_window_slides``              An isolated error opens a window that slides to a slip
 ``test_slip_at_frame_end``          Slips in intervals 122, 124 and 125 decided by the training word
+``test_slip_read_back``             Quarter turns at offset 8 whose next pilot reads back to 35°: the
+                                    leaning pilot disagrees, two intervals erased, none rotated
+``test_read_back_frame_end``        Read-back slips in intervals 121 and 122, decided by the next
+                                    training word within the delay line
+``test_lean_limit``                 Leans of 63, 64 and 65 units toward quarter turns of both
+                                    signs, and 65 away
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots
 ``test_lock_loss_count``            7 of 16 unexplained keep the lock, 8 of 16 lose it
+``test_excused_pilots``             Twelve wrong pilots under ``ctrl.hold`` and a fade over twelve
+                                    pilots keep the lock
 ``test_status_after_reset``         ``frame_locked`` and ``pol_swap`` against the model in every cycle
                                     through a swapped lock, a reset and a straight lock
 ``test_rate_cadences``              The /2 and /4 rates (a valid block every second or fourth

@@ -27,14 +27,17 @@ module scv_frame_pilot
   // Configuration registered on entry, because it fans out to every lane and slot
   logic bpsk;
   logic diff_decode;
+  logic [REACH_W-1:0] reach;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bpsk <= 1'b0;
       diff_decode <= 1'b0;
+      reach <= REACH_W'(EXCURSION_SPAN);
     end else begin
       bpsk <= control.cfg.modulation == MOD_BPSK;
       diff_decode <= control.cfg.diff_decode;
+      reach <= REACH_W'(EXCURSION_SPAN) + REACH_W'(control.cfg.cpe_n);
     end
   end
 
@@ -55,6 +58,7 @@ module scv_frame_pilot
   logic [POLS-1:0][LANES-1:0] sat_0;
   logic [POLS-1:0][LANES-1:0] low_power_0;
   logic [POLS-1:0][LANES-1:0] doubt_0;
+  logic [POLS-1:0][LANES-1:0] excursion_0;
   logic [POS_W-1:0] pos_0;
   logic [BLK_W-1:0] block_0;
   logic aligned_0;
@@ -88,6 +92,7 @@ module scv_frame_pilot
     phase_0 <= in.phase;
     decision_0 <= in.decision;
     doubt_0 <= doubt.step | doubt.excursion;
+    excursion_0 <= doubt.excursion;
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         sat_0[p][j] <= in.flags[p][j].sat;
@@ -196,6 +201,7 @@ module scv_frame_pilot
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_slip;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_strong;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_lean;
 
   scv_frame_pilot_check #(
       .LANES(LANES)
@@ -216,7 +222,8 @@ module scv_frame_pilot
       .out_offset(slot_offset),
       .out_slip(slot_slip),
       .out_confirm(slot_confirm),
-      .out_strong(slot_strong)
+      .out_strong(slot_strong),
+      .out_lean(slot_lean)
   );
 
   // The control inputs reach every slot of the slip table through the chain, so they are registered
@@ -258,6 +265,7 @@ module scv_frame_pilot
       .rst_n(rst_n),
       .frame_run(frame_run),
       .frame_warm(frame_warm),
+      .hold(hold),
       .miss_limit(control.cfg.frame_miss_limit),
       .in_valid(check_valid),
       .in_aligned(check_aligned),
@@ -277,6 +285,7 @@ module scv_frame_pilot
       .slot_slip(slot_slip),
       .slot_confirm(slot_confirm),
       .slot_strong(slot_strong),
+      .slot_lean(slot_lean),
       .realign(realign),
       .realign_delta(realign_delta),
       .realign_swap(realign_swap),
@@ -307,6 +316,8 @@ module scv_frame_pilot
   logic [SLOTS-1:0][POLS-1:0] table_doubt;
   logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first;
   logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last;
+  logic [SLOTS-1:0][POLS-1:0] table_excursion;
+  logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first;
 
   scv_frame_doubt #(
       .LANES(LANES)
@@ -317,9 +328,12 @@ module scv_frame_pilot
       .in_aligned(aligned_0),
       .in_pos(pos_0),
       .in_doubt(doubt_0),
+      .in_excursion(excursion_0),
       .table_doubt(table_doubt),
       .table_first(table_first),
-      .table_last(table_last)
+      .table_last(table_last),
+      .table_excursion(table_excursion),
+      .table_excursion_first(table_excursion_first)
   );
 
   // Delay line, DELAY valid blocks
@@ -419,6 +433,7 @@ module scv_frame_pilot
       .in_doubt(read_doubt),
       .diff_decode(diff_decode),
       .hold(hold),
+      .reach(reach),
       .locked(locked),
       .swap(swap),
       .next_pos(next_pos),
@@ -430,6 +445,8 @@ module scv_frame_pilot
       .table_doubt(table_doubt),
       .table_first(table_first),
       .table_last(table_last),
+      .table_excursion(table_excursion),
+      .table_excursion_first(table_excursion_first),
       .out_valid(out.valid),
       .out_tag(out.tag),
       .out_data(out.data),

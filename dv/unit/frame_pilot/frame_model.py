@@ -25,7 +25,9 @@ TH_WARM = 120
 QUARTER_LIMIT = 512
 HALF_LIMIT = 1024
 STRONG_LIMIT = 192
+LEAN_LIMIT = 64
 DOUBT_GUARD = 2
+EXCURSION_SPAN = 8
 WINDOW = 4
 CHAIN_STAGE = 11
 SLOTS = 64
@@ -53,8 +55,10 @@ def pilot_quadrant(pol, k, bpsk):
 
 
 def decide_span():
-    """Symbols from the first payload symbol behind pilot 123 to the end of the next training word."""
-    return FRAME_LEN + TRAIN_LEN - 1 - (TRAIN_LEN + SPACING * (PILOTS - WINDOW + 1) + 1)
+    """Symbols from the first payload symbol behind pilot 121 to the end of the next training word. A
+    window opened at pilot 123 is decided by that word and can mark pilot 122, which bounds interval
+    121, as disagreeing."""
+    return FRAME_LEN + TRAIN_LEN - 1 - (TRAIN_LEN + SPACING * (PILOTS - WINDOW - 1) + 1)
 
 
 def delay_blocks(lanes):
@@ -85,12 +89,20 @@ def cordic(re, im):
 
 
 def pilot_measure(re, im, phase, decision, expected, bpsk):
-    """Hard offset h0 against correction 0 and the wrapped magnitudes |e(c)| for c = 0..3."""
+    """Hard offset h0 against correction 0 and the wrapped signed errors e(c) for c = 0..3."""
     angle = ((cordic(re, im) + 2) >> 2) & 1023
     reference = (phase + 256 * expected + (0 if bpsk else 128)) & 1023
     error = (angle - reference) & 1023
-    magnitude = [abs(signed(error - 256 * c, 10)) for c in range(4)]
-    return (decision - expected) & 3, magnitude
+    return (decision - expected) & 3, [signed(error - 256 * c, 10) for c in range(4)]
+
+
+def leans(error, m):
+    """Whether a signed pilot error leans toward slip m by LEAN_LIMIT or more."""
+    if m == 1:
+        return error >= LEAN_LIMIT
+    if m == 3:
+        return error <= -LEAN_LIMIT
+    return abs(error) >= LEAN_LIMIT
 
 
 class Chain:
@@ -98,7 +110,9 @@ class Chain:
 
     def __init__(self, correction):
         self.correction = correction
-        self.window = []  # open window: (pilot, offset against the correction, magnitudes), oldest first
+        # open window: (pilot, offset against the correction, signed errors, excused), oldest first
+        self.window = []
+        self.before = None  # last pilot decided before the window: (pilot, signed error against its final correction)
         self.history = []
         self.recent = []  # last four decided pilots, weak ones counted as explained
         self.suspect = False
@@ -110,9 +124,12 @@ class Chain:
         """Suspect flag written into a slot: the suspect state or the fade hold."""
         return self.suspect or self.fade
 
-    def push(self, unexplained, weak=False):
+    def push(self, unexplained, weak=False, excused=False):
         """One decided pilot into the lock-quality history, with both tests after it. A weak pilot counts
-        toward lost and toward the suspect exit, but not toward the suspect entry."""
+        toward lost and toward the suspect exit, but not toward the suspect entry. An excused pilot
+        (taken in a hold or next to a low-power symbol) counts toward nothing."""
+        if excused:
+            return
         self.since = min(self.since + 1, FADE_CLEAR)
         self.history = (self.history + [int(unexplained)])[-HIST:]
         self.recent = (self.recent + [int(unexplained and not weak)])[-4:]
@@ -125,8 +142,9 @@ class Chain:
 
 
 class FrameModel:
-    def __init__(self, lanes, bpsk=False, miss_limit=3, diff=False):
+    def __init__(self, lanes, bpsk=False, miss_limit=3, diff=False, cpe_n=4):
         self.lanes = lanes
+        self.reach = EXCURSION_SPAN + cpe_n
         self.bpsk = bpsk
         self.diff = diff
         self.frame_diff = False
@@ -148,6 +166,9 @@ class FrameModel:
         self.offsets = [[0, 0] for _ in range(SLOTS)]
         # doubt entries per input polarization: flagged, first and last flagged offset
         self.doubt = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
+        # excursion entries per input polarization: flagged and first flagged offset. Slot 63 also takes
+        # the first 32 symbols of the training word, the interval after pilot 126.
+        self.excursion = [[[False, 0], [False, 0]] for _ in range(SLOTS)]
         self.fades = 0
         self.history = np.zeros((2, TRAIN_LEN - 1), dtype=np.int64)
         # output side
@@ -164,6 +185,7 @@ class FrameModel:
         self.pilot_errors = [0, 0]
         self.pilot_events = [0, 0]
         self.aligned_once = False
+        self.after_low = False
 
     # Correlation of one block at every lane
     def correlate(self, decision):
@@ -188,15 +210,28 @@ class FrameModel:
     def window_sums(self, window, c):
         """Sum over the window of |e_k(c)| - |e_k(c + m)| for every candidate m."""
         candidates = (2,) if self.bpsk else (1, 2, 3)
-        return {m: sum(mag[c] - mag[(c + m) % 4] for _, _, mag in window) for m in candidates}
+        return {m: sum(abs(e[c]) - abs(e[(c + m) % 4]) for _, _, e, _ in window) for m in candidates}
 
     def weak(self, p, window, k, c):
         """Pilot k of a window that confirms no slip: its offset is neither strong nor repeated, and the
         same pilot on the other polarization does not show the same offset."""
-        pilot, offset, magnitude = window[k]
-        repeated = any(o == offset for i, (_, o, _) in enumerate(window) if i != k)
+        pilot, offset, errors, _ = window[k]
+        repeated = any(o == offset for i, (_, o, _, _) in enumerate(window) if i != k)
         both = self.offsets[(pilot + 1) % SLOTS][1 - p] == offset
-        return offset != 0 and magnitude[c] <= STRONG_LIMIT and not repeated and not both
+        return offset != 0 and abs(errors[c]) <= STRONG_LIMIT and not repeated and not both
+
+    def mark_leaning(self, p, m):
+        """A slip m confirmed from the first pilot of the window also makes the pilot before it disagree
+        when that pilot's error against its final correction leans toward m."""
+        chain = self.chains[p]
+        if chain.before is not None and leans(chain.before[1], m):
+            self.table[(chain.before[0] + 1) % SLOTS][p][1] = 1
+            self.table[(chain.before[0] + 1) % SLOTS][p][3] = 0
+
+    def decided(self, p, pilot, errors):
+        """Pilot decided in its final correction, the candidate before a later window."""
+        chain = self.chains[p]
+        chain.before = (pilot, errors[chain.correction]) if errors is not None else (pilot, 0)
 
     def close(self, p, m, missed=False):
         """Decide the open window with slip m (0 for none) from its first pilot on."""
@@ -206,12 +241,15 @@ class FrameModel:
         if m:
             self.slips_block = True
             self.decisions.append((p, chain.window[0][0] if chain.window else PILOTS, int(m)))
+            self.mark_leaning(p, m)
         weak = [not missed and m == 0 and self.weak(p, chain.window, k, c) for k in range(len(chain.window))]
-        for k, (_, offset, _) in enumerate(chain.window):
-            chain.push(offset != m, weak[k])
-        for k, (pilot, offset, _) in enumerate(chain.window):
+        for k, (_, offset, _, excused) in enumerate(chain.window):
+            chain.push(offset != m, weak[k], excused)
+        for k, (pilot, offset, _, _) in enumerate(chain.window):
             self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m and not weak[k]), chain.marked(), int(weak[k])]
         chain.correction = new
+        if chain.window:
+            self.decided(p, *chain.window[-1][::2])
         chain.window = []
 
     def step_word(self, hit, offsets):
@@ -220,14 +258,17 @@ class FrameModel:
             self.close(p, (offsets[p] - chain.correction) % 4 if hit else 0, missed=not hit)
             for slot in (SLOTS - 1, 0):
                 self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.marked(), 0]
+            chain.before = None
 
-    def step_pilot(self, p, pilot, judged, h0, magnitude):
+    def step_pilot(self, p, pilot, judged, h0, errors, excused=False):
         chain = self.chains[p]
         slot = (pilot + 1) % SLOTS
         c = chain.correction
         if not judged:
             self.table[slot][p] = [c, 1, chain.marked(), 0]
             self.offsets[slot][p] = 0
+            if not chain.window:
+                self.decided(p, pilot, None)
             return
         offset = (h0 - c) % 4
         self.offsets[slot][p] = offset
@@ -235,10 +276,11 @@ class FrameModel:
         self.pilot_count[p] += 1
         self.pilot_errors[p] += int(offset != 0)
         if not chain.window and offset == 0:
-            chain.push(False)
+            chain.push(False, excused=excused)
             self.table[slot][p] = [c, 0, chain.marked(), 0]
+            self.decided(p, pilot, errors)
             return
-        chain.window.append((pilot, offset, magnitude))
+        chain.window.append((pilot, offset, errors, excused))
         if len(chain.window) < WINDOW:
             self.table[slot][p] = [c, int(offset != 0), chain.marked(), 0]
             return
@@ -246,7 +288,7 @@ class FrameModel:
         best = max(sums, key=lambda m: (sums[m], -m))
         limit = HALF_LIMIT if best == 2 else QUARTER_LIMIT
         confirmed = sums[best] > limit
-        if self.bpsk and any(o != 2 for _, o, _ in chain.window):
+        if self.bpsk and any(o != 2 for _, o, _, _ in chain.window):
             confirmed = False
         if confirmed:
             self.close(p, best)
@@ -254,17 +296,30 @@ class FrameModel:
         # slide to the next offset pilot
         window = chain.window
         first_weak = self.weak(p, window, 0, c)
-        chain.push(True, first_weak)
+        chain.push(True, first_weak, window[0][3])
+        self.decided(p, *window[0][::2])
         rest = window[1:]
         while rest and rest[0][1] == 0:
-            chain.push(False)
+            chain.push(False, excused=rest[0][3])
+            self.decided(p, *rest[0][::2])
             rest = rest[1:]
         chain.window = rest
-        for number, (k, o, _) in enumerate(window):
+        for number, (k, o, _, _) in enumerate(window):
             weak = number == 0 and first_weak
             self.table[(k + 1) % SLOTS][p] = [c, int(o != 0 and not weak), chain.marked(), int(weak)]
 
-    def chain_block(self, block, frame_warm):
+    def note_low(self, block, block_pos):
+        """Whether pilots of this block are excused by a low-power symbol in it or since the pilot before."""
+        low_power = bool(block["low_power"].any())
+        excused = low_power or self.after_low
+        if low_power:
+            self.after_low = True
+        elif any((block_pos + j) % FRAME_LEN >= TRAIN_LEN and (block_pos + j) % SPACING == 0
+                 for j in range(self.lanes)):
+            self.after_low = False
+        return excused
+
+    def chain_block(self, block, frame_warm, hold=False):
         """One block at the chain stage. Returns (delta, swap) when the input alignment moves."""
         lanes = self.lanes
         corr = block["corr"]
@@ -337,6 +392,7 @@ class FrameModel:
                 chain.since = 0
         if word:
             self.step_word(not missed, offsets if not missed else (0, 0))
+        excused = self.note_low(block, block_pos) or hold
         if (self.state == "locked" or start) and not stop:
             judged = aligned and realign is None
             for j in range(lanes):
@@ -345,8 +401,8 @@ class FrameModel:
                     continue
                 pilot = (index - TRAIN_LEN) // SPACING
                 for p in range(2):
-                    h0, magnitude = block["pilots"][j][p] if judged else (0, None)
-                    self.step_pilot(p, pilot, judged, h0, magnitude)
+                    h0, errors = block["pilots"][j][p] if judged else (0, None)
+                    self.step_pilot(p, pilot, judged, h0, errors, excused)
             # the fade hold ends once a step, after its slots are written
             for chain in self.chains:
                 if chain.fade and chain.since >= FADE_CLEAR and sum(chain.history[-HIST:]) == 0:
@@ -379,26 +435,37 @@ class FrameModel:
         """Doubt flags of a block into the table of its intervals, on the input side's grid."""
         if not aligned:
             return
+        flags = block["doubt"] | block["excursion"]
         touched = {}
         for j in range(self.lanes):
             index = (pos + j) % FRAME_LEN
-            if index < TRAIN_LEN:
+            if TRAIN_LEN > index >= SPACING:
                 continue
-            slot = index_slot(index)
-            opened, flagged = touched.get(slot, (False, [[], []]))
+            # the first 32 training symbols take the excursion entry of slot 63 only
+            slot = index_slot(index) if index >= TRAIN_LEN else SLOTS - 1
+            opened, flagged, excursion = touched.get((slot, index < TRAIN_LEN), (False, [[], []], [[], []]))
             opened = opened or index % SPACING == 0
             for r in range(2):
-                if block["doubt"][r, j]:
+                if flags[r, j]:
                     flagged[r].append(index % SPACING)
-            touched[slot] = (opened, flagged)
-        for slot, (opened, flagged) in touched.items():
+                if block["excursion"][r, j]:
+                    excursion[r].append(index % SPACING)
+            touched[(slot, index < TRAIN_LEN)] = (opened, flagged, excursion)
+        for (slot, word), (opened, flagged, excursion) in sorted(touched.items(), key=lambda item: item[0][1]):
             for r in range(2):
-                entry = self.doubt[slot][r]
+                if not word:
+                    entry = self.doubt[slot][r]
+                    if opened or not entry[0]:
+                        entry = [False, 0, 0]
+                    if flagged[r]:
+                        entry = [True, entry[1] if entry[0] else flagged[r][0], flagged[r][-1]]
+                    self.doubt[slot][r] = entry
+                entry = self.excursion[slot][r]
                 if opened or not entry[0]:
-                    entry = [False, 0, 0]
-                if flagged[r]:
-                    entry = [True, entry[1] if entry[0] else flagged[r][0], flagged[r][-1]]
-                self.doubt[slot][r] = entry
+                    entry = [False, 0]
+                if excursion[r] and not entry[0]:
+                    entry = [True, excursion[r][0]]
+                self.excursion[slot][r] = entry
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""
@@ -439,8 +506,9 @@ class FrameModel:
                 after = self.table[(slot + 1) % SLOTS][p]
                 out["correction"][p, j] = 0 if self.frame_diff else entry[0]
                 erased = erase_now
+                source = p ^ self.frame_swap
                 if role == "payload" and self.frame_diff:
-                    erased = erased or entry[2] or after[2] or block["doubt"][p ^ self.frame_swap, j]
+                    erased = erased or entry[2] or after[2] or block["doubt"][source, j] or block["excursion"][source, j]
                 elif role == "payload":
                     erased = erased or entry[1] or after[1] or entry[2] or after[2] or entry[0] != after[0]
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
@@ -450,6 +518,10 @@ class FrameModel:
                     erased = erased or (flagged and in_span)
                     erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
                     erased = erased or (slot == 1 and bool(self.table[0][p][1]))
+                    # an excursion flag erases its interval and the estimator's reach before its first flag
+                    next_flagged, next_first = self.excursion[(slot + 1) % SLOTS][source]
+                    erased = erased or self.excursion[slot][source][0]
+                    erased = erased or (next_flagged and index % SPACING + self.reach >= SPACING + next_first)
                 out["erased"][p, j] = bool(erased)
         if starts_here:
             self.active = True
@@ -489,7 +561,9 @@ class FrameModel:
         self.status_trace = []
         for cycle in range(blocks[-1]["cycle"] + CHAIN_STAGE + 2):
             # chain stage, with the control inputs registered on entry
-            frame_run, frame_warm = controls(cycle - 1)[:2] if cycle > 0 else (False, False)
+            registered = controls(cycle - 1) if cycle > 0 else (False, False)
+            frame_run, frame_warm = registered[:2]
+            hold = bool(registered[2]) if len(registered) > 2 else False
             lost_now = self.state == "locked" and any(c.lost for c in self.chains)
             block = chain_at.get(cycle)
             realign = None
@@ -497,10 +571,11 @@ class FrameModel:
                 self.lock_lost += int(lost_now)
                 self.state = "search"
                 if block is not None:
+                    self.note_low(block, self.next_pos)
                     self.next_pos = (self.next_pos + lanes) % FRAME_LEN
                     self.next_block = (block["number"] + 1) % 256
             elif block is not None:
-                realign = self.chain_block(block, frame_warm)
+                realign = self.chain_block(block, frame_warm, hold)
             self.status_trace.append((int(self.state == "locked"), self.swap))
             # input side
             b = by_cycle.get(cycle)

@@ -71,6 +71,7 @@ class Bench:
         dut.in_decision.value = 0
         dut.in_flags.value = 0
         dut.in_doubt.value = 0
+        dut.in_excursion.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -115,6 +116,7 @@ class Bench:
                 dut.in_decision.value = pack(b["decision"], 2)
                 dut.in_flags.value = pack(b["low_power"] << FLAG_LOW_POWER, FLAGS_W)
                 dut.in_doubt.value = pack(b["doubt"], 1)
+                dut.in_excursion.value = pack(b["excursion"], 1)
             await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.out_valid.value):
@@ -278,6 +280,22 @@ async def test_slip_mid_interval(dut):
     assert model.slips == 2
     assert len(erased_intervals(outputs, expected, 0)) == 1
     assert len(erased_intervals(outputs, expected, 1)) == 1
+
+
+@cocotb.test()
+async def test_unflagged_jump(dut):
+    """One-way quarter-turn jumps at offset 8 of an interval that raise no doubt flag, as the
+    fourth-power estimate does not move. The next pilot opens the window that confirms the slip, and
+    the interval of the jump leaves erased whole, offsets 8 to 31 included."""
+    start = FRAME_LEN - 300
+    jumps = [(symbol_of(start, 1, pilot_symbol(40) + 8), 0, math.radians(90)),
+             (symbol_of(start, 1, pilot_symbol(90) + 8), 1, math.radians(-90))]
+    bench, stream, model, outputs, expected = await scenario(dut, 12, start=start, jumps=jumps)
+    assert not stream.doubt.any()
+    assert model.slips == 2
+    for pol, k in ((0, 40), (1, 90)):
+        wanted = {(1, index) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
+        assert erased_symbols(outputs, expected, pol) == wanted, pol
 
 
 @cocotb.test()
@@ -459,6 +477,40 @@ async def test_doubt_span(dut):
     want = {0: set(range(pilot_symbol(20) + 8, pilot_symbol(20) + 17)),
             1: set(range(pilot_symbol(45) + 1, pilot_symbol(45) + 4)) | set(range(pilot_symbol(60) + 28, pilot_symbol(61)))
             | set(range(pilot_symbol(61) + 1, pilot_symbol(61) + 12))}
+    for p in range(2):
+        got = erased_symbols(outputs, expected, p)
+        wanted = {(1, index) for index in want[p]}
+        assert got == wanted, (p, sorted(got - wanted), sorted(wanted - got))
+
+
+@cocotb.test()
+async def test_excursion_reach(dut):
+    """Carrier excursions of 50 and 135 degrees that return before the next pilot, flagged only by the
+    excursion rule and only some symbols after they start or only on their return. Each erases its
+    flagged interval whole, and the estimator's reach of 8 + N symbols before its first flag in the
+    interval before, also across the training word. No rotated symbol leaves unerased."""
+    start = FRAME_LEN - 300
+    reach = 8 + 4
+    # (pol, angle, first, end, flag) as frame indices of frame 1, or of frame 2 past its end
+    events = [(0, 50, pilot_symbol(20) + 1, pilot_symbol(20) + 13, pilot_symbol(20) + 14),
+              (0, 50, pilot_symbol(60) + 27, pilot_symbol(60) + 30, pilot_symbol(61) + 2),
+              (0, 135, pilot_symbol(125) + 26, pilot_symbol(125) + 29, FRAME_LEN + 4),
+              (1, 135, pilot_symbol(80) + 1, pilot_symbol(80) + 11, pilot_symbol(80) + 6),
+              (1, 50, pilot_symbol(100) + 22, pilot_symbol(100) + 28, pilot_symbol(101) + 1)]
+    excursions = [(symbol_of(start, 1, first), symbol_of(start, 1, end), pol, math.radians(angle))
+                  for pol, angle, first, end, _ in events]
+    flags = [(symbol_of(start, 1, flag), pol) for pol, _, _, _, flag in events]
+    bench, stream, model, outputs, expected = await scenario(dut, 26, frames=2.4, start=start, excursions=excursions,
+                                                             excursion_flags=flags)
+    assert model.slips == 0
+
+    def whole(k):
+        return set(range(pilot_symbol(k) + 1, pilot_symbol(k + 1)))
+
+    def tail(k, flag_offset):
+        return set(range(pilot_symbol(k) + SPACING + flag_offset - reach, pilot_symbol(k + 1)))
+
+    want = {0: whole(20) | tail(60, 2) | whole(61) | tail(125, 4), 1: tail(79, 6) | whole(80) | tail(100, 1) | whole(101)}
     for p in range(2):
         assert erased_symbols(outputs, expected, p) == {(1, index) for index in want[p]}, p
 
@@ -669,6 +721,62 @@ async def test_slip_at_frame_end(dut):
 
 
 @cocotb.test()
+async def test_slip_read_back(dut):
+    """One-way quarter turns at offset 8 of intervals 30 (X, +1) and 70 (Y, -1) whose next pilot is
+    read back to 35 degrees, so that the window opens one pilot later. The read-back pilot leans toward
+    the confirmed slip, disagrees, and the interval of the slip leaves erased whole with the one after
+    it."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(30) + 8), 0, 1), (symbol_of(start, 1, pilot_symbol(70) + 8), 1, -1)]
+    exact = {(symbol_of(start, 1, pilot_symbol(31)), 0): 100, (symbol_of(start, 1, pilot_symbol(71)), 1): -100 % 1024}
+    bench, stream, model, outputs, expected = await scenario(dut, 27, frames=2.4, start=start, slips=slips,
+                                                             exact=exact)
+    assert model.decisions == [(0, 32, 1), (1, 72, 3)]
+    assert erased_intervals(outputs, expected, 0) == {(1, 30), (1, 31)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 70), (1, 71)}
+
+
+@cocotb.test()
+async def test_read_back_frame_end(dut):
+    """Slips at offset 8 of intervals 121 (X) and 122 (Y) whose next pilot reads back. Their windows
+    open at pilots 123 and 124 and are decided by the next training word, which then marks pilot 122 or
+    123. Interval 121 must still be in the delay line at that point."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(121) + 8), 0, 1), (symbol_of(start, 1, pilot_symbol(122) + 8), 1, -1)]
+    exact = {(symbol_of(start, 1, pilot_symbol(122)), 0): 100, (symbol_of(start, 1, pilot_symbol(123)), 1): -100 % 1024}
+    bench, stream, model, outputs, expected = await scenario(dut, 28, frames=2.4, start=start, slips=slips,
+                                                             exact=exact)
+    assert model.decisions == [(0, 123, 1), (1, 124, 3)]
+    assert erased_intervals(outputs, expected, 0) == {(1, 121), (1, 122)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 122), (1, 123)}
+
+
+@cocotb.test()
+async def test_lean_limit(dut):
+    """Slips at offset 31 of an interval, with the pilot before them at a lean of 63, 64 and 65 units
+    toward the slip, up and down, and 65 away from it. From 64 on the pilot disagrees and the interval
+    before it is erased as well."""
+    start = FRAME_LEN - 300
+    # (pol, interval, slip, lean of pilot `interval` against the correction in force)
+    cases = [(0, 10, 1, 63), (0, 30, -1, -64), (0, 50, 1, 65), (0, 70, -1, 65), (0, 90, 1, -65),
+             (1, 10, -1, -63), (1, 30, 1, 64), (1, 50, -1, -65), (1, 70, 1, -65), (1, 90, -1, 65)]
+    slips = []
+    exact = {}
+    correction = [0, 0]
+    want = {0: set(), 1: set()}
+    for pol, k, m, lean in cases:
+        slips.append((symbol_of(start, 1, pilot_symbol(k + 1) - 1), pol, m))
+        exact.update(window_errors(start, 1, pol, k, (lean,), correction[pol]))
+        want[pol] |= {(1, k - 1), (1, k)} if lean * m >= 64 else {(1, k)}
+        correction[pol] = (correction[pol] + m) % 4
+    bench, stream, model, outputs, expected = await scenario(dut, 29, frames=2.4, start=start, slips=slips,
+                                                             exact=exact)
+    assert len(model.decisions) == len(cases)
+    for pol in range(2):
+        assert erased_intervals(outputs, expected, pol) == want[pol], pol
+
+
+@cocotb.test()
 async def test_suspect_exit(dut):
     """Unexplained pilots 30 and 32 start the suspect state. It holds past four agreeing pilots and ends
     once only one of the last 16 pilots is unexplained, after pilot 46."""
@@ -784,6 +892,44 @@ async def test_hold_stops_frame_start(dut):
     lasts = [o for o, want in enumerate(expected) for j in range(bench.lanes) if want["index"][j] == FRAME_LEN - 1]
     assert len(firsts) == 2 and len(lasts) == 1, (firsts, lasts)
     assert firsts[1] - lasts[0] >= FRAME_LEN // bench.lanes - 1, "frame 2 was started"
+
+
+class ChainHold:
+    """frame_run high throughout, and ctrl.hold high while the chain takes the blocks that hold the pilots
+    `first` to `last` of a frame. The chain reads the hold registered on entry, one cycle late."""
+
+    def __init__(self, start, frame, first, last):
+        self.symbols = (symbol_of(start, frame, pilot_symbol(first)), symbol_of(start, frame, pilot_symbol(last)))
+        self.span = (0, 0)
+
+    def place(self, cycles, lanes):
+        first, last = (cycles[symbol // lanes] + CHAIN_STAGE for symbol in self.symbols)
+        self.span = (first, last + 1)
+
+    def __call__(self, cycle):
+        return True, False, self.span[0] <= cycle < self.span[1]
+
+
+@cocotb.test()
+async def test_excused_pilots(dut):
+    """Twelve wrong pilots in a row while ctrl.hold is high, and a fade over twelve pilots with low-power
+    symbols, count toward neither the suspect state nor loss of lock. The same runs of wrong pilots
+    would reach 8 of 16."""
+    start = FRAME_LEN - 300
+    errors = {(symbol_of(start, 1, pilot_symbol(k)), pol): (1.3 if k % 2 else -1.3) for k in range(60, 72) for pol in range(2)}
+    controls = ChainHold(start, 1, 60, 71)
+    bench, stream, model, outputs, expected = await scenario(dut, 30, frames=2.4, start=start, controls=controls,
+                                                             errors=errors)
+    assert bench.events["lost"] == 0 and bench.locked_trace[-1] == 1
+    erased = erased_intervals(outputs, expected, 0)
+    wanted = {(1, k) for k in range(59, 72)}
+    assert erased == wanted, (sorted(erased - wanted), sorted(wanted - erased))
+
+    first = symbol_of(start, 1, pilot_symbol(20) - 3)
+    bench, stream, model, outputs, expected = await scenario(dut, 31, frames=2.4, start=start, bench=bench,
+                                                             fade=(first, first + 12 * SPACING))
+    assert model.fades >= 1
+    assert bench.events["lost"] == 0 and bench.locked_trace[-1] == 1
 
 
 @cocotb.test()
