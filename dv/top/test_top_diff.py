@@ -26,8 +26,14 @@ BER_RATIO = 1.6
 FRAME_LEN = tb.frame.FRAME_LEN
 # a quarter-turn jump per frame, in the payload between pilots, which no estimator can follow modulo pi/2
 JUMP = np.pi / 2
-# symbols around a jump that may be erased or wrong: its own pair and the lag of the estimate
-JUMP_SPAN = 2 * CPE_N + 2
+# A jump can turn the decisions whose estimate window holds it, N symbols either side of the jump, and each
+# such decision also spoils the difference of the symbol after it. Wrong symbols there are the jump's cost.
+REACH_BEFORE = CPE_N
+REACH_AFTER = CPE_N + 1
+# A differential frame erases only flagged symbols and the symbol after each. The excursion rule compares the
+# estimate with the one 8 symbols earlier, so a flag that the jump raises can come up to 8 symbols after the
+# reach.
+ERASURE_AFTER = REACH_AFTER + 8
 
 
 def _jump_symbols(first_frame, frames, rng):
@@ -87,11 +93,14 @@ async def _point(dut, snr_db, seed):
             sent = fec.transmitted[index][monitor.polarization]
             payload = np.searchsorted(tb.frame.PAYLOAD_POSITIONS, position)
             interval = tb.frame.PAYLOAD_INTERVAL == tb.frame.PAYLOAD_INTERVAL[payload]
-            near = np.abs(tb.frame.PAYLOAD_POSITIONS - position) <= JUMP_SPAN
+            distance = tb.frame.PAYLOAD_POSITIONS - position
+            near = (distance >= -REACH_BEFORE) & (distance <= REACH_AFTER)
+            flagged = (distance >= -REACH_BEFORE) & (distance <= ERASURE_AFTER)
             wrong = np.any((llr < 0).astype(np.int8) != sent, axis=1) & ~erasure
             costs.append({"erased_in_interval": int(np.sum(erasure & interval)),
-                          "erased_away": int(np.sum(erasure & interval & ~near)),
-                          "wrong_near": int(np.sum(wrong & near))})
+                          "erased_away": int(np.sum(erasure & interval & ~flagged)),
+                          "wrong_near": int(np.sum(wrong & near)),
+                          "wrong_in_interval_outside_reach": int(np.sum(wrong & interval & ~near))})
     result = {"snr_db": snr_db, "rtl_ber": rtl.ber, "rtl_bits": rtl.bits, "rtl_erased": rtl.erased_symbols,
               "model_ber": model_score.ber, "model_bits": model_score.bits, "jumps": len(jumps), "costs": costs}
     dut._log.info("differential point %s", json.dumps(result))
@@ -104,7 +113,7 @@ async def _point(dut, snr_db, seed):
         if cost is None:
             failures.append(f"{snr_db} dB: a frame with a jump was not delivered")
         elif cost["erased_away"] or cost["wrong_near"] > 2:
-            failures.append(f"{snr_db} dB: a jump cost {cost}, a symbol pair and the estimate's lag allowed")
+            failures.append(f"{snr_db} dB: a jump cost {cost}, a symbol pair allowed within the estimator's reach")
     watchdog.stop()
     return failures
 
