@@ -313,8 +313,10 @@ Functional tests run on the reduced build. ``make test-top`` is the CI set: the 
 short versions of ``test_top_slips.py``, ``test_top_llr.py``, ``test_top_regs.py`` and ``test_top_diff.py``
 (slip containment, LLR integrity, resets, readouts and differential decoding),
 ``test_top_mode_change.py`` without its reset tests (mode changes and commits), ``test_top_modes.py`` (the
-six rate and modulation modes, below), ``test_top_slip_ci.py`` (one-way jumps and estimator slips,
-two on a block boundary) and ``test_top_window.py`` (a window access that meets ``rst_n``). The other
+six rate and modulation modes, below) and ``test_top_window.py`` (a window access that meets
+``rst_n``). The slip tests share one locked link, whose noise is raised to 14 dB for the one-way jumps
+and estimator slips (two on a block boundary), the slips whose next pilot reads back, the returning
+excursions and the clipped bursts. The other
 slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt

@@ -1,4 +1,4 @@
-"""Slip containment on a locked link near BER 1e-3: channel phase jumps and estimator slips at random positions."""
+"""Slip containment at the top level: phase jumps, estimator slips and clipped bursts on a locked link."""
 
 import dataclasses
 import json
@@ -11,8 +11,11 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
+from cocotb.triggers import ClockCycles  # noqa: E402
 
 import link  # noqa: E402
+import link_events  # noqa: E402
+import session  # noqa: E402
 import tb  # noqa: E402
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -38,13 +41,19 @@ WRONG_LIMIT = 3
 ERASED_INTERVAL = 16
 # intervals before the first one the event touches and after the last one, in which its damage is sought
 BEFORE, AFTER = 1, 4
+# a returning excursion further than this from a multiple of 90 degrees moves the estimate far enough to be
+# flagged, so it must leave no wrong symbol unerased
+FOLD_LIMIT = 25
+# The long runs fail on such excursions. The CI run of slip_containment only reports them, and
+# returning_excursions checks a few of them at 14 dB.
+FOLD_CHECK = os.environ.get("SCV_SLIP_FOLD_CHECK", "0") == "1"
 
 
 # How each kind of injection is reported. A one-way jump and a fast one-way turn, on which the estimator
 # may slip, must be contained. An excursion that returns before the next pilot is a limit of the frame
 # format when it is a multiple of a quarter turn, and is reported with its rate otherwise.
 CLASSES = {"jump": "one-way jump", "ramp": "estimator slip", "jump_and_return": "returning excursion",
-           "ramp_and_return": "returning excursion"}
+           "ramp_and_return": "returning excursion", "burst": "clipped burst"}
 CONTAINED = ("one-way jump", "estimator slip")
 
 
@@ -67,6 +76,12 @@ class Injection:
     @property
     def quarter_multiple(self):
         return round(abs(self.turn_degrees)) % 90 == 0
+
+    @property
+    def folded_degrees(self):
+        """Distance of the turn from the nearest multiple of 90 degrees."""
+        angle = round(abs(self.turn_degrees)) % 90
+        return min(angle, 90 - angle)
 
     def describe(self):
         frame_index, position = divmod(self.first, FRAME_LEN)
@@ -161,7 +176,7 @@ def assess(injections, tables):
         ids = [i for i in range(low, high + 1) if i % (PILOTS + 1) != 0]
         windows.update(ids)
         touched = range(interval_id(injection.first), interval_id(injection.last) + 1)
-        corrupted, extra, one_sided, unerased, missing = [], [], [], [], []
+        corrupted, extra, one_sided, unerased, missing, erased_either = [], [], [], [], [], []
         for i in ids:
             rows = [table.get(i) for table in tables]
             if any(row is None for row in rows):
@@ -169,6 +184,8 @@ def assess(injections, tables):
                 continue
             erased = [row[0] >= ERASED_INTERVAL for row in rows]
             wrong = [row[1] for row in rows]
+            if any(erased):
+                erased_either.append(f"{i // (PILOTS + 1)}.{i % (PILOTS + 1) - 1}")
             if max(wrong) >= WRONG_LIMIT:
                 unerased.append(i)
             if max(wrong) >= WRONG_LIMIT or (all(erased) and i in touched):
@@ -179,13 +196,14 @@ def assess(injections, tables):
                 one_sided.append(i)
         detail = {f"{i // (PILOTS + 1)}.{i % (PILOTS + 1) - 1}": [table.get(i) for table in tables] for i in ids}
         results.append({"event": injection.describe(), "kind": injection.kind, "category": injection.category,
-                        "angle": round(abs(injection.turn_degrees)), "boundary": injection.boundary,
+                        "angle": round(abs(injection.turn_degrees)), "folded": injection.folded_degrees,
+                        "boundary": injection.boundary,
                         "limit": injection.category not in CONTAINED and injection.quarter_multiple,
                         "window": [low, high], "first": injection.first,
                         "steps": [(int(symbol), round(float(np.degrees(angle)), 1)) for symbol, angle in injection.steps],
                         "intervals": detail,
                         "corrupted": len(corrupted) + len(missing), "unerased": unerased, "missing": missing,
-                        "extra_erased": len(extra), "one_sided": len(one_sided),
+                        "extra_erased": len(extra), "one_sided": len(one_sided), "erased_either": erased_either,
                         "wrong": sum(tables[p].get(i, (0, 0))[1] for p in range(2) for i in ids)})
     outside = [i for i in set(tables[0]) & set(tables[1]) if i not in windows]
     background = {
@@ -227,6 +245,28 @@ def log_table(log, rows):
                          sum(row["unerased"] for row in chosen), 100 * sum(row["unerased"] for row in chosen) / events)
 
 
+def by_folded(results):
+    """Returning excursions by their distance from the nearest multiple of 90 degrees."""
+    rows = {}
+    for result in results:
+        if result["category"] in CONTAINED:
+            continue
+        row = rows.setdefault(result["folded"], {"folded": result["folded"], "events": 0, "over_one_interval": 0,
+                                                 "unerased": 0})
+        row["events"] += 1
+        row["over_one_interval"] += result["corrupted"] > 1
+        row["unerased"] += bool(result["unerased"])
+    return [rows[key] for key in sorted(rows)]
+
+
+def log_folded(log, rows):
+    log.info("returning excursions by folded angle (degrees from the nearest multiple of 90):")
+    log.info("%6s %7s %14s %9s", "folded", "events", "over 1 interval", "unerased")
+    for row in rows:
+        log.info("%6d %7d %14d %9d%s", row["folded"], row["events"], row["over_one_interval"], row["unerased"],
+                 "" if row["folded"] > FOLD_LIMIT else "  (limit)")
+
+
 def violation_interval(text):
     """Global interval named by a scoreboard violation, or None when it names none."""
     match = re.search(r"frame (\d+) interval (\d+)", text)
@@ -235,107 +275,420 @@ def violation_interval(text):
     return int(match.group(1)) * (PILOTS + 1) + 1 + int(match.group(2))
 
 
-def event_failures(results, monitors):
-    """Failures of the contained kinds, and scoreboard violations outside the windows of returning excursions."""
+def checked(result, fold_check):
+    return result["category"] in CONTAINED or (fold_check and result["folded"] > FOLD_LIMIT)
+
+
+def event_failures(results, link_session, fold_check=FOLD_CHECK):
+    """Failures of the contained kinds and, with fold_check, of returning excursions past the fold limit, and
+    scoreboard violations outside the windows of the other returning excursions."""
     failures = []
     for result in results:
-        if result["category"] not in CONTAINED:
-            continue
-        if result["corrupted"] > 1 or result["unerased"]:
-            failures.append(f"{result['event']}: {result['corrupted']} corrupted intervals, unerased wrong data in "
-                            f"{len(result['unerased'])}, missing {len(result['missing'])}")
+        if result["category"] in CONTAINED:
+            if result["corrupted"] > 1 or result["unerased"]:
+                failures.append(f"{result['event']}: {result['corrupted']} corrupted intervals, unerased wrong data in "
+                                f"{len(result['unerased'])}, missing {len(result['missing'])}")
+        elif checked(result, fold_check) and (result["unerased"] or result["missing"]):
+            failures.append(f"{result['event']}: {result['folded']} degrees from a quarter-turn multiple, unerased "
+                            f"wrong data in {len(result['unerased'])} intervals, missing {len(result['missing'])}")
     excused = set()
     for result in results:
-        if result["category"] not in CONTAINED:
+        if not checked(result, fold_check):
             excused.update(range(result["window"][0], result["window"][1] + 1))
-    for monitor in monitors:
-        kept = [v for v in monitor.fec.score.violations if violation_interval(v) not in excused]
+    for monitor in link_session.scoreboard.monitors:
+        kept = [v for v in link_session.new_violations(monitor) if violation_interval(v) not in excused]
         failures += kept[:4]
     return failures
-
-
-async def _locked(dut, watchdog_cycles):
-    watchdog = await tb.start(dut, watchdog_cycles)
-    registers_map, apb, driver, scoreboard, config, source = await link.locked_link(
-        dut, snr_db=SNR_DB, seed=SEED, cpe_n=CPE_N)
-    return watchdog, registers_map, apb, driver, scoreboard, config, source
 
 
 def _frame_cycles(dut):
     return FRAME_LEN // tb.out_lanes(dut)
 
 
-@cocotb.test()
-async def slip_containment(dut):
-    """Every one-way jump or estimator slip corrupts at most one pilot interval, and every wrong symbol in it is
-    erased. Returning excursions are reported by angle and do not fail the test."""
-    frames_needed = FRAMES_AHEAD + 2 + EVENTS * GAP[1] // FRAME_LEN
-    watchdog, registers_map, apb, driver, scoreboard, config, source = await _locked(
-        dut, link.COLD_START_CYCLES + 16384 + 3 * frames_needed * _frame_cycles(dut))
-    rng = np.random.default_rng(SEED + 77)
-    injections = make_injections(rng, (len(source.frames) + FRAMES_AHEAD) * FRAME_LEN, EVENTS)
+async def _locked(dut, watchdog_cycles, snr_db=SNR_DB, cpe_n=CPE_N):
+    """A locked link at snr_db and N. A link at N that the last test handed on is taken over, with its noise set to
+    snr_db from the next generated block on, which saves a cold start."""
+    watchdog, link_session = await session.locked_link(dut, ("slips", SEED, cpe_n), watchdog_cycles, snr_db=snr_db,
+                                                       seed=SEED, cpe_n=cpe_n)
+    if link_session.config.snr_db != snr_db:
+        dut._log.info("noise of the link set from %.1f dB to %.1f dB", link_session.config.snr_db, snr_db)
+        link_session.config.snr_db = snr_db
+        link_session.driver.link.noise_var = 10 ** (-snr_db / 10)
+    return watchdog, link_session
+
+
+def _place(link_session, injections):
     for injection in injections:
         for symbol, angle in injection.steps:
-            config.events.append(tb.channel.Event(int(symbol), "phase_jump", float(angle)))
-    await link.clear_causes(apb, registers_map, "LOCK_LOST", "COLD_START", "SLIP")
+            link_session.config.events.append(tb.channel.Event(int(symbol), "phase_jump", float(angle)))
 
-    last_frame = interval_id(injections[-1].last + AFTER * SPACING) // (PILOTS + 1)
+
+async def _run_events(dut, link_session, injections, frames_needed):
+    """Wait until the window after the last event has left, then score every event. Returns the results, the
+    background, the causes seen and any failure of the framing."""
+    apb, registers_map, scoreboard = link_session.apb, link_session.registers_map, link_session.scoreboard
+    last_frame = interval_id(max(i.last for i in injections) + AFTER * SPACING) // (PILOTS + 1)
     await link.wait_transmit_frame(dut, scoreboard, last_frame, 3 * frames_needed * _frame_cycles(dut))
     causes = await link.causes_seen(apb, registers_map, "LOCK_LOST", "COLD_START", "SLIP")
-    driver.stop()
     scoreboard.report(dut._log)
-
     tables = [interval_table(monitor) for monitor in scoreboard.monitors]
     failures = []
     if any(table is None for table in tables):
         failures.append("an output frame matched no transmitted frame")
         tables = [table or {} for table in tables]
     results, background = assess(injections, tables)
+    return results, background, causes, failures
+
+
+@cocotb.test()
+async def slip_containment(dut):
+    """Every one-way jump or estimator slip corrupts at most one pilot interval, and every wrong symbol in it is
+    erased. Returning excursions are reported by angle and folded angle, and the long runs fail those past the
+    fold limit that leave wrong data unerased."""
+    frames_needed = FRAMES_AHEAD + 2 + EVENTS * GAP[1] // FRAME_LEN
+    watchdog, link_session = await _locked(dut, link.COLD_START_CYCLES + 16384 + 3 * frames_needed * _frame_cycles(dut))
+    apb, registers_map = link_session.apb, link_session.registers_map
+    rng = np.random.default_rng(SEED + 77)
+    injections = make_injections(rng, (len(link_session.source.frames) + FRAMES_AHEAD) * FRAME_LEN, EVENTS)
+    _place(link_session, injections)
+    await link.clear_causes(apb, registers_map, "LOCK_LOST", "COLD_START", "SLIP")
+
+    results, background, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
     counts = [r["corrupted"] for r in results]
     worst = max(counts)
     histogram = {str(value): counts.count(value) for value in sorted(set(counts))}
     extras = [r["extra_erased"] for r in results]
     extra_histogram = {str(value): extras.count(value) for value in sorted(set(extras))}
     table = by_kind(results)
+    folded = by_folded(results)
     log_table(dut._log, table)
+    log_folded(dut._log, folded)
     dut._log.info("slip containment: %d events at %.1f dB, N = %d, corrupted intervals per event %s, worst %d, "
                   "clean intervals erased on both outputs per event %s, intervals erased on one output only %d, "
                   "events with wrong unerased data %d, background %s, SLIP %s", len(results), SNR_DB, CPE_N,
                   histogram, worst, extra_histogram, sum(r["one_sided"] for r in results),
                   sum(1 for r in results if r["unerased"]), json.dumps(background), causes["SLIP"])
-    failures += event_failures(results, scoreboard.monitors)
+    failures += event_failures(results, link_session)
     if causes["LOCK_LOST"] or causes["COLD_START"]:
         failures.append(f"lock lost during the run: {causes}")
     if RESULTS:
         pathlib.Path(RESULTS).write_text(json.dumps({
             "snr_db": SNR_DB, "cpe_n": CPE_N, "events": len(results), "worst": worst, "histogram": histogram,
-            "extra_erased": extra_histogram, "by_kind": table,
+            "extra_erased": extra_histogram, "by_kind": table, "by_folded": folded,
             "background": background, "results": results}, indent=1))
     for failure in failures[:12]:
         dut._log.error(failure)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
     watchdog.stop()
+    await session.hand_on(dut, link_session)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
 
 
 @cocotb.test()
 async def erasure_overhead(dut):
     """Share of the payload erased on a clean locked link at the same SNR and window."""
-    watchdog, registers_map, apb, driver, scoreboard, config, source = await _locked(
+    watchdog, link_session = await _locked(
         dut, link.COLD_START_CYCLES + 16384 + 3 * (OVERHEAD_FRAMES + 4) * _frame_cycles(dut))
+    scoreboard = link_session.scoreboard
     start = [m.fec.score.frames for m in scoreboard.monitors]
     erased_before = [m.fec.score.erased_symbols for m in scoreboard.monitors]
+    errors_before = [(m.fec.score.bit_errors, m.fec.score.bits) for m in scoreboard.monitors]
     await link.wait_frames(dut, scoreboard, max(start) + OVERHEAD_FRAMES,
                            3 * (OVERHEAD_FRAMES + 2) * _frame_cycles(dut))
-    driver.stop()
-    score = link.check_stream(scoreboard, dut._log)
     shares = []
-    for monitor, frames_before, erased in zip(scoreboard.monitors, start, erased_before):
+    errors, bits = 0, 0
+    for monitor, frames_before, erased, (errors_then, bits_then) in zip(scoreboard.monitors, start, erased_before,
+                                                                        errors_before):
         frames_run = monitor.fec.score.frames - frames_before
         shares.append((monitor.fec.score.erased_symbols - erased) / (frames_run * tb.frame.PAYLOAD_LEN))
+        errors += monitor.fec.score.bit_errors - errors_then
+        bits += monitor.fec.score.bits - bits_then
+    scoreboard.report(dut._log)
+    failures = link_session.stream_failures(allow_wrong=True)
+    ber = errors / bits if bits else float("nan")
     dut._log.info("erasure overhead at %.1f dB, N = %d: %s of the payload erased over %d frames, BER %.3g",
-                  SNR_DB, CPE_N, ", ".join(f"{share:.4%}" for share in shares), OVERHEAD_FRAMES, score.ber)
+                  SNR_DB, CPE_N, ", ".join(f"{share:.4%}" for share in shares), OVERHEAD_FRAMES, ber)
     if RESULTS:
         path = pathlib.Path(RESULTS)
         path.with_name(path.stem + "_overhead.json").write_text(json.dumps(
-            {"snr_db": SNR_DB, "cpe_n": CPE_N, "frames": OVERHEAD_FRAMES, "erased_share": shares, "ber": score.ber}))
+            {"snr_db": SNR_DB, "cpe_n": CPE_N, "frames": OVERHEAD_FRAMES, "erased_share": shares, "ber": ber}))
     watchdog.stop()
+    await session.hand_on(dut, link_session)
+    assert not failures, "; ".join(failures)
+
+
+# High enough that noise leaves no wrong symbol in an event window, so every wrong unerased symbol is the
+# event's own
+CLEAN_SNR_DB = 14.0
+CLEAN_GAP = 1800
+
+# kind, degrees, symbols the turn takes, on a 64-symbol block boundary
+CLEAN_EVENTS = (
+    ("jump", 10, 1, False),
+    ("jump", -45, 1, False),
+    ("jump", 90, 1, False),
+    ("jump", -135, 1, False),
+    ("jump", 180, 1, False),
+    ("jump", 70, 1, False),
+    ("ramp", 90, 3, False),
+    ("ramp", -180, 4, False),
+    ("jump", -90, 1, True),
+    ("ramp", 90, 2, True),
+)
+
+
+def make_clean_events(first_symbol):
+    injections = []
+    symbol = first_symbol
+    for kind, degrees, length, boundary in CLEAN_EVENTS:
+        symbol += CLEAN_GAP
+        start = -(-symbol // BLOCK) * BLOCK if boundary else _within_interval(symbol, length)
+        steps = _ramp(start, np.radians(degrees), length)
+        injections.append(Injection(kind, steps, start, start + length - 1, boundary))
+        symbol = start + length
+    return injections
+
+
+async def _clean_locked(dut, frames_needed, cpe_n=4):
+    return await _locked(dut, link.COLD_START_CYCLES + 16384 + 3 * frames_needed * _frame_cycles(dut),
+                         snr_db=CLEAN_SNR_DB, cpe_n=cpe_n)
+
+
+def _strict_failures(results):
+    """Any wrong unerased symbol in an event window, more than one interval erased, a missing interval."""
+    failures = []
+    for result in results:
+        if result["wrong"] or len(result["erased_either"]) > 1 or result["missing"]:
+            failures.append(f"{result['event']}: {result['wrong']} wrong symbols unerased, intervals erased "
+                            f"{result['erased_either']}, missing {len(result['missing'])}")
+    return failures
+
+
+@cocotb.test()
+async def slips_one_interval(dut):
+    """At 14 dB and N = 4: every one-way jump or estimator slip leaves no wrong symbol unerased and erases at most
+    one interval, on a block boundary too."""
+    frames_needed = 1 + 3 + len(CLEAN_EVENTS) * CLEAN_GAP // FRAME_LEN
+    watchdog, link_session = await _clean_locked(dut, frames_needed)
+    injections = make_clean_events((len(link_session.source.frames) + 1) * FRAME_LEN)
+    _place(link_session, injections)
+    await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
+
+    results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
+    for result in results:
+        dut._log.info("event %s: wrong unerased %d, erased intervals %s", result["event"], result["wrong"],
+                      result["erased_either"])
+    failures += _strict_failures(results)
+    for monitor in link_session.scoreboard.monitors:
+        failures += link_session.new_violations(monitor)[:4]
+    if causes["LOCK_LOST"] or causes["COLD_START"]:
+        failures.append(f"lock lost during the run: {causes}")
+    for failure in failures:
+        dut._log.error(failure)
+    watchdog.stop()
+    await session.hand_on(dut, link_session)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+
+def interval_label(interval):
+    return f"{interval // (PILOTS + 1)}.{interval % (PILOTS + 1) - 1}"
+
+
+# A one-way quarter turn at offset 8 of an interval, whose next pilot reads back this far from the old correction
+# on both polarizations, as noise can make it do. That pilot then agrees with the old correction, and the
+# pilot after it confirms the slip.
+READ_BACK_OFFSET = 8
+READ_BACK_DEGREES = 38
+READ_BACK_EVENTS = ((90, 1), (-90, -1), (90, 1))
+READ_BACK_GAP = 12
+
+
+@cocotb.test()
+async def slip_next_pilot_reads_back(dut):
+    """A one-way quarter-turn slip whose next pilot reads back below 45 degrees: no wrong symbol unerased, and no
+    interval erased but the slip's own and the one after it."""
+    frames_needed = 1 + 3
+    watchdog, link_session = await _clean_locked(dut, frames_needed)
+    source = link_session.source
+    frame_index = len(source.frames) + 1
+    injections = []
+    for number, (degrees, sign) in enumerate(READ_BACK_EVENTS):
+        pilot = 20 + number * READ_BACK_GAP
+        start = frame_index * FRAME_LEN + tb.frame.PILOT_POSITIONS[pilot] + READ_BACK_OFFSET
+        injections.append(Injection("jump", [(start, np.radians(degrees))], start, start))
+        turn_back = np.radians(sign * READ_BACK_DEGREES - degrees)
+        for pol in range(2):
+            source.pilot_rotation[(frame_index, pol, pilot + 1)] = turn_back
+    _place(link_session, injections)
+    await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START", "SLIP")
+
+    results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
+    for injection, result in zip(injections, results):
+        allowed = {interval_label(interval_id(injection.first) + k) for k in range(2)}
+        beyond = sorted(set(result["erased_either"]) - allowed)
+        dut._log.info("event %s: wrong unerased %d, erased intervals %s, intervals %s", result["event"],
+                      result["wrong"], result["erased_either"], result["intervals"])
+        if result["wrong"] or beyond or result["missing"]:
+            failures.append(f"{result['event']}: {result['wrong']} wrong symbols unerased, intervals erased "
+                            f"{result['erased_either']} where {sorted(allowed)} may be, missing "
+                            f"{len(result['missing'])}")
+    for monitor in link_session.scoreboard.monitors:
+        failures += link_session.new_violations(monitor)[:4]
+    if causes["LOCK_LOST"] or causes["COLD_START"]:
+        failures.append(f"lock lost during the run: {causes}")
+    for failure in failures:
+        dut._log.error(failure)
+    watchdog.stop()
+    await session.hand_on(dut, link_session)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+
+# Excursions that return within one interval, each at least 30 degrees from a quarter-turn multiple: degrees,
+# symbols held
+EXCURSIONS = ((30, 12), (-40, 16), (50, 14), (-60, 18), (130, 10), (-140, 20))
+EXCURSION_GAP = 800
+
+
+@cocotb.test()
+async def returning_excursions(dut):
+    """At 14 dB and N = 4: a returning excursion more than 25 degrees from a quarter-turn multiple leaves no wrong
+    symbol unerased, the check that the long runs make on every such excursion."""
+    frames_needed = 1 + 3 + len(EXCURSIONS) * EXCURSION_GAP // FRAME_LEN
+    watchdog, link_session = await _clean_locked(dut, frames_needed)
+    injections = []
+    symbol = (len(link_session.source.frames) + 1) * FRAME_LEN
+    for degrees, hold in EXCURSIONS:
+        symbol += EXCURSION_GAP
+        start = _within_interval(symbol, hold)
+        angle = np.radians(degrees)
+        injections.append(Injection("jump_and_return", [(start, angle), (start + hold, -angle)], start, start + hold))
+        symbol = start + hold
+    _place(link_session, injections)
+    await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
+
+    results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
+    for result in results:
+        dut._log.info("event %s: %d degrees folded, wrong unerased %d, erased intervals %s", result["event"],
+                      result["folded"], result["wrong"], result["erased_either"])
+    failures += event_failures(results, link_session, fold_check=True)
+    failures += [f"{result['event']}: {result['wrong']} wrong symbols unerased" for result in results
+                 if result["wrong"] and not result["unerased"]]
+    if causes["LOCK_LOST"] or causes["COLD_START"]:
+        failures.append(f"lock lost during the run: {causes}")
+    for failure in failures:
+        dut._log.error(failure)
+    watchdog.stop()
+    await session.hand_on(dut, link_session)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+
+# Full-scale bursts, one in every BURST_SPACING intervals, from this offset after the pilot. CI runs the lengths
+# below, and test-top-slips-bursts every length from 1 to 32.
+BURST_LENGTHS = tuple(int(x) for x in os.environ.get("SCV_BURST_LENGTHS", "1,3,8,17,32").split(","))
+BURST_SPACING = 6
+BURST_OFFSET = 4
+BURST_GAIN_DB = 40.0
+BURST_WINDOWS = (4, 8)
+# symbols on each side of a saturated sample that the interpolator and the equalizer's reach (n - 2 to n + 2)
+# can flag, and so erase
+BURST_REACH = 3
+
+
+async def _slip_count(link_session):
+    # slip count in bits 15:0
+    return (await link.read(link_session.apb, link_session.registers_map, "FRAME_COUNTS")) & 0xFFFF
+
+
+async def _set_window(dut, link_session, cpe_n):
+    """Commit N and wait for the frame boundary that applies it."""
+    apb, registers_map = link_session.apb, link_session.registers_map
+    await link.write_field(apb, registers_map, "CFG_MODE", "CPE_N", cpe_n)
+    await link.commit(apb, registers_map)
+    for _ in range(4 * _frame_cycles(dut) // 16):
+        if await link.read_field(apb, registers_map, "ACTIVE_MODE", "CPE_N") == cpe_n:
+            return
+        await ClockCycles(dut.clk, 16)
+    raise AssertionError(f"N = {cpe_n} not active four frames after its commit")
+
+
+def _burst_starts(frame_index):
+    """Burst starts from pilot 4 on, as many to a frame as fit."""
+    per_frame = (PILOTS - 8) // BURST_SPACING
+    starts = []
+    for number in range(len(BURST_LENGTHS)):
+        index, slot = divmod(number, per_frame)
+        pilot = tb.frame.PILOT_POSITIONS[4 + slot * BURST_SPACING]
+        starts.append((frame_index + index) * FRAME_LEN + pilot + BURST_OFFSET)
+    return starts
+
+
+def erased_beyond_reach(run, start, length):
+    """Payload symbols around a burst that some polarization erased with no saturated sample within reach."""
+    codes = run.driver.codes()
+    saturated = ((codes == 127) | (codes == -128)).any(axis=0)
+    beyond = []
+    for monitor in run.scoreboard.monitors:
+        score = monitor.fec.score
+        for symbol in range(start - SPACING, start + length + SPACING):
+            index, position = divmod(symbol, FRAME_LEN)
+            payload = np.searchsorted(tb.frame.PAYLOAD_POSITIONS, position)
+            if payload >= tb.frame.PAYLOAD_LEN or tb.frame.PAYLOAD_POSITIONS[payload] != position:
+                continue
+            if index not in score.frame_index:
+                continue
+            if not score.erasures[score.frame_index.index(index)][payload]:
+                continue
+            if not saturated[max(2 * (symbol - BURST_REACH), 0):2 * (symbol + BURST_REACH) + 2].any():
+                beyond.append(int(symbol - start))
+    return sorted(set(beyond))
+
+
+@cocotb.test()
+async def clipped_bursts_no_slip(dut):
+    """Full-scale bursts of 1 to 32 symbols in lock at N = 4 and N = 8: no slip counted, no wrong symbol unerased,
+    and erasures only within reach of the clipped samples."""
+    frames_needed = len(BURST_WINDOWS) * (6 + len(BURST_LENGTHS) // 20)
+    watchdog, link_session = await _clean_locked(dut, frames_needed)
+    apb, registers_map, source = link_session.apb, link_session.registers_map, link_session.source
+    run = link_events.Run(registers_map, apb, link_session.driver, link_session.scoreboard, link_session.config,
+                          source, None, 0)
+    await link.clear_causes(apb, registers_map, "LOCK_LOST", "FADE", "SLIP")
+    failures = []
+    for cpe_n in BURST_WINDOWS:
+        await _set_window(dut, link_session, cpe_n)
+        spans, injections = [], []
+        for start, length in zip(_burst_starts(len(source.frames) + 1), BURST_LENGTHS):
+            link_session.config.fades.append(tb.channel.Fade(start, length, -BURST_GAIN_DB, edge=1))
+            spans.append((start, length))
+            injections.append(Injection("burst", [(start, 0.0)], start, start + length - 1))
+        await link.clear_causes(apb, registers_map, "SLIP")
+        slips_before = await _slip_count(link_session)
+        results, _, causes, framing = await _run_events(dut, link_session, injections, frames_needed)
+        slips = (await _slip_count(link_session) - slips_before) & 0xFFFF
+        failures += [f"N = {cpe_n}: {failure}" for failure in framing]
+        if slips or causes["SLIP"]:
+            failures.append(f"N = {cpe_n}: {slips} slips counted, SLIP {causes['SLIP']}")
+        for (start, length), result in zip(spans, results):
+            clipped = link_events.clipped_symbols(run, (start - 1, start + length + 2))
+            unerased = link_events.unerased_clipped(run, clipped)
+            beyond = erased_beyond_reach(run, start, length)
+            dut._log.info("N = %d, burst of %d at %d: %d clipped symbols, %d of them unerased, wrong unerased %d, "
+                          "erased beyond reach at %s from the start, erased intervals %s", cpe_n, length, start,
+                          len(clipped), len(unerased), result["wrong"], beyond, result["erased_either"])
+            if result["wrong"] or result["missing"]:
+                failures.append(f"N = {cpe_n}, burst of {length} at {start}: {result['wrong']} wrong symbols "
+                                f"unerased, missing {len(result['missing'])}")
+            if unerased:
+                failures.append(f"N = {cpe_n}, burst of {length} at {start}: {len(unerased)} of {len(clipped)} "
+                                f"clipped symbols unerased")
+            if beyond:
+                failures.append(f"N = {cpe_n}, burst of {length} at {start}: symbols {beyond} from its start erased "
+                                f"with no clipped sample within {BURST_REACH} symbols")
+    causes = await link.causes_seen(apb, registers_map, "LOCK_LOST", "FADE")
+    if causes["LOCK_LOST"] or causes["FADE"]:
+        failures.append(f"the bursts cost the lock or declared a fade: {causes}")
+    failures += link_session.stream_failures(allow_wrong=True)
+    for failure in failures:
+        dut._log.error(failure)
+    watchdog.stop()
+    await session.hand_on(dut, link_session)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"

@@ -115,17 +115,32 @@ COVERAGE_REPORT = $(PYTHON) dv/sim/coverage_report.py --merge $(BUILD_DIR)/cover
 TOP_CI_MODULES += test_top_slips test_top_llr test_top_regs test_top_diff
 TOP_MODEL_FILES += dv/model/differential.py
 
-.PHONY: test-top-slips test-top-slips-long test-top-llr test-top-regs test-top-diff test-top-penalty-n4 \
-	test-top-penalty-n4-full
+.PHONY: test-top-slips test-top-slips-long test-top-slips-long-n8 test-top-slips-bursts test-top-llr test-top-regs \
+	test-top-diff test-top-penalty-n4 test-top-penalty-n4-full
 
 test-top-slips:
 	$(TOP_RUN) --module test_top_slips --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
 
-# 1,000 events and 100 clean frames for the erasure overhead; not in CI
+# 1,000 events and 100 clean frames for the erasure overhead at N = 4 and at N = 8, with returning excursions
+# more than 25 degrees from a quarter-turn multiple held to no wrong data unerased; not in CI
+SLIPS_LONG = SCV_SLIP_EVENTS=1000 SCV_OVERHEAD_FRAMES=100 SCV_SLIP_FOLD_CHECK=1
+
 test-top-slips-long:
 	mkdir -p $(TOP_BUILD)/reduced
-	SCV_SLIP_EVENTS=1000 SCV_OVERHEAD_FRAMES=100 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/slip_results.json \
-	  $(TOP_RUN) --module test_top_slips --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(SLIPS_LONG) SCV_SLIP_CPE_N=4 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/slip_results.json \
+	  $(TOP_RUN) --module test_top_slips --testcase slip_containment,erasure_overhead \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-slips-long-n8:
+	mkdir -p $(TOP_BUILD)/reduced
+	$(SLIPS_LONG) SCV_SLIP_CPE_N=8 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/slip_results_n8.json \
+	  $(TOP_RUN) --module test_top_slips --testcase slip_containment,erasure_overhead \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+# Clipped bursts of every length from 1 to 32 symbols at N = 4 and N = 8; not in CI
+test-top-slips-bursts:
+	SCV_BURST_LENGTHS=$$(seq -s, 1 32) $(TOP_RUN) --module test_top_slips --testcase clipped_bursts_no_slip \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
 
 test-top-llr:
 	$(TOP_RUN) --module test_top_llr --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
@@ -222,14 +237,15 @@ measure-top-doppler:
 	  SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced_nocov/doppler_results.json \
 	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced_nocov -f rtl/scv_reduced.f --seed 1
 
-# One-way jumps and estimator slips at several angles, two of them on a block boundary, at 14 dB so that
-# every wrong symbol in an event window is the event's own
-TOP_CI_MODULES += test_top_slip_ci
-
+# The tests of test_top_slips at 14 dB alone, where every wrong symbol in an event window is the event's own:
+# jumps and estimator slips, two on a block boundary, slips whose next pilot reads back, returning excursions
+# and clipped bursts
 .PHONY: test-top-slip-ci
 
 test-top-slip-ci:
-	$(TOP_RUN) --module test_top_slip_ci --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_slips \
+	  --testcase slips_one_interval,slip_next_pilot_reads_back,returning_excursions,clipped_bursts_no_slip \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
 
 # The model's curve at the default window N = 4, under every set of erasure rules
 .PHONY: model-ber-n4

@@ -231,6 +231,10 @@ them report apart from failures. They and the other open points are these.
   doubt limits that the counted penalty needs flag fewer of the others, so in 1,000 events 358 left
   wrong symbols unerased (261 with the earlier limits), 82 of them excursions by other angles than
   90 and 180 degrees. No one-way jump or turn did, and none corrupted more than one interval. The
+  long runs (`make test-top-slips-long`, `make test-top-slips-long-n8`) now fail on any excursion
+  more than 25 degrees from a quarter-turn multiple that leaves wrong data, and
+  `test_top_slips.returning_excursions` checks six such excursions at 14 dB. Three or four of them
+  (60, 130, 140 and in one run 50 degrees) left 11 to 27 wrong symbols unerased. The
   differential-decoding mode limits such an excursion to a few symbols. This was the third attempt
   at the target.
 - Counted as the FEC sees it (an erased bit is half an error), the penalty at N = 4 misses its
@@ -247,15 +251,19 @@ them report apart from failures. They and the other open points are these.
   of the symbols at 10.2 dB and N = 4 against 0.074% for the span (`make measure-cpe-doubt`).
 - A one-way quarter-turn slip whose next pilot noise moves back below 45 degrees (about 1 to 2
   slips in 1,000 near BER 1e-3) corrupts two intervals, the second only partly erased (design
-  review R6-3, not built).
+  review R6-3, not built). `test_top_slips.slip_next_pilot_reads_back` turns that pilot to read 38
+  degrees, and 23 to 24 symbols of the slip's interval leave rotated on both polarizations.
 - Doubt flags around a full-scale burst at N = 8 still erase symbols beyond the taps' reach on 2
   of 16 outputs (7 symbols after a 12-symbol burst, 16 before a 3-symbol one), where the demapper
   section keeps the symbols around a clipped span (`test_top_llr.clipped_bursts_and_signs`). No
   burst interval is erased whole any more. This costs erasures, not wrong data.
-- A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, erases the
-  interval before that pilot as well as the one after it (`test_top_slip_ci.slips_one_interval`, a
-  -90 degree jump at frame index 3,968 at 14 dB and N = 4). The phase estimator's window reaches N
-  symbols ahead, so its doubt flags probably fall in both slots. No wrong symbol leaves unerased.
+- A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, can erase the
+  interval before that pilot as well as the one after it, two intervals where the requirement allows
+  one (`test_top_slips.slips_one_interval`, a -90 degree jump at frame index 3,968 at 14 dB and
+  N = 4, from a cold start in `make test-top-slip-ci`; on the link that CI hands on it erased one).
+  The frame unit cannot tell a jump on the pilot from a jump without doubt flags earlier in the
+  interval before, so it erases that interval too. This is a limit of the frame format. No wrong
+  symbol leaves unerased.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
@@ -273,6 +281,9 @@ them report apart from failures. They and the other open points are these.
 - The burst flag of the equalizer also clears the reliability bit in the phase estimator, so a
   burst of 5 or more symbols at N = 4 (13 at N = 8) leaves the estimator without a reliable
   input and can make it slip, which costs an erased interval and a slip event (design review R6-7).
+  In `test_top_slips.clipped_bursts_no_slip` bursts of 1, 3, 8, 17 and 32 symbols counted 3 slips
+  at N = 4 and 2 at N = 8, and doubt flags erased up to 23 symbols beyond the clipped samples' reach.
+  No wrong symbol left unerased. Every length from 1 to 32 is `make test-top-slips-bursts`.
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
 - The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, last
