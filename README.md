@@ -301,9 +301,6 @@ them report apart from failures. They and the other open points are these.
   18 symbols from a jump as part of that jump's cost, so the change is not in this design. The
   frame unit's `frame_locked`, `pilot_event` and `pilot_error`, and the equalizer's detector flags,
   are not yet driven straight from registers.
-- `test_top_diff.differential_two_points` counts every wrong symbol within 2N + 2 symbols of a jump
-  as its cost, although the estimator reaches only N symbols, so a noise error near the window's
-  edge can fail it on some channel realizations. It passes with seed 1.
 - Place and route was run on nine of the eleven units at the reduced size. The frame unit ends 4
   pins over the slew limit by at most 0.32 ps, and the monitor misses setup by 6.6 ps on two input
   paths padded by hold repair (see the layout section). timing_recovery and pol_demux were not
