@@ -2,8 +2,10 @@
 
 import dataclasses
 
+import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, FallingEdge
 
 import link
 import tb
@@ -29,6 +31,31 @@ class FadeWatch(tb.EdgeWatch):
 
     def __init__(self, dut):
         super().__init__(dut, dut.fade_detect)
+
+
+class LevelWatch:
+    """Simulation times (ps) of the rises and falls of a one-bit output, sampled at every falling edge. An unknown
+    level counts as low."""
+
+    def __init__(self, dut, signal):
+        self.dut = dut
+        self.signal = signal
+        self.rises = []
+        self.falls = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        last = None
+        while True:
+            await FallingEdge(self.dut.clk)
+            value = self.signal.value
+            level = int(value) if value.is_resolvable else 0
+            if last is not None and level != last:
+                (self.rises if level else self.falls).append(get_sim_time("ps"))
+            last = level
+
+    def stop(self):
+        self.task.cancel()
 
 
 @dataclasses.dataclass
@@ -171,10 +198,12 @@ def stream_failures(run, allow_wrong=False):
     return failures
 
 
-async def run_event(dut, config, make_event, full_bound=None, allow_wrong=False, settle_frames=FRAMES_AFTER):
+async def run_event(dut, config, make_event, full_bound=None, allow_wrong=False, settle_frames=FRAMES_AFTER,
+                    keep_running=False):
     """Cold lock, one link event, then the return to valid frames within the bound and a clean stream.
 
-    Returns the run, the event and the measured cycles from the signal's return to valid frames.
+    Returns the run, the event and the measured cycles from the signal's return to valid frames. With
+    keep_running the ADC driver and the fade watch run on, so that the link can be handed on.
     """
     run = await cold_lock(dut, config)
     at = event_symbol(run)
@@ -186,8 +215,9 @@ async def run_event(dut, config, make_event, full_bound=None, allow_wrong=False,
     resumed = await wait_valid_frames(dut, run, back_time, limit + bound(dut, 1024))
     frames = [m.fec.score.frames for m in run.scoreboard.monitors]
     await link.wait_frames(dut, run.scoreboard, max(frames) + settle_frames, limit + 16 * 4096)
-    run.driver.stop()
-    run.fades.stop()
+    if not keep_running:
+        run.driver.stop()
+        run.fades.stop()
 
     run.scoreboard.report(dut._log)
     causes = await link.causes_seen(run.apb, run.registers_map, "FADE", "SIGNAL_BACK", "LOCK_LOST", "RESEED",
@@ -211,3 +241,81 @@ async def run_event(dut, config, make_event, full_bound=None, allow_wrong=False,
     elif resumed > limit:
         failures.append(f"valid frames resumed {resumed} cycles after the return, bound {limit}")
     return run, event, resumed, failures
+
+
+# cycles from the ADC block that brings the power back to the fall of fade_detect: 4 return blocks, the ingest
+# and rate-adapter latencies and the supervisor's register, with room to spare
+FADE_END_CYCLES = 64
+STATE_POLL_CYCLES = 8
+
+
+async def deep_fade(dut, run, windows, weaker_db=0.0):
+    """A 30 dB dip of the given number of loss-of-signal windows on a locked link, returning weaker_db below the
+    power before it: one fade, held in the fade state with no warm attempt until the power is back, ended within
+    FADE_END_CYCLES of the return, then valid frames within the bound. Stops the driver and returns the failures.
+
+    The weaker return is a second, shallower fade that starts inside the dip and never ends.
+    """
+    registers_map, apb = run.registers_map, run.apb
+    fade_state = registers_map.link_states["fade"]
+    status_register = registers_map["STATUS"]
+
+    # one frame ahead is enough on a running link
+    at = (len(run.source.frames) + 1) * tb.frame.FRAME_LEN
+    hold = windows * scenarios.LOS_BLOCKS * run.driver.par // 2
+    fade = tb.channel.Fade(at, hold, scenarios.DEEP_FADE_DB, edge=2)
+    run.config.fades.append(fade)
+    if weaker_db:
+        run.config.fades.append(tb.channel.Fade(at + 4, 1 << 40, weaker_db, edge=2))
+    await link.clear_causes(apb, registers_map, "FADE", "SIGNAL_BACK", "LOCK_LOST", "RESEED", "COLD_START")
+    watch = LevelWatch(dut, dut.fade_detect)
+    await wait_symbol(dut, run, at)
+    back_time = symbol_time(run, fade.back)
+
+    # link state through the dip, from the declared fade to the return of the power
+    states = []
+    while get_sim_time("ps") < back_time - 4 * tb.CLOCK_PERIOD_PS:
+        status = await link.read(apb, registers_map, "STATUS")
+        if watch.rises:
+            states.append((get_sim_time("ps"), status_register["LINK_STATE"].get(status),
+                           status_register["FADE"].get(status)))
+        await ClockCycles(dut.clk, STATE_POLL_CYCLES)
+    causes_in_dip = await link.causes_seen(apb, registers_map, "FADE", "SIGNAL_BACK", "LOCK_LOST", "COLD_START",
+                                           "RESEED")
+
+    limit = bound(dut, scenarios.FADE_RETURN_CYCLES)
+    resumed = await wait_valid_frames(dut, run, back_time, limit + bound(dut, 1024))
+    frames = [m.fec.score.frames for m in run.scoreboard.monitors]
+    await link.wait_frames(dut, run.scoreboard, max(frames) + FRAMES_AFTER, limit + 16 * 4096)
+    run.driver.stop()
+    watch.stop()
+    run.scoreboard.report(dut._log)
+
+    def cycles_after_return(stamp):
+        return round((stamp - back_time) / tb.CLOCK_PERIOD_PS)
+
+    rises = [cycles_after_return(t) for t in watch.rises]
+    falls = [cycles_after_return(t) for t in watch.falls]
+    left = [(cycles_after_return(t), state, flag) for t, state, flag in states if state != fade_state or not flag]
+    dut._log.info("dip of %d blocks returning %.0f dB weaker: fade_detect rose at %s and fell at %s cycles from the "
+                  "return, %d link states read in the fade, %d of them not the fade state, causes in the dip %s, "
+                  "valid frames %s cycles after the return (bound %d)", windows * scenarios.LOS_BLOCKS, weaker_db,
+                  rises, falls, len(states), len(left), causes_in_dip, resumed, limit)
+    failures = []
+    if len(rises) != 1 or rises[0] >= 0:
+        failures.append(f"fade_detect rose at {rises} cycles from the return, once before it expected")
+    early = [fall for fall in falls if fall < 0]
+    if early:
+        failures.append(f"the fade ended {-early[0]} cycles before the power returned")
+    if not falls or not 0 <= falls[-1] <= FADE_END_CYCLES:
+        failures.append(f"fade_detect fell at {falls} cycles from the return, within {FADE_END_CYCLES} expected")
+    if not states:
+        failures.append("no link state was read inside the fade")
+    if left:
+        failures.append(f"the link left the fade state inside the dip, first at {left[0][0]} cycles from the return "
+                        f"(state {left[0][1]}, FADE {left[0][2]})")
+    if causes_in_dip["SIGNAL_BACK"] or causes_in_dip["COLD_START"] or not causes_in_dip["FADE"]:
+        failures.append(f"causes raised before the return: {causes_in_dip}")
+    if resumed is None or resumed > limit:
+        failures.append(f"valid frames {resumed} cycles after the return, bound {limit}")
+    return failures

@@ -11,6 +11,7 @@ import numpy as np  # noqa: E402
 
 import link  # noqa: E402
 import link_events  # noqa: E402
+import session  # noqa: E402
 import tb  # noqa: E402
 from link_events import scenarios  # noqa: E402
 
@@ -93,8 +94,12 @@ def clean_cycles(run, time):
     return round((max(seen.time for seen in firsts) - time) / tb.CLOCK_PERIOD_PS)
 
 
+def _watchdog_cycles(dut):
+    return 2 * link_events.bound(dut, scenarios.COLD_LOCK_CYCLES) + 120000
+
+
 async def _event(dut, make_event, config, **options):
-    watchdog = await tb.start(dut, 2 * link_events.bound(dut, scenarios.COLD_LOCK_CYCLES) + 120000)
+    watchdog = await tb.start(dut, _watchdog_cycles(dut))
     options.setdefault("settle_frames", SETTLE_FRAMES)
     run, event, resumed, failures = await link_events.run_event(dut, config, make_event, **options)
     # The scored frames run on past the first valid one, so the first frame free of erasures is read
@@ -104,6 +109,13 @@ async def _event(dut, make_event, config, **options):
                   event.name, resumed, "not seen" if clean is None else clean)
     watchdog.stop()
     return run, event, resumed, failures
+
+
+def _session(key, run):
+    handed = session.Session(key, run.registers_map, run.apb, run.driver, run.scoreboard, run.config, run.source,
+                             watches=[run.fades], run=run)
+    handed.mark()
+    return handed
 
 
 def _clear_channel(seed, **fields):
@@ -145,18 +157,53 @@ async def symmetric_false_lock_mid_frame(dut):
     assert not failures, "; ".join(failures)
 
 
+# the link of clipped_burst_before_dip, which deep_fade_noise_only takes over
+BURST_DIP_KEY = ("clipped_burst_before_dip", SEED + 23)
+
+
 @cocotb.test()
 async def clipped_burst_before_dip(dut):
-    """A full-scale burst runs into a short dip in lock: no loss of signal, every clipped symbol erased."""
-    run, event, _, failures = await _event(dut, scenarios.clipped_burst_before_dip, _clear_channel(SEED + 23))
+    """A full-scale burst runs into a short dip in lock: no loss of signal or of lock, every clipped symbol
+    erased."""
+    run, event, _, failures = await _event(dut, scenarios.clipped_burst_before_dip, _clear_channel(SEED + 23),
+                                           keep_running=True)
     clipped = link_events.clipped_symbols(run, event.clipped)
     unerased = link_events.unerased_clipped(run, clipped)
+    causes = await link.causes_seen(run.apb, run.registers_map, "LOCK_LOST")
     dut._log.info("%d clipped symbols in the burst, %d delivered without an erasure", len(clipped), len(unerased))
     if not clipped:
         failures.append("the burst clipped no whole symbol")
     if unerased:
         failures.append(f"{len(unerased)} clipped symbols left without an erasure, first {unerased[:4]}")
+    if causes["LOCK_LOST"]:
+        failures.append("the burst and the dip cost the lock (LOCK_LOST)")
+    await session.hand_on(dut, _session(BURST_DIP_KEY, run))
     assert not failures, "; ".join(failures)
+
+
+# the dip of deep_fade_noise_only in loss-of-signal windows, and how much weaker the signal comes back
+DEEP_FADE_WINDOWS = 16
+WEAKER_RETURN_DB = 10.0
+
+
+@cocotb.test()
+async def deep_fade_noise_only(dut):
+    """A 30 dB dip of 16 loss-of-signal windows in lock that returns 10 dB weaker: one fade, held with no warm
+    attempt until the power is back, ended within a few blocks of the return, then valid frames within the
+    bound."""
+    handed = session.take(BURST_DIP_KEY)
+    if handed is not None:
+        dut._log.info("taking over the locked link of clipped_burst_before_dip")
+        watchdog = await session.resume(dut, handed, _watchdog_cycles(dut))
+        run = handed.run
+    else:
+        watchdog = await tb.start(dut, _watchdog_cycles(dut))
+        run = await link_events.cold_lock(dut, _clear_channel(SEED + 23))
+        handed = _session(BURST_DIP_KEY, run)
+    failures = await link_events.deep_fade(dut, run, DEEP_FADE_WINDOWS, WEAKER_RETURN_DB)
+    failures += handed.stream_failures(allow_wrong=True)
+    assert not failures, "; ".join(failures)
+    watchdog.stop()
 
 
 @cocotb.test()

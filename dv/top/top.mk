@@ -247,6 +247,21 @@ test-top-slip-ci:
 	  --testcase slips_one_interval,slip_next_pilot_reads_back,returning_excursions,clipped_bursts_no_slip \
 	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
 
+# Deep fades that come back 7 dB and 10 dB weaker, each from a cold start; not in CI. The full-build target also
+# runs the clipped burst into a dip and the long dip of the CI set, which take one cold start between them.
+.PHONY: test-top-fade-return test-top-fade-return-full
+
+test-top-fade-return:
+	$(TOP_RUN) --module test_top_fade_return --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+
+test-top-fade-return-full:
+	@status=0; \
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_acquisition --testcase clipped_burst_before_dip,deep_fade_noise_only \
+	  --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1 || status=1; \
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_fade_return --build $(TOP_BUILD)/full -f rtl/scv_full.f \
+	  --seed 1 || status=1; \
+	exit $$status
+
 # The model's curve at the default window N = 4, under every set of erasure rules
 .PHONY: model-ber-n4
 

@@ -272,12 +272,17 @@ them report apart from failures. They and the other open points are these.
   loss-of-signal window still ends the lock (`LOCK_LOST`, then a warm return in time), although no
   wrong symbol leaves unerased. The dip spans about 20 pilots on the full build, enough for the
   frame unit's rule of 8 unexplained pilots in 16. The fade hold erases those intervals but leaves
-  that rule running.
+  that rule running. `test_top_acquisition.clipped_burst_before_dip` now fails on `LOCK_LOST`. It
+  passes on the reduced build, and `make test-top-fade-return-full` runs it on the full build.
 - The supervisor can end a fade on noise. Its return rule counts blocks 8 steps above the lowest
   power seen in the fade, and with the default floor of 64 steps, well below the receiver noise of
   about 130, four noise blocks in a row can pass it. In `clipped_burst_on_return` the fade ended
   10 blocks after it was declared, with the channel still 30 dB down, and a warm attempt began
   before the burst arrived. The test still passes with one loss of signal.
+  `test_top_acquisition.deep_fade_noise_only` holds a 30 dB dip for 16 loss-of-signal windows and
+  returns 10 dB weaker. The fade ended on noise more than 200 cycles before the power returned, a
+  warm attempt began in the dip and `LOCK_LOST` followed (design review R7-6). The returns 7 dB and
+  10 dB weaker from a cold start are `make test-top-fade-return`.
 - The burst flag of the equalizer also clears the reliability bit in the phase estimator, so a
   burst of 5 or more symbols at N = 4 (13 at N = 8) leaves the estimator without a reliable
   input and can make it slip, which costs an erased interval and a slip event (design review R6-7).
