@@ -31,13 +31,28 @@ RELOCK_CYCLES = 65536
 SETTLE_CYCLES = 2 * 256
 
 
-def fade_spans(power, saturated, reference):
-    """First and last block of every fade that the loss-of-signal rule declares on the block powers."""
-    declared, _ = scenarios.loss_of_signal(power, saturated, reference, locked=True)
+def fade_spans(power, saturated, dips, lead=256):
+    """First and last block of the fade that the loss-of-signal rule declares at each dip, or None for a dip
+    that it misses.
+
+    The link locks again between dips, and on entry to lock the reference is loaded afresh and then follows
+    only blocks at or above the threshold. The rule is therefore run on each dip apart, from a reference taken
+    in lock just before it. Run over the whole record, it would keep following the power both ways after the
+    first return and let every later dip drag the reference down.
+    """
     spans = []
-    for start in declared:
+    for number, dip in enumerate(dips):
+        stop = dips[number + 1] - lead if number + 1 < len(dips) else len(power)
+        first = dip - lead
+        clean = power[first - lead:first][~saturated[first - lead:first]]
+        reference = float(np.median(clean))
+        declared, _ = scenarios.loss_of_signal(power[first:stop], saturated[first:stop], reference, locked=True)
+        if not declared:
+            spans.append(None)
+            continue
+        start = first + declared[0]
         minimum, high, end = power[start], 0, None
-        for index in range(start + 1, len(power)):
+        for index in range(start + 1, stop):
             minimum = min(minimum, power[index])
             high = high + 1 if power[index] >= minimum + scenarios.LOS_RISE and power[index] >= scenarios.LOS_FLOOR \
                 else 0
@@ -107,12 +122,11 @@ async def monitor_full_build(dut):
         failures.append("clip log times do not follow the channel's clipped cycles")
 
     power, saturated = scenarios.block_power(codes, driver.par)
-    first = 2 * at // driver.par
-    reference = float(np.median(power[first - 256:first]))
-    spans = fade_spans(power[first:], saturated[first:], reference)
-    complete = [span for span in spans if span[1] is not None]
-    dut._log.info("fade log: status 0x%x, %d entries; the loss-of-signal rule declares %d fades, first %s",
-                  fade_status, len(fade_entries), len(complete), complete[:3])
+    dips = [2 * fade.start // driver.par for fade in config.fades[EVENTS:]]
+    spans = fade_spans(power, saturated, dips)
+    complete = [span for span in spans if span is not None and span[1] is not None]
+    dut._log.info("fade log: status 0x%x, %d entries; the loss-of-signal rule declares %d fades of %d dips, "
+                  "first %s", fade_status, len(fade_entries), len(complete), len(dips), complete[:3])
     if fade_status & 0x7F != LOG_DEPTH or not fade_status >> 8 & 1 or len(complete) <= LOG_DEPTH:
         failures.append(f"fade log status 0x{fade_status:x} with {len(complete)} fades from the rule")
     lengths = [length for _, length in fade_entries]
@@ -120,7 +134,7 @@ async def monitor_full_build(dut):
     if len(fade_entries) < LOG_DEPTH or any(abs(a - b) > regs.FADE_LENGTH_TOLERANCE
                                             for a, b in zip(lengths, expected_lengths)):
         failures.append(f"fade log lengths {lengths[:8]}, rule {expected_lengths[:8]}")
-    offsets = [entry[0] - (first + span[0]) for entry, span in zip(fade_entries, complete)]
+    offsets = [entry[0] - span[0] for entry, span in zip(fade_entries, complete)]
     if offsets and max(offsets) - min(offsets) > regs.FADE_LENGTH_TOLERANCE:
         failures.append(f"fade log times drift against the rule's blocks by {min(offsets)} to {max(offsets)} cycles")
     if not causes["LOG_OVERFLOW"]:

@@ -321,10 +321,13 @@ them report apart from failures. They and the other open points are these.
   time 0 from the random start state, before reset. CI runs seed 1.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
-- The monitor's full-build
-  test (`make test-top-monitor-full`) has not yet passed. Its first run failed on its own timing and
-  fade spacing, which are corrected, and the corrected run had not finished (see
-  `doc/verification.rst`).
+- The monitor's full-build test (`make test-top-monitor-full`) has not yet passed. Its second run
+  failed on the test's own loss-of-signal rule, which it ran over the whole record, so after the
+  first return the reference kept following the power both ways and 57 of 66 dips went undeclared,
+  while the design logged 64 fades with overflow. The supervisor section loads the reference afresh
+  on entry to lock, so the test now runs the rule on each dip from a reference taken in lock just
+  before it. On the channel's codes alone the old use declared 4 of 12 dips and the new one all
+  12, each 20 blocks long. The corrected test has not finished a run on the full build.
 - `.ci/run` took 29 minutes on an 8-core machine (249 tests passed, 0 failed, known failures apart),
   near the 30-minute aim. The top-level modules run one after the other on one core, so on 2 cores
   the run will take longer, and it has not been measured there yet. The M24 waiver rests on a bound
