@@ -642,6 +642,28 @@ def erased_beyond_reach(run, start, length):
     return sorted(set(beyond))
 
 
+def wrong_unerased(run, start, length):
+    """Polarization and offset from the burst start of every wrong unerased payload symbol around a burst."""
+    found = []
+    for monitor in run.scoreboard.monitors:
+        fec = monitor.fec
+        if len(fec.frames) != len(fec.score.frame_index):
+            continue
+        for symbol in range(start - SPACING, start + length + SPACING):
+            index, position = divmod(symbol, FRAME_LEN)
+            payload = np.searchsorted(tb.frame.PAYLOAD_POSITIONS, position)
+            if payload >= tb.frame.PAYLOAD_LEN or tb.frame.PAYLOAD_POSITIONS[payload] != position:
+                continue
+            if index not in fec.score.frame_index:
+                continue
+            erasure, llr = fec.frames[fec.score.frame_index.index(index)]
+            sent = fec.transmitted[index][monitor.polarization][payload]
+            bits = llr[payload, :len(sent)]
+            if not erasure[payload] and (np.any((bits < 0).astype(np.int8) != sent) or np.any(bits == 0)):
+                found.append((monitor.polarization, int(symbol - start)))
+    return found
+
+
 @cocotb.test()
 async def clipped_bursts_no_slip(dut):
     """Full-scale bursts of 1 to 32 symbols in lock at N = 4 and N = 8: no slip counted, no wrong symbol unerased,
@@ -671,9 +693,10 @@ async def clipped_bursts_no_slip(dut):
             clipped = link_events.clipped_symbols(run, (start - 1, start + length + 2))
             unerased = link_events.unerased_clipped(run, clipped)
             beyond = erased_beyond_reach(run, start, length)
-            dut._log.info("N = %d, burst of %d at %d: %d clipped symbols, %d of them unerased, wrong unerased %d, "
-                          "erased beyond reach at %s from the start, erased intervals %s", cpe_n, length, start,
-                          len(clipped), len(unerased), result["wrong"], beyond, result["erased_either"])
+            dut._log.info("N = %d, burst of %d at %d: %d clipped symbols, %d of them unerased, wrong unerased %d "
+                          "(near the burst, polarization and offset %s), erased beyond reach at %s from the start, "
+                          "erased intervals %s", cpe_n, length, start, len(clipped), len(unerased), result["wrong"],
+                          wrong_unerased(run, start, length), beyond, result["erased_either"])
             if result["wrong"] or result["missing"]:
                 failures.append(f"N = {cpe_n}, burst of {length} at {start}: {result['wrong']} wrong symbols "
                                 f"unerased, missing {len(result['missing'])}")
