@@ -188,6 +188,7 @@ merged.
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
 | Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 358 returning events did (361 before this change, 261 with the earlier doubt rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 35 of 39 (a limit of the frame format), jumps of other angles 82 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 19 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
+| The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, with the check past 25 degrees | 40 degrees: 10 of 49 left wrong symbols unerased, 45 degrees: 14 of 45, 25 degrees: 1 of 19, 20 degrees: 57 of 65, 3 and 10 degrees: none of 33, 0 degrees: 276 of 289 (a limit of the frame format); the run fails on the 24 past 25 degrees | no wrong symbol unerased past 25 degrees | `make test-top-slips-long` |
 | Erasure overhead on a clean link, same SNR, 100 frames, same build, branch | 0.13% (X) and 0.11% (Y) of payload (1.58% and 1.61% with the earlier doubt rules), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
@@ -234,7 +235,9 @@ them report apart from failures. They and the other open points are these.
   long runs (`make test-top-slips-long`, `make test-top-slips-long-n8`) now fail on any excursion
   more than 25 degrees from a quarter-turn multiple that leaves wrong data, and
   `test_top_slips.returning_excursions` checks six such excursions at 14 dB. Three or four of them
-  (60, 130, 140 and in one run 50 degrees) left 11 to 27 wrong symbols unerased. The
+  (60, 130, 140 and in one run 50 degrees) left 11 to 27 wrong symbols unerased, and at N = 4 the
+  long run fails on 24 of the 94 excursions past 25 degrees. With the frame unit's whole-interval
+  excursion rule of its own branch merged, two of the six (60 and 130 degrees) still did. The
   differential-decoding mode limits such an excursion to a few symbols. This was the third attempt
   at the target.
 - Counted as the FEC sees it (an erased bit is half an error), the penalty at N = 4 misses its
@@ -251,8 +254,10 @@ them report apart from failures. They and the other open points are these.
   of the symbols at 10.2 dB and N = 4 against 0.074% for the span (`make measure-cpe-doubt`).
 - A one-way quarter-turn slip whose next pilot noise moves back below 45 degrees (about 1 to 2
   slips in 1,000 near BER 1e-3) corrupts two intervals, the second only partly erased (design
-  review R6-3, not built). `test_top_slips.slip_next_pilot_reads_back` turns that pilot to read 38
-  degrees, and 23 to 24 symbols of the slip's interval leave rotated on both polarizations.
+  review R6-3, not merged). `test_top_slips.slip_next_pilot_reads_back` turns that pilot to read 38
+  degrees, and 23 to 24 symbols of the slip's interval leave rotated on both polarizations. With
+  the frame unit's branch merged, two of its three slips pass and the -90 degree one still leaves
+  23 symbols rotated on Y.
 - Doubt flags around a full-scale burst at N = 8 still erase symbols beyond the taps' reach on 2
   of 16 outputs (7 symbols after a 12-symbol burst, 16 before a 3-symbol one), where the demapper
   section keeps the symbols around a clipped span (`test_top_llr.clipped_bursts_and_signs`). No
@@ -282,7 +287,8 @@ them report apart from failures. They and the other open points are these.
   `test_top_acquisition.deep_fade_noise_only` holds a 30 dB dip for 16 loss-of-signal windows and
   returns 10 dB weaker. The fade ended on noise more than 200 cycles before the power returned, a
   warm attempt began in the dip and `LOCK_LOST` followed (design review R7-6). The returns 7 dB and
-  10 dB weaker from a cold start are `make test-top-fade-return`.
+  10 dB weaker from a cold start are `make test-top-fade-return`, which fails the same way. With the
+  supervisor's branch merged all three pass, and `fade_detect` falls 22 cycles after the return.
 - The burst flag of the equalizer also clears the reliability bit in the phase estimator, so a
   burst of 5 or more symbols at N = 4 (13 at N = 8) leaves the estimator without a reliable
   input and can make it slip, which costs an erased interval and a slip event (design review R6-7).
