@@ -207,6 +207,7 @@ merged.
 | DP-BPSK fade returning at the quadrature polarization state and 5 degrees off it, full build, valid frames after the return (first frame with no erasure), branch | 1,817 (2,136) and 792 cycles at 30.72 GBd, 2,157 (2,157) and 751 at 15.36 GBd, 1,938 (none within 8 frames) and 1,174 at 7.68 GBd; one re-seed at the quadrature state, none off it, no cold start | 4,096 cycles | `make test-top-modes-quadrature-full` |
 | Full-scale clipped burst in lock straight into a 30 dB dip, full build, branch | all 126 clipped symbols erased, no wrong symbol unerased; valid frames 10 cycles and the first frame with no erasure 459 cycles after the return (reduced build 102 and 613) | no unerased wrong data | `make test-top-acquisition-full` (this case alone), `make test-top-acquisition` (CI) |
 | First frame with no erasure after each event of the acquisition set, reduced build, branch | fade 1,587, short fade 2,663, false lock 6,259, false lock in mid-frame 10,617, burst on return 1,579 cycles | none (the valid-frame rule of the specification bounds the targets) | `make test-top-acquisition` (CI) |
+| Monitor on the full build, locked at 10 dB: SNR and Jones snapshot, 66 clipped bursts and 66 fades of 30 dB for 32 blocks, 1,024 blocks apart, then both histograms after a clear | `SNR` 9.75 and 9.94 dB, crosstalk left 0.071; both logs 64 entries with `OVERFLOW`, the fade log matching the loss-of-signal rule run on each dip (66 of 66 declared, 20 blocks each); histograms 323 samples, even quadrants, 9.97 dB from the correlation spread | readouts against the channel, logs against the codes and the rule | `make test-top-monitor-full` (34 minutes on a loaded machine) |
 | Histogram updates of the two bins of one RAM word in consecutive cycles, with window reads meeting them, at both ends of both histograms | 192 runs, 450 samples, 256 reads, every count as kept from the stimulus | exact | `make test-monitor` (CI) |
 | Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 65 or 66 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 145 cycles in the old mode, then starts cold; valid frames 6,242 and 5,169 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
 | Both resets alone in mid-frame at 15.36 GBd differential and 7.68 GBd BPSK, an access in the first cycle after each | lock 6,326 and 8,463 cycles, relock 8,698 and 9,215 after the rst_n release; preset_n cut no frame | 262,144 cycles | `make test-top-mode-change-long` |
@@ -327,13 +328,6 @@ them report apart from failures. They and the other open points are these.
   time 0 from the random start state, before reset. CI runs seed 1.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
-- The monitor's full-build test (`make test-top-monitor-full`) has not yet passed. Its second run
-  failed on the test's own loss-of-signal rule, which it ran over the whole record, so after the
-  first return the reference kept following the power both ways and 57 of 66 dips went undeclared,
-  while the design logged 64 fades with overflow. The supervisor section loads the reference afresh
-  on entry to lock, so the test now runs the rule on each dip from a reference taken in lock just
-  before it. On the channel's codes alone the old use declared 4 of 12 dips and the new one all
-  12, each 20 blocks long. The corrected test has not finished a run on the full build.
 - `.ci/run` took 29 minutes on an 8-core machine (249 tests passed, 0 failed, known failures apart),
   near the 30-minute aim. The top-level modules run one after the other on one core, so on 2 cores
   the run will take longer, and it has not been measured there yet. The M24 waiver rests on a bound
