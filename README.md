@@ -190,6 +190,7 @@ merged.
 | Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 358 returning events did (361 before this change, 261 with the earlier doubt rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 35 of 39 (a limit of the frame format), jumps of other angles 82 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 19 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
 | The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, with the check past 25 degrees | 40 degrees: 10 of 49 left wrong symbols unerased, 45 degrees: 14 of 45, 25 degrees: 1 of 19, 20 degrees: 57 of 65, 3 and 10 degrees: none of 33, 0 degrees: 276 of 289 (a limit of the frame format); the run fails on the 24 past 25 degrees | no wrong symbol unerased past 25 degrees | `make test-top-slips-long` |
 | Erasure overhead on a clean link, same SNR, 100 frames, same build, branch | 0.13% (X) and 0.11% (Y) of payload (1.58% and 1.61% with the earlier doubt rules), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
+| The same 1,000 events at N = 8, main | one one-way jump of 500 events and turns left wrong symbols unerased (-110 degrees at offset 16, 9 symbols on Y, where the interval after it was erased instead); none corrupted more than one interval; returning excursions by folded angle: 40 degrees 14 of 49, 45 degrees 18 of 45, 25 degrees none of 19, 20 degrees 57 of 65, 0 degrees 282 of 289; erasure overhead 0.027% (X) and 0.018% (Y) over 100 frames, BER 6.8e-4 | at most one 32-symbol interval, erased | `make test-top-slips-long-n8` (fails) |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
@@ -237,7 +238,8 @@ them report apart from failures. They and the other open points are these.
   more than 25 degrees from a quarter-turn multiple that leaves wrong data, and
   `test_top_slips.returning_excursions` checks six such excursions at 14 dB. Three or four of them
   (60, 130, 140 and in one run 50 degrees) left 11 to 27 wrong symbols unerased, and at N = 4 the
-  long run fails on 24 of the 94 excursions past 25 degrees. With the frame unit's whole-interval
+  long run fails on 24 of the 94 excursions past 25 degrees (32 at N = 8, where one one-way jump
+  of -110 degrees also left 9 wrong symbols unerased on Y). With the frame unit's whole-interval
   excursion rule of its own branch merged, two of the six (60 and 130 degrees) still did. The
   differential-decoding mode limits such an excursion to a few symbols. This was the third attempt
   at the target.
@@ -279,7 +281,7 @@ them report apart from failures. They and the other open points are these.
   wrong symbol leaves unerased. The dip spans about 20 pilots on the full build, enough for the
   frame unit's rule of 8 unexplained pilots in 16. The fade hold erases those intervals but leaves
   that rule running. `test_top_acquisition.clipped_burst_before_dip` now fails on `LOCK_LOST`. It
-  passes on the reduced build, and `make test-top-fade-return-full` runs it on the full build.
+  passes on the reduced build and fails on the full build (`make test-top-fade-return-full`).
 - The supervisor can end a fade on noise. Its return rule counts blocks 8 steps above the lowest
   power seen in the fade, and with the default floor of 64 steps, well below the receiver noise of
   about 130, four noise blocks in a row can pass it. In `clipped_burst_on_return` the fade ended
@@ -289,7 +291,9 @@ them report apart from failures. They and the other open points are these.
   returns 10 dB weaker. The fade ended on noise more than 200 cycles before the power returned, a
   warm attempt began in the dip and `LOCK_LOST` followed (design review R7-6). The returns 7 dB and
   10 dB weaker from a cold start are `make test-top-fade-return`, which fails the same way. With the
-  supervisor's branch merged all three pass, and `fade_detect` falls 22 cycles after the return.
+  supervisor's branch merged all three pass, and `fade_detect` falls 22 cycles after the return. On
+  the full build, whose blocks average eight times as many samples, all three pass already, with
+  valid frames 409 cycles after the return (`make test-top-fade-return-full`).
 - The burst flag of the equalizer also clears the reliability bit in the phase estimator, so a
   burst of 5 or more symbols at N = 4 (13 at N = 8) leaves the estimator without a reliable
   input and can make it slip, which costs an erased interval and a slip event (design review R6-7).
