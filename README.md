@@ -299,7 +299,9 @@ them report apart from failures. They and the other open points are these.
   input and can make it slip, which costs an erased interval and a slip event (design review R6-7).
   In `test_top_slips.clipped_bursts_no_slip` bursts of 1, 3, 8, 17 and 32 symbols counted 3 slips
   at N = 4 and 2 at N = 8, and doubt flags erased up to 23 symbols beyond the clipped samples' reach.
-  No wrong symbol left unerased. Every length from 1 to 32 is `make test-top-slips-bursts`.
+  No wrong symbol left unerased. Every length from 1 to 32 (`make test-top-slips-bursts`) counted 17
+  slips at N = 4 and 13 at N = 8, and 7 and 8 with the phase estimator's and equalizer's branches
+  merged, where single wrong symbols also left unerased one or two symbols before some bursts.
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
 - The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, last
