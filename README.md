@@ -188,7 +188,9 @@ merged.
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
 | Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 358 returning events did (361 before this change, 261 with the earlier doubt rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 35 of 39 (a limit of the frame format), jumps of other angles 82 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 19 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
+| The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, with the check past 25 degrees | 40 degrees: 10 of 49 left wrong symbols unerased, 45 degrees: 14 of 45, 25 degrees: 1 of 19, 20 degrees: 57 of 65, 3 and 10 degrees: none of 33, 0 degrees: 276 of 289 (a limit of the frame format); the run fails on the 24 past 25 degrees | no wrong symbol unerased past 25 degrees | `make test-top-slips-long` |
 | Erasure overhead on a clean link, same SNR, 100 frames, same build, branch | 0.13% (X) and 0.11% (Y) of payload (1.58% and 1.61% with the earlier doubt rules), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
+| The same 1,000 events at N = 8, main | one one-way jump of 500 events and turns left wrong symbols unerased (-110 degrees at offset 16, 9 symbols on Y, where the interval after it was erased instead); none corrupted more than one interval; returning excursions by folded angle: 40 degrees 14 of 49, 45 degrees 18 of 45, 25 degrees none of 19, 20 degrees 57 of 65, 0 degrees 282 of 289; erasure overhead 0.027% (X) and 0.018% (Y) over 100 frames, BER 6.8e-4 | at most one 32-symbol interval, erased | `make test-top-slips-long-n8` (fails) |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
@@ -206,6 +208,7 @@ merged.
 | DP-BPSK fade returning at the quadrature polarization state and 5 degrees off it, full build, valid frames after the return (first frame with no erasure), branch | 1,817 (2,136) and 792 cycles at 30.72 GBd, 2,157 (2,157) and 751 at 15.36 GBd, 1,938 (none within 8 frames) and 1,174 at 7.68 GBd; one re-seed at the quadrature state, none off it, no cold start | 4,096 cycles | `make test-top-modes-quadrature-full` |
 | Full-scale clipped burst in lock straight into a 30 dB dip, full build, branch | all 126 clipped symbols erased, no wrong symbol unerased; valid frames 10 cycles and the first frame with no erasure 459 cycles after the return (reduced build 102 and 613) | no unerased wrong data | `make test-top-acquisition-full` (this case alone), `make test-top-acquisition` (CI) |
 | First frame with no erasure after each event of the acquisition set, reduced build, branch | fade 1,587, short fade 2,663, false lock 6,259, false lock in mid-frame 10,617, burst on return 1,579 cycles | none (the valid-frame rule of the specification bounds the targets) | `make test-top-acquisition` (CI) |
+| Monitor on the full build, locked at 10 dB: SNR and Jones snapshot, 66 clipped bursts and 66 fades of 30 dB for 32 blocks, 1,024 blocks apart, then both histograms after a clear | `SNR` 9.75 and 9.94 dB, crosstalk left 0.071; both logs 64 entries with `OVERFLOW`, the fade log matching the loss-of-signal rule run on each dip (66 of 66 declared, 20 blocks each); histograms 323 samples, even quadrants, 9.97 dB from the correlation spread | readouts against the channel, logs against the codes and the rule | `make test-top-monitor-full` (34 minutes on a loaded machine) |
 | Histogram updates of the two bins of one RAM word in consecutive cycles, with window reads meeting them, at both ends of both histograms | 192 runs, 450 samples, 256 reads, every count as kept from the stimulus | exact | `make test-monitor` (CI) |
 | Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 65 or 66 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 145 cycles in the old mode, then starts cold; valid frames 6,242 and 5,169 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
 | Both resets alone in mid-frame at 15.36 GBd differential and 7.68 GBd BPSK, an access in the first cycle after each | lock 6,326 and 8,463 cycles, relock 8,698 and 9,215 after the rst_n release; preset_n cut no frame | 262,144 cycles | `make test-top-mode-change-long` |
@@ -231,6 +234,13 @@ them report apart from failures. They and the other open points are these.
   doubt limits that the counted penalty needs flag fewer of the others, so in 1,000 events 358 left
   wrong symbols unerased (261 with the earlier limits), 82 of them excursions by other angles than
   90 and 180 degrees. No one-way jump or turn did, and none corrupted more than one interval. The
+  long runs (`make test-top-slips-long`, `make test-top-slips-long-n8`) now fail on any excursion
+  more than 25 degrees from a quarter-turn multiple that leaves wrong data, and
+  `test_top_slips.returning_excursions` checks six such excursions at 14 dB. Three or four of them
+  (60, 130, 140 and in one run 50 degrees) left 11 to 27 wrong symbols unerased, and at N = 4 the
+  long run fails on 24 of the 94 excursions past 25 degrees (32 at N = 8, where one one-way jump
+  of -110 degrees also left 9 wrong symbols unerased on Y). With the frame unit's whole-interval
+  excursion rule of its own branch merged, two of the six (60 and 130 degrees) still did. The
   differential-decoding mode limits such an excursion to a few symbols. This was the third attempt
   at the target.
 - Counted as the FEC sees it (an erased bit is half an error), the penalty at N = 4 misses its
@@ -247,15 +257,21 @@ them report apart from failures. They and the other open points are these.
   of the symbols at 10.2 dB and N = 4 against 0.074% for the span (`make measure-cpe-doubt`).
 - A one-way quarter-turn slip whose next pilot noise moves back below 45 degrees (about 1 to 2
   slips in 1,000 near BER 1e-3) corrupts two intervals, the second only partly erased (design
-  review R6-3, not built).
+  review R6-3, not merged). `test_top_slips.slip_next_pilot_reads_back` turns that pilot to read 38
+  degrees, and 23 to 24 symbols of the slip's interval leave rotated on both polarizations. With
+  the frame unit's branch merged, two of its three slips pass and the -90 degree one still leaves
+  23 symbols rotated on Y.
 - Doubt flags around a full-scale burst at N = 8 still erase symbols beyond the taps' reach on 2
   of 16 outputs (7 symbols after a 12-symbol burst, 16 before a 3-symbol one), where the demapper
   section keeps the symbols around a clipped span (`test_top_llr.clipped_bursts_and_signs`). No
   burst interval is erased whole any more. This costs erasures, not wrong data.
-- A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, erases the
-  interval before that pilot as well as the one after it (`test_top_slip_ci.slips_one_interval`, a
-  -90 degree jump at frame index 3,968 at 14 dB and N = 4). The phase estimator's window reaches N
-  symbols ahead, so its doubt flags probably fall in both slots. No wrong symbol leaves unerased.
+- A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, can erase the
+  interval before that pilot as well as the one after it, two intervals where the requirement allows
+  one (`test_top_slips.slips_one_interval`, a -90 degree jump at frame index 3,968 at 14 dB and
+  N = 4, from a cold start in `make test-top-slip-ci`; on the link that CI hands on it erased one).
+  The frame unit cannot tell a jump on the pilot from a jump without doubt flags earlier in the
+  interval before, so it erases that interval too. This is a limit of the frame format. No wrong
+  symbol leaves unerased.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
@@ -264,15 +280,28 @@ them report apart from failures. They and the other open points are these.
   loss-of-signal window still ends the lock (`LOCK_LOST`, then a warm return in time), although no
   wrong symbol leaves unerased. The dip spans about 20 pilots on the full build, enough for the
   frame unit's rule of 8 unexplained pilots in 16. The fade hold erases those intervals but leaves
-  that rule running.
+  that rule running. `test_top_acquisition.clipped_burst_before_dip` now fails on `LOCK_LOST`. It
+  passes on the reduced build and fails on the full build (`make test-top-fade-return-full`).
 - The supervisor can end a fade on noise. Its return rule counts blocks 8 steps above the lowest
   power seen in the fade, and with the default floor of 64 steps, well below the receiver noise of
   about 130, four noise blocks in a row can pass it. In `clipped_burst_on_return` the fade ended
   10 blocks after it was declared, with the channel still 30 dB down, and a warm attempt began
   before the burst arrived. The test still passes with one loss of signal.
+  `test_top_acquisition.deep_fade_noise_only` holds a 30 dB dip for 16 loss-of-signal windows and
+  returns 10 dB weaker. The fade ended on noise more than 200 cycles before the power returned, a
+  warm attempt began in the dip and `LOCK_LOST` followed (design review R7-6). The returns 7 dB and
+  10 dB weaker from a cold start are `make test-top-fade-return`, which fails the same way. With the
+  supervisor's branch merged all three pass, and `fade_detect` falls 22 cycles after the return. On
+  the full build, whose blocks average eight times as many samples, all three pass already, with
+  valid frames 409 cycles after the return (`make test-top-fade-return-full`).
 - The burst flag of the equalizer also clears the reliability bit in the phase estimator, so a
   burst of 5 or more symbols at N = 4 (13 at N = 8) leaves the estimator without a reliable
   input and can make it slip, which costs an erased interval and a slip event (design review R6-7).
+  In `test_top_slips.clipped_bursts_no_slip` bursts of 1, 3, 8, 17 and 32 symbols counted 3 slips
+  at N = 4 and 2 at N = 8, and doubt flags erased up to 23 symbols beyond the clipped samples' reach.
+  No wrong symbol left unerased. Every length from 1 to 32 (`make test-top-slips-bursts`) counted 17
+  slips at N = 4 and 13 at N = 8, and 7 and 8 with the phase estimator's and equalizer's branches
+  merged, where single wrong symbols also left unerased one or two symbols before some bursts.
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
 - The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, last
@@ -290,9 +319,6 @@ them report apart from failures. They and the other open points are these.
   18 symbols from a jump as part of that jump's cost, so the change is not in this design. The
   frame unit's `frame_locked`, `pilot_event` and `pilot_error`, and the equalizer's detector flags,
   are not yet driven straight from registers.
-- `test_top_diff.differential_two_points` counts every wrong symbol within 2N + 2 symbols of a jump
-  as its cost, although the estimator reaches only N symbols, so a noise error near the window's
-  edge can fail it on some channel realizations. It passes with seed 1.
 - Place and route was run on nine of the eleven units at the reduced size. The frame unit ends 4
   pins over the slew limit by at most 0.32 ps, and the monitor misses setup by 6.6 ps on two input
   paths padded by hold repair (see the layout section). timing_recovery and pol_demux were not
@@ -308,10 +334,6 @@ them report apart from failures. They and the other open points are these.
   time 0 from the random start state, before reset. CI runs seed 1.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
-- The monitor's full-build
-  test (`make test-top-monitor-full`) has not yet passed. Its first run failed on its own timing and
-  fade spacing, which are corrected, and the corrected run had not finished (see
-  `doc/verification.rst`).
 - `.ci/run` took 29 minutes on an 8-core machine (249 tests passed, 0 failed, known failures apart),
   near the 30-minute aim. The top-level modules run one after the other on one core, so on 2 cores
   the run will take longer, and it has not been measured there yet. The M24 waiver rests on a bound
