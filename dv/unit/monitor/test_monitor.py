@@ -18,6 +18,7 @@ LANES = 9
 MON_LANES = 4
 SYM_W = 10
 PHASE_W = 10
+FLAGS_W = 9
 FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED, FLAG_FIRST = 0, 1, 5, 6
 SKIP_FLAGS = (1 << FLAG_SAT) | (1 << FLAG_LOW_POWER) | (1 << FLAG_ERASED)
 # Window word addresses of the monitor section
@@ -38,7 +39,7 @@ def pack_block(symbols, phases, flags):
             data |= (re & 0x3FF) << base
             data |= (im & 0x3FF) << (base + SYM_W)
             phase_word |= (phases[pol][lane] & 0x3FF) << ((pol * LANES + lane) * PHASE_W)
-            flag_word |= (flags[pol][lane] & 0xFF) << ((pol * LANES + lane) * 8)
+            flag_word |= (flags[pol][lane] & ((1 << FLAGS_W) - 1)) << ((pol * LANES + lane) * FLAGS_W)
     return data, phase_word, flag_word
 
 
