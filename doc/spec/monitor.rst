@@ -97,9 +97,10 @@ The division is done with a small table. The variance is normalized to a 5-bit m
 ``llr_scale = min(round(mean × R[M] × 2^(11 - p)), 255)`` with ``R[M] = round(1024 / M)``,
 
 where a right shift rounds half up. A variance of zero gives 255. The mantissa is truncated, so the
-scale can read up to about 6% high. The three outputs are updated a few cycles after the last block
-of a window. After ``rst_n`` the variance and the amplitude are 0 and the scale is 32 until the
-first window of 256 valid, unflagged blocks has completed, in both builds.
+scale can read up to about 6% high. ``noise_var`` and ``signal_amplitude`` are updated together a
+few cycles after the last block of a window, and ``llr_scale`` exactly three cycles after them. After
+``rst_n`` the variance and the amplitude are 0 and the scale is 32 until the first window of 256
+valid, unflagged blocks has completed, in both builds.
 
 SNR
 ---

@@ -475,17 +475,36 @@ module scv_monitor_noise
     product <= normal_mean * RECIP_TABLE[normal_mantissa];
   end
 
-  // Scale by 2^(11 - position), round and saturate
-  logic [SCALED_W-1:0] scaled;
+  // Scale by 2^(11 - position)
+  // A right shift stops one bit short, and the next stage adds the rounding bit and drops it, so
+  // that the shifter and the rounding add sit in separate stages.
+  logic scale_valid;
+  logic scale_zero;
+  logic scale_round;
+  logic [SCALED_W-1:0] scale_shifted;
 
-  always_comb begin
-    if (product_position <= POS_W'(UNITY)) begin
-      scaled = SCALED_W'(product) << (POS_W'(UNITY) - product_position);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_valid <= 1'b0;
     end else begin
-      scaled = (SCALED_W'(product) + (SCALED_W'(1) << (product_position - POS_W'(UNITY + 1))))
-          >> (product_position - POS_W'(UNITY));
+      scale_valid <= product_valid;
     end
   end
+
+  always_ff @(posedge clk) begin
+    scale_zero  <= product_zero;
+    scale_round <= product_position > POS_W'(UNITY);
+    if (product_position <= POS_W'(UNITY)) begin
+      scale_shifted <= SCALED_W'(product) << (POS_W'(UNITY) - product_position);
+    end else begin
+      scale_shifted <= SCALED_W'(product) >> (product_position - POS_W'(UNITY + 1));
+    end
+  end
+
+  // Round half up and saturate
+  logic [SCALED_W-1:0] scaled;
+
+  assign scaled = scale_round ? (scale_shifted + SCALED_W'(1)) >> 1 : scale_shifted;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -499,8 +518,8 @@ module scv_monitor_noise
         signal_amplitude <= (variance_mean >> (MEAN_FRAC - AMPLITUDE_FRAC)) > MEAN_W'(16'hFFFF)
             ? 16'hFFFF : variance_mean[MEAN_FRAC-AMPLITUDE_FRAC+:16];
       end
-      if (product_valid) begin
-        llr_scale <= (product_zero || scaled > SCALED_W'(255)) ? 8'd255 : scaled[7:0];
+      if (scale_valid) begin
+        llr_scale <= (scale_zero || scaled > SCALED_W'(255)) ? 8'd255 : scaled[7:0];
       end
     end
   end

@@ -19,6 +19,7 @@ MON_LANES = 4
 SYM_W = 10
 PHASE_W = 10
 FLAGS_W = 9
+SCALE_AFTER_NOISE = 3
 FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED, FLAG_FIRST = 0, 1, 5, 6
 SKIP_FLAGS = (1 << FLAG_SAT) | (1 << FLAG_LOW_POWER) | (1 << FLAG_ERASED)
 # Window word addresses of the monitor section
@@ -136,7 +137,24 @@ async def run_noise(dut, rng, cases, cadence=None):
                         models[pol].block(symbols[pol][:MON_LANES], phases[pol][:MON_LANES], bpsk)
         await FallingEdge(dut.clk)
         dut.frame_valid.value = 0
-        await cycles(dut, 24)
+        # Cycles after the last block at which each output of each polarization first changes
+        changed = {}
+        previous = (int(dut.noise_var.value), int(dut.llr_scale.value))
+        for wait in range(1, 25):
+            await FallingEdge(dut.clk)
+            now = (int(dut.noise_var.value), int(dut.llr_scale.value))
+            for pol in range(2):
+                for name, before, after, width in (("noise", previous[0], now[0], 16),
+                                                   ("scale", previous[1], now[1], 8)):
+                    mask = (1 << width) - 1
+                    if (before >> (width * pol)) & mask != (after >> (width * pol)) & mask:
+                        changed.setdefault((name, pol), wait)
+            previous = now
+        for pol in range(2):
+            if ("noise", pol) in changed and ("scale", pol) in changed:
+                assert changed[("scale", pol)] - changed[("noise", pol)] == SCALE_AFTER_NOISE, (
+                    f"pol {pol} llr_scale changed {changed[('scale', pol)]} cycles after the last block,"
+                    f" noise_var {changed[('noise', pol)]}")
         noise = int(dut.noise_var.value)
         scale = int(dut.llr_scale.value)
         for pol in range(2):
