@@ -46,3 +46,22 @@ module scv_cpe_unwrap_cover (
   quarter_step_at_block_edge: cover property (block_valid && wide_step_at_edge);
 
 endmodule
+
+module scv_cpe_hold_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic block_valid,
+    input logic held_at_edge,
+    input logic held_before_reliable
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Lane 0 without support takes the estimate carried from an earlier block
+  estimate_held_from_previous_block: cover property (block_valid && held_at_edge);
+  unsupported_before_first_estimate: cover property (block_valid && held_before_reliable);
+
+endmodule

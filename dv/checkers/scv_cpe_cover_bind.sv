@@ -18,3 +18,11 @@ bind scv_cpe_unwrap scv_cpe_unwrap_cover u_unwrap_cover (
     .jump_at_edge(jump[0][0] != 2'd0 || jump[1][0] != 2'd0),
     .wide_step_at_edge(wide_step[0][0] || wide_step[1][0])
 );
+
+bind scv_cpe_hold scv_cpe_hold_cover u_hold_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .block_valid(in_valid),
+    .held_at_edge((!estimate_supported[0][0] && carry_valid[0]) || (!estimate_supported[1][0] && carry_valid[1])),
+    .held_before_reliable(|(~estimate_supported & ~held_valid))
+);

@@ -5,6 +5,7 @@ rtl/cpe/scv_cpe_delay.sv
 rtl/cpe/scv_cpe_valid_delay.sv
 rtl/cpe/scv_cpe_angle.sv
 rtl/cpe/scv_cpe_tree.sv
+rtl/cpe/scv_cpe_hold.sv
 rtl/cpe/scv_cpe_unwrap.sv
 rtl/cpe/scv_cpe_excursion.sv
 rtl/cpe/scv_cpe_phasor_part.sv

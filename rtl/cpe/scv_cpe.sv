@@ -1,8 +1,9 @@
 // Carrier-phase estimator. Symbol angles are averaged over a window of 2N+1 symbols by trees of
-// angle cells in the fourth-power (QPSK) or squared (BPSK) domain, then unwrapped with jump numbers.
-// The output block lags the input block by CPE_LAG symbols, taken from a 16-symbol history that
-// spans as many earlier valid blocks as it needs. The decision-directed error of every output
-// symbol goes back to the equalizer.
+// angle cells in the fourth-power (QPSK) or squared (BPSK) domain, a window without a reliable
+// symbol keeps the last reliable estimate, and the result is unwrapped with jump numbers. The
+// output block lags the input block by CPE_LAG symbols, taken from a 16-symbol history that spans
+// as many earlier valid blocks as it needs. The decision-directed error of every output symbol goes
+// back to the equalizer.
 module scv_cpe
   import scv_pkg::*;
 #(
@@ -76,7 +77,9 @@ module scv_cpe
 
   // Estimates and unwrapping
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate;
-  logic [POLS-1:0][LANES-1:0] estimate_valid;
+  logic [POLS-1:0][LANES-1:0] estimate_supported;
+  logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] held_estimate;
+  logic [POLS-1:0][LANES-1:0] held_valid;
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] fraction;
   logic [POLS-1:0][LANES-1:0][1:0] reference;
   logic [POLS-1:0][LANES-1:0] large_step;
@@ -217,9 +220,22 @@ module scv_cpe
         .leaf_valid(window_present),
         .window_n(stage_window[A4_STAGE]),
         .estimate(estimate[p]),
-        .estimate_valid(estimate_valid[p])
+        .estimate_supported(estimate_supported[p])
     );
   end
+
+  // Hold of the last reliable estimate
+  scv_cpe_hold #(
+      .LANES(LANES)
+  ) u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stage_valid[ESTIMATE_STAGE]),
+      .estimate(estimate),
+      .estimate_supported(estimate_supported),
+      .held_estimate(held_estimate),
+      .held_valid(held_valid)
+  );
 
   // Output lanes wait for their estimates
   always_comb begin
@@ -252,19 +268,19 @@ module scv_cpe
       .in_valid(stage_valid[ESTIMATE_STAGE]),
       .in_modulation(stage_modulation[ESTIMATE_STAGE]),
       .in_window(stage_window[ESTIMATE_STAGE]),
-      .estimate(estimate),
-      .estimate_valid(estimate_valid),
+      .estimate(held_estimate),
+      .estimate_valid(held_valid),
       .fraction(fraction),
       .reference(reference),
       .doubt(large_step)
   );
 
   scv_cpe_delay #(
-      .WIDTH($bits(estimate_valid)),
+      .WIDTH($bits(held_valid)),
       .DEPTH(UNWRAP_STAGE - ESTIMATE_STAGE)
   ) u_estimate_valid_delay (
       .clk(clk),
-      .in (estimate_valid),
+      .in (held_valid),
       .out(fraction_valid)
   );
 

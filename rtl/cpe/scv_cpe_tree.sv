@@ -2,7 +2,8 @@
 // trees share partial averages between neighboring symbols: A1 to A4 span 2, 3, 5 and 9 leaves, and
 // the estimate of each lane is one more cell over two A3 or two A4 values picked by N. A partial
 // average with no reliable leaf beneath it enters the next cell as unreliable, whatever R its own
-// cell gave it, so that averages of saturated symbols never outweigh reliable ones.
+// cell gave it, so that averages of saturated symbols never outweigh reliable ones. Each estimate
+// goes out with that support bit.
 module scv_cpe_tree
   import scv_pkg::*;
 #(
@@ -17,7 +18,7 @@ module scv_cpe_tree
     input logic [LEAVES-1:0] leaf_valid,
     input logic [3:0] window_n,
     output logic [LANES-1:0][ESTIMATE_W-1:0] estimate,
-    output logic [LANES-1:0] estimate_valid
+    output logic [LANES-1:0] estimate_supported
 );
 
   localparam int A1_COUNT = LEAVES - 1;
@@ -238,15 +239,18 @@ module scv_cpe_tree
     );
   end
 
-  // The reliability of the estimate itself has no use after the last cell.
+  // Only the support of the estimate is used after the last cell. A window with no valid leaf has
+  // no support either, and the hold that follows decides what it puts out.
   // verilator lint_off UNUSEDSIGNAL
   logic [LANES-1:0] unused_reliable;
+  logic [LANES-1:0] unused_valid;
   assign unused_reliable = final_reliable;
+  assign unused_valid = final_valid;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin
     estimate <= final_mean;
-    estimate_valid <= final_valid;
+    estimate_supported <= left_supported_q | right_supported_q;
   end
 
 endmodule

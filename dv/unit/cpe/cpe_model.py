@@ -14,6 +14,7 @@ NARROW_STEP_HIGH = 384
 ANGLE_W = 8
 SAT = 0x01
 ERASED = 0x20
+BURST = 0x100
 
 
 def angle_table():
@@ -100,12 +101,14 @@ def to_signed(value, width):
 
 
 class CpeModel:
-    """Keeps the 16-symbol history, the previous estimate and the unwrap carry of both polarizations."""
+    """Keeps the 16-symbol history, the held and the previous estimate and the unwrap carry of both
+    polarizations."""
 
     def __init__(self, lanes):
         self.lanes = lanes
         self.stats = {"ties": 0, "one_invalid": 0, "unreliable_windows": 0, "partial_windows": 0, "excursions": 0,
-                      "early_excursions": 0, "unsupported": 0}
+                      "early_excursions": 0, "unsupported": 0, "held": 0, "held_across_blocks": 0,
+                      "held_before_reliable": 0, "burst_leaves": 0}
         self.reset()
 
     def reset(self):
@@ -117,6 +120,9 @@ class CpeModel:
         self.hist_theta = np.zeros((2, h), dtype=np.int64)
         self.hist_r = np.zeros((2, h), dtype=bool)
         self.hist_v = np.zeros(h, dtype=bool)
+        self.held_e = np.zeros(2, dtype=np.int64)
+        self.held_v = np.zeros(2, dtype=bool)
+        self.last_supported = np.zeros(2, dtype=bool)
         self.prev_f = np.zeros(2, dtype=np.int64)
         self.prev_v = np.zeros(2, dtype=bool)
         self.carry = np.zeros(2, dtype=np.int64)
@@ -136,7 +142,9 @@ class CpeModel:
         for pol in range(2):
             _, psi[pol] = symbol_angle(data[pol, :, 0], data[pol, :, 1])
         theta = (psi & 255) if bpsk else ((psi & 127) << 1)
+        # burst marks the equalizer's reach around a clip and leaves R set
         rel = (flags & SAT) == 0
+        self.stats["burst_leaves"] += int(np.count_nonzero(((flags & BURST) != 0) & rel))
 
         # History followed by the current block
         x_data = np.concatenate([self.hist_data, data], axis=1)
@@ -148,13 +156,14 @@ class CpeModel:
         x_v = np.concatenate([self.hist_v, np.ones(lanes, dtype=bool)])
 
         out_x = np.arange(lanes) + LAG
-        result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "step": [], "phase": [], "decision": [],
-                  "err": [], "err_valid": []}
+        result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "step": [], "excursion": [], "phase": [],
+                  "decision": [], "err": [], "err_valid": []}
         result["data"] = x_data[:, out_x]
         result["flags"] = x_flags[:, out_x]
         for pol in range(2):
-            est, est_v = self._tree(x_theta[pol], x_r[pol], x_v, out_x, n)
-            f, nj, nb, doubt, step, gamma = self._unwrap(pol, est, est_v, bpsk, n)
+            est, est_v, support = self._tree(x_theta[pol], x_r[pol], x_v, out_x, n)
+            est, est_v = self._hold(pol, est, est_v, support)
+            f, nj, nb, step, excursion, gamma = self._unwrap(pol, est, est_v, bpsk, n)
             offset = 256 if bpsk else 128
             phase = (gamma - (0 if bpsk else 128)) & 1023
             d = (2 * x_psi[pol, out_x] - gamma + offset) & 1023
@@ -164,8 +173,9 @@ class CpeModel:
             result["f"].append(f)
             result["nj"].append(nj)
             result["nb"].append(nb)
-            result["doubt"].append(doubt)
+            result["doubt"].append(step | excursion)
             result["step"].append(step)
+            result["excursion"].append(excursion)
             result["phase"].append(phase)
             result["decision"].append(decision)
             result["err"].append(err)
@@ -214,7 +224,24 @@ class CpeModel:
             level = (a4[0], a4[1] & s4, a4[2])
         est, _, est_v = cell(level[0][left], level[1][left], level[2][left],
                              level[0][right], level[1][right], level[2][right], 12, stats)
-        return est, est_v
+        support = (s4 if n > 4 else s3)
+        return est, est_v, support[left] | support[right]
+
+    def _hold(self, pol, est, est_v, support):
+        """An output without a reliable leaf takes the nearest earlier supported estimate, from this block
+        or carried from earlier valid blocks. Nothing is held after reset, so such outputs get V = 0."""
+        source = np.maximum.accumulate(np.where(support, np.arange(len(est)), -1))
+        found = source >= 0
+        held = np.where(found, est[source], self.held_e[pol])
+        valid = found | self.held_v[pol]
+        unsupported = est_v & ~support
+        stats = self.stats
+        stats["held"] += int(np.count_nonzero(unsupported & valid))
+        stats["held_before_reliable"] += int(np.count_nonzero(unsupported & ~valid))
+        stats["held_across_blocks"] += int(unsupported[0] and self.held_v[pol] and not self.last_supported[pol])
+        self.held_e[pol], self.held_v[pol] = held[-1], valid[-1]
+        self.last_supported[pol] = support[-1]
+        return held, valid
 
     def _unwrap(self, pol, est, est_v, bpsk, n):
         if bpsk:
@@ -244,11 +271,10 @@ class CpeModel:
         excursion = est_v & all_v[:len(u)] & (np.abs(nu) >= EXCURSION) & (n >= EXCURSION_N)
         self.prev_u[pol] = all_u[-SPAN:]
         self.prev_uv[pol] = all_v[-SPAN:]
-        doubt = step | excursion
         self.stats["excursions"] += int(np.count_nonzero(excursion & ~step))
         self.stats["early_excursions"] += int(np.count_nonzero((excursion & ~step)[:SPAN]))
         gamma = ((nb & 1) << 9 | f) if bpsk else (nb << 8 | f >> 1)
-        return f, nj, nb, doubt, step, gamma
+        return f, nj, nb, step, excursion, gamma
 
     @staticmethod
     def _error(gamma, decision, z, nco):

@@ -19,7 +19,8 @@ module scv_cpe_tb
     output logic [POLS*LANES*FLAGS_W-1:0] out_flags,
     output logic [POLS*LANES*PHASE_W-1:0] out_phase,
     output logic [POLS*LANES*2-1:0] out_decision,
-    output logic [POLS*LANES-1:0] out_doubt,
+    output logic [POLS*LANES-1:0] out_step,
+    output logic [POLS*LANES-1:0] out_excursion,
     output logic err_block_valid,
     output logic [TAG_W-1:0] err_tag,
     output logic [POLS*LANES*IQ*ERR_W-1:0] err_data,
@@ -86,7 +87,8 @@ module scv_cpe_tb
   assign out_flags = out_if.flags;
   assign out_phase = out_if.phase;
   assign out_decision = out_if.decision;
-  assign out_doubt = doubt_if.step | doubt_if.excursion;
+  assign out_step = doubt_if.step;
+  assign out_excursion = doubt_if.excursion;
   assign err_block_valid = err_if.valid;
   assign err_tag = err_if.tag;
   assign err_data = err_if.err;

@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from cpe_model import ERASED, SAT, CpeModel
+from cpe_model import BURST, LAG, SAT, CpeModel
 
 CPE_LAT = 16
 CPE_ERR_LAT = 24
@@ -41,7 +41,7 @@ def unpack(word, width, count, signed=False):
 class Channel:
     """Symbols of both polarizations with carrier phase noise, offset, noise and clipping."""
 
-    def __init__(self, rng, lanes, bpsk, linewidth=2e-3, offset=1e-3, noise=0.15, sat_rate=0.01):
+    def __init__(self, rng, lanes, bpsk, linewidth=2e-3, offset=1e-3, noise=0.15, sat_rate=0.01, burst_rate=0.0):
         self.amplitude = 256
         self.rng = rng
         self.lanes = lanes
@@ -55,6 +55,8 @@ class Channel:
         self.jump_lane = 0
         self.sat_run = 0
         self.sat_runs = sat_rate > 0
+        self.burst_rate = burst_rate
+        self.spans = []
         self.ties = False
         self.symbol = 0
         self.steps = []
@@ -69,6 +71,7 @@ class Channel:
         for symbol, angle in self.steps:
             if self.symbol <= symbol < self.symbol + lanes:
                 phases[symbol - self.symbol:] += angle
+        first = self.symbol
         self.symbol += lanes
         self.phase = phases[-1]
         if self.bpsk:
@@ -95,7 +98,22 @@ class Channel:
         if self.ties and self.rng.random() < 0.5:
             self._insert_tie(data, flags)
         nco = self.rng.integers(0, 1 << PHASE_W, lanes)
+        if self.burst_rate > 0:
+            flags[:, self.rng.random(lanes) < self.burst_rate] |= BURST
+        for start, length, marks in self.spans:
+            self._mark_span(data, flags, start - first, length, marks)
         return data, flags, nco
+
+    def _mark_span(self, data, flags, start, length, marks):
+        """Flag a span of symbols on both polarizations and put them on a diagonal at full scale, as a
+        clip of all four lanes does."""
+        low = max(start, 0)
+        high = min(start + length, self.lanes)
+        if low >= high:
+            return
+        signs = 2 * self.rng.integers(0, 2, (2, high - low, 2)) - 1
+        data[:, low:high] = np.where(signs > 0, 511, -512)
+        flags[:, low:high] = (flags[:, low:high] & ~(SAT | BURST)) | marks
 
     def _insert_tie(self, data, flags):
         """Two neighbors exactly half a period apart in the leaf domain."""
@@ -127,6 +145,8 @@ class Bench:
         self.doubts = 0
         self.lane_zero_doubts = 0
         self.ties_seen = 0
+        self.sent_flags = []
+        self.seen = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -152,6 +172,8 @@ class Bench:
         self.expected_jump.clear()
         self.expected_reference.clear()
         self.valid_history.clear()
+        self.sent_flags.clear()
+        self.seen.clear()
 
     async def step(self, block=None, tag=0, bpsk=0, cpe_n=4):
         """Drive one cycle (a block or a bubble) and check what the unit puts out in it."""
@@ -168,6 +190,7 @@ class Bench:
             dut.in_flags.value = pack(flags, FLAGS_W)
             dut.in_phase.value = pack(nco, PHASE_W)
             result = self.model.block(data, flags, nco, tag, bpsk, cpe_n)
+            self.sent_flags.append(np.asarray(flags))
             self.expected_out.append(result)
             self.expected_err.append(result)
             self.expected_rounded.append(result)
@@ -226,9 +249,14 @@ class Bench:
             decision = unpack(dut.out_decision.value.to_unsigned(), 2, count).reshape(2, lanes)
             assert np.array_equal(decision, np.array(want["decision"])), \
                 f"decision\n{decision}\n{np.array(want['decision'])}"
-            doubt = unpack(dut.out_doubt.value.to_unsigned(), 1, count).reshape(2, lanes)
-            assert np.array_equal(doubt, np.array(want["doubt"]).astype(np.int64)), \
-                f"doubt\n{doubt}\n{np.array(want['doubt'])}"
+            step = unpack(dut.out_step.value.to_unsigned(), 1, count).reshape(2, lanes)
+            assert np.array_equal(step, np.array(want["step"]).astype(np.int64)), \
+                f"step flags\n{step}\n{np.array(want['step'])}"
+            excursion = unpack(dut.out_excursion.value.to_unsigned(), 1, count).reshape(2, lanes)
+            assert np.array_equal(excursion, np.array(want["excursion"]).astype(np.int64)), \
+                f"excursion flags\n{excursion}\n{np.array(want['excursion'])}"
+            doubt = step | excursion
+            self.seen.append({"phase": phase, "step": step, "excursion": excursion})
             self.doubts += int(np.count_nonzero(doubt))
             self.lane_zero_doubts += int(np.count_nonzero(doubt[:, 0]))
             self.checked["out"] += 1
@@ -269,7 +297,7 @@ async def window_sweep(dut, bpsk):
     rng = np.random.default_rng(seed() + 17 * bpsk)
     blocks = block_count(bench, 30, 40)
     for cpe_n in range(2, 9):
-        channel = Channel(rng, bench.lanes, bpsk)
+        channel = Channel(rng, bench.lanes, bpsk, burst_rate=0.05)
         channel.ties = True
         await run_traffic(bench, rng, channel, blocks, bpsk, cpe_n)
         await bench.drain()
@@ -309,6 +337,87 @@ async def test_all_unreliable(dut):
         await bench.drain()
         await bench.reset()
     assert bench.model.stats["unreliable_windows"] > 0
+
+
+def check_hold(bench, cpe_n, bpsk):
+    """Independent of the model: an output whose window holds no unsaturated symbol repeats the phase of
+    the nearest earlier output that had one and raises no step flag. Before any such output after reset
+    the phase is that of a zero estimate."""
+    flags = np.concatenate(bench.sent_flags, axis=1)
+    outputs = {name: np.concatenate([block[name] for block in bench.seen], axis=1) for name in ("phase", "step")}
+    reliable = (flags & SAT) == 0
+    empty_phase = 0 if bpsk else 1024 - 128
+    held = 0
+    for pol in range(2):
+        last = None
+        for k in range(outputs["phase"].shape[1]):
+            x = k - LAG
+            phase = outputs["phase"][pol, k]
+            if reliable[pol, max(x - cpe_n, 0):x + cpe_n + 1].any():
+                last = phase
+                continue
+            held += 1
+            assert outputs["step"][pol, k] == 0, f"step flag on held output {k} of polarization {pol}"
+            want = empty_phase if last is None else last
+            assert phase == want, f"held output {k} of polarization {pol} has phase {phase}, not {want}"
+    return held
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_hold_without_reliable_leaf(dut):
+    """Windows with every reliability bit zero hold the last reliable estimate: right after reset, inside a
+    block, across block boundaries and over a whole block, with bubbles between the blocks."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 47)
+    lanes = bench.lanes
+    held = 0
+    for bpsk, cpe_n in ((QPSK, 4), (BPSK, 8), (QPSK, 2)):
+        channel = Channel(rng, lanes, bpsk, linewidth=1e-3, offset=2e-3, noise=0.1, sat_rate=0.0)
+        blocks = 2 + 32 // lanes
+        # Saturated from reset on, then clean
+        channel.spans.append((0, blocks * lanes, SAT))
+        # A run across block boundaries, and one over a whole block starting on lane 0
+        start = (blocks + 3) * lanes - 6
+        length = 2 * cpe_n + 13 + (18 if lanes < 16 else 0)
+        channel.spans.append((start, length, SAT))
+        channel.steps.append((start + length // 2, np.pi / 5))
+        start = ((start + length) // lanes + 3) * lanes
+        channel.spans.append((start, lanes + 2 * cpe_n + 3, SAT))
+        total = start // lanes + 4
+        await run_traffic(bench, rng, channel, total, bpsk, cpe_n, bubble_rate=0.3)
+        await bench.drain()
+        held += check_hold(bench, cpe_n, bpsk)
+        await bench.reset()
+    stats = bench.model.stats
+    dut._log.info(f"held outputs {held}, model {stats}")
+    assert stats["held_before_reliable"] > 0, "no window without a reliable leaf before the first estimate"
+    assert stats["held"] > 0, "no estimate held"
+    assert stats["held_across_blocks"] > 0, "no run of held estimates across a block boundary"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_burst_keeps_reliability(dut):
+    """Symbols flagged as within the equalizer's reach of a burst stay reliable, while the same run flagged
+    saturated is left out of the window."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 53)
+    lanes = bench.lanes
+    for bpsk, marks in ((QPSK, BURST), (QPSK, SAT), (BPSK, BURST), (QPSK, SAT | BURST)):
+        channel = Channel(rng, lanes, bpsk, linewidth=1e-3, offset=2e-3, noise=0.1, sat_rate=0.0)
+        start = 3 * lanes + lanes // 2
+        channel.spans.append((start, 20, marks))
+        before = dict(bench.model.stats)
+        await run_traffic(bench, rng, channel, start // lanes + 4, bpsk, 4, bubble_rate=0.2)
+        await bench.drain()
+        stats = bench.model.stats
+        if marks == BURST:
+            assert stats["burst_leaves"] > before["burst_leaves"], "no reliable leaf carried the burst flag"
+            assert stats["held"] == before["held"], "burst-flagged symbols left a window without support"
+        else:
+            assert stats["held"] > before["held"], "saturated run held no estimate"
+        await bench.reset()
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
