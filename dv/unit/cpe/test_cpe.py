@@ -147,6 +147,7 @@ class Bench:
         self.ties_seen = 0
         self.sent_flags = []
         self.seen = []
+        self.jumps = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -174,6 +175,7 @@ class Bench:
         self.valid_history.clear()
         self.sent_flags.clear()
         self.seen.clear()
+        self.jumps.clear()
 
     async def step(self, block=None, tag=0, bpsk=0, cpe_n=4):
         """Drive one cycle (a block or a bubble) and check what the unit puts out in it."""
@@ -230,6 +232,7 @@ class Bench:
             want = self.expected_jump.pop(0)
             got = unpack(dut.jump.value.to_unsigned(), 2, count).reshape(2, lanes)
             assert np.array_equal(got, np.array(want["nj"])), f"jump numbers\n{got}\n{np.array(want['nj'])}"
+            self.jumps.append(got)
             self.checked["jump"] += 1
         if int(dut.quadrant_reference_valid.value):
             want = self.expected_reference.pop(0)
@@ -558,3 +561,20 @@ async def test_reset_under_traffic(dut):
     await run_traffic(bench, rng, channel, block_count(bench, 5, 20), QPSK, 6, tag=tag + 1)
     await bench.drain()
     assert bench.checked["out"] > 0
+
+    # In the first block after reset, output lane LAG - N is the first whose window reaches a real
+    # symbol. Whatever the carrier phase, it has no earlier estimate to step from, and the excursion
+    # rule has none until LAG symbols later.
+    quiet = Channel(rng, bench.lanes, QPSK, noise=0.05, sat_rate=0.0)
+    cpe_n = 4
+    first_valid = LAG - cpe_n
+    for turn in range(8):
+        await bench.reset(cycles=1)
+        quiet.phase = turn * np.pi / 4 + 0.1
+        for index in range(2):
+            await bench.step(quiet.block(), tag=index, bpsk=QPSK, cpe_n=cpe_n)
+        await bench.drain()
+        first = bench.seen[0]
+        assert not bench.jumps[0][:, :first_valid + 1].any(), f"jump number after reset, turn {turn}"
+        assert not first["step"][:, :first_valid + 1].any(), f"step flag after reset, turn {turn}"
+        assert not first["excursion"][:, :first_valid + LAG].any(), f"excursion flag after reset, turn {turn}"
