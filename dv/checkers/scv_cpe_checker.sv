@@ -18,14 +18,14 @@ module scv_cpe_checker
 
   localparam int ERR_AFTER_OUT = CPE_ERR_LAT - CPE_LAT;
 
-  logic [POLS-1:0][LANES-1:0] out_sat;
+  logic [POLS-1:0][LANES-1:0] out_skipped;
   logic out_seen;
   logic [TAG_W-1:0] last_out_tag;
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LANES; i++) begin
-        out_sat[p][i] = out_flags[p][i].sat;
+        out_skipped[p][i] = out_flags[p][i].sat || out_flags[p][i].burst;
       end
     end
   end
@@ -79,10 +79,10 @@ module scv_cpe_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_seen |-> out_tag == last_out_tag + 1'b1);
 
-  // No error for a saturated symbol
-  err_gated_by_sat :
+  // No error for a saturated or burst-flagged symbol
+  err_gated_by_sat_or_burst :
   assert property (@(posedge clk) disable iff (!rst_n) err_block_valid |-> (err_valid & $past(
-      out_sat, ERR_AFTER_OUT
+      out_skipped, ERR_AFTER_OUT
   )) == '0);
 
 endmodule

@@ -8,7 +8,8 @@ bind scv_cpe_tree scv_cpe_tree_cover #(
     .leaf(leaf),
     .leaf_valid(leaf_valid),
     .final_valid(final_valid),
-    .supported(left_supported_q | right_supported_q)
+    .supported(left_supported_q | right_supported_q),
+    .clean(left_clean_q | right_clean_q)
 );
 
 bind scv_cpe_unwrap scv_cpe_unwrap_cover u_unwrap_cover (
@@ -23,6 +24,7 @@ bind scv_cpe_hold scv_cpe_hold_cover u_hold_cover (
     .clk(clk),
     .rst_n(rst_n),
     .block_valid(in_valid),
-    .held_at_edge((!estimate_supported[0][0] && carry_valid[0]) || (!estimate_supported[1][0] && carry_valid[1])),
-    .held_before_reliable(|(~estimate_supported & ~held_valid))
+    .held_at_edge((!estimate_clean[0][0] && carry_valid[0])
+        || (!estimate_clean[1][0] && carry_valid[1])),
+    .held_before_reliable(|(~estimate_clean & ~held_valid))
 );

@@ -1,9 +1,9 @@
 // Carrier-phase estimator. Symbol angles are averaged over a window of 2N+1 symbols by trees of
-// angle cells in the fourth-power (QPSK) or squared (BPSK) domain, a window without a reliable
-// symbol keeps the last reliable estimate, and the result is unwrapped with jump numbers. The
-// output block lags the input block by CPE_LAG symbols, taken from a 16-symbol history that spans
-// as many earlier valid blocks as it needs. The decision-directed error of every output symbol goes
-// back to the equalizer.
+// angle cells in the fourth-power (QPSK) or squared (BPSK) domain, a window without a symbol free
+// of saturation and burst keeps the last such estimate, and the result is unwrapped with jump
+// numbers. The output block lags the input block by CPE_LAG symbols, taken from a 16-symbol history
+// that spans as many earlier valid blocks as it needs. The decision-directed error of every output
+// symbol goes back to the equalizer.
 module scv_cpe
   import scv_pkg::*;
 #(
@@ -74,10 +74,12 @@ module scv_cpe
   logic [POLS-1:0][LEAVES-1:0][PSI_W-1:0] window_psi;
   logic [POLS-1:0][LEAVES-1:0][LEAF_W-1:0] window_leaf;
   logic [POLS-1:0][LEAVES-1:0] window_reliable;
+  logic [POLS-1:0][LEAVES-1:0] window_clean;
 
   // Estimates and unwrapping
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate;
-  logic [POLS-1:0][LANES-1:0] estimate_supported;
+  logic [POLS-1:0][LANES-1:0] estimate_clean;
+  logic [LANES-1:0] estimate_present;
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] held_estimate;
   logic [POLS-1:0][LANES-1:0] held_valid;
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] fraction;
@@ -187,6 +189,15 @@ module scv_cpe
     end
   end
 
+  // Clean leaves, reliable and without the burst flag
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int x = 0; x < LEAVES; x++) begin
+        window_clean[p][x] = window_reliable[p][x] && !window_flags[p][x].burst;
+      end
+    end
+  end
+
   // History update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -218,21 +229,32 @@ module scv_cpe
         .leaf(window_leaf[p]),
         .leaf_reliable(window_reliable[p]),
         .leaf_valid(window_present),
+        .leaf_clean(window_clean[p]),
         .window_n(stage_window[A4_STAGE]),
         .estimate(estimate[p]),
-        .estimate_supported(estimate_supported[p])
+        .estimate_clean(estimate_clean[p])
     );
   end
 
-  // Hold of the last reliable estimate
+  scv_cpe_delay #(
+      .WIDTH(LANES),
+      .DEPTH(ESTIMATE_STAGE - LEAF_STAGE)
+  ) u_present_delay (
+      .clk(clk),
+      .in (window_present[CPE_LAG+:LANES]),
+      .out(estimate_present)
+  );
+
+  // Hold of the last clean estimate
   scv_cpe_hold #(
       .LANES(LANES)
   ) u_hold (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(stage_valid[ESTIMATE_STAGE]),
+      .symbol_present(estimate_present),
       .estimate(estimate),
-      .estimate_supported(estimate_supported),
+      .estimate_clean(estimate_clean),
       .held_estimate(held_estimate),
       .held_valid(held_valid)
   );
@@ -316,7 +338,8 @@ module scv_cpe
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LANES; i++) begin
         position_q[p][i] <= {reference[p][i], fraction[p][i]};
-        usable_q[p][i]   <= lane_payload_q.present[p][i] && !lane_payload_q.flags[p][i].sat;
+        usable_q[p][i]   <= lane_payload_q.present[p][i] && !lane_payload_q.flags[p][i].sat
+            && !lane_payload_q.flags[p][i].burst;
       end
     end
   end

@@ -1,7 +1,8 @@
-// Hold of the last reliable estimate. An output lane whose window has no reliable leaf takes the
-// estimate of the nearest lower lane that has one, or the estimate carried from the previous valid
-// block, so a run of saturated symbols leaves no step for the unwrapping. The search is a parallel
-// prefix over the lanes, one 2:1 select per level, and shares its cycle with the rounding.
+// Hold of the last clean estimate. An output lane whose window has no leaf free of saturation and
+// burst takes the estimate of the nearest lower lane that has one, or the estimate carried from the
+// previous valid block, so a clipped burst and its neighbors leave no step for the unwrapping. The
+// search is a parallel prefix over the lanes, one 2:1 select per level, and shares its cycle with
+// the rounding.
 module scv_cpe_hold
   import scv_pkg::*;
 #(
@@ -11,8 +12,9 @@ module scv_cpe_hold
     input logic clk,
     input logic rst_n,
     input logic in_valid,
+    input logic [LANES-1:0] symbol_present,
     input logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate,
-    input logic [POLS-1:0][LANES-1:0] estimate_supported,
+    input logic [POLS-1:0][LANES-1:0] estimate_clean,
     output logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] held_estimate,
     output logic [POLS-1:0][LANES-1:0] held_valid
 );
@@ -23,10 +25,11 @@ module scv_cpe_hold
 
   lane_estimates_t nearest[POLS];
   logic [POLS-1:0][LANES-1:0] found;
+  logic [POLS-1:0][LANES-1:0] source_valid;
   logic [POLS-1:0][ESTIMATE_W-1:0] carry;
   logic [POLS-1:0] carry_valid;
 
-  // Nearest supported lane at or below each lane
+  // Nearest clean lane at or below each lane
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
       lane_estimates_t value;
@@ -34,7 +37,7 @@ module scv_cpe_hold
       logic [LANES-1:0] seen;
       logic [LANES-1:0] next_seen;
       value = estimate[p];
-      seen  = estimate_supported[p];
+      seen  = estimate_clean[p];
       for (int s = 0; s < STEPS; s++) begin
         next_value = value;
         next_seen  = seen;
@@ -57,13 +60,21 @@ module scv_cpe_hold
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LANES; i++) begin
         held_estimate[p][i] = found[p][i] ? nearest[p][i] : carry[p];
-        held_valid[p][i] = found[p][i] || carry_valid[p];
+        source_valid[p][i]  = found[p][i] || carry_valid[p];
       end
     end
   end
 
-  // Reset leaves nothing to hold, so outputs without support stay invalid until the first
-  // reliable estimate.
+  // An absent symbol is never given a held estimate, so the lanes before the first real symbol
+  // after reset stay out of the jump numbers and the doubt rules.
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      held_valid[p] = estimate_clean[p] | (source_valid[p] & symbol_present);
+    end
+  end
+
+  // Reset leaves nothing to hold, so outputs without a clean leaf stay invalid until the first
+  // clean estimate.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       carry <= '0;
@@ -71,7 +82,7 @@ module scv_cpe_hold
     end else if (in_valid) begin
       for (int p = 0; p < POLS; p++) begin
         carry[p] <= held_estimate[p][LANES-1];
-        carry_valid[p] <= held_valid[p][LANES-1];
+        carry_valid[p] <= source_valid[p][LANES-1];
       end
     end
   end

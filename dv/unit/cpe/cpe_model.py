@@ -108,7 +108,7 @@ class CpeModel:
         self.lanes = lanes
         self.stats = {"ties": 0, "one_invalid": 0, "unreliable_windows": 0, "partial_windows": 0, "excursions": 0,
                       "early_excursions": 0, "unsupported": 0, "held": 0, "held_across_blocks": 0,
-                      "held_before_reliable": 0, "burst_leaves": 0}
+                      "held_before_reliable": 0, "burst_leaves": 0, "burst_only_windows": 0}
         self.reset()
 
     def reset(self):
@@ -122,7 +122,7 @@ class CpeModel:
         self.hist_v = np.zeros(h, dtype=bool)
         self.held_e = np.zeros(2, dtype=np.int64)
         self.held_v = np.zeros(2, dtype=bool)
-        self.last_supported = np.zeros(2, dtype=bool)
+        self.last_clean = np.zeros(2, dtype=bool)
         self.prev_f = np.zeros(2, dtype=np.int64)
         self.prev_v = np.zeros(2, dtype=bool)
         self.carry = np.zeros(2, dtype=np.int64)
@@ -142,9 +142,10 @@ class CpeModel:
         for pol in range(2):
             _, psi[pol] = symbol_angle(data[pol, :, 0], data[pol, :, 1])
         theta = (psi & 255) if bpsk else ((psi & 127) << 1)
-        # burst marks the equalizer's reach around a clip and leaves R set
+        # burst marks the equalizer's reach around a clip and leaves R set, but such a leaf is not clean
         rel = (flags & SAT) == 0
-        self.stats["burst_leaves"] += int(np.count_nonzero(((flags & BURST) != 0) & rel))
+        burst = (flags & BURST) != 0
+        self.stats["burst_leaves"] += int(np.count_nonzero(burst & rel))
 
         # History followed by the current block
         x_data = np.concatenate([self.hist_data, data], axis=1)
@@ -154,6 +155,7 @@ class CpeModel:
         x_theta = np.concatenate([self.hist_theta, theta], axis=1)
         x_r = np.concatenate([self.hist_r, rel], axis=1)
         x_v = np.concatenate([self.hist_v, np.ones(lanes, dtype=bool)])
+        x_clean = x_r & x_v & ((x_flags & BURST) == 0)
 
         out_x = np.arange(lanes) + LAG
         result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "step": [], "excursion": [], "phase": [],
@@ -161,15 +163,15 @@ class CpeModel:
         result["data"] = x_data[:, out_x]
         result["flags"] = x_flags[:, out_x]
         for pol in range(2):
-            est, est_v, support = self._tree(x_theta[pol], x_r[pol], x_v, out_x, n)
-            est, est_v = self._hold(pol, est, est_v, support)
+            est, est_v, support, clean = self._tree(x_theta[pol], x_r[pol], x_v, x_clean[pol], out_x, n)
+            est, est_v = self._hold(pol, est, est_v, support, clean, x_v[out_x])
             f, nj, nb, step, excursion, gamma = self._unwrap(pol, est, est_v, bpsk, n)
             offset = 256 if bpsk else 128
             phase = (gamma - (0 if bpsk else 128)) & 1023
             d = (2 * x_psi[pol, out_x] - gamma + offset) & 1023
             decision = (d >> 9) << 1 if bpsk else d >> 8
             err = self._error(gamma, decision, x_data[pol, out_x], x_nco[out_x])
-            sat = (x_flags[pol, out_x] & SAT) != 0
+            skipped = (x_flags[pol, out_x] & (SAT | BURST)) != 0
             result["f"].append(f)
             result["nj"].append(nj)
             result["nb"].append(nb)
@@ -179,7 +181,7 @@ class CpeModel:
             result["phase"].append(phase)
             result["decision"].append(decision)
             result["err"].append(err)
-            result["err_valid"].append(x_v[out_x] & ~sat)
+            result["err_valid"].append(x_v[out_x] & ~skipped)
 
         # History keeps the newest 16 symbols
         keep = slice(lanes, lanes + HISTORY)
@@ -192,7 +194,7 @@ class CpeModel:
         self.hist_v = x_v[keep].copy()
         return result
 
-    def _tree(self, theta, rel, valid, out_x, n):
+    def _tree(self, theta, rel, valid, clean, out_x, n):
         t = len(theta)
         stats = self.stats
         for x in out_x:
@@ -214,6 +216,10 @@ class CpeModel:
         a4 = cell(a3[0][0:t - 8], a3[1][0:t - 8] & s3[0:t - 8], a3[2][0:t - 8],
                   a3[0][4:t - 4], a3[1][4:t - 4] & s3[4:t - 4], a3[2][4:t - 4], 11, stats)
         s4 = s3[0:t - 8] | s3[4:t - 4]
+        c1 = clean[0:t - 1] | clean[1:t]
+        c2 = c1[0:t - 2] | c1[1:t - 1]
+        c3 = c2[0:t - 4] | c2[2:t - 2]
+        c4 = c3[0:t - 8] | c3[4:t - 4]
         for level, support in ((a1, s1), (a2, s2), (a3, s3), (a4, s4)):
             stats["unsupported"] += int(np.count_nonzero(level[1] & level[2] & ~support))
         if n <= 4:
@@ -225,22 +231,26 @@ class CpeModel:
         est, _, est_v = cell(level[0][left], level[1][left], level[2][left],
                              level[0][right], level[1][right], level[2][right], 12, stats)
         support = (s4 if n > 4 else s3)
-        return est, est_v, support[left] | support[right]
+        window_clean = (c4 if n > 4 else c3)
+        return est, est_v, support[left] | support[right], window_clean[left] | window_clean[right]
 
-    def _hold(self, pol, est, est_v, support):
-        """An output without a reliable leaf takes the nearest earlier supported estimate, from this block
-        or carried from earlier valid blocks. Nothing is held after reset, so such outputs get V = 0."""
-        source = np.maximum.accumulate(np.where(support, np.arange(len(est)), -1))
+    def _hold(self, pol, est, est_v, support, clean, present):
+        """An output without a clean leaf takes the nearest earlier clean estimate, from this block or carried
+        from earlier valid blocks. Nothing is held after reset, and an absent symbol is never held, so such
+        outputs get V = 0."""
+        source = np.maximum.accumulate(np.where(clean, np.arange(len(est)), -1))
         found = source >= 0
         held = np.where(found, est[source], self.held_e[pol])
-        valid = found | self.held_v[pol]
-        unsupported = est_v & ~support
+        source_v = found | self.held_v[pol]
+        valid = clean | (source_v & present)
+        unclean = ~clean
         stats = self.stats
-        stats["held"] += int(np.count_nonzero(unsupported & valid))
-        stats["held_before_reliable"] += int(np.count_nonzero(unsupported & ~valid))
-        stats["held_across_blocks"] += int(unsupported[0] and self.held_v[pol] and not self.last_supported[pol])
-        self.held_e[pol], self.held_v[pol] = held[-1], valid[-1]
-        self.last_supported[pol] = support[-1]
+        stats["held"] += int(np.count_nonzero(unclean & valid))
+        stats["held_before_reliable"] += int(np.count_nonzero(unclean & present & ~valid))
+        stats["held_across_blocks"] += int(unclean[0] and present[0] and self.held_v[pol] and not self.last_clean[pol])
+        stats["burst_only_windows"] += int(np.count_nonzero(est_v & support & unclean))
+        self.held_e[pol], self.held_v[pol] = held[-1], source_v[-1]
+        self.last_clean[pol] = clean[-1]
         return held, valid
 
     def _unwrap(self, pol, est, est_v, bpsk, n):

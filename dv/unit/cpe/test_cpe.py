@@ -20,6 +20,7 @@ TAG_W = 8
 QPSK = 0
 BPSK = 1
 TIMEOUT_US = int(os.environ.get("SCV_TIMEOUT_US", "2000"))
+REACH = 2
 
 
 def pack(values, width):
@@ -60,6 +61,8 @@ class Channel:
         self.ties = False
         self.symbol = 0
         self.steps = []
+        self.bursts = []
+        self.track = []
 
     def block(self):
         lanes = self.lanes
@@ -74,6 +77,7 @@ class Channel:
         first = self.symbol
         self.symbol += lanes
         self.phase = phases[-1]
+        self.track.append(phases)
         if self.bpsk:
             quadrant = 2 * self.rng.integers(0, 2, (2, lanes))
             angle = quadrant * np.pi / 2 + phases
@@ -102,6 +106,8 @@ class Channel:
             flags[:, self.rng.random(lanes) < self.burst_rate] |= BURST
         for start, length, marks in self.spans:
             self._mark_span(data, flags, start - first, length, marks)
+        for start, length in self.bursts:
+            self._clip_burst(data, flags, start - first, length)
         return data, flags, nco
 
     def _mark_span(self, data, flags, start, length, marks):
@@ -114,6 +120,21 @@ class Channel:
         signs = 2 * self.rng.integers(0, 2, (2, high - low, 2)) - 1
         data[:, low:high] = np.where(signs > 0, 511, -512)
         flags[:, low:high] = (flags[:, low:high] & ~(SAT | BURST)) | marks
+
+    def _clip_burst(self, data, flags, start, length):
+        """A burst clipped on both polarizations, flagged sat and burst, with the two symbols on each side
+        flagged burst as the equalizer marks its reach. The frequency offset turns the diagonal of a
+        clipped sample against the estimator frame, so a clipped symbol lies at a random angle."""
+        for offset in range(-REACH, length + REACH):
+            lane = start + offset
+            if not 0 <= lane < self.lanes:
+                continue
+            flags[:, lane] |= BURST
+            if 0 <= offset < length:
+                corner = 500 * np.exp(1j * self.rng.uniform(0, 2 * np.pi, 2))
+                data[:, lane, 0] = np.round(corner.real)
+                data[:, lane, 1] = np.round(corner.imag)
+                flags[:, lane] |= SAT
 
     def _insert_tie(self, data, flags):
         """Two neighbors exactly half a period apart in the leaf domain."""
@@ -342,21 +363,32 @@ async def test_all_unreliable(dut):
     assert bench.model.stats["unreliable_windows"] > 0
 
 
-def check_hold(bench, cpe_n, bpsk):
-    """Independent of the model: an output whose window holds no unsaturated symbol repeats the phase of
-    the nearest earlier output that had one and raises no step flag. Before any such output after reset
-    the phase is that of a zero estimate."""
+def clean_windows(bench, cpe_n):
+    """Output k of the run since reset has a clean window when some symbol within N of input k - LAG carries
+    neither sat nor burst."""
     flags = np.concatenate(bench.sent_flags, axis=1)
+    clean = (flags & (SAT | BURST)) == 0
+    count = sum(block["phase"].shape[1] for block in bench.seen)
+    windows = np.zeros((2, count), dtype=bool)
+    for k in range(count):
+        x = k - LAG
+        windows[:, k] = clean[:, max(x - cpe_n, 0):max(x + cpe_n + 1, 0)].any(axis=1)
+    return windows
+
+
+def check_hold(bench, cpe_n, bpsk):
+    """Independent of the model: an output whose window holds no symbol free of sat and burst repeats the
+    phase of the nearest earlier output that had one and raises no step flag. Before any such output after
+    reset the phase is that of a zero estimate."""
     outputs = {name: np.concatenate([block[name] for block in bench.seen], axis=1) for name in ("phase", "step")}
-    reliable = (flags & SAT) == 0
+    clean = clean_windows(bench, cpe_n)
     empty_phase = 0 if bpsk else 1024 - 128
     held = 0
     for pol in range(2):
         last = None
         for k in range(outputs["phase"].shape[1]):
-            x = k - LAG
             phase = outputs["phase"][pol, k]
-            if reliable[pol, max(x - cpe_n, 0):x + cpe_n + 1].any():
+            if clean[pol, k]:
                 last = phase
                 continue
             held += 1
@@ -367,8 +399,8 @@ def check_hold(bench, cpe_n, bpsk):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def test_hold_without_reliable_leaf(dut):
-    """Windows with every reliability bit zero hold the last reliable estimate: right after reset, inside a
+async def test_hold_without_clean_leaf(dut):
+    """Windows with every reliability bit zero hold the last clean estimate: right after reset, inside a
     block, across block boundaries and over a whole block, with bubbles between the blocks."""
     bench = Bench(dut)
     await bench.start()
@@ -401,8 +433,8 @@ async def test_hold_without_reliable_leaf(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_burst_keeps_reliability(dut):
-    """Symbols flagged as within the equalizer's reach of a burst stay reliable, while the same run flagged
-    saturated is left out of the window."""
+    """Symbols flagged as within the equalizer's reach of a burst stay reliable in the averages, but a window
+    of them alone is held like one of saturated symbols."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 53)
@@ -414,12 +446,57 @@ async def test_burst_keeps_reliability(dut):
         before = dict(bench.model.stats)
         await run_traffic(bench, rng, channel, start // lanes + 4, bpsk, 4, bubble_rate=0.2)
         await bench.drain()
+        check_hold(bench, 4, bpsk)
         stats = bench.model.stats
+        assert stats["held"] > before["held"], "run without a clean symbol held no estimate"
         if marks == BURST:
             assert stats["burst_leaves"] > before["burst_leaves"], "no reliable leaf carried the burst flag"
-            assert stats["held"] == before["held"], "burst-flagged symbols left a window without support"
+            assert stats["burst_only_windows"] > before["burst_only_windows"], \
+                "no window was reliable on burst-flagged leaves alone"
         else:
-            assert stats["held"] > before["held"], "saturated run held no estimate"
+            assert stats["burst_only_windows"] == before["burst_only_windows"]
+        await bench.reset()
+
+
+def quadrant_offsets(bench, channel, bpsk):
+    """Multiple of the period by which each output phase stands off the carrier of its symbol."""
+    phase = np.concatenate([block["phase"] for block in bench.seen], axis=1)
+    track = np.concatenate(channel.track)[:phase.shape[1] - LAG]
+    period = 512 if bpsk else 256
+    error = phase[:, LAG:] - np.round(track * 512 / np.pi)
+    return np.round(error / period).astype(np.int64) % (1024 // period)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_burst_neighbours(dut):
+    """Clipped bursts of 2N - 3 to 2N + 4 symbols at random angles, with the burst flag on the two symbols on
+    each side, leave at least one window without a clean symbol. Exactly those windows hold the last clean
+    estimate, and the quadrant of the estimate against the carrier never moves."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 59)
+    lanes = bench.lanes
+    for bpsk, cpe_n in ((QPSK, 4), (QPSK, 8), (BPSK, 4)):
+        channel = Channel(rng, lanes, bpsk, linewidth=1e-4, offset=1e-3, noise=0.1, sat_rate=0.0)
+        symbol = 2 * lanes
+        expected = 2 * max(LAG - cpe_n, 0)
+        for length in list(range(2 * cpe_n - 3, 2 * cpe_n + 5)) * 2:
+            symbol += int(rng.integers(2 * cpe_n + 8, 2 * cpe_n + 20))
+            channel.bursts.append((symbol, length))
+            expected += 2 * (length + 2 * REACH - 2 * cpe_n)
+            symbol += length
+        before = dict(bench.model.stats)
+        await run_traffic(bench, rng, channel, symbol // lanes + 4, bpsk, cpe_n, bubble_rate=0.2)
+        await bench.drain()
+        held = check_hold(bench, cpe_n, bpsk)
+        assert held == expected, f"{held} outputs held at N = {cpe_n}, not {expected}"
+        offsets = quadrant_offsets(bench, channel, bpsk)
+        for pol in range(2):
+            moved = np.flatnonzero(offsets[pol] != offsets[pol, 0])
+            assert not len(moved), f"estimate slipped at output {moved[0] + LAG} of polarization {pol}, N = {cpe_n}"
+        stats = bench.model.stats
+        assert stats["unreliable_windows"] > before["unreliable_windows"], "no window with R = 0 throughout"
+        assert stats["burst_only_windows"] > before["burst_only_windows"], "no window reliable on burst leaves alone"
         await bench.reset()
 
 
@@ -550,7 +627,8 @@ async def test_config_change(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_under_traffic(dut):
-    """A reset in mid-stream drops the blocks in flight and starts from an empty history."""
+    """A reset in mid-stream drops the blocks in flight and starts from an empty history and an empty held
+    estimate, at every pipeline depth and carrier start phase."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 29)
@@ -562,19 +640,39 @@ async def test_reset_under_traffic(dut):
     await bench.drain()
     assert bench.checked["out"] > 0
 
-    # In the first block after reset, output lane LAG - N is the first whose window reaches a real
-    # symbol. Whatever the carrier phase, it has no earlier estimate to step from, and the excursion
-    # rule has none until LAG symbols later.
+    # Reset with blocks in flight at every depth of the pipeline, then a saturated lead of varying length
+    # and a carrier phase anywhere on the turn. The first output whose window reaches a clean symbol has
+    # no earlier estimate to step from, and the excursion rule has none until LAG outputs later, so
+    # nothing is counted against the empty value held before it.
     quiet = Channel(rng, bench.lanes, QPSK, noise=0.05, sat_rate=0.0)
-    cpe_n = 4
-    first_valid = LAG - cpe_n
-    for turn in range(8):
+    starts = CPE_ERR_LAT
+    tag = 0
+    for index in range(starts):
+        bpsk = int(index % 4 == 3)
+        cpe_n = (4, 8, 2, 6)[index % 4]
+        quiet.bpsk = bpsk
+        for _ in range(2):
+            await bench.step(quiet.block(), tag=tag, bpsk=bpsk, cpe_n=cpe_n)
+            tag = (tag + 1) % (1 << TAG_W)
+        for _ in range(index % CPE_ERR_LAT):
+            await bench.step(None, bpsk=bpsk, cpe_n=cpe_n)
         await bench.reset(cycles=1)
-        quiet.phase = turn * np.pi / 4 + 0.1
-        for index in range(2):
-            await bench.step(quiet.block(), tag=index, bpsk=QPSK, cpe_n=cpe_n)
+        quiet.phase = index * 2 * np.pi / starts + rng.uniform(0, 0.05)
+        lead = (5 * index) % (2 * bench.lanes)
+        quiet.spans = [(quiet.symbol, lead, SAT)]
+        for _ in range((lead + 3 * LAG) // bench.lanes + 2):
+            await bench.step(quiet.block(), tag=tag, bpsk=bpsk, cpe_n=cpe_n)
+            tag = (tag + 1) % (1 << TAG_W)
         await bench.drain()
-        first = bench.seen[0]
-        assert not bench.jumps[0][:, :first_valid + 1].any(), f"jump number after reset, turn {turn}"
-        assert not first["step"][:, :first_valid + 1].any(), f"step flag after reset, turn {turn}"
-        assert not first["excursion"][:, :first_valid + LAG].any(), f"excursion flag after reset, turn {turn}"
+        check_hold(bench, cpe_n, bpsk)
+        clean = clean_windows(bench, cpe_n)
+        jumps = np.concatenate(bench.jumps, axis=1)
+        step = np.concatenate([block["step"] for block in bench.seen], axis=1)
+        excursion = np.concatenate([block["excursion"] for block in bench.seen], axis=1)
+        for pol in range(2):
+            first = int(np.argmax(clean[pol]))
+            assert clean[pol, first], f"no clean window after reset {index}"
+            assert not jumps[pol, :first + 1].any(), f"jump number before the first clean estimate, reset {index}"
+            assert not step[pol, :first + 1].any(), f"step flag before the first clean estimate, reset {index}"
+            assert not excursion[pol, :first + LAG].any(), f"excursion flag against an empty estimate, reset {index}"
+    quiet.spans = []
