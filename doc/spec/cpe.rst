@@ -23,7 +23,7 @@ clk, rst_n  logic                        Core clock, synchronous active-low rese
 in          scv_sym_if.sink (SPS = 1)    Derotated symbols, flags, NCO phase of each lane, tag
 out         scv_sym_if.source (SPS = 1)  Delayed symbols with carrier phase and decision
 dd_err      scv_dd_err_if.source         Decision-directed error, one per lane and polarization
-doubt       scv_doubt_if.source          Estimate step of each output lane, flagged when large
+doubt       scv_doubt_if.source          Step and excursion flags of each output lane
 control     scv_ctrl_if.cpe              ``cfg.modulation`` and ``cfg.cpe_n``
 =========== ============================ ==========================================================
 
@@ -86,6 +86,14 @@ It is 4ψ or 2ψ modulo a turn, kept as an 8-bit fraction of one period (π/2 fo
 For QPSK θ = 2 (ψ mod 128), and for BPSK θ = ψ mod 256. A leaf has a reliability bit R, cleared
 when the symbol carries ``flags.sat``, and a valid bit V, cleared for an absent symbol.
 
+``flags.burst`` leaves R set. The equalizer raises it on every output within its filter's reach of a
+symbol clipped on both polarizations (symbols n-2 to n+2 around a clipped symbol n), and sets
+``sat`` only from its main taps. A symbol with ``burst`` alone took the clipped samples into its
+outer taps only, so its angle still helps the average. Clearing R over the whole reach would leave a
+burst of L symbols without a reliable window as soon as L + 4 >= 2N + 1. A leaf is clean when it is
+valid, has R = 1 and carries no ``burst``. Only clean leaves keep an estimate from being held (hold
+below). The flag travels to ``out`` with the others.
+
 Averaging cell
 --------------
 
@@ -119,7 +127,7 @@ neither valid                                  average            0             
 
 A passed input is extended to W+1 bits with a zero LSB. Two equal inputs return themselves with R
 = 1. Invalid leaves are left out of a window and the estimate comes from the valid part. A window
-with no valid leaf gives estimate 0 with V = 0.
+with no valid leaf has no clean leaf either, so the hold described below gives its estimate.
 
 Trees
 -----
@@ -152,46 +160,108 @@ A clipped symbol sits on a diagonal of the ADC frame, so in the estimator frame 
 angle is close to random, and such averages pull the estimate of the unclipped symbols around a
 burst. With S, a partial average of saturated symbols loses to any reliable sibling.
 
-If every leaf of a window has R = 0, every value in its tree has S = 0, the cells see R = 0 on both
-inputs everywhere and the estimate is the plain tree of averages, with no input dropped. That
-estimate comes from clipped angles only, so a burst of 2N+1 saturated symbols or more can move the
-estimate by a quarter period and make the unwrapping slip. The doubt flags catch such a move, and
-the frame unit then erases the interval that holds the burst. This is wanted, because a slip inside
-the burst rotates the unclipped symbols after it until the next pilot.
+A second bit C is formed beside S in the same way from the clean leaves. It plays no part in the
+cells. The C of an estimate (the OR of the C bits of its two final inputs) tells the hold whether the
+window has a clean leaf.
+
+Hold of the last clean estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window without a clean leaf has an estimate made from clipped angles, or from symbols whose outer
+taps took clipped samples. A burst of 2N+1 saturated symbols or more could move such an estimate by
+up to a quarter period and make the unwrapping slip, and with R kept for ``burst`` a shorter burst
+can do the same through its neighbors. Such an output holds the last clean estimate instead. It
+takes e and V of the nearest lower output lane of the same block whose window has a clean leaf, or,
+if there is none, the value carried from the previous valid block. The carried value is the one the
+last output lane of that block would hold, so a run of held outputs can span any number of blocks
+and always repeats an estimate whose window had a clean leaf. Bubbles change nothing.
+
+For example, with N = 4, a burst clipped at symbols k to k+4 is flagged ``burst`` from k-2 to k+6.
+Output k+2 is the only one whose window has no clean leaf, and it puts out the estimate of output
+k+1, whose window still reaches symbol k-3. A burst of L >= 2N-3 symbols leaves L + 4 - 2N outputs
+held in this way. The estimates around it still average the burst-flagged neighbors with R = 1.
+
+A held output repeats the f of the output before it, so n_j is 0 and the step rule stays quiet
+throughout the run. The first clean estimate after the run is compared with the held one in the
+usual way.
+
+Nothing is held with V = 1 before the first clean estimate after reset. Reset clears the carried value
+to e = 0 with V = 0, so until then an output without a clean leaf has V = 0, takes part in no jump
+number and raises no doubt flag, and its phase is that of a zero estimate (896 in QPSK and 0 in BPSK,
+since n_b is still 0). Holding 0 with V = 1 instead would count a jump against the first real
+estimate for half of all carrier phases, because the QPSK estimate includes the π/4 of the
+constellation. In the same way an output whose own symbol is absent is never held, and has V = 1
+only when its window has a clean leaf. The only absent symbols are those in lanes 0 to 7 of the first
+valid block after reset, and they come out as described above.
+
+Bursts
+~~~~~~
 
 The model ran full-scale bursts of 1 to 16 symbols at 10.5 dB, 391 bursts at each N, with the
 clipped angles drawn as diagonals of a frame turned at random from symbol to symbol, as the
-frequency offset turns it (``make measure-cpe-doubt``). A burst counts as flagged when a doubt flag
-lies within 12 symbols of it, and as slipped when the quadrant reference after it differs from the
-one before. The rows without S come from the same measurement on the model before S was added, on
-another draw of bursts (191 and 200 bursts), and with the earlier doubt limits.
+frequency offset turns it (``make measure-cpe-doubt``). These bursts carry ``sat`` alone, so here a
+clean leaf is a reliable one. A burst counts as flagged when a doubt flag lies within 12 symbols of
+it, and as slipped when the quadrant reference after it differs from the one before. The rows
+without the hold come from the same measurement on the model before it was added, and the rows
+without S from the model before S, on another draw of bursts (191 and 200 bursts) and with the
+earlier doubt limits.
 
 =============================== ============== =============== ============== ===============
 Burst length and tree           N = 4 flagged  N = 4 slips     N = 8 flagged  N = 8 slips
 =============================== ============== =============== ============== ===============
 1 to 8 symbols, without S       43 of 191      12              6 of 191       0
-1 to 8 symbols, with S          4 of 203       2               1 of 203       0
+1 to 8 symbols, S, no hold      4 of 203       2               1 of 203       0
+1 to 8 symbols, S and hold      4 of 203       2               1 of 203       0
 9 to 16 symbols, without S      152 of 200     52              76 of 200      19
-9 to 16 symbols, with S         124 of 188     53              4 of 188       0
+9 to 16 symbols, S, no hold     124 of 188     53              4 of 188       0
+9 to 16 symbols, S and hold     9 of 188       1               4 of 188       0
 =============================== ============== =============== ============== ===============
 
-In the runs without S every slip was flagged. At the default N = 4 a burst longer than 8 symbols
-is still flagged in most cases, and rightly so, since more than a quarter of them slip. The frame
-unit then erases the flagged span around it rather than the whole interval. At N = 8 a burst of up
-to 16 symbols is rarely flagged in the model. At the top level it still is more often
-(``test_top_llr.clipped_bursts_and_signs`` at N = 8 erased symbols beyond the taps' reach for 2 of
-16 burst and polarization pairs, 7 symbols after a 12-symbol burst and 16 before a 3-symbol one,
-where it had erased the whole interval for 7 of 16 with the earlier rules). The model clips only the
-burst's own symbols. The symbols on each side of a burst, which the equalizer's outer taps reach but
-which carry no ``sat`` flag, are the likely difference. Clearing R also for the leaves within two
-symbols of a saturated one would cover them, and is not built.
+Without the hold, more than a quarter of the bursts longer than 8 symbols slipped at N = 4 and most
+were flagged, so the frame unit erased the span around them. The hold takes out nearly all of those
+slips and flags. A burst up to 8 symbols long never fills a window at N = 4, so it is not held, and
+its two slips remain. At N = 8 the bursts were rarely flagged in the model even before the hold. At
+the top level they were flagged more often (``test_top_llr.clipped_bursts_and_signs`` at N = 8,
+before the hold, erased symbols beyond the taps' reach for 2 of 16 burst and polarization pairs).
+The model above clips only the burst's own symbols, and the symbols on each side of a burst, which
+the equalizer's outer taps reach, are the likely difference. The equalizer now marks them ``burst``.
+
+``make measure-cpe-bursts`` runs 120 bursts of 5 to 7 symbols at 10.5 dB (linewidth times symbol
+period 5·10^-5, 65 lanes, seed 1) with both kinds of flag as the equalizer sets them. The clipped
+symbols lie at random angles and carry ``sat`` and ``burst``. The two symbols on each side carry
+``burst`` and get a share of a clipped value added, as the outer taps would give them. The share
+depends on the converged taps, so the run sweeps it. The table gives the slips for the rules built
+here (R kept for ``burst``, hold without a clean leaf) and, from the same run on the model with the
+rules changed, for the hold without a reliable leaf that came before it, and for R cleared on
+``burst`` as well, with the hold.
+
+======= ======= ============= ================ ==================
+N       Share   Built         Hold without     R cleared for
+                              reliable leaf    ``burst``, hold
+======= ======= ============= ================ ==================
+4       0.05    1             4                0
+4       0.10    2             6                0
+4       0.15    4             7                0
+4       0.20    15            16               0
+4       0.30    28            32               0
+8       0.05    0             0                0
+8       0.10    1             1                0
+8       0.15    1             1                0
+8       0.20    2             2                0
+8       0.30    13            13               0
+======= ======= ============= ================ ==================
+
+The clean bit removes only a few of the slips at N = 4, since the outputs next to the held ones still
+average one or two clean leaves with up to four burst-flagged ones, and the held value comes from
+such an output. At N = 8 a burst of 7 symbols and its reach never fill a window, so nothing is held
+and the two rules built here behave alike. Clearing R for ``burst`` took out every slip in this run.
 
 Unwrapping
 ----------
 
 The estimate is rounded half up to the phase resolution, which is 8 bits of a period for QPSK and
 9 for BPSK. It is kept in a 9-bit field f (QPSK: f = 2·((e + 16) >> 5 mod 256), BPSK:
-f = (e + 8) >> 4 mod 512), with the V bit of the final cell.
+f = (e + 8) >> 4 mod 512), with the V bit that the hold gives it.
 
 The jump number of equation 2.18 compares f with the previous symbol's f (for lane 0, the last lane
 of the previous valid block)::
@@ -249,11 +319,13 @@ and the step rule alone already flags 7 to 10% of the intervals at 9.8 dB (table
 excursion rule would only raise. At N = 8 the estimate needs about 17 symbols to follow a jump, so
 an excursion moves u by less over 8 symbols and fewer are caught (table below).
 
-``doubt(k)`` is step(k) or excursion(k). For lanes below 8 the earlier estimates are the last 8 of the
-previous valid block, kept in a register per polarization (u and V). Reset clears their V bits, so
-the first 8 estimates after reset have no excursion flag, and the first valid estimate after reset
-has no step flag. An absent symbol has V = 0 and neither flag. The flag leaves on the ``doubt``
-interface in the same cycle and output lane as its symbol on ``out``.
+For lanes below 8 the earlier estimates of the excursion rule are the last 8 of the previous valid
+block, kept in a register per polarization (u and V). Reset clears their V bits, so the first 8
+valid estimates after reset have no excursion flag, and the first valid estimate after reset has no
+step flag. An estimate with V = 0 raises neither flag. A held estimate raises no step flag, but it
+can raise an excursion flag when the estimate it repeats lies far from the one 8 symbols earlier.
+The two flags leave apart, as ``doubt.step`` and ``doubt.excursion``, in the same cycle and output
+lane as their symbol on ``out``.
 
 A change of ``cpe_n`` or of modulation between blocks can move u and raise flags around the change.
 They only erase, and a change of modulation comes with a cold start.
@@ -380,9 +452,10 @@ beside the BER of the kept bits.
 
 The span misses the start of some returning excursions, because the excursion rule looks back 8
 symbols while the estimate lags (frame unit, limits). Erasing the whole interval around a flag of the
-excursion rule alone, and keeping the span for step flags, would cover them. It is not built, since
-the doubt output carries one bit a symbol. The first table of ``make measure-cpe-doubt`` also gives
-what that rule would erase on a clean link, as a share of all symbols:
+excursion rule alone, and keeping the span for step flags, would cover them. The ``doubt`` interface
+carries the two flags apart, so the frame unit can give each its own rule (frame unit section). The
+first table of ``make measure-cpe-doubt`` also gives what that rule would erase on a clean link, as a
+share of all symbols:
 
 ========= === ========== ================
 Es/N0     N   Span       Whole interval
@@ -443,7 +516,8 @@ of the symbol format, which must match the amplitude to which the equalizer norm
 P(a) = (round(512 cos(2πa/1024)), round(512 sin(2πa/1024))) comes from a quarter-wave table of 257
 entries (round half up). The product r·P(φ) uses the three-multiplier form of appendix A.5. ``err``
 is in LSB of the symbol format and saturates at -512 and +511 per component. ``err_valid`` is 0 for
-an absent or saturated symbol.
+an absent symbol and for one that carries ``sat`` or ``burst``, because the equalizer's gradients skip
+both.
 
 Error lane j of the block with tag t is output lane j of that tag. It belongs to the equalizer output
 symbol (t, j - 8) for j >= 8 and (t - 1, LANES - 8 + j) for j < 8.
@@ -459,31 +533,34 @@ Cycle Stage
 ===== ============================================================================
 1     q, m, n
 2     Bit reduction
-3     Angle table, ψ, θ, R. The history takes the block at the end of this cycle
+3     Angle table, ψ, θ, R, clean bit. The history takes the block at the end of this cycle
 4-7   Tree levels A1 to A4
 8     Window select by N
 9     Final cell
-10    Rounding
+10    Hold, rounding
 11    Jump numbers and step flags
 12    Prefix sums
 13    Carry, n_b
 14    Phase and decision, u
-15    Excursion flags, ORed with the step flags
+15    Excursion flags
 15-16 Output alignment
 15-21 Error: angle α and NCO phasor, decision point and coefficient sums, r,
       pre-add, products, post-adds, rounding
 22-24 Error alignment
 ===== ============================================================================
 
-The unwrap carry is the only recursion that closes in one cycle.
+The hold is a parallel prefix over the lanes that finds the nearest lane with a clean window at or
+below each one. Each of its levels is a 2:1 select, and its 7 levels in the full build take about as
+long as one narrow add, so they share cycle 10 with the rounding. The unwrap carry and the carried estimate
+of the hold are the only recursions that close in one cycle.
 
 Verification
 ------------
 
 The testbench in dv/unit/cpe compares the unit with a bit-exact NumPy model written from this
-section. It checks every output field, the error return, and the rounded estimate f, n_j and n_b
-(read from inside the unit), block by block. It also checks that output and error valid follow the
-input valid at the fixed latencies. Every test starts from random register contents and runs on a
+section. It checks every output field, the step and excursion flags apart, the error return, and
+the rounded estimate f, n_j and n_b (read from inside the unit), block by block. It also checks
+that output and error valid follow the input valid at the fixed latencies. Every test starts from random register contents and runs on a
 fixed seed. The model counts the cases it passes through, and a test fails if its corner case did
 not occur.
 
@@ -496,11 +573,29 @@ cell exhaustive                Every pair of 8-bit angles under all 16 combinati
 cell tie and band              The tie at half a period, the edges of the R = 0 band, a
                                reliable input passed, an invalid input ignored
 windows (QPSK, BPSK)           Every N from 2 to 8 with phase noise, frequency offset, noise,
-                               bubbles, saturated runs, and neighbors exactly half a period
-                               apart. Requires a tie, a window with R = 0 throughout, a
-                               window with absent symbols and an average of saturated
-                               symbols that its cell marked R = 1
+                               bubbles, saturated runs, burst flags, and neighbors exactly
+                               half a period apart. Requires a tie, a window with R = 0
+                               throughout, a window with absent symbols and an average of
+                               saturated symbols that its cell marked R = 1
 all unreliable                 Blocks in which every symbol is saturated
+hold without clean leaf        Saturated blocks from reset on, then runs of saturated symbols
+                               across block boundaries and over a whole block, at N = 2, 4
+                               and 8 with bubbles. Apart from the model, checks that every
+                               output without a clean leaf repeats the phase of the last
+                               output with one (or that of a zero estimate after reset) and
+                               has no step flag. Requires a held output before the first
+                               clean estimate, one after it, and a held run that crosses a
+                               block boundary
+burst keeps reliability        A run of 20 symbols at full scale on a diagonal, flagged
+                               ``burst``, ``sat`` or both, with the hold checked as above.
+                               Requires burst-flagged leaves with R = 1 and a held window
+                               that is reliable on them alone
+burst neighbors                Bursts of 2N-3 to 2N+4 symbols clipped at random angles, with
+                               ``burst`` on the two symbols on each side, at N = 4 and 8 in
+                               QPSK and N = 4 in BPSK. Apart from the model, checks the hold as
+                               above, that exactly L + 4 - 2N outputs of each burst are held,
+                               and that the estimate never changes its quadrant against the
+                               carrier. Requires a window with R = 0 throughout
 doubt flags                    Noise far below lock SNR at N = 2 to 4, QPSK and BPSK. Requires
                                step and excursion flags, also on output lane 0 and on lanes
                                whose earlier estimate lies in the previous block
@@ -512,23 +607,30 @@ slip on a block boundary       A wrap of the estimate at output lane 0, which ne
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with
                                errors that saturate
 configuration change           N (0 to 15) and modulation changed between blocks, no reset
-reset under traffic            rst_n in mid-stream, then a block in the first cycle after it
+reset under traffic            rst_n in mid-stream, then a block in the first cycle after it.
+                               Then 24 resets with blocks in flight at every pipeline depth,
+                               each followed by a saturated lead of up to two blocks and a
+                               carrier phase stepped round the turn in 15° steps, at N = 2, 4,
+                               6 and 8, QPSK and BPSK. Checks the hold as above, that neither
+                               the first clean estimate nor the outputs before it have a jump
+                               number or step flag, and that no excursion flag comes within 8
+                               outputs of it
 ============================== ===============================================================
 
 A checker bound to the unit asserts that output and error valid follow input valid at the fixed
 latencies, that output and error tags are those of the input block, that valid output tags advance
-by one, and that ``err_valid`` is low for every saturated symbol.
+by one, and that ``err_valid`` is low for every symbol with ``sat`` or ``burst``.
 
-``make test-cpe`` runs the cell tests and the 9-lane build (about a minute and a half on two
-cores). ``make test-cpe-full`` runs the same tests on the 65-lane build with shorter traffic and
-is not part of CI, because its simulator build takes 10 to 20 minutes.
+``make test-cpe`` runs the cell tests and the 9-lane build (about two minutes on two cores).
+``make test-cpe-full`` runs the same tests on the 65-lane build with shorter traffic and is not
+part of CI, because its simulator build takes 10 to 20 minutes.
 
 =============================== ====== ======= =====================================
 Run                             Tests  Passed  Line and branch coverage of the unit
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
-test-cpe-reduced (9 lanes)      9      9       not measured since the doubt flags
-test-cpe-full (65 lanes)        9      9       not measured
+test-cpe-reduced (9 lanes)      12     12      not measured since the doubt flags
+test-cpe-full (65 lanes)        12     not run not measured
 =============================== ====== ======= =====================================
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not
