@@ -471,6 +471,11 @@ Es/N0     N   Span       Whole interval
 At 10.2 dB and N = 4 the difference of 0.18% would add about 9·10^-4 to the counted BER, nearly as
 much again as the BER itself at the target point.
 
+The frame-level model erases more on the penalty channel, which adds 3 dB of PDL and a 2 GHz offset
+to the run above. With the frame unit's rules it erases 0.90% and 0.46% of the payload at 9.8 and
+10.2 dB and N = 4, of which 0.68% and 0.31% are whole intervals after excursion flags, and 0.10% and
+0.06% at N = 8 (``make model-ber-n4`` and ``make model-ber``).
+
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
 
