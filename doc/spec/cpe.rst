@@ -635,7 +635,7 @@ Run                             Tests  Passed  Line and branch coverage of the u
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
 test-cpe-reduced (9 lanes)      12     12      not measured since the doubt flags
-test-cpe-full (65 lanes)        12     not run not measured
+test-cpe-full (65 lanes)        12     12      not measured
 =============================== ====== ======= =====================================
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not
