@@ -84,15 +84,18 @@ turn, ψ = (128 q + entry) mod 512.
 The leaf angle θ is the fourth power (QPSK) or the square (BPSK) of the symbol, in the angle domain.
 It is 4ψ or 2ψ modulo a turn, kept as an 8-bit fraction of one period (π/2 for QPSK, π for BPSK).
 For QPSK θ = 2 (ψ mod 128), and for BPSK θ = ψ mod 256. A leaf has a reliability bit R, cleared
-when the symbol carries ``flags.sat``, and a valid bit V, cleared for an absent symbol.
+when the symbol carries ``flags.sat`` or ``flags.burst``, and a valid bit V, cleared for an absent
+symbol.
 
-``flags.burst`` leaves R set. The equalizer raises it on every output within its filter's reach of a
-symbol clipped on both polarizations (symbols n-2 to n+2 around a clipped symbol n), and sets
-``sat`` only from its main taps. A symbol with ``burst`` alone took the clipped samples into its
-outer taps only, so its angle still helps the average. Clearing R over the whole reach would leave a
-burst of L symbols without a reliable window as soon as L + 4 >= 2N + 1. A leaf is clean when it is
-valid, has R = 1 and carries no ``burst``. Only clean leaves keep an estimate from being held (hold
-below). The flag travels to ``out`` with the others.
+The equalizer sets ``sat`` from its main taps and raises ``burst`` on every output within its
+filter's reach of a symbol clipped on both polarizations (symbols n-2 to n+2 around a clipped symbol
+n). We clear R for ``burst`` as well, because the equalizer's outer taps carry part of a clipped
+value into those neighbors. With R kept for them, their angles led the estimator to slip on the
+top-level burst test (3 slips at N = 4 and 6 at N = 8, against 0 and 3 with R cleared). A burst of
+L symbols then leaves windows without a reliable leaf as soon as L + 4 >= 2N + 1, and those are
+held (below). A leaf is clean when it is valid, has R = 1 and carries no ``burst``, which for a
+present symbol now is the same as R = 1. Only clean leaves keep an estimate from being held. The
+flag travels to ``out`` with the others.
 
 Averaging cell
 --------------
@@ -161,25 +164,24 @@ angle is close to random, and such averages pull the estimate of the unclipped s
 burst. With S, a partial average of saturated symbols loses to any reliable sibling.
 
 A second bit C is formed beside S in the same way from the clean leaves. It plays no part in the
-cells. The C of an estimate (the OR of the C bits of its two final inputs) tells the hold whether the
-window has a clean leaf.
+cells, and with R cleared for ``burst`` it equals S. The C of an estimate (the OR of the C bits of
+its two final inputs) tells the hold whether the window has a clean leaf.
 
 Hold of the last clean estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A window without a clean leaf has an estimate made from clipped angles, or from symbols whose outer
-taps took clipped samples. A burst of 2N+1 saturated symbols or more could move such an estimate by
-up to a quarter period and make the unwrapping slip, and with R kept for ``burst`` a shorter burst
-can do the same through its neighbors. Such an output holds the last clean estimate instead. It
-takes e and V of the nearest lower output lane of the same block whose window has a clean leaf, or,
-if there is none, the value carried from the previous valid block. The carried value is the one the
-last output lane of that block would hold, so a run of held outputs can span any number of blocks
-and always repeats an estimate whose window had a clean leaf. Bubbles change nothing.
+taps took clipped samples. A burst that fills a window with its reach could move such an estimate
+by up to a quarter period and make the unwrapping slip. Such an output holds the last clean estimate
+instead. It takes e and V of the nearest lower output lane of the same block whose window has a
+clean leaf, or, if there is none, the value carried from the previous valid block. The carried value
+is the one the last output lane of that block would hold, so a run of held outputs can span any
+number of blocks and always repeats an estimate whose window had a clean leaf. Bubbles change nothing.
 
 For example, with N = 4, a burst clipped at symbols k to k+4 is flagged ``burst`` from k-2 to k+6.
 Output k+2 is the only one whose window has no clean leaf, and it puts out the estimate of output
 k+1, whose window still reaches symbol k-3. A burst of L >= 2N-3 symbols leaves L + 4 - 2N outputs
-held in this way. The estimates around it still average the burst-flagged neighbors with R = 1.
+held in this way. The estimates around it average only the symbols outside the reach.
 
 A held output repeats the f of the output before it, so n_j is 0 and the step rule stays quiet
 throughout the run. The first clean estimate after the run is compared with the held one in the
@@ -231,30 +233,31 @@ period 5·10^-5, 65 lanes, seed 1) with both kinds of flag as the equalizer sets
 symbols lie at random angles and carry ``sat`` and ``burst``. The two symbols on each side carry
 ``burst`` and get a share of a clipped value added, as the outer taps would give them. The share
 depends on the converged taps, so the run sweeps it. The table gives the slips for the rules built
-here (R kept for ``burst``, hold without a clean leaf) and, from the same run on the model with the
-rules changed, for the hold without a reliable leaf that came before it, and for R cleared on
-``burst`` as well, with the hold.
+here (R cleared for ``burst``, hold without a clean leaf) and, from the same run on earlier versions
+of the model, for R kept for ``burst`` with the same hold, and for the hold without a reliable leaf
+that came before the clean bit.
 
 ======= ======= ============= ================ ==================
-N       Share   Built         Hold without     R cleared for
-                              reliable leaf    ``burst``, hold
+N       Share   Built         R kept for       Hold without
+                              ``burst``, hold  reliable leaf
 ======= ======= ============= ================ ==================
-4       0.05    1             4                0
-4       0.10    2             6                0
-4       0.15    4             7                0
-4       0.20    15            16               0
-4       0.30    28            32               0
+4       0.05    0             1                4
+4       0.10    0             2                6
+4       0.15    0             4                7
+4       0.20    0             15               16
+4       0.30    0             28               32
 8       0.05    0             0                0
-8       0.10    1             1                0
-8       0.15    1             1                0
-8       0.20    2             2                0
-8       0.30    13            13               0
+8       0.10    0             1                1
+8       0.15    0             1                1
+8       0.20    0             2                2
+8       0.30    0             13               13
 ======= ======= ============= ================ ==================
 
-The clean bit removes only a few of the slips at N = 4, since the outputs next to the held ones still
-average one or two clean leaves with up to four burst-flagged ones, and the held value comes from
-such an output. At N = 8 a burst of 7 symbols and its reach never fill a window, so nothing is held
-and the two rules built here behave alike. Clearing R for ``burst`` took out every slip in this run.
+With R kept for ``burst``, the clean bit removed only a few of the slips at N = 4, since the outputs
+next to the held ones still averaged one or two clean leaves with up to four burst-flagged ones, and
+the held value came from such an output. At N = 8 a burst of 7 symbols and its reach never fill a
+window, so nothing is held there (the built rules hold 488 outputs at N = 4 in this run). The
+top-level burst test, with bursts of 1 to 32 symbols, still counted 3 slips at N = 8 with R cleared.
 
 Unwrapping
 ----------
@@ -591,10 +594,10 @@ hold without clean leaf        Saturated blocks from reset on, then runs of satu
                                has no step flag. Requires a held output before the first
                                clean estimate, one after it, and a held run that crosses a
                                block boundary
-burst keeps reliability        A run of 20 symbols at full scale on a diagonal, flagged
+burst clears reliability       A run of 20 symbols at full scale on a diagonal, flagged
                                ``burst``, ``sat`` or both, with the hold checked as above.
-                               Requires burst-flagged leaves with R = 1 and a held window
-                               that is reliable on them alone
+                               Requires a window with R = 0 throughout and, for ``burst``
+                               alone, leaves whose R only that flag cleared
 burst neighbors                Bursts of 2N-3 to 2N+4 symbols clipped at random angles, with
                                ``burst`` on the two symbols on each side, at N = 4 and 8 in
                                QPSK and N = 4 in BPSK. Apart from the model, checks the hold as

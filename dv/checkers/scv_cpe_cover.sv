@@ -8,8 +8,7 @@ module scv_cpe_tree_cover #(
     input logic [LEAVES-1:0][LEAF_W-1:0] leaf,
     input logic [LEAVES-1:0] leaf_valid,
     input logic [LANES-1:0] final_valid,
-    input logic [LANES-1:0] supported,
-    input logic [LANES-1:0] clean
+    input logic [LANES-1:0] supported
 );
 
   default clocking cb @(posedge clk);
@@ -26,7 +25,6 @@ module scv_cpe_tree_cover #(
 
   cell_input_difference_quarter_pi: cover property (|tie);
   window_without_reliable_leaf: cover property (|(final_valid & ~supported));
-  window_reliable_only_on_burst: cover property (|(final_valid & supported & ~clean));
 
 endmodule
 

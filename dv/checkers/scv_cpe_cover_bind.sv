@@ -8,8 +8,7 @@ bind scv_cpe_tree scv_cpe_tree_cover #(
     .leaf(leaf),
     .leaf_valid(leaf_valid),
     .final_valid(final_valid),
-    .supported(left_supported_q | right_supported_q),
-    .clean(left_clean_q | right_clean_q)
+    .supported(left_supported_q | right_supported_q)
 );
 
 bind scv_cpe_unwrap scv_cpe_unwrap_cover u_unwrap_cover (

@@ -177,7 +177,8 @@ module scv_cpe
           window_data[p][x] = current_data[p][x-CPE_HISTORY];
           window_flags[p][x] = current_flags[p][x-CPE_HISTORY];
           window_psi[p][x] = current_psi[p][x-CPE_HISTORY];
-          window_reliable[p][x] = !current_flags[p][x-CPE_HISTORY].sat;
+          window_reliable[p][x] = !current_flags[p][x-CPE_HISTORY].sat
+              && !current_flags[p][x-CPE_HISTORY].burst;
           // Fourth power or square of the symbol, as a fraction of one period
           if (stage_modulation[LEAF_STAGE] == MOD_BPSK) begin
             window_leaf[p][x] = current_psi[p][x-CPE_HISTORY][LEAF_W-1:0];

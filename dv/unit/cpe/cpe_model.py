@@ -108,7 +108,7 @@ class CpeModel:
         self.lanes = lanes
         self.stats = {"ties": 0, "one_invalid": 0, "unreliable_windows": 0, "partial_windows": 0, "excursions": 0,
                       "early_excursions": 0, "unsupported": 0, "held": 0, "held_across_blocks": 0,
-                      "held_before_reliable": 0, "burst_leaves": 0, "burst_only_windows": 0}
+                      "held_before_reliable": 0, "burst_leaves": 0}
         self.reset()
 
     def reset(self):
@@ -142,10 +142,9 @@ class CpeModel:
         for pol in range(2):
             _, psi[pol] = symbol_angle(data[pol, :, 0], data[pol, :, 1])
         theta = (psi & 255) if bpsk else ((psi & 127) << 1)
-        # burst marks the equalizer's reach around a clip and leaves R set, but such a leaf is not clean
-        rel = (flags & SAT) == 0
-        burst = (flags & BURST) != 0
-        self.stats["burst_leaves"] += int(np.count_nonzero(burst & rel))
+        # burst marks the equalizer's reach around a clip, whose outer taps carry clipped samples, so it clears R
+        rel = (flags & (SAT | BURST)) == 0
+        self.stats["burst_leaves"] += int(np.count_nonzero((flags & (SAT | BURST)) == BURST))
 
         # History followed by the current block
         x_data = np.concatenate([self.hist_data, data], axis=1)
@@ -248,7 +247,6 @@ class CpeModel:
         stats["held"] += int(np.count_nonzero(unclean & valid))
         stats["held_before_reliable"] += int(np.count_nonzero(unclean & present & ~valid))
         stats["held_across_blocks"] += int(unclean[0] and present[0] and self.held_v[pol] and not self.last_clean[pol])
-        stats["burst_only_windows"] += int(np.count_nonzero(est_v & support & unclean))
         self.held_e[pol], self.held_v[pol] = held[-1], source_v[-1]
         self.last_clean[pol] = clean[-1]
         return held, valid

@@ -432,9 +432,9 @@ async def test_hold_without_clean_leaf(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def test_burst_keeps_reliability(dut):
-    """Symbols flagged as within the equalizer's reach of a burst stay reliable in the averages, but a window
-    of them alone is held like one of saturated symbols."""
+async def test_burst_clears_reliability(dut):
+    """Symbols flagged as within the equalizer's reach of a burst leave the averages as saturated ones do, so
+    a run of them gives windows with R = 0 throughout, and those hold the last clean estimate."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 53)
@@ -449,12 +449,9 @@ async def test_burst_keeps_reliability(dut):
         check_hold(bench, 4, bpsk)
         stats = bench.model.stats
         assert stats["held"] > before["held"], "run without a clean symbol held no estimate"
+        assert stats["unreliable_windows"] > before["unreliable_windows"], "no window with R = 0 throughout"
         if marks == BURST:
-            assert stats["burst_leaves"] > before["burst_leaves"], "no reliable leaf carried the burst flag"
-            assert stats["burst_only_windows"] > before["burst_only_windows"], \
-                "no window was reliable on burst-flagged leaves alone"
-        else:
-            assert stats["burst_only_windows"] == before["burst_only_windows"]
+            assert stats["burst_leaves"] > before["burst_leaves"], "no leaf with the burst flag alone"
         await bench.reset()
 
 
@@ -496,7 +493,7 @@ async def test_burst_neighbours(dut):
             assert not len(moved), f"estimate slipped at output {moved[0] + LAG} of polarization {pol}, N = {cpe_n}"
         stats = bench.model.stats
         assert stats["unreliable_windows"] > before["unreliable_windows"], "no window with R = 0 throughout"
-        assert stats["burst_only_windows"] > before["burst_only_windows"], "no window reliable on burst leaves alone"
+        assert stats["burst_leaves"] > before["burst_leaves"], "no leaf with the burst flag alone"
         await bench.reset()
 
 
