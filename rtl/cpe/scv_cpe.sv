@@ -1,7 +1,8 @@
 // Carrier-phase estimator. Symbol angles are averaged over a window of 2N+1 symbols by trees of
-// angle cells in the fourth-power (QPSK) or squared (BPSK) domain, then unwrapped with jump numbers.
-// The output block lags the input block by CPE_LAG symbols, taken from a 16-symbol history that
-// spans as many earlier valid blocks as it needs. The decision-directed error of every output
+// angle cells in the fourth-power (QPSK) or squared (BPSK) domain, a window without a symbol free
+// of saturation and burst keeps the last such estimate, and the result is unwrapped with jump
+// numbers. The output block lags the input block by CPE_LAG symbols, taken from a 16-symbol history
+// that spans as many earlier valid blocks as it needs. The decision-directed error of every output
 // symbol goes back to the equalizer.
 module scv_cpe
   import scv_pkg::*;
@@ -73,10 +74,14 @@ module scv_cpe
   logic [POLS-1:0][LEAVES-1:0][PSI_W-1:0] window_psi;
   logic [POLS-1:0][LEAVES-1:0][LEAF_W-1:0] window_leaf;
   logic [POLS-1:0][LEAVES-1:0] window_reliable;
+  logic [POLS-1:0][LEAVES-1:0] window_clean;
 
   // Estimates and unwrapping
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate;
-  logic [POLS-1:0][LANES-1:0] estimate_valid;
+  logic [POLS-1:0][LANES-1:0] estimate_clean;
+  logic [LANES-1:0] estimate_present;
+  logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] held_estimate;
+  logic [POLS-1:0][LANES-1:0] held_valid;
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] fraction;
   logic [POLS-1:0][LANES-1:0][1:0] reference;
   logic [POLS-1:0][LANES-1:0] large_step;
@@ -172,7 +177,8 @@ module scv_cpe
           window_data[p][x] = current_data[p][x-CPE_HISTORY];
           window_flags[p][x] = current_flags[p][x-CPE_HISTORY];
           window_psi[p][x] = current_psi[p][x-CPE_HISTORY];
-          window_reliable[p][x] = !current_flags[p][x-CPE_HISTORY].sat;
+          window_reliable[p][x] = !current_flags[p][x-CPE_HISTORY].sat
+              && !current_flags[p][x-CPE_HISTORY].burst;
           // Fourth power or square of the symbol, as a fraction of one period
           if (stage_modulation[LEAF_STAGE] == MOD_BPSK) begin
             window_leaf[p][x] = current_psi[p][x-CPE_HISTORY][LEAF_W-1:0];
@@ -180,6 +186,15 @@ module scv_cpe
             window_leaf[p][x] = {current_psi[p][x-CPE_HISTORY][LEAF_W-2:0], 1'b0};
           end
         end
+      end
+    end
+  end
+
+  // Clean leaves, reliable and without the burst flag
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int x = 0; x < LEAVES; x++) begin
+        window_clean[p][x] = window_reliable[p][x] && !window_flags[p][x].burst;
       end
     end
   end
@@ -215,11 +230,35 @@ module scv_cpe
         .leaf(window_leaf[p]),
         .leaf_reliable(window_reliable[p]),
         .leaf_valid(window_present),
+        .leaf_clean(window_clean[p]),
         .window_n(stage_window[A4_STAGE]),
         .estimate(estimate[p]),
-        .estimate_valid(estimate_valid[p])
+        .estimate_clean(estimate_clean[p])
     );
   end
+
+  scv_cpe_delay #(
+      .WIDTH(LANES),
+      .DEPTH(ESTIMATE_STAGE - LEAF_STAGE)
+  ) u_present_delay (
+      .clk(clk),
+      .in (window_present[CPE_LAG+:LANES]),
+      .out(estimate_present)
+  );
+
+  // Hold of the last clean estimate
+  scv_cpe_hold #(
+      .LANES(LANES)
+  ) u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stage_valid[ESTIMATE_STAGE]),
+      .symbol_present(estimate_present),
+      .estimate(estimate),
+      .estimate_clean(estimate_clean),
+      .held_estimate(held_estimate),
+      .held_valid(held_valid)
+  );
 
   // Output lanes wait for their estimates
   always_comb begin
@@ -252,19 +291,19 @@ module scv_cpe
       .in_valid(stage_valid[ESTIMATE_STAGE]),
       .in_modulation(stage_modulation[ESTIMATE_STAGE]),
       .in_window(stage_window[ESTIMATE_STAGE]),
-      .estimate(estimate),
-      .estimate_valid(estimate_valid),
+      .estimate(held_estimate),
+      .estimate_valid(held_valid),
       .fraction(fraction),
       .reference(reference),
       .doubt(large_step)
   );
 
   scv_cpe_delay #(
-      .WIDTH($bits(estimate_valid)),
+      .WIDTH($bits(held_valid)),
       .DEPTH(UNWRAP_STAGE - ESTIMATE_STAGE)
   ) u_estimate_valid_delay (
       .clk(clk),
-      .in (estimate_valid),
+      .in (held_valid),
       .out(fraction_valid)
   );
 
@@ -300,7 +339,8 @@ module scv_cpe
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LANES; i++) begin
         position_q[p][i] <= {reference[p][i], fraction[p][i]};
-        usable_q[p][i]   <= lane_payload_q.present[p][i] && !lane_payload_q.flags[p][i].sat;
+        usable_q[p][i]   <= lane_payload_q.present[p][i] && !lane_payload_q.flags[p][i].sat
+            && !lane_payload_q.flags[p][i].burst;
       end
     end
   end

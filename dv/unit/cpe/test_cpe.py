@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from cpe_model import ERASED, SAT, CpeModel
+from cpe_model import BURST, LAG, SAT, CpeModel
 
 CPE_LAT = 16
 CPE_ERR_LAT = 24
@@ -20,6 +20,7 @@ TAG_W = 8
 QPSK = 0
 BPSK = 1
 TIMEOUT_US = int(os.environ.get("SCV_TIMEOUT_US", "2000"))
+REACH = 2
 
 
 def pack(values, width):
@@ -41,7 +42,7 @@ def unpack(word, width, count, signed=False):
 class Channel:
     """Symbols of both polarizations with carrier phase noise, offset, noise and clipping."""
 
-    def __init__(self, rng, lanes, bpsk, linewidth=2e-3, offset=1e-3, noise=0.15, sat_rate=0.01):
+    def __init__(self, rng, lanes, bpsk, linewidth=2e-3, offset=1e-3, noise=0.15, sat_rate=0.01, burst_rate=0.0):
         self.amplitude = 256
         self.rng = rng
         self.lanes = lanes
@@ -55,9 +56,13 @@ class Channel:
         self.jump_lane = 0
         self.sat_run = 0
         self.sat_runs = sat_rate > 0
+        self.burst_rate = burst_rate
+        self.spans = []
         self.ties = False
         self.symbol = 0
         self.steps = []
+        self.bursts = []
+        self.track = []
 
     def block(self):
         lanes = self.lanes
@@ -69,8 +74,10 @@ class Channel:
         for symbol, angle in self.steps:
             if self.symbol <= symbol < self.symbol + lanes:
                 phases[symbol - self.symbol:] += angle
+        first = self.symbol
         self.symbol += lanes
         self.phase = phases[-1]
+        self.track.append(phases)
         if self.bpsk:
             quadrant = 2 * self.rng.integers(0, 2, (2, lanes))
             angle = quadrant * np.pi / 2 + phases
@@ -95,7 +102,39 @@ class Channel:
         if self.ties and self.rng.random() < 0.5:
             self._insert_tie(data, flags)
         nco = self.rng.integers(0, 1 << PHASE_W, lanes)
+        if self.burst_rate > 0:
+            flags[:, self.rng.random(lanes) < self.burst_rate] |= BURST
+        for start, length, marks in self.spans:
+            self._mark_span(data, flags, start - first, length, marks)
+        for start, length in self.bursts:
+            self._clip_burst(data, flags, start - first, length)
         return data, flags, nco
+
+    def _mark_span(self, data, flags, start, length, marks):
+        """Flag a span of symbols on both polarizations and put them on a diagonal at full scale, as a
+        clip of all four lanes does."""
+        low = max(start, 0)
+        high = min(start + length, self.lanes)
+        if low >= high:
+            return
+        signs = 2 * self.rng.integers(0, 2, (2, high - low, 2)) - 1
+        data[:, low:high] = np.where(signs > 0, 511, -512)
+        flags[:, low:high] = (flags[:, low:high] & ~(SAT | BURST)) | marks
+
+    def _clip_burst(self, data, flags, start, length):
+        """A burst clipped on both polarizations, flagged sat and burst, with the two symbols on each side
+        flagged burst as the equalizer marks its reach. The frequency offset turns the diagonal of a
+        clipped sample against the estimator frame, so a clipped symbol lies at a random angle."""
+        for offset in range(-REACH, length + REACH):
+            lane = start + offset
+            if not 0 <= lane < self.lanes:
+                continue
+            flags[:, lane] |= BURST
+            if 0 <= offset < length:
+                corner = 500 * np.exp(1j * self.rng.uniform(0, 2 * np.pi, 2))
+                data[:, lane, 0] = np.round(corner.real)
+                data[:, lane, 1] = np.round(corner.imag)
+                flags[:, lane] |= SAT
 
     def _insert_tie(self, data, flags):
         """Two neighbors exactly half a period apart in the leaf domain."""
@@ -127,6 +166,9 @@ class Bench:
         self.doubts = 0
         self.lane_zero_doubts = 0
         self.ties_seen = 0
+        self.sent_flags = []
+        self.seen = []
+        self.jumps = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -152,6 +194,9 @@ class Bench:
         self.expected_jump.clear()
         self.expected_reference.clear()
         self.valid_history.clear()
+        self.sent_flags.clear()
+        self.seen.clear()
+        self.jumps.clear()
 
     async def step(self, block=None, tag=0, bpsk=0, cpe_n=4):
         """Drive one cycle (a block or a bubble) and check what the unit puts out in it."""
@@ -168,6 +213,7 @@ class Bench:
             dut.in_flags.value = pack(flags, FLAGS_W)
             dut.in_phase.value = pack(nco, PHASE_W)
             result = self.model.block(data, flags, nco, tag, bpsk, cpe_n)
+            self.sent_flags.append(np.asarray(flags))
             self.expected_out.append(result)
             self.expected_err.append(result)
             self.expected_rounded.append(result)
@@ -207,6 +253,7 @@ class Bench:
             want = self.expected_jump.pop(0)
             got = unpack(dut.jump.value.to_unsigned(), 2, count).reshape(2, lanes)
             assert np.array_equal(got, np.array(want["nj"])), f"jump numbers\n{got}\n{np.array(want['nj'])}"
+            self.jumps.append(got)
             self.checked["jump"] += 1
         if int(dut.quadrant_reference_valid.value):
             want = self.expected_reference.pop(0)
@@ -226,9 +273,14 @@ class Bench:
             decision = unpack(dut.out_decision.value.to_unsigned(), 2, count).reshape(2, lanes)
             assert np.array_equal(decision, np.array(want["decision"])), \
                 f"decision\n{decision}\n{np.array(want['decision'])}"
-            doubt = unpack(dut.out_doubt.value.to_unsigned(), 1, count).reshape(2, lanes)
-            assert np.array_equal(doubt, np.array(want["doubt"]).astype(np.int64)), \
-                f"doubt\n{doubt}\n{np.array(want['doubt'])}"
+            step = unpack(dut.out_step.value.to_unsigned(), 1, count).reshape(2, lanes)
+            assert np.array_equal(step, np.array(want["step"]).astype(np.int64)), \
+                f"step flags\n{step}\n{np.array(want['step'])}"
+            excursion = unpack(dut.out_excursion.value.to_unsigned(), 1, count).reshape(2, lanes)
+            assert np.array_equal(excursion, np.array(want["excursion"]).astype(np.int64)), \
+                f"excursion flags\n{excursion}\n{np.array(want['excursion'])}"
+            doubt = step | excursion
+            self.seen.append({"phase": phase, "step": step, "excursion": excursion})
             self.doubts += int(np.count_nonzero(doubt))
             self.lane_zero_doubts += int(np.count_nonzero(doubt[:, 0]))
             self.checked["out"] += 1
@@ -269,7 +321,7 @@ async def window_sweep(dut, bpsk):
     rng = np.random.default_rng(seed() + 17 * bpsk)
     blocks = block_count(bench, 30, 40)
     for cpe_n in range(2, 9):
-        channel = Channel(rng, bench.lanes, bpsk)
+        channel = Channel(rng, bench.lanes, bpsk, burst_rate=0.05)
         channel.ties = True
         await run_traffic(bench, rng, channel, blocks, bpsk, cpe_n)
         await bench.drain()
@@ -309,6 +361,140 @@ async def test_all_unreliable(dut):
         await bench.drain()
         await bench.reset()
     assert bench.model.stats["unreliable_windows"] > 0
+
+
+def clean_windows(bench, cpe_n):
+    """Output k of the run since reset has a clean window when some symbol within N of input k - LAG carries
+    neither sat nor burst."""
+    flags = np.concatenate(bench.sent_flags, axis=1)
+    clean = (flags & (SAT | BURST)) == 0
+    count = sum(block["phase"].shape[1] for block in bench.seen)
+    windows = np.zeros((2, count), dtype=bool)
+    for k in range(count):
+        x = k - LAG
+        windows[:, k] = clean[:, max(x - cpe_n, 0):max(x + cpe_n + 1, 0)].any(axis=1)
+    return windows
+
+
+def check_hold(bench, cpe_n, bpsk):
+    """Independent of the model: an output whose window holds no symbol free of sat and burst repeats the
+    phase of the nearest earlier output that had one and raises no step flag. Before any such output after
+    reset the phase is that of a zero estimate."""
+    outputs = {name: np.concatenate([block[name] for block in bench.seen], axis=1) for name in ("phase", "step")}
+    clean = clean_windows(bench, cpe_n)
+    empty_phase = 0 if bpsk else 1024 - 128
+    held = 0
+    for pol in range(2):
+        last = None
+        for k in range(outputs["phase"].shape[1]):
+            phase = outputs["phase"][pol, k]
+            if clean[pol, k]:
+                last = phase
+                continue
+            held += 1
+            assert outputs["step"][pol, k] == 0, f"step flag on held output {k} of polarization {pol}"
+            want = empty_phase if last is None else last
+            assert phase == want, f"held output {k} of polarization {pol} has phase {phase}, not {want}"
+    return held
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_hold_without_clean_leaf(dut):
+    """Windows with every reliability bit zero hold the last clean estimate: right after reset, inside a
+    block, across block boundaries and over a whole block, with bubbles between the blocks."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 47)
+    lanes = bench.lanes
+    held = 0
+    for bpsk, cpe_n in ((QPSK, 4), (BPSK, 8), (QPSK, 2)):
+        channel = Channel(rng, lanes, bpsk, linewidth=1e-3, offset=2e-3, noise=0.1, sat_rate=0.0)
+        blocks = 2 + 32 // lanes
+        # Saturated from reset on, then clean
+        channel.spans.append((0, blocks * lanes, SAT))
+        # A run across block boundaries, and one over a whole block starting on lane 0
+        start = (blocks + 3) * lanes - 6
+        length = 2 * cpe_n + 13 + (18 if lanes < 16 else 0)
+        channel.spans.append((start, length, SAT))
+        channel.steps.append((start + length // 2, np.pi / 5))
+        start = ((start + length) // lanes + 3) * lanes
+        channel.spans.append((start, lanes + 2 * cpe_n + 3, SAT))
+        total = start // lanes + 4
+        await run_traffic(bench, rng, channel, total, bpsk, cpe_n, bubble_rate=0.3)
+        await bench.drain()
+        held += check_hold(bench, cpe_n, bpsk)
+        await bench.reset()
+    stats = bench.model.stats
+    dut._log.info(f"held outputs {held}, model {stats}")
+    assert stats["held_before_reliable"] > 0, "no window without a reliable leaf before the first estimate"
+    assert stats["held"] > 0, "no estimate held"
+    assert stats["held_across_blocks"] > 0, "no run of held estimates across a block boundary"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_burst_clears_reliability(dut):
+    """Symbols flagged as within the equalizer's reach of a burst leave the averages as saturated ones do, so
+    a run of them gives windows with R = 0 throughout, and those hold the last clean estimate."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 53)
+    lanes = bench.lanes
+    for bpsk, marks in ((QPSK, BURST), (QPSK, SAT), (BPSK, BURST), (QPSK, SAT | BURST)):
+        channel = Channel(rng, lanes, bpsk, linewidth=1e-3, offset=2e-3, noise=0.1, sat_rate=0.0)
+        start = 3 * lanes + lanes // 2
+        channel.spans.append((start, 20, marks))
+        before = dict(bench.model.stats)
+        await run_traffic(bench, rng, channel, start // lanes + 4, bpsk, 4, bubble_rate=0.2)
+        await bench.drain()
+        check_hold(bench, 4, bpsk)
+        stats = bench.model.stats
+        assert stats["held"] > before["held"], "run without a clean symbol held no estimate"
+        assert stats["unreliable_windows"] > before["unreliable_windows"], "no window with R = 0 throughout"
+        if marks == BURST:
+            assert stats["burst_leaves"] > before["burst_leaves"], "no leaf with the burst flag alone"
+        await bench.reset()
+
+
+def quadrant_offsets(bench, channel, bpsk):
+    """Multiple of the period by which each output phase stands off the carrier of its symbol."""
+    phase = np.concatenate([block["phase"] for block in bench.seen], axis=1)
+    track = np.concatenate(channel.track)[:phase.shape[1] - LAG]
+    period = 512 if bpsk else 256
+    error = phase[:, LAG:] - np.round(track * 512 / np.pi)
+    return np.round(error / period).astype(np.int64) % (1024 // period)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_burst_neighbours(dut):
+    """Clipped bursts of 2N - 3 to 2N + 4 symbols at random angles, with the burst flag on the two symbols on
+    each side, leave at least one window without a clean symbol. Exactly those windows hold the last clean
+    estimate, and the quadrant of the estimate against the carrier never moves."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 59)
+    lanes = bench.lanes
+    for bpsk, cpe_n in ((QPSK, 4), (QPSK, 8), (BPSK, 4)):
+        channel = Channel(rng, lanes, bpsk, linewidth=1e-4, offset=1e-3, noise=0.1, sat_rate=0.0)
+        symbol = 2 * lanes
+        expected = 2 * max(LAG - cpe_n, 0)
+        for length in list(range(2 * cpe_n - 3, 2 * cpe_n + 5)) * 2:
+            symbol += int(rng.integers(2 * cpe_n + 8, 2 * cpe_n + 20))
+            channel.bursts.append((symbol, length))
+            expected += 2 * (length + 2 * REACH - 2 * cpe_n)
+            symbol += length
+        before = dict(bench.model.stats)
+        await run_traffic(bench, rng, channel, symbol // lanes + 4, bpsk, cpe_n, bubble_rate=0.2)
+        await bench.drain()
+        held = check_hold(bench, cpe_n, bpsk)
+        assert held == expected, f"{held} outputs held at N = {cpe_n}, not {expected}"
+        offsets = quadrant_offsets(bench, channel, bpsk)
+        for pol in range(2):
+            moved = np.flatnonzero(offsets[pol] != offsets[pol, 0])
+            assert not len(moved), f"estimate slipped at output {moved[0] + LAG} of polarization {pol}, N = {cpe_n}"
+        stats = bench.model.stats
+        assert stats["unreliable_windows"] > before["unreliable_windows"], "no window with R = 0 throughout"
+        assert stats["burst_leaves"] > before["burst_leaves"], "no leaf with the burst flag alone"
+        await bench.reset()
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -438,7 +624,8 @@ async def test_config_change(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_under_traffic(dut):
-    """A reset in mid-stream drops the blocks in flight and starts from an empty history."""
+    """A reset in mid-stream drops the blocks in flight and starts from an empty history and an empty held
+    estimate, at every pipeline depth and carrier start phase."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 29)
@@ -449,3 +636,40 @@ async def test_reset_under_traffic(dut):
     await run_traffic(bench, rng, channel, block_count(bench, 5, 20), QPSK, 6, tag=tag + 1)
     await bench.drain()
     assert bench.checked["out"] > 0
+
+    # Reset with blocks in flight at every depth of the pipeline, then a saturated lead of varying length
+    # and a carrier phase anywhere on the turn. The first output whose window reaches a clean symbol has
+    # no earlier estimate to step from, and the excursion rule has none until LAG outputs later, so
+    # nothing is counted against the empty value held before it.
+    quiet = Channel(rng, bench.lanes, QPSK, noise=0.05, sat_rate=0.0)
+    starts = CPE_ERR_LAT
+    tag = 0
+    for index in range(starts):
+        bpsk = int(index % 4 == 3)
+        cpe_n = (4, 8, 2, 6)[index % 4]
+        quiet.bpsk = bpsk
+        for _ in range(2):
+            await bench.step(quiet.block(), tag=tag, bpsk=bpsk, cpe_n=cpe_n)
+            tag = (tag + 1) % (1 << TAG_W)
+        for _ in range(index % CPE_ERR_LAT):
+            await bench.step(None, bpsk=bpsk, cpe_n=cpe_n)
+        await bench.reset(cycles=1)
+        quiet.phase = index * 2 * np.pi / starts + rng.uniform(0, 0.05)
+        lead = (5 * index) % (2 * bench.lanes)
+        quiet.spans = [(quiet.symbol, lead, SAT)]
+        for _ in range((lead + 3 * LAG) // bench.lanes + 2):
+            await bench.step(quiet.block(), tag=tag, bpsk=bpsk, cpe_n=cpe_n)
+            tag = (tag + 1) % (1 << TAG_W)
+        await bench.drain()
+        check_hold(bench, cpe_n, bpsk)
+        clean = clean_windows(bench, cpe_n)
+        jumps = np.concatenate(bench.jumps, axis=1)
+        step = np.concatenate([block["step"] for block in bench.seen], axis=1)
+        excursion = np.concatenate([block["excursion"] for block in bench.seen], axis=1)
+        for pol in range(2):
+            first = int(np.argmax(clean[pol]))
+            assert clean[pol, first], f"no clean window after reset {index}"
+            assert not jumps[pol, :first + 1].any(), f"jump number before the first clean estimate, reset {index}"
+            assert not step[pol, :first + 1].any(), f"step flag before the first clean estimate, reset {index}"
+            assert not excursion[pol, :first + LAG].any(), f"excursion flag against an empty estimate, reset {index}"
+    quiet.spans = []
