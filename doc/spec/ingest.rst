@@ -49,7 +49,7 @@ We count cycles from the cycle in which ``adc_valid`` is high and ``rst_n`` is h
 ===== ====================================================================================
 Cycle Register stage
 ===== ====================================================================================
-1     Input codes and saturation flags
+1     Input codes, saturation flags and skew fields
 2     Whole-sample delay, one 16-way selection per sample over history and block
 3     Interpolator sum and the flag of the main taps
 4     Rounding to quarter codes and DC subtraction in one add
@@ -57,7 +57,8 @@ Cycle Register stage
 6     Q minus the rounded product, saturation to 10 bits, ``out.valid``
 ===== ====================================================================================
 
-The skew fields are read in cycle 1, so a change of skew applies to whole blocks.
+The skew fields are registered together with the codes, so a block is deskewed with the skew of
+the cycle in which it was accepted, and a change of skew applies to whole blocks.
 
 Deskew
 ------

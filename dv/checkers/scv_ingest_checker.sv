@@ -38,7 +38,10 @@ module scv_ingest_checker
   else $error("ingest: low-power flag set");
 
   // Reference flags from the main taps of each output sample
+  // The skew of a block is the one of its input cycle
   logic [ADC_LANES-1:0][ADC_PAR-1:0] sat_in;
+  logic [ADC_LANES-1:0][3:0] skew_int_in;
+  logic [ADC_LANES-1:0][1:0] skew_frac_in;
   logic valid_in;
   logic [ADC_LANES-1:0][HISTORY-1:0] sat_history;
   logic [ADC_LANES-1:0][EXTENDED-1:0] sat_extended;
@@ -50,9 +53,9 @@ module scv_ingest_checker
       sat_extended[lane] = {sat_in[lane], sat_history[lane]};
       for (int sample = 0; sample < ADC_PAR; sample ++) begin
         int main_tap;
-        main_tap = HISTORY + sample - 1 - int'(skew_int[lane]);
+        main_tap = HISTORY + sample - 1 - int'(skew_int_in[lane]);
         sat_expected[lane][sample] = sat_extended[lane][main_tap];
-        if (skew_frac[lane] != 2'd0) begin
+        if (skew_frac_in[lane] != 2'd0) begin
           sat_expected[lane][sample] |= sat_extended[lane][main_tap-1];
         end
       end
@@ -65,6 +68,8 @@ module scv_ingest_checker
         sat_in[lane][sample] <= adc_data[lane][sample] == 8'h80 || adc_data[lane][sample] == 8'h7f;
       end
     end
+    skew_int_in <= skew_int;
+    skew_frac_in <= skew_frac;
     if (!rst_n) begin
       valid_in <= 1'b0;
       sat_history <= '0;

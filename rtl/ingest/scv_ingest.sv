@@ -37,6 +37,15 @@ module scv_ingest
     end
   end
 
+  // Lane skew, registered beside the input codes so that the selection starts at a local register
+  logic [ADC_LANES-1:0][3:0] skew_int;
+  logic [ADC_LANES-1:0][1:0] skew_frac;
+
+  always_ff @(posedge clk) begin
+    skew_int  <= control.cfg.skew_int;
+    skew_frac <= control.cfg.skew_frac;
+  end
+
   // Deskew
   logic deskew_valid;
   logic [ADC_LANES-1:0][ADC_PAR-1:0][SUM_W-1:0] deskew_sum;
@@ -50,8 +59,8 @@ module scv_ingest
       .in_valid(input_valid),
       .in_data(adc_data),
       .in_sat(input_sat),
-      .skew_int(control.cfg.skew_int),
-      .skew_frac(control.cfg.skew_frac),
+      .skew_int(skew_int),
+      .skew_frac(skew_frac),
       .out_valid(deskew_valid),
       .out_sum(deskew_sum),
       .out_sat(deskew_sat)

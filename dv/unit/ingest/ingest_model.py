@@ -95,10 +95,10 @@ class IngestModel:
             self.reset()
             return output
 
-        # Deskew of the block accepted last cycle, and its clip counts
+        # Deskew of the block accepted last cycle with the skew of that cycle, and its clip counts
         if self.accepted is not None:
-            block_codes, block_sat = self.accepted
-            sums, flags = self._interpolate(block_codes, block_sat, skew_int, skew_frac)
+            block_codes, block_sat, block_skew_int, block_skew_frac = self.accepted
+            sums, flags = self._interpolate(block_codes, block_sat, block_skew_int, block_skew_frac)
             self._at(cycle + 2)["sums"] = (sums, flags)
             self._at(cycle + 4)["clip"] = block_sat.sum(axis=1)
         # DC subtraction
@@ -119,7 +119,7 @@ class IngestModel:
         self.accepted = None
         if valid:
             codes = np.asarray(codes, dtype=np.int64)
-            self.accepted = (codes, saturated(codes))
+            self.accepted = (codes, saturated(codes), list(skew_int), list(skew_frac))
 
         # Register updates at the end of the cycle
         dc_applied = [wrap((acc + (1 << (self.dc_frac - 1))) >> self.dc_frac, 12) for acc in self.dc_acc]
