@@ -17,6 +17,7 @@ SAMPLE_W = 10
 SAMPLE_MASK = (1 << SAMPLE_W) - 1
 FLAG_SAT = 1
 FLAG_LOW_POWER = 2
+FLAGS_W = 9
 LONG = os.environ.get("SCV_TR_LONG", "0") == "1"
 BASE_CYCLES = int(os.environ.get("SCV_TR_CYCLES", 25000 if LONG else 3000))
 
@@ -93,7 +94,7 @@ class Bench:
         if not np.array_equal(fields, data):
             bad = np.argwhere(fields != data)[0]
             raise AssertionError(f"{where}: sample {tuple(bad)} is {fields[tuple(bad)]}, model {data[tuple(bad)]}")
-        flags = unpack(dut.out_flags.value.to_unsigned(), 8, 2 * self.lanes).reshape(2, self.lanes)
+        flags = unpack(dut.out_flags.value.to_unsigned(), FLAGS_W, 2 * self.lanes).reshape(2, self.lanes)
         assert np.array_equal((flags & FLAG_SAT) != 0, sat), f"{where}: sat flags differ"
         assert np.array_equal((flags & FLAG_LOW_POWER) != 0, low), f"{where}: low-power flags differ"
         assert np.all((flags & ~(FLAG_SAT | FLAG_LOW_POWER)) == 0), f"{where}: unexpected flags"
