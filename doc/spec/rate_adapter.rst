@@ -8,8 +8,9 @@ input blocks into one block of ``ADC_PAR`` samples. Downstream then sees a valid
 second or fourth cycle. The power of every block that leaves the assembler (or of every input
 block at full rate) is measured, a digital gain brings the output RMS amplitude to
 ``cfg.agc_target``, and blocks whose power is below the loss-of-signal threshold are marked as
-low power. The latency is 12 cycles at full rate, and the decimated modes add the filter and
-assembly delay given under `Latency by mode`_.
+low power. The latency is 13 cycles at full rate, and the decimated modes add the filter and
+assembly delay given under `Latency by mode`_. Every output leaves from a register of its own, so
+timing recovery and the supervisor see no logic of this unit behind its ports.
 
 Ports
 -----
@@ -121,16 +122,18 @@ blocks are passed on in cycles 5, 7, 9 and so on. If ``cfg.rate`` changes to /4 
 part of cycle 6 starts a new block. The second stage, which has run all along, delivers its
 parts in cycles 6, 7, 8 and 9, and the first /4 block is passed on in cycle 10.
 
-Blocks that are already in the power and gain pipeline when ``cfg.rate`` changes are dropped at
-the output, so timing recovery never sees a block of the old rate at the new cadence. In the cycle
-in which ``cfg.rate`` differs from the cycle before, and in the 12 cycles after it, ``out.valid``,
-``power_valid``, ``power_sat`` and the low-power flag are held low. Every block that entered the
-pipeline up to and including the cycle of the change is dropped this way, and the gain control
-takes no update from its power. ``power`` itself still shows the dropped block's value, which no
-unit reads without ``power_valid``. In the example above, the /2 block passed on in cycle 5,
-which would leave in cycle 17, is dropped, and the first block to leave is the /4 block passed on
-in cycle 10, in cycle 22. A change from full rate drops the input blocks of the 12
-cycles before the change and of the cycle itself. The register that holds the rate of the cycle
+Blocks that are already in the power and gain pipeline when ``cfg.rate`` changes are dropped
+ahead of the output registers, so timing recovery never sees a block of the old rate at the new
+cadence. The drop acts in the cycle in which ``cfg.rate`` differs from the cycle before and in the
+12 cycles after it, and the output registers pass it on a cycle later. ``out.valid``,
+``power_valid``, ``power_sat`` and the low-power flag are therefore low in the 13 cycles after the
+cycle of the change. Every block that entered the pipeline up to and including the cycle of the
+change is dropped this way, and the gain control takes no update from its power. ``power`` itself
+still shows the dropped block's value, which no unit reads without ``power_valid``. Note that the
+output registers still pass a block in the cycle of the change itself, which timing recovery
+drops. In the example above, the /2 block passed on in cycle 5, which would leave in cycle 18, is
+dropped, and the first block to leave is the /4 block passed on in cycle 10, in cycle 23. A change
+from full rate drops the input blocks of the 12 cycles before the change and of the cycle itself. The register that holds the rate of the cycle
 before is loaded with ``cfg.rate`` by reset, so a reset alone never starts a drop.
 
 Latency by mode
@@ -141,11 +144,11 @@ The latency is counted from the input block that completes an output block.
 ======== ========================================= =========
 Mode     Path                                      Cycles
 ======== ========================================= =========
-full     input, power and gain                     12
-/2       first stage 3, assembly 1, power and      16
-         gain 12
-/4       two stages 6, assembly 1, power and       19
-         gain 12
+full     input, power and gain                     13
+/2       first stage 3, assembly 1, power and      17
+         gain 13
+/4       two stages 6, assembly 1, power and       20
+         gain 13
 ======== ========================================= =========
 
 Power format and estimate
@@ -175,8 +178,9 @@ with every sample at amplitude 64 has ``Q = 64 * 4096 = 2^18``, ``L = 18`` and p
 
 The squares are one stage, the 512-input sum is a tree of nine stages with one add each (the
 sums grow past 20 bits), the leading-one search is one stage, and the table and the threshold
-compare are the last. The block itself waits in a delay line so that it leaves in the same
-cycle as its own power, which is why the latency is 12 cycles and not 4.
+compare are the last. The power and the flag then pass the output registers. The block itself
+waits in a delay line so that it leaves in the same cycle as its own power, which is why the
+latency is 13 cycles.
 
 Gain control
 ------------
@@ -224,14 +228,18 @@ Counting from the cycle in which a block is accepted (cycle 0):
 ===== =========================================================================
 Cycle Event
 ===== =========================================================================
-12    ``power``, ``power_valid``, low-power flag and the block leave together
-13    ``T_p - power`` is registered
+12    The power and the low-power flag are formed
+13    ``power``, ``power_valid``, low-power flag and the block leave together,
+      and ``T_p - power`` is registered
 14    ``A`` holds the update
 15    The new linear gain is registered
+16    The copies of the gain for the multipliers are registered
 ===== =========================================================================
 
-A block is multiplied in its cycle 10, so the power of the block accepted in cycle c first
-scales the block accepted in cycle c + 5. The loop latency of the gain control is 5 cycles, and
+The gain is copied into one register for every 8 samples, so that no register drives every
+multiplier of the block. A block is multiplied in its cycle 11 by the copy, which holds the gain
+of cycle 10, so the power of the block accepted in cycle c first scales the block accepted in
+cycle c + 5. The loop latency of the gain control is 5 cycles, and
 the recursion of ``A`` is a single cycle. ``agc_target`` reaches ``T_p`` two cycles after it
 changes. ``ctrl.hold``, ``ctrl.agc_run`` and ``ctrl.cold_start`` act on the update in cycle 13.
 
@@ -263,7 +271,7 @@ Low-power flag
 --------------
 
 Every bit of ``out.low_power`` is set on a valid block whose power is below
-``ctrl.los_threshold``, compared in the cycle before the block leaves. The flag is zero on
+``ctrl.los_threshold``, compared two cycles before the block leaves. The flag is zero on
 cycles without a valid block. The flagged block is the one that was measured, so the demapper
 can erase the first blocks of a fade before loss of signal is declared.
 
@@ -289,7 +297,7 @@ Verification
 The testbench compares every output sample, flag, power, gain and settled value in every cycle
 with a cycle model written from this section, in every rate mode. Checker assertions cover the
 fixed latency from a block that goes on to its output unless a rate change drops it, no output
-in the 13 cycles from a rate change, no valid output after a reset cycle,
+in the 13 cycles after a rate change, no valid output after a reset cycle,
 decimated blocks never in consecutive cycles, the power leaving with its block, unchanged
 saturation flags, a uniform low-power flag that agrees with the power and threshold, the gain
 range, the gain frozen on hold unless a warm start loads it, settled low after a cold or warm
@@ -325,9 +333,9 @@ test_decimated_gain_settling     Level steps at /2 and /4: output RMS within 0.6
                                  target, settled within 128 cycles of each step
 test_mode_change                 Changes between full rate, /2, /4 and code 3 on a block
                                  boundary and with a part in flight, with bubbles, and
-                                 nothing out in the 13 cycles from each change
-test_decimated_reset_mid_stream  Reset under traffic at /2 and /4, first output exactly 17
-                                 and 22 cycles after the first block after reset
+                                 nothing out in the 13 cycles after each change
+test_decimated_reset_mid_stream  Reset under traffic at /2 and /4, first output exactly 18
+                                 and 23 cycles after the first block after reset
 test_gain_limits                 The accumulator clamps at 1/16 and at 15.66
 ================================ ========================================================
 
@@ -347,7 +355,7 @@ Settled after a level step, full rate     28 to 36 cycles             128 cycles
 Settled after a level step, /2            41 to 49 cycles             128 cycles
 Settled after a level step, /4            24 to 62 cycles             128 cycles
 Output RMS after a step at /2 and /4      60.4 to 64.5 (64)           within 0.6 dB
-Line coverage of the unit, own tests      242 of 242 lines (100%)     90%
+Line coverage of the unit, own tests      247 of 247 lines (100%)     90%
 ========================================= =========================== ===================
 
 ========== ================================= ===============================

@@ -158,11 +158,13 @@ Cold start and hold never stop the datapath or the elastic buffer.
 Rate change
 -----------
 
-A block that arrived before a change of ``cfg.rate`` is dropped before the detector and the elastic
-buffer, so pol_demux never sees a block of the old rate at the new cadence and the loop takes no error
-from it. Interpolated blocks reach the detector and the buffer 9 cycles after their input block. In the
-cycle in which ``cfg.rate`` differs from the cycle before, and in the 8 cycles after it, the
-interpolated block is discarded. Blocks that arrive in the cycle of the change or later are kept. The
+A block that arrived before a change of ``cfg.rate`` or in the cycle of the change is dropped before
+the detector and the elastic buffer, so pol_demux never sees a block of the old rate at the new cadence
+and the loop takes no error from it. Interpolated blocks reach the detector and the buffer 9 cycles
+after their input block. In the cycle in which ``cfg.rate`` differs from the cycle before, and in the 9
+cycles after it, the interpolated block is discarded. Blocks that arrive after the cycle of the change
+are kept. The cycle of the change is included because the rate adapter's output register still passes
+one block of the old rate in that cycle. The
 register that holds the rate of the cycle before is loaded with ``cfg.rate`` by reset, so a reset alone
 never drops a block.
 
@@ -171,8 +173,9 @@ brings. The block that leaves the buffer in the cycle of the change itself was m
 is a single block in the cold-start cycle, not a run of blocks at the wrong cadence. The
 symbols that the buffer holds at the change (at most ``LANES - 1``) go out at the head of the first
 block of the new rate, because the buffer keeps every symbol it accepted and in order. The rate adapter
-drops its own blocks in flight in the 13 cycles from the change (rate adapter section, "Block
-assembly"), so in the chain no block arrives here in the 9 cycles that follow the change.
+drops its own blocks in flight, so that its output is low in the 13 cycles after the change (rate
+adapter section, "Block assembly"), and in the chain no block arrives here in the 13 cycles that follow
+the change.
 
 Saved integrator and warm start
 -------------------------------
@@ -267,8 +270,8 @@ the release is taken like any other, and its symbols can leave no earlier than 1
 There is one exception in the chain. The supervisor holds the default configuration (full rate) during
 ``rst_n`` and loads the committed one in the first cycle after the release, so with a committed rate
 other than full rate ``cfg.rate`` changes in the second cycle after the release. That is a rate change
-like any other, and the interpolated block of an input taken in the first cycle after the release is
-dropped. A cold start follows in the chain, so nothing is lost that a unit would use.
+like any other, and the interpolated blocks of inputs taken in the first two cycles after the release
+are dropped. A cold start follows in the chain, so nothing is lost that a unit would use.
 
 Verification
 ------------
@@ -282,7 +285,7 @@ in every cycle. The symbol count of the design is checked against the model's, a
 the symbols placed must match the symbols sent within 1.5, so a lost or repeated symbol fails the test.
 The checker bound to the unit asserts the fill bound, the tag sequence, symbol conservation through the
 buffer, the range of the symbol count and the step, the lock flag after reset, cold start and warm
-start, no interpolated block in the 9 cycles from a rate change, and valid low in reset. The loop output ``d`` is also compared with the model in every cycle.
+start, no interpolated block in the 10 cycles from a rate change, and valid low in reset. The loop output ``d`` is also compared with the model in every cycle.
 
 =======================  =======================================================  ===============
 test                     stimulus                                                 cycles

@@ -3,7 +3,7 @@ module scv_rate_adapter_checker
   import scv_pkg::*;
 #(
     parameter int ADC_PAR = 128,
-    parameter int RATE_LATENCY = 12
+    parameter int RATE_LATENCY = 13
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,17 +37,18 @@ module scv_rate_adapter_checker
     sat_history   <= {sat_history[RATE_LATENCY-2:0], block_sat};
   end
 
-  // Fixed latency, nothing valid in or right after reset
+  // Fixed latency, nothing valid in or right after reset. The drop acts a cycle ahead of the
+  // output registers.
   assert property (@(posedge clk) disable iff (!rst_n)
-      block_valid |-> ##RATE_LATENCY (out_valid || flushing))
+      block_valid |-> ##RATE_LATENCY (out_valid || $past(flushing)))
   else $error("rate_adapter: accepted block did not leave after the fixed latency");
 
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> valid_history[RATE_LATENCY-1])
   else $error("rate_adapter: output valid without an accepted block");
 
-  // Nothing leaves in the cycle of a rate change and the 12 after it
+  // Nothing leaves in the RATE_LATENCY cycles after a rate change
   assert property (@(posedge clk) disable iff (!rst_n)
-      rate_change |-> (!out_valid && !power_valid) [* RATE_LATENCY + 1])
+      rate_change |=> (!out_valid && !power_valid) [* RATE_LATENCY])
   else $error("rate_adapter: a block in flight across a rate change left");
 
   assert property (@(posedge clk) !rst_n |=> !out_valid && !power_valid)
@@ -66,12 +67,13 @@ module scv_rate_adapter_checker
       out_valid |-> out_sat == sat_history[RATE_LATENCY-1])
   else $error("rate_adapter: saturation flag changed on its way through");
 
-  assert property (@(posedge clk) out_low_power == '0 || (out_valid && (&out_low_power)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_low_power == '0 || (out_valid && (&out_low_power)))
   else $error("rate_adapter: low-power flag not uniform over a valid block");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> out_low_power[0] == (power < $past(
-      los_threshold
+      los_threshold, 2
   )))
   else $error("rate_adapter: low-power flag disagrees with the block power");
 

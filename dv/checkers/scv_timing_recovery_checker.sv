@@ -67,7 +67,7 @@ module scv_timing_recovery_checker
 
   // Interpolated blocks of the old rate never reach the buffer or the detector
   rate_change_drops :
-  assert property (@(posedge clk) disable iff (!rst_n) rate_change |-> !block_valid [* 9]);
+  assert property (@(posedge clk) disable iff (!rst_n) rate_change |-> !block_valid [* 10]);
 
   // The loop tracks only after a lock, and every start returns it to acquisition
   tracking_after_lock :

@@ -58,7 +58,7 @@ package scv_pkg;
 
   // Fixed unit latencies in cycles, input valid to output valid at full rate
   localparam int INGEST_LAT = 6;
-  localparam int RATE_LAT = 12;
+  localparam int RATE_LAT = 13;
   localparam int PD_LAT = 10;
   localparam int FE_LAT = 8;
   localparam int CPE_LAT = 16;

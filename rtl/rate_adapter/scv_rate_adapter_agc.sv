@@ -140,16 +140,17 @@ module scv_rate_adapter_agc
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start || warm_start) begin
       settle_count <= '0;
+      settled <= 1'b0;
     end else if (update) begin
       if (!within_tolerance) begin
         settle_count <= '0;
+        settled <= 1'b0;
       end else if (settle_count != SETTLE_COUNT_W'(SETTLE_BLOCKS)) begin
         settle_count <= settle_count + 1'b1;
+        settled <= settle_count == SETTLE_COUNT_W'(SETTLE_BLOCKS - 1);
       end
     end
   end
-
-  assign settled = settle_count == SETTLE_COUNT_W'(SETTLE_BLOCKS);
 
   // Linear gain in Q4.12
   logic signed [7:0] gain_log;

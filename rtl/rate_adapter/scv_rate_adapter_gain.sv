@@ -1,5 +1,4 @@
-// Digital gain. The block waits in a delay line so that it leaves together with its own power
-// and low-power flag. It is multiplied by the current gain in Q4.12, then rounded and saturated to SAMPLE_W.
+// Digital gain in Q4.12 on the delayed block, rounded and saturated to SAMPLE_W
 module scv_rate_adapter_gain
   import scv_pkg::*;
   import scv_rate_adapter_pkg::*;
@@ -12,7 +11,8 @@ module scv_rate_adapter_gain
     input logic in_valid,
     input logic [ADC_LANES-1:0][ADC_PAR-1:0][SAMPLE_W-1:0] in_data,
     input logic [ADC_LANES-1:0][ADC_PAR-1:0] in_sat,
-    input logic [GAIN_W-1:0] gain,
+    input logic [ADC_LANES-1:0][ADC_PAR-1:0][GAIN_W-1:0] gain,
+    input logic drop,
     output logic out_valid,
     output logic [ADC_LANES-1:0][ADC_PAR-1:0][SAMPLE_W-1:0] out_data,
     output logic [ADC_LANES-1:0][ADC_PAR-1:0] out_sat
@@ -57,7 +57,8 @@ module scv_rate_adapter_gain
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < ADC_LANES; lane++) begin
       for (int sample = 0; sample < ADC_PAR; sample ++) begin
-        product[lane][sample] <= $signed(data_delay[DELAY-1][lane][sample]) * $signed({1'b0, gain});
+        product[lane][sample] <= $signed(data_delay[DELAY-1][lane][sample]) *
+            $signed({1'b0, gain[lane][sample]});
       end
     end
     sat_product_q <= sat_delay[DELAY-1];
@@ -68,7 +69,7 @@ module scv_rate_adapter_gain
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= valid_product_q;
+      out_valid <= valid_product_q && !drop;
     end
   end
 

@@ -6,6 +6,8 @@ package scv_rate_adapter_pkg;
   localparam int GAIN_W = 16;
   localparam int GAIN_FRAC = 12;
   localparam int GAIN_MANTISSA_W = 13;
+  // Samples that share one copy of the linear gain
+  localparam int GAIN_GROUP = 8;
 
   // round(16 * log2(1 + (k + 0.5) / 32)), the fraction of a power log from the mantissa bits
   localparam logic [4:0] LOG_FRACTION[32] = '{

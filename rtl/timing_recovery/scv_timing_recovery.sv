@@ -227,11 +227,12 @@ module scv_timing_recovery
     end
   end
 
-  // Interpolated blocks of inputs before a rate change are dropped, 9 cycles from the change
+  // Interpolated blocks of inputs up to the cycle of a rate change are dropped, 10 cycles from the
+  // change. The rate adapter's output register still passes an old block in that cycle.
   logic flushing;
 
   scv_rate_flush #(
-      .CYCLES(9)
+      .CYCLES(10)
   ) u_flush (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -5,7 +5,7 @@ import math
 import numpy as np
 
 LANES = 4
-LATENCY = 12
+LATENCY = 13
 SAMPLE_MIN, SAMPLE_MAX = -512, 511
 FULL_SCALE_SQUARE = 1 << 18
 GAIN_ONE = 4096
@@ -108,6 +108,8 @@ class RateAdapterModel:
         self.part_data = None
         self.part_sat = None
         self.flush_count = 0
+        self.registered = {"valid": False, "data": None, "sat": None, "low_power": 0, "power_valid": 0,
+                           "power": 0}
 
     def _at(self, cycle):
         return self.pending.setdefault(cycle, {})
@@ -154,25 +156,25 @@ class RateAdapterModel:
         self.cycle += 1
         slot = self.pending.pop(cycle, {})
 
-        # blocks in flight across a rate change are dropped at the output
+        # Blocks in flight across a rate change are dropped ahead of the output registers, which
+        # every output but the gain and settled passes
         rate_change = rate != self.rate_held
         flushing = rate_change or self.flush_count > 0
-        output = {
+        output = dict(self.registered, gain=self.gain, settled=int(self.settle_count == SETTLE_BLOCKS))
+        self.registered = {
             "valid": "out" in slot and not flushing,
             "data": slot.get("out", (None, None))[0],
             "sat": slot.get("out", (None, None))[1],
             "low_power": 0 if flushing else self.low,
             "power_valid": 0 if flushing else self.power_valid,
             "power": self.power,
-            "gain": self.gain,
-            "settled": int(self.settle_count == SETTLE_BLOCKS),
         }
         if not rst_n:
             self.reset()
             self.rate_held = rate
             return output
         if rate_change:
-            self.flush_count = LATENCY
+            self.flush_count = LATENCY - 1
         elif self.flush_count:
             self.flush_count -= 1
         self.rate_held = rate
@@ -184,6 +186,7 @@ class RateAdapterModel:
         if valid:
             self._at(cycle + 11)["power"] = block_power(data, sat, self.par)
             self._at(cycle + 10)["block"] = (data, sat)
+        # multiplied a cycle later by a copy of this cycle's gain
         if "block" in slot:
             data, sat = slot["block"]
             scaled = (data * self.gain + (1 << 11)) >> 12

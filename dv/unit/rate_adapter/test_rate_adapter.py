@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from rate_adapter_model import LANES, RateAdapterModel, block_power, log_power
+from rate_adapter_model import LANES, LATENCY, RateAdapterModel, block_power, log_power
 
 SAMPLE_W = 10
 MAX_CYCLES = int(os.environ.get("SCV_TIMEOUT_CYCLES", "20000"))
@@ -91,7 +91,7 @@ class Bench:
         dut.rate.value = self.rate
         dut.los_threshold.value = self.los_threshold
 
-        # outputs are read after this cycle's inputs settle, because a rate change drops blocks at once
+        # outputs are read once this cycle's inputs have settled
         await ReadOnly()
         got = self.read_outputs()
         expected = self.model.step(rst_n, valid, data, sat, self.agc_target, self.agc_run, self.hold,
@@ -331,12 +331,12 @@ async def test_settle_tolerance_edges(dut):
             await bench.cycle(data, sat)
         await bench.idle(20)
 
-        # settled shows two cycles after the power of the block that completes the run
+        # settled shows a cycle after the output power of the block that completes the run
         trace = bench.outputs[start:]
         power_cycles = [i for i, o in enumerate(trace) if o["power_valid"]]
         assert all(trace[i]["power"] == target_power + offset for i in power_cycles)
         first = next(i for i, o in enumerate(trace) if o["settled"])
-        assert first == power_cycles[updates - 1] + 2, (
+        assert first == power_cycles[updates - 1] + 1, (
             f"offset {offset}: settled in cycle {first}, expected after update {updates}")
         assert all(o["settled"] for o in trace[first:]), f"offset {offset}: settled dropped"
 
@@ -542,8 +542,9 @@ async def test_mode_change(dut):
         counts.append(sum(o["valid"] for o in bench.outputs[start:]))
 
         # the blocks in flight at a change never leave
-        assert index == 0 or not any(o["valid"] or o["power_valid"] for o in bench.outputs[start:start + 13]), \
-            f"a block left within 13 cycles of the change to rate code {rate}"
+        dropped = bench.outputs[start + 1:start + 1 + LATENCY]
+        assert index == 0 or not any(o["valid"] or o["power_valid"] for o in dropped), \
+            f"a block left in the {LATENCY} cycles after the change to rate code {rate}"
     await bench.idle(25)
     dut._log.info("blocks out per mode segment: %s", counts)
     assert bench.checked > 150
@@ -552,11 +553,11 @@ async def test_mode_change(dut):
 @cocotb.test()
 async def test_decimated_reset_mid_stream(dut):
     """Reset under traffic in the /2 and /4 modes: no output until the first blocks after the reset
-    have gone through the latency of their mode, 16 or 19 cycles after the block that completes them."""
+    have gone through the latency of their mode, 17 or 20 cycles after the block that completes them."""
     rng = np.random.default_rng(35)
     bench = Bench(dut)
     await bench.reset()
-    for rate, first_out in ((1, 17), (2, 22)):
+    for rate, first_out in ((1, 18), (2, 23)):
         bench.rate = rate
         for _ in range(60):
             await bench.cycle(*random_block(rng, bench.par, 40.0))

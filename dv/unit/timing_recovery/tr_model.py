@@ -20,6 +20,8 @@ TAG_MOD = 256
 
 # Buffer entry is 9 cycles after the input, the output register one more
 BUFFER_LAT = 9
+# A rate change drops the interpolated blocks of inputs up to and including its own cycle
+FLUSH_CYCLES = BUFFER_LAT + 1
 
 
 def tree_stages(lanes):
@@ -180,9 +182,9 @@ class TimingRecoveryModel:
             self.flush_count = 0
             return
 
-        # Interpolated blocks of inputs before a rate change are dropped ahead of buffer and detector
+        # Interpolated blocks of inputs up to a rate change are dropped ahead of buffer and detector
         if rate != self.rate_held:
-            self.flush_count = BUFFER_LAT
+            self.flush_count = FLUSH_CYCLES
         if self.flush_count:
             self.flush_count -= 1
             self.arrivals.pop(t, None)
