@@ -170,7 +170,7 @@ meets and every loop latency.
      - 6
    * - ``scv_rate_adapter``
      - Half-band decimation for the /2 and /4 modes, gain control, power and low-power flag
-     - 12 at full rate
+     - 13 at full rate
    * - ``scv_timing_recovery``
      - Gardner detector, loop, Farrow interpolator, elastic buffer
      - see its section (the elastic buffer adds a variable fill)

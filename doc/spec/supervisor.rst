@@ -215,9 +215,9 @@ output, so fixed latencies come on top of the warm budget. They are longest at 7
 valid block comes every fourth cycle.
 
 * Before ``warm_start``: the 4 return blocks, up to 20 cycles because the block that holds the
-  step may read low, then ingest (6 cycles) and the rate adapter, whose power leaves 19 cycles
-  after its input block at the /4 rate (12 at full rate and 16 at /2), and our own register (1).
-  That is 46 cycles.
+  step may read low, then ingest (6 cycles) and the rate adapter, whose power leaves 20 cycles
+  after its input block at the /4 rate (13 at full rate and 17 at /2), and our own register (1).
+  That is 47 cycles.
 * After frame lock: the lock comes 11 cycles after the block that holds training symbol 63, and the
   block that holds symbol 0 is that block or the one before. It leaves the frame unit's delay line
   of 14 blocks about 57 + 4 cycles after it entered. The word that carries ``frame_start`` starts
@@ -225,10 +225,10 @@ valid block comes every fourth cycle.
   after the lock.
 
 The worst case, a warm attempt at 7.68 GBd that uses its re-seed and locks in the last cycle of its
-second frame search, is therefore 46 + 3,872 + 61 = 3,979 cycles, which leaves 117 cycles of margin
-against 4,096. With a 288-cycle warm frame search it would be 4,011. Without the re-seed it is
-about 2,300 cycles. The fixed latencies before the start and after the lock are about 33 and 31
-cycles at 15.36 GBd, and 24 and 15 at 30.72 GBd.
+second frame search, is therefore 47 + 3,872 + 61 = 3,980 cycles, which leaves 116 cycles of margin
+against 4,096. With a 288-cycle warm frame search it would be 4,012. Without the re-seed it is
+about 2,300 cycles. The fixed latencies before the start and after the lock are about 34 and 31
+cycles at 15.36 GBd, and 25 and 15 at 30.72 GBd.
 
 Starting an attempt
 ~~~~~~~~~~~~~~~~~~~
@@ -334,10 +334,10 @@ takes the older snapshot and the snapshot register the new state. Neither pulse 
 or ``warm_start``, because both are made only in ``LINK_LOCKED`` with the next state ``LINK_LOCKED``.
 
 A loop change reaches the pilot outputs only after the pipeline between them. The longest such path
-starts at the gain control: rate adapter 12 cycles, timing recovery 10, the elastic buffer up to one
+starts at the gain control: rate adapter 13 cycles, timing recovery 10, the elastic buffer up to one
 valid block, equalizer 10, frequency estimator 8, phase estimator 16 and its 8-symbol lag of up to
-one valid block, and the frame unit's 11-cycle chain and output register. That is 70 cycles at full
-rate and up to 100 at 7.68 GBd, where a valid block arrives every fourth cycle. We wait
+one valid block, and the frame unit's 11-cycle chain and output register. That is 71 cycles at full
+rate and up to 101 at 7.68 GBd, where a valid block arrives every fourth cycle. We wait
 ``JUDGE_LAG`` = 128 cycles.
 
 Counts below are of pilot blocks, not pilots, and every count restarts outside ``LINK_LOCKED``.
@@ -444,7 +444,7 @@ neither field changes before that frame has left. The whole pending set is appli
 together with the cold start, so no symbol of a frame is decided in a mode other than its own.
 
 Blocks that the rate adapter made before that cycle are still in flight towards the equalizer: its
-own 12 cycles of power and gain pipeline and the 10 cycles of timing recovery, about 22 blocks at a
+own 13 cycles of power and gain pipeline and the 10 cycles of timing recovery, about 23 blocks at a
 change from 30.72 to 7.68 GBd. The equalizer paces its gradient lanes by the rate, so it must not
 take them for blocks of the new cadence, and the coarse frequency window that the cold start opens
 would take them in. The rate adapter and timing recovery see the new rate first and drop these
