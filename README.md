@@ -283,13 +283,12 @@ them report apart from failures. They and the other open points are these.
   late paths now run from registers to the output ports of units kept as separate modules, whose
   budget the estimate sets without seeing the far side, and a few register paths miss by up to
   23 ps (timing-recovery NCO, rate-adapter gain product, frame-unit sync state, derotator). This
-  is listed after two attempts. Registering every output of the rate adapter (unit latency 12 to
-  13 cycles) and the ingest lane skew took the reduced top, timed across unit borders
-  (`make synth-reduced`), to an 86 ps miss in the frame unit's sync state, but it moved the cycle
-  at which acquisition ends, and `test_top_diff.differential_two_points` then counted a noise error
-  18 symbols from a jump as part of that jump's cost, so the change is not in this design. The
-  frame unit's `frame_locked`, `pilot_event` and `pilot_error`, and the equalizer's detector flags,
-  are not yet driven straight from registers.
+  is listed after two attempts. Every output of the rate adapter (unit latency 13 cycles) and the
+  ingest lane skew now come from registers. With them the reduced top, timed across unit borders
+  (`make synth-reduced`), misses by 107 ps on a path of the monitor's noise estimator
+  (`product_position` to `llr_scale`), and ingest, the rate adapter and timing recovery meet inside
+  by 10, 56 and 25 ps. The frame unit's `frame_locked`, `pilot_event` and `pilot_error`, and the
+  equalizer's detector flags, are not yet driven straight from registers.
 - `test_top_diff.differential_two_points` counts every wrong symbol within 2N + 2 symbols of a jump
   as its cost, although the estimator reaches only N symbols, so a noise error near the window's
   edge can fail it on some channel realizations. It passes with seed 1.
