@@ -530,7 +530,7 @@ models.
        to back.
      - ``test-rate_adapter`` (``test_mode_change``, no block in the stated cycles); top-level mode
        change from 30.72 to 7.68 GBd and back in lock, with every checker bound, on both builds
-     - fixed: the rate adapter holds its outputs low for 13 cycles and timing recovery drops 9
+     - fixed: the rate adapter holds its outputs low for 13 cycles and timing recovery drops 10
        cycles of blocks on any change of ``cfg.rate``; ``test-rate_adapter``, ``test-
        timing_recovery`` (``rate_change``) pass; one block made in the change cycle itself still
        leaves, as the timing section states
@@ -811,7 +811,7 @@ The same reviewer worked cases through three more plans before their RTL: the sa
 crosses the equalizer's whole reach for symbols clipped on both polarizations, the Doppler-rate
 readout from the slope of the NCO frequency, and the histograms that pack two bins into each RAM
 word. A fourth plan, registering every output of the rate adapter and the ingest skew, was reviewed
-too and found sound, but it is not in this design (see the README's known issues).
+too and found sound, and it is built.
 
 .. list-table::
    :header-rows: 1
