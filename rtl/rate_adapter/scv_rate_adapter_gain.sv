@@ -1,4 +1,5 @@
-// Digital gain in Q4.12 on the delayed block, rounded and saturated to SAMPLE_W
+// Digital gain. The block waits in a delay line so that it leaves together with its own power
+// and low-power flag. It is multiplied by its group's copy of the gain in Q4.12, then rounded and saturated.
 module scv_rate_adapter_gain
   import scv_pkg::*;
   import scv_rate_adapter_pkg::*;
