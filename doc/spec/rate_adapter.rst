@@ -133,8 +133,9 @@ still shows the dropped block's value, which no unit reads without ``power_valid
 output registers still pass a block in the cycle of the change itself, which timing recovery
 drops. In the example above, the /2 block passed on in cycle 5, which would leave in cycle 18, is
 dropped, and the first block to leave is the /4 block passed on in cycle 10, in cycle 23. A change
-from full rate drops the input blocks of the 12 cycles before the change and of the cycle itself. The register that holds the rate of the cycle
-before is loaded with ``cfg.rate`` by reset, so a reset alone never starts a drop.
+from full rate drops the input blocks of the 12 cycles before the change and of the cycle itself.
+The register that holds the rate of the cycle before is loaded with ``cfg.rate`` by reset, so a
+reset alone never starts a drop.
 
 Latency by mode
 ---------------
