@@ -215,6 +215,7 @@ merged.
 | Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (`make mutants` now runs the M24 bound proof, which passed in the CI run; on a heavily loaded machine it once ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis estimate of the monitor at full size, two bins a RAM word, branch | meets 2.083 ns by 25 ps; 54,403 cells, 10 register-file macros (20 half-filled before), area 10,168 µm² | 480 MHz | `make synth-unit UNIT=monitor BUILD=full` |
 | Synthesis estimate of timing recovery at full size, NCO lane products registered as two partial products a stage early, branch | meets 2.083 ns by 23 ps (was 23 ps short); 948,780 cells, area 144,207 µm²; run with the rate-change drop at 10 cycles, where this design drops 9 | 480 MHz | `make synth-unit UNIT=timing_recovery BUILD=full` |
+| Synthesis estimate of the rate adapter and ingest at full size, every rate-adapter output and the ingest skew registered, branch | the rate adapter meets 2.083 ns by 9 ps (557,883 cells, area 84,912 µm², latest path from the gain stage's delay line to its product), ingest by 7 ps (397,700 cells, area 60,691 µm², latest path from the deskew window to the interpolator sum) | 480 MHz | `make synth-unit UNIT=rate_adapter BUILD=full`, `make synth-unit UNIT=ingest BUILD=full` |
 | Synthesis estimate of units against 2.083 ns, slow corner, RAMs on the platform's macros | the equalizer at full size by 63 ps (before the DP-BPSK term) and at the reduced size by 0 ps (with it); frame unit by 26 ps, freq_est by 22 ps, demapper by 63 ps and the monitor (reduced build) by 16 ps on the earlier design | 480 MHz | `make synth-unit` |
 | Synthesis estimate of the whole top at full size, RAMs on the platform's macros, before the rate-adapter, timing-recovery and frame-unit changes of this release were merged | 6,708,766 cells; misses 2.083 ns by 57 ps; the latest path runs from the rate adapter's low-power register to its module output; the worst register paths are in timing recovery (23 ps short), the rate adapter (20 ps) and the frame unit (16 ps); the equalizer meets by 58 ps | 480 MHz | `make synth` |
 
