@@ -805,7 +805,7 @@ budget.
        measure-cpe-doubt`` (1 of 60 at 70°, 1 of 61 at 110° and 160°, none at 90° and 180°)
 
 Review of the equalizer's burst flag, the Doppler-rate readout and the monitor's histogram words
------------------------------------------------------------------------------------------------
+------------------------------------------------------------------------------------------------
 
 The same reviewer worked cases through three more plans before their RTL: the saturation flag that
 crosses the equalizer's whole reach for symbols clipped on both polarizations, the Doppler-rate
@@ -870,3 +870,139 @@ too and found sound, but it is not in this design (see the README's known issues
      - ``test-monitor`` (``histogram_word_pairs``)
      - fixed: forwarding matches on the word; the directed test passes and fails on a copy with
        forwarding matched on the bin
+
+Review of the burst bit, the phase hold, the split doubt flags and the fade return
+-----------------------------------------------------------------------------------
+
+A reviewer with no part in them worked cases through nine changes before their RTL: a burst bit of
+its own in the symbol flags, the hold of the last reliable phase, the doubt interface split into
+step and excursion flags, the erasure of excursion flags, the pilot before a confirmed slip, the
+slip on a block boundary, the lock-quality count during holds and low power, the fade return
+against the power held before the fade, and registered unit outputs. The counts below come from the
+phase estimator's model (9 lanes, QPSK, linewidth times symbol period 5e-5). The split doubt
+interface and the count during holds showed no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - R7-1
+     - A one-way 90° jump at offset 8 of interval j-1 leaves no doubt flag, because the
+       fourth-power estimate does not move. Pilot j confirms the slip, and erasing interval j-1
+       only over its last N symbols and a margin, as proposed for a jump on a block boundary,
+       lets offsets 8 to about 25 leave a quarter turn off. An estimator slip without a flag (about
+       a quarter of them at N = 2) does the same.
+     - high
+     - Keep erasing interval j-1 whole. The frame unit cannot tell a jump on the pilot from an
+       unflagged one earlier in the interval, and the erased interval before the pilot is within
+       the requirement.
+     - ``test_frame_pilot`` (``test_slip_mid_interval`` with the jump at offset 8 and no flags);
+       ``test_top_slip_ci.slips_one_interval``
+     - open
+   * - R7-2
+     - Marking pilot j-1 when its error leans toward a slip confirmed from pilot j makes interval
+       j-2 wait for pilot j+3. A window opened at pilot 123 is decided by the training word, 222
+       symbols after the first symbol of interval 121, against 158 today. The reduced build then
+       needs 36 blocks, not 33, and with 33 a slip at offset 8 of interval 121 whose pilot 122
+       reads back leaves offsets 8 to 23 rotated and unerased.
+     - medium
+     - Size the delay line for 222 symbols, ``floor((LANES + 221) / LANES) + 11`` (15 full, 36
+       reduced), and update the supervisor's drain and the models. Or leave windows decided by the
+       training word out of the rule and list the gap.
+     - ``test_frame_pilot`` (slip at offset 8 of intervals 121 and 122 with the next pilot read
+       back, reduced build)
+     - open
+   * - R7-3
+     - At N ≥ 4 the entry of a 40° to 50° excursion often raises no flag, since the estimate moves
+       over 2N + 1 symbols, and the first flag comes 2 to 4 symbols after the return. Erasing from
+       8 + N symbols before the first excursion flag left the first symbols rotated in 18 of 50
+       harmful 50° excursions of 14 symbols at N = 4 and 10.2 dB, and in 20 of 56 of 18 symbols at
+       N = 8. The whole interval plus 8 + N symbols before it still missed excursions whose return
+       flag falls after the next pilot.
+     - high
+     - Erase the whole interval of an excursion flag, and the whole interval before when the
+       flag lies at an offset below 8 + N. On the same runs (lengths 10 to 28, two seeds) this left
+       no rotated symbol at N = 4 or 8. Step flags keep the span.
+     - ``test_frame_pilot`` (excursion flags only after an unflagged head, and at offset 2 after
+       an excursion that ended in the interval before); ``make test-top-slips-long``
+     - open
+   * - R7-4
+     - The clean-link erasure of the R7-3 rule is 0.436% of symbols at 10.2 dB and N = 4 against
+       0.103% for the span, about 1.7e-3 more counted BER, and 0.023% against 0.008% at N = 8
+       (0.046% against 0.008% at 9.8 dB). The N = 8 counted penalty should move by about 0.1 dB,
+       and the known N = 4 miss grows by about 0.3 dB.
+     - medium
+     - Give both figures in the units' sections and the known issues, and rerun the penalty at
+       both windows once the rule is built.
+     - ``make test-top-penalty``; ``make test-top-penalty-n4``
+     - open
+   * - R7-5
+     - With the burst bit keeping R = 1, a 5-symbol burst at N = 4 has the window of its middle
+       symbol reliable only on the three neighbours whose outer taps took clipped samples, so the
+       estimate comes from them and the phase hold never starts. For bursts that fill a window the
+       hold keeps the estimate of a window whose only reliable leaf is such a neighbour. With the
+       neighbours given 0.3 of the clipped value, 23 of 120 bursts of 5 to 7 symbols at N = 4
+       slipped, as many as with R cleared (20), and 11 of 120 at N = 8 with 0.15.
+     - medium
+     - Take the held phase only from a window with a leaf that carries neither ``sat`` nor
+       ``burst``, and hold every window without one. Measure with the equalizer's converged taps
+       before choosing.
+     - ``test-cpe`` (bursts of 2N - 3 to 2N + 4 symbols with burst-flagged neighbours at random
+       angles); ``test_top_llr.clipped_bursts_and_signs``
+     - open
+   * - R7-6
+     - Power steps are 0.19 dB. Seeing a return 7 dB weaker after a lock at 20 dB block SNR needs
+       a return margin of about 41 steps below the reference. After a lock at 6 dB block SNR the
+       noise alone reads 37 steps below the reference and ends a 30 dB fade. With a smaller margin,
+       a return 10 dB weaker after a 20 dB lock (51 steps down, still lockable) is never declared,
+       and the link stays in ``LINK_FADE`` with every loop frozen, since that state has no timeout.
+     - high
+     - Judge the return against the fade's own filtered noise floor (for example 4 blocks at
+       least 16 steps above it and at or above ``los_floor``), and give ``LINK_FADE`` a timeout
+       into a cold start.
+     - ``test-supervisor`` (noise after a lock 37 steps above it stays in the fade; returns 36 and
+       51 steps down end it); top-level fade 30 dB down, and returns 7 and 10 dB weaker
+     - open
+   * - R7-7
+     - Holding 0 with V = 1 after reset makes the absent output lanes 0 to 7 of the first block
+       valid. The QPSK estimate includes the π/4 of the constellation, so the first real symbol
+       counts a jump against it for half of all start phases and raises a step flag for a quarter.
+     - low
+     - Hold only windows with V = 1 and S = 0, and keep V = 0 before the first reliable estimate.
+     - ``test-cpe`` (reset under traffic at every start phase)
+     - open
+   * - R7-8
+     - A register added behind an output that today is masked in the cycle of a restart pulse
+       keeps ``eq_singular`` or ``eq_false_lock`` high in the cycle after ``eq_reseed``, so one
+       detector fault uses two start matrices. Registering ``pilot_event`` and ``pilot_error``
+       behind their counts makes them lag ``pilot_count`` and ``slip_event`` by one cycle.
+     - low
+     - Register the masked value, and form the pilot flags from the same next-state values as the
+       counts.
+     - ``test-pol_demux`` checker (flags low in the cycle after a restart); ``test-frame_pilot``
+       checker (``pilot_event`` equals a nonzero ``pilot_count``)
+     - open
+   * - R7-9
+     - Without a reference the loss-of-signal threshold is ``los_floor`` (64), below receiver
+       noise near 130, so a 30 dB fade during a cold start is never declared and its return is not
+       a power rise either. Keeping the old return rule there changes nothing.
+     - low
+     - State it as a limit with its cold-start time, or have software set ``los_floor`` about 3
+       dB above the measured noise.
+     - Top-level fade during the cold start, time to the first ``frame_start``
+     - open
+   * - R7-10
+     - The lean limit of 64 "of 512 a period" is 11.25°, while 64 pilot-error units are 22.5°. At
+       11.25° a clean pilot j-1 leans that far in about 19% of confirmed slips and erases interval
+       j-2 for nothing, against about 4% at 22.5°.
+     - low
+     - Give the limit as 64 of 1,024 a turn, taken against the correction finally applied to
+       pilot j-1.
+     - ``test-frame_pilot`` (errors of 63, 64 and 65 units on each side)
+     - open
