@@ -16,6 +16,16 @@ module scv_cpe_checker
     input logic [POLS-1:0][LANES-1:0] err_valid
 );
 
+  // Armed by the first clock edge in reset, because the history that |=> and $past read is random
+  // before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   localparam int ERR_AFTER_OUT = CPE_ERR_LAT - CPE_LAT;
 
   logic [POLS-1:0][LANES-1:0] out_sat;
@@ -42,29 +52,29 @@ module scv_cpe_checker
 
   // Fixed latencies
   out_follows_in :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##CPE_LAT out_valid);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) in_valid |-> ##CPE_LAT out_valid);
 
   no_out_without_in :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> ##CPE_LAT !out_valid);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) !in_valid |-> ##CPE_LAT !out_valid);
 
   err_follows_in :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##CPE_ERR_LAT err_block_valid);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) in_valid |-> ##CPE_ERR_LAT err_block_valid);
 
   no_err_without_in :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       !in_valid |-> ##CPE_ERR_LAT !err_block_valid);
 
   // Tags
   property out_tag_kept_p;
     logic [TAG_W-1:0] tag;
-    @(posedge clk) disable iff (!rst_n) (in_valid,
+    @(posedge clk) disable iff (!armed || !rst_n) (in_valid,
     tag = in_tag
     ) |-> ##CPE_LAT out_tag == tag;
   endproperty
 
   property err_tag_kept_p;
     logic [TAG_W-1:0] tag;
-    @(posedge clk) disable iff (!rst_n) (in_valid,
+    @(posedge clk) disable iff (!armed || !rst_n) (in_valid,
     tag = in_tag
     ) |-> ##CPE_ERR_LAT err_tag == tag;
   endproperty
@@ -76,12 +86,12 @@ module scv_cpe_checker
   assert property (err_tag_kept_p);
 
   out_tag_continues :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       out_valid && out_seen |-> out_tag == last_out_tag + 1'b1);
 
   // No error for a saturated symbol
   err_gated_by_sat :
-  assert property (@(posedge clk) disable iff (!rst_n) err_block_valid |-> (err_valid & $past(
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) err_block_valid |-> (err_valid & $past(
       out_sat, ERR_AFTER_OUT
   )) == '0);
 

@@ -24,11 +24,21 @@ module scv_demapper_checker
     input logic [POLS-1:0][OUT_LANES-1:0][LLRS-1:0][LLR_W-1:0] out_llr
 );
 
+  // Armed by the first clock edge in reset, because the history that |=> and $past read is random
+  // before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   localparam int OFFSET_W = $clog2(OUT_LANES);
 
   // The ring never overflows
   property no_overflow;
-    @(posedge clk) disable iff (!rst_n) int'(span_padded) <= RING;
+    @(posedge clk) disable iff (!armed || !rst_n) int'(span_padded) <= RING;
   endproperty
   assert property (no_overflow);
 
@@ -46,12 +56,12 @@ module scv_demapper_checker
   end
 
   property last_ends_block;
-    @(posedge clk) disable iff (!rst_n) rank_valid |-> !payload_after_last;
+    @(posedge clk) disable iff (!armed || !rst_n) rank_valid |-> !payload_after_last;
   endproperty
   assert property (last_ends_block);
 
   property one_first_a_block;
-    @(posedge clk) disable iff (!rst_n) rank_valid |-> $onehot0(
+    @(posedge clk) disable iff (!armed || !rst_n) rank_valid |-> $onehot0(
         rank_first
     );
   endproperty
@@ -60,19 +70,19 @@ module scv_demapper_checker
   // A frame's first payload symbol lands in lane 0 of a word
   for (genvar j = 0; j < LANES; j++) begin : g_lane_in
     property first_in_lane_zero;
-      @(posedge clk) disable iff (!rst_n)
+      @(posedge clk) disable iff (!armed || !rst_n)
           first_next[j] |-> OFFSET_W'(tail + RING_W'(rank_lane[j])) == '0;
     endproperty
     assert property (first_in_lane_zero);
   end
 
   property start_with_valid;
-    @(posedge clk) disable iff (!rst_n) out_frame_start |-> out_valid;
+    @(posedge clk) disable iff (!armed || !rst_n) out_frame_start |-> out_valid;
   endproperty
   assert property (start_with_valid);
 
   property quiet_in_reset;
-    @(posedge clk) !rst_n |=> !out_valid;
+    @(posedge clk) disable iff (!armed) !rst_n |=> !out_valid;
   endproperty
   assert property (quiet_in_reset);
 
@@ -80,12 +90,12 @@ module scv_demapper_checker
   for (genvar p = 0; p < POLS; p++) begin : g_pol
     for (genvar i = 0; i < OUT_LANES; i++) begin : g_lane
       property erased_is_zero;
-        @(posedge clk) disable iff (!rst_n) out_valid && out_erasure[p][i] |-> out_llr[p][i] == '0;
+        @(posedge clk) disable iff (!armed || !rst_n) out_valid && out_erasure[p][i] |-> out_llr[p][i] == '0;
       endproperty
       assert property (erased_is_zero);
 
       property kept_is_decided;
-        @(posedge clk) disable iff (!rst_n) out_valid && !out_erasure[p][i] |-> out_llr[p][i][0] != '0;
+        @(posedge clk) disable iff (!armed || !rst_n) out_valid && !out_erasure[p][i] |-> out_llr[p][i][0] != '0;
       endproperty
       assert property (kept_is_decided);
     end

@@ -28,6 +28,16 @@ module scv_frame_pilot_checker
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last
 );
 
+  // Armed by the first clock edge in reset, because the history that |=> and $past read is random
+  // before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   localparam int DELAY = frame_delay_blocks(LANES);
 
   // Blocks leave the delay line in order, exactly DELAY blocks behind the input
@@ -42,18 +52,18 @@ module scv_frame_pilot_checker
   end
 
   property read_in_order;
-    @(posedge clk) disable iff (!rst_n) read_valid |-> read_block == expected_block;
+    @(posedge clk) disable iff (!armed || !rst_n) read_valid |-> read_block == expected_block;
   endproperty
   assert property (read_in_order);
 
   property read_delay;
-    @(posedge clk) disable iff (!rst_n) valid_0 && filled |=> read_block == BLK_W'(block_0 - BLK_W'(DELAY) - 1'b1);
+    @(posedge clk) disable iff (!armed || !rst_n) valid_0 && filled |=> read_block == BLK_W'(block_0 - BLK_W'(DELAY) - 1'b1);
   endproperty
   assert property (read_delay);
 
   // Nothing leaves during or right after reset
   property quiet_in_reset;
-    @(posedge clk) !rst_n |=> !out_valid;
+    @(posedge clk) disable iff (!armed) !rst_n |=> !out_valid;
   endproperty
   assert property (quiet_in_reset);
 
@@ -61,26 +71,26 @@ module scv_frame_pilot_checker
   for (genvar p = 0; p < POLS; p++) begin : g_pol
     for (genvar j = 0; j < LANES; j++) begin : g_lane
       property one_role;
-        @(posedge clk) disable iff (!rst_n) out_valid |-> $onehot0(
+        @(posedge clk) disable iff (!armed || !rst_n) out_valid |-> $onehot0(
             {out_flags[p][j].training, out_flags[p][j].pilot, out_flags[p][j].payload}
         );
       endproperty
       assert property (one_role);
 
       property erased_in_frame;
-        @(posedge clk) disable iff (!rst_n) out_valid && out_flags[p][j].erased |->
+        @(posedge clk) disable iff (!armed || !rst_n) out_valid && out_flags[p][j].erased |->
             out_flags[p][j].training || out_flags[p][j].pilot || out_flags[p][j].payload;
       endproperty
       assert property (erased_in_frame);
 
       property last_is_payload;
-        @(posedge clk) disable iff (!rst_n) out_valid && out_flags[p][j].frame_last |->
+        @(posedge clk) disable iff (!armed || !rst_n) out_valid && out_flags[p][j].frame_last |->
             out_flags[p][j].payload;
       endproperty
       assert property (last_is_payload);
 
       property pols_aligned;
-        @(posedge clk) disable iff (!rst_n) out_valid |->
+        @(posedge clk) disable iff (!armed || !rst_n) out_valid |->
             out_flags[p][j].payload == out_flags[0][j].payload
             && out_flags[p][j].frame_first == out_flags[0][j].frame_first;
       endproperty
@@ -93,19 +103,19 @@ module scv_frame_pilot_checker
 
   for (genvar p = 0; p < POLS; p++) begin : g_count
     property errors_within_count;
-      @(posedge clk) disable iff (!rst_n) pilot_error_count[p] <= pilot_count[p];
+      @(posedge clk) disable iff (!armed || !rst_n) pilot_error_count[p] <= pilot_count[p];
     endproperty
     assert property (errors_within_count);
 
     if (PILOTS_PER_BLOCK < 3) begin : g_bound
       property count_bound;
-        @(posedge clk) disable iff (!rst_n) pilot_count[p] <= 2'(PILOTS_PER_BLOCK);
+        @(posedge clk) disable iff (!armed || !rst_n) pilot_count[p] <= 2'(PILOTS_PER_BLOCK);
       endproperty
       assert property (count_bound);
     end
 
     property event_is_or;
-      @(posedge clk) disable iff (!rst_n)
+      @(posedge clk) disable iff (!armed || !rst_n)
           pilot_event[p] == (pilot_count[p] != '0) && pilot_error[p] == (pilot_error_count[p] != '0);
     endproperty
     assert property (event_is_or);
@@ -113,20 +123,20 @@ module scv_frame_pilot_checker
 
   // A slot is never weak and disagreeing at once, and a flagged span never runs backwards
   property weak_or_disagree;
-    @(posedge clk) disable iff (!rst_n) (table_weak & table_disagree) == '0;
+    @(posedge clk) disable iff (!armed || !rst_n) (table_weak & table_disagree) == '0;
   endproperty
   assert property (weak_or_disagree);
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot
     for (genvar p = 0; p < POLS; p++) begin : g_pol
       property span_order;
-        @(posedge clk) disable iff (!rst_n) table_doubt[k][p] |-> table_first[k][p] <= table_last[k][p];
+        @(posedge clk) disable iff (!armed || !rst_n) table_doubt[k][p] |-> table_first[k][p] <= table_last[k][p];
       endproperty
       assert property (span_order);
 
       // A weak pilot read a wrong quadrant on this polarization only
       property weak_alone;
-        @(posedge clk) disable iff (!rst_n)
+        @(posedge clk) disable iff (!armed || !rst_n)
             table_weak[k][p] |-> table_offset[k][p] != 2'd0 && table_offset[k][p] != table_offset[k][p^1];
       endproperty
       assert property (weak_alone);
@@ -135,7 +145,7 @@ module scv_frame_pilot_checker
 
   // Loss of lock is a single pulse and drops the frame lock
   property lost_pulse;
-    @(posedge clk) disable iff (!rst_n) lock_lost |=> !lock_lost && !locked;
+    @(posedge clk) disable iff (!armed || !rst_n) lock_lost |=> !lock_lost && !locked;
   endproperty
   assert property (lost_pulse);
 

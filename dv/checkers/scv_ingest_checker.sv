@@ -17,24 +17,34 @@ module scv_ingest_checker
     input logic clip_event
 );
 
+  // Armed by the first clock edge in reset, because the history that |=> and $past read is random
+  // before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   localparam int HISTORY = 18;
   localparam int EXTENDED = HISTORY + ADC_PAR;
 
   // Fixed latency, nothing valid in or right after reset
-  assert property (@(posedge clk) disable iff (!rst_n) adc_valid |-> ##INGEST_LAT out_valid)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) adc_valid |-> ##INGEST_LAT out_valid)
   else $error("ingest: accepted block did not leave after INGEST_LAT cycles");
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) out_valid |-> $past(
       adc_valid, INGEST_LAT
   ) && $past(
       rst_n, INGEST_LAT
   ))
   else $error("ingest: output valid without an accepted block");
 
-  assert property (@(posedge clk) !rst_n |=> !out_valid)
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> !out_valid)
   else $error("ingest: output valid after a reset cycle");
 
-  assert property (@(posedge clk) out_low_power == '0)
+  assert property (@(posedge clk) disable iff (!armed) out_low_power == '0)
   else $error("ingest: low-power flag set");
 
   // Reference flags from the main taps of each output sample
@@ -79,30 +89,30 @@ module scv_ingest_checker
     sat_pipe <= {sat_pipe[INGEST_LAT-3:0], sat_expected};
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_sat == sat_pipe[INGEST_LAT-2])
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) out_valid |-> out_sat == sat_pipe[INGEST_LAT-2])
   else $error("ingest: saturation flag differs from its main taps");
 
   // Clip counters advance by at most one block of samples and only with clip_event
   for (genvar lane = 0; lane < ADC_LANES; lane++) begin : g_lane
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!armed || !rst_n) $past(
         rst_n
     ) |-> COUNT_W'(clip_count[lane] - $past(
         clip_count[lane]
     )) <= COUNT_W'(ADC_PAR))
     else $error("ingest: clip counter of lane %0d jumped", lane);
 
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!armed || !rst_n) $past(
         rst_n
     ) && clip_count[lane] != $past(
         clip_count[lane]
     ) |-> clip_event)
     else $error("ingest: clip counter of lane %0d moved without clip_event", lane);
 
-    assert property (@(posedge clk) !rst_n |=> clip_count[lane] == '0)
+    assert property (@(posedge clk) disable iff (!armed) !rst_n |=> clip_count[lane] == '0)
     else $error("ingest: clip counter of lane %0d not cleared by reset", lane);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) clip_event |-> $past(
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) clip_event |-> $past(
       adc_valid, INGEST_LAT
   ) && $past(
       rst_n, INGEST_LAT

@@ -26,28 +26,38 @@ module scv_monitor_checker
     input logic clip_clear_overflow
 );
 
+  // Armed by the first clock edge in reset, because the history that |=> and $past read is random
+  // before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
   // Every window request is answered in the next cycle, once
   answer_next_cycle :
-  assert property (disable iff (!rst_n) window_req |=> window_ack || window_err);
+  assert property (disable iff (!armed || !rst_n) window_req |=> window_ack || window_err);
 
   answer_needs_request :
-  assert property (disable iff (!rst_n) window_ack || window_err |-> $past(window_req));
+  assert property (disable iff (!armed || !rst_n) window_ack || window_err |-> $past(window_req));
 
   one_answer :
-  assert property (disable iff (!rst_n) !(window_ack && window_err));
+  assert property (disable iff (!armed || !rst_n) !(window_ack && window_err));
 
   ready_stays :
-  assert property (disable iff (!rst_n) datapath_ready |=> datapath_ready);
+  assert property (disable iff (!armed || !rst_n) datapath_ready |=> datapath_ready);
 
   not_ready_in_reset :
-  assert property (!rst_n |=> !datapath_ready);
+  assert property (disable iff (!armed) !rst_n |=> !datapath_ready);
 
   // Event merge, one cycle
   merged_events :
-  assert property (disable iff (!rst_n) $past(
+  assert property (disable iff (!armed || !rst_n) $past(
       rst_n
   ) |-> event_pulse == ($past(
       sup_event
@@ -61,23 +71,23 @@ module scv_monitor_checker
 
   // Histogram updates stay off the RAM while it is swept or read
   no_update_in_sweep_or_read :
-  assert property (disable iff (!rst_n) hist_taken |-> !sweep_active && !hist_hold);
+  assert property (disable iff (!armed || !rst_n) hist_taken |-> !sweep_active && !hist_hold);
 
   // Logs
   clip_fill_bound :
-  assert property (disable iff (!rst_n) clip_fill <= 7'd64);
+  assert property (disable iff (!armed || !rst_n) clip_fill <= 7'd64);
 
   fade_fill_bound :
-  assert property (disable iff (!rst_n) fade_fill <= 7'd64);
+  assert property (disable iff (!armed || !rst_n) fade_fill <= 7'd64);
 
   no_pop_when_empty :
-  assert property (disable iff (!rst_n) (clip_take |-> clip_fill != '0) and (fade_take |-> fade_fill != '0));
+  assert property (disable iff (!armed || !rst_n) (clip_take |-> clip_fill != '0) and (fade_take |-> fade_fill != '0));
 
   overflow_sticky :
-  assert property (disable iff (!rst_n) clip_overflow && !clip_clear_overflow |=> clip_overflow);
+  assert property (disable iff (!armed || !rst_n) clip_overflow && !clip_clear_overflow |=> clip_overflow);
 
   // The Jones snapshot changes only on a capture request
   jones_held :
-  assert property (disable iff (!rst_n) !jones_capture |=> $stable(jones));
+  assert property (disable iff (!armed || !rst_n) !jones_capture |=> $stable(jones));
 
 endmodule

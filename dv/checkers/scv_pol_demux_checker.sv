@@ -42,6 +42,16 @@ module scv_pol_demux_checker
     input logic pair_late
 );
 
+  // Armed by the first clock edge in reset, because the history that |=> and $past read is random
+  // before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   localparam int XX = 0;
   localparam int XY = 1;
   localparam int YX = 2;
@@ -50,16 +60,16 @@ module scv_pol_demux_checker
 
   // Fixed latency and tag
   property p_latency;
-    @(posedge clk) disable iff (!rst_n) in_valid |-> ##PD_LAT out_valid;
+    @(posedge clk) disable iff (!armed || !rst_n) in_valid |-> ##PD_LAT out_valid;
   endproperty
   a_latency :
   assert property (p_latency);
 
   a_no_early_output :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, PD_LAT));
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) out_valid |-> $past(in_valid, PD_LAT));
 
   a_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_tag == $past(
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) out_valid |-> out_tag == $past(
       in_tag, PD_LAT
   ));
 
@@ -72,12 +82,12 @@ module scv_pol_demux_checker
     assign burst_in_reach = |(ext_sat[POL_X][j+:REACH_SYMBOLS] & ext_sat[POL_Y][j+:REACH_SYMBOLS]);
 
     a_sat_rule :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed || !rst_n)
                      capture_valid |-> capture_flags[POL_X][j].sat == (main_sat || burst_in_reach) &&
                      capture_flags[POL_Y][j].sat == capture_flags[POL_X][j].sat);
 
     a_sat_carried :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed || !rst_n)
                      out_valid |-> out_flags[POL_X][j].sat == $past(capture_flags[POL_X][j].sat, PD_LAT - 1) &&
                      out_flags[POL_Y][j].sat == $past(capture_flags[POL_Y][j].sat, PD_LAT - 1));
   end
@@ -104,10 +114,10 @@ module scv_pol_demux_checker
   assign settling = settle_count != '0 || factor_code != factor_previous;
 
   a_cadence_half :
-  assert property (@(posedge clk) disable iff (!rst_n || settling)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n || settling)
                    in_valid && factor_code == 2'd1 |=> !in_valid);
   a_cadence_quarter :
-  assert property (@(posedge clk) disable iff (!rst_n || settling)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n || settling)
                    in_valid && factor_code == 2'd2 |=> !in_valid [* 3]);
 
   // Every DD error is paired with the window of its own symbol
@@ -134,12 +144,12 @@ module scv_pol_demux_checker
   end
 
   a_pairing :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_valid && pair_dd |-> &pair_ok);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) pair_valid && pair_dd |-> &pair_ok);
 
   c_pair_tail :
-  cover property (@(posedge clk) disable iff (!rst_n) pair_valid && pair_dd && |pair_tail);
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) pair_valid && pair_dd && |pair_tail);
   c_pair_head :
-  cover property (@(posedge clk) disable iff (!rst_n) pair_valid && pair_dd && !(&pair_tail));
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) pair_valid && pair_dd && !(&pair_tail));
 
   // After a CMA update the Y row is the time-reversed conjugate orthogonal complement of X
   function automatic logic [LONG_W-1:0] negate(input logic [LONG_W-1:0] value);
@@ -158,28 +168,28 @@ module scv_pol_demux_checker
   end
 
   a_cma_constraint :
-  assert property (@(posedge clk) disable iff (!rst_n) tap_update && $past(
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) tap_update && $past(
       update_cma
   ) |-> constrained);
 
   // Hold freezes the long taps
   a_hold_freezes :
-  assert property (@(posedge clk) disable iff (!rst_n) hold && !restart |=> $stable(long_taps));
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) hold && !restart |=> $stable(long_taps));
 
   // Detector flags rise only on a verdict and fall only with a restart
   a_flags_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) restart |=> !singular_flag && !false_lock_flag);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) restart |=> !singular_flag && !false_lock_flag);
   a_singular_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) singular_flag && !restart |=> singular_flag);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) singular_flag && !restart |=> singular_flag);
   a_false_lock_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
                    false_lock_flag && !restart |=> false_lock_flag);
   a_singular_on_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) !singular_flag ##1 singular_flag |-> $past(
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) !singular_flag ##1 singular_flag |-> $past(
       verdict
   ));
   a_false_lock_on_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
                    !false_lock_flag ##1 false_lock_flag |-> $past(
       verdict
   ));
@@ -187,35 +197,35 @@ module scv_pol_demux_checker
   // One fault gives one re-seed: status is low in the pulse cycle, and no flag can come back
   // before two new windows have been judged
   a_status_low_on_restart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
                    restart |-> !eq_singular && !eq_false_lock && !cma_converged);
   a_no_early_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
                    restart |=> (!singular_flag && !false_lock_flag) [* MIN_FLAG_CYCLES]);
 
   // DP-BPSK: the gate holds cma_converged, a late CMA read comes BPSK_DELAY cycles after an early
   // one would, and it never meets an early read
   a_bpsk_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) cma_converged && bpsk |-> gate_open);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) cma_converged && bpsk |-> gate_open);
   a_late_read :
-  assert property (@(posedge clk) disable iff (!rst_n || restart) read_late |-> $past(
+  assert property (@(posedge clk) disable iff (!armed || !rst_n || restart) read_late |-> $past(
       issue_late, ISSUE_TO_READ + BPSK_DELAY
   ) && !read_early);
   a_late_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_late |-> pair_valid && !pair_dd);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) pair_late |-> pair_valid && !pair_dd);
 
   c_late_pair :
-  cover property (@(posedge clk) disable iff (!rst_n) pair_late);
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) pair_late);
   c_bpsk_converged :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(cma_converged) && bpsk);
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) $rose(cma_converged) && bpsk);
 
   c_singular :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_singular));
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) $rose(eq_singular));
   c_false_lock :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(eq_false_lock));
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) $rose(eq_false_lock));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) !$isunknown(
       {out_valid, cma_converged, eq_singular, eq_false_lock}
   ));
 

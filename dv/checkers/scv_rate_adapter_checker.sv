@@ -25,6 +25,16 @@ module scv_rate_adapter_checker
     input logic agc_settled
 );
 
+  // Armed by the first clock edge in reset, because the history that |=> and $past read is random
+  // before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   localparam logic [15:0] GAIN_MIN = 16'd256;
   localparam logic [15:0] GAIN_MAX = 16'd64128;
 
@@ -38,48 +48,48 @@ module scv_rate_adapter_checker
   end
 
   // Fixed latency, nothing valid in or right after reset
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       block_valid |-> ##RATE_LATENCY (out_valid || flushing))
   else $error("rate_adapter: accepted block did not leave after the fixed latency");
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> valid_history[RATE_LATENCY-1])
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) out_valid |-> valid_history[RATE_LATENCY-1])
   else $error("rate_adapter: output valid without an accepted block");
 
   // Nothing leaves in the cycle of a rate change and the 12 after it
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       rate_change |-> (!out_valid && !power_valid) [* RATE_LATENCY + 1])
   else $error("rate_adapter: a block in flight across a rate change left");
 
-  assert property (@(posedge clk) !rst_n |=> !out_valid && !power_valid)
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> !out_valid && !power_valid)
   else $error("rate_adapter: valid after a reset cycle");
 
   // Decimated blocks never in consecutive cycles
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       block_valid && !full_rate |=> !block_valid || full_rate)
   else $error("rate_adapter: decimated blocks in consecutive cycles");
 
   // Power and flags leave with their block
-  assert property (@(posedge clk) disable iff (!rst_n) power_valid == out_valid)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) power_valid == out_valid)
   else $error("rate_adapter: power_valid not aligned with its block");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       out_valid |-> out_sat == sat_history[RATE_LATENCY-1])
   else $error("rate_adapter: saturation flag changed on its way through");
 
-  assert property (@(posedge clk) out_low_power == '0 || (out_valid && (&out_low_power)))
+  assert property (@(posedge clk) disable iff (!armed) out_low_power == '0 || (out_valid && (&out_low_power)))
   else $error("rate_adapter: low-power flag not uniform over a valid block");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       out_valid |-> out_low_power[0] == (power < $past(
       los_threshold
   )))
   else $error("rate_adapter: low-power flag disagrees with the block power");
 
   // Gain control
-  assert property (@(posedge clk) disable iff (!rst_n) agc_gain >= GAIN_MIN && agc_gain <= GAIN_MAX)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) agc_gain >= GAIN_MIN && agc_gain <= GAIN_MAX)
   else $error("rate_adapter: gain out of range");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) $past(
       rst_n, 2
   ) && $past(
       hold, 2
@@ -92,13 +102,13 @@ module scv_rate_adapter_checker
   ))
   else $error("rate_adapter: gain moved on hold");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> !agc_settled)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) cold_start |=> !agc_settled)
   else $error("rate_adapter: settled right after a cold start");
 
-  assert property (@(posedge clk) disable iff (!rst_n) warm_start |=> !agc_settled)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) warm_start |=> !agc_settled)
   else $error("rate_adapter: settled right after a warm start");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> ##1 agc_gain == 16'd4096)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) cold_start |=> ##1 agc_gain == 16'd4096)
   else $error("rate_adapter: cold start did not return the gain to one");
 
 endmodule

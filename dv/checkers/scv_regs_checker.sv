@@ -21,15 +21,25 @@ module scv_regs_checker
     input logic jones_capture
 );
 
+  // Armed by the first clock edge in reset, because the history that |=> and $past read is random
+  // before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!preset_n) armed <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
   // Requester side
   setup_then_access :
-  assert property (disable iff (!preset_n) psel && !penable |=> psel && penable);
+  assert property (disable iff (!armed || !preset_n) psel && !penable |=> psel && penable);
 
   access_held :
-  assert property (disable iff (!preset_n) psel && penable && !pready
+  assert property (disable iff (!armed || !preset_n) psel && penable && !pready
       |=> psel && penable && $stable(
       paddr
   ) && $stable(
@@ -40,43 +50,43 @@ module scv_regs_checker
 
   // Completer side
   ready_in_access :
-  assert property (disable iff (!preset_n) pready |-> psel && penable);
+  assert property (disable iff (!armed || !preset_n) pready |-> psel && penable);
 
   error_only_with_ready :
-  assert property (disable iff (!preset_n) pslverr |-> pready);
+  assert property (disable iff (!armed || !preset_n) pslverr |-> pready);
 
   ready_one_cycle :
-  assert property (disable iff (!preset_n) pready |=> !pready);
+  assert property (disable iff (!armed || !preset_n) pready |=> !pready);
 
   nothing_in_reset :
-  assert property (!preset_n |=> !pready && !window_req && !commit);
+  assert property (disable iff (!armed) !preset_n |=> !pready && !window_req && !commit);
 
   // Monitor requests are one-cycle pulses, each from one write
   requests_one_cycle :
-  assert property (disable iff (!preset_n) (hist_clear |=> !hist_clear)
+  assert property (disable iff (!armed || !preset_n) (hist_clear |=> !hist_clear)
       and (jones_capture |=> !jones_capture));
 
   requests_need_write :
-  assert property (disable iff (!preset_n) hist_clear || jones_capture |-> $past(
+  assert property (disable iff (!armed || !preset_n) hist_clear || jones_capture |-> $past(
       psel && penable && pwrite
   ));
 
   no_request_in_reset :
-  assert property (!preset_n |=> !hist_clear && !jones_capture);
+  assert property (disable iff (!armed) !preset_n |=> !hist_clear && !jones_capture);
 
   window_request_one_cycle :
-  assert property (disable iff (!preset_n) window_req |=> !window_req);
+  assert property (disable iff (!armed || !preset_n) window_req |=> !window_req);
 
   // Interrupt status: a cause always lands, even against its own clear
   cause_sets_status :
-  assert property (disable iff (!preset_n) |event_pulse |=> (irq_status & $past(
+  assert property (disable iff (!armed || !preset_n) |event_pulse |=> (irq_status & $past(
       event_pulse
   )) == $past(
       event_pulse
   ));
 
   line_follows_mask :
-  assert property (disable iff (!preset_n) $past(
+  assert property (disable iff (!armed || !preset_n) $past(
       preset_n
   ) |-> irq == $past(
       |(irq_status & irq_enable)

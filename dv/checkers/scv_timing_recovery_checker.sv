@@ -23,6 +23,16 @@ module scv_timing_recovery_checker
     input logic timing_locked
 );
 
+  // Armed by the first clock edge in reset, because the history that |=> and $past read is random
+  // before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   logic [TAG_W-1:0] expected_tag;
   logic [31:0] symbols_in;
   logic [31:0] symbols_out;
@@ -44,55 +54,55 @@ module scv_timing_recovery_checker
 
   // Buffer fill bound, in the single-expression form that the formal flow reads
   fill_bound :
-  assert property (@(posedge clk) !rst_n || fill <= FILL_W'(LANES - 1));
+  assert property (@(posedge clk) disable iff (!armed) !rst_n || fill <= FILL_W'(LANES - 1));
 
   // Every symbol that entered has left or is carried
   symbols_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       symbols_in == symbols_out + (out_valid ? 32'(LANES) : 32'd0) + 32'(fill));
 
   tag_increments :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_tag == expected_tag);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) out_valid |-> out_tag == expected_tag);
 
   valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !out_valid);
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> !out_valid);
 
   count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       block_valid |-> block_count >= NUM_W'(NOMINAL - 1) && block_count <= NUM_W'(NOMINAL + 1));
 
   step_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed || !rst_n)
       step >= -STEP_W'(STEP_LIMIT) && step <= STEP_W'(STEP_LIMIT));
 
   // Interpolated blocks of the old rate never reach the buffer or the detector
   rate_change_drops :
-  assert property (@(posedge clk) disable iff (!rst_n) rate_change |-> !block_valid [* 9]);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) rate_change |-> !block_valid [* 9]);
 
   // The loop tracks only after a lock, and every start returns it to acquisition
   tracking_after_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(tracking) |-> $past(timing_locked));
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) $rose(tracking) |-> $past(timing_locked));
 
   acquiring_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) cold_start || warm_start |=> !tracking);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) cold_start || warm_start |=> !tracking);
 
   unlocked_after_cold_start :
-  assert property (@(posedge clk) disable iff (!rst_n) cold_start |=> !timing_locked);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) cold_start |=> !timing_locked);
 
   unlocked_after_warm_start :
-  assert property (@(posedge clk) disable iff (!rst_n) warm_start |=> !timing_locked);
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) warm_start |=> !timing_locked);
 
   unlocked_after_reset :
-  assert property (@(posedge clk) !rst_n |=> !timing_locked);
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> !timing_locked);
 
   // Coverage
   full_fill_emitted :
-  cover property (@(posedge clk) disable iff (!rst_n) block_valid && fill == FILL_W'(LANES - 1));
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) block_valid && fill == FILL_W'(LANES - 1));
   short_block :
-  cover property (@(posedge clk) disable iff (!rst_n) block_valid && block_count == NUM_W'(NOMINAL - 1));
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) block_valid && block_count == NUM_W'(NOMINAL - 1));
   long_block :
-  cover property (@(posedge clk) disable iff (!rst_n) block_valid && block_count == NUM_W'(NOMINAL + 1));
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) block_valid && block_count == NUM_W'(NOMINAL + 1));
   bubble_on_valid :
-  cover property (@(posedge clk) disable iff (!rst_n) block_valid ##1 !out_valid);
+  cover property (@(posedge clk) disable iff (!armed || !rst_n) block_valid ##1 !out_valid);
 
 endmodule
