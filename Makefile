@@ -6,7 +6,10 @@ BUILDS := reduced full
 BUILD_DIR := build
 RUN_COCOTB := $(PYTHON) dv/sim/run_cocotb.py
 
-.PHONY: ci lint lint-verilator lint-slang lint-checkers test elab coverage formal mutants synth pnr clean
+# Simulator seed of every test run
+SEED ?= 1
+
+.PHONY: ci lint lint-verilator lint-slang lint-checkers test test-seed2 elab coverage formal mutants synth pnr clean
 
 # The CI set runs its steps one after the other, each with the jobs make was given, and
 # reports every step before it fails.
@@ -53,6 +56,10 @@ include $(UNIT_FRAGMENTS)
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@echo "all test targets passed: $(UNIT_TESTS) $(TOP_TESTS)"
+
+# The same set with simulator seed 2, which starts every flop from other random values; not in CI
+test-seed2:
+	$(MAKE) -k test SEED=2
 
 # Formal proofs
 include dv/formal/formal.mk

@@ -26,7 +26,7 @@ test-top-model:
 test-top-reduced:
 	@status=0; \
 	for module in $(TOP_CI_MODULES); do \
-	  $(TOP_RUN) --module $$module --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1 || status=1; \
+	  $(TOP_RUN) --module $$module --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED) || status=1; \
 	  if [ -f $(TOP_BUILD)/reduced/coverage.dat ]; then \
 	    mkdir -p $(TOP_BUILD)/runs/$$module; \
 	    mv -f $(TOP_BUILD)/reduced/coverage.dat $(TOP_BUILD)/runs/$$module/coverage.dat; \
@@ -36,39 +36,39 @@ test-top-reduced:
 
 # Acquisition, fades, false lock, clipping and Doppler alone; shares the reduced build folder
 test-top-acquisition:
-	$(TOP_RUN) --module test_top_acquisition --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_acquisition --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # The same tests on the full-size build, where the acquisition targets hold in cycles; not in CI
 test-top-acquisition-full:
-	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_acquisition --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_acquisition --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 # The gradual fade runs for 48,000 cycles of fade alone; not in CI
 test-top-gradual:
-	$(TOP_RUN) --module test_top_gradual --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_gradual --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-gradual-full:
-	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_gradual --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_gradual --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 # Polarization-tracking penalty, ten BER points of at least 2e5 bits; not in CI
 test-top-tracking:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/tracking_results.json \
-	  $(TOP_RUN) --module test_top_tracking --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  $(TOP_RUN) --module test_top_tracking --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-tracking-full:
 	mkdir -p $(TOP_BUILD)/full
 	SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/tracking_results.json \
-	  $(TOP_RUN) --module test_top_tracking --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	  $(TOP_RUN) --module test_top_tracking --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 # Every slip and lock-quality scenario, each from a cold start; not in CI. It shares the reduced build
 # folder with test-top-reduced, so run the two one after the other.
 test-top-pilots:
-	$(TOP_RUN) --module test_top_pilots --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_pilots --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # Cold start and locked link on the full-size build, with the acquisition time; not in CI. Coverage is
 # off here because the CI set measures it and it slows this build down.
 test-top-full:
-	SCV_COVERAGE=0 $(TOP_RUN) --module test_top --testcase link_static --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top --testcase link_static --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 # BER curve of the floating-point model alone, with PDL after and ahead of the noise
 model-ber:
@@ -79,29 +79,29 @@ model-ber:
 test-top-ber:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/ber_results.json \
-	  $(TOP_RUN) --module test_top_ber --testcase ber_points --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  $(TOP_RUN) --module test_top_ber --testcase ber_points --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # Same points on the full-size build; far too long for CI
 test-top-ber-full:
 	mkdir -p $(TOP_BUILD)/full
 	SCV_RESULTS=$(abspath $(TOP_BUILD))/full/ber_results.json \
-	  $(TOP_RUN) --module test_top_ber --testcase ber_points --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	  $(TOP_RUN) --module test_top_ber --testcase ber_points --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 test-top-penalty:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/ber_results.json \
-	  $(TOP_RUN) --module test_top_ber --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  $(TOP_RUN) --module test_top_ber --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-penalty-full:
 	mkdir -p $(TOP_BUILD)/full
 	SCV_RESULTS=$(abspath $(TOP_BUILD))/full/ber_results.json \
-	  $(TOP_RUN) --module test_top_ber --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	  $(TOP_RUN) --module test_top_ber --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 # CI set with line and branch coverage, annotated sources and a summary per unit. Every run now measures
 # coverage, so this reuses the reduced build folder, whose coverage file the next run there replaces.
 coverage-top:
 	rm -f $(TOP_BUILD)/reduced/coverage.dat
-	-SCV_COVERAGE=1 $(TOP_RUN) --module test_top --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1 --coverage
+	-SCV_COVERAGE=1 $(TOP_RUN) --module test_top --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED) --coverage
 	mkdir -p $(TOP_BUILD)/coverage
 	verilator_coverage --annotate $(TOP_BUILD)/coverage/annotated --annotate-min 1 $(TOP_BUILD)/reduced/coverage.dat
 	set -o pipefail; $(PYTHON) dv/sim/coverage_report.py $(TOP_BUILD)/reduced/coverage.dat | tee $(TOP_BUILD)/coverage/summary.txt
@@ -119,33 +119,33 @@ TOP_MODEL_FILES += dv/model/differential.py
 	test-top-penalty-n4-full
 
 test-top-slips:
-	$(TOP_RUN) --module test_top_slips --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_slips --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # 1,000 events and 100 clean frames for the erasure overhead; not in CI
 test-top-slips-long:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_SLIP_EVENTS=1000 SCV_OVERHEAD_FRAMES=100 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/slip_results.json \
-	  $(TOP_RUN) --module test_top_slips --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  $(TOP_RUN) --module test_top_slips --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-llr:
-	$(TOP_RUN) --module test_top_llr --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_llr --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-regs:
-	$(TOP_RUN) --module test_top_regs --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_regs --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-diff:
-	$(TOP_RUN) --module test_top_diff --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_diff --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # Penalty at the default window N = 4, against the same targets as test-top-penalty at N = 8; not in CI
 test-top-penalty-n4:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_CPE_N=4 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/penalty_n4.json \
-	  $(TOP_RUN) --module test_top_penalty --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  $(TOP_RUN) --module test_top_penalty --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-penalty-n4-full:
 	mkdir -p $(TOP_BUILD)/full
 	SCV_COVERAGE=0 SCV_CPE_N=4 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/penalty_n4.json \
-	  $(TOP_RUN) --module test_top_penalty --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	  $(TOP_RUN) --module test_top_penalty --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 # Mode changes committed in mid-frame, back-to-back commits and a commit during a fade, in CI. The resets in
 # the 7.68 GBd BPSK and 15.36 GBd differential modes each lock twice at a lower rate and run only in the long
@@ -156,12 +156,12 @@ TOP_MODEL_FILES += dv/top/mode_change.py
 .PHONY: test-top-mode-change test-top-mode-change-long
 
 test-top-mode-change:
-	$(TOP_RUN) --module test_top_mode_change --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_mode_change --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-mode-change-long:
 	SCV_MODE_CHANGE_LONG=1 $(TOP_RUN) --module test_top_mode_change \
 	  --testcase resets_quarter_rate_bpsk,resets_half_rate_differential \
-	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # The six rate and modulation modes on the reduced build: cold start, BER against the model and a fade
 TOP_CI_MODULES += test_top_modes
@@ -171,14 +171,14 @@ TOP_CI_MODULES += test_top_modes
 test-top-modes:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/modes_results.json \
-	  $(TOP_RUN) --module test_top_modes --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  $(TOP_RUN) --module test_top_modes --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # Five SNR points a mode of at least 2e5 bits each, against the model and the theory; not in CI
 test-top-modes-ber:
 	mkdir -p $(TOP_BUILD)/reduced_nocov
 	SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced_nocov/modes_ber.json \
 	  $(TOP_RUN) --module test_top_modes_long --testcase ber_points --build $(TOP_BUILD)/reduced_nocov \
-	  -f rtl/scv_reduced.f --seed 1
+	  -f rtl/scv_reduced.f --seed $(SEED)
 
 # Cold starts at -2.5, 0 and +2.5 GHz and the fade in every mode, and the warm start at 7.68 GBd with one
 # re-seed, on the full-size build against 32,768 and 4,096 cycles; not in CI
@@ -188,7 +188,7 @@ test-top-modes-full:
 	for test in acquisition_all_modes warm_reseed_quarter_rate; do \
 	  SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/modes_$$test.json \
 	    $(TOP_RUN) --module test_top_modes_long --testcase $$test --build $(TOP_BUILD)/full -f rtl/scv_full.f \
-	    --seed 1 || status=1; \
+	    --seed $(SEED) || status=1; \
 	done; \
 	exit $$status
 
@@ -198,7 +198,7 @@ TOP_CI_MODULES += test_top_doppler
 .PHONY: test-top-doppler measure-top-doppler measure-top-doppler-steep
 
 test-top-doppler:
-	$(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # The CI test with eight readouts, for the bias and rms error at its scaled point, then the same at
 # Es/N0 12 dB with linewidth x T = 5e-5, where the bound of 10 times the ramp only catches a broken
@@ -206,10 +206,10 @@ test-top-doppler:
 measure-top-doppler-steep:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_DOPPLER_READOUTS=8 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/doppler_steep.json \
-	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 	SCV_DOPPLER_READOUTS=8 SCV_DOPPLER_SNR=12 SCV_DOPPLER_LINEWIDTH=5e-5 SCV_DOPPLER_TOLERANCE=10 \
 	  SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/doppler_steep_noisy.json \
-	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # 100 MHz/s at the default window of 2^22 cycles, Es/N0 12 dB and linewidth x T = 5e-5: bias and rms error
 # of four readouts against the ramp. Each window takes 4.2 million cycles, so this runs for hours; not in CI.
@@ -220,7 +220,7 @@ measure-top-doppler:
 	SCV_COVERAGE=0 SCV_DOPPLER_RAMP=1e8 SCV_DOPPLER_WINDOW=22 SCV_DOPPLER_SNR=12 \
 	  SCV_DOPPLER_LINEWIDTH=5e-5 SCV_DOPPLER_READOUTS=4 SCV_DOPPLER_TOLERANCE=10 \
 	  SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced_nocov/doppler_results.json \
-	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced_nocov -f rtl/scv_reduced.f --seed 1
+	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced_nocov -f rtl/scv_reduced.f --seed $(SEED)
 
 # One-way jumps and estimator slips at several angles, two of them on a block boundary, at 14 dB so that
 # every wrong symbol in an event window is the event's own
@@ -229,7 +229,7 @@ TOP_CI_MODULES += test_top_slip_ci
 .PHONY: test-top-slip-ci
 
 test-top-slip-ci:
-	$(TOP_RUN) --module test_top_slip_ci --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_slip_ci --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # The model's curve at the default window N = 4, under every set of erasure rules
 .PHONY: model-ber-n4
@@ -254,13 +254,13 @@ test-top-modes-quadrature-full:
 	SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/modes_quadrature.json \
 	  $(TOP_RUN) --module test_top_modes_long \
 	  --testcase bpsk_quadrature_return_full,bpsk_quadrature_return_half,bpsk_quadrature_return_quarter \
-	  --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	  --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 test-top-modes-warm-reseed-full:
 	mkdir -p $(TOP_BUILD)/full
 	SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/modes_warm_reseed.json \
 	  $(TOP_RUN) --module test_top_modes_long --testcase warm_reseed_quarter_rate \
-	  --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	  --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 # The same returns on the reduced build, against the scaled bound of 32,768 cycles; minutes each, not in CI
 .PHONY: test-top-modes-quadrature test-top-modes-warm-reseed
@@ -270,20 +270,20 @@ test-top-modes-quadrature:
 	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/modes_quadrature.json \
 	  $(TOP_RUN) --module test_top_modes_long \
 	  --testcase bpsk_quadrature_return_full,bpsk_quadrature_return_half,bpsk_quadrature_return_quarter \
-	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-modes-warm-reseed:
 	mkdir -p $(TOP_BUILD)/reduced
 	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/modes_warm_reseed.json \
 	  $(TOP_RUN) --module test_top_modes_long --testcase warm_reseed_quarter_rate \
-	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # The monitor once on the full-size build: SNR, Jones snapshot, both logs past overflow and the histograms after a
 # clear, against the channel and the loss-of-signal rule; not in CI
 .PHONY: test-top-monitor-full
 
 test-top-monitor-full:
-	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_monitor --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed 1
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_monitor --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
 # A window access in flight when rst_n falls, and the accesses in the first cycle after it, in CI
 TOP_CI_MODULES += test_top_window
@@ -291,4 +291,4 @@ TOP_CI_MODULES += test_top_window
 .PHONY: test-top-window
 
 test-top-window:
-	$(TOP_RUN) --module test_top_window --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed 1
+	$(TOP_RUN) --module test_top_window --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)

@@ -14,13 +14,13 @@ CPE_LINT = verilator --lint-only -Wall dv/unit/cpe/lint.vlt -f rtl/common/common
 test-cpe: test-cpe-cell test-cpe-reduced
 
 test-cpe-cell:
-	$(CPE_RUN) $(CPE_CELL) --build build/cpe/cell --seed 1
+	$(CPE_RUN) $(CPE_CELL) --build build/cpe/cell --seed $(SEED)
 
 test-cpe-reduced:
-	$(CPE_RUN) $(CPE_DUT) --build build/cpe/reduced -G LANES=9 --seed 1
+	$(CPE_RUN) $(CPE_DUT) --build build/cpe/reduced -G LANES=9 --seed $(SEED)
 
 test-cpe-full:
-	$(CPE_RUN) $(CPE_DUT) --build build/cpe/full -G LANES=65 --seed 1
+	$(CPE_RUN) $(CPE_DUT) --build build/cpe/full -G LANES=65 --seed $(SEED)
 
 lint-cpe:
 	$(CPE_LINT) -GLANES=9

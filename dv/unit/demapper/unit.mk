@@ -7,8 +7,8 @@ DEMAPPER_RUN = python3 dv/sim/run_cocotb.py --toplevel scv_demapper_tb --module 
 .PHONY: test-demapper test-demapper-full
 
 test-demapper:
-	$(DEMAPPER_RUN) --build build/demapper/reduced -G LANES=9 -G OUT_LANES=8 --seed 1
+	$(DEMAPPER_RUN) --build build/demapper/reduced -G LANES=9 -G OUT_LANES=8 --seed $(SEED)
 
 # Full build, not in CI
 test-demapper-full:
-	$(DEMAPPER_RUN) --build build/demapper/full -G LANES=65 -G OUT_LANES=64 --seed 1
+	$(DEMAPPER_RUN) --build build/demapper/full -G LANES=65 -G OUT_LANES=64 --seed $(SEED)

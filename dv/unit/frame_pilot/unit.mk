@@ -7,8 +7,8 @@ FRAME_PILOT_RUN = python3 dv/sim/run_cocotb.py --toplevel scv_frame_pilot_tb --m
 .PHONY: test-frame_pilot test-frame_pilot-full
 
 test-frame_pilot:
-	$(FRAME_PILOT_RUN) --build build/frame_pilot/reduced -G LANES=9 --seed 1
+	$(FRAME_PILOT_RUN) --build build/frame_pilot/reduced -G LANES=9 --seed $(SEED)
 
 # Full build, not in CI
 test-frame_pilot-full:
-	$(FRAME_PILOT_RUN) --build build/frame_pilot/full -G LANES=65 --seed 1
+	$(FRAME_PILOT_RUN) --build build/frame_pilot/full -G LANES=65 --seed $(SEED)

@@ -10,9 +10,9 @@ INGEST_SOURCES = -f rtl/common/common.f -f rtl/ingest/ingest.f \
 test-ingest:
 	python3 dv/sim/run_cocotb.py --toplevel scv_ingest_tb --module test_ingest \
 		--test-dir dv/unit/ingest --build build/ingest/reduced $(INGEST_SOURCES) \
-		-G ADC_PAR=16 --seed 1
+		-G ADC_PAR=16 --seed $(SEED)
 
 test-ingest-full:
 	python3 dv/sim/run_cocotb.py --toplevel scv_ingest_tb --module test_ingest \
 		--test-dir dv/unit/ingest --build build/ingest/full $(INGEST_SOURCES) \
-		-G ADC_PAR=128 --seed 1 --testcase test_reset_and_first_cycle,test_deskew
+		-G ADC_PAR=128 --seed $(SEED) --testcase test_reset_and_first_cycle,test_deskew

@@ -9,7 +9,7 @@ test-pol_demux:
 	python3 dv/sim/run_cocotb.py --toplevel scv_pol_demux_tb --module test_pol_demux \
 		--test-dir dv/unit/pol_demux --build build/pol_demux/reduced \
 		-f rtl/common/common.f -f rtl/pol_demux/pol_demux.f $(POL_DEMUX_SOURCES) \
-		-G LANES=9 --seed 1
+		-G LANES=9 --seed $(SEED)
 
 # The same tests on the full build (65 lanes, G = 8), outside CI because it runs much longer
 .PHONY: test-pol_demux-full
@@ -17,4 +17,4 @@ test-pol_demux-full:
 	python3 dv/sim/run_cocotb.py --toplevel scv_pol_demux_tb --module test_pol_demux \
 		--test-dir dv/unit/pol_demux --build build/pol_demux/full \
 		-f rtl/common/common.f -f rtl/pol_demux/pol_demux.f $(POL_DEMUX_SOURCES) \
-		-G LANES=65 --seed 1
+		-G LANES=65 --seed $(SEED)

@@ -9,7 +9,7 @@ SUPERVISOR_SOURCES := -f rtl/common/common.f -f rtl/regs/regs.f -f rtl/superviso
 
 test-supervisor:
 	$(RUN_COCOTB) --toplevel scv_supervisor_tb --module test_supervisor \
-	  --test-dir dv/unit/supervisor --build $(BUILD_DIR)/supervisor $(SUPERVISOR_SOURCES) --seed 1
+	  --test-dir dv/unit/supervisor --build $(BUILD_DIR)/supervisor $(SUPERVISOR_SOURCES) --seed $(SEED)
 	$(RUN_COCOTB) --toplevel scv_supervisor_tb --module test_supervisor \
 	  --test-dir dv/unit/supervisor --build $(BUILD_DIR)/supervisor/reduced $(SUPERVISOR_SOURCES) \
-	  -G TIMEOUT_SHIFT=3 --testcase scaled_limits --seed 1
+	  -G TIMEOUT_SHIFT=3 --testcase scaled_limits --seed $(SEED)

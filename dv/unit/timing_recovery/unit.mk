@@ -5,7 +5,7 @@ TIMING_RECOVERY_SOURCES = -f rtl/common/common.f -f rtl/timing_recovery/timing_r
 	--source dv/checkers/scv_timing_recovery_bind.sv
 TIMING_RECOVERY_RUN = python3 dv/sim/run_cocotb.py --toplevel scv_timing_recovery_tb \
 	--module test_timing_recovery --test-dir dv/unit/timing_recovery --build build/timing_recovery \
-	$(TIMING_RECOVERY_SOURCES) -G ADC_PAR=16 --seed 1
+	$(TIMING_RECOVERY_SOURCES) -G ADC_PAR=16 --seed $(SEED)
 
 .PHONY: test-timing_recovery test-timing_recovery-long test-timing_recovery-lock-full
 
@@ -20,4 +20,4 @@ test-timing_recovery-long:
 test-timing_recovery-lock-full:
 	python3 dv/sim/run_cocotb.py --toplevel scv_timing_recovery_tb --module test_timing_recovery \
 		--test-dir dv/unit/timing_recovery --build build/timing_recovery_full $(TIMING_RECOVERY_SOURCES) \
-		-G ADC_PAR=128 --seed 1 --testcase lock_time_full,lock_time_half,lock_time_quarter,lock_time_quarter_offset
+		-G ADC_PAR=128 --seed $(SEED) --testcase lock_time_full,lock_time_half,lock_time_quarter,lock_time_quarter_offset
