@@ -96,7 +96,12 @@ def main():
     parser.add_argument("--extra-arg", action="append", default=[])
     args = parser.parse_args()
 
+    import cocotb_tools.runner
     from cocotb_tools.runner import get_runner
+
+    # Compile jobs of each build, so that a parallel make on a shared machine can be held to its share
+    if os.environ.get("SCV_BUILD_JOBS"):
+        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ["SCV_BUILD_JOBS"])
 
     sources, defines, includes = [], {}, []
     for filelist in args.filelist:
