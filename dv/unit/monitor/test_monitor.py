@@ -38,7 +38,7 @@ def pack_block(symbols, phases, flags):
             data |= (re & 0x3FF) << base
             data |= (im & 0x3FF) << (base + SYM_W)
             phase_word |= (phases[pol][lane] & 0x3FF) << ((pol * LANES + lane) * PHASE_W)
-            flag_word |= (flags[pol][lane] & 0xFF) << ((pol * LANES + lane) * 8)
+            flag_word |= (flags[pol][lane] & 0x1FF) << ((pol * LANES + lane) * 9)
     return data, phase_word, flag_word
 
 
