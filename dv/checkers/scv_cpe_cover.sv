@@ -36,10 +36,19 @@ module scv_cpe_unwrap_cover (
     input logic wide_step_at_edge
 );
 
+  // Armed by the first edge in reset, because $past reads random history before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!armed || !rst_n);
 
   // Lane 0 against the last symbol of the previous block
   quadrant_jump_at_block_edge: cover property (block_valid && jump_at_edge);

@@ -10,10 +10,19 @@ module scv_frame_pilot_cover (
     input logic realign
 );
 
+  // Armed by the first edge in reset, because $past reads random history before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!armed || !rst_n);
 
   frame_lock_found: cover property (locked && !$past(locked));
   slip_confirmed: cover property (slip_event);

@@ -13,10 +13,19 @@ module scv_monitor_cover (
     input logic clip_entry
 );
 
+  // Armed by the first edge in reset, because $past reads random history before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!armed || !rst_n);
 
   // Histogram update against a window read and the clear sweep
   hist_update_meets_read: cover property (update && hist_read && !sweep);

@@ -9,10 +9,19 @@ module scv_pol_demux_cover (
     input logic singular
 );
 
+  // Armed by the first edge in reset, because $past reads random history before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!armed || !rst_n);
 
   // A window whose averaged correlation lies near the identity while the decisions are poor
   false_lock_window_judged: cover property (verdict && false_lock_window);

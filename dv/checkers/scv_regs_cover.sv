@@ -16,10 +16,19 @@ module scv_regs_cover (
     input logic status_clear
 );
 
+  // Armed by the first edge in reset, because $past reads random history before it
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!preset_n) armed <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!preset_n);
+  default disable iff (!armed || !preset_n);
 
   // pslverr, one cause each
   pslverr_unmapped: cover property (error_unmapped);

@@ -13,8 +13,21 @@ module scv_top_cover #(
     input logic fade_detect
 );
 
+  // Armed once an edge has seen each reset, because $past reads random history before it
+  /* verilator lint_off PROCASSINIT */
+  logic datapath_armed = 1'b0;  // testbench code, so these may rely on their initial values
+  logic register_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) datapath_armed <= 1'b1;
+    if (!preset_n) register_armed <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
+
+  default disable iff (!datapath_armed || !register_armed);
 
   // Each reset alone in traffic, and an access in the first cycle after it
   datapath_reset_alone_in_traffic: cover property ($past(rst_n && out_valid) && !rst_n && preset_n && adc_valid);
@@ -41,8 +54,8 @@ module scv_top_cover #(
     end
   end
 
-  frame_start_both_outputs: cover property (disable iff (!rst_n) seen_x && seen_y);
-  cold_start_within_bound: cover property (disable iff (!rst_n) seen_x && seen_y && cycles <= 32'(COLD_BOUND));
-  fade_detect_raised: cover property (disable iff (!rst_n) fade_detect && !$past(fade_detect));
+  frame_start_both_outputs: cover property (disable iff (!datapath_armed || !rst_n) seen_x && seen_y);
+  cold_start_within_bound: cover property (disable iff (!datapath_armed || !rst_n) seen_x && seen_y && cycles <= 32'(COLD_BOUND));
+  fade_detect_raised: cover property (disable iff (!datapath_armed || !rst_n) fade_detect && !$past(fade_detect));
 
 endmodule
