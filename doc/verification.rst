@@ -623,9 +623,12 @@ raised exactly when the model loses lock. At 22 dB no payload bit may be wrong.
 
 Every test has a cycle watchdog (``SCV_TIMEOUT_CYCLES`` overrides it). The runner starts the design
 from random initial state with assertions on, and the top-level builds bind every unit's checker from
-``dv/checkers``, so a unit assertion that fails in a top-level test fails that test. The testbench
-drives both resets before the first rising clock edge, because the checkers sample from that edge
-on and the inputs start from random values. ``make model-ber`` runs the model's BER curve alone.
+``dv/checkers``, so a unit assertion that fails in a top-level test fails that test. Every checker
+and cover module stays quiet until a rising clock edge has seen its reset, because the design, the
+inputs and the history that ``|=>`` and ``$past`` read all start from random values. The seed of
+those values and of the cocotb random stream is the make variable ``SEED`` (1 by default), and
+``make test-seed2`` runs the test set with seed 2. ``make model-ber`` runs the model's BER curve
+alone.
 
 Coverage
 ~~~~~~~~

@@ -42,9 +42,8 @@ cocotb 2.1 with NumPy models and run under Verilator. The top-level builds bind 
 so the top-level tests run with the unit assertions on. `.ci/run` installs cocotb, NumPy and pytest
 first.
 
-Every test run takes the simulator seed from `SEED`, 1 by default. The seed sets the random start
-state of every flip-flop as well as the cocotb random stream. `make test-seed2` runs the whole test
-set again with seed 2, outside CI.
+`make test-seed2` runs the test set again with simulator seed 2 (the make variable `SEED`, 1 by
+default), outside CI.
 
 Two builds share the RTL: the full build (`ADC_PAR` = 128, 65 lanes after the elastic buffer,
 `rtl/scv_full.f`) and the reduced build (`ADC_PAR` = 16, 9 lanes, `rtl/scv_reduced.f`) used for
