@@ -9,20 +9,21 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set data_inputs [all_inputs -no_clocks]
 
 # Port clock
-# The register behind each port hangs on the same clock tree as ours, so port delays count from
-# the clock's arrival at one of our registers rather than from the clock port. Counted from the
-# port, an input launched in the neighbouring unit seemed to arrive about 210 ps (the tree's
-# latency at the slow corner) ahead of the capturing clock, and hold repair padded every input path
-# by that much. The reference register follows the tree at each corner, and before the tree is
-# built it sees the ideal clock, so nothing changes there. Synthesis times the ports from the clock
-# itself and warns that it reads the reference pin so.
+# Port delays count from the clock's arrival at one of our flip-flops, because the register on the
+# far side of a port sits on the same clock tree. Counted from the clock port, an input seemed to
+# arrive a whole tree latency (about 210 ps at the slow corner) before the capturing edge, and hold
+# repair padded every input path by that much. Before the tree is built the reference pin sees the
+# ideal clock. RAM macros are passed over because their clock pins are balanced differently.
 set port_clock [list -clock clk]
-set register_clocks {}
+set flop_clocks {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
-  lappend register_clocks [get_full_name $pin]
+  set name [get_full_name $pin]
+  if {[string match */CLK $name]} {
+    lappend flop_clocks $name
+  }
 }
-if {[llength $register_clocks] > 0} {
-  lappend port_clock -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]
+if {[llength $flop_clocks] > 0} {
+  lappend port_clock -reference_pin [get_pins [lindex [lsort $flop_clocks] 0]]
 }
 
 # Port budget
