@@ -1,4 +1,4 @@
-# Gate-level runs of the reduced top: gatesyn's netlist in Poppy, under cocotb and from X
+# Gate-level netlists of the reduced top and of the unit benches, and the runs in Poppy
 
 POPPY ?= poppy
 GATE_ROOT := build/gate
@@ -8,7 +8,7 @@ GATE_TEST ?= link_static
 GATE_STDCELL = $(ASAP7_PLATFORM)/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v
 
-.PHONY: gate-netlist test-gate test-gate-x
+.PHONY: gate-netlist test-gate-poppy test-gate-x
 
 # Netlist of the reduced top, each unit kept as a module to bound the memory of the run
 $(GATE_ROOT)/netlist.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f) syn/scv.sdc
@@ -31,13 +31,29 @@ $(GATE_ROOT)/gate.f: $(GATE_ROOT)/netlist.v
 	  sed 's/^/$(subst /,\/,$(CURDIR))\//' $(RAM_MODELS); \
 	  echo $(abspath $(GATE_ROOT)/netlist.v); } > $@
 
-# One top-level cocotb test on the netlist. The simulator exits 0 on a failed test, so the
-# results file decides. GATE_TIMEOUT_CYCLES cuts the test's watchdog short, which fails the test
-# but gives the simulated time and run time of so many cycles.
-test-gate: $(GATE_ROOT)/gate.f
+# Netlist of a unit's bench wrapper, with the internal signals that the bench reads as ports
+# The unit and its bench come from the table of dv/gate/gate.mk.
+$(GATE_ROOT)/unit_%/netlist.v: $(wildcard rtl/*/*.sv rtl/*/*.f dv/unit/*/*_tb.sv)
+	@test -n "$(gate_top_$*)" || { echo "gate: no bench netlist for the unit $*"; exit 1; }
+	@test -d "$(ASAP7_PLATFORM)/lib" || { echo "gate: no ASAP7 platform at '$(ASAP7_PLATFORM)'"; exit 1; }
+	@mkdir -p $(@D)
+	@echo "gate: synthesis of $(gate_top_$*)"
+	@$(GATESYN) --top $(gate_top_$*) $(foreach lib,$(SYN_LIBS),--lib $(lib)) $(foreach lef,$(SYN_LEFS),--lef $(lef)) \
+	  $(foreach cell,$(SYN_DONT_USE),--dont-use '$(cell)') --tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H \
+	  --same-polarity --sdc syn/scv.sdc --threads $(GATE_CORES) $(foreach parameter,$(gate_parameters_$*),-G $(parameter)) \
+	  -o $(@D)/netlist.tmp.v -D SCV_ADC_PAR=$(PNR_ADC_PAR) -D $(RAM_DEFINE) $(gate_sources_$*) > $(@D)/synth.log 2>&1 || \
+	  { echo "gate: synthesis of $(gate_top_$*) failed (see $(@D)/synth.log)"; grep -m5 ERROR $(@D)/synth.log; exit 1; }
+	@mv $(@D)/netlist.tmp.v $@
+	@grep -h "FLOW-040" $(@D)/synth.log | sed 's/^Note: //'
+
+# One top-level cocotb test on the netlist in Poppy. At about 0.6 cycles a second this serves to
+# measure the rate, and the test itself runs under Verilator (make test-gate). The simulator exits
+# 0 on a failed test, so the results file decides. GATE_TIMEOUT_CYCLES cuts the test's watchdog
+# short, which fails the test but gives the run time of so many cycles.
+test-gate-poppy: $(GATE_ROOT)/gate.f
 	@mkdir -p $(GATE_ROOT)/cocotb
 	@rm -f $(GATE_ROOT)/cocotb/results.xml
-	@echo "gate: test_top.$(GATE_TEST) on the reduced netlist"
+	@echo "gate: test_top.$(GATE_TEST) on the reduced netlist in Poppy"
 	@start=$$(date +%s); \
 	cd $(GATE_ROOT)/cocotb && COCOTB_TEST_MODULES=test_top COCOTB_TEST_FILTER='\.$(GATE_TEST)$$' COCOTB_TOPLEVEL=scv_top \
 	  TOPLEVEL_LANG=verilog COCOTB_RESULTS_FILE=results.xml COCOTB_RANDOM_SEED=$(GATE_SEED) \
