@@ -69,5 +69,8 @@ mutants:
 # Elaboration, synthesis and layout steps live with the tools
 include tools/tools.mk
 
+# Gate-level tests of the netlists
+include dv/gate/gate.mk
+
 clean:
 	rm -rf $(BUILD_DIR)
