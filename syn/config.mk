@@ -73,7 +73,7 @@ export CAP_MARGIN = 40
 export POST_GLOBAL_ROUTE_TCL = $(SCV_ROOT)/syn/repair_slew.tcl
 
 # The frame unit is the most congested. At 40% of margin its extra buffers overflowed global
-# routing, and 10% left it closest to the limit (4 pins, 0.3 ps over), so it keeps 10%.
+# routing, so it keeps 10%.
 ifeq ($(SCV_UNIT),frame_pilot)
 export SLEW_MARGIN = 10
 export CAP_MARGIN = 10
