@@ -108,8 +108,9 @@ def main():
         extra_env["SCV_TIMEOUT_CYCLES"] = str(args.timeout_cycles)
     runner = get_runner("verilator")
     try:
-        runner.test(hdl_toplevel=args.toplevel, test_module=args.module, test_dir=str(ROOT / args.test_dir),
-                    build_dir=build_dir, results_xml=str(results), seed=args.seed, extra_env=extra_env,
+        runner.test(hdl_toplevel=args.toplevel, hdl_toplevel_lang="verilog", test_module=args.module,
+                    test_dir=str(ROOT / args.test_dir), build_dir=build_dir, results_xml=str(results),
+                    seed=args.seed, extra_env=extra_env,
                     plusargs=[f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"],
                     testcase=args.testcase)
     except Exception as error:  # an assertion stop or a crash of the simulator
