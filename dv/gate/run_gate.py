@@ -63,8 +63,11 @@ def build(args, build_dir):
     with open(build_dir / "build.log", "w") as log:
         if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode:
             return False
-        environment = dict(os.environ, CFLAGS=os.environ.get("CFLAGS", "-O2"))
-        make = ["make", "-j", str(args.jobs), "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0"]
+        # A netlist gives far more C++ than the RTL, so the model is compiled at -O1 to keep the
+        # build short.
+        environment = dict(os.environ, CFLAGS=os.environ.get("CFLAGS", "-O1"))
+        make = ["make", "-j", str(args.jobs), "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0",
+                "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
         return subprocess.run(make, stdout=log, stderr=subprocess.STDOUT, env=environment).returncode == 0
 
 
