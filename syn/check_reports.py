@@ -18,6 +18,7 @@ ROUTE_VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 FINISH_COUNTS = {
     "max_slew_violation_count": re.compile(r"^max slew violation count (\d+)$"),
     "max_cap_violation_count": re.compile(r"^max cap violation count (\d+)$"),
+    "max_fanout_violation_count": re.compile(r"^max fanout violation count (\d+)$"),
     "setup_violation_count": re.compile(r"^setup violation count (\d+)$"),
     "hold_violation_count": re.compile(r"^hold violation count (\d+)$"),
 }
@@ -115,7 +116,9 @@ def check_finish(check, path):
         match = pattern.match(body[0]) if body else None
         if not match:
             check.fail(f"{path.name}: cannot parse section '{heading}'")
-        elif int(match.group(1)):
+            continue
+        check.figures[section] = int(match.group(1))
+        if int(match.group(1)):
             check.fail(f"{section} is {match.group(1)}")
 
 
