@@ -35,6 +35,8 @@ $(GATE_CELLS):
 	@mkdir -p $(@D)
 	@{ for model in $(GATE_CELL_MODELS); do echo $$model; done; cat $(RAM_MODELS); } > $@
 
+# The reduced top is 1.14 million cells. Verilator had not finished converting it after 21 minutes
+# at 14 GB, so run this alone on the machine and expect a long build.
 ifeq ($(UNIT),)
 test-gate: $(GATE_ROOT)/netlist.v $(GATE_CELLS)
 	$(GATE_RUN) --toplevel scv_top --module test_top --test-dir dv/top --build $(GATE_ROOT)/verilator \
