@@ -550,7 +550,9 @@ async def fade_log_readout(dut):
     await link.clear_causes(apb, registers_map, "FADE", "SIGNAL_BACK")
     failures = []
 
-    middle = 2 * (fade.start + fade.hold // 2) // driver.par
+    # The fade is declared some 16 blocks and the unit latencies into the dip and ends some blocks after it, so
+    # the read goes seven eighths of the way in, well inside both ends of the declared span
+    middle = 2 * (fade.start + fade.hold * 7 // 8) // driver.par
     while driver.cycles < middle:
         await ClockCycles(dut.clk, 16)
     if not await link.read_field(apb, registers_map, "STATUS", "FADE"):
