@@ -275,8 +275,10 @@ async def deep_fade(dut, run, windows, weaker_db=0.0):
     # link state through the dip, from the declared fade to the return of the power
     states = []
     while get_sim_time("ps") < back_time - 4 * tb.CLOCK_PERIOD_PS:
+        # A read counts only if it began after fade_detect rose, because APB samples STATUS during the access
+        started = get_sim_time("ps")
         status = await link.read(apb, registers_map, "STATUS")
-        if watch.rises:
+        if watch.rises and started > watch.rises[0]:
             states.append((get_sim_time("ps"), status_register["LINK_STATE"].get(status),
                            status_register["FADE"].get(status)))
         await ClockCycles(dut.clk, STATE_POLL_CYCLES)
