@@ -82,10 +82,10 @@ or after it. The last output lane of a block is formed before the symbol after n
 there that missing symbol counts as saturated and a clip on either polarization of n + 2 marks the
 output. The other flag bits are zero, and both polarizations carry the same flags.
 
-``burst`` is kept apart from ``sat`` because the two are treated differently further on. The cpe
-takes a ``sat`` symbol out of its averages, while a ``burst`` symbol stays reliable there, so a long
-burst no longer leaves whole windows of the phase estimator without a reliable leaf. The demapper
-erases both, and our own gradients and statistics skip both.
+``burst`` is kept apart from ``sat`` so that the units further on can tell a clipped symbol from
+one that only lies in the filter's reach of a clip. Today both are treated alike there. The cpe
+takes both out of its averages and holds its last clean estimate across a window without a clean
+symbol, the demapper erases both, and our own gradients and statistics skip both.
 
 The burst rule is there because a full-scale burst puts clipped samples into the outer taps of the
 symbols next to it, with a weight that is small but a sample far above the normal level. For
