@@ -735,10 +735,8 @@ budget.
      - Use the span only around step flags and flags next to a saturated symbol, and erase the
        whole interval around a flag of the excursion rule alone.
      - ``make measure-cpe-doubt`` (clean-link cost of that rule); ``make test-top-slips-long``
-     - open: the estimator passes one doubt bit a symbol, and the rule needs its two flags apart
-       on the doubt interface. The rule would erase 0.385%, 0.257% and 0.088% of the symbols at
-       9.8, 10.2 and 10.5 dB (N = 4) against 0.153%, 0.074% and 0.026% for the span, and 0.033%
-       against 0.005% at N = 8. Stated as a limit in the frame unit's section
+     - fixed: the doubt interface carries step and excursion flags apart, and an excursion flag
+       erases its interval whole (R7-3 below)
    * - R6-2
      - A 90° carrier jump at offset 20 of interval k that returns at offset 10 of interval k + 1
        turns pilot k + 1 only. When noise leaves it within 67.5° it is weak, no estimator flag
@@ -766,8 +764,8 @@ budget.
        leans toward m by more than 64. Interval j - 2 then waits for pilot j + 3, which needs one
        more block of delay line on the full build and four on the reduced one at the frame end.
      - none
-     - open: needs the pilot's signed error and a longer delay line, whose depth the supervisor
-       shares. Listed as a limit in the frame unit's section
+     - fixed: built with R7-2 and R7-10 below; ``test_top_slips.slip_next_pilot_reads_back``
+       passes
    * - R6-4
      - Pilot 123 reads a weak offset from noise. Its window is decided only by the next training
        word, 190 symbols after interval 122 starts, while the delay line covers 158. The first
@@ -833,8 +831,7 @@ too and found sound, and it is built.
        gradients skip, while the estimator keeps R = 1; or bridge the burst in the estimator
        (R5-10).
      - ``test_top_llr.clipped_bursts_and_signs``; ``test_top_acquisition.clipped_burst_before_dip``
-     - open: the flag format has one saturation bit; costs erasures and slip events, not wrong
-       data
+     - fixed: a burst bit of its own, with R cleared and the clean-bit hold (R7-5 below)
    * - R6-8
      - A DP-BPSK warm re-seed that turns the held taps by a fixed 22.5° along the real-rotation
        family lands on the quadrature state when the held taps already face 22.5°, and the cold
@@ -900,11 +897,12 @@ interface and the count during holds showed no fault.
        a quarter of them at N = 2) does the same.
      - high
      - Keep erasing interval j-1 whole. The frame unit cannot tell a jump on the pilot from an
-       unflagged one earlier in the interval, and the erased interval before the pilot is within
-       the requirement.
-     - ``test_frame_pilot`` (``test_slip_mid_interval`` with the jump at offset 8 and no flags);
-       ``test_top_slip_ci.slips_one_interval``
-     - open
+       unflagged one earlier in the interval, so a jump on a pilot costs a second erased interval.
+     - ``test_frame_pilot`` (``test_unflagged_jump``, the jump at offset 8 and no flags);
+       ``test_top_slips.slips_one_interval``
+     - fixed as proposed: interval j-1 stays erased whole (``test_unflagged_jump`` passes); a jump
+       on a block boundary therefore erases two intervals, listed as a limit of the frame format
+       (``test_top_slips.slips_one_interval``)
    * - R7-2
      - Marking pilot j-1 when its error leans toward a slip confirmed from pilot j makes interval
        j-2 wait for pilot j+3. A window opened at pilot 123 is decided by the training word, 222
@@ -917,7 +915,9 @@ interface and the count during holds showed no fault.
        training word out of the rule and list the gap.
      - ``test_frame_pilot`` (slip at offset 8 of intervals 121 and 122 with the next pilot read
        back, reduced build)
-     - open
+     - fixed: the delay line covers 222 symbols, 15 blocks full and 36 reduced, and the
+       supervisor's drain follows it (``test_slip_read_back``, ``test_read_back_frame_end`` pass;
+       the frame formal proof passes by k-induction at depth 2)
    * - R7-3
      - At N ≥ 4 the entry of a 40° to 50° excursion often raises no flag, since the estimate moves
        over 2N + 1 symbols, and the first flag comes 2 to 4 symbols after the return. Erasing from
@@ -931,7 +931,9 @@ interface and the count during holds showed no fault.
        no rotated symbol at N = 4 or 8. Step flags keep the span.
      - ``test_frame_pilot`` (excursion flags only after an unflagged head, and at offset 2 after
        an excursion that ended in the interval before); ``make test-top-slips-long``
-     - open
+     - fixed in the frame unit (``test_excursion_reach`` passes);
+       ``test_top_slips.returning_excursions`` still leaves 25 wrong symbols for a -60° excursion
+       below the doubt limits and 10 for a +130° one near the frame end, listed
    * - R7-4
      - The clean-link erasure of the R7-3 rule is 0.436% of symbols at 10.2 dB and N = 4 against
        0.103% for the span, about 1.7e-3 more counted BER, and 0.023% against 0.008% at N = 8
@@ -941,7 +943,8 @@ interface and the count during holds showed no fault.
      - Give both figures in the units' sections and the known issues, and rerun the penalty at
        both windows once the rule is built.
      - ``make test-top-penalty``; ``make test-top-penalty-n4``
-     - open
+     - measured: counted penalty at N = 8 is 10.37 dB, 0.57 dB above theory and 0.06 dB below the
+       model (``make test-top-penalty``); N = 4 in the README's results table
    * - R7-5
      - With the burst bit keeping R = 1, a 5-symbol burst at N = 4 has the window of its middle
        symbol reliable only on the three neighbours whose outer taps took clipped samples, so the
@@ -955,7 +958,10 @@ interface and the count during holds showed no fault.
        before choosing.
      - ``test-cpe`` (bursts of 2N - 3 to 2N + 4 symbols with burst-flagged neighbours at random
        angles); ``test_top_llr.clipped_bursts_and_signs``
-     - open
+     - fixed with the fallback: burst symbols clear R like saturated ones, and windows without a
+       clean leaf hold the last clean estimate (``test_burst_neighbours``; 0 slips in 120 bursts at
+       N = 4 and 8 on the model); the CI burst set counts no slip, one wrong symbol near two bursts
+       is listed
    * - R7-6
      - Power steps are 0.19 dB. Seeing a return 7 dB weaker after a lock at 20 dB block SNR needs
        a return margin of about 41 steps below the reference. After a lock at 6 dB block SNR the
@@ -968,7 +974,9 @@ interface and the count during holds showed no fault.
        into a cold start.
      - ``test-supervisor`` (noise after a lock 37 steps above it stays in the fade; returns 36 and
        51 steps down end it); top-level fade 30 dB down, and returns 7 and 10 dB weaker
-     - open
+     - fixed: return at ``los_return`` above the fade's filtered floor, fade timeout 4,000 cycles
+       (32,000 reduced) into a cold start (``test-supervisor``;
+       ``test_top_acquisition.deep_fade_noise_only`` passes)
    * - R7-7
      - Holding 0 with V = 1 after reset makes the absent output lanes 0 to 7 of the first block
        valid. The QPSK estimate includes the π/4 of the constellation, so the first real symbol
@@ -976,7 +984,8 @@ interface and the count during holds showed no fault.
      - low
      - Hold only windows with V = 1 and S = 0, and keep V = 0 before the first reliable estimate.
      - ``test-cpe`` (reset under traffic at every start phase)
-     - open
+     - fixed: only valid windows hold, and the held value has V = 0 until the first clean estimate
+       (``test_reset_under_traffic`` at 24 depths and 24 phases)
    * - R7-8
      - A register added behind an output that today is masked in the cycle of a restart pulse
        keeps ``eq_singular`` or ``eq_false_lock`` high in the cycle after ``eq_reseed``, so one
@@ -987,7 +996,8 @@ interface and the count during holds showed no fault.
        counts.
      - ``test-pol_demux`` checker (flags low in the cycle after a restart); ``test-frame_pilot``
        checker (``pilot_event`` equals a nonzero ``pilot_count``)
-     - open
+     - fixed: masked flags registered, pilot flags from the counts' next state (checker properties
+       pass in the unit and top-level builds)
    * - R7-9
      - Without a reference the loss-of-signal threshold is ``los_floor`` (64), below receiver
        noise near 130, so a 30 dB fade during a cold start is never declared and its return is not
@@ -996,7 +1006,7 @@ interface and the count during holds showed no fault.
      - State it as a limit with its cold-start time, or have software set ``los_floor`` about 3
        dB above the measured noise.
      - Top-level fade during the cold start, time to the first ``frame_start``
-     - open
+     - stated as a limit in the supervisor section and the README's known issues
    * - R7-10
      - The lean limit of 64 "of 512 a period" is 11.25°, while 64 pilot-error units are 22.5°. At
        11.25° a clean pilot j-1 leans that far in about 19% of confirmed slips and erases interval
@@ -1005,4 +1015,5 @@ interface and the count during holds showed no fault.
      - Give the limit as 64 of 1,024 a turn, taken against the correction finally applied to
        pilot j-1.
      - ``test-frame_pilot`` (errors of 63, 64 and 65 units on each side)
-     - open
+     - fixed: the limit is 64 of 1,024 a turn against the correction finally applied to pilot j-1
+       (``test_lean_limit``)

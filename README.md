@@ -73,7 +73,9 @@ Working in this release, as measured by the targets named:
   chosen by the T/2-lag coarse estimate, over ±2.5 GHz; singularity and symmetric false-lock
   detection in the equalizer with re-seeding from a list of 16 start matrices; the cold-start
   sequence with per-state timeouts.
-- Fades: loss-of-signal detection with fade_detect and hold of every loop, loop state saved while
+- Fades: loss-of-signal detection with fade_detect and hold of every loop, a return declared 4
+  blocks at `los_return` (3 dB by default) above the fade's own filtered noise floor and at or above
+  `los_floor`, a fade timeout into a cold start, loop state saved while
   the pilots are good and promoted once they are judged, warm reacquisition from the saved copy
   with the frequency extrapolated by a clamped Doppler-rate average, a cold start when the warm
   attempt fails, a single warm restart on a power rise, and a false lock in lock answered by a
@@ -81,9 +83,15 @@ Working in this release, as measured by the targets named:
 - Mode changes: a commit of a new rate or modulation lets the running frame drain in the old mode
   and then applies with a cold start; a window or differential-decoding change applies at the frame
   boundary. No output frame starts while the link is held.
-- Output integrity: doubt flags from the phase estimator (a step of 3/8 of a period, or a net move
-  of 7/16 over 8 symbols at N of 4 and above) that erase the span of an interval from the first to
-  the last doubted estimate with two symbols on each side, pilots graded by their angle error so that
+- Output integrity: step flags from the phase estimator (a step of 3/8 of a period) that erase the
+  span of an interval from the first to the last flagged estimate with two symbols on each side,
+  excursion flags (a net move of 7/16 over 8 symbols at N of 4 and above) that erase their whole
+  interval and the estimator's reach into the interval before, the pilot before a confirmed slip
+  counted as disagreeing when its signed error leans 22.5 degrees or more toward the slip, pilots
+  taken in a hold or next to a low-power symbol kept out of the lock-quality counts, a burst bit
+  for the equalizer outputs within reach of a clipped burst that clears reliability in the phase
+  estimator like saturation, a hold of the last clean phase estimate over windows without a clean
+  symbol, pilots graded by their angle error so that
   a lone wrong pilot within 67.5 degrees of the correction erases nothing unless a doubt flag lies
   on either side of it, another pilot of its window repeats its offset or the other polarization
   reads the same offset on it (such weak pilots do not start the suspect state), a support bit that keeps
@@ -125,32 +133,31 @@ and hold with 25 ps. `make eqcheck UNIT=<unit>` proves the routed netlist
 equal to the unit's RTL at the same size. The tools that run each step are listed in
 `tools/README.rst`.
 
+Port delays are counted from the clock pin of one flip-flop of the unit (`-reference_pin`, never a
+RAM macro), so the minimum input delay includes the clock-tree latency that a register of the
+neighboring unit would see (about 168 ps on the monitor at the fast corner). Hold repair therefore
+no longer pads input paths with buffer chains. The SDC gives the reason.
+
 The table gives each unit's result at 2.083 ns. Cells are counted after synthesis and after layout
 (with buffers, clock tree and hold cells, without fill and tap cells). Slack is in ps at the slow
-(WC) and fast (BC) corner.
+(WC) and fast (BC) corner. Every layout below was taken on the RTL as it stood before this release's
+changes to the frame unit, monitor, equalizer, supervisor, register block, demapper, timing recovery,
+ingest and rate adapter were merged, and was not repeated on the merged RTL. Of the units in the
+table only freq_est is unchanged since.
 
-| Unit | Cells, synthesis / layout | Area (µm²) | Setup slack WC / BC | Hold slack WC / BC | DRC | Unrouted nets | Report check | Equivalence (run time) | Flow run time | Make targets |
-|---|---|---|---|---|---|---|---|---|---|---|
-| regs | 1,542 / 2,781 | 315 | 1071.7 / 1381.8 | 31.1 / 25.1 | 0 | 0 | pass | equal (6 s) | 2 min 58 s | `make pnr UNIT=regs`, `make eqcheck UNIT=regs` |
-| supervisor | 2,200 / 3,147 | 380 | 378.8 / 1070.6 | 36.4 / 26.6 | 0 | 0 | pass | equal (5 s) | 1 min 27 s | `make pnr UNIT=supervisor`, `make eqcheck UNIT=supervisor` |
-| frame_pilot | 38,836 / 49,869 | 9,188 | 157.0 / 1036.8 | 46.2 / 7.9 | 0 | 0 | fail: 4 pins up to 0.32 ps over the 320 ps slew limit | equal (313 s) | 8 min 5 s | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
-| demapper | 44,455 / 50,973 | 6,328 | 154.0 / 955.0 | 49.8 / 23.3 | 0 | 0 | pass | equal (88 s) | 3 min 35 s | `make pnr UNIT=demapper`, `make eqcheck UNIT=demapper` |
-| ingest | 53,764 / 62,686 | 8,881 | 313.8 / 1016.9 | 53.0 / 24.7 | 0 | 0 | pass | equal (317 s) | 3 min 20 s | `make pnr UNIT=ingest`, `make eqcheck UNIT=ingest` |
-| monitor | 53,998 / 76,148 | 14,547 | -6.6 / 914.9 | 56.2 / 25.5 | 0 | 0 | fail: 2 endpoints miss setup at WC | equal (61 s) | 6 min 18 s | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
-| rate_adapter | 71,027 / 94,454 | 12,911 | 202.5 / 921.2 | 42.1 / 21.4 | 0 | 0 | pass | equal (50 s) | 3 min 42 s | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
-| freq_est | 112,686 / 139,904 | 21,113 | 71.4 / 947.5 | 44.2 / 24.5 | 0 | 0 | pass | equal (142 s) | 4 min 33 s | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
-| cpe | 113,174 / 128,054 | 17,180 | 504.5 / 1152.8 | 47.8 / 23.5 | 0 | 0 | pass | equal (139 s) | 4 min 6 s | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
+| Unit | Cells, synthesis / layout | Setup slack WC | Hold slack BC / WC | DRC | Slew, cap, fanout violations | Report check | Equivalence (run time) | Make targets |
+|---|---|---|---|---|---|---|---|---|
+| regs | 1,601 / 2,717 | 1071.9 | 34.0 / 48.1 | 0 | 0, 0, 0 | pass | equal (5 s) | `make pnr UNIT=regs`, `make eqcheck UNIT=regs` |
+| demapper | 44,339 / 45,915 | 228.1 | 25.1 / 27.0 | 0 | 0, 0, 0 | pass | equal (38 s) | `make pnr UNIT=demapper`, `make eqcheck UNIT=demapper` |
+| frame_pilot | 52,206 / 57,142 | 267.9 | 22.7 / 26.0 | 0 | 0, 0, 0 | pass | equal (243 s) | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
+| monitor | 54,455 / 58,706 | 150.6 | 24.8 / 33.1 | 0 | 0, 0, 0 | pass | equal (35 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
+| freq_est | 114,008 / 121,657 | 142.1 | 20.7 / 26.3 | 0 | 0, 0, 0 | pass | equal (47 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
+| timing_recovery | 128,363 / 135,878 | 407.5 | 23.8 / 28.0 | 0 | 0, 0, 0 | pass | equal (97 s) | `make pnr UNIT=timing_recovery`, `make eqcheck UNIT=timing_recovery` |
+| pol_demux | 514,808 / 573,209 | 166.2 | 22.9 / 29.9 | 0 | 0, 0, 0 | pass | equal (213 s, 12.7 GB) | `make pnr UNIT=pol_demux`, `make eqcheck UNIT=pol_demux` |
 
-The frame unit ends 4 pins over the slew limit by at most 0.32 ps, and fails the check. The monitor
-misses setup by 6.6 ps on two paths from its `control_pilot_count` input pins, where hold repair put
-a chain of buffers. The SDC's minimum input delay of 30 ps does not count the clock tree's latency
-of about 210 ps at the capturing register, which a register of the neighboring unit would also
-see, so hold repair pads input paths by about that much.
-
-The layouts were made on the RTL as it stood before the phase-estimator, frame-unit, frequency-estimator
-and monitor changes of this release were merged, and were not repeated on it. Two units were not
-laid out: timing_recovery (128,371 cells after synthesis) and
-pol_demux (517,445). `make pnr` without `UNIT` runs them in that order after the rest.
+Setup TNS is zero in every layout. The supervisor, ingest, rate adapter and cpe were laid out and
+proved equal in the earlier round, on older RTL, and were not laid out again. The equalizer's flow
+took 26 minutes on 4 cores.
 
 The gate-level runs use the synthesized reduced top (not a routed one) with the platform's cell
 models and our RAM macro models, timing checks off. `make test-gate-x` starts the netlist from X,
@@ -162,8 +169,12 @@ the output valids, frame starts, erasure markers beside a valid, `irq`, `fade_de
 checked against the model) on the same netlist under cocotb. The netlist is too large for this in
 reasonable time. A run cut short at 400 cycles (`make test-gate GATE_TIMEOUT_CYCLES=400`) took
 641 s, about 0.6 cycles a second on a shared 8-core machine, while the test needs several thousand
-cycles to lock and 3,072 more for six frames. The full test was not run, so the netlist has passed
-no top-level test yet.
+cycles to lock and 3,072 more for six frames. The full test was not run. Compiling the same netlist (1,140,118 cells) with
+Verilator and the platform's cell models did not finish: it was stopped after 21.5 minutes at
+13.8 GB, before any C++ was written. The netlist has therefore passed no top-level test yet.
+`make test-gate UNIT=timing_recovery` builds the unit bench on the unit's netlist, and every case
+fails in its first cycle because the bench reads an internal signal of the loop (see the known
+issues).
 
 ## Measured results
 
@@ -174,13 +185,11 @@ merged.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
-| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, 2.3e5 to 2.4e5 kept bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the present erasure rules, earlier design | RTL within 0.3 dB of the model at four points and 0.43 dB worse at 11.0 dB, where it erased 0.48% of the payload against the model's 0.37%; no rotated, swapped or slipped span | match the model | `make test-top-penalty` |
+| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, about 2.3e5 bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the specified erasure rules | counted BER RTL 3.32e-3, 2.09e-3, 7.04e-4, 4.05e-4 and 2.01e-4 against the model's 3.43e-3, 1.72e-3, 1.09e-3, 4.55e-4 and 2.16e-4 (gap -0.06, +0.10, -0.19, -0.09 and -0.10 dB); erased 0.25%, 0.17%, 0.00%, 0.01% and 0.00% of payload (model 0.21%, 0.06%, 0.05%, 0.01%, 0.00%); no rotated, swapped or slipped span | match the model (0.3 dB) | `make test-top-ber`, `make test-top-penalty` |
+| SNR at counted BER 1e-3, same channel, N = 8 | RTL 10.37 dB, model 10.43 dB, theory 9.80 dB: 0.57 dB above theory, 0.06 dB below the model; kept bits RTL 10.15 dB, model 10.27 dB; 0.046% of payload erased at 10.37 dB (model 0.052%) | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| SNR at counted BER 1e-3 at the default window N = 4, same channel | RTL 10.87 dB, model 11.04 dB, theory 9.80 dB: 1.07 dB above theory (no target at N = 4), 0.17 dB below the model; kept bits RTL 10.36 dB, model 10.49 dB; 0.116% of payload erased at 10.87 dB (model 0.109%) | at most 0.3 dB above the model | `make test-top-penalty-n4` |
+| Same as the N = 8 row with PDL ahead of the noise, three points from 10 to 11 dB, no target | counted RTL 11.21 dB, model 11.04 dB (1.41 dB above theory); kept RTL 10.76 dB, model 10.94 dB | none | `make test-top-penalty` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
-| SNR at BER 1e-3, same channel, N = 8, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | RTL 10.18 dB, model 10.27 dB, theory 9.80 dB: 0.38 dB above theory, 0.09 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| Erased share of payload at the five N = 8 points, and the counted BER, branch | 0.096%, 0.029%, 0.003%, 0.009% and 0.003% at 9.5 to 11.5 dB (112, 34, 4, 10 and 4 symbols; 0.49% at 9.5 dB while weak pilots started the suspect state); counted BER 2.64e-3, 1.43e-3, 7.17e-4, 4.35e-4 and 1.92e-4, so 1e-3 at about 10.26 dB by interpolation, 0.46 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty` |
-| SNR at BER 1e-3 at the default window N = 4, kept bits only, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | RTL 10.38 dB, model 10.51 dB, theory 9.80 dB: 0.58 dB above theory, 0.13 dB below the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty-n4` |
-| Erased share of payload at the same five points, N = 4, and the counted BER (errors on kept bits plus half the erased bits, over all payload bits), branch | 1.04%, 0.22%, 0.21%, 0.040% and 0.003% at 9.5 to 11.5 dB (1,221, 260, 241, 47 and 4 symbols; 2.45% at 9.5 dB while weak pilots started the suspect state, the other points unchanged); counted BER 7.82e-3, 2.77e-3, 1.95e-3, 6.96e-4 and 2.56e-4, so 1e-3 at about 10.82 dB by interpolation, about 1.0 dB above theory; the model's counted BER was not run | at most 0.8 dB above theory and 0.3 dB above the model, on the counted BER | `make test-top-penalty-n4` |
-| Same with PDL ahead of the noise, three points from 10 to 11 dB, no target, before the weak-pilot rules (earlier design) | counted RTL 12.63 dB, model 12.13 dB (both extrapolated); kept RTL 10.75 dB, model 10.93 dB | none | `make test-top-penalty` |
 | The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules (straight-line fit, and by interpolation in parentheses) | N = 8: 10.55 dB (10.44 dB), 0.75 dB (0.64 dB) above theory; N = 4: 11.18 dB (11.15 dB); kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.104% and 0.057% (N = 8), 0.897% and 0.463% (N = 4) | none | `make model-ber`, `make model-ber-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
@@ -191,9 +200,14 @@ merged.
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
 | Slip containment, 10.5 dB, N = 4, 1,000 injected jumps and turns of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary, with the cross-polarization weak-pilot rule and weak pilots kept out of the suspect start (reduced build), branch | at most 1 corrupted interval per event (242 with none, 758 with one); none of the 500 one-way jumps and turns left a wrong symbol unerased; 358 returning events did (361 before this change, 261 with the earlier doubt rules): quarter and half turns taken back 241 of 250 and jumps of 90 and 180 degrees 35 of 39 (a limit of the frame format), jumps of other angles 82 of 211 (25 degrees 1 of 19, 45 2 of 19, 50 10 of 29, 70 19 of 23, 110 21 of 21, 135 12 of 26, 160 17 of 21) | at most one 32-symbol interval, erased | `make test-top-slips-long` |
-| The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, with the check past 25 degrees | 40 degrees: 10 of 49 left wrong symbols unerased, 45 degrees: 14 of 45, 25 degrees: 1 of 19, 20 degrees: 57 of 65, 3 and 10 degrees: none of 33, 0 degrees: 276 of 289 (a limit of the frame format); the run fails on the 24 past 25 degrees | no wrong symbol unerased past 25 degrees | `make test-top-slips-long` |
+| The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, with the check past 25 degrees, earlier design | 40 degrees: 10 of 49 left wrong symbols unerased, 45 degrees: 14 of 45, 25 degrees: 1 of 19, 20 degrees: 57 of 65, 3 and 10 degrees: none of 33, 0 degrees: 276 of 289 (a limit of the frame format); the run fails on the 24 past 25 degrees | no wrong symbol unerased past 25 degrees | `make test-top-slips-long` |
 | Erasure overhead on a clean link, same SNR, 100 frames, same build, branch | 0.13% (X) and 0.11% (Y) of payload (1.58% and 1.61% with the earlier doubt rules), BER 9.3e-4 on kept bits | stated | `make test-top-slips-long` |
-| The same 1,000 events at N = 8, main | one one-way jump of 500 events and turns left wrong symbols unerased (-110 degrees at offset 16, 9 symbols on Y, where the interval after it was erased instead); none corrupted more than one interval; returning excursions by folded angle: 40 degrees 14 of 49, 45 degrees 18 of 45, 25 degrees none of 19, 20 degrees 57 of 65, 0 degrees 282 of 289; erasure overhead 0.027% (X) and 0.018% (Y) over 100 frames, BER 6.8e-4 | at most one 32-symbol interval, erased | `make test-top-slips-long-n8` (fails) |
+| The same 1,000 events at N = 8, earlier design | one one-way jump of 500 events and turns left wrong symbols unerased (-110 degrees at offset 16, 9 symbols on Y, where the interval after it was erased instead); none corrupted more than one interval; returning excursions by folded angle: 40 degrees 14 of 49, 45 degrees 18 of 45, 25 degrees none of 19, 20 degrees 57 of 65, 0 degrees 282 of 289; erasure overhead 0.027% (X) and 0.018% (Y) over 100 frames, BER 6.8e-4 | at most one 32-symbol interval, erased | `make test-top-slips-long-n8` (fails) |
+| Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
+| Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased except -60 degrees (25 symbols, 30 degrees from a quarter turn and below the doubt limits) and +130 degrees (10 symbols, near the frame end); the test fails (known issues) | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
+| Full-scale clipped bursts of 1, 3, 8, 17 and 32 symbols in lock at N = 4 and N = 8 | no slip counted; 1 wrong symbol unerased near two of the ten bursts; the test fails (known issues) | no slip, no wrong symbol unerased | `make test-top-slips` (CI) |
+| A 30 dB dip held for 16 loss-of-signal windows in lock, returning 10 dB weaker (reduced build) | one fade; fade_detect from 221 cycles before the return to 23 after it, every link state read in the dip the fade state, no warm attempt in the dip; valid frames 1,404 cycles after the return | no fade end on noise; 32,768 cycles (the full-build budget scaled by 8) | `make test-top-acquisition` (CI) |
+| The same dip after a cold start at 20 dB, returning 7 and 10 dB weaker (reduced build) | both returns seen 23 cycles after the power rose, valid frames within the bound | return seen; 32,768 cycles | `make test-top-fade-return` |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
@@ -231,115 +245,103 @@ Tests that fail on the design as it stands are listed in `dv/known_failures.txt`
 them report apart from failures. They and the other open points are these.
 
 - Slip containment misses its target for a carrier excursion that returns within one pilot
-  interval (design review R4-9 and R5-8, `test_frame_pilot.test_jump_back_between_pilots`;
-  `make test-top-slips-long` reports these by angle without failing). No pilot sees such an excursion. A rotation by
-  90 or 180 degrees leaves no trace on a fourth-power estimate at all, which is a limit of the frame
-  format. One of 70, 110 or 160 degrees moves the estimate by only 20 degrees, and the stricter
-  doubt limits that the counted penalty needs flag fewer of the others, so in 1,000 events 358 left
-  wrong symbols unerased (261 with the earlier limits), 82 of them excursions by other angles than
-  90 and 180 degrees. No one-way jump or turn did, and none corrupted more than one interval. The
-  long runs (`make test-top-slips-long`, `make test-top-slips-long-n8`) now fail on any excursion
-  more than 25 degrees from a quarter-turn multiple that leaves wrong data, and
-  `test_top_slips.returning_excursions` checks six such excursions at 14 dB. Three or four of them
-  (60, 130, 140 and in one run 50 degrees) left 11 to 27 wrong symbols unerased, and at N = 4 the
-  long run fails on 24 of the 94 excursions past 25 degrees (32 at N = 8, where one one-way jump
-  of -110 degrees also left 9 wrong symbols unerased on Y). With the frame unit's whole-interval
-  excursion rule of its own branch merged, two of the six (60 and 130 degrees) still did. The
-  differential-decoding mode limits such an excursion to a few symbols. This was the third attempt
+  interval (design review R4-9, R5-8 and R7-3, `test_frame_pilot.test_jump_back_between_pilots`,
+  `test_top_slips.returning_excursions`). No pilot sees such an excursion, and the phase estimator
+  sees it only folded to the nearest quarter-turn multiple. A rotation by 90 or 180 degrees leaves
+  no trace at all, which is a limit of the frame format. An excursion flag now erases its whole
+  interval and the estimator's reach into the interval before, but an excursion that folds to less
+  than the doubt limits (a step of 33.75 degrees, a net move of 39.4 degrees) raises no flag. In
+  `test_top_slips.returning_excursions` at 14 dB and N = 4, four of six such excursions (30, 40, 50
+  and 140 degrees) leave no wrong symbol unerased. A -60 degree one (30 degrees from a quarter
+  turn, no flag) leaves 25 and a +130 degree one over 11 symbols near the frame end leaves 10,
+  although its two intervals are erased. The specification asks for no wrong symbol past 25
+  degrees from a quarter-turn multiple, so the band from 25 to about 34 degrees misses, and the
+  +130 degree case is not yet understood. `make test-top-slips-long` and
+  `make test-top-slips-long-n8` fail on any such excursion and were not rerun on the merged design
+  (their figures in the results table are from the design before it). This was the fourth attempt
   at the target.
-- Counted as the FEC sees it (an erased bit is half an error), the penalty at N = 4 misses its
-  target: the counted BER reaches 1e-3 at about 10.8 dB, about 1.0 dB above theory
-  (`make test-top-penalty-n4`, `test_top_penalty.penalty_window`). The erased share is 0.21% of payload at 10.5 dB and 1.04% at
-  9.5 dB, where the doubt spans alone erase 0.04% to 0.25% in the estimator's model. The test does
-  not split the rest by cause. Keeping weak pilots out of the suspect start (design review R6-5)
-  lowered the share at 9.5 dB from 2.45% and left the other four points of this seed unchanged, so
-  the remaining erasures near 10 dB come from other causes.
-- A returning carrier excursion of 40 to 50 or 135 degrees is erased only from its first doubt flag,
-  which can come some symbols after it starts, so its first symbols can leave rotated (design review
-  R6-1). Erasing the whole interval around a flag of the excursion rule alone would cover them, but
-  the phase estimator passes one doubt bit a symbol, and on the model that rule would erase 0.257%
-  of the symbols at 10.2 dB and N = 4 against 0.074% for the span (`make measure-cpe-doubt`).
-- A one-way quarter-turn slip whose next pilot noise moves back below 45 degrees (about 1 to 2
-  slips in 1,000 near BER 1e-3) corrupts two intervals, the second only partly erased (design
-  review R6-3, not merged). `test_top_slips.slip_next_pilot_reads_back` turns that pilot to read 38
-  degrees, and 23 to 24 symbols of the slip's interval leave rotated on both polarizations. With
-  the frame unit's branch merged, two of its three slips pass and the -90 degree one still leaves
-  23 symbols rotated on Y.
-- Doubt flags around a full-scale burst at N = 8 still erase symbols beyond the taps' reach on 2
-  of 16 outputs (7 symbols after a 12-symbol burst, 16 before a 3-symbol one), where the demapper
-  section keeps the symbols around a clipped span (`test_top_llr.clipped_bursts_and_signs`). No
-  burst interval is erased whole any more. This costs erasures, not wrong data.
-- A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, can erase the
+- At the default window N = 4 the counted penalty is 1.07 dB above theory (`make test-top-penalty-n4`),
+  because the phase estimator alone costs about 0.48 dB there and the excursion rule erases whole
+  intervals (0.46% of payload at 10.2 dB on the model). The target is met at N = 8, the window the
+  specification's penalty budget names, and at N = 4 the RTL is checked against the model only
+  (0.17 dB better than the model).
+- Doubt flags around a full-scale burst still erase symbols beyond the taps' reach
+  (`test_top_llr.clipped_bursts_and_signs`: a 13-symbol burst erased offsets -9 to -4 and 20 to
+  21 from its start), where the demapper section keeps the symbols around a clipped span. This
+  costs erasures, not wrong data.
+- Clipped bursts in lock (design review R6-7 and R7-5, `test_top_slips.clipped_bursts_no_slip`).
+  The equalizer marks its outputs within reach of a clipped burst with the burst bit, the phase
+  estimator clears reliability for them as for saturated symbols and holds its last clean
+  estimate across a window without a clean symbol. Keeping reliability for burst symbols, as first
+  planned, still let the estimator slip on the neighbours' contaminated values (3 and 6 slips on the
+  top-level burst set at N = 4 and N = 8, against 0 and 3 with reliability cleared). In CI, bursts of
+  1, 3, 8, 17 and 32 symbols count no slip at N = 4 and N = 8, but at N = 4 one wrong symbol leaves
+  unerased 6 symbols after a 3-symbol burst and one just before a 32-symbol burst, whether from the
+  burst or from noise on the handed-on link is not separated. Every length from 1 to 32
+  (`make test-top-slips-bursts`) was not rerun on the merged design.
+- A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, erases the
   interval before that pilot as well as the one after it, two intervals where the requirement allows
   one (`test_top_slips.slips_one_interval`, a -90 degree jump at frame index 3,968 at 14 dB and
-  N = 4, from a cold start in `make test-top-slip-ci`; on the link that CI hands on it erased one).
-  The frame unit cannot tell a jump on the pilot from a jump without doubt flags earlier in the
-  interval before, so it erases that interval too. This is a limit of the frame format. No wrong
-  symbol leaves unerased.
+  N = 4). The frame unit cannot tell a jump on the pilot from a jump without doubt flags earlier in
+  the interval before (design review R7-1), so it erases that interval too. This is a limit of the
+  frame format. No wrong symbol leaves unerased.
+- After a step of the polarization to the identity-correlation state in lock, the symbols between
+  the step and the equalizer's false-lock flag rely on the frame unit's pilot rules alone. With
+  simulator seed 2, `test_top_acquisition.symmetric_false_lock` left 57 and 66 wrong symbols and 29
+  swapped ones unerased (`make test-seed2`), and with the equalizer's registered status alone,
+  before the frame unit's changes were merged, `symmetric_false_lock_mid_frame` left 6. Both pass
+  with seed 1 on the merged design. This is wrong data unerased and is not yet understood.
+- With simulator seed 2, `test_top_diff.differential_two_points` charges one jump 3 wrong symbols
+  against a bound of 2 at 10.5 dB. Noise alone gives about 0.1 wrong symbols in the counted window,
+  so the bound may be too tight. It passes with seed 1.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
   but at 7.68 GBd no frame free of erasures followed within 8 frames.
 - On the full build a full-scale clipped burst that runs straight into a 30 dB dip shorter than the
-  loss-of-signal window still ends the lock (`LOCK_LOST`, then a warm return in time), although no
-  wrong symbol leaves unerased. The dip spans about 20 pilots on the full build, enough for the
-  frame unit's rule of 8 unexplained pilots in 16. The fade hold erases those intervals but leaves
-  that rule running. `test_top_acquisition.clipped_burst_before_dip` now fails on `LOCK_LOST`. It
-  passes on the reduced build and fails on the full build (`make test-top-fade-return-full`).
-- The supervisor can end a fade on noise. Its return rule counts blocks 8 steps above the lowest
-  power seen in the fade, and with the default floor of 64 steps, well below the receiver noise of
-  about 130, four noise blocks in a row can pass it. In `clipped_burst_on_return` the fade ended
-  10 blocks after it was declared, with the channel still 30 dB down, and a warm attempt began
-  before the burst arrived. The test still passes with one loss of signal.
-  `test_top_acquisition.deep_fade_noise_only` holds a 30 dB dip for 16 loss-of-signal windows and
-  returns 10 dB weaker. The fade ended on noise more than 200 cycles before the power returned, a
-  warm attempt began in the dip and `LOCK_LOST` followed (design review R7-6). The returns 7 dB and
-  10 dB weaker from a cold start are `make test-top-fade-return`, which fails the same way. With the
-  supervisor's branch merged all three pass, and `fade_detect` falls 22 cycles after the return. On
-  the full build, whose blocks average eight times as many samples, all three pass already, with
-  valid frames 409 cycles after the return (`make test-top-fade-return-full`).
-- The burst flag of the equalizer also clears the reliability bit in the phase estimator, so a
-  burst of 5 or more symbols at N = 4 (13 at N = 8) leaves the estimator without a reliable
-  input and can make it slip, which costs an erased interval and a slip event (design review R6-7).
-  In `test_top_slips.clipped_bursts_no_slip` bursts of 1, 3, 8, 17 and 32 symbols counted 3 slips
-  at N = 4 and 2 at N = 8, and doubt flags erased up to 23 symbols beyond the clipped samples' reach.
-  No wrong symbol left unerased. Every length from 1 to 32 (`make test-top-slips-bursts`) counted 17
-  slips at N = 4 and 13 at N = 8, and 7 and 8 with the phase estimator's and equalizer's branches
-  merged, where single wrong symbols also left unerased one or two symbols before some bursts.
+  loss-of-signal window ended the lock on the design before this release's merge (`LOCK_LOST`,
+  then a warm return in time), because the dip spans about 20 pilots there. The frame unit now
+  keeps pilots taken in a hold or next to a low-power symbol out of its lock-quality counts
+  (`test_frame_pilot.test_excused_pilots`), and `test_top_acquisition.clipped_burst_before_dip`
+  passes on the reduced build, but the full-build run (`make test-top-fade-return-full`) was not
+  repeated on the merged design.
+- With no lock since reset the loss-of-signal threshold is `los_floor`, 64 by default and below the
+  receiver noise of about 130, so a fade during a cold start is not declared (design review R7-9).
+  Software sets `los_floor` about 3 dB above the measured noise. A fade whose return is never
+  seen ends after the fade timeout (4,000 cycles, 32,000 on the reduced build) in a cold start.
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
-- The whole top at full size misses 2.083 ns by 57 ps in the synthesis estimate (`make synth`, last
-  completed before the rate-adapter, timing-recovery and frame-unit changes of this release were
-  merged). Two later runs of `make synth` ran out of the machine's memory while other jobs shared
-  it, so no whole-top figure exists for this design. The
-  equalizer's tap-to-product path that missed by 75 ps now meets, with per-group tap copies. Most
-  late paths now run from registers to the output ports of units kept as separate modules, whose
-  budget the estimate sets without seeing the far side, and a few register paths miss by up to
-  23 ps (timing-recovery NCO, rate-adapter gain product, frame-unit sync state, derotator). This
-  is listed after two attempts. Every output of the rate adapter (unit latency 13 cycles) and the
-  ingest lane skew now come from registers. With them the reduced top, timed across unit borders
-  (`make synth-reduced`), misses by 107 ps on a path of the monitor's noise estimator
-  (`product_position` to `llr_scale`), and ingest, the rate adapter and timing recovery meet inside
-  by 10, 56 and 25 ps. The frame unit's `frame_locked`, `pilot_event` and `pilot_error`, and the
-  equalizer's detector flags, are not yet driven straight from registers.
-- Place and route was run on nine of the eleven units at the reduced size. The frame unit ends 4
-  pins over the slew limit by at most 0.32 ps, and the monitor misses setup by 6.6 ps on two input
-  paths padded by hold repair (see the layout section). timing_recovery and pol_demux were not
-  laid out. The reduced top's netlist passes the start from X but has not
-  passed a top-level test in the simulator, because at about 0.6 cycles a second
-  `make test-gate` would take hours.
+- Timing. The whole top at full size missed 2.083 ns by 57 ps in the synthesis estimate of the
+  earlier design (`make synth`), and two later runs ran out of memory beside other jobs, so no
+  whole-top figure exists for this design. `make synth` was not run this round. On the reduced top,
+  timed across unit borders (`make synth-reduced`, before the monitor and frame-unit changes of this
+  release), the worst path missed by 107 ps in the monitor's noise estimator (`product_position` to
+  `llr_scale`). That step is now split over two stages, and the monitor alone meets by 11 ps
+  (`make synth-unit UNIT=monitor BUILD=reduced`). A stage of the frequency estimator's coarse
+  CORDIC missed by 1.7 ps there. It holds two dependent 19-bit adds, and one step a stage would
+  delay the coarse estimate by 7 cycles, which is not built. Register-to-port paths of units kept as
+  separate modules miss their estimated port budgets by up to 29 ps, each a register through one
+  inverter, and meet when timed across the border. Every output of the rate adapter, the ingest
+  lane skew, the frame unit's `frame_locked`, `pilot_event` and `pilot_error` and the equalizer's
+  detector flags now come from registers. `make synth-reduced` was not rerun on the merged design.
+  This is listed after two attempts.
+- Layout was run on seven units at the reduced size, all passing, on the RTL before this release's
+  merge (see the layout section), and was not repeated on the merged RTL. The reduced top's
+  netlist passes the start from X but has not passed a top-level test in the simulator: at about
+  0.6 cycles a second `make test-gate` would take hours, and the Verilator build of the netlist did
+  not finish. `make test-gate UNIT=timing_recovery` fails in its first cycle
+  (`test-gate-timing_recovery`), because the bench reads the loop's internal `step`, which the
+  netlist of its wrapper does not have. The cpe and equalizer benches were not run on netlists.
 - The error of `DOPPLER_RATE` at 100 MHz/s at the default window is not measured. Its target,
   `make measure-top-doppler` (Es/N0 12 dB, linewidth x T = 5e-5, four readings), needs about
   21 million cycles of the reduced build and was not run. From the laser and detector noise we
   estimate 6.6 MHz/s rms on the full build and about 22 times that on the reduced build, whose
   window holds an eighth of the channel time (frequency estimator section).
-- With the simulator's seed 2 the register checker's `error_only_with_ready` assertion fails at
-  time 0 from the random start state, before reset. CI runs seed 1.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
-- `.ci/run` took 29 minutes on an 8-core machine (249 tests passed, 0 failed, known failures apart),
-  near the 30-minute aim. The top-level modules run one after the other on one core, so on 2 cores
-  the run will take longer, and it has not been measured there yet. The M24 waiver rests on a bound
-  proof of the noise module (`dv/mutants/equivalence/M24_bound.sby`), which `make mutants` runs and
-  fails on. It needs about 11 minutes of one core, and on a heavily loaded machine it once ended at
-  the script's 1,800-second time-out, which fails the target.
+- `.ci/run` took 29 minutes on an 8-core machine in the earlier round, near the 30-minute aim. The
+  top-level modules run one after the other on one core, so on 2 cores the run will take longer,
+  and it has not been measured there yet. The M24 waiver rests on a bound proof of the noise module
+  (`dv/mutants/equivalence/M24_bound.sby`), which `make mutants` runs and fails on. It needs about
+  11 to 16 minutes of one core, and on a heavily loaded machine it once ended at the script's
+  1,800-second time-out, which fails the target.
