@@ -323,6 +323,25 @@ def _place(link_session, injections):
             link_session.config.events.append(tb.channel.Event(int(symbol), "phase_jump", float(angle)))
 
 
+def _run_failures(link_session, causes):
+    """Stream violations since the running test began, and a lock lost during it."""
+    failures = []
+    for monitor in link_session.scoreboard.monitors:
+        failures += link_session.new_violations(monitor)[:4]
+    if causes["LOCK_LOST"] or causes["COLD_START"]:
+        failures.append(f"lock lost during the run: {causes}")
+    return failures
+
+
+async def _judge(dut, link_session, watchdog, failures, logged=None):
+    """Log the failures, hand the link on to the next test and fail on any."""
+    for failure in failures[:logged]:
+        dut._log.error(failure)
+    watchdog.stop()
+    await session.hand_on(dut, link_session)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+
 async def _run_events(dut, link_session, injections, frames_needed):
     """Wait until the window after the last event has left, then score every event. Returns the results, the
     background, the causes seen and any failure of the framing."""
@@ -376,11 +395,7 @@ async def slip_containment(dut):
             "snr_db": SNR_DB, "cpe_n": CPE_N, "events": len(results), "worst": worst, "histogram": histogram,
             "extra_erased": extra_histogram, "by_kind": table, "by_folded": folded,
             "background": background, "results": results}, indent=1))
-    for failure in failures[:12]:
-        dut._log.error(failure)
-    watchdog.stop()
-    await session.hand_on(dut, link_session)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+    await _judge(dut, link_session, watchdog, failures, logged=12)
 
 
 @cocotb.test()
@@ -478,15 +493,8 @@ async def slips_one_interval(dut):
         dut._log.info("event %s: wrong unerased %d, erased intervals %s", result["event"], result["wrong"],
                       result["erased_either"])
     failures += _strict_failures(results)
-    for monitor in link_session.scoreboard.monitors:
-        failures += link_session.new_violations(monitor)[:4]
-    if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the run: {causes}")
-    for failure in failures:
-        dut._log.error(failure)
-    watchdog.stop()
-    await session.hand_on(dut, link_session)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+    failures += _run_failures(link_session, causes)
+    await _judge(dut, link_session, watchdog, failures)
 
 
 def interval_label(interval):
@@ -531,15 +539,8 @@ async def slip_next_pilot_reads_back(dut):
             failures.append(f"{result['event']}: {result['wrong']} wrong symbols unerased, intervals erased "
                             f"{result['erased_either']} where {sorted(allowed)} may be, missing "
                             f"{len(result['missing'])}")
-    for monitor in link_session.scoreboard.monitors:
-        failures += link_session.new_violations(monitor)[:4]
-    if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the run: {causes}")
-    for failure in failures:
-        dut._log.error(failure)
-    watchdog.stop()
-    await session.hand_on(dut, link_session)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+    failures += _run_failures(link_session, causes)
+    await _judge(dut, link_session, watchdog, failures)
 
 
 # Excursions that return within one interval, each at least 30 degrees from a quarter-turn multiple: degrees,
@@ -574,11 +575,7 @@ async def returning_excursions(dut):
                  if result["wrong"] and not result["unerased"]]
     if causes["LOCK_LOST"] or causes["COLD_START"]:
         failures.append(f"lock lost during the run: {causes}")
-    for failure in failures:
-        dut._log.error(failure)
-    watchdog.stop()
-    await session.hand_on(dut, link_session)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+    await _judge(dut, link_session, watchdog, failures)
 
 
 # Full-scale bursts, one in every BURST_SPACING intervals, from this offset after the pilot. CI runs the lengths
@@ -710,8 +707,4 @@ async def clipped_bursts_no_slip(dut):
     if causes["LOCK_LOST"] or causes["FADE"]:
         failures.append(f"the bursts cost the lock or declared a fade: {causes}")
     failures += link_session.stream_failures(allow_wrong=True)
-    for failure in failures:
-        dut._log.error(failure)
-    watchdog.stop()
-    await session.hand_on(dut, link_session)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+    await _judge(dut, link_session, watchdog, failures)
