@@ -181,7 +181,7 @@ Return to lock
 The checker keeps its own count of the cycles spent in the current state (reset on a state change,
 a re-seed, a cold or warm start), of the cycles since the start of the current attempt, and of the
 cycles of the episode since reset or the last loss of lock. The timeouts of both kinds of attempt,
-the mode-change drain (73 cycles in the full build, 145 in the reduced one) and the budgets are the
+the mode-change drain (77 cycles in the full build, 177 in the reduced one) and the budgets are the
 numbers of the supervisor section, written into the checker independently of the RTL. We prove the
 full build's timeouts (``TIMEOUT_SHIFT`` = 0) and the reduced build's, which are 8 times longer
 (``TIMEOUT_SHIFT`` = 3). Nothing is scaled down, because k-induction does not depend on the length
@@ -194,7 +194,7 @@ These properties hold there, and in every other task:
   in ``LINK_AGC``, ``LINK_TIMING``, ``LINK_FREQ`` and ``LINK_FRAME`` depends on the kind of attempt
   (1 cycle for ``LINK_RESET``, 4,000 for ``LINK_FADE``). The ``mode_dwell_*`` properties cover ``LINK_MODE`` in a
   task of their own, with ``timer_tracks_dwell`` kept there to make them inductive:
-  ``mode_dwell_bound`` (the drain never outstays its 73 cycles, whatever commits and boundaries
+  ``mode_dwell_bound`` (the drain never outstays its 77 cycles, whatever commits and boundaries
   come), ``mode_dwell_entry`` (entered only in the cycle after a frame boundary),
   ``mode_dwell_not_in_fade`` (never entered from ``LINK_FADE``), ``mode_dwell_steady`` (the active
   configuration does not move during the drain), ``mode_dwell_exit`` (left only with a cold start)

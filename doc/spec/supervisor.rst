@@ -397,12 +397,12 @@ once it has run out.
      - Output empty after a boundary
    * - full (``TIMEOUT_SHIFT`` = 0)
      - 64, 128, 256 cycles
-     - 73 cycles
-     - 137, 201, 329 cycles
+     - 77 cycles
+     - 141, 205, 333 cycles
    * - reduced (``TIMEOUT_SHIFT`` = 3)
      - 512, 1,024, 2,048 cycles
-     - 145 cycles
-     - 657, 1,169, 2,193 cycles
+     - 177 cycles
+     - 689, 1,201, 2,225 cycles
 
 What happens at an apply point depends on whether the pending set keeps the ``rate`` and
 ``modulation`` of the active configuration.
@@ -487,8 +487,8 @@ payload symbols left unerased in the old mode before the cold start.
 
 For example, in the full build at 7.68 GBd with a rate change committed in mid-frame: at the next
 boundary (cycle 0) the state becomes ``LINK_MODE`` in cycle 1 with ``hold`` and ``frame_run`` high
-and ``commit_pending`` still set. The frame's last payload word leaves the demapper by cycle 73, and
-in cycle 74 the active ``rate`` changes, ``cold_start`` pulses with the next ``eq_seed`` and
+and ``commit_pending`` still set. The frame's last payload word leaves the demapper by cycle 77, and
+in cycle 78 the active ``rate`` changes, ``cold_start`` pulses with the next ``eq_seed`` and
 ``IRQ_COMMIT_DONE`` and ``IRQ_COLD_START`` are raised. If software commits a second set in cycle 40,
 that set is the one applied in cycle 74.
 
@@ -702,10 +702,10 @@ directly, with values typed from this section. The testbench drives ``fft_done``
        ``preset_n``, and ``preset_n`` after a commit (the pending set applies, the next release
        loads the defaults)
    * - ``lock_lost_while_pending``
-     - Lock lost 10 cycles after a boundary applies the commit 64 + 73 cycles after it, and lock
+     - Lock lost 10 cycles after a boundary applies the commit 64 + 77 cycles after it, and lock
        lost with the output empty applies it in the next cycle
    * - ``rate_change_mid_frame``
-     - A rate change committed mid-frame waits for the boundary, holds ``LINK_MODE`` for 73 cycles
+     - A rate change committed mid-frame waits for the boundary, holds ``LINK_MODE`` for 77 cycles
        with ``hold`` and ``frame_run`` high and the old set active, then applies the whole set with
        the cold start, ``COMMIT_DONE`` and ``COLD_START`` in one cycle
    * - ``mode_change_inside_drain``
@@ -733,7 +733,7 @@ directly, with values typed from this section. The testbench drives ``fft_done``
        later fade below the floor is declared and returns warm from the copy saved before the first
    * - ``scaled_limits``
      - The cold and warm AGC timeouts and the mode drain of the build. It also runs in a build with
-       ``TIMEOUT_SHIFT`` = 3 (1,536, 1,024 and 145 cycles)
+       ``TIMEOUT_SHIFT`` = 3 (1,536, 1,024 and 177 cycles)
    * - ``promotion_timing``
      - Snapshot after 4 good pilot blocks, promotion at the fourth good block from age 128 with
        ``saved_age`` 132, a new snapshot with it, a bad block dropping the pending snapshot

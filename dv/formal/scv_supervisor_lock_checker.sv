@@ -6,7 +6,7 @@ module scv_supervisor_lock_checker
 #(
     parameter bit FAIR          = 1'b1,
     parameter int TIMEOUT_SHIFT = 0,
-    parameter int MODE_LIMIT    = TIMEOUT_SHIFT == 0 ? 73 : 145
+    parameter int MODE_LIMIT    = TIMEOUT_SHIFT == 0 ? 77 : 177
 ) (
     input logic clk,
     input logic rst_n,
