@@ -227,7 +227,7 @@ merged.
 | First frame with no erasure after each event of the acquisition set, reduced build, branch | fade 1,587, short fade 2,663, false lock 6,259, false lock in mid-frame 10,617, burst on return 1,579 cycles | none (the valid-frame rule of the specification bounds the targets) | `make test-top-acquisition` (CI) |
 | Monitor on the full build, locked at 10 dB: SNR and Jones snapshot, 66 clipped bursts and 66 fades of 30 dB for 32 blocks, 1,024 blocks apart, then both histograms after a clear | `SNR` 9.75 and 9.94 dB, crosstalk left 0.071; both logs 64 entries with `OVERFLOW`, the fade log matching the loss-of-signal rule run on each dip (66 of 66 declared, 20 blocks each); histograms 323 samples, even quadrants, 9.97 dB from the correlation spread | readouts against the channel, logs against the codes and the rule | `make test-top-monitor-full` (34 minutes on a loaded machine) |
 | Histogram updates of the two bins of one RAM word in consecutive cycles, with window reads meeting them, at both ends of both histograms | 192 runs, 450 samples, 256 reads, every count as kept from the stimulus | exact | `make test-monitor` (CI) |
-| Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 65 or 66 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 177 cycles in the old mode (the supervisor's drain for the 36-block delay line), then starts cold; valid frames 6,259 and 5,177 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
+| Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 66 or 67 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 177 cycles in the old mode (the supervisor's drain for the 36-block delay line), then starts cold; valid frames 6,259 and 5,177 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
 | Both resets alone in mid-frame at 15.36 GBd differential and 7.68 GBd BPSK, an access in the first cycle after each | lock 6,326 and 8,463 cycles, relock 8,698 and 9,215 after the rst_n release; preset_n cut no frame | 262,144 cycles | `make test-top-mode-change-long` |
 | Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 97.1% of lines, 97.3% of branches; every unit at 93.6% of lines and 93.6% of branches or more, rtl/common at 90.5% of lines (38 of 42, 10 more excluded with reasons) and 100% of branches | 90% | `make coverage` after `make test` |
 | Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 64 of 65 hit, 1 excluded (reached outside CI only, by `make test-top-mode-change-long`) | every point hit or excluded with a reason | `make coverage` after `make test` |
