@@ -223,7 +223,7 @@ merged.
 | Warm return at 7.68 GBd with one re-seed, counted from the unit latencies and timeouts | 3,983 cycles from the ADC power step to the first frame_start | 4,096 cycles | supervisor section |
 | Warm return at 7.68 GBd with one re-seed, DP-BPSK returning at the quadrature state, full build, branch | 1,938 cycles to valid frames, one re-seed, no cold start; no frame free of erasures within 8 frames | 4,096 cycles | `make test-top-modes-warm-reseed-full` |
 | DP-BPSK fade returning at the quadrature polarization state and 5 degrees off it, full build, valid frames after the return (first frame with no erasure), branch | 1,817 (2,136) and 792 cycles at 30.72 GBd, 2,157 (2,157) and 751 at 15.36 GBd, 1,938 (none within 8 frames) and 1,174 at 7.68 GBd; one re-seed at the quadrature state, none off it, no cold start | 4,096 cycles | `make test-top-modes-quadrature-full` |
-| Full-scale clipped burst in lock straight into a 30 dB dip, full build, branch | all 126 clipped symbols erased, no wrong symbol unerased; valid frames 10 cycles and the first frame with no erasure 459 cycles after the return (reduced build 102 and 613) | no unerased wrong data | `make test-top-acquisition-full` (this case alone), `make test-top-acquisition` (CI) |
+| Full-scale clipped burst in lock straight into a 30 dB dip shorter than the loss-of-signal window, full build | no `LOCK_LOST` and no fade declared (pilots taken next to low power are kept out of the lock-quality counts); all 126 clipped symbols erased, no wrong symbol unerased; valid frames 12 cycles and the first frame with no erasure 140 cycles after the return | no unerased wrong data, no loss of lock | `make test-top-fade-return-full` (with the deep dip and the weaker returns, which pass there too), `make test-top-acquisition` (CI, reduced build) |
 | First frame with no erasure after each event of the acquisition set, reduced build, branch | fade 1,587, short fade 2,663, false lock 6,259, false lock in mid-frame 10,617, burst on return 1,579 cycles | none (the valid-frame rule of the specification bounds the targets) | `make test-top-acquisition` (CI) |
 | Monitor on the full build, locked at 10 dB: SNR and Jones snapshot, 66 clipped bursts and 66 fades of 30 dB for 32 blocks, 1,024 blocks apart, then both histograms after a clear | `SNR` 9.75 and 9.94 dB, crosstalk left 0.071; both logs 64 entries with `OVERFLOW`, the fade log matching the loss-of-signal rule run on each dip (66 of 66 declared, 20 blocks each); histograms 323 samples, even quadrants, 9.97 dB from the correlation spread | readouts against the channel, logs against the codes and the rule | `make test-top-monitor-full` (34 minutes on a loaded machine) |
 | Histogram updates of the two bins of one RAM word in consecutive cycles, with window reads meeting them, at both ends of both histograms | 192 runs, 450 samples, 256 reads, every count as kept from the stimulus | exact | `make test-monitor` (CI) |
@@ -298,13 +298,6 @@ them report apart from failures. They and the other open points are these.
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
   but at 7.68 GBd no frame free of erasures followed within 8 frames.
-- On the full build a full-scale clipped burst that runs straight into a 30 dB dip shorter than the
-  loss-of-signal window ended the lock on the design before this release's merge (`LOCK_LOST`,
-  then a warm return in time), because the dip spans about 20 pilots there. The frame unit now
-  keeps pilots taken in a hold or next to a low-power symbol out of its lock-quality counts
-  (`test_frame_pilot.test_excused_pilots`), and `test_top_acquisition.clipped_burst_before_dip`
-  passes on the reduced build, but the full-build run (`make test-top-fade-return-full`) was not
-  repeated on the merged design.
 - With no lock since reset the loss-of-signal threshold is `los_floor`, 64 by default and below the
   receiver noise of about 130, so a fade during a cold start is not declared (design review R7-9).
   Software sets `los_floor` about 3 dB above the measured noise. A fade whose return is never
