@@ -278,7 +278,10 @@ them report apart from failures. They and the other open points are these.
   1, 3, 8, 17 and 32 symbols count no slip at N = 4 and N = 8, but at N = 4 one wrong symbol leaves
   unerased 6 symbols after a 3-symbol burst and one just before a 32-symbol burst, whether from the
   burst or from noise on the handed-on link is not separated. Every length from 1 to 32
-  (`make test-top-slips-bursts`) was not rerun on the merged design.
+  (`make test-top-slips-bursts`, 14 dB) counts 1 slip at N = 4 and 1 at N = 8 (17 and 13 before the
+  burst bit, 7 and 8 with reliability kept for burst), and 11 single wrong symbols leave unerased
+  within 3 symbols before or 27 after 64 bursts, more than the noise of that link explains. Doubt
+  flags still erase beyond the taps' reach around some bursts.
 - A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, erases the
   interval before that pilot as well as the one after it, two intervals where the requirement allows
   one (`test_top_slips.slips_one_interval`, a -90 degree jump at frame index 3,968 at 14 dB and
