@@ -229,8 +229,8 @@ merged.
 | Histogram updates of the two bins of one RAM word in consecutive cycles, with window reads meeting them, at both ends of both histograms | 192 runs, 450 samples, 256 reads, every count as kept from the stimulus | exact | `make test-monitor` (CI) |
 | Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 66 or 67 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 177 cycles in the old mode (the supervisor's drain for the 36-block delay line), then starts cold; valid frames 6,259 and 5,177 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
 | Both resets alone in mid-frame at 15.36 GBd differential and 7.68 GBd BPSK, an access in the first cycle after each | lock 6,326 and 8,463 cycles, relock 8,698 and 9,215 after the rst_n release; preset_n cut no frame | 262,144 cycles | `make test-top-mode-change-long` |
-| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 97.1% of lines, 97.3% of branches; every unit at 93.6% of lines and 93.6% of branches or more, rtl/common at 90.5% of lines (38 of 42, 10 more excluded with reasons) and 100% of branches | 90% | `make coverage` after `make test` |
-| Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 64 of 65 hit, 1 excluded (reached outside CI only, by `make test-top-mode-change-long`) | every point hit or excluded with a reason | `make coverage` after `make test` |
+| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 97.2% of lines, 97.3% of branches; every unit at 93.7% of lines and 93.6% of branches or more, rtl/common at 100% of lines (42 of 42, 10 more excluded with reasons) and 100% of branches | 90% | `make coverage` after `make test` |
+| Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 66 of 67 hit, 1 excluded (reached outside CI only, by `make test-top-mode-change-long`) | every point hit or excluded with a reason | `make coverage` after `make test` |
 | Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock with warm attempts | all pass, unbounded (k-induction or pdr), the mode-change rules included; the simulation twins ran 80,000 cycles with 25 locks, 13 of them warm | prove | `make formal` |
 | Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (`make mutants` now runs the M24 bound proof, which passed in the CI run; on a heavily loaded machine it once ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis estimate of the monitor at full size, two bins a RAM word, branch | meets 2.083 ns by 25 ps; 54,403 cells, 10 register-file macros (20 half-filled before), area 10,168 µm² | 480 MHz | `make synth-unit UNIT=monitor BUILD=full` |
