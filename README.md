@@ -340,7 +340,7 @@ them report apart from failures. They and the other open points are these.
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
 - `.ci/run` took 30 minutes (1,792 s) on a clean clone on an 8-core machine (262 tests passed, 0
-  failed, 4 known failures apart; 28 faults killed and 2 waived, the M24 proof passing), at the
+  failed, 5 known failures apart; 28 faults killed and 2 waived, the M24 proof passing), at the
   30-minute aim. The top-level modules run one after the other on one core, so on 2 cores the run
   will take longer, and it has not been measured there yet. The M24 waiver rests on a bound proof of the noise module
   (`dv/mutants/equivalence/M24_bound.sby`), which `make mutants` runs and fails on. It needs about
