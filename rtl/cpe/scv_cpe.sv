@@ -74,7 +74,6 @@ module scv_cpe
   logic [POLS-1:0][LEAVES-1:0][PSI_W-1:0] window_psi;
   logic [POLS-1:0][LEAVES-1:0][LEAF_W-1:0] window_leaf;
   logic [POLS-1:0][LEAVES-1:0] window_reliable;
-  logic [POLS-1:0][LEAVES-1:0] window_clean;
 
   // Estimates and unwrapping
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate;
@@ -190,15 +189,6 @@ module scv_cpe
     end
   end
 
-  // Clean leaves, reliable and without the burst flag
-  always_comb begin
-    for (int p = 0; p < POLS; p++) begin
-      for (int x = 0; x < LEAVES; x++) begin
-        window_clean[p][x] = window_reliable[p][x] && !window_flags[p][x].burst;
-      end
-    end
-  end
-
   // History update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -230,7 +220,6 @@ module scv_cpe
         .leaf(window_leaf[p]),
         .leaf_reliable(window_reliable[p]),
         .leaf_valid(window_present),
-        .leaf_clean(window_clean[p]),
         .window_n(stage_window[A4_STAGE]),
         .estimate(estimate[p]),
         .estimate_clean(estimate_clean[p])

@@ -3,7 +3,7 @@
 // the estimate of each lane is one more cell over two A3 or two A4 values picked by N. A partial
 // average with no reliable leaf beneath it enters the next cell as unreliable, whatever R its own
 // cell gave it, so that averages of saturated symbols never outweigh reliable ones. Each estimate
-// goes out with a clean bit, set when a leaf of its window is free of both saturation and burst.
+// goes out with a clean bit, set when a valid reliable leaf lies beneath either of its two halves.
 module scv_cpe_tree
   import scv_pkg::*;
 #(
@@ -16,7 +16,6 @@ module scv_cpe_tree
     input logic [LEAVES-1:0][LEAF_W-1:0] leaf,
     input logic [LEAVES-1:0] leaf_reliable,
     input logic [LEAVES-1:0] leaf_valid,
-    input logic [LEAVES-1:0] leaf_clean,
     input logic [3:0] window_n,
     output logic [LANES-1:0][ESTIMATE_W-1:0] estimate,
     output logic [LANES-1:0] estimate_clean
@@ -65,13 +64,6 @@ module scv_cpe_tree
   logic [A3_COUNT-1:0] s3, s3_q, s3_hold_q;
   logic [A4_COUNT-1:0] s4, s4_q;
   logic [LANES-1:0] left_supported, right_supported, left_supported_q, right_supported_q;
-
-  // A clean leaf lies beneath
-  logic [A1_COUNT-1:0] c1, c1_q;
-  logic [A2_COUNT-1:0] c2, c2_q;
-  logic [A3_COUNT-1:0] c3, c3_q, c3_hold_q;
-  logic [A4_COUNT-1:0] c4, c4_q;
-  logic [LANES-1:0] left_clean, right_clean, left_clean_q, right_clean_q;
   logic [LANES-1:0] final_valid;
   logic [LANES-1:0] final_reliable;
 
@@ -95,14 +87,12 @@ module scv_cpe_tree
   always_comb begin
     for (int j = 0; j < A1_COUNT; j++) begin
       s1[j] = (leaf_reliable[j] && leaf_valid[j]) || (leaf_reliable[j+1] && leaf_valid[j+1]);
-      c1[j] = leaf_clean[j] || leaf_clean[j+1];
     end
   end
 
   always_ff @(posedge clk) begin
     a1_q <= a1;
     s1_q <= s1;
-    c1_q <= c1;
   end
 
   // Level A2
@@ -125,14 +115,12 @@ module scv_cpe_tree
   always_comb begin
     for (int j = 0; j < A2_COUNT; j++) begin
       s2[j] = s1_q[j] || s1_q[j+1];
-      c2[j] = c1_q[j] || c1_q[j+1];
     end
   end
 
   always_ff @(posedge clk) begin
     a2_q <= a2;
     s2_q <= s2;
-    c2_q <= c2;
   end
 
   // Level A3
@@ -155,14 +143,12 @@ module scv_cpe_tree
   always_comb begin
     for (int j = 0; j < A3_COUNT; j++) begin
       s3[j] = s2_q[j] || s2_q[j+2];
-      c3[j] = c2_q[j] || c2_q[j+2];
     end
   end
 
   always_ff @(posedge clk) begin
     a3_q <= a3;
     s3_q <= s3;
-    c3_q <= c3;
   end
 
   // Level A4
@@ -185,7 +171,6 @@ module scv_cpe_tree
   always_comb begin
     for (int j = 0; j < A4_COUNT; j++) begin
       s4[j] = s3_q[j] || s3_q[j+4];
-      c4[j] = c3_q[j] || c3_q[j+4];
     end
   end
 
@@ -194,8 +179,6 @@ module scv_cpe_tree
     a3_hold_q <= a3_q;
     s4_q <= s4;
     s3_hold_q <= s3_q;
-    c4_q <= c4;
-    c3_hold_q <= c3_q;
   end
 
   // Window select, output lane i sits at leaf i + CPE_LAG
@@ -205,8 +188,6 @@ module scv_cpe_tree
       right[i] = '0;
       left_supported[i] = 1'b0;
       right_supported[i] = 1'b0;
-      left_clean[i] = 1'b0;
-      right_clean[i] = 1'b0;
       for (int window = CPE_N_MIN; window <= 4; window++) begin
         if (window_n == 4'(window)) begin
           left[i] = '{
@@ -221,8 +202,6 @@ module scv_cpe_tree
           };
           left_supported[i] = s3_hold_q[i+CPE_LAG-window];
           right_supported[i] = s3_hold_q[i+CPE_LAG+window-4];
-          left_clean[i] = c3_hold_q[i+CPE_LAG-window];
-          right_clean[i] = c3_hold_q[i+CPE_LAG+window-4];
         end
       end
       for (int window = 5; window <= CPE_N_MAX; window++) begin
@@ -231,8 +210,6 @@ module scv_cpe_tree
           right[i] = a4_q[i+CPE_LAG+window-8];
           left_supported[i] = s4_q[i+CPE_LAG-window];
           right_supported[i] = s4_q[i+CPE_LAG+window-8];
-          left_clean[i] = c4_q[i+CPE_LAG-window];
-          right_clean[i] = c4_q[i+CPE_LAG+window-8];
         end
       end
     end
@@ -243,8 +220,6 @@ module scv_cpe_tree
     right_q <= right;
     left_supported_q <= left_supported;
     right_supported_q <= right_supported;
-    left_clean_q <= left_clean;
-    right_clean_q <= right_clean;
   end
 
   // Final cell
@@ -264,8 +239,9 @@ module scv_cpe_tree
     );
   end
 
-  // Only the clean bit of the estimate is used after the last cell. A window with no valid leaf has
-  // no clean leaf either, and the hold that follows decides what it puts out.
+  // Only the clean bit of the estimate is used after the last cell. Leaves with the burst flag are
+  // already unreliable, so a window with a supported half is a clean one, and the hold that follows
+  // decides what a window without one puts out.
   // verilator lint_off UNUSEDSIGNAL
   logic [LANES-1:0] unused_reliable;
   logic [LANES-1:0] unused_valid;
@@ -275,7 +251,7 @@ module scv_cpe_tree
 
   always_ff @(posedge clk) begin
     estimate <= final_mean;
-    estimate_clean <= left_clean_q | right_clean_q;
+    estimate_clean <= left_supported_q | right_supported_q;
   end
 
 endmodule
