@@ -163,9 +163,9 @@ A clipped symbol sits on a diagonal of the ADC frame, so in the estimator frame 
 angle is close to random, and such averages pull the estimate of the unclipped symbols around a
 burst. With S, a partial average of saturated symbols loses to any reliable sibling.
 
-A second bit C is formed beside S in the same way from the clean leaves. It plays no part in the
-cells, and with R cleared for ``burst`` it equals S. The C of an estimate (the OR of the C bits of
-its two final inputs) tells the hold whether the window has a clean leaf.
+Because R is cleared for ``burst`` as well as for ``sat``, a leaf counted in S is a clean one, so S
+also tells the hold whether a window has a clean leaf. The clean bit of an estimate is the OR of the
+S bits of its two final inputs.
 
 Hold of the last clean estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
