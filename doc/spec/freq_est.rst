@@ -361,13 +361,14 @@ than wrapping to the other sign.
      - Window sum
    * - *w* + 1 to *w* + 3
      - Fold, shift amount, shifted pair (*w* is the cycle in which the window closes)
-   * - *w* + 4 to *w* + 10
-     - CORDIC, two steps per stage
-   * - *w* + 11, *w* + 12
+   * - *w* + 4 to *w* + 17
+     - CORDIC, one step per stage
+   * - *w* + 18, *w* + 19
      - Lag angle, ``coarse_freq``
 
-``coarse_freq`` therefore changes once every 1,024 cycles outside ``hold``, 12 cycles after the
-window closes. The resolution of the angle is about 2\ :sup:`−16` turn, far below the noise of one
+``coarse_freq`` therefore changes once every 1,024 cycles outside ``hold``, 19 cycles after the
+window closes. Each CORDIC stage holds one step, because two dependent 19-bit adds in one stage
+missed the clock. The resolution of the angle is about 2\ :sup:`−16` turn, far below the noise of one
 window.
 
 Bias
@@ -522,9 +523,9 @@ compute in three registered steps
 and load *F* ← *r*·2\ :sup:`24`. The alias is right whenever the coarse estimate lies within *A*/2
 (Rs/8 for QPSK, Rs/4 for BPSK) of the true offset, which the coarse section shows for every offset
 within ±2.5 GHz at every rate. The coarse value is the one in the register in the cycle of the first
-step. A coarse window closes every 1,024 cycles and its angle is in the register 12 cycles later,
-so in the full build the value used comes from a window that closed at least 810 cycles after
-``fft_start``, and at most its first 214 cycles precede ``fft_start``. ``coarse_freq`` is zero until
+step. A coarse window closes every 1,024 cycles and its angle is in the register 19 cycles later,
+so in the full build the value used comes from a window that closed at least 803 cycles after
+``fft_start``, and at most its first 221 cycles precede ``fft_start``. ``coarse_freq`` is zero until
 the first window after a cold start has closed.
 
 In BPSK the search needs an equalizer output that carries one source. CMA also accepts the

@@ -27,7 +27,7 @@ bind scv_freq_est scv_freq_est_checker #(
     .fft_done(control.fft_done),
     .window_count(u_coarse.window_count),
     .window_done(u_coarse.window_done),
-    .angle_ready(u_coarse.post_done[CORDIC_STEPS/2+3]),
+    .angle_ready(u_coarse.post_done[COARSE_POST_STAGES-1]),
     .coarse_freq(control.coarse_freq),
     .rate_sample_valid(u_rate.sample_valid),
     .rate_slope_valid(u_rate.slope_valid),

@@ -23,8 +23,7 @@ module scv_freq_coarse
 
   localparam int POINTS = 2 * LANES;
   localparam int TERMS = POLS * POINTS;
-  localparam int CORDIC_STAGES = CORDIC_STEPS / 2;
-  localparam int POST_STAGES = CORDIC_STAGES + 4;
+  localparam int POST_STAGES = COARSE_POST_STAGES;
 
   // Tree geometry: groups of four for the narrow levels, pairs after them
   function automatic int level_radix(input int level);
@@ -382,16 +381,16 @@ module scv_freq_coarse
     norm_n <= COARSE_NORM_W'(shift_n >> shift_amount);
   end
 
-  // CORDIC, two steps per stage
-  logic [1:0] cordic_quadrant[CORDIC_STAGES];
+  // CORDIC, one step per stage
+  logic [1:0] cordic_quadrant[CORDIC_STEPS];
   // Only the angle leaves the last stage, and synthesis drops its x and y.
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [CORDIC_W-1:0] cordic_x[CORDIC_STAGES];
-  logic signed [CORDIC_W-1:0] cordic_y[CORDIC_STAGES];
+  logic signed [CORDIC_W-1:0] cordic_x[CORDIC_STEPS];
+  logic signed [CORDIC_W-1:0] cordic_y[CORDIC_STEPS];
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [CORDIC_ANGLE_W-1:0] cordic_z[CORDIC_STAGES];
+  logic signed [CORDIC_ANGLE_W-1:0] cordic_z[CORDIC_STEPS];
 
-  for (genvar s = 0; s < CORDIC_STAGES; s++) begin : cordic
+  for (genvar s = 0; s < CORDIC_STEPS; s++) begin : cordic
     logic [1:0] quadrant;
     logic signed [CORDIC_W-1:0] x_in;
     logic signed [CORDIC_W-1:0] y_in;
@@ -410,29 +409,16 @@ module scv_freq_coarse
     end
 
     always_ff @(posedge clk) begin
-      logic signed [CORDIC_W-1:0] x;
-      logic signed [CORDIC_W-1:0] y;
-      logic signed [CORDIC_W-1:0] x_next;
-      logic signed [CORDIC_ANGLE_W-1:0] z;
-      x = x_in;
-      y = y_in;
-      z = z_in;
-      for (int i = 2 * s; i < 2 * s + 2; i++) begin
-        if (!y[CORDIC_W-1]) begin
-          x_next = x + (y >>> i);
-          y = y - (x >>> i);
-          z = z + CORDIC_ANGLE_W'(CORDIC_ANGLE_TABLE[i]);
-        end else begin
-          x_next = x - (y >>> i);
-          y = y + (x >>> i);
-          z = z - CORDIC_ANGLE_W'(CORDIC_ANGLE_TABLE[i]);
-        end
-        x = x_next;
-      end
       cordic_quadrant[s] <= quadrant;
-      cordic_x[s] <= x;
-      cordic_y[s] <= y;
-      cordic_z[s] <= z;
+      if (!y_in[CORDIC_W-1]) begin
+        cordic_x[s] <= x_in + (y_in >>> s);
+        cordic_y[s] <= y_in - (x_in >>> s);
+        cordic_z[s] <= z_in + CORDIC_ANGLE_W'(CORDIC_ANGLE_TABLE[s]);
+      end else begin
+        cordic_x[s] <= x_in - (y_in >>> s);
+        cordic_y[s] <= y_in + (x_in >>> s);
+        cordic_z[s] <= z_in - CORDIC_ANGLE_W'(CORDIC_ANGLE_TABLE[s]);
+      end
     end
   end
 
@@ -440,8 +426,8 @@ module scv_freq_coarse
   logic signed [CORDIC_ANGLE_W-1:0] lag_angle;
 
   always_ff @(posedge clk) begin
-    lag_angle <= {cordic_quadrant[CORDIC_STAGES-1], (CORDIC_ANGLE_W - 2)'(0)}
-        + cordic_z[CORDIC_STAGES-1];
+    lag_angle <= {cordic_quadrant[CORDIC_STEPS-1], (CORDIC_ANGLE_W - 2)'(0)}
+        + cordic_z[CORDIC_STEPS-1];
   end
 
   always_ff @(posedge clk) begin

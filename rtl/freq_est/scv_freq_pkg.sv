@@ -56,6 +56,7 @@ package scv_freq_pkg;
   localparam int CORDIC_W = 19;
   localparam int CORDIC_ANGLE_W = 20;
   localparam int CORDIC_STEPS = 14;
+  localparam int COARSE_POST_STAGES = CORDIC_STEPS + 4;
 
   // FFT search
   localparam int FFT_POINTS = 256;
