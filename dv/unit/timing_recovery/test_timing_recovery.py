@@ -82,7 +82,7 @@ class Bench:
         assert got_valid == int(valid), f"{where}: out_valid {got_valid}, model {int(valid)}"
         assert int(dut.timing_locked.value) == int(locked), f"{where}: timing_locked differs from model"
         assert int(dut.out_extra_zero.value) == 1, f"{where}: phase or decision not zero"
-        got_step = dut.dut.step.value.to_signed()
+        got_step = dut.step.value.to_signed()
         assert got_step == self.model.step, f"{where}: step {got_step}, model {self.model.step}"
         self.locked_cycles += int(locked)
         if not valid:
