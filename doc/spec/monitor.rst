@@ -46,7 +46,8 @@ Per symbol we add an amplitude ``|x| + |y|`` and an energy ``x² + y²`` (in BPS
 ``2x²``, because the quadrature part carries no signal). The sums over the sampled lanes of
 ``2^WINDOW_LOG2`` valid blocks give ``A`` and ``E``, over ``2N`` components with
 ``N = MON_LANES × 2^WINDOW_LOG2`` = 1,024 symbols. A block is left out, and does not count toward
-the window, when any of its sampled lanes has ``sat``, ``erased`` or ``low_power`` set. The window
+the window, when any of its sampled lanes has ``sat``, ``burst``, ``erased`` or ``low_power`` set.
+A ``burst`` symbol took clipped samples in the equalizer's outer taps, so its error is not noise. The window
 of each polarization runs on its own. Because the window counts valid blocks, an estimate covers
 the same 1,024 symbols at every rate and takes 256, 512 or 1,024 cycles at 30.72, 15.36 and
 7.68 GBd when no block is left out.
@@ -154,8 +155,8 @@ Histograms
 
 Both histograms count the same samples: lane 0 of the polarization that ``hist_pol`` selects, after
 the rotation of the noise estimator (``x``, ``y`` before folding), one sample per valid block. A
-block that the noise estimator leaves out (any sampled lane with ``sat``, ``erased`` or
-``low_power``) is left out here too. A symbol that leaves the frame unit in cycle ``t`` reaches the
+block that the noise estimator leaves out (any sampled lane with ``sat``, ``burst``, ``erased``
+or ``low_power``) is left out here too. A symbol that leaves the frame unit in cycle ``t`` reaches the
 histograms in cycle ``t + 6``.
 
 .. list-table::

@@ -169,8 +169,8 @@ module scv_monitor
       for (int lane = 0; lane < MON_LANES; lane++) begin
         data[lane]  = frame_tap.data[pol][lane][0];
         phase[lane] = frame_tap.phase[pol][lane];
-        skip |= frame_tap.flags[pol][lane].sat || frame_tap.flags[pol][lane].erased
-            || frame_tap.flags[pol][lane].low_power;
+        skip |= frame_tap.flags[pol][lane].sat || frame_tap.flags[pol][lane].burst
+            || frame_tap.flags[pol][lane].erased || frame_tap.flags[pol][lane].low_power;
       end
     end
 

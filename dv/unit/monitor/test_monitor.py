@@ -20,8 +20,8 @@ SYM_W = 10
 PHASE_W = 10
 FLAGS_W = 9
 SCALE_AFTER_NOISE = 3
-FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED, FLAG_FIRST = 0, 1, 5, 6
-SKIP_FLAGS = (1 << FLAG_SAT) | (1 << FLAG_LOW_POWER) | (1 << FLAG_ERASED)
+FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED, FLAG_FIRST, FLAG_BURST = 0, 1, 5, 6, 8
+SKIP_FLAGS = (1 << FLAG_SAT) | (1 << FLAG_LOW_POWER) | (1 << FLAG_ERASED) | (1 << FLAG_BURST)
 # Window word addresses of the monitor section
 CONST_BASE, CORR_BASE, HIST_SAMPLES = 0x000, 0x400, 0x500
 CLIP_STATUS, CLIP_TIME, CLIP_LENGTH = 0x1000, 0x1001, 0x1002
@@ -120,7 +120,7 @@ async def run_noise(dut, rng, cases, cadence=None):
                     skip[pol] = True
                 if skip[pol]:
                     flags[pol][int(rng.integers(0, MON_LANES))] = 1 << int(rng.choice(
-                        [FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED]))
+                        [FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED, FLAG_BURST]))
             # A flag outside the sampled lanes changes nothing
             flags[0][MON_LANES] |= int(rng.random() < 0.1) << FLAG_ERASED
             valid = rng.random() > 0.1 if cadence is None else cycle % cadence == 0
@@ -518,7 +518,7 @@ async def histogram_counts(dut):
             flags = [[0] * LANES for _ in range(2)]
             skipped = rng.random() < 0.05
             if skipped:
-                flags[pol][rng.randrange(MON_LANES)] = 1 << rng.choice([FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED])
+                flags[pol][rng.randrange(MON_LANES)] = 1 << rng.choice([FLAG_SAT, FLAG_LOW_POWER, FLAG_ERASED, FLAG_BURST])
             symbols = [[(rng.randrange(-200, 200), rng.randrange(-200, 200))] * LANES for _ in range(2)]
             phases = [[rng.randrange(1024)] * LANES for _ in range(2)]
             symbols[pol][0], phases[pol][0] = symbol, phase
