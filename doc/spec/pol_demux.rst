@@ -76,11 +76,13 @@ the first output block are formed partly from zero samples.
 
 The flags of output symbol n follow the main taps: ``sat`` and ``low_power`` are the OR over both
 polarizations of the input flags of symbols n - 1 and n (samples 2n - 1, 2n, 2n + 1). ``burst`` is
-set when any symbol of the reach, n - 2 to n + 2, is a burst symbol, which is a symbol with ``sat``
+set when any symbol of the reach, n - 3 to n + 2, is a burst symbol, which is a symbol with ``sat``
 on one polarization while the other polarization has ``sat`` on the same symbol or on the one before
 or after it. The last output lane of a block is formed before the symbol after n + 2 has arrived, so
 there that missing symbol counts as saturated and a clip on either polarization of n + 2 marks the
-output. The other flag bits are zero, and both polarizations carry the same flags.
+output. The other flag bits are zero, and both polarizations carry the same flags. Besides the
+sample history we keep the ``sat`` flags of the two symbols before it (n - 3 of lane 0 and its
+earlier neighbour).
 
 ``burst`` is kept apart from ``sat`` so that the units further on can tell a clipped symbol from
 one that only lies in the filter's reach of a clip. Today both are treated alike there. The cpe
@@ -93,14 +95,29 @@ example, with a burst starting at symbol b, symbol b - 1 takes clipped samples i
 symbol b - 2 into tap 8, and neither is flagged by the main taps. The neighbours in the rule are
 there for the edges of a burst. In the channel model a burst with a one-symbol edge often clips X a
 symbol before Y, and a rule that took only symbols clipped on both would leave b - 2 unmarked when
-symbol b clips on X alone. At the ADC loading of the clipping analysis a burst drives all four lanes
-into clipping, while isolated clips come lane by lane and nothing before us mixes X and Y, so a
-symbol flagged on both polarizations is rare for isolated clips. With q the probability of ``sat``
+symbol b clips on X alone.
+
+The reach runs one symbol further after a burst than before it. The samples just after the last
+clipped one still carry the burst's falling edge through the front-end low-pass. They are not
+clipped, but for about three samples they differ from the burst-free signal by two to three times
+its rms. A symbol carries ``sat`` when an ADC sample at the main taps of either of its points is
+clipped, and the main taps of point 2b + 1 share a sample with those of point 2b + 2. So when b is
+the last flagged symbol, the last clip lies at the earlier main tap of point 2b + 1 at the latest,
+less than two ADC samples before point 2b + 2, and output b + 3 takes point 2b + 2 and the three
+after it into taps 0 to 3. Before a burst, with a the first flagged symbol, the first clip lies
+after the main taps of point 2a - 1, more than two ADC samples after point 2a - 2, which is all
+that output a - 3 reaches, in tap 8. With the reach of n - 2 to n + 2,
+``make test-top-slips-bursts`` (64 bursts, 14 dB) left one wrong symbol three outputs after a burst
+once the frame unit carried the burst bit, and the reach of n - 3 to n + 2 removes it.
+
+At the ADC loading of the clipping analysis a burst drives all four lanes into clipping, while
+isolated clips come lane by lane and nothing before us mixes X and Y, so a symbol flagged on both
+polarizations is rare for isolated clips. With q the probability of ``sat``
 on one polarization of a symbol, the main taps flag 1 - (1 - q)^4 of the symbols. A symbol is a
-burst symbol with probability at most 5·q², so the reach marks at most 25·q² more, and the last lane
+burst symbol with probability at most 5·q², so the reach marks at most 30·q² more, and the last lane
 adds at most 2·q/``LANES``. At 6e-5 clips per ADC sample, q is about 3.6e-4 at full rate and about
 4.7e-3 at 7.68 GBd (from the 4.6% that an OR over every tap would erase). The main taps then flag
-0.14% and 1.9% of the symbols, and in the full build the burst rule adds at most 1.4e-5 and 7e-4, so
+0.14% and 1.9% of the symbols, and in the full build the burst rule adds at most 1.5e-5 and 8e-4, so
 the OR over the whole reach (0.4% and 4.6%) stays far off.
 
 Latency
@@ -626,9 +643,9 @@ Case                                  Result
 3 dB PDL, 20 dB, CMA then DD          no flag in 5,500 cycles, no bit error
 Clipped bursts among isolated clips   every output in reach of the five bursts marked
 at 1% per polarization                ``burst``, and none past the edges of the fifth. Away
-                                      from them 3.74% of 3,529 symbols carry ``sat`` from the
-                                      main taps and 4.11% carry ``sat`` or ``burst`` (13
-                                      symbols more, where 25·q² + 2·q/9 bounds it at 16.6)
+                                      from them 3.75% of 3,524 symbols carry ``sat`` from the
+                                      main taps and 4.17% carry ``sat`` or ``burst`` (15
+                                      symbols more, where 30·q² + 2·q/9 bounds it at 18.4)
 Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
 /2 and /4 cadences, CMA then DD       no flag
 45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of
@@ -673,9 +690,9 @@ longer timeout would not help them. At 6.8 dB the constrained Y output stays bel
 is why the default gate is 64.
 
 The full build (``make test-pol_demux-full``) passed all 23 tests before the burst rule took in
-neighbouring symbols, and it has not been run since. In ``test_clip_burst`` there, away from the
-bursts, 3.80% of 25,940 symbols were flagged by the main taps and 3.83% in all. The QPSK figures are
-unchanged: 1.2e-3 BER in the noise case, both flags 264 cycles after the fault starts, and 22.7 and
+neighbouring symbols and the third output after a burst, and it has not been run since. In
+``test_clip_burst`` there, away from the bursts, 3.80% of 25,940 symbols were flagged by the main
+taps and 3.83% in all. The QPSK figures are unchanged: 1.2e-3 BER in the noise case, both flags 264 cycles after the fault starts, and 22.7 and
 19.9 dB SINR after the singular start recovers. In the BPSK tests the quadrature state times out on
 entries 0 and 1 and entry 2 passes after 346 cycles (18.1 and 10.6 dB, and 17.0 and 11.3 dB at /4),
 the random matrices pass after 338 and 298 cycles and reach 20.6 and 19.4 dB after BPSK DD, the

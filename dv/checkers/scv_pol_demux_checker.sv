@@ -13,7 +13,7 @@ module scv_pol_demux_checker
     input logic [TAG_W-1:0] in_tag,
     input logic capture_valid,
     input logic [POLS-1:0][HIST_SYMBOLS+LANES-1:0] ext_sat,
-    input logic [POLS-1:0] older_sat,
+    input logic [POLS-1:0][OLDER_SYMBOLS-1:0] older_sat,
     input scv_flags_t [POLS-1:0][LANES-1:0] capture_flags,
     input scv_flags_t [POLS-1:0][LANES-1:0] out_flags,
     input logic out_valid,
@@ -74,10 +74,10 @@ module scv_pol_demux_checker
       in_tag, PD_LAT
   ));
 
-  // Saturation flags from the main taps of both polarizations, burst over the whole reach of a
-  // symbol clipped on one polarization with the other clipped on it or a neighbour. The symbol
-  // after the newest one has not arrived and counts as clipped.
-  localparam int PADDED = HIST_SYMBOLS + LANES + 2;
+  // Saturation flags from the main taps of both polarizations, burst over the reach (three symbols
+  // back, two ahead) of a symbol clipped on one polarization with the other clipped on it or a
+  // neighbour. The symbol after the newest one has not arrived and counts as clipped.
+  localparam int PADDED = OLDER_SYMBOLS + HIST_SYMBOLS + LANES + 1;
   logic [POLS-1:0][PADDED-1:0] padded_sat;
   logic [PADDED-3:0] burst_symbol;
 

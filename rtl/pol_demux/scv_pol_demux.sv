@@ -48,7 +48,7 @@ module scv_pol_demux
   logic [POLS-1:0][HIST_SAMPLES-1:0][IQ-1:0][SAMPLE_W-1:0] hist_z;
   logic [POLS-1:0][HIST_SAMPLES-1:0][DATA_SUM_W-1:0] hist_sum;
   logic [POLS-1:0][HIST_SYMBOLS-1:0][1:0] hist_flags;
-  logic [POLS-1:0] older_sat;
+  logic [POLS-1:0][OLDER_SYMBOLS-1:0] older_sat;
   logic [POLS-1:0][EXT-1:0][IQ-1:0][SAMPLE_W-1:0] ext_z;
   logic [POLS-1:0][EXT-1:0][DATA_SUM_W-1:0] ext_sum;
   logic [POLS-1:0][EXT_SYMBOLS-1:0][1:0] ext_flags;
@@ -78,7 +78,9 @@ module scv_pol_demux
         hist_z[p] <= block_z[p][2*LANES-1-:HIST_SAMPLES];
         hist_sum[p] <= block_sum[p][2*LANES-1-:HIST_SAMPLES];
         hist_flags[p] <= block_flags[p][LANES-1-:HIST_SYMBOLS];
-        older_sat[p] <= block_flags[p][LANES-1-HIST_SYMBOLS][0];
+        for (int s = 0; s < OLDER_SYMBOLS; s++) begin
+          older_sat[p][s] <= block_flags[p][LANES-HIST_SYMBOLS-OLDER_SYMBOLS+s][0];
+        end
         block_z[p] <= in.data[p];
         for (int s = 0; s < 2 * LANES; s++) begin
           block_sum[p][s] <= $signed(in.data[p][s/2][s%2][RE]) + $signed(in.data[p][s/2][s%2][IM]);
@@ -102,9 +104,15 @@ module scv_pol_demux
   // polarization often clips a symbol before the other. Such a symbol sets burst on every output
   // within the filter's reach, and sat comes from the main taps alone, so the cpe can still trust
   // the outputs next to a burst. The gradients skip both.
+  // The reach runs three symbols back and two ahead. The samples just after a burst's last clip
+  // still carry its edge through the front-end filter, and they reach one output further than the
+  // taps alone would, because a symbol's flag already looks one sample ahead.
+  localparam int LINE_SYMBOLS = OLDER_SYMBOLS + EXT_SYMBOLS;
+  localparam int REACH_FIRST = OLDER_SYMBOLS + LOOK_AHEAD - REACH_BACK;
+
+  logic [POLS-1:0][LINE_SYMBOLS-1:0] line_sat;
+  logic [LINE_SYMBOLS-1:1] burst;
   logic [POLS-1:0][EXT_SYMBOLS-1:0] ext_sat;
-  logic [POLS-1:0][EXT_SYMBOLS-1:0] near_sat;
-  logic [EXT_SYMBOLS-1:0] burst;
   logic [LANES-1:0] lane_sat;
   logic [LANES-1:0] lane_burst;
   logic [LANES-1:0] lane_skip;
@@ -114,32 +122,25 @@ module scv_pol_demux
     for (genvar s = 0; s < EXT_SYMBOLS; s++) begin : g_sat_symbol
       assign ext_sat[p][s] = ext_flags[p][s][0];
     end
+    assign line_sat[p] = {ext_sat[p], older_sat[p]};
   end
 
   // The newest symbol has no later neighbour yet, so it counts as clipped next to the other
-  // polarization. Only the last output lane reaches it before the next block arrives.
-  for (genvar p = 0; p < POLS; p++) begin : g_near_pol
-    for (genvar s = 0; s < EXT_SYMBOLS; s++) begin : g_near_symbol
-      logic earlier;
-      logic later;
+  // polarization. Only the last output lanes reach it before the next block arrives. The oldest
+  // symbol of the line serves only as a neighbour.
+  for (genvar s = 1; s < LINE_SYMBOLS; s++) begin : g_burst_symbol
+    logic [POLS-1:0] near;
 
-      if (s == 0) begin : g_first
-        assign earlier = older_sat[p];
-      end else begin : g_earlier
-        assign earlier = ext_sat[p][s-1];
+    for (genvar p = 0; p < POLS; p++) begin : g_near
+      if (s == LINE_SYMBOLS - 1) begin : g_last
+        assign near[p] = 1'b1;
+      end else begin : g_inner
+        assign near[p] = line_sat[p][s-1] || line_sat[p][s] || line_sat[p][s+1];
       end
-
-      if (s == EXT_SYMBOLS - 1) begin : g_last
-        assign later = 1'b1;
-      end else begin : g_later
-        assign later = ext_sat[p][s+1];
-      end
-
-      assign near_sat[p][s] = earlier || ext_sat[p][s] || later;
     end
-  end
 
-  assign burst = (ext_sat[POL_X] & near_sat[POL_Y]) | (ext_sat[POL_Y] & near_sat[POL_X]);
+    assign burst[s] = (line_sat[POL_X][s] && near[POL_Y]) || (line_sat[POL_Y][s] && near[POL_X]);
+  end
 
   // Flags from the main taps and from bursts in reach
   for (genvar j = 0; j < LANES; j++) begin : g_flags_lane
@@ -147,7 +148,7 @@ module scv_pol_demux
     assign main = ext_flags[POL_X][j+1] | ext_flags[POL_X][j+2] |
         ext_flags[POL_Y][j+1] | ext_flags[POL_Y][j+2];
     assign lane_sat[j] = main[0];
-    assign lane_burst[j] = |burst[j+:REACH_SYMBOLS];
+    assign lane_burst[j] = |burst[j+REACH_FIRST+:REACH_SYMBOLS];
     assign lane_skip[j] = lane_sat[j] || lane_burst[j];
     assign lane_low_power[j] = main[1];
   end

@@ -9,7 +9,9 @@ package scv_pol_demux_pkg;
   localparam int LOOK_AHEAD = 2;
   localparam int HIST_SYMBOLS = 2 * LOOK_AHEAD;
   localparam int HIST_SAMPLES = 2 * HIST_SYMBOLS;
-  localparam int REACH_SYMBOLS = 2 * LOOK_AHEAD + 1;
+  localparam int REACH_BACK = LOOK_AHEAD + 1;
+  localparam int REACH_SYMBOLS = REACH_BACK + LOOK_AHEAD + 1;
+  localparam int OLDER_SYMBOLS = REACH_BACK - LOOK_AHEAD + 1;
 
   // Number formats
   localparam int SHORT_W = 12;

@@ -5,7 +5,9 @@ import numpy as np
 TAPS = 9
 CENTER = 4
 LOOK_AHEAD = 2
+REACH_BACK = 3
 HISTORY = 4
+OLDER = REACH_BACK - LOOK_AHEAD + 1
 PD_LAT = 10
 CPE_LAG = 8
 TAG_MOD = 256
@@ -152,7 +154,7 @@ class PolDemuxModel:
         self.short = long_to_short(self.long)
         self.history_z = np.zeros((2, HISTORY * 2, 2), dtype=np.int64)
         self.history_flags = np.zeros((2, HISTORY), dtype=np.int64)
-        self.older_sat = np.zeros(2, dtype=bool)
+        self.older_sat = np.zeros((2, OLDER), dtype=bool)
         self.block_z = np.zeros((2, lanes * 2, 2), dtype=np.int64)
         self.block_flags = np.zeros((2, lanes), dtype=np.int64)
         self.block_tag = 0
@@ -239,16 +241,18 @@ class PolDemuxModel:
 
         A burst symbol is saturated on one polarization while the other is saturated on it or on a
         neighbour. The newest symbol of the block counts its missing later neighbour as saturated.
-        The reach is symbols n - 2 to n + 2.
+        The reach is symbols n - 3 to n + 2.
         """
         main = flags[:, lane + 1] | flags[:, lane + 2]
         merged = int((main[0] | main[1]) & (FLAG_SAT | FLAG_LOW_POWER))
-        sat = (flags & FLAG_SAT) != 0
-        earlier = np.concatenate([self.older_sat[:, None], sat[:, :-1]], axis=1)
+        # two older symbols, then the history and the block; the oldest is only a neighbour
+        sat = np.concatenate([self.older_sat, (flags & FLAG_SAT) != 0], axis=1)
+        earlier = np.concatenate([np.zeros((2, 1), dtype=bool), sat[:, :-1]], axis=1)
         later = np.concatenate([sat[:, 1:], np.ones((2, 1), dtype=bool)], axis=1)
         near = earlier | sat | later
         burst = (sat[0] & near[1]) | (sat[1] & near[0])
-        if burst[lane:lane + 2 * LOOK_AHEAD + 1].any():
+        first = lane + OLDER + LOOK_AHEAD - REACH_BACK
+        if burst[first:first + REACH_BACK + LOOK_AHEAD + 1].any():
             merged |= FLAG_BURST
         return merged
 
@@ -467,7 +471,7 @@ class PolDemuxModel:
 
     def capture(self, inp):
         self.history_z = self.block_z[:, -2 * HISTORY:, :].copy()
-        self.older_sat = (self.block_flags[:, -HISTORY - 1] & FLAG_SAT) != 0
+        self.older_sat = (self.block_flags[:, -HISTORY - OLDER:-HISTORY] & FLAG_SAT) != 0
         self.history_flags = self.block_flags[:, -HISTORY:].copy()
         z = np.asarray(inp['in_z'], dtype=np.int64)
         self.block_z = z.reshape(2, self.lanes * 2, 2).copy()

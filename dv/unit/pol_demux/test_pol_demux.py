@@ -280,7 +280,7 @@ async def test_cma_bubbles(dut):
 
 def expected_flags(sat, lanes):
     """Output sat and burst of every symbol from the input flags: sat from the main taps, burst for a
-    burst symbol in reach.
+    burst symbol in reach, n - 3 to n + 2.
 
     A burst symbol is clipped on one polarization while the other is clipped on it or on a neighbour.
     The last output lane of a block sees symbol n + 2 as the newest of its block, with no later
@@ -293,7 +293,7 @@ def expected_flags(sat, lanes):
     rules = []
     for symbol in range(2, sat.shape[1] - 2):
         main = sat[:, symbol - 1:symbol + 1].any()
-        reach = burst[symbol - 2:symbol + 3].any()
+        reach = burst[max(symbol - 3, 0):symbol + 3].any()
         if (symbol + 2) % lanes == lanes - 1 and sat[:, symbol + 2].any():
             reach = True
         rules.append((bool(main), bool(reach)))
@@ -337,14 +337,14 @@ async def test_clip_burst(dut):
         wrong = symbols[seen[symbols + 2] != rule]
         assert wrong.size == 0, f"{name} differs from the rule at symbols {wrong[:8].tolist()}"
     for first, length in bursts:
-        assert shown_burst[first:first + length + 4].all(), f"burst at {first} left an output in reach unmarked"
-    assert shown_burst[edged - 1:edged + 5 + 5].all(), "an output in reach of a burst edge left unmarked"
-    assert not shown_burst[edged - 2] and not shown_burst[edged + 5 + 5], "burst edges marked past their reach"
+        assert shown_burst[first:first + length + 5].all(), f"burst at {first} left an output in reach unmarked"
+    assert shown_burst[edged - 1:edged + 5 + 6].all(), "an output in reach of a burst edge left unmarked"
+    assert not shown_burst[edged - 2] and not shown_burst[edged + 5 + 6], "burst edges marked past their reach"
 
     flagged = shown_sat[symbols + 2] | shown_burst[symbols + 2]
     away = np.ones(symbols.size, dtype=bool)
     for first, length in bursts + [(edged - 1, 7)]:
-        away &= (symbols < first - 2) | (symbols >= first + length + 2)
+        away &= (symbols < first - 2) | (symbols >= first + length + 3)
     dut._log.info("clip_burst: %d symbols away from bursts, %.4f with sat, %.4f with sat or burst",
                   away.sum(), expected[away, 0].mean(), flagged[away].mean())
     bench.report("clip_burst")
