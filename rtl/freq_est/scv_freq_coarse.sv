@@ -214,13 +214,13 @@ module scv_freq_coarse
   end
 
   // Sum tree
-  logic [LEVELS-1:0] level_valid;
+  logic [LEVELS-2:0] level_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       level_valid <= '0;
     end else begin
-      level_valid <= {level_valid[LEVELS-2:0], term_valid};
+      level_valid <= (LEVELS - 1)'({level_valid, term_valid});
     end
   end
 
@@ -261,9 +261,23 @@ module scv_freq_coarse
       end
     end
 
+    // The last level gives zero without a valid block, so the window adds it with no gate.
+    logic take;
+
+    if (l == LEVELS - 1 && l == 0) begin : only
+      assign take = term_valid;
+    end else if (l == LEVELS - 1) begin : last
+      assign take = level_valid[l-1];
+    end else begin : inner
+      assign take = 1'b1;
+    end
+
     always_ff @(posedge clk) begin
       for (int j = 0; j < OUT_COUNT; j++) begin
-        if (RADIX == 4) begin
+        if (!take) begin
+          sum_re[j] <= '0;
+          sum_im[j] <= '0;
+        end else if (RADIX == 4) begin
           sum_re[j] <= (padded_re[4*j] + padded_re[4*j+1]) + (padded_re[4*j+2] + padded_re[4*j+3]);
           sum_im[j] <= (padded_im[4*j] + padded_im[4*j+1]) + (padded_im[4*j+2] + padded_im[4*j+3]);
         end else begin
@@ -284,8 +298,8 @@ module scv_freq_coarse
   logic signed [COARSE_ACC_W-1:0] window_re;
   logic signed [COARSE_ACC_W-1:0] window_im;
 
-  assign add_re = level_valid[LEVELS-1] ? COARSE_ACC_W'(level[LEVELS-1].sum_re[0]) : '0;
-  assign add_im = level_valid[LEVELS-1] ? COARSE_ACC_W'(level[LEVELS-1].sum_im[0]) : '0;
+  assign add_re = COARSE_ACC_W'(level[LEVELS-1].sum_re[0]);
+  assign add_im = COARSE_ACC_W'(level[LEVELS-1].sum_im[0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start) begin

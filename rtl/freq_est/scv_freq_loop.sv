@@ -83,6 +83,18 @@ module scv_freq_loop
     end
   end
 
+  // The frequency sum is a carry select, because the synthesized 48-bit ripple adder missed the clock.
+  localparam int LOW_W = LOOP_W / 2;
+  logic [LOW_W:0] sum_low;
+  logic [LOOP_W-LOW_W-1:0] sum_high;
+  logic [LOOP_W-LOW_W-1:0] sum_high_carry;
+  logic [LOOP_W-1:0] sum;
+
+  assign sum_low = {1'b0, frequency[LOW_W-1:0]} + {1'b0, update[LOW_W-1:0]};
+  assign sum_high = frequency[LOOP_W-1:LOW_W] + update[LOOP_W-1:LOW_W];
+  assign sum_high_carry = frequency[LOOP_W-1:LOW_W] + update[LOOP_W-1:LOW_W] + 1'b1;
+  assign sum = {sum_low[LOW_W] ? sum_high_carry : sum_high, sum_low[LOW_W-1:0]};
+
   // Frequency and Doppler-rate registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -97,7 +109,7 @@ module scv_freq_loop
     end else if (load) begin
       frequency <= {load_freq, (LOOP_W - FREQ_W)'(0)};
     end else if (run) begin
-      frequency <= frequency + update;
+      frequency <= sum;
       if (term_valid) begin
         doppler <= doppler + integral;
       end

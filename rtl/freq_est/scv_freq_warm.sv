@@ -125,14 +125,27 @@ module scv_freq_warm
   end
 
   // Rate times age, then the base added
+  localparam int LOW_W = WARM_SUM_W / 2;
   logic signed [WARM_PRODUCT_W-1:0] drift;
+  logic [WARM_SUM_W-1:0] base_wide;
+  logic [WARM_SUM_W-1:0] drift_wide;
+  logic [LOW_W:0] total_low;
+  logic [WARM_SUM_W-LOW_W-1:0] total_high;
+  logic [WARM_SUM_W-LOW_W-1:0] total_high_carry;
   logic signed [WARM_SUM_W-1:0] total;
+
+  // The sum is a carry select, because the synthesized 49-bit ripple adder missed the clock.
+  assign base_wide = WARM_SUM_W'(base[4]);
+  assign drift_wide = WARM_SUM_W'(drift);
+  assign total_low = {1'b0, base_wide[LOW_W-1:0]} + {1'b0, drift_wide[LOW_W-1:0]};
+  assign total_high = base_wide[WARM_SUM_W-1:LOW_W] + drift_wide[WARM_SUM_W-1:LOW_W];
+  assign total_high_carry = base_wide[WARM_SUM_W-1:LOW_W] + drift_wide[WARM_SUM_W-1:LOW_W] + 1'b1;
 
   always_ff @(posedge clk) begin
     drift <= outer + (WARM_PRODUCT_W'(middle) <<< WARM_HALF_W);
     base[4] <= base[3];
     limit[4] <= limit[3];
-    total <= WARM_SUM_W'(base[4]) + WARM_SUM_W'(drift);
+    total <= {total_low[LOW_W] ? total_high_carry : total_high, total_low[LOW_W-1:0]};
     limit[5] <= limit[4];
   end
 
