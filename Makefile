@@ -76,6 +76,19 @@ mutants:
 # Elaboration, synthesis and layout steps live with the tools
 include tools/tools.mk
 
+# Output ports of a unit netlist of make synth-unit, each from a register, and their worst paths
+STA ?= sta
+
+.PHONY: check-outputs
+
+check-outputs:
+	@test -n "$(UNIT)" || { echo "check-outputs: give UNIT=<unit> and BUILD=reduced|full"; exit 1; }
+	@test -f $(SYN_ROOT)/$(UNIT)_$(BUILD)/netlist.v || \
+	  { echo "check-outputs: no netlist, run make synth-unit UNIT=$(UNIT) BUILD=$(BUILD) first"; exit 1; }
+	@NETLIST=$(SYN_ROOT)/$(UNIT)_$(BUILD)/netlist.v TOP=scv_$(UNIT)_syn LIBS="$(SYN_LIBS)" SDC=syn/scv.sdc \
+	  $(STA) -no_splash -exit syn/check_outputs.tcl > $(SYN_ROOT)/$(UNIT)_$(BUILD)/outputs.txt 2>&1; \
+	  status=$$?; grep -v "^Warning" $(SYN_ROOT)/$(UNIT)_$(BUILD)/outputs.txt; exit $$status
+
 # Gate-level tests of the netlists
 include dv/gate/gate.mk
 
