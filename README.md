@@ -233,11 +233,12 @@ merged.
 | Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 66 of 67 hit, 1 excluded (reached outside CI only, by `make test-top-mode-change-long`) | every point hit or excluded with a reason | `make coverage` after `make test` |
 | Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock with warm attempts | all pass, unbounded (k-induction or pdr), the mode-change rules included; the simulation twins ran 80,000 cycles with 25 locks, 13 of them warm | prove | `make formal` |
 | Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (`make mutants` now runs the M24 bound proof, which passed in the CI run; on a heavily loaded machine it once ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
-| Synthesis estimate of the monitor at full size, two bins a RAM word, branch | meets 2.083 ns by 25 ps; 54,403 cells, 10 register-file macros (20 half-filled before), area 10,168 µm² | 480 MHz | `make synth-unit UNIT=monitor BUILD=full` |
+| Synthesis estimate of each unit changed in this release, alone at full size against the SDC's port budgets, merged design | the supervisor meets 2.083 ns by 21 ps (2,439 cells), the monitor by 5 ps (54,338 cells, 10 register-file macros, area 10,174 µm²), the demapper by 4 ps (336,132 cells, 43,590 µm²), cpe by 1 ps (739,956 cells, 102,077 µm²) and freq_est by 53 ps (556,173 cells, 25 macros, 84,550 µm²); the frame unit misses by 537 ps (303,278 cells, 72 macros, 58,850 µm²) on the path from its lock state through the realignment arithmetic into `table_suspect`; the equalizer's run was killed when the machine ran out of memory beside other jobs, so it has no full-size figure and meets by 2 ps at the reduced size (514,378 cells, 14 macros, 82,528 µm²) | 480 MHz | `make synth-unit UNIT=<unit> BUILD=full`, `make synth-unit UNIT=pol_demux BUILD=reduced` |
+| Output ports of those full-size unit netlists, traced on the netlist by the static timer | every output of the supervisor, demapper, frame unit, cpe and freq_est comes from a register or a tie cell with only buffers and inverters between; 1,115 of their 20,576 outputs pass a buffer and an inverter rather than one cell, which synthesis places where the register also has loads inside the unit; the equalizer's reduced netlist passes too (846 outputs, 324 of them tied); the monitor's 32 `window_rdata` bits come through the histogram read multiplexer by design, and the monitor is built flat in the top so that this path is timed whole | every output of a kept unit from a register | `make check-outputs UNIT=<unit> BUILD=full`, `make check-outputs UNIT=pol_demux BUILD=reduced` |
 | Synthesis estimate of timing recovery at full size, NCO lane products registered as two partial products a stage early, branch | meets 2.083 ns by 23 ps (was 23 ps short); 948,780 cells, area 144,207 µm²; run with the rate-change drop at 10 cycles, where this design drops 9 | 480 MHz | `make synth-unit UNIT=timing_recovery BUILD=full` |
 | Synthesis estimate of the rate adapter and ingest at full size, every rate-adapter output and the ingest skew registered, branch | the rate adapter meets 2.083 ns by 9 ps (557,883 cells, area 84,912 µm², latest path from the gain stage's delay line to its product), ingest by 7 ps (397,700 cells, area 60,691 µm², latest path from the deskew window to the interpolator sum) | 480 MHz | `make synth-unit UNIT=rate_adapter BUILD=full`, `make synth-unit UNIT=ingest BUILD=full` |
-| Synthesis estimate of units against 2.083 ns, slow corner, RAMs on the platform's macros | the equalizer at full size by 63 ps (before the DP-BPSK term) and at the reduced size by 0 ps (with it); frame unit by 26 ps, freq_est by 22 ps, demapper by 63 ps and the monitor (reduced build) by 16 ps on the earlier design | 480 MHz | `make synth-unit` |
-| Synthesis estimate of the whole top at full size, RAMs on the platform's macros, before the rate-adapter, timing-recovery and frame-unit changes of this release were merged | 6,708,766 cells; misses 2.083 ns by 57 ps; the latest path runs from the rate adapter's low-power register to its module output; the worst register paths are in timing recovery (23 ps short), the rate adapter (20 ps) and the frame unit (16 ps); the equalizer meets by 58 ps | 480 MHz | `make synth` |
+| Synthesis estimate of the reduced top with the datapath units kept as modules and timed across their borders, merged design | 1,172,841 cells, 44 macros, area 184,813 µm²; misses 2.083 ns by 111 ps on the frame unit's path from `u_sync.state` to `table_suspect` (40 cells), which meets by 26 ps in the unit's own build; the monitor's noise estimator (107 ps short before) is split and no longer among the late paths, and the coarse CORDIC (2 ps short) now takes one step a stage; no late path crosses a unit border; register-to-port paths miss their estimated port budgets by up to 26 ps (rate adapter `out.valid`), each a register through one inverter; the other units' worst register paths meet by 2 ps (demapper) to 61 ps (rate adapter) | 480 MHz | `make synth-reduced` |
+| Synthesis estimate of the whole top at full size, RAMs on the platform's macros, earlier design (not run on the merged design), before the rate-adapter, timing-recovery and frame-unit changes of this release were merged | 6,708,766 cells; misses 2.083 ns by 57 ps; the latest path runs from the rate adapter's low-power register to its module output; the worst register paths are in timing recovery (23 ps short), the rate adapter (20 ps) and the frame unit (16 ps); the equalizer meets by 58 ps | 480 MHz | `make synth` |
 
 ## Known issues
 
@@ -311,20 +312,22 @@ them report apart from failures. They and the other open points are these.
   seen ends after the fade timeout (4,000 cycles, 32,000 on the reduced build) in a cold start.
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
-- Timing. The whole top at full size missed 2.083 ns by 57 ps in the synthesis estimate of the
-  earlier design (`make synth`), and two later runs ran out of memory beside other jobs, so no
-  whole-top figure exists for this design. `make synth` was not run this round. On the reduced top,
-  timed across unit borders (`make synth-reduced`, before the monitor and frame-unit changes of this
-  release), the worst path missed by 107 ps in the monitor's noise estimator (`product_position` to
-  `llr_scale`). That step is now split over two stages, and the monitor alone meets by 11 ps
-  (`make synth-unit UNIT=monitor BUILD=reduced`). A stage of the frequency estimator's coarse
-  CORDIC missed by 1.7 ps there. It holds two dependent 19-bit adds, and one step a stage would
-  delay the coarse estimate by 7 cycles, which is not built. Register-to-port paths of units kept as
-  separate modules miss their estimated port budgets by up to 29 ps, each a register through one
-  inverter, and meet when timed across the border. Every output of the rate adapter, the ingest
-  lane skew, the frame unit's `frame_locked`, `pilot_event` and `pilot_error` and the equalizer's
-  detector flags now come from registers. `make synth-reduced` was not rerun on the merged design.
-  This is listed after two attempts.
+- Timing. `make synth` (the whole top at full size) was not run this round. It needs about 18 GB
+  free under both memory locks, and the machine never had more than 15 GB free, so the last
+  whole-top figure (57 ps short) is of the earlier design. In its place each unit that changed was
+  synthesized alone at full size (`make synth-unit UNIT=<unit> BUILD=full`). The frame unit misses
+  by 537 ps from `u_sync.state` through the realignment position arithmetic into `table_suspect`
+  (67 cells), and the same path sets the reduced top's figure, 111 ps short (`make synth-reduced`),
+  although it meets by 26 ps in the unit's reduced build. The equalizer's full-size run was killed
+  when the machine ran out of memory, so its last full-size figure (63 ps to spare) is from before
+  the DP-BPSK term. Above 4 million cells synthesis no longer times paths across the borders of the
+  kept units, so the whole-top figure rests on each unit's build against estimated port budgets,
+  and a register that drives its port through one inverter can miss its budget by up to 29 ps.
+  We quote that figure as it stands and keep the clock at 2.083 ns, because the path goes on into a
+  register of the next unit, the reduced top times it whole and finds no late path across a border,
+  and no RTL change shortens a register followed by one inverter. `make check-outputs` shows that
+  every output of the changed kept units comes from a register through buffers and inverters only
+  (the equalizer at the reduced size).
 - Layout was run on seven units at the reduced size, all passing, on the RTL before this release's
   merge (see the layout section), and was not repeated on the merged RTL. The reduced top's
   netlist passes the start from X but has not passed a top-level test in the simulator: at about
