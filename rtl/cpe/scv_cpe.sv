@@ -78,6 +78,12 @@ module scv_cpe
   // Estimates and unwrapping
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate;
   logic [POLS-1:0][LANES-1:0] estimate_clean;
+  logic [POLS-1:0][LANES-1:0] estimate_whole;
+  logic [POLS-1:0][LANES-1:0][ESTIMATE_W-2:0] near_estimate;
+  logic [POLS-1:0][LANES-1:0] near_whole;
+  logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] near_rounded, near_fraction;
+  logic [POLS-1:0][LANES-1:0] near_usable;
+  logic [POLS-1:0][LANES-1:0] fraction_whole;
   logic [LANES-1:0] estimate_present;
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] held_estimate;
   logic [POLS-1:0][LANES-1:0] held_valid;
@@ -90,7 +96,8 @@ module scv_cpe
   // Net movement of the estimate
   logic [POLS-1:0][LANES-1:0][POSITION_W-1:0] position_q;
   logic [POLS-1:0][LANES-1:0] position_valid_q;
-  logic [POLS-1:0][LANES-1:0] excursion;
+  logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] near_position_q;
+  logic [POLS-1:0][LANES-1:0] near_valid_q;
   logic [POLS-1:0][LANES-1:0] flagged;
 
   // Phase and decision
@@ -222,9 +229,34 @@ module scv_cpe
         .leaf_valid(window_present),
         .window_n(stage_window[A4_STAGE]),
         .estimate(estimate[p]),
-        .estimate_clean(estimate_clean[p])
+        .estimate_clean(estimate_clean[p]),
+        .estimate_whole(estimate_whole[p]),
+        .near_estimate(near_estimate[p]),
+        .near_whole(near_whole[p])
     );
   end
+
+  // The estimate that N = 4 gives, rounded like f, for the excursion rule of N = 2 and 3
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int i = 0; i < LANES; i++) begin
+        if (stage_modulation[ESTIMATE_STAGE] == MOD_BPSK) begin
+          near_rounded[p][i] = FRACTION_W'((near_estimate[p][i] + (ESTIMATE_W - 1)'(4)) >> 3);
+        end else begin
+          near_rounded[p][i] = {8'((near_estimate[p][i] + (ESTIMATE_W - 1)'(8)) >> 4), 1'b0};
+        end
+      end
+    end
+  end
+
+  scv_cpe_delay #(
+      .WIDTH($bits(near_rounded) + $bits(near_whole) + $bits(estimate_whole)),
+      .DEPTH(UNWRAP_STAGE - ESTIMATE_STAGE)
+  ) u_near_delay (
+      .clk(clk),
+      .in ({near_rounded, near_whole, estimate_whole}),
+      .out({near_fraction, near_usable, fraction_whole})
+  );
 
   scv_cpe_delay #(
       .WIDTH(LANES),
@@ -282,6 +314,7 @@ module scv_cpe
       .in_window(stage_window[ESTIMATE_STAGE]),
       .estimate(held_estimate),
       .estimate_valid(held_valid),
+      .estimate_whole(estimate_whole),
       .fraction(fraction),
       .reference(reference),
       .doubt(large_step)
@@ -321,7 +354,9 @@ module scv_cpe
     phase_q <= phase;
     decision_q <= decision;
     doubt_q <= large_step;
-    position_valid_q <= fraction_valid;
+    position_valid_q <= fraction_valid & fraction_whole;
+    near_position_q <= near_fraction;
+    near_valid_q <= near_usable;
     data_q <= lane_payload_q.data;
     flags_q <= lane_payload_q.flags;
     nco_q <= lane_payload_q.nco;
@@ -334,7 +369,7 @@ module scv_cpe
     end
   end
 
-  // Doubt flags, one cycle of them spent on the excursion rule
+  // Doubt flags, the two cycles of output alignment spent on the excursion rule
   scv_cpe_excursion #(
       .LANES(LANES)
   ) u_excursion (
@@ -345,7 +380,9 @@ module scv_cpe
       .in_window(stage_window[DECISION_STAGE]),
       .position(position_q),
       .position_valid(position_valid_q),
-      .excursion(excursion)
+      .near_position(near_position_q),
+      .near_valid(near_valid_q),
+      .excursion(doubt.excursion)
   );
 
   scv_cpe_delay #(
@@ -364,15 +401,6 @@ module scv_cpe
       .clk(clk),
       .in (flagged),
       .out(doubt.step)
-  );
-
-  scv_cpe_delay #(
-      .WIDTH($bits(excursion)),
-      .DEPTH(OUT_ALIGN - 1)
-  ) u_excursion_out_delay (
-      .clk(clk),
-      .in (excursion),
-      .out(doubt.excursion)
   );
 
   // Output alignment

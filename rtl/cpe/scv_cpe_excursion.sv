@@ -1,12 +1,14 @@
-// Excursion flags: the unwrapped estimate of each symbol is compared with the one CPE_SPAN symbols
-// earlier, and a net movement of CPE_EXCURSION or more on the shorter arc of a turn is flagged.
-// The earlier estimates of the first lanes come from the previous valid block. Windows of N = 2 and
-// 3 follow a jump within a few symbols, so there the step rule alone is used.
+// Excursion flags. The unwrapped estimate of each symbol is compared with the one SPAN symbols
+// earlier, and a net movement on the shorter arc of a turn at or above a limit is flagged. The limit
+// follows the noise: a level register per polarization averages the movement of lanes 0 to 7 over
+// earlier blocks, and the limit is a multiple of it between a floor and a ceiling. Windows of N = 2
+// and 3 use the estimate that N = 4 gives, on the shorter arc of one period.
 module scv_cpe_excursion
   import scv_pkg::*;
 #(
     parameter int LANES = 65,
-    localparam int POSITION_W = 11
+    localparam int POSITION_W = 11,
+    localparam int NEAR_W = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,20 +17,52 @@ module scv_cpe_excursion
     input logic [3:0] in_window,
     input logic [POLS-1:0][LANES-1:0][POSITION_W-1:0] position,
     input logic [POLS-1:0][LANES-1:0] position_valid,
+    input logic [POLS-1:0][LANES-1:0][NEAR_W-1:0] near_position,
+    input logic [POLS-1:0][LANES-1:0] near_valid,
     output logic [POLS-1:0][LANES-1:0] excursion
 );
 
   localparam int SPAN = 8;
   localparam int N_FIRST = 4;
   localparam int BPSK_W = POSITION_W - 1;
-  localparam logic signed [POSITION_W-1:0] LIMIT = 224;
-  localparam logic signed [BPSK_W-1:0] BPSK_LIMIT = 224;
+  localparam int LEVEL_W = 17;
+  localparam int LEVEL_SHIFT = 7;
+  localparam int LEVEL_LANES = 8;
+  localparam int CAP_W = 7;
+  localparam int SUM_W = CAP_W + $clog2(LEVEL_LANES);
+  localparam int LIMIT_W = LEVEL_W - LEVEL_SHIFT;
+  localparam logic [LIMIT_W-1:0] CEILING = 224;
+  localparam logic [LIMIT_W-1:0] FLOOR = 144;
+  localparam logic [LIMIT_W-1:0] FLOOR_WIDE = 160;
 
+  logic [POLS-1:0][LANES-1:0][POSITION_W-1:0] chosen;
+  logic [POLS-1:0][LANES-1:0] chosen_valid;
   logic [POLS-1:0][SPAN-1:0][POSITION_W-1:0] history;
   logic [POLS-1:0][SPAN-1:0] history_valid;
-  logic [POLS-1:0][LANES-1:0] moved;
+  logic [POLS-1:0][LANES-1:0][POSITION_W-2:0] moved, moved_q;
+  logic [POLS-1:0][LANES-1:0] pair, pair_q;
+  logic stage_valid;
+  logic [3:0] stage_window;
+  logic [POLS-1:0][LEVEL_W-1:0] level;
+  logic [POLS-1:0][LIMIT_W-1:0] limit;
+  logic [POLS-1:0][SUM_W-1:0] total;
 
-  // Net movement against the symbol SPAN earlier
+  // Position the rule watches
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int i = 0; i < LANES; i++) begin
+        if (in_window < 4'(N_FIRST)) begin
+          chosen[p][i] = POSITION_W'(near_position[p][i]);
+          chosen_valid[p][i] = near_valid[p][i];
+        end else begin
+          chosen[p][i] = position[p][i];
+          chosen_valid[p][i] = position_valid[p][i];
+        end
+      end
+    end
+  end
+
+  // Net movement against the symbol SPAN earlier, as a magnitude
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LANES; i++) begin
@@ -36,38 +70,53 @@ module scv_cpe_excursion
         logic earlier_valid;
         logic signed [POSITION_W-1:0] movement;
         logic signed [BPSK_W-1:0] half_movement;
+        logic signed [NEAR_W-1:0] near_movement;
         if (i < SPAN) begin
           earlier = history[p][i];
           earlier_valid = history_valid[p][i];
         end else begin
-          earlier = position[p][i-SPAN];
-          earlier_valid = position_valid[p][i-SPAN];
+          earlier = chosen[p][i-SPAN];
+          earlier_valid = chosen_valid[p][i-SPAN];
         end
-        movement = position[p][i] - earlier;
+        movement = chosen[p][i] - earlier;
         half_movement = movement[BPSK_W-1:0];
+        near_movement = movement[NEAR_W-1:0];
 
-        // A turn is 2048 in QPSK and 1024 in BPSK
-        if (in_modulation == MOD_BPSK) begin
-          moved[p][i] = half_movement >= BPSK_LIMIT || half_movement <= -BPSK_LIMIT;
+        // A turn is 2048 in QPSK and 1024 in BPSK, a period 512 in both
+        if (in_window < 4'(N_FIRST)) begin
+          moved[p][i] = (POSITION_W - 1)'(near_movement < 0 ? -near_movement : near_movement);
+        end else if (in_modulation == MOD_BPSK) begin
+          moved[p][i] = (POSITION_W - 1)'(half_movement < 0 ? -half_movement : half_movement);
         end else begin
-          moved[p][i] = movement >= LIMIT || movement <= -LIMIT;
+          moved[p][i] = movement == -POSITION_W'(1024) ? (POSITION_W - 1)'(1023)
+              : (POSITION_W - 1)'(movement < 0 ? -movement : movement);
         end
-        moved[p][i] = moved[p][i] && earlier_valid && position_valid[p][i] && in_window >= 4'(N_FIRST);
+        pair[p][i] = earlier_valid && chosen_valid[p][i];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    excursion <= moved;
+    moved_q <= moved;
+    pair_q <= pair;
+    stage_window <= in_window;
   end
 
-  // Last SPAN estimates of the previous valid block
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= in_valid;
+    end
+  end
+
+  // Last SPAN positions of the previous valid block
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       history_valid <= '0;
     end else if (in_valid) begin
       for (int p = 0; p < POLS; p++) begin
-        history_valid[p] <= position_valid[p][LANES-1-:SPAN];
+        history_valid[p] <= chosen_valid[p][LANES-1-:SPAN];
       end
     end
   end
@@ -75,7 +124,55 @@ module scv_cpe_excursion
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int p = 0; p < POLS; p++) begin
-        history[p] <= position[p][LANES-1-:SPAN];
+        history[p] <= chosen[p][LANES-1-:SPAN];
+      end
+    end
+  end
+
+  // Limit from the level of earlier blocks
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      logic [5:0] scale;
+      logic [LIMIT_W-1:0] floor;
+      logic [LIMIT_W-1:0] scaled;
+      scale = stage_window <= 4'd5 ? 6'd52 : 6'd56;
+      floor = stage_window >= 4'd8 ? FLOOR_WIDE : FLOOR;
+      scaled = LIMIT_W'(((LIMIT_W + 6)'(level[p][LEVEL_W-1:LEVEL_SHIFT]) * (LIMIT_W + 6)'(scale)) >> 6);
+      if (scaled < floor) limit[p] = floor;
+      else if (scaled > CEILING) limit[p] = CEILING;
+      else limit[p] = scaled;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int i = 0; i < LANES; i++) begin
+        excursion[p][i] <= pair_q[p][i] && moved_q[p][i] >= (POSITION_W - 1)'(limit[p]);
+      end
+    end
+  end
+
+  // Capped movement of lanes 0 to 7, so that excursions and slips hardly move the level
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      total[p] = '0;
+      for (int i = 0; i < LEVEL_LANES; i++) begin
+        total[p] += moved_q[p][i] > (POSITION_W - 1)'((1 << CAP_W) - 1) ? SUM_W'((1 << CAP_W) - 1)
+            : SUM_W'(moved_q[p][i]);
+      end
+    end
+  end
+
+  // The level moves only after a block whose lanes 0 to 7 all compared. Reset starts it at the top,
+  // so the limit starts at the ceiling and comes down as the link is seen.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level <= '1;
+    end else if (stage_valid) begin
+      for (int p = 0; p < POLS; p++) begin
+        if (&pair_q[p][LEVEL_LANES-1:0]) begin
+          level[p] <= level[p] + LEVEL_W'(total[p]) - (level[p] >> LEVEL_SHIFT);
+        end
       end
     end
   end

@@ -455,6 +455,25 @@ async def test_burst_clears_reliability(dut):
         await bench.reset()
 
 
+def check_quiet_beside_bursts(bench, cpe_n):
+    """No step or excursion flag on an output whose window holds a burst-flagged symbol, nor on one whose
+    earlier estimate (one symbol back for the step rule, 8 for the excursion rule) has such a window."""
+    flags = np.concatenate(bench.sent_flags, axis=1)
+    marked = (flags & (SAT | BURST)) != 0
+    step = np.concatenate([block["step"] for block in bench.seen], axis=1)
+    excursion = np.concatenate([block["excursion"] for block in bench.seen], axis=1)
+    count = min(step.shape[1], marked.shape[1] + LAG)
+    for pol in range(2):
+        broken = np.zeros(count, dtype=bool)
+        for k in range(LAG, count):
+            symbol = k - LAG
+            broken[k] = marked[pol, max(symbol - cpe_n, 0):symbol + cpe_n + 1].any()
+        for k in np.flatnonzero(step[pol, :count]):
+            assert not (broken[k] or broken[k - 1]), f"step flag beside a burst at output {k}, polarization {pol}"
+        for k in np.flatnonzero(excursion[pol, :count]):
+            assert not (broken[k] or broken[k - 8]), f"excursion flag beside a burst at output {k}, polarization {pol}"
+
+
 def quadrant_offsets(bench, channel, bpsk):
     """Multiple of the period by which each output phase stands off the carrier of its symbol."""
     phase = np.concatenate([block["phase"] for block in bench.seen], axis=1)
@@ -487,6 +506,7 @@ async def test_burst_neighbours(dut):
         await bench.drain()
         held = check_hold(bench, cpe_n, bpsk)
         assert held == expected, f"{held} outputs held at N = {cpe_n}, not {expected}"
+        check_quiet_beside_bursts(bench, cpe_n)
         offsets = quadrant_offsets(bench, channel, bpsk)
         for pol in range(2):
             moved = np.flatnonzero(offsets[pol] != offsets[pol, 0])
@@ -580,6 +600,44 @@ async def test_carrier_excursions(dut):
     dut._log.info(f"doubt flags: {bench.doubts}, model {stats}")
     assert stats["excursions"] > 0, "no excursion flag without a step flag"
     assert stats["early_excursions"] > 0, "no excursion flag against the previous block"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_excursion_limit(dut):
+    """The excursion limit follows the noise. On a quiet link it comes down to its floor, where an excursion
+    of -60 or +60 degrees over 18 symbols (30 degrees from a quarter turn) is flagged, at N = 4 and, through
+    the estimate that N = 4 gives, at N = 2; with more noise it rises above the floor."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 61)
+    lanes = bench.lanes
+    tag = 0
+    for cpe_n in (4, 2):
+        channel = Channel(rng, lanes, QPSK, linewidth=1e-5, offset=0.0, noise=0.05, sat_rate=0.0)
+        settle = 500
+        symbol = settle * lanes
+        starts = []
+        for sign in (1, -1, 1, -1):
+            symbol += int(rng.integers(150, 200))
+            channel.steps += [(symbol, sign * np.radians(60)), (symbol + 18, -sign * np.radians(60))]
+            starts.append(symbol)
+        tag = await run_traffic(bench, rng, channel, symbol // lanes + 4, QPSK, cpe_n, tag=tag, bubble_rate=0.1)
+        await bench.drain()
+        excursion = np.concatenate([block["excursion"] for block in bench.seen], axis=1)
+        for start in starts:
+            # output index k carries input symbol k - LAG
+            near = excursion[:, start + LAG - 4:start + LAG + 18 + 12]
+            assert near.any(axis=1).all(), f"excursion at symbol {start} unflagged at N = {cpe_n}"
+        before = bench.model.stats["scaled_limits"]
+        channel.noise = 0.2
+        tag = await run_traffic(bench, rng, channel, 300, QPSK, cpe_n, tag=tag, bubble_rate=0.1)
+        await bench.drain()
+        assert bench.model.stats["scaled_limits"] > before, f"limit never between floor and ceiling at N = {cpe_n}"
+        await bench.reset()
+    stats = bench.model.stats
+    dut._log.info(f"model {stats}")
+    assert stats["floor_limits"] > 0, "limit never at its floor"
+    assert stats["near_excursions"] > 0, "no excursion flag from the estimate of N = 4"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
