@@ -165,7 +165,8 @@ burst. With S, a partial average of saturated symbols loses to any reliable sibl
 
 Because R is cleared for ``burst`` as well as for ``sat``, a leaf counted in S is a clean one, so S
 also tells the hold whether a window has a clean leaf. The clean bit of an estimate is the OR of the
-S bits of its two final inputs.
+S bits of its two final inputs. Beside S every value carries the whole bit W, set when every leaf
+beneath it is valid and clean (the AND where S is the OR), which only the doubt rules read.
 
 Hold of the last clean estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -183,9 +184,10 @@ Output k+2 is the only one whose window has no clean leaf, and it puts out the e
 k+1, whose window still reaches symbol k-3. A burst of L >= 2N-3 symbols leaves L + 4 - 2N outputs
 held in this way. The estimates around it average only the symbols outside the reach.
 
-A held output repeats the f of the output before it, so n_j is 0 and the step rule stays quiet
-throughout the run. The first clean estimate after the run is compared with the held one in the
-usual way.
+A held output repeats the f of the output before it, so n_j is 0 throughout the run. The first
+clean estimate after the run takes its jump number against the held one in the usual way. Neither
+raises a doubt flag, because a held window, like every window that reaches a flagged symbol, is not
+whole (below).
 
 Nothing is held with V = 1 before the first clean estimate after reset. Reset clears the carried value
 to e = 0 with V = 0, so until then an output without a clean leaf has V = 0, takes part in no jump
@@ -284,8 +286,16 @@ Doubtful estimates
 The estimate can go wrong in two ways that no pilot sees when they end before the next pilot: the
 unwrapping slips and slips back, or the carrier makes an excursion that the estimate follows only
 modulo a period and that returns. We flag a symbol as doubtful (``doubt``) when either of two rules
-holds. Both compare estimates with V = 1 only, and both are the same in QPSK and BPSK, since f is a
-9-bit fraction of the period in both.
+holds. Both are the same in QPSK and BPSK, since f is a 9-bit fraction of the period in both.
+
+Both rules compare only estimates whose windows are whole. An estimate is whole (W = 1) when every
+leaf of its window, x-N to x+N, is clean. The tree forms W as the AND of the clean bits beneath each
+value, beside S, and W of an estimate is the AND of W of its two final inputs. A held estimate and
+every estimate whose window reaches a saturated or burst-flagged symbol therefore raise no flag, and
+nor does an estimate compared with one of them. Next to a burst the estimates average only the few
+clean leaves on one side, so they are far noisier than a whole window, and with V alone they raised
+flags that made the frame unit erase the interval around the burst (the top-level test
+``test_top_llr.clipped_bursts_and_signs``). A slip in such a window is left to the pilots.
 
 The step rule looks at the same difference Δ as the jump number. With a narrow linewidth the estimate
 moves a few units of 512 a period from one symbol to the next, but an unwrapping error needs a step
@@ -295,10 +305,11 @@ period or more on the shorter arc is doubtful::
    step(k) = 1   for 192 <= |Δ| <= 320   (N >= 4)
    step(k) = 1   for 128 <= |Δ| <= 384   (N = 2 and 3)
 
-A step of a quarter period, the limit we used before at every N, stays 64 units clear of the jump
-threshold and flagged about four times as many intervals at N = 4 and the SNR of BER 10^-3, nearly
-all of them noise. At N = 2 and 3 the excursion rule is off and the estimate slips more often, so the
-step rule keeps the quarter period there, and the span rule of the frame unit keeps its cost down.
+with W = 1 for both estimates. A step of a quarter period, the limit we used before at every N,
+stays 64 units clear of the jump threshold and flagged about four times as many intervals at N = 4
+and the SNR of BER 10^-3, nearly all of them noise. At N = 2 and 3 the estimate slips more often, so
+the step rule keeps the quarter period there, and the span rule of the frame unit keeps its cost
+down.
 
 The excursion rule looks at the net movement of the unwrapped estimate over a span of 8 symbols.
 We form u = 512·n_b + f, an 11-bit count of periods and fractions (n_b has bit 1 cleared in BPSK,
@@ -306,32 +317,64 @@ so u is a 10-bit count there), and take its difference with the symbol 8 earlier
 arc of a turn::
 
    ν(k) = u(k) - u(k-8)   wrapped to -1024 .. 1023 (QPSK) or -512 .. 511 (BPSK)
-   excursion(k) = 1   for |ν(k)| >= 224
+   excursion(k) = 1   for |ν(k)| >= T, with W = 1 and V = 1 for both estimates
 
-224 is 7/16 of a period (39.4° of carrier phase in QPSK, 78.8° in BPSK). The earlier limit of 5/16
-caught more of the 40° to 50° excursions but flagged 2.6% of the intervals at 9.8 dB and N = 4, which
-the counted BER cannot afford. A slip that builds up over
-several moderate steps moves u by a whole period, and a carrier excursion moves it by the part of the
-excursion that the estimate can see (below), so both show here even when no single step is large.
-The window of 8 is about the time the estimate needs to follow a jump at N = 4, and the threshold
-keeps the clean-link cost small (table below). The frame unit erases only the span of an interval
-between its first and last flag, widened by two symbols, so the cost of a flag is a few symbols
-rather than the whole interval. The rule applies at N = 4 and above only. At N = 2
-and 3 the estimate follows a jump within a few symbols, so the step rule sees what there is to see,
-and the step rule alone already flags 7 to 10% of the intervals at 9.8 dB (table below), which the
-excursion rule would only raise. At N = 8 the estimate needs about 17 symbols to follow a jump, so
-an excursion moves u by less over 8 symbols and fewer are caught (table below).
+A slip that builds up over several moderate steps moves u by a whole period, and a carrier
+excursion moves it by the part of the excursion that the estimate can see (below), so both show here
+even when no single step is large.
+
+The limit T follows the noise of ν. A fixed limit cannot serve both ends of the SNR range: the
+99.9% point of \|ν\| at N = 4 is 142 (25°) at 10.5 dB and 86 (15°) at 14 dB, while an excursion 30°
+from a quarter turn moves u by at most 171. A limit low enough for that at 14 dB flags 0.7% of the
+intervals at 10.5 dB, each of them erased whole by the frame unit. So each polarization keeps a
+level M (17 bits) of the mean movement, and T is a multiple of it between a floor and a ceiling::
+
+   T = min(max(((M >> 7) · C) >> 6, F), 224)
+
+============ ======== ==================
+N            C        F
+============ ======== ==================
+2 to 5       52       144 (25.3°)
+6 and 7      56       144 (25.3°)
+8            56       160 (28.1°)
+============ ======== ==================
+
+After every valid block in which the first 8 lanes all compare (both estimates whole), M takes the
+capped movement of those lanes::
+
+   M <- M + Σ_{i=0..7} min(|ν(i)|, 127) - (M >> 7)
+
+so M >> 7 settles at 8 times the mean capped movement, with a time constant of 128 such blocks. The
+cap keeps excursions and slips from lifting the level. A block is compared against T as it stood
+before the block, so its flags depend on earlier blocks only. Reset sets M to 2^17 - 1, which puts T
+at the ceiling until the level has come down. The ceiling is the fixed limit we used before, so no
+SNR flags fewer excursions than then. The floor keeps to the limit of the frame format, 25°, and at
+N = 8 a little above it, because the penalty budget is set at N = 8.
+
+For example, at 10.5 dB and N = 4 the mean capped movement is about 28, so M >> 7 is about 230 and
+T = (230 · 52) >> 6 = 186, 32.7° of carrier phase. A 50° excursion over 14 symbols, which the
+estimate follows by -40° (228), is flagged on its entry and its return, and one 30° from a quarter
+turn is flagged only when noise helps. At 14 dB the level is about 166 and T = 134, so T sits at the
+floor of 144, and a -60° excursion over 18 symbols, which the estimate follows by +30° (171), is
+flagged on both edges.
+
+At N = 2 and 3 the rule runs on the estimate that N = 4 would give instead of u, because the
+estimate of a window of 5 or 7 is too noisy for it (on it, even the ceiling flags 2.3% of the
+intervals at 10.5 dB and N = 2). That estimate is 2·A4(x-4), which the tree forms anyway. It is
+rounded to f4 exactly as f is, carries W of A4(x-4), and its movement over 8 symbols is taken on the
+shorter arc of one period (-256 .. 255), with no unwrapping. So at N = 2 and 3 the excursion rule
+costs and catches as it does at N = 4. At N = 8 the estimate needs about 17 symbols to follow a jump,
+so an excursion moves u by less over 8 symbols and fewer are caught (tables below).
 
 For lanes below 8 the earlier estimates of the excursion rule are the last 8 of the previous valid
-block, kept in a register per polarization (u and V). Reset clears their V bits, so the first 8
-valid estimates after reset have no excursion flag, and the first valid estimate after reset has no
-step flag. An estimate with V = 0 raises neither flag. A held estimate raises no step flag, but it
-can raise an excursion flag when the estimate it repeats lies far from the one 8 symbols earlier.
-The two flags leave apart, as ``doubt.step`` and ``doubt.excursion``, in the same cycle and output
-lane as their symbol on ``out``.
+block, kept in a register per polarization (u or f4, with V and W), as the rule used them. Reset
+clears their bits, so the first 8 valid estimates after reset have no excursion flag, and the first
+valid estimate after reset has no step flag. The two flags leave apart, as ``doubt.step`` and
+``doubt.excursion``, in the same cycle and output lane as their symbol on ``out``.
 
-A change of ``cpe_n`` or of modulation between blocks can move u and raise flags around the change.
-They only erase, and a change of modulation comes with a cold start.
+A change of ``cpe_n`` or of modulation between blocks can move u and raise flags around the change,
+and the level adapts to the new window over its time constant. Flags only erase, and a change of
+modulation comes with a cold start.
 
 What the estimate can see
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -343,141 +386,136 @@ fourth-power (square) angle as it was, so no estimator of this kind can tell a 9
 that returns between two pilots from no excursion at all. Only a pilot inside the excursion or
 differential decoding can. For QPSK:
 
-============ ======================= ==============================
-Excursion a  Decisions while it lasts Estimate follows by
-============ ======================= ==============================
-below 45°    right, after the lag     a
-50°          a quarter turn off       -40°
-70°          a quarter turn off       -20°
-90°          a quarter turn off       0
-110°         a quarter turn off       +20°
-135°         a quarter or half off    ±45° (half a period)
-160°         half a turn off          -20°
-180°         half a turn off          0
-============ ======================= ==============================
+============ ======================== ==============================
+Excursion a  Decisions while it lasts  Estimate follows by
+============ ======================== ==============================
+below 45°    right, after the lag      a
+50°          a quarter turn off        -40°
+70°          a quarter turn off        -20°
+90°          a quarter turn off        0
+110°         a quarter turn off        +20°
+135°         a quarter or half off     ±45° (half a period)
+160°         half a turn off           -20°
+180°         half a turn off           0
+============ ======================== ==============================
 
-The estimate noise at the default window is large against 20°, so only the excursions the estimate
-follows by about 40° or more can be flagged without erasing a large part of a clean link. The model
-ran carrier excursions that return after 2, 3, 5, 8, 12 and 19 symbols, both signs, 72 of each size,
-200 symbols apart, at 10.5 dB and N = 4 (``make measure-cpe-doubt``). An excursion counts as harmful
-when it leaves 3 or more wrong decisions, and as caught when a flag lies between 8 symbols before it
-and 24 after its end.
+The estimate noise near the SNR of BER 10^-3 is large against 20°, so there only the excursions the
+estimate follows by about 35° or more can be flagged without erasing a large part of a clean link,
+while at higher SNR the limit comes down to its floor. The model ran carrier excursions that return
+after 2, 3, 5, 8, 12 and 19 symbols, both signs, 72 of each size, 800 symbols apart, at N = 4
+(``make measure-cpe-doubt``). An excursion counts as harmful when it leaves 3 or more wrong
+decisions, and as caught when a flag lies between 8 symbols before it and 24 after its end. The
+table gives the harmful ones and, after the comma, those caught by either rule.
 
-=========== ======== =================== ======================
-Excursion   Harmful  Caught, step only   Caught, both rules
-=========== ======== =================== ======================
-3° to 25°   2        1                   2
-40°         21       6                   20
-45°         43       13                  36
-50°         48       17                  43
-70°         60       1                   1
-90°         60       0                   0
-110°        61       1                   1
-135°        62       21                  43
-160°        61       1                   1
-180°        61       0                   0
-=========== ======== =================== ======================
+=========== ============ ============ ============
+Excursion   10.5 dB      12 dB        14 dB
+=========== ============ ============ ============
+25°         4, 4         1, 1         0, 0
+40°         28, 26       25, 24       23, 22
+45°         39, 33       43, 38       45, 42
+50°         50, 41       47, 42       49, 46
+60°         59, 22       58, 24       58, 37
+65°         59, 8        59, 18       60, 31
+70°         61, 1        61, 1        60, 4
+90°         61, 0        60, 0        60, 0
+110°        60, 2        60, 6        60, 9
+135°        60, 46       60, 51       60, 53
+160°        60, 3        60, 4        60, 9
+180°        61, 0        60, 0        60, 0
+=========== ============ ============ ============
 
-With the earlier limits the same run caught 21, 40, 45 and 57 of the 40°, 45°, 50° and 135°
-excursions and 8 to 13 of those at 70°, 110° and 160°. A caught excursion is erased only over the
-span between its first and last flag, so one whose return raises no flag can still leave symbols
-unerased. The top-level run gives the rate of what leaves (frame unit section).
+The limit sits at 35° at 10.5 dB, 29° at 12 dB and on its floor of 25.3° at 14 dB (first table
+below). Most of the excursions missed at 14 dB last 2 or 3 symbols, which move a 9-symbol average by
+a third of their angle or less, so no limit above the noise sees them. With the fixed limit of 224
+the 10.5 dB run caught 20 of 21 harmful excursions at 40°, 36 of 43 at 45°, 43 of 48 at 50° and 43
+of 62 at 135° (200 symbols apart). A caught excursion is erased with its whole interval by the frame
+unit. The top-level run gives the rate of what leaves (frame unit section).
 
-At larger N the estimate follows more slowly and its noise is lower. The sweep of
-``make measure-cpe-doubt`` runs 36 events of each size (harmful, then caught with both rules):
+At larger N the estimate follows more slowly and its noise is lower, and at N = 2 the rule sees the
+estimate of N = 4. The sweep of ``make measure-cpe-doubt`` runs 36 events of each size at 10.5 dB
+(harmful, then caught with both rules):
 
-=========== ============ ============
-Excursion   N = 6        N = 8
-=========== ============ ============
-40°         14, 14       12, 11
-45°         18, 16       16, 9
-50°         28, 22       28, 17
-70°         32, 0        30, 0
-90°         30, 0        30, 0
-110°        30, 2        30, 0
-135°        31, 23       30, 16
-160°        30, 1        30, 1
-180°        30, 0        30, 0
-=========== ============ ============
+=========== ============ ============ ============
+Excursion   N = 2        N = 6        N = 8
+=========== ============ ============ ============
+40°         17, 16       9, 9         9, 9
+45°         24, 22       18, 18       17, 14
+50°         25, 17       24, 19       25, 16
+60°         30, 17       29, 14       29, 10
+65°         30, 7        29, 4        29, 2
+70°         30, 6        30, 1        29, 1
+90°         30, 1        30, 0        30, 0
+110°        31, 3        30, 0        30, 0
+135°        32, 29       31, 24       31, 19
+160°        31, 6        31, 4        31, 2
+180°        30, 1        30, 0        30, 0
+=========== ============ ============ ============
 
 Quarter and half turns made as ramps over 2 to 6 symbols and taken back after 3 to 11 symbols (192
 harmful) were caught 57 times by the step rule and 73 times with both rules under the earlier
-limits, through the estimate's disturbance while the fourth-power angle sweeps a whole turn. This
-run was not repeated with the present limits.
+limits of a quarter and 5/16 of a period, through the estimate's disturbance while the fourth-power
+angle sweeps a whole turn. This run was not repeated since.
 
-The cost on a clean link is the share of 32-symbol intervals that hold a flag, and the share of
-symbols that the frame unit's span rule erases (linewidth times symbol period 5·10^-5, QPSK). The
-estimator's own slips are counted as in the first table of ``make measure-cpe-doubt``, and a slip
-counts as caught when a flag lies within 16 symbols of it, by the step rule alone or by either rule.
-The first rows come from that target (195,000 symbols a point), the sweep over N from its second
-part (78,000 symbols a point, with the 7.68 GBd linewidth of 2·10^-4 in the last two rows).
+The cost on a clean link is the share of 32-symbol intervals that hold a flag, the share of symbols
+that the span rule erases (first to last flag of an interval, two more on each side), and the share
+erased when an interval with an excursion flag goes whole and step flags keep the span, which is
+the frame unit's rule (linewidth times symbol period 5·10^-5, QPSK). The estimator's own slips are
+counted as in the first table of ``make measure-cpe-doubt``, and a slip counts as caught when a flag
+lies within 16 symbols of it, by the step rule alone or by either rule. The limit is the median
+excursion limit after the level has settled. The first rows come from that target (195,000 symbols
+a point), the sweep over N from its second part (78,000 symbols a point, with the 7.68 GBd
+linewidth of 2·10^-4 in the last two rows).
 
-============ === ============= ============= ========== ======= ======== ==========
-Es/N0        N   Step rule     Both rules    Span       Slips   Caught   By either
-============ === ============= ============= ========== ======= ======== ==========
-10.5 dB      4   0.07 %        0.12 %        0.026 %    0       none     none
-10.5 dB      8   0             0.03 %        0.005 %    0       none     none
-10.2 dB      4   0.20 %        0.31 %        0.074 %    4       3        4
-10.2 dB      8   0             0.03 %        0.005 %    0       none     none
-9.8 dB       4   0.51 %        0.66 %        0.153 %    6       4        6
-9.8 dB       8   0.03 %        0.10 %        0.020 %    0       none     none
-8.0 dB       4   6.48 %        9.55 %        2.58 %     158     122      158
-6.5 dB       8   9.37 %        12.6 %        3.77 %     242     233      241
-9.8 dB       2   6.96 %        (step only)   1.35 %     54      41       41
-9.8 dB       3   10.3 %        (step only)   1.90 %     41      40       40
-9.8 dB       4   0.58 %        0.91 %        0.25 %     7       5        7
-9.8 dB       5   0.33 %        0.45 %        0.12 %     2       2        2
-9.8 dB       6   0.33 %        0.45 %        0.11 %     4       4        4
-9.8 dB       7   0.12 %        0.16 %        0.044 %    0       none     none
-9.8 dB       8   0.04 %        0.08 %        0.014 %    0       none     none
-10.5 dB      2   3.50 %        (step only)   0.62 %     24      15       15
-10.5 dB      3   5.19 %        (step only)   0.87 %     26      25       25
-10.5 dB      4   0.16 %        0.16 %        0.037 %    0       none     none
-10.5 dB      6   0.12 %        0.12 %        0.049 %    1       1        1
-10.5 dB      8   0             0             0          0       none     none
-10.2 dB (a)  4   0.37 %        0.49 %        0.11 %     2       2        2
-10.2 dB (a)  8   0             0             0          0       none     none
-============ === ============= ============= ========== ======= ======== ==========
+============ === ========= ========= ======== ======== ====== ====== ====== ======
+Es/N0        N   Step      Both      Span     Whole    Slips  Caught By     Limit
+                 rule      rules                              (step) either
+============ === ========= ========= ======== ======== ====== ====== ====== ======
+14.0 dB      4   0         0         0        0        0      none   none   25.3°
+12.0 dB      4   0         0         0        0        0      none   none   28.8°
+10.5 dB      4   0.07 %    0.15 %    0.032 %  0.121 %  0      none   none   35.2°
+10.5 dB      8   0         0.03 %    0.005 %  0.033 %  0      none   none   28.1°
+10.2 dB      4   0.20 %    0.35 %    0.086 %  0.290 %  4      3      4      36.7°
+10.2 dB      8   0         0.03 %    0.005 %  0.033 %  0      none   none   28.1°
+9.8 dB       4   0.51 %    0.67 %    0.156 %  0.401 %  6      4      6      38.8°
+9.8 dB       8   0.03 %    0.12 %    0.023 %  0.102 %  0      none   none   28.1°
+8.0 dB       4   6.48 %    9.55 %    2.577 %  7.270 %  158    122    158    39.4°
+6.5 dB       8   9.37 %    12.61 %   3.772 %  10.421 % 242    233    241    39.4°
+9.8 dB       2   6.96 %    7.25 %    1.441 %  1.965 %  54     41     43     39.4°
+9.8 dB       3   10.26 %   10.42 %   1.978 %  2.399 %  41     40     41     39.4°
+9.8 dB       4   0.58 %    0.91 %    0.246 %  0.734 %  7      5      7      39.4°
+9.8 dB       5   0.33 %    0.45 %    0.116 %  0.315 %  2      2      2      36.9°
+9.8 dB       6   0.33 %    0.45 %    0.131 %  0.418 %  4      4      4      35.3°
+9.8 dB       7   0.12 %    0.25 %    0.068 %  0.247 %  0      none   none   29.5°
+9.8 dB       8   0.04 %    0.12 %    0.021 %  0.090 %  0      none   none   28.1°
+10.5 dB      2   3.50 %    3.54 %    0.623 %  0.658 %  24     15     16     36.0°
+10.5 dB      3   5.19 %    5.23 %    0.878 %  0.913 %  26     25     26     36.0°
+10.5 dB      4   0.16 %    0.16 %    0.044 %  0.095 %  0      none   none   36.0°
+10.5 dB      5   0.04 %    0.04 %    0.006 %  0.006 %  0      none   none   33.4°
+10.5 dB      6   0.12 %    0.12 %    0.049 %  0.124 %  1      1      1      31.8°
+10.5 dB      7   0         0         0        0        0      none   none   26.9°
+10.5 dB      8   0         0         0        0        0      none   none   28.1°
+10.2 dB (a)  4   0.37 %    0.49 %    0.109 %  0.283 %  2      2      2      39.4°
+10.2 dB (a)  8   0         0         0        0        0      none   none   28.8°
+============ === ========= ========= ======== ======== ====== ====== ====== ======
 
 (a) linewidth times symbol period 2·10^-4 (7.68 GBd).
 
 At N of 4 and above every slip near the SNR of BER 10^-3 lies within 16 symbols of a flag. At N = 2
-and 3 only the step rule applies, and a quarter of the slips at N = 2 raise no flag nearby. A slip that returns before the
-next pilot therefore lies inside the erased span, and one that does not return is left to the pilots.
-With the earlier limits (a quarter period for a step, 5/16 of a period for the excursion rule) the same
-run flagged 2.55% of the intervals at 9.8 dB and N = 4, and each of them was erased whole.
+and 3 most of the flags still come from the step rule, and a quarter of the slips at N = 2 raise no
+flag nearby. A slip that returns before the next pilot therefore lies inside the erased span, and one
+that does not return is left to the pilots. With the fixed limit of 224 the same run erased 0.088%,
+0.257% and 0.385% of the symbols at 10.5, 10.2 and 9.8 dB and N = 4 under the frame unit's rule, and
+0.033% and 0.085% at 10.2 and 9.8 dB and N = 8, so the scaled limit costs about 0.03% more at N = 4
+and nothing measurable at N = 8 near the penalty point.
 
-An erased bit reaches the FEC decoder as LLR 0, which counts as half an error. At 9.8 dB and N = 4 the
-span rule erases 0.15% of the payload, which adds about 7.7·10^-4 to the counted BER, and 0.074% at
-10.2 dB adds about 3.7·10^-4. At N = 8 the cost is at most 0.02%. The penalty runs
-(``make test-top-penalty`` and ``make test-top-penalty-n4``) give the erased share of every point
-beside the BER of the kept bits.
+An erased bit reaches the FEC decoder as LLR 0, which counts as half an error. At 10.2 dB and N = 4
+the frame unit's rule erases 0.29% of the symbols, which adds about 1.5·10^-3 to the counted BER. At
+N = 8 it is 0.033%, about 1.7·10^-4. The penalty runs (``make test-top-penalty`` and ``make
+test-top-penalty-n4``) give the erased share of every point beside the BER of the kept bits.
 
-The span misses the start of some returning excursions, because the excursion rule looks back 8
-symbols while the estimate lags (frame unit, limits). Erasing the whole interval around a flag of the
-excursion rule alone, and keeping the span for step flags, would cover them. The ``doubt`` interface
-carries the two flags apart, so the frame unit can give each its own rule (frame unit section). The
-first table of ``make measure-cpe-doubt`` also gives what that rule would erase on a clean link, as a
-share of all symbols:
-
-========= === ========== ================
-Es/N0     N   Span       Whole interval
-                         for excursions
-========= === ========== ================
-10.5 dB   4   0.026 %    0.088 %
-10.2 dB   4   0.074 %    0.257 %
-9.8 dB    4   0.153 %    0.385 %
-10.2 dB   8   0.005 %    0.033 %
-9.8 dB    8   0.020 %    0.085 %
-========= === ========== ================
-
-At 10.2 dB and N = 4 the difference of 0.18% would add about 9·10^-4 to the counted BER, nearly as
-much again as the BER itself at the target point.
-
-The frame-level model erases more on the penalty channel, which adds 3 dB of PDL and a 2 GHz offset
-to the run above. With the frame unit's rules it erases 0.90% and 0.46% of the payload at 9.8 and
-10.2 dB and N = 4, of which 0.68% and 0.31% are whole intervals after excursion flags, and 0.10% and
-0.06% at N = 8 (``make model-ber-n4`` and ``make model-ber``).
+The model also clipped bursts of 1 to 16 symbols at 10.5 dB (391 at each N, the third table of
+``make measure-cpe-doubt``). With the whole-window rule none of them raised a doubt flag within 12
+symbols, against 13 at N = 4 and 5 at N = 8 with V alone, and the slips stayed at 3 and 0.
 
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
@@ -550,7 +588,8 @@ Cycle Stage
 12    Prefix sums
 13    Carry, n_b
 14    Phase and decision, u
-15    Excursion flags
+15    Excursion movement \|ν\|
+16    Excursion limit and flags, level update
 15-16 Output alignment
 15-21 Error: angle α and NCO phasor, decision point and coefficient sums, r,
       pre-add, products, post-adds, rounding
@@ -559,8 +598,11 @@ Cycle Stage
 
 The hold is a parallel prefix over the lanes that finds the nearest lane with a clean window at or
 below each one. Each of its levels is a 2:1 select, and its 7 levels in the full build take about as
-long as one narrow add, so they share cycle 10 with the rounding. The unwrap carry and the carried estimate
-of the hold are the only recursions that close in one cycle.
+long as one narrow add, so they share cycle 10 with the rounding. The unwrap carry, the carried estimate
+of the hold and the excursion level are the recursions that close in one cycle. The level update is
+an add of the registered sum of 8 capped magnitudes, and the limit that cycle 16 compares with is
+formed from the level register by a constant multiply of 10 bits by 6 bits and a clamp, so the flags
+of a block see the level of the blocks before it whatever the bubbles.
 
 Verification
 ------------
@@ -602,14 +644,21 @@ burst neighbors                Bursts of 2N-3 to 2N+4 symbols clipped at random 
                                ``burst`` on the two symbols on each side, at N = 4 and 8 in
                                QPSK and N = 4 in BPSK. Apart from the model, checks the hold as
                                above, that exactly L + 4 - 2N outputs of each burst are held,
-                               and that the estimate never changes its quadrant against the
-                               carrier. Requires a window with R = 0 throughout
+                               that the estimate never changes its quadrant against the
+                               carrier, and that no step or excursion flag comes from a window
+                               that reaches a flagged symbol or is compared with one. Requires
+                               a window with R = 0 throughout
 doubt flags                    Noise far below lock SNR at N = 2 to 4, QPSK and BPSK. Requires
                                step and excursion flags, also on output lane 0 and on lanes
                                whose earlier estimate lies in the previous block
 carrier excursions             Jumps of 50°, 135° and 90° that return within 20 symbols, QPSK
                                and BPSK, checked against the model. Requires an excursion flag
                                without a step flag
+excursion limit                500 quiet blocks, then ±60° excursions over 18 symbols, then 300
+                               noisier blocks, at N = 4 and N = 2. Apart from the model, checks
+                               that every excursion is flagged on both polarizations. Requires
+                               a limit at the floor, one between floor and ceiling, and a flag
+                               from the estimate of N = 4 at N = 2
 slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
                                from the previous block, and π/2 jumps on input block boundaries
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with
@@ -637,8 +686,8 @@ part of CI, because its simulator build takes 10 to 20 minutes.
 Run                             Tests  Passed  Line and branch coverage of the unit
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
-test-cpe-reduced (9 lanes)      12     12      not measured since the doubt flags
-test-cpe-full (65 lanes)        12     12      not measured
+test-cpe-reduced (9 lanes)      13     13      not measured since the doubt flags
+test-cpe-full (65 lanes)        12     12      not run with the noise-scaled limit
 =============================== ====== ======= =====================================
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not

@@ -138,6 +138,7 @@ class CpeModel:
         self.prev_v = np.zeros(2, dtype=bool)
         self.prev_w = np.zeros(2, dtype=bool)
         self.level = np.full(2, (1 << LEVEL_W) - 1, dtype=np.int64)
+        self.limit = np.full(2, EXCURSION_CEILING, dtype=np.int64)
         self.carry = np.zeros(2, dtype=np.int64)
         self.prev_u = np.zeros((2, SPAN), dtype=np.int64)
         self.prev_uv = np.zeros((2, SPAN), dtype=bool)
@@ -323,6 +324,7 @@ class CpeModel:
 
         scale, floor = excursion_scale(n)
         limit = min(max(((self.level[pol] >> LEVEL_SHIFT) * scale) >> 6, floor), EXCURSION_CEILING)
+        self.limit[pol] = limit
         self.stats["floor_limits" if limit == floor else "ceiling_limits" if limit == EXCURSION_CEILING
                    else "scaled_limits"] += 1
         if pair[:LEVEL_LANES].all():

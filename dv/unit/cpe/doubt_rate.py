@@ -9,9 +9,10 @@ finds every slip as a move of the unwrapped estimate error to a new quadrant. A 
 symbols of where the error crossed the midpoint between the old and the new quadrant, counted for the
 step rule alone and for both rules.
 
-The second table puts carrier excursions that return after a few symbols into the same channel. An
-excursion is harmful when 3 or more decisions around it are off the quadrant held before it, and
-caught when a flag lies between 8 symbols before it and 24 after its end.
+The second table puts carrier excursions that return after a few symbols into the same channel, 800
+symbols apart so that they hardly raise the excursion limit. An excursion is harmful when 3 or more
+decisions around it are off the quadrant held before it, and caught when a flag lies between 8 symbols
+before it and 24 after its end. The limit column gives the median excursion limit of the clean link.
 
 The third table clips bursts of 1 to 16 symbols to full scale. A clipped symbol lies on a diagonal of
 the ADC frame, which the frequency offset turns from symbol to symbol against the estimator frame.
@@ -29,9 +30,9 @@ SETTLE = 300
 INTERVAL = 32
 NEAR = 16
 GUARD = 2
-SIZES = (3, 10, 25, 40, 45, 50, 70, 90, 110, 135, 160, 180)
+SIZES = (3, 10, 25, 40, 45, 50, 60, 65, 70, 90, 110, 135, 160, 180)
 LENGTHS = (2, 3, 5, 8, 12, 19)
-SPACING = 200
+SPACING = 800
 HARMFUL = 3
 
 
@@ -51,14 +52,17 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=()):
         flags[:, start:start + length] |= SAT
     data = np.clip(np.stack([np.round(z.real), np.round(z.imag)], -1).astype(np.int64), -512, 511)
     fields = {"f": [], "nj": [], "doubt": [], "step": [], "decision": []}
+    limits = []
     for number in range(blocks):
         span = slice(number * lanes, (number + 1) * lanes)
         result = model.block(data[:, span], flags[:, span], np.zeros(lanes, dtype=np.int64), number & 255, False,
                              window)
         for name, values in fields.items():
             values.append(result[name][0])
+        limits.append(int(model.limit[0]))
     # output lane i carries the input symbol LAG symbols earlier
     out = {name: np.concatenate(values)[LAG:] for name, values in fields.items()}
+    out["limit"] = np.array(limits)
     out["offset"] = (out["decision"] - quadrant[0][:len(out["decision"])]) % 4
     return out
 
@@ -94,8 +98,9 @@ def clean_link(snr_db, window, blocks, lanes, seed, linewidth):
     def share(flags):
         return flags[:count * INTERVAL].reshape(count, INTERVAL).any(axis=1).mean()
 
+    limit = np.median(out["limit"][len(out["limit"]) // 4:]) * 90 / 512
     return (share(step), share(doubt), span_share(doubt, count), whole_share(doubt, step, count), len(slips), caught,
-            caught_both, len(step))
+            caught_both, len(step), limit)
 
 
 def span_share(flags, count):
@@ -170,16 +175,16 @@ def clipped_bursts(snr_db, window, lanes, seed, linewidth, blocks):
 
 
 def sweep(args):
-    print(f"{'linewidth':>9} {'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'slips':>6} "
-          f"{'caught':>7} {'by both':>8}")
+    print(f"{'linewidth':>9} {'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'whole':>8} "
+          f"{'slips':>6} {'caught':>7} {'by both':>8} {'limit':>6}")
     points = [(5e-5, snr_db, window) for snr_db in (9.8, 10.5) for window in range(2, 9)]
     points += [(2e-4, 10.2, 4), (2e-4, 10.2, 8)]
     for linewidth, snr_db, window in points:
-        step, both, span, _, slips, caught, caught_both, _ = clean_link(snr_db, window, 1200, args.lanes, args.seed,
-                                                                     linewidth)
+        step, both, span, whole, slips, caught, caught_both, _, limit = clean_link(snr_db, window, 1200, args.lanes,
+                                                                                   args.seed, linewidth)
         print(f"{linewidth:>9.0e} {snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% "
-              f"{100 * span:>7.3f}% {slips:>6} {caught:>7} {caught_both:>8}")
-    for window in (6, 8):
+              f"{100 * span:>7.3f}% {100 * whole:>7.3f}% {slips:>6} {caught:>7} {caught_both:>8} {limit:>5.1f}")
+    for window in (2, 6, 8):
         print()
         print(f"Carrier excursions at 10.5 dB, N = {window}")
         print(f"{'size':>5} {'events':>7} {'harmful':>8} {'step rule':>10} {'both rules':>11}")
@@ -200,18 +205,20 @@ def main():
         sweep(args)
         return
     print(f"{'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'whole':>8} {'slips':>6} "
-          f"{'caught':>7} {'by both':>8} {'symbols':>8}")
-    for snr_db, window in ((10.5, 4), (10.5, 8), (10.2, 4), (10.2, 8), (9.8, 4), (9.8, 8), (8.0, 4), (6.5, 8)):
-        step, both, span, whole, slips, caught, caught_both, symbols = clean_link(snr_db, window, args.blocks,
-                                                                                  args.lanes, args.seed, args.linewidth)
+          f"{'caught':>7} {'by both':>8} {'symbols':>8} {'limit':>6}")
+    points = ((14.0, 4), (12.0, 4), (10.5, 4), (10.5, 8), (10.2, 4), (10.2, 8), (9.8, 4), (9.8, 8), (8.0, 4), (6.5, 8))
+    for snr_db, window in points:
+        step, both, span, whole, slips, caught, caught_both, symbols, limit = clean_link(
+            snr_db, window, args.blocks, args.lanes, args.seed, args.linewidth)
         print(f"{snr_db:>6.1f}dB {window:>3} {100 * step:>9.2f}% {100 * both:>10.2f}% {100 * span:>7.3f}% "
-              f"{100 * whole:>7.3f}% {slips:>6} {caught:>7} {caught_both:>8} {symbols:>8}")
-    print()
-    print("Carrier excursions at 10.5 dB, N = 4")
-    print(f"{'size':>5} {'events':>7} {'harmful':>8} {'step rule':>10} {'both rules':>11}")
-    table = excursions(10.5, 4, args.lanes, args.seed, args.linewidth, args.repeats)
-    for size, (events, harmful, step, both) in table.items():
-        print(f"{size:>5} {events:>7} {harmful:>8} {step:>10} {both:>11}")
+              f"{100 * whole:>7.3f}% {slips:>6} {caught:>7} {caught_both:>8} {symbols:>8} {limit:>5.1f}")
+    for snr_db in (10.5, 12.0, 14.0):
+        print()
+        print(f"Carrier excursions at {snr_db} dB, N = 4")
+        print(f"{'size':>5} {'events':>7} {'harmful':>8} {'step rule':>10} {'both rules':>11}")
+        table = excursions(snr_db, 4, args.lanes, args.seed, args.linewidth, args.repeats)
+        for size, (events, harmful, step, both) in table.items():
+            print(f"{size:>5} {events:>7} {harmful:>8} {step:>10} {both:>11}")
     for window in (4, 8):
         print()
         print(f"Clipped bursts at 10.5 dB, N = {window}")
