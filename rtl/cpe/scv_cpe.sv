@@ -78,12 +78,11 @@ module scv_cpe
   // Estimates and unwrapping
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate;
   logic [POLS-1:0][LANES-1:0] estimate_clean;
-  logic [POLS-1:0][LANES-1:0] estimate_whole;
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-2:0] near_estimate;
-  logic [POLS-1:0][LANES-1:0] near_whole;
+  logic [POLS-1:0][LANES-1:0] near_clean;
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] near_rounded, near_fraction;
   logic [POLS-1:0][LANES-1:0] near_usable;
-  logic [POLS-1:0][LANES-1:0] fraction_whole;
+  logic [POLS-1:0][LANES-1:0] fraction_clean;
   logic [LANES-1:0] estimate_present;
   logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] held_estimate;
   logic [POLS-1:0][LANES-1:0] held_valid;
@@ -98,6 +97,7 @@ module scv_cpe
   logic [POLS-1:0][LANES-1:0] position_valid_q;
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] near_position_q;
   logic [POLS-1:0][LANES-1:0] near_valid_q;
+  logic [POLS-1:0] quiet, quiet_q;
   logic [POLS-1:0][LANES-1:0] flagged;
 
   // Phase and decision
@@ -230,9 +230,8 @@ module scv_cpe
         .window_n(stage_window[A4_STAGE]),
         .estimate(estimate[p]),
         .estimate_clean(estimate_clean[p]),
-        .estimate_whole(estimate_whole[p]),
         .near_estimate(near_estimate[p]),
-        .near_whole(near_whole[p])
+        .near_clean(near_clean[p])
     );
   end
 
@@ -250,12 +249,12 @@ module scv_cpe
   end
 
   scv_cpe_delay #(
-      .WIDTH($bits(near_rounded) + $bits(near_whole) + $bits(estimate_whole)),
+      .WIDTH($bits(near_rounded) + $bits(near_clean) + $bits(estimate_clean)),
       .DEPTH(UNWRAP_STAGE - ESTIMATE_STAGE)
   ) u_near_delay (
       .clk(clk),
-      .in ({near_rounded, near_whole, estimate_whole}),
-      .out({near_fraction, near_usable, fraction_whole})
+      .in ({near_rounded, near_clean, estimate_clean}),
+      .out({near_fraction, near_usable, fraction_clean})
   );
 
   scv_cpe_delay #(
@@ -314,7 +313,7 @@ module scv_cpe
       .in_window(stage_window[ESTIMATE_STAGE]),
       .estimate(held_estimate),
       .estimate_valid(held_valid),
-      .estimate_whole(estimate_whole),
+      .estimate_clean(estimate_clean),
       .fraction(fraction),
       .reference(reference),
       .doubt(large_step)
@@ -349,14 +348,25 @@ module scv_cpe
     end
   end
 
+  // A block with low-power symbols in the lanes that feed the excursion level leaves it alone
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      quiet[p] = 1'b0;
+      for (int i = 0; i < CPE_LAG; i++) begin
+        quiet[p] |= lane_payload_q.flags[p][i].low_power;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     gamma_q <= gamma;
     phase_q <= phase;
     decision_q <= decision;
     doubt_q <= large_step;
-    position_valid_q <= fraction_valid & fraction_whole;
+    position_valid_q <= fraction_valid & fraction_clean;
     near_position_q <= near_fraction;
     near_valid_q <= near_usable;
+    quiet_q <= quiet;
     data_q <= lane_payload_q.data;
     flags_q <= lane_payload_q.flags;
     nco_q <= lane_payload_q.nco;
@@ -382,6 +392,7 @@ module scv_cpe
       .position_valid(position_valid_q),
       .near_position(near_position_q),
       .near_valid(near_valid_q),
+      .quiet(quiet_q),
       .excursion(doubt.excursion)
   );
 

@@ -2,7 +2,8 @@
 // earlier, and a net movement on the shorter arc of a turn at or above a limit is flagged. The limit
 // follows the noise: a level register per polarization averages the movement of lanes 0 to 7 over
 // earlier blocks, and the limit is a multiple of it between a floor and a ceiling. Windows of N = 2
-// and 3 use the estimate that N = 4 gives, on the shorter arc of one period.
+// and 3 use the estimate that N = 4 gives, on the shorter arc of one period. The leak of the level
+// is set per build for a time constant of about 1,000 symbols.
 module scv_cpe_excursion
   import scv_pkg::*;
 #(
@@ -19,14 +20,15 @@ module scv_cpe_excursion
     input logic [POLS-1:0][LANES-1:0] position_valid,
     input logic [POLS-1:0][LANES-1:0][NEAR_W-1:0] near_position,
     input logic [POLS-1:0][LANES-1:0] near_valid,
+    input logic [POLS-1:0] quiet,
     output logic [POLS-1:0][LANES-1:0] excursion
 );
 
   localparam int SPAN = 8;
   localparam int N_FIRST = 4;
   localparam int BPSK_W = POSITION_W - 1;
-  localparam int LEVEL_W = 17;
-  localparam int LEVEL_SHIFT = 7;
+  localparam int LEVEL_SHIFT = $clog2(1024 / LANES);
+  localparam int LEVEL_W = 10 + LEVEL_SHIFT;
   localparam int LEVEL_LANES = 8;
   localparam int CAP_W = 7;
   localparam int SUM_W = CAP_W + $clog2(LEVEL_LANES);
@@ -43,6 +45,12 @@ module scv_cpe_excursion
   logic [POLS-1:0][LANES-1:0] pair, pair_q;
   logic stage_valid;
   logic [3:0] stage_window;
+  scv_mod_e stage_modulation;
+  logic [POLS-1:0] quiet_q;
+  logic [3:0] last_window;
+  scv_mod_e last_modulation;
+  logic last_known;
+  logic changed;
   logic [POLS-1:0][LEVEL_W-1:0] level;
   logic [POLS-1:0][LIMIT_W-1:0] limit;
   logic [POLS-1:0][SUM_W-1:0] total;
@@ -99,7 +107,9 @@ module scv_cpe_excursion
   always_ff @(posedge clk) begin
     moved_q <= moved;
     pair_q <= pair;
+    quiet_q <= quiet;
     stage_window <= in_window;
+    stage_modulation <= in_modulation;
   end
 
   always_ff @(posedge clk) begin
@@ -129,6 +139,25 @@ module scv_cpe_excursion
     end
   end
 
+  // A block whose window or modulation differs from the last block's starts the level again from the
+  // top, since the movement it learnt belongs to the old setting.
+  assign changed = last_known && (stage_window != last_window || stage_modulation != last_modulation);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_known <= 1'b0;
+    end else if (stage_valid) begin
+      last_known <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid) begin
+      last_window <= stage_window;
+      last_modulation <= stage_modulation;
+    end
+  end
+
   // Limit from the level of earlier blocks
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
@@ -138,8 +167,8 @@ module scv_cpe_excursion
       scale = stage_window <= 4'd5 ? 6'd52 : 6'd56;
       floor = stage_window >= 4'd8 ? FLOOR_WIDE : FLOOR;
       scaled = LIMIT_W'(((LIMIT_W + 6)'(level[p][LEVEL_W-1:LEVEL_SHIFT]) * (LIMIT_W + 6)'(scale)) >> 6);
-      if (scaled < floor) limit[p] = floor;
-      else if (scaled > CEILING) limit[p] = CEILING;
+      if (changed || scaled > CEILING) limit[p] = CEILING;
+      else if (scaled < floor) limit[p] = floor;
       else limit[p] = scaled;
     end
   end
@@ -163,14 +192,17 @@ module scv_cpe_excursion
     end
   end
 
-  // The level moves only after a block whose lanes 0 to 7 all compared. Reset starts it at the top,
-  // so the limit starts at the ceiling and comes down as the link is seen.
+  // The level moves only after a block whose lanes 0 to 7 all compared and carry no low-power symbol,
+  // so a fade leaves the level of the link before it. Reset starts it at the top, so the limit starts
+  // at the ceiling and comes down as the link is seen.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       level <= '1;
     end else if (stage_valid) begin
       for (int p = 0; p < POLS; p++) begin
-        if (&pair_q[p][LEVEL_LANES-1:0]) begin
+        if (changed) begin
+          level[p] <= '1;
+        end else if (&pair_q[p][LEVEL_LANES-1:0] && !quiet_q[p]) begin
           level[p] <= level[p] + LEVEL_W'(total[p]) - (level[p] >> LEVEL_SHIFT);
         end
       end

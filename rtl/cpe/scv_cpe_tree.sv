@@ -3,9 +3,9 @@
 // the estimate of each lane is one more cell over two A3 or two A4 values picked by N. A partial
 // average with no reliable leaf beneath it enters the next cell as unreliable, whatever R its own
 // cell gave it, so that averages of saturated symbols never outweigh reliable ones. Each estimate
-// goes out with a clean bit, set when a valid reliable leaf lies beneath either of its two halves,
-// and a whole bit, set when every leaf of its window is. The A4 value of lane x - 4, which is the
-// estimate that N = 4 gives, leaves beside it for the excursion rule of the narrow windows.
+// goes out with a clean bit, set when a valid reliable leaf lies beneath either of its two halves.
+// The A4 value of lane x - 4, which is the estimate that N = 4 gives, leaves beside it with its own
+// clean bit for the excursion rule of the narrow windows.
 module scv_cpe_tree
   import scv_pkg::*;
 #(
@@ -21,9 +21,8 @@ module scv_cpe_tree
     input logic [3:0] window_n,
     output logic [LANES-1:0][ESTIMATE_W-1:0] estimate,
     output logic [LANES-1:0] estimate_clean,
-    output logic [LANES-1:0] estimate_whole,
     output logic [LANES-1:0][ESTIMATE_W-2:0] near_estimate,
-    output logic [LANES-1:0] near_whole
+    output logic [LANES-1:0] near_clean
 );
 
   localparam int A1_COUNT = LEAVES - 1;
@@ -71,15 +70,8 @@ module scv_cpe_tree
   logic [LANES-1:0] left_supported, right_supported, left_supported_q, right_supported_q;
   logic [LANES-1:0] final_valid;
   logic [LANES-1:0] final_reliable;
-
-  // Every leaf beneath is valid and reliable
-  logic [A1_COUNT-1:0] w1_q;
-  logic [A2_COUNT-1:0] w2_q;
-  logic [A3_COUNT-1:0] w3_q, w3_hold_q;
-  logic [A4_COUNT-1:0] w4_q;
-  logic [LANES-1:0] left_whole, right_whole, left_whole_q, right_whole_q;
   logic [LANES-1:0][ESTIMATE_W-2:0] near_q;
-  logic [LANES-1:0] near_whole_q;
+  logic [LANES-1:0] near_clean_q;
 
   // Level A1
   for (genvar j = 0; j < A1_COUNT; j++) begin : g_a1
@@ -107,9 +99,6 @@ module scv_cpe_tree
   always_ff @(posedge clk) begin
     a1_q <= a1;
     s1_q <= s1;
-    for (int j = 0; j < A1_COUNT; j++) begin
-      w1_q[j] <= leaf_reliable[j] && leaf_valid[j] && leaf_reliable[j+1] && leaf_valid[j+1];
-    end
   end
 
   // Level A2
@@ -138,9 +127,6 @@ module scv_cpe_tree
   always_ff @(posedge clk) begin
     a2_q <= a2;
     s2_q <= s2;
-    for (int j = 0; j < A2_COUNT; j++) begin
-      w2_q[j] <= w1_q[j] && w1_q[j+1];
-    end
   end
 
   // Level A3
@@ -169,9 +155,6 @@ module scv_cpe_tree
   always_ff @(posedge clk) begin
     a3_q <= a3;
     s3_q <= s3;
-    for (int j = 0; j < A3_COUNT; j++) begin
-      w3_q[j] <= w2_q[j] && w2_q[j+2];
-    end
   end
 
   // Level A4
@@ -202,10 +185,6 @@ module scv_cpe_tree
     a3_hold_q <= a3_q;
     s4_q <= s4;
     s3_hold_q <= s3_q;
-    w3_hold_q <= w3_q;
-    for (int j = 0; j < A4_COUNT; j++) begin
-      w4_q[j] <= w3_q[j] && w3_q[j+4];
-    end
   end
 
   // Window select, output lane i sits at leaf i + CPE_LAG
@@ -215,8 +194,6 @@ module scv_cpe_tree
       right[i] = '0;
       left_supported[i] = 1'b0;
       right_supported[i] = 1'b0;
-      left_whole[i] = 1'b0;
-      right_whole[i] = 1'b0;
       for (int window = CPE_N_MIN; window <= 4; window++) begin
         if (window_n == 4'(window)) begin
           left[i] = '{
@@ -231,8 +208,6 @@ module scv_cpe_tree
           };
           left_supported[i] = s3_hold_q[i+CPE_LAG-window];
           right_supported[i] = s3_hold_q[i+CPE_LAG+window-4];
-          left_whole[i] = w3_hold_q[i+CPE_LAG-window];
-          right_whole[i] = w3_hold_q[i+CPE_LAG+window-4];
         end
       end
       for (int window = 5; window <= CPE_N_MAX; window++) begin
@@ -241,8 +216,6 @@ module scv_cpe_tree
           right[i] = a4_q[i+CPE_LAG+window-8];
           left_supported[i] = s4_q[i+CPE_LAG-window];
           right_supported[i] = s4_q[i+CPE_LAG+window-8];
-          left_whole[i] = w4_q[i+CPE_LAG-window];
-          right_whole[i] = w4_q[i+CPE_LAG+window-8];
         end
       end
     end
@@ -253,11 +226,9 @@ module scv_cpe_tree
     right_q <= right;
     left_supported_q <= left_supported;
     right_supported_q <= right_supported;
-    left_whole_q <= left_whole;
-    right_whole_q <= right_whole;
     for (int i = 0; i < LANES; i++) begin
       near_q[i] <= a4_q[i+CPE_LAG-4].angle;
-      near_whole_q[i] <= w4_q[i+CPE_LAG-4];
+      near_clean_q[i] <= s4_q[i+CPE_LAG-4];
     end
   end
 
@@ -291,9 +262,8 @@ module scv_cpe_tree
   always_ff @(posedge clk) begin
     estimate <= final_mean;
     estimate_clean <= left_supported_q | right_supported_q;
-    estimate_whole <= left_whole_q & right_whole_q;
     near_estimate <= near_q;
-    near_whole <= near_whole_q;
+    near_clean <= near_clean_q;
   end
 
 endmodule

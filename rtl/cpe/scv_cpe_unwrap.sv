@@ -1,7 +1,7 @@
 // Rounds the window estimates of both polarizations, forms jump numbers against the previous
 // symbol and sums them into reference quadrant numbers. The sum runs as a parallel prefix within
 // the block, on top of a carry that holds the last reference number of the previous valid block.
-// Step flags compare only estimates whose windows are clean throughout.
+// Step flags compare only estimates that were not held.
 module scv_cpe_unwrap
   import scv_pkg::*;
 #(
@@ -16,7 +16,7 @@ module scv_cpe_unwrap
     input logic [3:0] in_window,
     input logic [POLS-1:0][LANES-1:0][ESTIMATE_W-1:0] estimate,
     input logic [POLS-1:0][LANES-1:0] estimate_valid,
-    input logic [POLS-1:0][LANES-1:0] estimate_whole,
+    input logic [POLS-1:0][LANES-1:0] estimate_clean,
     output logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] fraction,
     output logic [POLS-1:0][LANES-1:0][1:0] reference,
     output logic [POLS-1:0][LANES-1:0] doubt
@@ -37,9 +37,9 @@ module scv_cpe_unwrap
   scv_mod_e stage_modulation[STAGES];
   logic [3:0] stage_window;
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] rounded_q, rounded_jump_q, rounded_prefix_q;
-  logic [POLS-1:0][LANES-1:0] rounded_valid_q, rounded_whole_q;
+  logic [POLS-1:0][LANES-1:0] rounded_valid_q, rounded_clean_q;
   logic [POLS-1:0][FRACTION_W-1:0] previous_fraction;
-  logic [POLS-1:0] previous_valid, previous_whole;
+  logic [POLS-1:0] previous_valid, previous_clean;
   logic [POLS-1:0][LANES-1:0][1:0] jump, jump_q;
   logic [POLS-1:0][LANES-1:0] wide_step, wide_q, wide_prefix_q;
   lane_numbers_t prefix[POLS];
@@ -76,7 +76,7 @@ module scv_cpe_unwrap
       end
     end
     rounded_valid_q <= estimate_valid;
-    rounded_whole_q <= estimate_valid & estimate_whole;
+    rounded_clean_q <= estimate_valid & estimate_clean;
   end
 
   // Jump numbers
@@ -84,12 +84,12 @@ module scv_cpe_unwrap
     if (!rst_n) begin
       previous_fraction <= '0;
       previous_valid <= '0;
-      previous_whole <= '0;
+      previous_clean <= '0;
     end else if (stage_valid[0]) begin
       for (int p = 0; p < POLS; p++) begin
         previous_fraction[p] <= rounded_q[p][LANES-1];
         previous_valid[p] <= rounded_valid_q[p][LANES-1];
-        previous_whole[p] <= rounded_whole_q[p][LANES-1];
+        previous_clean[p] <= rounded_clean_q[p][LANES-1];
       end
     end
   end
@@ -99,15 +99,15 @@ module scv_cpe_unwrap
       for (int i = 0; i < LANES; i++) begin
         logic signed [FRACTION_W:0] step;
         logic both_valid;
-        logic both_whole;
+        logic both_clean;
         if (i == 0) begin
           step = $signed({1'b0, rounded_q[p][i]}) - $signed({1'b0, previous_fraction[p]});
           both_valid = rounded_valid_q[p][i] && previous_valid[p];
-          both_whole = rounded_whole_q[p][i] && previous_whole[p];
+          both_clean = rounded_clean_q[p][i] && previous_clean[p];
         end else begin
           step = $signed({1'b0, rounded_q[p][i]}) - $signed({1'b0, rounded_q[p][i-1]});
           both_valid = rounded_valid_q[p][i] && rounded_valid_q[p][i-1];
-          both_whole = rounded_whole_q[p][i] && rounded_whole_q[p][i-1];
+          both_clean = rounded_clean_q[p][i] && rounded_clean_q[p][i-1];
         end
         if (!both_valid) jump[p][i] = 2'd0;
         else if (step >= HALF) jump[p][i] = 2'd3;
@@ -117,10 +117,10 @@ module scv_cpe_unwrap
         // A step of 3/8 of a period or more on the shorter arc from N = 4 on, where the excursion
         // rule catches slower moves. Below, without that rule, a quarter period is kept.
         if (stage_window >= 4'(N_WIDE_STEP)) begin
-          wide_step[p][i] = both_whole && step >= -STEP_HIGH && step <= STEP_HIGH
+          wide_step[p][i] = both_clean && step >= -STEP_HIGH && step <= STEP_HIGH
               && (step >= STEP_LOW || step <= -STEP_LOW);
         end else begin
-          wide_step[p][i] = both_whole && step >= -NARROW_STEP_HIGH && step <= NARROW_STEP_HIGH
+          wide_step[p][i] = both_clean && step >= -NARROW_STEP_HIGH && step <= NARROW_STEP_HIGH
               && (step >= NARROW_STEP_LOW || step <= -NARROW_STEP_LOW);
         end
       end

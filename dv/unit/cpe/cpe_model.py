@@ -7,8 +7,6 @@ HISTORY = 16
 SPAN = 8
 EXCURSION_N = 4
 EXCURSION_CEILING = 224
-LEVEL_W = 17
-LEVEL_SHIFT = 7
 LEVEL_CAP = 127
 LEVEL_LANES = 8
 STEP_LOW = 192
@@ -17,6 +15,7 @@ NARROW_STEP_LOW = 128
 NARROW_STEP_HIGH = 384
 ANGLE_W = 8
 SAT = 0x01
+LOW_POWER = 0x02
 ERASED = 0x20
 BURST = 0x100
 
@@ -118,7 +117,7 @@ class CpeModel:
         self.stats = {"ties": 0, "one_invalid": 0, "unreliable_windows": 0, "partial_windows": 0, "excursions": 0,
                       "early_excursions": 0, "unsupported": 0, "held": 0, "held_across_blocks": 0,
                       "held_before_reliable": 0, "burst_leaves": 0,
-                      "broken_windows": 0, "near_excursions": 0, "floor_limits": 0, "scaled_limits": 0,
+                      "restarted_levels": 0, "quiet_levels": 0, "near_excursions": 0, "floor_limits": 0, "scaled_limits": 0,
                       "ceiling_limits": 0}
         self.reset()
 
@@ -137,7 +136,10 @@ class CpeModel:
         self.prev_f = np.zeros(2, dtype=np.int64)
         self.prev_v = np.zeros(2, dtype=bool)
         self.prev_w = np.zeros(2, dtype=bool)
-        self.level = np.full(2, (1 << LEVEL_W) - 1, dtype=np.int64)
+        # the leak gives a time constant of about 1,000 symbols in either build
+        self.level_shift = (1024 // self.lanes - 1).bit_length()
+        self.level = np.full(2, (1 << (10 + self.level_shift)) - 1, dtype=np.int64)
+        self.setting = [None, None]
         self.limit = np.full(2, EXCURSION_CEILING, dtype=np.int64)
         self.carry = np.zeros(2, dtype=np.int64)
         self.prev_u = np.zeros((2, SPAN), dtype=np.int64)
@@ -176,10 +178,11 @@ class CpeModel:
         result["data"] = x_data[:, out_x]
         result["flags"] = x_flags[:, out_x]
         for pol in range(2):
-            est, est_v, support, clean, whole, near, near_whole = self._tree(x_theta[pol], x_r[pol], x_v,
-                                                                             x_clean[pol], out_x, n)
+            est, est_v, support, clean, near, near_clean = self._tree(x_theta[pol], x_r[pol], x_v, x_clean[pol],
+                                                                      out_x, n)
             est, est_v = self._hold(pol, est, est_v, support, clean, x_v[out_x])
-            f, nj, nb, step, excursion, gamma = self._unwrap(pol, est, est_v, whole, near, near_whole, bpsk, n)
+            quiet = bool((x_flags[pol, out_x[:SPAN]] & LOW_POWER).any())
+            f, nj, nb, step, excursion, gamma = self._unwrap(pol, est, est_v, clean, near, near_clean, quiet, bpsk, n)
             offset = 256 if bpsk else 128
             phase = (gamma - (0 if bpsk else 128)) & 1023
             d = (2 * x_psi[pol, out_x] - gamma + offset) & 1023
@@ -234,11 +237,6 @@ class CpeModel:
         c2 = c1[0:t - 2] | c1[1:t - 1]
         c3 = c2[0:t - 4] | c2[2:t - 2]
         c4 = c3[0:t - 8] | c3[4:t - 4]
-        # every leaf of the window clean
-        w1 = clean[0:t - 1] & clean[1:t]
-        w2 = w1[0:t - 2] & w1[1:t - 1]
-        w3 = w2[0:t - 4] & w2[2:t - 2]
-        w4 = w3[0:t - 8] & w3[4:t - 4]
         for level, support in ((a1, s1), (a2, s2), (a3, s3), (a4, s4)):
             stats["unsupported"] += int(np.count_nonzero(level[1] & level[2] & ~support))
         if n <= 4:
@@ -251,13 +249,9 @@ class CpeModel:
                              level[0][right], level[1][right], level[2][right], 12, stats)
         support = (s4 if n > 4 else s3)
         window_clean = (c4 if n > 4 else c3)
-        window_whole = (w4 if n > 4 else w3)
-        whole = window_whole[left] & window_whole[right]
-        stats["broken_windows"] += int(np.count_nonzero(~whole & (window_clean[left] | window_clean[right])))
         # the estimate that N = 4 would give, 2 A4(x - 4), for the excursion rule at N = 2 and 3
         near = a4[0][out_x - 4] << 1
-        return (est, est_v, support[left] | support[right], window_clean[left] | window_clean[right], whole, near,
-                w4[out_x - 4])
+        return est, est_v, support[left] | support[right], window_clean[left] | window_clean[right], near, c4[out_x - 4]
 
     def _hold(self, pol, est, est_v, support, clean, present):
         """An output without a clean leaf takes the nearest earlier clean estimate, from this block or carried
@@ -283,16 +277,16 @@ class CpeModel:
             return ((est + 8) >> 4) & 511
         return (((est + 16) >> 5) & 255) << 1
 
-    def _unwrap(self, pol, est, est_v, whole, near, near_whole, bpsk, n):
+    def _unwrap(self, pol, est, est_v, clean, near, near_clean, quiet, bpsk, n):
         f = self._round(est, bpsk)
         prev_f = np.concatenate([[self.prev_f[pol]], f[:-1]])
         prev_v = np.concatenate([[self.prev_v[pol]], est_v[:-1]])
-        usable = est_v & whole
+        usable = est_v & clean
         prev_usable = np.concatenate([[self.prev_v[pol] & self.prev_w[pol]], usable[:-1]])
         delta = f - prev_f
         nj = np.where(delta >= 256, 3, np.where(delta <= -256, 1, 0))
         nj = np.where(est_v & prev_v, nj, 0)
-        # the doubt rules compare only estimates whose windows are clean throughout
+        # the doubt rules compare only estimates that were not held
         low, high = (STEP_LOW, STEP_HIGH) if n >= EXCURSION_N else (NARROW_STEP_LOW, NARROW_STEP_HIGH)
         step = usable & prev_usable & (np.abs(delta) >= low) & (np.abs(delta) <= high)
         mask = 1 if bpsk else 3
@@ -300,16 +294,17 @@ class CpeModel:
         self.carry[pol] = nb[-1]
         self.prev_f[pol] = f[-1]
         self.prev_v[pol] = est_v[-1]
-        self.prev_w[pol] = whole[-1]
-        excursion = self._excursion(pol, (nb << 9) | f, usable, self._round(near, bpsk), near_whole, bpsk, n)
+        self.prev_w[pol] = clean[-1]
+        excursion = self._excursion(pol, (nb << 9) | f, usable, self._round(near, bpsk), near_clean, quiet, bpsk, n)
         self.stats["excursions"] += int(np.count_nonzero(excursion & ~step))
         self.stats["early_excursions"] += int(np.count_nonzero((excursion & ~step)[:SPAN]))
         gamma = ((nb & 1) << 9 | f) if bpsk else (nb << 8 | f >> 1)
         return f, nj, nb, step, excursion, gamma
 
-    def _excursion(self, pol, u, usable, near, near_usable, bpsk, n):
+    def _excursion(self, pol, u, usable, near, near_usable, quiet, bpsk, n):
         """Net movement over SPAN symbols on the shorter arc of a turn (of a period for the N = 4 estimate that
-        N = 2 and 3 use), against a limit scaled to the mean movement of earlier blocks."""
+        N = 2 and 3 use), against a limit scaled to the mean movement of earlier blocks. A block with another
+        window or modulation than the block before starts the level again from the top."""
         if n < EXCURSION_N:
             position, valid, turn = near, near_usable, 512
         else:
@@ -323,13 +318,22 @@ class CpeModel:
         pair = valid & all_v[:len(position)]
 
         scale, floor = excursion_scale(n)
-        limit = min(max(((self.level[pol] >> LEVEL_SHIFT) * scale) >> 6, floor), EXCURSION_CEILING)
+        shift = self.level_shift
+        changed = self.setting[pol] is not None and self.setting[pol] != (n, bpsk)
+        self.setting[pol] = (n, bpsk)
+        limit = min(max(((self.level[pol] >> shift) * scale) >> 6, floor), EXCURSION_CEILING)
+        if changed:
+            limit = EXCURSION_CEILING
+            self.level[pol] = (1 << (10 + shift)) - 1
+            self.stats["restarted_levels"] += 1
+        elif pair[:LEVEL_LANES].all() and not quiet:
+            total = int(np.minimum(moved[:LEVEL_LANES], LEVEL_CAP).sum())
+            self.level[pol] += total - (self.level[pol] >> shift)
+        elif quiet:
+            self.stats["quiet_levels"] += 1
         self.limit[pol] = limit
         self.stats["floor_limits" if limit == floor else "ceiling_limits" if limit == EXCURSION_CEILING
                    else "scaled_limits"] += 1
-        if pair[:LEVEL_LANES].all():
-            total = int(np.minimum(moved[:LEVEL_LANES], LEVEL_CAP).sum())
-            self.level[pol] += total - (self.level[pol] >> LEVEL_SHIFT)
         flagged = pair & (moved >= limit)
         if n < EXCURSION_N:
             self.stats["near_excursions"] += int(np.count_nonzero(flagged))

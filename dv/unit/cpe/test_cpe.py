@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from cpe_model import BURST, LAG, SAT, CpeModel
+from cpe_model import BURST, LAG, LOW_POWER, SAT, CpeModel
 
 CPE_LAT = 16
 CPE_ERR_LAT = 24
@@ -63,6 +63,8 @@ class Channel:
         self.steps = []
         self.bursts = []
         self.track = []
+        self.loose_flags = True
+        self.low_power = False
 
     def block(self):
         lanes = self.lanes
@@ -98,7 +100,10 @@ class Channel:
                 self.sat_run -= 1
             elif self.sat_runs and self.rng.random() < 0.01:
                 self.sat_run = 20
-        flags |= self.rng.integers(0, 2, (2, lanes)) << 1
+        if self.loose_flags:
+            flags |= self.rng.integers(0, 2, (2, lanes)) << 1
+        if self.low_power:
+            flags |= LOW_POWER
         if self.ties and self.rng.random() < 0.5:
             self._insert_tie(data, flags)
         nco = self.rng.integers(0, 1 << PHASE_W, lanes)
@@ -455,23 +460,17 @@ async def test_burst_clears_reliability(dut):
         await bench.reset()
 
 
-def check_quiet_beside_bursts(bench, cpe_n):
-    """No step or excursion flag on an output whose window holds a burst-flagged symbol, nor on one whose
-    earlier estimate (one symbol back for the step rule, 8 for the excursion rule) has such a window."""
-    flags = np.concatenate(bench.sent_flags, axis=1)
-    marked = (flags & (SAT | BURST)) != 0
+def check_no_flags_when_held(bench, cpe_n):
+    """Independent of the model: no step or excursion flag on a held output (no clean symbol within N), nor on
+    one whose earlier estimate (one symbol back for the step rule, 8 for the excursion rule) was held."""
+    held = ~clean_windows(bench, cpe_n)
     step = np.concatenate([block["step"] for block in bench.seen], axis=1)
     excursion = np.concatenate([block["excursion"] for block in bench.seen], axis=1)
-    count = min(step.shape[1], marked.shape[1] + LAG)
     for pol in range(2):
-        broken = np.zeros(count, dtype=bool)
-        for k in range(LAG, count):
-            symbol = k - LAG
-            broken[k] = marked[pol, max(symbol - cpe_n, 0):symbol + cpe_n + 1].any()
-        for k in np.flatnonzero(step[pol, :count]):
-            assert not (broken[k] or broken[k - 1]), f"step flag beside a burst at output {k}, polarization {pol}"
-        for k in np.flatnonzero(excursion[pol, :count]):
-            assert not (broken[k] or broken[k - 8]), f"excursion flag beside a burst at output {k}, polarization {pol}"
+        for k in np.flatnonzero(step[pol]):
+            assert not (held[pol, k] or held[pol, k - 1]), f"step flag on a held output {k}, polarization {pol}"
+        for k in np.flatnonzero(excursion[pol]):
+            assert not (held[pol, k] or held[pol, k - 8]), f"excursion flag on a held output {k}, polarization {pol}"
 
 
 def quadrant_offsets(bench, channel, bpsk):
@@ -506,7 +505,7 @@ async def test_burst_neighbours(dut):
         await bench.drain()
         held = check_hold(bench, cpe_n, bpsk)
         assert held == expected, f"{held} outputs held at N = {cpe_n}, not {expected}"
-        check_quiet_beside_bursts(bench, cpe_n)
+        check_no_flags_when_held(bench, cpe_n)
         offsets = quadrant_offsets(bench, channel, bpsk)
         for pol in range(2):
             moved = np.flatnonzero(offsets[pol] != offsets[pol, 0])
@@ -604,9 +603,10 @@ async def test_carrier_excursions(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_excursion_limit(dut):
-    """The excursion limit follows the noise. On a quiet link it comes down to its floor, where an excursion
-    of -60 or +60 degrees over 18 symbols (30 degrees from a quarter turn) is flagged, at N = 4 and, through
-    the estimate that N = 4 gives, at N = 2; with more noise it rises above the floor."""
+    """The excursion limit follows the noise. On a quiet link it comes down to its floor, where excursions of
+    -60 and +60 degrees over 18 symbols (30 degrees from a quarter turn) are flagged, at N = 4 and, through the
+    estimate that N = 4 gives, at N = 2. A fade of 256 blocks of noise with low_power leaves the level alone, so
+    such an excursion 100 blocks after it is flagged too. With more noise the limit rises above the floor."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 61)
@@ -614,14 +614,30 @@ async def test_excursion_limit(dut):
     tag = 0
     for cpe_n in (4, 2):
         channel = Channel(rng, lanes, QPSK, linewidth=1e-5, offset=0.0, noise=0.05, sat_rate=0.0)
-        settle = 500
-        symbol = settle * lanes
+        channel.loose_flags = False
+        symbol = 500 * lanes
         starts = []
         for sign in (1, -1, 1, -1):
             symbol += int(rng.integers(150, 200))
-            channel.steps += [(symbol, sign * np.radians(60)), (symbol + 18, -sign * np.radians(60))]
             starts.append(symbol)
-        tag = await run_traffic(bench, rng, channel, symbol // lanes + 4, QPSK, cpe_n, tag=tag, bubble_rate=0.1)
+            symbol += 18
+        fade = (symbol // lanes + 4, symbol // lanes + 4 + 256)
+        symbol = (fade[1] + 100) * lanes
+        for sign in (1, -1):
+            symbol += int(rng.integers(150, 200))
+            starts.append(symbol)
+            symbol += 18
+        for start, sign in zip(starts, (1, -1, 1, -1, 1, -1)):
+            channel.steps += [(start, sign * np.radians(60)), (start + 18, -sign * np.radians(60))]
+        sent = 0
+        while sent < symbol // lanes + 4:
+            channel.low_power = fade[0] <= sent < fade[1]
+            channel.noise = 1.0 if channel.low_power else 0.05
+            if rng.random() < 0.1:
+                await bench.step(None, cpe_n=cpe_n)
+            await bench.step(channel.block(), tag=tag, cpe_n=cpe_n)
+            tag = (tag + 1) % (1 << TAG_W)
+            sent += 1
         await bench.drain()
         excursion = np.concatenate([block["excursion"] for block in bench.seen], axis=1)
         for start in starts:
@@ -637,6 +653,7 @@ async def test_excursion_limit(dut):
     stats = bench.model.stats
     dut._log.info(f"model {stats}")
     assert stats["floor_limits"] > 0, "limit never at its floor"
+    assert stats["quiet_levels"] > 0, "level never held over low power"
     assert stats["near_excursions"] > 0, "no excursion flag from the estimate of N = 4"
 
 
@@ -678,6 +695,7 @@ async def test_config_change(dut):
         await bench.step(channel.block(), tag=tag % 256, bpsk=bpsk, cpe_n=cpe_n)
         tag = (tag + 1) % (1 << TAG_W)
     await bench.drain()
+    assert bench.model.stats["restarted_levels"] > 0, "no change of setting restarted the excursion level"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
