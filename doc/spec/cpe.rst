@@ -165,8 +165,7 @@ burst. With S, a partial average of saturated symbols loses to any reliable sibl
 
 Because R is cleared for ``burst`` as well as for ``sat``, a leaf counted in S is a clean one, so S
 also tells the hold whether a window has a clean leaf. The clean bit of an estimate is the OR of the
-S bits of its two final inputs. Beside S every value carries the whole bit W, set when every leaf
-beneath it is valid and clean (the AND where S is the OR), which only the doubt rules read.
+S bits of its two final inputs.
 
 Hold of the last clean estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -186,8 +185,7 @@ held in this way. The estimates around it average only the symbols outside the r
 
 A held output repeats the f of the output before it, so n_j is 0 throughout the run. The first
 clean estimate after the run takes its jump number against the held one in the usual way. Neither
-raises a doubt flag, because a held window, like every window that reaches a flagged symbol, is not
-whole (below).
+raises a doubt flag (below).
 
 Nothing is held with V = 1 before the first clean estimate after reset. Reset clears the carried value
 to e = 0 with V = 0, so until then an output without a clean leaf has V = 0, takes part in no jump
@@ -288,14 +286,13 @@ unwrapping slips and slips back, or the carrier makes an excursion that the esti
 modulo a period and that returns. We flag a symbol as doubtful (``doubt``) when either of two rules
 holds. Both are the same in QPSK and BPSK, since f is a 9-bit fraction of the period in both.
 
-Both rules compare only estimates whose windows are whole. An estimate is whole (W = 1) when every
-leaf of its window, x-N to x+N, is clean. The tree forms W as the AND of the clean bits beneath each
-value, beside S, and W of an estimate is the AND of W of its two final inputs. A held estimate and
-every estimate whose window reaches a saturated or burst-flagged symbol therefore raise no flag, and
-nor does an estimate compared with one of them. Next to a burst the estimates average only the few
-clean leaves on one side, so they are far noisier than a whole window, and with V alone they raised
-flags that made the frame unit erase the interval around the burst (the top-level test
-``test_top_llr.clipped_bursts_and_signs``). A slip in such a window is left to the pilots.
+Both rules compare only estimates that were not held, that is whose windows have a clean leaf
+(the clean bit of the hold), and V = 1. A held estimate repeats an earlier one, so a flag on it, or on
+an estimate compared with it, would only measure how far the carrier moved while the burst lasted,
+and the frame unit would erase the interval around the burst for it. Estimates whose windows keep a
+few clean leaves beside a burst are compared as usual. They are noisier than full windows, but a
+carrier excursion that overlaps a burst shows only in them, and without a flag there its rotated
+symbols would leave unerased, since it turns no pilot.
 
 The step rule looks at the same difference Δ as the jump number. With a narrow linewidth the estimate
 moves a few units of 512 a period from one symbol to the next, but an unwrapping error needs a step
@@ -305,7 +302,7 @@ period or more on the shorter arc is doubtful::
    step(k) = 1   for 192 <= |Δ| <= 320   (N >= 4)
    step(k) = 1   for 128 <= |Δ| <= 384   (N = 2 and 3)
 
-with W = 1 for both estimates. A step of a quarter period, the limit we used before at every N,
+with both estimates clean. A step of a quarter period, the limit we used before at every N,
 stays 64 units clear of the jump threshold and flagged about four times as many intervals at N = 4
 and the SNR of BER 10^-3, nearly all of them noise. At N = 2 and 3 the estimate slips more often, so
 the step rule keeps the quarter period there, and the span rule of the frame unit keeps its cost
@@ -317,7 +314,7 @@ so u is a 10-bit count there), and take its difference with the symbol 8 earlier
 arc of a turn::
 
    ν(k) = u(k) - u(k-8)   wrapped to -1024 .. 1023 (QPSK) or -512 .. 511 (BPSK)
-   excursion(k) = 1   for |ν(k)| >= T, with W = 1 and V = 1 for both estimates
+   excursion(k) = 1   for |ν(k)| >= T, with both estimates clean and V = 1
 
 A slip that builds up over several moderate steps moves u by a whole period, and a carrier
 excursion moves it by the part of the excursion that the estimate can see (below), so both show here
@@ -327,9 +324,9 @@ The limit T follows the noise of ν. A fixed limit cannot serve both ends of the
 99.9% point of \|ν\| at N = 4 is 142 (25°) at 10.5 dB and 86 (15°) at 14 dB, while an excursion 30°
 from a quarter turn moves u by at most 171. A limit low enough for that at 14 dB flags 0.7% of the
 intervals at 10.5 dB, each of them erased whole by the frame unit. So each polarization keeps a
-level M (17 bits) of the mean movement, and T is a multiple of it between a floor and a ceiling::
+level M of the mean movement, and T is a multiple of it between a floor and a ceiling::
 
-   T = min(max(((M >> 7) · C) >> 6, F), 224)
+   T = min(max(((M >> s) · C) >> 6, F), 224)
 
 ============ ======== ==================
 N            C        F
@@ -339,19 +336,24 @@ N            C        F
 8            56       160 (28.1°)
 ============ ======== ==================
 
-After every valid block in which the first 8 lanes all compare (both estimates whole), M takes the
-capped movement of those lanes::
+After every valid block in which the first 8 lanes all compare and none of them carries
+``low_power``, M takes the capped movement of those lanes::
 
-   M <- M + Σ_{i=0..7} min(|ν(i)|, 127) - (M >> 7)
+   M <- M + Σ_{i=0..7} min(|ν(i)|, 127) - (M >> s)
 
-so M >> 7 settles at 8 times the mean capped movement, with a time constant of 128 such blocks. The
-cap keeps excursions and slips from lifting the level. A block is compared against T as it stood
-before the block, so its flags depend on earlier blocks only. Reset sets M to 2^17 - 1, which puts T
-at the ceiling until the level has come down. The ceiling is the fixed limit we used before, so no
-SNR flags fewer excursions than then. The floor keeps to the limit of the frame format, 25°, and at
+so M >> s settles at 8 times the mean capped movement. The leak s is 7 in the 9-lane build and 4 in
+the 65-lane build (s = clog2(1024 / LANES)), which gives both a time constant of about 1,000 symbols.
+M has 10 + s bits. The cap keeps excursions and slips from lifting the level, and a fade, whose
+symbols carry ``low_power``, leaves the level of the link before it. A block is compared against T
+as it stood before the block, so its flags depend on earlier blocks only. Reset sets M to all ones,
+which puts T at the ceiling until the level has come down. A block whose window or modulation differs
+from that of the valid block before it is compared against the ceiling and sets M to all ones again,
+because a level learnt at N = 8 would put the limit of N = 4 at its floor and flag several percent of
+the intervals for a few frames. The ceiling is the fixed limit we used before, so on a compared pair
+the rule never flags less than then. The floor keeps to the limit of the frame format, 25°, and at
 N = 8 a little above it, because the penalty budget is set at N = 8.
 
-For example, at 10.5 dB and N = 4 the mean capped movement is about 28, so M >> 7 is about 230 and
+For example, at 10.5 dB and N = 4 the mean capped movement is about 28, so M >> s is about 230 and
 T = (230 · 52) >> 6 = 186, 32.7° of carrier phase. A 50° excursion over 14 symbols, which the
 estimate follows by -40° (228), is flagged on its entry and its return, and one 30° from a quarter
 turn is flagged only when noise helps. At 14 dB the level is about 166 and T = 134, so T sits at the
@@ -361,20 +363,19 @@ flagged on both edges.
 At N = 2 and 3 the rule runs on the estimate that N = 4 would give instead of u, because the
 estimate of a window of 5 or 7 is too noisy for it (on it, even the ceiling flags 2.3% of the
 intervals at 10.5 dB and N = 2). That estimate is 2·A4(x-4), which the tree forms anyway. It is
-rounded to f4 exactly as f is, carries W of A4(x-4), and its movement over 8 symbols is taken on the
+rounded to f4 exactly as f is, is clean when S of A4(x-4) is set, and its movement over 8 symbols is taken on the
 shorter arc of one period (-256 .. 255), with no unwrapping. So at N = 2 and 3 the excursion rule
 costs and catches as it does at N = 4. At N = 8 the estimate needs about 17 symbols to follow a jump,
 so an excursion moves u by less over 8 symbols and fewer are caught (tables below).
 
 For lanes below 8 the earlier estimates of the excursion rule are the last 8 of the previous valid
-block, kept in a register per polarization (u or f4, with V and W), as the rule used them. Reset
+block, kept in a register per polarization (u or f4, with their usable bits), as the rule used them. Reset
 clears their bits, so the first 8 valid estimates after reset have no excursion flag, and the first
 valid estimate after reset has no step flag. The two flags leave apart, as ``doubt.step`` and
 ``doubt.excursion``, in the same cycle and output lane as their symbol on ``out``.
 
-A change of ``cpe_n`` or of modulation between blocks can move u and raise flags around the change,
-and the level adapts to the new window over its time constant. Flags only erase, and a change of
-modulation comes with a cold start.
+A change of ``cpe_n`` or of modulation between blocks can move u and raise flags around the change.
+Flags only erase, and a change of modulation comes with a cold start.
 
 What the estimate can see
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -600,7 +601,7 @@ The hold is a parallel prefix over the lanes that finds the nearest lane with a 
 below each one. Each of its levels is a 2:1 select, and its 7 levels in the full build take about as
 long as one narrow add, so they share cycle 10 with the rounding. The unwrap carry, the carried estimate
 of the hold and the excursion level are the recursions that close in one cycle. The level update is
-an add of the registered sum of 8 capped magnitudes, and the limit that cycle 16 compares with is
+an add of the sum of 8 capped magnitudes of 7 bits, and the limit that cycle 16 compares with is
 formed from the level register by a constant multiply of 10 bits by 6 bits and a clamp, so the flags
 of a block see the level of the blocks before it whatever the bubbles.
 
@@ -645,25 +646,28 @@ burst neighbors                Bursts of 2N-3 to 2N+4 symbols clipped at random 
                                QPSK and N = 4 in BPSK. Apart from the model, checks the hold as
                                above, that exactly L + 4 - 2N outputs of each burst are held,
                                that the estimate never changes its quadrant against the
-                               carrier, and that no step or excursion flag comes from a window
-                               that reaches a flagged symbol or is compared with one. Requires
-                               a window with R = 0 throughout
+                               carrier, and that no step or excursion flag comes from a held
+                               output or from one compared with a held output. Requires a
+                               window with R = 0 throughout
 doubt flags                    Noise far below lock SNR at N = 2 to 4, QPSK and BPSK. Requires
                                step and excursion flags, also on output lane 0 and on lanes
                                whose earlier estimate lies in the previous block
 carrier excursions             Jumps of 50°, 135° and 90° that return within 20 symbols, QPSK
                                and BPSK, checked against the model. Requires an excursion flag
                                without a step flag
-excursion limit                500 quiet blocks, then ±60° excursions over 18 symbols, then 300
-                               noisier blocks, at N = 4 and N = 2. Apart from the model, checks
-                               that every excursion is flagged on both polarizations. Requires
-                               a limit at the floor, one between floor and ceiling, and a flag
-                               from the estimate of N = 4 at N = 2
+excursion limit                500 quiet blocks, ±60° excursions over 18 symbols, a fade of 256
+                               blocks of noise with ``low_power``, two more such excursions 100
+                               blocks after it, then 300 noisier blocks, at N = 4 and N = 2.
+                               Apart from the model, checks that every excursion is flagged on
+                               both polarizations. Requires a limit at the floor, one between
+                               floor and ceiling, a level held over low power, and a flag from
+                               the estimate of N = 4 at N = 2
 slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
                                from the previous block, and π/2 jumps on input block boundaries
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with
                                errors that saturate
-configuration change           N (0 to 15) and modulation changed between blocks, no reset
+configuration change           N (0 to 15) and modulation changed between blocks, no reset.
+                               Requires a restart of the excursion level
 reset under traffic            rst_n in mid-stream, then a block in the first cycle after it.
                                Then 24 resets with blocks in flight at every pipeline depth,
                                each followed by a saturated lead of up to two blocks and a

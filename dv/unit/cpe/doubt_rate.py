@@ -178,7 +178,7 @@ def sweep(args):
     print(f"{'linewidth':>9} {'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'whole':>8} "
           f"{'slips':>6} {'caught':>7} {'by both':>8} {'limit':>6}")
     points = [(5e-5, snr_db, window) for snr_db in (9.8, 10.5) for window in range(2, 9)]
-    points += [(2e-4, 10.2, 4), (2e-4, 10.2, 8)]
+    points += [(2e-4, 10.2, 4), (2e-4, 10.2, 8), (1e-4, 14.0, 4), (2e-4, 14.0, 4), (2e-4, 20.0, 4)]
     for linewidth, snr_db, window in points:
         step, both, span, whole, slips, caught, caught_both, _, limit = clean_link(snr_db, window, 1200, args.lanes,
                                                                                    args.seed, linewidth)
