@@ -47,10 +47,15 @@ module scv_cpe_excursion
   logic [3:0] stage_window;
   scv_mod_e stage_modulation;
   logic [POLS-1:0] quiet_q;
-  logic [3:0] last_window;
-  scv_mod_e last_modulation;
-  logic last_known;
-  logic changed;
+  logic [3:0] last_window, prior_window;
+  scv_mod_e last_modulation, prior_modulation;
+  logic last_known, prior_known;
+  logic changed, unsettled;
+  logic [POLS-1:0][LEVEL_W-1:0] level_before;
+  logic [POLS-1:0][SUM_W-1:0] total_q;
+  logic [POLS-1:0] update_q;
+  logic restart_q;
+  logic update_valid;
   logic [POLS-1:0][LEVEL_W-1:0] level;
   logic [POLS-1:0][LIMIT_W-1:0] limit;
   logic [POLS-1:0][SUM_W-1:0] total;
@@ -139,15 +144,20 @@ module scv_cpe_excursion
     end
   end
 
-  // A block whose window or modulation differs from the last block's starts the level again from the
-  // top, since the movement it learnt belongs to the old setting.
+  // A block whose window or modulation differs from one of the two valid blocks before it is compared
+  // against the ceiling, and the first such block starts the level again from the top, since the
+  // movement it learnt belongs to the old setting.
   assign changed = last_known && (stage_window != last_window || stage_modulation != last_modulation);
+  assign unsettled = changed
+      || (prior_known && (stage_window != prior_window || stage_modulation != prior_modulation));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_known <= 1'b0;
+      prior_known <= 1'b0;
     end else if (stage_valid) begin
       last_known <= 1'b1;
+      prior_known <= last_known;
     end
   end
 
@@ -155,19 +165,25 @@ module scv_cpe_excursion
     if (stage_valid) begin
       last_window <= stage_window;
       last_modulation <= stage_modulation;
+      prior_window <= last_window;
+      prior_modulation <= last_modulation;
     end
   end
 
-  // Limit from the level of earlier blocks
+  // Limit from the level after the valid block two before this one. The level of the block just
+  // before is updated in this cycle when it came without a bubble, and was saved in level_before
+  // when it came earlier, so the source does not depend on the bubbles.
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
+      logic [LIMIT_W-1:0] source;
       logic [5:0] scale;
       logic [LIMIT_W-1:0] floor;
       logic [LIMIT_W-1:0] scaled;
+      source = update_valid ? level[p][LEVEL_W-1:LEVEL_SHIFT] : level_before[p][LEVEL_W-1:LEVEL_SHIFT];
       scale = stage_window <= 4'd5 ? 6'd52 : 6'd56;
       floor = stage_window >= 4'd8 ? FLOOR_WIDE : FLOOR;
-      scaled = LIMIT_W'(((LIMIT_W + 6)'(level[p][LEVEL_W-1:LEVEL_SHIFT]) * (LIMIT_W + 6)'(scale)) >> 6);
-      if (changed || scaled > CEILING) limit[p] = CEILING;
+      scaled = LIMIT_W'(((LIMIT_W + 6)'(source) * (LIMIT_W + 6)'(scale)) >> 6);
+      if (unsettled || scaled > CEILING) limit[p] = CEILING;
       else if (scaled < floor) limit[p] = floor;
       else limit[p] = scaled;
     end
@@ -192,18 +208,36 @@ module scv_cpe_excursion
     end
   end
 
-  // The level moves only after a block whose lanes 0 to 7 all compared and carry no low-power symbol,
-  // so a fade leaves the level of the link before it. Reset starts it at the top, so the limit starts
-  // at the ceiling and comes down as the link is seen.
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < POLS; p++) begin
+      total_q[p] <= total[p];
+      update_q[p] <= &pair_q[p][LEVEL_LANES-1:0] && !quiet_q[p];
+    end
+    restart_q <= changed;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_valid <= 1'b0;
+    end else begin
+      update_valid <= stage_valid;
+    end
+  end
+
+  // The level moves one cycle after the compare, and only after a block whose lanes 0 to 7 all
+  // compared and carry no low-power symbol, so a fade leaves the level of the link before it. Reset
+  // starts it at the top, so the limit starts at the ceiling and comes down as the link is seen.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       level <= '1;
-    end else if (stage_valid) begin
+      level_before <= '1;
+    end else if (update_valid) begin
+      level_before <= level;
       for (int p = 0; p < POLS; p++) begin
-        if (changed) begin
+        if (restart_q) begin
           level[p] <= '1;
-        end else if (&pair_q[p][LEVEL_LANES-1:0] && !quiet_q[p]) begin
-          level[p] <= level[p] + LEVEL_W'(total[p]) - (level[p] >> LEVEL_SHIFT);
+        end else if (update_q[p]) begin
+          level[p] <= level[p] + LEVEL_W'(total_q[p]) - (level[p] >> LEVEL_SHIFT);
         end
       end
     end

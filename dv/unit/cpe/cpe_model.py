@@ -139,7 +139,8 @@ class CpeModel:
         # the leak gives a time constant of about 1,000 symbols in either build
         self.level_shift = (1024 // self.lanes - 1).bit_length()
         self.level = np.full(2, (1 << (10 + self.level_shift)) - 1, dtype=np.int64)
-        self.setting = [None, None]
+        self.setting = [(None, None), (None, None)]
+        self.pending = [None, None]
         self.limit = np.full(2, EXCURSION_CEILING, dtype=np.int64)
         self.carry = np.zeros(2, dtype=np.int64)
         self.prev_u = np.zeros((2, SPAN), dtype=np.int64)
@@ -319,18 +320,23 @@ class CpeModel:
 
         scale, floor = excursion_scale(n)
         shift = self.level_shift
-        changed = self.setting[pol] is not None and self.setting[pol] != (n, bpsk)
-        self.setting[pol] = (n, bpsk)
+        # the limit comes from the level after the valid block two before this one
+        last, prior = self.setting[pol]
+        changed = last is not None and last != (n, bpsk)
+        unsettled = changed or (prior is not None and prior != (n, bpsk))
+        self.setting[pol] = ((n, bpsk), last)
         limit = min(max(((self.level[pol] >> shift) * scale) >> 6, floor), EXCURSION_CEILING)
-        if changed:
+        if unsettled:
             limit = EXCURSION_CEILING
-            self.level[pol] = (1 << (10 + shift)) - 1
+        self._update_level(pol, self.pending[pol])
+        if changed:
+            self.pending[pol] = "restart"
             self.stats["restarted_levels"] += 1
         elif pair[:LEVEL_LANES].all() and not quiet:
-            total = int(np.minimum(moved[:LEVEL_LANES], LEVEL_CAP).sum())
-            self.level[pol] += total - (self.level[pol] >> shift)
-        elif quiet:
-            self.stats["quiet_levels"] += 1
+            self.pending[pol] = int(np.minimum(moved[:LEVEL_LANES], LEVEL_CAP).sum())
+        else:
+            self.pending[pol] = None
+            self.stats["quiet_levels"] += int(quiet)
         self.limit[pol] = limit
         self.stats["floor_limits" if limit == floor else "ceiling_limits" if limit == EXCURSION_CEILING
                    else "scaled_limits"] += 1
@@ -338,6 +344,13 @@ class CpeModel:
         if n < EXCURSION_N:
             self.stats["near_excursions"] += int(np.count_nonzero(flagged))
         return flagged
+
+    def _update_level(self, pol, update):
+        shift = self.level_shift
+        if update == "restart":
+            self.level[pol] = (1 << (10 + shift)) - 1
+        elif update is not None:
+            self.level[pol] += update - (self.level[pol] >> shift)
 
     @staticmethod
     def _error(gamma, decision, z, nco):
