@@ -176,13 +176,13 @@ module scv_cpe_excursion
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
       logic [LIMIT_W-1:0] source;
-      logic [5:0] scale;
+      logic [6:0] scale;
       logic [LIMIT_W-1:0] floor;
       logic [LIMIT_W-1:0] scaled;
       source = update_valid ? level[p][LEVEL_W-1:LEVEL_SHIFT] : level_before[p][LEVEL_W-1:LEVEL_SHIFT];
-      scale = stage_window <= 4'd5 ? 6'd52 : 6'd56;
+      scale = stage_window <= 4'd5 ? 7'd60 : 7'd64;
       floor = stage_window >= 4'd8 ? FLOOR_WIDE : FLOOR;
-      scaled = LIMIT_W'(((LIMIT_W + 6)'(source) * (LIMIT_W + 6)'(scale)) >> 6);
+      scaled = LIMIT_W'(((LIMIT_W + 7)'(source) * (LIMIT_W + 7)'(scale)) >> 6);
       if (unsettled || scaled > CEILING) limit[p] = CEILING;
       else if (scaled < floor) limit[p] = floor;
       else limit[p] = scaled;
