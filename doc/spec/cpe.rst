@@ -331,9 +331,9 @@ level M of the mean movement, and T is a multiple of it between a floor and a ce
 ============ ======== ==================
 N            C        F
 ============ ======== ==================
-2 to 5       52       144 (25.3°)
-6 and 7      56       144 (25.3°)
-8            56       160 (28.1°)
+2 to 5       60       144 (25.3°)
+6 and 7      64       144 (25.3°)
+8            64       160 (28.1°)
 ============ ======== ==================
 
 After every valid block in which the first 8 lanes all compare and none of them carries
@@ -345,20 +345,23 @@ so M >> s settles at 8 times the mean capped movement. The leak s is 7 in the 9-
 the 65-lane build (s = clog2(1024 / LANES)), which gives both a time constant of about 1,000 symbols.
 M has 10 + s bits. The cap keeps excursions and slips from lifting the level, and a fade, whose
 symbols carry ``low_power``, leaves the level of the link before it. A block is compared against T
-as it stood before the block, so its flags depend on earlier blocks only. Reset sets M to all ones,
+formed from M as it stood after the valid block two before it, so its flags depend on earlier blocks
+only, whatever the bubbles (see the pipeline). Reset sets M to all ones,
 which puts T at the ceiling until the level has come down. A block whose window or modulation differs
-from that of the valid block before it is compared against the ceiling and sets M to all ones again,
+from that of either of the two valid blocks before it is compared against the ceiling, and one that
+differs from the block just before it sets M to all ones again,
 because a level learnt at N = 8 would put the limit of N = 4 at its floor and flag several percent of
 the intervals for a few frames. The ceiling is the fixed limit we used before, so on a compared pair
 the rule never flags less than then. The floor keeps to the limit of the frame format, 25°, and at
 N = 8 a little above it, because the penalty budget is set at N = 8.
 
 For example, at 10.5 dB and N = 4 the mean capped movement is about 28, so M >> s is about 230 and
-T = (230 · 52) >> 6 = 186, 32.7° of carrier phase. A 50° excursion over 14 symbols, which the
-estimate follows by -40° (228), is flagged on its entry and its return, and one 30° from a quarter
-turn is flagged only when noise helps. At 14 dB the level is about 166 and T = 134, so T sits at the
-floor of 144, and a -60° excursion over 18 symbols, which the estimate follows by +30° (171), is
-flagged on both edges.
+T = (230 · 60) >> 6 = 215, 37.8° of carrier phase, close to the ceiling, so the clean link near the
+SNR of BER 10^-3 pays little more than with the fixed limit. A 50° excursion over 14 symbols, which
+the estimate follows by -40° (228), is flagged on its entry and its return, and one 30° from a
+quarter turn is flagged only when noise helps. At 14 dB the level is about 166 and T = 155 (27.2°),
+and a -60° excursion over 18 symbols, which the estimate follows by +30° (171), is flagged on both
+edges.
 
 At N = 2 and 3 the rule runs on the estimate that N = 4 would give instead of u, because the
 estimate of a window of 5 or 7 is too noisy for it (on it, even the ceiling flags 2.3% of the
@@ -590,7 +593,8 @@ Cycle Stage
 13    Carry, n_b
 14    Phase and decision, u
 15    Excursion movement \|ν\|
-16    Excursion limit and flags, level update
+16    Excursion limit and flags, capped sum
+17    Level update (no output waits for it)
 15-16 Output alignment
 15-21 Error: angle α and NCO phasor, decision point and coefficient sums, r,
       pre-add, products, post-adds, rounding
@@ -600,10 +604,13 @@ Cycle Stage
 The hold is a parallel prefix over the lanes that finds the nearest lane with a clean window at or
 below each one. Each of its levels is a 2:1 select, and its 7 levels in the full build take about as
 long as one narrow add, so they share cycle 10 with the rounding. The unwrap carry, the carried estimate
-of the hold and the excursion level are the recursions that close in one cycle. The level update is
-an add of the sum of 8 capped magnitudes of 7 bits, and the limit that cycle 16 compares with is
-formed from the level register by a constant multiply of 10 bits by 6 bits and a clamp, so the flags
-of a block see the level of the blocks before it whatever the bubbles.
+of the hold and the excursion level are the recursions that close in one cycle. Cycle 16 sums the 8
+capped magnitudes of 7 bits and, beside it, forms the limit from the level by a constant multiply of
+10 bits by 7 bits and a clamp, and compares. Cycle 17 updates the level from the registered sum, two
+adds of 10 + s bits. The limit of a block must come from a fixed number of earlier blocks, or the
+flags would depend on the bubbles: when the block before came in the previous cycle, its update is
+still in cycle 17 and the level register holds the value after the block two back, and when a bubble
+came between, that value is kept in a second register (``level_before``) loaded at each update.
 
 Verification
 ------------
