@@ -331,7 +331,7 @@ level M of the mean movement, and T is a multiple of it between a floor and a ce
 ============ ======== ==================
 N            C        F
 ============ ======== ==================
-2 to 5       60       144 (25.3°)
+2 to 5       52       144 (25.3°)
 6 and 7      64       144 (25.3°)
 8            64       160 (28.1°)
 ============ ======== ==================
@@ -356,12 +356,13 @@ the rule never flags less than then. The floor keeps to the limit of the frame f
 N = 8 a little above it, because the penalty budget is set at N = 8.
 
 For example, at 10.5 dB and N = 4 the mean capped movement is about 28, so M >> s is about 230 and
-T = (230 · 60) >> 6 = 215, 37.8° of carrier phase, close to the ceiling, so the clean link near the
-SNR of BER 10^-3 pays little more than with the fixed limit. A 50° excursion over 14 symbols, which
-the estimate follows by -40° (228), is flagged on its entry and its return, and one 30° from a
-quarter turn is flagged only when noise helps. At 14 dB the level is about 166 and T = 155 (27.2°),
-and a -60° excursion over 18 symbols, which the estimate follows by +30° (171), is flagged on both
-edges.
+T = (230 · 52) >> 6 = 186, 32.7° of carrier phase. A 50° excursion over 14 symbols, which the
+estimate follows by -40° (228), is flagged on its entry and its return, and one 30° from a quarter
+turn is flagged only when noise helps. At 14 dB the level is about 166 and T = 134, so T sits at the
+floor of 144, and a -60° excursion over 18 symbols, which the estimate follows by +30° (171), is
+flagged on both edges. A multiplier of 60, which keeps the limit at the ceiling at 10.5 dB, put it
+at about 155 at 14 dB, and the top-level slip test then left 8 symbols of that excursion unerased on
+one polarization.
 
 At N = 2 and 3 the rule runs on the estimate that N = 4 would give instead of u, because the
 estimate of a window of 5 or 7 is too noisy for it (on it, even the ceiling flags 2.3% of the

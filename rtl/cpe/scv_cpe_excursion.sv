@@ -180,7 +180,7 @@ module scv_cpe_excursion
       logic [LIMIT_W-1:0] floor;
       logic [LIMIT_W-1:0] scaled;
       source = update_valid ? level[p][LEVEL_W-1:LEVEL_SHIFT] : level_before[p][LEVEL_W-1:LEVEL_SHIFT];
-      scale = stage_window <= 4'd5 ? 7'd60 : 7'd64;
+      scale = stage_window <= 4'd5 ? 7'd52 : 7'd64;
       floor = stage_window >= 4'd8 ? FLOOR_WIDE : FLOOR;
       scaled = LIMIT_W'(((LIMIT_W + 7)'(source) * (LIMIT_W + 7)'(scale)) >> 6);
       if (unsettled || scaled > CEILING) limit[p] = CEILING;

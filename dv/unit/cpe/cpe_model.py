@@ -96,7 +96,7 @@ def cell(a, ra, va, b, rb, vb, width, stats=None):
 
 def excursion_scale(n):
     """Multiplier of the level (in 1/64) and the floor of the excursion limit for window N."""
-    return (60 if n <= 5 else 64), (160 if n == 8 else 144)
+    return (52 if n <= 5 else 64), (160 if n == 8 else 144)
 
 
 def prefix_mod4(values):
