@@ -416,25 +416,25 @@ table gives the harmful ones and, after the comma, those caught by either rule.
 Excursion   10.5 dB      12 dB        14 dB
 =========== ============ ============ ============
 25°         4, 4         1, 1         0, 0
-40°         28, 25       25, 24       23, 22
-45°         39, 31       43, 38       45, 42
-50°         50, 34       47, 36       49, 45
-60°         59, 18       58, 16       58, 28
-65°         59, 7        59, 12       60, 18
-70°         61, 2        61, 0        60, 1
+40°         28, 26       25, 24       23, 22
+45°         39, 33       43, 38       45, 42
+50°         50, 37       47, 42       49, 46
+60°         59, 19       58, 28       58, 33
+65°         59, 13       59, 18       60, 30
+70°         61, 2        61, 2        60, 5
 90°         61, 0        60, 0        60, 0
-110°        60, 1        60, 1        60, 5
-135°        60, 45       60, 50       60, 52
-160°        60, 1        60, 1        60, 4
+110°        60, 3        60, 6        60, 7
+135°        60, 46       60, 52       60, 53
+160°        60, 3        60, 5        60, 9
 180°        61, 0        60, 0        60, 0
 =========== ============ ============ ============
 
-The limit sits at its ceiling of 39.4° at 10.5 dB, at 33.6° at 12 dB and at 27.2° at 14 dB (first
+The limit sits at 35.0° at 10.5 dB, at 29.0° at 12 dB and on its floor of 25.3° at 14 dB (first
 table below). Most of the excursions missed at 14 dB last 2 or 3 symbols, which move a 9-symbol
 average by a third of their angle or less, so no limit above the noise sees them. At the lower rates
-the laser moves the estimate more over 8 symbols, so the limit at 14 dB is 30.4° at 15.36 GBd and
-36.9° at 7.68 GBd, and still 30.1° at 20 dB at 7.68 GBd. There the band from 25° to about 35° stays
-out of reach. With the fixed limit of 224
+the laser moves the estimate more over 8 symbols, so the limit at 14 dB is 26.4° at 15.36 GBd and
+32.0° at 7.68 GBd, and 26.0° at 20 dB at 7.68 GBd. At 7.68 GBd the band from 25° to about 32° stays
+out of reach below about 20 dB. With the fixed limit of 224
 the 10.5 dB run caught 20 of 21 harmful excursions at 40°, 36 of 43 at 45°, 43 of 48 at 50° and 43
 of 62 at 135° (200 symbols apart). A caught excursion is erased with its whole interval by the frame
 unit. The top-level run gives the rate of what leaves (frame unit section).
@@ -449,13 +449,13 @@ Excursion   N = 2        N = 6        N = 8
 40°         17, 16       9, 9         9, 9
 45°         24, 22       18, 17       17, 14
 50°         25, 17       24, 16       25, 16
-60°         30, 15       29, 10       29, 10
-65°         30, 6        29, 3        29, 2
+60°         30, 18       29, 10       29, 10
+65°         30, 8        29, 3        29, 2
 70°         30, 5        30, 0        29, 1
 90°         30, 1        30, 0        30, 0
 110°        31, 3        30, 0        30, 0
-135°        32, 27       31, 23       31, 19
-160°        31, 5        31, 2        31, 2
+135°        32, 30       31, 23       31, 19
+160°        31, 6        31, 2        31, 2
 180°        30, 1        30, 0        30, 0
 =========== ============ ============ ============
 
@@ -478,49 +478,49 @@ lower rates in the last five rows).
 Es/N0        N   Step      Both      Span     Whole    Slips  Caught By     Limit
                  rule      rules                              (step) either
 ============ === ========= ========= ======== ======== ====== ====== ====== ======
-14.0 dB      4   0         0         0        0        0      none   none   27.2°
-12.0 dB      4   0         0         0        0        0      none   none   33.6°
-10.5 dB      4   0.07 %    0.12 %    0.026 %  0.088 %  0      none   none   39.4°
+14.0 dB      4   0         0         0        0        0      none   none   25.3°
+12.0 dB      4   0         0.02 %    0.003 %  0.016 %  0      none   none   29.0°
+10.5 dB      4   0.07 %    0.15 %    0.033 %  0.121 %  0      none   none   35.0°
 10.5 dB      8   0         0.03 %    0.005 %  0.033 %  0      none   none   28.1°
-10.2 dB      4   0.20 %    0.31 %    0.074 %  0.257 %  4      3      4      39.4°
+10.2 dB      4   0.20 %    0.36 %    0.086 %  0.307 %  4      3      4      36.6°
 10.2 dB      8   0         0.05 %    0.008 %  0.049 %  0      none   none   28.1°
-9.8 dB       4   0.51 %    0.67 %    0.155 %  0.401 %  6      4      6      39.4°
+9.8 dB       4   0.51 %    0.72 %    0.167 %  0.450 %  6      4      6      38.8°
 9.8 dB       8   0.03 %    0.15 %    0.027 %  0.135 %  0      none   none   28.1°
 8.0 dB       4   6.48 %    9.55 %    2.577 %  7.270 %  158    122    158    39.4°
 6.5 dB       8   9.37 %    12.61 %   3.772 %  10.421 % 242    233    241    39.4°
-9.8 dB       2   6.96 %    7.25 %    1.441 %  1.965 %  54     41     43     39.4°
-9.8 dB       3   10.26 %   10.42 %   1.978 %  2.399 %  41     40     41     39.4°
-9.8 dB       4   0.58 %    0.91 %    0.246 %  0.734 %  7      5      7      39.4°
-9.8 dB       5   0.33 %    0.45 %    0.115 %  0.315 %  2      2      2      39.4°
+9.8 dB       2   6.96 %    7.25 %    1.447 %  1.965 %  54     41     43     39.0°
+9.8 dB       3   10.26 %   10.42 %   1.983 %  2.399 %  41     40     41     39.0°
+9.8 dB       4   0.58 %    0.91 %    0.256 %  0.734 %  7      5      7      39.0°
+9.8 dB       5   0.33 %    0.54 %    0.156 %  0.433 %  2      2      2      36.0°
 9.8 dB       6   0.33 %    0.45 %    0.121 %  0.349 %  4      4      4      39.4°
 9.8 dB       7   0.12 %    0.21 %    0.062 %  0.206 %  0      none   none   33.2°
 9.8 dB       8   0.04 %    0.12 %    0.021 %  0.090 %  0      none   none   28.1°
-10.5 dB      2   3.50 %    3.50 %    0.617 %  0.617 %  24     15     15     39.4°
-10.5 dB      3   5.19 %    5.19 %    0.872 %  0.872 %  26     25     25     39.4°
-10.5 dB      4   0.16 %    0.16 %    0.037 %  0.062 %  0      none   none   39.4°
-10.5 dB      5   0.04 %    0.04 %    0.006 %  0.006 %  0      none   none   37.8°
+10.5 dB      2   3.50 %    3.58 %    0.630 %  0.699 %  24     15     16     35.5°
+10.5 dB      3   5.19 %    5.23 %    0.883 %  0.948 %  26     25     26     35.5°
+10.5 dB      4   0.16 %    0.21 %    0.050 %  0.136 %  0      none   none   35.5°
+10.5 dB      5   0.04 %    0.08 %    0.023 %  0.048 %  0      none   none   32.7°
 10.5 dB      6   0.12 %    0.12 %    0.049 %  0.124 %  1      1      1      35.9°
 10.5 dB      7   0         0         0        0        0      none   none   30.1°
 10.5 dB      8   0         0         0        0        0      none   none   28.1°
 10.2 dB (a)  4   0.37 %    0.49 %    0.109 %  0.283 %  2      2      2      39.4°
 10.2 dB (a)  8   0         0         0        0        0      none   none   32.0°
-14.0 dB (b)  4   0         0         0        0        0      none   none   30.4°
-14.0 dB (a)  4   0         0         0        0        0      none   none   36.9°
-20.0 dB (a)  4   0         0         0        0        0      none   none   30.1°
+14.0 dB (b)  4   0         0         0        0        0      none   none   26.4°
+14.0 dB (a)  4   0         0         0        0        0      none   none   32.0°
+20.0 dB (a)  4   0         0         0        0        0      none   none   26.0°
 ============ === ========= ========= ======== ======== ====== ====== ====== ======
 
-(a) linewidth times symbol period 2·10^-4 (7.68 GBd). (b) 10^-4 (15.36 GBd).
+(a) linewidth times symbol period 2·10^-4 (7.68 GBd). (b) 10^-4 (15.36 GBd). (b) 10^-4 (15.36 GBd).
 
 At N of 4 and above every slip near the SNR of BER 10^-3 lies within 16 symbols of a flag. At N = 2
 and 3 most of the flags still come from the step rule, and a quarter of the slips at N = 2 raise no
 flag nearby. A slip that returns before the next pilot therefore lies inside the erased span, and one
 that does not return is left to the pilots. With the fixed limit of 224 the same run erased 0.088%,
 0.257% and 0.385% of the symbols at 10.5, 10.2 and 9.8 dB and N = 4 under the frame unit's rule, and
-0.033% and 0.085% at 10.2 and 9.8 dB and N = 8. At N = 4 the scaled limit sits at the ceiling there
-and costs nothing, and at N = 8 its floor of 28.1° costs 0.016% and 0.05% of the symbols more.
+0.033% and 0.085% at 10.2 and 9.8 dB and N = 8. So the scaled limit costs 0.03% to 0.07% of the
+symbols more at N = 4, and at N = 8 its floor of 28.1° costs 0.016% and 0.05% more.
 
 An erased bit reaches the FEC decoder as LLR 0, which counts as half an error. At 10.2 dB and N = 4
-the frame unit's rule erases 0.26% of the symbols, which adds about 1.3·10^-3 to the counted BER. At
+the frame unit's rule erases 0.31% of the symbols, which adds about 1.5·10^-3 to the counted BER. At
 N = 8 it is 0.049%, about 2.5·10^-4. The penalty runs (``make test-top-penalty`` and ``make
 test-top-penalty-n4``) give the erased share of every point beside the BER of the kept bits.
 
