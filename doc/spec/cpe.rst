@@ -183,9 +183,9 @@ Output k+2 is the only one whose window has no clean leaf, and it puts out the e
 k+1, whose window still reaches symbol k-3. A burst of L >= 2N-3 symbols leaves L + 4 - 2N outputs
 held in this way. The estimates around it average only the symbols outside the reach.
 
-A held output repeats the f of the output before it, so n_j is 0 and the step rule stays quiet
-throughout the run. The first clean estimate after the run is compared with the held one in the
-usual way.
+A held output repeats the f of the output before it, so n_j is 0 throughout the run. The first
+clean estimate after the run takes its jump number against the held one in the usual way. Neither
+raises a doubt flag (below).
 
 Nothing is held with V = 1 before the first clean estimate after reset. Reset clears the carried value
 to e = 0 with V = 0, so until then an output without a clean leaf has V = 0, takes part in no jump
@@ -284,8 +284,15 @@ Doubtful estimates
 The estimate can go wrong in two ways that no pilot sees when they end before the next pilot: the
 unwrapping slips and slips back, or the carrier makes an excursion that the estimate follows only
 modulo a period and that returns. We flag a symbol as doubtful (``doubt``) when either of two rules
-holds. Both compare estimates with V = 1 only, and both are the same in QPSK and BPSK, since f is a
-9-bit fraction of the period in both.
+holds. Both are the same in QPSK and BPSK, since f is a 9-bit fraction of the period in both.
+
+Both rules compare only estimates that were not held, that is whose windows have a clean leaf
+(the clean bit of the hold), and V = 1. A held estimate repeats an earlier one, so a flag on it, or on
+an estimate compared with it, would only measure how far the carrier moved while the burst lasted,
+and the frame unit would erase the interval around the burst for it. Estimates whose windows keep a
+few clean leaves beside a burst are compared as usual. They are noisier than full windows, but a
+carrier excursion that overlaps a burst shows only in them, and without a flag there its rotated
+symbols would leave unerased, since it turns no pilot.
 
 The step rule looks at the same difference Δ as the jump number. With a narrow linewidth the estimate
 moves a few units of 512 a period from one symbol to the next, but an unwrapping error needs a step
@@ -295,10 +302,11 @@ period or more on the shorter arc is doubtful::
    step(k) = 1   for 192 <= |Δ| <= 320   (N >= 4)
    step(k) = 1   for 128 <= |Δ| <= 384   (N = 2 and 3)
 
-A step of a quarter period, the limit we used before at every N, stays 64 units clear of the jump
-threshold and flagged about four times as many intervals at N = 4 and the SNR of BER 10^-3, nearly
-all of them noise. At N = 2 and 3 the excursion rule is off and the estimate slips more often, so the
-step rule keeps the quarter period there, and the span rule of the frame unit keeps its cost down.
+with both estimates clean. A step of a quarter period, the limit we used before at every N,
+stays 64 units clear of the jump threshold and flagged about four times as many intervals at N = 4
+and the SNR of BER 10^-3, nearly all of them noise. At N = 2 and 3 the estimate slips more often, so
+the step rule keeps the quarter period there, and the span rule of the frame unit keeps its cost
+down.
 
 The excursion rule looks at the net movement of the unwrapped estimate over a span of 8 symbols.
 We form u = 512·n_b + f, an 11-bit count of periods and fractions (n_b has bit 1 cleared in BPSK,
@@ -306,32 +314,72 @@ so u is a 10-bit count there), and take its difference with the symbol 8 earlier
 arc of a turn::
 
    ν(k) = u(k) - u(k-8)   wrapped to -1024 .. 1023 (QPSK) or -512 .. 511 (BPSK)
-   excursion(k) = 1   for |ν(k)| >= 224
+   excursion(k) = 1   for |ν(k)| >= T, with both estimates clean and V = 1
 
-224 is 7/16 of a period (39.4° of carrier phase in QPSK, 78.8° in BPSK). The earlier limit of 5/16
-caught more of the 40° to 50° excursions but flagged 2.6% of the intervals at 9.8 dB and N = 4, which
-the counted BER cannot afford. A slip that builds up over
-several moderate steps moves u by a whole period, and a carrier excursion moves it by the part of the
-excursion that the estimate can see (below), so both show here even when no single step is large.
-The window of 8 is about the time the estimate needs to follow a jump at N = 4, and the threshold
-keeps the clean-link cost small (table below). The frame unit erases only the span of an interval
-between its first and last flag, widened by two symbols, so the cost of a flag is a few symbols
-rather than the whole interval. The rule applies at N = 4 and above only. At N = 2
-and 3 the estimate follows a jump within a few symbols, so the step rule sees what there is to see,
-and the step rule alone already flags 7 to 10% of the intervals at 9.8 dB (table below), which the
-excursion rule would only raise. At N = 8 the estimate needs about 17 symbols to follow a jump, so
-an excursion moves u by less over 8 symbols and fewer are caught (table below).
+A slip that builds up over several moderate steps moves u by a whole period, and a carrier
+excursion moves it by the part of the excursion that the estimate can see (below), so both show here
+even when no single step is large.
+
+The limit T follows the noise of ν. A fixed limit cannot serve both ends of the SNR range: the
+99.9% point of \|ν\| at N = 4 is 142 (25°) at 10.5 dB and 86 (15°) at 14 dB, while an excursion 30°
+from a quarter turn moves u by at most 171. A limit low enough for that at 14 dB flags 0.7% of the
+intervals at 10.5 dB, each of them erased whole by the frame unit. So each polarization keeps a
+level M of the mean movement, and T is a multiple of it between a floor and a ceiling::
+
+   T = min(max(((M >> s) · C) >> 6, F), 224)
+
+============ ======== ==================
+N            C        F
+============ ======== ==================
+2 to 5       52       144 (25.3°)
+6 and 7      64       144 (25.3°)
+8            64       160 (28.1°)
+============ ======== ==================
+
+After every valid block in which the first 8 lanes all compare and none of them carries
+``low_power``, M takes the capped movement of those lanes::
+
+   M <- M + Σ_{i=0..7} min(|ν(i)|, 127) - (M >> s)
+
+so M >> s settles at 8 times the mean capped movement. The leak s is 7 in the 9-lane build and 4 in
+the 65-lane build (s = clog2(1024 / LANES)), which gives both a time constant of about 1,000 symbols.
+M has 10 + s bits. The cap keeps excursions and slips from lifting the level, and a fade, whose
+symbols carry ``low_power``, leaves the level of the link before it. A block is compared against T
+formed from M as it stood after the valid block two before it, so its flags depend on earlier blocks
+only, whatever the bubbles (see the pipeline). Reset sets M to all ones,
+which puts T at the ceiling until the level has come down. A block whose window or modulation differs
+from that of either of the two valid blocks before it is compared against the ceiling, and one that
+differs from the block just before it sets M to all ones again,
+because a level learnt at N = 8 would put the limit of N = 4 at its floor and flag several percent of
+the intervals for a few frames. The ceiling is the fixed limit we used before, so on a compared pair
+the rule never flags less than then. The floor keeps to the limit of the frame format, 25°, and at
+N = 8 a little above it, because the penalty budget is set at N = 8.
+
+For example, at 10.5 dB and N = 4 the mean capped movement is about 28, so M >> s is about 230 and
+T = (230 · 52) >> 6 = 186, 32.7° of carrier phase. A 50° excursion over 14 symbols, which the
+estimate follows by -40° (228), is flagged on its entry and its return, and one 30° from a quarter
+turn is flagged only when noise helps. At 14 dB the level is about 166 and T = 134, so T sits at the
+floor of 144, and a -60° excursion over 18 symbols, which the estimate follows by +30° (171), is
+flagged on both edges. A multiplier of 60, which keeps the limit at the ceiling at 10.5 dB, put it
+at about 155 at 14 dB, and the top-level slip test then left 8 symbols of that excursion unerased on
+one polarization.
+
+At N = 2 and 3 the rule runs on the estimate that N = 4 would give instead of u, because the
+estimate of a window of 5 or 7 is too noisy for it (on it, even the ceiling flags 2.3% of the
+intervals at 10.5 dB and N = 2). That estimate is 2·A4(x-4), which the tree forms anyway. It is
+rounded to f4 exactly as f is, is clean when S of A4(x-4) is set, and its movement over 8 symbols is taken on the
+shorter arc of one period (-256 .. 255), with no unwrapping. So at N = 2 and 3 the excursion rule
+costs and catches as it does at N = 4. At N = 8 the estimate needs about 17 symbols to follow a jump,
+so an excursion moves u by less over 8 symbols and fewer are caught (tables below).
 
 For lanes below 8 the earlier estimates of the excursion rule are the last 8 of the previous valid
-block, kept in a register per polarization (u and V). Reset clears their V bits, so the first 8
-valid estimates after reset have no excursion flag, and the first valid estimate after reset has no
-step flag. An estimate with V = 0 raises neither flag. A held estimate raises no step flag, but it
-can raise an excursion flag when the estimate it repeats lies far from the one 8 symbols earlier.
-The two flags leave apart, as ``doubt.step`` and ``doubt.excursion``, in the same cycle and output
-lane as their symbol on ``out``.
+block, kept in a register per polarization (u or f4, with their usable bits), as the rule used them. Reset
+clears their bits, so the first 8 valid estimates after reset have no excursion flag, and the first
+valid estimate after reset has no step flag. The two flags leave apart, as ``doubt.step`` and
+``doubt.excursion``, in the same cycle and output lane as their symbol on ``out``.
 
 A change of ``cpe_n`` or of modulation between blocks can move u and raise flags around the change.
-They only erase, and a change of modulation comes with a cold start.
+Flags only erase, and a change of modulation comes with a cold start.
 
 What the estimate can see
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -343,141 +391,143 @@ fourth-power (square) angle as it was, so no estimator of this kind can tell a 9
 that returns between two pilots from no excursion at all. Only a pilot inside the excursion or
 differential decoding can. For QPSK:
 
-============ ======================= ==============================
-Excursion a  Decisions while it lasts Estimate follows by
-============ ======================= ==============================
-below 45°    right, after the lag     a
-50°          a quarter turn off       -40°
-70°          a quarter turn off       -20°
-90°          a quarter turn off       0
-110°         a quarter turn off       +20°
-135°         a quarter or half off    ±45° (half a period)
-160°         half a turn off          -20°
-180°         half a turn off          0
-============ ======================= ==============================
+============ ======================== ==============================
+Excursion a  Decisions while it lasts  Estimate follows by
+============ ======================== ==============================
+below 45°    right, after the lag      a
+50°          a quarter turn off        -40°
+70°          a quarter turn off        -20°
+90°          a quarter turn off        0
+110°         a quarter turn off        +20°
+135°         a quarter or half off     ±45° (half a period)
+160°         half a turn off           -20°
+180°         half a turn off           0
+============ ======================== ==============================
 
-The estimate noise at the default window is large against 20°, so only the excursions the estimate
-follows by about 40° or more can be flagged without erasing a large part of a clean link. The model
-ran carrier excursions that return after 2, 3, 5, 8, 12 and 19 symbols, both signs, 72 of each size,
-200 symbols apart, at 10.5 dB and N = 4 (``make measure-cpe-doubt``). An excursion counts as harmful
-when it leaves 3 or more wrong decisions, and as caught when a flag lies between 8 symbols before it
-and 24 after its end.
+The estimate noise near the SNR of BER 10^-3 is large against 20°, so there only the excursions the
+estimate follows by about 35° or more can be flagged without erasing a large part of a clean link,
+while at higher SNR the limit comes down to its floor. The model ran carrier excursions that return
+after 2, 3, 5, 8, 12 and 19 symbols, both signs, 72 of each size, 800 symbols apart, at N = 4
+(``make measure-cpe-doubt``). An excursion counts as harmful when it leaves 3 or more wrong
+decisions, and as caught when a flag lies between 8 symbols before it and 24 after its end. The
+table gives the harmful ones and, after the comma, those caught by either rule.
 
-=========== ======== =================== ======================
-Excursion   Harmful  Caught, step only   Caught, both rules
-=========== ======== =================== ======================
-3° to 25°   2        1                   2
-40°         21       6                   20
-45°         43       13                  36
-50°         48       17                  43
-70°         60       1                   1
-90°         60       0                   0
-110°        61       1                   1
-135°        62       21                  43
-160°        61       1                   1
-180°        61       0                   0
-=========== ======== =================== ======================
+=========== ============ ============ ============
+Excursion   10.5 dB      12 dB        14 dB
+=========== ============ ============ ============
+25°         4, 4         1, 1         0, 0
+40°         28, 26       25, 24       23, 22
+45°         39, 33       43, 38       45, 42
+50°         50, 37       47, 42       49, 46
+60°         59, 19       58, 28       58, 33
+65°         59, 13       59, 18       60, 30
+70°         61, 2        61, 2        60, 5
+90°         61, 0        60, 0        60, 0
+110°        60, 3        60, 6        60, 7
+135°        60, 46       60, 52       60, 53
+160°        60, 3        60, 5        60, 9
+180°        61, 0        60, 0        60, 0
+=========== ============ ============ ============
 
-With the earlier limits the same run caught 21, 40, 45 and 57 of the 40°, 45°, 50° and 135°
-excursions and 8 to 13 of those at 70°, 110° and 160°. A caught excursion is erased only over the
-span between its first and last flag, so one whose return raises no flag can still leave symbols
-unerased. The top-level run gives the rate of what leaves (frame unit section).
+The limit sits at 35.0° at 10.5 dB, at 29.0° at 12 dB and on its floor of 25.3° at 14 dB (first
+table below). Most of the excursions missed at 14 dB last 2 or 3 symbols, which move a 9-symbol
+average by a third of their angle or less, so no limit above the noise sees them. At the lower rates
+the laser moves the estimate more over 8 symbols, so the limit at 14 dB is 26.4° at 15.36 GBd and
+32.0° at 7.68 GBd, and 26.0° at 20 dB at 7.68 GBd. At 7.68 GBd the band from 25° to about 32° stays
+out of reach below about 20 dB. With the fixed limit of 224
+the 10.5 dB run caught 20 of 21 harmful excursions at 40°, 36 of 43 at 45°, 43 of 48 at 50° and 43
+of 62 at 135° (200 symbols apart). A caught excursion is erased with its whole interval by the frame
+unit. The top-level run gives the rate of what leaves (frame unit section).
 
-At larger N the estimate follows more slowly and its noise is lower. The sweep of
-``make measure-cpe-doubt`` runs 36 events of each size (harmful, then caught with both rules):
+At larger N the estimate follows more slowly and its noise is lower, and at N = 2 the rule sees the
+estimate of N = 4. The sweep of ``make measure-cpe-doubt`` runs 36 events of each size at 10.5 dB
+(harmful, then caught with both rules):
 
-=========== ============ ============
-Excursion   N = 6        N = 8
-=========== ============ ============
-40°         14, 14       12, 11
-45°         18, 16       16, 9
-50°         28, 22       28, 17
-70°         32, 0        30, 0
-90°         30, 0        30, 0
-110°        30, 2        30, 0
-135°        31, 23       30, 16
-160°        30, 1        30, 1
-180°        30, 0        30, 0
-=========== ============ ============
+=========== ============ ============ ============
+Excursion   N = 2        N = 6        N = 8
+=========== ============ ============ ============
+40°         17, 16       9, 9         9, 9
+45°         24, 22       18, 17       17, 14
+50°         25, 17       24, 16       25, 16
+60°         30, 18       29, 10       29, 10
+65°         30, 8        29, 3        29, 2
+70°         30, 5        30, 0        29, 1
+90°         30, 1        30, 0        30, 0
+110°        31, 3        30, 0        30, 0
+135°        32, 30       31, 23       31, 19
+160°        31, 6        31, 2        31, 2
+180°        30, 1        30, 0        30, 0
+=========== ============ ============ ============
 
 Quarter and half turns made as ramps over 2 to 6 symbols and taken back after 3 to 11 symbols (192
 harmful) were caught 57 times by the step rule and 73 times with both rules under the earlier
-limits, through the estimate's disturbance while the fourth-power angle sweeps a whole turn. This
-run was not repeated with the present limits.
+limits of a quarter and 5/16 of a period, through the estimate's disturbance while the fourth-power
+angle sweeps a whole turn. This run was not repeated since.
 
-The cost on a clean link is the share of 32-symbol intervals that hold a flag, and the share of
-symbols that the frame unit's span rule erases (linewidth times symbol period 5·10^-5, QPSK). The
-estimator's own slips are counted as in the first table of ``make measure-cpe-doubt``, and a slip
-counts as caught when a flag lies within 16 symbols of it, by the step rule alone or by either rule.
-The first rows come from that target (195,000 symbols a point), the sweep over N from its second
-part (78,000 symbols a point, with the 7.68 GBd linewidth of 2·10^-4 in the last two rows).
+The cost on a clean link is the share of 32-symbol intervals that hold a flag, the share of symbols
+that the span rule erases (first to last flag of an interval, two more on each side), and the share
+erased when an interval with an excursion flag goes whole and step flags keep the span, which is
+the frame unit's rule (linewidth times symbol period 5·10^-5, QPSK). The estimator's own slips are
+counted as in the first table of ``make measure-cpe-doubt``, and a slip counts as caught when a flag
+lies within 16 symbols of it, by the step rule alone or by either rule. The limit is the median
+excursion limit after the level has settled. The first rows come from that target (195,000 symbols
+a point), the sweep over N from its second part (78,000 symbols a point, with the linewidths of the
+lower rates in the last five rows).
 
-============ === ============= ============= ========== ======= ======== ==========
-Es/N0        N   Step rule     Both rules    Span       Slips   Caught   By either
-============ === ============= ============= ========== ======= ======== ==========
-10.5 dB      4   0.07 %        0.12 %        0.026 %    0       none     none
-10.5 dB      8   0             0.03 %        0.005 %    0       none     none
-10.2 dB      4   0.20 %        0.31 %        0.074 %    4       3        4
-10.2 dB      8   0             0.03 %        0.005 %    0       none     none
-9.8 dB       4   0.51 %        0.66 %        0.153 %    6       4        6
-9.8 dB       8   0.03 %        0.10 %        0.020 %    0       none     none
-8.0 dB       4   6.48 %        9.55 %        2.58 %     158     122      158
-6.5 dB       8   9.37 %        12.6 %        3.77 %     242     233      241
-9.8 dB       2   6.96 %        (step only)   1.35 %     54      41       41
-9.8 dB       3   10.3 %        (step only)   1.90 %     41      40       40
-9.8 dB       4   0.58 %        0.91 %        0.25 %     7       5        7
-9.8 dB       5   0.33 %        0.45 %        0.12 %     2       2        2
-9.8 dB       6   0.33 %        0.45 %        0.11 %     4       4        4
-9.8 dB       7   0.12 %        0.16 %        0.044 %    0       none     none
-9.8 dB       8   0.04 %        0.08 %        0.014 %    0       none     none
-10.5 dB      2   3.50 %        (step only)   0.62 %     24      15       15
-10.5 dB      3   5.19 %        (step only)   0.87 %     26      25       25
-10.5 dB      4   0.16 %        0.16 %        0.037 %    0       none     none
-10.5 dB      6   0.12 %        0.12 %        0.049 %    1       1        1
-10.5 dB      8   0             0             0          0       none     none
-10.2 dB (a)  4   0.37 %        0.49 %        0.11 %     2       2        2
-10.2 dB (a)  8   0             0             0          0       none     none
-============ === ============= ============= ========== ======= ======== ==========
+============ === ========= ========= ======== ======== ====== ====== ====== ======
+Es/N0        N   Step      Both      Span     Whole    Slips  Caught By     Limit
+                 rule      rules                              (step) either
+============ === ========= ========= ======== ======== ====== ====== ====== ======
+14.0 dB      4   0         0         0        0        0      none   none   25.3°
+12.0 dB      4   0         0.02 %    0.003 %  0.016 %  0      none   none   29.0°
+10.5 dB      4   0.07 %    0.15 %    0.033 %  0.121 %  0      none   none   35.0°
+10.5 dB      8   0         0.03 %    0.005 %  0.033 %  0      none   none   28.1°
+10.2 dB      4   0.20 %    0.36 %    0.086 %  0.307 %  4      3      4      36.6°
+10.2 dB      8   0         0.05 %    0.008 %  0.049 %  0      none   none   28.1°
+9.8 dB       4   0.51 %    0.72 %    0.167 %  0.450 %  6      4      6      38.8°
+9.8 dB       8   0.03 %    0.15 %    0.027 %  0.135 %  0      none   none   28.1°
+8.0 dB       4   6.48 %    9.55 %    2.577 %  7.270 %  158    122    158    39.4°
+6.5 dB       8   9.37 %    12.61 %   3.772 %  10.421 % 242    233    241    39.4°
+9.8 dB       2   6.96 %    7.25 %    1.447 %  1.965 %  54     41     43     39.0°
+9.8 dB       3   10.26 %   10.42 %   1.983 %  2.399 %  41     40     41     39.0°
+9.8 dB       4   0.58 %    0.91 %    0.256 %  0.734 %  7      5      7      39.0°
+9.8 dB       5   0.33 %    0.54 %    0.156 %  0.433 %  2      2      2      36.0°
+9.8 dB       6   0.33 %    0.45 %    0.121 %  0.349 %  4      4      4      39.4°
+9.8 dB       7   0.12 %    0.21 %    0.062 %  0.206 %  0      none   none   33.2°
+9.8 dB       8   0.04 %    0.12 %    0.021 %  0.090 %  0      none   none   28.1°
+10.5 dB      2   3.50 %    3.58 %    0.630 %  0.699 %  24     15     16     35.5°
+10.5 dB      3   5.19 %    5.23 %    0.883 %  0.948 %  26     25     26     35.5°
+10.5 dB      4   0.16 %    0.21 %    0.050 %  0.136 %  0      none   none   35.5°
+10.5 dB      5   0.04 %    0.08 %    0.023 %  0.048 %  0      none   none   32.7°
+10.5 dB      6   0.12 %    0.12 %    0.049 %  0.124 %  1      1      1      35.9°
+10.5 dB      7   0         0         0        0        0      none   none   30.1°
+10.5 dB      8   0         0         0        0        0      none   none   28.1°
+10.2 dB (a)  4   0.37 %    0.49 %    0.109 %  0.283 %  2      2      2      39.4°
+10.2 dB (a)  8   0         0         0        0        0      none   none   32.0°
+14.0 dB (b)  4   0         0         0        0        0      none   none   26.4°
+14.0 dB (a)  4   0         0         0        0        0      none   none   32.0°
+20.0 dB (a)  4   0         0         0        0        0      none   none   26.0°
+============ === ========= ========= ======== ======== ====== ====== ====== ======
 
-(a) linewidth times symbol period 2·10^-4 (7.68 GBd).
+(a) linewidth times symbol period 2·10^-4 (7.68 GBd). (b) 10^-4 (15.36 GBd). (b) 10^-4 (15.36 GBd).
 
 At N of 4 and above every slip near the SNR of BER 10^-3 lies within 16 symbols of a flag. At N = 2
-and 3 only the step rule applies, and a quarter of the slips at N = 2 raise no flag nearby. A slip that returns before the
-next pilot therefore lies inside the erased span, and one that does not return is left to the pilots.
-With the earlier limits (a quarter period for a step, 5/16 of a period for the excursion rule) the same
-run flagged 2.55% of the intervals at 9.8 dB and N = 4, and each of them was erased whole.
+and 3 most of the flags still come from the step rule, and a quarter of the slips at N = 2 raise no
+flag nearby. A slip that returns before the next pilot therefore lies inside the erased span, and one
+that does not return is left to the pilots. With the fixed limit of 224 the same run erased 0.088%,
+0.257% and 0.385% of the symbols at 10.5, 10.2 and 9.8 dB and N = 4 under the frame unit's rule, and
+0.033% and 0.085% at 10.2 and 9.8 dB and N = 8. So the scaled limit costs 0.03% to 0.07% of the
+symbols more at N = 4, and at N = 8 its floor of 28.1° costs 0.016% and 0.05% more.
 
-An erased bit reaches the FEC decoder as LLR 0, which counts as half an error. At 9.8 dB and N = 4 the
-span rule erases 0.15% of the payload, which adds about 7.7·10^-4 to the counted BER, and 0.074% at
-10.2 dB adds about 3.7·10^-4. At N = 8 the cost is at most 0.02%. The penalty runs
-(``make test-top-penalty`` and ``make test-top-penalty-n4``) give the erased share of every point
-beside the BER of the kept bits.
+An erased bit reaches the FEC decoder as LLR 0, which counts as half an error. At 10.2 dB and N = 4
+the frame unit's rule erases 0.31% of the symbols, which adds about 1.5·10^-3 to the counted BER. At
+N = 8 it is 0.049%, about 2.5·10^-4. The penalty runs (``make test-top-penalty`` and ``make
+test-top-penalty-n4``) give the erased share of every point beside the BER of the kept bits.
 
-The span misses the start of some returning excursions, because the excursion rule looks back 8
-symbols while the estimate lags (frame unit, limits). Erasing the whole interval around a flag of the
-excursion rule alone, and keeping the span for step flags, would cover them. The ``doubt`` interface
-carries the two flags apart, so the frame unit can give each its own rule (frame unit section). The
-first table of ``make measure-cpe-doubt`` also gives what that rule would erase on a clean link, as a
-share of all symbols:
-
-========= === ========== ================
-Es/N0     N   Span       Whole interval
-                         for excursions
-========= === ========== ================
-10.5 dB   4   0.026 %    0.088 %
-10.2 dB   4   0.074 %    0.257 %
-9.8 dB    4   0.153 %    0.385 %
-10.2 dB   8   0.005 %    0.033 %
-9.8 dB    8   0.020 %    0.085 %
-========= === ========== ================
-
-At 10.2 dB and N = 4 the difference of 0.18% would add about 9·10^-4 to the counted BER, nearly as
-much again as the BER itself at the target point.
-
-The frame-level model erases more on the penalty channel, which adds 3 dB of PDL and a 2 GHz offset
-to the run above. With the frame unit's rules it erases 0.90% and 0.46% of the payload at 9.8 and
-10.2 dB and N = 4, of which 0.68% and 0.31% are whole intervals after excursion flags, and 0.10% and
-0.06% at N = 8 (``make model-ber-n4`` and ``make model-ber``).
+The model also clipped bursts of 1 to 16 symbols at 10.5 dB (391 at each N, the third table of
+``make measure-cpe-doubt``). With held estimates kept out of both rules 7 of them raised a doubt
+flag within 12 symbols at N = 4 and 7 at N = 8, against 13 and 5 before, and the slips stayed at 3
+and 0.
 
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
@@ -550,7 +600,9 @@ Cycle Stage
 12    Prefix sums
 13    Carry, n_b
 14    Phase and decision, u
-15    Excursion flags
+15    Excursion movement \|ν\|
+16    Excursion limit and flags, capped sum
+17    Level update (no output waits for it)
 15-16 Output alignment
 15-21 Error: angle α and NCO phasor, decision point and coefficient sums, r,
       pre-add, products, post-adds, rounding
@@ -559,8 +611,14 @@ Cycle Stage
 
 The hold is a parallel prefix over the lanes that finds the nearest lane with a clean window at or
 below each one. Each of its levels is a 2:1 select, and its 7 levels in the full build take about as
-long as one narrow add, so they share cycle 10 with the rounding. The unwrap carry and the carried estimate
-of the hold are the only recursions that close in one cycle.
+long as one narrow add, so they share cycle 10 with the rounding. The unwrap carry, the carried estimate
+of the hold and the excursion level are the recursions that close in one cycle. Cycle 16 sums the 8
+capped magnitudes of 7 bits and, beside it, forms the limit from the level by a constant multiply of
+10 bits by 7 bits and a clamp, and compares. Cycle 17 updates the level from the registered sum, two
+adds of 10 + s bits. The limit of a block must come from a fixed number of earlier blocks, or the
+flags would depend on the bubbles: when the block before came in the previous cycle, its update is
+still in cycle 17 and the level register holds the value after the block two back, and when a bubble
+came between, that value is kept in a second register (``level_before``) loaded at each update.
 
 Verification
 ------------
@@ -602,19 +660,29 @@ burst neighbors                Bursts of 2N-3 to 2N+4 symbols clipped at random 
                                ``burst`` on the two symbols on each side, at N = 4 and 8 in
                                QPSK and N = 4 in BPSK. Apart from the model, checks the hold as
                                above, that exactly L + 4 - 2N outputs of each burst are held,
-                               and that the estimate never changes its quadrant against the
-                               carrier. Requires a window with R = 0 throughout
+                               that the estimate never changes its quadrant against the
+                               carrier, and that no step or excursion flag comes from a held
+                               output or from one compared with a held output. Requires a
+                               window with R = 0 throughout
 doubt flags                    Noise far below lock SNR at N = 2 to 4, QPSK and BPSK. Requires
                                step and excursion flags, also on output lane 0 and on lanes
                                whose earlier estimate lies in the previous block
 carrier excursions             Jumps of 50°, 135° and 90° that return within 20 symbols, QPSK
                                and BPSK, checked against the model. Requires an excursion flag
                                without a step flag
+excursion limit                500 quiet blocks, ±60° excursions over 18 symbols, a fade of 256
+                               blocks of noise with ``low_power``, two more such excursions 100
+                               blocks after it, then 300 noisier blocks, at N = 4 and N = 2.
+                               Apart from the model, checks that every excursion is flagged on
+                               both polarizations. Requires a limit at the floor, one between
+                               floor and ceiling, a level held over low power, and a flag from
+                               the estimate of N = 4 at N = 2
 slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
                                from the previous block, and π/2 jumps on input block boundaries
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with
                                errors that saturate
-configuration change           N (0 to 15) and modulation changed between blocks, no reset
+configuration change           N (0 to 15) and modulation changed between blocks, no reset.
+                               Requires a restart of the excursion level
 reset under traffic            rst_n in mid-stream, then a block in the first cycle after it.
                                Then 24 resets with blocks in flight at every pipeline depth,
                                each followed by a saturated lead of up to two blocks and a
@@ -637,8 +705,8 @@ part of CI, because its simulator build takes 10 to 20 minutes.
 Run                             Tests  Passed  Line and branch coverage of the unit
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
-test-cpe-reduced (9 lanes)      12     12      not measured since the doubt flags
-test-cpe-full (65 lanes)        12     12      not measured
+test-cpe-reduced (9 lanes)      13     13      not measured since the doubt flags
+test-cpe-full (65 lanes)        12     12      not run with the noise-scaled limit
 =============================== ====== ======= =====================================
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not

@@ -4,6 +4,8 @@
 // average with no reliable leaf beneath it enters the next cell as unreliable, whatever R its own
 // cell gave it, so that averages of saturated symbols never outweigh reliable ones. Each estimate
 // goes out with a clean bit, set when a valid reliable leaf lies beneath either of its two halves.
+// The A4 value of lane x - 4, which is the estimate that N = 4 gives, leaves beside it with its own
+// clean bit for the excursion rule of the narrow windows.
 module scv_cpe_tree
   import scv_pkg::*;
 #(
@@ -18,7 +20,9 @@ module scv_cpe_tree
     input logic [LEAVES-1:0] leaf_valid,
     input logic [3:0] window_n,
     output logic [LANES-1:0][ESTIMATE_W-1:0] estimate,
-    output logic [LANES-1:0] estimate_clean
+    output logic [LANES-1:0] estimate_clean,
+    output logic [LANES-1:0][ESTIMATE_W-2:0] near_estimate,
+    output logic [LANES-1:0] near_clean
 );
 
   localparam int A1_COUNT = LEAVES - 1;
@@ -66,6 +70,8 @@ module scv_cpe_tree
   logic [LANES-1:0] left_supported, right_supported, left_supported_q, right_supported_q;
   logic [LANES-1:0] final_valid;
   logic [LANES-1:0] final_reliable;
+  logic [LANES-1:0][ESTIMATE_W-2:0] near_q;
+  logic [LANES-1:0] near_clean_q;
 
   // Level A1
   for (genvar j = 0; j < A1_COUNT; j++) begin : g_a1
@@ -220,6 +226,10 @@ module scv_cpe_tree
     right_q <= right;
     left_supported_q <= left_supported;
     right_supported_q <= right_supported;
+    for (int i = 0; i < LANES; i++) begin
+      near_q[i] <= a4_q[i+CPE_LAG-4].angle;
+      near_clean_q[i] <= s4_q[i+CPE_LAG-4];
+    end
   end
 
   // Final cell
@@ -252,6 +262,8 @@ module scv_cpe_tree
   always_ff @(posedge clk) begin
     estimate <= final_mean;
     estimate_clean <= left_supported_q | right_supported_q;
+    near_estimate <= near_q;
+    near_clean <= near_clean_q;
   end
 
 endmodule

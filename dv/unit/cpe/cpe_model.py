@@ -5,14 +5,17 @@ import numpy as np
 LAG = 8
 HISTORY = 16
 SPAN = 8
-EXCURSION = 224
 EXCURSION_N = 4
+EXCURSION_CEILING = 224
+LEVEL_CAP = 127
+LEVEL_LANES = 8
 STEP_LOW = 192
 STEP_HIGH = 320
 NARROW_STEP_LOW = 128
 NARROW_STEP_HIGH = 384
 ANGLE_W = 8
 SAT = 0x01
+LOW_POWER = 0x02
 ERASED = 0x20
 BURST = 0x100
 
@@ -91,6 +94,11 @@ def cell(a, ra, va, b, rb, vb, width, stats=None):
     return out, r, va | vb
 
 
+def excursion_scale(n):
+    """Multiplier of the level (in 1/64) and the floor of the excursion limit for window N."""
+    return (52 if n <= 5 else 64), (160 if n == 8 else 144)
+
+
 def prefix_mod4(values):
     return np.cumsum(values) & 3
 
@@ -108,7 +116,9 @@ class CpeModel:
         self.lanes = lanes
         self.stats = {"ties": 0, "one_invalid": 0, "unreliable_windows": 0, "partial_windows": 0, "excursions": 0,
                       "early_excursions": 0, "unsupported": 0, "held": 0, "held_across_blocks": 0,
-                      "held_before_reliable": 0, "burst_leaves": 0}
+                      "held_before_reliable": 0, "burst_leaves": 0,
+                      "restarted_levels": 0, "quiet_levels": 0, "near_excursions": 0, "floor_limits": 0, "scaled_limits": 0,
+                      "ceiling_limits": 0}
         self.reset()
 
     def reset(self):
@@ -125,6 +135,13 @@ class CpeModel:
         self.last_clean = np.zeros(2, dtype=bool)
         self.prev_f = np.zeros(2, dtype=np.int64)
         self.prev_v = np.zeros(2, dtype=bool)
+        self.prev_w = np.zeros(2, dtype=bool)
+        # the leak gives a time constant of about 1,000 symbols in either build
+        self.level_shift = (1024 // self.lanes - 1).bit_length()
+        self.level = np.full(2, (1 << (10 + self.level_shift)) - 1, dtype=np.int64)
+        self.setting = [(None, None), (None, None)]
+        self.pending = [None, None]
+        self.limit = np.full(2, EXCURSION_CEILING, dtype=np.int64)
         self.carry = np.zeros(2, dtype=np.int64)
         self.prev_u = np.zeros((2, SPAN), dtype=np.int64)
         self.prev_uv = np.zeros((2, SPAN), dtype=bool)
@@ -162,9 +179,11 @@ class CpeModel:
         result["data"] = x_data[:, out_x]
         result["flags"] = x_flags[:, out_x]
         for pol in range(2):
-            est, est_v, support, clean = self._tree(x_theta[pol], x_r[pol], x_v, x_clean[pol], out_x, n)
+            est, est_v, support, clean, near, near_clean = self._tree(x_theta[pol], x_r[pol], x_v, x_clean[pol],
+                                                                      out_x, n)
             est, est_v = self._hold(pol, est, est_v, support, clean, x_v[out_x])
-            f, nj, nb, step, excursion, gamma = self._unwrap(pol, est, est_v, bpsk, n)
+            quiet = bool((x_flags[pol, out_x[:SPAN]] & LOW_POWER).any())
+            f, nj, nb, step, excursion, gamma = self._unwrap(pol, est, est_v, clean, near, near_clean, quiet, bpsk, n)
             offset = 256 if bpsk else 128
             phase = (gamma - (0 if bpsk else 128)) & 1023
             d = (2 * x_psi[pol, out_x] - gamma + offset) & 1023
@@ -231,7 +250,9 @@ class CpeModel:
                              level[0][right], level[1][right], level[2][right], 12, stats)
         support = (s4 if n > 4 else s3)
         window_clean = (c4 if n > 4 else c3)
-        return est, est_v, support[left] | support[right], window_clean[left] | window_clean[right]
+        # the estimate that N = 4 would give, 2 A4(x - 4), for the excursion rule at N = 2 and 3
+        near = a4[0][out_x - 4] << 1
+        return est, est_v, support[left] | support[right], window_clean[left] | window_clean[right], near, c4[out_x - 4]
 
     def _hold(self, pol, est, est_v, support, clean, present):
         """An output without a clean leaf takes the nearest earlier clean estimate, from this block or carried
@@ -251,38 +272,85 @@ class CpeModel:
         self.last_clean[pol] = clean[-1]
         return held, valid
 
-    def _unwrap(self, pol, est, est_v, bpsk, n):
+    @staticmethod
+    def _round(est, bpsk):
         if bpsk:
-            f = ((est + 8) >> 4) & 511
-        else:
-            f = (((est + 16) >> 5) & 255) << 1
+            return ((est + 8) >> 4) & 511
+        return (((est + 16) >> 5) & 255) << 1
+
+    def _unwrap(self, pol, est, est_v, clean, near, near_clean, quiet, bpsk, n):
+        f = self._round(est, bpsk)
         prev_f = np.concatenate([[self.prev_f[pol]], f[:-1]])
         prev_v = np.concatenate([[self.prev_v[pol]], est_v[:-1]])
+        usable = est_v & clean
+        prev_usable = np.concatenate([[self.prev_v[pol] & self.prev_w[pol]], usable[:-1]])
         delta = f - prev_f
         nj = np.where(delta >= 256, 3, np.where(delta <= -256, 1, 0))
         nj = np.where(est_v & prev_v, nj, 0)
+        # the doubt rules compare only estimates that were not held
         low, high = (STEP_LOW, STEP_HIGH) if n >= EXCURSION_N else (NARROW_STEP_LOW, NARROW_STEP_HIGH)
-        step = est_v & prev_v & (np.abs(delta) >= low) & (np.abs(delta) <= high)
+        step = usable & prev_usable & (np.abs(delta) >= low) & (np.abs(delta) <= high)
         mask = 1 if bpsk else 3
         nb = (self.carry[pol] + prefix_mod4(nj)) & mask
         self.carry[pol] = nb[-1]
         self.prev_f[pol] = f[-1]
         self.prev_v[pol] = est_v[-1]
-
-        # Net movement over SPAN symbols, on the shorter arc of a turn
-        u = (nb << 9) | f
-        all_u = np.concatenate([self.prev_u[pol], u])
-        all_v = np.concatenate([self.prev_uv[pol], est_v])
-        turn = 1024 if bpsk else 2048
-        nu = (u - all_u[:len(u)]) % turn
-        nu = np.where(nu >= turn // 2, nu - turn, nu)
-        excursion = est_v & all_v[:len(u)] & (np.abs(nu) >= EXCURSION) & (n >= EXCURSION_N)
-        self.prev_u[pol] = all_u[-SPAN:]
-        self.prev_uv[pol] = all_v[-SPAN:]
+        self.prev_w[pol] = clean[-1]
+        excursion = self._excursion(pol, (nb << 9) | f, usable, self._round(near, bpsk), near_clean, quiet, bpsk, n)
         self.stats["excursions"] += int(np.count_nonzero(excursion & ~step))
         self.stats["early_excursions"] += int(np.count_nonzero((excursion & ~step)[:SPAN]))
         gamma = ((nb & 1) << 9 | f) if bpsk else (nb << 8 | f >> 1)
         return f, nj, nb, step, excursion, gamma
+
+    def _excursion(self, pol, u, usable, near, near_usable, quiet, bpsk, n):
+        """Net movement over SPAN symbols on the shorter arc of a turn (of a period for the N = 4 estimate that
+        N = 2 and 3 use), against a limit scaled to the mean movement of earlier blocks. A block with another
+        window or modulation than the block before starts the level again from the top."""
+        if n < EXCURSION_N:
+            position, valid, turn = near, near_usable, 512
+        else:
+            position, valid, turn = u, usable, 1024 if bpsk else 2048
+        all_u = np.concatenate([self.prev_u[pol], position])
+        all_v = np.concatenate([self.prev_uv[pol], valid])
+        self.prev_u[pol] = all_u[-SPAN:]
+        self.prev_uv[pol] = all_v[-SPAN:]
+        moved = (position - all_u[:len(position)]) % turn
+        moved = np.abs(np.where(moved >= turn // 2, moved - turn, moved))
+        pair = valid & all_v[:len(position)]
+
+        scale, floor = excursion_scale(n)
+        shift = self.level_shift
+        # the limit comes from the level after the valid block two before this one
+        last, prior = self.setting[pol]
+        changed = last is not None and last != (n, bpsk)
+        unsettled = changed or (prior is not None and prior != (n, bpsk))
+        self.setting[pol] = ((n, bpsk), last)
+        limit = min(max(((self.level[pol] >> shift) * scale) >> 6, floor), EXCURSION_CEILING)
+        if unsettled:
+            limit = EXCURSION_CEILING
+        self._update_level(pol, self.pending[pol])
+        if changed:
+            self.pending[pol] = "restart"
+            self.stats["restarted_levels"] += 1
+        elif pair[:LEVEL_LANES].all() and not quiet:
+            self.pending[pol] = int(np.minimum(moved[:LEVEL_LANES], LEVEL_CAP).sum())
+        else:
+            self.pending[pol] = None
+            self.stats["quiet_levels"] += int(quiet)
+        self.limit[pol] = limit
+        self.stats["floor_limits" if limit == floor else "ceiling_limits" if limit == EXCURSION_CEILING
+                   else "scaled_limits"] += 1
+        flagged = pair & (moved >= limit)
+        if n < EXCURSION_N:
+            self.stats["near_excursions"] += int(np.count_nonzero(flagged))
+        return flagged
+
+    def _update_level(self, pol, update):
+        shift = self.level_shift
+        if update == "restart":
+            self.level[pol] = (1 << (10 + shift)) - 1
+        elif update is not None:
+            self.level[pol] += update - (self.level[pol] >> shift)
 
     @staticmethod
     def _error(gamma, decision, z, nco):

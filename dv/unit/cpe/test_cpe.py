@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from cpe_model import BURST, LAG, SAT, CpeModel
+from cpe_model import BURST, LAG, LOW_POWER, SAT, CpeModel
 
 CPE_LAT = 16
 CPE_ERR_LAT = 24
@@ -63,6 +63,8 @@ class Channel:
         self.steps = []
         self.bursts = []
         self.track = []
+        self.loose_flags = True
+        self.low_power = False
 
     def block(self):
         lanes = self.lanes
@@ -98,7 +100,10 @@ class Channel:
                 self.sat_run -= 1
             elif self.sat_runs and self.rng.random() < 0.01:
                 self.sat_run = 20
-        flags |= self.rng.integers(0, 2, (2, lanes)) << 1
+        if self.loose_flags:
+            flags |= self.rng.integers(0, 2, (2, lanes)) << 1
+        if self.low_power:
+            flags |= LOW_POWER
         if self.ties and self.rng.random() < 0.5:
             self._insert_tie(data, flags)
         nco = self.rng.integers(0, 1 << PHASE_W, lanes)
@@ -455,6 +460,19 @@ async def test_burst_clears_reliability(dut):
         await bench.reset()
 
 
+def check_no_flags_when_held(bench, cpe_n):
+    """Independent of the model: no step or excursion flag on a held output (no clean symbol within N), nor on
+    one whose earlier estimate (one symbol back for the step rule, 8 for the excursion rule) was held."""
+    held = ~clean_windows(bench, cpe_n)
+    step = np.concatenate([block["step"] for block in bench.seen], axis=1)
+    excursion = np.concatenate([block["excursion"] for block in bench.seen], axis=1)
+    for pol in range(2):
+        for k in np.flatnonzero(step[pol]):
+            assert not (held[pol, k] or held[pol, k - 1]), f"step flag on a held output {k}, polarization {pol}"
+        for k in np.flatnonzero(excursion[pol]):
+            assert not (held[pol, k] or held[pol, k - 8]), f"excursion flag on a held output {k}, polarization {pol}"
+
+
 def quadrant_offsets(bench, channel, bpsk):
     """Multiple of the period by which each output phase stands off the carrier of its symbol."""
     phase = np.concatenate([block["phase"] for block in bench.seen], axis=1)
@@ -487,6 +505,7 @@ async def test_burst_neighbours(dut):
         await bench.drain()
         held = check_hold(bench, cpe_n, bpsk)
         assert held == expected, f"{held} outputs held at N = {cpe_n}, not {expected}"
+        check_no_flags_when_held(bench, cpe_n)
         offsets = quadrant_offsets(bench, channel, bpsk)
         for pol in range(2):
             moved = np.flatnonzero(offsets[pol] != offsets[pol, 0])
@@ -583,6 +602,62 @@ async def test_carrier_excursions(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_excursion_limit(dut):
+    """The excursion limit follows the noise. On a quiet link it comes down to its floor, where excursions of
+    -60 and +60 degrees over 18 symbols (30 degrees from a quarter turn) are flagged, at N = 4 and, through the
+    estimate that N = 4 gives, at N = 2. A fade of 256 blocks of noise with low_power leaves the level alone, so
+    such an excursion 100 blocks after it is flagged too. With more noise the limit rises above the floor."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 61)
+    lanes = bench.lanes
+    tag = 0
+    for cpe_n in (4, 2):
+        channel = Channel(rng, lanes, QPSK, linewidth=1e-5, offset=0.0, noise=0.05, sat_rate=0.0)
+        channel.loose_flags = False
+        symbol = 500 * lanes
+        starts = []
+        for sign in (1, -1, 1, -1):
+            symbol += int(rng.integers(150, 200))
+            starts.append(symbol)
+            symbol += 18
+        fade = (symbol // lanes + 4, symbol // lanes + 4 + 256)
+        symbol = (fade[1] + 100) * lanes
+        for sign in (1, -1):
+            symbol += int(rng.integers(150, 200))
+            starts.append(symbol)
+            symbol += 18
+        for start, sign in zip(starts, (1, -1, 1, -1, 1, -1)):
+            channel.steps += [(start, sign * np.radians(60)), (start + 18, -sign * np.radians(60))]
+        sent = 0
+        while sent < symbol // lanes + 4:
+            channel.low_power = fade[0] <= sent < fade[1]
+            channel.noise = 1.0 if channel.low_power else 0.05
+            if rng.random() < 0.1:
+                await bench.step(None, cpe_n=cpe_n)
+            await bench.step(channel.block(), tag=tag, cpe_n=cpe_n)
+            tag = (tag + 1) % (1 << TAG_W)
+            sent += 1
+        await bench.drain()
+        excursion = np.concatenate([block["excursion"] for block in bench.seen], axis=1)
+        for start in starts:
+            # output index k carries input symbol k - LAG
+            near = excursion[:, start + LAG - 4:start + LAG + 18 + 12]
+            assert near.any(axis=1).all(), f"excursion at symbol {start} unflagged at N = {cpe_n}"
+        before = bench.model.stats["scaled_limits"]
+        channel.noise = 0.2
+        tag = await run_traffic(bench, rng, channel, 300, QPSK, cpe_n, tag=tag, bubble_rate=0.1)
+        await bench.drain()
+        assert bench.model.stats["scaled_limits"] > before, f"limit never between floor and ceiling at N = {cpe_n}"
+        await bench.reset()
+    stats = bench.model.stats
+    dut._log.info(f"model {stats}")
+    assert stats["floor_limits"] > 0, "limit never at its floor"
+    assert stats["quiet_levels"] > 0, "level never held over low power"
+    assert stats["near_excursions"] > 0, "no excursion flag from the estimate of N = 4"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_clipped_burst(dut):
     """A full-scale clipped burst at the edge of a fade, with saturating errors and tiny symbols."""
     bench = Bench(dut)
@@ -620,6 +695,7 @@ async def test_config_change(dut):
         await bench.step(channel.block(), tag=tag % 256, bpsk=bpsk, cpe_n=cpe_n)
         tag = (tag + 1) % (1 << TAG_W)
     await bench.drain()
+    assert bench.model.stats["restarted_levels"] > 0, "no change of setting restarted the excursion level"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
