@@ -24,8 +24,9 @@ CPE_N = 8
 # the RTL may lose at most 0.3 dB against the model, which near BER 1e-3 is about this ratio of BERs
 BER_RATIO = 1.6
 FRAME_LEN = tb.frame.FRAME_LEN
-# a quarter-turn jump per frame, in the payload between pilots, which no estimator can follow modulo pi/2
-JUMP = np.pi / 2
+# a quarter-turn jump per frame, in the payload between pilots, which no estimator can follow modulo pi/2. A jump
+# of 0 degrees leaves the same windows to count the noise in.
+JUMP = np.radians(float(os.environ.get("SCV_DIFF_JUMP_DEGREES", "90")))
 # A jump can turn the decisions whose estimate window holds it, N symbols either side of the jump, and each
 # such decision also spoils the difference of the symbol after it. Wrong symbols there are the jump's cost.
 REACH_BEFORE = CPE_N
@@ -100,6 +101,7 @@ async def _point(dut, snr_db, seed):
             costs.append({"erased_in_interval": int(np.sum(erasure & interval)),
                           "erased_away": int(np.sum(erasure & interval & ~flagged)),
                           "wrong_near": int(np.sum(wrong & near)),
+                          "wrong_offsets": distance[wrong & near].tolist(),
                           "wrong_in_interval_outside_reach": int(np.sum(wrong & interval & ~near))})
     result = {"snr_db": snr_db, "rtl_ber": rtl.ber, "rtl_bits": rtl.bits, "rtl_erased": rtl.erased_symbols,
               "model_ber": model_score.ber, "model_bits": model_score.bits, "jumps": len(jumps), "costs": costs}
