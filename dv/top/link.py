@@ -109,8 +109,17 @@ def frames_consecutive(scoreboard):
     return True
 
 
-async def locked_link(dut, snr_db=14.0, seed=1, frames=2, cpe_n=8, setup=None):
-    """Set N, start the static channel and wait for scored frames. setup(config, source) may add stimulus."""
+def fast_forward(channel, symbols, adc_par, chunk=4096):
+    """Make and drop the channel's codes of the first symbols transmit symbols."""
+    left = symbols * channel.adc_per_symbol // adc_par
+    while left > 0:
+        channel.cycles(min(chunk, left), adc_par)
+        left -= chunk
+
+
+async def locked_link(dut, snr_db=14.0, seed=1, frames=2, cpe_n=8, setup=None, skip_symbols=0):
+    """Set N, start the static channel and wait for scored frames. setup(config, source) may add stimulus. With
+    skip_symbols the design meets the channel from that transmit symbol on."""
     registers_map = registers()
     apb = tb.Apb(dut)
     await write_field(apb, registers_map, "CFG_MODE", "CPE_N", cpe_n)
@@ -120,6 +129,7 @@ async def locked_link(dut, snr_db=14.0, seed=1, frames=2, cpe_n=8, setup=None):
     if setup is not None:
         setup(config, source)
     link = tb.channel.Channel(config, source)
+    fast_forward(link, skip_symbols, tb.adc_par(dut))
     driver = tb.AdcDriver(dut, link)
     scoreboard = tb.Scoreboard(dut, source)
     driver.start()

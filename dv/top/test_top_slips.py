@@ -49,6 +49,22 @@ FOLD_LIMIT = 25
 FOLD_CHECK = os.environ.get("SCV_SLIP_FOLD_CHECK", "0") == "1"
 
 
+def _labels(name):
+    return [item for item in os.environ.get(name, "").split(",") if item]
+
+
+# Replay of a stretch of a long run. The channel makes that run's codes from its start with every one of its events,
+# and the design starts cold REPLAY_LEAD frames before the first event chosen, so that it meets the chosen events on
+# the same codes. REPLAY_FIRST_FRAME is the frame at which the long run placed its events, two after the one it
+# locked in. Events are chosen by their number in the run, singly or as ranges (3,17-20); a rotated interval with
+# no event of its own is replayed through the events around it.
+REPLAY_EVENTS = sorted({number for item in _labels("SCV_SLIP_REPLAY_EVENTS")
+                         for number in range(int(item.split("-")[0]), int(item.split("-")[-1]) + 1)})
+REPLAY_FIRST_FRAME = int(os.environ.get("SCV_SLIP_REPLAY_FIRST_FRAME", "0"))
+REPLAY_LEAD = int(os.environ.get("SCV_SLIP_REPLAY_LEAD", "24"))
+REPLAY = bool(REPLAY_EVENTS)
+
+
 # How each kind of injection is reported. A one-way jump and a fast one-way turn, on which the estimator
 # may slip, must be contained. An excursion that returns before the next pilot is a limit of the frame
 # format when it is a multiple of a quarter turn, and is reported with its rate otherwise.
@@ -279,9 +295,10 @@ def checked(result, fold_check):
     return result["category"] in CONTAINED or (fold_check and result["folded"] > FOLD_LIMIT)
 
 
-def event_failures(results, link_session, fold_check=FOLD_CHECK):
+def event_failures(results, link_session, fold_check=FOLD_CHECK, excused=(), from_interval=0):
     """Failures of the contained kinds and, with fold_check, of returning excursions past the fold limit, and
-    scoreboard violations outside the windows of the other returning excursions."""
+    scoreboard violations outside the windows of the other returning excursions. Violations in intervals before
+    from_interval or in the excused ones are left out as well."""
     failures = []
     for result in results:
         if result["category"] in CONTAINED:
@@ -291,12 +308,13 @@ def event_failures(results, link_session, fold_check=FOLD_CHECK):
         elif checked(result, fold_check) and (result["unerased"] or result["missing"]):
             failures.append(f"{result['event']}: {result['folded']} degrees from a quarter-turn multiple, unerased "
                             f"wrong data in {len(result['unerased'])} intervals, missing {len(result['missing'])}")
-    excused = set()
+    excused = set(excused)
     for result in results:
         if not checked(result, fold_check):
             excused.update(range(result["window"][0], result["window"][1] + 1))
     for monitor in link_session.scoreboard.monitors:
-        kept = [v for v in link_session.new_violations(monitor) if violation_interval(v) not in excused]
+        kept = [v for v in link_session.new_violations(monitor) if violation_interval(v) not in excused
+                and (violation_interval(v) is None or violation_interval(v) >= from_interval)]
         failures += kept[:4]
     return failures
 
@@ -318,9 +336,13 @@ async def _locked(dut, watchdog_cycles, snr_db=SNR_DB, cpe_n=CPE_N):
 
 
 def _place(link_session, injections):
+    _place_events(link_session.config, injections)
+
+
+def _place_events(config, injections):
     for injection in injections:
         for symbol, angle in injection.steps:
-            link_session.config.events.append(tb.channel.Event(int(symbol), "phase_jump", float(angle)))
+            config.events.append(tb.channel.Event(int(symbol), "phase_jump", float(angle)))
 
 
 def _run_failures(link_session, causes):
@@ -359,20 +381,77 @@ async def _run_events(dut, link_session, injections, frames_needed):
     return results, background, causes, failures
 
 
+def save_stream(path, link_session, injections):
+    """Per-symbol decisions, erasures and scoreboard violations of the run, and the driven codes, for tracing an
+    event offline."""
+    arrays = {"codes": link_session.driver.codes(),
+              "first": np.array([i.first for i in injections]), "last": np.array([i.last for i in injections])}
+    for monitor in link_session.scoreboard.monitors:
+        fec = monitor.fec
+        if len(fec.frames) != len(fec.score.frame_index):
+            continue
+        pol = monitor.polarization
+        arrays[f"index_{pol}"] = np.array(fec.score.frame_index)
+        arrays[f"erasure_{pol}"] = np.array([erasure for erasure, _ in fec.frames], dtype=bool)
+        arrays[f"hard_{pol}"] = np.array([(llr[:, :2] < 0) for _, llr in fec.frames], dtype=np.int8)
+        arrays[f"zero_{pol}"] = np.array([np.any(llr[:, :2] == 0, axis=1) for _, llr in fec.frames], dtype=bool)
+        arrays[f"sent_{pol}"] = np.array([fec.transmitted[index][pol] for index in fec.score.frame_index],
+                                         dtype=np.int8)
+        arrays[f"violations_{pol}"] = np.array(link_session.new_violations(monitor), dtype=str)
+    np.savez_compressed(path, **arrays)
+
+
+def _unchecked_windows(injections):
+    """Intervals around the returning excursions that the run does not judge."""
+    windows = set()
+    for injection in injections:
+        if injection.category not in CONTAINED and not (FOLD_CHECK and injection.folded_degrees > FOLD_LIMIT):
+            windows.update(range(interval_id(injection.first) - BEFORE, interval_id(injection.last) + AFTER + 1))
+    return windows
+
+
+async def _replay_link(dut):
+    """The long run's channel with all its events, met by a cold start REPLAY_LEAD frames before the chosen ones."""
+    injections = make_injections(np.random.default_rng(SEED + 77), REPLAY_FIRST_FRAME * FRAME_LEN, EVENTS)
+    chosen = [injections[number] for number in REPLAY_EVENTS]
+    first_frame = min(injection.first for injection in chosen) // FRAME_LEN
+    last_frame = max(injection.last for injection in chosen) // FRAME_LEN
+    start_frame = max(first_frame - REPLAY_LEAD, 0)
+    frames_needed = last_frame - start_frame + 4
+    dut._log.info("replay of events %d to %d (frames %d to %d) from a cold start at frame %d", REPLAY_EVENTS[0],
+                  REPLAY_EVENTS[-1], first_frame, last_frame, start_frame)
+    watchdog, link_session = await session.locked_link(
+        dut, ("replay", SEED, CPE_N), link.COLD_START_CYCLES + 16384 + 3 * frames_needed * _frame_cycles(dut),
+        snr_db=SNR_DB, seed=SEED, cpe_n=CPE_N, setup=lambda config, source: _place_events(config, injections),
+        skip_symbols=start_frame * FRAME_LEN)
+    failures = []
+    locked_at = max(monitor.fec.score.frame_index[0] for monitor in link_session.scoreboard.monitors)
+    if locked_at > first_frame - 2:
+        failures.append(f"the design delivered frame {locked_at} first, too late for frame {first_frame}")
+    return watchdog, link_session, injections, chosen, frames_needed, failures
+
+
 @cocotb.test()
 async def slip_containment(dut):
     """Every one-way jump or estimator slip corrupts at most one pilot interval, and every wrong symbol in it is
     erased. Returning excursions are reported by angle and folded angle, and the long runs fail those past the
     fold limit that leave wrong data unerased."""
-    frames_needed = FRAMES_AHEAD + 2 + EVENTS * GAP[1] // FRAME_LEN
-    watchdog, link_session = await _locked(dut, link.COLD_START_CYCLES + 16384 + 3 * frames_needed * _frame_cycles(dut))
+    if REPLAY:
+        watchdog, link_session, injections, chosen, frames_needed, failures = await _replay_link(dut)
+    else:
+        frames_needed = FRAMES_AHEAD + 2 + EVENTS * GAP[1] // FRAME_LEN
+        watchdog, link_session = await _locked(dut, link.COLD_START_CYCLES + 16384 +
+                                               3 * frames_needed * _frame_cycles(dut))
+        first_frame = len(link_session.source.frames) + FRAMES_AHEAD
+        dut._log.info("events placed from frame %d on", first_frame)
+        injections = make_injections(np.random.default_rng(SEED + 77), first_frame * FRAME_LEN, EVENTS)
+        _place(link_session, injections)
+        chosen, failures = injections, []
     apb, registers_map = link_session.apb, link_session.registers_map
-    rng = np.random.default_rng(SEED + 77)
-    injections = make_injections(rng, (len(link_session.source.frames) + FRAMES_AHEAD) * FRAME_LEN, EVENTS)
-    _place(link_session, injections)
     await link.clear_causes(apb, registers_map, "LOCK_LOST", "COLD_START", "SLIP")
 
-    results, background, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
+    results, background, causes, framing = await _run_events(dut, link_session, chosen, frames_needed)
+    failures += framing
     counts = [r["corrupted"] for r in results]
     worst = max(counts)
     histogram = {str(value): counts.count(value) for value in sorted(set(counts))}
@@ -387,7 +466,15 @@ async def slip_containment(dut):
                   "events with wrong unerased data %d, background %s, SLIP %s", len(results), SNR_DB, CPE_N,
                   histogram, worst, extra_histogram, sum(r["one_sided"] for r in results),
                   sum(1 for r in results if r["unerased"]), json.dumps(background), causes["SLIP"])
-    failures += event_failures(results, link_session)
+    if REPLAY:
+        for number, result in zip(REPLAY_EVENTS, results):
+            dut._log.info("event %d, %s: unerased wrong data in %s, erased intervals %s, intervals %s", number,
+                          result["event"], [interval_label(i) for i in result["unerased"]], result["erased_either"],
+                          result["intervals"])
+        failures += event_failures(results, link_session, excused=_unchecked_windows(injections),
+                                   from_interval=min(result["window"][0] for result in results))
+    else:
+        failures += event_failures(results, link_session)
     if causes["LOCK_LOST"] or causes["COLD_START"]:
         failures.append(f"lock lost during the run: {causes}")
     if RESULTS:
@@ -395,6 +482,11 @@ async def slip_containment(dut):
             "snr_db": SNR_DB, "cpe_n": CPE_N, "events": len(results), "worst": worst, "histogram": histogram,
             "extra_erased": extra_histogram, "by_kind": table, "by_folded": folded,
             "background": background, "results": results}, indent=1))
+        path = pathlib.Path(RESULTS)
+        try:
+            save_stream(path.with_name(path.stem + "_stream.npz"), link_session, chosen)
+        except (OSError, ValueError) as error:
+            failures.append(f"stream not saved: {error}")
     await _judge(dut, link_session, watchdog, failures, logged=12)
 
 

@@ -137,6 +137,22 @@ test-top-slips-long-n8:
 	  $(TOP_RUN) --module test_top_slips --testcase slip_containment,erasure_overhead \
 	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
+# Chosen events of the long runs replayed on the same codes, each set from a cold start 32 frames ahead, so that a
+# fix can be checked in minutes; not in CI. With seed 1 the long runs place their events from frame 24 on.
+# SLIP_REPLAY takes event numbers and ranges (7,250-499), and the default holds the events that left wrong data
+# unerased in the long N = 4 run.
+SLIP_REPLAY ?= 0
+SLIP_REPLAY_N ?= 4
+
+.PHONY: test-top-slips-replay
+
+test-top-slips-replay:
+	mkdir -p $(TOP_BUILD)/reduced
+	SCV_SLIP_EVENTS=1000 SCV_SLIP_FOLD_CHECK=1 SCV_SLIP_CPE_N=$(SLIP_REPLAY_N) SCV_SLIP_REPLAY_EVENTS=$(SLIP_REPLAY) \
+	  SCV_SLIP_REPLAY_FIRST_FRAME=24 SCV_SLIP_REPLAY_LEAD=32 SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/slip_replay.json \
+	  $(TOP_RUN) --module test_top_slips --testcase slip_containment \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
+
 # Clipped bursts of every length from 1 to 32 symbols at N = 4 and N = 8; not in CI
 test-top-slips-bursts:
 	SCV_BURST_LENGTHS=$$(seq -s, 1 32) $(TOP_RUN) --module test_top_slips --testcase clipped_bursts_no_slip \
