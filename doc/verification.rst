@@ -634,8 +634,9 @@ behavioral models written from the modules' header comments.
        N = 8, 10.5 and 12 dB, one quarter-turn jump per frame in mid-interval. The design's BER at most
        1.6 times the model's on the same codes. A jump can turn the decisions whose estimator window
        holds it (N symbols either side) and the differences that take those as reference, so its cost
-       is counted from N symbols before it to N + 1 after: at most two wrong unerased symbols there.
-       Wrong symbols elsewhere in the interval are logged as noise. Erasures in the interval may lie
+       is counted from N symbols before it to N + 1 after: at most two wrong unerased symbols there,
+       where a symbol that the model also gets wrong on the same codes is noise unless it is the
+       jump's own difference. Wrong symbols elsewhere in the interval are logged as noise. Erasures in the interval may lie
        only from N before the jump to N + 9 after, since the excursion rule looks back 8 symbols
      - ``test-top-diff``
    * - ``diff_decode_change_mid_frame``

@@ -28,13 +28,31 @@ FRAME_LEN = tb.frame.FRAME_LEN
 # of 0 degrees leaves the same windows to count the noise in.
 JUMP = np.radians(float(os.environ.get("SCV_DIFF_JUMP_DEGREES", "90")))
 # A jump can turn the decisions whose estimate window holds it, N symbols either side of the jump, and each
-# such decision also spoils the difference of the symbol after it. Wrong symbols there are the jump's cost.
+# such decision also spoils the difference of the symbol after it. Wrong symbols there are the jump's cost, except
+# those that the model gets wrong on the same codes away from the jump's own difference (offset 0 or 1), which are
+# noise. At 10.5 dB about one window in 64 holds such a noise pair, which with the jump's own symbol would pass
+# the pair that a slip may cost.
 REACH_BEFORE = CPE_N
 REACH_AFTER = CPE_N + 1
 # A differential frame erases only flagged symbols and the symbol after each. The excursion rule compares the
 # estimate with the one 8 symbols earlier, so a flag that the jump raises can come up to 8 symbols after the
 # reach.
 ERASURE_AFTER = REACH_AFTER + 8
+
+
+def model_wrong(frames_out, transmitted, indices):
+    """Wrong kept symbols of the model's frames, by transmit frame index and polarization, for the frames given."""
+    wrong = {}
+    for result in frames_out:
+        for pol in range(2):
+            bits = tb.frame.label_bits(result["labels"][pol])[:, :2]
+            kept = ~result["erased"][pol]
+            agreement = {index: np.mean(bits[kept] == transmitted[index][pol][kept]) for index in indices
+                         if index < len(transmitted)}
+            if agreement and max(agreement.values()) > 0.9:
+                index = max(agreement, key=agreement.get)
+                wrong[(index, pol)] = np.any(bits != transmitted[index][pol], axis=1) & kept
+    return wrong
 
 
 def _jump_symbols(first_frame, frames, rng):
@@ -82,6 +100,8 @@ async def _point(dut, snr_db, seed):
         model_score.add(item)
 
     # what each jump costs at the output
+    frame_indices = {symbol // FRAME_LEN for symbol in jumps}
+    noise = model_wrong(frames_out, scoreboard.monitors[0].fec.transmitted, frame_indices)
     costs = []
     for monitor in scoreboard.monitors:
         fec = monitor.fec
@@ -98,10 +118,14 @@ async def _point(dut, snr_db, seed):
             near = (distance >= -REACH_BEFORE) & (distance <= REACH_AFTER)
             flagged = (distance >= -REACH_BEFORE) & (distance <= ERASURE_AFTER)
             wrong = np.any((llr < 0).astype(np.int8) != sent, axis=1) & ~erasure
+            model = noise.get((index, monitor.polarization), np.zeros_like(wrong))
+            shared = model & (np.abs(distance - 0.5) > 1)
             costs.append({"erased_in_interval": int(np.sum(erasure & interval)),
                           "erased_away": int(np.sum(erasure & interval & ~flagged)),
                           "wrong_near": int(np.sum(wrong & near)),
+                          "charged": int(np.sum(wrong & near & ~shared)),
                           "wrong_offsets": distance[wrong & near].tolist(),
+                          "model_offsets": distance[model & near].tolist(),
                           "wrong_in_interval_outside_reach": int(np.sum(wrong & interval & ~near))})
     result = {"snr_db": snr_db, "rtl_ber": rtl.ber, "rtl_bits": rtl.bits, "rtl_erased": rtl.erased_symbols,
               "model_ber": model_score.ber, "model_bits": model_score.bits, "jumps": len(jumps), "costs": costs}
@@ -114,7 +138,7 @@ async def _point(dut, snr_db, seed):
     for cost in costs:
         if cost is None:
             failures.append(f"{snr_db} dB: a frame with a jump was not delivered")
-        elif cost["erased_away"] or cost["wrong_near"] > 2:
+        elif cost["erased_away"] or cost["charged"] > 2:
             failures.append(f"{snr_db} dB: a jump cost {cost}, a symbol pair allowed within the estimator's reach")
     watchdog.stop()
     return failures
