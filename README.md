@@ -199,8 +199,8 @@ merged.
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization and phase, full build | 665 and 401 cycles | 4,096 cycles | `make test-top-acquisition-full` |
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps, turns and estimator slips of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary (reduced build) | at most 1 corrupted interval per event (191 with none, 809 with one); none of the 250 one-way jumps left a wrong symbol unerased, one of the 250 estimator slips did (a 90-degree slip off a block boundary), and the scoreboard found 7 whole intervals rotated without erasure in 642 frames; returning excursions 75 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 1 of 19, 50 4 of 29, 70 22 of 23, 110 20 of 21, 135 8 of 26, 160 19 of 21) and 265 of 289 at 90 and 180 degrees (a limit of the frame format) | at most one 32-symbol interval, erased | `make test-top-slips-long` (fails) |
-| The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only | 40 degrees: 5 of 49 left wrong symbols unerased, 45 degrees: 9 of 45 (24 of 94 past 25 degrees on the earlier design), 25 degrees: none of 19, 20 degrees: 61 of 65, 3 and 10 degrees: none of 33, 0 degrees: 265 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-long` (fails) |
+| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps, turns and estimator slips of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary (reduced build), commit e80749e, replayed in four quarters of 250 events on the long run's codes, each from a cold start 32 frames ahead | at most 1 corrupted interval per event (182 with none, 818 with one); one of the 250 one-way jumps (-110 degrees at offset 23) and one of the 250 estimator slips (-90 degrees over offsets 27 to 29) left wrong symbols unerased, both off a block boundary; the scoreboard found 8 intervals rotated without erasure in 635 frames, those two and six inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions 76 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 2 of 19, 50 4 of 29, 70 22 of 23, 110 20 of 21, 135 8 of 26, 160 19 of 21) and 263 of 289 at 90 and 180 degrees (a limit of the frame format) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
+| The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, same commit and run | 40 degrees: 5 of 49 left wrong symbols unerased, 45 degrees: 10 of 45 (24 of 94 past 25 degrees on the earlier design), 25 degrees: none of 19, 20 degrees: 61 of 65, 3 and 10 degrees: none of 33, 0 degrees: 263 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.19% (X) and 0.23% (Y) of payload (0.13% and 0.11% before excursion flags erased their whole interval), BER 8.6e-4 on kept bits | stated | `make test-top-slips-long` |
 | The same 1,000 events at N = 8, earlier design | one one-way jump of 500 events and turns left wrong symbols unerased (-110 degrees at offset 16, 9 symbols on Y, where the interval after it was erased instead); none corrupted more than one interval; returning excursions by folded angle: 40 degrees 14 of 49, 45 degrees 18 of 45, 25 degrees none of 19, 20 degrees 57 of 65, 0 degrees 282 of 289; erasure overhead 0.027% (X) and 0.018% (Y) over 100 frames, BER 6.8e-4 | at most one 32-symbol interval, erased | `make test-top-slips-long-n8` (fails) |
 | Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
@@ -256,14 +256,20 @@ them report apart from failures. They and the other open points are these.
   turn, no flag) leaves 25 and a +130 degree one over 11 symbols near the frame end leaves 10,
   although its two intervals are erased. The specification asks for no wrong symbol past 25
   degrees from a quarter-turn multiple, so the band from 25 to about 34 degrees misses, and the
-  +130 degree case is not yet understood. `make test-top-slips-long` (1,000 events at 10.5 dB)
-  fails on 14 of the 94 excursions 40 or 45 degrees from a quarter turn (24 before this release's
+  +130 degree case is not yet understood. The 1,000 events at 10.5 dB of `make test-top-slips-long`
+  fail on 15 of the 94 excursions 40 or 45 degrees from a quarter turn (24 before this release's
   merge), and `make test-top-slips-long-n8` was not rerun on the merged design. This was the fourth
   attempt at the target.
-- In the same long run one of 250 estimator slips (90 degrees, off a block boundary) left wrong
-  symbols unerased, where the design before this release's merge left none of 500 one-way events,
-  and the scoreboard found 7 whole intervals rotated by one to three quarter turns without erasure
-  in 642 frames. The cause is not yet known. This is wrong data unerased.
+- In the same long run one of 250 one-way jumps (-110 degrees at offset 23 of its interval) and one
+  of 250 estimator slips (-90 degrees over offsets 27 to 29) left wrong symbols unerased, where the
+  design before this release's merge left none of 500 one-way events. Both erased their own
+  interval on X. On Y they erased the interval before instead and took the new correction from the
+  pilot before the event, so Y's interval was left turned by a quarter up to the event (23 and 27
+  symbols). This is wrong data unerased. `make test-top-slips-replay` replays the two events on the
+  long run's own codes from a cold start 32 frames ahead (`SLIP_REPLAY=616` and `978`, about 37
+  frames each). The scoreboard's other six rotated intervals in that run lie inside returning
+  excursions of 19 to 23 symbols at or 20 degrees from a quarter-turn multiple, which neither a
+  pilot nor the estimator can see (the item above).
 - At the default window N = 4 the counted penalty is 1.07 dB above theory (`make test-top-penalty-n4`),
   because the phase estimator alone costs about 0.48 dB there and the excursion rule erases whole
   intervals (0.46% of payload at 10.2 dB on the model). The target is met at N = 8, the window the
