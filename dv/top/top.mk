@@ -139,9 +139,9 @@ test-top-slips-long-n8:
 
 # Chosen events of the long runs replayed on the same codes, each set from a cold start 32 frames ahead, so that a
 # fix can be checked in minutes; not in CI. With seed 1 the long runs place their events from frame 24 on.
-# SLIP_REPLAY takes event numbers and ranges (7,250-499), and the default holds the events that left wrong data
-# unerased in the long N = 4 run.
-SLIP_REPLAY ?= 0
+# SLIP_REPLAY takes event numbers and ranges (7,250-499). The default is one of the two contained events that left
+# wrong data unerased in the long N = 4 run on the merged design, and the other is 978.
+SLIP_REPLAY ?= 616
 SLIP_REPLAY_N ?= 4
 
 .PHONY: test-top-slips-replay
