@@ -118,14 +118,14 @@ async def _point(dut, snr_db, seed):
             near = (distance >= -REACH_BEFORE) & (distance <= REACH_AFTER)
             flagged = (distance >= -REACH_BEFORE) & (distance <= ERASURE_AFTER)
             wrong = np.any((llr < 0).astype(np.int8) != sent, axis=1) & ~erasure
-            model = noise.get((index, monitor.polarization), np.zeros_like(wrong))
-            shared = model & (np.abs(distance - 0.5) > 1)
+            model_errors = noise.get((index, monitor.polarization), np.zeros_like(wrong))
+            shared = model_errors & (np.abs(distance - 0.5) > 1)
             costs.append({"erased_in_interval": int(np.sum(erasure & interval)),
                           "erased_away": int(np.sum(erasure & interval & ~flagged)),
                           "wrong_near": int(np.sum(wrong & near)),
                           "charged": int(np.sum(wrong & near & ~shared)),
                           "wrong_offsets": distance[wrong & near].tolist(),
-                          "model_offsets": distance[model & near].tolist(),
+                          "model_offsets": distance[model_errors & near].tolist(),
                           "wrong_in_interval_outside_reach": int(np.sum(wrong & interval & ~near))})
     result = {"snr_db": snr_db, "rtl_ber": rtl.ber, "rtl_bits": rtl.bits, "rtl_erased": rtl.erased_symbols,
               "model_ber": model_score.ber, "model_bits": model_score.bits, "jumps": len(jumps), "costs": costs}
