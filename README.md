@@ -202,7 +202,7 @@ merged.
 | Slip containment, 10.5 dB, N = 4, 1,000 injected jumps, turns and estimator slips of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary (reduced build), commit e80749e, replayed in four quarters of 250 events on the long run's codes, each from a cold start 32 frames ahead | at most 1 corrupted interval per event (182 with none, 818 with one); one of the 250 one-way jumps (-110 degrees at offset 23) and one of the 250 estimator slips (-90 degrees over offsets 27 to 29) left wrong symbols unerased, both off a block boundary; the scoreboard found 8 intervals rotated without erasure in 635 frames, those two and six inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions 76 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 2 of 19, 50 4 of 29, 70 22 of 23, 110 20 of 21, 135 8 of 26, 160 19 of 21) and 263 of 289 at 90 and 180 degrees (a limit of the frame format) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, same commit and run | 40 degrees: 5 of 49 left wrong symbols unerased, 45 degrees: 10 of 45 (24 of 94 past 25 degrees on the earlier design), 25 degrees: none of 19, 20 degrees: 61 of 65, 3 and 10 degrees: none of 33, 0 degrees: 263 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.19% (X) and 0.23% (Y) of payload (0.13% and 0.11% before excursion flags erased their whole interval), BER 8.6e-4 on kept bits | stated | `make test-top-slips-long` |
-| The same 1,000 events at N = 8, earlier design | one one-way jump of 500 events and turns left wrong symbols unerased (-110 degrees at offset 16, 9 symbols on Y, where the interval after it was erased instead); none corrupted more than one interval; returning excursions by folded angle: 40 degrees 14 of 49, 45 degrees 18 of 45, 25 degrees none of 19, 20 degrees 57 of 65, 0 degrees 282 of 289; erasure overhead 0.027% (X) and 0.018% (Y) over 100 frames, BER 6.8e-4 | at most one 32-symbol interval, erased | `make test-top-slips-long-n8` (fails) |
+| The same 1,000 events at N = 8, commit e80749e, replayed in four quarters as at N = 4 | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (195 with none, 805 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 8 of 49, 45 degrees 15 of 45 (32 of 94 on the earlier design), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 281 of 289; erasure overhead not rerun (0.027% and 0.018% on the earlier design) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
 | Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased except -60 degrees (25 symbols, 30 degrees from a quarter turn and below the doubt limits) and +130 degrees (10 symbols, near the frame end); the test fails (known issues) | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
 | Full-scale clipped bursts of 1, 3, 8, 17 and 32 symbols in lock at N = 4 and N = 8 | no slip counted; 1 wrong symbol unerased near two of the ten bursts; the test fails (known issues) | no slip, no wrong symbol unerased | `make test-top-slips` (CI) |
@@ -258,7 +258,7 @@ them report apart from failures. They and the other open points are these.
   degrees from a quarter-turn multiple, so the band from 25 to about 34 degrees misses, and the
   +130 degree case is not yet understood. The 1,000 events at 10.5 dB of `make test-top-slips-long`
   fail on 15 of the 94 excursions 40 or 45 degrees from a quarter turn (24 before this release's
-  merge), and `make test-top-slips-long-n8` was not rerun on the merged design. This was the fourth
+  merge), and at N = 8 on 23 of 94 (32 before). This was the fourth
   attempt at the target.
 - In the same long run one of 250 one-way jumps (-110 degrees at offset 23 of its interval) and one
   of 250 estimator slips (-90 degrees over offsets 27 to 29) left wrong symbols unerased, where the
