@@ -209,7 +209,7 @@ merged.
 | A 30 dB dip held for 16 loss-of-signal windows in lock, returning 10 dB weaker (reduced build) | one fade; fade_detect from 221 cycles before the return to 23 after it, every link state read in the dip the fade state, no warm attempt in the dip; valid frames 1,404 cycles after the return | no fade end on noise; 32,768 cycles (the full-build budget scaled by 8) | `make test-top-acquisition` (CI) |
 | The same dip after a cold start at 20 dB, returning 7 and 10 dB weaker (reduced build) | both returns seen 23 cycles after the power rose, valid frames within the bound | return seen; 32,768 cycles | `make test-top-fade-return` |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
-| Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
+| Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol; with simulator seed 2 on commit e80749e 1.43e-3 and 1.51e-4 against 1.77e-3 and 2.01e-4, each jump again one symbol; without the jumps 1 of 64 counted windows at 10.5 dB held a noise pair, which the test charges to no jump when the model gets it wrong too | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
 | `DOPPLER_RATE` against the channel's ramp, scaled from 100 MHz/s at the default window of 2^22 cycles to 2.5 THz/s at 2^13 cycles (2.5e4 times the signal, about 11,600 times the error for white frequency noise), Es/N0 20 dB, no laser phase noise, branch | 5,957,531 and 5,973,382 against 5,965,232 LSB from the ramp: -0.13% and +0.13% | readable at 100 MHz/s (the test allows 2%) | `make test-top-doppler` (CI) |
 | Bias and rms error of eight `DOPPLER_RATE` readings at the same scaled point, branch | bias -0.035%, rms error 0.19% (4.7 GHz/s of 2.5 THz/s) | none | `make measure-top-doppler-steep` |
@@ -300,13 +300,11 @@ them report apart from failures. They and the other open points are these.
   frame format. No wrong symbol leaves unerased.
 - After a step of the polarization to the identity-correlation state in lock, the symbols between
   the step and the equalizer's false-lock flag rely on the frame unit's pilot rules alone. With
-  simulator seed 2, `test_top_acquisition.symmetric_false_lock` left 57 and 66 wrong symbols and 29
-  swapped ones unerased (`make test-seed2`), and with the equalizer's registered status alone,
-  before the frame unit's changes were merged, `symmetric_false_lock_mid_frame` left 6. Both pass
-  with seed 1 on the merged design. This is wrong data unerased and is not yet understood.
-- With simulator seed 2, `test_top_diff.differential_two_points` charges one jump 3 wrong symbols
-  against a bound of 2 at 10.5 dB. Noise alone gives about 0.1 wrong symbols in the counted window,
-  so the bound may be too tight. It passes with seed 1.
+  simulator seed 2 on commit e80749e, `test_top_acquisition.symmetric_false_lock_mid_frame` leaves
+  33 wrong symbols unerased on X in intervals 63 and 64, 16 of them from the other polarization
+  (`make test-seed2`), because the pilot rules judge each output alone and X's pilots after the
+  step agree by chance. `symmetric_false_lock`, which left 57 and 66 wrong symbols before, now
+  passes with seed 2, and both pass with seed 1. This is wrong data unerased.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
