@@ -551,7 +551,9 @@ behavioral models written from the modules' header comments.
        by kind, angle and block boundary (events, events with more than one corrupted interval, events
        with wrong unerased data), both histograms per event, the intervals erased on one output only,
        and the background rates outside the event windows
-     - ``test-top-slips`` (40 events, in CI), ``test-top-slips-long`` (1,000 events)
+     - ``test-top-slips`` (40 events, in CI), ``test-top-slips-long`` (1,000 events),
+       ``test-top-slips-replay`` (chosen events of the long run on its own codes, from a cold start
+       32 frames ahead)
    * - ``erasure_overhead``
      - The same link without events: the share of the payload erased, per polarization
      - same
