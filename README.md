@@ -305,6 +305,10 @@ them report apart from failures. They and the other open points are these.
   (`make test-seed2`), because the pilot rules judge each output alone and X's pilots after the
   step agree by chance. `symmetric_false_lock`, which left 57 and 66 wrong symbols before, now
   passes with seed 2, and both pass with seed 1. This is wrong data unerased.
+- With simulator seed 2 on commit e80749e, `test_top_slips.slip_next_pilot_reads_back` leaves 24
+  symbols of interval 44 turned by a quarter and unerased on X after the third slip (offset 8, the
+  next pilot reading back at 38 degrees), where Y erases that interval. It passes with seed 1. This
+  is wrong data unerased, of the same kind as the two contained events of the long N = 4 run.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
