@@ -199,17 +199,17 @@ merged.
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization and phase, full build | 665 and 401 cycles | 4,096 cycles | `make test-top-acquisition-full` |
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps, turns and estimator slips of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary (reduced build) | at most 1 corrupted interval per event (191 with none, 809 with one); none of the 250 one-way jumps left a wrong symbol unerased, one of the 250 estimator slips did (a 90-degree slip off a block boundary), and the scoreboard found 7 whole intervals rotated without erasure in 642 frames; returning excursions 75 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 1 of 19, 50 4 of 29, 70 22 of 23, 110 20 of 21, 135 8 of 26, 160 19 of 21) and 265 of 289 at 90 and 180 degrees (a limit of the frame format) | at most one 32-symbol interval, erased | `make test-top-slips-long` (fails) |
-| The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only | 40 degrees: 5 of 49 left wrong symbols unerased, 45 degrees: 9 of 45 (24 of 94 past 25 degrees on the earlier design), 25 degrees: none of 19, 20 degrees: 61 of 65, 3 and 10 degrees: none of 33, 0 degrees: 265 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-long` (fails) |
+| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps, turns and estimator slips of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary (reduced build), commit e80749e, replayed in four quarters of 250 events on the long run's codes, each from a cold start 32 frames ahead | at most 1 corrupted interval per event (182 with none, 818 with one); one of the 250 one-way jumps (-110 degrees at offset 23) and one of the 250 estimator slips (-90 degrees over offsets 27 to 29) left wrong symbols unerased, both off a block boundary; the scoreboard found 8 intervals rotated without erasure in 635 frames, those two and six inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions 76 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 2 of 19, 50 4 of 29, 70 22 of 23, 110 20 of 21, 135 8 of 26, 160 19 of 21) and 263 of 289 at 90 and 180 degrees (a limit of the frame format) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
+| The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, same commit and run | 40 degrees: 5 of 49 left wrong symbols unerased, 45 degrees: 10 of 45 (24 of 94 past 25 degrees on the earlier design), 25 degrees: none of 19, 20 degrees: 61 of 65, 3 and 10 degrees: none of 33, 0 degrees: 263 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.19% (X) and 0.23% (Y) of payload (0.13% and 0.11% before excursion flags erased their whole interval), BER 8.6e-4 on kept bits | stated | `make test-top-slips-long` |
-| The same 1,000 events at N = 8, earlier design | one one-way jump of 500 events and turns left wrong symbols unerased (-110 degrees at offset 16, 9 symbols on Y, where the interval after it was erased instead); none corrupted more than one interval; returning excursions by folded angle: 40 degrees 14 of 49, 45 degrees 18 of 45, 25 degrees none of 19, 20 degrees 57 of 65, 0 degrees 282 of 289; erasure overhead 0.027% (X) and 0.018% (Y) over 100 frames, BER 6.8e-4 | at most one 32-symbol interval, erased | `make test-top-slips-long-n8` (fails) |
+| The same 1,000 events at N = 8, commit e80749e, replayed in four quarters as at N = 4 | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (195 with none, 805 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 8 of 49, 45 degrees 15 of 45 (32 of 94 on the earlier design), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 281 of 289; erasure overhead not rerun (0.027% and 0.018% on the earlier design) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
 | Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased except -60 degrees (25 symbols, 30 degrees from a quarter turn and below the doubt limits) and +130 degrees (10 symbols, near the frame end); the test fails (known issues) | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
 | Full-scale clipped bursts of 1, 3, 8, 17 and 32 symbols in lock at N = 4 and N = 8 | no slip counted; 1 wrong symbol unerased near two of the ten bursts; the test fails (known issues) | no slip, no wrong symbol unerased | `make test-top-slips` (CI) |
 | A 30 dB dip held for 16 loss-of-signal windows in lock, returning 10 dB weaker (reduced build) | one fade; fade_detect from 221 cycles before the return to 23 after it, every link state read in the dip the fade state, no warm attempt in the dip; valid frames 1,404 cycles after the return | no fade end on noise; 32,768 cycles (the full-build budget scaled by 8) | `make test-top-acquisition` (CI) |
 | The same dip after a cold start at 20 dB, returning 7 and 10 dB weaker (reduced build) | both returns seen 23 cycles after the power rose, valid frames within the bound | return seen; 32,768 cycles | `make test-top-fade-return` |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
-| Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol | match the model | `make test-top-diff` |
+| Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol; with simulator seed 2 on commit e80749e 1.43e-3 and 1.51e-4 against 1.77e-3 and 2.01e-4, each jump again one symbol; without the jumps 1 of 64 counted windows at 10.5 dB held a noise pair, which the test charges to no jump when the model gets it wrong too | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
 | `DOPPLER_RATE` against the channel's ramp, scaled from 100 MHz/s at the default window of 2^22 cycles to 2.5 THz/s at 2^13 cycles (2.5e4 times the signal, about 11,600 times the error for white frequency noise), Es/N0 20 dB, no laser phase noise, branch | 5,957,531 and 5,973,382 against 5,965,232 LSB from the ramp: -0.13% and +0.13% | readable at 100 MHz/s (the test allows 2%) | `make test-top-doppler` (CI) |
 | Bias and rms error of eight `DOPPLER_RATE` readings at the same scaled point, branch | bias -0.035%, rms error 0.19% (4.7 GHz/s of 2.5 THz/s) | none | `make measure-top-doppler-steep` |
@@ -257,14 +257,20 @@ them report apart from failures. They and the other open points are these.
   turn, no flag) leaves 25 and a +130 degree one over 11 symbols near the frame end leaves 10,
   although its two intervals are erased. The specification asks for no wrong symbol past 25
   degrees from a quarter-turn multiple, so the band from 25 to about 34 degrees misses, and the
-  +130 degree case is not yet understood. `make test-top-slips-long` (1,000 events at 10.5 dB)
-  fails on 14 of the 94 excursions 40 or 45 degrees from a quarter turn (24 before this release's
-  merge), and `make test-top-slips-long-n8` was not rerun on the merged design. This was the fourth
+  +130 degree case is not yet understood. The 1,000 events at 10.5 dB of `make test-top-slips-long`
+  fail on 15 of the 94 excursions 40 or 45 degrees from a quarter turn (24 before this release's
+  merge), and at N = 8 on 23 of 94 (32 before). This was the fourth
   attempt at the target.
-- In the same long run one of 250 estimator slips (90 degrees, off a block boundary) left wrong
-  symbols unerased, where the design before this release's merge left none of 500 one-way events,
-  and the scoreboard found 7 whole intervals rotated by one to three quarter turns without erasure
-  in 642 frames. The cause is not yet known. This is wrong data unerased.
+- In the same long run one of 250 one-way jumps (-110 degrees at offset 23 of its interval) and one
+  of 250 estimator slips (-90 degrees over offsets 27 to 29) left wrong symbols unerased, where the
+  design before this release's merge left none of 500 one-way events. Both erased their own
+  interval on X. On Y they erased the interval before instead and took the new correction from the
+  pilot before the event, so Y's interval was left turned by a quarter up to the event (23 and 27
+  symbols). This is wrong data unerased. `make test-top-slips-replay` replays the two events on the
+  long run's own codes from a cold start 32 frames ahead (`SLIP_REPLAY=616` and `978`, about 37
+  frames each). The scoreboard's other six rotated intervals in that run lie inside returning
+  excursions of 19 to 23 symbols at or 20 degrees from a quarter-turn multiple, which neither a
+  pilot nor the estimator can see (the item above).
 - At the default window N = 4 the counted penalty is 1.07 dB above theory (`make test-top-penalty-n4`),
   because the phase estimator alone costs about 0.48 dB there and the excursion rule erases whole
   intervals (0.46% of payload at 10.2 dB on the model). The target is met at N = 8, the window the
@@ -295,13 +301,15 @@ them report apart from failures. They and the other open points are these.
   frame format. No wrong symbol leaves unerased.
 - After a step of the polarization to the identity-correlation state in lock, the symbols between
   the step and the equalizer's false-lock flag rely on the frame unit's pilot rules alone. With
-  simulator seed 2, `test_top_acquisition.symmetric_false_lock` left 57 and 66 wrong symbols and 29
-  swapped ones unerased (`make test-seed2`), and with the equalizer's registered status alone,
-  before the frame unit's changes were merged, `symmetric_false_lock_mid_frame` left 6. Both pass
-  with seed 1 on the merged design. This is wrong data unerased and is not yet understood.
-- With simulator seed 2, `test_top_diff.differential_two_points` charges one jump 3 wrong symbols
-  against a bound of 2 at 10.5 dB. Noise alone gives about 0.1 wrong symbols in the counted window,
-  so the bound may be too tight. It passes with seed 1.
+  simulator seed 2 on commit e80749e, `test_top_acquisition.symmetric_false_lock_mid_frame` leaves
+  33 wrong symbols unerased on X in intervals 63 and 64, 16 of them from the other polarization
+  (`make test-seed2`), because the pilot rules judge each output alone and X's pilots after the
+  step agree by chance. `symmetric_false_lock`, which left 57 and 66 wrong symbols before, now
+  passes with seed 2, and both pass with seed 1. This is wrong data unerased.
+- With simulator seed 2 on commit e80749e, `test_top_slips.slip_next_pilot_reads_back` leaves 24
+  symbols of interval 44 turned by a quarter and unerased on X after the third slip (offset 8, the
+  next pilot reading back at 38 degrees), where Y erases that interval. It passes with seed 1. This
+  is wrong data unerased, of the same kind as the two contained events of the long N = 4 run.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
