@@ -19,6 +19,7 @@ module scv_frame_mark
     input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] in_phase,
     input logic [POLS-1:0][LANES-1:0][1:0] in_decision,
     input logic [POLS-1:0][LANES-1:0] in_sat,
+    input logic [POLS-1:0][LANES-1:0] in_burst,
     input logic [POLS-1:0][LANES-1:0] in_low_power,
     input logic [POLS-1:0][LANES-1:0] in_doubt,
     input logic diff_decode,
@@ -141,6 +142,7 @@ module scv_frame_mark
   logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] phase_1;
   logic [POLS-1:0][LANES-1:0][1:0] decision_1;
   logic [POLS-1:0][LANES-1:0] sat_1;
+  logic [POLS-1:0][LANES-1:0] burst_1;
   logic [POLS-1:0][LANES-1:0] low_power_1;
   logic [LANES-1:0] swap_1;
   scv_flags_t [LANES-1:0] role_1;
@@ -159,8 +161,9 @@ module scv_frame_mark
       logic [POLS-1:0] doubt_after;
       logic [POLS-1:0] doubt_here;
       logic [POLS-1:0] in_span;
-      logic [POLS-1:0] excursion;
-      logic [POLS-1:0] excursion_reach;
+      logic excursion;
+      logic excursion_before;
+      logic suspect;
       logic opening;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
@@ -187,12 +190,20 @@ module scv_frame_mark
         offset = {1'b0, index[OFFSET_W-1:0]};
         in_span[p] = offset + (OFFSET_W + 1)'(DOUBT_GUARD) >= {1'b0, near_first[near][source]}
             && offset <= {1'b0, near_last[near][source]} + (OFFSET_W + 1)'(DOUBT_GUARD);
-
-        // An excursion flag erases its interval and the estimator's reach before its first flag
-        excursion[p] = near_excursion[near][source];
-        excursion_reach[p] = near_excursion[after][source]
-            && offset + (OFFSET_W + 1)'(reach) >= {1'b1, near_excursion_first[after][source]};
       end
+
+      // A carrier excursion and a polarization step turn both outputs, so an excursion flag or a
+      // suspect flag on either polarization erases the interval on both. An excursion first flagged
+      // within the estimator's reach of the next interval's start can have begun anywhere in this
+      // interval, since only its return may have been flagged.
+      excursion = |near_excursion[near];
+      excursion_before = 1'b0;
+      for (int p = 0; p < POLS; p++) begin
+        if (near_excursion[after][p] && near_excursion_first[after][p] < reach) begin
+          excursion_before = 1'b1;
+        end
+      end
+      suspect = |near_suspect[near] || |near_suspect[after];
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
@@ -218,15 +229,14 @@ module scv_frame_mark
           erased_1[j][p] <= erase_now;
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
             if (frame_diff) begin
-              erased_1[j][p] <= erase_now || near_suspect[near][p] || near_suspect[after][p]
-                  || doubt_here[p];
+              erased_1[j][p] <= erase_now || suspect || doubt_here[p];
             end else begin
               erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
-                  || near_suspect[near][p] || near_suspect[after][p]
+                  || suspect
                   || near_correction[near][p] != near_correction[after][p]
                   || (doubt[p] && in_span[p])
-                  || excursion[p]
-                  || excursion_reach[p]
+                  || excursion
+                  || excursion_before
                   || (near_weak[near][p] && (doubt[p] || doubt_before[p]))
                   || (near_weak[after][p] && (doubt[p] || doubt_after[p]))
                   || (opening && table_disagree[0][p]);
@@ -240,6 +250,7 @@ module scv_frame_mark
     phase_1 <= in_phase;
     decision_1 <= in_decision;
     sat_1 <= in_sat;
+    burst_1 <= in_burst;
     low_power_1 <= in_low_power;
   end
 
@@ -255,6 +266,7 @@ module scv_frame_mark
         out_flags[p][j] <= role_1[j];
         out_flags[p][j].erased <= erased_1[j][p];
         out_flags[p][j].sat <= sat_1[source][j];
+        out_flags[p][j].burst <= burst_1[source][j];
         out_flags[p][j].low_power <= low_power_1[source][j];
       end
     end

@@ -19,12 +19,13 @@ module scv_frame_pilot
     scv_ctrl_if.frame_pilot control
 );
 
-  localparam int SYMBOL_W = IQ * SYM_W + PHASE_W + 2 + 3;
+  localparam int SYMBOL_W = IQ * SYM_W + PHASE_W + 2 + 4;
   localparam int WORD_W = POLS * LANES * SYMBOL_W + BLK_W;
   localparam int DEPTH = DELAY + 1;
   localparam int ADDR_W = $clog2(DEPTH);
 
-  // Configuration registered on entry, because it fans out to every lane and slot
+  // Configuration registered on entry, because it fans out to every lane and slot. Below N = 4 the
+  // excursion reach stays at 8 + 4, which also covers an excursion rule run on the N = 4 estimate.
   logic bpsk;
   logic diff_decode;
   logic [REACH_W-1:0] reach;
@@ -33,11 +34,12 @@ module scv_frame_pilot
     if (!rst_n) begin
       bpsk <= 1'b0;
       diff_decode <= 1'b0;
-      reach <= REACH_W'(EXCURSION_SPAN);
+      reach <= REACH_W'(EXCURSION_SPAN + 4);
     end else begin
       bpsk <= control.cfg.modulation == MOD_BPSK;
       diff_decode <= control.cfg.diff_decode;
-      reach <= REACH_W'(EXCURSION_SPAN) + REACH_W'(control.cfg.cpe_n);
+      reach <= REACH_W'(EXCURSION_SPAN)
+          + (control.cfg.cpe_n < 4'd4 ? REACH_W'(4) : REACH_W'(control.cfg.cpe_n));
     end
   end
 
@@ -56,6 +58,7 @@ module scv_frame_pilot
   logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] phase_0;
   logic [POLS-1:0][LANES-1:0][1:0] decision_0;
   logic [POLS-1:0][LANES-1:0] sat_0;
+  logic [POLS-1:0][LANES-1:0] burst_0;
   logic [POLS-1:0][LANES-1:0] low_power_0;
   logic [POLS-1:0][LANES-1:0] doubt_0;
   logic [POLS-1:0][LANES-1:0] excursion_0;
@@ -96,6 +99,7 @@ module scv_frame_pilot
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         sat_0[p][j] <= in.flags[p][j].sat;
+        burst_0[p][j] <= in.flags[p][j].burst;
         low_power_0[p][j] <= in.flags[p][j].low_power;
       end
     end
@@ -349,7 +353,8 @@ module scv_frame_pilot
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         write_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W] = {
-          data_0[p][j], phase_0[p][j], decision_0[p][j], sat_0[p][j], low_power_0[p][j], doubt_0[p][j]
+          data_0[p][j], phase_0[p][j], decision_0[p][j], sat_0[p][j], burst_0[p][j], low_power_0[p][j],
+          doubt_0[p][j]
         };
       end
     end
@@ -391,6 +396,7 @@ module scv_frame_pilot
   logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] read_phase;
   logic [POLS-1:0][LANES-1:0][1:0] read_decision;
   logic [POLS-1:0][LANES-1:0] read_sat;
+  logic [POLS-1:0][LANES-1:0] read_burst;
   logic [POLS-1:0][LANES-1:0] read_low_power;
   logic [POLS-1:0][LANES-1:0] read_doubt;
 
@@ -409,7 +415,7 @@ module scv_frame_pilot
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
-        {read_data[p][j], read_phase[p][j], read_decision[p][j], read_sat[p][j],
+        {read_data[p][j], read_phase[p][j], read_decision[p][j], read_sat[p][j], read_burst[p][j],
          read_low_power[p][j], read_doubt[p][j]} = read_word[(p*LANES+j)*SYMBOL_W+:SYMBOL_W];
       end
     end
@@ -429,6 +435,7 @@ module scv_frame_pilot
       .in_phase(read_phase),
       .in_decision(read_decision),
       .in_sat(read_sat),
+      .in_burst(read_burst),
       .in_low_power(read_low_power),
       .in_doubt(read_doubt),
       .diff_decode(diff_decode),

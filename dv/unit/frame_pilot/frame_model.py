@@ -144,7 +144,7 @@ class Chain:
 class FrameModel:
     def __init__(self, lanes, bpsk=False, miss_limit=3, diff=False, cpe_n=4):
         self.lanes = lanes
-        self.reach = EXCURSION_SPAN + cpe_n
+        self.reach = EXCURSION_SPAN + max(cpe_n, 4)
         self.bpsk = bpsk
         self.diff = diff
         self.frame_diff = False
@@ -507,10 +507,12 @@ class FrameModel:
                 out["correction"][p, j] = 0 if self.frame_diff else entry[0]
                 erased = erase_now
                 source = p ^ self.frame_swap
+                # a suspect flag or an excursion flag on either polarization erases both outputs
+                suspect = any(self.table[slot][q][2] or self.table[(slot + 1) % SLOTS][q][2] for q in range(2))
                 if role == "payload" and self.frame_diff:
-                    erased = erased or entry[2] or after[2] or block["doubt"][source, j] or block["excursion"][source, j]
+                    erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
                 elif role == "payload":
-                    erased = erased or entry[1] or after[1] or entry[2] or after[2] or entry[0] != after[0]
+                    erased = erased or entry[1] or after[1] or suspect or entry[0] != after[0]
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
                     before = slot != 1 and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]
@@ -518,10 +520,11 @@ class FrameModel:
                     erased = erased or (flagged and in_span)
                     erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
                     erased = erased or (slot == 1 and bool(self.table[0][p][1]))
-                    # an excursion flag erases its interval and the estimator's reach before its first flag
-                    next_flagged, next_first = self.excursion[(slot + 1) % SLOTS][source]
-                    erased = erased or self.excursion[slot][source][0]
-                    erased = erased or (next_flagged and index % SPACING + self.reach >= SPACING + next_first)
+                    # an excursion flag erases its interval, and the interval before when it comes within the
+                    # estimator's reach of the interval's start
+                    erased = erased or any(self.excursion[slot][q][0] for q in range(2))
+                    erased = erased or any(flagged and first < self.reach
+                                           for flagged, first in self.excursion[(slot + 1) % SLOTS])
                 out["erased"][p, j] = bool(erased)
         if starts_here:
             self.active = True

@@ -15,6 +15,7 @@ FLAG_PAYLOAD = 4
 FLAG_ERASED = 5
 FLAG_FIRST = 6
 FLAG_LAST = 7
+FLAG_BURST = 8
 
 
 def exact_point(target):
@@ -47,7 +48,8 @@ class Stream:
     are rotated into each other by angle from that symbol on. doubts: (symbol, pol), extra symbols
     that the estimator flags. excursions: (first, end, pol, angle), a carrier excursion from first up to
     end that the estimate follows like a jump but without flags of its own. excursion_flags: (symbol,
-    pol), symbols that the estimator's excursion rule flags.
+    pol), symbols that the estimator's excursion rule flags. marks: (symbol, pol, flag bit), symbols
+    that arrive with sat or burst set, which the unit only passes on.
 
     The estimator flags the symbol where its quadrant reference moves (every slip), and the symbol
     where it catches up with a jump when the jump leaves a step of a quarter period or more (an eighth
@@ -56,7 +58,7 @@ class Stream:
 
     def __init__(self, rng, length, start, swap=False, offsets=(0, 0), slips=(), errors=None, jumps=(),
                  bpsk=False, drift=0.002, exact=None, fade=None, mix=None, doubts=(), excursions=(),
-                 excursion_flags=()):
+                 excursion_flags=(), marks=()):
         self.length = length
         self.start = start
         self.bpsk = bpsk
@@ -86,6 +88,9 @@ class Stream:
         self.doubt = np.zeros((2, length), dtype=np.int64)
         self.low_power = np.zeros((2, length), dtype=np.int64)
         self.excursion = np.zeros((2, length), dtype=np.int64)
+        self.marks = np.zeros((2, length), dtype=np.int64)
+        for symbol, pol, bit in marks:
+            self.marks[pol, symbol] |= 1 << bit
         period = math.pi if bpsk else math.pi / 2
         for symbol, pol, _ in slips:
             self.doubt[pol, symbol] = 1
@@ -161,7 +166,7 @@ class Stream:
                 "re": self.re[:, part], "im": self.im[:, part], "phase": self.phase[:, part],
                 "decision": self.decision[:, part], "first": b * lanes,
                 "doubt": self.doubt[:, part], "excursion": self.excursion[:, part],
-                "low_power": self.low_power[:, part],
+                "low_power": self.low_power[:, part], "marks": self.marks[:, part],
             })
         return result
 

@@ -9,8 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from frame_model import CHAIN_STAGE, DOUBT_GUARD, FRAME_LEN, SPACING, TRAIN_LEN, FrameModel, delay_blocks
-from frame_stimulus import (FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_LOW_POWER, FLAG_PAYLOAD, FLAG_PILOT,
-                            FLAG_TRAINING, Stream, cadence, pilot_symbol, rate_cadence)
+from frame_stimulus import (FLAG_BURST, FLAG_ERASED, FLAG_FIRST, FLAG_LAST, FLAG_LOW_POWER, FLAG_PAYLOAD,
+                            FLAG_PILOT, FLAG_SAT, FLAG_TRAINING, Stream, cadence, pilot_symbol, rate_cadence)
 
 SYM_W = 10
 PHASE_W = 10
@@ -114,7 +114,7 @@ class Bench:
                 dut.in_data.value = pack(data, SYM_W)
                 dut.in_phase.value = pack(b["phase"], PHASE_W)
                 dut.in_decision.value = pack(b["decision"], 2)
-                dut.in_flags.value = pack(b["low_power"] << FLAG_LOW_POWER, FLAGS_W)
+                dut.in_flags.value = pack((b["low_power"] << FLAG_LOW_POWER) | b["marks"], FLAGS_W)
                 dut.in_doubt.value = pack(b["doubt"], 1)
                 dut.in_excursion.value = pack(b["excursion"], 1)
             await RisingEdge(dut.clk)
@@ -166,6 +166,10 @@ def compare(bench, stream, model, outputs, expected, blocks, diff=False):
                 assert bool(flags >> FLAG_FIRST & 1) == (want["index"][j] == 0), where
                 assert bool(flags >> FLAG_LAST & 1) == (want["index"][j] == FRAME_LEN - 1), where
                 assert bool(flags >> FLAG_ERASED & 1) == bool(want["erased"][p, j]), where
+                for bit, name in ((FLAG_SAT, "sat"), (FLAG_BURST, "burst")):
+                    sent = int(b["marks"][source, j]) >> bit & 1
+                    assert flags >> bit & 1 == sent, f"{where}: {name}"
+                assert flags >> FLAG_LOW_POWER & 1 == int(b["low_power"][source, j]), f"{where}: low_power"
                 assert got["decision"][p, j] == (int(b["decision"][source, j]) - corr) & 3, where
                 assert got["phase"][p, j] == (int(b["phase"][source, j]) + 256 * corr) & 1023, where
                 assert got["data"][p, j, 0] == b["re"][source, j] and got["data"][p, j, 1] == b["im"][source, j], where
@@ -487,10 +491,10 @@ async def test_doubt_span(dut):
 async def test_excursion_reach(dut):
     """Carrier excursions of 50 and 135 degrees that return before the next pilot, flagged only by the
     excursion rule and only some symbols after they start or only on their return. Each erases its
-    flagged interval whole, and the estimator's reach of 8 + N symbols before its first flag in the
-    interval before, also across the training word. No rotated symbol leaves unerased."""
+    flagged interval whole on both outputs, and the interval before when its first flag lies within
+    8 + N symbols of its interval's start, also across the training word. No rotated symbol leaves
+    unerased."""
     start = FRAME_LEN - 300
-    reach = 8 + 4
     # (pol, angle, first, end, flag) as frame indices of frame 1, or of frame 2 past its end
     events = [(0, 50, pilot_symbol(20) + 1, pilot_symbol(20) + 13, pilot_symbol(20) + 14),
               (0, 50, pilot_symbol(60) + 27, pilot_symbol(60) + 30, pilot_symbol(61) + 2),
@@ -504,15 +508,37 @@ async def test_excursion_reach(dut):
                                                              excursion_flags=flags)
     assert model.slips == 0
 
-    def whole(k):
-        return set(range(pilot_symbol(k) + 1, pilot_symbol(k + 1)))
-
-    def tail(k, flag_offset):
-        return set(range(pilot_symbol(k) + SPACING + flag_offset - reach, pilot_symbol(k + 1)))
-
-    want = {0: whole(20) | tail(60, 2) | whole(61) | tail(125, 4), 1: tail(79, 6) | whole(80) | tail(100, 1) | whole(101)}
     for p in range(2):
-        assert erased_symbols(outputs, expected, p) == {(1, index) for index in want[p]}, p
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (20, 60, 61, 79, 80, 100, 101, 125)}, p
+
+
+@cocotb.test()
+async def test_excursion_both_polarizations(dut):
+    """Carrier excursions of 130 degrees on both polarizations that end on the next pilot and are flagged
+    only on their return, two to five symbols after that pilot, on one input polarization. The other
+    polarization carries the same rotation without a flag. Both intervals around the pilot leave erased on
+    both outputs, with the polarizations swapped too and across the training word. sat and burst marks
+    leave with their symbols."""
+    start = FRAME_LEN - 300
+    # (flagged input polarization, interval of the excursion); interval 125 returns on the training word
+    events = [(0, 40), (1, 70), (0, 125)]
+    excursions, flags = [], []
+    for pol, k in events:
+        first, end = pilot_symbol(k) + 21, pilot_symbol(k + 1)
+        excursions += [(symbol_of(start, 1, first), symbol_of(start, 1, end), r, math.radians(130))
+                       for r in range(2)]
+        flags += [(symbol_of(start, 1, end + offset), pol) for offset in range(2, 6)]
+    rng = np.random.default_rng(31)
+    marks = [(int(symbol), int(rng.integers(2)), bit) for bit in (0, 8)
+             for symbol in rng.choice(np.arange(symbol_of(start, 1, 100), symbol_of(start, 1, 4000)), 20)]
+    for swap in (False, True):
+        bench, stream, model, outputs, expected = await scenario(dut, 32, frames=2.4, start=start, swap=swap,
+                                                                 excursions=excursions, excursion_flags=flags,
+                                                                 marks=marks)
+        assert model.slips == 0
+        for p in range(2):
+            assert erased_intervals(outputs, expected, p) == {(1, k) for _, e in events for k in (e, e + 1)
+                                                              if k < 126}, (swap, p)
 
 
 @cocotb.test()
@@ -665,19 +691,25 @@ def window_errors(start, frame, pol, first, errors, correction):
 async def test_window_threshold(dut):
     """Window sums at the limit and one pilot LSB either side. The sum moves in steps of 2, because
     |e(c)| and |e(c + m)| always have the same parity. X takes quarter turns against 512, Y half
-    turns against 1024. A window at the limit fails and the slip is confirmed one pilot later."""
+    turns against 1024. A window at the limit fails and the slip is confirmed one pilot later. The half
+    turns at the limit leave unexplained pilots whose suspect runs erase both outputs, so the two
+    polarizations run apart."""
     start = FRAME_LEN - 300
-    slips = []
-    exact = {}
-    for n, (first, delta) in enumerate(((10, -1), (40, 0), (70, 1))):
-        slips.append((symbol_of(start, 1, pilot_symbol(first) - 5), 0, 1))
-        exact.update(window_errors(start, 1, 0, first, (192, 192, 192, 192 + delta), n))
-        slips.append((symbol_of(start, 1, pilot_symbol(first) - 5), 1, 2))
-        exact.update(window_errors(start, 1, 1, first, (448 + delta, -448, 320, -320), 2 * n))
-    bench, stream, model, outputs, expected = await scenario(dut, 20, frames=2.4, start=start, slips=slips,
-                                                             exact=exact)
-    assert sorted(model.decisions) == [(0, 11, 1), (0, 41, 1), (0, 70, 1), (1, 11, 2), (1, 41, 2), (1, 70, 2)]
-    assert erased_intervals(outputs, expected, 0) == {(1, 9), (1, 10), (1, 39), (1, 40), (1, 69)}
+    bench = None
+    for pol, m, errors in ((0, 1, (192, 192, 192, 192)), (1, 2, (448, -448, 320, -320))):
+        slips = []
+        exact = {}
+        for n, (first, delta) in enumerate(((10, -1), (40, 0), (70, 1))):
+            slips.append((symbol_of(start, 1, pilot_symbol(first) - 5), pol, m))
+            shifted = (errors[0] + delta * (pol == 1),) + errors[1:3] + (errors[3] + delta * (pol == 0),)
+            exact.update(window_errors(start, 1, pol, first, shifted, m * n))
+        bench, stream, model, outputs, expected = await scenario(dut, 20, frames=2.4, start=start, slips=slips,
+                                                                 exact=exact, bench=bench)
+        assert sorted(model.decisions) == [(pol, 11, m), (pol, 41, m), (pol, 70, m)]
+        if pol == 0:
+            for p in range(2):
+                assert erased_intervals(outputs, expected, p) == ({(1, 9), (1, 10), (1, 39), (1, 40), (1, 69)}
+                                                                  if p == 0 else set()), p
 
 
 @cocotb.test()
@@ -779,13 +811,14 @@ async def test_lean_limit(dut):
 @cocotb.test()
 async def test_suspect_exit(dut):
     """Unexplained pilots 30 and 32 start the suspect state. It holds past four agreeing pilots and ends
-    once only one of the last 16 pilots is unexplained, after pilot 46."""
+    once only one of the last 16 pilots is unexplained, after pilot 46. The other output is erased from
+    the first slot written with the suspect flag, pilot 32's, on."""
     start = FRAME_LEN - 300
     errors = {(symbol_of(start, 1, pilot_symbol(k)), 0): 1.2 for k in (30, 32)}
     bench, stream, model, outputs, expected = await scenario(dut, 24, frames=2.4, start=start, errors=errors)
     assert not model.decisions and bench.events["lost"] == 0
     assert erased_intervals(outputs, expected, 0) == {(1, k) for k in range(29, 46)}
-    assert not erased_intervals(outputs, expected, 1)
+    assert erased_intervals(outputs, expected, 1) == {(1, k) for k in range(31, 46)}
 
 
 @cocotb.test()
