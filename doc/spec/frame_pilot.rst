@@ -299,8 +299,9 @@ Doubtful estimates
 A slip that the phase estimator makes and takes back before the next pilot touches no pilot, and
 neither does a carrier excursion that returns before the next pilot, so the pilot rules cannot see
 them. The estimator passes two flags with every symbol (see the phase estimator): ``step`` for an
-estimate that stepped by 3/8 of a period or more, and ``excursion`` for one that moved by 7/16 of a
-period or more over the last 8 symbols (N = 4 and above). The two are erased differently.
+estimate that stepped too far in one symbol, and ``excursion`` for one that moved too far over the
+last 8 symbols. Their limits are given in the phase estimator's section. The two are erased
+differently.
 
 A step flag marks the symbol where an unwrapping slip happens, so we erase the span of an interval
 from its first flagged symbol to its last, widened by two symbols on each side (``DOUBT_GUARD``) and
@@ -314,18 +315,33 @@ An excursion flag says less about where the damage lies. The excursion rule look
 while the estimate lags by up to N, and it often fires on only one edge of an excursion, so the
 rotated symbols can start well before the first flag. For example, a 50° excursion on offsets 1 to
 12 of an interval at N = 4 and 10.2 dB may first raise a flag at offset 14, on its return. We
-therefore erase every interval that holds an excursion flag whole. An excursion that returns before
-the next pilot can also have started in the interval before, but then its leading edge lies at most
-8 + N symbols before the first flag, which is the reach of the rule over the estimator's window. So
-a payload symbol at offset o is also erased when the next interval holds an excursion flag whose first
-offset F satisfies ``o + 8 + N >= 32 + F``. For example, at N = 4 a first excursion flag at offset 2
-erases offsets 22 to 31 of the interval before. N is ``cfg.cpe_n``, registered on entry. The first 32
-symbols of the training word count as the interval after interval 125 for this rule, so a flag there
-reaches into interval 125 in the same way. Step flags never reach across an interval boundary.
+therefore erase every interval that holds an excursion flag whole.
 
-We chose the whole interval rather than a span from the reach before the first flag to the last flag,
-because a span misses the excursions whose leading edge raises no flag, as in the example above. The
-price is paid on a clean link, where noise alone raises excursion flags (see the limits below).
+A carrier excursion turns both polarizations alike, and the estimate follows it by the same folded
+angle on both. Near the excursion limit noise alone decides on each polarization whether the flag is
+raised, so one polarization can carry the flag while the other keeps the same rotated symbols with
+none. An excursion flag on either input polarization therefore erases the interval on both outputs.
+Step flags stay with their own polarization, because an unwrapping slip is the polarization's own.
+
+An excursion can also have started in the interval before the one that holds its first flag. A
+flagged entry lies at most 8 + N symbols before the flag, but when only the return is flagged the
+leading edge can lie anywhere in the interval before. For example, a 130° excursion on offsets 21
+to 31 that returns on the next pilot may first raise a flag at offset 2 of the next interval, 13
+symbols after it began. A return can only be flagged that early in an interval when it happened in
+the interval before, so when the first excursion flag of the next interval, on either polarization,
+lies at an offset F below 8 + N, the interval before is erased whole as well. At larger offsets the
+return lies in the flagged interval itself, and an excursion that started in the interval before has
+turned the pilot between them, which the pilot rules see. N is ``cfg.cpe_n``, registered on entry,
+and is taken as 4 below 4, so that the reach also covers an excursion rule run on the N = 4
+estimate at the smaller windows.
+The first 32 symbols of the training word count as the interval after interval 125 for this rule, so
+a flag there within 8 + N symbols of frame index 0 erases interval 125. Step flags never reach across
+an interval boundary.
+
+We chose whole intervals rather than a span from the reach before the first flag to the last flag,
+because a span misses the excursions whose leading edge raises no flag, as in the examples above. The
+price is paid on a clean link, where noise alone raises excursion flags on each polarization and
+each such flag erases its interval on both outputs (see the limits below).
 
 A carrier excursion is flagged only as far as the estimate can follow it, by a - 90°·round(a/90°) in
 QPSK, so a 90° or 180° excursion leaves no trace at all (see the limits below).
@@ -372,18 +388,18 @@ whole on an output polarization when any of these hold:
   polarization step at the word that leaves pilots 0 and 1 agreeing by chance
 * the corrections of slots k + 1 and k + 2 differ, which is the interval in which a confirmed slip
   happened
-* the suspect flag is set in slot k + 1 or slot k + 2
+* the suspect flag of either polarization is set in slot k + 1 or slot k + 2
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
 * slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
-* slot k + 1 holds an excursion flag
+* slot k + 1 holds an excursion flag of either input polarization
+* slot k + 2 holds an excursion flag of either input polarization whose first offset is below 8 + N
 * the output frame is being completed after the lock was lost or moved
 
 Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
 symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example, flags at
 offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases 28 to
-31. A symbol is also erased when slot k + 2 holds an excursion flag whose first offset F satisfies
-``o + 8 + N >= 32 + F``.
+31.
 
 The weak-pilot rules follow how an estimator slip that crosses a pilot shows. It flags the
 interval where it starts and the one where it returns, and these need not be the two intervals of
@@ -421,6 +437,12 @@ decided, so intervals 29 to 45 are erased. The tests run after each pilot becaus
 up to four pilots, and a count taken once per block could miss a moment at which 8 of 16 were
 unexplained.
 
+The suspect state of either polarization, which includes its fade hold, erases the intervals of both
+outputs. A polarization step mixes both outputs at once, but in a state such as the identity
+correlation each pilot of one output still agrees by chance about 9 times in 16, so that output can
+reach its own suspect state several intervals after the other. The price is that a suspect run started
+by noise on one polarization erases both.
+
 Some pilots are excused from the lock quality. A pilot is excused when it is taken while
 ``ctrl.hold`` is high, when its block at the chain stage holds a ``low_power`` symbol, or when it is
 the first pilot after such a block. An excused pilot is decided, classed and written to the slip
@@ -444,8 +466,8 @@ valid blocks (``scv_pkg::frame_delay_blocks``, which the supervisor uses too):
 =============== ======= ========== ========== ==============
 Build           LANES   Blocks     Symbols    RAM (bits)
 =============== ======= ========== ========== ==============
-full            65      15         975        16 x 4,558
-reduced         9       36         324        37 x 638
+full            65      15         975        16 x 4,688
+reduced         9       36         324        37 x 656
 =============== ======= ========== ========== ==============
 
 The delay line is a ``scv_ram_1r1w`` of ``DELAY + 1`` words. Output block n is the input block
@@ -461,8 +483,8 @@ the output side (at least 14 cycles), so the frame after a boundary at which the
 never handed on in the old mode. In a fade it means that no further all-erased frame starts after
 the running one. A started frame always
 runs to index 4095. If the lock drops or moves while it runs, every symbol of that frame from then on
-is erased. Symbols outside a frame carry no role flag and no correction. The flags ``sat`` and
-``low_power`` pass through with the swap. On the symbols of a frame, the decision leaves as
+is erased. Symbols outside a frame carry no role flag and no correction. The flags ``sat``,
+``burst`` and ``low_power`` pass through with the swap, so that the demapper can erase them. On the symbols of a frame, the decision leaves as
 ``decision - c`` and the phase as ``phase + 256 c`` modulo 1024, with c the correction of the
 symbol's slot (of slot 0 for training symbols).
 
@@ -484,7 +506,8 @@ changes its marking in a frame decoded differentially:
 * decision and phase leave without the frame correction, because a correction that changes at a pilot
   would turn one difference there and the differences do not need it
 * a payload symbol is erased when the frame is being completed after a lost or moved lock, when the
-  suspect flag (which includes the fade hold) is set in either slot of its interval, or when the
+  suspect flag (which includes the fade hold) of either polarization is set in either slot of its
+  interval, or when the
   symbol itself carries a doubt flag (from input polarization ``p xor swap``)
 * pilot disagreements, corrections and the doubt table erase nothing
 
@@ -518,7 +541,11 @@ Excused pilots                            taken with ``ctrl.hold`` high, in a bl
                                           ``low_power`` symbol, or first after such a block
 Doubt flags                               phase estimator (step and excursion rules)
 Doubt span guard                          2 symbols on each side (``DOUBT_GUARD``)
-Excursion reach before the first flag     8 + N symbols (``EXCURSION_SPAN`` + ``cfg.cpe_n``)
+Excursion flag erases the interval before first offset below 8 + max(N, 4)
+                                          (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
+                                          interval
+Flags that erase both outputs             suspect (with the fade hold) and excursion, from either
+                                          polarization
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -529,9 +556,9 @@ Limits and known issues
 
 * A carrier excursion that returns before the next pilot is seen only through the phase estimator's
   flags, and the estimate moves by the excursion's distance to the nearest multiple of 90° (see the
-  phase estimator). Every excursion within about 25° of a multiple of 90° moves it by less than the
-  39.4° of the excursion rule, so the rules cannot see it. At 90° and 180° nothing can, which is a
-  limit of the frame format. On the model at 10.5 dB and N = 4 (``make measure-cpe-doubt``) the
+  phase estimator). An excursion whose distance stays below the estimator's excursion limit raises
+  no flag, so the rules cannot see it. At 90° and 180° nothing can, which is a limit of the frame
+  format. On the model at 10.5 dB and N = 4 (``make measure-cpe-doubt``) the
   harmful excursions flagged were 1 of 60 at 70°, 0 of 60 at 90°, 1 of 61 at 110°, 1 of 61 at 160°
   and 0 of 61 at 180°, against 20 of 21 at 40°, 43 of 48 at 50° and 43 of 62 at 135°. Their symbols
   leave rotated with normal LLRs. Only differential decoding or denser pilots cover them.
@@ -549,10 +576,14 @@ Limits and known issues
   excursion intervals take 0.68% and 0.31% (``make model-ber-n4``), and 0.104% and 0.057% at N = 8
   (``make model-ber``). The penalty runs (``make test-top-penalty`` and ``make
   test-top-penalty-n4``) were not repeated with this rule.
-* An excursion that returns before the next pilot, starts in one interval and is flagged only on its
-  return in the next one, later than 8 + N symbols after its start, leaves its first symbols rotated.
-  This needs an unflagged leading edge and a return within the last N + 7 symbols before the pilot.
-  How often it happens was not measured.
+* Erasing on both outputs for an excursion flag on either polarization, and the whole interval before
+  a flag within 8 + N symbols of its interval's start, raises that cost again. By our estimate from the
+  phase estimator's model (fixed limit of 224, the excursion rules alone, the same laser phase on both
+  polarizations, 40,000 intervals a point) the share rises from 0.20% and 0.25% of the payload per
+  polarization to 0.58% at 10.2 dB and N = 4, and from 0.024% and 0.005% to 0.035% at 10.2 dB and
+  N = 8 (0.046% to 0.120% at 9.8 dB). At N = 8 that is a few hundredths of a dB on the counted
+  penalty, and at N = 4 about 1.7·10^-3 of counted BER at 10.2 dB. A suspect run started by noise
+  erases both outputs as well. The penalty runs were not repeated with these rules.
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
   500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
@@ -564,7 +595,7 @@ Limits and known issues
   against 1.58% and 1.61% with the earlier doubt limits. These figures were taken before
   excursion flags erased their whole interval, and the run was not repeated since.
 * A slip that builds up over several moderate steps of the estimate raises the excursion flag once
-  its net movement over 8 symbols reaches 7/16 of a period.
+  its net movement over 8 symbols reaches the estimator's excursion limit.
 * A carrier excursion of about a quarter turn that covers exactly one pilot and returns turns only
   that pilot, on both polarizations. The pilot then disagrees unless it is weak on one polarization
   (about 3.5% at the SNR of BER 10^-3) and noise also moves it back to another offset on the other
@@ -629,8 +660,13 @@ Test                                What it checks
                                     symbols on each side, clipped to the interval
 ``test_excursion_reach``            50° and 135° excursions flagged late, on their return or across
                                     an interval boundary and the training word: the flagged interval
-                                    is erased whole and the reach before the first flag, and no
-                                    rotated symbol leaves unerased
+                                    is erased whole on both outputs, and the interval before when the
+                                    first flag lies below offset 8 + N, and no rotated symbol leaves
+                                    unerased
+``test_excursion_both_``            130° excursions on both polarizations that end on the next pilot,
+``polarizations``                   flagged only on their return and on one input: both intervals
+                                    around the pilot leave erased on both outputs, swapped too and
+                                    across the training word; ``sat`` and ``burst`` pass through
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs
@@ -652,7 +688,8 @@ Test                                What it checks
                                     training word within the delay line
 ``test_lean_limit``                 Leans of 63, 64 and 65 units toward quarter turns of both
                                     signs, and 65 away
-``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots
+``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots,
+                                    and erases the other output from the first suspect slot on
 ``test_lock_loss_count``            7 of 16 unexplained keep the lock, 8 of 16 lose it
 ``test_excused_pilots``             Twelve wrong pilots under ``ctrl.hold`` and a fade over twelve
                                     pilots keep the lock
