@@ -196,6 +196,17 @@ A pilot that was not judged clears the candidate, since it already disagrees.
 By the design review's estimate, a clean pilot j - 1 leans 22.5° toward the slip in about 4% of
 confirmed slips, and then costs one interval more.
 
+The opposite case is a first pilot j that noise moves toward a slip that happens only later in
+interval j. For example, pilot 16 reads 55° off where the carrier turns at offset 27 of interval 16.
+Pilot 16 opens the window, the turned pilots 17 to 19 confirm it from pilot 16, and pilot 16, whose
+offset equals m, would agree. Interval 16 would then take the new correction over offsets 1 to 26,
+which the carrier had not yet turned. A pilot turned by a real slip reads about 90° off, so when the
+first pilot of a confirmed window is not strong against the old correction (``|e(c)| <= 192``) it is
+written as disagreeing, and both of its intervals are erased. As with the leaning pilot, only the
+class in the slot changes. A true slip leaves its first pilot that weak about 3% of the time at the
+SNR of BER 10^-3, and then costs one interval more. A half-turn window always has a strong first
+pilot, since its hard offset is 2. The rule applies equally to a window decided by the training word.
+
 Two examples with a quarter-turn slip in interval 39 (between pilots 39 and 40), all other pilots
 clean:
 
@@ -204,8 +215,9 @@ clean:
   unexplained, so intervals 39, 40 and 41 are erased.
 * pilots 40 to 43 all read an error of 192 against the old correction: each gains 128, the sum is 512
   and does not pass. Pilot 40 is unexplained and the window slides to pilot 41, which confirms with
-  pilot 44. Intervals 39 and 40 are erased. With one of the errors at 193 the sum is 514 and the slip
-  is confirmed from pilot 40, erasing interval 39 only.
+  pilot 44. Pilot 41 is not strong, so intervals 39, 40 and 41 are erased. With one of the errors at
+  193 the sum is 514 and the slip is confirmed from pilot 40, which is not strong either, so intervals
+  39 and 40 are erased.
 
 Frame end
 ---------
@@ -238,7 +250,8 @@ decision, and h the pilot's hard offset against it.
 Pilot                                            Class
 ================================================ =============================================
 decided at once (h = 0, no window open)          agreeing
-in a confirmed window with slip m                disagreeing if h differs from m, else agreeing
+in a confirmed window with slip m                disagreeing if h differs from m or, for the
+                                                 first pilot, if it is not strong, else agreeing
 first pilot of a window that slides              disagreeing if strong, if another pilot of
                                                  the window has the same h, or if the same pilot
                                                  on the other output polarization has the same
@@ -534,6 +547,7 @@ Tie between slips                         lowest m
 Strong pilot                              ``|e(c)| > 192`` (67.5°)
 Pilot before a window leans toward m      e >= 64 (m = 1), e <= -64 (m = 3), ``|e| >= 64``
                                           (m = 2), against its final correction
+First pilot of a confirmed window         disagrees unless strong against the old correction
 Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
                                           unexplained
 Fade hold ends                            16 agreeing pilots in a row (``FADE_CLEAR``)
@@ -670,7 +684,11 @@ Test                                What it checks
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs
-``test_third_pilot``                A quarter turn with small margins on its first three pilots
+``test_third_pilot``                A quarter turn with small margins on its first three pilots, the
+                                    first of them not strong
+``test_slip_after_noisy_pilot``     Quarter turns at offset 27 whose opening pilot noise reads 55°
+                                    toward them, also decided by the training word: both intervals
+                                    of that pilot erased, none rotated
 ``test_phase_jump``                 A 100 degree carrier jump
 ``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
 ``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures

@@ -380,7 +380,8 @@ module scv_frame_sync
             logic [SLOT_W-1:0] slot;
             slot = SLOT_W'(SLOTS - 1) - SLOT_W'(pending) + SLOT_W'(k);
             correction_d[slot][p] = c + m;
-            disagree_d[slot][p] = chain_d[p].offsets[k] != m && !word_weak[k];
+            disagree_d[slot][p] = (chain_d[p].offsets[k] != m && !word_weak[k])
+                || (k == 0 && m != 2'd0 && !chain_d[p].strong_error[0]);
             weak_d[slot][p] = word_weak[k];
             suspect_d[slot][p] = chain_d[p].suspect || chain_d[p].fade;
           end
@@ -491,6 +492,12 @@ module scv_frame_sync
                 for (int k = 0; k < SLIP_WINDOW; k++) begin
                   write[k] = 1'b1;
                   write_disagree[k] = window[SLIP_WINDOW-1-k] != m;
+                end
+
+                // A first pilot that confirms the slip from less than 67.5 degrees may still have been
+                // taken before the slip, so it vouches for neither of its intervals
+                if (confirm && !window_strong[0]) begin
+                  write_disagree[SLIP_WINDOW-1] = 1'b1;
                 end
                 if (first_weak) begin
                   write_disagree[SLIP_WINDOW-1] = 1'b0;

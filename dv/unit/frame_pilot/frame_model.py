@@ -245,8 +245,11 @@ class FrameModel:
         weak = [not missed and m == 0 and self.weak(p, chain.window, k, c) for k in range(len(chain.window))]
         for k, (_, offset, _, excused) in enumerate(chain.window):
             chain.push(offset != m, weak[k], excused)
-        for k, (pilot, offset, _, _) in enumerate(chain.window):
-            self.table[(pilot + 1) % SLOTS][p] = [new, int(offset != m and not weak[k]), chain.marked(), int(weak[k])]
+        for k, (pilot, offset, errors, _) in enumerate(chain.window):
+            # a first pilot within 67.5 degrees of the old correction may have been taken before the slip
+            unsure = k == 0 and m != 0 and abs(errors[c]) <= STRONG_LIMIT
+            self.table[(pilot + 1) % SLOTS][p] = [new, int((offset != m and not weak[k]) or unsure), chain.marked(),
+                                                  int(weak[k])]
         chain.correction = new
         if chain.window:
             self.decided(p, *chain.window[-1][::2])

@@ -579,8 +579,9 @@ async def test_pi_slip_both_signs(dut):
 
 @cocotb.test()
 async def test_third_pilot(dut):
-    """A quarter-turn slip with small margins on its first three pilots still confirms from the first and
-    erases one interval."""
+    """A quarter-turn slip with small margins on its first three pilots still confirms from the first. That
+    pilot reads 63 degrees from the old correction, so it vouches for neither interval and both are
+    erased."""
     start = FRAME_LEN - 300
     slip = symbol_of(start, 1, pilot_symbol(70) + 3)
     errors = {}
@@ -591,7 +592,24 @@ async def test_third_pilot(dut):
     bench, stream, model, outputs, expected = await scenario(dut, 8, start=start, slips=[(slip, 0, 1)],
                                                              errors=errors, drift=0.0)
     assert model.slips == 1
-    assert erased_intervals(outputs, expected, 0) == {(1, 70)}
+    assert erased_intervals(outputs, expected, 0) == {(1, 70), (1, 71)}
+
+
+@cocotb.test()
+async def test_slip_after_noisy_pilot(dut):
+    """Quarter turns at offset 27 of intervals 16 (X, +1) and 123 (Y, -1), with the pilot that opens each
+    interval read 55 degrees toward the slip by noise. The window opens at that pilot and confirms from
+    it, on the training word for interval 123. The pilot is within 67.5 degrees of the old correction,
+    so its two intervals are erased and the symbols before the slip leave erased, not rotated."""
+    start = FRAME_LEN - 300
+    slips = [(symbol_of(start, 1, pilot_symbol(16) + 27), 0, 1), (symbol_of(start, 1, pilot_symbol(123) + 27), 1, -1)]
+    errors = {(symbol_of(start, 1, pilot_symbol(16)), 0): math.radians(55),
+              (symbol_of(start, 1, pilot_symbol(123)), 1): -math.radians(55)}
+    bench, stream, model, outputs, expected = await scenario(dut, 33, frames=2.4, start=start, slips=slips,
+                                                             errors=errors)
+    assert model.decisions == [(0, 16, 1), (1, 123, 3)]
+    assert erased_intervals(outputs, expected, 0) == {(1, 15), (1, 16)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 122), (1, 123)}
 
 
 @cocotb.test()
@@ -691,7 +709,8 @@ def window_errors(start, frame, pol, first, errors, correction):
 async def test_window_threshold(dut):
     """Window sums at the limit and one pilot LSB either side. The sum moves in steps of 2, because
     |e(c)| and |e(c + m)| always have the same parity. X takes quarter turns against 512, Y half
-    turns against 1024. A window at the limit fails and the slip is confirmed one pilot later. The half
+    turns against 1024. A window at the limit fails and the slip is confirmed one pilot later, from a first
+    pilot at 67.5 degrees, which erases its interval too. The half
     turns at the limit leave unexplained pilots whose suspect runs erase both outputs, so the two
     polarizations run apart."""
     start = FRAME_LEN - 300
@@ -708,7 +727,7 @@ async def test_window_threshold(dut):
         assert sorted(model.decisions) == [(pol, 11, m), (pol, 41, m), (pol, 70, m)]
         if pol == 0:
             for p in range(2):
-                assert erased_intervals(outputs, expected, p) == ({(1, 9), (1, 10), (1, 39), (1, 40), (1, 69)}
+                assert erased_intervals(outputs, expected, p) == ({(1, k) for k in (9, 10, 11, 39, 40, 41, 69, 70)}
                                                                   if p == 0 else set()), p
 
 
