@@ -1,7 +1,8 @@
 // Attach the order checker to the frame unit
 bind scv_frame_pilot scv_frame_pilot_order_checker #(
     .LANES(LANES),
-    .DELAY(DELAY)
+    .DELAY(DELAY),
+    .SLOT_W(SYMBOL_W)
 ) u_order_checker (
     .clk(clk),
     .rst_n(rst_n),

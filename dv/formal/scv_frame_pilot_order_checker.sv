@@ -9,7 +9,7 @@ module scv_frame_pilot_order_checker
     localparam int DEPTH  = DELAY + 1,
     localparam int ADDR_W = $clog2(DEPTH),
     localparam int FILL_W = $clog2(DELAY + 1),
-    localparam int SLOT_W = IQ * SYM_W + PHASE_W + 5,
+    parameter  int SLOT_W = IQ * SYM_W + PHASE_W + 6,
     localparam int WORD_W = POLS * LANES * SLOT_W + 8
 ) (
     input logic clk,
