@@ -347,9 +347,11 @@ return lies in the flagged interval itself, and an excursion that started in the
 turned the pilot between them, which the pilot rules see. N is ``cfg.cpe_n``, registered on entry,
 and is taken as 4 below 4, so that the reach also covers an excursion rule run on the N = 4
 estimate at the smaller windows.
-The first 32 symbols of the training word count as the interval after interval 125 for this rule, so
-a flag there within 8 + N symbols of frame index 0 erases interval 125. Step flags never reach across
-an interval boundary.
+The first 32 symbols of the training word count as the interval after interval 125 for this rule, and
+there any excursion flag erases interval 125, whatever its offset. Frame index 0 is not judged as a
+pilot, and a training word with a dozen symbols turned still hits with the correction in force, so an
+excursion from late in interval 125 into the word turns nothing that the pilot rules see, and its
+return can be flagged as late as word offset 19. Step flags never reach across an interval boundary.
 
 We chose whole intervals rather than a span from the reach before the first flag to the last flag,
 because a span misses the excursions whose leading edge raises no flag, as in the examples above. The
@@ -407,6 +409,7 @@ whole on an output polarization when any of these hold:
 * slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
 * slot k + 1 holds an excursion flag of either input polarization
 * slot k + 2 holds an excursion flag of either input polarization whose first offset is below 8 + N
+  (for interval 125, any excursion flag in the first 32 symbols of the next training word)
 * the output frame is being completed after the lock was lost or moved
 
 Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
@@ -597,7 +600,17 @@ Limits and known issues
   polarization to 0.58% at 10.2 dB and N = 4, and from 0.024% and 0.005% to 0.035% at 10.2 dB and
   N = 8 (0.046% to 0.120% at 9.8 dB). At N = 8 that is a few hundredths of a dB on the counted
   penalty, and at N = 4 about 1.7·10^-3 of counted BER at 10.2 dB. A suspect run started by noise
-  erases both outputs as well. The penalty runs were not repeated with these rules.
+  erases both outputs as well. ``test_top_slips.erasure_overhead`` (CI, 10.5 dB, N = 4, 12 frames)
+  erased 0.54% and 0.53% of the payload, against 0.19% and 0.23% before these rules. The penalty runs
+  were not repeated with them. Erasing the other output only where its own estimate also moved would
+  remove most of that cost, but the doubt interface does not carry the movement.
+* A polarization step whose pilots read right by chance on one output, while the other output shows
+  strong wrong pilots before its suspect state starts, leaves the intervals before the first suspect
+  slot mixed on the first output. Erasing an interval on both outputs when a bounding slot of either
+  disagrees would cover it, and is not built.
+* A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
+  so the window still confirms from it and the offsets before the slip leave rotated. This is about
+  37 times rarer than the 45° case that the first-pilot rule covers.
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
   500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
@@ -681,6 +694,9 @@ Test                                What it checks
 ``polarizations``                   flagged only on their return and on one input: both intervals
                                     around the pilot leave erased on both outputs, swapped too and
                                     across the training word; ``sat`` and ``burst`` pass through
+``test_excursion_into_training_``   A 130° excursion from offset 22 of interval 125 to training
+``word``                            symbol 12, flagged only at word offsets 14 to 19 on one input:
+                                    interval 125 erased on both outputs
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs

@@ -163,6 +163,7 @@ module scv_frame_mark
       logic [POLS-1:0] in_span;
       logic excursion;
       logic excursion_before;
+      logic last_interval;
       logic suspect;
       logic opening;
       in_old = active && POS_W'(j) <= end_lane;
@@ -195,11 +196,14 @@ module scv_frame_mark
       // A carrier excursion and a polarization step turn both outputs, so an excursion flag or a
       // suspect flag on either polarization erases the interval on both. An excursion first flagged
       // within the estimator's reach of the next interval's start can have begun anywhere in this
-      // interval, since only its return may have been flagged.
+      // interval, since only its return may have been flagged. Interval 125 takes any flag of the
+      // training word after it, because frame index 0 is not judged as a pilot and an excursion can
+      // cross it unseen.
+      last_interval = index >= POS_W'(FIRST_PILOT + PILOT_SPACING * (PILOTS - 1));
       excursion = |near_excursion[near];
       excursion_before = 1'b0;
       for (int p = 0; p < POLS; p++) begin
-        if (near_excursion[after][p] && near_excursion_first[after][p] < reach) begin
+        if (near_excursion[after][p] && (near_excursion_first[after][p] < reach || last_interval)) begin
           excursion_before = 1'b1;
         end
       end

@@ -524,9 +524,10 @@ class FrameModel:
                     erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
                     erased = erased or (slot == 1 and bool(self.table[0][p][1]))
                     # an excursion flag erases its interval, and the interval before when it comes within the
-                    # estimator's reach of the interval's start
+                    # estimator's reach of the interval's start, or anywhere in the training word after interval 125
+                    last = index >= TRAIN_LEN + SPACING * (PILOTS - 1)
                     erased = erased or any(self.excursion[slot][q][0] for q in range(2))
-                    erased = erased or any(flagged and first < self.reach
+                    erased = erased or any(flagged and (first < self.reach or last)
                                            for flagged, first in self.excursion[(slot + 1) % SLOTS])
                 out["erased"][p, j] = bool(erased)
         if starts_here:

@@ -542,6 +542,22 @@ async def test_excursion_both_polarizations(dut):
 
 
 @cocotb.test()
+async def test_excursion_into_training_word(dut):
+    """A 130 degree excursion on both polarizations from offset 22 of interval 125 to training symbol 12 of
+    the next frame, flagged only on its return at word offsets 14 to 19 on one input. The word still hits
+    and no pilot is turned, so interval 125 is erased whole on both outputs from the word's flags."""
+    start = FRAME_LEN - 300
+    first, end = pilot_symbol(125) + 22, FRAME_LEN + 12
+    excursions = [(symbol_of(start, 1, first), symbol_of(start, 1, end), r, math.radians(130)) for r in range(2)]
+    flags = [(symbol_of(start, 1, FRAME_LEN + offset), 0) for offset in range(14, 20)]
+    bench, stream, model, outputs, expected = await scenario(dut, 34, frames=2.4, start=start, excursions=excursions,
+                                                             excursion_flags=flags)
+    assert model.slips == 0
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 125)}, p
+
+
+@cocotb.test()
 async def test_slip_on_block_boundary(dut):
     """The fourth pilot of the window, which confirms the slip, sits in the first and in the last lane of a
     block."""
