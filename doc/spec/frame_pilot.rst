@@ -741,5 +741,8 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. Both builds end with 37 passed and 1 failed
-(``test_jump_back_between_pilots``).
+runs the full build and is not part of CI. The reduced build ends with 46 passed and 1 failed
+(``test_jump_back_between_pilots``). On the full build only the tests of this round's erasure rules
+were run (``test_excursion_reach``, ``test_excursion_both_polarizations``,
+``test_excursion_into_training_word``, ``test_third_pilot``, ``test_slip_after_noisy_pilot``,
+``test_window_threshold`` and ``test_suspect_exit``), and they pass.
