@@ -333,16 +333,17 @@ therefore erase every interval that holds an excursion flag whole.
 A carrier excursion turns both polarizations alike, and the estimate follows it by the same folded
 angle on both. Near the excursion limit noise alone decides on each polarization whether the flag is
 raised, so one polarization can carry the flag while the other keeps the same rotated symbols with
-none. An excursion flag on either input polarization therefore erases the interval on both outputs.
-Step flags stay with their own polarization, because an unwrapping slip is the polarization's own.
+none. Erasing both outputs for a flag on either would cover that, but it doubles the clean-link cost
+of the excursion flags, so each output reads only the flags of its own input polarization (see the
+limits).
 
 An excursion can also have started in the interval before the one that holds its first flag. A
 flagged entry lies at most 8 + N symbols before the flag, but when only the return is flagged the
 leading edge can lie anywhere in the interval before. For example, a 130° excursion on offsets 21
 to 31 that returns on the next pilot may first raise a flag at offset 2 of the next interval, 13
 symbols after it began. A return can only be flagged that early in an interval when it happened in
-the interval before, so when the first excursion flag of the next interval, on either polarization,
-lies at an offset F below 8 + N, the interval before is erased whole as well. At larger offsets the
+the interval before, so when the first excursion flag of the next interval lies at an offset F below
+8 + N, the interval before is erased whole as well. At larger offsets the
 return lies in the flagged interval itself, and an excursion that started in the interval before has
 turned the pilot between them, which the pilot rules see. N is ``cfg.cpe_n``, registered on entry,
 and is taken as 4 below 4, so that the reach also covers an excursion rule run on the N = 4
@@ -355,8 +356,7 @@ return can be flagged as late as word offset 19. Step flags never reach across a
 
 We chose whole intervals rather than a span from the reach before the first flag to the last flag,
 because a span misses the excursions whose leading edge raises no flag, as in the examples above. The
-price is paid on a clean link, where noise alone raises excursion flags on each polarization and
-each such flag erases its interval on both outputs (see the limits below).
+price is paid on a clean link, where noise alone raises excursion flags (see the limits below).
 
 A carrier excursion is flagged only as far as the estimate can follow it, by a - 90°·round(a/90°) in
 QPSK, so a 90° or 180° excursion leaves no trace at all (see the limits below).
@@ -407,8 +407,8 @@ whole on an output polarization when any of these hold:
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
 * slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
-* slot k + 1 holds an excursion flag of either input polarization
-* slot k + 2 holds an excursion flag of either input polarization whose first offset is below 8 + N
+* slot k + 1 holds an excursion flag
+* slot k + 2 holds an excursion flag whose first offset is below 8 + N
   (for interval 125, any excursion flag in the first 32 symbols of the next training word)
 * the output frame is being completed after the lock was lost or moved
 
@@ -561,8 +561,7 @@ Doubt span guard                          2 symbols on each side (``DOUBT_GUARD`
 Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
                                           interval
-Flags that erase both outputs             suspect (with the fade hold) and excursion, from either
-                                          polarization
+Flags that erase both outputs             suspect (with the fade hold), from either polarization
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -593,17 +592,21 @@ Limits and known issues
   excursion intervals take 0.68% and 0.31% (``make model-ber-n4``), and 0.104% and 0.057% at N = 8
   (``make model-ber``). The penalty runs (``make test-top-penalty`` and ``make
   test-top-penalty-n4``) were not repeated with this rule.
-* Erasing on both outputs for an excursion flag on either polarization, and the whole interval before
-  a flag within 8 + N symbols of its interval's start, raises that cost again. By our estimate from the
-  phase estimator's model (fixed limit of 224, the excursion rules alone, the same laser phase on both
-  polarizations, 40,000 intervals a point) the share rises from 0.20% and 0.25% of the payload per
-  polarization to 0.58% at 10.2 dB and N = 4, and from 0.024% and 0.005% to 0.035% at 10.2 dB and
-  N = 8 (0.046% to 0.120% at 9.8 dB). At N = 8 that is a few hundredths of a dB on the counted
-  penalty, and at N = 4 about 1.7·10^-3 of counted BER at 10.2 dB. A suspect run started by noise
-  erases both outputs as well. ``test_top_slips.erasure_overhead`` (CI, 10.5 dB, N = 4, 12 frames)
-  erased 0.54% and 0.53% of the payload, against 0.19% and 0.23% before these rules. The penalty runs
-  were not repeated with them. Erasing the other output only where its own estimate also moved would
-  remove most of that cost, but the doubt interface does not carry the movement.
+* Erasing the whole interval before a flag within 8 + N symbols of its interval's start raises that
+  cost by about a quarter. By our estimate from the phase estimator's model (fixed limit of 224, the
+  excursion rules alone, 40,000 intervals a point) the share rises from 0.20% and 0.25% of the payload
+  to 0.26% and 0.32% at 10.2 dB and N = 4, and from 0.043% and 0.049% to 0.055% and 0.065% at 9.8 dB
+  and N = 8. A suspect run started by noise erases both outputs, which noise alone starts too rarely
+  to measure. The penalty runs were not repeated with these rules.
+* An excursion flagged on one polarization only leaves the other output's rotated symbols unerased,
+  as the +130° excursion of ``test_top_slips.returning_excursions`` does at 14 dB with the estimator's
+  fixed limit (10 wrong symbols on Y). Erasing both outputs for a flag on either covered it in that
+  test, but it doubled the clean-link cost (0.54% and 0.53% of the payload at 10.5 dB and N = 4 in
+  ``test_top_slips.erasure_overhead`` against 0.19% and 0.23%), and the frame-level model put the
+  counted penalty at N = 8 over its target with it and the estimator's lower limits, so it is not
+  built. Erasing
+  the other output only where its own estimate also moved would remove most of that cost, but the
+  doubt interface does not carry the movement.
 * A polarization step whose pilots read right by chance on one output, while the other output shows
   strong wrong pilots before its suspect state starts, leaves the intervals before the first suspect
   slot mixed on the first output. Erasing an interval on both outputs when a bounding slot of either
@@ -687,16 +690,15 @@ Test                                What it checks
                                     symbols on each side, clipped to the interval
 ``test_excursion_reach``            50° and 135° excursions flagged late, on their return or across
                                     an interval boundary and the training word: the flagged interval
-                                    is erased whole on both outputs, and the interval before when the
-                                    first flag lies below offset 8 + N, and no rotated symbol leaves
-                                    unerased
+                                    is erased whole, and the interval before when the first flag lies
+                                    below offset 8 + N, and no rotated symbol leaves unerased
 ``test_excursion_both_``            130° excursions on both polarizations that end on the next pilot,
-``polarizations``                   flagged only on their return and on one input: both intervals
-                                    around the pilot leave erased on both outputs, swapped too and
-                                    across the training word; ``sat`` and ``burst`` pass through
+``polarizations``                   flagged only on their return, early in the next interval: both
+                                    intervals around the pilot leave erased, swapped too and across
+                                    the training word; ``sat`` and ``burst`` pass through
 ``test_excursion_into_training_``   A 130° excursion from offset 22 of interval 125 to training
-``word``                            symbol 12, flagged only at word offsets 14 to 19 on one input:
-                                    interval 125 erased on both outputs
+``word``                            symbol 12, flagged only at word offsets 14 to 19: interval 125
+                                    erased
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs

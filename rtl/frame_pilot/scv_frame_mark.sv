@@ -161,8 +161,8 @@ module scv_frame_mark
       logic [POLS-1:0] doubt_after;
       logic [POLS-1:0] doubt_here;
       logic [POLS-1:0] in_span;
-      logic excursion;
-      logic excursion_before;
+      logic [POLS-1:0] excursion;
+      logic [POLS-1:0] excursion_before;
       logic last_interval;
       logic suspect;
       logic opening;
@@ -184,6 +184,11 @@ module scv_frame_mark
       if (opening) begin
         doubt_before = '0;
       end
+      // An excursion first flagged within the estimator's reach of the next interval's start can have
+      // begun anywhere in this interval, since only its return may have been flagged. Interval 125
+      // takes any flag of the training word after it, because frame index 0 is not judged as a pilot
+      // and an excursion can cross it unseen.
+      last_interval = index >= POS_W'(FIRST_PILOT + PILOT_SPACING * (PILOTS - 1));
       for (int p = 0; p < POLS; p++) begin
         int source;
         logic [OFFSET_W:0] offset;
@@ -191,22 +196,13 @@ module scv_frame_mark
         offset = {1'b0, index[OFFSET_W-1:0]};
         in_span[p] = offset + (OFFSET_W + 1)'(DOUBT_GUARD) >= {1'b0, near_first[near][source]}
             && offset <= {1'b0, near_last[near][source]} + (OFFSET_W + 1)'(DOUBT_GUARD);
+        excursion[p] = near_excursion[near][source];
+        excursion_before[p] = near_excursion[after][source]
+            && (near_excursion_first[after][source] < reach || last_interval);
       end
 
-      // A carrier excursion and a polarization step turn both outputs, so an excursion flag or a
-      // suspect flag on either polarization erases the interval on both. An excursion first flagged
-      // within the estimator's reach of the next interval's start can have begun anywhere in this
-      // interval, since only its return may have been flagged. Interval 125 takes any flag of the
-      // training word after it, because frame index 0 is not judged as a pilot and an excursion can
-      // cross it unseen.
-      last_interval = index >= POS_W'(FIRST_PILOT + PILOT_SPACING * (PILOTS - 1));
-      excursion = |near_excursion[near];
-      excursion_before = 1'b0;
-      for (int p = 0; p < POLS; p++) begin
-        if (near_excursion[after][p] && (near_excursion_first[after][p] < reach || last_interval)) begin
-          excursion_before = 1'b1;
-        end
-      end
+      // A polarization step turns both outputs, so a suspect flag on either polarization erases the
+      // interval on both
       suspect = |near_suspect[near] || |near_suspect[after];
 
       role_1[j] <= '0;
@@ -239,8 +235,8 @@ module scv_frame_mark
                   || suspect
                   || near_correction[near][p] != near_correction[after][p]
                   || (doubt[p] && in_span[p])
-                  || excursion
-                  || excursion_before
+                  || excursion[p]
+                  || excursion_before[p]
                   || (near_weak[near][p] && (doubt[p] || doubt_before[p]))
                   || (near_weak[after][p] && (doubt[p] || doubt_after[p]))
                   || (opening && table_disagree[0][p]);

@@ -510,7 +510,7 @@ class FrameModel:
                 out["correction"][p, j] = 0 if self.frame_diff else entry[0]
                 erased = erase_now
                 source = p ^ self.frame_swap
-                # a suspect flag or an excursion flag on either polarization erases both outputs
+                # a suspect flag on either polarization erases both outputs
                 suspect = any(self.table[slot][q][2] or self.table[(slot + 1) % SLOTS][q][2] for q in range(2))
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
@@ -526,9 +526,9 @@ class FrameModel:
                     # an excursion flag erases its interval, and the interval before when it comes within the
                     # estimator's reach of the interval's start, or anywhere in the training word after interval 125
                     last = index >= TRAIN_LEN + SPACING * (PILOTS - 1)
-                    erased = erased or any(self.excursion[slot][q][0] for q in range(2))
-                    erased = erased or any(flagged and (first < self.reach or last)
-                                           for flagged, first in self.excursion[(slot + 1) % SLOTS])
+                    next_flagged, next_first = self.excursion[(slot + 1) % SLOTS][source]
+                    erased = erased or self.excursion[slot][source][0]
+                    erased = erased or (next_flagged and (next_first < self.reach or last))
                 out["erased"][p, j] = bool(erased)
         if starts_here:
             self.active = True

@@ -491,9 +491,9 @@ async def test_doubt_span(dut):
 async def test_excursion_reach(dut):
     """Carrier excursions of 50 and 135 degrees that return before the next pilot, flagged only by the
     excursion rule and only some symbols after they start or only on their return. Each erases its
-    flagged interval whole on both outputs, and the interval before when its first flag lies within
-    8 + N symbols of its interval's start, also across the training word. No rotated symbol leaves
-    unerased."""
+    flagged interval whole, and the interval before when its first flag lies within 8 + N symbols of its
+    interval's start, also across the training word, on the output that reads the flag. No rotated
+    symbol leaves unerased."""
     start = FRAME_LEN - 300
     # (pol, angle, first, end, flag) as frame indices of frame 1, or of frame 2 past its end
     events = [(0, 50, pilot_symbol(20) + 1, pilot_symbol(20) + 13, pilot_symbol(20) + 14),
@@ -508,17 +508,16 @@ async def test_excursion_reach(dut):
                                                              excursion_flags=flags)
     assert model.slips == 0
 
-    for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (20, 60, 61, 79, 80, 100, 101, 125)}, p
+    assert erased_intervals(outputs, expected, 0) == {(1, k) for k in (20, 60, 61, 125)}
+    assert erased_intervals(outputs, expected, 1) == {(1, k) for k in (79, 80, 100, 101)}
 
 
 @cocotb.test()
 async def test_excursion_both_polarizations(dut):
     """Carrier excursions of 130 degrees on both polarizations that end on the next pilot and are flagged
-    only on their return, two to five symbols after that pilot, on one input polarization. The other
-    polarization carries the same rotation without a flag. Both intervals around the pilot leave erased on
-    both outputs, with the polarizations swapped too and across the training word. sat and burst marks
-    leave with their symbols."""
+    only on their return, two to five symbols after that pilot on one input and three to six on the
+    other. Both intervals around the pilot leave erased on both outputs, with the polarizations swapped
+    too and across the training word. sat and burst marks leave with their symbols."""
     start = FRAME_LEN - 300
     # (flagged input polarization, interval of the excursion); interval 125 returns on the training word
     events = [(0, 40), (1, 70), (0, 125)]
@@ -527,7 +526,7 @@ async def test_excursion_both_polarizations(dut):
         first, end = pilot_symbol(k) + 21, pilot_symbol(k + 1)
         excursions += [(symbol_of(start, 1, first), symbol_of(start, 1, end), r, math.radians(130))
                        for r in range(2)]
-        flags += [(symbol_of(start, 1, end + offset), pol) for offset in range(2, 6)]
+        flags += [(symbol_of(start, 1, end + offset + (r != pol)), r) for offset in range(2, 6) for r in range(2)]
     rng = np.random.default_rng(31)
     marks = [(int(symbol), int(rng.integers(2)), bit) for bit in (0, 8)
              for symbol in rng.choice(np.arange(symbol_of(start, 1, 100), symbol_of(start, 1, 4000)), 20)]
@@ -544,12 +543,12 @@ async def test_excursion_both_polarizations(dut):
 @cocotb.test()
 async def test_excursion_into_training_word(dut):
     """A 130 degree excursion on both polarizations from offset 22 of interval 125 to training symbol 12 of
-    the next frame, flagged only on its return at word offsets 14 to 19 on one input. The word still hits
-    and no pilot is turned, so interval 125 is erased whole on both outputs from the word's flags."""
+    the next frame, flagged only on its return at word offsets 14 to 19. The word still hits and no pilot
+    is turned, so interval 125 is erased whole on both outputs from the word's flags."""
     start = FRAME_LEN - 300
     first, end = pilot_symbol(125) + 22, FRAME_LEN + 12
     excursions = [(symbol_of(start, 1, first), symbol_of(start, 1, end), r, math.radians(130)) for r in range(2)]
-    flags = [(symbol_of(start, 1, FRAME_LEN + offset), 0) for offset in range(14, 20)]
+    flags = [(symbol_of(start, 1, FRAME_LEN + offset), r) for offset in range(14, 20) for r in range(2)]
     bench, stream, model, outputs, expected = await scenario(dut, 34, frames=2.4, start=start, excursions=excursions,
                                                              excursion_flags=flags)
     assert model.slips == 0
