@@ -275,7 +275,14 @@ them report apart from failures. They and the other open points are these.
   the turn. The first pilot of a confirmed quarter-turn window now counts as disagreeing unless it
   lies more than 67.5 degrees from the old correction (`test_frame_pilot.test_slip_after_noisy_pilot`).
   14 of the 94 excursions 40 or 45 degrees from a quarter turn left wrong symbols in that run,
-  nearly all flagged on one polarization only.
+  nearly all flagged on one polarization only. The same run on the frame unit with these rules and
+  with excursion flags erasing both outputs (the rule that was then taken out again for its cost;
+  coverage off) left no wrong symbol after any of the 500 one-way jumps and estimator slips, 4 of the
+  94 excursions 40 or 45 degrees from a quarter turn with 3 or 4 wrong symbols (excursions of 4 and 5
+  symbols that neither polarization flagged), and 4 rotated intervals, all in the windows of
+  excursions that the test excuses, and it erased 0.51% and 0.50% of the payload over 100 clean
+  frames. The run was not repeated on the final rules, where those excursions flagged on one
+  polarization only are expected back.
 - The whole interval before an early excursion flag costs about a quarter more payload than the
   partial reach on a clean link (estimate from the phase estimator's model), and the suspect state
   on both outputs costs nothing measurable. `make test-top-penalty` and `make test-top-penalty-n4`
