@@ -86,12 +86,15 @@ Working in this release, as measured by the targets named:
 - Output integrity: step flags from the phase estimator (a step of 3/8 of a period) that erase the
   span of an interval from the first to the last flagged estimate with two symbols on each side,
   excursion flags (a net move of 7/16 over 8 symbols at N of 4 and above) that erase their whole
-  interval and the estimator's reach into the interval before, the pilot before a confirmed slip
-  counted as disagreeing when its signed error leans 22.5 degrees or more toward the slip, pilots
+  interval, and the interval before when the first flag lies within 8 + N symbols of its start, the
+  suspect state of either polarization erasing both outputs, the pilot before a
+  confirmed slip counted as disagreeing when its signed error leans 22.5 degrees or more toward the
+  slip, the first pilot of a confirmed quarter-turn slip counted as disagreeing when it lies within
+  67.5 degrees of the old correction, pilots
   taken in a hold or next to a low-power symbol kept out of the lock-quality counts, a burst bit
   for the equalizer outputs within reach of a clipped burst that clears reliability in the phase
-  estimator like saturation, a hold of the last clean phase estimate over windows without a clean
-  symbol, pilots graded by their angle error so that
+  estimator like saturation and that the frame unit passes on to the demapper, a hold of the last
+  clean phase estimate over windows without a clean symbol, pilots graded by their angle error so that
   a lone wrong pilot within 67.5 degrees of the correction erases nothing unless a doubt flag lies
   on either side of it, another pilot of its window repeats its offset or the other polarization
   reads the same offset on it (such weak pilots do not start the suspect state), a support bit that keeps
@@ -204,8 +207,8 @@ merged.
 | Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.19% (X) and 0.23% (Y) of payload (0.13% and 0.11% before excursion flags erased their whole interval), BER 8.6e-4 on kept bits | stated | `make test-top-slips-long` |
 | The same 1,000 events at N = 8, commit e80749e, replayed in four quarters as at N = 4 | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (195 with none, 805 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 8 of 49, 45 degrees 15 of 45 (32 of 94 on the earlier design), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 281 of 289; erasure overhead not rerun (0.027% and 0.018% on the earlier design) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
-| Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased except -60 degrees (25 symbols, 30 degrees from a quarter turn and below the doubt limits) and +130 degrees (10 symbols, near the frame end); the test fails (known issues) | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
-| Full-scale clipped bursts of 1, 3, 8, 17 and 32 symbols in lock at N = 4 and N = 8 | no slip counted; 1 wrong symbol unerased near two of the ten bursts; the test fails (known issues) | no slip, no wrong symbol unerased | `make test-top-slips` (CI) |
+| Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased except -60 degrees (18 symbols, 30 degrees from a quarter turn) and +130 degrees (10 symbols), both flagged on X only, which leaves Y unerased; the test fails (known issues). With excursion flags erasing both outputs, a rule not kept for its cost, none left any. Tests of the target run in its order with coverage off | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
+| Full-scale clipped bursts of 1, 3, 8, 17 and 32 symbols in lock at N = 4 and N = 8 | no slip counted, no wrong symbol unerased, now that the frame unit passes the burst bit on; same run, which also passes the read-back slips and fails only the block-boundary jumps of the known issues | no slip, no wrong symbol unerased | `make test-top-slips` (CI) |
 | A 30 dB dip held for 16 loss-of-signal windows in lock, returning 10 dB weaker (reduced build) | one fade; fade_detect from 221 cycles before the return to 23 after it, every link state read in the dip the fade state, no warm attempt in the dip; valid frames 1,404 cycles after the return | no fade end on noise; 32,768 cycles (the full-build budget scaled by 8) | `make test-top-acquisition` (CI) |
 | The same dip after a cold start at 20 dB, returning 7 and 10 dB weaker (reduced build) | both returns seen 23 cycles after the power rose, valid frames within the bound | return seen; 32,768 cycles | `make test-top-fade-return` |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
@@ -249,28 +252,42 @@ them report apart from failures. They and the other open points are these.
   interval (design review R4-9, R5-8 and R7-3, `test_frame_pilot.test_jump_back_between_pilots`,
   `test_top_slips.returning_excursions`). No pilot sees such an excursion, and the phase estimator
   sees it only folded to the nearest quarter-turn multiple. A rotation by 90 or 180 degrees leaves
-  no trace at all, which is a limit of the frame format. An excursion flag now erases its whole
-  interval and the estimator's reach into the interval before, but an excursion that folds to less
-  than the doubt limits (a step of 33.75 degrees, a net move of 39.4 degrees) raises no flag. In
-  `test_top_slips.returning_excursions` at 14 dB and N = 4, four of six such excursions (30, 40, 50
-  and 140 degrees) leave no wrong symbol unerased. A -60 degree one (30 degrees from a quarter
-  turn, no flag) leaves 25 and a +130 degree one over 11 symbols near the frame end leaves 10,
-  although its two intervals are erased. The specification asks for no wrong symbol past 25
-  degrees from a quarter-turn multiple, so the band from 25 to about 34 degrees misses, and the
-  +130 degree case is not yet understood. The 1,000 events at 10.5 dB of `make test-top-slips-long`
-  fail on 15 of the 94 excursions 40 or 45 degrees from a quarter turn (24 before this release's
-  merge), and at N = 8 on 23 of 94 (32 before). This was the fourth
-  attempt at the target.
-- In the same long run one of 250 one-way jumps (-110 degrees at offset 23 of its interval) and one
-  of 250 estimator slips (-90 degrees over offsets 27 to 29) left wrong symbols unerased, where the
-  design before this release's merge left none of 500 one-way events. Both erased their own
-  interval on X. On Y they erased the interval before instead and took the new correction from the
-  pilot before the event, so Y's interval was left turned by a quarter up to the event (23 and 27
-  symbols). This is wrong data unerased. `make test-top-slips-replay` replays the two events on the
-  long run's own codes from a cold start 32 frames ahead (`SLIP_REPLAY=616` and `978`, about 37
-  frames each). The scoreboard's other six rotated intervals in that run lie inside returning
-  excursions of 19 to 23 symbols at or 20 degrees from a quarter-turn multiple, which neither a
-  pilot nor the estimator can see (the item above).
+  no trace at all, which is a limit of the frame format. An excursion that folds to less than the
+  doubt limits (a step of 33.75 degrees, a net move of 39.4 degrees) raises no flag. Near those
+  limits noise decides on each polarization whether the flag is raised, and the +130 degree case
+  of `test_top_slips.returning_excursions` (11 symbols ending on pilot 124) was flagged on X only,
+  on its return in the next interval, so Y kept 10 rotated symbols. A first flag within 8 + N
+  symbols of an interval's start now erases the whole interval before (the partial reach missed
+  excursions flagged only on their return), and any flag in the first symbols of a training word
+  erases interval 125. Erasing both outputs for a flag on either polarization left no wrong symbol
+  in that test, the -60 degree one included, but it doubled the clean-link cost (0.54% and 0.53% of
+  the payload at 10.5 dB and N = 4 over 12 frames in `test_top_slips.erasure_overhead`, against 0.19%
+  and 0.23%) and the frame-level model put the N = 8 penalty over its target with it and the phase
+  estimator's lower limits, so it is not built. The test still fails on the -60 and +130 degree
+  excursions. The specification asks for no wrong symbol past 25 degrees from a quarter-turn
+  multiple, so the band from 25 to about 34 degrees, and larger folded angles flagged on one
+  polarization only, still miss. `make test-top-slips-long-n8` was not rerun.
+- The long slip run on the merged design (`make test-top-slips-long` before the changes below) left
+  wrong symbols after one of 250 estimator slips, and its scoreboard named 7 rotated intervals. Six of
+  those lie in the windows of returning excursions within 25 degrees of a quarter turn, which the test
+  excuses as a limit of the frame format. The seventh is the estimator slip (-90 degrees at offset 27
+  of interval 16): Y's pilot 16 read a noise offset toward the slip, the turned pilots behind it
+  confirmed the slip from pilot 16, and interval 16 took the new correction over the 27 symbols before
+  the turn. The first pilot of a confirmed quarter-turn window now counts as disagreeing unless it
+  lies more than 67.5 degrees from the old correction (`test_frame_pilot.test_slip_after_noisy_pilot`).
+  14 of the 94 excursions 40 or 45 degrees from a quarter turn left wrong symbols in that run,
+  nearly all flagged on one polarization only. The same run on the frame unit with these rules and
+  with excursion flags erasing both outputs (the rule that was then taken out again for its cost;
+  coverage off) left no wrong symbol after any of the 500 one-way jumps and estimator slips, 4 of the
+  94 excursions 40 or 45 degrees from a quarter turn with 3 or 4 wrong symbols (excursions of 4 and 5
+  symbols that neither polarization flagged), and 4 rotated intervals, all in the windows of
+  excursions that the test excuses, and it erased 0.51% and 0.50% of the payload over 100 clean
+  frames. The run was not repeated on the final rules, where those excursions flagged on one
+  polarization only are expected back.
+- The whole interval before an early excursion flag costs about a quarter more payload than the
+  partial reach on a clean link (estimate from the phase estimator's model), and the suspect state
+  on both outputs costs nothing measurable. `make test-top-penalty` and `make test-top-penalty-n4`
+  were not rerun.
 - At the default window N = 4 the counted penalty is 1.07 dB above theory (`make test-top-penalty-n4`),
   because the phase estimator alone costs about 0.48 dB there and the excursion rule erases whole
   intervals (0.46% of payload at 10.2 dB on the model). The target is met at N = 8, the window the
@@ -285,13 +302,15 @@ them report apart from failures. They and the other open points are these.
   estimator clears reliability for them as for saturated symbols and holds its last clean
   estimate across a window without a clean symbol. Keeping reliability for burst symbols, as first
   planned, still let the estimator slip on the neighbours' contaminated values (3 and 6 slips on the
-  top-level burst set at N = 4 and N = 8, against 0 and 3 with reliability cleared). In CI, bursts of
-  1, 3, 8, 17 and 32 symbols count no slip at N = 4 and N = 8, but at N = 4 one wrong symbol leaves
-  unerased 6 symbols after a 3-symbol burst and one just before a 32-symbol burst, whether from the
-  burst or from noise on the handed-on link is not separated. Every length from 1 to 32
-  (`make test-top-slips-bursts`, 14 dB) counts 1 slip at N = 4 and 1 at N = 8 (17 and 13 before the
-  burst bit, 7 and 8 with reliability kept for burst), and 11 single wrong symbols leave unerased
-  within 3 symbols before or 27 after 64 bursts, more than the noise of that link explains. Doubt
+  top-level burst set at N = 4 and N = 8, against 0 and 3 with reliability cleared). The frame unit
+  dropped the burst bit on its way to the demapper, so the outputs within the taps' reach of a burst
+  left unerased. It now passes the bit on, and the CI burst set (1, 3, 8, 17 and 32 symbols) counts
+  no slip and leaves no wrong symbol at N = 4 and N = 8. Every length from 1 to 32
+  (`make test-top-slips-bursts`, 14 dB) counted 1 slip at N = 4 and 1 at N = 8 (17 and 13 before the
+  burst bit, 7 and 8 with reliability kept for burst), and 11 single wrong symbols within 3 symbols
+  before or 27 after 64 bursts before the frame unit passed the bit on. The equalizer's copy of the
+  frame unit with the bit passed on left one of them (past the equalizer's reach); that run was not
+  repeated on this design. The monitor's noise estimate does not yet skip burst symbols. Doubt
   flags still erase beyond the taps' reach around some bursts.
 - A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, erases the
   interval before that pilot as well as the one after it, two intervals where the requirement allows
