@@ -19,8 +19,10 @@ SNR_DB = 10.5
 BURSTS = int(os.environ.get("SCV_LLR_BURSTS", "8"))
 BURST_GAIN_DB = 40.0
 FRAME_LEN = tb.frame.FRAME_LEN
-# symbols on each side of a saturated sample that the equalizer and interpolator taps can still reach
-REACH = 3
+# symbols before and after a saturated sample that the equalizer and interpolator taps can still reach
+# (the equalizer's burst reach n - 3 to n + 2 runs one symbol further after a burst)
+REACH_BEFORE = 3
+REACH_AFTER = 4
 # kept bits that rounded to zero leave as +1 or -1 by their sign, so both must come about equally often
 SIGN_SIGMAS = 4
 
@@ -76,7 +78,7 @@ async def clipped_bursts_and_signs(dut):
         far = np.zeros(tb.frame.PAYLOAD_LEN, dtype=bool)
         for member in np.flatnonzero(interval):
             sample = 2 * (index * FRAME_LEN + tb.frame.PAYLOAD_POSITIONS[member])
-            far[member] = not saturated[sample - 2 * REACH:sample + 2 * REACH + 2].any()
+            far[member] = not saturated[sample - 2 * REACH_AFTER:sample + 2 * REACH_BEFORE + 2].any()
         for monitor in scoreboard.monitors:
             score = monitor.fec.score
             if index not in score.frame_index:

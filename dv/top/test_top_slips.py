@@ -677,9 +677,10 @@ BURST_SPACING = 6
 BURST_OFFSET = 4
 BURST_GAIN_DB = 40.0
 BURST_WINDOWS = (4, 8)
-# symbols on each side of a saturated sample that the interpolator and the equalizer's reach (n - 2 to n + 2)
-# can flag, and so erase
-BURST_REACH = 3
+# symbols before and after a saturated sample that the interpolator and the equalizer's reach (n - 3 to n + 2)
+# can flag, and so erase; the reach runs one symbol further after a burst than before it
+BURST_REACH_BEFORE = 3
+BURST_REACH_AFTER = 4
 
 
 async def _slip_count(link_session):
@@ -726,7 +727,7 @@ def erased_beyond_reach(run, start, length):
                 continue
             if not score.erasures[score.frame_index.index(index)][payload]:
                 continue
-            if not saturated[max(2 * (symbol - BURST_REACH), 0):2 * (symbol + BURST_REACH) + 2].any():
+            if not saturated[max(2 * (symbol - BURST_REACH_AFTER), 0):2 * (symbol + BURST_REACH_BEFORE) + 2].any():
                 beyond.append(int(symbol - start))
     return sorted(set(beyond))
 
@@ -794,7 +795,7 @@ async def clipped_bursts_no_slip(dut):
                                 f"clipped symbols unerased")
             if beyond:
                 failures.append(f"N = {cpe_n}, burst of {length} at {start}: symbols {beyond} from its start erased "
-                                f"with no clipped sample within {BURST_REACH} symbols")
+                                f"with no clipped sample within {BURST_REACH_BEFORE} symbols after or {BURST_REACH_AFTER} before it")
     causes = await link.causes_seen(apb, registers_map, "LOCK_LOST", "FADE")
     if causes["LOCK_LOST"] or causes["FADE"]:
         failures.append(f"the bursts cost the lock or declared a fade: {causes}")
