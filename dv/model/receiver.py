@@ -27,6 +27,8 @@ BPSK_PERIOD = np.pi
 # the unwrapped movement over DOUBT_SPAN symbols. Each set of erasure rules has its own thresholds.
 DOUBT_SPAN = 8
 DOUBT_LIMITS = {"present": (1 / 4, 5 / 16), "integrity": (3 / 8, 7 / 16)}
+# limits of the specified rules: the step at N >= 4, the step at N = 2 and 3, and the excursion rule
+STEP_LIMIT, STEP_LIMIT_SHORT, EXCURSION_LIMIT = 3 / 8, 1 / 4, 7 / 16
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
 # half-band decimator of the rate adapter, exact coefficients
@@ -99,20 +101,31 @@ def average_cell(alpha, r_alpha, beta, r_beta, period):
 
 
 def tree_estimate(theta, reliable, n, period):
-    """Phase estimate of every symbol k from the window k-n..k+n (valid for n <= k < len-n)."""
-    a1 = average_cell(theta[:-1], reliable[:-1], theta[1:], reliable[1:], period)
-    a2 = average_cell(a1[0][:-1], a1[1][:-1], a1[0][1:], a1[1][1:], period)
-    a3 = average_cell(a2[0][:-2], a2[1][:-2], a2[0][2:], a2[1][2:], period)
+    """Phase estimate of every symbol k from the window k-n..k+n (valid for n <= k < len-n).
+
+    Every tree value carries a support bit, set when a reliable leaf lies beneath it, and enters the next cell
+    with its R and its support bit in place of R. So an average of unreliable leaves that its own cell found
+    reliable still loses to a reliable sibling.
+    """
+    def cell(left, right):
+        mean, cell_reliable = average_cell(left[0], left[1] & left[2], right[0], right[1] & right[2], period)
+        return mean, cell_reliable, left[2] | right[2]
+
+    def shifted(level, first, last):
+        return tuple(values[first:last] for values in level)
+
+    leaves = (theta, reliable, reliable)
+    a1 = cell(shifted(leaves, 0, -1), shifted(leaves, 1, None))
+    a2 = cell(shifted(a1, 0, -1), shifted(a1, 1, None))
+    a3 = cell(shifted(a2, 0, -2), shifted(a2, 2, None))
     count = len(theta)
     estimate = np.zeros(count)
     k = np.arange(n, count - n)
     if n <= 4:
-        left, right = k - n, k + n - 4
-        estimate[k] = average_cell(a3[0][left], a3[1][left], a3[0][right], a3[1][right], period)[0]
+        top, left, right = a3, k - n, k + n - 4
     else:
-        a4 = average_cell(a3[0][:-4], a3[1][:-4], a3[0][4:], a3[1][4:], period)
-        left, right = k - n, k + n - 8
-        estimate[k] = average_cell(a4[0][left], a4[1][left], a4[0][right], a4[1][right], period)[0]
+        top, left, right = cell(shifted(a3, 0, -4), shifted(a3, 4, None)), k - n, k + n - 8
+    estimate[k] = cell(tuple(values[left] for values in top), tuple(values[right] for values in top))[0]
     return estimate
 
 
@@ -125,7 +138,6 @@ class CarrierPhase:
         self.offset = np.pi / 4 if modulation == "qpsk" else 0.0
         # the history starts as unreliable zeros, so every call returns a full block
         self.history = np.zeros(2 * n, dtype=complex)
-        self.history_sat = np.ones(2 * n, dtype=bool)
         self.history_marked = np.ones(2 * n, dtype=bool)
         self.last_estimate = None
         self.last_valid = False
@@ -140,19 +152,18 @@ class CarrierPhase:
     def run(self, symbols, saturated, burst=None):
         """Feed a block, return (phase, decision, symbol, marked, step, movement) for the block n symbols behind it.
 
-        saturated clears a leaf's reliability, burst only marks the symbol. marked is saturated or burst, delayed
-        with the symbols. step is the shorter arc from the previous estimate and movement the unwrapped movement
-        over the last DOUBT_SPAN estimates (zero below N = 4), both in periods, for the doubt rules.
+        saturated and burst both clear a leaf's reliability. marked is saturated or burst, delayed with the
+        symbols. step is the shorter arc from the previous estimate and movement the unwrapped movement over the
+        last DOUBT_SPAN estimates (zero below N = 4), both in periods, for the doubt rules.
         """
         burst = np.zeros(len(symbols), dtype=bool) if burst is None else burst
         stream = np.concatenate([self.history, symbols])
-        sat = np.concatenate([self.history_sat, saturated])
         marked = np.concatenate([self.history_marked, saturated | burst])
         theta = np.mod(np.angle(stream) - self.offset, self.period)
-        estimate = tree_estimate(theta, ~sat, self.n, self.period)[self.n:len(stream) - self.n]
+        estimate = tree_estimate(theta, ~marked, self.n, self.period)[self.n:len(stream) - self.n]
 
         # A window whose leaves are all saturated or burst-marked takes the last estimate from a window that
-        # had a clean leaf. Burst leaves still average where a clean one is present.
+        # had a clean leaf
         clean = np.convolve((~marked).astype(int), np.ones(2 * self.n + 1, dtype=int), mode="valid") > 0
         latest = np.maximum.accumulate(np.where(clean, np.arange(len(clean)), -1))
         estimate = np.where(latest >= 0, estimate[np.maximum(latest, 0)], self.held)
@@ -173,7 +184,6 @@ class CarrierPhase:
         if self.period == BPSK_PERIOD:
             decision = 2 * decision
         self.history = stream[-2 * self.n:]
-        self.history_sat = sat[-2 * self.n:]
         self.history_marked = marked[-2 * self.n:]
         return phase, decision, out, marked[self.n:len(stream) - self.n], step_size, movement
 
@@ -612,8 +622,8 @@ def specified_erasure(inputs):
     """The frame unit's rules as its section gives them, with saturated and burst symbols."""
     judge = inputs.pilot_rules(cross_polarization=True, weak_starts_suspect=False, leaning=True)
     n = inputs.cpe_n
-    step = inputs.measures[0] >= (3 / 8 if n >= 4 else 1 / 4)
-    excursion = inputs.measures[1] >= 7 / 16
+    step = inputs.measures[0] >= (STEP_LIMIT if n >= 4 else STEP_LIMIT_SHORT)
+    excursion = inputs.measures[1] >= EXCURSION_LIMIT
     flags = _by_slot(step | excursion)
     flagged = flags.any(axis=1)
     before = np.concatenate([[False], flagged[:-1]])
@@ -650,15 +660,24 @@ ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure, "sp
 
 
 def _burst(padded_sat, index):
-    """Symbols within two of a symbol clipped on both polarizations, whose outer taps take its samples.
+    """Symbols within two of a burst symbol, whose outer taps take its samples.
 
-    A symbol counts as clipped on a polarization when a sample at its main taps (T/2 samples -1 to +1) is.
+    A symbol counts as clipped on a polarization when a sample at its main taps (T/2 samples -1 to +1) is. A
+    burst symbol is clipped on one polarization while the other is clipped on it or on a neighbour, because a
+    burst edge often clips X a symbol before Y.
     """
     def clipped(shift):
-        taps = [padded_sat[:, index + EQ_CENTER + 2 * shift + d] for d in (-1, 0, 1)]
-        return np.all(np.any(np.stack(taps), axis=0), axis=0)
+        taps = [padded_sat[:, np.clip(index + EQ_CENTER + 2 * shift + d, 0, padded_sat.shape[1] - 1)]
+                for d in (-1, 0, 1)]
+        return np.any(np.stack(taps), axis=0)
 
-    return np.any(np.stack([clipped(shift) for shift in range(-2, 3)]), axis=0)
+    near = {shift: clipped(shift) for shift in range(-3, 4)}
+
+    def burst_symbol(shift):
+        either = near[shift - 1] | near[shift] | near[shift + 1]
+        return (near[shift][0] & either[1]) | (near[shift][1] & either[0])
+
+    return np.any(np.stack([burst_symbol(shift) for shift in range(-2, 3)]), axis=0)
 
 
 def _start_matrix(seed):
@@ -894,19 +913,29 @@ def _phase_hold_self_test():
         assert np.allclose(phase[held], phase[100 + 2 * n - 1]) and not step[held].any(), n
         assert np.array_equal(marked[n:], clipped[:-n])
 
-        # burst marks keep the leaves reliable, so a short run changes nothing, while a run with no clean leaf
-        # in some window holds the estimate as saturation does
+        # a burst mark clears reliability as saturation does, and a run with no clean leaf in some window holds
+        # the estimate
         clear = np.zeros(64, dtype=bool)
         short = np.zeros(256, dtype=bool)
         short[100:105] = True
-        plain, marks, long_marks = (CarrierPhase(n, "qpsk") for _ in range(3))
-        alone = np.concatenate([plain.run(points[k:k + 64], clear)[0] for k in range(0, 256, 64)])
+        saturated, marks, long_marks = (CarrierPhase(n, "qpsk") for _ in range(3))
+        alone = np.concatenate([saturated.run(points[k:k + 64], short[k:k + 64])[0] for k in range(0, 256, 64)])
         flagged = [marks.run(points[k:k + 64], clear, short[k:k + 64]) for k in range(0, 256, 64)]
         assert np.array_equal(alone, np.concatenate([out[0] for out in flagged]))
         assert np.array_equal(np.concatenate([out[3] for out in flagged])[n:], short[:-n])
         outs = [long_marks.run(hit[k:k + 64], clear, clipped[k:k + 64]) for k in range(0, 256, 64)]
         phase = np.concatenate([out[0] for out in outs])
         assert np.allclose(phase[held], phase[100 + 2 * n - 1]), n
+
+        # two unreliable leaves close together average to R = 1 in their own cell, but without support they
+        # lose to the reliable sibling: the estimate of a window holding them moves by no more than noise
+        pair = points.copy()
+        pair[120:122] = np.exp(1j * (np.pi / 4 + 0.1 + 0.5))
+        pair_sat = np.zeros(256, dtype=bool)
+        pair_sat[120:122] = True
+        lone = CarrierPhase(n, "qpsk")
+        phase = np.concatenate([lone.run(pair[k:k + 64], pair_sat[k:k + 64])[0] for k in range(0, 256, 64)])
+        assert np.all(np.abs(phase[120 + n - 2:122 + n + 2] - 0.1) < 0.03), n
 
     # before the first window with a clean leaf the estimate is zero and invalid: the first clean estimate, a
     # third of a period from zero, takes no jump and raises no step flag
@@ -919,12 +948,15 @@ def _phase_hold_self_test():
     assert not phase[:70].any() and np.all(np.abs(phase[70:] - (0.4 + 0.1)) < 0.05)
     assert step[70] == 0 and step.max() < 0.05
 
-    # burst marks reach two symbols either side of a symbol clipped on both polarizations, and no further
+    # burst marks reach two symbols either side of a symbol clipped on both polarizations, and of a burst edge
+    # clipped on X a symbol before Y, and no further; a lone clip on one polarization marks nothing
     padded = np.zeros((2, 2 * 64 + EQ_TAPS + EQ_CENTER), dtype=bool)
     padded[:, EQ_CENTER + 2 * 30] = True
     padded[0, EQ_CENTER + 2 * 10] = True
+    padded[0, EQ_CENTER + 2 * 45] = True
+    padded[1, EQ_CENTER + 2 * 46] = True
     burst = _burst(padded, 2 * np.arange(64))
-    assert list(np.flatnonzero(burst)) == [28, 29, 30, 31, 32]
+    assert list(np.flatnonzero(burst)) == [28, 29, 30, 31, 32, 43, 44, 45, 46, 47, 48]
 
 
 def test_receiver():
