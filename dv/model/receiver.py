@@ -27,8 +27,15 @@ BPSK_PERIOD = np.pi
 # the unwrapped movement over DOUBT_SPAN symbols. Each set of erasure rules has its own thresholds.
 DOUBT_SPAN = 8
 DOUBT_LIMITS = {"present": (1 / 4, 5 / 16), "integrity": (3 / 8, 7 / 16)}
-# limits of the specified rules: the step at N >= 4, the step at N = 2 and 3, and the excursion rule
-STEP_LIMIT, STEP_LIMIT_SHORT, EXCURSION_LIMIT = 3 / 8, 1 / 4, 7 / 16
+# Step limits of the specified rules at N >= 4 and at N = 2 and 3. The excursion limit is the estimator's own,
+# scaled to its mean movement, unless EXCURSION_LIMIT fixes one (in periods) for a comparison.
+STEP_LIMIT, STEP_LIMIT_SHORT, EXCURSION_LIMIT = 3 / 8, 1 / 4, None
+# Level of the excursion limit, in units of 512 a period: lanes 0 to 7 of every estimator block feed it, each
+# capped, and the limit is a multiple of it between a floor and the ceiling. Below EXCURSION_N the rule runs
+# on the estimate of N = 4.
+EXCURSION_N = 4
+LEVEL_LANES, LEVEL_CAP, LEVEL_SHIFT, LEVEL_RESET = 8, 127, 7, 2 ** 17 - 1
+EXCURSION_CEILING = 224
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
 # half-band decimator of the rate adapter, exact coefficients
@@ -61,6 +68,8 @@ class ReceiverConfig:
     gate_blocks: int = 64
     # a key of ERASURE_RULES
     erasure: str = "specified"
+    # lanes of a phase-estimator block, which pace its excursion level (9 in the reduced build, 65 in the full)
+    cpe_lanes: int = 9
 
     def __post_init__(self):
         if self.rate not in RATE_FACTOR:
@@ -129,42 +138,65 @@ def tree_estimate(theta, reliable, n, period):
     return estimate
 
 
-class CarrierPhase:
-    """Angle-domain trees and jump-number unwrapping over a symbol stream, kept across calls."""
+def excursion_scale(n):
+    """Multiplier of the level and floor of the excursion limit at window N."""
+    return (52 if n <= 5 else 56), (160 if n == 8 else 144)
 
-    def __init__(self, n, modulation):
+
+class CarrierPhase:
+    """Angle-domain trees and jump-number unwrapping over a symbol stream, kept across calls.
+
+    The output lags the input by max(N, 4) symbols, so that the estimate of N = 4, on which the excursion rule
+    runs at N = 2 and 3, has its whole window.
+    """
+
+    def __init__(self, n, modulation, lanes=9):
         self.n = n
+        self.lag = max(n, EXCURSION_N)
+        self.lanes = lanes
         self.period = QPSK_PERIOD if modulation == "qpsk" else BPSK_PERIOD
         self.offset = np.pi / 4 if modulation == "qpsk" else 0.0
         # the history starts as unreliable zeros, so every call returns a full block
-        self.history = np.zeros(2 * n, dtype=complex)
-        self.history_marked = np.ones(2 * n, dtype=bool)
+        self.history = np.zeros(2 * self.lag, dtype=complex)
+        self.history_marked = np.ones(2 * self.lag, dtype=bool)
         self.last_estimate = None
         self.last_valid = False
+        self.last_whole = False
         # Estimate held for windows without a clean leaf. Until the first clean window it is zero and not
         # valid, so nothing steps or jumps against it.
         self.held = 0.0
         self.held_valid = False
         self.reference = 0
-        self.recent_phase = np.zeros(0)
-        self.recent_valid = np.zeros(0, dtype=bool)
+        self.recent_position = np.zeros(0)
+        self.recent_whole = np.zeros(0, dtype=bool)
+        self.level = LEVEL_RESET
+        self.lane = 0
+        self.block_total = 0
+        self.block_usable = True
+        self.limit_units = EXCURSION_CEILING
 
     def run(self, symbols, saturated, burst=None):
-        """Feed a block, return (phase, decision, symbol, marked, step, movement) for the block n symbols behind it.
+        """Feed a block, return (phase, decision, symbol, marked, step, movement, limit) for the block lag symbols
+        behind it.
 
         saturated and burst both clear a leaf's reliability. marked is saturated or burst, delayed with the
-        symbols. step is the shorter arc from the previous estimate and movement the unwrapped movement over the
-        last DOUBT_SPAN estimates (zero below N = 4), both in periods, for the doubt rules.
+        symbols. step is the shorter arc from the previous estimate and movement the movement over the last
+        DOUBT_SPAN estimates, both in periods and zero unless both estimates have whole windows, and limit is
+        the excursion limit in periods that applied to each symbol.
         """
         burst = np.zeros(len(symbols), dtype=bool) if burst is None else burst
+        n, lag = self.n, self.lag
         stream = np.concatenate([self.history, symbols])
         marked = np.concatenate([self.history_marked, saturated | burst])
         theta = np.mod(np.angle(stream) - self.offset, self.period)
-        estimate = tree_estimate(theta, ~marked, self.n, self.period)[self.n:len(stream) - self.n]
+        core = slice(lag, len(stream) - lag)
+        estimate = tree_estimate(theta, ~marked, n, self.period)[core]
 
         # A window whose leaves are all saturated or burst-marked takes the last estimate from a window that
-        # had a clean leaf
-        clean = np.convolve((~marked).astype(int), np.ones(2 * self.n + 1, dtype=int), mode="valid") > 0
+        # had a clean leaf. Only windows clean throughout take part in the doubt rules.
+        clean_count = self._clean_count(marked, n, len(symbols))
+        clean = clean_count > 0
+        whole = clean_count == 2 * n + 1
         latest = np.maximum.accumulate(np.where(clean, np.arange(len(clean)), -1))
         estimate = np.where(latest >= 0, estimate[np.maximum(latest, 0)], self.held)
         valid = (latest >= 0) | self.held_valid
@@ -176,35 +208,69 @@ class CarrierPhase:
         reference = self.reference + np.cumsum(jumps)
         self.reference = reference[-1]
         phase = estimate + self.period * reference
-        step_size, movement = self._doubt_measures(step, phase, valid)
         self.last_estimate, self.last_valid = estimate[-1], bool(valid[-1])
-        out = stream[self.n:len(stream) - self.n]
+
+        if n >= EXCURSION_N:
+            position, position_whole, turn = phase, whole, 2 * np.pi
+        else:
+            position = tree_estimate(theta, ~marked, EXCURSION_N, self.period)[core]
+            position_whole = self._clean_count(marked, EXCURSION_N, len(symbols)) == 2 * EXCURSION_N + 1
+            turn = self.period
+        step_size, movement, limit = self._doubt_measures(step, whole, position, position_whole, turn)
+
+        out = stream[core]
         wraps = int(round(2 * np.pi / self.period))
         decision = np.mod(np.round((np.angle(out) - self.offset - phase) / self.period), wraps).astype(np.int64)
         if self.period == BPSK_PERIOD:
             decision = 2 * decision
-        self.history = stream[-2 * self.n:]
-        self.history_marked = marked[-2 * self.n:]
-        return phase, decision, out, marked[self.n:len(stream) - self.n], step_size, movement
+        self.history = stream[-2 * lag:]
+        self.history_marked = marked[-2 * lag:]
+        return phase, decision, out, marked[core], step_size, movement, limit
 
-    def _doubt_measures(self, step, phase, valid):
+    def _clean_count(self, marked, n, count):
+        """Clean leaves in the window of n on each side of every output symbol."""
+        total = np.convolve((~marked).astype(int), np.ones(2 * n + 1, dtype=int), mode="valid")
+        return total[self.lag - n:self.lag - n + count]
+
+    def _doubt_measures(self, step, whole, position, position_whole, turn):
         shorter = np.abs(np.mod(step + self.period / 2, self.period) - self.period / 2) / self.period
-        moved = np.zeros(len(phase))
-        if self.n >= 4:
-            span = np.concatenate([self.recent_phase, phase])
-            span_valid = np.concatenate([self.recent_valid, valid])
-            index = np.arange(len(phase)) + len(span) - len(phase)
-            has_earlier = (index >= DOUBT_SPAN) & valid
-            has_earlier[has_earlier] = span_valid[index[has_earlier] - DOUBT_SPAN]
-            movement = span[index[has_earlier]] - span[index[has_earlier] - DOUBT_SPAN]
-            moved[has_earlier] = np.abs(np.mod(movement + np.pi, 2 * np.pi) - np.pi) / self.period
-            self.recent_phase = span[-DOUBT_SPAN:]
-            self.recent_valid = span_valid[-DOUBT_SPAN:]
-        # The first call's estimates rest partly on the zero history, which stands for absent symbols
-        if self.last_estimate is None:
-            shorter[:2 * self.n + DOUBT_SPAN] = 0
-            moved[:2 * self.n + DOUBT_SPAN] = 0
-        return shorter, moved
+        shorter[~(whole & np.concatenate([[self.last_whole], whole[:-1]]))] = 0
+        self.last_whole = bool(whole[-1])
+
+        span = np.concatenate([self.recent_position, position])
+        span_whole = np.concatenate([self.recent_whole, position_whole])
+        index = np.arange(len(position)) + len(span) - len(position)
+        usable = (index >= DOUBT_SPAN) & position_whole
+        usable[usable] = span_whole[index[usable] - DOUBT_SPAN]
+        moved = np.zeros(len(position))
+        delta = span[index[usable]] - span[index[usable] - DOUBT_SPAN]
+        moved[usable] = np.abs(np.mod(delta + turn / 2, turn) - turn / 2) / self.period
+        self.recent_position = span[-DOUBT_SPAN:]
+        self.recent_whole = span_whole[-DOUBT_SPAN:]
+        return shorter, moved, self._limits(moved, usable)
+
+    def _limits(self, moved, usable):
+        """Excursion limit of every symbol, from the level as it stood before the symbol's estimator block."""
+        capped = np.minimum(np.round(moved * 512), LEVEL_CAP).astype(np.int64)
+        scale, floor = excursion_scale(self.n)
+        limit = np.empty(len(moved))
+        k = 0
+        while k < len(moved):
+            if self.lane == 0:
+                self.limit_units = min(max(((self.level >> LEVEL_SHIFT) * scale) >> 6, floor), EXCURSION_CEILING)
+                self.block_total, self.block_usable = 0, True
+            take = min(self.lanes - self.lane, len(moved) - k)
+            limit[k:k + take] = self.limit_units / 512
+            level_lanes = max(min(LEVEL_LANES - self.lane, take), 0)
+            self.block_total += int(capped[k:k + level_lanes].sum())
+            self.block_usable &= bool(usable[k:k + level_lanes].all())
+            self.lane += take
+            k += take
+            if self.lane == self.lanes:
+                if self.block_usable:
+                    self.level += self.block_total - (self.level >> LEVEL_SHIFT)
+                self.lane = 0
+        return limit
 
 
 def quadrant_point(decision):
@@ -301,13 +367,13 @@ class ReceiverModel:
                                      np.zeros((2, EQ_TAPS), dtype=bool)], axis=1)
         bpsk = cfg.modulation == "bpsk"
         power = 2 if bpsk else 4
-        lag = cfg.cpe_n
         phase_nco, frequency, rate = 0.0, None, 0.0
         gradient = np.zeros_like(taps)
         gradient_count = 0
         freq_queue, dd_queue, capture = [], [], []
-        cpe = [CarrierPhase(cfg.cpe_n, cfg.modulation) for _ in range(2)]
-        results = {"symbols": [], "phase": [], "decision": [], "sat": [], "step": [], "movement": []}
+        cpe = [CarrierPhase(cfg.cpe_n, cfg.modulation, cfg.cpe_lanes) for _ in range(2)]
+        lag = cpe[0].lag
+        results = {"symbols": [], "phase": [], "decision": [], "sat": [], "step": [], "movement": [], "limit": []}
         coarse_sum = 0.0
         previous = None
         dd_start = None
@@ -381,10 +447,10 @@ class ReceiverModel:
                 rate += factor * cfg.freq_rate_gain * error
                 frequency += factor * (cfg.freq_gain * error + rate)
 
-            # phase estimator and decisions, n symbols behind the derotator
+            # phase estimator and decisions, lag symbols behind the derotator
             outs = [cpe[pol].run(derotated[pol], symbol_sat, burst) for pol in range(2)]
             for key, position in (("phase", 0), ("decision", 1), ("symbols", 2), ("sat", 3), ("step", 4),
-                                  ("movement", 5)):
+                                  ("movement", 5), ("limit", 6)):
                 results[key].append(np.stack([outs[0][position], outs[1][position]]))
 
             # decision-directed error against the windows that produced the delayed symbols
@@ -450,7 +516,7 @@ class ReceiverModel:
         symbols = np.concatenate(results["symbols"][start:], axis=1)
         phase = np.concatenate(results["phase"][start:], axis=1)
         sat = np.concatenate(results["sat"][start:], axis=1)
-        measures = np.stack([np.concatenate(results[key][start:], axis=1) for key in ("step", "movement")], axis=1)
+        measures = np.stack([np.concatenate(results[key][start:], axis=1) for key in ("step", "movement", "limit")], axis=1)
         corrected = symbols * np.exp(-1j * phase)
         mapper = frame.map_qpsk if cfg.modulation == "qpsk" else frame.map_bpsk
         reference = mapper(frame.TRAINING_LABELS)
@@ -514,7 +580,8 @@ class ReceiverModel:
                     llrs[pol, :, 0] = 4 * payload.real / noise
                     labels[pol] = 2 * (payload.real < 0)
                 erased[pol] = erase(ErasureInputs(judge, index * points, body_measures[pol], body_sat[pol], cfg.cpe_n,
-                                                  functools.partial(runs.rules, pol)))
+                                                  functools.partial(runs.rules, pol), body_measures[1 - pol],
+                                                  functools.partial(runs.rules, 1 - pol)))
             llrs[erased] = 0
             out.append({"labels": labels, "llr": llrs, "erased": erased,
                         "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
@@ -562,10 +629,11 @@ class ErasureInputs:
     """What the erasure rules of one output polarization see of one frame.
 
     judge holds the pilot rules over the whole run, in which the frame's training word is point first_point.
-    measures holds the phase estimator's step and movement (in periods) for every symbol of the frame and, where
-    the run has them, the first 32 symbols of the next one. sat holds the saturation and burst marks.
-    pilot_rules returns this polarization's rules under other options (keywords of PilotRuns.rules), for rule
-    sets that class pilots differently.
+    measures holds the phase estimator's step, movement and excursion limit (in periods) for every symbol of the
+    frame and, where the run has them, the first 32 symbols of the next one. sat holds the saturation and burst
+    marks. pilot_rules returns this polarization's rules under other options (keywords of PilotRuns.rules), for
+    rule sets that class pilots differently. other_measures and other_rules are the same for the other output
+    polarization, whose excursion and suspect flags erase this one too.
     """
     judge: pilots.PilotRules
     first_point: int
@@ -573,6 +641,8 @@ class ErasureInputs:
     sat: np.ndarray
     cpe_n: int = 8
     pilot_rules: object = None
+    other_measures: np.ndarray = None
+    other_rules: object = None
 
     @property
     def intervals(self):
@@ -618,39 +688,48 @@ def integrity_erasure(inputs):
             | _span(flags)[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS])
 
 
+def excursion_flags(measures):
+    limit = measures[2] if EXCURSION_LIMIT is None else EXCURSION_LIMIT
+    return (measures[1] > 0) & (measures[1] >= limit)
+
+
 def specified_erasure(inputs):
     """The frame unit's rules as its section gives them, with saturated and burst symbols."""
-    judge = inputs.pilot_rules(cross_polarization=True, weak_starts_suspect=False, leaning=True)
+    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    judge = inputs.pilot_rules(**options)
     n = inputs.cpe_n
     step = inputs.measures[0] >= (STEP_LIMIT if n >= 4 else STEP_LIMIT_SHORT)
-    excursion = inputs.measures[1] >= EXCURSION_LIMIT
+    excursion = excursion_flags(inputs.measures)
     flags = _by_slot(step | excursion)
     flagged = flags.any(axis=1)
     before = np.concatenate([[False], flagged[:-1]])
     after = np.concatenate([flagged[1:], [False]])
 
-    # pilot k opens interval k, pilot k + 1 closes it (the next training word after interval 125)
+    # pilot k opens interval k, pilot k + 1 closes it (the next training word after interval 125). The suspect
+    # flag of either polarization erases.
     points = inputs.first_point + 1 + np.arange(frame.PILOTS)
     weak = np.array([point.weak for point in judge.points])
     whole = judge.erased(weak_pilots=True)[points]
     whole |= weak[points] & (before | flagged)
     whole |= weak[points + 1] & (flagged | after)
+    if inputs.other_rules is not None:
+        suspect = np.array([point.suspect for point in inputs.other_rules(**options).points])
+        whole |= suspect[points] | suspect[points + 1]
 
-    # An excursion flag erases its interval whole, and reaches back 8 + N symbols from its first flag into the
-    # interval before. The next frame's first 32 training symbols follow interval 125.
-    excursions = _by_slot(excursion)
+    # An excursion flag of either polarization erases its interval whole, and the interval before when it is
+    # the interval's first within 8 + max(N, 4) symbols of its start. The next frame's first 32 training symbols
+    # follow interval 125.
+    either = excursion if inputs.other_measures is None else excursion | excursion_flags(inputs.other_measures)
+    excursions = _by_slot(either)
     whole |= excursions.any(axis=1)
     following = np.zeros((frame.PILOTS, frame.PILOT_SPACING), dtype=bool)
     following[:-1] = excursions[1:]
-    training = excursion[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING]
+    training = either[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING]
     following[-1, :len(training)] = training
-    first = np.where(following.any(axis=1), np.argmax(following, axis=1), 2 * frame.PILOT_SPACING)
-    offsets = np.arange(frame.PILOT_SPACING)
-    reach = offsets[None, :] + DOUBT_SPAN + n >= frame.PILOT_SPACING + first[:, None]
+    whole |= following[:, :DOUBT_SPAN + max(n, EXCURSION_N)].any(axis=1)
 
     offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
-    partial = _span(flags) | reach
-    return whole[frame.PAYLOAD_INTERVAL] | partial[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS]
+    return whole[frame.PAYLOAD_INTERVAL] | _span(flags)[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS]
 
 
 # The erasure rules the model applies, chosen by ReceiverConfig.erasure. present holds the rules before weak
@@ -777,8 +856,8 @@ def _self_test():
     assert np.isclose(tie[0], np.pi / 8) and not reliable[0]
 
     # doubt measures: below both sets of limits on a clean carrier; a 50 degree excursion, which the estimate
-    # follows by -40 degrees, moves it by 40/90 of a period over 8 symbols with no large single step, and
-    # the movement is not measured below N = 4
+    # follows by -40 degrees, moves it by 40/90 of a period over 8 symbols with no large single step, and at
+    # N = 2 the excursion rule sees the same movement of the estimate of N = 4
     rng = np.random.default_rng(5)
     points = quadrant_point(rng.integers(0, 4, 64 * 8)) * np.exp(0.02j * rng.standard_normal(64 * 8))
     for n in (2, 4, 8):
@@ -794,7 +873,7 @@ def _self_test():
         measures[n] = [np.concatenate([out[position] for out in outs]) for position in (4, 5)]
     step, movement = measures[4]
     assert 7 / 16 <= movement[300 - 4 - 8:320].max() < 0.5 and movement[340:].max() < 0.1
-    assert step[64:].max() < 1 / 4 and not measures[2][1].any()
+    assert step[64:].max() < 1 / 4 and np.allclose(measures[2][1], movement)
 
     # clean channel: frames found, no bit errors, nothing erased
     link = channel.Channel(channel.ChannelConfig(snr_db=20, linewidth_t=5e-5, freq_offset=1e9, pdl_db=3,
@@ -845,7 +924,8 @@ def _erasure_self_test():
     angles[frame.PILOTS + 2 + 10] = np.radians(80)
     angles[frame.PILOTS + 2 + 40] = np.radians(55)
     judge = pilots.run(angles, frame_points=frame.PILOTS + 1)
-    measures = np.zeros((2, frame.FRAME_LEN))
+    measures = np.zeros((3, frame.FRAME_LEN))
+    measures[2] = 7 / 16
     for slot, offset, kind, value in ((20, 10, 0, 0.5), (20, 12, 0, 0.5), (30, 0, 1, 0.5), (40, 20, 0, 0.5),
                                       (50, 5, 0, 0.3), (60, 7, 1, 0.4)):
         measures[kind, frame.PILOT_POSITIONS[slot] + offset] = value
@@ -863,30 +943,44 @@ def _erasure_self_test():
     expected[1000] = True
     assert np.array_equal(integrity_erasure(inputs), expected)
     quiet_runs = PilotRuns([np.zeros(frame.PILOTS + 2)] * 2, "qpsk", frame.PILOTS + 1)
-    quiet = ErasureInputs(quiet_runs.rules(0), 0, np.zeros((2, frame.FRAME_LEN)), np.zeros(frame.FRAME_LEN, dtype=bool),
-                          8, functools.partial(quiet_runs.rules, 0))
+    quiet_measures = np.zeros((3, frame.FRAME_LEN))
+    quiet_measures[2] = 7 / 16
+    quiet = ErasureInputs(quiet_runs.rules(0), 0, quiet_measures, np.zeros(frame.FRAME_LEN, dtype=bool), 8,
+                          functools.partial(quiet_runs.rules, 0), quiet_measures, functools.partial(quiet_runs.rules, 1))
     assert not any(rule(quiet).any() for rule in ERASURE_RULES.values())
 
     # specified rules on X: a strong pilot (10), a weak one with a flag in the interval before it (40), the same
     # 55 degree offset on both polarizations (70), +58 and -58 degrees (90, weak on each), a step flag alone
     # (slot 39), step and excursion flags (slot 20), an excursion flag on a pilot (slot 30) and in the next
     # frame's training word, and a step of 0.3 periods (slot 50) that only the quarter limit below N = 4 sees.
-    # Each excursion erases its interval and reaches 8 + N symbols before its first flag.
+    # Y has excursion flags of its own (slots 80 and 85), a step flag (slot 95) and two strong pilots (100 and
+    # 102) that start its suspect state. Each excursion flag erases its interval on both outputs, and the
+    # interval before when it lies within 8 + max(N, 4) symbols of its interval's start. Y's suspect slots
+    # erase X as well, its step flag does not.
     angles = np.zeros((2, 2 * (frame.PILOTS + 1) + 1))
-    for pilot, x_degrees, y_degrees in ((10, 80, 0), (40, 55, 0), (70, 55, 55), (90, 58, -58)):
+    for pilot, x_degrees, y_degrees in ((10, 80, 0), (40, 55, 0), (70, 55, 55), (90, 58, -58), (100, 0, 80),
+                                        (102, 0, 80)):
         angles[:, frame.PILOTS + 2 + pilot] = np.radians((x_degrees, y_degrees))
     runs = PilotRuns(list(angles), "qpsk", frame.PILOTS + 1)
-    measures = np.zeros((2, frame.FRAME_LEN + frame.PILOT_SPACING))
-    for slot, position, kind, value in ((20, 10, 0, 0.4), (20, 12, 1, 0.45), (30, 0, 1, 0.45), (39, 20, 0, 0.5),
-                                        (50, 6, 0, 0.3)):
-        measures[kind, frame.PILOT_POSITIONS[slot] + position] = value
-    measures[1, frame.FRAME_LEN + 5] = 0.45
+    measures = np.zeros((2, 3, frame.FRAME_LEN + frame.PILOT_SPACING))
+    measures[:, 2] = 7 / 16
+    for pol, slot, position, kind, value in ((0, 20, 10, 0, 0.4), (0, 20, 12, 1, 0.45), (0, 30, 0, 1, 0.45),
+                                             (0, 39, 20, 0, 0.5), (0, 50, 6, 0, 0.3), (1, 80, 3, 1, 0.45),
+                                             (1, 85, 20, 1, 0.45), (1, 95, 10, 0, 0.5)):
+        measures[pol, kind, frame.PILOT_POSITIONS[slot] + position] = value
+    measures[0, 1, frame.FRAME_LEN + 5] = 0.45
+    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    suspect = np.array([point.suspect for point in runs.rules(1, **options).points])[frame.PILOTS + 1:]
+    suspect_intervals = np.flatnonzero(suspect[1:-1] | suspect[2:])
+    assert 104 in suspect_intervals and not np.isin(suspect_intervals, (79, 80, 84, 85, 94, 95)).any()
     for n in (8, 2):
-        inputs = ErasureInputs(runs.rules(0), frame.PILOTS + 1, measures, sat, n, functools.partial(runs.rules, 0))
-        expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 20, 30, 39, 40, 69, 70))
-        for interval, first in ((19, 12), (29, 0), (125, 5)):
-            expected |= (frame.PAYLOAD_INTERVAL == interval) & (offset + 8 + n >= 32 + first)
-        if n < 4:
+        inputs = ErasureInputs(runs.rules(0), frame.PILOTS + 1, measures[0], sat, n, functools.partial(runs.rules, 0),
+                               measures[1], functools.partial(runs.rules, 1))
+        expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 20, 29, 30, 39, 40, 69, 70, 79, 80, 85, 125))
+        expected |= np.isin(frame.PAYLOAD_INTERVAL, suspect_intervals)
+        if n >= 4:
+            expected |= frame.PAYLOAD_INTERVAL == 19
+        else:
             expected |= (frame.PAYLOAD_INTERVAL == 50) & (offset >= 4) & (offset <= 8)
         expected[1000] = True
         assert np.array_equal(specified_erasure(inputs), expected), n
@@ -959,6 +1053,57 @@ def _phase_hold_self_test():
     assert list(np.flatnonzero(burst)) == [28, 29, 30, 31, 32, 43, 44, 45, 46, 47, 48]
 
 
+
+def _doubt_rules_self_test():
+    rng = np.random.default_rng(12)
+    points = quadrant_point(rng.integers(0, 4, 8192)) * np.exp(0.1j)
+
+    # from reset the limit is the ceiling, and with no movement the level decays until the limit is the floor
+    for n in (2, 4, 8):
+        cpe = CarrierPhase(n, "qpsk")
+        clear = np.zeros(64, dtype=bool)
+        limit = np.concatenate([cpe.run(points[k:k + 64], clear)[6] for k in range(0, 8192, 64)])
+        assert limit[0] == EXCURSION_CEILING / 512 and limit[-1] == excursion_scale(n)[1] / 512, n
+
+    # the limit is the level's multiple between floor and ceiling, and a block whose lanes 0 to 7 all compare
+    # adds their capped movement
+    cpe = CarrierPhase(4, "qpsk", lanes=9)
+    cpe.level = 230 << LEVEL_SHIFT
+    moved = np.full(18, 10 / 512)
+    moved[9] = 200 / 512
+    usable = np.ones(18, dtype=bool)
+    limit = cpe._limits(moved, usable)
+    assert np.all(limit[:9] == 186 / 512)
+    assert cpe.level == (230 << LEVEL_SHIFT) + 80 - 230 + 127 + 70 - ((230 << LEVEL_SHIFT) + 80 - 230 >> LEVEL_SHIFT)
+    cpe.level = 230 << LEVEL_SHIFT
+    usable[3] = False
+    cpe._limits(moved[:9], usable[:9])
+    assert cpe.level == 230 << LEVEL_SHIFT
+
+    # a 50 degree excursion over 14 symbols moves the estimate of N = 4 by -40 degrees, past the ceiling, which
+    # the rule sees at N = 2 as well; next to a burst no estimate whose window reaches it takes part
+    turned = points[:1024].copy()
+    turned[500:514] *= np.exp(1j * np.radians(50))
+    for n in (2, 4):
+        cpe = CarrierPhase(n, "qpsk")
+        outs = [cpe.run(turned[k:k + 64], np.zeros(64, dtype=bool)) for k in range(0, 1024, 64)]
+        movement = np.concatenate([out[5] for out in outs])
+        assert movement[500:530].max() >= EXCURSION_CEILING / 512 and movement[:480].max() < 0.05, n
+    burst = np.zeros(1024, dtype=bool)
+    burst[600:605] = True
+    hit = turned * np.exp(0.02j * rng.standard_normal(1024))
+    hit[burst] = np.exp(2j * np.pi * rng.random(5))
+    for n in (2, 4, 8):
+        cpe = CarrierPhase(n, "qpsk")
+        outs = [cpe.run(hit[k:k + 64], np.zeros(64, dtype=bool), burst[k:k + 64]) for k in range(0, 1024, 64)]
+        step, movement = (np.concatenate([out[position] for out in outs]) for position in (4, 5))
+        # output k is symbol k - lag, and the excursion rule's window is that of N = 4 at least
+        lag = wide = max(n, EXCURSION_N)
+        reach = slice(600 - n + lag, 605 + n + lag + 1)
+        moved = slice(600 - wide + lag, 605 + wide + lag + DOUBT_SPAN)
+        assert not step[reach].any() and not movement[moved].any(), n
+        assert step[reach.stop:reach.stop + 20].all() and movement[moved.stop:moved.stop + 20].all(), n
+
 def test_receiver():
     _self_test()
 
@@ -971,8 +1116,13 @@ def test_erasure_rules():
     _erasure_self_test()
 
 
+def test_doubt_rules():
+    _doubt_rules_self_test()
+
+
 if __name__ == "__main__":
     _erasure_self_test()
     _phase_hold_self_test()
+    _doubt_rules_self_test()
     _self_test()
     print("receiver: ok")
