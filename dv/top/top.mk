@@ -276,6 +276,14 @@ model-slips:
 	mkdir -p $(TOP_BUILD)/model
 	$(PYTHON) dv/model/slip_curve.py --output $(TOP_BUILD)/model/slip_curve.json
 
+# Returning excursions of 5 to 45 degrees from a quarter-turn multiple on the model at 10.5 dB, N = 4 and 8:
+# flagged and left unerased under the specified excursion limit and three lower ones, with the clean-link cost
+.PHONY: model-excursions
+
+model-excursions:
+	mkdir -p $(TOP_BUILD)/model
+	$(PYTHON) dv/model/excursion_curve.py --output $(TOP_BUILD)/model/excursion_curve.json
+
 # DP-BPSK fades whose returns leave the held taps at and near the quadrature state, at each rate, and the
 # warm return at 7.68 GBd that needs one re-seed; full-size build against 4,096 cycles, not in CI
 .PHONY: test-top-modes-quadrature-full test-top-modes-warm-reseed-full
