@@ -50,6 +50,8 @@ class Point:
     taken: int = 0
     # leans toward the slip confirmed from the next pilot
     leans: bool = False
+    # first pilot of a confirmed quarter-turn window that was not strong against the old correction
+    unvouched: bool = False
     # taken with a low-power block or first after one, so left out of the lock quality and the hold's count
     excused: bool = False
 
@@ -64,7 +66,8 @@ class PilotRules:
     weak_starts_suspect lets weak pilots count toward the start of the suspect state, as in the rules before
     the cross-polarization change. partner is the other output polarization's rules, run in step with these;
     when it is set, a pilot with the same offset there cannot be weak. With leaning, the pilot just before the
-    first pilot of a confirmed slip disagrees when its error leans toward the slip by LEAN_LIMIT or more.
+    first pilot of a confirmed slip disagrees when its error leans toward the slip by LEAN_LIMIT or more, and
+    the first pilot itself disagrees unless it was strong against the old correction.
 
     A point taken with low_power starts the fade hold, in which every slot written is suspect, until
     FADE_CLEAR agreeing pilots in a row end it. That point and the first pilot after the low-power points are
@@ -194,6 +197,10 @@ class PilotRules:
         self.correction = (self.correction + slip) % 4
         self.slips.append((first, len(self.points) - 1, slip))
         self._lean(first - 1, slip)
+        # Noise can turn the first pilot toward a slip that comes later in its interval. A pilot that the slip
+        # turned reads about a quarter turn off, so one that is not strong does not vouch for its intervals.
+        if self.leaning and abs(self.points[first].error) <= STRONG_LIMIT:
+            self.points[first].unvouched = True
         for point in self.points[first:]:
             if point.training:
                 continue
@@ -254,7 +261,8 @@ class PilotRules:
         erased = np.zeros(count, dtype=bool)
         for k in range(count):
             left, right = self.points[k], self.points[k + 1]
-            disagrees = [(point.disagrees and not (weak_pilots and point.weak)) or point.leans for point in (left, right)]
+            disagrees = [(point.disagrees and not (weak_pilots and point.weak)) or point.leans or point.unvouched
+                         for point in (left, right)]
             erased[k] = (any(disagrees) or left.suspect or right.suspect or left.correction != right.correction)
         for start in self.frame_erased_from:
             stop = next((k for k in range(start + 1, count) if self.points[k].training), count)
@@ -453,6 +461,20 @@ def _self_test():
         rules = run(angles, frame_points=frame_points, leaning=True)
         assert rules.slips == [(12, 12, 1)] and rules.points[11].leans == leans
         assert _intervals(rules.erased(weak_pilots=True)) == ([10, 11] if leans else [11]), degrees
+
+    # a quarter slip late in interval 40 whose pilot noise reads 55 degrees toward it confirms from pilot 40,
+    # which is not strong and so erases intervals 39 and 40; at 80 degrees it vouches for them. The same holds
+    # for a window that the training word decides.
+    for degrees, unvouched in ((55, True), (80, False)):
+        angles = [0.0] * 40 + [np.radians(degrees)] + [QUARTER] * 20
+        rules = run(angles, leaning=True)
+        assert rules.slips == [(40, 43, 1)] and rules.points[40].unvouched == unvouched
+        assert _intervals(rules.erased(weak_pilots=True)) == ([39, 40] if unvouched else [39]), degrees
+        assert _intervals(run(angles).erased()) == [39]
+        angles = [0.0] * 10 + [np.radians(degrees)] + [QUARTER] * 6
+        rules = run(angles, frame_points=frame_points, leaning=True)
+        assert rules.slips == [(10, 12, 1)] and rules.points[10].unvouched == unvouched
+        assert _intervals(rules.erased(weak_pilots=True)) == ([9, 10] if unvouched else [9]), degrees
 
     # fade hold: the pilots from the low-power point on are suspect until 16 in a row agree; pilots taken with
     # a low-power block and the first after them are excused from the lock quality and the hold's count
