@@ -31,10 +31,10 @@ DOUBT_LIMITS = {"present": (1 / 4, 5 / 16), "integrity": (3 / 8, 7 / 16)}
 # scaled to its mean movement, unless EXCURSION_LIMIT fixes one (in periods) for a comparison.
 STEP_LIMIT, STEP_LIMIT_SHORT, EXCURSION_LIMIT = 3 / 8, 1 / 4, None
 # Level of the excursion limit, in units of 512 a period: lanes 0 to 7 of every estimator block feed it, each
-# capped, and the limit is a multiple of it between a floor and the ceiling. Below EXCURSION_N the rule runs
-# on the estimate of N = 4.
+# capped, with a leak that gives about LEVEL_SYMBOLS of memory, and the limit is a multiple of it between a
+# floor and the ceiling. Below EXCURSION_N the rule runs on the estimate of N = 4.
 EXCURSION_N = 4
-LEVEL_LANES, LEVEL_CAP, LEVEL_SHIFT, LEVEL_RESET = 8, 127, 7, 2 ** 17 - 1
+LEVEL_LANES, LEVEL_CAP, LEVEL_SYMBOLS = 8, 127, 1024
 EXCURSION_CEILING = 224
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
@@ -147,7 +147,7 @@ class CarrierPhase:
     """Angle-domain trees and jump-number unwrapping over a symbol stream, kept across calls.
 
     The output lags the input by max(N, 4) symbols, so that the estimate of N = 4, on which the excursion rule
-    runs at N = 2 and 3, has its whole window.
+    runs at N = 2 and 3, has its full window.
     """
 
     def __init__(self, n, modulation, lanes=9):
@@ -161,15 +161,16 @@ class CarrierPhase:
         self.history_marked = np.ones(2 * self.lag, dtype=bool)
         self.last_estimate = None
         self.last_valid = False
-        self.last_whole = False
+        self.last_clean = False
         # Estimate held for windows without a clean leaf. Until the first clean window it is zero and not
         # valid, so nothing steps or jumps against it.
         self.held = 0.0
         self.held_valid = False
         self.reference = 0
         self.recent_position = np.zeros(0)
-        self.recent_whole = np.zeros(0, dtype=bool)
-        self.level = LEVEL_RESET
+        self.recent_clean = np.zeros(0, dtype=bool)
+        self.shift = int(np.ceil(np.log2(LEVEL_SYMBOLS / lanes)))
+        self.level = (1 << (10 + self.shift)) - 1
         self.lane = 0
         self.block_total = 0
         self.block_usable = True
@@ -181,7 +182,7 @@ class CarrierPhase:
 
         saturated and burst both clear a leaf's reliability. marked is saturated or burst, delayed with the
         symbols. step is the shorter arc from the previous estimate and movement the movement over the last
-        DOUBT_SPAN estimates, both in periods and zero unless both estimates have whole windows, and limit is
+        DOUBT_SPAN estimates, both in periods and zero unless both estimates were not held, and limit is
         the excursion limit in periods that applied to each symbol.
         """
         burst = np.zeros(len(symbols), dtype=bool) if burst is None else burst
@@ -193,10 +194,8 @@ class CarrierPhase:
         estimate = tree_estimate(theta, ~marked, n, self.period)[core]
 
         # A window whose leaves are all saturated or burst-marked takes the last estimate from a window that
-        # had a clean leaf. Only windows clean throughout take part in the doubt rules.
-        clean_count = self._clean_count(marked, n, len(symbols))
-        clean = clean_count > 0
-        whole = clean_count == 2 * n + 1
+        # had a clean leaf. Held estimates take no part in the doubt rules.
+        clean = self._clean_count(marked, n, len(symbols)) > 0
         latest = np.maximum.accumulate(np.where(clean, np.arange(len(clean)), -1))
         estimate = np.where(latest >= 0, estimate[np.maximum(latest, 0)], self.held)
         valid = (latest >= 0) | self.held_valid
@@ -211,12 +210,12 @@ class CarrierPhase:
         self.last_estimate, self.last_valid = estimate[-1], bool(valid[-1])
 
         if n >= EXCURSION_N:
-            position, position_whole, turn = phase, whole, 2 * np.pi
+            position, position_clean, turn = phase, clean, 2 * np.pi
         else:
             position = tree_estimate(theta, ~marked, EXCURSION_N, self.period)[core]
-            position_whole = self._clean_count(marked, EXCURSION_N, len(symbols)) == 2 * EXCURSION_N + 1
+            position_clean = self._clean_count(marked, EXCURSION_N, len(symbols)) > 0
             turn = self.period
-        step_size, movement, limit = self._doubt_measures(step, whole, position, position_whole, turn)
+        step_size, movement, limit = self._doubt_measures(step, clean, position, position_clean, turn)
 
         out = stream[core]
         wraps = int(round(2 * np.pi / self.period))
@@ -232,21 +231,21 @@ class CarrierPhase:
         total = np.convolve((~marked).astype(int), np.ones(2 * n + 1, dtype=int), mode="valid")
         return total[self.lag - n:self.lag - n + count]
 
-    def _doubt_measures(self, step, whole, position, position_whole, turn):
+    def _doubt_measures(self, step, clean, position, position_clean, turn):
         shorter = np.abs(np.mod(step + self.period / 2, self.period) - self.period / 2) / self.period
-        shorter[~(whole & np.concatenate([[self.last_whole], whole[:-1]]))] = 0
-        self.last_whole = bool(whole[-1])
+        shorter[~(clean & np.concatenate([[self.last_clean], clean[:-1]]))] = 0
+        self.last_clean = bool(clean[-1])
 
         span = np.concatenate([self.recent_position, position])
-        span_whole = np.concatenate([self.recent_whole, position_whole])
+        span_clean = np.concatenate([self.recent_clean, position_clean])
         index = np.arange(len(position)) + len(span) - len(position)
-        usable = (index >= DOUBT_SPAN) & position_whole
-        usable[usable] = span_whole[index[usable] - DOUBT_SPAN]
+        usable = (index >= DOUBT_SPAN) & position_clean
+        usable[usable] = span_clean[index[usable] - DOUBT_SPAN]
         moved = np.zeros(len(position))
         delta = span[index[usable]] - span[index[usable] - DOUBT_SPAN]
         moved[usable] = np.abs(np.mod(delta + turn / 2, turn) - turn / 2) / self.period
         self.recent_position = span[-DOUBT_SPAN:]
-        self.recent_whole = span_whole[-DOUBT_SPAN:]
+        self.recent_clean = span_clean[-DOUBT_SPAN:]
         return shorter, moved, self._limits(moved, usable)
 
     def _limits(self, moved, usable):
@@ -257,7 +256,7 @@ class CarrierPhase:
         k = 0
         while k < len(moved):
             if self.lane == 0:
-                self.limit_units = min(max(((self.level >> LEVEL_SHIFT) * scale) >> 6, floor), EXCURSION_CEILING)
+                self.limit_units = min(max(((self.level >> self.shift) * scale) >> 6, floor), EXCURSION_CEILING)
                 self.block_total, self.block_usable = 0, True
             take = min(self.lanes - self.lane, len(moved) - k)
             limit[k:k + take] = self.limit_units / 512
@@ -268,7 +267,7 @@ class CarrierPhase:
             k += take
             if self.lane == self.lanes:
                 if self.block_usable:
-                    self.level += self.block_total - (self.level >> LEVEL_SHIFT)
+                    self.level += self.block_total - (self.level >> self.shift)
                 self.lane = 0
         return limit
 
@@ -717,16 +716,13 @@ def specified_erasure(inputs):
         whole |= suspect[points] | suspect[points + 1]
 
     # An excursion flag of either polarization erases its interval whole, and the interval before when it is
-    # the interval's first within 8 + max(N, 4) symbols of its start. The next frame's first 32 training symbols
-    # follow interval 125.
+    # the interval's first within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32
+    # training symbols erases interval 125, because no pilot judges the word's first symbol.
     either = excursion if inputs.other_measures is None else excursion | excursion_flags(inputs.other_measures)
     excursions = _by_slot(either)
     whole |= excursions.any(axis=1)
-    following = np.zeros((frame.PILOTS, frame.PILOT_SPACING), dtype=bool)
-    following[:-1] = excursions[1:]
-    training = either[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING]
-    following[-1, :len(training)] = training
-    whole |= following[:, :DOUBT_SPAN + max(n, EXCURSION_N)].any(axis=1)
+    whole[:-1] |= excursions[1:, :DOUBT_SPAN + max(n, EXCURSION_N)].any(axis=1)
+    whole[-1] |= either[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING].any()
 
     offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
     return whole[frame.PAYLOAD_INTERVAL] | _span(flags)[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS]
@@ -951,8 +947,9 @@ def _erasure_self_test():
 
     # specified rules on X: a strong pilot (10), a weak one with a flag in the interval before it (40), the same
     # 55 degree offset on both polarizations (70), +58 and -58 degrees (90, weak on each), a step flag alone
-    # (slot 39), step and excursion flags (slot 20), an excursion flag on a pilot (slot 30) and in the next
-    # frame's training word, and a step of 0.3 periods (slot 50) that only the quarter limit below N = 4 sees.
+    # (slot 39), step and excursion flags (slot 20), an excursion flag on a pilot (slot 30) and at offset 20 of
+    # the next frame's training word, and a step of 0.3 periods (slot 50) that only the quarter limit below
+    # N = 4 sees.
     # Y has excursion flags of its own (slots 80 and 85), a step flag (slot 95) and two strong pilots (100 and
     # 102) that start its suspect state. Each excursion flag erases its interval on both outputs, and the
     # interval before when it lies within 8 + max(N, 4) symbols of its interval's start. Y's suspect slots
@@ -968,7 +965,7 @@ def _erasure_self_test():
                                              (0, 39, 20, 0, 0.5), (0, 50, 6, 0, 0.3), (1, 80, 3, 1, 0.45),
                                              (1, 85, 20, 1, 0.45), (1, 95, 10, 0, 0.5)):
         measures[pol, kind, frame.PILOT_POSITIONS[slot] + position] = value
-    measures[0, 1, frame.FRAME_LEN + 5] = 0.45
+    measures[0, 1, frame.FRAME_LEN + 20] = 0.45
     options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
     suspect = np.array([point.suspect for point in runs.rules(1, **options).points])[frame.PILOTS + 1:]
     suspect_intervals = np.flatnonzero(suspect[1:-1] | suspect[2:])
@@ -1068,20 +1065,24 @@ def _doubt_rules_self_test():
     # the limit is the level's multiple between floor and ceiling, and a block whose lanes 0 to 7 all compare
     # adds their capped movement
     cpe = CarrierPhase(4, "qpsk", lanes=9)
-    cpe.level = 230 << LEVEL_SHIFT
+    assert cpe.shift == 7 and CarrierPhase(4, "qpsk", lanes=65).shift == 4
+    start = 230 << cpe.shift
+    cpe.level = start
     moved = np.full(18, 10 / 512)
     moved[9] = 200 / 512
     usable = np.ones(18, dtype=bool)
     limit = cpe._limits(moved, usable)
     assert np.all(limit[:9] == 186 / 512)
-    assert cpe.level == (230 << LEVEL_SHIFT) + 80 - 230 + 127 + 70 - ((230 << LEVEL_SHIFT) + 80 - 230 >> LEVEL_SHIFT)
-    cpe.level = 230 << LEVEL_SHIFT
+    first = start + 80 - 230
+    assert cpe.level == first + 127 + 70 - (first >> cpe.shift)
+    cpe.level = start
     usable[3] = False
     cpe._limits(moved[:9], usable[:9])
-    assert cpe.level == 230 << LEVEL_SHIFT
+    assert cpe.level == start
 
     # a 50 degree excursion over 14 symbols moves the estimate of N = 4 by -40 degrees, past the ceiling, which
-    # the rule sees at N = 2 as well; next to a burst no estimate whose window reaches it takes part
+    # the rule sees at N = 2 as well; a burst that fills a window holds the estimate, and no held estimate
+    # takes part in either rule
     turned = points[:1024].copy()
     turned[500:514] *= np.exp(1j * np.radians(50))
     for n in (2, 4):
@@ -1090,19 +1091,24 @@ def _doubt_rules_self_test():
         movement = np.concatenate([out[5] for out in outs])
         assert movement[500:530].max() >= EXCURSION_CEILING / 512 and movement[:480].max() < 0.05, n
     burst = np.zeros(1024, dtype=bool)
-    burst[600:605] = True
+    burst[600:621] = True
     hit = turned * np.exp(0.02j * rng.standard_normal(1024))
-    hit[burst] = np.exp(2j * np.pi * rng.random(5))
+    hit[burst] = np.exp(2j * np.pi * rng.random(21))
     for n in (2, 4, 8):
         cpe = CarrierPhase(n, "qpsk")
         outs = [cpe.run(hit[k:k + 64], np.zeros(64, dtype=bool), burst[k:k + 64]) for k in range(0, 1024, 64)]
         step, movement = (np.concatenate([out[position] for out in outs]) for position in (4, 5))
-        # output k is symbol k - lag, and the excursion rule's window is that of N = 4 at least
-        lag = wide = max(n, EXCURSION_N)
-        reach = slice(600 - n + lag, 605 + n + lag + 1)
-        moved = slice(600 - wide + lag, 605 + wide + lag + DOUBT_SPAN)
-        assert not step[reach].any() and not movement[moved].any(), n
-        assert step[reach.stop:reach.stop + 20].all() and movement[moved.stop:moved.stop + 20].all(), n
+        # Output k is symbol k - lag. Symbols 600 + n to 620 - n are held, and the excursion rule's estimate
+        # (that of N = 4 below 4) is held from 600 + m to 620 - m. The estimates beside them average the few
+        # clean leaves left and are compared.
+        lag = max(n, EXCURSION_N)
+        m = max(n, EXCURSION_N)
+        assert not step[600 + n + lag:620 - n + lag + 2].any(), n
+        assert not movement[600 + m + lag:620 - m + lag + 1].any(), n
+        assert not movement[600 + m + lag + DOUBT_SPAN:620 - m + lag + DOUBT_SPAN + 1].any(), n
+        assert step[600 - n + lag:600 + n + lag].all() and step[620 - n + lag + 2:620 + n + lag].all(), n
+        assert movement[600 - m + lag:600 + m + lag].all(), n
+
 
 def test_receiver():
     _self_test()
