@@ -140,7 +140,7 @@ def tree_estimate(theta, reliable, n, period):
 
 def excursion_scale(n):
     """Multiplier of the level and floor of the excursion limit at window N."""
-    return (52 if n <= 5 else 56), (160 if n == 8 else 144)
+    return (60 if n <= 5 else 64), (160 if n == 8 else 144)
 
 
 class CarrierPhase:
@@ -171,6 +171,7 @@ class CarrierPhase:
         self.recent_clean = np.zeros(0, dtype=bool)
         self.shift = int(np.ceil(np.log2(LEVEL_SYMBOLS / lanes)))
         self.level = (1 << (10 + self.shift)) - 1
+        self.lagged_level = self.level
         self.lane = 0
         self.block_total = 0
         self.block_usable = True
@@ -249,14 +250,15 @@ class CarrierPhase:
         return shorter, moved, self._limits(moved, usable)
 
     def _limits(self, moved, usable):
-        """Excursion limit of every symbol, from the level as it stood before the symbol's estimator block."""
+        """Excursion limit of every symbol, from the level after the estimator block two before its own."""
         capped = np.minimum(np.round(moved * 512), LEVEL_CAP).astype(np.int64)
         scale, floor = excursion_scale(self.n)
         limit = np.empty(len(moved))
         k = 0
         while k < len(moved):
             if self.lane == 0:
-                self.limit_units = min(max(((self.level >> self.shift) * scale) >> 6, floor), EXCURSION_CEILING)
+                self.limit_units = min(max(((self.lagged_level >> self.shift) * scale) >> 6, floor),
+                                       EXCURSION_CEILING)
                 self.block_total, self.block_usable = 0, True
             take = min(self.lanes - self.lane, len(moved) - k)
             limit[k:k + take] = self.limit_units / 512
@@ -266,6 +268,7 @@ class CarrierPhase:
             self.lane += take
             k += take
             if self.lane == self.lanes:
+                self.lagged_level = self.level
                 if self.block_usable:
                     self.level += self.block_total - (self.level >> self.shift)
                 self.lane = 0
@@ -1067,14 +1070,15 @@ def _doubt_rules_self_test():
     cpe = CarrierPhase(4, "qpsk", lanes=9)
     assert cpe.shift == 7 and CarrierPhase(4, "qpsk", lanes=65).shift == 4
     start = 230 << cpe.shift
-    cpe.level = start
-    moved = np.full(18, 10 / 512)
+    cpe.level = cpe.lagged_level = start
+    moved = np.full(27, 10 / 512)
     moved[9] = 200 / 512
-    usable = np.ones(18, dtype=bool)
+    usable = np.ones(27, dtype=bool)
     limit = cpe._limits(moved, usable)
-    assert np.all(limit[:9] == 186 / 512)
     first = start + 80 - 230
-    assert cpe.level == first + 127 + 70 - (first >> cpe.shift)
+    second = first + 127 + 70 - (first >> cpe.shift)
+    assert np.all(limit[:18] == 215 / 512) and np.all(limit[18:] == ((first >> cpe.shift) * 60 >> 6) / 512)
+    assert cpe.level == second + 80 - (second >> cpe.shift)
     cpe.level = start
     usable[3] = False
     cpe._limits(moved[:9], usable[:9])
