@@ -884,9 +884,9 @@ from the points at the counted SNR of the fit.
      - Erased share
      - Target
    * - N = 8, PDL after the noise, specified
-     - 10.55 dB (10.44 dB)
+     - 10.71 dB (10.46 dB)
      - 10.32 dB (10.37 dB)
-     - 0.01%
+     - 0.05%
      - ``make model-ber``
    * - N = 8, PDL after the noise, integrity
      - 10.45 dB (10.42 dB)
@@ -899,14 +899,14 @@ from the points at the counted SNR of the fit.
      - 0.14%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, specified
-     - 11.13 dB (11.03 dB)
+     - 11.26 dB (11.21 dB)
      - 10.89 dB (10.82 dB)
-     - 0.04%
+     - 0.07%
      - ``make model-ber``
    * - N = 4, PDL after the noise, specified
-     - 11.18 dB (11.15 dB)
+     - 11.43 dB (11.43 dB)
      - 10.54 dB (10.57 dB)
-     - 0.10%
+     - 0.14%
      - ``make model-ber-n4``
    * - N = 4, PDL after the noise, integrity
      - 10.99 dB (11.00 dB)
@@ -919,10 +919,15 @@ from the points at the counted SNR of the fit.
      - 0.55%
      - ``make model-ber-n4``
 
-Under the specified rules the model's counted BER reaches 1e-3 0.64 dB (0.75 dB by the fit) above
-theory at N = 8, and 1.35 to 1.38 dB above it at N = 4. The whole-interval rule for excursions costs
-the N = 8 curve about 0.1 dB by the fit against the integrity rules, mostly through the 9.5 and 10.0
-dB points. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
+Under the specified rules the model's counted BER reaches 1e-3 0.66 dB (0.91 dB by the fit) above
+theory at N = 8, and 1.63 dB above it at N = 4. These rules include the phase estimator's excursion
+limit scaled to its own noise, the excursion and suspect flags of either polarization erasing both
+outputs, and the whole interval before an excursion first flagged early in its interval. Against the
+integrity rules they cost the N = 8 curve about 0.3 dB by the fit, nearly all through the 9.5 and
+10.0 dB points (1.16% and 0.31% of the payload erased), and the N = 4 curve about 0.4 dB. With a limit
+that follows the noise the false-flag rate hardly falls with the SNR, so at N = 4 the erasures still
+add about 5e-4 of counted BER at 11.5 dB. Before these rules the same targets gave 10.55 dB (10.44
+dB) at N = 8 and 11.18 dB (11.15 dB) at N = 4. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
 Part of it is the equalizer still settling in the first scored frames. The RTL settles faster, so
 its kept BER can lie below the model's. One point of ``make test-top-ber`` at 10 dB
 (``SCV_SNR_POINTS=10.0``, on the design before excursion flags erased their interval) gave a kept BER
@@ -941,8 +946,8 @@ same channel with 7.1e5 bits a point:
      - Target
    * - N = 8
      - specified
-     - 0.104%
-     - 0.057%
+     - 0.275%
+     - 0.170%
      - ``make model-ber``
    * - N = 8
      - integrity
@@ -951,8 +956,8 @@ same channel with 7.1e5 bits a point:
      - ``make model-ber``
    * - N = 4
      - specified
-     - 0.897%
-     - 0.463%
+     - 1.992%
+     - 1.061%
      - ``make model-ber-n4``
    * - N = 4
      - integrity
@@ -992,6 +997,76 @@ excursions and the background differ:
      - 15
      - 55
      - 0.19%, 0.11%
+
+These figures were taken before the phase estimator's scaled excursion limit and the frame unit's
+erasure on both outputs, and ``make model-slips`` was not rerun since.
+
+``make model-excursions`` drives returning excursions 5 to 45 degrees from a quarter-turn multiple
+through the model at 10.5 dB on the same channel (sizes f, 90 - f, 90 + f and 180 - f for a folded
+angle f, both signs, 2 to 19 symbols inside one interval). An event counts as harmful when an
+interval of its window holds 3 or more wrong decisions before erasure, and as unerased when 3 or more
+wrong symbols leave unerased, as in the long slip run. The first figures are for the rules before
+this release (fixed limit of 39.4 degrees, own polarization, partial reach, 64 events an angle), the
+second for the specified rules (32 events an angle):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folded angle
+     - N = 4, earlier rules: harmful, unerased
+     - N = 4, specified: harmful, unerased
+     - N = 8, earlier rules: harmful, unerased
+     - N = 8, specified: harmful, unerased
+   * - 5 degrees
+     - 49 of 64, 48
+     - 25 of 32, 24
+     - 48 of 64, 48
+     - 24 of 32, 24
+   * - 10 degrees
+     - 47 of 64, 47
+     - 23 of 32, 20
+     - 46 of 64, 46
+     - 23 of 32, 22
+   * - 15 degrees
+     - 48 of 64, 48
+     - 24 of 32, 21
+     - 48 of 64, 48
+     - 24 of 32, 22
+   * - 20 degrees
+     - 48 of 64, 48
+     - 24 of 32, 20
+     - 48 of 64, 48
+     - 24 of 32, 21
+   * - 25 degrees
+     - 47 of 64, 41
+     - 24 of 32, 7
+     - 45 of 64, 45
+     - 22 of 32, 13
+   * - 30 degrees
+     - 51 of 64, 35
+     - 25 of 32, 4
+     - 45 of 64, 40
+     - 22 of 32, 4
+   * - 35 degrees
+     - 47 of 64, 27
+     - 24 of 32, 4
+     - 43 of 64, 36
+     - 22 of 32, 7
+   * - 40 degrees
+     - 49 of 64, 13
+     - 24 of 32, 1
+     - 53 of 64, 23
+     - 26 of 32, 4
+   * - 45 degrees
+     - 52 of 64, 6
+     - 26 of 32, 2
+     - 56 of 64, 12
+     - 29 of 32, 2
+
+On the clean link of the same run the earlier rules erase 0.269% of the payload at N = 4 and 0.025%
+at N = 8, the specified ones 0.603% and 0.075%. The specified rules leave far fewer harmful events
+from 25 degrees up, but not none, and at 20 degrees and below nearly every harmful event still
+leaves wrong symbols, as the phase estimator's section expects.
 
 On the merged design, which applies the present rules, ``make test-top-slips-long`` (1,000 events,
 seed 1) passes. No event corrupted more than one interval. The events that left wrong symbols

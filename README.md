@@ -190,7 +190,8 @@ merged.
 | SNR at counted BER 1e-3 at the default window N = 4, same channel | RTL 10.87 dB, model 11.04 dB, theory 9.80 dB: 1.07 dB above theory (no target at N = 4), 0.17 dB below the model; kept bits RTL 10.36 dB, model 10.49 dB; 0.116% of payload erased at 10.87 dB (model 0.109%) | at most 0.3 dB above the model | `make test-top-penalty-n4` |
 | Same as the N = 8 row with PDL ahead of the noise, three points from 10 to 11 dB, no target | counted RTL 11.21 dB, model 11.04 dB (1.41 dB above theory); kept RTL 10.76 dB, model 10.94 dB | none | `make test-top-penalty` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
-| The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules (straight-line fit, and by interpolation in parentheses) | N = 8: 10.55 dB (10.44 dB), 0.75 dB (0.64 dB) above theory; N = 4: 11.18 dB (11.15 dB); kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.104% and 0.057% (N = 8), 0.897% and 0.463% (N = 4) | none | `make model-ber`, `make model-ber-n4` |
+| The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules with the scaled excursion limit and the erasure on both outputs (straight-line fit, and by interpolation in parentheses), run on the merge of this release's unit branches | N = 8: 10.71 dB (10.46 dB), 0.91 dB (0.66 dB) above theory; N = 4: 11.43 dB (11.43 dB), 1.63 dB above theory; kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.275% and 0.170% (N = 8), 1.99% and 1.06% (N = 4), against 0.104%, 0.057%, 0.897% and 0.463% under the earlier rules, which gave 10.55 dB (10.44 dB) and 11.18 dB (11.15 dB) | none | `make model-ber`, `make model-ber-n4` |
+| Returning excursions 5 to 45 degrees from a quarter-turn multiple on the model, 10.5 dB, same channel, harmful events (3 or more wrong decisions in an interval) that leave wrong symbols unerased, specified rules of this release (rules before it in parentheses) | N = 4: 25 degrees 7 of 24 (41 of 47), 30 degrees 4 of 25 (35 of 51), 35 degrees 4 of 24 (27 of 47), 40 degrees 1 of 24 (13 of 49), 45 degrees 2 of 26 (6 of 52); N = 8: 13 of 22 (45 of 45), 4 of 22 (40 of 45), 7 of 22 (36 of 43), 4 of 26 (23 of 53), 2 of 29 (12 of 56); at 20 degrees and below nearly every harmful event still leaves; clean-link erasure 0.603% (0.269%) at N = 4 and 0.075% (0.025%) at N = 8 | no wrong symbol past 25 degrees from a quarter-turn multiple | `make model-excursions` (64 events an angle; the specified rules were run with `--per-folded 32`) |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, each mode | 408 and 409 (30.72 GBd), 493 (15.36), 658 cycles (7.68), every return warm | 4,096 cycles | `make test-top-modes-full` |
@@ -266,7 +267,7 @@ them report apart from failures. They and the other open points are these.
   in 642 frames. The cause is not yet known. This is wrong data unerased.
 - At the default window N = 4 the counted penalty is 1.07 dB above theory (`make test-top-penalty-n4`),
   because the phase estimator alone costs about 0.48 dB there and the excursion rule erases whole
-  intervals (0.46% of payload at 10.2 dB on the model). The target is met at N = 8, the window the
+  intervals (1.06% of payload at 10.2 dB on the model with this release's rules, `make model-ber-n4`). The target is met at N = 8, the window the
   specification's penalty budget names, and at N = 4 the RTL is checked against the model only
   (0.17 dB better than the model).
 - Doubt flags around a full-scale burst still erase symbols beyond the taps' reach
