@@ -45,7 +45,7 @@ class Scenario:
         return angles
 
     def rules(self):
-        return pilots.run(self.angles(), frame_points=POINTS)
+        return pilots.run(self.angles(), frame_points=POINTS, leaning=True)
 
     def expected(self, offset):
         """Intervals that the rules erase in the frame `offset` frames after this one (0 or 1)."""
@@ -85,11 +85,12 @@ def pi_slip(link_config, source, frame_index, pilot=40):
 
 
 def quarter_slip_edge(link_config, source, frame_index, pilot=40):
-    """Quarter-turn jump whose first two pilots sit 0.49 rad short of it, near the decision edge."""
+    """Quarter-turn jump whose first pilot sits 0.6 rad short of it, about as far inside the decision edge as below
+    the strong limit, so that it vouches for neither of its intervals, and whose second sits 0.3 rad short."""
     scenario = Scenario("quarter_slip_edge", frame_index)
     _jump(link_config, scenario, pilot, QUARTER)
-    _rotate(source, scenario, pilot, -0.49)
-    _rotate(source, scenario, pilot + 1, -0.49)
+    _rotate(source, scenario, pilot, -0.6)
+    _rotate(source, scenario, pilot + 1, -0.3)
     return scenario
 
 
@@ -496,7 +497,7 @@ def _self_test():
 
     # predictions of the pilot rules for the clean angles
     expected = {
-        "pi_slip": ([39], []), "quarter_slip_edge": ([39], []), "noise_on_second_pilot": ([39, 40, 41], []),
+        "pi_slip": ([39], []), "quarter_slip_edge": ([39, 40], []), "noise_on_second_pilot": ([39, 40, 41], []),
         "window_slides": ([37, 38, 39], []), "frame_end_slip": ([123], []),
         "suspect_exit": (list(range(29, 46)), []),
     }
