@@ -140,7 +140,7 @@ def tree_estimate(theta, reliable, n, period):
 
 def excursion_scale(n):
     """Multiplier of the level and floor of the excursion limit at window N."""
-    return (60 if n <= 5 else 64), (160 if n == 8 else 144)
+    return (52 if n <= 5 else 64), (160 if n == 8 else 144)
 
 
 class CarrierPhase:
@@ -718,10 +718,11 @@ def specified_erasure(inputs):
         suspect = np.array([point.suspect for point in inputs.other_rules(**options).points])
         whole |= suspect[points] | suspect[points + 1]
 
-    # An excursion flag of either polarization erases its interval whole, and the interval before when it is
-    # the interval's first within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32
-    # training symbols erases interval 125, because no pilot judges the word's first symbol.
-    either = excursion if inputs.other_measures is None else excursion | excursion_flags(inputs.other_measures)
+    # An excursion flag erases its interval whole, and the interval before when it is the interval's first
+    # within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32 training symbols erases
+    # interval 125, because no pilot judges the word's first symbol. Excursion flags stay with their own
+    # polarization, as step flags do.
+    either = excursion
     excursions = _by_slot(either)
     whole |= excursions.any(axis=1)
     whole[:-1] |= excursions[1:, :DOUBT_SPAN + max(n, EXCURSION_N)].any(axis=1)
@@ -738,7 +739,10 @@ ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure, "sp
 
 
 def _burst(padded_sat, index):
-    """Symbols within two of a burst symbol, whose outer taps take its samples.
+    """Symbols from two before to three after a burst symbol, whose outer taps take its samples.
+
+    The reach runs one symbol further after a burst, because the samples just after its last clip still carry
+    its edge through the front end.
 
     A symbol counts as clipped on a polarization when a sample at its main taps (T/2 samples -1 to +1) is. A
     burst symbol is clipped on one polarization while the other is clipped on it or on a neighbour, because a
@@ -749,13 +753,13 @@ def _burst(padded_sat, index):
                 for d in (-1, 0, 1)]
         return np.any(np.stack(taps), axis=0)
 
-    near = {shift: clipped(shift) for shift in range(-3, 4)}
+    near = {shift: clipped(shift) for shift in range(-4, 4)}
 
     def burst_symbol(shift):
         either = near[shift - 1] | near[shift] | near[shift + 1]
         return (near[shift][0] & either[1]) | (near[shift][1] & either[0])
 
-    return np.any(np.stack([burst_symbol(shift) for shift in range(-2, 3)]), axis=0)
+    return np.any(np.stack([burst_symbol(shift) for shift in range(-3, 3)]), axis=0)
 
 
 def _start_matrix(seed):
@@ -954,9 +958,9 @@ def _erasure_self_test():
     # the next frame's training word, and a step of 0.3 periods (slot 50) that only the quarter limit below
     # N = 4 sees.
     # Y has excursion flags of its own (slots 80 and 85), a step flag (slot 95) and two strong pilots (100 and
-    # 102) that start its suspect state. Each excursion flag erases its interval on both outputs, and the
+    # 102) that start its suspect state. Each excursion flag erases its own output's interval, and the
     # interval before when it lies within 8 + max(N, 4) symbols of its interval's start. Y's suspect slots
-    # erase X as well, its step flag does not.
+    # erase X as well, its step and excursion flags do not.
     angles = np.zeros((2, 2 * (frame.PILOTS + 1) + 1))
     for pilot, x_degrees, y_degrees in ((10, 80, 0), (40, 55, 0), (70, 55, 55), (90, 58, -58), (100, 0, 80),
                                         (102, 0, 80)):
@@ -976,7 +980,7 @@ def _erasure_self_test():
     for n in (8, 2):
         inputs = ErasureInputs(runs.rules(0), frame.PILOTS + 1, measures[0], sat, n, functools.partial(runs.rules, 0),
                                measures[1], functools.partial(runs.rules, 1))
-        expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 20, 29, 30, 39, 40, 69, 70, 79, 80, 85, 125))
+        expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 20, 29, 30, 39, 40, 69, 70, 125))
         expected |= np.isin(frame.PAYLOAD_INTERVAL, suspect_intervals)
         if n >= 4:
             expected |= frame.PAYLOAD_INTERVAL == 19
@@ -1042,15 +1046,15 @@ def _phase_hold_self_test():
     assert not phase[:70].any() and np.all(np.abs(phase[70:] - (0.4 + 0.1)) < 0.05)
     assert step[70] == 0 and step.max() < 0.05
 
-    # burst marks reach two symbols either side of a symbol clipped on both polarizations, and of a burst edge
-    # clipped on X a symbol before Y, and no further; a lone clip on one polarization marks nothing
+    # burst marks reach from two symbols before to three after a symbol clipped on both polarizations, and a
+    # burst edge clipped on X a symbol before Y, and no further; a lone clip on one polarization marks nothing
     padded = np.zeros((2, 2 * 64 + EQ_TAPS + EQ_CENTER), dtype=bool)
     padded[:, EQ_CENTER + 2 * 30] = True
     padded[0, EQ_CENTER + 2 * 10] = True
     padded[0, EQ_CENTER + 2 * 45] = True
     padded[1, EQ_CENTER + 2 * 46] = True
     burst = _burst(padded, 2 * np.arange(64))
-    assert list(np.flatnonzero(burst)) == [28, 29, 30, 31, 32, 43, 44, 45, 46, 47, 48]
+    assert list(np.flatnonzero(burst)) == [28, 29, 30, 31, 32, 33, 43, 44, 45, 46, 47, 48, 49]
 
 
 
@@ -1077,7 +1081,9 @@ def _doubt_rules_self_test():
     limit = cpe._limits(moved, usable)
     first = start + 80 - 230
     second = first + 127 + 70 - (first >> cpe.shift)
-    assert np.all(limit[:18] == 215 / 512) and np.all(limit[18:] == ((first >> cpe.shift) * 60 >> 6) / 512)
+    scale = excursion_scale(4)[0]
+    assert np.all(limit[:18] == ((230 * scale) >> 6) / 512)
+    assert np.all(limit[18:] == ((first >> cpe.shift) * scale >> 6) / 512)
     assert cpe.level == second + 80 - (second >> cpe.shift)
     cpe.level = start
     usable[3] = False
