@@ -1017,3 +1017,140 @@ interface and the count during holds showed no fault.
      - ``test-frame_pilot`` (errors of 63, 64 and 65 units on each side)
      - fixed: the limit is 64 of 1,024 a turn against the correction finally applied to pilot j-1
        (``test_lean_limit``)
+
+Review of the noise-scaled excursion limit and the frame unit's erasure rules on both outputs
+---------------------------------------------------------------------------------------------
+
+A reviewer with no part in them worked cases through the phase estimator's excursion limit scaled to
+the measured movement (with the rule extended to N = 2 and 3 and a whole-window condition), the
+frame unit's burst pass-through, the suspect state and excursion flags of either polarization
+erasing both outputs, the whole interval before an early excursion flag, and the first pilot of a
+confirmed window. The counts come from the phase estimator's bit-exact model (65 lanes, QPSK,
+linewidth times symbol period 5e-5 unless stated) with the frame unit's erasure rules applied to its
+flags. Rule B's match with the old reach condition, the suspect state's cost on a clean link and the
+level register's range showed no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - R8-1
+     - A +50° excursion over offsets 8 to 30 of an interval with a full-scale burst clipped at 14
+       to 26, N = 8, 14 dB. A condition that every leaf of both windows be clean removes every
+       comparison near the burst, so no flag is raised and offsets 8 to 11 and 29 to 30 leave a
+       quarter turn off in 8 of 8 events. No pilot turns, so the pilots cannot help.
+     - high
+     - Compare every estimate that was not held, as before, and accept the erasures that step
+       flags beside a burst cost.
+     - ``test-cpe`` (``burst_neighbours``: no flag from a held estimate)
+     - fixed; an excursion across a burst has no test of its own yet
+   * - R8-2
+     - Faded symbols fed the level, so after a 30 dB fade the limit stayed at the ceiling for
+       about 540 valid blocks (8 frames on the full build). The leak counted blocks, so the reduced
+       build settled seven times faster in symbols.
+     - medium
+     - Hold the level in blocks with a low-power symbol, and set the leak per build for about
+       1,000 symbols.
+     - ``test-cpe`` (``test_excursion_limit``, a 256-block fade)
+     - fixed
+   * - R8-3
+     - Copying a suspect start to the other polarization sets its flag after that polarization
+       has written the slots of intervals 63 and 64 in the seed-2 false lock, so both still leave
+       unerased.
+     - high
+     - An interval is erased on either output when a bounding slot of either polarization
+       carries the suspect flag.
+     - ``test-frame_pilot``; ``test_top_acquisition.symmetric_false_lock_mid_frame`` with seed 2
+     - fixed (slot-read form built)
+   * - R8-4
+     - After a polarization step at offset 16 of interval 60, output 1 shows strong wrong pilots
+       at 61 and 62 and turns suspect only when pilot 65 decides, while output 0 reads pilots 61 and
+       62 right by chance. No slot that bounds interval 60 carries the suspect flag, so its last 16
+       symbols leave on output 0 as a 45° mixture.
+     - high
+     - Also erase an interval on one output when a bounding slot of the other output disagrees
+       and is not weak (about 0.04 dB of counted penalty).
+     - ``test-frame_pilot`` (output 0 right at 61 and 62, output 1 strong wrong)
+     - open, listed in the known issues
+   * - R8-5
+     - At 7.68 GBd (linewidth times symbol period 2e-4) and 14 dB the laser's own movement keeps
+       the limit near 31°, so the -60° case of the slip test is still missed there.
+     - medium
+     - State the limit per rate.
+     - ``make measure-cpe-doubt``
+     - stated in the phase estimator section
+   * - R8-6
+     - At N = 2 and 3 the rule runs on the N = 4 estimate, whose first flag can lie 12 symbols
+       after an excursion's end, while the frame unit's reach used 8 + N.
+     - low
+     - Reach of 8 + max(N, 4).
+     - ``test-frame_pilot``
+     - fixed
+   * - R8-7
+     - The level update and the scaled limit held five or more dependent adds in one stage, and
+       the level closed a one-cycle recursion.
+     - medium
+     - Update the level a cycle after the compare and take the limit from the level two valid
+       blocks back.
+     - ``make synth-unit UNIT=cpe``
+     - fixed in the RTL; the changed unit was not synthesized
+   * - R8-8
+     - With the burst bit carried to the output, the monitor's noise estimate still took burst
+       symbols, whose outer taps hold clipped samples.
+     - low
+     - Add the burst bit to the monitor's skip term.
+     - ``test-monitor`` (burst among the skipping flags)
+     - fixed
+   * - R8-9
+     - Events 616 and 978 of the long slip run at N = 4: a slip late in an interval, whose pilot
+       before it read toward the slip by noise on Y, was confirmed from that pilot, so Y's interval
+       took the new correction before the turn (23 and 27 wrong symbols).
+     - high
+     - The first pilot of a confirmed quarter-turn window disagrees unless it lies more than
+       67.5° from the old correction, which erases both of its intervals.
+     - ``test-frame_pilot`` (``test_slip_after_noisy_pilot``); ``make test-top-slips-replay
+       SLIP_REPLAY=616`` and ``978``
+     - fixed in the frame unit; the replays and the long runs were not rerun on it
+   * - R8-10
+     - Erasing both outputs for an excursion flag of either polarization, with the scaled limit,
+       put the model's counted N = 8 figure 0.91 dB above theory by the fit and quadrupled the
+       erased share at N = 4.
+     - medium
+     - Each output reads only its own polarization's excursion flags. A flag on one output could
+       erase the other where that output's own movement corroborates it.
+     - ``make test-top-penalty``; ``make model-ber``; ``make model-ber-n4``
+     - taken in part: flags stay with their own polarization; the corroborated form is not built
+   * - R8-11
+     - A change of window from N = 8 to 4 started the limit at the floor, so 0.74% of intervals
+       were flagged for 200 blocks.
+     - low
+     - Restart the level at its reset value when the window or modulation changes.
+     - ``test-cpe``
+     - fixed
+   * - R8-12
+     - An excursion from late in interval 125 into the training word turns no pilot, and its
+       return can be flagged as late as word offset 19, so interval 125 left rotated.
+     - high
+     - Any excursion flag in the first 32 training symbols erases interval 125.
+     - ``test-frame_pilot`` (``test_excursion_into_training_word``)
+     - fixed
+   * - R8-13
+     - At N = 8 the floor of 160, not the multiplier, sets the limit on a clean link, so raising
+       the multiplier leaves the N = 8 cost where it was.
+     - low
+     - Keep the floor; the cost stays within the penalty target with flags on their own output.
+     - ``make test-top-penalty``
+     - stated
+   * - R8-14
+     - After rule A was withdrawn, the plan still read the whole-interval-before rule from either
+       polarization.
+     - low
+     - Each output reads its own input polarization for that rule and for the training-word rule.
+     - ``test-frame_pilot`` (``test_excursion_both_polarizations``)
+     - fixed in the frame section
