@@ -25,7 +25,8 @@ module scv_timing_recovery_tb
     output logic [POLS-1:0][LANES-1:0][SPS-1:0][IQ-1:0][SAMPLE_W-1:0] out_data,
     output logic [POLS-1:0][LANES-1:0][FLAGS_W-1:0] out_flags,
     output logic out_extra_zero,
-    output logic timing_locked
+    output logic timing_locked,
+    output logic signed [scv_timing_pkg::STEP_W-1:0] step
 );
 
   scv_sample_if #(
@@ -73,5 +74,8 @@ module scv_timing_recovery_tb
   assign out_flags = symbol_out.flags;
   assign out_extra_zero = (symbol_out.phase == '0) && (symbol_out.decision == '0);
   assign timing_locked = control.timing_locked;
+
+  // The loop's NCO step comes out as a port, so that the bench can read it on a netlist too
+  assign step = dut.step;
 
 endmodule
