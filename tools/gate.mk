@@ -8,7 +8,7 @@ GATE_TEST ?= link_static
 GATE_STDCELL = $(ASAP7_PLATFORM)/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v
 
-.PHONY: gate-netlist test-gate-poppy test-gate-x
+.PHONY: gate-netlist test-gate-poppy test-gate-x test-gate-link
 
 # Netlist of the reduced top, each unit kept as a module to bound the memory of the run
 $(GATE_ROOT)/netlist.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f) syn/scv.sdc
@@ -74,3 +74,20 @@ test-gate-x: $(GATE_ROOT)/gate.f
 	  --top tb_gate_x -nospecify --timescale 1ns/1ps --threads $(GATE_CORES) --seed $(GATE_SEED) \
 	  > sim.log 2>&1; status=$$?; tail -n 20 sim.log; \
 	  if [ $$status -ne 0 ] || ! grep -q "gate from X: pass" sim.log; then echo "gate: netlist from X failed"; exit 1; fi
+
+# Cold start on the static channel without cocotb, whose calls through VPI held Poppy to 0.6 cycles
+# a second on this netlist, against about 90 for a plain bench. The model writes the ADC words, the
+# bench drives them with the cell flip-flops started from random values (-initreg) and writes every
+# output word, and the model scores those frames.
+GATE_LINK_CYCLES ?= 14336
+test-gate-link: $(GATE_ROOT)/gate.f
+	@mkdir -p $(GATE_ROOT)/link
+	@$(PYTHON) dv/gate/gate_link.py stimulus --folder $(GATE_ROOT)/link --seed $(GATE_SEED) --cycles $(GATE_LINK_CYCLES)
+	@echo "gate: reduced netlist on the static channel"
+	@cd $(GATE_ROOT)/link && rm -f out.txt status.txt && start=$$(date +%s); \
+	$(POPPY) sim -f $(abspath $(GATE_ROOT)/gate.f) $(CURDIR)/dv/gate/tb_gate_link.sv --top tb_gate_link -nospecify \
+	  --timescale 1ns/1ps --threads $(GATE_CORES) --seed $(GATE_SEED) -initreg random:$(GATE_SEED) \
+	  +cycles=$(GATE_LINK_CYCLES) > sim.log 2>&1; status=$$?; \
+	echo "gate_seconds $$(( $$(date +%s) - start ))" > time.txt; tail -n 5 sim.log; cat time.txt; \
+	if [ $$status -ne 0 ] || [ ! -f status.txt ]; then echo "gate: netlist on the static channel failed"; exit 1; fi
+	@$(PYTHON) dv/gate/gate_link.py check --folder $(GATE_ROOT)/link --seed $(GATE_SEED) --cycles $(GATE_LINK_CYCLES)
