@@ -87,12 +87,16 @@ def main():
     parser.add_argument("--timeout-cycles", default=None)
     parser.add_argument("--rebuild", action="store_true")
     parser.add_argument("--build-only", action="store_true")
+    parser.add_argument("--netlist-only", action="store_true", help="write the netlist with its parameters and stop")
     args = parser.parse_args()
 
     from cocotb_tools.runner import get_runner
 
     build_dir = pathlib.Path(args.build).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
+    if args.netlist_only:
+        print(restore_parameters(ROOT / args.source[-1], args.toplevel, args.parameter, build_dir))
+        return 0
     binary = build_dir / args.toplevel
     start = time.monotonic()
     if args.rebuild or not binary.exists():
