@@ -8,7 +8,7 @@ GATE_TEST ?= link_static
 GATE_STDCELL = $(ASAP7_PLATFORM)/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v
 
-.PHONY: gate-netlist test-gate-poppy test-gate-x test-gate-link
+.PHONY: gate-netlist test-gate-poppy test-gate-poppy-unit test-gate-x test-gate-link
 
 # Netlist of the reduced top, each unit kept as a module to bound the memory of the run
 $(GATE_ROOT)/netlist.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f) syn/scv.sdc
@@ -91,3 +91,25 @@ test-gate-link: $(GATE_ROOT)/gate.f
 	echo "gate_seconds $$(( $$(date +%s) - start ))" > time.txt; tail -n 5 sim.log; cat time.txt; \
 	if [ $$status -ne 0 ] || [ ! -f status.txt ]; then echo "gate: netlist on the static channel failed"; exit 1; fi
 	@$(PYTHON) dv/gate/gate_link.py check --folder $(GATE_ROOT)/link --seed $(GATE_SEED) --cycles $(GATE_LINK_CYCLES)
+
+# One case of a unit's own cocotb bench on its netlist in Poppy (UNIT=<unit> GATE_TESTCASE=<case>).
+# The netlist gets back the parameters that the bench reads, as for make test-gate.
+test-gate-poppy-unit: $(GATE_ROOT)/unit_$(UNIT)/netlist.v $(GATE_CELLS)
+	@test -n "$(GATE_TESTCASE)" || { echo "gate: give GATE_TESTCASE=<case>"; exit 1; }
+	@mkdir -p $(GATE_ROOT)/unit_$(UNIT)/poppy
+	@rm -f $(GATE_ROOT)/unit_$(UNIT)/poppy/results.xml
+	@$(GATE_RUN) --toplevel $(gate_top_$(UNIT)) --module $(gate_module_$(UNIT)) --test-dir $(gate_folder_$(UNIT)) \
+	  --build $(GATE_ROOT)/unit_$(UNIT)/poppy --source $(GATE_ROOT)/unit_$(UNIT)/netlist.v \
+	  $(foreach parameter,$(gate_parameters_$(UNIT)),--parameter $(parameter)) --netlist-only > /dev/null
+	@echo "gate: $(gate_module_$(UNIT)).$(GATE_TESTCASE) on the netlist of $(gate_top_$(UNIT)) in Poppy"
+	@start=$$(date +%s); \
+	COCOTB_TEST_MODULES=$(gate_module_$(UNIT)) COCOTB_TEST_FILTER='\.$(GATE_TESTCASE)$$' COCOTB_TOPLEVEL=$(gate_top_$(UNIT)) \
+	  TOPLEVEL_LANG=verilog COCOTB_RESULTS_FILE=$(abspath $(GATE_ROOT)/unit_$(UNIT)/poppy/results.xml) \
+	  COCOTB_RANDOM_SEED=$(GATE_SEED) SCV_ROOT=$(CURDIR) SCV_COVERAGE=0 PYTHONPATH=$(CURDIR)/$(gate_folder_$(UNIT)):$$PYTHONPATH \
+	  PYGPI_PYTHON_BIN=$$($(PYTHON) -c 'import sys; print(sys.executable)') \
+	  GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	  $(POPPY) sim -f $(GATE_CELLS) $(GATE_ROOT)/unit_$(UNIT)/poppy/netlist.v --top $(gate_top_$(UNIT)) -nospecify \
+	    --timescale-override 1ns/1ps --threads 2 --seed $(GATE_SEED) -initreg random:$(GATE_SEED) \
+	    -vpi $$(cocotb-config --lib-name-path vpi icarus) > $(GATE_ROOT)/unit_$(UNIT)/poppy/sim.log 2>&1; \
+	echo "gate_seconds $$(( $$(date +%s) - start ))" | tee $(GATE_ROOT)/unit_$(UNIT)/poppy/time.txt
+	@$(PYTHON) dv/gate/read_results.py $(GATE_ROOT)/unit_$(UNIT)/poppy/results.xml $(gate_module_$(UNIT)).$(GATE_TESTCASE)
