@@ -148,9 +148,10 @@ layout, and every net is routed.
 | regs | e80749e | 1,632 / 2,778 | 1033.5 | 33.0 / 47.2 | 0 | 0, 0, 0 | pass | equal (4 s) | `make pnr UNIT=regs`, `make eqcheck UNIT=regs` |
 | supervisor | e80749e | 2,459 / 2,968 | 414.0 | 31.5 / 59.9 | 0 | 0, 0, 0 | pass | equal (4 s) | `make pnr UNIT=supervisor`, `make eqcheck UNIT=supervisor` |
 | demapper | e80749e | 44,980 / 46,509 | 237.2 | 26.0 / 27.1 | 0 | 0, 0, 0 | pass | equal (181 s) | `make pnr UNIT=demapper`, `make eqcheck UNIT=demapper` |
-| monitor | e80749e | 54,352 / 58,691 | 195.1 | 23.0 / 29.2 | 0 | 0, 0, 0 | pass | equal (87 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
 | ingest | e80749e | 53,934 / 57,957 | 315.0 | 24.9 / 26.8 | 0 | 0, 0, 0 | pass | equal (465 s) | `make pnr UNIT=ingest`, `make eqcheck UNIT=ingest` |
+| monitor | e80749e | 54,352 / 58,691 | 195.1 | 23.0 / 29.2 | 0 | 0, 0, 0 | pass | equal (87 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
 | rate_adapter | e80749e | 72,492 / 77,727 | 349.0 | 22.8 / 23.0 | 0 | 0, 0, 0 | pass | equal (126 s) | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
+| freq_est | 60cd181 | 114,874 / 121,489 | 120.0 | 22.0 / 20.4 | 0 | 0, 0, 0 | pass | equal (520 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
 | cpe | e80749e | 115,116 / 122,139 | 521.3 | 20.6 / 23.3 | 0 | 0, 0, 0 | pass | equal (363 s) | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
 | timing_recovery | e80749e | 128,510 / 135,906 | 395.0 | 22.8 / 32.9 | 0 | 0, 0, 0 | pass | equal (246 s) | `make pnr UNIT=timing_recovery`, `make eqcheck UNIT=timing_recovery` |
 
