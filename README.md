@@ -150,15 +150,19 @@ layout, and every net is routed.
 | demapper | e80749e | 44,980 / 46,509 | 237.2 | 26.0 / 27.1 | 0 | 0, 0, 0 | pass | equal (181 s) | `make pnr UNIT=demapper`, `make eqcheck UNIT=demapper` |
 | ingest | e80749e | 53,934 / 57,957 | 315.0 | 24.9 / 26.8 | 0 | 0, 0, 0 | pass | equal (465 s) | `make pnr UNIT=ingest`, `make eqcheck UNIT=ingest` |
 | monitor | e80749e | 54,352 / 58,691 | 195.1 | 23.0 / 29.2 | 0 | 0, 0, 0 | pass | equal (87 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
+| frame_pilot | e80749e | 60,462 / 66,877 | 256.5 | 21.8 / 32.7 | 0 | 0, 0, 0 | pass | equal (360 s) | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
 | rate_adapter | e80749e | 72,492 / 77,727 | 349.0 | 22.8 / 23.0 | 0 | 0, 0, 0 | pass | equal (126 s) | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
 | freq_est | 60cd181 | 114,874 / 121,489 | 120.0 | 22.0 / 20.4 | 0 | 0, 0, 0 | pass | equal (520 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
 | cpe | e80749e | 115,116 / 122,139 | 521.3 | 20.6 / 23.3 | 0 | 0, 0, 0 | pass | equal (363 s) | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
 | timing_recovery | e80749e | 128,510 / 135,906 | 395.0 | 22.8 / 32.9 | 0 | 0, 0, 0 | pass | equal (246 s) | `make pnr UNIT=timing_recovery`, `make eqcheck UNIT=timing_recovery` |
 
-The cpe, frame_pilot and pol_demux rows were taken on e80749e, and their RTL is the same at
+The equalizer (pol_demux) was not retaken: its layout on e80749e was still running when the table
+was written. Its last layout, on the RTL before this release's merge, passed with 514,808 / 573,209
+cells, 166.2 ps of setup slack and 22.9 / 29.9 ps of hold slack, and was proved equal (213 s,
+12.7 GB). The cpe and frame_pilot rows were taken on e80749e, and their RTL is the same at
 60cd181, where freq_est has the coarse CORDIC of one step a stage. The flows took from 46 s (regs) to
 17 minutes (cpe) on 4 cores of a machine loaded about five times over, and the equivalence checks
-from 4 s to 8 minutes.
+from 4 s to 9 minutes.
 
 The gate-level runs use the synthesized reduced top (1,157,181 cells on RTL e80749e,
 `make gate-netlist`, not a routed one) with the platform's cell models and our RAM macro models,
