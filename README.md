@@ -204,8 +204,8 @@ bench reads it there, so the bench needs no internal net of the netlist. Verilat
 netlist was stopped as said above, so the bench has not run on it whole
 (`test-gate-timing_recovery` stays a known failure). One case in the simulator under cocotb,
 `make test-gate-poppy-unit UNIT=timing_recovery GATE_TESTCASE=ppm_zero`, passes on RTL 60cd181:
-3,003 cycles, 2,657 output blocks and the step compared with the model, in 1,885 s (1.6 cycles a
-second), so the whole bench of 15 cases would take about six hours. The cpe and equalizer benches
+3,003 cycles, 2,657 output blocks and the step compared with the model, in 1,708 s of simulation
+(about 1.8 cycles a second), so the whole bench of 15 cases would take about five hours. The cpe and equalizer benches
 read only ports and can run on their netlists the same way (`make test-gate UNIT=cpe`,
 `UNIT=pol_demux`), but were not run, because their wrappers' netlists are about as large as the one
 whose Verilator build did not finish, and four times larger.
@@ -362,7 +362,7 @@ them report apart from failures. They and the other open points are these.
 - The unit benches have not run whole on netlists. Verilator did not finish building the
   timing-recovery wrapper's netlist (stopped after 70 minutes at 5 GB on a loaded machine), so
   `make test-gate UNIT=timing_recovery` still fails (`test-gate-timing_recovery`), and under cocotb
-  the simulator runs that netlist at 1.6 cycles a second, where one case passes. The cpe and
+  the simulator runs that netlist at about 1.8 cycles a second, where one case passes. The cpe and
   equalizer benches were not run on netlists. The reduced top's netlist passes its cold start
   (`make test-gate-link`) and the start from X on RTL e80749e, before the coarse CORDIC change to
   the frequency estimator, and was not rerun on 60cd181.
