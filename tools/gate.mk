@@ -8,7 +8,7 @@ GATE_TEST ?= link_static
 GATE_STDCELL = $(ASAP7_PLATFORM)/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v
 
-.PHONY: gate-netlist test-gate-poppy test-gate-poppy-unit test-gate-x test-gate-link
+.PHONY: gate-netlist test-gate-poppy test-gate-case test-gate-x test-gate-link
 
 # Netlist of the reduced top, each unit kept as a module to bound the memory of the run
 $(GATE_ROOT)/netlist.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f) syn/scv.sdc
@@ -94,7 +94,7 @@ test-gate-link: $(GATE_ROOT)/gate.f
 
 # One case of a unit's own cocotb bench on its netlist in Poppy (UNIT=<unit> GATE_TESTCASE=<case>).
 # The netlist gets back the parameters that the bench reads, as for make test-gate.
-test-gate-poppy-unit: $(GATE_ROOT)/unit_$(UNIT)/netlist.v $(GATE_CELLS)
+test-gate-case: $(GATE_ROOT)/unit_$(UNIT)/netlist.v $(GATE_CELLS)
 	@test -n "$(GATE_TESTCASE)" || { echo "gate: give GATE_TESTCASE=<case>"; exit 1; }
 	@mkdir -p $(GATE_ROOT)/unit_$(UNIT)/poppy
 	@rm -f $(GATE_ROOT)/unit_$(UNIT)/poppy/results.xml
