@@ -203,7 +203,7 @@ under Verilator. The timing-recovery wrapper now brings the loop's NCO step out 
 bench reads it there, so the bench needs no internal net of the netlist. Verilator's build of that
 netlist was stopped as said above, so the bench has not run on it whole
 (`test-gate-timing_recovery` stays a known failure). One case in the simulator under cocotb,
-`make test-gate-poppy-unit UNIT=timing_recovery GATE_TESTCASE=ppm_zero`, passes on RTL 60cd181:
+`make test-gate-case UNIT=timing_recovery GATE_TESTCASE=ppm_zero`, passes on RTL 60cd181:
 3,003 cycles, 2,657 output blocks and the step compared with the model, in 1,708 s of simulation
 (about 1.8 cycles a second), so the whole bench of 15 cases would take about five hours. The cpe and equalizer benches
 read only ports and can run on their netlists the same way (`make test-gate UNIT=cpe`,
