@@ -114,8 +114,8 @@ Working in this release, as measured by the targets named:
 
 We lay out the design unit by unit at the reduced size (`ADC_PAR` = 16). The reduced top
 synthesizes to 1,157,181 cells (`make gate-netlist`), far past the 40,000 cells up to which the
-whole block would be laid out at once, and the equalizer alone is 517,445 cells at this size
-(`make synth-unit UNIT=pol_demux BUILD=reduced`). Each unit goes through the flat-port wrapper that
+whole block would be laid out at once, and the equalizer alone is 514,378 cells at this size
+(`make pnr UNIT=pol_demux`). Each unit goes through the flat-port wrapper that
 `syn/unit_wrapper.py` writes, so every interface signal of the unit becomes a pin.
 
 `make pnr UNIT=<unit>` synthesizes the unit, runs the stock OpenROAD-flow-scripts flow on ASAP7
@@ -155,14 +155,13 @@ layout, and every net is routed.
 | freq_est | 60cd181 | 114,874 / 121,489 | 120.0 | 22.0 / 20.4 | 0 | 0, 0, 0 | pass | equal (520 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
 | cpe | e80749e | 115,116 / 122,139 | 521.3 | 20.6 / 23.3 | 0 | 0, 0, 0 | pass | equal (363 s) | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
 | timing_recovery | e80749e | 128,510 / 135,906 | 395.0 | 22.8 / 32.9 | 0 | 0, 0, 0 | pass | equal (246 s) | `make pnr UNIT=timing_recovery`, `make eqcheck UNIT=timing_recovery` |
+| pol_demux | e80749e | 514,378 / 570,981 | 175.4 | 20.5 / 32.6 | 0 | 0, 0, 0 | pass | equal (295 s) | `make pnr UNIT=pol_demux`, `make eqcheck UNIT=pol_demux` |
 
-The equalizer (pol_demux) was not retaken: its layout on e80749e was still running when the table
-was written. Its last layout, on the RTL before this release's merge, passed with 514,808 / 573,209
-cells, 166.2 ps of setup slack and 22.9 / 29.9 ps of hold slack, and was proved equal (213 s,
-12.7 GB). The cpe and frame_pilot rows were taken on e80749e, and their RTL is the same at
-60cd181, where freq_est has the coarse CORDIC of one step a stage. The flows took from 46 s (regs) to
-17 minutes (cpe) on 4 cores of a machine loaded about five times over, and the equivalence checks
-from 4 s to 9 minutes.
+The cpe, frame_pilot and pol_demux rows were taken on e80749e, and their RTL is the same at
+60cd181, where freq_est has the coarse CORDIC of one step a stage. On 4 cores of a machine loaded
+about five times over, the flows took from 46 s (regs) to 17 minutes (cpe), and 61 minutes for the
+equalizer, which peaked at 7.7 GB. The equivalence checks took from 4 s to 9 minutes, and the
+equalizer's peaked at 11.7 GB.
 
 The gate-level runs use the synthesized reduced top (1,157,181 cells on RTL e80749e,
 `make gate-netlist`, not a routed one) with the platform's cell models and our RAM macro models,
