@@ -1076,8 +1076,8 @@ level register's range showed no fault.
      - high
      - Also erase an interval on one output when a bounding slot of the other output disagrees
        and is not weak (about 0.04 dB of counted penalty).
-     - ``test-frame_pilot`` (output 0 right at 61 and 62, output 1 strong wrong)
-     - open, listed in the known issues
+     - ``test-frame_pilot`` (``test_polarization_step_other_output``)
+     - fixed (a disagreeing slot of either polarization erases both outputs)
    * - R8-5
      - At 7.68 GBd (linewidth times symbol period 2e-4) and 14 dB the laser's own movement keeps
        the limit near 31°, so the -60° case of the slip test is still missed there.

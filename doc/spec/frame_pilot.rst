@@ -397,7 +397,8 @@ Erasure and lock quality
 The interval after pilot k (31 payload symbols) is bounded by slots k + 1 and k + 2. It is erased
 whole on an output polarization when any of these hold:
 
-* slot k + 1 or slot k + 2 disagrees (the training word is pilot 126, and a missed one disagrees)
+* slot k + 1 or slot k + 2 disagrees on either output polarization (the training word is pilot 126,
+  and a missed one disagrees). A weak slot is not disagreeing
 * for the first interval of a frame (k = 0), slot 0 disagrees, so a missed training word erases the
   interval on each side of it. Pilot 0 alone cannot vouch for that interval, for example after a
   polarization step at the word that leaves pilots 0 and 1 agreeing by chance
@@ -424,10 +425,24 @@ the pilot. For example, a slip that starts at offset 20 of interval 49 and retur
 is slot 51, interval 50 is bounded by slots 51 and 52, and the flag of slot 50 (interval 49) erases
 interval 50 through the first of the two rules.
 
+A disagreeing pilot erases its two intervals on both outputs, for the same reason as the suspect flag
+below. A polarization step turns both outputs at once, but each pilot of a mixed output still agrees
+by chance about 9 times in 16, so the first strong wrong pilot often comes on one output only. For
+example, after a step at offset 16 of interval 60, output 1 may read pilots 61 and 62 strongly wrong
+and turn suspect only when pilot 65 decides its window, while output 0 reads pilots 61 and 62 right.
+No slot that bounds interval 60 is then suspect, and only output 1's disagreeing pilot 61 keeps the
+last 16 symbols of interval 60 on output 0, a 45° mixture, from leaving with normal LLRs. Weak pilots
+are left out because noise makes nearly all of them. A slip confirmed on one polarization costs the
+other output nothing, because its pilots agree with the new correction, but a pilot that the slip
+rules write as disagreeing (a leaning pilot before the window, or a first pilot that is not strong)
+erases on both outputs. The examples in the sections above give the erasure of the output whose
+pilots they describe.
+
 Each block reads the slots as they stand when it leaves the delay line, and a symbol's erasure uses
 the class, correction and suspect flag in force at that moment. Every window, and the pilot before
 it, is decided before the intervals they bound leave, at the frame end too (see the delay line
-below).
+below). Both polarizations take the same pilots in the same step, so the slots of the other output
+are settled as early as the output's own.
 
 A decided pilot that disagrees with the correction finally applied to it is unexplained. Pending
 pilots are counted once their window is decided. After every decided pilot, in order, we update the
@@ -561,7 +576,8 @@ Doubt span guard                          2 symbols on each side (``DOUBT_GUARD`
 Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
                                           interval
-Flags that erase both outputs             suspect (with the fade hold), from either polarization
+Flags that erase both outputs             suspect (with the fade hold) and disagreeing slots, from
+                                          either polarization
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -607,10 +623,12 @@ Limits and known issues
   built. Erasing
   the other output only where its own estimate also moved would remove most of that cost, but the
   doubt interface does not carry the movement.
-* A polarization step whose pilots read right by chance on one output, while the other output shows
-  strong wrong pilots before its suspect state starts, leaves the intervals before the first suspect
-  slot mixed on the first output. Erasing an interval on both outputs when a bounding slot of either
-  disagrees would cover it, and is not built.
+* A disagreeing pilot erases its intervals on both outputs, so every strong noise error costs the
+  other output two intervals as well. By the design review's estimate this adds about 10^-4 of the
+  intervals per polarization at the SNR of BER 10^-3, some 0.04 dB of counted penalty. The penalty
+  runs were not repeated with this rule. A polarization step whose first pilots read right by chance
+  on both outputs (about one step in ten) is still erased only from the first disagreeing or suspect
+  slot on, unless the phase estimator flags it.
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
   so the window still confirms from it and the offsets before the slip leave rotated. This is about
   37 times rarer than the 45° case that the first-pilot rule covers.
@@ -661,7 +679,8 @@ Test                                What it checks
 ``test_slip_mid_interval``          A quarter turn each way erases one interval
 ``test_unflagged_jump``             One-way 90° jumps at offset 8 with no doubt flag erase their
                                     whole interval, offsets 8 to 31 included
-``test_slip_and_back``              A slip across one pilot erases the two intervals around it
+``test_slip_and_back``              A slip across one pilot erases the two intervals around it,
+                                    on both outputs
 ``test_slip_back_between_pilots``   An estimator slip that touches no pilot, erased by its doubt
                                     flags
 ``test_jump_back_between_pilots``   A 100° carrier jump and back between two pilots (fails, see
@@ -673,7 +692,8 @@ Test                                What it checks
 ``test_differential_slips``         Differential frames with a confirmed slip, a slip back between
                                     pilots and a slip on a pilot: only the flagged symbols are
                                     erased, and every kept difference is the transmitted one
-``test_isolated_pilot_errors``      Single strong wrong pilots erase two intervals and confirm nothing
+``test_isolated_pilot_errors``      Single strong wrong pilots erase two intervals on both outputs
+                                    and confirm nothing
 ``test_weak_pilot_errors``          Wrong pilots within 67.5° erase nothing alone (one of them decided
                                     by the training word), a weak pilot with a flagged interval
                                     erases both of its intervals whole, and so does a strong one
@@ -725,7 +745,10 @@ Test                                What it checks
 ``test_lean_limit``                 Leans of 63, 64 and 65 units toward quarter turns of both
                                     signs, and 65 away
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots,
-                                    and erases the other output from the first suspect slot on
+                                    and the other output loses the same intervals
+``test_polarization_step_other_``   A 45° step at offset 16 of interval 60, with output 0 right at
+``output``                          pilots 61 and 62 and output 1 strong wrong at both and suspect
+                                    from pilot 65: interval 60 erased on output 0
 ``test_lock_loss_count``            7 of 16 unexplained keep the lock, 8 of 16 lose it
 ``test_excused_pilots``             Twelve wrong pilots under ``ctrl.hold`` and a fade over twelve
                                     pilots keep the lock
@@ -743,8 +766,7 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 46 passed and 1 failed
-(``test_jump_back_between_pilots``). On the full build only the tests of this round's erasure rules
-were run (``test_excursion_reach``, ``test_excursion_both_polarizations``,
-``test_excursion_into_training_word``, ``test_third_pilot``, ``test_slip_after_noisy_pilot``,
-``test_window_threshold`` and ``test_suspect_exit``), and they pass.
+runs the full build and is not part of CI. The reduced build ends with 47 passed and 1 failed
+(``test_jump_back_between_pilots``). On the full build only the tests whose expectations the
+erasure on both outputs changed were run, with the new ``test_polarization_step_other_output``
+(12 tests), and they pass. The others were not rerun on the full build.

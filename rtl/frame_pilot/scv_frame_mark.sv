@@ -165,6 +165,7 @@ module scv_frame_mark
       logic [POLS-1:0] excursion_before;
       logic last_interval;
       logic suspect;
+      logic disagree;
       logic opening;
       in_old = active && POS_W'(j) <= end_lane;
       in_new = starts_here && POS_W'(j) >= start_lane;
@@ -201,9 +202,11 @@ module scv_frame_mark
             && (near_excursion_first[after][source] < reach || last_interval);
       end
 
-      // A polarization step turns both outputs, so a suspect flag on either polarization erases the
-      // interval on both
-      suspect = |near_suspect[near] || |near_suspect[after];
+      // A polarization step turns both outputs, so a suspect flag or a disagreeing pilot on either
+      // polarization erases the interval on both. The disagreeing pilot is often the earlier sign,
+      // because the other output can read its pilots right by chance until its suspect state starts.
+      suspect  = |near_suspect[near] || |near_suspect[after];
+      disagree = |near_disagree[near] || |near_disagree[after];
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
@@ -231,8 +234,7 @@ module scv_frame_mark
             if (frame_diff) begin
               erased_1[j][p] <= erase_now || suspect || doubt_here[p];
             end else begin
-              erased_1[j][p] <= erase_now || near_disagree[near][p] || near_disagree[after][p]
-                  || suspect
+              erased_1[j][p] <= erase_now || disagree || suspect
                   || near_correction[near][p] != near_correction[after][p]
                   || (doubt[p] && in_span[p])
                   || excursion[p]

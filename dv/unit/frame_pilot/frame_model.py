@@ -510,12 +510,14 @@ class FrameModel:
                 out["correction"][p, j] = 0 if self.frame_diff else entry[0]
                 erased = erase_now
                 source = p ^ self.frame_swap
-                # a suspect flag on either polarization erases both outputs
+                # a suspect flag on either polarization erases both outputs, and so does a disagreeing pilot
                 suspect = any(self.table[slot][q][2] or self.table[(slot + 1) % SLOTS][q][2] for q in range(2))
+                bounds = (self.table[slot], self.table[(slot + 1) % SLOTS])
+                disagree = any(bound[q][1] and not bound[q][3] for bound in bounds for q in range(2))
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
                 elif role == "payload":
-                    erased = erased or entry[1] or after[1] or suspect or entry[0] != after[0]
+                    erased = erased or disagree or suspect or entry[0] != after[0]
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
                     before = slot != 1 and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]

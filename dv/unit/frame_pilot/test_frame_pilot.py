@@ -304,13 +304,14 @@ async def test_unflagged_jump(dut):
 
 @cocotb.test()
 async def test_slip_and_back(dut):
-    """A slip from symbol 100 to 139 spans pilot 128 only: the two intervals around it are erased."""
+    """A slip from symbol 100 to 139 spans pilot 128 only: the two intervals around it are erased on both
+    outputs, since that pilot disagrees."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, 100), 0, 1), (symbol_of(start, 1, 140), 0, -1)]
     bench, stream, model, outputs, expected = await scenario(dut, 3, start=start, slips=slips)
     assert model.slips == 0
-    assert erased_intervals(outputs, expected, 0) == {(1, 1), (1, 2)}
-    assert len(erased_intervals(outputs, expected, 1)) == 0
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 1), (1, 2)}, p
 
 
 @cocotb.test()
@@ -383,22 +384,22 @@ async def test_fade_hold_ends(dut):
 
 @cocotb.test()
 async def test_isolated_pilot_errors(dut):
-    """Single wrong pilots erase the two intervals around them and confirm nothing."""
+    """Single strong wrong pilots erase the two intervals around them on both outputs and confirm nothing."""
     start = FRAME_LEN - 300
     errors = {}
     for k, pol, angle in ((10, 0, 1.2), (40, 1, -1.3), (90, 0, 2.9)):
         errors[(symbol_of(start, 1, pilot_symbol(k)), pol)] = angle
     bench, stream, model, outputs, expected = await scenario(dut, 4, start=start, errors=errors)
     assert model.slips == 0
-    assert erased_intervals(outputs, expected, 0) == {(1, 9), (1, 10), (1, 89), (1, 90)}
-    assert erased_intervals(outputs, expected, 1) == {(1, 39), (1, 40)}
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 9), (1, 10), (1, 39), (1, 40), (1, 89), (1, 90)}, p
 
 
 @cocotb.test()
 async def test_weak_pilot_errors(dut):
     """Wrong pilots whose error stays within 67.5 degrees of the correction erase nothing on their own. A doubt
-    flag on either side of such a pilot erases both of its intervals whole, and a strong one erases both of
-    its intervals."""
+    flag on either side of such a pilot erases both of its intervals whole on its own output, and a strong
+    one erases both of its intervals on both outputs."""
     start = FRAME_LEN - 300
     errors = {}
     for k, pol, angle in ((12, 0, 55), (30, 1, -60), (50, 0, 62), (70, 1, 75), (124, 0, 58)):
@@ -407,23 +408,23 @@ async def test_weak_pilot_errors(dut):
     doubts = [(symbol_of(start, 1, pilot_symbol(50) + 6), 0)]
     bench, stream, model, outputs, expected = await scenario(dut, 18, start=start, errors=errors, doubts=doubts)
     assert model.slips == 0
-    assert erased_intervals(outputs, expected, 0) == {(1, 49), (1, 50)}
+    assert erased_intervals(outputs, expected, 0) == {(1, 49), (1, 50), (1, 69), (1, 70)}
     assert erased_intervals(outputs, expected, 1) == {(1, 69), (1, 70)}
     # the weak pilot erases both intervals whole, not only the span around the flag
-    assert len(erased_symbols(outputs, expected, 0)) == 2 * (SPACING - 1)
+    assert len(erased_symbols(outputs, expected, 0)) == 4 * (SPACING - 1)
 
 
 @cocotb.test()
 async def test_weak_pilot_repeated(dut):
     """Two weak pilots two apart with the same offset. The first disagrees because the second repeats its
-    offset and erases its two intervals. The second stays weak, and a weak pilot does not count toward
-    the suspect state, so no suspect run follows."""
+    offset and erases its two intervals on both outputs. The second stays weak, and a weak pilot does not
+    count toward the suspect state, so no suspect run follows."""
     start = FRAME_LEN - 300
     errors = {(symbol_of(start, 1, pilot_symbol(k)), 1): math.radians(55) for k in (40, 42)}
     bench, stream, model, outputs, expected = await scenario(dut, 19, start=start, errors=errors)
     assert model.slips == 0
-    assert erased_intervals(outputs, expected, 1) == {(1, 39), (1, 40)}
-    assert not erased_intervals(outputs, expected, 0)
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 40)}, p
 
 
 @cocotb.test()
@@ -615,7 +616,8 @@ async def test_slip_after_noisy_pilot(dut):
     """Quarter turns at offset 27 of intervals 16 (X, +1) and 123 (Y, -1), with the pilot that opens each
     interval read 55 degrees toward the slip by noise. The window opens at that pilot and confirms from
     it, on the training word for interval 123. The pilot is within 67.5 degrees of the old correction,
-    so its two intervals are erased and the symbols before the slip leave erased, not rotated."""
+    so its two intervals are erased on both outputs and the symbols before the slip leave erased, not
+    rotated."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(16) + 27), 0, 1), (symbol_of(start, 1, pilot_symbol(123) + 27), 1, -1)]
     errors = {(symbol_of(start, 1, pilot_symbol(16)), 0): math.radians(55),
@@ -623,8 +625,8 @@ async def test_slip_after_noisy_pilot(dut):
     bench, stream, model, outputs, expected = await scenario(dut, 33, frames=2.4, start=start, slips=slips,
                                                              errors=errors)
     assert model.decisions == [(0, 16, 1), (1, 123, 3)]
-    assert erased_intervals(outputs, expected, 0) == {(1, 15), (1, 16)}
-    assert erased_intervals(outputs, expected, 1) == {(1, 122), (1, 123)}
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 15), (1, 16), (1, 122), (1, 123)}, p
 
 
 @cocotb.test()
@@ -725,7 +727,7 @@ async def test_window_threshold(dut):
     """Window sums at the limit and one pilot LSB either side. The sum moves in steps of 2, because
     |e(c)| and |e(c + m)| always have the same parity. X takes quarter turns against 512, Y half
     turns against 1024. A window at the limit fails and the slip is confirmed one pilot later, from a first
-    pilot at 67.5 degrees, which erases its interval too. The half
+    pilot at 67.5 degrees, which erases its interval too, on both outputs. The half
     turns at the limit leave unexplained pilots whose suspect runs erase both outputs, so the two
     polarizations run apart."""
     start = FRAME_LEN - 300
@@ -742,14 +744,13 @@ async def test_window_threshold(dut):
         assert sorted(model.decisions) == [(pol, 11, m), (pol, 41, m), (pol, 70, m)]
         if pol == 0:
             for p in range(2):
-                assert erased_intervals(outputs, expected, p) == ({(1, k) for k in (9, 10, 11, 39, 40, 41, 69, 70)}
-                                                                  if p == 0 else set()), p
+                assert erased_intervals(outputs, expected, p) == {(1, k) for k in (9, 10, 11, 39, 40, 41, 69, 70)}, p
 
 
 @cocotb.test()
 async def test_noise_on_second_pilot(dut):
     """A quarter-turn slip whose second pilot is hit by noise: confirmed from the first pilot, the noisy
-    pilot is unexplained and erases its two intervals."""
+    pilot is unexplained and erases its two intervals, on the other output as well."""
     start = FRAME_LEN - 300
     slip = symbol_of(start, 1, pilot_symbol(29) + 20)
     errors = {(symbol_of(start, 1, pilot_symbol(31)), 0): -1.0}
@@ -757,7 +758,7 @@ async def test_noise_on_second_pilot(dut):
                                                              errors=errors)
     assert model.decisions == [(0, 30, 1)]
     assert erased_intervals(outputs, expected, 0) == {(1, 29), (1, 30), (1, 31)}
-    assert not erased_intervals(outputs, expected, 1)
+    assert erased_intervals(outputs, expected, 1) == {(1, 30), (1, 31)}
 
 
 @cocotb.test()
@@ -791,37 +792,37 @@ async def test_slip_read_back(dut):
     """One-way quarter turns at offset 8 of intervals 30 (X, +1) and 70 (Y, -1) whose next pilot is
     read back to 35 degrees, so that the window opens one pilot later. The read-back pilot leans toward
     the confirmed slip, disagrees, and the interval of the slip leaves erased whole with the one after
-    it."""
+    it, on the other output too."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(30) + 8), 0, 1), (symbol_of(start, 1, pilot_symbol(70) + 8), 1, -1)]
     exact = {(symbol_of(start, 1, pilot_symbol(31)), 0): 100, (symbol_of(start, 1, pilot_symbol(71)), 1): -100 % 1024}
     bench, stream, model, outputs, expected = await scenario(dut, 27, frames=2.4, start=start, slips=slips,
                                                              exact=exact)
     assert model.decisions == [(0, 32, 1), (1, 72, 3)]
-    assert erased_intervals(outputs, expected, 0) == {(1, 30), (1, 31)}
-    assert erased_intervals(outputs, expected, 1) == {(1, 70), (1, 71)}
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 30), (1, 31), (1, 70), (1, 71)}, p
 
 
 @cocotb.test()
 async def test_read_back_frame_end(dut):
     """Slips at offset 8 of intervals 121 (X) and 122 (Y) whose next pilot reads back. Their windows
     open at pilots 123 and 124 and are decided by the next training word, which then marks pilot 122 or
-    123. Interval 121 must still be in the delay line at that point."""
+    123 on both outputs. Interval 121 must still be in the delay line at that point."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(121) + 8), 0, 1), (symbol_of(start, 1, pilot_symbol(122) + 8), 1, -1)]
     exact = {(symbol_of(start, 1, pilot_symbol(122)), 0): 100, (symbol_of(start, 1, pilot_symbol(123)), 1): -100 % 1024}
     bench, stream, model, outputs, expected = await scenario(dut, 28, frames=2.4, start=start, slips=slips,
                                                              exact=exact)
     assert model.decisions == [(0, 123, 1), (1, 124, 3)]
-    assert erased_intervals(outputs, expected, 0) == {(1, 121), (1, 122)}
-    assert erased_intervals(outputs, expected, 1) == {(1, 122), (1, 123)}
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 121), (1, 122), (1, 123)}, p
 
 
 @cocotb.test()
 async def test_lean_limit(dut):
     """Slips at offset 31 of an interval, with the pilot before them at a lean of 63, 64 and 65 units
-    toward the slip, up and down, and 65 away from it. From 64 on the pilot disagrees and the interval
-    before it is erased as well."""
+    toward the slip, up and down, and 65 away from it. From 64 on the pilot disagrees, and its two
+    intervals are erased on both outputs."""
     start = FRAME_LEN - 300
     # (pol, interval, slip, lean of pilot `interval` against the correction in force)
     cases = [(0, 10, 1, 63), (0, 30, -1, -64), (0, 50, 1, 65), (0, 70, -1, 65), (0, 90, 1, -65),
@@ -833,7 +834,10 @@ async def test_lean_limit(dut):
     for pol, k, m, lean in cases:
         slips.append((symbol_of(start, 1, pilot_symbol(k + 1) - 1), pol, m))
         exact.update(window_errors(start, 1, pol, k, (lean,), correction[pol]))
-        want[pol] |= {(1, k - 1), (1, k)} if lean * m >= 64 else {(1, k)}
+        want[pol].add((1, k))
+        if lean * m >= 64:
+            for p in range(2):
+                want[p] |= {(1, k - 1), (1, k)}
         correction[pol] = (correction[pol] + m) % 4
     bench, stream, model, outputs, expected = await scenario(dut, 29, frames=2.4, start=start, slips=slips,
                                                              exact=exact)
@@ -845,14 +849,35 @@ async def test_lean_limit(dut):
 @cocotb.test()
 async def test_suspect_exit(dut):
     """Unexplained pilots 30 and 32 start the suspect state. It holds past four agreeing pilots and ends
-    once only one of the last 16 pilots is unexplained, after pilot 46. The other output is erased from
-    the first slot written with the suspect flag, pilot 32's, on."""
+    once only one of the last 16 pilots is unexplained, after pilot 46. The other output loses the same
+    intervals, from the disagreeing pilot 30 up to the first slot written with the suspect flag, pilot
+    32's, and by the suspect flag from there on."""
     start = FRAME_LEN - 300
     errors = {(symbol_of(start, 1, pilot_symbol(k)), 0): 1.2 for k in (30, 32)}
     bench, stream, model, outputs, expected = await scenario(dut, 24, frames=2.4, start=start, errors=errors)
     assert not model.decisions and bench.events["lost"] == 0
-    assert erased_intervals(outputs, expected, 0) == {(1, k) for k in range(29, 46)}
-    assert erased_intervals(outputs, expected, 1) == {(1, k) for k in range(31, 46)}
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in range(29, 46)}, p
+
+
+@cocotb.test()
+async def test_polarization_step_other_output(dut):
+    """A 45 degree polarization step at offset 16 of interval 60. Output 0 reads pilots 61 and 62 right
+    by chance, while output 1 reads them strongly wrong and turns suspect only when pilot 65 decides its
+    window. Output 1's disagreeing pilot 61 erases interval 60 on output 0 as well, so the mixed symbols
+    after the step leave erased."""
+    start = FRAME_LEN - 300
+    step = symbol_of(start, 1, pilot_symbol(60) + 16)
+    exact = {(symbol_of(start, 1, pilot_symbol(k)), 0): 0 for k in (61, 62)}
+    for k, error in ((61, -284), (62, 284), (63, 0), (64, 0), (65, 0)):
+        exact[(symbol_of(start, 1, pilot_symbol(k)), 1)] = error % 1024
+    bench, stream, model, outputs, expected = await scenario(dut, 35, frames=2.4, start=start, exact=exact,
+                                                             mix=(step, np.pi / 4))
+    erased = erased_intervals(outputs, expected, 0)
+    assert (1, 60) in erased and (1, 59) not in erased, sorted(erased)
+    mixed = [n for n in range(step, symbol_of(start, 1, pilot_symbol(61)))
+             if stream.decision[0, n] != (stream.tx[0, n] + stream.offset[0, n]) % 4]
+    assert mixed, "the step left interval 60 of output 0 right"
 
 
 @cocotb.test()

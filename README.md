@@ -287,8 +287,11 @@ them report apart from failures. They and the other open points are these.
   polarization only are expected back.
 - The whole interval before an early excursion flag costs about a quarter more payload than the
   partial reach on a clean link (estimate from the phase estimator's model), and the suspect state
-  on both outputs costs nothing measurable. `make test-top-penalty` and `make test-top-penalty-n4`
-  were not rerun.
+  on both outputs costs nothing measurable. A disagreeing pilot on either polarization now erases
+  its two intervals on both outputs, which covers a polarization step read right by chance on one
+  output (design review R8-4) and costs about 10^-4 more of the intervals at the SNR of BER 10^-3
+  (the design review's estimate, some 0.04 dB). `make test-top-penalty` and
+  `make test-top-penalty-n4` were not rerun.
 - At the default window N = 4 the counted penalty is 1.07 dB above theory (`make test-top-penalty-n4`),
   because the phase estimator alone costs about 0.48 dB there and the excursion rule erases whole
   intervals (1.06% of payload at 10.2 dB on the model with this release's rules, `make model-ber-n4`). The target is met at N = 8, the window the
