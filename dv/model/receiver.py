@@ -708,15 +708,22 @@ def specified_erasure(inputs):
     after = np.concatenate([flagged[1:], [False]])
 
     # pilot k opens interval k, pilot k + 1 closes it (the next training word after interval 125). The suspect
-    # flag of either polarization erases.
+    # flag and a disagreeing pilot that is not weak erase on either polarization.
     points = inputs.first_point + 1 + np.arange(frame.PILOTS)
     weak = np.array([point.weak for point in judge.points])
     whole = judge.erased(weak_pilots=True)[points]
     whole |= weak[points] & (before | flagged)
     whole |= weak[points + 1] & (flagged | after)
     if inputs.other_rules is not None:
-        suspect = np.array([point.suspect for point in inputs.other_rules(**options).points])
+        other = inputs.other_rules(**options).points
+        suspect = np.array([point.suspect for point in other])
         whole |= suspect[points] | suspect[points + 1]
+
+        # a disagreeing pilot of the other polarization that is not weak erases this output too, because a
+        # polarization step turns both outputs and one of them can read its pilots right by chance
+        disagrees = np.array([(point.disagrees and not point.weak) or point.leans or point.unvouched
+                              for point in other])
+        whole |= disagrees[points] | disagrees[points + 1]
 
     # An excursion flag erases its interval whole, and the interval before when it is the interval's first
     # within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32 training symbols erases
@@ -960,7 +967,7 @@ def _erasure_self_test():
     # Y has excursion flags of its own (slots 80 and 85), a step flag (slot 95) and two strong pilots (100 and
     # 102) that start its suspect state. Each excursion flag erases its own output's interval, and the
     # interval before when it lies within 8 + max(N, 4) symbols of its interval's start. Y's suspect slots
-    # erase X as well, its step and excursion flags do not.
+    # erase X as well, and so do its strong pilots (intervals 99 to 102); its step and excursion flags do not.
     angles = np.zeros((2, 2 * (frame.PILOTS + 1) + 1))
     for pilot, x_degrees, y_degrees in ((10, 80, 0), (40, 55, 0), (70, 55, 55), (90, 58, -58), (100, 0, 80),
                                         (102, 0, 80)):
@@ -982,6 +989,7 @@ def _erasure_self_test():
                                measures[1], functools.partial(runs.rules, 1))
         expected = np.isin(frame.PAYLOAD_INTERVAL, (9, 10, 20, 29, 30, 39, 40, 69, 70, 125))
         expected |= np.isin(frame.PAYLOAD_INTERVAL, suspect_intervals)
+        expected |= np.isin(frame.PAYLOAD_INTERVAL, (99, 100, 101, 102))
         if n >= 4:
             expected |= frame.PAYLOAD_INTERVAL == 19
         else:
