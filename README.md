@@ -152,16 +152,19 @@ layout, and every net is routed.
 | supervisor | e80749e | 2,459 / 2,968 | 414.0 | 31.5 / 59.9 | 0 | 0, 0, 0 | pass | equal (4 s) | `make pnr UNIT=supervisor`, `make eqcheck UNIT=supervisor` |
 | demapper | e80749e | 44,980 / 46,509 | 237.2 | 26.0 / 27.1 | 0 | 0, 0, 0 | pass | equal (181 s) | `make pnr UNIT=demapper`, `make eqcheck UNIT=demapper` |
 | ingest | e80749e | 53,934 / 57,957 | 315.0 | 24.9 / 26.8 | 0 | 0, 0, 0 | pass | equal (465 s) | `make pnr UNIT=ingest`, `make eqcheck UNIT=ingest` |
-| monitor | e80749e | 54,352 / 58,691 | 195.1 | 23.0 / 29.2 | 0 | 0, 0, 0 | pass | equal (87 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
+| monitor | 36d9034 | 54,378 / 58,687 | 166.3 | 25.2 / 37.9 | 0 | 0, 0, 0 | pass | equal (27 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
 | frame_pilot | e80749e | 60,462 / 66,877 | 256.5 | 21.8 / 32.7 | 0 | 0, 0, 0 | pass | equal (360 s) | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
 | rate_adapter | e80749e | 72,492 / 77,727 | 349.0 | 22.8 / 23.0 | 0 | 0, 0, 0 | pass | equal (126 s) | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
 | freq_est | 60cd181 | 114,874 / 121,489 | 120.0 | 22.0 / 20.4 | 0 | 0, 0, 0 | pass | equal (520 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
-| cpe | e80749e | 115,116 / 122,139 | 521.3 | 20.6 / 23.3 | 0 | 0, 0, 0 | pass | equal (363 s) | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
+| cpe | 36d9034 | 120,146 / 126,990 | 546.6 | 19.9 / 23.8 | 0 | 0, 0, 0 | pass | equal (150 s) | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
 | timing_recovery | e80749e | 128,510 / 135,906 | 395.0 | 22.8 / 32.9 | 0 | 0, 0, 0 | pass | equal (246 s) | `make pnr UNIT=timing_recovery`, `make eqcheck UNIT=timing_recovery` |
 | pol_demux | e80749e | 514,378 / 570,981 | 175.4 | 20.5 / 32.6 | 0 | 0, 0, 0 | pass | equal (295 s) | `make pnr UNIT=pol_demux`, `make eqcheck UNIT=pol_demux` |
 
-The cpe, frame_pilot and pol_demux rows were taken on e80749e, and their RTL is the same at
-60cd181, where freq_est has the coarse CORDIC of one step a stage. On 4 cores of a machine loaded
+Rows on e80749e were taken on the RTL before this round's changes. Of those units, the frame unit
+and the equalizer have changed since (the frame unit's erasure rules and burst pass-through, the
+equalizer's burst reach), and their layouts were not retaken on the landed RTL. freq_est was laid out
+on 60cd181, with the coarse CORDIC of one step a stage, and its loop's carry-select adds of 9e681c9
+were not laid out. The cpe and monitor rows are on 36d9034, the landed RTL of those units. On 4 cores of a machine loaded
 about five times over, the flows took from 46 s (regs) to 17 minutes (cpe), and 61 minutes for the
 equalizer, which peaked at 7.7 GB. The equivalence checks took from 4 s to 9 minutes, and the
 equalizer's peaked at 11.7 GB.
@@ -222,12 +225,11 @@ merged.
 | Result | Figure | Target | Make target |
 |---|---|---|---|
 | BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, about 2.3e5 bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the specified erasure rules | counted BER RTL 3.32e-3, 2.09e-3, 7.04e-4, 4.05e-4 and 2.01e-4 against the model's 3.43e-3, 1.72e-3, 1.09e-3, 4.55e-4 and 2.16e-4 (gap -0.06, +0.10, -0.19, -0.09 and -0.10 dB); erased 0.25%, 0.17%, 0.00%, 0.01% and 0.00% of payload (model 0.21%, 0.06%, 0.05%, 0.01%, 0.00%); no rotated, swapped or slipped span | match the model (0.3 dB) | `make test-top-ber`, `make test-top-penalty` |
-| SNR at counted BER 1e-3, same channel, N = 8 | RTL 10.37 dB, model 10.43 dB, theory 9.80 dB: 0.57 dB above theory, 0.06 dB below the model; kept bits RTL 10.15 dB, model 10.27 dB; 0.046% of payload erased at 10.37 dB (model 0.052%) | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| SNR at counted BER 1e-3 at the default window N = 4, same channel | RTL 10.87 dB, model 11.04 dB, theory 9.80 dB: 1.07 dB above theory (no target at N = 4), 0.17 dB below the model; kept bits RTL 10.36 dB, model 10.49 dB; 0.116% of payload erased at 10.87 dB (model 0.109%) | at most 0.3 dB above the model | `make test-top-penalty-n4` |
+| SNR at counted BER 1e-3, same channel, N = 8, commit e80749e (the same 10.37 dB on the phase estimator's branch with the noise-scaled limit and the frame rules of e80749e; not rerun on the landed design) | RTL 10.37 dB, model 10.43 dB, theory 9.80 dB: 0.57 dB above theory, 0.06 dB below the model; kept bits RTL 10.15 dB, model 10.27 dB; 0.046% of payload erased at 10.37 dB (model 0.052%) | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| SNR at counted BER 1e-3 at the default window N = 4, same channel, commit e80749e (not rerun on the landed design) | RTL 10.87 dB, model 11.04 dB, theory 9.80 dB: 1.07 dB above theory (no target at N = 4), 0.17 dB below the model; kept bits RTL 10.36 dB, model 10.49 dB; 0.116% of payload erased at 10.87 dB (model 0.109%) | at most 0.3 dB above the model | `make test-top-penalty-n4` |
 | Same as the N = 8 row with PDL ahead of the noise, three points from 10 to 11 dB, no target | counted RTL 11.21 dB, model 11.04 dB (1.41 dB above theory); kept RTL 10.76 dB, model 10.94 dB | none | `make test-top-penalty` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
-| The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules with the scaled excursion limit and the erasure on both outputs (straight-line fit, and by interpolation in parentheses), run on the merge of this release's unit branches | N = 8: 10.71 dB (10.46 dB), 0.91 dB (0.66 dB) above theory; N = 4: 11.43 dB (11.43 dB), 1.63 dB above theory; kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.275% and 0.170% (N = 8), 1.99% and 1.06% (N = 4), against 0.104%, 0.057%, 0.897% and 0.463% under the earlier rules, which gave 10.55 dB (10.44 dB) and 11.18 dB (11.15 dB) | none | `make model-ber`, `make model-ber-n4` |
-| Returning excursions 5 to 45 degrees from a quarter-turn multiple on the model, 10.5 dB, same channel, harmful events (3 or more wrong decisions in an interval) that leave wrong symbols unerased, specified rules of this release (rules before it in parentheses) | N = 4: 25 degrees 7 of 24 (41 of 47), 30 degrees 4 of 25 (35 of 51), 35 degrees 4 of 24 (27 of 47), 40 degrees 1 of 24 (13 of 49), 45 degrees 2 of 26 (6 of 52); N = 8: 13 of 22 (45 of 45), 4 of 22 (40 of 45), 7 of 22 (36 of 43), 4 of 26 (23 of 53), 2 of 29 (12 of 56); at 20 degrees and below nearly every harmful event still leaves; clean-link erasure 0.603% (0.269%) at N = 4 and 0.075% (0.025%) at N = 8 | no wrong symbol past 25 degrees from a quarter-turn multiple | `make model-excursions` (64 events an angle; the specified rules were run with `--per-folded 32`) |
+| The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules of this release (the noise-scaled excursion limit, excursion flags on their own output, the suspect flag of either polarization on both outputs, the whole interval before an early excursion flag, a confirmed window's first pilot that must be strong), straight-line fit and by interpolation in parentheses, commit 36d9034 (before a disagreeing pilot of either polarization erased both outputs) | N = 8: 10.60 dB (10.44 dB), 0.80 dB (0.64 dB) above theory; N = 4: 11.60 dB by the fit, with the counted BER still 1.24e-3 at the last point (11.5 dB), so no interpolation; kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.163% and 0.092% (N = 8), 1.08% and 0.61% (N = 4), against 0.104%, 0.057%, 0.897% and 0.463% under the rules before this release (commit e80749e), which gave 10.55 dB (10.44 dB) and 11.18 dB (11.15 dB) | none | `make model-ber`, `make model-ber-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, each mode | 408 and 409 (30.72 GBd), 493 (15.36), 658 cycles (7.68), every return warm | 4,096 cycles | `make test-top-modes-full` |
@@ -241,11 +243,11 @@ merged.
 | Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.19% (X) and 0.23% (Y) of payload (0.13% and 0.11% before excursion flags erased their whole interval), BER 8.6e-4 on kept bits | stated | `make test-top-slips-long` |
 | The same 1,000 events at N = 8, commit e80749e, replayed in four quarters as at N = 4 | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (195 with none, 805 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 8 of 49, 45 degrees 15 of 45 (32 of 94 on the earlier design), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 281 of 289; erasure overhead not rerun (0.027% and 0.018% on the earlier design) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
-| Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased except -60 degrees (18 symbols, 30 degrees from a quarter turn) and +130 degrees (10 symbols), both flagged on X only, which leaves Y unerased; the test fails (known issues). With excursion flags erasing both outputs, a rule not kept for its cost, none left any. Tests of the target run in its order with coverage off | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
-| Full-scale clipped bursts of 1, 3, 8, 17 and 32 symbols in lock at N = 4 and N = 8 | no slip counted, no wrong symbol unerased, now that the frame unit passes the burst bit on; same run, which also passes the read-back slips and fails only the block-boundary jumps of the known issues | no slip, no wrong symbol unerased | `make test-top-slips` (CI) |
+| Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased (commit f0aefe3, the CI run); on commit e80749e, before the noise-scaled excursion limit, -60 degrees (30 degrees from a quarter turn) left 25 and +130 degrees 10 | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
+| Full-scale clipped bursts of 1, 3, 8, 17 and 32 symbols in lock at N = 4 and N = 8 | no slip counted and no wrong symbol unerased, now that the frame unit passes the burst bit on (commit f0aefe3, the CI run); at N = 4 the two whole intervals around the 3-symbol burst were erased, past the taps' reach, so the test fails (known issues) | no slip, no wrong symbol unerased, erasures within the taps' reach | `make test-top-slips` (CI) |
 | A 30 dB dip held for 16 loss-of-signal windows in lock, returning 10 dB weaker (reduced build) | one fade; fade_detect from 221 cycles before the return to 23 after it, every link state read in the dip the fade state, no warm attempt in the dip; valid frames 1,404 cycles after the return | no fade end on noise; 32,768 cycles (the full-build budget scaled by 8) | `make test-top-acquisition` (CI) |
 | The same dip after a cold start at 20 dB, returning 7 and 10 dB weaker (reduced build) | both returns seen 23 cycles after the power rose, valid frames within the bound | return seen; 32,768 cycles | `make test-top-fade-return` |
-| Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
+| Phase-estimator doubt flags with the noise-scaled excursion limit, bit-exact model, 65 lanes | excursion limit at N = 4 25.3 degrees at 14 dB, 29.0 at 12 dB, 35.0 at 10.5 dB, 38.8 at 9.8 dB (32 degrees at 7.68 GBd and 14 dB); harmful returning excursions flagged at N = 4, 14 dB: 33 of 58 at -60 degrees and 30 of 60 at 65 degrees (4 and 1 with the fixed limit), 10.5 dB: 19 of 59 and 13 of 59; intervals erased whole on a clean link 0.121% at 10.5 dB and N = 4 (0.088% with the fixed limit) and 0.049% at 10.2 dB and N = 8 (0.033%) | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol; with simulator seed 2 on commit e80749e 1.43e-3 and 1.51e-4 against 1.77e-3 and 2.01e-4, each jump again one symbol; without the jumps 1 of 64 counted windows at 10.5 dB held a noise pair, which the test charges to no jump when the model gets it wrong too | match the model | `make test-top-diff` |
 | FFT search, fft_start to fft_done, full build | 1,850 cycles at full rate, 1,863 to 1,864 at /2, 1,887 to 1,890 at /4 | 2,048 cycles | `make measure-freq_est-full` |
 | `DOPPLER_RATE` against the channel's ramp, scaled from 100 MHz/s at the default window of 2^22 cycles to 2.5 THz/s at 2^13 cycles (2.5e4 times the signal, about 11,600 times the error for white frequency noise), Es/N0 20 dB, no laser phase noise, branch | 5,957,531 and 5,973,382 against 5,965,232 LSB from the ramp: -0.13% and +0.13% | readable at 100 MHz/s (the test allows 2%) | `make test-top-doppler` (CI) |
