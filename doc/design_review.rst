@@ -1077,7 +1077,8 @@ level register's range showed no fault.
      - Also erase an interval on one output when a bounding slot of the other output disagrees
        and is not weak (about 0.04 dB of counted penalty).
      - ``test-frame_pilot`` (``test_polarization_step_other_output``)
-     - fixed (a disagreeing slot of either polarization erases both outputs)
+     - fixed (a disagreeing slot of either polarization erases both outputs); the seed-2 top-level
+       run was not repeated on it
    * - R8-5
      - At 7.68 GBd (linewidth times symbol period 2e-4) and 14 dB the laser's own movement keeps
        the limit near 31°, so the -60° case of the slip test is still missed there.
@@ -1098,8 +1099,9 @@ level register's range showed no fault.
      - medium
      - Update the level a cycle after the compare and take the limit from the level two valid
        blocks back.
-     - ``make synth-unit UNIT=cpe``
-     - fixed in the RTL; the changed unit was not synthesized
+     - ``make pnr UNIT=cpe``; ``make synth-unit UNIT=cpe BUILD=full``
+     - fixed; the unit meets by 546.6 ps in its layout at the reduced size and was not synthesized
+       at full size
    * - R8-8
      - With the burst bit carried to the output, the monitor's noise estimate still took burst
        symbols, whose outer taps hold clipped samples.

@@ -285,72 +285,50 @@ Tests that fail on the design as it stands are listed in `dv/known_failures.txt`
 them report apart from failures. They and the other open points are these.
 
 - Slip containment misses its target for a carrier excursion that returns within one pilot
-  interval (design review R4-9, R5-8 and R7-3, `test_frame_pilot.test_jump_back_between_pilots`,
-  `test_top_slips.returning_excursions`). No pilot sees such an excursion, and the phase estimator
-  sees it only folded to the nearest quarter-turn multiple. A rotation by 90 or 180 degrees leaves
-  no trace at all, which is a limit of the frame format. An excursion that folds to less than the
-  doubt limits (a step of 33.75 degrees, a net move of 39.4 degrees) raises no flag. Near those
-  limits noise decides on each polarization whether the flag is raised, and the +130 degree case
-  of `test_top_slips.returning_excursions` (11 symbols ending on pilot 124) was flagged on X only,
-  on its return in the next interval, so Y kept 10 rotated symbols. A first flag within 8 + N
-  symbols of an interval's start now erases the whole interval before (the partial reach missed
-  excursions flagged only on their return), and any flag in the first symbols of a training word
-  erases interval 125. Erasing both outputs for a flag on either polarization left no wrong symbol
-  in that test, the -60 degree one included, but it doubled the clean-link cost (0.54% and 0.53% of
-  the payload at 10.5 dB and N = 4 over 12 frames in `test_top_slips.erasure_overhead`, against 0.19%
-  and 0.23%) and the frame-level model put the N = 8 penalty over its target with it and the phase
-  estimator's lower limits, so it is not built. The test still fails on the -60 and +130 degree
-  excursions. The specification asks for no wrong symbol past 25 degrees from a quarter-turn
-  multiple, so the band from 25 to about 34 degrees, and larger folded angles flagged on one
-  polarization only, still miss. `make test-top-slips-long-n8` was not rerun.
-- The long slip run on the merged design (`make test-top-slips-long` before the changes below) left
-  wrong symbols after one of 250 estimator slips, and its scoreboard named 7 rotated intervals. Six of
-  those lie in the windows of returning excursions within 25 degrees of a quarter turn, which the test
-  excuses as a limit of the frame format. The seventh is the estimator slip (-90 degrees at offset 27
-  of interval 16): Y's pilot 16 read a noise offset toward the slip, the turned pilots behind it
-  confirmed the slip from pilot 16, and interval 16 took the new correction over the 27 symbols before
-  the turn. The first pilot of a confirmed quarter-turn window now counts as disagreeing unless it
-  lies more than 67.5 degrees from the old correction (`test_frame_pilot.test_slip_after_noisy_pilot`).
-  14 of the 94 excursions 40 or 45 degrees from a quarter turn left wrong symbols in that run,
-  nearly all flagged on one polarization only. The same run on the frame unit with these rules and
-  with excursion flags erasing both outputs (the rule that was then taken out again for its cost;
-  coverage off) left no wrong symbol after any of the 500 one-way jumps and estimator slips, 4 of the
-  94 excursions 40 or 45 degrees from a quarter turn with 3 or 4 wrong symbols (excursions of 4 and 5
-  symbols that neither polarization flagged), and 4 rotated intervals, all in the windows of
-  excursions that the test excuses, and it erased 0.51% and 0.50% of the payload over 100 clean
-  frames. The run was not repeated on the final rules, where those excursions flagged on one
-  polarization only are expected back.
-- The whole interval before an early excursion flag costs about a quarter more payload than the
-  partial reach on a clean link (estimate from the phase estimator's model), and the suspect state
-  on both outputs costs nothing measurable. A disagreeing pilot on either polarization now erases
-  its two intervals on both outputs, which covers a polarization step read right by chance on one
-  output (design review R8-4) and costs about 10^-4 more of the intervals at the SNR of BER 10^-3
-  (the design review's estimate, some 0.04 dB). `make test-top-penalty` and
-  `make test-top-penalty-n4` were not rerun.
-- At the default window N = 4 the counted penalty is 1.07 dB above theory (`make test-top-penalty-n4`),
-  because the phase estimator alone costs about 0.48 dB there and the excursion rule erases whole
-  intervals (1.06% of payload at 10.2 dB on the model with this release's rules, `make model-ber-n4`). The target is met at N = 8, the window the
-  specification's penalty budget names, and at N = 4 the RTL is checked against the model only
-  (0.17 dB better than the model).
-- Doubt flags around a full-scale burst still erase symbols beyond the taps' reach
-  (`test_top_llr.clipped_bursts_and_signs`: a 13-symbol burst erased offsets -9 to -4 and 20 to
-  21 from its start), where the demapper section keeps the symbols around a clipped span. This
-  costs erasures, not wrong data.
-- Clipped bursts in lock (design review R6-7 and R7-5, `test_top_slips.clipped_bursts_no_slip`).
-  The equalizer marks its outputs within reach of a clipped burst with the burst bit, the phase
-  estimator clears reliability for them as for saturated symbols and holds its last clean
-  estimate across a window without a clean symbol. Keeping reliability for burst symbols, as first
-  planned, still let the estimator slip on the neighbours' contaminated values (3 and 6 slips on the
-  top-level burst set at N = 4 and N = 8, against 0 and 3 with reliability cleared). The frame unit
-  dropped the burst bit on its way to the demapper, so the outputs within the taps' reach of a burst
-  left unerased. It now passes the bit on, and the CI burst set (1, 3, 8, 17 and 32 symbols) counts
-  no slip and leaves no wrong symbol at N = 4 and N = 8. Every length from 1 to 32
-  (`make test-top-slips-bursts`, 14 dB) counted 1 slip at N = 4 and 1 at N = 8 (17 and 13 before the
-  burst bit, 7 and 8 with reliability kept for burst), and 11 single wrong symbols within 3 symbols
-  before or 27 after 64 bursts before the frame unit passed the bit on. The equalizer's copy of the
-  frame unit with the bit passed on left one of them (past the equalizer's reach); that run was not
-  repeated on this design. The monitor's noise estimate does not yet skip burst symbols. Doubt
-  flags still erase beyond the taps' reach around some bursts.
+  interval (design review R4-9, R5-8, R7-3 and R8-10, `test_frame_pilot.test_jump_back_between_pilots`).
+  No pilot sees such an excursion, and the phase estimator sees it only folded to the nearest
+  quarter-turn multiple, so a rotation by 90 or 180 degrees leaves no trace at all, which is a limit
+  of the frame format. The excursion limit now follows the measured movement of the estimate, between
+  a floor of 25.3 degrees (28.1 degrees at N = 8) and the former fixed 39.4 degrees. At 14 dB and
+  N = 4 the six excursions of `test_top_slips.returning_excursions` (30 to 140 degrees) now leave no
+  wrong symbol, where -60 degrees left 25 before. At 10.5 dB the limit sits near 35 degrees, so the
+  band from 25 to about 35 degrees from a quarter turn is still missed near BER 1e-3, and each output
+  is flagged by its own polarization only. Erasing both outputs for a flag on either covered the
+  cases flagged on one polarization, but doubled the clean-link cost and put the model's N = 8 figure
+  over the penalty target, so it was taken out again. `make test-top-slips-long` (1,000 events at
+  10.5 dB) was last run on commit e80749e, before this round's rules: excursions 40 and 45 degrees
+  from a quarter turn left wrong symbols in 5 of 49 and 10 of 45 events at N = 4 and in 8 of 49 and
+  15 of 45 at N = 8. It was not rerun on the landed design. The specification asks for no wrong
+  symbol past 25 degrees from a quarter-turn multiple. This was the fifth attempt at the target, and
+  the miss is listed with those figures. This is wrong data unerased.
+- In the long run on commit e80749e, one of 250 one-way jumps (event 616, -110 degrees at offset 23)
+  and one of 250 estimator slips (event 978, -90 degrees at offsets 27 to 29) left wrong symbols
+  unerased at N = 4. On Y the pilot before the slip read toward it by noise, so the slip was confirmed
+  from that pilot and the interval took the new correction before the turn (23 and 27 symbols). The
+  first pilot of a confirmed quarter-turn window now counts as disagreeing unless it lies more than
+  67.5 degrees from the old correction (design review R8-9, `test_frame_pilot.test_slip_after_noisy_pilot`).
+  The two replays (`make test-top-slips-replay SLIP_REPLAY=616` and `978`) were not rerun on the
+  landed design. The scoreboard's other six rotated intervals of that run lie inside returning
+  excursions at or 20 degrees from a quarter-turn multiple, the limit of the frame format above.
+- The erasure rules of this round cost erasures on a clean link, most at the default window N = 4.
+  On the model (`make model-ber-n4`, commit 36d9034) the counted SNR at BER 1e-3 at N = 4 moved from
+  11.18 dB to 11.60 dB by the fit, because the excursion limit follows the noise down and flags at an
+  almost constant rate, so 0.18% of the payload is still erased at 11.5 dB and the counted BER there
+  is 1.24e-3. At N = 8, the window of the penalty target, the model moved from 10.55 to 10.60 dB
+  (`make model-ber`). There is no absolute target at N = 4, and the RTL is checked against the model
+  there. `make test-top-penalty` and `make test-top-penalty-n4` were not rerun on the landed design,
+  and the model's figures were taken before a disagreeing pilot of either polarization erased both
+  outputs (estimated at about 0.04 dB more).
+- Erasures past the taps' reach around full-scale bursts (design review R8-1). The phase estimator
+  keeps comparing estimates beside a burst, so that an excursion across a burst stays flagged, and
+  those comparisons raise flags. `test_top_llr.clipped_bursts_and_signs` erases the whole interval of
+  one polarization around a 13-symbol burst, and `test_top_slips.clipped_bursts_no_slip` erases the
+  two whole intervals around a 3-symbol burst four symbols after a pilot at N = 4. Both fail for
+  these erasures only. No slip is counted and no wrong symbol leaves unerased in either, now that the
+  frame unit passes the equalizer's burst bit on to the demapper (it dropped it before, which left
+  10 of 11 single wrong symbols near bursts in `make test-top-slips-bursts`). The equalizer's burst
+  reach is now two symbols before to three after a burst symbol. `make test-top-slips-bursts` was not
+  rerun on the landed design.
 - A one-way jump on a 64-symbol block boundary, which in the payload is a pilot, erases the
   interval before that pilot as well as the one after it, two intervals where the requirement allows
   one (`test_top_slips.slips_one_interval`, a -90 degree jump at frame index 3,968 at 14 dB and
@@ -359,15 +337,13 @@ them report apart from failures. They and the other open points are these.
   frame format. No wrong symbol leaves unerased.
 - After a step of the polarization to the identity-correlation state in lock, the symbols between
   the step and the equalizer's false-lock flag rely on the frame unit's pilot rules alone. With
-  simulator seed 2 on commit e80749e, `test_top_acquisition.symmetric_false_lock_mid_frame` leaves
-  33 wrong symbols unerased on X in intervals 63 and 64, 16 of them from the other polarization
-  (`make test-seed2`), because the pilot rules judge each output alone and X's pilots after the
-  step agree by chance. `symmetric_false_lock`, which left 57 and 66 wrong symbols before, now
-  passes with seed 2, and both pass with seed 1. This is wrong data unerased.
-- With simulator seed 2 on commit e80749e, `test_top_slips.slip_next_pilot_reads_back` leaves 24
-  symbols of interval 44 turned by a quarter and unerased on X after the third slip (offset 8, the
-  next pilot reading back at 38 degrees), where Y erases that interval. It passes with seed 1. This
-  is wrong data unerased, of the same kind as the two contained events of the long N = 4 run.
+  simulator seed 2 on commit e80749e, `test_top_acquisition.symmetric_false_lock_mid_frame` left 33
+  wrong symbols unerased on X, because X's pilots after the step agreed by chance while Y's
+  disagreed. The suspect state and a disagreeing pilot that is not weak now erase on both outputs
+  (design review R8-3 and R8-4, `test_frame_pilot.test_polarization_step_other_output`). With seed 2
+  on commit e80749e `test_top_slips.slip_next_pilot_reads_back` also left 24 symbols of interval 44
+  turned on X after the third slip, where Y erased that interval. Neither seed-2 case was rerun on the
+  landed design, and both pass with seed 1 there (the CI run).
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
@@ -393,7 +369,9 @@ them report apart from failures. They and the other open points are these.
   register of the next unit, the reduced top times it whole and finds no late path across a border,
   and no RTL change shortens a register followed by one inverter. `make check-outputs` shows that
   every output of the changed kept units comes from a register through buffers and inverters only
-  (the equalizer at the reduced size).
+  (the equalizer at the reduced size). Those full-size figures were taken on the RTL before this
+  round's phase-estimator and frame-unit changes. The changed phase estimator meets by 546.6 ps in
+  its layout at the reduced size (`make pnr UNIT=cpe`) and was not synthesized at full size.
 - The unit benches have not run whole on netlists. Verilator did not finish building the
   timing-recovery wrapper's netlist (stopped after 70 minutes at 5 GB on a loaded machine), so
   `make test-gate UNIT=timing_recovery` still fails (`test-gate-timing_recovery`), and under cocotb
@@ -403,9 +381,11 @@ them report apart from failures. They and the other open points are these.
   the frequency estimator, and was not rerun on 60cd181.
 - The error of `DOPPLER_RATE` at 100 MHz/s at the default window is not measured. Its target,
   `make measure-top-doppler` (Es/N0 12 dB, linewidth x T = 5e-5, four readings), needs about
-  21 million cycles of the reduced build and was not run. From the laser and detector noise we
-  estimate 6.6 MHz/s rms on the full build and about 22 times that on the reduced build, whose
-  window holds an eighth of the channel time (frequency estimator section).
+  21 million cycles of the reduced build. A run on commit e80749e was stopped after about two hours
+  on a heavily loaded machine, before its first reading (the lock and one whole window of 2^22
+  cycles). From the laser and detector noise we estimate 6.6 MHz/s rms on the full build and about
+  22 times that on the reduced build, whose window holds an eighth of the channel time (frequency
+  estimator section).
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
 - `.ci/run` took 30 minutes (1,792 s) on a clean clone on an 8-core machine (262 tests passed, 0
