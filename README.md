@@ -85,9 +85,11 @@ Working in this release, as measured by the targets named:
   boundary. No output frame starts while the link is held.
 - Output integrity: step flags from the phase estimator (a step of 3/8 of a period) that erase the
   span of an interval from the first to the last flagged estimate with two symbols on each side,
-  excursion flags (a net move of 7/16 over 8 symbols at N of 4 and above) that erase their whole
-  interval, and the interval before when the first flag lies within 8 + N symbols of its start, the
-  suspect state of either polarization erasing both outputs, the pilot before a
+  excursion flags (a net move over 8 symbols past a limit that follows the estimate's measured
+  movement, from 25.3 degrees up to 7/16 of a period, at every N, at N = 2 and 3 on the estimate
+  that N = 4 gives) that erase their whole interval, and the interval before when the first flag
+  lies within 8 + max(N, 4) symbols of its start or in the next training word, the suspect state
+  and a disagreeing pilot that is not weak erasing on both outputs, the pilot before a
   confirmed slip counted as disagreeing when its signed error leans 22.5 degrees or more toward the
   slip, the first pilot of a confirmed quarter-turn slip counted as disagreeing when it lies within
   67.5 degrees of the old correction, pilots
