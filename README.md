@@ -192,6 +192,9 @@ merged.
 | SNR at counted BER 1e-3, same channel, N = 8 | RTL 10.37 dB, model 10.43 dB, theory 9.80 dB: 0.57 dB above theory, 0.06 dB below the model; kept bits RTL 10.15 dB, model 10.27 dB; 0.046% of payload erased at 10.37 dB (model 0.052%) | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
 | SNR at counted BER 1e-3 at the default window N = 4, same channel | RTL 10.87 dB, model 11.04 dB, theory 9.80 dB: 1.07 dB above theory (no target at N = 4), 0.17 dB below the model; kept bits RTL 10.36 dB, model 10.49 dB; 0.116% of payload erased at 10.87 dB (model 0.109%) | at most 0.3 dB above the model | `make test-top-penalty-n4` |
 | Same as the N = 8 row with PDL ahead of the noise, three points from 10 to 11 dB, no target | counted RTL 11.21 dB, model 11.04 dB (1.41 dB above theory); kept RTL 10.76 dB, model 10.94 dB | none | `make test-top-penalty` |
+| The same five BER points on commit 73dc8a8 | counted BER RTL 3.54e-3, 2.20e-3, 7.04e-4, 4.05e-4 and 2.01e-4 against the model's 3.79e-3, 1.86e-3, 1.09e-3, 4.55e-4 and 2.16e-4 (gap -0.08, +0.09, -0.21, -0.09 and -0.09 dB); erased 0.29%, 0.19%, 0.00%, 0.01% and 0.00% of payload (model 0.28%, 0.09%, 0.05%, 0.01%, 0.00%); no rotated, swapped or slipped span | match the model (0.3 dB) | `make test-top-penalty` |
+| SNR at counted BER 1e-3, N = 8, commit 73dc8a8 | RTL 10.39 dB, model 10.46 dB, theory 9.80 dB: 0.59 dB above theory, 0.07 dB below the model; kept bits RTL 10.15 dB, model 10.27 dB; 0.045% of payload erased at 10.39 dB (model 0.057%) | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| The same with PDL ahead of the noise, three points from 10 to 11 dB, commit 73dc8a8, no target | counted RTL 11.58 dB, model 11.13 dB (1.78 dB above theory), the 11 dB point erasing 0.20% of payload on the RTL; kept RTL 10.76 dB, model 10.93 dB | none | `make test-top-penalty` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
 | The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules with the scaled excursion limit and the erasure on both outputs (straight-line fit, and by interpolation in parentheses), run on the merge of this release's unit branches | N = 8: 10.71 dB (10.46 dB), 0.91 dB (0.66 dB) above theory; N = 4: 11.43 dB (11.43 dB), 1.63 dB above theory; kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.275% and 0.170% (N = 8), 1.99% and 1.06% (N = 4), against 0.104%, 0.057%, 0.897% and 0.463% under the earlier rules, which gave 10.55 dB (10.44 dB) and 11.18 dB (11.15 dB) | none | `make model-ber`, `make model-ber-n4` |
 | Returning excursions 5 to 45 degrees from a quarter-turn multiple on the model, 10.5 dB, same channel, harmful events (3 or more wrong decisions in an interval) that leave wrong symbols unerased, specified rules of this release (rules before it in parentheses) | N = 4: 25 degrees 7 of 24 (41 of 47), 30 degrees 4 of 25 (35 of 51), 35 degrees 4 of 24 (27 of 47), 40 degrees 1 of 24 (13 of 49), 45 degrees 2 of 26 (6 of 52); N = 8: 13 of 22 (45 of 45), 4 of 22 (40 of 45), 7 of 22 (36 of 43), 4 of 26 (23 of 53), 2 of 29 (12 of 56); at 20 degrees and below nearly every harmful event still leaves; clean-link erasure 0.603% (0.269%) at N = 4 and 0.075% (0.025%) at N = 8 | no wrong symbol past 25 degrees from a quarter-turn multiple | `make model-excursions` (64 events an angle; the specified rules were run with `--per-folded 32`) |
@@ -207,10 +210,15 @@ merged.
 | The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, same commit and run | 40 degrees: 5 of 49 left wrong symbols unerased, 45 degrees: 10 of 45 (24 of 94 past 25 degrees on the earlier design), 25 degrees: none of 19, 20 degrees: 61 of 65, 3 and 10 degrees: none of 33, 0 degrees: 263 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.19% (X) and 0.23% (Y) of payload (0.13% and 0.11% before excursion flags erased their whole interval), BER 8.6e-4 on kept bits | stated | `make test-top-slips-long` |
 | The same 1,000 events at N = 8, commit e80749e, replayed in four quarters as at N = 4 | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (195 with none, 805 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 8 of 49, 45 degrees 15 of 45 (32 of 94 on the earlier design), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 281 of 289; erasure overhead not rerun (0.027% and 0.018% on the earlier design) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
+| Slip containment, the same 1,000 events at N = 4 on commit 73dc8a8, replayed in four quarters of 250 events as on e80749e | at most 1 corrupted interval per event (160 with none, 840 with one); none of the 250 estimator slips left wrong symbols unerased, event 978 included (-90 degrees over offsets 27 to 29, now erased on both outputs); one of the 250 one-way jumps did, event 616 (-110 degrees at offset 23), which leaves 23 wrong symbols of its interval on Y as before; the scoreboard found 6 intervals rotated without erasure in 635 frames, that one and five inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions 70 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 none of 19, 50 2 of 29, 70 21 of 23, 110 20 of 21, 135 7 of 26, 160 19 of 21, none at 3, 10 and 25) and 261 of 289 at 90 and 180 degrees | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
+| The same N = 4 run on commit 73dc8a8 by folded angle, returning excursions only | 40 degrees: 3 of 49 left wrong symbols unerased, 45 degrees: 7 of 45 (10 of 94 past 25 degrees, 15 on e80749e, and in 7 of the 10 the other output erased the interval), 25 degrees: none of 19, 20 degrees: 60 of 65, 3 and 10 degrees: none of 33, 0 degrees: 261 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
+| The same 1,000 events at N = 8 on commit 73dc8a8, replayed in four quarters | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (171 with none, 829 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 5 of 49, 45 degrees 11 of 45 (16 of 94 past 25 degrees, 23 on e80749e, 8 of the 16 erased on the other output), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 279 of 289; erasure overhead not run | at most one 32-symbol interval, erased; no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
+| The same slips with simulator seed 2, commit 73dc8a8 | the third slip (offset 8 after pilot 44) still leaves 24 symbols of its interval turned by a quarter and unerased on X, where Y erases that interval, as on e80749e; the module's other tests pass except the listed block-boundary test, which with this seed also erases two intervals for a -135 degree jump and a -180 degree ramp off a block boundary (no wrong symbol) | at most one 32-symbol interval a slip, erased | `make test-top-slips SEED=2` (fails) |
 | Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased except -60 degrees (18 symbols, 30 degrees from a quarter turn) and +130 degrees (10 symbols), both flagged on X only, which leaves Y unerased; the test fails (known issues). With excursion flags erasing both outputs, a rule not kept for its cost, none left any. Tests of the target run in its order with coverage off | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
 | Full-scale clipped bursts of 1, 3, 8, 17 and 32 symbols in lock at N = 4 and N = 8 | no slip counted, no wrong symbol unerased, now that the frame unit passes the burst bit on; same run, which also passes the read-back slips and fails only the block-boundary jumps of the known issues | no slip, no wrong symbol unerased | `make test-top-slips` (CI) |
 | A 30 dB dip held for 16 loss-of-signal windows in lock, returning 10 dB weaker (reduced build) | one fade; fade_detect from 221 cycles before the return to 23 after it, every link state read in the dip the fade state, no warm attempt in the dip; valid frames 1,404 cycles after the return | no fade end on noise; 32,768 cycles (the full-build budget scaled by 8) | `make test-top-acquisition` (CI) |
+| The acquisition module with simulator seed 2, commit 73dc8a8 | all 13 tests pass; after the identity-correlation step in mid-frame (`symmetric_false_lock_mid_frame`) no wrong or swapped symbol leaves unerased (33 wrong and 16 swapped on e80749e), valid frames 6,018 cycles after it | no unerased wrong data; 262,144 cycles | `make test-top-acquisition SEED=2` |
 | The same dip after a cold start at 20 dB, returning 7 and 10 dB weaker (reduced build) | both returns seen 23 cycles after the power rose, valid frames within the bound | return seen; 32,768 cycles | `make test-top-fade-return` |
 | Phase-estimator doubt flags, model, N = 4, at 9.8 and 10.2 dB | 0.66% and 0.31% of intervals hold a flag, and the span rule erases 0.15% and 0.074% of the payload (2.55% of intervals erased whole at 9.8 dB before); every slip within 16 symbols of a flag; 84 to 95% of returning 40 to 50 degree excursions and 69% of 135 degree ones flagged at 10.5 dB, 2% of 70, 110 and 160, none of 90 or 180 | stated | `make measure-cpe-doubt` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame, branch | BER 1.43e-3 and 2.27e-4 against the model's 1.65e-3 and 2.74e-4; each jump costs one symbol; with simulator seed 2 on commit e80749e 1.43e-3 and 1.51e-4 against 1.77e-3 and 2.01e-4, each jump again one symbol; without the jumps 1 of 64 counted windows at 10.5 dB held a noise pair, which the test charges to no jump when the model gets it wrong too | match the model | `make test-top-diff` |
