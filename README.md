@@ -228,13 +228,10 @@ merged.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
-| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, about 2.3e5 bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the specified erasure rules | counted BER RTL 3.32e-3, 2.09e-3, 7.04e-4, 4.05e-4 and 2.01e-4 against the model's 3.43e-3, 1.72e-3, 1.09e-3, 4.55e-4 and 2.16e-4 (gap -0.06, +0.10, -0.19, -0.09 and -0.10 dB); erased 0.25%, 0.17%, 0.00%, 0.01% and 0.00% of payload (model 0.21%, 0.06%, 0.05%, 0.01%, 0.00%); no rotated, swapped or slipped span | match the model (0.3 dB) | `make test-top-ber`, `make test-top-penalty` |
-| SNR at counted BER 1e-3, same channel, N = 8, commit e80749e (the same 10.37 dB on the phase estimator's branch with the noise-scaled limit and the frame rules of e80749e; not rerun on the landed design) | RTL 10.37 dB, model 10.43 dB, theory 9.80 dB: 0.57 dB above theory, 0.06 dB below the model; kept bits RTL 10.15 dB, model 10.27 dB; 0.046% of payload erased at 10.37 dB (model 0.052%) | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| SNR at counted BER 1e-3 at the default window N = 4, same channel, commit e80749e (not rerun on the landed design) | RTL 10.87 dB, model 11.04 dB, theory 9.80 dB: 1.07 dB above theory (no target at N = 4), 0.17 dB below the model; kept bits RTL 10.36 dB, model 10.49 dB; 0.116% of payload erased at 10.87 dB (model 0.109%) | at most 0.3 dB above the model | `make test-top-penalty-n4` |
-| Same as the N = 8 row with PDL ahead of the noise, three points from 10 to 11 dB, no target | counted RTL 11.21 dB, model 11.04 dB (1.41 dB above theory); kept RTL 10.76 dB, model 10.94 dB | none | `make test-top-penalty` |
-| The same five BER points on commit 73dc8a8 | counted BER RTL 3.54e-3, 2.20e-3, 7.04e-4, 4.05e-4 and 2.01e-4 against the model's 3.79e-3, 1.86e-3, 1.09e-3, 4.55e-4 and 2.16e-4 (gap -0.08, +0.09, -0.21, -0.09 and -0.09 dB); erased 0.29%, 0.19%, 0.00%, 0.01% and 0.00% of payload (model 0.28%, 0.09%, 0.05%, 0.01%, 0.00%); no rotated, swapped or slipped span | match the model (0.3 dB) | `make test-top-penalty` |
+| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, about 2.3e5 bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the specified erasure rules, commit 73dc8a8 | counted BER RTL 3.54e-3, 2.20e-3, 7.04e-4, 4.05e-4 and 2.01e-4 against the model's 3.79e-3, 1.86e-3, 1.09e-3, 4.55e-4 and 2.16e-4 (gap -0.08, +0.09, -0.21, -0.09 and -0.09 dB); erased 0.29%, 0.19%, 0.00%, 0.01% and 0.00% of payload (model 0.28%, 0.09%, 0.05%, 0.01%, 0.00%); no rotated, swapped or slipped span | match the model (0.3 dB) | `make test-top-penalty` |
 | SNR at counted BER 1e-3, N = 8, commit 73dc8a8 | RTL 10.39 dB, model 10.46 dB, theory 9.80 dB: 0.59 dB above theory, 0.07 dB below the model; kept bits RTL 10.15 dB, model 10.27 dB; 0.045% of payload erased at 10.39 dB (model 0.057%) | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
 | The same with PDL ahead of the noise, three points from 10 to 11 dB, commit 73dc8a8, no target | counted RTL 11.58 dB, model 11.13 dB (1.78 dB above theory), the 11 dB point erasing 0.20% of payload on the RTL; kept RTL 10.76 dB, model 10.93 dB | none | `make test-top-penalty` |
+| SNR at counted BER 1e-3 at the default window N = 4, same channel, commit e80749e (not rerun on the landed design) | RTL 10.87 dB, model 11.04 dB, theory 9.80 dB: 1.07 dB above theory (no target at N = 4), 0.17 dB below the model; kept bits RTL 10.36 dB, model 10.49 dB; 0.116% of payload erased at 10.87 dB (model 0.109%) | at most 0.3 dB above the model | `make test-top-penalty-n4` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
 | The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules of this release (the noise-scaled excursion limit, excursion flags on their own output, the suspect flag of either polarization on both outputs, the whole interval before an early excursion flag, a confirmed window's first pilot that must be strong), straight-line fit and by interpolation in parentheses, commit 36d9034 (before a disagreeing pilot of either polarization erased both outputs) | N = 8: 10.60 dB (10.44 dB), 0.80 dB (0.64 dB) above theory; N = 4: 11.60 dB by the fit, with the counted BER still 1.24e-3 at the last point (11.5 dB), so no interpolation; kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.163% and 0.092% (N = 8), 1.08% and 0.61% (N = 4), against 0.104%, 0.057%, 0.897% and 0.463% under the rules before this release (commit e80749e), which gave 10.55 dB (10.44 dB) and 11.18 dB (11.15 dB) | none | `make model-ber`, `make model-ber-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
@@ -245,11 +242,8 @@ merged.
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization and phase, full build | 665 and 401 cycles | 4,096 cycles | `make test-top-acquisition-full` |
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps, turns and estimator slips of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary (reduced build), commit e80749e, replayed in four quarters of 250 events on the long run's codes, each from a cold start 32 frames ahead | at most 1 corrupted interval per event (182 with none, 818 with one); one of the 250 one-way jumps (-110 degrees at offset 23) and one of the 250 estimator slips (-90 degrees over offsets 27 to 29) left wrong symbols unerased, both off a block boundary; the scoreboard found 8 intervals rotated without erasure in 635 frames, those two and six inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions 76 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 2 of 19, 50 4 of 29, 70 22 of 23, 110 20 of 21, 135 8 of 26, 160 19 of 21) and 263 of 289 at 90 and 180 degrees (a limit of the frame format) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
-| The same 1,000 events by folded angle (distance from the nearest multiple of 90 degrees), returning excursions only, same commit and run | 40 degrees: 5 of 49 left wrong symbols unerased, 45 degrees: 10 of 45 (24 of 94 past 25 degrees on the earlier design), 25 degrees: none of 19, 20 degrees: 61 of 65, 3 and 10 degrees: none of 33, 0 degrees: 263 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
-| Erasure overhead on a clean link, same SNR, 100 frames, same build | 0.19% (X) and 0.23% (Y) of payload (0.13% and 0.11% before excursion flags erased their whole interval), BER 8.6e-4 on kept bits | stated | `make test-top-slips-long` |
-| The same 1,000 events at N = 8, commit e80749e, replayed in four quarters as at N = 4 | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (195 with none, 805 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 8 of 49, 45 degrees 15 of 45 (32 of 94 on the earlier design), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 281 of 289; erasure overhead not rerun (0.027% and 0.018% on the earlier design) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
-| Slip containment, the same 1,000 events at N = 4 on commit 73dc8a8, replayed in four quarters of 250 events as on e80749e | at most 1 corrupted interval per event (160 with none, 840 with one); none of the 250 estimator slips left wrong symbols unerased, event 978 included (-90 degrees over offsets 27 to 29, now erased on both outputs); one of the 250 one-way jumps did, event 616 (-110 degrees at offset 23), which leaves 23 wrong symbols of its interval on Y as before; the scoreboard found 6 intervals rotated without erasure in 635 frames, that one and five inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions 70 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 none of 19, 50 2 of 29, 70 21 of 23, 110 20 of 21, 135 7 of 26, 160 19 of 21, none at 3, 10 and 25) and 261 of 289 at 90 and 180 degrees | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
+| Erasure overhead on a clean link, same SNR, 100 frames, reduced build, commit e80749e (not rerun on the landed design) | 0.19% (X) and 0.23% (Y) of payload (0.13% and 0.11% before excursion flags erased their whole interval), BER 8.6e-4 on kept bits | stated | `make test-top-slips-long` |
+| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps, turns and estimator slips of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary (reduced build), commit 73dc8a8, replayed in four quarters of 250 events | at most 1 corrupted interval per event (160 with none, 840 with one); none of the 250 estimator slips left wrong symbols unerased, event 978 included (-90 degrees over offsets 27 to 29, now erased on both outputs); one of the 250 one-way jumps did, event 616 (-110 degrees at offset 23), which leaves 23 wrong symbols of its interval on Y as before; the scoreboard found 6 intervals rotated without erasure in 635 frames, that one and five inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions 70 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 none of 19, 50 2 of 29, 70 21 of 23, 110 20 of 21, 135 7 of 26, 160 19 of 21, none at 3, 10 and 25) and 261 of 289 at 90 and 180 degrees | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | The same N = 4 run on commit 73dc8a8 by folded angle, returning excursions only | 40 degrees: 3 of 49 left wrong symbols unerased, 45 degrees: 7 of 45 (10 of 94 past 25 degrees, 15 on e80749e, and in 7 of the 10 the other output erased the interval), 25 degrees: none of 19, 20 degrees: 60 of 65, 3 and 10 degrees: none of 33, 0 degrees: 261 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | The same 1,000 events at N = 8 on commit 73dc8a8, replayed in four quarters | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (171 with none, 829 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 5 of 49, 45 degrees 11 of 45 (16 of 94 past 25 degrees, 23 on e80749e, 8 of the 16 erased on the other output), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 279 of 289; erasure overhead not run | at most one 32-symbol interval, erased; no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
@@ -307,30 +301,35 @@ them report apart from failures. They and the other open points are these.
   band from 25 to about 35 degrees from a quarter turn is still missed near BER 1e-3, and each output
   is flagged by its own polarization only. Erasing both outputs for a flag on either covered the
   cases flagged on one polarization, but doubled the clean-link cost and put the model's N = 8 figure
-  over the penalty target, so it was taken out again. `make test-top-slips-long` (1,000 events at
-  10.5 dB) was last run on commit e80749e, before this round's rules: excursions 40 and 45 degrees
-  from a quarter turn left wrong symbols in 5 of 49 and 10 of 45 events at N = 4 and in 8 of 49 and
-  15 of 45 at N = 8. It was not rerun on the landed design. The specification asks for no wrong
-  symbol past 25 degrees from a quarter-turn multiple. This was the fifth attempt at the target, and
-  the miss is listed with those figures. This is wrong data unerased.
-- In the long run on commit e80749e, one of 250 one-way jumps (event 616, -110 degrees at offset 23)
-  and one of 250 estimator slips (event 978, -90 degrees at offsets 27 to 29) left wrong symbols
-  unerased at N = 4. On Y the pilot before the slip read toward it by noise, so the slip was confirmed
-  from that pilot and the interval took the new correction before the turn (23 and 27 symbols). The
-  first pilot of a confirmed quarter-turn window now counts as disagreeing unless it lies more than
-  67.5 degrees from the old correction (design review R8-9, `test_frame_pilot.test_slip_after_noisy_pilot`).
-  The two replays (`make test-top-slips-replay SLIP_REPLAY=616` and `978`) were not rerun on the
-  landed design. The scoreboard's other six rotated intervals of that run lie inside returning
-  excursions at or 20 degrees from a quarter-turn multiple, the limit of the frame format above.
+  over the penalty target, so it was taken out again. In the 1,000 events at 10.5 dB of the long
+  slip run, replayed in four quarters on commit 73dc8a8 (`make test-top-slips-replay`), excursions
+  40 and 45 degrees from a quarter turn left wrong symbols in 3 of 49 and 7 of 45 events at N = 4
+  (5 and 10 on e80749e) and in 5 of 49 and 11 of 45 at N = 8 (8 and 15), and in most of them the
+  other output erased the interval. The specification asks for no wrong symbol past 25 degrees from
+  a quarter-turn multiple. This was the fifth attempt at the target, and the miss is listed with
+  those figures. This is wrong data unerased.
+- In the same run at N = 4 one of 250 one-way jumps (event 616, -110 degrees at offset 23 after
+  pilot 83) leaves 23 wrong symbols unerased on Y, on commit 73dc8a8 as on e80749e. X confirms the
+  jump from pilot 84 and erases interval 83. On Y the pilot before the jump read toward it by noise
+  and strongly, so Y confirms from pilot 83 and interval 83 takes the new correction before the
+  turn. Event 978 of e80749e (an estimator slip at offsets 27 to 29 with the same pattern, but a
+  pilot within 67.5 degrees of the old correction) is clean now, because the first pilot of a
+  confirmed quarter-turn window counts as disagreeing unless it lies more than 67.5 degrees from the
+  old correction (design review R8-9, `test_frame_pilot.test_slip_after_noisy_pilot`). The review's
+  other fix, erasing an interval on both outputs when either output's correction changes there, is
+  not built. `make test-top-slips-replay SLIP_REPLAY=616` replays the event. The scoreboard's other
+  rotated intervals lie inside returning excursions at or 20 degrees from a quarter-turn multiple,
+  the limit of the frame format. This is wrong data unerased.
 - The erasure rules of this round cost erasures on a clean link, most at the default window N = 4.
   On the model (`make model-ber-n4`, commit 36d9034) the counted SNR at BER 1e-3 at N = 4 moved from
   11.18 dB to 11.60 dB by the fit, because the excursion limit follows the noise down and flags at an
   almost constant rate, so 0.18% of the payload is still erased at 11.5 dB and the counted BER there
   is 1.24e-3. At N = 8, the window of the penalty target, the model moved from 10.55 to 10.60 dB
-  (`make model-ber`). There is no absolute target at N = 4, and the RTL is checked against the model
-  there. `make test-top-penalty` and `make test-top-penalty-n4` were not rerun on the landed design,
-  and the model's figures were taken before a disagreeing pilot of either polarization erased both
-  outputs (estimated at about 0.04 dB more).
+  (`make model-ber`), and the RTL measures 10.39 dB, 0.59 dB above theory, on commit 73dc8a8
+  (`make test-top-penalty`). There is no absolute target at N = 4, and the RTL is checked against
+  the model there. `make test-top-penalty-n4` was not rerun on the landed design, and no figure was
+  taken after a disagreeing pilot of either polarization was made to erase both outputs (estimated
+  at about 0.04 dB more).
 - Erasures past the taps' reach around full-scale bursts (design review R8-1). The phase estimator
   keeps comparing estimates beside a burst, so that an excursion across a burst stays flagged, and
   those comparisons raise flags. `test_top_llr.clipped_bursts_and_signs` erases the whole interval of
@@ -351,11 +350,14 @@ them report apart from failures. They and the other open points are these.
   the step and the equalizer's false-lock flag rely on the frame unit's pilot rules alone. With
   simulator seed 2 on commit e80749e, `test_top_acquisition.symmetric_false_lock_mid_frame` left 33
   wrong symbols unerased on X, because X's pilots after the step agreed by chance while Y's
-  disagreed. The suspect state and a disagreeing pilot that is not weak now erase on both outputs
-  (design review R8-3 and R8-4, `test_frame_pilot.test_polarization_step_other_output`). With seed 2
-  on commit e80749e `test_top_slips.slip_next_pilot_reads_back` also left 24 symbols of interval 44
-  turned on X after the third slip, where Y erased that interval. Neither seed-2 case was rerun on the
-  landed design, and both pass with seed 1 there (the CI run).
+  disagreed. The suspect state of either polarization now erases both outputs, and on commit 73dc8a8
+  the seed-2 acquisition set passes (design review R8-3). A disagreeing pilot that is not weak now
+  erases both outputs too (R8-4, `test_frame_pilot.test_polarization_step_other_output`), which was
+  not run at the top level with seed 2.
+- With simulator seed 2, `test_top_slips.slip_next_pilot_reads_back` leaves 24 symbols of interval
+  44 turned by a quarter and unerased on X after the third slip, where Y erases that interval, on
+  commit 73dc8a8 as on e80749e. It passes with seed 1. Whether the disagreeing-pilot rule of R8-4
+  covers it was not run. This is wrong data unerased.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
