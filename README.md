@@ -385,7 +385,13 @@ them report apart from failures. They and the other open points are these.
   every output of the changed kept units comes from a register through buffers and inverters only
   (the equalizer at the reduced size). Those full-size figures were taken on the RTL before this
   round's phase-estimator and frame-unit changes. The changed phase estimator meets by 546.6 ps in
-  its layout at the reduced size (`make pnr UNIT=cpe`) and was not synthesized at full size.
+  its layout at the reduced size (`make pnr UNIT=cpe`) and was not synthesized at full size. Taking
+  the frame chain's slot index from the carried position, with a warm lock that moves the grid
+  writing the skipped slots as not judged, brought the frame unit to 439 ps short at full size and
+  the reduced top to 78 ps short, now in the monitor's noise estimate (branch, not landed, because
+  its CI run did not fit this round). What remains in the frame unit is the chain deciding pilots one
+  after another within a cycle, which needs a parallel window decision. This is the first attempt
+  at that path.
 - The unit benches have not run whole on netlists. Verilator did not finish building the
   timing-recovery wrapper's netlist (stopped after 70 minutes at 5 GB on a loaded machine), so
   `make test-gate UNIT=timing_recovery` still fails (`test-gate-timing_recovery`), and under cocotb
