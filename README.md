@@ -221,7 +221,8 @@ whose Verilator build did not finish, and four times larger.
 
 Figures from the runs named; the reduced build unless stated. SNR is Es/N0 per polarization.
 Commit 73dc8a8 is the landed design before a disagreeing pilot of either polarization was made to
-erase both outputs (design review R8-4), and e80749e the design before this round's changes. A row
+erase both outputs (design review R8-4), 8670d79 has the landed RTL, and e80749e is the design
+before this round's changes. A row
 marked "earlier design" was last run before this release's changes and was not repeated on it; a
 row marked "branch" was run on the unit's own branch of this release before the branches were
 merged.
@@ -248,6 +249,7 @@ merged.
 | The same 1,000 events at N = 8 on commit 73dc8a8, replayed in four quarters | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (171 with none, 829 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 5 of 49, 45 degrees 11 of 45 (16 of 94 past 25 degrees, 23 on e80749e, 8 of the 16 erased on the other output), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 279 of 289; erasure overhead not run | at most one 32-symbol interval, erased; no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
 | The same slips with simulator seed 2, commit 73dc8a8 | the third slip (offset 8 after pilot 44) still leaves 24 symbols of its interval turned by a quarter and unerased on X, where Y erases that interval, as on e80749e; the module's other tests pass except the listed block-boundary test, which with this seed also erases two intervals for a -135 degree jump and a -180 degree ramp off a block boundary (no wrong symbol) | at most one 32-symbol interval a slip, erased | `make test-top-slips SEED=2` (fails) |
+| The slip module with simulator seed 2, commit 8670d79 (with a disagreeing pilot of either polarization erasing both outputs) | every test passes except the listed block-boundary test; the read-back slips leave no wrong symbol, and the burst set erases within the taps' reach with this seed | at most one 32-symbol interval a slip, erased | `make test-top-slips SEED=2` |
 | Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased (commit f0aefe3, the CI run); on commit e80749e, before the noise-scaled excursion limit, -60 degrees (30 degrees from a quarter turn) left 25 and +130 degrees 10 | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
 | Full-scale clipped bursts of 1, 3, 8, 17 and 32 symbols in lock at N = 4 and N = 8 | no slip counted and no wrong symbol unerased, now that the frame unit passes the burst bit on (commit f0aefe3, the CI run); at N = 4 the two whole intervals around the 3-symbol burst were erased, past the taps' reach, so the test fails (known issues) | no slip, no wrong symbol unerased, erasures within the taps' reach | `make test-top-slips` (CI) |
 | A 30 dB dip held for 16 loss-of-signal windows in lock, returning 10 dB weaker (reduced build) | one fade; fade_detect from 221 cycles before the return to 23 after it, every link state read in the dip the fade state, no warm attempt in the dip; valid frames 1,404 cycles after the return | no fade end on noise; 32,768 cycles (the full-build budget scaled by 8) | `make test-top-acquisition` (CI) |
@@ -352,12 +354,11 @@ them report apart from failures. They and the other open points are these.
   wrong symbols unerased on X, because X's pilots after the step agreed by chance while Y's
   disagreed. The suspect state of either polarization now erases both outputs, and on commit 73dc8a8
   the seed-2 acquisition set passes (design review R8-3). A disagreeing pilot that is not weak now
-  erases both outputs too (R8-4, `test_frame_pilot.test_polarization_step_other_output`), which was
-  not run at the top level with seed 2.
-- With simulator seed 2, `test_top_slips.slip_next_pilot_reads_back` leaves 24 symbols of interval
-  44 turned by a quarter and unerased on X after the third slip, where Y erases that interval, on
-  commit 73dc8a8 as on e80749e. It passes with seed 1. Whether the disagreeing-pilot rule of R8-4
-  covers it was not run. This is wrong data unerased.
+  erases both outputs too (R8-4, `test_frame_pilot.test_polarization_step_other_output`). With seed 2
+  `test_top_slips.slip_next_pilot_reads_back` left 24 symbols of interval 44 turned on X after the
+  third slip, where Y erased that interval, on e80749e and on 73dc8a8. On commit 8670d79, with the
+  R8-4 rule, the slip module passes with seed 2 apart from the listed block-boundary test
+  (`make test-top-slips SEED=2`). The acquisition set was not rerun with seed 2 on that commit.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed
   (1 in 20 modelled starts at 20 dB, 9 in 20 at 6.8 dB, design review R5-5). A fade returning at
   that state comes back warm with one re-seed within 2,157 cycles on the full build at every rate,
