@@ -311,7 +311,8 @@ them report apart from failures. They and the other open points are these.
   a quarter-turn multiple. This was the fifth attempt at the target, and the miss is listed with
   those figures. This is wrong data unerased.
 - In the same run at N = 4 one of 250 one-way jumps (event 616, -110 degrees at offset 23 after
-  pilot 83) leaves 23 wrong symbols unerased on Y, on commit 73dc8a8 as on e80749e. X confirms the
+  pilot 83) leaves 23 wrong symbols unerased on Y, on commits e80749e, 73dc8a8 and 8670d79 (the
+  landed RTL, `make test-top-slips-replay SLIP_REPLAY=616`). X confirms the
   jump from pilot 84 and erases interval 83. On Y the pilot before the jump read toward it by noise
   and strongly, so Y confirms from pilot 83 and interval 83 takes the new correction before the
   turn. Event 978 of e80749e (an estimator slip at offsets 27 to 29 with the same pattern, but a
