@@ -1118,7 +1118,10 @@ level register's range showed no fault.
        67.5° from the old correction, which erases both of its intervals.
      - ``test-frame_pilot`` (``test_slip_after_noisy_pilot``); ``make test-top-slips-replay
        SLIP_REPLAY=616`` and ``978``
-     - fixed in the frame unit; the replays and the long runs were not rerun on it
+     - partly fixed: event 978 is clean in the long run, but in event 616 the pilot before the
+       jump read strongly toward it, so Y still confirms from it and leaves 23 wrong symbols; the
+       review's other fix, erasing an interval on both outputs when either output's correction
+       changes there, is not built (known issue)
    * - R8-10
      - Erasing both outputs for an excursion flag of either polarization, with the scaled limit,
        put the model's counted N = 8 figure 0.91 dB above theory by the fit and quadrupled the
