@@ -276,7 +276,7 @@ merged.
 | Histogram updates of the two bins of one RAM word in consecutive cycles, with window reads meeting them, at both ends of both histograms | 192 runs, 450 samples, 256 reads, every count as kept from the stimulus | exact | `make test-monitor` (CI) |
 | Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 66 or 67 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 177 cycles in the old mode (the supervisor's drain for the 36-block delay line), then starts cold; valid frames 6,259 and 5,177 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
 | Both resets alone in mid-frame at 15.36 GBd differential and 7.68 GBd BPSK, an access in the first cycle after each | lock 6,326 and 8,463 cycles, relock 8,698 and 9,215 after the rst_n release; preset_n cut no frame | 262,144 cycles | `make test-top-mode-change-long` |
-| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged | 97.2% of lines, 97.3% of branches; every unit at 93.7% of lines and 93.6% of branches or more, rtl/common at 100% of lines (42 of 42, 10 more excluded with reasons) and 100% of branches | 90% | `make coverage` after `make test` |
+| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged, commit 78a33e4 | 97.2% of lines, 97.4% of branches; every unit at 93.7% of lines and 94.0% of branches or more, rtl/common at 100% of lines (42 of 42, 10 more excluded with reasons) and 100% of branches | 90% | `make coverage` after `make test` |
 | Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 66 of 67 hit, 1 excluded (reached outside CI only, by `make test-top-mode-change-long`) | every point hit or excluded with a reason | `make coverage` after `make test` |
 | Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock with warm attempts | all pass, unbounded (k-induction or pdr), the mode-change rules included; the simulation twins ran 80,000 cycles with 25 locks, 13 of them warm | prove | `make formal` |
 | Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (`make mutants` now runs the M24 bound proof, which passed in the CI run; on a heavily loaded machine it once ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
@@ -410,10 +410,13 @@ them report apart from failures. They and the other open points are these.
   estimator section).
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
-- `.ci/run` took 30 minutes (1,792 s) on a clean clone on an 8-core machine (262 tests passed, 0
-  failed, 5 known failures apart; 28 faults killed and 2 waived, the M24 proof passing), at the
-  30-minute aim. The top-level modules run one after the other on one core, so on 2 cores the run
-  will take longer, and it has not been measured there yet. The M24 waiver rests on a bound proof of the noise module
-  (`dv/mutants/equivalence/M24_bound.sby`), which `make mutants` runs and fails on. It needs about
-  11 to 16 minutes of one core, and on a heavily loaded machine it once ended at the script's
-  1,800-second time-out, which fails the target.
+- `.ci/run` took 33 minutes (2,008 s) on a clean clone of commit 78a33e4 on an 8-core machine,
+  where other simulations used four of the cores for part of the run (268 tests passed, 0 failed, 4
+  known failures apart; coverage 97.2% of lines and 97.4% of branches, 66 of 67 cover points hit and
+  1 excluded; every proof passed; 28 faults killed and 2 waived, the M24 proof passing). That is
+  over the 30-minute aim. Restricted to two cores (`taskset -c 0,1`, where `nproc` gives 2), on
+  commit e80749e while the other six cores ran other jobs, it passed in 56 minutes, within the
+  120-minute limit. Neither run had the machine to itself. The M24 waiver rests on a bound proof of
+  the noise module (`dv/mutants/equivalence/M24_bound.sby`), which `make mutants` runs and fails
+  on. It needs about 11 to 16 minutes of one core, and on a heavily loaded machine it once ended at
+  the script's 1,800-second time-out, which fails the target.
