@@ -114,8 +114,8 @@ module scv_cpe_unwrap
         else if (step <= -HALF) jump[p][i] = 2'd1;
         else jump[p][i] = 2'd0;
 
-        // A step of 3/8 of a period or more on the shorter arc from N = 4 on, where the excursion
-        // rule catches slower moves. Below, without that rule, a quarter period is kept.
+        // A step of 3/8 of a period or more on the shorter arc from N = 4 on. Below, where the
+        // estimate slips more often, a quarter period is kept.
         if (stage_window >= 4'(N_WIDE_STEP)) begin
           wide_step[p][i] = both_clean && step >= -STEP_HIGH && step <= STEP_HIGH
               && (step >= STEP_LOW || step <= -STEP_LOW);
