@@ -243,6 +243,14 @@ of all pilots of that window. Every slot written by a step gets the suspect flag
 end of that step. A pending pilot with a nonzero offset is written as disagreeing, so an interval that
 must leave before its window is decided is erased, never rotated.
 
+The slot index of a step is taken from the position carried from the block before, never from the
+detecting lane, to keep the correlator's result off the path into the table. A block that moves the
+grid on a warm lock therefore writes its pilots, which are not judged, into the slots of the carried
+grid. Its pilots on the new grid (frame indices 64 and 96, slots 1 and 2, where the block holds them)
+are written as not judged as well, in the same step. The extra slots either belong to the frame that
+the move ends, whose symbols leave erased, or are rewritten by their own pilots before any interval
+that they bound leaves.
+
 A decided pilot gets its class from the way its window ended. c is the correction before the
 decision, and h the pilot's hard offset against it.
 
@@ -658,10 +666,13 @@ Limits and known issues
   10^-3 (not measured here). A miss costs erased intervals, never rotated ones.
 * In the full build the chain takes the training word and up to three pilots in one cycle, and each
   step can decide four pilots. Synthesis of the unit at full size (``make synth-unit
-  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 26 ps to spare by the layout estimate, with
-  the chain into the slot table as the latest path. The margin moved between -122 ps and +32 ps
-  over the last changes to the chain, so it is the path to watch. Deciding a window's four pilots
-  in parallel rather than one after the other would give it room.
+  UNIT=frame_pilot BUILD=full``) misses 2.083 ns by 439 ps by the layout estimate. The latest path
+  runs from the lock state through the training-word step and the three pilot steps into the
+  suspect bits of the slot table, about 65 cells. Deciding a window's four pilots in parallel rather
+  than one after the other would give it room. The reduced build alone meets the clock with 44 ps
+  to spare (``make synth-unit UNIT=frame_pilot BUILD=reduced``), and taking the slot index from the
+  carried position moved its worst path before repair, from the lock state into the suspect bits,
+  from -216 ps to -133 ps.
 
 Verification
 ------------

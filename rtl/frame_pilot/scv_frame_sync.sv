@@ -173,7 +173,9 @@ module scv_frame_sync
     logic word_missed;
     logic judged;
     logic [POS_W-1:0] block_pos;
+    logic [4:0] block_lane;
     logic [4:0] first_lane;
+    logic detect_start;
     logic excused_now;
 
     state_d = state;
@@ -195,6 +197,7 @@ module scv_frame_sync
     realign_swap = swap;
     aligned_once_d = aligned_once;
     block_pos = next_pos;
+    detect_start = 1'b0;
     start = 1'b0;
     stop = 1'b0;
     word_step = 1'b0;
@@ -227,7 +230,8 @@ module scv_frame_sync
             word_offset = detect_offset;
             if (frame_warm && detect_warm) begin
               state_d = FRAME_LOCKED;
-              start   = 1'b1;
+              start = 1'b1;
+              detect_start = 1'b1;
             end else begin
               state_d = FRAME_CONFIRM;
             end
@@ -271,8 +275,11 @@ module scv_frame_sync
     end
 
     // Pilot lanes follow the chain's own position, so a block picked on an old grid still finds its
-    // table slots
-    first_lane = 5'(-block_pos);
+    // table slots. The slot writes take the carried position even in a block that realigns, which
+    // keeps the detect lane off the path into the table. Such a block is not judged, so its slots on
+    // the new grid are written apart below.
+    block_lane = 5'(-block_pos);
+    first_lane = 5'(-next_pos);
 
     // Pilots picked on the old grid are not judged
     judged = in_aligned && !realign;
@@ -283,8 +290,8 @@ module scv_frame_sync
         after_low_d = 1'b1;
       end else begin
         for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
-          if (int'(first_lane) + PILOT_SPACING * s < LANES
-              && block_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s) >= POS_W'(FIRST_PILOT)) begin
+          if (int'(block_lane) + PILOT_SPACING * s < LANES
+              && block_pos + POS_W'(block_lane) + POS_W'(PILOT_SPACING * s) >= POS_W'(FIRST_PILOT)) begin
             after_low_d = 1'b0;
           end
         end
@@ -414,7 +421,7 @@ module scv_frame_sync
           logic write_before;
           logic confirm;
           logic first_weak;
-          index = block_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s);
+          index = next_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s);
           slot = index_slot(index);
           c = chain_d[p].correction;
           h = slot_offset[p][s] - c;
@@ -519,6 +526,20 @@ module scv_frame_sync
           if (write_before) begin
             disagree_d[slot-SLOT_W'(SLIP_WINDOW)][p] = 1'b1;
             weak_d[slot-SLOT_W'(SLIP_WINDOW)][p] = 1'b0;
+          end
+        end
+      end
+
+      // A warm lock that moves the grid leaves the first pilots of its frame not judged. The
+      // detecting lane holds frame index 63, so those pilots own slots 1 and up.
+      if (detect_start && !judged) begin
+        for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+          if (int'(detect_lane) + 1 + PILOT_SPACING * s < LANES) begin
+            correction_d[s+1][p] = chain_d[p].correction;
+            disagree_d[s+1][p] = 1'b1;
+            weak_d[s+1][p] = 1'b0;
+            suspect_d[s+1][p] = chain_d[p].suspect || chain_d[p].fade;
+            offset_d[s+1][p] = 2'd0;
           end
         end
       end
