@@ -179,22 +179,37 @@ module scv_frame_pilot
           expect_offset: expect_offset
       };
 
-  for (genvar k = CORR_STAGE + 1; k <= CHAIN_STAGE; k++) begin : g_search
+  for (genvar k = CORR_STAGE + 1; k < CHAIN_STAGE - 1; k++) begin : g_search
     always_ff @(posedge clk) begin
       search[k] <= search[k-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    low_power_pipe <= {low_power_pipe[CHAIN_STAGE-1:1], |low_power_0};
-  end
-
-  always_ff @(posedge clk) begin
     pos_pipe[1]   <= pos_0;
     block_pipe[1] <= block_0;
-    for (int k = 2; k <= CHAIN_STAGE; k++) begin
+    for (int k = 2; k < CHAIN_STAGE; k++) begin
       pos_pipe[k]   <= pos_pipe[k-1];
       block_pipe[k] <= block_pipe[k-1];
+    end
+  end
+
+  // The registers that the chain reads are reset, although they hold data. Synthesis keeps what the
+  // chain's logic makes of a register that leaves reset unknown, and with these left unreset it
+  // built the chain about 500 ps slower at full size.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      search[CHAIN_STAGE-1] <= '0;
+      search[CHAIN_STAGE] <= '0;
+      low_power_pipe <= '0;
+      pos_pipe[CHAIN_STAGE] <= '0;
+      block_pipe[CHAIN_STAGE] <= '0;
+    end else begin
+      search[CHAIN_STAGE-1] <= search[CHAIN_STAGE-2];
+      search[CHAIN_STAGE] <= search[CHAIN_STAGE-1];
+      low_power_pipe <= {low_power_pipe[CHAIN_STAGE-1:1], |low_power_0};
+      pos_pipe[CHAIN_STAGE] <= pos_pipe[CHAIN_STAGE-1];
+      block_pipe[CHAIN_STAGE] <= block_pipe[CHAIN_STAGE-1];
     end
   end
 

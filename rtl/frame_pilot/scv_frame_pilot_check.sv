@@ -165,9 +165,15 @@ module scv_frame_pilot_check
     end
   end
 
+  // The outputs feed the frame chain and are reset, like the other registers that it reads
   always_ff @(posedge clk) begin
-    out_strong <= strong_error[LAST-1];
-    out_lean <= lean[LAST-1];
+    if (!rst_n) begin
+      out_strong <= '0;
+      out_lean   <= '0;
+    end else begin
+      out_strong <= strong_error[LAST-1];
+      out_lean   <= lean[LAST-1];
+    end
   end
 
   // Magnitudes summed over this pilot and the three before it on the grid
@@ -225,25 +231,31 @@ module scv_frame_pilot_check
 
   // Best slip and its limit, the lowest m on a tie
   always_ff @(posedge clk) begin
-    meta[LAST] <= meta[10];
-    for (int p = 0; p < POLS; p++) begin
-      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
-        for (int c = 0; c < 4; c++) begin
-          logic signed [SUM_W-1:0] one;
-          logic signed [SUM_W-1:0] two;
-          logic signed [SUM_W-1:0] three;
-          one   = $signed(gain_q[p][s][c][1]);
-          two   = $signed(gain_q[p][s][c][2]);
-          three = $signed(gain_q[p][s][c][3]);
-          if (bpsk || (two > one && two >= three)) begin
-            out_slip[p][s][c] <= 2'd2;
-            out_confirm[p][s][c] <= two > $signed(SUM_W'(HALF_LIMIT));
-          end else if (one >= three) begin
-            out_slip[p][s][c] <= 2'd1;
-            out_confirm[p][s][c] <= one > $signed(SUM_W'(QUARTER_LIMIT));
-          end else begin
-            out_slip[p][s][c] <= 2'd3;
-            out_confirm[p][s][c] <= three > $signed(SUM_W'(QUARTER_LIMIT));
+    if (!rst_n) begin
+      meta[LAST] <= '0;
+      out_slip <= '0;
+      out_confirm <= '0;
+    end else begin
+      meta[LAST] <= meta[10];
+      for (int p = 0; p < POLS; p++) begin
+        for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+          for (int c = 0; c < 4; c++) begin
+            logic signed [SUM_W-1:0] one;
+            logic signed [SUM_W-1:0] two;
+            logic signed [SUM_W-1:0] three;
+            one   = $signed(gain_q[p][s][c][1]);
+            two   = $signed(gain_q[p][s][c][2]);
+            three = $signed(gain_q[p][s][c][3]);
+            if (bpsk || (two > one && two >= three)) begin
+              out_slip[p][s][c] <= 2'd2;
+              out_confirm[p][s][c] <= two > $signed(SUM_W'(HALF_LIMIT));
+            end else if (one >= three) begin
+              out_slip[p][s][c] <= 2'd1;
+              out_confirm[p][s][c] <= one > $signed(SUM_W'(QUARTER_LIMIT));
+            end else begin
+              out_slip[p][s][c] <= 2'd3;
+              out_confirm[p][s][c] <= three > $signed(SUM_W'(QUARTER_LIMIT));
+            end
           end
         end
       end

@@ -13,7 +13,6 @@ package scv_frame_pilot_pkg;
   localparam int SLOT_W = 6;
   localparam int MISS_W = 4;
   localparam int HIST = 16;
-  localparam int HIST_W = 5;
   localparam int SLIP_WINDOW = FRAME_SLIP_WINDOW;
 
   // Detection thresholds on the summed match count of both polarizations (128 at most)
@@ -51,7 +50,6 @@ package scv_frame_pilot_pkg;
 
   // Agreeing pilots in a row that end the fade hold
   localparam int FADE_CLEAR = 16;
-  localparam int FADE_W = 5;
 
   // Pipeline stages counted from the registered input: the chain works on stage CHAIN_STAGE
   localparam int CORR_STAGE = 4;

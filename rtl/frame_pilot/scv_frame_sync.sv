@@ -82,11 +82,11 @@ module scv_frame_sync
     logic [SLIP_WINDOW-2:0] excused;
     logic [HIST-1:0] history;
     logic [SLIP_WINDOW-1:0] recent_disagree;
-    logic [HIST_W-1:0] unexplained;
+    logic [HIST-1:0] unexplained;
     logic suspect;
     logic lost;
     logic fade;
-    logic [FADE_W-1:0] since;
+    logic [FADE_CLEAR-1:0] since;
   } chain_t;
 
   frame_state_e state;
@@ -124,6 +124,10 @@ module scv_frame_sync
   // counts toward lost but not toward suspect, where noise pairs would erase whole runs of
   // intervals. An excused pilot, taken in a hold or next to a low-power symbol, leaves the history
   // as it is.
+  //
+  // The unexplained count and the pilots since the fade are thermometer codes (bit k set for a
+  // count above k), so that a push shifts them by one place instead of adding. A block's logic
+  // holds 15 pushes one behind the other, and 15 adders in a row did not fit the clock.
   function automatic chain_t push(input chain_t value, input logic unexplained,
                                   input logic weak_pilot, input logic excused_pilot);
     chain_t result;
@@ -132,21 +136,22 @@ module scv_frame_sync
     if (excused_pilot) begin
       return result;
     end
-    if (result.since != FADE_W'(FADE_CLEAR)) begin
-      result.since = result.since + 1'b1;
+    result.since = {result.since[FADE_CLEAR-2:0], 1'b1};
+    if (unexplained && !result.history[HIST-1]) begin
+      result.unexplained = {result.unexplained[HIST-2:0], 1'b1};
+    end else if (!unexplained && result.history[HIST-1]) begin
+      result.unexplained = {1'b0, result.unexplained[HIST-1:1]};
     end
-    result.unexplained = result.unexplained + HIST_W'(unexplained)
-        - HIST_W'(result.history[HIST-1]);
     result.history = {result.history[HIST-2:0], unexplained};
     result.recent_disagree = {result.recent_disagree[SLIP_WINDOW-2:0], unexplained && !weak_pilot};
     recent = 3'(result.recent_disagree[0]) + 3'(result.recent_disagree[1])
         + 3'(result.recent_disagree[2]) + 3'(result.recent_disagree[3]);
     if (recent >= 3'(SUSPECT_COUNT)) begin
       result.suspect = 1'b1;
-    end else if (result.unexplained <= HIST_W'(CLEAR_COUNT)) begin
+    end else if (!result.unexplained[CLEAR_COUNT]) begin
       result.suspect = 1'b0;
     end
-    if (result.unexplained >= HIST_W'(LOST_COUNT)) begin
+    if (result.unexplained[LOST_COUNT-1]) begin
       result.lost = 1'b1;
     end
     return result;
@@ -380,7 +385,7 @@ module scv_frame_sync
           weak_d[SLOT_W'(SLOTS-2)-SLOT_W'(pending)][p] = 1'b0;
         end
         chain_d[p].before_lean = '0;
-        chain_d[p].correction = c + m;
+        chain_d[p].correction = word_missed ? c : word_offset[p];
         chain_d[p].pending = 2'd0;
         for (int k = 0; k < SLIP_WINDOW - 1; k++) begin
           if (k < int'(pending)) begin
@@ -421,6 +426,7 @@ module scv_frame_sync
           logic write_before;
           logic confirm;
           logic first_weak;
+          logic [2:0] opening;
           index = next_pos + POS_W'(first_lane) + POS_W'(PILOT_SPACING * s);
           slot = index_slot(index);
           c = chain_d[p].correction;
@@ -436,6 +442,7 @@ module scv_frame_sync
           write_weak = '0;
           confirm = 1'b0;
           first_weak = 1'b0;
+          opening = 3'(SLIP_WINDOW);
           if (int'(first_lane) + PILOT_SPACING * s < LANES && index >= POS_W'(FIRST_PILOT)) begin
             write[0] = 1'b1;
             write_disagree[0] = 1'b1;
@@ -480,20 +487,30 @@ module scv_frame_sync
                   end
                   chain_d[p].before_lean = slot_lean[p][s][2'(c + m)];
                 end else begin
+                  // The agreeing pilots up to the next offset one are decided, and that one opens
+                  // the new window with the pilots behind it
+                  for (int k = SLIP_WINDOW - 1; k > 0; k--) begin
+                    if (window[k] != 2'd0) begin
+                      opening = 3'(k);
+                    end
+                  end
                   chain_d[p] = push(chain_d[p], 1'b1, first_weak, window_excused[0]);
                   chain_d[p].before_lean = window_lean[0];
                   for (int k = 1; k < SLIP_WINDOW; k++) begin
-                    if (chain_d[p].pending == 2'd0 && window[k] == 2'd0) begin
+                    if (k < int'(opening)) begin
                       chain_d[p] = push(chain_d[p], 1'b0, 1'b0, window_excused[k]);
                       chain_d[p].before_lean = window_lean[k];
-                    end else begin
-                      chain_d[p].offsets[chain_d[p].pending] = window[k];
-                      chain_d[p].strong_error[chain_d[p].pending] = window_strong[k];
-                      chain_d[p].lean[chain_d[p].pending] = window_lean[k];
-                      chain_d[p].excused[chain_d[p].pending] = window_excused[k];
-                      chain_d[p].pending = chain_d[p].pending + 1'b1;
+                    end
+                    for (int j = 0; j < SLIP_WINDOW - 1; j++) begin
+                      if (j + int'(opening) == k) begin
+                        chain_d[p].offsets[j] = window[k];
+                        chain_d[p].strong_error[j] = window_strong[k];
+                        chain_d[p].lean[j] = window_lean[k];
+                        chain_d[p].excused[j] = window_excused[k];
+                      end
                     end
                   end
+                  chain_d[p].pending = 2'(SLIP_WINDOW - int'(opening));
                 end
                 chain_d[p].correction = c + m;
                 for (int k = 0; k < SLIP_WINDOW; k++) begin
@@ -547,8 +564,8 @@ module scv_frame_sync
       // The hold ends after the step in which the last 16 decided pilots all agree and all came
       // after the fade started. Testing once a step keeps it off the path of the slot writes.
       if (in_valid && frame_run && !lost_now && !stop && (state == FRAME_LOCKED || start)
-          && chain_d[p].fade && chain_d[p].since == FADE_W'(FADE_CLEAR)
-          && chain_d[p].unexplained == '0) begin
+          && chain_d[p].fade && chain_d[p].since[FADE_CLEAR-1]
+          && !chain_d[p].unexplained[0]) begin
         chain_d[p].fade = 1'b0;
       end
     end
