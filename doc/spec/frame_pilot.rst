@@ -665,14 +665,22 @@ Limits and known issues
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
   10^-3 (not measured here). A miss costs erased intervals, never rotated ones.
 * In the full build the chain takes the training word and up to three pilots in one cycle, and each
-  step can decide four pilots. Synthesis of the unit at full size (``make synth-unit
-  UNIT=frame_pilot BUILD=full``) misses 2.083 ns by 439 ps by the layout estimate. The latest path
-  runs from the lock state through the training-word step and the three pilot steps into the
-  suspect bits of the slot table, about 65 cells. Deciding a window's four pilots in parallel rather
-  than one after the other would give it room. The reduced build alone meets the clock with 44 ps
-  to spare (``make synth-unit UNIT=frame_pilot BUILD=reduced``), and taking the slot index from the
-  carried position moved its worst path before repair, from the lock state into the suspect bits,
-  from -216 ps to -133 ps.
+  step can decide four pilots, so the logic of one block holds 15 pushes into the lock-quality
+  history one behind the other. Synthesis of the unit at full size (``make synth-unit
+  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 86 ps to spare by the layout estimate. The
+  latest paths still run through the chain, from the lost flag of one polarization, which ends the
+  lock, into the lost flag of the other (46 cells), and from the lock state into the suspect bits of
+  the slot table. The unit missed by 439 ps before three changes that leave every output as it was.
+  The unexplained count and the count of pilots since a fade are kept as thermometer codes, so that
+  a push shifts them by one place instead of passing an adder. A window that slides finds its next
+  offset pilot by a priority rather than one pilot after the other. The registers that the chain
+  reads (the last two stages of the correlator results, the position, block and low-power pipelines
+  and the pilot checker's outputs) are reset, although they hold data. Synthesis keeps what the
+  logic does with a register that leaves reset unknown, and with those registers unreset the chain
+  came out about 500 ps slower. With the resets alone the unit missed by 402 ps, and with the chain
+  changes alone by 526 ps. The reduced build meets the clock with 6 ps to spare (``make synth-unit
+  UNIT=frame_pilot BUILD=reduced``) on a path from the delay line into the output marking, and its
+  chain into the slot table is 105 ps short before repair.
 
 Verification
 ------------
