@@ -372,6 +372,7 @@ module scv_monitor_noise
   logic mean_valid;
   logic [MEAN_W-1:0] mean;
   logic [VAR_W-1:0] mean_square;
+  logic [VAR_W-1:0] mean_squared;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -381,15 +382,25 @@ module scv_monitor_noise
     end
   end
 
+  // The mean is squared here, straight from the window total, because the shift that gives the
+  // mean costs no logic. That leaves the next stage for the subtraction alone.
   always_ff @(posedge clk) begin
-    mean <= MEAN_W'(total_amplitude >> (LOG2N + 1 - MEAN_FRAC));
+    logic [MEAN_W-1:0] window_mean;
+    window_mean = MEAN_W'(total_amplitude >> (LOG2N + 1 - MEAN_FRAC));
+    mean <= window_mean;
     mean_square <= VAR_W'(total_energy) << (2 * MEAN_FRAC - LOG2N - 1);
+    mean_squared <= window_mean * window_mean;
   end
+
+  // Mean square less the squared mean, low half first
+  localparam int HALF_W = VAR_W / 2;
+  localparam int HIGH_W = VAR_W - HALF_W;
 
   logic power_valid;
   logic [MEAN_W-1:0] power_mean;
-  logic [VAR_W-1:0] power_square;
-  logic [VAR_W-1:0] power_mean_squared;
+  logic [HALF_W:0] power_low;
+  logic [HIGH_W-1:0] power_square_high;
+  logic [HIGH_W-1:0] power_squared_high;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -401,11 +412,12 @@ module scv_monitor_noise
 
   always_ff @(posedge clk) begin
     power_mean <= mean;
-    power_square <= mean_square;
-    power_mean_squared <= mean * mean;
+    power_low <= {1'b0, mean_square[HALF_W-1:0]} - {1'b0, mean_squared[HALF_W-1:0]};
+    power_square_high <= mean_square[VAR_W-1:HALF_W];
+    power_squared_high <= mean_squared[VAR_W-1:HALF_W];
   end
 
-  // Variance, clamped at zero
+  // High half of the variance, clamped at zero
   logic variance_valid;
   logic [MEAN_W-1:0] variance_mean;
   logic [VAR_W-1:0] variance;
@@ -419,8 +431,11 @@ module scv_monitor_noise
   end
 
   always_ff @(posedge clk) begin
+    logic [HIGH_W:0] high;
+    high = {1'b0, power_square_high} - {1'b0, power_squared_high}
+        - (HIGH_W + 1)'(power_low[HALF_W]);
     variance_mean <= power_mean;
-    variance <= power_square > power_mean_squared ? power_square - power_mean_squared : '0;
+    variance <= high[HIGH_W] ? '0 : {high[HIGH_W-1:0], power_low[HALF_W-1:0]};
   end
 
   // Normalize: leading one and five-bit mantissa
