@@ -37,6 +37,11 @@ module scv_monitor_noise
   localparam int MEAN_W = ROT_W + MEAN_FRAC;
   localparam int VAR_W = 2 * MEAN_W;
   localparam int POS_W = $clog2(VAR_W);
+  localparam int SPLIT_W = MEAN_W / 2;
+  localparam int HALF_W = 2 * SPLIT_W;
+  localparam int HIGH_W = VAR_W - HALF_W;
+  localparam int SQUARE_HIGH_W = 2 * MEAN_W - SPLIT_W;
+  localparam int SQUARE_LOW_W = MEAN_W + SPLIT_W;
   localparam logic [7:0] LLR_SCALE_RESET = 8'd32;
   localparam int AMPLITUDE_FRAC = 6;
 
@@ -372,7 +377,8 @@ module scv_monitor_noise
   logic mean_valid;
   logic [MEAN_W-1:0] mean;
   logic [VAR_W-1:0] mean_square;
-  logic [VAR_W-1:0] mean_squared;
+  logic [SQUARE_HIGH_W-1:0] mean_by_high;
+  logic [SQUARE_LOW_W-1:0] mean_by_low;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,25 +388,23 @@ module scv_monitor_noise
     end
   end
 
-  // The mean is squared here, straight from the window total, because the shift that gives the
-  // mean costs no logic. That leaves the next stage for the subtraction alone.
+  // The square of the mean is taken as two narrow products straight from the window total, and
+  // their sum is folded into the subtraction of the next two stages to keep each stage short.
   always_ff @(posedge clk) begin
     logic [MEAN_W-1:0] window_mean;
     window_mean = MEAN_W'(total_amplitude >> (LOG2N + 1 - MEAN_FRAC));
     mean <= window_mean;
     mean_square <= VAR_W'(total_energy) << (2 * MEAN_FRAC - LOG2N - 1);
-    mean_squared <= window_mean * window_mean;
+    mean_by_high <= window_mean * window_mean[MEAN_W-1:SPLIT_W];
+    mean_by_low <= window_mean * window_mean[SPLIT_W-1:0];
   end
 
-  // Mean square less the squared mean, low half first
-  localparam int HALF_W = VAR_W / 2;
-  localparam int HIGH_W = VAR_W - HALF_W;
-
+  // Low half of the variance, and the high half of the square
   logic power_valid;
   logic [MEAN_W-1:0] power_mean;
-  logic [HALF_W:0] power_low;
+  logic [HALF_W+1:0] power_low;
   logic [HIGH_W-1:0] power_square_high;
-  logic [HIGH_W-1:0] power_squared_high;
+  logic [HIGH_W:0] power_squared_high;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -412,9 +416,11 @@ module scv_monitor_noise
 
   always_ff @(posedge clk) begin
     power_mean <= mean;
-    power_low <= {1'b0, mean_square[HALF_W-1:0]} - {1'b0, mean_squared[HALF_W-1:0]};
+    power_low <= (HALF_W + 2)'(mean_square[HALF_W-1:0]) - (HALF_W + 2)'(mean_by_low[HALF_W-1:0])
+        - (HALF_W + 2)'({mean_by_high[SPLIT_W-1:0], SPLIT_W'(0)});
     power_square_high <= mean_square[VAR_W-1:HALF_W];
-    power_squared_high <= mean_squared[VAR_W-1:HALF_W];
+    power_squared_high <= (HIGH_W + 1)'(mean_by_high[SQUARE_HIGH_W-1:SPLIT_W])
+        + (HIGH_W + 1)'(mean_by_low[SQUARE_LOW_W-1:HALF_W]);
   end
 
   // High half of the variance, clamped at zero
@@ -431,19 +437,20 @@ module scv_monitor_noise
   end
 
   always_ff @(posedge clk) begin
-    logic [HIGH_W:0] high;
-    high = {1'b0, power_square_high} - {1'b0, power_squared_high}
-        - (HIGH_W + 1)'(power_low[HALF_W]);
+    logic [HIGH_W+1:0] high;
+    // The top two bits of power_low carry its borrow, 0, -1 or -2 in units of the low half.
+    high = (HIGH_W + 2)'(power_square_high) - (HIGH_W + 2)'(power_squared_high)
+        + {{HIGH_W{power_low[HALF_W+1]}}, power_low[HALF_W+1:HALF_W]};
     variance_mean <= power_mean;
-    variance <= high[HIGH_W] ? '0 : {high[HIGH_W-1:0], power_low[HALF_W-1:0]};
+    variance <= high[HIGH_W+1] ? '0 : {high[HIGH_W-1:0], power_low[HALF_W-1:0]};
   end
 
-  // Normalize: leading one and five-bit mantissa
+  // Normalize: leading one, five-bit mantissa and its reciprocal
   logic normal_valid;
   logic normal_zero;
   logic [MEAN_W-1:0] normal_mean;
   logic [POS_W-1:0] normal_position;
-  logic [3:0] normal_mantissa;
+  logic [6:0] normal_reciprocal;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -455,6 +462,7 @@ module scv_monitor_noise
 
   always_ff @(posedge clk) begin
     logic [POS_W-1:0] position;
+    logic [3:0] mantissa;
     position = '0;
     for (int bit_index = 0; bit_index < VAR_W; bit_index++) begin
       if (variance[bit_index]) begin
@@ -464,7 +472,8 @@ module scv_monitor_noise
     normal_zero <= variance == '0;
     normal_mean <= variance_mean;
     normal_position <= position;
-    normal_mantissa <= 4'((variance << (POS_W'(VAR_W - 1) - position)) >> (VAR_W - 5));
+    mantissa = 4'((variance << (POS_W'(VAR_W - 1) - position)) >> (VAR_W - 5));
+    normal_reciprocal <= RECIP_TABLE[mantissa];
   end
 
   // Mean times the reciprocal mantissa
@@ -487,7 +496,7 @@ module scv_monitor_noise
   always_ff @(posedge clk) begin
     product_zero <= normal_zero;
     product_position <= normal_position;
-    product <= normal_mean * RECIP_TABLE[normal_mantissa];
+    product <= normal_mean * normal_reciprocal;
   end
 
   // Scale by 2^(11 - position)
