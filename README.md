@@ -157,19 +157,19 @@ layout, and every net is routed.
 | monitor | 36d9034 | 54,378 / 58,687 | 166.3 | 25.2 / 37.9 | 0 | 0, 0, 0 | pass | equal (27 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
 | frame_pilot | e80749e | 60,462 / 66,877 | 256.5 | 21.8 / 32.7 | 0 | 0, 0, 0 | pass | equal (360 s) | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
 | rate_adapter | e80749e | 72,492 / 77,727 | 349.0 | 22.8 / 23.0 | 0 | 0, 0, 0 | pass | equal (126 s) | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
-| freq_est | 60cd181 | 114,874 / 121,489 | 120.0 | 22.0 / 20.4 | 0 | 0, 0, 0 | pass | equal (520 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
+| freq_est | 5594636 | 115,196 / 121,771 | 137.7 | 19.3 / 23.0 | 0 | 0, 0, 0 | pass | equal (179 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
 | cpe | 36d9034 | 120,146 / 126,990 | 546.6 | 19.9 / 23.8 | 0 | 0, 0, 0 | pass | equal (150 s) | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
 | timing_recovery | e80749e | 128,510 / 135,906 | 395.0 | 22.8 / 32.9 | 0 | 0, 0, 0 | pass | equal (246 s) | `make pnr UNIT=timing_recovery`, `make eqcheck UNIT=timing_recovery` |
-| pol_demux | e80749e | 514,378 / 570,981 | 175.4 | 20.5 / 32.6 | 0 | 0, 0, 0 | pass | equal (295 s) | `make pnr UNIT=pol_demux`, `make eqcheck UNIT=pol_demux` |
+| pol_demux | 5594636 | 514,384 / 583,468 | 147.3 | 21.3 / 25.9 | 0 | 0, 0, 0 | pass | equal (395 s) | `make pnr UNIT=pol_demux`, `make eqcheck UNIT=pol_demux` |
 
-Rows on e80749e were taken on the RTL before this round's changes. Of those units, the frame unit
-and the equalizer have changed since (the frame unit's erasure rules and burst pass-through, the
-equalizer's burst reach), and their layouts were not retaken on the landed RTL. freq_est was laid out
-on 60cd181, with the coarse CORDIC of one step a stage, and its loop's carry-select adds of 9e681c9
-were not laid out. The cpe and monitor rows are on 36d9034, the landed RTL of those units. On 4 cores of a machine loaded
-about five times over, the flows took from 46 s (regs) to 17 minutes (cpe), and 61 minutes for the
-equalizer, which peaked at 7.7 GB. The equivalence checks took from 4 s to 9 minutes, and the
-equalizer's peaked at 11.7 GB.
+The RTL of regs, supervisor, demapper, ingest, rate_adapter and timing_recovery has not changed
+since e80749e, and neither have `rtl/common`, the unit wrapper and the layout settings, so those
+rows stand for the landed RTL. The same holds for cpe since 36d9034, where only a comment changed.
+The frame unit's row is on RTL before its erasure rules and burst pass-through, and the monitor's
+is on RTL before the noise estimate was split. The equalizer and freq_est were laid out again on
+5594636. On 4 cores of a shared machine, the flows took from 46 s (regs) to 17 minutes (cpe), and
+23 minutes for the equalizer, which peaked at 7.5 GB. The equivalence checks took from 4 s to
+8 minutes, and the equalizer's peaked at 13.6 GB, so it should run alone.
 
 The gate-level runs use the synthesized reduced top (1,157,181 cells on RTL e80749e,
 `make gate-netlist`, not a routed one) with the platform's cell models and our RAM macro models,
