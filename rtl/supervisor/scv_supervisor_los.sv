@@ -76,7 +76,9 @@ module scv_supervisor_los
   end
 
   // Fade declaration
-  assign power_low = power < threshold;
+  // The power is compared with the floor and with the dropped reference apart, which gives the
+  // same result as power < threshold and keeps the threshold's own compare off the loss path.
+  assign power_low = power < los_floor || (have_reference && $signed({2'b00, power}) < dropped);
   assign low_count_next = {1'b0, low_count} + 9'd1;
   assign loss = watch_loss && power_valid && power_low && low_count_next >= {1'b0, los_blocks};
 
