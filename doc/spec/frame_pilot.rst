@@ -410,8 +410,8 @@ whole on an output polarization when any of these hold:
 * for the first interval of a frame (k = 0), slot 0 disagrees, so a missed training word erases the
   interval on each side of it. Pilot 0 alone cannot vouch for that interval, for example after a
   polarization step at the word that leaves pilots 0 and 1 agreeing by chance
-* the corrections of slots k + 1 and k + 2 differ, which is the interval in which a confirmed slip
-  happened
+* the corrections of slots k + 1 and k + 2 differ on either output polarization, which is the
+  interval in which a slip confirmed on either of them happened
 * the suspect flag of either polarization is set in slot k + 1 or slot k + 2
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
@@ -440,11 +440,49 @@ example, after a step at offset 16 of interval 60, output 1 may read pilots 61 a
 and turn suspect only when pilot 65 decides its window, while output 0 reads pilots 61 and 62 right.
 No slot that bounds interval 60 is then suspect, and only output 1's disagreeing pilot 61 keeps the
 last 16 symbols of interval 60 on output 0, a 45° mixture, from leaving with normal LLRs. Weak pilots
-are left out because noise makes nearly all of them. A slip confirmed on one polarization costs the
-other output nothing, because its pilots agree with the new correction, but a pilot that the slip
-rules write as disagreeing (a leaning pilot before the window, or a first pilot that is not strong)
-erases on both outputs. The examples in the sections above give the erasure of the output whose
-pilots they describe.
+are left out because noise makes nearly all of them. A pilot that the slip rules write as
+disagreeing (a leaning pilot before the window, or a first pilot that is not strong) erases on both
+outputs in the same way.
+
+A change of correction also erases its interval on both outputs. A carrier jump turns both
+polarizations alike, but noise decides on each of them at which pilot its window confirms, so the
+two outputs can change their corrections one pilot apart. The output that changes one pilot early
+has applied the new correction to the symbols of that interval before the jump, and the output that
+changes one pilot late has kept the old correction on the symbols after it. Interval k is therefore
+erased on both outputs when slots k + 1 and k + 2 hold different corrections on either polarization,
+whichever rule changed the correction (a confirmed window, a training word hit with o != c, or a lock).
+
+For example, take a one-way jump of -110° at offset 23 of interval 83. X reads pilot 84 turned and
+confirms the slip from it, so X's slots 84 and 85 differ. On Y, noise reads pilot 83 more than 67.5°
+toward the jump. That pilot is strong, so Y confirms from pilot 83, and Y's interval 83 carries the
+new correction over offsets 1 to 22, which the carrier had not turned yet. X's change at pilot 84
+erases interval 83 on Y too, and Y's change at pilot 83 erases interval 82 on X, so this event costs
+intervals 82 and 83 on both outputs. In the opposite case, X confirms from pilot j and Y, whose
+pilot j reads offset 0 with no lean, confirms from pilot j + 1. Y's interval j - 1 then keeps the old
+correction after the jump. X's change at pilot j erases interval j - 1 on both outputs, and Y's
+change at pilot j + 1 erases interval j on both. A slip that both outputs confirm from the same pilot
+erases nothing more than its own interval, and a clean link, where corrections change only on
+confirmed slips, pays nothing. A slip confirmed on one polarization only, such as an estimator slip,
+costs the other output the interval of the slip.
+
+Slot indices are taken modulo 64, so the rule runs across the frame edges as follows:
+
+* interval 125 is bounded by slot 62 (pilot 125) and slot 63 (the next training word). A hit with
+  o != c on either polarization erases interval 125 on both outputs, and a window that the word
+  confirms from pilot 125 on either polarization erases interval 124 on both
+* a change at pilot 0 (slots 0 and 1 differ) bounds no payload, because the training word lies before
+  pilot 0. Training symbols are never erased, and interval 0 is judged from slots 1 and 2 as usual
+* a new lock writes its offsets into slots 63 and 0 without a slip. When they differ from slot 62,
+  which still holds an entry from before the lock, interval 125 before that word is erased on both
+  outputs as well. That interval normally belongs to a frame that is not handed on, or that is being
+  completed erased after the lock was lost or moved, so this costs nothing
+* a pilot that is not judged keeps the correction in force, so a move of the grid changes no
+  correction by itself
+
+The rule needs no longer delay line. It reads the same two slots as the comparison on the output's
+own polarization, and both polarizations take the same pilots in the same step.
+
+The examples in the sections above give the erasure of the output whose pilots they describe.
 
 Each block reads the slots as they stand when it leaves the delay line, and a symbol's erasure uses
 the class, correction and suspect flag in force at that moment. Every window, and the pilot before
@@ -584,8 +622,9 @@ Doubt span guard                          2 symbols on each side (``DOUBT_GUARD`
 Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
                                           interval
-Flags that erase both outputs             suspect (with the fade hold) and disagreeing slots, from
-                                          either polarization
+Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and a
+                                          change of correction between slots k + 1 and k + 2,
+                                          from either polarization
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -638,8 +677,11 @@ Limits and known issues
   on both outputs (about one step in ten) is still erased only from the first disagreeing or suspect
   slot on, unless the phase estimator flags it.
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
-  so the window still confirms from it and the offsets before the slip leave rotated. This is about
-  37 times rarer than the 45° case that the first-pilot rule covers.
+  so that output's window still confirms from it. After a carrier jump the other output normally
+  confirms from the next pilot, and its change of correction erases the interval on both outputs. A
+  slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes that far on
+  both polarizations, still leaves the offsets before the slip rotated. The single case is about 37
+  times rarer than the 45° case that the first-pilot rule covers.
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
   500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
@@ -687,7 +729,7 @@ Test                                What it checks
 =================================== ==============================================================
 ``test_training_every_lane``        Lock at every lane offset (nine chosen ones in the full build),
                                     with swap and each quadrant offset
-``test_slip_mid_interval``          A quarter turn each way erases one interval
+``test_slip_mid_interval``          A quarter turn each way erases its interval on both outputs
 ``test_unflagged_jump``             One-way 90° jumps at offset 8 with no doubt flag erase their
                                     whole interval, offsets 8 to 31 included
 ``test_slip_and_back``              A slip across one pilot erases the two intervals around it,
@@ -738,6 +780,14 @@ Test                                What it checks
 ``test_slip_after_noisy_pilot``     Quarter turns at offset 27 whose opening pilot noise reads 55°
                                     toward them, also decided by the training word: both intervals
                                     of that pilot erased, none rotated
+``test_early_change_other_output``  -110° jumps on both polarizations at offset 23 of interval 40 and
+                                    of interval 125, with output 1's pilot 40 or 125 read 80° toward
+                                    the jump: output 1 confirms one pilot before output 0, both
+                                    intervals of that pilot are erased on both outputs, none rotated
+``test_late_change_other_output``   -110° jumps on both polarizations at offset 20 of interval 39
+                                    and at training symbol 56, with output 1's pilot 40 or 0 read
+                                    at -7°: output 1 confirms one pilot after output 0, intervals 39
+                                    and 40 (or interval 0) are erased on both outputs, none rotated
 ``test_phase_jump``                 A 100 degree carrier jump
 ``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
 ``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures
