@@ -106,6 +106,7 @@ module scv_frame_mark
   // Table entries around this block
   logic [SLOT_W-1:0] base_slot;
   logic [READS-1:0][POLS-1:0][1:0] near_correction;
+  logic [READS-1:0] near_changed;
   logic [READS-1:0][POLS-1:0] near_disagree;
   logic [READS-1:0][POLS-1:0] near_weak;
   logic [READS-1:0][POLS-1:0] near_suspect;
@@ -132,6 +133,15 @@ module scv_frame_mark
       near_last[r] = table_last[slot];
       near_excursion[r] = table_excursion[slot];
       near_excursion_first[r] = table_excursion_first[slot];
+    end
+  end
+
+  // A carrier jump turns both polarizations, but the two outputs can confirm it one pilot apart, so a
+  // change of correction on either one erases the interval before it on both. The compare is made
+  // once per slot read, before the lane select, so that every lane shares it.
+  always_comb begin
+    for (int r = 0; r < READS; r++) begin
+      near_changed[r] = near_correction[r] != near_correction[NEAR_W'(r+1)];
     end
   end
 
@@ -234,8 +244,7 @@ module scv_frame_mark
             if (frame_diff) begin
               erased_1[j][p] <= erase_now || suspect || doubt_here[p];
             end else begin
-              erased_1[j][p] <= erase_now || disagree || suspect
-                  || near_correction[near][p] != near_correction[after][p]
+              erased_1[j][p] <= erase_now || disagree || suspect || near_changed[near]
                   || (doubt[p] && in_span[p])
                   || excursion[p]
                   || excursion_before[p]

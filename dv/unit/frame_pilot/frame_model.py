@@ -514,10 +514,12 @@ class FrameModel:
                 suspect = any(self.table[slot][q][2] or self.table[(slot + 1) % SLOTS][q][2] for q in range(2))
                 bounds = (self.table[slot], self.table[(slot + 1) % SLOTS])
                 disagree = any(bound[q][1] and not bound[q][3] for bound in bounds for q in range(2))
+                # so does a change of correction at the pilot after the interval
+                changed = any(bounds[0][q][0] != bounds[1][q][0] for q in range(2))
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
                 elif role == "payload":
-                    erased = erased or disagree or suspect or entry[0] != after[0]
+                    erased = erased or disagree or suspect or changed
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
                     before = slot != 1 and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]
