@@ -827,7 +827,10 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 47 passed and 1 failed
+runs the full build and is not part of CI. The reduced build ends with 49 passed and 1 failed
 (``test_jump_back_between_pilots``). On the full build only the tests whose expectations the
 erasure on both outputs changed were run, with the new ``test_polarization_step_other_output``
-(12 tests), and they pass. The others were not rerun on the full build.
+(12 tests), and they pass. For the erasure of a correction change on both outputs, the two new
+tests, the five whose expectations it changed and three other slip tests were run on the full build
+(10 tests), and they pass.
+The others were not rerun on the full build.
