@@ -410,8 +410,11 @@ whole on an output polarization when any of these hold:
 * for the first interval of a frame (k = 0), slot 0 disagrees, so a missed training word erases the
   interval on each side of it. Pilot 0 alone cannot vouch for that interval, for example after a
   polarization step at the word that leaves pilots 0 and 1 agreeing by chance
-* the corrections of slots k + 1 and k + 2 differ on either output polarization, which is the
-  interval in which a slip confirmed on either of them happened
+* the corrections of slots k + 1 and k + 2 differ, which is the interval in which a confirmed slip
+  happened
+* the corrections of slots k + 1 and k + 2 differ on the other output polarization, and on this one
+  the corrections of slots k and k + 1 or of slots k + 2 and k + 3 differ (for interval 125, slots 0
+  and 1 of the next frame take the place of slots k + 2 and k + 3)
 * the suspect flag of either polarization is set in slot k + 1 or slot k + 2
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
@@ -444,43 +447,51 @@ are left out because noise makes nearly all of them. A pilot that the slip rules
 disagreeing (a leaning pilot before the window, or a first pilot that is not strong) erases on both
 outputs in the same way.
 
-A change of correction also erases its interval on both outputs. A carrier jump turns both
-polarizations alike, but noise decides on each of them at which pilot its window confirms, so the
-two outputs can change their corrections one pilot apart. The output that changes one pilot early
+Changes of correction one pilot apart on the two outputs also erase on both. A carrier jump turns
+both polarizations alike, but noise decides on each of them at which pilot its window confirms, so
+the two outputs can change their corrections one pilot apart. The output that changes one pilot early
 has applied the new correction to the symbols of that interval before the jump, and the output that
-changes one pilot late has kept the old correction on the symbols after it. Interval k is therefore
-erased on both outputs when slots k + 1 and k + 2 hold different corrections on either polarization,
-whichever rule changed the correction (a confirmed window, a training word hit with o != c, or a lock).
+changes one pilot late has kept the old correction on the symbols after it. So interval k is erased
+on both outputs when one output's correction changes at pilot k + 1 (slots k + 1 and k + 2 differ)
+and the other output's changes at pilot k or pilot k + 2 (slots k and k + 1, or k + 2 and k + 3).
+When both change at pilot k + 1, each output's own comparison already erases the interval. The rule
+takes the corrections as they stand, whichever rule changed them (a confirmed window, a training word
+hit with o != c, or a lock).
 
 For example, take a one-way jump of -110° at offset 23 of interval 83. X reads pilot 84 turned and
 confirms the slip from it, so X's slots 84 and 85 differ. On Y, noise reads pilot 83 more than 67.5°
 toward the jump. That pilot is strong, so Y confirms from pilot 83, and Y's interval 83 carries the
-new correction over offsets 1 to 22, which the carrier had not turned yet. X's change at pilot 84
-erases interval 83 on Y too, and Y's change at pilot 83 erases interval 82 on X, so this event costs
-intervals 82 and 83 on both outputs. In the opposite case, X confirms from pilot j and Y, whose
-pilot j reads offset 0 with no lean, confirms from pilot j + 1. Y's interval j - 1 then keeps the old
-correction after the jump. X's change at pilot j erases interval j - 1 on both outputs, and Y's
-change at pilot j + 1 erases interval j on both. A slip that both outputs confirm from the same pilot
-erases nothing more than its own interval, and a clean link, where corrections change only on
-confirmed slips, pays nothing. A slip confirmed on one polarization only, such as an estimator slip,
-costs the other output the interval of the slip.
+new correction over offsets 1 to 22, which the carrier had not turned yet. X changes at pilot 84 and
+Y at pilot 83, so interval 83 is erased on Y too, and interval 82 on X, and the event costs intervals
+82 and 83 on both outputs. In the opposite case, X confirms from pilot j and Y, whose pilot j reads
+offset 0 with no lean, confirms from pilot j + 1. Y's interval j - 1 then keeps the old correction
+after the jump. Intervals j - 1 and j are erased on both outputs.
 
-Slot indices are taken modulo 64, so the rule runs across the frame edges as follows:
+A slip on one polarization only, such as an estimator slip, changes no correction on the other
+output, so that output loses nothing. A clean link changes corrections only through such slips and
+pays nothing for the rule.
 
-* interval 125 is bounded by slot 62 (pilot 125) and slot 63 (the next training word). A hit with
-  o != c on either polarization erases interval 125 on both outputs, and a window that the word
-  confirms from pilot 125 on either polarization erases interval 124 on both
-* a change at pilot 0 (slots 0 and 1 differ) bounds no payload, because the training word lies before
-  pilot 0. Training symbols are never erased, and interval 0 is judged from slots 1 and 2 as usual
-* a new lock writes its offsets into slots 63 and 0 without a slip. When they differ from slot 62,
-  which still holds an entry from before the lock, interval 125 before that word is erased on both
-  outputs as well. That interval normally belongs to a frame that is not handed on, or that is being
-  completed erased after the lock was lost or moved, so this costs nothing
+The training word takes both slot 63 and slot 0, so the rule reads across the frame edges as follows:
+
+* for interval 124 (slots 61 and 62), the later change is the one at the training word (slots 62 and
+  63)
+* for interval 125 (slots 62 and 63), the earlier change is the one at pilot 125 (slots 61 and 62) and
+  the later one is at pilot 0 of the next frame (slots 0 and 1). For example, Y confirming from pilot
+  125 while X changes at the word erases intervals 124 and 125 on both outputs
+* for interval 0 (slots 1 and 2), the earlier change is the one at pilot 0 (slots 0 and 1). A change
+  at pilot 0 bounds no payload of its own, because the training word lies before pilot 0, and
+  training symbols are never erased
+* a new lock writes its offsets into slots 63 and 0 without a slip, and the rules see this as a change
+  at the word like any other. Interval 125 before that word normally belongs to a frame that is not
+  handed on, or that is being completed erased after the lock was lost or moved
 * a pilot that is not judged keeps the correction in force, so a move of the grid changes no
   correction by itself
 
-The rule needs no longer delay line. It reads the same two slots as the comparison on the output's
-own polarization, and both polarizations take the same pilots in the same step.
+The rule needs no longer delay line. Slot k + 3 holds pilot k + 2, whose window is decided at the
+latest with pilot k + 5, which is the point at which the interval is settled anyway (see the delay
+line below). For interval 125, pilot 0 of the next frame is decided at the latest with its pilot 3
+(frame index 160), and interval 125 leaves only after frame index 190 of the next frame is judged.
+Both polarizations take the same pilots in the same step.
 
 The examples in the sections above give the erasure of the output whose pilots they describe.
 
@@ -622,9 +633,9 @@ Doubt span guard                          2 symbols on each side (``DOUBT_GUARD`
 Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
                                           interval
-Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and a
-                                          change of correction between slots k + 1 and k + 2,
-                                          from either polarization
+Flags that erase both outputs             suspect (with the fade hold) and disagreeing slots, from
+                                          either polarization, and changes of correction one pilot
+                                          apart on the two polarizations
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -678,10 +689,17 @@ Limits and known issues
   slot on, unless the phase estimator flags it.
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
   so that output's window still confirms from it. After a carrier jump the other output normally
-  confirms from the next pilot, and its change of correction erases the interval on both outputs. A
-  slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes that far on
-  both polarizations, still leaves the offsets before the slip rotated. The single case is about 37
-  times rarer than the 45° case that the first-pilot rule covers.
+  confirms from the next pilot, and the two changes one pilot apart erase the interval on both
+  outputs. A slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes
+  that far on both polarizations, still leaves the offsets before the slip rotated. The single case
+  is about 37 times rarer than the 45° case that the first-pilot rule covers.
+* Two outputs that confirm a carrier jump two pilots apart leave the jump's interval rotated on both.
+  For example, with a -110° jump at offset 23 of interval 83, X's pilot 83 read 70° toward the jump
+  (X confirms from pilot 83) and Y's pilot 84 read back to -15° (Y confirms from pilot 85), interval
+  82 is erased on X and interval 84 on Y, but interval 83 leaves 22 wrong symbols on X and 9 on Y.
+  It takes two pilot errors of more than 67.5° in the same event. Covering it would need the
+  correction of pilot k + 3, which for interval 124 is settled one symbol after that interval leaves
+  the delay line.
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
   500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
@@ -729,7 +747,7 @@ Test                                What it checks
 =================================== ==============================================================
 ``test_training_every_lane``        Lock at every lane offset (nine chosen ones in the full build),
                                     with swap and each quadrant offset
-``test_slip_mid_interval``          A quarter turn each way erases its interval on both outputs
+``test_slip_mid_interval``          A quarter turn on each output erases its interval there only
 ``test_unflagged_jump``             One-way 90° jumps at offset 8 with no doubt flag erase their
                                     whole interval, offsets 8 to 31 included
 ``test_slip_and_back``              A slip across one pilot erases the two intervals around it,
@@ -787,7 +805,10 @@ Test                                What it checks
 ``test_late_change_other_output``   -110° jumps on both polarizations at offset 20 of interval 39
                                     and at training symbol 56, with output 1's pilot 40 or 0 read
                                     at -7°: output 1 confirms one pilot after output 0, intervals 39
-                                    and 40 (or interval 0) are erased on both outputs, none rotated
+                                    and 40 (or interval 0) are erased on both outputs, none rotated.
+                                    Jumps on output 0 late in interval 125 and on output 1 at
+                                    training symbol 60 change at the word and at pilot 0: interval
+                                    125 is erased on both
 ``test_phase_jump``                 A 100 degree carrier jump
 ``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
 ``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures
