@@ -103,10 +103,38 @@ module scv_frame_mark
     end
   end
 
+  // A carrier jump turns both polarizations, but the two outputs can confirm it one pilot apart. An
+  // interval is therefore erased on both when one output changes its correction at the pilot after it
+  // and the other at the pilot before that or the one after. The training word holds slots 63 and 0,
+  // so for interval 125 the later change is the next frame's pilot 0, between slots 0 and 1.
+  localparam int END_SLOT = PILOTS % SLOTS;
+
+  logic [SLOTS-1:0][POLS-1:0] slot_changed;
+  logic [SLOTS-1:0][POLS-1:0] slot_erase;
+  logic [POLS-1:0] end_erase;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int p = 0; p < POLS; p++) begin
+        slot_changed[s][p] = table_correction[s][p] != table_correction[SLOT_W'(s+1)][p];
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int p = 0; p < POLS; p++) begin
+        slot_erase[s][p] = slot_changed[s][p] || (slot_changed[s][1-p]
+            && (slot_changed[SLOT_W'(s-1)][p] || slot_changed[SLOT_W'(s+1)][p]));
+      end
+    end
+    for (int p = 0; p < POLS; p++) begin
+      end_erase[p] = slot_changed[END_SLOT][p] || (slot_changed[END_SLOT][1-p]
+          && (slot_changed[END_SLOT-1][p] || slot_changed[0][p]));
+    end
+  end
+
   // Table entries around this block
   logic [SLOT_W-1:0] base_slot;
   logic [READS-1:0][POLS-1:0][1:0] near_correction;
-  logic [READS-1:0] near_changed;
+  logic [READS-1:0][POLS-1:0] near_change;
   logic [READS-1:0][POLS-1:0] near_disagree;
   logic [READS-1:0][POLS-1:0] near_weak;
   logic [READS-1:0][POLS-1:0] near_suspect;
@@ -133,15 +161,7 @@ module scv_frame_mark
       near_last[r] = table_last[slot];
       near_excursion[r] = table_excursion[slot];
       near_excursion_first[r] = table_excursion_first[slot];
-    end
-  end
-
-  // A carrier jump turns both polarizations, but the two outputs can confirm it one pilot apart, so a
-  // change of correction on either one erases the interval before it on both. The compare is made
-  // once per slot read, before the lane select, so that every lane shares it.
-  always_comb begin
-    for (int r = 0; r < READS; r++) begin
-      near_changed[r] = near_correction[r] != near_correction[NEAR_W'(r+1)];
+      near_change[r] = slot_erase[slot];
     end
   end
 
@@ -174,6 +194,7 @@ module scv_frame_mark
       logic [POLS-1:0] excursion;
       logic [POLS-1:0] excursion_before;
       logic last_interval;
+      logic [POLS-1:0] changed;
       logic suspect;
       logic disagree;
       logic opening;
@@ -215,6 +236,7 @@ module scv_frame_mark
       // A polarization step turns both outputs, so a suspect flag or a disagreeing pilot on either
       // polarization erases the interval on both. The disagreeing pilot is often the earlier sign,
       // because the other output can read its pilots right by chance until its suspect state starts.
+      changed  = last_interval ? end_erase : near_change[near];
       suspect  = |near_suspect[near] || |near_suspect[after];
       disagree = |near_disagree[near] || |near_disagree[after];
 
@@ -244,7 +266,7 @@ module scv_frame_mark
             if (frame_diff) begin
               erased_1[j][p] <= erase_now || suspect || doubt_here[p];
             end else begin
-              erased_1[j][p] <= erase_now || disagree || suspect || near_changed[near]
+              erased_1[j][p] <= erase_now || disagree || suspect || changed[p]
                   || (doubt[p] && in_span[p])
                   || excursion[p]
                   || excursion_before[p]

@@ -470,6 +470,10 @@ class FrameModel:
                     entry = [True, excursion[r][0]]
                 self.excursion[slot][r] = entry
 
+    def changes(self, slot, pol):
+        """Whether the correction of a polarization changes between a slot and the next one."""
+        return self.table[slot % SLOTS][pol][0] != self.table[(slot + 1) % SLOTS][pol][0]
+
     def mark(self, block):
         """Output side for one block leaving the delay line."""
         lanes = self.lanes
@@ -514,8 +518,12 @@ class FrameModel:
                 suspect = any(self.table[slot][q][2] or self.table[(slot + 1) % SLOTS][q][2] for q in range(2))
                 bounds = (self.table[slot], self.table[(slot + 1) % SLOTS])
                 disagree = any(bound[q][1] and not bound[q][3] for bound in bounds for q in range(2))
-                # so does a change of correction at the pilot after the interval
-                changed = any(bounds[0][q][0] != bounds[1][q][0] for q in range(2))
+                # a change of correction at the pilot after the interval erases it, and on both outputs when the
+                # other output changes one pilot before or after; slots 63 and 0 both hold the training word, so
+                # interval 125 takes the next frame's pilot 0 (slots 0 and 1) as the later pilot
+                later = 0 if index >= TRAIN_LEN + SPACING * (PILOTS - 1) else slot + 1
+                changed = self.changes(slot, p) or (self.changes(slot, 1 - p)
+                                                    and (self.changes(slot - 1, p) or self.changes(later, p)))
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
                 elif role == "payload":

@@ -277,29 +277,29 @@ async def test_training_every_lane(dut):
 
 @cocotb.test()
 async def test_slip_mid_interval(dut):
-    """A +1 slip on X and a -1 slip on Y, each in the middle of one interval. The change of correction
-    erases each slip's interval on both outputs."""
+    """A +1 slip on X and a -1 slip on Y, each in the middle of one interval, erase one interval each. The
+    other output changes no correction near either, so it erases nothing there."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(20) + 13), 0, 1), (symbol_of(start, 1, pilot_symbol(57) + 5), 1, -1)]
     bench, stream, model, outputs, expected = await scenario(dut, 2, start=start, slips=slips)
     assert model.slips == 2
-    for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 20), (1, 57)}, p
+    assert erased_intervals(outputs, expected, 0) == {(1, 20)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 57)}
 
 
 @cocotb.test()
 async def test_unflagged_jump(dut):
     """One-way quarter-turn jumps at offset 8 of an interval that raise no doubt flag, as the
     fourth-power estimate does not move. The next pilot opens the window that confirms the slip, and
-    the interval of the jump leaves erased whole, offsets 8 to 31 included, on both outputs."""
+    the interval of the jump leaves erased whole, offsets 8 to 31 included."""
     start = FRAME_LEN - 300
     jumps = [(symbol_of(start, 1, pilot_symbol(40) + 8), 0, math.radians(90)),
              (symbol_of(start, 1, pilot_symbol(90) + 8), 1, math.radians(-90))]
     bench, stream, model, outputs, expected = await scenario(dut, 12, start=start, jumps=jumps)
     assert not stream.doubt.any()
     assert model.slips == 2
-    wanted = {(1, index) for k in (40, 90) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
-    for pol in range(2):
+    for pol, k in ((0, 40), (1, 90)):
+        wanted = {(1, index) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
         assert erased_symbols(outputs, expected, pol) == wanted, pol
 
 
@@ -652,22 +652,28 @@ async def test_early_change_other_output(dut):
 
 @cocotb.test()
 async def test_late_change_other_output(dut):
-    """One-way -110 degree jumps on both polarizations at offset 20 of interval 39 and at training
-    symbol 56 of frame 2. X confirms from pilot 40 (and pilot 0), while noise reads Y's pilot 40 (and
-    pilot 0) back to -7 degrees, within the lean limit, so Y confirms one pilot later and keeps the old
-    correction on the symbols after the jump. X's change at pilot 40 erases interval 39 on both outputs
-    and Y's change at pilot 41 erases interval 40 on both. X's change at pilot 0 bounds no payload, and
-    Y's change at pilot 1 erases interval 0 on both."""
+    """One-way -110 degree jumps on both polarizations at offset 20 of interval 39 of frame 1 and at
+    training symbol 56 of frame 3. X confirms from pilot 40 (and pilot 0), while noise reads Y's pilot 40
+    (and pilot 0) back to -7 degrees, within the lean limit, so Y confirms one pilot later and keeps the
+    old correction on the symbols after the jump. Intervals 39 and 40 are erased on both outputs, and
+    interval 0 of frame 3, since X's change at pilot 0 bounds no payload. In between, a jump on X alone
+    late in interval 125 of frame 1 changes X's correction at the word, and one on Y alone at training
+    symbol 60 changes Y's at pilot 0 of frame 2, the pilot after the word: interval 125 is erased on
+    both outputs."""
     start = FRAME_LEN - 300
     jumps = [(symbol_of(start, frame, index), r, math.radians(-110))
-             for frame, index in ((1, pilot_symbol(39) + 20), (2, 56)) for r in range(2)]
-    exact = {**window_errors(start, 1, 1, 40, (-20,), 0), **window_errors(start, 2, 1, 0, (-20,), 3)}
-    bench, stream, model, outputs, expected = await scenario(dut, 37, frames=2.4, start=start, jumps=jumps,
+             for frame, index in ((1, pilot_symbol(39) + 20), (3, 56)) for r in range(2)]
+    jumps += [(symbol_of(start, 1, pilot_symbol(125) + 20), 0, math.radians(-110)),
+              (symbol_of(start, 2, 60), 1, math.radians(-110))]
+    # Y's correction is 3 after the first jump and 2 after the second
+    exact = {**window_errors(start, 1, 1, 40, (-20,), 0), **window_errors(start, 3, 1, 0, (-20,), 2)}
+    bench, stream, model, outputs, expected = await scenario(dut, 37, frames=3.4, start=start, jumps=jumps,
                                                              exact=exact)
     assert not stream.doubt.any()
-    assert sorted(model.decisions) == [(0, 0, 3), (0, 40, 3), (1, 1, 3), (1, 41, 3)], model.decisions
+    assert sorted(model.decisions) == [(0, 0, 3), (0, 40, 3), (0, 126, 3), (1, 0, 3), (1, 1, 3), (1, 41, 3)], \
+        model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 40), (2, 0)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 40), (1, 125), (3, 0)}, p
 
 
 @cocotb.test()
@@ -791,16 +797,15 @@ async def test_window_threshold(dut):
 @cocotb.test()
 async def test_noise_on_second_pilot(dut):
     """A quarter-turn slip whose second pilot is hit by noise: confirmed from the first pilot, the noisy
-    pilot is unexplained and erases its two intervals, on the other output as well, which also loses the
-    interval of the slip."""
+    pilot is unexplained and erases its two intervals, on the other output as well."""
     start = FRAME_LEN - 300
     slip = symbol_of(start, 1, pilot_symbol(29) + 20)
     errors = {(symbol_of(start, 1, pilot_symbol(31)), 0): -1.0}
     bench, stream, model, outputs, expected = await scenario(dut, 21, frames=2.4, start=start, slips=[(slip, 0, 1)],
                                                              errors=errors)
     assert model.decisions == [(0, 30, 1)]
-    for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 29), (1, 30), (1, 31)}, p
+    assert erased_intervals(outputs, expected, 0) == {(1, 29), (1, 30), (1, 31)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 30), (1, 31)}
 
 
 @cocotb.test()
@@ -819,14 +824,14 @@ async def test_window_slides(dut):
 async def test_slip_at_frame_end(dut):
     """Windows still open at the frame end are decided by the next training word: a slip in interval 122
     (window of pilots 123 to 125), one in interval 124 (pilot 125 alone), and one in interval 125 that no
-    pilot sees. Each erases its own interval only, on both outputs."""
+    pilot sees. Each erases its own interval only."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(122) + 10), 0, 1), (symbol_of(start, 1, pilot_symbol(124) + 10), 1, -1),
              (symbol_of(start, 2, pilot_symbol(125) + 10), 0, 2)]
     bench, stream, model, outputs, expected = await scenario(dut, 23, frames=3.4, start=start, slips=slips)
     assert model.decisions == [(0, 123, 1), (1, 125, 3), (0, 126, 2)]
-    for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 122), (1, 124), (2, 125)}, p
+    assert erased_intervals(outputs, expected, 0) == {(1, 122), (2, 125)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 124)}
 
 
 @cocotb.test()
@@ -864,7 +869,7 @@ async def test_read_back_frame_end(dut):
 async def test_lean_limit(dut):
     """Slips at offset 31 of an interval, with the pilot before them at a lean of 63, 64 and 65 units
     toward the slip, up and down, and 65 away from it. From 64 on the pilot disagrees, and its two
-    intervals are erased on both outputs. The interval of each slip is erased on both as well."""
+    intervals are erased on both outputs."""
     start = FRAME_LEN - 300
     # (pol, interval, slip, lean of pilot `interval` against the correction in force)
     cases = [(0, 10, 1, 63), (0, 30, -1, -64), (0, 50, 1, 65), (0, 70, -1, 65), (0, 90, 1, -65),
@@ -876,8 +881,7 @@ async def test_lean_limit(dut):
     for pol, k, m, lean in cases:
         slips.append((symbol_of(start, 1, pilot_symbol(k + 1) - 1), pol, m))
         exact.update(window_errors(start, 1, pol, k, (lean,), correction[pol]))
-        for p in range(2):
-            want[p].add((1, k))
+        want[pol].add((1, k))
         if lean * m >= 64:
             for p in range(2):
                 want[p] |= {(1, k - 1), (1, k)}
