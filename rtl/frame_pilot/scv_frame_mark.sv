@@ -103,15 +103,16 @@ module scv_frame_mark
     end
   end
 
-  // A carrier jump turns both polarizations, but the two outputs can confirm it one pilot apart. An
-  // interval is therefore erased on both when one output changes its correction at the pilot after it
-  // and the other at the pilot before that or the one after. The training word holds slots 63 and 0,
-  // so for interval 125 the later change is the next frame's pilot 0, between slots 0 and 1.
+  // A carrier jump turns both polarizations, but one estimate can take it without a change of
+  // correction, or the two outputs can confirm it up to two pilots apart. Interval k is therefore
+  // erased on both when either output changes its correction at pilot k + 1, or when the two change at
+  // pilots k and k + 2. The training word holds slots 63 and 0, which never differ, so interval 125
+  // takes the next frame's pilot 0 as pilot k + 2.
   localparam int END_SLOT = PILOTS % SLOTS;
 
   logic [SLOTS-1:0][POLS-1:0] slot_changed;
-  logic [SLOTS-1:0][POLS-1:0] slot_erase;
-  logic [POLS-1:0] end_erase;
+  logic [SLOTS-1:0] slot_erase;
+  logic end_erase;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -120,21 +121,19 @@ module scv_frame_mark
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
-      for (int p = 0; p < POLS; p++) begin
-        slot_erase[s][p] = slot_changed[s][p] || (slot_changed[s][1-p]
-            && (slot_changed[SLOT_W'(s-1)][p] || slot_changed[SLOT_W'(s+1)][p]));
-      end
+      slot_erase[s] = |slot_changed[s]
+          || (slot_changed[SLOT_W'(s-1)][POL_X] && slot_changed[SLOT_W'(s+1)][POL_Y])
+          || (slot_changed[SLOT_W'(s-1)][POL_Y] && slot_changed[SLOT_W'(s+1)][POL_X]);
     end
-    for (int p = 0; p < POLS; p++) begin
-      end_erase[p] = slot_changed[END_SLOT][p] || (slot_changed[END_SLOT][1-p]
-          && (slot_changed[END_SLOT-1][p] || slot_changed[0][p]));
-    end
+    end_erase = |slot_changed[END_SLOT]
+        || (slot_changed[END_SLOT-1][POL_X] && slot_changed[0][POL_Y])
+        || (slot_changed[END_SLOT-1][POL_Y] && slot_changed[0][POL_X]);
   end
 
   // Table entries around this block
   logic [SLOT_W-1:0] base_slot;
   logic [READS-1:0][POLS-1:0][1:0] near_correction;
-  logic [READS-1:0][POLS-1:0] near_change;
+  logic [READS-1:0] near_change;
   logic [READS-1:0][POLS-1:0] near_disagree;
   logic [READS-1:0][POLS-1:0] near_weak;
   logic [READS-1:0][POLS-1:0] near_suspect;
@@ -194,7 +193,7 @@ module scv_frame_mark
       logic [POLS-1:0] excursion;
       logic [POLS-1:0] excursion_before;
       logic last_interval;
-      logic [POLS-1:0] changed;
+      logic changed;
       logic suspect;
       logic disagree;
       logic opening;
@@ -266,7 +265,7 @@ module scv_frame_mark
             if (frame_diff) begin
               erased_1[j][p] <= erase_now || suspect || doubt_here[p];
             end else begin
-              erased_1[j][p] <= erase_now || disagree || suspect || changed[p]
+              erased_1[j][p] <= erase_now || disagree || suspect || changed
                   || (doubt[p] && in_span[p])
                   || excursion[p]
                   || excursion_before[p]

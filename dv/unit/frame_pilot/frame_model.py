@@ -518,12 +518,12 @@ class FrameModel:
                 suspect = any(self.table[slot][q][2] or self.table[(slot + 1) % SLOTS][q][2] for q in range(2))
                 bounds = (self.table[slot], self.table[(slot + 1) % SLOTS])
                 disagree = any(bound[q][1] and not bound[q][3] for bound in bounds for q in range(2))
-                # a change of correction at the pilot after the interval erases it, and on both outputs when the
-                # other output changes one pilot before or after; slots 63 and 0 both hold the training word, so
-                # interval 125 takes the next frame's pilot 0 (slots 0 and 1) as the later pilot
+                # a change of correction on either output at pilot k + 1 erases interval k on both, and so do changes
+                # on the two outputs at pilots k and k + 2; slots 63 and 0 both hold the training word, so interval
+                # 125 takes the next frame's pilot 0 (slots 0 and 1) as pilot k + 2
                 later = 0 if index >= TRAIN_LEN + SPACING * (PILOTS - 1) else slot + 1
-                changed = self.changes(slot, p) or (self.changes(slot, 1 - p)
-                                                    and (self.changes(slot - 1, p) or self.changes(later, p)))
+                changed = (any(self.changes(slot, q) for q in range(2))
+                           or any(self.changes(slot - 1, q) and self.changes(later, 1 - q) for q in range(2)))
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
                 elif role == "payload":

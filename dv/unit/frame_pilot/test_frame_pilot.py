@@ -277,29 +277,29 @@ async def test_training_every_lane(dut):
 
 @cocotb.test()
 async def test_slip_mid_interval(dut):
-    """A +1 slip on X and a -1 slip on Y, each in the middle of one interval, erase one interval each. The
-    other output changes no correction near either, so it erases nothing there."""
+    """A +1 slip on X and a -1 slip on Y, each in the middle of one interval. The change of correction
+    erases each slip's interval on both outputs."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(20) + 13), 0, 1), (symbol_of(start, 1, pilot_symbol(57) + 5), 1, -1)]
     bench, stream, model, outputs, expected = await scenario(dut, 2, start=start, slips=slips)
     assert model.slips == 2
-    assert erased_intervals(outputs, expected, 0) == {(1, 20)}
-    assert erased_intervals(outputs, expected, 1) == {(1, 57)}
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 20), (1, 57)}, p
 
 
 @cocotb.test()
 async def test_unflagged_jump(dut):
     """One-way quarter-turn jumps at offset 8 of an interval that raise no doubt flag, as the
     fourth-power estimate does not move. The next pilot opens the window that confirms the slip, and
-    the interval of the jump leaves erased whole, offsets 8 to 31 included."""
+    the interval of the jump leaves erased whole, offsets 8 to 31 included, on both outputs."""
     start = FRAME_LEN - 300
     jumps = [(symbol_of(start, 1, pilot_symbol(40) + 8), 0, math.radians(90)),
              (symbol_of(start, 1, pilot_symbol(90) + 8), 1, math.radians(-90))]
     bench, stream, model, outputs, expected = await scenario(dut, 12, start=start, jumps=jumps)
     assert not stream.doubt.any()
     assert model.slips == 2
-    for pol, k in ((0, 40), (1, 90)):
-        wanted = {(1, index) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
+    wanted = {(1, index) for k in (40, 90) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
+    for pol in range(2):
         assert erased_symbols(outputs, expected, pol) == wanted, pol
 
 
@@ -632,22 +632,26 @@ async def test_slip_after_noisy_pilot(dut):
 
 @cocotb.test()
 async def test_early_change_other_output(dut):
-    """One-way -110 degree jumps on both polarizations at offset 23 of interval 40 and of interval 125,
-    which move no estimate by a flag. Noise reads Y's pilot 40 (and pilot 125) 80 degrees toward the
-    jump, so Y confirms from that pilot and applies the new correction to the symbols before the jump,
-    while X confirms one pilot later (from the training word after interval 125). Each change of
-    correction erases the interval before it on both outputs, so intervals 39, 40, 124 and 125 leave
-    erased on both and no rotated symbol leaves unerased."""
+    """One-way -110 degree jumps on both polarizations at offset 23 of intervals 40, 80 and 125, which
+    move no estimate by a flag. Noise reads Y's pilot 40 (and pilot 125) 80 degrees toward the jump, so
+    Y confirms from that pilot and applies the new correction to the symbols before the jump, while X
+    confirms one pilot later (from the training word after interval 125). Intervals 39, 40, 124 and 125
+    leave erased on both outputs. At interval 80 noise reads X's pilot 80 80 degrees toward the jump and
+    Y's pilot 81 back to -7 degrees, so X confirms from pilot 80 and Y from pilot 82, two pilots apart:
+    intervals 79, 80 and 81 are erased on both. No rotated symbol leaves unerased."""
     start = FRAME_LEN - 300
-    jumps = [(symbol_of(start, 1, pilot_symbol(k) + 23), r, math.radians(-110)) for k in (40, 125) for r in range(2)]
-    # pilot 125 is read against the correction of 3 that Y holds after the first jump
-    exact = {**window_errors(start, 1, 1, 40, (-227,), 0), **window_errors(start, 1, 1, 125, (-227,), 3)}
+    jumps = [(symbol_of(start, 1, pilot_symbol(k) + 23), r, math.radians(-110))
+             for k in (40, 80, 125) for r in range(2)]
+    # both outputs hold a correction of 3 after the first jump and 2 after the second
+    exact = {**window_errors(start, 1, 1, 40, (-227,), 0), **window_errors(start, 1, 0, 80, (-227,), 3),
+             **window_errors(start, 1, 1, 81, (-20,), 3), **window_errors(start, 1, 1, 125, (-227,), 2)}
     bench, stream, model, outputs, expected = await scenario(dut, 36, frames=2.4, start=start, jumps=jumps,
                                                              exact=exact)
     assert not stream.doubt.any()
-    assert sorted(model.decisions) == [(0, 41, 3), (0, 126, 3), (1, 40, 3), (1, 125, 3)], model.decisions
+    assert sorted(model.decisions) == [(0, 41, 3), (0, 80, 3), (0, 126, 3), (1, 40, 3), (1, 82, 3), (1, 125, 3)], \
+        model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (39, 40, 124, 125)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (39, 40, 79, 80, 81, 124, 125)}, p
 
 
 @cocotb.test()
@@ -657,23 +661,23 @@ async def test_late_change_other_output(dut):
     (and pilot 0) back to -7 degrees, within the lean limit, so Y confirms one pilot later and keeps the
     old correction on the symbols after the jump. Intervals 39 and 40 are erased on both outputs, and
     interval 0 of frame 3, since X's change at pilot 0 bounds no payload. In between, a jump on X alone
-    late in interval 125 of frame 1 changes X's correction at the word, and one on Y alone at training
-    symbol 60 changes Y's at pilot 0 of frame 2, the pilot after the word: interval 125 is erased on
-    both outputs."""
+    late in interval 124 of frame 1 changes X's correction at pilot 125, and one on Y alone at training
+    symbol 60 changes Y's at pilot 0 of frame 2, two pilots later across the word: intervals 124 and 125
+    are erased on both outputs."""
     start = FRAME_LEN - 300
     jumps = [(symbol_of(start, frame, index), r, math.radians(-110))
              for frame, index in ((1, pilot_symbol(39) + 20), (3, 56)) for r in range(2)]
-    jumps += [(symbol_of(start, 1, pilot_symbol(125) + 20), 0, math.radians(-110)),
+    jumps += [(symbol_of(start, 1, pilot_symbol(124) + 20), 0, math.radians(-110)),
               (symbol_of(start, 2, 60), 1, math.radians(-110))]
     # Y's correction is 3 after the first jump and 2 after the second
     exact = {**window_errors(start, 1, 1, 40, (-20,), 0), **window_errors(start, 3, 1, 0, (-20,), 2)}
     bench, stream, model, outputs, expected = await scenario(dut, 37, frames=3.4, start=start, jumps=jumps,
                                                              exact=exact)
     assert not stream.doubt.any()
-    assert sorted(model.decisions) == [(0, 0, 3), (0, 40, 3), (0, 126, 3), (1, 0, 3), (1, 1, 3), (1, 41, 3)], \
+    assert sorted(model.decisions) == [(0, 0, 3), (0, 40, 3), (0, 125, 3), (1, 0, 3), (1, 1, 3), (1, 41, 3)], \
         model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 40), (1, 125), (3, 0)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 40), (1, 124), (1, 125), (3, 0)}, p
 
 
 @cocotb.test()
@@ -797,15 +801,16 @@ async def test_window_threshold(dut):
 @cocotb.test()
 async def test_noise_on_second_pilot(dut):
     """A quarter-turn slip whose second pilot is hit by noise: confirmed from the first pilot, the noisy
-    pilot is unexplained and erases its two intervals, on the other output as well."""
+    pilot is unexplained and erases its two intervals, on the other output as well, which also loses the
+    interval of the slip."""
     start = FRAME_LEN - 300
     slip = symbol_of(start, 1, pilot_symbol(29) + 20)
     errors = {(symbol_of(start, 1, pilot_symbol(31)), 0): -1.0}
     bench, stream, model, outputs, expected = await scenario(dut, 21, frames=2.4, start=start, slips=[(slip, 0, 1)],
                                                              errors=errors)
     assert model.decisions == [(0, 30, 1)]
-    assert erased_intervals(outputs, expected, 0) == {(1, 29), (1, 30), (1, 31)}
-    assert erased_intervals(outputs, expected, 1) == {(1, 30), (1, 31)}
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 29), (1, 30), (1, 31)}, p
 
 
 @cocotb.test()
@@ -824,14 +829,15 @@ async def test_window_slides(dut):
 async def test_slip_at_frame_end(dut):
     """Windows still open at the frame end are decided by the next training word: a slip in interval 122
     (window of pilots 123 to 125), one in interval 124 (pilot 125 alone), and one in interval 125 that no
-    pilot sees. Each erases its own interval only."""
+    pilot sees. Each erases its own interval on both outputs, and since X changes its correction at pilot
+    123 and Y at pilot 125, interval 123 between them is erased on both as well."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(122) + 10), 0, 1), (symbol_of(start, 1, pilot_symbol(124) + 10), 1, -1),
              (symbol_of(start, 2, pilot_symbol(125) + 10), 0, 2)]
     bench, stream, model, outputs, expected = await scenario(dut, 23, frames=3.4, start=start, slips=slips)
     assert model.decisions == [(0, 123, 1), (1, 125, 3), (0, 126, 2)]
-    assert erased_intervals(outputs, expected, 0) == {(1, 122), (2, 125)}
-    assert erased_intervals(outputs, expected, 1) == {(1, 124)}
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 122), (1, 123), (1, 124), (2, 125)}, p
 
 
 @cocotb.test()
@@ -869,7 +875,7 @@ async def test_read_back_frame_end(dut):
 async def test_lean_limit(dut):
     """Slips at offset 31 of an interval, with the pilot before them at a lean of 63, 64 and 65 units
     toward the slip, up and down, and 65 away from it. From 64 on the pilot disagrees, and its two
-    intervals are erased on both outputs."""
+    intervals are erased on both outputs. The interval of each slip is erased on both as well."""
     start = FRAME_LEN - 300
     # (pol, interval, slip, lean of pilot `interval` against the correction in force)
     cases = [(0, 10, 1, 63), (0, 30, -1, -64), (0, 50, 1, 65), (0, 70, -1, 65), (0, 90, 1, -65),
@@ -881,7 +887,8 @@ async def test_lean_limit(dut):
     for pol, k, m, lean in cases:
         slips.append((symbol_of(start, 1, pilot_symbol(k + 1) - 1), pol, m))
         exact.update(window_errors(start, 1, pol, k, (lean,), correction[pol]))
-        want[pol].add((1, k))
+        for p in range(2):
+            want[p].add((1, k))
         if lean * m >= 64:
             for p in range(2):
                 want[p] |= {(1, k - 1), (1, k)}
