@@ -410,11 +410,11 @@ whole on an output polarization when any of these hold:
 * for the first interval of a frame (k = 0), slot 0 disagrees, so a missed training word erases the
   interval on each side of it. Pilot 0 alone cannot vouch for that interval, for example after a
   polarization step at the word that leaves pilots 0 and 1 agreeing by chance
-* the corrections of slots k + 1 and k + 2 differ, which is the interval in which a confirmed slip
-  happened
-* the corrections of slots k + 1 and k + 2 differ on the other output polarization, and on this one
-  the corrections of slots k and k + 1 or of slots k + 2 and k + 3 differ (for interval 125, slots 0
-  and 1 of the next frame take the place of slots k + 2 and k + 3)
+* the corrections of slots k + 1 and k + 2 differ on either output polarization, which is the
+  interval in which a slip confirmed on either of them happened
+* the corrections of slots k and k + 1 differ on one output polarization and those of slots k + 2 and
+  k + 3 on the other (for interval 125, slots 0 and 1 of the next frame take the place of slots k + 2
+  and k + 3)
 * the suspect flag of either polarization is set in slot k + 1 or slot k + 2
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
@@ -447,40 +447,45 @@ are left out because noise makes nearly all of them. A pilot that the slip rules
 disagreeing (a leaning pilot before the window, or a first pilot that is not strong) erases on both
 outputs in the same way.
 
-Changes of correction one pilot apart on the two outputs also erase on both. A carrier jump turns
-both polarizations alike, but noise decides on each of them at which pilot its window confirms, so
-the two outputs can change their corrections one pilot apart. The output that changes one pilot early
-has applied the new correction to the symbols of that interval before the jump, and the output that
-changes one pilot late has kept the old correction on the symbols after it. So interval k is erased
-on both outputs when one output's correction changes at pilot k + 1 (slots k + 1 and k + 2 differ)
-and the other output's changes at pilot k or pilot k + 2 (slots k and k + 1, or k + 2 and k + 3).
-When both change at pilot k + 1, each output's own comparison already erases the interval. The rule
-takes the corrections as they stand, whichever rule changed them (a confirmed window, a training word
-hit with o != c, or a lock).
+A change of correction on either output also erases its interval on both. A carrier jump turns
+both polarizations alike, but the two outputs need not show it alike. One output can come through
+the jump with no change of correction and still leave part of the interval a quarter turn off with
+both of its pilots agreeing. Noise can also make the two outputs confirm the slip at different
+pilots. The output that changes one pilot early has applied the new correction to the
+symbols of that interval before the jump, and the output that changes late has kept the old
+correction on the symbols after it. So interval k is erased on both outputs when either output's
+correction changes at pilot k + 1 (slots k + 1 and k + 2 differ), and also when one output's changes
+at pilot k and the other's at pilot k + 2 (slots k and k + 1, and k + 2 and k + 3). The rule takes
+the corrections as they stand, whichever rule changed them (a confirmed window, a training word hit
+with o != c, or a lock).
 
-For example, take a one-way jump of -110° at offset 23 of interval 83. X reads pilot 84 turned and
-confirms the slip from it, so X's slots 84 and 85 differ. On Y, noise reads pilot 83 more than 67.5°
-toward the jump. That pilot is strong, so Y confirms from pilot 83, and Y's interval 83 carries the
-new correction over offsets 1 to 22, which the carrier had not turned yet. X changes at pilot 84 and
-Y at pilot 83, so interval 83 is erased on Y too, and interval 82 on X, and the event costs intervals
-82 and 83 on both outputs. In the opposite case, X confirms from pilot j and Y, whose pilot j reads
-offset 0 with no lean, confirms from pilot j + 1. Y's interval j - 1 then keeps the old correction
-after the jump. Intervals j - 1 and j are erased on both outputs.
+For example, take a one-way jump of -110° at offset 23 of interval 83 (event 616 of the long slip
+run). X reads pilot 84 turned and confirms the slip from it, so X's slots 84 and 85 differ. Y's
+correction does not change and its pilots 83 and 84 agree, but 23 symbols of Y's interval 83 leave a
+quarter turn off with no doubt flag. X's change at pilot 84 erases interval 83 on Y as well. In another case noise reads X's pilot 83 more than 67.5° toward the
+jump, so X confirms from pilot 83, and Y's pilot 84 back to offset 0 with no lean, so Y confirms from
+pilot 85. X's interval 83 then carries the new correction before the jump and Y's the old one after
+it. The changes at pilots 83 and 85 erase interval 83 on both, and each of them erases the interval
+before it (82 and 84) on both. A slip that both outputs confirm from the same pilot erases nothing
+more than its own interval.
 
-A slip on one polarization only, such as an estimator slip, changes no correction on the other
-output, so that output loses nothing. A clean link changes corrections only through such slips and
-pays nothing for the rule.
+The price is paid on a clean link, where the estimator's own slips change the correction of one
+output at a time and now cost the other output the same interval. At 10.5 dB and N = 4 the erasure
+overhead of ``test_top_slips.erasure_overhead`` (``make test-top-slips``, 12 frames, reduced build)
+rises from 0.211% and 0.465% of the payload of X and Y to 0.277% and 0.531%. Erasing the other output
+only where its own correction also changes within a pilot would cost nothing there, but it misses
+the case of event 616, where only one output changes.
 
 The training word takes both slot 63 and slot 0, so the rule reads across the frame edges as follows:
 
-* for interval 124 (slots 61 and 62), the later change is the one at the training word (slots 62 and
-  63)
-* for interval 125 (slots 62 and 63), the earlier change is the one at pilot 125 (slots 61 and 62) and
-  the later one is at pilot 0 of the next frame (slots 0 and 1). For example, Y confirming from pilot
-  125 while X changes at the word erases intervals 124 and 125 on both outputs
-* for interval 0 (slots 1 and 2), the earlier change is the one at pilot 0 (slots 0 and 1). A change
-  at pilot 0 bounds no payload of its own, because the training word lies before pilot 0, and
-  training symbols are never erased
+* interval 125 is bounded by slot 62 (pilot 125) and slot 63 (the next training word). A hit with
+  o != c on either polarization erases interval 125 on both outputs, and a window that the word
+  confirms from pilot 125 on either polarization erases interval 124 on both
+* for interval 125, pilot k + 2 is pilot 0 of the next frame (slots 0 and 1), so changes at pilot
+  125 on one output and at the next pilot 0 on the other erase interval 125 on both. For interval
+  124, pilot k + 2 is the training word (slots 62 and 63)
+* a change at pilot 0 (slots 0 and 1 differ) bounds no payload of its own, because the training word
+  lies before pilot 0. Training symbols are never erased
 * a new lock writes its offsets into slots 63 and 0 without a slip, and the rules see this as a change
   at the word like any other. Interval 125 before that word normally belongs to a frame that is not
   handed on, or that is being completed erased after the lock was lost or moved
@@ -633,9 +638,8 @@ Doubt span guard                          2 symbols on each side (``DOUBT_GUARD`
 Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
                                           interval
-Flags that erase both outputs             suspect (with the fade hold) and disagreeing slots, from
-                                          either polarization, and changes of correction one pilot
-                                          apart on the two polarizations
+Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and
+                                          changes of correction, from either polarization
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -689,17 +693,12 @@ Limits and known issues
   slot on, unless the phase estimator flags it.
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
   so that output's window still confirms from it. After a carrier jump the other output normally
-  confirms from the next pilot, and the two changes one pilot apart erase the interval on both
-  outputs. A slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes
-  that far on both polarizations, still leaves the offsets before the slip rotated. The single case
-  is about 37 times rarer than the 45° case that the first-pilot rule covers.
-* Two outputs that confirm a carrier jump two pilots apart leave the jump's interval rotated on both.
-  For example, with a -110° jump at offset 23 of interval 83, X's pilot 83 read 70° toward the jump
-  (X confirms from pilot 83) and Y's pilot 84 read back to -15° (Y confirms from pilot 85), interval
-  82 is erased on X and interval 84 on Y, but interval 83 leaves 22 wrong symbols on X and 9 on Y.
-  It takes two pilot errors of more than 67.5° in the same event. Covering it would need the
-  correction of pilot k + 3, which for interval 124 is settled one symbol after that interval leaves
-  the delay line.
+  confirms from the next pilot, and its change of correction erases the interval on both outputs. A
+  slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes that far on
+  both polarizations, still leaves the offsets before the slip rotated. The single case is about 37
+  times rarer than the 45° case that the first-pilot rule covers.
+* Two outputs that confirm a carrier jump three pilots apart leave the jump's interval rotated. It
+  takes three pilot errors of more than 67.5° in the same event.
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
   500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
@@ -718,7 +717,8 @@ Limits and known issues
   one (about 10^-3), with no doubt flag in the intervals around it.
 * A one-way quarter-turn slip whose next pilot is read back so far that it leans less than 22.5°
   toward the slip, or away from it, still leaves the symbols of its interval after the flagged span
-  rotated. The read-back itself happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3, and
+  rotated, when the slip is on one polarization alone or the pilot reads back on both. After a
+  carrier jump the other output's change of correction covers it. The read-back itself happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3, and
   how many of those stay below the lean limit was not measured.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
   left to the suspect state as before.
@@ -747,7 +747,7 @@ Test                                What it checks
 =================================== ==============================================================
 ``test_training_every_lane``        Lock at every lane offset (nine chosen ones in the full build),
                                     with swap and each quadrant offset
-``test_slip_mid_interval``          A quarter turn on each output erases its interval there only
+``test_slip_mid_interval``          A quarter turn each way erases its interval on both outputs
 ``test_unflagged_jump``             One-way 90° jumps at offset 8 with no doubt flag erase their
                                     whole interval, offsets 8 to 31 included
 ``test_slip_and_back``              A slip across one pilot erases the two intervals around it,
@@ -798,17 +798,17 @@ Test                                What it checks
 ``test_slip_after_noisy_pilot``     Quarter turns at offset 27 whose opening pilot noise reads 55°
                                     toward them, also decided by the training word: both intervals
                                     of that pilot erased, none rotated
-``test_early_change_other_output``  -110° jumps on both polarizations at offset 23 of interval 40 and
-                                    of interval 125, with output 1's pilot 40 or 125 read 80° toward
-                                    the jump: output 1 confirms one pilot before output 0, both
-                                    intervals of that pilot are erased on both outputs, none rotated
+``test_early_change_other_output``  -110° jumps on both polarizations at offset 23 of intervals 40,
+                                    80 and 125. Output 1 confirms from pilot 40 (125) one pilot
+                                    before output 0, and output 0 from pilot 80 two before output 1:
+                                    intervals 39 and 40, 79 to 81, 124 and 125 are erased on both
+                                    outputs, none rotated
 ``test_late_change_other_output``   -110° jumps on both polarizations at offset 20 of interval 39
                                     and at training symbol 56, with output 1's pilot 40 or 0 read
                                     at -7°: output 1 confirms one pilot after output 0, intervals 39
                                     and 40 (or interval 0) are erased on both outputs, none rotated.
-                                    Jumps on output 0 late in interval 125 and on output 1 at
-                                    training symbol 60 change at the word and at pilot 0: interval
-                                    125 is erased on both
+                                    Changes at pilot 125 on output 0 and at the next pilot 0 on
+                                    output 1 erase intervals 124 and 125 on both
 ``test_phase_jump``                 A 100 degree carrier jump
 ``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
 ``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures
