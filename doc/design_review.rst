@@ -1118,10 +1118,8 @@ level register's range showed no fault.
        67.5° from the old correction, which erases both of its intervals.
      - ``test-frame_pilot`` (``test_slip_after_noisy_pilot``); ``make test-top-slips-replay
        SLIP_REPLAY=616`` and ``978``
-     - partly fixed: event 978 is clean in the long run, but in event 616 the pilot before the
-       jump read strongly toward it, so Y still confirms from it and leaves 23 wrong symbols; the
-       review's other fix, erasing an interval on both outputs when either output's correction
-       changes there, is not built (known issue)
+     - fixed: event 978 is clean in the long run, and event 616 is erased since an interval is
+       erased on both outputs when either output's correction changes at the pilot after it (R9-1)
    * - R8-10
      - Erasing both outputs for an excursion flag of either polarization, with the scaled limit,
        put the model's counted N = 8 figure 0.91 dB above theory by the fit and quadrupled the
@@ -1158,4 +1156,29 @@ level register's range showed no fault.
      - low
      - Each output reads its own input polarization for that rule and for the training-word rule.
      - ``test-frame_pilot`` (``test_excursion_both_polarizations``)
+     - fixed in the frame section
+   * - R9-1
+     - Erasing an interval on both outputs when either output's correction changes there costs the
+       other output an interval for every estimator slip on one output, so a clean link pays for
+       it. Erasing only where both outputs change within a pilot would be free.
+     - low
+     - Keep the rule for either output. A slot dump of event 616 shows that Y's correction never
+       changes there (its pilots agree while 23 symbols are a quarter turn off), so a rule that needs
+       both outputs to change leaves it rotated. The cost is given in the frame section.
+     - ``make test-top-slips-replay SLIP_REPLAY=616``; ``make test-top-slips``
+       (``erasure_overhead``)
+     - stated
+   * - R9-2
+     - Two outputs that confirm a jump two pilots apart leave the jump's interval rotated on both.
+     - low
+     - Changes at pilots k and k + 2 on the two outputs also erase interval k on both (for interval
+       125, pilot 125 and the next frame's pilot 0). Three pilots apart is a listed limit.
+     - ``test-frame_pilot`` (``test_early_change_other_output``,
+       ``test_late_change_other_output``)
+     - fixed
+   * - R9-3
+     - Two limits of the frame section no longer said which slips they leave.
+     - low
+     - Both name a slip on one polarization alone and the cases that stay open.
+     - none (text)
      - fixed in the frame section

@@ -311,18 +311,15 @@ them report apart from failures. They and the other open points are these.
   a quarter-turn multiple. This was the fifth attempt at the target, and the miss is listed with
   those figures. This is wrong data unerased.
 - In the same run at N = 4 one of 250 one-way jumps (event 616, -110 degrees at offset 23 after
-  pilot 83) leaves 23 wrong symbols unerased on Y, on commits e80749e, 73dc8a8 and 8670d79 (the
-  landed RTL, `make test-top-slips-replay SLIP_REPLAY=616`). X confirms the
-  jump from pilot 84 and erases interval 83. On Y the pilot before the jump read toward it by noise
-  and strongly, so Y confirms from pilot 83 and interval 83 takes the new correction before the
-  turn. Event 978 of e80749e (an estimator slip at offsets 27 to 29 with the same pattern, but a
-  pilot within 67.5 degrees of the old correction) is clean now, because the first pilot of a
-  confirmed quarter-turn window counts as disagreeing unless it lies more than 67.5 degrees from the
-  old correction (design review R8-9, `test_frame_pilot.test_slip_after_noisy_pilot`). The review's
-  other fix, erasing an interval on both outputs when either output's correction changes there, is
-  not built. `make test-top-slips-replay SLIP_REPLAY=616` replays the event. The scoreboard's other
-  rotated intervals lie inside returning excursions at or 20 degrees from a quarter-turn multiple,
-  the limit of the frame format. This is wrong data unerased.
+  pilot 83) left 23 wrong symbols unerased on Y, on commits e80749e, 73dc8a8 and 8670d79. X confirms
+  the jump from pilot 84, while Y's correction does not change and its pilots agree. An interval is
+  now erased on both outputs when either output's correction changes at the pilot after it, and
+  `make test-top-slips-replay SLIP_REPLAY=616` passes with intervals 82 and 83 erased on both. The
+  long run was not repeated with this rule. It costs the other output an interval for every
+  estimator slip on one output (`make test-top-slips`, erasure overhead at 10.5 dB and N = 4 from
+  0.21% and 0.47% to 0.28% and 0.53% of the payload over 12 frames). The scoreboard's other rotated
+  intervals lie inside returning excursions at or 20 degrees from a quarter-turn multiple, the limit
+  of the frame format. This is wrong data unerased.
 - The erasure rules of this round cost erasures on a clean link, most at the default window N = 4.
   On the model (`make model-ber-n4`, commit 36d9034) the counted SNR at BER 1e-3 at N = 4 moved from
   11.18 dB to 11.60 dB by the fit, because the excursion limit follows the noise down and flags at an
