@@ -447,27 +447,28 @@ are left out because noise makes nearly all of them. A pilot that the slip rules
 disagreeing (a leaning pilot before the window, or a first pilot that is not strong) erases on both
 outputs in the same way.
 
-A change of correction on either output also erases its interval on both. A carrier jump turns
-both polarizations alike, but the two outputs need not show it alike. One output can come through
-the jump with no change of correction and still leave part of the interval a quarter turn off with
-both of its pilots agreeing. Noise can also make the two outputs confirm the slip at different
-pilots. The output that changes one pilot early has applied the new correction to the
-symbols of that interval before the jump, and the output that changes late has kept the old
-correction on the symbols after it. So interval k is erased on both outputs when either output's
-correction changes at pilot k + 1 (slots k + 1 and k + 2 differ), and also when one output's changes
-at pilot k and the other's at pilot k + 2 (slots k and k + 1, and k + 2 and k + 3). The rule takes
-the corrections as they stand, whichever rule changed them (a confirmed window, a training word hit
-with o != c, or a lock).
+A change of correction on either output also erases its interval on both. A carrier jump turns both
+polarizations alike, but the two outputs need not show it alike. One output can come through the
+jump with no change of correction and still leave part of the interval a quarter turn off with both
+of its pilots agreeing. Noise can also make the two outputs confirm the slip at different pilots.
+The output that changes one pilot early has applied the new correction to the symbols of that
+interval before the jump, and the output that changes late has kept the old correction on the
+symbols after it. So interval k is erased on both outputs when either output's correction changes at
+pilot k + 1 (slots k + 1 and k + 2 differ), and also when one output's changes at pilot k and the
+other's at pilot k + 2 (slots k and k + 1, and k + 2 and k + 3). The rule takes the corrections as
+they stand, whichever rule changed them (a confirmed window, a training word hit with o != c, or a
+lock).
 
 For example, take a one-way jump of -110° at offset 23 of interval 83 (event 616 of the long slip
 run). X reads pilot 84 turned and confirms the slip from it, so X's slots 84 and 85 differ. Y's
 correction does not change and its pilots 83 and 84 agree, but 23 symbols of Y's interval 83 leave a
-quarter turn off with no doubt flag. X's change at pilot 84 erases interval 83 on Y as well. In another case noise reads X's pilot 83 more than 67.5° toward the
-jump, so X confirms from pilot 83, and Y's pilot 84 back to offset 0 with no lean, so Y confirms from
-pilot 85. X's interval 83 then carries the new correction before the jump and Y's the old one after
-it. The changes at pilots 83 and 85 erase interval 83 on both, and each of them erases the interval
-before it (82 and 84) on both. A slip that both outputs confirm from the same pilot erases nothing
-more than its own interval.
+quarter turn off with no doubt flag. X's change at pilot 84 erases interval 83 on Y as well. In
+another case noise reads X's pilot 83 more than 67.5° toward the jump, so X confirms from pilot 83,
+and Y's pilot 84 back to offset 0 with no lean, so Y confirms from pilot 85. X's interval 83 then
+carries the new correction before the jump and Y's the old one after it. The changes at pilots 83
+and 85 erase interval 83 on both, and each of them erases the interval before it (82 and 84) on
+both. A slip that both outputs confirm from the same pilot erases nothing more than its own
+interval.
 
 The price is paid on a clean link, where the estimator's own slips change the correction of one
 output at a time and now cost the other output the same interval. At 10.5 dB and N = 4 the erasure
