@@ -410,8 +410,11 @@ whole on an output polarization when any of these hold:
 * for the first interval of a frame (k = 0), slot 0 disagrees, so a missed training word erases the
   interval on each side of it. Pilot 0 alone cannot vouch for that interval, for example after a
   polarization step at the word that leaves pilots 0 and 1 agreeing by chance
-* the corrections of slots k + 1 and k + 2 differ, which is the interval in which a confirmed slip
-  happened
+* the corrections of slots k + 1 and k + 2 differ on either output polarization, which is the
+  interval in which a slip confirmed on either of them happened
+* the corrections of slots k and k + 1 differ on one output polarization and those of slots k + 2 and
+  k + 3 on the other (for interval 125, slots 0 and 1 of the next frame take the place of slots k + 2
+  and k + 3)
 * the suspect flag of either polarization is set in slot k + 1 or slot k + 2
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
@@ -440,11 +443,63 @@ example, after a step at offset 16 of interval 60, output 1 may read pilots 61 a
 and turn suspect only when pilot 65 decides its window, while output 0 reads pilots 61 and 62 right.
 No slot that bounds interval 60 is then suspect, and only output 1's disagreeing pilot 61 keeps the
 last 16 symbols of interval 60 on output 0, a 45° mixture, from leaving with normal LLRs. Weak pilots
-are left out because noise makes nearly all of them. A slip confirmed on one polarization costs the
-other output nothing, because its pilots agree with the new correction, but a pilot that the slip
-rules write as disagreeing (a leaning pilot before the window, or a first pilot that is not strong)
-erases on both outputs. The examples in the sections above give the erasure of the output whose
-pilots they describe.
+are left out because noise makes nearly all of them. A pilot that the slip rules write as
+disagreeing (a leaning pilot before the window, or a first pilot that is not strong) erases on both
+outputs in the same way.
+
+A change of correction on either output also erases its interval on both. A carrier jump turns both
+polarizations alike, but the two outputs need not show it alike. One output can come through the
+jump with no change of correction and still leave part of the interval a quarter turn off with both
+of its pilots agreeing. Noise can also make the two outputs confirm the slip at different pilots.
+The output that changes one pilot early has applied the new correction to the symbols of that
+interval before the jump, and the output that changes late has kept the old correction on the
+symbols after it. So interval k is erased on both outputs when either output's correction changes at
+pilot k + 1 (slots k + 1 and k + 2 differ), and also when one output's changes at pilot k and the
+other's at pilot k + 2 (slots k and k + 1, and k + 2 and k + 3). The rule takes the corrections as
+they stand, whichever rule changed them (a confirmed window, a training word hit with o != c, or a
+lock).
+
+For example, take a one-way jump of -110° at offset 23 of interval 83 (event 616 of the long slip
+run). X reads pilot 84 turned and confirms the slip from it, so X's slots 84 and 85 differ. Y's
+correction does not change and its pilots 83 and 84 agree, but 23 symbols of Y's interval 83 leave a
+quarter turn off with no doubt flag. X's change at pilot 84 erases interval 83 on Y as well. In
+another case noise reads X's pilot 83 more than 67.5° toward the jump, so X confirms from pilot 83,
+and Y's pilot 84 back to offset 0 with no lean, so Y confirms from pilot 85. X's interval 83 then
+carries the new correction before the jump and Y's the old one after it. The changes at pilots 83
+and 85 erase interval 83 on both, and each of them erases the interval before it (82 and 84) on
+both. A slip that both outputs confirm from the same pilot erases nothing more than its own
+interval.
+
+The price is paid on a clean link, where the estimator's own slips change the correction of one
+output at a time and now cost the other output the same interval. At 10.5 dB and N = 4 the erasure
+overhead of ``test_top_slips.erasure_overhead`` (``make test-top-slips``, 12 frames, reduced build)
+rises from 0.211% and 0.465% of the payload of X and Y to 0.277% and 0.531%. Erasing the other output
+only where its own correction also changes within a pilot would cost nothing there, but it misses
+the case of event 616, where only one output changes.
+
+The training word takes both slot 63 and slot 0, so the rule reads across the frame edges as follows:
+
+* interval 125 is bounded by slot 62 (pilot 125) and slot 63 (the next training word). A hit with
+  o != c on either polarization erases interval 125 on both outputs, and a window that the word
+  confirms from pilot 125 on either polarization erases interval 124 on both
+* for interval 125, pilot k + 2 is pilot 0 of the next frame (slots 0 and 1), so changes at pilot
+  125 on one output and at the next pilot 0 on the other erase interval 125 on both. For interval
+  124, pilot k + 2 is the training word (slots 62 and 63)
+* a change at pilot 0 (slots 0 and 1 differ) bounds no payload of its own, because the training word
+  lies before pilot 0. Training symbols are never erased
+* a new lock writes its offsets into slots 63 and 0 without a slip, and the rules see this as a change
+  at the word like any other. Interval 125 before that word normally belongs to a frame that is not
+  handed on, or that is being completed erased after the lock was lost or moved
+* a pilot that is not judged keeps the correction in force, so a move of the grid changes no
+  correction by itself
+
+The rule needs no longer delay line. Slot k + 3 holds pilot k + 2, whose window is decided at the
+latest with pilot k + 5, which is the point at which the interval is settled anyway (see the delay
+line below). For interval 125, pilot 0 of the next frame is decided at the latest with its pilot 3
+(frame index 160), and interval 125 leaves only after frame index 190 of the next frame is judged.
+Both polarizations take the same pilots in the same step.
+
+The examples in the sections above give the erasure of the output whose pilots they describe.
 
 Each block reads the slots as they stand when it leaves the delay line, and a symbol's erasure uses
 the class, correction and suspect flag in force at that moment. Every window, and the pilot before
@@ -584,8 +639,8 @@ Doubt span guard                          2 symbols on each side (``DOUBT_GUARD`
 Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
                                           interval
-Flags that erase both outputs             suspect (with the fade hold) and disagreeing slots, from
-                                          either polarization
+Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and
+                                          changes of correction, from either polarization
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -638,8 +693,13 @@ Limits and known issues
   on both outputs (about one step in ten) is still erased only from the first disagreeing or suspect
   slot on, unless the phase estimator flags it.
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
-  so the window still confirms from it and the offsets before the slip leave rotated. This is about
-  37 times rarer than the 45° case that the first-pilot rule covers.
+  so that output's window still confirms from it. After a carrier jump the other output normally
+  confirms from the next pilot, and its change of correction erases the interval on both outputs. A
+  slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes that far on
+  both polarizations, still leaves the offsets before the slip rotated. The single case is about 37
+  times rarer than the 45° case that the first-pilot rule covers.
+* Two outputs that confirm a carrier jump three pilots apart leave the jump's interval rotated. It
+  takes three pilot errors of more than 67.5° in the same event.
 * At the top level, ``make test-top-slips-long`` (1,000 events at 10.5 dB and N = 4, reduced
   build, seed 1) corrupted at most one interval per event (242 events none, 758 one). None of the
   500 one-way jumps and turns left a wrong symbol unerased. 358 returning events did, against 261
@@ -658,7 +718,8 @@ Limits and known issues
   one (about 10^-3), with no doubt flag in the intervals around it.
 * A one-way quarter-turn slip whose next pilot is read back so far that it leans less than 22.5°
   toward the slip, or away from it, still leaves the symbols of its interval after the flagged span
-  rotated. The read-back itself happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3, and
+  rotated, when the slip is on one polarization alone or the pilot reads back on both. After a
+  carrier jump the other output's change of correction covers it. The read-back itself happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3, and
   how many of those stay below the lean limit was not measured.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
   left to the suspect state as before.
@@ -695,7 +756,7 @@ Test                                What it checks
 =================================== ==============================================================
 ``test_training_every_lane``        Lock at every lane offset (nine chosen ones in the full build),
                                     with swap and each quadrant offset
-``test_slip_mid_interval``          A quarter turn each way erases one interval
+``test_slip_mid_interval``          A quarter turn each way erases its interval on both outputs
 ``test_unflagged_jump``             One-way 90° jumps at offset 8 with no doubt flag erase their
                                     whole interval, offsets 8 to 31 included
 ``test_slip_and_back``              A slip across one pilot erases the two intervals around it,
@@ -746,6 +807,17 @@ Test                                What it checks
 ``test_slip_after_noisy_pilot``     Quarter turns at offset 27 whose opening pilot noise reads 55°
                                     toward them, also decided by the training word: both intervals
                                     of that pilot erased, none rotated
+``test_early_change_other_output``  -110° jumps on both polarizations at offset 23 of intervals 40,
+                                    80 and 125. Output 1 confirms from pilot 40 (125) one pilot
+                                    before output 0, and output 0 from pilot 80 two before output 1:
+                                    intervals 39 and 40, 79 to 81, 124 and 125 are erased on both
+                                    outputs, none rotated
+``test_late_change_other_output``   -110° jumps on both polarizations at offset 20 of interval 39
+                                    and at training symbol 56, with output 1's pilot 40 or 0 read
+                                    at -7°: output 1 confirms one pilot after output 0, intervals 39
+                                    and 40 (or interval 0) are erased on both outputs, none rotated.
+                                    Changes at pilot 125 on output 0 and at the next pilot 0 on
+                                    output 1 erase intervals 124 and 125 on both
 ``test_phase_jump``                 A 100 degree carrier jump
 ``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
 ``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures
@@ -785,7 +857,10 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 47 passed and 1 failed
+runs the full build and is not part of CI. The reduced build ends with 49 passed and 1 failed
 (``test_jump_back_between_pilots``). On the full build only the tests whose expectations the
 erasure on both outputs changed were run, with the new ``test_polarization_step_other_output``
-(12 tests), and they pass. The others were not rerun on the full build.
+(12 tests), and they pass. For the erasure of a correction change on both outputs, the two new
+tests, the five whose expectations it changed and three other slip tests were run on the full build
+(10 tests), and they pass.
+The others were not rerun on the full build.

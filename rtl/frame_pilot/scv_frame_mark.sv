@@ -103,9 +103,37 @@ module scv_frame_mark
     end
   end
 
+  // A carrier jump turns both polarizations, but one estimate can take it without a change of
+  // correction, or the two outputs can confirm it up to two pilots apart. Interval k is therefore
+  // erased on both when either output changes its correction at pilot k + 1, or when the two change at
+  // pilots k and k + 2. The training word holds slots 63 and 0, which never differ, so interval 125
+  // takes the next frame's pilot 0 as pilot k + 2.
+  localparam int END_SLOT = PILOTS % SLOTS;
+
+  logic [SLOTS-1:0][POLS-1:0] slot_changed;
+  logic [SLOTS-1:0] slot_erase;
+  logic end_erase;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int p = 0; p < POLS; p++) begin
+        slot_changed[s][p] = table_correction[s][p] != table_correction[SLOT_W'(s+1)][p];
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_erase[s] = |slot_changed[s]
+          || (slot_changed[SLOT_W'(s-1)][POL_X] && slot_changed[SLOT_W'(s+1)][POL_Y])
+          || (slot_changed[SLOT_W'(s-1)][POL_Y] && slot_changed[SLOT_W'(s+1)][POL_X]);
+    end
+    end_erase = |slot_changed[END_SLOT]
+        || (slot_changed[END_SLOT-1][POL_X] && slot_changed[0][POL_Y])
+        || (slot_changed[END_SLOT-1][POL_Y] && slot_changed[0][POL_X]);
+  end
+
   // Table entries around this block
   logic [SLOT_W-1:0] base_slot;
   logic [READS-1:0][POLS-1:0][1:0] near_correction;
+  logic [READS-1:0] near_change;
   logic [READS-1:0][POLS-1:0] near_disagree;
   logic [READS-1:0][POLS-1:0] near_weak;
   logic [READS-1:0][POLS-1:0] near_suspect;
@@ -132,6 +160,7 @@ module scv_frame_mark
       near_last[r] = table_last[slot];
       near_excursion[r] = table_excursion[slot];
       near_excursion_first[r] = table_excursion_first[slot];
+      near_change[r] = slot_erase[slot];
     end
   end
 
@@ -164,6 +193,7 @@ module scv_frame_mark
       logic [POLS-1:0] excursion;
       logic [POLS-1:0] excursion_before;
       logic last_interval;
+      logic changed;
       logic suspect;
       logic disagree;
       logic opening;
@@ -205,6 +235,7 @@ module scv_frame_mark
       // A polarization step turns both outputs, so a suspect flag or a disagreeing pilot on either
       // polarization erases the interval on both. The disagreeing pilot is often the earlier sign,
       // because the other output can read its pilots right by chance until its suspect state starts.
+      changed  = last_interval ? end_erase : near_change[near];
       suspect  = |near_suspect[near] || |near_suspect[after];
       disagree = |near_disagree[near] || |near_disagree[after];
 
@@ -234,8 +265,7 @@ module scv_frame_mark
             if (frame_diff) begin
               erased_1[j][p] <= erase_now || suspect || doubt_here[p];
             end else begin
-              erased_1[j][p] <= erase_now || disagree || suspect
-                  || near_correction[near][p] != near_correction[after][p]
+              erased_1[j][p] <= erase_now || disagree || suspect || changed
                   || (doubt[p] && in_span[p])
                   || excursion[p]
                   || excursion_before[p]
