@@ -635,7 +635,7 @@ class ErasureInputs:
     frame and, where the run has them, the first 32 symbols of the next one. sat holds the saturation and burst
     marks. pilot_rules returns this polarization's rules under other options (keywords of PilotRuns.rules), for
     rule sets that class pilots differently. other_measures and other_rules are the same for the other output
-    polarization, whose excursion and suspect flags erase this one too.
+    polarization, whose suspect flags, disagreeing pilots and changes of correction erase this one too.
     """
     judge: pilots.PilotRules
     first_point: int
@@ -724,6 +724,12 @@ def specified_erasure(inputs):
         disagrees = np.array([(point.disagrees and not point.weak) or point.leans or point.unvouched
                               for point in other])
         whole |= disagrees[points] | disagrees[points + 1]
+
+        # A carrier event turns both outputs in the same interval, but one output can confirm it a pilot early
+        # and take the new correction over symbols the event had not yet turned. So an interval in which the
+        # other output's correction changes is erased here too.
+        corrections = np.array([point.correction for point in other])
+        whole |= corrections[points] != corrections[points + 1]
 
     # An excursion flag erases its interval whole, and the interval before when it is the interval's first
     # within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32 training symbols erases
@@ -1001,6 +1007,44 @@ def _erasure_self_test():
     assert pair[1].points[frame.PILOTS + 2 + 90].weak and runs.rules(0).points[frame.PILOTS + 2 + 70].weak
 
 
+def _correction_change_self_test():
+    # -110 degree jumps that the two outputs confirm one pilot apart. In the first case X sees the jump late in
+    # interval 83 from pilot 84, while noise turns Y's pilot 83 by -80 degrees, strong enough to confirm Y from
+    # pilot 83, so Y's interval 83 takes the new correction early. In the mirror X confirms from pilot 83 and
+    # Y's pilot 83 reads -15 degrees, so Y takes it a pilot late. Either way intervals 82 and 83 are erased on
+    # both outputs, where each output's own change erases only one of them. A jump that both see from pilot 84
+    # erases interval 83 alone. At the frame edges, Y confirms from pilot 125 through the next training word
+    # while X takes the word's hit as its slip, and a jump in the training word that X confirms from pilot 0
+    # and Y from pilot 1 erases interval 0 alone.
+    first = frame.PILOTS + 1
+    closing = 2 * first
+    measures = np.zeros((3, frame.FRAME_LEN + frame.PILOT_SPACING))
+    measures[2] = 7 / 16
+    sat = np.zeros(frame.FRAME_LEN, dtype=bool)
+    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    cases = ((first + 85, {1: (83, -80)}, (82, 83), ((83,), (82,))),
+             (first + 85, {0: (83, -110), 1: (83, -15)}, (82, 83), ((82,), (83,))),
+             (first + 85, {}, (83,), ((83,), (83,))),
+             (closing, {1: (125, -80)}, (124, 125), ((125,), (124,))),
+             (first + 2, {0: (0, -110), 1: (0, -7)}, (0,), ((), (0,))))
+    for jump, pilot_degrees, expected, own in cases:
+        angles = np.zeros((2, closing + 1))
+        angles[:, jump:] = np.radians(-110)
+        for pol, (pilot, degrees) in pilot_degrees.items():
+            angles[pol, first + 1 + pilot] = np.radians(degrees)
+        runs = PilotRuns(list(angles), "qpsk", first)
+        for pol in range(2):
+            rules = runs.rules(pol, **options)
+            assert len(rules.slips) == 1 and not rules.unexplained(), (jump, pol, rules.slips)
+            corrections = np.array([point.correction for point in rules.points])
+            changes = np.flatnonzero(corrections[first + 1:closing] != corrections[first + 2:closing + 1])
+            assert list(changes) == list(own[pol]), (jump, pol, changes)
+            inputs = ErasureInputs(runs.rules(pol), first, measures, sat, 4, functools.partial(runs.rules, pol),
+                                   measures, functools.partial(runs.rules, 1 - pol))
+            erased = specified_erasure(inputs)
+            assert np.array_equal(erased, np.isin(frame.PAYLOAD_INTERVAL, expected)), (jump, pol)
+
+
 def _phase_hold_self_test():
     # a clipped burst of 2N + 5 symbols with random angles: the outputs whose windows hold no reliable leaf
     # keep the last reliable estimate and step by nothing; a burst mark alone leaves the estimate as it is
@@ -1136,6 +1180,10 @@ def test_phase_hold():
     _phase_hold_self_test()
 
 
+def test_correction_change():
+    _correction_change_self_test()
+
+
 def test_erasure_rules():
     _erasure_self_test()
 
@@ -1146,6 +1194,7 @@ def test_doubt_rules():
 
 if __name__ == "__main__":
     _erasure_self_test()
+    _correction_change_self_test()
     _phase_hold_self_test()
     _doubt_rules_self_test()
     _self_test()
