@@ -725,11 +725,13 @@ def specified_erasure(inputs):
                               for point in other])
         whole |= disagrees[points] | disagrees[points + 1]
 
-        # A carrier event turns both outputs in the same interval, but one output can confirm it a pilot early
-        # and take the new correction over symbols the event had not yet turned. So an interval in which the
-        # other output's correction changes is erased here too.
-        corrections = np.array([point.correction for point in other])
-        whole |= corrections[points] != corrections[points + 1]
+        # A carrier jump turns both outputs alike, but one output can confirm it a pilot early and take the new
+        # correction over symbols the jump had not yet turned, or a pilot late. So an interval in which the other
+        # output's correction changes is erased here too when this output's changes a pilot before or after.
+        # A slip on the other output alone costs this one nothing.
+        changes = [np.diff([point.correction for point in run], append=run[-1].correction) != 0
+                   for run in (judge.points, other)]
+        whole |= changes[1][points] & (changes[0][points - 1] | changes[0][points + 1])
 
     # An excursion flag erases its interval whole, and the interval before when it is the interval's first
     # within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32 training symbols erases
@@ -1013,36 +1015,42 @@ def _correction_change_self_test():
     # pilot 83, so Y's interval 83 takes the new correction early. In the mirror X confirms from pilot 83 and
     # Y's pilot 83 reads -15 degrees, so Y takes it a pilot late. Either way intervals 82 and 83 are erased on
     # both outputs, where each output's own change erases only one of them. A jump that both see from pilot 84
-    # erases interval 83 alone. At the frame edges, Y confirms from pilot 125 through the next training word
-    # while X takes the word's hit as its slip, and a jump in the training word that X confirms from pilot 0
-    # and Y from pilot 1 erases interval 0 alone.
+    # erases interval 83 alone, and a slip on X alone erases nothing on Y.
+    # At the frame edges, Y confirms from pilot 125 through the next training word while X takes the word's hit
+    # as its slip (intervals 124 and 125), a jump in the training word that X confirms from pilot 0 and Y from
+    # pilot 1 erases interval 0 alone, and a jump that X takes at the word and Y from the next frame's pilot 0
+    # erases interval 125 alone.
     first = frame.PILOTS + 1
     closing = 2 * first
     measures = np.zeros((3, frame.FRAME_LEN + frame.PILOT_SPACING))
     measures[2] = 7 / 16
     sat = np.zeros(frame.FRAME_LEN, dtype=bool)
     options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
-    cases = ((first + 85, {1: (83, -80)}, (82, 83), ((83,), (82,))),
-             (first + 85, {0: (83, -110), 1: (83, -15)}, (82, 83), ((82,), (83,))),
-             (first + 85, {}, (83,), ((83,), (83,))),
-             (closing, {1: (125, -80)}, (124, 125), ((125,), (124,))),
-             (first + 2, {0: (0, -110), 1: (0, -7)}, (0,), ((), (0,))))
-    for jump, pilot_degrees, expected, own in cases:
-        angles = np.zeros((2, closing + 1))
-        angles[:, jump:] = np.radians(-110)
+    cases = (((first + 85, first + 85), {1: (83, -80)}, ((82, 83), (82, 83)), ((83,), (82,))),
+             ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82, 83), (82, 83)), ((82,), (83,))),
+             ((first + 85, first + 85), {}, ((83,), (83,)), ((83,), (83,))),
+             ((first + 85, None), {}, ((83,), ()), ((83,), ())),
+             ((closing, closing), {1: (125, -80)}, ((124, 125), (124, 125)), ((125,), (124,))),
+             ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((0,), (0,)), ((), (0,))),
+             ((closing, closing + 1), {}, ((125,), (125,)), ((125,), ())))
+    for jumps, pilot_degrees, expected, own in cases:
+        angles = np.zeros((2, closing + 8))
+        for pol, jump in enumerate(jumps):
+            if jump is not None:
+                angles[pol, jump:] = np.radians(-110)
         for pol, (pilot, degrees) in pilot_degrees.items():
             angles[pol, first + 1 + pilot] = np.radians(degrees)
         runs = PilotRuns(list(angles), "qpsk", first)
         for pol in range(2):
             rules = runs.rules(pol, **options)
-            assert len(rules.slips) == 1 and not rules.unexplained(), (jump, pol, rules.slips)
+            assert len(rules.slips) == (jumps[pol] is not None) and not rules.unexplained(), (jumps, pol, rules.slips)
             corrections = np.array([point.correction for point in rules.points])
             changes = np.flatnonzero(corrections[first + 1:closing] != corrections[first + 2:closing + 1])
-            assert list(changes) == list(own[pol]), (jump, pol, changes)
+            assert list(changes) == list(own[pol]), (jumps, pol, changes)
             inputs = ErasureInputs(runs.rules(pol), first, measures, sat, 4, functools.partial(runs.rules, pol),
                                    measures, functools.partial(runs.rules, 1 - pol))
             erased = specified_erasure(inputs)
-            assert np.array_equal(erased, np.isin(frame.PAYLOAD_INTERVAL, expected)), (jump, pol)
+            assert np.array_equal(erased, np.isin(frame.PAYLOAD_INTERVAL, expected[pol])), (jumps, pol)
 
 
 def _phase_hold_self_test():
