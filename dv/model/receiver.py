@@ -726,12 +726,11 @@ def specified_erasure(inputs):
         whole |= disagrees[points] | disagrees[points + 1]
 
         # A carrier jump turns both outputs alike, but one output can confirm it a pilot early and take the new
-        # correction over symbols the jump had not yet turned, or a pilot late. So an interval in which the other
-        # output's correction changes is erased here too when this output's changes a pilot before or after.
-        # A slip on the other output alone costs this one nothing.
-        changes = [np.diff([point.correction for point in run], append=run[-1].correction) != 0
-                   for run in (judge.points, other)]
-        whole |= changes[1][points] & (changes[0][points - 1] | changes[0][points + 1])
+        # correction over symbols the jump had not yet turned, or a pilot late, or not at all when the jump undoes
+        # an estimator slip of its own. So an interval in which the other output's correction changes is erased
+        # here too.
+        corrections = np.array([point.correction for point in other])
+        whole |= corrections[points] != corrections[points + 1]
 
     # An excursion flag erases its interval whole, and the interval before when it is the interval's first
     # within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32 training symbols erases
@@ -1015,7 +1014,7 @@ def _correction_change_self_test():
     # pilot 83, so Y's interval 83 takes the new correction early. In the mirror X confirms from pilot 83 and
     # Y's pilot 83 reads -15 degrees, so Y takes it a pilot late. Either way intervals 82 and 83 are erased on
     # both outputs, where each output's own change erases only one of them. A jump that both see from pilot 84
-    # erases interval 83 alone, and a slip on X alone erases nothing on Y.
+    # erases interval 83 alone, and so does a slip on X alone, on both outputs.
     # At the frame edges, Y confirms from pilot 125 through the next training word while X takes the word's hit
     # as its slip (intervals 124 and 125), a jump in the training word that X confirms from pilot 0 and Y from
     # pilot 1 erases interval 0 alone, and a jump that X takes at the word and Y from the next frame's pilot 0
@@ -1029,7 +1028,7 @@ def _correction_change_self_test():
     cases = (((first + 85, first + 85), {1: (83, -80)}, ((82, 83), (82, 83)), ((83,), (82,))),
              ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82, 83), (82, 83)), ((82,), (83,))),
              ((first + 85, first + 85), {}, ((83,), (83,)), ((83,), (83,))),
-             ((first + 85, None), {}, ((83,), ()), ((83,), ())),
+             ((first + 85, None), {}, ((83,), (83,)), ((83,), ())),
              ((closing, closing), {1: (125, -80)}, ((124, 125), (124, 125)), ((125,), (124,))),
              ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((0,), (0,)), ((), (0,))),
              ((closing, closing + 1), {}, ((125,), (125,)), ((125,), ())))
@@ -1051,6 +1050,20 @@ def _correction_change_self_test():
                                    measures, functools.partial(runs.rules, 1 - pol))
             erased = specified_erasure(inputs)
             assert np.array_equal(erased, np.isin(frame.PAYLOAD_INTERVAL, expected[pol])), (jumps, pol)
+
+    # An estimator slip on Y that the jump undoes: Y's pilots 82 and 83 read 87 and 65 degrees, the jump brings
+    # Y back, and Y's windows slide without a change of correction (82 disagrees, 83 is weak). Only X's change
+    # at pilot 84 erases Y's interval 83.
+    angles = np.zeros((2, closing + 8))
+    angles[0, first + 85:] = np.radians(-110)
+    angles[1, first + 83:first + 89] = np.radians((87, 65, 9, 30, -20, 13))
+    runs = PilotRuns(list(angles), "qpsk", first)
+    rules = runs.rules(1, **options)
+    assert not rules.slips and rules.unexplained() == [first + 83, first + 84] and rules.points[first + 84].weak
+    for pol in range(2):
+        inputs = ErasureInputs(runs.rules(pol), first, measures, sat, 4, functools.partial(runs.rules, pol),
+                               measures, functools.partial(runs.rules, 1 - pol))
+        assert np.array_equal(specified_erasure(inputs), np.isin(frame.PAYLOAD_INTERVAL, (81, 82, 83))), pol
 
 
 def _phase_hold_self_test():
