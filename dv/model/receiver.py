@@ -728,9 +728,11 @@ def specified_erasure(inputs):
         # A carrier jump turns both outputs alike, but one output can confirm it a pilot early and take the new
         # correction over symbols the jump had not yet turned, or a pilot late, or not at all when the jump undoes
         # an estimator slip of its own. So an interval in which the other output's correction changes is erased
-        # here too.
-        corrections = np.array([point.correction for point in other])
-        whole |= corrections[points] != corrections[points + 1]
+        # here too, and so is one whose outputs change at the pilots on either side of it.
+        changes = [np.diff([point.correction for point in run], append=run[-1].correction) != 0
+                   for run in (judge.points, other)]
+        whole |= changes[1][points]
+        whole |= (changes[0][points - 1] & changes[1][points + 1]) | (changes[1][points - 1] & changes[0][points + 1])
 
     # An excursion flag erases its interval whole, and the interval before when it is the interval's first
     # within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32 training symbols erases
@@ -1014,11 +1016,13 @@ def _correction_change_self_test():
     # pilot 83, so Y's interval 83 takes the new correction early. In the mirror X confirms from pilot 83 and
     # Y's pilot 83 reads -15 degrees, so Y takes it a pilot late. Either way intervals 82 and 83 are erased on
     # both outputs, where each output's own change erases only one of them. A jump that both see from pilot 84
-    # erases interval 83 alone, and so does a slip on X alone, on both outputs.
+    # erases interval 83 alone, and so does a slip on X alone, on both outputs. When X confirms from pilot 83
+    # and Y, whose pilot 84 reads -15 degrees, from pilot 85, the changes on either side of interval 83 erase it
+    # with 82 and 84 on both.
     # At the frame edges, Y confirms from pilot 125 through the next training word while X takes the word's hit
     # as its slip (intervals 124 and 125), a jump in the training word that X confirms from pilot 0 and Y from
-    # pilot 1 erases interval 0 alone, and a jump that X takes at the word and Y from the next frame's pilot 0
-    # erases interval 125 alone.
+    # pilot 1 erases interval 0 alone, a jump that X takes at the word and Y from the next frame's pilot 0
+    # erases interval 125 alone, and X confirming from pilot 125 with Y from the next pilot 0 erases 124 and 125.
     first = frame.PILOTS + 1
     closing = 2 * first
     measures = np.zeros((3, frame.FRAME_LEN + frame.PILOT_SPACING))
@@ -1029,9 +1033,11 @@ def _correction_change_self_test():
              ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82, 83), (82, 83)), ((82,), (83,))),
              ((first + 85, first + 85), {}, ((83,), (83,)), ((83,), (83,))),
              ((first + 85, None), {}, ((83,), (83,)), ((83,), ())),
+             ((first + 85, first + 85), {0: (83, -80), 1: (84, -15)}, ((82, 83, 84), (82, 83, 84)), ((82,), (84,))),
              ((closing, closing), {1: (125, -80)}, ((124, 125), (124, 125)), ((125,), (124,))),
              ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((0,), (0,)), ((), (0,))),
-             ((closing, closing + 1), {}, ((125,), (125,)), ((125,), ())))
+             ((closing, closing + 1), {}, ((125,), (125,)), ((125,), ())),
+             ((closing, closing + 1), {0: (125, -80)}, ((124, 125), (124, 125)), ((124,), ())))
     for jumps, pilot_degrees, expected, own in cases:
         angles = np.zeros((2, closing + 8))
         for pol, jump in enumerate(jumps):
