@@ -635,7 +635,7 @@ class ErasureInputs:
     frame and, where the run has them, the first 32 symbols of the next one. sat holds the saturation and burst
     marks. pilot_rules returns this polarization's rules under other options (keywords of PilotRuns.rules), for
     rule sets that class pilots differently. other_measures and other_rules are the same for the other output
-    polarization, whose excursion and suspect flags erase this one too.
+    polarization, whose suspect flags, disagreeing pilots and changes of correction erase this one too.
     """
     judge: pilots.PilotRules
     first_point: int
@@ -724,6 +724,15 @@ def specified_erasure(inputs):
         disagrees = np.array([(point.disagrees and not point.weak) or point.leans or point.unvouched
                               for point in other])
         whole |= disagrees[points] | disagrees[points + 1]
+
+        # A carrier jump turns both outputs alike, but one output can confirm it a pilot early and take the new
+        # correction over symbols the jump had not yet turned, or a pilot late, or not at all when the jump undoes
+        # an estimator slip of its own. So an interval in which the other output's correction changes is erased
+        # here too, and so is one whose outputs change at the pilots on either side of it.
+        changes = [np.diff([point.correction for point in run], append=run[-1].correction) != 0
+                   for run in (judge.points, other)]
+        whole |= changes[1][points]
+        whole |= (changes[0][points - 1] & changes[1][points + 1]) | (changes[1][points - 1] & changes[0][points + 1])
 
     # An excursion flag erases its interval whole, and the interval before when it is the interval's first
     # within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32 training symbols erases
@@ -1001,6 +1010,68 @@ def _erasure_self_test():
     assert pair[1].points[frame.PILOTS + 2 + 90].weak and runs.rules(0).points[frame.PILOTS + 2 + 70].weak
 
 
+def _correction_change_self_test():
+    # -110 degree jumps that the two outputs confirm one pilot apart. In the first case X sees the jump late in
+    # interval 83 from pilot 84, while noise turns Y's pilot 83 by -80 degrees, strong enough to confirm Y from
+    # pilot 83, so Y's interval 83 takes the new correction early. In the mirror X confirms from pilot 83 and
+    # Y's pilot 83 reads -15 degrees, so Y takes it a pilot late. Either way intervals 82 and 83 are erased on
+    # both outputs, where each output's own change erases only one of them. A jump that both see from pilot 84
+    # erases interval 83 alone, and so does a slip on X alone, on both outputs. When X confirms from pilot 83
+    # and Y, whose pilot 84 reads -15 degrees, from pilot 85, the changes on either side of interval 83 erase it
+    # with 82 and 84 on both.
+    # At the frame edges, Y confirms from pilot 125 through the next training word while X takes the word's hit
+    # as its slip (intervals 124 and 125), a jump in the training word that X confirms from pilot 0 and Y from
+    # pilot 1 erases interval 0 alone, a jump that X takes at the word and Y from the next frame's pilot 0
+    # erases interval 125 alone, and X confirming from pilot 125 with Y from the next pilot 0 erases 124 and 125.
+    first = frame.PILOTS + 1
+    closing = 2 * first
+    measures = np.zeros((3, frame.FRAME_LEN + frame.PILOT_SPACING))
+    measures[2] = 7 / 16
+    sat = np.zeros(frame.FRAME_LEN, dtype=bool)
+    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    cases = (((first + 85, first + 85), {1: (83, -80)}, ((82, 83), (82, 83)), ((83,), (82,))),
+             ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82, 83), (82, 83)), ((82,), (83,))),
+             ((first + 85, first + 85), {}, ((83,), (83,)), ((83,), (83,))),
+             ((first + 85, None), {}, ((83,), (83,)), ((83,), ())),
+             ((first + 85, first + 85), {0: (83, -80), 1: (84, -15)}, ((82, 83, 84), (82, 83, 84)), ((82,), (84,))),
+             ((closing, closing), {1: (125, -80)}, ((124, 125), (124, 125)), ((125,), (124,))),
+             ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((0,), (0,)), ((), (0,))),
+             ((closing, closing + 1), {}, ((125,), (125,)), ((125,), ())),
+             ((closing, closing + 1), {0: (125, -80)}, ((124, 125), (124, 125)), ((124,), ())))
+    for jumps, pilot_degrees, expected, own in cases:
+        angles = np.zeros((2, closing + 8))
+        for pol, jump in enumerate(jumps):
+            if jump is not None:
+                angles[pol, jump:] = np.radians(-110)
+        for pol, (pilot, degrees) in pilot_degrees.items():
+            angles[pol, first + 1 + pilot] = np.radians(degrees)
+        runs = PilotRuns(list(angles), "qpsk", first)
+        for pol in range(2):
+            rules = runs.rules(pol, **options)
+            assert len(rules.slips) == (jumps[pol] is not None) and not rules.unexplained(), (jumps, pol, rules.slips)
+            corrections = np.array([point.correction for point in rules.points])
+            changes = np.flatnonzero(corrections[first + 1:closing] != corrections[first + 2:closing + 1])
+            assert list(changes) == list(own[pol]), (jumps, pol, changes)
+            inputs = ErasureInputs(runs.rules(pol), first, measures, sat, 4, functools.partial(runs.rules, pol),
+                                   measures, functools.partial(runs.rules, 1 - pol))
+            erased = specified_erasure(inputs)
+            assert np.array_equal(erased, np.isin(frame.PAYLOAD_INTERVAL, expected[pol])), (jumps, pol)
+
+    # An estimator slip on Y that the jump undoes: Y's pilots 82 and 83 read 87 and 65 degrees, the jump brings
+    # Y back, and Y's windows slide without a change of correction (82 disagrees, 83 is weak). Only X's change
+    # at pilot 84 erases Y's interval 83.
+    angles = np.zeros((2, closing + 8))
+    angles[0, first + 85:] = np.radians(-110)
+    angles[1, first + 83:first + 89] = np.radians((87, 65, 9, 30, -20, 13))
+    runs = PilotRuns(list(angles), "qpsk", first)
+    rules = runs.rules(1, **options)
+    assert not rules.slips and rules.unexplained() == [first + 83, first + 84] and rules.points[first + 84].weak
+    for pol in range(2):
+        inputs = ErasureInputs(runs.rules(pol), first, measures, sat, 4, functools.partial(runs.rules, pol),
+                               measures, functools.partial(runs.rules, 1 - pol))
+        assert np.array_equal(specified_erasure(inputs), np.isin(frame.PAYLOAD_INTERVAL, (81, 82, 83))), pol
+
+
 def _phase_hold_self_test():
     # a clipped burst of 2N + 5 symbols with random angles: the outputs whose windows hold no reliable leaf
     # keep the last reliable estimate and step by nothing; a burst mark alone leaves the estimate as it is
@@ -1136,6 +1207,10 @@ def test_phase_hold():
     _phase_hold_self_test()
 
 
+def test_correction_change():
+    _correction_change_self_test()
+
+
 def test_erasure_rules():
     _erasure_self_test()
 
@@ -1146,6 +1221,7 @@ def test_doubt_rules():
 
 if __name__ == "__main__":
     _erasure_self_test()
+    _correction_change_self_test()
     _phase_hold_self_test()
     _doubt_rules_self_test()
     _self_test()
