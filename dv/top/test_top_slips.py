@@ -801,3 +801,65 @@ async def clipped_bursts_no_slip(dut):
         failures.append(f"the bursts cost the lock or declared a fade: {causes}")
     failures += link_session.stream_failures(allow_wrong=True)
     await _judge(dut, link_session, watchdog, failures)
+
+
+# One-way quarter turns that the two outputs confirm a pilot apart: offset of the jump in its interval, degrees,
+# and whether Y confirms early. For an early one, Y's pilot that opens the interval is turned alone by the jump, so
+# Y reads the new offset strongly there and confirms from that pilot, while X confirms from the next. For a late
+# one, Y's first pilot after the jump is turned back to offset 0, so Y confirms a pilot after X.
+SPLIT_EVENTS = ((23, -90, True), (23, 90, True), (8, 90, False), (8, -90, False))
+SPLIT_GAP = 12
+SPLIT_WINDOWS = (8, 4)
+
+
+def erased_on(result, polarization):
+    return [label for label, rows in result["intervals"].items()
+            if rows[polarization] is not None and rows[polarization][0] >= ERASED_INTERVAL]
+
+
+# This runs last in the module, so that the link the other tests meet stays as it was
+@cocotb.test()
+async def slip_confirmed_a_pilot_apart(dut):
+    """A one-way quarter turn that Y confirms one pilot before or after X, at N = 8 and N = 4: no wrong symbol
+    unerased on either output, and no interval erased beyond the slip's own and the one on each side."""
+    frames_needed = len(SPLIT_WINDOWS) * (1 + 3)
+    watchdog, link_session = await _clean_locked(dut, frames_needed)
+    source = link_session.source
+    failures = []
+    for cpe_n in SPLIT_WINDOWS:
+        await _set_window(dut, link_session, cpe_n)
+        frame_index = len(source.frames) + 1
+        injections = []
+        for number, (offset, degrees, early) in enumerate(SPLIT_EVENTS):
+            pilot = 20 + number * SPLIT_GAP
+            start = frame_index * FRAME_LEN + tb.frame.PILOT_POSITIONS[pilot] + offset
+            angle = np.radians(degrees)
+            injections.append(Injection("jump", [(start, angle)], start, start))
+            if early:
+                source.pilot_rotation[(frame_index, 1, pilot)] = angle
+            else:
+                source.pilot_rotation[(frame_index, 1, pilot + 1)] = -angle
+        _place(link_session, injections)
+        await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START", "SLIP")
+
+        results, _, causes, framing = await _run_events(dut, link_session, injections, 1 + 3)
+        failures += [f"N = {cpe_n}: {failure}" for failure in framing]
+        erased_intervals = [0, 0]
+        for injection, (_, _, early), result in zip(injections, SPLIT_EVENTS, results):
+            allowed = {interval_label(interval_id(injection.first) + k) for k in (-1, 0, 1)}
+            beyond = sorted(set(result["erased_either"]) - allowed)
+            erased = [erased_on(result, polarization) for polarization in range(2)]
+            for polarization in range(2):
+                erased_intervals[polarization] += len(erased[polarization])
+            dut._log.info("N = %d, event %s, Y %s: wrong unerased %d, erased intervals X %s, Y %s, intervals %s",
+                          cpe_n, result["event"], "early" if early else "late", result["wrong"], erased[0],
+                          erased[1], result["intervals"])
+            if result["wrong"] or beyond or result["missing"]:
+                failures.append(f"N = {cpe_n}, {result['event']}, Y {'early' if early else 'late'}: "
+                                f"{result['wrong']} wrong symbols unerased, intervals erased X {erased[0]} Y "
+                                f"{erased[1]} where {sorted(allowed)} may be, missing {len(result['missing'])}")
+        dut._log.info("N = %d: %d slips confirmed a pilot apart, %d intervals erased on X and %d on Y", cpe_n,
+                      len(results), *erased_intervals)
+        failures += [f"N = {cpe_n}: {failure}" for failure in _run_failures(link_session, causes)]
+        link_session.mark()
+    await _judge(dut, link_session, watchdog, failures)

@@ -254,13 +254,13 @@ measure-top-doppler:
 	  $(TOP_RUN) --module test_top_doppler --build $(TOP_BUILD)/reduced_nocov -f rtl/scv_reduced.f --seed $(SEED)
 
 # The tests of test_top_slips at 14 dB alone, where every wrong symbol in an event window is the event's own:
-# jumps and estimator slips, two on a block boundary, slips whose next pilot reads back, returning excursions
-# and clipped bursts
+# jumps and estimator slips, two on a block boundary, slips whose next pilot reads back, returning excursions,
+# clipped bursts, and quarter turns that the two outputs confirm a pilot apart
 .PHONY: test-top-slip-ci
 
 test-top-slip-ci:
 	$(TOP_RUN) --module test_top_slips \
-	  --testcase slips_one_interval,slip_next_pilot_reads_back,returning_excursions,clipped_bursts_no_slip \
+	  --testcase slips_one_interval,slip_next_pilot_reads_back,returning_excursions,clipped_bursts_no_slip,slip_confirmed_a_pilot_apart \
 	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # Deep fades that come back 7 dB and 10 dB weaker, each from a cold start; not in CI. The full-build target also
