@@ -803,12 +803,13 @@ async def clipped_bursts_no_slip(dut):
     await _judge(dut, link_session, watchdog, failures)
 
 
-# One-way quarter turns that the two outputs confirm a pilot apart: offset of the jump in its interval, degrees,
-# and whether Y confirms early. For an early one, Y's pilot that opens the interval is turned alone by the jump, so
-# Y reads the new offset strongly there and confirms from that pilot, while X confirms from the next. For a late
-# one, Y's first pilot after the jump is turned back to offset 0, so Y confirms a pilot after X.
-SPLIT_EVENTS = ((23, -90, True), (23, 90, True), (8, 90, False), (8, -90, False))
-SPLIT_GAP = 12
+# One-way quarter turns that the two outputs confirm a pilot apart: the pilot that opens the jump's interval, offset
+# of the jump in it, degrees, and whether Y confirms early. For an early one, Y's opening pilot is turned alone by
+# the jump, so Y reads the new offset strongly there and confirms from that pilot, while X confirms from the next.
+# For a late one, Y's first pilot after the jump is turned back to offset 0, so Y confirms a pilot after X. In
+# interval 125 X confirms from the next training word.
+SPLIT_EVENTS = ((20, 23, -90, True), (32, 23, 90, True), (44, 8, 90, False), (56, 8, -90, False),
+                (125, 23, 90, True))
 SPLIT_WINDOWS = (8, 4)
 
 
@@ -830,8 +831,7 @@ async def slip_confirmed_a_pilot_apart(dut):
         await _set_window(dut, link_session, cpe_n)
         frame_index = len(source.frames) + 1
         injections = []
-        for number, (offset, degrees, early) in enumerate(SPLIT_EVENTS):
-            pilot = 20 + number * SPLIT_GAP
+        for pilot, offset, degrees, early in SPLIT_EVENTS:
             start = frame_index * FRAME_LEN + tb.frame.PILOT_POSITIONS[pilot] + offset
             angle = np.radians(degrees)
             injections.append(Injection("jump", [(start, angle)], start, start))
@@ -845,7 +845,7 @@ async def slip_confirmed_a_pilot_apart(dut):
         results, _, causes, framing = await _run_events(dut, link_session, injections, 1 + 3)
         failures += [f"N = {cpe_n}: {failure}" for failure in framing]
         erased_intervals = [0, 0]
-        for injection, (_, _, early), result in zip(injections, SPLIT_EVENTS, results):
+        for injection, (*_, early), result in zip(injections, SPLIT_EVENTS, results):
             allowed = {interval_label(interval_id(injection.first) + k) for k in (-1, 0, 1)}
             beyond = sorted(set(result["erased_either"]) - allowed)
             erased = [erased_on(result, polarization) for polarization in range(2)]
