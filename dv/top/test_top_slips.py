@@ -822,7 +822,8 @@ def erased_on(result, polarization):
 @cocotb.test()
 async def slip_confirmed_a_pilot_apart(dut):
     """A one-way quarter turn that Y confirms one pilot before or after X, at N = 8 and N = 4: no wrong symbol
-    unerased on either output, and no interval erased beyond the slip's own and the one on each side."""
+    unerased on either output, and no interval erased but the two whose corrections change, the slip's own and the
+    one before it when Y confirms early, or the one after it when Y confirms late."""
     frames_needed = len(SPLIT_WINDOWS) * (1 + 3)
     watchdog, link_session = await _clean_locked(dut, frames_needed)
     source = link_session.source
@@ -846,7 +847,7 @@ async def slip_confirmed_a_pilot_apart(dut):
         failures += [f"N = {cpe_n}: {failure}" for failure in framing]
         erased_intervals = [0, 0]
         for injection, (*_, early), result in zip(injections, SPLIT_EVENTS, results):
-            allowed = {interval_label(interval_id(injection.first) + k) for k in (-1, 0, 1)}
+            allowed = {interval_label(interval_id(injection.first) + k) for k in ((-1, 0) if early else (0, 1))}
             beyond = sorted(set(result["erased_either"]) - allowed)
             erased = [erased_on(result, polarization) for polarization in range(2)]
             for polarization in range(2):
