@@ -803,6 +803,8 @@ async def clipped_bursts_no_slip(dut):
     await _judge(dut, link_session, watchdog, failures)
 
 
+# The two tests below run last in the module, so that the link the other tests meet stays as it was.
+#
 # One-way quarter turns that the two outputs confirm a pilot apart: the pilot that opens the jump's interval, offset
 # of the jump in it, degrees, and whether Y confirms early. For an early one, Y's opening pilot is turned alone by
 # the jump, so Y reads the new offset strongly there and confirms from that pilot, while X confirms from the next.
@@ -818,7 +820,6 @@ def erased_on(result, polarization):
             if rows[polarization] is not None and rows[polarization][0] >= ERASED_INTERVAL]
 
 
-# This runs last in the module, so that the link the other tests meet stays as it was
 @cocotb.test()
 async def slip_confirmed_a_pilot_apart(dut):
     """A one-way quarter turn that Y confirms one pilot before or after X, at N = 8 and N = 4: no wrong symbol
@@ -863,4 +864,60 @@ async def slip_confirmed_a_pilot_apart(dut):
                       len(results), *erased_intervals)
         failures += [f"N = {cpe_n}: {failure}" for failure in _run_failures(link_session, causes)]
         link_session.mark()
+    await _judge(dut, link_session, watchdog, failures)
+
+
+# A quarter turn of Y alone that a later carrier jump takes back, as in event 616 of the long run, where Y's estimator
+# slipped two pilots before the jump. Y's pilots in between read the turn, Y's pilot that opens the jump's interval
+# is turned back to offset 0 as noise turned it there, so Y never changes its correction and only X confirms the
+# jump. Pilot that opens the jump's interval and degrees of the jump, which Y's own turn undoes.
+UNDONE_EVENTS = ((20, -90), (40, 90), (125, -90))
+UNDONE_TURN_OFFSET = 6
+UNDONE_JUMP_OFFSET = 23
+
+
+def _jones_in_force(config):
+    changes = [event for event in config.events if event.kind == "jones"]
+    if not changes:
+        return np.asarray(config.jones, dtype=complex)
+    return np.asarray(max(changes, key=lambda event: event.symbol).value, dtype=complex)
+
+
+@cocotb.test()
+async def slip_undone_on_one_output(dut):
+    """At N = 4, a one-way quarter turn that X alone confirms, because Y's own turn two pilots earlier cancels it on
+    Y: no wrong symbol unerased on either output, and no interval erased but the three from Y's turn to the jump."""
+    watchdog, link_session = await _clean_locked(dut, 1 + 3)
+    config, source = link_session.config, link_session.source
+    await _set_window(dut, link_session, 4)
+    frame_index = len(source.frames) + 1
+    injections = []
+    for pilot, degrees in UNDONE_EVENTS:
+        angle = np.radians(degrees)
+        turn = frame_index * FRAME_LEN + tb.frame.PILOT_POSITIONS[pilot - 2] + UNDONE_TURN_OFFSET
+        jump = frame_index * FRAME_LEN + tb.frame.PILOT_POSITIONS[pilot] + UNDONE_JUMP_OFFSET
+        turned = _jones_in_force(config) @ np.diag([1, np.exp(-1j * angle)])
+        config.events.append(tb.channel.Event(int(turn), "jones", turned))
+        source.pilot_rotation[(frame_index, 1, pilot)] = angle
+        injections.append(Injection("jump", [(jump, angle)], turn, jump))
+    _place(link_session, injections)
+    await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START", "SLIP")
+
+    results, _, causes, failures = await _run_events(dut, link_session, injections, 1 + 3)
+    erased_intervals = [0, 0]
+    for injection, (pilot, degrees), result in zip(injections, UNDONE_EVENTS, results):
+        label = (f"jump of {degrees:+d} deg at frame {frame_index} index {injection.last % FRAME_LEN}, Y turned "
+                 f"{-degrees:+d} deg alone from index {injection.first % FRAME_LEN}")
+        allowed = {interval_label(interval_id(injection.last) + k) for k in (-2, -1, 0)}
+        beyond = sorted(set(result["erased_either"]) - allowed)
+        erased = [erased_on(result, polarization) for polarization in range(2)]
+        for polarization in range(2):
+            erased_intervals[polarization] += len(erased[polarization])
+        dut._log.info("%s: wrong unerased %d, erased intervals X %s, Y %s, intervals %s", label, result["wrong"],
+                      erased[0], erased[1], result["intervals"])
+        if result["wrong"] or beyond or result["missing"]:
+            failures.append(f"{label}: {result['wrong']} wrong symbols unerased, intervals erased X {erased[0]} Y "
+                            f"{erased[1]} where {sorted(allowed)} may be, missing {len(result['missing'])}")
+    dut._log.info("%d slips undone on Y, %d intervals erased on X and %d on Y", len(results), *erased_intervals)
+    failures += _run_failures(link_session, causes)
     await _judge(dut, link_session, watchdog, failures)

@@ -255,12 +255,14 @@ measure-top-doppler:
 
 # The tests of test_top_slips at 14 dB alone, where every wrong symbol in an event window is the event's own:
 # jumps and estimator slips, two on a block boundary, slips whose next pilot reads back, returning excursions,
-# clipped bursts, and quarter turns that the two outputs confirm a pilot apart
+# clipped bursts, quarter turns that the two outputs confirm a pilot apart, and one that Y's own turn undoes
 .PHONY: test-top-slip-ci
 
+SLIP_CI_TESTS := slips_one_interval,slip_next_pilot_reads_back,returning_excursions,clipped_bursts_no_slip
+SLIP_CI_TESTS := $(SLIP_CI_TESTS),slip_confirmed_a_pilot_apart,slip_undone_on_one_output
+
 test-top-slip-ci:
-	$(TOP_RUN) --module test_top_slips \
-	  --testcase slips_one_interval,slip_next_pilot_reads_back,returning_excursions,clipped_bursts_no_slip,slip_confirmed_a_pilot_apart \
+	$(TOP_RUN) --module test_top_slips --testcase $(SLIP_CI_TESTS) \
 	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 # Deep fades that come back 7 dB and 10 dB weaker, each from a cold start; not in CI. The full-build target also
