@@ -1,5 +1,6 @@
-# Gate-level tests under Verilator: a top-level test on the reduced netlist, or a unit's own bench
-# on the netlist of its bench wrapper (UNIT=<unit>)
+# Gate-level tests: a top-level test on the reduced netlist, or a unit's own bench on the netlist of
+# its bench wrapper (UNIT=<unit>), built by Verilator (test-gate) or replayed case by case through
+# the simulator (test-gate-unit)
 
 GATE_RUN = $(PYTHON) dv/gate/run_gate.py
 GATE_THREADS ?= 4
@@ -9,6 +10,55 @@ GATE_CELLS = $(GATE_ROOT)/cells.f
 
 # Unit benches that run on a netlist: wrapper, test module, folder and the wrapper's parameters.
 # Synthesis drops the parameters, and the netlist gets them back for the benches that read them.
+gate_top_regs = scv_regs_tb
+gate_module_regs = test_regs
+gate_folder_regs = dv/unit/regs
+gate_sources_regs = -f rtl/common/common.f -f rtl/regs/regs.f dv/unit/regs/scv_regs_tb.sv
+gate_parameters_regs =
+
+gate_top_supervisor = scv_supervisor_tb
+gate_module_supervisor = test_supervisor
+gate_folder_supervisor = dv/unit/supervisor
+gate_sources_supervisor = -f rtl/common/common.f -f rtl/regs/regs.f -f rtl/supervisor/supervisor.f \
+	dv/unit/supervisor/scv_supervisor_tb.sv
+gate_parameters_supervisor = TIMEOUT_SHIFT=0
+# The bench reads the register block's commit pulse and shadow set, so the netlist bench probes
+# their flip-flops.
+gate_unit_args_supervisor = --probe u_regs.commit:1 --probe u_regs.shadow:120
+
+# The bench's second build, with the state timeouts scaled up, for its one case that reads them
+gate_top_supervisor_scaled = scv_supervisor_tb
+gate_module_supervisor_scaled = test_supervisor
+gate_folder_supervisor_scaled = dv/unit/supervisor
+gate_sources_supervisor_scaled = $(gate_sources_supervisor)
+gate_parameters_supervisor_scaled = TIMEOUT_SHIFT=3
+gate_unit_args_supervisor_scaled = $(gate_unit_args_supervisor) --testcase scaled_limits
+
+gate_top_demapper = scv_demapper_tb
+gate_module_demapper = test_demapper
+gate_folder_demapper = dv/unit/demapper
+gate_sources_demapper = -f rtl/common/common.f -f rtl/demapper/demapper.f dv/unit/demapper/scv_demapper_tb.sv
+gate_parameters_demapper = LANES=9 OUT_LANES=8
+
+gate_top_ingest = scv_ingest_tb
+gate_module_ingest = test_ingest
+gate_folder_ingest = dv/unit/ingest
+gate_sources_ingest = -f rtl/common/common.f -f rtl/ingest/ingest.f dv/unit/ingest/scv_ingest_tb.sv
+gate_parameters_ingest = ADC_PAR=16
+
+gate_top_rate_adapter = scv_rate_adapter_tb
+gate_module_rate_adapter = test_rate_adapter
+gate_folder_rate_adapter = dv/unit/rate_adapter
+gate_sources_rate_adapter = -f rtl/common/common.f -f rtl/rate_adapter/rate_adapter.f \
+	dv/unit/rate_adapter/scv_rate_adapter_tb.sv
+gate_parameters_rate_adapter = ADC_PAR=16
+
+gate_top_freq_est = scv_freq_est_tb
+gate_module_freq_est = test_freq_est
+gate_folder_freq_est = dv/unit/freq_est
+gate_sources_freq_est = -f rtl/common/common.f -f rtl/freq_est/freq_est.f dv/unit/freq_est/scv_freq_est_tb.sv
+gate_parameters_freq_est = LANES=9
+
 gate_top_cpe = scv_cpe_tb
 gate_module_cpe = test_cpe
 gate_folder_cpe = dv/unit/cpe
