@@ -8,7 +8,7 @@ GATE_TEST ?= link_static
 GATE_STDCELL = $(ASAP7_PLATFORM)/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_STDCELL)/*RVT*.v) $(GATE_STDCELL)/empty.v
 
-.PHONY: gate-netlist test-gate-poppy test-gate-case test-gate-x test-gate-link
+.PHONY: gate-netlist test-gate-poppy test-gate-case test-gate-x test-gate-link test-gate-unit
 
 # Netlist of the reduced top, each unit kept as a module to bound the memory of the run
 $(GATE_ROOT)/netlist.v: $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f) syn/scv.sdc
@@ -113,3 +113,24 @@ test-gate-case: $(GATE_ROOT)/unit_$(UNIT)/netlist.v $(GATE_CELLS)
 	    -vpi $$(cocotb-config --lib-name-path vpi icarus) > $(GATE_ROOT)/unit_$(UNIT)/poppy/sim.log 2>&1; \
 	echo "gate_seconds $$(( $$(date +%s) - start ))" | tee $(GATE_ROOT)/unit_$(UNIT)/poppy/time.txt
 	@$(PYTHON) dv/gate/read_results.py $(GATE_ROOT)/unit_$(UNIT)/poppy/results.xml $(gate_module_$(UNIT)).$(GATE_TESTCASE)
+
+# A unit's own bench on the netlist of its wrapper, case by case (UNIT=<unit>). The bench runs on
+# the RTL, its inputs are replayed into the netlist in Poppy, and the bench scores the netlist's
+# outputs played back to it (dv/gate/unit_gate.py). The cell flip-flops start from random values.
+GATE_UNIT_CELLS = $(GATE_ROOT)/unit_cells.f
+GATE_UNIT_THREADS ?= 2
+
+$(GATE_UNIT_CELLS):
+	@mkdir -p $(@D)
+	@{ for model in $(GATE_CELL_MODELS); do echo $$model; done; \
+	  sed 's/^/$(subst /,\/,$(CURDIR))\//' $(RAM_MODELS); } > $@
+
+test-gate-unit: $(GATE_ROOT)/unit_$(UNIT)/netlist.v $(GATE_UNIT_CELLS)
+	$(PYTHON) dv/gate/unit_gate.py --top $(gate_top_$(UNIT)) --module $(gate_module_$(UNIT)) \
+	  --test-dir $(gate_folder_$(UNIT)) --netlist $(GATE_ROOT)/unit_$(UNIT)/netlist.v \
+	  --folder $(GATE_ROOT)/unit_$(UNIT)/bench --sources '$(gate_sources_$(UNIT))' \
+	  $(foreach parameter,$(gate_parameters_$(UNIT)),--parameter $(parameter)) $(gate_unit_args_$(UNIT)) \
+	  $(foreach case,$(subst $(comma), ,$(GATE_TESTCASE)),--testcase $(case)) --seed $(GATE_SEED) \
+	  --simulate '$(POPPY) sim -f $(abspath $(GATE_UNIT_CELLS)) $(abspath $(GATE_ROOT)/unit_$(UNIT)/netlist.v) \
+	    {bench} --top tb_gate_unit -nospecify --timescale 1ns/1ps --threads $(GATE_UNIT_THREADS) \
+	    --seed $(GATE_SEED) -initreg random:$(GATE_SEED) +gate_inputs={inputs} +gate_outputs={outputs} > {log} 2>&1'
