@@ -59,6 +59,25 @@ gate_folder_freq_est = dv/unit/freq_est
 gate_sources_freq_est = -f rtl/common/common.f -f rtl/freq_est/freq_est.f dv/unit/freq_est/scv_freq_est_tb.sv
 gate_parameters_freq_est = LANES=9
 
+gate_top_frame_pilot = scv_frame_pilot_tb
+gate_module_frame_pilot = test_frame_pilot
+gate_folder_frame_pilot = dv/unit/frame_pilot
+gate_sources_frame_pilot = -f rtl/common/common.f -f rtl/frame_pilot/frame_pilot.f dv/unit/frame_pilot/scv_frame_pilot_tb.sv
+gate_parameters_frame_pilot = LANES=9
+
+gate_top_monitor = scv_monitor_tb
+gate_module_monitor = test_monitor
+gate_folder_monitor = dv/unit/monitor
+gate_sources_monitor = -f rtl/common/common.f -f rtl/monitor/monitor.f dv/unit/monitor/scv_monitor_tb.sv
+gate_parameters_monitor = LANES=9 WINDOW_LOG2=8
+
+gate_top_monitor_apb = scv_monitor_apb_tb
+gate_module_monitor_apb = test_monitor_apb
+gate_folder_monitor_apb = dv/unit/monitor
+gate_sources_monitor_apb = -f rtl/common/common.f -f rtl/monitor/monitor.f -f rtl/regs/regs.f \
+	dv/unit/monitor/scv_monitor_apb_tb.sv
+gate_parameters_monitor_apb = LANES=9
+
 gate_top_cpe = scv_cpe_tb
 gate_module_cpe = test_cpe
 gate_folder_cpe = dv/unit/cpe

@@ -128,16 +128,13 @@ def write_netlist_bench(folder, top, inputs, outputs, probes):
     for name, cells in probes:
         lines.append(f"  wire [{len(cells) - 1}:0] probe_{name.replace('.', '_')};")
         for index, cell in enumerate(cells):
-            inverted = cell.startswith("~")
-            cell = cell.lstrip("~")
-            lines.append(f"  assign probe_{name.replace('.', '_')}[{index}] = "
-                         f"{'~' if inverted else ''}dut.\\{cell} .QN;")
+            lines.append(f"  assign probe_{name.replace('.', '_')}[{index}] = ~dut.\\{cell} .QN;")
         probe_bits.append(f"probe_{name.replace('.', '_')}")
     observed = bus(outputs) if not probe_bits else "{" + ", ".join([bus(outputs)[1:-1]] + probe_bits) + "}"
     lines += ["", f"  {top} dut ("]
     lines += [f"      .{name}({name})," for name, _, _ in inputs + outputs]
     lines += [f"      .{CLOCK}({CLOCK})", "  );", "",
-              "  integer gate_inputs_file, gate_outputs_file, gate_status, gate_cycle;",
+              "  integer gate_inputs_file, gate_outputs_file, gate_cycle;",
               f"  logic [{width_out + sum(len(c) for _, c in probes) - 1}:0] gate_before_edge;", "",
               "  initial begin",
               "    string gate_inputs_path, gate_outputs_path;",
@@ -274,7 +271,8 @@ def write_replay(folder, top, parameters, inputs, outputs, probes, constants):
 
 
 def find_probes(netlist, specs):
-    """Register cells of each probed signal, bit 0 first. A register stores its value on QN inverted."""
+    """Register cells of each probed signal, bit 0 first. The platform's flip-flops have only the
+    inverted output, so the netlist bench reads each probe as ~QN."""
     text = pathlib.Path(netlist).read_text()
     probes = []
     for spec in specs:
@@ -286,7 +284,7 @@ def find_probes(netlist, specs):
             found = re.findall(r"\\(" + pattern + r")\s", text)
             if len(found) != 1:
                 raise SystemExit(f"probe {name} bit {bit}: {len(found)} register cells in the netlist")
-            cells.append("~" + found[0])
+            cells.append(found[0])
         probes.append((name, cells))
     return probes
 
@@ -399,11 +397,9 @@ def main():
     parser.add_argument("--parameter", action="append", default=[])
     parser.add_argument("--probe", action="append", default=[], help="SCOPE.SIGNAL:WIDTH the bench reads")
     parser.add_argument("--testcase", action="append", default=[])
-    parser.add_argument("--exclude", action="append", default=[], help="case left out, NAME=REASON")
     parser.add_argument("--simulate", required=True,
                         help="gate-level command, with {bench}, {inputs}, {outputs} and {log}")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--max-cycles", type=int, default=0, help="leave out cases recorded longer")
     args = parser.parse_args()
 
     folder = (ROOT / args.folder).resolve()
@@ -421,7 +417,7 @@ def main():
     sources, includes, defines = rtl_sources(args)
     rtl_build = folder / "rtl"
     replay_build = folder / "replay"
-    excluded = dict(item.split("=", 1) for item in args.exclude)
+    known = run_cocotb.known_failures()
 
     # Case list from one run of the whole bench on the RTL
     cases_dir = folder / "cases"
@@ -441,9 +437,6 @@ def main():
 
     rows = []
     for case in cases:
-        if case in excluded:
-            rows.append((case, "left out", 0, 0.0, excluded[case]))
-            continue
         case_dir = cases_dir / case
         case_dir.mkdir(exist_ok=True)
         record = case_dir / "record.hex"
@@ -457,12 +450,12 @@ def main():
         outcome = cocotb_run(args, rtl_build, args.top, (sources + [str(folder / "recorder.sv")], includes),
                              args.parameter, case, [f"+gate_record={record}"], case_dir / "rtl.xml", defines)
         if not outcome.get(case, False):
-            rows.append((case, "failed", 0, 0.0, "fails on the RTL, not run on the netlist"))
+            if f"{args.module}.{case}" in known:
+                rows.append((case, "known", 0, 0.0, "fails on the RTL, a known failure, not run on the netlist"))
+            else:
+                rows.append((case, "failed", 0, 0.0, "fails on the RTL, not run on the netlist"))
             continue
         cycles = sum(1 for _ in open(record))
-        if args.max_cycles and cycles > args.max_cycles:
-            rows.append((case, "left out", cycles, 0.0, f"{cycles} cycles, over the limit of {args.max_cycles}"))
-            continue
 
         # Netlist run
         started = time.monotonic()
@@ -524,11 +517,11 @@ def main():
              f"{'case':40s} {'result':9s} {'cycles':>8s} {'seconds':>8s} {'cycles/s':>9s}  note"]
     for case, result, cycles, seconds, note in rows:
         rate = f"{cycles / seconds:.0f}" if seconds else "-"
-        lines.append(f"{case:40s} {result:9s} {cycles:8d} {seconds:8.0f} {rate:>9s}  {note}")
+        lines.append(f"{case:40s} {result:9s} {cycles:8d} {seconds:8.1f} {rate:>9s}  {note}")
     passed = sum(row[1] == "passed" for row in rows)
     failed = sum(row[1] == "failed" for row in rows)
     lines.append(f"{args.module} on the netlist: {passed} passed, {failed} failed, "
-                 f"{len(rows) - passed - failed} left out, {time.monotonic() - start:.0f} s in all")
+                 f"{len(rows) - passed - failed} known failing on the RTL, {time.monotonic() - start:.0f} s in all")
     (folder / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 1 if failed or not passed else 0
