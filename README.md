@@ -206,16 +206,79 @@ gates in 2.8 GB, so the top would need about ten times that, and Verilator had n
 54,000-cell ingest netlist built on those cells after 15 minutes.
 
 `make test-gate UNIT=<unit>` runs a unit's own cocotb bench on the netlist of its bench wrapper
-under Verilator. The timing-recovery wrapper now brings the loop's NCO step out as a port, and the
-bench reads it there, so the bench needs no internal net of the netlist. Verilator's build of that
-netlist was stopped as said above, so the bench has not run on it whole
-(`test-gate-timing_recovery` stays a known failure). One case in the simulator under cocotb,
-`make test-gate-case UNIT=timing_recovery GATE_TESTCASE=ppm_zero`, passes on RTL 60cd181:
-3,003 cycles, 2,657 output blocks and the step compared with the model, in 1,708 s of simulation
-(about 1.8 cycles a second), so the whole bench of 15 cases would take about five hours. The cpe and equalizer benches
-read only ports and can run on their netlists the same way (`make test-gate UNIT=cpe`,
-`UNIT=pol_demux`), but were not run, because their wrappers' netlists are about as large as the one
-whose Verilator build did not finish, and four times larger.
+under Verilator. Verilator's build of the timing-recovery netlist was stopped as said above, so
+`test-gate-timing_recovery` stays a known failure. Under cocotb in the simulator the same netlist
+ran at about 1.8 cycles a second (`make test-gate-case UNIT=timing_recovery GATE_TESTCASE=ppm_zero`,
+one case passing in 1,708 s on RTL 60cd181).
+
+### Unit benches on their netlists
+
+`make test-gate-unit UNIT=<unit>` runs a unit's own cocotb bench on the synthesized netlist of its
+bench wrapper at the reduced size, one case at a time, and cocotb never touches the netlist. Each
+case first runs on the RTL under Verilator, where a recorder bound into the wrapper writes every
+input port at every clock edge. A plain SystemVerilog bench, which `dv/gate/unit_gate.py` writes
+from the netlist's port list, drives those words into the netlist in the simulator, with the cell
+flip-flops started from random values, and writes every output just before and just after each
+edge. The cocotb bench then runs the case again on a replay module with the wrapper's name, ports
+and parameters, which plays the netlist's outputs back to it. The bench's own checks against its
+bit-exact model score those outputs, and the replay checks at every edge that the bench drove
+exactly the recorded inputs. A case passes only when the bench passes, no input differs from the
+recording and the run lasts exactly the recorded number of edges. A bench that reacts to an output
+(an APB wait state, say) is therefore checked on the netlist's own answer, and a netlist that
+answered differently would show up as a changed input even where the bench did not fail.
+
+A few details matter for reading a failure. An output that follows an input within the cycle shows
+the netlist's value from just after the edge until the bench drives the next recorded inputs, and
+the value from just before the next edge after that. Output ports that the netlist ties to a
+constant are driven as constants, because some benches read them (the supervisor's
+`timeout_shift`) before the first evaluation. The supervisor bench also reads the register block's
+commit pulse and shadow configuration inside its wrapper, so the netlist bench takes those from
+their flip-flops (`--probe` in `dv/gate/gate.mk`). Unknown output bits would be replayed once as 0
+and once as 1, and the case passes only if both pass. The bound assertion checkers are not part of
+these runs. Per case, the bench's messages, the recorded words and the netlist's outputs stay in
+`build/gate/unit_<unit>/bench/cases/<case>/`, and `summary.txt` beside them lists every case.
+
+As a check of the flow itself, a copy of the register block's netlist with the inverter on
+`prdata[5]` replaced by a buffer failed `reset_values` (ID read as 0x53435664), and a copy of the
+cpe netlist with `out_data[37]` inverted failed `test_windows_qpsk` on its output data.
+
+The table gives the runs on integ 5594636 with seed 1, one bench at a time on a machine shared with
+other jobs. Every case of each bench's reduced-size run in `make test` was taken, except those named
+below. Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases
+and includes the compile and start of the netlist in each case. A run of the equalizer's netlist
+with no cycles took 3.7 s in 0.7 GB, and a straight-line fit over its 23 cases gives about 8 s a
+case and then about 700 cycles a second. The smaller netlists start in under a second. The whole
+run adds the RTL and replay runs under Verilator and their builds.
+
+| Bench (`UNIT=`) | Wrapper cells | Cases passed | Cycles | Simulator time (s) | Cycles a second | Whole run (s) |
+|---|---|---|---|---|---|---|
+| Register block (`regs`) | 1,632 | 10 of 10 | 4,194 | 1.0 | 4,194 | 23 |
+| Supervisor (`supervisor`) | 3,580 | 40 of 40 | 61,703 | 6.4 | 9,641 | 108 |
+| Supervisor, `TIMEOUT_SHIFT` = 3 (`supervisor_scaled`) | 3,596 | 1 of 1 | 7,112 | 0.2 | 35,560 | 23 |
+| Demapper (`demapper`) | 44,941 | 14 of 14 | 28,345 | 11 | 2,486 | 75 |
+| Ingest (`ingest`) | 53,868 | 6 of 6 | 10,775 | 5.2 | 2,072 | 34 |
+| Rate adapter (`rate_adapter`) | 72,512 | 15 of 15 | 14,163 | 14 | 1,041 | 70 |
+| Frequency estimator (`freq_est`) | 114,773 | 19 of 19 | 189,513 | 93 | 2,040 | 595 |
+| Carrier-phase estimator (`cpe`) | 120,190 | 13 of 13 | 7,139 | 14 | 529 | 71 |
+| Timing recovery (`timing_recovery`) | 128,196 | 15 of 15 | 39,157 | 20 | 1,919 | 219 |
+| Equalizer (`pol_demux`) | 515,357 | 23 of 23 | 63,324 | 266 | 238 | 675 |
+| Frame unit (`frame_pilot`) | 58,548 | 46 of 48 (1 failed, 1 failing on the RTL) | 110,099 | 57 | 1,932 | 837 |
+| Monitors (`monitor`) | 54,392 | 9 of 9 | 55,890 | 17 | 3,307 | 189 |
+| Monitors through APB (`monitor_apb`) | 52,195 | 4 of 4 | 6,417 | 2.9 | 2,213 | 32 |
+
+On the frame unit's netlist, `test_status_after_reset` fails (`test-gate-unit-frame_pilot` in the
+known issues). The register-file models start with unknown contents, and `frame_locked` is unknown
+from the second edge of the case until 43 edges after the reset ends. Played back as 0 the case
+passes, and played back as 1 the bench sees the lock asserted in its first cycle. With the
+register files' contents and read registers started from random values, as the flip-flops are, the
+case passes for two seeds, so no known bit of the netlist was wrong. Every frame-unit case carries
+unknown bits on its data outputs in those first edges, and the other 46 pass with both values.
+`test_jump_back_between_pilots` fails on the RTL (a known issue) and was not run on the netlist.
+
+Not run on netlists: the full-size cases (`make test-<unit>-full`), the longer timing-recovery run
+(`SCV_TR_LONG=1`), the averaging-cell bench of the cpe (`test_cpe_cell`, which has no clock), and
+the bench of the shared modules (`test_common`). The frame unit and monitor rows were taken on RTL
+that changes in this round, so they should be rerun once it lands.
 
 ## Measured results
 
@@ -394,13 +457,12 @@ them report apart from failures. They and the other open points are these.
   its CI run did not fit this round). What remains in the frame unit is the chain deciding pilots one
   after another within a cycle, which needs a parallel window decision. This is the first attempt
   at that path.
-- The unit benches have not run whole on netlists. Verilator did not finish building the
-  timing-recovery wrapper's netlist (stopped after 70 minutes at 5 GB on a loaded machine), so
-  `make test-gate UNIT=timing_recovery` still fails (`test-gate-timing_recovery`), and under cocotb
-  the simulator runs that netlist at about 1.8 cycles a second, where one case passes. The cpe and
-  equalizer benches were not run on netlists. The reduced top's netlist passes its cold start
-  (`make test-gate-link`) and the start from X on RTL e80749e, before the coarse CORDIC change to
-  the frequency estimator, and was not rerun on 60cd181.
+- Verilator does not build the timing-recovery wrapper's netlist (stopped after 70 minutes at 5 GB
+  on a loaded machine), so `make test-gate UNIT=timing_recovery` still fails
+  (`test-gate-timing_recovery`). The unit benches run on their netlists through the simulator
+  instead (`make test-gate-unit UNIT=<unit>`, Layout and gate-level runs). The reduced top's netlist
+  passes its cold start (`make test-gate-link`) and the start from X on RTL e80749e, before the
+  coarse CORDIC change to the frequency estimator, and was not rerun on 60cd181.
 - The error of `DOPPLER_RATE` at 100 MHz/s at the default window is not measured. Its target,
   `make measure-top-doppler` (Es/N0 12 dB, linewidth x T = 5e-5, four readings), needs about
   21 million cycles of the reduced build. A run on commit e80749e was stopped after about two hours
