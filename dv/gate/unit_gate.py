@@ -150,7 +150,7 @@ def write_netlist_bench(folder, top, inputs, outputs, probes):
               f"      gate_before_edge = {observed};",
               f"      #1 {CLOCK} = 1'b1;",
               "      #0.5;",
-              f'      $fwrite(gate_outputs_file, "%h %h\\n", gate_before_edge, {observed});',
+              f'      $fwrite(gate_outputs_file, "%b %b\\n", gate_before_edge, {observed});',
               "      #1.5;",
               f"      {CLOCK} = 1'b0;",
               "      gate_cycle = gate_cycle + 1;",
@@ -342,9 +342,11 @@ def rtl_sources(args):
 
 
 def resolve_unknown(line, fill):
-    """Netlist outputs with unknown bits set to one value, and the count of such digits."""
+    """Netlist outputs, written bit by bit, in hexadecimal with unknown bits set to one value, and
+    the count of such bits."""
     count = len(re.findall(r"[xXzZ]", line))
-    return re.sub(r"[xXzZ]", fill, line), count
+    words = [int(re.sub(r"[xXzZ]", fill, word), 2) for word in line.split()]
+    return " ".join(f"{word:x}" for word in words) + "\n", count
 
 
 def first_difference(rtl_record, netlist_outputs, outputs, probe_width):
@@ -355,7 +357,7 @@ def first_difference(rtl_record, netlist_outputs, outputs, probe_width):
         for cycle, (rtl_line, gate_line) in enumerate(zip(rtl, gate)):
             expected = int(rtl_line.split()[1], 16)
             try:
-                seen = int(gate_line.split()[0], 16) >> probe_width
+                seen = int(gate_line.split()[0], 2) >> probe_width
             except ValueError:
                 seen = None
             offset = total(outputs)
@@ -507,7 +509,7 @@ def main():
                 note += f"; first output difference from the RTL at edge {difference[0]}: " + \
                         ", ".join(difference[1][:4])
         if unknown:
-            note = (note + "; " if note else "") + f"{unknown} unknown hex digits in the outputs"
+            note = (note + "; " if note else "") + f"{unknown} unknown output bits"
         rows.append((case, "passed" if good else "failed", cycles, seconds, note))
         print(f"{args.module}.{case}: {rows[-1][1]}, {cycles} cycles, {seconds:.0f} s on the netlist {note}",
               flush=True)
