@@ -209,9 +209,10 @@ module scv_frame_mark
           : near_doubt[after];
       doubt_here = frame_swap ? {in_doubt[POL_X][j], in_doubt[POL_Y][j]}
           : {in_doubt[POL_Y][j], in_doubt[POL_X][j]};
-      opening = index_slot(index) == SLOT_W'(1);
+      opening = index >= POS_W'(FIRST_PILOT) && index < POS_W'(FIRST_PILOT + PILOT_SPACING);
 
-      // Slot 0 before the first interval still holds an interval of the previous frame
+      // Slot 0 before the first interval still holds an interval of the previous frame. The slot
+      // index wraps, so interval 64 reads slot 1 too and is told apart by its frame index.
       if (opening) begin
         doubt_before = '0;
       end

@@ -530,11 +530,12 @@ class FrameModel:
                     erased = erased or disagree or suspect or changed
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
-                    before = slot != 1 and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]
+                    opening = TRAIN_LEN <= index < TRAIN_LEN + SPACING
+                    before = not opening and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]
                     beyond = self.doubt[(slot + 1) % SLOTS][p ^ self.frame_swap][0]
                     erased = erased or (flagged and in_span)
                     erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
-                    erased = erased or (slot == 1 and bool(self.table[0][p][1]))
+                    erased = erased or (opening and bool(self.table[0][p][1]))
                     # an excursion flag erases its interval, and the interval before when it comes within the
                     # estimator's reach of the interval's start, or anywhere in the training word after interval 125
                     last = index >= TRAIN_LEN + SPACING * (PILOTS - 1)

@@ -472,6 +472,19 @@ async def test_weak_pilot_doubt_before(dut):
 
 
 @cocotb.test()
+async def test_weak_pilot_doubt_before_mid_frame(dut):
+    """The same at pilot 64, whose interval reads slot 1 of the table as interval 0 does, since the slot
+    index wraps. Only interval 0 drops the doubt flag of the slot before it, so intervals 63 and 64 are
+    erased."""
+    start = FRAME_LEN - 300
+    errors = {(symbol_of(start, 1, pilot_symbol(64)), 0): math.radians(55)}
+    doubts = [(symbol_of(start, 1, pilot_symbol(63) + 20), 0)]
+    bench, stream, model, outputs, expected = await scenario(dut, 23, start=start, errors=errors, doubts=doubts)
+    assert model.slips == 0
+    assert erased_intervals(outputs, expected, 0) == {(1, 63), (1, 64)}, erased_intervals(outputs, expected, 0)
+
+
+@cocotb.test()
 async def test_doubt_span(dut):
     """Doubt flags erase the span from the first to the last flag of their interval and two symbols on each
     side, clipped to the interval, on the output polarization that reads them."""
