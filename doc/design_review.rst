@@ -1163,8 +1163,9 @@ level register's range showed no fault.
        it. Erasing only where both outputs change within a pilot would be free.
      - low
      - Keep the rule for either output. A slot dump of event 616 shows that Y's correction never
-       changes there (its pilots agree while 23 symbols are a quarter turn off), so a rule that needs
-       both outputs to change leaves it rotated. The cost is given in the frame section.
+       changes there (Y's estimate slipped a quarter turn alone two intervals before and the jump
+       turned it back, leaving 23 symbols a quarter turn off), so a rule that needs both outputs to
+       change leaves it rotated. The cost is given in the frame section.
      - ``make test-top-slips-replay SLIP_REPLAY=616``; ``make test-top-slips``
        (``erasure_overhead``)
      - stated
@@ -1182,3 +1183,26 @@ level register's range showed no fault.
      - Both name a slip on one polarization alone and the cases that stay open.
      - none (text)
      - fixed in the frame section
+   * - R9-4
+     - Erasing the other output only where both outputs change within a pilot (the cheaper form of
+       R9-1) leaves event 616 rotated: 23 wrong symbols on Y, because Y's correction never changes.
+     - high
+     - Keep the rule for either output.
+     - ``make test-top-slips-replay SLIP_REPLAY=616``; ``make test-top-slips``
+       (``slip_undone_on_one_output``)
+     - fixed
+   * - R9-5
+     - The frame section, the README and R9-1 described event 616 as a case where Y's pilots agree,
+       while Y's estimate had slipped alone and its pilot 83 read weak.
+     - low
+     - The three texts give the probe's reading.
+     - none (text)
+     - fixed
+   * - R9-6
+     - The slot index wraps, so interval 64 reads slot 1 as interval 0 does. It dropped the doubt
+       flag of the interval before a weak pilot 64 and took pilot 63's disagreement, so a weak pilot
+       64 after an estimator slip in interval 63 left interval 64 unerased.
+     - medium
+     - The rules for the first interval test the frame index, not the slot (RTL and unit model).
+     - ``test-frame_pilot`` (``test_weak_pilot_doubt_before_mid_frame``)
+     - fixed

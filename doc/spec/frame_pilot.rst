@@ -461,8 +461,10 @@ lock).
 
 For example, take a one-way jump of -110° at offset 23 of interval 83 (event 616 of the long slip
 run). X reads pilot 84 turned and confirms the slip from it, so X's slots 84 and 85 differ. Y's
-correction does not change and its pilots 83 and 84 agree, but 23 symbols of Y's interval 83 leave a
-quarter turn off with no doubt flag. X's change at pilot 84 erases interval 83 on Y as well. In
+estimate had slipped a quarter turn on its own in interval 81, so Y's pilot 82 disagreed and pilot 83
+read weak, and the jump turned Y's symbols back. Y's correction never changes, and 23 symbols of Y's
+interval 83 leave a quarter turn off with no doubt flag. X's change at pilot 84 erases interval 83 on
+Y as well. In
 another case noise reads X's pilot 83 more than 67.5° toward the jump, so X confirms from pilot 83,
 and Y's pilot 84 back to offset 0 with no lean, so Y confirms from pilot 85. X's interval 83 then
 carries the new correction before the jump and Y's the old one after it. The changes at pilots 83

@@ -375,7 +375,8 @@ them report apart from failures. They and the other open points are these.
   those figures. This is wrong data unerased.
 - In the same run at N = 4 one of 250 one-way jumps (event 616, -110 degrees at offset 23 after
   pilot 83) left 23 wrong symbols unerased on Y, on commits e80749e, 73dc8a8 and 8670d79. X confirms
-  the jump from pilot 84, while Y's correction does not change and its pilots agree. An interval is
+  the jump from pilot 84. Y's estimate had slipped a quarter turn on its own two intervals earlier
+  and the jump turned it back, so Y's correction never changes. An interval is
   now erased on both outputs when either output's correction changes at the pilot after it, and
   `make test-top-slips-replay SLIP_REPLAY=616` passes with intervals 82 and 83 erased on both. The
   long run was not repeated with this rule. It costs the other output an interval for every
