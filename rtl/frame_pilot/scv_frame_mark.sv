@@ -115,15 +115,17 @@ module scv_frame_mark
   logic end_erase;
 
   always_comb begin
+    // Neighbours wrap as constants, because a size cast of a negative index keeps its sign and
+    // names no slot in synthesis, where simulation takes it as slot 63
     for (int s = 0; s < SLOTS; s++) begin
       for (int p = 0; p < POLS; p++) begin
-        slot_changed[s][p] = table_correction[s][p] != table_correction[SLOT_W'(s+1)][p];
+        slot_changed[s][p] = table_correction[s][p] != table_correction[(s + 1) % SLOTS][p];
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
       slot_erase[s] = |slot_changed[s]
-          || (slot_changed[SLOT_W'(s-1)][POL_X] && slot_changed[SLOT_W'(s+1)][POL_Y])
-          || (slot_changed[SLOT_W'(s-1)][POL_Y] && slot_changed[SLOT_W'(s+1)][POL_X]);
+          || (slot_changed[(s + SLOTS - 1) % SLOTS][POL_X] && slot_changed[(s + 1) % SLOTS][POL_Y])
+          || (slot_changed[(s + SLOTS - 1) % SLOTS][POL_Y] && slot_changed[(s + 1) % SLOTS][POL_X]);
     end
     end_erase = |slot_changed[END_SLOT]
         || (slot_changed[END_SLOT-1][POL_X] && slot_changed[0][POL_Y])
