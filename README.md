@@ -118,8 +118,8 @@ Working in this release, as measured by the targets named:
 ## Layout and gate-level runs
 
 We lay out the design unit by unit at the reduced size (`ADC_PAR` = 16). The reduced top
-synthesizes to 1,157,181 cells (`make gate-netlist`), far past the 40,000 cells up to which the
-whole block would be laid out at once, and the equalizer alone is 514,378 cells at this size
+synthesizes to 1,161,324 cells (`make gate-netlist`), far past the 40,000 cells up to which the
+whole block would be laid out at once, and the equalizer alone is 514,384 cells at this size
 (`make pnr UNIT=pol_demux`). Each unit goes through the flat-port wrapper that
 `syn/unit_wrapper.py` writes, so every interface signal of the unit becomes a pin.
 
@@ -151,27 +151,26 @@ layout, and every net is routed.
 | Unit | RTL | Cells, synthesis / layout | Setup slack WC | Hold slack BC / WC | DRC | Slew, cap, fanout violations | Report check | Equivalence (run time) | Make targets |
 |---|---|---|---|---|---|---|---|---|---|
 | regs | e80749e | 1,632 / 2,778 | 1033.5 | 33.0 / 47.2 | 0 | 0, 0, 0 | pass | equal (4 s) | `make pnr UNIT=regs`, `make eqcheck UNIT=regs` |
-| supervisor | e80749e | 2,459 / 2,968 | 414.0 | 31.5 / 59.9 | 0 | 0, 0, 0 | pass | equal (4 s) | `make pnr UNIT=supervisor`, `make eqcheck UNIT=supervisor` |
+| supervisor | 07e3e08 | 2,466 / 2,970 | 440.5 | 31.1 / 59.0 | 0 | 0, 0, 0 | pass | equal (7 s) | `make pnr UNIT=supervisor`, `make eqcheck UNIT=supervisor` |
 | demapper | e80749e | 44,980 / 46,509 | 237.2 | 26.0 / 27.1 | 0 | 0, 0, 0 | pass | equal (181 s) | `make pnr UNIT=demapper`, `make eqcheck UNIT=demapper` |
 | ingest | e80749e | 53,934 / 57,957 | 315.0 | 24.9 / 26.8 | 0 | 0, 0, 0 | pass | equal (465 s) | `make pnr UNIT=ingest`, `make eqcheck UNIT=ingest` |
-| monitor | 36d9034 | 54,378 / 58,687 | 166.3 | 25.2 / 37.9 | 0 | 0, 0, 0 | pass | equal (27 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
-| frame_pilot | e80749e | 60,462 / 66,877 | 256.5 | 21.8 / 32.7 | 0 | 0, 0, 0 | pass | equal (360 s) | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
+| monitor | 4f24998 | 55,086 / 59,437 | 174.9 | 24.1 / 32.9 | 0 | 0, 0, 0 | pass | equal (20 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
+| frame_pilot | 7f5b49b | 61,447 / 67,479 | 348.6 | 23.5 / 30.3 | 0 | 0, 0, 0 | pass | equal (179 s) | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
 | rate_adapter | e80749e | 72,492 / 77,727 | 349.0 | 22.8 / 23.0 | 0 | 0, 0, 0 | pass | equal (126 s) | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
 | freq_est | 5594636 | 115,196 / 121,771 | 137.7 | 19.3 / 23.0 | 0 | 0, 0, 0 | pass | equal (179 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
 | cpe | 36d9034 | 120,146 / 126,990 | 546.6 | 19.9 / 23.8 | 0 | 0, 0, 0 | pass | equal (150 s) | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
 | timing_recovery | e80749e | 128,510 / 135,906 | 395.0 | 22.8 / 32.9 | 0 | 0, 0, 0 | pass | equal (246 s) | `make pnr UNIT=timing_recovery`, `make eqcheck UNIT=timing_recovery` |
 | pol_demux | 5594636 | 514,384 / 583,468 | 147.3 | 21.3 / 25.9 | 0 | 0, 0, 0 | pass | equal (395 s) | `make pnr UNIT=pol_demux`, `make eqcheck UNIT=pol_demux` |
 
-The RTL of regs, supervisor, demapper, ingest, rate_adapter and timing_recovery has not changed
-since e80749e, and neither have `rtl/common`, the unit wrapper and the layout settings, so those
-rows stand for the landed RTL. The same holds for cpe since 36d9034, where only a comment changed.
-The frame unit's row is on RTL before its erasure rules and burst pass-through, and the monitor's
-is on RTL before the noise estimate was split. The equalizer and freq_est were laid out again on
-5594636. On 4 cores of a shared machine, the flows took from 46 s (regs) to 17 minutes (cpe), and
-23 minutes for the equalizer, which peaked at 7.5 GB. The equivalence checks took from 4 s to
-8 minutes, and the equalizer's peaked at 13.6 GB, so it should run alone.
+Every row holds for RTL 7f5b49b. The RTL of regs, demapper, ingest, rate_adapter and timing_recovery
+has not changed since e80749e, and neither have `rtl/common`, the unit wrapper and the layout
+settings, so those rows stand for 7f5b49b. The same holds for cpe since 36d9034, where only a
+comment changed. The other rows were taken in this round, and the RTL of each is unchanged from the
+commit of its row to 7f5b49b. On 4 cores of a shared machine, the flows took from 46 s (regs) to 17
+minutes (cpe), and 23 minutes for the equalizer, which peaked at 7.5 GB. The equivalence checks took
+from 4 s to 8 minutes, and the equalizer's peaked at 13.6 GB, so it should run alone.
 
-The gate-level runs use the synthesized reduced top (1,157,181 cells on RTL e80749e,
+The gate-level runs use the synthesized reduced top (1,161,324 cells on RTL 7f5b49b,
 `make gate-netlist`, not a routed one) with the platform's cell models and our RAM macro models,
 timing checks off.
 
@@ -179,7 +178,8 @@ timing checks off.
 checks for 256 cycles after the release that the output valids, frame starts, erasure markers
 beside a valid, `irq`, `fade_detect`, `pready` and `pslverr` are known. It then reads the ID
 register and the 15 registers after it and checks that `prdata` and `pslverr` are known and that ID
-reads `0x53435644`. This passes on RTL e80749e (33 s with the build).
+reads `0x53435644`. This passes on RTL 7f5b49b (14 s with the build, on two threads with
+`GATE_CORES=2`).
 
 `make test-gate-link` is the netlist's top-level test. It runs the cold start of
 `test_top.link_static` (static channel at 14 dB, 3 dB PDL, 2 GHz offset, N = 8) from a plain
@@ -190,11 +190,12 @@ resets, sets N and commits, drives one ADC word a cycle, writes every output wor
 reads `STATUS` before the stream ends. The model then scores those words as the cocotb scoreboard
 does. The test passes when each polarization delivers at least six consecutive frames with no
 framing, rotation, swap or slip violation, no unknown bit beside a valid, a BER of the kept bits
-below 1e-3, and `LINK_STATE` reads locked. On RTL e80749e it passes: the first `frame_start` came
-8,905 cycles after the reset release (the reduced build's budget is 262,144), and each polarization delivered 10 frames (78,120 bits with 1
-and 0 bit errors, nothing erased). The run took 155 s at about 93 cycles a second in 2.1 GB. The RTL
-driven by the same bench, run by hand with the RTL file list in place of the netlist, gave the same
-output words, cycle for cycle.
+below 1e-3, and `LINK_STATE` reads locked. On RTL 7f5b49b it passes: the first `frame_start` came
+8,905 cycles after the reset release (the reduced build's budget is 262,144), and each polarization
+delivered 10 frames (78,120 bits with 1 and 0 bit errors, nothing erased). The run took 174 s on two
+threads (`GATE_CORES=2`), about 83 cycles a second, in 2.3 GB. The RTL driven by the same bench, run
+by hand with the RTL file list in place of the netlist, gave the same output words and `STATUS`,
+cycle for cycle, in 4 s.
 
 `make test-gate` runs `test_top.link_static` under cocotb on the netlist built by Verilator with the
 platform's cell models. That build did not finish in the earlier round (stopped after 21.5 minutes
@@ -459,8 +460,7 @@ them report apart from failures. They and the other open points are these.
   on a loaded machine), so `make test-gate UNIT=timing_recovery` still fails
   (`test-gate-timing_recovery`). The unit benches run on their netlists through the simulator
   instead (`make test-gate-unit UNIT=<unit>`, Layout and gate-level runs). The reduced top's netlist
-  passes its cold start (`make test-gate-link`) and the start from X on RTL e80749e, before the
-  coarse CORDIC change to the frequency estimator, and was not rerun on 60cd181.
+  passes its cold start (`make test-gate-link`) and the start from X on RTL 7f5b49b.
 - The error of `DOPPLER_RATE` at 100 MHz/s at the default window is not measured. Its target,
   `make measure-top-doppler` (Es/N0 12 dB, linewidth x T = 5e-5, four readings), needs about
   21 million cycles of the reduced build. A run on commit e80749e was stopped after about two hours
