@@ -1072,6 +1072,27 @@ def _correction_change_self_test():
         assert np.array_equal(specified_erasure(inputs), np.isin(frame.PAYLOAD_INTERVAL, (81, 82, 83))), pol
 
 
+def _middle_of_frame_self_test():
+    # Interval 64 takes the rules of any inner interval, although its pilot's slot index wraps to 1 as that of
+    # interval 0 does. A weak pilot 64 with a step flag in interval 63 erases intervals 63 and 64, and a strong
+    # pilot 63 erases intervals 62 and 63 on both outputs and leaves interval 64 alone.
+    first = frame.PILOTS + 1
+    sat = np.zeros(frame.FRAME_LEN, dtype=bool)
+    for pilot, degrees, step_slot, expected in ((64, 55, 63, ((63, 64), ())), (63, 80, None, ((62, 63), (62, 63)))):
+        angles = np.zeros((2, 2 * first + 1))
+        angles[0, first + 1 + pilot] = np.radians(degrees)
+        runs = PilotRuns(list(angles), "qpsk", first)
+        measures = np.zeros((2, 3, frame.FRAME_LEN + frame.PILOT_SPACING))
+        measures[:, 2] = 7 / 16
+        if step_slot is not None:
+            measures[0, 0, frame.PILOT_POSITIONS[step_slot] + 10] = 0.5
+        for pol in range(2):
+            inputs = ErasureInputs(runs.rules(pol), first, measures[pol], sat, 4, functools.partial(runs.rules, pol),
+                                   measures[1 - pol], functools.partial(runs.rules, 1 - pol))
+            erased = specified_erasure(inputs)
+            assert np.array_equal(erased, np.isin(frame.PAYLOAD_INTERVAL, expected[pol])), (pilot, pol)
+
+
 def _phase_hold_self_test():
     # a clipped burst of 2N + 5 symbols with random angles: the outputs whose windows hold no reliable leaf
     # keep the last reliable estimate and step by nothing; a burst mark alone leaves the estimate as it is
@@ -1211,6 +1232,10 @@ def test_correction_change():
     _correction_change_self_test()
 
 
+def test_middle_of_frame():
+    _middle_of_frame_self_test()
+
+
 def test_erasure_rules():
     _erasure_self_test()
 
@@ -1222,6 +1247,7 @@ def test_doubt_rules():
 if __name__ == "__main__":
     _erasure_self_test()
     _correction_change_self_test()
+    _middle_of_frame_self_test()
     _phase_hold_self_test()
     _doubt_rules_self_test()
     _self_test()
