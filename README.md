@@ -157,19 +157,19 @@ layout, and every net is routed.
 | monitor | 36d9034 | 54,378 / 58,687 | 166.3 | 25.2 / 37.9 | 0 | 0, 0, 0 | pass | equal (27 s) | `make pnr UNIT=monitor`, `make eqcheck UNIT=monitor` |
 | frame_pilot | e80749e | 60,462 / 66,877 | 256.5 | 21.8 / 32.7 | 0 | 0, 0, 0 | pass | equal (360 s) | `make pnr UNIT=frame_pilot`, `make eqcheck UNIT=frame_pilot` |
 | rate_adapter | e80749e | 72,492 / 77,727 | 349.0 | 22.8 / 23.0 | 0 | 0, 0, 0 | pass | equal (126 s) | `make pnr UNIT=rate_adapter`, `make eqcheck UNIT=rate_adapter` |
-| freq_est | 60cd181 | 114,874 / 121,489 | 120.0 | 22.0 / 20.4 | 0 | 0, 0, 0 | pass | equal (520 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
+| freq_est | 5594636 | 115,196 / 121,771 | 137.7 | 19.3 / 23.0 | 0 | 0, 0, 0 | pass | equal (179 s) | `make pnr UNIT=freq_est`, `make eqcheck UNIT=freq_est` |
 | cpe | 36d9034 | 120,146 / 126,990 | 546.6 | 19.9 / 23.8 | 0 | 0, 0, 0 | pass | equal (150 s) | `make pnr UNIT=cpe`, `make eqcheck UNIT=cpe` |
 | timing_recovery | e80749e | 128,510 / 135,906 | 395.0 | 22.8 / 32.9 | 0 | 0, 0, 0 | pass | equal (246 s) | `make pnr UNIT=timing_recovery`, `make eqcheck UNIT=timing_recovery` |
-| pol_demux | e80749e | 514,378 / 570,981 | 175.4 | 20.5 / 32.6 | 0 | 0, 0, 0 | pass | equal (295 s) | `make pnr UNIT=pol_demux`, `make eqcheck UNIT=pol_demux` |
+| pol_demux | 5594636 | 514,384 / 583,468 | 147.3 | 21.3 / 25.9 | 0 | 0, 0, 0 | pass | equal (395 s) | `make pnr UNIT=pol_demux`, `make eqcheck UNIT=pol_demux` |
 
-Rows on e80749e were taken on the RTL before this round's changes. Of those units, the frame unit
-and the equalizer have changed since (the frame unit's erasure rules and burst pass-through, the
-equalizer's burst reach), and their layouts were not retaken on the landed RTL. freq_est was laid out
-on 60cd181, with the coarse CORDIC of one step a stage, and its loop's carry-select adds of 9e681c9
-were not laid out. The cpe and monitor rows are on 36d9034, the landed RTL of those units. On 4 cores of a machine loaded
-about five times over, the flows took from 46 s (regs) to 17 minutes (cpe), and 61 minutes for the
-equalizer, which peaked at 7.7 GB. The equivalence checks took from 4 s to 9 minutes, and the
-equalizer's peaked at 11.7 GB.
+The RTL of regs, supervisor, demapper, ingest, rate_adapter and timing_recovery has not changed
+since e80749e, and neither have `rtl/common`, the unit wrapper and the layout settings, so those
+rows stand for the landed RTL. The same holds for cpe since 36d9034, where only a comment changed.
+The frame unit's row is on RTL before its erasure rules and burst pass-through, and the monitor's
+is on RTL before the noise estimate was split. The equalizer and freq_est were laid out again on
+5594636. On 4 cores of a shared machine, the flows took from 46 s (regs) to 17 minutes (cpe), and
+23 minutes for the equalizer, which peaked at 7.5 GB. The equivalence checks took from 4 s to
+8 minutes, and the equalizer's peaked at 13.6 GB, so it should run alone.
 
 The gate-level runs use the synthesized reduced top (1,157,181 cells on RTL e80749e,
 `make gate-netlist`, not a routed one) with the platform's cell models and our RAM macro models,
@@ -206,16 +206,79 @@ gates in 2.8 GB, so the top would need about ten times that, and Verilator had n
 54,000-cell ingest netlist built on those cells after 15 minutes.
 
 `make test-gate UNIT=<unit>` runs a unit's own cocotb bench on the netlist of its bench wrapper
-under Verilator. The timing-recovery wrapper now brings the loop's NCO step out as a port, and the
-bench reads it there, so the bench needs no internal net of the netlist. Verilator's build of that
-netlist was stopped as said above, so the bench has not run on it whole
-(`test-gate-timing_recovery` stays a known failure). One case in the simulator under cocotb,
-`make test-gate-case UNIT=timing_recovery GATE_TESTCASE=ppm_zero`, passes on RTL 60cd181:
-3,003 cycles, 2,657 output blocks and the step compared with the model, in 1,708 s of simulation
-(about 1.8 cycles a second), so the whole bench of 15 cases would take about five hours. The cpe and equalizer benches
-read only ports and can run on their netlists the same way (`make test-gate UNIT=cpe`,
-`UNIT=pol_demux`), but were not run, because their wrappers' netlists are about as large as the one
-whose Verilator build did not finish, and four times larger.
+under Verilator. Verilator's build of the timing-recovery netlist was stopped as said above, so
+`test-gate-timing_recovery` stays a known failure. Under cocotb in the simulator the same netlist
+ran at about 1.8 cycles a second (`make test-gate-case UNIT=timing_recovery GATE_TESTCASE=ppm_zero`,
+one case passing in 1,708 s on RTL 60cd181).
+
+### Unit benches on their netlists
+
+`make test-gate-unit UNIT=<unit>` runs a unit's own cocotb bench on the synthesized netlist of its
+bench wrapper at the reduced size, one case at a time, and cocotb never touches the netlist. Each
+case first runs on the RTL under Verilator, where a recorder bound into the wrapper writes every
+input port at every clock edge. A plain SystemVerilog bench, which `dv/gate/unit_gate.py` writes
+from the netlist's port list, drives those words into the netlist in the simulator, with the cell
+flip-flops started from random values, and writes every output just before and just after each
+edge. The cocotb bench then runs the case again on a replay module with the wrapper's name, ports
+and parameters, which plays the netlist's outputs back to it. The bench's own checks against its
+bit-exact model score those outputs, and the replay checks at every edge that the bench drove
+exactly the recorded inputs. A case passes only when the bench passes, no input differs from the
+recording and the run lasts exactly the recorded number of edges. A bench that reacts to an output
+(an APB wait state, say) is therefore checked on the netlist's own answer, and a netlist that
+answered differently would show up as a changed input even where the bench did not fail.
+
+A few details matter for reading a failure. An output that follows an input within the cycle shows
+the netlist's value from just after the edge until the bench drives the next recorded inputs, and
+the value from just before the next edge after that. Output ports that the netlist ties to a
+constant are driven as constants, because some benches read them (the supervisor's
+`timeout_shift`) before the first evaluation. The supervisor bench also reads the register block's
+commit pulse and shadow configuration inside its wrapper, so the netlist bench takes those from
+their flip-flops (`--probe` in `dv/gate/gate.mk`). Unknown output bits would be replayed once as 0
+and once as 1, and the case passes only if both pass. The bound assertion checkers are not part of
+these runs. Per case, the bench's messages, the recorded words and the netlist's outputs stay in
+`build/gate/unit_<unit>/bench/cases/<case>/`, and `summary.txt` beside them lists every case.
+
+As a check of the flow itself, a copy of the register block's netlist with the inverter on
+`prdata[5]` replaced by a buffer failed `reset_values` (ID read as 0x53435664), and a copy of the
+cpe netlist with `out_data[37]` inverted failed `test_windows_qpsk` on its output data.
+
+The table gives the runs on integ 5594636 with seed 1, one bench at a time on a machine shared with
+other jobs. Every case of each bench's reduced-size run in `make test` was taken, except those named
+below. Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases
+and includes the compile and start of the netlist in each case. A run of the equalizer's netlist
+with no cycles took 3.7 s in 0.7 GB, and a straight-line fit over its 23 cases gives about 8 s a
+case and then about 700 cycles a second. The smaller netlists start in under a second. The whole
+run adds the RTL and replay runs under Verilator and their builds.
+
+| Bench (`UNIT=`) | Wrapper cells | Cases passed | Cycles | Simulator time (s) | Cycles a second | Whole run (s) |
+|---|---|---|---|---|---|---|
+| Register block (`regs`) | 1,632 | 10 of 10 | 4,194 | 1.0 | 4,194 | 23 |
+| Supervisor (`supervisor`) | 3,580 | 40 of 40 | 61,703 | 6.4 | 9,641 | 108 |
+| Supervisor, `TIMEOUT_SHIFT` = 3 (`supervisor_scaled`) | 3,596 | 1 of 1 | 7,112 | 0.2 | 35,560 | 23 |
+| Demapper (`demapper`) | 44,941 | 14 of 14 | 28,345 | 11 | 2,486 | 75 |
+| Ingest (`ingest`) | 53,868 | 6 of 6 | 10,775 | 5.2 | 2,072 | 34 |
+| Rate adapter (`rate_adapter`) | 72,512 | 15 of 15 | 14,163 | 14 | 1,041 | 70 |
+| Frequency estimator (`freq_est`) | 114,773 | 19 of 19 | 189,513 | 93 | 2,040 | 595 |
+| Carrier-phase estimator (`cpe`) | 120,190 | 13 of 13 | 7,139 | 14 | 529 | 71 |
+| Timing recovery (`timing_recovery`) | 128,196 | 15 of 15 | 39,157 | 20 | 1,919 | 219 |
+| Equalizer (`pol_demux`) | 515,357 | 23 of 23 | 63,324 | 266 | 238 | 675 |
+| Frame unit (`frame_pilot`) | 58,548 | 46 of 48 (1 failed, 1 failing on the RTL) | 110,099 | 57 | 1,932 | 837 |
+| Monitors (`monitor`) | 54,392 | 9 of 9 | 55,890 | 17 | 3,307 | 189 |
+| Monitors through APB (`monitor_apb`) | 52,195 | 4 of 4 | 6,417 | 2.9 | 2,213 | 32 |
+
+On the frame unit's netlist, `test_status_after_reset` fails (`test-gate-unit-frame_pilot` in the
+known issues). The register-file models start with unknown contents, and `frame_locked` is unknown
+from the second edge of the case until 43 edges after the reset ends. Played back as 0 the case
+passes, and played back as 1 the bench sees the lock asserted in its first cycle. With the
+register files' contents and read registers started from random values, as the flip-flops are, the
+case passes for two seeds, so no known bit of the netlist was wrong. Every frame-unit case carries
+unknown bits on its data outputs in those first edges, and the other 46 pass with both values.
+`test_jump_back_between_pilots` fails on the RTL (a known issue) and was not run on the netlist.
+
+Not run on netlists: the full-size cases (`make test-<unit>-full`), the longer timing-recovery run
+(`SCV_TR_LONG=1`), the averaging-cell bench of the cpe (`test_cpe_cell`, which has no clock), and
+the bench of the shared modules (`test_common`). The frame unit and monitor rows were taken on RTL
+that changes in this round, so they should be rerun once it lands.
 
 ## Measured results
 
@@ -311,18 +374,16 @@ them report apart from failures. They and the other open points are these.
   a quarter-turn multiple. This was the fifth attempt at the target, and the miss is listed with
   those figures. This is wrong data unerased.
 - In the same run at N = 4 one of 250 one-way jumps (event 616, -110 degrees at offset 23 after
-  pilot 83) leaves 23 wrong symbols unerased on Y, on commits e80749e, 73dc8a8 and 8670d79 (the
-  landed RTL, `make test-top-slips-replay SLIP_REPLAY=616`). X confirms the
-  jump from pilot 84 and erases interval 83. On Y the pilot before the jump read toward it by noise
-  and strongly, so Y confirms from pilot 83 and interval 83 takes the new correction before the
-  turn. Event 978 of e80749e (an estimator slip at offsets 27 to 29 with the same pattern, but a
-  pilot within 67.5 degrees of the old correction) is clean now, because the first pilot of a
-  confirmed quarter-turn window counts as disagreeing unless it lies more than 67.5 degrees from the
-  old correction (design review R8-9, `test_frame_pilot.test_slip_after_noisy_pilot`). The review's
-  other fix, erasing an interval on both outputs when either output's correction changes there, is
-  not built. `make test-top-slips-replay SLIP_REPLAY=616` replays the event. The scoreboard's other
-  rotated intervals lie inside returning excursions at or 20 degrees from a quarter-turn multiple,
-  the limit of the frame format. This is wrong data unerased.
+  pilot 83) left 23 wrong symbols unerased on Y, on commits e80749e, 73dc8a8 and 8670d79. X confirms
+  the jump from pilot 84. Y's estimate had slipped a quarter turn on its own two intervals earlier
+  and the jump turned it back, so Y's correction never changes. An interval is
+  now erased on both outputs when either output's correction changes at the pilot after it, and
+  `make test-top-slips-replay SLIP_REPLAY=616` passes with intervals 82 and 83 erased on both. The
+  long run was not repeated with this rule. It costs the other output an interval for every
+  estimator slip on one output (`make test-top-slips`, erasure overhead at 10.5 dB and N = 4 from
+  0.21% and 0.47% to 0.28% and 0.53% of the payload over 12 frames). The scoreboard's other rotated
+  intervals lie inside returning excursions at or 20 degrees from a quarter-turn multiple, the limit
+  of the frame format. This is wrong data unerased.
 - The erasure rules of this round cost erasures on a clean link, most at the default window N = 4.
   On the model (`make model-ber-n4`, commit 36d9034) the counted SNR at BER 1e-3 at N = 4 moved from
   11.18 dB to 11.60 dB by the fit, because the excursion limit follows the noise down and flags at an
@@ -394,13 +455,12 @@ them report apart from failures. They and the other open points are these.
   its CI run did not fit this round). What remains in the frame unit is the chain deciding pilots one
   after another within a cycle, which needs a parallel window decision. This is the first attempt
   at that path.
-- The unit benches have not run whole on netlists. Verilator did not finish building the
-  timing-recovery wrapper's netlist (stopped after 70 minutes at 5 GB on a loaded machine), so
-  `make test-gate UNIT=timing_recovery` still fails (`test-gate-timing_recovery`), and under cocotb
-  the simulator runs that netlist at about 1.8 cycles a second, where one case passes. The cpe and
-  equalizer benches were not run on netlists. The reduced top's netlist passes its cold start
-  (`make test-gate-link`) and the start from X on RTL e80749e, before the coarse CORDIC change to
-  the frequency estimator, and was not rerun on 60cd181.
+- Verilator does not build the timing-recovery wrapper's netlist (stopped after 70 minutes at 5 GB
+  on a loaded machine), so `make test-gate UNIT=timing_recovery` still fails
+  (`test-gate-timing_recovery`). The unit benches run on their netlists through the simulator
+  instead (`make test-gate-unit UNIT=<unit>`, Layout and gate-level runs). The reduced top's netlist
+  passes its cold start (`make test-gate-link`) and the start from X on RTL e80749e, before the
+  coarse CORDIC change to the frequency estimator, and was not rerun on 60cd181.
 - The error of `DOPPLER_RATE` at 100 MHz/s at the default window is not measured. Its target,
   `make measure-top-doppler` (Es/N0 12 dB, linewidth x T = 5e-5, four readings), needs about
   21 million cycles of the reduced build. A run on commit e80749e was stopped after about two hours
