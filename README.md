@@ -283,21 +283,22 @@ that changes in this round, so they should be rerun once it lands.
 ## Measured results
 
 Figures from the runs named; the reduced build unless stated. SNR is Es/N0 per polarization.
-Commit 73dc8a8 is the landed design before a disagreeing pilot of either polarization was made to
-erase both outputs (design review R8-4), 8670d79 has the landed RTL, and e80749e is the design
-before this round's changes. A row
+Commit 4f24998 has the final RTL of this release, in which a change of correction on either output
+erases its interval on both. Commit 73dc8a8 is the landed design before a disagreeing pilot of either
+polarization was made to erase both outputs (design review R8-4), 8670d79 has the landed RTL before
+the change-of-correction rule, and e80749e is the design before this round's changes. A row
 marked "earlier design" was last run before this release's changes and was not repeated on it; a
 row marked "branch" was run on the unit's own branch of this release before the branches were
 merged.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
-| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, about 2.3e5 bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the specified erasure rules, commit 73dc8a8 | counted BER RTL 3.54e-3, 2.20e-3, 7.04e-4, 4.05e-4 and 2.01e-4 against the model's 3.79e-3, 1.86e-3, 1.09e-3, 4.55e-4 and 2.16e-4 (gap -0.08, +0.09, -0.21, -0.09 and -0.09 dB); erased 0.29%, 0.19%, 0.00%, 0.01% and 0.00% of payload (model 0.28%, 0.09%, 0.05%, 0.01%, 0.00%); no rotated, swapped or slipped span | match the model (0.3 dB) | `make test-top-penalty` |
-| SNR at counted BER 1e-3, N = 8, commit 73dc8a8 | RTL 10.39 dB, model 10.46 dB, theory 9.80 dB: 0.59 dB above theory, 0.07 dB below the model; kept bits RTL 10.15 dB, model 10.27 dB; 0.045% of payload erased at 10.39 dB (model 0.057%) | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| The same with PDL ahead of the noise, three points from 10 to 11 dB, commit 73dc8a8, no target | counted RTL 11.58 dB, model 11.13 dB (1.78 dB above theory), the 11 dB point erasing 0.20% of payload on the RTL; kept RTL 10.76 dB, model 10.93 dB | none | `make test-top-penalty` |
-| SNR at counted BER 1e-3 at the default window N = 4, same channel, commit e80749e (not rerun on the landed design) | RTL 10.87 dB, model 11.04 dB, theory 9.80 dB: 1.07 dB above theory (no target at N = 4), 0.17 dB below the model; kept bits RTL 10.36 dB, model 10.49 dB; 0.116% of payload erased at 10.87 dB (model 0.109%) | at most 0.3 dB above the model | `make test-top-penalty-n4` |
+| BER against the model at 9.5, 10, 10.5, 11 and 11.5 dB, about 2.3e5 bits each (static channel, 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, N = 8), counted BER with erased bits as half errors, model under the specified erasure rules, commit 4f24998 | counted BER RTL 4.06e-3, 2.59e-3, 7.04e-4, 4.05e-4 and 2.01e-4 against the model's 4.44e-3, 1.86e-3, 1.09e-3, 4.55e-4 and 2.16e-4 (gap -0.05, +0.16, -0.22, -0.09 and -0.06 dB); erased 0.40%, 0.27%, 0.00%, 0.01% and 0.00% of payload (model 0.42%, 0.09%, 0.05%, 0.01%, 0.00%); no rotated, swapped or slipped span | match the model (0.3 dB) | `make test-top-penalty` |
+| SNR at counted BER 1e-3, N = 8, commit 4f24998 | RTL 10.44 dB, model 10.48 dB, theory 9.80 dB: 0.64 dB above theory, 0.05 dB below the model; kept bits RTL 10.15 dB, model 10.27 dB; 0.038% of payload erased at 10.44 dB (model 0.054%) | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| The same with PDL ahead of the noise, three points from 10 to 11 dB, commit 4f24998, no target | counted RTL 11.72 dB, model 11.12 dB (1.92 dB above theory), the 11 dB point erasing 0.25% of payload on the RTL (model 0.06%); kept RTL 10.76 dB, model 10.93 dB | none | `make test-top-penalty` |
+| SNR at counted BER 1e-3 at the default window N = 4, same channel, commit 4f24998 | RTL 11.20 dB, model 11.38 dB, theory 9.80 dB: 1.40 dB above theory (no target at N = 4), 0.18 dB below the model; kept bits RTL 10.35 dB, model 10.48 dB; 0.125% of payload erased at 11.20 dB (model 0.159%) | at most 0.3 dB above the model | `make test-top-penalty-n4` |
 | The same five points on the full build (ADC_PAR 128), earlier design | RTL 0.04 to 0.12 dB worse than the model at every point; no rotated span | match the model | `make test-top-ber-full` (not in CI: about 20 minutes, mostly compiling) |
-| The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules of this release (the noise-scaled excursion limit, excursion flags on their own output, the suspect flag of either polarization on both outputs, the whole interval before an early excursion flag, a confirmed window's first pilot that must be strong), straight-line fit and by interpolation in parentheses, commit 36d9034 (before a disagreeing pilot of either polarization erased both outputs) | N = 8: 10.60 dB (10.44 dB), 0.80 dB (0.64 dB) above theory; N = 4: 11.60 dB by the fit, with the counted BER still 1.24e-3 at the last point (11.5 dB), so no interpolation; kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.163% and 0.092% (N = 8), 1.08% and 0.61% (N = 4), against 0.104%, 0.057%, 0.897% and 0.463% under the rules before this release (commit e80749e), which gave 10.55 dB (10.44 dB) and 11.18 dB (11.15 dB) | none | `make model-ber`, `make model-ber-n4` |
+| The model alone on the same channel, PDL after the noise, SNR at counted BER 1e-3 under the specified erasure rules of this release (the noise-scaled excursion limit, excursion flags on their own output, the suspect flag and a disagreeing pilot of either polarization on both outputs, a change of correction on either output erasing its interval on both, the whole interval before an early excursion flag, a confirmed window's first pilot that must be strong), straight-line fit and by interpolation in parentheses, commit 4f24998 | N = 8: 10.61 dB (10.44 dB), 0.81 dB (0.64 dB) above theory; N = 4: 11.60 dB by the fit, with the counted BER still 1.24e-3 at the last point (11.5 dB, 0.18% of payload erased), so no interpolation; kept bits 10.32 dB (N = 8) and 10.54 dB (N = 4); erased share on the clean link at 9.8 and 10.2 dB 0.206% and 0.092% (N = 8), 1.33% and 0.78% (N = 4), against 0.197%, 0.092%, 1.18% and 0.67% on the same seeds before the change-of-correction rule (commit 5594636), which gave the same SNR to 0.01 dB | none | `make model-ber`, `make model-ber-n4` |
 | SNR at BER 1e-3 in each rate and modulation mode, five points of at least 2e5 bits, N = 8 (design, model and theory, dB) | QPSK 10.19, 10.22, 9.80 (30.72 GBd), 10.20, 10.30, 9.80 (15.36), 10.22, 10.31, 9.80 (7.68); BPSK 6.95, 6.92, 6.79 (30.72), 6.95, 6.94, 6.79 (15.36), 6.99, 6.97, 6.79 (7.68): at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Cold start to the first frame_start from the ADC power step at -2.5 GHz, 0 and +2.5 GHz, full build | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, each mode | 408 and 409 (30.72 GBd), 493 (15.36), 658 cycles (7.68), every return warm | 4,096 cycles | `make test-top-modes-full` |
@@ -385,15 +386,17 @@ them report apart from failures. They and the other open points are these.
   intervals lie inside returning excursions at or 20 degrees from a quarter-turn multiple, the limit
   of the frame format. This is wrong data unerased.
 - The erasure rules of this round cost erasures on a clean link, most at the default window N = 4.
-  On the model (`make model-ber-n4`, commit 36d9034) the counted SNR at BER 1e-3 at N = 4 moved from
-  11.18 dB to 11.60 dB by the fit, because the excursion limit follows the noise down and flags at an
-  almost constant rate, so 0.18% of the payload is still erased at 11.5 dB and the counted BER there
-  is 1.24e-3. At N = 8, the window of the penalty target, the model moved from 10.55 to 10.60 dB
-  (`make model-ber`), and the RTL measures 10.39 dB, 0.59 dB above theory, on commit 73dc8a8
-  (`make test-top-penalty`). There is no absolute target at N = 4, and the RTL is checked against
-  the model there. `make test-top-penalty-n4` was not rerun on the landed design, and no figure was
-  taken after a disagreeing pilot of either polarization was made to erase both outputs (estimated
-  at about 0.04 dB more).
+  On the model (`make model-ber-n4`) the counted SNR at BER 1e-3 at N = 4 moved from 11.18 dB on
+  commit e80749e to 11.60 dB by the fit on 4f24998, because the excursion limit follows the noise
+  down and flags at an almost constant rate, so 0.18% of the payload is still erased at 11.5 dB and
+  the counted BER there is 1.24e-3. The change-of-correction rule adds its share on a clean link,
+  because every estimator slip on one output now costs the other output the same interval (1.18% to
+  1.33% of the payload at 9.8 dB and N = 4), but it does not move the counted SNR by more than
+  0.01 dB at either window. At N = 8, the window of the penalty target, the model gives 10.61 dB
+  against 10.55 dB on e80749e (`make model-ber`), and the RTL measures 10.44 dB, 0.64 dB above
+  theory (`make test-top-penalty`). There is no absolute target at N = 4, and the RTL is checked
+  against the model there, where it measures 11.20 dB, 0.18 dB below the model
+  (`make test-top-penalty-n4`).
 - Erasures past the taps' reach around full-scale bursts (design review R8-1). The phase estimator
   keeps comparing estimates beside a burst, so that an excursion across a burst stays flagged, and
   those comparisons raise flags. `test_top_llr.clipped_bursts_and_signs` erases the whole interval of
