@@ -887,9 +887,9 @@ from the points at the counted SNR of the fit.
      - Erased share
      - Target
    * - N = 8, PDL after the noise, specified
-     - 10.71 dB (10.46 dB)
+     - 10.61 dB (10.44 dB)
      - 10.32 dB (10.37 dB)
-     - 0.05%
+     - 0.02%
      - ``make model-ber``
    * - N = 8, PDL after the noise, integrity
      - 10.45 dB (10.42 dB)
@@ -898,18 +898,18 @@ from the points at the counted SNR of the fit.
      - ``make model-ber``
    * - N = 8, PDL after the noise, present
      - 11.23 dB (11.25 dB)
-     - 10.32 dB (10.37 dB)
+     - 10.32 dB (10.36 dB)
      - 0.14%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, specified
-     - 11.26 dB (11.21 dB)
+     - 11.20 dB (11.09 dB)
      - 10.89 dB (10.82 dB)
-     - 0.07%
+     - 0.05%
      - ``make model-ber``
    * - N = 4, PDL after the noise, specified
-     - 11.43 dB (11.43 dB)
+     - 11.60 dB
      - 10.54 dB (10.57 dB)
-     - 0.14%
+     - 0.18%
      - ``make model-ber-n4``
    * - N = 4, PDL after the noise, integrity
      - 10.99 dB (11.00 dB)
@@ -922,15 +922,17 @@ from the points at the counted SNR of the fit.
      - 0.55%
      - ``make model-ber-n4``
 
-Under the specified rules the model's counted BER reaches 1e-3 0.66 dB (0.91 dB by the fit) above
-theory at N = 8, and 1.63 dB above it at N = 4. These rules include the phase estimator's excursion
-limit scaled to its own noise, the excursion and suspect flags of either polarization erasing both
-outputs, and the whole interval before an excursion first flagged early in its interval. Against the
-integrity rules they cost the N = 8 curve about 0.3 dB by the fit, nearly all through the 9.5 and
-10.0 dB points (1.16% and 0.31% of the payload erased), and the N = 4 curve about 0.4 dB. With a limit
-that follows the noise the false-flag rate hardly falls with the SNR, so at N = 4 the erasures still
-add about 5e-4 of counted BER at 11.5 dB. Before these rules the same targets gave 10.55 dB (10.44
-dB) at N = 8 and 11.18 dB (11.15 dB) at N = 4. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
+Under the specified rules the model's counted BER reaches 1e-3 0.64 dB (0.81 dB by the fit) above
+theory at N = 8, and 1.80 dB above it at N = 4 by the fit, where the counted BER is still 1.24e-3 at
+11.5 dB. These rules include the phase estimator's excursion limit scaled to its own noise, the
+suspect flag, a disagreeing pilot and a change of correction of either polarization erasing both
+outputs, and the whole interval before an excursion first flagged early in its interval. Against
+the integrity rules they cost the N = 8 curve about 0.15 dB by the fit, nearly all through the 9.5
+and 10.0 dB points (0.71% and 0.16% of the payload erased), and the N = 4 curve about 0.6 dB. With a
+limit that follows the noise the false-flag rate hardly falls with the SNR, so at N = 4 the erasures
+still add about 9e-4 of counted BER at 11.5 dB. The change of correction on either output moves
+neither figure by more than 0.01 dB on the same seeds. Before this round's rules the same targets
+gave 10.55 dB (10.44 dB) at N = 8 and 11.18 dB (11.15 dB) at N = 4. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
 Part of it is the equalizer still settling in the first scored frames. The RTL settles faster, so
 its kept BER can lie below the model's. One point of ``make test-top-ber`` at 10 dB
 (``SCV_SNR_POINTS=10.0``, on the design before excursion flags erased their interval) gave a kept BER
@@ -949,8 +951,8 @@ same channel with 7.1e5 bits a point:
      - Target
    * - N = 8
      - specified
-     - 0.275%
-     - 0.170%
+     - 0.206%
+     - 0.092%
      - ``make model-ber``
    * - N = 8
      - integrity
@@ -959,8 +961,8 @@ same channel with 7.1e5 bits a point:
      - ``make model-ber``
    * - N = 4
      - specified
-     - 1.992%
-     - 1.061%
+     - 1.328%
+     - 0.777%
      - ``make model-ber-n4``
    * - N = 4
      - integrity
@@ -1100,12 +1102,11 @@ degrees (17 of 23 at 70, 17 of 21 at 110, 2 of 26 at 135, 10 of 21 at 160). Outs
 1.72% (X) and 1.66% (Y) of the payload. Five intervals inside returning excursions left rotated by
 a quarter or half turn, which the test reports and does not fail.
 
-The penalty runs on the merged design, with the model under the present rules, give the figures of
-the README. At N = 8 (``make test-top-penalty``) the RTL needs 11.40 dB for counted BER 1e-3 against
-the model's 11.32 dB and theory's 9.80 dB, and at N = 4 (``make test-top-penalty-n4``) 11.75 dB
-against 12.20 dB, both fits extrapolated past 11.5 dB. Both miss the target against theory, and
-``ber_points`` finds the 11.0 dB point 0.43 dB from the model. The RTL with the integrity rules was
-not run.
+The penalty runs on the final RTL, with the model under the specified rules, give the figures of
+the README. At N = 8 (``make test-top-penalty``) the RTL needs 10.44 dB for counted BER 1e-3 against
+the model's 10.48 dB and theory's 9.80 dB, which meets both targets, and ``ber_points`` finds every
+point within 0.22 dB of the model. At N = 4 (``make test-top-penalty-n4``) it needs 11.20 dB against
+the model's 11.38 dB. The RTL with the integrity rules was not run.
 
 ``make test-top`` on the reduced build gives 7 model self-tests passed, 8 of 8 tests passed in
 ``test_top`` and 9 of 12 in ``test_top_acquisition``. The cold start of ``link_static`` reaches the
