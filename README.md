@@ -285,8 +285,9 @@ that changes in this round, so they should be rerun once it lands.
 Figures from the runs named; the reduced build unless stated. SNR is Es/N0 per polarization.
 Commit 73dc8a8 is the landed design before a disagreeing pilot of either polarization was made to
 erase both outputs (design review R8-4), 8670d79 has the landed RTL, and e80749e is the design
-before this round's changes. A row
-marked "earlier design" was last run before this release's changes and was not repeated on it; a
+before this round's changes. Commit 4f24998 adds the erasure of an interval on both outputs when
+either output's correction changes at the pilot after it, and 5594636 is the design just before.
+A row marked "earlier design" was last run before this release's changes and was not repeated on it; a
 row marked "branch" was run on the unit's own branch of this release before the branches were
 merged.
 
@@ -307,10 +308,12 @@ merged.
 | Gradual fade (Es/N0 from 10 dB to 0 dB over 48,000 cycles), full build | no rotated span over 271 frames, valid frames 2,713 cycles after the return | no unerased wrong data | `make test-top-gradual-full` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, SNR at BER 1e-3 against the static channel, earlier design | 10.28 dB against 10.16 dB: 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
 | Erasure overhead on a clean link, same SNR, 100 frames, reduced build, commit e80749e (not rerun on the landed design) | 0.19% (X) and 0.23% (Y) of payload (0.13% and 0.11% before excursion flags erased their whole interval), BER 8.6e-4 on kept bits | stated | `make test-top-slips-long` |
-| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps, turns and estimator slips of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary (reduced build), commit 73dc8a8, replayed in four quarters of 250 events | at most 1 corrupted interval per event (160 with none, 840 with one); none of the 250 estimator slips left wrong symbols unerased, event 978 included (-90 degrees over offsets 27 to 29, now erased on both outputs); one of the 250 one-way jumps did, event 616 (-110 degrees at offset 23), which leaves 23 wrong symbols of its interval on Y as before; the scoreboard found 6 intervals rotated without erasure in 635 frames, that one and five inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions 70 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 none of 19, 50 2 of 29, 70 21 of 23, 110 20 of 21, 135 7 of 26, 160 19 of 21, none at 3, 10 and 25) and 261 of 289 at 90 and 180 degrees | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
-| The same N = 4 run on commit 73dc8a8 by folded angle, returning excursions only | 40 degrees: 3 of 49 left wrong symbols unerased, 45 degrees: 7 of 45 (10 of 94 past 25 degrees, 15 on e80749e, and in 7 of the 10 the other output erased the interval), 25 degrees: none of 19, 20 degrees: 60 of 65, 3 and 10 degrees: none of 33, 0 degrees: 261 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
-| The same 1,000 events at N = 8 on commit 73dc8a8, replayed in four quarters | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (171 with none, 829 with one); the scoreboard's 5 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 5 of 49, 45 degrees 11 of 45 (16 of 94 past 25 degrees, 23 on e80749e, 8 of the 16 erased on the other output), 25 degrees none of 19, 20 degrees 61 of 65, 3 and 10 degrees none of 33, 0 degrees 279 of 289; erasure overhead not run | at most one 32-symbol interval, erased; no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
+| Slip containment, 10.5 dB, N = 4, 1,000 injected jumps, turns and estimator slips of 3 to 180 degrees, both signs, with and without return, every fifth on a 64-symbol block boundary (reduced build), commit 4f24998 (a change of correction on either output erases its interval on both), replayed in four quarters of 250 events | at most 1 corrupted interval per event (138 with none, 862 with one); none of the 250 one-way jumps and none of the 250 estimator slips left wrong symbols unerased, events 616 and 978 included (on 73dc8a8 event 616 left 23 wrong symbols on Y); the scoreboard found 5 intervals rotated without erasure, all inside returning excursions at or 20 degrees from a quarter-turn multiple (6 on 73dc8a8, event 616 among them); returning excursions 60 of 211 at angles other than quarter-turn multiples (40 degrees 1 of 20, 45 none of 19, 50 2 of 29, 70 19 of 23, 110 15 of 21, 135 5 of 26, 160 18 of 21, none at 3, 10 and 25) and 230 of 289 at 90 and 180 degrees (70 and 261 on 73dc8a8) | at most one 32-symbol interval, erased | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
+| The same N = 4 run on commit 4f24998 by folded angle, returning excursions only | 40 degrees: 3 of 49 left wrong symbols unerased, 45 degrees: 5 of 45 (8 of 94 past 25 degrees, 10 on 73dc8a8 and 15 on e80749e, and in 5 of the 8 the other output erased the interval), 25 degrees: none of 19, 20 degrees: 52 of 65, 3 and 10 degrees: none of 33, 0 degrees: 230 of 289 (a limit of the frame format) | no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY=0-249` and the three later quarters (fail) |
+| The same 1,000 events at N = 8 on commit 4f24998, replayed in four quarters | none of the 250 one-way jumps and 250 estimator slips left wrong symbols unerased, and no event corrupted more than one interval (151 with none, 849 with one); the scoreboard's 7 rotated intervals all lie inside returning excursions at or 20 degrees from a quarter-turn multiple; returning excursions by folded angle: 40 degrees 5 of 49, 45 degrees 10 of 45 (15 of 94 past 25 degrees, 16 on 73dc8a8 and 23 on e80749e, 7 of the 15 erased on the other output), 25 degrees none of 19, 20 degrees 56 of 65, 3 and 10 degrees none of 33, 0 degrees 271 of 289; erasure overhead not run | at most one 32-symbol interval, erased; no wrong symbol unerased past 25 degrees | `make test-top-slips-replay SLIP_REPLAY_N=8 SLIP_REPLAY=0-249` and the three later quarters (fail) |
 | Slips at offset 8 whose next pilot is turned to read 38 degrees from the old correction (+90, -90 and +90 degrees), 14 dB, N = 4 | no wrong symbol unerased; the slip's interval and the next erased on both polarizations | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
+| Quarter turns that the two outputs confirm a pilot apart, 14 dB, N = 8 and N = 4: Y's pilot that opens the jump's interval turned with the jump (offset 23 of intervals 20, 32 and 125), or Y's first pilot after the jump turned back to offset 0 (offset 8 of intervals 44 and 56) | commit 4f24998: no wrong symbol unerased, and each event erases two intervals on both outputs, its own and the one before it (Y early) or after it (Y late); on 5594636, before a change of correction erased on both outputs, every event left 22 to 24 symbols of its interval rotated on Y | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
+| Quarter turns that Y's own opposite turn two pilots earlier cancels on Y, so that X alone confirms them (the pattern of event 616), 14 dB, N = 4, jumps at offset 23 of intervals 20, 40 and 125 | commit 4f24998: no wrong symbol unerased, and the three intervals from Y's turn to the jump erased on both outputs; on 5594636 each event left 22 or 23 symbols of the jump's interval rotated on Y | at most one 32-symbol interval a slip, erased | `make test-top-slips` (CI) |
 | The same slips with simulator seed 2, commit 73dc8a8 | the third slip (offset 8 after pilot 44) still leaves 24 symbols of its interval turned by a quarter and unerased on X, where Y erases that interval, as on e80749e; the module's other tests pass except the listed block-boundary test, which with this seed also erases two intervals for a -135 degree jump and a -180 degree ramp off a block boundary (no wrong symbol) | at most one 32-symbol interval a slip, erased | `make test-top-slips SEED=2` (fails) |
 | The slip module with simulator seed 2, commit 8670d79 (with a disagreeing pilot of either polarization erasing both outputs) | every test passes except the listed block-boundary test; the read-back slips leave no wrong symbol, and the burst set erases within the taps' reach with this seed | at most one 32-symbol interval a slip, erased | `make test-top-slips SEED=2` |
 | Returning excursions of 30, -40, 50, -60, 130 and -140 degrees over 11 to 21 symbols, 14 dB, N = 4 | none left wrong symbols unerased (commit f0aefe3, the CI run); on commit e80749e, before the noise-scaled excursion limit, -60 degrees (30 degrees from a quarter turn) left 25 and +130 degrees 10 | no wrong symbol past 25 degrees from a quarter-turn multiple | `make test-top-slips` (CI) |
@@ -367,23 +370,24 @@ them report apart from failures. They and the other open points are these.
   is flagged by its own polarization only. Erasing both outputs for a flag on either covered the
   cases flagged on one polarization, but doubled the clean-link cost and put the model's N = 8 figure
   over the penalty target, so it was taken out again. In the 1,000 events at 10.5 dB of the long
-  slip run, replayed in four quarters on commit 73dc8a8 (`make test-top-slips-replay`), excursions
-  40 and 45 degrees from a quarter turn left wrong symbols in 3 of 49 and 7 of 45 events at N = 4
-  (5 and 10 on e80749e) and in 5 of 49 and 11 of 45 at N = 8 (8 and 15), and in most of them the
-  other output erased the interval. The specification asks for no wrong symbol past 25 degrees from
-  a quarter-turn multiple. This was the fifth attempt at the target, and the miss is listed with
-  those figures. This is wrong data unerased.
+  slip run, replayed in four quarters on commit 4f24998 (`make test-top-slips-replay`), excursions
+  40 and 45 degrees from a quarter turn left wrong symbols in 3 of 49 and 5 of 45 events at N = 4
+  (3 and 7 on 73dc8a8) and in 5 of 49 and 10 of 45 at N = 8 (5 and 11), and in 5 of the 8 and 7 of
+  the 15 the other output erased the interval. The specification asks for no wrong symbol past 25
+  degrees from a quarter-turn multiple. This was the fifth attempt at the target, and the miss is
+  listed with those figures. This is wrong data unerased.
 - In the same run at N = 4 one of 250 one-way jumps (event 616, -110 degrees at offset 23 after
   pilot 83) left 23 wrong symbols unerased on Y, on commits e80749e, 73dc8a8 and 8670d79. X confirms
   the jump from pilot 84. Y's estimate had slipped a quarter turn on its own two intervals earlier
-  and the jump turned it back, so Y's correction never changes. An interval is
-  now erased on both outputs when either output's correction changes at the pilot after it, and
-  `make test-top-slips-replay SLIP_REPLAY=616` passes with intervals 82 and 83 erased on both. The
-  long run was not repeated with this rule. It costs the other output an interval for every
-  estimator slip on one output (`make test-top-slips`, erasure overhead at 10.5 dB and N = 4 from
-  0.21% and 0.47% to 0.28% and 0.53% of the payload over 12 frames). The scoreboard's other rotated
-  intervals lie inside returning excursions at or 20 degrees from a quarter-turn multiple, the limit
-  of the frame format. This is wrong data unerased.
+  and the jump turned it back, so Y's correction never changes. An interval is now erased on both
+  outputs when either output's correction changes at the pilot after it, and
+  `make test-top-slips-replay SLIP_REPLAY=616` passes on commit 4f24998 with intervals 82 and 83
+  erased on both. In the long run on that commit none of the 250 one-way jumps and 250 estimator
+  slips leaves wrong symbols, at N = 4 or N = 8 (measured results). The rule costs the other output
+  an interval for every estimator slip on one output (`make test-top-slips`, erasure overhead at
+  10.5 dB and N = 4 from 0.21% and 0.47% to 0.28% and 0.53% of the payload over 12 frames). The
+  scoreboard's other rotated intervals lie inside returning excursions at or 20 degrees from a
+  quarter-turn multiple, the limit of the frame format. This is wrong data unerased.
 - The erasure rules of this round cost erasures on a clean link, most at the default window N = 4.
   On the model (`make model-ber-n4`, commit 36d9034) the counted SNR at BER 1e-3 at N = 4 moved from
   11.18 dB to 11.60 dB by the fit, because the excursion limit follows the noise down and flags at an
