@@ -1117,7 +1117,8 @@ level register's range showed no fault.
      - The first pilot of a confirmed quarter-turn window disagrees unless it lies more than
        67.5° from the old correction, which erases both of its intervals.
      - ``test-frame_pilot`` (``test_slip_after_noisy_pilot``); ``make test-top-slips-replay
-       SLIP_REPLAY=616`` and ``978``
+       SLIP_REPLAY=616`` and ``978``; ``make test-top-slips`` (``slip_confirmed_a_pilot_apart``,
+       ``slip_undone_on_one_output``)
      - fixed: event 978 is clean in the long run, and event 616 is erased since an interval is
        erased on both outputs when either output's correction changes at the pilot after it (R9-1)
    * - R8-10
