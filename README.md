@@ -350,11 +350,11 @@ merged.
 | Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 66 of 67 hit, 1 excluded (reached outside CI only, by `make test-top-mode-change-long`) | every point hit or excluded with a reason | `make coverage` after `make test` |
 | Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock with warm attempts | all pass, unbounded (k-induction or pdr), the mode-change rules included; the simulation twins ran 80,000 cycles with 25 locks, 13 of them warm | prove | `make formal` |
 | Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (`make mutants` now runs the M24 bound proof, which passed in the CI run; on a heavily loaded machine it once ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
-| Synthesis estimate of each unit changed in this release, alone at full size against the SDC's port budgets, merged design | the supervisor meets 2.083 ns by 21 ps (2,439 cells), the monitor by 5 ps (54,338 cells, 10 register-file macros, area 10,174 µm²), the demapper by 4 ps (336,132 cells, 43,590 µm²), cpe by 1 ps (739,956 cells, 102,077 µm²) and freq_est by 53 ps (556,173 cells, 25 macros, 84,550 µm²); the frame unit misses by 537 ps (303,278 cells, 72 macros, 58,850 µm²) on the path from its lock state through the realignment arithmetic into `table_suspect`; the equalizer's run was killed when the machine ran out of memory beside other jobs, so it has no full-size figure and meets by 2 ps at the reduced size (514,378 cells, 14 macros, 82,528 µm²) | 480 MHz | `make synth-unit UNIT=<unit> BUILD=full`, `make synth-unit UNIT=pol_demux BUILD=reduced` |
-| Output ports of those full-size unit netlists, traced on the netlist by the static timer | every output of the supervisor, demapper, frame unit, cpe and freq_est comes from a register or a tie cell with only buffers and inverters between; 1,115 of their 20,576 outputs pass a buffer and an inverter rather than one cell, which synthesis places where the register also has loads inside the unit; the equalizer's reduced netlist passes too (846 outputs, 324 of them tied); the monitor's 32 `window_rdata` bits come through the histogram read multiplexer by design, and the monitor is built flat in the top so that this path is timed whole | every output of a kept unit from a register | `make check-outputs UNIT=<unit> BUILD=full`, `make check-outputs UNIT=pol_demux BUILD=reduced` |
+| Synthesis estimate of each unit alone at full size against the SDC's port budgets | the frame unit meets 2.083 ns by 66 ps on 7f5b49b (300,907 cells, 74 macros, 59,077.8 µm²), latest path from the pilot checker's aligned flags into the slot table's suspect bits; it missed by 439 ps on 5594636, before its chain kept the unexplained and since-fade counts as thermometer codes, found a sliding window's next offset pilot by a priority and reset the registers it reads; the monitor meets by 12 ps (55,086 cells, 10 register-file macros, 10,288.2 µm²) and the supervisor by 323 ps (2,447 cells, 325.5 µm²) on 4f24998, the equalizer by 21 ps on 5594636 (2,838,107 cells, 51 macros, 454,860.8 µm², peak 10 GB), whose equalizer RTL is the release's; earlier design, not rerun: the demapper by 4 ps (336,132 cells, 43,590 µm², RTL unchanged since), cpe by 1 ps (739,956 cells, 102,077 µm², before the noise-scaled excursion limit) and freq_est by 53 ps (556,173 cells, 25 macros, 84,550 µm², before its loop's carry selects) | 480 MHz | `make synth-unit UNIT=<unit> BUILD=full` |
+| Output ports of those full-size unit netlists, traced on the netlist by the static timer | every output of the supervisor, demapper, frame unit, cpe and freq_est comes from a register or a tie cell with only buffers and inverters between; 1,115 of their 20,576 outputs pass a buffer and an inverter rather than one cell, which synthesis places where the register also has loads inside the unit; the equalizer's full-size netlist on 5594636 passes too (5,438 outputs, none through logic), and the frame unit's on its changed chain (5982e5a); the monitor's 32 `window_rdata` bits come through the histogram read multiplexer by design, and the monitor is built flat in the top so that this path is timed whole | every output of a kept unit from a register | `make check-outputs UNIT=<unit> BUILD=full`, `make check-outputs UNIT=pol_demux BUILD=reduced` |
 | Synthesis estimate of timing recovery at full size, NCO lane products registered as two partial products a stage early, branch | meets 2.083 ns by 23 ps (was 23 ps short); 948,780 cells, area 144,207 µm²; run with the rate-change drop at 10 cycles, where this design drops 9 | 480 MHz | `make synth-unit UNIT=timing_recovery BUILD=full` |
 | Synthesis estimate of the rate adapter and ingest at full size, every rate-adapter output and the ingest skew registered, branch | the rate adapter meets 2.083 ns by 9 ps (557,883 cells, area 84,912 µm², latest path from the gain stage's delay line to its product), ingest by 7 ps (397,700 cells, area 60,691 µm², latest path from the deskew window to the interpolator sum) | 480 MHz | `make synth-unit UNIT=rate_adapter BUILD=full`, `make synth-unit UNIT=ingest BUILD=full` |
-| Synthesis estimate of the reduced top with the datapath units kept as modules and timed across their borders, merged design | 1,172,841 cells, 44 macros, area 184,813 µm²; misses 2.083 ns by 111 ps on the frame unit's path from `u_sync.state` to `table_suspect` (40 cells), which meets by 26 ps in the unit's own build; the monitor's noise estimator (107 ps short before) is split and no longer among the late paths, and the coarse CORDIC (2 ps short) now takes one step a stage; no late path crosses a unit border; register-to-port paths miss their estimated port budgets by up to 26 ps (rate adapter `out.valid`), each a register through one inverter; the other units' worst register paths meet by 2 ps (demapper) to 61 ps (rate adapter) | 480 MHz | `make synth-reduced` |
+| Synthesis estimate of the reduced top with the datapath units kept as modules and timed across their borders, commit 4f24998 | 1,177,709 cells, 45 macros, area 185,834.4 µm²; misses 2.083 ns by 62 ps (3.0%) on a bare 20 by 7 multiply of the monitor's noise estimate (`normal_reciprocal` to `product`, flat in the top); no failing endpoint crosses a unit border (0 of 4,981 in the netlist timing); register-to-port paths miss their estimated port budgets by up to 28.5 ps (rate adapter `out.valid`), each a register through one inverter, and the reset input into the frame unit misses its port budget by 60.6 ps; the kept units' worst register paths meet by 5.3 ps (ingest) to 162.5 ps (cpe), the frame unit by 8.6 ps. On nearly the same RTL the figure moved between 31 and 86 ps short from run to run, each time naming another path | 480 MHz | `make synth-reduced` |
 | Synthesis estimate of the whole top at full size, RAMs on the platform's macros, earlier design (not run on the merged design), before the rate-adapter, timing-recovery and frame-unit changes of this release were merged | 6,708,766 cells; misses 2.083 ns by 57 ps; the latest path runs from the rate adapter's low-power register to its module output; the worst register paths are in timing recovery (23 ps short), the rate adapter (20 ps) and the frame unit (16 ps); the equalizer meets by 58 ps | 480 MHz | `make synth` |
 
 ## Known issues
