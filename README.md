@@ -236,14 +236,16 @@ commit pulse and shadow configuration inside its wrapper, so the netlist bench t
 their flip-flops (`--probe` in `dv/gate/gate.mk`). Unknown output bits would be replayed once as 0
 and once as 1, and the case passes only if both pass. The bound assertion checkers are not part of
 these runs. Per case, the bench's messages, the recorded words and the netlist's outputs stay in
-`build/gate/unit_<unit>/bench/cases/<case>/`, and `summary.txt` beside them lists every case.
+`build/gate/unit_<unit>/bench/cases/<case>/`, and `summary.txt` beside them lists every case. The
+netlist's outputs are written bit by bit, so that an unknown bit does not change its neighbours.
 
 As a check of the flow itself, a copy of the register block's netlist with the inverter on
 `prdata[5]` replaced by a buffer failed `reset_values` (ID read as 0x53435664), and a copy of the
 cpe netlist with `out_data[37]` inverted failed `test_windows_qpsk` on its output data.
 
-The table gives the runs on integ 5594636 with seed 1, one bench at a time on a machine shared with
-other jobs. Every case of each bench's reduced-size run in `make test` was taken, except those named
+The table gives the runs with seed 1, one bench at a time on a machine shared with other jobs. The
+supervisor, monitor and frame unit rows are on integ e1cd337 (frame RTL 027d61a), and the others on
+5594636, whose RTL of those units is the same. Every case of each bench's reduced-size run in `make test` was taken, except those named
 below. Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases
 and includes the compile and start of the netlist in each case. A run of the equalizer's netlist
 with no cycles took 3.7 s in 0.7 GB, and a straight-line fit over its 23 cases gives about 8 s a
@@ -253,8 +255,8 @@ run adds the RTL and replay runs under Verilator and their builds.
 | Bench (`UNIT=`) | Wrapper cells | Cases passed | Cycles | Simulator time (s) | Cycles a second | Whole run (s) |
 |---|---|---|---|---|---|---|
 | Register block (`regs`) | 1,632 | 10 of 10 | 4,194 | 1.0 | 4,194 | 23 |
-| Supervisor (`supervisor`) | 3,580 | 40 of 40 | 61,703 | 6.4 | 9,641 | 108 |
-| Supervisor, `TIMEOUT_SHIFT` = 3 (`supervisor_scaled`) | 3,596 | 1 of 1 | 7,112 | 0.2 | 35,560 | 23 |
+| Supervisor (`supervisor`) | 3,654 | 40 of 40 | 61,703 | 6.1 | 10,115 | 124 |
+| Supervisor, `TIMEOUT_SHIFT` = 3 (`supervisor_scaled`) | 3,591 | 1 of 1 | 7,112 | 0.2 | 35,560 | 14 |
 | Demapper (`demapper`) | 44,941 | 14 of 14 | 28,345 | 11 | 2,486 | 75 |
 | Ingest (`ingest`) | 53,868 | 6 of 6 | 10,775 | 5.2 | 2,072 | 34 |
 | Rate adapter (`rate_adapter`) | 72,512 | 15 of 15 | 14,163 | 14 | 1,041 | 70 |
@@ -262,23 +264,26 @@ run adds the RTL and replay runs under Verilator and their builds.
 | Carrier-phase estimator (`cpe`) | 120,190 | 13 of 13 | 7,139 | 14 | 529 | 71 |
 | Timing recovery (`timing_recovery`) | 128,196 | 15 of 15 | 39,157 | 20 | 1,919 | 219 |
 | Equalizer (`pol_demux`) | 515,357 | 23 of 23 | 63,324 | 266 | 238 | 675 |
-| Frame unit (`frame_pilot`) | 58,548 | 46 of 48 (1 failed, 1 failing on the RTL) | 110,099 | 57 | 1,932 | 837 |
-| Monitors (`monitor`) | 54,392 | 9 of 9 | 55,890 | 17 | 3,307 | 189 |
-| Monitors through APB (`monitor_apb`) | 52,195 | 4 of 4 | 6,417 | 2.9 | 2,213 | 32 |
+| Frame unit (`frame_pilot`) | 59,031 | 40 of 50 (9 failed, 1 failing on the RTL) | 113,191 | 44 | 2,596 | 769 |
+| Monitors (`monitor`) | 55,047 | 9 of 9 | 55,890 | 10 | 5,534 | 80 |
+| Monitors through APB (`monitor_apb`) | 51,811 | 4 of 4 | 6,417 | 2.2 | 2,917 | 17 |
 
-On the frame unit's netlist, `test_status_after_reset` fails (`test-gate-unit-frame_pilot` in the
-known issues). The register-file models start with unknown contents, and `frame_locked` is unknown
-from the second edge of the case until 43 edges after the reset ends. Played back as 0 the case
-passes, and played back as 1 the bench sees the lock asserted in its first cycle. With the
-register files' contents and read registers started from random values, as the flip-flops are, the
-case passes for two seeds, so no known bit of the netlist was wrong. Every frame-unit case carries
-unknown bits on its data outputs in those first edges, and the other 46 pass with both values.
-`test_jump_back_between_pilots` fails on the RTL (a known issue) and was not run on the netlist.
+On the frame unit's netlist of e1cd337, nine cases fail because the netlist leaves out erasures
+that the model gives, for example `test_slip_mid_interval` at block 698, lane 3 of polarization 0
+(all nine on polarization 0). Every input matched the recording, so the netlist itself marks those
+symbols differently, and the same cases passed on the netlist of 5594636. Synthesis warns that
+three slot indices in `rtl/frame_pilot/scv_frame_mark.sv`, which changed in between, keep their
+sign under a size cast and can go below 0, where simulators and synthesis may disagree. That is
+the likely cause (`test-gate-unit-frame_pilot` in the known issues). The delay line's register files
+start with unknown contents, so some data output bits are unknown until the delay line has been
+written (up to edge 88 of a case), always while `out_valid` is low.
+Every passing case passes with those bits played back as 0 and as 1. `test_jump_back_between_pilots`
+fails on the RTL (a known issue) and was not run on the netlist.
 
 Not run on netlists: the full-size cases (`make test-<unit>-full`), the longer timing-recovery run
 (`SCV_TR_LONG=1`), the averaging-cell bench of the cpe (`test_cpe_cell`, which has no clock), and
-the bench of the shared modules (`test_common`). The frame unit and monitor rows were taken on RTL
-that changes in this round, so they should be rerun once it lands.
+the bench of the shared modules (`test_common`). The frame unit's row should be taken again once its
+RTL changes.
 
 ## Measured results
 
