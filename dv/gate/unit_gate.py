@@ -349,28 +349,27 @@ def resolve_unknown(line, fill):
     return " ".join(f"{word:x}" for word in words) + "\n", count
 
 
-def first_difference(rtl_record, netlist_outputs, outputs, probe_width):
+def first_difference(rtl_record, netlist_outputs, outputs):
     """First edge where an output port of the netlist differs from the RTL's after the two have
-    agreed on that port, as a diagnostic. The two start from different random states."""
+    agreed on that port, as a diagnostic. The two start from different random states, and a port
+    with unknown bits is passed over."""
+    width = total(outputs)
     agreed = set()
     with open(rtl_record) as rtl, open(netlist_outputs) as gate:
         for cycle, (rtl_line, gate_line) in enumerate(zip(rtl, gate)):
-            expected = int(rtl_line.split()[1], 16)
-            try:
-                seen = int(gate_line.split()[0], 2) >> probe_width
-            except ValueError:
-                seen = None
-            offset = total(outputs)
+            expected = f"{int(rtl_line.split()[1], 16):0{width}b}"
+            seen = gate_line.split()[0][:width]
             names = []
-            for name, _, width in outputs:
-                offset -= width
-                mask = (1 << width) - 1
-                want = (expected >> offset) & mask
-                got = None if seen is None else (seen >> offset) & mask
+            offset = 0
+            for name, _, port_width in outputs:
+                want, got = expected[offset:offset + port_width], seen[offset:offset + port_width].lower()
+                offset += port_width
+                if any(bit in "xz" for bit in got):
+                    continue
                 if got == want:
                     agreed.add(name)
                 elif name in agreed:
-                    names.append(f"{name} rtl {want:#x} netlist " + ("unknown" if got is None else f"{got:#x}"))
+                    names.append(f"{name} rtl {int(want, 2):#x} netlist {int(got, 2):#x}")
             if names:
                 return cycle, names
     return None
@@ -504,7 +503,7 @@ def main():
                     f"edges, {figures.get('cycles', '?')} of {cycles} cycles run")
             if not bench:
                 note += f" ({failure_message(results)})"
-            difference = first_difference(record, gate_outputs, outputs, sum(len(c) for _, c in probes))
+            difference = first_difference(record, gate_outputs, outputs)
             if difference:
                 note += f"; first output difference from the RTL at edge {difference[0]}: " + \
                         ", ".join(difference[1][:4])
