@@ -245,8 +245,8 @@ As a check of the flow itself, a copy of the register block's netlist with the i
 cpe netlist with `out_data[37]` inverted failed `test_windows_qpsk` on its output data.
 
 The table gives the runs with seed 1, one bench at a time on a machine shared with other jobs. The
-supervisor, monitor and frame unit rows are on integ e1cd337 (frame RTL 027d61a), and the others on
-5594636, whose RTL of those units is the same. Every case of each bench's reduced-size run in `make test` was taken, except those named
+frame unit's row is on 7f5b49b, the supervisor and monitor rows on e1cd337, and the others on
+5594636, whose RTL of those units is the release's. Every case of each bench's reduced-size run in `make test` was taken, except those named
 below. Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases
 and includes the compile and start of the netlist in each case. A run of the equalizer's netlist
 with no cycles took 3.7 s in 0.7 GB, and a straight-line fit over its 23 cases gives about 8 s a
@@ -265,17 +265,17 @@ run adds the RTL and replay runs under Verilator and their builds.
 | Carrier-phase estimator (`cpe`) | 120,190 | 13 of 13 | 7,139 | 14 | 529 | 71 |
 | Timing recovery (`timing_recovery`) | 128,196 | 15 of 15 | 39,157 | 20 | 1,919 | 219 |
 | Equalizer (`pol_demux`) | 515,357 | 23 of 23 | 63,324 | 266 | 238 | 675 |
-| Frame unit (`frame_pilot`) | 59,031 | 40 of 50 (9 failed, 1 failing on the RTL) | 113,191 | 44 | 2,596 | 769 |
+| Frame unit (`frame_pilot`) | 59,089 | 50 of 50 (the case that fails on the RTL not run) | 114,944 | 69 | 1,666 | 1,332 |
 | Monitors (`monitor`) | 55,047 | 9 of 9 | 55,890 | 10 | 5,534 | 80 |
 | Monitors through APB (`monitor_apb`) | 51,811 | 4 of 4 | 6,417 | 2.2 | 2,917 | 17 |
 
-On the frame unit's netlist of e1cd337, nine cases fail because the netlist leaves out erasures
-that the model gives, for example `test_slip_mid_interval` at block 698, lane 3 of polarization 0
-(all nine on polarization 0). Every input matched the recording, so the netlist itself marks those
-symbols differently, and the same cases passed on the netlist of 5594636. Synthesis warns that
-three slot indices in `rtl/frame_pilot/scv_frame_mark.sv`, which changed in between, keep their
-sign under a size cast and can go below 0, where simulators and synthesis may disagree. That is
-the likely cause (`test-gate-unit-frame_pilot` in the known issues). The delay line's register files
+On the frame unit's netlist of e1cd337 nine cases failed, because the netlist left out erasures
+that the model gives (for example `test_slip_mid_interval` at block 698, lane 3 of polarization 0),
+while every input matched the recording. A slot index of the change-of-correction rule in
+`rtl/frame_pilot/scv_frame_mark.sv` kept its sign under a size cast and went below 0, which
+synthesis read as no slot and simulation as slot 63. The equivalence check could not see this,
+because it reads both sides the way synthesis does. With the neighbours wrapped as constants
+(7f5b49b) every case passes on the netlist. The delay line's register files
 start with unknown contents, so some data output bits are unknown until the delay line has been
 written (up to edge 88 of a case), always while `out_valid` is low.
 Every passing case passes with those bits played back as 0 and as 1. `test_jump_back_between_pilots`
@@ -449,30 +449,24 @@ them report apart from failures. They and the other open points are these.
   seen ends after the fade timeout (4,000 cycles, 32,000 on the reduced build) in a cold start.
 - At 7.68 GBd the cold starts at the band edges (±2.5 GHz) take about twice as long as at zero
   offset (up to 6,546 cycles), within the 32,768-cycle budget.
-- Timing. `make synth` (the whole top at full size) was not run this round. It needs about 18 GB
-  free under both memory locks, and the machine never had more than 15 GB free, so the last
-  whole-top figure (57 ps short) is of the earlier design. In its place each unit that changed was
-  synthesized alone at full size (`make synth-unit UNIT=<unit> BUILD=full`). The frame unit misses
-  by 537 ps from `u_sync.state` through the realignment position arithmetic into `table_suspect`
-  (67 cells), and the same path sets the reduced top's figure, 111 ps short (`make synth-reduced`),
-  although it meets by 26 ps in the unit's reduced build. The equalizer's full-size run was killed
-  when the machine ran out of memory, so its last full-size figure (63 ps to spare) is from before
-  the DP-BPSK term. Above 4 million cells synthesis no longer times paths across the borders of the
-  kept units, so the whole-top figure rests on each unit's build against estimated port budgets,
-  and a register that drives its port through one inverter can miss its budget by up to 29 ps.
-  We quote that figure as it stands and keep the clock at 2.083 ns, because the path goes on into a
-  register of the next unit, the reduced top times it whole and finds no late path across a border,
-  and no RTL change shortens a register followed by one inverter. `make check-outputs` shows that
-  every output of the changed kept units comes from a register through buffers and inverters only
-  (the equalizer at the reduced size). Those full-size figures were taken on the RTL before this
-  round's phase-estimator and frame-unit changes. The changed phase estimator meets by 546.6 ps in
-  its layout at the reduced size (`make pnr UNIT=cpe`) and was not synthesized at full size. Taking
-  the frame chain's slot index from the carried position, with a warm lock that moves the grid
-  writing the skipped slots as not judged, brought the frame unit to 439 ps short at full size and
-  the reduced top to 78 ps short, now in the monitor's noise estimate (branch, not landed, because
-  its CI run did not fit this round). What remains in the frame unit is the chain deciding pilots one
-  after another within a cycle, which needs a parallel window decision. This is the first attempt
-  at that path.
+- Timing. The whole top at full size misses 2.083 ns by the layout estimate of synthesis
+  (`make synth`, measured results), after two attempts this release. The first run found the frame
+  unit's chain 452 ps short. The chain now keeps its counts as thermometer codes, finds a sliding
+  window's next offset pilot by a priority, and resets the registers it reads, which keeps synthesis
+  from building on their unknown values after reset. The unit alone then meets by 66 ps at full size.
+  On the second run the latest path is the reset input into the frame unit, 83 ps over its port
+  budget, because the reset now reaches far more registers in that unit. In layout the reset is timed
+  whole once its buffer tree is built, and the frame unit's layout at the reduced size meets with
+  348.6 ps to spare, but the full-size figure stands as a miss. The fix we would make is a reset
+  register inside the frame unit for the registers that only need a known start, which moves their
+  reset by one cycle and so needs the review first. The same run finds the monitor's noise estimate
+  23.5 ps short at full size (mean to `mean_by_high`, flat in the top, where the unit alone meets by
+  12 ps), and registers of the supervisor that drive a kept unit's configuration through one
+  inverter miss their estimated port budgets by up to 16.5 ps. Above 4 million cells synthesis does
+  not time paths across the borders of the kept units, so the whole-top figure rests on each unit's
+  build against those budgets. The reduced top, which is timed across the borders, finds no late path
+  that crosses one, and misses by 62 ps on a monitor multiply that the tool counts as within the
+  spread of its estimate. The figure moves by 10 to 20 ps from run to run on the same RTL.
 - Verilator does not build the timing-recovery wrapper's netlist (stopped after 70 minutes at 5 GB
   on a loaded machine), so `make test-gate UNIT=timing_recovery` still fails
   (`test-gate-timing_recovery`). The unit benches run on their netlists through the simulator
