@@ -10,11 +10,25 @@ GATE_CELLS = $(GATE_ROOT)/cells.f
 
 # Unit benches that run on a netlist: wrapper, test module, folder and the wrapper's parameters.
 # Synthesis drops the parameters, and the netlist gets them back for the benches that read them.
-gate_top_regs = scv_regs_tb
-gate_module_regs = test_regs
-gate_folder_regs = dv/unit/regs
-gate_sources_regs = -f rtl/common/common.f -f rtl/regs/regs.f dv/unit/regs/scv_regs_tb.sv
-gate_parameters_regs =
+# Most benches follow one pattern: wrapper scv_<unit>_tb and module test_<unit> in dv/unit/<unit>.
+define gate_bench
+gate_top_$(1) = scv_$(1)_tb
+gate_module_$(1) = test_$(1)
+gate_folder_$(1) = dv/unit/$(1)
+gate_sources_$(1) = -f rtl/common/common.f -f rtl/$(1)/$(1).f dv/unit/$(1)/scv_$(1)_tb.sv
+gate_parameters_$(1) = $(2)
+endef
+
+$(eval $(call gate_bench,regs,))
+$(eval $(call gate_bench,demapper,LANES=9 OUT_LANES=8))
+$(eval $(call gate_bench,ingest,ADC_PAR=16))
+$(eval $(call gate_bench,rate_adapter,ADC_PAR=16))
+$(eval $(call gate_bench,freq_est,LANES=9))
+$(eval $(call gate_bench,frame_pilot,LANES=9))
+$(eval $(call gate_bench,monitor,LANES=9 WINDOW_LOG2=8))
+$(eval $(call gate_bench,cpe,LANES=9))
+$(eval $(call gate_bench,pol_demux,LANES=9))
+$(eval $(call gate_bench,timing_recovery,ADC_PAR=16))
 
 gate_top_supervisor = scv_supervisor_tb
 gate_module_supervisor = test_supervisor
@@ -34,68 +48,12 @@ gate_sources_supervisor_scaled = $(gate_sources_supervisor)
 gate_parameters_supervisor_scaled = TIMEOUT_SHIFT=3
 gate_unit_args_supervisor_scaled = $(gate_unit_args_supervisor) --testcase scaled_limits
 
-gate_top_demapper = scv_demapper_tb
-gate_module_demapper = test_demapper
-gate_folder_demapper = dv/unit/demapper
-gate_sources_demapper = -f rtl/common/common.f -f rtl/demapper/demapper.f dv/unit/demapper/scv_demapper_tb.sv
-gate_parameters_demapper = LANES=9 OUT_LANES=8
-
-gate_top_ingest = scv_ingest_tb
-gate_module_ingest = test_ingest
-gate_folder_ingest = dv/unit/ingest
-gate_sources_ingest = -f rtl/common/common.f -f rtl/ingest/ingest.f dv/unit/ingest/scv_ingest_tb.sv
-gate_parameters_ingest = ADC_PAR=16
-
-gate_top_rate_adapter = scv_rate_adapter_tb
-gate_module_rate_adapter = test_rate_adapter
-gate_folder_rate_adapter = dv/unit/rate_adapter
-gate_sources_rate_adapter = -f rtl/common/common.f -f rtl/rate_adapter/rate_adapter.f \
-	dv/unit/rate_adapter/scv_rate_adapter_tb.sv
-gate_parameters_rate_adapter = ADC_PAR=16
-
-gate_top_freq_est = scv_freq_est_tb
-gate_module_freq_est = test_freq_est
-gate_folder_freq_est = dv/unit/freq_est
-gate_sources_freq_est = -f rtl/common/common.f -f rtl/freq_est/freq_est.f dv/unit/freq_est/scv_freq_est_tb.sv
-gate_parameters_freq_est = LANES=9
-
-gate_top_frame_pilot = scv_frame_pilot_tb
-gate_module_frame_pilot = test_frame_pilot
-gate_folder_frame_pilot = dv/unit/frame_pilot
-gate_sources_frame_pilot = -f rtl/common/common.f -f rtl/frame_pilot/frame_pilot.f dv/unit/frame_pilot/scv_frame_pilot_tb.sv
-gate_parameters_frame_pilot = LANES=9
-
-gate_top_monitor = scv_monitor_tb
-gate_module_monitor = test_monitor
-gate_folder_monitor = dv/unit/monitor
-gate_sources_monitor = -f rtl/common/common.f -f rtl/monitor/monitor.f dv/unit/monitor/scv_monitor_tb.sv
-gate_parameters_monitor = LANES=9 WINDOW_LOG2=8
-
 gate_top_monitor_apb = scv_monitor_apb_tb
 gate_module_monitor_apb = test_monitor_apb
 gate_folder_monitor_apb = dv/unit/monitor
 gate_sources_monitor_apb = -f rtl/common/common.f -f rtl/monitor/monitor.f -f rtl/regs/regs.f \
 	dv/unit/monitor/scv_monitor_apb_tb.sv
 gate_parameters_monitor_apb = LANES=9
-
-gate_top_cpe = scv_cpe_tb
-gate_module_cpe = test_cpe
-gate_folder_cpe = dv/unit/cpe
-gate_sources_cpe = -f rtl/common/common.f -f rtl/cpe/cpe.f dv/unit/cpe/scv_cpe_tb.sv
-gate_parameters_cpe = LANES=9
-
-gate_top_pol_demux = scv_pol_demux_tb
-gate_module_pol_demux = test_pol_demux
-gate_folder_pol_demux = dv/unit/pol_demux
-gate_sources_pol_demux = -f rtl/common/common.f -f rtl/pol_demux/pol_demux.f dv/unit/pol_demux/scv_pol_demux_tb.sv
-gate_parameters_pol_demux = LANES=9
-
-gate_top_timing_recovery = scv_timing_recovery_tb
-gate_module_timing_recovery = test_timing_recovery
-gate_folder_timing_recovery = dv/unit/timing_recovery
-gate_sources_timing_recovery = -f rtl/common/common.f -f rtl/timing_recovery/timing_recovery.f \
-	dv/unit/timing_recovery/scv_timing_recovery_tb.sv
-gate_parameters_timing_recovery = ADC_PAR=16
 
 .PHONY: test-gate
 
