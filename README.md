@@ -283,8 +283,7 @@ fails on the RTL (a known issue) and was not run on the netlist.
 
 Not run on netlists: the full-size cases (`make test-<unit>-full`), the longer timing-recovery run
 (`SCV_TR_LONG=1`), the averaging-cell bench of the cpe (`test_cpe_cell`, which has no clock), and
-the bench of the shared modules (`test_common`). The frame unit's row should be taken again once its
-RTL changes.
+the bench of the shared modules (`test_common`).
 
 ## Measured results
 
