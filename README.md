@@ -350,16 +350,16 @@ merged.
 | Histogram updates of the two bins of one RAM word in consecutive cycles, with window reads meeting them, at both ends of both histograms | 192 runs, 450 samples, 256 reads, every count as kept from the stimulus | exact | `make test-monitor` (CI) |
 | Mode changes committed in mid-frame, reduced build, 20 dB: diff_decode on and off, N, back-to-back commits, a commit during a fade, preset_n with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary 66 or 67 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 177 cycles in the old mode (the supervisor's drain for the 36-block delay line), then starts cold; valid frames 6,259 and 5,177 cycles after the boundary; every frame decoded in the mode it was sent in, no wrong bit | 262,144 cycles (the full-build budget scaled by 8) | `make test-top-mode-change` (CI) |
 | Both resets alone in mid-frame at 15.36 GBd differential and 7.68 GBd BPSK, an access in the first cycle after each | lock 6,326 and 8,463 cycles, relock 8,698 and 9,215 after the rst_n release; preset_n cut no frame | 262,144 cycles | `make test-top-mode-change-long` |
-| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged, commit 78a33e4 | 97.2% of lines, 97.4% of branches; every unit at 93.7% of lines and 94.0% of branches or more, rtl/common at 100% of lines (42 of 42, 10 more excluded with reasons) and 100% of branches | 90% | `make coverage` after `make test` |
+| Line and branch coverage of rtl/, unit and top-level tests of the CI set merged, commit d3e3352 | 97.2% of lines, 97.5% of branches; every unit at 93.7% of lines and 94.0% of branches or more, rtl/common at 100% of lines (42 of 42, 10 more excluded with reasons) and 100% of branches | 90% | `make coverage` after `make test` |
 | Cover points of the test plan (SVA cover properties in the unit and top-level builds) | 66 of 67 hit, 1 excluded (reached outside CI only, by `make test-top-mode-change-long`) | every point hit or excluded with a reason | `make coverage` after `make test` |
-| Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock with warm attempts | all pass, unbounded (k-induction or pdr), the mode-change rules included; the simulation twins ran 80,000 cycles with 25 locks, 13 of them warm | prove | `make formal` |
-| Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (`make mutants` now runs the M24 bound proof, which passed in the CI run; on a heavily loaded machine it once ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
+| Formal proofs: averaging cell (exhaustive, widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock with warm attempts, commit d3e3352 | all pass, unbounded (k-induction or pdr), the mode-change rules included; the simulation twins ran 80,000 cycles with 25 locks, 13 of them warm | prove | `make formal` |
+| Planted faults (30 one-line faults, half in control logic; deliberate test bugs applied to copies), commit d3e3352 | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt` (`make mutants` now runs the M24 bound proof, which passed in the CI run; on a heavily loaded machine it once ended at its 1,800-second time-out); M33 was drawn in place of M29, whose line went with the timing loop's rate-scaled integral gain | every fault killed or proved equivalent, at most two waived | `make mutants` |
 | Synthesis estimate of each unit alone at full size against the SDC's port budgets | the frame unit meets 2.083 ns by 66 ps on 7f5b49b (300,907 cells, 74 macros, 59,077.8 µm²), latest path from the pilot checker's aligned flags into the slot table's suspect bits; it missed by 439 ps on 5594636, before its chain kept the unexplained and since-fade counts as thermometer codes, found a sliding window's next offset pilot by a priority and reset the registers it reads; the monitor meets by 12 ps (55,086 cells, 10 register-file macros, 10,288.2 µm²) and the supervisor by 323 ps (2,447 cells, 325.5 µm²) on 4f24998, the equalizer by 21 ps on 5594636 (2,838,107 cells, 51 macros, 454,860.8 µm², peak 10 GB), whose equalizer RTL is the release's; earlier design, not rerun: the demapper by 4 ps (336,132 cells, 43,590 µm², RTL unchanged since), cpe by 1 ps (739,956 cells, 102,077 µm², before the noise-scaled excursion limit) and freq_est by 53 ps (556,173 cells, 25 macros, 84,550 µm², before its loop's carry selects) | 480 MHz | `make synth-unit UNIT=<unit> BUILD=full` |
 | Output ports of those full-size unit netlists, traced on the netlist by the static timer | every output of the supervisor, demapper, frame unit, cpe and freq_est comes from a register or a tie cell with only buffers and inverters between; 1,115 of their 20,576 outputs pass a buffer and an inverter rather than one cell, which synthesis places where the register also has loads inside the unit; the equalizer's full-size netlist on 5594636 passes too (5,438 outputs, none through logic), and the frame unit's on its changed chain (5982e5a); the monitor's 32 `window_rdata` bits come through the histogram read multiplexer by design, and the monitor is built flat in the top so that this path is timed whole | every output of a kept unit from a register | `make check-outputs UNIT=<unit> BUILD=full`, `make check-outputs UNIT=pol_demux BUILD=reduced` |
 | Synthesis estimate of timing recovery at full size, NCO lane products registered as two partial products a stage early, branch | meets 2.083 ns by 23 ps (was 23 ps short); 948,780 cells, area 144,207 µm²; run with the rate-change drop at 10 cycles, where this design drops 9 | 480 MHz | `make synth-unit UNIT=timing_recovery BUILD=full` |
 | Synthesis estimate of the rate adapter and ingest at full size, every rate-adapter output and the ingest skew registered, branch | the rate adapter meets 2.083 ns by 9 ps (557,883 cells, area 84,912 µm², latest path from the gain stage's delay line to its product), ingest by 7 ps (397,700 cells, area 60,691 µm², latest path from the deskew window to the interpolator sum) | 480 MHz | `make synth-unit UNIT=rate_adapter BUILD=full`, `make synth-unit UNIT=ingest BUILD=full` |
 | Synthesis estimate of the reduced top with the datapath units kept as modules and timed across their borders, commit 4f24998 | 1,177,709 cells, 45 macros, area 185,834.4 µm²; misses 2.083 ns by 62 ps (3.0%) on a bare 20 by 7 multiply of the monitor's noise estimate (`normal_reciprocal` to `product`, flat in the top); no failing endpoint crosses a unit border (0 of 4,981 in the netlist timing); register-to-port paths miss their estimated port budgets by up to 28.5 ps (rate adapter `out.valid`), each a register through one inverter, and the reset input into the frame unit misses its port budget by 60.6 ps; the kept units' worst register paths meet by 5.3 ps (ingest) to 162.5 ps (cpe), the frame unit by 8.6 ps. On nearly the same RTL the figure moved between 31 and 86 ps short from run to run, each time naming another path | 480 MHz | `make synth-reduced` |
-| Synthesis estimate of the whole top at full size, RAMs on the platform's macros, earlier design (not run on the merged design), before the rate-adapter, timing-recovery and frame-unit changes of this release were merged | 6,708,766 cells; misses 2.083 ns by 57 ps; the latest path runs from the rate adapter's low-power register to its module output; the worst register paths are in timing recovery (23 ps short), the rate adapter (20 ps) and the frame unit (16 ps); the equalizer meets by 58 ps | 480 MHz | `make synth` |
+| Synthesis estimate of the whole top at full size, RAMs on the platform's macros, commit 7f5b49b | 6,898,688 cells, 160 macros, 1,237,508 registers, area 1,060,282.6 µm²; misses 2.083 ns by 83 ps (4.0%) on the reset input's budget into the frame unit (arrives at 459.6 ps, needed at 376.7 ps); next, registers of the supervisor that drive a kept unit's configuration through one inverter miss their port budgets by up to 16.5 ps (`active[112]` into the demapper); no unit's own register path is among the late paths. On 4f24998 the same figure, with the monitor's noise mean 23.5 ps short at full size; on 5594636, before the frame chain's change, 452 ps short in that chain; 8 min 52 s on 4 threads, peak 10.9 GB (13.8 GB on 8) | 480 MHz | `make synth` |
 
 ## Known issues
 
@@ -458,10 +458,10 @@ them report apart from failures. They and the other open points are these.
   whole once its buffer tree is built, and the frame unit's layout at the reduced size meets with
   348.6 ps to spare, but the full-size figure stands as a miss. The fix we would make is a reset
   register inside the frame unit for the registers that only need a known start, which moves their
-  reset by one cycle and so needs the review first. The same run finds the monitor's noise estimate
-  23.5 ps short at full size (mean to `mean_by_high`, flat in the top, where the unit alone meets by
-  12 ps), and registers of the supervisor that drive a kept unit's configuration through one
-  inverter miss their estimated port budgets by up to 16.5 ps. Above 4 million cells synthesis does
+  reset by one cycle and so needs the review first. Registers of the supervisor that drive a kept
+  unit's configuration through one inverter miss their estimated port budgets by up to 16.5 ps, and
+  a run on the RTL before the last frame-unit fix also found the monitor's noise mean 23.5 ps short
+  at full size (flat in the top, where the unit alone meets by 12 ps). Above 4 million cells synthesis does
   not time paths across the borders of the kept units, so the whole-top figure rests on each unit's
   build against those budgets. The reduced top, which is timed across the borders, finds no late path
   that crosses one, and misses by 62 ps on a monitor multiply that the tool counts as within the
@@ -480,13 +480,13 @@ them report apart from failures. They and the other open points are these.
   estimator section).
 - With a lower rate committed, the first block after the `rst_n` release is dropped, an exception
   to the reset rule that the rate adapter and timing recovery sections state (design review R5-12).
-- `.ci/run` took 33 minutes (2,008 s) on a clean clone of commit 78a33e4 on an 8-core machine,
-  where other simulations used four of the cores for part of the run (268 tests passed, 0 failed, 4
-  known failures apart; coverage 97.2% of lines and 97.4% of branches, 66 of 67 cover points hit and
-  1 excluded; every proof passed; 28 faults killed and 2 waived, the M24 proof passing). That is
-  over the 30-minute aim. Restricted to two cores (`taskset -c 0,1`, where `nproc` gives 2), on
-  commit e80749e while the other six cores ran other jobs, it passed in 56 minutes, within the
-  120-minute limit. Neither run had the machine to itself. The M24 waiver rests on a bound proof of
+- `.ci/run` took 29 minutes (1,746 s) on a clean clone of commit d3e3352 on an 8-core machine,
+  whose other jobs had ended except one synthesis run in its last 7 minutes (273 tests passed, 0
+  failed, 4 known failures apart; coverage 97.2% of lines and 97.5% of branches, 66 of 67 cover
+  points hit and 1 excluded; every proof passed; 28 faults killed and 2 waived, the M24 proof
+  passing), within the 30-minute aim. The two-core run of an earlier design (`taskset -c 0,1`, where
+  `nproc` gives 2, commit e80749e, the other six cores busy) passed in 56 minutes, within the
+  120-minute limit, and was not repeated. The M24 waiver rests on a bound proof of
   the noise module (`dv/mutants/equivalence/M24_bound.sby`), which `make mutants` runs and fails
   on. It needs about 11 to 16 minutes of one core, and on a heavily loaded machine it once ended at
   the script's 1,800-second time-out, which fails the target.
