@@ -518,15 +518,16 @@ class FrameModel:
                 suspect = any(self.table[slot][q][2] or self.table[(slot + 1) % SLOTS][q][2] for q in range(2))
                 bounds = (self.table[slot], self.table[(slot + 1) % SLOTS])
                 disagree = any(bound[q][1] and not bound[q][3] for bound in bounds for q in range(2))
-                # a change of correction on either output at pilot k + 1 erases interval k on both, and so do changes
-                # on the two outputs at pilots k and k + 2; slots 63 and 0 both hold the training word, so interval
-                # 125 takes the next frame's pilot 0 (slots 0 and 1) as pilot k + 2
-                later = 0 if index >= TRAIN_LEN + SPACING * (PILOTS - 1) else slot + 1
-                changed = (any(self.changes(slot, q) for q in range(2))
-                           or any(self.changes(slot - 1, q) and self.changes(later, 1 - q) for q in range(2)))
+                last_interval = index >= TRAIN_LEN + SPACING * (PILOTS - 1)
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
                 elif role == "payload":
+                    # a change of correction on either output at pilot k + 1 erases interval k on both, and so do
+                    # changes on the two outputs at pilots k and k + 2; slots 63 and 0 both hold the training word,
+                    # so interval 125 takes the next frame's pilot 0 (slots 0 and 1) as pilot k + 2
+                    later = 0 if last_interval else slot + 1
+                    changed = (any(self.changes(slot, q) for q in range(2))
+                               or any(self.changes(slot - 1, q) and self.changes(later, 1 - q) for q in range(2)))
                     erased = erased or disagree or suspect or changed
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
@@ -538,10 +539,9 @@ class FrameModel:
                     erased = erased or (opening and bool(self.table[0][p][1]))
                     # an excursion flag erases its interval, and the interval before when it comes within the
                     # estimator's reach of the interval's start, or anywhere in the training word after interval 125
-                    last = index >= TRAIN_LEN + SPACING * (PILOTS - 1)
                     next_flagged, next_first = self.excursion[(slot + 1) % SLOTS][source]
                     erased = erased or self.excursion[slot][source][0]
-                    erased = erased or (next_flagged and (next_first < self.reach or last))
+                    erased = erased or (next_flagged and (next_first < self.reach or last_interval))
                 out["erased"][p, j] = bool(erased)
         if starts_here:
             self.active = True
