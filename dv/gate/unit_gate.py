@@ -324,8 +324,7 @@ def read_results(results):
     if not results.exists():
         return outcome
     for case in ET.parse(results).iter("testcase"):
-        bad = any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
-        outcome[case.get("name")] = not bad
+        outcome[case.get("name")] = not run_cocotb.case_failed(case)
     return outcome
 
 

@@ -60,13 +60,18 @@ def known_failures():
     return known
 
 
+def case_failed(case):
+    """Whether a testcase element of a cocotb results file failed, errored or was skipped."""
+    return any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+
+
 def count_results(xml_path, module):
     tree = ET.parse(xml_path)
     known = known_failures()
     passed = failed = known_failed = 0
     for case in tree.iter("testcase"):
         name = f"{module}.{case.get('name')}"
-        bad = any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+        bad = case_failed(case)
         if bad and name in known:
             known_failed += 1
             print(f"{name}: failed, listed as a known issue")
