@@ -36,6 +36,10 @@ STEP_LIMIT, STEP_LIMIT_SHORT, EXCURSION_LIMIT = 3 / 8, 1 / 4, None
 EXCURSION_N = 4
 LEVEL_LANES, LEVEL_CAP, LEVEL_SYMBOLS = 8, 127, 1024
 EXCURSION_CEILING = 224
+# Lean rule: residuals of a leaf against the estimate whose window ended just before it, in units of 512 a
+# period, summed over runs of LEAN_RUN symbols and compared with a multiple of their own level
+LEAN_RUN, LEAN_OWN = 4, 32
+LEAN_SCALE, LEAN_FLOOR, LEAN_CEILING = 104, 320, 896
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
 # half-band decimator of the rate adapter, exact coefficients
@@ -169,6 +173,8 @@ class CarrierPhase:
         self.reference = 0
         self.recent_position = np.zeros(0)
         self.recent_clean = np.zeros(0, dtype=bool)
+        self.recent_estimate = np.zeros(n + 1)
+        self.recent_usable = np.zeros(n + 1, dtype=bool)
         self.shift = int(np.ceil(np.log2(LEVEL_SYMBOLS / lanes)))
         self.level = (1 << (10 + self.shift)) - 1
         self.lagged_level = self.level
@@ -178,13 +184,14 @@ class CarrierPhase:
         self.limit_units = EXCURSION_CEILING
 
     def run(self, symbols, saturated, burst=None):
-        """Feed a block, return (phase, decision, symbol, marked, step, movement, limit) for the block lag symbols
-        behind it.
+        """Feed a block, return (phase, decision, symbol, marked, step, movement, limit, residual, residual_usable)
+        for the block lag symbols behind it.
 
         saturated and burst both clear a leaf's reliability. marked is saturated or burst, delayed with the
         symbols. step is the shorter arc from the previous estimate and movement the movement over the last
         DOUBT_SPAN estimates, both in periods and zero unless both estimates were not held, and limit is
-        the excursion limit in periods that applied to each symbol.
+        the excursion limit in periods that applied to each symbol. residual is the lean rule's residual of each
+        leaf against the estimate N + 1 symbols earlier, in units of 512 a period.
         """
         burst = np.zeros(len(symbols), dtype=bool) if burst is None else burst
         n, lag = self.n, self.lag
@@ -218,6 +225,13 @@ class CarrierPhase:
             turn = self.period
         step_size, movement, limit = self._doubt_measures(step, clean, position, position_clean, turn)
 
+        earlier = np.concatenate([self.recent_estimate, estimate])
+        earlier_usable = np.concatenate([self.recent_usable, clean & valid])
+        residual = np.mod((theta[core] - earlier[:len(estimate)]) / self.period * 512 + 256, 512) - 256
+        residual_usable = ~marked[core] & earlier_usable[:len(estimate)]
+        self.recent_estimate = earlier[-(n + 1):]
+        self.recent_usable = earlier_usable[-(n + 1):]
+
         out = stream[core]
         wraps = int(round(2 * np.pi / self.period))
         decision = np.mod(np.round((np.angle(out) - self.offset - phase) / self.period), wraps).astype(np.int64)
@@ -225,7 +239,7 @@ class CarrierPhase:
             decision = 2 * decision
         self.history = stream[-2 * lag:]
         self.history_marked = marked[-2 * lag:]
-        return phase, decision, out, marked[core], step_size, movement, limit
+        return phase, decision, out, marked[core], step_size, movement, limit, residual, residual_usable
 
     def _clean_count(self, marked, n, count):
         """Clean leaves in the window of n on each side of every output symbol."""
@@ -273,6 +287,48 @@ class CarrierPhase:
                     self.level += self.block_total - (self.level >> self.shift)
                 self.lane = 0
         return limit
+
+
+def paced_limits(values, usable, lanes, scale, floor, ceiling):
+    """Limit of every symbol of a stream taken in blocks of lanes symbols, as the phase estimator paces its levels.
+
+    After every block whose lanes 0 to 7 are all usable, the level takes their values capped at LEVEL_CAP and
+    leaks by its 2^s-th part. A block's limit is the level's multiple, between the floor and the ceiling, as the
+    level stood after the block two before. The level starts at all ones.
+    """
+    shift = int(np.ceil(np.log2(LEVEL_SYMBOLS / lanes)))
+    level = lagged = (1 << (10 + shift)) - 1
+    capped = np.minimum(np.round(values), LEVEL_CAP).astype(np.int64)
+    limit = np.empty(len(values))
+    for start in range(0, len(values), lanes):
+        limit[start:start + lanes] = min(max(((lagged >> shift) * scale) >> 6, floor), ceiling)
+        head = slice(start, start + LEVEL_LANES)
+        lagged = level
+        if start + lanes <= len(values) and usable[head].all():
+            level += int(capped[head].sum()) - (level >> shift)
+    return limit
+
+
+def lean_flags(residual, usable, lanes):
+    """Lean flags over a stream of residuals: a symbol leaning by LEAN_OWN or more within a run of LEAN_RUN
+    usable residuals whose sum passes the limit the same way."""
+    rho = np.where(usable, residual, 0.0)
+    limit = paced_limits(np.abs(rho), usable, lanes, LEAN_SCALE, LEAN_FLOOR, LEAN_CEILING)
+    count = len(rho)
+    last = max(count - LEAN_RUN + 1, 0)
+    runs = np.zeros(count)
+    run_usable = np.zeros(count, dtype=bool)
+    run_usable[:last] = True
+    for j in range(LEAN_RUN):
+        runs[:last] += rho[j:j + last]
+        run_usable[:last] &= usable[j:j + last]
+    rise = run_usable & (runs >= limit)
+    fall = run_usable & (runs <= -limit)
+    recent_rise, recent_fall = rise.copy(), fall.copy()
+    for j in range(1, LEAN_RUN):
+        recent_rise[j:] |= rise[:-j]
+        recent_fall[j:] |= fall[:-j]
+    return ((rho >= LEAN_OWN) & recent_rise) | ((rho <= -LEAN_OWN) & recent_fall)
 
 
 def quadrant_point(decision):
@@ -375,7 +431,8 @@ class ReceiverModel:
         freq_queue, dd_queue, capture = [], [], []
         cpe = [CarrierPhase(cfg.cpe_n, cfg.modulation, cfg.cpe_lanes) for _ in range(2)]
         lag = cpe[0].lag
-        results = {"symbols": [], "phase": [], "decision": [], "sat": [], "step": [], "movement": [], "limit": []}
+        results = {"symbols": [], "phase": [], "decision": [], "sat": [], "step": [], "movement": [], "limit": [],
+                   "residual": [], "residual_usable": []}
         coarse_sum = 0.0
         previous = None
         dd_start = None
@@ -452,7 +509,7 @@ class ReceiverModel:
             # phase estimator and decisions, lag symbols behind the derotator
             outs = [cpe[pol].run(derotated[pol], symbol_sat, burst) for pol in range(2)]
             for key, position in (("phase", 0), ("decision", 1), ("symbols", 2), ("sat", 3), ("step", 4),
-                                  ("movement", 5), ("limit", 6)):
+                                  ("movement", 5), ("limit", 6), ("residual", 7), ("residual_usable", 8)):
                 results[key].append(np.stack([outs[0][position], outs[1][position]]))
 
             # decision-directed error against the windows that produced the delayed symbols
@@ -475,6 +532,14 @@ class ReceiverModel:
                             gradient[:] = 0
                             gradient_count = 0
             previous = (window, lane_phase)
+
+        # The lean rule looks 3 symbols ahead of the output, so it runs over the whole stream once it is known
+        results["lean"] = []
+        if results["residual"]:
+            residual = np.concatenate(results["residual"], axis=1)
+            usable = np.concatenate(results["residual_usable"], axis=1)
+            lean = np.stack([lean_flags(residual[pol], usable[pol], cfg.cpe_lanes) for pol in range(2)])
+            results["lean"] = np.split(lean, len(results["residual"]), axis=1)
 
         self.log["taps"] = taps
         self.log["seed"] = seed
@@ -518,7 +583,8 @@ class ReceiverModel:
         symbols = np.concatenate(results["symbols"][start:], axis=1)
         phase = np.concatenate(results["phase"][start:], axis=1)
         sat = np.concatenate(results["sat"][start:], axis=1)
-        measures = np.stack([np.concatenate(results[key][start:], axis=1) for key in ("step", "movement", "limit")], axis=1)
+        measures = np.stack([np.concatenate(results[key][start:], axis=1)
+                             for key in ("step", "movement", "limit", "phase", "lean")], axis=1)
         corrected = symbols * np.exp(-1j * phase)
         mapper = frame.map_qpsk if cfg.modulation == "qpsk" else frame.map_bpsk
         reference = mapper(frame.TRAINING_LABELS)
@@ -569,6 +635,7 @@ class ReceiverModel:
             llrs = np.zeros((2, frame.PAYLOAD_LEN, 2))
             erased = np.zeros((2, frame.PAYLOAD_LEN), dtype=bool)
             interval = index * points + 1 + frame.PAYLOAD_INTERVAL
+            reasons = [{}, {}]
             for pol in range(2):
                 judge = rules[pol]
                 applied = np.array([judge.points[k].correction for k in interval])
@@ -581,13 +648,14 @@ class ReceiverModel:
                 else:
                     llrs[pol, :, 0] = 4 * payload.real / noise
                     labels[pol] = 2 * (payload.real < 0)
+                traced = {"trace": reasons[pol]} if getattr(erase, "func", erase) is specified_erasure else {}
                 erased[pol] = erase(ErasureInputs(judge, index * points, body_measures[pol], body_sat[pol], cfg.cpe_n,
                                                   functools.partial(runs.rules, pol), body_measures[1 - pol],
-                                                  functools.partial(runs.rules, 1 - pol)))
+                                                  functools.partial(runs.rules, 1 - pol)), **traced)
             llrs[erased] = 0
             out.append({"labels": labels, "llr": llrs, "erased": erased,
                         "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
-                        "doubt_measures": body_measures[:, :, :frame.FRAME_LEN]})
+                        "doubt_measures": body_measures[:, :, :frame.FRAME_LEN], "reasons": reasons})
         return out
 
     def _reference_angles(self, body, pol):
@@ -631,8 +699,8 @@ class ErasureInputs:
     """What the erasure rules of one output polarization see of one frame.
 
     judge holds the pilot rules over the whole run, in which the frame's training word is point first_point.
-    measures holds the phase estimator's step, movement and excursion limit (in periods) for every symbol of the
-    frame and, where the run has them, the first 32 symbols of the next one. sat holds the saturation and burst
+    measures holds the phase estimator's rows (PHASE_ROW, LEAN_ROW) for every symbol of the frame and, where the
+    run has them, the first 32 symbols of the next one. sat holds the saturation and burst
     marks. pilot_rules returns this polarization's rules under other options (keywords of PilotRuns.rules), for
     rule sets that class pilots differently. other_measures and other_rules are the same for the other output
     polarization, whose suspect flags, disagreeing pilots and changes of correction erase this one too.
@@ -690,68 +758,155 @@ def integrity_erasure(inputs):
             | _span(flags)[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS])
 
 
+# Rows of the phase estimator's measures: step, movement and excursion limit in periods, the unwrapped phase in
+# radians and the lean flag. Measures built by hand may stop after the limit.
+PHASE_ROW, LEAN_ROW = 3, 4
+# A pilot of an output mixed by a polarization step reads 96/1024 of a turn or more from a quarter turn, and an
+# estimate that moved by 64/1024 or more over two pilot intervals keeps its reach-back to itself.
+MIXED_LIMIT = 96 / 1024 * 2 * np.pi
+MOVED_LIMIT = 64 / 1024 * 2 * np.pi
+
+
 def excursion_flags(measures):
     limit = measures[2] if EXCURSION_LIMIT is None else EXCURSION_LIMIT
     return (measures[1] > 0) & (measures[1] >= limit)
 
 
-def specified_erasure(inputs):
-    """The frame unit's rules as its section gives them, with saturated and burst symbols."""
+def step_flags(measures, n, lean=True):
+    step = measures[0] >= (STEP_LIMIT if n >= 4 else STEP_LIMIT_SHORT)
+    if lean and len(measures) > LEAN_ROW:
+        step |= measures[LEAN_ROW] > 0
+    return step
+
+
+def _fold(angle):
+    """Distance in radians from the nearest quarter turn."""
+    return np.abs(np.mod(np.asarray(angle) + np.pi / 4, np.pi / 2) - np.pi / 4)
+
+
+def _moved(measures):
+    """Intervals over which the estimate moved: the phase at the grid point that closes interval k (pilot k + 1,
+    or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included."""
+    moved = np.zeros(frame.PILOTS, dtype=bool)
+    if len(measures) <= PHASE_ROW:
+        return moved
+    phase = measures[PHASE_ROW]
+    closing = frame.TRAIN_LEN + frame.PILOT_SPACING * (np.arange(frame.PILOTS) + 1)
+    known = closing < len(phase)
+    moved[known] = _fold(phase[closing[known]] - phase[closing[known] - 2 * frame.PILOT_SPACING]) >= MOVED_LIMIT
+    return moved
+
+
+def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, moved=True):
+    """The frame unit's rules as its section gives them, with saturated and burst symbols.
+
+    With a trace dict, every rule's own erasure of the payload symbols is left in it under the rule's name.
+    lean, joint, mixed and moved turn single rules off for a comparison: the lean flags among the step flags,
+    the pilot that disagrees on both outputs at a joint change, the other output's flags where this one looks
+    mixed, and the excursion reach-back only where the estimate has not moved.
+    """
     options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
     judge = inputs.pilot_rules(**options)
     n = inputs.cpe_n
-    step = inputs.measures[0] >= (STEP_LIMIT if n >= 4 else STEP_LIMIT_SHORT)
+    step = step_flags(inputs.measures, n, lean)
     excursion = excursion_flags(inputs.measures)
     flags = _by_slot(step | excursion)
     flagged = flags.any(axis=1)
     before = np.concatenate([[False], flagged[:-1]])
     after = np.concatenate([flagged[1:], [False]])
+    whole = {}
 
-    # pilot k opens interval k, pilot k + 1 closes it (the next training word after interval 125). The suspect
-    # flag and a disagreeing pilot that is not weak erase on either polarization.
+    # Point k + 1 of the run is pilot k, which opens interval k. Pilot k + 1 closes it (the next training word
+    # after interval 125).
     points = inputs.first_point + 1 + np.arange(frame.PILOTS)
-    weak = np.array([point.weak for point in judge.points])
-    whole = judge.erased(weak_pilots=True)[points]
-    whole |= weak[points] & (before | flagged)
-    whole |= weak[points + 1] & (flagged | after)
-    if inputs.other_rules is not None:
-        other = inputs.other_rules(**options).points
-        suspect = np.array([point.suspect for point in other])
-        whole |= suspect[points] | suspect[points + 1]
+    own = judge.points
+    other = inputs.other_rules(**options).points if inputs.other_rules is not None else None
 
-        # a disagreeing pilot of the other polarization that is not weak erases this output too, because a
+    def disagreeing(run):
+        return np.array([(point.disagrees and not point.weak) or point.leans or point.unvouched for point in run])
+
+    def changes(run):
+        correction = np.array([point.correction for point in run])
+        return np.mod(np.diff(correction, prepend=correction[0]), 4)
+
+    # A pilot that disagrees on both outputs, where both change their correction by the same turn at it, keeps
+    # the interval after it. One where both change alike at the next pilot keeps the interval before it. The
+    # change of correction erases the interval on the other side.
+    own_disagrees = disagreeing(own)
+    other_disagrees = disagreeing(other) if other is not None else np.zeros(len(own), dtype=bool)
+    keeps_after = np.zeros(len(own), dtype=bool)
+    keeps_before = np.zeros(len(own), dtype=bool)
+    if other is not None and joint:
+        own_change, other_change = changes(own), changes(other)
+        own_next, other_next = np.append(own_change[1:], 0), np.append(other_change[1:], 0)
+        joint = own_disagrees & other_disagrees
+        keeps_after = joint & (own_change != 0) & (own_change == other_change)
+        keeps_before = joint & (own_change == 0) & (other_change == 0) & (own_next != 0) & (own_next == other_next)
+
+    def pilot_term(disagrees):
+        return (disagrees & ~keeps_after)[points] | (disagrees & ~keeps_before)[points + 1]
+
+    suspect = np.array([point.suspect for point in own])
+    correction = np.array([point.correction for point in own])
+    completed = np.zeros(len(own), dtype=bool)
+    for first in judge.frame_erased_from:
+        stop = next((k for k in range(first + 1, len(own)) if own[k].training), len(own))
+        completed[first:stop] = True
+    whole["own_pilots"] = (pilot_term(own_disagrees) | suspect[points] | suspect[points + 1]
+                           | (correction[points] != correction[points + 1]) | completed[points])
+    weak = np.array([point.weak for point in own])
+    whole["weak_pilot_flag"] = (weak[points] & (before | flagged)) | (weak[points + 1] & (flagged | after))
+    if other is not None:
+        # the suspect flag and a disagreeing pilot of the other polarization erase here too, because a
         # polarization step turns both outputs and one of them can read its pilots right by chance
-        disagrees = np.array([(point.disagrees and not point.weak) or point.leans or point.unvouched
-                              for point in other])
-        whole |= disagrees[points] | disagrees[points + 1]
+        other_suspect = np.array([point.suspect for point in other])
+        whole["other_suspect"] = other_suspect[points] | other_suspect[points + 1]
+        whole["other_pilots"] = pilot_term(other_disagrees)
 
         # A carrier jump turns both outputs alike, but one output can confirm it a pilot early and take the new
         # correction over symbols the jump had not yet turned, or a pilot late, or not at all when the jump undoes
         # an estimator slip of its own. So an interval in which the other output's correction changes is erased
         # here too, and so is one whose outputs change at the pilots on either side of it.
-        changes = [np.diff([point.correction for point in run], append=run[-1].correction) != 0
-                   for run in (judge.points, other)]
-        whole |= changes[1][points]
-        whole |= (changes[0][points - 1] & changes[1][points + 1]) | (changes[1][points - 1] & changes[0][points + 1])
+        changed = [np.append(changes(run)[1:], 0) != 0 for run in (own, other)]
+        whole["other_correction"] = (changed[1][points] | (changed[0][points - 1] & changed[1][points + 1])
+                                     | (changed[1][points - 1] & changed[0][points + 1]))
+
+        # A flag of the other polarization erases here where this output looks mixed too: one of its two next
+        # pilots far from a quarter turn, or a flag of its own in the next interval. Interval 125 is left out.
+        other_measures = inputs.other_measures
+        other_flagged = _by_slot(step_flags(other_measures, n, lean) | excursion_flags(other_measures)).any(axis=1)
+        off_axis = _fold([point.error for point in own]) >= MIXED_LIMIT
+        support = np.zeros(frame.PILOTS, dtype=bool)
+        support[:-1] = off_axis[points[:-1] + 1] | flagged[1:]
+        support[:-2] |= off_axis[points[:-2] + 2]
+        whole["other_flags"] = other_flagged & support & mixed
 
     # An excursion flag erases its interval whole, and the interval before when it is the interval's first
-    # within 8 + max(N, 4) symbols of its start. Any flag in the next frame's first 32 training symbols erases
-    # interval 125, because no pilot judges the word's first symbol. Excursion flags stay with their own
-    # polarization, as step flags do.
-    either = excursion
-    excursions = _by_slot(either)
-    whole |= excursions.any(axis=1)
-    whole[:-1] |= excursions[1:, :DOUBT_SPAN + max(n, EXCURSION_N)].any(axis=1)
-    whole[-1] |= either[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING].any()
+    # within 8 + max(N, 4) symbols of its start and the estimate has not moved across the two intervals. Any
+    # flag in the next frame's first 32 training symbols erases interval 125, because no pilot judges the
+    # word's first symbol. Excursion flags stay with their own polarization, as step flags do.
+    excursions = _by_slot(excursion)
+    reach = excursions.any(axis=1)
+    still = ~_moved(inputs.measures) if moved else np.ones(frame.PILOTS, dtype=bool)
+    reach[:-1] |= excursions[1:, :DOUBT_SPAN + max(n, EXCURSION_N)].any(axis=1) & still[1:]
+    reach[-1] |= excursion[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING].any()
+    whole["excursion"] = reach
 
     offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
-    return whole[frame.PAYLOAD_INTERVAL] | _span(flags)[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS]
+    symbols = {name: mask[frame.PAYLOAD_INTERVAL] for name, mask in whole.items()}
+    symbols["span"] = _span(flags)[frame.PAYLOAD_INTERVAL, offset]
+    symbols["saturated"] = inputs.sat[frame.PAYLOAD_POSITIONS]
+    if trace is not None:
+        trace.update(symbols)
+    return np.any(np.stack(list(symbols.values())), axis=0)
 
 
 # The erasure rules the model applies, chosen by ReceiverConfig.erasure. present holds the rules before weak
-# pilots, integrity the weak-pilot and span rules as first planned, and specified the frame unit's rules as its
-# section gives them.
-ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure, "specified": specified_erasure}
+# pilots, integrity the weak-pilot and span rules as first planned, specified the frame unit's rules as its
+# section gives them, and basic the specified rules without the lean flags, the joint-change exemption, the
+# other output's flags on a mixed output and the moved test of the reach-back.
+ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure, "specified": specified_erasure,
+                 "basic": functools.partial(specified_erasure, lean=False, joint=False, mixed=False, moved=False)}
 
 
 def _burst(padded_sat, index):
@@ -1220,6 +1375,69 @@ def _doubt_rules_self_test():
         assert movement[600 - m + lag:600 + m + lag].all(), n
 
 
+def _round_rules_self_test():
+    # lean flags: a 50 degree excursion over 4 symbols once the level has settled, and none on a clean stream
+    rng = np.random.default_rng(14)
+    points = quadrant_point(rng.integers(0, 4, 4096)) * np.exp(1j * (0.3 + 0.02 * rng.standard_normal(4096)))
+    bent = points.copy()
+    bent[3000:3004] *= np.exp(1j * np.radians(50))
+    clear = np.zeros(64, dtype=bool)
+    for n in (4, 8):
+        lean = {}
+        for name, stream in (("clean", points), ("bent", bent)):
+            cpe = CarrierPhase(n, "qpsk")
+            outs = [cpe.run(stream[k:k + 64], clear) for k in range(0, len(stream), 64)]
+            residual, usable = (np.concatenate([out[position] for out in outs]) for position in (7, 8))
+            lean[name] = np.flatnonzero(lean_flags(residual, usable, 9)) - cpe.lag
+        assert not len(lean["clean"]), (n, lean["clean"])
+        assert set(range(3000, 3004)) <= set(lean["bent"]) and lean["bent"].min() >= 2990, (n, lean["bent"])
+        assert lean["bent"].max() < 3004 + 2 * n + 2, (n, lean["bent"])
+
+    first = frame.PILOTS + 1
+    sat = np.zeros(frame.FRAME_LEN, dtype=bool)
+    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
+
+    def erased(angles, measures, pol):
+        runs = PilotRuns(list(angles), "qpsk", first)
+        inputs = ErasureInputs(runs.rules(pol), first, measures[pol], sat, 4, functools.partial(runs.rules, pol),
+                               measures[1 - pol], functools.partial(runs.rules, 1 - pol))
+        return specified_erasure(inputs)
+
+    def quiet():
+        measures = np.zeros((2, 5, frame.FRAME_LEN + frame.PILOT_SPACING))
+        measures[:, 2] = 7 / 16
+        return measures
+
+    # a quarter turn on pilot 40 that both outputs read -50 degrees (both confirm from it) erases interval 39
+    # alone, and one read -35 degrees (both confirm from pilot 41) interval 40 alone
+    for degrees, expected in ((-50, 39), (-35, 40)):
+        angles = np.zeros((2, 2 * first + 1))
+        angles[:, first + 1 + 40:] = np.radians(-90)
+        angles[:, first + 1 + 40] = np.radians(degrees)
+        for pol in range(2):
+            assert np.array_equal(erased(angles, quiet(), pol), frame.PAYLOAD_INTERVAL == expected), (degrees, pol)
+
+    # a step flag on X in interval 91 erases Y's interval 91 when Y's pilot 92 reads 40 degrees, not 20
+    for degrees, expected in ((40, True), (20, False)):
+        angles = np.zeros((2, 2 * first + 1))
+        angles[1, first + 1 + 92] = np.radians(degrees)
+        measures = quiet()
+        measures[0, 0, frame.PILOT_POSITIONS[91] + 10] = 0.5
+        span = (frame.PAYLOAD_INTERVAL == 91) & (offset >= 8) & (offset <= 12)
+        assert np.array_equal(erased(angles, measures, 0), span), degrees
+        assert np.array_equal(erased(angles, measures, 1), (frame.PAYLOAD_INTERVAL == 91) & expected), degrees
+
+    # an excursion flag at offset 2 of interval 61 reaches back to interval 60 only while the estimate has not
+    # moved between pilots 60 and 62
+    for turn, expected in ((0, (60, 61)), (30, (61,))):
+        measures = quiet()
+        measures[0, 1, frame.PILOT_POSITIONS[61] + 2] = 0.45
+        measures[0, PHASE_ROW, frame.PILOT_POSITIONS[61] + 2:] = np.radians(turn)
+        angles = np.zeros((2, 2 * first + 1))
+        assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), turn
+
+
 def test_receiver():
     _self_test()
 
@@ -1244,11 +1462,16 @@ def test_doubt_rules():
     _doubt_rules_self_test()
 
 
+def test_round_rules():
+    _round_rules_self_test()
+
+
 if __name__ == "__main__":
     _erasure_self_test()
     _correction_change_self_test()
     _middle_of_frame_self_test()
     _phase_hold_self_test()
     _doubt_rules_self_test()
+    _round_rules_self_test()
     _self_test()
     print("receiver: ok")

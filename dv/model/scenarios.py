@@ -48,8 +48,23 @@ class Scenario:
         return pilots.run(self.angles(), frame_points=POINTS, leaning=True)
 
     def expected(self, offset):
-        """Intervals that the rules erase in the frame `offset` frames after this one (0 or 1)."""
-        erased = self.rules().erased()
+        """Intervals that the rules erase in the frame `offset` frames after this one (0 or 1).
+
+        Both outputs read the same clean angles, so every disagreeing pilot where the correction changes is
+        joint: it keeps the interval after it when the change comes at it, and the interval before it when the
+        change comes at the next pilot.
+        """
+        rules = self.rules()
+        points = rules.points
+        disagrees = np.array([point.disagrees or point.leans or point.unvouched for point in points])
+        correction = np.array([point.correction for point in points])
+        change = np.mod(np.diff(correction, prepend=correction[0]), 4)
+        upcoming = np.append(change[1:], 0)
+        opens = disagrees & (change == 0)
+        closes = disagrees & ~((change == 0) & (upcoming != 0))
+        suspect = np.array([point.suspect for point in points])
+        erased = (opens[:-1] | closes[1:] | suspect[:-1] | suspect[1:] | (correction[:-1] != correction[1:])
+                  | (rules.erased() & ~(disagrees[:-1] | disagrees[1:])))
         first = (1 + offset) * POINTS + 1
         return [k for k in range(frame.PILOTS) if erased[first + k]]
 
@@ -497,7 +512,7 @@ def _self_test():
 
     # predictions of the pilot rules for the clean angles
     expected = {
-        "pi_slip": ([39], []), "quarter_slip_edge": ([39, 40], []), "noise_on_second_pilot": ([39, 40, 41], []),
+        "pi_slip": ([39], []), "quarter_slip_edge": ([39], []), "noise_on_second_pilot": ([39, 40, 41], []),
         "window_slides": ([37, 38, 39], []), "frame_end_slip": ([123], []),
         "suspect_exit": (list(range(29, 46)), []),
     }
