@@ -78,6 +78,7 @@ def main():
     parser.add_argument("--cpe-n", type=int, default=8)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--pdl-before-noise", action="store_true", help="also run with PDL ahead of the noise")
+    parser.add_argument("--ahead-snr", default="10.0,10.5,11.0,11.5,12.0", help="points with PDL ahead of the noise")
     parser.add_argument("--share-snr", default="9.8,10.2", help="points of the erased share on a clean link")
     parser.add_argument("--share-frames", type=int, default=60)
     parser.add_argument("--output", default=None)
@@ -86,7 +87,8 @@ def main():
     snrs = [float(x) for x in args.snr.split(",")]
     jobs = [(snr, 300 + number, False, args.frames, args.cpe_n) for number, snr in enumerate(snrs)]
     if args.pdl_before_noise:
-        jobs += [(snr, 400 + number, True, args.frames, args.cpe_n) for number, snr in enumerate(snrs)]
+        ahead = [float(x) for x in args.ahead_snr.split(",")]
+        jobs += [(snr, 400 + number, True, args.frames, args.cpe_n) for number, snr in enumerate(ahead)]
     shares = [float(x) for x in args.share_snr.split(",") if x]
     share_jobs = [(snr, 500 + number, False, args.share_frames, args.cpe_n) for number, snr in enumerate(shares)]
     with multiprocessing.Pool(args.jobs) as pool:

@@ -15,6 +15,8 @@ import link  # noqa: E402
 import tb  # noqa: E402
 
 SNR_POINTS = [float(x) for x in os.environ.get("SCV_SNR_POINTS", "9.5,10.0,10.5,11.0,11.5").split(",")]
+# PDL ahead of the noise costs an ideal receiver up to about 1.2 dB, so these points sit higher
+AHEAD_POINTS = [float(x) for x in os.environ.get("SCV_AHEAD_POINTS", "10.5,11.0,11.5,12.0").split(",")]
 MIN_BITS = int(float(os.environ.get("SCV_MIN_BITS", "2e5")))
 MODEL_MARGIN_DB = 0.3
 THEORY_MARGIN_DB = 0.8
@@ -26,6 +28,8 @@ RTL_ERASURE = os.environ.get("SCV_ERASURE_RULES", "specified")
 # Folder in which every point keeps its driven codes and transmitted frames, so that the model can score a run
 # again after its rules change
 KEEP_CODES = os.environ.get("SCV_KEEP_CODES")
+# ber_points with the PDL element ahead of the noise, on the seeds of the penalty's PDL-ahead points
+PDL_AHEAD = os.environ.get("SCV_PDL_AHEAD", "0") == "1"
 
 _points = []
 
@@ -72,7 +76,11 @@ async def run_point(dut, snr_db, seed, cpe_n=8, pdl_before_noise=False):
         np.savez_compressed(pathlib.Path(KEEP_CODES) / f"point_n{cpe_n}_{seed}.npz", codes=driver.codes(),
                             frames=np.stack(channel.source.frames), snr_db=snr_db, cpe_n=cpe_n,
                             pdl_before_noise=pdl_before_noise, rtl_counted_ber=rtl.counted_ber, rtl_ber=rtl.ber,
-                            rtl_erased_share=rtl.erased_share)
+                            rtl_erased_share=rtl.erased_share,
+                            **{f"rtl_erasures_{pol}": np.array(m.fec.score.erasures)
+                               for pol, m in zip("xy", scoreboard.monitors)},
+                            **{f"rtl_frame_index_{pol}": np.array(m.fec.score.frame_index)
+                               for pol, m in zip("xy", scoreboard.monitors)})
 
     config = tb.receiver.ReceiverConfig(cpe_n=cpe_n)
     by_rules = model_scores_by_rules(driver.codes(), config, channel.source)
@@ -162,7 +170,8 @@ def summary_failures(summary, label="", against_theory=True):
 async def ber_points(dut):
     failures = []
     for number, snr_db in enumerate(SNR_POINTS):
-        result, rtl = await run_point(dut, snr_db, seed=100 + number)
+        result, rtl = await run_point(dut, snr_db, seed=(200 if PDL_AHEAD else 100) + number,
+                                      pdl_before_noise=PDL_AHEAD)
         _points.append(result)
         failures += point_failures(result, rtl)
     RESULTS.write_text(json.dumps(_points, indent=1))
@@ -184,19 +193,28 @@ async def ber_points(dut):
 
 @cocotb.test()
 async def penalty(dut):
-    """Penalty at BER 1e-3 against the model and the theory, and the PDL-ahead-of-noise figure."""
+    """Penalty at BER 1e-3 against the model and the theory with PDL after the noise, and against the model with
+    PDL ahead of it."""
     assert len(_points) == len(SNR_POINTS), "the BER points did not run in this session"
     summary = summarize(_points)
 
-    # same channel with the PDL element ahead of the noise, reported without a target
-    before = []
-    for number, snr_db in enumerate(SNR_POINTS[1:4]):
-        result, _ = await run_point(dut, snr_db, seed=200 + number, pdl_before_noise=True)
-        before.append(result)
-    ahead = summarize(before)
-    summary["pdl_before_noise"] = {"counted": ahead["counted"], "kept": ahead["kept"]}
+    # Theory assumes the noise at the receiver input, so only the model, which sees the same channel, sets the
+    # target with PDL ahead of the noise.
+    ahead = []
+    failures = []
+    for number, snr_db in enumerate(AHEAD_POINTS):
+        result, rtl = await run_point(dut, snr_db, seed=200 + number, pdl_before_noise=True)
+        ahead.append(result)
+        failures += point_failures(result, rtl)
+    summary["pdl_before_noise"] = summarize(ahead)
     RESULTS.with_name("penalty_results.json").write_text(json.dumps({"summary": summary, "points": _points,
-                                                                      "pdl_before_noise": before}, indent=1))
+                                                                      "pdl_before_noise": ahead}, indent=1))
     dut._log.info("penalty %s", json.dumps(summary))
-    failures = summary_failures(summary)
+    for label, points in (("PDL after the noise", _points), ("PDL ahead of the noise", ahead)):
+        for point in points:
+            dut._log.info("%s, %.1f dB: counted BER RTL %.3g, model %.3g; erased RTL %.3f%%, model %.3f%%", label,
+                          point["snr_db"], point["rtl_counted_ber"], point["model_counted_ber"],
+                          100 * point["rtl_erased_share"], 100 * point["model_erased_share"])
+    failures += summary_failures(summary)
+    failures += summary_failures(summary["pdl_before_noise"], "PDL ahead of the noise, ", against_theory=False)
     assert not failures, "; ".join(failures)

@@ -280,12 +280,12 @@ test-top-fade-return-full:
 	  --seed $(SEED) || status=1; \
 	exit $$status
 
-# The model's curve at the default window N = 4, under every set of erasure rules
+# The model's curve at the default window N = 4, under every set of erasure rules, in both PDL orders
 .PHONY: model-ber-n4
 
 model-ber-n4:
 	mkdir -p $(TOP_BUILD)/model
-	$(PYTHON) dv/model/ber_curve.py --cpe-n 4 --output $(TOP_BUILD)/model/ber_curve_n4.json
+	$(PYTHON) dv/model/ber_curve.py --cpe-n 4 --pdl-before-noise --output $(TOP_BUILD)/model/ber_curve_n4.json
 
 # Slip containment of the model under every set of erasure rules, 200 events of the top test's kinds
 .PHONY: model-slips
