@@ -70,14 +70,51 @@ class DifferentialSource(frame.FrameSource):
         return sent
 
 
+def unexplained_changes(result):
+    """Payload intervals of one frame that a change of correction not explained by a step flag erases on both
+    outputs.
+
+    A change that erases interval k in the absolute mode (either output at pilot k + 1, or one output at pilot k
+    and the other at pilot k + 2) erases it here unless a step flag of the changing output lies in the interval
+    before its pilot or on the pilot itself. A change at pilot 0 takes only a flag on pilot 0, and one at the
+    next training word (pilot 126) only a flag in interval 125.
+    """
+    import receiver
+
+    corrections = result["corrections"]
+    change = corrections[:, 1:] != corrections[:, :-1]
+    explained = np.zeros_like(change)
+    for pol in range(2):
+        step = receiver.step_flags(result["doubt_measures"][pol], result["cpe_n"])
+        slots = step[frame.TRAIN_LEN:frame.FRAME_LEN].reshape(frame.PILOTS, frame.PILOT_SPACING)
+        explained[pol, 0] = slots[0, 0]
+        explained[pol, 1:frame.PILOTS] = slots[:-1].any(axis=1) | slots[1:, 0]
+        explained[pol, frame.PILOTS] = slots[-1].any()
+    unexplained = change & ~explained
+    erased = np.zeros(frame.PILOTS, dtype=bool)
+    for k in range(frame.PILOTS):
+        erased[k] = unexplained[:, k + 1].any()
+        for pol in range(2):
+            pair = change[pol, k] and change[1 - pol, k + 2]
+            erased[k] |= pair and (unexplained[pol, k] or unexplained[1 - pol, k + 2])
+    return erased
+
+
 def model_frames(results, modulation="qpsk"):
-    """Decode the frames of the receiver model differentially, from its decisions over every symbol of a frame."""
+    """Decode the frames of the receiver model differentially, from its decisions over every symbol of a frame.
+
+    A symbol is erased when it is saturated or lies in an interval that an unexplained change of correction
+    erases, and the difference after an erased symbol is erased with it.
+    """
     out = []
     for result in results:
         labels = np.zeros((2, frame.PAYLOAD_LEN), dtype=np.int8)
         erased = np.zeros((2, frame.PAYLOAD_LEN), dtype=bool)
+        changed = np.zeros(frame.FRAME_LEN, dtype=bool)
+        if "corrections" in result:
+            changed[frame.PAYLOAD_POSITIONS] = unexplained_changes(result)[frame.PAYLOAD_INTERVAL]
         for pol in range(2):
-            info, erased[pol] = decode(result["quadrants"][pol], result["sat"][pol])
+            info, erased[pol] = decode(result["quadrants"][pol], result["sat"][pol] | changed)
             labels[pol] = label_of_quadrant(info)
         bits = frame.label_bits(labels).astype(float)
         llr = np.where(bits > 0, -4.0, 4.0)
@@ -133,10 +170,28 @@ def _self_test():
     assert np.array_equal(label_of_quadrant(decoded), labels[1, ROLE_PAYLOAD])
 
 
+def _change_self_test():
+    # a quarter turn at pilot 30 on both outputs erases interval 29 unless a step flag explains it on both, and
+    # one output changing at pilot 40 with the other at pilot 42 erases interval 40
+    measures = np.zeros((2, 5, frame.FRAME_LEN))
+    measures[:, 2] = 7 / 16
+    corrections = np.zeros((2, frame.PILOTS + 3), dtype=np.int64)
+    corrections[:, 1 + 30:] = 1
+    result = {"corrections": corrections, "doubt_measures": measures, "cpe_n": 4}
+    assert list(np.flatnonzero(unexplained_changes(result))) == [29]
+    measures[:, 0, frame.PILOT_POSITIONS[29] + 12] = 0.5
+    assert not unexplained_changes(result).any()
+    corrections[0, 1 + 40:] = 2
+    corrections[1, 1 + 42:] = 2
+    assert list(np.flatnonzero(unexplained_changes(result))) == [39, 40, 41]
+
+
 def test_differential():
     _self_test()
+    _change_self_test()
 
 
 if __name__ == "__main__":
     _self_test()
+    _change_self_test()
     print("differential model self-test passed")

@@ -36,9 +36,10 @@ STEP_LIMIT, STEP_LIMIT_SHORT, EXCURSION_LIMIT = 3 / 8, 1 / 4, None
 EXCURSION_N = 4
 LEVEL_LANES, LEVEL_CAP, LEVEL_SYMBOLS = 8, 127, 1024
 EXCURSION_CEILING = 224
-# Lean rule: residuals of a leaf against the estimate whose window ended just before it, in units of 512 a
-# period, summed over runs of LEAN_RUN symbols and compared with a multiple of their own level
-LEAN_RUN, LEAN_OWN = 4, 32
+# Lean rule: residuals of a leaf against the estimate LEAN_BACK symbols earlier, in units of 512 a period,
+# summed over runs of LEAN_RUN symbols and compared with a multiple of their own level. A residual past
+# LEAN_WRAP counts as the other branch, and a run within LEAN_ECHO runs after one of the other sign is its echo.
+LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_WRAP, LEAN_ECHO = 9, 4, 96, 232, 20
 LEAN_SCALE, LEAN_FLOOR, LEAN_CEILING = 104, 320, 896
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
@@ -173,8 +174,8 @@ class CarrierPhase:
         self.reference = 0
         self.recent_position = np.zeros(0)
         self.recent_clean = np.zeros(0, dtype=bool)
-        self.recent_estimate = np.zeros(n + 1)
-        self.recent_usable = np.zeros(n + 1, dtype=bool)
+        self.recent_estimate = np.zeros(LEAN_BACK)
+        self.recent_usable = np.zeros(LEAN_BACK, dtype=bool)
         self.shift = int(np.ceil(np.log2(LEVEL_SYMBOLS / lanes)))
         self.level = (1 << (10 + self.shift)) - 1
         self.lagged_level = self.level
@@ -191,7 +192,7 @@ class CarrierPhase:
         symbols. step is the shorter arc from the previous estimate and movement the movement over the last
         DOUBT_SPAN estimates, both in periods and zero unless both estimates were not held, and limit is
         the excursion limit in periods that applied to each symbol. residual is the lean rule's residual of each
-        leaf against the estimate N + 1 symbols earlier, in units of 512 a period.
+        leaf against the estimate LEAN_BACK symbols earlier, in units of 512 a period.
         """
         burst = np.zeros(len(symbols), dtype=bool) if burst is None else burst
         n, lag = self.n, self.lag
@@ -227,10 +228,10 @@ class CarrierPhase:
 
         earlier = np.concatenate([self.recent_estimate, estimate])
         earlier_usable = np.concatenate([self.recent_usable, clean & valid])
-        residual = np.mod((theta[core] - earlier[:len(estimate)]) / self.period * 512 + 256, 512) - 256
+        residual = np.mod(np.round((theta[core] - earlier[:len(estimate)]) / self.period * 512) + 256, 512) - 256
         residual_usable = ~marked[core] & earlier_usable[:len(estimate)]
-        self.recent_estimate = earlier[-(n + 1):]
-        self.recent_usable = earlier_usable[-(n + 1):]
+        self.recent_estimate = earlier[-LEAN_BACK:]
+        self.recent_usable = earlier_usable[-LEAN_BACK:]
 
         out = stream[core]
         wraps = int(round(2 * np.pi / self.period))
@@ -289,46 +290,67 @@ class CarrierPhase:
         return limit
 
 
-def paced_limits(values, usable, lanes, scale, floor, ceiling):
+def paced_limits(values, usable, lanes, scale, floor, ceiling, delay=0):
     """Limit of every symbol of a stream taken in blocks of lanes symbols, as the phase estimator paces its levels.
 
     After every block whose lanes 0 to 7 are all usable, the level takes their values capped at LEVEL_CAP and
     leaks by its 2^s-th part. A block's limit is the level's multiple, between the floor and the ceiling, as the
-    level stood after the block two before. The level starts at all ones.
+    level stood after the block two before, or delay blocks before that. The level starts at all ones.
     """
     shift = int(np.ceil(np.log2(LEVEL_SYMBOLS / lanes)))
-    level = lagged = (1 << (10 + shift)) - 1
+    level = (1 << (10 + shift)) - 1
+    history = [level] * (2 + delay)
     capped = np.minimum(np.round(values), LEVEL_CAP).astype(np.int64)
     limit = np.empty(len(values))
     for start in range(0, len(values), lanes):
-        limit[start:start + lanes] = min(max(((lagged >> shift) * scale) >> 6, floor), ceiling)
+        limit[start:start + lanes] = min(max(((history[0] >> shift) * scale) >> 6, floor), ceiling)
         head = slice(start, start + LEVEL_LANES)
-        lagged = level
         if start + lanes <= len(values) and usable[head].all():
             level += int(capped[head].sum()) - (level >> shift)
+        history = history[1:] + [level]
     return limit
 
 
 def lean_flags(residual, usable, lanes):
-    """Lean flags over a stream of residuals: a symbol leaning by LEAN_OWN or more within a run of LEAN_RUN
-    usable residuals whose sum passes the limit the same way."""
+    """Lean flags over a stream of residuals.
+
+    A run of LEAN_RUN usable residuals rises when its sum, with residuals past -LEAN_WRAP taken on the other
+    branch, reaches the limit, and falls likewise. A run is a source when it goes one way only and holds no
+    residual past the other wrap, and a rise within LEAN_ECHO runs after a falling source (or the reverse) is
+    its echo and does not count. A symbol is flagged when it leans the way of a counted run that covers it.
+    """
     rho = np.where(usable, residual, 0.0)
-    limit = paced_limits(np.abs(rho), usable, lanes, LEAN_SCALE, LEAN_FLOOR, LEAN_CEILING)
+    limit = paced_limits(np.abs(rho), usable, lanes, LEAN_SCALE, LEAN_FLOOR, LEAN_CEILING, delay=1)
+    low, high = rho <= -LEAN_WRAP, rho >= LEAN_WRAP
     count = len(rho)
     last = max(count - LEAN_RUN + 1, 0)
-    runs = np.zeros(count)
+    rising, falling = np.zeros(count), np.zeros(count)
     run_usable = np.zeros(count, dtype=bool)
+    any_low, any_high = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
     run_usable[:last] = True
     for j in range(LEAN_RUN):
-        runs[:last] += rho[j:j + last]
-        run_usable[:last] &= usable[j:j + last]
-    rise = run_usable & (runs >= limit)
-    fall = run_usable & (runs <= -limit)
-    recent_rise, recent_fall = rise.copy(), fall.copy()
-    for j in range(1, LEAN_RUN):
-        recent_rise[j:] |= rise[:-j]
-        recent_fall[j:] |= fall[:-j]
-    return ((rho >= LEAN_OWN) & recent_rise) | ((rho <= -LEAN_OWN) & recent_fall)
+        part = slice(j, j + last)
+        rising[:last] += np.where(low[part], rho[part] + 512, rho[part])
+        falling[:last] += np.where(high[part], rho[part] - 512, rho[part])
+        run_usable[:last] &= usable[part]
+        any_low[:last] |= low[part]
+        any_high[:last] |= high[part]
+    raw_rise = run_usable & (rising >= limit)
+    raw_fall = run_usable & (falling <= -limit)
+    source_rise = raw_rise & ~raw_fall & ~any_low
+    source_fall = raw_fall & ~raw_rise & ~any_high
+
+    def recent(flags, reach, first=0):
+        total = np.zeros(count, dtype=bool)
+        for j in range(first, reach + 1):
+            total[j:] |= flags[:count - j]
+        return total
+
+    rise = raw_rise & ~recent(source_fall, LEAN_ECHO, 1)
+    fall = raw_fall & ~recent(source_rise, LEAN_ECHO, 1)
+    up = (rho >= LEAN_OWN) | low
+    down = (rho <= -LEAN_OWN) | high
+    return (up & recent(rise, LEAN_RUN - 1)) | (down & recent(fall, LEAN_RUN - 1))
 
 
 def quadrant_point(decision):
@@ -653,9 +675,14 @@ class ReceiverModel:
                                                   functools.partial(runs.rules, pol), body_measures[1 - pol],
                                                   functools.partial(runs.rules, 1 - pol)), **traced)
             llrs[erased] = 0
+            # corrections of the training word, the 126 pilots, the next word and the next frame's pilot 0
+            reach = range(index * points, index * points + points + 2)
+            corrections = np.array([[rules[pol].points[min(k, len(rules[pol].points) - 1)].correction for k in reach]
+                                    for pol in range(2)])
             out.append({"labels": labels, "llr": llrs, "erased": erased,
                         "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
-                        "doubt_measures": body_measures[:, :, :frame.FRAME_LEN], "reasons": reasons})
+                        "doubt_measures": body_measures[:, :, :frame.FRAME_LEN], "reasons": reasons,
+                        "corrections": corrections, "cpe_n": cfg.cpe_n})
         return out
 
     def _reference_angles(self, body, pol):
@@ -762,9 +789,9 @@ def integrity_erasure(inputs):
 # radians and the lean flag. Measures built by hand may stop after the limit.
 PHASE_ROW, LEAN_ROW = 3, 4
 # A pilot of an output mixed by a polarization step reads 96/1024 of a turn or more from a quarter turn, and an
-# estimate that moved by 64/1024 or more over two pilot intervals keeps its reach-back to itself.
+# estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself.
 MIXED_LIMIT = 96 / 1024 * 2 * np.pi
-MOVED_LIMIT = 64 / 1024 * 2 * np.pi
+MOVED_LIMIT = 72 / 1024 * 2 * np.pi
 
 
 def excursion_flags(measures):
@@ -802,8 +829,9 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
 
     With a trace dict, every rule's own erasure of the payload symbols is left in it under the rule's name.
     lean, joint, mixed and moved turn single rules off for a comparison: the lean flags among the step flags,
-    the pilot that disagrees on both outputs at a joint change, the other output's flags where this one looks
-    mixed, and the excursion reach-back only where the estimate has not moved.
+    the pilot read between two corrections, a flag on either polarization that erases both outputs where a
+    mixed pilot or a flagged interval follows it, and the excursion reach-back only where the estimate has not
+    moved.
     """
     options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
     judge = inputs.pilot_rules(**options)
@@ -829,19 +857,25 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         correction = np.array([point.correction for point in run])
         return np.mod(np.diff(correction, prepend=correction[0]), 4)
 
-    # A pilot that disagrees on both outputs, where both change their correction by the same turn at it, keeps
-    # the interval after it. One where both change alike at the next pilot keeps the interval before it. The
-    # change of correction erases the interval on the other side.
+    # A carrier jump right at a pilot can leave it between the two corrections. When the pilot disagrees on an
+    # output and each output changes its correction once, by the same turn, at the pilot or at the next one,
+    # its disagreement is not held against the side that the corrections put right. When the outputs change one
+    # pilot apart and it disagrees on both, neither its disagreement nor the change at it erases the interval
+    # before it.
     own_disagrees = disagreeing(own)
     other_disagrees = disagreeing(other) if other is not None else np.zeros(len(own), dtype=bool)
     keeps_after = np.zeros(len(own), dtype=bool)
     keeps_before = np.zeros(len(own), dtype=bool)
+    split = np.zeros(len(own), dtype=bool)
     if other is not None and joint:
-        own_change, other_change = changes(own), changes(other)
-        own_next, other_next = np.append(own_change[1:], 0), np.append(other_change[1:], 0)
-        joint = own_disagrees & other_disagrees
-        keeps_after = joint & (own_change != 0) & (own_change == other_change)
-        keeps_before = joint & (own_change == 0) & (other_change == 0) & (own_next != 0) & (own_next == other_next)
+        at = [changes(run) for run in (own, other)]
+        upcoming = [np.append(change[1:], 0) for change in at]
+        once = [(at[q] != 0) != (upcoming[q] != 0) for q in range(2)]
+        jump = (own_disagrees | other_disagrees) & once[0] & once[1] & (at[0] + upcoming[0] == at[1] + upcoming[1])
+        keeps_after = jump & (at[0] != 0) & (at[1] != 0)
+        keeps_before = jump & (upcoming[0] != 0) & (upcoming[1] != 0)
+        split = jump & own_disagrees & other_disagrees & ~keeps_after & ~keeps_before
+    keeps_before |= split
 
     def pilot_term(disagrees):
         return (disagrees & ~keeps_after)[points] | (disagrees & ~keeps_before)[points + 1]
@@ -853,7 +887,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         stop = next((k for k in range(first + 1, len(own)) if own[k].training), len(own))
         completed[first:stop] = True
     whole["own_pilots"] = (pilot_term(own_disagrees) | suspect[points] | suspect[points + 1]
-                           | (correction[points] != correction[points + 1]) | completed[points])
+                           | ((correction[points] != correction[points + 1]) & ~split[points + 1]) | completed[points])
     weak = np.array([point.weak for point in own])
     whole["weak_pilot_flag"] = (weak[points] & (before | flagged)) | (weak[points + 1] & (flagged | after))
     if other is not None:
@@ -868,18 +902,21 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         # an estimator slip of its own. So an interval in which the other output's correction changes is erased
         # here too, and so is one whose outputs change at the pilots on either side of it.
         changed = [np.append(changes(run)[1:], 0) != 0 for run in (own, other)]
-        whole["other_correction"] = (changed[1][points] | (changed[0][points - 1] & changed[1][points + 1])
+        whole["other_correction"] = ((changed[1][points] & ~split[points + 1])
+                                     | (changed[0][points - 1] & changed[1][points + 1])
                                      | (changed[1][points - 1] & changed[0][points + 1]))
 
-        # A flag of the other polarization erases here where this output looks mixed too: one of its two next
-        # pilots far from a quarter turn, or a flag of its own in the next interval. Interval 125 is left out.
+        # A flag of either polarization erases both outputs where a pilot after it reads mixed on either output
+        # or the next interval holds a flag of either polarization too. Interval 125 is left out.
         other_measures = inputs.other_measures
         other_flagged = _by_slot(step_flags(other_measures, n, lean) | excursion_flags(other_measures)).any(axis=1)
-        off_axis = _fold([point.error for point in own]) >= MIXED_LIMIT
+        either = flagged | other_flagged
+        off_axis = (_fold([point.error for point in own]) >= MIXED_LIMIT) | (_fold([point.error for point in other])
+                                                                            >= MIXED_LIMIT)
         support = np.zeros(frame.PILOTS, dtype=bool)
-        support[:-1] = off_axis[points[:-1] + 1] | flagged[1:]
+        support[:-1] = off_axis[points[:-1] + 1] | either[1:]
         support[:-2] |= off_axis[points[:-2] + 2]
-        whole["other_flags"] = other_flagged & support & mixed
+        whole["mixed_flags"] = either & support & mixed
 
     # An excursion flag erases its interval whole, and the interval before when it is the interval's first
     # within 8 + max(N, 4) symbols of its start and the estimate has not moved across the two intervals. Any
@@ -1229,11 +1266,12 @@ def _correction_change_self_test():
 
 def _middle_of_frame_self_test():
     # Interval 64 takes the rules of any inner interval, although its pilot's slot index wraps to 1 as that of
-    # interval 0 does. A weak pilot 64 with a step flag in interval 63 erases intervals 63 and 64, and a strong
-    # pilot 63 erases intervals 62 and 63 on both outputs and leaves interval 64 alone.
+    # interval 0 does. A weak pilot 64 with a step flag in interval 63 erases intervals 63 and 64, and interval
+    # 63 on the other output too because that pilot reads mixed. A strong pilot 63 erases intervals 62 and 63 on
+    # both outputs and leaves interval 64 alone.
     first = frame.PILOTS + 1
     sat = np.zeros(frame.FRAME_LEN, dtype=bool)
-    for pilot, degrees, step_slot, expected in ((64, 55, 63, ((63, 64), ())), (63, 80, None, ((62, 63), (62, 63)))):
+    for pilot, degrees, step_slot, expected in ((64, 55, 63, ((63, 64), (63,))), (63, 80, None, ((62, 63), (62, 63)))):
         angles = np.zeros((2, 2 * first + 1))
         angles[0, first + 1 + pilot] = np.radians(degrees)
         runs = PilotRuns(list(angles), "qpsk", first)
@@ -1409,24 +1447,27 @@ def _round_rules_self_test():
         measures[:, 2] = 7 / 16
         return measures
 
-    # a quarter turn on pilot 40 that both outputs read -50 degrees (both confirm from it) erases interval 39
-    # alone, and one read -35 degrees (both confirm from pilot 41) interval 40 alone
-    for degrees, expected in ((-50, 39), (-35, 40)):
+    # a quarter turn on pilot 40 read -50 degrees on both outputs (both confirm from it) erases interval 39
+    # alone, read -35 degrees on both (both confirm from pilot 41) interval 40 alone, and read -50 on X and -35
+    # on Y (one pilot apart) interval 40 alone
+    for degrees, expected in (((-50, -50), 39), ((-35, -35), 40), ((-50, -35), 40)):
         angles = np.zeros((2, 2 * first + 1))
         angles[:, first + 1 + 40:] = np.radians(-90)
         angles[:, first + 1 + 40] = np.radians(degrees)
         for pol in range(2):
             assert np.array_equal(erased(angles, quiet(), pol), frame.PAYLOAD_INTERVAL == expected), (degrees, pol)
 
-    # a step flag on X in interval 91 erases Y's interval 91 when Y's pilot 92 reads 40 degrees, not 20
+    # a step flag on X in interval 91 erases interval 91 on both outputs when Y's pilot 92 reads 40 degrees,
+    # and only its span on X when it reads 20
     for degrees, expected in ((40, True), (20, False)):
         angles = np.zeros((2, 2 * first + 1))
         angles[1, first + 1 + 92] = np.radians(degrees)
         measures = quiet()
         measures[0, 0, frame.PILOT_POSITIONS[91] + 10] = 0.5
+        whole = (frame.PAYLOAD_INTERVAL == 91) & expected
         span = (frame.PAYLOAD_INTERVAL == 91) & (offset >= 8) & (offset <= 12)
-        assert np.array_equal(erased(angles, measures, 0), span), degrees
-        assert np.array_equal(erased(angles, measures, 1), (frame.PAYLOAD_INTERVAL == 91) & expected), degrees
+        assert np.array_equal(erased(angles, measures, 0), whole | span), degrees
+        assert np.array_equal(erased(angles, measures, 1), whole), degrees
 
     # an excursion flag at offset 2 of interval 61 reaches back to interval 60 only while the estimate has not
     # moved between pilots 60 and 62
