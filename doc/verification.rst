@@ -137,6 +137,8 @@ latencies of the specification. It stands for the design's algorithms, not its a
        reliability bits, jump numbers and unwrapping. For the doubt rules it puts out, per symbol, the
        step from the previous estimate on the shorter arc and the unwrapped movement over 8 symbols
        (N = 4 and above), both in periods, and the erasure rules compare them with their own limits.
+       It also forms the lean rule's residual of every leaf against the estimate 9 symbols earlier
+       and its lean flags over runs of 4 symbols, which join the step flags.
        Only ``sat`` clears a leaf's reliability. A symbol within two of one clipped on both
        polarizations is marked as a burst, which the equalizer's gradients skip and the demapper
        erases, but which still averages in the trees. An output whose window holds no clean leaf (one
@@ -151,7 +153,10 @@ latencies of the specification. It stands for the design's algorithms, not its a
      - LLRs scaled by the noise variance measured over the frame. Erasures come from one function of
        ``ERASURE_RULES`` in ``receiver.py``, chosen by ``ReceiverConfig.erasure`` (table below). The
        tests score the model under every set and compare the RTL with the set it applies
-       (``SCV_ERASURE_RULES``, ``specified`` by default)
+       (``SCV_ERASURE_RULES``, ``specified`` by default). Differential frames
+       (``dv/model/differential.py``) erase saturated symbols and every interval that a change of
+       correction without a step flag of the changing output would erase in the absolute mode, and the
+       difference after each erased symbol
 
 The sets of erasure rules are kept side by side, so that one run of the chain shows what each costs.
 Every set also erases the symbols marked ``sat`` or burst.
@@ -166,13 +171,21 @@ Every set also erases the symbols marked ``sat`` or burst.
        which a weak pilot does not disagree. A pilot is weak when its offset is within 67.5 degrees, no
        other pilot of its window repeats it and the same pilot on the other polarization was not taken
        with it, and weak pilots do not count toward the start of the suspect state. The pilot just
-       before a confirmed slip disagrees when it leans toward the slip (below). A step flag (3/8 of a
-       period, a quarter below N = 4) erases the span of its slot from the first to the last flag with
-       two symbols either side. An excursion flag (movement of 7/16) erases its whole interval, and in
-       the interval before it every symbol at offset o with o + 8 + N >= 32 + F, where F is the offset
-       of the first excursion flag. The first 32 symbols of the next training word count as the
+       before a confirmed slip disagrees when it leans toward the slip. A disagreeing pilot, the
+       suspect flag and a change of correction of either output erase both outputs, except where a
+       jump on the pilot leaves it between two corrections (the frame unit's section gives the three
+       patterns). A step or lean flag (a step of 3/8 of a period, a quarter below N = 4) erases the
+       span of its slot from the first to the last flag with two symbols either side. An excursion
+       flag erases its whole interval, and the interval before when its first flag lies below offset
+       8 + max(N, 4) and the estimate has moved less than 25.3 degrees, folded to a quarter turn,
+       between the pilots on either side. The first 32 symbols of the next training word count as the
        interval after interval 125. The whole interval is also erased when a weak pilot bounds it and
-       the slot on either side of that pilot holds a flag of either kind
+       the slot on either side of that pilot holds a flag, and on both outputs when either
+       polarization holds a flag in it and a pilot after it reads 33.75 degrees or more from a quarter
+       turn on either output or the next interval holds a flag too
+   * - ``basic``
+     - ``specified`` without the lean flags, the jump on a pilot, the mixed-pilot rule and the moved
+       test
    * - ``integrity``
      - The weak-pilot rules as first planned: no cross-polarization test, weak pilots start the suspect
        state, and a weak pilot erases its intervals only when their own slot holds a flag
@@ -519,12 +532,15 @@ behavioral models written from the modules' header comments.
        it as half an error: (errors on kept bits + erased bits / 2) / all payload bits. The model
        applies the erasure rules of the frame unit and the demapper (pilot rules, step spans and
        excursion intervals, saturated and burst symbols), so both sides are counted alike. The kept-bit
-       BER is logged beside it
+       BER is logged beside it. ``SCV_PDL_AHEAD=1`` moves the PDL element ahead of the noise, and
+       ``SCV_KEEP_CODES`` keeps every point's codes and the RTL's erasures for a later comparison
      - ``test-top-ber`` (reduced), ``test-top-ber-full``
    * - ``penalty``
      - SNR at counted BER 1e-3 from straight-line fits of log BER, at most 0.3 dB above the model and
-       0.8 dB above theory. Also reports the same fits on kept bits, the erased share of RTL and model
-       at the RTL's SNR, and the SNR with PDL ahead of the noise (three points, no target)
+       0.8 dB above theory. Then four more points with PDL ahead of the noise (10.5 to 12.0 dB,
+       ``SCV_AHEAD_POINTS``), where the same fit may lie at most 0.3 dB above the model's and the figure
+       against theory is reported only. Every point logs the erased share of RTL and model beside its
+       BER, and the fits on kept bits are reported too
      - ``test-top-penalty``, ``test-top-penalty-full``
    * - ``penalty_window``
      - The five points and fits of ``penalty`` at the default window N = 4 (``SCV_CPE_N`` sets another),
@@ -1102,11 +1118,60 @@ degrees (17 of 23 at 70, 17 of 21 at 110, 2 of 26 at 135, 10 of 21 at 160). Outs
 1.72% (X) and 1.66% (Y) of the payload. Five intervals inside returning excursions left rotated by
 a quarter or half turn, which the test reports and does not fail.
 
-The penalty runs on the final RTL, with the model under the specified rules, give the figures of
-the README. At N = 8 (``make test-top-penalty``) the RTL needs 10.44 dB for counted BER 1e-3 against
-the model's 10.48 dB and theory's 9.80 dB, which meets both targets, and ``ber_points`` finds every
-point within 0.22 dB of the model. At N = 4 (``make test-top-penalty-n4``) it needs 11.20 dB against
-the model's 11.38 dB. The RTL with the integrity rules was not run.
+The penalty runs on the RTL give the figures of the README. ``make test-top-penalty`` ran on commit
+78210be, whose frame unit and phase estimator apply the ``basic`` set, so the model was scored under
+that set (``SCV_ERASURE_RULES=basic``). With PDL after the noise the RTL needs 10.44 dB for counted
+BER 1e-3 against the model's 10.48 dB and theory's 9.80 dB, which meets both targets, and
+``ber_points`` finds every point within 0.22 dB of the model. With PDL ahead of the noise it needs
+10.96 dB against the model's 11.26 dB (1.16 dB above theory, no target), so the 0.3 dB target holds
+in both orders. Both tests passed. The points with PDL ahead of the noise, each of about 2.3e5 kept
+bits on the RTL and 3e5 on the model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR
+     - Counted BER, RTL
+     - Counted BER, model
+     - Erased, RTL
+     - Erased, model
+   * - 10.5 dB
+     - 1.94e-3
+     - 2.80e-3
+     - 0.114%
+     - 0.275%
+   * - 11.0 dB
+     - 8.11e-4
+     - 1.59e-3
+     - 0.026%
+     - 0.146%
+   * - 11.5 dB
+     - 5.46e-4
+     - 7.41e-4
+     - 0.026%
+     - 0.042%
+   * - 12.0 dB
+     - 2.47e-4
+     - 3.20e-4
+     - 0.003%
+     - 0.003%
+
+The three points from 10 to 11 dB used before put the crossing of the fit beyond the last point. Run
+again on the same seeds (``SCV_SNR_POINTS=10.0,10.5,11.0 SCV_PDL_AHEAD=1 make test-top-ber``), the
+11 dB point erases 0.249% of the payload on the RTL against 0.063% on the model, while the 10 and
+10.5 dB points erase 0.378% and 0.083% on the RTL against 0.674% and 0.171% on the model. We compared
+the RTL's erasure masks (``SCV_KEEP_CODES``) with the model's rule trace on the same codes at all
+seven points with PDL ahead of the noise. Over the 15 frames that both delivered at each point, the
+RTL erased 1,031 payload symbols and the model 1,822, and no interval that the RTL alone erased
+points to a rule that the model lacks. At the 11 dB point the RTL alone erased four events, all on
+the noisier output X: a pilot read at -66.2 degrees by the model (weak) that the RTL took as strong,
+so both outputs lost two intervals, an excursion flag where the model's movement sat at its limit,
+two intervals with no flag in the model, and a 13-symbol step span. These are the estimator's own
+flags and pilot readings near a limit, where the fixed-point and the floating-point estimates part,
+and a handful of such events per point decides the counted BER at these SNRs.
+
+At N = 4 (``make test-top-penalty-n4``, an earlier run) the RTL needed 11.20 dB against the model's
+11.38 dB. The RTL with the integrity rules was not run.
 
 ``make test-top`` on the reduced build gives 7 model self-tests passed, 8 of 8 tests passed in
 ``test_top`` and 9 of 12 in ``test_top_acquisition``. The cold start of ``link_static`` reaches the
