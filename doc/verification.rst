@@ -888,11 +888,12 @@ other property of that row is hit in CI by the supervisor's own testbench.
 Results
 -------
 
-The model self-tests pass (``make test-top-model``). The model alone, on the static channel with
-about 2.5e5 bits per point at 9.5 to 11.5 dB, gives the SNR at BER 1e-3 below against 9.80 dB for
-theoretical DP-QPSK. Each figure is given from the straight-line fit of log BER over the five points
-and, in parentheses, by interpolation between the two points around 1e-3. The erased share is read
-from the points at the counted SNR of the fit.
+The model self-tests pass (``make test-top-model``, commit b70c791). The model alone, on the static
+channel with about 2.5e5 bits per point, gives the SNR at BER 1e-3 below against 9.80 dB for
+theoretical DP-QPSK. The points lie at 9.5 to 11.5 dB with PDL after the noise and at 10 to 12 dB with
+PDL ahead of it. Each figure is given from the straight-line fit of log BER over the five points and,
+in parentheses, by interpolation between the two points around 1e-3 where the points reach it. The
+erased share is read from the points at the counted SNR of the fit.
 
 .. list-table::
    :header-rows: 1
@@ -903,6 +904,11 @@ from the points at the counted SNR of the fit.
      - Erased share
      - Target
    * - N = 8, PDL after the noise, specified
+     - 10.67 dB (10.45 dB)
+     - 10.32 dB (10.37 dB)
+     - 0.02%
+     - ``make model-ber``
+   * - N = 8, PDL after the noise, basic
      - 10.61 dB (10.44 dB)
      - 10.32 dB (10.37 dB)
      - 0.02%
@@ -918,11 +924,21 @@ from the points at the counted SNR of the fit.
      - 0.14%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, specified
-     - 11.20 dB (11.09 dB)
-     - 10.89 dB (10.82 dB)
-     - 0.05%
+     - 11.22 dB (11.20 dB)
+     - 10.87 dB (10.91 dB)
+     - 0.07%
+     - ``make model-ber``
+   * - N = 8, PDL ahead of the noise, basic
+     - 11.21 dB (11.19 dB)
+     - 10.87 dB (10.91 dB)
+     - 0.07%
      - ``make model-ber``
    * - N = 4, PDL after the noise, specified
+     - 11.87 dB
+     - 10.54 dB (10.57 dB)
+     - 0.34%
+     - ``make model-ber-n4``
+   * - N = 4, PDL after the noise, basic
      - 11.60 dB
      - 10.54 dB (10.57 dB)
      - 0.18%
@@ -937,18 +953,30 @@ from the points at the counted SNR of the fit.
      - 10.48 dB (10.51 dB)
      - 0.55%
      - ``make model-ber-n4``
+   * - N = 4, PDL ahead of the noise, specified
+     - 11.95 dB
+     - 11.11 dB (11.11 dB)
+     - 0.13%
+     - ``make model-ber-n4``
+   * - N = 4, PDL ahead of the noise, basic
+     - 11.88 dB (11.85 dB)
+     - 11.11 dB (11.11 dB)
+     - 0.11%
+     - ``make model-ber-n4``
 
-Under the specified rules the model's counted BER reaches 1e-3 0.64 dB (0.81 dB by the fit) above
-theory at N = 8, and 1.80 dB above it at N = 4 by the fit, where the counted BER is still 1.24e-3 at
-11.5 dB. These rules include the phase estimator's excursion limit scaled to its own noise, the
-suspect flag, a disagreeing pilot and a change of correction of either polarization erasing both
-outputs, and the whole interval before an excursion first flagged early in its interval. Against
-the integrity rules they cost the N = 8 curve about 0.15 dB by the fit, nearly all through the 9.5
-and 10.0 dB points (0.71% and 0.16% of the payload erased), and the N = 4 curve about 0.6 dB. With a
-limit that follows the noise the false-flag rate hardly falls with the SNR, so at N = 4 the erasures
-still add about 9e-4 of counted BER at 11.5 dB. The change of correction on either output moves
-neither figure by more than 0.01 dB on the same seeds. Before this round's rules the same targets
-gave 10.55 dB (10.44 dB) at N = 8 and 11.18 dB (11.15 dB) at N = 4. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
+Under the specified rules the model's counted BER reaches 1e-3 0.65 dB (0.87 dB by the fit) above
+theory at N = 8, and 2.07 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
+to the last point at 11.5 dB. The ``basic`` set leaves out this release's lean flags, the jump on a
+pilot, the mixed-pilot rule and the moved test, and the specified set costs 0.06 dB more than it at
+N = 8 by the fit (0.01 dB by interpolation) and 0.27 dB more at N = 4. The rules cost more together
+than one at a time (the lean flags about 0.10 dB at N = 4 alone, the mixed-pilot rule 0.04 dB, the
+moved test and the jump on a pilot nothing), because a lean flag is a step flag, so a lean flag in one
+interval and any flag in the next now erase the first interval whole on both outputs. With PDL ahead
+of the noise the specified set costs 0.01 dB at N = 8 and 0.07 dB at N = 4. Against the integrity
+rules the specified set costs the N = 8 curve about 0.2 dB by the fit, nearly all through the 9.5 and
+10.0 dB points, and the N = 4 curve about 0.9 dB. With a limit that follows the noise the false-flag
+rate hardly falls with the SNR, so at N = 4 the erasures still add about 1.7e-3 of counted BER at
+11.5 dB, where 0.34% of the payload is erased. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
 Part of it is the equalizer still settling in the first scored frames. The RTL settles faster, so
 its kept BER can lie below the model's. One point of ``make test-top-ber`` at 10 dB
 (``SCV_SNR_POINTS=10.0``, on the design before excursion flags erased their interval) gave a kept BER
@@ -967,6 +995,11 @@ same channel with 7.1e5 bits a point:
      - Target
    * - N = 8
      - specified
+     - 0.250%
+     - 0.110%
+     - ``make model-ber``
+   * - N = 8
+     - basic
      - 0.206%
      - 0.092%
      - ``make model-ber``
@@ -977,6 +1010,11 @@ same channel with 7.1e5 bits a point:
      - ``make model-ber``
    * - N = 4
      - specified
+     - 1.551%
+     - 0.904%
+     - ``make model-ber-n4``
+   * - N = 4
+     - basic
      - 1.328%
      - 0.777%
      - ``make model-ber-n4``
