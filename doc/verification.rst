@@ -172,17 +172,17 @@ Every set also erases the symbols marked ``sat`` or burst.
        other pilot of its window repeats it and the same pilot on the other polarization was not taken
        with it, and weak pilots do not count toward the start of the suspect state. The pilot just
        before a confirmed slip disagrees when it leans toward the slip. A disagreeing pilot, the
-       suspect flag and a change of correction of either output erase both outputs, except where a
-       jump on the pilot leaves it between two corrections (the frame unit's section gives the three
-       patterns). A step or lean flag (a step of 3/8 of a period, a quarter below N = 4) erases the
+       suspect flag and a change of correction of either output erase both outputs, except that a
+       disagreeing pilot at which both outputs change their correction by the same turn, and keep it at
+       the next pilot, does not erase the interval after it. A step or lean flag (a step of 3/8 of a period, a quarter below N = 4) erases the
        span of its slot from the first to the last flag with two symbols either side. An excursion
        flag erases its whole interval, and the interval before when its first flag lies below offset
        8 + max(N, 4) and the estimate has moved less than 25.3 degrees, folded to a quarter turn,
        between the pilots on either side. The first 32 symbols of the next training word count as the
        interval after interval 125. The whole interval is also erased when a weak pilot bounds it and
-       the slot on either side of that pilot holds a flag, and on both outputs when either
-       polarization holds a flag in it and a pilot after it reads 33.75 degrees or more from a quarter
-       turn on either output or the next interval holds a flag too
+       the slot on either side of that pilot holds a flag, and on both outputs when one output's
+       polarization holds a flag in it and the other output supports it, with one of its next two
+       pilots 33.75 degrees or more from a quarter turn or a flag of its own in the next interval
    * - ``basic``
      - ``specified`` without the lean flags, the jump on a pilot, the mixed-pilot rule and the moved
        test

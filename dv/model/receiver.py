@@ -829,9 +829,8 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
 
     With a trace dict, every rule's own erasure of the payload symbols is left in it under the rule's name.
     lean, joint, mixed and moved turn single rules off for a comparison: the lean flags among the step flags,
-    the pilot read between two corrections, a flag on either polarization that erases both outputs where a
-    mixed pilot or a flagged interval follows it, and the excursion reach-back only where the estimate has not
-    moved.
+    the pilot that a jump on it leaves between two corrections, a flag that erases both outputs where the
+    other output supports it, and the excursion reach-back only where the estimate has not moved.
     """
     options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
     judge = inputs.pilot_rules(**options)
@@ -857,25 +856,19 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         correction = np.array([point.correction for point in run])
         return np.mod(np.diff(correction, prepend=correction[0]), 4)
 
-    # A carrier jump right at a pilot can leave it between the two corrections. When the pilot disagrees on an
-    # output and each output changes its correction once, by the same turn, at the pilot or at the next one,
-    # its disagreement is not held against the side that the corrections put right. When the outputs change one
-    # pilot apart and it disagrees on both, neither its disagreement nor the change at it erases the interval
-    # before it.
+    # A carrier jump right at a pilot that both outputs read more than 45 degrees toward it leaves the pilot
+    # disagreeing while both confirm from it. A pilot that disagrees on an output, where both outputs change
+    # their correction at it by the same turn and keep it at the next one, is not held against the interval
+    # after it, which the new correction puts right.
     own_disagrees = disagreeing(own)
     other_disagrees = disagreeing(other) if other is not None else np.zeros(len(own), dtype=bool)
     keeps_after = np.zeros(len(own), dtype=bool)
     keeps_before = np.zeros(len(own), dtype=bool)
-    split = np.zeros(len(own), dtype=bool)
     if other is not None and joint:
         at = [changes(run) for run in (own, other)]
         upcoming = [np.append(change[1:], 0) for change in at]
-        once = [(at[q] != 0) != (upcoming[q] != 0) for q in range(2)]
-        jump = (own_disagrees | other_disagrees) & once[0] & once[1] & (at[0] + upcoming[0] == at[1] + upcoming[1])
-        keeps_after = jump & (at[0] != 0) & (at[1] != 0)
-        keeps_before = jump & (upcoming[0] != 0) & (upcoming[1] != 0)
-        split = jump & own_disagrees & other_disagrees & ~keeps_after & ~keeps_before
-    keeps_before |= split
+        keeps_after = ((own_disagrees | other_disagrees) & (at[0] != 0) & (at[0] == at[1]) & (upcoming[0] == 0)
+                       & (upcoming[1] == 0))
 
     def pilot_term(disagrees):
         return (disagrees & ~keeps_after)[points] | (disagrees & ~keeps_before)[points + 1]
@@ -887,7 +880,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         stop = next((k for k in range(first + 1, len(own)) if own[k].training), len(own))
         completed[first:stop] = True
     whole["own_pilots"] = (pilot_term(own_disagrees) | suspect[points] | suspect[points + 1]
-                           | ((correction[points] != correction[points + 1]) & ~split[points + 1]) | completed[points])
+                           | (correction[points] != correction[points + 1]) | completed[points])
     weak = np.array([point.weak for point in own])
     whole["weak_pilot_flag"] = (weak[points] & (before | flagged)) | (weak[points + 1] & (flagged | after))
     if other is not None:
@@ -902,21 +895,24 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         # an estimator slip of its own. So an interval in which the other output's correction changes is erased
         # here too, and so is one whose outputs change at the pilots on either side of it.
         changed = [np.append(changes(run)[1:], 0) != 0 for run in (own, other)]
-        whole["other_correction"] = ((changed[1][points] & ~split[points + 1])
-                                     | (changed[0][points - 1] & changed[1][points + 1])
+        whole["other_correction"] = (changed[1][points] | (changed[0][points - 1] & changed[1][points + 1])
                                      | (changed[1][points - 1] & changed[0][points + 1]))
 
-        # A flag of either polarization erases both outputs where a pilot after it reads mixed on either output
-        # or the next interval holds a flag of either polarization too. Interval 125 is left out.
+        # A flag of one polarization erases both outputs where the other output supports it: one of its next two
+        # pilots reads mixed, or its own polarization holds a flag in the next interval. Interval 125 is left out.
         other_measures = inputs.other_measures
         other_flagged = _by_slot(step_flags(other_measures, n, lean) | excursion_flags(other_measures)).any(axis=1)
-        either = flagged | other_flagged
-        off_axis = (_fold([point.error for point in own]) >= MIXED_LIMIT) | (_fold([point.error for point in other])
-                                                                            >= MIXED_LIMIT)
-        support = np.zeros(frame.PILOTS, dtype=bool)
-        support[:-1] = off_axis[points[:-1] + 1] | either[1:]
-        support[:-2] |= off_axis[points[:-2] + 2]
-        whole["mixed_flags"] = either & support & mixed
+
+        def support(run, run_flagged):
+            off_axis = _fold([point.error for point in run]) >= MIXED_LIMIT
+            backed = np.zeros(frame.PILOTS, dtype=bool)
+            backed[:-1] = off_axis[points[:-1] + 1] | run_flagged[1:]
+            backed[:-2] |= off_axis[points[:-2] + 2]
+            return backed
+
+        across = (flagged & support(other, other_flagged)) | (other_flagged & support(own, flagged))
+        across[-1] = False
+        whole["mixed_flags"] = across & mixed
 
     # An excursion flag erases its interval whole, and the interval before when it is the interval's first
     # within 8 + max(N, 4) symbols of its start and the estimate has not moved across the two intervals. Any
@@ -1266,12 +1262,11 @@ def _correction_change_self_test():
 
 def _middle_of_frame_self_test():
     # Interval 64 takes the rules of any inner interval, although its pilot's slot index wraps to 1 as that of
-    # interval 0 does. A weak pilot 64 with a step flag in interval 63 erases intervals 63 and 64, and interval
-    # 63 on the other output too because that pilot reads mixed. A strong pilot 63 erases intervals 62 and 63 on
-    # both outputs and leaves interval 64 alone.
+    # interval 0 does. A weak pilot 64 with a step flag in interval 63 erases intervals 63 and 64, and a strong
+    # pilot 63 erases intervals 62 and 63 on both outputs and leaves interval 64 alone.
     first = frame.PILOTS + 1
     sat = np.zeros(frame.FRAME_LEN, dtype=bool)
-    for pilot, degrees, step_slot, expected in ((64, 55, 63, ((63, 64), (63,))), (63, 80, None, ((62, 63), (62, 63)))):
+    for pilot, degrees, step_slot, expected in ((64, 55, 63, ((63, 64), ())), (63, 80, None, ((62, 63), (62, 63)))):
         angles = np.zeros((2, 2 * first + 1))
         angles[0, first + 1 + pilot] = np.radians(degrees)
         runs = PilotRuns(list(angles), "qpsk", first)
@@ -1447,21 +1442,21 @@ def _round_rules_self_test():
         measures[:, 2] = 7 / 16
         return measures
 
-    # a quarter turn on pilot 40 read -50 degrees on both outputs (both confirm from it) erases interval 39
-    # alone, read -35 degrees on both (both confirm from pilot 41) interval 40 alone, and read -50 on X and -35
-    # on Y (one pilot apart) interval 40 alone
-    for degrees, expected in (((-50, -50), 39), ((-35, -35), 40), ((-50, -35), 40)):
+    # a quarter turn on pilot 40 read -50 degrees on both outputs (both confirm from it), or -70 and -60, erases
+    # interval 39 alone, and one read -35 degrees on both keeps both intervals erased
+    for degrees, expected in (((-50, -50), (39,)), ((-70, -60), (39,)), ((-35, -35), (39, 40))):
         angles = np.zeros((2, 2 * first + 1))
         angles[:, first + 1 + 40:] = np.radians(-90)
         angles[:, first + 1 + 40] = np.radians(degrees)
         for pol in range(2):
-            assert np.array_equal(erased(angles, quiet(), pol), frame.PAYLOAD_INTERVAL == expected), (degrees, pol)
+            assert np.array_equal(erased(angles, quiet(), pol), np.isin(frame.PAYLOAD_INTERVAL, expected)), \
+                (degrees, pol)
 
     # a step flag on X in interval 91 erases interval 91 on both outputs when Y's pilot 92 reads 40 degrees,
-    # and only its span on X when it reads 20
-    for degrees, expected in ((40, True), (20, False)):
+    # and only its span on X when it reads 20 or when X's own pilot reads 40
+    for degrees, reader, expected in ((40, 1, True), (20, 1, False), (40, 0, False)):
         angles = np.zeros((2, 2 * first + 1))
-        angles[1, first + 1 + 92] = np.radians(degrees)
+        angles[reader, first + 1 + 92] = np.radians(degrees)
         measures = quiet()
         measures[0, 0, frame.PILOT_POSITIONS[91] + 10] = 0.5
         whole = (frame.PAYLOAD_INTERVAL == 91) & expected

@@ -50,9 +50,8 @@ class Scenario:
     def expected(self, offset):
         """Intervals that the rules erase in the frame `offset` frames after this one (0 or 1).
 
-        Both outputs read the same clean angles, so every disagreeing pilot where the correction changes is
-        joint: it keeps the interval after it when the change comes at it, and the interval before it when the
-        change comes at the next pilot.
+        Both outputs read the same clean angles, so a disagreeing pilot at which the correction changes, and
+        stays at the next pilot, is a jump on that pilot on both outputs and keeps the interval after it.
         """
         rules = self.rules()
         points = rules.points
@@ -60,10 +59,9 @@ class Scenario:
         correction = np.array([point.correction for point in points])
         change = np.mod(np.diff(correction, prepend=correction[0]), 4)
         upcoming = np.append(change[1:], 0)
-        opens = disagrees & (change == 0)
-        closes = disagrees & ~((change == 0) & (upcoming != 0))
+        opens = disagrees & ~((change != 0) & (upcoming == 0))
         suspect = np.array([point.suspect for point in points])
-        erased = (opens[:-1] | closes[1:] | suspect[:-1] | suspect[1:] | (correction[:-1] != correction[1:])
+        erased = (opens[:-1] | disagrees[1:] | suspect[:-1] | suspect[1:] | (correction[:-1] != correction[1:])
                   | (rules.erased() & ~(disagrees[:-1] | disagrees[1:])))
         first = (1 + offset) * POINTS + 1
         return [k for k in range(frame.PILOTS) if erased[first + k]]
