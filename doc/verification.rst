@@ -888,7 +888,7 @@ other property of that row is hit in CI by the supervisor's own testbench.
 Results
 -------
 
-The model self-tests pass (``make test-top-model``, commit b70c791). The model alone, on the static
+The model self-tests pass (``make test-top-model``, commit 257aeaa, which gives every figure below). The model alone, on the static
 channel with about 2.5e5 bits per point, gives the SNR at BER 1e-3 below against 9.80 dB for
 theoretical DP-QPSK. The points lie at 9.5 to 11.5 dB with PDL after the noise and at 10 to 12 dB with
 PDL ahead of it. Each figure is given from the straight-line fit of log BER over the five points and,
@@ -904,7 +904,7 @@ erased share is read from the points at the counted SNR of the fit.
      - Erased share
      - Target
    * - N = 8, PDL after the noise, specified
-     - 10.67 dB (10.45 dB)
+     - 10.66 dB (10.45 dB)
      - 10.32 dB (10.37 dB)
      - 0.02%
      - ``make model-ber``
@@ -934,9 +934,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.07%
      - ``make model-ber``
    * - N = 4, PDL after the noise, specified
-     - 11.87 dB
+     - 11.85 dB
      - 10.54 dB (10.57 dB)
-     - 0.34%
+     - 0.31%
      - ``make model-ber-n4``
    * - N = 4, PDL after the noise, basic
      - 11.60 dB
@@ -954,9 +954,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.55%
      - ``make model-ber-n4``
    * - N = 4, PDL ahead of the noise, specified
-     - 11.95 dB
+     - 11.87 dB (11.83 dB)
      - 11.11 dB (11.11 dB)
-     - 0.13%
+     - 0.11%
      - ``make model-ber-n4``
    * - N = 4, PDL ahead of the noise, basic
      - 11.88 dB (11.85 dB)
@@ -964,19 +964,19 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.11%
      - ``make model-ber-n4``
 
-Under the specified rules the model's counted BER reaches 1e-3 0.65 dB (0.87 dB by the fit) above
-theory at N = 8, and 2.07 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
+Under the specified rules the model's counted BER reaches 1e-3 0.65 dB (0.86 dB by the fit) above
+theory at N = 8, and 2.05 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
 to the last point at 11.5 dB. The ``basic`` set leaves out this release's lean flags, the jump on a
-pilot, the mixed-pilot rule and the moved test, and the specified set costs 0.06 dB more than it at
-N = 8 by the fit (0.01 dB by interpolation) and 0.27 dB more at N = 4. The rules cost more together
-than one at a time (the lean flags about 0.10 dB at N = 4 alone, the mixed-pilot rule 0.04 dB, the
-moved test and the jump on a pilot nothing), because a lean flag is a step flag, so a lean flag in one
-interval and any flag in the next now erase the first interval whole on both outputs. With PDL ahead
-of the noise the specified set costs 0.01 dB at N = 8 and 0.07 dB at N = 4. Against the integrity
-rules the specified set costs the N = 8 curve about 0.2 dB by the fit, nearly all through the 9.5 and
-10.0 dB points, and the N = 4 curve about 0.9 dB. With a limit that follows the noise the false-flag
-rate hardly falls with the SNR, so at N = 4 the erasures still add about 1.7e-3 of counted BER at
-11.5 dB, where 0.34% of the payload is erased. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
+pilot, the mixed-pilot rule and the moved test, and the specified set costs 0.05 dB more than it at
+N = 8 by the fit (0.01 dB by interpolation) and 0.25 dB more at N = 4. At N = 4 the lean flags alone
+cost 0.10 dB and the other three rules alone nothing measurable, so most of the cost comes from the
+lean flags and the mixed-pilot rule together: a lean flag is a step flag, so a lean flag in one
+interval, with a flag of the other polarization in the next, now erases the first interval whole on
+both outputs. With PDL ahead of the noise the two sets differ by 0.01 dB at either window. Against
+the integrity rules the specified set costs the N = 8 curve about 0.2 dB by the fit, nearly all
+through the 9.5 and 10.0 dB points, and the N = 4 curve about 0.9 dB. With a limit that follows the
+noise the false-flag rate hardly falls with the SNR, so at N = 4 the erasures still add about 1.6e-3
+of counted BER at 11.5 dB, where 0.31% of the payload is erased. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
 Part of it is the equalizer still settling in the first scored frames. The RTL settles faster, so
 its kept BER can lie below the model's. One point of ``make test-top-ber`` at 10 dB
 (``SCV_SNR_POINTS=10.0``, on the design before excursion flags erased their interval) gave a kept BER
@@ -995,8 +995,8 @@ same channel with 7.1e5 bits a point:
      - Target
    * - N = 8
      - specified
-     - 0.250%
-     - 0.110%
+     - 0.210%
+     - 0.101%
      - ``make model-ber``
    * - N = 8
      - basic
@@ -1010,8 +1010,8 @@ same channel with 7.1e5 bits a point:
      - ``make model-ber``
    * - N = 4
      - specified
-     - 1.551%
-     - 0.904%
+     - 1.379%
+     - 0.795%
      - ``make model-ber-n4``
    * - N = 4
      - basic
