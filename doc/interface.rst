@@ -356,7 +356,8 @@ histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``).
      - ``TIME``
      - RO
      - 0
-     - Cycles since ``rst_n`` was released, wrapping, the time base of the logs
+     - Cycles since ``rst_n`` was released, wrapping, the time base of the logs. A read whose first
+       access cycle is the first cycle with ``rst_n`` high returns 0
    * - ``0x100``
      - ``JONES_CONTROL``
      - WO
@@ -567,6 +568,10 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
 The meaning of the loop fields and of the slip-rate fields is given in the section of the unit that
 uses them (the supervisor for ``CFG_SLIP_RATE``).
 
+A ``FREQ_OFFSET`` reading is the frequency loop's value in the cycle read. It moves with the loop's
+tracking (about ±2.4 MHz between reads on a clean DP-BPSK link at 15.36 GBd), so software averages
+reads for the offset.
+
 ``DOPPLER_RATE`` is the slope of ``FREQ_OFFSET`` over a window of 2^\ ``WINDOW`` cycles in which the
 frequency loop tracks in lock, measured as the difference of the means of the window's two halves.
 The window length follows the active configuration, so a new ``WINDOW`` takes effect through a
@@ -679,7 +684,7 @@ Loop fields take effect at the boundary. ``DIFF_DECODE`` changes how symbols are
 frame unit and the demapper switch it at the first symbol of a frame, and the frame after the
 boundary is the first one decoded in the new way. A set that changes ``RATE`` or ``MODULATION`` is
 a cold start in the new mode once the running frame has left the output. At a boundary in frame
-lock the link state shows the mode change (10) for 73 cycles in the full build and 145 in the
+lock the link state shows the mode change (10) for 77 cycles in the full build and 177 in the
 reduced one, every loop holds, the datapath keeps the old mode, the ``ACTIVE_*`` registers show the
 old set and ``COMMIT_PENDING`` stays set. In the cycle after the drain the whole set is applied
 together with the cold start, ``COMMIT_DONE`` and ``COLD_START`` are raised together and
@@ -743,8 +748,9 @@ have every strobe set. The register block sends one request to the datapath in t
 first access cycle, and the datapath answers in the following cycle, so a window access takes three
 wait states. An access that is not accepted completes with ``pslverr`` after one wait state. An
 access that the datapath refuses, that gets no answer, or whose datapath is reset while it is in
-flight, completes with ``pslverr`` after three. A refused read returns zero, and a refused write
-changes nothing.
+flight, completes with ``pslverr`` after three. A read refused by the datapath returns zero, and a
+refused write changes nothing. The read data of an access whose datapath is reset in flight is free
+(zero or the answer).
 
 .. list-table:: Window map
    :header-rows: 1
@@ -794,9 +800,11 @@ After ``rst_n`` both histograms are cleared by a sweep of 1,024 cycles, in both 
 ``DATAPATH_READY`` is set from the 1,025th cycle after the release, and until then every window
 access completes with ``pslverr``. A write of ``HIST_COMMAND.CLEAR`` starts the same sweep two
 cycles after the first access cycle of the write, and ``DATAPATH_READY`` stays set. While it runs,
-histogram reads complete with ``pslverr`` and log accesses are served. So a histogram read whose
-first access cycle comes at least 1,024 cycles after that of the clear write reads the cleared
-histograms.
+histogram reads complete with ``pslverr`` and log accesses are served. The sweep runs from A + 2 to
+A + 1,025, with A the first access cycle of the clear write, and a window read sends its request in
+the cycle after its own first access cycle. So a histogram read whose first access cycle comes at
+least 1,025 cycles after A reads the cleared histograms, and one at A + 1,024 still completes with
+``pslverr``.
 
 A log holds up to 64 entries. An entry that finds its log full is dropped, which sets ``OVERFLOW``
 and raises ``LOG_OVERFLOW``. A read of the time or length of an empty log completes with

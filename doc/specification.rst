@@ -24,6 +24,14 @@ Chain
 Every unit is its own module tree with the prefix ``scv_``. Units talk through SystemVerilog
 interfaces with modports (``rtl/common``). The top level ``scv_top`` has flat ports only.
 
+Arrays over 4,096 bits sit behind the RAM wrappers of ``rtl/common``, which map to the PDK's
+macros in synthesis and to behavioral models in simulation:
+
+* ``scv_ram_1r1w``: one write and one read port; a read returns its word in the next cycle (the old
+  word when the same address is written in that cycle), and ``rdata`` holds otherwise.
+* ``scv_ram_1rw``: one port; a read returns its word in the next cycle, and ``rdata`` holds
+  otherwise, also during writes. No unit uses it at present.
+
 Build sizes
 -----------
 

@@ -490,7 +490,7 @@ boundary (cycle 0) the state becomes ``LINK_MODE`` in cycle 1 with ``hold`` and 
 and ``commit_pending`` still set. The frame's last payload word leaves the demapper by cycle 77, and
 in cycle 78 the active ``rate`` changes, ``cold_start`` pulses with the next ``eq_seed`` and
 ``IRQ_COMMIT_DONE`` and ``IRQ_COLD_START`` are raised. If software commits a second set in cycle 40,
-that set is the one applied in cycle 74.
+that set is the one applied in cycle 78.
 
 Loss of signal
 --------------
