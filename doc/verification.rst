@@ -1242,7 +1242,7 @@ supervisor and the frame unit below 90% of branches. The CI set runs at full rat
 so the /2 and /4 paths, BPSK, the monitor windows and the fade and warm-reacquisition states are not
 reached from it. The project's ``coverage`` target adds every unit run that writes a coverage file.
 ``make coverage`` after every target of ``make test`` (each unit's target, ``test-common``,
-``test-top-reduced`` and ``test-top-window``) on the present design merged 24 coverage files to 4,839
+``test-top-reduced`` and ``test-top-window``) on an earlier design merged 24 coverage files to 4,839
 of 4,984 lines (97.1%) and 1,092 of 1,124 branches (97.2%), with the 10 lines of
 ``dv/sim/line_exclusions.txt`` left out. Every unit has at least 93.4% of its lines and 92.9% of its
 branches. ``rtl/common`` has 42 of 42 lines and 20 of 20 branches, up from 34 of 46 lines (73.9%)
@@ -1341,13 +1341,14 @@ false lock and the false lock at the training word each left 19 to 76 wrong bits
 warm reacquisition and the FFT search landed, cold starts took 3,201 to 4,224 cycles and each return
 after a fade was a cold start (3,115 and 4,147 cycles).
 
-``make test-top-gradual`` passes on the reduced build with the present design. No interval leaves
+``make test-top-gradual`` passed on the reduced build on an earlier design and was not repeated on the
+design that ships. No interval leaves
 rotated, swapped or slipped as Es/N0 sinks. The unerased bits of the run have a BER of about 6e-3,
 from noise at the lowest SNRs. ``fade_detect`` rises once, within the range of the loss-of-signal model,
 whose reference follows a fade this slow for as long as the lock holds and declares it only once the
 lock is lost. Valid frames resume 2,740 cycles after the return, within the 32,768 of the reduced
 build. Before the frame unit's post-fade erasures landed, single intervals left rotated by a quarter
-turn without an erasure near 6 to 7 dB. ``make test-top-gradual-full`` passes on the present design.
+turn without an erasure near 6 to 7 dB. ``make test-top-gradual-full`` passed on the same earlier design.
 Over 271 frames per polarization no interval leaves rotated, swapped or slipped, the unerased bits have
 a BER of about 7e-3, ``fade_detect`` rises once (the model allows 0 to 1), and valid frames resume
 2,713 cycles after the return, within the 4,096 of the full build. On the design before the equalizer's
@@ -1355,7 +1356,7 @@ detectors and the frame unit's post-fade erasures it failed with 18 rotated inte
 left unerased, no ``fade_detect``, and valid frames 728 cycles after the return.
 
 ``make test-top-acquisition-full`` ran the twelve tests of ``test_top_acquisition`` on the full-size
-build with the present design and gave 11 of 12 passed. Every cold start and every return stayed
+build on an earlier design, not repeated on the design that ships, and gave 11 of 12 passed. Every cold start and every return stayed
 within its target. The table gives the last run. The run recorded before it gave the same
 figures except 529 cycles for ``clipped_burst_on_return`` and 1,338 for the mid-frame false lock. Cycles are counted from the ``rst_n`` release to the first ``frame_start`` for a
 cold start, and from the return of the signal to the first valid frame on both polarizations
