@@ -5,6 +5,7 @@ bind scv_monitor scv_monitor_checker u_monitor_checker (
     .window_req(registers.window_req),
     .window_ack(registers.window_ack),
     .window_err(registers.window_err),
+    .window_done(registers.window_done),
     .datapath_ready(datapath_ready),
     .sup_event(control.sup_event),
     .slip_event(control.slip_event),

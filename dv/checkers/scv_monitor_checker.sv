@@ -7,6 +7,7 @@ module scv_monitor_checker
     input logic window_req,
     input logic window_ack,
     input logic window_err,
+    input logic window_done,
     input logic datapath_ready,
     input logic [IRQ_W-1:0] sup_event,
     input logic slip_event,
@@ -82,6 +83,10 @@ module scv_monitor_checker
 
   no_pop_when_empty :
   assert property (disable iff (!armed || !rst_n) (clip_take |-> clip_fill != '0) and (fade_take |-> fade_fill != '0));
+
+  // An entry leaves only with the pready of the read that returned it
+  pop_on_done :
+  assert property (disable iff (!armed || !rst_n) clip_take || fade_take |-> window_done);
 
   overflow_sticky :
   assert property (disable iff (!armed || !rst_n) clip_overflow && !clip_clear_overflow |=> clip_overflow);

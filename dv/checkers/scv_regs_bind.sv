@@ -14,6 +14,7 @@ bind scv_regs scv_regs_checker u_regs_checker (
     .irq_enable(irq_enable),
     .event_pulse(registers.event_pulse),
     .window_req(window_req),
+    .window_done(window_done),
     .commit(commit),
     .hist_clear(hist_clear),
     .jones_capture(jones_capture)

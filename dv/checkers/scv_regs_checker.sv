@@ -16,6 +16,7 @@ module scv_regs_checker
     input logic [IRQ_W-1:0] irq_enable,
     input logic [IRQ_W-1:0] event_pulse,
     input logic window_req,
+    input logic window_done,
     input logic commit,
     input logic hist_clear,
     input logic jones_capture
@@ -76,6 +77,15 @@ module scv_regs_checker
 
   window_request_one_cycle :
   assert property (disable iff (!armed || !preset_n) window_req |=> !window_req);
+
+  // Completion marks only the pready of an answered window access
+  window_done_with_ready :
+  assert property (disable iff (!armed || !preset_n) window_done |-> pready && !pslverr);
+
+  window_done_after_request :
+  assert property (disable iff (!armed || !preset_n) window_done |-> $past(
+      window_req, 2
+  ));
 
   // Interrupt status: a cause always lands, even against its own clear
   cause_sets_status :

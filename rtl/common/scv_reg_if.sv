@@ -25,6 +25,8 @@ interface scv_reg_if;
   logic window_ack;
   logic window_err;
   logic [31:0] window_rdata;
+  // Pulses with the pready that ends an answered access. A log read takes its entry only then.
+  logic window_done;
 
   modport regs(
       output shadow,
@@ -44,7 +46,8 @@ interface scv_reg_if;
       output window_wdata,
       input window_ack,
       input window_err,
-      input window_rdata
+      input window_rdata,
+      output window_done
   );
   modport supervisor(
       input shadow,
@@ -66,6 +69,7 @@ interface scv_reg_if;
       input window_wdata,
       output window_ack,
       output window_err,
-      output window_rdata
+      output window_rdata,
+      input window_done
   );
 endinterface

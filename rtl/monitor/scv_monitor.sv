@@ -271,6 +271,8 @@ module scv_monitor
   logic fade_status_access;
   logic clip_entry_read;
   logic fade_entry_read;
+  logic clip_length_read;
+  logic fade_length_read;
   logic request_ok;
   logic [LOG_FILL_W-1:0] clip_fill;
   logic [LOG_FILL_W-1:0] fade_fill;
@@ -294,6 +296,8 @@ module scv_monitor
       && (address == ADDR_CLIP_TIME || address == ADDR_CLIP_LENGTH);
   assign fade_entry_read = request_read && fade_fill != '0
       && (address == ADDR_FADE_TIME || address == ADDR_FADE_LENGTH);
+  assign clip_length_read = clip_entry_read && address == ADDR_CLIP_LENGTH;
+  assign fade_length_read = fade_entry_read && address == ADDR_FADE_LENGTH;
   assign request_ok = const_read || corr_read || samples_read || clip_status_access
       || fade_status_access || clip_entry_read || fade_entry_read;
 
@@ -380,6 +384,22 @@ module scv_monitor
     end
   end
 
+  // A length read takes its entry only in the cycle the register block ends the access with pready,
+  // two cycles after the request. An access that preset_n cuts short never gets there, so the entry
+  // stays for the read that is served after the reset.
+  logic [1:0] clip_pop_wait;
+  logic [1:0] fade_pop_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clip_pop_wait <= '0;
+      fade_pop_wait <= '0;
+    end else begin
+      clip_pop_wait <= {clip_pop_wait[0], clip_length_read};
+      fade_pop_wait <= {fade_pop_wait[0], fade_length_read};
+    end
+  end
+
   // Clip and fade logs
   scv_monitor_log #(
       .DEPTH (LOG_DEPTH),
@@ -390,7 +410,7 @@ module scv_monitor
       .active(control.clip_event),
       .time_now(status.timestamp),
       .read(clip_entry_read),
-      .pop(address == ADDR_CLIP_LENGTH),
+      .pop(registers.window_done && clip_pop_wait[1]),
       .clear_overflow(clip_status_access && registers.window_write
           && registers.window_wdata[OVERFLOW_BIT]),
       .fill(clip_fill),
@@ -408,7 +428,7 @@ module scv_monitor
       .active(control.fade),
       .time_now(status.timestamp),
       .read(fade_entry_read),
-      .pop(address == ADDR_FADE_LENGTH),
+      .pop(registers.window_done && fade_pop_wait[1]),
       .clear_overflow(fade_status_access && registers.window_write
           && registers.window_wdata[OVERFLOW_BIT]),
       .fill(fade_fill),

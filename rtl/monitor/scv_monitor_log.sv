@@ -1,7 +1,7 @@
 // Event log in a RAM FIFO. A run of cycles with the event input high becomes one entry, its start
 // time and length, written in the first cycle after the run. A full log drops the new entry, sets
 // the sticky overflow bit and pulses overflow_event. The head entry is read through the window, and
-// a read with pop set takes it off.
+// pop takes it off later, once the read has been delivered.
 module scv_monitor_log #(
     parameter  int DEPTH   = 64,
     parameter  int TIME_W  = 32,
@@ -52,7 +52,7 @@ module scv_monitor_log #(
   // FIFO pointers; an entry that finds the log full is dropped even if the same cycle pops
   assign push = in_run && !active;
   assign accept = push && fill != (PTR_W + 1)'(DEPTH);
-  assign take = read && pop && fill != '0;
+  assign take = pop && fill != '0;
   assign overflow_event = push && !accept;
 
   always_ff @(posedge clk) begin

@@ -110,6 +110,7 @@ module scv_regs #(
   logic window_write;
   logic [WINDOW_W-1:0] window_addr;
   logic [31:0] window_wdata;
+  logic window_done;
 
   logic access;
   logic [15:0] offset;
@@ -281,11 +282,13 @@ module scv_regs #(
       window_write <= 1'b0;
       window_addr <= '0;
       window_wdata <= '0;
+      window_done <= 1'b0;
     end else begin
       pready <= 1'b0;
       pslverr <= 1'b0;
       prdata <= '0;
       window_req <= 1'b0;
+      window_done <= 1'b0;
       case (state)
         APB_IDLE: begin
           if (access && in_window && window_open) begin
@@ -310,6 +313,7 @@ module scv_regs #(
           pready  <= 1'b1;
           pslverr <= registers.window_err || !registers.window_ack || !rst_n;
           prdata  <= (window_write || !registers.window_ack) ? '0 : registers.window_rdata;
+          window_done <= registers.window_ack && rst_n;
         end
         default: begin
           state <= APB_IDLE;
@@ -458,6 +462,7 @@ module scv_regs #(
   assign registers.window_write = window_write;
   assign registers.window_addr = window_addr;
   assign registers.window_wdata = window_wdata;
+  assign registers.window_done = window_done;
 
   // One Jones coefficient, real part in the low half and imaginary in the high, sign-extended
   function automatic logic [31:0] jones_word(input logic [IQ-1:0][JONES_W-1:0] coefficient);

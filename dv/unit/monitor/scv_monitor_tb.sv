@@ -50,7 +50,8 @@ module scv_monitor_tb
     input logic [31:0] window_wdata,
     output logic window_ack,
     output logic window_err,
-    output logic [31:0] window_rdata
+    output logic [31:0] window_rdata,
+    input logic window_done
 );
 
   scv_sym_if #(
@@ -134,5 +135,6 @@ module scv_monitor_tb
   assign window_ack = registers.window_ack;
   assign window_err = registers.window_err;
   assign window_rdata = registers.window_rdata;
+  assign registers.window_done = window_done;
 
 endmodule

@@ -49,7 +49,8 @@ async def reset(dut):
                  "fade", "sup_event", "clip_count", "clip_event", "power", "agc_gain", "freq_offset",
                  "doppler_rate", "coarse_freq", "frame_locked", "slip_event", "pilot_event",
                  "pilot_error", "pilot_count", "pilot_error_count", "quadrant_x", "quadrant_y", "pol_swap", "window_req", "window_write",
-                 "window_addr", "window_wdata", "eq_center_tap", "hist_pol", "hist_clear", "jones_capture"):
+                 "window_addr", "window_wdata", "window_done", "eq_center_tap", "hist_pol", "hist_clear",
+                 "jones_capture"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     start_clock(dut)
@@ -311,6 +312,7 @@ class Bench:
         self.dut = dut
         self.cycle = 0
         self.requested = False
+        self.answered = False
 
     async def release(self, low_cycles=4):
         await FallingEdge(self.dut.clk)
@@ -326,9 +328,13 @@ class Bench:
         self.cycle += 1
         for name in ("window_req", "window_write", "hist_clear", "jones_capture", "frame_valid"):
             getattr(self.dut, name).value = 0
+        # Like the register block, end every answered access with pready in the cycle after its answer
+        self.dut.window_done.value = int(self.answered)
+        self.answered = False
         if requested:
             ack, err = int(self.dut.window_ack.value), int(self.dut.window_err.value)
             assert ack + err == 1, f"cycle {self.cycle}: window answer ack {ack} err {err}"
+            self.answered = bool(ack)
             return ack, int(self.dut.window_rdata.value)
         return None
 
@@ -854,6 +860,10 @@ async def clip_and_fade_logs(dut):
     levels = {"clip": 0, "fade": 0}
     drops = []
 
+    # A length read takes its entry when the access ends with pready, two cycles after the request.
+    # The register block has one access in flight, so no request goes out before that.
+    pops = {}
+
     async def run(count, change_rate, read_rate):
         for _ in range(count):
             cycle = bench.cycle
@@ -864,8 +874,8 @@ async def clip_and_fade_logs(dut):
             dut.fade.value = levels["fade"]
             # A read sees the log as it stood at the start of the cycle, and a pop makes no room
             # for an entry of the same cycle
-            expect = pop = None
-            if rng.random() < read_rate:
+            expect = None
+            if rng.random() < read_rate and all(done < cycle for done in pops):
                 name = rng.choice(list(logs))
                 status_word, time_word, length_word = words[name]
                 address = rng.choice([time_word, length_word, length_word, status_word])
@@ -879,11 +889,11 @@ async def clip_and_fade_logs(dut):
                     expect = (1, entries[0][0])
                 else:
                     expect = (1, entries[0][1])
-                    pop = name
+                    pops[cycle + 2] = name
             dropped = any([logs[name].cycle(levels[name], cycle) for name in logs])
             drops.append(dropped)
-            if pop is not None:
-                logs[pop].entries.pop(0)
+            if cycle in pops:
+                logs[pops.pop(cycle)].entries.pop(0)
             answer = await bench.step()
             if expect is not None:
                 assert answer == expect, f"cycle {cycle}: read answered {answer}, expected {expect}"
@@ -918,6 +928,8 @@ async def clip_and_fade_logs(dut):
         for start, length in logs[name].entries:
             assert await bench.access(time_word) == (1, start)
             assert await bench.access(length_word) == (1, length)
+            await bench.step()
+            await bench.step()
         logs[name].entries.clear()
         assert await bench.access(length_word) == (0, 0)
         assert await bench.access(time_word) == (0, 0)

@@ -19,7 +19,7 @@ JONES_CONTROL, JONES_STATUS, JONES = 0x100, 0x104, (0x110, 0x114, 0x118, 0x11C)
 HIST_COMMAND, HIST_CONTROL = 0x1C0, 0x1C4
 CONST, CORR, HIST_SAMPLES = 0x8000, 0x9000, 0x9400
 CLIP_STATUS, CLIP_TIME, CLIP_LENGTH = 0xC000, 0xC004, 0xC008
-FADE_TIME, FADE_LENGTH = 0xC104, 0xC108
+FADE_STATUS, FADE_TIME, FADE_LENGTH = 0xC100, 0xC104, 0xC108
 READY_BIT = 1 << 9
 LOG_OVERFLOW = 1 << 9
 CLIP = 1 << 8
@@ -267,3 +267,52 @@ async def polarization_switch_through_apb(dut):
     # The X read held back one Y sample
     assert error == 0 and y_count == y_first + 1 - switch - 1, f"Y bin {y_count}"
     dut.frame_valid.value = 0
+
+
+@cocotb.test()
+async def log_read_over_preset(dut):
+    """A length read cut by preset_n in the cycle after its first access cycle or the one after that,
+    held by the requester through the reset, is served again and returns the same entry."""
+    watchdog(dut, 20000)
+    bench = await start(dut)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.released()
+    while bench.now() < SWEEP_CYCLES:
+        await FallingEdge(dut.clk)
+
+    logs = {"clip": (dut.clip_event, CLIP_STATUS, CLIP_LENGTH), "fade": (dut.fade, FADE_STATUS, FADE_LENGTH)}
+    for name, (line, status, length) in logs.items():
+        for cut_after in (1, 2):
+            for low_cycles in (1, 2, 3):
+                # Entries of 1, 2 and 3 cycles
+                for run in (1, 2, 3):
+                    await FallingEdge(dut.clk)
+                    line.value = 1
+                    await cycles(dut, run)
+                    line.value = 0
+                    await cycles(dut, 2)
+                assert (await bench.access(status))[1] == (3, 0), f"{name} log not filled"
+
+                await FallingEdge(dut.clk)
+                bench.apb.setup(length, False)
+                await FallingEdge(dut.clk)
+                dut.penable.value = 1
+                await cycles(dut, cut_after)
+                dut.preset_n.value = 0
+                for _ in range(low_cycles):
+                    await FallingEdge(dut.clk)
+                    assert int(dut.pready.value) == 0, "pready in or right before preset_n"
+                dut.preset_n.value = 1
+                for _ in range(8):
+                    await FallingEdge(dut.clk)
+                    if int(dut.pready.value):
+                        break
+                served = (int(dut.prdata.value), int(dut.pslverr.value))
+                await FallingEdge(dut.clk)
+                bench.apb.idle()
+                case = f"{name} length read cut {cut_after} cycles after its first access cycle for {low_cycles}"
+                assert served == (1, 0), f"{case}: served read returned {served}"
+                assert (await bench.access(length))[1] == (2, 0), f"{case}: second entry"
+                assert (await bench.access(length))[1] == (3, 0), f"{case}: third entry"
+                assert (await bench.access(status))[1] == (0, 0), f"{case}: log not empty"

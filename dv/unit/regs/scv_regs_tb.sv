@@ -35,7 +35,8 @@ module scv_regs_tb
     output logic [31:0] window_wdata,
     input logic window_ack,
     input logic window_err,
-    input logic [31:0] window_rdata
+    input logic [31:0] window_rdata,
+    output logic window_done
 );
 
   scv_reg_if registers ();
@@ -78,5 +79,6 @@ module scv_regs_tb
   assign registers.window_ack = window_ack;
   assign registers.window_err = window_err;
   assign registers.window_rdata = window_rdata;
+  assign window_done = registers.window_done;
 
 endmodule
