@@ -1,8 +1,10 @@
 // APB4 register block: shadow configuration, committed set, status readouts, interrupt and the
 // datapath window. Every access is decoded in its first access cycle and completes one cycle later
-// with a registered pready. Accesses to the upper half of the map go to the datapath as one window
-// request, whose answer comes back in the following cycle. The block runs on preset_n and only
-// observes rst_n, which closes the window and refuses commits.
+// with a registered pready. Status is read from the monitor's snapshot and from our own copy of the
+// supervisor's outputs, both one cycle behind their sources, so that one read never mixes two
+// cycles. Accesses to the upper half of the map go to the datapath as one window request, whose
+// answer comes back in the following cycle. The block runs on preset_n, and rst_n closes the
+// window, refuses commits and clears the status copy.
 module scv_regs #(
     parameter int APB_ADDR_W = 16
 ) (
@@ -111,6 +113,8 @@ module scv_regs #(
   logic [WINDOW_W-1:0] window_addr;
   logic [31:0] window_wdata;
   logic window_done;
+  scv_cfg_t active_snapshot;
+  logic pending_snapshot;
 
   logic access;
   logic [15:0] offset;
@@ -153,7 +157,7 @@ module scv_regs #(
   logic [1:0][31:0] slip_word;
   logic [1:0][31:0] doppler_word;
 
-  assign view = {registers.active, shadow};
+  assign view = {active_snapshot, shadow};
 
   always_comb begin
     for (int index = 0; index < 2; index++) begin
@@ -208,7 +212,7 @@ module scv_regs #(
         read_value[3:0] = registers.status.link_state;
         read_value[4]   = registers.status.frame_locked;
         read_value[5]   = registers.status.fade;
-        read_value[8]   = registers.commit_pending;
+        read_value[8]   = pending_snapshot;
         read_value[9]   = registers.datapath_ready;
       end
       ADDR_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status;
@@ -319,6 +323,18 @@ module scv_regs #(
           state <= APB_IDLE;
         end
       endcase
+    end
+  end
+
+  // Status copy of the supervisor. It belongs with the datapath's status, so rst_n clears it in
+  // step with the monitor's snapshot and preset_n leaves it running.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_snapshot  <= CFG_DEFAULT;
+      pending_snapshot <= 1'b0;
+    end else begin
+      active_snapshot  <= registers.active;
+      pending_snapshot <= registers.commit_pending;
     end
   end
 

@@ -5,7 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from scv_testlib import (CFG, CFG_DEFAULT, IRQ, STATUS, Apb, cycles, read_header, start_clock,
+from scv_testlib import (CFG, CFG_DEFAULT, IRQ, LINK, STATUS, Apb, cycles, read_header, start_clock,
                          watchdog)
 
 # Register map as the interface document gives it: offset, reset value, access, writable bits
@@ -733,3 +733,115 @@ async def monitor_requests(dut):
     assert [pulse for pulse, _ in seen["hist_clear"]].count(1) == 1, "clear request while rst_n is low"
     dut.rst_n.value = 1
     watcher.cancel()
+
+
+class Datapath:
+    """Stand-in for the supervisor and the monitor, one cycle at a time. The supervisor's outputs of a
+    cycle are driven as they are, and the monitor's status snapshot shows the link state of the cycle
+    before, except in the cycle after an rst_n cycle, which shows the reset values everywhere."""
+
+    RUNNING = {"link_state": LINK["MODE"], "frame_locked": 1, "pending": 1, "cfg": CFG_DEFAULT}
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.source = dict(self.RUNNING)
+        self.previous = dict(self.RUNNING)
+        self.reset = False
+
+    async def tick(self, source=None, rst_n=1):
+        """Drive the inputs of the next cycle from the supervisor state of that cycle."""
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        if source is not None:
+            self.source = source
+        current = self.source
+        if self.reset:
+            current = {"link_state": LINK["RESET"], "frame_locked": 0, "pending": 0, "cfg": CFG_DEFAULT}
+        snapshot = {"link_state": 0, "frame_locked": 0} if self.reset else self.previous
+        self.dut.rst_n.value = rst_n
+        self.dut.commit_pending.value = current["pending"]
+        self.dut.active.value = CFG.pack(current["cfg"])
+        self.dut.status.value = STATUS.pack({"link_state": snapshot["link_state"],
+                                             "frame_locked": snapshot["frame_locked"]})
+        self.dut.datapath_ready.value = int(not self.reset)
+        self.previous = current
+        self.reset = not rst_n
+
+
+def status_word(state):
+    return state["link_state"] | state["frame_locked"] << 4 | state["pending"] << 8 | 1 << 9
+
+
+@cocotb.test()
+async def status_from_one_cycle(dut):
+    """STATUS and ACTIVE_* show the supervisor and the monitor's snapshot of one cycle, the one before
+    the first access cycle, through the end of a mode-change drain, preset_n and rst_n."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+    datapath = Datapath(dut)
+    new_cfg = dict(CFG_DEFAULT, rate=1, cpe_n=6)
+    drained = {"link_state": LINK["AGC"], "frame_locked": 0, "pending": 0, "cfg": new_cfg}
+    expected = {
+        "STATUS": (status_word(Datapath.RUNNING), status_word(drained)),
+        "ACTIVE_MODE": (read_model(CFG_DEFAULT)["CFG_MODE"], read_model(new_cfg)["CFG_MODE"]),
+    }
+
+    # The drain ends in cycle `change`: reads up to that cycle see the drain, later ones the cold start
+    failures = []
+    for name, (before, after) in expected.items():
+        for distance in range(-3, 4):
+            datapath.source = dict(Datapath.RUNNING)
+            for _ in range(4):
+                await datapath.tick()
+            change = datapath.cycle + 5
+            first = change + distance
+            while datapath.cycle < first - 1:
+                await datapath.tick(drained if datapath.cycle + 1 >= change else None)
+            apb.setup(MAP[name][0], False)
+            await datapath.tick(drained if datapath.cycle + 1 >= change else None)
+            dut.penable.value = 1
+            while True:
+                await datapath.tick(drained if datapath.cycle + 1 >= change else None)
+                if int(dut.pready.value):
+                    data = int(dut.prdata.value)
+                    break
+            await datapath.tick()
+            apb.idle()
+            want = before if first <= change else after
+            if data != want:
+                failures.append(f"{name} with first access cycle {distance:+d} from the change: {data:#x}, "
+                                f"{want:#x} expected")
+    assert not failures, "; ".join(failures)
+
+    # preset_n leaves the copy running: a read right after it shows the running set
+    for name, (_, after) in expected.items():
+        dut.preset_n.value = 0
+        for _ in range(3):
+            await datapath.tick(drained)
+        apb.setup(MAP[name][0], False)
+        await datapath.tick(drained)
+        dut.preset_n.value = 1
+        dut.penable.value = 1
+        await datapath.tick(drained)
+        assert int(dut.pready.value) == 1
+        assert int(dut.prdata.value) == after, f"{name} after preset_n: {int(dut.prdata.value):#x}"
+        await datapath.tick()
+        apb.idle()
+
+    # One rst_n cycle: a read in it sees the running status, one in the cycle after the reset values
+    for name, (_, after) in expected.items():
+        for offset, want in ((0, after), (1, MAP[name][1])):
+            await datapath.tick(drained)
+            await datapath.tick(drained, rst_n=int(offset != 1))
+            apb.setup(MAP[name][0], False)
+            await datapath.tick(drained, rst_n=int(offset != 0))
+            dut.penable.value = 1
+            await datapath.tick(drained)
+            assert int(dut.pready.value) == 1
+            data = int(dut.prdata.value)
+            await datapath.tick(drained)
+            apb.idle()
+            assert data == want, f"{name} read {offset} cycles after an rst_n cycle: {data:#x}, {want:#x} expected"
+            for _ in range(3):
+                await datapath.tick(drained)
