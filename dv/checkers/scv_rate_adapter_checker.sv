@@ -91,7 +91,11 @@ module scv_rate_adapter_checker
   assert property (@(posedge clk) disable iff (!armed || !rst_n) agc_gain >= GAIN_MIN && agc_gain <= GAIN_MAX)
   else $error("rate_adapter: gain out of range");
 
+  // The gain register follows the accumulator a cycle late, and the accumulator follows the
+  // controls a cycle late. So a reset in either of the two cycles before may move the gain.
   assert property (@(posedge clk) disable iff (!armed || !rst_n) $past(
+      rst_n
+  ) && $past(
       rst_n, 2
   ) && $past(
       hold, 2
@@ -103,6 +107,9 @@ module scv_rate_adapter_checker
       agc_gain
   ))
   else $error("rate_adapter: gain moved on hold");
+
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |=> agc_gain == 16'd4096)
+  else $error("rate_adapter: reset did not return the gain to one");
 
   assert property (@(posedge clk) disable iff (!armed || !rst_n) cold_start |=> !agc_settled)
   else $error("rate_adapter: settled right after a cold start");

@@ -232,6 +232,27 @@ async def test_agc_hold_and_cold_start(dut):
 
 
 @cocotb.test()
+async def test_reset_during_hold(dut):
+    """rst_n of one to three cycles while the gain is held returns it to one, with the checker bound."""
+    rng = np.random.default_rng(29)
+    bench = Bench(dut)
+    par = bench.par
+    await bench.reset()
+    for low_cycles in (1, 2, 3):
+        bench.hold = 0
+        for _ in range(120):
+            await bench.cycle(*gaussian(rng, par, 20.0))
+        assert bench.outputs[-1]["gain"] > 4096 * 2
+        bench.hold = 1
+        for _ in range(10):
+            await bench.cycle(*gaussian(rng, par, 150.0))
+        await bench.reset(low_cycles, traffic=lambda: gaussian(rng, par, 150.0)[0])
+        for _ in range(20):
+            got = await bench.cycle(*gaussian(rng, par, 150.0))
+            assert got["gain"] == 4096, f"gain {got['gain']} after {low_cycles} reset cycles on hold"
+
+
+@cocotb.test()
 async def test_low_power_flag(dut):
     """Low-power flag on every sample of exactly the blocks whose own power is below threshold."""
     rng = np.random.default_rng(24)
