@@ -171,6 +171,15 @@ phase, and a read returns the register as it stood in that cycle. Byte strobes a
 every writable field, and a field that spans bytes takes each of its bytes from its own strobe.
 Writes to read-only registers are ignored and complete without an error.
 
+The datapath's status reaches the register block through one stage of registers, so the ``STATUS``
+fields, the ``ACTIVE_*`` registers and every readout show the datapath as it stood in the cycle
+before the first access cycle. The fields of one read, and ``ACTIVE_*`` against ``LINK_STATE``,
+therefore always come from the same cycle. ``rst_n`` clears this copy together with the datapath, so
+a read whose first access cycle follows an ``rst_n`` cycle returns the reset values, while
+``preset_n`` leaves it running. ``DATAPATH_READY`` is taken in the first access cycle itself,
+because it tells whether the window accepts an access in that cycle. An interrupt cause is set in
+``IRQ_STATUS`` one cycle after the status change that raised it can be read.
+
 The 64 KiB map has two halves. The lower half holds the registers below. The upper half
 (``0x8000`` to ``0xFFFF``) is the datapath window, which is routed to the datapath and holds the
 histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``).
@@ -688,9 +697,11 @@ lock the link state shows the mode change (10) for 77 cycles in the full build a
 reduced one, every loop holds, the datapath keeps the old mode, the ``ACTIVE_*`` registers show the
 old set and ``COMMIT_PENDING`` stays set. In the cycle after the drain the whole set is applied
 together with the cold start, ``COMMIT_DONE`` and ``COLD_START`` are raised together and
-``COMMIT_PENDING`` clears. Without frame lock and with no frame in progress the set is applied with
-a cold start at once. During a fade such a set waits, and it is taken at the first apply point after
-the fade has ended. The supervisor section gives the frame counts behind these numbers.
+``COMMIT_PENDING`` clears. For example, ``STATUS`` reads ``0x31A`` through the drain of a locked
+link, up to and including a read whose first access cycle is the cycle after the drain, and no read
+returns link state 10 with ``COMMIT_PENDING`` clear. Without frame lock and with no frame in
+progress the set is applied with a cold start at once. During a fade such a set waits, and it is
+taken at the first apply point after the fade has ended. The supervisor section gives the frame counts behind these numbers.
 
 When ``rst_n`` is released, the active configuration is loaded from the committed set in the first
 cycle after the release. A configuration therefore takes effect only through a commit, and one
@@ -781,7 +792,8 @@ refused write changes nothing. The read data of an access whose datapath is rese
      - ``pslverr``
    * - ``0xC008``, ``0xC108``
      - ``CLIP_LOG_LENGTH``, ``FADE_LOG_LENGTH``
-     - Length of the oldest entry in cycles, and the entry leaves the log
+     - Length of the oldest entry in cycles, and the entry leaves the log when the read ends with
+       ``pready``
      - ``pslverr``
 
 Every other window address completes with ``pslverr``. Counts, ``HIST_SAMPLES`` and lengths
@@ -808,7 +820,9 @@ least 1,025 cycles after A reads the cleared histograms, and one at A + 1,024 st
 
 A log holds up to 64 entries. An entry that finds its log full is dropped, which sets ``OVERFLOW``
 and raises ``LOG_OVERFLOW``. A read of the time or length of an empty log completes with
-``pslverr``.
+``pslverr``. A length read takes its entry off the log in the cycle in which its ``pready`` is high.
+An access that ends without ``pready`` because ``preset_n`` cut it has taken nothing, so the read
+that is served after the reset returns the same entry.
 
 Requests that meet
 ------------------
@@ -845,8 +859,8 @@ Requests that meet
    * - Mode change pending when loss of signal is declared
      - The set waits through the fade, and the first apply point after it takes it
    * - ``preset_n`` during an access
-     - The access ends without ``pready``. If the requester still holds it after the reset, it is
-       served as a new access.
+     - The access ends without ``pready`` and takes no log entry. If the requester still holds it
+       after the reset, it is served as a new access.
    * - ``rst_n`` during a window access
      - The access completes with ``pslverr``
    * - Register read and a status change in the same cycle

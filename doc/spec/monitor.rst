@@ -19,7 +19,8 @@ rst_n     in        Synchronous datapath reset, active low
 cpe_tap   monitor   ``scv_sym_if`` after the phase estimator, not used
 frame_tap monitor   ``scv_sym_if`` after the frame unit, source of the noise estimate
 control   monitor   ``scv_ctrl_if``: status and center taps in, noise variance and LLR scale out
-registers datapath  ``scv_reg_if``: requests in, status, events, ready and window answers out
+registers datapath  ``scv_reg_if``: requests and completions in, status, events, ready and window
+                    answers out
 ========= ========= ======================================================================
 
 Parameters: ``LANES`` (65 or 9), ``MON_LANES`` (sampled lanes per polarization, 4) and
@@ -230,6 +231,13 @@ entry is dropped even if the same cycle pops one, because the fill is taken at t
 cycle. ``OVERFLOW`` is cleared by a window write of 1 to it, and a drop in the cycle of the clear
 leaves it set. ``rst_n`` empties both logs and clears both bits.
 
+A length read does not pop at once. Its request goes down a two-stage shift register, and the
+entry leaves the log in the cycle in which ``window_done`` arrives, which the register block raises
+with the ``pready`` of that access, two cycles after the request. When ``preset_n`` cuts the access
+short, ``window_done`` never comes, and the same entry answers the read that is served after the
+reset. The entry was read from the RAM in the request cycle, and nothing else moves the head in the
+meantime, so the pop always takes the entry that was returned.
+
 Datapath window
 ---------------
 
@@ -267,7 +275,7 @@ answers every request in that cycle with exactly one of ``window_ack`` and ``win
      - Error
    * - ``0x1002``, ``0x1042``
      - Length of the oldest entry
-     - Length, and the entry leaves the log, error if the log is empty
+     - Length, and the entry leaves the log with ``window_done``, error if the log is empty
      - Error
 
 Every other word of the window is answered with an error. A window read of the histogram area,
@@ -358,7 +366,8 @@ bound. The noise test compares against ``noise_model.py`` and the other tests ag
        histograms equals the model
    * - ``clip_and_fade_logs``
      - 4,000 cycles of clip bursts and fades with reads of status, times and lengths against the
-       model, then 2,000 cycles without reads until the clip log overflows, the interrupt cause one
+       model, the bench ending every answered access with ``window_done`` as the register block
+       does and the model popping two cycles after a length read, then 2,000 cycles without reads until the clip log overflows, the interrupt cause one
        cycle after every drop, clearing ``OVERFLOW`` and a clear that meets a drop, writes refused,
        both logs drained in order, empty reads refused, and ``rst_n`` with a read in the first
        cycle after it
@@ -392,15 +401,19 @@ seen as software sees it.
      - 66 clip bursts and a fade of 100 cycles, ``LOG_OVERFLOW`` on ``irq``, the log status, the
        64 oldest entries with their times in order, an empty read refused, the fade entry, and
        both clears
+   * - ``log_read_over_preset``
+     - Entries of 1, 2 and 3 cycles in each log, and a length read cut by ``preset_n`` in the first
+       or second cycle after its first access cycle, for one to three cycles, held by the
+       requester. The served read returns 1, the next two 2 and 3, and the log is then empty
 
 The checker ``scv_monitor_checker`` asserts the one-cycle window answer, that no answer comes
 without a request, that ready stays high and is low after a reset cycle, the event merge including
 dropped log entries, that no sample is taken during a sweep or a histogram read, the fill bound of
-both logs, no pop from an empty log, the sticky overflow bit, and that the Jones snapshot changes
+both logs, no pop from an empty log, no pop without ``window_done``, the sticky overflow bit, and that the Jones snapshot changes
 only on a capture. ``scv_ram_checker`` asserts that every RAM access stays below the wrapper's
 ``DEPTH``.
 
-Result of the last run: 8 and 4 passed, 0 failed. Line coverage of ``rtl/monitor`` in the first
+Result of the last run: 9 and 5 passed, 0 failed. Line coverage of ``rtl/monitor`` in the first
 run is 98.8% (477 of 483) and branch coverage 96.4%. Not run: the full-size build (65 lanes), which
 only changes the frame-start OR, and the window through the top level. ``histogram_counts`` was
 run once, before the deferred sample, with the RAM wrappers mapped onto the simulation models of

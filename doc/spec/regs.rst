@@ -4,8 +4,8 @@ Register block
 The register block (``scv_regs``) is the APB4 completer of the design. It holds the shadow
 configuration, the committed set, the interrupt status and mask, the histogram source, and the
 ``irq`` line, and it reads the active configuration and the status from the datapath through
-``scv_reg_if``. It runs on
-``preset_n`` and only observes ``rst_n``, which closes the datapath window and refuses commits. The
+``scv_reg_if``. It runs on ``preset_n``. ``rst_n`` closes the datapath window, refuses commits and
+clears the status copy described below. The
 register map, the access rules and the outcome of every pair of requests that can meet are in the
 interface document, and this section covers how the block is built.
 
@@ -23,8 +23,9 @@ pwdata, pstrb, pprot            in        Write data and byte strobes; ``pprot``
 pready, prdata, pslverr         out       Registered APB4 response
 irq                             out       Registered OR of the enabled interrupt status bits
 registers                       regs      ``scv_reg_if``: shadow, committed set, commit, histogram
-                                          source, clear and capture requests out, active, status,
-                                          events in
+                                          source, clear and capture requests, window requests and
+                                          completions out, active, status, events and window
+                                          answers in
 =============================== ========= =============================================================
 
 Access handshake
@@ -55,13 +56,32 @@ their register at the end of the first access cycle.
        error.
    * - ``APB_DONE``
      - 1 cycle
-     - ``pready`` high with ``prdata`` and ``pslverr``
+     - ``pready`` high with ``prdata`` and ``pslverr``, and ``window_done`` high if the datapath
+       acknowledged a window access
 
 The window protocol is fixed at one cycle: the datapath answers a request in the cycle after
 ``window_req``. Because the register block expects the answer in exactly that cycle, a stale answer
 after a ``preset_n`` pulse lands while the block is idle and is ignored, and a datapath reset in
 flight can never hang the bus. A window access is sent only when ``rst_n`` is high,
 ``datapath_ready`` is set and a write has all four strobes set.
+
+``window_done`` tells the datapath that an access it acknowledged has ended with ``pready``, two
+cycles after ``window_req``. The monitor takes a log entry off only then. A ``preset_n`` pulse in
+``APB_REQUEST`` or ``APB_WAIT`` resets the state before ``pready``, so there is no ``window_done``
+and the entry stays for the read that the requester repeats after the reset.
+
+Status copy
+-----------
+
+``LINK_STATE``, ``FRAME_LOCKED``, ``FADE`` and every readout come from the monitor's status
+snapshot, which is registered once from its sources. The active configuration and the pending flag
+come from the supervisor, and we register them once too (``active_snapshot``,
+``pending_snapshot``), so a read never mixes two cycles. Without this a read at the end of a
+mode-change drain could see the drain's link state next to a cleared ``COMMIT_PENDING``. The copy
+belongs with the datapath's status, so ``rst_n`` resets it in the same cycle as the snapshot and
+``preset_n`` does not touch it. A read right after ``preset_n`` therefore still shows the running
+mode. ``DATAPATH_READY`` is read straight from the monitor, because it is the window's own gate in
+the access cycle.
 
 Address decode
 --------------
@@ -77,8 +97,8 @@ Each shadow field sits in one register and takes each of its bytes from its own 
 refuse values that the datapath cannot run: a write of 3 to ``RATE``, a write of a ``CPE_N``
 outside 2 to 8 and a write of a ``CFG_DOPPLER.WINDOW`` outside 13 to 26 leave that field unchanged,
 while the other fields of the same write are taken. The
-active registers read ``registers.active`` through the same packing as the shadow, so the two layouts
-cannot drift apart.
+active registers read the status copy of ``registers.active`` through the same packing as the
+shadow, so the two layouts cannot drift apart.
 
 ``JONES_CONTROL.CAPTURE`` and ``HIST_COMMAND.CLEAR`` work like ``COMMIT`` below: a write of 1 with
 ``pstrb[0]`` gives a one-cycle ``jones_capture`` or ``hist_clear`` pulse in the cycle after the first
@@ -158,9 +178,15 @@ the register header.
        its strobe, both registers reading zero, ``HIST_CONTROL.POL`` with its strobe, the line and
        pulses low during ``preset_n`` and ``hist_pol`` back to X after it, a capture in the first
        cycle after ``preset_n`` and a clear while ``rst_n`` is low
+   * - ``status_from_one_cycle``
+     - A stand-in supervisor and snapshot at the end of a mode-change drain, with ``STATUS`` and
+       ``ACTIVE_MODE`` read at first access cycles from three before to three after the change,
+       each showing the cycle before its first access cycle, then reads right after ``preset_n``
+       (running set) and in and right after a one-cycle ``rst_n`` (running, then reset values)
 
-Result of the last run: 10 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
+Result of the last run: 11 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
 (setup then access, access held until ``pready``, ``pready`` only in an access and for one cycle,
 ``pslverr`` only with ``pready``, nothing while ``preset_n`` is low), the one-cycle window request,
-that a cause always lands in the status, that ``irq`` follows the enabled status, and that the
-capture and clear requests are one-cycle pulses that follow a write and stay low in reset.
+``window_done`` only with the error-free ``pready`` two cycles after a request, that a cause always
+lands in the status, that ``irq`` follows the enabled status, and that the capture and clear
+requests are one-cycle pulses that follow a write and stay low in reset.

@@ -338,7 +338,7 @@
 #define SCV_HIST_CONSTELLATION_BIN(i_index, q_index) \
   (SCV_HIST_CONSTELLATION + 4u * (32u * (q_index) + (i_index)))
 
-/* Logs: status, then the oldest entry's start time and length; reading the length pops it */
+/* Logs: status, then the oldest entry's start time and length; a completed length read pops it */
 #define SCV_CLIP_LOG_STATUS 0xc000u
 #define SCV_CLIP_LOG_TIME 0xc004u
 #define SCV_CLIP_LOG_LENGTH 0xc008u
