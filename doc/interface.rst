@@ -177,8 +177,9 @@ before the first access cycle. The fields of one read, and ``ACTIVE_*`` against 
 therefore always come from the same cycle. ``rst_n`` clears this copy together with the datapath, so
 a read whose first access cycle follows an ``rst_n`` cycle returns the reset values, while
 ``preset_n`` leaves it running. ``DATAPATH_READY`` is taken in the first access cycle itself,
-because it tells whether the window accepts an access in that cycle. An interrupt cause is set in
-``IRQ_STATUS`` one cycle after the status change that raised it can be read.
+because it tells whether the window accepts an access in that cycle. A cause that comes with a
+change of ``LINK_STATE``, ``FADE``, ``COMMIT_PENDING`` or ``ACTIVE_*`` (``COMMIT_DONE``, for
+example) is set in ``IRQ_STATUS`` one cycle after that change can be read.
 
 The 64 KiB map has two halves. The lower half holds the registers below. The upper half
 (``0x8000`` to ``0xFFFF``) is the datapath window, which is routed to the datapath and holds the
