@@ -301,7 +301,8 @@ receiver input, PDL in the receiver front end, the front-end low-pass with timin
 lane skew, DC offsets, I/Q imbalance, and 8-bit quantization with clipping at a set loading (full
 scale over signal RMS). A fade scales the signal ahead of the noise, so it lowers the SNR. Noise is
 added ahead of the PDL element, so that a 3 dB PDL does not cost an ideal receiver 0.47 to 1.15 dB
-of SNR. The penalty test also reports the figure with PDL ahead of the noise, without a target.
+of SNR. The penalty test also holds the design to the model with PDL ahead of the noise, and reports
+the figure against theory in that order without a target.
 ``doc/verification.rst`` gives the test plan.
 
 Implementation penalty budget
