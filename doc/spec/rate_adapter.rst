@@ -301,8 +301,9 @@ fixed latency from a block that goes on to its output unless a rate change drops
 in the 13 cycles after a rate change, no valid output after a reset cycle,
 decimated blocks never in consecutive cycles, the power leaving with its block, unchanged
 saturation flags, a uniform low-power flag that agrees with the power and threshold, the gain
-range, the gain frozen on hold unless a warm start loads it, settled low after a cold or warm
-start, and the gain returned to 1.0 after a cold start.
+range, the gain frozen on hold unless a warm start loads it or ``rst_n`` was low in one of the two
+cycles before, settled low after a cold or warm start, and the gain returned to 1.0 after a cold
+start and after a reset cycle.
 
 ================================ ========================================================
 Test                             What it checks
@@ -313,6 +314,8 @@ test_agc_step                    Input RMS of 30, 120 and 8: output RMS within 0
                                  the target, settled within 128 cycles of each step
 test_agc_hold_and_cold_start     Gain and settled frozen on hold and with agc_run low,
                                  cold start returns 4096
+test_reset_during_hold           rst_n of one, two and three cycles while the gain is held,
+                                 the gain 4096 in the 20 cycles after each
 test_low_power_flag              Flag on every sample of exactly the blocks below a
                                  threshold that changes midway, with bubbles
 test_clipped_burst_after_fade    A full-scale clipped burst after a fade reads 288, never
@@ -340,7 +343,7 @@ test_decimated_reset_mid_stream  Reset under traffic at /2 and /4, first output 
 test_gain_limits                 The accumulator clamps at 1/16 and at 15.66
 ================================ ========================================================
 
-All fifteen tests run in CI on the reduced build (``make test-rate_adapter``, about two minutes
+All sixteen tests run in CI on the reduced build (``make test-rate_adapter``, about two minutes
 with the build), and all pass. The power, step, /2, /4 and mode-change tests also run on the
 full-size build outside CI (``make test-rate_adapter-full``), and all five pass. The unit's own
 test run collects line and branch coverage.
