@@ -74,3 +74,22 @@ module scv_cpe_hold_cover (
   unsupported_before_first_estimate: cover property (block_valid && held_before_reliable);
 
 endmodule
+
+module scv_cpe_lean_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic block_valid,
+    input logic run_from_previous_block,
+    input logic limit_at_floor
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Lanes 0 to 2 flagged by a run that started in the previous block
+  lean_run_across_block_edge: cover property (block_valid && run_from_previous_block);
+  lean_limit_at_floor: cover property (block_valid && limit_at_floor);
+
+endmodule

@@ -27,3 +27,11 @@ bind scv_cpe_hold scv_cpe_hold_cover u_hold_cover (
         || (!estimate_clean[1][0] && carry_valid[1])),
     .held_before_reliable(|(~estimate_clean & ~held_valid))
 );
+
+bind scv_cpe_lean scv_cpe_lean_cover u_lean_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .block_valid(valid_run),
+    .run_from_previous_block(|previous_rise || |previous_fall),
+    .limit_at_floor(limit_now[0] == FLOOR || limit_now[1] == FLOOR)
+);

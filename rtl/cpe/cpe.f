@@ -8,6 +8,7 @@ rtl/cpe/scv_cpe_tree.sv
 rtl/cpe/scv_cpe_hold.sv
 rtl/cpe/scv_cpe_unwrap.sv
 rtl/cpe/scv_cpe_excursion.sv
+rtl/cpe/scv_cpe_lean.sv
 rtl/cpe/scv_cpe_phasor_part.sv
 rtl/cpe/scv_cpe_phasor.sv
 rtl/cpe/scv_cpe_dd_err.sv

@@ -2,8 +2,9 @@
 // angle cells in the fourth-power (QPSK) or squared (BPSK) domain, a window without a symbol free
 // of saturation and burst keeps the last such estimate, and the result is unwrapped with jump
 // numbers. The output block lags the input block by CPE_LAG symbols, taken from a 16-symbol history
-// that spans as many earlier valid blocks as it needs. The decision-directed error of every output
-// symbol goes back to the equalizer.
+// that spans as many earlier valid blocks as it needs. Doubt flags mark estimates that may have
+// slipped or missed a carrier excursion, and the decision-directed error of every output symbol goes
+// back to the equalizer.
 module scv_cpe
   import scv_pkg::*;
 #(
@@ -30,6 +31,7 @@ module scv_cpe
   localparam int UNWRAP_STAGE = 13;
   localparam int DECISION_STAGE = 14;
   localparam int OUT_ALIGN = CPE_LAT - DECISION_STAGE;
+  localparam int LEAN_AHEAD = 3;
   localparam int ERR_LATENCY = CPE_ERR_LAT - DECISION_STAGE;
   localparam scv_flags_t ABSENT_FLAGS = '{erased: 1'b1, default: 1'b0};
 
@@ -98,7 +100,13 @@ module scv_cpe
   logic [POLS-1:0][LANES-1:0][FRACTION_W-1:0] near_position_q;
   logic [POLS-1:0][LANES-1:0] near_valid_q;
   logic [POLS-1:0] quiet, quiet_q;
-  logic [POLS-1:0][LANES-1:0] flagged;
+  logic setting_changed, setting_unsettled;
+
+  // Residuals of the lean rule, with the symbols that follow the block
+  logic [POLS-1:0][LEAN_AHEAD-1:0][PSI_W-1:0] ahead_psi, ahead_psi_q;
+  logic [POLS-1:0][LEAN_AHEAD-1:0] ahead_clean, ahead_clean_q;
+  logic [POLS-1:0][LANES+LEAN_AHEAD-1:0][PSI_W-1:0] lean_psi;
+  logic [POLS-1:0][LANES+LEAN_AHEAD-1:0] lean_clean;
 
   // Phase and decision
   logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] gamma, gamma_q;
@@ -302,6 +310,25 @@ module scv_cpe
       .out(lane_payload_q)
   );
 
+  // The lean rule also needs the symbols that follow the output block
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < LEAN_AHEAD; j++) begin
+        ahead_psi[p][j] = window_psi[p][LANES+CPE_LAG+j];
+        ahead_clean[p][j] = !window_flags[p][LANES+CPE_LAG+j].sat && !window_flags[p][LANES+CPE_LAG+j].burst;
+      end
+    end
+  end
+
+  scv_cpe_delay #(
+      .WIDTH($bits(ahead_psi) + $bits(ahead_clean)),
+      .DEPTH(UNWRAP_STAGE - LEAF_STAGE)
+  ) u_ahead_delay (
+      .clk(clk),
+      .in ({ahead_psi, ahead_clean}),
+      .out({ahead_psi_q, ahead_clean_q})
+  );
+
   // Unwrapping
   scv_cpe_unwrap #(
       .LANES(LANES)
@@ -393,25 +420,41 @@ module scv_cpe
       .near_position(near_position_q),
       .near_valid(near_valid_q),
       .quiet(quiet_q),
-      .excursion(doubt.excursion)
+      .excursion(doubt.excursion),
+      .setting_changed(setting_changed),
+      .setting_unsettled(setting_unsettled)
   );
 
-  scv_cpe_delay #(
-      .WIDTH($bits(doubt_q)),
-      .DEPTH(1)
-  ) u_step_delay (
-      .clk(clk),
-      .in (doubt_q),
-      .out(flagged)
-  );
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int i = 0; i < LANES; i++) begin
+        lean_psi[p][i] = lane_payload_q.psi[p][i];
+        lean_clean[p][i] = lane_payload_q.present[p][i] && !lane_payload_q.flags[p][i].sat
+            && !lane_payload_q.flags[p][i].burst;
+      end
+      for (int j = 0; j < LEAN_AHEAD; j++) begin
+        lean_psi[p][LANES+j] = ahead_psi_q[p][j];
+        lean_clean[p][LANES+j] = ahead_clean_q[p][j];
+      end
+    end
+  end
 
-  scv_cpe_delay #(
-      .WIDTH($bits(flagged)),
-      .DEPTH(OUT_ALIGN - 1)
-  ) u_step_out_delay (
+  scv_cpe_lean #(
+      .LANES(LANES)
+  ) u_lean (
       .clk(clk),
-      .in (flagged),
-      .out(doubt.step)
+      .rst_n(rst_n),
+      .in_valid(stage_valid[UNWRAP_STAGE]),
+      .in_modulation(stage_modulation[UNWRAP_STAGE]),
+      .fraction(fraction),
+      .fraction_usable(fraction_valid & fraction_clean),
+      .psi(lean_psi),
+      .psi_clean(lean_clean),
+      .quiet(quiet),
+      .step(doubt_q),
+      .setting_changed(setting_changed),
+      .setting_unsettled(setting_unsettled),
+      .step_out(doubt.step)
   );
 
   // Output alignment

@@ -21,7 +21,9 @@ module scv_cpe_excursion
     input logic [POLS-1:0][LANES-1:0][NEAR_W-1:0] near_position,
     input logic [POLS-1:0][LANES-1:0] near_valid,
     input logic [POLS-1:0] quiet,
-    output logic [POLS-1:0][LANES-1:0] excursion
+    output logic [POLS-1:0][LANES-1:0] excursion,
+    output logic setting_changed,
+    output logic setting_unsettled
 );
 
   localparam int SPAN = 8;
@@ -150,6 +152,9 @@ module scv_cpe_excursion
   assign changed = last_known && (stage_window != last_window || stage_modulation != last_modulation);
   assign unsettled = changed
       || (prior_known && (stage_window != prior_window || stage_modulation != prior_modulation));
+
+  assign setting_changed = changed;
+  assign setting_unsettled = unsettled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

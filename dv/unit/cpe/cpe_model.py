@@ -13,6 +13,14 @@ STEP_LOW = 192
 STEP_HIGH = 320
 NARROW_STEP_LOW = 128
 NARROW_STEP_HIGH = 384
+LEAN_RUN = 4
+LEAN_REFERENCES = 9
+LEAN_MIN = 96
+LEAN_ECHO = 20
+LEAN_FOLDED = 232
+LEAN_SCALE = 104
+LEAN_FLOOR = 320
+LEAN_CEILING = 896
 ANGLE_W = 8
 SAT = 0x01
 LOW_POWER = 0x02
@@ -118,7 +126,8 @@ class CpeModel:
                       "early_excursions": 0, "unsupported": 0, "held": 0, "held_across_blocks": 0,
                       "held_before_reliable": 0, "burst_leaves": 0,
                       "restarted_levels": 0, "quiet_levels": 0, "near_excursions": 0, "floor_limits": 0, "scaled_limits": 0,
-                      "ceiling_limits": 0}
+                      "ceiling_limits": 0, "lean_flags": 0, "lean_only": 0, "lean_early": 0,
+                      "lean_floor": 0, "lean_echoes": 0}
         self.reset()
 
     def reset(self):
@@ -145,6 +154,16 @@ class CpeModel:
         self.carry = np.zeros(2, dtype=np.int64)
         self.prev_u = np.zeros((2, SPAN), dtype=np.int64)
         self.prev_uv = np.zeros((2, SPAN), dtype=bool)
+        self.prev_ref = np.zeros((2, LEAN_REFERENCES), dtype=np.int64)
+        self.prev_ref_usable = np.zeros((2, LEAN_REFERENCES), dtype=bool)
+        self.prev_rise = np.zeros((2, LEAN_RUN - 1), dtype=bool)
+        self.prev_fall = np.zeros((2, LEAN_RUN - 1), dtype=bool)
+        self.prev_source_rise = np.zeros((2, LEAN_ECHO), dtype=bool)
+        self.prev_source_fall = np.zeros((2, LEAN_ECHO), dtype=bool)
+        self.lean_level = np.full(2, (1 << (10 + self.level_shift)) - 1, dtype=np.int64)
+        self.lean_pending = [None, None]
+        self.lean_limit = np.full(2, LEAN_CEILING, dtype=np.int64)
+        self.lean_formed = np.full(2, LEAN_CEILING, dtype=np.int64)
 
     def block(self, data, flags, nco, tag, bpsk, cpe_n):
         """data[pol][lane][re/im] signed, flags[pol][lane], nco[lane]; returns one output block."""
@@ -174,8 +193,8 @@ class CpeModel:
         x_clean = x_r & x_v & ((x_flags & BURST) == 0)
 
         out_x = np.arange(lanes) + LAG
-        result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "step": [], "excursion": [], "phase": [],
-                  "decision": [], "err": [], "err_valid": []}
+        result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "step": [], "excursion": [], "lean": [],
+                  "phase": [], "decision": [], "err": [], "err_valid": []}
         result["data"] = x_data[:, out_x]
         result["flags"] = x_flags[:, out_x]
         for pol in range(2):
@@ -183,7 +202,13 @@ class CpeModel:
                                                                       out_x, n)
             est, est_v = self._hold(pol, est, est_v, support, clean, x_v[out_x])
             quiet = bool((x_flags[pol, out_x[:SPAN]] & LOW_POWER).any())
-            f, nj, nb, step, excursion, gamma = self._unwrap(pol, est, est_v, clean, near, near_clean, quiet, bpsk, n)
+            f, nj, nb, step, excursion, gamma, usable, unsettled, changed = self._unwrap(
+                pol, est, est_v, clean, near, near_clean, quiet, bpsk, n)
+            lean = self._lean(pol, f, usable, x_psi[pol, LAG:LAG + lanes + LEAN_RUN - 1],
+                              x_clean[pol, LAG:LAG + lanes + LEAN_RUN - 1], quiet, bpsk, unsettled, changed)
+            self.stats["lean_only"] += int(np.count_nonzero(lean & ~step & ~excursion))
+            result["lean"].append(lean & ~step & ~excursion)
+            step = step | lean
             offset = 256 if bpsk else 128
             phase = (gamma - (0 if bpsk else 128)) & 1023
             d = (2 * x_psi[pol, out_x] - gamma + offset) & 1023
@@ -296,11 +321,12 @@ class CpeModel:
         self.prev_f[pol] = f[-1]
         self.prev_v[pol] = est_v[-1]
         self.prev_w[pol] = clean[-1]
-        excursion = self._excursion(pol, (nb << 9) | f, usable, self._round(near, bpsk), near_clean, quiet, bpsk, n)
+        excursion, unsettled, changed = self._excursion(pol, (nb << 9) | f, usable, self._round(near, bpsk),
+                                                        near_clean, quiet, bpsk, n)
         self.stats["excursions"] += int(np.count_nonzero(excursion & ~step))
         self.stats["early_excursions"] += int(np.count_nonzero((excursion & ~step)[:SPAN]))
         gamma = ((nb & 1) << 9 | f) if bpsk else (nb << 8 | f >> 1)
-        return f, nj, nb, step, excursion, gamma
+        return f, nj, nb, step, excursion, gamma, usable, unsettled, changed
 
     def _excursion(self, pol, u, usable, near, near_usable, quiet, bpsk, n):
         """Net movement over SPAN symbols on the shorter arc of a turn (of a period for the N = 4 estimate that
@@ -343,6 +369,76 @@ class CpeModel:
         flagged = pair & (moved >= limit)
         if n < EXCURSION_N:
             self.stats["near_excursions"] += int(np.count_nonzero(flagged))
+        return flagged, unsettled, changed
+
+    def _lean(self, pol, f, usable, psi, clean, quiet, bpsk, unsettled, changed):
+        """Residual of each symbol against the estimate LEAN_REFERENCES symbols back, summed over runs of
+        LEAN_RUN symbols. A run whose sum reaches the limit flags those of its symbols that lean its way by
+        LEAN_MIN or more. The limit is a multiple of a level of the capped residuals, kept like the excursion
+        level, and a block takes the limit formed for the valid block before it. A run within LEAN_ECHO runs after
+        one of the other sign is left out, because there the earlier estimate has followed a returning
+        excursion. psi and clean cover the output lanes and LEAN_RUN - 1 symbols after them, and the symbol
+        angle is taken to the period of this block's modulation, also for symbols that arrived under another."""
+        lanes = self.lanes
+        references = np.concatenate([self.prev_ref[pol], f])
+        references_usable = np.concatenate([self.prev_ref_usable[pol], usable])
+        self.prev_ref[pol] = references[-LEAN_REFERENCES:]
+        self.prev_ref_usable[pol] = references_usable[-LEAN_REFERENCES:]
+        # that estimate's window has not reached the symbol at any N
+        residual = to_signed((psi << (1 if bpsk else 2)) - references[:len(psi)], 9)
+        valid = clean & references_usable[:len(psi)]
+
+        # a symbol pushed past the decision boundary folds to the far side, so each direction takes a residual
+        # at least LEAN_FOLDED the other way as its own, one period on
+        upward = np.where(residual <= -LEAN_FOLDED, residual + 512, residual)
+        downward = np.where(residual >= LEAN_FOLDED, residual - 512, residual)
+        window = np.lib.stride_tricks.sliding_window_view
+        rising_total = window(upward, LEAN_RUN).sum(axis=1)
+        falling_total = window(downward, LEAN_RUN).sum(axis=1)
+        rising_folded = window(residual <= -LEAN_FOLDED, LEAN_RUN).any(axis=1)
+        falling_folded = window(residual >= LEAN_FOLDED, LEAN_RUN).any(axis=1)
+        whole = window(valid, LEAN_RUN).all(axis=1)
+
+        shift = self.level_shift
+        limit = LEAN_CEILING if unsettled else self.lean_formed[pol]
+        formed = min(max(((self.lean_level[pol] >> shift) * LEAN_SCALE) >> 6, LEAN_FLOOR), LEAN_CEILING)
+        self.lean_formed[pol] = LEAN_CEILING if unsettled else formed
+        self.stats["lean_floor"] += int(limit == LEAN_FLOOR)
+        self.lean_limit[pol] = limit
+        pending = self.lean_pending[pol]
+        if pending == "restart":
+            self.lean_level[pol] = (1 << (10 + shift)) - 1
+        elif pending is not None:
+            self.lean_level[pol] += pending - (self.lean_level[pol] >> shift)
+        if changed:
+            self.lean_pending[pol] = "restart"
+        elif valid[:LEVEL_LANES].all() and not quiet:
+            self.lean_pending[pol] = int(np.minimum(np.abs(residual[:LEVEL_LANES]), LEVEL_CAP).sum())
+        else:
+            self.lean_pending[pol] = None
+
+        raw_rise = whole & (rising_total >= limit)
+        raw_fall = whole & (falling_total <= -limit)
+        # only a run that fired one way without a folded residual tells the direction of an excursion
+        source_rise = np.concatenate([self.prev_source_rise[pol], raw_rise & ~raw_fall & ~rising_folded])
+        source_fall = np.concatenate([self.prev_source_fall[pol], raw_fall & ~raw_rise & ~falling_folded])
+        self.prev_source_rise[pol] = source_rise[-LEAN_ECHO:]
+        self.prev_source_fall[pol] = source_fall[-LEAN_ECHO:]
+        echo_of_rise = window(source_rise[:-1], LEAN_ECHO).any(axis=1)
+        echo_of_fall = window(source_fall[:-1], LEAN_ECHO).any(axis=1)
+        self.stats["lean_echoes"] += int(np.count_nonzero(raw_rise & echo_of_fall) + np.count_nonzero(raw_fall & echo_of_rise))
+        rise = np.concatenate([self.prev_rise[pol], raw_rise & ~echo_of_fall])
+        fall = np.concatenate([self.prev_fall[pol], raw_fall & ~echo_of_rise])
+        self.prev_rise[pol] = rise[-(LEAN_RUN - 1):]
+        self.prev_fall[pol] = fall[-(LEAN_RUN - 1):]
+        own = residual[:lanes]
+        any_rise = window(rise, LEAN_RUN).any(axis=1)
+        any_fall = window(fall, LEAN_RUN).any(axis=1)
+        leans_up = (own >= LEAN_MIN) | (own <= -LEAN_FOLDED)
+        leans_down = (own <= -LEAN_MIN) | (own >= LEAN_FOLDED)
+        flagged = (leans_up & any_rise) | (leans_down & any_fall)
+        self.stats["lean_flags"] += int(np.count_nonzero(flagged))
+        self.stats["lean_early"] += int(np.count_nonzero(flagged[:LEAN_RUN - 1]))
         return flagged
 
     def _update_level(self, pol, update):

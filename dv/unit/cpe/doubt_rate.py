@@ -18,6 +18,10 @@ The third table clips bursts of 1 to 16 symbols to full scale. A clipped symbol 
 the ADC frame, which the frequency offset turns from symbol to symbol against the estimator frame.
 A burst is flagged when a flag lies within 12 symbols of it, and slips when the quadrant held after
 it differs from the one before.
+
+With --short it measures the lean rule alone: the share of symbols that the span rule erases with and
+without its flags, and the returning excursions of 1 to 8 symbols it catches on a clean link and at 14 dB.
+Such an excursion is caught when every wrong decision around it lies within 2 symbols of a step flag.
 """
 
 import argparse
@@ -34,12 +38,16 @@ SIZES = (3, 10, 25, 40, 45, 50, 60, 65, 70, 90, 110, 135, 160, 180)
 LENGTHS = (2, 3, 5, 8, 12, 19)
 SPACING = 800
 HARMFUL = 3
+SHORT_SIZES = (40, 50, 60, 65, 140)
+SHORT_LENGTHS = (1, 2, 3, 4, 6, 8)
+SHORT_LEAD = 3000
+SHORT_SPACING = 300
 
 
 def estimator(snr_db, window, lanes, phases, rng, bursts=()):
     """X polarization of the model over a carrier phase track: f, n_j, both flags, step flags, quadrant offset."""
     model = CpeModel(lanes)
-    sigma = 256 / np.sqrt(2 * 10 ** (snr_db / 10))
+    sigma = 0.0 if snr_db is None else 256 / np.sqrt(2 * 10 ** (snr_db / 10))
     blocks = len(phases) // lanes
     quadrant = rng.integers(0, 4, (2, blocks * lanes))
     z = 256 * np.exp(1j * (np.pi / 4 + quadrant * np.pi / 2 + phases[:blocks * lanes]))
@@ -51,8 +59,9 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=()):
         z[:, start:start + length] = 400 * (np.sign(turned.real) + 1j * np.sign(turned.imag)) / turn
         flags[:, start:start + length] |= SAT
     data = np.clip(np.stack([np.round(z.real), np.round(z.imag)], -1).astype(np.int64), -512, 511)
-    fields = {"f": [], "nj": [], "doubt": [], "step": [], "decision": []}
+    fields = {"f": [], "nj": [], "doubt": [], "step": [], "lean": [], "decision": []}
     limits = []
+    lean_limits = []
     for number in range(blocks):
         span = slice(number * lanes, (number + 1) * lanes)
         result = model.block(data[:, span], flags[:, span], np.zeros(lanes, dtype=np.int64), number & 255, False,
@@ -60,9 +69,11 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=()):
         for name, values in fields.items():
             values.append(result[name][0])
         limits.append(int(model.limit[0]))
+        lean_limits.append(int(model.lean_limit[0]))
     # output lane i carries the input symbol LAG symbols earlier
     out = {name: np.concatenate(values)[LAG:] for name, values in fields.items()}
     out["limit"] = np.array(limits)
+    out["lean_limit"] = np.array(lean_limits)
     out["offset"] = (out["decision"] - quadrant[0][:len(out["decision"])]) % 4
     return out
 
@@ -71,7 +82,7 @@ def wiener(rng, count, linewidth):
     return 0.3 + np.cumsum(rng.normal(0, np.sqrt(2 * np.pi * linewidth), count))
 
 
-def clean_link(snr_db, window, blocks, lanes, seed, linewidth):
+def clean_link(snr_db, window, blocks, lanes, seed, linewidth, lean_cost=False):
     rng = np.random.default_rng(seed)
     phases = wiener(rng, blocks * lanes, linewidth)
     out = estimator(snr_db, window, lanes, phases, rng)
@@ -99,6 +110,9 @@ def clean_link(snr_db, window, blocks, lanes, seed, linewidth):
         return flags[:count * INTERVAL].reshape(count, INTERVAL).any(axis=1).mean()
 
     limit = np.median(out["limit"][len(out["limit"]) // 4:]) * 90 / 512
+    if lean_cost:
+        lean_limit = np.median(out["lean_limit"][len(out["lean_limit"]) // 4:])
+        return span_share(doubt, count), span_share(doubt & ~out["lean"][SETTLE:], count), lean_limit
     return (share(step), share(doubt), span_share(doubt, count), whole_share(doubt, step, count), len(slips), caught,
             caught_both, len(step), limit)
 
@@ -174,6 +188,51 @@ def clipped_bursts(snr_db, window, lanes, seed, linewidth, blocks):
     return table
 
 
+def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
+    """Catch table of returning excursions of SHORT_LENGTHS symbols, after a lead that settles both levels."""
+    rng = np.random.default_rng(seed)
+    events = [(size, length, sign) for size in SHORT_SIZES for length in SHORT_LENGTHS for sign in (1, -1)] * repeats
+    rng.shuffle(events)
+    count = ((SHORT_LEAD + SHORT_SPACING * (len(events) + 2)) // lanes + 1) * lanes
+    phases = wiener(rng, count, linewidth)
+    starts = []
+    for number, (size, length, sign) in enumerate(events):
+        start = SHORT_LEAD + SHORT_SPACING * number + int(rng.integers(0, 40))
+        phases[start:start + length] += sign * np.radians(size)
+        starts.append(start)
+    out = estimator(snr_db, window, lanes, phases, rng)
+    table = {(size, length): [0, 0] for size in SHORT_SIZES for length in SHORT_LENGTHS}
+    for (size, length, _), start in zip(events, starts):
+        held = np.bincount(out["offset"][start - 60:start - 10], minlength=4).argmax()
+        wrong = np.flatnonzero(out["offset"][start - 10:start + length + 20] != held) + start - 10
+        if not len(wrong):
+            continue
+        flagged = np.flatnonzero(out["step"][start - 12:start + length + 24]) + start - 12
+        row = table[(size, length)]
+        row[0] += 1
+        row[1] += all(np.abs(flagged - symbol).min(initial=99) <= GUARD for symbol in wrong)
+    return table
+
+
+def lean_rule(args):
+    print(f"{'Es/N0':>8} {'N':>3} {'span':>8} {'without lean':>13} {'lean adds':>10} {'lean limit':>11}")
+    for snr_db in (9.8, 10.2, 10.5, 14.0):
+        for window in (4, 8):
+            span, without, limit = clean_link(snr_db, window, args.blocks, args.lanes, args.seed, args.linewidth, True)
+            print(f"{snr_db:>6.1f}dB {window:>3} {100 * span:>7.3f}% {100 * without:>12.3f}% "
+                  f"{100 * (span - without):>9.3f}% {limit:>11.0f}")
+    for snr_db, name in ((None, "clean link"), (14.0, "14 dB")):
+        for window in (2, 4, 8):
+            print()
+            print(f"Short excursions, {name}, N = {window}: harmful, caught")
+            print(f"{'size':>5} " + " ".join(f"{length:>8}" for length in SHORT_LENGTHS))
+            table = short_excursions(snr_db, window, args.lanes, args.seed, args.linewidth, args.repeats)
+            for size in SHORT_SIZES:
+                cells = " ".join(f"{table[(size, length)][0]:>4},{table[(size, length)][1]:>3}"
+                                 for length in SHORT_LENGTHS)
+                print(f"{size:>5} {cells}")
+
+
 def sweep(args):
     print(f"{'linewidth':>9} {'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'whole':>8} "
           f"{'slips':>6} {'caught':>7} {'by both':>8} {'limit':>6}")
@@ -200,9 +259,13 @@ def main():
     parser.add_argument("--linewidth", type=float, default=5e-5)
     parser.add_argument("--repeats", type=int, default=6)
     parser.add_argument("--sweep", action="store_true", help="every N at 9.8 and 10.5 dB, and excursions at N = 6, 8")
+    parser.add_argument("--short", action="store_true", help="cost and catch of the lean rule")
     args = parser.parse_args()
     if args.sweep:
         sweep(args)
+        return
+    if args.short:
+        lean_rule(args)
         return
     print(f"{'Es/N0':>8} {'N':>3} {'step rule':>10} {'both rules':>11} {'span':>8} {'whole':>8} {'slips':>6} "
           f"{'caught':>7} {'by both':>8} {'symbols':>8} {'limit':>6}")

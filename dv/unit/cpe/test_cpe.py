@@ -21,6 +21,9 @@ QPSK = 0
 BPSK = 1
 TIMEOUT_US = int(os.environ.get("SCV_TIMEOUT_US", "2000"))
 REACH = 2
+SHORT_ANGLES = (40, 50, 60, 140)
+SHORT_LENGTHS = (2, 3, 5, 8)
+TRAIL = 12
 
 
 def pack(values, width):
@@ -63,6 +66,7 @@ class Channel:
         self.steps = []
         self.bursts = []
         self.track = []
+        self.quadrants = []
         self.loose_flags = True
         self.low_power = False
 
@@ -86,6 +90,7 @@ class Channel:
         else:
             quadrant = self.rng.integers(0, 4, (2, lanes))
             angle = np.pi / 4 + quadrant * np.pi / 2 + phases
+        self.quadrants.append(quadrant)
         z = self.amplitude * np.exp(1j * angle)
         z += self.amplitude * self.noise * (self.rng.normal(size=z.shape) + 1j * self.rng.normal(size=z.shape))
         data = np.stack([np.round(z.real), np.round(z.imag)], axis=-1).astype(np.int64)
@@ -285,7 +290,7 @@ class Bench:
             assert np.array_equal(excursion, np.array(want["excursion"]).astype(np.int64)), \
                 f"excursion flags\n{excursion}\n{np.array(want['excursion'])}"
             doubt = step | excursion
-            self.seen.append({"phase": phase, "step": step, "excursion": excursion})
+            self.seen.append({"phase": phase, "decision": decision, "step": step, "excursion": excursion})
             self.doubts += int(np.count_nonzero(doubt))
             self.lane_zero_doubts += int(np.count_nonzero(doubt[:, 0]))
             self.checked["out"] += 1
@@ -482,6 +487,63 @@ def quadrant_offsets(bench, channel, bpsk):
     return np.round(error / period).astype(np.int64) % (1024 // period)
 
 
+def short_excursions(rng, channel, symbol, spacing):
+    """Returning excursions of every size in SHORT_ANGLES and length in SHORT_LENGTHS, both signs, in random
+    order from symbol on. They are spaced well apart, since each lifts the lean level a little and a dense
+    train would hold the limit above its floor. Returns the events as (start, length, angle) and the first
+    symbol after them."""
+    events = [(angle, length, sign) for angle in SHORT_ANGLES for length in SHORT_LENGTHS for sign in (1, -1)]
+    rng.shuffle(events)
+    placed = []
+    for angle, length, sign in events:
+        symbol += spacing + int(rng.integers(0, 9))
+        channel.steps += [(symbol, sign * np.radians(angle)), (symbol + length, -sign * np.radians(angle))]
+        placed.append((symbol, length, angle))
+    return placed, symbol + spacing
+
+
+def check_short_excursions(bench, channel, events, cpe_n):
+    """Independent of the model: every wrong decision of an excursion folded 40 degrees from a quarter turn
+    and 2 or more symbols long, or folded 30 degrees and 3 or more long, lies within 2 symbols of a step flag,
+    which the frame unit erases. No step flag lies in the 8 symbols before it, nor TRAIL or more after its
+    end. An excursion after which the estimate keeps another quadrant has made the estimator slip, which is
+    the pilots' to mend, so it only has to carry a flag. Returns the count of
+    excursions that left wrong decisions and of those that slipped."""
+    decision = np.concatenate([block["decision"] for block in bench.seen], axis=1)
+    step = np.concatenate([block["step"] for block in bench.seen], axis=1)
+    sent = np.concatenate(channel.quadrants, axis=1)
+    count = min(decision.shape[1] - LAG, sent.shape[1])
+    # input symbol s leaves on output index s + LAG
+    offset = (decision[:, LAG:LAG + count] - sent[:, :count]) % 4
+    flagged = step[:, LAG:LAG + count]
+    harmful = 0
+    slipped = 0
+    for start, length, angle in events:
+        folded = abs(angle - 90 * round(angle / 90))
+        required = (folded >= 40 and length >= 2) or (folded >= 30 and length >= 3)
+        for pol in range(2):
+            held = np.bincount(offset[pol, start - 30:start - 6], minlength=4).argmax()
+            after = np.bincount(offset[pol, start + length + 20:start + length + 30], minlength=4).argmax()
+            wrong = np.flatnonzero(offset[pol, start - 6:start + length + 20] != held) + start - 6
+            harmful += bool(len(wrong))
+            if after != held:
+                slipped += 1
+                assert flagged[pol, start - 2:start + length + 20].any(), \
+                    f"slip after {angle} degrees over {length} from {start} unflagged, polarization {pol}, N = {cpe_n}"
+                continue
+            assert not flagged[pol, start - 8:start].any(), \
+                f"step flag ahead of {angle} degrees over {length} from {start}, polarization {pol}, N = {cpe_n}"
+            assert not flagged[pol, start + length + TRAIL:start + length + 30].any(), \
+                f"step flag trails {angle} degrees over {length} from {start}, polarization {pol}, N = {cpe_n}"
+            if not required:
+                continue
+            for symbol in wrong:
+                assert flagged[pol, symbol - 2:symbol + 3].any(), \
+                    f"wrong decision at symbol {symbol} unflagged, {angle} degrees over {length} from {start}, " \
+                    f"polarization {pol}, N = {cpe_n}"
+    return harmful, slipped
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_burst_neighbours(dut):
     """Clipped bursts of 2N - 3 to 2N + 4 symbols at random angles, with the burst flag on the two symbols on
@@ -644,6 +706,16 @@ async def test_excursion_limit(dut):
             # output index k carries input symbol k - LAG
             near = excursion[:, start + LAG - 4:start + LAG + 18 + 12]
             assert near.any(axis=1).all(), f"excursion at symbol {start} unflagged at N = {cpe_n}"
+
+        # Short returning excursions on the settled link, which only the lean rule sees
+        events, symbol = short_excursions(rng, channel, channel.symbol, 80)
+        before = bench.model.stats["lean_only"]
+        tag = await run_traffic(bench, rng, channel, (symbol - channel.symbol) // lanes + 4, QPSK, cpe_n, tag=tag,
+                                bubble_rate=0.1)
+        await bench.drain()
+        harmful, slipped = check_short_excursions(bench, channel, events, cpe_n)
+        dut._log.info(f"N = {cpe_n}: {harmful} short excursions left wrong decisions, {slipped} slipped")
+        assert harmful > 0 and bench.model.stats["lean_only"] > before, "no flag of the lean rule alone"
         before = bench.model.stats["scaled_limits"]
         channel.noise = 0.2
         tag = await run_traffic(bench, rng, channel, 300, QPSK, cpe_n, tag=tag, bubble_rate=0.1)
@@ -655,6 +727,41 @@ async def test_excursion_limit(dut):
     assert stats["floor_limits"] > 0, "limit never at its floor"
     assert stats["quiet_levels"] > 0, "level never held over low power"
     assert stats["near_excursions"] > 0, "no excursion flag from the estimate of N = 4"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_excursions(dut):
+    """At the SNR of BER 10^-3 (10.2 dB) and N = 8 the lean rule, once its level has settled, flags at most
+    one symbol in 1,000 where no other rule flags. On a quiet link afterwards, returning excursions of 2 to 8
+    symbols at 40 to 140 degrees leave no wrong decision more than 2 symbols from a step flag (N = 2 and 4
+    run in the excursion limit test)."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 67)
+    lanes = bench.lanes
+    cpe_n = 8
+    channel = Channel(rng, lanes, QPSK, linewidth=5e-5, offset=0.0, noise=np.sqrt(0.5 / 10 ** 1.02),
+                      sat_rate=0.0)
+    channel.loose_flags = False
+    tag = await run_traffic(bench, rng, channel, 300, QPSK, cpe_n, bubble_rate=0.1)
+    before = bench.model.stats["lean_only"]
+    tag = await run_traffic(bench, rng, channel, 300, QPSK, cpe_n, tag=tag, bubble_rate=0.1)
+    lean_only = bench.model.stats["lean_only"] - before
+    dut._log.info(f"lean flags alone at 10.2 dB: {lean_only} in {2 * 300 * lanes} symbols")
+    assert lean_only <= 2 * 300 * lanes // 1000, f"{lean_only} flags of the lean rule alone at 10.2 dB"
+    await bench.drain()
+    await bench.reset()
+
+    channel = Channel(rng, lanes, QPSK, linewidth=1e-5, offset=0.0, noise=0.05, sat_rate=0.0)
+    channel.loose_flags = False
+    events, symbol = short_excursions(rng, channel, 300 * lanes, 96)
+    await run_traffic(bench, rng, channel, symbol // lanes + 4, QPSK, cpe_n, tag=tag, bubble_rate=0.1)
+    await bench.drain()
+    harmful, slipped = check_short_excursions(bench, channel, events, cpe_n)
+    stats = bench.model.stats
+    dut._log.info(f"{harmful} short excursions left wrong decisions, {slipped} slipped, model {stats}")
+    assert stats["lean_floor"] > 0, "lean limit never at its floor"
+    assert stats["lean_early"] > 0, "no lean flag from a run that started in the previous block"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

@@ -9,7 +9,8 @@ CPE_CELL = --toplevel scv_cpe_cell_tb --module test_cpe_cell --source rtl/cpe/sc
 CPE_LINT = verilator --lint-only -Wall dv/unit/cpe/lint.vlt -f rtl/common/common.f -f rtl/cpe/cpe.f \
 	dv/unit/cpe/scv_cpe_tb.sv --top-module scv_cpe_tb
 
-.PHONY: test-cpe test-cpe-cell test-cpe-reduced test-cpe-full lint-cpe measure-cpe-doubt measure-cpe-bursts
+.PHONY: test-cpe test-cpe-cell test-cpe-reduced test-cpe-full lint-cpe measure-cpe-doubt measure-cpe-bursts \
+	measure-cpe-lean
 
 test-cpe: test-cpe-cell test-cpe-reduced
 
@@ -36,3 +37,7 @@ measure-cpe-doubt:
 # Slips after clipped bursts with burst-flagged neighbors on the model, not in CI
 measure-cpe-bursts:
 	cd dv/unit/cpe && python3 burst_slips.py
+
+# Cost and catch of the lean rule on the model, not in CI
+measure-cpe-lean:
+	cd dv/unit/cpe && python3 doubt_rate.py --short --blocks 1500 --repeats 3
