@@ -283,10 +283,12 @@ Doubtful estimates
 
 The estimate can go wrong in two ways that no pilot sees when they end before the next pilot: the
 unwrapping slips and slips back, or the carrier makes an excursion that the estimate follows only
-modulo a period and that returns. We flag a symbol as doubtful (``doubt``) when either of two rules
-holds. Both are the same in QPSK and BPSK, since f is a 9-bit fraction of the period in both.
+modulo a period and that returns. We flag a symbol as doubtful (``doubt``) when one of three rules
+holds: the step and excursion rules below, and the lean rule for short excursions (its own section
+further down). All three are the same in QPSK and BPSK, since f is a 9-bit fraction of the period in
+both.
 
-Both rules compare only estimates that were not held, that is whose windows have a clean leaf
+The step and excursion rules compare only estimates that were not held, that is whose windows have a clean leaf
 (the clean bit of the hold), and V = 1. A held estimate repeats an earlier one, so a flag on it, or on
 an estimate compared with it, would only measure how far the carrier moved while the burst lasted,
 and the frame unit would erase the interval around the burst for it. Estimates whose windows keep a
@@ -376,7 +378,8 @@ For lanes below 8 the earlier estimates of the excursion rule are the last 8 of 
 block, kept in a register per polarization (u or f4, with their usable bits), as the rule used them. Reset
 clears their bits, so the first 8 valid estimates after reset have no excursion flag, and the first
 valid estimate after reset has no step flag. The two flags leave apart, as ``doubt.step`` and
-``doubt.excursion``, in the same cycle and output lane as their symbol on ``out``.
+``doubt.excursion``, in the same cycle and output lane as their symbol on ``out``. The lean rule's
+flags leave on ``doubt.step``.
 
 A change of ``cpe_n`` or of modulation between blocks can move u and raise flags around the change.
 Flags only erase, and a change of modulation comes with a cold start.
@@ -431,7 +434,8 @@ Excursion   10.5 dB      12 dB        14 dB
 
 The limit sits at 35.0° at 10.5 dB, at 29.0° at 12 dB and on its floor of 25.3° at 14 dB (first
 table below). Most of the excursions missed at 14 dB last 2 or 3 symbols, which move a 9-symbol
-average by a third of their angle or less, so no limit above the noise sees them. At the lower rates
+average by a third of their angle or less, so no limit above the noise sees them (the lean rule
+catches part of them). At the lower rates
 the laser moves the estimate more over 8 symbols, so the limit at 14 dB is 26.4° at 15.36 GBd and
 32.0° at 7.68 GBd, and 26.0° at 20 dB at 7.68 GBd. At 7.68 GBd the band from 25° to about 32° stays
 out of reach below about 20 dB. With the fixed limit of 224
@@ -529,6 +533,146 @@ The model also clipped bursts of 1 to 16 symbols at 10.5 dB (391 at each N, the 
 flag within 12 symbols at N = 4 and 7 at N = 8, against 13 and 5 before, and the slips stayed at 3
 and 0.
 
+Short excursions
+~~~~~~~~~~~~~~~~
+
+An excursion of a few symbols that returns moves the estimate too little for the excursion rule and in
+steps too small for the step rule, yet a 50° excursion turns every one of its symbols by a quarter.
+The lean rule looks at the symbols themselves. Each symbol is compared with the estimate 9 symbols
+back, whose window has not reached it at any N, and a run of 4 symbols whose residuals lean the same
+way further than noise does is flagged. Noise gives residuals of independent sign, while an excursion
+of a degrees gives 4 residuals near its folded angle a - 90°·round(a/90°).
+
+For output lane i the residual is::
+
+   ρ(i) = 4ψ(i) - f(i-9)     QPSK, 9-bit two's complement (-256 .. 255)
+   ρ(i) = 2ψ(i) - f(i-9)     BPSK
+
+in units of 1/512 of a period. ψ is taken to the period under the block's own modulation, also for
+history symbols whose leaves were formed under another. ρ(i) is usable when the symbol's leaf is
+clean and f(i-9) has V = 1 and a clean window. Lanes below 9 take f from the last 9 estimates of the
+previous valid block, kept per polarization with their usable bits (cleared by reset). The runs of the
+last 3 lanes reach 3 symbols past the output block. Those are input lanes LANES-8 to LANES-6 of the
+current block, and their f(i-9) lie in the output block.
+
+Near the decision boundary noise puts some symbols of a run at +42° and others at -42°, which cancel
+in a plain sum. So each run is summed twice. The rising sum counts a residual of -232 or below as
+ρ + 512, and the falling sum counts one of +232 or above as ρ - 512 (232 is 40.8°)::
+
+   S↑(k) = Σ_{j=0..3} (ρ(k+j) <= -232 ? ρ(k+j) + 512 : ρ(k+j))
+   S↓(k) = Σ_{j=0..3} (ρ(k+j) >= 232 ? ρ(k+j) - 512 : ρ(k+j))
+   rise(k) = S↑(k) >= T,   fall(k) = S↓(k) <= -T,   both only when all 4 residuals are usable
+
+A lane is flagged when it lies in a run that rose or fell and leans that way itself::
+
+   up(i)   = ρ(i) >= 96 or ρ(i) <= -232
+   down(i) = ρ(i) <= -96 or ρ(i) >= 232
+   lean(i) = up(i) and rise(k) for a k in i-3 .. i, or down(i) and fall(k) for a k in i-3 .. i
+
+The runs at k = -3 to -1 are the last 3 of the previous valid block (cleared by reset). The own lean
+of 96 (16.9°) keeps the flag off the quiet symbols just before a jump, which read up to about 60
+against an estimate 9 symbols old.
+
+Once a returning excursion is over, the estimates that followed it serve as f(i-9) for up to N + 9
+more symbols, and those symbols lean the other way by up to about 25°. Such echo runs are dropped. A
+rise at k does not count when a run between k-20 and k-1 fell and neither rose nor held a residual
+folded for the falling sum, and likewise with the signs swapped. A run that needed a folded residual
+or fired both ways sits near the half period and tells no direction. The last 20 of these direction
+bits are kept from earlier valid blocks (cleared by reset). A one-way jump leaves no echo, because
+f(i-9) moves with the carrier, and two excursions of opposite sign less than 20 symbols apart lose the
+second.
+
+The limit follows the noise in the same way as the excursion limit, from a level R of its own per
+polarization::
+
+   R <- R + Σ_{i=0..7} min(|ρ(i)|, 127) - (R >> s)
+   T' = min(max(((R >> s) · 104) >> 6, 320), 896)
+
+R has the width and leak s of the excursion level and is updated after the same blocks (lanes 0 to 7
+all usable, no ``low_power``). T' is formed from R after the valid block two before, with 896 where
+the excursion limit takes its ceiling, exactly as the excursion limit is. A block is compared against
+the T' formed for the valid block before it, or against 896 when its own window or modulation differs
+from one of the two valid blocks before it. Reset sets R to all ones and the held T' to 896, and a
+change of setting restarts R as it restarts the excursion level. On a quiet link T rests on its floor
+of 320, an average residual of 14° over the run.
+
+For example, a +50° excursion over symbols k to k+3 on a quiet link folds to -40°, so ρ is about -228
+on each of them and S↓(k) about -910. Every symbol of the run leans down and is flagged, and the
+rises that follow from the estimate's own lag are echoes of it. A single turned symbol adds at most
+256 to a run, less than the floor, so it is not seen.
+
+``make measure-cpe-lean`` runs the model (65 lanes, linewidth times symbol period 5·10^-5, 3 events of
+each size, sign and length, 300 symbols apart after a lead of 3,000 symbols). An excursion counts as
+harmful when it leaves a wrong decision, and as caught when every wrong decision lies within 2 symbols
+of a step flag, the span that the frame unit erases. The table gives harmful, then caught, on a clean
+link:
+
+= ========= ====== ====== ====== ====== ====== ======
+N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 6 sym. 8 sym.
+= ========= ====== ====== ====== ====== ====== ======
+2 50°       6, 1   6, 6   6, 6   6, 6   6, 6   6, 6
+2 60°       6, 0   6, 4   6, 6   6, 6   6, 6   6, 6
+2 65°       6, 0   6, 3   6, 6   6, 6   6, 6   6, 6
+2 140°      6, 0   6, 6   6, 6   6, 6   6, 6   6, 6
+4 50°       6, 1   6, 6   6, 6   6, 6   6, 6   6, 6
+4 60°       6, 0   6, 4   6, 6   6, 6   6, 6   6, 6
+4 65°       6, 0   6, 3   6, 6   6, 6   6, 6   6, 6
+4 140°      6, 0   6, 6   6, 6   6, 6   6, 6   6, 6
+8 50°       6, 1   6, 6   6, 6   6, 6   6, 5   6, 6
+8 60°       6, 0   6, 4   6, 6   6, 6   6, 6   6, 6
+8 65°       6, 0   6, 1   6, 6   6, 6   6, 5   6, 5
+8 140°      6, 0   6, 6   6, 6   6, 6   6, 6   6, 6
+= ========= ====== ====== ====== ====== ====== ======
+
+At 14 dB the noise moves part of a 50° run across the decision boundary and the limit is about 500,
+so fewer runs are caught:
+
+= ========= ====== ====== ====== ====== ====== ======
+N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 6 sym. 8 sym.
+= ========= ====== ====== ====== ====== ====== ======
+2 40°       3, 0   3, 1   2, 0   3, 3   3, 0   3, 0
+2 50°       5, 0   5, 1   5, 2   4, 1   5, 1   4, 2
+2 60°       4, 0   6, 1   6, 3   6, 3   6, 6   5, 3
+2 65°       6, 0   6, 0   6, 1   6, 2   6, 1   6, 2
+2 140°      6, 0   6, 1   6, 2   6, 4   6, 1   6, 4
+4 40°       1, 0   3, 0   1, 0   3, 1   2, 1   1, 0
+4 50°       5, 0   6, 0   5, 4   4, 3   3, 3   5, 2
+4 60°       6, 0   6, 0   6, 4   6, 5   6, 6   6, 4
+4 65°       6, 0   6, 0   6, 1   6, 2   6, 3   6, 2
+4 140°      6, 0   6, 0   6, 4   6, 4   6, 2   6, 5
+8 40°       2, 0   3, 0   4, 1   3, 3   4, 4   0, 0
+8 50°       5, 0   6, 1   5, 4   6, 4   5, 5   6, 6
+8 60°       6, 0   6, 1   6, 3   6, 4   6, 6   6, 4
+8 65°       6, 0   6, 0   6, 1   6, 0   6, 2   6, 0
+8 140°      6, 0   6, 0   6, 4   6, 6   6, 6   6, 4
+= ========= ====== ====== ====== ====== ====== ======
+
+The 40° excursions left no wrong decision on the clean link. So the shortest excursion caught is 2
+symbols at 50° and 140°, and 3 symbols at 60° and 65°. A single turned symbol is missed (one of 6 at
+50° was caught), and of 2 symbols at 60° and 65° between a sixth and two thirds are caught.
+At 14 dB runs of 3 or more are caught about half to two thirds of the time and runs of 1 or 2 symbols
+almost never, so the bound of 25° from a quarter-turn multiple holds there only for longer excursions.
+
+The cost on a clean link is the share of symbols that the span rule erases with the rule and without
+its flags, from the same target (97,500 symbols a point, linewidth times symbol period 5·10^-5). The
+last column is the median lean limit T. The tables of ``make measure-cpe-doubt`` above leave the lean
+rule out.
+
+======== === ========== ============== =========== ======
+Es/N0    N   Span       Without lean   Lean adds   T
+======== === ========== ============== =========== ======
+9.8 dB   4   0.167 %    0.139 %        0.028 %     781
+9.8 dB   8   0.008 %    0.000 %        0.008 %     762
+10.2 dB  4   0.099 %    0.066 %        0.033 %     754
+10.2 dB  8   0.008 %    0.000 %        0.008 %     734
+10.5 dB  4   0.082 %    0.041 %        0.041 %     732
+10.5 dB  8   0.016 %    0.000 %        0.016 %     715
+14.0 dB  4   0.046 %    0.000 %        0.046 %     518
+14.0 dB  8   0.007 %    0.000 %        0.007 %     502
+======== === ========== ============== =========== ======
+
+At the SNR of BER 10^-3 the rule adds at most 0.041% at N = 4 and 0.016% at N = 8.
+
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
 
@@ -600,9 +744,10 @@ Cycle Stage
 12    Prefix sums
 13    Carry, n_b
 14    Phase and decision, u
-15    Excursion movement \|ν\|
-16    Excursion limit and flags, capped sum
-17    Level update (no output waits for it)
+14    Lean residuals ρ
+15    Excursion movement \|ν\|, lean run sums and own lean, capped \|ρ\|
+16    Excursion and lean limits and flags, capped sums
+17    Level updates (no output waits for them)
 15-16 Output alignment
 15-21 Error: angle α and NCO phasor, decision point and coefficient sums, r,
       pre-add, products, post-adds, rounding
@@ -619,6 +764,13 @@ adds of 10 + s bits. The limit of a block must come from a fixed number of earli
 flags would depend on the bubbles: when the block before came in the previous cycle, its update is
 still in cycle 17 and the level register holds the value after the block two back, and when a bubble
 came between, that value is kept in a second register (``level_before``) loaded at each update.
+
+The lean rule follows the same plan. Cycle 14 forms ρ, one 9-bit subtract. Cycle 15 folds the
+residuals for each direction and sums each run as two pairs, two adds of 10 and 11 bits. In cycle 16
+the registered limit is compared with both sums, and the echo and run ORs and the own lean give the
+flag, which is merged with the step flag into the output register. Beside it, the limit for the next
+block is formed from the level as the excursion limit is (104 is 64 + 32 + 8) and registered, so no
+multiply lies in front of the compare. The level updates in cycle 17 beside the excursion level.
 
 Verification
 ------------
@@ -672,11 +824,24 @@ carrier excursions             Jumps of 50°, 135° and 90° that return within 
                                without a step flag
 excursion limit                500 quiet blocks, ±60° excursions over 18 symbols, a fade of 256
                                blocks of noise with ``low_power``, two more such excursions 100
-                               blocks after it, then 300 noisier blocks, at N = 4 and N = 2.
-                               Apart from the model, checks that every excursion is flagged on
-                               both polarizations. Requires a limit at the floor, one between
-                               floor and ceiling, a level held over low power, and a flag from
-                               the estimate of N = 4 at N = 2
+                               blocks after it, a train of short excursions (below), then 300
+                               noisier blocks, at N = 4 and N = 2. Apart from the model, checks
+                               that every long excursion is flagged on both polarizations.
+                               Requires a limit at the floor, one between floor and ceiling, a
+                               level held over low power, a flag from the estimate of N = 4 at
+                               N = 2, and a flag of the lean rule alone
+short excursions               300 blocks at 10.2 dB and N = 8, where at most one symbol in 1,000
+                               may carry a lean flag that no other rule raises. Then, as in the
+                               excursion limit test, returning excursions of 40°, 50°, 60° and
+                               140° over 2, 3, 5 and 8 symbols, both signs, in random order, on a
+                               quiet link (noise 0.05 of the amplitude) after 300 blocks. Apart
+                               from the model, checks that every wrong decision of an excursion
+                               folded 40° and 2 or more long, or folded 30° and 3 or more long,
+                               lies within 2 symbols of a step flag, that no step flag lies in
+                               the 8 symbols before an excursion or 12 or more after its end, and
+                               that an excursion after which the estimate keeps another quadrant
+                               carries a flag. Requires a lean limit at its floor and a lean
+                               flag from a run that started in the previous block
 slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
                                from the previous block, and π/2 jumps on input block boundaries
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with
@@ -705,8 +870,9 @@ part of CI, because its simulator build takes 10 to 20 minutes.
 Run                             Tests  Passed  Line and branch coverage of the unit
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
-test-cpe-reduced (9 lanes)      13     13      not measured since the doubt flags
+test-cpe-reduced (9 lanes)      14     14      not measured since the doubt flags
 test-cpe-full (65 lanes)        12     12      not run with the noise-scaled limit
+                                               or the lean rule
 =============================== ====== ======= =====================================
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not

@@ -193,7 +193,7 @@ class CpeModel:
         x_clean = x_r & x_v & ((x_flags & BURST) == 0)
 
         out_x = np.arange(lanes) + LAG
-        result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "step": [], "excursion": [], "lean": [],
+        result = {"tag": tag, "f": [], "nj": [], "nb": [], "doubt": [], "step": [], "excursion": [], "lean": [], "step_rule": [],
                   "phase": [], "decision": [], "err": [], "err_valid": []}
         result["data"] = x_data[:, out_x]
         result["flags"] = x_flags[:, out_x]
@@ -208,6 +208,7 @@ class CpeModel:
                               x_clean[pol, LAG:LAG + lanes + LEAN_RUN - 1], quiet, bpsk, unsettled, changed)
             self.stats["lean_only"] += int(np.count_nonzero(lean & ~step & ~excursion))
             result["lean"].append(lean & ~step & ~excursion)
+            result["step_rule"].append(step)
             step = step | lean
             offset = 256 if bpsk else 128
             phase = (gamma - (0 if bpsk else 128)) & 1023

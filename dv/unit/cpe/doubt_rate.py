@@ -59,7 +59,7 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=()):
         z[:, start:start + length] = 400 * (np.sign(turned.real) + 1j * np.sign(turned.imag)) / turn
         flags[:, start:start + length] |= SAT
     data = np.clip(np.stack([np.round(z.real), np.round(z.imag)], -1).astype(np.int64), -512, 511)
-    fields = {"f": [], "nj": [], "doubt": [], "step": [], "lean": [], "decision": []}
+    fields = {"f": [], "nj": [], "doubt": [], "step": [], "step_rule": [], "lean": [], "decision": []}
     limits = []
     lean_limits = []
     for number in range(blocks):
@@ -72,6 +72,9 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=()):
         lean_limits.append(int(model.lean_limit[0]))
     # output lane i carries the input symbol LAG symbols earlier
     out = {name: np.concatenate(values)[LAG:] for name, values in fields.items()}
+    # the first tables keep to the step and excursion rules, the lean rule is measured on its own
+    out["all_step"], out["all_doubt"] = out["step"], out["doubt"]
+    out["step"], out["doubt"] = out["step_rule"], out["doubt"] & ~out["lean"]
     out["limit"] = np.array(limits)
     out["lean_limit"] = np.array(lean_limits)
     out["offset"] = (out["decision"] - quadrant[0][:len(out["decision"])]) % 4
@@ -112,7 +115,7 @@ def clean_link(snr_db, window, blocks, lanes, seed, linewidth, lean_cost=False):
     limit = np.median(out["limit"][len(out["limit"]) // 4:]) * 90 / 512
     if lean_cost:
         lean_limit = np.median(out["lean_limit"][len(out["lean_limit"]) // 4:])
-        return span_share(doubt, count), span_share(doubt & ~out["lean"][SETTLE:], count), lean_limit
+        return span_share(out["all_doubt"][SETTLE:], count), span_share(doubt, count), lean_limit
     return (share(step), share(doubt), span_share(doubt, count), whole_share(doubt, step, count), len(slips), caught,
             caught_both, len(step), limit)
 
@@ -207,7 +210,7 @@ def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
         wrong = np.flatnonzero(out["offset"][start - 10:start + length + 20] != held) + start - 10
         if not len(wrong):
             continue
-        flagged = np.flatnonzero(out["step"][start - 12:start + length + 24]) + start - 12
+        flagged = np.flatnonzero(out["all_step"][start - 12:start + length + 24]) + start - 12
         row = table[(size, length)]
         row[0] += 1
         row[1] += all(np.abs(flagged - symbol).min(initial=99) <= GUARD for symbol in wrong)
