@@ -1,7 +1,9 @@
-// Doubt table of the frame unit: per pilot slot and input polarization, whether the phase estimator
-// flagged a symbol of that slot's interval, and the offsets of the first and the last flagged symbol.
-// Excursion flags also get an entry of their own with the offset of the first one. A block that holds
-// an interval's pilot starts the entry afresh, later blocks of the interval add to it.
+// Doubt table of the frame unit: per pilot slot and input polarization, whether the phase
+// estimator flagged a symbol of that slot's interval, and the offsets of the first and the last
+// flagged symbol. Excursion flags get an entry of their own with the offset of the first one, and
+// step flags one bit for the interval and one for its pilot. A block that holds an interval's pilot
+// starts the entry afresh, later blocks of the interval add to it. Each interval also gets a moved
+// bit from the phase field at the grid symbols two apart around it.
 module scv_frame_doubt
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -16,11 +18,16 @@ module scv_frame_doubt
     input logic [POS_W-1:0] in_pos,
     input logic [POLS-1:0][LANES-1:0] in_doubt,
     input logic [POLS-1:0][LANES-1:0] in_excursion,
+    input logic [POLS-1:0][LANES-1:0] in_step,
+    input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] in_phase,
     output logic [SLOTS-1:0][POLS-1:0] table_doubt,
     output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
     output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last,
     output logic [SLOTS-1:0][POLS-1:0] table_excursion,
-    output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first
+    output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first,
+    output logic [SLOTS-1:0][POLS-1:0] table_step,
+    output logic [SLOTS-1:0][POLS-1:0] table_step_pilot,
+    output logic [SLOTS-1:0][POLS-1:0] table_moved
 );
 
   // A block touches at most SLOTS_PER_BLOCK + 1 slots counted from the slot of its lane 0, the last
@@ -37,6 +44,7 @@ module scv_frame_doubt
   logic [LANES-1:0][OFFSET_W-1:0] offset_1;
   logic [POLS-1:0][LANES-1:0] doubt_1;
   logic [POLS-1:0][LANES-1:0] excursion_1;
+  logic [POLS-1:0][LANES-1:0] step_1;
   logic [LANES-1:0] word_1;
   logic [LANES-1:0] word_opens_1;
 
@@ -52,6 +60,7 @@ module scv_frame_doubt
     base_1 <= index_slot(in_pos);
     doubt_1 <= in_doubt;
     excursion_1 <= in_excursion;
+    step_1 <= in_step;
     for (int j = 0; j < LANES; j++) begin
       logic [POS_W-1:0] index;
       index = in_pos + POS_W'(j);
@@ -71,6 +80,8 @@ module scv_frame_doubt
   logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] last;
   logic [TOUCHED-1:0][POLS-1:0] excursion;
   logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] excursion_first;
+  logic [TOUCHED-1:0][POLS-1:0] step;
+  logic [TOUCHED-1:0][POLS-1:0] step_pilot;
   logic [TOUCHED-1:0] opened;
 
   always_comb begin
@@ -79,6 +90,8 @@ module scv_frame_doubt
     last = '0;
     excursion = '0;
     excursion_first = '0;
+    step = '0;
+    step_pilot = '0;
     opened = '0;
     for (int r = 0; r < TOUCHED; r++) begin
       for (int j = LANES - 1; j >= 0; j--) begin
@@ -92,6 +105,10 @@ module scv_frame_doubt
             if (excursion_1[p][j]) begin
               excursion[r][p] = 1'b1;
               excursion_first[r][p] = offset_1[j];
+            end
+            if (step_1[p][j]) begin
+              step[r][p] = 1'b1;
+              step_pilot[r][p] = step_pilot[r][p] || opens_1[j];
             end
           end
         end
@@ -137,6 +154,8 @@ module scv_frame_doubt
       table_last <= '0;
       table_excursion <= '0;
       table_excursion_first <= '0;
+      table_step <= '0;
+      table_step_pilot <= '0;
     end else if (write_1) begin
       for (int r = 0; r < TOUCHED; r++) begin
         logic [SLOT_W-1:0] slot;
@@ -155,12 +174,85 @@ module scv_frame_doubt
             table_excursion[slot][p] <= excursion[r][p];
             table_excursion_first[slot][p] <= excursion_first[r][p];
           end
+          if (opened[r]) begin
+            table_step[slot][p] <= step[r][p];
+            table_step_pilot[slot][p] <= step_pilot[r][p];
+          end else if (step[r][p]) begin
+            table_step[slot][p] <= 1'b1;
+          end
         end
       end
       for (int p = 0; p < POLS; p++) begin
         if (word_opened || (|word_1 && !table_excursion[SLOTS-1][p])) begin
           table_excursion[SLOTS-1][p] <= word_excursion[p];
           table_excursion_first[SLOTS-1][p] <= word_excursion_first[p];
+        end
+      end
+    end
+  end
+
+  // Grid symbols of the block (every 32nd frame index, training symbols 0 and 32 included)
+  logic [4:0] grid_lane;
+  logic [SLOTS_PER_BLOCK-1:0] grid_valid_1;
+  logic [SLOTS_PER_BLOCK-1:0] grid_target_valid_1;
+  logic [SLOTS_PER_BLOCK-1:0][SLOT_W-1:0] grid_target_1;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][PHASE_W-1:0] grid_phase_1;
+
+  assign grid_lane = 5'(-in_pos);
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
+      int lane;
+      logic [POS_W-1:0] index;
+      lane  = int'(grid_lane) + PILOT_SPACING * g;
+      index = in_pos + POS_W'(lane);
+      grid_valid_1[g] <= lane < LANES;
+      grid_target_valid_1[g] <= index >= POS_W'(FIRST_PILOT + PILOT_SPACING) || index == '0;
+      grid_target_1[g] <= index == '0 ? SLOT_W'(PILOTS % SLOTS) : index_slot(index) - 1'b1;
+      for (int p = 0; p < POLS; p++) begin
+        grid_phase_1[p][g] <= '0;
+        for (int j = 0; j < LANES; j++) begin
+          if (j == lane) begin
+            grid_phase_1[p][g] <= in_phase[p][j];
+          end
+        end
+      end
+    end
+  end
+
+  // Movement of the estimate over the interval that each grid symbol closes, against the grid
+  // symbol two before it, folded to a quarter turn
+  logic [POLS-1:0][1:0][PHASE_W-1:0] grid_history;
+  logic [POLS-1:0][1:0][PHASE_W-1:0] next_history;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] moved;
+
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      logic [1:0][PHASE_W-1:0] history;
+      history = grid_history[p];
+      for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
+        logic [7:0] movement;
+        movement = 8'(grid_phase_1[p][g] - history[0]);
+        moved[p][g] = movement[7] ? 8'(-movement) >= 8'(MOVED_LIMIT) : movement >= 8'(MOVED_LIMIT);
+        if (grid_valid_1[g]) begin
+          history = {grid_phase_1[p][g], history[1]};
+        end
+      end
+      next_history[p] = history;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grid_history <= '0;
+      table_moved  <= '0;
+    end else if (write_1) begin
+      grid_history <= next_history;
+      for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
+        if (grid_valid_1[g] && grid_target_valid_1[g]) begin
+          for (int p = 0; p < POLS; p++) begin
+            table_moved[grid_target_1[g]][p] <= moved[p][g];
+          end
         end
       end
     end

@@ -40,6 +40,10 @@ module scv_frame_mark
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last,
     input logic [SLOTS-1:0][POLS-1:0] table_excursion,
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first,
+    input logic [SLOTS-1:0][POLS-1:0] table_step,
+    input logic [SLOTS-1:0][POLS-1:0] table_step_pilot,
+    input logic [SLOTS-1:0][POLS-1:0] table_moved,
+    input logic [SLOTS-1:0][POLS-1:0] table_mixed,
 
     output logic out_valid,
     output logic [TAG_W-1:0] out_tag,
@@ -132,6 +136,68 @@ module scv_frame_mark
         || (slot_changed[END_SLOT-1][POL_Y] && slot_changed[0][POL_X]);
   end
 
+  // In a differential frame only a change that no step flag of its own output explains erases. A
+  // change at pilot s is explained by a step flag in the interval before it or on the pilot itself.
+  // Pilot 0 has the training word before it, and the word has no step entry, so at the frame edges
+  // each takes its other side only.
+  logic [SLOTS-1:0][POLS-1:0] step_out;
+  logic [SLOTS-1:0][POLS-1:0] step_pilot_out;
+  logic [SLOTS-1:0][POLS-1:0] slot_jumped;
+  logic [POLS-1:0] pilot0_jumped;
+  logic [POLS-1:0] word_jumped;
+  logic [SLOTS-1:0] slot_erase_diff;
+  logic start_erase_diff;
+  logic end_erase_diff;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      step_out[s] = frame_swap ? {table_step[s][POL_X], table_step[s][POL_Y]} : table_step[s];
+      step_pilot_out[s] = frame_swap ? {table_step_pilot[s][POL_X], table_step_pilot[s][POL_Y]}
+          : table_step_pilot[s];
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_jumped[s] = slot_changed[s] & ~step_out[s] & ~step_pilot_out[(s+1)%SLOTS];
+    end
+    pilot0_jumped = slot_changed[0] & ~step_pilot_out[1];
+    word_jumped   = slot_changed[END_SLOT] & ~step_out[END_SLOT];
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_erase_diff[s] = |slot_jumped[s]
+          || (slot_jumped[(s+SLOTS-1)%SLOTS][POL_X] && slot_jumped[(s+1)%SLOTS][POL_Y])
+          || (slot_jumped[(s+SLOTS-1)%SLOTS][POL_Y] && slot_jumped[(s+1)%SLOTS][POL_X]);
+    end
+    start_erase_diff = |slot_jumped[1]
+        || (pilot0_jumped[POL_X] && slot_jumped[2][POL_Y])
+        || (pilot0_jumped[POL_Y] && slot_jumped[2][POL_X]);
+    end_erase_diff = |word_jumped
+        || (slot_jumped[END_SLOT-1][POL_X] && pilot0_jumped[POL_Y])
+        || (slot_jumped[END_SLOT-1][POL_Y] && pilot0_jumped[POL_X]);
+  end
+
+  // A pilot can read between two corrections on both outputs when the carrier turns right at it.
+  // Both outputs then confirm the same slip, from that pilot (first) or from the next one after
+  // reading it as leaning (lean), and the pilot's own disagreement is not kept against the interval
+  // on the side that the corrections already put right.
+  logic [SLOTS-1:0][POLS-1:0][1:0] slot_turn;
+  logic [SLOTS-1:0] slot_first_joint;
+  logic [SLOTS-1:0] slot_lean_joint;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int p = 0; p < POLS; p++) begin
+        slot_turn[s][p] = table_correction[s][p] - table_correction[(s+SLOTS-1)%SLOTS][p];
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      logic both;
+      both = &table_disagree[s];
+      slot_first_joint[s] = both && slot_turn[s][POL_X] == slot_turn[s][POL_Y]
+          && slot_turn[s][POL_X] != 2'd0;
+      slot_lean_joint[s] = both && slot_turn[s] == '0
+          && slot_turn[(s+1)%SLOTS][POL_X] == slot_turn[(s+1)%SLOTS][POL_Y]
+          && slot_turn[(s+1)%SLOTS][POL_X] != 2'd0;
+    end
+  end
+
   // Table entries around this block
   logic [SLOT_W-1:0] base_slot;
   logic [READS-1:0][POLS-1:0][1:0] near_correction;
@@ -145,6 +211,12 @@ module scv_frame_mark
   logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_last;
   logic [READS-1:0][POLS-1:0] near_excursion;
   logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_excursion_first;
+  logic [READS-1:0] near_change_diff;
+  logic [READS-1:0] near_first_joint;
+  logic [READS-1:0] near_lean_joint;
+  logic [READS-1:0][POLS-1:0] near_moved;
+  logic [READS-1:0][POLS-1:0] near_mixed;
+  logic [READS-1:0][POLS-1:0] near_mixed_next;
 
   assign base_slot = index_slot(position);
 
@@ -163,6 +235,12 @@ module scv_frame_mark
       near_excursion[r] = table_excursion[slot];
       near_excursion_first[r] = table_excursion_first[slot];
       near_change[r] = slot_erase[slot];
+      near_change_diff[r] = slot_erase_diff[slot];
+      near_first_joint[r] = slot_first_joint[slot];
+      near_lean_joint[r] = slot_lean_joint[slot];
+      near_moved[r] = table_moved[slot];
+      near_mixed[r] = table_mixed[slot];
+      near_mixed_next[r] = table_mixed[slot+1'b1];
     end
   end
 
@@ -194,8 +272,11 @@ module scv_frame_mark
       logic [POLS-1:0] in_span;
       logic [POLS-1:0] excursion;
       logic [POLS-1:0] excursion_before;
+      logic [POLS-1:0] supported;
       logic last_interval;
+      logic before_last;
       logic changed;
+      logic changed_diff;
       logic suspect;
       logic disagree;
       logic opening;
@@ -221,8 +302,10 @@ module scv_frame_mark
       // An excursion first flagged within the estimator's reach of the next interval's start can have
       // begun anywhere in this interval, since only its return may have been flagged. Interval 125
       // takes any flag of the training word after it, because frame index 0 is not judged as a pilot
-      // and an excursion can cross it unseen.
+      // and an excursion can cross it unseen. An estimate that stays moved marks a one-way jump,
+      // whose leading edge is the flag itself, so the interval before is kept then.
       last_interval = index >= POS_W'(FIRST_PILOT + PILOT_SPACING * (PILOTS - 1));
+      before_last   = index < POS_W'(FIRST_PILOT + PILOT_SPACING * (PILOTS - 2));
       for (int p = 0; p < POLS; p++) begin
         int source;
         logic [OFFSET_W:0] offset;
@@ -232,15 +315,23 @@ module scv_frame_mark
             && offset <= {1'b0, near_last[near][source]} + (OFFSET_W + 1)'(DOUBT_GUARD);
         excursion[p] = near_excursion[near][source];
         excursion_before[p] = near_excursion[after][source]
-            && (near_excursion_first[after][source] < reach || last_interval);
+            && (near_excursion_first[after][source] < reach || last_interval)
+            && (!near_moved[after][source] || last_interval);
+        supported[p] = !last_interval && (near_mixed[after][p] || doubt_after[p]
+            || (before_last && near_mixed_next[after][p]));
       end
 
       // A polarization step turns both outputs, so a suspect flag or a disagreeing pilot on either
       // polarization erases the interval on both. The disagreeing pilot is often the earlier sign,
       // because the other output can read its pilots right by chance until its suspect state starts.
-      changed  = last_interval ? end_erase : near_change[near];
-      suspect  = |near_suspect[near] || |near_suspect[after];
-      disagree = |near_disagree[near] || |near_disagree[after];
+      // A doubt flag of the other output also erases this one where this output's own pilots after
+      // it read mixed, or its next interval is flagged.
+      changed = last_interval ? end_erase : near_change[near];
+      changed_diff = last_interval ? end_erase_diff : opening ? start_erase_diff
+          : near_change_diff[near];
+      suspect = |near_suspect[near] || |near_suspect[after];
+      disagree = (|near_disagree[near] && !near_first_joint[near])
+          || (|near_disagree[after] && !near_lean_joint[after]);
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
@@ -254,10 +345,11 @@ module scv_frame_mark
         role_1[j].frame_last <= index == POS_W'(LAST_INDEX);
         swap_1[j] <= in_old ? frame_swap : swap;
       end
-      // A differential frame takes no correction and erases only for lock, suspect and doubt. A
-      // missed training word also erases the first interval of the frame it opens, which no pilot
-      // before it bounds. A weak pilot erases an interval only when a doubt flag lies on either
-      // side of it, which is how an estimator slip across that pilot shows.
+      // A differential frame takes no correction and erases only for lock, suspect, doubt and an
+      // unexplained change of correction. A missed training word also erases the first interval of
+      // the frame it opens, which no pilot before it bounds. A weak pilot erases an interval only
+      // when a doubt flag lies on either side of it, which is how an estimator slip across that
+      // pilot shows.
       if (in_new) begin
         correction_1[j] <= diff_decode ? '0 : table_correction[0];
       end else if (in_old) begin
@@ -266,12 +358,13 @@ module scv_frame_mark
           erased_1[j][p] <= erase_now;
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
             if (frame_diff) begin
-              erased_1[j][p] <= erase_now || suspect || doubt_here[p];
+              erased_1[j][p] <= erase_now || suspect || doubt_here[p] || changed_diff;
             end else begin
               erased_1[j][p] <= erase_now || disagree || suspect || changed
                   || (doubt[p] && in_span[p])
                   || excursion[p]
                   || excursion_before[p]
+                  || (doubt[p^1] && supported[p])
                   || (near_weak[near][p] && (doubt[p] || doubt_before[p]))
                   || (near_weak[after][p] && (doubt[p] || doubt_after[p]))
                   || (opening && table_disagree[0][p]);

@@ -62,6 +62,7 @@ module scv_frame_pilot
   logic [POLS-1:0][LANES-1:0] low_power_0;
   logic [POLS-1:0][LANES-1:0] doubt_0;
   logic [POLS-1:0][LANES-1:0] excursion_0;
+  logic [POLS-1:0][LANES-1:0] step_0;
   logic [POS_W-1:0] pos_0;
   logic [BLK_W-1:0] block_0;
   logic aligned_0;
@@ -96,6 +97,7 @@ module scv_frame_pilot
     decision_0 <= in.decision;
     doubt_0 <= doubt.step | doubt.excursion;
     excursion_0 <= doubt.excursion;
+    step_0 <= doubt.step;
     for (int p = 0; p < POLS; p++) begin
       for (int j = 0; j < LANES; j++) begin
         sat_0[p][j] <= in.flags[p][j].sat;
@@ -221,6 +223,9 @@ module scv_frame_pilot
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_strong;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_lean;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] slot_mixed;
+  logic [SLOTS_PER_BLOCK-1:0] slot_valid;
+  logic [SLOTS_PER_BLOCK-1:0][POS_W-1:0] slot_index;
 
   scv_frame_pilot_check #(
       .LANES(LANES)
@@ -242,7 +247,10 @@ module scv_frame_pilot
       .out_slip(slot_slip),
       .out_confirm(slot_confirm),
       .out_strong(slot_strong),
-      .out_lean(slot_lean)
+      .out_lean(slot_lean),
+      .out_mixed(slot_mixed),
+      .out_slot_valid(slot_valid),
+      .out_index(slot_index)
   );
 
   // The control inputs reach every slot of the slip table through the chain, so they are registered
@@ -337,6 +345,9 @@ module scv_frame_pilot
   logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last;
   logic [SLOTS-1:0][POLS-1:0] table_excursion;
   logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first;
+  logic [SLOTS-1:0][POLS-1:0] table_step;
+  logic [SLOTS-1:0][POLS-1:0] table_step_pilot;
+  logic [SLOTS-1:0][POLS-1:0] table_moved;
 
   scv_frame_doubt #(
       .LANES(LANES)
@@ -348,12 +359,53 @@ module scv_frame_pilot
       .in_pos(pos_0),
       .in_doubt(doubt_0),
       .in_excursion(excursion_0),
+      .in_step(step_0),
+      .in_phase(phase_0),
       .table_doubt(table_doubt),
       .table_first(table_first),
       .table_last(table_last),
       .table_excursion(table_excursion),
-      .table_excursion_first(table_excursion_first)
+      .table_excursion_first(table_excursion_first),
+      .table_step(table_step),
+      .table_step_pilot(table_step_pilot),
+      .table_moved(table_moved)
   );
+
+  // Pilots that read far from every quarter turn, per slot and output polarization. The write waits
+  // a cycle so that the chain's realign reaches only a register here, not 128 enables.
+  logic mixed_write;
+  logic [SLOTS_PER_BLOCK-1:0] mixed_valid;
+  logic [SLOTS_PER_BLOCK-1:0][POS_W-1:0] mixed_index;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] mixed_pilot;
+  logic [SLOTS-1:0][POLS-1:0] table_mixed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mixed_write <= 1'b0;
+    end else begin
+      mixed_write <= check_valid && check_aligned && !realign;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mixed_valid <= slot_valid;
+    mixed_index <= slot_index;
+    mixed_pilot <= slot_mixed;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_mixed <= '0;
+    end else if (mixed_write) begin
+      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        if (mixed_valid[s] && mixed_index[s] >= POS_W'(FIRST_PILOT)) begin
+          for (int p = 0; p < POLS; p++) begin
+            table_mixed[index_slot(mixed_index[s])][p] <= mixed_pilot[p][s];
+          end
+        end
+      end
+    end
+  end
 
   // Delay line, DELAY valid blocks
   logic [WORD_W-1:0] write_word;
@@ -469,6 +521,10 @@ module scv_frame_pilot
       .table_last(table_last),
       .table_excursion(table_excursion),
       .table_excursion_first(table_excursion_first),
+      .table_step(table_step),
+      .table_step_pilot(table_step_pilot),
+      .table_moved(table_moved),
+      .table_mixed(table_mixed),
       .out_valid(out.valid),
       .out_tag(out.tag),
       .out_data(out.data),

@@ -28,7 +28,10 @@ module scv_frame_pilot_check
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] out_slip,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_confirm,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_strong,
-    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] out_lean
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] out_lean,
+    output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] out_mixed,
+    output logic [SLOTS_PER_BLOCK-1:0] out_slot_valid,
+    output logic [SLOTS_PER_BLOCK-1:0][POS_W-1:0] out_index
 );
 
   localparam int LAST = CHAIN_STAGE;
@@ -139,11 +142,15 @@ module scv_frame_pilot_check
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][ABS_W-1:0] magnitude_q;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] strong_error[LAST-1:8];
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] lean[LAST-1:8];
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] mixed[LAST:8];
 
   always_ff @(posedge clk) begin
     meta[8] <= meta[7];
     for (int p = 0; p < POLS; p++) begin
       for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        logic [7:0] folded;
+        folded = error_q[p][s][7:0];
+        mixed[8][p][s] <= folded[7] ? 8'(-folded) >= 8'(MIXED_LIMIT) : folded >= 8'(MIXED_LIMIT);
         for (int c = 0; c < 4; c++) begin
           logic [PHASE_W-1:0] shifted;
           logic [  ABS_W-1:0] magnitude;
@@ -162,7 +169,12 @@ module scv_frame_pilot_check
     always_ff @(posedge clk) begin
       strong_error[k] <= strong_error[k-1];
       lean[k] <= lean[k-1];
+      mixed[k] <= mixed[k-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    mixed[LAST] <= mixed[LAST-1];
   end
 
   // The outputs feed the frame chain and are reset, like the other registers that it reads
@@ -262,8 +274,11 @@ module scv_frame_pilot_check
     end
   end
 
-  assign out_valid   = valid[LAST];
+  assign out_valid = valid[LAST];
   assign out_aligned = aligned[LAST];
-  assign out_offset  = meta[LAST].offset;
+  assign out_offset = meta[LAST].offset;
+  assign out_mixed = mixed[LAST];
+  assign out_slot_valid = meta[LAST].slot_valid;
+  assign out_index = meta[LAST].index;
 
 endmodule

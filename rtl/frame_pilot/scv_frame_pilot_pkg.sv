@@ -43,6 +43,13 @@ package scv_frame_pilot_pkg;
   localparam int EXCURSION_SPAN = 8;
   localparam int REACH_W = 5;
 
+  // An estimate that ends 1/16 of a turn or more from where it stood two grid points before, folded
+  // to a quarter turn, has moved for good rather than returned
+  localparam int MOVED_LIMIT = 64;
+
+  // A pilot 3/32 of a turn (33.75 degrees) or more from every quarter turn reads a mixed output
+  localparam int MIXED_LIMIT = 96;
+
   // Lock quality over the last 4 and the last 16 decided pilots
   localparam int SUSPECT_COUNT = 2;
   localparam int CLEAR_COUNT = 1;

@@ -28,6 +28,8 @@ STRONG_LIMIT = 192
 LEAN_LIMIT = 64
 DOUBT_GUARD = 2
 EXCURSION_SPAN = 8
+MOVED_LIMIT = 64
+MIXED_LIMIT = 96
 WINDOW = 4
 CHAIN_STAGE = 11
 SLOTS = 64
@@ -72,6 +74,11 @@ def index_slot(index):
 def signed(value, bits):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def off_quarter(value, limit):
+    """Whether a phase value lies at least limit from the nearest quarter turn."""
+    return abs(signed(value, 8)) >= limit
 
 
 def cordic(re, im):
@@ -169,6 +176,13 @@ class FrameModel:
         # excursion entries per input polarization: flagged and first flagged offset. Slot 63 also takes
         # the first 32 symbols of the training word, the interval after pilot 126.
         self.excursion = [[[False, 0], [False, 0]] for _ in range(SLOTS)]
+        # step entries per input polarization: a step flag in the interval, and one on its pilot
+        self.step = [[[False, False], [False, False]] for _ in range(SLOTS)]
+        # per input polarization, whether the estimate moved between the grid points around an interval
+        self.moved = [[False, False] for _ in range(SLOTS)]
+        self.grid_phase = [[0, 0], [0, 0]]
+        # per output polarization, whether the pilot reads far from every quarter turn
+        self.mixed = [[False, False] for _ in range(SLOTS)]
         self.fades = 0
         self.history = np.zeros((2, TRAIN_LEN - 1), dtype=np.int64)
         # output side
@@ -446,15 +460,18 @@ class FrameModel:
                 continue
             # the first 32 training symbols take the excursion entry of slot 63 only
             slot = index_slot(index) if index >= TRAIN_LEN else SLOTS - 1
-            opened, flagged, excursion = touched.get((slot, index < TRAIN_LEN), (False, [[], []], [[], []]))
+            opened, flagged, excursion, step = touched.get((slot, index < TRAIN_LEN),
+                                                           (False, [[], []], [[], []], [[], []]))
             opened = opened or index % SPACING == 0
             for r in range(2):
                 if flags[r, j]:
                     flagged[r].append(index % SPACING)
                 if block["excursion"][r, j]:
                     excursion[r].append(index % SPACING)
-            touched[(slot, index < TRAIN_LEN)] = (opened, flagged, excursion)
-        for (slot, word), (opened, flagged, excursion) in sorted(touched.items(), key=lambda item: item[0][1]):
+                if block["doubt"][r, j]:
+                    step[r].append(index % SPACING)
+            touched[(slot, index < TRAIN_LEN)] = (opened, flagged, excursion, step)
+        for (slot, word), (opened, flagged, excursion, step) in sorted(touched.items(), key=lambda item: item[0][1]):
             for r in range(2):
                 if not word:
                     entry = self.doubt[slot][r]
@@ -463,16 +480,65 @@ class FrameModel:
                     if flagged[r]:
                         entry = [True, entry[1] if entry[0] else flagged[r][0], flagged[r][-1]]
                     self.doubt[slot][r] = entry
+                    if opened:
+                        self.step[slot][r] = [bool(step[r]), 0 in step[r]]
+                    elif step[r]:
+                        self.step[slot][r][0] = True
                 entry = self.excursion[slot][r]
                 if opened or not entry[0]:
                     entry = [False, 0]
                 if excursion[r] and not entry[0]:
                     entry = [True, excursion[r][0]]
                 self.excursion[slot][r] = entry
+        # the estimate's movement across every interval whose closing grid point is in this block
+        for j in range(self.lanes):
+            index = (pos + j) % FRAME_LEN
+            if index % SPACING:
+                continue
+            for r in range(2):
+                older, newer = self.grid_phase[r]
+                phase = int(block["phase"][r, j])
+                target = index_slot(index) - 1 if index >= TRAIN_LEN + SPACING else (PILOTS % SLOTS if index == 0 else None)
+                if target is not None:
+                    self.moved[target][r] = off_quarter(phase - older, MOVED_LIMIT)
+                self.grid_phase[r] = [newer, phase]
+
+    def write_mixed(self, block, realign):
+        """Whether each judged pilot reads far from every quarter turn, on the grid the input side held."""
+        if not block["aligned"] or realign is not None:
+            return
+        for j, results in block["pilots"].items():
+            index = (block["carried_pos"] + j) % FRAME_LEN
+            if index < TRAIN_LEN:
+                continue
+            for p in range(2):
+                self.mixed[index_slot(index)][p] = off_quarter(results[p][1][0], MIXED_LIMIT)
 
     def changes(self, slot, pol):
         """Whether the correction of a polarization changes between a slot and the next one."""
         return self.table[slot % SLOTS][pol][0] != self.table[(slot + 1) % SLOTS][pol][0]
+
+    def step_between(self, slot, pol, before=True, on_pilot=True):
+        """Step flag of an output polarization's input in the interval of a slot or on the next slot's pilot."""
+        source = pol ^ self.frame_swap
+        return ((before and self.step[slot % SLOTS][source][0])
+                or (on_pilot and self.step[(slot + 1) % SLOTS][source][1]))
+
+    def unexplained(self, slot, pol, before=True, on_pilot=True):
+        """A change of correction at the pilot after a slot that no step flag of that output explains."""
+        return self.changes(slot, pol) and not self.step_between(slot, pol, before, on_pilot)
+
+    def joint(self, slot):
+        """Both outputs disagree at a slot's pilot and change by the same slip at it (first) or at the next
+        pilot with none at it (lean). Returns (first, lean)."""
+        entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
+        if not all(entries[1][q][1] for q in range(2)):
+            return False, False
+        at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
+        next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
+        first = at[0] == at[1] != 0
+        lean = at == [0, 0] and next_[0] == next_[1] != 0
+        return first, lean
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""
@@ -517,10 +583,28 @@ class FrameModel:
                 # a suspect flag on either polarization erases both outputs, and so does a disagreeing pilot
                 suspect = any(self.table[slot][q][2] or self.table[(slot + 1) % SLOTS][q][2] for q in range(2))
                 bounds = (self.table[slot], self.table[(slot + 1) % SLOTS])
-                disagree = any(bound[q][1] and not bound[q][3] for bound in bounds for q in range(2))
+                # a pilot read between two corrections on both outputs, which both then confirm the same slip
+                # from or right after, vouches for the side the corrections put it on
+                first, _ = self.joint(slot)
+                _, lean = self.joint(slot + 1)
+                disagree = ((any(bounds[0][q][1] and not bounds[0][q][3] for q in range(2)) and not first)
+                            or (any(bounds[1][q][1] and not bounds[1][q][3] for q in range(2)) and not lean))
                 last_interval = index >= TRAIN_LEN + SPACING * (PILOTS - 1)
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
+                    # a change of correction that no step flag explains is a carrier jump, whose difference
+                    # is wrong somewhere in the interval. Pilot 0 has the training word before it and the
+                    # word itself no step entry, so each is explained from its other side only.
+                    opening = TRAIN_LEN <= index < TRAIN_LEN + SPACING
+                    if last_interval:
+                        changed = (any(self.unexplained(slot, q, on_pilot=False) for q in range(2))
+                                   or any(self.unexplained(slot - 1, q) and self.unexplained(0, 1 - q, before=False)
+                                          for q in range(2)))
+                    else:
+                        changed = (any(self.unexplained(slot, q) for q in range(2))
+                                   or any(self.unexplained(slot - 1, q, before=not opening)
+                                          and self.unexplained(slot + 1, 1 - q) for q in range(2)))
+                    erased = erased or changed
                 elif role == "payload":
                     # a change of correction on either output at pilot k + 1 erases interval k on both, and so do
                     # changes on the two outputs at pilots k and k + 2; slots 63 and 0 both hold the training word,
@@ -540,8 +624,17 @@ class FrameModel:
                     # an excursion flag erases its interval, and the interval before when it comes within the
                     # estimator's reach of the interval's start, or anywhere in the training word after interval 125
                     next_flagged, next_first = self.excursion[(slot + 1) % SLOTS][source]
+                    moved = self.moved[(slot + 1) % SLOTS][source] and not last_interval
                     erased = erased or self.excursion[slot][source][0]
-                    erased = erased or (next_flagged and (next_first < self.reach or last_interval))
+                    erased = erased or (next_flagged and (next_first < self.reach or last_interval) and not moved)
+                    # flags of the other output's input erase this one where its own pilots read mixed
+                    # or its next interval is flagged too
+                    interval = (index - TRAIN_LEN) // SPACING
+                    other_flagged = self.doubt[slot][source ^ 1][0]
+                    support = ((interval + 1 < PILOTS and self.mixed[(slot + 1) % SLOTS][p])
+                               or (interval + 2 < PILOTS and self.mixed[(slot + 2) % SLOTS][p])
+                               or (interval + 1 < PILOTS and self.doubt[(slot + 1) % SLOTS][source][0]))
+                    erased = erased or (other_flagged and support and not last_interval)
                 out["erased"][p, j] = bool(erased)
         if starts_here:
             self.active = True
@@ -596,6 +689,8 @@ class FrameModel:
                     self.next_block = (block["number"] + 1) % 256
             elif block is not None:
                 realign = self.chain_block(block, frame_warm, hold)
+            if block is not None:
+                self.write_mixed(block, realign)
             self.status_trace.append((int(self.state == "locked"), self.swap))
             # input side
             b = by_cycle.get(cycle)

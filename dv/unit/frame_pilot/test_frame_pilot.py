@@ -705,6 +705,87 @@ async def test_phase_jump(dut):
 
 
 @cocotb.test()
+async def test_one_way_jump_near_edge(dut):
+    """One-way carrier jumps of -30 degrees at offset 1 of interval 69 and +45 degrees at offset 6 of
+    interval 26, flagged by the excursion rule from three symbols after the jump on both polarizations.
+    The first flag lies within 8 + N of its interval's start, but the estimate stays where the jump took
+    it, so the interval before is not erased: one interval each, on both outputs."""
+    start = FRAME_LEN - 300
+    events = [(pilot_symbol(69) + 1, -30), (pilot_symbol(26) + 6, 45)]
+    jumps = [(symbol_of(start, 1, index), r, math.radians(angle)) for index, angle in events for r in range(2)]
+    flags = [(symbol_of(start, 1, index + offset), r) for index, _ in events for offset in range(3, 7)
+             for r in range(2)]
+    bench, stream, model, outputs, expected = await scenario(dut, 38, start=start, jumps=jumps,
+                                                             excursion_flags=flags)
+    assert model.slips == 0
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 26), (1, 69)}, p
+
+
+@cocotb.test()
+async def test_jump_on_pilot(dut):
+    """Quarter-turn jumps of -90 degrees on both polarizations right at pilots 34 and 80, each pilot read
+    between the two corrections on both outputs. Pilot 34 reads -50 degrees, so both outputs confirm
+    from it and only interval 33 is erased. Pilot 80 reads -35 degrees, leaning toward the slip, so both
+    confirm from pilot 81 and only interval 80 is erased."""
+    start = FRAME_LEN - 300
+    jumps = [(symbol_of(start, 1, pilot_symbol(k)), r, math.radians(-90)) for k in (34, 80) for r in range(2)]
+    exact = {}
+    for r in range(2):
+        exact.update(window_errors(start, 1, r, 34, (-142,), 0))
+        exact.update(window_errors(start, 1, r, 80, (-100,), 3))
+    bench, stream, model, outputs, expected = await scenario(dut, 39, start=start, jumps=jumps, exact=exact)
+    assert sorted(model.decisions) == [(0, 34, 3), (0, 81, 3), (1, 34, 3), (1, 81, 3)], model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 33), (1, 80)}, p
+
+
+@cocotb.test()
+async def test_polarization_step_mixed_pilot(dut):
+    """A 45 degree polarization step at offset 16 of interval 91. Output 0's estimator flags the step,
+    while output 1 has no flag and reads pilots 92 and 93 in the right quadrant, pilot 92 40 degrees
+    off. Output 0's flags erase interval 91 of output 1 as well, because its own pilot 92 reads mixed.
+    Earlier, a flag on output 0 alone in interval 50, with output 1's pilots clean, erases nothing on
+    output 1."""
+    start = FRAME_LEN - 300
+    step = symbol_of(start, 1, pilot_symbol(91) + 16)
+    doubts = [(symbol_of(start, 1, pilot_symbol(91) + offset), 0) for offset in (17, 30)]
+    doubts.append((symbol_of(start, 1, pilot_symbol(50) + 10), 0))
+    exact = {(symbol_of(start, 1, pilot_symbol(k)), 0): 0 for k in (92, 93)}
+    for k, error in ((92, 114), (93, -284), (94, 284), (95, 0), (96, 0)):
+        exact[(symbol_of(start, 1, pilot_symbol(k)), 1)] = error % 1024
+    bench, stream, model, outputs, expected = await scenario(dut, 40, frames=2.4, start=start, exact=exact,
+                                                             doubts=doubts, mix=(step, np.pi / 4))
+    erased = erased_intervals(outputs, expected, 1)
+    assert (1, 91) in erased and (1, 50) not in erased and (1, 90) not in erased, sorted(erased)
+    assert (1, 50) in erased_intervals(outputs, expected, 0)
+    mixed = [n for n in range(step, symbol_of(start, 1, pilot_symbol(92)))
+             if stream.decision[1, n] != (stream.tx[1, n] + stream.offset[1, n]) % 4]
+    assert mixed, "the step left interval 91 of output 1 right"
+
+
+@cocotb.test()
+async def test_differential_jump(dut):
+    """Differential frames with quarter-turn carrier jumps that raise no flag: +90 degrees at frame index
+    1000 and -90 degrees at offset 1 of interval 70 on both polarizations, and +90 degrees on input 1 alone
+    in interval 100, as an estimator slip without a flag shows. Each turns one difference and changes a
+    correction at the next pilot with no step flag to explain it, so its interval is erased on both
+    outputs. A flagged slip in interval 40 still costs its own symbol only."""
+    start = FRAME_LEN - 300
+    jumps = [(symbol_of(start, 1, index), r, math.radians(angle))
+             for index, angle in ((1000, 90), (pilot_symbol(70) + 1, -90)) for r in range(2)]
+    jumps.append((symbol_of(start, 1, pilot_symbol(100) + 20), 1, math.radians(90)))
+    slip = pilot_symbol(40) + 13
+    bench, stream, model, outputs, expected = await scenario(dut, 41, start=start, jumps=jumps,
+                                                             slips=[(symbol_of(start, 1, slip), 0, 1)], diff=True)
+    assert not stream.doubt[:, :symbol_of(start, 1, slip)].any()
+    assert erased_intervals(outputs, expected, 1) == {(1, 29), (1, 70), (1, 100)}
+    assert erased_symbols(outputs, expected, 0) - {(1, i) for k in (29, 70, 100)
+                                                   for i in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))} \
+        == {(1, slip)}
+
+
+@cocotb.test()
 async def test_noise_keeps_lock(dut):
     """Isolated pilot errors just past the decision boundary, one in twelve pilots, never lose lock."""
     start = FRAME_LEN - 300
