@@ -174,12 +174,15 @@ module scv_frame_mark
   end
 
   // A pilot can read between two corrections on both outputs when the carrier turns right at it.
-  // Both outputs then confirm the same slip, from that pilot (first) or from the next one after
-  // reading it as leaning (lean), and the pilot's own disagreement is not kept against the interval
-  // on the side that the corrections already put right.
+  // Each output then confirms the same slip once, from that pilot (at) or from the next one after
+  // reading it as leaning (next). The pilot's own disagreement is not kept against the interval that
+  // the corrections already put right, which is the one after it when both change at it, and the
+  // one before it otherwise. When the outputs change one pilot apart (split), the change at the
+  // pilot is not kept against the interval before it either.
   logic [SLOTS-1:0][POLS-1:0][1:0] slot_turn;
   logic [SLOTS-1:0] slot_first_joint;
   logic [SLOTS-1:0] slot_lean_joint;
+  logic [SLOTS-1:0] slot_split_joint;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -188,13 +191,19 @@ module scv_frame_mark
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
-      logic both;
-      both = &table_disagree[s];
-      slot_first_joint[s] = both && slot_turn[s][POL_X] == slot_turn[s][POL_Y]
-          && slot_turn[s][POL_X] != 2'd0;
-      slot_lean_joint[s] = both && slot_turn[s] == '0
-          && slot_turn[(s+1)%SLOTS][POL_X] == slot_turn[(s+1)%SLOTS][POL_Y]
-          && slot_turn[(s+1)%SLOTS][POL_X] != 2'd0;
+      logic [POLS-1:0] turn_at;
+      logic [POLS-1:0] turn_next;
+      logic [POLS-1:0][1:0] turn;
+      logic joint;
+      for (int p = 0; p < POLS; p++) begin
+        turn_at[p] = slot_turn[s][p] != 2'd0 && slot_turn[(s+1)%SLOTS][p] == 2'd0;
+        turn_next[p] = slot_turn[s][p] == 2'd0 && slot_turn[(s+1)%SLOTS][p] != 2'd0;
+        turn[p] = slot_turn[s][p] | slot_turn[(s+1)%SLOTS][p];
+      end
+      joint = &table_disagree[s] && &(turn_at | turn_next) && turn[POL_X] == turn[POL_Y];
+      slot_first_joint[s] = joint && &turn_at;
+      slot_lean_joint[s] = joint && &turn_next;
+      slot_split_joint[s] = joint && !(&turn_at) && !(&turn_next);
     end
   end
 
@@ -214,6 +223,7 @@ module scv_frame_mark
   logic [READS-1:0] near_change_diff;
   logic [READS-1:0] near_first_joint;
   logic [READS-1:0] near_lean_joint;
+  logic [READS-1:0] near_split_joint;
   logic [READS-1:0][POLS-1:0] near_moved;
   logic [READS-1:0][POLS-1:0] near_mixed;
   logic [READS-1:0][POLS-1:0] near_mixed_next;
@@ -238,6 +248,7 @@ module scv_frame_mark
       near_change_diff[r] = slot_erase_diff[slot];
       near_first_joint[r] = slot_first_joint[slot];
       near_lean_joint[r] = slot_lean_joint[slot];
+      near_split_joint[r] = slot_split_joint[slot];
       near_moved[r] = table_moved[slot];
       near_mixed[r] = table_mixed[slot];
       near_mixed_next[r] = table_mixed[slot+1'b1];
@@ -326,12 +337,12 @@ module scv_frame_mark
       // because the other output can read its pilots right by chance until its suspect state starts.
       // A doubt flag of the other output also erases this one where this output's own pilots after
       // it read mixed, or its next interval is flagged.
-      changed = last_interval ? end_erase : near_change[near];
+      changed = last_interval ? end_erase : near_change[near] && !near_split_joint[after];
       changed_diff = last_interval ? end_erase_diff : opening ? start_erase_diff
           : near_change_diff[near];
       suspect = |near_suspect[near] || |near_suspect[after];
       disagree = (|near_disagree[near] && !near_first_joint[near])
-          || (|near_disagree[after] && !near_lean_joint[after]);
+          || (|near_disagree[after] && !near_lean_joint[after] && !near_split_joint[after]);
 
       role_1[j] <= '0;
       erased_1[j] <= '0;

@@ -43,9 +43,10 @@ package scv_frame_pilot_pkg;
   localparam int EXCURSION_SPAN = 8;
   localparam int REACH_W = 5;
 
-  // An estimate that ends 1/16 of a turn or more from where it stood two grid points before, folded
-  // to a quarter turn, has moved for good rather than returned
-  localparam int MOVED_LIMIT = 64;
+  // An estimate that ends 25.3 degrees or more from where it stood two grid points before, folded to
+  // a quarter turn, has moved for good rather than returned. This is the floor of the estimator's own
+  // excursion limit, and a jump of 30 degrees moves it by 85.
+  localparam int MOVED_LIMIT = 72;
 
   // A pilot 3/32 of a turn (33.75 degrees) or more from every quarter turn reads a mixed output
   localparam int MIXED_LIMIT = 96;

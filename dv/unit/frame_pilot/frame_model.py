@@ -28,7 +28,7 @@ STRONG_LIMIT = 192
 LEAN_LIMIT = 64
 DOUBT_GUARD = 2
 EXCURSION_SPAN = 8
-MOVED_LIMIT = 64
+MOVED_LIMIT = 72
 MIXED_LIMIT = 96
 WINDOW = 4
 CHAIN_STAGE = 11
@@ -529,16 +529,19 @@ class FrameModel:
         return self.changes(slot, pol) and not self.step_between(slot, pol, before, on_pilot)
 
     def joint(self, slot):
-        """Both outputs disagree at a slot's pilot and change by the same slip at it (first) or at the next
-        pilot with none at it (lean). Returns (first, lean)."""
+        """A slot's pilot disagrees on both outputs, and each output changes its correction once, at that
+        pilot or at the next, by the same slip on both. Returns (first, lean, split): both at the pilot,
+        both at the next one, or one at each."""
         entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
-        if not all(entries[1][q][1] for q in range(2)):
-            return False, False
         at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
         next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
-        first = at[0] == at[1] != 0
-        lean = at == [0, 0] and next_[0] == next_[1] != 0
-        return first, lean
+        if not all(entries[1][q][1] for q in range(2)) or any(bool(at[q]) == bool(next_[q]) for q in range(2)):
+            return False, False, False
+        if at[0] + next_[0] != at[1] + next_[1]:
+            return False, False, False
+        both_at = all(at)
+        both_next = all(next_)
+        return both_at, both_next, not (both_at or both_next)
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""
@@ -585,10 +588,11 @@ class FrameModel:
                 bounds = (self.table[slot], self.table[(slot + 1) % SLOTS])
                 # a pilot read between two corrections on both outputs, which both then confirm the same slip
                 # from or right after, vouches for the side the corrections put it on
-                first, _ = self.joint(slot)
-                _, lean = self.joint(slot + 1)
+                first, _, _ = self.joint(slot)
+                _, lean, split = self.joint(slot + 1)
                 disagree = ((any(bounds[0][q][1] and not bounds[0][q][3] for q in range(2)) and not first)
-                            or (any(bounds[1][q][1] and not bounds[1][q][3] for q in range(2)) and not lean))
+                            or (any(bounds[1][q][1] and not bounds[1][q][3] for q in range(2))
+                                and not (lean or split)))
                 last_interval = index >= TRAIN_LEN + SPACING * (PILOTS - 1)
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
@@ -612,6 +616,9 @@ class FrameModel:
                     later = 0 if last_interval else slot + 1
                     changed = (any(self.changes(slot, q) for q in range(2))
                                or any(self.changes(slot - 1, q) and self.changes(later, 1 - q) for q in range(2)))
+                    # outputs that confirm a jump on the pilot after this interval one pilot apart both put the
+                    # interval after it right or erase it
+                    changed = changed and not (split and not last_interval)
                     erased = erased or disagree or suspect or changed
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD

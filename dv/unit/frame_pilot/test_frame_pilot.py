@@ -709,35 +709,47 @@ async def test_one_way_jump_near_edge(dut):
     """One-way carrier jumps of -30 degrees at offset 1 of interval 69 and +45 degrees at offset 6 of
     interval 26, flagged by the excursion rule from three symbols after the jump on both polarizations.
     The first flag lies within 8 + N of its interval's start, but the estimate stays where the jump took
-    it, so the interval before is not erased: one interval each, on both outputs."""
+    it, so the interval before is not erased: one interval each, on both outputs. A 50 degree excursion on
+    offsets 27 to 30 of interval 60, flagged only at offset 2 of interval 61 on input 0, rides on a carrier
+    that walks 24 degrees between pilots 60 and 62, which stays below the moved limit: output 0 keeps the
+    reach-back and erases intervals 60 and 61."""
     start = FRAME_LEN - 300
     events = [(pilot_symbol(69) + 1, -30), (pilot_symbol(26) + 6, 45)]
     jumps = [(symbol_of(start, 1, index), r, math.radians(angle)) for index, angle in events for r in range(2)]
+    walk = [pilot_symbol(60) + 5, pilot_symbol(60) + 12, pilot_symbol(60) + 20, pilot_symbol(61) + 10,
+            pilot_symbol(61) + 18, pilot_symbol(61) + 26]
+    jumps += [(symbol_of(start, 1, index), r, math.radians(4)) for index in walk for r in range(2)]
+    excursions = [(symbol_of(start, 1, pilot_symbol(60) + 27), symbol_of(start, 1, pilot_symbol(60) + 30), 0,
+                   math.radians(50))]
     flags = [(symbol_of(start, 1, index + offset), r) for index, _ in events for offset in range(3, 7)
              for r in range(2)]
-    bench, stream, model, outputs, expected = await scenario(dut, 38, start=start, jumps=jumps,
-                                                             excursion_flags=flags)
+    flags.append((symbol_of(start, 1, pilot_symbol(61) + 2), 0))
+    bench, stream, model, outputs, expected = await scenario(dut, 38, start=start, jumps=jumps, drift=0.0,
+                                                             excursions=excursions, excursion_flags=flags)
     assert model.slips == 0
-    for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 26), (1, 69)}, p
+    assert erased_intervals(outputs, expected, 0) == {(1, 26), (1, 60), (1, 61), (1, 69)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 26), (1, 69)}
 
 
 @cocotb.test()
 async def test_jump_on_pilot(dut):
-    """Quarter-turn jumps of -90 degrees on both polarizations right at pilots 34 and 80, each pilot read
-    between the two corrections on both outputs. Pilot 34 reads -50 degrees, so both outputs confirm
+    """Quarter-turn jumps of -90 degrees on both polarizations right at pilots 34, 80 and 110, each pilot
+    read between the two corrections on both outputs. Pilot 34 reads -50 degrees, so both outputs confirm
     from it and only interval 33 is erased. Pilot 80 reads -35 degrees, leaning toward the slip, so both
-    confirm from pilot 81 and only interval 80 is erased."""
+    confirm from pilot 81 and only interval 80 is erased. Pilot 110 reads -50 degrees on output 0 and -35
+    on output 1, so the outputs confirm one pilot apart, and only interval 110 is erased."""
     start = FRAME_LEN - 300
-    jumps = [(symbol_of(start, 1, pilot_symbol(k)), r, math.radians(-90)) for k in (34, 80) for r in range(2)]
+    jumps = [(symbol_of(start, 1, pilot_symbol(k)), r, math.radians(-90)) for k in (34, 80, 110) for r in range(2)]
     exact = {}
     for r in range(2):
         exact.update(window_errors(start, 1, r, 34, (-142,), 0))
         exact.update(window_errors(start, 1, r, 80, (-100,), 3))
+        exact.update(window_errors(start, 1, r, 110, ((-142, -100)[r],), 2))
     bench, stream, model, outputs, expected = await scenario(dut, 39, start=start, jumps=jumps, exact=exact)
-    assert sorted(model.decisions) == [(0, 34, 3), (0, 81, 3), (1, 34, 3), (1, 81, 3)], model.decisions
+    assert sorted(model.decisions) == [(0, 34, 3), (0, 81, 3), (0, 110, 3), (1, 34, 3), (1, 81, 3), (1, 111, 3)], \
+        model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 33), (1, 80)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, 33), (1, 80), (1, 110)}, p
 
 
 @cocotb.test()
