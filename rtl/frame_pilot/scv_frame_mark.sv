@@ -173,12 +173,13 @@ module scv_frame_mark
         || (slot_jumped[END_SLOT-1][POL_Y] && pilot0_jumped[POL_X]);
   end
 
-  // A pilot can read between two corrections on both outputs when the carrier turns right at it.
-  // Each output then confirms the same slip once, from that pilot (at) or from the next one after
-  // reading it as leaning (next). The pilot's own disagreement is not kept against the interval that
-  // the corrections already put right, which is the one after it when both change at it, and the
-  // one before it otherwise. When the outputs change one pilot apart (split), the change at the
-  // pilot is not kept against the interval before it either.
+  // A pilot can read between two corrections when the carrier turns right at it. Each output then
+  // confirms the same slip once, from that pilot (at) or from the next one after reading it as
+  // leaning (next). The pilot's disagreement is not kept against the interval that the corrections
+  // already put right, which is the one after it when both change at it, and the one before it
+  // otherwise. When the outputs change one pilot apart (split), the change at the pilot is not kept
+  // against the interval before it either. A split needs the pilot disagreeing on both outputs,
+  // because one output's pilot read back by noise after a jump in mid-interval splits as well.
   logic [SLOTS-1:0][POLS-1:0][1:0] slot_turn;
   logic [SLOTS-1:0] slot_first_joint;
   logic [SLOTS-1:0] slot_lean_joint;
@@ -200,10 +201,10 @@ module scv_frame_mark
         turn_next[p] = slot_turn[s][p] == 2'd0 && slot_turn[(s+1)%SLOTS][p] != 2'd0;
         turn[p] = slot_turn[s][p] | slot_turn[(s+1)%SLOTS][p];
       end
-      joint = &table_disagree[s] && &(turn_at | turn_next) && turn[POL_X] == turn[POL_Y];
+      joint = |table_disagree[s] && &(turn_at | turn_next) && turn[POL_X] == turn[POL_Y];
       slot_first_joint[s] = joint && &turn_at;
       slot_lean_joint[s] = joint && &turn_next;
-      slot_split_joint[s] = joint && !(&turn_at) && !(&turn_next);
+      slot_split_joint[s] = joint && &table_disagree[s] && !(&turn_at) && !(&turn_next);
     end
   end
 

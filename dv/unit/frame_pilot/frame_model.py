@@ -529,19 +529,20 @@ class FrameModel:
         return self.changes(slot, pol) and not self.step_between(slot, pol, before, on_pilot)
 
     def joint(self, slot):
-        """A slot's pilot disagrees on both outputs, and each output changes its correction once, at that
+        """A slot's pilot disagrees on an output, and each output changes its correction once, at that
         pilot or at the next, by the same slip on both. Returns (first, lean, split): both at the pilot,
-        both at the next one, or one at each."""
+        both at the next one, or one at each, the last only with the pilot disagreeing on both outputs."""
         entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
         at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
         next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
-        if not all(entries[1][q][1] for q in range(2)) or any(bool(at[q]) == bool(next_[q]) for q in range(2)):
+        disagree = [bool(entries[1][q][1]) for q in range(2)]
+        if not any(disagree) or any(bool(at[q]) == bool(next_[q]) for q in range(2)):
             return False, False, False
         if at[0] + next_[0] != at[1] + next_[1]:
             return False, False, False
         both_at = all(at)
         both_next = all(next_)
-        return both_at, both_next, not (both_at or both_next)
+        return both_at, both_next, all(disagree) and not (both_at or both_next)
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""

@@ -733,23 +733,27 @@ async def test_one_way_jump_near_edge(dut):
 
 @cocotb.test()
 async def test_jump_on_pilot(dut):
-    """Quarter-turn jumps of -90 degrees on both polarizations right at pilots 34, 80 and 110, each pilot
-    read between the two corrections on both outputs. Pilot 34 reads -50 degrees, so both outputs confirm
-    from it and only interval 33 is erased. Pilot 80 reads -35 degrees, leaning toward the slip, so both
-    confirm from pilot 81 and only interval 80 is erased. Pilot 110 reads -50 degrees on output 0 and -35
-    on output 1, so the outputs confirm one pilot apart, and only interval 110 is erased."""
+    """Quarter-turn jumps of -90 degrees on both polarizations right at pilots 34, 50, 80, 95 and 110, each
+    pilot read between the two corrections on at least one output. Only one interval is erased for each,
+    on both outputs:
+
+    * pilot 34 at -50 degrees on both: both confirm from it, interval 33
+    * pilot 50 at -70 degrees on output 0 (strong) and -60 on output 1: both confirm from it, interval 49
+    * pilot 80 at -35 degrees on both, leaning: both confirm from pilot 81, interval 80
+    * pilot 95 at -15 degrees on output 0 and -30 (leaning) on output 1: both from pilot 96, interval 95
+    * pilot 110 at -50 degrees on output 0 and -35 on output 1: one pilot apart, interval 110"""
     start = FRAME_LEN - 300
-    jumps = [(symbol_of(start, 1, pilot_symbol(k)), r, math.radians(-90)) for k in (34, 80, 110) for r in range(2)]
+    reads = {34: (-142, -142), 50: (-199, -171), 80: (-100, -100), 95: (-43, -85), 110: (-142, -100)}
+    jumps = [(symbol_of(start, 1, pilot_symbol(k)), r, math.radians(-90)) for k in reads for r in range(2)]
     exact = {}
-    for r in range(2):
-        exact.update(window_errors(start, 1, r, 34, (-142,), 0))
-        exact.update(window_errors(start, 1, r, 80, (-100,), 3))
-        exact.update(window_errors(start, 1, r, 110, ((-142, -100)[r],), 2))
+    for n, (k, errors) in enumerate(reads.items()):
+        for r in range(2):
+            exact.update(window_errors(start, 1, r, k, (errors[r],), -n % 4))
     bench, stream, model, outputs, expected = await scenario(dut, 39, start=start, jumps=jumps, exact=exact)
-    assert sorted(model.decisions) == [(0, 34, 3), (0, 81, 3), (0, 110, 3), (1, 34, 3), (1, 81, 3), (1, 111, 3)], \
-        model.decisions
+    assert sorted(model.decisions) == sorted([(r, k, 3) for r in range(2) for k in (34, 50, 81, 96)]
+                                             + [(0, 110, 3), (1, 111, 3)]), model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 33), (1, 80), (1, 110)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (33, 49, 80, 95, 110)}, p
 
 
 @cocotb.test()
