@@ -281,7 +281,7 @@ async def test_slip_mid_interval(dut):
     erases each slip's interval on both outputs."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(20) + 13), 0, 1), (symbol_of(start, 1, pilot_symbol(57) + 5), 1, -1)]
-    bench, stream, model, outputs, expected = await scenario(dut, 2, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 2, frames=2.2, start=start, slips=slips)
     assert model.slips == 2
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 20), (1, 57)}, p
@@ -295,7 +295,7 @@ async def test_unflagged_jump(dut):
     start = FRAME_LEN - 300
     jumps = [(symbol_of(start, 1, pilot_symbol(40) + 8), 0, math.radians(90)),
              (symbol_of(start, 1, pilot_symbol(90) + 8), 1, math.radians(-90))]
-    bench, stream, model, outputs, expected = await scenario(dut, 12, start=start, jumps=jumps)
+    bench, stream, model, outputs, expected = await scenario(dut, 12, frames=2.2, start=start, jumps=jumps)
     assert not stream.doubt.any()
     assert model.slips == 2
     wanted = {(1, index) for k in (40, 90) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
@@ -309,7 +309,7 @@ async def test_slip_and_back(dut):
     outputs, since that pilot disagrees."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, 100), 0, 1), (symbol_of(start, 1, 140), 0, -1)]
-    bench, stream, model, outputs, expected = await scenario(dut, 3, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 3, frames=2.2, start=start, slips=slips)
     assert model.slips == 0
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 1), (1, 2)}, p
@@ -321,7 +321,7 @@ async def test_slip_back_between_pilots(dut):
     two steps erase the one interval that holds it."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, 2000), 1, 2), (symbol_of(start, 1, 2010), 1, -2)]
-    bench, stream, model, outputs, expected = await scenario(dut, 3, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 3, frames=2.2, start=start, slips=slips)
     assert model.slips == 0
     assert erased_intervals(outputs, expected, 1) == {(1, 60)}
     assert not erased_intervals(outputs, expected, 0)
@@ -345,7 +345,7 @@ async def test_doubt_flags(dut):
     marks = [(TRAIN_LEN - 5, 0), (pilot_symbol(7), 0), (pilot_symbol(20) + 1, 1), (pilot_symbol(33) - 1, 1),
              (pilot_symbol(90) + 17, 0), (pilot_symbol(125) + 31, 1)]
     doubts = [(symbol_of(start, 1, index), pol) for index, pol in marks]
-    bench, stream, model, outputs, expected = await scenario(dut, 14, start=start, swap=True, doubts=doubts)
+    bench, stream, model, outputs, expected = await scenario(dut, 14, frames=2.2, start=start, swap=True, doubts=doubts)
     for p in range(2):
         wanted = {(1, (index - TRAIN_LEN) // SPACING) for index, pol in marks if pol == p ^ 1 and index >= TRAIN_LEN}
         assert erased_intervals(outputs, expected, p) == wanted, (p, erased_intervals(outputs, expected, p))
@@ -591,7 +591,7 @@ async def test_consecutive_slips(dut):
     """Slips in two neighbouring intervals erase those two intervals and no others."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(30) + 10), 0, 1), (symbol_of(start, 1, pilot_symbol(31) + 10), 0, 1)]
-    bench, stream, model, outputs, expected = await scenario(dut, 6, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 6, frames=2.2, start=start, slips=slips)
     assert erased_intervals(outputs, expected, 0) == {(1, 30), (1, 31)}
 
 
@@ -601,7 +601,7 @@ async def test_pi_slip_both_signs(dut):
     start = FRAME_LEN - 300
     slip = symbol_of(start, 1, pilot_symbol(50) + 7)
     errors = {(symbol_of(start, 1, pilot_symbol(51)), 1): 0.3, (symbol_of(start, 1, pilot_symbol(52)), 1): -0.3}
-    bench, stream, model, outputs, expected = await scenario(dut, 7, start=start, slips=[(slip, 1, 2)],
+    bench, stream, model, outputs, expected = await scenario(dut, 7, frames=2.2, start=start, slips=[(slip, 1, 2)],
                                                              errors=errors)
     assert model.slips == 1
     assert erased_intervals(outputs, expected, 1) == {(1, 50)}
@@ -619,7 +619,7 @@ async def test_third_pilot(dut):
     for k, t in ((71, 0.20), (72, 0.25), (73, 0.35)):
         target = (t * math.pi + math.pi / 2) / 2
         errors[(symbol_of(start, 1, pilot_symbol(k)), 0)] = target - math.pi / 2
-    bench, stream, model, outputs, expected = await scenario(dut, 8, start=start, slips=[(slip, 0, 1)],
+    bench, stream, model, outputs, expected = await scenario(dut, 8, frames=2.2, start=start, slips=[(slip, 0, 1)],
                                                              errors=errors, drift=0.0)
     assert model.slips == 1
     assert erased_intervals(outputs, expected, 0) == {(1, 70), (1, 71)}
@@ -698,7 +698,7 @@ async def test_phase_jump(dut):
     """A 100 degree carrier jump that the estimator follows modulo a quarter turn."""
     start = FRAME_LEN - 300
     jump = symbol_of(start, 1, pilot_symbol(33) + 12)
-    bench, stream, model, outputs, expected = await scenario(dut, 9, start=start,
+    bench, stream, model, outputs, expected = await scenario(dut, 9, frames=2.2, start=start,
                                                              jumps=[(jump, 0, math.radians(100))])
     assert model.slips == 1
     assert erased_intervals(outputs, expected, 0) == {(1, 33)}
@@ -724,7 +724,7 @@ async def test_one_way_jump_near_edge(dut):
     flags = [(symbol_of(start, 1, index + offset), r) for index, _ in events for offset in range(3, 7)
              for r in range(2)]
     flags.append((symbol_of(start, 1, pilot_symbol(61) + 2), 0))
-    bench, stream, model, outputs, expected = await scenario(dut, 38, start=start, jumps=jumps, drift=0.0,
+    bench, stream, model, outputs, expected = await scenario(dut, 38, frames=2.2, start=start, jumps=jumps, drift=0.0,
                                                              excursions=excursions, excursion_flags=flags)
     assert model.slips == 0
     assert erased_intervals(outputs, expected, 0) == {(1, 26), (1, 60), (1, 61), (1, 69)}
@@ -749,7 +749,7 @@ async def test_jump_on_pilot(dut):
     for n, (k, errors) in enumerate(reads.items()):
         for r in range(2):
             exact.update(window_errors(start, 1, r, k, (errors[r],), -n % 4))
-    bench, stream, model, outputs, expected = await scenario(dut, 39, start=start, jumps=jumps, exact=exact)
+    bench, stream, model, outputs, expected = await scenario(dut, 39, frames=2.2, start=start, jumps=jumps, exact=exact)
     assert sorted(model.decisions) == sorted([(r, k, 3) for r in range(2) for k in (34, 50, 81, 96)]
                                              + [(0, 110, 3), (1, 111, 3)]), model.decisions
     for p in range(2):
@@ -770,7 +770,7 @@ async def test_polarization_step_mixed_pilot(dut):
     exact = {(symbol_of(start, 1, pilot_symbol(k)), 0): 0 for k in (92, 93)}
     for k, error in ((92, 114), (93, -284), (94, 284), (95, 0), (96, 0)):
         exact[(symbol_of(start, 1, pilot_symbol(k)), 1)] = error % 1024
-    bench, stream, model, outputs, expected = await scenario(dut, 40, frames=2.4, start=start, exact=exact,
+    bench, stream, model, outputs, expected = await scenario(dut, 40, frames=2.2, start=start, exact=exact,
                                                              doubts=doubts, mix=(step, np.pi / 4))
     erased = erased_intervals(outputs, expected, 1)
     assert (1, 91) in erased and (1, 50) not in erased and (1, 90) not in erased, sorted(erased)
@@ -792,7 +792,7 @@ async def test_differential_jump(dut):
              for index, angle in ((1000, 90), (pilot_symbol(70) + 1, -90)) for r in range(2)]
     jumps.append((symbol_of(start, 1, pilot_symbol(100) + 20), 1, math.radians(90)))
     slip = pilot_symbol(40) + 13
-    bench, stream, model, outputs, expected = await scenario(dut, 41, start=start, jumps=jumps,
+    bench, stream, model, outputs, expected = await scenario(dut, 41, frames=2.2, start=start, jumps=jumps,
                                                              slips=[(symbol_of(start, 1, slip), 0, 1)], diff=True)
     assert not stream.doubt[:, :symbol_of(start, 1, slip)].any()
     assert erased_intervals(outputs, expected, 1) == {(1, 29), (1, 70), (1, 100)}
