@@ -284,7 +284,7 @@ module scv_frame_mark
       logic [POLS-1:0] in_span;
       logic [POLS-1:0] excursion;
       logic [POLS-1:0] excursion_before;
-      logic [POLS-1:0] supported;
+      logic supported;
       logic last_interval;
       logic before_last;
       logic changed;
@@ -329,15 +329,15 @@ module scv_frame_mark
         excursion_before[p] = near_excursion[after][source]
             && (near_excursion_first[after][source] < reach || last_interval)
             && (!near_moved[after][source] || last_interval);
-        supported[p] = !last_interval && (near_mixed[after][p] || doubt_after[p]
-            || (before_last && near_mixed_next[after][p]));
       end
+      supported = !last_interval && (|near_mixed[after] || |near_doubt[after]
+          || (before_last && |near_mixed_next[after]));
 
       // A polarization step turns both outputs, so a suspect flag or a disagreeing pilot on either
       // polarization erases the interval on both. The disagreeing pilot is often the earlier sign,
       // because the other output can read its pilots right by chance until its suspect state starts.
-      // A doubt flag of the other output also erases this one where this output's own pilots after
-      // it read mixed, or its next interval is flagged.
+      // A doubt flag on either polarization also erases both where a pilot after it reads mixed on
+      // either, or the next interval is flagged too.
       changed = last_interval ? end_erase : near_change[near] && !near_split_joint[after];
       changed_diff = last_interval ? end_erase_diff : opening ? start_erase_diff
           : near_change_diff[near];
@@ -370,13 +370,14 @@ module scv_frame_mark
           erased_1[j][p] <= erase_now;
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
             if (frame_diff) begin
-              erased_1[j][p] <= erase_now || suspect || doubt_here[p] || changed_diff;
+              erased_1[j][p] <= erase_now || suspect || doubt_here[p] || changed_diff
+                  || (|doubt && supported);
             end else begin
               erased_1[j][p] <= erase_now || disagree || suspect || changed
                   || (doubt[p] && in_span[p])
                   || excursion[p]
                   || excursion_before[p]
-                  || (doubt[p^1] && supported[p])
+                  || (|doubt && supported)
                   || (near_weak[near][p] && (doubt[p] || doubt_before[p]))
                   || (near_weak[after][p] && (doubt[p] || doubt_after[p]))
                   || (opening && table_disagree[0][p]);

@@ -595,6 +595,14 @@ class FrameModel:
                             or (any(bounds[1][q][1] and not bounds[1][q][3] for q in range(2))
                                 and not (lean or split)))
                 last_interval = index >= TRAIN_LEN + SPACING * (PILOTS - 1)
+                # a doubt flag on either input erases the interval on both outputs where a pilot after it
+                # reads mixed on either output, or the next interval is flagged too
+                interval = (index - TRAIN_LEN) // SPACING
+                flagged_either = any(self.doubt[slot][r][0] for r in range(2))
+                support = any((interval + 1 < PILOTS and (self.mixed[(slot + 1) % SLOTS][q]
+                                                          or self.doubt[(slot + 1) % SLOTS][q][0]))
+                              or (interval + 2 < PILOTS and self.mixed[(slot + 2) % SLOTS][q]) for q in range(2))
+                mixed_step = flagged_either and support and not last_interval
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
                     # a change of correction that no step flag explains is a carrier jump, whose difference
@@ -609,7 +617,7 @@ class FrameModel:
                         changed = (any(self.unexplained(slot, q) for q in range(2))
                                    or any(self.unexplained(slot - 1, q, before=not opening)
                                           and self.unexplained(slot + 1, 1 - q) for q in range(2)))
-                    erased = erased or changed
+                    erased = erased or changed or mixed_step
                 elif role == "payload":
                     # a change of correction on either output at pilot k + 1 erases interval k on both, and so do
                     # changes on the two outputs at pilots k and k + 2; slots 63 and 0 both hold the training word,
@@ -635,14 +643,7 @@ class FrameModel:
                     moved = self.moved[(slot + 1) % SLOTS][source] and not last_interval
                     erased = erased or self.excursion[slot][source][0]
                     erased = erased or (next_flagged and (next_first < self.reach or last_interval) and not moved)
-                    # flags of the other output's input erase this one where its own pilots read mixed
-                    # or its next interval is flagged too
-                    interval = (index - TRAIN_LEN) // SPACING
-                    other_flagged = self.doubt[slot][source ^ 1][0]
-                    support = ((interval + 1 < PILOTS and self.mixed[(slot + 1) % SLOTS][p])
-                               or (interval + 2 < PILOTS and self.mixed[(slot + 2) % SLOTS][p])
-                               or (interval + 1 < PILOTS and self.doubt[(slot + 1) % SLOTS][source][0]))
-                    erased = erased or (other_flagged and support and not last_interval)
+                    erased = erased or mixed_step
                 out["erased"][p, j] = bool(erased)
         if starts_here:
             self.active = True

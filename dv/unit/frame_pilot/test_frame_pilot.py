@@ -145,7 +145,8 @@ class Bench:
 
 
 def compare(bench, stream, model, outputs, expected, blocks, diff=False):
-    """Every output block against the model, then against the transmitted symbols."""
+    """Every output block against the model, then against the transmitted symbols. Returns the count of
+    rotated payload symbols left without an erasure mark."""
     lanes = bench.lanes
     delay = delay_blocks(lanes)
     assert len(outputs) == len(expected) == len(blocks) - delay, (len(outputs), len(expected), len(blocks))
@@ -186,7 +187,7 @@ def compare(bench, stream, model, outputs, expected, blocks, diff=False):
                             rotated += 1
                     elif got["decision"][p, j] != stream.tx[p, n]:
                         rotated += 1
-    assert rotated == 0, f"{rotated} rotated payload symbols left without an erasure mark"
+    return rotated
 
 
 def erased_intervals(outputs, expected, pol):
@@ -240,13 +241,14 @@ async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=
         controls.place(cycles, lanes)
     model, outputs, expected, blocks = await bench.run(stream, cycles, controls, bpsk=bpsk, miss_limit=miss_limit,
                                                        diff=diff)
-    compare(bench, stream, model, outputs, expected, blocks, diff=diff)
+    rotated = compare(bench, stream, model, outputs, expected, blocks, diff=diff)
     assert any(0 in want["index"] for want in expected), "no frame left the unit"
     assert bench.events["slip"] == model.slips, (bench.events["slip"], model.slips)
     assert bench.events["lost"] == model.lock_lost, (bench.events["lost"], model.lock_lost)
     assert bench.events["count"] == model.pilot_count, (bench.events["count"], model.pilot_count)
     assert bench.events["error_count"] == model.pilot_errors, (bench.events["error_count"], model.pilot_errors)
     assert bench.events["pilot"] == model.pilot_events, (bench.events["pilot"], model.pilot_events)
+    assert rotated == 0, f"wrong-data: {rotated} rotated payload symbols left without an erasure mark"
     return bench, stream, model, outputs, expected
 
 
@@ -390,7 +392,7 @@ async def test_isolated_pilot_errors(dut):
     errors = {}
     for k, pol, angle in ((10, 0, 1.2), (40, 1, -1.3), (90, 0, 2.9)):
         errors[(symbol_of(start, 1, pilot_symbol(k)), pol)] = angle
-    bench, stream, model, outputs, expected = await scenario(dut, 4, start=start, errors=errors)
+    bench, stream, model, outputs, expected = await scenario(dut, 4, frames=2.2, start=start, errors=errors)
     assert model.slips == 0
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 9), (1, 10), (1, 39), (1, 40), (1, 89), (1, 90)}, p
@@ -422,7 +424,7 @@ async def test_weak_pilot_repeated(dut):
     count toward the suspect state, so no suspect run follows."""
     start = FRAME_LEN - 300
     errors = {(symbol_of(start, 1, pilot_symbol(k)), 1): math.radians(55) for k in (40, 42)}
-    bench, stream, model, outputs, expected = await scenario(dut, 19, start=start, errors=errors)
+    bench, stream, model, outputs, expected = await scenario(dut, 19, frames=2.2, start=start, errors=errors)
     assert model.slips == 0
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 40)}, p
@@ -758,23 +760,28 @@ async def test_jump_on_pilot(dut):
 
 @cocotb.test()
 async def test_polarization_step_mixed_pilot(dut):
-    """A 45 degree polarization step at offset 16 of interval 91. Output 0's estimator flags the step,
-    while output 1 has no flag and reads pilots 92 and 93 in the right quadrant, pilot 92 40 degrees
-    off. Output 0's flags erase interval 91 of output 1 as well, because its own pilot 92 reads mixed.
-    Earlier, a flag on output 0 alone in interval 50, with output 1's pilots clean, erases nothing on
-    output 1."""
+    """A 45 degree polarization step at offset 16 of interval 91. Output 0's estimator flags the step and
+    keeps flagging after it, while output 1 has no flag and reads pilots 92 and 93 in the right quadrant,
+    pilot 92 40 degrees off. Output 0's flags erase interval 91 of output 1 as well, because a pilot after
+    it reads mixed. Earlier, a flag on output 0 alone in interval 50, with clean pilots around it, erases
+    nothing on output 1. The same stream decoded differentially erases interval 91 on both outputs."""
     start = FRAME_LEN - 300
     step = symbol_of(start, 1, pilot_symbol(91) + 16)
     doubts = [(symbol_of(start, 1, pilot_symbol(91) + offset), 0) for offset in (17, 30)]
+    doubts += [(symbol_of(start, 1, pilot_symbol(k) + 10), 0) for k in range(92, 111)]
     doubts.append((symbol_of(start, 1, pilot_symbol(50) + 10), 0))
     exact = {(symbol_of(start, 1, pilot_symbol(k)), 0): 0 for k in (92, 93)}
     for k, error in ((92, 114), (93, -284), (94, 284), (95, 0), (96, 0)):
         exact[(symbol_of(start, 1, pilot_symbol(k)), 1)] = error % 1024
-    bench, stream, model, outputs, expected = await scenario(dut, 40, frames=2.2, start=start, exact=exact,
-                                                             doubts=doubts, mix=(step, np.pi / 4))
-    erased = erased_intervals(outputs, expected, 1)
-    assert (1, 91) in erased and (1, 50) not in erased and (1, 90) not in erased, sorted(erased)
-    assert (1, 50) in erased_intervals(outputs, expected, 0)
+    bench = None
+    for diff in (False, True):
+        bench, stream, model, outputs, expected = await scenario(dut, 40, frames=2.2, start=start, exact=exact,
+                                                                 doubts=doubts, mix=(step, np.pi / 4), bench=bench,
+                                                                 diff=diff)
+        erased = erased_intervals(outputs, expected, 1)
+        assert (1, 91) in erased and (1, 50) not in erased and (1, 90) not in erased, (diff, sorted(erased))
+        assert (1, 91) in erased_intervals(outputs, expected, 0), diff
+        assert (1, 50) in erased_intervals(outputs, expected, 0), diff
     mixed = [n for n in range(step, symbol_of(start, 1, pilot_symbol(92)))
              if stream.decision[1, n] != (stream.tx[1, n] + stream.offset[1, n]) % 4]
     assert mixed, "the step left interval 91 of output 1 right"
