@@ -186,16 +186,38 @@ def stream_failures(run, allow_wrong=False):
     for monitor in run.scoreboard.monitors:
         score = monitor.fec.score
         if score.violations:
-            failures.append(f"pol {monitor.polarization}: {len(score.violations)} violations, first: "
+            failures.append(f"stream: pol {monitor.polarization}: {len(score.violations)} violations, first: "
                             f"{score.violations[0]}")
         if score.misplaced_symbols:
-            failures.append(f"pol {monitor.polarization}: {score.misplaced_symbols} rotated, swapped or slipped "
-                            f"symbols left without an erasure")
+            failures.append(f"wrong-data: pol {monitor.polarization}: {score.misplaced_symbols} rotated, swapped or "
+                            f"slipped symbols left without an erasure")
         if not allow_wrong and score.wrong_symbols:
-            failures.append(f"pol {monitor.polarization}: {score.wrong_symbols} wrong symbols left without an erasure")
+            failures.append(f"wrong-data: pol {monitor.polarization}: {score.wrong_symbols} wrong symbols left "
+                            f"without an erasure")
         if monitor.unknown:
-            failures.append(f"pol {monitor.polarization}: {monitor.unknown} words with unknown bits")
+            failures.append(f"stream: pol {monitor.polarization}: {monitor.unknown} words with unknown bits")
     return failures
+
+
+# Reason tags of failures
+#   over-erasure    symbols or intervals erased beyond what the test allows
+#   missed-erasure  a clipped symbol delivered without an erasure
+#   wrong-data      a wrong, rotated or slipped symbol, or a kept LLR of 0, delivered without an erasure
+#   slip            a slip counted where none may be
+#   stream          scoreboard violations, frames that match no transmitted one, unknown bits
+#   lock            the lock lost or a fade declared during the test
+#   llr             kept bits that lose their sign
+#   stimulus        the test did not make the channel event it checks
+
+
+def tagged(tag, failures):
+    return [f"{tag}: {failure}" for failure in failures]
+
+
+def raise_failures(failures):
+    """Fail the test on every failure at once, one to a line, so that the test runner can read each one's tag."""
+    if failures:
+        raise AssertionError("\n".join(str(failure).replace("\n", " ") for failure in failures))
 
 
 async def run_event(dut, config, make_event, full_bound=None, allow_wrong=False, settle_frames=FRAMES_AFTER,

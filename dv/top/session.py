@@ -41,15 +41,16 @@ class Session:
             score = monitor.fec.score
             new = score.violations[violations:]
             if new:
-                failures.append(f"pol {monitor.polarization}: {len(new)} violations, first: {new[0]}")
+                failures.append(f"stream: pol {monitor.polarization}: {len(new)} violations, first: {new[0]}")
             if score.misplaced_symbols > misplaced:
-                failures.append(f"pol {monitor.polarization}: {score.misplaced_symbols - misplaced} rotated, swapped "
-                                f"or slipped symbols left without an erasure")
+                failures.append(f"wrong-data: pol {monitor.polarization}: {score.misplaced_symbols - misplaced} "
+                                f"rotated, swapped or slipped symbols left without an erasure")
             if not allow_wrong and score.wrong_symbols > wrong:
-                failures.append(f"pol {monitor.polarization}: {score.wrong_symbols - wrong} wrong symbols left "
-                                f"without an erasure")
+                failures.append(f"wrong-data: pol {monitor.polarization}: {score.wrong_symbols - wrong} wrong symbols "
+                                f"left without an erasure")
             if monitor.unknown > unknown:
-                failures.append(f"pol {monitor.polarization}: {monitor.unknown - unknown} words with unknown bits")
+                failures.append(f"stream: pol {monitor.polarization}: {monitor.unknown - unknown} words with unknown "
+                                f"bits")
         return failures
 
 

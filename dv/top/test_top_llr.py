@@ -69,7 +69,8 @@ async def clipped_bursts_and_signs(dut):
         clipped_total += len(clipped)
         unerased = link_events.unerased_clipped(run, clipped)
         if unerased:
-            failures.append(f"burst at {start}: {len(unerased)} of {len(clipped)} clipped symbols left unerased")
+            failures.append(f"missed-erasure: burst at {start}: {len(unerased)} of {len(clipped)} clipped symbols "
+                            f"left unerased")
 
         # payload of the burst's interval with no saturated code within the taps' reach keeps its LLRs
         index, position = divmod(start, FRAME_LEN)
@@ -82,15 +83,17 @@ async def clipped_bursts_and_signs(dut):
         for monitor in scoreboard.monitors:
             score = monitor.fec.score
             if index not in score.frame_index:
-                failures.append(f"pol {monitor.polarization}: the frame of the burst at {start} was not delivered")
+                failures.append(f"stream: pol {monitor.polarization}: the frame of the burst at {start} was not "
+                                f"delivered")
                 continue
             erasure = score.erasures[score.frame_index.index(index)]
             lost = tb.frame.PAYLOAD_POSITIONS[erasure & far] - position
             if len(lost):
-                failures.append(f"pol {monitor.polarization}: burst at {start} of {length} symbols erased symbols "
-                                f"{lost.tolist()} from its start, with no saturated sample in the taps' reach")
+                failures.append(f"over-erasure: pol {monitor.polarization}: burst at {start} of {length} symbols "
+                                f"erased symbols {lost.tolist()} from its start, with no saturated sample in the "
+                                f"taps' reach")
     if not clipped_total:
-        failures.append("the bursts clipped no whole symbol")
+        failures.append("stimulus: the bursts clipped no whole symbol")
 
     # LLR values of kept lanes
     ones = {+1: 0, -1: 0}
@@ -105,10 +108,10 @@ async def clipped_bursts_and_signs(dut):
     dut._log.info("%d bursts, %d clipped symbols, kept bits at +1 / -1: %d / %d, kept lanes with LLR 0: %d, "
                   "causes %s", len(spans), clipped_total, ones[1], ones[-1], zero_kept, causes)
     if zero_kept:
-        failures.append(f"{zero_kept} kept bits with LLR 0")
+        failures.append(f"wrong-data: {zero_kept} kept bits with LLR 0")
     if total and abs(ones[1] - ones[-1]) > SIGN_SIGMAS * np.sqrt(total) + 2:
-        failures.append(f"bits at +1 and -1 are {ones[1]} and {ones[-1]}, so small values lose their sign")
+        failures.append(f"llr: bits at +1 and -1 are {ones[1]} and {ones[-1]}, so small values lose their sign")
     if causes["LOCK_LOST"] or causes["FADE"]:
-        failures.append(f"the bursts cost the lock or declared a fade: {causes}")
-    assert not failures, "; ".join(failures[:8])
+        failures.append(f"lock: the bursts cost the lock or declared a fade: {causes}")
     watchdog.stop()
+    link_events.raise_failures(failures)

@@ -301,13 +301,19 @@ def event_failures(results, link_session, fold_check=FOLD_CHECK, excused=(), fro
     from_interval or in the excused ones are left out as well."""
     failures = []
     for result in results:
+        event = result["event"]
         if result["category"] in CONTAINED:
-            if result["corrupted"] > 1 or result["unerased"]:
-                failures.append(f"{result['event']}: {result['corrupted']} corrupted intervals, unerased wrong data in "
-                                f"{len(result['unerased'])}, missing {len(result['missing'])}")
-        elif checked(result, fold_check) and (result["unerased"] or result["missing"]):
-            failures.append(f"{result['event']}: {result['folded']} degrees from a quarter-turn multiple, unerased "
-                            f"wrong data in {len(result['unerased'])} intervals, missing {len(result['missing'])}")
+            if result["corrupted"] > 1:
+                failures.append(f"over-erasure: {event}: {result['corrupted']} corrupted intervals")
+        elif not checked(result, fold_check):
+            continue
+        else:
+            event = f"{event}, {result['folded']} degrees from a quarter-turn multiple"
+        if result["unerased"]:
+            failures.append(f"wrong-data: {event}: unerased wrong data in intervals "
+                            f"{[interval_label(i) for i in result['unerased']]}")
+        if result["missing"]:
+            failures.append(f"stream: {event}: {len(result['missing'])} intervals of its window missing")
     excused = set(excused)
     for result in results:
         if not checked(result, fold_check):
@@ -315,7 +321,7 @@ def event_failures(results, link_session, fold_check=FOLD_CHECK, excused=(), fro
     for monitor in link_session.scoreboard.monitors:
         kept = [v for v in link_session.new_violations(monitor) if violation_interval(v) not in excused
                 and (violation_interval(v) is None or violation_interval(v) >= from_interval)]
-        failures += kept[:4]
+        failures += link_events.tagged("stream", kept[:4])
     return failures
 
 
@@ -349,9 +355,9 @@ def _run_failures(link_session, causes):
     """Stream violations since the running test began, and a lock lost during it."""
     failures = []
     for monitor in link_session.scoreboard.monitors:
-        failures += link_session.new_violations(monitor)[:4]
+        failures += link_events.tagged("stream", link_session.new_violations(monitor)[:4])
     if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the run: {causes}")
+        failures.append(f"lock: lock lost during the run: {causes}")
     return failures
 
 
@@ -361,7 +367,7 @@ async def _judge(dut, link_session, watchdog, failures, logged=None):
         dut._log.error(failure)
     watchdog.stop()
     await session.hand_on(dut, link_session)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+    link_events.raise_failures(failures)
 
 
 async def _run_events(dut, link_session, injections, frames_needed):
@@ -476,7 +482,7 @@ async def slip_containment(dut):
     else:
         failures += event_failures(results, link_session)
     if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the run: {causes}")
+        failures.append(f"lock: lock lost during the run: {causes}")
     if RESULTS:
         pathlib.Path(RESULTS).write_text(json.dumps({
             "snr_db": SNR_DB, "cpe_n": CPE_N, "events": len(results), "worst": worst, "histogram": histogram,
@@ -564,9 +570,12 @@ def _strict_failures(results):
     """Any wrong unerased symbol in an event window, more than one interval erased, a missing interval."""
     failures = []
     for result in results:
-        if result["wrong"] or len(result["erased_either"]) > 1 or result["missing"]:
-            failures.append(f"{result['event']}: {result['wrong']} wrong symbols unerased, intervals erased "
-                            f"{result['erased_either']}, missing {len(result['missing'])}")
+        if result["wrong"]:
+            failures.append(f"wrong-data: {result['event']}: {result['wrong']} wrong symbols unerased")
+        if len(result["erased_either"]) > 1:
+            failures.append(f"over-erasure: {result['event']}: intervals {result['erased_either']} erased")
+        if result["missing"]:
+            failures.append(f"stream: {result['event']}: {len(result['missing'])} intervals of its window missing")
     return failures
 
 
@@ -580,10 +589,11 @@ async def slips_one_interval(dut):
     _place(link_session, injections)
     await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
 
-    results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
+    results, _, causes, framing = await _run_events(dut, link_session, injections, frames_needed)
     for result in results:
         dut._log.info("event %s: wrong unerased %d, erased intervals %s", result["event"], result["wrong"],
                       result["erased_either"])
+    failures = link_events.tagged("stream", framing)
     failures += _strict_failures(results)
     failures += _run_failures(link_session, causes)
     await _judge(dut, link_session, watchdog, failures)
@@ -666,7 +676,7 @@ async def returning_excursions(dut):
     failures += [f"{result['event']}: {result['wrong']} wrong symbols unerased" for result in results
                  if result["wrong"] and not result["unerased"]]
     if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the run: {causes}")
+        failures.append(f"lock: lock lost during the run: {causes}")
     await _judge(dut, link_session, watchdog, failures)
 
 
@@ -776,9 +786,9 @@ async def clipped_bursts_no_slip(dut):
         slips_before = await _slip_count(link_session)
         results, _, causes, framing = await _run_events(dut, link_session, injections, frames_needed)
         slips = (await _slip_count(link_session) - slips_before) & 0xFFFF
-        failures += [f"N = {cpe_n}: {failure}" for failure in framing]
+        failures += link_events.tagged("stream", [f"N = {cpe_n}: {failure}" for failure in framing])
         if slips or causes["SLIP"]:
-            failures.append(f"N = {cpe_n}: {slips} slips counted, SLIP {causes['SLIP']}")
+            failures.append(f"slip: N = {cpe_n}: {slips} slips counted, SLIP {causes['SLIP']}")
         for (start, length), result in zip(spans, results):
             clipped = link_events.clipped_symbols(run, (start - 1, start + length + 2))
             unerased = link_events.unerased_clipped(run, clipped)
@@ -787,18 +797,20 @@ async def clipped_bursts_no_slip(dut):
                           "(near the burst, polarization and offset %s), erased beyond reach at %s from the start, "
                           "erased intervals %s", cpe_n, length, start, len(clipped), len(unerased), result["wrong"],
                           wrong_unerased(run, start, length), beyond, result["erased_either"])
-            if result["wrong"] or result["missing"]:
-                failures.append(f"N = {cpe_n}, burst of {length} at {start}: {result['wrong']} wrong symbols "
-                                f"unerased, missing {len(result['missing'])}")
+            burst = f"N = {cpe_n}, burst of {length} at {start}"
+            if result["wrong"]:
+                failures.append(f"wrong-data: {burst}: {result['wrong']} wrong symbols unerased")
+            if result["missing"]:
+                failures.append(f"stream: {burst}: {len(result['missing'])} intervals of its window missing")
             if unerased:
-                failures.append(f"N = {cpe_n}, burst of {length} at {start}: {len(unerased)} of {len(clipped)} "
-                                f"clipped symbols unerased")
+                failures.append(f"missed-erasure: {burst}: {len(unerased)} of {len(clipped)} clipped symbols "
+                                f"unerased")
             if beyond:
-                failures.append(f"N = {cpe_n}, burst of {length} at {start}: symbols {beyond} from its start erased "
-                                f"with no clipped sample within {BURST_REACH_BEFORE} symbols after or {BURST_REACH_AFTER} before it")
+                failures.append(f"over-erasure: {burst}: symbols {beyond} from its start erased with no clipped "
+                                f"sample within {BURST_REACH_BEFORE} symbols after or {BURST_REACH_AFTER} before it")
     causes = await link.causes_seen(apb, registers_map, "LOCK_LOST", "FADE")
     if causes["LOCK_LOST"] or causes["FADE"]:
-        failures.append(f"the bursts cost the lock or declared a fade: {causes}")
+        failures.append(f"lock: the bursts cost the lock or declared a fade: {causes}")
     failures += link_session.stream_failures(allow_wrong=True)
     await _judge(dut, link_session, watchdog, failures)
 
