@@ -450,7 +450,8 @@ def main():
         outcome = cocotb_run(args, rtl_build, args.top, (sources + [str(folder / "recorder.sv")], includes),
                              args.parameter, case, [f"+gate_record={record}"], case_dir / "rtl.xml", defines)
         if not outcome.get(case, False):
-            if f"{args.module}.{case}" in known:
+            rtl_results = case_dir / "rtl.xml"
+            if rtl_results.exists() and run_cocotb.outcomes(rtl_results, args.module, known).get(case) == "known":
                 rows.append((case, "known", 0, 0.0, "fails on the RTL, a known failure, not run on the netlist"))
             else:
                 rows.append((case, "failed", 0, 0.0, "fails on the RTL, not run on the netlist"))

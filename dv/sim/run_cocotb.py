@@ -2,6 +2,7 @@
 """Build and run one cocotb testbench under Verilator and fail on any failed, errored or missing test."""
 
 import argparse
+import ast
 import os
 import pathlib
 import re
@@ -10,6 +11,8 @@ import xml.etree.ElementTree as ET
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD_FAILED = 3
+KNOWN_FAILURES = ROOT / "dv/known_failures.txt"
+TAG = re.compile(r"[a-z][a-z0-9]*(-[a-z0-9]+)*")
 
 
 def read_filelist(path, sources, defines, includes):
@@ -48,16 +51,79 @@ def cover_sources(sources):
     return extra
 
 
+def _is_cocotb_test(decorator):
+    target = decorator.func if isinstance(decorator, ast.Call) else decorator
+    return (isinstance(target, ast.Attribute) and target.attr == "test" and isinstance(target.value, ast.Name)
+            and target.value.id == "cocotb")
+
+
+def cocotb_tests(module):
+    """Names of the cocotb tests that the test module of that name under dv/ defines."""
+    names = set()
+    for path in sorted((ROOT / "dv").rglob(f"{module}.py")):
+        for node in ast.walk(ast.parse(path.read_text(), str(path))):
+            if isinstance(node, (ast.FunctionDef, ast.AsyncFunctionDef)) and \
+                    any(_is_cocotb_test(decorator) for decorator in node.decorator_list):
+                names.add(node.name)
+    return names
+
+
+def make_goals():
+    """Targets of the Makefile and its .mk fragments."""
+    paths = [ROOT / "Makefile"]
+    for folder, subfolders, files in os.walk(ROOT):
+        subfolders[:] = [name for name in subfolders if name not in ("build", ".git")]
+        paths += [pathlib.Path(folder) / name for name in files if name.endswith(".mk")]
+    goals = set()
+    for path in paths:
+        for line in path.read_text(errors="replace").splitlines():
+            match = re.match(r"([^\s#=:][^#=:]*):(?![:=])", line)
+            if match:
+                goals.update(match.group(1).split())
+    return goals
+
+
+def read_known_failures(path=KNOWN_FAILURES):
+    """Listed cocotb tests with their reason tags, and the faults of the list itself."""
+    tests, problems = {}, []
+    goals = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        entry, hash_sign, reason = line.partition("#")
+        fields = entry.split()
+        if not fields:
+            continue
+        where = f"{path.name} line {number}"
+        if not hash_sign or not reason.strip():
+            problems.append(f"{where}: no reason given")
+
+        # make run outside cocotb
+        if fields[0] == "make":
+            goals = make_goals() if goals is None else goals
+            missing = [goal for goal in fields[1:] if "=" not in goal and goal not in goals]
+            if len(fields) < 2 or missing:
+                problems.append(f"{where}: no make target {' '.join(missing) or 'named'}")
+            continue
+
+        # cocotb test and its tags
+        if len(fields) != 2 or not re.fullmatch(r"\w+\.\w+", fields[0]):
+            problems.append(f"{where}: expected module.test and its reason tags, got {entry.strip()!r}")
+            continue
+        name, tags = fields[0], fields[1].split(",")
+        module, test = name.split(".")
+        bad = [tag for tag in tags if not TAG.fullmatch(tag)]
+        if bad:
+            problems.append(f"{where}: {name} has malformed reason tags {bad}")
+        if name in tests:
+            problems.append(f"{where}: {name} is listed twice")
+        if test not in cocotb_tests(module):
+            problems.append(f"{where}: {name} names no cocotb test")
+        tests[name] = frozenset(tags)
+    return tests, problems
+
+
 def known_failures():
-    """Tests listed as known issues: they run and are reported, but do not fail the target."""
-    known = set()
-    path = ROOT / "dv/known_failures.txt"
-    if path.exists():
-        for line in path.read_text().splitlines():
-            name = line.split("#", 1)[0].strip()
-            if name:
-                known.add(name.split()[0])
-    return known
+    """Listed cocotb tests, {module.test: reason tags}."""
+    return read_known_failures()[0]
 
 
 def case_failed(case):
@@ -65,23 +131,50 @@ def case_failed(case):
     return any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
 
 
+def failure_lines(case):
+    """Lines of the failure message of a testcase element, less the explanation that pytest adds to an assert."""
+    message = case.find("failure").get("message", "")
+    return [line for line in message.splitlines()
+            if line.strip() and not line[0].isspace() and not line.startswith("assert ")]
+
+
+def outcome(case, module, known):
+    """passed, failed or known for one testcase element. A listed test is known only when its failure message
+    has at least one line and every line starts with one of the entry's tags and a colon."""
+    if not case_failed(case):
+        return "passed"
+    tags = known.get(f"{module}.{case.get('name')}")
+    if tags is None or case.find("error") is not None or case.find("skipped") is not None:
+        return "failed"
+    lines = failure_lines(case)
+    if lines and all(line.split(":", 1)[0] in tags and ":" in line for line in lines):
+        return "known"
+    return "failed"
+
+
+def outcomes(xml_path, module, known=None):
+    """{test name: passed, failed or known} of a cocotb results file."""
+    known = known_failures() if known is None else known
+    return {case.get("name"): outcome(case, module, known) for case in ET.parse(xml_path).iter("testcase")}
+
+
 def count_results(xml_path, module):
-    tree = ET.parse(xml_path)
     known = known_failures()
-    passed = failed = known_failed = 0
-    for case in tree.iter("testcase"):
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    for case in ET.parse(xml_path).iter("testcase"):
         name = f"{module}.{case.get('name')}"
-        bad = case_failed(case)
-        if bad and name in known:
-            known_failed += 1
-            print(f"{name}: failed, listed as a known issue")
-        elif bad:
-            failed += 1
-        else:
-            passed += 1
-            if name in known:
-                print(f"{name}: passed, but is still listed as a known failure")
-    return passed, failed, known_failed
+        result = outcome(case, module, known)
+        counts[result] += 1
+        if result == "known":
+            print(f"{name}: failed for its listed reason ({', '.join(sorted(known[name]))}), a known issue")
+        elif result == "failed" and name in known:
+            others = [line for line in failure_lines(case) if line.split(":", 1)[0] not in known[name]] \
+                if case.find("failure") is not None else []
+            print(f"{name}: listed as a known issue for {', '.join(sorted(known[name]))}, but failed otherwise"
+                  f"{': ' + others[0] if others else ''}")
+        elif result == "passed" and name in known:
+            print(f"{name}: passed, but is still listed as a known failure")
+    return counts["passed"], counts["failed"], counts["known"]
 
 
 def main():
@@ -100,6 +193,14 @@ def main():
     parser.add_argument("--timeout-cycles", default=None)
     parser.add_argument("--extra-arg", action="append", default=[])
     args = parser.parse_args()
+
+    # A faulty known-failure list fails every run before the build, because it could hide a failure anywhere
+    _, problems = read_known_failures()
+    for problem in problems:
+        print(problem)
+    if problems:
+        print(f"{args.module}: the known-failure list has {len(problems)} faults, counted as failed")
+        sys.exit(1)
 
     import cocotb_tools.runner
     from cocotb_tools.runner import get_runner
