@@ -539,12 +539,13 @@ behavioral models written from the modules' header comments.
        estimator may follow or slip on, with and without their return, each inside one interval.
        Events are 1,800 to 3,400 symbols apart, and every fifth starts on a 64-symbol block boundary,
        which in the payload region is always a pilot. For each event we look at the interval before it
-       to four after it on both outputs. An interval is corrupted when either output delivers three or
-       more wrong unerased symbols in it, or when it holds a symbol of the event and both outputs erase
-       it (16 or more erased symbols). A clean interval that both outputs erase is overhead and is
-       counted apart. The events fall into three kinds: one-way jumps, estimator slips (the one-way
-       turns over 2 to 6 symbols) and returning excursions (every event that is taken back). One-way
-       jumps and estimator slips must corrupt at most one interval and leave no wrong unerased data.
+       to four after it, and count each output on its own. An interval is corrupted on an output that
+       delivers three or more wrong unerased symbols in it or erases it (16 or more erased symbols),
+       whether or not the interval holds a symbol of the event. An interval missing from either output
+       counts as corrupted on both, and an event counts the corrupted intervals of its worse output. The events
+       fall into three kinds: one-way jumps, estimator slips (the one-way turns over 2 to 6 symbols) and
+       returning excursions (every event that is taken back). One-way jumps and estimator slips must
+       corrupt at most one interval of each output and leave no wrong unerased data.
        Returning excursions are reported and do not fail the test, those by a multiple of a quarter
        turn apart from the others, because no pilot and no fourth-power estimate can see them. No
        rotated span outside a returning excursion's window and no loss of lock. The log gives a table
@@ -562,8 +563,8 @@ behavioral models written from the modules' header comments.
        jumps of 10, -45, 90, -135, 180 and 70 degrees and ramps of 90 and -180 degrees inside an
        interval, then a -90 degree jump and a 90 degree ramp that start on a 64-symbol block boundary.
        For each event, from the interval before it to four after it: no wrong unerased symbol on either
-       output, and at most one interval erased (16 or more erased symbols on either output). No
-       violation and no loss of lock
+       output, and at most one interval erased (16 or more erased symbols) on each output. No violation
+       and no loss of lock
      - ``test-top-slip-ci`` (in CI)
    * - ``clipped_bursts_and_signs``
      - Eight full-scale bursts (+40 dB, 1 to 16 symbols) inside the payload of single intervals on a

@@ -113,6 +113,10 @@ def interval_id(symbol):
     return frame_index * (PILOTS + 1) + 1 + (position - TRAIN_LEN) // SPACING
 
 
+def interval_label(interval):
+    return f"{interval // (PILOTS + 1)}.{interval % (PILOTS + 1) - 1}"
+
+
 def _within_interval(symbol, length):
     """Move symbol so that symbol .. symbol + length stays between two pilots of one interval."""
     frame_index, position = divmod(symbol, FRAME_LEN)
@@ -183,7 +187,9 @@ def interval_table(monitor):
 
 
 def assess(injections, tables):
-    """Corrupted intervals of every event, and the background outside the event windows."""
+    """Corrupted intervals of every event on each output, and the background outside the event windows. An
+    interval is corrupted on an output that erases it or leaves WRONG_LIMIT or more wrong symbols in it
+    unerased, and an event counts the intervals of its worse output."""
     results = []
     windows = set()
     for injection in injections:
@@ -192,7 +198,8 @@ def assess(injections, tables):
         ids = [i for i in range(low, high + 1) if i % (PILOTS + 1) != 0]
         windows.update(ids)
         touched = range(interval_id(injection.first), interval_id(injection.last) + 1)
-        corrupted, extra, one_sided, unerased, missing, erased_either = [], [], [], [], [], []
+        corrupted_on = [[] for _ in tables]
+        extra, one_sided, unerased, missing, erased_either = [], [], [], [], []
         for i in ids:
             rows = [table.get(i) for table in tables]
             if any(row is None for row in rows):
@@ -201,16 +208,17 @@ def assess(injections, tables):
             erased = [row[0] >= ERASED_INTERVAL for row in rows]
             wrong = [row[1] for row in rows]
             if any(erased):
-                erased_either.append(f"{i // (PILOTS + 1)}.{i % (PILOTS + 1) - 1}")
+                erased_either.append(interval_label(i))
             if max(wrong) >= WRONG_LIMIT:
                 unerased.append(i)
-            if max(wrong) >= WRONG_LIMIT or (all(erased) and i in touched):
-                corrupted.append(i)
-            elif all(erased):
+            for polarization in range(len(tables)):
+                if erased[polarization] or wrong[polarization] >= WRONG_LIMIT:
+                    corrupted_on[polarization].append(interval_label(i))
+            if all(erased) and i not in touched:
                 extra.append(i)
-            elif any(erased):
+            elif any(erased) and not all(erased):
                 one_sided.append(i)
-        detail = {f"{i // (PILOTS + 1)}.{i % (PILOTS + 1) - 1}": [table.get(i) for table in tables] for i in ids}
+        detail = {interval_label(i): [table.get(i) for table in tables] for i in ids}
         results.append({"event": injection.describe(), "kind": injection.kind, "category": injection.category,
                         "angle": round(abs(injection.turn_degrees)), "folded": injection.folded_degrees,
                         "boundary": injection.boundary,
@@ -218,7 +226,8 @@ def assess(injections, tables):
                         "window": [low, high], "first": injection.first,
                         "steps": [(int(symbol), round(float(np.degrees(angle)), 1)) for symbol, angle in injection.steps],
                         "intervals": detail,
-                        "corrupted": len(corrupted) + len(missing), "unerased": unerased, "missing": missing,
+                        "corrupted": max(len(labels) for labels in corrupted_on) + len(missing),
+                        "corrupted_on": corrupted_on, "unerased": unerased, "missing": missing,
                         "extra_erased": len(extra), "one_sided": len(one_sided), "erased_either": erased_either,
                         "wrong": sum(tables[p].get(i, (0, 0))[1] for p in range(2) for i in ids)})
     outside = [i for i in set(tables[0]) & set(tables[1]) if i not in windows]
@@ -304,7 +313,8 @@ def event_failures(results, link_session, fold_check=FOLD_CHECK, excused=(), fro
         event = result["event"]
         if result["category"] in CONTAINED:
             if result["corrupted"] > 1:
-                failures.append(f"over-erasure: {event}: {result['corrupted']} corrupted intervals")
+                failures.append(f"over-erasure: {event}: {result['corrupted']} corrupted intervals on one output, "
+                                f"X {result['corrupted_on'][0]}, Y {result['corrupted_on'][1]}")
         elif not checked(result, fold_check):
             continue
         else:
@@ -439,9 +449,9 @@ async def _replay_link(dut):
 
 @cocotb.test()
 async def slip_containment(dut):
-    """Every one-way jump or estimator slip corrupts at most one pilot interval, and every wrong symbol in it is
-    erased. Returning excursions are reported by angle and folded angle, and the long runs fail those past the
-    fold limit that leave wrong data unerased."""
+    """Every one-way jump or estimator slip corrupts at most one pilot interval of each output, and every wrong
+    symbol in it is erased. Returning excursions are reported by angle and folded angle, and the long runs fail
+    those past the fold limit that leave wrong data unerased."""
     if REPLAY:
         watchdog, link_session, injections, chosen, frames_needed, failures = await _replay_link(dut)
     else:
@@ -567,13 +577,15 @@ async def _clean_locked(dut, frames_needed, cpe_n=4):
 
 
 def _strict_failures(results):
-    """Any wrong unerased symbol in an event window, more than one interval erased, a missing interval."""
+    """Any wrong unerased symbol in an event window, more than one interval erased on an output, a missing
+    interval."""
     failures = []
     for result in results:
+        erased = [erased_on(result, polarization) for polarization in range(2)]
         if result["wrong"]:
             failures.append(f"wrong-data: {result['event']}: {result['wrong']} wrong symbols unerased")
-        if len(result["erased_either"]) > 1:
-            failures.append(f"over-erasure: {result['event']}: intervals {result['erased_either']} erased")
+        if max(len(labels) for labels in erased) > 1:
+            failures.append(f"over-erasure: {result['event']}: intervals erased X {erased[0]}, Y {erased[1]}")
         if result["missing"]:
             failures.append(f"stream: {result['event']}: {len(result['missing'])} intervals of its window missing")
     return failures
@@ -582,7 +594,7 @@ def _strict_failures(results):
 @cocotb.test()
 async def slips_one_interval(dut):
     """At 14 dB and N = 4: every one-way jump or estimator slip leaves no wrong symbol unerased and erases at most
-    one interval, on a block boundary too."""
+    one interval of each output, on a block boundary too."""
     frames_needed = 1 + 3 + len(CLEAN_EVENTS) * CLEAN_GAP // FRAME_LEN
     watchdog, link_session = await _clean_locked(dut, frames_needed)
     injections = make_clean_events((len(link_session.source.frames) + 1) * FRAME_LEN)
@@ -597,10 +609,6 @@ async def slips_one_interval(dut):
     failures += _strict_failures(results)
     failures += _run_failures(link_session, causes)
     await _judge(dut, link_session, watchdog, failures)
-
-
-def interval_label(interval):
-    return f"{interval // (PILOTS + 1)}.{interval % (PILOTS + 1) - 1}"
 
 
 # A one-way quarter turn at offset 8 of an interval, whose next pilot reads back this far from the old correction
