@@ -132,8 +132,12 @@ def case_failed(case):
 
 
 def failure_lines(case):
-    """Lines of the failure message of a testcase element, less the explanation that pytest adds to an assert."""
-    message = case.find("failure").get("message", "")
+    """Lines of the failure message of a testcase element, less the explanation that pytest adds to an assert.
+    A stop of the simulator, such as a checker's $error, reads as the one line simulation-stop."""
+    failure = case.find("failure")
+    if failure.get("type") == "SimFailure":
+        return ["simulation-stop: the simulator stopped during or before the test"]
+    message = failure.get("message", "")
     return [line for line in message.splitlines()
             if line.strip() and not line[0].isspace() and not line.startswith("assert ")]
 
@@ -251,13 +255,14 @@ def main():
     plusargs = [f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"]
     if args.coverage:
         plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
+    # A checker's $error stops the simulator, which then exits with an error, but cocotb still writes the
+    # results with the running test and every later one failed. Those results decide.
     try:
         runner.test(hdl_toplevel=args.toplevel, test_module=args.module, test_dir=str(ROOT / args.test_dir),
                     build_dir=build_dir, results_xml=str(results), seed=args.seed, extra_env=extra_env,
                     plusargs=plusargs, testcase=args.testcase)
-    except Exception as error:  # an assertion stop or a crash of the simulator
-        print(f"{args.module}: simulation ended without results ({error}), counted as failed")
-        sys.exit(1)
+    except (Exception, SystemExit) as error:
+        print(f"{args.module}: the simulator stopped with an error ({error})")
     if not results.exists():
         print(f"{args.module}: simulation ended without results, counted as failed")
         sys.exit(1)
