@@ -2,7 +2,7 @@
 """Build and run one cocotb testbench under Verilator and fail on any failed, errored or missing test."""
 
 import argparse
-import ast
+import functools
 import os
 import pathlib
 import re
@@ -51,20 +51,12 @@ def cover_sources(sources):
     return extra
 
 
-def _is_cocotb_test(decorator):
-    target = decorator.func if isinstance(decorator, ast.Call) else decorator
-    return (isinstance(target, ast.Attribute) and target.attr == "test" and isinstance(target.value, ast.Name)
-            and target.value.id == "cocotb")
-
-
+@functools.cache
 def cocotb_tests(module):
     """Names of the cocotb tests that the test module of that name under dv/ defines."""
     names = set()
     for path in sorted((ROOT / "dv").rglob(f"{module}.py")):
-        for node in ast.walk(ast.parse(path.read_text(), str(path))):
-            if isinstance(node, (ast.FunctionDef, ast.AsyncFunctionDef)) and \
-                    any(_is_cocotb_test(decorator) for decorator in node.decorator_list):
-                names.add(node.name)
+        names.update(re.findall(r"^@cocotb\.test\b.*\n(?:@.*\n)*(?:async )?def (\w+)\(", path.read_text(), re.M))
     return names
 
 
