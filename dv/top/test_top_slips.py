@@ -467,7 +467,7 @@ async def slip_containment(dut):
     await link.clear_causes(apb, registers_map, "LOCK_LOST", "COLD_START", "SLIP")
 
     results, background, causes, framing = await _run_events(dut, link_session, chosen, frames_needed)
-    failures += framing
+    failures += link_events.tagged("stream", framing)
     counts = [r["corrupted"] for r in results]
     worst = max(counts)
     histogram = {str(value): counts.count(value) for value in sorted(set(counts))}
