@@ -113,6 +113,10 @@ def interval_id(symbol):
     return frame_index * (PILOTS + 1) + 1 + (position - TRAIN_LEN) // SPACING
 
 
+def interval_label(interval):
+    return f"{interval // (PILOTS + 1)}.{interval % (PILOTS + 1) - 1}"
+
+
 def _within_interval(symbol, length):
     """Move symbol so that symbol .. symbol + length stays between two pilots of one interval."""
     frame_index, position = divmod(symbol, FRAME_LEN)
@@ -183,7 +187,9 @@ def interval_table(monitor):
 
 
 def assess(injections, tables):
-    """Corrupted intervals of every event, and the background outside the event windows."""
+    """Corrupted intervals of every event on each output, and the background outside the event windows. An
+    interval is corrupted on an output that erases it or leaves WRONG_LIMIT or more wrong symbols in it
+    unerased, and an event counts the intervals of its worse output."""
     results = []
     windows = set()
     for injection in injections:
@@ -192,7 +198,8 @@ def assess(injections, tables):
         ids = [i for i in range(low, high + 1) if i % (PILOTS + 1) != 0]
         windows.update(ids)
         touched = range(interval_id(injection.first), interval_id(injection.last) + 1)
-        corrupted, extra, one_sided, unerased, missing, erased_either = [], [], [], [], [], []
+        corrupted_on = [[] for _ in tables]
+        extra, one_sided, unerased, missing, erased_either = [], [], [], [], []
         for i in ids:
             rows = [table.get(i) for table in tables]
             if any(row is None for row in rows):
@@ -201,16 +208,17 @@ def assess(injections, tables):
             erased = [row[0] >= ERASED_INTERVAL for row in rows]
             wrong = [row[1] for row in rows]
             if any(erased):
-                erased_either.append(f"{i // (PILOTS + 1)}.{i % (PILOTS + 1) - 1}")
+                erased_either.append(interval_label(i))
             if max(wrong) >= WRONG_LIMIT:
                 unerased.append(i)
-            if max(wrong) >= WRONG_LIMIT or (all(erased) and i in touched):
-                corrupted.append(i)
-            elif all(erased):
+            for polarization in range(len(tables)):
+                if erased[polarization] or wrong[polarization] >= WRONG_LIMIT:
+                    corrupted_on[polarization].append(interval_label(i))
+            if all(erased) and i not in touched:
                 extra.append(i)
-            elif any(erased):
+            elif any(erased) and not all(erased):
                 one_sided.append(i)
-        detail = {f"{i // (PILOTS + 1)}.{i % (PILOTS + 1) - 1}": [table.get(i) for table in tables] for i in ids}
+        detail = {interval_label(i): [table.get(i) for table in tables] for i in ids}
         results.append({"event": injection.describe(), "kind": injection.kind, "category": injection.category,
                         "angle": round(abs(injection.turn_degrees)), "folded": injection.folded_degrees,
                         "boundary": injection.boundary,
@@ -218,7 +226,8 @@ def assess(injections, tables):
                         "window": [low, high], "first": injection.first,
                         "steps": [(int(symbol), round(float(np.degrees(angle)), 1)) for symbol, angle in injection.steps],
                         "intervals": detail,
-                        "corrupted": len(corrupted) + len(missing), "unerased": unerased, "missing": missing,
+                        "corrupted": max(len(labels) for labels in corrupted_on) + len(missing),
+                        "corrupted_on": corrupted_on, "unerased": unerased, "missing": missing,
                         "extra_erased": len(extra), "one_sided": len(one_sided), "erased_either": erased_either,
                         "wrong": sum(tables[p].get(i, (0, 0))[1] for p in range(2) for i in ids)})
     outside = [i for i in set(tables[0]) & set(tables[1]) if i not in windows]
@@ -301,13 +310,20 @@ def event_failures(results, link_session, fold_check=FOLD_CHECK, excused=(), fro
     from_interval or in the excused ones are left out as well."""
     failures = []
     for result in results:
+        event = result["event"]
         if result["category"] in CONTAINED:
-            if result["corrupted"] > 1 or result["unerased"]:
-                failures.append(f"{result['event']}: {result['corrupted']} corrupted intervals, unerased wrong data in "
-                                f"{len(result['unerased'])}, missing {len(result['missing'])}")
-        elif checked(result, fold_check) and (result["unerased"] or result["missing"]):
-            failures.append(f"{result['event']}: {result['folded']} degrees from a quarter-turn multiple, unerased "
-                            f"wrong data in {len(result['unerased'])} intervals, missing {len(result['missing'])}")
+            if result["corrupted"] > 1:
+                failures.append(f"over-erasure: {event}: {result['corrupted']} corrupted intervals on one output, "
+                                f"X {result['corrupted_on'][0]}, Y {result['corrupted_on'][1]}")
+        elif not checked(result, fold_check):
+            continue
+        else:
+            event = f"{event}, {result['folded']} degrees from a quarter-turn multiple"
+        if result["unerased"]:
+            failures.append(f"wrong-data: {event}: unerased wrong data in intervals "
+                            f"{[interval_label(i) for i in result['unerased']]}")
+        if result["missing"]:
+            failures.append(f"stream: {event}: {len(result['missing'])} intervals of its window missing")
     excused = set(excused)
     for result in results:
         if not checked(result, fold_check):
@@ -315,7 +331,7 @@ def event_failures(results, link_session, fold_check=FOLD_CHECK, excused=(), fro
     for monitor in link_session.scoreboard.monitors:
         kept = [v for v in link_session.new_violations(monitor) if violation_interval(v) not in excused
                 and (violation_interval(v) is None or violation_interval(v) >= from_interval)]
-        failures += kept[:4]
+        failures += link_events.tagged("stream", kept[:4])
     return failures
 
 
@@ -349,9 +365,9 @@ def _run_failures(link_session, causes):
     """Stream violations since the running test began, and a lock lost during it."""
     failures = []
     for monitor in link_session.scoreboard.monitors:
-        failures += link_session.new_violations(monitor)[:4]
+        failures += link_events.tagged("stream", link_session.new_violations(monitor)[:4])
     if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the run: {causes}")
+        failures.append(f"lock: lock lost during the run: {causes}")
     return failures
 
 
@@ -361,7 +377,7 @@ async def _judge(dut, link_session, watchdog, failures, logged=None):
         dut._log.error(failure)
     watchdog.stop()
     await session.hand_on(dut, link_session)
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+    link_events.raise_failures(failures)
 
 
 async def _run_events(dut, link_session, injections, frames_needed):
@@ -433,9 +449,9 @@ async def _replay_link(dut):
 
 @cocotb.test()
 async def slip_containment(dut):
-    """Every one-way jump or estimator slip corrupts at most one pilot interval, and every wrong symbol in it is
-    erased. Returning excursions are reported by angle and folded angle, and the long runs fail those past the
-    fold limit that leave wrong data unerased."""
+    """Every one-way jump or estimator slip corrupts at most one pilot interval of each output, and every wrong
+    symbol in it is erased. Returning excursions are reported by angle and folded angle, and the long runs fail
+    those past the fold limit that leave wrong data unerased."""
     if REPLAY:
         watchdog, link_session, injections, chosen, frames_needed, failures = await _replay_link(dut)
     else:
@@ -451,7 +467,7 @@ async def slip_containment(dut):
     await link.clear_causes(apb, registers_map, "LOCK_LOST", "COLD_START", "SLIP")
 
     results, background, causes, framing = await _run_events(dut, link_session, chosen, frames_needed)
-    failures += framing
+    failures += link_events.tagged("stream", framing)
     counts = [r["corrupted"] for r in results]
     worst = max(counts)
     histogram = {str(value): counts.count(value) for value in sorted(set(counts))}
@@ -476,7 +492,7 @@ async def slip_containment(dut):
     else:
         failures += event_failures(results, link_session)
     if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the run: {causes}")
+        failures.append(f"lock: lock lost during the run: {causes}")
     if RESULTS:
         pathlib.Path(RESULTS).write_text(json.dumps({
             "snr_db": SNR_DB, "cpe_n": CPE_N, "events": len(results), "worst": worst, "histogram": histogram,
@@ -561,36 +577,38 @@ async def _clean_locked(dut, frames_needed, cpe_n=4):
 
 
 def _strict_failures(results):
-    """Any wrong unerased symbol in an event window, more than one interval erased, a missing interval."""
+    """Any wrong unerased symbol in an event window, more than one interval erased on an output, a missing
+    interval."""
     failures = []
     for result in results:
-        if result["wrong"] or len(result["erased_either"]) > 1 or result["missing"]:
-            failures.append(f"{result['event']}: {result['wrong']} wrong symbols unerased, intervals erased "
-                            f"{result['erased_either']}, missing {len(result['missing'])}")
+        erased = [erased_on(result, polarization) for polarization in range(2)]
+        if result["wrong"]:
+            failures.append(f"wrong-data: {result['event']}: {result['wrong']} wrong symbols unerased")
+        if max(len(labels) for labels in erased) > 1:
+            failures.append(f"over-erasure: {result['event']}: intervals erased X {erased[0]}, Y {erased[1]}")
+        if result["missing"]:
+            failures.append(f"stream: {result['event']}: {len(result['missing'])} intervals of its window missing")
     return failures
 
 
 @cocotb.test()
 async def slips_one_interval(dut):
     """At 14 dB and N = 4: every one-way jump or estimator slip leaves no wrong symbol unerased and erases at most
-    one interval, on a block boundary too."""
+    one interval of each output, on a block boundary too."""
     frames_needed = 1 + 3 + len(CLEAN_EVENTS) * CLEAN_GAP // FRAME_LEN
     watchdog, link_session = await _clean_locked(dut, frames_needed)
     injections = make_clean_events((len(link_session.source.frames) + 1) * FRAME_LEN)
     _place(link_session, injections)
     await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
 
-    results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
+    results, _, causes, framing = await _run_events(dut, link_session, injections, frames_needed)
     for result in results:
         dut._log.info("event %s: wrong unerased %d, erased intervals %s", result["event"], result["wrong"],
                       result["erased_either"])
+    failures = link_events.tagged("stream", framing)
     failures += _strict_failures(results)
     failures += _run_failures(link_session, causes)
     await _judge(dut, link_session, watchdog, failures)
-
-
-def interval_label(interval):
-    return f"{interval // (PILOTS + 1)}.{interval % (PILOTS + 1) - 1}"
 
 
 # A one-way quarter turn at offset 8 of an interval, whose next pilot reads back this far from the old correction
@@ -666,7 +684,7 @@ async def returning_excursions(dut):
     failures += [f"{result['event']}: {result['wrong']} wrong symbols unerased" for result in results
                  if result["wrong"] and not result["unerased"]]
     if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the run: {causes}")
+        failures.append(f"lock: lock lost during the run: {causes}")
     await _judge(dut, link_session, watchdog, failures)
 
 
@@ -776,9 +794,9 @@ async def clipped_bursts_no_slip(dut):
         slips_before = await _slip_count(link_session)
         results, _, causes, framing = await _run_events(dut, link_session, injections, frames_needed)
         slips = (await _slip_count(link_session) - slips_before) & 0xFFFF
-        failures += [f"N = {cpe_n}: {failure}" for failure in framing]
+        failures += link_events.tagged("stream", [f"N = {cpe_n}: {failure}" for failure in framing])
         if slips or causes["SLIP"]:
-            failures.append(f"N = {cpe_n}: {slips} slips counted, SLIP {causes['SLIP']}")
+            failures.append(f"slip: N = {cpe_n}: {slips} slips counted, SLIP {causes['SLIP']}")
         for (start, length), result in zip(spans, results):
             clipped = link_events.clipped_symbols(run, (start - 1, start + length + 2))
             unerased = link_events.unerased_clipped(run, clipped)
@@ -787,18 +805,20 @@ async def clipped_bursts_no_slip(dut):
                           "(near the burst, polarization and offset %s), erased beyond reach at %s from the start, "
                           "erased intervals %s", cpe_n, length, start, len(clipped), len(unerased), result["wrong"],
                           wrong_unerased(run, start, length), beyond, result["erased_either"])
-            if result["wrong"] or result["missing"]:
-                failures.append(f"N = {cpe_n}, burst of {length} at {start}: {result['wrong']} wrong symbols "
-                                f"unerased, missing {len(result['missing'])}")
+            burst = f"N = {cpe_n}, burst of {length} at {start}"
+            if result["wrong"]:
+                failures.append(f"wrong-data: {burst}: {result['wrong']} wrong symbols unerased")
+            if result["missing"]:
+                failures.append(f"stream: {burst}: {len(result['missing'])} intervals of its window missing")
             if unerased:
-                failures.append(f"N = {cpe_n}, burst of {length} at {start}: {len(unerased)} of {len(clipped)} "
-                                f"clipped symbols unerased")
+                failures.append(f"missed-erasure: {burst}: {len(unerased)} of {len(clipped)} clipped symbols "
+                                f"unerased")
             if beyond:
-                failures.append(f"N = {cpe_n}, burst of {length} at {start}: symbols {beyond} from its start erased "
-                                f"with no clipped sample within {BURST_REACH_BEFORE} symbols after or {BURST_REACH_AFTER} before it")
+                failures.append(f"over-erasure: {burst}: symbols {beyond} from its start erased with no clipped "
+                                f"sample within {BURST_REACH_BEFORE} symbols after or {BURST_REACH_AFTER} before it")
     causes = await link.causes_seen(apb, registers_map, "LOCK_LOST", "FADE")
     if causes["LOCK_LOST"] or causes["FADE"]:
-        failures.append(f"the bursts cost the lock or declared a fade: {causes}")
+        failures.append(f"lock: the bursts cost the lock or declared a fade: {causes}")
     failures += link_session.stream_failures(allow_wrong=True)
     await _judge(dut, link_session, watchdog, failures)
 
