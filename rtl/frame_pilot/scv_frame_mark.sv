@@ -173,17 +173,13 @@ module scv_frame_mark
         || (slot_jumped[END_SLOT-1][POL_Y] && pilot0_jumped[POL_X]);
   end
 
-  // A pilot can read between two corrections when the carrier turns right at it. Each output then
-  // confirms the same slip once, from that pilot (at) or from the next one after reading it as
-  // leaning (next). The pilot's disagreement is not kept against the interval that the corrections
-  // already put right, which is the one after it when both change at it, and the one before it
-  // otherwise. When the outputs change one pilot apart (split), the change at the pilot is not kept
-  // against the interval before it either. A split needs the pilot disagreeing on both outputs,
-  // because one output's pilot read back by noise after a jump in mid-interval splits as well.
+  // A pilot can read between two corrections when the carrier turns right at it. When both outputs
+  // confirm the same slip from that pilot, its disagreement is not kept against the interval after
+  // it, which the new correction already puts right. A pilot read back toward the old correction
+  // and confirmed a pilot later is kept against both sides, because a jump earlier in the interval
+  // before looks the same.
   logic [SLOTS-1:0][POLS-1:0][1:0] slot_turn;
   logic [SLOTS-1:0] slot_first_joint;
-  logic [SLOTS-1:0] slot_lean_joint;
-  logic [SLOTS-1:0] slot_split_joint;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -192,19 +188,8 @@ module scv_frame_mark
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
-      logic [POLS-1:0] turn_at;
-      logic [POLS-1:0] turn_next;
-      logic [POLS-1:0][1:0] turn;
-      logic joint;
-      for (int p = 0; p < POLS; p++) begin
-        turn_at[p] = slot_turn[s][p] != 2'd0 && slot_turn[(s+1)%SLOTS][p] == 2'd0;
-        turn_next[p] = slot_turn[s][p] == 2'd0 && slot_turn[(s+1)%SLOTS][p] != 2'd0;
-        turn[p] = slot_turn[s][p] | slot_turn[(s+1)%SLOTS][p];
-      end
-      joint = |table_disagree[s] && &(turn_at | turn_next) && turn[POL_X] == turn[POL_Y];
-      slot_first_joint[s] = joint && &turn_at;
-      slot_lean_joint[s] = joint && &turn_next;
-      slot_split_joint[s] = joint && &table_disagree[s] && !(&turn_at) && !(&turn_next);
+      slot_first_joint[s] = |table_disagree[s] && slot_turn[s][POL_X] == slot_turn[s][POL_Y]
+          && slot_turn[s][POL_X] != 2'd0 && slot_turn[(s+1)%SLOTS] == '0;
     end
   end
 
@@ -223,8 +208,6 @@ module scv_frame_mark
   logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_excursion_first;
   logic [READS-1:0] near_change_diff;
   logic [READS-1:0] near_first_joint;
-  logic [READS-1:0] near_lean_joint;
-  logic [READS-1:0] near_split_joint;
   logic [READS-1:0][POLS-1:0] near_moved;
   logic [READS-1:0][POLS-1:0] near_mixed;
   logic [READS-1:0][POLS-1:0] near_mixed_next;
@@ -248,8 +231,6 @@ module scv_frame_mark
       near_change[r] = slot_erase[slot];
       near_change_diff[r] = slot_erase_diff[slot];
       near_first_joint[r] = slot_first_joint[slot];
-      near_lean_joint[r] = slot_lean_joint[slot];
-      near_split_joint[r] = slot_split_joint[slot];
       near_moved[r] = table_moved[slot];
       near_mixed[r] = table_mixed[slot];
       near_mixed_next[r] = table_mixed[slot+1'b1];
@@ -284,7 +265,8 @@ module scv_frame_mark
       logic [POLS-1:0] in_span;
       logic [POLS-1:0] excursion;
       logic [POLS-1:0] excursion_before;
-      logic supported;
+      logic [POLS-1:0] supported;
+      logic mixed_step;
       logic last_interval;
       logic before_last;
       logic changed;
@@ -329,21 +311,22 @@ module scv_frame_mark
         excursion_before[p] = near_excursion[after][source]
             && (near_excursion_first[after][source] < reach || last_interval)
             && (!near_moved[after][source] || last_interval);
+        supported[p] = near_mixed[after][p] || doubt_after[p]
+            || (before_last && near_mixed_next[after][p]);
       end
-      supported = !last_interval && (|near_mixed[after] || |near_doubt[after]
-          || (before_last && |near_mixed_next[after]));
+      mixed_step = !last_interval && ((doubt[POL_X] && supported[POL_Y])
+          || (doubt[POL_Y] && supported[POL_X]));
 
       // A polarization step turns both outputs, so a suspect flag or a disagreeing pilot on either
       // polarization erases the interval on both. The disagreeing pilot is often the earlier sign,
       // because the other output can read its pilots right by chance until its suspect state starts.
-      // A doubt flag on either polarization also erases both where a pilot after it reads mixed on
-      // either, or the next interval is flagged too.
-      changed = last_interval ? end_erase : near_change[near] && !near_split_joint[after];
+      // A doubt flag of one output also erases both where the other output supports it, with a
+      // mixed pilot after it or a flag in its next interval.
+      changed = last_interval ? end_erase : near_change[near];
       changed_diff = last_interval ? end_erase_diff : opening ? start_erase_diff
           : near_change_diff[near];
       suspect = |near_suspect[near] || |near_suspect[after];
-      disagree = (|near_disagree[near] && !near_first_joint[near])
-          || (|near_disagree[after] && !near_lean_joint[after] && !near_split_joint[after]);
+      disagree = (|near_disagree[near] && !near_first_joint[near]) || |near_disagree[after];
 
       role_1[j] <= '0;
       erased_1[j] <= '0;
@@ -370,14 +353,13 @@ module scv_frame_mark
           erased_1[j][p] <= erase_now;
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
             if (frame_diff) begin
-              erased_1[j][p] <= erase_now || suspect || doubt_here[p] || changed_diff
-                  || (|doubt && supported);
+              erased_1[j][p] <= erase_now || suspect || doubt_here[p] || changed_diff || mixed_step;
             end else begin
               erased_1[j][p] <= erase_now || disagree || suspect || changed
                   || (doubt[p] && in_span[p])
                   || excursion[p]
                   || excursion_before[p]
-                  || (|doubt && supported)
+                  || mixed_step
                   || (near_weak[near][p] && (doubt[p] || doubt_before[p]))
                   || (near_weak[after][p] && (doubt[p] || doubt_after[p]))
                   || (opening && table_disagree[0][p]);

@@ -528,21 +528,13 @@ class FrameModel:
         """A change of correction at the pilot after a slot that no step flag of that output explains."""
         return self.changes(slot, pol) and not self.step_between(slot, pol, before, on_pilot)
 
-    def joint(self, slot):
-        """A slot's pilot disagrees on an output, and each output changes its correction once, at that
-        pilot or at the next, by the same slip on both. Returns (first, lean, split): both at the pilot,
-        both at the next one, or one at each, the last only with the pilot disagreeing on both outputs."""
+    def first_joint(self, slot):
+        """A slot's pilot disagrees on an output, and both outputs change their correction at it by the same
+        slip and keep it at the next pilot."""
         entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
         at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
         next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
-        disagree = [bool(entries[1][q][1]) for q in range(2)]
-        if not any(disagree) or any(bool(at[q]) == bool(next_[q]) for q in range(2)):
-            return False, False, False
-        if at[0] + next_[0] != at[1] + next_[1]:
-            return False, False, False
-        both_at = all(at)
-        both_next = all(next_)
-        return both_at, both_next, all(disagree) and not (both_at or both_next)
+        return (any(entries[1][q][1] for q in range(2)) and at[0] == at[1] != 0 and next_ == [0, 0])
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""
@@ -587,22 +579,20 @@ class FrameModel:
                 # a suspect flag on either polarization erases both outputs, and so does a disagreeing pilot
                 suspect = any(self.table[slot][q][2] or self.table[(slot + 1) % SLOTS][q][2] for q in range(2))
                 bounds = (self.table[slot], self.table[(slot + 1) % SLOTS])
-                # a pilot read between two corrections on both outputs, which both then confirm the same slip
-                # from or right after, vouches for the side the corrections put it on
-                first, _, _ = self.joint(slot)
-                _, lean, split = self.joint(slot + 1)
-                disagree = ((any(bounds[0][q][1] and not bounds[0][q][3] for q in range(2)) and not first)
-                            or (any(bounds[1][q][1] and not bounds[1][q][3] for q in range(2))
-                                and not (lean or split)))
+                # a pilot read between two corrections, which both outputs then confirm the same slip from,
+                # vouches for the interval after it
+                disagree = ((any(bounds[0][q][1] and not bounds[0][q][3] for q in range(2))
+                             and not self.first_joint(slot))
+                            or any(bounds[1][q][1] and not bounds[1][q][3] for q in range(2)))
                 last_interval = index >= TRAIN_LEN + SPACING * (PILOTS - 1)
-                # a doubt flag on either input erases the interval on both outputs where a pilot after it
-                # reads mixed on either output, or the next interval is flagged too
+                # a doubt flag of one output erases the interval on both where the other output supports
+                # it, with a mixed pilot after it or a flag in the next interval
                 interval = (index - TRAIN_LEN) // SPACING
-                flagged_either = any(self.doubt[slot][r][0] for r in range(2))
-                support = any((interval + 1 < PILOTS and (self.mixed[(slot + 1) % SLOTS][q]
-                                                          or self.doubt[(slot + 1) % SLOTS][q][0]))
-                              or (interval + 2 < PILOTS and self.mixed[(slot + 2) % SLOTS][q]) for q in range(2))
-                mixed_step = flagged_either and support and not last_interval
+                flagged = [self.doubt[slot][q ^ self.frame_swap][0] for q in range(2)]
+                support = [(interval + 1 < PILOTS and (self.mixed[(slot + 1) % SLOTS][q]
+                                                       or self.doubt[(slot + 1) % SLOTS][q ^ self.frame_swap][0]))
+                           or (interval + 2 < PILOTS and self.mixed[(slot + 2) % SLOTS][q]) for q in range(2)]
+                mixed_step = not last_interval and ((flagged[0] and support[1]) or (flagged[1] and support[0]))
                 if role == "payload" and self.frame_diff:
                     erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
                     # a change of correction that no step flag explains is a carrier jump, whose difference
@@ -625,9 +615,6 @@ class FrameModel:
                     later = 0 if last_interval else slot + 1
                     changed = (any(self.changes(slot, q) for q in range(2))
                                or any(self.changes(slot - 1, q) and self.changes(later, 1 - q) for q in range(2)))
-                    # outputs that confirm a jump on the pilot after this interval one pilot apart both put the
-                    # interval after it right or erase it
-                    changed = changed and not (split and not last_interval)
                     erased = erased or disagree or suspect or changed
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD

@@ -735,40 +735,37 @@ async def test_one_way_jump_near_edge(dut):
 
 @cocotb.test()
 async def test_jump_on_pilot(dut):
-    """Quarter-turn jumps of -90 degrees on both polarizations right at pilots 34, 50, 80, 95 and 110, each
-    pilot read between the two corrections on at least one output. Only one interval is erased for each,
-    on both outputs:
-
-    * pilot 34 at -50 degrees on both: both confirm from it, interval 33
-    * pilot 50 at -70 degrees on output 0 (strong) and -60 on output 1: both confirm from it, interval 49
-    * pilot 80 at -35 degrees on both, leaning: both confirm from pilot 81, interval 80
-    * pilot 95 at -15 degrees on output 0 and -30 (leaning) on output 1: both from pilot 96, interval 95
-    * pilot 110 at -50 degrees on output 0 and -35 on output 1: one pilot apart, interval 110"""
+    """Quarter-turn jumps of -90 degrees on both polarizations right at pilots 34 and 50, each pilot read
+    between the two corrections and more than 45 degrees toward the slip on both outputs. Both outputs
+    confirm from the pilot, and only the interval before it is erased, on both outputs: pilot 34 reads
+    -50 degrees on both, pilot 50 -70 degrees on output 0 (strong) and -60 on output 1."""
     start = FRAME_LEN - 300
-    reads = {34: (-142, -142), 50: (-199, -171), 80: (-100, -100), 95: (-43, -85), 110: (-142, -100)}
+    reads = {34: (-142, -142), 50: (-199, -171)}
     jumps = [(symbol_of(start, 1, pilot_symbol(k)), r, math.radians(-90)) for k in reads for r in range(2)]
     exact = {}
     for n, (k, errors) in enumerate(reads.items()):
         for r in range(2):
             exact.update(window_errors(start, 1, r, k, (errors[r],), -n % 4))
-    bench, stream, model, outputs, expected = await scenario(dut, 39, frames=2.2, start=start, jumps=jumps, exact=exact)
-    assert sorted(model.decisions) == sorted([(r, k, 3) for r in range(2) for k in (34, 50, 81, 96)]
-                                             + [(0, 110, 3), (1, 111, 3)]), model.decisions
+    bench, stream, model, outputs, expected = await scenario(dut, 39, frames=2.2, start=start, jumps=jumps,
+                                                             exact=exact)
+    assert sorted(model.decisions) == sorted((r, k, 3) for r in range(2) for k in (34, 50)), model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (33, 49, 80, 95, 110)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, 33), (1, 49)}, p
 
 
 @cocotb.test()
 async def test_polarization_step_mixed_pilot(dut):
-    """A 45 degree polarization step at offset 16 of interval 91. Output 0's estimator flags the step and
-    keeps flagging after it, while output 1 has no flag and reads pilots 92 and 93 in the right quadrant,
-    pilot 92 40 degrees off. Output 0's flags erase interval 91 of output 1 as well, because a pilot after
-    it reads mixed. Earlier, a flag on output 0 alone in interval 50, with clean pilots around it, erases
-    nothing on output 1. The same stream decoded differentially erases interval 91 on both outputs."""
+    """A 45 degree polarization step at offset 16 of interval 91. Output 0's estimator flags the step,
+    while output 1 has no flag in interval 91 and reads pilots 92 and 93 in the right quadrant, pilot 92
+    40 degrees off. Output 0's flags erase interval 91 of both outputs, because output 1's pilot 92 reads
+    mixed. Both estimators flag every interval after it. Earlier, a flag on output 0 alone in interval
+    50, with clean pilots around it, erases nothing on output 1. The same stream decoded differentially
+    erases interval 91 on both outputs as well."""
     start = FRAME_LEN - 300
     step = symbol_of(start, 1, pilot_symbol(91) + 16)
     doubts = [(symbol_of(start, 1, pilot_symbol(91) + offset), 0) for offset in (17, 30)]
-    doubts += [(symbol_of(start, 1, pilot_symbol(k) + 10), 0) for k in range(92, 111)]
+    doubts += [(symbol_of(start, 1, pilot_symbol(k) + offset), r) for k in range(92, 111) for r, offset in
+               ((0, 10), (1, 20))]
     doubts.append((symbol_of(start, 1, pilot_symbol(50) + 10), 0))
     exact = {(symbol_of(start, 1, pilot_symbol(k)), 0): 0 for k in (92, 93)}
     for k, error in ((92, 114), (93, -284), (94, 284), (95, 0), (96, 0)):
