@@ -153,6 +153,14 @@ The checker also marks a pilot as strong for correction c when ``|e(c)| > 192`` 
 10^-3 passes 67.5° about 37 times less often than it passes the 45° decision boundary. The strong
 flag decides how much a lone wrong pilot erases (below). It plays no part in slip decisions.
 
+A pilot is mixed on an output polarization when its error lies at least 96 (``MIXED_LIMIT``,
+33.75°) from the nearest quarter turn, that is when ``e mod 256``, read as a signed 8-bit value, has a
+magnitude of 96 or more. A clean or noisy pilot sits near a quarter-turn multiple, and so does a pilot
+turned by a slip. An output mixed by a polarization step does not: in the identity-correlation state
+it carries ``(s1 + s2) / sqrt(2)``, which lies on an axis, 45° off, for half of the symbol pairs. The
+bit of every judged pilot at frame index 64 or later is kept per slot and output polarization in a
+table of its own, written one cycle after the chain stage. The erasure rules below use it.
+
 Slip decision
 -------------
 
@@ -342,8 +350,9 @@ A carrier excursion turns both polarizations alike, and the estimate follows it 
 angle on both. Near the excursion limit noise alone decides on each polarization whether the flag is
 raised, so one polarization can carry the flag while the other keeps the same rotated symbols with
 none. Erasing both outputs for a flag on either would cover that, but it doubles the clean-link cost
-of the excursion flags, so each output reads only the flags of its own input polarization (see the
-limits).
+of the excursion flags. So a flag erases both outputs only where the other output supports it with a
+mixed pilot or a flag in its next interval (see the erasure rules), and otherwise each output reads
+the flags of its own input polarization (see the limits).
 
 An excursion can also have started in the interval before the one that holds its first flag. A
 flagged entry lies at most 8 + N symbols before the flag, but when only the return is flagged the
@@ -351,7 +360,12 @@ leading edge can lie anywhere in the interval before. For example, a 130° excur
 to 31 that returns on the next pilot may first raise a flag at offset 2 of the next interval, 13
 symbols after it began. A return can only be flagged that early in an interval when it happened in
 the interval before, so when the first excursion flag of the next interval lies at an offset F below
-8 + N, the interval before is erased whole as well. At larger offsets the
+8 + N, the interval before is erased whole as well, unless the estimate has moved for good (the moved
+bit below). A returning excursion leaves the estimate where it stood before it, but a one-way jump of
+30° to 60° leaves it moved by the jump's distance to the nearest quarter turn, and then the flag marks
+the jump's own leading edge. For example, a +45° jump at offset 6 of interval 26 is flagged from about
+offset 9 and erases interval 26 only, and a -30° jump at offset 1 of interval 69 erases interval 69
+only. At larger offsets the
 return lies in the flagged interval itself, and an excursion that started in the interval before has
 turned the pilot between them, which the pilot rules see. N is ``cfg.cpe_n``, registered on entry,
 and is taken as 4 below 4, so that the reach also covers an excursion rule run on the N = 4
@@ -385,6 +399,22 @@ of flag. Slot 63 takes, besides interval 62, the excursion flags of the first 32
 started afresh by the block that holds frame index 0. Interval 62 has left long before the training
 word enters, and the next frame's interval 62 enters long after interval 125 has left.
 
+Step flags get two more bits per slot and input polarization, built in the same way from the step
+flags alone: one for a step flag anywhere in the interval, its pilot included, and one for a step flag
+on the pilot itself. Only the differential mode reads them.
+
+The moved bit of a slot and input polarization compares the phase field across its interval. The
+symbols on the 32-symbol grid (every pilot, and training symbols 0 and 32) pass their phase into a
+history of two. When the grid symbol that closes interval k passes (pilot k + 1, or frame index 0 of
+the next frame for interval 125), interval k's bit is set when ``(phase - phase_before) mod 256``,
+read as a signed 8-bit value, has a magnitude of at least 72 (``MOVED_LIMIT``, 25.3°, the floor of
+the estimator's excursion limit), where ``phase_before`` is the phase of the grid symbol two before it
+(pilot k - 1). Folding to a quarter turn takes out the estimator's own unwrapping. For example, a -30°
+jump in interval 69 moves the estimate by -85, while a 50° excursion on offsets 27 to 30 of interval
+60 moves it by nothing. On the penalty channel the difference has a spread of about 9° to 11° (1
+sigma) with nothing moved, about 8° from the laser's walk over the 64 symbols and the rest from the
+estimate's noise at both ends.
+
 A flag on output polarization p is read from input polarization ``p xor swap``. The flags of the last
 symbol of an interval are in the table at the latest 2 cycles after its block enters, long before the
 interval's first symbol leaves the delay line, so the order of writes and reads needs no care. A slot
@@ -402,11 +432,16 @@ excursion flags is given in the limits.
 Erasure and lock quality
 ------------------------
 
+A slip or carrier jump leaves erased or wrong symbols in at most one pilot interval of each output,
+and every wrong one is erased.
+
 The interval after pilot k (31 payload symbols) is bounded by slots k + 1 and k + 2. It is erased
 whole on an output polarization when any of these hold:
 
 * slot k + 1 or slot k + 2 disagrees on either output polarization (the training word is pilot 126,
-  and a missed one disagrees). A weak slot is not disagreeing
+  and a missed one disagrees). A weak slot is not disagreeing, and a pilot that a carrier jump right
+  at it leaves between two corrections is not held against the side that the corrections put right
+  (below)
 * for the first interval of a frame (k = 0), slot 0 disagrees, so a missed training word erases the
   interval on each side of it. Pilot 0 alone cannot vouch for that interval, for example after a
   polarization step at the word that leaves pilots 0 and 1 agreeing by chance
@@ -420,8 +455,12 @@ whole on an output polarization when any of these hold:
   the training word has no doubt entry)
 * slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
 * slot k + 1 holds an excursion flag
-* slot k + 2 holds an excursion flag whose first offset is below 8 + N
+* slot k + 2 holds an excursion flag whose first offset is below 8 + N and its moved bit is clear
   (for interval 125, any excursion flag in the first 32 symbols of the next training word)
+* one output's input polarization holds a doubt flag (step or excursion) in slot k + 1, and the other
+  output supports it: its pilot k + 1 or pilot k + 2 is mixed, or its own input polarization holds a
+  doubt flag in slot k + 2. Pilot k + 2 counts only up to k = 123, and the rule does not apply to
+  interval 125
 * the output frame is being completed after the lock was lost or moved
 
 Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
@@ -446,6 +485,17 @@ last 16 symbols of interval 60 on output 0, a 45° mixture, from leaving with no
 are left out because noise makes nearly all of them. A pilot that the slip rules write as
 disagreeing (a leaning pilot before the window, or a first pilot that is not strong) erases on both
 outputs in the same way.
+
+A polarization step in mid-interval mixes both outputs from the step on, but the estimator may flag it
+on one output only, and the other output's pilots can agree by chance. A flag on one output that the
+other output supports, with a mixed pilot after it or a flag in its own next interval, therefore
+erases the interval whole on both outputs. For example, after a 45° step at offset 16 of interval 91,
+X flags offsets 17 to 30 while Y reads pilots 92 and 93 in the right quadrant, pilot 92 40° off. Y's
+pilot 92 is mixed, so interval 91 is erased whole on both outputs. A noise flag on X with Y's pilots
+clean erases only its own span, because noise at the SNR of BER 10^-3 (about 13.5°, 1 sigma) moves a
+pilot 33.75° from its quarter turn only about 1.2% of the time. The support must come from the other
+output, because an estimator slip on one output that crosses a pilot leaves flags in two intervals
+and can leave that pilot weak, and neither says anything about the other output.
 
 A change of correction on either output also erases its interval on both. A carrier jump turns both
 polarizations alike, but the two outputs need not show it alike. One output can come through the
@@ -478,6 +528,25 @@ overhead of ``test_top_slips.erasure_overhead`` (``make test-top-slips``, 12 fra
 rises from 0.211% and 0.465% of the payload of X and Y to 0.277% and 0.531%. Erasing the other output
 only where its own correction also changes within a pilot would cost nothing there, but it misses
 the case of event 616, where only one output changes.
+
+A carrier jump right at pilot j can leave that pilot reading between the two corrections. When both
+outputs read it more than 45° toward the slip, both confirm it from pilot j, and pilot j is written as
+disagreeing on an output where it is not strong. A slot that disagrees on at least one output, where
+both outputs change their correction at that pilot by the same m and keep it at the next one, is
+taken as such a jump, and its disagreement is not held against the interval after it, which the new
+correction puts right. The change still erases the interval before it. For example, a -90° jump at
+pilot 34 read at -50° on both outputs, or at -70° on X and -60° on Y, erases interval 33 only. A
+jump later in interval j reaches this pattern only when noise moves pilot j more than 45° toward it
+on both outputs at once, less than once in 10^6 jumps at the SNR of BER 10^-3. A pilot read less than
+45° toward the slip on either output keeps both of its intervals erased (see the limits).
+
+The rules of this section as they stand (the moved bit, mixed pilots with the other output's
+support, and a jump on a pilot) add nothing measurable on a clean link. At 10.5 dB and N = 4
+``test_top_slips.erasure_overhead`` (``make test-top-slips``, 12 frames, reduced build) erased 0.277%
+and 0.531% of the payload of X and Y, the same as without them. In the same run's
+``slip_containment`` (40 events, each output counted alone), 7 of the 20 one-way jumps and estimator
+slips still corrupted two intervals of an output, against 9 without these rules, and no one-way event
+left a wrong symbol unerased.
 
 The training word takes both slot 63 and slot 0, so the rule reads across the frame edges as follows:
 
@@ -605,15 +674,25 @@ changes its marking in a frame decoded differentially:
   suspect flag (which includes the fade hold) of either polarization is set in either slot of its
   interval, or when the
   symbol itself carries a doubt flag (from input polarization ``p xor swap``)
-* pilot disagreements, corrections and the doubt table erase nothing
+* the interval is erased whole on both outputs when a doubt flag of one output is supported by the
+  other, as in the absolute mode, because a polarization step turns many differences
+* the interval is erased whole on both outputs when a change of correction that would erase it in
+  the absolute mode (either output at pilot k + 1, or one at pilot k and the other at pilot k + 2) is
+  not explained. A change of an output at pilot j is explained by a step flag of its input
+  polarization in interval j - 1 or on pilot j itself. A change at pilot 0 is explained only by a flag
+  on pilot 0, and one at the training word only by a flag in interval 125
+* pilot disagreements, a lone excursion flag and the doubt spans erase nothing
 
 The training word, the pilot measurements, slip decisions, lock quality, the fade hold and every
 status output run as in the absolute mode. For example, a slip at frame index 2000 in a differential
 frame erases symbol 2000 only, and the demapper also erases 2001, whose difference takes 2000 as its
-reference, so the slip costs one pair of symbols. A carrier jump that the estimator follows modulo a
-quarter turn raises no flag. It turns the difference at the jump, and those of the few symbols after
-it where the estimate still lags, and these leave with normal LLRs. A jump and its return between
-two pilots therefore cost a handful of wrong symbols instead of a rotated span.
+reference, so the slip costs one pair of symbols. A quarter-turn carrier jump raises no flag but
+changes the correction of both outputs at the next pilot, so a +90° jump at frame index 1000 erases
+interval 29 on both outputs, and the one wrong difference with it. An estimator slip without a step
+flag is treated the same way. A jump of another size that the estimator follows modulo a quarter turn
+turns the differences of the few symbols after it where the estimate still lags, and when it changes
+no correction these leave with normal LLRs (see the limits). A jump and its return between two pilots
+cost a handful of wrong symbols instead of a rotated span.
 
 The doubt flags travel with their symbols through the delay line for this (two more bits a lane).
 
@@ -640,9 +719,19 @@ Doubt flags                               phase estimator (step and excursion ru
 Doubt span guard                          2 symbols on each side (``DOUBT_GUARD``)
 Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
-                                          interval
+                                          interval, and the estimate not moved
+Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| >= 72``
+                                          (``MOVED_LIMIT``), fold to signed 8 bits
+Mixed pilot                               ``|fold(e)| >= 96`` (``MIXED_LIMIT``)
+Pilot read between corrections            disagreeing on an output, both outputs changing by
+                                          the same m at it and not at the next pilot
 Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and
-                                          changes of correction, from either polarization
+                                          changes of correction, from either polarization,
+                                          and a doubt flag of one output that the other
+                                          supports with a mixed pilot k + 1 or k + 2 or a
+                                          flag in interval k + 1 (both modes)
+Differential frames                       changes of correction not explained by a step flag
+                                          erase the interval on both outputs
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -685,15 +774,46 @@ Limits and known issues
   test, but it doubled the clean-link cost (0.54% and 0.53% of the payload at 10.5 dB and N = 4 in
   ``test_top_slips.erasure_overhead`` against 0.19% and 0.23%), and the frame-level model put the
   counted penalty at N = 8 over its target with it and the estimator's lower limits, so it is not
-  built. Erasing
-  the other output only where its own estimate also moved would remove most of that cost, but the
-  doubt interface does not carry the movement.
+  built. A flag now erases both outputs only where the other output supports it with a mixed pilot
+  after it or a flag in its next interval. That covers a polarization step, but after a carrier
+  excursion the other output's pilots sit on a quarter turn again, so the excursion case stays.
 * A disagreeing pilot erases its intervals on both outputs, so every strong noise error costs the
   other output two intervals as well. By the design review's estimate this adds about 10^-4 of the
   intervals per polarization at the SNR of BER 10^-3, some 0.04 dB of counted penalty. The penalty
   runs were not repeated with this rule. A polarization step whose first pilots read right by chance
   on both outputs (about one step in ten) is still erased only from the first disagreeing or suspect
-  slot on, unless the phase estimator flags it.
+  slot on, unless the phase estimator flags it. A flag on one output covers both only when a pilot
+  after it reads mixed on the other output or the other output flags its next interval. Counting the
+  symbol pairs of a random pilot, a mixed output's pilot reads mixed in 9 of 16 cases, so about one
+  step in five that the other output does not flag soon after still leaves the step's interval
+  unerased (not measured). Interval 125 takes no help from this rule.
+* A quarter turn right at a pilot that either output reads less than 45° toward the slip is confirmed
+  a pilot later on that output, and both intervals around the pilot are erased on both outputs. No
+  symbol leaves wrong. The unit cannot tell it from a jump at offset 8 of the interval before whose
+  pilot noise reads back below 45° on both outputs, which must erase that interval
+  (``test_top_slips.slip_next_pilot_reads_back``), so this is a limit of the frame format. It happens
+  when the pilot's sample straddles the jump, that is for a jump within about half a symbol of the
+  pilot's centre. Its rate at the top level was not measured on this design.
+* A pilot that noise pushes 45° toward a jump later in its interval on both outputs at once is taken
+  as a jump on that pilot, and the symbols of that interval before the jump leave rotated. It takes
+  two pilot errors of about 45° in the same event.
+* A one-way jump late in an interval whose excursion flags run on across the next pilot leaves flags
+  in both intervals, and each is erased by its own flags. The moved bit does not help there, because
+  it only lifts the erasure of the interval before the flagged one.
+* The estimate is formed over a window centred on each symbol, so it starts to turn N symbols before a
+  jump. A one-way jump within N symbols after a pilot therefore gives the last symbols of the interval
+  before up to half the jump. On a link without noise none of them is decided wrong for jumps up to
+  90°, but with noise they are more often wrong than other symbols, and once the moved bit lifts the
+  erasure of that interval they leave with normal LLRs.
+* With nothing moved, the moved test reads moved in about 1.2% of the grid pairs at 10.5 dB and N = 4
+  on the penalty channel, and about 0.5% at N = 8 (from the 9° to 11° spread above). A returning
+  excursion whose leading edge raised no flag in the interval before then loses that interval's
+  erasure, and the symbols it turned there leave with normal LLRs. The same noise leaves one-way jumps
+  folded to 30° (30°, 60°, -150°) unmoved about a third of the time at 10.5 dB, and those still erase
+  two intervals. On a link without noise and phase noise neither happens.
+* In a differential frame, a carrier jump that is not a multiple of a quarter turn and changes no
+  correction turns the differences of the few symbols where the estimate still lags, and these leave
+  with normal LLRs unless a flag lies on them.
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
   so that output's window still confirms from it. After a carrier jump the other output normally
   confirms from the next pilot, and its change of correction erases the interval on both outputs. A
@@ -821,6 +941,23 @@ Test                                What it checks
                                     Changes at pilot 125 on output 0 and at the next pilot 0 on
                                     output 1 erase intervals 124 and 125 on both
 ``test_phase_jump``                 A 100 degree carrier jump
+``test_one_way_jump_near_edge``     One-way jumps of -30° at offset 1 of interval 69 and +45° at
+                                    offset 6 of interval 26, flagged from three symbols after the
+                                    jump: one interval each on both outputs. A 50° excursion flagged
+                                    only on its return early in interval 61, on a carrier that walks
+                                    24° between pilots 60 and 62: intervals 60 and 61 erased
+``test_jump_on_pilot``              -90° jumps at pilots 34 and 50, read at -50° on both outputs and
+                                    at -70° with -60°: both outputs confirm from the pilot, and only
+                                    the interval before it is erased
+``test_polarization_step_mixed_``   A 45° step at offset 16 of interval 91 flagged on output 0 only,
+``pilot``                           output 1 reading pilot 92 40° off in the right quadrant:
+                                    interval 91 erased on both outputs, in absolute and in
+                                    differential frames. A lone flag on output 0 in interval 50
+                                    erases nothing on output 1
+``test_differential_jump``          Differential frames with unflagged quarter turns at index 1000,
+                                    at offset 1 of interval 70 and on one input in interval 100:
+                                    each interval erased on both outputs, and a flagged slip in
+                                    interval 40 costs its own symbol only
 ``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
 ``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures
 ``test_warm_lock``                  Warm lock on one strong word
@@ -859,10 +996,7 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 49 passed and 1 failed
-(``test_jump_back_between_pilots``). On the full build only the tests whose expectations the
-erasure on both outputs changed were run, with the new ``test_polarization_step_other_output``
-(12 tests), and they pass. For the erasure of a correction change on both outputs, the two new
-tests, the five whose expectations it changed and three other slip tests were run on the full build
-(10 tests), and they pass.
-The others were not rerun on the full build.
+runs the full build and is not part of CI. The reduced build ends with 54 passed and 1 known failure
+(``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
+moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
+rules. The full build was not run with these rules.
