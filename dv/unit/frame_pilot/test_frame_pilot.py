@@ -145,7 +145,8 @@ class Bench:
 
 
 def compare(bench, stream, model, outputs, expected, blocks, diff=False):
-    """Every output block against the model, then against the transmitted symbols."""
+    """Every output block against the model, then against the transmitted symbols. Returns the count of
+    rotated payload symbols left without an erasure mark."""
     lanes = bench.lanes
     delay = delay_blocks(lanes)
     assert len(outputs) == len(expected) == len(blocks) - delay, (len(outputs), len(expected), len(blocks))
@@ -186,7 +187,7 @@ def compare(bench, stream, model, outputs, expected, blocks, diff=False):
                             rotated += 1
                     elif got["decision"][p, j] != stream.tx[p, n]:
                         rotated += 1
-    assert rotated == 0, f"{rotated} rotated payload symbols left without an erasure mark"
+    return rotated
 
 
 def erased_intervals(outputs, expected, pol):
@@ -240,13 +241,14 @@ async def scenario(dut, seed, frames=3.3, start=None, controls=always_run, bpsk=
         controls.place(cycles, lanes)
     model, outputs, expected, blocks = await bench.run(stream, cycles, controls, bpsk=bpsk, miss_limit=miss_limit,
                                                        diff=diff)
-    compare(bench, stream, model, outputs, expected, blocks, diff=diff)
+    rotated = compare(bench, stream, model, outputs, expected, blocks, diff=diff)
     assert any(0 in want["index"] for want in expected), "no frame left the unit"
     assert bench.events["slip"] == model.slips, (bench.events["slip"], model.slips)
     assert bench.events["lost"] == model.lock_lost, (bench.events["lost"], model.lock_lost)
     assert bench.events["count"] == model.pilot_count, (bench.events["count"], model.pilot_count)
     assert bench.events["error_count"] == model.pilot_errors, (bench.events["error_count"], model.pilot_errors)
     assert bench.events["pilot"] == model.pilot_events, (bench.events["pilot"], model.pilot_events)
+    assert rotated == 0, f"wrong-data: {rotated} rotated payload symbols left without an erasure mark"
     return bench, stream, model, outputs, expected
 
 
@@ -281,7 +283,7 @@ async def test_slip_mid_interval(dut):
     erases each slip's interval on both outputs."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(20) + 13), 0, 1), (symbol_of(start, 1, pilot_symbol(57) + 5), 1, -1)]
-    bench, stream, model, outputs, expected = await scenario(dut, 2, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 2, frames=2.2, start=start, slips=slips)
     assert model.slips == 2
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 20), (1, 57)}, p
@@ -295,7 +297,7 @@ async def test_unflagged_jump(dut):
     start = FRAME_LEN - 300
     jumps = [(symbol_of(start, 1, pilot_symbol(40) + 8), 0, math.radians(90)),
              (symbol_of(start, 1, pilot_symbol(90) + 8), 1, math.radians(-90))]
-    bench, stream, model, outputs, expected = await scenario(dut, 12, start=start, jumps=jumps)
+    bench, stream, model, outputs, expected = await scenario(dut, 12, frames=2.2, start=start, jumps=jumps)
     assert not stream.doubt.any()
     assert model.slips == 2
     wanted = {(1, index) for k in (40, 90) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
@@ -309,7 +311,7 @@ async def test_slip_and_back(dut):
     outputs, since that pilot disagrees."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, 100), 0, 1), (symbol_of(start, 1, 140), 0, -1)]
-    bench, stream, model, outputs, expected = await scenario(dut, 3, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 3, frames=2.2, start=start, slips=slips)
     assert model.slips == 0
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 1), (1, 2)}, p
@@ -321,7 +323,7 @@ async def test_slip_back_between_pilots(dut):
     two steps erase the one interval that holds it."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, 2000), 1, 2), (symbol_of(start, 1, 2010), 1, -2)]
-    bench, stream, model, outputs, expected = await scenario(dut, 3, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 3, frames=2.2, start=start, slips=slips)
     assert model.slips == 0
     assert erased_intervals(outputs, expected, 1) == {(1, 60)}
     assert not erased_intervals(outputs, expected, 0)
@@ -345,7 +347,7 @@ async def test_doubt_flags(dut):
     marks = [(TRAIN_LEN - 5, 0), (pilot_symbol(7), 0), (pilot_symbol(20) + 1, 1), (pilot_symbol(33) - 1, 1),
              (pilot_symbol(90) + 17, 0), (pilot_symbol(125) + 31, 1)]
     doubts = [(symbol_of(start, 1, index), pol) for index, pol in marks]
-    bench, stream, model, outputs, expected = await scenario(dut, 14, start=start, swap=True, doubts=doubts)
+    bench, stream, model, outputs, expected = await scenario(dut, 14, frames=2.2, start=start, swap=True, doubts=doubts)
     for p in range(2):
         wanted = {(1, (index - TRAIN_LEN) // SPACING) for index, pol in marks if pol == p ^ 1 and index >= TRAIN_LEN}
         assert erased_intervals(outputs, expected, p) == wanted, (p, erased_intervals(outputs, expected, p))
@@ -390,7 +392,7 @@ async def test_isolated_pilot_errors(dut):
     errors = {}
     for k, pol, angle in ((10, 0, 1.2), (40, 1, -1.3), (90, 0, 2.9)):
         errors[(symbol_of(start, 1, pilot_symbol(k)), pol)] = angle
-    bench, stream, model, outputs, expected = await scenario(dut, 4, start=start, errors=errors)
+    bench, stream, model, outputs, expected = await scenario(dut, 4, frames=2.2, start=start, errors=errors)
     assert model.slips == 0
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 9), (1, 10), (1, 39), (1, 40), (1, 89), (1, 90)}, p
@@ -422,7 +424,7 @@ async def test_weak_pilot_repeated(dut):
     count toward the suspect state, so no suspect run follows."""
     start = FRAME_LEN - 300
     errors = {(symbol_of(start, 1, pilot_symbol(k)), 1): math.radians(55) for k in (40, 42)}
-    bench, stream, model, outputs, expected = await scenario(dut, 19, start=start, errors=errors)
+    bench, stream, model, outputs, expected = await scenario(dut, 19, frames=2.2, start=start, errors=errors)
     assert model.slips == 0
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 40)}, p
@@ -591,7 +593,7 @@ async def test_consecutive_slips(dut):
     """Slips in two neighbouring intervals erase those two intervals and no others."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(30) + 10), 0, 1), (symbol_of(start, 1, pilot_symbol(31) + 10), 0, 1)]
-    bench, stream, model, outputs, expected = await scenario(dut, 6, start=start, slips=slips)
+    bench, stream, model, outputs, expected = await scenario(dut, 6, frames=2.2, start=start, slips=slips)
     assert erased_intervals(outputs, expected, 0) == {(1, 30), (1, 31)}
 
 
@@ -601,7 +603,7 @@ async def test_pi_slip_both_signs(dut):
     start = FRAME_LEN - 300
     slip = symbol_of(start, 1, pilot_symbol(50) + 7)
     errors = {(symbol_of(start, 1, pilot_symbol(51)), 1): 0.3, (symbol_of(start, 1, pilot_symbol(52)), 1): -0.3}
-    bench, stream, model, outputs, expected = await scenario(dut, 7, start=start, slips=[(slip, 1, 2)],
+    bench, stream, model, outputs, expected = await scenario(dut, 7, frames=2.2, start=start, slips=[(slip, 1, 2)],
                                                              errors=errors)
     assert model.slips == 1
     assert erased_intervals(outputs, expected, 1) == {(1, 50)}
@@ -619,7 +621,7 @@ async def test_third_pilot(dut):
     for k, t in ((71, 0.20), (72, 0.25), (73, 0.35)):
         target = (t * math.pi + math.pi / 2) / 2
         errors[(symbol_of(start, 1, pilot_symbol(k)), 0)] = target - math.pi / 2
-    bench, stream, model, outputs, expected = await scenario(dut, 8, start=start, slips=[(slip, 0, 1)],
+    bench, stream, model, outputs, expected = await scenario(dut, 8, frames=2.2, start=start, slips=[(slip, 0, 1)],
                                                              errors=errors, drift=0.0)
     assert model.slips == 1
     assert erased_intervals(outputs, expected, 0) == {(1, 70), (1, 71)}
@@ -698,10 +700,109 @@ async def test_phase_jump(dut):
     """A 100 degree carrier jump that the estimator follows modulo a quarter turn."""
     start = FRAME_LEN - 300
     jump = symbol_of(start, 1, pilot_symbol(33) + 12)
-    bench, stream, model, outputs, expected = await scenario(dut, 9, start=start,
+    bench, stream, model, outputs, expected = await scenario(dut, 9, frames=2.2, start=start,
                                                              jumps=[(jump, 0, math.radians(100))])
     assert model.slips == 1
     assert erased_intervals(outputs, expected, 0) == {(1, 33)}
+
+
+@cocotb.test()
+async def test_one_way_jump_near_edge(dut):
+    """One-way carrier jumps of -30 degrees at offset 1 of interval 69 and +45 degrees at offset 6 of
+    interval 26, flagged by the excursion rule from three symbols after the jump on both polarizations.
+    The first flag lies within 8 + N of its interval's start, but the estimate stays where the jump took
+    it, so the interval before is not erased: one interval each, on both outputs. A 50 degree excursion on
+    offsets 27 to 30 of interval 60, flagged only at offset 2 of interval 61 on input 0, rides on a carrier
+    that walks 24 degrees between pilots 60 and 62, which stays below the moved limit: output 0 keeps the
+    reach-back and erases intervals 60 and 61."""
+    start = FRAME_LEN - 300
+    events = [(pilot_symbol(69) + 1, -30), (pilot_symbol(26) + 6, 45)]
+    jumps = [(symbol_of(start, 1, index), r, math.radians(angle)) for index, angle in events for r in range(2)]
+    walk = [pilot_symbol(60) + 5, pilot_symbol(60) + 12, pilot_symbol(60) + 20, pilot_symbol(61) + 10,
+            pilot_symbol(61) + 18, pilot_symbol(61) + 26]
+    jumps += [(symbol_of(start, 1, index), r, math.radians(4)) for index in walk for r in range(2)]
+    excursions = [(symbol_of(start, 1, pilot_symbol(60) + 27), symbol_of(start, 1, pilot_symbol(60) + 30), 0,
+                   math.radians(50))]
+    flags = [(symbol_of(start, 1, index + offset), r) for index, _ in events for offset in range(3, 7)
+             for r in range(2)]
+    flags.append((symbol_of(start, 1, pilot_symbol(61) + 2), 0))
+    bench, stream, model, outputs, expected = await scenario(dut, 38, frames=2.2, start=start, jumps=jumps, drift=0.0,
+                                                             excursions=excursions, excursion_flags=flags)
+    assert model.slips == 0
+    assert erased_intervals(outputs, expected, 0) == {(1, 26), (1, 60), (1, 61), (1, 69)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 26), (1, 69)}
+
+
+@cocotb.test()
+async def test_jump_on_pilot(dut):
+    """Quarter-turn jumps of -90 degrees on both polarizations right at pilots 34 and 50, each pilot read
+    between the two corrections and more than 45 degrees toward the slip on both outputs. Both outputs
+    confirm from the pilot, and only the interval before it is erased, on both outputs: pilot 34 reads
+    -50 degrees on both, pilot 50 -70 degrees on output 0 (strong) and -60 on output 1."""
+    start = FRAME_LEN - 300
+    reads = {34: (-142, -142), 50: (-199, -171)}
+    jumps = [(symbol_of(start, 1, pilot_symbol(k)), r, math.radians(-90)) for k in reads for r in range(2)]
+    exact = {}
+    for n, (k, errors) in enumerate(reads.items()):
+        for r in range(2):
+            exact.update(window_errors(start, 1, r, k, (errors[r],), -n % 4))
+    bench, stream, model, outputs, expected = await scenario(dut, 39, frames=2.2, start=start, jumps=jumps,
+                                                             exact=exact)
+    assert sorted(model.decisions) == sorted((r, k, 3) for r in range(2) for k in (34, 50)), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 33), (1, 49)}, p
+
+
+@cocotb.test()
+async def test_polarization_step_mixed_pilot(dut):
+    """A 45 degree polarization step at offset 16 of interval 91. Output 0's estimator flags the step,
+    while output 1 has no flag in interval 91 and reads pilots 92 and 93 in the right quadrant, pilot 92
+    40 degrees off. Output 0's flags erase interval 91 of both outputs, because output 1's pilot 92 reads
+    mixed. Both estimators flag every interval after it. Earlier, a flag on output 0 alone in interval
+    50, with clean pilots around it, erases nothing on output 1. The same stream decoded differentially
+    erases interval 91 on both outputs as well."""
+    start = FRAME_LEN - 300
+    step = symbol_of(start, 1, pilot_symbol(91) + 16)
+    doubts = [(symbol_of(start, 1, pilot_symbol(91) + offset), 0) for offset in (17, 30)]
+    doubts += [(symbol_of(start, 1, pilot_symbol(k) + offset), r) for k in range(92, 111) for r, offset in
+               ((0, 10), (1, 20))]
+    doubts.append((symbol_of(start, 1, pilot_symbol(50) + 10), 0))
+    exact = {(symbol_of(start, 1, pilot_symbol(k)), 0): 0 for k in (92, 93)}
+    for k, error in ((92, 114), (93, -284), (94, 284), (95, 0), (96, 0)):
+        exact[(symbol_of(start, 1, pilot_symbol(k)), 1)] = error % 1024
+    bench = None
+    for diff in (False, True):
+        bench, stream, model, outputs, expected = await scenario(dut, 40, frames=2.2, start=start, exact=exact,
+                                                                 doubts=doubts, mix=(step, np.pi / 4), bench=bench,
+                                                                 diff=diff)
+        erased = erased_intervals(outputs, expected, 1)
+        assert (1, 91) in erased and (1, 50) not in erased and (1, 90) not in erased, (diff, sorted(erased))
+        assert (1, 91) in erased_intervals(outputs, expected, 0), diff
+        assert (1, 50) in erased_intervals(outputs, expected, 0), diff
+    mixed = [n for n in range(step, symbol_of(start, 1, pilot_symbol(92)))
+             if stream.decision[1, n] != (stream.tx[1, n] + stream.offset[1, n]) % 4]
+    assert mixed, "the step left interval 91 of output 1 right"
+
+
+@cocotb.test()
+async def test_differential_jump(dut):
+    """Differential frames with quarter-turn carrier jumps that raise no flag: +90 degrees at frame index
+    1000 and -90 degrees at offset 1 of interval 70 on both polarizations, and +90 degrees on input 1 alone
+    in interval 100, as an estimator slip without a flag shows. Each turns one difference and changes a
+    correction at the next pilot with no step flag to explain it, so its interval is erased on both
+    outputs. A flagged slip in interval 40 still costs its own symbol only."""
+    start = FRAME_LEN - 300
+    jumps = [(symbol_of(start, 1, index), r, math.radians(angle))
+             for index, angle in ((1000, 90), (pilot_symbol(70) + 1, -90)) for r in range(2)]
+    jumps.append((symbol_of(start, 1, pilot_symbol(100) + 20), 1, math.radians(90)))
+    slip = pilot_symbol(40) + 13
+    bench, stream, model, outputs, expected = await scenario(dut, 41, frames=2.2, start=start, jumps=jumps,
+                                                             slips=[(symbol_of(start, 1, slip), 0, 1)], diff=True)
+    assert not stream.doubt[:, :symbol_of(start, 1, slip)].any()
+    assert erased_intervals(outputs, expected, 1) == {(1, 29), (1, 70), (1, 100)}
+    assert erased_symbols(outputs, expected, 0) - {(1, i) for k in (29, 70, 100)
+                                                   for i in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))} \
+        == {(1, slip)}
 
 
 @cocotb.test()
