@@ -117,15 +117,17 @@ def fast_forward(channel, symbols, adc_par, chunk=4096):
         left -= chunk
 
 
-async def locked_link(dut, snr_db=14.0, seed=1, frames=2, cpe_n=8, setup=None, skip_symbols=0):
+async def locked_link(dut, snr_db=14.0, seed=1, frames=2, cpe_n=8, setup=None, skip_symbols=0, source=None):
     """Set N, start the static channel and wait for scored frames. setup(config, source) may add stimulus. With
-    skip_symbols the design meets the channel from that transmit symbol on."""
+    skip_symbols the design meets the channel from that transmit symbol on. source replaces the plain frame
+    source, for a transmitter that changes mode."""
     registers_map = registers()
     apb = tb.Apb(dut)
     await write_field(apb, registers_map, "CFG_MODE", "CPE_N", cpe_n)
     await commit(apb, registers_map)
     config = static_channel(snr_db, seed)
-    source = tb.frame.FrameSource(seed=config.seed + 1000)
+    if source is None:
+        source = tb.frame.FrameSource(seed=config.seed + 1000)
     if setup is not None:
         setup(config, source)
     link = tb.channel.Channel(config, source)

@@ -1,0 +1,329 @@
+"""Slip containment cases on one clean locked link, then STATUS read through a mode-change drain."""
+
+import os
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
+from cocotb.triggers import ClockCycles  # noqa: E402
+
+import link  # noqa: E402
+import link_events  # noqa: E402
+import mode_change  # noqa: E402
+import session  # noqa: E402
+import tb  # noqa: E402
+from mode_change import Mode  # noqa: E402
+from test_top_slips import Injection, _jones_in_force, _judge, _place, _run_events, interval_id, interval_table  # noqa: E402
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+FRAME_LEN = tb.frame.FRAME_LEN
+TRAIN_LEN = tb.frame.TRAIN_LEN
+SPACING = tb.frame.PILOT_SPACING
+PILOTS = tb.frame.PILOTS
+CPE_N = 4
+# No noise, phase noise or PDL. The ADC's own quantization noise lies some 40 dB down.
+CLEAN_SNR_DB = 60.0
+STEP_SNR_DB = 20.0
+LINK_MODE = 10
+
+
+def at(pilot, offset):
+    """Frame position of the symbol offset symbols after a pilot (offset 0 is the pilot)."""
+    return TRAIN_LEN + SPACING * pilot + offset
+
+
+# Two events a frame, some 1,200 symbols apart or more, so that no two share a pilot window or a suspect span.
+# Frame counted from the first frame of the test, frame position, degrees and symbols held (0 for one way).
+EDGE_JUMPS = ((0, at(26, 6), 45, 0), (0, at(69, 1), -30, 0),
+              (1, at(45, 29), 40, 0), (1, at(102, 30), 60, 0),
+              (2, at(44, 4), 135, 0), (2, at(79, 25), -150, 0))
+
+# Pilots 34, 88, 18, 64, 50 and 108 sit on 64-symbol block boundaries
+BOUNDARY_TURNS = ((0, at(34, 0), -90, 0), (0, at(88, 0), 90, 0),
+                  (1, at(18, 0), 90, 0), (1, at(64, 0), -90, 0),
+                  (2, at(50, 0), 90, 0), (2, at(108, 0), -90, 0))
+
+EXCURSION_LENGTHS = tuple(int(x) for x in os.environ.get("SCV_EXCURSION_LENGTHS", "2,3,6").split(","))
+EXCURSIONS = ((0, at(20, 4), 50, 4), (0, at(80, 9), -50, 4),
+              (1, at(24, 14), 50, 4), (1, at(86, 20), -50, 4),
+              (2, at(30, 6), -50, 4), (2, at(92, 11), 50, 4),
+              (3, at(36, 17), -50, 4), (3, at(98, 8), 50, 4))
+EXCURSION_OFFSETS = ((10, 16), (5, 19), (7, 13), (12, 4))
+
+# One quarter turn in each differential frame, at a payload symbol between payload symbols
+DIFF_JUMPS = ((1, 1000, 90, 0), (2, 1713, -90, 0), (3, 2571, 90, 0), (4, 3290, -90, 0))
+
+# Polarization steps in mid-interval, one a frame; the sweep target gives more
+STEP_POSITIONS = tuple(int(x) for x in os.environ.get("SCV_STEP_POSITIONS", "2992").split(","))
+STEP_FRAMES_AFTER = 3
+
+
+def _frame_cycles(dut):
+    return FRAME_LEN // tb.out_lanes(dut)
+
+
+def _clean(config, source):
+    config.pdl_db = 0.0
+    config.linewidth_t = 0.0
+
+
+async def _locked(dut, frames_needed):
+    """The module's link: clean, N = 4, with a transmitter that can switch to differential precoding."""
+    return await session.locked_link(
+        dut, ("containment", SEED), link.COLD_START_CYCLES + 16384 + 3 * frames_needed * _frame_cycles(dut),
+        snr_db=CLEAN_SNR_DB, seed=SEED, cpe_n=CPE_N, setup=_clean,
+        source=mode_change.TransmitSource(SEED + 1000, Mode()))
+
+
+def _label(interval):
+    return f"{interval // (PILOTS + 1)}.{interval % (PILOTS + 1) - 1}"
+
+
+def _offset(symbol):
+    return (symbol % FRAME_LEN - TRAIN_LEN) % SPACING
+
+
+def _injections(first_frame, table):
+    injections = []
+    for frame_number, position, degrees, hold in table:
+        symbol = (first_frame + frame_number) * FRAME_LEN + position
+        angle = np.radians(degrees)
+        if hold:
+            steps, kind, last = [(symbol, angle), (symbol + hold, -angle)], "jump_and_return", symbol + hold - 1
+        else:
+            steps, kind, last = [(symbol, angle)], "jump", symbol
+        injections.append(Injection(kind, steps, symbol, last, symbol % 64 == 0))
+    return injections
+
+
+def _corrupted(result, polarization):
+    """Intervals of the event's window with an erased or wrong symbol on one output."""
+    return [label for label, rows in result["intervals"].items()
+            if rows[polarization] is not None and (rows[polarization][0] or rows[polarization][1])]
+
+
+def _describe(injection, result):
+    return (f"{result['event']} (offset {_offset(injection.first)} of interval "
+            f"{_label(interval_id(injection.first))})")
+
+
+def _interval_failures(dut, injections, results):
+    """More than one corrupted interval on an output, a wrong unerased symbol or a missing interval."""
+    failures = []
+    for injection, result in zip(injections, results):
+        corrupted = [_corrupted(result, polarization) for polarization in range(2)]
+        dut._log.info("%s: wrong unerased %d, corrupted intervals X %s, Y %s", _describe(injection, result),
+                      result["wrong"], *corrupted)
+        if result["wrong"] or max(len(c) for c in corrupted) > 1 or result["missing"]:
+            failures.append(f"{_describe(injection, result)}: {result['wrong']} wrong symbols unerased, corrupted "
+                            f"intervals X {corrupted[0]} Y {corrupted[1]}, missing {len(result['missing'])}")
+    return failures
+
+
+async def _events(dut, table):
+    """Place a table's events from the next frame on and score them. Returns the session, watchdog, injections,
+    results and the failures of the run itself."""
+    frames_needed = 4 + max(row[0] for row in table)
+    watchdog, link_session = await _locked(dut, frames_needed)
+    injections = _injections(len(link_session.source.frames) + 1, table)
+    _place(link_session, injections)
+    await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
+    results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
+    if causes["LOCK_LOST"] or causes["COLD_START"]:
+        failures.append(f"lock lost during the events: {causes}")
+    return watchdog, link_session, injections, results, failures
+
+
+@cocotb.test()
+async def jumps_near_interval_edges(dut):
+    """One-way jumps of -30 to -150 degrees within ten symbols of an interval's ends: at most one interval
+    corrupted on each output, and no wrong symbol unerased."""
+    watchdog, link_session, injections, results, failures = await _events(dut, EDGE_JUMPS)
+    failures += _interval_failures(dut, injections, results)
+    await _judge(dut, link_session, watchdog, failures)
+
+
+@cocotb.test()
+async def quarter_turns_on_block_boundaries(dut):
+    """One-way quarter turns at pilots on 64-symbol block boundaries: at most one interval corrupted on each
+    output, and no wrong symbol unerased."""
+    watchdog, link_session, injections, results, failures = await _events(dut, BOUNDARY_TURNS)
+    failures += _interval_failures(dut, injections, results)
+    await _judge(dut, link_session, watchdog, failures)
+
+
+def _excursion_table():
+    table = list(EXCURSIONS)
+    frame_number = 4
+    for length, offsets in zip(EXCURSION_LENGTHS, EXCURSION_OFFSETS):
+        table += [(frame_number, at(42 + 6 * frame_number, offsets[0]), 50, length),
+                  (frame_number, at(104 + frame_number, offsets[1]), -50, length)]
+        frame_number += 1
+    return tuple(table)
+
+
+@cocotb.test()
+async def short_returning_excursions(dut):
+    """Excursions of 50 degrees that return after 2 to 6 symbols: no wrong symbol leaves unerased. Failures are
+    counted by length."""
+    watchdog, link_session, injections, results, failures = await _events(dut, _excursion_table())
+    by_length = {}
+    for injection, result in zip(injections, results):
+        length = injection.last - injection.first + 1
+        row = by_length.setdefault(length, [0, 0, 0])
+        row[0] += 1
+        row[1] += bool(result["wrong"])
+        row[2] += result["wrong"]
+        dut._log.info("%s: wrong unerased %d, erased intervals %s", _describe(injection, result), result["wrong"],
+                      result["erased_either"])
+        if result["wrong"] or result["missing"]:
+            failures.append(f"{_describe(injection, result)}: {result['wrong']} wrong symbols unerased, missing "
+                            f"{len(result['missing'])}")
+    for length in sorted(by_length):
+        events, failed, wrong = by_length[length]
+        dut._log.info("excursions of %d symbols: %d events, %d with wrong symbols unerased, %d symbols in all",
+                      length, events, failed, wrong)
+    await _judge(dut, link_session, watchdog, failures)
+
+
+async def _switch_decoding(dut, link_session, index, diff):
+    """Commit DIFF_DECODE while the output carries frame index - 1, so that frame index is the first one decoded
+    the new way. The frame unit's input then lies a delay line ahead, well before the boundary of frame index."""
+    apb, registers_map = link_session.apb, link_session.registers_map
+    monitors = link_session.scoreboard.monitors
+    await mode_change.write_mode(apb, registers_map, Mode(diff=diff), cpe_n=CPE_N)
+    while not all(m.fec.score.frame_index and m.fec.score.frame_index[-1] >= index - 2 for m in monitors):
+        await ClockCycles(dut.clk, 4)
+    late = [m.fec.score.frame_index[-1] for m in monitors if m.fec.score.frame_index[-1] != index - 2]
+    await link.commit(apb, registers_map)
+    for _ in range(2 * _frame_cycles(dut) // 8):
+        if not await link.read_field(apb, registers_map, "STATUS", "COMMIT_PENDING"):
+            break
+        await ClockCycles(dut.clk, 8)
+    active = await link.read_field(apb, registers_map, "ACTIVE_MODE", "DIFF_DECODE")
+    failures = []
+    if late:
+        failures.append(f"the output had passed frame {index - 2} when decoding was switched for frame {index}")
+    if active != int(diff):
+        failures.append(f"ACTIVE_MODE.DIFF_DECODE {active} after the commit of {int(diff)}")
+    return failures
+
+
+@cocotb.test()
+async def differential_frames_quarter_turns(dut):
+    """Quarter-turn jumps in differential frames: the symbol whose difference spans the jump is erased on both
+    outputs, no wrong symbol leaves unerased, and no more than one interval is corrupted on each output."""
+    frames_needed = 5 + len(DIFF_JUMPS)
+    watchdog, link_session = await _locked(dut, frames_needed)
+    source = link_session.source
+    first = len(source.frames) + 2
+    last = first + max(row[0] for row in DIFF_JUMPS)
+    source.switch_at(first, Mode(diff=True))
+    source.switch_at(last + 1, Mode())
+    await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
+
+    failures = await _switch_decoding(dut, link_session, first, True)
+    injections = _injections(first, DIFF_JUMPS)
+    _place(link_session, injections)
+    failures += await _switch_decoding(dut, link_session, last + 1, False)
+    results, _, causes, framing = await _run_events(dut, link_session, injections, frames_needed)
+    failures += framing
+    unerased = link_events.unerased_clipped(link_session, [injection.first for injection in injections])
+    for polarization, symbol in unerased:
+        failures.append(f"pol {polarization}: the difference across the jump at frame {symbol // FRAME_LEN} index "
+                        f"{symbol % FRAME_LEN} left unerased")
+    failures += _interval_failures(dut, injections, results)
+    if causes["LOCK_LOST"] or causes["COLD_START"]:
+        failures.append(f"lock lost during the events: {causes}")
+    await _judge(dut, link_session, watchdog, failures)
+
+
+def _rotation(degrees):
+    angle = np.radians(degrees)
+    return np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]], dtype=complex)
+
+
+@cocotb.test()
+async def polarization_step_mid_interval(dut):
+    """At 20 dB the channel's Jones matrix J becomes J R, R a real 45-degree rotation, in mid-interval, so that
+    the equalizer's held taps put out (s1 - s2)/sqrt 2 and (s1 + s2)/sqrt 2: no wrong symbol leaves unerased on
+    either output from the step on."""
+    frames_needed = 2 + len(STEP_POSITIONS) * (STEP_FRAMES_AFTER + 2)
+    watchdog, link_session = await _locked(dut, frames_needed)
+    config, source, driver = link_session.config, link_session.source, link_session.driver
+    config.snr_db = STEP_SNR_DB
+    driver.link.noise_var = 10 ** (-STEP_SNR_DB / 10)
+    failures = []
+    # one frame at 20 dB before the first step, so the noise estimate has settled
+    frame_index = len(source.frames) + 2
+    for position in STEP_POSITIONS:
+        symbol = frame_index * FRAME_LEN + position
+        config.events.append(tb.channel.Event(symbol, "jones", _jones_in_force(config) @ _rotation(45)))
+        await link.wait_transmit_frame(dut, link_session.scoreboard, frame_index + STEP_FRAMES_AFTER,
+                                       link.COLD_START_CYCLES + (STEP_FRAMES_AFTER + 3) * 3 * _frame_cycles(dut))
+        tables = [interval_table(monitor) or {} for monitor in link_session.scoreboard.monitors]
+        first = interval_id(symbol)
+        stop = (frame_index + STEP_FRAMES_AFTER) * (PILOTS + 1)
+        wrong = [{_label(i): table[i][1] for i in range(first, stop) if table.get(i, (0, 0))[1]} for table in tables]
+        erased = [[table.get(i, (None,))[0] for i in range(first, first + 3)] for table in tables]
+        text = f"step at frame {frame_index} index {position} (offset {_offset(symbol)} of interval {_label(first)})"
+        dut._log.info("%s: wrong unerased symbols by interval X %s, Y %s; erased in the step's interval and the two "
+                      "after it X %s, Y %s", text, wrong[0], wrong[1], erased[0], erased[1])
+        if wrong[0] or wrong[1]:
+            failures.append(f"{text}: wrong unerased symbols by interval X {wrong[0]}, Y {wrong[1]}")
+        frame_index += STEP_FRAMES_AFTER + 2
+    for monitor in link_session.scoreboard.monitors:
+        failures += [f"pol {monitor.polarization}: {v}" for v in link_session.new_violations(monitor)
+                     if "rotated" not in v and "swapped" not in v][:2]
+    await _judge(dut, link_session, watchdog, failures)
+
+
+@cocotb.test()
+async def status_through_mode_drain(dut):
+    """STATUS read every third cycle through the drain of a modulation change committed in mid-frame:
+    COMMIT_PENDING is set in every read that shows link state 10, and clears with the state's change."""
+    watchdog, link_session = await _locked(dut, 4)
+    registers_map = link_session.registers_map
+    counter = mode_change.CycleCounter(dut)
+    apb = tb.Apb(dut, stamp=lambda: counter.now)
+    status = registers_map["STATUS"]
+    state_field, pending_field = status["LINK_STATE"], status["COMMIT_PENDING"]
+    await mode_change.write_mode(apb, registers_map, Mode(modulation="bpsk"), cpe_n=CPE_N)
+    await link.mid_frame(dut, link_session.scoreboard.monitors[0])
+    await link.commit(apb, registers_map)
+
+    # Back-to-back reads: setup, access and the wait state, then the next setup in the same cycle as the
+    # last falling edge of the one before
+    reads = []
+    after = 0
+    for _ in range(4 * _frame_cycles(dut) // 3):
+        access, value, error = await apb.transfer(status.offset, False, immediate=bool(reads))
+        assert not error, "STATUS read answered PSLVERR"
+        reads.append((access, state_field.get(value), pending_field.get(value)))
+        if any(state == LINK_MODE for _, state, _ in reads) and reads[-1][1] != LINK_MODE:
+            after += 1
+            if after == 8:
+                break
+    link_session.driver.stop()
+
+    drain = [access for access, state, _ in reads if state == LINK_MODE]
+    failures = []
+    if not drain:
+        failures.append("no read showed the drain (link state 10)")
+    else:
+        dut._log.info("link state 10 read from cycle %d to %d, %d reads", drain[0], drain[-1], len(drain))
+        for access, state, pending in reads:
+            if access < drain[0]:
+                continue
+            if (state == LINK_MODE) != bool(pending):
+                failures.append(f"read at cycle {access} ({access - drain[-1]:+d} from the last read in the drain): "
+                                f"LINK_STATE {state}, COMMIT_PENDING {pending}")
+        if reads[-1][2]:
+            failures.append("COMMIT_PENDING still set after the drain")
+    for failure in failures[:8]:
+        dut._log.error(failure)
+    watchdog.stop()
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
