@@ -1,4 +1,5 @@
-"""Top-level functional tests on the reduced build: registers, interrupts, commits, resets, a locked link and a slip."""
+"""Top-level functional tests on the reduced build: registers, interrupts, commits, preset_n, a locked link, a mode
+change drain and a slip. The datapath reset in traffic is tested in test_top_regs."""
 
 import os
 import pathlib
@@ -11,7 +12,9 @@ import cocotb  # noqa: E402
 from cocotb.triggers import ClockCycles, FallingEdge  # noqa: E402
 
 import link  # noqa: E402
+import mode_change  # noqa: E402
 import regmap  # noqa: E402
+import session  # noqa: E402
 import tb  # noqa: E402
 import test_top_pilots  # noqa: E402
 from test_top_pilots import scenarios  # noqa: E402
@@ -22,6 +25,9 @@ UNMAPPED = 0x0200
 RESERVED = 0x0100
 WINDOW = 0x8000
 FULL_ADC_PAR = 128
+# link_static hands its link on to the commit tests and preset_n, and the drain test ends it
+LINK_KEY = ("top", SEED)
+LINK_MODE = 10
 # fields that refuse some values: a write outside the legal range leaves them unchanged
 LEGAL = {"RATE": range(0, 3), "CPE_N": range(2, 9), ("CFG_DOPPLER", "WINDOW"): range(13, 27)}
 
@@ -168,7 +174,7 @@ async def link_static(dut):
     for _ in range(64):
         await FallingEdge(dut.clk)
         assert int(dut.out_x_valid.value) == 0 and int(dut.out_y_valid.value) == 0, "output valid before any input"
-    registers_map, apb, driver, scoreboard, _, _ = await link.locked_link(dut, seed=SEED)
+    registers_map, apb, driver, scoreboard, config, source = await link.locked_link(dut, seed=SEED)
     acquisition = link.acquisition_cycles(scoreboard)
     dut._log.info("cold start: first frame_start %d cycles after the rst_n release (ADC_PAR %d)", acquisition,
                   tb.adc_par(dut))
@@ -181,8 +187,8 @@ async def link_static(dut):
     assert score.ber < 1e-3, f"BER {score.ber:.3g} at 14 dB"
     assert all(m.unknown == 0 for m in scoreboard.monitors), "unknown output bits while valid"
     assert await link.read_field(apb, registers_map, "STATUS", "LINK_STATE") == link.LOCKED
-    driver.stop()
     watchdog.stop()
+    await session.hand_on(dut, session.Session(LINK_KEY, registers_map, apb, driver, scoreboard, config, source))
 
 
 async def _pending_until_boundary(dut, apb, registers_map, scoreboard, expected):
@@ -206,8 +212,8 @@ async def _pending_until_boundary(dut, apb, registers_map, scoreboard, expected)
 @cocotb.test()
 async def commit_pending_rules(dut):
     """In lock: commit at the boundary, shadow write after a commit, preset_n while pending, second commit while pending."""
-    watchdog = await tb.start(dut, link.COLD_START_CYCLES + 60000)
-    registers_map, apb, driver, scoreboard, _, _ = await link.locked_link(dut, seed=SEED)
+    watchdog, link_session = await session.locked_link(dut, LINK_KEY, link.COLD_START_CYCLES + 60000, seed=SEED)
+    registers_map, apb, scoreboard = link_session.registers_map, link_session.apb, link_session.scoreboard
     monitor = scoreboard.monitors[0]
 
     # a shadow write after the commit is not applied
@@ -247,48 +253,15 @@ async def commit_pending_rules(dut):
     await link.wait_frames(dut, scoreboard, monitor.fec.score.frames + 2, 8 * 4096)
     link.check_stream(scoreboard, dut._log)
     assert link.frames_consecutive(scoreboard), "a commit or preset_n cut or repeated a frame"
-    driver.stop()
     watchdog.stop()
-
-
-@cocotb.test()
-async def datapath_reset_in_traffic(dut):
-    """rst_n alone in mid-traffic: output stops, registers keep their values, the committed set is loaded."""
-    watchdog = await tb.start(dut, 2 * link.COLD_START_CYCLES + 30000)
-    registers_map, apb, driver, scoreboard, _, _ = await link.locked_link(dut, seed=SEED)
-    shadow = registers_map["CFG_MODE"]
-
-    # a shadow write that was never committed must not reach the active set at the release
-    await link.write_field(apb, registers_map, "CFG_MODE", "CPE_N", 5)
-    before, _ = await apb.read(shadow.offset)
-
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 0
-    for _ in range(8):
-        await FallingEdge(dut.clk)
-        assert int(dut.out_x_valid.value) == 0 and int(dut.out_y_valid.value) == 0, "valid output in reset"
-    dut.rst_n.value = 1
-    value, error = await apb.read(shadow.offset, immediate=True)
-    assert not error and value == before, f"CFG_MODE 0x{value:08x} after rst_n, 0x{before:08x} before"
-    active = await link.read_field(apb, registers_map, "ACTIVE_MODE", "CPE_N")
-    assert active == 8, f"active N {active} after rst_n, 8 committed and 5 in the shadow"
-
-    # the frame that was cut is never completed, new frames start with frame_start
-    for monitor in scoreboard.monitors:
-        monitor.fec.current = None
-        monitor.fec.next_index = None
-    frames = [m.fec.score.frames for m in scoreboard.monitors]
-    await link.wait_frames(dut, scoreboard, max(frames) + 2, link.COLD_START_CYCLES + 8192)
-    link.check_stream(scoreboard, dut._log)
-    driver.stop()
-    watchdog.stop()
+    await session.hand_on(dut, link_session)
 
 
 @cocotb.test()
 async def register_reset_in_traffic(dut):
     """preset_n alone mid-frame: output and active configuration unchanged, shadow back to reset."""
-    watchdog = await tb.start(dut, link.COLD_START_CYCLES + 30000)
-    registers_map, apb, driver, scoreboard, _, _ = await link.locked_link(dut, seed=SEED)
+    watchdog, link_session = await session.locked_link(dut, LINK_KEY, link.COLD_START_CYCLES + 30000, seed=SEED)
+    registers_map, apb, scoreboard = link_session.registers_map, link_session.apb, link_session.scoreboard
     shadow = registers_map["CFG_MODE"]
     await link.mid_frame(dut, scoreboard.monitors[0])
     frames_before = [m.fec.score.frames for m in scoreboard.monitors]
@@ -304,8 +277,50 @@ async def register_reset_in_traffic(dut):
     await link.wait_frames(dut, scoreboard, max(frames_before) + 3, 8 * 4096)
     link.check_stream(scoreboard, dut._log)
     assert link.frames_consecutive(scoreboard), "preset_n cut or repeated a frame"
-    driver.stop()
     watchdog.stop()
+    await session.hand_on(dut, link_session)
+
+
+@cocotb.test()
+async def status_through_mode_drain(dut):
+    """STATUS read every third cycle through the drain of a modulation change committed in mid-frame: COMMIT_PENDING
+    is set in every read that shows link state 10, and clears with the state's change."""
+    watchdog, link_session = await session.locked_link(dut, LINK_KEY, link.COLD_START_CYCLES + 30000, seed=SEED)
+    registers_map = link_session.registers_map
+    counter = mode_change.CycleCounter(dut)
+    apb = tb.Apb(dut, stamp=lambda: counter.now)
+    status = registers_map["STATUS"]
+    await mode_change.write_mode(apb, registers_map, mode_change.Mode(modulation="bpsk"))
+    await link.mid_frame(dut, link_session.scoreboard.monitors[0])
+    await link.commit(apb, registers_map)
+
+    # Each read starts its setup phase at the falling edge on which the one before ends
+    reads = []
+    after = 0
+    for _ in range(4096 // 3):
+        access, value, error = await apb.transfer(status.offset, False, immediate=bool(reads))
+        assert not error, "STATUS read answered PSLVERR"
+        reads.append((access, status["LINK_STATE"].get(value), status["COMMIT_PENDING"].get(value)))
+        if any(state == LINK_MODE for _, state, _ in reads) and reads[-1][1] != LINK_MODE:
+            after += 1
+            if after == 8:
+                break
+    link_session.driver.stop()
+
+    drain = [access for access, state, _ in reads if state == LINK_MODE]
+    failures = []
+    if not drain:
+        failures.append("no read showed the drain (link state 10)")
+    else:
+        dut._log.info("link state 10 read from cycle %d to %d", drain[0], drain[-1])
+        for access, state, pending in reads:
+            if access >= drain[0] and (state == LINK_MODE) != bool(pending):
+                failures.append(f"read at cycle {access} ({access - drain[-1]:+d} from the last read in the drain): "
+                                f"LINK_STATE {state}, COMMIT_PENDING {pending}")
+        if reads[-1][2]:
+            failures.append("COMMIT_PENDING still set after the drain")
+    watchdog.stop()
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test()
