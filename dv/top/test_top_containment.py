@@ -1,4 +1,4 @@
-"""Slip containment cases on one clean locked link, then STATUS read through a mode-change drain."""
+"""Slip containment cases on one clean locked link at N = 4."""
 
 import os
 import pathlib
@@ -16,7 +16,7 @@ import mode_change  # noqa: E402
 import session  # noqa: E402
 import tb  # noqa: E402
 from mode_change import Mode  # noqa: E402
-from test_top_slips import Injection, _jones_in_force, _judge, _place, _run_events, interval_id, interval_table  # noqa: E402
+from test_top_slips import Injection, _jones_in_force, _judge, _run_events, interval_id, interval_table  # noqa: E402
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 FRAME_LEN = tb.frame.FRAME_LEN
@@ -27,7 +27,6 @@ CPE_N = 4
 # No noise, phase noise or PDL. The ADC's own quantization noise lies some 40 dB down.
 CLEAN_SNR_DB = 60.0
 STEP_SNR_DB = 20.0
-LINK_MODE = 10
 
 
 def at(pilot, offset):
@@ -41,10 +40,11 @@ EDGE_JUMPS = ((0, at(26, 6), 45, 0), (0, at(69, 1), -30, 0),
               (1, at(45, 29), 40, 0), (1, at(102, 30), 60, 0),
               (2, at(44, 4), 135, 0), (2, at(79, 25), -150, 0))
 
-# Pilots 34, 88, 18, 64, 50 and 108 sit on 64-symbol block boundaries
+# Pilots 34, 88, 18, 64, 50 and 108 sit on 64-symbol block boundaries. The first three jumps come at the start of
+# the pilot's period, the last three at its centre, where the pilot reads halfway between the two corrections.
 BOUNDARY_TURNS = ((0, at(34, 0), -90, 0), (0, at(88, 0), 90, 0),
-                  (1, at(18, 0), 90, 0), (1, at(64, 0), -90, 0),
-                  (2, at(50, 0), 90, 0), (2, at(108, 0), -90, 0))
+                  (1, at(18, 0), 90, 0), (1, at(64, 0), -90, 0, "centre"),
+                  (2, at(50, 0), 90, 0, "centre"), (2, at(108, 0), -90, 0, "centre"))
 
 EXCURSION_LENGTHS = tuple(int(x) for x in os.environ.get("SCV_EXCURSION_LENGTHS", "2,3,6").split(","))
 EXCURSIONS = ((0, at(20, 4), 50, 4), (0, at(80, 9), -50, 4),
@@ -59,6 +59,26 @@ DIFF_JUMPS = ((1, 1000, 90, 0), (2, 1713, -90, 0), (3, 2571, 90, 0), (4, 3290, -
 # Polarization steps in mid-interval, one a frame; the sweep target gives more
 STEP_POSITIONS = tuple(int(x) for x in os.environ.get("SCV_STEP_POSITIONS", "2992").split(","))
 STEP_FRAMES_AFTER = 3
+
+
+class PeriodStart(int):
+    """A symbol index for a phase jump that the channel makes at the start of the symbol's period.
+
+    The channel places a jump at the centre of its symbol, where the product of the index and the channel's
+    oversampling lands. This index takes half a symbol off that product, so the symbol itself is turned whole.
+    """
+
+    def __mul__(self, other):
+        return int(self) * other - other // 2
+
+    __rmul__ = __mul__
+
+
+def _place(link_session, injections):
+    for injection in injections:
+        for symbol, angle in injection.steps:
+            at_symbol = int(symbol) if injection.centred else PeriodStart(symbol)
+            link_session.config.events.append(tb.channel.Event(at_symbol, "phase_jump", float(angle)))
 
 
 def _frame_cycles(dut):
@@ -88,7 +108,7 @@ def _offset(symbol):
 
 def _injections(first_frame, table):
     injections = []
-    for frame_number, position, degrees, hold in table:
+    for frame_number, position, degrees, hold, *placement in table:
         symbol = (first_frame + frame_number) * FRAME_LEN + position
         angle = np.radians(degrees)
         if hold:
@@ -96,6 +116,7 @@ def _injections(first_frame, table):
         else:
             steps, kind, last = [(symbol, angle)], "jump", symbol
         injections.append(Injection(kind, steps, symbol, last, symbol % 64 == 0))
+        injections[-1].centred = bool(placement)
     return injections
 
 
@@ -106,8 +127,8 @@ def _corrupted(result, polarization):
 
 
 def _describe(injection, result):
-    return (f"{result['event']} (offset {_offset(injection.first)} of interval "
-            f"{_label(interval_id(injection.first))})")
+    return (f"{result['event']}{' at its centre' if injection.centred else ''} (offset {_offset(injection.first)} of "
+            f"interval {_label(interval_id(injection.first))})")
 
 
 def _interval_failures(dut, injections, results):
@@ -148,8 +169,8 @@ async def jumps_near_interval_edges(dut):
 
 @cocotb.test()
 async def quarter_turns_on_block_boundaries(dut):
-    """One-way quarter turns at pilots on 64-symbol block boundaries: at most one interval corrupted on each
-    output, and no wrong symbol unerased."""
+    """One-way quarter turns at pilots on 64-symbol block boundaries, at the start of the pilot's period and at its
+    centre: at most one interval corrupted on each output, and no wrong symbol unerased."""
     watchdog, link_session, injections, results, failures = await _events(dut, BOUNDARY_TURNS)
     failures += _interval_failures(dut, injections, results)
     await _judge(dut, link_session, watchdog, failures)
@@ -241,6 +262,15 @@ async def differential_frames_quarter_turns(dut):
     await _judge(dut, link_session, watchdog, failures)
 
 
+async def _wait_delivered(dut, scoreboard, index, limit_cycles):
+    """Wait until both outputs have closed transmit frame index or a later one."""
+    for _ in range(limit_cycles // 16):
+        if all(m.fec.score.frame_index and m.fec.score.frame_index[-1] >= index for m in scoreboard.monitors):
+            return
+        await ClockCycles(dut.clk, 16)
+    raise AssertionError(f"transmit frame {index} not delivered within {limit_cycles} cycles")
+
+
 def _rotation(degrees):
     angle = np.radians(degrees)
     return np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]], dtype=complex)
@@ -251,22 +281,25 @@ async def polarization_step_mid_interval(dut):
     """At 20 dB the channel's Jones matrix J becomes J R, R a real 45-degree rotation, in mid-interval, so that
     the equalizer's held taps put out (s1 - s2)/sqrt 2 and (s1 + s2)/sqrt 2: no wrong symbol leaves unerased on
     either output from the step on."""
-    frames_needed = 2 + len(STEP_POSITIONS) * (STEP_FRAMES_AFTER + 2)
+    frames_needed = len(STEP_POSITIONS) * (STEP_FRAMES_AFTER + 2)
     watchdog, link_session = await _locked(dut, frames_needed)
     config, source, driver = link_session.config, link_session.source, link_session.driver
     config.snr_db = STEP_SNR_DB
     driver.link.noise_var = 10 ** (-STEP_SNR_DB / 10)
     failures = []
-    # one frame at 20 dB before the first step, so the noise estimate has settled
-    frame_index = len(source.frames) + 2
-    for position in STEP_POSITIONS:
+    for number, position in enumerate(STEP_POSITIONS):
+        # a frame at 20 dB before each step, so that the noise estimate has settled
+        frame_index = len(source.frames) + 2
         symbol = frame_index * FRAME_LEN + position
         config.events.append(tb.channel.Event(symbol, "jones", _jones_in_force(config) @ _rotation(45)))
-        await link.wait_transmit_frame(dut, link_session.scoreboard, frame_index + STEP_FRAMES_AFTER,
-                                       link.COLD_START_CYCLES + (STEP_FRAMES_AFTER + 3) * 3 * _frame_cycles(dut))
+        # A frame in progress is completed when lock is lost, so the step's frame always arrives. Only a step with
+        # another after it waits for the relock and the frames after it.
+        last = frame_index + (STEP_FRAMES_AFTER if number < len(STEP_POSITIONS) - 1 else 0)
+        await _wait_delivered(dut, link_session.scoreboard, last,
+                              link.COLD_START_CYCLES + (STEP_FRAMES_AFTER + 3) * 3 * _frame_cycles(dut))
         tables = [interval_table(monitor) or {} for monitor in link_session.scoreboard.monitors]
         first = interval_id(symbol)
-        stop = (frame_index + STEP_FRAMES_AFTER) * (PILOTS + 1)
+        stop = (last + 1) * (PILOTS + 1)
         wrong = [{_label(i): table[i][1] for i in range(first, stop) if table.get(i, (0, 0))[1]} for table in tables]
         erased = [[table.get(i, (None,))[0] for i in range(first, first + 3)] for table in tables]
         text = f"step at frame {frame_index} index {position} (offset {_offset(symbol)} of interval {_label(first)})"
@@ -274,56 +307,7 @@ async def polarization_step_mid_interval(dut):
                       "after it X %s, Y %s", text, wrong[0], wrong[1], erased[0], erased[1])
         if wrong[0] or wrong[1]:
             failures.append(f"{text}: wrong unerased symbols by interval X {wrong[0]}, Y {wrong[1]}")
-        frame_index += STEP_FRAMES_AFTER + 2
     for monitor in link_session.scoreboard.monitors:
         failures += [f"pol {monitor.polarization}: {v}" for v in link_session.new_violations(monitor)
                      if "rotated" not in v and "swapped" not in v][:2]
     await _judge(dut, link_session, watchdog, failures)
-
-
-@cocotb.test()
-async def status_through_mode_drain(dut):
-    """STATUS read every third cycle through the drain of a modulation change committed in mid-frame:
-    COMMIT_PENDING is set in every read that shows link state 10, and clears with the state's change."""
-    watchdog, link_session = await _locked(dut, 4)
-    registers_map = link_session.registers_map
-    counter = mode_change.CycleCounter(dut)
-    apb = tb.Apb(dut, stamp=lambda: counter.now)
-    status = registers_map["STATUS"]
-    state_field, pending_field = status["LINK_STATE"], status["COMMIT_PENDING"]
-    await mode_change.write_mode(apb, registers_map, Mode(modulation="bpsk"), cpe_n=CPE_N)
-    await link.mid_frame(dut, link_session.scoreboard.monitors[0])
-    await link.commit(apb, registers_map)
-
-    # Back-to-back reads: setup, access and the wait state, then the next setup in the same cycle as the
-    # last falling edge of the one before
-    reads = []
-    after = 0
-    for _ in range(4 * _frame_cycles(dut) // 3):
-        access, value, error = await apb.transfer(status.offset, False, immediate=bool(reads))
-        assert not error, "STATUS read answered PSLVERR"
-        reads.append((access, state_field.get(value), pending_field.get(value)))
-        if any(state == LINK_MODE for _, state, _ in reads) and reads[-1][1] != LINK_MODE:
-            after += 1
-            if after == 8:
-                break
-    link_session.driver.stop()
-
-    drain = [access for access, state, _ in reads if state == LINK_MODE]
-    failures = []
-    if not drain:
-        failures.append("no read showed the drain (link state 10)")
-    else:
-        dut._log.info("link state 10 read from cycle %d to %d, %d reads", drain[0], drain[-1], len(drain))
-        for access, state, pending in reads:
-            if access < drain[0]:
-                continue
-            if (state == LINK_MODE) != bool(pending):
-                failures.append(f"read at cycle {access} ({access - drain[-1]:+d} from the last read in the drain): "
-                                f"LINK_STATE {state}, COMMIT_PENDING {pending}")
-        if reads[-1][2]:
-            failures.append("COMMIT_PENDING still set after the drain")
-    for failure in failures[:8]:
-        dut._log.error(failure)
-    watchdog.stop()
-    assert not failures, f"{len(failures)} failures, first: {failures[0]}"

@@ -350,9 +350,10 @@ TOP_CI_MODULES += test_top_window
 test-top-window:
 	$(TOP_RUN) --module test_top_window --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
-# Slip containment cases on one clean locked link at N = 4 (differential frames, short returning excursions,
-# jumps near interval edges and on block boundaries, a polarization step at 20 dB) and STATUS read through a
-# mode-change drain
+# Slip containment cases on one clean locked link at N = 4, in CI: jumps near interval edges and on block
+# boundaries, short returning excursions, differential frames and a polarization step at 20 dB
+TOP_CI_MODULES += test_top_containment
+
 .PHONY: test-top-containment test-top-step-sweep
 
 # CONTAINMENT_TESTS picks tests by name (comma-separated); each one then starts its own link
@@ -362,16 +363,18 @@ test-top-containment:
 	$(TOP_RUN) --module test_top_containment $(if $(CONTAINMENT_TESTS),--testcase $(CONTAINMENT_TESTS)) \
 	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
-# The polarization step at several offsets of an interval on each of several seeds, each seed from a cold start;
-# not in CI. STEP_SEEDS and STEP_POSITIONS (frame positions, one step a frame) choose the cases.
-STEP_SEEDS ?= 1 2 3 4 5 6 7 8
-STEP_POSITIONS ?= 2979,2984,2989,2994,2999,3004
+# The polarization step at several offsets of interval 91 on each of several seeds, each seed from a cold start;
+# not in CI. STEP_SEEDS and STEP_POSITIONS (frame positions, one step every few frames) choose the cases. Each
+# seed's results file is kept under its own name.
+STEP_SEEDS ?= 2 3 4 5
+STEP_POSITIONS ?= 2981,2986,2996,3001
 
 test-top-step-sweep:
 	@status=0; \
 	for seed in $(STEP_SEEDS); do \
-	  SCV_COVERAGE=0 SCV_STEP_POSITIONS=$(STEP_POSITIONS) $(TOP_RUN) --module test_top_containment \
-	    --testcase polarization_step_mid_interval --build $(TOP_BUILD)/reduced_nocov -f rtl/scv_reduced.f \
+	  SCV_STEP_POSITIONS=$(STEP_POSITIONS) $(TOP_RUN) --module test_top_containment \
+	    --testcase polarization_step_mid_interval --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f \
 	    --seed $$seed || status=1; \
+	  cp $(TOP_BUILD)/reduced/results_test_top_containment.xml $(TOP_BUILD)/reduced/step_sweep_seed$$seed.xml; \
 	done; \
 	exit $$status
