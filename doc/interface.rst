@@ -171,6 +171,16 @@ phase, and a read returns the register as it stood in that cycle. Byte strobes a
 every writable field, and a field that spans bytes takes each of its bytes from its own strobe.
 Writes to read-only registers are ignored and complete without an error.
 
+The datapath's status reaches the register block through one stage of registers, so the ``STATUS``
+fields, the ``ACTIVE_*`` registers and every readout show the datapath as it stood in the cycle
+before the first access cycle. The fields of one read, and ``ACTIVE_*`` against ``LINK_STATE``,
+therefore always come from the same cycle. ``rst_n`` clears this copy together with the datapath, so
+a read whose first access cycle follows an ``rst_n`` cycle returns the reset values, while
+``preset_n`` leaves it running. ``DATAPATH_READY`` is taken in the first access cycle itself,
+because it tells whether the window accepts an access in that cycle. A cause that comes with a
+change of ``LINK_STATE``, ``FADE``, ``COMMIT_PENDING`` or ``ACTIVE_*`` (``COMMIT_DONE``, for
+example) is set in ``IRQ_STATUS`` one cycle after that change can be read.
+
 The 64 KiB map has two halves. The lower half holds the registers below. The upper half
 (``0x8000`` to ``0xFFFF``) is the datapath window, which is routed to the datapath and holds the
 histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``).
@@ -356,7 +366,8 @@ histograms (``0x8000`` to ``0xBFFF``) and the logs (``0xC000`` to ``0xFFFF``).
      - ``TIME``
      - RO
      - 0
-     - Cycles since ``rst_n`` was released, wrapping, the time base of the logs
+     - Cycles since ``rst_n`` was released, wrapping, the time base of the logs. A read whose first
+       access cycle is the first cycle with ``rst_n`` high returns 0
    * - ``0x100``
      - ``JONES_CONTROL``
      - WO
@@ -567,6 +578,10 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
 The meaning of the loop fields and of the slip-rate fields is given in the section of the unit that
 uses them (the supervisor for ``CFG_SLIP_RATE``).
 
+A ``FREQ_OFFSET`` reading is the frequency loop's value in the cycle read. It moves with the loop's
+tracking (about ±2.4 MHz between reads on a clean DP-BPSK link at 15.36 GBd), so software averages
+reads for the offset.
+
 ``DOPPLER_RATE`` is the slope of ``FREQ_OFFSET`` over a window of 2^\ ``WINDOW`` cycles in which the
 frequency loop tracks in lock, measured as the difference of the means of the window's two halves.
 The window length follows the active configuration, so a new ``WINDOW`` takes effect through a
@@ -679,13 +694,15 @@ Loop fields take effect at the boundary. ``DIFF_DECODE`` changes how symbols are
 frame unit and the demapper switch it at the first symbol of a frame, and the frame after the
 boundary is the first one decoded in the new way. A set that changes ``RATE`` or ``MODULATION`` is
 a cold start in the new mode once the running frame has left the output. At a boundary in frame
-lock the link state shows the mode change (10) for 73 cycles in the full build and 145 in the
+lock the link state shows the mode change (10) for 77 cycles in the full build and 177 in the
 reduced one, every loop holds, the datapath keeps the old mode, the ``ACTIVE_*`` registers show the
 old set and ``COMMIT_PENDING`` stays set. In the cycle after the drain the whole set is applied
 together with the cold start, ``COMMIT_DONE`` and ``COLD_START`` are raised together and
-``COMMIT_PENDING`` clears. Without frame lock and with no frame in progress the set is applied with
-a cold start at once. During a fade such a set waits, and it is taken at the first apply point after
-the fade has ended. The supervisor section gives the frame counts behind these numbers.
+``COMMIT_PENDING`` clears. For example, ``STATUS`` reads ``0x31A`` through the drain of a locked
+link, up to and including a read whose first access cycle is the cycle after the drain, and no read
+returns link state 10 with ``COMMIT_PENDING`` clear. Without frame lock and with no frame in
+progress the set is applied with a cold start at once. During a fade such a set waits, and it is
+taken at the first apply point after the fade has ended. The supervisor section gives the frame counts behind these numbers.
 
 When ``rst_n`` is released, the active configuration is loaded from the committed set in the first
 cycle after the release. A configuration therefore takes effect only through a commit, and one
@@ -743,8 +760,9 @@ have every strobe set. The register block sends one request to the datapath in t
 first access cycle, and the datapath answers in the following cycle, so a window access takes three
 wait states. An access that is not accepted completes with ``pslverr`` after one wait state. An
 access that the datapath refuses, that gets no answer, or whose datapath is reset while it is in
-flight, completes with ``pslverr`` after three. A refused read returns zero, and a refused write
-changes nothing.
+flight, completes with ``pslverr`` after three. A read refused by the datapath returns zero, and a
+refused write changes nothing. The read data of an access whose datapath is reset in flight is free
+(zero or the answer).
 
 .. list-table:: Window map
    :header-rows: 1
@@ -775,7 +793,8 @@ changes nothing.
      - ``pslverr``
    * - ``0xC008``, ``0xC108``
      - ``CLIP_LOG_LENGTH``, ``FADE_LOG_LENGTH``
-     - Length of the oldest entry in cycles, and the entry leaves the log
+     - Length of the oldest entry in cycles, and the entry leaves the log when the read ends with
+       ``pready``
      - ``pslverr``
 
 Every other window address completes with ``pslverr``. Counts, ``HIST_SAMPLES`` and lengths
@@ -794,13 +813,17 @@ After ``rst_n`` both histograms are cleared by a sweep of 1,024 cycles, in both 
 ``DATAPATH_READY`` is set from the 1,025th cycle after the release, and until then every window
 access completes with ``pslverr``. A write of ``HIST_COMMAND.CLEAR`` starts the same sweep two
 cycles after the first access cycle of the write, and ``DATAPATH_READY`` stays set. While it runs,
-histogram reads complete with ``pslverr`` and log accesses are served. So a histogram read whose
-first access cycle comes at least 1,024 cycles after that of the clear write reads the cleared
-histograms.
+histogram reads complete with ``pslverr`` and log accesses are served. The sweep runs from A + 2 to
+A + 1,025, with A the first access cycle of the clear write, and a window read sends its request in
+the cycle after its own first access cycle. So a histogram read whose first access cycle comes at
+least 1,025 cycles after A reads the cleared histograms, and one at A + 1,024 still completes with
+``pslverr``.
 
 A log holds up to 64 entries. An entry that finds its log full is dropped, which sets ``OVERFLOW``
 and raises ``LOG_OVERFLOW``. A read of the time or length of an empty log completes with
-``pslverr``.
+``pslverr``. A length read takes its entry off the log in the cycle in which its ``pready`` is high.
+An access that ends without ``pready`` because ``preset_n`` cut it has taken nothing, so the read
+that is served after the reset returns the same entry.
 
 Requests that meet
 ------------------
@@ -837,8 +860,8 @@ Requests that meet
    * - Mode change pending when loss of signal is declared
      - The set waits through the fade, and the first apply point after it takes it
    * - ``preset_n`` during an access
-     - The access ends without ``pready``. If the requester still holds it after the reset, it is
-       served as a new access.
+     - The access ends without ``pready`` and takes no log entry. If the requester still holds it
+       after the reset, it is served as a new access.
    * - ``rst_n`` during a window access
      - The access completes with ``pslverr``
    * - Register read and a status change in the same cycle
