@@ -310,17 +310,17 @@ async def status_through_mode_drain(dut):
     drain = [access for access, state, _ in reads if state == LINK_MODE]
     failures = []
     if not drain:
-        failures.append("no read showed the drain (link state 10)")
+        failures.append("status: no read showed the drain (link state 10)")
     else:
         dut._log.info("link state 10 read from cycle %d to %d", drain[0], drain[-1])
         for access, state, pending in reads:
             if access >= drain[0] and (state == LINK_MODE) != bool(pending):
-                failures.append(f"read at cycle {access} ({access - drain[-1]:+d} from the last read in the drain): "
-                                f"LINK_STATE {state}, COMMIT_PENDING {pending}")
+                failures.append(f"status: read at cycle {access} ({access - drain[-1]:+d} from the last read in the "
+                                f"drain): LINK_STATE {state}, COMMIT_PENDING {pending}")
         if reads[-1][2]:
-            failures.append("COMMIT_PENDING still set after the drain")
+            failures.append("status: COMMIT_PENDING still set after the drain")
     watchdog.stop()
-    assert not failures, "; ".join(failures)
+    assert not failures, "\n".join(failures)
 
 
 @cocotb.test()

@@ -16,7 +16,8 @@ import mode_change  # noqa: E402
 import session  # noqa: E402
 import tb  # noqa: E402
 from mode_change import Mode  # noqa: E402
-from test_top_slips import Injection, _jones_in_force, _judge, _run_events, interval_id, interval_table  # noqa: E402
+from test_top_slips import (Injection, _jones_in_force, _judge, _run_events, interval_id, interval_table,  # noqa: E402
+                             wrong_unerased)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 FRAME_LEN = tb.frame.FRAME_LEN
@@ -27,6 +28,7 @@ CPE_N = 4
 # No noise, phase noise or PDL. The ADC's own quantization noise lies some 40 dB down.
 CLEAN_SNR_DB = 60.0
 STEP_SNR_DB = 20.0
+CLOCK_PPM = 20.0
 
 
 def at(pilot, offset):
@@ -34,29 +36,27 @@ def at(pilot, offset):
     return TRAIN_LEN + SPACING * pilot + offset
 
 
-# Two events a frame, some 1,200 symbols apart or more, so that no two share a pilot window or a suspect span.
+# Three events a frame, some 1,000 symbols apart or more, so that no two share a pilot window or a suspect span.
 # Frame counted from the first frame of the test, frame position, degrees and symbols held (0 for one way).
-EDGE_JUMPS = ((0, at(26, 6), 45, 0), (0, at(69, 1), -30, 0),
-              (1, at(45, 29), 40, 0), (1, at(102, 30), 60, 0),
-              (2, at(44, 4), 135, 0), (2, at(79, 25), -150, 0))
+EDGE_JUMPS = ((0, at(26, 6), 45, 0), (0, at(69, 1), -30, 0), (0, at(102, 30), 60, 0),
+              (1, at(10, 29), 40, 0), (1, at(44, 4), 135, 0), (1, at(79, 25), -150, 0))
 
-# Pilots 34, 88, 18, 64, 50 and 108 sit on 64-symbol block boundaries. The first three jumps come at the start of
+# Pilots 34, 64, 108, 18, 50 and 88 sit on 64-symbol block boundaries. The first three jumps come at the start of
 # the pilot's period, the last three at its centre, where the pilot reads halfway between the two corrections.
-BOUNDARY_TURNS = ((0, at(34, 0), -90, 0), (0, at(88, 0), 90, 0),
-                  (1, at(18, 0), 90, 0), (1, at(64, 0), -90, 0, "centre"),
-                  (2, at(50, 0), 90, 0, "centre"), (2, at(108, 0), -90, 0, "centre"))
+BOUNDARY_TURNS = ((0, at(34, 0), -90, 0), (0, at(64, 0), 90, 0), (0, at(108, 0), -90, 0),
+                  (1, at(18, 0), 90, 0, "centre"), (1, at(50, 0), -90, 0, "centre"), (1, at(88, 0), 90, 0, "centre"))
 
-EXCURSION_LENGTHS = tuple(int(x) for x in os.environ.get("SCV_EXCURSION_LENGTHS", "2,3,6").split(","))
-EXCURSIONS = ((0, at(20, 4), 50, 4), (0, at(80, 9), -50, 4),
-              (1, at(24, 14), 50, 4), (1, at(86, 20), -50, 4),
-              (2, at(30, 6), -50, 4), (2, at(92, 11), 50, 4),
-              (3, at(36, 17), -50, 4), (3, at(98, 8), 50, 4))
-EXCURSION_OFFSETS = ((10, 16), (5, 19), (7, 13), (12, 4))
+# Eight excursions of 4 symbols at interval offsets 4 to 20, and two each of 2, 3 and 6 symbols
+EXCURSIONS = ((0, at(20, 4), 50, 4), (0, at(56, 9), -50, 4), (0, at(92, 14), 50, 4),
+              (1, at(20, 20), -50, 4), (1, at(56, 6), -50, 4), (1, at(92, 11), 50, 4),
+              (2, at(20, 17), -50, 4), (2, at(56, 8), 50, 4), (2, at(92, 10), 50, 2),
+              (3, at(20, 16), -50, 2), (3, at(56, 5), 50, 3), (3, at(92, 19), -50, 3),
+              (4, at(20, 7), 50, 6), (4, at(56, 13), -50, 6))
 
 # One quarter turn in each differential frame, at a payload symbol between payload symbols
 DIFF_JUMPS = ((1, 1000, 90, 0), (2, 1713, -90, 0), (3, 2571, 90, 0), (4, 3290, -90, 0))
 
-# Polarization steps in mid-interval, one a frame; the sweep target gives more
+# Polarization steps in pilot interval 91, one every few frames; the sweep target gives more than one
 STEP_POSITIONS = tuple(int(x) for x in os.environ.get("SCV_STEP_POSITIONS", "2992").split(","))
 STEP_FRAMES_AFTER = 3
 
@@ -88,6 +88,7 @@ def _frame_cycles(dut):
 def _clean(config, source):
     config.pdl_db = 0.0
     config.linewidth_t = 0.0
+    config.timing_ppm = CLOCK_PPM
 
 
 async def _locked(dut, frames_needed):
@@ -131,16 +132,21 @@ def _describe(injection, result):
             f"interval {_label(interval_id(injection.first))})")
 
 
-def _interval_failures(dut, injections, results):
-    """More than one corrupted interval on an output, a wrong unerased symbol or a missing interval."""
+def _interval_failures(dut, injections, results, excused=None):
+    """More than one corrupted interval on an output, a wrong unerased symbol or a missing interval. excused gives
+    the wrong symbols of each event that another check reports."""
     failures = []
-    for injection, result in zip(injections, results):
+    for number, (injection, result) in enumerate(zip(injections, results)):
         corrupted = [_corrupted(result, polarization) for polarization in range(2)]
-        dut._log.info("%s: wrong unerased %d, corrupted intervals X %s, Y %s", _describe(injection, result),
-                      result["wrong"], *corrupted)
-        if result["wrong"] or max(len(c) for c in corrupted) > 1 or result["missing"]:
-            failures.append(f"{_describe(injection, result)}: {result['wrong']} wrong symbols unerased, corrupted "
-                            f"intervals X {corrupted[0]} Y {corrupted[1]}, missing {len(result['missing'])}")
+        text = _describe(injection, result)
+        dut._log.info("%s: wrong unerased %d, corrupted intervals X %s, Y %s", text, result["wrong"], *corrupted)
+        wrong = result["wrong"] - (excused[number] if excused else 0)
+        if wrong:
+            failures.append(f"wrong-data: {text}: {wrong} wrong symbols unerased")
+        if max(len(c) for c in corrupted) > 1:
+            failures.append(f"over-erasure: {text}: corrupted intervals X {corrupted[0]} Y {corrupted[1]}")
+        if result["missing"]:
+            failures.append(f"stream: {text}: {len(result['missing'])} intervals not delivered")
     return failures
 
 
@@ -154,7 +160,7 @@ async def _events(dut, table):
     await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
     results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
     if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the events: {causes}")
+        failures.append(f"lock: lock lost during the events: {causes}")
     return watchdog, link_session, injections, results, failures
 
 
@@ -176,33 +182,30 @@ async def quarter_turns_on_block_boundaries(dut):
     await _judge(dut, link_session, watchdog, failures)
 
 
-def _excursion_table():
-    table = list(EXCURSIONS)
-    frame_number = 4
-    for length, offsets in zip(EXCURSION_LENGTHS, EXCURSION_OFFSETS):
-        table += [(frame_number, at(42 + 6 * frame_number, offsets[0]), 50, length),
-                  (frame_number, at(104 + frame_number, offsets[1]), -50, length)]
-        frame_number += 1
-    return tuple(table)
-
-
 @cocotb.test()
 async def short_returning_excursions(dut):
     """Excursions of 50 degrees that return after 2 to 6 symbols: no wrong symbol leaves unerased. Failures are
     counted by length."""
-    watchdog, link_session, injections, results, failures = await _events(dut, _excursion_table())
+    watchdog, link_session, injections, results, failures = await _events(dut, EXCURSIONS)
     by_length = {}
     for injection, result in zip(injections, results):
         length = injection.last - injection.first + 1
+        turned = [offset for _, offset in wrong_unerased(link_session, injection.first, length)
+                  if 0 <= offset < length]
         row = by_length.setdefault(length, [0, 0, 0])
         row[0] += 1
         row[1] += bool(result["wrong"])
         row[2] += result["wrong"]
-        dut._log.info("%s: wrong unerased %d, erased intervals %s", _describe(injection, result), result["wrong"],
-                      result["erased_either"])
-        if result["wrong"] or result["missing"]:
-            failures.append(f"{_describe(injection, result)}: {result['wrong']} wrong symbols unerased, missing "
-                            f"{len(result['missing'])}")
+        text = _describe(injection, result)
+        dut._log.info("%s: wrong unerased %d, erased intervals %s", text, result["wrong"], result["erased_either"])
+        if turned:
+            failures.append(f"excursion-unflagged: {text}: {len(turned)} of its turned symbols left wrong and "
+                            f"unerased")
+        if result["wrong"] > len(turned):
+            failures.append(f"wrong-data: {text}: {result['wrong'] - len(turned)} wrong symbols unerased outside the "
+                            f"excursion")
+        if result["missing"]:
+            failures.append(f"stream: {text}: {len(result['missing'])} intervals not delivered")
     for length in sorted(by_length):
         events, failed, wrong = by_length[length]
         dut._log.info("excursions of %d symbols: %d events, %d with wrong symbols unerased, %d symbols in all",
@@ -227,9 +230,10 @@ async def _switch_decoding(dut, link_session, index, diff):
     active = await link.read_field(apb, registers_map, "ACTIVE_MODE", "DIFF_DECODE")
     failures = []
     if late:
-        failures.append(f"the output had passed frame {index - 2} when decoding was switched for frame {index}")
+        failures.append(f"stimulus: the output had passed frame {index - 2} when decoding was switched for frame "
+                        f"{index}")
     if active != int(diff):
-        failures.append(f"ACTIVE_MODE.DIFF_DECODE {active} after the commit of {int(diff)}")
+        failures.append(f"stimulus: ACTIVE_MODE.DIFF_DECODE {active} after the commit of {int(diff)}")
     return failures
 
 
@@ -254,11 +258,14 @@ async def differential_frames_quarter_turns(dut):
     failures += framing
     unerased = link_events.unerased_clipped(link_session, [injection.first for injection in injections])
     for polarization, symbol in unerased:
-        failures.append(f"pol {polarization}: the difference across the jump at frame {symbol // FRAME_LEN} index "
-                        f"{symbol % FRAME_LEN} left unerased")
-    failures += _interval_failures(dut, injections, results)
+        failures.append(f"difference-unerased: pol {polarization}: the difference across the jump at frame "
+                        f"{symbol // FRAME_LEN} index {symbol % FRAME_LEN} left unerased")
+    # a wrong symbol at the jump itself is the failure above
+    excused = [sum(1 for _, offset in wrong_unerased(link_session, injection.first, 1) if offset == 0)
+               for injection in injections]
+    failures += _interval_failures(dut, injections, results, excused)
     if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock lost during the events: {causes}")
+        failures.append(f"lock: lock lost during the events: {causes}")
     await _judge(dut, link_session, watchdog, failures)
 
 
@@ -306,8 +313,8 @@ async def polarization_step_mid_interval(dut):
         dut._log.info("%s: wrong unerased symbols by interval X %s, Y %s; erased in the step's interval and the two "
                       "after it X %s, Y %s", text, wrong[0], wrong[1], erased[0], erased[1])
         if wrong[0] or wrong[1]:
-            failures.append(f"{text}: wrong unerased symbols by interval X {wrong[0]}, Y {wrong[1]}")
+            failures.append(f"wrong-data: {text}: wrong unerased symbols by interval X {wrong[0]}, Y {wrong[1]}")
     for monitor in link_session.scoreboard.monitors:
-        failures += [f"pol {monitor.polarization}: {v}" for v in link_session.new_violations(monitor)
+        failures += [f"stream: pol {monitor.polarization}: {v}" for v in link_session.new_violations(monitor)
                      if "rotated" not in v and "swapped" not in v][:2]
     await _judge(dut, link_session, watchdog, failures)

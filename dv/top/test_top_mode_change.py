@@ -32,7 +32,7 @@ FRAME_LEN = tb.frame.FRAME_LEN
 # cycle after that. COMMIT_DONE shows in the cycle after the boundary that applies the commit.
 IRQ_AFTER_EVENT = 3
 IRQ_AFTER_BOUNDARY = IRQ_AFTER_EVENT + 1
-# STATUS.LINK_STATE comes through the monitor's status snapshot, a cycle behind the supervisor
+# STATUS and the active set are read from the cycle before the first access cycle, a cycle behind the supervisor
 STATUS_LAG = 1
 # The boundary comes 2 cycles after the frame unit sees frame symbol 0. Ahead of it lie ingest, the rate
 # adapter, timing recovery, the equalizer, the derotator and the phase estimator (64 cycles by the budgets)
@@ -144,12 +144,12 @@ class Link:
         raise AssertionError(f"irq rose {len(self.irq.rises)} times within {limit} reads, {until_rises} expected")
 
     def check_reads(self, reads, boundary, old, new, field="CPE_N"):
-        """ACTIVE_MODE shows the old value up to the boundary cycle and the new one after, and COMMIT_PENDING
-        is set until the boundary and clear after it."""
+        """ACTIVE_MODE shows the new value and COMMIT_PENDING is clear in a read whose first access cycle comes
+        after the boundary cycle and the status lag, as LINK_STATE does."""
         failures = []
         status, active = self.registers_map["STATUS"], self.registers_map["ACTIVE_MODE"]
         for access, name, value in reads:
-            after = access > boundary
+            after = access > boundary + STATUS_LAG
             if name == "ACTIVE_MODE":
                 seen = active[field].get(value)
                 expected = new if after else old

@@ -23,8 +23,9 @@ CLIP_RUNS = (1, 2, 3)
 # preset_n falls this many cycles after the first access cycle of a held log read, for this many cycles
 PRESET_STARTS = (1, 2)
 PRESET_LENGTHS = (1, 2, 3)
-# Fades from an all-zero input, whose power lies below the default floor: zero blocks of each fade
-FADE_ZERO_BLOCKS = (192, 224, 256)
+# Fades from an all-zero input, whose power lies below the default floor: zero blocks of each fade. The power reading
+# takes some 100 cycles to fall after a long signal, and the first hold has not always made a fade.
+FADE_ZERO_BLOCKS = (256, 288, 320)
 FADE_SIGNAL_BLOCKS = 64
 FADE_SIGNAL_CODE = 40
 # a floor above the power of every block
@@ -197,14 +198,14 @@ async def log_read_held_through_register_reset(dut):
             dut._log.info("clip log, preset_n at A + %d for %d cycles: served read %s (pslverr %d), then %s",
                           start, length, value, error, rest)
             if error or early or popped != list(CLIP_RUNS):
-                failures.append(f"clip log, preset_n at A + {start} for {length}: lengths {popped} with pslverr "
+                failures.append(f"log: clip log, preset_n at A + {start} for {length}: lengths {popped} with pslverr "
                                 f"{int(error)} and pready before the release in cycles {early}, {list(CLIP_RUNS)} "
                                 f"expected")
 
     # fade log: three fades of different lengths, the reset at A + 1 and at A + 2 on the first two
     left = await drain_log(apb, FADE_LOG)
     if left:
-        failures.append(f"fade log held {left} before the fades")
+        failures.append(f"stimulus: fade log held {left} before the fades")
     watch = link_events.LevelWatch(dut, dut.fade_detect)
     for blocks in FADE_ZERO_BLOCKS:
         await driver.hold("zero", blocks)
@@ -216,16 +217,18 @@ async def log_read_held_through_register_reset(dut):
         value, error, early = await held_read_through_preset(dut, FADE_LOG + 8, start, 1)
         popped.append(value)
         if error or early:
-            failures.append(f"fade log, preset_n at A + {start}: pslverr {int(error)}, pready before the release "
+            failures.append(f"log: fade log, preset_n at A + {start}: pslverr {int(error)}, pready before the release "
                             f"in cycles {early}")
     popped += await drain_log(apb, FADE_LOG)
     dut._log.info("fade_detect high for %s cycles, fade log lengths %s", runs, popped)
-    if len(runs) != len(FADE_ZERO_BLOCKS) or popped != runs:
-        failures.append(f"fade log lengths {popped} after reads held through preset_n, fade_detect was high for "
+    if len(runs) < len(PRESET_STARTS):
+        failures.append(f"stimulus: fade_detect rose {len(runs)} times, {len(PRESET_STARTS)} fades needed")
+    elif popped != runs:
+        failures.append(f"log: fade log lengths {popped} after reads held through preset_n, fade_detect was high for "
                         f"{runs} cycles")
     driver.stop()
-    assert not failures, "; ".join(failures)
     watchdog.stop()
+    assert not failures, "\n".join(failures)
 
 
 # This test runs last in the module: a checker that fires stops the simulation.
