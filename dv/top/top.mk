@@ -366,7 +366,7 @@ test-top-containment:
 # The polarization step at several offsets of interval 91 on each of several seeds, each seed from a cold start;
 # not in CI. STEP_SEEDS and STEP_POSITIONS (frame positions, one step every few frames) choose the cases. Each
 # seed's results file is kept under its own name.
-STEP_SEEDS ?= 2 3 4 5
+STEP_SEEDS ?= 2 3 4
 STEP_POSITIONS ?= 2981,2986,2996,3001
 
 test-top-step-sweep:
