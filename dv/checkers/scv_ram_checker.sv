@@ -13,12 +13,20 @@ module scv_ram_checker #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // The wrapper has no reset, so the checks start after the first clock edge, by which the owner's
+  // enables and pointers have taken their reset values
+  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+
+  always_ff @(posedge clk) begin
+    armed <= 1'b1;
+  end
+
   // The array is rounded up to a power of two, so an address past DEPTH would reach words that
   // the macro of the next size down does not have.
   write_in_range :
-  assert property (write |-> 32'(write_addr) < DEPTH);
+  assert property (disable iff (!armed) write |-> 32'(write_addr) < DEPTH);
 
   read_in_range :
-  assert property (read |-> 32'(read_addr) < DEPTH);
+  assert property (disable iff (!armed) read |-> 32'(read_addr) < DEPTH);
 
 endmodule
