@@ -1207,3 +1207,122 @@ level register's range showed no fault.
      - The rules for the first interval test the frame index, not the slot (RTL and unit model).
      - ``test-frame_pilot`` (``test_weak_pilot_doubt_before_mid_frame``)
      - fixed
+
+Review of the lean rule and the frame unit's jump and polarization-step rules
+----------------------------------------------------------------------------
+
+A reviewer with no part in them worked cases through the phase estimator's lean rule for short returning
+excursions and four changes of the frame unit's erasure rules: an unexplained change of correction in a
+differential frame, the other output's flags where this output's pilots look mixed, the reach-back kept
+only when the estimate has not moved, and the joint read of a quarter turn on a pilot. The counts come
+from the phase estimator's bit-exact model (65 lanes, QPSK, linewidth times symbol period 5e-5 unless stated) with
+the lean rule and the frame unit's rules applied to its output as the plans state them. The lean rule's cost
+on a clean link showed no fault: it adds 0.003 % to 0.005 % of the payload to the erased share at N = 4
+and 0.002 % to 0.004 % at N = 8 between 9.8 and 10.5 dB (1.04 million symbols a point, limit about 730
+to 800), against the plan's aim of 0.05 %. The reference estimate of lanes 0 to N after a bubble, the
+level's restart and reset values, the timing of the new slot bits and the joint rule's exposure to noise
+on both outputs were worked through on the plans' text without a run and showed no fault. The
+polarization-step figures of R10-4 come from 60 steps at random offsets at 20 dB without laser noise,
+so they carry a few percent of spread.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - R10-1
+     - A ±50° excursion over offsets 24 to 27 of interval k at N = 4 on a clean link. After the
+       return the reference f(i-N-1) lies inside the excursion, so the clean symbols read 100 to 140
+       units the other way, fire a run of their own and pass the own-lean test. Pilot k+1 and offset 1
+       of interval k+1 are flagged, and interval k+1 loses offsets 1 to 3 (19 of 20 events). At N = 8
+       the echo runs up to 15 symbols past the last wrong one.
+     - medium
+     - Runs of the other sign within 20 runs of a decided run are dropped, so the echo of a returning
+       excursion raises no flag (phase estimator section, Short excursions).
+     - ``test_short_excursions`` (excursions ending 4 and 8 symbols before the interval end, N = 4
+       and 8)
+     - fixed; ``test-cpe`` passes
+   * - R10-2
+     - The reach-back's "moved" test compares estimates 64 symbols apart. Laser walk and estimate
+       noise give that difference 10.1° rms at 10.5 dB and N = 4, so a returning excursion reads as
+       moved in 2.6 % of events (3.6 % at 9.8 dB, 1.2 % at N = 8) and loses its reach-back. Its
+       rotated symbols in interval k-1 leave unerased. One-way jumps folded 30° read "not moved" in 16
+       to 24 % and still erase two intervals.
+     - high
+     - The moved limit is 72 units (25.3°) rather than 64. At 104 units every 30° jump would keep two
+       intervals on a clean link, so the rest is listed as a limit.
+     - ``test-frame_pilot`` (``test_one_way_jump_near_edge``)
+     - partly fixed; listed in the known issues
+   * - R10-3
+     - In a differential frame, any step flag in interval j-1 explains a change at pilot j. A one-way
+       50° or 140° jump whose lean runs start after the jump's symbol is explained, and its one wrong
+       difference leaves unerased (3 of 116 at 30 dB, 30 of 84 at 14 dB and N = 8). A quarter-turn
+       jump in an interval that also holds a noise step flag (0.07 % to 0.58 % of intervals at 10.5 to
+       9.8 dB and N = 4) leaves symbol J wrong.
+     - high
+     - Not taken. A change in a differential frame is still explained by any step flag of that output
+       in the interval before the pilot or on the pilot.
+     - none; neither case is in a test
+     - open; listed in the known issues
+   * - R10-4
+     - After a 45° polarization step the estimate wanders toward the axis points, so agreeing pilots
+       read on the grid. On the model at 20 dB, a pilot after the step agrees in 44 % of cases and
+       reads mixed in 15 % of those. Given that both pilots agree (the failing case), one of them is
+       mixed in 26 %, not about 80 %. The mixed-pilot support leaves most failing steps unerased. Its clean-link
+       cost is about 0.035 % of the intervals at 9.8 dB and N = 4 (3.9 % per flagged interval), not
+       0.01 %.
+     - high
+     - Support stays the mixed read of pilot k+1 or k+2, or a flag of the output's own next interval,
+       in both modes. The share of failing steps it covers on the full build was not measured.
+     - ``test-frame_pilot`` (``test_polarization_step_mixed_pilot``), ``test-top-containment``
+       (``polarization_step_mid_interval``), ``make test-top-step-sweep``
+     - partly fixed; listed in the known issues
+   * - R10-5
+     - A -90° jump at pilot P read at -70° on X (strong, agrees) and -60° on Y (disagrees), or at -15°
+       on X (no lean) and -30° on Y (leans). Both outputs change together, but the slot disagrees on
+       one output only, so the joint rule does not apply and intervals P-1 and P are erased on both.
+     - medium
+     - Taken: a pilot jump is joint when both outputs change by the same m at that pilot and the slot
+       disagrees on at least one output.
+     - ``test-frame_pilot`` (``test_jump_on_pilot``)
+     - fixed; ``test-frame_pilot`` passes
+   * - R10-6
+     - One-way ±150° jumps at offset 1 of interval k, clean link. Symbols before the jump read 24 to 58
+       units toward it against f(i-N-1), pass the 32-unit own-lean test and are flagged with the jump's
+       run. Interval k-1 gets a span in 2 of 60 events at N = 4 and 8 of 60 at N = 8, which is the
+       second interval that the moved test removes.
+     - medium
+     - The own-lean limit is 96 units (16.9°).
+     - ``test-cpe`` (``test_short_excursions``, ``test_excursion_limit``)
+     - fixed; ``test-cpe`` passes
+   * - R10-7
+     - Excursions folded near 45° give residuals on both sides of ±256, and the run sum cancels.
+       -140° for 3 symbols at N = 4 gives rho = -256, 234, 234 and S = 212, no flag, three wrong
+       symbols on both outputs. On a clean link 48° x4 is missed in 5 of 41 events at N = 8, 135° x3 in
+       5 of 48, 140° x4 in 1 or 2 of 47 at each N.
+     - high
+     - Each run is summed twice, with residuals of 232 units or more taken one period on, so a run that
+       straddles the fold still fires. The magnitude sum changed no count on the model.
+     - ``test-cpe`` (``test_short_excursions``), ``make measure-cpe-lean``
+     - fixed; ``test-cpe`` passes
+   * - R10-8
+     - The mixed-output rule reads the doubt table and the mixed bits, which erase nothing in a
+       differential frame. A 45° polarization step in mid-interval 91 of a differential frame leaves Y's interval 91 mixed and
+       unerased as before, and X's mixed symbols between its flags as well.
+     - high
+     - Taken: the rule applies in differential frames too.
+     - ``test_polarization_step_mixed_pilot`` (differential frame)
+     - fixed; ``test-frame_pilot`` passes
+   * - R10-9
+     - Late one-way jumps (+40° at offset 29 of interval 45, +60° at offset 30 of 102, -150° at
+       offset 25 of 79) put excursion flags on both sides of the next pilot. The plan keeps them as a
+       limit, so three of six such jumps still erase two intervals on both outputs.
+     - medium
+     - Not taken. The span alternative still erases in the second interval.
+     - ``test-top-containment`` (``jumps_near_interval_edges``)
+     - open; listed in the known issues
