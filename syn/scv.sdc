@@ -6,6 +6,20 @@ set port_share 0.2
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Clock uncertainty
+# Our clock is the ADC sample clock (61.44 GS/s) divided by 128. Setup carries 20 ps of peak period
+# jitter from the divider and the chip's clock distribution, 20 ps of on-chip variation on the tree
+# branches that launch and capture do not share (5% each way on about 200 ps of latency), and 20 ps
+# for extraction after routing and local variation of the data path. Hold sees launch and capture on
+# one edge, so jitter drops out, and it keeps the variation and 5 ps for extraction. Before the tree
+# is built the variation share stands in for its skew.
+set clock_jitter 20
+set clock_variation 20
+set setup_margin 20
+set hold_margin 5
+set_clock_uncertainty -setup [expr {$clock_jitter + $clock_variation + $setup_margin}] [get_clocks clk]
+set_clock_uncertainty -hold [expr {$clock_variation + $hold_margin}] [get_clocks clk]
+
 set data_inputs [all_inputs -no_clocks]
 
 # Port clock
