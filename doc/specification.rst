@@ -24,6 +24,14 @@ Chain
 Every unit is its own module tree with the prefix ``scv_``. Units talk through SystemVerilog
 interfaces with modports (``rtl/common``). The top level ``scv_top`` has flat ports only.
 
+Arrays over 4,096 bits sit behind the RAM wrappers of ``rtl/common``, which map to the PDK's
+macros in synthesis and to behavioral models in simulation:
+
+* ``scv_ram_1r1w``: one write and one read port; a read returns its word in the next cycle (the old
+  word when the same address is written in that cycle), and ``rdata`` holds otherwise.
+* ``scv_ram_1rw``: one port; a read returns its word in the next cycle, and ``rdata`` holds
+  otherwise, also during writes. No unit uses it at present.
+
 Build sizes
 -----------
 
@@ -293,7 +301,8 @@ receiver input, PDL in the receiver front end, the front-end low-pass with timin
 lane skew, DC offsets, I/Q imbalance, and 8-bit quantization with clipping at a set loading (full
 scale over signal RMS). A fade scales the signal ahead of the noise, so it lowers the SNR. Noise is
 added ahead of the PDL element, so that a 3 dB PDL does not cost an ideal receiver 0.47 to 1.15 dB
-of SNR. The penalty test also reports the figure with PDL ahead of the noise, without a target.
+of SNR. The penalty test also holds the design to the model with PDL ahead of the noise, and reports
+the figure against theory in that order without a target.
 ``doc/verification.rst`` gives the test plan.
 
 Implementation penalty budget

@@ -349,3 +349,32 @@ TOP_CI_MODULES += test_top_window
 
 test-top-window:
 	$(TOP_RUN) --module test_top_window --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
+
+# Slip containment cases on one clean locked link at N = 4, in CI: jumps near interval edges and on block
+# boundaries, short returning excursions, differential frames and a polarization step at 20 dB
+TOP_CI_MODULES += test_top_containment
+
+.PHONY: test-top-containment test-top-step-sweep
+
+# CONTAINMENT_TESTS picks tests by name (comma-separated); each one then starts its own link
+CONTAINMENT_TESTS ?=
+
+test-top-containment:
+	$(TOP_RUN) --module test_top_containment $(if $(CONTAINMENT_TESTS),--testcase $(CONTAINMENT_TESTS)) \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
+
+# The polarization step at several offsets of interval 91 on each of several seeds, each seed from a cold start;
+# not in CI. STEP_SEEDS and STEP_POSITIONS (frame positions, one step every few frames) choose the cases. Each
+# seed's results file is kept under its own name.
+STEP_SEEDS ?= 2 3 4
+STEP_POSITIONS ?= 2981,2986,2996,3001
+
+test-top-step-sweep:
+	@status=0; \
+	for seed in $(STEP_SEEDS); do \
+	  SCV_STEP_POSITIONS=$(STEP_POSITIONS) $(TOP_RUN) --module test_top_containment \
+	    --testcase polarization_step_mid_interval --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f \
+	    --seed $$seed || status=1; \
+	  cp $(TOP_BUILD)/reduced/results_test_top_containment.xml $(TOP_BUILD)/reduced/step_sweep_seed$$seed.xml; \
+	done; \
+	exit $$status
