@@ -1157,9 +1157,17 @@ degrees (17 of 23 at 70, 17 of 21 at 110, 2 of 26 at 135, 10 of 21 at 160). Outs
 1.72% (X) and 1.66% (Y) of the payload. Five intervals inside returning excursions left rotated by
 a quarter or half turn, which the test reports and does not fail.
 
-The penalty runs on the RTL give the figures of the README. ``make test-top-penalty`` ran on commit
-78210be, whose frame unit and phase estimator apply the ``basic`` set, so the model was scored under
-that set (``SCV_ERASURE_RULES=basic``). With PDL after the noise the RTL needs 10.44 dB for counted
+The penalty runs on the RTL give the figures of the README. On commit 83a94d1, whose frame unit and
+phase estimator apply the ``specified`` set, ``make test-top-penalty`` (with ``SCV_COVERAGE=0``) passed
+both tests. With PDL after the noise the RTL needs 10.48 dB for counted BER 1e-3 against the model's
+10.49 dB and theory's 9.80 dB (0.68 dB above theory), with 0.023% of the payload erased there against
+the model's 0.055%. With PDL ahead of the noise it needs 10.99 dB against the model's 11.30 dB, and
+its four points erase 0.087%, 0.040%, 0.040% and 0.017% of the payload against the model's 0.289%,
+0.136%, 0.053% and 0.013%. No point left a rotated span or a violation. The N = 4 penalty was not run
+on this commit.
+
+``make test-top-penalty`` also ran on commit 78210be, whose frame unit and phase estimator apply the
+``basic`` set, so the model was scored under that set (``SCV_ERASURE_RULES=basic``). With PDL after the noise the RTL needs 10.44 dB for counted
 BER 1e-3 against the model's 10.48 dB and theory's 9.80 dB, which meets both targets, and
 ``ber_points`` finds every point within 0.22 dB of the model. With PDL ahead of the noise it needs
 10.96 dB against the model's 11.26 dB (1.16 dB above theory, no target), so the 0.3 dB target holds
