@@ -873,10 +873,11 @@ test-cpe-cell                   2      2       not measured
 test-cpe-reduced (9 lanes)      14     14      not measured since the doubt flags
 test-cpe-full (65 lanes)        12     12      not run with the noise-scaled limit
                                                or the lean rule
-short excursions, reset under   3      3       not measured
-traffic and doubt flags alone
-(65 lanes)
+three tests (65 lanes)          3      3       not measured
 =============================== ====== ======= =====================================
+
+The three tests run on the 65-lane build with the lean rule are short excursions, reset under traffic
+and doubt flags.
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not
 run yet: the formal proof of the cell, synthesis and timing of the unit.
