@@ -12,6 +12,7 @@ import numpy as np  # noqa: E402
 from cocotb.triggers import ClockCycles  # noqa: E402
 
 import link  # noqa: E402
+import link_events  # noqa: E402
 import tb  # noqa: E402
 
 tb.sys.path.insert(0, str(tb.ROOT / "dv" / "model"))
@@ -30,13 +31,12 @@ JUMP = np.radians(float(os.environ.get("SCV_DIFF_JUMP_DEGREES", "90")))
 # A jump can turn the decisions whose estimate window holds it, N symbols either side of the jump, and each
 # such decision also spoils the difference of the symbol after it. Wrong symbols there are the jump's cost, except
 # those that the model gets wrong on the same codes away from the jump's own difference (offset 0 or 1), which are
-# noise. At 10.5 dB about one window in 64 holds such a noise pair, which with the jump's own symbol would pass
-# the pair that a slip may cost.
+# noise.
 REACH_BEFORE = CPE_N
 REACH_AFTER = CPE_N + 1
-# A differential frame erases only flagged symbols and the symbol after each. The excursion rule compares the
-# estimate with the one 8 symbols earlier, so a flag that the jump raises can come up to 8 symbols after the
-# reach.
+# A quarter turn raises no flag but changes the correction of both outputs at the next pilot, and a differential
+# frame erases the interval of such a change whole on both outputs. A flag that the jump raises can come up to
+# 8 symbols after the reach, because the excursion rule compares the estimate with the one 8 symbols earlier.
 ERASURE_AFTER = REACH_AFTER + 8
 
 
@@ -113,16 +113,18 @@ async def _point(dut, snr_db, seed):
             erasure, llr = fec.frames[fec.score.frame_index.index(index)]
             sent = fec.transmitted[index][monitor.polarization]
             payload = np.searchsorted(tb.frame.PAYLOAD_POSITIONS, position)
-            interval = tb.frame.PAYLOAD_INTERVAL == tb.frame.PAYLOAD_INTERVAL[payload]
+            own = tb.frame.PAYLOAD_INTERVAL[payload]
+            interval = tb.frame.PAYLOAD_INTERVAL == own
             distance = tb.frame.PAYLOAD_POSITIONS - position
             near = (distance >= -REACH_BEFORE) & (distance <= REACH_AFTER)
-            flagged = (distance >= -REACH_BEFORE) & (distance <= ERASURE_AFTER)
+            window = interval | ((distance >= -REACH_BEFORE) & (distance <= ERASURE_AFTER))
             wrong = np.any((llr < 0).astype(np.int8) != sent, axis=1) & ~erasure
             model_errors = noise.get((index, monitor.polarization), np.zeros_like(wrong))
             shared = model_errors & (np.abs(distance - 0.5) > 1)
-            costs.append({"erased_in_interval": int(np.sum(erasure & interval)),
-                          "erased_away": int(np.sum(erasure & interval & ~flagged)),
-                          "wrong_near": int(np.sum(wrong & near)),
+            costs.append({"pol": monitor.polarization, "frame": int(index), "index": int(position),
+                          "interval": int(own),
+                          "erased_in_interval": int(np.sum(erasure & interval)),
+                          "erased_intervals": sorted({int(k) for k in tb.frame.PAYLOAD_INTERVAL[erasure & window]}),
                           "charged": int(np.sum(wrong & near & ~shared)),
                           "wrong_offsets": distance[wrong & near].tolist(),
                           "model_offsets": distance[model_errors & near].tolist(),
@@ -130,24 +132,30 @@ async def _point(dut, snr_db, seed):
     result = {"snr_db": snr_db, "rtl_ber": rtl.ber, "rtl_bits": rtl.bits, "rtl_erased": rtl.erased_symbols,
               "model_ber": model_score.ber, "model_bits": model_score.bits, "jumps": len(jumps), "costs": costs}
     dut._log.info("differential point %s", json.dumps(result))
-    failures = list(rtl.violations[:2])
+    failures = [f"stream: {violation}" for violation in rtl.violations[:2]]
     if not rtl.bits or not model_score.bits:
-        failures.append(f"{snr_db} dB: no bits scored (RTL {rtl.bits}, model {model_score.bits})")
+        failures.append(f"stream: {snr_db} dB: no bits scored (RTL {rtl.bits}, model {model_score.bits})")
     elif rtl.ber > BER_RATIO * model_score.ber + 10 / rtl.bits:
-        failures.append(f"{snr_db} dB: RTL BER {rtl.ber:.3g}, model {model_score.ber:.3g}")
+        failures.append(f"wrong-data: {snr_db} dB: RTL BER {rtl.ber:.3g}, model {model_score.ber:.3g}")
     for cost in costs:
         if cost is None:
-            failures.append(f"{snr_db} dB: a frame with a jump was not delivered")
-        elif cost["erased_away"] or cost["charged"] > 2:
-            failures.append(f"{snr_db} dB: a jump cost {cost}, a symbol pair allowed within the estimator's reach")
+            failures.append(f"stream: {snr_db} dB: a frame with a jump was not delivered")
+            continue
+        where = f"{snr_db} dB: pol {cost['pol']}: jump at frame {cost['frame']} index {cost['index']}"
+        if cost["charged"]:
+            failures.append(f"difference-unerased: {where}: {cost['charged']} wrong symbols left unerased at "
+                            f"offsets {cost['wrong_offsets']} (model {cost['model_offsets']})")
+        if len(cost["erased_intervals"]) > 1:
+            failures.append(f"over-erasure: {where}: intervals {cost['erased_intervals']} erased, one allowed")
     watchdog.stop()
     return failures
 
 
 @cocotb.test()
 async def differential_two_points(dut):
-    """Differential frames at two SNR points: BER against the model, and a quarter-turn jump costs a symbol pair."""
+    """Differential frames at two SNR points: BER against the model, and every wrong difference of a quarter-turn
+    jump erased, with at most one interval erased for it on each output."""
     failures = []
     for number, snr_db in enumerate(SNR_POINTS):
         failures += await _point(dut, snr_db, SEED + 300 + number)
-    assert not failures, "; ".join(failures[:8])
+    link_events.raise_failures(failures)
