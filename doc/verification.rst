@@ -370,8 +370,11 @@ Functional tests run on the reduced build. ``make test-top`` is the CI set: the 
 short versions of ``test_top_slips.py``, ``test_top_llr.py``, ``test_top_regs.py`` and ``test_top_diff.py``
 (slip containment, LLR integrity, resets, readouts and differential decoding),
 ``test_top_mode_change.py`` without its reset tests (mode changes and commits), ``test_top_modes.py`` (the
-six rate and modulation modes, below) and ``test_top_window.py`` (a window access that meets
-``rst_n``). The slip tests share one locked link, whose noise is raised to 14 dB for the one-way jumps
+six rate and modulation modes, below), ``test_top_window.py`` (window and log accesses that meet a
+reset) and ``test_top_containment.py`` (slip containment on a clean link). In ``test_top.py``,
+``link_static`` hands its locked link on to ``commit_pending_rules``, ``register_reset_in_traffic`` and
+``status_through_mode_drain``, so the four share one cold start, and a test run alone starts its own.
+The containment tests share one link in the same way. The slip tests share one locked link, whose noise is raised to 14 dB for the one-way jumps
 and estimator slips (two on a block boundary), the slips whose next pilot reads back, the returning
 excursions and the clipped bursts. The other
 slip and lock-quality
@@ -426,15 +429,15 @@ behavioral models written from the modules' header comments.
        second commit replaces the pending one (its value is never seen in ``ACTIVE_MODE``), and the
        stream stays clean
      - ``test-top``
-   * - ``datapath_reset_in_traffic``
-     - ``rst_n`` alone in mid-traffic, with N = 5 written to the shadow but not committed. No valid
-       output during reset, ``CFG_MODE`` keeps its value and reads it in the first cycle after, the
-       active set is loaded from the committed set (N = 8), frames resume with ``frame_start`` and no
-       partial frame
-     - ``test-top``
    * - ``register_reset_in_traffic``
      - ``preset_n`` alone in mid-frame. ``CFG_MODE`` reads its reset value in the first cycle after,
        the active set and the output stream are unchanged, no frame is cut
+     - ``test-top``
+   * - ``status_through_mode_drain``
+     - BPSK committed in mid-frame on the shared link, then ``STATUS`` read back to back (a read every
+       third cycle) until eight reads after the last one that shows link state 10 (mode change). From
+       the first read in link state 10 on, ``COMMIT_PENDING`` is set in exactly the reads that show link
+       state 10, and it is clear in the last read
      - ``test-top``
    * - ``slip_in_lock``
      - The half-turn slip of ``slip_pi_wrapped_errors`` on the locked chain
@@ -566,6 +569,37 @@ behavioral models written from the modules' header comments.
        output, and at most one interval erased (16 or more erased symbols) on each output. No violation
        and no loss of lock
      - ``test-top-slip-ci`` (in CI)
+   * - ``jumps_near_interval_edges``
+     - Clean locked link (no noise, laser phase noise or PDL, symbol clock 20 ppm off) at N = 4, shared
+       by the tests below. One-way jumps of 45, -30, 60, 40, 135 and -150 degrees at offsets 6, 1, 30,
+       29, 4 and 25 of their intervals, each stepping the phase at the start of its symbol's period. For
+       each event, from the interval before it to four after it and on each output alone: no wrong
+       unerased symbol, at most one corrupted interval (as in ``slip_containment``), every interval
+       delivered, and no loss of lock
+     - ``test-top-containment`` (in CI)
+   * - ``quarter_turns_on_block_boundaries``
+     - One-way quarter turns at pilots 34, 64 and 108 at the start of the pilot's period, and at pilots
+       18, 50 and 88 at its centre, where the pilot reads halfway between the two corrections. All six
+       pilots lie on 64-symbol block boundaries. Checked as ``jumps_near_interval_edges``
+     - same
+   * - ``short_returning_excursions``
+     - Excursions of 50 degrees either way that return after 4 symbols (eight, at offsets 4 to 20), 2, 3
+       and 6 symbols (two each). No symbol of an excursion and no other symbol of its window leaves wrong
+       and unerased. The log counts the failing events and symbols by length
+     - same
+   * - ``differential_frames_quarter_turns``
+     - Differential precoding and ``DIFF_DECODE`` switched on for five frames, the last four each with
+       one quarter turn in its payload (frame indices 1000, 1713, 2571 and 3290). ``ACTIVE_MODE.DIFF_DECODE`` follows
+       each commit, the difference across every jump is erased on both outputs, and each event is
+       checked as in ``jumps_near_interval_edges``
+     - same
+   * - ``polarization_step_mid_interval``
+     - At 20 dB, the channel's Jones matrix J becomes J R in mid-interval (frame index 2992, interval
+       91), R a real 45-degree rotation, so that the held taps mix the two polarizations equally. No
+       wrong unerased symbol on either output from the step to the end of its frame, and no violation
+       other than a rotated or swapped span. ``SCV_STEP_POSITIONS`` and the sweep target place further
+       steps in the same interval of later frames
+     - same, and ``test-top-step-sweep`` (frame indices 2981, 2986, 2996 and 3001, seeds 2 to 4)
    * - ``clipped_bursts_and_signs``
      - Eight full-scale bursts (+40 dB, 1 to 16 symbols) inside the payload of single intervals on a
        locked link at 10.5 dB. Every symbol whose samples are saturated on every lane is erased, every
@@ -622,6 +656,19 @@ behavioral models written from the modules' header comments.
        cycle after the release is served, a window read there is refused, and the window opens again
        after the sweep
      - ``test-top``, ``test-top-window``
+   * - ``log_read_held_through_register_reset``
+     - Runs of 1, 2 and 3 saturated cycles in the clip log, then a ``CLIP_LOG_LENGTH`` read whose access
+       ``preset_n`` cuts, falling in its second or third access cycle for 1, 2 or 3 cycles. The requester
+       holds the read, and it is served after the release with no ``pready`` before it and no
+       ``pslverr``. In every case the served read and the drain that follows give 1, 2, 3. Then three
+       fades (256, 288 and 320 zero blocks) and two ``FADE_LOG_LENGTH`` reads cut by a one-cycle
+       ``preset_n`` in the same cycles: the lengths read equal the cycles for which ``fade_detect`` was high, in order, with none lost
+     - same
+   * - ``datapath_reset_in_fade``
+     - ``CFG_LOS_FLOOR`` set above every block, so that a fade is declared and holds every loop, then a
+       one-cycle ``rst_n`` 16 cycles into the fade and 64 cycles of traffic. No checker fires. It runs
+       last in its module, because a checker that fires stops the simulator and fails every later test
+     - same
    * - ``monitor_full_build``
      - On the full-size build, locked at 10 dB. ``SNR`` and the Jones snapshot as in
        ``monitor_readouts``, read after two SNR windows in lock. Then 66 full-scale bursts and 66 fades of
@@ -636,17 +683,21 @@ behavioral models written from the modules' header comments.
      - Differential precoding at the transmitter (``dv/model/differential.py``), ``DIFF_DECODE`` set,
        N = 8, 10.5 and 12 dB, one quarter-turn jump per frame in mid-interval. The design's BER at most
        1.6 times the model's on the same codes. A jump can turn the decisions whose estimator window
-       holds it (N symbols either side) and the differences that take those as reference, so its cost
-       is counted from N symbols before it to N + 1 after: at most two wrong unerased symbols there,
-       where a symbol that the model also gets wrong on the same codes is noise unless it is the
-       jump's own difference. Wrong symbols elsewhere in the interval are logged as noise. Erasures in the interval may lie
-       only from N before the jump to N + 9 after, since the excursion rule looks back 8 symbols
+       holds it (N symbols either side) and the differences that take those as reference, so for each
+       jump and output no wrong unerased symbol may lie from N symbols before it to N + 1 after. A
+       symbol that the model also gets wrong on the same codes is noise there, unless it is the jump's
+       own difference. The jump changes the correction of both outputs at the next pilot with no flag to
+       explain it, so its interval may be erased whole. The erasures in that interval and from N before
+       the jump to N + 9 after (the excursion rule looks back 8 symbols) must lie in one interval on each
+       output. Wrong symbols elsewhere in the interval are logged as noise
      - ``test-top-diff``
    * - ``diff_decode_change_mid_frame``
      - Locked link at 20 dB on the static channel, differential decoding committed in the middle of a
        frame with the transmitter switching to differential precoding at the next frame, and later
-       back. ``ACTIVE_MODE`` and ``COMMIT_PENDING``, read back to back, change exactly in the cycle after
-       the boundary that ``COMMIT_DONE`` dates, and ``irq`` rises once per commit. The frame in progress
+       back. ``ACTIVE_MODE`` and ``COMMIT_PENDING``, read back to back, show the new set for reads whose
+       first access cycle comes two or more cycles after the boundary that ``COMMIT_DONE`` dates, and the
+       old set before, as ``LINK_STATE`` does (one cycle through the status snapshot). ``irq`` rises once
+       per commit. The frame in progress
        is decoded in the old mode and the next one in the new mode, judged by which decoding of the sent
        labels explains each frame's bits. The frames around each change arrive whole and in order with
        no wrong unerased bit, and the lock holds
