@@ -1334,6 +1334,79 @@ until the test's use of the rule or the design is found at fault. The run was st
 
 The BER points and the penalty were not rerun with these results.
 
+Slip containment, differential frames and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These CI modules were run on the final design, on the reduced build with seed 1, one after the other
+on a loaded machine. Processor time is that of the make target with the build in place (the
+containment run also built the design, so only its wall time is given).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Make target
+     - Result
+     - Simulated time
+     - Processor time
+   * - ``test_top``
+     - ``test-top`` (CI module alone)
+     - 8 of 8 passed
+     - 59,199 ns
+     - 114 s
+   * - ``test_top_containment``
+     - ``test-top-containment``
+     - 3 passed, 2 known failures
+     - 46,187 ns
+     - 97 s wall
+   * - ``test_top_diff``
+     - ``test-top-diff``
+     - passed
+     - 63,635 ns
+     - 154 s
+   * - ``test_top_slips``
+     - ``test-top-slips``
+     - 5 passed, 3 known failures
+     - 112,357 ns
+     - 261 s
+   * - ``test_top_llr``
+     - ``test-top-llr``
+     - 1 known failure
+     - 31,264 ns
+     - 73 s
+
+Every failure above is an erasure beyond the test's allowance, and none left a wrong symbol unerased
+where its test forbids one. In ``test_top_containment``, the jumps near interval edges at offsets 1, 4 and 6 erase their
+own interval only, while the three late ones (+60 degrees at offset 30, +40 at 29 and -150 at 25)
+erase their interval and the next whole on both outputs. This is the stated limit of a late jump
+whose excursion flags run on across the next pilot. The quarter turns at the start of a pilot's
+period erase only the interval before the pilot (intervals 33, 63 and 107), and those at the pilot's
+centre erase that interval and the pilot's own. The 14 short returning excursions left no wrong
+symbol unerased (three of them erased the interval before as well). Each quarter turn in a
+differential frame erased its interval whole on both outputs and nothing else, and the polarization
+step at 20 dB erased its interval and the two after it on both outputs, with no wrong symbol.
+
+``test_top_diff`` erased the interval of every jump whole (31 symbols) on both outputs, and nothing
+else within the jump's reach, with no wrong difference left. The design's BER was 1.43e-3 against the
+model's 1.65e-3 at 10.5 dB and 1.58e-4 against 2.43e-4 at 12 dB. In this run the model left the jump's
+own difference wrong with normal LLRs, because its differential decoding erases only flagged
+symbols, so the model's BER holds one wrong symbol per jump and output that the design erases.
+
+In ``test_top_slips``, ``slip_containment`` had 7 of its 20 one-way jumps and estimator slips
+corrupting two intervals of one output (3 of 10 jumps, 4 of 10 slips, one slip on a block boundary).
+Six of them erase the event's interval and a neighbour, and one erases an interval four later on Y.
+``slips_one_interval`` fails only for its two events on a block boundary, which erase the interval
+before the pilot and the pilot's own on both outputs. ``clipped_bursts_no_slip`` erases the two whole
+intervals around a 3-symbol burst at N = 4 (offsets -32 to -5 and 9 to 27) and two symbols before a
+17-symbol burst at N = 8, with no slip. ``erasure_overhead`` erased 0.329% (X) and 0.548% (Y) of the
+payload at 10.5 dB and N = 4 over 12 frames. In ``test_top_llr`` pol 0 erased offsets -9 to -4 and 21
+from the start of the 13-symbol burst, outside the taps' reach.
+
+The same build with simulator seed 5 (``make test-top-containment SEED=5
+CONTAINMENT_TESTS=polarization_step_mid_interval``) still stops at 1,042 ps, the first rising clock
+edge that the testbench drives, on ``write_in_range`` of the RAM checker of the frame unit's delay line.
+That seed is therefore left out of ``make test-top-step-sweep``.
+
 Acquisition and fades
 ~~~~~~~~~~~~~~~~~~~~~
 
