@@ -1585,11 +1585,14 @@ sphere. No point had a violation or a rotated, swapped or slipped symbol. The fu
 Mode changes and resets
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-top-mode-change`` and ``make test-top-mode-change-long`` were run on the reduced build at
-20 dB on the static channel. Every commit in lock was applied at the boundary 65 or 66 cycles after the
-ADC block that carried symbol 0 of the next frame, and ``ACTIVE_MODE`` and ``COMMIT_PENDING`` changed
-in the cycle after it. On the merged design the mode changes took ``COMMIT_DONE`` and ``COLD_START`` 146
-cycles after the boundary, at the end of the 145-cycle drain, in which the old mode is kept.
+``make test-top-mode-change`` was run on the final design on the reduced build at 20 dB on the static
+channel (seed 1), and all four tests passed. Every commit in lock was applied at the boundary 66 or 67
+cycles after the ADC block that carried symbol 0 of the next frame, and ``ACTIVE_MODE`` and
+``COMMIT_PENDING`` showed the new set in reads from two cycles after the boundary on. The mode changes
+took ``COMMIT_DONE`` and ``COLD_START`` 178 cycles after the boundary, at the end of the 177-cycle drain
+of the reduced build, in which the old mode is kept. The two reset tests of ``make
+test-top-mode-change-long`` were not run on the final design, and their figures below come from an
+earlier one.
 
 .. list-table::
    :header-rows: 1
@@ -1598,31 +1601,28 @@ cycles after the boundary, at the end of the 145-cycle drain, in which the old m
      - Result
    * - ``diff_decode_change_mid_frame``
      - pass: 12 frames per polarization, the frame before each change in the old mode and the next in
-       the new one, no error or erasure
+       the new one, no bit error (10 symbols of one frame erased on Y)
    * - ``back_to_back_commits``
      - pass: second commits 2 and 1 cycles before the boundary replaced the pending one, those in the
        boundary cycle and 1 and 2 cycles after it waited a frame, each with one ``COMMIT_DONE``. After
-       the fade, valid differential frames came 1,459 cycles after the return (bound 32,768), and only
-       the faded frame was erased
+       the fade, valid differential frames came 1,468 cycles after the return (bound 32,768). The faded
+       frame lost 3,120 symbols of each output to erasure, and every other frame at most 45
    * - ``rate_change_mid_frame``
-     - pass: valid 15.36 GBd frames 6,241 cycles after the boundary (bound 262,144), and the frame that
+     - pass: valid 15.36 GBd frames 6,259 cycles after the boundary (bound 262,144), and the frame that
        started during the drain was erased
    * - ``modulation_change_mid_frame``
-     - pass on the merged design: BPSK frames valid 5,169 cycles after the boundary, and the QPSK
-       frame before the change completed in QPSK with no wrong bit. On the earlier design, which
-       applied the set at the boundary, the last 290 payload symbols of that frame left with a b0
-       LLR of 0
+     - pass: BPSK frames valid 5,177 cycles after the boundary, and the QPSK frame before the change
+       completed in QPSK with no wrong bit
    * - ``resets_half_rate_differential``
-     - pass: lock 6,326 cycles after the first ``rst_n`` release, relock 8,698 cycles after a
-       ``rst_n`` in mid-frame, ``preset_n`` cut no frame
+     - pass (earlier design): lock 6,326 cycles after the first ``rst_n`` release, relock 8,698 cycles
+       after a ``rst_n`` in mid-frame, ``preset_n`` cut no frame
    * - ``resets_quarter_rate_bpsk``
-     - pass: lock 39,187 and relock 39,939 cycles after the releases on the earlier design, 8,463
-       and 9,215 on the merged design (bound 262,144)
+     - pass (earlier design): lock 8,463 and relock 9,215 cycles after the releases (bound 262,144)
 
-The CI share, the four tests of ``make test-top-mode-change``, took 71 s of simulation (1 min 14 s
-with start-up) on an 8-core machine, and 199 s (3 min 23 s) while seven other jobs shared it. The two
-reset tests of ``make test-top-mode-change-long`` took 6 min of simulation (3 min of processor time), most
-of it in the two cold starts at 7.68 GBd.
+The CI share, the four tests of ``make test-top-mode-change``, simulates 153,930 ns and took 310 s of
+processor time (4 min 9 s of wall time) on a loaded machine. The two reset tests of ``make
+test-top-mode-change-long`` took 6 min of simulation (3 min of processor time) on the earlier design,
+most of it in the two cold starts at 7.68 GBd.
 
 Rate and modulation modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
