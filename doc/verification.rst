@@ -1374,6 +1374,11 @@ containment run also built the design, so only its wall time is given).
      - 1 known failure
      - 31,264 ns
      - 73 s
+   * - ``test_top_window``
+     - ``test-top-window``
+     - 3 of 3 passed
+     - 10,113 ns
+     - 16 s
 
 Every failure above is an erasure beyond the test's allowance, and none left a wrong symbol unerased
 where its test forbids one. In ``test_top_containment``, the jumps near interval edges at offsets 1, 4 and 6 erase their
@@ -1400,7 +1405,8 @@ before the pilot and the pilot's own on both outputs. ``clipped_bursts_no_slip``
 intervals around a 3-symbol burst at N = 4 (offsets -32 to -5 and 9 to 27) and two symbols before a
 17-symbol burst at N = 8, with no slip. ``erasure_overhead`` erased 0.329% (X) and 0.548% (Y) of the
 payload at 10.5 dB and N = 4 over 12 frames. In ``test_top_llr`` pol 0 erased offsets -9 to -4 and 21
-from the start of the 13-symbol burst, outside the taps' reach.
+from the start of the 13-symbol burst, outside the taps' reach. In ``test_top_window`` the fade log
+gave the lengths 30, 276 and 308 cycles after the held reads, equal to the time ``fade_detect`` was high.
 
 The same build with simulator seed 5 (``make test-top-containment SEED=5
 CONTAINMENT_TESTS=polarization_step_mid_interval``) still stops at 1,042 ps, the first rising clock
