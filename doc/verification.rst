@@ -1445,6 +1445,85 @@ until the test's use of the rule or the design is found at fault. The run was st
 
 The BER points and the penalty were not rerun with these results.
 
+Slip containment, differential frames and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These CI modules were run on the final design, on the reduced build with seed 1, one after the other
+on a loaded machine. Processor time is that of the make target with the build in place (the
+containment run also built the design, so only its wall time is given).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Make target
+     - Result
+     - Simulated time
+     - Processor time
+   * - ``test_top``
+     - ``test-top`` (CI module alone)
+     - 8 of 8 passed
+     - 59,199 ns
+     - 114 s
+   * - ``test_top_containment``
+     - ``test-top-containment``
+     - 3 passed, 2 known failures
+     - 46,187 ns
+     - 97 s wall
+   * - ``test_top_diff``
+     - ``test-top-diff``
+     - passed
+     - 63,635 ns
+     - 154 s
+   * - ``test_top_slips``
+     - ``test-top-slips``
+     - 5 passed, 3 known failures
+     - 112,357 ns
+     - 261 s
+   * - ``test_top_llr``
+     - ``test-top-llr``
+     - 1 known failure
+     - 31,264 ns
+     - 73 s
+   * - ``test_top_window``
+     - ``test-top-window``
+     - 3 of 3 passed
+     - 10,113 ns
+     - 16 s
+
+Every failure above is an erasure beyond the test's allowance, and none left a wrong symbol unerased
+where its test forbids one. In ``test_top_containment``, the jumps near interval edges at offsets 1, 4 and 6 erase their
+own interval only, while the three late ones (+60 degrees at offset 30, +40 at 29 and -150 at 25)
+erase their interval and the next whole on both outputs. This is the stated limit of a late jump
+whose excursion flags run on across the next pilot. The quarter turns at the start of a pilot's
+period erase only the interval before the pilot (intervals 33, 63 and 107), and those at the pilot's
+centre erase that interval and the pilot's own. The 14 short returning excursions left no wrong
+symbol unerased (three of them erased the interval before as well). Each quarter turn in a
+differential frame erased its interval whole on both outputs and nothing else, and the polarization
+step at 20 dB erased its interval and the two after it on both outputs, with no wrong symbol.
+
+``test_top_diff`` erased the interval of every jump whole (31 symbols) on both outputs, and nothing
+else within the jump's reach, with no wrong difference left. The design's BER was 1.43e-3 against the
+model's 1.65e-3 at 10.5 dB and 1.58e-4 against 2.43e-4 at 12 dB. In this run the model left the jump's
+own difference wrong with normal LLRs, because its differential decoding erases only flagged
+symbols, so the model's BER holds one wrong symbol per jump and output that the design erases.
+
+In ``test_top_slips``, ``slip_containment`` had 7 of its 20 one-way jumps and estimator slips
+corrupting two intervals of one output (3 of 10 jumps, 4 of 10 slips, one slip on a block boundary).
+Six of them erase the event's interval and a neighbour, and one erases an interval four later on Y.
+``slips_one_interval`` fails only for its two events on a block boundary, which erase the interval
+before the pilot and the pilot's own on both outputs. ``clipped_bursts_no_slip`` erases the two whole
+intervals around a 3-symbol burst at N = 4 (offsets -32 to -5 and 9 to 27) and two symbols before a
+17-symbol burst at N = 8, with no slip. ``erasure_overhead`` erased 0.329% (X) and 0.548% (Y) of the
+payload at 10.5 dB and N = 4 over 12 frames. In ``test_top_llr`` pol 0 erased offsets -9 to -4 and 21
+from the start of the 13-symbol burst, outside the taps' reach. In ``test_top_window`` the fade log
+gave the lengths 30, 276 and 308 cycles after the held reads, equal to the time ``fade_detect`` was high.
+
+The same build with simulator seed 5 (``make test-top-containment SEED=5
+CONTAINMENT_TESTS=polarization_step_mid_interval``) still stops at 1,042 ps, the first rising clock
+edge that the testbench drives, on ``write_in_range`` of the RAM checker of the frame unit's delay line.
+That seed is therefore left out of ``make test-top-step-sweep``.
+
 Acquisition and fades
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1623,11 +1702,14 @@ sphere. No point had a violation or a rotated, swapped or slipped symbol. The fu
 Mode changes and resets
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-top-mode-change`` and ``make test-top-mode-change-long`` were run on the reduced build at
-20 dB on the static channel. Every commit in lock was applied at the boundary 65 or 66 cycles after the
-ADC block that carried symbol 0 of the next frame, and ``ACTIVE_MODE`` and ``COMMIT_PENDING`` changed
-in the cycle after it. On the merged design the mode changes took ``COMMIT_DONE`` and ``COLD_START`` 146
-cycles after the boundary, at the end of the 145-cycle drain, in which the old mode is kept.
+``make test-top-mode-change`` was run on the final design on the reduced build at 20 dB on the static
+channel (seed 1), and all four tests passed. Every commit in lock was applied at the boundary 66 or 67
+cycles after the ADC block that carried symbol 0 of the next frame, and ``ACTIVE_MODE`` and
+``COMMIT_PENDING`` showed the new set in reads from two cycles after the boundary on. The mode changes
+took ``COMMIT_DONE`` and ``COLD_START`` 178 cycles after the boundary, at the end of the 177-cycle drain
+of the reduced build, in which the old mode is kept. The two reset tests of ``make
+test-top-mode-change-long`` were not run on the final design, and their figures below come from an
+earlier one.
 
 .. list-table::
    :header-rows: 1
@@ -1636,31 +1718,28 @@ cycles after the boundary, at the end of the 145-cycle drain, in which the old m
      - Result
    * - ``diff_decode_change_mid_frame``
      - pass: 12 frames per polarization, the frame before each change in the old mode and the next in
-       the new one, no error or erasure
+       the new one, no bit error (10 symbols of one frame erased on Y)
    * - ``back_to_back_commits``
      - pass: second commits 2 and 1 cycles before the boundary replaced the pending one, those in the
        boundary cycle and 1 and 2 cycles after it waited a frame, each with one ``COMMIT_DONE``. After
-       the fade, valid differential frames came 1,459 cycles after the return (bound 32,768), and only
-       the faded frame was erased
+       the fade, valid differential frames came 1,468 cycles after the return (bound 32,768). The faded
+       frame lost 3,120 symbols of each output to erasure, and every other frame at most 45
    * - ``rate_change_mid_frame``
-     - pass: valid 15.36 GBd frames 6,241 cycles after the boundary (bound 262,144), and the frame that
+     - pass: valid 15.36 GBd frames 6,259 cycles after the boundary (bound 262,144), and the frame that
        started during the drain was erased
    * - ``modulation_change_mid_frame``
-     - pass on the merged design: BPSK frames valid 5,169 cycles after the boundary, and the QPSK
-       frame before the change completed in QPSK with no wrong bit. On the earlier design, which
-       applied the set at the boundary, the last 290 payload symbols of that frame left with a b0
-       LLR of 0
+     - pass: BPSK frames valid 5,177 cycles after the boundary, and the QPSK frame before the change
+       completed in QPSK with no wrong bit
    * - ``resets_half_rate_differential``
-     - pass: lock 6,326 cycles after the first ``rst_n`` release, relock 8,698 cycles after a
-       ``rst_n`` in mid-frame, ``preset_n`` cut no frame
+     - pass (earlier design): lock 6,326 cycles after the first ``rst_n`` release, relock 8,698 cycles
+       after a ``rst_n`` in mid-frame, ``preset_n`` cut no frame
    * - ``resets_quarter_rate_bpsk``
-     - pass: lock 39,187 and relock 39,939 cycles after the releases on the earlier design, 8,463
-       and 9,215 on the merged design (bound 262,144)
+     - pass (earlier design): lock 8,463 and relock 9,215 cycles after the releases (bound 262,144)
 
-The CI share, the four tests of ``make test-top-mode-change``, took 71 s of simulation (1 min 14 s
-with start-up) on an 8-core machine, and 199 s (3 min 23 s) while seven other jobs shared it. The two
-reset tests of ``make test-top-mode-change-long`` took 6 min of simulation (3 min of processor time), most
-of it in the two cold starts at 7.68 GBd.
+The CI share, the four tests of ``make test-top-mode-change``, simulates 153,930 ns and took 310 s of
+processor time (4 min 9 s of wall time) on a loaded machine. The two reset tests of ``make
+test-top-mode-change-long`` took 6 min of simulation (3 min of processor time) on the earlier design,
+most of it in the two cold starts at 7.68 GBd.
 
 Rate and modulation modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
