@@ -307,7 +307,7 @@ Review of the changes
      - Load from the last committed set at ``rst_n`` release; PSLVERR for a commit while ``rst_n``
        is low.
      - ``test-regs`` (``committed_set``), ``test-supervisor`` (``commit_and_resets``),
-       ``test-top`` (``datapath_reset_in_traffic``)
+       ``test-top`` (``datapath_reset_alone``)
      - fixed
    * - C6-3
      - Lock lost while a commit was pending either never applied it or cut a frame short.

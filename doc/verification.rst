@@ -861,8 +861,8 @@ event, so they have no property and are judged by ``tracking_penalty`` and
    * - ``rst_n`` and ``preset_n`` alone in mid-traffic, access in the first cycle after each
      - ``scv_top_cover.datapath_reset_alone_in_traffic``, ``register_reset_alone_in_traffic``,
        ``access_after_datapath_reset``, ``access_after_register_reset``
-     - ``datapath_reset_in_traffic``, ``register_reset_in_traffic``, ``datapath_reset_alone``,
-       ``register_reset_alone`` (``test-top``)
+     - ``register_reset_in_traffic``, ``datapath_reset_alone``, ``register_reset_alone``
+       (``test-top``)
    * - Frame found after a cold start, both polarizations
      - ``scv_top_cover.frame_start_both_outputs``, ``scv_frame_pilot_cover.frame_lock_found``
      - ``link_static`` and every cold start (``test-top``)
