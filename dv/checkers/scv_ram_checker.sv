@@ -13,13 +13,16 @@ module scv_ram_checker #(
   default clocking cb @(posedge clk);
   endclocking
 
-  // The wrapper has no reset, so the checks start after the first clock edge, by which the owner's
-  // enables and pointers have taken their reset values
-  logic armed = 1'b0;  // testbench code, so it may rely on its initial value
+  // The wrapper has no reset, so the checks wait two edges: one that the simulator can give a module
+  // at time 0 from its random start values, and the first edge in the owner's reset
+  logic [1:0] edges = '0;  // testbench code, so it may rely on its initial value
+  logic armed;
 
   always_ff @(posedge clk) begin
-    armed <= 1'b1;
+    edges <= {edges[0], 1'b1};
   end
+
+  assign armed = edges[1];
 
   // The array is rounded up to a power of two, so an address past DEPTH would reach words that
   // the macro of the next size down does not have.
