@@ -1633,3 +1633,367 @@ for BPSK), and passes:
 On the earlier design, before the equalizer's DP-BPSK term and the timing changes, 7.68 GBd BPSK
 lay 1.2 dB above the model, lost lock and once left a slipped interval unerased, and no BPSK mode
 locked at 6 dB. None of that was seen in this run.
+
+Layout and gate level
+---------------------
+
+We lay the design out unit by unit at the reduced size (``ADC_PAR`` = 16). The reduced top
+synthesizes to 1,175,377 cells (``make gate-netlist``), far past the 40,000 cells up to
+which a block would be laid out whole, and the equalizer alone is over half a million. Each unit is
+laid out through a flat-port wrapper that ``syn/unit_wrapper.py`` writes, so every interface signal
+of the unit becomes a pin. The whole top at full size is synthesized and timed but not laid out
+(``make synth``, in the results table of the README).
+
+Constraints
+~~~~~~~~~~~
+
+Synthesis and every stage of the layout read the same constraints, ``syn/scv.sdc``, which also
+gives the reason for each value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock
+     - 2.083 ns (480 MHz), the ADC sample clock divided by 128
+   * - Setup uncertainty
+     - 60 ps: 20 ps of period jitter, 20 ps of on-chip variation of the clock tree, 20 ps of margin
+       for extraction and local variation
+   * - Hold uncertainty
+     - 25 ps: the same 20 ps of variation and 5 ps of margin
+   * - Input delay
+     - 416.6 ps maximum (a fifth of the period), 30 ps minimum
+   * - Output delay
+     - 416.6 ps maximum, -20 ps minimum
+   * - Port environment
+     - inputs driven by ``BUFx2_ASAP7_75t_R``, outputs loaded with 2 fF
+
+Port delays count from the clock pin of one flip-flop of the unit (``-reference_pin``, never a RAM
+macro), because the register on the far side of a port sits on the same clock tree. The minimum
+input delay then includes the tree latency that a register of the neighboring unit would see, and
+hold repair does not pad input paths with buffer chains.
+
+Flow
+~~~~
+
+``make pnr UNIT=<unit>`` synthesizes the unit, runs the stock OpenROAD-flow-scripts flow on ASAP7
+from ``syn/config.mk`` at the slow and fast corners (``CORNERS = WC BC``), and checks the reports
+with ``syn/check_reports.py``. The check fails on negative setup or hold slack at either corner, an
+unrouted net, a router DRC violation, a slew, capacitance, fan-out, setup or hold violation count
+above zero, a missing report or section, and any line it cannot parse. ``make pnr`` without
+``UNIT`` runs every unit from the smallest up, one at a time. ``make eqcheck UNIT=<unit>`` then
+proves the routed netlist equal to the unit's RTL at the same size, and only a proof counts as a
+pass.
+
+A few settings differ from the stock flow:
+
+- RAM macros are placed with a halo of 2 um.
+- The reset ports stay out of timing during floorplan repair and global placement, where they are
+  still unbuffered, and are timed from the resizer on.
+- Extracted wires load more than the global-route estimate, so slew and capacitance are repaired
+  with 40% of margin. The frame unit keeps 10%, because its extra buffers overflowed global routing
+  at 40%.
+- The hold buffers added after global routing left slews over the 320 ps limit on the frame unit,
+  so the design rules are repaired once more after them (``syn/repair_slew.tcl``).
+- Hold repair aims 25 ps past the hold uncertainty (``HOLD_SLACK_MARGIN``), because the second
+  design-rule repair takes some hold back.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The table gives each unit on the design that ships, with the constraints above. Cells are counted
+after synthesis and after layout (with buffers, clock tree and hold cells, without fill and tap
+cells). Slack is in ps, net of the uncertainty, at the slow (WC) and fast (BC) corner. Every net is
+routed, setup TNS is zero, and the report check passes in every row. The run times are those of
+4 cores on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, synthesis / layout
+     - Setup slack WC
+     - Hold slack BC / WC
+     - DRC
+     - Violations
+     - Layout time
+     - Equivalence (run time)
+     - Make targets
+   * - ``regs``
+     - 2,008 / 3,573
+     - 956.4
+     - 24.4 / 45.9
+     - 0
+     - 0
+     - 105 s
+     - equal (8 s)
+     - ``make pnr UNIT=regs``, ``make eqcheck UNIT=regs``
+   * - ``supervisor``
+     - 2,460 / 3,406
+     - 434.5
+     - 24.1 / 51.9
+     - 0
+     - 0
+     - 119 s
+     - equal (7 s)
+     - ``make pnr UNIT=supervisor``, ``make eqcheck UNIT=supervisor``
+   * - ``demapper``
+     - 44,478 / 47,328
+     - 212.0
+     - 17.8 / 52.6
+     - 0
+     - 0
+     - 5 min
+     - equal (142 s)
+     - ``make pnr UNIT=demapper``, ``make eqcheck UNIT=demapper``
+   * - ``ingest``
+     - 53,848 / 62,528
+     - 259.7
+     - 21.4 / 52.6
+     - 0
+     - 0
+     - 7 min
+     - equal (605 s)
+     - ``make pnr UNIT=ingest``, ``make eqcheck UNIT=ingest``
+   * - ``monitor``
+     - 55,108 / 68,942
+     - 195.6
+     - 19.3 / 53.0
+     - 0
+     - 0
+     - 5 min
+     - equal (43 s)
+     - ``make pnr UNIT=monitor``, ``make eqcheck UNIT=monitor``
+   * - ``rate_adapter``
+     - 72,620 / 96,684
+     - 225.7
+     - 19.6 / 49.9
+     - 0
+     - 0
+     - 11 min
+     - equal (121 s)
+     - ``make pnr UNIT=rate_adapter``, ``make eqcheck UNIT=rate_adapter``
+   * - ``freq_est``
+     - 114,929 / 137,775
+     - 153.3
+     - 17.9 / 34.3
+     - 0
+     - 0
+     - 11 min
+     - equal (215 s)
+     - ``make pnr UNIT=freq_est``, ``make eqcheck UNIT=freq_est``
+   * - ``timing_recovery``
+     - 128,490 / 154,999
+     - 263.7
+     - 16.8 / 26.3
+     - 0
+     - 0
+     - 14 min
+     - equal (242 s)
+     - ``make pnr UNIT=timing_recovery``, ``make eqcheck UNIT=timing_recovery``
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+The gate-level runs use synthesized netlists, not routed ones, with the platform's cell models and
+our RAM macro models, and timing checks off. The reduced top is synthesized with each datapath
+unit kept as a module (``make gate-netlist``).
+
+``make test-gate-x`` starts the reduced netlist from X, holds both resets for 16 cycles with idle
+inputs, and checks for 256 cycles after the release that the output valids, frame starts, erasure
+markers beside a valid, ``irq``, ``fade_detect``, ``pready`` and ``pslverr`` are known. It then
+reads the ID register and the 15 registers after it, and checks that ``prdata`` and ``pslverr`` are
+known and that ID reads ``0x53435644``.
+
+``make test-gate-link`` is the netlist's top-level test. It runs the cold start of
+``test_top.link_static`` (static channel at 14 dB, 3 dB PDL, 2 GHz offset, N = 8) from a plain
+SystemVerilog bench (``dv/gate/tb_gate_link.sv``), because the simulator ran this netlist at only
+0.6 cycles a second under cocotb. The model first writes 14,336 cycles of ADC words
+(``dv/gate/gate_link.py``). The bench starts the cell flip-flops from random values, releases both
+resets, sets N and commits, drives one ADC word a cycle, writes every output word to a file and
+reads ``STATUS`` before the stream ends. The model then scores those words as the cocotb scoreboard
+does. The test passes when each polarization delivers at least six consecutive frames with no
+framing, rotation, swap or slip violation, no unknown bit beside a valid, a BER of the kept bits
+below 1e-3, and ``LINK_STATE`` reads locked.
+
+``make test-gate-unit UNIT=<unit>`` runs a unit's own cocotb bench on the synthesized netlist of
+its bench wrapper at the reduced size, one case at a time, and cocotb never touches the netlist.
+Each case first runs on the RTL under Verilator, where a recorder bound into the wrapper writes
+every input port at every clock edge. A plain bench, which ``dv/gate/unit_gate.py`` writes from the
+netlist's port list, drives those words into the netlist with the cell flip-flops started from
+random values, and writes every output just before and just after each edge. The cocotb bench then
+runs the case again on a replay module with the wrapper's name, ports and parameters, which plays
+the netlist's outputs back to it. The bench's own checks against its bit-exact model score those
+outputs, and the replay checks at every edge that the bench drove exactly the recorded inputs. A
+case passes only when the bench passes, no input differs from the recording and the run lasts
+exactly the recorded number of edges. A bench that reacts to an output (an APB wait state, say) is
+therefore checked on the netlist's own answer.
+
+A few details matter for reading a failure:
+
+- An output that follows an input within the cycle shows the netlist's value from just after the
+  edge until the bench drives the next recorded inputs, and the value from just before the next
+  edge after that.
+- Output ports that the netlist ties to a constant are driven as constants, because some benches
+  read them (the supervisor's ``timeout_shift``) before the first evaluation.
+- The supervisor bench reads the register block's commit pulse and shadow configuration inside its
+  wrapper, so the netlist bench takes those from their flip-flops (``--probe`` in
+  ``dv/gate/gate.mk``).
+- Unknown output bits are replayed once as 0 and once as 1, and the case passes only if both pass.
+  The frame unit's delay line starts with unknown contents, so some of its data output bits are
+  unknown until the delay line has been written, always while ``out_valid`` is low.
+- The bound assertion checkers are not part of these runs.
+
+Per case, the bench's messages, the recorded words and the netlist's outputs stay in
+``build/gate/unit_<unit>/bench/cases/<case>/``, and ``summary.txt`` beside them lists every case.
+As a check of the method, a copy of the register block's netlist with the inverter on ``prdata[5]``
+replaced by a buffer failed ``reset_values`` (ID read as 0x53435664), and a copy of the cpe netlist
+with ``out_data[37]`` inverted failed ``test_windows_qpsk`` on its output data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result on this design
+     - Make target
+   * - Synthesis of the reduced top for the gate-level runs
+     - 1,175,377 cells, 7 minutes on two threads in 3.3 GB
+     - ``make gate-netlist``
+   * - Reduced netlist from X
+     - passes: every watched output known after reset, ID reads ``0x53435644``
+     - ``make test-gate-x``
+   * - Reduced netlist on the static channel
+     - passes: first ``frame_start`` 8,905 cycles after the reset release on both polarizations,
+       10 frames each (78,120 and 78,104 bits with 1 and 0 bit errors, 0 and 8 of 39,060 symbols
+       erased, no violation), ``STATUS`` 0x218; 70 s in the simulator on two threads in 2.4 GB
+     - ``make test-gate-link``
+
+The table gives each bench with seed 1, one bench at a time, on a machine shared with other jobs.
+Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases and
+includes the compile and start of the netlist in each case, and the whole run adds the RTL and
+replay runs under Verilator and their builds. Every case of each bench's reduced-size run in
+``make test`` was taken. A row marked "earlier design" was taken on an earlier netlist of the same
+bench and was not run again on this one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench (``UNIT=``)
+     - Wrapper cells
+     - Cases passed
+     - Cycles
+     - Simulator time (s)
+     - Cycles a second
+     - Whole run (s)
+     - Design
+   * - Register block (``regs``)
+     - 2,008
+     - 11 of 11
+     - 4,398
+     - 6.2
+     - 709
+     - 221
+     - this design
+   * - Supervisor (``supervisor``)
+     - 3,802
+     - 40 of 40
+     - 61,703
+     - 17.9
+     - 3,447
+     - 472
+     - this design
+   * - Supervisor, ``TIMEOUT_SHIFT`` = 3 (``supervisor_scaled``)
+     - 3,591
+     - 1 of 1
+     - 7,112
+     - 0.2
+     - 35,560
+     - 14
+     - earlier design
+   * - Demapper (``demapper``)
+     - 44,781
+     - 14 of 14
+     - 28,345
+     - 50.2
+     - 565
+     - 594
+     - this design
+   * - Ingest (``ingest``)
+     - 53,827
+     - 6 of 6
+     - 10,775
+     - 22.8
+     - 473
+     - 486
+     - this design
+   * - Rate adapter (``rate_adapter``)
+     - 72,544
+     - 16 of 16
+     - 14,623
+     - 61.4
+     - 238
+     - 678
+     - this design
+   * - Frequency estimator (``freq_est``)
+     - 114,773
+     - 19 of 19
+     - 189,513
+     - 93
+     - 2,040
+     - 595
+     - earlier design
+   * - Carrier-phase estimator (``cpe``)
+     - 120,190
+     - 13 of 13
+     - 7,139
+     - 14
+     - 529
+     - 71
+     - earlier design
+   * - Timing recovery (``timing_recovery``)
+     - 128,192
+     - 15 of 15
+     - 39,157
+     - 61.8
+     - 634
+     - 964
+     - this design
+   * - Equalizer (``pol_demux``)
+     - 515,357
+     - 23 of 23
+     - 63,324
+     - 266
+     - 238
+     - 675
+     - earlier design
+   * - Frame unit (``frame_pilot``)
+     - 59,089
+     - 50 of 50
+     - 114,944
+     - 69
+     - 1,666
+     - 1,332
+     - earlier design
+   * - Monitors (``monitor``)
+     - 55,022
+     - 9 of 9
+     - 56,040
+     - 48.5
+     - 1,155
+     - 643
+     - this design
+   * - Monitors through APB (``monitor_apb``)
+     - 52,015
+     - 5 of 5
+     - 8,028
+     - 12.4
+     - 647
+     - 123
+     - this design
+
+Not run on netlists: the full-size cases (``make test-<unit>-full``), the longer timing-recovery run
+(``SCV_TR_LONG=1``), the averaging-cell bench of the cpe (``test_cpe_cell``, which has no clock),
+the bench of the shared modules (``test_common``), and ``make test-gate``, which builds the reduced
+top's netlist under Verilator for ``test_top.link_static``. That build had not finished after 21.5
+minutes at 13.8 GB on an earlier design and was not tried again.
