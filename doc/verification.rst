@@ -1792,6 +1792,22 @@ routed, setup TNS is zero, and the report check passes in every row. The run tim
      - 14 min
      - equal (242 s)
      - ``make pnr UNIT=timing_recovery``, ``make eqcheck UNIT=timing_recovery``
+   * - ``pol_demux``
+     - 516,406 / 634,361
+     - 123.6
+     - 13.6 / 23.6
+     - 0
+     - 0
+     - 49 min
+     - equal (390 s)
+     - ``make pnr UNIT=pol_demux``, ``make eqcheck UNIT=pol_demux``
+
+Hold repair inserts most of the cells that layout adds, because it works to 50 ps past the ideal
+clock (the hold uncertainty and the repair margin). The equalizer takes about 63,000 hold buffers,
+the rate adapter about 20,500 and the regs about 440. On 4 cores of a machine loaded about three
+times over, the flows took from 2 minutes (regs) to 49 minutes (the equalizer), and the equivalence
+checks from 7 s to 10 minutes. The equalizer's check peaked at 12.8 GB, so it should run alone. The
+other checks stayed under 4 GB.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -1944,13 +1960,13 @@ bench and was not run again on this one.
      - 595
      - earlier design
    * - Carrier-phase estimator (``cpe``)
-     - 120,190
-     - 13 of 13
-     - 7,139
-     - 14
-     - 529
-     - 71
-     - earlier design
+     - 126,218
+     - 14 of 14
+     - 9,345
+     - 30.1
+     - 310
+     - 359
+     - this design
    * - Timing recovery (``timing_recovery``)
      - 128,192
      - 15 of 15
