@@ -1765,6 +1765,15 @@ routed, setup TNS is zero, and the report check passes in every row. The run tim
      - 5 min
      - equal (43 s)
      - ``make pnr UNIT=monitor``, ``make eqcheck UNIT=monitor``
+   * - ``frame_pilot``
+     - 66,900 / 78,873
+     - 339.3
+     - 14.7 / 42.3
+     - 0
+     - 0
+     - 5 min
+     - equal (183 s)
+     - ``make pnr UNIT=frame_pilot``, ``make eqcheck UNIT=frame_pilot``
    * - ``rate_adapter``
      - 72,620 / 96,684
      - 225.7
@@ -1783,6 +1792,15 @@ routed, setup TNS is zero, and the report check passes in every row. The run tim
      - 11 min
      - equal (215 s)
      - ``make pnr UNIT=freq_est``, ``make eqcheck UNIT=freq_est``
+   * - ``cpe``
+     - 126,079 / 168,482
+     - 444.2
+     - 19.0 / 42.3
+     - 0
+     - 0
+     - 4 min
+     - equal (125 s)
+     - ``make pnr UNIT=cpe``, ``make eqcheck UNIT=cpe``
    * - ``timing_recovery``
      - 128,490 / 154,999
      - 263.7
@@ -1807,7 +1825,7 @@ clock (the hold uncertainty and the repair margin). The equalizer takes about 63
 the rate adapter about 20,500 and the regs about 440. On 4 cores of a machine loaded about three
 times over, the flows took from 2 minutes (regs) to 49 minutes (the equalizer), and the equivalence
 checks from 7 s to 10 minutes. The equalizer's check peaked at 12.8 GB, so it should run alone. The
-other checks stayed under 4 GB.
+other checks stayed under 4.5 GB.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
