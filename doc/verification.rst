@@ -1705,8 +1705,7 @@ Layout results
 The table gives each unit on the design that ships, with the constraints above. Cells are counted
 after synthesis and after layout (with buffers, clock tree and hold cells, without fill and tap
 cells). Slack is in ps, net of the uncertainty, at the slow (WC) and fast (BC) corner. Every net is
-routed, setup TNS is zero, and the report check passes in every row. The run times are those of
-4 cores on a machine shared with other jobs.
+routed, setup TNS is zero, and the report check passes in every row.
 
 .. list-table::
    :header-rows: 1
@@ -1822,7 +1821,7 @@ routed, setup TNS is zero, and the report check passes in every row. The run tim
 
 Hold repair inserts most of the cells that layout adds, because it works to 50 ps past the ideal
 clock (the hold uncertainty and the repair margin). The equalizer takes about 63,000 hold buffers,
-the rate adapter about 20,500 and the regs about 440. On 4 cores of a machine loaded about three
+the rate adapter about 20,500 and the register block about 440. On 4 cores of a machine loaded about three
 times over, the flows took from 2 minutes (regs) to 49 minutes (the equalizer), and the equivalence
 checks from 7 s to 10 minutes. The equalizer's check peaked at 12.8 GB, so it should run alone. The
 other checks stayed under 4.5 GB.
@@ -1850,6 +1849,24 @@ reads ``STATUS`` before the stream ends. The model then scores those words as th
 does. The test passes when each polarization delivers at least six consecutive frames with no
 framing, rotation, swap or slip violation, no unknown bit beside a valid, a BER of the kept bits
 below 1e-3, and ``LINK_STATE`` reads locked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result on this design
+     - Make target
+   * - Synthesis of the reduced top for the gate-level runs
+     - 1,175,377 cells, 7 minutes on two threads in 3.3 GB
+     - ``make gate-netlist``
+   * - Reduced netlist from X
+     - passes: every watched output known after reset, ID reads ``0x53435644``
+     - ``make test-gate-x``
+   * - Reduced netlist on the static channel
+     - passes: first ``frame_start`` 8,905 cycles after the reset release on both polarizations,
+       10 frames each (78,120 and 78,104 bits with 1 and 0 bit errors, 0 and 8 of 39,060 symbols
+       erased, no violation) and ``STATUS`` 0x218, in 70 s of the simulator on two threads in 2.4 GB
+     - ``make test-gate-link``
 
 ``make test-gate-unit UNIT=<unit>`` runs a unit's own cocotb bench on the synthesized netlist of
 its bench wrapper at the reduced size, one case at a time, and cocotb never touches the netlist.
@@ -1885,25 +1902,7 @@ As a check of the method, a copy of the register block's netlist with the invert
 replaced by a buffer failed ``reset_values`` (ID read as 0x53435664), and a copy of the cpe netlist
 with ``out_data[37]`` inverted failed ``test_windows_qpsk`` on its output data.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result on this design
-     - Make target
-   * - Synthesis of the reduced top for the gate-level runs
-     - 1,175,377 cells, 7 minutes on two threads in 3.3 GB
-     - ``make gate-netlist``
-   * - Reduced netlist from X
-     - passes: every watched output known after reset, ID reads ``0x53435644``
-     - ``make test-gate-x``
-   * - Reduced netlist on the static channel
-     - passes: first ``frame_start`` 8,905 cycles after the reset release on both polarizations,
-       10 frames each (78,120 and 78,104 bits with 1 and 0 bit errors, 0 and 8 of 39,060 symbols
-       erased, no violation), ``STATUS`` 0x218; 70 s in the simulator on two threads in 2.4 GB
-     - ``make test-gate-link``
-
-The table gives each bench with seed 1, one bench at a time, on a machine shared with other jobs.
+The table gives each bench with seed 1, one bench at a time on a machine shared with other jobs.
 Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases and
 includes the compile and start of the netlist in each case, and the whole run adds the RTL and
 replay runs under Verilator and their builds. Every case of each bench's reduced-size run in
