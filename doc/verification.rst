@@ -1906,7 +1906,8 @@ The table gives each bench with seed 1, one bench at a time on a machine shared 
 Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases and
 includes the compile and start of the netlist in each case, and the whole run adds the RTL and
 replay runs under Verilator and their builds. Every case of each bench's reduced-size run in
-``make test`` was taken. A row marked "earlier design" was taken on an earlier netlist of the same
+``make test`` was taken, except the frame unit's ``test_jump_back_between_pilots``, which fails on
+the RTL (a known issue) and is not run on the netlist. A row marked "earlier design" was taken on an earlier netlist of the same
 bench and was not run again on this one.
 
 .. list-table::
@@ -1937,13 +1938,13 @@ bench and was not run again on this one.
      - 472
      - this design
    * - Supervisor, ``TIMEOUT_SHIFT`` = 3 (``supervisor_scaled``)
-     - 3,591
+     - 3,849
      - 1 of 1
      - 7,112
-     - 0.2
-     - 35,560
-     - 14
-     - earlier design
+     - 0.3
+     - 23,707
+     - 42
+     - this design
    * - Demapper (``demapper``)
      - 44,781
      - 14 of 14
@@ -2001,13 +2002,13 @@ bench and was not run again on this one.
      - 675
      - earlier design
    * - Frame unit (``frame_pilot``)
-     - 59,089
-     - 50 of 50
-     - 114,944
-     - 69
-     - 1,666
-     - 1,332
-     - earlier design
+     - 64,747
+     - 54 of 55 (1 known failing on the RTL, not run)
+     - 114,484
+     - 109.0
+     - 1,050
+     - 2,275
+     - this design
    * - Monitors (``monitor``)
      - 55,022
      - 9 of 9
