@@ -539,11 +539,12 @@ Short excursions
 An excursion of a few symbols that returns moves the estimate too little for the excursion rule and in
 steps too small for the step rule, yet a 50° excursion turns every one of its symbols by a quarter.
 The lean rule looks at the symbols themselves. Each symbol is compared with the estimate 9 symbols
-back, whose window has not reached it at any N, and a run of 4 symbols whose residuals lean the same
-way further than noise does is flagged. Noise gives residuals of independent sign, while an excursion
-of a degrees gives 4 residuals near its folded angle a - 90°·round(a/90°).
+back, whose window has not reached it at any N, and runs of 1 to 4 symbols whose residuals lean the
+same way further than noise does are flagged. The carrier is common to both polarizations, so the
+residuals of X and Y are added before the runs are summed. This halves the noise power against the
+excursion, which is what lets a 3-symbol run at 30° stand out of the noise at 14 dB.
 
-For output lane i the residual is::
+For output lane i the residual of each polarization is::
 
    ρ(i) = 4ψ(i) - f(i-9)     QPSK, 9-bit two's complement (-256 .. 255)
    ρ(i) = 2ψ(i) - f(i-9)     BPSK
@@ -555,123 +556,94 @@ previous valid block, kept per polarization with their usable bits (cleared by r
 last 3 lanes reach 3 symbols past the output block. Those are input lanes LANES-8 to LANES-6 of the
 current block, and their f(i-9) lie in the output block.
 
+The two residuals are combined with Y taken to the period multiple nearest X, so a symbol that noise
+puts at +44° on X and -44° on Y counts twice near the half period instead of cancelling::
+
+   δ(i) = ρX(i) - ρY(i)
+   c(i) = ρX(i) + ρY(i) + 512   for δ(i) > 256
+   c(i) = ρX(i) + ρY(i) - 512   for δ(i) < -256
+   c(i) = ρX(i) + ρY(i)         otherwise
+
+c(i) is an 11-bit two's complement value (-767 .. 765) and is usable when both residuals are. A
+symbol turned by a on both polarizations gives c of about 2·(a - 90°·round(a/90°)) in units of
+0.176°, so a symbol 25° from a quarter turn gives about 284.
+
 Near the decision boundary noise puts some symbols of a run at +42° and others at -42°, which cancel
-in a plain sum. So each run is summed twice. The rising sum counts a residual of -232 or below as
-ρ + 512, and the falling sum counts one of +232 or above as ρ - 512 (232 is 40.8°)::
+in a plain sum. So each run is summed twice. For the rising sum a value of -464 or below counts as
+c + 1024, and for the falling sum a value of 464 or above counts as c - 1024 (464 is 40.8° on each
+polarization). Each term is then clamped to ±400, so that one symbol near the boundary, which noise
+puts there about once in 1,000 symbols at 10.5 dB, cannot fire a run on its own::
 
-   S↑(k) = Σ_{j=0..3} (ρ(k+j) <= -232 ? ρ(k+j) + 512 : ρ(k+j))
-   S↓(k) = Σ_{j=0..3} (ρ(k+j) >= 232 ? ρ(k+j) - 512 : ρ(k+j))
-   rise(k) = S↑(k) >= T,   fall(k) = S↓(k) <= -T,   both only when all 4 residuals are usable
+   a↑(i) = clamp(c(i) <= -464 ? c(i) + 1024 : c(i), -400, 400)
+   a↓(i) = clamp(c(i) >= 464 ? c(i) - 1024 : c(i), -400, 400)
+   S↑L(k) = Σ_{j=0..L-1} a↑(k+j),   S↓L(k) = Σ_{j=0..L-1} a↓(k+j),   L = 1, 2, 3, 4
+   riseL(k) = S↑L(k) >= TL,   fallL(k) = S↓L(k) <= -TL,   both only when c(k) .. c(k+L-1) are usable
 
-A lane is flagged when it lies in a run that rose or fell and leans that way itself::
-
-   up(i)   = ρ(i) >= 96 or ρ(i) <= -232
-   down(i) = ρ(i) <= -96 or ρ(i) >= 232
-   lean(i) = up(i) and rise(k) for a k in i-3 .. i, or down(i) and fall(k) for a k in i-3 .. i
-
-The runs at k = -3 to -1 are the last 3 of the previous valid block (cleared by reset). The own lean
-of 96 (16.9°) keeps the flag off the quiet symbols just before a jump, which read up to about 60
-against an estimate 9 symbols old.
+The runs start at k = 0 to LANES-1.
 
 Once a returning excursion is over, the estimates that followed it serve as f(i-9) for up to N + 9
 more symbols, and those symbols lean the other way by up to about 25°. Such echo runs are dropped. A
-rise at k does not count when a run between k-20 and k-1 fell and neither rose nor held a residual
-folded for the falling sum, and likewise with the signs swapped. A run that needed a folded residual
-or fired both ways sits near the half period and tells no direction. The last 20 of these direction
-bits are kept from earlier valid blocks (cleared by reset). A one-way jump leaves no echo, because
-f(i-9) moves with the carrier, and two excursions of opposite sign less than 20 symbols apart lose the
-second.
+run that fired one way only and holds no value folded for its own sum (no c(k+j) <= -464 for a rise,
+none >= 464 for a fall) is a source of its direction, and we mark it at its last symbol e = k + L - 1.
+A rise at k does not count when a falling source ends at some e from k-20 to k-1, and a fall does not
+count when a rising source ends there. A run that needed a folded value or fired both ways sits near
+the half period and tells no direction. Because a source must end before the run it drops begins, the
+slightly turned symbol that the pulse shaping puts just ahead of an excursion cannot drop the
+excursion itself. Two excursions of opposite sign less than 20 symbols apart lose the second.
 
-The limit follows the noise in the same way as the excursion limit, from a level R of its own per
-polarization::
+A lane is flagged when it lies in a run that counts and leans that way itself::
+
+   up(i)   = c(i) >= 192 or c(i) <= -464
+   down(i) = c(i) <= -192 or c(i) >= 464
+   lean(i) = up(i) and riseL(k) counts for some L and k in i-L+1 .. i,
+             or down(i) and fallL(k) counts for some L and k in i-L+1 .. i
+
+lean(i) sets ``doubt.step`` of lane i on both outputs. The own lean of 192 (17° on each polarization)
+keeps the flag off the quiet symbols just before a jump.
+
+Across valid blocks the rule keeps, besides the 9 estimates per polarization, the counting runs that
+start at k = -3 .. -1 (L - 1 of them for each L from 2 to 4) and the source marks at e = -20 .. 2 of
+each direction. The marks at e = 0 .. 2 come from runs of the previous block that reach past its end,
+and are ORed with those of the current block. Reset clears all of them.
+
+The limits follow the noise. Each polarization keeps the level R of its own residuals::
 
    R <- R + Σ_{i=0..7} min(|ρ(i)|, 127) - (R >> s)
-   T' = min(max(((R >> s) · 104) >> 6, 320), 896)
 
 R has the width and leak s of the excursion level and is updated after the same blocks (lanes 0 to 7
-all usable, no ``low_power``). T' is formed from R after the valid block two before, with 896 where
-the excursion limit takes its ceiling, exactly as the excursion limit is. A block is compared against
-the T' formed for the valid block before it, or against 896 when its own window or modulation differs
-from one of the two valid blocks before it. Reset sets R to all ones and the held T' to 896, and a
-change of setting restarts R as it restarts the excursion level. On a quiet link T rests on its floor
-of 320, an average residual of 14° over the run.
+of that polarization all usable, no ``low_power`` on them). A change of setting restarts R as it
+restarts the excursion level, and reset sets it to all ones. The limits come from the sum of both
+levels, Λ = (RX >> s) + (RY >> s), 11 bits::
 
-For example, a +50° excursion over symbols k to k+3 on a quiet link folds to -40°, so ρ is about -228
-on each of them and S↓(k) about -910. Every symbol of the run leans down and is flagged, and the
-rises that follow from the estimate's own lag are echoes of it. A single turned symbol adds at most
-256 to a run, less than the floor, so it is not seen.
+   TL = min(max(((Λ · CL) >> 6) - KL, FL), 1536)
 
-``make measure-cpe-lean`` runs the model (65 lanes, linewidth times symbol period 5·10^-5, 3 events of
-each size, sign and length, 300 symbols apart after a lead of 3,000 symbols). An excursion counts as
-harmful when it leaves a wrong decision, and as caught when every wrong decision lies within 2 symbols
-of a step flag, the span that the frame unit erases. The table gives harmful, then caught, on a clean
-link:
+=== ====== ====== ====== ===================================================
+L   CL     KL     FL     Floor per symbol and polarization
+=== ====== ====== ====== ===================================================
+1   48     0      192    17°
+2   58     0      320    14°
+3   118    576    448    13°
+4   143    695    576    13°
+=== ====== ====== ====== ===================================================
 
-= ========= ====== ====== ====== ====== ====== ======
-N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 6 sym. 8 sym.
-= ========= ====== ====== ====== ====== ====== ======
-2 50°       6, 1   6, 6   6, 6   6, 6   6, 6   6, 6
-2 60°       6, 0   6, 4   6, 6   6, 6   6, 6   6, 6
-2 65°       6, 0   6, 3   6, 6   6, 6   6, 6   6, 6
-2 140°      6, 0   6, 6   6, 6   6, 6   6, 6   6, 6
-4 50°       6, 1   6, 6   6, 6   6, 6   6, 6   6, 6
-4 60°       6, 0   6, 4   6, 6   6, 6   6, 6   6, 6
-4 65°       6, 0   6, 3   6, 6   6, 6   6, 6   6, 6
-4 140°      6, 0   6, 6   6, 6   6, 6   6, 6   6, 6
-8 50°       6, 1   6, 6   6, 6   6, 6   6, 5   6, 6
-8 60°       6, 0   6, 4   6, 6   6, 6   6, 6   6, 6
-8 65°       6, 0   6, 1   6, 6   6, 6   6, 5   6, 5
-8 140°      6, 0   6, 6   6, 6   6, 6   6, 6   6, 6
-= ========= ====== ====== ====== ====== ====== ======
+The limits are formed from R after the valid block two before, exactly as the excursion limit is. A
+block is compared against the limits formed for the valid block before it, or against 1536 for every
+L when its own window or modulation differs from one of the two valid blocks before it. Reset sets the
+held limits to 1536. A limit of 401 or more switches its run length off, since no clamped term
+exceeds 400, so a limit at 1536 leaves only 4-symbol runs near the boundary.
 
-At 14 dB the noise moves part of a 50° run across the decision boundary and the limit is about 500,
-so fewer runs are caught:
+On a quiet link every limit rests on its floor, and a single symbol 20° or more from a quarter turn
+on both polarizations is flagged. The walk of the laser over 9 symbols is common to the symbols of a
+run, so there the floors grow about as the run length. With noise the levels rise, and the runs of 1
+and 2 symbols switch off first: at 14 dB Λ is about 660, so T1 is about 490 (off), T2 590, T3 630 and
+T4 770. At the SNR of BER 10^-3 Λ is about 900 and T1 and T2 are off. The offsets KL make T3 and T4
+rise faster than the noise of their sums, because near the decision boundary the noise of a run at
+10 dB has a longer tail than a scaled copy of the 14 dB noise.
 
-= ========= ====== ====== ====== ====== ====== ======
-N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 6 sym. 8 sym.
-= ========= ====== ====== ====== ====== ====== ======
-2 40°       3, 0   3, 1   2, 0   3, 3   3, 0   3, 0
-2 50°       5, 0   5, 1   5, 2   4, 1   5, 1   4, 2
-2 60°       4, 0   6, 1   6, 3   6, 3   6, 6   5, 3
-2 65°       6, 0   6, 0   6, 1   6, 2   6, 1   6, 2
-2 140°      6, 0   6, 1   6, 2   6, 4   6, 1   6, 4
-4 40°       1, 0   3, 0   1, 0   3, 1   2, 1   1, 0
-4 50°       5, 0   6, 0   5, 4   4, 3   3, 3   5, 2
-4 60°       6, 0   6, 0   6, 4   6, 5   6, 6   6, 4
-4 65°       6, 0   6, 0   6, 1   6, 2   6, 3   6, 2
-4 140°      6, 0   6, 0   6, 4   6, 4   6, 2   6, 5
-8 40°       2, 0   3, 0   4, 1   3, 3   4, 4   0, 0
-8 50°       5, 0   6, 1   5, 4   6, 4   5, 5   6, 6
-8 60°       6, 0   6, 1   6, 3   6, 4   6, 6   6, 4
-8 65°       6, 0   6, 0   6, 1   6, 0   6, 2   6, 0
-8 140°      6, 0   6, 0   6, 4   6, 6   6, 6   6, 4
-= ========= ====== ====== ====== ====== ====== ======
-
-The 40° excursions left no wrong decision on the clean link. So the shortest excursion caught is 2
-symbols at 50° and 140°, and 3 symbols at 60° and 65°. A single turned symbol is missed (one of 6 at
-50° was caught), and of 2 symbols at 60° and 65° between a sixth and two thirds are caught.
-At 14 dB runs of 3 or more are caught about half to two thirds of the time and runs of 1 or 2 symbols
-almost never, so the bound of 25° from a quarter-turn multiple holds there only for longer excursions.
-
-The cost on a clean link is the share of symbols that the span rule erases with the rule and without
-its flags, from the same target (97,500 symbols a point, linewidth times symbol period 5·10^-5). The
-last column is the median lean limit T. The tables of ``make measure-cpe-doubt`` above leave the lean
-rule out.
-
-======== === ========== ============== =========== ======
-Es/N0    N   Span       Without lean   Lean adds   T
-======== === ========== ============== =========== ======
-9.8 dB   4   0.167 %    0.139 %        0.028 %     781
-9.8 dB   8   0.008 %    0.000 %        0.008 %     762
-10.2 dB  4   0.099 %    0.066 %        0.033 %     754
-10.2 dB  8   0.008 %    0.000 %        0.008 %     734
-10.5 dB  4   0.082 %    0.041 %        0.041 %     732
-10.5 dB  8   0.016 %    0.000 %        0.016 %     715
-14.0 dB  4   0.046 %    0.000 %        0.046 %     518
-14.0 dB  8   0.007 %    0.000 %        0.007 %     502
-======== === ========== ============== =========== ======
-
-At the SNR of BER 10^-3 the rule adds at most 0.041% at N = 4 and 0.016% at N = 8.
+For example, a +50° excursion over symbols k and k+1 on a quiet link folds to -40°, so c is about
+-455 on each of them, clamped to -400, and S↓2(k) = -800, far past T2 = 320. Both symbols lean down and are
+flagged, and the rises that follow from the estimate's own lag are echoes of the falling source that
+ends at k+1. A single symbol turned by 60° (c about -340) fires fall1 on its own.
 
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
@@ -744,7 +716,7 @@ Cycle Stage
 12    Prefix sums
 13    Carry, n_b
 14    Phase and decision, u
-14    Lean residuals ρ
+14    Lean residuals ρ and their sum c over both polarizations
 15    Excursion movement \|ν\|, lean run sums and own lean, capped \|ρ\|
 16    Excursion and lean limits and flags, capped sums
 17    Level updates (no output waits for them)
@@ -765,12 +737,14 @@ flags would depend on the bubbles: when the block before came in the previous cy
 still in cycle 17 and the level register holds the value after the block two back, and when a bubble
 came between, that value is kept in a second register (``level_before``) loaded at each update.
 
-The lean rule follows the same plan. Cycle 14 forms ρ, one 9-bit subtract. Cycle 15 folds the
-residuals for each direction and sums each run as two pairs, two adds of 10 and 11 bits. In cycle 16
-the registered limit is compared with both sums, and the echo and run ORs and the own lean give the
-flag, which is merged with the step flag into the output register. Beside it, the limit for the next
-block is formed from the level as the excursion limit is (104 is 64 + 32 + 8) and registered, so no
-multiply lies in front of the compare. The level updates in cycle 17 beside the excursion level.
+The lean rule follows the same plan. Cycle 14 forms ρ of both polarizations, one 9-bit subtract,
+and combines them into c with a sum and a difference side by side and a select of ±512. Cycle 15
+folds and clamps c for each direction and sums the runs, the pairs first and then the runs of 3 and
+4, two adds of 11 and 12 bits. In cycle 16 the registered limits are compared with the sums, and the
+source marks, echo windows and own lean give the flag, which is merged with the step flag into the
+output register. Beside it, the four limits for the next block are formed from Λ by constant
+multiplies, offsets and clamps and registered, so no multiply lies in front of the compare. The
+levels update in cycle 17 beside the excursion level.
 
 Verification
 ------------
