@@ -1,8 +1,9 @@
 // Lean rule for short carrier excursions. Every symbol is compared with the estimate nine symbols
-// back, whose window has not reached it, and the residuals are summed over runs of four symbols. A
-// run whose sum reaches the limit raises the step flag on those of its symbols that lean its way,
-// unless it follows a run of the other sign, as the symbols after a returning excursion do. The
-// limit is a multiple of a level of the capped residuals, kept like the excursion level.
+// back, whose window has not reached it, and the residuals of both polarizations are added, since the
+// carrier is common. The sums are clamped per symbol and summed over runs of one to four symbols, and
+// a run whose sum reaches its limit raises the step flag on those of its symbols that lean its way, on
+// both polarizations, unless it follows the end of a run of the other sign, as the symbols after a
+// returning excursion do. The limits come from the sum of both polarizations' residual levels.
 module scv_cpe_lean
   import scv_pkg::*;
 #(
@@ -29,45 +30,58 @@ module scv_cpe_lean
 
   localparam int REFERENCES = CPE_N_MAX + 1;
   localparam int RESIDUAL_W = FRACTION_W;
-  localparam int FOLDED_W = RESIDUAL_W + 1;
-  localparam int PAIR_W = FOLDED_W + 1;
-  localparam int TOTAL_W = FOLDED_W + 2;
+  localparam int DIFFERENCE_W = RESIDUAL_W + 1;
+  localparam int COMBINED_W = RESIDUAL_W + 2;
+  localparam int TERM_W = 10;
+  localparam int TOTAL_W = TERM_W + 2;
   localparam int LEVEL_SHIFT = $clog2(1024 / LANES);
   localparam int LEVEL_W = 10 + LEVEL_SHIFT;
   localparam int LEVEL_LANES = 8;
   localparam int CAP_W = 7;
   localparam int SUM_W = CAP_W + $clog2(LEVEL_LANES);
-  localparam int LIMIT_W = 10;
-  localparam logic [LIMIT_W-1:0] FLOOR = 320;
-  localparam logic [LIMIT_W-1:0] CEILING = 896;
-  localparam logic signed [RESIDUAL_W-1:0] LEAN = 96;
-  localparam logic signed [RESIDUAL_W-1:0] FOLDED = 232;
+  localparam int BOTH_W = 11;
+  localparam int SCALED_W = BOTH_W + 9;
+  localparam int LIMIT_W = 11;
   localparam int ECHO = 20;
+  localparam int MARKS = ECHO + RUN - 1;
+  localparam logic [LIMIT_W-1:0] CEILING = 1536;
+  localparam logic signed [COMBINED_W-1:0] LEAN = 192;
+  localparam logic signed [COMBINED_W-1:0] FOLDED = 464;
+  localparam logic signed [COMBINED_W:0] CLAMP = 400;
+  localparam logic [7:0] SCALE[RUN] = '{8'd48, 8'd58, 8'd118, 8'd143};
+  localparam logic [9:0] OFFSET[RUN] = '{10'd0, 10'd0, 10'd576, 10'd695};
+  localparam logic [LIMIT_W-1:0] FLOOR = 192;
+  localparam logic [LIMIT_W-1:0] FLOORS[RUN] = '{FLOOR, 11'd320, 11'd448, 11'd576};
 
   logic [POLS-1:0][REFERENCES-1:0][FRACTION_W-1:0] previous;
   logic [POLS-1:0][REFERENCES-1:0] previous_usable;
   logic signed [RESIDUAL_W-1:0] residual[POLS][SYMBOLS];
-  logic signed [RESIDUAL_W-1:0] residual_q[POLS][SYMBOLS];
-  logic [POLS-1:0][SYMBOLS-1:0] usable, usable_q;
+  logic signed [RESIDUAL_W-1:0] residual_q[POLS][LEVEL_LANES];
+  logic signed [COMBINED_W-1:0] combined[SYMBOLS];
+  logic signed [COMBINED_W-1:0] combined_q[SYMBOLS];
+  logic [POLS-1:0][SYMBOLS-1:0] usable;
+  logic [SYMBOLS-1:0] both_usable, both_usable_q;
+  logic [POLS-1:0][LEVEL_LANES-1:0] level_usable_q;
   logic [POLS-1:0] quiet_q;
   logic valid_q, valid_run, update_valid;
-  logic signed [FOLDED_W-1:0] upward[POLS][SYMBOLS];
-  logic signed [FOLDED_W-1:0] downward[POLS][SYMBOLS];
-  logic signed [TOTAL_W-1:0] rising_total[POLS][LANES];
-  logic signed [TOTAL_W-1:0] falling_total[POLS][LANES];
-  logic [POLS-1:0][LANES-1:0] whole_run, rising_run, falling_run;
-  logic [POLS-1:0][LANES-1:0] rising_folded_run, falling_folded_run;
-  logic [POLS-1:0][LANES-1:0] raw_rise, raw_fall;
-  logic [POLS-1:0][ECHO-1:0] previous_source_rise, previous_source_fall;
-  logic [POLS-1:0][LANES+ECHO-1:0] source_rise, source_fall;
-  logic [POLS-1:0][LIMIT_W-1:0] limit_q, limit_now;
+  logic signed [TERM_W-1:0] upward[SYMBOLS];
+  logic signed [TERM_W-1:0] downward[SYMBOLS];
+  logic signed [TOTAL_W-1:0] rising_total[RUN][LANES];
+  logic signed [TOTAL_W-1:0] falling_total[RUN][LANES];
+  logic [RUN-1:0][LANES-1:0] whole_run, near_half_run;
+  logic [LANES-1:0] leans_up, leans_down;
+  logic [RUN-1:0][LANES-1:0] raw_rise, raw_fall;
+  logic [MARKS-1:0] previous_source_rise, previous_source_fall;
+  logic [ECHO+SYMBOLS-1:0] source_rise, source_fall;
+  logic [LANES-1:0] echo_of_rise, echo_of_fall;
+  logic [RUN-1:0][RUN-2:0] previous_rise, previous_fall;
+  logic [RUN-1:0][LANES+RUN-2:0] rise, fall;
+  logic [LANES-1:0] any_rise, any_fall;
+  logic [RUN-1:0][LIMIT_W-1:0] limit, limit_q, limit_now;
   logic [POLS-1:0][LEVEL_LANES-1:0][CAP_W-1:0] capped_run;
   logic [POLS-1:0] level_usable_run;
   logic [POLS-1:0][LANES-1:0] step_run;
-  logic [POLS-1:0][RUN-2:0] previous_rise, previous_fall;
-  logic [POLS-1:0][LANES+RUN-2:0] rise, fall;
   logic [POLS-1:0][LEVEL_W-1:0] level, level_before;
-  logic [POLS-1:0][LIMIT_W-1:0] limit;
   logic [POLS-1:0][SUM_W-1:0] capped_total, capped_total_q;
   logic [POLS-1:0] update_q;
   logic restart_q;
@@ -103,14 +117,34 @@ module scv_cpe_lean
         if (in_modulation == MOD_BPSK) doubled = {psi[p][i][PSI_W-2:0], 1'b0};
         else doubled = {psi[p][i][PSI_W-3:0], 2'b00};
         residual[p][i] = doubled - earlier;
-        usable[p][i] = psi_clean[p][i] && earlier_usable;
+        usable[p][i]   = psi_clean[p][i] && earlier_usable;
       end
     end
   end
 
+  // Both polarizations, Y taken to the period multiple nearest X
+  always_comb begin
+    for (int i = 0; i < SYMBOLS; i++) begin
+      logic signed [DIFFERENCE_W-1:0] difference;
+      logic signed [  COMBINED_W-1:0] total;
+      difference = DIFFERENCE_W'(residual[0][i]) - DIFFERENCE_W'(residual[1][i]);
+      total = COMBINED_W'(residual[0][i]) + COMBINED_W'(residual[1][i]);
+      if (difference > 256) combined[i] = total + COMBINED_W'(512);
+      else if (difference < -256) combined[i] = total - COMBINED_W'(512);
+      else combined[i] = total;
+      both_usable[i] = usable[0][i] && usable[1][i];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    residual_q <= residual;
-    usable_q <= usable;
+    combined_q <= combined;
+    both_usable_q <= both_usable;
+    for (int p = 0; p < POLS; p++) begin
+      for (int i = 0; i < LEVEL_LANES; i++) begin
+        residual_q[p][i] <= residual[p][i];
+        level_usable_q[p][i] <= usable[p][i];
+      end
+    end
     quiet_q <= quiet;
   end
 
@@ -133,90 +167,131 @@ module scv_cpe_lean
     end
   end
 
-  // Run sums in both directions, own lean and capped residuals. A symbol pushed past the decision
-  // boundary folds to the far side, so each direction takes a residual of FOLDED or more the other way
-  // as its own, one period on.
+  // Folded and clamped terms. A symbol pushed past the decision boundary folds to the far side, so
+  // each direction takes a value of FOLDED or more the other way as its own, one period on.
   always_comb begin
-    for (int p = 0; p < POLS; p++) begin
-      for (int i = 0; i < SYMBOLS; i++) begin
-        upward[p][i] = residual_q[p][i] <= -FOLDED ? {1'b0, residual_q[p][i]} : FOLDED_W'(residual_q[p][i]);
-        downward[p][i] = residual_q[p][i] >= FOLDED ? {1'b1, residual_q[p][i]} : FOLDED_W'(residual_q[p][i]);
-      end
+    for (int i = 0; i < SYMBOLS; i++) begin
+      logic signed [COMBINED_W:0] up_value, down_value;
+      up_value = combined_q[i] <= -FOLDED ? (COMBINED_W + 1)'(combined_q[i]) + (COMBINED_W + 1)'(1024)
+          : (COMBINED_W + 1)'(combined_q[i]);
+      down_value = combined_q[i] >= FOLDED ? (COMBINED_W + 1)'(combined_q[i]) - (COMBINED_W + 1)'(1024)
+          : (COMBINED_W + 1)'(combined_q[i]);
+      if (up_value > CLAMP) upward[i] = TERM_W'(CLAMP);
+      else if (up_value < -CLAMP) upward[i] = -TERM_W'(CLAMP);
+      else upward[i] = TERM_W'(up_value);
+      if (down_value > CLAMP) downward[i] = TERM_W'(CLAMP);
+      else if (down_value < -CLAMP) downward[i] = -TERM_W'(CLAMP);
+      else downward[i] = TERM_W'(down_value);
     end
   end
 
+  // Run sums of 1 to 4 symbols, pairs first
   always_ff @(posedge clk) begin
-    for (int p = 0; p < POLS; p++) begin
-      for (int k = 0; k < LANES; k++) begin
-        logic signed [PAIR_W-1:0] first_rise, second_rise, first_fall, second_fall;
-        first_rise = PAIR_W'(upward[p][k]) + PAIR_W'(upward[p][k+1]);
-        second_rise = PAIR_W'(upward[p][k+2]) + PAIR_W'(upward[p][k+3]);
-        first_fall = PAIR_W'(downward[p][k]) + PAIR_W'(downward[p][k+1]);
-        second_fall = PAIR_W'(downward[p][k+2]) + PAIR_W'(downward[p][k+3]);
-        rising_total[p][k] <= TOTAL_W'(first_rise) + TOTAL_W'(second_rise);
-        falling_total[p][k] <= TOTAL_W'(first_fall) + TOTAL_W'(second_fall);
-        rising_folded_run[p][k] <= residual_q[p][k] <= -FOLDED || residual_q[p][k+1] <= -FOLDED
-            || residual_q[p][k+2] <= -FOLDED || residual_q[p][k+3] <= -FOLDED;
-        falling_folded_run[p][k] <= residual_q[p][k] >= FOLDED || residual_q[p][k+1] >= FOLDED
-            || residual_q[p][k+2] >= FOLDED || residual_q[p][k+3] >= FOLDED;
-        whole_run[p][k] <= &usable_q[p][k+:RUN];
-        rising_run[p][k] <= residual_q[p][k] >= LEAN || residual_q[p][k] <= -FOLDED;
-        falling_run[p][k] <= residual_q[p][k] <= -LEAN || residual_q[p][k] >= FOLDED;
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [TOTAL_W-1:0] first_rise, second_rise, first_fall, second_fall;
+      first_rise  = TOTAL_W'(upward[k]) + TOTAL_W'(upward[k+1]);
+      second_rise = TOTAL_W'(upward[k+2]) + TOTAL_W'(upward[k+3]);
+      first_fall  = TOTAL_W'(downward[k]) + TOTAL_W'(downward[k+1]);
+      second_fall = TOTAL_W'(downward[k+2]) + TOTAL_W'(downward[k+3]);
+      rising_total[0][k]  <= TOTAL_W'(upward[k]);
+      rising_total[1][k]  <= first_rise;
+      rising_total[2][k]  <= first_rise + TOTAL_W'(upward[k+2]);
+      rising_total[3][k]  <= first_rise + second_rise;
+      falling_total[0][k] <= TOTAL_W'(downward[k]);
+      falling_total[1][k] <= first_fall;
+      falling_total[2][k] <= first_fall + TOTAL_W'(downward[k+2]);
+      falling_total[3][k] <= first_fall + second_fall;
+      for (int l = 0; l < RUN; l++) begin
+        logic near_half, whole;
+        near_half = 1'b0;
+        whole = 1'b1;
+        for (int j = 0; j <= l; j++) begin
+          near_half |= combined_q[k+j] <= -FOLDED || combined_q[k+j] >= FOLDED;
+          whole &= both_usable_q[k+j];
+        end
+        near_half_run[l][k] <= near_half;
+        whole_run[l][k] <= whole;
       end
+      leans_up[k]   <= combined_q[k] >= LEAN || combined_q[k] <= -FOLDED;
+      leans_down[k] <= combined_q[k] <= -LEAN || combined_q[k] >= FOLDED;
+    end
+    for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LEVEL_LANES; i++) begin
         logic [RESIDUAL_W-1:0] magnitude;
         magnitude = residual_q[p][i] < 0 ? RESIDUAL_W'(-residual_q[p][i]) : RESIDUAL_W'(residual_q[p][i]);
         capped_run[p][i] <= magnitude > RESIDUAL_W'((1 << CAP_W) - 1) ? CAP_W'((1 << CAP_W) - 1)
             : CAP_W'(magnitude);
       end
-      level_usable_run[p] <= &usable_q[p][LEVEL_LANES-1:0] && !quiet_q[p];
+      level_usable_run[p] <= &level_usable_q[p] && !quiet_q[p];
     end
     step_run <= step;
   end
 
-  // Limit from the level after the valid block two before this one, as for the excursion level. It
-  // is registered and serves the next valid block, to keep the multiply out of the compare cycle.
+  // Limits from the sum of both levels after the valid block two before this one, as for the
+  // excursion level. They are registered and serve the next valid block, to keep the multiplies out
+  // of the compare cycle.
   always_comb begin
+    logic [BOTH_W-1:0] both_levels;
+    both_levels = '0;
     for (int p = 0; p < POLS; p++) begin
-      logic [LEVEL_W-LEVEL_SHIFT-1:0] source;
-      logic [LEVEL_W-LEVEL_SHIFT+6:0] scaled;
-      source = update_valid ? level[p][LEVEL_W-1:LEVEL_SHIFT] : level_before[p][LEVEL_W-1:LEVEL_SHIFT];
-      // 104 = 64 + 32 + 8
-      scaled = ((LEVEL_W - LEVEL_SHIFT + 7)'(source) << 6) + ((LEVEL_W - LEVEL_SHIFT + 7)'(source) << 5)
-          + ((LEVEL_W - LEVEL_SHIFT + 7)'(source) << 3);
-      if (setting_unsettled || (scaled >> 6) > (LEVEL_W - LEVEL_SHIFT + 7)'(CEILING)) limit[p] = CEILING;
-      else if ((scaled >> 6) < (LEVEL_W - LEVEL_SHIFT + 7)'(FLOOR)) limit[p] = FLOOR;
-      else limit[p] = LIMIT_W'(scaled >> 6);
-      limit_now[p] = setting_unsettled ? CEILING : limit_q[p];
+      both_levels += BOTH_W'(update_valid ? level[p][LEVEL_W-1:LEVEL_SHIFT] : level_before[p][LEVEL_W-1:LEVEL_SHIFT]);
+    end
+    for (int l = 0; l < RUN; l++) begin
+      logic [SCALED_W-1:0] product;
+      logic signed [SCALED_W:0] scaled;
+      product = SCALED_W'(both_levels) * SCALED_W'(SCALE[l]);
+      scaled  = $signed({1'b0, product >> 6}) - $signed((SCALED_W + 1)'(OFFSET[l]));
+      if (setting_unsettled || scaled > $signed((SCALED_W + 1)'(CEILING))) limit[l] = CEILING;
+      else if (scaled < $signed((SCALED_W + 1)'(FLOORS[l]))) limit[l] = FLOORS[l];
+      else limit[l] = LIMIT_W'(scaled);
+      limit_now[l] = setting_unsettled ? CEILING : limit_q[l];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      limit_q <= {POLS{CEILING}};
+      limit_q <= {RUN{CEILING}};
     end else if (valid_run) begin
       limit_q <= limit;
     end
   end
 
-  // Runs that reach the limit. A run within ECHO runs after one of the other sign is left out,
-  // because the earlier estimate of its symbols has followed a returning excursion. Only a run that
-  // fired one way without a folded residual tells the direction.
+  // Runs that reach their limit. A run of one sign with no value near the half period is a source
+  // marked at its last symbol, and a run of the other sign that starts within ECHO symbols after that
+  // is left out, because the earlier estimate of its symbols has followed a returning excursion.
   always_comb begin
-    for (int p = 0; p < POLS; p++) begin
-      source_rise[p][ECHO-1:0] = previous_source_rise[p];
-      source_fall[p][ECHO-1:0] = previous_source_fall[p];
+    source_rise = '0;
+    source_fall = '0;
+    source_rise[MARKS-1:0] = previous_source_rise;
+    source_fall[MARKS-1:0] = previous_source_fall;
+    for (int l = 0; l < RUN; l++) begin
       for (int k = 0; k < LANES; k++) begin
-        raw_rise[p][k] = whole_run[p][k] && rising_total[p][k] >= $signed({2'b00, limit_now[p]});
-        raw_fall[p][k] = whole_run[p][k] && falling_total[p][k] <= -$signed({2'b00, limit_now[p]});
-        source_rise[p][ECHO+k] = raw_rise[p][k] && !raw_fall[p][k] && !rising_folded_run[p][k];
-        source_fall[p][ECHO+k] = raw_fall[p][k] && !raw_rise[p][k] && !falling_folded_run[p][k];
+        raw_rise[l][k] = whole_run[l][k] && rising_total[l][k] >= $signed({1'b0, limit_now[l]});
+        raw_fall[l][k] = whole_run[l][k] && falling_total[l][k] <= -$signed({1'b0, limit_now[l]});
+        source_rise[ECHO+k+l] |= raw_rise[l][k] && !raw_fall[l][k] && !near_half_run[l][k];
+        source_fall[ECHO+k+l] |= raw_fall[l][k] && !raw_rise[l][k] && !near_half_run[l][k];
       end
-      rise[p][RUN-2:0] = previous_rise[p];
-      fall[p][RUN-2:0] = previous_fall[p];
+    end
+    for (int k = 0; k < LANES; k++) begin
+      echo_of_rise[k] = |source_rise[k+:ECHO];
+      echo_of_fall[k] = |source_fall[k+:ECHO];
+    end
+    for (int l = 0; l < RUN; l++) begin
+      rise[l][RUN-2:0] = previous_rise[l];
+      fall[l][RUN-2:0] = previous_fall[l];
       for (int k = 0; k < LANES; k++) begin
-        rise[p][k+RUN-1] = raw_rise[p][k] && !(|source_fall[p][k+:ECHO]);
-        fall[p][k+RUN-1] = raw_fall[p][k] && !(|source_rise[p][k+:ECHO]);
+        rise[l][k+RUN-1] = raw_rise[l][k] && !echo_of_fall[k];
+        fall[l][k+RUN-1] = raw_fall[l][k] && !echo_of_rise[k];
+      end
+    end
+    for (int i = 0; i < LANES; i++) begin
+      any_rise[i] = 1'b0;
+      any_fall[i] = 1'b0;
+      for (int l = 0; l < RUN; l++) begin
+        for (int j = 0; j <= l; j++) begin
+          any_rise[i] |= rise[l][i+RUN-1-j];
+          any_fall[i] |= fall[l][i+RUN-1-j];
+        end
       end
     end
   end
@@ -225,22 +300,14 @@ module scv_cpe_lean
     if (!rst_n) begin
       previous_source_rise <= '0;
       previous_source_fall <= '0;
-    end else if (valid_run) begin
-      for (int p = 0; p < POLS; p++) begin
-        previous_source_rise[p] <= source_rise[p][LANES+:ECHO];
-        previous_source_fall[p] <= source_fall[p][LANES+:ECHO];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
       previous_rise <= '0;
       previous_fall <= '0;
     end else if (valid_run) begin
-      for (int p = 0; p < POLS; p++) begin
-        previous_rise[p] <= rise[p][LANES+RUN-2-:RUN-1];
-        previous_fall[p] <= fall[p][LANES+RUN-2-:RUN-1];
+      previous_source_rise <= source_rise[LANES+:MARKS];
+      previous_source_fall <= source_fall[LANES+:MARKS];
+      for (int l = 0; l < RUN; l++) begin
+        previous_rise[l] <= rise[l][LANES+RUN-2-:RUN-1];
+        previous_fall[l] <= fall[l][LANES+RUN-2-:RUN-1];
       end
     end
   end
@@ -248,8 +315,7 @@ module scv_cpe_lean
   always_ff @(posedge clk) begin
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LANES; i++) begin
-        step_out[p][i] <= step_run[p][i] || (rising_run[p][i] && |rise[p][i+:RUN])
-            || (falling_run[p][i] && |fall[p][i+:RUN]);
+        step_out[p][i] <= step_run[p][i] || (leans_up[i] && any_rise[i]) || (leans_down[i] && any_fall[i]);
       end
     end
   end

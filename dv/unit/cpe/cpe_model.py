@@ -15,12 +15,14 @@ NARROW_STEP_LOW = 128
 NARROW_STEP_HIGH = 384
 LEAN_RUN = 4
 LEAN_REFERENCES = 9
-LEAN_MIN = 96
+LEAN_MIN = 192
 LEAN_ECHO = 20
-LEAN_FOLDED = 232
-LEAN_SCALE = 104
-LEAN_FLOOR = 320
-LEAN_CEILING = 896
+LEAN_FOLDED = 464
+LEAN_CLAMP = 400
+LEAN_SCALES = (48, 58, 118, 143)
+LEAN_OFFSETS = (0, 0, 576, 695)
+LEAN_FLOORS = (192, 320, 448, 576)
+LEAN_CEILING = 1536
 ANGLE_W = 8
 SAT = 0x01
 LOW_POWER = 0x02
@@ -127,7 +129,7 @@ class CpeModel:
                       "held_before_reliable": 0, "burst_leaves": 0,
                       "restarted_levels": 0, "quiet_levels": 0, "near_excursions": 0, "floor_limits": 0, "scaled_limits": 0,
                       "ceiling_limits": 0, "lean_flags": 0, "lean_only": 0, "lean_early": 0,
-                      "lean_floor": 0, "lean_echoes": 0}
+                      "lean_floor": 0, "lean_echoes": 0, "lean_single": 0}
         self.reset()
 
     def reset(self):
@@ -156,14 +158,14 @@ class CpeModel:
         self.prev_uv = np.zeros((2, SPAN), dtype=bool)
         self.prev_ref = np.zeros((2, LEAN_REFERENCES), dtype=np.int64)
         self.prev_ref_usable = np.zeros((2, LEAN_REFERENCES), dtype=bool)
-        self.prev_rise = np.zeros((2, LEAN_RUN - 1), dtype=bool)
-        self.prev_fall = np.zeros((2, LEAN_RUN - 1), dtype=bool)
-        self.prev_source_rise = np.zeros((2, LEAN_ECHO), dtype=bool)
-        self.prev_source_fall = np.zeros((2, LEAN_ECHO), dtype=bool)
+        self.prev_rise = np.zeros((LEAN_RUN, LEAN_RUN - 1), dtype=bool)
+        self.prev_fall = np.zeros((LEAN_RUN, LEAN_RUN - 1), dtype=bool)
+        self.prev_source_rise = np.zeros(LEAN_ECHO + LEAN_RUN - 1, dtype=bool)
+        self.prev_source_fall = np.zeros(LEAN_ECHO + LEAN_RUN - 1, dtype=bool)
         self.lean_level = np.full(2, (1 << (10 + self.level_shift)) - 1, dtype=np.int64)
         self.lean_pending = [None, None]
-        self.lean_limit = np.full(2, LEAN_CEILING, dtype=np.int64)
-        self.lean_formed = np.full(2, LEAN_CEILING, dtype=np.int64)
+        self.lean_limit = np.full(LEAN_RUN, LEAN_CEILING, dtype=np.int64)
+        self.lean_formed = np.full(LEAN_RUN, LEAN_CEILING, dtype=np.int64)
 
     def block(self, data, flags, nco, tag, bpsk, cpe_n):
         """data[pol][lane][re/im] signed, flags[pol][lane], nco[lane]; returns one output block."""
@@ -197,15 +199,18 @@ class CpeModel:
                   "phase": [], "decision": [], "err": [], "err_valid": []}
         result["data"] = x_data[:, out_x]
         result["flags"] = x_flags[:, out_x]
+        unwrapped = []
         for pol in range(2):
             est, est_v, support, clean, near, near_clean = self._tree(x_theta[pol], x_r[pol], x_v, x_clean[pol],
                                                                       out_x, n)
             est, est_v = self._hold(pol, est, est_v, support, clean, x_v[out_x])
             quiet = bool((x_flags[pol, out_x[:SPAN]] & LOW_POWER).any())
-            f, nj, nb, step, excursion, gamma, usable, unsettled, changed = self._unwrap(
-                pol, est, est_v, clean, near, near_clean, quiet, bpsk, n)
-            lean = self._lean(pol, f, usable, x_psi[pol, LAG:LAG + lanes + LEAN_RUN - 1],
-                              x_clean[pol, LAG:LAG + lanes + LEAN_RUN - 1], quiet, bpsk, unsettled, changed)
+            unwrapped.append(self._unwrap(pol, est, est_v, clean, near, near_clean, quiet, bpsk, n) + (quiet,))
+        ahead = slice(LAG, LAG + lanes + LEAN_RUN - 1)
+        lean = self._lean([u[0] for u in unwrapped], [u[6] for u in unwrapped], x_psi[:, ahead], x_clean[:, ahead],
+                          [u[9] for u in unwrapped], bpsk, unwrapped[0][7], unwrapped[0][8])
+        for pol in range(2):
+            f, nj, nb, step, excursion, gamma, _, _, _, _ = unwrapped[pol]
             self.stats["lean_only"] += int(np.count_nonzero(lean & ~step & ~excursion))
             result["lean"].append(lean & ~step & ~excursion)
             result["step_rule"].append(step)
@@ -372,74 +377,102 @@ class CpeModel:
             self.stats["near_excursions"] += int(np.count_nonzero(flagged))
         return flagged, unsettled, changed
 
-    def _lean(self, pol, f, usable, psi, clean, quiet, bpsk, unsettled, changed):
-        """Residual of each symbol against the estimate LEAN_REFERENCES symbols back, summed over runs of
-        LEAN_RUN symbols. A run whose sum reaches the limit flags those of its symbols that lean its way by
-        LEAN_MIN or more. The limit is a multiple of a level of the capped residuals, kept like the excursion
-        level, and a block takes the limit formed for the valid block before it. A run within LEAN_ECHO runs after
-        one of the other sign is left out, because there the earlier estimate has followed a returning
-        excursion. psi and clean cover the output lanes and LEAN_RUN - 1 symbols after them, and the symbol
-        angle is taken to the period of this block's modulation, also for symbols that arrived under another."""
+    def _lean(self, f, usable, psi, clean, quiet, bpsk, unsettled, changed):
+        """Residual of each symbol against the estimate LEAN_REFERENCES symbols back, added over both
+        polarizations with Y taken to the period multiple nearest X, and summed over runs of 1 to LEAN_RUN
+        symbols. A run whose sum reaches its limit flags those of its symbols that lean its way by LEAN_MIN or
+        more, on both polarizations. The limits come from the sum of the two polarizations' levels of capped
+        residuals, kept like the excursion level, and a block takes the limits formed for the valid block
+        before it. A run within LEAN_ECHO symbols after the end of one of the other sign is left out, because
+        there the earlier estimate has followed a returning excursion. psi and clean cover the output lanes
+        and LEAN_RUN - 1 symbols after them, and the symbol angle is taken to the period of this block's
+        modulation, also for symbols that arrived under another."""
         lanes = self.lanes
-        references = np.concatenate([self.prev_ref[pol], f])
-        references_usable = np.concatenate([self.prev_ref_usable[pol], usable])
-        self.prev_ref[pol] = references[-LEAN_REFERENCES:]
-        self.prev_ref_usable[pol] = references_usable[-LEAN_REFERENCES:]
-        # that estimate's window has not reached the symbol at any N
-        residual = to_signed((psi << (1 if bpsk else 2)) - references[:len(psi)], 9)
-        valid = clean & references_usable[:len(psi)]
-
-        # a symbol pushed past the decision boundary folds to the far side, so each direction takes a residual
-        # at least LEAN_FOLDED the other way as its own, one period on
-        upward = np.where(residual <= -LEAN_FOLDED, residual + 512, residual)
-        downward = np.where(residual >= LEAN_FOLDED, residual - 512, residual)
         window = np.lib.stride_tricks.sliding_window_view
-        rising_total = window(upward, LEAN_RUN).sum(axis=1)
-        falling_total = window(downward, LEAN_RUN).sum(axis=1)
-        rising_folded = window(residual <= -LEAN_FOLDED, LEAN_RUN).any(axis=1)
-        falling_folded = window(residual >= LEAN_FOLDED, LEAN_RUN).any(axis=1)
-        whole = window(valid, LEAN_RUN).all(axis=1)
+        residual = np.zeros((2, lanes + LEAN_RUN - 1), dtype=np.int64)
+        valid = np.zeros((2, lanes + LEAN_RUN - 1), dtype=bool)
+        for pol in range(2):
+            references = np.concatenate([self.prev_ref[pol], f[pol]])
+            references_usable = np.concatenate([self.prev_ref_usable[pol], usable[pol]])
+            self.prev_ref[pol] = references[-LEAN_REFERENCES:]
+            self.prev_ref_usable[pol] = references_usable[-LEAN_REFERENCES:]
+            # that estimate's window has not reached the symbol at any N
+            residual[pol] = to_signed((psi[pol] << (1 if bpsk else 2)) - references[:len(psi[pol])], 9)
+            valid[pol] = clean[pol] & references_usable[:len(psi[pol])]
 
+        # Y to the period multiple nearest X
+        difference = residual[0] - residual[1]
+        combined = residual[0] + residual[1] + np.where(difference > 256, 512, np.where(difference < -256, -512, 0))
+        both = valid[0] & valid[1]
+
+        # a symbol pushed past the decision boundary folds to the far side, so each direction takes a value at
+        # least LEAN_FOLDED the other way as its own, one period on
+        upward = np.clip(np.where(combined <= -LEAN_FOLDED, combined + 1024, combined), -LEAN_CLAMP, LEAN_CLAMP)
+        downward = np.clip(np.where(combined >= LEAN_FOLDED, combined - 1024, combined), -LEAN_CLAMP, LEAN_CLAMP)
+
+        # limits from both levels, the levels per polarization
         shift = self.level_shift
-        limit = LEAN_CEILING if unsettled else self.lean_formed[pol]
-        formed = min(max(((self.lean_level[pol] >> shift) * LEAN_SCALE) >> 6, LEAN_FLOOR), LEAN_CEILING)
-        self.lean_formed[pol] = LEAN_CEILING if unsettled else formed
-        self.stats["lean_floor"] += int(limit == LEAN_FLOOR)
-        self.lean_limit[pol] = limit
-        pending = self.lean_pending[pol]
-        if pending == "restart":
-            self.lean_level[pol] = (1 << (10 + shift)) - 1
-        elif pending is not None:
-            self.lean_level[pol] += pending - (self.lean_level[pol] >> shift)
-        if changed:
-            self.lean_pending[pol] = "restart"
-        elif valid[:LEVEL_LANES].all() and not quiet:
-            self.lean_pending[pol] = int(np.minimum(np.abs(residual[:LEVEL_LANES]), LEVEL_CAP).sum())
-        else:
-            self.lean_pending[pol] = None
+        limits = np.full(LEAN_RUN, LEAN_CEILING) if unsettled else self.lean_formed.copy()
+        total = int(sum(self.lean_level[pol] >> shift for pol in range(2)))
+        formed = np.array([min(max(((total * scale) >> 6) - offset, floor), LEAN_CEILING)
+                           for scale, offset, floor in zip(LEAN_SCALES, LEAN_OFFSETS, LEAN_FLOORS)])
+        self.lean_formed = np.full(LEAN_RUN, LEAN_CEILING) if unsettled else formed
+        self.stats["lean_floor"] += int(any(limit == floor for limit, floor in zip(limits, LEAN_FLOORS)))
+        self.lean_limit = limits
+        for pol in range(2):
+            pending = self.lean_pending[pol]
+            if pending == "restart":
+                self.lean_level[pol] = (1 << (10 + shift)) - 1
+            elif pending is not None:
+                self.lean_level[pol] += pending - (self.lean_level[pol] >> shift)
+            if changed:
+                self.lean_pending[pol] = "restart"
+            elif valid[pol, :LEVEL_LANES].all() and not quiet[pol]:
+                self.lean_pending[pol] = int(np.minimum(np.abs(residual[pol, :LEVEL_LANES]), LEVEL_CAP).sum())
+            else:
+                self.lean_pending[pol] = None
 
-        raw_rise = whole & (rising_total >= limit)
-        raw_fall = whole & (falling_total <= -limit)
-        # only a run that fired one way without a folded residual tells the direction of an excursion
-        source_rise = np.concatenate([self.prev_source_rise[pol], raw_rise & ~raw_fall & ~rising_folded])
-        source_fall = np.concatenate([self.prev_source_fall[pol], raw_fall & ~raw_rise & ~falling_folded])
-        self.prev_source_rise[pol] = source_rise[-LEAN_ECHO:]
-        self.prev_source_fall[pol] = source_fall[-LEAN_ECHO:]
-        echo_of_rise = window(source_rise[:-1], LEAN_ECHO).any(axis=1)
-        echo_of_fall = window(source_fall[:-1], LEAN_ECHO).any(axis=1)
-        self.stats["lean_echoes"] += int(np.count_nonzero(raw_rise & echo_of_fall) + np.count_nonzero(raw_fall & echo_of_rise))
-        rise = np.concatenate([self.prev_rise[pol], raw_rise & ~echo_of_fall])
-        fall = np.concatenate([self.prev_fall[pol], raw_fall & ~echo_of_rise])
-        self.prev_rise[pol] = rise[-(LEAN_RUN - 1):]
-        self.prev_fall[pol] = fall[-(LEAN_RUN - 1):]
-        own = residual[:lanes]
-        any_rise = window(rise, LEAN_RUN).any(axis=1)
-        any_fall = window(fall, LEAN_RUN).any(axis=1)
+        # runs starting at lanes 0 .. lanes-1; sources marked at their last symbol, -LEAN_ECHO .. lanes+2
+        raw_rise, raw_fall = [], []
+        source_rise = np.zeros(LEAN_ECHO + lanes + LEAN_RUN - 1, dtype=bool)
+        source_fall = np.zeros(LEAN_ECHO + lanes + LEAN_RUN - 1, dtype=bool)
+        source_rise[:LEAN_ECHO + LEAN_RUN - 1] = self.prev_source_rise
+        source_fall[:LEAN_ECHO + LEAN_RUN - 1] = self.prev_source_fall
+        for length, limit in zip(range(1, LEAN_RUN + 1), limits):
+            whole = window(both, length).all(axis=1)[:lanes]
+            rise = whole & (window(upward, length).sum(axis=1)[:lanes] >= limit)
+            fall = whole & (window(downward, length).sum(axis=1)[:lanes] <= -limit)
+            # only a run that fired one way and holds no value near the half period tells the direction of an
+            # excursion
+            near_half = window(np.abs(combined) >= LEAN_FOLDED, length).any(axis=1)[:lanes]
+            end = slice(LEAN_ECHO + length - 1, LEAN_ECHO + length - 1 + lanes)
+            source_rise[end] |= rise & ~fall & ~near_half
+            source_fall[end] |= fall & ~rise & ~near_half
+            raw_rise.append(rise)
+            raw_fall.append(fall)
+        self.prev_source_rise = source_rise[lanes:].copy()
+        self.prev_source_fall = source_fall[lanes:].copy()
+        echo_of_rise = window(source_rise[:LEAN_ECHO + lanes - 1], LEAN_ECHO).any(axis=1)
+        echo_of_fall = window(source_fall[:LEAN_ECHO + lanes - 1], LEAN_ECHO).any(axis=1)
+
+        any_rise = np.zeros(lanes, dtype=bool)
+        any_fall = np.zeros(lanes, dtype=bool)
+        for length in range(1, LEAN_RUN + 1):
+            rise, fall = raw_rise[length - 1], raw_fall[length - 1]
+            self.stats["lean_echoes"] += int(np.count_nonzero(rise & echo_of_fall) + np.count_nonzero(fall & echo_of_rise))
+            kept_rise = np.concatenate([self.prev_rise[length - 1, LEAN_RUN - length:], rise & ~echo_of_fall])
+            kept_fall = np.concatenate([self.prev_fall[length - 1, LEAN_RUN - length:], fall & ~echo_of_rise])
+            self.prev_rise[length - 1] = np.concatenate([np.zeros(LEAN_RUN - 1, dtype=bool), kept_rise])[-(LEAN_RUN - 1):]
+            self.prev_fall[length - 1] = np.concatenate([np.zeros(LEAN_RUN - 1, dtype=bool), kept_fall])[-(LEAN_RUN - 1):]
+            any_rise |= window(kept_rise, length).any(axis=1)
+            any_fall |= window(kept_fall, length).any(axis=1)
+        own = combined[:lanes]
         leans_up = (own >= LEAN_MIN) | (own <= -LEAN_FOLDED)
         leans_down = (own <= -LEAN_MIN) | (own >= LEAN_FOLDED)
         flagged = (leans_up & any_rise) | (leans_down & any_fall)
         self.stats["lean_flags"] += int(np.count_nonzero(flagged))
         self.stats["lean_early"] += int(np.count_nonzero(flagged[:LEAN_RUN - 1]))
+        self.stats["lean_single"] += int(np.count_nonzero(raw_rise[0] | raw_fall[0]))
         return flagged
 
     def _update_level(self, pol, update):

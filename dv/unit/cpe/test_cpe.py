@@ -487,12 +487,12 @@ def quadrant_offsets(bench, channel, bpsk):
     return np.round(error / period).astype(np.int64) % (1024 // period)
 
 
-def short_excursions(rng, channel, symbol, spacing):
-    """Returning excursions of every size in SHORT_ANGLES and length in SHORT_LENGTHS, both signs, in random
-    order from symbol on. They are spaced well apart, since each lifts the lean level a little and a dense
-    train would hold the limit above its floor. Returns the events as (start, length, angle) and the first
-    symbol after them."""
-    events = [(angle, length, sign) for angle in SHORT_ANGLES for length in SHORT_LENGTHS for sign in (1, -1)]
+def short_excursions(rng, channel, symbol, spacing, angles=SHORT_ANGLES, lengths=SHORT_LENGTHS):
+    """Returning excursions of every size in angles and length in lengths, both signs, in random order from
+    symbol on. They are spaced well apart, since each lifts the lean level a little and a dense train would
+    hold the limit above its floor. Returns the events as (start, length, angle) and the first symbol after
+    them."""
+    events = [(angle, length, sign) for angle in angles for length in lengths for sign in (1, -1)]
     rng.shuffle(events)
     placed = []
     for angle, length, sign in events:
@@ -762,6 +762,78 @@ async def test_short_excursions(dut):
     dut._log.info(f"{harmful} short excursions left wrong decisions, {slipped} slipped, model {stats}")
     assert stats["lean_floor"] > 0, "lean limit never at its floor"
     assert stats["lean_early"] > 0, "no lean flag from a run that started in the previous block"
+
+
+def unflagged_wrong(bench, channel, events):
+    """Independent of the model: the wrong decisions of each excursion that lie more than 2 symbols from a step
+    flag of their output, as (symbol, angle, length, polarization). An excursion after which the estimate
+    keeps another quadrant only has to carry a flag. Also returns how many excursion and polarization pairs
+    left wrong decisions."""
+    decision = np.concatenate([block["decision"] for block in bench.seen], axis=1)
+    step = np.concatenate([block["step"] for block in bench.seen], axis=1)
+    sent = np.concatenate(channel.quadrants, axis=1)
+    count = min(decision.shape[1] - LAG, sent.shape[1])
+    offset = (decision[:, LAG:LAG + count] - sent[:, :count]) % 4
+    flagged = step[:, LAG:LAG + count]
+    missed = []
+    harmful = 0
+    for start, length, angle in events:
+        for pol in range(2):
+            held = np.bincount(offset[pol, start - 30:start - 6], minlength=4).argmax()
+            after = np.bincount(offset[pol, start + length + 20:start + length + 30], minlength=4).argmax()
+            wrong = np.flatnonzero(offset[pol, start - 6:start + length + 20] != held) + start - 6
+            harmful += bool(len(wrong))
+            if after != held:
+                if not flagged[pol, start - 2:start + length + 20].any():
+                    missed.append((start, angle, length, pol))
+                continue
+            missed += [(symbol, angle, length, pol) for symbol in wrong if not flagged[pol, symbol - 2:symbol + 3].any()]
+    return missed, harmful
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_single_symbol_excursions(dut):
+    """On a clean link, returning excursions of 1 and 2 symbols at 50, 60 and 140 degrees, both signs, leave
+    no wrong decision more than 2 symbols from a step flag, and no step flag in the 8 symbols before them."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 71)
+    lanes = bench.lanes
+    channel = Channel(rng, lanes, QPSK, linewidth=5e-5, offset=0.0, noise=0.0, sat_rate=0.0)
+    channel.loose_flags = False
+    events, symbol = short_excursions(rng, channel, 300 * lanes, 40, angles=(50, 60, 140), lengths=(1, 2))
+    await run_traffic(bench, rng, channel, symbol // lanes + 4, QPSK, 4, bubble_rate=0.05)
+    await bench.drain()
+    missed, harmful = unflagged_wrong(bench, channel, events)
+    step = np.concatenate([block["step"] for block in bench.seen], axis=1)
+    for start, length, angle in events:
+        assert not step[:, start + LAG - 8:start + LAG].any(), f"step flag ahead of {angle} degrees from {start}"
+    stats = bench.model.stats
+    dut._log.info(f"{harmful} of {2 * len(events)} left wrong decisions, unflagged {missed}, model {stats}")
+    assert harmful == 2 * len(events), "an excursion left no wrong decision"
+    assert not missed, f"wrong decisions far from a step flag: {missed}"
+    assert stats["lean_single"] > 0, "no run of one symbol reached its limit"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_three_symbol_runs_at_14_db(dut):
+    """At 14 dB, once the lean levels have settled, returning excursions of 3 symbols at 60 and 120 degrees (30
+    degrees from a quarter turn), both signs, leave no wrong decision more than 2 symbols from a step flag."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 73)
+    lanes = bench.lanes
+    channel = Channel(rng, lanes, QPSK, linewidth=5e-5, offset=0.0, noise=np.sqrt(0.5 / 10 ** 1.4), sat_rate=0.0)
+    channel.loose_flags = False
+    events, symbol = short_excursions(rng, channel, 600 * lanes, 60, angles=(60, 120), lengths=(3,))
+    events += short_excursions(rng, channel, symbol, 60, angles=(60, 120), lengths=(3,))[0]
+    symbol = events[-1][0] + 60
+    await run_traffic(bench, rng, channel, symbol // lanes + 4, QPSK, 4, bubble_rate=0.05)
+    await bench.drain()
+    missed, harmful = unflagged_wrong(bench, channel, events)
+    dut._log.info(f"{harmful} of {2 * len(events)} left wrong decisions, unflagged {missed}")
+    assert harmful > len(events), "too few excursions left wrong decisions"
+    assert not missed, f"wrong decisions far from a step flag: {missed}"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
