@@ -583,11 +583,11 @@ The runs start at k = 0 to LANES-1.
 
 Once a returning excursion is over, the estimates that followed it serve as f(i-9) for up to N + 9
 more symbols, and those symbols lean the other way by up to about 25°. Such echo runs are dropped. A
-run that fired one way only and holds no value folded for its own sum (no c(k+j) <= -464 for a rise,
-none >= 464 for a fall) is a source of its direction, and we mark it at its last symbol e = k + L - 1.
-A rise at k does not count when a falling source ends at some e from k-20 to k-1, and a fall does not
-count when a rising source ends there. A run that needed a folded value or fired both ways sits near
-the half period and tells no direction. Because a source must end before the run it drops begins, the
+run that fired one way only and holds no value near the half period (every \|c(k+j)\| below 464) is
+a source of its direction, and we mark it at its last symbol e = k + L - 1. A rise at k does not count
+when a falling source ends at some e from k-20 to k-1, and a fall does not count when a rising source
+ends there. A run with a value near the half period, or one that fired both ways, tells no direction,
+because noise can put that value on either side. Because a source must end before the run it drops begins, the
 slightly turned symbol that the pulse shaping puts just ahead of an excursion cannot drop the
 excursion itself. Two excursions of opposite sign less than 20 symbols apart lose the second.
 
@@ -644,6 +644,98 @@ For example, a +50° excursion over symbols k and k+1 on a quiet link folds to -
 -455 on each of them, clamped to -400, and S↓2(k) = -800, far past T2 = 320. Both symbols lean down and are
 flagged, and the rises that follow from the estimate's own lag are echoes of the falling source that
 ends at k+1. A single symbol turned by 60° (c about -340) fires fall1 on its own.
+
+We chose the sum over both polarizations after measuring the alternatives on the model. With one
+polarization the noise of a 3-symbol run at 14 dB reaches a 30° run about once in 1,000 runs, so no
+limit both catches such runs and keeps the erasure small. Taking the residual against the estimate
+N + 1 symbols back at N = 4, instead of 9, took out part of the laser walk but let the estimate reach
+the later symbols of a longer run, which then went unflagged. A residual against the mean of the
+estimates before and after the run would take out the walk as well, but the estimate after a run at
+the end of a block needs input that arrives only with the next block, so it would change the latency.
+
+``make measure-cpe-lean`` runs the model (65 lanes, linewidth times symbol period 5·10^-5, 3 events of
+each size, sign and length, 300 symbols apart after a lead of 3,000 symbols). The excursions pass
+through root-raised-cosine shaping (roll-off 0.2) and the matched filter, each stepping at the start of
+its first symbol's period, so the symbols at its edges are turned only in part. An excursion counts as
+harmful when it leaves a wrong decision on either output, and as caught when every wrong decision lies
+within 2 symbols of a step flag of its output, the span that the frame unit erases. An excursion after
+which the estimate keeps another quadrant needs only a flag. The tables give harmful, then caught, on
+a clean link:
+
+= ========= ====== ====== ====== ====== ====== ======
+N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 5 sym. 6 sym.
+= ========= ====== ====== ====== ====== ====== ======
+4 50°       0, 0   3, 3   4, 4   5, 5   6, 6   6, 6
+4 60°       5, 5   6, 6   6, 6   6, 6   6, 6   6, 6
+4 65°       6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
+4 120°      6, 3   6, 6   6, 6   6, 6   6, 6   6, 6
+4 140°      6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
+4 150°      6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
+8 50°       0, 0   3, 3   5, 5   5, 5   6, 6   6, 6
+8 60°       5, 5   6, 6   6, 6   6, 6   6, 6   6, 6
+8 65°       6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
+8 120°      6, 2   6, 5   6, 6   6, 6   6, 6   6, 6
+8 140°      6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
+8 150°      6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
+= ========= ====== ====== ====== ====== ====== ======
+
+At N = 2 the clean link gives the same table except 2 of 6 single symbols at 120°. The 40°
+excursions left no wrong decision. Every excursion at 50°, 60°, 65°, 140° and 150° that turned data was
+caught, down to a single symbol. The misses are single symbols at 120° and one pair at N = 8. The
+shaping and the neighbouring symbols put such a symbol anywhere from about 98° to 125°, so it may lie
+only 8° from the quarter turn, where the laser walk over 9 symbols is as large. Such a symbol is a
+wrong decision that no residual of this kind can tell from noise.
+
+At 14 dB:
+
+= ========= ====== ====== ====== ====== ====== ======
+N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 5 sym. 6 sym.
+= ========= ====== ====== ====== ====== ====== ======
+4 40°       1, 0   0, 0   2, 2   2, 2   1, 1   2, 2
+4 50°       3, 0   5, 3   4, 4   4, 4   6, 6   6, 6
+4 60°       4, 0   6, 3   6, 5   6, 6   6, 5   6, 6
+4 65°       4, 0   6, 4   6, 5   6, 6   6, 6   6, 6
+4 120°      6, 0   6, 1   6, 5   6, 6   6, 6   6, 6
+4 140°      6, 1   6, 5   6, 6   6, 5   6, 6   6, 6
+4 150°      6, 0   6, 5   6, 5   6, 6   6, 6   6, 6
+8 40°       2, 0   0, 0   3, 3   3, 3   2, 2   3, 3
+8 50°       3, 0   5, 3   6, 6   6, 6   6, 6   6, 6
+8 60°       4, 0   6, 3   6, 6   6, 6   6, 6   6, 6
+8 65°       4, 0   6, 4   6, 5   6, 6   6, 6   6, 3
+8 120°      6, 0   6, 3   6, 6   6, 5   6, 6   6, 5
+8 140°      6, 1   6, 5   6, 6   6, 6   6, 6   6, 6
+8 150°      6, 0   6, 5   6, 5   6, 6   6, 6   6, 6
+= ========= ====== ====== ====== ====== ====== ======
+
+At 14 dB runs of 3 to 6 symbols 30° or more from a quarter turn (50°, 60°, 120°, 140° and 150°) are
+caught 111 times in 116 at N = 4 and 117 times in 120 at N = 8. The rest lie in the noise of the
+reference, which is common to the symbols of a run: the estimate 9 symbols back carries the walk of the
+laser over those symbols and its own noise. So the bound of 25° from a quarter turn holds at 14 dB for
+most runs of 3 or more, not for every one. Runs of 1 symbol are left to the clean link, and runs of 2
+are caught about two times in three.
+
+The cost on a clean link is the share of symbols that the span rule erases with the rule and without
+its flags, from the same target (97,500 symbols a point). The last columns are the median limits T1
+to T4 once the levels have settled.
+
+======== === ========== ============== =========== ============================
+Es/N0    N   Span       Without lean   Lean adds   T1, T2, T3, T4
+======== === ========== ============== =========== ============================
+9.8 dB   4   0.146 %    0.139 %        0.007 %     730, 882, 1219, 1481
+9.8 dB   8   0.000 %    0.000 %        0.000 %     709, 857, 1168, 1418
+10.2 dB  4   0.079 %    0.066 %        0.013 %     704, 850, 1155, 1403
+10.2 dB  8   0.022 %    0.000 %        0.022 %     684, 826, 1105, 1342
+10.5 dB  4   0.067 %    0.041 %        0.026 %     684, 827, 1107, 1344
+10.5 dB  8   0.004 %    0.000 %        0.004 %     665, 803, 1059, 1286
+14.0 dB  4   0.128 %    0.000 %        0.128 %     484, 585, 615, 748
+14.0 dB  8   0.075 %    0.000 %        0.075 %     469, 567, 578, 703
+======== === ========== ============== =========== ============================
+
+At the SNR of BER 10^-3 the rule adds at most 0.026% at N = 4 and 0.022% at N = 8, about 1.1·10^-4
+to the counted BER, because the runs of 1 and 2 symbols are off there and the offsets keep T3 and T4
+above the tail of the noise. The rule pays at 14 dB instead, where it erases about 0.1% of the symbols.
+At the lower rates the laser walk over 9 symbols raises the noise of every run, and the rule costs
+more there. The target does not measure those rates.
 
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
@@ -816,6 +908,17 @@ short excursions               300 blocks at 10.2 dB and N = 8, where at most on
                                that an excursion after which the estimate keeps another quadrant
                                carries a flag. Requires a lean limit at its floor and a lean
                                flag from a run that started in the previous block
+single-symbol excursions       Clean link (no noise, linewidth times symbol period 5·10^-5),
+                               N = 4, after 300 blocks: returning excursions of 1 and 2
+                               symbols at 50°, 60° and 140°, both signs. Apart from the model,
+                               checks that every one leaves wrong decisions, that each lies
+                               within 2 symbols of a step flag, and that no step flag lies in
+                               the 8 symbols before an excursion. Requires a 1-symbol run at
+                               its limit
+three-symbol runs at 14 dB     14 dB, N = 4, after 600 blocks: eight returning excursions of
+                               3 symbols at 60° and 120° (30° from a quarter turn), both
+                               signs. Apart from the model, checks that every wrong decision
+                               lies within 2 symbols of a step flag
 slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
                                from the previous block, and π/2 jumps on input block boundaries
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with
@@ -844,14 +947,12 @@ part of CI, because its simulator build takes 10 to 20 minutes.
 Run                             Tests  Passed  Line and branch coverage of the unit
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
-test-cpe-reduced (9 lanes)      14     14      not measured since the doubt flags
-test-cpe-full (65 lanes)        12     12      not run with the noise-scaled limit
-                                               or the lean rule
-three tests (65 lanes)          3      3       not measured
+test-cpe-reduced (9 lanes)      16     16      not measured since the doubt flags
+test-cpe-full (65 lanes)        16     not run not run with the lean rule of runs of 1
+                                               to 4 symbols
 =============================== ====== ======= =====================================
 
-The three tests run on the 65-lane build with the lean rule are short excursions, reset under traffic
-and doubt flags.
+The 9-lane run takes 105 µs of simulated time on seed 1.
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not
 run yet: the formal proof of the cell, synthesis and timing of the unit.

@@ -20,8 +20,10 @@ A burst is flagged when a flag lies within 12 symbols of it, and slips when the 
 it differs from the one before.
 
 With --short it measures the lean rule alone: the share of symbols that the span rule erases with and
-without its flags, and the returning excursions of 1 to 8 symbols it catches on a clean link and at 14 dB.
-Such an excursion is caught when every wrong decision around it lies within 2 symbols of a step flag.
+without its flags, and the returning excursions of 1 to 6 symbols it catches on a clean link and at 14 dB.
+These excursions go through root-raised-cosine shaping and matched filtering, so the symbols at their
+edges are turned only in part. Such an excursion is caught when every wrong decision around it lies within
+2 symbols of a step flag, or, when the estimate keeps another quadrant after it, when it carries a flag.
 """
 
 import argparse
@@ -38,19 +40,25 @@ SIZES = (3, 10, 25, 40, 45, 50, 60, 65, 70, 90, 110, 135, 160, 180)
 LENGTHS = (2, 3, 5, 8, 12, 19)
 SPACING = 800
 HARMFUL = 3
-SHORT_SIZES = (40, 50, 60, 65, 140)
-SHORT_LENGTHS = (1, 2, 3, 4, 6, 8)
+SHORT_SIZES = (40, 50, 60, 65, 120, 140, 150)
+SHORT_LENGTHS = (1, 2, 3, 4, 5, 6)
+ROLL_OFF = 0.2
+SHAPING_POINTS = 8
+SHAPING_SPAN = 32
 SHORT_LEAD = 3000
 SHORT_SPACING = 300
 
 
-def estimator(snr_db, window, lanes, phases, rng, bursts=()):
-    """X polarization of the model over a carrier phase track: f, n_j, both flags, step flags, quadrant offset."""
+def estimator(snr_db, window, lanes, phases, rng, bursts=(), turn=None):
+    """X polarization of the model over a carrier phase track: f, n_j, both flags, step flags, quadrant offset.
+    turn multiplies every symbol of both polarizations, for excursions through the pulse shaping."""
     model = CpeModel(lanes)
     sigma = 0.0 if snr_db is None else 256 / np.sqrt(2 * 10 ** (snr_db / 10))
     blocks = len(phases) // lanes
     quadrant = rng.integers(0, 4, (2, blocks * lanes))
     z = 256 * np.exp(1j * (np.pi / 4 + quadrant * np.pi / 2 + phases[:blocks * lanes]))
+    if turn is not None:
+        z *= turn[:blocks * lanes]
     z += sigma * (rng.normal(size=z.shape) + 1j * rng.normal(size=z.shape))
     flags = np.zeros((2, blocks * lanes), dtype=np.int64)
     for start, length in bursts:
@@ -60,6 +68,7 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=()):
         flags[:, start:start + length] |= SAT
     data = np.clip(np.stack([np.round(z.real), np.round(z.imag)], -1).astype(np.int64), -512, 511)
     fields = {"f": [], "nj": [], "doubt": [], "step": [], "step_rule": [], "lean": [], "decision": []}
+    both = {"step": [], "decision": []}
     limits = []
     lean_limits = []
     for number in range(blocks):
@@ -68,8 +77,10 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=()):
                              window)
         for name, values in fields.items():
             values.append(result[name][0])
+        for name, values in both.items():
+            values.append(np.array(result[name]))
         limits.append(int(model.limit[0]))
-        lean_limits.append(int(model.lean_limit[0]))
+        lean_limits.append(model.lean_limit.copy())
     # output lane i carries the input symbol LAG symbols earlier
     out = {name: np.concatenate(values)[LAG:] for name, values in fields.items()}
     # the first tables keep to the step and excursion rules, the lean rule is measured on its own
@@ -78,6 +89,10 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=()):
     out["limit"] = np.array(limits)
     out["lean_limit"] = np.array(lean_limits)
     out["offset"] = (out["decision"] - quadrant[0][:len(out["decision"])]) % 4
+    both_step = np.concatenate(both["step"], axis=1)[:, LAG:]
+    both_decision = np.concatenate(both["decision"], axis=1)[:, LAG:]
+    out["both_step"] = both_step
+    out["both_offset"] = (both_decision - quadrant[:, :both_decision.shape[1]]) % 4
     return out
 
 
@@ -114,7 +129,7 @@ def clean_link(snr_db, window, blocks, lanes, seed, linewidth, lean_cost=False):
 
     limit = np.median(out["limit"][len(out["limit"]) // 4:]) * 90 / 512
     if lean_cost:
-        lean_limit = np.median(out["lean_limit"][len(out["lean_limit"]) // 4:])
+        lean_limit = np.median(out["lean_limit"][len(out["lean_limit"]) // 4:], axis=0)
         return span_share(out["all_doubt"][SETTLE:], count), span_share(doubt, count), lean_limit
     return (share(step), share(doubt), span_share(doubt, count), whole_share(doubt, step, count), len(slips), caught,
             caught_both, len(step), limit)
@@ -191,8 +206,40 @@ def clipped_bursts(snr_db, window, lanes, seed, linewidth, blocks):
     return table
 
 
+def rrc(points, roll_off=ROLL_OFF, span=SHAPING_SPAN):
+    """Root-raised-cosine taps over span symbols, unit energy."""
+    t = np.arange(-span * points // 2, span * points // 2 + 1) / points
+    near_pole = np.abs(np.abs(4 * roll_off * t) - 1) < 1e-9
+    t_safe = np.where((np.abs(t) < 1e-12) | near_pole, 0.1234, t)
+    taps = (np.sin(np.pi * t_safe * (1 - roll_off)) + 4 * roll_off * t_safe * np.cos(np.pi * t_safe * (1 + roll_off))) / (
+        np.pi * t_safe * (1 - (4 * roll_off * t_safe) ** 2))
+    taps = np.where(np.abs(t) < 1e-12, 1 - roll_off + 4 * roll_off / np.pi, taps)
+    pole = roll_off / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * roll_off))
+                                    + (1 - 2 / np.pi) * np.cos(np.pi / (4 * roll_off)))
+    taps = np.where(near_pole, pole, taps)
+    return taps / np.sqrt(np.sum(taps ** 2))
+
+
+def shaped_turn(count, events, rng):
+    """Factor by which excursions (start, length, radians) turn each symbol after transmit shaping and the
+    matched filter. Each excursion steps at the start of its first symbol's period and back at the start of
+    the period after its last symbol, so its edge symbols are turned in part and its neighbours a little."""
+    symbols = np.exp(1j * (np.pi / 4 + rng.integers(0, 4, count) * np.pi / 2))
+    taps = rrc(SHAPING_POINTS)
+    upsampled = np.zeros(count * SHAPING_POINTS, dtype=complex)
+    upsampled[::SHAPING_POINTS] = symbols
+    sent = np.convolve(upsampled, taps, mode="same")
+    phase = np.zeros(count * SHAPING_POINTS)
+    half = SHAPING_POINTS // 2
+    for start, length, angle in events:
+        phase[start * SHAPING_POINTS - half:(start + length) * SHAPING_POINTS - half] += angle
+    received = np.convolve(sent * np.exp(1j * phase), taps, mode="same")[::SHAPING_POINTS]
+    return received / symbols
+
+
 def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
-    """Catch table of returning excursions of SHORT_LENGTHS symbols, after a lead that settles both levels."""
+    """Catch table of returning excursions of SHORT_LENGTHS symbols through the pulse shaping, after a lead
+    that settles the levels, on both polarizations."""
     rng = np.random.default_rng(seed)
     events = [(size, length, sign) for size in SHORT_SIZES for length in SHORT_LENGTHS for sign in (1, -1)] * repeats
     rng.shuffle(events)
@@ -200,30 +247,40 @@ def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
     phases = wiener(rng, count, linewidth)
     starts = []
     for number, (size, length, sign) in enumerate(events):
-        start = SHORT_LEAD + SHORT_SPACING * number + int(rng.integers(0, 40))
-        phases[start:start + length] += sign * np.radians(size)
-        starts.append(start)
-    out = estimator(snr_db, window, lanes, phases, rng)
+        starts.append(SHORT_LEAD + SHORT_SPACING * number + int(rng.integers(0, 40)))
+    turn = shaped_turn(count, [(start, length, sign * np.radians(size))
+                               for (size, length, sign), start in zip(events, starts)], rng)
+    out = estimator(snr_db, window, lanes, phases, rng, turn=turn)
     table = {(size, length): [0, 0] for size in SHORT_SIZES for length in SHORT_LENGTHS}
+    offset, step = out["both_offset"], out["both_step"]
     for (size, length, _), start in zip(events, starts):
-        held = np.bincount(out["offset"][start - 60:start - 10], minlength=4).argmax()
-        wrong = np.flatnonzero(out["offset"][start - 10:start + length + 20] != held) + start - 10
-        if not len(wrong):
-            continue
-        flagged = np.flatnonzero(out["all_step"][start - 12:start + length + 24]) + start - 12
+        harmful = False
+        caught = True
+        for pol in range(2):
+            held = np.bincount(offset[pol, start - 60:start - 10], minlength=4).argmax()
+            after = np.bincount(offset[pol, start + length + 20:start + length + 40], minlength=4).argmax()
+            wrong = np.flatnonzero(offset[pol, start - 10:start + length + 20] != held) + start - 10
+            if after != held:
+                harmful = True
+                caught &= bool(step[pol, start - 2:start + length + 20].any())
+                continue
+            if len(wrong):
+                harmful = True
+                flagged = np.flatnonzero(step[pol, start - 12:start + length + 24]) + start - 12
+                caught &= all(np.abs(flagged - symbol).min(initial=99) <= GUARD for symbol in wrong)
         row = table[(size, length)]
-        row[0] += 1
-        row[1] += all(np.abs(flagged - symbol).min(initial=99) <= GUARD for symbol in wrong)
+        row[0] += harmful
+        row[1] += harmful and caught
     return table
 
 
 def lean_rule(args):
-    print(f"{'Es/N0':>8} {'N':>3} {'span':>8} {'without lean':>13} {'lean adds':>10} {'lean limit':>11}")
+    print(f"{'Es/N0':>8} {'N':>3} {'span':>8} {'without lean':>13} {'lean adds':>10} {'limits T1 to T4':>22}")
     for snr_db in (9.8, 10.2, 10.5, 14.0):
         for window in (4, 8):
             span, without, limit = clean_link(snr_db, window, args.blocks, args.lanes, args.seed, args.linewidth, True)
             print(f"{snr_db:>6.1f}dB {window:>3} {100 * span:>7.3f}% {100 * without:>12.3f}% "
-                  f"{100 * (span - without):>9.3f}% {limit:>11.0f}")
+                  f"{100 * (span - without):>9.3f}% {' '.join(f'{value:>5.0f}' for value in limit):>22}")
     for snr_db, name in ((None, "clean link"), (14.0, "14 dB")):
         for window in (2, 4, 8):
             print()
