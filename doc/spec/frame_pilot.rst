@@ -531,14 +531,27 @@ the case of event 616, where only one output changes.
 
 A carrier jump right at pilot j can leave that pilot reading between the two corrections. When both
 outputs read it more than 45° toward the slip, both confirm it from pilot j, and pilot j is written as
-disagreeing on an output where it is not strong. A slot that disagrees on at least one output, where
-both outputs change their correction at that pilot by the same m and keep it at the next one, is
-taken as such a jump, and its disagreement is not held against the interval after it, which the new
-correction puts right. The change still erases the interval before it. For example, a -90° jump at
-pilot 34 read at -50° on both outputs, or at -70° on X and -60° on Y, erases interval 33 only. A
-jump later in interval j reaches this pattern only when noise moves pilot j more than 45° toward it
-on both outputs at once, less than once in 10^6 jumps at the SNR of BER 10^-3. A pilot read less than
-45° toward the slip on either output keeps both of its intervals erased (see the limits).
+disagreeing on an output where it is not strong. A slot is taken as such a jump when all of these
+hold:
+
+* it disagrees on at least one output
+* both outputs change their correction at that pilot by the same quarter turn m (1 or 3 in QPSK, 2
+  in BPSK), and neither changes it at the next pilot
+* the pilot's hard offset h in the slot is 0 or m on both outputs, so it reads between the two
+  corrections
+
+Its disagreement is then not held against the interval after it, which the new correction puts
+right. The change still erases the interval before it. For example, a -90° jump at pilot 34 read at
+-50° on both outputs, or at -70° on X and -60° on Y, erases interval 33 only. A jump later in
+interval j reaches this pattern only when noise moves pilot j more than 45° toward it on both
+outputs at once, less than once in 10^6 jumps at the SNR of BER 10^-3.
+
+Any other offset means that the carrier turned again after the pilot. For example, +90° jumps at
+offset 10 of interval 112 and at offset 22 of interval 113 make pilot 113 read h = 1 and pilots 114
+to 116 h = 2 on both outputs, so both confirm a half turn from pilot 113. Interval 113 needs
+correction c + 1 up to offset 21 and c + 2 after it, so pilot 113's disagreement must erase it, and
+intervals 112 and 113 leave erased, one for each jump. A pilot read less than 45° toward the slip on
+either output keeps both of its intervals erased (see the limits).
 
 The rules of this section as they stand (the moved bit, mixed pilots with the other output's
 support, and a jump on a pilot) add nothing measurable on a clean link. At 10.5 dB and N = 4
@@ -724,7 +737,9 @@ Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| 
                                           (``MOVED_LIMIT``), fold to signed 8 bits
 Mixed pilot                               ``|fold(e)| >= 96`` (``MIXED_LIMIT``)
 Pilot read between corrections            disagreeing on an output, both outputs changing by
-                                          the same m at it and not at the next pilot
+                                          the same quarter turn m at it and not at the next
+                                          pilot, h = 0 or m on both
+Quarter turn                              m = 1 or 3 in QPSK, m = 2 in BPSK
 Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and
                                           changes of correction, from either polarization,
                                           and a doubt flag of one output that the other
@@ -949,6 +964,9 @@ Test                                What it checks
 ``test_jump_on_pilot``              -90° jumps at pilots 34 and 50, read at -50° on both outputs and
                                     at -70° with -60°: both outputs confirm from the pilot, and only
                                     the interval before it is erased
+``test_quarter_turns_consecutive_`` Two quarter turns on both polarizations in intervals k and
+``intervals``                       k + 1, at offsets 6 to 26, of equal and of opposite signs:
+                                    intervals k and k + 1 erased on both outputs, none rotated
 ``test_polarization_step_mixed_``   A 45° step at offset 16 of interval 91 flagged on output 0 only,
 ``pilot``                           output 1 reading pilot 92 40° off in the right quadrant:
                                     interval 91 erased on both outputs, in absolute and in
@@ -996,7 +1014,8 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 54 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 55 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
-rules. The full build was not run with these rules.
+rules. ``test_quarter_turns_consecutive_intervals`` fails without the conditions on a quarter turn
+and on the pilot's hard offset. The full build was not run with these rules.

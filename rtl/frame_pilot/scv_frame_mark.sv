@@ -23,6 +23,7 @@ module scv_frame_mark
     input logic [POLS-1:0][LANES-1:0] in_low_power,
     input logic [POLS-1:0][LANES-1:0] in_doubt,
     input logic diff_decode,
+    input logic bpsk,
     input logic hold,
     input logic [REACH_W-1:0] reach,
 
@@ -35,6 +36,7 @@ module scv_frame_mark
     input logic [SLOTS-1:0][POLS-1:0] table_disagree,
     input logic [SLOTS-1:0][POLS-1:0] table_weak,
     input logic [SLOTS-1:0][POLS-1:0] table_suspect,
+    input logic [SLOTS-1:0][POLS-1:0][1:0] table_offset,
     input logic [SLOTS-1:0][POLS-1:0] table_doubt,
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last,
@@ -174,22 +176,25 @@ module scv_frame_mark
   end
 
   // A pilot can read between two corrections when the carrier turns right at it. When both outputs
-  // confirm the same slip from that pilot, its disagreement is not kept against the interval after
-  // it, which the new correction already puts right. A pilot read back toward the old correction
-  // and confirmed a pilot later is kept against both sides, because a jump earlier in the interval
-  // before looks the same.
+  // confirm the same quarter turn from that pilot and read it at offset 0 or at the slip, its
+  // disagreement is not kept against the interval after it, which the new correction already puts
+  // right. Any other offset means the carrier turned again after the pilot, as two quarter turns in
+  // consecutive intervals do, so the interval after it stays erased.
   logic [SLOTS-1:0][POLS-1:0][1:0] slot_turn;
+  logic [SLOTS-1:0][POLS-1:0] slot_between;
   logic [SLOTS-1:0] slot_first_joint;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       for (int p = 0; p < POLS; p++) begin
         slot_turn[s][p] = table_correction[s][p] - table_correction[(s+SLOTS-1)%SLOTS][p];
+        slot_between[s][p] = table_offset[s][p] == 2'd0 || table_offset[s][p] == slot_turn[s][p];
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
       slot_first_joint[s] = |table_disagree[s] && slot_turn[s][POL_X] == slot_turn[s][POL_Y]
-          && slot_turn[s][POL_X] != 2'd0 && slot_turn[(s+1)%SLOTS] == '0;
+          && (bpsk ? slot_turn[s][POL_X] == 2'd2 : slot_turn[s][POL_X][0]) && &slot_between[s]
+          && slot_turn[(s+1)%SLOTS] == '0;
     end
   end
 

@@ -234,6 +234,10 @@ class FrameModel:
         both = self.offsets[(pilot + 1) % SLOTS][1 - p] == offset
         return offset != 0 and abs(errors[c]) <= STRONG_LIMIT and not repeated and not both
 
+    def quarter(self, m):
+        """A quarter turn of the modulation: 1 or 3 in QPSK, 2 in BPSK."""
+        return m == 2 if self.bpsk else m in (1, 3)
+
     def mark_leaning(self, p, m):
         """A slip m confirmed from the first pilot of the window also makes the pilot before it disagree
         when that pilot's error against its final correction leans toward m."""
@@ -529,12 +533,14 @@ class FrameModel:
         return self.changes(slot, pol) and not self.step_between(slot, pol, before, on_pilot)
 
     def first_joint(self, slot):
-        """A slot's pilot disagrees on an output, and both outputs change their correction at it by the same
-        slip and keep it at the next pilot."""
+        """A slot's pilot disagrees on an output, both outputs change their correction at it by the same
+        quarter turn m and keep it at the next pilot, and the pilot's hard offset is 0 or m on both."""
         entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
         at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
         next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
-        return (any(entries[1][q][1] for q in range(2)) and at[0] == at[1] != 0 and next_ == [0, 0])
+        between = all(self.offsets[slot % SLOTS][q] in (0, at[0]) for q in range(2))
+        return (any(entries[1][q][1] for q in range(2)) and at[0] == at[1] and self.quarter(at[0]) and between
+                and next_ == [0, 0])
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""

@@ -754,6 +754,28 @@ async def test_jump_on_pilot(dut):
 
 
 @cocotb.test()
+async def test_quarter_turns_consecutive_intervals(dut):
+    """Two one-way quarter turns on both polarizations in consecutive intervals k and k + 1, at offsets 6
+    to 26, no flag: +90 then +90 degrees in intervals 112 and 113 and -90 then -90 in intervals 20 and
+    21, where pilot k + 1 reads offset 1 (or 3) and the pilots after it offset 2, so both outputs confirm
+    a half turn from pilot k + 1, which disagrees. +90 then -90 in intervals 50 and 51 and -90 then +90
+    in 80 and 81 confirm nothing. Each pair erases intervals k and k + 1 on both outputs, no more, and
+    leaves no rotated symbol."""
+    start = FRAME_LEN - 300
+    pairs = [(20, 6, -90, 26, -90), (50, 26, 90, 6, -90), (80, 16, -90, 12, 90), (112, 10, 90, 22, 90)]
+    jumps = []
+    for k, first, first_angle, second, second_angle in pairs:
+        for r in range(2):
+            jumps.append((symbol_of(start, 1, pilot_symbol(k) + first), r, math.radians(first_angle)))
+            jumps.append((symbol_of(start, 1, pilot_symbol(k + 1) + second), r, math.radians(second_angle)))
+    bench, stream, model, outputs, expected = await scenario(dut, 43, frames=2.4, start=start, jumps=jumps)
+    assert not stream.doubt.any()
+    assert sorted(model.decisions) == sorted((r, k, 2) for r in range(2) for k in (21, 113)), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, k + d) for k, *_ in pairs for d in range(2)}, p
+
+
+@cocotb.test()
 async def test_polarization_step_mixed_pilot(dut):
     """A 45 degree polarization step at offset 16 of interval 91. Output 0's estimator flags the step,
     while output 1 has no flag in interval 91 and reads pilots 92 and 93 in the right quadrant, pilot 92
