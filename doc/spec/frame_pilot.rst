@@ -201,8 +201,22 @@ by the training word, where the pilot before the first pending pilot is checked,
 none is pending. The training word itself never leans, so a window opened at pilot 0 marks nothing.
 A pilot that was not judged clears the candidate, since it already disagrees.
 
+A carrier jump on the symbol of pilot j - 1 itself gives the same pilots. Pilot j - 1 reads between
+the two corrections, less than 45° toward the slip, and the pilots after it read the slip. The data
+before pilot j - 1 are then right with the old correction, and erasing the interval after it is
+enough. So a leaning pilot is not rewritten, on either output, when both outputs confirm the same
+quarter turn m (1 or 3 in QPSK, 2 in BPSK) from the same pilot j, or from the same pending pilot by
+the training word, and pilot j - 1 holds h = 0 in its slot on both outputs. For example, a +90° jump
+on pilot 30 that both outputs read at 35° is confirmed from pilot 31 on both. Pilot 30 stays
+agreeing, and only interval 30 is erased, by the change of correction. The rewrite stays in every
+other case: a slip confirmed on one output only (an estimator slip), different slips or different
+first pilots on the two outputs, or h not 0 on either output. The first example on both outputs at
+once, a carrier jump early in interval 30 whose pilot 31 noise reads back below 45° on both, is then
+taken as a jump on pilot 31 and leaves offsets 11 to 31 of interval 30 rotated (see the limits).
+
 By the design review's estimate, a clean pilot j - 1 leans 22.5° toward the slip in about 4% of
-confirmed slips, and then costs one interval more.
+confirmed slips. That costs one interval more for a slip on one output, but nothing for a carrier
+jump that both outputs confirm from the same pilot.
 
 The opposite case is a first pilot j that noise moves toward a slip that happens only later in
 interval j. For example, pilot 16 reads 55° off where the carrier turns at offset 27 of interval 16.
@@ -277,7 +291,9 @@ in a window closed by a hit with o = c           h = 0 agreeing, otherwise as th
 in a window closed by a hit with o != c          as in a confirmed window with m = o - c
 in a window closed by a missed word              disagreeing if h is not 0
 pilot before a window, leaning toward its slip   disagreeing (rewritten when the window is
-                                                 confirmed)
+                                                 confirmed), unless both outputs confirm the
+                                                 same quarter turn from the same pilot and the
+                                                 pilot has h = 0 on both
 not judged                                       disagreeing
 ================================================ =============================================
 
@@ -551,7 +567,8 @@ offset 10 of interval 112 and at offset 22 of interval 113 make pilot 113 read h
 to 116 h = 2 on both outputs, so both confirm a half turn from pilot 113. Interval 113 needs
 correction c + 1 up to offset 21 and c + 2 after it, so pilot 113's disagreement must erase it, and
 intervals 112 and 113 leave erased, one for each jump. A pilot read less than 45° toward the slip on
-either output keeps both of its intervals erased (see the limits).
+both outputs is covered by the leaning-pilot rule (see the slip decision), and one read past 45° on
+one output and below it on the other keeps both of its intervals erased (see the limits).
 
 The rules of this section as they stand (the moved bit, mixed pilots with the other output's
 support, and a jump on a pilot) add nothing measurable on a clean link. At 10.5 dB and N = 4
@@ -559,7 +576,8 @@ support, and a jump on a pilot) add nothing measurable on a clean link. At 10.5 
 and 0.531% of the payload of X and Y, the same as without them. In the same run's
 ``slip_containment`` (40 events, each output counted alone), 7 of the 20 one-way jumps and estimator
 slips still corrupted two intervals of an output, against 9 without these rules, and no one-way event
-left a wrong symbol unerased.
+left a wrong symbol unerased. These runs were made before the quarter-turn and offset conditions of
+the jump on a pilot and the leaning pilot that is kept agreeing, and were not repeated with them.
 
 The training word takes both slot 63 and slot 0, so the rule reads across the frame edges as follows:
 
@@ -722,6 +740,8 @@ Tie between slips                         lowest m
 Strong pilot                              ``|e(c)| > 192`` (67.5°)
 Pilot before a window leans toward m      e >= 64 (m = 1), e <= -64 (m = 3), ``|e| >= 64``
                                           (m = 2), against its final correction
+Leaning pilot kept agreeing               both outputs confirm the same quarter turn from
+                                          the same pilot, h = 0 on both
 First pilot of a confirmed window         disagrees unless strong against the old correction
 Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
                                           unexplained
@@ -802,13 +822,11 @@ Limits and known issues
   symbol pairs of a random pilot, a mixed output's pilot reads mixed in 9 of 16 cases, so about one
   step in five that the other output does not flag soon after still leaves the step's interval
   unerased (not measured). Interval 125 takes no help from this rule.
-* A quarter turn right at a pilot that either output reads less than 45° toward the slip is confirmed
-  a pilot later on that output, and both intervals around the pilot are erased on both outputs. No
-  symbol leaves wrong. The unit cannot tell it from a jump at offset 8 of the interval before whose
-  pilot noise reads back below 45° on both outputs, which must erase that interval
-  (``test_top_slips.slip_next_pilot_reads_back``), so this is a limit of the frame format. It happens
-  when the pilot's sample straddles the jump, that is for a jump within about half a symbol of the
-  pilot's centre. Its rate at the top level was not measured on this design.
+* A quarter turn right at a pilot that one output reads more than 45° toward the slip and the other
+  less is confirmed from that pilot on the first output and from the next one on the other. Both
+  intervals around the pilot are then erased on both outputs, by the two changes of correction. No
+  symbol leaves wrong. It needs a jump within about half a symbol of the pilot's centre and reads
+  near 45° on both outputs, and its rate at the top level was not measured.
 * A pilot that noise pushes 45° toward a jump later in its interval on both outputs at once is taken
   as a jump on that pilot, and the symbols of that interval before the jump leave rotated. It takes
   two pilot errors of about 45° in the same event.
@@ -853,11 +871,16 @@ Limits and known issues
   that pilot, on both polarizations. The pilot then disagrees unless it is weak on one polarization
   (about 3.5% at the SNR of BER 10^-3) and noise also moves it back to another offset on the other
   one (about 10^-3), with no doubt flag in the intervals around it.
-* A one-way quarter-turn slip whose next pilot is read back so far that it leans less than 22.5°
-  toward the slip, or away from it, still leaves the symbols of its interval after the flagged span
-  rotated, when the slip is on one polarization alone or the pilot reads back on both. After a
-  carrier jump the other output's change of correction covers it. The read-back itself happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3, and
-  how many of those stay below the lean limit was not measured.
+* A one-way quarter-turn slip whose next pilot noise reads back below 45° leaves the symbols of its
+  interval after the jump (after the flagged span) rotated in two cases. One is a slip on one
+  polarization alone (an estimator slip) whose pilot leans less than 22.5° toward it, or away from it.
+  The other is a carrier jump whose pilot reads back on both outputs at once, at any lean, because the
+  unit cannot tell it from a quarter turn on that pilot, which the leaning-pilot rule keeps to one
+  interval. A carrier jump whose pilot reads back on one output only is covered by the other output's
+  change of correction. The read-back happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3,
+  so on both outputs at once to about one jump in 10^6, the same coincidence as a pilot pushed 45°
+  toward a later jump on both outputs (above). How many single read-backs stay below the lean limit
+  was not measured.
 * The fade hold needs a ``low_power`` flag. A change of polarization without any low-power block is
   left to the suspect state as before.
 * A quarter-turn slip is estimated to miss its first window about once in a thousand at a BER of
@@ -865,10 +888,8 @@ Limits and known issues
 * In the full build the chain takes the training word and up to three pilots in one cycle, and each
   step can decide four pilots, so the logic of one block holds 15 pushes into the lock-quality
   history one behind the other. Synthesis of the unit at full size (``make synth-unit
-  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 86 ps to spare by the layout estimate. The
-  latest paths still run through the chain, from the lost flag of one polarization, which ends the
-  lock, into the lost flag of the other (46 cells), and from the lock state into the suspect bits of
-  the slot table. The unit missed by 439 ps before three changes that leave every output as it was.
+  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 69 ps to spare by the layout estimate. The
+  latest paths run through the chain, from the lock state into the suspect bits of the slot table. The unit missed by 439 ps before three changes that leave every output as it was.
   The unexplained count and the count of pilots since a fade are kept as thermometer codes, so that
   a push shifts them by one place instead of passing an adder. A window that slides finds its next
   offset pilot by a priority rather than one pilot after the other. The registers that the chain
@@ -876,9 +897,11 @@ Limits and known issues
   and the pilot checker's outputs) are reset, although they hold data. Synthesis keeps what the
   logic does with a register that leaves reset unknown, and with those registers unreset the chain
   came out about 500 ps slower. With the resets alone the unit missed by 402 ps, and with the chain
-  changes alone by 526 ps. The reduced build meets the clock with 6 ps to spare (``make synth-unit
+  changes alone by 526 ps. The reduced build meets the clock with 63 ps to spare (``make synth-unit
   UNIT=frame_pilot BUILD=reduced``) on a path from the delay line into the output marking, and its
-  chain into the slot table is 105 ps short before repair.
+  chain into the slot table is 60 ps short before repair. The rule that keeps a leaning pilot adds a
+  compare of the two polarizations' slips to the chain's path into the class bits of the slot table.
+  Unit synthesis moves by a few tens of picoseconds between netlists that differ this little.
 
 Verification
 ------------
@@ -986,12 +1009,18 @@ Test                                What it checks
 ``test_noise_on_second_pilot``      Noise on pilot i + 1 of a true slip
 ``test_window_slides``              An isolated error opens a window that slides to a slip
 ``test_slip_at_frame_end``          Slips in intervals 122, 124 and 125 decided by the training word
-``test_slip_read_back``             Quarter turns at offset 8 whose next pilot reads back to 35°: the
-                                    leaning pilot disagrees, two intervals erased, none rotated
+``test_slip_read_back``             Quarter turns on one polarization at offset 8 whose next pilot
+                                    reads back to 35°: the leaning pilot disagrees, two intervals
+                                    erased, none rotated
 ``test_read_back_frame_end``        Read-back slips in intervals 121 and 122, decided by the next
                                     training word within the delay line
 ``test_lean_limit``                 Leans of 63, 64 and 65 units toward quarter turns of both
                                     signs, and 65 away
+``test_quarter_turn_at_pilot``      Quarter turns on pilots 30, 60 and 125 and on pilot 123 of the
+                                    next frame, read 25° to 40° toward the slip on both outputs
+                                    and confirmed by the next pilot or the training word: only the
+                                    interval after the pilot erased. A turn on pilot 90 read at 35°
+                                    and 50° erases intervals 89 and 90
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots,
                                     and the other output loses the same intervals
 ``test_polarization_step_other_``   A 45° step at offset 16 of interval 60, with output 0 right at
@@ -1014,8 +1043,10 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 55 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 56 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
-rules. ``test_quarter_turns_consecutive_intervals`` fails without the conditions on a quarter turn
-and on the pilot's hard offset. The full build was not run with these rules.
+rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
+the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset. The full
+build ends with 55 passed, the same known failure and ``test_doubt_flags``, whose stream ends before
+interval 125 of its frame leaves the longer delay line.

@@ -167,6 +167,11 @@ module scv_frame_sync
     endcase
   endfunction
 
+  // A quarter turn of the modulation: 1 or 3 in QPSK, 2 in BPSK
+  function automatic logic quarter(input logic [1:0] m, input logic bpsk_mode);
+    return bpsk_mode ? m == 2'd2 : m[0];
+  endfunction
+
   // Training word and pilot steps of one block
   always_comb begin
     logic here;
@@ -182,6 +187,12 @@ module scv_frame_sync
     logic [4:0] first_lane;
     logic detect_start;
     logic excused_now;
+    logic [POLS-1:0] word_leaning;
+    logic [POLS-1:0][1:0] word_slip;
+    logic [POLS-1:0][1:0] word_pending;
+    logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] pilot_leaning;
+    logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] pilot_confirmed;
+    logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] pilot_slip;
 
     state_d = state;
     misses_d = misses;
@@ -207,6 +218,12 @@ module scv_frame_sync
     stop = 1'b0;
     word_step = 1'b0;
     word_missed = 1'b0;
+    word_leaning = '0;
+    word_slip = '0;
+    word_pending = '0;
+    pilot_leaning = '0;
+    pilot_confirmed = '0;
+    pilot_slip = '0;
 
     here = here_q;
     hit = in_aligned && expect_here && hit_ahead;
@@ -380,9 +397,25 @@ module scv_frame_sync
         end
 
         // The last pilot before the first pending one, or pilot 125 when none is pending
-        if (toward(chain_d[p].before_lean, m)) begin
-          disagree_d[SLOT_W'(SLOTS-2)-SLOT_W'(pending)][p] = 1'b1;
-          weak_d[SLOT_W'(SLOTS-2)-SLOT_W'(pending)][p] = 1'b0;
+        word_leaning[p] = toward(chain_d[p].before_lean, m);
+        word_slip[p] = m;
+        word_pending[p] = pending;
+
+        // A leaning pilot is rewritten once both polarizations have taken the word. It stays
+        // agreeing when both confirm the same quarter turn from the same pilot and it reads offset 0
+        // on both, because a carrier that turns on that pilot's own symbol reads the same, and then
+        // the interval before it is right.
+        if (p == POLS - 1) begin
+          logic joint;
+          joint = quarter(word_slip[POL_X], bpsk) && word_slip[POL_X] == word_slip[POL_Y]
+              && word_pending[POL_X] == word_pending[POL_Y]
+              && table_offset[SLOT_W'(SLOTS-2)-SLOT_W'(word_pending[POL_X])] == '0;
+          for (int q = 0; q < POLS; q++) begin
+            if (word_leaning[q] && !joint) begin
+              disagree_d[SLOT_W'(SLOTS-2)-SLOT_W'(word_pending[q])][q] = 1'b1;
+              weak_d[SLOT_W'(SLOTS-2)-SLOT_W'(word_pending[q])][q] = 1'b0;
+            end
+          end
         end
         chain_d[p].before_lean = '0;
         chain_d[p].correction = word_missed ? c : word_offset[p];
@@ -482,6 +515,8 @@ module scv_frame_sync
                   m = slot_slip[p][s][c];
                   slip_d = 1'b1;
                   write_before = toward(chain_d[p].before_lean, m);
+                  pilot_confirmed[p][s] = 1'b1;
+                  pilot_slip[p][s] = m;
                   for (int k = 0; k < SLIP_WINDOW; k++) begin
                     chain_d[p] = push(chain_d[p], window[k] != m, 1'b0, window_excused[k]);
                   end
@@ -539,10 +574,21 @@ module scv_frame_sync
             end
           end
 
-          // A pilot before the window that leans toward the confirmed slip disagrees after all
-          if (write_before) begin
-            disagree_d[slot-SLOT_W'(SLIP_WINDOW)][p] = 1'b1;
-            weak_d[slot-SLOT_W'(SLIP_WINDOW)][p] = 1'b0;
+          // A pilot before the window that leans toward the confirmed slip disagrees after all, with
+          // the same exception as at the training word once both polarizations have taken the pilot
+          pilot_leaning[p][s] = write_before;
+          if (p == POLS - 1) begin
+            logic joint;
+            joint = pilot_confirmed[POL_X][s] && pilot_confirmed[POL_Y][s]
+                && pilot_slip[POL_X][s] == pilot_slip[POL_Y][s]
+                && quarter(pilot_slip[POL_X][s], bpsk)
+                && table_offset[slot-SLOT_W'(SLIP_WINDOW)] == '0;
+            for (int q = 0; q < POLS; q++) begin
+              if (pilot_leaning[q][s] && !joint) begin
+                disagree_d[slot-SLOT_W'(SLIP_WINDOW)][q] = 1'b1;
+                weak_d[slot-SLOT_W'(SLIP_WINDOW)][q] = 1'b0;
+              end
+            end
           end
         end
       end

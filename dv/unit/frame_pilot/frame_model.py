@@ -184,6 +184,9 @@ class FrameModel:
         # per output polarization, whether the pilot reads far from every quarter turn
         self.mixed = [[False, False] for _ in range(SLOTS)]
         self.fades = 0
+        # slips confirmed, and leaning pilots before them, in the pilot or word step being taken
+        self.confirmed = []
+        self.leaning = []
         self.history = np.zeros((2, TRAIN_LEN - 1), dtype=np.int64)
         # output side
         self.active = False
@@ -238,13 +241,25 @@ class FrameModel:
         """A quarter turn of the modulation: 1 or 3 in QPSK, 2 in BPSK."""
         return m == 2 if self.bpsk else m in (1, 3)
 
-    def mark_leaning(self, p, m):
-        """A slip m confirmed from the first pilot of the window also makes the pilot before it disagree
-        when that pilot's error against its final correction leans toward m."""
+    def note_leaning(self, p, m, first):
+        """A slip m confirmed from pilot `first` (126 for the training word) is noted, with the pilot
+        before the window when its error against its final correction leans toward m."""
         chain = self.chains[p]
+        self.confirmed.append((p, first, m))
         if chain.before is not None and leans(chain.before[1], m):
-            self.table[(chain.before[0] + 1) % SLOTS][p][1] = 1
-            self.table[(chain.before[0] + 1) % SLOTS][p][3] = 0
+            self.leaning.append((p, first, m, (chain.before[0] + 1) % SLOTS))
+
+    def mark_leaning(self):
+        """After both polarizations took the same pilot or training word, a leaning pilot disagrees, unless
+        both confirmed the same quarter turn from the same pilot and the pilot before reads offset 0 on both."""
+        for p, first, m, slot in self.leaning:
+            joint = (self.quarter(m) and (1 - p, first, m) in self.confirmed
+                     and all(self.offsets[first % SLOTS][q] == 0 for q in range(2)))
+            if not joint:
+                self.table[slot][p][1] = 1
+                self.table[slot][p][3] = 0
+        self.confirmed = []
+        self.leaning = []
 
     def decided(self, p, pilot, errors):
         """Pilot decided in its final correction, the candidate before a later window."""
@@ -258,8 +273,9 @@ class FrameModel:
         new = (c + m) % 4
         if m:
             self.slips_block = True
-            self.decisions.append((p, chain.window[0][0] if chain.window else PILOTS, int(m)))
-            self.mark_leaning(p, m)
+            first = chain.window[0][0] if chain.window else PILOTS
+            self.decisions.append((p, first, int(m)))
+            self.note_leaning(p, m, first)
         weak = [not missed and m == 0 and self.weak(p, chain.window, k, c) for k in range(len(chain.window))]
         for k, (_, offset, _, excused) in enumerate(chain.window):
             chain.push(offset != m, weak[k], excused)
@@ -280,6 +296,7 @@ class FrameModel:
             for slot in (SLOTS - 1, 0):
                 self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.marked(), 0]
             chain.before = None
+        self.mark_leaning()
 
     def step_pilot(self, p, pilot, judged, h0, errors, excused=False):
         chain = self.chains[p]
@@ -424,6 +441,7 @@ class FrameModel:
                 for p in range(2):
                     h0, errors = block["pilots"][j][p] if judged else (0, None)
                     self.step_pilot(p, pilot, judged, h0, errors, excused)
+                self.mark_leaning()
             # the fade hold ends once a step, after its slots are written
             for chain in self.chains:
                 if chain.fade and chain.since >= FADE_CLEAR and sum(chain.history[-HIST:]) == 0:

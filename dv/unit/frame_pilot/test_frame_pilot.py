@@ -1037,6 +1037,34 @@ async def test_lean_limit(dut):
 
 
 @cocotb.test()
+async def test_quarter_turn_at_pilot(dut):
+    """One-way quarter turns on both polarizations right at a pilot that both outputs read less than 45
+    degrees toward the slip, so that both confirm it from the next pilot or by the training word: +90
+    degrees at pilot 30 of frame 1 read +35 on both, -90 at pilot 60 read -40 and -25, +90 at pilot 125
+    read +30 and confirmed by the word with no pilot pending, and -90 at pilot 123 of frame 2 read -35 and
+    confirmed by the word from pilot 124. The pilot leans toward the slip but stays agreeing, and only
+    the interval after it is erased, on both outputs. A +90 turn at pilot 90 read +35 on output 0 and +50
+    on output 1 is confirmed from different pilots, so pilot 90 disagrees on both and intervals 89 and 90
+    are erased."""
+    start = FRAME_LEN - 300
+    # (frame, pilot, angle, read on output 0 and 1 in phase units, correction in force)
+    cases = [(1, 30, 90, (100, 100), 0), (1, 60, -90, (-114, -71), 1), (1, 90, 90, (100, 142), 0),
+             (1, 125, 90, (85, 85), 1), (2, 123, -90, (-100, -100), 2)]
+    jumps = []
+    exact = {}
+    for frame, k, angle, reads, correction in cases:
+        for r in range(2):
+            jumps.append((symbol_of(start, frame, pilot_symbol(k)), r, math.radians(angle)))
+            exact.update(window_errors(start, frame, r, k, (reads[r],), correction))
+    bench, stream, model, outputs, expected = await scenario(dut, 44, frames=3.4, start=start, jumps=jumps,
+                                                             exact=exact)
+    assert sorted(model.decisions) == sorted([(0, 31, 1), (1, 31, 1), (0, 61, 3), (1, 61, 3), (0, 91, 1), (1, 90, 1),
+                                              (0, 126, 1), (1, 126, 1), (0, 124, 3), (1, 124, 3)]), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 30), (1, 60), (1, 89), (1, 90), (1, 125), (2, 123)}, p
+
+
+@cocotb.test()
 async def test_suspect_exit(dut):
     """Unexplained pilots 30 and 32 start the suspect state. It holds past four agreeing pilots and ends
     once only one of the last 16 pilots is unexplained, after pilot 46. The other output loses the same
