@@ -175,6 +175,31 @@ histograms in cycle ``t + 6``.
      - ``min(r >> 2, 255)`` with ``r = |x| + |y|`` (QPSK) or ``2|x|`` (BPSK), the correlation of the
        sample with its own decision, 4 LSB per bin
 
+On a static QPSK link in lock, ``x`` and ``y`` are the decision point plus the noise of the link, so
+the correlation histogram is close to a normal distribution with mean ``2m`` and standard deviation
+``√2 m / √ρ``, where ρ is Es/N0 and ``m`` the mean folded component. The decision-directed equalizer
+minimizes the error against decision points of radius 256 LSB, which scales signal and noise
+together by ``ρ / (1 + ρ)``. With the table's gain of 127/128 this gives ``m = 179.6 ρ / (1 + ρ)``
+LSB. The width of the histogram is set by the link, so at a moderate SNR many samples lie well
+away from the peak:
+
+======== ================== ================== ======================================
+Es/N0    Mean of ``r``      Standard deviation Share within ±12 bins of the mean's bin
+======== ================== ================== ======================================
+10 dB    326.6 LSB (bin 81) 73.0 LSB           51%
+14 dB    345.5 LSB (bin 86) 48.7 LSB           70%
+18 dB    353.6 LSB (bin 88) 31.5 LSB           89%
+20 dB    355.7 LSB (bin 88) 25.1 LSB           95%
+======== ================== ================== ======================================
+
+The chain adds some noise of its own, from quantization, the equalizer and the phase estimate, so the
+histogram reads a little wider than the table. On a static link at Es/N0 from 10 to 18 dB and with at
+least 800 samples, the mean of ``r`` lies within 2% of ``2m``, and the SNR of the spread lies between
+1.5 dB below and 0.5 dB above Es/N0. We take the SNR of the spread as ``mean² / (2 (variance - 4²/12))``
+over the bin centres ``4b + 1.5``, where the last term removes the width of the bins. A histogram
+that is clearly narrower than this at a known Es/N0 is a fault, because no receiver takes out the
+noise of the link.
+
 Each bin is a 32-bit count that saturates at 2^32 - 1. A RAM word holds two neighbouring bins, bin
 ``2k`` in bits 31:0 and bin ``2k + 1`` in bits 63:32 of word ``k``, so the histograms are a
 ``scv_ram_1r1w`` of 512 × 64 and one of 128 × 64. The RMW needs a read and a write in every cycle, so
