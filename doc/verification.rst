@@ -695,6 +695,13 @@ behavioral models written from the modules' header comments.
        and ``OVERFLOW`` stays set once the logs are drained. After the link is back, the histograms after
        a clear are checked as in ``monitor_readouts``
      - ``test-top-monitor-full``
+   * - ``correlation_spread_static_link``
+     - Static link locked at 14 dB (``HISTOGRAM_SNR_DB`` picks another point from 10 to 18 dB), N = 8.
+       A clear after four frames, 2,048 cycles of fill, and all 256 correlation bins read with the link
+       running. The bins add up to a count between the ``HIST_SAMPLES`` reads before and after them, at
+       least 800 samples, and the mean and the SNR of the spread lie within the static-link bounds of the
+       monitor section, taken from the channel's Es/N0
+     - ``test-top-histogram``
    * - ``differential_two_points``
      - Differential precoding at the transmitter (``dv/model/differential.py``), ``DIFF_DECODE`` set,
        N = 8, 10.5 and 12 dB, one quarter-turn jump per frame in mid-interval. The design's BER at most
@@ -1442,6 +1449,38 @@ the fades by 1,024 blocks. In its second run ``SNR`` read 9.75 and 9.94 dB and t
 0.071 crosstalk. Both logs then read 64 entries with ``OVERFLOW`` set, but the loss-of-signal rule,
 as the test runs it on the block powers, declared only 9 of the 66 fades, so the fade check fails
 until the test's use of the rule or the design is found at fault. The run was stopped there.
+
+``make test-top-histogram`` passed on the reduced build with seed 1 at three points of
+``HISTOGRAM_SNR_DB``. Each run took about 30 s of processor time with the build in place. The
+expected figures are those of the monitor section, and the spread reads 0.2 to 0.7 dB below Es/N0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Samples
+     - Mean of ``r`` (expected)
+     - Standard deviation (channel alone)
+     - SNR of the spread
+     - Within ±12 bins of the mean's bin
+   * - 10 dB
+     - 2,203
+     - 325.8 LSB (326.6)
+     - 74.6 LSB (73.0)
+     - 9.79 dB
+     - 50.3%
+   * - 14 dB
+     - 2,225
+     - 345.7 LSB (345.5)
+     - 51.0 LSB (48.7)
+     - 13.61 dB
+     - 66.6%
+   * - 18 dB
+     - 2,220
+     - 355.0 LSB (353.6)
+     - 34.4 LSB (31.5)
+     - 17.27 dB
+     - 84.5%
 
 The BER points and the penalty were not rerun with these results.
 

@@ -342,6 +342,15 @@ test-top-modes-warm-reseed:
 test-top-monitor-full:
 	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_monitor --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
 
+# Spread of the correlation histogram on a static link at HISTOGRAM_SNR_DB (10 to 18 dB); not in CI
+HISTOGRAM_SNR_DB ?= 14
+
+.PHONY: test-top-histogram
+
+test-top-histogram:
+	SCV_HISTOGRAM_SNR_DB=$(HISTOGRAM_SNR_DB) \
+	  $(TOP_RUN) --module test_top_histogram --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
+
 # A window access in flight when rst_n falls, and the accesses in the first cycle after it, in CI
 TOP_CI_MODULES += test_top_window
 
