@@ -33,5 +33,6 @@ bind scv_cpe_lean scv_cpe_lean_cover u_lean_cover (
     .rst_n(rst_n),
     .block_valid(valid_run),
     .run_from_previous_block(|previous_rise || |previous_fall),
-    .limit_at_floor(limit_now[0] == FLOOR || limit_now[1] == FLOOR)
+    .limit_at_floor(limit_now[0] == FLOORS[0] || limit_now[1] == FLOORS[1] || limit_now[2] == FLOORS[2]
+        || limit_now[3] == FLOORS[3])
 );
