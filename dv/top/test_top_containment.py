@@ -1,4 +1,4 @@
-"""Slip containment cases on one clean locked link at N = 4."""
+"""Slip containment cases on one locked link at N = 4, clean first and then at 14 dB."""
 
 import os
 import pathlib
@@ -27,8 +27,17 @@ PILOTS = tb.frame.PILOTS
 CPE_N = 4
 # No noise, phase noise or PDL. The ADC's own quantization noise lies some 40 dB down.
 CLEAN_SNR_DB = 60.0
+NOISY_SNR_DB = 14.0
 STEP_SNR_DB = 20.0
 CLOCK_PPM = 20.0
+# CFG_MODE with DIFF_DECODE set at N = 4, the other fields at reset
+DIFF_MODE_WORD = 0x3420
+# At 14 dB a noise flag can erase a few symbols anywhere, so there an interval counts as erased from this many on
+NOISY_ERASED_INTERVAL = 16
+# A jump steps the phase at the start of its symbol's period unless its row gives another instant, in symbols from
+# the symbol's centre
+PERIOD_START = -0.5
+CENTRE = 0.0
 
 
 def at(pilot, offset):
@@ -36,40 +45,85 @@ def at(pilot, offset):
     return TRAIN_LEN + SPACING * pilot + offset
 
 
-# Three events a frame, some 1,000 symbols apart or more, so that no two share a pilot window or a suspect span.
-# Frame counted from the first frame of the test, frame position, degrees and symbols held (0 for one way).
-EDGE_JUMPS = ((0, at(26, 6), 45, 0), (0, at(69, 1), -30, 0), (0, at(102, 30), 60, 0),
-              (1, at(10, 29), 40, 0), (1, at(44, 4), 135, 0), (1, at(79, 25), -150, 0))
+# Rows hold the frame counted from the first frame of the test, frame position, degrees, symbols held (0 for one
+# way) and, where given, the instant of the step. One-way jumps lie 16 or more pilots apart, so that a pilot that
+# one of them leaves unexplained has left the lock-quality count of the last 16 before the next one comes. Returning
+# excursions leave the pilots alone and lie 7 or more apart, which keeps the intervals that a test looks at around
+# each event (one before it to four after it) apart.
 
-# Pilots 34, 64, 108, 18, 50 and 88 sit on 64-symbol block boundaries. The first three jumps come at the start of
-# the pilot's period, the last three at its centre, where the pilot reads halfway between the two corrections.
-BOUNDARY_TURNS = ((0, at(34, 0), -90, 0), (0, at(64, 0), 90, 0), (0, at(108, 0), -90, 0),
-                  (1, at(18, 0), 90, 0, "centre"), (1, at(50, 0), -90, 0, "centre"), (1, at(88, 0), 90, 0, "centre"))
+# Jumps early in an interval (offsets 1, 4 and 6), and late ones at offsets 24 to 31, whose flags run on across the
+# next pilot
+EDGE_JUMPS = ((0, at(3, 24), 20, 0), (0, at(20, 6), 45, 0), (0, at(37, 25), -30, 0), (0, at(54, 26), 40, 0),
+              (0, at(71, 1), -30, 0), (0, at(88, 27), 60, 0), (0, at(105, 28), -70, 0),
+              (1, at(3, 29), 110, 0), (1, at(20, 4), 135, 0), (1, at(37, 30), 135, 0), (1, at(54, 31), -150, 0),
+              (1, at(71, 24), 160, 0), (1, at(88, 28), 45, 0))
+
+# Quarter turns on pilots, all of which sit on 64-symbol block boundaries, stepping at the start of the pilot's
+# period, at its centre, a quarter symbol either side of the centre and 0.1 symbol after it. The channel's grid of
+# 1/16 symbol rounds the last to 0.125. From the centre on, the pilot reads between the two corrections.
+BOUNDARY_TURNS = ((0, at(4, 0), -90, 0), (0, at(20, 0), 90, 0, CENTRE), (0, at(36, 0), -90, 0, -0.25),
+                  (0, at(52, 0), 90, 0, 0.25), (0, at(68, 0), -90, 0, 0.1), (0, at(84, 0), 90, 0, CENTRE),
+                  (0, at(100, 0), -90, 0, 0.25), (0, at(116, 0), 90, 0, 0.1))
+
+# Two quarter turns in consecutive intervals: pilot k, then offset and degrees in interval k and in interval k + 1
+CONSECUTIVE_TURNS = ((4, 10, 90, 22, 90), (21, 6, -90, 26, -90), (38, 18, 90, 8, -90), (55, 24, -90, 12, 90),
+                     (72, 14, 90, 20, 90), (89, 22, -90, 6, -90), (112, 10, 90, 22, 90))
 
 # Eight excursions of 4 symbols at interval offsets 4 to 20, and two each of 2, 3 and 6 symbols
-EXCURSIONS = ((0, at(20, 4), 50, 4), (0, at(56, 9), -50, 4), (0, at(92, 14), 50, 4),
-              (1, at(20, 20), -50, 4), (1, at(56, 6), -50, 4), (1, at(92, 11), 50, 4),
-              (2, at(20, 17), -50, 4), (2, at(56, 8), 50, 4), (2, at(92, 10), 50, 2),
-              (3, at(20, 16), -50, 2), (3, at(56, 5), 50, 3), (3, at(92, 19), -50, 3),
-              (4, at(20, 7), 50, 6), (4, at(56, 13), -50, 6))
+EXCURSIONS = ((0, at(4, 4), 50, 4), (0, at(12, 9), -50, 4), (0, at(20, 14), 50, 4), (0, at(28, 20), -50, 4),
+              (0, at(36, 6), -50, 4), (0, at(44, 11), 50, 4), (0, at(52, 17), -50, 4), (0, at(60, 8), 50, 4),
+              (0, at(68, 10), 50, 2), (0, at(76, 16), -50, 2), (0, at(84, 5), 50, 3), (0, at(92, 19), -50, 3),
+              (0, at(100, 7), 50, 6), (0, at(108, 13), -50, 6))
 
-# One quarter turn in each differential frame, at a payload symbol between payload symbols
-DIFF_JUMPS = ((1, 1000, 90, 0), (2, 1713, -90, 0), (3, 2571, 90, 0), (4, 3290, -90, 0))
+# Excursions of 1 to 3 symbols at offsets 4 to 20
+SHORT_EXCURSIONS = ((0, at(2, 4), 50, 1), (0, at(9, 11), -50, 1), (0, at(16, 18), 60, 1), (0, at(23, 7), -60, 1),
+                    (0, at(30, 14), 140, 1), (0, at(37, 20), -140, 1), (0, at(44, 5), 50, 2), (0, at(51, 12), -50, 2),
+                    (0, at(58, 19), 60, 2), (0, at(65, 8), -60, 2), (0, at(72, 15), 140, 2), (0, at(79, 10), -140, 2),
+                    (0, at(86, 6), 50, 3), (0, at(93, 13), -50, 3), (0, at(100, 20), 60, 3), (0, at(107, 9), -60, 3),
+                    (0, at(114, 16), 140, 3), (0, at(121, 4), -140, 3))
+
+# Excursions of 3 to 6 symbols at 14 dB, where a run of three at 40 degrees from a quarter turn is five standard
+# deviations of the noise out
+NOISY_EXCURSIONS = ((0, at(4, 4), 50, 3), (0, at(14, 10), -50, 3), (0, at(24, 16), 60, 3), (0, at(34, 20), -60, 3),
+                    (0, at(44, 7), 140, 3), (0, at(54, 13), -140, 3), (0, at(64, 19), 50, 4), (0, at(74, 5), -50, 4),
+                    (0, at(84, 11), 60, 4), (0, at(94, 17), -60, 4), (0, at(104, 8), 140, 4), (0, at(114, 14), -140, 4),
+                    (1, at(4, 20), 50, 5), (1, at(14, 6), -50, 5), (1, at(24, 12), 60, 5), (1, at(34, 18), -60, 5),
+                    (1, at(44, 9), 140, 5), (1, at(54, 15), -140, 5), (1, at(64, 4), 50, 6), (1, at(74, 10), -50, 6),
+                    (1, at(84, 16), 60, 6), (1, at(94, 20), -60, 6), (1, at(104, 7), 140, 6), (1, at(114, 13), -140, 6))
+
+# Quarter turns in differential frames, at payload symbols between payload symbols
+DIFF_JUMPS = ((1, 1000, 90, 0), (1, 2571, 90, 0), (2, 1713, -90, 0), (2, 3290, -90, 0))
+
+# One-way jumps at offsets 24 to 31 in differential frames
+DIFF_LATE_JUMPS = ((0, at(4, 24), 40, 0), (0, at(21, 27), 60, 0), (0, at(38, 28), -70, 0), (0, at(55, 29), 110, 0),
+                   (0, at(72, 30), 135, 0), (0, at(89, 31), -150, 0), (0, at(106, 26), 45, 0))
+
+# One-way jumps in differential frames at 14 dB, at offsets 2 to 23, so that both neighbours are payload and the
+# flags end before the next pilot
+NOISY_DIFF_JUMPS = ((0, at(3, 3), 50, 0), (0, at(20, 9), -50, 0), (0, at(37, 15), 60, 0), (0, at(54, 21), -60, 0),
+                    (0, at(71, 5), 135, 0), (0, at(88, 11), -135, 0), (0, at(105, 17), 40, 0),
+                    (1, at(3, 23), -150, 0), (1, at(20, 2), 50, 0), (1, at(37, 8), -50, 0), (1, at(54, 14), 60, 0),
+                    (1, at(71, 20), -60, 0), (1, at(88, 6), 135, 0), (1, at(105, 12), -150, 0))
 
 # Polarization steps in pilot interval 91, one every few frames; the sweep target gives more than one
 STEP_POSITIONS = tuple(int(x) for x in os.environ.get("SCV_STEP_POSITIONS", "2992").split(","))
 STEP_FRAMES_AFTER = 3
 
 
-class PeriodStart(int):
-    """A symbol index for a phase jump that the channel makes at the start of the symbol's period.
+class SteppedSymbol(int):
+    """A symbol index whose phase jump the channel makes shift symbols from the symbol's centre.
 
-    The channel places a jump at the centre of its symbol, where the product of the index and the channel's
-    oversampling lands. This index takes half a symbol off that product, so the symbol itself is turned whole.
+    The channel places a jump where the product of the index and its oversampling lands, which is the centre of the
+    symbol. This index moves that product by shift symbols, to the nearest point of the channel's grid.
     """
 
+    def __new__(cls, symbol, shift):
+        stepped = super().__new__(cls, symbol)
+        stepped.shift = shift
+        return stepped
+
     def __mul__(self, other):
-        return int(self) * other - other // 2
+        return int(self) * other + round(self.shift * other)
 
     __rmul__ = __mul__
 
@@ -77,8 +131,8 @@ class PeriodStart(int):
 def _place(link_session, injections):
     for injection in injections:
         for symbol, angle in injection.steps:
-            at_symbol = int(symbol) if injection.centred else PeriodStart(symbol)
-            link_session.config.events.append(tb.channel.Event(at_symbol, "phase_jump", float(angle)))
+            link_session.config.events.append(
+                tb.channel.Event(SteppedSymbol(symbol, injection.shift), "phase_jump", float(angle)))
 
 
 def _frame_cycles(dut):
@@ -99,6 +153,16 @@ async def _locked(dut, frames_needed):
         source=mode_change.TransmitSource(SEED + 1000, Mode()))
 
 
+def _set_noise(dut, link_session, snr_db):
+    """Noise at snr_db from the next block that the channel makes. Returns whether it changed."""
+    changed = link_session.config.snr_db != snr_db
+    if changed:
+        dut._log.info("noise of the link set from %.1f dB to %.1f dB", link_session.config.snr_db, snr_db)
+    link_session.config.snr_db = snr_db
+    link_session.driver.link.noise_var = 10 ** (-snr_db / 10)
+    return changed
+
+
 def _label(interval):
     return f"{interval // (PILOTS + 1)}.{interval % (PILOTS + 1) - 1}"
 
@@ -109,7 +173,7 @@ def _offset(symbol):
 
 def _injections(first_frame, table):
     injections = []
-    for frame_number, position, degrees, hold, *placement in table:
+    for frame_number, position, degrees, hold, *instant in table:
         symbol = (first_frame + frame_number) * FRAME_LEN + position
         angle = np.radians(degrees)
         if hold:
@@ -117,27 +181,45 @@ def _injections(first_frame, table):
         else:
             steps, kind, last = [(symbol, angle)], "jump", symbol
         injections.append(Injection(kind, steps, symbol, last, symbol % 64 == 0))
-        injections[-1].centred = bool(placement)
+        injections[-1].shift = instant[0] if instant else PERIOD_START
     return injections
 
 
-def _corrupted(result, polarization):
-    """Intervals of the event's window with an erased or wrong symbol on one output."""
+def _pair_injections(first_frame, table):
+    """Two one-way jumps, in interval k and in interval k + 1, as one event."""
+    injections = []
+    for pilot, first_offset, first_degrees, second_offset, second_degrees in table:
+        first = first_frame * FRAME_LEN + at(pilot, first_offset)
+        second = first_frame * FRAME_LEN + at(pilot + 1, second_offset)
+        steps = [(first, np.radians(first_degrees)), (second, np.radians(second_degrees))]
+        injections.append(Injection("jump", steps, first, second))
+        injections[-1].shift = PERIOD_START
+    return injections
+
+
+def _corrupted(result, polarization, least_erased=1):
+    """Intervals of the event's window with least_erased erased symbols or a wrong one on one output."""
     return [label for label, rows in result["intervals"].items()
-            if rows[polarization] is not None and (rows[polarization][0] or rows[polarization][1])]
+            if rows[polarization] is not None and (rows[polarization][0] >= least_erased or rows[polarization][1])]
 
 
 def _describe(injection, result):
-    return (f"{result['event']}{' at its centre' if injection.centred else ''} (offset {_offset(injection.first)} of "
-            f"interval {_label(interval_id(injection.first))})")
+    if injection.shift == PERIOD_START:
+        instant = ""
+    elif injection.shift == CENTRE:
+        instant = " at its centre"
+    else:
+        instant = f" {abs(injection.shift):g} symbol {'after' if injection.shift > 0 else 'before'} its centre"
+    return (f"{result['event']}{instant} (offset {_offset(injection.first)} of interval "
+            f"{_label(interval_id(injection.first))})")
 
 
-def _interval_failures(dut, injections, results, excused=None):
+def _interval_failures(dut, injections, results, excused=None, least_erased=1):
     """More than one corrupted interval on an output, a wrong unerased symbol or a missing interval. excused gives
     the wrong symbols of each event that another check reports."""
     failures = []
     for number, (injection, result) in enumerate(zip(injections, results)):
-        corrupted = [_corrupted(result, polarization) for polarization in range(2)]
+        corrupted = [_corrupted(result, polarization, least_erased) for polarization in range(2)]
         text = _describe(injection, result)
         dut._log.info("%s: wrong unerased %d, corrupted intervals X %s, Y %s", text, result["wrong"], *corrupted)
         wrong = result["wrong"] - (excused[number] if excused else 0)
@@ -150,15 +232,20 @@ def _interval_failures(dut, injections, results, excused=None):
     return failures
 
 
-async def _events(dut, table):
-    """Place a table's events from the next frame on and score them. Returns the session, watchdog, injections,
-    results and the failures of the run itself."""
-    frames_needed = 4 + max(row[0] for row in table)
+async def _events(dut, table, snr_db=None, pairs=False):
+    """Place a table's events from the first frame that the channel has not made yet and score them. Returns the
+    session, watchdog, injections, results and the failures of the run itself. With snr_db the noise is set first,
+    and where that changes it the events start a frame later, so that the noise estimate has settled."""
+    frames_needed = 5 + (0 if pairs else max(row[0] for row in table))
     watchdog, link_session = await _locked(dut, frames_needed)
-    injections = _injections(len(link_session.source.frames) + 1, table)
+    first_frame = len(link_session.source.frames)
+    if snr_db is not None and _set_noise(dut, link_session, snr_db):
+        first_frame += 1
+    injections = (_pair_injections if pairs else _injections)(first_frame, table)
     _place(link_session, injections)
     await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
-    results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
+    results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed,
+                                                     frames_after=0)
     if causes["LOCK_LOST"] or causes["COLD_START"]:
         failures.append(f"lock: lock lost during the events: {causes}")
     return watchdog, link_session, injections, results, failures
@@ -166,7 +253,7 @@ async def _events(dut, table):
 
 @cocotb.test()
 async def jumps_near_interval_edges(dut):
-    """One-way jumps of -30 to -150 degrees within ten symbols of an interval's ends: at most one interval
+    """One-way jumps of 20 to 160 degrees either way within seven symbols of an interval's ends: at most one interval
     corrupted on each output, and no wrong symbol unerased."""
     watchdog, link_session, injections, results, failures = await _events(dut, EDGE_JUMPS)
     failures += _interval_failures(dut, injections, results)
@@ -175,18 +262,39 @@ async def jumps_near_interval_edges(dut):
 
 @cocotb.test()
 async def quarter_turns_on_block_boundaries(dut):
-    """One-way quarter turns at pilots on 64-symbol block boundaries, at the start of the pilot's period and at its
-    centre: at most one interval corrupted on each output, and no wrong symbol unerased."""
+    """One-way quarter turns at pilots on 64-symbol block boundaries, from the start of the pilot's period to 0.25
+    symbol after its centre: at most one interval corrupted on each output, and no wrong symbol unerased."""
     watchdog, link_session, injections, results, failures = await _events(dut, BOUNDARY_TURNS)
     failures += _interval_failures(dut, injections, results)
     await _judge(dut, link_session, watchdog, failures)
 
 
 @cocotb.test()
-async def short_returning_excursions(dut):
-    """Excursions of 50 degrees that return after 2 to 6 symbols: no wrong symbol leaves unerased. Failures are
-    counted by length."""
-    watchdog, link_session, injections, results, failures = await _events(dut, EXCURSIONS)
+async def quarter_turns_in_consecutive_intervals(dut):
+    """Two one-way quarter turns, the second in the interval after the first: every turned symbol erased, and on each
+    output no interval corrupted but the two that hold the jumps."""
+    watchdog, link_session, injections, results, failures = await _events(dut, CONSECUTIVE_TURNS, pairs=True)
+    for injection, result, (_, _, first_degrees, _, second_degrees) in zip(injections, results, CONSECUTIVE_TURNS):
+        allowed = {_label(interval_id(symbol)) for symbol, _ in injection.steps}
+        corrupted = [_corrupted(result, polarization) for polarization in range(2)]
+        text = (f"{first_degrees:+d} then {second_degrees:+d} deg at frame {injection.first // FRAME_LEN} index "
+                f"{injection.first % FRAME_LEN} and {injection.last % FRAME_LEN} (offsets {_offset(injection.first)} "
+                f"and {_offset(injection.last)} of intervals {sorted(allowed)})")
+        dut._log.info("%s: wrong unerased %d, corrupted intervals X %s, Y %s", text, result["wrong"], *corrupted)
+        if result["wrong"]:
+            failures.append(f"wrong-data: {text}: {result['wrong']} wrong symbols unerased")
+        beyond = [sorted(set(labels) - allowed) for labels in corrupted]
+        if beyond[0] or beyond[1]:
+            failures.append(f"over-erasure: {text}: corrupted intervals X {corrupted[0]} Y {corrupted[1]}")
+        if result["missing"]:
+            failures.append(f"stream: {text}: {len(result['missing'])} intervals not delivered")
+    await _judge(dut, link_session, watchdog, failures)
+
+
+def _excursion_failures(dut, link_session, injections, results):
+    """Turned symbols of an excursion and other symbols of its window left wrong and unerased, with counts by
+    length in the log."""
+    failures = []
     by_length = {}
     for injection, result in zip(injections, results):
         length = injection.last - injection.first + 1
@@ -210,6 +318,24 @@ async def short_returning_excursions(dut):
         events, failed, wrong = by_length[length]
         dut._log.info("excursions of %d symbols: %d events, %d with wrong symbols unerased, %d symbols in all",
                       length, events, failed, wrong)
+    return failures
+
+
+@cocotb.test()
+async def short_returning_excursions(dut):
+    """Excursions of 50 degrees that return after 2 to 6 symbols: no wrong symbol leaves unerased. Failures are
+    counted by length."""
+    watchdog, link_session, injections, results, failures = await _events(dut, EXCURSIONS)
+    failures += _excursion_failures(dut, link_session, injections, results)
+    await _judge(dut, link_session, watchdog, failures)
+
+
+@cocotb.test()
+async def excursions_of_one_to_three_symbols(dut):
+    """Excursions of 50, 60 and 140 degrees either way that return after 1 to 3 symbols: no wrong symbol leaves
+    unerased, because on a clean link a symbol 40 degrees from every constellation point is no noise."""
+    watchdog, link_session, injections, results, failures = await _events(dut, SHORT_EXCURSIONS)
+    failures += _excursion_failures(dut, link_session, injections, results)
     await _judge(dut, link_session, watchdog, failures)
 
 
@@ -234,38 +360,99 @@ async def _switch_decoding(dut, link_session, index, diff):
                         f"{index}")
     if active != int(diff):
         failures.append(f"stimulus: ACTIVE_MODE.DIFF_DECODE {active} after the commit of {int(diff)}")
+    if diff:
+        written = await link.read(apb, registers_map, "CFG_MODE")
+        if written != DIFF_MODE_WORD:
+            failures.append(f"stimulus: CFG_MODE reads 0x{written:04x} in the differential frames, "
+                            f"0x{DIFF_MODE_WORD:04x} expected")
     return failures
+
+
+async def _differential_events(dut, table, snr_db=None):
+    """Switch the transmitter and DIFF_DECODE to differential frames for the frames of a table's events, and score
+    the events. With snr_db the noise changes first, a frame or more before the first differential frame."""
+    frames_needed = 6 + max(row[0] for row in table)
+    watchdog, link_session = await _locked(dut, frames_needed)
+    if snr_db is not None:
+        _set_noise(dut, link_session, snr_db)
+    source = link_session.source
+    first = len(source.frames) + 1
+    last = first + max(row[0] for row in table)
+    source.switch_at(first, Mode(diff=True))
+    source.switch_at(last + 1, Mode())
+    await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
+
+    failures = await _switch_decoding(dut, link_session, first, True)
+    injections = _injections(first, table)
+    _place(link_session, injections)
+    failures += await _switch_decoding(dut, link_session, last + 1, False)
+    results, _, causes, framing = await _run_events(dut, link_session, injections, frames_needed,
+                                                    frames_after=0)
+    failures += framing
+    if causes["LOCK_LOST"] or causes["COLD_START"]:
+        failures.append(f"lock: lock lost during the events: {causes}")
+    return watchdog, link_session, injections, results, failures
+
+
+def _difference_failures(link_session, injections, table, erased=True):
+    """The difference across each jump of more than 45 degrees left unerased on an output, or with erased False only
+    where it is also wrong. Returns the failures and, per event, the wrong symbols at the jump itself, which the
+    interval check then leaves to this one."""
+    failures, excused = [], []
+    for injection, row in zip(injections, table):
+        symbol = injection.first
+        wrong = {polarization for polarization, offset in wrong_unerased(link_session, symbol, 1) if offset == 0}
+        excused.append(len(wrong))
+        for polarization, _ in link_events.unerased_clipped(link_session, [symbol]):
+            if polarization in wrong or (erased and abs(row[2]) > 45):
+                failures.append(f"difference-unerased: pol {polarization}: the difference across the {row[2]:+d} deg "
+                                f"jump at frame {symbol // FRAME_LEN} index {symbol % FRAME_LEN} (offset "
+                                f"{_offset(symbol)}) left unerased, {'wrong' if polarization in wrong else 'right'}")
+    return failures, excused
 
 
 @cocotb.test()
 async def differential_frames_quarter_turns(dut):
     """Quarter-turn jumps in differential frames: the symbol whose difference spans the jump is erased on both
     outputs, no wrong symbol leaves unerased, and no more than one interval is corrupted on each output."""
-    frames_needed = 5 + len(DIFF_JUMPS)
-    watchdog, link_session = await _locked(dut, frames_needed)
-    source = link_session.source
-    first = len(source.frames) + 2
-    last = first + max(row[0] for row in DIFF_JUMPS)
-    source.switch_at(first, Mode(diff=True))
-    source.switch_at(last + 1, Mode())
-    await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
-
-    failures = await _switch_decoding(dut, link_session, first, True)
-    injections = _injections(first, DIFF_JUMPS)
-    _place(link_session, injections)
-    failures += await _switch_decoding(dut, link_session, last + 1, False)
-    results, _, causes, framing = await _run_events(dut, link_session, injections, frames_needed)
-    failures += framing
-    unerased = link_events.unerased_clipped(link_session, [injection.first for injection in injections])
-    for polarization, symbol in unerased:
-        failures.append(f"difference-unerased: pol {polarization}: the difference across the jump at frame "
-                        f"{symbol // FRAME_LEN} index {symbol % FRAME_LEN} left unerased")
-    # a wrong symbol at the jump itself is the failure above
-    excused = [sum(1 for _, offset in wrong_unerased(link_session, injection.first, 1) if offset == 0)
-               for injection in injections]
+    watchdog, link_session, injections, results, failures = await _differential_events(dut, DIFF_JUMPS)
+    unerased, excused = _difference_failures(link_session, injections, DIFF_JUMPS)
+    failures += unerased
     failures += _interval_failures(dut, injections, results, excused)
-    if causes["LOCK_LOST"] or causes["COLD_START"]:
-        failures.append(f"lock: lock lost during the events: {causes}")
+    await _judge(dut, link_session, watchdog, failures)
+
+
+@cocotb.test()
+async def differential_frames_late_jumps(dut):
+    """One-way jumps of 40 to 150 degrees either way at offsets 24 to 31 in differential frames: no wrong difference
+    left unerased, and at most one interval corrupted on each output."""
+    watchdog, link_session, injections, results, failures = await _differential_events(dut, DIFF_LATE_JUMPS)
+    unerased, excused = _difference_failures(link_session, injections, DIFF_LATE_JUMPS, erased=False)
+    failures += unerased
+    failures += _interval_failures(dut, injections, results, excused)
+    await _judge(dut, link_session, watchdog, failures)
+
+
+@cocotb.test()
+async def differential_frames_jumps_at_14_db(dut):
+    """At 14 dB, with CFG_MODE 0x3420, one-way jumps of 40 to 150 degrees either way in differential frames: no
+    wrong difference left unerased, the one across the jump included, and at most one interval erased or holding a
+    wrong symbol on each output."""
+    watchdog, link_session, injections, results, failures = await _differential_events(
+        dut, NOISY_DIFF_JUMPS, snr_db=NOISY_SNR_DB)
+    unerased, excused = _difference_failures(link_session, injections, NOISY_DIFF_JUMPS, erased=False)
+    failures += unerased
+    failures += _interval_failures(dut, injections, results, excused, least_erased=NOISY_ERASED_INTERVAL)
+    await _judge(dut, link_session, watchdog, failures)
+
+
+@cocotb.test()
+async def excursions_of_three_to_six_symbols_at_14_db(dut):
+    """At 14 dB, excursions of 50, 60 and 140 degrees either way that return after 3 to 6 symbols: no wrong symbol
+    leaves unerased."""
+    watchdog, link_session, injections, results, failures = await _events(dut, NOISY_EXCURSIONS,
+                                                                          snr_db=NOISY_SNR_DB)
+    failures += _excursion_failures(dut, link_session, injections, results)
     await _judge(dut, link_session, watchdog, failures)
 
 
@@ -290,9 +477,8 @@ async def polarization_step_mid_interval(dut):
     either output from the step on."""
     frames_needed = len(STEP_POSITIONS) * (STEP_FRAMES_AFTER + 2)
     watchdog, link_session = await _locked(dut, frames_needed)
-    config, source, driver = link_session.config, link_session.source, link_session.driver
-    config.snr_db = STEP_SNR_DB
-    driver.link.noise_var = 10 ** (-STEP_SNR_DB / 10)
+    config, source = link_session.config, link_session.source
+    _set_noise(dut, link_session, STEP_SNR_DB)
     failures = []
     for number, position in enumerate(STEP_POSITIONS):
         # a frame at 20 dB before each step, so that the noise estimate has settled
