@@ -1,9 +1,11 @@
 // Doubt table of the frame unit: per pilot slot and input polarization, whether the phase
 // estimator flagged a symbol of that slot's interval, and the offsets of the first and the last
 // flagged symbol. Excursion flags get an entry of their own with the offset of the first one, and
-// step flags one bit for the interval and one for its pilot. A block that holds an interval's pilot
-// starts the entry afresh, later blocks of the interval add to it. Each interval also gets a moved
-// bit from the phase field at the grid symbols two apart around it.
+// step flags one bit for the interval and one for its pilot. Two more bits tell whether a flag lies
+// within a jump's reach of the interval's end, or beyond the reach of a jump before its start. A
+// block that holds an interval's pilot starts the entry afresh, later blocks of the interval add to
+// it. Each interval also gets a moved bit from the phase field at the grid symbols two apart around
+// it, and the quarter turns that the phase field took between the grid symbols that bound it.
 module scv_frame_doubt
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -20,6 +22,7 @@ module scv_frame_doubt
     input logic [POLS-1:0][LANES-1:0] in_excursion,
     input logic [POLS-1:0][LANES-1:0] in_step,
     input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] in_phase,
+    input logic [REACH_W-1:0] reach,
     output logic [SLOTS-1:0][POLS-1:0] table_doubt,
     output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
     output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last,
@@ -27,7 +30,10 @@ module scv_frame_doubt
     output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first,
     output logic [SLOTS-1:0][POLS-1:0] table_step,
     output logic [SLOTS-1:0][POLS-1:0] table_step_pilot,
-    output logic [SLOTS-1:0][POLS-1:0] table_moved
+    output logic [SLOTS-1:0][POLS-1:0] table_late,
+    output logic [SLOTS-1:0][POLS-1:0] table_beyond,
+    output logic [SLOTS-1:0][POLS-1:0] table_moved,
+    output logic [SLOTS-1:0][POLS-1:0][1:0] table_turn
 );
 
   // A block touches at most SLOTS_PER_BLOCK + 1 slots counted from the slot of its lane 0, the last
@@ -47,6 +53,9 @@ module scv_frame_doubt
   logic [POLS-1:0][LANES-1:0] step_1;
   logic [LANES-1:0] word_1;
   logic [LANES-1:0] word_opens_1;
+  logic [LANES-1:0] late_1;
+  logic [LANES-1:0] beyond_step_1;
+  logic [LANES-1:0] beyond_excursion_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,6 +82,19 @@ module scv_frame_doubt
     end
   end
 
+  // Offsets against the reach of a jump's flags: within it of the interval's end, or past the reach
+  // of a jump at the end of the interval before (EXCURSION_SPAN + N for excursion flags, LEAN_EXTRA
+  // more for the lean rule's step flags)
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      logic [OFFSET_W:0] offset;
+      offset = {1'b0, in_pos[OFFSET_W-1:0] + OFFSET_W'(j)};
+      late_1[j] <= offset + {1'b0, reach} > (OFFSET_W + 1)'(PILOT_SPACING);
+      beyond_step_1[j] <= offset + 1'b1 >= {1'b0, reach} + (OFFSET_W + 1)'(LEAN_EXTRA);
+      beyond_excursion_1[j] <= offset + 1'b1 >= {1'b0, reach};
+    end
+  end
+
   // Flags, pilots and flagged span per touched slot. Lanes run in frame order, so the lowest
   // flagged lane gives the first offset and the highest the last.
   logic [TOUCHED-1:0][POLS-1:0] flagged;
@@ -82,6 +104,8 @@ module scv_frame_doubt
   logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] excursion_first;
   logic [TOUCHED-1:0][POLS-1:0] step;
   logic [TOUCHED-1:0][POLS-1:0] step_pilot;
+  logic [TOUCHED-1:0][POLS-1:0] late;
+  logic [TOUCHED-1:0][POLS-1:0] beyond;
   logic [TOUCHED-1:0] opened;
 
   always_comb begin
@@ -92,6 +116,8 @@ module scv_frame_doubt
     excursion_first = '0;
     step = '0;
     step_pilot = '0;
+    late = '0;
+    beyond = '0;
     opened = '0;
     for (int r = 0; r < TOUCHED; r++) begin
       for (int j = LANES - 1; j >= 0; j--) begin
@@ -110,6 +136,9 @@ module scv_frame_doubt
               step[r][p] = 1'b1;
               step_pilot[r][p] = step_pilot[r][p] || opens_1[j];
             end
+            late[r][p] = late[r][p] || (doubt_1[p][j] && late_1[j]);
+            beyond[r][p] = beyond[r][p] || (doubt_1[p][j] && beyond_step_1[j])
+                || (excursion_1[p][j] && beyond_excursion_1[j]);
           end
         end
       end
@@ -156,6 +185,8 @@ module scv_frame_doubt
       table_excursion_first <= '0;
       table_step <= '0;
       table_step_pilot <= '0;
+      table_late <= '0;
+      table_beyond <= '0;
     end else if (write_1) begin
       for (int r = 0; r < TOUCHED; r++) begin
         logic [SLOT_W-1:0] slot;
@@ -180,6 +211,13 @@ module scv_frame_doubt
           end else if (step[r][p]) begin
             table_step[slot][p] <= 1'b1;
           end
+          if (opened[r]) begin
+            table_late[slot][p]   <= late[r][p];
+            table_beyond[slot][p] <= beyond[r][p];
+          end else begin
+            table_late[slot][p]   <= table_late[slot][p] || late[r][p];
+            table_beyond[slot][p] <= table_beyond[slot][p] || beyond[r][p];
+          end
         end
       end
       for (int p = 0; p < POLS; p++) begin
@@ -195,6 +233,7 @@ module scv_frame_doubt
   logic [4:0] grid_lane;
   logic [SLOTS_PER_BLOCK-1:0] grid_valid_1;
   logic [SLOTS_PER_BLOCK-1:0] grid_target_valid_1;
+  logic [SLOTS_PER_BLOCK-1:0] grid_turn_valid_1;
   logic [SLOTS_PER_BLOCK-1:0][SLOT_W-1:0] grid_target_1;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][PHASE_W-1:0] grid_phase_1;
 
@@ -208,6 +247,7 @@ module scv_frame_doubt
       index = in_pos + POS_W'(lane);
       grid_valid_1[g] <= lane < LANES;
       grid_target_valid_1[g] <= index >= POS_W'(FIRST_PILOT + PILOT_SPACING) || index == '0;
+      grid_turn_valid_1[g] <= index >= POS_W'(FIRST_PILOT) || index == '0;
       grid_target_1[g] <= index == '0 ? SLOT_W'(PILOTS % SLOTS) : index_slot(index) - 1'b1;
       for (int p = 0; p < POLS; p++) begin
         grid_phase_1[p][g] <= '0;
@@ -221,10 +261,12 @@ module scv_frame_doubt
   end
 
   // Movement of the estimate over the interval that each grid symbol closes, against the grid
-  // symbol two before it, folded to a quarter turn
+  // symbol two before it, folded to a quarter turn. The turn is the change against the grid symbol
+  // just before, rounded to quarter turns, and 0 unless it lies within MOVED_LIMIT of one.
   logic [POLS-1:0][1:0][PHASE_W-1:0] grid_history;
   logic [POLS-1:0][1:0][PHASE_W-1:0] next_history;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] moved;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] turn;
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
@@ -232,8 +274,13 @@ module scv_frame_doubt
       history = grid_history[p];
       for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
         logic [7:0] movement;
+        logic [PHASE_W-1:0] change;
+        logic settled;
         movement = 8'(grid_phase_1[p][g] - history[0]);
         moved[p][g] = movement[7] ? 8'(-movement) >= 8'(MOVED_LIMIT) : movement >= 8'(MOVED_LIMIT);
+        change = grid_phase_1[p][g] - history[1];
+        settled = change[7] ? 8'(-change[7:0]) < 8'(MOVED_LIMIT) : change[7:0] < 8'(MOVED_LIMIT);
+        turn[p][g] = settled ? change[PHASE_W-1:PHASE_W-2] + {1'b0, change[7]} : 2'd0;
         if (grid_valid_1[g]) begin
           history = {grid_phase_1[p][g], history[1]};
         end
@@ -246,12 +293,18 @@ module scv_frame_doubt
     if (!rst_n) begin
       grid_history <= '0;
       table_moved  <= '0;
+      table_turn   <= '0;
     end else if (write_1) begin
       grid_history <= next_history;
       for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
         if (grid_valid_1[g] && grid_target_valid_1[g]) begin
           for (int p = 0; p < POLS; p++) begin
             table_moved[grid_target_1[g]][p] <= moved[p][g];
+          end
+        end
+        if (grid_valid_1[g] && grid_turn_valid_1[g]) begin
+          for (int p = 0; p < POLS; p++) begin
+            table_turn[grid_target_1[g]][p] <= turn[p][g];
           end
         end
       end

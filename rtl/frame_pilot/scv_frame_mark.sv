@@ -42,7 +42,10 @@ module scv_frame_mark
     input logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first,
     input logic [SLOTS-1:0][POLS-1:0] table_step,
     input logic [SLOTS-1:0][POLS-1:0] table_step_pilot,
+    input logic [SLOTS-1:0][POLS-1:0] table_late,
+    input logic [SLOTS-1:0][POLS-1:0] table_beyond,
     input logic [SLOTS-1:0][POLS-1:0] table_moved,
+    input logic [SLOTS-1:0][POLS-1:0][1:0] table_turn,
     input logic [SLOTS-1:0][POLS-1:0] table_mixed,
 
     output logic out_valid,
@@ -136,12 +139,15 @@ module scv_frame_mark
         || (slot_changed[END_SLOT-1][POL_Y] && slot_changed[0][POL_X]);
   end
 
-  // In a differential frame only a change that no step flag of its own output explains erases. A
-  // change at pilot s is explained by a step flag in the interval before it or on the pilot itself.
-  // Pilot 0 has the training word before it, and the word has no step entry, so at the frame edges
-  // each takes its other side only.
+  // In a differential frame only a change that an estimator slip of its own output explains erases.
+  // A change by m at pilot s is explained by a step flag in the interval before it or on the pilot
+  // itself, when the phase field also turned across that interval by the quarter turns that the
+  // change takes back (turn + m = 0). Pilot 0 has the training word before it, and the word has no
+  // step entry, so at the frame edges each takes its other side only.
   logic [SLOTS-1:0][POLS-1:0] step_out;
   logic [SLOTS-1:0][POLS-1:0] step_pilot_out;
+  logic [SLOTS-1:0][POLS-1:0][1:0] turn_out;
+  logic [SLOTS-1:0][POLS-1:0] slot_turned;
   logic [SLOTS-1:0][POLS-1:0] slot_jumped;
   logic [POLS-1:0] pilot0_jumped;
   logic [POLS-1:0] word_jumped;
@@ -154,12 +160,19 @@ module scv_frame_mark
       step_out[s] = frame_swap ? {table_step[s][POL_X], table_step[s][POL_Y]} : table_step[s];
       step_pilot_out[s] = frame_swap ? {table_step_pilot[s][POL_X], table_step_pilot[s][POL_Y]}
           : table_step_pilot[s];
+      turn_out[s] = frame_swap ? {table_turn[s][POL_X], table_turn[s][POL_Y]} : table_turn[s];
     end
     for (int s = 0; s < SLOTS; s++) begin
-      slot_jumped[s] = slot_changed[s] & ~step_out[s] & ~step_pilot_out[(s+1)%SLOTS];
+      for (int p = 0; p < POLS; p++) begin
+        slot_turned[s][p] = table_correction[(s+1)%SLOTS][p] + turn_out[s][p] == table_correction[s][p];
+      end
     end
-    pilot0_jumped = slot_changed[0] & ~step_pilot_out[1];
-    word_jumped   = slot_changed[END_SLOT] & ~step_out[END_SLOT];
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_jumped[s] = slot_changed[s]
+          & ~((step_out[s] | step_pilot_out[(s+1)%SLOTS]) & slot_turned[s]);
+    end
+    pilot0_jumped = slot_changed[0] & ~(step_pilot_out[1] & slot_turned[0]);
+    word_jumped   = slot_changed[END_SLOT] & ~(step_out[END_SLOT] & slot_turned[END_SLOT]);
     for (int s = 0; s < SLOTS; s++) begin
       slot_erase_diff[s] = |slot_jumped[s]
           || (slot_jumped[(s+SLOTS-1)%SLOTS][POL_X] && slot_jumped[(s+1)%SLOTS][POL_Y])
@@ -193,6 +206,17 @@ module scv_frame_mark
     end
   end
 
+  // Flags that a one-way jump late in the interval before ran on across the pilot erase nothing in
+  // their own interval: the estimate moved for good, the interval before holds a flag within the
+  // jump's reach of its end, and no flag of this one lies beyond the reach past its start.
+  logic [SLOTS-1:0][POLS-1:0] slot_carried;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_carried[s] = table_moved[s] & table_late[(s+SLOTS-1)%SLOTS] & ~table_beyond[s];
+    end
+  end
+
   // Table entries around this block
   logic [SLOT_W-1:0] base_slot;
   logic [READS-1:0][POLS-1:0][1:0] near_correction;
@@ -209,6 +233,7 @@ module scv_frame_mark
   logic [READS-1:0] near_change_diff;
   logic [READS-1:0] near_first_joint;
   logic [READS-1:0][POLS-1:0] near_moved;
+  logic [READS-1:0][POLS-1:0] near_carried;
   logic [READS-1:0][POLS-1:0] near_mixed;
   logic [READS-1:0][POLS-1:0] near_mixed_next;
 
@@ -232,6 +257,7 @@ module scv_frame_mark
       near_change_diff[r] = slot_erase_diff[slot];
       near_first_joint[r] = slot_first_joint[slot];
       near_moved[r] = table_moved[slot];
+      near_carried[r] = slot_carried[slot];
       near_mixed[r] = table_mixed[slot];
       near_mixed_next[r] = table_mixed[slot+1'b1];
     end
@@ -265,6 +291,8 @@ module scv_frame_mark
       logic [POLS-1:0] in_span;
       logic [POLS-1:0] excursion;
       logic [POLS-1:0] excursion_before;
+      logic [POLS-1:0] carried;
+      logic [POLS-1:0] kept;
       logic [POLS-1:0] supported;
       logic mixed_step;
       logic last_interval;
@@ -307,15 +335,17 @@ module scv_frame_mark
         offset = {1'b0, index[OFFSET_W-1:0]};
         in_span[p] = offset + (OFFSET_W + 1)'(DOUBT_GUARD) >= {1'b0, near_first[near][source]}
             && offset <= {1'b0, near_last[near][source]} + (OFFSET_W + 1)'(DOUBT_GUARD);
-        excursion[p] = near_excursion[near][source];
+        carried[p] = near_carried[near][source] && !opening;
+        kept[p] = doubt[p] && !carried[p];
+        excursion[p] = near_excursion[near][source] && !carried[p];
         excursion_before[p] = near_excursion[after][source]
             && (near_excursion_first[after][source] < reach || last_interval)
             && (!near_moved[after][source] || last_interval);
         supported[p] = near_mixed[after][p] || doubt_after[p]
             || (before_last && near_mixed_next[after][p]);
       end
-      mixed_step = !last_interval && ((doubt[POL_X] && supported[POL_Y])
-          || (doubt[POL_Y] && supported[POL_X]));
+      mixed_step = !last_interval && ((kept[POL_X] && supported[POL_Y])
+          || (kept[POL_Y] && supported[POL_X]));
 
       // A polarization step turns both outputs, so a suspect flag or a disagreeing pilot on either
       // polarization erases the interval on both. The disagreeing pilot is often the earlier sign,
@@ -353,10 +383,11 @@ module scv_frame_mark
           erased_1[j][p] <= erase_now;
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
             if (frame_diff) begin
-              erased_1[j][p] <= erase_now || suspect || doubt_here[p] || changed_diff || mixed_step;
+              erased_1[j][p] <= erase_now || suspect || (doubt_here[p] && !carried[p]) || changed_diff
+                  || mixed_step;
             end else begin
               erased_1[j][p] <= erase_now || disagree || suspect || changed
-                  || (doubt[p] && in_span[p])
+                  || (kept[p] && in_span[p])
                   || excursion[p]
                   || excursion_before[p]
                   || mixed_step

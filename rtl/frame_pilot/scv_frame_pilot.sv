@@ -347,7 +347,10 @@ module scv_frame_pilot
   logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first;
   logic [SLOTS-1:0][POLS-1:0] table_step;
   logic [SLOTS-1:0][POLS-1:0] table_step_pilot;
+  logic [SLOTS-1:0][POLS-1:0] table_late;
+  logic [SLOTS-1:0][POLS-1:0] table_beyond;
   logic [SLOTS-1:0][POLS-1:0] table_moved;
+  logic [SLOTS-1:0][POLS-1:0][1:0] table_turn;
 
   scv_frame_doubt #(
       .LANES(LANES)
@@ -361,6 +364,7 @@ module scv_frame_pilot
       .in_excursion(excursion_0),
       .in_step(step_0),
       .in_phase(phase_0),
+      .reach(reach),
       .table_doubt(table_doubt),
       .table_first(table_first),
       .table_last(table_last),
@@ -368,7 +372,10 @@ module scv_frame_pilot
       .table_excursion_first(table_excursion_first),
       .table_step(table_step),
       .table_step_pilot(table_step_pilot),
-      .table_moved(table_moved)
+      .table_late(table_late),
+      .table_beyond(table_beyond),
+      .table_moved(table_moved),
+      .table_turn(table_turn)
   );
 
   // Pilots that read far from every quarter turn, per slot and output polarization. The write waits
@@ -523,7 +530,10 @@ module scv_frame_pilot
       .table_excursion_first(table_excursion_first),
       .table_step(table_step),
       .table_step_pilot(table_step_pilot),
+      .table_late(table_late),
+      .table_beyond(table_beyond),
       .table_moved(table_moved),
+      .table_turn(table_turn),
       .table_mixed(table_mixed),
       .out_valid(out.valid),
       .out_tag(out.tag),

@@ -43,6 +43,13 @@ package scv_frame_pilot_pkg;
   localparam int EXCURSION_SPAN = 8;
   localparam int REACH_W = 5;
 
+  // The lean rule compares each symbol with the estimate LEAN_BACK symbols before it and flags runs of
+  // up to LEAN_RUN symbols, so its flags can follow a jump by less than LEAN_BACK + N + LEAN_RUN - 1
+  // symbols, LEAN_EXTRA more than the excursion rule's EXCURSION_SPAN + N
+  localparam int LEAN_BACK = 9;
+  localparam int LEAN_RUN = 4;
+  localparam int LEAN_EXTRA = LEAN_BACK + LEAN_RUN - 1 - EXCURSION_SPAN;
+
   // An estimate that ends 25.3 degrees or more from where it stood two grid points before, folded to
   // a quarter turn, has moved for good rather than returned. This is the floor of the estimator's own
   // excursion limit, and a jump of 30 degrees moves it by 85.

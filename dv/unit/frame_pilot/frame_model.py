@@ -28,6 +28,8 @@ STRONG_LIMIT = 192
 LEAN_LIMIT = 64
 DOUBT_GUARD = 2
 EXCURSION_SPAN = 8
+LEAN_BACK = 9
+LEAN_RUN = 4
 MOVED_LIMIT = 72
 MIXED_LIMIT = 96
 WINDOW = 4
@@ -152,6 +154,8 @@ class FrameModel:
     def __init__(self, lanes, bpsk=False, miss_limit=3, diff=False, cpe_n=4):
         self.lanes = lanes
         self.reach = EXCURSION_SPAN + max(cpe_n, 4)
+        # the lean rule's flags follow a jump by less than the estimate it compares with, N and its longest run
+        self.lean_reach = LEAN_BACK + max(cpe_n, 4) + LEAN_RUN - 1
         self.bpsk = bpsk
         self.diff = diff
         self.frame_diff = False
@@ -173,13 +177,16 @@ class FrameModel:
         self.offsets = [[0, 0] for _ in range(SLOTS)]
         # doubt entries per input polarization: flagged, first and last flagged offset
         self.doubt = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
-        # excursion entries per input polarization: flagged and first flagged offset. Slot 63 also takes
-        # the first 32 symbols of the training word, the interval after pilot 126.
-        self.excursion = [[[False, 0], [False, 0]] for _ in range(SLOTS)]
+        # excursion entries per input polarization: flagged, first and last flagged offset. Slot 63 also
+        # takes the first 32 symbols of the training word, the interval after pilot 126.
+        self.excursion = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
         # step entries per input polarization: a step flag in the interval, and one on its pilot
         self.step = [[[False, False], [False, False]] for _ in range(SLOTS)]
         # per input polarization, whether the estimate moved between the grid points around an interval
         self.moved = [[False, False] for _ in range(SLOTS)]
+        # per input polarization, the quarter turns the phase field took between the grid points that bound
+        # an interval, 0 unless the change lies within MOVED_LIMIT of a quarter-turn multiple
+        self.turn = [[0, 0] for _ in range(SLOTS)]
         self.grid_phase = [[0, 0], [0, 0]]
         # per output polarization, whether the pilot reads far from every quarter turn
         self.mixed = [[False, False] for _ in range(SLOTS)]
@@ -486,9 +493,9 @@ class FrameModel:
                         self.step[slot][r][0] = True
                 entry = self.excursion[slot][r]
                 if opened or not entry[0]:
-                    entry = [False, 0]
-                if excursion[r] and not entry[0]:
-                    entry = [True, excursion[r][0]]
+                    entry = [False, 0, 0]
+                if excursion[r]:
+                    entry = [True, entry[1] if entry[0] else excursion[r][0], excursion[r][-1]]
                 self.excursion[slot][r] = entry
         # the estimate's movement across every interval whose closing grid point is in this block
         for j in range(self.lanes):
@@ -501,6 +508,10 @@ class FrameModel:
                 target = index_slot(index) - 1 if index >= TRAIN_LEN + SPACING else (PILOTS % SLOTS if index == 0 else None)
                 if target is not None:
                     self.moved[target][r] = off_quarter(phase - older, MOVED_LIMIT)
+                if index >= TRAIN_LEN or index == 0:
+                    change = phase - newer
+                    turn = 0 if off_quarter(change, MOVED_LIMIT) else round(signed(change, 10) / 256) % 4
+                    self.turn[(index_slot(index) - 1) % SLOTS if index else PILOTS % SLOTS][r] = turn
                 self.grid_phase[r] = [newer, phase]
 
     def write_mixed(self, block, realign):
@@ -524,9 +535,29 @@ class FrameModel:
         return ((before and self.step[slot % SLOTS][source][0])
                 or (on_pilot and self.step[(slot + 1) % SLOTS][source][1]))
 
+    def turned(self, slot, pol):
+        """Whether the phase field of an output polarization's input turned across the interval of a slot by
+        the quarter turns that the change of correction at the next pilot takes back. The demapper turns
+        by phase + 256 c, which an estimator slip leaves where it was."""
+        m = (self.table[(slot + 1) % SLOTS][pol][0] - self.table[slot % SLOTS][pol][0]) % 4
+        return (self.turn[slot % SLOTS][pol ^ self.frame_swap] + m) % 4 == 0
+
     def unexplained(self, slot, pol, before=True, on_pilot=True):
-        """A change of correction at the pilot after a slot that no step flag of that output explains."""
-        return self.changes(slot, pol) and not self.step_between(slot, pol, before, on_pilot)
+        """A change of correction at the pilot after a slot that no estimator slip of that output explains:
+        a step flag and the phase field's turn must both be there."""
+        return self.changes(slot, pol) and not (self.step_between(slot, pol, before, on_pilot)
+                                                and self.turned(slot, pol))
+
+    def carried(self, slot, source):
+        """Flags of the interval of a slot that a one-way jump late in the interval before left there: the
+        estimate moved for good across the interval, the interval before holds a flag within the excursion
+        reach of its end, and no flag of this interval lies as far past that end as a jump's flags reach."""
+        before = self.doubt[(slot - 1) % SLOTS][source]
+        own = self.doubt[slot % SLOTS][source]
+        excursion = self.excursion[slot % SLOTS][source]
+        return (self.moved[slot % SLOTS][source] and before[0] and SPACING - before[2] < self.reach
+                and (not excursion[0] or excursion[2] + 1 < self.reach)
+                and (not own[0] or own[2] + 1 < self.lean_reach))
 
     def first_joint(self, slot):
         """A slot's pilot disagrees on an output, and both outputs change their correction at it by the same
@@ -588,17 +619,21 @@ class FrameModel:
                 # a doubt flag of one output erases the interval on both where the other output supports
                 # it, with a mixed pilot after it or a flag in the next interval
                 interval = (index - TRAIN_LEN) // SPACING
-                flagged = [self.doubt[slot][q ^ self.frame_swap][0] for q in range(2)]
+                opening = TRAIN_LEN <= index < TRAIN_LEN + SPACING
+                # flags that a one-way jump late in the interval before ran on across the pilot erase
+                # nothing here, neither whole, nor by span, nor with the other output's support
+                carried = [not opening and self.carried(slot, q ^ self.frame_swap) for q in range(2)]
+                flagged = [self.doubt[slot][q ^ self.frame_swap][0] and not carried[q] for q in range(2)]
                 support = [(interval + 1 < PILOTS and (self.mixed[(slot + 1) % SLOTS][q]
                                                        or self.doubt[(slot + 1) % SLOTS][q ^ self.frame_swap][0]))
                            or (interval + 2 < PILOTS and self.mixed[(slot + 2) % SLOTS][q]) for q in range(2)]
                 mixed_step = not last_interval and ((flagged[0] and support[1]) or (flagged[1] and support[0]))
                 if role == "payload" and self.frame_diff:
-                    erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
-                    # a change of correction that no step flag explains is a carrier jump, whose difference
-                    # is wrong somewhere in the interval. Pilot 0 has the training word before it and the
-                    # word itself no step entry, so each is explained from its other side only.
-                    opening = TRAIN_LEN <= index < TRAIN_LEN + SPACING
+                    flag_here = block["doubt"][source, j] or block["excursion"][source, j]
+                    erased = erased or suspect or (flag_here and not carried[p])
+                    # a change of correction that no estimator slip explains is a carrier jump, whose
+                    # difference is wrong somewhere in the interval. Pilot 0 has the training word before it
+                    # and the word itself no step entry, so each is explained from its other side only.
                     if last_interval:
                         changed = (any(self.unexplained(slot, q, on_pilot=False) for q in range(2))
                                    or any(self.unexplained(slot - 1, q) and self.unexplained(0, 1 - q, before=False)
@@ -618,17 +653,16 @@ class FrameModel:
                     erased = erased or disagree or suspect or changed
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
-                    opening = TRAIN_LEN <= index < TRAIN_LEN + SPACING
                     before = not opening and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]
                     beyond = self.doubt[(slot + 1) % SLOTS][p ^ self.frame_swap][0]
-                    erased = erased or (flagged and in_span)
+                    erased = erased or (flagged and in_span and not carried[p])
                     erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
                     erased = erased or (opening and bool(self.table[0][p][1]))
                     # an excursion flag erases its interval, and the interval before when it comes within the
                     # estimator's reach of the interval's start, or anywhere in the training word after interval 125
-                    next_flagged, next_first = self.excursion[(slot + 1) % SLOTS][source]
+                    next_flagged, next_first, _ = self.excursion[(slot + 1) % SLOTS][source]
                     moved = self.moved[(slot + 1) % SLOTS][source] and not last_interval
-                    erased = erased or self.excursion[slot][source][0]
+                    erased = erased or (self.excursion[slot][source][0] and not carried[p])
                     erased = erased or (next_flagged and (next_first < self.reach or last_interval) and not moved)
                     erased = erased or mixed_step
                 out["erased"][p, j] = bool(erased)

@@ -574,6 +574,33 @@ async def test_excursion_into_training_word(dut):
 
 
 @cocotb.test()
+async def test_late_one_way_jump(dut):
+    """One-way carrier jumps on both polarizations at offsets 24 to 31 of an interval: +45, +135, +60,
+    -150, -30, +40, -30 and +40 degrees. The excursion flags run from the symbol before the jump to seven
+    after it and the lean flags from the jump to five after it, across the next pilot. The estimate stays
+    moved, so the flags after the pilot are the jump's own and only the jump's interval is erased, on
+    both outputs, in absolute and in differential frames."""
+    start = FRAME_LEN - 300
+    events = [(10, 24, 45), (20, 25, 135), (30, 26, 60), (40, 27, -150), (50, 28, -30), (60, 29, 40),
+              (70, 30, -30), (80, 31, 40)]
+    jumps, flags, doubts = [], [], []
+    for k, offset, angle in events:
+        jump = symbol_of(start, 1, pilot_symbol(k) + offset)
+        for r in range(2):
+            jumps.append((jump, r, math.radians(angle)))
+            flags += [(jump + d + r, r) for d in range(-1, 7)]
+            doubts += [(jump + d + r, r) for d in range(5)]
+    bench = None
+    for diff in (False, True):
+        bench, stream, model, outputs, expected = await scenario(dut, 43, frames=2.2, start=start, jumps=jumps,
+                                                                 excursion_flags=flags, doubts=doubts, drift=0.0,
+                                                                 bench=bench, diff=diff)
+        assert len(model.decisions) == 6, (diff, model.decisions)
+        for p in range(2):
+            assert erased_intervals(outputs, expected, p) == {(1, k) for k, _, _ in events}, (diff, p)
+
+
+@cocotb.test()
 async def test_slip_on_block_boundary(dut):
     """The fourth pilot of the window, which confirms the slip, sits in the first and in the last lane of a
     block."""
@@ -803,6 +830,40 @@ async def test_differential_jump(dut):
     assert erased_symbols(outputs, expected, 0) - {(1, i) for k in (29, 70, 100)
                                                    for i in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))} \
         == {(1, slip)}
+
+
+@cocotb.test()
+async def test_differential_jump_late_flags(dut):
+    """Differential frames with one-way carrier jumps on both polarizations whose step flags start one or
+    two symbols after the jump: +50, -50, +60, -60, +135, -135 and -150 degrees mid-frame and +60 in
+    interval 125, which the training word after it confirms. A +90 degree jump in interval 80 raises no
+    flag of its own, but noise flags offset 24 on input 0 and offset 3 on input 1. The phase field turns
+    by the jump's distance to a quarter turn, never by the quarter turns that the change of correction
+    takes back, so no flag explains the change and each jump's interval is erased on both outputs. An
+    estimator slip of +1 on input 0 and of -1 on input 1, each with its flag, still costs its own symbol
+    only."""
+    start = FRAME_LEN - 300
+    events = [(10, 12, 50, 1), (20, 9, -50, 2), (30, 15, 60, 1), (40, 7, -60, 2), (50, 11, 135, 1),
+              (60, 14, -135, 2), (70, 10, -150, 1), (125, 13, 60, 2)]
+    jumps, doubts = [], []
+    for k, offset, angle, late in events:
+        jump = symbol_of(start, 1, pilot_symbol(k) + offset)
+        for r in range(2):
+            jumps.append((jump, r, math.radians(angle)))
+            doubts += [(jump + late + d, r) for d in range(2)]
+    jumps += [(symbol_of(start, 1, pilot_symbol(80) + 6), r, math.radians(90)) for r in range(2)]
+    doubts += [(symbol_of(start, 1, pilot_symbol(80) + 24), 0), (symbol_of(start, 1, pilot_symbol(80) + 3), 1)]
+    slips = [(pilot_symbol(90) + 13, 0, 1), (pilot_symbol(100) + 20, 1, -1)]
+    bench, stream, model, outputs, expected = await scenario(
+        dut, 42, frames=2.4, start=start, jumps=jumps, doubts=doubts, diff=True,
+        slips=[(symbol_of(start, 1, index), pol, m) for index, pol, m in slips])
+    intervals = [k for k, _, _, _ in events] + [80]
+    for p in range(2):
+        wanted = {(1, k) for k in intervals + [90 + 10 * p]}
+        erased = erased_intervals(outputs, expected, p)
+        assert erased == wanted, (p, sorted(erased - wanted), sorted(wanted - erased))
+        whole = {(1, i) for k in intervals for i in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
+        assert erased_symbols(outputs, expected, p) - whole == {(1, slips[p][0])}, p
 
 
 @cocotb.test()
