@@ -380,6 +380,43 @@ We chose whole intervals rather than a span from the reach before the first flag
 because a span misses the excursions whose leading edge raises no flag, as in the examples above. The
 price is paid on a clean link, where noise alone raises excursion flags (see the limits below).
 
+The flags of a one-way jump late in an interval can run on across the next pilot. For example, a +40°
+jump at offset 28 of interval 77 can be flagged from offset 27 to offset 4 of interval 78. The
+jump's own interval is erased by its flags, and the symbols of interval 78 lie at least two symbols
+past the jump. So the flags of interval k (slot k + 1) are taken as carried across pilot k, and erase
+nothing in interval k (neither whole, nor by span, nor with the other output's support), when all of
+these hold on their input polarization:
+
+* the estimate moved for good across interval k (the moved bit of slot k + 1, below)
+* interval k - 1 holds a flag whose last offset L lies within the excursion reach of its end,
+  ``32 - L < 8 + max(N, 4)``, so the run crossed pilot k
+* every flag of interval k lies closer to the end of interval k - 1 than a jump's flags can reach
+  past the jump: the last excursion flag at an offset o with ``o + 1 < 8 + max(N, 4)``, and the last
+  flag of either kind with ``o + 1 < 12 + max(N, 4)``
+
+The reach follows from the phase estimator's rules. The excursion rule compares the estimate with the
+one 8 symbols before (``EXCURSION_SPAN``), and the estimate of a symbol stops moving N symbols after a
+jump, so its flags lie less than 8 + N symbols past the jump. The lean rule compares a symbol with the
+estimate 9 symbols before it (``LEAN_BACK``), which stops moving 9 + N symbols after the jump, and a
+run of up to 4 symbols (``LEAN_RUN``) can flag a noisy symbol 3 places later, so its flags lie less
+than 9 + N + 3 symbols past it. The difference of the two reaches is ``LEAN_EXTRA`` (4). A flag at
+offset o of interval k lies at least o + 1 symbols past a jump in interval k - 1. N is taken as 4
+below 4, as for the reach before a flag. At N = 4 the excursion flags of interval k may therefore run
+to offset 10 and the others to offset 14, and at N = 8 to offsets 14 and 18.
+
+A returning excursion across pilot k leaves the estimate where it was, and so does an unwrapping slip
+of the estimator, so neither lifts anything. A returning excursion that turns data also turns pilot
+k, which the pilot rules see. The rule applies in both modes, in differential frames to the flagged
+symbols of interval k. The first interval of a frame is never lifted, because the training word
+before it has no doubt entry.
+
+How far the estimate of a symbol after the jump still lags depends on the window. At N = 4 a symbol
+two past the jump still has 2 of its 9 window symbols from before the jump, so it lags by at most
+about 2/9 of the folded angle (10° for a jump folded to 45°). At N = 8 the last cell of the tree
+averages two 9-symbol halves and passes the reliable one when the other straddles a jump folded near
+45°, so a symbol two past the jump can lag by about half the folded angle (about 23°), and by a third
+or less from three symbols on. These symbols leave with normal LLRs (see the limits).
+
 A carrier excursion is flagged only as far as the estimate can follow it, by a - 90°·round(a/90°) in
 QPSK, so a 90° or 180° excursion leaves no trace at all (see the limits below).
 
@@ -403,6 +440,12 @@ Step flags get two more bits per slot and input polarization, built in the same 
 flags alone: one for a step flag anywhere in the interval, its pilot included, and one for a step flag
 on the pilot itself. Only the differential mode reads them.
 
+Two bits per slot and input polarization serve the carried flags. The late bit is set by a flag of
+either kind at an offset o with ``o + 8 + max(N, 4) > 32``, within the excursion reach of the
+interval's end. The beyond bit is set by an excursion flag with ``o + 1 >= 8 + max(N, 4)`` or a flag of
+either kind with ``o + 1 >= 12 + max(N, 4)``. Both are built in the same way as the flag bit, and the
+offsets are compared with N as it stands when the flags are written.
+
 The moved bit of a slot and input polarization compares the phase field across its interval. The
 symbols on the 32-symbol grid (every pilot, and training symbols 0 and 32) pass their phase into a
 history of two. When the grid symbol that closes interval k passes (pilot k + 1, or frame index 0 of
@@ -414,6 +457,14 @@ jump in interval 69 moves the estimate by -85, while a 50° excursion on offsets
 60 moves it by nothing. On the penalty channel the difference has a spread of about 9° to 11° (1
 sigma) with nothing moved, about 8° from the laser's walk over the 64 symbols and the rest from the
 estimate's noise at both ends.
+
+The same grid history gives every slot and input polarization the turn of its interval, the quarter
+turns that the phase field took across it. When the grid symbol that closes interval k passes, the
+change ``d = phase - phase_last`` against the grid symbol just before it (pilot k) is read as a
+signed 10-bit value. The turn is ``round(d / 256) mod 4`` when d lies less than 72 (``MOVED_LIMIT``)
+from a multiple of 256, and 0 otherwise. Slot k + 1 keeps it. The span from training symbol 32 to
+pilot 0 gives the turn of slot 0, and the span from pilot 125 to frame index 0 of the next frame
+that of slot 62. Only the differential mode reads the turn.
 
 A flag on output polarization p is read from input polarization ``p xor swap``. The flags of the last
 symbol of an interval are in the table at the latest 2 cycles after its block enters, long before the
@@ -454,19 +505,19 @@ whole on an output polarization when any of these hold:
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
 * slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
-* slot k + 1 holds an excursion flag
+* slot k + 1 holds an excursion flag that is not carried across pilot k (see the doubtful estimates)
 * slot k + 2 holds an excursion flag whose first offset is below 8 + N and its moved bit is clear
   (for interval 125, any excursion flag in the first 32 symbols of the next training word)
-* one output's input polarization holds a doubt flag (step or excursion) in slot k + 1, and the other
-  output supports it: its pilot k + 1 or pilot k + 2 is mixed, or its own input polarization holds a
-  doubt flag in slot k + 2. Pilot k + 2 counts only up to k = 123, and the rule does not apply to
-  interval 125
+* one output's input polarization holds a doubt flag (step or excursion) in slot k + 1 that is not
+  carried across pilot k, and the other output supports it: its pilot k + 1 or pilot k + 2 is mixed,
+  or its own input polarization holds a doubt flag in slot k + 2. Pilot k + 2 counts only up to
+  k = 123, and the rule does not apply to interval 125
 * the output frame is being completed after the lock was lost or moved
 
-Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
-symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example, flags at
-offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases 28 to
-31.
+Otherwise, when the doubt flag of slot k + 1 is set and not carried, with first and last offsets F and
+L, a payload symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example,
+flags at offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases
+28 to 31.
 
 The weak-pilot rules follow how an estimator slip that crosses a pilot shows. It flags the
 interval where it starts and the one where it returns, and these need not be the two intervals of
@@ -673,15 +724,28 @@ changes its marking in a frame decoded differentially:
 * a payload symbol is erased when the frame is being completed after a lost or moved lock, when the
   suspect flag (which includes the fade hold) of either polarization is set in either slot of its
   interval, or when the
-  symbol itself carries a doubt flag (from input polarization ``p xor swap``)
+  symbol itself carries a doubt flag (from input polarization ``p xor swap``) that is not carried
+  across the interval's pilot
 * the interval is erased whole on both outputs when a doubt flag of one output is supported by the
   other, as in the absolute mode, because a polarization step turns many differences
 * the interval is erased whole on both outputs when a change of correction that would erase it in
   the absolute mode (either output at pilot k + 1, or one at pilot k and the other at pilot k + 2) is
-  not explained. A change of an output at pilot j is explained by a step flag of its input
-  polarization in interval j - 1 or on pilot j itself. A change at pilot 0 is explained only by a flag
-  on pilot 0, and one at the training word only by a flag in interval 125
+  not explained. A change of an output by m at pilot j is explained when its input polarization has
+  a step flag in interval j - 1 or on pilot j itself, and the turn of interval j - 1 is ``-m mod 4``.
+  At pilot 0 the flag must lie on pilot 0 and the turn is that of training symbols 32 to 64. At the
+  training word the flag must lie in interval 125 and the turn is that from pilot 125 to frame index 0
 * pilot disagreements, a lone excursion flag and the doubt spans erase nothing
+
+A change explained this way has the signature of the estimator's own unwrapping slip. The demapper
+turns a symbol by its phase plus 256 c, and a slip of the estimate leaves that carrier phase where it
+was, so the phase field moves by ``-256 m``: a slip confirmed as m = 1 moves it by -256 (turn 3), m = 3
+by +256 (turn 1) and m = 2 by 512 (turn 2). A carrier jump by a moves the phase field by its folded
+angle ``a - 90°·round(a/90°)``, which lies within 72 of a multiple of 256 only for a jump within 25.3°
+of a quarter-turn multiple, and then the turn is 0. A jump therefore never explains its own change.
+For example, a +60° jump at offset 23 of interval 105 whose flags start one symbol late changes the
+correction by 1 at pilot 106 while the phase field moved by about -85, so interval 105 is erased on
+both outputs, the wrong difference at the jump with it. A +90° jump in an interval that also holds a
+noise step flag moves the phase field by nothing and is erased the same way.
 
 The training word, the pilot measurements, slip decisions, lock quality, the fade hold and every
 status output run as in the absolute mode. For example, a slip at frame index 2000 in a differential
@@ -689,7 +753,8 @@ frame erases symbol 2000 only, and the demapper also erases 2001, whose differen
 reference, so the slip costs one pair of symbols. A quarter-turn carrier jump raises no flag but
 changes the correction of both outputs at the next pilot, so a +90° jump at frame index 1000 erases
 interval 29 on both outputs, and the one wrong difference with it. An estimator slip without a step
-flag is treated the same way. A jump of another size that the estimator follows modulo a quarter turn
+flag is treated the same way, and so is one whose phase field the laser's walk moves more than 25°
+from the quarter turn. A jump of another size that the estimator follows modulo a quarter turn
 turns the differences of the few symbols after it where the estimate still lags, and when it changes
 no correction these leave with normal LLRs (see the limits). A jump and its return between two pilots
 cost a handful of wrong symbols instead of a rotated span.
@@ -722,6 +787,14 @@ Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           interval, and the estimate not moved
 Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| >= 72``
                                           (``MOVED_LIMIT``), fold to signed 8 bits
+Turn of interval k                        ``round(d / 256) mod 4`` for
+                                          ``d = phase(k + 1) - phase(k)`` (signed 10 bits)
+                                          when ``|fold(d)| < 72``, else 0
+Flags of interval k carried across        moved bit of slot k + 1, last flag of interval
+pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, last
+                                          excursion flag of interval k at o with
+                                          ``o + 1 < 8 + max(N, 4)``, its last flag at o with
+                                          ``o + 1 < 12 + max(N, 4)``; never interval 0
 Mixed pilot                               ``|fold(e)| >= 96`` (``MIXED_LIMIT``)
 Pilot read between corrections            disagreeing on an output, both outputs changing by
                                           the same m at it and not at the next pilot
@@ -730,8 +803,9 @@ Flags that erase both outputs             suspect (with the fade hold), disagree
                                           and a doubt flag of one output that the other
                                           supports with a mixed pilot k + 1 or k + 2 or a
                                           flag in interval k + 1 (both modes)
-Differential frames                       changes of correction not explained by a step flag
-                                          erase the interval on both outputs
+Differential frames                       a change by m not explained by a step flag and a
+                                          turn of ``-m mod 4`` erases the interval on both
+                                          outputs
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -797,20 +871,27 @@ Limits and known issues
 * A pilot that noise pushes 45° toward a jump later in its interval on both outputs at once is taken
   as a jump on that pilot, and the symbols of that interval before the jump leave rotated. It takes
   two pilot errors of about 45° in the same event.
-* A one-way jump late in an interval whose excursion flags run on across the next pilot leaves flags
-  in both intervals, and each is erased by its own flags. The moved bit does not help there, because
-  it only lifts the erasure of the interval before the flagged one.
+* The flags of a one-way jump late in an interval that run on across the next pilot are carried only
+  when the estimate moved by 25.3° or more from a quarter turn. A jump that folds to less (for
+  example +20°, -70°, +110° or +160°) still erases the span of its flags after the pilot as well, and
+  so does a jump whose flags start only after the pilot, since the interval before then holds no
+  flag. Neither leaves a wrong symbol.
 * The estimate is formed over a window centred on each symbol, so it starts to turn N symbols before a
-  jump. A one-way jump within N symbols after a pilot therefore gives the last symbols of the interval
-  before up to half the jump. On a link without noise none of them is decided wrong for jumps up to
-  90°, but with noise they are more often wrong than other symbols, and once the moved bit lifts the
-  erasure of that interval they leave with normal LLRs.
+  jump and is still turning a few symbols after it. A one-way jump within N symbols after a pilot
+  therefore gives the last symbols of the interval before up to half the jump, and a late jump whose
+  flags are carried across the pilot gives the first symbols after it up to about 10° at N = 4 and
+  23° at N = 8 (see the doubtful estimates). On a link without noise none of them is decided wrong for
+  jumps up to 90°, but with noise they are more often wrong than other symbols, and once the moved bit
+  lifts the erasure of the interval before, or the flags after the pilot are carried, they leave with
+  normal LLRs. In a differential frame the same holds for their differences.
 * With nothing moved, the moved test reads moved in about 1.2% of the grid pairs at 10.5 dB and N = 4
   on the penalty channel, and about 0.5% at N = 8 (from the 9° to 11° spread above). A returning
   excursion whose leading edge raised no flag in the interval before then loses that interval's
-  erasure, and the symbols it turned there leave with normal LLRs. The same noise leaves one-way jumps
-  folded to 30° (30°, 60°, -150°) unmoved about a third of the time at 10.5 dB, and those still erase
-  two intervals. On a link without noise and phase noise neither happens.
+  erasure, and the symbols it turned there leave with normal LLRs. A returning excursion that turns a
+  pilot by less than 45° and is flagged on both sides of it can then carry its flags after the pilot
+  in the same way. The same noise leaves one-way jumps folded to 30° (30°, 60°, -150°) unmoved about
+  a third of the time at 10.5 dB, and those still erase two intervals. On a link without noise and
+  phase noise neither happens.
 * In a differential frame, a carrier jump that is not a multiple of a quarter turn and changes no
   correction turns the differences of the few symbols where the estimate still lags, and these leave
   with normal LLRs unless a flag lies on them.
@@ -861,9 +942,11 @@ Limits and known issues
   and the pilot checker's outputs) are reset, although they hold data. Synthesis keeps what the
   logic does with a register that leaves reset unknown, and with those registers unreset the chain
   came out about 500 ps slower. With the resets alone the unit missed by 402 ps, and with the chain
-  changes alone by 526 ps. The reduced build meets the clock with 6 ps to spare (``make synth-unit
-  UNIT=frame_pilot BUILD=reduced``) on a path from the delay line into the output marking, and its
-  chain into the slot table is 105 ps short before repair.
+  changes alone by 526 ps. The reduced build meets the clock with 15 ps to spare (``make synth-unit
+  UNIT=frame_pilot BUILD=reduced``, 70,488 cells) on a path from the delay line into the output
+  marking, and its chain from the lock state into the suspect bits of the slot table is 99 ps short
+  before repair. The full build was not synthesized again after the turn and the carried flags were
+  added.
 
 Verification
 ------------
@@ -921,6 +1004,10 @@ Test                                What it checks
 ``test_excursion_into_training_``   A 130° excursion from offset 22 of interval 125 to training
 ``word``                            symbol 12, flagged only at word offsets 14 to 19: interval 125
                                     erased
+``test_late_one_way_jump``          One-way jumps of +45°, +135°, +60°, -150°, -30°, +40°, -30° and
+                                    +40° at offsets 24 to 31, flagged across the next pilot on both
+                                    polarizations: only the jump's interval is erased on both
+                                    outputs, in absolute and in differential frames
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs
@@ -958,6 +1045,11 @@ Test                                What it checks
                                     at offset 1 of interval 70 and on one input in interval 100:
                                     each interval erased on both outputs, and a flagged slip in
                                     interval 40 costs its own symbol only
+``test_differential_jump_late_``    Differential frames with jumps of ±50°, ±60°, ±135° and -150°
+``flags``                           whose step flags start one or two symbols late, +60° in interval
+                                    125 and +90° beside unrelated step flags: each interval erased on
+                                    both outputs, no wrong difference kept. Estimator slips of +1
+                                    and -1 with their flags cost their own symbol only
 ``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
 ``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures
 ``test_warm_lock``                  Warm lock on one strong word
@@ -996,7 +1088,11 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 54 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 56 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
-rules. The full build was not run with these rules.
+rules, and ``test_late_one_way_jump`` and ``test_differential_jump_late_flags`` fail without carried
+flags and without the turn. The full build ends with 55 passed, 1 failed and the known failure. The
+failing test is ``test_doubt_flags``, whose stream of 2.2 frames ends before interval 125 of the
+checked frame leaves the longer delay line of the full build. The rules for carried flags and
+explained changes were not run at the top level.
