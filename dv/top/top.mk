@@ -378,3 +378,12 @@ test-top-step-sweep:
 	  cp $(TOP_BUILD)/reduced/results_test_top_containment.xml $(TOP_BUILD)/reduced/step_sweep_seed$$seed.xml; \
 	done; \
 	exit $$status
+
+# Cold starts with the loop word away from its defaults, every kept symbol scored on a clean link; not in CI
+.PHONY: test-top-loop-settings test-top-loop-settings-full
+
+test-top-loop-settings:
+	$(TOP_RUN) --module test_top_loop_settings --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
+
+test-top-loop-settings-full:
+	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_loop_settings --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
