@@ -1875,6 +1875,27 @@ On the earlier design, before the equalizer's DP-BPSK term and the timing change
 lay 1.2 dB above the model, lost lock and once left a slipped interval unerased, and no BPSK mode
 locked at 6 dB. None of that was seen in this run.
 
+Loop settings
+~~~~~~~~~~~~~
+
+``dv/top/test_top_loop_settings.py`` commits ``CFG_LOOP`` = 0x41688559 (gain target 89, timing gain
+5, DD step 8, BPSK gate 65) together with the mode, pulses ``rst_n`` and scores every kept symbol of
+three frames in lock against the transmitted data, on a clean link with a random Jones matrix, an
+offset within ±2 GHz and a clock within ±50 ppm. ``quarter_rate_bpsk`` runs 7.68 GBd DP-BPSK
+(``CFG_MODE`` = 0x03412) and ``half_rate_qpsk`` runs 15.36 GBd DP-QPSK (0x03401), two cold starts
+each. No wrong kept symbol, no violation and no skipped frame is allowed.
+
+``make test-top-loop-settings-full`` fails ``quarter_rate_bpsk``. Both cold starts leave 13 to 85
+wrong kept symbols a frame with normal LLRs and relock, and the test is listed in
+``dv/known_failures.txt``. ``half_rate_qpsk`` passes, as did 24 more cold starts at 15.36 GBd.
+``make test-top-loop-settings`` passes both tests, because the reduced build sums a quarter of the
+equalizer's gradient terms per period and its DD loop is slower at the same step. With the DD step
+lowered by 2 there, both modes fail, so that build does not stand in for the full one here. The DD loop gain goes with the square of
+the gain target times 2^-``DD_STEP``, and this word gives 3.9 times the default. With 7.68 GBd
+DP-BPSK on the full build, each of the word's fields changed alone, and the gain target or the DD
+step each with the timing gain, left no wrong symbol in three cold starts. The gain target with the
+DD step, or a DD step of 7 alone, failed every time.
+
 Layout and gate level
 ---------------------
 
