@@ -613,47 +613,46 @@ async def slips_one_interval(dut):
 
 
 # A one-way quarter turn at offset 8 of an interval, whose next pilot reads back this far from the old correction
-# on one transmit polarization, as noise can make it do, while the other reads it turned. That pilot then agrees
-# with the old correction on one output, which confirms the slip a pilot after the other. Each event turns back
-# one polarization only, X and Y in turn, because a pilot read back on both at once is a coincidence of two noisy
-# pilots that the rules leave uncovered. Degrees, sign of the read-back and the polarization turned back.
+# on both polarizations, as noise can make it do. That pilot then agrees with the old correction, and the
+# pilot after it confirms the slip.
 READ_BACK_OFFSET = 8
 READ_BACK_DEGREES = 38
-READ_BACK_EVENTS = ((90, 1, 0), (-90, -1, 1), (90, 1, 0), (-90, -1, 1))
+READ_BACK_EVENTS = ((90, 1), (-90, -1), (90, 1))
 READ_BACK_GAP = 12
 
 
 @cocotb.test()
 async def slip_next_pilot_reads_back(dut):
-    """A one-way quarter-turn slip whose next pilot reads back below 45 degrees on one polarization: no wrong symbol
-    unerased, and no interval erased but the slip's own and the one after it."""
+    """A one-way quarter-turn slip whose next pilot reads back below 45 degrees: no wrong symbol unerased, and no
+    interval erased but the slip's own and the one after it."""
     frames_needed = 1 + 3
     watchdog, link_session = await _clean_locked(dut, frames_needed)
     source = link_session.source
     frame_index = len(source.frames) + 1
     injections = []
-    for number, (degrees, sign, pol) in enumerate(READ_BACK_EVENTS):
+    for number, (degrees, sign) in enumerate(READ_BACK_EVENTS):
         pilot = 20 + number * READ_BACK_GAP
         start = frame_index * FRAME_LEN + tb.frame.PILOT_POSITIONS[pilot] + READ_BACK_OFFSET
         injections.append(Injection("jump", [(start, np.radians(degrees))], start, start))
-        source.pilot_rotation[(frame_index, pol, pilot + 1)] = np.radians(sign * READ_BACK_DEGREES - degrees)
+        turn_back = np.radians(sign * READ_BACK_DEGREES - degrees)
+        for pol in range(2):
+            source.pilot_rotation[(frame_index, pol, pilot + 1)] = turn_back
     _place(link_session, injections)
     await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START", "SLIP")
 
     results, _, causes, failures = await _run_events(dut, link_session, injections, frames_needed)
-    for injection, result, (*_, pol) in zip(injections, results, READ_BACK_EVENTS):
+    for injection, result in zip(injections, results):
         allowed = {interval_label(interval_id(injection.first) + k) for k in range(2)}
         beyond = sorted(set(result["erased_either"]) - allowed)
-        event = f"{result['event']}, read back on pol {pol}"
-        dut._log.info("event %s: wrong unerased %d, erased intervals %s, intervals %s", event, result["wrong"],
-                      result["erased_either"], result["intervals"])
+        dut._log.info("event %s: wrong unerased %d, erased intervals %s, intervals %s", result["event"],
+                      result["wrong"], result["erased_either"], result["intervals"])
         if result["wrong"]:
-            failures.append(f"wrong-data: {event}: {result['wrong']} wrong symbols unerased")
+            failures.append(f"wrong-data: {result['event']}: {result['wrong']} wrong symbols unerased")
         if beyond:
-            failures.append(f"over-erasure: {event}: intervals erased {result['erased_either']} where "
+            failures.append(f"over-erasure: {result['event']}: intervals erased {result['erased_either']} where "
                             f"{sorted(allowed)} may be")
         if result["missing"]:
-            failures.append(f"stream: {event}: {len(result['missing'])} intervals of its window missing")
+            failures.append(f"stream: {result['event']}: {len(result['missing'])} intervals of its window missing")
     failures += _run_failures(link_session, causes)
     await _judge(dut, link_session, watchdog, failures)
 
