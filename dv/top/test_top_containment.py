@@ -1,4 +1,4 @@
-"""Slip containment cases on one locked link at N = 4, clean first and then at 14 dB."""
+"""Slip containment cases on one locked link at N = 4, clean unless a test sets the noise."""
 
 import os
 import pathlib
@@ -104,6 +104,13 @@ NOISY_DIFF_JUMPS = ((0, at(3, 3), 50, 0), (0, at(20, 9), -50, 0), (0, at(37, 15)
                     (0, at(71, 5), 135, 0), (0, at(88, 11), -135, 0), (0, at(105, 17), 40, 0),
                     (1, at(3, 23), -150, 0), (1, at(20, 2), 50, 0), (1, at(37, 8), -50, 0), (1, at(54, 14), 60, 0),
                     (1, at(71, 20), -60, 0), (1, at(88, 6), 135, 0), (1, at(105, 12), -150, 0))
+
+# Quarter turns at offset 8 whose next pilot reads back 38 degrees from the old correction on one transmit
+# polarization, X and Y in turn, while the other reads it turned, so one output confirms the slip a pilot after the
+# other. A read-back on both at once is the coincidence that the pilot rules accept, which test_top_slips keeps.
+# Position, degrees, sign of the read-back and the polarization read back.
+READ_BACK_DEGREES = 38
+READ_BACK_TURNS = ((at(8, 8), 90, 1, 0), (at(24, 8), -90, -1, 1), (at(40, 8), 90, 1, 0), (at(56, 8), -90, -1, 1))
 
 # Polarization steps in pilot interval 91, one every few frames; the sweep target gives more than one
 STEP_POSITIONS = tuple(int(x) for x in os.environ.get("SCV_STEP_POSITIONS", "2992").split(","))
@@ -232,15 +239,18 @@ def _interval_failures(dut, injections, results, excused=None, least_erased=1):
     return failures
 
 
-async def _events(dut, table, snr_db=None, pairs=False):
+async def _events(dut, table, snr_db=None, pairs=False, pilot_turns=()):
     """Place a table's events from the first frame that the channel has not made yet and score them. Returns the
     session, watchdog, injections, results and the failures of the run itself. With snr_db the noise is set first,
-    and where that changes it the events start a frame later, so that the noise estimate has settled."""
+    and where that changes it the events start a frame later, so that the noise estimate has settled. pilot_turns
+    rotates single pilots, given as frame counted from the first, transmit polarization, pilot and radians."""
     frames_needed = 5 + (0 if pairs else max(row[0] for row in table))
     watchdog, link_session = await _locked(dut, frames_needed)
     first_frame = len(link_session.source.frames)
     if snr_db is not None and _set_noise(dut, link_session, snr_db):
         first_frame += 1
+    for frame_number, polarization, pilot, angle in pilot_turns:
+        link_session.source.pilot_rotation[(first_frame + frame_number, polarization, pilot)] = angle
     injections = (_pair_injections if pairs else _injections)(first_frame, table)
     _place(link_session, injections)
     await link.clear_causes(link_session.apb, link_session.registers_map, "LOCK_LOST", "COLD_START")
@@ -455,6 +465,30 @@ async def excursions_of_three_to_six_symbols_at_14_db(dut):
     failures += _excursion_failures(dut, link_session, injections, results)
     await _judge(dut, link_session, watchdog, failures)
 
+
+@cocotb.test()
+async def slip_next_pilot_reads_back_on_one_polarization(dut):
+    """A one-way quarter turn whose next pilot reads back below 45 degrees on one polarization: no wrong symbol
+    unerased, and on each output no interval corrupted but the turn's own and the one after it."""
+    table = [(0, position, degrees, 0) for position, degrees, _, _ in READ_BACK_TURNS]
+    pilot_turns = [(0, polarization, (position - TRAIN_LEN) // SPACING + 1,
+                    np.radians(sign * READ_BACK_DEGREES - degrees))
+                   for position, degrees, sign, polarization in READ_BACK_TURNS]
+    watchdog, link_session, injections, results, failures = await _events(dut, table, snr_db=CLEAN_SNR_DB,
+                                                                          pilot_turns=pilot_turns)
+    for injection, result, (*_, polarization) in zip(injections, results, READ_BACK_TURNS):
+        allowed = {_label(interval_id(injection.first) + k) for k in range(2)}
+        corrupted = [_corrupted(result, output) for output in range(2)]
+        text = f"{_describe(injection, result)}, read back on pol {polarization}"
+        dut._log.info("%s: wrong unerased %d, corrupted intervals X %s, Y %s", text, result["wrong"], *corrupted)
+        if result["wrong"]:
+            failures.append(f"wrong-data: {text}: {result['wrong']} wrong symbols unerased")
+        if any(set(labels) - allowed for labels in corrupted):
+            failures.append(f"over-erasure: {text}: corrupted intervals X {corrupted[0]} Y {corrupted[1]} where "
+                            f"{sorted(allowed)} may be")
+        if result["missing"]:
+            failures.append(f"stream: {text}: {len(result['missing'])} intervals not delivered")
+    await _judge(dut, link_session, watchdog, failures)
 
 async def _wait_delivered(dut, scoreboard, index, limit_cycles):
     """Wait until both outputs have closed transmit frame index or a later one."""
