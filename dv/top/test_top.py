@@ -9,6 +9,7 @@ import sys
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import cocotb  # noqa: E402
+from cocotb.simtime import get_sim_time  # noqa: E402
 from cocotb.triggers import ClockCycles, FallingEdge  # noqa: E402
 
 import link  # noqa: E402
@@ -16,6 +17,7 @@ import mode_change  # noqa: E402
 import regmap  # noqa: E402
 import session  # noqa: E402
 import tb  # noqa: E402
+import test_top_histogram  # noqa: E402
 import test_top_pilots  # noqa: E402
 from test_top_pilots import scenarios  # noqa: E402
 
@@ -169,8 +171,9 @@ async def interrupt_set_mask_clear(dut):
 
 @cocotb.test()
 async def link_static(dut):
-    """Random initial state, cold start on the static channel, frames with frame_start and no rotated span."""
-    watchdog = await tb.start(dut, link.COLD_START_CYCLES + 20000)
+    """Random initial state, cold start on the static channel, frames with frame_start and no rotated span, and a
+    correlation histogram whose mean and spread follow the channel's Es/N0."""
+    watchdog = await tb.start(dut, link.COLD_START_CYCLES + 25000)
     for _ in range(64):
         await FallingEdge(dut.clk)
         assert int(dut.out_x_valid.value) == 0 and int(dut.out_y_valid.value) == 0, "output valid before any input"
@@ -181,12 +184,28 @@ async def link_static(dut):
     # the cold-start budget holds on the full-size build only
     if tb.adc_par(dut) == FULL_ADC_PAR:
         assert acquisition <= link.COLD_START_CYCLES, f"cold start took {acquisition} cycles"
+
+    # The correlation histogram is cleared now and fills while the frames below are scored, to keep the test short
+    assert not await apb.write(registers_map["HIST_COMMAND"].offset, 1)
+    cleared = get_sim_time("ps")
     await link.wait_frames(dut, scoreboard, 6, 8 * 4096)
     score = link.check_stream(scoreboard, dut._log)
     assert link.frames_consecutive(scoreboard), "a frame was skipped or repeated"
     assert score.ber < 1e-3, f"BER {score.ber:.3g} at 14 dB"
     assert all(m.unknown == 0 for m in scoreboard.monitors), "unknown output bits while valid"
     assert await link.read_field(apb, registers_map, "STATUS", "LINK_STATE") == link.LOCKED
+
+    # correlation histogram spread
+    elapsed = int(get_sim_time("ps") - cleared) // tb.CLOCK_PERIOD_PS
+    remaining = test_top_histogram.SWEEP_CYCLES + test_top_histogram.FILL_CYCLES - elapsed
+    if remaining > 0:
+        await ClockCycles(dut.clk, remaining)
+    before, correlation, after = await test_top_histogram.read_correlation(apb)
+    failures = test_top_histogram.spread_failures(correlation, config.snr_db, dut._log)
+    if not before <= correlation.sum() <= after:
+        failures.append(f"correlation bins sum to {correlation.sum()}, HIST_SAMPLES read {before} and {after}")
+    assert not failures, "; ".join(failures)
+
     watchdog.stop()
     await session.hand_on(dut, session.Session(LINK_KEY, registers_map, apb, driver, scoreboard, config, source))
 
