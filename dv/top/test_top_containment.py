@@ -46,8 +46,8 @@ def at(pilot, offset):
 
 
 # Rows hold the frame counted from the first frame of the test, frame position, degrees, symbols held (0 for one
-# way) and, where given, the instant of the step. One-way jumps lie 16 or more pilots apart, so that a pilot that
-# one of them leaves unexplained has left the lock-quality count of the last 16 before the next one comes. Returning
+# way) and, where given, the instant of the step. One-way jumps lie 16 or more pilots apart. Denser slips can make
+# more than a quarter of the pilots errors, which the equalizer may take as a false lock. Returning
 # excursions leave the pilots alone and lie 7 or more apart, which keeps the intervals that a test looks at around
 # each event (one before it to four after it) apart.
 
