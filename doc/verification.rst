@@ -387,9 +387,10 @@ six rate and modulation modes, below), ``test_top_window.py`` (window and log ac
 reset) and ``test_top_containment.py`` (slip containment on a clean link and at 14 dB). In ``test_top.py``,
 ``link_static`` hands its locked link on to ``commit_pending_rules``, ``register_reset_in_traffic`` and
 ``status_through_mode_drain``, so the four share one cold start, and a test run alone starts its own.
-The containment tests share one link in the same way, clean at first and then at 14 dB. The slip tests share one locked link, whose noise is raised to 14 dB for the one-way jumps
-and estimator slips (two on a block boundary), the slips whose next pilot reads back on one polarization, the returning
-excursions and the clipped bursts. The other
+The containment tests share one link in the same way, clean at first, then at 14 dB, clean again
+and at 20 dB for the polarization step. The slip tests share one locked link, whose noise is raised to
+14 dB for the one-way jumps and estimator slips (two on a block boundary), the slips whose next pilot
+reads back on both polarizations, the returning excursions and the clipped bursts. The other
 slip and lock-quality
 tests, the full-size run, the BER points and the penalty have their own targets, because each starts
 cold and runs for many frames. The register tests take offsets, fields, reset values and interrupt
@@ -434,7 +435,10 @@ behavioral models written from the modules' header comments.
      - From random initial state, no valid output before input, cold start on the static channel at
        14 dB with N = 8, 6 frames, each with ``frame_start``, no violation, no skipped frame, BER under
        1e-3, no unknown output bit, link state locked. Logs the cycles from the ``rst_n`` release to
-       the first ``frame_start``, and on the full-size build requires at most 32,768
+       the first ``frame_start``, and on the full-size build requires at most 32,768. The correlation
+       histogram is cleared at lock and read after its sweep and 2,048 cycles of fill. Its bins must
+       add up between the ``HIST_SAMPLES`` reads around them and meet the static-link rule of
+       ``correlation_spread_static_link`` at the channel's Es/N0
      - ``test-top``, ``test-top-full``
    * - ``commit_pending_rules``
      - In lock and in mid-frame: a commit is pending and applies at the next frame boundary, a shadow
@@ -585,13 +589,21 @@ behavioral models written from the modules' header comments.
        output, and at most one interval erased (16 or more erased symbols) on each output. No violation
        and no loss of lock
      - ``test-top-slip-ci`` (in CI)
+   * - ``slip_next_pilot_reads_back``
+     - The same link at 14 dB and N = 4. One-way quarter turns of +90, -90 and +90 degrees at offset 8
+       of intervals 20, 32 and 44, whose next pilot is rotated on both transmit polarizations so that it
+       reads 38 degrees from the old correction. On each output no wrong unerased symbol, and no erased
+       interval but the turn's own and the one after it. A pilot read back past 45 degrees on both
+       outputs after a jump in the interval before is the coincidence that the frame unit accepts, so
+       this test is a listed known failure
+     - ``test-top-slips`` (in CI)
    * - ``jumps_near_interval_edges``
      - Clean locked link (no noise, laser phase noise or PDL, symbol clock 20 ppm off) at N = 4, shared
        by the tests below. One-way jumps of 45, -30 and 135 degrees at offsets 6, 1 and 4 of their
        intervals, and of 20, -30, 40, 60, -70, 110, 135, -150, 160 and 45 degrees at offsets 24 to 31,
        each stepping the phase at the start of its symbol's period. One-way jumps lie 16 pilots apart or
-       more, so that a pilot left unexplained by one has left the lock-quality count of the last 16
-       pilots before the next comes, and events start in the first frame that the channel has not made
+       more, because the pilots that confirm denser slips can exceed the error share that the
+       equalizer takes as a false lock, and events start in the first frame that the channel has not made
        yet. For each event, from the interval before it to four after it and on each output alone: no
        wrong unerased symbol, at most one corrupted interval (any erased or wrong symbol), every interval
        delivered, and no loss of lock
@@ -646,6 +658,13 @@ behavioral models written from the modules' header comments.
        no other symbol of an excursion's window wrong and unerased. At this SNR the noise is about 8
        degrees rms, so a run of three symbols 40 degrees from a quarter turn is five standard deviations
        out
+     - same
+   * - ``slip_next_pilot_reads_back_on_one_polarization``
+     - The noise set back to clean, then four one-way quarter turns (+90, -90, +90, -90 degrees) at
+       offset 8 of intervals 8, 24, 40 and 56 of one frame. The pilot after each turn is rotated on one
+       transmit polarization (X, Y, X, Y) so that it reads 38 degrees from the old correction, while the
+       other polarization reads it turned. On each output no wrong unerased symbol, and no corrupted
+       interval but the turn's own and the one after it
      - same
    * - ``polarization_step_mid_interval``
      - At 20 dB, the channel's Jones matrix J becomes J R in mid-interval (frame index 2992, interval
@@ -1527,7 +1546,7 @@ Slip containment, differential frames and registers
 
 These CI modules were run on the final design, on the reduced build with seed 1, one after the other
 on a loaded machine. Processor time is that of the make target with the build in place. The
-containment and slip modules were run again, alone, with their tests as they now stand.
+``test_top``, containment and slip modules were run again, alone, with their tests as they now stand.
 
 .. list-table::
    :header-rows: 1
@@ -1540,13 +1559,13 @@ containment and slip modules were run again, alone, with their tests as they now
    * - ``test_top``
      - ``test-top`` (CI module alone)
      - 8 of 8 passed
-     - 59,199 ns
-     - 114 s
+     - 64,534 ns
+     - 57 s
    * - ``test_top_containment``
      - ``test-top-containment``
-     - 3 passed, 7 known failures
-     - 45,148 ns
-     - 28 s
+     - 7 passed, 4 known failures
+     - 48,339 ns
+     - 30 s
    * - ``test_top_diff``
      - ``test-top-diff``
      - passed
@@ -1554,9 +1573,9 @@ containment and slip modules were run again, alone, with their tests as they now
      - 154 s
    * - ``test_top_slips``
      - ``test-top-slips``
-     - 5 passed, 3 known failures
+     - 4 passed, 4 known failures
      - 112,357 ns
-     - 120 s
+     - 121 s
    * - ``test_top_llr``
      - ``test-top-llr``
      - 1 known failure
@@ -1568,35 +1587,38 @@ containment and slip modules were run again, alone, with their tests as they now
      - 10,113 ns
      - 16 s
 
-Every failure above is an erasure beyond the test's allowance, except four containment tests that
-leave wrong symbols unerased (below).
+Every failure above is an erasure beyond the test's allowance, except two that leave wrong symbols
+unerased (below).
+
+In ``test_top``, ``link_static`` read 2,217 correlation samples with a mean of 346.9 LSB (345.5
+expected) and a spread that gives 13.48 dB at 14 dB. The histogram check adds 5,335 ns of simulated
+time and about 2 s of processor time to the module, most of it the 258 reads of the window.
 
 In ``test_top_containment``, the three early one-way jumps and two of the late ones (+20 and +160
 degrees at offset 24) erase their own interval only, and the other eight late ones erase their
-interval and the next whole on both outputs. Of the quarter turns on block-boundary pilots, those at
-the start of the pilot's period or a quarter symbol before its centre erase only the interval before
-the pilot, and one at the centre and both at 0.1 symbol after it also erase the pilot's own interval.
-The five pairs of quarter turns of one sign in consecutive intervals erase interval k, and leave
-interval k + 1 wrong with normal LLRs on both outputs from its first symbol up to the second jump (5
-to 25 symbols), while the two pairs of opposite sign erase k and k + 1. Five of the six one-symbol
-excursions on the clean link leave their turned symbol wrong and unerased, on one output or both,
-and the excursions of 2 to 6 symbols at 50 degrees and of 2 and 3 symbols at 50 to 140 degrees leave
-none. In differential frames on the clean link, each quarter turn erases its own interval whole with
-no wrong difference, and 3 of the 7 late one-way jumps (+135 degrees at offset 30, -150 at 31 and +45
-at 26) erase their interval and the next. At 14 dB in differential frames, 2 of the 14 one-way jumps
-leave the difference across the jump wrong with normal LLRs on one output (-60 degrees at offset 20
-on X, -150 at offset 12 on Y). Jumps of 50 and 60 degrees there mostly leave their difference
-unerased but right, and their interval unerased, which the rule allows. At 14 dB, 2 of the 24
-excursions of 3 to 6 symbols leave every turned symbol wrong and unerased (-60 degrees for 3 symbols
-on both outputs, +60 for 5 on one). The polarization step at 20 dB erased its interval and the two
-after it on both outputs, with no wrong symbol. Every failing case is listed in
-``dv/known_failures.txt``.
+interval and the next whole on both outputs. Of the quarter turns on block-boundary pilots, the two
+at the pilot's centre erase the interval before the pilot and the pilot's own, and the other six
+erase one interval. Every pair of quarter turns in consecutive intervals erases intervals k and k + 1
+only, and no excursion of 1 to 6 symbols on the clean link leaves a wrong symbol. In differential
+frames on the clean link, each quarter turn erases its own interval whole with no wrong difference,
+and 3 of the 7 late one-way jumps (+135 degrees at offset 30, -150 at 31 and +45 at 26) erase their
+interval and the next. At 14 dB in differential frames no jump leaves its difference wrong and
+unerased. At 14 dB, 1 of the 24 excursions of 3 to 6 symbols (-140 degrees for 3 symbols) leaves its
+turned symbols wrong and unerased on one output. The quarter turns whose next pilot reads back on one
+polarization each erase the turn's interval and the next on both outputs, with no wrong symbol. The
+polarization step at 20 dB erased its interval and the two after it on both outputs, with no wrong
+symbol. Every failing case is listed in ``dv/known_failures.txt``.
 
-With one-way jumps 8 to 10 pilots apart instead, the link lost lock in mid-frame after 8 to 13 of
-them, on the clean link and at 14 dB in differential frames, and every interval after the loss was
-erased. The lock-quality rule drops the lock at 8 unexplained pilots of the last 16, which two jumps
-in 16 pilots should not reach, so this was not expected. The cause has not been traced, and the
-tests keep one-way jumps 16 pilots apart or more.
+Note that these outcomes depend on the state of the shared link. With the read-back case placed
+before the 14 dB cases, the excursion at 14 dB passed and the later cases ran on other noise, so the
+read-back case runs after them and sets the noise back to clean first.
+
+With one-way jumps 9 pilots apart on the clean link, the link leaves lock after the eighth jump of
+more than 45 degrees. Each such jump is a quarter-turn slip of the estimator, which the pilots confirm,
+and ``PILOT_ERRORS`` grows by 2 to 4 on each output per slip, about a third of the judged pilots.
+``IRQ_STATUS`` then shows ``LOCK_LOST`` with ``RESEED`` and without ``COLD_START``, which is the
+supervisor's answer to the equalizer's false-lock flag, whose pilot branch fires when more than a
+quarter of the pilots in a window are errors. The tests keep one-way jumps 16 pilots apart or more.
 
 ``test_top_diff`` erased the interval of every jump whole (31 symbols) on both outputs, and nothing
 else within the jump's reach, with no wrong difference left. The design's BER was 1.43e-3 against the
@@ -1604,13 +1626,16 @@ model's 1.65e-3 at 10.5 dB and 1.58e-4 against 2.43e-4 at 12 dB. In this run the
 own difference wrong with normal LLRs, because its differential decoding erases only flagged
 symbols, so the model's BER holds one wrong symbol per jump and output that the design erases.
 
-In ``test_top_slips``, ``slip_containment`` had 7 of its 20 one-way jumps and estimator slips
-corrupting two intervals of one output (3 of 10 jumps, 4 of 10 slips, one slip on a block boundary).
-Six of them erase the event's interval and a neighbour, and one erases an interval four later on Y.
-``slips_one_interval`` fails only for its two events on a block boundary, which erase the interval
-before the pilot and the pilot's own on both outputs. ``clipped_bursts_no_slip`` erases the two whole
-intervals around a 3-symbol burst at N = 4 (offsets -32 to -5 and 9 to 27) and two symbols before a
-17-symbol burst at N = 8, with no slip. ``erasure_overhead`` erased 0.329% (X) and 0.548% (Y) of the
+In ``test_top_slips``, ``slip_containment`` had 5 of its 20 one-way jumps and estimator slips
+corrupting two intervals of one output (jumps of -50 and +70 degrees, ramps of +180 and -180 degrees
+and a +90 degree ramp on a block boundary). Four of them erase the event's interval and a neighbour,
+and the +90 ramp erases an interval four later on Y. ``slips_one_interval`` fails only for its -90
+degree jump on a block boundary, which erases the interval before the pilot and the pilot's own on
+both outputs. In ``slip_next_pilot_reads_back`` the two +90 degree turns erase one and two intervals,
+and the -90 degree turn at offset 8 of interval 32 leaves offsets 8 to 31 of that interval rotated and
+unerased on both outputs (24 and 23 symbols), which is the accepted coincidence.
+``clipped_bursts_no_slip`` erases the two whole intervals around a 3-symbol burst at N = 4 (offsets
+-32 to -5 and 9 to 27), with no slip. ``erasure_overhead`` erased 0.290% (X) and 0.544% (Y) of the
 payload at 10.5 dB and N = 4 over 12 frames. In ``test_top_llr`` pol 0 erased offsets -9 to -4 and 21
 from the start of the 13-symbol burst, outside the taps' reach. In ``test_top_window`` the fade log
 gave the lengths 30, 276 and 308 cycles after the held reads, equal to the time ``fade_detect`` was high.
