@@ -209,10 +209,42 @@ quarter turn m (1 or 3 in QPSK, 2 in BPSK) from the same pilot j, or from the sa
 the training word, and pilot j - 1 holds h = 0 in its slot on both outputs. For example, a +90° jump
 on pilot 30 that both outputs read at 35° is confirmed from pilot 31 on both. Pilot 30 stays
 agreeing, and only interval 30 is erased, by the change of correction. The rewrite stays in every
-other case: a slip confirmed on one output only (an estimator slip), different slips or different
-first pilots on the two outputs, or h not 0 on either output. The first example on both outputs at
-once, a carrier jump early in interval 30 whose pilot 31 noise reads back below 45° on both, is then
-taken as a jump on pilot 31 and leaves offsets 11 to 31 of interval 30 rotated (see the limits).
+other case: a slip confirmed on one output only (an estimator slip), different slips on the two
+outputs, different first pilots other than the split below, or h not 0 on either output. The
+first example on both outputs at once, a carrier jump early in interval 30 whose pilot 31 noise reads
+back below 45° on both, is then taken as a jump on pilot 31 and leaves offsets 11 to 31 of interval
+30 rotated (see the limits).
+
+The two outputs can also split on such a pilot j. One of them reads it 45° or more toward the slip
+and confirms from it, and the other reads it less and confirms from pilot j + 1. A quarter turn near
+a pilot's centre does this about half the time on a clean link, because the pilot's reading depends on
+its neighbours' data, which differ between X and Y. The carrier is common, so we decide on the mean of
+both readings. When both polarizations take a pilot, the slot gets two pair bits: the sum of the two
+signed errors, each against its own output's correction in force at that moment, is at least 256
+(up), or at most -256 (down). That is a mean of 45° toward m = 1 or m = 3. The split is resolved when
+an output confirms a quarter turn m in QPSK from pilot j + 1 (or by the training word, with pilot
+126 as pilot j + 1), the other output's correction changes by the same m at pilot j, and pilot j
+holds h = 0 in its slot on the first output and h = m on the other. We call the output that confirmed
+from pilot j the early one.
+
+* Below 45° toward m, pilot j is old on both. The early output's slot of pilot j is rewritten with
+  its old correction and as agreeing, and pilot j is not rewritten as leaning on the other output.
+  Both outputs then change at pilot j + 1, and only interval j is erased.
+* At 45° or more, pilot j is new on both. The other output's slot of pilot j is rewritten with its
+  new correction. Both outputs then change at pilot j, only interval j - 1 is erased, and pilot j's
+  disagreement is not held against interval j (the jump on a pilot, under the erasure rules).
+
+For example, a +90° turn at the centre of pilot 20 read at 35° on X and 50° on Y is confirmed by Y
+from pilot 20 and by X from pilot 21. The mean is 42.5°, so only interval 20 is erased. Read at 40°
+and 60°, the mean is 50°, X takes the new correction from pilot 20 on, and only interval 19 is erased.
+The same rule serves a jump at offset 8 of interval 19 whose pilot 20 noise reads back to 40° on X
+alone. With Y at 90° the mean is 65°, and interval 19 alone is erased. The rewrite comes with the
+decision from pilot j + 1, which is also when pilot j is rewritten as leaning, so intervals j - 1 and
+j are still in the delay line (see the delay line below). The pair bits are selected in the step that
+takes the pilot, and the decision from pilot j + 1 always comes in a later block. A decision of the
+early output in the same block as the other output's, one pilot earlier, is taken from the step
+itself rather than from the table. Half-turn slips and BPSK are left out, and there a split still
+erases both intervals (see the limits).
 
 By the design review's estimate, a clean pilot j - 1 leans 22.5° toward the slip in about 4% of
 confirmed slips. That costs one interval more for a slip on one output, but nothing for a carrier
@@ -293,7 +325,10 @@ in a window closed by a missed word              disagreeing if h is not 0
 pilot before a window, leaning toward its slip   disagreeing (rewritten when the window is
                                                  confirmed), unless both outputs confirm the
                                                  same quarter turn from the same pilot and the
-                                                 pilot has h = 0 on both
+                                                 pilot has h = 0 on both, or the outputs split on
+                                                 it and it is old
+first pilot of the early output in a split that  agreeing, with the old correction (rewritten
+takes the pilot as old                           when the other output confirms)
 not judged                                       disagreeing
 ================================================ =============================================
 
@@ -522,8 +557,9 @@ interval before the jump, and the output that changes late has kept the old corr
 symbols after it. So interval k is erased on both outputs when either output's correction changes at
 pilot k + 1 (slots k + 1 and k + 2 differ), and also when one output's changes at pilot k and the
 other's at pilot k + 2 (slots k and k + 1, and k + 2 and k + 3). The rule takes the corrections as
-they stand, whichever rule changed them (a confirmed window, a training word hit with o != c, or a
-lock).
+they stand, whichever rule changed them (a confirmed window, a training word hit with o != c, a
+lock, or a split resolved in the slip decision, which moves a quarter-turn change one pilot apart
+onto a common pilot first).
 
 For example, take a one-way jump of -110° at offset 23 of interval 83 (event 616 of the long slip
 run). X reads pilot 84 turned and confirms the slip from it, so X's slots 84 and 85 differ. Y's
@@ -554,7 +590,7 @@ hold:
 * both outputs change their correction at that pilot by the same quarter turn m (1 or 3 in QPSK, 2
   in BPSK), and neither changes it at the next pilot
 * the pilot's hard offset h in the slot is 0 or m on both outputs, so it reads between the two
-  corrections
+  corrections, or, for a half turn (m = 2) in QPSK, h differs between the two outputs
 
 Its disagreement is then not held against the interval after it, which the new correction puts
 right. The change still erases the interval before it. For example, a -90° jump at pilot 34 read at
@@ -567,17 +603,25 @@ offset 10 of interval 112 and at offset 22 of interval 113 make pilot 113 read h
 to 116 h = 2 on both outputs, so both confirm a half turn from pilot 113. Interval 113 needs
 correction c + 1 up to offset 21 and c + 2 after it, so pilot 113's disagreement must erase it, and
 intervals 112 and 113 leave erased, one for each jump. A pilot read less than 45° toward the slip on
-both outputs is covered by the leaning-pilot rule (see the slip decision), and one read past 45° on
-one output and below it on the other keeps both of its intervals erased (see the limits).
+both outputs is covered by the leaning-pilot rule, and one read past 45° on one output and below it on
+the other by the split (see the slip decision).
+
+A half turn at a pilot's centre nearly cancels the pilot, so each output reads it at a random angle
+and both confirm m = 2 from it with offsets that are seldom 0 or 2 on both. Two quarter turns in
+consecutive intervals read the same offset on both outputs, so a half turn is taken as a jump on the
+pilot when the two outputs read it at different offsets. For example, a 180° jump at pilot 30 read
+at +100° on X and -100° on Y (offsets 1 and 3) erases interval 29 only, and the same jump read at
+100° on both erases intervals 29 and 30.
 
 The rules of this section as they stand (the moved bit, mixed pilots with the other output's
-support, and a jump on a pilot) add nothing measurable on a clean link. At 10.5 dB and N = 4
+support, a jump on a pilot and the split) add nothing measurable on a clean link. At 10.5 dB and N = 4
 ``test_top_slips.erasure_overhead`` (``make test-top-slips``, 12 frames, reduced build) erased 0.277%
 and 0.531% of the payload of X and Y, the same as without them. In the same run's
 ``slip_containment`` (40 events, each output counted alone), 7 of the 20 one-way jumps and estimator
 slips still corrupted two intervals of an output, against 9 without these rules, and no one-way event
 left a wrong symbol unerased. These runs were made before the quarter-turn and offset conditions of
-the jump on a pilot and the leaning pilot that is kept agreeing, and were not repeated with them.
+the jump on a pilot, the leaning pilot that is kept agreeing and the split, and were not repeated with
+them.
 
 The training word takes both slot 63 and slot 0, so the rule reads across the frame edges as follows:
 
@@ -652,8 +696,9 @@ Delay line and output
 ---------------------
 
 Mid-frame, the interval after pilot k is settled once pilot k + 5 is judged, 159 symbols after its
-first symbol, since a window opened at pilot k + 2 can still mark pilot k + 1 as leaning. At the
-frame end a window opened at pilot 123 waits for the next training word and can then mark pilot 122.
+first symbol, since a window opened at pilot k + 2 can still mark pilot k + 1 as leaning or rewrite
+its slot for a split. At the frame end a window opened at pilot 123 waits for the next training word
+and can then mark or rewrite pilot 122.
 The last symbol of that word comes 222 symbols after the first symbol of interval 121, so this span
 (``FRAME_DECIDE_SPAN``) sets the delay line. With the chain 11 cycles behind the input and one cycle
 of table read at the output, the delay line holds ``DELAY = floor((LANES + 221) / LANES) + 11``
@@ -742,6 +787,10 @@ Pilot before a window leans toward m      e >= 64 (m = 1), e <= -64 (m = 3), ``|
                                           (m = 2), against its final correction
 Leaning pilot kept agreeing               both outputs confirm the same quarter turn from
                                           the same pilot, h = 0 on both
+Split pilot j (QPSK, m = 1 or 3)          one output confirms m from pilot j, the other
+                                          from j + 1, h = m and h = 0 at pilot j. Sum of
+                                          both errors toward m at least 256 (mean 45°):
+                                          new on both, else old on both
 First pilot of a confirmed window         disagrees unless strong against the old correction
 Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
                                           unexplained
@@ -758,7 +807,8 @@ Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| 
 Mixed pilot                               ``|fold(e)| >= 96`` (``MIXED_LIMIT``)
 Pilot read between corrections            disagreeing on an output, both outputs changing by
                                           the same quarter turn m at it and not at the next
-                                          pilot, h = 0 or m on both
+                                          pilot, h = 0 or m on both (or m = 2 in QPSK with
+                                          different h on the two outputs)
 Quarter turn                              m = 1 or 3 in QPSK, m = 2 in BPSK
 Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and
                                           changes of correction, from either polarization,
@@ -822,11 +872,19 @@ Limits and known issues
   symbol pairs of a random pilot, a mixed output's pilot reads mixed in 9 of 16 cases, so about one
   step in five that the other output does not flag soon after still leaves the step's interval
   unerased (not measured). Interval 125 takes no help from this rule.
-* A quarter turn right at a pilot that one output reads more than 45° toward the slip and the other
-  less is confirmed from that pilot on the first output and from the next one on the other. Both
-  intervals around the pilot are then erased on both outputs, by the two changes of correction. No
-  symbol leaves wrong. It needs a jump within about half a symbol of the pilot's centre and reads
-  near 45° on both outputs, and its rate at the top level was not measured.
+* The split is decided on the mean of two noisy readings. A wrong call needs the mean to lie 45° from
+  the truth on one side, which is about 4.9 sigma at the SNR of BER 10^-3 by the design review's
+  estimate (9.3° for the mean). A jump early in interval j - 1 whose pilot j noise reads back on both
+  outputs with a mean below 45° is taken as old and leaves the symbols of interval j - 1 after the
+  jump rotated, as for the read-back on both outputs below. A half-turn split, and any split in BPSK,
+  still erases both intervals around the pilot, and no symbol leaves wrong. The rate of splits at the
+  top level was not measured.
+* A half turn at a pilot's centre that both outputs read at the same offset erases both intervals
+  around the pilot, which no symbol leaves wrong. Two quarter turns of the same sign in consecutive
+  intervals whose middle pilot noise moves 45° further on one output only (h = 2 against 1 or 3)
+  read as a half turn at that pilot, and the symbols of the second interval before its jump leave a
+  quarter turn off with normal LLRs. It takes a 45° pilot error in an event that already holds two
+  jumps in neighbouring intervals.
 * A pilot that noise pushes 45° toward a jump later in its interval on both outputs at once is taken
   as a jump on that pilot, and the symbols of that interval before the jump leave rotated. It takes
   two pilot errors of about 45° in the same event.
@@ -849,8 +907,8 @@ Limits and known issues
   with normal LLRs unless a flag lies on them.
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
   so that output's window still confirms from it. After a carrier jump the other output normally
-  confirms from the next pilot, and its change of correction erases the interval on both outputs. A
-  slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes that far on
+  confirms from the next pilot, and the split takes the pilot as old on both unless the mean of the
+  two readings reaches 45°. A slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes that far on
   both polarizations, still leaves the offsets before the slip rotated. The single case is about 37
   times rarer than the 45° case that the first-pilot rule covers.
 * Two outputs that confirm a carrier jump three pilots apart leave the jump's interval rotated. It
@@ -876,8 +934,8 @@ Limits and known issues
   polarization alone (an estimator slip) whose pilot leans less than 22.5° toward it, or away from it.
   The other is a carrier jump whose pilot reads back on both outputs at once, at any lean, because the
   unit cannot tell it from a quarter turn on that pilot, which the leaning-pilot rule keeps to one
-  interval. A carrier jump whose pilot reads back on one output only is covered by the other output's
-  change of correction. The read-back happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3,
+  interval. A carrier jump whose pilot reads back on one output only is decided on the mean of both
+  readings (the split in the slip decision). The read-back happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3,
   so on both outputs at once to about one jump in 10^6, the same coincidence as a pilot pushed 45°
   toward a later jump on both outputs (above). How many single read-backs stay below the lean limit
   was not measured.
@@ -969,15 +1027,16 @@ Test                                What it checks
                                     of that pilot erased, none rotated
 ``test_early_change_other_output``  -110° jumps on both polarizations at offset 23 of intervals 40,
                                     80 and 125. Output 1 confirms from pilot 40 (125) one pilot
-                                    before output 0, and output 0 from pilot 80 two before output 1:
-                                    intervals 39 and 40, 79 to 81, 124 and 125 are erased on both
-                                    outputs, none rotated
+                                    before output 0, a split with a mean of about 40°, and output 0
+                                    from pilot 80 two before output 1: intervals 40, 79 to 81 and
+                                    125 are erased on both outputs, none rotated
 ``test_late_change_other_output``   -110° jumps on both polarizations at offset 20 of interval 39
                                     and at training symbol 56, with output 1's pilot 40 or 0 read
-                                    at -7°: output 1 confirms one pilot after output 0, intervals 39
-                                    and 40 (or interval 0) are erased on both outputs, none rotated.
-                                    Changes at pilot 125 on output 0 and at the next pilot 0 on
-                                    output 1 erase intervals 124 and 125 on both
+                                    at -7°: output 1 confirms one pilot after output 0, a split with
+                                    a mean of about 48°, so interval 39 (and no interval at pilot 0)
+                                    is erased on both outputs, none rotated. Changes at pilot 125 on
+                                    output 0 and at the next pilot 0 on output 1 erase intervals 124
+                                    and 125 on both
 ``test_phase_jump``                 A 100 degree carrier jump
 ``test_one_way_jump_near_edge``     One-way jumps of -30° at offset 1 of interval 69 and +45° at
                                     offset 6 of interval 26, flagged from three symbols after the
@@ -1020,7 +1079,19 @@ Test                                What it checks
                                     next frame, read 25° to 40° toward the slip on both outputs
                                     and confirmed by the next pilot or the training word: only the
                                     interval after the pilot erased. A turn on pilot 90 read at 35°
-                                    and 50° erases intervals 89 and 90
+                                    and 50° erases interval 90
+``test_split_pilot``                Quarter turns at pilots 20, 40, 61 and 80 read on opposite sides
+                                    of 45° by the two outputs, with means of 42.5°, 50°, 45° (a sum
+                                    of 256) and 44.6° (254): intervals 20, 39, 60 and 80 erased. A
+                                    turn at offset 8 of interval 99 whose pilot 100 reads back to
+                                    40° on one output: interval 99 erased, none rotated
+``test_split_pilot_frame_``         Splits decided by the training word: at pilot 125 with no pilot
+``end``                             pending on one output (old and new), at pilot 123 with both
+                                    pending, and at pilot 122 with the early output confirmed at
+                                    pilot 125. One interval erased each
+``test_half_turn_at_pilot``         180° jumps on pilots read at offsets 1 and 3, and 2 and 1:
+                                    the interval before the pilot erased. Read at offset 1 on both:
+                                    both intervals erased
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots,
                                     and the other output loses the same intervals
 ``test_polarization_step_other_``   A 45° step at offset 16 of interval 60, with output 0 right at

@@ -223,6 +223,7 @@ module scv_frame_pilot
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_strong;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_lean;
+  logic [SLOTS_PER_BLOCK-1:0][3:0][3:0][1:0] slot_pair;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] slot_mixed;
   logic [SLOTS_PER_BLOCK-1:0] slot_valid;
   logic [SLOTS_PER_BLOCK-1:0][POS_W-1:0] slot_index;
@@ -248,6 +249,7 @@ module scv_frame_pilot
       .out_confirm(slot_confirm),
       .out_strong(slot_strong),
       .out_lean(slot_lean),
+      .out_pair(slot_pair),
       .out_mixed(slot_mixed),
       .out_slot_valid(slot_valid),
       .out_index(slot_index)
@@ -313,6 +315,7 @@ module scv_frame_pilot
       .slot_confirm(slot_confirm),
       .slot_strong(slot_strong),
       .slot_lean(slot_lean),
+      .slot_pair(slot_pair),
       .realign(realign),
       .realign_delta(realign_delta),
       .realign_swap(realign_swap),

@@ -29,6 +29,7 @@ module scv_frame_pilot_check
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_confirm,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] out_strong,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] out_lean,
+    output logic [SLOTS_PER_BLOCK-1:0][3:0][3:0][1:0] out_pair,
     output logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] out_mixed,
     output logic [SLOTS_PER_BLOCK-1:0] out_slot_valid,
     output logic [SLOTS_PER_BLOCK-1:0][POS_W-1:0] out_index
@@ -36,6 +37,9 @@ module scv_frame_pilot_check
 
   localparam int LAST = CHAIN_STAGE;
   localparam int ANGLE_STAGE = 7;
+
+  // Both outputs' errors of a pilot summed to a mean of 45 degrees, toward either side
+  localparam int SPLIT_LIMIT = 256;
 
   typedef struct packed {
     logic [SLOTS_PER_BLOCK-1:0] slot_valid;
@@ -143,9 +147,11 @@ module scv_frame_pilot_check
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] strong_error[LAST-1:8];
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] lean[LAST-1:8];
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] mixed[LAST:8];
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][PHASE_W-1:0] error_pipe[LAST-1:8];
 
   always_ff @(posedge clk) begin
     meta[8] <= meta[7];
+    error_pipe[8] <= error_q;
     for (int p = 0; p < POLS; p++) begin
       for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
         logic [7:0] folded;
@@ -170,6 +176,7 @@ module scv_frame_pilot_check
       strong_error[k] <= strong_error[k-1];
       lean[k] <= lean[k-1];
       mixed[k] <= mixed[k-1];
+      error_pipe[k] <= error_pipe[k-1];
     end
   end
 
@@ -177,14 +184,31 @@ module scv_frame_pilot_check
     mixed[LAST] <= mixed[LAST-1];
   end
 
-  // The outputs feed the frame chain and are reset, like the other registers that it reads
+  // The outputs feed the frame chain and are reset, like the other registers that it reads. The
+  // pair bits are formed for every combination of the two corrections, so that the chain only
+  // selects them with the corrections it holds when it takes the pilot.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_strong <= '0;
       out_lean   <= '0;
+      out_pair   <= '0;
     end else begin
       out_strong <= strong_error[LAST-1];
       out_lean   <= lean[LAST-1];
+      for (int s = 0; s < SLOTS_PER_BLOCK; s++) begin
+        for (int x = 0; x < 4; x++) begin
+          for (int y = 0; y < 4; y++) begin
+            logic [PHASE_W-1:0] error_x;
+            logic [PHASE_W-1:0] error_y;
+            logic [  PHASE_W:0] sum;
+            error_x = error_pipe[LAST-1][POL_X][s] - {2'(x), 8'd0};
+            error_y = error_pipe[LAST-1][POL_Y][s] - {2'(y), 8'd0};
+            sum = {error_x[PHASE_W-1], error_x} + {error_y[PHASE_W-1], error_y};
+            out_pair[s][x][y][LEAN_UP] <= $signed(sum) >= $signed((PHASE_W + 1)'(SPLIT_LIMIT));
+            out_pair[s][x][y][LEAN_DOWN] <= $signed(sum) <= -$signed((PHASE_W + 1)'(SPLIT_LIMIT));
+          end
+        end
+      end
     end
   end
 

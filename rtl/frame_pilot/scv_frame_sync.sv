@@ -39,6 +39,7 @@ module scv_frame_sync
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_strong,
     input logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_lean,
+    input logic [SLOTS_PER_BLOCK-1:0][3:0][3:0][1:0] slot_pair,
 
     // Alignment back to the input side
     output logic realign,
@@ -108,6 +109,8 @@ module scv_frame_sync
   logic [SLOTS-1:0][POLS-1:0] weak_d;
   logic [SLOTS-1:0][POLS-1:0] suspect_d;
   logic [SLOTS-1:0][POLS-1:0][1:0] offset_d;
+  logic [SLOTS-1:0][1:0] pair_table;
+  logic [SLOTS-1:0][1:0] pair_d;
   logic lost_now;
   logic aligned_once;
   logic aligned_once_d;
@@ -172,6 +175,11 @@ module scv_frame_sync
     return bpsk_mode ? m == 2'd2 : m[0];
   endfunction
 
+  // Which side of 45 degrees the mean of both outputs' errors of a pilot lies toward quarter turn m
+  function automatic logic pair_new(input logic [1:0] pair, input logic [1:0] m);
+    return m == 2'd3 ? pair[LEAN_DOWN] : pair[LEAN_UP];
+  endfunction
+
   // Training word and pilot steps of one block
   always_comb begin
     logic here;
@@ -193,6 +201,7 @@ module scv_frame_sync
     logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] pilot_leaning;
     logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] pilot_confirmed;
     logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] pilot_slip;
+    logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] pilot_correction;
 
     state_d = state;
     misses_d = misses;
@@ -205,6 +214,7 @@ module scv_frame_sync
     weak_d = table_weak;
     suspect_d = table_suspect;
     offset_d = table_offset;
+    pair_d = pair_table;
     slip_d = 1'b0;
     count_d = '0;
     error_count_d = '0;
@@ -224,6 +234,7 @@ module scv_frame_sync
     pilot_leaning = '0;
     pilot_confirmed = '0;
     pilot_slip = '0;
+    pilot_correction = '0;
 
     here = here_q;
     hit = in_aligned && expect_here && hit_ahead;
@@ -401,22 +412,6 @@ module scv_frame_sync
         word_slip[p] = m;
         word_pending[p] = pending;
 
-        // A leaning pilot is rewritten once both polarizations have taken the word. It stays
-        // agreeing when both confirm the same quarter turn from the same pilot and it reads offset 0
-        // on both, because a carrier that turns on that pilot's own symbol reads the same, and then
-        // the interval before it is right.
-        if (p == POLS - 1) begin
-          logic joint;
-          joint = quarter(word_slip[POL_X], bpsk) && word_slip[POL_X] == word_slip[POL_Y]
-              && word_pending[POL_X] == word_pending[POL_Y]
-              && table_offset[SLOT_W'(SLOTS-2)-SLOT_W'(word_pending[POL_X])] == '0;
-          for (int q = 0; q < POLS; q++) begin
-            if (word_leaning[q] && !joint) begin
-              disagree_d[SLOT_W'(SLOTS-2)-SLOT_W'(word_pending[q])][q] = 1'b1;
-              weak_d[SLOT_W'(SLOTS-2)-SLOT_W'(word_pending[q])][q] = 1'b0;
-            end
-          end
-        end
         chain_d[p].before_lean = '0;
         chain_d[p].correction = word_missed ? c : word_offset[p];
         chain_d[p].pending = 2'd0;
@@ -439,6 +434,47 @@ module scv_frame_sync
         disagree_d[0][p] = word_missed;
         weak_d[0][p] = 1'b0;
         suspect_d[0][p] = chain_d[p].suspect || chain_d[p].fade;
+
+        // A leaning pilot is rewritten once both polarizations have taken the word. It stays
+        // agreeing when both confirm the same quarter turn from the same pilot and it reads offset 0
+        // on both, because a carrier that turns on that pilot's own symbol reads the same, and then
+        // the interval before it is right. Outputs that split on that pilot are settled first. This
+        // comes after the pending slots of this polarization are written, since a split can rewrite
+        // one of them.
+        if (p == POLS - 1) begin
+          logic joint;
+          logic [POLS-1:0] split_old;
+          joint = quarter(word_slip[POL_X], bpsk) && word_slip[POL_X] == word_slip[POL_Y]
+              && word_pending[POL_X] == word_pending[POL_Y]
+              && table_offset[SLOT_W'(SLOTS-2)-SLOT_W'(word_pending[POL_X])] == '0;
+          split_old = '0;
+          for (int q = 0; q < POLS; q++) begin
+            logic [SLOT_W-1:0] split_slot;
+            logic early;
+            split_slot = SLOT_W'(SLOTS - 2) - SLOT_W'(word_pending[q]);
+            early = table_correction[split_slot][q^1] - table_correction[split_slot-1'b1][q^1]
+                == word_slip[q]
+                || (word_slip[q^1] == word_slip[q]
+                    && {1'b0, word_pending[q^1]} == {1'b0, word_pending[q]} + 3'd1);
+            if (!bpsk && word_slip[q][0] && early && table_offset[split_slot][q] == 2'd0
+                && table_offset[split_slot][q^1] == word_slip[q]) begin
+              if (pair_new(pair_table[split_slot], word_slip[q])) begin
+                correction_d[split_slot][q] = word_offset[q];
+              end else begin
+                split_old[q] = 1'b1;
+                correction_d[split_slot][q^1] = table_correction[split_slot-1'b1][q^1];
+                disagree_d[split_slot][q^1] = 1'b0;
+                weak_d[split_slot][q^1] = 1'b0;
+              end
+            end
+          end
+          for (int q = 0; q < POLS; q++) begin
+            if (word_leaning[q] && !joint && !split_old[q]) begin
+              disagree_d[SLOT_W'(SLOTS-2)-SLOT_W'(word_pending[q])][q] = 1'b1;
+              weak_d[SLOT_W'(SLOTS-2)-SLOT_W'(word_pending[q])][q] = 1'b0;
+            end
+          end
+        end
       end
 
       // Pilots in lane order
@@ -476,10 +512,14 @@ module scv_frame_sync
           confirm = 1'b0;
           first_weak = 1'b0;
           opening = 3'(SLIP_WINDOW);
+          pilot_correction[p][s] = c;
           if (int'(first_lane) + PILOT_SPACING * s < LANES && index >= POS_W'(FIRST_PILOT)) begin
             write[0] = 1'b1;
             write_disagree[0] = 1'b1;
             offset_d[slot][p] = 2'd0;
+            if (p == POLS - 1) begin
+              pair_d[slot] = judged ? slot_pair[s][pilot_correction[POL_X][s]][c] : '0;
+            end
             if (!judged && chain_d[p].pending == 2'd0) begin
               chain_d[p].before_lean = '0;
             end
@@ -575,16 +615,46 @@ module scv_frame_sync
           end
 
           // A pilot before the window that leans toward the confirmed slip disagrees after all, with
-          // the same exception as at the training word once both polarizations have taken the pilot
+          // the same exceptions as at the training word once both polarizations have taken the
+          // pilot. The other output's decision from the pilot before comes from the table, or from
+          // the previous pilot of this block, which the table does not hold yet.
           pilot_leaning[p][s] = write_before;
           if (p == POLS - 1) begin
             logic joint;
+            logic [POLS-1:0] split_old;
             joint = pilot_confirmed[POL_X][s] && pilot_confirmed[POL_Y][s]
                 && pilot_slip[POL_X][s] == pilot_slip[POL_Y][s]
                 && quarter(pilot_slip[POL_X][s], bpsk)
                 && table_offset[slot-SLOT_W'(SLIP_WINDOW)] == '0;
+            split_old = '0;
             for (int q = 0; q < POLS; q++) begin
-              if (pilot_leaning[q][s] && !joint) begin
+              logic [SLOT_W-1:0] split_slot;
+              logic [1:0] turn;
+              logic early;
+              split_slot = slot - SLOT_W'(SLIP_WINDOW);
+              turn = pilot_slip[q][s];
+              early = table_correction[split_slot][q^1] - table_correction[split_slot-1'b1][q^1]
+                  == turn;
+              for (int r = 0; r < SLOTS_PER_BLOCK; r++) begin
+                if (r + 1 == s && pilot_confirmed[q^1][r] && pilot_slip[q^1][r] == turn) begin
+                  early = 1'b1;
+                end
+              end
+              if (pilot_confirmed[q][s] && !bpsk && turn[0] && early
+                  && table_offset[split_slot][q] == 2'd0
+                  && table_offset[split_slot][q^1] == turn) begin
+                if (pair_new(pair_table[split_slot], turn)) begin
+                  correction_d[split_slot][q] = pilot_correction[q][s] + turn;
+                end else begin
+                  split_old[q] = 1'b1;
+                  correction_d[split_slot][q^1] = table_correction[split_slot-1'b1][q^1];
+                  disagree_d[split_slot][q^1] = 1'b0;
+                  weak_d[split_slot][q^1] = 1'b0;
+                end
+              end
+            end
+            for (int q = 0; q < POLS; q++) begin
+              if (pilot_leaning[q][s] && !joint && !split_old[q]) begin
                 disagree_d[slot-SLOT_W'(SLIP_WINDOW)][q] = 1'b1;
                 weak_d[slot-SLOT_W'(SLIP_WINDOW)][q] = 1'b0;
               end
@@ -659,6 +729,7 @@ module scv_frame_sync
       table_weak <= '0;
       table_suspect <= '0;
       table_offset <= '0;
+      pair_table <= '0;
       locked <= 1'b0;
       lock_lost <= 1'b0;
       slip_event <= 1'b0;
@@ -680,6 +751,7 @@ module scv_frame_sync
       table_weak <= weak_d;
       table_suspect <= suspect_d;
       table_offset <= offset_d;
+      pair_table <= pair_d;
       locked <= state_d == FRAME_LOCKED;
       lock_lost <= lost_now;
       slip_event <= slip_d;

@@ -30,6 +30,7 @@ DOUBT_GUARD = 2
 EXCURSION_SPAN = 8
 MOVED_LIMIT = 72
 MIXED_LIMIT = 96
+SPLIT_LIMIT = 256
 WINDOW = 4
 CHAIN_STAGE = 11
 SLOTS = 64
@@ -183,6 +184,10 @@ class FrameModel:
         self.grid_phase = [[0, 0], [0, 0]]
         # per output polarization, whether the pilot reads far from every quarter turn
         self.mixed = [[False, False] for _ in range(SLOTS)]
+        # per slot, whether the two outputs' errors of the pilot, each against its correction when taken,
+        # sum to 45 degrees or more up, and down
+        self.pair = [[False, False] for _ in range(SLOTS)]
+        self.taken = [None, None]
         self.fades = 0
         # slips confirmed, and leaning pilots before them, in the pilot or word step being taken
         self.confirmed = []
@@ -249,17 +254,50 @@ class FrameModel:
         if chain.before is not None and leans(chain.before[1], m):
             self.leaning.append((p, first, m, (chain.before[0] + 1) % SLOTS))
 
+    def split(self, q, first, m):
+        """Output q confirmed quarter turn m from pilot `first` and the other output's correction changed by
+        the same m at the pilot before it, which reads h = 0 on q and h = m on the other. The mean of both
+        outputs' errors of that pilot toward m decides: from 45 degrees q takes the new correction from that
+        pilot on, below it the other output keeps its old correction there and the pilot agrees. Returns
+        whether the pilot was taken as old."""
+        if self.bpsk or m not in (1, 3):
+            return False
+        other = 1 - q
+        before, at, after = (first - 1) % SLOTS, first % SLOTS, (first + 1) % SLOTS
+        if ((self.table[at][other][0] - self.table[before][other][0]) % 4 != m
+                or self.offsets[at][q] != 0 or self.offsets[at][other] != m):
+            return False
+        if self.pair[at][0 if m == 1 else 1]:
+            self.table[at][q][0] = self.table[after][q][0]
+            return False
+        self.table[at][other][0] = self.table[before][other][0]
+        self.table[at][other][1] = 0
+        self.table[at][other][3] = 0
+        return True
+
     def mark_leaning(self):
-        """After both polarizations took the same pilot or training word, a leaning pilot disagrees, unless
-        both confirmed the same quarter turn from the same pilot and the pilot before reads offset 0 on both."""
+        """After both polarizations took the same pilot or training word, outputs that split on the pilot
+        before a window are resolved, and a leaning pilot disagrees, unless both confirmed the same quarter
+        turn from the same pilot and the pilot before reads offset 0 on both, or the pilot was taken as old
+        in a split."""
+        old = {(q, first % SLOTS) for q, first, m in self.confirmed if self.split(q, first, m)}
         for p, first, m, slot in self.leaning:
             joint = (self.quarter(m) and (1 - p, first, m) in self.confirmed
                      and all(self.offsets[first % SLOTS][q] == 0 for q in range(2)))
-            if not joint:
+            if not joint and (p, slot) not in old:
                 self.table[slot][p][1] = 1
                 self.table[slot][p][3] = 0
         self.confirmed = []
         self.leaning = []
+
+    def note_pair(self, slot):
+        """Both outputs took the pilot of a slot: the sum of their errors against 45 degrees each way."""
+        if None in self.taken:
+            self.pair[slot] = [False, False]
+        else:
+            total = sum(self.taken)
+            self.pair[slot] = [total >= SPLIT_LIMIT, total <= -SPLIT_LIMIT]
+        self.taken = [None, None]
 
     def decided(self, p, pilot, errors):
         """Pilot decided in its final correction, the candidate before a later window."""
@@ -302,6 +340,7 @@ class FrameModel:
         chain = self.chains[p]
         slot = (pilot + 1) % SLOTS
         c = chain.correction
+        self.taken[p] = errors[c] if judged else None
         if not judged:
             self.table[slot][p] = [c, 1, chain.marked(), 0]
             self.offsets[slot][p] = 0
@@ -441,6 +480,7 @@ class FrameModel:
                 for p in range(2):
                     h0, errors = block["pilots"][j][p] if judged else (0, None)
                     self.step_pilot(p, pilot, judged, h0, errors, excused)
+                self.note_pair((pilot + 1) % SLOTS)
                 self.mark_leaning()
             # the fade hold ends once a step, after its slots are written
             for chain in self.chains:
@@ -551,14 +591,16 @@ class FrameModel:
         return self.changes(slot, pol) and not self.step_between(slot, pol, before, on_pilot)
 
     def first_joint(self, slot):
-        """A slot's pilot disagrees on an output, both outputs change their correction at it by the same
-        quarter turn m and keep it at the next pilot, and the pilot's hard offset is 0 or m on both."""
+        """A slot's pilot disagrees on an output, both outputs change their correction at it by the same m and
+        keep it at the next pilot, and either m is a quarter turn with the pilot's hard offset 0 or m on both,
+        or m is a half turn in QPSK read at different hard offsets on the two outputs."""
         entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
         at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
         next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
-        between = all(self.offsets[slot % SLOTS][q] in (0, at[0]) for q in range(2))
-        return (any(entries[1][q][1] for q in range(2)) and at[0] == at[1] and self.quarter(at[0]) and between
-                and next_ == [0, 0])
+        offsets = self.offsets[slot % SLOTS]
+        between = self.quarter(at[0]) and all(offsets[q] in (0, at[0]) for q in range(2))
+        half = not self.bpsk and at[0] == 2 and offsets[0] != offsets[1]
+        return any(entries[1][q][1] for q in range(2)) and at[0] == at[1] and (between or half) and next_ == [0, 0]
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""

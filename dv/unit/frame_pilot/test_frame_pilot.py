@@ -649,11 +649,11 @@ async def test_slip_after_noisy_pilot(dut):
 async def test_early_change_other_output(dut):
     """One-way -110 degree jumps on both polarizations at offset 23 of intervals 40, 80 and 125, which
     move no estimate by a flag. Noise reads Y's pilot 40 (and pilot 125) 80 degrees toward the jump, so
-    Y confirms from that pilot and applies the new correction to the symbols before the jump, while X
-    confirms one pilot later (from the training word after interval 125). Intervals 39, 40, 124 and 125
-    leave erased on both outputs. At interval 80 noise reads X's pilot 80 80 degrees toward the jump and
-    Y's pilot 81 back to -7 degrees, so X confirms from pilot 80 and Y from pilot 82, two pilots apart:
-    intervals 79, 80 and 81 are erased on both. No rotated symbol leaves unerased."""
+    Y confirms from that pilot, while X confirms one pilot later (from the training word after interval
+    125). The two reads of the pilot have a mean of about 40 degrees, so the pilot is old on both, and only
+    intervals 40 and 125 leave erased, on both outputs. At interval 80 noise reads X's pilot 80 80 degrees
+    toward the jump and Y's pilot 81 back to -7 degrees, so X confirms from pilot 80 and Y from pilot 82,
+    two pilots apart: intervals 79, 80 and 81 are erased on both. No rotated symbol leaves unerased."""
     start = FRAME_LEN - 300
     jumps = [(symbol_of(start, 1, pilot_symbol(k) + 23), r, math.radians(-110))
              for k in (40, 80, 125) for r in range(2)]
@@ -666,16 +666,17 @@ async def test_early_change_other_output(dut):
     assert sorted(model.decisions) == [(0, 41, 3), (0, 80, 3), (0, 126, 3), (1, 40, 3), (1, 82, 3), (1, 125, 3)], \
         model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (39, 40, 79, 80, 81, 124, 125)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (40, 79, 80, 81, 125)}, p
 
 
 @cocotb.test()
 async def test_late_change_other_output(dut):
     """One-way -110 degree jumps on both polarizations at offset 20 of interval 39 of frame 1 and at
     training symbol 56 of frame 3. X confirms from pilot 40 (and pilot 0), while noise reads Y's pilot 40
-    (and pilot 0) back to -7 degrees, within the lean limit, so Y confirms one pilot later and keeps the
-    old correction on the symbols after the jump. Intervals 39 and 40 are erased on both outputs, and
-    interval 0 of frame 3, since X's change at pilot 0 bounds no payload. In between, a jump on X alone
+    (and pilot 0) back to -7 degrees, within the lean limit, so Y confirms one pilot later. The two reads
+    of the pilot have a mean of about 48 degrees, so the pilot is new on both and Y takes the new
+    correction from it. Interval 39 is erased on both outputs, and nothing in frame 3, since a change at
+    pilot 0 bounds no payload. In between, a jump on X alone
     late in interval 124 of frame 1 changes X's correction at pilot 125, and one on Y alone at training
     symbol 60 changes Y's at pilot 0 of frame 2, two pilots later across the word: intervals 124 and 125
     are erased on both outputs."""
@@ -692,7 +693,7 @@ async def test_late_change_other_output(dut):
     assert sorted(model.decisions) == [(0, 0, 3), (0, 40, 3), (0, 125, 3), (1, 0, 3), (1, 1, 3), (1, 41, 3)], \
         model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 40), (1, 124), (1, 125), (3, 0)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 124), (1, 125)}, p
 
 
 @cocotb.test()
@@ -1044,8 +1045,8 @@ async def test_quarter_turn_at_pilot(dut):
     read +30 and confirmed by the word with no pilot pending, and -90 at pilot 123 of frame 2 read -35 and
     confirmed by the word from pilot 124. The pilot leans toward the slip but stays agreeing, and only
     the interval after it is erased, on both outputs. A +90 turn at pilot 90 read +35 on output 0 and +50
-    on output 1 is confirmed from different pilots, so pilot 90 disagrees on both and intervals 89 and 90
-    are erased."""
+    on output 1 is confirmed from different pilots, and the mean of 42.5 degrees takes pilot 90 as old, so
+    interval 90 alone is erased."""
     start = FRAME_LEN - 300
     # (frame, pilot, angle, read on output 0 and 1 in phase units, correction in force)
     cases = [(1, 30, 90, (100, 100), 0), (1, 60, -90, (-114, -71), 1), (1, 90, 90, (100, 142), 0),
@@ -1061,7 +1062,81 @@ async def test_quarter_turn_at_pilot(dut):
     assert sorted(model.decisions) == sorted([(0, 31, 1), (1, 31, 1), (0, 61, 3), (1, 61, 3), (0, 91, 1), (1, 90, 1),
                                               (0, 126, 1), (1, 126, 1), (0, 124, 3), (1, 124, 3)]), model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 30), (1, 60), (1, 89), (1, 90), (1, 125), (2, 123)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, 30), (1, 60), (1, 90), (1, 125), (2, 123)}, p
+
+
+async def split_scenario(dut, seed, frames, cases, readback=()):
+    """Quarter turns on both polarizations at the centre of the pilots of `cases`, (frame, pilot, angle,
+    reads of output 0 and 1 in phase units against the correction in force, None to leave one as it
+    comes), and turns at offset 8 of the interval before the pilots of `readback`, given the same way."""
+    start = FRAME_LEN - 300
+    jumps = []
+    exact = {}
+    correction = 0
+    for frame, k, angle, reads, at_pilot in sorted([c + (True,) for c in cases] + [c + (False,) for c in readback]):
+        symbol = symbol_of(start, frame, pilot_symbol(k) if at_pilot else pilot_symbol(k - 1) + 8)
+        for r in range(2):
+            jumps.append((symbol, r, math.radians(angle)))
+            if reads[r] is not None:
+                exact.update(window_errors(start, frame, r, k, (reads[r],), correction))
+        correction = (correction + round(angle / 90)) % 4
+    return await scenario(dut, seed, frames=frames, start=start, jumps=jumps, exact=exact)
+
+
+@cocotb.test()
+async def test_split_pilot(dut):
+    """Quarter turns at the centre of a pilot that one output reads 45 degrees or more toward the slip and
+    the other less, so that the first confirms from that pilot and the second from the next one. The mean
+    of both reads decides. Below 45 degrees the pilot is old and only the interval after it is erased: +90
+    read at 35 and 50 degrees at pilot 20, -90 read at -54 and -35 (a sum of -254 units) at pilot 80. From
+    45 degrees the pilot is new and only the interval before it is erased: -90 read at -60 and -40 at pilot
+    40, +90 read at 35 and 55 (a sum of 256) at pilot 61. A +90 turn at offset 8 of interval 99 whose pilot
+    100 output 1 reads back to 40 degrees and output 0 at 90 has a mean of about 65 degrees, so interval 99
+    alone is erased and none of its symbols leaves rotated."""
+    cases = [(1, 20, 90, (100, 142)), (1, 40, -90, (-171, -114)), (1, 61, 90, (100, 156)), (1, 80, -90, (-154, -100))]
+    bench, stream, model, outputs, expected = await split_scenario(dut, 45, 2.4, cases,
+                                                                   readback=[(1, 100, 90, (None, 114))])
+    assert sorted(model.decisions) == sorted([(1, 20, 1), (0, 21, 1), (0, 40, 3), (1, 41, 3), (1, 61, 1), (0, 62, 1),
+                                              (0, 80, 3), (1, 81, 3), (0, 100, 1), (1, 101, 1)]), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 20), (1, 39), (1, 60), (1, 80), (1, 99)}, p
+
+
+@cocotb.test()
+async def test_split_pilot_frame_end(dut):
+    """Split reads decided by the training word. +90 at pilot 125 read at 35 and 50 degrees (old, output 0
+    confirmed by the word with no pilot pending) erases interval 125, and read at 60 and 40 (new) interval
+    124. -90 at pilot 123 read at -40 and -60 (new, both confirmed by the word) erases interval 122. +90 at
+    pilot 122 read at 50 and 35 degrees (old), output 0 confirmed at pilot 125 and output 1 by the word
+    from pilot 123, erases interval 122."""
+    cases = [(1, 125, 90, (100, 142)), (2, 125, 90, (171, 114)), (3, 123, -90, (-114, -171)), (4, 122, 90, (142, 100))]
+    bench, stream, model, outputs, expected = await split_scenario(dut, 46, 5.4, cases)
+    assert sorted(model.decisions) == sorted([(1, 125, 1), (0, 126, 1), (0, 125, 1), (1, 126, 1), (1, 123, 3),
+                                              (0, 124, 3), (0, 122, 1), (1, 123, 1)]), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 125), (2, 124), (3, 122), (4, 122)}, p
+
+
+@cocotb.test()
+async def test_half_turn_at_pilot(dut):
+    """Half turns on both polarizations at the centre of a pilot, confirmed as m = 2 from that pilot on both
+    outputs. Read at different hard offsets, +100 and -100 degrees at pilot 30 or 160 and 110 at pilot 60,
+    the pilot's disagreement is not held against the interval after it, and only the interval before it is
+    erased. Read at the same offset 1 on both, 100 degrees at pilot 90, it is, as for two quarter turns in
+    consecutive intervals, and intervals 89 and 90 are erased."""
+    start = FRAME_LEN - 300
+    cases = [(30, (284, -284), 0), (60, (455, 313), 2), (90, (284, 284), 0)]
+    jumps = []
+    exact = {}
+    for k, reads, correction in cases:
+        for r in range(2):
+            jumps.append((symbol_of(start, 1, pilot_symbol(k)), r, math.pi))
+            exact.update(window_errors(start, 1, r, k, (reads[r],), correction))
+    bench, stream, model, outputs, expected = await scenario(dut, 47, frames=2.4, start=start, jumps=jumps,
+                                                             exact=exact)
+    assert sorted(model.decisions) == sorted((r, k, 2) for r in range(2) for k in (30, 60, 90)), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 29), (1, 59), (1, 89), (1, 90)}, p
 
 
 @cocotb.test()
