@@ -215,22 +215,27 @@ first example on both outputs at once, a carrier jump early in interval 30 whose
 back below 45° on both, is then taken as a jump on pilot 31 and leaves offsets 11 to 31 of interval
 30 rotated (see the limits).
 
-The two outputs can also split on such a pilot j. One of them reads it 45° or more toward the slip
-and confirms from it, and the other reads it less and confirms from pilot j + 1. A quarter turn near
-a pilot's centre does this about half the time on a clean link, because the pilot's reading depends on
-its neighbours' data, which differ between X and Y. The carrier is common, so we decide on the mean of
-both readings. When both polarizations take a pilot, the slot gets two pair bits: the sum of the two
+By the design review's estimate, a clean pilot j - 1 leans 22.5° toward the slip in about 4% of
+confirmed slips. That costs one interval more for a slip on one output, but nothing for a carrier
+jump that both outputs confirm from the same pilot.
+
+The two outputs can also split on a pilot j that the carrier turns at. One of them reads it 45° or
+more toward the slip
+and confirms from it (the early output), and the other reads it less and confirms from pilot j + 1
+(the late output). By the design review's estimate a quarter turn at a pilot's centre does this in
+about half of the cases on a clean link, because the pilot's reading depends on its neighbours' data,
+which differ between X and Y. The carrier is common, so we decide on the mean of both readings.
+When both polarizations take a pilot, the slot gets two pair bits: the sum of the two
 signed errors, each against its own output's correction in force at that moment, is at least 256
 (up), or at most -256 (down). That is a mean of 45° toward m = 1 or m = 3. The split is resolved when
-an output confirms a quarter turn m in QPSK from pilot j + 1 (or by the training word, with pilot
-126 as pilot j + 1), the other output's correction changes by the same m at pilot j, and pilot j
-holds h = 0 in its slot on the first output and h = m on the other. We call the output that confirmed
-from pilot j the early one.
+the late output confirms a quarter turn m in QPSK from pilot j + 1 (or by the training word, with
+pilot 126 as pilot j + 1), the early output's correction changes by the same m at pilot j, and pilot j
+holds h = 0 in its slot on the late output and h = m on the early one.
 
 * Below 45° toward m, pilot j is old on both. The early output's slot of pilot j is rewritten with
-  its old correction and as agreeing, and pilot j is not rewritten as leaning on the other output.
+  its old correction and as agreeing, and pilot j is not rewritten as leaning on the late output.
   Both outputs then change at pilot j + 1, and only interval j is erased.
-* At 45° or more, pilot j is new on both. The other output's slot of pilot j is rewritten with its
+* At 45° or more, pilot j is new on both. The late output's slot of pilot j is rewritten with its
   new correction. Both outputs then change at pilot j, only interval j - 1 is erased, and pilot j's
   disagreement is not held against interval j (the jump on a pilot, under the erasure rules).
 
@@ -242,13 +247,9 @@ alone. With Y at 90° the mean is 65°, and interval 19 alone is erased. The rew
 decision from pilot j + 1, which is also when pilot j is rewritten as leaning, so intervals j - 1 and
 j are still in the delay line (see the delay line below). The pair bits are selected in the step that
 takes the pilot, and the decision from pilot j + 1 always comes in a later block. A decision of the
-early output in the same block as the other output's, one pilot earlier, is taken from the step
-itself rather than from the table. Half-turn slips and BPSK are left out, and there a split still
+early output in the same block as the late one's, one pilot earlier, is taken from the step itself
+rather than from the table. Half-turn slips and BPSK are left out, and there a split still
 erases both intervals (see the limits).
-
-By the design review's estimate, a clean pilot j - 1 leans 22.5° toward the slip in about 4% of
-confirmed slips. That costs one interval more for a slip on one output, but nothing for a carrier
-jump that both outputs confirm from the same pilot.
 
 The opposite case is a first pilot j that noise moves toward a slip that happens only later in
 interval j. For example, pilot 16 reads 55° off where the carrier turns at offset 27 of interval 16.
@@ -946,7 +947,7 @@ Limits and known issues
 * In the full build the chain takes the training word and up to three pilots in one cycle, and each
   step can decide four pilots, so the logic of one block holds 15 pushes into the lock-quality
   history one behind the other. Synthesis of the unit at full size (``make synth-unit
-  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 69 ps to spare by the layout estimate. The
+  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 67 ps to spare by the layout estimate. The
   latest paths run through the chain, from the lock state into the suspect bits of the slot table. The unit missed by 439 ps before three changes that leave every output as it was.
   The unexplained count and the count of pilots since a fade are kept as thermometer codes, so that
   a push shifts them by one place instead of passing an adder. A window that slides finds its next
@@ -955,11 +956,15 @@ Limits and known issues
   and the pilot checker's outputs) are reset, although they hold data. Synthesis keeps what the
   logic does with a register that leaves reset unknown, and with those registers unreset the chain
   came out about 500 ps slower. With the resets alone the unit missed by 402 ps, and with the chain
-  changes alone by 526 ps. The reduced build meets the clock with 63 ps to spare (``make synth-unit
-  UNIT=frame_pilot BUILD=reduced``) on a path from the delay line into the output marking, and its
-  chain into the slot table is 60 ps short before repair. The rule that keeps a leaning pilot adds a
-  compare of the two polarizations' slips to the chain's path into the class bits of the slot table.
-  Unit synthesis moves by a few tens of picoseconds between netlists that differ this little.
+  changes alone by 526 ps. The reduced build meets the clock with only 6 ps to spare (``make
+  synth-unit UNIT=frame_pilot BUILD=reduced``), on a path from the block number in the delay line
+  through the output side's frame position into the output marking, and its chain into the slot
+  table is 110 ps short before repair. The rules that keep a leaning pilot and resolve a split add
+  compares of the two polarizations' slips and slot entries to the chain's path into the correction
+  and class bits of the slot table. The pair bits are formed in the pilot checker for every pair of
+  corrections, so the chain only selects two of them. Unit synthesis moves by tens of picoseconds
+  between netlists that differ this little. The same netlist without the half-turn condition of the
+  jump on a pilot, whose logic lies off the latest path, met the reduced clock with 20 ps to spare.
 
 Verification
 ------------
@@ -1114,10 +1119,13 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 56 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 59 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
-the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset. The full
-build ends with 55 passed, the same known failure and ``test_doubt_flags``, whose stream ends before
-interval 125 of its frame leaves the longer delay line.
+the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset.
+``test_split_pilot``, ``test_split_pilot_frame_end``, ``test_half_turn_at_pilot``,
+``test_quarter_turn_at_pilot`` and the two tests of changes on the other output fail on the chain and
+marking without the split and the half-turn condition. The full build ends with 58 passed, the same
+known failure and ``test_doubt_flags``, whose stream ends before interval 125 of its frame leaves the
+longer delay line.
