@@ -220,13 +220,11 @@ confirmed slips. That costs one interval more for a slip on one output, but noth
 jump that both outputs confirm from the same pilot.
 
 The two outputs can also split on a pilot j that the carrier turns at. One of them reads it 45° or
-more toward the slip
-and confirms from it (the early output), and the other reads it less and confirms from pilot j + 1
-(the late output). By the design review's estimate a quarter turn at a pilot's centre does this in
+more toward the slip and confirms from it (the early output), and the other reads it less and
+confirms from pilot j + 1 (the late output). By the design review's estimate a quarter turn at a pilot's centre does this in
 about half of the cases on a clean link, because the pilot's reading depends on its neighbours' data,
 which differ between X and Y. The carrier is common, so we decide on the mean of both readings.
-When both polarizations take a pilot, the slot gets two pair bits: the sum of the two
-signed errors, each against its own output's correction in force at that moment, is at least 256
+When both polarizations take a pilot, the slot gets two pair bits: the sum of the two signed errors, each against its own output's correction in force at that moment, is at least 256
 (up), or at most -256 (down). That is a mean of 45° toward m = 1 or m = 3. The split is resolved when
 the late output confirms a quarter turn m in QPSK from pilot j + 1 (or by the training word, with
 pilot 126 as pilot j + 1), the early output's correction changes by the same m at pilot j, and pilot j
@@ -329,7 +327,7 @@ pilot before a window, leaning toward its slip   disagreeing (rewritten when the
                                                  pilot has h = 0 on both, or the outputs split on
                                                  it and it is old
 first pilot of the early output in a split that  agreeing, with the old correction (rewritten
-takes the pilot as old                           when the other output confirms)
+takes the pilot as old                           when the late output confirms)
 not judged                                       disagreeing
 ================================================ =============================================
 
@@ -909,8 +907,8 @@ Limits and known issues
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
   so that output's window still confirms from it. After a carrier jump the other output normally
   confirms from the next pilot, and the split takes the pilot as old on both unless the mean of the
-  two readings reaches 45°. A slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes that far on
-  both polarizations, still leaves the offsets before the slip rotated. The single case is about 37
+  two readings reaches 45°. A slip on one polarization alone (an estimator slip), or a jump whose
+  pilot noise pushes that far on both polarizations, still leaves the offsets before the slip rotated. The single case is about 37
   times rarer than the 45° case that the first-pilot rule covers.
 * Two outputs that confirm a carrier jump three pilots apart leave the jump's interval rotated. It
   takes three pilot errors of more than 67.5° in the same event.
@@ -936,7 +934,8 @@ Limits and known issues
   The other is a carrier jump whose pilot reads back on both outputs at once, at any lean, because the
   unit cannot tell it from a quarter turn on that pilot, which the leaning-pilot rule keeps to one
   interval. A carrier jump whose pilot reads back on one output only is decided on the mean of both
-  readings (the split in the slip decision). The read-back happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3,
+  readings (the split in the slip decision). The read-back happens to about 1 to 2 slips in 10^3 at
+  the SNR of BER 10^-3,
   so on both outputs at once to about one jump in 10^6, the same coincidence as a pilot pushed 45°
   toward a later jump on both outputs (above). How many single read-backs stay below the lean limit
   was not measured.
