@@ -30,7 +30,6 @@ module scv_cpe_lean
 
   localparam int REFERENCES = CPE_N_MAX + 1;
   localparam int RESIDUAL_W = FRACTION_W;
-  localparam int DIFFERENCE_W = RESIDUAL_W + 1;
   localparam int COMBINED_W = RESIDUAL_W + 2;
   localparam int TERM_W = 10;
   localparam int TOTAL_W = TERM_W + 2;
@@ -46,12 +45,13 @@ module scv_cpe_lean
   localparam int MARKS = ECHO + RUN - 1;
   localparam logic [LIMIT_W-1:0] CEILING = 1536;
   localparam logic signed [COMBINED_W-1:0] LEAN = 192;
+  localparam logic signed [RESIDUAL_W-1:0] NEAR_HALF = 144;
   localparam logic signed [COMBINED_W-1:0] FOLDED = 464;
   localparam logic signed [COMBINED_W:0] CLAMP = 400;
   localparam logic [7:0] SCALE[RUN] = '{8'd48, 8'd58, 8'd118, 8'd143};
   localparam logic [9:0] OFFSET[RUN] = '{10'd0, 10'd0, 10'd576, 10'd695};
   localparam logic [LIMIT_W-1:0] FLOOR = 192;
-  localparam logic [LIMIT_W-1:0] FLOORS[RUN] = '{FLOOR, 11'd320, 11'd448, 11'd576};
+  localparam logic [LIMIT_W-1:0] FLOORS[RUN] = '{FLOOR, 11'd384, 11'd576, 11'd768};
 
   logic [POLS-1:0][REFERENCES-1:0][FRACTION_W-1:0] previous;
   logic [POLS-1:0][REFERENCES-1:0] previous_usable;
@@ -122,15 +122,19 @@ module scv_cpe_lean
     end
   end
 
-  // Both polarizations, Y taken to the period multiple nearest X
+  // Both polarizations. Y moves by a period only when both residuals stand near the half period on
+  // opposite sides, because a noisy pair such as -18 and +30 degrees would otherwise count as -40 each.
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
-      logic signed [DIFFERENCE_W-1:0] difference;
-      logic signed [  COMBINED_W-1:0] total;
-      difference = DIFFERENCE_W'(residual[0][i]) - DIFFERENCE_W'(residual[1][i]);
+      logic [POLS-1:0] high, low;
+      logic signed [COMBINED_W-1:0] total;
+      for (int p = 0; p < POLS; p++) begin
+        high[p] = residual[p][i] >= NEAR_HALF;
+        low[p]  = residual[p][i] <= -NEAR_HALF;
+      end
       total = COMBINED_W'(residual[0][i]) + COMBINED_W'(residual[1][i]);
-      if (difference > 256) combined[i] = total + COMBINED_W'(512);
-      else if (difference < -256) combined[i] = total - COMBINED_W'(512);
+      if (high[0] && low[1]) combined[i] = total + COMBINED_W'(512);
+      else if (low[0] && high[1]) combined[i] = total - COMBINED_W'(512);
       else combined[i] = total;
       both_usable[i] = usable[0][i] && usable[1][i];
     end

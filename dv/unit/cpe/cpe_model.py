@@ -16,12 +16,13 @@ NARROW_STEP_HIGH = 384
 LEAN_RUN = 4
 LEAN_REFERENCES = 9
 LEAN_MIN = 192
+LEAN_NEAR = 144
 LEAN_ECHO = 20
 LEAN_FOLDED = 464
 LEAN_CLAMP = 400
 LEAN_SCALES = (48, 58, 118, 143)
 LEAN_OFFSETS = (0, 0, 576, 695)
-LEAN_FLOORS = (192, 320, 448, 576)
+LEAN_FLOORS = (192, 384, 576, 768)
 LEAN_CEILING = 1536
 ANGLE_W = 8
 SAT = 0x01
@@ -129,7 +130,7 @@ class CpeModel:
                       "held_before_reliable": 0, "burst_leaves": 0,
                       "restarted_levels": 0, "quiet_levels": 0, "near_excursions": 0, "floor_limits": 0, "scaled_limits": 0,
                       "ceiling_limits": 0, "lean_flags": 0, "lean_only": 0, "lean_early": 0,
-                      "lean_floor": 0, "lean_echoes": 0, "lean_single": 0}
+                      "lean_floor": 0, "lean_echoes": 0, "lean_single": 0, "lean_moved": 0}
         self.reset()
 
     def reset(self):
@@ -379,8 +380,8 @@ class CpeModel:
 
     def _lean(self, f, usable, psi, clean, quiet, bpsk, unsettled, changed):
         """Residual of each symbol against the estimate LEAN_REFERENCES symbols back, added over both
-        polarizations with Y taken to the period multiple nearest X, and summed over runs of 1 to LEAN_RUN
-        symbols. A run whose sum reaches its limit flags those of its symbols that lean its way by LEAN_MIN or
+        polarizations, with Y moved by a period where both residuals stand LEAN_NEAR or more from zero on
+        opposite sides, and summed over runs of 1 to LEAN_RUN symbols. A run whose sum reaches its limit flags those of its symbols that lean its way by LEAN_MIN or
         more, on both polarizations. The limits come from the sum of the two polarizations' levels of capped
         residuals, kept like the excursion level, and a block takes the limits formed for the valid block
         before it. A run within LEAN_ECHO symbols after the end of one of the other sign is left out, because
@@ -400,9 +401,11 @@ class CpeModel:
             residual[pol] = to_signed((psi[pol] << (1 if bpsk else 2)) - references[:len(psi[pol])], 9)
             valid[pol] = clean[pol] & references_usable[:len(psi[pol])]
 
-        # Y to the period multiple nearest X
-        difference = residual[0] - residual[1]
-        combined = residual[0] + residual[1] + np.where(difference > 256, 512, np.where(difference < -256, -512, 0))
+        # Y to the other period multiple only where both stand near the half period on opposite sides
+        high = residual >= LEAN_NEAR
+        low = residual <= -LEAN_NEAR
+        combined = residual[0] + residual[1] + np.where(high[0] & low[1], 512, np.where(low[0] & high[1], -512, 0))
+        self.stats["lean_moved"] += int(np.count_nonzero(high[0] & low[1] | low[0] & high[1]))
         both = valid[0] & valid[1]
 
         # a symbol pushed past the decision boundary folds to the far side, so each direction takes a value at

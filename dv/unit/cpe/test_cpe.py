@@ -64,6 +64,7 @@ class Channel:
         self.ties = False
         self.symbol = 0
         self.steps = []
+        self.turns = []
         self.bursts = []
         self.track = []
         self.quadrants = []
@@ -91,6 +92,9 @@ class Channel:
             quadrant = self.rng.integers(0, 4, (2, lanes))
             angle = np.pi / 4 + quadrant * np.pi / 2 + phases
         self.quadrants.append(quadrant)
+        for symbol, turn in self.turns:
+            if first <= symbol < first + lanes:
+                angle[:, symbol - first] += turn
         z = self.amplitude * np.exp(1j * angle)
         z += self.amplitude * self.noise * (self.rng.normal(size=z.shape) + 1j * self.rng.normal(size=z.shape))
         data = np.stack([np.round(z.real), np.round(z.imag)], axis=-1).astype(np.int64)
@@ -834,6 +838,42 @@ async def test_three_symbol_runs_at_14_db(dut):
     dut._log.info(f"{harmful} of {2 * len(events)} left wrong decisions, unflagged {missed}")
     assert harmful > len(events), "too few excursions left wrong decisions"
     assert not missed, f"wrong decisions far from a step flag: {missed}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_opposed_polarizations(dut):
+    """On a quiet link, pairs of symbols turned differently on X and Y. A pair at -18 and +30 degrees (either
+    way round, either sign) is noise to the lean rule and raises no step flag. A pair at +42 and -42 degrees
+    stands near the half period on both polarizations, so Y moves by a period and both symbols are flagged."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 79)
+    lanes = bench.lanes
+    channel = Channel(rng, lanes, QPSK, linewidth=5e-5, offset=0.0, noise=0.0, sat_rate=0.0)
+    channel.loose_flags = False
+    apart = [(-18, 30), (30, -18), (18, -30), (-30, 18)]
+    opposed = [(42, -42), (-42, 42)]
+    events = [(pair, False) for pair in apart] * 2 + [(pair, True) for pair in opposed] * 2
+    rng.shuffle(events)
+    symbol = 300 * lanes
+    placed = []
+    for (x_angle, y_angle), near_half in events:
+        symbol += 64 + int(rng.integers(0, 9))
+        turn = np.radians([x_angle, y_angle])
+        channel.turns += [(symbol, turn), (symbol + 1, turn)]
+        placed.append((symbol, (x_angle, y_angle), near_half))
+    await run_traffic(bench, rng, channel, (symbol + 64) // lanes + 4, QPSK, 4, bubble_rate=0.05)
+    await bench.drain()
+    step = np.concatenate([block["step"] for block in bench.seen], axis=1)
+    for start, pair, near_half in placed:
+        near = step[:, start + LAG - 8:start + LAG + 12]
+        if near_half:
+            assert step[:, start + LAG:start + LAG + 2].all(), f"pair at {pair} degrees from {start} unflagged"
+        else:
+            assert not near.any(), f"step flag around the pair at {pair} degrees from {start}"
+    stats = bench.model.stats
+    dut._log.info(f"{len(placed)} pairs, model {stats}")
+    assert stats["lean_moved"] > 0, "Y never moved by a period"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
