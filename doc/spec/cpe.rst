@@ -556,13 +556,32 @@ previous valid block, kept per polarization with their usable bits (cleared by r
 last 3 lanes reach 3 symbols past the output block. Those are input lanes LANES-8 to LANES-6 of the
 current block, and their f(i-9) lie in the output block.
 
-The two residuals are combined with Y taken to the period multiple nearest X, so a symbol that noise
-puts at +44° on X and -44° on Y counts twice near the half period instead of cancelling::
+The two residuals are added. Where both stand near the half period on opposite sides, Y is moved by a
+period first, so a symbol that noise puts at +44° on X and -44° on Y counts twice near the half period
+instead of cancelling::
 
-   δ(i) = ρX(i) - ρY(i)
-   c(i) = ρX(i) + ρY(i) + 512   for δ(i) > 256
-   c(i) = ρX(i) + ρY(i) - 512   for δ(i) < -256
+   c(i) = ρX(i) + ρY(i) + 512   for ρX(i) >= 144 and ρY(i) <= -144
+   c(i) = ρX(i) + ρY(i) - 512   for ρX(i) <= -144 and ρY(i) >= 144
    c(i) = ρX(i) + ρY(i)         otherwise
+
+144 is 25.3° on each polarization, and both residuals must reach it. A pair that is merely far apart,
+such as -18° on X and +30° on Y, is noise on one polarization and stays as it is (c = 69). Moved by a
+period it would count as about -40° on each, and near 12 dB two such symbols in a row reach the
+2-symbol limit. Moving every pair more than 45° apart made most of the rule's flags between 10.5 and
+12 dB, 4 to 20 in 10^5 symbols. A lower bound keeps more of the runs at 14 dB whose symbols noise has
+pushed far apart on the two polarizations, but at 128 the laser walk and the angle table already move
+some pairs at -18° and +30° on a quiet link (the opposed-polarization test fails there). At 14 dB the
+runs of 3 to 6 symbols at 50°, 60°, 120°, 140° and 150° of ``make measure-cpe-lean`` were caught as
+follows:
+
+====================================== ========== ==========
+Period move                            N = 4      N = 8
+====================================== ========== ==========
+every pair more than 45° apart         116 of 118 116 of 120
+both residuals 112 or more             115 of 118 115 of 120
+both residuals 128 or more             115 of 118 114 of 120
+both residuals 144 or more (built)     113 of 118 111 of 120
+====================================== ========== ==========
 
 c(i) is an 11-bit two's complement value (-767 .. 765) and is usable when both residuals are. A
 symbol turned by a on both polarizations gives c of about 2·(a - 90°·round(a/90°)) in units of
@@ -621,9 +640,9 @@ levels, Λ = (RX >> s) + (RY >> s), 11 bits::
 L   CL     KL     FL     Floor per symbol and polarization
 === ====== ====== ====== ===================================================
 1   48     0      192    17°
-2   58     0      320    14°
-3   118    576    448    13°
-4   143    695    576    13°
+2   58     0      384    17°
+3   118    576    576    17°
+4   143    695    768    17°
 === ====== ====== ====== ===================================================
 
 The limits are formed from R after the valid block two before, exactly as the excursion limit is. A
@@ -633,15 +652,17 @@ held limits to 1536. A limit of 401 or more switches its run length off, since n
 exceeds 400, so a limit at 1536 leaves only 4-symbol runs near the boundary.
 
 On a quiet link every limit rests on its floor, and a single symbol 20° or more from a quarter turn
-on both polarizations is flagged. The walk of the laser over 9 symbols is common to the symbols of a
-run, so there the floors grow about as the run length. With noise the levels rise, and the runs of 1
+on both polarizations is flagged. The walk of the laser over the 9 symbols back to the reference (about
+3° rms at a linewidth times symbol period of 5·10^-5) is common to the symbols of a run and does not
+average out over it, so every floor is the same 17° per symbol. Lower floors for the longer runs let the
+walk flag a few symbols in 10^5 at 20 to 22 dB. With noise the levels rise, and the runs of 1
 and 2 symbols switch off first: at 14 dB Λ is about 660, so T1 is about 490 (off), T2 590, T3 630 and
 T4 770. At the SNR of BER 10^-3 Λ is about 900 and T1 and T2 are off. The offsets KL make T3 and T4
 rise faster than the noise of their sums, because near the decision boundary the noise of a run at
 10 dB has a longer tail than a scaled copy of the 14 dB noise.
 
 For example, a +50° excursion over symbols k and k+1 on a quiet link folds to -40°, so c is about
--455 on each of them, clamped to -400, and S↓2(k) = -800, far past T2 = 320. Both symbols lean down and are
+-455 on each of them, clamped to -400, and S↓2(k) = -800, far past T2 = 384. Both symbols lean down and are
 flagged, and the rises that follow from the estimate's own lag are echoes of the falling source that
 ends at k+1. A single symbol turned by 60° (c about -340) fires fall1 on its own.
 
@@ -653,89 +674,146 @@ the later symbols of a longer run, which then went unflagged. A residual against
 estimates before and after the run would take out the walk as well, but the estimate after a run at
 the end of a block needs input that arrives only with the next block, so it would change the latency.
 
-``make measure-cpe-lean`` runs the model (65 lanes, linewidth times symbol period 5·10^-5, 3 events of
-each size, sign and length, 300 symbols apart after a lead of 3,000 symbols). The excursions pass
-through root-raised-cosine shaping (roll-off 0.2) and the matched filter, each stepping at the start of
-its first symbol's period, so the symbols at its edges are turned only in part. An excursion counts as
-harmful when it leaves a wrong decision on either output, and as caught when every wrong decision lies
-within 2 symbols of a step flag of its output, the span that the frame unit erases. An excursion after
-which the estimate keeps another quadrant needs only a flag. The tables give harmful, then caught, on
-a clean link:
+``make measure-cpe-lean`` runs the model (65 lanes, linewidth times symbol period 5·10^-5) on three
+kinds of link. The cost comes from 97,500 symbols a point. Its erased share counts both outputs under
+the frame unit's rules as far as they need no pilots: an interval goes whole when it holds an excursion
+flag of its output, or a flag of one output followed by a flag of the other in the next interval, and
+otherwise from its first flag to its last with two more on each side. With PDL after the noise both
+polarizations see the same SNR. With 3 dB PDL ahead of the noise on the polarization axes, the
+equalizer leaves X 1.25 dB above the stated Es/N0 and Y 1.76 dB below it. The last columns are the
+median limits T1 to T4 once the levels have settled.
+
+========== ======== === ========== ========== ========== ========================
+Channel    Es/N0    N   Without    Lean adds  Flags per  T1, T2, T3, T4
+                        lean                  10^5
+========== ======== === ========== ========== ========== ========================
+PDL after  9.8 dB   4   0.540 %    0.000 %    0.0        730, 882, 1219, 1481
+PDL after  9.8 dB   8   0.049 %    0.000 %    0.0        709, 857, 1168, 1418
+PDL after  10.2 dB  4   0.305 %    0.000 %    0.0        704, 850, 1155, 1403
+PDL after  10.2 dB  8   0.000 %    0.000 %    0.0        684, 826, 1105, 1342
+PDL after  10.5 dB  4   0.171 %    0.004 %    2.1        684, 827, 1107, 1344
+PDL after  10.5 dB  8   0.000 %    0.000 %    0.0        665, 803, 1059, 1286
+PDL after  10.8 dB  4   0.132 %    0.004 %    2.1        665, 803, 1059, 1286
+PDL after  10.8 dB  8   0.000 %    0.000 %    0.0        645, 780, 1011, 1228
+PDL after  11.0 dB  4   0.115 %    0.004 %    2.1        653, 789, 1029, 1251
+PDL after  11.0 dB  8   0.000 %    0.007 %    3.1        633, 765, 981, 1193
+PDL after  11.3 dB  4   0.099 %    0.007 %    3.1        634, 766, 983, 1195
+PDL after  11.3 dB  8   0.000 %    0.000 %    0.0        615, 743, 935, 1137
+PDL after  12.0 dB  4   0.016 %    0.006 %    2.1        591, 714, 876, 1065
+PDL after  12.0 dB  8   0.000 %    0.000 %    0.0        573, 693, 834, 1014
+PDL after  14.0 dB  4   0.000 %    0.065 %    22.6       484, 585, 615, 768
+PDL after  14.0 dB  8   0.000 %    0.030 %    9.3        469, 567, 578, 768
+PDL ahead  10.5 dB  4   1.803 %    0.000 %    0.0        700, 846, 1146, 1391
+PDL ahead  10.5 dB  8   0.255 %    0.000 %    0.0        682, 824, 1101, 1338
+PDL ahead  11.0 dB  4   0.725 %    0.004 %    2.1        670, 810, 1072, 1302
+PDL ahead  11.0 dB  8   0.073 %    0.004 %    2.1        652, 788, 1028, 1248
+PDL ahead  11.5 dB  4   0.339 %    0.004 %    2.1        641, 774, 1000, 1215
+PDL ahead  11.5 dB  8   0.040 %    0.004 %    2.1        623, 753, 956, 1161
+PDL ahead  12.0 dB  4   0.154 %    0.004 %    2.1        612, 740, 930, 1130
+PDL ahead  12.0 dB  8   0.000 %    0.004 %    2.1        594, 718, 886, 1076
+========== ======== === ========== ========== ========== ========================
+
+Between 10.5 and 12 dB the rule adds at most 0.007% of the symbols on either channel, about 4·10^-5 of
+counted BER, and raises 0 to 3 flags in 10^5 symbols, since the runs of 1 and 2 symbols are off there
+and pairs of noisy symbols are no longer moved by a period. It pays at 14 dB instead, where it erases
+0.03% to 0.07%.
+
+On a link without excursions only the laser walk and the noise move the residuals. The same target
+runs 520,000 symbols a point at 20, 22, 25 and 30 dB, N = 4 and 8, and the rule raised no flag at any
+of them. With floors of 14° and 13° per symbol for the runs of 2 to 4 it flagged 3.8 and 1.5 symbols in
+10^5 at 20 and 22 dB and N = 4, which the frame unit turns into erased intervals on both outputs.
+
+The excursions of the catch tables pass through root-raised-cosine shaping (roll-off 0.2) and the
+matched filter, each stepping at the start of its first symbol's period, so the symbols at its edges
+are turned only in part. The target runs 3 events of each size, sign and length, 300 symbols apart
+after a lead of 3,000 symbols. An excursion counts as harmful when it leaves a wrong decision on
+either output, and as caught when every wrong decision lies within 2 symbols of a step flag of its
+output, the span that the frame unit erases. An excursion after which the estimate keeps another
+quadrant needs only a flag. The effective fold of a symbol is the distance of its rotation at the
+symbol centre, after the shaping, from the nearest quarter turn. The tables give harmful, then
+caught, on a clean link:
 
 = ========= ====== ====== ====== ====== ====== ======
 N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 5 sym. 6 sym.
 = ========= ====== ====== ====== ====== ====== ======
-4 50°       0, 0   3, 3   4, 4   5, 5   6, 6   6, 6
-4 60°       5, 5   6, 6   6, 6   6, 6   6, 6   6, 6
+4 40°       0, 0   0, 0   0, 0   0, 0   0, 0   0, 0
+4 50°       0, 0   2, 2   6, 6   6, 6   6, 6   6, 6
+4 60°       6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
 4 65°       6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
+4 100°      6, 0   6, 0   6, 0   6, 1   6, 0   6, 0
+4 110°      6, 1   6, 4   6, 6   6, 4   6, 6   6, 6
 4 120°      6, 3   6, 6   6, 6   6, 6   6, 6   6, 6
+4 125°      6, 3   6, 6   6, 6   6, 6   6, 6   6, 6
 4 140°      6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
 4 150°      6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
-8 50°       0, 0   3, 3   5, 5   5, 5   6, 6   6, 6
-8 60°       5, 5   6, 6   6, 6   6, 6   6, 6   6, 6
+8 40°       0, 0   0, 0   0, 0   0, 0   0, 0   0, 0
+8 50°       0, 0   4, 4   6, 6   6, 6   6, 6   6, 6
+8 60°       6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
 8 65°       6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
-8 120°      6, 2   6, 5   6, 6   6, 6   6, 6   6, 6
+8 100°      6, 0   6, 0   6, 0   6, 0   6, 0   6, 0
+8 110°      6, 1   6, 4   6, 5   6, 4   6, 6   6, 4
+8 120°      6, 3   6, 6   6, 6   6, 6   6, 6   6, 6
+8 125°      6, 3   6, 6   6, 6   6, 6   6, 6   6, 6
 8 140°      6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
 8 150°      6, 6   6, 6   6, 6   6, 6   6, 6   6, 6
 = ========= ====== ====== ====== ====== ====== ======
 
-At N = 2 the clean link gives the same table except 2 of 6 single symbols at 120°. The 40°
-excursions left no wrong decision. Every excursion at 50°, 60°, 65°, 140° and 150° that turned data was
-caught, down to a single symbol. The misses are single symbols at 120° and one pair at N = 8. The
-shaping and the neighbouring symbols put such a symbol anywhere from about 98° to 125°, so it may lie
-only 8° from the quarter turn, where the laser walk over 9 symbols is as large. Such a symbol is a
-wrong decision that no residual of this kind can tell from noise.
+On the clean link every harmful excursion whose wrong decisions reach an effective fold of 25° or more
+was caught, 226 of 226 at N = 2, 234 of 234 at N = 4 and 236 of 236 at N = 8. That covers every
+excursion at 50°, 60°, 65°, 140° and 150° that turned data, down to single symbols. The misses all
+lie below 25° (see the limits below).
 
 At 14 dB:
 
 = ========= ====== ====== ====== ====== ====== ======
 N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 5 sym. 6 sym.
 = ========= ====== ====== ====== ====== ====== ======
-4 40°       1, 0   0, 0   2, 2   2, 2   1, 1   2, 2
-4 50°       3, 0   5, 3   4, 4   4, 4   6, 6   6, 6
-4 60°       4, 0   6, 3   6, 5   6, 6   6, 5   6, 6
-4 65°       4, 0   6, 4   6, 5   6, 6   6, 6   6, 6
-4 120°      6, 0   6, 1   6, 5   6, 6   6, 6   6, 6
-4 140°      6, 1   6, 5   6, 6   6, 5   6, 6   6, 6
-4 150°      6, 0   6, 5   6, 5   6, 6   6, 6   6, 6
-8 40°       2, 0   0, 0   3, 3   3, 3   2, 2   3, 3
-8 50°       3, 0   5, 3   6, 6   6, 6   6, 6   6, 6
-8 60°       4, 0   6, 3   6, 6   6, 6   6, 6   6, 6
-8 65°       4, 0   6, 4   6, 5   6, 6   6, 6   6, 3
-8 120°      6, 0   6, 3   6, 6   6, 5   6, 6   6, 5
-8 140°      6, 1   6, 5   6, 6   6, 6   6, 6   6, 6
-8 150°      6, 0   6, 5   6, 5   6, 6   6, 6   6, 6
+4 40°       0, 0   5, 4   0, 0   0, 0   2, 2   0, 0
+4 50°       2, 0   5, 5   6, 6   5, 5   6, 6   6, 6
+4 60°       6, 0   5, 3   5, 5   6, 6   6, 6   6, 6
+4 65°       4, 0   6, 4   6, 6   6, 6   6, 6   6, 6
+4 100°      6, 0   6, 0   6, 0   6, 0   6, 1   6, 0
+4 110°      6, 0   6, 1   6, 2   6, 0   6, 2   6, 6
+4 120°      6, 1   6, 5   6, 6   6, 6   6, 5   6, 5
+4 125°      6, 0   6, 2   6, 5   6, 6   6, 6   6, 6
+4 140°      6, 1   6, 4   6, 6   6, 6   6, 6   6, 5
+4 150°      6, 0   6, 2   6, 5   6, 5   6, 6   6, 6
+8 40°       0, 0   5, 4   3, 3   3, 3   3, 3   1, 1
+8 50°       3, 0   6, 6   6, 4   6, 6   6, 6   6, 6
+8 60°       6, 0   5, 4   6, 6   6, 6   6, 6   6, 6
+8 65°       4, 0   6, 4   6, 6   6, 6   6, 6   6, 6
+8 100°      6, 0   6, 0   6, 0   6, 0   6, 0   6, 0
+8 110°      6, 0   6, 0   6, 3   6, 1   6, 2   6, 3
+8 120°      6, 0   6, 5   6, 5   6, 5   6, 5   6, 4
+8 125°      6, 0   6, 2   6, 6   6, 5   6, 6   6, 6
+8 140°      6, 2   6, 4   6, 6   6, 6   6, 6   6, 6
+8 150°      6, 0   6, 1   6, 5   6, 5   6, 6   6, 6
 = ========= ====== ====== ====== ====== ====== ======
 
-At 14 dB runs of 3 to 6 symbols 30° or more from a quarter turn (50°, 60°, 120°, 140° and 150°) are
-caught 111 times in 116 at N = 4 and 117 times in 120 at N = 8. The rest lie in the noise of the
-reference, which is common to the symbols of a run: the estimate 9 symbols back carries the walk of the
-laser over those symbols and its own noise. So the bound of 25° from a quarter turn holds at 14 dB for
-most runs of 3 or more, not for every one. Runs of 1 symbol are left to the clean link, and runs of 2
+At 14 dB the runs of 3 to 6 symbols 30° or more from a quarter turn (40°, 50°, 60°, 120°, 125°,
+140° and 150° where they turned data) were caught 138 times in 144 at N = 4 and 144 times in 154 at
+N = 8, and 138 in 148 at N = 2. The misses lie in the noise of the reference, which is common to the
+symbols of a run: the estimate 9 symbols back carries the walk of the laser over those symbols and
+its own noise. Runs of 1 symbol are left to the clean link, since T1 is off at 14 dB, and runs of 2
 are caught about two times in three.
 
-The cost on a clean link is the share of symbols that the span rule erases with the rule and without
-its flags, from the same target (97,500 symbols a point). The last columns are the median limits T1
-to T4 once the levels have settled.
+Limits of the lean rule
+~~~~~~~~~~~~~~~~~~~~~~~
 
-======== === ========== ============== =========== ============================
-Es/N0    N   Span       Without lean   Lean adds   T1, T2, T3, T4
-======== === ========== ============== =========== ============================
-9.8 dB   4   0.146 %    0.139 %        0.007 %     730, 882, 1219, 1481
-9.8 dB   8   0.000 %    0.000 %        0.000 %     709, 857, 1168, 1418
-10.2 dB  4   0.079 %    0.066 %        0.013 %     704, 850, 1155, 1403
-10.2 dB  8   0.022 %    0.000 %        0.022 %     684, 826, 1105, 1342
-10.5 dB  4   0.067 %    0.041 %        0.026 %     684, 827, 1107, 1344
-10.5 dB  8   0.004 %    0.000 %        0.004 %     665, 803, 1059, 1286
-14.0 dB  4   0.128 %    0.000 %        0.128 %     484, 585, 615, 748
-14.0 dB  8   0.075 %    0.000 %        0.075 %     469, 567, 578, 703
-======== === ========== ============== =========== ============================
-
-At the SNR of BER 10^-3 the rule adds at most 0.026% at N = 4 and 0.022% at N = 8, about 1.1·10^-4
-to the counted BER, because the runs of 1 and 2 symbols are off there and the offsets keep T3 and T4
-above the tail of the noise. The rule pays at 14 dB instead, where it erases about 0.1% of the symbols.
-At the lower rates the laser walk over 9 symbols raises the noise of every run, and the rule costs
-more there. The target does not measure those rates.
+* A symbol whose effective fold is below about 25° cannot be told from the walk of the laser over 9
+  symbols and the noise, yet it turns data when its rotation lies between 45° and 135°. This is a limit
+  of the frame format, as 90° and 180° excursions are. Short excursions of 100° to 125° are the usual
+  case, since the shaping and the neighbouring symbols put a single symbol at 125° anywhere from about
+  98° to 125°. On the clean link of ``make measure-cpe-lean`` at N = 4, 80 of the 314 harmful
+  excursions had no wrong decision at 25° or more, 26% of them were caught anyway, and the other 50
+  leave wrong symbols with normal LLRs. Excursions at 100° were caught 1 time in 36, at 110° 27 times
+  in 36, and at 120° and 125° 33 times in 36 each.
+* At 14 dB about 4% to 6% of the runs of 3 to 6 symbols 30° or more from a quarter turn go unflagged
+  (table above), and most runs of 1 and 2 symbols do.
+* Lean flags go to both outputs, so two lean flags in consecutive intervals erase the first interval
+  whole on both outputs through the frame unit's support rule. This is counted in the cost table.
+* At the lower rates the laser walk over 9 symbols raises the noise of every run, and the rule costs
+  more there. The target does not measure those rates.
 
 Phase and decision
 ~~~~~~~~~~~~~~~~~~
@@ -830,8 +908,8 @@ still in cycle 17 and the level register holds the value after the block two bac
 came between, that value is kept in a second register (``level_before``) loaded at each update.
 
 The lean rule follows the same plan. Cycle 14 forms ρ of both polarizations, one 9-bit subtract,
-and combines them into c with a sum and a difference side by side and a select of ±512. Cycle 15
-folds and clamps c for each direction and sums the runs, the pairs first and then the runs of 3 and
+and combines them into c with a sum and, beside it, compares of both residuals with ±144 that select
+±512. Cycle 15 folds and clamps c for each direction and sums the runs, the pairs first and then the runs of 3 and
 4, two adds of 11 and 12 bits. In cycle 16 the registered limits are compared with the sums, and the
 source marks, echo windows and own lean give the flag, which is merged with the step flag into the
 output register. Beside it, the four limits for the next block are formed from Λ by constant
@@ -919,6 +997,12 @@ three-symbol runs at 14 dB     14 dB, N = 4, after 600 blocks: eight returning e
                                3 symbols at 60° and 120° (30° from a quarter turn), both
                                signs. Apart from the model, checks that every wrong decision
                                lies within 2 symbols of a step flag
+opposed polarizations          Quiet link, N = 4, after 300 blocks: pairs of symbols turned by
+                               -18° on X and +30° on Y (both ways round, both signs), and by
+                               +42° and -42°. Apart from the model, checks that the first
+                               pairs raise no step flag within 8 symbols before and 12 after,
+                               and that both symbols of every near-half pair are flagged.
+                               Requires a move of Y by a period
 slip on a block boundary       A wrap of the estimate at output lane 0, which needs the carry
                                from the previous block, and π/2 jumps on input block boundaries
 clipped burst                  Full-scale clipped blocks followed by very small symbols, with
@@ -947,12 +1031,12 @@ part of CI, because its simulator build takes 10 to 20 minutes.
 Run                             Tests  Passed  Line and branch coverage of the unit
 =============================== ====== ======= =====================================
 test-cpe-cell                   2      2       not measured
-test-cpe-reduced (9 lanes)      16     16      not measured since the doubt flags
-test-cpe-full (65 lanes)        16     not run not run with the lean rule of runs of 1
+test-cpe-reduced (9 lanes)      17     17      not measured since the doubt flags
+test-cpe-full (65 lanes)        17     not run not run with the lean rule of runs of 1
                                                to 4 symbols
 =============================== ====== ======= =====================================
 
-The 9-lane run takes 105 µs of simulated time on seed 1.
+The 9-lane run takes 109 µs of simulated time on seed 1.
 
 An elaboration of the 9-lane unit found no latch, combinational loop or multiply driven net. Not
 run yet: the formal proof of the cell, synthesis and timing of the unit.

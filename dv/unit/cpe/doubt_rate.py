@@ -19,11 +19,14 @@ the ADC frame, which the frequency offset turns from symbol to symbol against th
 A burst is flagged when a flag lies within 12 symbols of it, and slips when the quadrant held after
 it differs from the one before.
 
-With --short it measures the lean rule alone: the share of symbols that the span rule erases with and
-without its flags, and the returning excursions of 1 to 6 symbols it catches on a clean link and at 14 dB.
-These excursions go through root-raised-cosine shaping and matched filtering, so the symbols at their
-edges are turned only in part. Such an excursion is caught when every wrong decision around it lies within
-2 symbols of a step flag, or, when the estimate keeps another quadrant after it, when it carries a flag.
+With --short it measures the lean rule alone. The first table gives the share of symbols that the frame unit
+erases on both outputs with and without its flags, with equal noise on both polarizations (PDL after the
+noise) and with Y 3 dB noisier than X (PDL ahead of the noise). The second counts its flags on a link without
+excursions at high SNR, where only the laser walk and the noise move the residuals. The last tables give the
+returning excursions of 1 to 6 symbols it catches on a clean link and at 14 dB. These excursions go through
+root-raised-cosine shaping and matched filtering, so the symbols at their edges are turned only in part. Such
+an excursion is caught when every wrong decision around it lies within 2 symbols of a step flag, or, when the
+estimate keeps another quadrant after it, when it carries a flag.
 """
 
 import argparse
@@ -40,20 +43,35 @@ SIZES = (3, 10, 25, 40, 45, 50, 60, 65, 70, 90, 110, 135, 160, 180)
 LENGTHS = (2, 3, 5, 8, 12, 19)
 SPACING = 800
 HARMFUL = 3
-SHORT_SIZES = (40, 50, 60, 65, 120, 140, 150)
+SHORT_SIZES = (40, 50, 60, 65, 100, 110, 120, 125, 140, 150)
 SHORT_LENGTHS = (1, 2, 3, 4, 5, 6)
 ROLL_OFF = 0.2
 SHAPING_POINTS = 8
 SHAPING_SPAN = 32
 SHORT_LEAD = 3000
 SHORT_SPACING = 300
+PDL_DB = 3.0
+LARGE_FOLD = 25
+COST_AFTER = (9.8, 10.2, 10.5, 10.8, 11.0, 11.3, 12.0, 14.0)
+COST_AHEAD = (10.5, 11.0, 11.5, 12.0)
+WALK_SNR = (20.0, 22.0, 25.0, 30.0)
 
 
-def estimator(snr_db, window, lanes, phases, rng, bursts=(), turn=None):
+def noise_sigma(snr_db, pdl_ahead=False):
+    """Noise of each polarization at amplitude 256. With PDL ahead of the noise the equalizer brings X down and Y
+    up to the same amplitude, so X gains and Y loses SNR, 3 dB apart."""
+    if snr_db is None:
+        return np.zeros((2, 1))
+    ratio = 10 ** (-PDL_DB / 10)
+    gains = np.array([2 / (1 + ratio), 2 * ratio / (1 + ratio)]) if pdl_ahead else np.ones(2)
+    return (256 / np.sqrt(2 * gains * 10 ** (snr_db / 10)))[:, None]
+
+
+def estimator(snr_db, window, lanes, phases, rng, bursts=(), turn=None, pdl_ahead=False):
     """X polarization of the model over a carrier phase track: f, n_j, both flags, step flags, quadrant offset.
     turn multiplies every symbol of both polarizations, for excursions through the pulse shaping."""
     model = CpeModel(lanes)
-    sigma = 0.0 if snr_db is None else 256 / np.sqrt(2 * 10 ** (snr_db / 10))
+    sigma = noise_sigma(snr_db, pdl_ahead)
     blocks = len(phases) // lanes
     quadrant = rng.integers(0, 4, (2, blocks * lanes))
     z = 256 * np.exp(1j * (np.pi / 4 + quadrant * np.pi / 2 + phases[:blocks * lanes]))
@@ -68,7 +86,7 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=(), turn=None):
         flags[:, start:start + length] |= SAT
     data = np.clip(np.stack([np.round(z.real), np.round(z.imag)], -1).astype(np.int64), -512, 511)
     fields = {"f": [], "nj": [], "doubt": [], "step": [], "step_rule": [], "lean": [], "decision": []}
-    both = {"step": [], "decision": []}
+    both = {"step": [], "decision": [], "step_rule": [], "excursion": [], "lean": []}
     limits = []
     lean_limits = []
     for number in range(blocks):
@@ -84,7 +102,6 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=(), turn=None):
     # output lane i carries the input symbol LAG symbols earlier
     out = {name: np.concatenate(values)[LAG:] for name, values in fields.items()}
     # the first tables keep to the step and excursion rules, the lean rule is measured on its own
-    out["all_step"], out["all_doubt"] = out["step"], out["doubt"]
     out["step"], out["doubt"] = out["step_rule"], out["doubt"] & ~out["lean"]
     out["limit"] = np.array(limits)
     out["lean_limit"] = np.array(lean_limits)
@@ -92,6 +109,8 @@ def estimator(snr_db, window, lanes, phases, rng, bursts=(), turn=None):
     both_step = np.concatenate(both["step"], axis=1)[:, LAG:]
     both_decision = np.concatenate(both["decision"], axis=1)[:, LAG:]
     out["both_step"] = both_step
+    for name in ("step_rule", "excursion", "lean"):
+        out[f"both_{name}"] = np.concatenate(both[name], axis=1)[:, LAG:]
     out["both_offset"] = (both_decision - quadrant[:, :both_decision.shape[1]]) % 4
     return out
 
@@ -100,7 +119,7 @@ def wiener(rng, count, linewidth):
     return 0.3 + np.cumsum(rng.normal(0, np.sqrt(2 * np.pi * linewidth), count))
 
 
-def clean_link(snr_db, window, blocks, lanes, seed, linewidth, lean_cost=False):
+def clean_link(snr_db, window, blocks, lanes, seed, linewidth):
     rng = np.random.default_rng(seed)
     phases = wiener(rng, blocks * lanes, linewidth)
     out = estimator(snr_db, window, lanes, phases, rng)
@@ -128,9 +147,6 @@ def clean_link(snr_db, window, blocks, lanes, seed, linewidth, lean_cost=False):
         return flags[:count * INTERVAL].reshape(count, INTERVAL).any(axis=1).mean()
 
     limit = np.median(out["limit"][len(out["limit"]) // 4:]) * 90 / 512
-    if lean_cost:
-        lean_limit = np.median(out["lean_limit"][len(out["lean_limit"]) // 4:], axis=0)
-        return span_share(out["all_doubt"][SETTLE:], count), span_share(doubt, count), lean_limit
     return (share(step), share(doubt), span_share(doubt, count), whole_share(doubt, step, count), len(slips), caught,
             caught_both, len(step), limit)
 
@@ -239,7 +255,8 @@ def shaped_turn(count, events, rng):
 
 def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
     """Catch table of returning excursions of SHORT_LENGTHS symbols through the pulse shaping, after a lead
-    that settles the levels, on both polarizations."""
+    that settles the levels, on both polarizations. Each harmful excursion also gives the largest effective
+    fold among its wrong decisions, the distance of their rotation at the symbol centre from a quarter turn."""
     rng = np.random.default_rng(seed)
     events = [(size, length, sign) for size in SHORT_SIZES for length in SHORT_LENGTHS for sign in (1, -1)] * repeats
     rng.shuffle(events)
@@ -250,16 +267,22 @@ def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
         starts.append(SHORT_LEAD + SHORT_SPACING * number + int(rng.integers(0, 40)))
     turn = shaped_turn(count, [(start, length, sign * np.radians(size))
                                for (size, length, sign), start in zip(events, starts)], rng)
+    rotation = np.degrees(np.angle(turn))
+    fold = np.abs(rotation - 90 * np.round(rotation / 90))
     out = estimator(snr_db, window, lanes, phases, rng, turn=turn)
     table = {(size, length): [0, 0] for size in SHORT_SIZES for length in SHORT_LENGTHS}
+    folds = []
     offset, step = out["both_offset"], out["both_step"]
     for (size, length, _), start in zip(events, starts):
         harmful = False
         caught = True
+        largest = 0.0
         for pol in range(2):
             held = np.bincount(offset[pol, start - 60:start - 10], minlength=4).argmax()
             after = np.bincount(offset[pol, start + length + 20:start + length + 40], minlength=4).argmax()
             wrong = np.flatnonzero(offset[pol, start - 10:start + length + 20] != held) + start - 10
+            if len(wrong):
+                largest = max(largest, fold[wrong].max())
             if after != held:
                 harmful = True
                 caught &= bool(step[pol, start - 2:start + length + 20].any())
@@ -271,26 +294,95 @@ def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
         row = table[(size, length)]
         row[0] += harmful
         row[1] += harmful and caught
-    return table
+        if harmful:
+            folds.append((size, length, largest, caught))
+    return table, folds
+
+
+def erased_share(flags, excursion, count):
+    """Share of the symbols of both outputs that the frame unit erases without help from the pilots: an interval
+    whole when it holds an excursion flag of its output, or a flag of one output with a flag of the other in
+    the next interval, and otherwise from its first flag to its last, two more on each side."""
+    rows = [flag[:count * INTERVAL].reshape(count, INTERVAL) for flag in flags]
+    marked = [row.any(axis=1) for row in rows]
+    support = np.zeros(count, dtype=bool)
+    support[:-1] = (marked[0][:-1] & marked[1][1:]) | (marked[1][:-1] & marked[0][1:])
+    erased = 0
+    for pol in range(2):
+        whole = excursion[pol][:count * INTERVAL].reshape(count, INTERVAL).any(axis=1) | support
+        erased += INTERVAL * np.count_nonzero(whole)
+        for row in rows[pol][~whole & marked[pol]]:
+            flagged = np.flatnonzero(row)
+            erased += min(flagged[-1] + GUARD, INTERVAL - 1) - max(flagged[0] - GUARD, 0) + 1
+    return erased / (2 * count * INTERVAL)
+
+
+def lean_cost(snr_db, window, blocks, lanes, seed, linewidth, pdl_ahead):
+    """Erased share without and with the lean flags, lean flags per 10^5 symbols and the median limits."""
+    rng = np.random.default_rng(seed)
+    out = estimator(snr_db, window, lanes, wiener(rng, blocks * lanes, linewidth), rng, pdl_ahead=pdl_ahead)
+    step = out["both_step_rule"][:, SETTLE:]
+    excursion = out["both_excursion"][:, SETTLE:]
+    lean = out["both_lean"][:, SETTLE:]
+    count = step.shape[1] // INTERVAL
+    without = erased_share(step | excursion, excursion, count)
+    with_lean = erased_share(step | excursion | lean, excursion, count)
+    rate = 1e5 * np.count_nonzero(lean.any(axis=0)) / step.shape[1]
+    limits = np.median(out["lean_limit"][len(out["lean_limit"]) // 4:], axis=0)
+    return without, with_lean, rate, limits
+
+
+def walk_flags(snr_db, window, blocks, lanes, seed, linewidth):
+    """Lean flags per 10^5 symbols on a link without excursions, and the flagged runs (flags less than 5 symbols
+    apart counted once)."""
+    rng = np.random.default_rng(seed)
+    out = estimator(snr_db, window, lanes, wiener(rng, blocks * lanes, linewidth), rng)
+    flagged = np.flatnonzero(out["both_lean"][:, SETTLE:].any(axis=0))
+    runs = 1 + np.count_nonzero(np.diff(flagged) > 4) if len(flagged) else 0
+    symbols = out["both_lean"].shape[1] - SETTLE
+    return 1e5 * len(flagged) / symbols, 1e5 * runs / symbols
 
 
 def lean_rule(args):
-    print(f"{'Es/N0':>8} {'N':>3} {'span':>8} {'without lean':>13} {'lean adds':>10} {'limits T1 to T4':>22}")
-    for snr_db in (9.8, 10.2, 10.5, 14.0):
+    print("Erased share of both outputs under the frame unit's rules without pilots, with and without the lean flags")
+    print(f"{'channel':>10} {'Es/N0':>8} {'N':>3} {'without':>9} {'with':>9} {'lean adds':>10} {'flags/1e5':>10} "
+          f"{'limits T1 to T4':>22}")
+    points = [(False, snr_db) for snr_db in COST_AFTER] + [(True, snr_db) for snr_db in COST_AHEAD]
+    for pdl_ahead, snr_db in points:
         for window in (4, 8):
-            span, without, limit = clean_link(snr_db, window, args.blocks, args.lanes, args.seed, args.linewidth, True)
-            print(f"{snr_db:>6.1f}dB {window:>3} {100 * span:>7.3f}% {100 * without:>12.3f}% "
-                  f"{100 * (span - without):>9.3f}% {' '.join(f'{value:>5.0f}' for value in limit):>22}")
+            without, with_lean, rate, limits = lean_cost(snr_db, window, args.blocks, args.lanes, args.seed,
+                                                         args.linewidth, pdl_ahead)
+            print(f"{'PDL ahead' if pdl_ahead else 'PDL after':>10} {snr_db:>6.1f}dB {window:>3} {100 * without:>8.3f}% "
+                  f"{100 * with_lean:>8.3f}% {100 * (with_lean - without):>9.3f}% {rate:>10.1f} "
+                  f"{' '.join(f'{value:>5.0f}' for value in limits):>22}")
+    print()
+    print(f"Lean flags on a link without excursions, {args.walk_blocks * args.lanes} symbols a point")
+    print(f"{'Es/N0':>8} {'N':>3} {'flags/1e5':>10} {'runs/1e5':>9} ")
+    for snr_db in WALK_SNR:
+        for window in (4, 8):
+            flags, runs = walk_flags(snr_db, window, args.walk_blocks, args.lanes, args.seed, args.linewidth)
+            print(f"{snr_db:>6.1f}dB {window:>3} {flags:>10.2f} {runs:>9.2f}")
     for snr_db, name in ((None, "clean link"), (14.0, "14 dB")):
         for window in (2, 4, 8):
             print()
             print(f"Short excursions, {name}, N = {window}: harmful, caught")
             print(f"{'size':>5} " + " ".join(f"{length:>8}" for length in SHORT_LENGTHS))
-            table = short_excursions(snr_db, window, args.lanes, args.seed, args.linewidth, args.repeats)
+            table, folds = short_excursions(snr_db, window, args.lanes, args.seed, args.linewidth, args.repeats)
             for size in SHORT_SIZES:
                 cells = " ".join(f"{table[(size, length)][0]:>4},{table[(size, length)][1]:>3}"
                                  for length in SHORT_LENGTHS)
                 print(f"{size:>5} {cells}")
+            large = [caught for _, _, largest, caught in folds if largest >= LARGE_FOLD]
+            small = [caught for _, _, largest, caught in folds if largest < LARGE_FOLD]
+            print(f"effective fold {LARGE_FOLD} degrees or more: {sum(large)} of {len(large)} caught, "
+                  f"below: {sum(small)} of {len(small)} caught")
+            runs = [caught for size, length, _, caught in folds
+                    if length >= 3 and abs(size - 90 * round(size / 90)) >= 30]
+            print(f"runs of 3 to 6 symbols 30 degrees or more from a quarter turn: {sum(runs)} of {len(runs)} caught")
+            missed = [(size, length, round(float(largest), 1)) for size, length, largest, caught in folds
+                      if not caught and largest >= LARGE_FOLD]
+            if missed:
+                print(f"missed with an effective fold of {LARGE_FOLD} degrees or more (size, length, fold): {missed}")
 
 
 def sweep(args):
@@ -318,6 +410,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--linewidth", type=float, default=5e-5)
     parser.add_argument("--repeats", type=int, default=6)
+    parser.add_argument("--walk-blocks", type=int, default=8000)
     parser.add_argument("--sweep", action="store_true", help="every N at 9.8 and 10.5 dB, and excursions at N = 6, 8")
     parser.add_argument("--short", action="store_true", help="cost and catch of the lean rule")
     args = parser.parse_args()
