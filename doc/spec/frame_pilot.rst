@@ -640,7 +640,7 @@ hold:
 * both outputs change their correction at that pilot by the same quarter turn m (1 or 3 in QPSK, 2
   in BPSK), and neither changes it at the next pilot
 * the pilot's hard offset h in the slot is 0 or m on both outputs, so it reads between the two
-  corrections, or, for a half turn (m = 2) in QPSK, h differs between the two outputs
+  corrections
 
 Its disagreement is then not held against the interval after it, which the new correction puts
 right. The change still erases the interval before it. For example, a -90° jump at pilot 34 read at
@@ -656,12 +656,11 @@ intervals 112 and 113 leave erased, one for each jump. A pilot read less than 45
 both outputs is covered by the leaning-pilot rule, and one read past 45° on one output and below it on
 the other by the split (see the slip decision).
 
-A half turn at a pilot's centre nearly cancels the pilot, so each output reads it at a random angle
-and both confirm m = 2 from it with offsets that are seldom 0 or 2 on both. Two quarter turns in
-consecutive intervals read the same offset on both outputs, so a half turn is taken as a jump on the
-pilot when the two outputs read it at different offsets. For example, a 180° jump at pilot 30 read
-at +100° on X and -100° on Y (offsets 1 and 3) erases interval 29 only, and the same jump read at
-100° on both erases intervals 29 and 30.
+A half turn in QPSK is never taken as a jump on the pilot. A half turn at a pilot's centre nearly
+cancels the pilot, so each output reads it at a random angle, but two quarter turns in consecutive
+intervals whose middle pilot noise moves 45° on one output read the same way, and clearing the
+interval after the pilot would then leave a quarter-turn span with normal LLRs. A 180° jump at the
+centre of pilot 30 therefore erases intervals 29 and 30.
 
 The rules of this section as they stand (the moved bit, mixed pilots with the other output's
 support, a jump on a pilot and the split) add nothing measurable on a clean link. At 10.5 dB and N = 4
@@ -952,12 +951,8 @@ Limits and known issues
   jump rotated, as for the read-back on both outputs below. A half-turn split, and any split in BPSK,
   still erases both intervals around the pilot, and no symbol leaves wrong. The rate of splits at the
   top level was not measured.
-* A half turn at a pilot's centre that both outputs read at the same offset erases both intervals
-  around the pilot, which no symbol leaves wrong. Two quarter turns of the same sign in consecutive
-  intervals whose middle pilot noise moves 45° further on one output only (h = 2 against 1 or 3)
-  read as a half turn at that pilot, and the symbols of the second interval before its jump leave a
-  quarter turn off with normal LLRs. It takes a 45° pilot error in an event that already holds two
-  jumps in neighbouring intervals.
+* A half turn at a pilot's centre erases both intervals around the pilot, and no symbol leaves
+  wrong.
 * A pilot that noise pushes 45° toward a jump later in its interval on both outputs at once is taken
   as a jump on that pilot, and the symbols of that interval before the jump leave rotated. It takes
   two pilot errors of about 45° in the same event.
@@ -1182,9 +1177,8 @@ Test                                What it checks
 ``end``                             pending on one output (old and new), at pilot 123 with both
                                     pending, and at pilot 122 with the early output confirmed at
                                     pilot 125. One interval erased each
-``test_half_turn_at_pilot``         180° jumps on pilots read at offsets 1 and 3, and 2 and 1:
-                                    the interval before the pilot erased. Read at offset 1 on both:
-                                    both intervals erased
+``test_half_turn_at_pilot``         180° jumps on pilots, read at the same or at different
+                                    offsets: both intervals around each pilot erased, none rotated
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots,
                                     and the other output loses the same intervals
 ``test_polarization_step_other_``   A 45° step at offset 16 of interval 60, with output 0 right at
@@ -1207,7 +1201,7 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 59 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 61 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without

@@ -192,13 +192,10 @@ module scv_frame_mark
   // confirm the same quarter turn from that pilot and read it at offset 0 or at the slip, its
   // disagreement is not kept against the interval after it, which the new correction already puts
   // right. Any other offset means the carrier turned again after the pilot, as two quarter turns in
-  // consecutive intervals do, so the interval after it stays erased. A half turn in QPSK counts when
-  // the two outputs read the pilot at different offsets. Such a turn at the pilot's centre nearly
-  // cancels the pilot and leaves a random angle on each output, while two quarter turns read the
-  // same offset on both.
+  // consecutive intervals do, so the interval after it stays erased. A half turn in QPSK never
+  // counts, because two quarter turns with noise on the middle pilot read the same way.
   logic [SLOTS-1:0][POLS-1:0][1:0] slot_turn;
   logic [SLOTS-1:0][POLS-1:0] slot_between;
-  logic [SLOTS-1:0] slot_half_apart;
   logic [SLOTS-1:0] slot_first_joint;
 
   always_comb begin
@@ -209,11 +206,8 @@ module scv_frame_mark
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
-      slot_half_apart[s] = !bpsk && slot_turn[s][POL_X] == 2'd2
-          && table_offset[s][POL_X] != table_offset[s][POL_Y];
       slot_first_joint[s] = |table_disagree[s] && slot_turn[s][POL_X] == slot_turn[s][POL_Y]
-          && (((bpsk ? slot_turn[s][POL_X] == 2'd2 : slot_turn[s][POL_X][0]) && &slot_between[s])
-              || slot_half_apart[s])
+          && (bpsk ? slot_turn[s][POL_X] == 2'd2 : slot_turn[s][POL_X][0]) && &slot_between[s]
           && slot_turn[(s+1)%SLOTS] == '0;
     end
   end

@@ -623,15 +623,14 @@ class FrameModel:
 
     def first_joint(self, slot):
         """A slot's pilot disagrees on an output, both outputs change their correction at it by the same m and
-        keep it at the next pilot, and either m is a quarter turn with the pilot's hard offset 0 or m on both,
-        or m is a half turn in QPSK read at different hard offsets on the two outputs."""
+        keep it at the next pilot, m is a quarter turn of the modulation and the pilot's hard offset is 0 or m on
+        both."""
         entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
         at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
         next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
         offsets = self.offsets[slot % SLOTS]
         between = self.quarter(at[0]) and all(offsets[q] in (0, at[0]) for q in range(2))
-        half = not self.bpsk and at[0] == 2 and offsets[0] != offsets[1]
-        return any(entries[1][q][1] for q in range(2)) and at[0] == at[1] and (between or half) and next_ == [0, 0]
+        return any(entries[1][q][1] for q in range(2)) and at[0] == at[1] and between and next_ == [0, 0]
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""

@@ -1181,10 +1181,10 @@ async def test_split_pilot_frame_end(dut):
 @cocotb.test()
 async def test_half_turn_at_pilot(dut):
     """Half turns on both polarizations at the centre of a pilot, confirmed as m = 2 from that pilot on both
-    outputs. Read at different hard offsets, +100 and -100 degrees at pilot 30 or 160 and 110 at pilot 60,
-    the pilot's disagreement is not held against the interval after it, and only the interval before it is
-    erased. Read at the same offset 1 on both, 100 degrees at pilot 90, it is, as for two quarter turns in
-    consecutive intervals, and intervals 89 and 90 are erased."""
+    outputs, read at +100 and -100 degrees at pilot 30, 160 and 110 at pilot 60 and 100 on both at pilot 90. A
+    half turn in QPSK is never taken as a jump on the pilot, because two quarter turns in consecutive intervals
+    with noise on the middle pilot read the same way, so both intervals around each pilot are erased and no
+    symbol leaves rotated."""
     start = FRAME_LEN - 300
     cases = [(30, (284, -284), 0), (60, (455, 313), 2), (90, (284, 284), 0)]
     jumps = []
@@ -1197,7 +1197,7 @@ async def test_half_turn_at_pilot(dut):
                                                              exact=exact)
     assert sorted(model.decisions) == sorted((r, k, 2) for r in range(2) for k in (30, 60, 90)), model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 29), (1, 59), (1, 89), (1, 90)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, 29), (1, 30), (1, 59), (1, 60), (1, 89), (1, 90)}, p
 
 
 @cocotb.test()
