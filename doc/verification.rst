@@ -2175,13 +2175,13 @@ routed, setup TNS is zero, and the report check passes in every row.
      - equal (215 s)
      - ``make pnr UNIT=freq_est``, ``make eqcheck UNIT=freq_est``
    * - ``cpe``
-     - 126,079 / 168,482
-     - 444.2
-     - 19.0 / 42.3
+     - 128,382 / 169,990
+     - 362.7
+     - 17.4 / 51.8
      - 0
      - 0
      - 4 min
-     - equal (125 s)
+     - equal (61 s)
      - ``make pnr UNIT=cpe``, ``make eqcheck UNIT=cpe``
    * - ``timing_recovery``
      - 128,490 / 154,999
