@@ -2,10 +2,11 @@
 // estimator flagged a symbol of that slot's interval, and the offsets of the first and the last
 // flagged symbol. Excursion flags get an entry of their own with the offset of the first one, and
 // step flags one bit for the interval and one for its pilot. Two more bits tell whether a flag lies
-// within a jump's reach of the interval's end, or beyond the reach of a jump before its start. A
-// block that holds an interval's pilot starts the entry afresh, later blocks of the interval add to
-// it. Each interval also gets a moved bit from the phase field at the grid symbols two apart around
-// it, and the quarter turns that the phase field took between the grid symbols that bound it.
+// within a jump's reach of the interval's end, and whether the flags fail to continue such a run from
+// the interval before. A block that holds an interval's pilot starts the entry afresh, later blocks
+// of the interval add to it. Each interval also gets a moved bit from the phase field at the grid
+// symbols two apart around it, and the quarter turns that the phase field took between the grid
+// symbols that bound it, with a bit for a field that stayed within MOVED_LIMIT of a quarter turn.
 module scv_frame_doubt
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -33,7 +34,8 @@ module scv_frame_doubt
     output logic [SLOTS-1:0][POLS-1:0] table_late,
     output logic [SLOTS-1:0][POLS-1:0] table_beyond,
     output logic [SLOTS-1:0][POLS-1:0] table_moved,
-    output logic [SLOTS-1:0][POLS-1:0][1:0] table_turn
+    output logic [SLOTS-1:0][POLS-1:0][1:0] table_turn,
+    output logic [SLOTS-1:0][POLS-1:0] table_still
 );
 
   // A block touches at most SLOTS_PER_BLOCK + 1 slots counted from the slot of its lane 0, the last
@@ -54,8 +56,6 @@ module scv_frame_doubt
   logic [LANES-1:0] word_1;
   logic [LANES-1:0] word_opens_1;
   logic [LANES-1:0] late_1;
-  logic [LANES-1:0] beyond_step_1;
-  logic [LANES-1:0] beyond_excursion_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,16 +82,12 @@ module scv_frame_doubt
     end
   end
 
-  // Offsets against the reach of a jump's flags: within it of the interval's end, or past the reach
-  // of a jump at the end of the interval before (EXCURSION_SPAN + N for excursion flags, LEAN_EXTRA
-  // more for the lean rule's step flags)
+  // Offsets within the excursion reach of the interval's end
   always_ff @(posedge clk) begin
     for (int j = 0; j < LANES; j++) begin
       logic [OFFSET_W:0] offset;
       offset = {1'b0, in_pos[OFFSET_W-1:0] + OFFSET_W'(j)};
       late_1[j] <= offset + {1'b0, reach} > (OFFSET_W + 1)'(PILOT_SPACING);
-      beyond_step_1[j] <= offset + 1'b1 >= {1'b0, reach} + (OFFSET_W + 1)'(LEAN_EXTRA);
-      beyond_excursion_1[j] <= offset + 1'b1 >= {1'b0, reach};
     end
   end
 
@@ -102,10 +98,10 @@ module scv_frame_doubt
   logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] last;
   logic [TOUCHED-1:0][POLS-1:0] excursion;
   logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] excursion_first;
+  logic [TOUCHED-1:0][POLS-1:0][OFFSET_W-1:0] excursion_last;
   logic [TOUCHED-1:0][POLS-1:0] step;
   logic [TOUCHED-1:0][POLS-1:0] step_pilot;
   logic [TOUCHED-1:0][POLS-1:0] late;
-  logic [TOUCHED-1:0][POLS-1:0] beyond;
   logic [TOUCHED-1:0] opened;
 
   always_comb begin
@@ -114,10 +110,10 @@ module scv_frame_doubt
     last = '0;
     excursion = '0;
     excursion_first = '0;
+    excursion_last = '0;
     step = '0;
     step_pilot = '0;
     late = '0;
-    beyond = '0;
     opened = '0;
     for (int r = 0; r < TOUCHED; r++) begin
       for (int j = LANES - 1; j >= 0; j--) begin
@@ -137,8 +133,6 @@ module scv_frame_doubt
               step_pilot[r][p] = step_pilot[r][p] || opens_1[j];
             end
             late[r][p] = late[r][p] || (doubt_1[p][j] && late_1[j]);
-            beyond[r][p] = beyond[r][p] || (doubt_1[p][j] && beyond_step_1[j])
-                || (excursion_1[p][j] && beyond_excursion_1[j]);
           end
         end
       end
@@ -147,7 +141,37 @@ module scv_frame_doubt
           if (counted_1[j] && distance_1[j] == TOUCHED_W'(r) && doubt_1[p][j]) begin
             last[r][p] = offset_1[j];
           end
+          if (counted_1[j] && distance_1[j] == TOUCHED_W'(r) && excursion_1[p][j]) begin
+            excursion_last[r][p] = offset_1[j];
+          end
         end
+      end
+    end
+  end
+
+  // Flags that cannot be a jump's run carried on from the interval before: a first flag past offset
+  // 1, or a last flag farther from the last flag of the interval before than a jump's flags reach
+  // (EXCURSION_SPAN + N for excursion flags, LEAN_EXTRA more for the lean rule's step flags). The
+  // interval before has ended by the time a block holds this one, in this block or an earlier one.
+  logic [TOUCHED-1:0][POLS-1:0] beyond;
+
+  always_comb begin
+    for (int r = 0; r < TOUCHED; r++) begin
+      logic [SLOT_W-1:0] slot;
+      slot = base_1 + SLOT_W'(r);
+      for (int p = 0; p < POLS; p++) begin
+        logic [OFFSET_W-1:0] previous;
+        logic [OFFSET_W+1:0] limit;
+        logic gap;
+        previous = table_last[slot-1'b1][p];
+        if (r > 0 && flagged[(r+TOUCHED-1)%TOUCHED][p]) begin
+          previous = last[(r+TOUCHED-1)%TOUCHED][p];
+        end
+        limit = {2'b0, previous} + {2'b0, reach};
+        gap = (opened[r] || !table_doubt[slot][p]) && first[r][p] > OFFSET_W'(1);
+        beyond[r][p] = (flagged[r][p] && (gap || {2'b0, last[r][p]} + (OFFSET_W + 2)'(PILOT_SPACING)
+            >= limit + (OFFSET_W + 2)'(LEAN_EXTRA)))
+            || (excursion[r][p] && {2'b0, excursion_last[r][p]} + (OFFSET_W + 2)'(PILOT_SPACING) >= limit);
       end
     end
   end
@@ -261,12 +285,14 @@ module scv_frame_doubt
   end
 
   // Movement of the estimate over the interval that each grid symbol closes, against the grid
-  // symbol two before it, folded to a quarter turn. The turn is the change against the grid symbol
-  // just before, rounded to quarter turns, and 0 unless it lies within MOVED_LIMIT of one.
+  // symbol two before it, folded to a quarter turn. A movement that the last interval took back by
+  // RETURN_LIMIT or more does not count. The turn is the change against the grid symbol just before,
+  // rounded to quarter turns, and 0 unless it lies within MOVED_LIMIT of one.
   logic [POLS-1:0][1:0][PHASE_W-1:0] grid_history;
   logic [POLS-1:0][1:0][PHASE_W-1:0] next_history;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] moved;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] turn;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] still;
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
@@ -274,13 +300,19 @@ module scv_frame_doubt
       history = grid_history[p];
       for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
         logic [7:0] movement;
+        logic [7:0] movement_size;
         logic [PHASE_W-1:0] change;
-        logic settled;
+        logic [7:0] change_size;
+        logic returned;
         movement = 8'(grid_phase_1[p][g] - history[0]);
-        moved[p][g] = movement[7] ? 8'(-movement) >= 8'(MOVED_LIMIT) : movement >= 8'(MOVED_LIMIT);
+        movement_size = movement[7] ? 8'(-movement) : movement;
         change = grid_phase_1[p][g] - history[1];
-        settled = change[7] ? 8'(-change[7:0]) < 8'(MOVED_LIMIT) : change[7:0] < 8'(MOVED_LIMIT);
-        turn[p][g] = settled ? change[PHASE_W-1:PHASE_W-2] + {1'b0, change[7]} : 2'd0;
+        change_size = change[7] ? 8'(-change[7:0]) : change[7:0];
+        returned = movement[7] != change[7] && change_size >= 8'(RETURN_LIMIT);
+        moved[p][g] = movement_size >= 8'(MOVED_LIMIT) && !returned;
+        turn[p][g] = change_size <= 8'(MOVED_LIMIT) ? change[PHASE_W-1:PHASE_W-2] + {1'b0, change[7]}
+            : 2'd0;
+        still[p][g] = change_size < 8'(MOVED_LIMIT);
         if (grid_valid_1[g]) begin
           history = {grid_phase_1[p][g], history[1]};
         end
@@ -294,6 +326,7 @@ module scv_frame_doubt
       grid_history <= '0;
       table_moved  <= '0;
       table_turn   <= '0;
+      table_still  <= '0;
     end else if (write_1) begin
       grid_history <= next_history;
       for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
@@ -304,7 +337,8 @@ module scv_frame_doubt
         end
         if (grid_valid_1[g] && grid_turn_valid_1[g]) begin
           for (int p = 0; p < POLS; p++) begin
-            table_turn[grid_target_1[g]][p] <= turn[p][g];
+            table_turn[grid_target_1[g]][p]  <= turn[p][g];
+            table_still[grid_target_1[g]][p] <= still[p][g];
           end
         end
       end

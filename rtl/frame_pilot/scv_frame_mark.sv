@@ -48,6 +48,7 @@ module scv_frame_mark
     input logic [SLOTS-1:0][POLS-1:0] table_beyond,
     input logic [SLOTS-1:0][POLS-1:0] table_moved,
     input logic [SLOTS-1:0][POLS-1:0][1:0] table_turn,
+    input logic [SLOTS-1:0][POLS-1:0] table_still,
     input logic [SLOTS-1:0][POLS-1:0] table_mixed,
 
     output logic out_valid,
@@ -144,17 +145,20 @@ module scv_frame_mark
   // In a differential frame only a change that an estimator slip of its own output explains erases.
   // A change by m at pilot s is explained by a step flag in the interval before it or on the pilot
   // itself, when the phase field also turned across that interval by the quarter turns that the
-  // change takes back (turn + m = 0). Pilot 0 has the training word before it, and the word has no
-  // step entry, so at the frame edges each takes its other side only.
+  // change takes back (turn + m = 0) and the other input's field stayed put, as a carrier jump would
+  // have moved both. Pilot 0 has the training word before it, and the word has no step entry, so at
+  // the frame edges each takes its other side only.
   logic [SLOTS-1:0][POLS-1:0] step_out;
   logic [SLOTS-1:0][POLS-1:0] step_pilot_out;
   logic [SLOTS-1:0][POLS-1:0][1:0] turn_out;
+  logic [SLOTS-1:0][POLS-1:0] still_out;
   logic [SLOTS-1:0][POLS-1:0] slot_turned;
   logic [SLOTS-1:0][POLS-1:0] slot_jumped;
   logic [POLS-1:0] pilot0_jumped;
   logic [POLS-1:0] word_jumped;
   logic [SLOTS-1:0] slot_erase_diff;
   logic start_erase_diff;
+  logic before_end_erase_diff;
   logic end_erase_diff;
 
   always_comb begin
@@ -163,10 +167,12 @@ module scv_frame_mark
       step_pilot_out[s] = frame_swap ? {table_step_pilot[s][POL_X], table_step_pilot[s][POL_Y]}
           : table_step_pilot[s];
       turn_out[s] = frame_swap ? {table_turn[s][POL_X], table_turn[s][POL_Y]} : table_turn[s];
+      still_out[s] = frame_swap ? {table_still[s][POL_X], table_still[s][POL_Y]} : table_still[s];
     end
     for (int s = 0; s < SLOTS; s++) begin
       for (int p = 0; p < POLS; p++) begin
-        slot_turned[s][p] = table_correction[(s+1)%SLOTS][p] + turn_out[s][p] == table_correction[s][p];
+        slot_turned[s][p] = table_correction[(s+1)%SLOTS][p] + turn_out[s][p] == table_correction[s][p]
+            && still_out[s][p^1];
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
@@ -175,14 +181,24 @@ module scv_frame_mark
     end
     pilot0_jumped = slot_changed[0] & ~(step_pilot_out[1] & slot_turned[0]);
     word_jumped   = slot_changed[END_SLOT] & ~(step_out[END_SLOT] & slot_turned[END_SLOT]);
+
+    // A pilot that disagrees on an output whose correction then changes at the next pilot, with
+    // nothing to explain it, is a read-back pilot after a carrier jump, which may lie in the interval
+    // before that pilot. Interval 124 takes the word's change, whose slot holds no step entry.
     for (int s = 0; s < SLOTS; s++) begin
       slot_erase_diff[s] = |slot_jumped[s]
           || (slot_jumped[(s+SLOTS-1)%SLOTS][POL_X] && slot_jumped[(s+1)%SLOTS][POL_Y])
-          || (slot_jumped[(s+SLOTS-1)%SLOTS][POL_Y] && slot_jumped[(s+1)%SLOTS][POL_X]);
+          || (slot_jumped[(s+SLOTS-1)%SLOTS][POL_Y] && slot_jumped[(s+1)%SLOTS][POL_X])
+          || |(table_disagree[(s+1)%SLOTS] & slot_jumped[(s+1)%SLOTS]);
     end
     start_erase_diff = |slot_jumped[1]
         || (pilot0_jumped[POL_X] && slot_jumped[2][POL_Y])
-        || (pilot0_jumped[POL_Y] && slot_jumped[2][POL_X]);
+        || (pilot0_jumped[POL_Y] && slot_jumped[2][POL_X])
+        || |(table_disagree[2] & slot_jumped[2]);
+    before_end_erase_diff = |slot_jumped[END_SLOT-1]
+        || (slot_jumped[END_SLOT-2][POL_X] && word_jumped[POL_Y])
+        || (slot_jumped[END_SLOT-2][POL_Y] && word_jumped[POL_X])
+        || |(table_disagree[END_SLOT] & word_jumped);
     end_erase_diff = |word_jumped
         || (slot_jumped[END_SLOT-1][POL_X] && pilot0_jumped[POL_Y])
         || (slot_jumped[END_SLOT-1][POL_Y] && pilot0_jumped[POL_X]);
@@ -213,7 +229,7 @@ module scv_frame_mark
 
   // Flags that a one-way jump late in the interval before ran on across the pilot erase nothing in
   // their own interval: the estimate moved for good, the interval before holds a flag within the
-  // jump's reach of its end, and no flag of this one lies beyond the reach past its start.
+  // jump's reach of its end, and this interval's flags continue that run within the reach.
   logic [SLOTS-1:0][POLS-1:0] slot_carried;
 
   always_comb begin
@@ -358,8 +374,8 @@ module scv_frame_mark
       // A doubt flag of one output also erases both where the other output supports it, with a
       // mixed pilot after it or a flag in its next interval.
       changed = last_interval ? end_erase : near_change[near];
-      changed_diff = last_interval ? end_erase_diff : opening ? start_erase_diff
-          : near_change_diff[near];
+      changed_diff = last_interval ? end_erase_diff : !before_last ? before_end_erase_diff
+          : opening ? start_erase_diff : near_change_diff[near];
       suspect = |near_suspect[near] || |near_suspect[after];
       disagree = (|near_disagree[near] && !near_first_joint[near]) || |near_disagree[after];
 
@@ -388,8 +404,8 @@ module scv_frame_mark
           erased_1[j][p] <= erase_now;
           if (index >= POS_W'(FIRST_PILOT) && index[4:0] != '0) begin
             if (frame_diff) begin
-              erased_1[j][p] <= erase_now || suspect || (doubt_here[p] && !carried[p]) || changed_diff
-                  || mixed_step;
+              erased_1[j][p] <= erase_now || suspect || (doubt_here[p] && !carried[p])
+                  || (kept[p] && in_span[p]) || changed_diff || mixed_step;
             end else begin
               erased_1[j][p] <= erase_now || disagree || suspect || changed
                   || (kept[p] && in_span[p])

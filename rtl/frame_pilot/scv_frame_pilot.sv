@@ -351,6 +351,7 @@ module scv_frame_pilot
   logic [SLOTS-1:0][POLS-1:0] table_beyond;
   logic [SLOTS-1:0][POLS-1:0] table_moved;
   logic [SLOTS-1:0][POLS-1:0][1:0] table_turn;
+  logic [SLOTS-1:0][POLS-1:0] table_still;
 
   scv_frame_doubt #(
       .LANES(LANES)
@@ -375,7 +376,8 @@ module scv_frame_pilot
       .table_late(table_late),
       .table_beyond(table_beyond),
       .table_moved(table_moved),
-      .table_turn(table_turn)
+      .table_turn(table_turn),
+      .table_still(table_still)
   );
 
   // Pilots that read far from every quarter turn, per slot and output polarization. The write waits
@@ -536,6 +538,7 @@ module scv_frame_pilot
       .table_beyond(table_beyond),
       .table_moved(table_moved),
       .table_turn(table_turn),
+      .table_still(table_still),
       .table_mixed(table_mixed),
       .out_valid(out.valid),
       .out_tag(out.tag),

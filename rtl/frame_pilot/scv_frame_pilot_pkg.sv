@@ -55,6 +55,10 @@ package scv_frame_pilot_pkg;
   // excursion limit, and a jump of 30 degrees moves it by 85.
   localparam int MOVED_LIMIT = 72;
 
+  // A move that the last of its two intervals took back by 18 degrees or more is an excursion on its
+  // way back, not a one-way jump that the estimate is still catching up with
+  localparam int RETURN_LIMIT = 51;
+
   // A pilot 3/32 of a turn (33.75 degrees) or more from every quarter turn reads a mixed output
   localparam int MIXED_LIMIT = 96;
 

@@ -31,6 +31,7 @@ EXCURSION_SPAN = 8
 LEAN_BACK = 9
 LEAN_RUN = 4
 MOVED_LIMIT = 72
+RETURN_LIMIT = 51
 MIXED_LIMIT = 96
 WINDOW = 4
 CHAIN_STAGE = 11
@@ -184,9 +185,9 @@ class FrameModel:
         self.step = [[[False, False], [False, False]] for _ in range(SLOTS)]
         # per input polarization, whether the estimate moved between the grid points around an interval
         self.moved = [[False, False] for _ in range(SLOTS)]
-        # per input polarization, the quarter turns the phase field took between the grid points that bound
-        # an interval, 0 unless the change lies within MOVED_LIMIT of a quarter-turn multiple
-        self.turn = [[0, 0] for _ in range(SLOTS)]
+        # per input polarization, the change of the phase field between the grid points that bound an
+        # interval
+        self.change = [[0, 0] for _ in range(SLOTS)]
         self.grid_phase = [[0, 0], [0, 0]]
         # per output polarization, whether the pilot reads far from every quarter turn
         self.mixed = [[False, False] for _ in range(SLOTS)]
@@ -529,11 +530,12 @@ class FrameModel:
                 phase = int(block["phase"][r, j])
                 target = index_slot(index) - 1 if index >= TRAIN_LEN + SPACING else (PILOTS % SLOTS if index == 0 else None)
                 if target is not None:
-                    self.moved[target][r] = off_quarter(phase - older, MOVED_LIMIT)
+                    # a movement that the last interval took back by RETURN_LIMIT or more is no one-way move
+                    movement, last = signed(phase - older, 8), signed(phase - newer, 8)
+                    returned = (movement < 0) != (last < 0) and abs(last) >= RETURN_LIMIT
+                    self.moved[target][r] = abs(movement) >= MOVED_LIMIT and not returned
                 if index >= TRAIN_LEN or index == 0:
-                    change = phase - newer
-                    turn = 0 if off_quarter(change, MOVED_LIMIT) else round(signed(change, 10) / 256) % 4
-                    self.turn[(index_slot(index) - 1) % SLOTS if index else PILOTS % SLOTS][r] = turn
+                    self.change[(index_slot(index) - 1) % SLOTS if index else PILOTS % SLOTS][r] = phase - newer
                 self.grid_phase[r] = [newer, phase]
 
     def write_mixed(self, block, realign):
@@ -559,10 +561,14 @@ class FrameModel:
 
     def turned(self, slot, pol):
         """Whether the phase field of an output polarization's input turned across the interval of a slot by
-        the quarter turns that the change of correction at the next pilot takes back. The demapper turns
-        by phase + 256 c, which an estimator slip leaves where it was."""
+        the quarter turns s = -m that the change of correction m at the next pilot takes back, while the
+        other input's field stayed within MOVED_LIMIT of a quarter turn. The demapper turns by
+        phase + 256 c, which an estimator slip leaves where it was."""
         m = (self.table[(slot + 1) % SLOTS][pol][0] - self.table[slot % SLOTS][pol][0]) % 4
-        return (self.turn[slot % SLOTS][pol ^ self.frame_swap] + m) % 4 == 0
+        source = pol ^ self.frame_swap
+        own = self.change[slot % SLOTS][source]
+        other = self.change[slot % SLOTS][1 - source]
+        return abs(signed(own - 256 * (-m), 10)) <= MOVED_LIMIT and abs(signed(other, 8)) < MOVED_LIMIT
 
     def unexplained(self, slot, pol, before=True, on_pilot=True):
         """A change of correction at the pilot after a slot that no estimator slip of that output explains:
@@ -573,13 +579,15 @@ class FrameModel:
     def carried(self, slot, source):
         """Flags of the interval of a slot that a one-way jump late in the interval before left there: the
         estimate moved for good across the interval, the interval before holds a flag within the excursion
-        reach of its end, and no flag of this interval lies as far past that end as a jump's flags reach."""
+        reach of its end, and this interval's flags continue that run: the first at offset 0 or 1, and the
+        last no farther from the last flag of the interval before than a jump's flags reach."""
         before = self.doubt[(slot - 1) % SLOTS][source]
         own = self.doubt[slot % SLOTS][source]
         excursion = self.excursion[slot % SLOTS][source]
-        return (self.moved[slot % SLOTS][source] and before[0] and SPACING - before[2] < self.reach
-                and (not excursion[0] or excursion[2] + 1 < self.reach)
-                and (not own[0] or own[2] + 1 < self.lean_reach))
+        past = SPACING - before[2]
+        return (self.moved[slot % SLOTS][source] and before[0] and past < self.reach
+                and (not excursion[0] or excursion[2] + past < self.reach)
+                and (not own[0] or (own[1] <= 1 and own[2] + past < self.lean_reach)))
 
     def first_joint(self, slot):
         """A slot's pilot disagrees on an output, both outputs change their correction at it by the same
@@ -654,10 +662,15 @@ class FrameModel:
                 mixed_step = not last_interval and ((flagged[0] and support[1]) or (flagged[1] and support[0]))
                 if role == "payload" and self.frame_diff:
                     flag_here = block["doubt"][source, j] or block["excursion"][source, j]
-                    erased = erased or suspect or (flag_here and not carried[p])
+                    flagged_here, first, last = self.doubt[slot][source]
+                    in_span = flagged_here and first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
+                    erased = erased or suspect or ((flag_here or in_span) and not carried[p])
                     # a change of correction that no estimator slip explains is a carrier jump, whose
                     # difference is wrong somewhere in the interval. Pilot 0 has the training word before it
                     # and the word itself no step entry, so each is explained from its other side only.
+                    # A pilot that disagrees before such a change on its output can be a read-back pilot
+                    # after the jump, so the interval before it goes too (the word never leans).
+                    word_next = interval == PILOTS - 2
                     if last_interval:
                         changed = (any(self.unexplained(slot, q, on_pilot=False) for q in range(2))
                                    or any(self.unexplained(slot - 1, q) and self.unexplained(0, 1 - q, before=False)
@@ -665,7 +678,11 @@ class FrameModel:
                     else:
                         changed = (any(self.unexplained(slot, q) for q in range(2))
                                    or any(self.unexplained(slot - 1, q, before=not opening)
-                                          and self.unexplained(slot + 1, 1 - q) for q in range(2)))
+                                          and self.unexplained(slot + 1, 1 - q, on_pilot=not word_next)
+                                          for q in range(2))
+                                   or any(self.table[(slot + 1) % SLOTS][q][1] and not self.table[(slot + 1) % SLOTS][q][3]
+                                          and self.unexplained(slot + 1, q, on_pilot=not word_next)
+                                          for q in range(2)))
                     erased = erased or changed or mixed_step
                 elif role == "payload":
                     # a change of correction on either output at pilot k + 1 erases interval k on both, and so do

@@ -347,7 +347,7 @@ async def test_doubt_flags(dut):
     marks = [(TRAIN_LEN - 5, 0), (pilot_symbol(7), 0), (pilot_symbol(20) + 1, 1), (pilot_symbol(33) - 1, 1),
              (pilot_symbol(90) + 17, 0), (pilot_symbol(125) + 31, 1)]
     doubts = [(symbol_of(start, 1, index), pol) for index, pol in marks]
-    bench, stream, model, outputs, expected = await scenario(dut, 14, frames=2.2, start=start, swap=True, doubts=doubts)
+    bench, stream, model, outputs, expected = await scenario(dut, 14, frames=2.4, start=start, swap=True, doubts=doubts)
     for p in range(2):
         wanted = {(1, (index - TRAIN_LEN) // SPACING) for index, pol in marks if pol == p ^ 1 and index >= TRAIN_LEN}
         assert erased_intervals(outputs, expected, p) == wanted, (p, erased_intervals(outputs, expected, p))
@@ -601,6 +601,79 @@ async def test_late_one_way_jump(dut):
 
 
 @cocotb.test()
+async def test_late_jump_then_excursion(dut):
+    """A +60 degree one-way jump on both polarizations at offset 28 of interval 40, excursion-flagged on
+    offsets 27 to 31 only, then a +50 degree excursion on offsets 6 to 8 of interval 41 that the lean rule
+    flags there. The estimate moved for good and the flags lie within a jump's reach of pilot 41, but
+    interval 41's first flag at offset 6 does not continue the jump's run, so they are not carried and
+    offsets 4 to 10 are erased. In interval 79 a jump at offset 26 is flagged on offsets 26 to 29 and
+    again on offsets 0 and 1 of interval 80, where a +50 degree excursion on offsets 12 to 14 is flagged
+    on 12 and 13. Offset 13 lies 16 symbols past the last flag of interval 79, and a jump's lean flags
+    reach 15 at N = 4, so interval 80 is erased for its flags, whole in absolute frames and over its
+    span in differential ones. Both outputs, no turned symbol left."""
+    start = FRAME_LEN - 300
+    never = 10 * FRAME_LEN
+    # (interval of the jump, its offset, excursion-flagged offsets of its interval and of the next,
+    #  excursion offsets in the next interval, step-flagged offsets there)
+    events = [(40, 28, range(27, 32), (), (6, 9), (6, 7, 8)), (79, 26, range(26, 30), (0, 1), (12, 15), (12, 13))]
+    excursions, flags, doubts = [], [], []
+    for k, offset, before, after, (first, end), steps in events:
+        for r in range(2):
+            excursions.append((symbol_of(start, 1, pilot_symbol(k) + offset), never, r, math.radians(60)))
+            excursions.append((symbol_of(start, 1, pilot_symbol(k + 1) + first),
+                               symbol_of(start, 1, pilot_symbol(k + 1) + end), r, math.radians(50)))
+            flags += [(symbol_of(start, 1, pilot_symbol(k) + o), r) for o in before]
+            flags += [(symbol_of(start, 1, pilot_symbol(k + 1) + o), r) for o in after]
+            doubts += [(symbol_of(start, 1, pilot_symbol(k + 1) + o), r) for o in steps]
+    span = {(1, pilot_symbol(41) + o) for o in range(4, 11)}
+    whole = {(1, index) for k in (40, 79) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
+    bench = None
+    for diff in (False, True):
+        # a differential frame erases interval 80 over its flags, offsets 0 to 13, and two more
+        bench, stream, model, outputs, expected = await scenario(dut, 45, frames=2.2, start=start,
+                                                                 excursions=excursions, excursion_flags=flags,
+                                                                 doubts=doubts, drift=0.0, bench=bench, diff=diff)
+        assert sorted(model.decisions) == [(0, 41, 1), (0, 80, 1), (1, 41, 1), (1, 80, 1)], (diff, model.decisions)
+        last = 13 + DOUBT_GUARD + 1 if diff else SPACING
+        wanted = whole | span | {(1, pilot_symbol(80) + o) for o in range(1, last)}
+        for p in range(2):
+            assert erased_symbols(outputs, expected, p) == wanted, (diff, p)
+
+
+@cocotb.test()
+async def test_returning_excursion_on_walk(dut):
+    """A +40 degree carrier excursion on both polarizations from offset 26 of interval 50 to offset 2 of
+    interval 51, excursion-flagged on offsets 27 to 31 and 0 to 4, on a carrier that walks +28 degrees
+    between pilots 50 and 52. The walk alone moves the estimate by 72 units or more across the two
+    intervals, but pilot 51 stands 40 degrees ahead, and pilot 52 lies 24 degrees back from it, against the
+    direction of the movement. The estimate has not moved for good, so interval 51's flags are not carried
+    across pilot 51. In absolute frames intervals 50 and 51 are erased whole on both outputs. In
+    differential frames interval 50 is erased whole, since each output's flags there have the other's
+    flags in interval 51 for support, and interval 51 loses offsets 1 to 6."""
+    start = FRAME_LEN - 300
+    excursions = [(symbol_of(start, 1, pilot_symbol(50) + 26), symbol_of(start, 1, pilot_symbol(51) + 3), r,
+                   math.radians(40)) for r in range(2)]
+    walk = [pilot_symbol(50) + 5, pilot_symbol(50) + 12, pilot_symbol(50) + 19, pilot_symbol(51) + 8,
+            pilot_symbol(51) + 14, pilot_symbol(51) + 20, pilot_symbol(51) + 26]
+    jumps = [(symbol_of(start, 1, index), r, math.radians(4)) for index in walk for r in range(2)]
+    flags = [(symbol_of(start, 1, pilot_symbol(50) + o), r) for o in range(27, 32) for r in range(2)]
+    flags += [(symbol_of(start, 1, pilot_symbol(51) + o), r) for o in range(5) for r in range(2)]
+    bench = None
+    for diff in (False, True):
+        bench, stream, model, outputs, expected = await scenario(dut, 46, frames=2.2, start=start, jumps=jumps,
+                                                                 excursions=excursions, excursion_flags=flags,
+                                                                 drift=0.0, bench=bench, diff=diff)
+        assert model.slips == 0
+        whole = {(1, index) for index in range(pilot_symbol(50) + 1, pilot_symbol(51))}
+        if diff:
+            want = whole | {(1, pilot_symbol(51) + o) for o in range(1, 7)}
+        else:
+            want = whole | {(1, index) for index in range(pilot_symbol(51) + 1, pilot_symbol(52))}
+        for p in range(2):
+            assert erased_symbols(outputs, expected, p) == want, (diff, p)
+
+
+@cocotb.test()
 async def test_slip_on_block_boundary(dut):
     """The fourth pilot of the window, which confirms the slip, sits in the first and in the last lane of a
     block."""
@@ -839,7 +912,7 @@ async def test_differential_jump(dut):
     1000 and -90 degrees at offset 1 of interval 70 on both polarizations, and +90 degrees on input 1 alone
     in interval 100, as an estimator slip without a flag shows. Each turns one difference and changes a
     correction at the next pilot with no step flag to explain it, so its interval is erased on both
-    outputs. A flagged slip in interval 40 still costs its own symbol only."""
+    outputs. A flagged slip in interval 40 still costs only its flag and two symbols on each side."""
     start = FRAME_LEN - 300
     jumps = [(symbol_of(start, 1, index), r, math.radians(angle))
              for index, angle in ((1000, 90), (pilot_symbol(70) + 1, -90)) for r in range(2)]
@@ -851,7 +924,7 @@ async def test_differential_jump(dut):
     assert erased_intervals(outputs, expected, 1) == {(1, 29), (1, 70), (1, 100)}
     assert erased_symbols(outputs, expected, 0) - {(1, i) for k in (29, 70, 100)
                                                    for i in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))} \
-        == {(1, slip)}
+        == {(1, slip + d) for d in range(-DOUBT_GUARD, DOUBT_GUARD + 1)}
 
 
 @cocotb.test()
@@ -862,8 +935,8 @@ async def test_differential_jump_late_flags(dut):
     flag of its own, but noise flags offset 24 on input 0 and offset 3 on input 1. The phase field turns
     by the jump's distance to a quarter turn, never by the quarter turns that the change of correction
     takes back, so no flag explains the change and each jump's interval is erased on both outputs. An
-    estimator slip of +1 on input 0 and of -1 on input 1, each with its flag, still costs its own symbol
-    only."""
+    estimator slip of +1 on input 0 and of -1 on input 1, each with its flag, still costs only the flag
+    and two symbols on each side."""
     start = FRAME_LEN - 300
     events = [(10, 12, 50, 1), (20, 9, -50, 2), (30, 15, 60, 1), (40, 7, -60, 2), (50, 11, 135, 1),
               (60, 14, -135, 2), (70, 10, -150, 1), (125, 13, 60, 2)]
@@ -885,7 +958,63 @@ async def test_differential_jump_late_flags(dut):
         erased = erased_intervals(outputs, expected, p)
         assert erased == wanted, (p, sorted(erased - wanted), sorted(wanted - erased))
         whole = {(1, i) for k in intervals for i in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
-        assert erased_symbols(outputs, expected, p) - whole == {(1, slips[p][0])}, p
+        guard = {(1, slips[p][0] + d) for d in range(-DOUBT_GUARD, DOUBT_GUARD + 1)}
+        assert erased_symbols(outputs, expected, p) - whole == guard, p
+
+
+@cocotb.test()
+async def test_differential_jump_read_as_slip(dut):
+    """Differential frames with +50 degree carrier jumps on both polarizations at offset 12 of an
+    interval, their step flags starting two symbols late, on an estimate of input 0 that walks -35
+    degrees across the interval. Input 0's phase field then turns by about -90 degrees, the signature of
+    an estimator slip m = 1. In interval 30 input 1's estimate takes the jump as +50 degrees, changes no
+    correction and ends 40 degrees off a quarter turn, so output 0's change is not explained and interval
+    30 is erased on both outputs. In interval 60 input 1 walks with input 0, both fields read the slip and
+    both changes stay explained: only the flags and two symbols on each side are erased, which takes in
+    the jump's own difference."""
+    start = FRAME_LEN - 300
+    jumps, doubts, slips = [], [], []
+    for k, walked in ((30, (0,)), (60, (0, 1))):
+        jump = symbol_of(start, 1, pilot_symbol(k) + 12)
+        for r in range(2):
+            jumps.append((jump, r, math.radians(50)))
+            doubts += [(jump + 2, r), (jump + 3, r)]
+        for r in walked:
+            jumps += [(symbol_of(start, 1, pilot_symbol(k) + o), r, math.radians(-5)) for o in (2, 5, 8, 18, 21, 24, 27)]
+        if walked == (0,):
+            slips.append((jump + 4, 1, -1))
+    bench, stream, model, outputs, expected = await scenario(dut, 47, frames=2.2, start=start, jumps=jumps,
+                                                             doubts=doubts, slips=slips, drift=0.0, diff=True)
+    assert sorted(model.decisions) == [(0, 31, 1), (0, 61, 1), (1, 61, 1)], model.decisions
+    jump = pilot_symbol(60) + 12
+    for p in range(2):
+        whole = {(1, index) for index in range(pilot_symbol(30) + 1, pilot_symbol(31))}
+        assert erased_symbols(outputs, expected, p) == whole | {(1, jump + d) for d in range(7)}, p
+
+
+@cocotb.test()
+async def test_differential_read_back(dut):
+    """Differential frames with +50 degree carrier jumps on both polarizations at offset 31 of intervals
+    39 and 124, flagged only where the estimate catches up, after the pilot. Input 1's estimate takes
+    each jump as +50 degrees and changes no correction. Both outputs read the next pilot (40 or 125) back
+    to 35 degrees, so output 0 confirms the jump one pilot later, from pilot 41 or by the training word,
+    and its read-back pilot leans toward it and disagrees. The change is not explained, so the interval
+    before the read-back pilot, which holds the jump's difference, is erased with the one after it on
+    both outputs: intervals 39, 40, 124 and 125."""
+    start = FRAME_LEN - 300
+    jumps, slips = [], []
+    for k in (40, 125):
+        jump = symbol_of(start, 1, pilot_symbol(k) - 1)
+        jumps += [(jump, r, math.radians(50)) for r in range(2)]
+        slips.append((jump + 4, 1, -1))
+    exact = {}
+    for pol, k, correction in ((0, 40, 0), (1, 40, 0), (0, 125, 1), (1, 125, 0)):
+        exact.update(window_errors(start, 1, pol, k, (100,), correction))
+    bench, stream, model, outputs, expected = await scenario(dut, 48, frames=2.4, start=start, jumps=jumps,
+                                                             slips=slips, exact=exact, drift=0.0, diff=True)
+    assert sorted(model.decisions) == [(0, 41, 1), (0, 126, 1)], model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (39, 40, 124, 125)}, p
 
 
 @cocotb.test()
@@ -1193,8 +1322,10 @@ async def test_status_after_reset(dut):
 @cocotb.test()
 async def test_differential_slips(dut):
     """Differential frames: a confirmed slip, a slip back between pilots and a slip on a pilot each
-    cost the flagged symbol only, no correction is applied, and every difference that the demapper
-    keeps matches the transmitted one."""
+    cost the span of their flags with two symbols on each side within the interval, no correction is
+    applied, and every difference that the demapper keeps matches the transmitted one. The slip and its
+    return at offsets 16 and 26 of interval 60 erase offsets 14 to 28, and the slip on pilot 90 erases
+    offsets 1 and 2."""
     start = FRAME_LEN - 300
     slips = [(symbol_of(start, 1, pilot_symbol(20) + 13), 0, 1), (symbol_of(start, 1, 2000), 1, 2),
              (symbol_of(start, 1, 2010), 1, -2), (symbol_of(start, 1, pilot_symbol(90)), 0, -1)]
@@ -1202,7 +1333,8 @@ async def test_differential_slips(dut):
     assert model.slips == 2
     erased = [sum(1 for got, want in zip(outputs, expected) for j in range(bench.lanes)
                   if want["role"][j] == "payload" and got["flags"][p, j] >> FLAG_ERASED & 1) for p in range(2)]
-    assert erased == [1, 2], erased
+    span = 2 * DOUBT_GUARD + 1
+    assert erased == [span + DOUBT_GUARD, 26 - 16 + span], erased
     assert all(not np.any(want["correction"]) for want in expected)
 
 
@@ -1306,18 +1438,20 @@ async def test_excused_pilots(dut):
 @cocotb.test()
 async def test_diff_change_at_boundary(dut):
     """cfg.diff_decode set in the middle of frame 1 and cleared in the middle of frame 2: frame 1 leaves
-    absolute, frame 2 differential and frame 3 absolute again, each whole. Doubt flags in every frame
-    show the mode by what they erase."""
+    absolute, frame 2 differential and frame 3 absolute again, each whole. An excursion flag at offset 5
+    of interval 30 in every frame shows the mode by what it erases: intervals 29 and 30 whole in an
+    absolute frame, offsets 3 to 7 in a differential one."""
     start = FRAME_LEN - 300
     controls = FrameControls(start, differential=(2,))
-    doubts = [(symbol_of(start, frame, pilot_symbol(30) + 5), 0) for frame in (1, 2, 3)]
+    flags = [(symbol_of(start, frame, pilot_symbol(30) + 5), 0) for frame in (1, 2, 3)]
     bench, stream, model, outputs, expected = await scenario(dut, 22, frames=3.6, start=start, controls=controls,
-                                                             doubts=doubts)
+                                                             excursion_flags=flags)
     assert model.frame_modes == [False, True, False], model.frame_modes
-    erased = [sum(1 for got, want in zip(outputs, expected) for j in range(bench.lanes)
-                  if want["role"][j] == "payload" and got["flags"][0, j] >> FLAG_ERASED & 1)]
-    # an absolute frame erases the flagged symbol and two on each side, a differential one the symbol alone
-    assert erased[0] == 2 * (2 * DOUBT_GUARD + 1) + 1, erased
+    whole = {index for k in (29, 30) for index in range(pilot_symbol(k) + 1, pilot_symbol(k + 1))}
+    span = {pilot_symbol(30) + 5 + d for d in range(-DOUBT_GUARD, DOUBT_GUARD + 1)}
+    want = {(frame, index) for frame in (1, 3) for index in whole} | {(2, index) for index in span}
+    assert erased_symbols(outputs, expected, 0) == want
+    assert not erased_symbols(outputs, expected, 1)
 
 
 @cocotb.test()
