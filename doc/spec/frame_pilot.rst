@@ -405,33 +405,41 @@ these hold on their input polarization:
 
 * the estimate moved for good across interval k (the moved bit of slot k + 1, below)
 * interval k - 1 holds a flag whose last offset L lies within the excursion reach of its end,
-  ``32 - L < 8 + max(N, 4)``, so the run crossed pilot k
-* every flag of interval k lies closer to the end of interval k - 1 than a jump's flags can reach
-  past the jump: the last excursion flag at an offset o with ``o + 1 < 8 + max(N, 4)``, and the last
-  flag of either kind with ``o + 1 < 12 + max(N, 4)``
+  ``32 - L < 8 + max(N, 4)``
+* the flags of interval k continue that run across pilot k: the first flag of either kind lies at
+  offset 0 or 1
+* the flags of interval k lie no farther past L than a jump's flags reach past the jump: the last
+  excursion flag at an offset o with ``o + 32 - L < 8 + max(N, 4)``, and the last flag of either kind
+  with ``o + 32 - L < 12 + max(N, 4)``
+
+The jump lies at or before L, so its flags cannot reach farther past L than past the jump. For
+example, a +60° jump at offset 28 of interval 40 flagged on offsets 27 to 31 and a +50° excursion on
+offsets 6 to 8 of interval 41, flagged there, would pass every test but the third. The excursion's
+flags start at offset 6, so they are not carried, and offsets 4 to 10 of interval 41 are erased.
 
 The reach follows from the phase estimator's rules. The excursion rule compares the estimate with the
 one 8 symbols before (``EXCURSION_SPAN``), and the estimate of a symbol stops moving N symbols after a
 jump, so its flags lie less than 8 + N symbols past the jump. The lean rule compares a symbol with the
 estimate 9 symbols before it (``LEAN_BACK``), which stops moving 9 + N symbols after the jump, and a
 run of up to 4 symbols (``LEAN_RUN``) can flag a noisy symbol 3 places later, so its flags lie less
-than 9 + N + 3 symbols past it. The difference of the two reaches is ``LEAN_EXTRA`` (4). A flag at
-offset o of interval k lies at least o + 1 symbols past a jump in interval k - 1. N is taken as 4
-below 4, as for the reach before a flag. At N = 4 the excursion flags of interval k may therefore run
-to offset 10 and the others to offset 14, and at N = 8 to offsets 14 and 18.
+than 9 + N + 3 symbols past it. The difference of the two reaches is ``LEAN_EXTRA`` (4). N is taken
+as 4 below 4, as for the reach before a flag. With L = 31 at N = 4, the excursion flags of interval k
+may therefore run to offset 10 and the others to offset 14, and at N = 8 to offsets 14 and 18.
 
 A returning excursion across pilot k leaves the estimate where it was, and so does an unwrapping slip
-of the estimator, so neither lifts anything. A returning excursion that turns data also turns pilot
-k, which the pilot rules see. The rule applies in both modes, in differential frames to the flagged
-symbols of interval k. The first interval of a frame is never lifted, because the training word
-before it has no doubt entry.
+of the estimator, so neither lifts anything. A returning excursion that turns data by 45° or more
+also turns pilot k, which the pilot rules see. The rule applies in both modes, in differential frames
+to the flagged symbols of interval k and their span. The first interval of a frame is never lifted,
+because the training word before it has no doubt entry.
 
-How far the estimate of a symbol after the jump still lags depends on the window. At N = 4 a symbol
-two past the jump still has 2 of its 9 window symbols from before the jump, so it lags by at most
-about 2/9 of the folded angle (10° for a jump folded to 45°). At N = 8 the last cell of the tree
-averages two 9-symbol halves and passes the reliable one when the other straddles a jump folded near
-45°, so a symbol two past the jump can lag by about half the folded angle (about 23°), and by a third
-or less from three symbols on. These symbols leave with normal LLRs (see the limits).
+How far the estimate of a symbol after the jump still lags depends on the window. We measured it on
+the phase estimator's bit-exact model on a link without noise, for jumps of 20° to 160° at every
+position within a 9-lane block. Two symbols past the jump the estimate lagged by at most 0.20 of the
+folded angle at N = 4 (9° for a jump folded to 45°) and 0.50 at N = 8 (23°). At N = 8 it was still
+0.29 three symbols past and 0.23 four past, because the last cell of the tree passes its reliable
+half when the other straddles the jump. A count of the tree's weights gives 3/16 and 11/32 two symbols
+past, which the R bits exceed at N = 8. The check was made once and no make target repeats it. These
+symbols leave with normal LLRs (see the limits).
 
 A carrier excursion is flagged only as far as the estimate can follow it, by a - 90°·round(a/90°) in
 QPSK, so a 90° or 180° excursion leaves no trace at all (see the limits below).
@@ -458,9 +466,13 @@ on the pilot itself. Only the differential mode reads them.
 
 Two bits per slot and input polarization serve the carried flags. The late bit is set by a flag of
 either kind at an offset o with ``o + 8 + max(N, 4) > 32``, within the excursion reach of the
-interval's end. The beyond bit is set by an excursion flag with ``o + 1 >= 8 + max(N, 4)`` or a flag of
-either kind with ``o + 1 >= 12 + max(N, 4)``. Both are built in the same way as the flag bit, and the
-offsets are compared with N as it stands when the flags are written.
+interval's end. The beyond bit is set when the interval's first flag lies past offset 1, by an
+excursion flag with ``o + 32 - L >= 8 + max(N, 4)``, or by a flag of either kind with
+``o + 32 - L >= 12 + max(N, 4)``, where L is the last flag offset of the interval before. That
+interval has ended by the time a block holds this one, so L is final, either in the table or in the
+same block. Both bits are built in the same way as the flag bit, and the offsets are compared with N
+as it stands when the flags are written. L means nothing when the interval before holds no flag, but
+then its late bit is clear.
 
 The moved bit of a slot and input polarization compares the phase field across its interval. The
 symbols on the 32-symbol grid (every pilot, and training symbols 0 and 32) pass their phase into a
@@ -474,13 +486,24 @@ jump in interval 69 moves the estimate by -85, while a 50° excursion on offsets
 sigma) with nothing moved, about 8° from the laser's walk over the 64 symbols and the rest from the
 estimate's noise at both ends.
 
+The bit also needs the shape of a one-way move. A jump leaves pilot k somewhere between pilots k - 1
+and k + 1, while an excursion that returns after pilot k leaves pilot k standing apart from both. So
+the bit stays clear when ``(phase - phase_last) mod 256``, read as a signed 8-bit value against the
+grid symbol just before (pilot k), is opposite in sign to the movement and has a magnitude of at least
+51 (``RETURN_LIMIT``, 18°). For example, a +40° excursion from offset 26 of interval 50 to offset 2
+of interval 51 on a carrier that walks +28° between pilots 50 and 52 moves the estimate by +80 across
+the two intervals. Pilot 51 stands 148 ahead of pilot 50 and pilot 52 lies 68 back from it, so
+interval 51's bit is clear.
+
 The same grid history gives every slot and input polarization the turn of its interval, the quarter
-turns that the phase field took across it. When the grid symbol that closes interval k passes, the
-change ``d = phase - phase_last`` against the grid symbol just before it (pilot k) is read as a
-signed 10-bit value. The turn is ``round(d / 256) mod 4`` when d lies less than 72 (``MOVED_LIMIT``)
-from a multiple of 256, and 0 otherwise. Slot k + 1 keeps it. The span from training symbol 32 to
-pilot 0 gives the turn of slot 0, and the span from pilot 125 to frame index 0 of the next frame
-that of slot 62. Only the differential mode reads the turn.
+turns that the phase field took across it. When the grid symbol that closes interval k passes, we
+take the change ``d = phase - phase_last`` against the grid symbol just before it (pilot k). The turn
+is the s in 0 to 3 with ``|wrap(d - 256 s)| <= 72`` (``MOVED_LIMIT``), where wrap gives a signed
+10-bit value, and 0 when there is none. A still bit is set when ``|fold(d)| < 72``, where fold gives
+``d mod 256`` as a signed 8-bit value, so the field stayed on a quarter turn. Slot k + 1 keeps both.
+The span from training symbol 32 to pilot 0 gives slot 0 its turn and still bit, and the span from
+pilot 125 to frame index 0 of the next frame gives slot 62 its own. Only the differential mode reads
+them.
 
 A flag on output polarization p is read from input polarization ``p xor swap``. The flags of the last
 symbol of an interval are in the table at the latest 2 cycles after its block enters, long before the
@@ -754,34 +777,65 @@ changes its marking in a frame decoded differentially:
   would turn one difference there and the differences do not need it
 * a payload symbol is erased when the frame is being completed after a lost or moved lock, when the
   suspect flag (which includes the fade hold) of either polarization is set in either slot of its
-  interval, or when the
-  symbol itself carries a doubt flag (from input polarization ``p xor swap``) that is not carried
-  across the interval's pilot
+  interval, or when it carries a doubt flag itself or lies in the doubt span of its interval (from
+  input polarization ``p xor swap``), ``F - 2 <= o <= L + 2`` as in the absolute mode, unless those
+  flags are carried across the interval's pilot
 * the interval is erased whole on both outputs when a doubt flag of one output is supported by the
   other, as in the absolute mode, because a polarization step turns many differences
 * the interval is erased whole on both outputs when a change of correction that would erase it in
   the absolute mode (either output at pilot k + 1, or one at pilot k and the other at pilot k + 2) is
-  not explained. A change of an output by m at pilot j is explained when its input polarization has
-  a step flag in interval j - 1 or on pilot j itself, and the turn of interval j - 1 is ``-m mod 4``.
-  At pilot 0 the flag must lie on pilot 0 and the turn is that of training symbols 32 to 64. At the
-  training word the flag must lie in interval 125 and the turn is that from pilot 125 to frame index 0
-* pilot disagreements, a lone excursion flag and the doubt spans erase nothing
+  not explained
+* interval k is also erased whole on both outputs when pilot k + 1 disagrees on an output whose
+  correction then changes at pilot k + 2 without being explained (for interval 124, at the training
+  word)
+* other pilot disagreements and a lone excursion flag erase nothing
+
+A change of an output by m at pilot j is explained when all of these hold:
+
+* its input polarization has a step flag in interval j - 1 or on pilot j itself
+* the phase field of that input turned across interval j - 1 by the quarter turns s = -m that the
+  change takes back, ``|wrap(d - 256 s)| <= 72``, with d the change of the field from pilot j - 1 to
+  pilot j (so the turn of interval j - 1 equals ``-m mod 4``)
+* the field of the other input polarization stayed put across the same interval, ``|fold(d)| < 72``
+  (its still bit)
+
+At pilot 0 the flag must lie on pilot 0 and the field is read from training symbol 32 to pilot 0. At
+the training word the flag must lie in interval 125 and the field is read from pilot 125 to frame
+index 0 of the next frame.
 
 A change explained this way has the signature of the estimator's own unwrapping slip. The demapper
 turns a symbol by its phase plus 256 c, and a slip of the estimate leaves that carrier phase where it
 was, so the phase field moves by ``-256 m``: a slip confirmed as m = 1 moves it by -256 (turn 3), m = 3
 by +256 (turn 1) and m = 2 by 512 (turn 2). A carrier jump by a moves the phase field by its folded
 angle ``a - 90°·round(a/90°)``, which lies within 72 of a multiple of 256 only for a jump within 25.3°
-of a quarter-turn multiple, and then the turn is 0. A jump therefore never explains its own change.
-For example, a +60° jump at offset 23 of interval 105 whose flags start one symbol late changes the
-correction by 1 at pilot 106 while the phase field moved by about -85, so interval 105 is erased on
-both outputs, the wrong difference at the jump with it. A +90° jump in an interval that also holds a
-noise step flag moves the phase field by nothing and is erased the same way.
+of a quarter-turn multiple, and then the turn is 0. For example, a +60° jump at offset 23 of interval
+105 whose flags start one symbol late changes the correction by 1 at pilot 106 while the phase field
+moved by about -85, so interval 105 is erased on both outputs, the wrong difference at the jump with
+it. A +90° jump in an interval that also holds a noise step flag moves the phase field by nothing and
+is erased the same way.
+
+The laser's walk and the estimate's noise add to the folded angle, so a jump just past 45° can still
+read as a turn. A +50° jump moves the field by -40°, and a walk of -35° across the same interval puts
+it at -75°, within 25.3° of -90°. A carrier jump moves both polarizations, while an estimator slip
+moves one, so the change is explained only when the other input's field stayed on a quarter turn.
+Noise that leaves both fields within the tolerance still lets the change through, and then the guard
+of the span covers the jump's own difference when its flags start at most two symbols late. For
+example, the +50° jump above at offset 12 of interval 30 with flags at offsets 14 to 16 erases offsets
+12 to 18, and the interval as well unless both fields read the turn.
+
+A pilot read back after a carrier jump is the other gap. A +50° jump at offset 31 of interval 39
+whose pilot 40 noise reads back below 45° on an output is confirmed on that output from pilot 41, and
+the jump's difference lies in interval 39. The leaning-pilot rule writes pilot 40 as disagreeing, and
+its change at pilot 41 is not explained, so interval 39 is erased on both outputs with interval 40, as
+the absolute mode erases both intervals of a leaning pilot. A pilot that disagrees for another reason
+before such a change (the first pilot of a window that slid, or a pilot that was not judged) erases
+the interval before it in the same way. A read-back on both outputs at once, which the leaning-pilot
+rule keeps agreeing, is covered only by a flag in interval 39 (see the limits).
 
 The training word, the pilot measurements, slip decisions, lock quality, the fade hold and every
-status output run as in the absolute mode. For example, a slip at frame index 2000 in a differential
-frame erases symbol 2000 only, and the demapper also erases 2001, whose difference takes 2000 as its
-reference, so the slip costs one pair of symbols. A quarter-turn carrier jump raises no flag but
+status output run as in the absolute mode. For example, a slip at frame index 2000 (offset 16 of
+interval 60) in a differential frame erases symbols 1998 to 2002, and the demapper also erases 2003,
+whose difference takes 2002 as its reference. A quarter-turn carrier jump raises no flag but
 changes the correction of both outputs at the next pilot, so a +90° jump at frame index 1000 erases
 interval 29 on both outputs, and the one wrong difference with it. An estimator slip without a step
 flag is treated the same way, and so is one whose phase field the laser's walk moves more than 25°
@@ -819,15 +873,20 @@ Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
                                           interval, and the estimate not moved
 Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| >= 72``
-                                          (``MOVED_LIMIT``), fold to signed 8 bits
-Turn of interval k                        ``round(d / 256) mod 4`` for
-                                          ``d = phase(k + 1) - phase(k)`` (signed 10 bits)
-                                          when ``|fold(d)| < 72``, else 0
+                                          (``MOVED_LIMIT``), fold to signed 8 bits, and not
+                                          ``fold(phase(k + 1) - phase(k))`` of the opposite
+                                          sign with magnitude >= 51 (``RETURN_LIMIT``)
+Turn of interval k                        the s in 0 to 3 with ``|wrap(d - 256 s)| <= 72``
+                                          for ``d = phase(k + 1) - phase(k)``, wrap to
+                                          signed 10 bits, else 0
+Still bit of interval k                   ``|fold(d)| < 72``
 Flags of interval k carried across        moved bit of slot k + 1, last flag of interval
-pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, last
-                                          excursion flag of interval k at o with
-                                          ``o + 1 < 8 + max(N, 4)``, its last flag at o with
-                                          ``o + 1 < 12 + max(N, 4)``; never interval 0
+pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, first
+                                          flag of interval k at offset 0 or 1, its last
+                                          excursion flag at o with
+                                          ``o + 32 - L < 8 + max(N, 4)`` and its last flag at
+                                          o with ``o + 32 - L < 12 + max(N, 4)``; never
+                                          interval 0
 Mixed pilot                               ``|fold(e)| >= 96`` (``MIXED_LIMIT``)
 Pilot read between corrections            disagreeing on an output, both outputs changing by
                                           the same quarter turn m at it and not at the next
@@ -838,9 +897,12 @@ Flags that erase both outputs             suspect (with the fade hold), disagree
                                           and a doubt flag of one output that the other
                                           supports with a mixed pilot k + 1 or k + 2 or a
                                           flag in interval k + 1 (both modes)
-Differential frames                       a change by m not explained by a step flag and a
-                                          turn of ``-m mod 4`` erases the interval on both
-                                          outputs
+Differential frames                       doubt span with ``DOUBT_GUARD`` as in the absolute
+                                          mode. A change by m is explained by a step flag,
+                                          a turn of ``-m mod 4`` and the other input's still
+                                          bit, and otherwise erases the interval on both
+                                          outputs, and the interval before a pilot that
+                                          disagrees on that output just before it
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -907,27 +969,55 @@ Limits and known issues
 * The flags of a one-way jump late in an interval that run on across the next pilot are carried only
   when the estimate moved by 25.3° or more from a quarter turn. A jump that folds to less (for
   example +20°, -70°, +110° or +160°) still erases the span of its flags after the pilot as well, and
-  so does a jump whose flags start only after the pilot, since the interval before then holds no
-  flag. Neither leaves a wrong symbol.
+  so does a jump whose flags start only after the pilot or pause across it (first flag past offset
+  1). On the penalty channel the walk and the estimate's noise leave one-way jumps folded to 30° (30°,
+  60°, -150°) unmoved about a third of the time at full rate and 10.5 dB, and about 40% of the time
+  at 7.68 GBd, where the walk over 64 symbols is 16.2°. The shape test clears the moved bit of
+  about 1% to 3% of late jumps folded to 30° to 45° at full rate and 5% to 7% at 7.68 GBd, where
+  the walk over the interval after the pilot runs 18° against the jump. All of these erase two
+  intervals and leave no wrong symbol. The shares come from a Gaussian estimate with the walk and
+  estimate noise figures of the design review (4.7° rms at N = 4 and 10.5 dB), not from a run.
+* A second event within the reach of a late jump whose flags do run on across the pilot, such as an
+  estimator slip and return or a short excursion a few symbols into the next interval, is carried
+  with the jump's flags, and its turned symbols leave with normal LLRs.
 * The estimate is formed over a window centred on each symbol, so it starts to turn N symbols before a
   jump and is still turning a few symbols after it. A one-way jump within N symbols after a pilot
   therefore gives the last symbols of the interval before up to half the jump, and a late jump whose
-  flags are carried across the pilot gives the first symbols after it up to about 10° at N = 4 and
-  23° at N = 8 (see the doubtful estimates). On a link without noise none of them is decided wrong for
-  jumps up to 90°, but with noise they are more often wrong than other symbols, and once the moved bit
-  lifts the erasure of the interval before, or the flags after the pilot are carried, they leave with
-  normal LLRs. In a differential frame the same holds for their differences.
+  flags are carried across the pilot leaves the first symbols after it up to 0.20 of the folded angle
+  at N = 4 and 0.50 at N = 8, 9° and 23° for a 45° fold (see the doubtful estimates). On a link
+  without noise none of them is decided wrong for jumps up to 90°, but with noise they are more often
+  wrong than other symbols, and once the moved bit lifts the erasure of the interval before, or the
+  flags after the pilot are carried, they leave with normal LLRs. The design review's floating-point
+  model found an extra wrong symbol 2 to 14 symbols after the jump in about 1% to 2% of late jumps at
+  N = 8 and 10.5 dB, beyond the noise baseline. In a differential frame the same holds for their
+  differences.
 * With nothing moved, the moved test reads moved in about 1.2% of the grid pairs at 10.5 dB and N = 4
   on the penalty channel, and about 0.5% at N = 8 (from the 9° to 11° spread above). A returning
   excursion whose leading edge raised no flag in the interval before then loses that interval's
-  erasure, and the symbols it turned there leave with normal LLRs. A returning excursion that turns a
-  pilot by less than 45° and is flagged on both sides of it can then carry its flags after the pilot
-  in the same way. The same noise leaves one-way jumps folded to 30° (30°, 60°, -150°) unmoved about
-  a third of the time at 10.5 dB, and those still erase two intervals. On a link without noise and
-  phase noise neither happens.
+  erasure, and the symbols it turned there leave with normal LLRs. A returning excursion of less than
+  45° that crosses a pilot and is flagged on both sides of it can carry its flags after the pilot in
+  the same way, unless the shape test sees pilot k stand apart. By the Gaussian estimate above, the
+  shape test cuts the share of 40° excursions across a pilot that read moved from 1.6% to 0.2% at
+  full rate and 10.5 dB, and from 15% to 4.5% at 7.68 GBd (14% to 3.5% at 14 dB). On a link without
+  noise and phase noise none of this happens.
 * In a differential frame, a carrier jump that is not a multiple of a quarter turn and changes no
   correction turns the differences of the few symbols where the estimate still lags, and these leave
   with normal LLRs unless a flag lies on them.
+* In a differential frame a carrier jump just past 45° can still read as an estimator slip, when the
+  walk and noise put both polarizations' fields within 25.3° of the quarter turn. Its change is then
+  explained, and its difference leaves wrong if its flags start more than two symbols after it. The
+  design review's floating-point model put the share of jumps whose change the turn alone explains at
+  about 0.3% of +46° jumps at full rate and 14 dB, and up to 5% at 7.68 GBd and 10.5 dB. There the
+  test on the other polarization cut it from 19 to 8 of 378 jumps. The rate with both tests and the
+  guard was not measured.
+* In a differential frame an estimator slip is explained only when its own field lies within 25.3° of
+  the slip's quarter turn and the other polarization's field within 25.3° of a quarter turn. By the
+  design review's model about 0.4% of estimator slips at full rate and 5.5% at 7.68 GBd (10.5 dB,
+  N = 4, more at N = 2 and 3) fall outside the first, and the second costs about 5% more at 7.68 GBd.
+  Each costs its interval on both outputs.
+* In a differential frame a carrier jump late in an interval whose next pilot noise reads back below
+  45° on both outputs at once is taken as a jump on that pilot, as in the absolute mode, and its
+  difference is erased only by a flag within two symbols of it in its own interval.
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
   so that output's window still confirms from it. After a carrier jump the other output normally
   confirms from the next pilot, and its change of correction erases the interval on both outputs. A
@@ -978,13 +1068,15 @@ Limits and known issues
   and the pilot checker's outputs) are reset, although they hold data. Synthesis keeps what the
   logic does with a register that leaves reset unknown, and with those registers unreset the chain
   came out about 500 ps slower. With the resets alone the unit missed by 402 ps, and with the chain
-  changes alone by 526 ps. The reduced build meets the clock with 15 ps to spare (``make synth-unit
-  UNIT=frame_pilot BUILD=reduced``, 70,488 cells) on a path from the delay line into the output
-  marking, with the carried flags and the turn of differential changes but without the rule that
-  keeps a leaning pilot, and its chain from the lock state into the suspect bits of the slot table is
-  99 ps short before repair. That rule adds a compare of the two polarizations' slips to the chain's
-  path into the class bits of the slot table. Unit synthesis moves by a few tens of picoseconds
-  between netlists that differ this little.
+  changes alone by 526 ps. The full-build figure was taken before the guarded span, the still bit,
+  the shape test and the carried-flag continuity of differential frames and late jumps, and was not
+  repeated. The reduced build meets the clock with 41 ps to spare (``make synth-unit
+  UNIT=frame_pilot BUILD=reduced``, 72,045 cells). Its latest path runs from the delay line into the
+  output marking, 64 ps short before repair, and its chain from the lock state into the suspect bits
+  of the slot table is 2 ps short before repair. None of these rules adds to the chain. Unit
+  synthesis moves by a few tens of picoseconds between netlists that differ this little: the same
+  command on the design without them gave 7 ps to spare (71,453 cells), with the marking path 131 ps
+  and the chain 83 ps short before repair.
 
 Verification
 ------------
@@ -1013,8 +1105,9 @@ Test                                What it checks
 ``test_fade_new_polarization``      A short fade that returns with a 45° polarization rotation
 ``test_fade_hold_ends``             The hold after a short fade ends after 16 agreeing pilots
 ``test_differential_slips``         Differential frames with a confirmed slip, a slip back between
-                                    pilots and a slip on a pilot: only the flagged symbols are
-                                    erased, and every kept difference is the transmitted one
+                                    pilots and a slip on a pilot: only the flagged spans with two
+                                    symbols on each side are erased, and every kept difference is
+                                    the transmitted one
 ``test_isolated_pilot_errors``      Single strong wrong pilots erase two intervals on both outputs
                                     and confirm nothing
 ``test_weak_pilot_errors``          Wrong pilots within 67.5° erase nothing alone (one of them decided
@@ -1046,6 +1139,14 @@ Test                                What it checks
                                     +40° at offsets 24 to 31, flagged across the next pilot on both
                                     polarizations: only the jump's interval is erased on both
                                     outputs, in absolute and in differential frames
+``test_late_jump_then_``            A +60° jump at offset 28 flagged up to offset 31, then a +50°
+``excursion``                       excursion on offsets 6 to 8 of the next interval flagged there:
+                                    not carried, offsets 4 to 10 erased. A run that crosses the
+                                    pilot but ends 16 symbols past the last flag before it is not
+                                    carried either. Both modes, none rotated
+``test_returning_excursion_on_``    A 40° excursion across pilot 51 on a carrier that walks 28°
+``walk``                            between pilots 50 and 52: the moved bit stays clear and interval
+                                    51 is erased as well as 50, in both modes
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs
@@ -1085,12 +1186,21 @@ Test                                What it checks
 ``test_differential_jump``          Differential frames with unflagged quarter turns at index 1000,
                                     at offset 1 of interval 70 and on one input in interval 100:
                                     each interval erased on both outputs, and a flagged slip in
-                                    interval 40 costs its own symbol only
+                                    interval 40 costs its flag and two symbols on each side
 ``test_differential_jump_late_``    Differential frames with jumps of ±50°, ±60°, ±135° and -150°
 ``flags``                           whose step flags start one or two symbols late, +60° in interval
                                     125 and +90° beside unrelated step flags: each interval erased on
                                     both outputs, no wrong difference kept. Estimator slips of +1
-                                    and -1 with their flags cost their own symbol only
+                                    and -1 with their flags cost their guarded span only
+``test_differential_jump_read_``    +50° jumps with flags two symbols late on an estimate that walks
+``as_slip``                         -35° on input 0, so its field reads a slip m = 1: with input 1's
+                                    field 40° off a quarter turn the change is not explained and the
+                                    interval erased on both outputs, and with both fields on the
+                                    turn only the guarded span is erased
+``test_differential_read_back``     +50° jumps at offset 31 of intervals 39 and 124 whose next pilot
+                                    both outputs read back to 35°, output 0 confirming one pilot
+                                    later (or by the word): the interval before the leaning pilot is
+                                    erased with the one after it, on both outputs
 ``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
 ``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures
 ``test_warm_lock``                  Warm lock on one strong word
@@ -1135,12 +1245,14 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 56 passed and 1 known failure
+runs the full build and is not part of CI. Both builds end with 62 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
 the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset, and
 ``test_late_one_way_jump`` and ``test_differential_jump_late_flags`` fail without carried flags and
-without the turn. The full build ends with 55 passed, the same known failure and
-``test_doubt_flags``, whose stream of 2.2 frames ends before interval 125 of the checked frame leaves
-the longer delay line of the full build.
+without the turn. ``test_late_jump_then_excursion``, ``test_returning_excursion_on_walk``,
+``test_differential_jump_read_as_slip`` and ``test_differential_read_back`` fail without the
+continuity of carried flags, the shape of the moved bit, the still bit with the guarded span, and the
+erasure before a disagreeing pilot, in that order. Streams that must see interval 125 leave run for
+2.4 frames, because the full build's delay line is longer.
