@@ -554,6 +554,12 @@ module scv_pol_demux
   logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][SHORT_W-1:0] short_taps;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The DD error and the taps both scale with the gain target, so the DD loop gain goes with its
+  // square. The shift is formed from configuration registers only, outside the gradient path.
+  logic [STEP_W-1:0] dd_shift;
+
+  assign dd_shift = dd_shift_of(control.cfg.dd_step, control.cfg.agc_target);
+
   scv_pol_demux_update u_update (
       .clk(clk),
       .rst_n(rst_n),
@@ -566,7 +572,7 @@ module scv_pol_demux
       .hold(control.ctrl.hold),
       .eq_dd(control.ctrl.eq_dd),
       .cma_step(control.cfg.cma_step),
-      .dd_step(control.cfg.dd_step),
+      .dd_step(dd_shift),
       .grad_valid(grad_valid),
       .grad_term(grad_term),
       .period_end(period_end),

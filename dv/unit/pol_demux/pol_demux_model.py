@@ -56,6 +56,10 @@ SEED_X = [((ONE, 0), (0, 0)),
           ((26244, 0), (16101, -11215)),
           ((17938, 0), (9541, 25709))]
 
+# Update shift and gain target
+STEP_MAX = 15
+AGC_TARGET_DEFAULT = 64
+
 # DP-BPSK square-law term and gate
 MOD_BPSK = 1
 BPSK_GATE_DEFAULT = 64
@@ -99,6 +103,19 @@ def round_shift(value, shift):
     if shift == 0:
         return value
     return (value + (1 << (shift - 1))) >> shift
+
+
+def gain_shift(agc_target):
+    """round(log2(target^2 / 64^2)) in integers: the largest k with 4^(k + 12) <= 2 * target^4.
+
+    A tie would need target^4 to be an odd power of two, which no integer target is. Target 0 counts as 1.
+    """
+    target = max(int(agc_target), 1)
+    return ((2 * target ** 4).bit_length() - 1 - 24) >> 1
+
+
+def dd_shift(dd_step, agc_target):
+    return min(max(int(dd_step) + gain_shift(agc_target), 0), STEP_MAX)
 
 
 def rate_factor(rate):
@@ -414,7 +431,7 @@ class PolDemuxModel:
         dump_next = None
         stat_dump_next = None
         if self.phase == PERIOD - 1:
-            step = inp['dd_step'] if inp['eq_dd'] else inp['cma_step']
+            step = dd_shift(inp['dd_step'], inp['agc_target']) if inp['eq_dd'] else inp['cma_step']
             dump_next = dict(acc=self.acc.copy(), shift=int(step),
                              apply=bool(inp['eq_run'] and not inp['hold']), dd=bool(inp['eq_dd']))
             stat_dump_next = dict(disp=self.acc_disp, count=self.acc_count)

@@ -22,6 +22,7 @@ module scv_pol_demux_tb
     input logic [1:0] rate,
     input logic [3:0] cma_step,
     input logic [3:0] dd_step,
+    input logic [7:0] agc_target,
     input logic modulation,
     input logic [7:0] bpsk_gate,
     input logic hold,
@@ -45,6 +46,7 @@ module scv_pol_demux_tb
     output logic eq_singular,
     output logic eq_false_lock,
     output logic tap_update,
+    output logic [3:0] update_shift,
     output logic [FILTERS*TAPS*IQ*LONG_W-1:0] long_taps,
     output logic [POLS*POLS*IQ*JONES_W-1:0] center_tap
 );
@@ -90,6 +92,7 @@ module scv_pol_demux_tb
     control.cfg.rate = scv_rate_e'(rate);
     control.cfg.cma_step = cma_step;
     control.cfg.dd_step = dd_step;
+    control.cfg.agc_target = agc_target;
     control.cfg.modulation = scv_mod_e'(modulation);
     control.cfg.bpsk_gate = bpsk_gate;
     control.ctrl = '0;
@@ -127,6 +130,7 @@ module scv_pol_demux_tb
   assign eq_singular = control.eq_singular;
   assign eq_false_lock = control.eq_false_lock;
   assign tap_update = u_dut.tap_update;
+  assign update_shift = u_dut.u_update.dump_shift;
   assign long_taps = u_dut.long_taps;
   assign center_tap = control.eq_center_tap;
 

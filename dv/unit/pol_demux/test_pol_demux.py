@@ -63,8 +63,8 @@ class Bench:
         self.compared_outputs = 0
         self.compared_updates = 0
         self.tag = 0
-        self.ctrl = dict(rst_n=1, rate=0, cma_step=8, dd_step=9, modulation=0, bpsk_gate=model.BPSK_GATE_DEFAULT,
-                         hold=0, cold_start=0, eq_run=1,
+        self.ctrl = dict(rst_n=1, rate=0, cma_step=8, dd_step=9, agc_target=model.AGC_TARGET_DEFAULT,
+                         modulation=0, bpsk_gate=model.BPSK_GATE_DEFAULT, hold=0, cold_start=0, eq_run=1,
                          eq_dd=0, eq_reseed=0, eq_seed=0, warm_start=0, snapshot=0, promote=0,
                          frame_locked=0, pilot_event=(0, 0), pilot_error=(0, 0))
         self.flags_seen = []
@@ -119,6 +119,7 @@ class Bench:
         d.rate.value = int(inp['rate'])
         d.cma_step.value = int(inp['cma_step'])
         d.dd_step.value = int(inp['dd_step'])
+        d.agc_target.value = int(inp['agc_target'])
         d.modulation.value = int(inp['modulation'])
         d.bpsk_gate.value = int(inp['bpsk_gate'])
         d.hold.value = int(inp['hold'])
@@ -425,6 +426,42 @@ async def test_reset_mid_traffic(dut):
         bench.prev_errors = None
         await drive(bench, channel, 300, bubble_rate=0.1)
     bench.report("reset")
+
+
+# Gain targets and DD steps: the default, the reported word, a low target, the rounding bounds either
+# side of 64, and both ends of the shift with its clamps
+GAIN_CASES = [(64, 9), (89, 8), (45, 9), (76, 9), (77, 9), (53, 9), (54, 9), (107, 7), (108, 7),
+              (215, 0), (216, 0), (255, 11), (255, 15), (2, 12), (1, 12), (0, 12), (1, 11)]
+
+
+@cocotb.test()
+async def test_dd_gain_shift(dut):
+    """The DD shift follows the gain target, first on a channel at the level of target 89, then in a sweep."""
+    bench = Bench(dut, 47)
+    await bench.start()
+    cma, dd = steps_for(bench)
+    assert [model.gain_shift(target) for target in (64, 89, 45)] == [0, 1, -1]
+
+    # A signal 89/64 above the usual level, with the step one lower as in the reported loop word
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20, amplitude=100.0 * 89 / 64)
+    sent = record_sent(channel)
+    bench.ctrl.update(agc_target=89)
+    await converge(bench, channel, 2500, 3000, steps=(cma, dd - 1))
+    assert int(dut.update_shift.value) == model.dd_shift(dd - 1, 89)
+    ber = output_ber(bench, sent, bench.lanes)
+    dut._log.info("dd_gain_shift: target 89, DD shift %d, BER %.2e", int(dut.update_shift.value), ber)
+    assert not any(map(any, bench.flags_seen)), "a detector fired on a good channel"
+    assert ber < 1e-4
+
+    # Sweep, two periods per case so that the shift shown is that of the last dump
+    for target, step in GAIN_CASES:
+        bench.ctrl.update(agc_target=target, dd_step=step)
+        await drive(bench, channel, 2 * model.PERIOD)
+        expected = model.dd_shift(step, target)
+        shown = int(dut.update_shift.value)
+        dut._log.info("dd_gain_shift: target %d, DD_STEP %d, shift %d", target, step, shown)
+        assert shown == expected, f"target {target}, step {step}: shift {shown}, model {expected}"
+    bench.report("dd_gain_shift")
 
 
 @cocotb.test()
