@@ -512,7 +512,9 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
      - 7:0
      - ``AGC_TARGET``
      - 64
-     - Output RMS amplitude of the gain control
+     - Output RMS amplitude of each sample component at the gain control. The equalizer is
+       specified for 46 to 128, where its CMA loop gain, which goes with the square of the
+       target, stays between half and four times its value at 64.
    * - ``CFG_LOOP``
      - 11:8
      - ``TIMING_GAIN``
@@ -522,12 +524,16 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
      - 15:12
      - ``CMA_STEP``
      - 8
-     - CMA step size
+     - CMA step size, a right shift of the equalizer's gradient sums by ``CMA_STEP``
    * - ``CFG_LOOP``
      - 19:16
      - ``DD_STEP``
      - 9
-     - DD LMS step size
+     - DD LMS step size. The gradient sums are shifted right by
+       min(15, max(0, ``DD_STEP`` + k)) with k = round(log2(``AGC_TARGET`` · ``AGC_TARGET`` /
+       4096)), so the DD loop gain stays within a factor of √2 of 2^(9 - ``DD_STEP``) times the
+       default at every target. 8 to 15 are supported. At 7 (four times the default gain) the
+       loop is unstable at 7.68 GBd.
    * - ``CFG_LOOP``
      - 23:20
      - ``FREQ_GAIN``

@@ -186,7 +186,7 @@ Update
 
 A free-running 3-bit period counter starts at 0 after reset, seeding or a warm start. At the end of
 each cycle in which it is 7, the accumulated sums A (including that cycle's terms) are dumped and the
-accumulators restart. With s equal to ``cfg.cma_step`` (CMA) or ``cfg.dd_step`` (DD), sampled with
+accumulators restart. With s equal to ``cfg.cma_step`` (CMA) or the DD shift below (DD), sampled with
 ``ctrl.eq_dd`` in that cycle, the long taps become
 
    w_long = sat18( w_long + floor((A + 2^(s-1)) / 2^s) )    (A itself for s = 0)
@@ -211,6 +211,61 @@ In the model, the defaults ``cma_step`` = 8 and ``dd_step`` = 9 give CMA converg
 cycles in the full build (G = 8). The reduced build takes four times as many cycles at the same
 steps.
 
+DD shift. Our input is held at an RMS of ``cfg.agc_target`` (T) per component, the DD error is in
+output units, and the taps settle at about 1/T, so the DD loop gain goes with T²·2^-s. We therefore
+add k = round(log2(T² / 64²)) to ``cfg.dd_step`` and use
+
+   s_DD = min(15, max(0, ``cfg.dd_step`` + k))
+
+k is 0 at the default target and ranges from -12 to 4. A tie cannot occur, because it would need
+T⁴ to be an odd power of two. Target 0 counts as 1. k is taken from these bounds, each the first
+target of its value:
+
+====== ===== ===== ===== ===== ===== ===== ==== ==== ==== ==== ==== === === === === ===
+Target 0     2     3     4     5     7     10   14   20   27   39   54  77  108 153 216
+k      -12   -10   -9    -8    -7    -6    -5   -4   -3   -2   -1   0   1   2   3   4
+====== ===== ===== ===== ===== ===== ===== ==== ==== ==== ==== ==== === === === === ===
+
+For example, target 89 with ``dd_step`` = 8 gives s_DD = 9 and a loop gain of (89/64)²·2^(9-9) =
+1.93 times the default, where the plain shift of 8 gave 3.87 times. The rounding leaves the gain
+within a factor of √2 of 2^(9 - ``dd_step``) times the default at every target. The shift is formed
+from the configuration registers in the cycle of the dump, outside the gradient path, so the update
+latency does not change.
+
+The DD loop is a delayed loop. A tap change first reaches the accumulator about 57 cycles after it
+is written at full rate (filter, the cpe return of 32 cycles, pairing, issue). At 7.68 GBd the blocks
+come every fourth cycle, so the filter waits for the next block, the pairing waits 4 cycles for the
+next cpe block and the groups are issued over 4 cycles, which adds 3 to 9 cycles. That is about 7
+periods against 8, and the gain at which the loop starts to ring falls with the delay. We checked
+this in the bit-exact model (full build, static 3 dB PDL, 30 dB, errors returned as the unit
+testbench returns them), with the gain given as a multiple of the unit tests' gain (amplitude 100
+at the default steps):
+
+============ ==================== ==================== ====================
+Gain         Full rate            /2                   /4
+============ ==================== ==================== ====================
+2.2          -27.7 dB             -27.7 dB             -27.4 dB
+2.4          -26.8 dB             -25.9 dB             -21.7 dB
+2.6          -16.6 dB             -14.3 dB             -12.0 dB
+============ ==================== ==================== ====================
+
+The table gives the DD error power against the radius squared in the last 300 cycles of 2,400 after
+DD starts. At 2.4 times the loop still settles at full rate and is slower at /2 and /4, and at 2.6
+times it rings in every cadence, worst at /4. This is why the 7.68 GBd mode fails first when the gain
+is raised. The model's level is not the top level's, so only the ratios carry over. At the top level
+``DD_STEP`` 8 at target 64 (twice the default) ran clean at 7.68 GBd and four times the default did
+not, in the runs that the verification plan lists for the loop settings.
+
+CMA is not normalized. Its error is also in output units, so its loop gain goes with
+T²·2^-``cma_step`` in the same way, but its loop delay is only about 25 cycles (3 periods), which
+leaves it more margin. In the model (full build, 3 dB PDL, four channels at 20 dB) the mean number of
+cycles to ``cma_converged`` was 888, 438, 294 and 240 at 0.5, 1, 1.93 and 3.9 times the unit
+tests' gain, with one start at 0.5 times taking 1,618 cycles. At 30 dB the dispersion settled to
+the same level up to 3.9 times, rang at about 1.7 times that level at 5.6 times and diverged at 7.7
+times. Target 89 at the default ``cma_step`` runs CMA at 1.93 times, which needs no change. The
+range of targets that keeps CMA between half and four times its default gain is the supported
+range given in the register description.
+
 Control
 -------
 
@@ -227,7 +282,8 @@ Signal                            Effect
 ``ctrl.snapshot``                 The snapshot register takes the long taps of this cycle
 ``ctrl.promote``                  The saved copy takes the snapshot register
 ``cfg.rate``                      F for the gradient lanes; a change must come with a cold start
-``cfg.cma_step``, ``cfg.dd_step`` Update shift s
+``cfg.cma_step``                  CMA update shift s
+``cfg.dd_step``                   DD update shift s_DD, together with ``cfg.agc_target``
 ``cfg.modulation``                BPSK adds the square-law term and the gate to CMA; a change
                                   must come with a cold start
 ``cfg.bpsk_gate``                 Lowest square-law correlation that lets ``cma_converged`` rise
@@ -593,6 +649,10 @@ test_dd_cadence_quarter            CMA then DD in the /4 cadence
 test_control                       hold, eq_run low, reseed with every seed, cold start, steps
 test_reset_mid_traffic             rst_n in mid-traffic and a block in the first cycle after it
 test_convergence                   3 dB PDL and an arbitrary Jones matrix, CMA then DD
+test_dd_gain_shift                 CMA then DD at 89/64 of the usual level with target 89 and the
+                                   DD step one lower, then the DD shift against the model for
+                                   targets 64, 89 and 45, the rounding bounds next to 64 and 108,
+                                   and both clamps (targets 0 to 2 and 215 to 255)
 test_reseed_restarts_convergence   A re-seed while converged clears the count, and
                                    cma_converged returns only after 16 new periods
 test_seed_list                     Every one of the 16 entries in list order, its taps and its
@@ -633,7 +693,7 @@ figure of the QPSK test, which the PDL left by the constrained Y row sets. The S
 taken against its best transmitted polarization with the gain fitted and a known carrier offset
 turned back. The DD part of ``test_bpsk_random`` returns BPSK decision errors.
 
-All 23 tests pass on the reduced build with every output block, every long tap, the center-tap
+All 24 tests pass on the reduced build with every output block, every long tap, the center-tap
 readout, ``cma_converged`` and both flags equal to the model in every cycle. The figures they report
 are these:
 
@@ -647,6 +707,7 @@ at 1% per polarization                ``burst``, and none past the edges of the 
                                       main taps and 4.17% carry ``sat`` or ``burst`` (15
                                       symbols more, where 30·q² + 2·q/9 bounds it at 18.4)
 Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
+Target 89, DD step 6, 20 dB           DD shift 7, no flag in 5,500 cycles, no bit error
 /2 and /4 cadences, CMA then DD       no flag
 45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of
                                       the trace, ``eq_false_lock`` 264 cycles after DD starts,
