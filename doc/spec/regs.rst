@@ -93,11 +93,37 @@ register reads zero with no error, and every other offset without a register giv
 Field rules
 -----------
 
-Each shadow field sits in one register and takes each of its bytes from its own strobe. Three fields
-refuse values that the datapath cannot run: a write of 3 to ``RATE``, a write of a ``CPE_N``
-outside 2 to 8 and a write of a ``CFG_DOPPLER.WINDOW`` outside 13 to 26 leave that field unchanged,
-while the other fields of the same write are taken. The
-active registers read the status copy of ``registers.active`` through the same packing as the
+Each shadow field sits in one register and takes each of its bytes from its own strobe. Six fields
+accept only the values below. A write outside a field's range leaves that field unchanged, while the
+other fields of the same write are taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Legal values
+   * - ``CFG_MODE.RATE``
+     - 0 to 2
+   * - ``CFG_MODE.CPE_N``
+     - 2 to 8
+   * - ``CFG_LOOP.AGC_TARGET``
+     - 45 to 90
+   * - ``CFG_LOOP.CMA_STEP``
+     - 7 to 15
+   * - ``CFG_LOOP.DD_STEP``
+     - 8 to 15
+   * - ``CFG_DOPPLER.WINDOW``
+     - 13 to 26
+
+``RATE``, ``CPE_N`` and ``WINDOW`` are limited to what the datapath can run. The loop limits keep
+the loops near the gains they were designed for. The timing loop gain grows with ``AGC_TARGET``
+squared, so the target range holds it within half to twice its default, and the CMA and DD steps
+may each go one below their defaults. The limits of ``CPE_N`` and of the loop fields are named in
+``scv_pkg`` (``CPE_N_MIN``, ``AGC_TARGET_MIN``, ``AGC_TARGET_MAX``, ``CMA_STEP_MIN``,
+``DD_STEP_MIN``). For example, a write of ``0x40678640`` to ``CFG_LOOP`` asks for ``DD_STEP`` 7, so
+``DD_STEP`` keeps its old value and the other five fields take the written ones.
+
+The active registers read the status copy of ``registers.active`` through the same packing as the
 shadow, so the two layouts cannot drift apart.
 
 ``JONES_CONTROL.CAPTURE`` and ``HIST_COMMAND.CLEAR`` work like ``COMMIT`` below: a write of 1 with
@@ -147,6 +173,10 @@ the register header.
      - 120 random writes with random strobes against a model of the field rules, the shadow lines
        against the same model, read-only writes ignored without error, enable mask strobes,
        reserved space, one commit pulse per commit
+   * - ``loop_field_ranges``
+     - ``CFG_LOOP`` writes at each bound of ``AGC_TARGET``, ``CMA_STEP`` and ``DD_STEP`` and one past
+       it, each with the other fields changed, the all-zero and all-one words, single-byte writes,
+       and the committed set after a commit
    * - ``error_responses``
      - Unmapped offsets, window errors, window read data with three wait states, partial window
        writes, window closed while ``datapath_ready`` or ``rst_n`` is low (no request sent), no answer
@@ -184,7 +214,7 @@ the register header.
        each showing the cycle before its first access cycle, then reads right after ``preset_n``
        (running set) and in and right after a one-cycle ``rst_n`` (running, then reset values)
 
-Result of the last run: 11 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
+Result of the last run: 12 passed, 0 failed. The checker ``scv_regs_checker`` asserts the APB rules
 (setup then access, access held until ``pready``, ``pready`` only in an access and for one cycle,
 ``pslverr`` only with ``pready``, nothing while ``preset_n`` is low), the one-cycle window request,
 ``window_done`` only with the error-free ``pready`` two cycles after a request, that a cause always

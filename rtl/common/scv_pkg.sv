@@ -144,6 +144,14 @@ package scv_pkg;
     bpsk_gate: 8'd64
   };
 
+  // Legal loop settings. The loop gains grow with AGC_TARGET squared and with 2^-step, so the register
+  // block refuses a target that would take the timing gain outside half to twice its default, and a
+  // CMA or DD step more than one below its default.
+  localparam int AGC_TARGET_MIN = 45;
+  localparam int AGC_TARGET_MAX = 90;
+  localparam int CMA_STEP_MIN = 7;
+  localparam int DD_STEP_MIN = 8;
+
   // Link supervisor states
   typedef enum logic [3:0] {
     LINK_RESET = 4'd0,

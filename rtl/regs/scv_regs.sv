@@ -370,15 +370,19 @@ module scv_regs #(
           end
         end
         ADDR_CFG_LOOP: begin
-          if (pstrb[0]) begin
+          if (pstrb[0] && pwdata[7:0] >= 8'(AGC_TARGET_MIN) && pwdata[7:0] <= 8'(AGC_TARGET_MAX)) begin
             shadow.agc_target <= pwdata[7:0];
           end
           if (pstrb[1]) begin
             shadow.timing_gain <= pwdata[11:8];
+          end
+          if (pstrb[1] && pwdata[15:12] >= 4'(CMA_STEP_MIN)) begin
             shadow.cma_step <= pwdata[15:12];
           end
+          if (pstrb[2] && pwdata[19:16] >= 4'(DD_STEP_MIN)) begin
+            shadow.dd_step <= pwdata[19:16];
+          end
           if (pstrb[2]) begin
-            shadow.dd_step   <= pwdata[19:16];
             shadow.freq_gain <= pwdata[23:20];
           end
           if (pstrb[3]) begin

@@ -120,6 +120,11 @@
 #define SCV_CFG_LOOP_FREQ_GAIN_MASK 0x00f00000u
 #define SCV_CFG_LOOP_BPSK_GATE_SHIFT 24
 #define SCV_CFG_LOOP_BPSK_GATE_MASK 0xff000000u
+/* Writes outside these limits leave the field unchanged */
+#define SCV_CFG_LOOP_AGC_TARGET_MIN 45
+#define SCV_CFG_LOOP_AGC_TARGET_MAX 90
+#define SCV_CFG_LOOP_CMA_STEP_MIN 7
+#define SCV_CFG_LOOP_DD_STEP_MIN 8
 
 #define SCV_CFG_LOS 0x002cu
 #define SCV_CFG_LOS_RESET 0x10100810u

@@ -117,6 +117,12 @@ WINDOW_WORDS = {
     "SNR_FRAC_BITS": 4,
 }
 
+# Fields that refuse some values: a write outside the range leaves the field unchanged
+LEGAL = {
+    "rate": range(0, 3), "cpe_n": range(2, 9), "doppler_window": range(13, 27),
+    "agc_target": range(45, 91), "cma_step": range(7, 16), "dd_step": range(8, 16),
+}
+
 UNMAPPED = [0x018, 0x01C, 0x03C, 0x05C, 0x07C, 0x0C0, 0x0FC, 0x200, 0x1000, 0x7FFC]
 RESERVED = [0x108, 0x10C, 0x120, 0x140, 0x180, 0x1C8, 0x1FC]
 
@@ -144,11 +150,7 @@ def write_model(field_values, register, data, strobe):
                 fields[field] = (old & ~mask) | (data & mask)
             continue
         value = (data >> shift) & ((1 << width) - 1)
-        if field == "rate" and value == 3:
-            continue
-        if field == "cpe_n" and not 2 <= value <= 8:
-            continue
-        if field == "doppler_window" and not 13 <= value <= 26:
+        if value not in LEGAL.get(field, range(1 << width)):
             continue
         if lane is None:
             fields[field] = value
@@ -268,6 +270,53 @@ async def access_types(dut):
     counter.cancel()
     assert sum(seen) == 1, f"{sum(seen)} commit pulses for one commit"
     assert (await apb.read(MAP["CONTROL"][0]))[0] == 0
+
+
+# CFG_LOOP writes at and past the bounds of AGC_TARGET (45 to 90), CMA_STEP (7 up) and DD_STEP (8 up):
+# data, strobes, word read back. Every word also changes the fields around the one under test.
+LOOP_BOUND_WRITES = [
+    (0x415A752D, 0xF, 0x415A752D),  # AGC_TARGET 45
+    (0x424B942C, 0xF, 0x424B942D),  # AGC_TARGET 44
+    (0x433CA35A, 0xF, 0x433CA35A),  # AGC_TARGET 90
+    (0x4428F25B, 0xF, 0x4428F25A),  # AGC_TARGET 91, DD_STEP 8
+    (0x45196150, 0xF, 0x4519F150),  # CMA_STEP 6
+    (0x460A7046, 0xF, 0x460A7046),  # CMA_STEP 7
+    (0x47779740, 0xF, 0x477A9740),  # DD_STEP 7
+    (0x48688641, 0xF, 0x48688641),  # DD_STEP 8
+    (0x49FFF542, 0xF, 0x49FFF542),  # both steps 15
+    (0x00000000, 0xF, 0x000FF042),  # three fields refused
+    (0xFFFFFFFF, 0xF, 0xFFFFFF42),
+    (0x0000002C, 0x1, 0xFFFFFF42),  # single byte lanes
+    (0x00006500, 0x2, 0xFFFFF542),
+    (0x00370000, 0x4, 0xFF3FF542),
+    (0x0000005A, 0x1, 0xFF3FF55A),
+]
+
+
+@cocotb.test()
+async def loop_field_ranges(dut):
+    """A CFG_LOOP write outside the range of AGC_TARGET, CMA_STEP or DD_STEP leaves that field alone and
+    still sets the others."""
+    watchdog(dut, 20000)
+    apb = await reset_all(dut)
+    failures = []
+    for data, strobe, expected in LOOP_BOUND_WRITES:
+        assert await apb.write(MAP["CFG_LOOP"][0], data, strobe) == 0, f"PSLVERR writing {data:#010x}"
+        read, _ = await apb.read(MAP["CFG_LOOP"][0])
+        shadow = CFG.unpack(int(dut.shadow.value))
+        fields = (shadow["agc_target"], shadow["cma_step"], shadow["dd_step"])
+        wanted = (expected & 0xFF, expected >> 12 & 0xF, expected >> 16 & 0xF)
+        if read != expected or fields != wanted:
+            failures.append(f"{data:#010x} with strobes {strobe:04b}: read {read:#010x}, shadow {fields}, "
+                            f"{expected:#010x} expected")
+
+    # The committed set takes the filtered shadow
+    assert await apb.write(MAP["CONTROL"][0], 1) == 0
+    await cycles(dut, 1)
+    committed = CFG.unpack(int(dut.committed.value))
+    if (committed["agc_target"], committed["cma_step"], committed["dd_step"]) != (90, 15, 15):
+        failures.append(f"committed {committed['agc_target']}, {committed['cma_step']}, {committed['dd_step']}")
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test()
@@ -553,6 +602,16 @@ async def header_matches_rtl(dut):
     for name, value in WINDOW_WORDS.items():
         assert header[f"SCV_{name}"] == value, f"header window word {name}"
 
+    # Limits of the fields that refuse some values
+    limits = {
+        "CFG_LOOP_AGC_TARGET_MIN": LEGAL["agc_target"].start, "CFG_LOOP_AGC_TARGET_MAX": LEGAL["agc_target"][-1],
+        "CFG_LOOP_CMA_STEP_MIN": LEGAL["cma_step"].start, "CFG_LOOP_DD_STEP_MIN": LEGAL["dd_step"].start,
+        "CFG_DOPPLER_WINDOW_MIN": LEGAL["doppler_window"].start,
+        "CFG_DOPPLER_WINDOW_MAX": LEGAL["doppler_window"][-1],
+    }
+    for name, value in limits.items():
+        assert header.get(f"SCV_{name}") == value, f"header limit {name}"
+
     # Each configuration field, written through the header's mask, lands in its struct field
     for register, shift, width, name, lane in CFG_FIELDS:
         key = (HEADER_FIELD_NAMES.get((register, name))
@@ -560,7 +619,7 @@ async def header_matches_rtl(dut):
         field_shift = header[f"SCV_{register}_{key}_SHIFT"]
         field_mask = header[f"SCV_{register}_{key}_MASK"]
         assert field_shift == shift and field_mask == ((1 << width) - 1) << shift, f"{register}.{key}"
-        value = {"rate": 2, "cpe_n": 7, "doppler_window": 26}.get(name, (1 << width) - 1)
+        value = {"rate": 2, "cpe_n": 7, "doppler_window": 26, "agc_target": 90}.get(name, (1 << width) - 1)
         offset = header[f"SCV_{register}"]
         await apb.write(offset, (value << field_shift) & field_mask)
         shadow = CFG.unpack(int(dut.shadow.value))
@@ -609,17 +668,17 @@ async def committed_set(dut):
         return seen
 
     # A commit takes the shadow; later shadow writes stay off the committed set
-    assert await apb.write(MAP["CFG_LOOP"][0], 0x00123456) == 0
+    assert await apb.write(MAP["CFG_LOOP"][0], 0x001A7456) == 0
     pulses.clear()
     assert await apb.write(MAP["CONTROL"][0], 1) == 0
     assert sum(pulses) == 1
-    assert await apb.write(MAP["CFG_LOOP"][0], 0x00654321) == 0
-    committed = loop_fields(0x00123456)
-    assert lines() == loop_fields(0x00654321), "shadow lines do not follow the shadow"
+    assert await apb.write(MAP["CFG_LOOP"][0], 0x0068B32D) == 0
+    committed = loop_fields(0x001A7456)
+    assert lines() == loop_fields(0x0068B32D), "shadow lines do not follow the shadow"
     assert committed_lines() == committed, "later shadow write reached the committed set"
     seen = await datapath_reset()
     assert seen == [committed] * 5, "committed set changed across rst_n"
-    assert lines() == loop_fields(0x00654321), "shadow changed across rst_n"
+    assert lines() == loop_fields(0x0068B32D), "shadow changed across rst_n"
 
     # A commit while rst_n is low is refused with an error, a write of zero is not
     dut.rst_n.value = 0
@@ -643,7 +702,7 @@ async def committed_set(dut):
     _, error, waits = await apb.finish()
     assert (error, waits) == (0, 1) and sum(pulses) == 1, "commit after rst_n refused"
     seen = await datapath_reset()
-    assert seen[2] == loop_fields(0x00654321), "commit after rst_n did not take the shadow"
+    assert seen[2] == loop_fields(0x0068B32D), "commit after rst_n did not take the shadow"
 
     # preset_n returns the committed set to the defaults
     await FallingEdge(dut.clk)
