@@ -512,7 +512,8 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
      - 7:0
      - ``AGC_TARGET``
      - 64
-     - Output RMS amplitude of the gain control
+     - Output RMS amplitude of the gain control.
+       A write outside 45 to 90 leaves the field unchanged.
    * - ``CFG_LOOP``
      - 11:8
      - ``TIMING_GAIN``
@@ -522,12 +523,14 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
      - 15:12
      - ``CMA_STEP``
      - 8
-     - CMA step size
+     - CMA step size.
+       A write below 7 leaves the field unchanged.
    * - ``CFG_LOOP``
      - 19:16
      - ``DD_STEP``
      - 9
-     - DD LMS step size
+     - DD LMS step size.
+       A write below 8 leaves the field unchanged.
    * - ``CFG_LOOP``
      - 23:20
      - ``FREQ_GAIN``
