@@ -31,7 +31,8 @@ FULL_ADC_PAR = 128
 LINK_KEY = ("top", SEED)
 LINK_MODE = 10
 # fields that refuse some values: a write outside the legal range leaves them unchanged
-LEGAL = {"RATE": range(0, 3), "CPE_N": range(2, 9), ("CFG_DOPPLER", "WINDOW"): range(13, 27)}
+LEGAL = {"RATE": range(0, 3), "CPE_N": range(2, 9), ("CFG_DOPPLER", "WINDOW"): range(13, 27),
+         "AGC_TARGET": range(45, 91), "CMA_STEP": range(7, 16), "DD_STEP": range(8, 16)}
 
 
 def _writable(registers_map, register):
