@@ -410,8 +410,8 @@ leading edge can lie anywhere in the interval before. For example, a 130° excur
 to 31 that returns on the next pilot may first raise a flag at offset 2 of the next interval, 13
 symbols after it began. A return can only be flagged that early in an interval when it happened in
 the interval before, so when the first excursion flag of the next interval lies at an offset F below
-8 + N, the interval before is erased whole as well, unless the estimate has moved for good (the moved
-bit below). A returning excursion leaves the estimate where it stood before it, but a one-way jump of
+8 + N, the interval before is erased whole as well, unless the estimate has moved for good on both
+input polarizations (the moved bits below). A returning excursion leaves the estimate where it stood before it, but a one-way jump of
 30° to 60° leaves it moved by the jump's distance to the nearest quarter turn, and then the flag marks
 the jump's own leading edge. For example, a +45° jump at offset 6 of interval 26 is flagged from about
 offset 9 and erases interval 26 only, and a -30° jump at offset 1 of interval 69 erases interval 69
@@ -437,7 +437,8 @@ past the jump. So the flags of interval k (slot k + 1) are taken as carried acro
 nothing in interval k (neither whole, nor by span, nor with the other output's support), when all of
 these hold on their input polarization:
 
-* the estimate moved for good across interval k (the moved bit of slot k + 1, below)
+* the estimate moved for good across interval k on both input polarizations (the moved bits of slot
+  k + 1, below)
 * interval k - 1 holds a flag whose last offset L lies within the excursion reach of its end,
   ``32 - L < 8 + max(N, 4)``
 * the flags of interval k continue that run across pilot k: the first flag of either kind lies at
@@ -579,7 +580,8 @@ whole on an output polarization when any of these hold:
   the training word has no doubt entry)
 * slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
 * slot k + 1 holds an excursion flag that is not carried across pilot k (see the doubtful estimates)
-* slot k + 2 holds an excursion flag whose first offset is below 8 + N and its moved bit is clear
+* slot k + 2 holds an excursion flag whose first offset is below 8 + N and the moved bit of slot
+  k + 2 is clear on either input polarization
   (for interval 125, any excursion flag in the first 32 symbols of the next training word)
 * one output's input polarization holds a doubt flag (step or excursion) in slot k + 1 that is not
   carried across pilot k, and the other output supports it: its pilot k + 1 or pilot k + 2 is mixed,
@@ -918,7 +920,8 @@ Doubt flags                               phase estimator (step and excursion ru
 Doubt span guard                          2 symbols on each side (``DOUBT_GUARD``)
 Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           (``EXCURSION_SPAN`` + ``cfg.cpe_n``) in the next
-                                          interval, and the estimate not moved
+                                          interval, and the estimate not moved on both
+                                          input polarizations
 Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| >= 72``
                                           (``MOVED_LIMIT``), fold to signed 8 bits, and not
                                           ``fold(phase(k + 1) - phase(k))`` of the opposite
@@ -927,7 +930,8 @@ Turn of interval k                        the s in 0 to 3 with ``|wrap(d - 256 s
                                           for ``d = phase(k + 1) - phase(k)``, wrap to
                                           signed 10 bits, else 0
 Still bit of interval k                   ``|fold(d)| < 72``
-Flags of interval k carried across        moved bit of slot k + 1, last flag of interval
+Flags of interval k carried across        moved bits of slot k + 1 on both polarizations,
+                                          last flag of interval
 pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, first
                                           flag of interval k at offset 0 or 1, its last
                                           excursion flag at o with
@@ -1029,6 +1033,10 @@ Limits and known issues
   the walk over the interval after the pilot runs 18° against the jump. All of these erase two
   intervals and leave no wrong symbol. The shares come from a Gaussian estimate with the walk and
   estimate noise figures of the design review (4.7° rms at N = 4 and 10.5 dB), not from a run.
+  Both input polarizations must read moved, so with noise on each these shares apply to either
+  polarization, and the early-jump rule loses its reach-back exception as often. An equalizer that
+  walks by one symbol on one polarization moves that estimate alone, and the span it shifts stays
+  erased (``test_top_loop_settings.fast_dd_symbol_slip``).
 * A second event within the reach of a late jump whose flags do run on across the pilot, such as an
   estimator slip and return or a short excursion a few symbols into the next interval, is carried
   with the jump's flags, and its turned symbols leave with normal LLRs.
@@ -1227,6 +1235,9 @@ Test                                What it checks
                                     jump: one interval each on both outputs. A 50° excursion flagged
                                     only on its return early in interval 61, on a carrier that walks
                                     24° between pilots 60 and 62: intervals 60 and 61 erased
+``test_jump_on_one_``               A -30° turn at offset 1 of interval 90 on input 0 only, flagged
+``polarization``                    from three symbols after it: input 1 did not move, so output 0
+                                    erases intervals 89 and 90
 ``test_jump_on_pilot``              -90° jumps at pilots 34 and 50, read at -50° on both outputs and
                                     at -70° with -60°: both outputs confirm from the pilot, and only
                                     the interval before it is erased

@@ -230,12 +230,14 @@ module scv_frame_mark
 
   // Flags that a one-way jump late in the interval before ran on across the pilot erase nothing in
   // their own interval: the estimate moved for good, the interval before holds a flag within the
-  // jump's reach of its end, and this interval's flags continue that run within the reach.
+  // jump's reach of its end, and this interval's flags continue that run within the reach. A carrier
+  // jump moves both estimates, so both moved bits are needed. An equalizer that walks by a symbol on
+  // one polarization can move that estimate alone, and its span must stay erased.
   logic [SLOTS-1:0][POLS-1:0] slot_carried;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_carried[s] = table_moved[s] & table_late[(s+SLOTS-1)%SLOTS] & ~table_beyond[s];
+      slot_carried[s] = {POLS{&table_moved[s]}} & table_late[(s+SLOTS-1)%SLOTS] & ~table_beyond[s];
     end
   end
 
@@ -362,7 +364,7 @@ module scv_frame_mark
         excursion[p] = near_excursion[near][source] && !carried[p];
         excursion_before[p] = near_excursion[after][source]
             && (near_excursion_first[after][source] < reach || last_interval)
-            && (!near_moved[after][source] || last_interval);
+            && (!(&near_moved[after]) || last_interval);
         supported[p] = near_mixed[after][p] || doubt_after[p]
             || (before_last && near_mixed_next[after][p]);
       end

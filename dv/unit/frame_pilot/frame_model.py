@@ -625,7 +625,7 @@ class FrameModel:
         own = self.doubt[slot % SLOTS][source]
         excursion = self.excursion[slot % SLOTS][source]
         past = SPACING - before[2]
-        return (self.moved[slot % SLOTS][source] and before[0] and past < self.reach
+        return (all(self.moved[slot % SLOTS]) and before[0] and past < self.reach
                 and (not excursion[0] or excursion[2] + past < self.reach)
                 and (not own[0] or (own[1] <= 1 and own[2] + past < self.lean_reach)))
 
@@ -743,7 +743,7 @@ class FrameModel:
                     # an excursion flag erases its interval, and the interval before when it comes within the
                     # estimator's reach of the interval's start, or anywhere in the training word after interval 125
                     next_flagged, next_first, _ = self.excursion[(slot + 1) % SLOTS][source]
-                    moved = self.moved[(slot + 1) % SLOTS][source] and not last_interval
+                    moved = all(self.moved[(slot + 1) % SLOTS]) and not last_interval
                     erased = erased or (self.excursion[slot][source][0] and not carried[p])
                     erased = erased or (next_flagged and (next_first < self.reach or last_interval) and not moved)
                     erased = erased or mixed_step

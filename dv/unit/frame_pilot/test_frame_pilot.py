@@ -835,6 +835,21 @@ async def test_one_way_jump_near_edge(dut):
 
 
 @cocotb.test()
+async def test_jump_on_one_polarization(dut):
+    """A -30 degree one-way turn at offset 1 of interval 90 on input 0 only, flagged from three symbols after it
+    on input 0, as an equalizer that walks on one polarization can leave. A carrier jump moves both estimates,
+    so with input 1 unmoved the reach-back stays: output 0 erases intervals 89 and 90."""
+    start = FRAME_LEN - 300
+    index = pilot_symbol(90) + 1
+    jumps = [(symbol_of(start, 1, index), 0, math.radians(-30))]
+    flags = [(symbol_of(start, 1, index + offset), 0) for offset in range(3, 7)]
+    bench, stream, model, outputs, expected = await scenario(dut, 49, frames=2.2, start=start, jumps=jumps, drift=0.0,
+                                                             excursion_flags=flags)
+    assert model.slips == 0
+    assert {(1, 89), (1, 90)} <= erased_intervals(outputs, expected, 0)
+
+
+@cocotb.test()
 async def test_jump_on_pilot(dut):
     """Quarter-turn jumps of -90 degrees on both polarizations right at pilots 34 and 50, each pilot read
     between the two corrections and more than 45 degrees toward the slip on both outputs. Both outputs
