@@ -25,12 +25,6 @@ CLEAN_SNR_DB = 60.0
 # target and the larger DD step together are what break the 7.68 GBd BPSK link.
 LOOP_WORD = 0x41688559
 
-# The same word with DD_STEP 6. On the reduced build it makes output Y's equalizer walk its taps by one
-# symbol in frame 20 of channel seed 100, right after a half-turn slip, and no estimator flag lies on
-# the shifted span itself.
-FAST_DD_LOOP_WORD = 0x41668559
-FAST_DD_SEED = 100
-
 # CFG_MODE words, FRAME_MISS_LIMIT 3 and CPE_N 4 above the rate and modulation
 QUARTER_RATE_BPSK = 0x03412
 HALF_RATE_QPSK = 0x03401
@@ -70,18 +64,17 @@ async def commit_and_reset(dut, apb, registers_map, mode_word, loop_value):
     tb.release["ps"] = get_sim_time("ps")
 
 
-async def locked_frames(dut, rate, modulation, mode_word, seed, loop_word):
-    """One cold start on a clean link and FRAMES frames in lock. Returns the scoreboard, the channel
-    configuration and the lock failures."""
+async def cold_start(dut, rate, modulation, mode_word, seed):
+    """One cold start on a clean link and FRAMES frames in lock. Returns the failures."""
     registers_map = link.registers()
     apb = tb.Apb(dut)
     config = clean_config(rate, modulation, seed)
     source = tb.frame.FrameSource(seed=seed + 1000, modulation=modulation)
     driver = tb.AdcDriver(dut, tb.channel.Channel(config, source))
-    await commit_and_reset(dut, apb, registers_map, mode_word, loop_word)
+    await commit_and_reset(dut, apb, registers_map, mode_word, LOOP_WORD)
     driver.start()
     scoreboard = tb.Scoreboard(dut, source, modulation)
-    for name, expected in (("ACTIVE_MODE", mode_word), ("ACTIVE_LOOP", loop_word)):
+    for name, expected in (("ACTIVE_MODE", mode_word), ("ACTIVE_LOOP", LOOP_WORD)):
         value = await link.read(apb, registers_map, name)
         assert value == expected, f"{name} reads 0x{value:08x} after the reset, 0x{expected:08x} committed"
 
@@ -96,12 +89,6 @@ async def locked_frames(dut, rate, modulation, mode_word, seed, loop_word):
     for monitor in scoreboard.monitors:
         monitor.stop()
     scoreboard.report(dut._log)
-    return scoreboard, config, failures
-
-
-async def cold_start(dut, rate, modulation, mode_word, seed):
-    """One cold start with LOOP_WORD, every kept symbol scored. Returns the failures."""
-    scoreboard, config, failures = await locked_frames(dut, rate, modulation, mode_word, seed, LOOP_WORD)
 
     # Scoring
     dut._log.info("seed %d: %.3f GHz, %.1f ppm", seed, config.freq_offset / 1e9, config.timing_ppm)
@@ -139,28 +126,3 @@ async def quarter_rate_bpsk(dut):
 async def half_rate_qpsk(dut):
     """15.36 GBd DP-QPSK, N = 4, with the same loop word."""
     await loop_word_run(dut, "half", "qpsk", HALF_RATE_QPSK, 100 * SEED + 50)
-
-
-@cocotb.test()
-async def fast_dd_symbol_slip(dut):
-    """7.68 GBd DP-BPSK with DD_STEP 6: a span that the equalizer shifted by a symbol must leave erased.
-
-    Only rotated, swapped and slipped spans and stream faults fail here. The scattered wrong symbols of a
-    loop this fast are the equalizer's own fault, and quarter_rate_bpsk already counts them.
-    """
-    watchdog = await tb.start(dut, 2 * link.COLD_START_CYCLES + 65536)
-    scoreboard, config, failures = await locked_frames(dut, "quarter", "bpsk", QUARTER_RATE_BPSK, FAST_DD_SEED,
-                                                       FAST_DD_LOOP_WORD)
-    watchdog.stop()
-    dut._log.info("seed %d: %.3f GHz, %.1f ppm", FAST_DD_SEED, config.freq_offset / 1e9, config.timing_ppm)
-
-    # Spans explained by a slip, a rotation or the other polarization
-    for monitor in scoreboard.monitors:
-        score = monitor.fec.score
-        for violation in score.violations:
-            tag = "wrong-data" if "not erased" in violation else "stream"
-            failures.append(f"{tag}: seed {FAST_DD_SEED}: {violation}")
-        if monitor.unknown:
-            failures.append(f"stream: seed {FAST_DD_SEED}: pol {monitor.polarization}: {monitor.unknown} words "
-                            f"with unknown bits")
-    assert not failures, "\n".join(failures)

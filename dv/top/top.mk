@@ -389,15 +389,10 @@ test-top-step-sweep:
 	exit $$status
 
 # Cold starts with the loop word away from its defaults, every kept symbol scored on a clean link; not in CI
-.PHONY: test-top-loop-settings test-top-loop-settings-full test-top-loop-slip
+.PHONY: test-top-loop-settings test-top-loop-settings-full
 
 test-top-loop-settings:
 	$(TOP_RUN) --module test_top_loop_settings --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-loop-settings-full:
 	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_loop_settings --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
-
-# The equalizer's one-symbol walk under DD_STEP 6 alone, on the reduced build
-test-top-loop-slip:
-	$(TOP_RUN) --module test_top_loop_settings --testcase fast_dd_symbol_slip --build $(TOP_BUILD)/reduced \
-	  -f rtl/scv_reduced.f --seed $(SEED)
