@@ -304,7 +304,22 @@ def run_pair(angles, modulation="qpsk", frame_points=None, cross_polarization=Tr
             rules.push(pol_angles[k], training=bool(frame_points) and k % frame_points == 0)
     for rules in pair:
         rules.finish()
+    if leaning:
+        _keep_old_pilots(pair)
     return pair
+
+
+def _keep_old_pilots(pair):
+    """A quarter-turn slip that both outputs confirm from the same pilot, whose pilot before reads no offset on
+    either, is taken as a jump at that pilot's centre: the pilot before stays old and leans on neither output."""
+    quarter = (2,) if pair[0].bpsk else (1, 3)
+    confirmed = [{(first, slip) for first, _, slip in rules.slips if slip in quarter} for rules in pair]
+    for first, slip in confirmed[0] & confirmed[1]:
+        before = [rules.points[first - 1] if first > 0 else None for rules in pair]
+        if any(point is None or point.training or point.offset for point in before):
+            continue
+        for point in before:
+            point.leans = False
 
 
 def _intervals(erased):
@@ -453,6 +468,16 @@ def _self_test():
         assert rules.slips == [(40, 43, slip)] and rules.points[39].leans == leans and not rules.unexplained()
         assert _intervals(rules.erased(weak_pilots=True)) == ([38, 39] if leans else [39]), (degrees, slip)
         assert _intervals(run(angles).erased()) == [39]
+
+    # Both outputs confirm the same quarter turn from pilot 40 with pilot 39 read 30 degrees toward it and no
+    # offset on either, so pilot 39 is taken as old on both. With Y's pilot 39 read 50 degrees (an offset), or
+    # with a half turn, X's pilot 39 leans.
+    for y_degrees, slip, leans in ((30, 1, False), (-10, 1, False), (50, 1, True), (30, 2, True)):
+        angles = np.zeros((2, 60))
+        angles[:, 40:] = slip * QUARTER
+        angles[:, 39] = np.radians((30, y_degrees))
+        pair = run_pair(angles, leaning=True)
+        assert pair[0].slips == [(40, 43, slip)] and pair[0].points[39].leans == leans, (y_degrees, slip)
 
     # a slip taken at the training word with no window open checks the last pilot of the frame
     frame_points = 12

@@ -682,6 +682,7 @@ class ReceiverModel:
             out.append({"labels": labels, "llr": llrs, "erased": erased,
                         "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
                         "doubt_measures": body_measures[:, :, :frame.FRAME_LEN], "reasons": reasons,
+                        "grid_phase": body_measures[:, PHASE_ROW, :frame.FRAME_LEN + 1:frame.PILOT_SPACING],
                         "corrections": corrections, "cpe_n": cfg.cpe_n})
         return out
 
@@ -824,20 +825,51 @@ def _moved(measures):
     return moved
 
 
-def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, moved=True):
+def _run_on_reach(n):
+    """How far past a jump its excursion flags and its step flags can reach."""
+    lag = max(n, EXCURSION_N)
+    return DOUBT_SPAN + lag, LEAN_BACK + lag + LEAN_RUN
+
+
+def _run_on(step, excursion, moved_bits, n):
+    """Slots whose flags a one-way jump late in the interval before left past the pilot between them: the estimate
+    moved for good across the interval, the interval before has a flag within reach of its end, and every flag of
+    the slot lies within reach of its start."""
+    offsets = np.arange(frame.PILOT_SPACING)
+    near_end = np.zeros(frame.PILOTS, dtype=bool)
+    early = np.ones(frame.PILOTS, dtype=bool)
+    for flags, reach in zip((_by_slot(excursion), _by_slot(step)), _run_on_reach(n)):
+        near_end |= (flags & (offsets >= frame.PILOT_SPACING - reach)).any(axis=1)
+        early &= ~(flags & (offsets >= reach)).any(axis=1)
+    run_on = np.zeros(frame.PILOTS, dtype=bool)
+    run_on[1:] = moved_bits[1:] & near_end[:-1] & early[1:]
+    return run_on
+
+
+def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, moved=True, run_on=True):
     """The frame unit's rules as its section gives them, with saturated and burst symbols.
 
     With a trace dict, every rule's own erasure of the payload symbols is left in it under the rule's name.
-    lean, joint, mixed and moved turn single rules off for a comparison: the lean flags among the step flags,
-    the pilot that a jump on it leaves between two corrections, a flag that erases both outputs where the
-    other output supports it, and the excursion reach-back only where the estimate has not moved.
+    lean, joint, mixed, moved and run_on turn single rules off for a comparison: the lean flags among the step
+    flags, the pilot that a jump on it leaves between two corrections, a flag that erases both outputs where
+    the other output supports it, the excursion reach-back only where the estimate has not moved, and the flags
+    of a late jump past the next pilot.
     """
     options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
     judge = inputs.pilot_rules(**options)
     n = inputs.cpe_n
     step = step_flags(inputs.measures, n, lean)
     excursion = excursion_flags(inputs.measures)
-    flags = _by_slot(step | excursion)
+    moved_bits = _moved(inputs.measures)
+
+    # The flags of a late jump that run on past the next pilot take part in no rule.
+    def kept_slots(step, excursion, moved_bits):
+        if not run_on:
+            return np.ones((frame.PILOTS, 1), dtype=bool)
+        return ~_run_on(step, excursion, moved_bits, n)[:, None]
+
+    kept = kept_slots(step, excursion, moved_bits)
+    flags = _by_slot(step | excursion) & kept
     flagged = flags.any(axis=1)
     before = np.concatenate([[False], flagged[:-1]])
     after = np.concatenate([flagged[1:], [False]])
@@ -856,10 +888,15 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         correction = np.array([point.correction for point in run])
         return np.mod(np.diff(correction, prepend=correction[0]), 4)
 
+    def hard_offset(run, change):
+        """Hard offset of every point against the correction before its own change."""
+        return np.mod(np.array([point.offset for point in run]) + change, 4)
+
     # A carrier jump right at a pilot that both outputs read more than 45 degrees toward it leaves the pilot
     # disagreeing while both confirm from it. A pilot that disagrees on an output, where both outputs change
-    # their correction at it by the same turn and keep it at the next one, is not held against the interval
-    # after it, which the new correction puts right.
+    # their correction at it by the same quarter turn, read it between the old and the new correction, and
+    # keep the correction at the next pilot, is not held against the interval after it, which the new
+    # correction puts right.
     own_disagrees = disagreeing(own)
     other_disagrees = disagreeing(other) if other is not None else np.zeros(len(own), dtype=bool)
     keeps_after = np.zeros(len(own), dtype=bool)
@@ -867,8 +904,11 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     if other is not None and joint:
         at = [changes(run) for run in (own, other)]
         upcoming = [np.append(change[1:], 0) for change in at]
-        keeps_after = ((own_disagrees | other_disagrees) & (at[0] != 0) & (at[0] == at[1]) & (upcoming[0] == 0)
-                       & (upcoming[1] == 0))
+        quarter = np.isin(at[0], (2,) if judge.bpsk else (1, 3))
+        offsets = [hard_offset(run, change) for run, change in zip((own, other), at)]
+        between = [(offset == 0) | (offset == change) for offset, change in zip(offsets, at)]
+        keeps_after = ((own_disagrees | other_disagrees) & quarter & (at[0] == at[1]) & between[0] & between[1]
+                       & (upcoming[0] == 0) & (upcoming[1] == 0))
 
     def pilot_term(disagrees):
         return (disagrees & ~keeps_after)[points] | (disagrees & ~keeps_before)[points + 1]
@@ -901,7 +941,9 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         # A flag of one polarization erases both outputs where the other output supports it: one of its next two
         # pilots reads mixed, or its own polarization holds a flag in the next interval. Interval 125 is left out.
         other_measures = inputs.other_measures
-        other_flagged = _by_slot(step_flags(other_measures, n, lean) | excursion_flags(other_measures)).any(axis=1)
+        other_step, other_excursion = step_flags(other_measures, n, lean), excursion_flags(other_measures)
+        other_kept = kept_slots(other_step, other_excursion, _moved(other_measures))
+        other_flagged = (_by_slot(other_step | other_excursion) & other_kept).any(axis=1)
 
         def support(run, run_flagged):
             off_axis = _fold([point.error for point in run]) >= MIXED_LIMIT
@@ -918,9 +960,9 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     # within 8 + max(N, 4) symbols of its start and the estimate has not moved across the two intervals. Any
     # flag in the next frame's first 32 training symbols erases interval 125, because no pilot judges the
     # word's first symbol. Excursion flags stay with their own polarization, as step flags do.
-    excursions = _by_slot(excursion)
+    excursions = _by_slot(excursion) & kept
     reach = excursions.any(axis=1)
-    still = ~_moved(inputs.measures) if moved else np.ones(frame.PILOTS, dtype=bool)
+    still = ~moved_bits if moved else np.ones(frame.PILOTS, dtype=bool)
     reach[:-1] |= excursions[1:, :DOUBT_SPAN + max(n, EXCURSION_N)].any(axis=1) & still[1:]
     reach[-1] |= excursion[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING].any()
     whole["excursion"] = reach
@@ -937,9 +979,10 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
 # The erasure rules the model applies, chosen by ReceiverConfig.erasure. present holds the rules before weak
 # pilots, integrity the weak-pilot and span rules as first planned, specified the frame unit's rules as its
 # section gives them, and basic the specified rules without the lean flags, the joint-change exemption, the
-# other output's flags on a mixed output and the moved test of the reach-back.
+# other output's flags on a mixed output, and the moved test of the reach-back and of the flags past a pilot.
 ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure, "specified": specified_erasure,
-                 "basic": functools.partial(specified_erasure, lean=False, joint=False, mixed=False, moved=False)}
+                 "basic": functools.partial(specified_erasure, lean=False, joint=False, mixed=False, moved=False,
+                                            run_on=False)}
 
 
 def _burst(padded_sat, index):
@@ -1442,15 +1485,28 @@ def _round_rules_self_test():
         measures[:, 2] = 7 / 16
         return measures
 
-    # a quarter turn on pilot 40 read -50 degrees on both outputs (both confirm from it), or -70 and -60, erases
-    # interval 39 alone, and one read -35 degrees on both keeps both intervals erased
-    for degrees, expected in (((-50, -50), (39,)), ((-70, -60), (39,)), ((-35, -35), (39, 40))):
+    # A quarter turn on pilot 40 read -50 degrees on both outputs (both confirm from it), or -70 and -60, erases
+    # interval 39 alone. Read -35 and -35 or -10, both confirm from pilot 41 and pilot 40 is old, so interval 40
+    # alone is erased. Read -35 and -50, the outputs confirm a pilot apart and both intervals are erased, and so
+    # they are when pilot 40 reads -135 on both, between neither pair of corrections.
+    cases = (((-50, -50), (39,)), ((-70, -60), (39,)), ((-35, -35), (40,)), ((-35, -10), (40,)),
+             ((-35, -50), (39, 40)), ((-135, -135), (39, 40)))
+    for degrees, expected in cases:
         angles = np.zeros((2, 2 * first + 1))
         angles[:, first + 1 + 40:] = np.radians(-90)
         angles[:, first + 1 + 40] = np.radians(degrees)
         for pol in range(2):
             assert np.array_equal(erased(angles, quiet(), pol), np.isin(frame.PAYLOAD_INTERVAL, expected)), \
                 (degrees, pol)
+
+    # +90 degrees at offset 10 of interval 112 and again at offset 22 of interval 113: pilot 113 reads a quarter
+    # turn and the next pilots a half, so both outputs confirm a half turn from pilot 113. It is no quarter turn,
+    # and interval 113 is erased with 112.
+    angles = np.zeros((2, 2 * first + 1))
+    angles[:, first + 1 + 113] = np.radians(90)
+    angles[:, first + 1 + 114:] = np.radians(180)
+    for pol in range(2):
+        assert np.array_equal(erased(angles, quiet(), pol), np.isin(frame.PAYLOAD_INTERVAL, (112, 113))), pol
 
     # a step flag on X in interval 91 erases interval 91 on both outputs when Y's pilot 92 reads 40 degrees,
     # and only its span on X when it reads 20 or when X's own pilot reads 40
@@ -1472,6 +1528,23 @@ def _round_rules_self_test():
         measures[0, PHASE_ROW, frame.PILOT_POSITIONS[61] + 2:] = np.radians(turn)
         angles = np.zeros((2, 2 * first + 1))
         assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), turn
+
+    # A +40 degree jump at offset 28 of interval 77 whose excursion flags run from offset 29 to offset 6 of
+    # interval 78, with lean flags to offset 9, erases interval 77 alone. When the estimate comes back (an
+    # excursion across pilot 78), or a flag of interval 78 lies past the reach, interval 78 is erased too.
+    excursion_reach = _run_on_reach(4)[0]
+    for turn, late_offset, expected in ((40, None, (77,)), (0, None, (77, 78)), (40, excursion_reach, (77, 78))):
+        measures = quiet()
+        start = frame.PILOT_POSITIONS[77]
+        measures[0, 1, start + 29:start + 32 + 7] = 0.45
+        measures[0, LEAN_ROW, start + 32:start + 32 + 10] = 1
+        measures[0, PHASE_ROW, start + 28:] = np.radians(turn)
+        if late_offset is not None:
+            measures[0, 1, start + 32 + late_offset] = 0.45
+        angles = np.zeros((2, 2 * first + 1))
+        for pol in range(2):
+            own = expected if pol == 0 else ()
+            assert np.array_equal(erased(angles, measures, pol), np.isin(frame.PAYLOAD_INTERVAL, own)), (turn, pol)
 
 
 def test_receiver():
