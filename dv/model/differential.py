@@ -70,19 +70,26 @@ class DifferentialSource(frame.FrameSource):
         return sent
 
 
+# Quarter turns by which an estimator slip moves the unwrapped estimate, by the change of correction it brings
+SLIP_TURNS = {1: -1, 2: 2, 3: 1}
+
+
 def unexplained_changes(result):
-    """Payload intervals of one frame that a change of correction not explained by a step flag erases on both
-    outputs.
+    """Payload intervals of one frame that a change of correction not explained as an estimator slip erases on
+    both outputs.
 
     A change that erases interval k in the absolute mode (either output at pilot k + 1, or one output at pilot k
-    and the other at pilot k + 2) erases it here unless a step flag of the changing output lies in the interval
-    before its pilot or on the pilot itself. A change at pilot 0 takes only a flag on pilot 0, and one at the
-    next training word (pilot 126) only a flag in interval 125.
+    and the other at pilot k + 2) erases it here unless the changing output has a step flag in the interval
+    before its pilot or on the pilot itself, and its estimate moved from the grid symbol before the pilot to
+    the pilot by the quarter turns that the change takes back. A change at pilot 0 takes only a flag on pilot
+    0, and one at the next training word (pilot 126) only a flag in interval 125. The grid symbol before pilot
+    0 is training symbol 32, and the training word's own is its symbol 0.
     """
     import receiver
 
     corrections = result["corrections"]
     change = corrections[:, 1:] != corrections[:, :-1]
+    turns = np.mod(corrections[:, 1:] - corrections[:, :-1], 4)
     explained = np.zeros_like(change)
     for pol in range(2):
         step = receiver.step_flags(result["doubt_measures"][pol], result["cpe_n"])
@@ -90,6 +97,13 @@ def unexplained_changes(result):
         explained[pol, 0] = slots[0, 0]
         explained[pol, 1:frame.PILOTS] = slots[:-1].any(axis=1) | slots[1:, 0]
         explained[pol, frame.PILOTS] = slots[-1].any()
+
+        # the change at the next frame's pilot 0 has no phase here and stays unexplained
+        grid = result["grid_phase"][pol]
+        moved = grid[2:] - grid[1:-1]
+        expected = np.array([SLIP_TURNS.get(turn, 0) * QUARTER for turn in turns[pol, :len(moved)]])
+        slip_like = np.abs(np.angle(np.exp(1j * (moved - expected)))) <= receiver.MOVED_LIMIT
+        explained[pol, :len(moved)] &= slip_like
     unexplained = change & ~explained
     erased = np.zeros(frame.PILOTS, dtype=bool)
     for k in range(frame.PILOTS):
@@ -171,19 +185,61 @@ def _self_test():
 
 
 def _change_self_test():
-    # a quarter turn at pilot 30 on both outputs erases interval 29 unless a step flag explains it on both, and
-    # one output changing at pilot 40 with the other at pilot 42 erases interval 40
+    import pilots
+
+    # an estimate that slips by s quarter turns turns the pilots by -s, which the pilot rules take back
+    for turn, slip in SLIP_TURNS.items():
+        angles = [0.0] * 4 + [-slip * QUARTER] * 8
+        assert pilots.run(angles).slips[0][2] == turn, turn
+
+    # A quarter turn at pilot 30 on both outputs erases interval 29 unless both outputs have a step flag in
+    # interval 29 and an estimate that moved from pilot 29 to pilot 30 by the quarter turn that the correction
+    # takes back, give or take MOVED_LIMIT. A flag with the estimate still, or moved the other way or 30 degrees
+    # short, explains nothing.
     measures = np.zeros((2, 5, frame.FRAME_LEN))
     measures[:, 2] = 7 / 16
     corrections = np.zeros((2, frame.PILOTS + 3), dtype=np.int64)
     corrections[:, 1 + 30:] = 1
-    result = {"corrections": corrections, "doubt_measures": measures, "cpe_n": 4}
+    grid = np.zeros((2, frame.PILOTS + 3))
+    result = {"corrections": corrections, "doubt_measures": measures, "grid_phase": grid, "cpe_n": 4}
     assert list(np.flatnonzero(unexplained_changes(result))) == [29]
     measures[:, 0, frame.PILOT_POSITIONS[29] + 12] = 0.5
-    assert not unexplained_changes(result).any()
+    for degrees, expected in ((0, [29]), (-90, []), (-70, []), (-60, [29]), (90, [29])):
+        grid[:, 2 + 30:] = np.radians(degrees)
+        assert list(np.flatnonzero(unexplained_changes(result))) == expected, degrees
+    grid[1, 2 + 30:] = 0
+    assert list(np.flatnonzero(unexplained_changes(result))) == [29]
+
+    # one output changing at pilot 40 with the other at pilot 42 erases interval 40 with both of its own
+    grid[:] = 0
+    corrections[:] = 0
     corrections[0, 1 + 40:] = 2
     corrections[1, 1 + 42:] = 2
     assert list(np.flatnonzero(unexplained_changes(result))) == [39, 40, 41]
+
+    # A three-quarter change at pilot 0 on X with one at pilot 2 on Y erases interval 0 unless X has a flag on
+    # pilot 0 and an estimate a quarter turn up from training symbol 32. A half turn at the next training word
+    # takes a flag in interval 125 and half a turn from pilot 125.
+    measures[:] = 0
+    grid[:] = 0
+    corrections[:] = 0
+    corrections[0, 1:] = 3
+    corrections[1, 3:] = 3
+    measures[0, 0, frame.PILOT_POSITIONS[0]] = 0.5
+    measures[1, 0, frame.PILOT_POSITIONS[1] + 5] = 0.5
+    grid[1, 4:] = QUARTER
+    assert list(np.flatnonzero(unexplained_changes(result))) == [0]
+    grid[0, 2:] = QUARTER
+    assert not unexplained_changes(result).any()
+
+    measures[:] = 0
+    grid[:] = 0
+    corrections[:] = 0
+    corrections[:, frame.PILOTS + 1:] = 2
+    assert list(np.flatnonzero(unexplained_changes(result))) == [frame.PILOTS - 1]
+    measures[:, 0, frame.PILOT_POSITIONS[-1] + 9] = 0.5
+    grid[:, frame.PILOTS + 2:] = -2 * QUARTER
+    assert not unexplained_changes(result).any()
 
 
 def test_differential():
