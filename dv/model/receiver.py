@@ -36,11 +36,13 @@ STEP_LIMIT, STEP_LIMIT_SHORT, EXCURSION_LIMIT = 3 / 8, 1 / 4, None
 EXCURSION_N = 4
 LEVEL_LANES, LEVEL_CAP, LEVEL_SYMBOLS = 8, 127, 1024
 EXCURSION_CEILING = 224
-# Lean rule: residuals of a leaf against the estimate LEAN_BACK symbols earlier, in units of 512 a period,
-# summed over runs of LEAN_RUN symbols and compared with a multiple of their own level. A residual past
-# LEAN_WRAP counts as the other branch, and a run within LEAN_ECHO runs after one of the other sign is its echo.
-LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_WRAP, LEAN_ECHO = 9, 4, 96, 232, 20
-LEAN_SCALE, LEAN_FLOOR, LEAN_CEILING = 104, 320, 896
+# Lean rule: residuals of a leaf against the estimate LEAN_BACK symbols earlier, in units of 512 a period, summed
+# over both polarizations and over runs of 1 to LEAN_RUN symbols. A sum past LEAN_FOLD counts on the other branch,
+# each term is clamped to LEAN_CLAMP, and a run within LEAN_ECHO symbols after a source of the other sign is its
+# echo. Each run length has its limit from the sum of both levels: slope, offset and floor.
+LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 464, 400, 20
+LEAN_LIMITS = {1: (48, 0, 192), 2: (58, 0, 320), 3: (118, 576, 448), 4: (143, 695, 576)}
+LEAN_CEILING = 1536
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
 # half-band decimator of the rate adapter, exact coefficients
@@ -290,67 +292,83 @@ class CarrierPhase:
         return limit
 
 
-def paced_limits(values, usable, lanes, scale, floor, ceiling, delay=0):
-    """Limit of every symbol of a stream taken in blocks of lanes symbols, as the phase estimator paces its levels.
+def paced_levels(values, usable, lanes, delay=0):
+    """Level of every symbol of a stream taken in blocks of lanes symbols, as the phase estimator paces it.
 
     After every block whose lanes 0 to 7 are all usable, the level takes their values capped at LEVEL_CAP and
-    leaks by its 2^s-th part. A block's limit is the level's multiple, between the floor and the ceiling, as the
-    level stood after the block two before, or delay blocks before that. The level starts at all ones.
+    leaks by its 2^s-th part. A block sees the level, shifted down by s, as it stood after the block two before,
+    or delay blocks before that. The level starts at all ones.
     """
     shift = int(np.ceil(np.log2(LEVEL_SYMBOLS / lanes)))
     level = (1 << (10 + shift)) - 1
     history = [level] * (2 + delay)
     capped = np.minimum(np.round(values), LEVEL_CAP).astype(np.int64)
-    limit = np.empty(len(values))
+    seen = np.empty(len(values), dtype=np.int64)
     for start in range(0, len(values), lanes):
-        limit[start:start + lanes] = min(max(((history[0] >> shift) * scale) >> 6, floor), ceiling)
+        seen[start:start + lanes] = history[0] >> shift
         head = slice(start, start + LEVEL_LANES)
         if start + lanes <= len(values) and usable[head].all():
             level += int(capped[head].sum()) - (level >> shift)
         history = history[1:] + [level]
-    return limit
+    return seen
 
 
 def lean_flags(residual, usable, lanes):
-    """Lean flags over a stream of residuals.
+    """Lean flags over the residual streams of both polarizations (2, symbols), one flag for both outputs.
 
-    A run of LEAN_RUN usable residuals rises when its sum, with residuals past -LEAN_WRAP taken on the other
-    branch, reaches the limit, and falls likewise. A run is a source when it goes one way only and holds no
-    residual past the other wrap, and a rise within LEAN_ECHO runs after a falling source (or the reverse) is
-    its echo and does not count. A symbol is flagged when it leans the way of a counted run that covers it.
+    The two residuals add with Y taken to the period multiple nearest X. A run of usable sums rises when its sum,
+    with values past -LEAN_FOLD taken on the other branch and each clamped, reaches its limit, and falls likewise.
+    A run that goes one way only and holds no value past the other fold is a source, marked at its last symbol,
+    and a rise that starts within LEAN_ECHO symbols after a falling source (or the reverse) is its echo and does
+    not count. A symbol is flagged when it leans the way of a counted run that covers it.
     """
-    rho = np.where(usable, residual, 0.0)
-    limit = paced_limits(np.abs(rho), usable, lanes, LEAN_SCALE, LEAN_FLOOR, LEAN_CEILING, delay=1)
-    low, high = rho <= -LEAN_WRAP, rho >= LEAN_WRAP
-    count = len(rho)
-    last = max(count - LEAN_RUN + 1, 0)
-    rising, falling = np.zeros(count), np.zeros(count)
-    run_usable = np.zeros(count, dtype=bool)
-    any_low, any_high = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
-    run_usable[:last] = True
-    for j in range(LEAN_RUN):
-        part = slice(j, j + last)
-        rising[:last] += np.where(low[part], rho[part] + 512, rho[part])
-        falling[:last] += np.where(high[part], rho[part] - 512, rho[part])
-        run_usable[:last] &= usable[part]
-        any_low[:last] |= low[part]
-        any_high[:last] |= high[part]
-    raw_rise = run_usable & (rising >= limit)
-    raw_fall = run_usable & (falling <= -limit)
-    source_rise = raw_rise & ~raw_fall & ~any_low
-    source_fall = raw_fall & ~raw_rise & ~any_high
+    rho = np.where(usable, residual, 0).astype(np.int64)
+    both = usable[0] & usable[1]
+    delta = rho[0] - rho[1]
+    total = rho[0] + rho[1] + np.where(delta > 256, 512, np.where(delta < -256, -512, 0))
+    level = sum(paced_levels(np.abs(rho[pol]), usable[pol], lanes, delay=1) for pol in range(2))
+    low, high = both & (total <= -LEAN_FOLD), both & (total >= LEAN_FOLD)
+    rising = np.clip(np.where(low, total + 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
+    falling = np.clip(np.where(high, total - 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
+    count = len(total)
 
-    def recent(flags, reach, first=0):
-        total = np.zeros(count, dtype=bool)
+    runs = {}
+    source_rise, source_fall = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
+    for length, (slope, offset, floor) in LEAN_LIMITS.items():
+        limit = np.minimum(np.maximum(((level * slope) >> 6) - offset, floor), LEAN_CEILING)
+        last = max(count - length + 1, 0)
+        up_sum, down_sum = np.zeros(count, dtype=np.int64), np.zeros(count, dtype=np.int64)
+        run_usable = np.zeros(count, dtype=bool)
+        any_low, any_high = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
+        run_usable[:last] = True
+        for j in range(length):
+            part = slice(j, j + last)
+            up_sum[:last] += rising[part]
+            down_sum[:last] += falling[part]
+            run_usable[:last] &= both[part]
+            any_low[:last] |= low[part]
+            any_high[:last] |= high[part]
+        raw_rise = run_usable & (up_sum >= limit)
+        raw_fall = run_usable & (down_sum <= -limit)
+        runs[length] = raw_rise, raw_fall
+        source_rise[length - 1:] |= (raw_rise & ~raw_fall & ~any_low)[:count - length + 1]
+        source_fall[length - 1:] |= (raw_fall & ~raw_rise & ~any_high)[:count - length + 1]
+
+    def recent(flags, first, reach):
+        """Whether flags holds a mark from first to reach symbols before each symbol."""
+        seen = np.zeros(count, dtype=bool)
         for j in range(first, reach + 1):
-            total[j:] |= flags[:count - j]
-        return total
+            seen[j:] |= flags[:count - j]
+        return seen
 
-    rise = raw_rise & ~recent(source_fall, LEAN_ECHO, 1)
-    fall = raw_fall & ~recent(source_rise, LEAN_ECHO, 1)
-    up = (rho >= LEAN_OWN) | low
-    down = (rho <= -LEAN_OWN) | high
-    return (up & recent(rise, LEAN_RUN - 1)) | (down & recent(fall, LEAN_RUN - 1))
+    up = (total >= LEAN_OWN) | low
+    down = (total <= -LEAN_OWN) | high
+    lean = np.zeros(count, dtype=bool)
+    for length, (raw_rise, raw_fall) in runs.items():
+        rise = raw_rise & ~recent(source_fall, 1, LEAN_ECHO)
+        fall = raw_fall & ~recent(source_rise, 1, LEAN_ECHO)
+        lean |= (up & recent(rise, 0, length - 1)) | (down & recent(fall, 0, length - 1))
+    return lean
 
 
 def quadrant_point(decision):
@@ -560,7 +578,7 @@ class ReceiverModel:
         if results["residual"]:
             residual = np.concatenate(results["residual"], axis=1)
             usable = np.concatenate(results["residual_usable"], axis=1)
-            lean = np.stack([lean_flags(residual[pol], usable[pol], cfg.cpe_lanes) for pol in range(2)])
+            lean = np.stack([lean_flags(residual, usable, cfg.cpe_lanes)] * 2)
             results["lean"] = np.split(lean, len(results["residual"]), axis=1)
 
         self.log["taps"] = taps
@@ -1452,22 +1470,31 @@ def _doubt_rules_self_test():
 
 
 def _round_rules_self_test():
-    # lean flags: a 50 degree excursion over 4 symbols once the level has settled, and none on a clean stream
+    # Lean flags on a quiet link once the levels have settled: none on a clean stream, every symbol of a 50 degree
+    # excursion over 4 symbols and of a 140 degree one over 2, a single symbol at 50 or 25 degrees, and nothing
+    # for a single symbol at 15 degrees. Both outputs take the same flags.
     rng = np.random.default_rng(14)
-    points = quadrant_point(rng.integers(0, 4, 4096)) * np.exp(1j * (0.3 + 0.02 * rng.standard_normal(4096)))
-    bent = points.copy()
-    bent[3000:3004] *= np.exp(1j * np.radians(50))
+    points = [quadrant_point(rng.integers(0, 4, 4096)) * np.exp(1j * (0.3 + 0.02 * rng.standard_normal(4096)))
+              for _ in range(2)]
     clear = np.zeros(64, dtype=bool)
+    cases = ((0, 0, ()), (50, 4, range(3000, 3004)), (140, 2, range(3000, 3002)), (50, 1, (3000,)),
+             (25, 1, (3000,)), (15, 1, ()))
     for n in (4, 8):
-        lean = {}
-        for name, stream in (("clean", points), ("bent", bent)):
-            cpe = CarrierPhase(n, "qpsk")
-            outs = [cpe.run(stream[k:k + 64], clear) for k in range(0, len(stream), 64)]
-            residual, usable = (np.concatenate([out[position] for out in outs]) for position in (7, 8))
-            lean[name] = np.flatnonzero(lean_flags(residual, usable, 9)) - cpe.lag
-        assert not len(lean["clean"]), (n, lean["clean"])
-        assert set(range(3000, 3004)) <= set(lean["bent"]) and lean["bent"].min() >= 2990, (n, lean["bent"])
-        assert lean["bent"].max() < 3004 + 2 * n + 2, (n, lean["bent"])
+        for degrees, length, expected in cases:
+            streams = [stream.copy() for stream in points]
+            residual, usable = [], []
+            for stream in streams:
+                stream[3000:3000 + length] *= np.exp(1j * np.radians(degrees))
+                cpe = CarrierPhase(n, "qpsk")
+                outs = [cpe.run(stream[k:k + 64], clear) for k in range(0, len(stream), 64)]
+                residual.append(np.concatenate([out[7] for out in outs]))
+                usable.append(np.concatenate([out[8] for out in outs]))
+            lean = np.flatnonzero(lean_flags(np.array(residual), np.array(usable), 9)) - cpe.lag
+            assert set(expected) <= set(lean), (n, degrees, length, lean)
+            if not len(expected):
+                assert not len(lean), (n, degrees, length, lean)
+            else:
+                assert lean.min() >= 2990 and lean.max() < 3000 + length + 2 * n + 2, (n, degrees, length, lean)
 
     first = frame.PILOTS + 1
     sat = np.zeros(frame.FRAME_LEN, dtype=bool)
