@@ -137,8 +137,10 @@ latencies of the specification. It stands for the design's algorithms, not its a
        reliability bits, jump numbers and unwrapping. For the doubt rules it puts out, per symbol, the
        step from the previous estimate on the shorter arc and the unwrapped movement over 8 symbols
        (N = 4 and above), both in periods, and the erasure rules compare them with their own limits.
-       It also forms the lean rule's residual of every leaf against the estimate 9 symbols earlier
-       and its lean flags over runs of 4 symbols, which join the step flags.
+       It also forms the lean rule's residual of every leaf against the estimate 9 symbols earlier,
+       adds those of X and Y and flags runs of 1 to 4 of the sums, each length against its own limit
+       from the sum of both polarizations' levels. The one lean flag joins the step flags of both
+       outputs.
        Only ``sat`` clears a leaf's reliability. A symbol within two of one clipped on both
        polarizations is marked as a burst, which the equalizer's gradients skip and the demapper
        erases, but which still averages in the trees. An output whose window holds no clean leaf (one
@@ -154,9 +156,15 @@ latencies of the specification. It stands for the design's algorithms, not its a
        ``ERASURE_RULES`` in ``receiver.py``, chosen by ``ReceiverConfig.erasure`` (table below). The
        tests score the model under every set and compare the RTL with the set it applies
        (``SCV_ERASURE_RULES``, ``specified`` by default). Differential frames
-       (``dv/model/differential.py``) erase saturated symbols and every interval that a change of
-       correction without a step flag of the changing output would erase in the absolute mode, and the
-       difference after each erased symbol
+       (``dv/model/differential.py``) erase saturated symbols, every interval that an unexplained
+       change of correction would erase in the absolute mode, and the difference after each erased
+       symbol. A change is explained only when the changing output has a step flag in the interval
+       before its pilot or on the pilot, and its estimate moved from the grid symbol before the pilot
+       to the pilot by the quarter turns that the change takes back, give or take 25.3 degrees (an
+       estimator slip of +90 degrees brings a change of 3, one of -90 degrees a change of 1). The model
+       does not erase the flagged symbols, the supported flags or the suspect intervals of a
+       differential frame, which the frame unit also erases, so its kept BER there can lie above the
+       design's
 
 The sets of erasure rules are kept side by side, so that one run of the chain shows what each costs.
 Every set also erases the symbols marked ``sat`` or burst.
@@ -171,10 +179,12 @@ Every set also erases the symbols marked ``sat`` or burst.
        which a weak pilot does not disagree. A pilot is weak when its offset is within 67.5 degrees, no
        other pilot of its window repeats it and the same pilot on the other polarization was not taken
        with it, and weak pilots do not count toward the start of the suspect state. The pilot just
-       before a confirmed slip disagrees when it leans toward the slip. A disagreeing pilot, the
-       suspect flag and a change of correction of either output erase both outputs, except that a
-       disagreeing pilot at which both outputs change their correction by the same turn, and keep it at
-       the next pilot, does not erase the interval after it. A step or lean flag (a step of 3/8 of a period, a quarter below N = 4) erases the
+       before a confirmed slip disagrees when it leans toward the slip, unless both outputs confirm
+       the same quarter turn from the same pilot and read the pilot before it with no offset, which
+       then stays old on both. A disagreeing pilot, the suspect flag and a change of correction of
+       either output erase both outputs, except that a disagreeing pilot at which both outputs change
+       their correction by the same quarter turn, read it at an offset of 0 or of that turn, and keep
+       it at the next pilot, does not erase the interval after it. A step or lean flag (a step of 3/8 of a period, a quarter below N = 4) erases the
        span of its slot from the first to the last flag with two symbols either side. An excursion
        flag erases its whole interval, and the interval before when its first flag lies below offset
        8 + max(N, 4) and the estimate has moved less than 25.3 degrees, folded to a quarter turn,
@@ -182,10 +192,15 @@ Every set also erases the symbols marked ``sat`` or burst.
        interval after interval 125. The whole interval is also erased when a weak pilot bounds it and
        the slot on either side of that pilot holds a flag, and on both outputs when one output's
        polarization holds a flag in it and the other output supports it, with one of its next two
-       pilots 33.75 degrees or more from a quarter turn or a flag of its own in the next interval
+       pilots 33.75 degrees or more from a quarter turn or a flag of its own in the next interval.
+       The flags of an interval take part in none of these rules when they are the tail of a late
+       one-way jump: the estimate moved across the interval (25.3 degrees or more between the pilots on
+       either side), the interval before holds a flag within reach of its end, and every flag of the
+       interval lies within reach of its start. The reach is 8 + max(N, 4) symbols for excursion flags
+       and 13 + max(N, 4) for step and lean flags
    * - ``basic``
-     - ``specified`` without the lean flags, the jump on a pilot, the mixed-pilot rule and the moved
-       test
+     - ``specified`` without the lean flags, the jump on a pilot, the mixed-pilot rule, the moved
+       test and the tail of a late jump
    * - ``integrity``
      - The weak-pilot rules as first planned: no cross-polarization test, weak pilots start the suspect
        state, and a weak pilot erases its intervals only when their own slot holds a flag
@@ -268,6 +283,10 @@ confirms from pilot 40. Interval 39 is erased because its corrections differ, an
 too. At +20 degrees, or at -30 degrees for m = 1, only interval 39 is erased. The leaning pilot does
 not become unexplained, and its slot keeps the suspect flag it had. When the training word confirms
 a slip with no window open, pilot 125 is the one checked. The training word itself never leans.
+When both outputs read pilot 39 within 45 degrees of the old correction and confirm the slip from
+pilot 40, the pair is taken as a jump at the centre of pilot 39: pilot 39 stays old on both and only
+interval 39 is erased. That is wrong only when the jump lay in interval 38 and noise read pilot 39
+back past 45 degrees on both outputs at once.
 
 A point taken with ``low_power`` starts the fade hold. Every slot written from then on is suspect,
 and the hold ends at the end of the step in which the last 16 decided pilots since the fade all agree.
@@ -940,7 +959,11 @@ other property of that row is hit in CI by the supervisor's own testbench.
 Results
 -------
 
-The model self-tests pass (``make test-top-model``, commit 257aeaa, which gives every figure below). The model alone, on the static
+The model self-tests (``make test-top-model``) pass except ``scenarios.py::test_scenarios``. There,
+at 22 dB, the laser's walk turns a few symbols of interval 38 of ``quarter_slip_edge`` by about 15
+degrees on both polarizations, the lean rule flags them, and the jump's own flag in interval 39
+supports that flag, so interval 38 is erased on both outputs besides interval 39, which the pilot
+rules predict alone. The model alone, on the static
 channel with about 2.5e5 bits per point, gives the SNR at BER 1e-3 below against 9.80 dB for
 theoretical DP-QPSK. The points lie at 9.5 to 11.5 dB with PDL after the noise and at 10 to 12 dB with
 PDL ahead of it. Each figure is given from the straight-line fit of log BER over the five points and,
@@ -956,9 +979,9 @@ erased share is read from the points at the counted SNR of the fit.
      - Erased share
      - Target
    * - N = 8, PDL after the noise, specified
-     - 10.66 dB (10.45 dB)
+     - 10.74 dB (10.48 dB)
      - 10.32 dB (10.37 dB)
-     - 0.02%
+     - 0.05%
      - ``make model-ber``
    * - N = 8, PDL after the noise, basic
      - 10.61 dB (10.44 dB)
@@ -976,9 +999,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.14%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, specified
-     - 11.22 dB (11.20 dB)
+     - 11.55 dB (11.32 dB)
      - 10.87 dB (10.91 dB)
-     - 0.07%
+     - 0.08%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, basic
      - 11.21 dB (11.19 dB)
@@ -986,9 +1009,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.07%
      - ``make model-ber``
    * - N = 4, PDL after the noise, specified
-     - 11.85 dB
+     - 11.72 dB
      - 10.54 dB (10.57 dB)
-     - 0.31%
+     - 0.24%
      - ``make model-ber-n4``
    * - N = 4, PDL after the noise, basic
      - 11.60 dB
@@ -1006,9 +1029,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.55%
      - ``make model-ber-n4``
    * - N = 4, PDL ahead of the noise, specified
-     - 11.87 dB (11.83 dB)
+     - 12.06 dB
      - 11.11 dB (11.11 dB)
-     - 0.11%
+     - 0.19%
      - ``make model-ber-n4``
    * - N = 4, PDL ahead of the noise, basic
      - 11.88 dB (11.85 dB)
@@ -1016,19 +1039,29 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.11%
      - ``make model-ber-n4``
 
-Under the specified rules the model's counted BER reaches 1e-3 0.65 dB (0.86 dB by the fit) above
-theory at N = 8, and 2.05 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
-to the last point at 11.5 dB. The ``basic`` set leaves out this release's lean flags, the jump on a
-pilot, the mixed-pilot rule and the moved test, and the specified set costs 0.05 dB more than it at
-N = 8 by the fit (0.01 dB by interpolation) and 0.25 dB more at N = 4. At N = 4 the lean flags alone
-cost 0.10 dB and the other three rules alone nothing measurable, so most of the cost comes from the
-lean flags and the mixed-pilot rule together: a lean flag is a step flag, so a lean flag in one
-interval, with a flag of the other polarization in the next, now erases the first interval whole on
-both outputs. With PDL ahead of the noise the two sets differ by 0.01 dB at either window. Against
-the integrity rules the specified set costs the N = 8 curve about 0.2 dB by the fit, nearly all
-through the 9.5 and 10.0 dB points, and the N = 4 curve about 0.9 dB. With a limit that follows the
-noise the false-flag rate hardly falls with the SNR, so at N = 4 the erasures still add about 1.6e-3
-of counted BER at 11.5 dB, where 0.31% of the payload is erased. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
+Under the specified rules the model's counted BER reaches 1e-3 0.68 dB (0.94 dB by the fit) above
+theory at N = 8, and 1.92 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
+to the last point at 11.5 dB. The ``basic`` set leaves out the lean flags, the jump on a pilot, the
+mixed-pilot rule, the moved test and the tail of a late jump, and the specified set costs 0.13 dB
+more than it at N = 8 by the fit (0.04 dB by interpolation) and 0.12 dB more at N = 4. Against the
+integrity rules the specified set costs the N = 8 curve about 0.3 dB by the fit and the N = 4 curve
+about 0.7 dB.
+
+With PDL ahead of the noise the specified set costs 0.34 dB more than ``basic`` at N = 8 by the fit
+(0.13 dB by interpolation) and 0.18 dB more at N = 4, and its erased share grows again at the top of
+the curve (0.07% at 11.5 dB and 0.11% at 12.0 dB at N = 8, 0.17% and 0.19% at N = 4). At N = 8 the
+counted BER rises from 8.0e-4 at 11.5 dB to 8.3e-4 at 12.0 dB, and at N = 4 it stays above 1e-3 to
+the last point (1.37e-3 at 12.0 dB), so there is no interpolated figure there. The cause is the
+lean rule's 2-symbol runs. At 12 dB with the weaker polarization's noise the two levels sum to about
+858, so T2 is about 777, just below the 800 that two clamped terms reach. A symbol whose residuals on
+X and Y lie more than 45 degrees apart, for example -18 and +30 degrees, has Y taken to the other
+period multiple and counts about -40 degrees on each, and two such symbols in a row fire a falling
+run. The 12 dB point of ``make model-ber`` (seed 404, 16 frames scored), run again with the rules'
+erasures traced, has 17 lean flags in about 74,000 symbols, in 8 runs, every one of this kind. They erase 78 payload symbols by span on
+the two outputs together and one interval on each output through the mixed-pilot rule, where a flag
+in the next interval supports them, against nothing without the lean flags. With PDL after the noise
+the specified set erases 0.04% at 11.5 dB and N = 8, against 0.01% for ``basic``.
+The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
 Part of it is the equalizer still settling in the first scored frames. The RTL settles faster, so
 its kept BER can lie below the model's. One point of ``make test-top-ber`` at 10 dB
 (``SCV_SNR_POINTS=10.0``, on the design before excursion flags erased their interval) gave a kept BER
@@ -1047,8 +1080,8 @@ same channel with 7.1e5 bits a point:
      - Target
    * - N = 8
      - specified
-     - 0.210%
-     - 0.101%
+     - 0.206%
+     - 0.092%
      - ``make model-ber``
    * - N = 8
      - basic
@@ -1062,8 +1095,8 @@ same channel with 7.1e5 bits a point:
      - ``make model-ber``
    * - N = 4
      - specified
-     - 1.379%
-     - 0.795%
+     - 1.337%
+     - 0.777%
      - ``make model-ber-n4``
    * - N = 4
      - basic
