@@ -102,7 +102,7 @@ def unexplained_changes(result):
         grid = result["grid_phase"][pol]
         moved = grid[2:] - grid[1:-1]
         expected = np.array([SLIP_TURNS.get(turn, 0) * QUARTER for turn in turns[pol, :len(moved)]])
-        slip_like = np.abs(np.angle(np.exp(1j * (moved - expected)))) <= receiver.MOVED_LIMIT
+        slip_like = np.abs(np.angle(np.exp(1j * (moved - expected)))) < receiver.MOVED_LIMIT
         explained[pol, :len(moved)] &= slip_like
     unexplained = change & ~explained
     erased = np.zeros(frame.PILOTS, dtype=bool)

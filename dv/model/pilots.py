@@ -316,7 +316,7 @@ def _keep_old_pilots(pair):
     confirmed = [{(first, slip) for first, _, slip in rules.slips if slip in quarter} for rules in pair]
     for first, slip in confirmed[0] & confirmed[1]:
         before = [rules.points[first - 1] if first > 0 else None for rules in pair]
-        if any(point is None or point.training or point.offset for point in before):
+        if any(point is None or point.training or point.taken for point in before):
             continue
         for point in before:
             point.leans = False

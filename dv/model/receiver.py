@@ -318,7 +318,7 @@ def lean_flags(residual, usable, lanes):
 
     The two residuals add with Y taken to the period multiple nearest X. A run of usable sums rises when its sum,
     with values past -LEAN_FOLD taken on the other branch and each clamped, reaches its limit, and falls likewise.
-    A run that goes one way only and holds no value past the other fold is a source, marked at its last symbol,
+    A run that goes one way only and holds no value past either fold is a source, marked at its last symbol,
     and a rise that starts within LEAN_ECHO symbols after a falling source (or the reverse) is its echo and does
     not count. A symbol is flagged when it leans the way of a counted run that covers it.
     """
@@ -351,8 +351,9 @@ def lean_flags(residual, usable, lanes):
         raw_rise = run_usable & (up_sum >= limit)
         raw_fall = run_usable & (down_sum <= -limit)
         runs[length] = raw_rise, raw_fall
-        source_rise[length - 1:] |= (raw_rise & ~raw_fall & ~any_low)[:count - length + 1]
-        source_fall[length - 1:] |= (raw_fall & ~raw_rise & ~any_high)[:count - length + 1]
+        plain = ~any_low & ~any_high
+        source_rise[length - 1:] |= (raw_rise & ~raw_fall & plain)[:count - length + 1]
+        source_fall[length - 1:] |= (raw_fall & ~raw_rise & plain)[:count - length + 1]
 
     def recent(flags, first, reach):
         """Whether flags holds a mark from first to reach symbols before each symbol."""
@@ -843,35 +844,38 @@ def _moved(measures):
     return moved
 
 
-def _run_on_reach(n):
-    """How far past a jump its excursion flags and its step flags can reach."""
+def _carry_reach(n):
+    """How far past a jump its excursion flags, and its flags of either kind, can reach."""
     lag = max(n, EXCURSION_N)
-    return DOUBT_SPAN + lag, LEAN_BACK + lag + LEAN_RUN
+    return DOUBT_SPAN + lag, LEAN_BACK + lag + LEAN_RUN - 1
 
 
-def _run_on(step, excursion, moved_bits, n):
+def _carried(step, excursion, moved_bits, n):
     """Slots whose flags a one-way jump late in the interval before left past the pilot between them: the estimate
-    moved for good across the interval, the interval before has a flag within reach of its end, and every flag of
-    the slot lies within reach of its start."""
-    offsets = np.arange(frame.PILOT_SPACING)
-    near_end = np.zeros(frame.PILOTS, dtype=bool)
-    early = np.ones(frame.PILOTS, dtype=bool)
-    for flags, reach in zip((_by_slot(excursion), _by_slot(step)), _run_on_reach(n)):
-        near_end |= (flags & (offsets >= frame.PILOT_SPACING - reach)).any(axis=1)
-        early &= ~(flags & (offsets >= reach)).any(axis=1)
-    run_on = np.zeros(frame.PILOTS, dtype=bool)
-    run_on[1:] = moved_bits[1:] & near_end[:-1] & early[1:]
-    return run_on
+    moved for good across the interval, the interval before has its last flag within the excursion reach of its
+    end, and the last flags of the slot lie within reach of a jump before its pilot. Slot 0 is never carried."""
+    excursion_reach, reach = _carry_reach(n)
+    flags, excursions = _by_slot(step | excursion), _by_slot(excursion)
+
+    def last(slots):
+        return np.where(slots.any(axis=1), frame.PILOT_SPACING - 1 - np.argmax(slots[:, ::-1], axis=1), -1)
+
+    last_flag, last_excursion = last(flags), last(excursions)
+    crossed = flags.any(axis=1) & (frame.PILOT_SPACING - last_flag < excursion_reach)
+    early = flags.any(axis=1) & (last_excursion + 1 < excursion_reach) & (last_flag + 1 < reach)
+    carried = np.zeros(frame.PILOTS, dtype=bool)
+    carried[1:] = moved_bits[1:] & crossed[:-1] & early[1:]
+    return carried
 
 
-def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, moved=True, run_on=True):
+def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, moved=True, carry=True):
     """The frame unit's rules as its section gives them, with saturated and burst symbols.
 
     With a trace dict, every rule's own erasure of the payload symbols is left in it under the rule's name.
-    lean, joint, mixed, moved and run_on turn single rules off for a comparison: the lean flags among the step
+    lean, joint, mixed, moved and carry turn single rules off for a comparison: the lean flags among the step
     flags, the pilot that a jump on it leaves between two corrections, a flag that erases both outputs where
     the other output supports it, the excursion reach-back only where the estimate has not moved, and the flags
-    of a late jump past the next pilot.
+    of a late jump carried across the next pilot.
     """
     options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
     judge = inputs.pilot_rules(**options)
@@ -880,17 +884,19 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     excursion = excursion_flags(inputs.measures)
     moved_bits = _moved(inputs.measures)
 
-    # The flags of a late jump that run on past the next pilot take part in no rule.
+    # Flags that a late jump carried across the pilot erase nothing in their own interval, but they still count
+    # where they bear on a neighbouring interval or support the other output.
     def kept_slots(step, excursion, moved_bits):
-        if not run_on:
+        if not carry:
             return np.ones((frame.PILOTS, 1), dtype=bool)
-        return ~_run_on(step, excursion, moved_bits, n)[:, None]
+        return ~_carried(step, excursion, moved_bits, n)[:, None]
 
     kept = kept_slots(step, excursion, moved_bits)
+    every_flag = _by_slot(step | excursion).any(axis=1)
     flags = _by_slot(step | excursion) & kept
     flagged = flags.any(axis=1)
-    before = np.concatenate([[False], flagged[:-1]])
-    after = np.concatenate([flagged[1:], [False]])
+    before = np.concatenate([[False], every_flag[:-1]])
+    after = np.concatenate([every_flag[1:], [False]])
     whole = {}
 
     # Point k + 1 of the run is pilot k, which opens interval k. Pilot k + 1 closes it (the next training word
@@ -906,10 +912,6 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         correction = np.array([point.correction for point in run])
         return np.mod(np.diff(correction, prepend=correction[0]), 4)
 
-    def hard_offset(run, change):
-        """Hard offset of every point against the correction before its own change."""
-        return np.mod(np.array([point.offset for point in run]) + change, 4)
-
     # A carrier jump right at a pilot that both outputs read more than 45 degrees toward it leaves the pilot
     # disagreeing while both confirm from it. A pilot that disagrees on an output, where both outputs change
     # their correction at it by the same quarter turn, read it between the old and the new correction, and
@@ -923,7 +925,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         at = [changes(run) for run in (own, other)]
         upcoming = [np.append(change[1:], 0) for change in at]
         quarter = np.isin(at[0], (2,) if judge.bpsk else (1, 3))
-        offsets = [hard_offset(run, change) for run, change in zip((own, other), at)]
+        offsets = [np.array([point.taken for point in run]) for run in (own, other)]
         between = [(offset == 0) | (offset == change) for offset, change in zip(offsets, at)]
         keeps_after = ((own_disagrees | other_disagrees) & quarter & (at[0] == at[1]) & between[0] & between[1]
                        & (upcoming[0] == 0) & (upcoming[1] == 0))
@@ -961,7 +963,8 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         other_measures = inputs.other_measures
         other_step, other_excursion = step_flags(other_measures, n, lean), excursion_flags(other_measures)
         other_kept = kept_slots(other_step, other_excursion, _moved(other_measures))
-        other_flagged = (_by_slot(other_step | other_excursion) & other_kept).any(axis=1)
+        other_every_flag = _by_slot(other_step | other_excursion).any(axis=1)
+        other_flagged = other_every_flag & other_kept[:, 0]
 
         def support(run, run_flagged):
             off_axis = _fold([point.error for point in run]) >= MIXED_LIMIT
@@ -970,7 +973,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
             backed[:-2] |= off_axis[points[:-2] + 2]
             return backed
 
-        across = (flagged & support(other, other_flagged)) | (other_flagged & support(own, flagged))
+        across = (flagged & support(other, other_every_flag)) | (other_flagged & support(own, every_flag))
         across[-1] = False
         whole["mixed_flags"] = across & mixed
 
@@ -978,8 +981,8 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     # within 8 + max(N, 4) symbols of its start and the estimate has not moved across the two intervals. Any
     # flag in the next frame's first 32 training symbols erases interval 125, because no pilot judges the
     # word's first symbol. Excursion flags stay with their own polarization, as step flags do.
-    excursions = _by_slot(excursion) & kept
-    reach = excursions.any(axis=1)
+    excursions = _by_slot(excursion)
+    reach = (excursions & kept).any(axis=1)
     still = ~moved_bits if moved else np.ones(frame.PILOTS, dtype=bool)
     reach[:-1] |= excursions[1:, :DOUBT_SPAN + max(n, EXCURSION_N)].any(axis=1) & still[1:]
     reach[-1] |= excursion[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING].any()
@@ -1000,7 +1003,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
 # other output's flags on a mixed output, and the moved test of the reach-back and of the flags past a pilot.
 ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure, "specified": specified_erasure,
                  "basic": functools.partial(specified_erasure, lean=False, joint=False, mixed=False, moved=False,
-                                            run_on=False)}
+                                            carry=False)}
 
 
 def _burst(padded_sat, index):
@@ -1557,21 +1560,36 @@ def _round_rules_self_test():
         assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), turn
 
     # A +40 degree jump at offset 28 of interval 77 whose excursion flags run from offset 29 to offset 6 of
-    # interval 78, with lean flags to offset 9, erases interval 77 alone. When the estimate comes back (an
-    # excursion across pilot 78), or a flag of interval 78 lies past the reach, interval 78 is erased too.
-    excursion_reach = _run_on_reach(4)[0]
-    for turn, late_offset, expected in ((40, None, (77,)), (0, None, (77, 78)), (40, excursion_reach, (77, 78))):
+    # interval 78, with lean flags to offset 9, erases interval 77 alone. At N = 4 an excursion flag of interval
+    # 78 may lie up to offset 10 and a lean flag up to offset 14. When the estimate comes back (an excursion across
+    # pilot 78), or a flag lies past its reach, interval 78 is erased too.
+    cases = ((40, None, 0, np.isin(frame.PAYLOAD_INTERVAL, (77,))),
+             (0, None, 0, np.isin(frame.PAYLOAD_INTERVAL, (77, 78))),
+             (40, 1, 10, np.isin(frame.PAYLOAD_INTERVAL, (77,))),
+             (40, 1, 11, np.isin(frame.PAYLOAD_INTERVAL, (77, 78))),
+             (40, LEAN_ROW, 14, np.isin(frame.PAYLOAD_INTERVAL, (77,))),
+             (40, LEAN_ROW, 15, np.isin(frame.PAYLOAD_INTERVAL, (77, 78))))
+    for turn, row, late_offset, expected in cases:
         measures = quiet()
         start = frame.PILOT_POSITIONS[77]
         measures[0, 1, start + 29:start + 32 + 7] = 0.45
         measures[0, LEAN_ROW, start + 32:start + 32 + 10] = 1
         measures[0, PHASE_ROW, start + 28:] = np.radians(turn)
-        if late_offset is not None:
-            measures[0, 1, start + 32 + late_offset] = 0.45
+        if row is not None:
+            measures[0, row, start + 32 + late_offset] = 1 if row == LEAN_ROW else 0.45
         angles = np.zeros((2, 2 * first + 1))
-        for pol in range(2):
-            own = expected if pol == 0 else ()
-            assert np.array_equal(erased(angles, measures, pol), np.isin(frame.PAYLOAD_INTERVAL, own)), (turn, pol)
+        assert np.array_equal(erased(angles, measures, 0), expected), (turn, row, late_offset)
+        assert not erased(angles, measures, 1).any(), (turn, row, late_offset)
+
+    # The run crossed pilot 78 only when the last flag of interval 77 lies less than 12 symbols before it
+    for last, expected in ((21, (77,)), (20, (77, 78))):
+        measures = quiet()
+        start = frame.PILOT_POSITIONS[77]
+        measures[0, 1, start + last] = 0.45
+        measures[0, 1, start + 32:start + 32 + 7] = 0.45
+        measures[0, PHASE_ROW, start + 28:] = np.radians(40)
+        angles = np.zeros((2, 2 * first + 1))
+        assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), last
 
 
 def test_receiver():
