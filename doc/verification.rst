@@ -160,7 +160,7 @@ latencies of the specification. It stands for the design's algorithms, not its a
        change of correction would erase in the absolute mode, and the difference after each erased
        symbol. A change is explained only when the changing output has a step flag in the interval
        before its pilot or on the pilot, and its estimate moved from the grid symbol before the pilot
-       to the pilot by the quarter turns that the change takes back, give or take 25.3 degrees (an
+       to the pilot by the quarter turns that the change takes back, to within 25.3 degrees (an
        estimator slip of +90 degrees brings a change of 3, one of -90 degrees a change of 1). The model
        does not erase the flagged symbols, the supported flags or the suspect intervals of a
        differential frame, which the frame unit also erases, so its kept BER there can lie above the
@@ -193,14 +193,15 @@ Every set also erases the symbols marked ``sat`` or burst.
        the slot on either side of that pilot holds a flag, and on both outputs when one output's
        polarization holds a flag in it and the other output supports it, with one of its next two
        pilots 33.75 degrees or more from a quarter turn or a flag of its own in the next interval.
-       The flags of an interval take part in none of these rules when they are the tail of a late
-       one-way jump: the estimate moved across the interval (25.3 degrees or more between the pilots on
-       either side), the interval before holds a flag within reach of its end, and every flag of the
-       interval lies within reach of its start. The reach is 8 + max(N, 4) symbols for excursion flags
-       and 13 + max(N, 4) for step and lean flags
+       The flags of an interval erase nothing in it when a late one-way jump carried them across its
+       pilot: the estimate moved across the interval (25.3 degrees or more between the pilots on either
+       side), the last flag of the interval before lies less than 8 + max(N, 4) symbols before the
+       pilot, and the interval's last excursion flag and its last flag of either kind lie at offsets o
+       with o + 1 below 8 + max(N, 4) and 12 + max(N, 4). Carried flags still count for the intervals
+       on either side and as support for the other output, and interval 0 never carries
    * - ``basic``
      - ``specified`` without the lean flags, the jump on a pilot, the mixed-pilot rule, the moved
-       test and the tail of a late jump
+       test and the carried flags of a late jump
    * - ``integrity``
      - The weak-pilot rules as first planned: no cross-polarization test, weak pilots start the suspect
        state, and a weak pilot erases its intervals only when their own slot holds a flag
@@ -1042,7 +1043,7 @@ erased share is read from the points at the counted SNR of the fit.
 Under the specified rules the model's counted BER reaches 1e-3 0.68 dB (0.94 dB by the fit) above
 theory at N = 8, and 1.92 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
 to the last point at 11.5 dB. The ``basic`` set leaves out the lean flags, the jump on a pilot, the
-mixed-pilot rule, the moved test and the tail of a late jump, and the specified set costs 0.13 dB
+mixed-pilot rule, the moved test and the carried flags, and the specified set costs 0.13 dB
 more than it at N = 8 by the fit (0.04 dB by interpolation) and 0.12 dB more at N = 4. Against the
 integrity rules the specified set costs the N = 8 curve about 0.3 dB by the fit and the N = 4 curve
 about 0.7 dB.
@@ -1095,7 +1096,7 @@ same channel with 7.1e5 bits a point:
      - ``make model-ber``
    * - N = 4
      - specified
-     - 1.337%
+     - 1.345%
      - 0.777%
      - ``make model-ber-n4``
    * - N = 4
