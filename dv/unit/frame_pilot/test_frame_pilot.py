@@ -754,6 +754,28 @@ async def test_jump_on_pilot(dut):
 
 
 @cocotb.test()
+async def test_quarter_turns_consecutive_intervals(dut):
+    """Two one-way quarter turns on both polarizations in consecutive intervals k and k + 1, at offsets 6
+    to 26, no flag: +90 then +90 degrees in intervals 112 and 113 and -90 then -90 in intervals 20 and
+    21, where pilot k + 1 reads offset 1 (or 3) and the pilots after it offset 2, so both outputs confirm
+    a half turn from pilot k + 1, which disagrees. +90 then -90 in intervals 50 and 51 and -90 then +90
+    in 80 and 81 confirm nothing. Each pair erases intervals k and k + 1 on both outputs, no more, and
+    leaves no rotated symbol."""
+    start = FRAME_LEN - 300
+    pairs = [(20, 6, -90, 26, -90), (50, 26, 90, 6, -90), (80, 16, -90, 12, 90), (112, 10, 90, 22, 90)]
+    jumps = []
+    for k, first, first_angle, second, second_angle in pairs:
+        for r in range(2):
+            jumps.append((symbol_of(start, 1, pilot_symbol(k) + first), r, math.radians(first_angle)))
+            jumps.append((symbol_of(start, 1, pilot_symbol(k + 1) + second), r, math.radians(second_angle)))
+    bench, stream, model, outputs, expected = await scenario(dut, 43, frames=2.4, start=start, jumps=jumps)
+    assert not stream.doubt.any()
+    assert sorted(model.decisions) == sorted((r, k, 2) for r in range(2) for k in (21, 113)), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, k + d) for k, *_ in pairs for d in range(2)}, p
+
+
+@cocotb.test()
 async def test_polarization_step_mixed_pilot(dut):
     """A 45 degree polarization step at offset 16 of interval 91. Output 0's estimator flags the step,
     while output 1 has no flag in interval 91 and reads pilots 92 and 93 in the right quadrant, pilot 92
@@ -1012,6 +1034,34 @@ async def test_lean_limit(dut):
     assert len(model.decisions) == len(cases)
     for pol in range(2):
         assert erased_intervals(outputs, expected, pol) == want[pol], pol
+
+
+@cocotb.test()
+async def test_quarter_turn_at_pilot(dut):
+    """One-way quarter turns on both polarizations right at a pilot that both outputs read less than 45
+    degrees toward the slip, so that both confirm it from the next pilot or by the training word: +90
+    degrees at pilot 30 of frame 1 read +35 on both, -90 at pilot 60 read -40 and -25, +90 at pilot 125
+    read +30 and confirmed by the word with no pilot pending, and -90 at pilot 123 of frame 2 read -35 and
+    confirmed by the word from pilot 124. The pilot leans toward the slip but stays agreeing, and only
+    the interval after it is erased, on both outputs. A +90 turn at pilot 90 read +35 on output 0 and +50
+    on output 1 is confirmed from different pilots, so pilot 90 disagrees on both and intervals 89 and 90
+    are erased."""
+    start = FRAME_LEN - 300
+    # (frame, pilot, angle, read on output 0 and 1 in phase units, correction in force)
+    cases = [(1, 30, 90, (100, 100), 0), (1, 60, -90, (-114, -71), 1), (1, 90, 90, (100, 142), 0),
+             (1, 125, 90, (85, 85), 1), (2, 123, -90, (-100, -100), 2)]
+    jumps = []
+    exact = {}
+    for frame, k, angle, reads, correction in cases:
+        for r in range(2):
+            jumps.append((symbol_of(start, frame, pilot_symbol(k)), r, math.radians(angle)))
+            exact.update(window_errors(start, frame, r, k, (reads[r],), correction))
+    bench, stream, model, outputs, expected = await scenario(dut, 44, frames=3.4, start=start, jumps=jumps,
+                                                             exact=exact)
+    assert sorted(model.decisions) == sorted([(0, 31, 1), (1, 31, 1), (0, 61, 3), (1, 61, 3), (0, 91, 1), (1, 90, 1),
+                                              (0, 126, 1), (1, 126, 1), (0, 124, 3), (1, 124, 3)]), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 30), (1, 60), (1, 89), (1, 90), (1, 125), (2, 123)}, p
 
 
 @cocotb.test()
