@@ -209,14 +209,45 @@ quarter turn m (1 or 3 in QPSK, 2 in BPSK) from the same pilot j, or from the sa
 the training word, and pilot j - 1 holds h = 0 in its slot on both outputs. For example, a +90° jump
 on pilot 30 that both outputs read at 35° is confirmed from pilot 31 on both. Pilot 30 stays
 agreeing, and only interval 30 is erased, by the change of correction. The rewrite stays in every
-other case: a slip confirmed on one output only (an estimator slip), different slips or different
-first pilots on the two outputs, or h not 0 on either output. The first example on both outputs at
-once, a carrier jump early in interval 30 whose pilot 31 noise reads back below 45° on both, is then
-taken as a jump on pilot 31 and leaves offsets 11 to 31 of interval 30 rotated (see the limits).
+other case: a slip confirmed on one output only (an estimator slip), different slips on the two
+outputs, different first pilots other than the split below, or h not 0 on either output. The
+first example on both outputs at once, a carrier jump early in interval 30 whose pilot 31 noise reads
+back below 45° on both, is then taken as a jump on pilot 31 and leaves offsets 11 to 31 of interval
+30 rotated (see the limits).
 
 By the design review's estimate, a clean pilot j - 1 leans 22.5° toward the slip in about 4% of
 confirmed slips. That costs one interval more for a slip on one output, but nothing for a carrier
 jump that both outputs confirm from the same pilot.
+
+The two outputs can also split on a pilot j that the carrier turns at. One of them reads it 45° or
+more toward the slip and confirms from it (the early output), and the other reads it less and
+confirms from pilot j + 1 (the late output). By the design review's estimate a quarter turn at a pilot's centre does this in
+about half of the cases on a clean link, because the pilot's reading depends on its neighbours' data,
+which differ between X and Y. The carrier is common, so we decide on the mean of both readings.
+When both polarizations take a pilot, the slot gets two pair bits: the sum of the two signed errors, each against its own output's correction in force at that moment, is at least 256
+(up), or at most -256 (down). That is a mean of 45° toward m = 1 or m = 3. The split is resolved when
+the late output confirms a quarter turn m in QPSK from pilot j + 1 (or by the training word, with
+pilot 126 as pilot j + 1), the early output's correction changes by the same m at pilot j, and pilot j
+holds h = 0 in its slot on the late output and h = m on the early one.
+
+* Below 45° toward m, pilot j is old on both. The early output's slot of pilot j is rewritten with
+  its old correction and as agreeing, and pilot j is not rewritten as leaning on the late output.
+  Both outputs then change at pilot j + 1, and only interval j is erased.
+* At 45° or more, pilot j is new on both. The late output's slot of pilot j is rewritten with its
+  new correction. Both outputs then change at pilot j, only interval j - 1 is erased, and pilot j's
+  disagreement is not held against interval j (the jump on a pilot, under the erasure rules).
+
+For example, a +90° turn at the centre of pilot 20 read at 35° on X and 50° on Y is confirmed by Y
+from pilot 20 and by X from pilot 21. The mean is 42.5°, so only interval 20 is erased. Read at 40°
+and 60°, the mean is 50°, X takes the new correction from pilot 20 on, and only interval 19 is erased.
+The same rule serves a jump at offset 8 of interval 19 whose pilot 20 noise reads back to 40° on X
+alone. With Y at 90° the mean is 65°, and interval 19 alone is erased. The rewrite comes with the
+decision from pilot j + 1, which is also when pilot j is rewritten as leaning, so intervals j - 1 and
+j are still in the delay line (see the delay line below). The pair bits are selected in the step that
+takes the pilot, and the decision from pilot j + 1 always comes in a later block. A decision of the
+early output in the same block as the late one's, one pilot earlier, is taken from the step itself
+rather than from the table. Half-turn slips and BPSK are left out, and there a split still
+erases both intervals (see the limits).
 
 The opposite case is a first pilot j that noise moves toward a slip that happens only later in
 interval j. For example, pilot 16 reads 55° off where the carrier turns at offset 27 of interval 16.
@@ -293,7 +324,10 @@ in a window closed by a missed word              disagreeing if h is not 0
 pilot before a window, leaning toward its slip   disagreeing (rewritten when the window is
                                                  confirmed), unless both outputs confirm the
                                                  same quarter turn from the same pilot and the
-                                                 pilot has h = 0 on both
+                                                 pilot has h = 0 on both, or the outputs split on
+                                                 it and it is old
+first pilot of the early output in a split that  agreeing, with the old correction (rewritten
+takes the pilot as old                           when the late output confirms)
 not judged                                       disagreeing
 ================================================ =============================================
 
@@ -396,6 +430,43 @@ We chose whole intervals rather than a span from the reach before the first flag
 because a span misses the excursions whose leading edge raises no flag, as in the examples above. The
 price is paid on a clean link, where noise alone raises excursion flags (see the limits below).
 
+The flags of a one-way jump late in an interval can run on across the next pilot. For example, a +40°
+jump at offset 28 of interval 77 can be flagged from offset 27 to offset 4 of interval 78. The
+jump's own interval is erased by its flags, and the symbols of interval 78 lie at least two symbols
+past the jump. So the flags of interval k (slot k + 1) are taken as carried across pilot k, and erase
+nothing in interval k (neither whole, nor by span, nor with the other output's support), when all of
+these hold on their input polarization:
+
+* the estimate moved for good across interval k (the moved bit of slot k + 1, below)
+* interval k - 1 holds a flag whose last offset L lies within the excursion reach of its end,
+  ``32 - L < 8 + max(N, 4)``, so the run crossed pilot k
+* every flag of interval k lies closer to the end of interval k - 1 than a jump's flags can reach
+  past the jump: the last excursion flag at an offset o with ``o + 1 < 8 + max(N, 4)``, and the last
+  flag of either kind with ``o + 1 < 12 + max(N, 4)``
+
+The reach follows from the phase estimator's rules. The excursion rule compares the estimate with the
+one 8 symbols before (``EXCURSION_SPAN``), and the estimate of a symbol stops moving N symbols after a
+jump, so its flags lie less than 8 + N symbols past the jump. The lean rule compares a symbol with the
+estimate 9 symbols before it (``LEAN_BACK``), which stops moving 9 + N symbols after the jump, and a
+run of up to 4 symbols (``LEAN_RUN``) can flag a noisy symbol 3 places later, so its flags lie less
+than 9 + N + 3 symbols past it. The difference of the two reaches is ``LEAN_EXTRA`` (4). A flag at
+offset o of interval k lies at least o + 1 symbols past a jump in interval k - 1. N is taken as 4
+below 4, as for the reach before a flag. At N = 4 the excursion flags of interval k may therefore run
+to offset 10 and the others to offset 14, and at N = 8 to offsets 14 and 18.
+
+A returning excursion across pilot k leaves the estimate where it was, and so does an unwrapping slip
+of the estimator, so neither lifts anything. A returning excursion that turns data also turns pilot
+k, which the pilot rules see. The rule applies in both modes, in differential frames to the flagged
+symbols of interval k. The first interval of a frame is never lifted, because the training word
+before it has no doubt entry.
+
+How far the estimate of a symbol after the jump still lags depends on the window. At N = 4 a symbol
+two past the jump still has 2 of its 9 window symbols from before the jump, so it lags by at most
+about 2/9 of the folded angle (10° for a jump folded to 45°). At N = 8 the last cell of the tree
+averages two 9-symbol halves and passes the reliable one when the other straddles a jump folded near
+45°, so a symbol two past the jump can lag by about half the folded angle (about 23°), and by a third
+or less from three symbols on. These symbols leave with normal LLRs (see the limits).
+
 A carrier excursion is flagged only as far as the estimate can follow it, by a - 90°·round(a/90°) in
 QPSK, so a 90° or 180° excursion leaves no trace at all (see the limits below).
 
@@ -419,6 +490,12 @@ Step flags get two more bits per slot and input polarization, built in the same 
 flags alone: one for a step flag anywhere in the interval, its pilot included, and one for a step flag
 on the pilot itself. Only the differential mode reads them.
 
+Two bits per slot and input polarization serve the carried flags. The late bit is set by a flag of
+either kind at an offset o with ``o + 8 + max(N, 4) > 32``, within the excursion reach of the
+interval's end. The beyond bit is set by an excursion flag with ``o + 1 >= 8 + max(N, 4)`` or a flag of
+either kind with ``o + 1 >= 12 + max(N, 4)``. Both are built in the same way as the flag bit, and the
+offsets are compared with N as it stands when the flags are written.
+
 The moved bit of a slot and input polarization compares the phase field across its interval. The
 symbols on the 32-symbol grid (every pilot, and training symbols 0 and 32) pass their phase into a
 history of two. When the grid symbol that closes interval k passes (pilot k + 1, or frame index 0 of
@@ -430,6 +507,14 @@ jump in interval 69 moves the estimate by -85, while a 50° excursion on offsets
 60 moves it by nothing. On the penalty channel the difference has a spread of about 9° to 11° (1
 sigma) with nothing moved, about 8° from the laser's walk over the 64 symbols and the rest from the
 estimate's noise at both ends.
+
+The same grid history gives every slot and input polarization the turn of its interval, the quarter
+turns that the phase field took across it. When the grid symbol that closes interval k passes, the
+change ``d = phase - phase_last`` against the grid symbol just before it (pilot k) is read as a
+signed 10-bit value. The turn is ``round(d / 256) mod 4`` when d lies less than 72 (``MOVED_LIMIT``)
+from a multiple of 256, and 0 otherwise. Slot k + 1 keeps it. The span from training symbol 32 to
+pilot 0 gives the turn of slot 0, and the span from pilot 125 to frame index 0 of the next frame
+that of slot 62. Only the differential mode reads the turn.
 
 A flag on output polarization p is read from input polarization ``p xor swap``. The flags of the last
 symbol of an interval are in the table at the latest 2 cycles after its block enters, long before the
@@ -470,19 +555,19 @@ whole on an output polarization when any of these hold:
 * slot k + 1 is weak and the doubt flag of slot k or slot k + 1 is set (slot k only for k > 0, since
   the training word has no doubt entry)
 * slot k + 2 is weak and the doubt flag of slot k + 1 or slot k + 2 is set
-* slot k + 1 holds an excursion flag
+* slot k + 1 holds an excursion flag that is not carried across pilot k (see the doubtful estimates)
 * slot k + 2 holds an excursion flag whose first offset is below 8 + N and its moved bit is clear
   (for interval 125, any excursion flag in the first 32 symbols of the next training word)
-* one output's input polarization holds a doubt flag (step or excursion) in slot k + 1, and the other
-  output supports it: its pilot k + 1 or pilot k + 2 is mixed, or its own input polarization holds a
-  doubt flag in slot k + 2. Pilot k + 2 counts only up to k = 123, and the rule does not apply to
-  interval 125
+* one output's input polarization holds a doubt flag (step or excursion) in slot k + 1 that is not
+  carried across pilot k, and the other output supports it: its pilot k + 1 or pilot k + 2 is mixed,
+  or its own input polarization holds a doubt flag in slot k + 2. Pilot k + 2 counts only up to
+  k = 123, and the rule does not apply to interval 125
 * the output frame is being completed after the lock was lost or moved
 
-Otherwise, when the doubt flag of slot k + 1 is set with first and last offsets F and L, a payload
-symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example, flags at
-offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases 28 to
-31.
+Otherwise, when the doubt flag of slot k + 1 is set and not carried, with first and last offsets F and
+L, a payload symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example,
+flags at offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases
+28 to 31.
 
 The weak-pilot rules follow how an estimator slip that crosses a pilot shows. It flags the
 interval where it starts and the one where it returns, and these need not be the two intervals of
@@ -522,8 +607,9 @@ interval before the jump, and the output that changes late has kept the old corr
 symbols after it. So interval k is erased on both outputs when either output's correction changes at
 pilot k + 1 (slots k + 1 and k + 2 differ), and also when one output's changes at pilot k and the
 other's at pilot k + 2 (slots k and k + 1, and k + 2 and k + 3). The rule takes the corrections as
-they stand, whichever rule changed them (a confirmed window, a training word hit with o != c, or a
-lock).
+they stand, whichever rule changed them (a confirmed window, a training word hit with o != c, a
+lock, or a split resolved in the slip decision, which moves a quarter-turn change one pilot apart
+onto a common pilot first).
 
 For example, take a one-way jump of -110° at offset 23 of interval 83 (event 616 of the long slip
 run). X reads pilot 84 turned and confirms the slip from it, so X's slots 84 and 85 differ. Y's
@@ -567,17 +653,24 @@ offset 10 of interval 112 and at offset 22 of interval 113 make pilot 113 read h
 to 116 h = 2 on both outputs, so both confirm a half turn from pilot 113. Interval 113 needs
 correction c + 1 up to offset 21 and c + 2 after it, so pilot 113's disagreement must erase it, and
 intervals 112 and 113 leave erased, one for each jump. A pilot read less than 45° toward the slip on
-both outputs is covered by the leaning-pilot rule (see the slip decision), and one read past 45° on
-one output and below it on the other keeps both of its intervals erased (see the limits).
+both outputs is covered by the leaning-pilot rule, and one read past 45° on one output and below it on
+the other by the split (see the slip decision).
+
+A half turn in QPSK is never taken as a jump on the pilot. A half turn at a pilot's centre nearly
+cancels the pilot, so each output reads it at a random angle, but two quarter turns in consecutive
+intervals whose middle pilot noise moves 45° on one output read the same way, and clearing the
+interval after the pilot would then leave a quarter-turn span with normal LLRs. A 180° jump at the
+centre of pilot 30 therefore erases intervals 29 and 30.
 
 The rules of this section as they stand (the moved bit, mixed pilots with the other output's
-support, and a jump on a pilot) add nothing measurable on a clean link. At 10.5 dB and N = 4
+support, a jump on a pilot and the split) add nothing measurable on a clean link. At 10.5 dB and N = 4
 ``test_top_slips.erasure_overhead`` (``make test-top-slips``, 12 frames, reduced build) erased 0.277%
 and 0.531% of the payload of X and Y, the same as without them. In the same run's
 ``slip_containment`` (40 events, each output counted alone), 7 of the 20 one-way jumps and estimator
 slips still corrupted two intervals of an output, against 9 without these rules, and no one-way event
 left a wrong symbol unerased. These runs were made before the quarter-turn and offset conditions of
-the jump on a pilot and the leaning pilot that is kept agreeing, and were not repeated with them.
+the jump on a pilot, the leaning pilot that is kept agreeing and the split, and were not repeated with
+them.
 
 The training word takes both slot 63 and slot 0, so the rule reads across the frame edges as follows:
 
@@ -652,8 +745,9 @@ Delay line and output
 ---------------------
 
 Mid-frame, the interval after pilot k is settled once pilot k + 5 is judged, 159 symbols after its
-first symbol, since a window opened at pilot k + 2 can still mark pilot k + 1 as leaning. At the
-frame end a window opened at pilot 123 waits for the next training word and can then mark pilot 122.
+first symbol, since a window opened at pilot k + 2 can still mark pilot k + 1 as leaning or rewrite
+its slot for a split. At the frame end a window opened at pilot 123 waits for the next training word
+and can then mark or rewrite pilot 122.
 The last symbol of that word comes 222 symbols after the first symbol of interval 121, so this span
 (``FRAME_DECIDE_SPAN``) sets the delay line. With the chain 11 cycles behind the input and one cycle
 of table read at the output, the delay line holds ``DELAY = floor((LANES + 221) / LANES) + 11``
@@ -704,15 +798,28 @@ changes its marking in a frame decoded differentially:
 * a payload symbol is erased when the frame is being completed after a lost or moved lock, when the
   suspect flag (which includes the fade hold) of either polarization is set in either slot of its
   interval, or when the
-  symbol itself carries a doubt flag (from input polarization ``p xor swap``)
+  symbol itself carries a doubt flag (from input polarization ``p xor swap``) that is not carried
+  across the interval's pilot
 * the interval is erased whole on both outputs when a doubt flag of one output is supported by the
   other, as in the absolute mode, because a polarization step turns many differences
 * the interval is erased whole on both outputs when a change of correction that would erase it in
   the absolute mode (either output at pilot k + 1, or one at pilot k and the other at pilot k + 2) is
-  not explained. A change of an output at pilot j is explained by a step flag of its input
-  polarization in interval j - 1 or on pilot j itself. A change at pilot 0 is explained only by a flag
-  on pilot 0, and one at the training word only by a flag in interval 125
+  not explained. A change of an output by m at pilot j is explained when its input polarization has
+  a step flag in interval j - 1 or on pilot j itself, and the turn of interval j - 1 is ``-m mod 4``.
+  At pilot 0 the flag must lie on pilot 0 and the turn is that of training symbols 32 to 64. At the
+  training word the flag must lie in interval 125 and the turn is that from pilot 125 to frame index 0
 * pilot disagreements, a lone excursion flag and the doubt spans erase nothing
+
+A change explained this way has the signature of the estimator's own unwrapping slip. The demapper
+turns a symbol by its phase plus 256 c, and a slip of the estimate leaves that carrier phase where it
+was, so the phase field moves by ``-256 m``: a slip confirmed as m = 1 moves it by -256 (turn 3), m = 3
+by +256 (turn 1) and m = 2 by 512 (turn 2). A carrier jump by a moves the phase field by its folded
+angle ``a - 90°·round(a/90°)``, which lies within 72 of a multiple of 256 only for a jump within 25.3°
+of a quarter-turn multiple, and then the turn is 0. A jump therefore never explains its own change.
+For example, a +60° jump at offset 23 of interval 105 whose flags start one symbol late changes the
+correction by 1 at pilot 106 while the phase field moved by about -85, so interval 105 is erased on
+both outputs, the wrong difference at the jump with it. A +90° jump in an interval that also holds a
+noise step flag moves the phase field by nothing and is erased the same way.
 
 The training word, the pilot measurements, slip decisions, lock quality, the fade hold and every
 status output run as in the absolute mode. For example, a slip at frame index 2000 in a differential
@@ -720,7 +827,8 @@ frame erases symbol 2000 only, and the demapper also erases 2001, whose differen
 reference, so the slip costs one pair of symbols. A quarter-turn carrier jump raises no flag but
 changes the correction of both outputs at the next pilot, so a +90° jump at frame index 1000 erases
 interval 29 on both outputs, and the one wrong difference with it. An estimator slip without a step
-flag is treated the same way. A jump of another size that the estimator follows modulo a quarter turn
+flag is treated the same way, and so is one whose phase field the laser's walk moves more than 25°
+from the quarter turn. A jump of another size that the estimator follows modulo a quarter turn
 turns the differences of the few symbols after it where the estimate still lags, and when it changes
 no correction these leave with normal LLRs (see the limits). A jump and its return between two pilots
 cost a handful of wrong symbols instead of a rotated span.
@@ -742,6 +850,10 @@ Pilot before a window leans toward m      e >= 64 (m = 1), e <= -64 (m = 3), ``|
                                           (m = 2), against its final correction
 Leaning pilot kept agreeing               both outputs confirm the same quarter turn from
                                           the same pilot, h = 0 on both
+Split pilot j (QPSK, m = 1 or 3)          one output confirms m from pilot j, the other
+                                          from j + 1, h = m and h = 0 at pilot j. Sum of
+                                          both errors toward m at least 256 (mean 45°):
+                                          new on both, else old on both
 First pilot of a confirmed window         disagrees unless strong against the old correction
 Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
                                           unexplained
@@ -755,18 +867,28 @@ Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           interval, and the estimate not moved
 Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| >= 72``
                                           (``MOVED_LIMIT``), fold to signed 8 bits
+Turn of interval k                        ``round(d / 256) mod 4`` for
+                                          ``d = phase(k + 1) - phase(k)`` (signed 10 bits)
+                                          when ``|fold(d)| < 72``, else 0
+Flags of interval k carried across        moved bit of slot k + 1, last flag of interval
+pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, last
+                                          excursion flag of interval k at o with
+                                          ``o + 1 < 8 + max(N, 4)``, its last flag at o with
+                                          ``o + 1 < 12 + max(N, 4)``; never interval 0
 Mixed pilot                               ``|fold(e)| >= 96`` (``MIXED_LIMIT``)
 Pilot read between corrections            disagreeing on an output, both outputs changing by
                                           the same quarter turn m at it and not at the next
-                                          pilot, h = 0 or m on both
+                                          pilot, h = 0 or m on both (or m = 2 in QPSK with
+                                          different h on the two outputs)
 Quarter turn                              m = 1 or 3 in QPSK, m = 2 in BPSK
 Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and
                                           changes of correction, from either polarization,
                                           and a doubt flag of one output that the other
                                           supports with a mixed pilot k + 1 or k + 2 or a
                                           flag in interval k + 1 (both modes)
-Differential frames                       changes of correction not explained by a step flag
-                                          erase the interval on both outputs
+Differential frames                       a change by m not explained by a step flag and a
+                                          turn of ``-m mod 4`` erases the interval on both
+                                          outputs
 Chain stage after the input register      11 cycles
 Unit latency, input valid to output valid 4 cycles
 Delay line                                15 blocks (full), 36 blocks (reduced)
@@ -822,36 +944,47 @@ Limits and known issues
   symbol pairs of a random pilot, a mixed output's pilot reads mixed in 9 of 16 cases, so about one
   step in five that the other output does not flag soon after still leaves the step's interval
   unerased (not measured). Interval 125 takes no help from this rule.
-* A quarter turn right at a pilot that one output reads more than 45° toward the slip and the other
-  less is confirmed from that pilot on the first output and from the next one on the other. Both
-  intervals around the pilot are then erased on both outputs, by the two changes of correction. No
-  symbol leaves wrong. It needs a jump within about half a symbol of the pilot's centre and reads
-  near 45° on both outputs, and its rate at the top level was not measured.
+* The split is decided on the mean of two noisy readings. A wrong call needs the mean to lie 45° from
+  the truth on one side, which is about 4.9 sigma at the SNR of BER 10^-3 by the design review's
+  estimate (9.3° for the mean). A jump early in interval j - 1 whose pilot j noise reads back on both
+  outputs with a mean below 45° is taken as old and leaves the symbols of interval j - 1 after the
+  jump rotated, as for the read-back on both outputs below. A half-turn split, and any split in BPSK,
+  still erases both intervals around the pilot, and no symbol leaves wrong. The rate of splits at the
+  top level was not measured.
+* A half turn at a pilot's centre erases both intervals around the pilot, and no symbol leaves
+  wrong.
 * A pilot that noise pushes 45° toward a jump later in its interval on both outputs at once is taken
   as a jump on that pilot, and the symbols of that interval before the jump leave rotated. It takes
   two pilot errors of about 45° in the same event.
-* A one-way jump late in an interval whose excursion flags run on across the next pilot leaves flags
-  in both intervals, and each is erased by its own flags. The moved bit does not help there, because
-  it only lifts the erasure of the interval before the flagged one.
+* The flags of a one-way jump late in an interval that run on across the next pilot are carried only
+  when the estimate moved by 25.3° or more from a quarter turn. A jump that folds to less (for
+  example +20°, -70°, +110° or +160°) still erases the span of its flags after the pilot as well, and
+  so does a jump whose flags start only after the pilot, since the interval before then holds no
+  flag. Neither leaves a wrong symbol.
 * The estimate is formed over a window centred on each symbol, so it starts to turn N symbols before a
-  jump. A one-way jump within N symbols after a pilot therefore gives the last symbols of the interval
-  before up to half the jump. On a link without noise none of them is decided wrong for jumps up to
-  90°, but with noise they are more often wrong than other symbols, and once the moved bit lifts the
-  erasure of that interval they leave with normal LLRs.
+  jump and is still turning a few symbols after it. A one-way jump within N symbols after a pilot
+  therefore gives the last symbols of the interval before up to half the jump, and a late jump whose
+  flags are carried across the pilot gives the first symbols after it up to about 10° at N = 4 and
+  23° at N = 8 (see the doubtful estimates). On a link without noise none of them is decided wrong for
+  jumps up to 90°, but with noise they are more often wrong than other symbols, and once the moved bit
+  lifts the erasure of the interval before, or the flags after the pilot are carried, they leave with
+  normal LLRs. In a differential frame the same holds for their differences.
 * With nothing moved, the moved test reads moved in about 1.2% of the grid pairs at 10.5 dB and N = 4
   on the penalty channel, and about 0.5% at N = 8 (from the 9° to 11° spread above). A returning
   excursion whose leading edge raised no flag in the interval before then loses that interval's
-  erasure, and the symbols it turned there leave with normal LLRs. The same noise leaves one-way jumps
-  folded to 30° (30°, 60°, -150°) unmoved about a third of the time at 10.5 dB, and those still erase
-  two intervals. On a link without noise and phase noise neither happens.
+  erasure, and the symbols it turned there leave with normal LLRs. A returning excursion that turns a
+  pilot by less than 45° and is flagged on both sides of it can then carry its flags after the pilot
+  in the same way. The same noise leaves one-way jumps folded to 30° (30°, 60°, -150°) unmoved about
+  a third of the time at 10.5 dB, and those still erase two intervals. On a link without noise and
+  phase noise neither happens.
 * In a differential frame, a carrier jump that is not a multiple of a quarter turn and changes no
   correction turns the differences of the few symbols where the estimate still lags, and these leave
   with normal LLRs unless a flag lies on them.
 * A pilot that noise pushes more than 67.5° toward a slip that comes later in its interval is strong,
   so that output's window still confirms from it. After a carrier jump the other output normally
-  confirms from the next pilot, and its change of correction erases the interval on both outputs. A
-  slip on one polarization alone (an estimator slip), or a jump whose pilot noise pushes that far on
-  both polarizations, still leaves the offsets before the slip rotated. The single case is about 37
+  confirms from the next pilot, and the split takes the pilot as old on both unless the mean of the
+  two readings reaches 45°. A slip on one polarization alone (an estimator slip), or a jump whose
+  pilot noise pushes that far on both polarizations, still leaves the offsets before the slip rotated. The single case is about 37
   times rarer than the 45° case that the first-pilot rule covers.
 * Two outputs that confirm a carrier jump three pilots apart leave the jump's interval rotated. It
   takes three pilot errors of more than 67.5° in the same event.
@@ -876,8 +1009,9 @@ Limits and known issues
   polarization alone (an estimator slip) whose pilot leans less than 22.5° toward it, or away from it.
   The other is a carrier jump whose pilot reads back on both outputs at once, at any lean, because the
   unit cannot tell it from a quarter turn on that pilot, which the leaning-pilot rule keeps to one
-  interval. A carrier jump whose pilot reads back on one output only is covered by the other output's
-  change of correction. The read-back happens to about 1 to 2 slips in 10^3 at the SNR of BER 10^-3,
+  interval. A carrier jump whose pilot reads back on one output only is decided on the mean of both
+  readings (the split in the slip decision). The read-back happens to about 1 to 2 slips in 10^3 at
+  the SNR of BER 10^-3,
   so on both outputs at once to about one jump in 10^6, the same coincidence as a pilot pushed 45°
   toward a later jump on both outputs (above). How many single read-backs stay below the lean limit
   was not measured.
@@ -888,7 +1022,7 @@ Limits and known issues
 * In the full build the chain takes the training word and up to three pilots in one cycle, and each
   step can decide four pilots, so the logic of one block holds 15 pushes into the lock-quality
   history one behind the other. Synthesis of the unit at full size (``make synth-unit
-  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 69 ps to spare by the layout estimate. The
+  UNIT=frame_pilot BUILD=full``) meets 2.083 ns with 67 ps to spare by the layout estimate. The
   latest paths run through the chain, from the lock state into the suspect bits of the slot table. The unit missed by 439 ps before three changes that leave every output as it was.
   The unexplained count and the count of pilots since a fade are kept as thermometer codes, so that
   a push shifts them by one place instead of passing an adder. A window that slides finds its next
@@ -897,11 +1031,14 @@ Limits and known issues
   and the pilot checker's outputs) are reset, although they hold data. Synthesis keeps what the
   logic does with a register that leaves reset unknown, and with those registers unreset the chain
   came out about 500 ps slower. With the resets alone the unit missed by 402 ps, and with the chain
-  changes alone by 526 ps. The reduced build meets the clock with 63 ps to spare (``make synth-unit
-  UNIT=frame_pilot BUILD=reduced``) on a path from the delay line into the output marking, and its
-  chain into the slot table is 60 ps short before repair. The rule that keeps a leaning pilot adds a
-  compare of the two polarizations' slips to the chain's path into the class bits of the slot table.
-  Unit synthesis moves by a few tens of picoseconds between netlists that differ this little.
+  changes alone by 526 ps. The reduced build meets the clock with only a few picoseconds to spare
+  (``make synth-unit UNIT=frame_pilot BUILD=reduced``, 6 to 15 ps across the last netlists), on a path
+  from the block number in the delay line through the output side's frame position into the output
+  marking, and its chain into the slot table is about 100 ps short before repair. The rules that keep
+  a leaning pilot and resolve a split add compares of the two polarizations' slips and slot entries to
+  the chain's path into the correction and class bits of the slot table. The pair bits are formed in
+  the pilot checker for every pair of corrections, so the chain only selects two of them. Unit
+  synthesis moves by tens of picoseconds between netlists that differ this little.
 
 Verification
 ------------
@@ -959,6 +1096,10 @@ Test                                What it checks
 ``test_excursion_into_training_``   A 130° excursion from offset 22 of interval 125 to training
 ``word``                            symbol 12, flagged only at word offsets 14 to 19: interval 125
                                     erased
+``test_late_one_way_jump``          One-way jumps of +45°, +135°, +60°, -150°, -30°, +40°, -30° and
+                                    +40° at offsets 24 to 31, flagged across the next pilot on both
+                                    polarizations: only the jump's interval is erased on both
+                                    outputs, in absolute and in differential frames
 ``test_slip_on_block_boundary``     The fourth pilot of the window in the first and the last lane
 ``test_consecutive_slips``          Slips in two neighbouring intervals
 ``test_pi_slip_both_signs``         A half turn whose errors wrap to both signs
@@ -969,15 +1110,16 @@ Test                                What it checks
                                     of that pilot erased, none rotated
 ``test_early_change_other_output``  -110° jumps on both polarizations at offset 23 of intervals 40,
                                     80 and 125. Output 1 confirms from pilot 40 (125) one pilot
-                                    before output 0, and output 0 from pilot 80 two before output 1:
-                                    intervals 39 and 40, 79 to 81, 124 and 125 are erased on both
-                                    outputs, none rotated
+                                    before output 0, a split with a mean of about 40°, and output 0
+                                    from pilot 80 two before output 1: intervals 40, 79 to 81 and
+                                    125 are erased on both outputs, none rotated
 ``test_late_change_other_output``   -110° jumps on both polarizations at offset 20 of interval 39
                                     and at training symbol 56, with output 1's pilot 40 or 0 read
-                                    at -7°: output 1 confirms one pilot after output 0, intervals 39
-                                    and 40 (or interval 0) are erased on both outputs, none rotated.
-                                    Changes at pilot 125 on output 0 and at the next pilot 0 on
-                                    output 1 erase intervals 124 and 125 on both
+                                    at -7°: output 1 confirms one pilot after output 0, a split with
+                                    a mean of about 48°, so interval 39 (and no interval at pilot 0)
+                                    is erased on both outputs, none rotated. Changes at pilot 125 on
+                                    output 0 and at the next pilot 0 on output 1 erase intervals 124
+                                    and 125 on both
 ``test_phase_jump``                 A 100 degree carrier jump
 ``test_one_way_jump_near_edge``     One-way jumps of -30° at offset 1 of interval 69 and +45° at
                                     offset 6 of interval 26, flagged from three symbols after the
@@ -999,6 +1141,11 @@ Test                                What it checks
                                     at offset 1 of interval 70 and on one input in interval 100:
                                     each interval erased on both outputs, and a flagged slip in
                                     interval 40 costs its own symbol only
+``test_differential_jump_late_``    Differential frames with jumps of ±50°, ±60°, ±135° and -150°
+``flags``                           whose step flags start one or two symbols late, +60° in interval
+                                    125 and +90° beside unrelated step flags: each interval erased on
+                                    both outputs, no wrong difference kept. Estimator slips of +1
+                                    and -1 with their flags cost their own symbol only
 ``test_noise_keeps_lock``           Pilot errors at a rate of 1/12 without loss of lock
 ``test_burst_loses_lock``           A burst of wrong pilots, and the frame completed with erasures
 ``test_warm_lock``                  Warm lock on one strong word
@@ -1020,7 +1167,18 @@ Test                                What it checks
                                     next frame, read 25° to 40° toward the slip on both outputs
                                     and confirmed by the next pilot or the training word: only the
                                     interval after the pilot erased. A turn on pilot 90 read at 35°
-                                    and 50° erases intervals 89 and 90
+                                    and 50° erases interval 90
+``test_split_pilot``                Quarter turns at pilots 20, 40, 61 and 80 read on opposite sides
+                                    of 45° by the two outputs, with means of 42.5°, 50°, 45° (a sum
+                                    of 256) and 44.6° (254): intervals 20, 39, 60 and 80 erased. A
+                                    turn at offset 8 of interval 99 whose pilot 100 reads back to
+                                    40° on one output: interval 99 erased, none rotated
+``test_split_pilot_frame_``         Splits decided by the training word: at pilot 125 with no pilot
+``end``                             pending on one output (old and new), at pilot 123 with both
+                                    pending, and at pilot 122 with the early output confirmed at
+                                    pilot 125. One interval erased each
+``test_half_turn_at_pilot``         180° jumps on pilots, read at the same or at different
+                                    offsets: both intervals around each pilot erased, none rotated
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots,
                                     and the other output loses the same intervals
 ``test_polarization_step_other_``   A 45° step at offset 16 of interval 60, with output 0 right at
@@ -1043,10 +1201,14 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 56 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 61 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
-the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset. The full
-build ends with 55 passed, the same known failure and ``test_doubt_flags``, whose stream ends before
-interval 125 of its frame leaves the longer delay line.
+the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset.
+``test_split_pilot``, ``test_split_pilot_frame_end``, ``test_quarter_turn_at_pilot`` and the two tests
+of changes on the other output fail on the chain and marking without the split rule, and
+``test_late_one_way_jump`` and ``test_differential_jump_late_flags`` fail without carried flags and
+without the turn. The full build ends with the same known failure and ``test_doubt_flags``, whose
+stream of 2.2 frames ends before interval 125 of the checked frame leaves the longer delay line of the
+full build.

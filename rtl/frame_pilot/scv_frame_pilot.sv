@@ -223,6 +223,7 @@ module scv_frame_pilot
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_confirm;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0] slot_strong;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][3:0][1:0] slot_lean;
+  logic [SLOTS_PER_BLOCK-1:0][3:0][3:0][1:0] slot_pair;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] slot_mixed;
   logic [SLOTS_PER_BLOCK-1:0] slot_valid;
   logic [SLOTS_PER_BLOCK-1:0][POS_W-1:0] slot_index;
@@ -248,6 +249,7 @@ module scv_frame_pilot
       .out_confirm(slot_confirm),
       .out_strong(slot_strong),
       .out_lean(slot_lean),
+      .out_pair(slot_pair),
       .out_mixed(slot_mixed),
       .out_slot_valid(slot_valid),
       .out_index(slot_index)
@@ -313,6 +315,7 @@ module scv_frame_pilot
       .slot_confirm(slot_confirm),
       .slot_strong(slot_strong),
       .slot_lean(slot_lean),
+      .slot_pair(slot_pair),
       .realign(realign),
       .realign_delta(realign_delta),
       .realign_swap(realign_swap),
@@ -347,7 +350,10 @@ module scv_frame_pilot
   logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_excursion_first;
   logic [SLOTS-1:0][POLS-1:0] table_step;
   logic [SLOTS-1:0][POLS-1:0] table_step_pilot;
+  logic [SLOTS-1:0][POLS-1:0] table_late;
+  logic [SLOTS-1:0][POLS-1:0] table_beyond;
   logic [SLOTS-1:0][POLS-1:0] table_moved;
+  logic [SLOTS-1:0][POLS-1:0][1:0] table_turn;
 
   scv_frame_doubt #(
       .LANES(LANES)
@@ -361,6 +367,7 @@ module scv_frame_pilot
       .in_excursion(excursion_0),
       .in_step(step_0),
       .in_phase(phase_0),
+      .reach(reach),
       .table_doubt(table_doubt),
       .table_first(table_first),
       .table_last(table_last),
@@ -368,7 +375,10 @@ module scv_frame_pilot
       .table_excursion_first(table_excursion_first),
       .table_step(table_step),
       .table_step_pilot(table_step_pilot),
-      .table_moved(table_moved)
+      .table_late(table_late),
+      .table_beyond(table_beyond),
+      .table_moved(table_moved),
+      .table_turn(table_turn)
   );
 
   // Pilots that read far from every quarter turn, per slot and output polarization. The write waits
@@ -525,7 +535,10 @@ module scv_frame_pilot
       .table_excursion_first(table_excursion_first),
       .table_step(table_step),
       .table_step_pilot(table_step_pilot),
+      .table_late(table_late),
+      .table_beyond(table_beyond),
       .table_moved(table_moved),
+      .table_turn(table_turn),
       .table_mixed(table_mixed),
       .out_valid(out.valid),
       .out_tag(out.tag),

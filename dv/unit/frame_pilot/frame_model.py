@@ -28,8 +28,11 @@ STRONG_LIMIT = 192
 LEAN_LIMIT = 64
 DOUBT_GUARD = 2
 EXCURSION_SPAN = 8
+LEAN_BACK = 9
+LEAN_RUN = 4
 MOVED_LIMIT = 72
 MIXED_LIMIT = 96
+SPLIT_LIMIT = 256
 WINDOW = 4
 CHAIN_STAGE = 11
 SLOTS = 64
@@ -152,6 +155,8 @@ class FrameModel:
     def __init__(self, lanes, bpsk=False, miss_limit=3, diff=False, cpe_n=4):
         self.lanes = lanes
         self.reach = EXCURSION_SPAN + max(cpe_n, 4)
+        # the lean rule's flags follow a jump by less than the estimate it compares with, N and its longest run
+        self.lean_reach = LEAN_BACK + max(cpe_n, 4) + LEAN_RUN - 1
         self.bpsk = bpsk
         self.diff = diff
         self.frame_diff = False
@@ -173,16 +178,23 @@ class FrameModel:
         self.offsets = [[0, 0] for _ in range(SLOTS)]
         # doubt entries per input polarization: flagged, first and last flagged offset
         self.doubt = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
-        # excursion entries per input polarization: flagged and first flagged offset. Slot 63 also takes
-        # the first 32 symbols of the training word, the interval after pilot 126.
-        self.excursion = [[[False, 0], [False, 0]] for _ in range(SLOTS)]
+        # excursion entries per input polarization: flagged, first and last flagged offset. Slot 63 also
+        # takes the first 32 symbols of the training word, the interval after pilot 126.
+        self.excursion = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
         # step entries per input polarization: a step flag in the interval, and one on its pilot
         self.step = [[[False, False], [False, False]] for _ in range(SLOTS)]
         # per input polarization, whether the estimate moved between the grid points around an interval
         self.moved = [[False, False] for _ in range(SLOTS)]
+        # per input polarization, the quarter turns the phase field took between the grid points that bound
+        # an interval, 0 unless the change lies within MOVED_LIMIT of a quarter-turn multiple
+        self.turn = [[0, 0] for _ in range(SLOTS)]
         self.grid_phase = [[0, 0], [0, 0]]
         # per output polarization, whether the pilot reads far from every quarter turn
         self.mixed = [[False, False] for _ in range(SLOTS)]
+        # per slot, whether the two outputs' errors of the pilot, each against its correction when taken,
+        # sum to 45 degrees or more up, and down
+        self.pair = [[False, False] for _ in range(SLOTS)]
+        self.taken = [None, None]
         self.fades = 0
         # slips confirmed, and leaning pilots before them, in the pilot or word step being taken
         self.confirmed = []
@@ -249,17 +261,50 @@ class FrameModel:
         if chain.before is not None and leans(chain.before[1], m):
             self.leaning.append((p, first, m, (chain.before[0] + 1) % SLOTS))
 
+    def split(self, q, first, m):
+        """Output q confirmed quarter turn m from pilot `first` and the other output's correction changed by
+        the same m at the pilot before it, which reads h = 0 on q and h = m on the other. The mean of both
+        outputs' errors of that pilot toward m decides: from 45 degrees q takes the new correction from that
+        pilot on, below it the other output keeps its old correction there and the pilot agrees. Returns
+        whether the pilot was taken as old."""
+        if self.bpsk or m not in (1, 3):
+            return False
+        other = 1 - q
+        before, at, after = (first - 1) % SLOTS, first % SLOTS, (first + 1) % SLOTS
+        if ((self.table[at][other][0] - self.table[before][other][0]) % 4 != m
+                or self.offsets[at][q] != 0 or self.offsets[at][other] != m):
+            return False
+        if self.pair[at][0 if m == 1 else 1]:
+            self.table[at][q][0] = self.table[after][q][0]
+            return False
+        self.table[at][other][0] = self.table[before][other][0]
+        self.table[at][other][1] = 0
+        self.table[at][other][3] = 0
+        return True
+
     def mark_leaning(self):
-        """After both polarizations took the same pilot or training word, a leaning pilot disagrees, unless
-        both confirmed the same quarter turn from the same pilot and the pilot before reads offset 0 on both."""
+        """After both polarizations took the same pilot or training word, outputs that split on the pilot
+        before a window are resolved, and a leaning pilot disagrees, unless both confirmed the same quarter
+        turn from the same pilot and the pilot before reads offset 0 on both, or the pilot was taken as old
+        in a split."""
+        old = {(q, first % SLOTS) for q, first, m in self.confirmed if self.split(q, first, m)}
         for p, first, m, slot in self.leaning:
             joint = (self.quarter(m) and (1 - p, first, m) in self.confirmed
                      and all(self.offsets[first % SLOTS][q] == 0 for q in range(2)))
-            if not joint:
+            if not joint and (p, slot) not in old:
                 self.table[slot][p][1] = 1
                 self.table[slot][p][3] = 0
         self.confirmed = []
         self.leaning = []
+
+    def note_pair(self, slot):
+        """Both outputs took the pilot of a slot: the sum of their errors against 45 degrees each way."""
+        if None in self.taken:
+            self.pair[slot] = [False, False]
+        else:
+            total = sum(self.taken)
+            self.pair[slot] = [total >= SPLIT_LIMIT, total <= -SPLIT_LIMIT]
+        self.taken = [None, None]
 
     def decided(self, p, pilot, errors):
         """Pilot decided in its final correction, the candidate before a later window."""
@@ -302,6 +347,7 @@ class FrameModel:
         chain = self.chains[p]
         slot = (pilot + 1) % SLOTS
         c = chain.correction
+        self.taken[p] = errors[c] if judged else None
         if not judged:
             self.table[slot][p] = [c, 1, chain.marked(), 0]
             self.offsets[slot][p] = 0
@@ -441,6 +487,7 @@ class FrameModel:
                 for p in range(2):
                     h0, errors = block["pilots"][j][p] if judged else (0, None)
                     self.step_pilot(p, pilot, judged, h0, errors, excused)
+                self.note_pair((pilot + 1) % SLOTS)
                 self.mark_leaning()
             # the fade hold ends once a step, after its slots are written
             for chain in self.chains:
@@ -508,9 +555,9 @@ class FrameModel:
                         self.step[slot][r][0] = True
                 entry = self.excursion[slot][r]
                 if opened or not entry[0]:
-                    entry = [False, 0]
-                if excursion[r] and not entry[0]:
-                    entry = [True, excursion[r][0]]
+                    entry = [False, 0, 0]
+                if excursion[r]:
+                    entry = [True, entry[1] if entry[0] else excursion[r][0], excursion[r][-1]]
                 self.excursion[slot][r] = entry
         # the estimate's movement across every interval whose closing grid point is in this block
         for j in range(self.lanes):
@@ -523,6 +570,10 @@ class FrameModel:
                 target = index_slot(index) - 1 if index >= TRAIN_LEN + SPACING else (PILOTS % SLOTS if index == 0 else None)
                 if target is not None:
                     self.moved[target][r] = off_quarter(phase - older, MOVED_LIMIT)
+                if index >= TRAIN_LEN or index == 0:
+                    change = phase - newer
+                    turn = 0 if off_quarter(change, MOVED_LIMIT) else round(signed(change, 10) / 256) % 4
+                    self.turn[(index_slot(index) - 1) % SLOTS if index else PILOTS % SLOTS][r] = turn
                 self.grid_phase[r] = [newer, phase]
 
     def write_mixed(self, block, realign):
@@ -546,19 +597,40 @@ class FrameModel:
         return ((before and self.step[slot % SLOTS][source][0])
                 or (on_pilot and self.step[(slot + 1) % SLOTS][source][1]))
 
+    def turned(self, slot, pol):
+        """Whether the phase field of an output polarization's input turned across the interval of a slot by
+        the quarter turns that the change of correction at the next pilot takes back. The demapper turns
+        by phase + 256 c, which an estimator slip leaves where it was."""
+        m = (self.table[(slot + 1) % SLOTS][pol][0] - self.table[slot % SLOTS][pol][0]) % 4
+        return (self.turn[slot % SLOTS][pol ^ self.frame_swap] + m) % 4 == 0
+
     def unexplained(self, slot, pol, before=True, on_pilot=True):
-        """A change of correction at the pilot after a slot that no step flag of that output explains."""
-        return self.changes(slot, pol) and not self.step_between(slot, pol, before, on_pilot)
+        """A change of correction at the pilot after a slot that no estimator slip of that output explains:
+        a step flag and the phase field's turn must both be there."""
+        return self.changes(slot, pol) and not (self.step_between(slot, pol, before, on_pilot)
+                                                and self.turned(slot, pol))
+
+    def carried(self, slot, source):
+        """Flags of the interval of a slot that a one-way jump late in the interval before left there: the
+        estimate moved for good across the interval, the interval before holds a flag within the excursion
+        reach of its end, and no flag of this interval lies as far past that end as a jump's flags reach."""
+        before = self.doubt[(slot - 1) % SLOTS][source]
+        own = self.doubt[slot % SLOTS][source]
+        excursion = self.excursion[slot % SLOTS][source]
+        return (self.moved[slot % SLOTS][source] and before[0] and SPACING - before[2] < self.reach
+                and (not excursion[0] or excursion[2] + 1 < self.reach)
+                and (not own[0] or own[2] + 1 < self.lean_reach))
 
     def first_joint(self, slot):
-        """A slot's pilot disagrees on an output, both outputs change their correction at it by the same
-        quarter turn m and keep it at the next pilot, and the pilot's hard offset is 0 or m on both."""
+        """A slot's pilot disagrees on an output, both outputs change their correction at it by the same m and
+        keep it at the next pilot, m is a quarter turn of the modulation and the pilot's hard offset is 0 or m on
+        both."""
         entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
         at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
         next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
-        between = all(self.offsets[slot % SLOTS][q] in (0, at[0]) for q in range(2))
-        return (any(entries[1][q][1] for q in range(2)) and at[0] == at[1] and self.quarter(at[0]) and between
-                and next_ == [0, 0])
+        offsets = self.offsets[slot % SLOTS]
+        between = self.quarter(at[0]) and all(offsets[q] in (0, at[0]) for q in range(2))
+        return any(entries[1][q][1] for q in range(2)) and at[0] == at[1] and between and next_ == [0, 0]
 
     def mark(self, block):
         """Output side for one block leaving the delay line."""
@@ -612,17 +684,21 @@ class FrameModel:
                 # a doubt flag of one output erases the interval on both where the other output supports
                 # it, with a mixed pilot after it or a flag in the next interval
                 interval = (index - TRAIN_LEN) // SPACING
-                flagged = [self.doubt[slot][q ^ self.frame_swap][0] for q in range(2)]
+                opening = TRAIN_LEN <= index < TRAIN_LEN + SPACING
+                # flags that a one-way jump late in the interval before ran on across the pilot erase
+                # nothing here, neither whole, nor by span, nor with the other output's support
+                carried = [not opening and self.carried(slot, q ^ self.frame_swap) for q in range(2)]
+                flagged = [self.doubt[slot][q ^ self.frame_swap][0] and not carried[q] for q in range(2)]
                 support = [(interval + 1 < PILOTS and (self.mixed[(slot + 1) % SLOTS][q]
                                                        or self.doubt[(slot + 1) % SLOTS][q ^ self.frame_swap][0]))
                            or (interval + 2 < PILOTS and self.mixed[(slot + 2) % SLOTS][q]) for q in range(2)]
                 mixed_step = not last_interval and ((flagged[0] and support[1]) or (flagged[1] and support[0]))
                 if role == "payload" and self.frame_diff:
-                    erased = erased or suspect or block["doubt"][source, j] or block["excursion"][source, j]
-                    # a change of correction that no step flag explains is a carrier jump, whose difference
-                    # is wrong somewhere in the interval. Pilot 0 has the training word before it and the
-                    # word itself no step entry, so each is explained from its other side only.
-                    opening = TRAIN_LEN <= index < TRAIN_LEN + SPACING
+                    flag_here = block["doubt"][source, j] or block["excursion"][source, j]
+                    erased = erased or suspect or (flag_here and not carried[p])
+                    # a change of correction that no estimator slip explains is a carrier jump, whose
+                    # difference is wrong somewhere in the interval. Pilot 0 has the training word before it
+                    # and the word itself no step entry, so each is explained from its other side only.
                     if last_interval:
                         changed = (any(self.unexplained(slot, q, on_pilot=False) for q in range(2))
                                    or any(self.unexplained(slot - 1, q) and self.unexplained(0, 1 - q, before=False)
@@ -642,17 +718,16 @@ class FrameModel:
                     erased = erased or disagree or suspect or changed
                     flagged, first, last = self.doubt[slot][p ^ self.frame_swap]
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
-                    opening = TRAIN_LEN <= index < TRAIN_LEN + SPACING
                     before = not opening and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]
                     beyond = self.doubt[(slot + 1) % SLOTS][p ^ self.frame_swap][0]
-                    erased = erased or (flagged and in_span)
+                    erased = erased or (flagged and in_span and not carried[p])
                     erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
                     erased = erased or (opening and bool(self.table[0][p][1]))
                     # an excursion flag erases its interval, and the interval before when it comes within the
                     # estimator's reach of the interval's start, or anywhere in the training word after interval 125
-                    next_flagged, next_first = self.excursion[(slot + 1) % SLOTS][source]
+                    next_flagged, next_first, _ = self.excursion[(slot + 1) % SLOTS][source]
                     moved = self.moved[(slot + 1) % SLOTS][source] and not last_interval
-                    erased = erased or self.excursion[slot][source][0]
+                    erased = erased or (self.excursion[slot][source][0] and not carried[p])
                     erased = erased or (next_flagged and (next_first < self.reach or last_interval) and not moved)
                     erased = erased or mixed_step
                 out["erased"][p, j] = bool(erased)
