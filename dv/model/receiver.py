@@ -37,11 +37,13 @@ EXCURSION_N = 4
 LEVEL_LANES, LEVEL_CAP, LEVEL_SYMBOLS = 8, 127, 1024
 EXCURSION_CEILING = 224
 # Lean rule: residuals of a leaf against the estimate LEAN_BACK symbols earlier, in units of 512 a period, summed
-# over both polarizations and over runs of 1 to LEAN_RUN symbols. A sum past LEAN_FOLD counts on the other branch,
+# over both polarizations (Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides) and
+# over runs of 1 to LEAN_RUN symbols. A sum past LEAN_FOLD counts on the other branch,
 # each term is clamped to LEAN_CLAMP, and a run within LEAN_ECHO symbols after a source of the other sign is its
 # echo. Each run length has its limit from the sum of both levels: slope, offset and floor.
 LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 464, 400, 20
-LEAN_LIMITS = {1: (48, 0, 192), 2: (58, 0, 320), 3: (118, 576, 448), 4: (143, 695, 576)}
+LEAN_MOVE = 144
+LEAN_LIMITS = {1: (48, 0, 192), 2: (58, 0, 384), 3: (118, 576, 576), 4: (143, 695, 768)}
 LEAN_CEILING = 1536
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
@@ -316,16 +318,18 @@ def paced_levels(values, usable, lanes, delay=0):
 def lean_flags(residual, usable, lanes):
     """Lean flags over the residual streams of both polarizations (2, symbols), one flag for both outputs.
 
-    The two residuals add with Y taken to the period multiple nearest X. A run of usable sums rises when its sum,
-    with values past -LEAN_FOLD taken on the other branch and each clamped, reaches its limit, and falls likewise.
+    The two residuals add, with Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides.
+    A run of usable sums rises when its sum, with values past -LEAN_FOLD taken on the other branch and each
+    clamped, reaches its limit, and falls likewise.
     A run that goes one way only and holds no value past either fold is a source, marked at its last symbol,
     and a rise that starts within LEAN_ECHO symbols after a falling source (or the reverse) is its echo and does
     not count. A symbol is flagged when it leans the way of a counted run that covers it.
     """
     rho = np.where(usable, residual, 0).astype(np.int64)
     both = usable[0] & usable[1]
-    delta = rho[0] - rho[1]
-    total = rho[0] + rho[1] + np.where(delta > 256, 512, np.where(delta < -256, -512, 0))
+    move = np.where((rho[0] >= LEAN_MOVE) & (rho[1] <= -LEAN_MOVE), 512,
+                    np.where((rho[0] <= -LEAN_MOVE) & (rho[1] >= LEAN_MOVE), -512, 0))
+    total = rho[0] + rho[1] + move
     level = sum(paced_levels(np.abs(rho[pol]), usable[pol], lanes, delay=1) for pol in range(2))
     low, high = both & (total <= -LEAN_FOLD), both & (total >= LEAN_FOLD)
     rising = np.clip(np.where(low, total + 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
