@@ -46,8 +46,9 @@ class Point:
     decided: bool = False
     suspect: bool = False
     weak: bool = False
-    # hard offset against the correction in force when the point was taken, as its slot keeps it
+    # hard offset and signed error against the correction in force when the point was taken, as its slot keeps it
     taken: int = 0
+    read: float = 0.0
     # leans toward the slip confirmed from the next pilot
     leans: bool = False
     # first pilot of a confirmed quarter-turn window that was not strong against the old correction
@@ -108,7 +109,7 @@ class PilotRules:
         error = float(wrap(angle - self.correction * QUARTER))
         excused = low_power or (self.excuse_next and not training)
         point = Point(error, self._offset(error), training, self.correction, excused=excused)
-        point.taken = point.offset
+        point.taken, point.read = point.offset, error
         self.points.append(point)
         if low_power or not training:
             self.excuse_next = low_power
@@ -306,6 +307,7 @@ def run_pair(angles, modulation="qpsk", frame_points=None, cross_polarization=Tr
         rules.finish()
     if leaning:
         _keep_old_pilots(pair)
+        _resolve_splits(pair)
     return pair
 
 
@@ -320,6 +322,32 @@ def _keep_old_pilots(pair):
             continue
         for point in before:
             point.leans = False
+
+
+def _resolve_splits(pair):
+    """Quarter turns in QPSK that one output confirms from pilot j and the other from pilot j + 1 (the training
+    word counts as pilot 126), with pilot j read at offset m on the early output and 0 on the late one. The mean of
+    both reads of pilot j toward m decides: below 45 degrees pilot j is old on both, from 45 degrees new on both."""
+    if pair[0].bpsk:
+        return
+    for late, early in ((pair[0], pair[1]), (pair[1], pair[0])):
+        early_slips = {(first, slip) for first, _, slip in early.slips}
+        for first, _, slip in late.slips:
+            j = first - 1
+            if slip not in (1, 3) or j < 0 or (j, slip) not in early_slips:
+                continue
+            late_point, early_point = late.points[j], early.points[j]
+            if late_point.training or early_point.training or late_point.taken != 0 or early_point.taken != slip:
+                continue
+            toward = (late_point.read + early_point.read) * (1 if slip == 1 else -1)
+            if toward >= QUARTER:
+                late_point.correction = (late_point.correction + slip) % 4
+                late_point.offset = (late_point.taken - slip) % 4
+            else:
+                early_point.correction = (early_point.correction - slip) % 4
+                early_point.offset = 0
+                early_point.disagrees = early_point.unvouched = False
+                late_point.leans = False
 
 
 def _intervals(erased):
@@ -470,14 +498,39 @@ def _self_test():
         assert _intervals(run(angles).erased()) == [39]
 
     # Both outputs confirm the same quarter turn from pilot 40 with pilot 39 read 30 degrees toward it and no
-    # offset on either, so pilot 39 is taken as old on both. With Y's pilot 39 read 50 degrees (an offset), or
-    # with a half turn, X's pilot 39 leans.
-    for y_degrees, slip, leans in ((30, 1, False), (-10, 1, False), (50, 1, True), (30, 2, True)):
+    # offset on either, so pilot 39 is taken as old on both. With Y's pilot 39 read 50 degrees the outputs split
+    # on it with a mean of 40 degrees, which keeps it old too. With a half turn X's pilot 39 leans.
+    for y_degrees, slip, leans in ((30, 1, False), (-10, 1, False), (50, 1, False), (30, 2, True)):
         angles = np.zeros((2, 60))
         angles[:, 40:] = slip * QUARTER
         angles[:, 39] = np.radians((30, y_degrees))
         pair = run_pair(angles, leaning=True)
         assert pair[0].slips == [(40, 43, slip)] and pair[0].points[39].leans == leans, (y_degrees, slip)
+
+    # A quarter turn at pilot 20 read 35 degrees on X and 50 on Y: Y confirms from pilot 20 and X from pilot 21.
+    # The mean of 42.5 degrees keeps pilot 20 old on both, so Y's slot 20 goes back to the old correction and
+    # agrees, and X's pilot 20 does not lean. Read 40 and 60, the mean of 50 degrees makes it new on both. The
+    # same holds at the frame end, where the training word decides X and stands for pilot 21.
+    frame_points = 12
+    for degrees, new in (((35, 50), False), ((40, 60), True), ((-35, -50), False), ((-40, -60), True)):
+        slip = 1 if degrees[0] > 0 else 3
+        for j, frame_points in ((20, None), (11, 12)):
+            angles = np.zeros((2, 40))
+            angles[:, j + 1:] = slip * QUARTER
+            angles[:, j] = np.radians(degrees)
+            pair = run_pair(angles, frame_points=frame_points, leaning=True)
+            assert pair[1].slips[0][::2] == (j, slip) and pair[0].slips[0][::2] == (j + 1, slip), (degrees, j)
+            corrections = [rules.points[j].correction for rules in pair]
+            assert corrections == [slip if new else 0] * 2, (degrees, j, corrections)
+            assert (new or not pair[0].points[j].leans) and not pair[1].points[j].disagrees, (degrees, j)
+            assert new or not pair[1].points[j].unvouched, (degrees, j)
+
+    # no split for a half turn
+    angles = np.zeros((2, 40))
+    angles[:, 21:] = np.pi
+    angles[:, 20] = np.radians((30, 150))
+    pair = run_pair(angles, leaning=True)
+    assert [rules.points[20].correction for rules in pair] == [0, 2]
 
     # a slip taken at the training word with no window open checks the last pilot of the frame
     frame_points = 12

@@ -669,6 +669,9 @@ class ReceiverModel:
         rules = [runs.rules(pol) for pol in range(2)]
         self.log["pilot_rules"] = rules
         erase = ERASURE_RULES[cfg.erasure]
+        # A split pilot moves one slot's correction, so the specified sets rotate by their own run of the rules
+        specified = getattr(erase, "func", erase) is specified_erasure
+        applied_rules = [runs.rules(pol, **SPECIFIED_OPTIONS) for pol in range(2)] if specified else rules
 
         out = []
         for index, body in enumerate(bodies):
@@ -683,7 +686,7 @@ class ReceiverModel:
             reasons = [{}, {}]
             for pol in range(2):
                 judge = rules[pol]
-                applied = np.array([judge.points[k].correction for k in interval])
+                applied = np.array([applied_rules[pol].points[k].correction for k in interval])
                 payload = body[pol, frame.PAYLOAD_POSITIONS] * np.exp(-1j * np.pi / 2 * applied)
                 noise = max(np.mean(np.abs(payload - _hard(payload, cfg.modulation)) ** 2), 1e-6)
                 if cfg.modulation == "qpsk":
@@ -693,15 +696,15 @@ class ReceiverModel:
                 else:
                     llrs[pol, :, 0] = 4 * payload.real / noise
                     labels[pol] = 2 * (payload.real < 0)
-                traced = {"trace": reasons[pol]} if getattr(erase, "func", erase) is specified_erasure else {}
+                traced = {"trace": reasons[pol]} if specified else {}
                 erased[pol] = erase(ErasureInputs(judge, index * points, body_measures[pol], body_sat[pol], cfg.cpe_n,
                                                   functools.partial(runs.rules, pol), body_measures[1 - pol],
                                                   functools.partial(runs.rules, 1 - pol)), **traced)
             llrs[erased] = 0
             # corrections of the training word, the 126 pilots, the next word and the next frame's pilot 0
             reach = range(index * points, index * points + points + 2)
-            corrections = np.array([[rules[pol].points[min(k, len(rules[pol].points) - 1)].correction for k in reach]
-                                    for pol in range(2)])
+            corrections = np.array([[applied_rules[pol].points[min(k, len(applied_rules[pol].points) - 1)].correction
+                                     for k in reach] for pol in range(2)])
             out.append({"labels": labels, "llr": llrs, "erased": erased,
                         "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
                         "doubt_measures": body_measures[:, :, :frame.FRAME_LEN], "reasons": reasons,
@@ -724,8 +727,8 @@ class PilotRuns:
     """Pilot rules of both output polarizations over one run, kept for each set of rule options asked for.
 
     The options change only how pilots are classed and when the suspect state starts, never a slip or a loss
-    of lock, so every set applies the same corrections. leaning marks the pilot before a confirmed slip as
-    disagreeing when its error leans toward the slip.
+    of lock. leaning marks the pilot before a confirmed slip as disagreeing when its error leans toward the slip,
+    and resolves a pilot that the two outputs split on, which can move the correction of that pilot's slot.
     """
 
     def __init__(self, angles, modulation, frame_points):
@@ -809,6 +812,9 @@ def integrity_erasure(inputs):
             | _span(flags)[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS])
 
 
+# Pilot rules under which the frame unit's specified erasure runs
+SPECIFIED_OPTIONS = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+
 # Rows of the phase estimator's measures: step, movement and excursion limit in periods, the unwrapped phase in
 # radians and the lean flag. Measures built by hand may stop after the limit.
 PHASE_ROW, LEAN_ROW = 3, 4
@@ -816,6 +822,9 @@ PHASE_ROW, LEAN_ROW = 3, 4
 # estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself.
 MIXED_LIMIT = 96 / 1024 * 2 * np.pi
 MOVED_LIMIT = 72 / 1024 * 2 * np.pi
+# An estimate that moved is taken as a returning excursion when pilot k stands apart from pilot k + 1 by
+# RETURN_LIMIT or more against the movement.
+RETURN_LIMIT = 51 / 1024 * 2 * np.pi
 
 
 def excursion_flags(measures):
@@ -830,21 +839,30 @@ def step_flags(measures, n, lean=True):
     return step
 
 
+def _signed_fold(angle):
+    """Angle in radians from the nearest quarter turn, signed."""
+    return np.mod(np.asarray(angle) + np.pi / 4, np.pi / 2) - np.pi / 4
+
+
 def _fold(angle):
     """Distance in radians from the nearest quarter turn."""
-    return np.abs(np.mod(np.asarray(angle) + np.pi / 4, np.pi / 2) - np.pi / 4)
+    return np.abs(_signed_fold(angle))
 
 
 def _moved(measures):
-    """Intervals over which the estimate moved: the phase at the grid point that closes interval k (pilot k + 1,
-    or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included."""
+    """Intervals over which the estimate moved one way: the phase at the grid point that closes interval k (pilot
+    k + 1, or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included,
+    unless the grid point just before it (pilot k) stands apart from it against the movement."""
     moved = np.zeros(frame.PILOTS, dtype=bool)
     if len(measures) <= PHASE_ROW:
         return moved
     phase = measures[PHASE_ROW]
     closing = frame.TRAIN_LEN + frame.PILOT_SPACING * (np.arange(frame.PILOTS) + 1)
-    known = closing < len(phase)
-    moved[known] = _fold(phase[closing[known]] - phase[closing[known] - 2 * frame.PILOT_SPACING]) >= MOVED_LIMIT
+    known = closing[closing < len(phase)]
+    movement = _signed_fold(phase[known] - phase[known - 2 * frame.PILOT_SPACING])
+    last = _signed_fold(phase[known] - phase[known - frame.PILOT_SPACING])
+    returning = (np.sign(last) == -np.sign(movement)) & (np.abs(last) >= RETURN_LIMIT)
+    moved[:len(known)] = (np.abs(movement) >= MOVED_LIMIT) & ~returning
     return moved
 
 
@@ -856,8 +874,9 @@ def _carry_reach(n):
 
 def _carried(step, excursion, moved_bits, n):
     """Slots whose flags a one-way jump late in the interval before left past the pilot between them: the estimate
-    moved for good across the interval, the interval before has its last flag within the excursion reach of its
-    end, and the last flags of the slot lie within reach of a jump before its pilot. Slot 0 is never carried."""
+    moved for good across the interval, the interval before has its last flag L within the excursion reach of
+    its end, the slot's first flag lies at offset 0 or 1, and its last flags lie no farther past L than a jump's
+    flags reach past the jump. Slot 0 is never carried."""
     excursion_reach, reach = _carry_reach(n)
     flags, excursions = _by_slot(step | excursion), _by_slot(excursion)
 
@@ -865,10 +884,13 @@ def _carried(step, excursion, moved_bits, n):
         return np.where(slots.any(axis=1), frame.PILOT_SPACING - 1 - np.argmax(slots[:, ::-1], axis=1), -1)
 
     last_flag, last_excursion = last(flags), last(excursions)
+    first_flag = np.where(flags.any(axis=1), np.argmax(flags, axis=1), frame.PILOT_SPACING)
     crossed = flags.any(axis=1) & (frame.PILOT_SPACING - last_flag < excursion_reach)
-    early = flags.any(axis=1) & (last_excursion + 1 < excursion_reach) & (last_flag + 1 < reach)
+    past = frame.PILOT_SPACING - last_flag[:-1]
+    within = ((first_flag[1:] <= 1) & (last_excursion[1:] + past < excursion_reach)
+              & (last_flag[1:] + past < reach))
     carried = np.zeros(frame.PILOTS, dtype=bool)
-    carried[1:] = moved_bits[1:] & crossed[:-1] & early[1:]
+    carried[1:] = moved_bits[1:] & crossed[:-1] & within
     return carried
 
 
@@ -881,7 +903,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     the other output supports it, the excursion reach-back only where the estimate has not moved, and the flags
     of a late jump carried across the next pilot.
     """
-    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    options = SPECIFIED_OPTIONS
     judge = inputs.pilot_rules(**options)
     n = inputs.cpe_n
     step = step_flags(inputs.measures, n, lean)
@@ -1245,7 +1267,7 @@ def _erasure_self_test():
                                              (1, 85, 20, 1, 0.45), (1, 95, 10, 0, 0.5)):
         measures[pol, kind, frame.PILOT_POSITIONS[slot] + position] = value
     measures[0, 1, frame.FRAME_LEN + 20] = 0.45
-    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    options = SPECIFIED_OPTIONS
     suspect = np.array([point.suspect for point in runs.rules(1, **options).points])[frame.PILOTS + 1:]
     suspect_intervals = np.flatnonzero(suspect[1:-1] | suspect[2:])
     assert 104 in suspect_intervals and not np.isin(suspect_intervals, (79, 80, 84, 85, 94, 95)).any()
@@ -1267,31 +1289,32 @@ def _erasure_self_test():
 
 
 def _correction_change_self_test():
-    # -110 degree jumps that the two outputs confirm one pilot apart. In the first case X sees the jump late in
-    # interval 83 from pilot 84, while noise turns Y's pilot 83 by -80 degrees, strong enough to confirm Y from
-    # pilot 83, so Y's interval 83 takes the new correction early. In the mirror X confirms from pilot 83 and
-    # Y's pilot 83 reads -15 degrees, so Y takes it a pilot late. Either way intervals 82 and 83 are erased on
-    # both outputs, where each output's own change erases only one of them. A jump that both see from pilot 84
-    # erases interval 83 alone, and so does a slip on X alone, on both outputs. When X confirms from pilot 83
-    # and Y, whose pilot 84 reads -15 degrees, from pilot 85, the changes on either side of interval 83 erase it
-    # with 82 and 84 on both.
+    # -110 degree jumps that the two outputs confirm one pilot apart split on that pilot, and the mean of both
+    # reads decides it. In the first case X sees the jump from pilot 84, while noise turns Y's pilot 83 by -80
+    # degrees, strong enough to confirm Y from pilot 83. The mean of 40 degrees keeps pilot 83 old on both, so
+    # only interval 83 is erased. In the mirror X reads pilot 83 at -110 and Y at -15, a mean of 62.5 degrees,
+    # so pilot 83 is new on both and only interval 82 is erased. A jump that both see from pilot 84 erases
+    # interval 83 alone, and so does a slip on X alone, on both outputs. When X confirms from pilot 83 and Y,
+    # whose pilot 84 reads -15 degrees, from pilot 85, the changes on either side of interval 83 erase it with
+    # 82 and 84 on both.
     # At the frame edges, Y confirms from pilot 125 through the next training word while X takes the word's hit
-    # as its slip (intervals 124 and 125), a jump in the training word that X confirms from pilot 0 and Y from
-    # pilot 1 erases interval 0 alone, a jump that X takes at the word and Y from the next frame's pilot 0
-    # erases interval 125 alone, and X confirming from pilot 125 with Y from the next pilot 0 erases 124 and 125.
+    # as its slip, which the mean of 40 degrees keeps old (interval 125). A jump in the training word that X
+    # confirms from pilot 0 and Y from pilot 1 is new on both from pilot 0 and erases nothing, a jump that X takes
+    # at the word and Y from the next frame's pilot 0 erases interval 125 alone, and X confirming from pilot 125
+    # with Y from the next pilot 0 erases 124 and 125.
     first = frame.PILOTS + 1
     closing = 2 * first
     measures = np.zeros((3, frame.FRAME_LEN + frame.PILOT_SPACING))
     measures[2] = 7 / 16
     sat = np.zeros(frame.FRAME_LEN, dtype=bool)
-    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
-    cases = (((first + 85, first + 85), {1: (83, -80)}, ((82, 83), (82, 83)), ((83,), (82,))),
-             ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82, 83), (82, 83)), ((82,), (83,))),
+    options = SPECIFIED_OPTIONS
+    cases = (((first + 85, first + 85), {1: (83, -80)}, ((83,), (83,)), ((83,), (83,))),
+             ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82,), (82,)), ((82,), (82,))),
              ((first + 85, first + 85), {}, ((83,), (83,)), ((83,), (83,))),
              ((first + 85, None), {}, ((83,), (83,)), ((83,), ())),
              ((first + 85, first + 85), {0: (83, -80), 1: (84, -15)}, ((82, 83, 84), (82, 83, 84)), ((82,), (84,))),
-             ((closing, closing), {1: (125, -80)}, ((124, 125), (124, 125)), ((125,), (124,))),
-             ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((0,), (0,)), ((), (0,))),
+             ((closing, closing), {1: (125, -80)}, ((125,), (125,)), ((125,), (125,))),
+             ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((), ()), ((), ())),
              ((closing, closing + 1), {}, ((125,), (125,)), ((125,), ())),
              ((closing, closing + 1), {0: (125, -80)}, ((124, 125), (124, 125)), ((124,), ())))
     for jumps, pilot_degrees, expected, own in cases:
@@ -1505,7 +1528,7 @@ def _round_rules_self_test():
 
     first = frame.PILOTS + 1
     sat = np.zeros(frame.FRAME_LEN, dtype=bool)
-    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    options = SPECIFIED_OPTIONS
     offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
 
     def erased(angles, measures, pol):
@@ -1521,10 +1544,13 @@ def _round_rules_self_test():
 
     # A quarter turn on pilot 40 read -50 degrees on both outputs (both confirm from it), or -70 and -60, erases
     # interval 39 alone. Read -35 and -35 or -10, both confirm from pilot 41 and pilot 40 is old, so interval 40
-    # alone is erased. Read -35 and -50, the outputs confirm a pilot apart and both intervals are erased, and so
-    # they are when pilot 40 reads -135 on both, between neither pair of corrections.
+    # alone is erased. Read -35 and -50 or -40 and -49.8, the outputs confirm a pilot apart and the mean lies
+    # below 45 degrees, so pilot 40 is old on both. Read -40 and -50.2, -40 and -60 or -10 and -90, it is new on
+    # both and interval 39 alone is erased. Read -135 on both, between neither pair of corrections, both
+    # intervals are erased.
     cases = (((-50, -50), (39,)), ((-70, -60), (39,)), ((-35, -35), (40,)), ((-35, -10), (40,)),
-             ((-35, -50), (39, 40)), ((-135, -135), (39, 40)))
+             ((-35, -50), (40,)), ((-50, -35), (40,)), ((-40, -49.8), (40,)), ((-40, -50.2), (39,)),
+             ((-40, -60), (39,)), ((-10, -90), (39,)), ((-135, -135), (39, 40)))
     for degrees, expected in cases:
         angles = np.zeros((2, 2 * first + 1))
         angles[:, first + 1 + 40:] = np.radians(-90)
@@ -1585,15 +1611,33 @@ def _round_rules_self_test():
         assert np.array_equal(erased(angles, measures, 0), expected), (turn, row, late_offset)
         assert not erased(angles, measures, 1).any(), (turn, row, late_offset)
 
-    # The run crossed pilot 78 only when the last flag of interval 77 lies less than 12 symbols before it
-    for last, expected in ((21, (77,)), (20, (77, 78))):
+    # The run crossed pilot 78 only when the last flag L of interval 77 lies less than 12 symbols before it, and
+    # the flags of interval 78 continue it from offset 0 or 1 and reach no farther past L than 12 symbols for
+    # an excursion flag
+    for last, flagged, expected in ((21, (0,), (77,)), (20, (0,), (77, 78)), (21, (0, 1), (77, 78)),
+                                    (31, (1, 2), (77,)), (31, (2, 3), (77, 78))):
         measures = quiet()
         start = frame.PILOT_POSITIONS[77]
         measures[0, 1, start + last] = 0.45
-        measures[0, 1, start + 32:start + 32 + 7] = 0.45
+        measures[0, 1, [start + 32 + k for k in flagged]] = 0.45
         measures[0, PHASE_ROW, start + 28:] = np.radians(40)
         angles = np.zeros((2, 2 * first + 1))
-        assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), last
+        assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), \
+            (last, flagged)
+
+    # A +40 degree excursion from offset 26 of interval 50 to offset 2 of interval 51 on a carrier that walks 28
+    # degrees between pilots 50 and 52 leaves pilot 51 standing 24 degrees back from pilot 52, so interval 51 has
+    # not moved and an excursion flag at offset 2 of interval 51 reaches back to interval 50. With pilot 51
+    # between the two, interval 51 has moved.
+    for middle, expected in ((52, (50, 51)), (14, (51,))):
+        measures = quiet()
+        start = frame.PILOT_POSITIONS[50]
+        measures[0, PHASE_ROW, start + 26:start + 35] = np.radians(middle)
+        measures[0, PHASE_ROW, start + 35:] = np.radians(28)
+        measures[0, 1, start + 34] = 0.45
+        assert _moved(measures[0])[51] == (middle == 14)
+        angles = np.zeros((2, 2 * first + 1))
+        assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), middle
 
 
 def test_receiver():
