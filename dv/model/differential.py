@@ -80,10 +80,12 @@ def unexplained_changes(result):
 
     A change that erases interval k in the absolute mode (either output at pilot k + 1, or one output at pilot k
     and the other at pilot k + 2) erases it here unless the changing output has a step flag in the interval
-    before its pilot or on the pilot itself, and its estimate moved from the grid symbol before the pilot to
-    the pilot by the quarter turns that the change takes back. A change at pilot 0 takes only a flag on pilot
-    0, and one at the next training word (pilot 126) only a flag in interval 125. The grid symbol before pilot
-    0 is training symbol 32, and the training word's own is its symbol 0.
+    before its pilot or on the pilot itself, its estimate moved from the grid symbol before the pilot to the
+    pilot by the quarter turns that the change takes back, and the other output's estimate stayed on a quarter
+    turn over the same span. A change at pilot 0 takes only a flag on pilot 0, and one at the next training word
+    (pilot 126) only a flag in interval 125. The grid symbol before pilot 0 is training symbol 32, and the
+    training word's own is its symbol 0. Interval k is also erased when pilot k + 1 disagrees on an output whose
+    correction changes at pilot k + 2 unexplained.
     """
     import receiver
 
@@ -91,6 +93,8 @@ def unexplained_changes(result):
     change = corrections[:, 1:] != corrections[:, :-1]
     turns = np.mod(corrections[:, 1:] - corrections[:, :-1], 4)
     explained = np.zeros_like(change)
+    grid = result["grid_phase"]
+    moved = grid[:, 2:] - grid[:, 1:-1]
     for pol in range(2):
         step = receiver.step_flags(result["doubt_measures"][pol], result["cpe_n"])
         slots = step[frame.TRAIN_LEN:frame.FRAME_LEN].reshape(frame.PILOTS, frame.PILOT_SPACING)
@@ -99,26 +103,35 @@ def unexplained_changes(result):
         explained[pol, frame.PILOTS] = slots[-1].any()
 
         # the change at the next frame's pilot 0 has no phase here and stays unexplained
-        grid = result["grid_phase"][pol]
-        moved = grid[2:] - grid[1:-1]
-        expected = np.array([SLIP_TURNS.get(turn, 0) * QUARTER for turn in turns[pol, :len(moved)]])
-        slip_like = np.abs(np.angle(np.exp(1j * (moved - expected)))) < receiver.MOVED_LIMIT
-        explained[pol, :len(moved)] &= slip_like
+        expected = np.array([SLIP_TURNS.get(turn, 0) * QUARTER for turn in turns[pol, :moved.shape[1]]])
+        slip_like = np.abs(np.angle(np.exp(1j * (moved[pol] - expected)))) <= receiver.MOVED_LIMIT
+        still = receiver._fold(moved[1 - pol]) < receiver.MOVED_LIMIT
+        explained[pol, :moved.shape[1]] &= slip_like & still
     unexplained = change & ~explained
+    disagrees = result["pilot_disagrees"]
     erased = np.zeros(frame.PILOTS, dtype=bool)
     for k in range(frame.PILOTS):
         erased[k] = unexplained[:, k + 1].any()
         for pol in range(2):
             pair = change[pol, k] and change[1 - pol, k + 2]
             erased[k] |= pair and (unexplained[pol, k] or unexplained[1 - pol, k + 2])
+            # a pilot read back after a jump disagrees ahead of the change it delays
+            if k < frame.PILOTS - 1:
+                erased[k] |= disagrees[pol, k + 2] and unexplained[pol, k + 2]
     return erased
+
+
+# Rules of the absolute mode whose erasure the differential mode keeps: the doubt span of uncarried flags,
+# flags that the other output supports, and the suspect state of either output or a frame being completed
+KEPT_REASONS = ("span", "mixed_flags", "own_suspect", "other_suspect")
 
 
 def model_frames(results, modulation="qpsk"):
     """Decode the frames of the receiver model differentially, from its decisions over every symbol of a frame.
 
-    A symbol is erased when it is saturated or lies in an interval that an unexplained change of correction
-    erases, and the difference after an erased symbol is erased with it.
+    A symbol is erased when it is saturated, lies in a kept reason of the absolute mode's specified rules, or in
+    an interval that an unexplained change of correction erases, and the difference after an erased symbol is
+    erased with it.
     """
     out = []
     for result in results:
@@ -128,7 +141,9 @@ def model_frames(results, modulation="qpsk"):
         if "corrections" in result:
             changed[frame.PAYLOAD_POSITIONS] = unexplained_changes(result)[frame.PAYLOAD_INTERVAL]
         for pol in range(2):
-            info, erased[pol] = decode(result["quadrants"][pol], result["sat"][pol] | changed)
+            kept = np.zeros(frame.FRAME_LEN, dtype=bool)
+            kept[frame.PAYLOAD_POSITIONS] = np.any([result["reasons"][pol][name] for name in KEPT_REASONS], axis=0)
+            info, erased[pol] = decode(result["quadrants"][pol], result["sat"][pol] | changed | kept)
             labels[pol] = label_of_quadrant(info)
         bits = frame.label_bits(labels).astype(float)
         llr = np.where(bits > 0, -4.0, 4.0)
@@ -201,7 +216,9 @@ def _change_self_test():
     corrections = np.zeros((2, frame.PILOTS + 3), dtype=np.int64)
     corrections[:, 1 + 30:] = 1
     grid = np.zeros((2, frame.PILOTS + 3))
-    result = {"corrections": corrections, "doubt_measures": measures, "grid_phase": grid, "cpe_n": 4}
+    disagrees = np.zeros((2, frame.PILOTS + 3), dtype=bool)
+    result = {"corrections": corrections, "doubt_measures": measures, "grid_phase": grid, "cpe_n": 4,
+              "pilot_disagrees": disagrees}
     assert list(np.flatnonzero(unexplained_changes(result))) == [29]
     measures[:, 0, frame.PILOT_POSITIONS[29] + 12] = 0.5
     for degrees, expected in ((0, [29]), (-90, []), (-70, []), (-60, [29]), (90, [29])):
@@ -209,6 +226,30 @@ def _change_self_test():
         assert list(np.flatnonzero(unexplained_changes(result))) == expected, degrees
     grid[1, 2 + 30:] = 0
     assert list(np.flatnonzero(unexplained_changes(result))) == [29]
+
+    # The change is explained only on an output whose estimate turned while the other's stayed on a quarter turn,
+    # as an estimator slip does: here X turns by -90, -70 or -110 degrees and Y by 0 or 20. A carrier jump
+    # that turns Y by 30 degrees as well is not explained.
+    corrections[1] = 0
+    for x_degrees, y_degrees, expected in ((-90, 0, []), (-70, 20, []), (-110, -20, []), (-90, 30, [29]),
+                                           (-60, 0, [29])):
+        grid[0, 2 + 30:] = np.radians(x_degrees)
+        grid[1, 2 + 30:] = np.radians(y_degrees)
+        assert list(np.flatnonzero(unexplained_changes(result))) == expected, (x_degrees, y_degrees)
+
+    # A pilot read back after a jump: X's pilot 30 disagrees and X's correction changes at pilot 31 without a
+    # flag, so interval 29 is erased with interval 30. Explained, the change erases neither.
+    grid[:] = 0
+    measures[:] = 0
+    measures[:, 2] = 7 / 16
+    corrections[:] = 0
+    corrections[0, 1 + 31:] = 1
+    disagrees[0, 1 + 30] = True
+    assert list(np.flatnonzero(unexplained_changes(result))) == [29, 30]
+    measures[0, 0, frame.PILOT_POSITIONS[30] + 12] = 0.5
+    grid[0, 2 + 31:] = -QUARTER
+    assert not unexplained_changes(result).any()
+    disagrees[:] = False
 
     # one output changing at pilot 40 with the other at pilot 42 erases interval 40 with both of its own
     grid[:] = 0
@@ -242,12 +283,29 @@ def _change_self_test():
     assert not unexplained_changes(result).any()
 
 
+def _kept_reasons_self_test():
+    # A flag on payload symbol 2000 erases its span of 1998 to 2002 and the difference after it, and a suspect
+    # slot of the other output erases its interval, whose next difference takes the pilot as reference
+    rng = np.random.default_rng(9)
+    quadrants = rng.integers(0, 4, (2, frame.FRAME_LEN))
+    empty = np.zeros(frame.PAYLOAD_LEN, dtype=bool)
+    reasons = [{name: empty.copy() for name in KEPT_REASONS} for _ in range(2)]
+    reasons[0]["span"][1998:2003] = True
+    reasons[1]["other_suspect"][frame.PAYLOAD_INTERVAL == 40] = True
+    result = {"quadrants": quadrants, "sat": np.zeros((2, frame.FRAME_LEN), dtype=bool), "reasons": reasons}
+    erased = model_frames([result])[0]["erased"]
+    assert list(np.flatnonzero(erased[0])) == list(range(1998, 2004))
+    assert np.array_equal(erased[1], frame.PAYLOAD_INTERVAL == 40)
+
+
 def test_differential():
     _self_test()
     _change_self_test()
+    _kept_reasons_self_test()
 
 
 if __name__ == "__main__":
     _self_test()
     _change_self_test()
+    _kept_reasons_self_test()
     print("differential model self-test passed")

@@ -703,13 +703,15 @@ class ReceiverModel:
             llrs[erased] = 0
             # corrections of the training word, the 126 pilots, the next word and the next frame's pilot 0
             reach = range(index * points, index * points + points + 2)
-            corrections = np.array([[applied_rules[pol].points[min(k, len(applied_rules[pol].points) - 1)].correction
-                                     for k in reach] for pol in range(2)])
+            within = [[applied_rules[pol].points[min(k, len(applied_rules[pol].points) - 1)] for k in reach]
+                      for pol in range(2)]
+            corrections = np.array([[point.correction for point in row] for row in within])
+            disagrees = np.array([pilot_disagrees(row) for row in within])
             out.append({"labels": labels, "llr": llrs, "erased": erased,
                         "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
                         "doubt_measures": body_measures[:, :, :frame.FRAME_LEN], "reasons": reasons,
                         "grid_phase": body_measures[:, PHASE_ROW, :frame.FRAME_LEN + 1:frame.PILOT_SPACING],
-                        "corrections": corrections, "cpe_n": cfg.cpe_n})
+                        "corrections": corrections, "pilot_disagrees": disagrees, "cpe_n": cfg.cpe_n})
         return out
 
     def _reference_angles(self, body, pol):
@@ -894,6 +896,12 @@ def _carried(step, excursion, moved_bits, n):
     return carried
 
 
+def pilot_disagrees(points):
+    """Pilots whose slots read disagreeing under the specified rules: offset and not weak, leaning or unvouched."""
+    return np.array([(point.disagrees and not point.weak) or point.leans or point.unvouched for point in points],
+                    dtype=bool)
+
+
 def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, moved=True, carry=True):
     """The frame unit's rules as its section gives them, with saturated and burst symbols.
 
@@ -931,9 +939,6 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     own = judge.points
     other = inputs.other_rules(**options).points if inputs.other_rules is not None else None
 
-    def disagreeing(run):
-        return np.array([(point.disagrees and not point.weak) or point.leans or point.unvouched for point in run])
-
     def changes(run):
         correction = np.array([point.correction for point in run])
         return np.mod(np.diff(correction, prepend=correction[0]), 4)
@@ -943,8 +948,8 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     # their correction at it by the same quarter turn, read it between the old and the new correction, and
     # keep the correction at the next pilot, is not held against the interval after it, which the new
     # correction puts right.
-    own_disagrees = disagreeing(own)
-    other_disagrees = disagreeing(other) if other is not None else np.zeros(len(own), dtype=bool)
+    own_disagrees = pilot_disagrees(own)
+    other_disagrees = pilot_disagrees(other) if other is not None else np.zeros(len(own), dtype=bool)
     keeps_after = np.zeros(len(own), dtype=bool)
     keeps_before = np.zeros(len(own), dtype=bool)
     if other is not None and joint:
@@ -965,8 +970,8 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     for first in judge.frame_erased_from:
         stop = next((k for k in range(first + 1, len(own)) if own[k].training), len(own))
         completed[first:stop] = True
-    whole["own_pilots"] = (pilot_term(own_disagrees) | suspect[points] | suspect[points + 1]
-                           | (correction[points] != correction[points + 1]) | completed[points])
+    whole["own_pilots"] = pilot_term(own_disagrees) | (correction[points] != correction[points + 1])
+    whole["own_suspect"] = suspect[points] | suspect[points + 1] | completed[points]
     weak = np.array([point.weak for point in own])
     whole["weak_pilot_flag"] = (weak[points] & (before | flagged)) | (weak[points + 1] & (flagged | after))
     if other is not None:
