@@ -156,15 +156,16 @@ latencies of the specification. It stands for the design's algorithms, not its a
        ``ERASURE_RULES`` in ``receiver.py``, chosen by ``ReceiverConfig.erasure`` (table below). The
        tests score the model under every set and compare the RTL with the set it applies
        (``SCV_ERASURE_RULES``, ``specified`` by default). Differential frames
-       (``dv/model/differential.py``) erase saturated symbols, every interval that an unexplained
-       change of correction would erase in the absolute mode, and the difference after each erased
-       symbol. A change is explained only when the changing output has a step flag in the interval
-       before its pilot or on the pilot, and its estimate moved from the grid symbol before the pilot
-       to the pilot by the quarter turns that the change takes back, to within 25.3 degrees (an
-       estimator slip of +90 degrees brings a change of 3, one of -90 degrees a change of 1). The model
-       does not erase the flagged symbols, the supported flags or the suspect intervals of a
-       differential frame, which the frame unit also erases, so its kept BER there can lie above the
-       design's
+       (``dv/model/differential.py``) erase saturated symbols, the doubt span of every flag that is
+       not carried, the intervals of supported flags and of suspect slots of either output as the
+       specified set does, every interval that an unexplained change of correction would erase in the
+       absolute mode, and the difference after each erased symbol. A change is explained only when the
+       changing output has a step flag in the interval before its pilot or on the pilot, its estimate
+       moved from the grid symbol before the pilot to the pilot by the quarter turns that the change
+       takes back, to within 25.3 degrees (an estimator slip of +90 degrees brings a change of 3, one
+       of -90 degrees a change of 1), and the other output's estimate stayed within 25.3 degrees of a
+       quarter turn over the same span. A pilot that disagrees on an output whose correction changes
+       unexplained at the next pilot also erases the interval before it on both outputs
 
 The sets of erasure rules are kept side by side, so that one run of the chain shows what each costs.
 Every set also erases the symbols marked ``sat`` or burst.
@@ -181,7 +182,12 @@ Every set also erases the symbols marked ``sat`` or burst.
        with it, and weak pilots do not count toward the start of the suspect state. The pilot just
        before a confirmed slip disagrees when it leans toward the slip, unless both outputs confirm
        the same quarter turn from the same pilot and read the pilot before it with no offset, which
-       then stays old on both. A disagreeing pilot, the suspect flag and a change of correction of
+       then stays old on both. When one output confirms a quarter turn from pilot j (reading it at
+       that turn) and the other from pilot j + 1 (reading pilot j at offset 0), the mean of both
+       outputs' signed errors of pilot j decides: below 45 degrees toward the turn pilot j is old on
+       both and does not lean, from 45 degrees it is new on both. The model rotates the symbols by the
+       corrections of this run of the rules, since the split can move a slot's correction. A
+       disagreeing pilot, the suspect flag and a change of correction of
        either output erase both outputs, except that a disagreeing pilot at which both outputs change
        their correction by the same quarter turn, read it at an offset of 0 or of that turn, and keep
        it at the next pilot, does not erase the interval after it. A step or lean flag (a step of 3/8 of a period, a quarter below N = 4) erases the
@@ -195,13 +201,17 @@ Every set also erases the symbols marked ``sat`` or burst.
        pilots 33.75 degrees or more from a quarter turn or a flag of its own in the next interval.
        The flags of an interval erase nothing in it when a late one-way jump carried them across its
        pilot: the estimate moved across the interval (25.3 degrees or more between the pilots on either
-       side), the last flag of the interval before lies less than 8 + max(N, 4) symbols before the
-       pilot, and the interval's last excursion flag and its last flag of either kind lie at offsets o
-       with o + 1 below 8 + max(N, 4) and 12 + max(N, 4). Carried flags still count for the intervals
-       on either side and as support for the other output, and interval 0 never carries
+       side, unless the pilot between them stands 18 degrees or more back from the closing one against
+       the movement), the last flag L of the interval before lies less than 8 + max(N, 4) symbols
+       before the pilot, the interval's first flag lies at offset 0 or 1, and its last excursion flag
+       and its last flag of either kind lie at offsets o with o + 32 - L below 8 + max(N, 4) and
+       12 + max(N, 4). The same moved test decides the excursion flag's reach into the interval
+       before. Carried flags still count for the intervals on either side and as support for the
+       other output, and interval 0 never carries
    * - ``basic``
      - ``specified`` without the lean flags, the jump on a pilot, the mixed-pilot rule, the moved
-       test and the carried flags of a late jump
+       test and the carried flags of a late jump. The pilot rules, the leaning pilot and the split
+       included, are those of ``specified``
    * - ``integrity``
      - The weak-pilot rules as first planned: no cross-polarization test, weak pilots start the suspect
        state, and a weak pilot erases its intervals only when their own slot holds a flag
@@ -287,7 +297,11 @@ a slip with no window open, pilot 125 is the one checked. The training word itse
 When both outputs read pilot 39 within 45 degrees of the old correction and confirm the slip from
 pilot 40, the pair is taken as a jump at the centre of pilot 39: pilot 39 stays old on both and only
 interval 39 is erased. That is wrong only when the jump lay in interval 38 and noise read pilot 39
-back past 45 degrees on both outputs at once.
+back past 45 degrees on both outputs at once. When the outputs split on a pilot, for example a
+quarter turn at pilot 20 read at 35 degrees on X and 50 on Y, Y confirms from pilot 20 and X from
+pilot 21. The mean of 42.5 degrees keeps pilot 20 old on both, so Y's slot of pilot 20 goes back to
+the old correction and only interval 20 is erased. Read at 40 and 60 degrees, the mean of 50 makes
+pilot 20 new on both and only interval 19 is erased. Half turns and BPSK are never split.
 
 A point taken with ``low_power`` starts the fade hold. Every slot written from then on is suspect,
 and the hold ends at the end of the step in which the last 16 decided pilots since the fade all agree.
@@ -1024,11 +1038,7 @@ other property of that row is hit in CI by the supervisor's own testbench.
 Results
 -------
 
-The model self-tests (``make test-top-model``) pass except ``scenarios.py::test_scenarios``. There,
-at 22 dB, the laser's walk turns a few symbols of interval 38 of ``quarter_slip_edge`` by about 15
-degrees on both polarizations, the lean rule flags them, and the jump's own flag in interval 39
-supports that flag, so interval 38 is erased on both outputs besides interval 39, which the pilot
-rules predict alone. The model alone, on the static
+The model self-tests (``make test-top-model``) pass. The model alone, on the static
 channel with about 2.5e5 bits per point, gives the SNR at BER 1e-3 below against 9.80 dB for
 theoretical DP-QPSK. The points lie at 9.5 to 11.5 dB with PDL after the noise and at 10 to 12 dB with
 PDL ahead of it. Each figure is given from the straight-line fit of log BER over the five points and,
@@ -1044,9 +1054,9 @@ erased share is read from the points at the counted SNR of the fit.
      - Erased share
      - Target
    * - N = 8, PDL after the noise, specified
-     - 10.74 dB (10.48 dB)
+     - 10.61 dB (10.44 dB)
      - 10.32 dB (10.37 dB)
-     - 0.05%
+     - 0.02%
      - ``make model-ber``
    * - N = 8, PDL after the noise, basic
      - 10.61 dB (10.44 dB)
@@ -1064,9 +1074,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.14%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, specified
-     - 11.55 dB (11.32 dB)
+     - 11.36 dB (11.21 dB)
      - 10.87 dB (10.91 dB)
-     - 0.08%
+     - 0.05%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, basic
      - 11.21 dB (11.19 dB)
@@ -1074,9 +1084,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.07%
      - ``make model-ber``
    * - N = 4, PDL after the noise, specified
-     - 11.72 dB
+     - 11.61 dB
      - 10.54 dB (10.57 dB)
-     - 0.24%
+     - 0.18%
      - ``make model-ber-n4``
    * - N = 4, PDL after the noise, basic
      - 11.60 dB
@@ -1094,9 +1104,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.55%
      - ``make model-ber-n4``
    * - N = 4, PDL ahead of the noise, specified
-     - 12.06 dB
+     - 11.86 dB (11.83 dB)
      - 11.11 dB (11.11 dB)
-     - 0.19%
+     - 0.11%
      - ``make model-ber-n4``
    * - N = 4, PDL ahead of the noise, basic
      - 11.88 dB (11.85 dB)
@@ -1104,28 +1114,21 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.11%
      - ``make model-ber-n4``
 
-Under the specified rules the model's counted BER reaches 1e-3 0.68 dB (0.94 dB by the fit) above
-theory at N = 8, and 1.92 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
-to the last point at 11.5 dB. The ``basic`` set leaves out the lean flags, the jump on a pilot, the
-mixed-pilot rule, the moved test and the carried flags, and the specified set costs 0.13 dB
-more than it at N = 8 by the fit (0.04 dB by interpolation) and 0.12 dB more at N = 4. Against the
-integrity rules the specified set costs the N = 8 curve about 0.3 dB by the fit and the N = 4 curve
-about 0.7 dB.
+Under the specified rules the model's counted BER reaches 1e-3 0.64 dB (0.81 dB by the fit) above
+theory at N = 8, and 1.81 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
+to the last point at 11.5 dB (1.24e-3). The ``basic`` set leaves out the lean flags, the jump on a
+pilot, the mixed-pilot rule, the moved test and the carried flags. With PDL after the noise the two
+sets give the same figures at N = 8 and lie 0.01 dB apart at N = 4, because near 1e-3 the lean rule's
+runs of 1 and 2 symbols are off and its longer runs rarely fire. Against the integrity rules the
+specified set costs the N = 8 curve about 0.16 dB by the fit (0.02 dB by interpolation) and the N = 4
+curve about 0.6 dB.
 
-With PDL ahead of the noise the specified set costs 0.34 dB more than ``basic`` at N = 8 by the fit
-(0.13 dB by interpolation) and 0.18 dB more at N = 4, and its erased share grows again at the top of
-the curve (0.07% at 11.5 dB and 0.11% at 12.0 dB at N = 8, 0.17% and 0.19% at N = 4). At N = 8 the
-counted BER rises from 8.0e-4 at 11.5 dB to 8.3e-4 at 12.0 dB, and at N = 4 it stays above 1e-3 to
-the last point (1.37e-3 at 12.0 dB), so there is no interpolated figure there. The cause is the
-lean rule's 2-symbol runs. At 12 dB with the weaker polarization's noise the two levels sum to about
-858, so T2 is about 777, just below the 800 that two clamped terms reach. A symbol whose residuals on
-X and Y lie more than 45 degrees apart, for example -18 and +30 degrees, has Y taken to the other
-period multiple and counts about -40 degrees on each, and two such symbols in a row fire a falling
-run. The 12 dB point of ``make model-ber`` (seed 404, 16 frames scored), run again with the rules'
-erasures traced, has 17 lean flags in about 74,000 symbols, in 8 runs, every one of this kind. They erase 78 payload symbols by span on
-the two outputs together and one interval on each output through the mixed-pilot rule, where a flag
-in the next interval supports them, against nothing without the lean flags. With PDL after the noise
-the specified set erases 0.04% at 11.5 dB and N = 8, against 0.01% for ``basic``.
+With PDL ahead of the noise the specified set costs 0.15 dB more than ``basic`` at N = 8 by the fit
+(0.02 dB by interpolation), and 0.02 dB less at N = 4. At N = 8 its erased share is 0.03% at 11.5 dB
+and 0.05% at 12.0 dB, where ``basic`` erases 0.02% and nothing, and the counted BER at 12.0 dB is
+5.7e-4 against 3.0e-4. Y is now moved by a period in the lean sum only when both residuals lie 25.3
+degrees or more from zero on opposite sides, so pairs such as -18 and +30 degrees no longer fire the
+2-symbol runs there, and the flags left at 12 dB were not traced.
 The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
 Part of it is the equalizer still settling in the first scored frames. The RTL settles faster, so
 its kept BER can lie below the model's. One point of ``make test-top-ber`` at 10 dB
@@ -1160,8 +1163,8 @@ same channel with 7.1e5 bits a point:
      - ``make model-ber``
    * - N = 4
      - specified
-     - 1.345%
-     - 0.777%
+     - 1.344%
+     - 0.767%
      - ``make model-ber-n4``
    * - N = 4
      - basic
