@@ -137,8 +137,10 @@ latencies of the specification. It stands for the design's algorithms, not its a
        reliability bits, jump numbers and unwrapping. For the doubt rules it puts out, per symbol, the
        step from the previous estimate on the shorter arc and the unwrapped movement over 8 symbols
        (N = 4 and above), both in periods, and the erasure rules compare them with their own limits.
-       It also forms the lean rule's residual of every leaf against the estimate 9 symbols earlier
-       and its lean flags over runs of 4 symbols, which join the step flags.
+       It also forms the lean rule's residual of every leaf against the estimate 9 symbols earlier,
+       adds those of X and Y and flags runs of 1 to 4 of the sums, each length against its own limit
+       from the sum of both polarizations' levels. The one lean flag joins the step flags of both
+       outputs.
        Only ``sat`` clears a leaf's reliability. A symbol within two of one clipped on both
        polarizations is marked as a burst, which the equalizer's gradients skip and the demapper
        erases, but which still averages in the trees. An output whose window holds no clean leaf (one
@@ -154,9 +156,16 @@ latencies of the specification. It stands for the design's algorithms, not its a
        ``ERASURE_RULES`` in ``receiver.py``, chosen by ``ReceiverConfig.erasure`` (table below). The
        tests score the model under every set and compare the RTL with the set it applies
        (``SCV_ERASURE_RULES``, ``specified`` by default). Differential frames
-       (``dv/model/differential.py``) erase saturated symbols and every interval that a change of
-       correction without a step flag of the changing output would erase in the absolute mode, and the
-       difference after each erased symbol
+       (``dv/model/differential.py``) erase saturated symbols, the doubt span of every flag that is
+       not carried, the intervals of supported flags and of suspect slots of either output as the
+       specified set does, every interval that an unexplained change of correction would erase in the
+       absolute mode, and the difference after each erased symbol. A change is explained only when the
+       changing output has a step flag in the interval before its pilot or on the pilot, its estimate
+       moved from the grid symbol before the pilot to the pilot by the quarter turns that the change
+       takes back, to within 25.3 degrees (an estimator slip of +90 degrees brings a change of 3, one
+       of -90 degrees a change of 1), and the other output's estimate stayed within 25.3 degrees of a
+       quarter turn over the same span. A pilot that disagrees on an output whose correction changes
+       unexplained at the next pilot also erases the interval before it on both outputs
 
 The sets of erasure rules are kept side by side, so that one run of the chain shows what each costs.
 Every set also erases the symbols marked ``sat`` or burst.
@@ -171,10 +180,17 @@ Every set also erases the symbols marked ``sat`` or burst.
        which a weak pilot does not disagree. A pilot is weak when its offset is within 67.5 degrees, no
        other pilot of its window repeats it and the same pilot on the other polarization was not taken
        with it, and weak pilots do not count toward the start of the suspect state. The pilot just
-       before a confirmed slip disagrees when it leans toward the slip. A disagreeing pilot, the
-       suspect flag and a change of correction of either output erase both outputs, except that a
-       disagreeing pilot at which both outputs change their correction by the same turn, and keep it at
-       the next pilot, does not erase the interval after it. A step or lean flag (a step of 3/8 of a period, a quarter below N = 4) erases the
+       before a confirmed slip disagrees when it leans toward the slip, unless both outputs confirm
+       the same quarter turn from the same pilot and read the pilot before it with no offset, which
+       then stays old on both. When one output confirms a quarter turn from pilot j (reading it at
+       that turn) and the other from pilot j + 1 (reading pilot j at offset 0), the mean of both
+       outputs' signed errors of pilot j decides: below 45 degrees toward the turn pilot j is old on
+       both and does not lean, from 45 degrees it is new on both. The model rotates the symbols by the
+       corrections of this run of the rules, since the split can move a slot's correction. A
+       disagreeing pilot, the suspect flag and a change of correction of
+       either output erase both outputs, except that a disagreeing pilot at which both outputs change
+       their correction by the same quarter turn, read it at an offset of 0 or of that turn, and keep
+       it at the next pilot, does not erase the interval after it. A step or lean flag (a step of 3/8 of a period, a quarter below N = 4) erases the
        span of its slot from the first to the last flag with two symbols either side. An excursion
        flag erases its whole interval, and the interval before when its first flag lies below offset
        8 + max(N, 4) and the estimate has moved less than 25.3 degrees, folded to a quarter turn,
@@ -182,10 +198,20 @@ Every set also erases the symbols marked ``sat`` or burst.
        interval after interval 125. The whole interval is also erased when a weak pilot bounds it and
        the slot on either side of that pilot holds a flag, and on both outputs when one output's
        polarization holds a flag in it and the other output supports it, with one of its next two
-       pilots 33.75 degrees or more from a quarter turn or a flag of its own in the next interval
+       pilots 33.75 degrees or more from a quarter turn or a flag of its own in the next interval.
+       The flags of an interval erase nothing in it when a late one-way jump carried them across its
+       pilot: the estimate moved across the interval (25.3 degrees or more between the pilots on either
+       side, unless the pilot between them stands 18 degrees or more back from the closing one against
+       the movement), the last flag L of the interval before lies less than 8 + max(N, 4) symbols
+       before the pilot, the interval's first flag lies at offset 0 or 1, and its last excursion flag
+       and its last flag of either kind lie at offsets o with o + 32 - L below 8 + max(N, 4) and
+       12 + max(N, 4). The same moved test decides the excursion flag's reach into the interval
+       before. Carried flags still count for the intervals on either side and as support for the
+       other output, and interval 0 never carries
    * - ``basic``
-     - ``specified`` without the lean flags, the jump on a pilot, the mixed-pilot rule and the moved
-       test
+     - ``specified`` without the lean flags, the jump on a pilot, the mixed-pilot rule, the moved
+       test and the carried flags of a late jump. The pilot rules, the leaning pilot and the split
+       included, are those of ``specified``
    * - ``integrity``
      - The weak-pilot rules as first planned: no cross-polarization test, weak pilots start the suspect
        state, and a weak pilot erases its intervals only when their own slot holds a flag
@@ -268,6 +294,14 @@ confirms from pilot 40. Interval 39 is erased because its corrections differ, an
 too. At +20 degrees, or at -30 degrees for m = 1, only interval 39 is erased. The leaning pilot does
 not become unexplained, and its slot keeps the suspect flag it had. When the training word confirms
 a slip with no window open, pilot 125 is the one checked. The training word itself never leans.
+When both outputs read pilot 39 within 45 degrees of the old correction and confirm the slip from
+pilot 40, the pair is taken as a jump at the centre of pilot 39: pilot 39 stays old on both and only
+interval 39 is erased. That is wrong only when the jump lay in interval 38 and noise read pilot 39
+back past 45 degrees on both outputs at once. When the outputs split on a pilot, for example a
+quarter turn at pilot 20 read at 35 degrees on X and 50 on Y, Y confirms from pilot 20 and X from
+pilot 21. The mean of 42.5 degrees keeps pilot 20 old on both, so Y's slot of pilot 20 goes back to
+the old correction and only interval 20 is erased. Read at 40 and 60 degrees, the mean of 50 makes
+pilot 20 new on both and only interval 19 is erased. Half turns and BPSK are never split.
 
 A point taken with ``low_power`` starts the fade hold. Every slot written from then on is suspect,
 and the hold ends at the end of the step in which the last 16 decided pilots since the fade all agree.
@@ -1004,7 +1038,7 @@ other property of that row is hit in CI by the supervisor's own testbench.
 Results
 -------
 
-The model self-tests pass (``make test-top-model``, commit 257aeaa, which gives every figure below). The model alone, on the static
+The model self-tests (``make test-top-model``) pass. The model alone, on the static
 channel with about 2.5e5 bits per point, gives the SNR at BER 1e-3 below against 9.80 dB for
 theoretical DP-QPSK. The points lie at 9.5 to 11.5 dB with PDL after the noise and at 10 to 12 dB with
 PDL ahead of it. Each figure is given from the straight-line fit of log BER over the five points and,
@@ -1020,7 +1054,7 @@ erased share is read from the points at the counted SNR of the fit.
      - Erased share
      - Target
    * - N = 8, PDL after the noise, specified
-     - 10.66 dB (10.45 dB)
+     - 10.61 dB (10.44 dB)
      - 10.32 dB (10.37 dB)
      - 0.02%
      - ``make model-ber``
@@ -1040,9 +1074,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.14%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, specified
-     - 11.22 dB (11.20 dB)
+     - 11.36 dB (11.21 dB)
      - 10.87 dB (10.91 dB)
-     - 0.07%
+     - 0.05%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, basic
      - 11.21 dB (11.19 dB)
@@ -1050,9 +1084,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.07%
      - ``make model-ber``
    * - N = 4, PDL after the noise, specified
-     - 11.85 dB
+     - 11.61 dB
      - 10.54 dB (10.57 dB)
-     - 0.31%
+     - 0.18%
      - ``make model-ber-n4``
    * - N = 4, PDL after the noise, basic
      - 11.60 dB
@@ -1070,7 +1104,7 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.55%
      - ``make model-ber-n4``
    * - N = 4, PDL ahead of the noise, specified
-     - 11.87 dB (11.83 dB)
+     - 11.86 dB (11.83 dB)
      - 11.11 dB (11.11 dB)
      - 0.11%
      - ``make model-ber-n4``
@@ -1080,19 +1114,22 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.11%
      - ``make model-ber-n4``
 
-Under the specified rules the model's counted BER reaches 1e-3 0.65 dB (0.86 dB by the fit) above
-theory at N = 8, and 2.05 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
-to the last point at 11.5 dB. The ``basic`` set leaves out this release's lean flags, the jump on a
-pilot, the mixed-pilot rule and the moved test, and the specified set costs 0.05 dB more than it at
-N = 8 by the fit (0.01 dB by interpolation) and 0.25 dB more at N = 4. At N = 4 the lean flags alone
-cost 0.10 dB and the other three rules alone nothing measurable, so most of the cost comes from the
-lean flags and the mixed-pilot rule together: a lean flag is a step flag, so a lean flag in one
-interval, with a flag of the other polarization in the next, now erases the first interval whole on
-both outputs. With PDL ahead of the noise the two sets differ by 0.01 dB at either window. Against
-the integrity rules the specified set costs the N = 8 curve about 0.2 dB by the fit, nearly all
-through the 9.5 and 10.0 dB points, and the N = 4 curve about 0.9 dB. With a limit that follows the
-noise the false-flag rate hardly falls with the SNR, so at N = 4 the erasures still add about 1.6e-3
-of counted BER at 11.5 dB, where 0.31% of the payload is erased. The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
+Under the specified rules the model's counted BER reaches 1e-3 0.64 dB (0.81 dB by the fit) above
+theory at N = 8, and 1.81 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
+to the last point at 11.5 dB (1.24e-3). The ``basic`` set leaves out the lean flags, the jump on a
+pilot, the mixed-pilot rule, the moved test and the carried flags. With PDL after the noise the two
+sets give the same figures at N = 8 and lie 0.01 dB apart at N = 4, because near 1e-3 the lean rule's
+runs of 1 and 2 symbols are off and its longer runs rarely fire. Against the integrity rules the
+specified set costs the N = 8 curve about 0.16 dB by the fit (0.02 dB by interpolation) and the N = 4
+curve about 0.6 dB.
+
+With PDL ahead of the noise the specified set costs 0.15 dB more than ``basic`` at N = 8 by the fit
+(0.02 dB by interpolation), and 0.02 dB less at N = 4. At N = 8 its erased share is 0.03% at 11.5 dB
+and 0.05% at 12.0 dB, where ``basic`` erases 0.02% and nothing, and the counted BER at 12.0 dB is
+5.7e-4 against 3.0e-4. Y is now moved by a period in the lean sum only when both residuals lie 25.3
+degrees or more from zero on opposite sides, so pairs such as -18 and +30 degrees no longer fire the
+2-symbol runs there, and the flags left at 12 dB were not traced.
+The kept-bit gap to theory (0.5 to 0.75 dB with PDL after the noise) is the model's own.
 Part of it is the equalizer still settling in the first scored frames. The RTL settles faster, so
 its kept BER can lie below the model's. One point of ``make test-top-ber`` at 10 dB
 (``SCV_SNR_POINTS=10.0``, on the design before excursion flags erased their interval) gave a kept BER
@@ -1111,8 +1148,8 @@ same channel with 7.1e5 bits a point:
      - Target
    * - N = 8
      - specified
-     - 0.210%
-     - 0.101%
+     - 0.206%
+     - 0.092%
      - ``make model-ber``
    * - N = 8
      - basic
@@ -1126,8 +1163,8 @@ same channel with 7.1e5 bits a point:
      - ``make model-ber``
    * - N = 4
      - specified
-     - 1.379%
-     - 0.795%
+     - 1.344%
+     - 0.767%
      - ``make model-ber-n4``
    * - N = 4
      - basic
