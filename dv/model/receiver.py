@@ -36,11 +36,15 @@ STEP_LIMIT, STEP_LIMIT_SHORT, EXCURSION_LIMIT = 3 / 8, 1 / 4, None
 EXCURSION_N = 4
 LEVEL_LANES, LEVEL_CAP, LEVEL_SYMBOLS = 8, 127, 1024
 EXCURSION_CEILING = 224
-# Lean rule: residuals of a leaf against the estimate LEAN_BACK symbols earlier, in units of 512 a period,
-# summed over runs of LEAN_RUN symbols and compared with a multiple of their own level. A residual past
-# LEAN_WRAP counts as the other branch, and a run within LEAN_ECHO runs after one of the other sign is its echo.
-LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_WRAP, LEAN_ECHO = 9, 4, 96, 232, 20
-LEAN_SCALE, LEAN_FLOOR, LEAN_CEILING = 104, 320, 896
+# Lean rule: residuals of a leaf against the estimate LEAN_BACK symbols earlier, in units of 512 a period, summed
+# over both polarizations (Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides) and
+# over runs of 1 to LEAN_RUN symbols. A sum past LEAN_FOLD counts on the other branch,
+# each term is clamped to LEAN_CLAMP, and a run within LEAN_ECHO symbols after a source of the other sign is its
+# echo. Each run length has its limit from the sum of both levels: slope, offset and floor.
+LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 464, 400, 20
+LEAN_MOVE = 144
+LEAN_LIMITS = {1: (48, 0, 192), 2: (58, 0, 384), 3: (118, 576, 576), 4: (143, 695, 768)}
+LEAN_CEILING = 1536
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
 # half-band decimator of the rate adapter, exact coefficients
@@ -290,67 +294,86 @@ class CarrierPhase:
         return limit
 
 
-def paced_limits(values, usable, lanes, scale, floor, ceiling, delay=0):
-    """Limit of every symbol of a stream taken in blocks of lanes symbols, as the phase estimator paces its levels.
+def paced_levels(values, usable, lanes, delay=0):
+    """Level of every symbol of a stream taken in blocks of lanes symbols, as the phase estimator paces it.
 
     After every block whose lanes 0 to 7 are all usable, the level takes their values capped at LEVEL_CAP and
-    leaks by its 2^s-th part. A block's limit is the level's multiple, between the floor and the ceiling, as the
-    level stood after the block two before, or delay blocks before that. The level starts at all ones.
+    leaks by its 2^s-th part. A block sees the level, shifted down by s, as it stood after the block two before,
+    or delay blocks before that. The level starts at all ones.
     """
     shift = int(np.ceil(np.log2(LEVEL_SYMBOLS / lanes)))
     level = (1 << (10 + shift)) - 1
     history = [level] * (2 + delay)
     capped = np.minimum(np.round(values), LEVEL_CAP).astype(np.int64)
-    limit = np.empty(len(values))
+    seen = np.empty(len(values), dtype=np.int64)
     for start in range(0, len(values), lanes):
-        limit[start:start + lanes] = min(max(((history[0] >> shift) * scale) >> 6, floor), ceiling)
+        seen[start:start + lanes] = history[0] >> shift
         head = slice(start, start + LEVEL_LANES)
         if start + lanes <= len(values) and usable[head].all():
             level += int(capped[head].sum()) - (level >> shift)
         history = history[1:] + [level]
-    return limit
+    return seen
 
 
 def lean_flags(residual, usable, lanes):
-    """Lean flags over a stream of residuals.
+    """Lean flags over the residual streams of both polarizations (2, symbols), one flag for both outputs.
 
-    A run of LEAN_RUN usable residuals rises when its sum, with residuals past -LEAN_WRAP taken on the other
-    branch, reaches the limit, and falls likewise. A run is a source when it goes one way only and holds no
-    residual past the other wrap, and a rise within LEAN_ECHO runs after a falling source (or the reverse) is
-    its echo and does not count. A symbol is flagged when it leans the way of a counted run that covers it.
+    The two residuals add, with Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides.
+    A run of usable sums rises when its sum, with values past -LEAN_FOLD taken on the other branch and each
+    clamped, reaches its limit, and falls likewise.
+    A run that goes one way only and holds no value past either fold is a source, marked at its last symbol,
+    and a rise that starts within LEAN_ECHO symbols after a falling source (or the reverse) is its echo and does
+    not count. A symbol is flagged when it leans the way of a counted run that covers it.
     """
-    rho = np.where(usable, residual, 0.0)
-    limit = paced_limits(np.abs(rho), usable, lanes, LEAN_SCALE, LEAN_FLOOR, LEAN_CEILING, delay=1)
-    low, high = rho <= -LEAN_WRAP, rho >= LEAN_WRAP
-    count = len(rho)
-    last = max(count - LEAN_RUN + 1, 0)
-    rising, falling = np.zeros(count), np.zeros(count)
-    run_usable = np.zeros(count, dtype=bool)
-    any_low, any_high = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
-    run_usable[:last] = True
-    for j in range(LEAN_RUN):
-        part = slice(j, j + last)
-        rising[:last] += np.where(low[part], rho[part] + 512, rho[part])
-        falling[:last] += np.where(high[part], rho[part] - 512, rho[part])
-        run_usable[:last] &= usable[part]
-        any_low[:last] |= low[part]
-        any_high[:last] |= high[part]
-    raw_rise = run_usable & (rising >= limit)
-    raw_fall = run_usable & (falling <= -limit)
-    source_rise = raw_rise & ~raw_fall & ~any_low
-    source_fall = raw_fall & ~raw_rise & ~any_high
+    rho = np.where(usable, residual, 0).astype(np.int64)
+    both = usable[0] & usable[1]
+    move = np.where((rho[0] >= LEAN_MOVE) & (rho[1] <= -LEAN_MOVE), 512,
+                    np.where((rho[0] <= -LEAN_MOVE) & (rho[1] >= LEAN_MOVE), -512, 0))
+    total = rho[0] + rho[1] + move
+    level = sum(paced_levels(np.abs(rho[pol]), usable[pol], lanes, delay=1) for pol in range(2))
+    low, high = both & (total <= -LEAN_FOLD), both & (total >= LEAN_FOLD)
+    rising = np.clip(np.where(low, total + 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
+    falling = np.clip(np.where(high, total - 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
+    count = len(total)
 
-    def recent(flags, reach, first=0):
-        total = np.zeros(count, dtype=bool)
+    runs = {}
+    source_rise, source_fall = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
+    for length, (slope, offset, floor) in LEAN_LIMITS.items():
+        limit = np.minimum(np.maximum(((level * slope) >> 6) - offset, floor), LEAN_CEILING)
+        last = max(count - length + 1, 0)
+        up_sum, down_sum = np.zeros(count, dtype=np.int64), np.zeros(count, dtype=np.int64)
+        run_usable = np.zeros(count, dtype=bool)
+        any_low, any_high = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
+        run_usable[:last] = True
+        for j in range(length):
+            part = slice(j, j + last)
+            up_sum[:last] += rising[part]
+            down_sum[:last] += falling[part]
+            run_usable[:last] &= both[part]
+            any_low[:last] |= low[part]
+            any_high[:last] |= high[part]
+        raw_rise = run_usable & (up_sum >= limit)
+        raw_fall = run_usable & (down_sum <= -limit)
+        runs[length] = raw_rise, raw_fall
+        plain = ~any_low & ~any_high
+        source_rise[length - 1:] |= (raw_rise & ~raw_fall & plain)[:count - length + 1]
+        source_fall[length - 1:] |= (raw_fall & ~raw_rise & plain)[:count - length + 1]
+
+    def recent(flags, first, reach):
+        """Whether flags holds a mark from first to reach symbols before each symbol."""
+        seen = np.zeros(count, dtype=bool)
         for j in range(first, reach + 1):
-            total[j:] |= flags[:count - j]
-        return total
+            seen[j:] |= flags[:count - j]
+        return seen
 
-    rise = raw_rise & ~recent(source_fall, LEAN_ECHO, 1)
-    fall = raw_fall & ~recent(source_rise, LEAN_ECHO, 1)
-    up = (rho >= LEAN_OWN) | low
-    down = (rho <= -LEAN_OWN) | high
-    return (up & recent(rise, LEAN_RUN - 1)) | (down & recent(fall, LEAN_RUN - 1))
+    up = (total >= LEAN_OWN) | low
+    down = (total <= -LEAN_OWN) | high
+    lean = np.zeros(count, dtype=bool)
+    for length, (raw_rise, raw_fall) in runs.items():
+        rise = raw_rise & ~recent(source_fall, 1, LEAN_ECHO)
+        fall = raw_fall & ~recent(source_rise, 1, LEAN_ECHO)
+        lean |= (up & recent(rise, 0, length - 1)) | (down & recent(fall, 0, length - 1))
+    return lean
 
 
 def quadrant_point(decision):
@@ -560,7 +583,7 @@ class ReceiverModel:
         if results["residual"]:
             residual = np.concatenate(results["residual"], axis=1)
             usable = np.concatenate(results["residual_usable"], axis=1)
-            lean = np.stack([lean_flags(residual[pol], usable[pol], cfg.cpe_lanes) for pol in range(2)])
+            lean = np.stack([lean_flags(residual, usable, cfg.cpe_lanes)] * 2)
             results["lean"] = np.split(lean, len(results["residual"]), axis=1)
 
         self.log["taps"] = taps
@@ -646,6 +669,9 @@ class ReceiverModel:
         rules = [runs.rules(pol) for pol in range(2)]
         self.log["pilot_rules"] = rules
         erase = ERASURE_RULES[cfg.erasure]
+        # A split pilot moves one slot's correction, so the specified sets rotate by their own run of the rules
+        specified = getattr(erase, "func", erase) is specified_erasure
+        applied_rules = [runs.rules(pol, **SPECIFIED_OPTIONS) for pol in range(2)] if specified else rules
 
         out = []
         for index, body in enumerate(bodies):
@@ -660,7 +686,7 @@ class ReceiverModel:
             reasons = [{}, {}]
             for pol in range(2):
                 judge = rules[pol]
-                applied = np.array([judge.points[k].correction for k in interval])
+                applied = np.array([applied_rules[pol].points[k].correction for k in interval])
                 payload = body[pol, frame.PAYLOAD_POSITIONS] * np.exp(-1j * np.pi / 2 * applied)
                 noise = max(np.mean(np.abs(payload - _hard(payload, cfg.modulation)) ** 2), 1e-6)
                 if cfg.modulation == "qpsk":
@@ -670,19 +696,22 @@ class ReceiverModel:
                 else:
                     llrs[pol, :, 0] = 4 * payload.real / noise
                     labels[pol] = 2 * (payload.real < 0)
-                traced = {"trace": reasons[pol]} if getattr(erase, "func", erase) is specified_erasure else {}
+                traced = {"trace": reasons[pol]} if specified else {}
                 erased[pol] = erase(ErasureInputs(judge, index * points, body_measures[pol], body_sat[pol], cfg.cpe_n,
                                                   functools.partial(runs.rules, pol), body_measures[1 - pol],
                                                   functools.partial(runs.rules, 1 - pol)), **traced)
             llrs[erased] = 0
             # corrections of the training word, the 126 pilots, the next word and the next frame's pilot 0
             reach = range(index * points, index * points + points + 2)
-            corrections = np.array([[rules[pol].points[min(k, len(rules[pol].points) - 1)].correction for k in reach]
-                                    for pol in range(2)])
+            within = [[applied_rules[pol].points[min(k, len(applied_rules[pol].points) - 1)] for k in reach]
+                      for pol in range(2)]
+            corrections = np.array([[point.correction for point in row] for row in within])
+            disagrees = np.array([pilot_disagrees(row) for row in within])
             out.append({"labels": labels, "llr": llrs, "erased": erased,
                         "quadrants": frame.quadrant_of(body[:, :frame.FRAME_LEN]), "sat": body_sat,
                         "doubt_measures": body_measures[:, :, :frame.FRAME_LEN], "reasons": reasons,
-                        "corrections": corrections, "cpe_n": cfg.cpe_n})
+                        "grid_phase": body_measures[:, PHASE_ROW, :frame.FRAME_LEN + 1:frame.PILOT_SPACING],
+                        "corrections": corrections, "pilot_disagrees": disagrees, "cpe_n": cfg.cpe_n})
         return out
 
     def _reference_angles(self, body, pol):
@@ -700,8 +729,8 @@ class PilotRuns:
     """Pilot rules of both output polarizations over one run, kept for each set of rule options asked for.
 
     The options change only how pilots are classed and when the suspect state starts, never a slip or a loss
-    of lock, so every set applies the same corrections. leaning marks the pilot before a confirmed slip as
-    disagreeing when its error leans toward the slip.
+    of lock. leaning marks the pilot before a confirmed slip as disagreeing when its error leans toward the slip,
+    and resolves a pilot that the two outputs split on, which can move the correction of that pilot's slot.
     """
 
     def __init__(self, angles, modulation, frame_points):
@@ -785,6 +814,9 @@ def integrity_erasure(inputs):
             | _span(flags)[frame.PAYLOAD_INTERVAL, offset] | inputs.sat[frame.PAYLOAD_POSITIONS])
 
 
+# Pilot rules under which the frame unit's specified erasure runs
+SPECIFIED_OPTIONS = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+
 # Rows of the phase estimator's measures: step, movement and excursion limit in periods, the unwrapped phase in
 # radians and the lean flag. Measures built by hand may stop after the limit.
 PHASE_ROW, LEAN_ROW = 3, 4
@@ -792,6 +824,9 @@ PHASE_ROW, LEAN_ROW = 3, 4
 # estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself.
 MIXED_LIMIT = 96 / 1024 * 2 * np.pi
 MOVED_LIMIT = 72 / 1024 * 2 * np.pi
+# An estimate that moved is taken as a returning excursion when pilot k stands apart from pilot k + 1 by
+# RETURN_LIMIT or more against the movement.
+RETURN_LIMIT = 51 / 1024 * 2 * np.pi
 
 
 def excursion_flags(measures):
@@ -806,41 +841,96 @@ def step_flags(measures, n, lean=True):
     return step
 
 
+def _signed_fold(angle):
+    """Angle in radians from the nearest quarter turn, signed."""
+    return np.mod(np.asarray(angle) + np.pi / 4, np.pi / 2) - np.pi / 4
+
+
 def _fold(angle):
     """Distance in radians from the nearest quarter turn."""
-    return np.abs(np.mod(np.asarray(angle) + np.pi / 4, np.pi / 2) - np.pi / 4)
+    return np.abs(_signed_fold(angle))
 
 
 def _moved(measures):
-    """Intervals over which the estimate moved: the phase at the grid point that closes interval k (pilot k + 1,
-    or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included."""
+    """Intervals over which the estimate moved one way: the phase at the grid point that closes interval k (pilot
+    k + 1, or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included,
+    unless the grid point just before it (pilot k) stands apart from it against the movement."""
     moved = np.zeros(frame.PILOTS, dtype=bool)
     if len(measures) <= PHASE_ROW:
         return moved
     phase = measures[PHASE_ROW]
     closing = frame.TRAIN_LEN + frame.PILOT_SPACING * (np.arange(frame.PILOTS) + 1)
-    known = closing < len(phase)
-    moved[known] = _fold(phase[closing[known]] - phase[closing[known] - 2 * frame.PILOT_SPACING]) >= MOVED_LIMIT
+    known = closing[closing < len(phase)]
+    movement = _signed_fold(phase[known] - phase[known - 2 * frame.PILOT_SPACING])
+    last = _signed_fold(phase[known] - phase[known - frame.PILOT_SPACING])
+    returning = (np.sign(last) == -np.sign(movement)) & (np.abs(last) >= RETURN_LIMIT)
+    moved[:len(known)] = (np.abs(movement) >= MOVED_LIMIT) & ~returning
     return moved
 
 
-def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, moved=True):
+def _carry_reach(n):
+    """How far past a jump its excursion flags, and its flags of either kind, can reach."""
+    lag = max(n, EXCURSION_N)
+    return DOUBT_SPAN + lag, LEAN_BACK + lag + LEAN_RUN - 1
+
+
+def _carried(step, excursion, moved_bits, n):
+    """Slots whose flags a one-way jump late in the interval before left past the pilot between them: the estimate
+    moved for good across the interval, the interval before has its last flag L within the excursion reach of
+    its end, the slot's first flag lies at offset 0 or 1, and its last flags lie no farther past L than a jump's
+    flags reach past the jump. Slot 0 is never carried."""
+    excursion_reach, reach = _carry_reach(n)
+    flags, excursions = _by_slot(step | excursion), _by_slot(excursion)
+
+    def last(slots):
+        return np.where(slots.any(axis=1), frame.PILOT_SPACING - 1 - np.argmax(slots[:, ::-1], axis=1), -1)
+
+    last_flag, last_excursion = last(flags), last(excursions)
+    first_flag = np.where(flags.any(axis=1), np.argmax(flags, axis=1), frame.PILOT_SPACING)
+    crossed = flags.any(axis=1) & (frame.PILOT_SPACING - last_flag < excursion_reach)
+    past = frame.PILOT_SPACING - last_flag[:-1]
+    within = ((first_flag[1:] <= 1) & (last_excursion[1:] + past < excursion_reach)
+              & (last_flag[1:] + past < reach))
+    carried = np.zeros(frame.PILOTS, dtype=bool)
+    carried[1:] = moved_bits[1:] & crossed[:-1] & within
+    return carried
+
+
+def pilot_disagrees(points):
+    """Pilots whose slots read disagreeing under the specified rules: offset and not weak, leaning or unvouched."""
+    return np.array([(point.disagrees and not point.weak) or point.leans or point.unvouched for point in points],
+                    dtype=bool)
+
+
+def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, moved=True, carry=True):
     """The frame unit's rules as its section gives them, with saturated and burst symbols.
 
     With a trace dict, every rule's own erasure of the payload symbols is left in it under the rule's name.
-    lean, joint, mixed and moved turn single rules off for a comparison: the lean flags among the step flags,
-    the pilot that a jump on it leaves between two corrections, a flag that erases both outputs where the
-    other output supports it, and the excursion reach-back only where the estimate has not moved.
+    lean, joint, mixed, moved and carry turn single rules off for a comparison: the lean flags among the step
+    flags, the pilot that a jump on it leaves between two corrections, a flag that erases both outputs where
+    the other output supports it, the excursion reach-back only where the estimate has not moved, and the flags
+    of a late jump carried across the next pilot.
     """
-    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    options = SPECIFIED_OPTIONS
     judge = inputs.pilot_rules(**options)
     n = inputs.cpe_n
     step = step_flags(inputs.measures, n, lean)
     excursion = excursion_flags(inputs.measures)
-    flags = _by_slot(step | excursion)
+    moved_bits = _moved(inputs.measures)
+
+    # Flags that a late jump carried across the pilot erase nothing in their own interval, but they still count
+    # where they bear on a neighbouring interval or support the other output.
+    def kept_slots(step, excursion, moved_bits):
+        if not carry:
+            return np.ones((frame.PILOTS, 1), dtype=bool)
+        return ~_carried(step, excursion, moved_bits, n)[:, None]
+
+    kept = kept_slots(step, excursion, moved_bits)
+    every_flag = _by_slot(step | excursion).any(axis=1)
+    flags = _by_slot(step | excursion) & kept
     flagged = flags.any(axis=1)
-    before = np.concatenate([[False], flagged[:-1]])
-    after = np.concatenate([flagged[1:], [False]])
+    before = np.concatenate([[False], every_flag[:-1]])
+    after = np.concatenate([every_flag[1:], [False]])
     whole = {}
 
     # Point k + 1 of the run is pilot k, which opens interval k. Pilot k + 1 closes it (the next training word
@@ -849,26 +939,27 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     own = judge.points
     other = inputs.other_rules(**options).points if inputs.other_rules is not None else None
 
-    def disagreeing(run):
-        return np.array([(point.disagrees and not point.weak) or point.leans or point.unvouched for point in run])
-
     def changes(run):
         correction = np.array([point.correction for point in run])
         return np.mod(np.diff(correction, prepend=correction[0]), 4)
 
     # A carrier jump right at a pilot that both outputs read more than 45 degrees toward it leaves the pilot
     # disagreeing while both confirm from it. A pilot that disagrees on an output, where both outputs change
-    # their correction at it by the same turn and keep it at the next one, is not held against the interval
-    # after it, which the new correction puts right.
-    own_disagrees = disagreeing(own)
-    other_disagrees = disagreeing(other) if other is not None else np.zeros(len(own), dtype=bool)
+    # their correction at it by the same quarter turn, read it between the old and the new correction, and
+    # keep the correction at the next pilot, is not held against the interval after it, which the new
+    # correction puts right.
+    own_disagrees = pilot_disagrees(own)
+    other_disagrees = pilot_disagrees(other) if other is not None else np.zeros(len(own), dtype=bool)
     keeps_after = np.zeros(len(own), dtype=bool)
     keeps_before = np.zeros(len(own), dtype=bool)
     if other is not None and joint:
         at = [changes(run) for run in (own, other)]
         upcoming = [np.append(change[1:], 0) for change in at]
-        keeps_after = ((own_disagrees | other_disagrees) & (at[0] != 0) & (at[0] == at[1]) & (upcoming[0] == 0)
-                       & (upcoming[1] == 0))
+        quarter = np.isin(at[0], (2,) if judge.bpsk else (1, 3))
+        offsets = [np.array([point.taken for point in run]) for run in (own, other)]
+        between = [(offset == 0) | (offset == change) for offset, change in zip(offsets, at)]
+        keeps_after = ((own_disagrees | other_disagrees) & quarter & (at[0] == at[1]) & between[0] & between[1]
+                       & (upcoming[0] == 0) & (upcoming[1] == 0))
 
     def pilot_term(disagrees):
         return (disagrees & ~keeps_after)[points] | (disagrees & ~keeps_before)[points + 1]
@@ -879,8 +970,8 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     for first in judge.frame_erased_from:
         stop = next((k for k in range(first + 1, len(own)) if own[k].training), len(own))
         completed[first:stop] = True
-    whole["own_pilots"] = (pilot_term(own_disagrees) | suspect[points] | suspect[points + 1]
-                           | (correction[points] != correction[points + 1]) | completed[points])
+    whole["own_pilots"] = pilot_term(own_disagrees) | (correction[points] != correction[points + 1])
+    whole["own_suspect"] = suspect[points] | suspect[points + 1] | completed[points]
     weak = np.array([point.weak for point in own])
     whole["weak_pilot_flag"] = (weak[points] & (before | flagged)) | (weak[points + 1] & (flagged | after))
     if other is not None:
@@ -901,7 +992,10 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         # A flag of one polarization erases both outputs where the other output supports it: one of its next two
         # pilots reads mixed, or its own polarization holds a flag in the next interval. Interval 125 is left out.
         other_measures = inputs.other_measures
-        other_flagged = _by_slot(step_flags(other_measures, n, lean) | excursion_flags(other_measures)).any(axis=1)
+        other_step, other_excursion = step_flags(other_measures, n, lean), excursion_flags(other_measures)
+        other_kept = kept_slots(other_step, other_excursion, _moved(other_measures))
+        other_every_flag = _by_slot(other_step | other_excursion).any(axis=1)
+        other_flagged = other_every_flag & other_kept[:, 0]
 
         def support(run, run_flagged):
             off_axis = _fold([point.error for point in run]) >= MIXED_LIMIT
@@ -910,7 +1004,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
             backed[:-2] |= off_axis[points[:-2] + 2]
             return backed
 
-        across = (flagged & support(other, other_flagged)) | (other_flagged & support(own, flagged))
+        across = (flagged & support(other, other_every_flag)) | (other_flagged & support(own, every_flag))
         across[-1] = False
         whole["mixed_flags"] = across & mixed
 
@@ -919,8 +1013,8 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     # flag in the next frame's first 32 training symbols erases interval 125, because no pilot judges the
     # word's first symbol. Excursion flags stay with their own polarization, as step flags do.
     excursions = _by_slot(excursion)
-    reach = excursions.any(axis=1)
-    still = ~_moved(inputs.measures) if moved else np.ones(frame.PILOTS, dtype=bool)
+    reach = (excursions & kept).any(axis=1)
+    still = ~moved_bits if moved else np.ones(frame.PILOTS, dtype=bool)
     reach[:-1] |= excursions[1:, :DOUBT_SPAN + max(n, EXCURSION_N)].any(axis=1) & still[1:]
     reach[-1] |= excursion[frame.FRAME_LEN:frame.FRAME_LEN + frame.PILOT_SPACING].any()
     whole["excursion"] = reach
@@ -937,9 +1031,10 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
 # The erasure rules the model applies, chosen by ReceiverConfig.erasure. present holds the rules before weak
 # pilots, integrity the weak-pilot and span rules as first planned, specified the frame unit's rules as its
 # section gives them, and basic the specified rules without the lean flags, the joint-change exemption, the
-# other output's flags on a mixed output and the moved test of the reach-back.
+# other output's flags on a mixed output, and the moved test of the reach-back and of the flags past a pilot.
 ERASURE_RULES = {"present": present_erasure, "integrity": integrity_erasure, "specified": specified_erasure,
-                 "basic": functools.partial(specified_erasure, lean=False, joint=False, mixed=False, moved=False)}
+                 "basic": functools.partial(specified_erasure, lean=False, joint=False, mixed=False, moved=False,
+                                            carry=False)}
 
 
 def _burst(padded_sat, index):
@@ -1177,7 +1272,7 @@ def _erasure_self_test():
                                              (1, 85, 20, 1, 0.45), (1, 95, 10, 0, 0.5)):
         measures[pol, kind, frame.PILOT_POSITIONS[slot] + position] = value
     measures[0, 1, frame.FRAME_LEN + 20] = 0.45
-    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    options = SPECIFIED_OPTIONS
     suspect = np.array([point.suspect for point in runs.rules(1, **options).points])[frame.PILOTS + 1:]
     suspect_intervals = np.flatnonzero(suspect[1:-1] | suspect[2:])
     assert 104 in suspect_intervals and not np.isin(suspect_intervals, (79, 80, 84, 85, 94, 95)).any()
@@ -1199,31 +1294,32 @@ def _erasure_self_test():
 
 
 def _correction_change_self_test():
-    # -110 degree jumps that the two outputs confirm one pilot apart. In the first case X sees the jump late in
-    # interval 83 from pilot 84, while noise turns Y's pilot 83 by -80 degrees, strong enough to confirm Y from
-    # pilot 83, so Y's interval 83 takes the new correction early. In the mirror X confirms from pilot 83 and
-    # Y's pilot 83 reads -15 degrees, so Y takes it a pilot late. Either way intervals 82 and 83 are erased on
-    # both outputs, where each output's own change erases only one of them. A jump that both see from pilot 84
-    # erases interval 83 alone, and so does a slip on X alone, on both outputs. When X confirms from pilot 83
-    # and Y, whose pilot 84 reads -15 degrees, from pilot 85, the changes on either side of interval 83 erase it
-    # with 82 and 84 on both.
+    # -110 degree jumps that the two outputs confirm one pilot apart split on that pilot, and the mean of both
+    # reads decides it. In the first case X sees the jump from pilot 84, while noise turns Y's pilot 83 by -80
+    # degrees, strong enough to confirm Y from pilot 83. The mean of 40 degrees keeps pilot 83 old on both, so
+    # only interval 83 is erased. In the mirror X reads pilot 83 at -110 and Y at -15, a mean of 62.5 degrees,
+    # so pilot 83 is new on both and only interval 82 is erased. A jump that both see from pilot 84 erases
+    # interval 83 alone, and so does a slip on X alone, on both outputs. When X confirms from pilot 83 and Y,
+    # whose pilot 84 reads -15 degrees, from pilot 85, the changes on either side of interval 83 erase it with
+    # 82 and 84 on both.
     # At the frame edges, Y confirms from pilot 125 through the next training word while X takes the word's hit
-    # as its slip (intervals 124 and 125), a jump in the training word that X confirms from pilot 0 and Y from
-    # pilot 1 erases interval 0 alone, a jump that X takes at the word and Y from the next frame's pilot 0
-    # erases interval 125 alone, and X confirming from pilot 125 with Y from the next pilot 0 erases 124 and 125.
+    # as its slip, which the mean of 40 degrees keeps old (interval 125). A jump in the training word that X
+    # confirms from pilot 0 and Y from pilot 1 is new on both from pilot 0 and erases nothing, a jump that X takes
+    # at the word and Y from the next frame's pilot 0 erases interval 125 alone, and X confirming from pilot 125
+    # with Y from the next pilot 0 erases 124 and 125.
     first = frame.PILOTS + 1
     closing = 2 * first
     measures = np.zeros((3, frame.FRAME_LEN + frame.PILOT_SPACING))
     measures[2] = 7 / 16
     sat = np.zeros(frame.FRAME_LEN, dtype=bool)
-    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
-    cases = (((first + 85, first + 85), {1: (83, -80)}, ((82, 83), (82, 83)), ((83,), (82,))),
-             ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82, 83), (82, 83)), ((82,), (83,))),
+    options = SPECIFIED_OPTIONS
+    cases = (((first + 85, first + 85), {1: (83, -80)}, ((83,), (83,)), ((83,), (83,))),
+             ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82,), (82,)), ((82,), (82,))),
              ((first + 85, first + 85), {}, ((83,), (83,)), ((83,), (83,))),
              ((first + 85, None), {}, ((83,), (83,)), ((83,), ())),
              ((first + 85, first + 85), {0: (83, -80), 1: (84, -15)}, ((82, 83, 84), (82, 83, 84)), ((82,), (84,))),
-             ((closing, closing), {1: (125, -80)}, ((124, 125), (124, 125)), ((125,), (124,))),
-             ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((0,), (0,)), ((), (0,))),
+             ((closing, closing), {1: (125, -80)}, ((125,), (125,)), ((125,), (125,))),
+             ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((), ()), ((), ())),
              ((closing, closing + 1), {}, ((125,), (125,)), ((125,), ())),
              ((closing, closing + 1), {0: (125, -80)}, ((124, 125), (124, 125)), ((124,), ())))
     for jumps, pilot_degrees, expected, own in cases:
@@ -1409,26 +1505,35 @@ def _doubt_rules_self_test():
 
 
 def _round_rules_self_test():
-    # lean flags: a 50 degree excursion over 4 symbols once the level has settled, and none on a clean stream
+    # Lean flags on a quiet link once the levels have settled: none on a clean stream, every symbol of a 50 degree
+    # excursion over 4 symbols and of a 140 degree one over 2, a single symbol at 50 or 25 degrees, and nothing
+    # for a single symbol at 15 degrees. Both outputs take the same flags.
     rng = np.random.default_rng(14)
-    points = quadrant_point(rng.integers(0, 4, 4096)) * np.exp(1j * (0.3 + 0.02 * rng.standard_normal(4096)))
-    bent = points.copy()
-    bent[3000:3004] *= np.exp(1j * np.radians(50))
+    points = [quadrant_point(rng.integers(0, 4, 4096)) * np.exp(1j * (0.3 + 0.02 * rng.standard_normal(4096)))
+              for _ in range(2)]
     clear = np.zeros(64, dtype=bool)
+    cases = ((0, 0, ()), (50, 4, range(3000, 3004)), (140, 2, range(3000, 3002)), (50, 1, (3000,)),
+             (25, 1, (3000,)), (15, 1, ()))
     for n in (4, 8):
-        lean = {}
-        for name, stream in (("clean", points), ("bent", bent)):
-            cpe = CarrierPhase(n, "qpsk")
-            outs = [cpe.run(stream[k:k + 64], clear) for k in range(0, len(stream), 64)]
-            residual, usable = (np.concatenate([out[position] for out in outs]) for position in (7, 8))
-            lean[name] = np.flatnonzero(lean_flags(residual, usable, 9)) - cpe.lag
-        assert not len(lean["clean"]), (n, lean["clean"])
-        assert set(range(3000, 3004)) <= set(lean["bent"]) and lean["bent"].min() >= 2990, (n, lean["bent"])
-        assert lean["bent"].max() < 3004 + 2 * n + 2, (n, lean["bent"])
+        for degrees, length, expected in cases:
+            streams = [stream.copy() for stream in points]
+            residual, usable = [], []
+            for stream in streams:
+                stream[3000:3000 + length] *= np.exp(1j * np.radians(degrees))
+                cpe = CarrierPhase(n, "qpsk")
+                outs = [cpe.run(stream[k:k + 64], clear) for k in range(0, len(stream), 64)]
+                residual.append(np.concatenate([out[7] for out in outs]))
+                usable.append(np.concatenate([out[8] for out in outs]))
+            lean = np.flatnonzero(lean_flags(np.array(residual), np.array(usable), 9)) - cpe.lag
+            assert set(expected) <= set(lean), (n, degrees, length, lean)
+            if not len(expected):
+                assert not len(lean), (n, degrees, length, lean)
+            else:
+                assert lean.min() >= 2990 and lean.max() < 3000 + length + 2 * n + 2, (n, degrees, length, lean)
 
     first = frame.PILOTS + 1
     sat = np.zeros(frame.FRAME_LEN, dtype=bool)
-    options = {"cross_polarization": True, "weak_starts_suspect": False, "leaning": True}
+    options = SPECIFIED_OPTIONS
     offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
 
     def erased(angles, measures, pol):
@@ -1442,15 +1547,31 @@ def _round_rules_self_test():
         measures[:, 2] = 7 / 16
         return measures
 
-    # a quarter turn on pilot 40 read -50 degrees on both outputs (both confirm from it), or -70 and -60, erases
-    # interval 39 alone, and one read -35 degrees on both keeps both intervals erased
-    for degrees, expected in (((-50, -50), (39,)), ((-70, -60), (39,)), ((-35, -35), (39, 40))):
+    # A quarter turn on pilot 40 read -50 degrees on both outputs (both confirm from it), or -70 and -60, erases
+    # interval 39 alone. Read -35 and -35 or -10, both confirm from pilot 41 and pilot 40 is old, so interval 40
+    # alone is erased. Read -35 and -50 or -40 and -49.8, the outputs confirm a pilot apart and the mean lies
+    # below 45 degrees, so pilot 40 is old on both. Read -40 and -50.2, -40 and -60 or -10 and -90, it is new on
+    # both and interval 39 alone is erased. Read -135 on both, between neither pair of corrections, both
+    # intervals are erased.
+    cases = (((-50, -50), (39,)), ((-70, -60), (39,)), ((-35, -35), (40,)), ((-35, -10), (40,)),
+             ((-35, -50), (40,)), ((-50, -35), (40,)), ((-40, -49.8), (40,)), ((-40, -50.2), (39,)),
+             ((-40, -60), (39,)), ((-10, -90), (39,)), ((-135, -135), (39, 40)))
+    for degrees, expected in cases:
         angles = np.zeros((2, 2 * first + 1))
         angles[:, first + 1 + 40:] = np.radians(-90)
         angles[:, first + 1 + 40] = np.radians(degrees)
         for pol in range(2):
             assert np.array_equal(erased(angles, quiet(), pol), np.isin(frame.PAYLOAD_INTERVAL, expected)), \
                 (degrees, pol)
+
+    # +90 degrees at offset 10 of interval 112 and again at offset 22 of interval 113: pilot 113 reads a quarter
+    # turn and the next pilots a half, so both outputs confirm a half turn from pilot 113. It is no quarter turn,
+    # and interval 113 is erased with 112.
+    angles = np.zeros((2, 2 * first + 1))
+    angles[:, first + 1 + 113] = np.radians(90)
+    angles[:, first + 1 + 114:] = np.radians(180)
+    for pol in range(2):
+        assert np.array_equal(erased(angles, quiet(), pol), np.isin(frame.PAYLOAD_INTERVAL, (112, 113))), pol
 
     # a step flag on X in interval 91 erases interval 91 on both outputs when Y's pilot 92 reads 40 degrees,
     # and only its span on X when it reads 20 or when X's own pilot reads 40
@@ -1472,6 +1593,56 @@ def _round_rules_self_test():
         measures[0, PHASE_ROW, frame.PILOT_POSITIONS[61] + 2:] = np.radians(turn)
         angles = np.zeros((2, 2 * first + 1))
         assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), turn
+
+    # A +40 degree jump at offset 28 of interval 77 whose excursion flags run from offset 29 to offset 6 of
+    # interval 78, with lean flags to offset 9, erases interval 77 alone. At N = 4 an excursion flag of interval
+    # 78 may lie up to offset 10 and a lean flag up to offset 14. When the estimate comes back (an excursion across
+    # pilot 78), or a flag lies past its reach, interval 78 is erased too.
+    cases = ((40, None, 0, np.isin(frame.PAYLOAD_INTERVAL, (77,))),
+             (0, None, 0, np.isin(frame.PAYLOAD_INTERVAL, (77, 78))),
+             (40, 1, 10, np.isin(frame.PAYLOAD_INTERVAL, (77,))),
+             (40, 1, 11, np.isin(frame.PAYLOAD_INTERVAL, (77, 78))),
+             (40, LEAN_ROW, 14, np.isin(frame.PAYLOAD_INTERVAL, (77,))),
+             (40, LEAN_ROW, 15, np.isin(frame.PAYLOAD_INTERVAL, (77, 78))))
+    for turn, row, late_offset, expected in cases:
+        measures = quiet()
+        start = frame.PILOT_POSITIONS[77]
+        measures[0, 1, start + 29:start + 32 + 7] = 0.45
+        measures[0, LEAN_ROW, start + 32:start + 32 + 10] = 1
+        measures[0, PHASE_ROW, start + 28:] = np.radians(turn)
+        if row is not None:
+            measures[0, row, start + 32 + late_offset] = 1 if row == LEAN_ROW else 0.45
+        angles = np.zeros((2, 2 * first + 1))
+        assert np.array_equal(erased(angles, measures, 0), expected), (turn, row, late_offset)
+        assert not erased(angles, measures, 1).any(), (turn, row, late_offset)
+
+    # The run crossed pilot 78 only when the last flag L of interval 77 lies less than 12 symbols before it, and
+    # the flags of interval 78 continue it from offset 0 or 1 and reach no farther past L than 12 symbols for
+    # an excursion flag
+    for last, flagged, expected in ((21, (0,), (77,)), (20, (0,), (77, 78)), (21, (0, 1), (77, 78)),
+                                    (31, (1, 2), (77,)), (31, (2, 3), (77, 78))):
+        measures = quiet()
+        start = frame.PILOT_POSITIONS[77]
+        measures[0, 1, start + last] = 0.45
+        measures[0, 1, [start + 32 + k for k in flagged]] = 0.45
+        measures[0, PHASE_ROW, start + 28:] = np.radians(40)
+        angles = np.zeros((2, 2 * first + 1))
+        assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), \
+            (last, flagged)
+
+    # A +40 degree excursion from offset 26 of interval 50 to offset 2 of interval 51 on a carrier that walks 28
+    # degrees between pilots 50 and 52 leaves pilot 51 standing 24 degrees back from pilot 52, so interval 51 has
+    # not moved and an excursion flag at offset 2 of interval 51 reaches back to interval 50. With pilot 51
+    # between the two, interval 51 has moved.
+    for middle, expected in ((52, (50, 51)), (14, (51,))):
+        measures = quiet()
+        start = frame.PILOT_POSITIONS[50]
+        measures[0, PHASE_ROW, start + 26:start + 35] = np.radians(middle)
+        measures[0, PHASE_ROW, start + 35:] = np.radians(28)
+        measures[0, 1, start + 34] = 0.45
+        assert _moved(measures[0])[51] == (middle == 14)
+        angles = np.zeros((2, 2 * first + 1))
+        assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), middle
 
 
 def test_receiver():
