@@ -2140,13 +2140,13 @@ routed, setup TNS is zero, and the report check passes in every row.
      - Equivalence (run time)
      - Make targets
    * - ``regs``
-     - 2,008 / 3,573
-     - 956.4
-     - 24.4 / 45.9
+     - 1,991 / 3,554
+     - 955.5
+     - 23.4 / 47.7
      - 0
      - 0
-     - 105 s
-     - equal (8 s)
+     - 30 s
+     - equal (1 s)
      - ``make pnr UNIT=regs``, ``make eqcheck UNIT=regs``
    * - ``supervisor``
      - 2,460 / 3,406
@@ -2185,13 +2185,13 @@ routed, setup TNS is zero, and the report check passes in every row.
      - equal (43 s)
      - ``make pnr UNIT=monitor``, ``make eqcheck UNIT=monitor``
    * - ``frame_pilot``
-     - 66,900 / 78,873
-     - 339.3
-     - 14.7 / 42.3
+     - 74,253 / 87,035
+     - 360.0
+     - 18.2 / 33.4
      - 0
      - 0
-     - 5 min
-     - equal (183 s)
+     - 2 min
+     - equal (69 s)
      - ``make pnr UNIT=frame_pilot``, ``make eqcheck UNIT=frame_pilot``
    * - ``rate_adapter``
      - 72,620 / 96,684
