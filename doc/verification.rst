@@ -2230,13 +2230,13 @@ routed, setup TNS is zero, and the report check passes in every row.
      - equal (242 s)
      - ``make pnr UNIT=timing_recovery``, ``make eqcheck UNIT=timing_recovery``
    * - ``pol_demux``
-     - 516,406 / 634,361
-     - 123.6
-     - 13.6 / 23.6
+     - 516,081 / 633,572
+     - 145.7
+     - 16.2 / 22.8
      - 0
      - 0
-     - 49 min
-     - equal (390 s)
+     - 10 min
+     - equal (168 s)
      - ``make pnr UNIT=pol_demux``, ``make eqcheck UNIT=pol_demux``
 
 Hold repair inserts most of the cells that layout adds, because it works to 50 ps past the ideal
