@@ -916,7 +916,10 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     n = inputs.cpe_n
     step = step_flags(inputs.measures, n, lean)
     excursion = excursion_flags(inputs.measures)
+    # A carrier jump moves both estimates, so a move counts only where both polarizations moved.
     moved_bits = _moved(inputs.measures)
+    if inputs.other_measures is not None:
+        moved_bits = moved_bits & _moved(inputs.other_measures)
 
     # Flags that a late jump carried across the pilot erase nothing in their own interval, but they still count
     # where they bear on a neighbouring interval or support the other output.
@@ -993,7 +996,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         # pilots reads mixed, or its own polarization holds a flag in the next interval. Interval 125 is left out.
         other_measures = inputs.other_measures
         other_step, other_excursion = step_flags(other_measures, n, lean), excursion_flags(other_measures)
-        other_kept = kept_slots(other_step, other_excursion, _moved(other_measures))
+        other_kept = kept_slots(other_step, other_excursion, moved_bits)
         other_every_flag = _by_slot(other_step | other_excursion).any(axis=1)
         other_flagged = other_every_flag & other_kept[:, 0]
 
@@ -1586,17 +1589,17 @@ def _round_rules_self_test():
         assert np.array_equal(erased(angles, measures, 1), whole), degrees
 
     # an excursion flag at offset 2 of interval 61 reaches back to interval 60 only while the estimate has not
-    # moved between pilots 60 and 62
-    for turn, expected in ((0, (60, 61)), (30, (61,))):
+    # moved between pilots 60 and 62 on both polarizations
+    for turn, moved_pols, expected in ((0, 2, (60, 61)), (30, 2, (61,)), (30, 1, (60, 61))):
         measures = quiet()
         measures[0, 1, frame.PILOT_POSITIONS[61] + 2] = 0.45
-        measures[0, PHASE_ROW, frame.PILOT_POSITIONS[61] + 2:] = np.radians(turn)
+        measures[:moved_pols, PHASE_ROW, frame.PILOT_POSITIONS[61] + 2:] = np.radians(turn)
         angles = np.zeros((2, 2 * first + 1))
         assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), turn
 
-    # A +40 degree jump at offset 28 of interval 77 whose excursion flags run from offset 29 to offset 6 of
-    # interval 78, with lean flags to offset 9, erases interval 77 alone. At N = 4 an excursion flag of interval
-    # 78 may lie up to offset 10 and a lean flag up to offset 14. When the estimate comes back (an excursion across
+    # A +40 degree carrier jump at offset 28 of interval 77 whose excursion flags run from offset 29 to offset 6
+    # of interval 78, with lean flags to offset 9, erases interval 77 alone. At N = 4 an excursion flag of
+    # interval 78 may lie up to offset 10 and a lean flag up to offset 14. When the estimate comes back (an excursion across
     # pilot 78), or a flag lies past its reach, interval 78 is erased too.
     cases = ((40, None, 0, np.isin(frame.PAYLOAD_INTERVAL, (77,))),
              (0, None, 0, np.isin(frame.PAYLOAD_INTERVAL, (77, 78))),
@@ -1609,7 +1612,7 @@ def _round_rules_self_test():
         start = frame.PILOT_POSITIONS[77]
         measures[0, 1, start + 29:start + 32 + 7] = 0.45
         measures[0, LEAN_ROW, start + 32:start + 32 + 10] = 1
-        measures[0, PHASE_ROW, start + 28:] = np.radians(turn)
+        measures[:, PHASE_ROW, start + 28:] = np.radians(turn)
         if row is not None:
             measures[0, row, start + 32 + late_offset] = 1 if row == LEAN_ROW else 0.45
         angles = np.zeros((2, 2 * first + 1))
@@ -1625,7 +1628,7 @@ def _round_rules_self_test():
         start = frame.PILOT_POSITIONS[77]
         measures[0, 1, start + last] = 0.45
         measures[0, 1, [start + 32 + k for k in flagged]] = 0.45
-        measures[0, PHASE_ROW, start + 28:] = np.radians(40)
+        measures[:, PHASE_ROW, start + 28:] = np.radians(40)
         angles = np.zeros((2, 2 * first + 1))
         assert np.array_equal(erased(angles, measures, 0), np.isin(frame.PAYLOAD_INTERVAL, expected)), \
             (last, flagged)
@@ -1637,8 +1640,8 @@ def _round_rules_self_test():
     for middle, expected in ((52, (50, 51)), (14, (51,))):
         measures = quiet()
         start = frame.PILOT_POSITIONS[50]
-        measures[0, PHASE_ROW, start + 26:start + 35] = np.radians(middle)
-        measures[0, PHASE_ROW, start + 35:] = np.radians(28)
+        measures[:, PHASE_ROW, start + 26:start + 35] = np.radians(middle)
+        measures[:, PHASE_ROW, start + 35:] = np.radians(28)
         measures[0, 1, start + 34] = 0.45
         assert _moved(measures[0])[51] == (middle == 14)
         angles = np.zeros((2, 2 * first + 1))
