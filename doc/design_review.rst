@@ -1326,3 +1326,175 @@ so they carry a few percent of spread.
      - Not taken. The span alternative still erases in the second interval.
      - ``test-top-containment`` (``jumps_near_interval_edges``)
      - open; listed in the known issues
+
+Review of the containment mends, the lean rule over both polarizations and the equalizer's DD gain
+-------------------------------------------------------------------------------------------------
+
+One reviewer with no part in them worked cases through the mends of the frame unit's differential
+explanation, the carried flags of a late jump, the leaning pilot at a pilot's centre and the jump on a
+pilot, and the phase estimator's lean rule over runs of 1 to 4 symbols. A second reviewer worked the
+normalization of the equalizer's DD step by the gain target. The first used a floating-point model of
+its own with an RRC channel, the angle-domain tree and the lean residual (no equalizer, no fixed-point
+rounding), and the second arithmetic on the specified formats and small NumPy models. Rates marked as
+from a model come from those, not from the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - R11-1
+     - Differential frame at 7.68 GBd and 14 dB, a +50° jump at offset 12 of interval j-1. The walk and
+       the estimate's noise bring the phase field's turn across the interval within 72 units of the
+       quarter turn that explains a change, and the jump's own flags, which start late, are the step
+       flag that the rule asks for. The jump's difference leaves wrong in about 1% of such jumps (5% at
+       +46° and 10.5 dB).
+     - high
+     - Differential frames erase the flag span with the two-symbol guard, and a change is explained only
+       when the other polarization's estimate stayed still across the interval.
+     - ``test-frame_pilot`` (``test_differential_jump_read_as_slip``), ``test-top-containment``
+       (``differential_frames_jumps_at_14_db``)
+     - fixed
+   * - R11-2
+     - Differential frame, N = 8, a +50° jump at offset 31 of interval j-1 whose pilot j reads back
+       below 45° on both outputs. Pilot disagreements erase nothing in differential frames, so only
+       interval j is erased and the jump's difference can leave wrong.
+     - high
+     - A pilot that disagrees just before an unexplained change erases the interval before it in
+       differential frames too.
+     - ``test-frame_pilot`` (``test_differential_read_back``)
+     - fixed
+   * - R11-3
+     - Clean link, a +60° jump at offset 28 of interval k-1 and a +50° excursion on offsets 6 to 8 of
+       interval k. The excursion's flags lie inside the late jump's reach and were carried with it, so
+       its three turned symbols left with normal LLRs.
+     - high
+     - Carried flags must continue the run: the first at offset 0 or 1, the last within the reach counted
+       from the last flag of interval k-1. A second event inside that reach stays a stated limit.
+     - ``test-frame_pilot`` (``test_late_jump_then_excursion``)
+     - fixed; the coincidence is listed
+   * - R11-4
+     - A 40° returning excursion across pilot k at 7.68 GBd and 14 dB. The walk alone makes the moved bit
+       read moved in about 13% of cases, and interval k's erasure is lifted.
+     - high
+     - The moved bit also needs the shape of a one-way move (pilot k not 51 units or more back from pilot
+       k + 1 against the movement). Later a one-polarization walk of the equalizer showed the same
+       premise failing, so both polarizations must read moved.
+     - ``test-frame_pilot`` (``test_returning_excursion_on_walk``, ``test_jump_on_one_polarization``)
+     - fixed
+   * - R11-5
+     - A +20° late jump (below the moved limit) and 30°-folded late jumps read unmoved under the walk
+       still erase two intervals.
+     - medium
+     - Not taken. No safe rule was found.
+     - ``test-top-containment`` (``jumps_near_interval_edges``)
+     - open; listed in the known issues
+   * - R11-6
+     - The estimate of the first payload symbols after a late jump lags by more than a quarter of the
+       folded angle at N = 8.
+     - low
+     - The limits state the measured lag (0.20 of the folded angle at N = 4 and 0.50 at N = 8, two
+       symbols past the jump).
+     - none
+     - fixed in the document
+   * - R11-7
+     - The leaning-pilot exception lets ``test_top_slips.slip_next_pilot_reads_back``, whose pilot is read
+       back past 45° on both outputs, leave 23 rotated symbols. The coincidence is 1 to 4 in 10^6
+       quarter turns in mid-interval and up to 2 in 10^4 jumps of 50° to 60° just before the pilot at
+       N = 8.
+     - high
+     - Taken as the accepted coincidence of a pilot read back on both outputs at once. The test keeps
+       its stimulus and is listed as a known failure, and a case with the read-back on one polarization
+       was added.
+     - ``test-top-slips`` (``slip_next_pilot_reads_back``), ``test-top-containment``
+       (``slip_next_pilot_reads_back_on_one_polarization``)
+     - open; listed in the known issues
+   * - R11-8
+     - A quarter turn at a pilot's centre on a clean link splits the two outputs (one reads past 45°,
+       the other below) in about half the cases, which still erased both intervals.
+     - medium
+     - The mean of both outputs' signed errors of the pilot decides: below 45° the pilot is old on both,
+       from 45° new on both, with the later output's correction applied from the pilot. The training
+       word case is handled the same way.
+     - ``test-frame_pilot`` (``test_split_pilot``, ``test_split_pilot_frame_end``),
+       ``test-top-containment`` (``quarter_turns_on_block_boundaries``)
+     - fixed in the unit; see the README for the top level
+   * - R11-9
+     - A 1-symbol limit that is just off at 10.5 dB turns on above it and erases 0.2% to 0.6% between 10.8
+       and 11.3 dB.
+     - medium
+     - The 1- and 2-symbol runs switch off with the noise level, and the cost was measured at 10.5 to 12
+       dB with PDL on either side of the noise.
+     - ``make measure-cpe-lean``, ``make test-top-penalty``
+     - fixed
+   * - R11-10
+     - Short runs of 100° to 125° turn data with an effective fold below any usable floor, and 120°
+       3-symbol runs at 14 dB cannot all be caught at a usable cost.
+     - medium
+     - Targets are stated as the effective rotation at the symbol centre. Short runs whose effective
+       fold is below 25° are listed as a limit of the frame format.
+     - ``make measure-cpe-lean``
+     - fixed in the document; listed
+   * - R11-11
+     - Half turns within 0.1 symbol of a pilot's centre erase two intervals once the jump-on-pilot rule
+       needs a quarter turn.
+     - low
+     - Not taken. A clearance for half turns read at different offsets was built and taken back, because
+       two quarter turns in consecutive intervals with a 45° pilot error on one output read the same way
+       and would leave a span wrong.
+     - ``test-frame_pilot`` (``test_half_turn_at_pilot``)
+     - open; listed
+   * - R11-12
+     - The turn test written with 256 s for s = 2 is not a signed 10-bit value, and estimator slips
+       outside its tolerance (0.4% at full rate, 5.5% at 7.68 GBd at 10.5 dB) cost their interval.
+     - low
+     - Written as ``|wrap(d - 256 s)| <= 72``, with the cost stated.
+     - none
+     - fixed in the document
+   * - R11-13
+     - The proposed hardware form of the normalization computed round(log2(A/64)), not of A squared, so
+       the reported loop word still ran at 3.87 times the default DD gain.
+     - high
+     - The shift is DD_STEP plus round(log2(A²/64²)) from a compare on the 8-bit target, checked against
+       the model for every target.
+     - ``test-pol_demux`` (``test_dd_gain_shift``)
+     - fixed
+   * - R11-14
+     - DD_STEP 7 at the default target is four times the default gain and fails at 7.68 GBd; DD_STEP 8
+       with the worst rounding residual reaches about 2.8 times.
+     - high
+     - The register block refuses DD_STEP below 8 and CMA_STEP below 7. The worst legal residual (target
+       76, DD_STEP 8) was run at the top level and left no wrong symbol.
+     - ``test-regs`` (``loop_field_ranges``), ``make test-top-loop-settings-full`` with 0x4168854C
+     - fixed
+   * - R11-15
+     - Full-build polarization tracking at the default and slowest DD settings is predicted at 0.66 and
+       1.2 dB against the 0.5 dB target by a lag model.
+     - medium
+     - Not taken in this round. ``make test-top-tracking-full`` was not run.
+     - none
+     - open; listed in the known issues
+   * - R11-16
+     - CMA's gain also goes with the square of the target.
+     - medium
+     - Taken by the target's range of 45 to 90, within which CMA stays between half and twice its
+       default gain, which the equalizer's model showed settling.
+     - ``test-regs``
+     - fixed by the range
+   * - R11-17
+     - The timing loop's gain goes with the square of the target, four times at 128.
+     - medium
+     - The same range.
+     - ``test-regs``
+     - fixed by the range
+   * - R11-18
+     - AGC_TARGET had no stated range.
+     - low
+     - 45 to 90, writes outside refused.
+     - ``test-regs``
+     - fixed
