@@ -1482,8 +1482,9 @@ from a model come from those, not from the design.
    * - R11-16
      - CMA's gain also goes with the square of the target.
      - medium
-     - Taken by the target's range of 45 to 90, within which CMA stays between half and twice its
-       default gain, which the equalizer's model showed settling.
+     - Taken by the target's range of 45 to 90, which keeps the target's factor between half and twice.
+       With CMA_STEP 7, the lowest taken, the worst is about four times the default, where the
+       equalizer's model still settled (it rings from about 5.6 times).
      - ``test-regs``
      - fixed by the range
    * - R11-17
