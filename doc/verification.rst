@@ -2058,7 +2058,7 @@ Layout and gate level
 ---------------------
 
 We lay the design out unit by unit at the reduced size (``ADC_PAR`` = 16). The reduced top
-synthesizes to 1,175,377 cells (``make gate-netlist``), far past the 40,000 cells up to
+synthesizes to 1,182,430 cells (``make gate-netlist``), far past the 40,000 cells up to
 which a block would be laid out whole, and the equalizer alone is over half a million. Each unit is
 laid out through a flat-port wrapper that ``syn/unit_wrapper.py`` writes, so every interface signal
 of the unit becomes a pin. The whole top at full size is synthesized and timed but not laid out
@@ -2240,11 +2240,15 @@ routed, setup TNS is zero, and the report check passes in every row.
      - ``make pnr UNIT=pol_demux``, ``make eqcheck UNIT=pol_demux``
 
 Hold repair inserts most of the cells that layout adds, because it works to 50 ps past the ideal
-clock (the hold uncertainty and the repair margin). The equalizer takes about 63,000 hold buffers,
-the rate adapter about 20,500 and the register block about 440. On 4 cores of a machine loaded about three
-times over, the flows took from 2 minutes (regs) to 49 minutes (the equalizer), and the equivalence
-checks from 7 s to 10 minutes. The equalizer's check peaked at 12.8 GB, so it should run alone. The
-other checks stayed under 4.5 GB.
+clock (the hold uncertainty and the repair margin). The equalizer takes about 63,300 hold buffers,
+the cpe about 36,800, the rate adapter about 20,500 and the register block about 420.
+
+The rows of the cpe, frame unit, register block and equalizer were taken on 4 cores of a machine
+shared with other jobs at a load of about 3 to 5. There the equalizer's flow took 10 minutes and
+peaked at 7.9 GB, and its equivalence check took 168 s and peaked at 12.6 GB, so that check should
+run alone. The other checks stayed under 4.5 GB. The rows of the other seven units were taken
+earlier on a machine loaded about three times over, where the equalizer's flow had taken 49
+minutes, and their RTL has not changed since.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -2277,15 +2281,15 @@ below 1e-3, and ``LINK_STATE`` reads locked.
      - Result on this design
      - Make target
    * - Synthesis of the reduced top for the gate-level runs
-     - 1,175,377 cells, 7 minutes on two threads in 3.3 GB
+     - 1,182,430 cells, 75 s on four threads in 4.5 GB
      - ``make gate-netlist``
    * - Reduced netlist from X
      - passes: every watched output known after reset, ID reads ``0x53435644``
      - ``make test-gate-x``
    * - Reduced netlist on the static channel
      - passes: first ``frame_start`` 8,905 cycles after the reset release on both polarizations,
-       10 frames each (78,120 and 78,104 bits with 1 and 0 bit errors, 0 and 8 of 39,060 symbols
-       erased, no violation) and ``STATUS`` 0x218, in 70 s of the simulator on two threads in 2.4 GB
+       10 frames each (78,092 bits on each, with 1 and 0 bit errors, 14 of 39,060 symbols erased on
+       each, no violation) and ``STATUS`` 0x218, in 18 s of the simulator on four threads in 2.4 GB
      - ``make test-gate-link``
 
 ``make test-gate-unit UNIT=<unit>`` runs a unit's own cocotb bench on the synthesized netlist of
@@ -2322,7 +2326,7 @@ As a check of the method, a copy of the register block's netlist with the invert
 replaced by a buffer failed ``reset_values`` (ID read as 0x53435664), and a copy of the cpe netlist
 with ``out_data[37]`` inverted failed ``test_windows_qpsk`` on its output data.
 
-The table gives each bench with seed 1, one bench at a time on a machine shared with other jobs.
+The table gives each bench with seed 1, one or two benches at a time on a machine shared with other jobs.
 Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases and
 includes the compile and start of the netlist in each case, and the whole run adds the RTL and
 replay runs under Verilator and their builds. Every case of each bench's reduced-size run in
@@ -2342,12 +2346,12 @@ bench and was not run again on this one.
      - Whole run (s)
      - Design
    * - Register block (``regs``)
-     - 2,008
-     - 11 of 11
-     - 4,398
-     - 6.2
-     - 709
-     - 221
+     - 1,991
+     - 12 of 12
+     - 4,529
+     - 1.2
+     - 3,774
+     - 30
      - this design
    * - Supervisor (``supervisor``)
      - 3,802
@@ -2398,12 +2402,12 @@ bench and was not run again on this one.
      - 595
      - earlier design
    * - Carrier-phase estimator (``cpe``)
-     - 126,218
-     - 14 of 14
-     - 9,345
-     - 30.1
-     - 310
-     - 359
+     - 128,344
+     - 17 of 17
+     - 10,950
+     - 12.9
+     - 849
+     - 138
      - this design
    * - Timing recovery (``timing_recovery``)
      - 128,192
@@ -2422,12 +2426,12 @@ bench and was not run again on this one.
      - 675
      - earlier design
    * - Frame unit (``frame_pilot``)
-     - 64,747
-     - 54 of 55 (1 known failing on the RTL, not run)
-     - 114,484
-     - 109.0
-     - 1,050
-     - 2,275
+     - 73,200
+     - 66 of 67 (1 known failing on the RTL, not run)
+     - 135,076
+     - 51.9
+     - 2,603
+     - 867
      - this design
    * - Monitors (``monitor``)
      - 55,022
