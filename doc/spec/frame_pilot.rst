@@ -227,8 +227,12 @@ which differ between X and Y. The carrier is common, so we decide on the mean of
 When both polarizations take a pilot, the slot gets two pair bits: the sum of the two signed errors, each against its own output's correction in force at that moment, is at least 256
 (up), or at most -256 (down). That is a mean of 45° toward m = 1 or m = 3. The split is resolved when
 the late output confirms a quarter turn m in QPSK from pilot j + 1 (or by the training word, with
-pilot 126 as pilot j + 1), the early output's correction changes by the same m at pilot j, and pilot j
-holds h = 0 in its slot on the late output and h = m on the early one.
+pilot 126 as pilot j + 1), the early output's correction changes by the same m at pilot j, pilot j
+holds h = 0 in its slot on the late output and h = m on the early one, and the late output's pilot j
+leans toward m (22.5° or more, the lean limit of the slip decision). A pilot that the late output reads
+near its old quadrant is no straddled pilot. One output reading a pilot a whole quarter turn off alone
+is what an estimator slip on that polarization, or a pilot error of 90°, looks like, and the mean of 45°
+would then decide either way, so that case keeps both intervals erased.
 
 * Below 45° toward m, pilot j is old on both. The early output's slot of pilot j is rewritten with
   its old correction and as agreeing, and pilot j is not rewritten as leaning on the late output.
@@ -1294,6 +1298,9 @@ Test                                What it checks
                                     of 256) and 44.6° (254): intervals 20, 39, 60 and 80 erased. A
                                     turn at offset 8 of interval 99 whose pilot 100 reads back to
                                     40° on one output: interval 99 erased, none rotated
+``test_split_pilot_one_output_``   A turn at offset 8 of interval 99 whose pilot 100 reads 88° on
+``turned``                          output 0 and at the old quadrant on output 1: no lean, so no
+                                    split, intervals 99 and 100 erased, none rotated
 ``test_split_pilot_frame_``         Splits decided by the training word: at pilot 125 with no pilot
 ``end``                             pending on one output (old and new), at pilot 123 with both
                                     pending, and at pilot 122 with the early output confirmed at

@@ -456,7 +456,7 @@ module scv_frame_sync
                 == word_slip[q]
                 || (word_slip[q^1] == word_slip[q]
                     && {1'b0, word_pending[q^1]} == {1'b0, word_pending[q]} + 3'd1);
-            if (!bpsk && word_slip[q][0] && early && table_offset[split_slot][q] == 2'd0
+            if (!bpsk && word_slip[q][0] && early && word_leaning[q] && table_offset[split_slot][q] == 2'd0
                 && table_offset[split_slot][q^1] == word_slip[q]) begin
               if (pair_new(pair_table[split_slot], word_slip[q])) begin
                 correction_d[split_slot][q] = word_offset[q];
@@ -640,7 +640,7 @@ module scv_frame_sync
                   early = 1'b1;
                 end
               end
-              if (pilot_confirmed[q][s] && !bpsk && turn[0] && early
+              if (pilot_confirmed[q][s] && !bpsk && turn[0] && early && pilot_leaning[q][s]
                   && table_offset[split_slot][q] == 2'd0
                   && table_offset[split_slot][q^1] == turn) begin
                 if (pair_new(pair_table[split_slot], turn)) begin

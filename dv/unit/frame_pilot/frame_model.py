@@ -264,7 +264,8 @@ class FrameModel:
 
     def split(self, q, first, m):
         """Output q confirmed quarter turn m from pilot `first` and the other output's correction changed by
-        the same m at the pilot before it, which reads h = 0 on q and h = m on the other. The mean of both
+        the same m at the pilot before it, which reads h = 0 on q, leaning toward m, and h = m on the other. The
+        lean keeps out a pilot that one output reads a whole quarter turn off alone. The mean of both
         outputs' errors of that pilot toward m decides: from 45 degrees q takes the new correction from that
         pilot on, below it the other output keeps its old correction there and the pilot agrees. Returns
         whether the pilot was taken as old."""
@@ -273,7 +274,8 @@ class FrameModel:
         other = 1 - q
         before, at, after = (first - 1) % SLOTS, first % SLOTS, (first + 1) % SLOTS
         if ((self.table[at][other][0] - self.table[before][other][0]) % 4 != m
-                or self.offsets[at][q] != 0 or self.offsets[at][other] != m):
+                or self.offsets[at][q] != 0 or self.offsets[at][other] != m
+                or not any(entry[:3] == (q, first, m) for entry in self.leaning)):
             return False
         if self.pair[at][0 if m == 1 else 1]:
             self.table[at][q][0] = self.table[after][q][0]

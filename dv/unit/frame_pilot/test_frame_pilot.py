@@ -1308,6 +1308,18 @@ async def test_split_pilot(dut):
 
 
 @cocotb.test()
+async def test_split_pilot_one_output_turned(dut):
+    """A +90 turn at offset 8 of interval 99 whose pilot 100 output 0 reads at 88 degrees and output 1 at its old
+    quadrant, as a pilot error of a whole quarter turn on one output reads. The sum of 250 units puts the mean just
+    below 45 degrees, but output 1's pilot does not lean toward the slip, so the split rule stays out and
+    intervals 99 and 100 are erased with none of their symbols rotated."""
+    bench, stream, model, outputs, expected = await split_scenario(dut, 50, 2.4, [], readback=[(1, 100, 90, (250, 0))])
+    assert sorted(model.decisions) == [(0, 100, 1), (1, 101, 1)], model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 99), (1, 100)}, p
+
+
+@cocotb.test()
 async def test_split_pilot_frame_end(dut):
     """Split reads decided by the training word. +90 at pilot 125 read at 35 and 50 degrees (old, output 0
     confirmed by the word with no pilot pending) erases interval 125, and read at 60 and 40 (new) interval
