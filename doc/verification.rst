@@ -1545,7 +1545,9 @@ as the test runs it on the block powers, declared only 9 of the 66 fades, so the
 until the test's use of the rule or the design is found at fault. The run was stopped there.
 
 ``make test-top-histogram`` passed on the reduced build with seed 1 at three points of
-``HISTOGRAM_SNR_DB``. Each run took about 30 s of processor time with the build in place. The
+``HISTOGRAM_SNR_DB``. Each run took about 30 s of processor time with the build in place. The run at
+14 dB was repeated on the present design and gave 2,222 samples, a mean of 345.7 LSB, a deviation
+of 51.1 LSB and 13.60 dB, with 66.6% within 12 bins. The
 expected figures are those of the monitor section, and the spread reads 0.2 to 0.7 dB below Es/N0.
 
 .. list-table::
@@ -1581,9 +1583,9 @@ The BER points and the penalty were not rerun with these results.
 Slip containment, differential frames and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These CI modules were run on the final design, on the reduced build with seed 1, one after the other
-on a loaded machine. Processor time is that of the make target with the build in place. The
-``test_top``, containment and slip modules were run again, alone, with their tests as they now stand.
+Every top-level CI module was run on the present design, on the reduced build with seed 1, one
+module after the other with the build in place, and so were the two targets at the end of the table.
+Processor time is user plus system time of each module's run.
 
 .. list-table::
    :header-rows: 1
@@ -1593,58 +1595,99 @@ on a loaded machine. Processor time is that of the make target with the build in
      - Result
      - Simulated time
      - Processor time
+   * - model self-tests
+     - ``test-top-model``
+     - 15 passed
+     - none
+     - 54 s
    * - ``test_top``
      - ``test-top`` (CI module alone)
      - 8 of 8 passed
      - 64,534 ns
-     - 57 s
-   * - ``test_top_containment``
-     - ``test-top-containment``
-     - 7 passed, 4 known failures
-     - 48,339 ns
-     - 30 s
-   * - ``test_top_diff``
-     - ``test-top-diff``
-     - passed
-     - 63,635 ns
-     - 154 s
+     - 59 s
+   * - ``test_top_acquisition``
+     - ``test-top-acquisition``
+     - 13 of 13 passed
+     - 287,599 ns
+     - 205 s
    * - ``test_top_slips``
      - ``test-top-slips``
-     - 4 passed, 4 known failures
+     - 4 passed, 3 known failures, 1 failed (``slip_confirmed_a_pilot_apart``)
      - 112,357 ns
      - 121 s
    * - ``test_top_llr``
      - ``test-top-llr``
      - 1 known failure
      - 31,264 ns
-     - 73 s
+     - 31 s
+   * - ``test_top_regs``
+     - ``test-top-regs``
+     - 6 of 6 passed
+     - 207,169 ns
+     - 187 s
+   * - ``test_top_diff``
+     - ``test-top-diff``
+     - passed
+     - 63,635 ns
+     - 65 s
+   * - ``test_top_mode_change``
+     - ``test-top-mode-change``
+     - 4 of 4 passed
+     - 153,930 ns
+     - 139 s
+   * - ``test_top_modes``
+     - ``test-top-modes``
+     - 7 of 7 passed
+     - 326,389 ns
+     - 309 s
+   * - ``test_top_doppler``
+     - ``test-top-doppler``
+     - passed
+     - 57,921 ns
+     - 23 s
    * - ``test_top_window``
      - ``test-top-window``
      - 3 of 3 passed
      - 10,113 ns
-     - 16 s
+     - 5 s
+   * - ``test_top_containment``
+     - ``test-top-containment``
+     - 8 passed, 3 known failures
+     - 48,339 ns
+     - 37 s
+   * - ``test_top_loop_settings`` (not in CI)
+     - ``test-top-loop-settings``
+     - 2 of 2 passed
+     - 95,899 ns
+     - 47 s
+   * - ``test_top_histogram`` (not in CI)
+     - ``test-top-histogram``
+     - passed
+     - 32,348 ns
+     - 31 s
 
-Every failure above is an erasure beyond the test's allowance, except two that leave wrong symbols
-unerased (below).
+The CI modules took 1,181 s of processor time together (767 s of wall time), and the model
+self-tests 54 s more. The compile of the reduced build, done once ahead of them, took about 600 s of
+processor time on three jobs. Every known failure is an erasure beyond the test's allowance, except
+two that leave wrong symbols unerased (below). ``slip_confirmed_a_pilot_apart`` leaves wrong data
+unerased and is not listed, so ``make test-top`` fails on it.
 
 In ``test_top``, ``link_static`` read 2,217 correlation samples with a mean of 346.9 LSB (345.5
-expected) and a spread that gives 13.48 dB at 14 dB. The histogram check adds 5,335 ns of simulated
-time and about 2 s of processor time to the module, most of it the 258 reads of the window.
+expected) and a spread that gives 13.48 dB at 14 dB.
 
-In ``test_top_containment``, the three early one-way jumps and two of the late ones (+20 and +160
-degrees at offset 24) erase their own interval only, and the other eight late ones erase their
-interval and the next whole on both outputs. Of the quarter turns on block-boundary pilots, the two
-at the pilot's centre erase the interval before the pilot and the pilot's own, and the other six
-erase one interval. Every pair of quarter turns in consecutive intervals erases intervals k and k + 1
-only, and no excursion of 1 to 6 symbols on the clean link leaves a wrong symbol. In differential
-frames on the clean link, each quarter turn erases its own interval whole with no wrong difference,
-and 3 of the 7 late one-way jumps (+135 degrees at offset 30, -150 at 31 and +45 at 26) erase their
-interval and the next. At 14 dB in differential frames no jump leaves its difference wrong and
-unerased. At 14 dB, 1 of the 24 excursions of 3 to 6 symbols (-140 degrees for 3 symbols) leaves its
+In ``test_top_containment``, 3 of the 13 one-way jumps erase two intervals on both outputs. The
+jumps of -70 degrees at offset 28 and +110 at offset 29 erase their interval and the next, and the
++45 degree jump at offset 6 erases the interval before its own as well. Every other jump erases its
+own interval only. Of the quarter turns on block-boundary pilots, the two at the pilot's centre erase
+the interval before the pilot and the pilot's own, and the other six erase one interval. Every pair
+of quarter turns in consecutive intervals erases intervals k and k + 1 only, and no excursion of 1 to
+6 symbols on the clean link leaves a wrong symbol. In differential frames on the clean link, each
+quarter turn and each of the 7 late one-way jumps erases its own interval only, with no wrong
+difference. At 14 dB in differential frames no jump leaves its difference wrong and unerased. At
+14 dB, 1 of the 24 excursions of 3 to 6 symbols (-140 degrees for 3 symbols at offset 13) leaves its
 turned symbols wrong and unerased on one output. The quarter turns whose next pilot reads back on one
 polarization each erase the turn's interval and the next on both outputs, with no wrong symbol. The
-polarization step at 20 dB erased its interval and the two after it on both outputs, with no wrong
-symbol. Every failing case is listed in ``dv/known_failures.txt``.
+polarization step at 20 dB passed. Every failing case is listed in ``dv/known_failures.txt``.
 
 Note that these outcomes depend on the state of the shared link. With the read-back case placed
 before the 14 dB cases, the excursion at 14 dB passed and the later cases ran on other noise, so the
@@ -1659,23 +1702,38 @@ quarter of the pilots in a window are errors. The tests keep one-way jumps 16 pi
 
 ``test_top_diff`` erased the interval of every jump whole (31 symbols) on both outputs, and nothing
 else within the jump's reach, with no wrong difference left. The design's BER was 1.43e-3 against the
-model's 1.65e-3 at 10.5 dB and 1.58e-4 against 2.43e-4 at 12 dB. In this run the model left the jump's
-own difference wrong with normal LLRs, because its differential decoding erases only flagged
-symbols, so the model's BER holds one wrong symbol per jump and output that the design erases.
+model's 1.62e-3 at 10.5 dB and 1.58e-4 against 1.93e-4 at 12 dB. The model now erases the guarded
+flag span in differential frames and leaves no jump's difference wrong, so its BER fell from the
+1.65e-3 and 2.43e-4 that it gave before, and the design's did not change.
 
-In ``test_top_slips``, ``slip_containment`` had 5 of its 20 one-way jumps and estimator slips
-corrupting two intervals of one output (jumps of -50 and +70 degrees, ramps of +180 and -180 degrees
-and a +90 degree ramp on a block boundary). Four of them erase the event's interval and a neighbour,
-and the +90 ramp erases an interval four later on Y. ``slips_one_interval`` fails only for its -90
-degree jump on a block boundary, which erases the interval before the pilot and the pilot's own on
-both outputs. In ``slip_next_pilot_reads_back`` the two +90 degree turns erase one and two intervals,
-and the -90 degree turn at offset 8 of interval 32 leaves offsets 8 to 31 of that interval rotated and
-unerased on both outputs (24 and 23 symbols), which is the accepted coincidence.
+In ``test_top_slips``, ``slip_containment`` had 6 of its 20 one-way jumps and estimator slips
+corrupting two intervals of one output: jumps of -160 and +70 degrees, a +50 degree jump on a block
+boundary, ramps of +180 and -180 degrees and a +90 degree ramp on a block boundary. Five of them
+erase the event's interval and a neighbour, and the +90 ramp erases an interval four later on Y. No
+one-way jump or estimator slip left a wrong symbol. ``slips_one_interval`` passes, the -90 degree jump
+on a block boundary included. In ``slip_next_pilot_reads_back`` the two +90 degree turns erase one
+and two intervals, and the -90 degree turn at offset 8 of interval 32 leaves offsets 8 to 31 of that
+interval rotated and unerased on both outputs (24 and 23 symbols), which is the accepted coincidence.
 ``clipped_bursts_no_slip`` erases the two whole intervals around a 3-symbol burst at N = 4 (offsets
--32 to -5 and 9 to 27), with no slip. ``erasure_overhead`` erased 0.290% (X) and 0.544% (Y) of the
-payload at 10.5 dB and N = 4 over 12 frames. In ``test_top_llr`` pol 0 erased offsets -9 to -4 and 21
-from the start of the 13-symbol burst, outside the taps' reach. In ``test_top_window`` the fade log
-gave the lengths 30, 276 and 308 cycles after the held reads, equal to the time ``fade_detect`` was high.
+-32 to -5 and 9 to 27), with no slip. ``erasure_overhead`` erased 0.277% (X) and 0.531% (Y) of the
+payload at 10.5 dB and N = 4 over 12 frames.
+
+``slip_confirmed_a_pilot_apart`` fails with wrong data. Its quarter turns are confirmed by the two
+outputs a pilot apart, because Y's pilot alone is turned by the full quarter turn (early) or turned
+back to offset 0 (late). So the mean of the two readings lies on the 45-degree threshold of the
+split rule, 45 degrees from the truth. At N = 4 all four events at pilots 20 to 56 leave a span
+rotated and unerased on both outputs: offsets 0 to 22 of interval k when Y is early, with interval
+k - 1 erased, and offsets 8 to 31 of interval k when Y is late, with interval k + 1 erased (45 to 47
+wrong symbols per event). At N = 8, two of the four fail the same way. The event at interval 125,
+which X confirms at the training word, passes at both windows. The frame unit's limits accept a
+wrong split decision when the mean lies 45 degrees from the truth. This stimulus sits on that limit
+with no noise, and whether the rule or the test changes is open.
+
+In ``test_top_llr`` pol 0 erased offsets -9 to -4 and 21 from the start of the 13-symbol burst,
+outside the taps' reach. In ``test_top_window`` the fade log gave the lengths 30, 276 and 308 cycles
+after the held reads, equal to the time ``fade_detect`` was high. ``test_top_regs`` writes only legal
+loop fields, so the ranges of ``AGC_TARGET``, ``CMA_STEP`` and ``DD_STEP`` changed none of its
+results.
 
 The same build with simulator seed 5 (``make test-top-containment SEED=5
 CONTAINMENT_TESTS=polarization_step_mid_interval``) still stops at 1,042 ps, the first rising clock
@@ -1686,10 +1744,8 @@ Acquisition and fades
 ~~~~~~~~~~~~~~~~~~~~~
 
 On the reduced build, with warm reacquisition, the FFT search, the equalizer's detectors and the frame
-unit's post-fade erasures in the design, the CI module ``test_top_acquisition`` gives 11 of 12
-passed. The one that fails is listed in ``dv/known_failures.txt``. The module takes about 2.2 minutes
-of simulation, and ``make test-top`` with both CI modules took 8 minutes including the compile on a
-loaded machine. Before warm reacquisition landed, the top-level CI set (``test_top`` and
+unit's post-fade erasures in the design, the CI module ``test_top_acquisition`` passes all 13 tests
+(``make test-top-acquisition``, seed 1). The table gives that run. Before warm reacquisition landed, the top-level CI set (``test_top`` and
 ``test_top_acquisition``) covered 90.9% of the lines and 92.8% of the branches of ``rtl/``, against
 89.6% and 90.0% for ``test_top`` alone, mostly in the supervisor (82.1% of lines, from 72.3%).
 
@@ -1701,36 +1757,35 @@ loaded machine. Before warm reacquisition landed, the top-level CI set (``test_t
      - Bound
      - Outcome
    * - ``cold_start_*``
-     - 5,248 to 5,760
+     - 5,257 to 5,769
      - 262,144
      - pass
    * - ``fade_doppler_polarization``
-     - 2,099
+     - 2,108
      - 32,768
      - pass, warm reacquisition
    * - ``clipped_burst_on_return``
-     - 1,579
+     - 1,588
      - 32,768
      - pass, warm reacquisition
    * - ``short_fade_new_polarization``
-     - 2,663
+     - 2,672
      - 32,768
      - pass, no ``fade_detect`` as predicted, ``LOCK_LOST`` and a warm attempt
    * - ``symmetric_false_lock``
-     - 5,747
+     - 5,245
      - 262,144
-     - fail: 19 bit errors of X in interval 0 of the frame whose training word carries the step leave
-       unerased; ``LOCK_LOST`` and a warm attempt, no ``RESEED``
+     - pass, through ``LOCK_LOST`` and a warm attempt, no ``RESEED``
    * - ``symmetric_false_lock_mid_frame``
-     - 7,545
+     - 9,090
      - 262,144
      - pass, through ``LOCK_LOST`` and a warm attempt, no ``RESEED``
    * - ``clipped_burst_before_dip``
-     - 102
+     - 110
      - 262,144
      - pass, 9 clipped symbols, all erased, no ``fade_detect``
    * - ``doppler_ramp_in_lock``, ``singular_start``
-     - 5,248 and 4,736 (cold start)
+     - 5,257 and 5,257 (cold start)
      - 262,144
      - pass
 
@@ -1894,8 +1949,8 @@ earlier one.
    * - ``resets_quarter_rate_bpsk``
      - pass (earlier design): lock 8,463 and relock 9,215 cycles after the releases (bound 262,144)
 
-The CI share, the four tests of ``make test-top-mode-change``, simulates 153,930 ns and took 310 s of
-processor time (4 min 9 s of wall time) on a loaded machine. The two reset tests of ``make
+The CI share, the four tests of ``make test-top-mode-change``, simulates 153,930 ns and took 139 s of
+processor time with the build in place. The two reset tests of ``make
 test-top-mode-change-long`` took 6 min of simulation (3 min of processor time) on the earlier design,
 most of it in the two cold starts at 7.68 GBd.
 
@@ -1935,14 +1990,14 @@ and 11 dB (BPSK) in every mode against 32,768 cycles, the fade after the +2.5 GH
 cycles, and at 7.68 GBd a fade whose return leaves the held taps facing the singular start, so that
 the warm attempt must use its one re-seed, against 4,096 cycles from the ADC power step.
 
-On the merged design the CI module passes all seven tests on the reduced build. Cold starts took
-5,235, 7,331 and 8,446 cycles for QPSK at 30.72, 15.36 and 7.68 GBd and 5,747, 10,403 and 20,734 for
-BPSK. Against the model the design lay -0.33, -0.05 and -0.13 dB (QPSK) and -0.02, 0.11 and -0.10 dB
-(BPSK) away. The -0.33 dB at full rate comes from the model, whose frames in so short a run all
-follow its DD start closely. Every fade came back warm, 1,588 to 2,099 cycles after the signal, and
-12,322 for BPSK at 15.36 GBd, within the scaled 32,768. Before the equalizer's DP-BPSK term was
-merged, 7.68 GBd DP-BPSK did not lock at 7 dB in this module. The module simulated 152,000 cycles in
-3.2 minutes on a lightly loaded machine.
+The CI module passes all seven tests on the reduced build (``make test-top-modes``, seed 1). Cold
+starts took 5,244, 7,348 and 8,479 cycles for QPSK at 30.72, 15.36 and 7.68 GBd and 6,268, 10,420
+and 20,767 for BPSK. Against the model the design lay -0.36, -0.06 and -0.13 dB (QPSK) and -0.01,
+0.10 and -0.14 dB (BPSK) away. The -0.36 dB at full rate comes from the model, whose frames in so short a run all
+follow its DD start closely. Every fade came back warm, 1,596 to 5,173 cycles after the signal, within
+the scaled 32,768. Before the equalizer's DP-BPSK term was
+merged, 7.68 GBd DP-BPSK did not lock at 7 dB in this module. The module simulated 326,389 ns in 309 s
+of processor time.
 
 ``make test-top-modes-full`` was run on the full build of the merged design. The cold starts were
 timed from the ADC power step to the first ``frame_start``, and the fades from the ADC block at which
@@ -2046,7 +2101,7 @@ each. No wrong kept symbol, no violation and no skipped frame is allowed.
 ``make test-top-loop-settings-full`` fails ``quarter_rate_bpsk``. Both cold starts leave 13 to 85
 wrong kept symbols a frame with normal LLRs and relock, and the test is listed in
 ``dv/known_failures.txt``. ``half_rate_qpsk`` passes, as did 24 more cold starts at 15.36 GBd.
-``make test-top-loop-settings`` passes both tests, because the reduced build sums a quarter of the
+``make test-top-loop-settings`` passes both tests with no wrong kept symbol, because the reduced build sums a quarter of the
 equalizer's gradient terms per period and its DD loop is slower at the same step. With the DD step
 lowered by 2 there, both modes fail, so that build does not stand in for the full one here. The DD loop gain goes with the square of
 the gain target times 2^-``DD_STEP``, and this word gives 3.9 times the default. With 7.68 GBd
