@@ -1223,16 +1223,15 @@ Test                                What it checks
                                     of that pilot erased, none rotated
 ``test_early_change_other_output``  -110° jumps on both polarizations at offset 23 of intervals 40,
                                     80 and 125. Output 1 confirms from pilot 40 (125) one pilot
-                                    before output 0, a split with a mean of about 40°, and output 0
-                                    from pilot 80 two before output 1: intervals 40, 79 to 81 and
-                                    125 are erased on both outputs, none rotated
+                                    before output 0, whose read of it does not lean, and output 0
+                                    from pilot 80 two before output 1: intervals 39 and 40, 79 to
+                                    81, 124 and 125 are erased on both outputs, none rotated
 ``test_late_change_other_output``   -110° jumps on both polarizations at offset 20 of interval 39
                                     and at training symbol 56, with output 1's pilot 40 or 0 read
-                                    at -7°: output 1 confirms one pilot after output 0, a split with
-                                    a mean of about 48°, so interval 39 (and no interval at pilot 0)
-                                    is erased on both outputs, none rotated. Changes at pilot 125 on
-                                    output 0 and at the next pilot 0 on output 1 erase intervals 124
-                                    and 125 on both
+                                    at -7°, no lean: output 1 confirms one pilot after output 0,
+                                    and intervals 39 and 40 (or interval 0) are erased on both
+                                    outputs, none rotated. Changes at pilot 125 on output 0 and at
+                                    the next pilot 0 on output 1 erase intervals 124 and 125 on both
 ``test_phase_jump``                 A 100 degree carrier jump
 ``test_one_way_jump_near_edge``     One-way jumps of -30° at offset 1 of interval 69 and +45° at
                                     offset 6 of interval 26, flagged from three symbols after the
@@ -1334,8 +1333,9 @@ runs the full build and is not part of CI. The reduced build ends with COUNT pas
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
 the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset.
-``test_split_pilot``, ``test_split_pilot_frame_end``, ``test_quarter_turn_at_pilot`` and the two tests
-of changes on the other output fail on the chain and marking without the split rule, and
+``test_split_pilot``, ``test_split_pilot_frame_end`` and ``test_quarter_turn_at_pilot`` fail on the
+chain and marking without the split rule, ``test_split_pilot_one_output_turned`` without its lean
+condition, and
 ``test_late_one_way_jump`` and ``test_differential_jump_late_flags`` fail without carried flags and
 without the turn. ``test_late_jump_then_excursion``, ``test_returning_excursion_on_walk``,
 ``test_differential_jump_read_as_slip`` and ``test_differential_read_back`` fail without the

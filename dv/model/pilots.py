@@ -326,8 +326,9 @@ def _keep_old_pilots(pair):
 
 def _resolve_splits(pair):
     """Quarter turns in QPSK that one output confirms from pilot j and the other from pilot j + 1 (the training
-    word counts as pilot 126), with pilot j read at offset m on the early output and 0 on the late one. The mean of
-    both reads of pilot j toward m decides: below 45 degrees pilot j is old on both, from 45 degrees new on both."""
+    word counts as pilot 126), with pilot j read at offset m on the early output and 0 on the late one, leaning
+    toward m. The mean of both reads of pilot j toward m decides: below 45 degrees pilot j is old on both, from 45
+    degrees new on both."""
     if pair[0].bpsk:
         return
     for late, early in ((pair[0], pair[1]), (pair[1], pair[0])):
@@ -337,7 +338,8 @@ def _resolve_splits(pair):
             if slip not in (1, 3) or j < 0 or (j, slip) not in early_slips:
                 continue
             late_point, early_point = late.points[j], early.points[j]
-            if late_point.training or early_point.training or late_point.taken != 0 or early_point.taken != slip:
+            if (late_point.training or early_point.training or late_point.taken != 0 or early_point.taken != slip
+                    or not late_point.leans):
                 continue
             toward = (late_point.read + early_point.read) * (1 if slip == 1 else -1)
             if toward >= QUARTER:

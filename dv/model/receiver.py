@@ -1297,32 +1297,31 @@ def _erasure_self_test():
 
 
 def _correction_change_self_test():
-    # -110 degree jumps that the two outputs confirm one pilot apart split on that pilot, and the mean of both
-    # reads decides it. In the first case X sees the jump from pilot 84, while noise turns Y's pilot 83 by -80
-    # degrees, strong enough to confirm Y from pilot 83. The mean of 40 degrees keeps pilot 83 old on both, so
-    # only interval 83 is erased. In the mirror X reads pilot 83 at -110 and Y at -15, a mean of 62.5 degrees,
-    # so pilot 83 is new on both and only interval 82 is erased. A jump that both see from pilot 84 erases
-    # interval 83 alone, and so does a slip on X alone, on both outputs. When X confirms from pilot 83 and Y,
-    # whose pilot 84 reads -15 degrees, from pilot 85, the changes on either side of interval 83 erase it with
-    # 82 and 84 on both.
+    # -110 degree jumps that the two outputs confirm one pilot apart. In the first case X sees the jump from
+    # pilot 84, while noise turns Y's pilot 83 by -80 degrees, strong enough to confirm Y from pilot 83. X reads
+    # pilot 83 at its old quadrant, no lean toward the slip, so the pilot is no split and intervals 82 and 83 are
+    # erased on both outputs. So they are in the mirror, with X reading pilot 83 at -110 and Y at -15 (no lean).
+    # A jump that both see from pilot 84 erases interval 83 alone, and so does a slip on X alone, on both
+    # outputs. When X confirms from pilot 83 and Y, whose pilot 84 reads -15 degrees, from pilot 85, the changes
+    # on either side of interval 83 erase it with 82 and 84 on both.
     # At the frame edges, Y confirms from pilot 125 through the next training word while X takes the word's hit
-    # as its slip, which the mean of 40 degrees keeps old (interval 125). A jump in the training word that X
-    # confirms from pilot 0 and Y from pilot 1 is new on both from pilot 0 and erases nothing, a jump that X takes
-    # at the word and Y from the next frame's pilot 0 erases interval 125 alone, and X confirming from pilot 125
-    # with Y from the next pilot 0 erases 124 and 125.
+    # as its slip, which erases intervals 124 and 125. A jump in the training word that X confirms from pilot 0
+    # and Y, reading pilot 0 at -7 degrees, from pilot 1 erases interval 0, a jump that X takes at the word and Y
+    # from the next frame's pilot 0 erases interval 125 alone, and X confirming from pilot 125 with Y from the
+    # next pilot 0 erases 124 and 125.
     first = frame.PILOTS + 1
     closing = 2 * first
     measures = np.zeros((3, frame.FRAME_LEN + frame.PILOT_SPACING))
     measures[2] = 7 / 16
     sat = np.zeros(frame.FRAME_LEN, dtype=bool)
     options = SPECIFIED_OPTIONS
-    cases = (((first + 85, first + 85), {1: (83, -80)}, ((83,), (83,)), ((83,), (83,))),
-             ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82,), (82,)), ((82,), (82,))),
+    cases = (((first + 85, first + 85), {1: (83, -80)}, ((82, 83), (82, 83)), ((83,), (82,))),
+             ((first + 85, first + 85), {0: (83, -110), 1: (83, -15)}, ((82, 83), (82, 83)), ((82,), (83,))),
              ((first + 85, first + 85), {}, ((83,), (83,)), ((83,), (83,))),
              ((first + 85, None), {}, ((83,), (83,)), ((83,), ())),
              ((first + 85, first + 85), {0: (83, -80), 1: (84, -15)}, ((82, 83, 84), (82, 83, 84)), ((82,), (84,))),
-             ((closing, closing), {1: (125, -80)}, ((125,), (125,)), ((125,), (125,))),
-             ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((), ()), ((), ())),
+             ((closing, closing), {1: (125, -80)}, ((124, 125), (124, 125)), ((125,), (124,))),
+             ((first + 2, first + 2), {0: (0, -110), 1: (0, -7)}, ((0,), (0,)), ((), (0,))),
              ((closing, closing + 1), {}, ((125,), (125,)), ((125,), ())),
              ((closing, closing + 1), {0: (125, -80)}, ((124, 125), (124, 125)), ((124,), ())))
     for jumps, pilot_degrees, expected, own in cases:
@@ -1553,12 +1552,13 @@ def _round_rules_self_test():
     # A quarter turn on pilot 40 read -50 degrees on both outputs (both confirm from it), or -70 and -60, erases
     # interval 39 alone. Read -35 and -35 or -10, both confirm from pilot 41 and pilot 40 is old, so interval 40
     # alone is erased. Read -35 and -50 or -40 and -49.8, the outputs confirm a pilot apart and the mean lies
-    # below 45 degrees, so pilot 40 is old on both. Read -40 and -50.2, -40 and -60 or -10 and -90, it is new on
-    # both and interval 39 alone is erased. Read -135 on both, between neither pair of corrections, both
-    # intervals are erased.
+    # below 45 degrees, so pilot 40 is old on both. Read -40 and -50.2 or -40 and -60, it is new on both and
+    # interval 39 alone is erased. Read -10 and -90 the late output does not lean toward the slip, so there is
+    # no split and both intervals are erased, as they are when pilot 40 reads -135 on both, between neither
+    # pair of corrections.
     cases = (((-50, -50), (39,)), ((-70, -60), (39,)), ((-35, -35), (40,)), ((-35, -10), (40,)),
              ((-35, -50), (40,)), ((-50, -35), (40,)), ((-40, -49.8), (40,)), ((-40, -50.2), (39,)),
-             ((-40, -60), (39,)), ((-10, -90), (39,)), ((-135, -135), (39, 40)))
+             ((-40, -60), (39,)), ((-10, -90), (39, 40)), ((-135, -135), (39, 40)))
     for degrees, expected in cases:
         angles = np.zeros((2, 2 * first + 1))
         angles[:, first + 1 + 40:] = np.radians(-90)

@@ -749,9 +749,10 @@ async def test_slip_after_noisy_pilot(dut):
 async def test_early_change_other_output(dut):
     """One-way -110 degree jumps on both polarizations at offset 23 of intervals 40, 80 and 125, which
     move no estimate by a flag. Noise reads Y's pilot 40 (and pilot 125) 80 degrees toward the jump, so
-    Y confirms from that pilot, while X confirms one pilot later (from the training word after interval
-    125). The two reads of the pilot have a mean of about 40 degrees, so the pilot is old on both, and only
-    intervals 40 and 125 leave erased, on both outputs. At interval 80 noise reads X's pilot 80 80 degrees
+    Y confirms from that pilot and applies the new correction to the symbols before the jump, while X
+    confirms one pilot later (from the training word after interval 125). X reads the pilot at its old
+    quadrant, which is no lean toward the slip, so the split rule stays out, and intervals 39, 40, 124 and
+    125 leave erased on both outputs. At interval 80 noise reads X's pilot 80 80 degrees
     toward the jump and Y's pilot 81 back to -7 degrees, so X confirms from pilot 80 and Y from pilot 82,
     two pilots apart: intervals 79, 80 and 81 are erased on both. No rotated symbol leaves unerased."""
     start = FRAME_LEN - 300
@@ -766,17 +767,17 @@ async def test_early_change_other_output(dut):
     assert sorted(model.decisions) == [(0, 41, 3), (0, 80, 3), (0, 126, 3), (1, 40, 3), (1, 82, 3), (1, 125, 3)], \
         model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (40, 79, 80, 81, 125)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (39, 40, 79, 80, 81, 124, 125)}, p
 
 
 @cocotb.test()
 async def test_late_change_other_output(dut):
     """One-way -110 degree jumps on both polarizations at offset 20 of interval 39 of frame 1 and at
     training symbol 56 of frame 3. X confirms from pilot 40 (and pilot 0), while noise reads Y's pilot 40
-    (and pilot 0) back to -7 degrees, within the lean limit, so Y confirms one pilot later. The two reads
-    of the pilot have a mean of about 48 degrees, so the pilot is new on both and Y takes the new
-    correction from it. Interval 39 is erased on both outputs, and nothing in frame 3, since a change at
-    pilot 0 bounds no payload. In between, a jump on X alone
+    (and pilot 0) back to -7 degrees, within the lean limit, so Y confirms one pilot later and keeps the
+    old correction on the symbols after the jump. Y's read does not lean toward the slip, so the split rule
+    stays out. Intervals 39 and 40 are erased on both outputs, and interval 0 of frame 3, since X's change
+    at pilot 0 bounds no payload. In between, a jump on X alone
     late in interval 124 of frame 1 changes X's correction at pilot 125, and one on Y alone at training
     symbol 60 changes Y's at pilot 0 of frame 2, two pilots later across the word: intervals 124 and 125
     are erased on both outputs."""
@@ -793,7 +794,7 @@ async def test_late_change_other_output(dut):
     assert sorted(model.decisions) == [(0, 0, 3), (0, 40, 3), (0, 125, 3), (1, 0, 3), (1, 1, 3), (1, 41, 3)], \
         model.decisions
     for p in range(2):
-        assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 124), (1, 125)}, p
+        assert erased_intervals(outputs, expected, p) == {(1, 39), (1, 40), (1, 124), (1, 125), (3, 0)}, p
 
 
 @cocotb.test()
