@@ -84,23 +84,25 @@ repeated. `doc/verification.rst` gives each run in detail.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
-| SNR at counted BER 1e-3 (erased bits as half errors), N = 8, static channel with 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, five points of about 2.3e5 bits | RTL 10.48 dB, model 10.49 dB, theory 9.80 dB: 0.68 dB above theory and 0.01 dB below the model; 0.023% of the payload erased at 10.48 dB (model 0.055%); no rotated, swapped or slipped span | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| The same with PDL ahead of the noise, four points from 10.5 to 12.0 dB | RTL 10.99 dB, model 11.30 dB (1.19 dB above theory); erased 0.087%, 0.040%, 0.040% and 0.017% of the payload (model 0.289%, 0.136%, 0.053%, 0.013%) | at most 0.3 dB above the model | `make test-top-penalty` |
-| The model alone under the specified erasure rules, SNR at counted BER 1e-3 by the fit (by interpolation) | N = 8: 10.66 dB (10.45 dB) with PDL after the noise, 11.22 dB (11.20 dB) ahead of it; N = 4: 11.85 dB and 11.87 dB; erased on the clean link at 9.8 and 10.2 dB 0.210% and 0.101% (N = 8), 1.379% and 0.795% (N = 4) | none | `make model-ber`, `make model-ber-n4` |
+| SNR at counted BER 1e-3 (erased bits as half errors), N = 8, static channel with 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, five points of about 2.3e5 bits | RTL 10.43 dB, model 10.47 dB, theory 9.80 dB: 0.63 dB above theory and 0.04 dB below the model; 0.040% of the payload erased at 10.43 dB (model 0.051%); no rotated, swapped or slipped span | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| The same with PDL ahead of the noise, four points from 10.5 to 12.0 dB | RTL 11.00 dB, model 11.26 dB (1.20 dB above theory); erased 0.114%, 0.026%, 0.061% and 0.003% of the payload (model 0.275%, 0.146%, 0.042%, 0.003%) | at most 0.3 dB above the model | `make test-top-penalty` |
+| The model alone under the specified erasure rules, SNR at counted BER 1e-3 by the fit (by interpolation) | N = 8: 10.61 dB (10.44 dB) with PDL after the noise, 11.36 dB (11.21 dB) ahead of it; N = 4: 11.61 dB and 11.86 dB (11.83 dB); erased on the clean link at 9.8 and 10.2 dB 0.206% and 0.092% (N = 8), 1.344% and 0.767% (N = 4) | none | `make model-ber`, `make model-ber-n4` |
 | SNR at counted BER 1e-3 at the default window N = 4, earlier design | RTL 11.20 dB, model 11.38 dB | at most 0.3 dB above the model | `make test-top-penalty-n4` |
 | BER of the kept bits at BER 1e-3 in each rate and modulation mode, N = 8, earlier design (erased share not recorded) | QPSK 10.19, 10.20 and 10.22 dB, BPSK 6.95, 6.95 and 6.99 dB at 30.72, 15.36 and 7.68 GBd: at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, against the static channel, earlier design | 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment on a clean link, N = 4: one-way jumps near interval edges, quarter turns on block-boundary pilots, short returning excursions, quarter turns in differential frames, a 45° polarization step | short returning excursions of 2 to 6 symbols at ±50° leave no wrong symbol (14 events); each quarter turn in a differential frame erases its own interval whole with no wrong difference; the polarization step is erased on both outputs; one-way jumps at offsets 25 to 30 of an interval (3 of 6) and quarter turns at a pilot's centre (3 of 3) erase two intervals on both outputs, with no wrong symbol | at most one interval erased or wrong on each output, every wrong symbol erased | `make test-top-containment` (CI) |
-| Slip containment at 10.5 dB and N = 4, 20 one-way jumps and estimator slips and 20 returning excursions, each output counted alone | no event leaves a wrong symbol unerased; 7 of the 20 one-way jumps and estimator slips corrupt two intervals of one output; in the 14 dB slip tests the two quarter turns on a block-boundary pilot erase two intervals and the burst test erases past the taps' reach, and the other four pass | at most one interval on each output, every wrong symbol erased | `make test-top-slips` (CI) |
+| Slip containment on a clean link and at 14 dB, N = 4, on one shared link: one-way jumps at offsets 1 to 31 (13), quarter turns on block-boundary pilots at the period start, the centre, a quarter symbol either side and 0.1 symbol after (8), two quarter turns in consecutive intervals (7 pairs), returning excursions of 1 to 3 symbols (clean) and 3 to 6 symbols (24 at 14 dB) at ±50°, ±60° and ±140°, differential frames with quarter turns, late jumps (7) and one-way jumps at 14 dB (14), a pilot read back on one polarization, a 45° polarization step | no wrong symbol unerased and at most one interval per event on each output, except: -70° at offset 28, +110° at 29 and +45° at 6 erase two intervals (3 of 13); the two quarter turns at a pilot's centre erase two (2 of 8); one 3-symbol -140° excursion at 14 dB leaves its 3 symbols wrong on one output (1 of 24) | at most one interval erased or wrong on each output, every wrong symbol erased | `make test-top-containment` (CI) |
+| Slip containment at 10.5 dB and N = 4, 20 one-way jumps and estimator slips and 20 returning excursions, each output counted alone, and the 14 dB slip tests | no event of `slip_containment` leaves a wrong symbol unerased, and 6 of the 20 one-way events corrupt two intervals of one output; quarter turns on block boundaries, slips confirmed a pilot apart and a slip undone on one output pass; a slip whose next pilot reads back past 45° on both polarizations at once leaves its interval a quarter turn off (24 and 23 symbols), the coincidence that the pilot rules accept; the burst test erases past the taps' reach | at most one interval on each output, every wrong symbol erased | `make test-top-slips` (CI) |
 | Slip containment, 1,000 events at 10.5 dB, returning excursions by folded angle, earlier design | none of the 250 one-way jumps and 250 estimator slips left wrong symbols at N = 4 or N = 8; excursions 40 and 45 degrees from a quarter turn left wrong symbols in 3 of 49 and 5 of 45 events at N = 4, 5 of 49 and 10 of 45 at N = 8 | no wrong symbol unerased past 25 degrees from a quarter turn | `make test-top-slips-replay` (four quarters) |
-| Short returning excursions caught by the lean rule, bit-exact model, clean link | every harmful excursion of 3 symbols or more at 50°, 60°, 65° and 140°, and of 2 symbols at 50° and 140°; 1-symbol excursions missed | every wrong symbol erased | `make measure-cpe-lean` |
-| Erasure overhead on a clean link, 10.5 dB, N = 4, 12 frames | 0.329% (X) and 0.548% (Y) of the payload | stated | `make test-top-slips` (CI) |
+| Short returning excursions caught by the lean rule, bit-exact model | clean link: every harmful excursion of 1 to 6 symbols whose effective fold at the symbol centre is 25° or more (226, 234 and 236 of them at N = 2, 4 and 8), which covers every one at 50°, 60°, 65°, 140° and 150°; 14 dB: runs of 3 to 6 symbols at 30° or more folded 113 of 118 (N = 4) and 111 of 120 (N = 8); erasure the rule adds 0.004% to 0.007% (N = 4) and up to 0.007% (N = 8) at 10.5 to 12 dB with PDL on either side of the noise, 0.065% and 0.030% at 14 dB; no flag on a quiet link at 20 to 30 dB in 520,000 symbols a point | every wrong symbol erased | `make measure-cpe-lean` |
+| Erasure overhead on a clean link, 10.5 dB, N = 4, 12 frames | 0.277% (X) and 0.531% (Y) of the payload | stated | `make test-top-slips` (CI) |
 | Cold start to the first frame_start at ±2.5 GHz and zero offset, full build, earlier design | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 cycles (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, earlier design | 408 and 409 (30.72 GBd), 493 (15.36) and 658 cycles (7.68) | 4,096 cycles | `make test-top-modes-full` |
 | Cold starts and fade returns of the acquisition set, full build, 30.72 GBd QPSK, earlier design | cold starts 2,533 to 2,725 cycles, returns 665 and 401 cycles | 32,768 and 4,096 cycles | `make test-top-acquisition-full` |
 | Acquisition set in CI, reduced build: cold starts, fade with Doppler step and new polarization, clipped bursts, short fade, false locks, singular start | all pass | 262,144 and 32,768 cycles (the full-build budgets scaled by 8) | `make test-top-acquisition` (CI) |
 | Timing lock, FFT search and frequency loop at full size, earlier design | timing lock cold 273, 369, 175 and warm 130, 162, 66 cycles at full rate, /2 and /4; FFT search 1,850 to 1,890 cycles; frequency loop back within 2 MHz 324 to 339 cycles | 2,048 and 384; 2,048; 384 cycles | `make test-timing_recovery-lock-full`, `make measure-freq_est-full` |
-| Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame | BER 1.43e-3 and 1.58e-4 against the model's 1.65e-3 and 2.43e-4; each jump's interval erased whole on both outputs, no wrong difference | match the model; at most one interval a jump | `make test-top-diff` (CI) |
+| Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame | BER 1.43e-3 and 1.58e-4 against the model's 1.62e-3 and 1.93e-4; each jump's interval erased whole on both outputs, no wrong difference | match the model; at most one interval a jump | `make test-top-diff` (CI) |
+| Loop settings on a clean link: `CFG_LOOP` 0x41688559 (gain target 89, DD step 8) at 7.68 GBd DP-BPSK and 15.36 GBd DP-QPSK, full build, two cold starts each, and the worst legal rounding of the DD normalization (0x4168854C) | no wrong kept symbol in three frames of each start (seeds 1 and 2; 0x4168854C seed 1); the reduced build passes too | no wrong symbol on a clean link | `make test-top-loop-settings-full`, `make test-top-loop-settings` |
+| Correlation histogram on a static link at 10, 14 and 18 dB, reduced build | mean of r 325.8, 345.7 and 355.0 (expected 326.6, 345.5, 353.6), SNR of the spread 9.79, 13.61 and 17.27 dB, 50.3%, 66.6% and 84.5% within 12 bins of the peak; the check also runs on `test_top.link_static` at 14 dB | mean within 2%, spread from 1.5 dB below to 0.5 dB above Es/N0 | `make test-top-histogram` |
 | Mode changes committed in mid-frame, 20 dB: window, differential decoding, back-to-back commits, a commit in a fade, `preset_n` with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary, 66 or 67 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 177 cycles in the old mode and starts cold; every frame decoded in the mode it was sent in | 262,144 cycles | `make test-top-mode-change` (CI) |
 | Register status, log reads and resets: STATUS through a mode-change drain, a log read held through `preset_n`, `rst_n` in a fade, both resets alone under traffic | all pass | interface | `make test-top-window`, `test_top` and `test_top_regs` (CI) |
 | Line and branch coverage of `rtl/`, unit and top-level tests of the CI set merged | 97.4% of lines, 97.6% of branches; every unit at 93.7% of lines and 94.0% of branches or more | 90% | `make coverage` after `make test` (CI) |
@@ -122,34 +124,41 @@ wrong symbol or a counted slip in a listed test still fails CI. A listed test th
 so that its entry can be removed. They and the other open points are these.
 
 - Returning carrier excursions. A rotation by a quarter-turn multiple leaves no trace in the phase
-  estimate or the pilots, a limit of the frame format (`test_frame_pilot.test_jump_back_between_pilots`).
-  Near BER 1e-3 the excursion limit sits near 35 degrees, so excursions 25 to about 35 degrees from a
-  quarter turn are missed, and in the long run of an earlier design excursions 40 and 45 degrees from
-  one left wrong symbols in 3 of 49 and 5 of 45 events at N = 4 (5 of 49 and 10 of 45 at N = 8), where
-  the specification allows none past 25 degrees. The lean rule catches short excursions on a clean
-  link from 2 or 3 symbols on, but misses single turned symbols, and at 14 dB it catches runs of 3
-  or more only about half to two thirds of the time (`make measure-cpe-lean`). This is wrong data
-  unerased.
-- In a differential frame a change of correction is taken for an estimator slip whenever that output
-  holds a step flag in the interval before the pilot or on it, so a carrier jump in an interval that
-  also holds a noise or lean flag leaves its one difference wrong (design review R10-3; on the model
-  up to 30 of 84 explained 50-degree jumps at 14 dB and N = 8, and 0.07% to 0.58% of intervals hold
-  a noise step flag at 10.5 to 9.8 dB). This is wrong data unerased.
+  estimate or the pilots, a limit of the frame format (`test_frame_pilot.test_jump_back_between_pilots`),
+  and so do short runs of 100° to 125° whose effective fold at the symbol centre is below 25° (at N = 4,
+  50 of 314 harmful clean-link excursions of `make measure-cpe-lean`). Near BER 1e-3 the excursion limit
+  sits near 35 degrees, so excursions 25 to about 35 degrees from a quarter turn are missed, and in the
+  long run of an earlier design excursions 40 and 45 degrees from one left wrong symbols in 3 of 49 and
+  5 of 45 events at N = 4 (5 of 49 and 10 of 45 at N = 8), where the specification allows none past 25
+  degrees. At 14 dB the lean rule misses 5 of 118 (N = 4) and 9 of 120 (N = 8) runs of 3 to 6 symbols at
+  30° or more folded, and `test_top_containment.excursions_of_three_to_six_symbols_at_14_db` leaves one
+  3-symbol -140° excursion wrong on one output. This is wrong data unerased.
+- A pilot that noise reads back past 45° on both outputs at once after a quarter turn earlier in the
+  interval before it is taken as old, and that interval leaves a quarter turn off from the turn on
+  (`test_top_slips.slip_next_pilot_reads_back` injects it; design review R11-7). The mirror case, a pilot
+  pushed 45° toward a turn later in its interval on both outputs, is taken as a jump on that pilot. Each
+  takes two pilot errors of 45° in one event, rated by the review at 1 to 4 in 10^6 quarter turns in
+  mid-interval and up to 2 in 10^4 jumps of 50° to 60° just before a pilot at N = 8. This is wrong data
+  unerased when it happens.
+- In a differential frame a carrier jump can still be taken for an estimator slip when its own flags
+  start more than two symbols after it and the walk and noise bring both estimates' movement to an
+  estimator slip's signature. The review's model puts this at about 0.3% of +46° jumps at 14 dB and full
+  rate and up to 5% at 7.68 GBd and 10.5 dB (R11-1), and no top-level case fails. This is wrong data
+  unerased when it happens.
 - After a 45-degree polarization step in mid-interval, the other output's interval is erased only
   when one of its next two pilots reads mixed or its next interval is flagged. The model puts this
   at about a quarter of the cases in which both of those pilots agree (R10-4). No failing case was
   found on the reduced build (`make test-top-step-sweep`), and the full build was not run. This is
   wrong data unerased when it happens.
-- Over-erasure, two intervals for one event on an output, with no wrong symbol:
-  one-way jumps whose flags run on across the next pilot (late in an interval, 3 of 6 in
-  `test_top_containment.jumps_near_interval_edges`, design review R10-9), and jumps folded about 30
-  degrees near an interval's start, whose moved test reads them as returning about a third of the time
-  (R10-2); quarter turns at a pilot's centre, where the pilot reads between the two corrections, a
-  limit of the frame format (`test_top_containment.quarter_turns_on_block_boundaries`,
-  `test_top_slips.slips_one_interval`); and 7 of the 20 one-way jumps and estimator slips at 10.5 dB
-  in `test_top_slips.slip_containment`, counted on each output alone. The moved test also reads
-  about 1.2% of returning excursions at 10.5 dB and N = 4 as moved, which drops the erasure of the
-  interval before their first flag (R10-2, an estimate from the model, not a run).
+- A second event within the reach of a late jump's flags, a few symbols into the next interval, is
+  carried with them and its turned symbols leave with normal LLRs (R11-3, a coincidence of two events).
+- Over-erasure, two intervals for one event on an output, with no wrong symbol: late one-way jumps that
+  fold below 25° or that the walk leaves unmoved on either polarization, and an early +45° jump whose
+  moved test fails on one polarization (3 of 13 in `test_top_containment.jumps_near_interval_edges`,
+  R11-5); quarter turns at a pilot's centre that still erase both intervals (2 of 8 in
+  `test_top_containment.quarter_turns_on_block_boundaries`), half turns at a pilot's centre (R11-11) and
+  splits in BPSK; and 6 of the 20 one-way events at 10.5 dB in `test_top_slips.slip_containment`,
+  counted on each output alone.
 - Erasures past the taps' reach around full-scale bursts: `test_top_llr.clipped_bursts_and_signs`
   and `test_top_slips.clipped_bursts_no_slip` erase whole intervals around short bursts at N = 4.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed (1 in
@@ -178,6 +187,15 @@ so that its entry can be removed. They and the other open points are these.
 - The waiver of planted fault M24 rests on a bound proof of the noise module that takes 11 to 16
   minutes of one core; on a heavily loaded machine it once ended at its 1,800-second time-out, which
   fails `make mutants`.
+- Dense slips end the lock. With one-way quarter turns about 9 pilots apart, the eighth slip in a row
+  makes the supervisor drop the lock and relock warm within about 4 frames, with no wrong data, because
+  the pilots that confirm a slip count as pilot errors in a lock test, by the ports the equalizer's
+  false-lock test (`RESEED` is raised with `LOCK_LOST`).
+- Polarization tracking was measured on the reduced build of an earlier design only. The design review
+  predicts 0.66 dB at the default DD step on the full build against the 0.5 dB target (R11-15), and
+  `make test-top-tracking-full` was not run.
+- With `CMA_STEP` 7 and `AGC_TARGET` 90, the fastest legal pair, the equalizer's CMA loop runs at about four
+  times its default gain, where its model still settles; that pair was not run at the top level.
 - CI time. `.ci/run` passed in 72 minutes (4,340 s) on a clean clone on an 8-core machine that ran
   layouts, the full-top synthesis and another top-level build beside it for most of the run (285
   tests passed, 0 failed, the 7 listed known failures apart). It was not timed on an idle machine, and
