@@ -2098,16 +2098,33 @@ offset within ±2 GHz and a clock within ±50 ppm. ``quarter_rate_bpsk`` runs 7.
 (``CFG_MODE`` = 0x03412) and ``half_rate_qpsk`` runs 15.36 GBd DP-QPSK (0x03401), two cold starts
 each. No wrong kept symbol, no violation and no skipped frame is allowed.
 
-``make test-top-loop-settings-full`` fails ``quarter_rate_bpsk``. Both cold starts leave 13 to 85
-wrong kept symbols a frame with normal LLRs and relock, and the test is listed in
-``dv/known_failures.txt``. ``half_rate_qpsk`` passes, as did 24 more cold starts at 15.36 GBd.
-``make test-top-loop-settings`` passes both tests with no wrong kept symbol, because the reduced build sums a quarter of the
-equalizer's gradient terms per period and its DD loop is slower at the same step. With the DD step
-lowered by 2 there, both modes fail, so that build does not stand in for the full one here. The DD loop gain goes with the square of
-the gain target times 2^-``DD_STEP``, and this word gives 3.9 times the default. With 7.68 GBd
-DP-BPSK on the full build, each of the word's fields changed alone, and the gain target or the DD
-step each with the timing gain, left no wrong symbol in three cold starts. The gain target with the
-DD step, or a DD step of 7 alone, failed every time.
+The DD loop gain goes with the square of the gain target times 2^-``DD_STEP``, and this word gave
+3.9 times the default, which left 13 to 85 wrong kept symbols a frame at 7.68 GBd DP-BPSK on the full
+build and relocks, as did a DD step of 7 alone. Each of the word's fields changed alone left no wrong
+symbol. The equalizer now adds round(log2(target²/64²)) to the DD shift, and the register block
+refuses a DD step below 8 (see the equalizer section and ``doc/interface.rst``), so the word runs at
+1.93 times the default.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result on this design
+     - Make target
+   * - Full build, seeds 1 and 2
+     - both tests pass with no wrong kept symbol
+     - ``make test-top-loop-settings-full``
+   * - Full build, seed 1, with the word changed to 0x4168854C (gain target 76, DD step 8), where the
+       rounding of the normalization leaves the fastest legal DD gain, about 2.8 times the default
+     - both tests pass with no wrong kept symbol (run on a copy of the test with that word, not kept)
+     - ``make test-top-loop-settings-full``
+   * - Reduced build, seed 1
+     - both tests pass
+     - ``make test-top-loop-settings``
+
+The reduced build sums a quarter of the equalizer's gradient terms per period, so its DD loop is
+slower at the same step and it passed the word before the mend too. That build does not stand in for
+the full one here, and the test stays out of CI.
 
 Layout and gate level
 ---------------------
