@@ -167,7 +167,12 @@ async def reset_into_mode(dut, apb, registers_map, rate, modulation, cpe_n=8):
     # The commit writes the committed set at once, so the release loads it even where the pending copy
     # still waits for a frame boundary that a stopped ADC never brings.
     await commit(apb, registers_map)
+    await pulse_datapath_reset(dut)
 
+
+async def pulse_datapath_reset(dut):
+    """Pulse rst_n for 8 cycles, whose release loads the committed set, and note the release time. Returns at
+    the falling edge of the release."""
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 8)

@@ -8,8 +8,6 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
-from cocotb.simtime import get_sim_time  # noqa: E402
-from cocotb.triggers import ClockCycles, FallingEdge  # noqa: E402
 
 import link  # noqa: E402
 import link_events  # noqa: E402
@@ -55,13 +53,7 @@ async def commit_and_reset(dut, apb, registers_map, mode_word, loop_value):
     assert not await apb.write(registers_map["CFG_LOOP"].offset, loop_value), "write of CFG_LOOP answered PSLVERR"
     assert not await apb.write(registers_map["CFG_MODE"].offset, mode_word), "write of CFG_MODE answered PSLVERR"
     await link.commit(apb, registers_map)
-
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 0
-    await ClockCycles(dut.clk, 8)
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    tb.release["ps"] = get_sim_time("ps")
+    await link.pulse_datapath_reset(dut)
 
 
 async def cold_start(dut, rate, modulation, mode_word, seed):
