@@ -227,8 +227,12 @@ which differ between X and Y. The carrier is common, so we decide on the mean of
 When both polarizations take a pilot, the slot gets two pair bits: the sum of the two signed errors, each against its own output's correction in force at that moment, is at least 256
 (up), or at most -256 (down). That is a mean of 45° toward m = 1 or m = 3. The split is resolved when
 the late output confirms a quarter turn m in QPSK from pilot j + 1 (or by the training word, with
-pilot 126 as pilot j + 1), the early output's correction changes by the same m at pilot j, and pilot j
-holds h = 0 in its slot on the late output and h = m on the early one.
+pilot 126 as pilot j + 1), the early output's correction changes by the same m at pilot j, pilot j
+holds h = 0 in its slot on the late output and h = m on the early one, and the late output's pilot j
+leans toward m (22.5° or more, the lean limit of the slip decision). A pilot that the late output reads
+near its old quadrant is no straddled pilot. One output reading a pilot a whole quarter turn off alone
+is what an estimator slip on that polarization, or a pilot error of 90°, looks like, and the mean of 45°
+would then decide either way, so that case keeps both intervals erased.
 
 * Below 45° toward m, pilot j is old on both. The early output's slot of pilot j is rewritten with
   its old correction and as agreeing, and pilot j is not rewritten as leaning on the late output.
@@ -1219,16 +1223,15 @@ Test                                What it checks
                                     of that pilot erased, none rotated
 ``test_early_change_other_output``  -110° jumps on both polarizations at offset 23 of intervals 40,
                                     80 and 125. Output 1 confirms from pilot 40 (125) one pilot
-                                    before output 0, a split with a mean of about 40°, and output 0
-                                    from pilot 80 two before output 1: intervals 40, 79 to 81 and
-                                    125 are erased on both outputs, none rotated
+                                    before output 0, whose read of it does not lean, and output 0
+                                    from pilot 80 two before output 1: intervals 39 and 40, 79 to
+                                    81, 124 and 125 are erased on both outputs, none rotated
 ``test_late_change_other_output``   -110° jumps on both polarizations at offset 20 of interval 39
                                     and at training symbol 56, with output 1's pilot 40 or 0 read
-                                    at -7°: output 1 confirms one pilot after output 0, a split with
-                                    a mean of about 48°, so interval 39 (and no interval at pilot 0)
-                                    is erased on both outputs, none rotated. Changes at pilot 125 on
-                                    output 0 and at the next pilot 0 on output 1 erase intervals 124
-                                    and 125 on both
+                                    at -7°, no lean: output 1 confirms one pilot after output 0,
+                                    and intervals 39 and 40 (or interval 0) are erased on both
+                                    outputs, none rotated. Changes at pilot 125 on output 0 and at
+                                    the next pilot 0 on output 1 erase intervals 124 and 125 on both
 ``test_phase_jump``                 A 100 degree carrier jump
 ``test_one_way_jump_near_edge``     One-way jumps of -30° at offset 1 of interval 69 and +45° at
                                     offset 6 of interval 26, flagged from three symbols after the
@@ -1294,6 +1297,9 @@ Test                                What it checks
                                     of 256) and 44.6° (254): intervals 20, 39, 60 and 80 erased. A
                                     turn at offset 8 of interval 99 whose pilot 100 reads back to
                                     40° on one output: interval 99 erased, none rotated
+``test_split_pilot_one_output_``   A turn at offset 8 of interval 99 whose pilot 100 reads 88° on
+``turned``                          output 0 and at the old quadrant on output 1: no lean, so no
+                                    split, intervals 99 and 100 erased, none rotated
 ``test_split_pilot_frame_``         Splits decided by the training word: at pilot 125 with no pilot
 ``end``                             pending on one output (old and new), at pilot 123 with both
                                     pending, and at pilot 122 with the early output confirmed at
@@ -1322,13 +1328,14 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with COUNT passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 67 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
 the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset.
-``test_split_pilot``, ``test_split_pilot_frame_end``, ``test_quarter_turn_at_pilot`` and the two tests
-of changes on the other output fail on the chain and marking without the split rule, and
+``test_split_pilot``, ``test_split_pilot_frame_end`` and ``test_quarter_turn_at_pilot`` fail on the
+chain and marking without the split rule, ``test_split_pilot_one_output_turned`` without its lean
+condition, and
 ``test_late_one_way_jump`` and ``test_differential_jump_late_flags`` fail without carried flags and
 without the turn. ``test_late_jump_then_excursion``, ``test_returning_excursion_on_walk``,
 ``test_differential_jump_read_as_slip`` and ``test_differential_read_back`` fail without the
