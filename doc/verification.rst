@@ -2257,13 +2257,13 @@ routed, setup TNS is zero, and the report check passes in every row.
      - equal (43 s)
      - ``make pnr UNIT=monitor``, ``make eqcheck UNIT=monitor``
    * - ``frame_pilot``
-     - 74,253 / 87,035
-     - 360.0
-     - 18.2 / 33.4
+     - 74,232 / 87,640
+     - 295.4
+     - 19.2 / 42.3
      - 0
      - 0
      - 2 min
-     - equal (69 s)
+     - equal (71 s)
      - ``make pnr UNIT=frame_pilot``, ``make eqcheck UNIT=frame_pilot``
    * - ``rate_adapter``
      - 72,620 / 96,684
