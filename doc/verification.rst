@@ -2490,13 +2490,13 @@ bench and was not run again on this one.
      - 964
      - this design
    * - Equalizer (``pol_demux``)
-     - 515,357
-     - 23 of 23
-     - 63,324
-     - 266
-     - 238
-     - 675
-     - earlier design
+     - 515,419
+     - 24 of 24
+     - 69,100
+     - 170.6
+     - 405
+     - 568
+     - this design
    * - Frame unit (``frame_pilot``)
      - 73,200
      - 66 of 67 (1 known failing on the RTL, not run)
