@@ -2130,7 +2130,7 @@ Layout and gate level
 ---------------------
 
 We lay the design out unit by unit at the reduced size (``ADC_PAR`` = 16). The reduced top
-synthesizes to 1,182,430 cells (``make gate-netlist``), far past the 40,000 cells up to
+synthesizes to 1,183,015 cells (``make gate-netlist``), far past the 40,000 cells up to
 which a block would be laid out whole, and the equalizer alone is over half a million. Each unit is
 laid out through a flat-port wrapper that ``syn/unit_wrapper.py`` writes, so every interface signal
 of the unit becomes a pin. The whole top at full size is synthesized and timed but not laid out
@@ -2353,7 +2353,9 @@ below 1e-3, and ``LINK_STATE`` reads locked.
      - Result on this design
      - Make target
    * - Synthesis of the reduced top for the gate-level runs
-     - 1,182,430 cells, 75 s on four threads in 4.5 GB
+     - 1,183,015 cells, 107 s on four threads in 4.5 GB. The layout estimate misses 2.083 ns by
+       12 ps inside the equalizer (``u_grad.valid_pipe`` to ``u_update.dump``), whose own layout
+       meets with 145.7 ps to spare
      - ``make gate-netlist``
    * - Reduced netlist from X
      - passes: every watched output known after reset, ID reads ``0x53435644``
@@ -2361,7 +2363,7 @@ below 1e-3, and ``LINK_STATE`` reads locked.
    * - Reduced netlist on the static channel
      - passes: first ``frame_start`` 8,905 cycles after the reset release on both polarizations,
        10 frames each (78,092 bits on each, with 1 and 0 bit errors, 14 of 39,060 symbols erased on
-       each, no violation) and ``STATUS`` 0x218, in 18 s of the simulator on four threads in 2.4 GB
+       each, no violation) and ``STATUS`` 0x218, in 33 s of the simulator on four threads in 2.5 GB
      - ``make test-gate-link``
 
 ``make test-gate-unit UNIT=<unit>`` runs a unit's own cocotb bench on the synthesized netlist of
