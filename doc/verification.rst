@@ -2468,13 +2468,13 @@ bench and was not run again on this one.
      - 678
      - this design
    * - Frequency estimator (``freq_est``)
-     - 114,773
+     - 114,871
      - 19 of 19
      - 189,513
-     - 93
-     - 2,040
-     - 595
-     - earlier design
+     - 67.4
+     - 2,812
+     - 549
+     - this design
    * - Carrier-phase estimator (``cpe``)
      - 128,344
      - 17 of 17
@@ -2500,12 +2500,12 @@ bench and was not run again on this one.
      - 568
      - this design
    * - Frame unit (``frame_pilot``)
-     - 73,200
-     - 66 of 67 (1 known failing on the RTL, not run)
-     - 135,076
-     - 51.9
-     - 2,603
-     - 867
+     - 73,194
+     - 67 of 68 (1 known failing on the RTL, not run)
+     - 136,354
+     - 72.1
+     - 1,891
+     - 1,082
      - this design
    * - Monitors (``monitor``)
      - 55,022
