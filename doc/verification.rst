@@ -2134,7 +2134,7 @@ synthesizes to 1,183,015 cells (``make gate-netlist``), far past the 40,000 cell
 which a block would be laid out whole, and the equalizer alone is over half a million. Each unit is
 laid out through a flat-port wrapper that ``syn/unit_wrapper.py`` writes, so every interface signal
 of the unit becomes a pin. The whole top at full size is synthesized and timed but not laid out
-(``make synth``, in the results table of the README).
+(``make synth``, below).
 
 Constraints
 ~~~~~~~~~~~
@@ -2321,6 +2321,68 @@ peaked at 7.9 GB, and its equivalence check took 168 s and peaked at 12.6 GB, so
 run alone. The other checks stayed under 4.5 GB. The rows of the other seven units were taken
 earlier on a machine loaded about three times over, where the equalizer's flow had taken 49
 minutes, and their RTL has not changed since.
+
+Whole top at full size
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` synthesizes the whole top at ``ADC_PAR`` = 128, with the RAMs on the platform's
+macros and the constraints above. The eight datapath units are kept as modules and built against
+port budgets that synthesis estimates, and the monitor, supervisor and register block are built
+flat in the top. Since the top is not laid out, its slack is the layout estimate of synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Size
+     - 6,953,240 cells (1,248,313 registers) and 160 RAM macros, 1,069,466 µm²
+   * - Slack by the layout estimate
+     - -58 ps, so the clock is missed by 2.8%
+   * - Slack before repair (ideal clock, wires by fan-out)
+     - -665.6 ps at 22,460 of 1,272,225 endpoints, the worst at the frame unit's
+       ``u_sync.table_suspect``
+   * - Run
+     - 272 s on 8 threads, 14.4 GB peak, alone on the machine
+
+The late paths by the estimate are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack (ps)
+     - Logic on the path
+   * - ``rst_n``
+     - frame unit's ``rst_n`` port
+     - -58.5
+     - input buffer and two inverter stages of the reset tree (56 and 151 pins), against the
+       frame unit's port budget
+   * - ``u_supervisor.active[114]``
+     - equalizer's ``control.cfg[114]`` port
+     - -27.3
+     - the register and one inverter, against the port budget
+   * - ``u_supervisor.active[113]``
+     - equalizer's ``control.cfg[113]`` port
+     - -23.3
+     - the register and one inverter, against the port budget
+   * - ``u_monitor.gen_noise[1].u_noise.total_amplitude[17]``
+     - ``u_monitor.gen_noise[1].u_noise.mean_by_high[28]``
+     - -15.6
+     - a register with 18 loads, then the product of the window mean with its high half, about 30
+       full adders deep
+   * - ``u_supervisor.active[60]``
+     - frequency estimator's ``control.cfg[60]`` port
+     - -14.3
+     - the register and one inverter, against the port budget
+
+Inside the kept units the only late paths meet a port. Registers that drive an output through one
+inverter miss their output budgets by up to 33.1 ps (the rate adapter's ``control.agc_settled``),
+and the frequency estimator's ``control.cfg[112]`` input reaches ``u_detector.zeta`` 1.3 ps late
+against its input budget. The monitor's noise path is the one register-to-register path of a unit
+that misses, by 15.6 ps. The monitor's own layout at the reduced size meets with 195.6 ps to spare.
+No clock is relaxed and no exception is added for any of these paths.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
