@@ -2338,7 +2338,7 @@ flat in the top. Since the top is not laid out, its slack is the layout estimate
    * - Size
      - 6,953,240 cells (1,248,313 registers) and 160 RAM macros, 1,069,466 µm²
    * - Slack by the layout estimate
-     - -58 ps, so the clock is missed by 2.8%
+     - -58 ps (2.8% of the period)
    * - Slack before repair (ideal clock, wires by fan-out)
      - -665.6 ps at 22,460 of 1,272,225 endpoints, the worst at the frame unit's
        ``u_sync.table_suspect``
