@@ -2462,13 +2462,14 @@ As a check of the method, a copy of the register block's netlist with the invert
 replaced by a buffer failed ``reset_values`` (ID read as 0x53435664), and a copy of the cpe netlist
 with ``out_data[37]`` inverted failed ``test_windows_qpsk`` on its output data.
 
-The table gives each bench with seed 1, one or two benches at a time on a machine shared with other jobs.
-Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases and
-includes the compile and start of the netlist in each case, and the whole run adds the RTL and
-replay runs under Verilator and their builds. Every case of each bench's reduced-size run in
-``make test`` was taken, except the frame unit's ``test_jump_back_between_pilots``, which fails on
-the RTL (a known issue) and is not run on the netlist. A row marked "earlier design" was taken on an earlier netlist of the same
-bench and was not run again on this one.
+The table gives each bench with seed 1, one or two benches at a time on a machine shared with other
+jobs. Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases
+and includes the compile and start of the netlist in each case, and the whole run adds the RTL and
+replay runs under Verilator and their builds. Every case of each bench's reduced-size run in ``make
+test`` was taken, except the frame unit's ``test_jump_back_between_pilots``, which fails on the RTL
+(a known issue) and is not run on the netlist. The rows of the demapper, ingest, rate adapter,
+timing recovery and monitors were taken earlier on the same RTL and benches, and the other rows on
+the present design.
 
 .. list-table::
    :header-rows: 1
@@ -2480,7 +2481,6 @@ bench and was not run again on this one.
      - Simulator time (s)
      - Cycles a second
      - Whole run (s)
-     - Design
    * - Register block (``regs``)
      - 1,991
      - 12 of 12
@@ -2488,23 +2488,20 @@ bench and was not run again on this one.
      - 1.2
      - 3,774
      - 30
-     - this design
    * - Supervisor (``supervisor``)
-     - 3,802
+     - 3,792
      - 40 of 40
      - 61,703
-     - 17.9
-     - 3,447
-     - 472
-     - this design
+     - 4.9
+     - 12,592
+     - 117
    * - Supervisor, ``TIMEOUT_SHIFT`` = 3 (``supervisor_scaled``)
-     - 3,849
+     - 3,861
      - 1 of 1
      - 7,112
-     - 0.3
-     - 23,707
-     - 42
-     - this design
+     - 0.2
+     - 35,560
+     - 25
    * - Demapper (``demapper``)
      - 44,781
      - 14 of 14
@@ -2512,7 +2509,6 @@ bench and was not run again on this one.
      - 50.2
      - 565
      - 594
-     - this design
    * - Ingest (``ingest``)
      - 53,827
      - 6 of 6
@@ -2520,7 +2516,6 @@ bench and was not run again on this one.
      - 22.8
      - 473
      - 486
-     - this design
    * - Rate adapter (``rate_adapter``)
      - 72,544
      - 16 of 16
@@ -2528,7 +2523,6 @@ bench and was not run again on this one.
      - 61.4
      - 238
      - 678
-     - this design
    * - Frequency estimator (``freq_est``)
      - 114,871
      - 19 of 19
@@ -2536,7 +2530,6 @@ bench and was not run again on this one.
      - 67.4
      - 2,812
      - 549
-     - this design
    * - Carrier-phase estimator (``cpe``)
      - 128,344
      - 17 of 17
@@ -2544,7 +2537,6 @@ bench and was not run again on this one.
      - 12.9
      - 849
      - 138
-     - this design
    * - Timing recovery (``timing_recovery``)
      - 128,192
      - 15 of 15
@@ -2552,7 +2544,6 @@ bench and was not run again on this one.
      - 61.8
      - 634
      - 964
-     - this design
    * - Equalizer (``pol_demux``)
      - 515,419
      - 24 of 24
@@ -2560,7 +2551,6 @@ bench and was not run again on this one.
      - 170.6
      - 405
      - 568
-     - this design
    * - Frame unit (``frame_pilot``)
      - 73,194
      - 67 of 68 (1 known failing on the RTL, not run)
@@ -2568,7 +2558,6 @@ bench and was not run again on this one.
      - 72.1
      - 1,891
      - 1,082
-     - this design
    * - Monitors (``monitor``)
      - 55,022
      - 9 of 9
@@ -2576,15 +2565,13 @@ bench and was not run again on this one.
      - 48.5
      - 1,155
      - 643
-     - this design
    * - Monitors through APB (``monitor_apb``)
-     - 52,015
+     - 51,873
      - 5 of 5
      - 8,028
-     - 12.4
-     - 647
-     - 123
-     - this design
+     - 2.4
+     - 3,345
+     - 24
 
 Not run on netlists: the full-size cases (``make test-<unit>-full``), the longer timing-recovery run
 (``SCV_TR_LONG=1``), the averaging-cell bench of the cpe (``test_cpe_cell``, which has no clock),
