@@ -2465,8 +2465,8 @@ with ``out_data[37]`` inverted failed ``test_windows_qpsk`` on its output data.
 The table gives each bench with seed 1, one or two benches at a time on a machine shared with other
 jobs. Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases
 and includes the compile and start of the netlist in each case, and the whole run adds the RTL and
-replay runs under Verilator and their builds. Every case of each bench's reduced-size run in ``make
-test`` was taken, except the frame unit's ``test_jump_back_between_pilots``, which fails on the RTL
+replay runs under Verilator and their builds. Every case of each bench's reduced-size run in
+``make test`` was taken, except the frame unit's ``test_jump_back_between_pilots``, which fails on the RTL
 (a known issue) and is not run on the netlist. The rows of the demapper, ingest, rate adapter,
 timing recovery and monitors were taken earlier on the same RTL and benches, and the other rows on
 the present design.
