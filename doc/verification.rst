@@ -2316,11 +2316,11 @@ clock (the hold uncertainty and the repair margin). The equalizer takes about 63
 the cpe about 36,800, the rate adapter about 20,500 and the register block about 420.
 
 The rows of the cpe, frame unit, register block and equalizer were taken on 4 cores of a machine
-shared with other jobs at a load of about 3 to 5. There the equalizer's flow took 10 minutes and
-peaked at 7.9 GB, and its equivalence check took 168 s and peaked at 12.6 GB, so that check should
-run alone. The other checks stayed under 4.5 GB. The rows of the other seven units were taken
-earlier on a machine loaded about three times over, where the equalizer's flow had taken 49
-minutes, and their RTL has not changed since.
+shared with other jobs at a load of about 3 to 5. Their flows took from 30 s (regs) to 10 minutes
+(the equalizer, 7.9 GB at the peak). The equalizer's equivalence check took 168 s and peaked at
+12.6 GB, so it should run alone, and the other checks stayed under 4.5 GB. The rows of the other
+seven units were taken earlier on a machine loaded about three times over, and their RTL has not
+changed since.
 
 Whole top at full size
 ~~~~~~~~~~~~~~~~~~~~~~
