@@ -2130,11 +2130,11 @@ Layout and gate level
 ---------------------
 
 We lay the design out unit by unit at the reduced size (``ADC_PAR`` = 16). The reduced top
-synthesizes to 1,175,377 cells (``make gate-netlist``), far past the 40,000 cells up to
+synthesizes to 1,183,015 cells (``make gate-netlist``), far past the 40,000 cells up to
 which a block would be laid out whole, and the equalizer alone is over half a million. Each unit is
 laid out through a flat-port wrapper that ``syn/unit_wrapper.py`` writes, so every interface signal
 of the unit becomes a pin. The whole top at full size is synthesized and timed but not laid out
-(``make synth``, in the results table of the README).
+(``make synth``, below).
 
 Constraints
 ~~~~~~~~~~~
@@ -2212,13 +2212,13 @@ routed, setup TNS is zero, and the report check passes in every row.
      - Equivalence (run time)
      - Make targets
    * - ``regs``
-     - 2,008 / 3,573
-     - 956.4
-     - 24.4 / 45.9
+     - 1,991 / 3,554
+     - 955.5
+     - 23.4 / 47.7
      - 0
      - 0
-     - 105 s
-     - equal (8 s)
+     - 30 s
+     - equal (1 s)
      - ``make pnr UNIT=regs``, ``make eqcheck UNIT=regs``
    * - ``supervisor``
      - 2,460 / 3,406
@@ -2257,13 +2257,13 @@ routed, setup TNS is zero, and the report check passes in every row.
      - equal (43 s)
      - ``make pnr UNIT=monitor``, ``make eqcheck UNIT=monitor``
    * - ``frame_pilot``
-     - 66,900 / 78,873
-     - 339.3
-     - 14.7 / 42.3
+     - 74,232 / 87,640
+     - 295.4
+     - 19.2 / 42.3
      - 0
      - 0
-     - 5 min
-     - equal (183 s)
+     - 2 min
+     - equal (71 s)
      - ``make pnr UNIT=frame_pilot``, ``make eqcheck UNIT=frame_pilot``
    * - ``rate_adapter``
      - 72,620 / 96,684
@@ -2284,13 +2284,13 @@ routed, setup TNS is zero, and the report check passes in every row.
      - equal (215 s)
      - ``make pnr UNIT=freq_est``, ``make eqcheck UNIT=freq_est``
    * - ``cpe``
-     - 126,079 / 168,482
-     - 444.2
-     - 19.0 / 42.3
+     - 128,382 / 169,990
+     - 362.7
+     - 17.4 / 51.8
      - 0
      - 0
      - 4 min
-     - equal (125 s)
+     - equal (61 s)
      - ``make pnr UNIT=cpe``, ``make eqcheck UNIT=cpe``
    * - ``timing_recovery``
      - 128,490 / 154,999
@@ -2302,21 +2302,87 @@ routed, setup TNS is zero, and the report check passes in every row.
      - equal (242 s)
      - ``make pnr UNIT=timing_recovery``, ``make eqcheck UNIT=timing_recovery``
    * - ``pol_demux``
-     - 516,406 / 634,361
-     - 123.6
-     - 13.6 / 23.6
+     - 516,081 / 633,572
+     - 145.7
+     - 16.2 / 22.8
      - 0
      - 0
-     - 49 min
-     - equal (390 s)
+     - 10 min
+     - equal (168 s)
      - ``make pnr UNIT=pol_demux``, ``make eqcheck UNIT=pol_demux``
 
 Hold repair inserts most of the cells that layout adds, because it works to 50 ps past the ideal
-clock (the hold uncertainty and the repair margin). The equalizer takes about 63,000 hold buffers,
-the rate adapter about 20,500 and the register block about 440. On 4 cores of a machine loaded about three
-times over, the flows took from 2 minutes (regs) to 49 minutes (the equalizer), and the equivalence
-checks from 7 s to 10 minutes. The equalizer's check peaked at 12.8 GB, so it should run alone. The
-other checks stayed under 4.5 GB.
+clock (the hold uncertainty and the repair margin). The equalizer takes about 63,300 hold buffers,
+the cpe about 36,800, the rate adapter about 20,500 and the register block about 420.
+
+The rows of the cpe, frame unit, register block and equalizer were taken on 4 cores of a machine
+shared with other jobs at a load of about 3 to 5. Their flows took from 30 s (regs) to 10 minutes
+(the equalizer, 7.9 GB at the peak). The equalizer's equivalence check took 168 s and peaked at
+12.6 GB, so it should run alone, and the other checks stayed under 4.5 GB. The rows of the other
+seven units were taken earlier on a machine loaded about three times over, and their RTL has not
+changed since.
+
+Whole top at full size
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` synthesizes the whole top at ``ADC_PAR`` = 128, with the RAMs on the platform's
+macros and the constraints above. The eight datapath units are kept as modules and built against
+port budgets that synthesis estimates, and the monitor, supervisor and register block are built
+flat in the top. Since the top is not laid out, its slack is the layout estimate of synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Size
+     - 6,953,240 cells (1,248,313 registers) and 160 RAM macros, 1,069,466 µm²
+   * - Slack by the layout estimate
+     - -58 ps (2.8% of the period)
+   * - Slack before repair (ideal clock, wires by fan-out)
+     - -665.6 ps at 22,460 of 1,272,225 endpoints, the worst at the frame unit's
+       ``u_sync.table_suspect``
+   * - Run
+     - 272 s on 8 threads, 14.4 GB peak, alone on the machine
+
+The late paths by the estimate are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack (ps)
+     - Logic on the path
+   * - ``rst_n``
+     - frame unit's ``rst_n`` port
+     - -58.5
+     - input buffer and two inverter stages of the reset tree (56 and 151 pins), against the
+       frame unit's port budget
+   * - ``u_supervisor.active[114]``
+     - equalizer's ``control.cfg[114]`` port
+     - -27.3
+     - the register and one inverter, against the port budget
+   * - ``u_supervisor.active[113]``
+     - equalizer's ``control.cfg[113]`` port
+     - -23.3
+     - the register and one inverter, against the port budget
+   * - ``u_monitor.gen_noise[1].u_noise.total_amplitude[17]``
+     - ``u_monitor.gen_noise[1].u_noise.mean_by_high[28]``
+     - -15.6
+     - a register with 18 loads, then the product of the window mean with its high half, about 30
+       full adders deep
+   * - ``u_supervisor.active[60]``
+     - frequency estimator's ``control.cfg[60]`` port
+     - -14.3
+     - the register and one inverter, against the port budget
+
+Inside the kept units the only late paths meet a port. Registers that drive an output through one
+inverter miss their output budgets by up to 33.1 ps (the rate adapter's ``control.agc_settled``),
+and the frequency estimator's ``control.cfg[112]`` input reaches ``u_detector.zeta`` 1.3 ps late
+against its input budget. The monitor's noise path is the one register-to-register path of a unit
+that misses, by 15.6 ps. The monitor's own layout at the reduced size meets with 195.6 ps to spare.
+No clock is relaxed and no exception is added for any of these paths.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -2349,15 +2415,17 @@ below 1e-3, and ``LINK_STATE`` reads locked.
      - Result on this design
      - Make target
    * - Synthesis of the reduced top for the gate-level runs
-     - 1,175,377 cells, 7 minutes on two threads in 3.3 GB
+     - 1,183,015 cells, 107 s on four threads in 4.5 GB. The layout estimate misses 2.083 ns by
+       12 ps inside the equalizer (``u_grad.valid_pipe`` to ``u_update.dump``), whose own layout
+       meets with 145.7 ps to spare
      - ``make gate-netlist``
    * - Reduced netlist from X
      - passes: every watched output known after reset, ID reads ``0x53435644``
      - ``make test-gate-x``
    * - Reduced netlist on the static channel
      - passes: first ``frame_start`` 8,905 cycles after the reset release on both polarizations,
-       10 frames each (78,120 and 78,104 bits with 1 and 0 bit errors, 0 and 8 of 39,060 symbols
-       erased, no violation) and ``STATUS`` 0x218, in 70 s of the simulator on two threads in 2.4 GB
+       10 frames each (78,092 bits on each, with 1 and 0 bit errors, 14 of 39,060 symbols erased on
+       each, no violation) and ``STATUS`` 0x218, in 33 s of the simulator on four threads in 2.5 GB
      - ``make test-gate-link``
 
 ``make test-gate-unit UNIT=<unit>`` runs a unit's own cocotb bench on the synthesized netlist of
@@ -2394,13 +2462,14 @@ As a check of the method, a copy of the register block's netlist with the invert
 replaced by a buffer failed ``reset_values`` (ID read as 0x53435664), and a copy of the cpe netlist
 with ``out_data[37]`` inverted failed ``test_windows_qpsk`` on its output data.
 
-The table gives each bench with seed 1, one bench at a time on a machine shared with other jobs.
-Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases and
-includes the compile and start of the netlist in each case, and the whole run adds the RTL and
+The table gives each bench with seed 1, one or two benches at a time on a machine shared with other
+jobs. Cells are counted after synthesis of the wrapper. The simulator time is summed over the cases
+and includes the compile and start of the netlist in each case, and the whole run adds the RTL and
 replay runs under Verilator and their builds. Every case of each bench's reduced-size run in
-``make test`` was taken, except the frame unit's ``test_jump_back_between_pilots``, which fails on
-the RTL (a known issue) and is not run on the netlist. A row marked "earlier design" was taken on an earlier netlist of the same
-bench and was not run again on this one.
+``make test`` was taken, except the frame unit's ``test_jump_back_between_pilots``, which fails on the RTL
+(a known issue) and is not run on the netlist. The rows of the demapper, ingest, rate adapter,
+timing recovery and monitors were taken earlier on the same RTL and benches, and the other rows on
+the present design.
 
 .. list-table::
    :header-rows: 1
@@ -2412,31 +2481,27 @@ bench and was not run again on this one.
      - Simulator time (s)
      - Cycles a second
      - Whole run (s)
-     - Design
    * - Register block (``regs``)
-     - 2,008
-     - 11 of 11
-     - 4,398
-     - 6.2
-     - 709
-     - 221
-     - this design
+     - 1,991
+     - 12 of 12
+     - 4,529
+     - 1.2
+     - 3,774
+     - 30
    * - Supervisor (``supervisor``)
-     - 3,802
+     - 3,792
      - 40 of 40
      - 61,703
-     - 17.9
-     - 3,447
-     - 472
-     - this design
+     - 4.9
+     - 12,592
+     - 117
    * - Supervisor, ``TIMEOUT_SHIFT`` = 3 (``supervisor_scaled``)
-     - 3,849
+     - 3,861
      - 1 of 1
      - 7,112
-     - 0.3
-     - 23,707
-     - 42
-     - this design
+     - 0.2
+     - 35,560
+     - 25
    * - Demapper (``demapper``)
      - 44,781
      - 14 of 14
@@ -2444,7 +2509,6 @@ bench and was not run again on this one.
      - 50.2
      - 565
      - 594
-     - this design
    * - Ingest (``ingest``)
      - 53,827
      - 6 of 6
@@ -2452,7 +2516,6 @@ bench and was not run again on this one.
      - 22.8
      - 473
      - 486
-     - this design
    * - Rate adapter (``rate_adapter``)
      - 72,544
      - 16 of 16
@@ -2460,23 +2523,20 @@ bench and was not run again on this one.
      - 61.4
      - 238
      - 678
-     - this design
    * - Frequency estimator (``freq_est``)
-     - 114,773
+     - 114,871
      - 19 of 19
      - 189,513
-     - 93
-     - 2,040
-     - 595
-     - earlier design
+     - 67.4
+     - 2,812
+     - 549
    * - Carrier-phase estimator (``cpe``)
-     - 126,218
-     - 14 of 14
-     - 9,345
-     - 30.1
-     - 310
-     - 359
-     - this design
+     - 128,344
+     - 17 of 17
+     - 10,950
+     - 12.9
+     - 849
+     - 138
    * - Timing recovery (``timing_recovery``)
      - 128,192
      - 15 of 15
@@ -2484,23 +2544,20 @@ bench and was not run again on this one.
      - 61.8
      - 634
      - 964
-     - this design
    * - Equalizer (``pol_demux``)
-     - 515,357
-     - 23 of 23
-     - 63,324
-     - 266
-     - 238
-     - 675
-     - earlier design
+     - 515,419
+     - 24 of 24
+     - 69,100
+     - 170.6
+     - 405
+     - 568
    * - Frame unit (``frame_pilot``)
-     - 64,747
-     - 54 of 55 (1 known failing on the RTL, not run)
-     - 114,484
-     - 109.0
-     - 1,050
-     - 2,275
-     - this design
+     - 73,194
+     - 67 of 68 (1 known failing on the RTL, not run)
+     - 136,354
+     - 72.1
+     - 1,891
+     - 1,082
    * - Monitors (``monitor``)
      - 55,022
      - 9 of 9
@@ -2508,15 +2565,13 @@ bench and was not run again on this one.
      - 48.5
      - 1,155
      - 643
-     - this design
    * - Monitors through APB (``monitor_apb``)
-     - 52,015
+     - 51,873
      - 5 of 5
      - 8,028
-     - 12.4
-     - 647
-     - 123
-     - this design
+     - 2.4
+     - 3,345
+     - 24
 
 Not run on netlists: the full-size cases (``make test-<unit>-full``), the longer timing-recovery run
 (``SCV_TR_LONG=1``), the averaging-cell bench of the cpe (``test_cpe_cell``, which has no clock),
