@@ -105,15 +105,15 @@ repeated. `doc/verification.rst` gives each run in detail.
 | Correlation histogram on a static link at 10, 14 and 18 dB, reduced build | mean of r 325.8, 345.7 and 355.0 (expected 326.6, 345.5, 353.6), SNR of the spread 9.79, 13.61 and 17.27 dB, 50.3%, 66.6% and 84.5% within 12 bins of the peak; the check also runs on `test_top.link_static` at 14 dB | mean within 2%, spread from 1.5 dB below to 0.5 dB above Es/N0 | `make test-top-histogram` |
 | Mode changes committed in mid-frame, 20 dB: window, differential decoding, back-to-back commits, a commit in a fade, `preset_n` with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary, 66 or 67 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 177 cycles in the old mode and starts cold; every frame decoded in the mode it was sent in | 262,144 cycles | `make test-top-mode-change` (CI) |
 | Register status, log reads and resets: STATUS through a mode-change drain, a log read held through `preset_n`, `rst_n` in a fade, both resets alone under traffic | all pass | interface | `make test-top-window`, `test_top` and `test_top_regs` (CI) |
-| Line and branch coverage of `rtl/`, unit and top-level tests of the CI set merged | 97.4% of lines, 97.6% of branches; every unit at 93.7% of lines and 94.0% of branches or more | 90% | `make coverage` after `make test` (CI) |
+| Line and branch coverage of `rtl/`, unit and top-level tests of the CI set merged | 97.5% of lines, 96.4% of branches; every unit at 93.7% of lines and 91.1% of branches or more | 90% | `make coverage` after `make test` (CI) |
 | Cover points of the test plan | 68 of 69 hit, 1 excluded with its reason | every point hit or excluded with a reason | `make coverage` after `make test` (CI) |
 | Formal proofs: averaging cell (widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock | all pass | prove | `make formal` (CI) |
 | Planted faults: 30 one-line faults, half in control logic (deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt`; the bound proof behind the M24 waiver passes | every fault killed or proved equivalent, at most two waived | `make mutants` (CI) |
-| Layout of each unit at the reduced size (`ADC_PAR` = 16), ASAP7, 2.083 ns with 60 ps setup and 25 ps hold uncertainty, slow and fast corners | all 11 units: every net routed, 0 router DRC violations, no slew, capacitance, fanout, setup or hold violation; worst setup slack 123.6 ps and worst hold slack 13.6 ps, both on the equalizer (516,406 cells after synthesis) | no negative slack at either corner | `make pnr UNIT=<unit>` |
-| Each routed unit against its RTL | all 11 equal | equal | `make eqcheck UNIT=<unit>` |
-| Reduced top's synthesized netlist: start from X, and a cold start with 10 frames a polarization scored by the model | every control output known after reset, `ID` reads `0x53435644`; first `frame_start` 8,905 cycles after the release, 1 and 0 bit errors in 78,120 and 78,104 bits, 0 and 8 symbols erased | known outputs; model's checks | `make test-gate-x`, `make test-gate-link` |
-| Unit benches on their synthesized netlists | every case passes on the netlists of the register block, supervisor, demapper, ingest, rate adapter, timing recovery, cpe, frame unit and monitors (the frame unit's known failure not run); the frequency estimator's and equalizer's benches are of an earlier design | bench's own checks | `make test-gate-unit UNIT=<unit>` |
-| Synthesis estimate of the whole top at full size, RAMs on the platform's macros, same constraints | 6,908,180 cells, 160 macros, area 1,063,408 µm²; misses 2.083 ns by 35 ps (1.7%) on the reset input's port budget into the frame unit, then supervisor registers into kept units' configuration ports by up to 27.9 ps; no unit's own register path is late | 480 MHz | `make synth` |
+| Layout of each unit at the reduced size (`ADC_PAR` = 16), ASAP7, 2.083 ns with 60 ps setup and 25 ps hold uncertainty, slow and fast corners | all 11 units: every net routed, 0 router DRC violations, no slew, capacitance, fanout, setup or hold violation; worst setup slack 145.7 ps and worst hold slack 16.2 ps, both on the equalizer (516,081 cells after synthesis); the phase estimator, frame unit, equalizer and register block were laid out on this design, the other seven units' RTL is unchanged but for constants added to the common package that they do not use | no negative slack at either corner | `make pnr UNIT=<unit>` |
+| Each routed unit against its RTL | all 11 equal (the four units laid out on this design checked against it) | equal | `make eqcheck UNIT=<unit>` |
+| Reduced top's synthesized netlist: start from X, and a cold start with 10 frames a polarization scored by the model | every control output known after reset, `ID` reads `0x53435644`; first `frame_start` 8,905 cycles after the release, 1 and 0 bit errors in 78,092 bits a polarization, 14 of 39,060 symbols erased on each | known outputs; model's checks | `make test-gate-x`, `make test-gate-link` |
+| Unit benches on their synthesized netlists | every case passes on the netlists of the phase estimator, frame unit (its known failure not run), equalizer, register block, frequency estimator, supervisor and monitors on this design, and of the demapper, ingest, rate adapter and timing recovery, whose RTL and benches did not change | bench's own checks | `make test-gate-unit UNIT=<unit>` |
+| Synthesis estimate of the whole top at full size, RAMs on the platform's macros, same constraints | 6,953,240 cells, 160 macros, area 1,069,466 µm²; misses 2.083 ns by 58 ps (2.8%) on the reset input's port budget into the frame unit, then supervisor registers into kept units' configuration ports by up to 27.3 ps and one path inside the monitor's noise estimate by 15.6 ps | 480 MHz | `make synth` |
 
 ## Known issues
 
@@ -174,13 +174,16 @@ so that its entry can be removed. They and the other open points are these.
   to the reset rule that the rate adapter and timing recovery sections state.
 - The error of `DOPPLER_RATE` at 100 MHz/s at the default window is not measured: `make
   measure-top-doppler` needs about 21 million cycles of the reduced build and has not finished.
-- Timing. The whole top at full size misses 2.083 ns by 35 ps by the layout estimate of synthesis
-  (`make synth`), on the reset input's budget into the frame unit and on supervisor registers that
-  drive kept units' configuration ports through one inverter. The estimate of the synthesized
-  reduced top misses by 41 ps inside the equalizer between kept-module budgets (`make
-  gate-netlist`), where the equalizer's own layout meets with 123.6 ps to spare. Each unit's layout
-  meets at both corners. The fix would be a registered reset in each unit, which moves its reset by
-  one cycle and so needs a review first.
+- Timing. The whole top at full size misses 2.083 ns by 58 ps by the layout estimate of synthesis
+  (`make synth`), on the reset input's budget into the frame unit (the reset fans out to 56 and 151
+  pins through two inverters) and on supervisor registers that drive kept units' configuration ports
+  through one inverter. One register path inside the monitor's noise estimate is 15.6 ps late by the
+  same estimate: a register with 18 loads feeds a product about 30 full adders deep, where registering
+  the mean or splitting the product would serve. The estimate of the synthesized reduced top misses by
+  12 ps inside the equalizer between kept-module budgets (`make gate-netlist`), where the equalizer's
+  own layout meets with 145.7 ps to spare. Each unit's layout meets at both corners. The fix of the
+  reset budget would be a registered reset in each unit, which moves its reset by one cycle and so
+  needs a review first.
 - `make test-gate UNIT=timing_recovery` fails: Verilator did not finish building the wrapper's
   netlist with the platform's cell models. The unit bench runs on that netlist in the simulator
   instead (`make test-gate-unit UNIT=timing_recovery`).
@@ -196,9 +199,8 @@ so that its entry can be removed. They and the other open points are these.
   `make test-top-tracking-full` was not run.
 - With `CMA_STEP` 7 and `AGC_TARGET` 90, the fastest legal pair, the equalizer's CMA loop runs at about four
   times its default gain, where its model still settles; that pair was not run at the top level.
-- CI time. `.ci/run` passed in 72 minutes (4,340 s) on a clean clone on an 8-core machine that ran
-  layouts, the full-top synthesis and another top-level build beside it for most of the run (285
-  tests passed, 0 failed, the 7 listed known failures apart). It was not timed on an idle machine, and
-  the two-core run was not repeated. The top-level CI set now shares one link in `test_top` and drops
-  a duplicate reset test, which takes out more simulated time than the new containment module and
-  the phase estimator's new unit cases add.
+- CI time. On a clean clone `.ci/run` took about 35 minutes on an 8-core machine that ran layouts,
+  and gate-level benches beside it (308 tests passed, 0 failed, the 8 listed known
+  failures apart); that run failed only `make coverage`, on line exclusions of the common package that
+  the new loop-setting limits had moved, which were then mended and `make coverage` passed on the same
+  results. It was not timed on an idle machine, and the two-core run was not repeated.
