@@ -1309,14 +1309,18 @@ degrees (17 of 23 at 70, 17 of 21 at 110, 2 of 26 at 135, 10 of 21 at 160). Outs
 1.72% (X) and 1.66% (Y) of the payload. Five intervals inside returning excursions left rotated by
 a quarter or half turn, which the test reports and does not fail.
 
-The penalty runs on the RTL give the figures of the README. On commit 83a94d1, whose frame unit and
-phase estimator apply the ``specified`` set, ``make test-top-penalty`` (with ``SCV_COVERAGE=0``) passed
-both tests. With PDL after the noise the RTL needs 10.48 dB for counted BER 1e-3 against the model's
-10.49 dB and theory's 9.80 dB (0.68 dB above theory), with 0.023% of the payload erased there against
-the model's 0.055%. With PDL ahead of the noise it needs 10.99 dB against the model's 11.30 dB, and
-its four points erase 0.087%, 0.040%, 0.040% and 0.017% of the payload against the model's 0.289%,
-0.136%, 0.053% and 0.013%. No point left a rotated span or a violation. The N = 4 penalty was not run
-on this commit.
+The penalty runs on the RTL give the figures of the README. On this design, whose frame unit and
+phase estimator apply the ``specified`` set with the lean rule over both polarizations,
+``make test-top-penalty`` (with ``SCV_COVERAGE=0``) passed both tests. With PDL after the noise the
+RTL needs 10.43 dB for counted BER 1e-3 against the model's 10.47 dB and theory's 9.80 dB (0.63 dB
+above theory), with 0.040% of the payload erased there against the model's 0.051%. The five points
+from 9.5 to 11.5 dB erase 0.370%, 0.271%, 0.003%, 0.009% and 0.003% on the RTL against the model's
+0.396%, 0.070%, 0.049%, 0.009% and 0.003%. With PDL ahead of the noise it needs 11.00 dB against the
+model's 11.26 dB, and its four points erase 0.114%, 0.026%, 0.061% and 0.003% of the payload against
+the model's 0.275%, 0.146%, 0.042% and 0.003%. No point left a rotated span or a violation. The run
+before the last frame-unit mends of this round (the split's lean condition and both polarizations'
+moved bits, which touch neither penalty channel's events) gave 10.42 and 10.97 dB. The N = 4 penalty
+was not run on this design.
 
 ``make test-top-penalty`` also ran on commit 78210be, whose frame unit and phase estimator apply the
 ``basic`` set, so the model was scored under that set (``SCV_ERASURE_RULES=basic``). With PDL after the noise the RTL needs 10.44 dB for counted
