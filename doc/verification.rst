@@ -1318,9 +1318,10 @@ from 9.5 to 11.5 dB erase 0.370%, 0.271%, 0.003%, 0.009% and 0.003% on the RTL a
 0.396%, 0.070%, 0.049%, 0.009% and 0.003%. With PDL ahead of the noise it needs 11.00 dB against the
 model's 11.26 dB, and its four points erase 0.114%, 0.026%, 0.061% and 0.003% of the payload against
 the model's 0.275%, 0.146%, 0.042% and 0.003%. No point left a rotated span or a violation. The run
-before the last frame-unit mends of this round (the split's lean condition and both polarizations'
-moved bits, which touch neither penalty channel's events) gave 10.42 and 10.97 dB. The N = 4 penalty
-was not run on this design.
+was taken before the split on a pilot needed the late output's lean, the last change of the frame
+unit, which only keeps more intervals erased where a split would have been resolved. A run before the
+differential mends and both polarizations' moved bits gave 10.42 and 10.97 dB. The N = 4 penalty was
+not run on this design.
 
 ``make test-top-penalty`` also ran on commit 78210be, whose frame unit and phase estimator apply the
 ``basic`` set, so the model was scored under that set (``SCV_ERASURE_RULES=basic``). With PDL after the noise the RTL needs 10.44 dB for counted
