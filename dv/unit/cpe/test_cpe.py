@@ -506,6 +506,16 @@ def short_excursions(rng, channel, symbol, spacing, angles=SHORT_ANGLES, lengths
     return placed, symbol + spacing
 
 
+def turns_and_flags(bench, channel):
+    """Quarter turns of every output decision against the sent symbol, and the step flags, aligned by the
+    estimator's lag (input symbol s leaves on output index s + LAG)."""
+    decision = np.concatenate([block["decision"] for block in bench.seen], axis=1)
+    step = np.concatenate([block["step"] for block in bench.seen], axis=1)
+    sent = np.concatenate(channel.quadrants, axis=1)
+    count = min(decision.shape[1] - LAG, sent.shape[1])
+    return (decision[:, LAG:LAG + count] - sent[:, :count]) % 4, step[:, LAG:LAG + count]
+
+
 def check_short_excursions(bench, channel, events, cpe_n):
     """Independent of the model: every wrong decision of an excursion folded 40 degrees from a quarter turn
     and 2 or more symbols long, or folded 30 degrees and 3 or more long, lies within 2 symbols of a step flag,
@@ -513,13 +523,7 @@ def check_short_excursions(bench, channel, events, cpe_n):
     end. An excursion after which the estimate keeps another quadrant has made the estimator slip, which is
     the pilots' to mend, so it only has to carry a flag. Returns the count of
     excursions that left wrong decisions and of those that slipped."""
-    decision = np.concatenate([block["decision"] for block in bench.seen], axis=1)
-    step = np.concatenate([block["step"] for block in bench.seen], axis=1)
-    sent = np.concatenate(channel.quadrants, axis=1)
-    count = min(decision.shape[1] - LAG, sent.shape[1])
-    # input symbol s leaves on output index s + LAG
-    offset = (decision[:, LAG:LAG + count] - sent[:, :count]) % 4
-    flagged = step[:, LAG:LAG + count]
+    offset, flagged = turns_and_flags(bench, channel)
     harmful = 0
     slipped = 0
     for start, length, angle in events:
@@ -773,12 +777,7 @@ def unflagged_wrong(bench, channel, events):
     flag of their output, as (symbol, angle, length, polarization). An excursion after which the estimate
     keeps another quadrant only has to carry a flag. Also returns how many excursion and polarization pairs
     left wrong decisions."""
-    decision = np.concatenate([block["decision"] for block in bench.seen], axis=1)
-    step = np.concatenate([block["step"] for block in bench.seen], axis=1)
-    sent = np.concatenate(channel.quadrants, axis=1)
-    count = min(decision.shape[1] - LAG, sent.shape[1])
-    offset = (decision[:, LAG:LAG + count] - sent[:, :count]) % 4
-    flagged = step[:, LAG:LAG + count]
+    offset, flagged = turns_and_flags(bench, channel)
     missed = []
     harmful = 0
     for start, length, angle in events:
