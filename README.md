@@ -199,8 +199,8 @@ so that its entry can be removed. They and the other open points are these.
   `make test-top-tracking-full` was not run.
 - With `CMA_STEP` 7 and `AGC_TARGET` 90, the fastest legal pair, the equalizer's CMA loop runs at about four
   times its default gain, where its model still settles; that pair was not run at the top level.
-- CI time. On a clean clone `.ci/run` took about 35 minutes on an 8-core machine that ran layouts,
-  and gate-level benches beside it (308 tests passed, 0 failed, the 8 listed known
-  failures apart); that run failed only `make coverage`, on line exclusions of the common package that
-  the new loop-setting limits had moved, which were then mended and `make coverage` passed on the same
-  results. It was not timed on an idle machine, and the two-core run was not repeated.
+- CI time. `.ci/run` passed on a clean clone in 26 minutes on an 8-core machine with little else
+  running (308 tests passed, 0 failed, the 8 listed known failures apart; coverage 97.5% of lines and
+  96.4% of branches, 68 of 69 cover points and 1 excluded, every proof passed, 28 planted faults killed
+  and 2 waived). After it only documents and a helper of the phase estimator's bench changed, and
+  `make test-cpe` passes on that. The two-core run was not repeated.
