@@ -516,6 +516,14 @@ def turns_and_flags(bench, channel):
     return (decision[:, LAG:LAG + count] - sent[:, :count]) % 4, step[:, LAG:LAG + count]
 
 
+def excursion_quadrants(offset, start, length):
+    """The quadrant an output held before an excursion and after it, and the symbols around it that left the
+    quadrant held before."""
+    held = np.bincount(offset[start - 30:start - 6], minlength=4).argmax()
+    after = np.bincount(offset[start + length + 20:start + length + 30], minlength=4).argmax()
+    wrong = np.flatnonzero(offset[start - 6:start + length + 20] != held) + start - 6
+    return held, after, wrong
+
 def check_short_excursions(bench, channel, events, cpe_n):
     """Independent of the model: every wrong decision of an excursion folded 40 degrees from a quarter turn
     and 2 or more symbols long, or folded 30 degrees and 3 or more long, lies within 2 symbols of a step flag,
@@ -530,9 +538,7 @@ def check_short_excursions(bench, channel, events, cpe_n):
         folded = abs(angle - 90 * round(angle / 90))
         required = (folded >= 40 and length >= 2) or (folded >= 30 and length >= 3)
         for pol in range(2):
-            held = np.bincount(offset[pol, start - 30:start - 6], minlength=4).argmax()
-            after = np.bincount(offset[pol, start + length + 20:start + length + 30], minlength=4).argmax()
-            wrong = np.flatnonzero(offset[pol, start - 6:start + length + 20] != held) + start - 6
+            held, after, wrong = excursion_quadrants(offset[pol], start, length)
             harmful += bool(len(wrong))
             if after != held:
                 slipped += 1
@@ -782,9 +788,7 @@ def unflagged_wrong(bench, channel, events):
     harmful = 0
     for start, length, angle in events:
         for pol in range(2):
-            held = np.bincount(offset[pol, start - 30:start - 6], minlength=4).argmax()
-            after = np.bincount(offset[pol, start + length + 20:start + length + 30], minlength=4).argmax()
-            wrong = np.flatnonzero(offset[pol, start - 6:start + length + 20] != held) + start - 6
+            held, after, wrong = excursion_quadrants(offset[pol], start, length)
             harmful += bool(len(wrong))
             if after != held:
                 if not flagged[pol, start - 2:start + length + 20].any():
