@@ -821,9 +821,13 @@ SPECIFIED_OPTIONS = {"cross_polarization": True, "weak_starts_suspect": False, "
 # radians and the lean flag. Measures built by hand may stop after the limit.
 PHASE_ROW, LEAN_ROW = 3, 4
 # A pilot of an output mixed by a polarization step reads 96/1024 of a turn or more from a quarter turn, and an
-# estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself.
+# estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself, and so does one
+# that moved by 36/1024 or more after the pilot between them. Flags run on across a pilot by a one-way jump are
+# carried with a move of 72/1024, or of 36/1024 with 18/1024 of it at that pilot.
 MIXED_LIMIT = 96 / 1024 * 2 * np.pi
 MOVED_LIMIT = 72 / 1024 * 2 * np.pi
+SHIFT_LIMIT = 36 / 1024 * 2 * np.pi
+LEAD_LIMIT = 18 / 1024 * 2 * np.pi
 # An estimate that moved is taken as a returning excursion when pilot k stands apart from pilot k + 1 by
 # RETURN_LIMIT or more against the movement.
 RETURN_LIMIT = 51 / 1024 * 2 * np.pi
@@ -851,20 +855,33 @@ def _fold(angle):
     return np.abs(_signed_fold(angle))
 
 
-def _moved(measures):
+def _moved(measures, limit=MOVED_LIMIT, lead=None, trail=None):
     """Intervals over which the estimate moved one way: the phase at the grid point that closes interval k (pilot
     k + 1, or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included,
-    unless the grid point just before it (pilot k) stands apart from it against the movement."""
+    folded to a quarter turn, at least limit, unless the grid point just before it (pilot k) stands apart from it
+    against the movement. The return is read on the differences within half a turn, whose signs a move of 45
+    degrees does not flip. With trail, a move of trail or more also counts when the interval after pilot k took
+    trail or more of it and pilot k does not stand LEAD_LIMIT or more against that. With lead, a move below
+    MOVED_LIMIT counts only when pilot k has moved by lead or more the same way as the whole."""
     moved = np.zeros(frame.PILOTS, dtype=bool)
     if len(measures) <= PHASE_ROW:
         return moved
     phase = measures[PHASE_ROW]
     closing = frame.TRAIN_LEN + frame.PILOT_SPACING * (np.arange(frame.PILOTS) + 1)
     known = closing[closing < len(phase)]
-    movement = _signed_fold(phase[known] - phase[known - 2 * frame.PILOT_SPACING])
-    last = _signed_fold(phase[known] - phase[known - frame.PILOT_SPACING])
-    returning = (np.sign(last) == -np.sign(movement)) & (np.abs(last) >= RETURN_LIMIT)
-    moved[:len(known)] = (np.abs(movement) >= MOVED_LIMIT) & ~returning
+    movement = phase[known] - phase[known - 2 * frame.PILOT_SPACING]
+    travel = np.angle(np.exp(1j * movement))
+    last = np.angle(np.exp(1j * (phase[known] - phase[known - frame.PILOT_SPACING])))
+    first = np.angle(np.exp(1j * (phase[known - frame.PILOT_SPACING] - phase[known - 2 * frame.PILOT_SPACING])))
+    returning = (np.sign(last) == -np.sign(travel)) & (np.abs(last) >= RETURN_LIMIT)
+    size = _fold(movement)
+    one_way = size >= limit
+    if trail:
+        against = (np.sign(first) == -np.sign(last)) & (np.abs(first) >= LEAD_LIMIT)
+        one_way |= (size >= trail) & (np.abs(last) >= trail) & ~against
+    if lead:
+        one_way = (size >= MOVED_LIMIT) | (one_way & (np.sign(first) == np.sign(travel)) & (np.abs(first) >= lead))
+    moved[:len(known)] = one_way & ~returning
     return moved
 
 
@@ -874,13 +891,17 @@ def _carry_reach(n):
     return DOUBT_SPAN + lag, LEAN_BACK + lag + LEAN_RUN - 1
 
 
-def _carried(step, excursion, moved_bits, n):
-    """Slots whose flags a one-way jump late in the interval before left past the pilot between them: the estimate
-    moved for good across the interval, the interval before has its last flag L within the excursion reach of
-    its end, the slot's first flag lies at offset 0 or 1, and its last flags lie no farther past L than a jump's
-    flags reach past the jump. Slot 0 is never carried."""
+def _carried(step, excursion, shifted_bits, n, joint=None):
+    """Slots whose flags a one-way jump late in the interval before, or on the pilot between them, left past that
+    pilot: the estimate shifted for good across the interval, the interval before has its last flag L within the
+    excursion reach of its end or both outputs change their correction at the pilot by the same quarter turns
+    (joint), the slot's first flag lies at offset 0 or 1, and its last flags lie no farther past L, or past the
+    pilot when the interval before has no such flag, than a jump's flags reach past the jump. Slot 0 is never
+    carried."""
     excursion_reach, reach = _carry_reach(n)
     flags, excursions = _by_slot(step | excursion), _by_slot(excursion)
+    if joint is None:
+        joint = np.zeros(frame.PILOTS, dtype=bool)
 
     def last(slots):
         return np.where(slots.any(axis=1), frame.PILOT_SPACING - 1 - np.argmax(slots[:, ::-1], axis=1), -1)
@@ -888,11 +909,11 @@ def _carried(step, excursion, moved_bits, n):
     last_flag, last_excursion = last(flags), last(excursions)
     first_flag = np.where(flags.any(axis=1), np.argmax(flags, axis=1), frame.PILOT_SPACING)
     crossed = flags.any(axis=1) & (frame.PILOT_SPACING - last_flag < excursion_reach)
-    past = frame.PILOT_SPACING - last_flag[:-1]
+    past = np.where(crossed[:-1], frame.PILOT_SPACING - last_flag[:-1], 0)
     within = ((first_flag[1:] <= 1) & (last_excursion[1:] + past < excursion_reach)
               & (last_flag[1:] + past < reach))
     carried = np.zeros(frame.PILOTS, dtype=bool)
-    carried[1:] = moved_bits[1:] & crossed[:-1] & within
+    carried[1:] = shifted_bits[1:] & (crossed[:-1] | joint[1:]) & within
     return carried
 
 
@@ -917,24 +938,11 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     step = step_flags(inputs.measures, n, lean)
     excursion = excursion_flags(inputs.measures)
     # A carrier jump moves both estimates, so a move counts only where both polarizations moved.
-    moved_bits = _moved(inputs.measures)
+    moved_bits = _moved(inputs.measures, trail=SHIFT_LIMIT)
+    shifted_bits = _moved(inputs.measures, SHIFT_LIMIT, LEAD_LIMIT)
     if inputs.other_measures is not None:
-        moved_bits = moved_bits & _moved(inputs.other_measures)
-
-    # Flags that a late jump carried across the pilot erase nothing in their own interval, but they still count
-    # where they bear on a neighbouring interval or support the other output.
-    def kept_slots(step, excursion, moved_bits):
-        if not carry:
-            return np.ones((frame.PILOTS, 1), dtype=bool)
-        return ~_carried(step, excursion, moved_bits, n)[:, None]
-
-    kept = kept_slots(step, excursion, moved_bits)
-    every_flag = _by_slot(step | excursion).any(axis=1)
-    flags = _by_slot(step | excursion) & kept
-    flagged = flags.any(axis=1)
-    before = np.concatenate([[False], every_flag[:-1]])
-    after = np.concatenate([every_flag[1:], [False]])
-    whole = {}
+        moved_bits = moved_bits & _moved(inputs.other_measures, trail=SHIFT_LIMIT)
+        shifted_bits = shifted_bits & _moved(inputs.other_measures, SHIFT_LIMIT, LEAD_LIMIT)
 
     # Point k + 1 of the run is pilot k, which opens interval k. Pilot k + 1 closes it (the next training word
     # after interval 125).
@@ -945,6 +953,28 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     def changes(run):
         correction = np.array([point.correction for point in run])
         return np.mod(np.diff(correction, prepend=correction[0]), 4)
+
+    # Both outputs change their correction at pilot k by the same quarter turns, which a carrier jump before the
+    # pilot does and a returning excursion never does.
+    joint_change = np.zeros(frame.PILOTS, dtype=bool)
+    if other is not None:
+        own_change, other_change = changes(own)[points], changes(other)[points]
+        joint_change = (own_change != 0) & (own_change == other_change)
+
+    # Flags that a late jump carried across the pilot erase nothing in their own interval, but they still count
+    # where they bear on a neighbouring interval or support the other output.
+    def kept_slots(step, excursion, shifted_bits):
+        if not carry:
+            return np.ones((frame.PILOTS, 1), dtype=bool)
+        return ~_carried(step, excursion, shifted_bits, n, joint_change)[:, None]
+
+    kept = kept_slots(step, excursion, shifted_bits)
+    every_flag = _by_slot(step | excursion).any(axis=1)
+    flags = _by_slot(step | excursion) & kept
+    flagged = flags.any(axis=1)
+    before = np.concatenate([[False], every_flag[:-1]])
+    after = np.concatenate([every_flag[1:], [False]])
+    whole = {}
 
     # A carrier jump right at a pilot that both outputs read more than 45 degrees toward it leaves the pilot
     # disagreeing while both confirm from it. A pilot that disagrees on an output, where both outputs change
@@ -996,7 +1026,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         # pilots reads mixed, or its own polarization holds a flag in the next interval. Interval 125 is left out.
         other_measures = inputs.other_measures
         other_step, other_excursion = step_flags(other_measures, n, lean), excursion_flags(other_measures)
-        other_kept = kept_slots(other_step, other_excursion, moved_bits)
+        other_kept = kept_slots(other_step, other_excursion, shifted_bits)
         other_every_flag = _by_slot(other_step | other_excursion).any(axis=1)
         other_flagged = other_every_flag & other_kept[:, 0]
 

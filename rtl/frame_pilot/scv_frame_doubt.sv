@@ -5,8 +5,9 @@
 // within a jump's reach of the interval's end, and whether the flags fail to continue such a run from
 // the interval before. A block that holds an interval's pilot starts the entry afresh, later blocks
 // of the interval add to it. Each interval also gets a moved bit from the phase field at the grid
-// symbols two apart around it, and the quarter turns that the phase field took between the grid
-// symbols that bound it, with a bit for a field that stayed within MOVED_LIMIT of a quarter turn.
+// symbols two apart around it, a shifted bit for the carried flags from the same grid symbols, and
+// the quarter turns that the phase field took between the grid symbols that bound it, with a bit for
+// a field that stayed within MOVED_LIMIT of a quarter turn.
 module scv_frame_doubt
   import scv_pkg::*;
   import scv_frame_pilot_pkg::*;
@@ -34,6 +35,7 @@ module scv_frame_doubt
     output logic [SLOTS-1:0][POLS-1:0] table_late,
     output logic [SLOTS-1:0][POLS-1:0] table_beyond,
     output logic [SLOTS-1:0][POLS-1:0] table_moved,
+    output logic [SLOTS-1:0][POLS-1:0] table_shifted,
     output logic [SLOTS-1:0][POLS-1:0][1:0] table_turn,
     output logic [SLOTS-1:0][POLS-1:0] table_still
 );
@@ -151,8 +153,10 @@ module scv_frame_doubt
 
   // Flags that cannot be a jump's run carried on from the interval before: a first flag past offset
   // 1, or a last flag farther from the last flag of the interval before than a jump's flags reach
-  // (EXCURSION_SPAN + N for excursion flags, LEAN_EXTRA more for the lean rule's step flags). The
-  // interval before has ended by the time a block holds this one, in this block or an earlier one.
+  // (EXCURSION_SPAN + N for excursion flags, LEAN_EXTRA more for the lean rule's step flags). When the
+  // interval before has no flag within that reach of its end, the reach is counted from the pilot,
+  // because a jump just before the pilot can leave all its flags after it. The interval before has
+  // ended by the time a block holds this one, in this block or an earlier one.
   logic [TOUCHED-1:0][POLS-1:0] beyond;
 
   always_comb begin
@@ -161,13 +165,19 @@ module scv_frame_doubt
       slot = base_1 + SLOT_W'(r);
       for (int p = 0; p < POLS; p++) begin
         logic [OFFSET_W-1:0] previous;
+        logic previous_late;
         logic [OFFSET_W+1:0] limit;
         logic gap;
         previous = table_last[slot-1'b1][p];
-        if (r > 0 && flagged[(r+TOUCHED-1)%TOUCHED][p]) begin
-          previous = last[(r+TOUCHED-1)%TOUCHED][p];
+        previous_late = table_late[slot-1'b1][p];
+        if (r > 0) begin
+          if (flagged[(r+TOUCHED-1)%TOUCHED][p]) begin
+            previous = last[(r+TOUCHED-1)%TOUCHED][p];
+          end
+          previous_late = late[(r+TOUCHED-1)%TOUCHED][p]
+              || (!opened[(r+TOUCHED-1)%TOUCHED] && table_late[slot-1'b1][p]);
         end
-        limit = {2'b0, previous} + {2'b0, reach};
+        limit = (previous_late ? {2'b0, previous} : (OFFSET_W + 2)'(PILOT_SPACING)) + {2'b0, reach};
         gap = (opened[r] || !table_doubt[slot][p]) && first[r][p] > OFFSET_W'(1);
         beyond[r][p] = (flagged[r][p] && (gap || {2'b0, last[r][p]} + (OFFSET_W + 2)'(PILOT_SPACING)
             >= limit + (OFFSET_W + 2)'(LEAN_EXTRA)))
@@ -286,11 +296,17 @@ module scv_frame_doubt
 
   // Movement of the estimate over the interval that each grid symbol closes, against the grid
   // symbol two before it, folded to a quarter turn. A movement that the last interval took back by
-  // RETURN_LIMIT or more does not count. The turn is the change against the grid symbol just before,
-  // rounded to quarter turns, and 0 unless it lies within MOVED_LIMIT of one.
+  // RETURN_LIMIT or more does not count. The signs of that test are read before folding, because a
+  // jump folded to 45 degrees moves the estimate by about 128, where the folded sign is noise. Both
+  // bits take a move from MOVED_LIMIT. A smaller one from SHIFT_LIMIT counts as moved when the last
+  // interval took that much of it and the grid symbol between did not lead against it, which is how
+  // an early jump shows, and as shifted when that grid symbol already led the way, which is how a late
+  // one shows. The turn is the change against the grid symbol just before, rounded to quarter turns,
+  // and 0 unless it lies within MOVED_LIMIT of one.
   logic [POLS-1:0][1:0][PHASE_W-1:0] grid_history;
   logic [POLS-1:0][1:0][PHASE_W-1:0] next_history;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] moved;
+  logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] shifted;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] turn;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] still;
 
@@ -299,17 +315,36 @@ module scv_frame_doubt
       logic [1:0][PHASE_W-1:0] history;
       history = grid_history[p];
       for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
+        logic [PHASE_W-1:0] travel;
         logic [7:0] movement;
         logic [7:0] movement_size;
         logic [PHASE_W-1:0] change;
         logic [7:0] change_size;
+        logic [PHASE_W-1:0] lead;
+        logic change_back;
+        logic change_wide;
+        logic lead_wide;
+        logic lead_ahead;
+        logic lead_against;
         logic returned;
-        movement = 8'(grid_phase_1[p][g] - history[0]);
+        travel = grid_phase_1[p][g] - history[0];
+        movement = travel[7:0];
         movement_size = movement[7] ? 8'(-movement) : movement;
         change = grid_phase_1[p][g] - history[1];
         change_size = change[7] ? 8'(-change[7:0]) : change[7:0];
-        returned = movement[7] != change[7] && change_size >= 8'(RETURN_LIMIT);
-        moved[p][g] = movement_size >= 8'(MOVED_LIMIT) && !returned;
+        change_back = change[PHASE_W-1] ? change <= PHASE_W'(-RETURN_LIMIT)
+            : change >= PHASE_W'(RETURN_LIMIT);
+        change_wide = change[PHASE_W-1] ? change <= PHASE_W'(-SHIFT_LIMIT)
+            : change >= PHASE_W'(SHIFT_LIMIT);
+        returned = travel[PHASE_W-1] != change[PHASE_W-1] && change_back;
+        lead = history[1] - history[0];
+        lead_wide = lead[PHASE_W-1] ? lead <= PHASE_W'(-LEAD_LIMIT) : lead >= PHASE_W'(LEAD_LIMIT);
+        lead_ahead = lead_wide && lead[PHASE_W-1] == travel[PHASE_W-1];
+        lead_against = lead_wide && lead[PHASE_W-1] != change[PHASE_W-1];
+        moved[p][g] = !returned && (movement_size >= 8'(MOVED_LIMIT)
+            || (movement_size >= 8'(SHIFT_LIMIT) && change_wide && !lead_against));
+        shifted[p][g] = !returned && (movement_size >= 8'(MOVED_LIMIT)
+            || (movement_size >= 8'(SHIFT_LIMIT) && lead_ahead));
         turn[p][g] = change_size <= 8'(MOVED_LIMIT) ? change[PHASE_W-1:PHASE_W-2] + {1'b0, change[7]}
             : 2'd0;
         still[p][g] = change_size < 8'(MOVED_LIMIT);
@@ -323,16 +358,18 @@ module scv_frame_doubt
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grid_history <= '0;
-      table_moved  <= '0;
-      table_turn   <= '0;
-      table_still  <= '0;
+      grid_history  <= '0;
+      table_moved   <= '0;
+      table_shifted <= '0;
+      table_turn    <= '0;
+      table_still   <= '0;
     end else if (write_1) begin
       grid_history <= next_history;
       for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
         if (grid_valid_1[g] && grid_target_valid_1[g]) begin
           for (int p = 0; p < POLS; p++) begin
-            table_moved[grid_target_1[g]][p] <= moved[p][g];
+            table_moved[grid_target_1[g]][p]   <= moved[p][g];
+            table_shifted[grid_target_1[g]][p] <= shifted[p][g];
           end
         end
         if (grid_valid_1[g] && grid_turn_valid_1[g]) begin

@@ -47,6 +47,7 @@ module scv_frame_mark
     input logic [SLOTS-1:0][POLS-1:0] table_late,
     input logic [SLOTS-1:0][POLS-1:0] table_beyond,
     input logic [SLOTS-1:0][POLS-1:0] table_moved,
+    input logic [SLOTS-1:0][POLS-1:0] table_shifted,
     input logic [SLOTS-1:0][POLS-1:0][1:0] table_turn,
     input logic [SLOTS-1:0][POLS-1:0] table_still,
     input logic [SLOTS-1:0][POLS-1:0] table_mixed,
@@ -229,15 +230,20 @@ module scv_frame_mark
   end
 
   // Flags that a one-way jump late in the interval before ran on across the pilot erase nothing in
-  // their own interval: the estimate moved for good, the interval before holds a flag within the
-  // jump's reach of its end, and this interval's flags continue that run within the reach. A carrier
-  // jump moves both estimates, so both moved bits are needed. An equalizer that walks by a symbol on
-  // one polarization can move that estimate alone, and its span must stay erased.
+  // their own interval: the estimate shifted for good, the interval before holds a flag within the
+  // jump's reach of its end, and this interval's flags continue that run within the reach. A jump just
+  // before the pilot can leave every flag after it, and then both outputs changing their correction at
+  // the pilot by the same quarter turns stands for the flag before it. A carrier jump moves both
+  // estimates, so both shifted bits are needed. An equalizer that walks by a symbol on one
+  // polarization can move that estimate alone, and its span must stay erased.
+  logic [SLOTS-1:0] slot_joint_change;
   logic [SLOTS-1:0][POLS-1:0] slot_carried;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_carried[s] = {POLS{&table_moved[s]}} & table_late[(s+SLOTS-1)%SLOTS] & ~table_beyond[s];
+      slot_joint_change[s] = slot_turn[s][POL_X] == slot_turn[s][POL_Y] && slot_turn[s][POL_X] != 2'd0;
+      slot_carried[s] = {POLS{&table_shifted[s]}}
+          & (table_late[(s+SLOTS-1)%SLOTS] | {POLS{slot_joint_change[s]}}) & ~table_beyond[s];
     end
   end
 

@@ -353,6 +353,7 @@ module scv_frame_pilot
   logic [SLOTS-1:0][POLS-1:0] table_late;
   logic [SLOTS-1:0][POLS-1:0] table_beyond;
   logic [SLOTS-1:0][POLS-1:0] table_moved;
+  logic [SLOTS-1:0][POLS-1:0] table_shifted;
   logic [SLOTS-1:0][POLS-1:0][1:0] table_turn;
   logic [SLOTS-1:0][POLS-1:0] table_still;
 
@@ -379,6 +380,7 @@ module scv_frame_pilot
       .table_late(table_late),
       .table_beyond(table_beyond),
       .table_moved(table_moved),
+      .table_shifted(table_shifted),
       .table_turn(table_turn),
       .table_still(table_still)
   );
@@ -540,6 +542,7 @@ module scv_frame_pilot
       .table_late(table_late),
       .table_beyond(table_beyond),
       .table_moved(table_moved),
+      .table_shifted(table_shifted),
       .table_turn(table_turn),
       .table_still(table_still),
       .table_mixed(table_mixed),

@@ -32,6 +32,8 @@ LEAN_BACK = 9
 LEAN_RUN = 4
 MOVED_LIMIT = 72
 RETURN_LIMIT = 51
+SHIFT_LIMIT = 36
+LEAD_LIMIT = 18
 MIXED_LIMIT = 96
 SPLIT_LIMIT = 256
 WINDOW = 4
@@ -184,8 +186,10 @@ class FrameModel:
         self.excursion = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
         # step entries per input polarization: a step flag in the interval, and one on its pilot
         self.step = [[[False, False], [False, False]] for _ in range(SLOTS)]
-        # per input polarization, whether the estimate moved between the grid points around an interval
+        # per input polarization, whether the estimate moved between the grid points around an interval, by
+        # MOVED_LIMIT and by SHIFT_LIMIT
         self.moved = [[False, False] for _ in range(SLOTS)]
+        self.shifted = [[False, False] for _ in range(SLOTS)]
         # per input polarization, the change of the phase field between the grid points that bound an
         # interval
         self.change = [[0, 0] for _ in range(SLOTS)]
@@ -572,10 +576,19 @@ class FrameModel:
                 phase = int(block["phase"][r, j])
                 target = index_slot(index) - 1 if index >= TRAIN_LEN + SPACING else (PILOTS % SLOTS if index == 0 else None)
                 if target is not None:
-                    # a movement that the last interval took back by RETURN_LIMIT or more is no one-way move
-                    movement, last = signed(phase - older, 8), signed(phase - newer, 8)
-                    returned = (movement < 0) != (last < 0) and abs(last) >= RETURN_LIMIT
-                    self.moved[target][r] = abs(movement) >= MOVED_LIMIT and not returned
+                    # a movement that the last interval took back by RETURN_LIMIT or more is no one-way move,
+                    # with the signs read within half a turn rather than folded to a quarter turn
+                    movement = signed(phase - older, 8)
+                    travel, last = signed(phase - older, 10), signed(phase - newer, 10)
+                    returned = (travel < 0) != (last < 0) and abs(last) >= RETURN_LIMIT
+                    # an early jump moves it after the middle grid point, a late one before it
+                    lead = signed(newer - older, 10)
+                    ahead = (lead < 0) == (travel < 0) and abs(lead) >= LEAD_LIMIT
+                    against = (lead < 0) != (last < 0) and abs(lead) >= LEAD_LIMIT
+                    trailing = abs(movement) >= SHIFT_LIMIT and abs(last) >= SHIFT_LIMIT and not against
+                    self.moved[target][r] = (abs(movement) >= MOVED_LIMIT or trailing) and not returned
+                    leading = abs(movement) >= SHIFT_LIMIT and ahead
+                    self.shifted[target][r] = (abs(movement) >= MOVED_LIMIT or leading) and not returned
                 if index >= TRAIN_LEN or index == 0:
                     self.change[(index_slot(index) - 1) % SLOTS if index else PILOTS % SLOTS][r] = phase - newer
                 self.grid_phase[r] = [newer, phase]
@@ -618,16 +631,26 @@ class FrameModel:
         return self.changes(slot, pol) and not (self.step_between(slot, pol, before, on_pilot)
                                                 and self.turned(slot, pol))
 
+    def joint_change(self, slot):
+        """Both outputs change their correction at the pilot of a slot by the same nonzero quarter turns."""
+        at = [(self.table[slot % SLOTS][q][0] - self.table[(slot - 1) % SLOTS][q][0]) % 4 for q in range(2)]
+        return at[0] != 0 and at[0] == at[1]
+
     def carried(self, slot, source):
-        """Flags of the interval of a slot that a one-way jump late in the interval before left there: the
-        estimate moved for good across the interval, the interval before holds a flag within the excursion
-        reach of its end, and this interval's flags continue that run: the first at offset 0 or 1, and the
-        last no farther from the last flag of the interval before than a jump's flags reach."""
+        """Flags of the interval of a slot that a one-way jump late in the interval before, or just before its
+        pilot, left there: the estimate shifted for good across the interval on both inputs, the interval before
+        holds a flag within the excursion reach of its end or both outputs change their correction at the pilot
+        by the same quarter turns, and this interval's flags continue that run: the first at offset 0 or 1, and
+        the last no farther from the last flag of the interval before, or from the pilot when that interval
+        holds no flag within the reach, than a jump's flags reach."""
         before = self.doubt[(slot - 1) % SLOTS][source]
         own = self.doubt[slot % SLOTS][source]
         excursion = self.excursion[slot % SLOTS][source]
         past = SPACING - before[2]
-        return (all(self.moved[slot % SLOTS]) and before[0] and past < self.reach
+        late = before[0] and past < self.reach
+        if not late:
+            past = 0
+        return (all(self.shifted[slot % SLOTS]) and (late or self.joint_change(slot))
                 and (not excursion[0] or excursion[2] + past < self.reach)
                 and (not own[0] or (own[1] <= 1 and own[2] + past < self.lean_reach)))
 

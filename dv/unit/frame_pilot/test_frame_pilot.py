@@ -1566,3 +1566,52 @@ async def test_missed_word_erases_first_interval(dut):
     bench, stream, model, outputs, expected = await scenario(dut, 23, start=start, errors=errors)
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 125), (2, 0)}, erased_intervals(outputs, expected, p)
+
+
+@cocotb.test()
+async def test_late_edge_jumps(dut):
+    """One-way jumps on both polarizations near an interval's ends, each flagged across a pilot, erase one
+    interval on both outputs, in absolute and in differential frames:
+
+    * +20 degrees at offset 28 of interval 30, flagged on offsets 28 to 31 and 0 to 3 of interval 31. The
+      estimate shifts by 57 units, below the moved limit, and the flags after pilot 31 are carried.
+    * -70 degrees at offset 28 of interval 50, flagged only on offsets 0 to 4 of interval 51. Both outputs
+      change their correction at pilot 51 by -1, which stands for the flag before the pilot.
+    * +45 degrees at offset 6 of interval 70, excursion-flagged from offset 7, after the carrier walked -4
+      degrees in interval 69. The estimate moves by 116 across intervals 69 and 70 and by 128 across
+      interval 70, which fold to opposite signs. The move is still one way, so interval 69 is kept.
+    * +22 degrees at offset 8 of interval 120, excursion-flagged from offset 9. The estimate moves by 63,
+      below the moved limit, but all of it after pilot 120, so interval 119 is kept.
+
+    Three cases must stay erased. Step flags on offsets 0 to 3 of interval 111 after a -90 degree jump at
+    offset 10 of interval 110, with a 50 degree excursion on offsets 1 to 3, are not carried, because the
+    estimate did not shift: a change of correction alone carries nothing. A step flag at offset 31 of
+    interval 89 followed by a 50 degree excursion on offsets 1 to 3 of interval 90, flagged on offsets 1 to
+    4, on a carrier that walks +16 degrees later in interval 90: the estimate shifts by 45 units, but all
+    of it after pilot 90, so the flags are not carried."""
+    start = FRAME_LEN - 300
+
+    def at(k, offset):
+        return symbol_of(start, 1, pilot_symbol(k) + offset)
+
+    jumps, excursions, flags, doubts = [], [], [], []
+    for r in range(2):
+        jumps += [(at(30, 28), r, math.radians(20)), (at(50, 28), r, math.radians(-70)),
+                  (at(69, 10), r, math.radians(-4)), (at(70, 6), r, math.radians(45)),
+                  (at(110, 10), r, math.radians(-90)), (at(120, 8), r, math.radians(22))]
+        jumps += [(at(90, offset), r, math.radians(4)) for offset in (8, 14, 20, 26)]
+        excursions += [(at(111, 1), at(111, 4), r, math.radians(50)), (at(90, 1), at(90, 4), r, math.radians(50))]
+        doubts += [(at(30, offset), r) for offset in range(28, 32)] + [(at(31, offset), r) for offset in range(4)]
+        doubts += [(at(51, offset), r) for offset in range(5)]
+        doubts += [(at(111, offset), r) for offset in range(4)]
+        doubts += [(at(89, 31), r)] + [(at(90, offset), r) for offset in range(1, 5)]
+        flags += [(at(70, offset), r) for offset in range(7, 13)] + [(at(120, offset), r) for offset in range(9, 13)]
+    bench = None
+    for diff in (False, True):
+        bench, stream, model, outputs, expected = await scenario(dut, 53, frames=2.2, start=start, jumps=jumps,
+                                                                 excursions=excursions, excursion_flags=flags,
+                                                                 doubts=doubts, drift=0.0, bench=bench, diff=diff)
+        assert sorted(model.decisions) == sorted((r, k, 3) for r in range(2) for k in (51, 111)), model.decisions
+        for p in range(2):
+            wanted = {(1, k) for k in (30, 50, 70, 89, 90, 110, 111, 120)}
+            assert erased_intervals(outputs, expected, p) == wanted, (diff, p)
