@@ -294,6 +294,14 @@ model-slips:
 	mkdir -p $(TOP_BUILD)/model
 	$(PYTHON) dv/model/slip_curve.py --output $(TOP_BUILD)/model/slip_curve.json
 
+# One-way jumps at offsets 0 to 10 and 24 to 31 of an interval on the model, on a link without noise and at 14 dB,
+# 480 jumps each: two intervals erased and wrong symbols by the jump's fold and place
+.PHONY: model-edge-jumps
+
+model-edge-jumps:
+	mkdir -p $(TOP_BUILD)/model
+	$(PYTHON) dv/model/edge_curve.py --output $(TOP_BUILD)/model/edge_curve.json
+
 # Returning excursions of 5 to 45 degrees from a quarter-turn multiple on the model at 10.5 dB, N = 4 and 8:
 # flagged and left unerased under the specified excursion limit and three lower ones, with the clean-link cost
 .PHONY: model-excursions
