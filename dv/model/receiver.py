@@ -894,8 +894,8 @@ def _carry_reach(n):
 def _carried(step, excursion, shifted_bits, n, joint=None):
     """Slots whose flags a one-way jump late in the interval before, or on the pilot between them, left past that
     pilot: the estimate shifted for good across the interval, the interval before has its last flag L within the
-    excursion reach of its end or both outputs change their correction at the pilot by the same quarter turns
-    (joint), the slot's first flag lies at offset 0 or 1, and its last flags lie no farther past L, or past the
+    excursion reach of its end or, holding no flag at all, both outputs change their correction at the pilot by
+    the same quarter turns (joint), the slot's first flag lies at offset 0 or 1, and its last flags lie no farther past L, or past the
     pilot when the interval before has no such flag, than a jump's flags reach past the jump. Slot 0 is never
     carried."""
     excursion_reach, reach = _carry_reach(n)
@@ -913,7 +913,7 @@ def _carried(step, excursion, shifted_bits, n, joint=None):
     within = ((first_flag[1:] <= 1) & (last_excursion[1:] + past < excursion_reach)
               & (last_flag[1:] + past < reach))
     carried = np.zeros(frame.PILOTS, dtype=bool)
-    carried[1:] = shifted_bits[1:] & (crossed[:-1] | joint[1:]) & within
+    carried[1:] = shifted_bits[1:] & (crossed[:-1] | (joint[1:] & ~flags.any(axis=1)[:-1])) & within
     return carried
 
 

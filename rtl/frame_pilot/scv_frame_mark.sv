@@ -233,8 +233,9 @@ module scv_frame_mark
   // their own interval: the estimate shifted for good, the interval before holds a flag within the
   // jump's reach of its end, and this interval's flags continue that run within the reach. A jump just
   // before the pilot can leave every flag after it, and then both outputs changing their correction at
-  // the pilot by the same quarter turns stands for the flag before it. A carrier jump moves both
-  // estimates, so both shifted bits are needed. An equalizer that walks by a symbol on one
+  // the pilot by the same quarter turns stands for the flag before it, but only in an interval before
+  // that holds no flag at all, since a jump flagged earlier in it has no run to continue. A carrier
+  // jump moves both estimates, so both shifted bits are needed. An equalizer that walks by a symbol on one
   // polarization can move that estimate alone, and its span must stay erased.
   logic [SLOTS-1:0] slot_joint_change;
   logic [SLOTS-1:0][POLS-1:0] slot_carried;
@@ -242,8 +243,8 @@ module scv_frame_mark
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_joint_change[s] = slot_turn[s][POL_X] == slot_turn[s][POL_Y] && slot_turn[s][POL_X] != 2'd0;
-      slot_carried[s] = {POLS{&table_shifted[s]}}
-          & (table_late[(s+SLOTS-1)%SLOTS] | {POLS{slot_joint_change[s]}}) & ~table_beyond[s];
+      slot_carried[s] = {POLS{&table_shifted[s]}} & ~table_beyond[s] & (table_late[(s+SLOTS-1)%SLOTS]
+          | ({POLS{slot_joint_change[s]}} & ~table_doubt[(s+SLOTS-1)%SLOTS]));
     end
   end
 

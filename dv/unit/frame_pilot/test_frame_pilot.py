@@ -1585,7 +1585,10 @@ async def test_late_edge_jumps(dut):
 
     Three cases must stay erased. Step flags on offsets 0 to 3 of interval 111 after a -90 degree jump at
     offset 10 of interval 110, with a 50 degree excursion on offsets 1 to 3, are not carried, because the
-    estimate did not shift: a change of correction alone carries nothing. A step flag at offset 31 of
+    estimate did not shift: a change of correction alone carries nothing. The same excursion at the start
+    of interval 101 after a -70 degree jump at offset 10 of interval 100, flagged on offsets 11 to 15 there,
+    is not carried either: the estimate shifted and both corrections change at pilot 101, but the jump's
+    flags ended early in interval 100, so those of interval 101 continue no run. A step flag at offset 31 of
     interval 89 followed by a 50 degree excursion on offsets 1 to 3 of interval 90, flagged on offsets 1 to
     4, on a carrier that walks +16 degrees later in interval 90: the estimate shifts by 45 units, but all
     of it after pilot 90, so the flags are not carried."""
@@ -1598,12 +1601,14 @@ async def test_late_edge_jumps(dut):
     for r in range(2):
         jumps += [(at(30, 28), r, math.radians(20)), (at(50, 28), r, math.radians(-70)),
                   (at(69, 10), r, math.radians(-4)), (at(70, 6), r, math.radians(45)),
-                  (at(110, 10), r, math.radians(-90)), (at(120, 8), r, math.radians(22))]
+                  (at(110, 10), r, math.radians(-90)), (at(120, 8), r, math.radians(22)),
+                  (at(100, 10), r, math.radians(-70))]
         jumps += [(at(90, offset), r, math.radians(4)) for offset in (8, 14, 20, 26)]
-        excursions += [(at(111, 1), at(111, 4), r, math.radians(50)), (at(90, 1), at(90, 4), r, math.radians(50))]
+        excursions += [(at(k, 1), at(k, 4), r, math.radians(50)) for k in (90, 101, 111)]
         doubts += [(at(30, offset), r) for offset in range(28, 32)] + [(at(31, offset), r) for offset in range(4)]
         doubts += [(at(51, offset), r) for offset in range(5)]
-        doubts += [(at(111, offset), r) for offset in range(4)]
+        doubts += [(at(111, offset), r) for offset in range(4)] + [(at(101, offset), r) for offset in range(5)]
+        doubts += [(at(100, offset), r) for offset in range(11, 16)]
         doubts += [(at(89, 31), r)] + [(at(90, offset), r) for offset in range(1, 5)]
         flags += [(at(70, offset), r) for offset in range(7, 13)] + [(at(120, offset), r) for offset in range(9, 13)]
     bench = None
@@ -1611,7 +1616,7 @@ async def test_late_edge_jumps(dut):
         bench, stream, model, outputs, expected = await scenario(dut, 53, frames=2.2, start=start, jumps=jumps,
                                                                  excursions=excursions, excursion_flags=flags,
                                                                  doubts=doubts, drift=0.0, bench=bench, diff=diff)
-        assert sorted(model.decisions) == sorted((r, k, 3) for r in range(2) for k in (51, 111)), model.decisions
+        assert sorted(model.decisions) == sorted((r, k, 3) for r in range(2) for k in (51, 101, 111)), model.decisions
         for p in range(2):
-            wanted = {(1, k) for k in (30, 50, 70, 89, 90, 110, 111, 120)}
+            wanted = {(1, k) for k in (30, 50, 70, 89, 90, 100, 101, 110, 111, 120)}
             assert erased_intervals(outputs, expected, p) == wanted, (diff, p)
