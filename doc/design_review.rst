@@ -1323,9 +1323,11 @@ so they carry a few percent of spread.
        offset 25 of 79) put excursion flags on both sides of the next pilot. The plan keeps them as a
        limit, so three of six such jumps still erase two intervals on both outputs.
      - medium
-     - Not taken. The span alternative still erases in the second interval.
-     - ``test-top-containment`` (``jumps_near_interval_edges``)
-     - open; listed in the known issues
+     - The flags of the next interval that continue a late jump's run across the pilot are carried
+       with it (and, later, on the shifted bit of R11-5).
+     - ``test-frame_pilot`` (``test_late_one_way_jump``, ``test_late_edge_jumps``),
+       ``test-top-containment`` (``jumps_near_interval_edges``)
+     - fixed
 
 Review of the containment mends, the lean rule over both polarizations and the equalizer's DD gain
 -------------------------------------------------------------------------------------------------
@@ -1391,9 +1393,14 @@ from a model come from those, not from the design.
      - A +20° late jump (below the moved limit) and 30°-folded late jumps read unmoved under the walk
        still erase two intervals.
      - medium
-     - Not taken. No safe rule was found.
-     - ``test-top-containment`` (``jumps_near_interval_edges``)
-     - open; listed in the known issues
+     - Carried flags need a shifted bit (12.7°, with 6.3° of it already at pilot k, so that a walk after
+       the pilot does not count), and a change of correction by the same turn on both outputs at pilot k
+       stands for a flag before it. The return test of the moved bit reads its signs before folding,
+       which an early jump folded to 45° had flipped. Early jumps folded 20° to 30° still lose the
+       interval before to noise at 14 dB.
+     - ``test-frame_pilot`` (``test_late_edge_jumps``), ``test-top-containment``
+       (``jumps_near_interval_edges``), ``make model-edge-jumps``
+     - fixed; the 14 dB early jumps are listed
    * - R11-6
      - The estimate of the first payload symbols after a late jump lags by more than a quarter of the
        folded angle at N = 8.

@@ -441,20 +441,34 @@ past the jump. So the flags of interval k (slot k + 1) are taken as carried acro
 nothing in interval k (neither whole, nor by span, nor with the other output's support), when all of
 these hold on their input polarization:
 
-* the estimate moved for good across interval k on both input polarizations (the moved bits of slot
-  k + 1, below)
+* the estimate shifted for good across interval k on both input polarizations (the shifted bits of
+  slot k + 1, below)
 * interval k - 1 holds a flag whose last offset L lies within the excursion reach of its end,
-  ``32 - L < 8 + max(N, 4)``
+  ``32 - L < 8 + max(N, 4)``, or it holds no flag at all and both outputs change their correction at
+  pilot k by the same nonzero number of quarter turns
 * the flags of interval k continue that run across pilot k: the first flag of either kind lies at
   offset 0 or 1
 * the flags of interval k lie no farther past L than a jump's flags reach past the jump: the last
   excursion flag at an offset o with ``o + 32 - L < 8 + max(N, 4)``, and the last flag of either kind
-  with ``o + 32 - L < 12 + max(N, 4)``
+  with ``o + 32 - L < 12 + max(N, 4)``. When interval k - 1 holds no flag within the excursion reach
+  of its end, L is taken as 32, pilot k itself
 
 The jump lies at or before L, so its flags cannot reach farther past L than past the jump. For
 example, a +60° jump at offset 28 of interval 40 flagged on offsets 27 to 31 and a +50° excursion on
 offsets 6 to 8 of interval 41, flagged there, would pass every test but the third. The excursion's
 flags start at offset 6, so they are not carried, and offsets 4 to 10 of interval 41 are erased.
+
+A jump in the last symbols of an interval, or at the start of the pilot's own period, can leave all
+of its flags after the pilot. For example, a -70° jump at offset 31 of interval 10 is flagged on
+offsets 0 to 4 of interval 11 only. Both outputs then confirm the quarter turn from pilot 11, and we
+take that common change in place of the flag before the pilot. It shows that the carrier turned
+before pilot 11, which a returning excursion never does, and it erases interval 10 on both outputs
+(see the erasure rules), so the jump's own symbols stay covered. The reach is then counted from the
+pilot, so at N = 4 the excursion flags of interval 11 may run to offset 11 and the others to offset
+15. A change on one output only, or by different turns on the two, carries nothing, and neither does
+a change after an interval with a flag that ended early in it. A -70° jump at offset 10 of interval
+100 flagged on offsets 11 to 15 has no run that reaches pilot 101, so flags at the start of interval
+101 belong to something else.
 
 The reach follows from the phase estimator's rules. The excursion rule compares the estimate with the
 one 8 symbols before (``EXCURSION_SPAN``), and the estimate of a symbol stops moving N symbols after a
@@ -465,11 +479,13 @@ than 9 + N + 3 symbols past it. The difference of the two reaches is ``LEAN_EXTR
 as 4 below 4, as for the reach before a flag. With L = 31 at N = 4, the excursion flags of interval k
 may therefore run to offset 10 and the others to offset 14, and at N = 8 to offsets 14 and 18.
 
-A returning excursion across pilot k leaves the estimate where it was, and so does an unwrapping slip
-of the estimator, so neither lifts anything. A returning excursion that turns data by 45° or more
-also turns pilot k, which the pilot rules see. The rule applies in both modes, in differential frames
-to the flagged symbols of interval k and their span. The first interval of a frame is never lifted,
-because the training word before it has no doubt entry.
+A returning excursion across pilot k leaves the estimate where it was, and so does an unwrapping slip of
+the estimator, so neither lifts anything. A returning excursion that turns data by 45° or more also
+turns pilot k, which the pilot rules see. A quarter turn in interval k - 1, which moves no estimate,
+followed by a short excursion at the start of interval k changes both corrections at pilot k, but its
+flags are not carried, because the estimate did not shift. The rule applies in both modes, in
+differential frames to the flagged symbols of interval k and their span. The first interval of a frame
+is never lifted, because the training word before it has no doubt entry.
 
 How far the estimate of a symbol after the jump still lags depends on the window. We measured it on
 the phase estimator's bit-exact model on a link without noise, for jumps of 20° to 160° at every
@@ -510,8 +526,10 @@ excursion flag with ``o + 32 - L >= 8 + max(N, 4)``, or by a flag of either kind
 ``o + 32 - L >= 12 + max(N, 4)``, where L is the last flag offset of the interval before. That
 interval has ended by the time a block holds this one, so L is final, either in the table or in the
 same block. Both bits are built in the same way as the flag bit, and the offsets are compared with N
-as it stands when the flags are written. L means nothing when the interval before holds no flag, but
-then its late bit is clear.
+as it stands when the flags are written. When the late bit of the interval before is clear, whether
+it holds a flag or not, L is taken as 32, so the beyond bit then counts the reach from pilot k. The
+late bit of the interval before is read from the table, or from the same block where that interval
+ends in it.
 
 The moved bit of a slot and input polarization compares the phase field across its interval. The
 symbols on the 32-symbol grid (every pilot, and training symbols 0 and 32) pass their phase into a
@@ -527,12 +545,41 @@ estimate's noise at both ends.
 
 The bit also needs the shape of a one-way move. A jump leaves pilot k somewhere between pilots k - 1
 and k + 1, while an excursion that returns after pilot k leaves pilot k standing apart from both. So
-the bit stays clear when ``(phase - phase_last) mod 256``, read as a signed 8-bit value against the
-grid symbol just before (pilot k), is opposite in sign to the movement and has a magnitude of at least
-51 (``RETURN_LIMIT``, 18°). For example, a +40° excursion from offset 26 of interval 50 to offset 2
-of interval 51 on a carrier that walks +28° between pilots 50 and 52 moves the estimate by +80 across
-the two intervals. Pilot 51 stands 148 ahead of pilot 50 and pilot 52 lies 68 back from it, so
-interval 51's bit is clear.
+the bit stays clear when the change against the grid symbol just before (pilot k),
+``phase - phase_last``, is opposite in sign to the movement ``phase - phase_before`` and has a
+magnitude of at least 51 (``RETURN_LIMIT``, 18°), both read as signed 10-bit values. For example, a
++40° excursion from offset 26 of interval 50 to offset 2 of interval 51 on a carrier that walks +28°
+between pilots 50 and 52 moves the estimate by +80 across the two intervals. Pilot 51 stands 148
+ahead of pilot 50 and pilot 52 lies 68 back from it, so interval 51's bit is clear.
+
+The signs of this test are read before folding. Between two grid symbols the field moves by the folded
+jump, at most 45°, plus the walk, so apart from the estimator's own slips it never comes near half a
+turn, while a jump folded to 45° moves the estimate by about 128, where the folded sign turns over with
+one unit of noise. For example, a +45° jump at offset 6 of interval 89 moved X's estimate by -131 from
+pilot 88 to pilot 90 and by -128 from pilot 89. Folded, these read +125 and -128, which looked like a
+return.
+
+At 14 dB the estimate's noise often leaves an early jump folded 25° to 30° below 72 on one polarization.
+So the bit is also set for a smaller move that took place after pilot k, as an early jump's does: the
+movement is at least 36 (``SHIFT_LIMIT``) after folding, the change against pilot k is at least 36 as a
+signed 10-bit value, pilot k does not stand 18 (``LEAD_LIMIT``) or more from pilot k - 1 against that
+change, and the return test does not hold. An excursion that began in interval k - 1 and ended after
+pilot k, or just before it, has pulled the estimate at pilot k its own way, against its return, so the
+bit stays clear for it. For example, a +22° jump at offset 8 of interval 120 moves the estimate by 63,
+all of it between pilots 120 and 121, and its excursion flags from offset 9 no longer erase interval
+119.
+
+The shifted bit of a slot and input polarization is set when the return test above does not hold and
+the movement either reaches 72 after folding or reaches 36 (``SHIFT_LIMIT``, 12.7°) with pilot k
+already standing at least 18 (``LEAD_LIMIT``, 6.3°) from pilot k - 1 in the direction of the movement,
+both read as signed 10-bit values. The carried flags use this bit, because a late jump folded 20°, such
+as +20°, -70°, +110° or +160°, moves the estimate by only about 57. A late jump has moved the estimate
+at pilot k by at least about half of its fold, since the estimate is centred on its symbol, while a
+walk or a noisy estimate after pilot k moves only the second half. For example, a step flag at offset
+31 of interval 89 and a 50° excursion on offsets 1 to 3 of interval 90, flagged on offsets 1 to 4, on a
+carrier that walks +16° later in interval 90, shift the estimate by 45 across the two intervals, all of
+it after pilot 90, so the flags of interval 90 are not carried. Folds below 15° raise no flag that
+reaches across a pilot on a link without noise.
 
 The same grid history gives every slot and input polarization the turn of its interval, the quarter
 turns that the phase field took across it. When the grid symbol that closes interval k passes, we
@@ -927,21 +974,34 @@ Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           interval, and the estimate not moved on both
                                           input polarizations
 Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| >= 72``
-                                          (``MOVED_LIMIT``), fold to signed 8 bits, and not
-                                          ``fold(phase(k + 1) - phase(k))`` of the opposite
-                                          sign with magnitude >= 51 (``RETURN_LIMIT``)
+                                          (``MOVED_LIMIT``), fold to signed 8 bits, or >= 36
+                                          (``SHIFT_LIMIT``) with
+                                          ``|wrap(phase(k + 1) - phase(k))| >= 36`` and
+                                          ``wrap(phase(k) - phase(k - 1))`` not of the
+                                          opposite sign to it with magnitude >= 18
+                                          (``LEAD_LIMIT``); and not
+                                          ``wrap(phase(k + 1) - phase(k))`` of the opposite
+                                          sign to ``wrap(phase(k + 1) - phase(k - 1))``
+                                          with magnitude >= 51 (``RETURN_LIMIT``), wrap to
+                                          signed 10 bits
+Estimate shifted                          ``|fold(phase(k + 1) - phase(k - 1))| >= 72``, or
+                                          >= 36 with ``wrap(phase(k) - phase(k - 1))`` of
+                                          the same sign as the movement and magnitude >= 18;
+                                          and not returned as above
 Turn of interval k                        the s in 0 to 3 with ``|wrap(d - 256 s)| <= 72``
                                           for ``d = phase(k + 1) - phase(k)``, wrap to
                                           signed 10 bits, else 0
 Still bit of interval k                   ``|fold(d)| < 72``
-Flags of interval k carried across        moved bits of slot k + 1 on both polarizations,
+Flags of interval k carried across        shifted bits of slot k + 1 on both polarizations,
                                           last flag of interval
-pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, first
-                                          flag of interval k at offset 0 or 1, its last
-                                          excursion flag at o with
-                                          ``o + 32 - L < 8 + max(N, 4)`` and its last flag at
-                                          o with ``o + 32 - L < 12 + max(N, 4)``; never
-                                          interval 0
+pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, or no
+                                          flag in interval k - 1 and both outputs changing
+                                          by the same nonzero m at pilot k (then L = 32),
+                                          first flag of
+                                          interval k at offset 0 or 1, its last excursion
+                                          flag at o with ``o + 32 - L < 8 + max(N, 4)`` and
+                                          its last flag at o with
+                                          ``o + 32 - L < 12 + max(N, 4)``; never interval 0
 Mixed pilot                               ``|fold(e)| >= 96`` (``MIXED_LIMIT``)
 Pilot read between corrections            disagreeing on an output, both outputs changing by
                                           the same quarter turn m at it and not at the next
@@ -1026,23 +1086,21 @@ Limits and known issues
 * A pilot that noise pushes 45° toward a jump later in its interval on both outputs at once is taken
   as a jump on that pilot, and the symbols of that interval before the jump leave rotated. It takes
   two pilot errors of about 45° in the same event.
-* The flags of a one-way jump late in an interval that run on across the next pilot are carried only
-  when the estimate moved by 25.3° or more from a quarter turn. A jump that folds to less (for
-  example +20°, -70°, +110° or +160°) still erases the span of its flags after the pilot as well, and
-  so does a jump whose flags start only after the pilot or pause across it (first flag past offset
-  1). On the penalty channel the walk and the estimate's noise leave one-way jumps folded to 30° (30°,
-  60°, -150°) unmoved about a third of the time at full rate and 10.5 dB, and about 40% of the time
-  at 7.68 GBd, where the walk over 64 symbols is 16.2°. The shape test clears the moved bit of
-  about 1% to 3% of late jumps folded to 30° to 45° at full rate and 5% to 7% at 7.68 GBd, where
-  the walk over the interval after the pilot runs 18° against the jump. All of these erase two
-  intervals and leave no wrong symbol. The shares come from a Gaussian estimate with the walk and
-  estimate noise figures of the design review (4.7° rms at N = 4 and 10.5 dB), not from a run.
-  Both input polarizations must read moved, so with noise on each these shares apply to either
-  polarization, and the early-jump rule loses its reach-back exception as often. An equalizer that
-  walks by one symbol on one polarization moves that estimate alone, and the span it shifts stays
-  erased (``test_top_loop_settings.fast_dd_symbol_slip``).
-* A second event within the reach of a late jump whose flags do run on across the pilot, such as an
-  estimator slip and return or a short excursion a few symbols into the next interval, is carried
+* One-way jumps near the ends of an interval can still erase two intervals, with no wrong symbol. On the
+  frame-level model at N = 4 (``make model-edge-jumps``, 480 jumps of 15° to 160° at offsets 0 to 10 and
+  24 to 31 for each point) this happens to 2 of 480 on a link without noise and 32 of 480 at 14 dB. At
+  14 dB most are early jumps folded 20° to 30° whose moved test the noise leaves clear on one
+  polarization, and jumps at the start of a pilot's own period. A jump folded close to 45° right at a
+  pilot can turn the two estimates opposite ways, so that only one output changes its correction at that
+  pilot, and that change erases the interval before it. A late jump whose flags pause across the pilot
+  (first flag after it past offset 1) still erases the span of its flags after the pilot. Both input
+  polarizations must read shifted or moved. An equalizer that walks by one symbol on one polarization
+  moves that estimate alone, and the span it shifts stays erased
+  (``test_top_loop_settings.fast_dd_symbol_slip``). The walk of the penalty channel adds to the
+  estimate's noise, and the shares there were not measured.
+* A second event within the reach of a late jump whose flags do run on across the pilot, or of a jump
+  just before the pilot that changes both corrections there after an interval without flags, such as
+  an estimator slip and return or a short excursion a few symbols into the next interval, is carried
   with the jump's flags, and its turned symbols leave with normal LLRs.
 * The estimate is formed over a window centred on each symbol, so it starts to turn N symbols before a
   jump and is still turning a few symbols after it. A one-way jump within N symbols after a pilot
@@ -1055,15 +1113,17 @@ Limits and known issues
   model found an extra wrong symbol 2 to 14 symbols after the jump in about 1% to 2% of late jumps at
   N = 8 and 10.5 dB, beyond the noise baseline. In a differential frame the same holds for their
   differences.
-* With nothing moved, the moved test reads moved in about 1.2% of the grid pairs at 10.5 dB and N = 4
-  on the penalty channel, and about 0.5% at N = 8 (from the 9° to 11° spread above). A returning
-  excursion whose leading edge raised no flag in the interval before then loses that interval's
-  erasure, and the symbols it turned there leave with normal LLRs. A returning excursion of less than
-  45° that crosses a pilot and is flagged on both sides of it can carry its flags after the pilot in
-  the same way, unless the shape test sees pilot k stand apart. By the Gaussian estimate above, the
-  shape test cuts the share of 40° excursions across a pilot that read moved from 1.6% to 0.2% at
-  full rate and 10.5 dB, and from 15% to 4.5% at 7.68 GBd (14% to 3.5% at 14 dB). On a link without
-  noise and phase noise none of this happens.
+* With nothing moved, the moved test reads moved at the limit of 72 in about 1.2% of the grid pairs at
+  10.5 dB and N = 4 on the penalty channel, and about 0.5% at N = 8 (from the 9° to 11° spread above).
+  The smaller move after pilot k and the shifted bit take half that limit, and a walk or noise that
+  moves the estimate the right way across the right interval passes them more often. A returning
+  excursion whose leading edge raised no flag in the interval before then loses that interval's erasure,
+  and the symbols it turned there leave with normal LLRs. A returning excursion of less than 45° that
+  crosses a pilot and is flagged on both sides of it can carry its flags after the pilot in the same
+  way, unless the shape test sees pilot k stand apart. A returning excursion during which the estimator
+  slipped a quarter turn on both polarizations changes both corrections at the next pilot like a jump,
+  and its flags after that pilot can be carried, leaving the lagging symbols after its return with
+  normal LLRs. On a link without noise and phase noise none of this happens.
 * In a differential frame, a carrier jump that is not a multiple of a quarter turn and changes no
   correction turns the differences of the few symbols where the estimate still lags, and these leave
   with normal LLRs unless a flag lies on them.
@@ -1325,10 +1385,17 @@ Test                                What it checks
                                     leaves whole in the mode present at its first symbol
 ``test_missed_word_erases_first_``  A training word missed in lock erases interval 125 before it
 ``interval``                        and interval 0 after it, on both outputs
+``test_late_edge_jumps``            One-way jumps of +20° at offset 28 flagged across the pilot,
+                                    -70° flagged only after the pilot, +45° at offset 6 after a -4°
+                                    walk and +22° at offset 8: one interval each on both outputs, in
+                                    absolute and differential frames. Flags after a flagless quarter
+                                    turn with no shift, after a jump flagged early in the interval
+                                    before, and after a pilot whose shift comes only from a walk
+                                    after it, are not carried
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 67 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 68 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
@@ -1340,5 +1407,7 @@ condition, and
 without the turn. ``test_late_jump_then_excursion``, ``test_returning_excursion_on_walk``,
 ``test_differential_jump_read_as_slip`` and ``test_differential_read_back`` fail without the
 continuity of carried flags, the shape of the moved bit, the still bit with the guarded span, and the
-erasure before a disagreeing pilot, in that order. Streams that must see interval 125 leave run for
+erasure before a disagreeing pilot, in that order. ``test_late_edge_jumps`` fails on the marking
+without the shifted bit, the common change of correction, the unfolded signs of the return test and
+the smaller move after the pilot. Streams that must see interval 125 leave run for
 2.4 frames, because the full build's delay line is longer.
