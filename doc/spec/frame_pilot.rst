@@ -228,11 +228,17 @@ When both polarizations take a pilot, the slot gets two pair bits: the sum of th
 (up), or at most -256 (down). That is a mean of 45° toward m = 1 or m = 3. The split is resolved when
 the late output confirms a quarter turn m in QPSK from pilot j + 1 (or by the training word, with
 pilot 126 as pilot j + 1), the early output's correction changes by the same m at pilot j, pilot j
-holds h = 0 in its slot on the late output and h = m on the early one, and the late output's pilot j
-leans toward m (22.5° or more, the lean limit of the slip decision). A pilot that the late output reads
-near its old quadrant is no straddled pilot. One output reading a pilot a whole quarter turn off alone
-is what an estimator slip on that polarization, or a pilot error of 90°, looks like, and the mean of 45°
-would then decide either way, so that case keeps both intervals erased.
+holds h = 0 in its slot on the late output and h = m on the early one, and the reads show a straddled
+pilot: the late output's pilot j leans toward m (22.5° or more, the lean limit of the slip decision), or
+the early output's pilot j is not strong against its old correction (``|e(c)| <= 192``). The carrier
+step inside the pilot's period adds interference from the neighbouring symbols at right angles to the
+45° line, and the neighbours differ between X and Y, so the two reads of one pilot can lie more than
+45° apart. For example, a -90° turn 0.1 symbol after the centre can be read at -4° on X and -60° on Y.
+When the late read does not lean, the early one is at most 67.5°, so the sum stays below 256 and such a
+pilot is always taken as old. One output reading a pilot a whole quarter turn off while the other reads
+it near its old quadrant is what an estimator slip on that polarization, or a pilot error of 90°, looks
+like, and the mean of 45° would then decide either way. So a late read below 22.5° with a strong early
+read keeps both intervals erased.
 
 * Below 45° toward m, pilot j is old on both. The early output's slot of pilot j is rewritten with
   its old correction and as agreeing, and pilot j is not rewritten as leaning on the late output.
@@ -244,6 +250,8 @@ would then decide either way, so that case keeps both intervals erased.
 For example, a +90° turn at the centre of pilot 20 read at 35° on X and 50° on Y is confirmed by Y
 from pilot 20 and by X from pilot 21. The mean is 42.5°, so only interval 20 is erased. Read at 40°
 and 60°, the mean is 50°, X takes the new correction from pilot 20 on, and only interval 19 is erased.
+Read at 20° and 53°, X does not lean, but Y is not strong, so pilot 20 is old on both and only interval
+20 is erased. Read at 17° and 78°, the outputs stay apart and intervals 19 and 20 are erased.
 The same rule serves a jump at offset 8 of interval 19 whose pilot 20 noise reads back to 40° on X
 alone. With Y at 90° the mean is 65°, and interval 19 alone is erased. The rewrite comes with the
 decision from pilot j + 1, which is also when pilot j is rewritten as leaning, so intervals j - 1 and
@@ -911,9 +919,10 @@ Pilot before a window leans toward m      e >= 64 (m = 1), e <= -64 (m = 3), ``|
 Leaning pilot kept agreeing               both outputs confirm the same quarter turn from
                                           the same pilot, h = 0 on both
 Split pilot j (QPSK, m = 1 or 3)          one output confirms m from pilot j, the other
-                                          from j + 1, h = m and h = 0 at pilot j. Sum of
-                                          both errors toward m at least 256 (mean 45°):
-                                          new on both, else old on both
+                                          from j + 1, h = m and h = 0 at pilot j, the late
+                                          read leaning toward m or the early read not
+                                          strong. Sum of both errors toward m at least
+                                          256 (mean 45°): new on both, else old on both
 First pilot of a confirmed window         disagrees unless strong against the old correction
 Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
                                           unexplained
@@ -1018,7 +1027,14 @@ Limits and known issues
   the truth on one side, which is about 4.9 sigma at the SNR of BER 10^-3 by the design review's
   estimate (9.3° for the mean). A jump early in interval j - 1 whose pilot j noise reads back on both
   outputs with a mean below 45° is taken as old and leaves the symbols of interval j - 1 after the
-  jump rotated, as for the read-back on both outputs below. A half-turn split, and any split in BPSK,
+  jump rotated, as for the read-back on both outputs below. The early read that is not strong adds one
+  such case without a lean, a read-back to between 45° and 67.5° on one output and below 22.5° on the
+  other. With reads that pass 22.5°, 45° and 67.5° about 4.7·10^-2, 10^-3 and 2.7·10^-5 of the time at
+  the SNR of BER 10^-3 (the estimate behind the strong limit), that is about 2.5 in 10^6 quarter turns
+  early in an interval, against about 1 in 10^6 for the read-back below 45° on both outputs. With the
+  design review's Gaussian reads it is about 10^-8. A quarter turn at a pilot's centre that the late
+  output reads below 22.5° and the early one past 67.5° still erases both intervals around the pilot,
+  and no symbol leaves wrong. A half-turn split, and any split in BPSK,
   still erases both intervals around the pilot, and no symbol leaves wrong. The rate of splits at the
   top level was not measured.
 * A half turn at a pilot's centre erases both intervals around the pilot, and no symbol leaves
@@ -1304,6 +1320,12 @@ Test                                What it checks
 ``end``                             pending on one output (old and new), at pilot 123 with both
                                     pending, and at pilot 122 with the early output confirmed at
                                     pilot 125. One interval erased each
+``test_centre_split_weak_early``    Quarter turns at pilots 20, 40 and 61 read at 20° and 53°, -4°
+                                    and -60°, 55° and 9.5°, the late read below the lean limit and
+                                    the early one not strong: old on both, interval 20, 40 and 61
+                                    erased. The same by the training word at pilot 125 and, with
+                                    the early output confirmed at pilot 125, at pilot 122. Read at
+                                    17° and 78° at pilot 80: intervals 79 and 80 erased
 ``test_half_turn_at_pilot``         180° jumps on pilots, read at the same or at different
                                     offsets: both intervals around each pilot erased, none rotated
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots,
@@ -1328,14 +1350,14 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 67 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 68 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
 the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset.
 ``test_split_pilot``, ``test_split_pilot_frame_end`` and ``test_quarter_turn_at_pilot`` fail on the
 chain and marking without the split rule, ``test_split_pilot_one_output_turned`` without its lean
-condition, and
+condition, ``test_centre_split_weak_early`` without the early output's read that is not strong, and
 ``test_late_one_way_jump`` and ``test_differential_jump_late_flags`` fail without carried flags and
 without the turn. ``test_late_jump_then_excursion``, ``test_returning_excursion_on_walk``,
 ``test_differential_jump_read_as_slip`` and ``test_differential_read_back`` fail without the

@@ -326,9 +326,9 @@ def _keep_old_pilots(pair):
 
 def _resolve_splits(pair):
     """Quarter turns in QPSK that one output confirms from pilot j and the other from pilot j + 1 (the training
-    word counts as pilot 126), with pilot j read at offset m on the early output and 0 on the late one, leaning
-    toward m. The mean of both reads of pilot j toward m decides: below 45 degrees pilot j is old on both, from 45
-    degrees new on both."""
+    word counts as pilot 126), with pilot j read at offset m on the early output and 0 on the late one, and either
+    leaning toward m on the late output or not strong on the early one. The mean of both reads of pilot j toward m
+    decides: below 45 degrees pilot j is old on both, from 45 degrees new on both."""
     if pair[0].bpsk:
         return
     for late, early in ((pair[0], pair[1]), (pair[1], pair[0])):
@@ -339,7 +339,7 @@ def _resolve_splits(pair):
                 continue
             late_point, early_point = late.points[j], early.points[j]
             if (late_point.training or early_point.training or late_point.taken != 0 or early_point.taken != slip
-                    or not late_point.leans):
+                    or not (late_point.leans or early_point.unvouched)):
                 continue
             toward = (late_point.read + early_point.read) * (1 if slip == 1 else -1)
             if toward >= QUARTER:
@@ -526,6 +526,19 @@ def _self_test():
             assert corrections == [slip if new else 0] * 2, (degrees, j, corrections)
             assert (new or not pair[0].points[j].leans) and not pair[1].points[j].disagrees, (degrees, j)
             assert new or not pair[1].points[j].unvouched, (degrees, j)
+
+    # X reads pilot 20 below the lean limit: with Y's read not strong the split still takes the pilot as old on
+    # both (10 and 55 degrees, -5 and -60), while Y at 80 degrees reads like a pilot a whole quarter turn off on
+    # one output and leaves the outputs apart
+    for degrees, kept in (((10, 55), True), ((-5, 60), True), ((-10, -55), True), ((15, 80), False)):
+        slip = 1 if degrees[1] > 0 else 3
+        angles = np.zeros((2, 40))
+        angles[:, 21:] = slip * QUARTER
+        angles[:, 20] = np.radians(degrees)
+        pair = run_pair(angles, leaning=True)
+        corrections = [rules.points[20].correction for rules in pair]
+        assert corrections == ([0, 0] if kept else [0, slip]), (degrees, corrections)
+        assert not (pair[1].points[20].unvouched or pair[0].points[20].leans), degrees
 
     # no split for a half turn
     angles = np.zeros((2, 40))

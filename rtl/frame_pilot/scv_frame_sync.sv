@@ -198,8 +198,10 @@ module scv_frame_sync
     logic [POLS-1:0] word_leaning;
     logic [POLS-1:0][1:0] word_slip;
     logic [POLS-1:0][1:0] word_pending;
+    logic [POLS-1:0] word_first_weak;
     logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] pilot_leaning;
     logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] pilot_confirmed;
+    logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] pilot_first_weak;
     logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] pilot_slip;
     logic [POLS-1:0][SLOTS_PER_BLOCK-1:0][1:0] pilot_correction;
 
@@ -231,8 +233,10 @@ module scv_frame_sync
     word_leaning = '0;
     word_slip = '0;
     word_pending = '0;
+    word_first_weak = '0;
     pilot_leaning = '0;
     pilot_confirmed = '0;
+    pilot_first_weak = '0;
     pilot_slip = '0;
     pilot_correction = '0;
 
@@ -411,6 +415,7 @@ module scv_frame_sync
         word_leaning[p] = toward(chain_d[p].before_lean, m);
         word_slip[p] = m;
         word_pending[p] = pending;
+        word_first_weak[p] = m != 2'd0 && pending != 2'd0 && !chain_d[p].strong_error[0];
 
         chain_d[p].before_lean = '0;
         chain_d[p].correction = word_missed ? c : word_offset[p];
@@ -440,7 +445,9 @@ module scv_frame_sync
         // on both, because a carrier that turns on that pilot's own symbol reads the same, and then
         // the interval before it is right. Outputs that split on that pilot are settled first. This
         // comes after the pending slots of this polarization are written, since a split can rewrite
-        // one of them.
+        // one of them. The early output's slot holds h = m, so it disagrees only when its pilot was
+        // not strong. A split is also settled then, when the late output does not lean, and the sum
+        // of both reads stays below 45 degrees, so such a pilot is always taken as old.
         if (p == POLS - 1) begin
           logic joint;
           logic [POLS-1:0] split_old;
@@ -451,12 +458,16 @@ module scv_frame_sync
           for (int q = 0; q < POLS; q++) begin
             logic [SLOT_W-1:0] split_slot;
             logic early;
+            logic both_by_word;
+            logic early_weak;
             split_slot = SLOT_W'(SLOTS - 2) - SLOT_W'(word_pending[q]);
+            both_by_word = word_slip[q^1] == word_slip[q]
+                && {1'b0, word_pending[q^1]} == {1'b0, word_pending[q]} + 3'd1;
             early = table_correction[split_slot][q^1] - table_correction[split_slot-1'b1][q^1]
-                == word_slip[q]
-                || (word_slip[q^1] == word_slip[q]
-                    && {1'b0, word_pending[q^1]} == {1'b0, word_pending[q]} + 3'd1);
-            if (!bpsk && word_slip[q][0] && early && word_leaning[q] && table_offset[split_slot][q] == 2'd0
+                == word_slip[q] || both_by_word;
+            early_weak = both_by_word ? word_first_weak[q^1] : table_disagree[split_slot][q^1];
+            if (!bpsk && word_slip[q][0] && early && (word_leaning[q] || early_weak)
+                && table_offset[split_slot][q] == 2'd0
                 && table_offset[split_slot][q^1] == word_slip[q]) begin
               if (pair_new(pair_table[split_slot], word_slip[q])) begin
                 correction_d[split_slot][q] = word_offset[q];
@@ -556,6 +567,7 @@ module scv_frame_sync
                   slip_d = 1'b1;
                   write_before = toward(chain_d[p].before_lean, m);
                   pilot_confirmed[p][s] = 1'b1;
+                  pilot_first_weak[p][s] = !window_strong[0];
                   pilot_slip[p][s] = m;
                   for (int k = 0; k < SLIP_WINDOW; k++) begin
                     chain_d[p] = push(chain_d[p], window[k] != m, 1'b0, window_excused[k]);
@@ -631,16 +643,20 @@ module scv_frame_sync
               logic [SLOT_W-1:0] split_slot;
               logic [1:0] turn;
               logic early;
+              logic early_weak;
               split_slot = slot - SLOT_W'(SLIP_WINDOW);
               turn = pilot_slip[q][s];
               early = table_correction[split_slot][q^1] - table_correction[split_slot-1'b1][q^1]
                   == turn;
+              early_weak = table_disagree[split_slot][q^1];
               for (int r = 0; r < SLOTS_PER_BLOCK; r++) begin
                 if (r + 1 == s && pilot_confirmed[q^1][r] && pilot_slip[q^1][r] == turn) begin
                   early = 1'b1;
+                  early_weak = pilot_first_weak[q^1][r];
                 end
               end
-              if (pilot_confirmed[q][s] && !bpsk && turn[0] && early && pilot_leaning[q][s]
+              if (pilot_confirmed[q][s] && !bpsk && turn[0] && early
+                  && (pilot_leaning[q][s] || early_weak)
                   && table_offset[split_slot][q] == 2'd0
                   && table_offset[split_slot][q^1] == turn) begin
                 if (pair_new(pair_table[split_slot], turn)) begin

@@ -195,6 +195,9 @@ class FrameModel:
         # per slot, whether the two outputs' errors of the pilot, each against its correction when taken,
         # sum to 45 degrees or more up, and down
         self.pair = [[False, False] for _ in range(SLOTS)]
+        # per slot and output polarization, the first pilot of a confirmed window that was not strong against
+        # the old correction
+        self.unvouched = [[False, False] for _ in range(SLOTS)]
         self.taken = [None, None]
         self.fades = 0
         # slips confirmed, and leaning pilots before them, in the pilot or word step being taken
@@ -264,18 +267,19 @@ class FrameModel:
 
     def split(self, q, first, m):
         """Output q confirmed quarter turn m from pilot `first` and the other output's correction changed by
-        the same m at the pilot before it, which reads h = 0 on q, leaning toward m, and h = m on the other. The
-        lean keeps out a pilot that one output reads a whole quarter turn off alone. The mean of both
-        outputs' errors of that pilot toward m decides: from 45 degrees q takes the new correction from that
-        pilot on, below it the other output keeps its old correction there and the pilot agrees. Returns
-        whether the pilot was taken as old."""
+        the same m at the pilot before it, which reads h = 0 on q and h = m on the other, and either q's read
+        leans toward m or the other output's read is not strong. That keeps out a pilot that one output reads a
+        whole quarter turn off alone. The mean of both outputs' errors of that pilot toward m decides: from 45
+        degrees q takes the new correction from that pilot on, below it the other output keeps its old
+        correction there and the pilot agrees. Returns whether the pilot was taken as old."""
         if self.bpsk or m not in (1, 3):
             return False
         other = 1 - q
         before, at, after = (first - 1) % SLOTS, first % SLOTS, (first + 1) % SLOTS
+        leaning = any(entry[:3] == (q, first, m) for entry in self.leaning)
         if ((self.table[at][other][0] - self.table[before][other][0]) % 4 != m
                 or self.offsets[at][q] != 0 or self.offsets[at][other] != m
-                or not any(entry[:3] == (q, first, m) for entry in self.leaning)):
+                or not (leaning or self.unvouched[at][other])):
             return False
         if self.pair[at][0 if m == 1 else 1]:
             self.table[at][q][0] = self.table[after][q][0]
@@ -330,6 +334,7 @@ class FrameModel:
         for k, (pilot, offset, errors, _) in enumerate(chain.window):
             # a first pilot within 67.5 degrees of the old correction may have been taken before the slip
             unsure = k == 0 and m != 0 and abs(errors[c]) <= STRONG_LIMIT
+            self.unvouched[(pilot + 1) % SLOTS][p] = unsure
             self.table[(pilot + 1) % SLOTS][p] = [new, int((offset != m and not weak[k]) or unsure), chain.marked(),
                                                   int(weak[k])]
         chain.correction = new
@@ -343,6 +348,7 @@ class FrameModel:
             self.close(p, (offsets[p] - chain.correction) % 4 if hit else 0, missed=not hit)
             for slot in (SLOTS - 1, 0):
                 self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.marked(), 0]
+                self.unvouched[slot][p] = False
             chain.before = None
         self.mark_leaning()
 
@@ -351,6 +357,7 @@ class FrameModel:
         slot = (pilot + 1) % SLOTS
         c = chain.correction
         self.taken[p] = errors[c] if judged else None
+        self.unvouched[slot][p] = False
         if not judged:
             self.table[slot][p] = [c, 1, chain.marked(), 0]
             self.offsets[slot][p] = 0

@@ -1566,3 +1566,24 @@ async def test_missed_word_erases_first_interval(dut):
     bench, stream, model, outputs, expected = await scenario(dut, 23, start=start, errors=errors)
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 125), (2, 0)}, erased_intervals(outputs, expected, p)
+
+
+@cocotb.test()
+async def test_centre_split_weak_early(dut):
+    """Quarter turns at the centre of a pilot that the late output reads below the lean limit and the early
+    output 45 to 67.5 degrees toward the slip, as a step inside the pilot's period leaves them: +90 at pilot 20
+    read at 20 and 53 degrees, -90 at pilot 40 read at -4 and -60, +90 at pilot 61 read at 55 and 9.5. The
+    early read is not strong, so the sum stays below 45 degrees, the pilot is old on both and only the interval
+    after it is erased. The same at the frame end, decided by the training word with no pilot pending on the
+    late output (pilot 125 of frame 2) and with the early output confirmed at pilot 125 (pilot 122 of frame 3).
+    +90 at pilot 80 read at 17 and 78 degrees has a strong early read, which a pilot a whole quarter turn off on
+    one output also gives, so intervals 79 and 80 stay erased."""
+    cases = [(1, 20, 90, (56, 151)), (1, 40, -90, (-12, -172)), (1, 61, 90, (158, 27)), (1, 80, 90, (48, 223)),
+             (2, 125, 90, (27, 158)), (3, 122, 90, (158, 27))]
+    bench, stream, model, outputs, expected = await split_scenario(dut, 48, 4.4, cases)
+    assert sorted(model.decisions) == sorted([(1, 20, 1), (0, 21, 1), (1, 40, 3), (0, 41, 3), (0, 61, 1), (1, 62, 1),
+                                              (1, 80, 1), (0, 81, 1), (1, 125, 1), (0, 126, 1), (0, 122, 1),
+                                              (1, 123, 1)]), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 20), (1, 40), (1, 61), (1, 79), (1, 80), (2, 125),
+                                                          (3, 122)}, p
