@@ -602,7 +602,8 @@ whole on an output polarization when any of these hold:
 * the output frame is being completed after the lock was lost or moved
 
 Otherwise, when the doubt flag of slot k + 1 is set and not carried, with first and last offsets F and
-L, a payload symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example,
+L, a payload symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``, unless the
+flag lies on a pilot that both outputs turn at (see below). For example,
 flags at offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases
 28 to 31.
 
@@ -684,6 +685,17 @@ right. The change still erases the interval before it. For example, a -90° jump
 -50° on both outputs, or at -70° on X and -60° on Y, erases interval 33 only. A jump later in
 interval j reaches this pattern only when noise moves pilot j more than 45° toward it on both
 outputs at once, less than once in 10^6 jumps at the SNR of BER 10^-3.
+
+A carrier that steps inside the pilot's period also mixes the pilot symbol, and the phase estimator
+often raises a step flag on that symbol, on both input polarizations. The payload after the pilot is
+right with the new correction. So when the only doubt flags of a slot lie on its pilot (F = L = 0)
+and both outputs change their correction at that pilot as above (the same quarter turn, not again at
+the next pilot, h = 0 or m on both, whether or not the pilot disagrees), the flag erases no span in
+the absolute mode. For example, a +90° turn at the centre of pilot 20 read at 62° on both outputs and
+flagged on the pilot erases interval 19 only, where the span would also take offsets 1 and 2 of
+interval 20. An estimator slip on one polarization changes one output only, so its flag keeps its
+span. Differential frames keep the span, because the difference at offset 1 takes the mixed pilot as
+its reference.
 
 Any other offset means that the carrier turned again after the pilot. For example, +90° jumps at
 offset 10 of interval 112 and at offset 22 of interval 113 make pilot 113 read h = 1 and pilots 114
@@ -956,6 +968,10 @@ Pilot read between corrections            disagreeing on an output, both outputs
                                           the same quarter turn m at it and not at the next
                                           pilot, h = 0 or m on both (or m = 2 in QPSK with
                                           different h on the two outputs)
+Flag on a turned pilot                    only flags of the slot on its pilot (F = L = 0),
+                                          both outputs changing by the same quarter turn
+                                          m at the pilot and not at the next, h = 0 or m
+                                          on both: no span (absolute mode)
 Quarter turn                              m = 1 or 3 in QPSK, m = 2 in BPSK
 Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and
                                           changes of correction, from either polarization,
@@ -1320,6 +1336,11 @@ Test                                What it checks
 ``end``                             pending on one output (old and new), at pilot 123 with both
                                     pending, and at pilot 122 with the early output confirmed at
                                     pilot 125. One interval erased each
+``test_centre_flag_on_pilot``       Quarter turns at pilots 20, 40 and 61 confirmed from the pilot on
+                                    both outputs or split as new, with a step flag on the pilot
+                                    alone on both inputs: only the interval before each pilot is
+                                    erased. An estimator slip on input 0 at pilot 80, flagged there,
+                                    keeps offsets 1 and 2 of interval 80 erased on output 0
 ``test_centre_split_weak_early``    Quarter turns at pilots 20, 40 and 61 read at 20° and 53°, -4°
                                     and -60°, 55° and 9.5°, the late read below the lean limit and
                                     the early one not strong: old on both, interval 20, 40 and 61
@@ -1350,14 +1371,15 @@ Test                                What it checks
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 68 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 69 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
 the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset.
 ``test_split_pilot``, ``test_split_pilot_frame_end`` and ``test_quarter_turn_at_pilot`` fail on the
 chain and marking without the split rule, ``test_split_pilot_one_output_turned`` without its lean
-condition, ``test_centre_split_weak_early`` without the early output's read that is not strong, and
+condition, ``test_centre_split_weak_early`` without the early output's read that is not strong,
+``test_centre_flag_on_pilot`` without the exception for a flag on a turned pilot, and
 ``test_late_one_way_jump`` and ``test_differential_jump_late_flags`` fail without carried flags and
 without the turn. ``test_late_jump_then_excursion``, ``test_returning_excursion_on_walk``,
 ``test_differential_jump_read_as_slip`` and ``test_differential_read_back`` fail without the

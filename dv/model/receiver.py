@@ -955,14 +955,16 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     other_disagrees = pilot_disagrees(other) if other is not None else np.zeros(len(own), dtype=bool)
     keeps_after = np.zeros(len(own), dtype=bool)
     keeps_before = np.zeros(len(own), dtype=bool)
+    turned_on_pilot = np.zeros(len(own), dtype=bool)
     if other is not None and joint:
         at = [changes(run) for run in (own, other)]
         upcoming = [np.append(change[1:], 0) for change in at]
         quarter = np.isin(at[0], (2,) if judge.bpsk else (1, 3))
         offsets = [np.array([point.taken for point in run]) for run in (own, other)]
         between = [(offset == 0) | (offset == change) for offset, change in zip(offsets, at)]
-        keeps_after = ((own_disagrees | other_disagrees) & quarter & (at[0] == at[1]) & between[0] & between[1]
-                       & (upcoming[0] == 0) & (upcoming[1] == 0))
+        turned_on_pilot = (quarter & (at[0] == at[1]) & between[0] & between[1] & (upcoming[0] == 0)
+                           & (upcoming[1] == 0))
+        keeps_after = (own_disagrees | other_disagrees) & turned_on_pilot
 
     def pilot_term(disagrees):
         return (disagrees & ~keeps_after)[points] | (disagrees & ~keeps_before)[points + 1]
@@ -1024,7 +1026,10 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
 
     offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
     symbols = {name: mask[frame.PAYLOAD_INTERVAL] for name, mask in whole.items()}
-    symbols["span"] = _span(flags)[frame.PAYLOAD_INTERVAL, offset]
+    # A flag on the pilot alone, where both outputs turn their correction at that pilot, is the carrier's step
+    # inside the pilot's period and erases no span.
+    on_pilot = flags[:, 0] & ~flags[:, 1:].any(axis=1) & turned_on_pilot[points]
+    symbols["span"] = (_span(flags) & ~on_pilot[:, None])[frame.PAYLOAD_INTERVAL, offset]
     symbols["saturated"] = inputs.sat[frame.PAYLOAD_POSITIONS]
     if trace is not None:
         trace.update(symbols)

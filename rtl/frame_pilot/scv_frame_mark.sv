@@ -209,10 +209,14 @@ module scv_frame_mark
   // disagreement is not kept against the interval after it, which the new correction already puts
   // right. Any other offset means the carrier turned again after the pilot, as two quarter turns in
   // consecutive intervals do, so the interval after it stays erased. A half turn in QPSK never
-  // counts, because two quarter turns with noise on the middle pilot read the same way.
+  // counts, because two quarter turns with noise on the middle pilot read the same way. A doubt flag
+  // on such a pilot alone marks the mixed pilot symbol, so in the absolute mode it erases no span
+  // after the pilot, whether or not the pilot disagrees. Differential frames keep the span, because
+  // the difference at offset 1 takes that pilot as its reference.
   logic [SLOTS-1:0][POLS-1:0][1:0] slot_turn;
   logic [SLOTS-1:0][POLS-1:0] slot_between;
   logic [SLOTS-1:0] slot_first_joint;
+  logic [SLOTS-1:0] slot_turned_on_pilot;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -222,9 +226,10 @@ module scv_frame_mark
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
-      slot_first_joint[s] = |table_disagree[s] && slot_turn[s][POL_X] == slot_turn[s][POL_Y]
+      slot_turned_on_pilot[s] = slot_turn[s][POL_X] == slot_turn[s][POL_Y]
           && (bpsk ? slot_turn[s][POL_X] == 2'd2 : slot_turn[s][POL_X][0]) && &slot_between[s]
           && slot_turn[(s+1)%SLOTS] == '0;
+      slot_first_joint[s] = |table_disagree[s] && slot_turned_on_pilot[s];
     end
   end
 
@@ -256,6 +261,7 @@ module scv_frame_mark
   logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_excursion_first;
   logic [READS-1:0] near_change_diff;
   logic [READS-1:0] near_first_joint;
+  logic [READS-1:0] near_turned_on_pilot;
   logic [READS-1:0][POLS-1:0] near_moved;
   logic [READS-1:0][POLS-1:0] near_carried;
   logic [READS-1:0][POLS-1:0] near_mixed;
@@ -280,6 +286,7 @@ module scv_frame_mark
       near_change[r] = slot_erase[slot];
       near_change_diff[r] = slot_erase_diff[slot];
       near_first_joint[r] = slot_first_joint[slot];
+      near_turned_on_pilot[r] = slot_turned_on_pilot[slot];
       near_moved[r] = table_moved[slot];
       near_carried[r] = slot_carried[slot];
       near_mixed[r] = table_mixed[slot];
@@ -313,6 +320,7 @@ module scv_frame_mark
       logic [POLS-1:0] doubt_after;
       logic [POLS-1:0] doubt_here;
       logic [POLS-1:0] in_span;
+      logic [POLS-1:0] on_turned_pilot;
       logic [POLS-1:0] excursion;
       logic [POLS-1:0] excursion_before;
       logic [POLS-1:0] carried;
@@ -359,6 +367,8 @@ module scv_frame_mark
         offset = {1'b0, index[OFFSET_W-1:0]};
         in_span[p] = offset + (OFFSET_W + 1)'(DOUBT_GUARD) >= {1'b0, near_first[near][source]}
             && offset <= {1'b0, near_last[near][source]} + (OFFSET_W + 1)'(DOUBT_GUARD);
+        on_turned_pilot[p] = near_turned_on_pilot[near] && near_first[near][source] == '0
+            && near_last[near][source] == '0;
         carried[p] = near_carried[near][source] && !opening;
         kept[p] = doubt[p] && !carried[p];
         excursion[p] = near_excursion[near][source] && !carried[p];
@@ -411,7 +421,7 @@ module scv_frame_mark
                   || (kept[p] && in_span[p]) || changed_diff || mixed_step;
             end else begin
               erased_1[j][p] <= erase_now || disagree || suspect || changed
-                  || (kept[p] && in_span[p])
+                  || (kept[p] && in_span[p] && !on_turned_pilot[p])
                   || excursion[p]
                   || excursion_before[p]
                   || mixed_step

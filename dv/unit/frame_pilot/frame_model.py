@@ -638,6 +638,16 @@ class FrameModel:
                 and (not excursion[0] or excursion[2] + past < self.reach)
                 and (not own[0] or (own[1] <= 1 and own[2] + past < self.lean_reach)))
 
+    def turned_on_pilot(self, slot):
+        """Both outputs change their correction at a slot's pilot by the same quarter turn m of the modulation and
+        keep it at the next pilot, and the pilot's hard offset is 0 or m on both."""
+        entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
+        at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
+        next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
+        offsets = self.offsets[slot % SLOTS]
+        between = self.quarter(at[0]) and all(offsets[q] in (0, at[0]) for q in range(2))
+        return at[0] == at[1] and between and next_ == [0, 0]
+
     def first_joint(self, slot):
         """A slot's pilot disagrees on an output, both outputs change their correction at it by the same m and
         keep it at the next pilot, m is a quarter turn of the modulation and the pilot's hard offset is 0 or m on
@@ -746,7 +756,10 @@ class FrameModel:
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
                     before = not opening and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]
                     beyond = self.doubt[(slot + 1) % SLOTS][p ^ self.frame_swap][0]
-                    erased = erased or (flagged and in_span and not carried[p])
+                    # a flag on the pilot alone, where both outputs turn their correction at that pilot, is
+                    # the step of the carrier inside the pilot's period
+                    on_turned_pilot = self.turned_on_pilot(slot) and first == 0 and last == 0
+                    erased = erased or (flagged and in_span and not carried[p] and not on_turned_pilot)
                     erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
                     erased = erased or (opening and bool(self.table[0][p][1]))
                     # an excursion flag erases its interval, and the interval before when it comes within the

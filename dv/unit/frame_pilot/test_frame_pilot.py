@@ -1587,3 +1587,34 @@ async def test_centre_split_weak_early(dut):
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 20), (1, 40), (1, 61), (1, 79), (1, 80), (2, 125),
                                                           (3, 122)}, p
+
+
+@cocotb.test()
+async def test_centre_flag_on_pilot(dut):
+    """Quarter turns at the centre of a pilot with the estimator's step flag on that pilot alone, on both inputs,
+    as the mixed pilot symbol raises it: +90 at pilot 20 read at 62 and 63 degrees and -90 at pilot 40 read at -65
+    and -85, both confirmed from the pilot, and +90 at pilot 61 read at 40 and 57 degrees, a split with a mean of
+    49 degrees that takes the pilot as new. Both outputs change at the pilot, so the flag erases nothing after it
+    and only the interval before the pilot is erased. An estimator slip on input 0 alone at pilot 80, flagged
+    there, changes output 0 only, and its span keeps offsets 1 and 2 of interval 80 erased on output 0."""
+    start = FRAME_LEN - 300
+    cases = [(1, 20, 90, (176, 179), 0), (1, 40, -90, (-185, -242), 1), (1, 61, 90, (115, 163), 0)]
+    jumps = []
+    exact = {}
+    doubts = []
+    for frame, k, angle, reads, correction in cases:
+        symbol = symbol_of(start, frame, pilot_symbol(k))
+        for r in range(2):
+            jumps.append((symbol, r, math.radians(angle)))
+            exact.update(window_errors(start, frame, r, k, (reads[r],), correction))
+            doubts.append((symbol, r))
+    slips = [(symbol_of(start, 1, pilot_symbol(80)), 0, 1)]
+    bench, stream, model, outputs, expected = await scenario(dut, 49, frames=2.4, start=start, jumps=jumps,
+                                                             exact=exact, doubts=doubts, slips=slips)
+    assert sorted(model.decisions) == sorted([(0, 20, 1), (1, 20, 1), (0, 40, 3), (1, 40, 3), (1, 61, 1), (0, 62, 1),
+                                              (0, 80, 1)]), model.decisions
+    assert erased_intervals(outputs, expected, 0) == {(1, 19), (1, 39), (1, 60), (1, 79), (1, 80)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 19), (1, 39), (1, 60), (1, 79)}
+    span = {pilot_symbol(80) + offset for offset in (1, 2)}
+    assert {index for frame, index in erased_symbols(outputs, expected, 0) if frame == 1
+            and pilot_symbol(80) < index < pilot_symbol(81)} == span
