@@ -1620,3 +1620,55 @@ async def test_late_edge_jumps(dut):
         for p in range(2):
             wanted = {(1, k) for k in (30, 50, 70, 89, 90, 100, 101, 110, 111, 120)}
             assert erased_intervals(outputs, expected, p) == wanted, (diff, p)
+
+
+@cocotb.test()
+async def test_centre_split_weak_early(dut):
+    """Quarter turns at the centre of a pilot that the late output reads below the lean limit and the early
+    output 45 to 67.5 degrees toward the slip, as a step inside the pilot's period leaves them: +90 at pilot 20
+    read at 20 and 53 degrees, -90 at pilot 40 read at -4 and -60, +90 at pilot 61 read at 55 and 9.5. The
+    early read is not strong, so the sum stays below 45 degrees, the pilot is old on both and only the interval
+    after it is erased. The same at the frame end, decided by the training word with no pilot pending on the
+    late output (pilot 125 of frame 2) and with the early output confirmed at pilot 125 (pilot 122 of frame 3).
+    +90 at pilot 80 read at 17 and 78 degrees has a strong early read, which a pilot a whole quarter turn off on
+    one output also gives, so intervals 79 and 80 stay erased."""
+    cases = [(1, 20, 90, (56, 151)), (1, 40, -90, (-12, -172)), (1, 61, 90, (158, 27)), (1, 80, 90, (48, 223)),
+             (2, 125, 90, (27, 158)), (3, 122, 90, (158, 27))]
+    bench, stream, model, outputs, expected = await split_scenario(dut, 48, 4.4, cases)
+    assert sorted(model.decisions) == sorted([(1, 20, 1), (0, 21, 1), (1, 40, 3), (0, 41, 3), (0, 61, 1), (1, 62, 1),
+                                              (1, 80, 1), (0, 81, 1), (1, 125, 1), (0, 126, 1), (0, 122, 1),
+                                              (1, 123, 1)]), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 20), (1, 40), (1, 61), (1, 79), (1, 80), (2, 125),
+                                                          (3, 122)}, p
+
+
+@cocotb.test()
+async def test_centre_flag_on_pilot(dut):
+    """Quarter turns at the centre of a pilot with the estimator's step flag on that pilot alone, on both inputs,
+    as the mixed pilot symbol raises it: +90 at pilot 20 read at 62 and 63 degrees and -90 at pilot 40 read at -65
+    and -85, both confirmed from the pilot, and +90 at pilot 61 read at 40 and 57 degrees, a split with a mean of
+    49 degrees that takes the pilot as new. Both outputs change at the pilot, so the flag erases nothing after it
+    and only the interval before the pilot is erased. An estimator slip on input 0 alone at pilot 80, flagged
+    there, changes output 0 only, and its span keeps offsets 1 and 2 of interval 80 erased on output 0."""
+    start = FRAME_LEN - 300
+    cases = [(1, 20, 90, (176, 179), 0), (1, 40, -90, (-185, -242), 1), (1, 61, 90, (115, 163), 0)]
+    jumps = []
+    exact = {}
+    doubts = []
+    for frame, k, angle, reads, correction in cases:
+        symbol = symbol_of(start, frame, pilot_symbol(k))
+        for r in range(2):
+            jumps.append((symbol, r, math.radians(angle)))
+            exact.update(window_errors(start, frame, r, k, (reads[r],), correction))
+            doubts.append((symbol, r))
+    slips = [(symbol_of(start, 1, pilot_symbol(80)), 0, 1)]
+    bench, stream, model, outputs, expected = await scenario(dut, 49, frames=2.4, start=start, jumps=jumps,
+                                                             exact=exact, doubts=doubts, slips=slips)
+    assert sorted(model.decisions) == sorted([(0, 20, 1), (1, 20, 1), (0, 40, 3), (1, 40, 3), (1, 61, 1), (0, 62, 1),
+                                              (0, 80, 1)]), model.decisions
+    assert erased_intervals(outputs, expected, 0) == {(1, 19), (1, 39), (1, 60), (1, 79), (1, 80)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 19), (1, 39), (1, 60), (1, 79)}
+    span = {pilot_symbol(80) + offset for offset in (1, 2)}
+    assert {index for frame, index in erased_symbols(outputs, expected, 0) if frame == 1
+            and pilot_symbol(80) < index < pilot_symbol(81)} == span
