@@ -186,8 +186,8 @@ Update
 
 A free-running 3-bit period counter starts at 0 after reset, seeding or a warm start. At the end of
 each cycle in which it is 7, the accumulated sums A (including that cycle's terms) are dumped and the
-accumulators restart. With s equal to ``cfg.cma_step`` (CMA) or the DD shift below (DD), sampled with
-``ctrl.eq_dd`` in that cycle, the long taps become
+accumulators restart. With s equal to the CMA shift s_CMA (CMA) or the DD shift s_DD (DD) below,
+sampled with ``ctrl.eq_dd`` in that cycle, the long taps become
 
    w_long = sat18( w_long + floor((A + 2^(s-1)) / 2^s) )    (A itself for s = 0)
 
@@ -211,11 +211,14 @@ In the model, the defaults ``cma_step`` = 8 and ``dd_step`` = 9 give CMA converg
 cycles in the full build (G = 8). The reduced build takes four times as many cycles at the same
 steps.
 
-DD shift. Our input is held at an RMS of ``cfg.agc_target`` (T) per component, the DD error is in
-output units, and the taps settle at about 1/T, so the DD loop gain goes with T²·2^-s. We therefore
-add k = round(log2(T² / 64²)) to ``cfg.dd_step`` and use
+Update shifts. Our input is held at an RMS of ``cfg.agc_target`` (T) per component, the CMA and DD
+errors are in output units, and the taps settle at about 1/T, so both loop gains go with T²·2^-s.
+We therefore add k = round(log2(T² / 64²)) to each step and use
 
-   s_DD = min(15, max(0, ``cfg.dd_step`` + k))
+   s_CMA = min(15, max(0, ``cfg.cma_step`` + k)),   s_DD = min(15, max(0, ``cfg.dd_step`` + k))
+
+The BPSK square-law term is part of the CMA error, so s_CMA normalizes it too. Timing recovery
+adds the same k to its loop shifts.
 
 k is 0 at the default target and ranges from -12 to 4. A tie cannot occur, because it would need
 T⁴ to be an odd power of two. Target 0 counts as 1. k is taken from these bounds, each the first
@@ -227,9 +230,18 @@ k      -12   -10   -9    -8    -7    -6    -5   -4   -3   -2   -1   0   1   2   
 ====== ===== ===== ===== ===== ===== ===== ==== ==== ==== ==== ==== === === === === ===
 
 For example, target 89 with ``dd_step`` = 8 gives s_DD = 9 and a loop gain of (89/64)²·2^(9-9) =
-1.93 times the default, where the plain shift of 8 gave 3.87 times. The rounding leaves the gain
-within a factor of √2 of 2^(9 - ``dd_step``) times the default at every target. The shift is formed
-from the configuration registers in the cycle of the dump, outside the gradient path, so the update
+1.93 times the default, where the plain shift of 8 gave 3.87 times. The rounding leaves each gain
+within a factor of √2 of its value at target 64 for the same step. The factor r = (T/64)²·2^-k is
+lowest just above a bound and highest just below one:
+
+====== ===== ===== ===== ===== ===== ===== =====
+Target 45    53    54    64    76    77    90
+k      -1    -1    0     0     0     1     1
+r      0.99  1.37  0.71  1.00  1.41  0.72  0.99
+====== ===== ===== ===== ===== ===== ===== =====
+
+The shifts are formed from the configuration registers in the cycle of the dump, outside the
+gradient path, so the update
 latency does not change.
 
 The DD loop is a delayed loop. A tap change first reaches the accumulator about 57 cycles after it
@@ -282,7 +294,7 @@ Signal                            Effect
 ``ctrl.snapshot``                 The snapshot register takes the long taps of this cycle
 ``ctrl.promote``                  The saved copy takes the snapshot register
 ``cfg.rate``                      F for the gradient lanes; a change must come with a cold start
-``cfg.cma_step``                  CMA update shift s
+``cfg.cma_step``                  CMA update shift s_CMA, together with ``cfg.agc_target``
 ``cfg.dd_step``                   DD update shift s_DD, together with ``cfg.agc_target``
 ``cfg.modulation``                BPSK adds the square-law term and the gate to CMA; a change
                                   must come with a cold start
@@ -653,6 +665,10 @@ test_dd_gain_shift                 CMA then DD at 89/64 of the usual level with 
                                    DD step one lower, then the DD shift against the model for
                                    targets 64, 89 and 45, the rounding bounds next to 64 and 108,
                                    and both clamps (targets 0 to 2 and 215 to 255)
+test_cma_gain_shift                CMA at 90/64 of the usual level with target 90 (shift one
+                                   higher, converged within 2,000 cycles, no flag), then the CMA
+                                   shift against the model for targets 45, 53, 54, 64, 76, 77
+                                   and 90 with steps 7 and 8, and both clamps
 test_reseed_restarts_convergence   A re-seed while converged clears the count, and
                                    cma_converged returns only after 16 new periods
 test_seed_list                     Every one of the 16 entries in list order, its taps and its
@@ -693,7 +709,7 @@ figure of the QPSK test, which the PDL left by the constrained Y row sets. The S
 taken against its best transmitted polarization with the gain fitted and a known carrier offset
 turned back. The DD part of ``test_bpsk_random`` returns BPSK decision errors.
 
-All 24 tests pass on the reduced build with every output block, every long tap, the center-tap
+All 25 tests pass on the reduced build with every output block, every long tap, the center-tap
 readout, ``cma_converged`` and both flags equal to the model in every cycle. The figures they report
 are these:
 

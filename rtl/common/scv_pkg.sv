@@ -144,6 +144,31 @@ package scv_pkg;
     bpsk_gate: 8'd64
   };
 
+  // Loop gain normalization. The timing, CMA and DD errors all go with the square of the gain
+  // target, so each of these loops adds k = round(log2(target^2 / 64^2)) to its shifts and keeps
+  // its gain at target 64 within a factor of sqrt(2). The bounds are the first targets of each k.
+  // Targets 0 and 1 both give -12.
+  localparam int GAIN_SHIFT_W = 5;
+
+  function automatic logic signed [GAIN_SHIFT_W-1:0] gain_shift(input logic [7:0] agc_target);
+    if (agc_target >= 8'd216) return 5'sd4;
+    if (agc_target >= 8'd153) return 5'sd3;
+    if (agc_target >= 8'd108) return 5'sd2;
+    if (agc_target >= 8'd77) return 5'sd1;
+    if (agc_target >= 8'd54) return 5'sd0;
+    if (agc_target >= 8'd39) return -5'sd1;
+    if (agc_target >= 8'd27) return -5'sd2;
+    if (agc_target >= 8'd20) return -5'sd3;
+    if (agc_target >= 8'd14) return -5'sd4;
+    if (agc_target >= 8'd10) return -5'sd5;
+    if (agc_target >= 8'd7) return -5'sd6;
+    if (agc_target >= 8'd5) return -5'sd7;
+    if (agc_target >= 8'd4) return -5'sd8;
+    if (agc_target >= 8'd3) return -5'sd9;
+    if (agc_target >= 8'd2) return -5'sd10;
+    return -5'sd12;
+  endfunction
+
   // Legal loop settings. The loop gains grow with AGC_TARGET squared and with 2^-step, so the register
   // block refuses a target that would take the timing gain outside half to twice its default, and a
   // CMA or DD step more than one below its default.

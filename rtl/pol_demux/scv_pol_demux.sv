@@ -554,11 +554,14 @@ module scv_pol_demux
   logic [FILTERS-1:0][TAPS-1:0][IQ-1:0][SHORT_W-1:0] short_taps;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The DD error and the taps both scale with the gain target, so the DD loop gain goes with its
-  // square. The shift is formed from configuration registers only, outside the gradient path.
+  // The CMA and DD errors are at the output scale and the tap inputs at the gain target, so both
+  // loop gains go with the target squared. The shifts come from configuration registers only,
+  // outside the gradient path.
+  logic [STEP_W-1:0] cma_shift;
   logic [STEP_W-1:0] dd_shift;
 
-  assign dd_shift = dd_shift_of(control.cfg.dd_step, control.cfg.agc_target);
+  assign cma_shift = update_shift_of(control.cfg.cma_step, control.cfg.agc_target);
+  assign dd_shift  = update_shift_of(control.cfg.dd_step, control.cfg.agc_target);
 
   scv_pol_demux_update u_update (
       .clk(clk),
@@ -571,7 +574,7 @@ module scv_pol_demux
       .eq_run(control.ctrl.eq_run),
       .hold(control.ctrl.hold),
       .eq_dd(control.ctrl.eq_dd),
-      .cma_step(control.cfg.cma_step),
+      .cma_step(cma_shift),
       .dd_step(dd_shift),
       .grad_valid(grad_valid),
       .grad_term(grad_term),

@@ -121,34 +121,11 @@ package scv_pol_demux_pkg;
     endcase
   endfunction
 
-  // DD gain normalization
-  localparam int GAIN_SHIFT_W = 5;
-
-  // round(log2(target^2 / 64^2)), so the DD loop gain stays near its value at the default target.
-  // The bounds are the first targets of each step. Targets 0 and 1 both give -12.
-  function automatic logic signed [GAIN_SHIFT_W-1:0] gain_shift(input logic [7:0] agc_target);
-    if (agc_target >= 8'd216) return 5'sd4;
-    if (agc_target >= 8'd153) return 5'sd3;
-    if (agc_target >= 8'd108) return 5'sd2;
-    if (agc_target >= 8'd77) return 5'sd1;
-    if (agc_target >= 8'd54) return 5'sd0;
-    if (agc_target >= 8'd39) return -5'sd1;
-    if (agc_target >= 8'd27) return -5'sd2;
-    if (agc_target >= 8'd20) return -5'sd3;
-    if (agc_target >= 8'd14) return -5'sd4;
-    if (agc_target >= 8'd10) return -5'sd5;
-    if (agc_target >= 8'd7) return -5'sd6;
-    if (agc_target >= 8'd5) return -5'sd7;
-    if (agc_target >= 8'd4) return -5'sd8;
-    if (agc_target >= 8'd3) return -5'sd9;
-    if (agc_target >= 8'd2) return -5'sd10;
-    return -5'sd12;
-  endfunction
-
-  function automatic logic [STEP_W-1:0] dd_shift_of(input logic [STEP_W-1:0] dd_step,
-                                                    input logic [7:0] agc_target);
+  // Update shift of CMA or DD, normalized by the gain target
+  function automatic logic [STEP_W-1:0] update_shift_of(input logic [STEP_W-1:0] step,
+                                                        input logic [7:0] agc_target);
     logic signed [GAIN_SHIFT_W:0] shift;
-    shift = (GAIN_SHIFT_W + 1)'(dd_step) + (GAIN_SHIFT_W + 1)'(gain_shift(agc_target));
+    shift = (GAIN_SHIFT_W + 1)'(step) + (GAIN_SHIFT_W + 1)'(gain_shift(agc_target));
     if (shift[GAIN_SHIFT_W]) return '0;
     if (shift[GAIN_SHIFT_W-1:STEP_W] != '0) return '1;
     return shift[STEP_W-1:0];

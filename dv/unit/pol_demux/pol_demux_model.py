@@ -114,8 +114,17 @@ def gain_shift(agc_target):
     return ((2 * target ** 4).bit_length() - 1 - 24) >> 1
 
 
+def update_shift(step, agc_target):
+    """CMA or DD update shift: the step plus the gain target's k, clamped to 0..15."""
+    return min(max(int(step) + gain_shift(agc_target), 0), STEP_MAX)
+
+
 def dd_shift(dd_step, agc_target):
-    return min(max(int(dd_step) + gain_shift(agc_target), 0), STEP_MAX)
+    return update_shift(dd_step, agc_target)
+
+
+def cma_shift(cma_step, agc_target):
+    return update_shift(cma_step, agc_target)
 
 
 def rate_factor(rate):
@@ -431,7 +440,7 @@ class PolDemuxModel:
         dump_next = None
         stat_dump_next = None
         if self.phase == PERIOD - 1:
-            step = dd_shift(inp['dd_step'], inp['agc_target']) if inp['eq_dd'] else inp['cma_step']
+            step = dd_shift(inp['dd_step'], inp['agc_target']) if inp['eq_dd'] else cma_shift(inp['cma_step'], inp['agc_target'])
             dump_next = dict(acc=self.acc.copy(), shift=int(step),
                              apply=bool(inp['eq_run'] and not inp['hold']), dd=bool(inp['eq_dd']))
             stat_dump_next = dict(disp=self.acc_disp, count=self.acc_count)

@@ -464,6 +464,46 @@ async def test_dd_gain_shift(dut):
     bench.report("dd_gain_shift")
 
 
+# Gain targets and CMA steps: the default, both ends of the target range and the rounding bounds
+# next to 64 and 90, each with the slowest and fastest accepted step, then both clamps
+CMA_GAIN_CASES = [(64, 8), (45, 8), (53, 8), (54, 8), (76, 8), (77, 8), (90, 8), (45, 7), (76, 7),
+                  (90, 7), (0, 0), (255, 15), (255, 11)]
+
+
+@cocotb.test()
+async def test_cma_gain_shift(dut):
+    """The CMA shift follows the gain target, first on a channel at the level of target 90, then in a sweep."""
+    bench = Bench(dut, 53)
+    await bench.start()
+    cma, _ = steps_for(bench)
+    assert [model.cma_shift(8, target) for target in (45, 53, 54, 76, 77, 90)] == [7, 7, 8, 8, 9, 9]
+
+    # CMA on a signal 90/64 above the usual level converges in about the cycles it takes at 64
+    channel = stim.Channel(bench.rng, stim.jones(bench.rng, 3.0), snr_db=20, amplitude=100.0 * 90 / 64)
+    bench.ctrl.update(agc_target=90, cma_step=cma, eq_dd=0)
+    start = bench.cycle
+    converged_at = None
+    while bench.cycle - start < 2500 and converged_at is None:
+        await drive(bench, channel, model.PERIOD)
+        if bench.converged:
+            converged_at = bench.cycle - start
+    assert int(dut.update_shift.value) == cma + 1
+    dut._log.info("cma_gain_shift: target 90, CMA shift %d, converged after %s cycles",
+                  int(dut.update_shift.value), converged_at)
+    assert converged_at is not None and converged_at < 2000, "CMA did not converge at target 90"
+    assert not any(map(any, bench.flags_seen)), "a detector fired on a good channel"
+
+    # Sweep, two periods per case so that the shift shown is that of the last dump
+    for target, step in CMA_GAIN_CASES:
+        bench.ctrl.update(agc_target=target, cma_step=step)
+        await drive(bench, channel, 2 * model.PERIOD)
+        expected = model.cma_shift(step, target)
+        shown = int(dut.update_shift.value)
+        dut._log.info("cma_gain_shift: target %d, CMA_STEP %d, shift %d", target, step, shown)
+        assert shown == expected, f"target {target}, step {step}: shift {shown}, model {expected}"
+    bench.report("cma_gain_shift")
+
+
 @cocotb.test()
 async def test_convergence(dut):
     """Arbitrary Jones matrix with 3 dB PDL: CMA separates, DD then equalizes the PDL."""
