@@ -18,7 +18,7 @@ port            direction  use
 ``rst_n``       in         synchronous reset, active low
 ``in``          sink       ``scv_sample_if``, ``ADC_PAR`` samples of XI, XQ, YI, YQ with sat flags
 ``out``         source     ``scv_sym_if`` with ``LANES`` lanes, ``SPS = 2``, ``W = SAMPLE_W``
-``control``     timing     ``cfg.timing_gain``, ``cfg.rate``, ``ctrl.timing_run``, ``ctrl.hold``,
+``control``     timing     ``cfg.timing_gain``, ``cfg.agc_target``, ``cfg.rate``, ``ctrl.timing_run``, ``ctrl.hold``,
                            ``ctrl.cold_start`` in, ``timing_locked`` out
 ==============  =========  ===========================================================================
 
@@ -102,17 +102,21 @@ Loop filter
 -----------
 
 The loop is a proportional and integral filter on ``E``. Let ``g = cfg.timing_gain``, ``m`` the rate
-code (0 at full rate, 1 at /2, 2 at /4 and for the unused code 3) and ``B = 2*log2(N0) + 5`` (17 at full
-size, 11 reduced). A tracking flag ``T`` selects the proportional gain. Then
+code (0 at full rate, 1 at /2, 2 at /4 and for the unused code 3), ``B = 2*log2(N0) + 5`` (17 at full
+size, 11 reduced) and ``k`` the gain-target shift of the equalizer's update shifts, taken from
+``cfg.agc_target`` in the same cycle. A tracking flag ``T`` selects the proportional gain. Then
 
-* ``kp = clamp(B - g - m, 0, 31)`` while ``T`` is low and ``kp = clamp(B - g, 0, 31)`` while it is high,
-* ``ki = clamp(B + 5 - 2*g, 0, 31)`` in every mode and state,
+* ``kp = clamp(B - g - m + k, 0, 31)`` while ``T`` is low and ``kp = clamp(B - g + k, 0, 31)`` while it
+  is high,
+* ``ki = clamp(B + 5 - 2*g + k, 0, 31)`` in every mode and state,
 * ``prop = (E << 8) >>> kp`` and ``inc = (E << 8) >>> ki``,
 * ``integ = clamp(integ + inc, -2^21, 2^21)`` in units of ``2^-8`` of ``d``,
 * ``d = clamp((integ >>> 8) + prop, -STEP_LIMIT, STEP_LIMIT)``.
 
 ``B`` grows with the block size because both the detector gain and the phase moved per block scale with
-``N0``, so a given ``timing_gain`` sets the same loop bandwidth per block in both builds. At the default
+``N0``, so a given ``timing_gain`` sets the same loop bandwidth per block in both builds. ``E`` goes with
+the square of the amplitude, which the gain control holds at ``cfg.agc_target``, and ``k`` (0 at the
+default target of 64, 1 from 77 and -1 below 54) takes that back out to within a factor of √2. At the default
 gain of 6 the proportional path corrects about 1/40 of the phase error per block (measured on the model
 at roll-off 0.2) and the integral path is close to critical damping. In model runs of the full-size
 build at 0 and ±50 ppm from six starting phases, ``timing_locked`` rose 80 to 530 cycles after a cold
@@ -312,6 +316,9 @@ test                     stimulus                                               
 ``tracking_gains``       noise of 20 rms per sample, lock at full rate and at /4: 5,600
                          the rms of ``d`` in lock at /4 below 1.5 times that at
                          full rate
+``target_gains``         targets 45, 76, 77 and 90, each with gains 5 and 7 and   4,000
+                         the source amplitude scaled with the target, 500 cycles
+                         from a cold start each, shifts checked against ``k``
 =======================  =======================================================  ===============
 
 The lock-time tests count cycles from the cold start and from the warm start to ``timing_locked`` and

@@ -1,5 +1,6 @@
 // Second-order timing loop and lock detector. Each error from the detector moves a proportional and an
-// integral path, and their sum is the step offset of the NCO. Gains are shifts set by timing_gain. The
+// integral path, and their sum is the step offset of the NCO. Gains are shifts set by timing_gain and
+// normalized by the gain target, because the detector output goes with the amplitude squared. The
 // proportional gain is raised with the rate mode while the loop acquires, so that it pulls in within
 // the same cycles in every mode, and returns to its full-rate value once the loop tracks.
 module scv_timing_loop
@@ -14,6 +15,7 @@ module scv_timing_loop
     input logic signed [ERROR_W-1:0] error,
     input logic [ERROR_W-1:0] spread,
     input logic [3:0] timing_gain,
+    input logic [7:0] agc_target,
     input scv_rate_e rate,
     input logic timing_run,
     input logic hold,
@@ -39,6 +41,7 @@ module scv_timing_loop
   logic tracking;
   logic [1:0] rate_code;
   logic [1:0] prop_rate;
+  logic signed [SHIFT_W+1:0] target_shift;
   logic signed [SHIFT_W+1:0] prop_shift_raw;
   logic signed [SHIFT_W+1:0] integ_shift_raw;
   logic [SHIFT_W-1:0] prop_shift;
@@ -75,9 +78,11 @@ module scv_timing_loop
   // Gain shifts. Only the proportional gain is raised with the rate mode, and only until the loop tracks.
   assign rate_code = (rate == RATE_FULL) ? 2'd0 : (rate == RATE_HALF) ? 2'd1 : 2'd2;
   assign prop_rate = tracking ? 2'd0 : rate_code;
+  assign target_shift = (SHIFT_W + 2)'(gain_shift(agc_target));
   assign prop_shift_raw = (SHIFT_W + 2)'(SHIFT_BASE) - (SHIFT_W + 2)'(timing_gain) -
-      (SHIFT_W + 2)'(prop_rate);
-  assign integ_shift_raw = (SHIFT_W + 2)'(SHIFT_BASE + 5) - ((SHIFT_W + 2)'(timing_gain) <<< 1);
+      (SHIFT_W + 2)'(prop_rate) + target_shift;
+  assign integ_shift_raw = (SHIFT_W + 2)'(SHIFT_BASE + 5) - ((SHIFT_W + 2)'(timing_gain) <<< 1) +
+      target_shift;
   assign prop_shift = prop_shift_raw[SHIFT_W+1] ? '0 : SHIFT_W'(prop_shift_raw);
   assign integ_shift = integ_shift_raw[SHIFT_W+1] ? '0 : SHIFT_W'(integ_shift_raw);
   assign scaled_error = SCALED_W'(error) <<< ERROR_SCALE;

@@ -268,6 +268,7 @@ module scv_timing_recovery
       .error(error),
       .spread(spread),
       .timing_gain(control.cfg.timing_gain),
+      .agc_target(control.cfg.agc_target),
       .rate(control.cfg.rate),
       .timing_run(control.ctrl.timing_run),
       .hold(control.ctrl.hold),

@@ -13,6 +13,7 @@ module scv_timing_recovery_tb
     input logic [ADC_LANES-1:0][ADC_PAR-1:0] in_sat,
     input logic [ADC_PAR-1:0] in_low_power,
     input logic [3:0] timing_gain,
+    input logic [7:0] agc_target,
     input logic [1:0] rate,
     input logic timing_run,
     input logic hold,
@@ -48,6 +49,7 @@ module scv_timing_recovery_tb
   always_comb begin
     control.cfg = CFG_DEFAULT;
     control.cfg.timing_gain = timing_gain;
+    control.cfg.agc_target = agc_target;
     control.cfg.rate = scv_rate_e'(rate);
     control.ctrl = '0;
     control.ctrl.timing_run = timing_run;

@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, with_timeout
 
 sys.path.insert(0, os.path.dirname(__file__))
-from tr_model import TimingRecoveryModel  # noqa: E402
+from tr_model import TimingRecoveryModel, integ_shift, prop_shift  # noqa: E402
 from tr_stimulus import QpskSource  # noqa: E402
 
 CLOCK_NS = 2
@@ -66,6 +66,7 @@ class Bench:
         dut.in_sat.value = 0
         dut.in_low_power.value = 0
         dut.timing_gain.value = 6
+        dut.agc_target.value = 64
         dut.rate.value = 0
         dut.timing_run.value = 1
         dut.hold.value = 0
@@ -101,7 +102,7 @@ class Bench:
         self.compared += 1
 
     async def step(self, rst_n=True, valid=False, code=None, sat=None, low=None, run=True, hold=False,
-                   cold=False, gain=6, rate=0, warm=False, snapshot=False, promote=False):
+                   cold=False, gain=6, rate=0, warm=False, snapshot=False, promote=False, target=64):
         """One cycle: compare the outputs, drive the inputs, advance the model, wait for the next cycle."""
         await FallingEdge(self.dut.clk)
         if self.compare_from is not None and self.cycle >= self.compare_from:
@@ -120,9 +121,10 @@ class Bench:
         dut.snapshot.value = int(snapshot)
         dut.promote.value = int(promote)
         dut.timing_gain.value = gain
+        dut.agc_target.value = target
         dut.rate.value = rate
         self.model.cycle(self.cycle, rst_n, valid, code, sat, low, run=run, hold=hold, cold=cold, gain=gain,
-                         rate=rate, warm=warm, snapshot=snapshot, promote=promote)
+                         rate=rate, warm=warm, snapshot=snapshot, promote=promote, agc_target=target)
         if not rst_n and self.compare_from is None:
             self.compare_from = self.cycle + 1
         self.cycle += 1
@@ -444,3 +446,33 @@ async def tracking_gains_case(dut):
 async def tracking_gains(dut):
     """In lock the loop runs at the full-rate gains, so d spreads no more at /4 than at full rate."""
     await with_timeout(tracking_gains_case(dut), watchdog(6000), "ns")
+
+
+# Gain targets with the slowest and fastest accepted timing gains: both ends of the target range and
+# the rounding bounds either side of 76.5. Source amplitude 110 stands for target 64.
+TARGET_CASES = [(45, 5), (45, 7), (76, 5), (76, 7), (77, 5), (77, 7), (90, 5), (90, 7)]
+
+
+async def target_gains_case(dut):
+    bench = Bench(dut, 91)
+    await bench.start()
+    nominal = bench.par // 2
+    base = 2 * (nominal.bit_length() - 1) + 5
+    for target, gain in TARGET_CASES:
+        k = {45: -1, 76: 0, 77: 1, 90: 1}[target]
+        assert prop_shift(nominal, gain, 0, target) == base - gain + k
+        assert integ_shift(nominal, gain, 0, target) == base + 5 - 2 * gain + k
+        source = QpskSource(bench.rng, ppm=40.0, delay=0.35, noise_rms=8.0, amplitude=110.0 * target / 64)
+
+        def controls(t, gain=gain, target=target):
+            return {"cold": t == 0, "gain": gain, "target": target}
+
+        await run_traffic(bench, source, 500, controls=controls)
+    bench.report("target_gains")
+
+
+@cocotb.test()
+async def target_gains(dut):
+    """Loop shifts follow the gain target at the slowest and fastest accepted gains, step for step."""
+    await with_timeout(target_gains_case(dut), watchdog(4000 + 500 * len(TARGET_CASES)), "ns")
+

@@ -34,12 +34,18 @@ def prop_base(nominal):
     return 2 * (nominal.bit_length() - 1) + 5
 
 
-def prop_shift(nominal, gain, rate):
-    return min(max(prop_base(nominal) - gain - rate, 0), 31)
+def target_shift(agc_target):
+    """k = round(log2(target^2 / 64^2)): the largest k with 4^(k + 12) <= 2 * target^4, target 0 as 1."""
+    target = max(int(agc_target), 1)
+    return ((2 * target ** 4).bit_length() - 1 - 24) >> 1
 
 
-def integ_shift(nominal, gain, rate):
-    return min(max(prop_base(nominal) + 5 - 2 * gain - 2 * rate, 0), 31)
+def prop_shift(nominal, gain, rate, agc_target=64):
+    return min(max(prop_base(nominal) - gain - rate + target_shift(agc_target), 0), 31)
+
+
+def integ_shift(nominal, gain, rate, agc_target=64):
+    return min(max(prop_base(nominal) + 5 - 2 * gain - 2 * rate + target_shift(agc_target), 0), 31)
 
 
 def rate_code(rate):
@@ -174,7 +180,7 @@ class TimingRecoveryModel:
         return self.out_valid, self.out_tag, self.out_data, self.out_sat, self.out_low, self.locked
 
     def cycle(self, t, rst_n, valid, data=None, sat=None, low_power=None, run=True, hold=False, cold=False,
-              gain=6, rate=0, warm=False, snapshot=False, promote=False):
+              gain=6, rate=0, warm=False, snapshot=False, promote=False, agc_target=64):
         """Advance one clock edge at the end of cycle t. Call outputs() before for the values seen in cycle t."""
         if not rst_n:
             self.reset()
@@ -258,8 +264,8 @@ class TimingRecoveryModel:
                 r = rate_code(rate)
                 gear = 0 if tracking_now else r
                 scaled = error << ERROR_SCALE
-                l1_next = (scaled >> prop_shift(self.nominal, gain, gear),
-                           scaled >> integ_shift(self.nominal, gain, 0))
+                l1_next = (scaled >> prop_shift(self.nominal, gain, gear, agc_target),
+                           scaled >> integ_shift(self.nominal, gain, 0, agc_target))
                 self.error_sum = error_base + error
                 self.spread_sum = spread_base + spread
                 last = max(LOCK_WINDOW >> r, LOCK_SYMBOLS // self.nominal) - 1
