@@ -1468,8 +1468,8 @@ from a model come from those, not from the design.
      - DD_STEP 7 at the default target is four times the default gain and fails at 7.68 GBd; DD_STEP 8
        with the worst rounding residual reaches about 2.8 times.
      - high
-     - The register block refuses DD_STEP below 8 and CMA_STEP below 7. The worst legal residual (target
-       76, DD_STEP 8) was run at the top level and left no wrong symbol.
+     - The register block refuses DD_STEP outside 8 to 10. The worst legal residual (target 76,
+       DD_STEP 8) was run at the top level and left no wrong symbol.
      - ``test-regs`` (``loop_field_ranges``), ``make test-top-loop-settings-full`` with 0x4168854C
      - fixed
    * - R11-15
@@ -1482,17 +1482,16 @@ from a model come from those, not from the design.
    * - R11-16
      - CMA's gain also goes with the square of the target.
      - medium
-     - Taken by the target's range of 45 to 90, which keeps the target's factor between half and twice.
-       With CMA_STEP 7, the lowest taken, the worst is about four times the default, where the
-       equalizer's model still settled (it rings from about 5.6 times).
-     - ``test-regs``
-     - fixed by the range
+     - The CMA shift adds the same k as the DD shift, so CMA runs at 0.71 to 1.41 times its gain at
+       target 64. The register block takes CMA_STEP 8 only, because 7 and 9 leave that window.
+     - ``test-pol_demux`` (``test_cma_gain_shift``), ``test-regs`` (``loop_field_ranges``)
+     - fixed
    * - R11-17
      - The timing loop's gain goes with the square of the target, four times at 128.
      - medium
-     - The same range.
-     - ``test-regs``
-     - fixed by the range
+     - Both timing loop shifts add the same k, and the register block takes TIMING_GAIN 6 only.
+     - ``test-timing_recovery`` (``target_gains``), ``test-regs`` (``loop_field_ranges``)
+     - fixed
    * - R11-18
      - AGC_TARGET had no stated range.
      - low

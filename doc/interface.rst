@@ -512,40 +512,42 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
      - 7:0
      - ``AGC_TARGET``
      - 64
-     - Output RMS amplitude of each sample component at the gain control. A write outside 45 to 90
-       leaves the field unchanged. In that range the equalizer's CMA loop gain and the timing loop
-       gain, which go with the square of the target, stay between half and twice their value at 64.
+     - Output RMS amplitude of each sample component at the gain control, 45 to 90. A write outside
+       that range leaves the field unchanged. The timing, CMA and DD errors go with the square of the
+       target, so those loops add k = round(log2(``AGC_TARGET`` · ``AGC_TARGET`` / 4096)) to their
+       shifts (k is -1 for 45 to 53, 0 for 54 to 76 and 1 for 77 to 90). Each of them then runs at
+       0.71 to 1.41 times its gain at target 64 with the same field.
    * - ``CFG_LOOP``
      - 11:8
      - ``TIMING_GAIN``
      - 6
-     - Timing loop gain
+     - Timing loop gain. A write of any value but 6 leaves the field unchanged. Both shifts of the
+       loop include k.
    * - ``CFG_LOOP``
      - 15:12
      - ``CMA_STEP``
      - 8
-     - CMA step size, a right shift of the equalizer's gradient sums by ``CMA_STEP``. A write below
-       7 leaves the field unchanged.
+     - CMA step size. A write of any value but 8 leaves the field unchanged. The equalizer's gradient
+       sums are shifted right by min(15, max(0, ``CMA_STEP`` + k)).
    * - ``CFG_LOOP``
      - 19:16
      - ``DD_STEP``
      - 9
-     - DD LMS step size. The gradient sums are shifted right by
-       min(15, max(0, ``DD_STEP`` + k)) with k = round(log2(``AGC_TARGET`` · ``AGC_TARGET`` /
-       4096)), so the DD loop gain stays within a factor of √2 of 2^(9 - ``DD_STEP``) times the
-       default at every target. A write below 8 leaves the field unchanged, because at 7 (four times
-       the default gain) the loop is unstable at 7.68 GBd.
+     - DD LMS step size, 8 to 10. A write outside that range leaves the field unchanged. The gradient
+       sums are shifted right by min(15, max(0, ``DD_STEP`` + k)), so the DD loop runs at 0.35 to
+       2.83 times its default gain.
    * - ``CFG_LOOP``
      - 23:20
      - ``FREQ_GAIN``
      - 6
-     - Frequency loop gain
+     - Frequency loop gain exponent, 4 to 8. A write outside that range leaves the field unchanged.
+       The loop's time constant is about 2^(``FREQ_GAIN`` + 1) cycles, whatever the target.
    * - ``CFG_LOOP``
      - 31:24
      - ``BPSK_GATE``
      - 64
      - Lowest normalized square-law correlation that ends CMA in BPSK, in units of 1/256
-       (``bpsk_gate``)
+       (``bpsk_gate``), 32 to 96. A write outside that range leaves the field unchanged.
    * - ``CFG_LOS``
      - 5:0
      - ``DROP``

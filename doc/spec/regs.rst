@@ -93,7 +93,7 @@ register reads zero with no error, and every other offset without a register giv
 Field rules
 -----------
 
-Each shadow field sits in one register and takes each of its bytes from its own strobe. Six fields
+Each shadow field sits in one register and takes each of its bytes from its own strobe. Nine fields
 accept only the values below. A write outside a field's range leaves that field unchanged, while the
 other fields of the same write are taken.
 
@@ -108,20 +108,42 @@ other fields of the same write are taken.
      - 2 to 8
    * - ``CFG_LOOP.AGC_TARGET``
      - 45 to 90
+   * - ``CFG_LOOP.TIMING_GAIN``
+     - 6
    * - ``CFG_LOOP.CMA_STEP``
-     - 7 to 15
+     - 8
    * - ``CFG_LOOP.DD_STEP``
-     - 8 to 15
+     - 8 to 10
+   * - ``CFG_LOOP.FREQ_GAIN``
+     - 4 to 8
+   * - ``CFG_LOOP.BPSK_GATE``
+     - 32 to 96
    * - ``CFG_DOPPLER.WINDOW``
      - 13 to 26
 
-``RATE``, ``CPE_N`` and ``WINDOW`` are limited to what the datapath can run. The loop limits keep
-the loops near the gains they were designed for. The timing loop gain grows with ``AGC_TARGET``
-squared, so the target range holds it within half to twice its default, and the CMA and DD steps
-may each go one below their defaults. The limits of ``CPE_N`` and of the loop fields are named in
-``scv_pkg`` (``CPE_N_MIN``, ``AGC_TARGET_MIN``, ``AGC_TARGET_MAX``, ``CMA_STEP_MIN``,
-``DD_STEP_MIN``). For example, a write of ``0x40678640`` to ``CFG_LOOP`` asks for ``DD_STEP`` 7, so
-``DD_STEP`` keeps its old value and the other five fields take the written ones.
+``RATE``, ``CPE_N`` and ``WINDOW`` are limited to what the datapath can run. The loop fields are
+limited to the settings with which every loop locks within its state's budget and holds lock at
+every legal target. The timing, CMA and DD loops take the target back out of their gains in whole
+powers of two, so each still runs at 0.71 to 1.41 times its gain at target 64 (see the equalizer
+section). One step of ``TIMING_GAIN`` or ``CMA_STEP`` doubles a gain, and the timing loop's integral
+gain grows fourfold, which takes those two loops outside what they tolerate at some target:
+
+* ``CMA_STEP`` 7 reaches 2.8 times the default CMA gain at target 76, where DP-BPSK no longer
+  converges within the CMA state's 1,024 cycles, and 9 drops to 0.35 times at target 54, which
+  misses that budget in DP-QPSK.
+* ``TIMING_GAIN`` 5 cannot hold a clock offset of 50 ppm even at target 64, and 7 reaches 2.8 and
+  5.7 times at target 76, where the lock detector keeps dropping (timing recovery section).
+* ``DD_STEP`` 8 reaches 2.8 times the default DD gain at target 76, which the DD loop still settles
+  at every cadence, and 10 keeps the DD loop at no less than 0.35 times.
+* ``FREQ_GAIN`` below 4 acts as 4 in the loop, and above 8 the time constant exceeds the fine
+  frequency state's 896 cycles.
+* ``BPSK_GATE`` stays above the correlation that the quadrature 45-degree state shows by chance and
+  below that of a good start with 3 dB PDL.
+
+The limits are named in ``scv_pkg`` (``CPE_N_MIN``, ``AGC_TARGET_MIN`` and ``_MAX``, and the same
+pair for ``TIMING_GAIN``, ``CMA_STEP``, ``DD_STEP``, ``FREQ_GAIN`` and ``BPSK_GATE``). For example, a
+write of ``0x40678640`` to ``CFG_LOOP`` asks for ``DD_STEP`` 7, so ``DD_STEP`` keeps its old value and
+the other five fields take the written ones.
 
 The active registers read the status copy of ``registers.active`` through the same packing as the
 shadow, so the two layouts cannot drift apart.
@@ -174,9 +196,9 @@ the register header.
        against the same model, read-only writes ignored without error, enable mask strobes,
        reserved space, one commit pulse per commit
    * - ``loop_field_ranges``
-     - ``CFG_LOOP`` writes at each bound of ``AGC_TARGET``, ``CMA_STEP`` and ``DD_STEP`` and one past
-       it, each with the other fields changed, the all-zero and all-one words, single-byte writes,
-       and the committed set after a commit
+     - ``CFG_LOOP`` writes at each bound of its six fields and one past it, each with the other
+       fields changed, the all-zero and all-one words, single-byte writes, and the committed set
+       after a commit
    * - ``error_responses``
      - Unmapped offsets, window errors, window read data with three wait states, partial window
        writes, window closed while ``datapath_ready`` or ``rst_n`` is low (no request sent), no answer

@@ -26,7 +26,7 @@ CLIP_LOG = 0xC000
 FADE_LOG = 0xC100
 SWEEP_CYCLES = 1024
 COMMITTED_N = 6
-SHADOW_ONLY_LOOP = 0x00598640
+SHADOW_ONLY_LOOP = 0x40598640
 ENABLED_CAUSES = ("LOCK", "SLIP", "COMMIT_DONE")
 LANE_NAMES = ("XI", "XQ", "YI", "YQ")
 READOUT_SNR_DB = 10.0
@@ -479,6 +479,31 @@ async def header_against_interface(dut):
             failures.append(f"{register.name} reads 0x{value:08x} at reset, header 0x"
                             f"{defines.get(f'SCV_{register.name}_RESET', -1):08x}")
     assert not failures, "; ".join(failures[:12])
+    watchdog.stop()
+
+
+# CFG_LOOP words with every field refused (each one past a bound of its range) and with every field at
+# a bound: AGC_TARGET 45 to 90, TIMING_GAIN 6, CMA_STEP 8, DD_STEP 8 to 10, FREQ_GAIN 4 to 8, BPSK_GATE 32 to 96
+LOOP_REFUSED = (0x00000000, 0xFFFFFFFF, 0x619B975B, 0x1F37752C)
+LOOP_ACCEPTED = (0x2048862D, 0x608A865A)
+
+
+@cocotb.test()
+async def loop_field_limits(dut):
+    """CFG_LOOP keeps every field that a write takes out of its range, and takes every field at a bound."""
+    watchdog = await tb.start(dut, 20000, release_datapath=False)
+    offset = link.registers()["CFG_LOOP"].offset
+    apb = tb.Apb(dut)
+    failures = []
+    held, _ = await apb.read(offset)
+    for word in LOOP_REFUSED + LOOP_ACCEPTED:
+        assert not await apb.write(offset, word), f"PSLVERR writing 0x{word:08x}"
+        value, _ = await apb.read(offset)
+        expected = word if word in LOOP_ACCEPTED else held
+        if value != expected:
+            failures.append(f"0x{word:08x} written, 0x{value:08x} read, 0x{expected:08x} expected")
+        held = value
+    assert not failures, "; ".join(failures)
     watchdog.stop()
 
 

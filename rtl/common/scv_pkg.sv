@@ -169,13 +169,20 @@ package scv_pkg;
     return -5'sd12;
   endfunction
 
-  // Legal loop settings. The loop gains grow with AGC_TARGET squared and with 2^-step, so the register
-  // block refuses a target that would take the timing gain outside half to twice its default, and a
-  // CMA or DD step more than one below its default.
+  // Legal loop settings. Any other TIMING_GAIN or CMA_STEP takes its loop out of what it tolerates at
+  // some legal target, so both stay at their defaults.
   localparam int AGC_TARGET_MIN = 45;
   localparam int AGC_TARGET_MAX = 90;
-  localparam int CMA_STEP_MIN = 7;
+  localparam int TIMING_GAIN_MIN = 6;
+  localparam int TIMING_GAIN_MAX = 6;
+  localparam int CMA_STEP_MIN = 8;
+  localparam int CMA_STEP_MAX = 8;
   localparam int DD_STEP_MIN = 8;
+  localparam int DD_STEP_MAX = 10;
+  localparam int FREQ_GAIN_MIN = 4;
+  localparam int FREQ_GAIN_MAX = 8;
+  localparam int BPSK_GATE_MIN = 32;
+  localparam int BPSK_GATE_MAX = 96;
 
   // Link supervisor states
   typedef enum logic [3:0] {

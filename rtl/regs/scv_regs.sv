@@ -373,19 +373,19 @@ module scv_regs #(
           if (pstrb[0] && pwdata[7:0] >= 8'(AGC_TARGET_MIN) && pwdata[7:0] <= 8'(AGC_TARGET_MAX)) begin
             shadow.agc_target <= pwdata[7:0];
           end
-          if (pstrb[1]) begin
+          if (pstrb[1] && pwdata[11:8] >= 4'(TIMING_GAIN_MIN) && pwdata[11:8] <= 4'(TIMING_GAIN_MAX)) begin
             shadow.timing_gain <= pwdata[11:8];
           end
-          if (pstrb[1] && pwdata[15:12] >= 4'(CMA_STEP_MIN)) begin
+          if (pstrb[1] && pwdata[15:12] >= 4'(CMA_STEP_MIN) && pwdata[15:12] <= 4'(CMA_STEP_MAX)) begin
             shadow.cma_step <= pwdata[15:12];
           end
-          if (pstrb[2] && pwdata[19:16] >= 4'(DD_STEP_MIN)) begin
+          if (pstrb[2] && pwdata[19:16] >= 4'(DD_STEP_MIN) && pwdata[19:16] <= 4'(DD_STEP_MAX)) begin
             shadow.dd_step <= pwdata[19:16];
           end
-          if (pstrb[2]) begin
+          if (pstrb[2] && pwdata[23:20] >= 4'(FREQ_GAIN_MIN) && pwdata[23:20] <= 4'(FREQ_GAIN_MAX)) begin
             shadow.freq_gain <= pwdata[23:20];
           end
-          if (pstrb[3]) begin
+          if (pstrb[3] && pwdata[31:24] >= 8'(BPSK_GATE_MIN) && pwdata[31:24] <= 8'(BPSK_GATE_MAX)) begin
             shadow.bpsk_gate <= pwdata[31:24];
           end
         end

@@ -120,7 +120,8 @@ WINDOW_WORDS = {
 # Fields that refuse some values: a write outside the range leaves the field unchanged
 LEGAL = {
     "rate": range(0, 3), "cpe_n": range(2, 9), "doppler_window": range(13, 27),
-    "agc_target": range(45, 91), "cma_step": range(7, 16), "dd_step": range(8, 16),
+    "agc_target": range(45, 91), "timing_gain": range(6, 7), "cma_step": range(8, 9), "dd_step": range(8, 11),
+    "freq_gain": range(4, 9), "bpsk_gate": range(32, 97),
 }
 
 UNMAPPED = [0x018, 0x01C, 0x03C, 0x05C, 0x07C, 0x0C0, 0x0FC, 0x200, 0x1000, 0x7FFC]
@@ -272,31 +273,45 @@ async def access_types(dut):
     assert (await apb.read(MAP["CONTROL"][0]))[0] == 0
 
 
-# CFG_LOOP writes at and past the bounds of AGC_TARGET (45 to 90), CMA_STEP (7 up) and DD_STEP (8 up):
-# data, strobes, word read back. Every word also changes the fields around the one under test.
+# CFG_LOOP writes at and past the bounds of every field (AGC_TARGET 45 to 90, TIMING_GAIN 6, CMA_STEP 8,
+# DD_STEP 8 to 10, FREQ_GAIN 4 to 8, BPSK_GATE 32 to 96): data, strobes, word read back. Every word also
+# changes the fields around the one under test.
 LOOP_BOUND_WRITES = [
-    (0x415A752D, 0xF, 0x415A752D),  # AGC_TARGET 45
-    (0x424B942C, 0xF, 0x424B942D),  # AGC_TARGET 44
-    (0x433CA35A, 0xF, 0x433CA35A),  # AGC_TARGET 90
-    (0x4428F25B, 0xF, 0x4428F25A),  # AGC_TARGET 91, DD_STEP 8
-    (0x45196150, 0xF, 0x4519F150),  # CMA_STEP 6
-    (0x460A7046, 0xF, 0x460A7046),  # CMA_STEP 7
-    (0x47779740, 0xF, 0x477A9740),  # DD_STEP 7
-    (0x48688641, 0xF, 0x48688641),  # DD_STEP 8
-    (0x49FFF542, 0xF, 0x49FFF542),  # both steps 15
-    (0x00000000, 0xF, 0x000FF042),  # three fields refused
-    (0xFFFFFFFF, 0xF, 0xFFFFFF42),
-    (0x0000002C, 0x1, 0xFFFFFF42),  # single byte lanes
-    (0x00006500, 0x2, 0xFFFFF542),
-    (0x00370000, 0x4, 0xFF3FF542),
-    (0x0000005A, 0x1, 0xFF3FF55A),
+    (0x215A862D, 0xF, 0x215A862D),  # AGC_TARGET 45
+    (0x2A4B862C, 0xF, 0x2A4A862D),  # AGC_TARGET 44, DD_STEP 11
+    (0x5F69865A, 0xF, 0x5F69865A),  # AGC_TARGET 90
+    (0x3378865B, 0xF, 0x3378865A),  # AGC_TARGET 91, DD_STEP 8
+    (0x41598541, 0xF, 0x41598641),  # TIMING_GAIN 5
+    (0x42698742, 0xF, 0x42698642),  # TIMING_GAIN 7
+    (0x436A7643, 0xF, 0x436A8643),  # CMA_STEP 7
+    (0x44789644, 0xF, 0x44788644),  # CMA_STEP 9
+    (0x457B8645, 0xF, 0x45788645),  # DD_STEP 11
+    (0x46378646, 0xF, 0x46788646),  # DD_STEP 7, FREQ_GAIN 3
+    (0x47998647, 0xF, 0x47798647),  # FREQ_GAIN 9
+    (0x488A8648, 0xF, 0x488A8648),  # FREQ_GAIN 8, DD_STEP 10
+    (0x1F498649, 0xF, 0x48498649),  # BPSK_GATE 31, FREQ_GAIN 4
+    (0x61598650, 0xF, 0x48598650),  # BPSK_GATE 97
+    (0x20698640, 0xF, 0x20698640),  # BPSK_GATE 32
+    (0x60698640, 0xF, 0x60698640),  # BPSK_GATE 96
+    (0x00000000, 0xF, 0x60698640),  # every field refused
+    (0xFFFFFFFF, 0xF, 0x60698640),
+    (0x0000002C, 0x1, 0x60698640),  # single byte lanes
+    (0x00007700, 0x2, 0x60698640),
+    (0x000A0000, 0x4, 0x606A8640),
+    (0x40000000, 0x8, 0x406A8640),
+    (0x0000005A, 0x1, 0x406A865A),
 ]
+LOOP_FIELDS = ("agc_target", "timing_gain", "cma_step", "dd_step", "freq_gain", "bpsk_gate")
+
+
+def loop_word_fields(word):
+    return (word & 0xFF, word >> 8 & 0xF, word >> 12 & 0xF, word >> 16 & 0xF, word >> 20 & 0xF, word >> 24 & 0xFF)
 
 
 @cocotb.test()
 async def loop_field_ranges(dut):
-    """A CFG_LOOP write outside the range of AGC_TARGET, CMA_STEP or DD_STEP leaves that field alone and
-    still sets the others."""
+    """A CFG_LOOP write outside the range of any of its fields leaves that field alone and still sets
+    the others."""
     watchdog(dut, 20000)
     apb = await reset_all(dut)
     failures = []
@@ -304,9 +319,8 @@ async def loop_field_ranges(dut):
         assert await apb.write(MAP["CFG_LOOP"][0], data, strobe) == 0, f"PSLVERR writing {data:#010x}"
         read, _ = await apb.read(MAP["CFG_LOOP"][0])
         shadow = CFG.unpack(int(dut.shadow.value))
-        fields = (shadow["agc_target"], shadow["cma_step"], shadow["dd_step"])
-        wanted = (expected & 0xFF, expected >> 12 & 0xF, expected >> 16 & 0xF)
-        if read != expected or fields != wanted:
+        fields = tuple(shadow[name] for name in LOOP_FIELDS)
+        if read != expected or fields != loop_word_fields(expected):
             failures.append(f"{data:#010x} with strobes {strobe:04b}: read {read:#010x}, shadow {fields}, "
                             f"{expected:#010x} expected")
 
@@ -314,8 +328,8 @@ async def loop_field_ranges(dut):
     assert await apb.write(MAP["CONTROL"][0], 1) == 0
     await cycles(dut, 1)
     committed = CFG.unpack(int(dut.committed.value))
-    if (committed["agc_target"], committed["cma_step"], committed["dd_step"]) != (90, 15, 15):
-        failures.append(f"committed {committed['agc_target']}, {committed['cma_step']}, {committed['dd_step']}")
+    if tuple(committed[name] for name in LOOP_FIELDS) != loop_word_fields(LOOP_BOUND_WRITES[-1][2]):
+        failures.append(f"committed {tuple(committed[name] for name in LOOP_FIELDS)}")
     assert not failures, "; ".join(failures)
 
 
@@ -604,8 +618,9 @@ async def header_matches_rtl(dut):
 
     # Limits of the fields that refuse some values
     limits = {
-        "CFG_LOOP_AGC_TARGET_MIN": LEGAL["agc_target"].start, "CFG_LOOP_AGC_TARGET_MAX": LEGAL["agc_target"][-1],
-        "CFG_LOOP_CMA_STEP_MIN": LEGAL["cma_step"].start, "CFG_LOOP_DD_STEP_MIN": LEGAL["dd_step"].start,
+        **{f"CFG_LOOP_{HEADER_FIELD_NAMES[('CFG_LOOP', name)]}_{end}": (LEGAL[name].start if end == "MIN"
+                                                                          else LEGAL[name][-1])
+           for name in LOOP_FIELDS for end in ("MIN", "MAX")},
         "CFG_DOPPLER_WINDOW_MIN": LEGAL["doppler_window"].start,
         "CFG_DOPPLER_WINDOW_MAX": LEGAL["doppler_window"][-1],
     }
@@ -619,7 +634,8 @@ async def header_matches_rtl(dut):
         field_shift = header[f"SCV_{register}_{key}_SHIFT"]
         field_mask = header[f"SCV_{register}_{key}_MASK"]
         assert field_shift == shift and field_mask == ((1 << width) - 1) << shift, f"{register}.{key}"
-        value = {"rate": 2, "cpe_n": 7, "doppler_window": 26, "agc_target": 90}.get(name, (1 << width) - 1)
+        value = {"rate": 2, "cpe_n": 7, "doppler_window": 26, "agc_target": 90, "timing_gain": 6, "cma_step": 8,
+                 "dd_step": 10, "freq_gain": 8, "bpsk_gate": 96}.get(name, (1 << width) - 1)
         offset = header[f"SCV_{register}"]
         await apb.write(offset, (value << field_shift) & field_mask)
         shadow = CFG.unpack(int(dut.shadow.value))
@@ -668,17 +684,17 @@ async def committed_set(dut):
         return seen
 
     # A commit takes the shadow; later shadow writes stay off the committed set
-    assert await apb.write(MAP["CFG_LOOP"][0], 0x001A7456) == 0
+    assert await apb.write(MAP["CFG_LOOP"][0], 0x305A8656) == 0
     pulses.clear()
     assert await apb.write(MAP["CONTROL"][0], 1) == 0
     assert sum(pulses) == 1
-    assert await apb.write(MAP["CFG_LOOP"][0], 0x0068B32D) == 0
-    committed = loop_fields(0x001A7456)
-    assert lines() == loop_fields(0x0068B32D), "shadow lines do not follow the shadow"
+    assert await apb.write(MAP["CFG_LOOP"][0], 0x5069862D) == 0
+    committed = loop_fields(0x305A8656)
+    assert lines() == loop_fields(0x5069862D), "shadow lines do not follow the shadow"
     assert committed_lines() == committed, "later shadow write reached the committed set"
     seen = await datapath_reset()
     assert seen == [committed] * 5, "committed set changed across rst_n"
-    assert lines() == loop_fields(0x0068B32D), "shadow changed across rst_n"
+    assert lines() == loop_fields(0x5069862D), "shadow changed across rst_n"
 
     # A commit while rst_n is low is refused with an error, a write of zero is not
     dut.rst_n.value = 0
@@ -702,7 +718,7 @@ async def committed_set(dut):
     _, error, waits = await apb.finish()
     assert (error, waits) == (0, 1) and sum(pulses) == 1, "commit after rst_n refused"
     seen = await datapath_reset()
-    assert seen[2] == loop_fields(0x0068B32D), "commit after rst_n did not take the shadow"
+    assert seen[2] == loop_fields(0x5069862D), "commit after rst_n did not take the shadow"
 
     # preset_n returns the committed set to the defaults
     await FallingEdge(dut.clk)

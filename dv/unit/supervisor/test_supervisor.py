@@ -312,40 +312,40 @@ async def commit_rules(dut):
     await bench.acquire()
 
     # In lock: applied at the next boundary, with the values of the commit
-    await apb.write(CFG_LOOP, 0x001A7456)
+    await apb.write(CFG_LOOP, 0x305A8656)
     await apb.write(CONTROL, 1)
     await cycles(dut, 2)
     assert (await apb.read(STATUS))[0] >> 8 & 1 == 1, "commit not pending"
-    await apb.write(CFG_LOOP, 0x0068B32D)
+    await apb.write(CFG_LOOP, 0x5069862D)
     await cycles(dut, 30)
     assert (await apb.read(ACTIVE_LOOP))[0] == CFG_LOOP_RESET, "applied before the frame boundary"
     bench.inputs["frame_boundary"] = 1
     await cycles(dut, 3)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x001A7456, "shadow write after the commit applied"
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x305A8656, "shadow write after the commit applied"
     assert bench.state() == "LOCKED"
 
     # A second commit while one is pending replaces it
-    await apb.write(CFG_LOOP, 0x00188150)
+    await apb.write(CFG_LOOP, 0x20498650)
     await apb.write(CONTROL, 1)
-    await apb.write(CFG_LOOP, 0x00299252)
+    await apb.write(CFG_LOOP, 0x245A8652)
     await apb.write(CONTROL, 1)
     bench.inputs["frame_boundary"] = 1
     await cycles(dut, 3)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x00299252
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x245A8652
 
     # A register reset while a commit is pending changes nothing that the commit applies
-    await apb.write(CFG_LOOP, 0x003AA353)
+    await apb.write(CFG_LOOP, 0x28688653)
     await apb.write(CONTROL, 1)
     bench.preset_n = 0
     await cycles(dut, 3)
     bench.preset_n = 1
     await cycles(dut, 2)
     assert (await apb.read(CFG_LOOP))[0] == CFG_LOOP_RESET, "shadow not back to reset"
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x00299252, "preset_n changed the running mode"
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x245A8652, "preset_n changed the running mode"
     assert bench.state() == "LOCKED"
     bench.inputs["frame_boundary"] = 1
     await cycles(dut, 3)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x003AA353, "pending set lost by preset_n"
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x28688653, "pending set lost by preset_n"
 
     # Rate change in lock: cold start in the new mode after the boundary
     await apb.write(CFG_MODE, 0x00003401)
@@ -375,9 +375,9 @@ async def datapath_reset_alone(dut):
     apb = bench.apb
     await apb.write(0x014, 0x7FF)
     await bench.acquire()
-    await apb.write(CFG_LOOP, 0x004BB54E)
+    await apb.write(CFG_LOOP, 0x2C78864E)
     await apb.write(CONTROL, 1)
-    await apb.write(CFG_LOOP, 0x00998857)
+    await apb.write(CFG_LOOP, 0x38898657)
     await cycles(dut, 2)
     status_before = (await apb.read(IRQ_STATUS))[0]
     assert status_before & 1, "lock cause missing"
@@ -393,19 +393,19 @@ async def datapath_reset_alone(dut):
     released = [state for level, state in trace if level]
     assert released[:2] == ["RESET", "AGC"], f"states after rst_n release: {trace}"
     await cycles(dut, 1)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x004BB54E, "active not loaded from the committed set"
-    assert (await apb.read(CFG_LOOP))[0] == 0x00998857
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x2C78864E, "active not loaded from the committed set"
+    assert (await apb.read(CFG_LOOP))[0] == 0x38898657
     assert (await apb.read(IRQ_STATUS))[0] & status_before == status_before
     assert int(dut.irq.value) == 1
 
     # A commit written while rst_n is low ends with an error, the release loads the older set
     bench.rst_n = 0
     await cycles(dut, 2)
-    await apb.write(CFG_LOOP, 0x00788859)
+    await apb.write(CFG_LOOP, 0x3C7A8659)
     assert await apb.write(CONTROL, 1) == 1, "commit accepted while rst_n low"
     bench.rst_n = 1
     await cycles(dut, 3)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x004BB54E
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x2C78864E
     assert (await apb.read(STATUS))[0] >> 8 & 1 == 0
 
 
@@ -556,25 +556,25 @@ async def commit_meets_boundary(dut):
     bench = await lock_with_boundary(dut)
     apb = bench.apb
     bench.log = []
-    await apb.write(CFG_LOOP, 0x00188150)
+    await apb.write(CFG_LOOP, 0x20498650)
     await apb.write(CONTROL, 1)
-    await apb.write(CFG_LOOP, 0x00299252)
+    await apb.write(CFG_LOOP, 0x245A8652)
     await apb.write(CONTROL, 1)
     assert (await apb.read(ACTIVE_LOOP))[0] == CFG_LOOP_RESET, "applied before the boundary"
 
     # The supervisor sees the third commit in the cycle of the boundary
-    await apb.write(CFG_LOOP, 0x003AA353)
+    await apb.write(CFG_LOOP, 0x28688653)
     bench.boundary_on_commit = True
     await apb.write(CONTROL, 1)
     await cycles(dut, 2)
     assert not bench.boundary_on_commit, "boundary not raised with the commit"
     hit = first(bench.log, lambda entry: entry["boundary"])
     assert bench.log[hit + 1]["pending"] == 1, "commit that met the boundary was not kept"
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x00299252, "older pending set not applied"
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x245A8652, "older pending set not applied"
     assert (await apb.read(STATUS))[0] >> 8 & 1 == 1
     await bench.boundary()
     await cycles(dut, 2)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x003AA353
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x28688653
     assert (await apb.read(STATUS))[0] >> 8 & 1 == 0
     assert events(bench.log, "COMMIT_DONE") == 2
 
@@ -592,23 +592,23 @@ async def commit_and_resets(dut):
         await cycles(dut, 3)
 
     # rst_n while a commit is pending: the release loads it from the committed set
-    await apb.write(CFG_LOOP, 0x001A7456)
+    await apb.write(CFG_LOOP, 0x305A8656)
     await apb.write(CONTROL, 1)
     assert (await apb.read(STATUS))[0] >> 8 & 1 == 1
     bench.clear_status()
     await datapath_reset()
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x001A7456, "pending commit lost by rst_n"
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x305A8656, "pending commit lost by rst_n"
     assert (await apb.read(STATUS))[0] >> 8 & 1 == 0
 
     # A commit while rst_n is low ends with an error and is never applied
     bench.rst_n = 0
-    await apb.write(CFG_LOOP, 0x0068B32D)
+    await apb.write(CFG_LOOP, 0x5069862D)
     assert await apb.write(CONTROL, 1) == 1, "commit accepted while rst_n low"
     bench.rst_n = 1
     await cycles(dut, 3)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x001A7456
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x305A8656
     await cycles(dut, 300)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x001A7456, "refused commit applied later"
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x305A8656, "refused commit applied later"
 
     # A commit in the first cycle after rst_n is taken, and without lock it applies at once
     bench.rst_n = 0
@@ -620,10 +620,10 @@ async def commit_and_resets(dut):
     _, error, waits = await apb.finish()
     assert (error, waits) == (0, 1), "commit in the first cycle after rst_n refused"
     await cycles(dut, 2)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x0068B32D
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x5069862D
 
     # A commit in the first cycle after preset_n commits the reset shadow
-    await apb.write(CFG_LOOP, 0x0078775A)
+    await apb.write(CFG_LOOP, 0x4879865A)
     bench.preset_n = 0
     await cycles(dut, 3)
     apb.setup(CONTROL, True, 1)
@@ -638,7 +638,7 @@ async def commit_and_resets(dut):
     # preset_n after a commit: the pending set still applies, the release then loads the defaults
     await bench.acquire()
     await bench.boundary()
-    await apb.write(CFG_LOOP, 0x004BB54E)
+    await apb.write(CFG_LOOP, 0x2C78864E)
     await apb.write(CONTROL, 1)
     bench.preset_n = 0
     await cycles(dut, 3)
@@ -646,7 +646,7 @@ async def commit_and_resets(dut):
     await cycles(dut, 2)
     await bench.boundary()
     await cycles(dut, 2)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x004BB54E, "preset_n changed the pending set"
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x2C78864E, "preset_n changed the pending set"
     bench.clear_status()
     await datapath_reset()
     assert (await apb.read(ACTIVE_LOOP))[0] == CFG_LOOP_RESET, "committed set survived preset_n"
@@ -662,7 +662,7 @@ async def lock_lost_while_pending(dut):
     bench.log = []
     await bench.boundary()
     await cycles(dut, 10)
-    await apb.write(CFG_LOOP, 0x001A7456)
+    await apb.write(CFG_LOOP, 0x305A8656)
     await apb.write(CONTROL, 1)
     bench.clear_status()
     await cycles(dut, model.frame_cycles + model.drain + 20)
@@ -678,7 +678,7 @@ async def lock_lost_while_pending(dut):
     await bench.acquire()
     await bench.boundary()
     await cycles(dut, model.frame_cycles + model.drain + 10)
-    await apb.write(CFG_LOOP, 0x0068B32D)
+    await apb.write(CFG_LOOP, 0x5069862D)
     await apb.write(CONTROL, 1)
     bench.log = []
     await cycles(dut, 5)
@@ -697,7 +697,7 @@ async def rate_change_mid_frame(dut):
     model = bench.model
     await cycles(dut, 20)
     await apb.write(CFG_MODE, 0x00003402)
-    await apb.write(CFG_LOOP, 0x001A7456)
+    await apb.write(CFG_LOOP, 0x305A8656)
     await apb.write(CONTROL, 1)
     await cycles(dut, 20)
     assert bench.state() == "LOCKED" and (await apb.read(ACTIVE_MODE))[0] == 0x3400
@@ -1498,7 +1498,7 @@ async def mode_commit_meets_boundary(dut):
     bench = await lock_with_boundary(dut)
     apb = bench.apb
     model = bench.model
-    await apb.write(CFG_LOOP, 0x00188150)
+    await apb.write(CFG_LOOP, 0x20498650)
     await apb.write(CONTROL, 1)
     bench.log = []
     await apb.write(CFG_MODE, 0x00003401)
