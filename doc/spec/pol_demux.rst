@@ -268,15 +268,35 @@ is raised. The model's level is not the top level's, so only the ratios carry ov
 ``DD_STEP`` 8 at target 64 (twice the default) ran clean at 7.68 GBd and four times the default did
 not, in the runs that the verification plan lists for the loop settings.
 
-CMA is not normalized. Its error is also in output units, so its loop gain goes with
-T²·2^-``cma_step`` in the same way, but its loop delay is only about 25 cycles (3 periods), which
-leaves it more margin. In the model (full build, 3 dB PDL, four channels at 20 dB) the mean number of
-cycles to ``cma_converged`` was 888, 438, 294 and 240 at 0.5, 1, 1.93 and 3.9 times the unit
-tests' gain, with one start at 0.5 times taking 1,618 cycles. At 30 dB the dispersion settled to
-the same level up to 3.9 times, rang at about 1.7 times that level at 5.6 times and diverged at 7.7
-times. Target 89 at the default ``cma_step`` runs CMA at 1.93 times, which needs no change. The
-range of targets that keeps CMA between half and four times its default gain is the supported
-range given in the register description.
+The unit tests' amplitude of 100 is a component RMS of 69, so their gain is 1.16 times that of
+target 64. The register block accepts ``dd_step`` 8 to 10. At 8 and target 76 the DD loop runs at
+2.83 times the default, which is 2.43 times the unit tests' gain and still settles in the table
+above, and at 10 and target 54 it runs at 0.35 times.
+
+The CMA loop delay is only about 25 cycles (3 periods), but the CMA state gives each start matrix
+only 1,024 cycles. ``make measure-pol_demux-gains`` runs the model of the full build (G = 8) from
+a cold start with entry 0 on a clean link (40 dB, random unitary Jones matrix, carrier offsets of
+0.41, -0.3, 0.2 and -0.41 rad per symbol at full rate, scaled with the rate) and counts the cycles to
+the first ``cma_converged``, four starts per row. The gain is that of the setting against the
+default step at target 64:
+
+====== ========= ====== ================== ================== ==============================
+Target CMA_STEP  Gain   DP-QPSK (full, /4) DP-BPSK (full,     DP-BPSK, share of later
+                                           /2, /4)            cycles with the flag high
+====== ========= ====== ================== ================== ==============================
+54     8         0.71   386 to 1,202       386 to 990         1.00
+64     8         1.00   306 to 850         314 to 742         1.00
+76     8         1.41   266 to 706         266 to 566         0.90 to 1.00
+64     7         2.00   242 to 618         266 to 898         0.18 to 0.57
+76     7         2.82   210 to 482         674 to 1,914, or   0.00 to 0.56
+                                           none (2 of 12)
+====== ========= ====== ================== ================== ==============================
+
+In DP-BPSK the loop with its square-law term is already noisy at 2 times, where the flag falls
+again soon after it first rises, and at 2.8 times most starts miss the CMA state's budget. Two of
+the eight DP-QPSK starts at 0.71 times miss it too, and the supervisor moves on to the next start
+matrix. Each step of ``cma_step`` is a factor of two, so only ``cma_step`` = 8 keeps CMA
+between 0.71 and 1.41 times at every legal target, and the register block accepts no other value.
 
 Control
 -------

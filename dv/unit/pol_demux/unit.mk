@@ -18,3 +18,9 @@ test-pol_demux-full:
 		--test-dir dv/unit/pol_demux --build $(BUILD_DIR)/pol_demux/full \
 		-f rtl/common/common.f -f rtl/pol_demux/pol_demux.f $(POL_DEMUX_SOURCES) \
 		-G LANES=65 --seed $(SEED)
+
+# Cycles to cma_converged at the slowest and fastest CMA settings on the full build, bit-exact model
+# only, outside CI (about half an hour on two cores)
+.PHONY: measure-pol_demux-gains
+measure-pol_demux-gains:
+	cd dv/unit/pol_demux && $(PYTHON) cma_gain_runs.py
