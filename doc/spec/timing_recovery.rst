@@ -150,6 +150,38 @@ cycle in which an error enters the filter, so an error already in the filter kee
 with. ``d`` moves at the change only by the change of the proportional term. At full rate ``m`` is 0
 and ``T`` changes nothing. ``T`` is not a port, but the checker sees it.
 
+The unit testbench drives its source at amplitude 110, a component RMS of about 108, so its loop runs
+at about 2.9 times the gain that the default target of 64 gives it at the top level. The lock times
+under Results are those of that level. ``make measure-timing_recovery-gains`` runs the model of the
+full-size build at the level of the target instead, with the clock at +50 and -50 ppm, six phases,
+QPSK and BPSK sources, no noise, 5,000 cycles each. Per row of 12 runs:
+
+======  ====  ============  ===============  ============  ================  ==================
+Target  Gain  First lock,   Lock held from,  First lock,   Lock held from,   Symbols slipped
+              full rate     full rate        /4            /4                per 2,000 cycles
+======  ====  ============  ===============  ============  ================  ==================
+54      6     113 to 337    1,873 to 3,025   81 to 2,321   4,273 to 4,977,   below 2
+                                                           not in 4
+64      6     113 to 497    849 to 1,873     81 to 1,681   3,345 to 4,273,   below 1
+                                                           not in 4
+76      6     113 to 785    593 to 1,009     81 to 1,073   2,225 to 3,121    below 1
+64      5     113 to 369    not in 8         81 to 4,945,  not in 8          up to 4.4
+                                             none in 1
+89      5     113 to 369    not in 8         81 to 4,945,  not in 9          up to 4.4
+                                             none in 1
+64      7     113 to 497    337 to 4,945     81 to 721     977 to 2,513      below 1
+76      7     145 to 497    4,017 to 4,721,  81 to 497     529 to 4,977,     below 1
+                            not in 6                       not in 1
+======  ====  ============  ===============  ============  ================  ==================
+
+A first lock at 81 cycles is a chance pass of the detector before the loop has learned the clock.
+With ``timing_gain`` 5 the proportional path cannot hold 50 ppm, so the symbol clock keeps slipping,
+and with 7 the step in lock spreads up to 37 at target 76 (8 at the default), and the lock flag keeps
+dropping. The register block therefore accepts ``timing_gain`` 6 only. With it the loop runs at 0.71
+to 1.41 times its gain at target 64. At the slow end (target 54, and likewise 77) 4 of the 12 first
+locks at /4 come after the 2,048 cycles of the timing state, where the supervisor starts again cold.
+At the default target that happens in none of these runs.
+
 Control
 -------
 
@@ -313,11 +345,11 @@ test                     stimulus                                               
 ``quarter_rate``         a valid block every fourth cycle, rate code 2            3,000
 ``rate_change``          full rate, /4, /2, full rate and /2 at their cadences,   1,940
                          a cold start with every change but the last
-``tracking_gains``       noise of 20 rms per sample, lock at full rate and at /4: 5,600
-                         the rms of ``d`` in lock at /4 below 1.5 times that at
-                         full rate
-``target_gains``         targets 45, 76, 77 and 90, each with gains 5 and 7 and   4,000
-                         the source amplitude scaled with the target, 500 cycles
+``tracking_gains``       noise of 20 rms per sample, lock at full rate and at     5,600
+                         /4: the rms of ``d`` in lock at /4 below 1.5 times that
+                         at full rate
+``target_gains``         targets 45, 76, 77 and 90, each with gains 5 and 7, the   4,000
+                         source amplitude scaled with the target, 500 cycles
                          from a cold start each, shifts checked against ``k``
 =======================  =======================================================  ===============
 
@@ -325,7 +357,7 @@ The lock-time tests count cycles from the cold start and from the warm start to 
 hold them to the budgets of 2,048 and 384 cycles. On the reduced build, whose lock windows stay at 32
 updates in every mode, the warm lock at /2 and /4 is held to the cold budget only.
 
-The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 39,100
+The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 43,100
 cycles in all with the other tests, and takes about a minute and a half after the build. The long run
 (``make test-timing_recovery-long``) gives them 25,000 each, 127,100 cycles in all, and takes about
 seven minutes, so it stays out of CI. Both run the reduced build. The lock-time tests also run on the
@@ -337,7 +369,7 @@ Results
 =======================================  =============================================================
 run                                      result
 =======================================  =============================================================
-``make test-timing_recovery``            15 of 15 tests pass, 39,100 cycles, every output block exact
+``make test-timing_recovery``            16 of 16 tests pass, 43,100 cycles, every output block exact
 ``make test-timing_recovery-long``       15 of 15 tests pass, 127,100 cycles, every output block exact
 ``make test-timing_recovery-lock-full``  4 of 4 tests pass, every output block exact
 lint, both builds                        clean in the unit's own files

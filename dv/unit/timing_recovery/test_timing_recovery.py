@@ -448,7 +448,7 @@ async def tracking_gains(dut):
     await with_timeout(tracking_gains_case(dut), watchdog(6000), "ns")
 
 
-# Gain targets with the slowest and fastest accepted timing gains: both ends of the target range and
+# Gain targets with the timing gains either side of the default: both ends of the target range and
 # the rounding bounds either side of 76.5. Source amplitude 110 stands for target 64.
 TARGET_CASES = [(45, 5), (45, 7), (76, 5), (76, 7), (77, 5), (77, 7), (90, 5), (90, 7)]
 
@@ -473,6 +473,6 @@ async def target_gains_case(dut):
 
 @cocotb.test()
 async def target_gains(dut):
-    """Loop shifts follow the gain target at the slowest and fastest accepted gains, step for step."""
+    """Loop shifts follow the gain target at gains either side of the default, step for step."""
     await with_timeout(target_gains_case(dut), watchdog(4000 + 500 * len(TARGET_CASES)), "ns")
 

@@ -21,3 +21,9 @@ test-timing_recovery-lock-full:
 	python3 dv/sim/run_cocotb.py --toplevel scv_timing_recovery_tb --module test_timing_recovery \
 		--test-dir dv/unit/timing_recovery --build build/timing_recovery_full $(TIMING_RECOVERY_SOURCES) \
 		-G ADC_PAR=128 --seed $(SEED) --testcase lock_time_full,lock_time_half,lock_time_quarter,lock_time_quarter_offset
+
+# Timing lock and tracking at timing gains and targets either side of the legal ones, full-size
+# bit-exact model only, outside CI
+.PHONY: measure-timing_recovery-gains
+measure-timing_recovery-gains:
+	cd dv/unit/timing_recovery && $(PYTHON) lock_gain_runs.py
