@@ -359,7 +359,7 @@ updates in every mode, the warm lock at /2 and /4 is held to the cold budget onl
 
 The CI run (``make test-timing_recovery``) gives each of the first four tests 3,000 cycles, 43,100
 cycles in all with the other tests, and takes about a minute and a half after the build. The long run
-(``make test-timing_recovery-long``) gives them 25,000 each, 127,100 cycles in all, and takes about
+(``make test-timing_recovery-long``) gives them 25,000 each, 131,100 cycles in all, and takes about
 seven minutes, so it stays out of CI. Both run the reduced build. The lock-time tests also run on the
 full-size build outside CI (``make test-timing_recovery-lock-full``).
 
@@ -370,7 +370,7 @@ Results
 run                                      result
 =======================================  =============================================================
 ``make test-timing_recovery``            16 of 16 tests pass, 43,100 cycles, every output block exact
-``make test-timing_recovery-long``       15 of 15 tests pass, 127,100 cycles, every output block exact
+``make test-timing_recovery-long``       16 of 16 tests pass, 131,100 cycles, every output block exact
 ``make test-timing_recovery-lock-full``  4 of 4 tests pass, every output block exact
 lint, both builds                        clean in the unit's own files
 =======================================  =============================================================
