@@ -744,6 +744,7 @@ at 1% per polarization                ``burst``, and none past the edges of the 
                                       symbols more, where 30·q² + 2·q/9 bounds it at 18.4)
 Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
 Target 89, DD step 6, 20 dB           DD shift 7, no flag in 5,500 cycles, no bit error
+Target 90, CMA step 6, 20 dB          CMA shift 7, ``cma_converged`` after 280 cycles, no flag
 /2 and /4 cadences, CMA then DD       no flag
 45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of
                                       the trace, ``eq_false_lock`` 264 cycles after DD starts,
