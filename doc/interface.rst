@@ -547,7 +547,7 @@ The link states are 0 reset, 1 gain settling (AGC), 2 timing acquisition, 3 CMA,
      - ``BPSK_GATE``
      - 64
      - Lowest normalized square-law correlation that ends CMA in BPSK, in units of 1/256
-       (``bpsk_gate``), 32 to 96. A write outside that range leaves the field unchanged.
+       (``bpsk_gate``), 32 to 64. A write outside that range leaves the field unchanged.
    * - ``CFG_LOS``
      - 5:0
      - ``DROP``

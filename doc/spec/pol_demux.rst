@@ -596,7 +596,11 @@ ignored.
 
 The default gate is 64 (ρ of 0.25). Under CMA with 3 dB PDL at 20 dB the X output reaches ρ of
 about 0.95, but the constrained Y row cannot equalize the PDL, and its ρ ends between 0.5 and 0.9
-depending on the channel. Noise lowers both, so a gate at 0.5 holds good starts back at low SNR. At the quadrature 45-degree state t_k²
+depending on the channel. Circular noise leaves M unchanged and raises Q by the factor
+1 + 4/ρ_s + 2/ρ_s² (ρ_s the Es/N0), so a Y output at 0.5 reads about 0.37 at 10 dB and 0.27 at
+6.8 dB, near the BER of 10^-3 in DP-BPSK. The register block therefore takes ``bpsk_gate`` no higher
+than the default. At 32 (0.125) the quadrature state below still passes a full-build period with a
+probability of only about 0.12. At the quadrature 45-degree state t_k²
 is ±e^(2jω) with a random sign, so the period estimate of ρ is that of a random walk of 8·G steps
 of ±1 along a line. In the reduced build (16 terms) it passes 0.25 in 45% of the periods, and 16
 passing periods in a row occur with a probability of 3·10^-6. In the full build (64 terms) the

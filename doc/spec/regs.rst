@@ -117,7 +117,7 @@ other fields of the same write are taken.
    * - ``CFG_LOOP.FREQ_GAIN``
      - 4 to 8
    * - ``CFG_LOOP.BPSK_GATE``
-     - 32 to 96
+     - 32 to 64
    * - ``CFG_DOPPLER.WINDOW``
      - 13 to 26
 
@@ -138,7 +138,8 @@ gain grows fourfold, which takes those two loops outside what they tolerate at s
 * ``FREQ_GAIN`` below 4 acts as 4 in the loop, and above 8 the time constant exceeds the fine
   frequency state's 896 cycles.
 * ``BPSK_GATE`` stays above the correlation that the quadrature 45-degree state shows by chance and
-  below that of a good start with 3 dB PDL.
+  at or below the default, because noise lowers the correlation of a good start (equalizer
+  section).
 
 The limits are named in ``scv_pkg`` (``CPE_N_MIN``, ``AGC_TARGET_MIN`` and ``_MAX``, and the same
 pair for ``TIMING_GAIN``, ``CMA_STEP``, ``DD_STEP``, ``FREQ_GAIN`` and ``BPSK_GATE``). For example, a

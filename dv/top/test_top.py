@@ -33,7 +33,7 @@ LINK_MODE = 10
 # fields that refuse some values: a write outside the legal range leaves them unchanged
 LEGAL = {"RATE": range(0, 3), "CPE_N": range(2, 9), ("CFG_DOPPLER", "WINDOW"): range(13, 27),
          "AGC_TARGET": range(45, 91), "TIMING_GAIN": range(6, 7), "CMA_STEP": range(8, 9), "DD_STEP": range(8, 11),
-         "FREQ_GAIN": range(4, 9), "BPSK_GATE": range(32, 97)}
+         "FREQ_GAIN": range(4, 9), "BPSK_GATE": range(32, 65)}
 
 
 def _writable(registers_map, register):

@@ -483,9 +483,9 @@ async def header_against_interface(dut):
 
 
 # CFG_LOOP words with every field refused (each one past a bound of its range) and with every field at
-# a bound: AGC_TARGET 45 to 90, TIMING_GAIN 6, CMA_STEP 8, DD_STEP 8 to 10, FREQ_GAIN 4 to 8, BPSK_GATE 32 to 96
-LOOP_REFUSED = (0x00000000, 0xFFFFFFFF, 0x619B975B, 0x1F37752C)
-LOOP_ACCEPTED = (0x2048862D, 0x608A865A)
+# a bound: AGC_TARGET 45 to 90, TIMING_GAIN 6, CMA_STEP 8, DD_STEP 8 to 10, FREQ_GAIN 4 to 8, BPSK_GATE 32 to 64
+LOOP_REFUSED = (0x00000000, 0xFFFFFFFF, 0x419B975B, 0x1F37752C)
+LOOP_ACCEPTED = (0x2048862D, 0x408A865A)
 
 
 @cocotb.test()

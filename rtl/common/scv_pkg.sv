@@ -182,7 +182,7 @@ package scv_pkg;
   localparam int FREQ_GAIN_MIN = 4;
   localparam int FREQ_GAIN_MAX = 8;
   localparam int BPSK_GATE_MIN = 32;
-  localparam int BPSK_GATE_MAX = 96;
+  localparam int BPSK_GATE_MAX = 64;
 
   // Link supervisor states
   typedef enum logic [3:0] {

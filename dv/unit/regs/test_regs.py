@@ -121,7 +121,7 @@ WINDOW_WORDS = {
 LEGAL = {
     "rate": range(0, 3), "cpe_n": range(2, 9), "doppler_window": range(13, 27),
     "agc_target": range(45, 91), "timing_gain": range(6, 7), "cma_step": range(8, 9), "dd_step": range(8, 11),
-    "freq_gain": range(4, 9), "bpsk_gate": range(32, 97),
+    "freq_gain": range(4, 9), "bpsk_gate": range(32, 65),
 }
 
 UNMAPPED = [0x018, 0x01C, 0x03C, 0x05C, 0x07C, 0x0C0, 0x0FC, 0x200, 0x1000, 0x7FFC]
@@ -274,32 +274,32 @@ async def access_types(dut):
 
 
 # CFG_LOOP writes at and past the bounds of every field (AGC_TARGET 45 to 90, TIMING_GAIN 6, CMA_STEP 8,
-# DD_STEP 8 to 10, FREQ_GAIN 4 to 8, BPSK_GATE 32 to 96): data, strobes, word read back. Every word also
+# DD_STEP 8 to 10, FREQ_GAIN 4 to 8, BPSK_GATE 32 to 64): data, strobes, word read back. Every word also
 # changes the fields around the one under test.
 LOOP_BOUND_WRITES = [
     (0x215A862D, 0xF, 0x215A862D),  # AGC_TARGET 45
     (0x2A4B862C, 0xF, 0x2A4A862D),  # AGC_TARGET 44, DD_STEP 11
-    (0x5F69865A, 0xF, 0x5F69865A),  # AGC_TARGET 90
+    (0x3F69865A, 0xF, 0x3F69865A),  # AGC_TARGET 90
     (0x3378865B, 0xF, 0x3378865A),  # AGC_TARGET 91, DD_STEP 8
-    (0x41598541, 0xF, 0x41598641),  # TIMING_GAIN 5
-    (0x42698742, 0xF, 0x42698642),  # TIMING_GAIN 7
-    (0x436A7643, 0xF, 0x436A8643),  # CMA_STEP 7
-    (0x44789644, 0xF, 0x44788644),  # CMA_STEP 9
-    (0x457B8645, 0xF, 0x45788645),  # DD_STEP 11
-    (0x46378646, 0xF, 0x46788646),  # DD_STEP 7, FREQ_GAIN 3
-    (0x47998647, 0xF, 0x47798647),  # FREQ_GAIN 9
-    (0x488A8648, 0xF, 0x488A8648),  # FREQ_GAIN 8, DD_STEP 10
-    (0x1F498649, 0xF, 0x48498649),  # BPSK_GATE 31, FREQ_GAIN 4
-    (0x61598650, 0xF, 0x48598650),  # BPSK_GATE 97
+    (0x22598541, 0xF, 0x22598641),  # TIMING_GAIN 5
+    (0x23698742, 0xF, 0x23698642),  # TIMING_GAIN 7
+    (0x246A7643, 0xF, 0x246A8643),  # CMA_STEP 7
+    (0x25789644, 0xF, 0x25788644),  # CMA_STEP 9
+    (0x267B8645, 0xF, 0x26788645),  # DD_STEP 11
+    (0x27378646, 0xF, 0x27788646),  # DD_STEP 7, FREQ_GAIN 3
+    (0x28998647, 0xF, 0x28798647),  # FREQ_GAIN 9
+    (0x298A8648, 0xF, 0x298A8648),  # FREQ_GAIN 8, DD_STEP 10
+    (0x1F498649, 0xF, 0x29498649),  # BPSK_GATE 31, FREQ_GAIN 4
+    (0x41598650, 0xF, 0x29598650),  # BPSK_GATE 65
     (0x20698640, 0xF, 0x20698640),  # BPSK_GATE 32
-    (0x60698640, 0xF, 0x60698640),  # BPSK_GATE 96
-    (0x00000000, 0xF, 0x60698640),  # every field refused
-    (0xFFFFFFFF, 0xF, 0x60698640),
-    (0x0000002C, 0x1, 0x60698640),  # single byte lanes
-    (0x00007700, 0x2, 0x60698640),
-    (0x000A0000, 0x4, 0x606A8640),
-    (0x40000000, 0x8, 0x406A8640),
-    (0x0000005A, 0x1, 0x406A865A),
+    (0x40698640, 0xF, 0x40698640),  # BPSK_GATE 64
+    (0x00000000, 0xF, 0x40698640),  # every field refused
+    (0xFFFFFFFF, 0xF, 0x40698640),
+    (0x0000002C, 0x1, 0x40698640),  # single byte lanes
+    (0x00007700, 0x2, 0x40698640),
+    (0x000A0000, 0x4, 0x406A8640),
+    (0x30000000, 0x8, 0x306A8640),
+    (0x0000005A, 0x1, 0x306A865A),
 ]
 LOOP_FIELDS = ("agc_target", "timing_gain", "cma_step", "dd_step", "freq_gain", "bpsk_gate")
 
@@ -635,7 +635,7 @@ async def header_matches_rtl(dut):
         field_mask = header[f"SCV_{register}_{key}_MASK"]
         assert field_shift == shift and field_mask == ((1 << width) - 1) << shift, f"{register}.{key}"
         value = {"rate": 2, "cpe_n": 7, "doppler_window": 26, "agc_target": 90, "timing_gain": 6, "cma_step": 8,
-                 "dd_step": 10, "freq_gain": 8, "bpsk_gate": 96}.get(name, (1 << width) - 1)
+                 "dd_step": 10, "freq_gain": 8, "bpsk_gate": 63}.get(name, (1 << width) - 1)
         offset = header[f"SCV_{register}"]
         await apb.write(offset, (value << field_shift) & field_mask)
         shadow = CFG.unpack(int(dut.shadow.value))
@@ -688,13 +688,13 @@ async def committed_set(dut):
     pulses.clear()
     assert await apb.write(MAP["CONTROL"][0], 1) == 0
     assert sum(pulses) == 1
-    assert await apb.write(MAP["CFG_LOOP"][0], 0x5069862D) == 0
+    assert await apb.write(MAP["CFG_LOOP"][0], 0x3469862D) == 0
     committed = loop_fields(0x305A8656)
-    assert lines() == loop_fields(0x5069862D), "shadow lines do not follow the shadow"
+    assert lines() == loop_fields(0x3469862D), "shadow lines do not follow the shadow"
     assert committed_lines() == committed, "later shadow write reached the committed set"
     seen = await datapath_reset()
     assert seen == [committed] * 5, "committed set changed across rst_n"
-    assert lines() == loop_fields(0x5069862D), "shadow changed across rst_n"
+    assert lines() == loop_fields(0x3469862D), "shadow changed across rst_n"
 
     # A commit while rst_n is low is refused with an error, a write of zero is not
     dut.rst_n.value = 0
@@ -718,7 +718,7 @@ async def committed_set(dut):
     _, error, waits = await apb.finish()
     assert (error, waits) == (0, 1) and sum(pulses) == 1, "commit after rst_n refused"
     seen = await datapath_reset()
-    assert seen[2] == loop_fields(0x5069862D), "commit after rst_n did not take the shadow"
+    assert seen[2] == loop_fields(0x3469862D), "commit after rst_n did not take the shadow"
 
     # preset_n returns the committed set to the defaults
     await FallingEdge(dut.clk)

@@ -316,7 +316,7 @@ async def commit_rules(dut):
     await apb.write(CONTROL, 1)
     await cycles(dut, 2)
     assert (await apb.read(STATUS))[0] >> 8 & 1 == 1, "commit not pending"
-    await apb.write(CFG_LOOP, 0x5069862D)
+    await apb.write(CFG_LOOP, 0x3469862D)
     await cycles(dut, 30)
     assert (await apb.read(ACTIVE_LOOP))[0] == CFG_LOOP_RESET, "applied before the frame boundary"
     bench.inputs["frame_boundary"] = 1
@@ -602,7 +602,7 @@ async def commit_and_resets(dut):
 
     # A commit while rst_n is low ends with an error and is never applied
     bench.rst_n = 0
-    await apb.write(CFG_LOOP, 0x5069862D)
+    await apb.write(CFG_LOOP, 0x3469862D)
     assert await apb.write(CONTROL, 1) == 1, "commit accepted while rst_n low"
     bench.rst_n = 1
     await cycles(dut, 3)
@@ -620,10 +620,10 @@ async def commit_and_resets(dut):
     _, error, waits = await apb.finish()
     assert (error, waits) == (0, 1), "commit in the first cycle after rst_n refused"
     await cycles(dut, 2)
-    assert (await apb.read(ACTIVE_LOOP))[0] == 0x5069862D
+    assert (await apb.read(ACTIVE_LOOP))[0] == 0x3469862D
 
     # A commit in the first cycle after preset_n commits the reset shadow
-    await apb.write(CFG_LOOP, 0x4879865A)
+    await apb.write(CFG_LOOP, 0x3A79865A)
     bench.preset_n = 0
     await cycles(dut, 3)
     apb.setup(CONTROL, True, 1)
@@ -678,7 +678,7 @@ async def lock_lost_while_pending(dut):
     await bench.acquire()
     await bench.boundary()
     await cycles(dut, model.frame_cycles + model.drain + 10)
-    await apb.write(CFG_LOOP, 0x5069862D)
+    await apb.write(CFG_LOOP, 0x3469862D)
     await apb.write(CONTROL, 1)
     bench.log = []
     await cycles(dut, 5)
