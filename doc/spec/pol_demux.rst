@@ -186,8 +186,8 @@ Update
 
 A free-running 3-bit period counter starts at 0 after reset, seeding or a warm start. At the end of
 each cycle in which it is 7, the accumulated sums A (including that cycle's terms) are dumped and the
-accumulators restart. With s equal to ``cfg.cma_step`` (CMA) or the DD shift below (DD), sampled with
-``ctrl.eq_dd`` in that cycle, the long taps become
+accumulators restart. With s equal to the CMA shift s_CMA (CMA) or the DD shift s_DD (DD) below,
+sampled with ``ctrl.eq_dd`` in that cycle, the long taps become
 
    w_long = sat18( w_long + floor((A + 2^(s-1)) / 2^s) )    (A itself for s = 0)
 
@@ -211,11 +211,14 @@ In the model, the defaults ``cma_step`` = 8 and ``dd_step`` = 9 give CMA converg
 cycles in the full build (G = 8). The reduced build takes four times as many cycles at the same
 steps.
 
-DD shift. Our input is held at an RMS of ``cfg.agc_target`` (T) per component, the DD error is in
-output units, and the taps settle at about 1/T, so the DD loop gain goes with T²·2^-s. We therefore
-add k = round(log2(T² / 64²)) to ``cfg.dd_step`` and use
+Update shifts. Our input is held at an RMS of ``cfg.agc_target`` (T) per component, the CMA and DD
+errors are in output units, and the taps settle at about 1/T, so both loop gains go with T²·2^-s.
+We therefore add k = round(log2(T² / 64²)) to each step and use
 
-   s_DD = min(15, max(0, ``cfg.dd_step`` + k))
+   s_CMA = min(15, max(0, ``cfg.cma_step`` + k)),   s_DD = min(15, max(0, ``cfg.dd_step`` + k))
+
+The BPSK square-law term is part of the CMA error, so s_CMA normalizes it too. Timing recovery
+adds the same k to its loop shifts.
 
 k is 0 at the default target and ranges from -12 to 4. A tie cannot occur, because it would need
 T⁴ to be an odd power of two. Target 0 counts as 1. k is taken from these bounds, each the first
@@ -227,9 +230,18 @@ k      -12   -10   -9    -8    -7    -6    -5   -4   -3   -2   -1   0   1   2   
 ====== ===== ===== ===== ===== ===== ===== ==== ==== ==== ==== ==== === === === === ===
 
 For example, target 89 with ``dd_step`` = 8 gives s_DD = 9 and a loop gain of (89/64)²·2^(9-9) =
-1.93 times the default, where the plain shift of 8 gave 3.87 times. The rounding leaves the gain
-within a factor of √2 of 2^(9 - ``dd_step``) times the default at every target. The shift is formed
-from the configuration registers in the cycle of the dump, outside the gradient path, so the update
+1.93 times the default, where the plain shift of 8 gave 3.87 times. The rounding leaves each gain
+within a factor of √2 of its value at target 64 for the same step. The factor r = (T/64)²·2^-k is
+lowest just above a bound and highest just below one:
+
+====== ===== ===== ===== ===== ===== ===== =====
+Target 45    53    54    64    76    77    90
+k      -1    -1    0     0     0     1     1
+r      0.99  1.37  0.71  1.00  1.41  0.72  0.99
+====== ===== ===== ===== ===== ===== ===== =====
+
+The shifts are formed from the configuration registers in the cycle of the dump, outside the
+gradient path, so the update
 latency does not change.
 
 The DD loop is a delayed loop. A tap change first reaches the accumulator about 57 cycles after it
@@ -256,15 +268,35 @@ is raised. The model's level is not the top level's, so only the ratios carry ov
 ``DD_STEP`` 8 at target 64 (twice the default) ran clean at 7.68 GBd and four times the default did
 not, in the runs that the verification plan lists for the loop settings.
 
-CMA is not normalized. Its error is also in output units, so its loop gain goes with
-T²·2^-``cma_step`` in the same way, but its loop delay is only about 25 cycles (3 periods), which
-leaves it more margin. In the model (full build, 3 dB PDL, four channels at 20 dB) the mean number of
-cycles to ``cma_converged`` was 888, 438, 294 and 240 at 0.5, 1, 1.93 and 3.9 times the unit
-tests' gain, with one start at 0.5 times taking 1,618 cycles. At 30 dB the dispersion settled to
-the same level up to 3.9 times, rang at about 1.7 times that level at 5.6 times and diverged at 7.7
-times. Target 89 at the default ``cma_step`` runs CMA at 1.93 times, which needs no change. The
-range of targets that keeps CMA between half and four times its default gain is the supported
-range given in the register description.
+The unit tests' amplitude of 100 is a component RMS of 69, so their gain is 1.16 times that of
+target 64. The register block accepts ``dd_step`` 8 to 10. At 8 and target 76 the DD loop runs at
+2.83 times the default, which is 2.43 times the unit tests' gain and still settles in the table
+above, and at 10 and target 54 it runs at 0.35 times.
+
+The CMA loop delay is only about 25 cycles (3 periods), but the CMA state gives each start matrix
+only 1,024 cycles. ``make measure-pol_demux-gains`` runs the model of the full build (G = 8) from
+a cold start with entry 0 on a clean link (40 dB, random unitary Jones matrix, carrier offsets of
+0.41, -0.3, 0.2 and -0.41 rad per symbol at full rate, scaled with the rate) and counts the cycles to
+the first ``cma_converged``, four starts per row. The gain is that of the setting against the
+default step at target 64:
+
+====== ========= ====== ================== ================== ==============================
+Target CMA_STEP  Gain   DP-QPSK (full, /4) DP-BPSK (full,     DP-BPSK, share of later
+                                           /2, /4)            cycles with the flag high
+====== ========= ====== ================== ================== ==============================
+54     8         0.71   386 to 1,202       386 to 990         1.00
+64     8         1.00   306 to 850         314 to 742         1.00
+76     8         1.41   266 to 706         266 to 566         0.90 to 1.00
+64     7         2.00   242 to 618         266 to 898         0.18 to 0.57
+76     7         2.82   210 to 482         674 to 1,914, or   0.00 to 0.56
+                                           none (2 of 12)
+====== ========= ====== ================== ================== ==============================
+
+In DP-BPSK the loop with its square-law term is already noisy at 2 times, where the flag falls
+again soon after it first rises, and at 2.8 times most starts miss the CMA state's budget. Two of
+the eight DP-QPSK starts at 0.71 times miss it too, and the supervisor moves on to the next start
+matrix. Each step of ``cma_step`` is a factor of two, so only ``cma_step`` = 8 keeps CMA
+between 0.71 and 1.41 times at every legal target, and the register block accepts no other value.
 
 Control
 -------
@@ -282,7 +314,7 @@ Signal                            Effect
 ``ctrl.snapshot``                 The snapshot register takes the long taps of this cycle
 ``ctrl.promote``                  The saved copy takes the snapshot register
 ``cfg.rate``                      F for the gradient lanes; a change must come with a cold start
-``cfg.cma_step``                  CMA update shift s
+``cfg.cma_step``                  CMA update shift s_CMA, together with ``cfg.agc_target``
 ``cfg.dd_step``                   DD update shift s_DD, together with ``cfg.agc_target``
 ``cfg.modulation``                BPSK adds the square-law term and the gate to CMA; a change
                                   must come with a cold start
@@ -564,7 +596,11 @@ ignored.
 
 The default gate is 64 (ρ of 0.25). Under CMA with 3 dB PDL at 20 dB the X output reaches ρ of
 about 0.95, but the constrained Y row cannot equalize the PDL, and its ρ ends between 0.5 and 0.9
-depending on the channel. Noise lowers both, so a gate at 0.5 holds good starts back at low SNR. At the quadrature 45-degree state t_k²
+depending on the channel. Circular noise leaves M unchanged and raises Q by the factor
+1 + 4/ρ_s + 2/ρ_s² (ρ_s the Es/N0), so a Y output at 0.5 reads about 0.37 at 10 dB and 0.27 at
+6.8 dB, near the BER of 10^-3 in DP-BPSK. The register block therefore takes ``bpsk_gate`` no higher
+than the default. At 32 (0.125) the quadrature state below still passes a full-build period with a
+probability of only about 0.12. At the quadrature 45-degree state t_k²
 is ±e^(2jω) with a random sign, so the period estimate of ρ is that of a random walk of 8·G steps
 of ±1 along a line. In the reduced build (16 terms) it passes 0.25 in 45% of the periods, and 16
 passing periods in a row occur with a probability of 3·10^-6. In the full build (64 terms) the
@@ -653,6 +689,10 @@ test_dd_gain_shift                 CMA then DD at 89/64 of the usual level with 
                                    DD step one lower, then the DD shift against the model for
                                    targets 64, 89 and 45, the rounding bounds next to 64 and 108,
                                    and both clamps (targets 0 to 2 and 215 to 255)
+test_cma_gain_shift                CMA at 90/64 of the usual level with target 90 (shift one
+                                   higher, converged within 2,000 cycles, no flag), then the CMA
+                                   shift against the model for targets 45, 53, 54, 64, 76, 77
+                                   and 90 with steps 7 and 8, and both clamps
 test_reseed_restarts_convergence   A re-seed while converged clears the count, and
                                    cma_converged returns only after 16 new periods
 test_seed_list                     Every one of the 16 entries in list order, its taps and its
@@ -693,7 +733,7 @@ figure of the QPSK test, which the PDL left by the constrained Y row sets. The S
 taken against its best transmitted polarization with the gain fitted and a known carrier offset
 turned back. The DD part of ``test_bpsk_random`` returns BPSK decision errors.
 
-All 24 tests pass on the reduced build with every output block, every long tap, the center-tap
+All 25 tests pass on the reduced build with every output block, every long tap, the center-tap
 readout, ``cma_converged`` and both flags equal to the model in every cycle. The figures they report
 are these:
 
@@ -708,6 +748,7 @@ at 1% per polarization                ``burst``, and none past the edges of the 
                                       symbols more, where 30·q² + 2·q/9 bounds it at 18.4)
 Noise, channel SNR 7.2 dB             output BER 1.2e-3, no flag in 5,500 cycles
 Target 89, DD step 6, 20 dB           DD shift 7, no flag in 5,500 cycles, no bit error
+Target 90, CMA step 6, 20 dB          CMA shift 7, ``cma_converged`` after 280 cycles, no flag
 /2 and /4 cadences, CMA then DD       no flag
 45-degree lock, taps held             ⟨K⟩ within 0.05 of the identity, error power 0.69 of
                                       the trace, ``eq_false_lock`` 264 cycles after DD starts,
