@@ -821,9 +821,9 @@ SPECIFIED_OPTIONS = {"cross_polarization": True, "weak_starts_suspect": False, "
 # radians and the lean flag. Measures built by hand may stop after the limit.
 PHASE_ROW, LEAN_ROW = 3, 4
 # A pilot of an output mixed by a polarization step reads 96/1024 of a turn or more from a quarter turn, and an
-# estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself, and so does one
-# that moved by 36/1024 or more after the pilot between them. Flags run on across a pilot by a one-way jump are
-# carried with a move of 72/1024, or of 36/1024 with 18/1024 of it at that pilot.
+# estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself. Flags run on
+# across a pilot by a one-way jump are carried with a move of 72/1024, or of 36/1024 with 18/1024 of it at that
+# pilot.
 MIXED_LIMIT = 96 / 1024 * 2 * np.pi
 MOVED_LIMIT = 72 / 1024 * 2 * np.pi
 SHIFT_LIMIT = 36 / 1024 * 2 * np.pi
@@ -855,13 +855,12 @@ def _fold(angle):
     return np.abs(_signed_fold(angle))
 
 
-def _moved(measures, limit=MOVED_LIMIT, lead=None, trail=None):
+def _moved(measures, limit=MOVED_LIMIT, lead=None):
     """Intervals over which the estimate moved one way: the phase at the grid point that closes interval k (pilot
     k + 1, or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included,
     folded to a quarter turn, at least limit, unless the grid point just before it (pilot k) stands apart from it
-    against the movement. The return is read on the differences within half a turn, whose signs a move of 45
-    degrees does not flip. With trail, a move of trail or more also counts when the interval after pilot k took
-    trail or more of it and pilot k does not stand LEAD_LIMIT or more against that. With lead, a move below
+    against the movement. The return is read on the
+    differences within half a turn, whose signs a move of 45 degrees does not flip. With lead, a move below
     MOVED_LIMIT counts only when pilot k has moved by lead or more the same way as the whole."""
     moved = np.zeros(frame.PILOTS, dtype=bool)
     if len(measures) <= PHASE_ROW:
@@ -876,9 +875,6 @@ def _moved(measures, limit=MOVED_LIMIT, lead=None, trail=None):
     returning = (np.sign(last) == -np.sign(travel)) & (np.abs(last) >= RETURN_LIMIT)
     size = _fold(movement)
     one_way = size >= limit
-    if trail:
-        against = (np.sign(first) == -np.sign(last)) & (np.abs(first) >= LEAD_LIMIT)
-        one_way |= (size >= trail) & (np.abs(last) >= trail) & ~against
     if lead:
         one_way = (size >= MOVED_LIMIT) | (one_way & (np.sign(first) == np.sign(travel)) & (np.abs(first) >= lead))
     moved[:len(known)] = one_way & ~returning
@@ -938,10 +934,10 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     step = step_flags(inputs.measures, n, lean)
     excursion = excursion_flags(inputs.measures)
     # A carrier jump moves both estimates, so a move counts only where both polarizations moved.
-    moved_bits = _moved(inputs.measures, trail=SHIFT_LIMIT)
+    moved_bits = _moved(inputs.measures)
     shifted_bits = _moved(inputs.measures, SHIFT_LIMIT, LEAD_LIMIT)
     if inputs.other_measures is not None:
-        moved_bits = moved_bits & _moved(inputs.other_measures, trail=SHIFT_LIMIT)
+        moved_bits = moved_bits & _moved(inputs.other_measures)
         shifted_bits = shifted_bits & _moved(inputs.other_measures, SHIFT_LIMIT, LEAD_LIMIT)
 
     # Point k + 1 of the run is pilot k, which opens interval k. Pilot k + 1 closes it (the next training word

@@ -297,12 +297,11 @@ module scv_frame_doubt
   // Movement of the estimate over the interval that each grid symbol closes, against the grid
   // symbol two before it, folded to a quarter turn. A movement that the last interval took back by
   // RETURN_LIMIT or more does not count. The signs of that test are read before folding, because a
-  // jump folded to 45 degrees moves the estimate by about 128, where the folded sign is noise. Both
-  // bits take a move from MOVED_LIMIT. A smaller one from SHIFT_LIMIT counts as moved when the last
-  // interval took that much of it and the grid symbol between did not lead against it, which is how
-  // an early jump shows, and as shifted when that grid symbol already led the way, which is how a late
-  // one shows. The turn is the change against the grid symbol just before, rounded to quarter turns,
-  // and 0 unless it lies within MOVED_LIMIT of one.
+  // jump folded to 45 degrees moves the estimate by about 128, where the folded sign is noise. Moved
+  // takes a move from MOVED_LIMIT. Shifted also takes a smaller one from SHIFT_LIMIT when the grid
+  // symbol between already led the way, which is how a late jump shows. The turn is the change
+  // against the grid symbol just before, rounded to quarter turns, and 0 unless it lies within
+  // MOVED_LIMIT of one.
   logic [POLS-1:0][1:0][PHASE_W-1:0] grid_history;
   logic [POLS-1:0][1:0][PHASE_W-1:0] next_history;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] moved;
@@ -322,10 +321,8 @@ module scv_frame_doubt
         logic [7:0] change_size;
         logic [PHASE_W-1:0] lead;
         logic change_back;
-        logic change_wide;
         logic lead_wide;
         logic lead_ahead;
-        logic lead_against;
         logic returned;
         travel = grid_phase_1[p][g] - history[0];
         movement = travel[7:0];
@@ -334,15 +331,11 @@ module scv_frame_doubt
         change_size = change[7] ? 8'(-change[7:0]) : change[7:0];
         change_back = change[PHASE_W-1] ? change <= PHASE_W'(-RETURN_LIMIT)
             : change >= PHASE_W'(RETURN_LIMIT);
-        change_wide = change[PHASE_W-1] ? change <= PHASE_W'(-SHIFT_LIMIT)
-            : change >= PHASE_W'(SHIFT_LIMIT);
         returned = travel[PHASE_W-1] != change[PHASE_W-1] && change_back;
         lead = history[1] - history[0];
         lead_wide = lead[PHASE_W-1] ? lead <= PHASE_W'(-LEAD_LIMIT) : lead >= PHASE_W'(LEAD_LIMIT);
         lead_ahead = lead_wide && lead[PHASE_W-1] == travel[PHASE_W-1];
-        lead_against = lead_wide && lead[PHASE_W-1] != change[PHASE_W-1];
-        moved[p][g] = !returned && (movement_size >= 8'(MOVED_LIMIT)
-            || (movement_size >= 8'(SHIFT_LIMIT) && change_wide && !lead_against));
+        moved[p][g] = !returned && movement_size >= 8'(MOVED_LIMIT);
         shifted[p][g] = !returned && (movement_size >= 8'(MOVED_LIMIT)
             || (movement_size >= 8'(SHIFT_LIMIT) && lead_ahead));
         turn[p][g] = change_size <= 8'(MOVED_LIMIT) ? change[PHASE_W-1:PHASE_W-2] + {1'b0, change[7]}

@@ -59,10 +59,9 @@ package scv_frame_pilot_pkg;
   // way back, not a one-way jump that the estimate is still catching up with
   localparam int RETURN_LIMIT = 51;
 
-  // A smaller one-way move counts from 12.7 degrees, below the smallest fold (15 degrees) whose flags
-  // reach past a pilot. Flags carried across the pilot between the two intervals need 6.3 degrees of it
-  // at that pilot already, and an early jump needs it after that pilot with the pilot not 6.3 degrees
-  // against it. A carrier walk after the pilot moves only the second half.
+  // Flags carried across the pilot between the two intervals also take a one-way move from 12.7
+  // degrees, below the smallest fold (15 degrees) whose flags reach past a pilot, when 6.3 degrees of
+  // it came before that pilot. A carrier walk after the pilot moves only the second half.
   localparam int SHIFT_LIMIT = 36;
   localparam int LEAD_LIMIT = 18;
 

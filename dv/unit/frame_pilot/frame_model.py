@@ -588,12 +588,10 @@ class FrameModel:
                     movement = signed(phase - older, 8)
                     travel, last = signed(phase - older, 10), signed(phase - newer, 10)
                     returned = (travel < 0) != (last < 0) and abs(last) >= RETURN_LIMIT
-                    # an early jump moves it after the middle grid point, a late one before it
+                    self.moved[target][r] = abs(movement) >= MOVED_LIMIT and not returned
+                    # a late jump has moved it by the middle grid point already
                     lead = signed(newer - older, 10)
                     ahead = (lead < 0) == (travel < 0) and abs(lead) >= LEAD_LIMIT
-                    against = (lead < 0) != (last < 0) and abs(lead) >= LEAD_LIMIT
-                    trailing = abs(movement) >= SHIFT_LIMIT and abs(last) >= SHIFT_LIMIT and not against
-                    self.moved[target][r] = (abs(movement) >= MOVED_LIMIT or trailing) and not returned
                     leading = abs(movement) >= SHIFT_LIMIT and ahead
                     self.shifted[target][r] = (abs(movement) >= MOVED_LIMIT or leading) and not returned
                 if index >= TRAIN_LEN or index == 0:
@@ -647,7 +645,8 @@ class FrameModel:
         """Flags of the interval of a slot that a one-way jump late in the interval before, or just before its
         pilot, left there: the estimate shifted for good across the interval on both inputs, the interval before
         holds a flag within the excursion reach of its end or, holding no flag at all, both outputs change their
-        correction at the pilot by the same quarter turns, and this interval's flags continue that run: the first at offset 0 or 1, and
+        correction at the pilot by the same quarter turns, and this interval's flags continue that run: the first
+        at offset 0 or 1, and
         the last no farther from the last flag of the interval before, or from the pilot when that interval
         holds no flag within the reach, than a jump's flags reach."""
         before = self.doubt[(slot - 1) % SLOTS][source]

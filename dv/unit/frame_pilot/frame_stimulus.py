@@ -49,7 +49,8 @@ class Stream:
     that the estimator flags. excursions: (first, end, pol, angle), a carrier excursion from first up to
     end that the estimate follows like a jump but without flags of its own. excursion_flags: (symbol,
     pol), symbols that the estimator's excursion rule flags. marks: (symbol, pol, flag bit), symbols
-    that arrive with sat or burst set, which the unit only passes on.
+    that arrive with sat or burst set, which the unit only passes on. fields: {(symbol, pol): value}, the
+    phase field set outright on a symbol, as a centred estimator's window can leave it at a grid symbol.
 
     The estimator flags the symbol where its quadrant reference moves (every slip), and the symbol
     where it catches up with a jump when the jump leaves a step of a quarter period or more (an eighth
@@ -58,7 +59,7 @@ class Stream:
 
     def __init__(self, rng, length, start, swap=False, offsets=(0, 0), slips=(), errors=None, jumps=(),
                  bpsk=False, drift=0.002, exact=None, fade=None, mix=None, doubts=(), excursions=(),
-                 excursion_flags=(), marks=()):
+                 excursion_flags=(), marks=(), fields=None):
         self.length = length
         self.start = start
         self.bpsk = bpsk
@@ -143,6 +144,9 @@ class Stream:
                 if pol == r:
                     estimate[symbol:symbol + 4] -= a
             field = np.round(estimate / (2 * math.pi) * 1024).astype(np.int64) & 1023
+            for (n, pol), value in (fields or {}).items():
+                if pol == r:
+                    field[n] = value & 1023
             # the CORDIC measures only about a third of the phase codes, so the phase field of an
             # exact pilot moves to the nearest code it can measure
             for (n, pol), error in (exact or {}).items():

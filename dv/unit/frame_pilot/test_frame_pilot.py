@@ -1580,10 +1580,10 @@ async def test_late_edge_jumps(dut):
     * +45 degrees at offset 6 of interval 70, excursion-flagged from offset 7, after the carrier walked -4
       degrees in interval 69. The estimate moves by 116 across intervals 69 and 70 and by 128 across
       interval 70, which fold to opposite signs. The move is still one way, so interval 69 is kept.
-    * +22 degrees at offset 8 of interval 120, excursion-flagged from offset 9. The estimate moves by 63,
-      below the moved limit, but all of it after pilot 120, so interval 119 is kept.
 
-    Three cases must stay erased. Step flags on offsets 0 to 3 of interval 111 after a -90 degree jump at
+    Four cases must stay erased. +22 degrees at offset 8 of interval 120, excursion-flagged from offset 9,
+    moves the estimate by 63 units, below the moved limit, so the flag reaches back to interval 119 in
+    absolute frames. Step flags on offsets 0 to 3 of interval 111 after a -90 degree jump at
     offset 10 of interval 110, with a 50 degree excursion on offsets 1 to 3, are not carried, because the
     estimate did not shift: a change of correction alone carries nothing. The same excursion at the start
     of interval 101 after a -70 degree jump at offset 10 of interval 100, flagged on offsets 11 to 15 there,
@@ -1619,6 +1619,8 @@ async def test_late_edge_jumps(dut):
         assert sorted(model.decisions) == sorted((r, k, 3) for r in range(2) for k in (51, 101, 111)), model.decisions
         for p in range(2):
             wanted = {(1, k) for k in (30, 50, 70, 89, 90, 100, 101, 110, 111, 120)}
+            if not diff:
+                wanted.add((1, 119))
             assert erased_intervals(outputs, expected, p) == wanted, (diff, p)
 
 
@@ -1672,3 +1674,30 @@ async def test_centre_flag_on_pilot(dut):
     span = {pilot_symbol(80) + offset for offset in (1, 2)}
     assert {index for frame, index in erased_symbols(outputs, expected, 0) if frame == 1
             and pilot_symbol(80) < index < pilot_symbol(81)} == span
+
+
+@cocotb.test()
+async def test_excursion_returned_before_pilot(dut):
+    """A +130 degree excursion on both polarizations over offsets 21 to 31 of interval 40 that steps back at pilot
+    41, flagged only on its return at offset 3 of interval 41. A walk leaves the phase field at pilots 40, 41 and
+    42 at 130, 144 and 49 on input 0 and at 112, 123 and 58 on input 1. Input 1 has moved by 54 units only, 65 of
+    them after pilot 41, which is below the moved limit, so the excursion flag reaches back and intervals 40 and 41
+    are erased whole on both outputs, with the eleven turned symbols of interval 40."""
+    start = FRAME_LEN - 300
+    fields = {}
+    exact = {}
+    excursions = []
+    flags = []
+    for r, values in enumerate(((130, 144, 49), (112, 123, 58))):
+        for k, value in zip((40, 41, 42), values):
+            fields[(symbol_of(start, 1, pilot_symbol(k)), r)] = value
+        exact.update(window_errors(start, 1, r, 40, (0, 0, 0), 0))
+        excursions.append((symbol_of(start, 1, pilot_symbol(40) + 21), symbol_of(start, 1, pilot_symbol(41)), r,
+                           math.radians(130)))
+        flags.append((symbol_of(start, 1, pilot_symbol(41) + 3), r))
+    bench, stream, model, outputs, expected = await scenario(dut, 54, frames=2.2, start=start, fields=fields,
+                                                             exact=exact, excursions=excursions,
+                                                             excursion_flags=flags)
+    assert model.slips == 0
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 40), (1, 41)}, p
