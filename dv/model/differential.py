@@ -121,9 +121,10 @@ def unexplained_changes(result):
     return erased
 
 
-# Rules of the absolute mode whose erasure the differential mode keeps: the doubt span of uncarried flags,
-# flags that the other output supports, and the suspect state of either output or a frame being completed
-KEPT_REASONS = ("span", "mixed_flags", "own_suspect", "other_suspect")
+# Rules of the absolute mode whose erasure the differential mode keeps: the doubt span of uncarried flags (as a
+# differential frame carries them), flags that the other output supports, and the suspect state of either output
+# or a frame being completed
+KEPT_REASONS = ("differential_span", "mixed_flags", "own_suspect", "other_suspect")
 
 
 def model_frames(results, modulation="qpsk"):
@@ -290,7 +291,7 @@ def _kept_reasons_self_test():
     quadrants = rng.integers(0, 4, (2, frame.FRAME_LEN))
     empty = np.zeros(frame.PAYLOAD_LEN, dtype=bool)
     reasons = [{name: empty.copy() for name in KEPT_REASONS} for _ in range(2)]
-    reasons[0]["span"][1998:2003] = True
+    reasons[0]["differential_span"][1998:2003] = True
     reasons[1]["other_suspect"][frame.PAYLOAD_INTERVAL == 40] = True
     result = {"quadrants": quadrants, "sat": np.zeros((2, frame.FRAME_LEN), dtype=bool), "reasons": reasons}
     erased = model_frames([result])[0]["erased"]

@@ -1059,6 +1059,17 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     symbols["saturated"] = inputs.sat[frame.PAYLOAD_POSITIONS]
     if trace is not None:
         trace.update(symbols)
+        # A differential frame keeps the span of a flag on the pilot, and takes the common change for a flag
+        # before the pilot only where both outputs decided that pilot in the new quadrant, because the
+        # difference at offset 1 takes the pilot as its reference.
+        if other is not None:
+            taken = [np.array([point.taken for point in run])[points] for run in (own, other)]
+            decided_new = (taken[0] == own_change) & (taken[1] == other_change)
+            carried_here = _carried(step, excursion, shifted_bits, n, joint_change & decided_new) & carry
+            differential_flags = _by_slot(step | excursion) & ~carried_here[:, None]
+        else:
+            differential_flags = flags
+        trace["differential_span"] = _span(differential_flags)[frame.PAYLOAD_INTERVAL, offset]
     return np.any(np.stack(list(symbols.values())), axis=0)
 
 

@@ -241,13 +241,17 @@ module scv_frame_mark
   // the pilot by the same quarter turns stands for the flag before it, but only in an interval before
   // that holds no flag at all, since a jump flagged earlier in it has no run to continue. A carrier
   // jump moves both estimates, so both shifted bits are needed. An equalizer that walks by a symbol on one
-  // polarization can move that estimate alone, and its span must stay erased.
+  // polarization can move that estimate alone, and its span must stay erased. In a differential frame
+  // the common change counts only when both outputs decided the pilot in the new quadrant, because the
+  // difference at offset 1 takes the pilot as its reference, and a jump at the pilot's centre can leave
+  // one output's pilot decision in the old quadrant after a split resolved new.
   logic [SLOTS-1:0] slot_joint_change;
   logic [SLOTS-1:0][POLS-1:0] slot_carried;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_joint_change[s] = slot_turn[s][POL_X] == slot_turn[s][POL_Y] && slot_turn[s][POL_X] != 2'd0;
+      slot_joint_change[s] = slot_turn[s][POL_X] == slot_turn[s][POL_Y] && slot_turn[s][POL_X] != 2'd0
+          && (!frame_diff || table_offset[s] == slot_turn[s]);
       slot_carried[s] = {POLS{&table_shifted[s]}} & ~table_beyond[s] & (table_late[(s+SLOTS-1)%SLOTS]
           | ({POLS{slot_joint_change[s]}} & ~table_doubt[(s+SLOTS-1)%SLOTS]));
     end

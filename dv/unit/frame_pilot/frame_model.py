@@ -641,12 +641,21 @@ class FrameModel:
         at = [(self.table[slot % SLOTS][q][0] - self.table[(slot - 1) % SLOTS][q][0]) % 4 for q in range(2)]
         return at[0] != 0 and at[0] == at[1]
 
+    def decided_new(self, slot):
+        """Outside a differential frame always true. In one, both outputs read the pilot of a slot at the
+        offset m by which their correction changes there, so that the difference after it has a reference
+        in the new quadrant."""
+        if not self.frame_diff:
+            return True
+        at = [(self.table[slot % SLOTS][q][0] - self.table[(slot - 1) % SLOTS][q][0]) % 4 for q in range(2)]
+        return all(self.offsets[slot % SLOTS][q] == at[q] for q in range(2))
+
     def carried(self, slot, source):
         """Flags of the interval of a slot that a one-way jump late in the interval before, or just before its
         pilot, left there: the estimate shifted for good across the interval on both inputs, the interval before
         holds a flag within the excursion reach of its end or, holding no flag at all, both outputs change their
-        correction at the pilot by the same quarter turns, and this interval's flags continue that run: the first
-        at offset 0 or 1, and
+        correction at the pilot by the same quarter turns (decided_new), and this interval's flags continue that
+        run: the first at offset 0 or 1, and
         the last no farther from the last flag of the interval before, or from the pilot when that interval
         holds no flag within the reach, than a jump's flags reach."""
         before = self.doubt[(slot - 1) % SLOTS][source]
@@ -656,7 +665,8 @@ class FrameModel:
         late = before[0] and past < self.reach
         if not late:
             past = 0
-        return (all(self.shifted[slot % SLOTS]) and (late or (self.joint_change(slot) and not before[0]))
+        return (all(self.shifted[slot % SLOTS]) and (late or (self.joint_change(slot) and not before[0]
+                                                             and self.decided_new(slot)))
                 and (not excursion[0] or excursion[2] + past < self.reach)
                 and (not own[0] or (own[1] <= 1 and own[2] + past < self.lean_reach)))
 

@@ -1701,3 +1701,34 @@ async def test_excursion_returned_before_pilot(dut):
     assert model.slips == 0
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 40), (1, 41)}, p
+
+
+@cocotb.test()
+async def test_differential_jump_at_pilot_centre(dut):
+    """A +70 degree jump on both polarizations at the centre of pilot 41 in a differential frame, read at 50
+    degrees on output 0 and 42 on output 1. The sum resolves the split new, so both corrections change by +1 at
+    pilot 41, but output 1 decided the pilot in the old quadrant. The jump is flagged on offsets 0 to 3 of
+    interval 41, with no flag in interval 40, and the phase field moves by -57 units, -28 of them by pilot 41.
+    The difference at offset 1 of output 1 takes the pilot as its reference and is a quarter turn off, so the
+    common change does not carry the flags and their span erases offsets 1 to 5. The change of correction,
+    which no estimator slip explains, erases interval 40."""
+    start = FRAME_LEN - 300
+    fields = {}
+    exact = {}
+    jumps = []
+    doubts = []
+    for r, read in enumerate((142, 119)):
+        for k, value in zip((40, 41, 42), (300, 272, 243)):
+            fields[(symbol_of(start, 1, pilot_symbol(k)), r)] = value
+        exact.update(window_errors(start, 1, r, 40, (0, read), 0))
+        exact.update(window_errors(start, 1, r, 42, (0,), 1))
+        jumps.append((symbol_of(start, 1, pilot_symbol(41)), r, math.radians(70)))
+        doubts += [(symbol_of(start, 1, pilot_symbol(41) + offset), r) for offset in range(4)]
+    bench, stream, model, outputs, expected = await scenario(dut, 55, frames=2.2, start=start, fields=fields,
+                                                             exact=exact, jumps=jumps, doubts=doubts, drift=0.0,
+                                                             diff=True)
+    assert sorted(model.decisions) == [(0, 41, 1), (1, 42, 1)], model.decisions
+    whole = {(1, index) for index in range(pilot_symbol(40) + 1, pilot_symbol(41))}
+    span = {(1, pilot_symbol(41) + offset) for offset in range(1, 6)}
+    for p in range(2):
+        assert erased_symbols(outputs, expected, p) == whole | span, p
