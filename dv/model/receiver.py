@@ -845,21 +845,21 @@ def step_flags(measures, n, lean=True):
     return step
 
 
-def _signed_fold(angle):
-    """Angle in radians from the nearest quarter turn, signed."""
-    return np.mod(np.asarray(angle) + np.pi / 4, np.pi / 2) - np.pi / 4
+def _signed_fold(angle, period=np.pi / 2):
+    """Angle in radians from the nearest multiple of period, signed."""
+    return np.mod(np.asarray(angle) + period / 2, period) - period / 2
 
 
-def _fold(angle):
-    """Distance in radians from the nearest quarter turn."""
-    return np.abs(_signed_fold(angle))
+def _fold(angle, period=np.pi / 2):
+    """Distance in radians from the nearest multiple of period, a quarter turn unless given."""
+    return np.abs(_signed_fold(angle, period))
 
 
-def _moved(measures, limit=MOVED_LIMIT, lead=None):
+def _moved(measures, limit=MOVED_LIMIT, lead=None, period=np.pi / 2):
     """Intervals over which the estimate moved one way: the phase at the grid point that closes interval k (pilot
     k + 1, or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included,
-    folded to a quarter turn, at least limit, unless the grid point just before it (pilot k) stands apart from it
-    against the movement. The return is read on the
+    folded to the estimator's period (a quarter turn, or a half turn in BPSK), at least limit, unless the grid
+    point just before it (pilot k) stands apart from it against the movement. The return is read on the
     differences within half a turn, whose signs a move of 45 degrees does not flip. With lead, a move below
     MOVED_LIMIT counts only when pilot k has moved by lead or more the same way as the whole."""
     moved = np.zeros(frame.PILOTS, dtype=bool)
@@ -873,7 +873,7 @@ def _moved(measures, limit=MOVED_LIMIT, lead=None):
     last = np.angle(np.exp(1j * (phase[known] - phase[known - frame.PILOT_SPACING])))
     first = np.angle(np.exp(1j * (phase[known - frame.PILOT_SPACING] - phase[known - 2 * frame.PILOT_SPACING])))
     returning = (np.sign(last) == -np.sign(travel)) & (np.abs(last) >= RETURN_LIMIT)
-    size = _fold(movement)
+    size = _fold(movement, period)
     one_way = size >= limit
     if lead:
         one_way = (size >= MOVED_LIMIT) | (one_way & (np.sign(first) == np.sign(travel)) & (np.abs(first) >= lead))
@@ -934,11 +934,12 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     step = step_flags(inputs.measures, n, lean)
     excursion = excursion_flags(inputs.measures)
     # A carrier jump moves both estimates, so a move counts only where both polarizations moved.
-    moved_bits = _moved(inputs.measures)
-    shifted_bits = _moved(inputs.measures, SHIFT_LIMIT, LEAD_LIMIT)
+    period = np.pi if judge.bpsk else np.pi / 2
+    moved_bits = _moved(inputs.measures, period=period)
+    shifted_bits = _moved(inputs.measures, SHIFT_LIMIT, LEAD_LIMIT, period)
     if inputs.other_measures is not None:
-        moved_bits = moved_bits & _moved(inputs.other_measures)
-        shifted_bits = shifted_bits & _moved(inputs.other_measures, SHIFT_LIMIT, LEAD_LIMIT)
+        moved_bits = moved_bits & _moved(inputs.other_measures, period=period)
+        shifted_bits = shifted_bits & _moved(inputs.other_measures, SHIFT_LIMIT, LEAD_LIMIT, period)
 
     # Point k + 1 of the run is pilot k, which opens interval k. Pilot k + 1 closes it (the next training word
     # after interval 125).

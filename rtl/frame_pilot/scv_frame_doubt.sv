@@ -25,6 +25,7 @@ module scv_frame_doubt
     input logic [POLS-1:0][LANES-1:0] in_step,
     input logic [POLS-1:0][LANES-1:0][PHASE_W-1:0] in_phase,
     input logic [REACH_W-1:0] reach,
+    input logic bpsk,
     output logic [SLOTS-1:0][POLS-1:0] table_doubt,
     output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_first,
     output logic [SLOTS-1:0][POLS-1:0][OFFSET_W-1:0] table_last,
@@ -295,13 +296,13 @@ module scv_frame_doubt
   end
 
   // Movement of the estimate over the interval that each grid symbol closes, against the grid
-  // symbol two before it, folded to a quarter turn. A movement that the last interval took back by
-  // RETURN_LIMIT or more does not count. The signs of that test are read before folding, because a
-  // jump folded to 45 degrees moves the estimate by about 128, where the folded sign is noise. Moved
-  // takes a move from MOVED_LIMIT. Shifted also takes a smaller one from SHIFT_LIMIT when the grid
-  // symbol between already led the way, which is how a late jump shows. The turn is the change
-  // against the grid symbol just before, rounded to quarter turns, and 0 unless it lies within
-  // MOVED_LIMIT of one.
+  // symbol two before it, folded to a quarter turn (a half turn in BPSK, whose estimate unwraps by
+  // half turns only). A movement that the last interval took back by RETURN_LIMIT or more does not
+  // count. The signs of that test are read before folding, because a jump folded to 45 degrees
+  // moves the estimate by about 128, where the folded sign is noise. Moved takes a move from
+  // MOVED_LIMIT. Shifted also takes a smaller one from SHIFT_LIMIT when the grid symbol between
+  // already led the way, which is how a late jump shows. The turn is the change against the grid
+  // symbol just before, rounded to quarter turns, and 0 unless it lies within MOVED_LIMIT of one.
   logic [POLS-1:0][1:0][PHASE_W-1:0] grid_history;
   logic [POLS-1:0][1:0][PHASE_W-1:0] next_history;
   logic [POLS-1:0][SLOTS_PER_BLOCK-1:0] moved;
@@ -315,8 +316,8 @@ module scv_frame_doubt
       history = grid_history[p];
       for (int g = 0; g < SLOTS_PER_BLOCK; g++) begin
         logic [PHASE_W-1:0] travel;
-        logic [7:0] movement;
-        logic [7:0] movement_size;
+        logic [8:0] movement;
+        logic [8:0] movement_size;
         logic [PHASE_W-1:0] change;
         logic [7:0] change_size;
         logic [PHASE_W-1:0] lead;
@@ -325,8 +326,8 @@ module scv_frame_doubt
         logic lead_ahead;
         logic returned;
         travel = grid_phase_1[p][g] - history[0];
-        movement = travel[7:0];
-        movement_size = movement[7] ? 8'(-movement) : movement;
+        movement = bpsk ? travel[8:0] : {travel[7], travel[7:0]};
+        movement_size = movement[8] ? 9'(-movement) : movement;
         change = grid_phase_1[p][g] - history[1];
         change_size = change[7] ? 8'(-change[7:0]) : change[7:0];
         change_back = change[PHASE_W-1] ? change <= PHASE_W'(-RETURN_LIMIT)
@@ -335,9 +336,9 @@ module scv_frame_doubt
         lead = history[1] - history[0];
         lead_wide = lead[PHASE_W-1] ? lead <= PHASE_W'(-LEAD_LIMIT) : lead >= PHASE_W'(LEAD_LIMIT);
         lead_ahead = lead_wide && lead[PHASE_W-1] == travel[PHASE_W-1];
-        moved[p][g] = !returned && movement_size >= 8'(MOVED_LIMIT);
-        shifted[p][g] = !returned && (movement_size >= 8'(MOVED_LIMIT)
-            || (movement_size >= 8'(SHIFT_LIMIT) && lead_ahead));
+        moved[p][g] = !returned && movement_size >= 9'(MOVED_LIMIT);
+        shifted[p][g] = !returned && (movement_size >= 9'(MOVED_LIMIT)
+            || (movement_size >= 9'(SHIFT_LIMIT) && lead_ahead));
         turn[p][g] = change_size <= 8'(MOVED_LIMIT) ? change[PHASE_W-1:PHASE_W-2] + {1'b0, change[7]}
             : 2'd0;
         still[p][g] = change_size < 8'(MOVED_LIMIT);

@@ -370,6 +370,7 @@ module scv_frame_pilot
       .in_step(step_0),
       .in_phase(phase_0),
       .reach(reach),
+      .bpsk(bpsk),
       .table_doubt(table_doubt),
       .table_first(table_first),
       .table_last(table_last),

@@ -51,7 +51,7 @@ package scv_frame_pilot_pkg;
   localparam int LEAN_EXTRA = LEAN_BACK + LEAN_RUN - 1 - EXCURSION_SPAN;
 
   // An estimate that ends 25.3 degrees or more from where it stood two grid points before, folded to
-  // a quarter turn, has moved for good rather than returned. This is the floor of the estimator's own
+  // a quarter turn (a half turn in BPSK), has moved for good rather than returned. This is the floor of the estimator's own
   // excursion limit, and a jump of 30 degrees moves it by 85.
   localparam int MOVED_LIMIT = 72;
 

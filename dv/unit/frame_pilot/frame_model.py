@@ -584,8 +584,9 @@ class FrameModel:
                 target = index_slot(index) - 1 if index >= TRAIN_LEN + SPACING else (PILOTS % SLOTS if index == 0 else None)
                 if target is not None:
                     # a movement that the last interval took back by RETURN_LIMIT or more is no one-way move,
-                    # with the signs read within half a turn rather than folded to a quarter turn
-                    movement = signed(phase - older, 8)
+                    # with the signs read within half a turn rather than folded to a quarter turn (a half
+                    # turn in BPSK)
+                    movement = signed(phase - older, 9 if self.bpsk else 8)
                     travel, last = signed(phase - older, 10), signed(phase - newer, 10)
                     returned = (travel < 0) != (last < 0) and abs(last) >= RETURN_LIMIT
                     self.moved[target][r] = abs(movement) >= MOVED_LIMIT and not returned

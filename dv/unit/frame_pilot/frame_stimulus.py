@@ -42,7 +42,7 @@ class Stream:
     offsets: starting quadrant offset of each received polarization. slips: (symbol, pol, m), the
     estimator's quadrant reference moves by m from that symbol on. errors: {(symbol, pol): angle}, an
     extra angle on one symbol. jumps: (symbol, pol, angle), the carrier jumps and the estimate follows
-    modulo a quarter turn four symbols later. exact: {(symbol, pol): e}, a pilot whose measured angle
+    modulo a quarter turn (a half turn in BPSK) four symbols later. exact: {(symbol, pol): e}, a pilot whose measured angle
     error against correction 0 is exactly e in phase units. fade: (first, end), symbols that arrive
     with low power and little amplitude on both polarizations. mix: (symbol, angle), the polarizations
     are rotated into each other by angle from that symbol on. doubts: (symbol, pol), extra symbols
@@ -130,7 +130,7 @@ class Stream:
             for symbol, pol, angle in jumps:
                 if pol == r:
                     true_phase[symbol:] += angle
-                    m = int(round(angle / (math.pi / 2)))
+                    m = int(round(angle / period)) * (2 if bpsk else 1)
                     quadrant[symbol + 4:] += m
             self.offset[r] = quadrant & 3
             noise = np.array([errors.get((n, r), 0.0) for n in range(length)])

@@ -1732,3 +1732,29 @@ async def test_differential_jump_at_pilot_centre(dut):
     span = {(1, pilot_symbol(41) + offset) for offset in range(1, 6)}
     for p in range(2):
         assert erased_symbols(outputs, expected, p) == whole | span, p
+
+
+@cocotb.test()
+async def test_late_edge_jumps_bpsk(dut):
+    """One-way jumps on both polarizations in DP-BPSK, whose estimate follows by half turns, so the phase field
+    moves by the whole jump folded to a half turn (228 units for +80 and -80 for +100). Late jumps at offset 29
+    of intervals 30 (+80) and 50 (+100), flagged on offsets 29 to 31 and 0 to 3 of the next interval, erase only
+    their own interval. Early jumps at offset 6 of intervals 70 (+100) and 90 (+80), excursion-flagged from offset
+    7, erase only their own interval, because the estimate has moved."""
+    start = FRAME_LEN - 300
+
+    def at(k, offset):
+        return symbol_of(start, 1, pilot_symbol(k) + offset)
+
+    jumps, flags, doubts = [], [], []
+    for r in range(2):
+        jumps += [(at(30, 29), r, math.radians(80)), (at(50, 29), r, math.radians(100)),
+                  (at(70, 6), r, math.radians(100)), (at(90, 6), r, math.radians(80))]
+        for k in (30, 50):
+            doubts += [(at(k, offset), r) for offset in range(29, 32)] + [(at(k + 1, offset), r) for offset in range(4)]
+        flags += [(at(k, offset), r) for k in (70, 90) for offset in range(7, 13)]
+    bench, stream, model, outputs, expected = await scenario(dut, 56, frames=2.2, start=start, bpsk=True,
+                                                             jumps=jumps, excursion_flags=flags, doubts=doubts,
+                                                             drift=0.0)
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (30, 50, 70, 90)}, p
