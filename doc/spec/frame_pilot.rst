@@ -478,6 +478,14 @@ a change after an interval with a flag that ended early in it. A -70° jump at o
 100 flagged on offsets 11 to 15 has no run that reaches pilot 101, so flags at the start of interval
 101 belong to something else.
 
+In a differential frame the common change stands for the flag only when both outputs also read pilot
+k at the hard offset of the change (h = m on both). The difference at offset 1 takes pilot k's
+decision as its reference, and a jump that steps at the pilot's centre can leave one output's pilot
+decision in the old quadrant. For example, a +70° jump at the centre of pilot 41 read at 50° on X and
+42° on Y resolves the split new, so both corrections change by +1 at pilot 41, but Y decided the pilot
+in the old quadrant and its difference at offset 1 is a quarter turn off. The flags of interval 41
+are then not carried, and their span keeps offset 1 erased.
+
 The reach follows from the phase estimator's rules. The excursion rule compares the estimate with the
 one 8 symbols before (``EXCURSION_SPAN``), and the estimate of a symbol stops moving N symbols after a
 jump, so its flags lie less than 8 + N symbols past the jump. The lean rule compares a symbol with the
@@ -545,7 +553,9 @@ history of two. When the grid symbol that closes interval k passes (pilot k + 1,
 the next frame for interval 125), interval k's bit is set when ``(phase - phase_before) mod 256``,
 read as a signed 8-bit value, has a magnitude of at least 72 (``MOVED_LIMIT``, 25.3°, the floor of
 the estimator's excursion limit), where ``phase_before`` is the phase of the grid symbol two before it
-(pilot k - 1). Folding to a quarter turn takes out the estimator's own unwrapping. For example, a -30°
+(pilot k - 1). Folding to a quarter turn takes out the estimator's own unwrapping. In DP-BPSK the
+estimator unwraps by half turns only, so the difference is taken ``mod 512`` as a signed 9-bit value
+instead. A +80° jump moves the BPSK estimate by 228, which a quarter-turn fold would read as -28. For example, a -30°
 jump in interval 69 moves the estimate by -85, while a 50° excursion on offsets 27 to 30 of interval
 60 moves it by nothing. On the penalty channel the difference has a spread of about 9° to 11° (1
 sigma) with nothing moved, about 8° from the laser's walk over the 64 symbols and the rest from the
@@ -567,20 +577,19 @@ one unit of noise. For example, a +45° jump at offset 6 of interval 89 moved X'
 pilot 88 to pilot 90 and by -128 from pilot 89. Folded, these read +125 and -128, which looked like a
 return.
 
-At 14 dB the estimate's noise often leaves an early jump folded 25° to 30° below 72 on one polarization.
-So the bit is also set for a smaller move that took place after pilot k, as an early jump's does: the
-movement is at least 36 (``SHIFT_LIMIT``) after folding, the change against pilot k is at least 36 as a
-signed 10-bit value, pilot k does not stand 18 (``LEAD_LIMIT``) or more from pilot k - 1 against that
-change, and the return test does not hold. An excursion that began in interval k - 1 and ended after
-pilot k, or just before it, has pulled the estimate at pilot k its own way, against its return, so the
-bit stays clear for it. For example, a +22° jump at offset 8 of interval 120 moves the estimate by 63,
-all of it between pilots 120 and 121, and its excursion flags from offset 9 no longer erase interval
-119.
+The reach-back of an excursion flag takes no smaller move than 72. At 7.68 GBd the laser's walk
+alone moves the estimate by 36 or more over an interval often enough, and an excursion that returned
+just before pilot k pulls the estimate at pilot k only part of the way. For example, a +130° excursion
+on offsets 21 to 31 of interval 40 that steps back at pilot 41 and is flagged only at offset 3 of
+interval 41 can leave the phase field at pilots 40, 41 and 42 at 112, 123 and 58 on one input. That
+is a move of -54 across the two intervals, made after pilot 41 (-65 from pilot 41 to pilot 42), and
+the interval with the turned symbols must still be erased. So an early jump folded 20° to 30° whose move noise leaves below 72 on one polarization
+erases the interval before it too (see the limits).
 
 The shifted bit of a slot and input polarization is set when the return test above does not hold and
-the movement either reaches 72 after folding or reaches 36 (``SHIFT_LIMIT``, 12.7°) with pilot k
-already standing at least 18 (``LEAD_LIMIT``, 6.3°) from pilot k - 1 in the direction of the movement,
-both read as signed 10-bit values. The carried flags use this bit, because a late jump folded 20°, such
+the movement either reaches 72 after folding (to a half turn in DP-BPSK, as for the moved bit) or
+reaches 36 (``SHIFT_LIMIT``, 12.7°) with pilot k already standing at least 18 (``LEAD_LIMIT``, 6.3°)
+from pilot k - 1 in the direction of the movement, both read as signed 10-bit values. The carried flags use this bit, because a late jump folded 20°, such
 as +20°, -70°, +110° or +160°, moves the estimate by only about 57. A late jump has moved the estimate
 at pilot k by at least about half of its fold, since the estimate is centred on its symbol, while a
 walk or a noisy estimate after pilot k moves only the second half. For example, a step flag at offset
@@ -995,20 +1004,17 @@ Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           interval, and the estimate not moved on both
                                           input polarizations
 Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| >= 72``
-                                          (``MOVED_LIMIT``), fold to signed 8 bits, or >= 36
-                                          (``SHIFT_LIMIT``) with
-                                          ``|wrap(phase(k + 1) - phase(k))| >= 36`` and
-                                          ``wrap(phase(k) - phase(k - 1))`` not of the
-                                          opposite sign to it with magnitude >= 18
-                                          (``LEAD_LIMIT``); and not
+                                          (``MOVED_LIMIT``), fold to signed 8 bits (9 bits
+                                          in DP-BPSK), and not
                                           ``wrap(phase(k + 1) - phase(k))`` of the opposite
                                           sign to ``wrap(phase(k + 1) - phase(k - 1))``
                                           with magnitude >= 51 (``RETURN_LIMIT``), wrap to
                                           signed 10 bits
 Estimate shifted                          ``|fold(phase(k + 1) - phase(k - 1))| >= 72``, or
-                                          >= 36 with ``wrap(phase(k) - phase(k - 1))`` of
-                                          the same sign as the movement and magnitude >= 18;
-                                          and not returned as above
+                                          >= 36 (``SHIFT_LIMIT``) with
+                                          ``wrap(phase(k) - phase(k - 1))`` of
+                                          the same sign as the movement and magnitude >= 18
+                                          (``LEAD_LIMIT``); and not returned as above
 Turn of interval k                        the s in 0 to 3 with ``|wrap(d - 256 s)| <= 72``
                                           for ``d = phase(k + 1) - phase(k)``, wrap to
                                           signed 10 bits, else 0
@@ -1017,7 +1023,8 @@ Flags of interval k carried across        shifted bits of slot k + 1 on both pol
                                           last flag of interval
 pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, or no
                                           flag in interval k - 1 and both outputs changing
-                                          by the same nonzero m at pilot k (then L = 32),
+                                          by the same nonzero m at pilot k (then L = 32; in
+                                          a differential frame also h = m on both),
                                           first flag of
                                           interval k at offset 0 or 1, its last excursion
                                           flag at o with ``o + 32 - L < 8 + max(N, 4)`` and
@@ -1120,12 +1127,15 @@ Limits and known issues
   two pilot errors of about 45° in the same event.
 * One-way jumps near the ends of an interval can still erase two intervals, with no wrong symbol. On the
   frame-level model at N = 4 (``make model-edge-jumps``, 480 jumps of 15° to 160° at offsets 0 to 10 and
-  24 to 31 for each point) this happens to 2 of 480 on a link without noise and 32 of 480 at 14 dB. At
-  14 dB most are early jumps folded 20° to 30° whose moved test the noise leaves clear on one
-  polarization, and jumps at the start of a pilot's own period. A jump folded close to 45° right at a
-  pilot can turn the two estimates opposite ways, so that only one output changes its correction at that
-  pilot, and that change erases the interval before it. A late jump whose flags pause across the pilot
-  (first flag after it past offset 1) still erases the span of its flags after the pilot. Both input
+  24 to 31 for each point) this happens to 3 of 480 on a link without noise and 56 of 480 at 14 dB. At
+  14 dB most (41 of the 56) are early jumps folded 20° to 30° whose move the noise leaves below 72 on
+  one polarization, so that their first excursion flag reaches back to the interval before, and jumps at
+  the start of a pilot's own period. A jump folded close to 45° right at a pilot can turn the two
+  estimates opposite ways, so that only one output changes its correction at that pilot, and that change
+  erases the interval before it. A late jump whose flags pause across the pilot (first flag after it
+  past offset 1) still erases the span of its flags after the pilot. A jump whose flags all lie after
+  the pilot is carried on the common change only after an interval without flags, so a noise flag
+  anywhere in the interval before (at offset 22, say) leaves it erasing both intervals. Both input
   polarizations must read shifted or moved. An equalizer that walks by one symbol on one polarization
   moves that estimate alone, and the span it shifts stays erased
   (``test_top_loop_settings.fast_dd_symbol_slip``). The walk of the penalty channel adds to the
@@ -1147,15 +1157,16 @@ Limits and known issues
   differences.
 * With nothing moved, the moved test reads moved at the limit of 72 in about 1.2% of the grid pairs at
   10.5 dB and N = 4 on the penalty channel, and about 0.5% at N = 8 (from the 9° to 11° spread above).
-  The smaller move after pilot k and the shifted bit take half that limit, and a walk or noise that
-  moves the estimate the right way across the right interval passes them more often. A returning
+  The shifted bit takes half that limit, and a walk or noise that moves the estimate the right way
+  across the right interval passes it more often. A returning
   excursion whose leading edge raised no flag in the interval before then loses that interval's erasure,
   and the symbols it turned there leave with normal LLRs. A returning excursion of less than 45° that
   crosses a pilot and is flagged on both sides of it can carry its flags after the pilot in the same
   way, unless the shape test sees pilot k stand apart. A returning excursion during which the estimator
   slipped a quarter turn on both polarizations changes both corrections at the next pilot like a jump,
   and its flags after that pilot can be carried, leaving the lagging symbols after its return with
-  normal LLRs. On a link without noise and phase noise none of this happens.
+  normal LLRs. A -40° excursion of 10 symbols from offset 20 at 10.5 dB did this on the frame-level
+  model. On a link without noise and phase noise none of this happens.
 * In a differential frame, a carrier jump that is not a multiple of a quarter turn and changes no
   correction turns the differences of the few symbols where the estimate still lags, and these leave
   with normal LLRs unless a flag lies on them.
@@ -1389,7 +1400,7 @@ Test                                What it checks
                                     of 256) and 44.6° (254): intervals 20, 39, 60 and 80 erased. A
                                     turn at offset 8 of interval 99 whose pilot 100 reads back to
                                     40° on one output: interval 99 erased, none rotated
-``test_split_pilot_one_output_``   A turn at offset 8 of interval 99 whose pilot 100 reads 88° on
+``test_split_pilot_one_output_``    A turn at offset 8 of interval 99 whose pilot 100 reads 88° on
 ``turned``                          output 0 and at the old quadrant on output 1: no lean, so no
                                     split, intervals 99 and 100 erased, none rotated
 ``test_split_pilot_frame_``         Splits decided by the training word: at pilot 125 with no pilot
@@ -1429,16 +1440,28 @@ Test                                What it checks
 ``test_missed_word_erases_first_``  A training word missed in lock erases interval 125 before it
 ``interval``                        and interval 0 after it, on both outputs
 ``test_late_edge_jumps``            One-way jumps of +20° at offset 28 flagged across the pilot,
-                                    -70° flagged only after the pilot, +45° at offset 6 after a -4°
-                                    walk and +22° at offset 8: one interval each on both outputs, in
-                                    absolute and differential frames. Flags after a flagless quarter
-                                    turn with no shift, after a jump flagged early in the interval
-                                    before, and after a pilot whose shift comes only from a walk
-                                    after it, are not carried
+                                    -70° flagged only after the pilot and +45° at offset 6 after a
+                                    -4° walk: one interval each on both outputs, in absolute and
+                                    differential frames. +22° at offset 8 moves the estimate by 63
+                                    and also erases the interval before in absolute frames. Flags
+                                    after a flagless quarter turn with no shift, after a jump flagged
+                                    early in the interval before, and after a pilot whose shift comes
+                                    only from a walk after it, are not carried
+``test_excursion_returned_``        A +130° excursion on offsets 21 to 31 of interval 40 that steps
+``before_pilot``                    back at pilot 41, flagged only at offset 3 of interval 41, with
+                                    phase fields of 130, 144, 49 and 112, 123, 58 at pilots 40 to
+                                    42: intervals 40 and 41 erased on both outputs, none rotated
+``test_differential_jump_at_``      A +70° jump at the centre of pilot 41 in a differential frame,
+``pilot_centre``                    read at 50° and 42° and split new, flagged on offsets 0 to 3:
+                                    interval 40 and offsets 1 to 5 of interval 41 erased, no wrong
+                                    difference kept
+``test_late_edge_jumps_bpsk``       DP-BPSK jumps of +80° and +100° at offset 29 flagged across the
+                                    pilot and at offset 6 with excursion flags from offset 7: one
+                                    interval each on both outputs
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 70 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 73 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
@@ -1452,6 +1475,9 @@ without the turn. ``test_late_jump_then_excursion``, ``test_returning_excursion_
 ``test_differential_jump_read_as_slip`` and ``test_differential_read_back`` fail without the
 continuity of carried flags, the shape of the moved bit, the still bit with the guarded span, and the
 erasure before a disagreeing pilot, in that order. ``test_late_edge_jumps`` fails on the marking
-without the shifted bit, the common change of correction, the unfolded signs of the return test and
-the smaller move after the pilot. Streams that must see interval 125 leave run for
+without the shifted bit, the common change of correction and the unfolded signs of the return test.
+``test_excursion_returned_before_pilot`` fails when a smaller move made after the pilot counts as
+moved, ``test_differential_jump_at_pilot_centre`` without the hard-offset condition on the common
+change in differential frames, and ``test_late_edge_jumps_bpsk`` with a quarter-turn fold in BPSK.
+Streams that must see interval 125 leave run for
 2.4 frames, because the full build's delay line is longer.

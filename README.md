@@ -154,8 +154,8 @@ so that its entry can be removed. They and the other open points are these.
   changes both corrections there, a few symbols into the next interval, is carried with them and its
   turned symbols leave with normal LLRs (R11-3, a coincidence of two events).
 - Over-erasure, two intervals for one event on an output, with no wrong symbol: one-way jumps near an
-  interval's ends whose move the noise hides, mostly early jumps folded 20° to 30° at 14 dB (32 of
-  480 jumps at 14 dB and 2 of 480 on a clean link on the model, `make model-edge-jumps`); quarter
+  interval's ends whose move the noise hides, mostly early jumps folded 20° to 30° at 14 dB (56 of
+  480 jumps at 14 dB and 3 of 480 on a clean link on the model, `make model-edge-jumps`); quarter
   turns at a pilot's centre that still erase both intervals (2 of 8 in
   `test_top_containment.quarter_turns_on_block_boundaries`), half turns at a pilot's centre (R11-11) and
   splits in BPSK; and 4 of the 20 one-way events at 10.5 dB in `test_top_slips.slip_containment`,
