@@ -90,7 +90,7 @@ repeated. `doc/verification.rst` gives each run in detail.
 | SNR at counted BER 1e-3 at the default window N = 4, earlier design | RTL 11.20 dB, model 11.38 dB | at most 0.3 dB above the model | `make test-top-penalty-n4` |
 | BER of the kept bits at BER 1e-3 in each rate and modulation mode, N = 8, earlier design (erased share not recorded) | QPSK 10.19, 10.20 and 10.22 dB, BPSK 6.95, 6.95 and 6.99 dB at 30.72, 15.36 and 7.68 GBd: at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, against the static channel, earlier design | 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment on a clean link and at 14 dB, N = 4, on one shared link: one-way jumps at offsets 1 to 31 (13), quarter turns on block-boundary pilots at the period start, the centre, a quarter symbol either side and 0.1 symbol after (8), two quarter turns in consecutive intervals (7 pairs), returning excursions of 1 to 3 symbols (clean) and 3 to 6 symbols (24 at 14 dB) at ±50°, ±60° and ±140°, differential frames with quarter turns, late jumps (7) and one-way jumps at 14 dB (14), a pilot read back on one polarization, a 45° polarization step | no wrong symbol unerased and at most one interval per event on each output, except: the two quarter turns at a pilot's centre erase two (2 of 8); one 3-symbol -140° excursion at 14 dB leaves its 3 symbols wrong on one output (1 of 24) | at most one interval erased or wrong on each output, every wrong symbol erased | `make test-top-containment` (CI) |
+| Slip containment on a clean link and at 14 dB, N = 4, on one shared link: one-way jumps at offsets 1 to 31 (13), quarter turns on block-boundary pilots at the period start, the centre, a quarter symbol either side and 0.1 symbol after (8), two quarter turns in consecutive intervals (7 pairs), returning excursions of 1 to 3 symbols (clean) and 3 to 6 symbols (24 at 14 dB) at ±50°, ±60° and ±140°, differential frames with quarter turns, late jumps (7) and one-way jumps at 14 dB (14), a pilot read back on one polarization, a 45° polarization step | no wrong symbol unerased and at most one interval per event on each output, except: one 3-symbol -140° excursion at 14 dB leaves its 3 symbols wrong on one output (1 of 24) | at most one interval erased or wrong on each output, every wrong symbol erased | `make test-top-containment` (CI) |
 | Slip containment at 10.5 dB and N = 4, 20 one-way jumps and estimator slips and 20 returning excursions, each output counted alone, and the 14 dB slip tests | no event of `slip_containment` leaves a wrong symbol unerased, and 4 of the 20 one-way events corrupt two intervals of one output; quarter turns on block boundaries, slips confirmed a pilot apart and a slip undone on one output pass; a slip whose next pilot reads back past 45° on both polarizations at once leaves its interval a quarter turn off (24 and 23 symbols), the coincidence that the pilot rules accept; the burst test erases past the taps' reach | at most one interval on each output, every wrong symbol erased | `make test-top-slips` (CI) |
 | Slip containment, 1,000 events at 10.5 dB, returning excursions by folded angle, earlier design | none of the 250 one-way jumps and 250 estimator slips left wrong symbols at N = 4 or N = 8; excursions 40 and 45 degrees from a quarter turn left wrong symbols in 3 of 49 and 5 of 45 events at N = 4, 5 of 49 and 10 of 45 at N = 8 | no wrong symbol unerased past 25 degrees from a quarter turn | `make test-top-slips-replay` (four quarters) |
 | Short returning excursions caught by the lean rule, bit-exact model | clean link: every harmful excursion of 1 to 6 symbols whose effective fold at the symbol centre is 25° or more (226, 234 and 236 of them at N = 2, 4 and 8), which covers every one at 50°, 60°, 65°, 140° and 150°; 14 dB: runs of 3 to 6 symbols at 30° or more folded 113 of 118 (N = 4) and 111 of 120 (N = 8); erasure the rule adds 0.004% to 0.007% (N = 4) and up to 0.007% (N = 8) at 10.5 to 12 dB with PDL on either side of the noise, 0.065% and 0.030% at 14 dB; no flag on a quiet link at 20 to 30 dB in 520,000 symbols a point | every wrong symbol erased | `make measure-cpe-lean` |
@@ -155,10 +155,9 @@ so that its entry can be removed. They and the other open points are these.
   turned symbols leave with normal LLRs (R11-3, a coincidence of two events).
 - Over-erasure, two intervals for one event on an output, with no wrong symbol: one-way jumps near an
   interval's ends whose move the noise hides, mostly early jumps folded 20° to 30° at 14 dB (56 of
-  480 jumps at 14 dB and 3 of 480 on a clean link on the model, `make model-edge-jumps`); quarter
-  turns at a pilot's centre that still erase both intervals (2 of 8 in
-  `test_top_containment.quarter_turns_on_block_boundaries`), half turns at a pilot's centre (R11-11) and
-  splits in BPSK; and 4 of the 20 one-way events at 10.5 dB in `test_top_slips.slip_containment`,
+  480 jumps at 14 dB and 3 of 480 on a clean link on the model, `make model-edge-jumps`); a quarter
+  turn at a pilot's centre that one output reads below 22.5° and the other past 67.5°, which the split
+  rule leaves apart, half turns at a pilot's centre (R11-11) and splits in BPSK; and 4 of the 20 one-way events at 10.5 dB in `test_top_slips.slip_containment`,
   counted on each output alone.
 - Erasures past the taps' reach around full-scale bursts: `test_top_llr.clipped_bursts_and_signs`
   and `test_top_slips.clipped_bursts_no_slip` erase whole intervals around short bursts at N = 4.
