@@ -821,9 +821,9 @@ SPECIFIED_OPTIONS = {"cross_polarization": True, "weak_starts_suspect": False, "
 # radians and the lean flag. Measures built by hand may stop after the limit.
 PHASE_ROW, LEAN_ROW = 3, 4
 # A pilot of an output mixed by a polarization step reads 96/1024 of a turn or more from a quarter turn, and an
-# estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself, and so does one
-# that moved by 36/1024 or more after the pilot between them. Flags run on across a pilot by a one-way jump are
-# carried with a move of 72/1024, or of 36/1024 with 18/1024 of it at that pilot.
+# estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself. Flags run on
+# across a pilot by a one-way jump are carried with a move of 72/1024, or of 36/1024 with 18/1024 of it at that
+# pilot.
 MIXED_LIMIT = 96 / 1024 * 2 * np.pi
 MOVED_LIMIT = 72 / 1024 * 2 * np.pi
 SHIFT_LIMIT = 36 / 1024 * 2 * np.pi
@@ -845,23 +845,22 @@ def step_flags(measures, n, lean=True):
     return step
 
 
-def _signed_fold(angle):
-    """Angle in radians from the nearest quarter turn, signed."""
-    return np.mod(np.asarray(angle) + np.pi / 4, np.pi / 2) - np.pi / 4
+def _signed_fold(angle, period=np.pi / 2):
+    """Angle in radians from the nearest multiple of period, signed."""
+    return np.mod(np.asarray(angle) + period / 2, period) - period / 2
 
 
-def _fold(angle):
-    """Distance in radians from the nearest quarter turn."""
-    return np.abs(_signed_fold(angle))
+def _fold(angle, period=np.pi / 2):
+    """Distance in radians from the nearest multiple of period, a quarter turn unless given."""
+    return np.abs(_signed_fold(angle, period))
 
 
-def _moved(measures, limit=MOVED_LIMIT, lead=None, trail=None):
+def _moved(measures, limit=MOVED_LIMIT, lead=None, period=np.pi / 2):
     """Intervals over which the estimate moved one way: the phase at the grid point that closes interval k (pilot
     k + 1, or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included,
-    folded to a quarter turn, at least limit, unless the grid point just before it (pilot k) stands apart from it
-    against the movement. The return is read on the differences within half a turn, whose signs a move of 45
-    degrees does not flip. With trail, a move of trail or more also counts when the interval after pilot k took
-    trail or more of it and pilot k does not stand LEAD_LIMIT or more against that. With lead, a move below
+    folded to the estimator's period (a quarter turn, or a half turn in BPSK), at least limit, unless the grid
+    point just before it (pilot k) stands apart from it against the movement. The return is read on the
+    differences within half a turn, whose signs a move of 45 degrees does not flip. With lead, a move below
     MOVED_LIMIT counts only when pilot k has moved by lead or more the same way as the whole."""
     moved = np.zeros(frame.PILOTS, dtype=bool)
     if len(measures) <= PHASE_ROW:
@@ -874,11 +873,8 @@ def _moved(measures, limit=MOVED_LIMIT, lead=None, trail=None):
     last = np.angle(np.exp(1j * (phase[known] - phase[known - frame.PILOT_SPACING])))
     first = np.angle(np.exp(1j * (phase[known - frame.PILOT_SPACING] - phase[known - 2 * frame.PILOT_SPACING])))
     returning = (np.sign(last) == -np.sign(travel)) & (np.abs(last) >= RETURN_LIMIT)
-    size = _fold(movement)
+    size = _fold(movement, period)
     one_way = size >= limit
-    if trail:
-        against = (np.sign(first) == -np.sign(last)) & (np.abs(first) >= LEAD_LIMIT)
-        one_way |= (size >= trail) & (np.abs(last) >= trail) & ~against
     if lead:
         one_way = (size >= MOVED_LIMIT) | (one_way & (np.sign(first) == np.sign(travel)) & (np.abs(first) >= lead))
     moved[:len(known)] = one_way & ~returning
@@ -938,11 +934,12 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     step = step_flags(inputs.measures, n, lean)
     excursion = excursion_flags(inputs.measures)
     # A carrier jump moves both estimates, so a move counts only where both polarizations moved.
-    moved_bits = _moved(inputs.measures, trail=SHIFT_LIMIT)
-    shifted_bits = _moved(inputs.measures, SHIFT_LIMIT, LEAD_LIMIT)
+    period = np.pi if judge.bpsk else np.pi / 2
+    moved_bits = _moved(inputs.measures, period=period)
+    shifted_bits = _moved(inputs.measures, SHIFT_LIMIT, LEAD_LIMIT, period)
     if inputs.other_measures is not None:
-        moved_bits = moved_bits & _moved(inputs.other_measures, trail=SHIFT_LIMIT)
-        shifted_bits = shifted_bits & _moved(inputs.other_measures, SHIFT_LIMIT, LEAD_LIMIT)
+        moved_bits = moved_bits & _moved(inputs.other_measures, period=period)
+        shifted_bits = shifted_bits & _moved(inputs.other_measures, SHIFT_LIMIT, LEAD_LIMIT, period)
 
     # Point k + 1 of the run is pilot k, which opens interval k. Pilot k + 1 closes it (the next training word
     # after interval 125).
@@ -1063,6 +1060,17 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     symbols["saturated"] = inputs.sat[frame.PAYLOAD_POSITIONS]
     if trace is not None:
         trace.update(symbols)
+        # A differential frame keeps the span of a flag on the pilot, and takes the common change for a flag
+        # before the pilot only where both outputs decided that pilot in the new quadrant, because the
+        # difference at offset 1 takes the pilot as its reference.
+        if other is not None:
+            taken = [np.array([point.taken for point in run])[points] for run in (own, other)]
+            decided_new = (taken[0] == own_change) & (taken[1] == other_change)
+            carried_here = _carried(step, excursion, shifted_bits, n, joint_change & decided_new) & carry
+            differential_flags = _by_slot(step | excursion) & ~carried_here[:, None]
+        else:
+            differential_flags = flags
+        trace["differential_span"] = _span(differential_flags)[frame.PAYLOAD_INTERVAL, offset]
     return np.any(np.stack(list(symbols.values())), axis=0)
 
 

@@ -42,14 +42,15 @@ class Stream:
     offsets: starting quadrant offset of each received polarization. slips: (symbol, pol, m), the
     estimator's quadrant reference moves by m from that symbol on. errors: {(symbol, pol): angle}, an
     extra angle on one symbol. jumps: (symbol, pol, angle), the carrier jumps and the estimate follows
-    modulo a quarter turn four symbols later. exact: {(symbol, pol): e}, a pilot whose measured angle
+    modulo a quarter turn (a half turn in BPSK) four symbols later. exact: {(symbol, pol): e}, a pilot whose measured angle
     error against correction 0 is exactly e in phase units. fade: (first, end), symbols that arrive
     with low power and little amplitude on both polarizations. mix: (symbol, angle), the polarizations
     are rotated into each other by angle from that symbol on. doubts: (symbol, pol), extra symbols
     that the estimator flags. excursions: (first, end, pol, angle), a carrier excursion from first up to
     end that the estimate follows like a jump but without flags of its own. excursion_flags: (symbol,
     pol), symbols that the estimator's excursion rule flags. marks: (symbol, pol, flag bit), symbols
-    that arrive with sat or burst set, which the unit only passes on.
+    that arrive with sat or burst set, which the unit only passes on. fields: {(symbol, pol): value}, the
+    phase field set outright on a symbol, as a centred estimator's window can leave it at a grid symbol.
 
     The estimator flags the symbol where its quadrant reference moves (every slip), and the symbol
     where it catches up with a jump when the jump leaves a step of a quarter period or more (an eighth
@@ -58,7 +59,7 @@ class Stream:
 
     def __init__(self, rng, length, start, swap=False, offsets=(0, 0), slips=(), errors=None, jumps=(),
                  bpsk=False, drift=0.002, exact=None, fade=None, mix=None, doubts=(), excursions=(),
-                 excursion_flags=(), marks=()):
+                 excursion_flags=(), marks=(), fields=None):
         self.length = length
         self.start = start
         self.bpsk = bpsk
@@ -129,7 +130,7 @@ class Stream:
             for symbol, pol, angle in jumps:
                 if pol == r:
                     true_phase[symbol:] += angle
-                    m = int(round(angle / (math.pi / 2)))
+                    m = int(round(angle / period)) * (2 if bpsk else 1)
                     quadrant[symbol + 4:] += m
             self.offset[r] = quadrant & 3
             noise = np.array([errors.get((n, r), 0.0) for n in range(length)])
@@ -143,6 +144,9 @@ class Stream:
                 if pol == r:
                     estimate[symbol:symbol + 4] -= a
             field = np.round(estimate / (2 * math.pi) * 1024).astype(np.int64) & 1023
+            for (n, pol), value in (fields or {}).items():
+                if pol == r:
+                    field[n] = value & 1023
             # the CORDIC measures only about a third of the phase codes, so the phase field of an
             # exact pilot moves to the nearest code it can measure
             for (n, pol), error in (exact or {}).items():

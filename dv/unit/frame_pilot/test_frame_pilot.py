@@ -1580,10 +1580,10 @@ async def test_late_edge_jumps(dut):
     * +45 degrees at offset 6 of interval 70, excursion-flagged from offset 7, after the carrier walked -4
       degrees in interval 69. The estimate moves by 116 across intervals 69 and 70 and by 128 across
       interval 70, which fold to opposite signs. The move is still one way, so interval 69 is kept.
-    * +22 degrees at offset 8 of interval 120, excursion-flagged from offset 9. The estimate moves by 63,
-      below the moved limit, but all of it after pilot 120, so interval 119 is kept.
 
-    Three cases must stay erased. Step flags on offsets 0 to 3 of interval 111 after a -90 degree jump at
+    Four cases must stay erased. +22 degrees at offset 8 of interval 120, excursion-flagged from offset 9,
+    moves the estimate by 63 units, below the moved limit, so the flag reaches back to interval 119 in
+    absolute frames. Step flags on offsets 0 to 3 of interval 111 after a -90 degree jump at
     offset 10 of interval 110, with a 50 degree excursion on offsets 1 to 3, are not carried, because the
     estimate did not shift: a change of correction alone carries nothing. The same excursion at the start
     of interval 101 after a -70 degree jump at offset 10 of interval 100, flagged on offsets 11 to 15 there,
@@ -1619,6 +1619,8 @@ async def test_late_edge_jumps(dut):
         assert sorted(model.decisions) == sorted((r, k, 3) for r in range(2) for k in (51, 101, 111)), model.decisions
         for p in range(2):
             wanted = {(1, k) for k in (30, 50, 70, 89, 90, 100, 101, 110, 111, 120)}
+            if not diff:
+                wanted.add((1, 119))
             assert erased_intervals(outputs, expected, p) == wanted, (diff, p)
 
 
@@ -1672,3 +1674,87 @@ async def test_centre_flag_on_pilot(dut):
     span = {pilot_symbol(80) + offset for offset in (1, 2)}
     assert {index for frame, index in erased_symbols(outputs, expected, 0) if frame == 1
             and pilot_symbol(80) < index < pilot_symbol(81)} == span
+
+
+@cocotb.test()
+async def test_excursion_returned_before_pilot(dut):
+    """A +130 degree excursion on both polarizations over offsets 21 to 31 of interval 40 that steps back at pilot
+    41, flagged only on its return at offset 3 of interval 41. A walk leaves the phase field at pilots 40, 41 and
+    42 at 130, 144 and 49 on input 0 and at 112, 123 and 58 on input 1. Input 1 has moved by 54 units only, 65 of
+    them after pilot 41, which is below the moved limit, so the excursion flag reaches back and intervals 40 and 41
+    are erased whole on both outputs, with the eleven turned symbols of interval 40."""
+    start = FRAME_LEN - 300
+    fields = {}
+    exact = {}
+    excursions = []
+    flags = []
+    for r, values in enumerate(((130, 144, 49), (112, 123, 58))):
+        for k, value in zip((40, 41, 42), values):
+            fields[(symbol_of(start, 1, pilot_symbol(k)), r)] = value
+        exact.update(window_errors(start, 1, r, 40, (0, 0, 0), 0))
+        excursions.append((symbol_of(start, 1, pilot_symbol(40) + 21), symbol_of(start, 1, pilot_symbol(41)), r,
+                           math.radians(130)))
+        flags.append((symbol_of(start, 1, pilot_symbol(41) + 3), r))
+    bench, stream, model, outputs, expected = await scenario(dut, 54, frames=2.2, start=start, fields=fields,
+                                                             exact=exact, excursions=excursions,
+                                                             excursion_flags=flags)
+    assert model.slips == 0
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 40), (1, 41)}, p
+
+
+@cocotb.test()
+async def test_differential_jump_at_pilot_centre(dut):
+    """A +70 degree jump on both polarizations at the centre of pilot 41 in a differential frame, read at 50
+    degrees on output 0 and 42 on output 1. The sum resolves the split new, so both corrections change by +1 at
+    pilot 41, but output 1 decided the pilot in the old quadrant. The jump is flagged on offsets 0 to 3 of
+    interval 41, with no flag in interval 40, and the phase field moves by -57 units, -28 of them by pilot 41.
+    The difference at offset 1 of output 1 takes the pilot as its reference and is a quarter turn off, so the
+    common change does not carry the flags and their span erases offsets 1 to 5. The change of correction,
+    which no estimator slip explains, erases interval 40."""
+    start = FRAME_LEN - 300
+    fields = {}
+    exact = {}
+    jumps = []
+    doubts = []
+    for r, read in enumerate((142, 119)):
+        for k, value in zip((40, 41, 42), (300, 272, 243)):
+            fields[(symbol_of(start, 1, pilot_symbol(k)), r)] = value
+        exact.update(window_errors(start, 1, r, 40, (0, read), 0))
+        exact.update(window_errors(start, 1, r, 42, (0,), 1))
+        jumps.append((symbol_of(start, 1, pilot_symbol(41)), r, math.radians(70)))
+        doubts += [(symbol_of(start, 1, pilot_symbol(41) + offset), r) for offset in range(4)]
+    bench, stream, model, outputs, expected = await scenario(dut, 55, frames=2.2, start=start, fields=fields,
+                                                             exact=exact, jumps=jumps, doubts=doubts, drift=0.0,
+                                                             diff=True)
+    assert sorted(model.decisions) == [(0, 41, 1), (1, 42, 1)], model.decisions
+    whole = {(1, index) for index in range(pilot_symbol(40) + 1, pilot_symbol(41))}
+    span = {(1, pilot_symbol(41) + offset) for offset in range(1, 6)}
+    for p in range(2):
+        assert erased_symbols(outputs, expected, p) == whole | span, p
+
+
+@cocotb.test()
+async def test_late_edge_jumps_bpsk(dut):
+    """One-way jumps on both polarizations in DP-BPSK, whose estimate follows by half turns, so the phase field
+    moves by the whole jump folded to a half turn (228 units for +80 and -80 for +100). Late jumps at offset 29
+    of intervals 30 (+80) and 50 (+100), flagged on offsets 29 to 31 and 0 to 3 of the next interval, erase only
+    their own interval. Early jumps at offset 6 of intervals 70 (+100) and 90 (+80), excursion-flagged from offset
+    7, erase only their own interval, because the estimate has moved."""
+    start = FRAME_LEN - 300
+
+    def at(k, offset):
+        return symbol_of(start, 1, pilot_symbol(k) + offset)
+
+    jumps, flags, doubts = [], [], []
+    for r in range(2):
+        jumps += [(at(30, 29), r, math.radians(80)), (at(50, 29), r, math.radians(100)),
+                  (at(70, 6), r, math.radians(100)), (at(90, 6), r, math.radians(80))]
+        for k in (30, 50):
+            doubts += [(at(k, offset), r) for offset in range(29, 32)] + [(at(k + 1, offset), r) for offset in range(4)]
+        flags += [(at(k, offset), r) for k in (70, 90) for offset in range(7, 13)]
+    bench, stream, model, outputs, expected = await scenario(dut, 56, frames=2.2, start=start, bpsk=True,
+                                                             jumps=jumps, excursion_flags=flags, doubts=doubts,
+                                                             drift=0.0)
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (30, 50, 70, 90)}, p
