@@ -46,10 +46,11 @@ module scv_cpe_lean
   localparam logic [LIMIT_W-1:0] CEILING = 1536;
   localparam logic signed [COMBINED_W-1:0] LEAN = 192;
   localparam logic signed [RESIDUAL_W-1:0] NEAR_HALF = 144;
-  localparam logic signed [COMBINED_W-1:0] FOLDED = 464;
+  localparam logic signed [COMBINED_W-1:0] FOLDED = 352;
+  localparam logic signed [COMBINED_W-1:0] EDGE = 464;
   localparam logic signed [COMBINED_W:0] CLAMP = 400;
-  localparam logic [7:0] SCALE[RUN] = '{8'd48, 8'd58, 8'd118, 8'd143};
-  localparam logic [9:0] OFFSET[RUN] = '{10'd0, 10'd0, 10'd576, 10'd695};
+  localparam logic [7:0] SCALE[RUN] = '{8'd48, 8'd110, 8'd131, 8'd143};
+  localparam logic [9:0] OFFSET[RUN] = '{10'd0, 10'd676, 10'd765, 10'd695};
   localparam logic [LIMIT_W-1:0] FLOOR = 192;
   localparam logic [LIMIT_W-1:0] FLOORS[RUN] = '{FLOOR, 11'd384, 11'd576, 11'd768};
 
@@ -68,7 +69,7 @@ module scv_cpe_lean
   logic signed [TERM_W-1:0] downward[SYMBOLS];
   logic signed [TOTAL_W-1:0] rising_total[RUN][LANES];
   logic signed [TOTAL_W-1:0] falling_total[RUN][LANES];
-  logic [RUN-1:0][LANES-1:0] whole_run, near_half_run;
+  logic [RUN-1:0][LANES-1:0] whole_run, unclear_rise_run, unclear_fall_run;
   logic [LANES-1:0] leans_up, leans_down;
   logic [RUN-1:0][LANES-1:0] raw_rise, raw_fall;
   logic [MARKS-1:0] previous_source_rise, previous_source_fall;
@@ -206,14 +207,17 @@ module scv_cpe_lean
       falling_total[2][k] <= first_fall + TOTAL_W'(downward[k+2]);
       falling_total[3][k] <= first_fall + second_fall;
       for (int l = 0; l < RUN; l++) begin
-        logic near_half, whole;
-        near_half = 1'b0;
+        logic unclear_rise, unclear_fall, whole;
+        unclear_rise = 1'b0;
+        unclear_fall = 1'b0;
         whole = 1'b1;
         for (int j = 0; j <= l; j++) begin
-          near_half |= combined_q[k+j] <= -FOLDED || combined_q[k+j] >= FOLDED;
+          unclear_rise |= combined_q[k+j] <= -FOLDED || combined_q[k+j] >= EDGE;
+          unclear_fall |= combined_q[k+j] >= FOLDED || combined_q[k+j] <= -EDGE;
           whole &= both_usable_q[k+j];
         end
-        near_half_run[l][k] <= near_half;
+        unclear_rise_run[l][k] <= unclear_rise;
+        unclear_fall_run[l][k] <= unclear_fall;
         whole_run[l][k] <= whole;
       end
       leans_up[k]   <= combined_q[k] >= LEAN || combined_q[k] <= -FOLDED;
@@ -260,9 +264,11 @@ module scv_cpe_lean
     end
   end
 
-  // Runs that reach their limit. A run of one sign with no value near the half period is a source
-  // marked at its last symbol, and a run of the other sign that starts within ECHO symbols after that
-  // is left out, because the earlier estimate of its symbols has followed a returning excursion.
+  // Runs that reach their limit. A run is a source of its sign, marked at its last symbol, when none of
+  // its values was folded into that sum or lies EDGE or more the other way, and a run of the other sign
+  // that starts within ECHO symbols after a source is left out, because the earlier estimate of its
+  // symbols has followed a returning excursion. A folded value would let a clean 32 degree symbol mark
+  // a source of the wrong sign, which then drops the excursion's own runs.
   always_comb begin
     source_rise = '0;
     source_fall = '0;
@@ -272,8 +278,8 @@ module scv_cpe_lean
       for (int k = 0; k < LANES; k++) begin
         raw_rise[l][k] = whole_run[l][k] && rising_total[l][k] >= $signed({1'b0, limit_now[l]});
         raw_fall[l][k] = whole_run[l][k] && falling_total[l][k] <= -$signed({1'b0, limit_now[l]});
-        source_rise[ECHO+k+l] |= raw_rise[l][k] && !raw_fall[l][k] && !near_half_run[l][k];
-        source_fall[ECHO+k+l] |= raw_fall[l][k] && !raw_rise[l][k] && !near_half_run[l][k];
+        source_rise[ECHO+k+l] |= raw_rise[l][k] && !unclear_rise_run[l][k];
+        source_fall[ECHO+k+l] |= raw_fall[l][k] && !unclear_fall_run[l][k];
       end
     end
     for (int k = 0; k < LANES; k++) begin

@@ -18,10 +18,11 @@ LEAN_REFERENCES = 9
 LEAN_MIN = 192
 LEAN_NEAR = 144
 LEAN_ECHO = 20
-LEAN_FOLDED = 464
+LEAN_FOLDED = 352
+LEAN_EDGE = 464
 LEAN_CLAMP = 400
-LEAN_SCALES = (48, 58, 118, 143)
-LEAN_OFFSETS = (0, 0, 576, 695)
+LEAN_SCALES = (48, 110, 131, 143)
+LEAN_OFFSETS = (0, 676, 765, 695)
 LEAN_FLOORS = (192, 384, 576, 768)
 LEAN_CEILING = 1536
 ANGLE_W = 8
@@ -445,12 +446,13 @@ class CpeModel:
             whole = window(both, length).all(axis=1)[:lanes]
             rise = whole & (window(upward, length).sum(axis=1)[:lanes] >= limit)
             fall = whole & (window(downward, length).sum(axis=1)[:lanes] <= -limit)
-            # only a run that fired one way and holds no value near the half period tells the direction of an
-            # excursion
-            near_half = window(np.abs(combined) >= LEAN_FOLDED, length).any(axis=1)[:lanes]
+            # a run tells the direction of an excursion only when none of its values was folded into its sum or
+            # lies LEAN_EDGE or more the other way
+            unclear_rise = window((combined <= -LEAN_FOLDED) | (combined >= LEAN_EDGE), length).any(axis=1)[:lanes]
+            unclear_fall = window((combined >= LEAN_FOLDED) | (combined <= -LEAN_EDGE), length).any(axis=1)[:lanes]
             end = slice(LEAN_ECHO + length - 1, LEAN_ECHO + length - 1 + lanes)
-            source_rise[end] |= rise & ~fall & ~near_half
-            source_fall[end] |= fall & ~rise & ~near_half
+            source_rise[end] |= rise & ~unclear_rise
+            source_fall[end] |= fall & ~unclear_fall
             raw_rise.append(rise)
             raw_fall.append(fall)
         self.prev_source_rise = source_rise[lanes:].copy()

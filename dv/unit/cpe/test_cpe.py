@@ -844,6 +844,34 @@ async def test_three_symbol_runs_at_14_db(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_runs_across_the_boundary_at_14_db(dut):
+    """At 14 dB, runs of 3 symbols that the pulse shaping leaves on both sides of the decision boundary, 37 degrees
+    from a quarter turn one way and then the other (turned by 127, 143 and 127 degrees, or 53, 37 and 53, either
+    sign), leave no wrong decision more than 2 symbols from a step flag."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 83)
+    lanes = bench.lanes
+    channel = Channel(rng, lanes, QPSK, linewidth=5e-5, offset=0.0, noise=np.sqrt(0.5 / 10 ** 1.4), sat_rate=0.0)
+    channel.loose_flags = False
+    runs = [(127, 143, 127), (53, 37, 53)]
+    runs = [tuple(sign * angle for angle in run) for run in runs for sign in (1, -1)] * 6
+    rng.shuffle(runs)
+    symbol = 600 * lanes
+    events = []
+    for run in runs:
+        symbol += 60 + int(rng.integers(0, 9))
+        channel.turns += [(symbol + k, np.radians(angle)) for k, angle in enumerate(run)]
+        events.append((symbol, len(run), run[1]))
+    await run_traffic(bench, rng, channel, (symbol + 60) // lanes + 4, QPSK, 4, bubble_rate=0.05)
+    await bench.drain()
+    missed, harmful = unflagged_wrong(bench, channel, events)
+    dut._log.info(f"{harmful} of {2 * len(events)} left wrong decisions, unflagged {missed}")
+    assert harmful > len(events), "too few runs left wrong decisions"
+    assert not missed, f"wrong decisions far from a step flag: {missed}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_opposed_polarizations(dut):
     """On a quiet link, pairs of symbols turned differently on X and Y. A pair at -18 and +30 degrees (either
     way round, either sign) is noise to the lean rule and raises no step flag. A pair at +42 and -42 degrees
