@@ -40,10 +40,11 @@ EXCURSION_CEILING = 224
 # over both polarizations (Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides) and
 # over runs of 1 to LEAN_RUN symbols. A sum past LEAN_FOLD counts on the other branch,
 # each term is clamped to LEAN_CLAMP, and a run within LEAN_ECHO symbols after a source of the other sign is its
-# echo. Each run length has its limit from the sum of both levels: slope, offset and floor.
-LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 464, 400, 20
-LEAN_MOVE = 144
-LEAN_LIMITS = {1: (48, 0, 192), 2: (58, 0, 384), 3: (118, 576, 576), 4: (143, 695, 768)}
+# echo. A run with a value folded into its own sum, or LEAN_EDGE or more the other way, is no source. Each run length
+# has its limit from the sum of both levels: slope, offset and floor.
+LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 352, 400, 20
+LEAN_MOVE, LEAN_EDGE = 144, 464
+LEAN_LIMITS = {1: (48, 0, 192), 2: (110, 676, 384), 3: (131, 765, 576), 4: (143, 695, 768)}
 LEAN_CEILING = 1536
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
@@ -321,9 +322,10 @@ def lean_flags(residual, usable, lanes):
     The two residuals add, with Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides.
     A run of usable sums rises when its sum, with values past -LEAN_FOLD taken on the other branch and each
     clamped, reaches its limit, and falls likewise.
-    A run that goes one way only and holds no value past either fold is a source, marked at its last symbol,
-    and a rise that starts within LEAN_ECHO symbols after a falling source (or the reverse) is its echo and does
-    not count. A symbol is flagged when it leans the way of a counted run that covers it.
+    A run with no value folded into its sum and none LEAN_EDGE or more the other way is a source of its sign,
+    marked at its last symbol, and a rise that starts within LEAN_ECHO symbols after a falling source (or
+    the reverse) is its echo and does not count. A symbol is flagged when it leans the way of a counted run that
+    covers it.
     """
     rho = np.where(usable, residual, 0).astype(np.int64)
     both = usable[0] & usable[1]
@@ -332,6 +334,8 @@ def lean_flags(residual, usable, lanes):
     total = rho[0] + rho[1] + move
     level = sum(paced_levels(np.abs(rho[pol]), usable[pol], lanes, delay=1) for pol in range(2))
     low, high = both & (total <= -LEAN_FOLD), both & (total >= LEAN_FOLD)
+    unclear_rise = both & (low | (total >= LEAN_EDGE))
+    unclear_fall = both & (high | (total <= -LEAN_EDGE))
     rising = np.clip(np.where(low, total + 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
     falling = np.clip(np.where(high, total - 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
     count = len(total)
@@ -343,21 +347,20 @@ def lean_flags(residual, usable, lanes):
         last = max(count - length + 1, 0)
         up_sum, down_sum = np.zeros(count, dtype=np.int64), np.zeros(count, dtype=np.int64)
         run_usable = np.zeros(count, dtype=bool)
-        any_low, any_high = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
+        any_rise, any_fall = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
         run_usable[:last] = True
         for j in range(length):
             part = slice(j, j + last)
             up_sum[:last] += rising[part]
             down_sum[:last] += falling[part]
             run_usable[:last] &= both[part]
-            any_low[:last] |= low[part]
-            any_high[:last] |= high[part]
+            any_rise[:last] |= unclear_rise[part]
+            any_fall[:last] |= unclear_fall[part]
         raw_rise = run_usable & (up_sum >= limit)
         raw_fall = run_usable & (down_sum <= -limit)
         runs[length] = raw_rise, raw_fall
-        plain = ~any_low & ~any_high
-        source_rise[length - 1:] |= (raw_rise & ~raw_fall & plain)[:count - length + 1]
-        source_fall[length - 1:] |= (raw_fall & ~raw_rise & plain)[:count - length + 1]
+        source_rise[length - 1:] |= (raw_rise & ~any_rise)[:count - length + 1]
+        source_fall[length - 1:] |= (raw_fall & ~any_fall)[:count - length + 1]
 
     def recent(flags, first, reach):
         """Whether flags holds a mark from first to reach symbols before each symbol."""
