@@ -49,6 +49,8 @@ module scv_cpe_lean
   localparam logic signed [COMBINED_W-1:0] FOLDED = 352;
   localparam logic signed [COMBINED_W-1:0] EDGE = 464;
   localparam logic signed [COMBINED_W:0] CLAMP = 400;
+  localparam logic signed [RESIDUAL_W:0] APART = 256;
+  localparam logic signed [COMBINED_W:0] APART_TERM = 180;
   localparam logic [7:0] SCALE[RUN] = '{8'd48, 8'd110, 8'd131, 8'd143};
   localparam logic [9:0] OFFSET[RUN] = '{10'd0, 10'd676, 10'd765, 10'd695};
   localparam logic [LIMIT_W-1:0] FLOOR = 192;
@@ -62,6 +64,7 @@ module scv_cpe_lean
   logic signed [COMBINED_W-1:0] combined_q[SYMBOLS];
   logic [POLS-1:0][SYMBOLS-1:0] usable;
   logic [SYMBOLS-1:0] both_usable, both_usable_q;
+  logic [SYMBOLS-1:0] apart, apart_q;
   logic [POLS-1:0][LEVEL_LANES-1:0] level_usable_q;
   logic [POLS-1:0] quiet_q;
   logic valid_q, valid_run, update_valid;
@@ -125,18 +128,22 @@ module scv_cpe_lean
 
   // Both polarizations. Y moves by a period only when both residuals stand near the half period on
   // opposite sides, because a noisy pair such as -18 and +30 degrees would otherwise count as -40 each.
+  // A pair left more than half a period apart is marked, since one of them may have wrapped.
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
       logic [POLS-1:0] high, low;
       logic signed [COMBINED_W-1:0] total;
+      logic signed [  RESIDUAL_W:0] difference;
       for (int p = 0; p < POLS; p++) begin
         high[p] = residual[p][i] >= NEAR_HALF;
         low[p]  = residual[p][i] <= -NEAR_HALF;
       end
       total = COMBINED_W'(residual[0][i]) + COMBINED_W'(residual[1][i]);
+      difference = (RESIDUAL_W + 1)'(residual[0][i]) - (RESIDUAL_W + 1)'(residual[1][i]);
       if (high[0] && low[1]) combined[i] = total + COMBINED_W'(512);
       else if (low[0] && high[1]) combined[i] = total - COMBINED_W'(512);
       else combined[i] = total;
+      apart[i] = !(high[0] && low[1]) && !(low[0] && high[1]) && (difference > APART || difference < -APART);
       both_usable[i] = usable[0][i] && usable[1][i];
     end
   end
@@ -144,6 +151,7 @@ module scv_cpe_lean
   always_ff @(posedge clk) begin
     combined_q <= combined;
     both_usable_q <= both_usable;
+    apart_q <= apart;
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LEVEL_LANES; i++) begin
         residual_q[p][i] <= residual[p][i];
@@ -173,10 +181,12 @@ module scv_cpe_lean
   end
 
   // Folded and clamped terms. A symbol pushed past the decision boundary folds to the far side, so
-  // each direction takes a value of FOLDED or more the other way as its own, one period on.
+  // each direction takes a value of FOLDED or more the other way as its own, one period on. A marked
+  // pair also offers each direction the sum one period on, held to APART_TERM so that two noisy pairs
+  // stay below the 2-symbol floor.
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
-      logic signed [COMBINED_W:0] up_value, down_value;
+      logic signed [COMBINED_W:0] up_value, down_value, up_other, down_other;
       up_value = combined_q[i] <= -FOLDED ? (COMBINED_W + 1)'(combined_q[i]) + (COMBINED_W + 1)'(1024)
           : (COMBINED_W + 1)'(combined_q[i]);
       down_value = combined_q[i] >= FOLDED ? (COMBINED_W + 1)'(combined_q[i]) - (COMBINED_W + 1)'(1024)
@@ -187,6 +197,14 @@ module scv_cpe_lean
       if (down_value > CLAMP) downward[i] = TERM_W'(CLAMP);
       else if (down_value < -CLAMP) downward[i] = -TERM_W'(CLAMP);
       else downward[i] = TERM_W'(down_value);
+
+      up_other   = (COMBINED_W + 1)'(combined_q[i]) + (COMBINED_W + 1)'(512);
+      down_other = (COMBINED_W + 1)'(combined_q[i]) - (COMBINED_W + 1)'(512);
+      if (up_other > APART_TERM) up_other = APART_TERM;
+      if (down_other < -APART_TERM) down_other = -APART_TERM;
+      if (apart_q[i] && up_other > (COMBINED_W + 1)'(upward[i])) upward[i] = TERM_W'(up_other);
+      if (apart_q[i] && down_other < (COMBINED_W + 1)'(downward[i]))
+        downward[i] = TERM_W'(down_other);
     end
   end
 
@@ -220,8 +238,8 @@ module scv_cpe_lean
         unclear_fall_run[l][k] <= unclear_fall;
         whole_run[l][k] <= whole;
       end
-      leans_up[k]   <= combined_q[k] >= LEAN || combined_q[k] <= -FOLDED;
-      leans_down[k] <= combined_q[k] <= -LEAN || combined_q[k] >= FOLDED;
+      leans_up[k]   <= combined_q[k] >= LEAN || combined_q[k] <= -FOLDED || apart_q[k];
+      leans_down[k] <= combined_q[k] <= -LEAN || combined_q[k] >= FOLDED || apart_q[k];
     end
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LEVEL_LANES; i++) begin

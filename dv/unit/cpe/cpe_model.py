@@ -21,6 +21,8 @@ LEAN_ECHO = 20
 LEAN_FOLDED = 352
 LEAN_EDGE = 464
 LEAN_CLAMP = 400
+LEAN_APART = 256
+LEAN_APART_TERM = 180
 LEAN_SCALES = (48, 110, 131, 143)
 LEAN_OFFSETS = (0, 676, 765, 695)
 LEAN_FLOORS = (192, 384, 576, 768)
@@ -131,7 +133,8 @@ class CpeModel:
                       "held_before_reliable": 0, "burst_leaves": 0,
                       "restarted_levels": 0, "quiet_levels": 0, "near_excursions": 0, "floor_limits": 0, "scaled_limits": 0,
                       "ceiling_limits": 0, "lean_flags": 0, "lean_only": 0, "lean_early": 0,
-                      "lean_floor": 0, "lean_echoes": 0, "lean_single": 0, "lean_moved": 0}
+                      "lean_floor": 0, "lean_echoes": 0, "lean_single": 0, "lean_moved": 0,
+                      "lean_apart": 0}
         self.reset()
 
     def reset(self):
@@ -382,8 +385,10 @@ class CpeModel:
     def _lean(self, f, usable, psi, clean, quiet, bpsk, unsettled, changed):
         """Residual of each symbol against the estimate LEAN_REFERENCES symbols back, added over both
         polarizations, with Y moved by a period where both residuals stand LEAN_NEAR or more from zero on
-        opposite sides, and summed over runs of 1 to LEAN_RUN symbols. A run whose sum reaches its limit flags those of its symbols that lean its way by LEAN_MIN or
-        more, on both polarizations. The limits come from the sum of the two polarizations' levels of capped
+        opposite sides, and summed over runs of 1 to LEAN_RUN symbols. A pair left more than LEAN_APART apart
+        offers each sum the value one period on as well, held to LEAN_APART_TERM, and leans both ways. A run
+        whose sum reaches its limit flags those of its symbols that lean its way by LEAN_MIN or more, on both
+        polarizations. The limits come from the sum of the two polarizations' levels of capped
         residuals, kept like the excursion level, and a block takes the limits formed for the valid block
         before it. A run within LEAN_ECHO symbols after the end of one of the other sign is left out, because
         there the earlier estimate has followed a returning excursion. psi and clean cover the output lanes
@@ -406,13 +411,20 @@ class CpeModel:
         high = residual >= LEAN_NEAR
         low = residual <= -LEAN_NEAR
         combined = residual[0] + residual[1] + np.where(high[0] & low[1], 512, np.where(low[0] & high[1], -512, 0))
-        self.stats["lean_moved"] += int(np.count_nonzero(high[0] & low[1] | low[0] & high[1]))
+        moved = high[0] & low[1] | low[0] & high[1]
+        self.stats["lean_moved"] += int(np.count_nonzero(moved))
+        # a pair left more than half a period apart may have wrapped on one polarization
+        apart = ~moved & (np.abs(residual[0] - residual[1]) > LEAN_APART)
+        self.stats["lean_apart"] += int(np.count_nonzero(apart & valid[0] & valid[1]))
         both = valid[0] & valid[1]
 
         # a symbol pushed past the decision boundary folds to the far side, so each direction takes a value at
-        # least LEAN_FOLDED the other way as its own, one period on
+        # least LEAN_FOLDED the other way as its own, one period on, and a pair apart also offers each direction
+        # the sum one period on, held to LEAN_APART_TERM
         upward = np.clip(np.where(combined <= -LEAN_FOLDED, combined + 1024, combined), -LEAN_CLAMP, LEAN_CLAMP)
         downward = np.clip(np.where(combined >= LEAN_FOLDED, combined - 1024, combined), -LEAN_CLAMP, LEAN_CLAMP)
+        upward = np.where(apart, np.maximum(upward, np.minimum(combined + 512, LEAN_APART_TERM)), upward)
+        downward = np.where(apart, np.minimum(downward, np.maximum(combined - 512, -LEAN_APART_TERM)), downward)
 
         # limits from both levels, the levels per polarization
         shift = self.level_shift
@@ -472,8 +484,8 @@ class CpeModel:
             any_rise |= window(kept_rise, length).any(axis=1)
             any_fall |= window(kept_fall, length).any(axis=1)
         own = combined[:lanes]
-        leans_up = (own >= LEAN_MIN) | (own <= -LEAN_FOLDED)
-        leans_down = (own <= -LEAN_MIN) | (own >= LEAN_FOLDED)
+        leans_up = (own >= LEAN_MIN) | (own <= -LEAN_FOLDED) | apart[:lanes]
+        leans_down = (own <= -LEAN_MIN) | (own >= LEAN_FOLDED) | apart[:lanes]
         flagged = (leans_up & any_rise) | (leans_down & any_fall)
         self.stats["lean_flags"] += int(np.count_nonzero(flagged))
         self.stats["lean_early"] += int(np.count_nonzero(flagged[:LEAN_RUN - 1]))

@@ -847,28 +847,34 @@ async def test_three_symbol_runs_at_14_db(dut):
 async def test_runs_across_the_boundary_at_14_db(dut):
     """At 14 dB, runs of 3 symbols that the pulse shaping leaves on both sides of the decision boundary, 37 degrees
     from a quarter turn one way and then the other (turned by 127, 143 and 127 degrees, or 53, 37 and 53, either
-    sign), leave no wrong decision more than 2 symbols from a step flag."""
+    sign), and runs of 3 at 34 degrees whose middle symbol stands past the boundary on one polarization only (56,
+    70 and 56 degrees on one, 56, 42 and 56 on the other), leave no wrong decision more than 2 symbols from a step
+    flag. The runs lie 200 symbols apart, so that they hardly lift the lean levels."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 83)
     lanes = bench.lanes
     channel = Channel(rng, lanes, QPSK, linewidth=5e-5, offset=0.0, noise=np.sqrt(0.5 / 10 ** 1.4), sat_rate=0.0)
     channel.loose_flags = False
-    runs = [(127, 143, 127), (53, 37, 53)]
-    runs = [tuple(sign * angle for angle in run) for run in runs for sign in (1, -1)] * 6
+    across = [(127, 143, 127), (53, 37, 53)]
+    runs = [[(angle, angle) for angle in run] for run in across] * 6
+    runs += [list(zip((56, 70, 56), (56, 42, 56))), list(zip((56, 42, 56), (56, 70, 56)))] * 3
+    runs = [[(sign * x, sign * y) for x, y in run] for run in runs for sign in (1, -1)]
     rng.shuffle(runs)
     symbol = 600 * lanes
     events = []
     for run in runs:
-        symbol += 60 + int(rng.integers(0, 9))
-        channel.turns += [(symbol + k, np.radians(angle)) for k, angle in enumerate(run)]
-        events.append((symbol, len(run), run[1]))
-    await run_traffic(bench, rng, channel, (symbol + 60) // lanes + 4, QPSK, 4, bubble_rate=0.05)
+        symbol += 200 + int(rng.integers(0, 9))
+        channel.turns += [(symbol + k, np.radians(pair)) for k, pair in enumerate(run)]
+        events.append((symbol, len(run), run[1][0]))
+    await run_traffic(bench, rng, channel, (symbol + 200) // lanes + 4, QPSK, 4, bubble_rate=0.05)
     await bench.drain()
     missed, harmful = unflagged_wrong(bench, channel, events)
-    dut._log.info(f"{harmful} of {2 * len(events)} left wrong decisions, unflagged {missed}")
+    stats = bench.model.stats
+    dut._log.info(f"{harmful} of {2 * len(events)} left wrong decisions, unflagged {missed}, model {stats}")
     assert harmful > len(events), "too few runs left wrong decisions"
     assert not missed, f"wrong decisions far from a step flag: {missed}"
+    assert stats["lean_apart"] > 0, "no pair stood more than half a period apart"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
