@@ -44,6 +44,8 @@ EXCURSION_CEILING = 224
 # has its limit from the sum of both levels: slope, offset and floor.
 LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 352, 400, 20
 LEAN_MOVE, LEAN_EDGE = 144, 464
+# a pair more than LEAN_APART apart, not moved, offers each sum the value one period on, held to LEAN_APART_TERM
+LEAN_APART, LEAN_APART_TERM = 256, 180
 LEAN_LIMITS = {1: (48, 0, 192), 2: (110, 676, 384), 3: (131, 765, 576), 4: (143, 695, 768)}
 LEAN_CEILING = 1536
 # guard in symbols around the flagged span of an interval, integrity rules
@@ -320,6 +322,8 @@ def lean_flags(residual, usable, lanes):
     """Lean flags over the residual streams of both polarizations (2, symbols), one flag for both outputs.
 
     The two residuals add, with Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides.
+    A pair left more than LEAN_APART apart offers each sum the value one period on as well, held to
+    LEAN_APART_TERM, and leans both ways.
     A run of usable sums rises when its sum, with values past -LEAN_FOLD taken on the other branch and each
     clamped, reaches its limit, and falls likewise.
     A run with no value folded into its sum and none LEAN_EDGE or more the other way is a source of its sign,
@@ -332,12 +336,15 @@ def lean_flags(residual, usable, lanes):
     move = np.where((rho[0] >= LEAN_MOVE) & (rho[1] <= -LEAN_MOVE), 512,
                     np.where((rho[0] <= -LEAN_MOVE) & (rho[1] >= LEAN_MOVE), -512, 0))
     total = rho[0] + rho[1] + move
+    apart = both & (move == 0) & (np.abs(rho[0] - rho[1]) > LEAN_APART)
     level = sum(paced_levels(np.abs(rho[pol]), usable[pol], lanes, delay=1) for pol in range(2))
     low, high = both & (total <= -LEAN_FOLD), both & (total >= LEAN_FOLD)
     unclear_rise = both & (low | (total >= LEAN_EDGE))
     unclear_fall = both & (high | (total <= -LEAN_EDGE))
     rising = np.clip(np.where(low, total + 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
     falling = np.clip(np.where(high, total - 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
+    rising = np.where(apart, np.maximum(rising, np.minimum(total + 512, LEAN_APART_TERM)), rising)
+    falling = np.where(apart, np.minimum(falling, np.maximum(total - 512, -LEAN_APART_TERM)), falling)
     count = len(total)
 
     runs = {}
@@ -369,8 +376,8 @@ def lean_flags(residual, usable, lanes):
             seen[j:] |= flags[:count - j]
         return seen
 
-    up = (total >= LEAN_OWN) | low
-    down = (total <= -LEAN_OWN) | high
+    up = (total >= LEAN_OWN) | low | apart
+    down = (total <= -LEAN_OWN) | high | apart
     lean = np.zeros(count, dtype=bool)
     for length, (raw_rise, raw_fall) in runs.items():
         rise = raw_rise & ~recent(source_fall, 1, LEAN_ECHO)
