@@ -567,34 +567,38 @@ instead of cancelling::
 144 is 25.3° on each polarization, and both residuals must reach it. A pair that is merely far apart,
 such as -18° on X and +30° on Y, is noise on one polarization and stays as it is (c = 69). Moved by a
 period it would count as about -40° on each, and near 12 dB two such symbols in a row reach the
-2-symbol limit. Moving every pair more than 45° apart made most of the rule's flags between 10.5 and
-12 dB, 4 to 20 in 10^5 symbols. A lower bound keeps more of the runs at 14 dB whose symbols noise has
-pushed far apart on the two polarizations, but at 128 the laser walk and the angle table already move
-some pairs at -18° and +30° on a quiet link (the opposed-polarization test fails there). At 14 dB the
-runs of 3 to 6 symbols at 50°, 60°, 120°, 140° and 150° of ``make measure-cpe-lean`` were caught as
-follows:
+2-symbol limit. The bound is a trade. At 14 dB a symbol 30° from a quarter turn is pushed past the half
+period on one polarization about once in 20, and only a lower bound would move it back, but every step
+below 144 adds flags at 11 to 12 dB (moving every pair more than 45° apart made most of the rule's
+flags there), and at 128 the laser walk and the angle table already move some pairs at -18° and +30°
+on a quiet link.
 
-====================================== ========== ==========
-Period move                            N = 4      N = 8
-====================================== ========== ==========
-every pair more than 45° apart         116 of 118 116 of 120
-both residuals 112 or more             115 of 118 115 of 120
-both residuals 128 or more             115 of 118 114 of 120
-both residuals 144 or more (built)     113 of 118 111 of 120
-====================================== ========== ==========
+A pair that stays more than half a period apart is marked instead::
+
+   apart(i) = |ρX(i) - ρY(i)| > 256 and Y was not moved
+
+One of its residuals may have wrapped, so the run sums below may count it one period on, but only up
+to 180, and it leans both ways. For example, noise can leave the middle symbol of a 60° excursion at
+-84 on X and +236 on Y, so c = +152 where the symbol lies about 30° short of the quarter turn on both.
+Two noisy pairs such as -18° and +30° reach at most 360 this way, below the 2-symbol floor of 384.
 
 c(i) is an 11-bit two's complement value (-767 .. 765) and is usable when both residuals are. A
 symbol turned by a on both polarizations gives c of about 2·(a - 90°·round(a/90°)) in units of
 0.176°, so a symbol 25° from a quarter turn gives about 284.
 
 Near the decision boundary noise puts some symbols of a run at +42° and others at -42°, which cancel
-in a plain sum. So each run is summed twice. For the rising sum a value of -464 or below counts as
-c + 1024, and for the falling sum a value of 464 or above counts as c - 1024 (464 is 40.8° on each
-polarization). Each term is then clamped to ±400, so that one symbol near the boundary, which noise
-puts there about once in 1,000 symbols at 10.5 dB, cannot fire a run on its own::
+in a plain sum. The pulse shaping does the same without noise: the symbols of a short excursion are
+turned 10° to 20° more or less than the excursion, with the data, so a 140° excursion of 3 symbols
+can leave them at 127°, 143° and 127°, that is 37° from a quarter turn one way, then the other. So
+each run is summed twice. For the rising sum a value of -352 or below counts as c + 1024, and for the
+falling sum a value of 352 or above counts as c - 1024 (352 is 30.9° on each polarization). Each term
+is then clamped to ±400, so that one symbol near the boundary, which noise puts there about once in
+1,000 symbols at 10.5 dB, cannot fire a run on its own::
 
-   a↑(i) = clamp(c(i) <= -464 ? c(i) + 1024 : c(i), -400, 400)
-   a↓(i) = clamp(c(i) >= 464 ? c(i) - 1024 : c(i), -400, 400)
+   a↑(i) = clamp(c(i) <= -352 ? c(i) + 1024 : c(i), -400, 400)
+   a↓(i) = clamp(c(i) >= 352 ? c(i) - 1024 : c(i), -400, 400)
+   a↑(i) = max(a↑(i), min(c(i) + 512, 180))     when apart(i)
+   a↓(i) = min(a↓(i), max(c(i) - 512, -180))    when apart(i)
    S↑L(k) = Σ_{j=0..L-1} a↑(k+j),   S↓L(k) = Σ_{j=0..L-1} a↓(k+j),   L = 1, 2, 3, 4
    riseL(k) = S↑L(k) >= TL,   fallL(k) = S↓L(k) <= -TL,   both only when c(k) .. c(k+L-1) are usable
 
@@ -602,18 +606,27 @@ The runs start at k = 0 to LANES-1.
 
 Once a returning excursion is over, the estimates that followed it serve as f(i-9) for up to N + 9
 more symbols, and those symbols lean the other way by up to about 25°. Such echo runs are dropped. A
-run that fired one way only and holds no value near the half period (every \|c(k+j)\| below 464) is
-a source of its direction, and we mark it at its last symbol e = k + L - 1. A rise at k does not count
-when a falling source ends at some e from k-20 to k-1, and a fall does not count when a rising source
-ends there. A run with a value near the half period, or one that fired both ways, tells no direction,
-because noise can put that value on either side. Because a source must end before the run it drops begins, the
-slightly turned symbol that the pulse shaping puts just ahead of an excursion cannot drop the
-excursion itself. Two excursions of opposite sign less than 20 symbols apart lose the second.
+run that reached its limit is a source of its direction, and we mark it at its last symbol
+e = k + L - 1, unless one of its values was folded into its own sum or lies near the half period the
+other way::
+
+   rising source:   riseL(k) and no c(k+j) <= -352 and no c(k+j) >= 464,  j = 0 .. L-1
+   falling source:  fallL(k) and no c(k+j) >= 352 and no c(k+j) <= -464
+
+A rise at k does not count when a falling source ends at some e from k-20 to k-1, and a fall does not
+count when a rising source ends there. A folded value tells no direction. On a clean link the first
+symbol of a 60° excursion that the walk turns to 58° gives c = -360, which the rising sum takes as
++400. With the quiet symbol before it that pair would rise, and as a source it would drop the
+excursion's own falls as echoes. A value of 464 or more (40.8° on each polarization) lies so near the
+half period that noise can have put it on either side. Because a source must end before the run it
+drops begins, the slightly turned symbol that the pulse shaping puts just ahead of an excursion
+cannot drop the excursion itself. Two excursions of opposite sign less than 20 symbols apart lose the
+second.
 
 A lane is flagged when it lies in a run that counts and leans that way itself::
 
-   up(i)   = c(i) >= 192 or c(i) <= -464
-   down(i) = c(i) <= -192 or c(i) >= 464
+   up(i)   = c(i) >= 192 or c(i) <= -352 or apart(i)
+   down(i) = c(i) <= -192 or c(i) >= 352 or apart(i)
    lean(i) = up(i) and riseL(k) counts for some L and k in i-L+1 .. i,
              or down(i) and fallL(k) counts for some L and k in i-L+1 .. i
 
@@ -640,8 +653,8 @@ levels, Λ = (RX >> s) + (RY >> s), 11 bits::
 L   CL     KL     FL     Floor per symbol and polarization
 === ====== ====== ====== ===================================================
 1   48     0      192    17°
-2   58     0      384    17°
-3   118    576    576    17°
+2   110    676    384    17°
+3   131    765    576    17°
 4   143    695    768    17°
 === ====== ====== ====== ===================================================
 
@@ -656,15 +669,19 @@ on both polarizations is flagged. The walk of the laser over the 9 symbols back 
 3° rms at a linewidth times symbol period of 5·10^-5) is common to the symbols of a run and does not
 average out over it, so every floor is the same 17° per symbol. Lower floors for the longer runs let the
 walk flag a few symbols in 10^5 at 20 to 22 dB. With noise the levels rise, and the runs of 1
-and 2 symbols switch off first: at 14 dB Λ is about 660, so T1 is about 490 (off), T2 590, T3 630 and
-T4 770. At the SNR of BER 10^-3 Λ is about 900 and T1 and T2 are off. The offsets KL make T3 and T4
-rise faster than the noise of their sums, because near the decision boundary the noise of a run at
-10 dB has a longer tail than a scaled copy of the 14 dB noise.
+and 2 symbols switch off first: at 14 dB Λ is about 645, so T1 is about 484 (off), T2 434 and T3 and
+T4 rest on their floors. At the SNR of BER 10^-3 Λ is about 910, T1 and T2 are off (T2 stays above
+the 800 that two clamped terms reach) and T3 is about 1100. The offsets KL make T2 to T4 rise faster
+than the noise of their sums. Near the decision boundary the noise of a run at 10 dB has a longer tail
+than a scaled copy of the 14 dB noise, and at 14 dB the limits should sit as close to their floors as
+the cost there allows, since the floors are what keep a quiet link free of flags.
 
 For example, a +50° excursion over symbols k and k+1 on a quiet link folds to -40°, so c is about
--455 on each of them, clamped to -400, and S↓2(k) = -800, far past T2 = 384. Both symbols lean down and are
-flagged, and the rises that follow from the estimate's own lag are echoes of the falling source that
-ends at k+1. A single symbol turned by 60° (c about -340) fires fall1 on its own.
+-455 on each of them, clamped to -400, and S↓2(k) = -800, far past T2 = 384. The rising sum takes both
+as +400 and reaches 800 as well, but only the fall is a source, since the rise holds folded values.
+Both symbols lean down and are flagged, and the rises that follow from the estimate's own lag are
+echoes of the falling source that ends at k+1. A single symbol turned by 60° (c about -340) fires
+fall1 on its own.
 
 We chose the sum over both polarizations after measuring the alternatives on the model. With one
 polarization the noise of a 3-symbol run at 14 dB reaches a 30° run about once in 1,000 runs, so no
@@ -687,36 +704,36 @@ median limits T1 to T4 once the levels have settled.
 Channel    Es/N0    N   Without    Lean adds  Flags per  T1, T2, T3, T4
                         lean                  10^5
 ========== ======== === ========== ========== ========== ========================
-PDL after  9.8 dB   4   0.540 %    0.000 %    0.0        730, 882, 1219, 1481
-PDL after  9.8 dB   8   0.049 %    0.000 %    0.0        709, 857, 1168, 1418
-PDL after  10.2 dB  4   0.305 %    0.000 %    0.0        704, 850, 1155, 1403
-PDL after  10.2 dB  8   0.000 %    0.000 %    0.0        684, 826, 1105, 1342
-PDL after  10.5 dB  4   0.171 %    0.004 %    2.1        684, 827, 1107, 1344
-PDL after  10.5 dB  8   0.000 %    0.000 %    0.0        665, 803, 1059, 1286
-PDL after  10.8 dB  4   0.132 %    0.004 %    2.1        665, 803, 1059, 1286
-PDL after  10.8 dB  8   0.000 %    0.000 %    0.0        645, 780, 1011, 1228
-PDL after  11.0 dB  4   0.115 %    0.004 %    2.1        653, 789, 1029, 1251
-PDL after  11.0 dB  8   0.000 %    0.007 %    3.1        633, 765, 981, 1193
-PDL after  11.3 dB  4   0.099 %    0.007 %    3.1        634, 766, 983, 1195
-PDL after  11.3 dB  8   0.000 %    0.000 %    0.0        615, 743, 935, 1137
-PDL after  12.0 dB  4   0.016 %    0.006 %    2.1        591, 714, 876, 1065
-PDL after  12.0 dB  8   0.000 %    0.000 %    0.0        573, 693, 834, 1014
-PDL after  14.0 dB  4   0.000 %    0.065 %    22.6       484, 585, 615, 768
-PDL after  14.0 dB  8   0.000 %    0.030 %    9.3        469, 567, 578, 768
-PDL ahead  10.5 dB  4   1.803 %    0.000 %    0.0        700, 846, 1146, 1391
-PDL ahead  10.5 dB  8   0.255 %    0.000 %    0.0        682, 824, 1101, 1338
-PDL ahead  11.0 dB  4   0.725 %    0.004 %    2.1        670, 810, 1072, 1302
-PDL ahead  11.0 dB  8   0.073 %    0.004 %    2.1        652, 788, 1028, 1248
-PDL ahead  11.5 dB  4   0.339 %    0.004 %    2.1        641, 774, 1000, 1215
-PDL ahead  11.5 dB  8   0.040 %    0.004 %    2.1        623, 753, 956, 1161
-PDL ahead  12.0 dB  4   0.154 %    0.004 %    2.1        612, 740, 930, 1130
-PDL ahead  12.0 dB  8   0.000 %    0.004 %    2.1        594, 718, 886, 1076
+PDL after  9.8 dB   4   0.540 %    0.000 %    0.0        730, 998, 1228, 1481
+PDL after  9.8 dB   8   0.049 %    0.000 %    0.0        709, 949, 1171, 1418
+PDL after  10.2 dB  4   0.305 %    0.000 %    0.0        704, 937, 1157, 1403
+PDL after  10.2 dB  8   0.000 %    0.000 %    0.0        684, 891, 1101, 1342
+PDL after  10.5 dB  4   0.171 %    0.000 %    0.0        684, 893, 1103, 1344
+PDL after  10.5 dB  8   0.000 %    0.000 %    0.0        665, 848, 1050, 1286
+PDL after  10.8 dB  4   0.132 %    0.004 %    2.1        665, 848, 1050, 1286
+PDL after  10.8 dB  8   0.000 %    0.007 %    3.1        645, 803, 997, 1228
+PDL after  11.0 dB  4   0.115 %    0.004 %    2.1        653, 821, 1017, 1251
+PDL after  11.0 dB  8   0.000 %    0.007 %    3.1        633, 776, 964, 1193
+PDL after  11.3 dB  4   0.099 %    0.007 %    3.1        634, 778, 966, 1195
+PDL after  11.3 dB  8   0.000 %    0.013 %    5.1        615, 733, 913, 1137
+PDL after  12.0 dB  4   0.016 %    0.012 %    4.1        591, 678, 847, 1065
+PDL after  12.0 dB  8   0.000 %    0.013 %    5.1        573, 638, 800, 1014
+PDL after  14.0 dB  4   0.000 %    0.212 %    52.5       484, 434, 576, 768
+PDL after  14.0 dB  8   0.000 %    0.140 %    28.8       469, 399, 576, 768
+PDL ahead  10.5 dB  4   1.803 %    0.000 %    0.0        700, 929, 1146, 1391
+PDL ahead  10.5 dB  8   0.255 %    0.000 %    0.0        682, 888, 1097, 1338
+PDL ahead  11.0 dB  4   0.725 %    0.004 %    2.1        670, 860, 1064, 1302
+PDL ahead  11.0 dB  8   0.073 %    0.004 %    2.1        652, 819, 1015, 1248
+PDL ahead  11.5 dB  4   0.339 %    0.004 %    2.1        641, 793, 985, 1215
+PDL ahead  11.5 dB  8   0.040 %    0.010 %    4.1        623, 752, 935, 1161
+PDL ahead  12.0 dB  4   0.154 %    0.004 %    2.1        612, 728, 907, 1130
+PDL ahead  12.0 dB  8   0.000 %    0.016 %    6.2        594, 686, 858, 1076
 ========== ======== === ========== ========== ========== ========================
 
-Between 10.5 and 12 dB the rule adds at most 0.007% of the symbols on either channel, about 4·10^-5 of
-counted BER, and raises 0 to 3 flags in 10^5 symbols, since the runs of 1 and 2 symbols are off there
-and pairs of noisy symbols are no longer moved by a period. It pays at 14 dB instead, where it erases
-0.03% to 0.07%.
+Between 10.5 and 12 dB the rule adds at most 0.016% of the symbols on either channel, about 8·10^-5 of
+counted BER, and raises up to 6 flags in 10^5 symbols, and at 10.5 dB with PDL after the noise it adds
+nothing, since the runs of 1 and 2 symbols are off there. It pays at 14 dB instead, where it erases
+0.14% to 0.21%.
 
 On a link without excursions only the laser walk and the noise move the residuals. The same target
 runs 520,000 symbols a point at 20, 22, 25 and 30 dB, N = 4 and 8, and the rule raised no flag at any
@@ -725,8 +742,8 @@ of them. With floors of 14° and 13° per symbol for the runs of 2 to 4 it flagg
 
 The excursions of the catch tables pass through root-raised-cosine shaping (roll-off 0.2) and the
 matched filter, each stepping at the start of its first symbol's period, so the symbols at its edges
-are turned only in part. The target runs 3 events of each size, sign and length, 300 symbols apart
-after a lead of 3,000 symbols. An excursion counts as harmful when it leaves a wrong decision on
+are turned only in part. The target runs 3 events of each size, sign and length on the clean link and
+40 at 14 dB, 300 symbols apart after a lead of 3,000 symbols. An excursion counts as harmful when it leaves a wrong decision on
 either output, and as caught when every wrong decision lies within 2 symbols of a step flag of its
 output, the span that the frame unit erases. An excursion after which the estimate keeps another
 quadrant needs only a flag. The effective fold of a symbol is the distance of its rotation at the
@@ -768,34 +785,37 @@ At 14 dB:
 = ========= ====== ====== ====== ====== ====== ======
 N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 5 sym. 6 sym.
 = ========= ====== ====== ====== ====== ====== ======
-4 40°       0, 0   5, 4   0, 0   0, 0   2, 2   0, 0
-4 50°       2, 0   5, 5   6, 6   5, 5   6, 6   6, 6
-4 60°       6, 0   5, 3   5, 5   6, 6   6, 6   6, 6
-4 65°       4, 0   6, 4   6, 6   6, 6   6, 6   6, 6
-4 100°      6, 0   6, 0   6, 0   6, 0   6, 1   6, 0
-4 110°      6, 0   6, 1   6, 2   6, 0   6, 2   6, 6
-4 120°      6, 1   6, 5   6, 6   6, 6   6, 5   6, 5
-4 125°      6, 0   6, 2   6, 5   6, 6   6, 6   6, 6
-4 140°      6, 1   6, 4   6, 6   6, 6   6, 6   6, 5
-4 150°      6, 0   6, 2   6, 5   6, 5   6, 6   6, 6
-8 40°       0, 0   5, 4   3, 3   3, 3   3, 3   1, 1
-8 50°       3, 0   6, 6   6, 4   6, 6   6, 6   6, 6
-8 60°       6, 0   5, 4   6, 6   6, 6   6, 6   6, 6
-8 65°       4, 0   6, 4   6, 6   6, 6   6, 6   6, 6
-8 100°      6, 0   6, 0   6, 0   6, 0   6, 0   6, 0
-8 110°      6, 0   6, 0   6, 3   6, 1   6, 2   6, 3
-8 120°      6, 0   6, 5   6, 5   6, 5   6, 5   6, 4
-8 125°      6, 0   6, 2   6, 6   6, 5   6, 6   6, 6
-8 140°      6, 2   6, 4   6, 6   6, 6   6, 6   6, 6
-8 150°      6, 0   6, 1   6, 5   6, 5   6, 6   6, 6
+4 40°       15, 4  23, 21 29, 27 28, 28 29, 29 27, 27
+4 50°       40, 23 69, 67 73, 73 76, 76 76, 76 80, 80
+4 60°       76, 37 80, 79 80, 79 80, 80 80, 80 80, 79
+4 65°       78, 30 80, 69 80, 76 80, 79 80, 76 80, 75
+4 100°      80, 4  80, 5  80, 2  80, 2  80, 3  80, 4
+4 110°      80, 4  80, 16 80, 27 80, 52 80, 50 80, 46
+4 120°      80, 10 80, 52 80, 65 80, 73 80, 80 80, 80
+4 125°      80, 24 80, 66 80, 76 80, 80 80, 79 80, 80
+4 140°      80, 29 80, 72 80, 80 80, 80 80, 80 80, 80
+4 150°      80, 20 80, 71 80, 78 80, 80 80, 80 80, 79
+8 40°       14, 7  27, 26 44, 43 61, 61 51, 51 46, 46
+8 50°       43, 31 72, 72 77, 77 79, 79 80, 79 80, 80
+8 60°       75, 48 80, 80 80, 80 80, 80 80, 79 80, 80
+8 65°       79, 46 80, 72 80, 79 80, 78 80, 76 80, 75
+8 100°      80, 6  80, 5  80, 2  80, 4  80, 2  80, 3
+8 110°      80, 4  80, 18 80, 32 80, 45 80, 46 80, 38
+8 120°      80, 15 80, 59 80, 68 80, 78 80, 80 80, 79
+8 125°      80, 27 80, 71 80, 76 80, 80 80, 79 80, 79
+8 140°      80, 44 80, 77 80, 80 80, 80 80, 80 80, 80
+8 150°      80, 37 80, 74 80, 79 80, 79 80, 80 80, 79
 = ========= ====== ====== ====== ====== ====== ======
 
-At 14 dB the runs of 3 to 6 symbols 30° or more from a quarter turn (40°, 50°, 60°, 120°, 125°,
-140° and 150° where they turned data) were caught 138 times in 144 at N = 4 and 144 times in 154 at
-N = 8, and 138 in 148 at N = 2. The misses lie in the noise of the reference, which is common to the
-symbols of a run: the estimate 9 symbols back carries the walk of the laser over those symbols and
-its own noise. Runs of 1 symbol are left to the clean link, since T1 is off at 14 dB, and runs of 2
-are caught about two times in three.
+At 14 dB the runs of 3 to 6 symbols 30° or more from a quarter turn (40°, 50°, 60°, 120°, 125°, 140°
+and 150° where they turned data) were caught 1,984 times in 2,018 at N = 4 and 2,091 times in 2,118 at
+N = 8, and 1,983 in 2,046 at N = 2. Of the misses, 28, 20 and 52 carried no flag at all. They are runs
+whose symbols the shaping leaves 20° to 25° from a quarter turn (most of them at 120°), symbols that
+noise of 3 to 4 standard deviations on one polarization takes past the half period, and single wrong
+decisions just after the return, where the estimate has followed the excursion. T3 and T4 already rest
+on their floors at 14 dB. Runs of 1 symbol are left to the clean link, since T1 is off at 14 dB, and
+runs of 1 and 2 symbols together are caught 575 times in 943 at N = 4 (463 in 929 at N = 2, 668 in 951
+at N = 8).
 
 Limits of the lean rule
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -808,8 +828,9 @@ Limits of the lean rule
   excursions had no wrong decision at 25° or more, 26% of them were caught anyway, and the other 50
   leave wrong symbols with normal LLRs. Excursions at 100° were caught 1 time in 36, at 110° 27 times
   in 36, and at 120° and 125° 33 times in 36 each.
-* At 14 dB about 4% to 6% of the runs of 3 to 6 symbols 30° or more from a quarter turn go unflagged
-  (table above), and most runs of 1 and 2 symbols do.
+* At 14 dB 1.3% to 3.1% of the runs of 3 to 6 symbols 30° or more from a quarter turn leave a wrong
+  decision more than 2 symbols from a flag, and 0.9% to 2.5% carry no flag at all (table above). A
+  third to a half of the runs of 1 and 2 symbols go unflagged.
 * Lean flags go to both outputs, so two lean flags in consecutive intervals erase the first interval
   whole on both outputs through the frame unit's support rule. This is counted in the cost table.
 * At the lower rates the laser walk over 9 symbols raises the noise of every run, and the rule costs

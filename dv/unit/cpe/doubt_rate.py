@@ -26,7 +26,8 @@ excursions at high SNR, where only the laser walk and the noise move the residua
 returning excursions of 1 to 6 symbols it catches on a clean link and at 14 dB. These excursions go through
 root-raised-cosine shaping and matched filtering, so the symbols at their edges are turned only in part. Such
 an excursion is caught when every wrong decision around it lies within 2 symbols of a step flag, or, when the
-estimate keeps another quadrant after it, when it carries a flag.
+estimate keeps another quadrant after it, when it carries a flag. The 14 dB tables run more events, and also count
+the runs that carry no flag at all within 2 symbols.
 """
 
 import argparse
@@ -256,7 +257,8 @@ def shaped_turn(count, events, rng):
 def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
     """Catch table of returning excursions of SHORT_LENGTHS symbols through the pulse shaping, after a lead
     that settles the levels, on both polarizations. Each harmful excursion also gives the largest effective
-    fold among its wrong decisions, the distance of their rotation at the symbol centre from a quarter turn."""
+    fold among its wrong decisions, the distance of their rotation at the symbol centre from a quarter turn, and
+    whether no step flag lies within GUARD symbols of it on either output."""
     rng = np.random.default_rng(seed)
     events = [(size, length, sign) for size in SHORT_SIZES for length in SHORT_LENGTHS for sign in (1, -1)] * repeats
     rng.shuffle(events)
@@ -277,6 +279,7 @@ def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
         harmful = False
         caught = True
         largest = 0.0
+        bare = not step[:, start - GUARD:start + length + GUARD].any()
         for pol in range(2):
             held = np.bincount(offset[pol, start - 60:start - 10], minlength=4).argmax()
             after = np.bincount(offset[pol, start + length + 20:start + length + 40], minlength=4).argmax()
@@ -295,7 +298,7 @@ def short_excursions(snr_db, window, lanes, seed, linewidth, repeats):
         row[0] += harmful
         row[1] += harmful and caught
         if harmful:
-            folds.append((size, length, largest, caught))
+            folds.append((size, length, largest, caught, bare))
     return table, folds
 
 
@@ -362,26 +365,29 @@ def lean_rule(args):
         for window in (4, 8):
             flags, runs = walk_flags(snr_db, window, args.walk_blocks, args.lanes, args.seed, args.linewidth)
             print(f"{snr_db:>6.1f}dB {window:>3} {flags:>10.2f} {runs:>9.2f}")
-    for snr_db, name in ((None, "clean link"), (14.0, "14 dB")):
+    for snr_db, name, repeats in ((None, "clean link", args.repeats), (14.0, "14 dB", args.noisy_repeats)):
         for window in (2, 4, 8):
             print()
-            print(f"Short excursions, {name}, N = {window}: harmful, caught")
-            print(f"{'size':>5} " + " ".join(f"{length:>8}" for length in SHORT_LENGTHS))
-            table, folds = short_excursions(snr_db, window, args.lanes, args.seed, args.linewidth, args.repeats)
+            print(f"Short excursions, {name}, N = {window}, {2 * repeats} of each size and length: harmful, caught")
+            print(f"{'size':>5} " + " ".join(f"{length:>9}" for length in SHORT_LENGTHS))
+            table, folds = short_excursions(snr_db, window, args.lanes, args.seed, args.linewidth, repeats)
             for size in SHORT_SIZES:
-                cells = " ".join(f"{table[(size, length)][0]:>4},{table[(size, length)][1]:>3}"
+                cells = " ".join(f"{table[(size, length)][0]:>4},{table[(size, length)][1]:>4}"
                                  for length in SHORT_LENGTHS)
                 print(f"{size:>5} {cells}")
-            large = [caught for _, _, largest, caught in folds if largest >= LARGE_FOLD]
-            small = [caught for _, _, largest, caught in folds if largest < LARGE_FOLD]
+            large = [caught for _, _, largest, caught, _ in folds if largest >= LARGE_FOLD]
+            small = [caught for _, _, largest, caught, _ in folds if largest < LARGE_FOLD]
             print(f"effective fold {LARGE_FOLD} degrees or more: {sum(large)} of {len(large)} caught, "
                   f"below: {sum(small)} of {len(small)} caught")
-            runs = [caught for size, length, _, caught in folds
-                    if length >= 3 and abs(size - 90 * round(size / 90)) >= 30]
-            print(f"runs of 3 to 6 symbols 30 degrees or more from a quarter turn: {sum(runs)} of {len(runs)} caught")
-            missed = [(size, length, round(float(largest), 1)) for size, length, largest, caught in folds
+            for lengths in ((1, 2), (3, 4, 5, 6)):
+                runs = [(caught, bare) for size, length, _, caught, bare in folds
+                        if length in lengths and abs(size - 90 * round(size / 90)) >= 30]
+                print(f"runs of {lengths[0]} to {lengths[-1]} symbols 30 degrees or more from a quarter turn: "
+                      f"{sum(caught for caught, _ in runs)} of {len(runs)} caught, "
+                      f"{sum(bare for _, bare in runs)} without a flag")
+            missed = [(size, length, round(float(largest), 1)) for size, length, largest, caught, _ in folds
                       if not caught and largest >= LARGE_FOLD]
-            if missed:
+            if missed and len(missed) <= 20:
                 print(f"missed with an effective fold of {LARGE_FOLD} degrees or more (size, length, fold): {missed}")
 
 
@@ -410,6 +416,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--linewidth", type=float, default=5e-5)
     parser.add_argument("--repeats", type=int, default=6)
+    parser.add_argument("--noisy-repeats", type=int, default=40, help="events of each kind at 14 dB with --short")
     parser.add_argument("--walk-blocks", type=int, default=8000)
     parser.add_argument("--sweep", action="store_true", help="every N at 9.8 and 10.5 dB, and excursions at N = 6, 8")
     parser.add_argument("--short", action="store_true", help="cost and catch of the lean rule")
