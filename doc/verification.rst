@@ -1074,7 +1074,7 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.14%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, specified
-     - 11.36 dB (11.21 dB)
+     - 11.34 dB (11.19 dB)
      - 10.87 dB (10.91 dB)
      - 0.05%
      - ``make model-ber``
@@ -1123,8 +1123,8 @@ runs of 1 and 2 symbols are off and its longer runs rarely fire. Against the int
 specified set costs the N = 8 curve about 0.16 dB by the fit (0.02 dB by interpolation) and the N = 4
 curve about 0.6 dB.
 
-With PDL ahead of the noise the specified set costs 0.15 dB more than ``basic`` at N = 8 by the fit
-(0.02 dB by interpolation), and 0.02 dB less at N = 4. At N = 8 its erased share is 0.03% at 11.5 dB
+With PDL ahead of the noise the specified set costs 0.13 dB more than ``basic`` at N = 8 by the fit
+(nothing by interpolation), and 0.02 dB less at N = 4. At N = 8 its erased share is 0.02% at 11.5 dB
 and 0.05% at 12.0 dB, where ``basic`` erases 0.02% and nothing, and the counted BER at 12.0 dB is
 5.7e-4 against 3.0e-4. Y is now moved by a period in the lean sum only when both residuals lie 25.3
 degrees or more from zero on opposite sides, so pairs such as -18 and +30 degrees no longer fire the
