@@ -1084,9 +1084,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.07%
      - ``make model-ber``
    * - N = 4, PDL after the noise, specified
-     - 11.61 dB
+     - 11.62 dB
      - 10.54 dB (10.57 dB)
-     - 0.18%
+     - 0.19%
      - ``make model-ber-n4``
    * - N = 4, PDL after the noise, basic
      - 11.60 dB
@@ -1115,10 +1115,10 @@ erased share is read from the points at the counted SNR of the fit.
      - ``make model-ber-n4``
 
 Under the specified rules the model's counted BER reaches 1e-3 0.64 dB (0.81 dB by the fit) above
-theory at N = 8, and 1.81 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
-to the last point at 11.5 dB (1.24e-3). The ``basic`` set leaves out the lean flags, the jump on a
+theory at N = 8, and 1.82 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
+to the last point at 11.5 dB (1.28e-3). The ``basic`` set leaves out the lean flags, the jump on a
 pilot, the mixed-pilot rule, the moved test and the carried flags. With PDL after the noise the two
-sets give the same figures at N = 8 and lie 0.01 dB apart at N = 4, because near 1e-3 the lean rule's
+sets give the same figures at N = 8 and lie 0.02 dB apart at N = 4, because near 1e-3 the lean rule's
 runs of 1 and 2 symbols are off and its longer runs rarely fire. Against the integrity rules the
 specified set costs the N = 8 curve about 0.16 dB by the fit (0.02 dB by interpolation) and the N = 4
 curve about 0.6 dB.

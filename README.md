@@ -86,7 +86,7 @@ repeated. `doc/verification.rst` gives each run in detail.
 |---|---|---|---|
 | SNR at counted BER 1e-3 (erased bits as half errors), N = 8, static channel with 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, five points of about 2.3e5 bits | RTL 10.43 dB, model 10.47 dB, theory 9.80 dB: 0.63 dB above theory and 0.04 dB below the model; 0.040% of the payload erased at 10.43 dB (model 0.051%); no rotated, swapped or slipped span | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
 | The same with PDL ahead of the noise, four points from 10.5 to 12.0 dB | RTL 11.00 dB, model 11.26 dB (1.20 dB above theory); erased 0.114%, 0.026%, 0.061% and 0.003% of the payload (model 0.275%, 0.146%, 0.042%, 0.003%) | at most 0.3 dB above the model | `make test-top-penalty` |
-| The model alone under the specified erasure rules, SNR at counted BER 1e-3 by the fit (by interpolation) | N = 8: 10.61 dB (10.44 dB) with PDL after the noise, 11.34 dB (11.19 dB) ahead of it; N = 4: 11.61 dB and 11.86 dB (11.83 dB); erased on the clean link at 9.8 and 10.2 dB 0.206% and 0.092% (N = 8), 1.344% and 0.767% (N = 4) | none | `make model-ber`, `make model-ber-n4` |
+| The model alone under the specified erasure rules, SNR at counted BER 1e-3 by the fit (by interpolation) | N = 8: 10.61 dB (10.44 dB) with PDL after the noise, 11.34 dB (11.19 dB) ahead of it; N = 4: 11.62 dB and 11.86 dB (11.83 dB); erased on the clean link at 9.8 and 10.2 dB 0.206% and 0.092% (N = 8), 1.344% and 0.767% (N = 4) | none | `make model-ber`, `make model-ber-n4` |
 | SNR at counted BER 1e-3 at the default window N = 4, earlier design | RTL 11.20 dB, model 11.38 dB | at most 0.3 dB above the model | `make test-top-penalty-n4` |
 | BER of the kept bits at BER 1e-3 in each rate and modulation mode, N = 8, earlier design (erased share not recorded) | QPSK 10.19, 10.20 and 10.22 dB, BPSK 6.95, 6.95 and 6.99 dB at 30.72, 15.36 and 7.68 GBd: at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, against the static channel, earlier design | 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
