@@ -46,10 +46,13 @@ module scv_cpe_lean
   localparam logic [LIMIT_W-1:0] CEILING = 1536;
   localparam logic signed [COMBINED_W-1:0] LEAN = 192;
   localparam logic signed [RESIDUAL_W-1:0] NEAR_HALF = 144;
-  localparam logic signed [COMBINED_W-1:0] FOLDED = 464;
+  localparam logic signed [COMBINED_W-1:0] FOLDED = 352;
+  localparam logic signed [COMBINED_W-1:0] EDGE = 464;
   localparam logic signed [COMBINED_W:0] CLAMP = 400;
-  localparam logic [7:0] SCALE[RUN] = '{8'd48, 8'd58, 8'd118, 8'd143};
-  localparam logic [9:0] OFFSET[RUN] = '{10'd0, 10'd0, 10'd576, 10'd695};
+  localparam logic signed [RESIDUAL_W:0] APART = 256;
+  localparam logic signed [COMBINED_W:0] APART_TERM = 180;
+  localparam logic [7:0] SCALE[RUN] = '{8'd48, 8'd110, 8'd131, 8'd143};
+  localparam logic [9:0] OFFSET[RUN] = '{10'd0, 10'd676, 10'd765, 10'd695};
   localparam logic [LIMIT_W-1:0] FLOOR = 192;
   localparam logic [LIMIT_W-1:0] FLOORS[RUN] = '{FLOOR, 11'd384, 11'd576, 11'd768};
 
@@ -61,6 +64,7 @@ module scv_cpe_lean
   logic signed [COMBINED_W-1:0] combined_q[SYMBOLS];
   logic [POLS-1:0][SYMBOLS-1:0] usable;
   logic [SYMBOLS-1:0] both_usable, both_usable_q;
+  logic [SYMBOLS-1:0] apart, apart_q;
   logic [POLS-1:0][LEVEL_LANES-1:0] level_usable_q;
   logic [POLS-1:0] quiet_q;
   logic valid_q, valid_run, update_valid;
@@ -68,7 +72,7 @@ module scv_cpe_lean
   logic signed [TERM_W-1:0] downward[SYMBOLS];
   logic signed [TOTAL_W-1:0] rising_total[RUN][LANES];
   logic signed [TOTAL_W-1:0] falling_total[RUN][LANES];
-  logic [RUN-1:0][LANES-1:0] whole_run, near_half_run;
+  logic [RUN-1:0][LANES-1:0] whole_run, unclear_rise_run, unclear_fall_run;
   logic [LANES-1:0] leans_up, leans_down;
   logic [RUN-1:0][LANES-1:0] raw_rise, raw_fall;
   logic [MARKS-1:0] previous_source_rise, previous_source_fall;
@@ -124,18 +128,22 @@ module scv_cpe_lean
 
   // Both polarizations. Y moves by a period only when both residuals stand near the half period on
   // opposite sides, because a noisy pair such as -18 and +30 degrees would otherwise count as -40 each.
+  // A pair left more than half a period apart is marked, since one of them may have wrapped.
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
       logic [POLS-1:0] high, low;
       logic signed [COMBINED_W-1:0] total;
+      logic signed [  RESIDUAL_W:0] difference;
       for (int p = 0; p < POLS; p++) begin
         high[p] = residual[p][i] >= NEAR_HALF;
         low[p]  = residual[p][i] <= -NEAR_HALF;
       end
       total = COMBINED_W'(residual[0][i]) + COMBINED_W'(residual[1][i]);
+      difference = (RESIDUAL_W + 1)'(residual[0][i]) - (RESIDUAL_W + 1)'(residual[1][i]);
       if (high[0] && low[1]) combined[i] = total + COMBINED_W'(512);
       else if (low[0] && high[1]) combined[i] = total - COMBINED_W'(512);
       else combined[i] = total;
+      apart[i] = !(high[0] && low[1]) && !(low[0] && high[1]) && (difference > APART || difference < -APART);
       both_usable[i] = usable[0][i] && usable[1][i];
     end
   end
@@ -143,6 +151,7 @@ module scv_cpe_lean
   always_ff @(posedge clk) begin
     combined_q <= combined;
     both_usable_q <= both_usable;
+    apart_q <= apart;
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LEVEL_LANES; i++) begin
         residual_q[p][i] <= residual[p][i];
@@ -172,10 +181,12 @@ module scv_cpe_lean
   end
 
   // Folded and clamped terms. A symbol pushed past the decision boundary folds to the far side, so
-  // each direction takes a value of FOLDED or more the other way as its own, one period on.
+  // each direction takes a value of FOLDED or more the other way as its own, one period on. A marked
+  // pair also offers each direction the sum one period on, held to APART_TERM so that two noisy pairs
+  // stay below the 2-symbol floor.
   always_comb begin
     for (int i = 0; i < SYMBOLS; i++) begin
-      logic signed [COMBINED_W:0] up_value, down_value;
+      logic signed [COMBINED_W:0] up_value, down_value, up_other, down_other;
       up_value = combined_q[i] <= -FOLDED ? (COMBINED_W + 1)'(combined_q[i]) + (COMBINED_W + 1)'(1024)
           : (COMBINED_W + 1)'(combined_q[i]);
       down_value = combined_q[i] >= FOLDED ? (COMBINED_W + 1)'(combined_q[i]) - (COMBINED_W + 1)'(1024)
@@ -186,6 +197,14 @@ module scv_cpe_lean
       if (down_value > CLAMP) downward[i] = TERM_W'(CLAMP);
       else if (down_value < -CLAMP) downward[i] = -TERM_W'(CLAMP);
       else downward[i] = TERM_W'(down_value);
+
+      up_other   = (COMBINED_W + 1)'(combined_q[i]) + (COMBINED_W + 1)'(512);
+      down_other = (COMBINED_W + 1)'(combined_q[i]) - (COMBINED_W + 1)'(512);
+      if (up_other > APART_TERM) up_other = APART_TERM;
+      if (down_other < -APART_TERM) down_other = -APART_TERM;
+      if (apart_q[i] && up_other > (COMBINED_W + 1)'(upward[i])) upward[i] = TERM_W'(up_other);
+      if (apart_q[i] && down_other < (COMBINED_W + 1)'(downward[i]))
+        downward[i] = TERM_W'(down_other);
     end
   end
 
@@ -206,18 +225,21 @@ module scv_cpe_lean
       falling_total[2][k] <= first_fall + TOTAL_W'(downward[k+2]);
       falling_total[3][k] <= first_fall + second_fall;
       for (int l = 0; l < RUN; l++) begin
-        logic near_half, whole;
-        near_half = 1'b0;
+        logic unclear_rise, unclear_fall, whole;
+        unclear_rise = 1'b0;
+        unclear_fall = 1'b0;
         whole = 1'b1;
         for (int j = 0; j <= l; j++) begin
-          near_half |= combined_q[k+j] <= -FOLDED || combined_q[k+j] >= FOLDED;
+          unclear_rise |= combined_q[k+j] <= -FOLDED || combined_q[k+j] >= EDGE;
+          unclear_fall |= combined_q[k+j] >= FOLDED || combined_q[k+j] <= -EDGE;
           whole &= both_usable_q[k+j];
         end
-        near_half_run[l][k] <= near_half;
+        unclear_rise_run[l][k] <= unclear_rise;
+        unclear_fall_run[l][k] <= unclear_fall;
         whole_run[l][k] <= whole;
       end
-      leans_up[k]   <= combined_q[k] >= LEAN || combined_q[k] <= -FOLDED;
-      leans_down[k] <= combined_q[k] <= -LEAN || combined_q[k] >= FOLDED;
+      leans_up[k]   <= combined_q[k] >= LEAN || combined_q[k] <= -FOLDED || apart_q[k];
+      leans_down[k] <= combined_q[k] <= -LEAN || combined_q[k] >= FOLDED || apart_q[k];
     end
     for (int p = 0; p < POLS; p++) begin
       for (int i = 0; i < LEVEL_LANES; i++) begin
@@ -260,9 +282,11 @@ module scv_cpe_lean
     end
   end
 
-  // Runs that reach their limit. A run of one sign with no value near the half period is a source
-  // marked at its last symbol, and a run of the other sign that starts within ECHO symbols after that
-  // is left out, because the earlier estimate of its symbols has followed a returning excursion.
+  // Runs that reach their limit. A run is a source of its sign, marked at its last symbol, when none of
+  // its values was folded into that sum or lies EDGE or more the other way, and a run of the other sign
+  // that starts within ECHO symbols after a source is left out, because the earlier estimate of its
+  // symbols has followed a returning excursion. A folded value would let a clean 32 degree symbol mark
+  // a source of the wrong sign, which then drops the excursion's own runs.
   always_comb begin
     source_rise = '0;
     source_fall = '0;
@@ -272,8 +296,8 @@ module scv_cpe_lean
       for (int k = 0; k < LANES; k++) begin
         raw_rise[l][k] = whole_run[l][k] && rising_total[l][k] >= $signed({1'b0, limit_now[l]});
         raw_fall[l][k] = whole_run[l][k] && falling_total[l][k] <= -$signed({1'b0, limit_now[l]});
-        source_rise[ECHO+k+l] |= raw_rise[l][k] && !raw_fall[l][k] && !near_half_run[l][k];
-        source_fall[ECHO+k+l] |= raw_fall[l][k] && !raw_rise[l][k] && !near_half_run[l][k];
+        source_rise[ECHO+k+l] |= raw_rise[l][k] && !unclear_rise_run[l][k];
+        source_fall[ECHO+k+l] |= raw_fall[l][k] && !unclear_fall_run[l][k];
       end
     end
     for (int k = 0; k < LANES; k++) begin
