@@ -112,6 +112,52 @@ NOISY_DIFF_JUMPS = ((0, at(3, 3), 50, 0), (0, at(20, 9), -50, 0), (0, at(37, 15)
 READ_BACK_DEGREES = 38
 READ_BACK_TURNS = ((at(8, 8), 90, 1, 0), (at(24, 8), -90, -1, 1), (at(40, 8), 90, 1, 0), (at(56, 8), -90, -1, 1))
 
+# One-way jumps folded about 20 degrees late in an interval and 45 degrees early in one. Jumps that can slip the
+# estimate by a quarter or half turn lie 16 pilots apart, and the six of +-20 degrees in the first frame, which slip
+# nothing, sit halfway between them.
+FOLDED_JUMPS = ((0, at(3, 28), 20, 0), (0, at(11, 30), 20, 0), (0, at(19, 28), -70, 0), (0, at(27, 29), -20, 0),
+                (0, at(35, 2), 45, 0), (0, at(43, 31), -20, 0), (0, at(51, 29), -70, 0), (0, at(59, 30), 20, 0),
+                (0, at(67, 28), 110, 0), (0, at(75, 28), 20, 0), (0, at(83, 5), 135, 0), (0, at(99, 31), -70, 0),
+                (0, at(115, 29), 110, 0),
+                (1, at(3, 6), 45, 0), (1, at(19, 31), 110, 0), (1, at(35, 28), 160, 0), (1, at(51, 3), -45, 0),
+                (1, at(67, 28), 70, 0), (1, at(83, 10), 135, 0), (1, at(99, 29), -110, 0), (1, at(115, 4), -135, 0),
+                (2, at(3, 9), 45, 0), (2, at(19, 30), 70, 0), (2, at(35, 8), -45, 0), (2, at(51, 31), -110, 0),
+                (2, at(67, 9), -135, 0), (2, at(83, 30), -160, 0), (2, at(99, 28), -110, 0),
+                (2, at(115, 30), -70, 0),
+                (3, at(3, 4), 45, 0), (3, at(19, 2), 135, 0), (3, at(35, 5), -45, 0), (3, at(51, 7), -135, 0),
+                (3, at(67, 10), 45, 0), (3, at(83, 7), 135, 0), (3, at(99, 10), -45, 0), (3, at(115, 2), -135, 0))
+
+# Quarter turns stepping at a pilot's centre, a quarter symbol either side of it and 0.1 symbol after it, on
+# pilots of both parities, so that about half of them lie on 64-symbol block boundaries. Neighbours lie 16 or 17
+# pilots apart.
+PILOT_CENTRE_TURNS = ((0, at(4, 0), 90, 0, CENTRE), (0, at(21, 0), -90, 0, CENTRE), (0, at(37, 0), 90, 0, -0.25),
+                      (0, at(54, 0), -90, 0, CENTRE), (0, at(70, 0), -90, 0, 0.25), (0, at(87, 0), 90, 0, CENTRE),
+                      (0, at(103, 0), 90, 0, 0.1), (0, at(120, 0), -90, 0, CENTRE),
+                      (1, at(9, 0), -90, 0, -0.25), (1, at(26, 0), 90, 0, CENTRE), (1, at(42, 0), -90, 0, CENTRE),
+                      (1, at(59, 0), 90, 0, 0.25), (1, at(75, 0), -90, 0, CENTRE), (1, at(92, 0), 90, 0, -0.25),
+                      (1, at(108, 0), 90, 0, CENTRE),
+                      (2, at(6, 0), -90, 0, 0.1), (2, at(23, 0), 90, 0, CENTRE), (2, at(39, 0), -90, 0, -0.25),
+                      (2, at(56, 0), 90, 0, 0.25), (2, at(72, 0), -90, 0, CENTRE), (2, at(89, 0), -90, 0, 0.1),
+                      (2, at(105, 0), 90, 0, -0.25), (2, at(121, 0), 90, 0, 0.25))
+
+# Excursions of 3 symbols (and six of 4 to 6) at 14 dB, at offsets 4 to 20, 7 pilots apart over three frames
+THREE_SYMBOL_EXCURSIONS = tuple(
+    (frame_number, at(pilot, offset), degrees, hold)
+    for frame_number, rows in enumerate((
+        ((2, 9, 50, 3), (9, 4, -50, 3), (16, 13, 60, 3), (23, 17, -60, 3), (30, 6, 140, 3), (37, 20, -140, 3),
+         (44, 11, 50, 3), (51, 15, -50, 3), (58, 8, 60, 4), (65, 9, -60, 3), (72, 19, 140, 3), (79, 5, -140, 3),
+         (86, 14, 50, 3), (93, 10, -50, 5), (100, 7, 60, 3), (107, 16, -60, 3), (114, 12, 140, 3),
+         (121, 18, -140, 6)),
+        ((2, 20, 50, 3), (9, 12, -50, 3), (16, 9, 60, 3), (23, 4, -60, 3), (30, 15, 140, 4), (37, 7, -140, 3),
+         (44, 18, 50, 3), (51, 9, -50, 3), (58, 13, 60, 3), (65, 5, -60, 5), (72, 10, 140, 3), (79, 16, -140, 3),
+         (86, 8, 50, 6), (93, 19, -50, 3), (100, 11, 60, 3), (107, 6, -60, 3), (114, 14, 140, 3),
+         (121, 9, -140, 3)),
+        ((2, 6, 60, 3), (9, 14, -60, 3), (16, 19, 140, 3), (23, 10, -140, 3), (30, 4, 50, 3), (37, 17, -50, 3),
+         (44, 8, 60, 3), (51, 20, -60, 3), (58, 12, 140, 3), (65, 16, -140, 3), (72, 5, 50, 3), (79, 13, -50, 3),
+         (86, 18, 60, 3), (93, 7, -60, 3), (100, 15, 140, 3), (107, 11, -140, 3), (114, 9, 50, 3),
+         (121, 20, -50, 3))))
+    for pilot, offset, degrees, hold in rows)
+
 # Polarization steps in pilot interval 91, one every few frames; the sweep target gives more than one
 STEP_POSITIONS = tuple(int(x) for x in os.environ.get("SCV_STEP_POSITIONS", "2992").split(","))
 STEP_FRAMES_AFTER = 3
@@ -489,6 +535,77 @@ async def slip_next_pilot_reads_back_on_one_polarization(dut):
         if result["missing"]:
             failures.append(f"stream: {text}: {len(result['missing'])} intervals not delivered")
     await _judge(dut, link_session, watchdog, failures)
+
+
+def _wrong_around(injection, result, polarization):
+    """Wrong unerased symbols of one output before the event's interval, in it and after it."""
+    own = interval_id(injection.first)
+    counts = [0, 0, 0]
+    low, high = result["window"]
+    for interval in range(low, high + 1):
+        rows = result["intervals"].get(_label(interval))
+        if interval % (PILOTS + 1) and rows and rows[polarization] is not None:
+            counts[(interval > own) - (interval < own) + 1] += rows[polarization][1]
+    return counts
+
+
+def _one_interval_failures(dut, injections, results, least_erased=1, erasure_only=False):
+    """More than one interval erased or holding a wrong symbol on an output and, unless erasure_only, wrong unerased
+    symbols, placed before, in and after the event's own interval, and intervals not delivered."""
+    failures = []
+    for injection, result in zip(injections, results):
+        corrupted = [{label: tuple(result["intervals"][label][polarization])
+                      for label in _corrupted(result, polarization, least_erased)} for polarization in range(2)]
+        text = _describe(injection, result)
+        dut._log.info("%s: wrong unerased %d, erased and wrong symbols of the corrupted intervals X %s, Y %s", text,
+                      result["wrong"], *corrupted)
+        if max(len(c) for c in corrupted) > 1:
+            failures.append(f"over-erasure: {text}: erased and wrong symbols of the corrupted intervals X "
+                            f"{corrupted[0]} Y {corrupted[1]}")
+        if erasure_only:
+            continue
+        if result["wrong"]:
+            before, within, after = zip(*(_wrong_around(injection, result, p) for p in range(2)))
+            failures.append(f"wrong-data: {text}: wrong symbols unerased (X, Y) before its interval {before}, in it "
+                            f"{within}, after it {after}")
+        if result["missing"]:
+            failures.append(f"stream: {text}: {len(result['missing'])} intervals not delivered")
+    return failures
+
+
+@cocotb.test()
+async def one_way_jumps_folded_near_quarter_turns(dut):
+    """One-way jumps 20 degrees from a quarter-turn multiple at offsets 28 to 31, and 45 degrees from one at offsets
+    2 to 10: on each output at most one interval erased or holding a wrong symbol, and no wrong symbol unerased,
+    neither after the next pilot nor before the jump's own."""
+    watchdog, link_session, injections, results, failures = await _events(dut, FOLDED_JUMPS, snr_db=CLEAN_SNR_DB)
+    failures += _one_interval_failures(dut, injections, results)
+    await _judge(dut, link_session, watchdog, failures)
+
+
+@cocotb.test()
+async def quarter_turns_at_pilot_centres(dut):
+    """One-way quarter turns of either sign stepping at a pilot's centre, 0.25 symbol either side of it or 0.1
+    symbol after it, on pilots on and off 64-symbol block boundaries: on each output at most one interval erased or
+    holding a wrong symbol, and no wrong symbol unerased."""
+    watchdog, link_session, injections, results, failures = await _events(dut, PILOT_CENTRE_TURNS,
+                                                                          snr_db=CLEAN_SNR_DB)
+    failures += _one_interval_failures(dut, injections, results)
+    await _judge(dut, link_session, watchdog, failures)
+
+
+@cocotb.test()
+async def three_symbol_excursions_at_14_db(dut):
+    """At 14 dB, excursions of 50, 60 and 140 degrees either way that return after 3 symbols (six after 4 to 6):
+    every turned symbol erased or right, no other wrong symbol unerased, and on each output at most one interval
+    erased (16 or more symbols) or holding a wrong symbol."""
+    watchdog, link_session, injections, results, failures = await _events(dut, THREE_SYMBOL_EXCURSIONS,
+                                                                          snr_db=NOISY_SNR_DB)
+    failures += _excursion_failures(dut, link_session, injections, results)
+    failures += _one_interval_failures(dut, injections, results, least_erased=NOISY_ERASED_INTERVAL,
+                                       erasure_only=True)
+    await _judge(dut, link_session, watchdog, failures)
+
 
 async def _wait_delivered(dut, scoreboard, index, limit_cycles):
     """Wait until both outputs have closed transmit frame index or a later one."""
