@@ -421,9 +421,8 @@ six rate and modulation modes, below), ``test_top_window.py`` (window and log ac
 reset) and ``test_top_containment.py`` (slip containment on a clean link and at 14 dB). In ``test_top.py``,
 ``link_static`` hands its locked link on to ``commit_pending_rules``, ``register_reset_in_traffic`` and
 ``status_through_mode_drain``, so the four share one cold start, and a test run alone starts its own.
-The containment tests share one link in the same way, clean at first, then at 14 dB, clean again,
-at 14 dB once more and at 20 dB for the polarization step, which comes last because it can cost the
-lock. The slip tests share one locked link, whose noise is raised to
+The containment tests share one link in the same way, clean at first, then at 14 dB, clean again
+and at 20 dB for the polarization step. The slip tests share one locked link, whose noise is raised to
 14 dB for the one-way jumps and estimator slips (two on a block boundary), the slips whose next pilot
 reads back on both polarizations, the returning excursions and the clipped bursts. The other
 slip and lock-quality
@@ -694,6 +693,12 @@ behavioral models written from the modules' header comments.
        degrees rms, so a run of three symbols 40 degrees from a quarter turn is five standard deviations
        out
      - same
+   * - ``three_symbol_excursions_at_14_db``
+     - The same link at 14 dB. 48 excursions of 3 symbols and six of 4 to 6 symbols, of 50, 60 and 140
+       degrees either way, starting at offsets 4 to 20, 7 pilots apart over three frames. Every turned
+       symbol erased or right, no other symbol of an excursion's window wrong and unerased, and on each
+       output at most one interval erased (16 or more symbols) or holding a wrong symbol
+     - same
    * - ``slip_next_pilot_reads_back_on_one_polarization``
      - The noise set back to clean, then four one-way quarter turns (+90, -90, +90, -90 degrees) at
        offset 8 of intervals 8, 24, 40 and 56 of one frame. The pilot after each turn is rotated on one
@@ -714,13 +719,6 @@ behavioral models written from the modules' header comments.
        on 64-symbol block boundaries. Eleven step at the pilot's centre, five a quarter symbol before
        it, four a quarter symbol after it and three 0.1 symbol after it. Checked as
        ``jumps_near_interval_edges``
-     - same
-   * - ``three_symbol_excursions_at_14_db``
-     - The noise raised to 14 dB again, then 48 excursions of 3 symbols and six of 4 to 6 symbols, of
-       50, 60 and 140 degrees either way, starting at offsets 4 to 20, 7 pilots apart over three frames.
-       Every turned symbol erased or right, no other symbol of an excursion's window wrong and
-       unerased, and on each output at most one interval erased (16 or more symbols) or holding a wrong
-       symbol
      - same
    * - ``polarization_step_mid_interval``
      - At 20 dB, the channel's Jones matrix J becomes J R in mid-interval (frame index 2992, interval
@@ -1680,8 +1678,8 @@ Processor time is user plus system time of each module's run.
    * - ``test_top_containment``
      - ``test-top-containment``
      - 8 passed, 6 known failures
-     - 63,283 ns
-     - 40 s
+     - 62,216 ns
+     - 38 s
    * - ``test_top_loop_settings`` (not in CI)
      - ``test-top-loop-settings``
      - 2 of 2 passed
@@ -1716,17 +1714,17 @@ turned symbols wrong and unerased on one output. The quarter turns whose next pi
 polarization each erase the turn's interval and the next on both outputs, with no wrong symbol. The
 polarization step at 20 dB passed.
 
-The three tests that follow the read-back case fail as well. Of the one-way jumps folded 20 degrees
-late in an interval, 18 of 20 erase their own interval whole and 2 to 7 symbols of the next on both
-outputs, and only the two plain -20 degree jumps keep to one interval. Of the jumps folded 45 degrees
-early in an interval, 5 of 17 erase the interval before as well, both whole (+45 degrees at offset 4,
--45 at 5 and 8, -135 at 2 and 9). Of the quarter turns on pilots, 8 of the 11 at the pilot's centre
-and 1 of the 5 a quarter symbol before it erase the interval before the pilot whole and 2 symbols of
-the pilot's own interval on both outputs, on and off block boundaries alike. None of these leaves a wrong symbol. At 14 dB, 3 of the
-48 excursions of 3 symbols (+60 degrees at offset 9, -60 at 7 and -140 at 11) leave their turned
-symbols wrong and unerased, on one output or both. In the same test, 12 of the 54 excursions that
-start at offsets 5 to 12 erase the interval before their own too, on one output or both. Every
-failing case is listed in ``dv/known_failures.txt``.
+Three further tests fail. At 14 dB, 1 of the 48 excursions of 3 symbols (+60 degrees at offset 13)
+leaves its turned symbols wrong and unerased on both outputs, and 13 of the 54 excursions, starting at
+offsets 4 to 12, erase the interval before their own too, on one output or both. On the clean link
+after the read-back case, all 20 one-way jumps folded 20 degrees late in an interval erase their own
+interval whole and 3 to 6 symbols of the next on both outputs. Of the jumps folded 45 degrees early
+in an interval, 3 of 17 erase the interval before as well, both whole (-45 degrees at offset 3, +45
+at 9 and -135 at 7). Of the quarter turns on pilots, 9 of the 11 at the pilot's centre and all 5 a
+quarter symbol before it erase the interval before the pilot whole on both outputs, on and off block
+boundaries alike, and with it 2 symbols of the pilot's own interval or, once, all of it. None of
+these jumps and turns leaves a wrong symbol. Every failing case is listed in
+``dv/known_failures.txt``.
 
 Note that these outcomes depend on the state of the shared link. With the read-back case placed
 before the 14 dB cases, the excursion at 14 dB passed and the later cases ran on other noise, so the

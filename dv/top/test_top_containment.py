@@ -513,6 +513,19 @@ async def excursions_of_three_to_six_symbols_at_14_db(dut):
 
 
 @cocotb.test()
+async def three_symbol_excursions_at_14_db(dut):
+    """At 14 dB, excursions of 50, 60 and 140 degrees either way that return after 3 symbols (six after 4 to 6):
+    every turned symbol erased or right, no other wrong symbol unerased, and on each output at most one interval
+    erased (16 or more symbols) or holding a wrong symbol."""
+    watchdog, link_session, injections, results, failures = await _events(dut, THREE_SYMBOL_EXCURSIONS,
+                                                                          snr_db=NOISY_SNR_DB)
+    failures += _excursion_failures(dut, link_session, injections, results)
+    failures += _one_interval_failures(dut, injections, results, least_erased=NOISY_ERASED_INTERVAL,
+                                       erasure_only=True)
+    await _judge(dut, link_session, watchdog, failures)
+
+
+@cocotb.test()
 async def slip_next_pilot_reads_back_on_one_polarization(dut):
     """A one-way quarter turn whose next pilot reads back below 45 degrees on one polarization: no wrong symbol
     unerased, and on each output no interval corrupted but the turn's own and the one after it."""
@@ -591,19 +604,6 @@ async def quarter_turns_at_pilot_centres(dut):
     watchdog, link_session, injections, results, failures = await _events(dut, PILOT_CENTRE_TURNS,
                                                                           snr_db=CLEAN_SNR_DB)
     failures += _one_interval_failures(dut, injections, results)
-    await _judge(dut, link_session, watchdog, failures)
-
-
-@cocotb.test()
-async def three_symbol_excursions_at_14_db(dut):
-    """At 14 dB, excursions of 50, 60 and 140 degrees either way that return after 3 symbols (six after 4 to 6):
-    every turned symbol erased or right, no other wrong symbol unerased, and on each output at most one interval
-    erased (16 or more symbols) or holding a wrong symbol."""
-    watchdog, link_session, injections, results, failures = await _events(dut, THREE_SYMBOL_EXCURSIONS,
-                                                                          snr_db=NOISY_SNR_DB)
-    failures += _excursion_failures(dut, link_session, injections, results)
-    failures += _one_interval_failures(dut, injections, results, least_erased=NOISY_ERASED_INTERVAL,
-                                       erasure_only=True)
     await _judge(dut, link_session, watchdog, failures)
 
 
