@@ -520,8 +520,8 @@ async def three_symbol_excursions_at_14_db(dut):
     watchdog, link_session, injections, results, failures = await _events(dut, THREE_SYMBOL_EXCURSIONS,
                                                                           snr_db=NOISY_SNR_DB)
     failures += _excursion_failures(dut, link_session, injections, results)
-    failures += _one_interval_failures(dut, injections, results, least_erased=NOISY_ERASED_INTERVAL,
-                                       erasure_only=True)
+    failures += _one_interval_failures(dut, link_session, injections, results,
+                                       least_erased=NOISY_ERASED_INTERVAL, erasure_only=True)
     await _judge(dut, link_session, watchdog, failures)
 
 
@@ -562,13 +562,41 @@ def _wrong_around(injection, result, polarization):
     return counts
 
 
-def _one_interval_failures(dut, injections, results, least_erased=1, erasure_only=False):
+def _erased_offsets(link_session, interval, polarization):
+    """Offsets from the pilot of the erased payload symbols of one interval on one output."""
+    frame_index, pilot = divmod(interval, PILOTS + 1)
+    pilot -= 1
+    for monitor in link_session.scoreboard.monitors:
+        fec = monitor.fec
+        if (monitor.polarization != polarization or len(fec.frames) != len(fec.score.frame_index)
+                or frame_index not in fec.score.frame_index):
+            continue
+        erasure, _ = fec.frames[fec.score.frame_index.index(frame_index)]
+        payload = np.flatnonzero(tb.frame.PAYLOAD_INTERVAL == pilot)
+        return [int(tb.frame.PAYLOAD_POSITIONS[i]) - at(pilot, 0) for i in payload if erasure[i]]
+    return None
+
+
+def _corrupted_rows(link_session, result, polarization, least_erased):
+    """Erased and wrong symbols of each corrupted interval of one output, with the erased offsets where the
+    interval is not erased whole."""
+    rows = {}
+    for label in _corrupted(result, polarization, least_erased):
+        erased, wrong = result["intervals"][label][polarization]
+        rows[label] = (erased, wrong)
+        if 0 < erased < SPACING - 1:
+            frame_index, pilot = (int(part) for part in label.split("."))
+            offsets = _erased_offsets(link_session, frame_index * (PILOTS + 1) + pilot + 1, polarization)
+            rows[label] = (erased, wrong, f"erased at offsets {offsets}")
+    return rows
+
+
+def _one_interval_failures(dut, link_session, injections, results, least_erased=1, erasure_only=False):
     """More than one interval erased or holding a wrong symbol on an output and, unless erasure_only, wrong unerased
     symbols, placed before, in and after the event's own interval, and intervals not delivered."""
     failures = []
     for injection, result in zip(injections, results):
-        corrupted = [{label: tuple(result["intervals"][label][polarization])
-                      for label in _corrupted(result, polarization, least_erased)} for polarization in range(2)]
+        corrupted = [_corrupted_rows(link_session, result, polarization, least_erased) for polarization in range(2)]
         text = _describe(injection, result)
         dut._log.info("%s: wrong unerased %d, erased and wrong symbols of the corrupted intervals X %s, Y %s", text,
                       result["wrong"], *corrupted)
@@ -592,7 +620,7 @@ async def one_way_jumps_folded_near_quarter_turns(dut):
     2 to 10: on each output at most one interval erased or holding a wrong symbol, and no wrong symbol unerased,
     neither after the next pilot nor before the jump's own."""
     watchdog, link_session, injections, results, failures = await _events(dut, FOLDED_JUMPS, snr_db=CLEAN_SNR_DB)
-    failures += _one_interval_failures(dut, injections, results)
+    failures += _one_interval_failures(dut, link_session, injections, results)
     await _judge(dut, link_session, watchdog, failures)
 
 
@@ -603,7 +631,7 @@ async def quarter_turns_at_pilot_centres(dut):
     holding a wrong symbol, and no wrong symbol unerased."""
     watchdog, link_session, injections, results, failures = await _events(dut, PILOT_CENTRE_TURNS,
                                                                           snr_db=CLEAN_SNR_DB)
-    failures += _one_interval_failures(dut, injections, results)
+    failures += _one_interval_failures(dut, link_session, injections, results)
     await _judge(dut, link_session, watchdog, failures)
 
 
