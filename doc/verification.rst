@@ -693,12 +693,32 @@ behavioral models written from the modules' header comments.
        degrees rms, so a run of three symbols 40 degrees from a quarter turn is five standard deviations
        out
      - same
+   * - ``three_symbol_excursions_at_14_db``
+     - The same link at 14 dB. 48 excursions of 3 symbols and six of 4 to 6 symbols, of 50, 60 and 140
+       degrees either way, starting at offsets 4 to 20, 7 pilots apart over three frames. Every turned
+       symbol erased or right, no other symbol of an excursion's window wrong and unerased, and on each
+       output at most one interval erased (16 or more symbols) or holding a wrong symbol
+     - same
    * - ``slip_next_pilot_reads_back_on_one_polarization``
      - The noise set back to clean, then four one-way quarter turns (+90, -90, +90, -90 degrees) at
        offset 8 of intervals 8, 24, 40 and 56 of one frame. The pilot after each turn is rotated on one
        transmit polarization (X, Y, X, Y) so that it reads 38 degrees from the old correction, while the
        other polarization reads it turned. On each output no wrong unerased symbol, and no corrupted
        interval but the turn's own and the one after it
+     - same
+   * - ``one_way_jumps_folded_near_quarter_turns``
+     - The link still clean. One-way jumps 20 degrees from a quarter-turn multiple at offsets 28 to 31
+       (+20, -20, -70, +70, +110, -110, +160 and -160 degrees, 20 of them), and jumps 45 degrees from one
+       at offsets 2 to 10 (+45, -45, +135 and -135 degrees, 17 of them), over four frames. Jumps of
+       other sizes than 20 degrees lie 16 pilots apart, with the six of 20 degrees between them. Checked
+       as ``jumps_near_interval_edges``, and the log gives a wrong symbol's place: before the jump's
+       interval, in it, or after the next pilot
+     - same
+   * - ``quarter_turns_at_pilot_centres``
+     - One-way quarter turns of either sign on 23 pilots, 16 or 17 apart over three frames, 11 of them
+       on 64-symbol block boundaries. Eleven step at the pilot's centre, five a quarter symbol before
+       it, four a quarter symbol after it and three 0.1 symbol after it. Checked as
+       ``jumps_near_interval_edges``
      - same
    * - ``polarization_step_mid_interval``
      - At 20 dB, the channel's Jones matrix J becomes J R in mid-interval (frame index 2992, interval
@@ -1657,9 +1677,9 @@ Processor time is user plus system time of each module's run.
      - 5 s
    * - ``test_top_containment``
      - ``test-top-containment``
-     - 8 passed, 3 known failures
-     - 48,339 ns
-     - 37 s
+     - 8 passed, 6 known failures
+     - 62,216 ns
+     - 38 s
    * - ``test_top_loop_settings`` (not in CI)
      - ``test-top-loop-settings``
      - 2 of 2 passed
@@ -1692,7 +1712,19 @@ difference. At 14 dB in differential frames no jump leaves its difference wrong 
 14 dB, 1 of the 24 excursions of 3 to 6 symbols (-140 degrees for 3 symbols at offset 13) leaves its
 turned symbols wrong and unerased on one output. The quarter turns whose next pilot reads back on one
 polarization each erase the turn's interval and the next on both outputs, with no wrong symbol. The
-polarization step at 20 dB passed. Every failing case is listed in ``dv/known_failures.txt``.
+polarization step at 20 dB passed.
+
+Three further tests fail. At 14 dB, 1 of the 48 excursions of 3 symbols (+60 degrees at offset 13)
+leaves its turned symbols wrong and unerased on both outputs, and 13 of the 54 excursions, starting at
+offsets 4 to 12, erase the interval before their own too, on one output or both. On the clean link
+after the read-back case, all 20 one-way jumps folded 20 degrees late in an interval erase their own
+interval whole and 3 to 6 symbols of the next on both outputs. Of the jumps folded 45 degrees early
+in an interval, 3 of 17 erase the interval before as well, both whole (-45 degrees at offset 3, +45
+at 9 and -135 at 7). Of the quarter turns on pilots, 9 of the 11 at the pilot's centre and all 5 a
+quarter symbol before it erase the interval before the pilot whole on both outputs, on and off block
+boundaries alike, and with it 2 symbols of the pilot's own interval or, once, all of it. None of
+these jumps and turns leaves a wrong symbol. Every failing case is listed in
+``dv/known_failures.txt``.
 
 Note that these outcomes depend on the state of the shared link. With the read-back case placed
 before the 14 dB cases, the excursion at 14 dB passed and the later cases ran on other noise, so the
