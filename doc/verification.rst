@@ -1677,9 +1677,9 @@ Processor time is user plus system time of each module's run.
      - 5 s
    * - ``test_top_containment``
      - ``test-top-containment``
-     - 8 passed, 6 known failures
+     - 13 passed, 1 known failure
      - 62,216 ns
-     - 38 s
+     - 44 s
    * - ``test_top_loop_settings`` (not in CI)
      - ``test-top-loop-settings``
      - 2 of 2 passed
@@ -1700,31 +1700,17 @@ unerased and is not listed, so ``make test-top`` fails on it.
 In ``test_top``, ``link_static`` read 2,217 correlation samples with a mean of 346.9 LSB (345.5
 expected) and a spread that gives 13.48 dB at 14 dB.
 
-In ``test_top_containment``, 3 of the 13 one-way jumps erase two intervals on both outputs. The
-jumps of -70 degrees at offset 28 and +110 at offset 29 erase their interval and the next, and the
-+45 degree jump at offset 6 erases the interval before its own as well. Every other jump erases its
-own interval only. Of the quarter turns on block-boundary pilots, the two at the pilot's centre erase
-the interval before the pilot and the pilot's own, and the other six erase one interval. Every pair
-of quarter turns in consecutive intervals erases intervals k and k + 1 only, and no excursion of 1 to
-6 symbols on the clean link leaves a wrong symbol. In differential frames on the clean link, each
-quarter turn and each of the 7 late one-way jumps erases its own interval only, with no wrong
-difference. At 14 dB in differential frames no jump leaves its difference wrong and unerased. At
-14 dB, 1 of the 24 excursions of 3 to 6 symbols (-140 degrees for 3 symbols at offset 13) leaves its
-turned symbols wrong and unerased on one output. The quarter turns whose next pilot reads back on one
-polarization each erase the turn's interval and the next on both outputs, with no wrong symbol. The
-polarization step at 20 dB passed.
+In ``test_top_containment`` every one-way jump and quarter turn corrupts one interval on each
+output and leaves no wrong symbol. That holds for the late jumps folded 20 degrees, the early jumps
+folded 45 degrees, the quarter turns at a pilot's centre and beside it, on and off block boundaries,
+the pairs of quarter turns in consecutive intervals (k and k + 1 only) and the jumps in differential
+frames, where no difference is left wrong either. No returning excursion leaves a wrong symbol, on
+the clean link or at 14 dB, and the polarization step at 20 dB passed.
 
-Three further tests fail. At 14 dB, 1 of the 48 excursions of 3 symbols (+60 degrees at offset 13)
-leaves its turned symbols wrong and unerased on both outputs, and 13 of the 54 excursions, starting at
-offsets 4 to 12, erase the interval before their own too, on one output or both. On the clean link
-after the read-back case, all 20 one-way jumps folded 20 degrees late in an interval erase their own
-interval whole and 3 to 6 symbols of the next on both outputs. Of the jumps folded 45 degrees early
-in an interval, 3 of 17 erase the interval before as well, both whole (-45 degrees at offset 3, +45
-at 9 and -135 at 7). Of the quarter turns on pilots, 9 of the 11 at the pilot's centre and all 5 a
-quarter symbol before it erase the interval before the pilot whole on both outputs, on and off block
-boundaries alike, and with it 2 symbols of the pilot's own interval or, once, all of it. None of
-these jumps and turns leaves a wrong symbol. Every failing case is listed in
-``dv/known_failures.txt``.
+``three_symbol_excursions_at_14_db`` fails on erasure alone. Of its 54 excursions, 13 that start at
+offsets 4 to 12 erase the interval before their own whole as well, on one output or both (for
+example -50 degrees for 3 symbols at offset 4 of interval 9 erases intervals 8 and 9 on X). It is
+listed in ``dv/known_failures.txt``.
 
 Note that these outcomes depend on the state of the shared link. With the read-back case placed
 before the 14 dB cases, the excursion at 14 dB passed and the later cases ran on other noise, so the
