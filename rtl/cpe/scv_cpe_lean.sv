@@ -73,6 +73,7 @@ module scv_cpe_lean
   logic signed [TOTAL_W-1:0] rising_total[RUN][LANES];
   logic signed [TOTAL_W-1:0] falling_total[RUN][LANES];
   logic [RUN-1:0][LANES-1:0] whole_run, unclear_rise_run, unclear_fall_run;
+  logic [RUN-1:0][LANES-1:0] folded_rise_run, folded_fall_run;
   logic [LANES-1:0] leans_up, leans_down;
   logic [RUN-1:0][LANES-1:0] raw_rise, raw_fall;
   logic [MARKS-1:0] previous_source_rise, previous_source_fall;
@@ -225,17 +226,23 @@ module scv_cpe_lean
       falling_total[2][k] <= first_fall + TOTAL_W'(downward[k+2]);
       falling_total[3][k] <= first_fall + second_fall;
       for (int l = 0; l < RUN; l++) begin
-        logic unclear_rise, unclear_fall, whole;
+        logic unclear_rise, unclear_fall, folded_rise, folded_fall, whole;
         unclear_rise = 1'b0;
         unclear_fall = 1'b0;
+        folded_rise = 1'b0;
+        folded_fall = 1'b0;
         whole = 1'b1;
         for (int j = 0; j <= l; j++) begin
+          folded_rise |= combined_q[k+j] <= -FOLDED && combined_q[k+j] > -EDGE;
+          folded_fall |= combined_q[k+j] >= FOLDED && combined_q[k+j] < EDGE;
           unclear_rise |= combined_q[k+j] <= -FOLDED || combined_q[k+j] >= EDGE;
           unclear_fall |= combined_q[k+j] >= FOLDED || combined_q[k+j] <= -EDGE;
           whole &= both_usable_q[k+j];
         end
         unclear_rise_run[l][k] <= unclear_rise;
         unclear_fall_run[l][k] <= unclear_fall;
+        folded_rise_run[l][k] <= folded_rise;
+        folded_fall_run[l][k] <= folded_fall;
         whole_run[l][k] <= whole;
       end
       leans_up[k]   <= combined_q[k] >= LEAN || combined_q[k] <= -FOLDED || apart_q[k];
@@ -286,7 +293,10 @@ module scv_cpe_lean
   // its values was folded into that sum or lies EDGE or more the other way, and a run of the other sign
   // that starts within ECHO symbols after a source is left out, because the earlier estimate of its
   // symbols has followed a returning excursion. A folded value would let a clean 32 degree symbol mark
-  // a source of the wrong sign, which then drops the excursion's own runs.
+  // a source of the wrong sign, which then drops the excursion's own runs. A run of the source's own
+  // sign with a value folded into its sum from below EDGE is left out there too, since at N = 2 the
+  // echo of a 60 degree excursion reaches the fold. Values at EDGE or beyond stay, because noise
+  // scatters a 45 degree excursion across the half period and its own runs would go.
   always_comb begin
     source_rise = '0;
     source_fall = '0;
@@ -308,8 +318,10 @@ module scv_cpe_lean
       rise[l][RUN-2:0] = previous_rise[l];
       fall[l][RUN-2:0] = previous_fall[l];
       for (int k = 0; k < LANES; k++) begin
-        rise[l][k+RUN-1] = raw_rise[l][k] && !echo_of_fall[k];
-        fall[l][k+RUN-1] = raw_fall[l][k] && !echo_of_rise[k];
+        rise[l][k+RUN-1] = raw_rise[l][k] && !echo_of_fall[k]
+            && !(echo_of_rise[k] && folded_rise_run[l][k]);
+        fall[l][k+RUN-1] = raw_fall[l][k] && !echo_of_rise[k]
+            && !(echo_of_fall[k] && folded_fall_run[l][k]);
       end
     end
     for (int i = 0; i < LANES; i++) begin

@@ -391,7 +391,8 @@ class CpeModel:
         polarizations. The limits come from the sum of the two polarizations' levels of capped
         residuals, kept like the excursion level, and a block takes the limits formed for the valid block
         before it. A run within LEAN_ECHO symbols after the end of one of the other sign is left out, because
-        there the earlier estimate has followed a returning excursion. psi and clean cover the output lanes
+        there the earlier estimate has followed a returning excursion, and so is a run of the same sign there
+        with a value below LEAN_EDGE folded into its sum. psi and clean cover the output lanes
         and LEAN_RUN - 1 symbols after them, and the symbol angle is taken to the period of this block's
         modulation, also for symbols that arrived under another."""
         lanes = self.lanes
@@ -450,6 +451,7 @@ class CpeModel:
 
         # runs starting at lanes 0 .. lanes-1; sources marked at their last symbol, -LEAN_ECHO .. lanes+2
         raw_rise, raw_fall = [], []
+        folded_rise, folded_fall = [], []
         source_rise = np.zeros(LEAN_ECHO + lanes + LEAN_RUN - 1, dtype=bool)
         source_fall = np.zeros(LEAN_ECHO + lanes + LEAN_RUN - 1, dtype=bool)
         source_rise[:LEAN_ECHO + LEAN_RUN - 1] = self.prev_source_rise
@@ -467,6 +469,8 @@ class CpeModel:
             source_fall[end] |= fall & ~unclear_fall
             raw_rise.append(rise)
             raw_fall.append(fall)
+            folded_rise.append(window((combined <= -LEAN_FOLDED) & (combined > -LEAN_EDGE), length).any(axis=1)[:lanes])
+            folded_fall.append(window((combined >= LEAN_FOLDED) & (combined < LEAN_EDGE), length).any(axis=1)[:lanes])
         self.prev_source_rise = source_rise[lanes:].copy()
         self.prev_source_fall = source_fall[lanes:].copy()
         echo_of_rise = window(source_rise[:LEAN_ECHO + lanes - 1], LEAN_ECHO).any(axis=1)
@@ -477,8 +481,12 @@ class CpeModel:
         for length in range(1, LEAN_RUN + 1):
             rise, fall = raw_rise[length - 1], raw_fall[length - 1]
             self.stats["lean_echoes"] += int(np.count_nonzero(rise & echo_of_fall) + np.count_nonzero(fall & echo_of_rise))
-            kept_rise = np.concatenate([self.prev_rise[length - 1, LEAN_RUN - length:], rise & ~echo_of_fall])
-            kept_fall = np.concatenate([self.prev_fall[length - 1, LEAN_RUN - length:], fall & ~echo_of_rise])
+            # after a source, a run of its own sign that holds a value folded from below LEAN_EDGE is the far
+            # side of the echo. Values at LEAN_EDGE or beyond can be the excursion itself, scattered by noise.
+            same_rise = echo_of_rise & folded_rise[length - 1]
+            same_fall = echo_of_fall & folded_fall[length - 1]
+            kept_rise = np.concatenate([self.prev_rise[length - 1, LEAN_RUN - length:], rise & ~echo_of_fall & ~same_rise])
+            kept_fall = np.concatenate([self.prev_fall[length - 1, LEAN_RUN - length:], fall & ~echo_of_rise & ~same_fall])
             self.prev_rise[length - 1] = np.concatenate([np.zeros(LEAN_RUN - 1, dtype=bool), kept_rise])[-(LEAN_RUN - 1):]
             self.prev_fall[length - 1] = np.concatenate([np.zeros(LEAN_RUN - 1, dtype=bool), kept_fall])[-(LEAN_RUN - 1):]
             any_rise |= window(kept_rise, length).any(axis=1)

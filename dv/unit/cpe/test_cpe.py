@@ -878,6 +878,39 @@ async def test_runs_across_the_boundary_at_14_db(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_echo_at_n2(dut):
+    """At N = 2 on a quiet link, returning excursions of 4 symbols at 54 to 57 degrees leave no step flag more than
+    2 symbols past their last turned symbol. The estimate follows such an excursion within a couple of symbols, so
+    the symbols after the return read it 33 to 36 degrees off, past the fold of the lean sums, as an echo of the
+    excursion's own sign. Their wrong decisions lie within 2 symbols of a step flag as well."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 89)
+    lanes = bench.lanes
+    channel = Channel(rng, lanes, QPSK, linewidth=1e-5, offset=0.0, noise=0.05, sat_rate=0.0)
+    channel.loose_flags = False
+    angles = [sign * angle for angle in (54, 55, 56, 57) for sign in (1, -1)] * 4
+    rng.shuffle(angles)
+    length = 4
+    symbol = 600 * lanes
+    events = []
+    for angle in angles:
+        symbol += 200 + int(rng.integers(0, 9))
+        channel.steps += [(symbol, np.radians(angle)), (symbol + length, -np.radians(angle))]
+        events.append((symbol, length, angle))
+    await run_traffic(bench, rng, channel, (symbol + 200) // lanes + 4, QPSK, 2, bubble_rate=0.1)
+    await bench.drain()
+    missed, harmful = unflagged_wrong(bench, channel, events)
+    _, flagged = turns_and_flags(bench, channel)
+    late = [(start, angle, pol) for start, length, angle in events for pol in range(2)
+            if flagged[pol, start + length + 2:start + length + 30].any()]
+    dut._log.info(f"{harmful} of {2 * len(events)} left wrong decisions, late flags {late}, unflagged {missed}")
+    assert harmful > len(events), "too few excursions left wrong decisions"
+    assert not late, f"step flags more than 2 symbols after the excursion: {late}"
+    assert not missed, f"wrong decisions far from a step flag: {missed}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_opposed_polarizations(dut):
     """On a quiet link, pairs of symbols turned differently on X and Y. A pair at -18 and +30 degrees (either
     way round, either sign) is noise to the lean rule and raises no step flag. A pair at +42 and -42 degrees
