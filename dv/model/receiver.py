@@ -40,8 +40,9 @@ EXCURSION_CEILING = 224
 # over both polarizations (Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides) and
 # over runs of 1 to LEAN_RUN symbols. A sum past LEAN_FOLD counts on the other branch,
 # each term is clamped to LEAN_CLAMP, and a run within LEAN_ECHO symbols after a source of the other sign is its
-# echo. A run with a value folded into its own sum, or LEAN_EDGE or more the other way, is no source. Each run length
-# has its limit from the sum of both levels: slope, offset and floor.
+# echo, as is a run of the source's own sign with a value below LEAN_EDGE folded into its sum. A run with a value
+# folded into its own sum, or LEAN_EDGE or more the other way, is no source. Each run length has its limit from the
+# sum of both levels: slope, offset and floor.
 LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 352, 400, 20
 LEAN_MOVE, LEAN_EDGE = 144, 464
 # a pair more than LEAN_APART apart, not moved, offers each sum the value one period on, held to LEAN_APART_TERM
@@ -328,8 +329,9 @@ def lean_flags(residual, usable, lanes):
     clamped, reaches its limit, and falls likewise.
     A run with no value folded into its sum and none LEAN_EDGE or more the other way is a source of its sign,
     marked at its last symbol, and a rise that starts within LEAN_ECHO symbols after a falling source (or
-    the reverse) is its echo and does not count. A symbol is flagged when it leans the way of a counted run that
-    covers it.
+    the reverse) is its echo and does not count. Within that reach of a source, a run of the source's own
+    sign with a value folded into its sum from below LEAN_EDGE is the echo seen from the far side and does not
+    count either. A symbol is flagged when it leans the way of a counted run that covers it.
     """
     rho = np.where(usable, residual, 0).astype(np.int64)
     both = usable[0] & usable[1]
@@ -355,6 +357,7 @@ def lean_flags(residual, usable, lanes):
         up_sum, down_sum = np.zeros(count, dtype=np.int64), np.zeros(count, dtype=np.int64)
         run_usable = np.zeros(count, dtype=bool)
         any_rise, any_fall = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
+        folded_rise, folded_fall = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
         run_usable[:last] = True
         for j in range(length):
             part = slice(j, j + last)
@@ -363,9 +366,11 @@ def lean_flags(residual, usable, lanes):
             run_usable[:last] &= both[part]
             any_rise[:last] |= unclear_rise[part]
             any_fall[:last] |= unclear_fall[part]
+            folded_rise[:last] |= low[part] & (total[part] > -LEAN_EDGE)
+            folded_fall[:last] |= high[part] & (total[part] < LEAN_EDGE)
         raw_rise = run_usable & (up_sum >= limit)
         raw_fall = run_usable & (down_sum <= -limit)
-        runs[length] = raw_rise, raw_fall
+        runs[length] = raw_rise, raw_fall, folded_rise, folded_fall
         source_rise[length - 1:] |= (raw_rise & ~any_rise)[:count - length + 1]
         source_fall[length - 1:] |= (raw_fall & ~any_fall)[:count - length + 1]
 
@@ -379,9 +384,10 @@ def lean_flags(residual, usable, lanes):
     up = (total >= LEAN_OWN) | low | apart
     down = (total <= -LEAN_OWN) | high | apart
     lean = np.zeros(count, dtype=bool)
-    for length, (raw_rise, raw_fall) in runs.items():
-        rise = raw_rise & ~recent(source_fall, 1, LEAN_ECHO)
-        fall = raw_fall & ~recent(source_rise, 1, LEAN_ECHO)
+    for length, (raw_rise, raw_fall, folded_rise, folded_fall) in runs.items():
+        after_rise, after_fall = recent(source_rise, 1, LEAN_ECHO), recent(source_fall, 1, LEAN_ECHO)
+        rise = raw_rise & ~after_fall & ~(after_rise & folded_rise)
+        fall = raw_fall & ~after_rise & ~(after_fall & folded_fall)
         lean |= (up & recent(rise, 0, length - 1)) | (down & recent(fall, 0, length - 1))
     return lean
 
