@@ -42,6 +42,7 @@ module scv_cpe_lean
   localparam int SCALED_W = BOTH_W + 9;
   localparam int LIMIT_W = 11;
   localparam int ECHO = 20;
+  localparam int SAME_GAP = 5;
   localparam int MARKS = ECHO + RUN - 1;
   localparam logic [LIMIT_W-1:0] CEILING = 1536;
   localparam logic signed [COMBINED_W-1:0] LEAN = 192;
@@ -78,7 +79,7 @@ module scv_cpe_lean
   logic [RUN-1:0][LANES-1:0] raw_rise, raw_fall;
   logic [MARKS-1:0] previous_source_rise, previous_source_fall;
   logic [ECHO+SYMBOLS-1:0] source_rise, source_fall;
-  logic [LANES-1:0] echo_of_rise, echo_of_fall;
+  logic [LANES-1:0] echo_of_rise, echo_of_fall, late_rise, late_fall;
   logic [RUN-1:0][RUN-2:0] previous_rise, previous_fall;
   logic [RUN-1:0][LANES+RUN-2:0] rise, fall;
   logic [LANES-1:0] any_rise, any_fall;
@@ -294,9 +295,10 @@ module scv_cpe_lean
   // that starts within ECHO symbols after a source is left out, because the earlier estimate of its
   // symbols has followed a returning excursion. A folded value would let a clean 32 degree symbol mark
   // a source of the wrong sign, which then drops the excursion's own runs. A run of the source's own
-  // sign with a value folded into its sum from below EDGE is left out there too, since at N = 2 the
-  // echo of a 60 degree excursion reaches the fold. Values at EDGE or beyond stay, because noise
-  // scatters a 45 degree excursion across the half period and its own runs would go.
+  // sign with a value folded into its sum from below EDGE is left out too when it starts SAME_GAP or
+  // more symbols after the source, since at N = 2 the echo of a 60 degree excursion reaches the fold.
+  // Nearer runs and values at EDGE or beyond stay, because the shaping and the noise scatter an
+  // excursion's own symbols across the half period.
   always_comb begin
     source_rise = '0;
     source_fall = '0;
@@ -313,15 +315,17 @@ module scv_cpe_lean
     for (int k = 0; k < LANES; k++) begin
       echo_of_rise[k] = |source_rise[k+:ECHO];
       echo_of_fall[k] = |source_fall[k+:ECHO];
+      late_rise[k] = |source_rise[k+:ECHO-SAME_GAP+1];
+      late_fall[k] = |source_fall[k+:ECHO-SAME_GAP+1];
     end
     for (int l = 0; l < RUN; l++) begin
       rise[l][RUN-2:0] = previous_rise[l];
       fall[l][RUN-2:0] = previous_fall[l];
       for (int k = 0; k < LANES; k++) begin
         rise[l][k+RUN-1] = raw_rise[l][k] && !echo_of_fall[k]
-            && !(echo_of_rise[k] && folded_rise_run[l][k]);
+            && !(late_rise[k] && folded_rise_run[l][k]);
         fall[l][k+RUN-1] = raw_fall[l][k] && !echo_of_rise[k]
-            && !(echo_of_fall[k] && folded_fall_run[l][k]);
+            && !(late_fall[k] && folded_fall_run[l][k]);
       end
     end
     for (int i = 0; i < LANES; i++) begin

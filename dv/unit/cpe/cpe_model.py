@@ -18,6 +18,7 @@ LEAN_REFERENCES = 9
 LEAN_MIN = 192
 LEAN_NEAR = 144
 LEAN_ECHO = 20
+LEAN_SAME_GAP = 5
 LEAN_FOLDED = 352
 LEAN_EDGE = 464
 LEAN_CLAMP = 400
@@ -391,9 +392,9 @@ class CpeModel:
         polarizations. The limits come from the sum of the two polarizations' levels of capped
         residuals, kept like the excursion level, and a block takes the limits formed for the valid block
         before it. A run within LEAN_ECHO symbols after the end of one of the other sign is left out, because
-        there the earlier estimate has followed a returning excursion, and so is a run of the same sign there
-        with a value below LEAN_EDGE folded into its sum. psi and clean cover the output lanes
-        and LEAN_RUN - 1 symbols after them, and the symbol angle is taken to the period of this block's
+        there the earlier estimate has followed a returning excursion, and so is a run of the same sign that
+        starts LEAN_SAME_GAP or more symbols after it with a value below LEAN_EDGE folded into its sum. psi and
+        clean cover the output lanes and LEAN_RUN - 1 symbols after them, and the symbol angle is taken to the period of this block's
         modulation, also for symbols that arrived under another."""
         lanes = self.lanes
         window = np.lib.stride_tricks.sliding_window_view
@@ -475,16 +476,20 @@ class CpeModel:
         self.prev_source_fall = source_fall[lanes:].copy()
         echo_of_rise = window(source_rise[:LEAN_ECHO + lanes - 1], LEAN_ECHO).any(axis=1)
         echo_of_fall = window(source_fall[:LEAN_ECHO + lanes - 1], LEAN_ECHO).any(axis=1)
+        reach = LEAN_ECHO - LEAN_SAME_GAP + 1
+        late_rise = window(source_rise[:LEAN_ECHO + lanes - LEAN_SAME_GAP], reach).any(axis=1)
+        late_fall = window(source_fall[:LEAN_ECHO + lanes - LEAN_SAME_GAP], reach).any(axis=1)
 
         any_rise = np.zeros(lanes, dtype=bool)
         any_fall = np.zeros(lanes, dtype=bool)
         for length in range(1, LEAN_RUN + 1):
             rise, fall = raw_rise[length - 1], raw_fall[length - 1]
             self.stats["lean_echoes"] += int(np.count_nonzero(rise & echo_of_fall) + np.count_nonzero(fall & echo_of_rise))
-            # after a source, a run of its own sign that holds a value folded from below LEAN_EDGE is the far
-            # side of the echo. Values at LEAN_EDGE or beyond can be the excursion itself, scattered by noise.
-            same_rise = echo_of_rise & folded_rise[length - 1]
-            same_fall = echo_of_fall & folded_fall[length - 1]
+            # from LEAN_SAME_GAP symbols after a source, a run of its own sign that holds a value folded from
+            # below LEAN_EDGE is the far side of the echo. Nearer runs and values at LEAN_EDGE or beyond can be
+            # the excursion itself, its symbols scattered across the half period by the shaping and the noise.
+            same_rise = late_rise & folded_rise[length - 1]
+            same_fall = late_fall & folded_fall[length - 1]
             kept_rise = np.concatenate([self.prev_rise[length - 1, LEAN_RUN - length:], rise & ~echo_of_fall & ~same_rise])
             kept_fall = np.concatenate([self.prev_fall[length - 1, LEAN_RUN - length:], fall & ~echo_of_rise & ~same_fall])
             self.prev_rise[length - 1] = np.concatenate([np.zeros(LEAN_RUN - 1, dtype=bool), kept_rise])[-(LEAN_RUN - 1):]
