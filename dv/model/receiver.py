@@ -45,6 +45,8 @@ EXCURSION_CEILING = 224
 # sum of both levels: slope, offset and floor.
 LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 352, 400, 20
 LEAN_MOVE, LEAN_EDGE = 144, 464
+# a same-sign run counts as an echo only from LEAN_SAME_GAP symbols after its source
+LEAN_SAME_GAP = 5
 # a pair more than LEAN_APART apart, not moved, offers each sum the value one period on, held to LEAN_APART_TERM
 LEAN_APART, LEAN_APART_TERM = 256, 180
 LEAN_LIMITS = {1: (48, 0, 192), 2: (110, 676, 384), 3: (131, 765, 576), 4: (143, 695, 768)}
@@ -329,9 +331,9 @@ def lean_flags(residual, usable, lanes):
     clamped, reaches its limit, and falls likewise.
     A run with no value folded into its sum and none LEAN_EDGE or more the other way is a source of its sign,
     marked at its last symbol, and a rise that starts within LEAN_ECHO symbols after a falling source (or
-    the reverse) is its echo and does not count. Within that reach of a source, a run of the source's own
-    sign with a value folded into its sum from below LEAN_EDGE is the echo seen from the far side and does not
-    count either. A symbol is flagged when it leans the way of a counted run that covers it.
+    the reverse) is its echo and does not count. From LEAN_SAME_GAP symbols after a source on, a run of the
+    source's own sign with a value folded into its sum from below LEAN_EDGE is the echo seen from the far side
+    and does not count either. A symbol is flagged when it leans the way of a counted run that covers it.
     """
     rho = np.where(usable, residual, 0).astype(np.int64)
     both = usable[0] & usable[1]
@@ -385,9 +387,10 @@ def lean_flags(residual, usable, lanes):
     down = (total <= -LEAN_OWN) | high | apart
     lean = np.zeros(count, dtype=bool)
     for length, (raw_rise, raw_fall, folded_rise, folded_fall) in runs.items():
-        after_rise, after_fall = recent(source_rise, 1, LEAN_ECHO), recent(source_fall, 1, LEAN_ECHO)
-        rise = raw_rise & ~after_fall & ~(after_rise & folded_rise)
-        fall = raw_fall & ~after_rise & ~(after_fall & folded_fall)
+        late_rise = recent(source_rise, LEAN_SAME_GAP, LEAN_ECHO)
+        late_fall = recent(source_fall, LEAN_SAME_GAP, LEAN_ECHO)
+        rise = raw_rise & ~recent(source_fall, 1, LEAN_ECHO) & ~(late_rise & folded_rise)
+        fall = raw_fall & ~recent(source_rise, 1, LEAN_ECHO) & ~(late_fall & folded_fall)
         lean |= (up & recent(rise, 0, length - 1)) | (down & recent(fall, 0, length - 1))
     return lean
 
