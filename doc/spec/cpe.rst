@@ -617,24 +617,25 @@ other way::
    falling source:  fallL(k) and no c(k+j) >= 352 and no c(k+j) <= -464
 
 A rise at k does not count when a falling source ends at some e from k-20 to k-1, and a fall does not
-count when a rising source ends there. Within the same reach a run of the source's own direction does
-not count either when it holds a value folded into its sum from below 464::
+count when a rising source ends there. A run of the source's own direction that starts 5 to 20 symbols
+after it does not count either when it holds a value folded into its sum from below 464::
 
    rise dropped:   a falling source ends in k-20 .. k-1,
-                   or a rising source ends there and some -464 < c(k+j) <= -352
+                   or a rising source ends in k-20 .. k-5 and some -464 < c(k+j) <= -352
    fall dropped:   a rising source ends in k-20 .. k-1,
-                   or a falling source ends there and some 352 <= c(k+j) < 464
+                   or a falling source ends in k-20 .. k-5 and some 352 <= c(k+j) < 464
 
 At N = 2 the estimate follows a 60° excursion within a couple of symbols, so after the return the
 clean symbols whose f(i-9) still lies inside it read the excursion's fold the other way, about 33°
 (c near 380 after a falling excursion). The rise they form is an echo, but folded into the falling
 sum two of them fall by 800 and would be flagged 7 or 8 symbols after the return, in the next pilot
-interval. Values of 464 or more stay in such runs, because noise scatters the symbols of an excursion
-45° from a quarter turn across the half period, and its own later runs hold them.
+interval. The gap and the bound keep an excursion's own runs. The pulse shaping leaves the symbols of
+a 140° excursion on both sides of the half period, so its first runs are sources and its later runs,
+which start at most 4 symbols after them in a run of 6, hold folded values. Noise scatters an
+excursion 45° from a quarter turn across the half period as well, but its values lie at 464 or more.
 
-A folded value tells no direction. On a clean link the first
-symbol of a 60° excursion that the walk turns to 58° gives c = -360, which the rising sum takes as
-+400. With the quiet symbol before it that pair would rise, and as a source it would drop the
+A folded value tells no direction. On a clean link the first symbol of a 60° excursion that the walk
+turns to 58° gives c = -360, which the rising sum takes as +400. With the quiet symbol before it that pair would rise, and as a source it would drop the
 excursion's own falls as echoes. A value of 464 or more (40.8° on each polarization) lies so near the
 half period that noise can have put it on either side. Because a source must end before the run it
 drops begins, the slightly turned symbol that the pulse shaping puts just ahead of an excursion
@@ -811,7 +812,7 @@ N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 5 sym. 6 sym.
 4 110°      80, 4  80, 16 80, 27 80, 52 80, 50 80, 46
 4 120°      80, 10 80, 52 80, 65 80, 73 80, 80 80, 80
 4 125°      80, 24 80, 66 80, 76 80, 80 80, 79 80, 80
-4 140°      80, 29 80, 72 80, 80 80, 80 80, 80 80, 79
+4 140°      80, 29 80, 72 80, 80 80, 80 80, 80 80, 80
 4 150°      80, 20 80, 71 80, 78 80, 80 80, 80 80, 79
 8 40°       14, 7  27, 26 44, 43 61, 61 51, 51 46, 46
 8 50°       43, 31 72, 72 77, 77 79, 79 80, 79 80, 80
@@ -821,13 +822,13 @@ N Excursion 1 sym. 2 sym. 3 sym. 4 sym. 5 sym. 6 sym.
 8 110°      80, 4  80, 18 80, 32 80, 45 80, 46 80, 38
 8 120°      80, 15 80, 59 80, 68 80, 78 80, 80 80, 79
 8 125°      80, 27 80, 71 80, 76 80, 80 80, 79 80, 79
-8 140°      80, 44 80, 77 80, 80 80, 80 80, 80 80, 78
+8 140°      80, 44 80, 77 80, 80 80, 80 80, 80 80, 80
 8 150°      80, 37 80, 74 80, 79 80, 79 80, 80 80, 79
 = ========= ====== ====== ====== ====== ====== ======
 
 At 14 dB the runs of 3 to 6 symbols 30° or more from a quarter turn (40°, 50°, 60°, 120°, 125°, 140°
-and 150° where they turned data) were caught 1,983 times in 2,018 at N = 4 and 2,089 times in 2,118 at
-N = 8, and 1,980 in 2,046 at N = 2. Of the misses, 29, 21 and 53 carried no flag at all. They are runs
+and 150° where they turned data) were caught 1,984 times in 2,018 at N = 4 and 2,091 times in 2,118 at
+N = 8, and 1,982 in 2,046 at N = 2. Of the misses, 29, 21 and 52 carried no flag at all. They are runs
 whose symbols the shaping leaves 20° to 25° from a quarter turn (most of them at 120°), symbols that
 noise of 3 to 4 standard deviations on one polarization takes past the half period, and single wrong
 decisions just after the return, where the estimate has followed the excursion. T3 and T4 already rest
@@ -846,10 +847,11 @@ Limits of the lean rule
   excursions had no wrong decision at 25° or more, 26% of them were caught anyway, and the other 50
   leave wrong symbols with normal LLRs. Excursions at 100° were caught 1 time in 36, at 110° 27 times
   in 36, and at 120° and 125° 33 times in 36 each.
-* At 14 dB 1.4% to 3.2% of the runs of 3 to 6 symbols 30° or more from a quarter turn leave a wrong
-  decision more than 2 symbols from a flag, and 1.0% to 2.6% carry no flag at all (table above). A few
-  of them are lost to the echo rule: a run that noise makes a source just before an excursion drops the
-  excursion's runs of the other sign, and those of its own sign that hold a folded value below 464. A
+* At 14 dB 1.3% to 3.1% of the runs of 3 to 6 symbols 30° or more from a quarter turn leave a wrong
+  decision more than 2 symbols from a flag, and 1.0% to 2.5% carry no flag at all (table above). A few
+  of them are lost to the echo rule: a run that noise makes a source up to 20 symbols before an
+  excursion drops the excursion's runs of the other sign, and from 5 symbols on also those of its own
+  sign that hold a folded value below 464. A
   third to a half of the runs of 1 and 2 symbols go unflagged.
 * Lean flags go to both outputs, so two lean flags in consecutive intervals erase the first interval
   whole on both outputs through the frame unit's support rule. This is counted in the cost table.

@@ -93,7 +93,7 @@ repeated. `doc/verification.rst` gives each run in detail.
 | Slip containment on a clean link and at 14 dB, N = 4, on one shared link: one-way jumps at offsets 1 to 31 (13), quarter turns on block-boundary pilots at the period start, the centre, a quarter symbol either side and 0.1 symbol after (8), two quarter turns in consecutive intervals (7 pairs), returning excursions of 1 to 3 symbols (clean) and 3 to 6 symbols (24 at 14 dB) at ±50°, ±60° and ±140°, differential frames with quarter turns, late jumps (7) and one-way jumps at 14 dB (14), a pilot read back on one polarization, a 45° polarization step | no wrong symbol unerased and at most one interval per event on each output, except: -70° at offset 28, +110° at 29 and +45° at 6 erase two intervals (3 of 13); the two quarter turns at a pilot's centre erase two (2 of 8) | at most one interval erased or wrong on each output, every wrong symbol erased | `make test-top-containment` (CI) |
 | Slip containment at 10.5 dB and N = 4, 20 one-way jumps and estimator slips and 20 returning excursions, each output counted alone, and the 14 dB slip tests | no event of `slip_containment` leaves a wrong symbol unerased, and 6 of the 20 one-way events corrupt two intervals of one output; quarter turns on block boundaries, slips confirmed a pilot apart and a slip undone on one output pass; a slip whose next pilot reads back past 45° on both polarizations at once leaves its interval a quarter turn off (24 and 23 symbols), the coincidence that the pilot rules accept; the burst test erases past the taps' reach | at most one interval on each output, every wrong symbol erased | `make test-top-slips` (CI) |
 | Slip containment, 1,000 events at 10.5 dB, returning excursions by folded angle, earlier design | none of the 250 one-way jumps and 250 estimator slips left wrong symbols at N = 4 or N = 8; excursions 40 and 45 degrees from a quarter turn left wrong symbols in 3 of 49 and 5 of 45 events at N = 4, 5 of 49 and 10 of 45 at N = 8 | no wrong symbol unerased past 25 degrees from a quarter turn | `make test-top-slips-replay` (four quarters) |
-| Short returning excursions caught by the lean rule, bit-exact model | clean link: every harmful excursion of 1 to 6 symbols whose effective fold at the symbol centre is 25° or more (226, 234 and 236 of them at N = 2, 4 and 8), which covers every one at 50°, 60°, 65°, 140° and 150°; 14 dB: runs of 3 to 6 symbols at 30° or more folded 1,980 of 2,046, 1,983 of 2,018 and 2,089 of 2,118 (N = 2, 4 and 8), with no flag at all on 53, 29 and 21; erasure the rule adds up to 0.012% (N = 4) and 0.016% (N = 8) at 10.5 to 12 dB with PDL on either side of the noise, 0.212% and 0.140% at 14 dB; no flag on a quiet link at 20 to 30 dB in 520,000 symbols a point | every wrong symbol erased | `make measure-cpe-lean` |
+| Short returning excursions caught by the lean rule, bit-exact model | clean link: every harmful excursion of 1 to 6 symbols whose effective fold at the symbol centre is 25° or more (226, 234 and 236 of them at N = 2, 4 and 8), which covers every one at 50°, 60°, 65°, 140° and 150°; 14 dB: runs of 3 to 6 symbols at 30° or more folded 1,982 of 2,046, 1,984 of 2,018 and 2,091 of 2,118 (N = 2, 4 and 8), with no flag at all on 52, 29 and 21; erasure the rule adds up to 0.012% (N = 4) and 0.016% (N = 8) at 10.5 to 12 dB with PDL on either side of the noise, 0.212% and 0.140% at 14 dB; no flag on a quiet link at 20 to 30 dB in 520,000 symbols a point | every wrong symbol erased | `make measure-cpe-lean` |
 | Erasure overhead on a clean link, 10.5 dB, N = 4, 12 frames | 0.277% (X) and 0.531% (Y) of the payload | stated | `make test-top-slips` (CI) |
 | Cold start to the first frame_start at ±2.5 GHz and zero offset, full build, earlier design | QPSK 2,520 to 2,648 (30.72 GBd), 2,669 to 2,797 (15.36), 3,222 to 6,546 cycles (7.68); BPSK 2,648 to 2,904, 2,797 to 3,309, 3,990 to 5,266 cycles | 32,768 cycles | `make test-top-modes-full` |
 | Valid frames after a 30 dB fade with a 20 MHz Doppler step and a new polarization, full build, earlier design | 408 and 409 (30.72 GBd), 493 (15.36) and 658 cycles (7.68) | 4,096 cycles | `make test-top-modes-full` |
@@ -130,7 +130,7 @@ so that its entry can be removed. They and the other open points are these.
   sits near 35 degrees, so excursions 25 to about 35 degrees from a quarter turn are missed, and in the
   long run of an earlier design excursions 40 and 45 degrees from one left wrong symbols in 3 of 49 and
   5 of 45 events at N = 4 (5 of 49 and 10 of 45 at N = 8), where the specification allows none past 25
-  degrees. At 14 dB the lean rule misses 35 of 2,018 (N = 4) and 29 of 2,118 (N = 8) runs of 3 to 6
+  degrees. At 14 dB the lean rule misses 34 of 2,018 (N = 4) and 27 of 2,118 (N = 8) runs of 3 to 6
   symbols at 30° or more folded (`make measure-cpe-lean`), most of them 120° runs whose symbols the pulse
   shaping leaves 20° to 25° from a quarter turn. This is wrong data unerased.
 - A pilot that noise reads back past 45° on both outputs at once after a quarter turn earlier in the
