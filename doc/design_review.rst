@@ -869,7 +869,7 @@ too and found sound, and it is built.
        forwarding matched on the bin
 
 Review of the burst bit, the phase hold, the split doubt flags and the fade return
------------------------------------------------------------------------------------
+----------------------------------------------------------------------------------
 
 A reviewer with no part in them worked cases through nine changes before their RTL: a burst bit of
 its own in the symbol flags, the hold of the last reliable phase, the doubt interface split into
@@ -1209,7 +1209,7 @@ level register's range showed no fault.
      - fixed
 
 Review of the lean rule and the frame unit's jump and polarization-step rules
-----------------------------------------------------------------------------
+-----------------------------------------------------------------------------
 
 A reviewer with no part in them worked cases through the phase estimator's lean rule for short returning
 excursions and four changes of the frame unit's erasure rules: an unexplained change of correction in a
@@ -1330,7 +1330,7 @@ so they carry a few percent of spread.
      - fixed
 
 Review of the containment mends, the lean rule over both polarizations and the equalizer's DD gain
--------------------------------------------------------------------------------------------------
+--------------------------------------------------------------------------------------------------
 
 One reviewer with no part in them worked cases through the mends of the frame unit's differential
 explanation, the carried flags of a late jump, the leaning pilot at a pilot's centre and the jump on a
@@ -1477,7 +1477,8 @@ from a model come from those, not from the design.
      - high
      - The register block refuses DD_STEP outside 8 to 10. The worst legal residual (target 76,
        DD_STEP 8) was run at the top level and left no wrong symbol.
-     - ``test-regs`` (``loop_field_ranges``), ``make test-top-loop-settings-full`` with 0x4168854C
+     - ``test-regs`` (``loop_field_ranges``), ``make test-top-loop-settings-full``
+       (``corners_each_field``, DD_STEP 8 at target 76)
      - fixed
    * - R11-15
      - Full-build polarization tracking at the default and slowest DD settings is predicted at 0.66 and
@@ -1504,4 +1505,128 @@ from a model come from those, not from the design.
      - low
      - 45 to 90, writes outside refused.
      - ``test-regs``
+     - fixed
+
+Review of the loop ranges, the edge-jump and pilot-centre rules and the lean limits at 14 dB
+--------------------------------------------------------------------------------------------
+
+One reviewer with no part in them worked cases through four plans: the normalization of the CMA and
+timing loops by the gain target with the narrowed ``CFG_LOOP`` ranges, the frame unit's rules for
+one-way jumps near an interval's ends, its rules for a quarter turn at a pilot's centre, and the lean
+rule's limits at 14 dB. The reviewer ran copies of the project's own models (the phase estimator's
+bit-exact model, the frame-level model and the unit models of the timing recovery and the equalizer)
+with the plans' rules, so the rates below come from those models, not from the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 17 10
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - State
+   * - R12-1
+     - Lean sums folded at a lower value than the source test. A clean returning -50° excursion of 3
+       symbols then fires both ways, marks no source, and its echoes after the return are no longer
+       dropped (events with a flag 3 to 30 symbols after the return rose from 11 to 26 of 120).
+     - medium
+     - A run is a source of its own direction when none of its values was folded into that sum and
+       none lies 464 or more the other way.
+     - ``test-cpe`` (``test_excursion_limit``)
+     - fixed
+   * - R12-2
+     - Moving Y by a period at 128 (22.5°) instead of 144 flags 7.8% of the -18°/+30° pairs of the
+       opposed-polarization test on a quiet link.
+     - medium
+     - The bound stays at 144.
+     - ``test-cpe`` (``test_opposed_polarizations``)
+     - fixed
+   * - R12-3
+     - A lower move limit (36 units) for carried flags lies inside the laser walk at 7.68 GBd, so a
+       3- to 6-symbol excursion that returns just after pilot k had its flags carried and left its
+       turned symbols wrong (18 wrong kept symbols against 3 in the same events at 14 dB).
+     - high
+     - The lower limit counts only when 18 units or more of the move already stand at pilot k, which
+       a walk after the pilot does not give (5 against 3 in 6,000 events).
+     - ``test-frame_pilot`` (``test_late_edge_jumps``)
+     - fixed
+   * - R12-4
+     - Differential frame, a +70° jump at the centre of pilot k read 50° and 42°. The split resolves
+       the pilot new, both corrections change at pilot k, and that common change carried the flags
+       after it, so offset 1's difference, taken against the mixed pilot, left a quarter turn off.
+     - high
+     - In a differential frame a common change carries flags only when pilot k's hard offset equals
+       the change on both outputs.
+     - ``test-frame_pilot`` (``test_differential_jump_at_pilot_centre``)
+     - fixed
+   * - R12-5
+     - Sparing the interval before an early excursion flag when pilot k reads clean on both outputs.
+       An excursion on offsets 21 to 31 that returns at the start of pilot k's period leaves pilot k
+       clean and is flagged only on its return (19 of 300 pairs at 10.5 dB with every turned symbol
+       wrong).
+     - high
+     - Not built. The reach-back stays as specified.
+     - none
+     - withdrawn
+   * - R12-6
+     - A -70° jump at offset 31 flagged only after pilot k, with an unrelated noise flag at offset 22 of
+       interval k-1. The common change then does not stand for a late flag, and two intervals are
+       erased.
+     - low
+     - None. Nothing is left wrong, and the case is stated in the frame unit's limits.
+     - none
+     - open; listed in the specification's limits
+   * - R12-7
+     - At the slowest normalized gain (target 54, 0.71 times), the timing loop at 7.68 GBd overruns its
+       2,048-cycle state in 4 of 12 model starts and CMA in DP-QPSK its 1,024 cycles in 2 of 8.
+     - low
+     - None needed by the budget: a timing timeout costs 2,240 cycles, and five in a row still leave a
+       whole 20,800-cycle attempt within 32,768. Run at the top level.
+     - ``make test-top-loop-settings-full`` (``corners_all_slow``, ``corners_each_field``)
+     - run; every slow corner locked at the top level
+   * - R12-8
+     - 14 dB, N = 4, a +60° excursion of 3 symbols whose residuals wrap past the half period on one
+       polarization only. X and Y cancel in the run sums and all its symbols leave wrong (0.9% of such
+       excursions after the retuned limits).
+     - high
+     - A pair whose residuals lie more than half a period apart may count one period on, clamped to
+       180, and leans both ways.
+     - ``test-cpe`` (``test_runs_across_the_boundary_at_14_db``), ``make measure-cpe-lean``
+     - open; 6 of 1,126 such excursions at N = 4 stay unflagged on the model (a clamp of 256 catches
+       half of them but flags the noisy pairs of ``test_opposed_polarizations``), listed in the known
+       issues
+   * - R12-9
+     - DP-BPSK, a +80° one-way jump late in an interval. The moved and shifted tests folded the move by
+       a quarter turn, read 28 units, and two intervals were erased.
+     - medium
+     - In DP-BPSK both moves fold to a half turn.
+     - ``test-frame_pilot`` (``test_late_edge_jumps_bpsk``)
+     - fixed
+   * - R12-10
+     - ``BPSK_GATE`` 96 holds a good DP-BPSK start back below about 10.5 dB, where noise lowers the
+       constrained row's correlation to 0.27 at 6.8 dB.
+     - medium
+     - The register block takes ``BPSK_GATE`` 32 to 64.
+     - ``test-regs`` (``loop_field_ranges``)
+     - fixed
+   * - R12-11
+     - N = 2, clean link, a returning +60° excursion of 4 symbols late in an interval. With the lower
+       fold the echo after the return becomes a run of the source's own direction that no source
+       drops, and its flags erase the start of the next interval (41 of 120 events against 27).
+     - medium
+     - A run of the source's own sign that starts 5 to 20 symbols after a source is dropped when one of
+       its terms was folded into its sum from below 464 (the echo count is back to 28 of 120 against
+       27 before the lower fold).
+     - ``test-cpe`` (``test_echo_at_n2``)
+     - fixed
+   * - R12-12
+     - 7.68 GBd, 10.5 dB, a +130° excursion on offsets 21 to 31 of interval k-1 that steps back at pilot
+       k. A lower path of the moved bit (36 units after pilot k) read the walk as a move and lifted the
+       reach-back, and the excursion's symbols left wrong (29 of 220 lifted against 14).
+     - high
+     - The reach-back keeps the moved bit at 72 units with the unfolded return test. Early jumps folded
+       20° to 30° at 14 dB then erase two intervals, with no symbol wrong (a stated limit).
+     - ``test-frame_pilot`` (``test_excursion_returned_before_pilot``)
      - fixed
