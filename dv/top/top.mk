@@ -388,11 +388,24 @@ test-top-step-sweep:
 	done; \
 	exit $$status
 
-# Cold starts with the loop word away from its defaults, every kept symbol scored on a clean link; not in CI
+# Cold starts with the loop word away from its defaults, every kept symbol scored on a clean link; not in CI.
+# The whole module takes hours on the full build. LOOP_TESTS picks tests by name (comma-separated), and
+# SCV_LOOP_SEEDS, SCV_LOOP_MODES, SCV_LOOP_WORDS and SCV_LOOP_TARGETS change what a test runs. Every start is
+# written to loop_settings.json in the build folder.
 .PHONY: test-top-loop-settings test-top-loop-settings-full
 
+LOOP_TESTS ?=
+
 test-top-loop-settings:
-	$(TOP_RUN) --module test_top_loop_settings --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
+	mkdir -p $(TOP_BUILD)/reduced
+	rm -f $(TOP_BUILD)/reduced/loop_settings.json
+	SCV_RESULTS=$(abspath $(TOP_BUILD))/reduced/loop_settings.json \
+	  $(TOP_RUN) --module test_top_loop_settings $(if $(LOOP_TESTS),--testcase $(LOOP_TESTS)) \
+	  --build $(TOP_BUILD)/reduced -f rtl/scv_reduced.f --seed $(SEED)
 
 test-top-loop-settings-full:
-	SCV_COVERAGE=0 $(TOP_RUN) --module test_top_loop_settings --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
+	mkdir -p $(TOP_BUILD)/full
+	rm -f $(TOP_BUILD)/full/loop_settings.json
+	SCV_COVERAGE=0 SCV_RESULTS=$(abspath $(TOP_BUILD))/full/loop_settings.json \
+	  $(TOP_RUN) --module test_top_loop_settings $(if $(LOOP_TESTS),--testcase $(LOOP_TESTS)) \
+	  --build $(TOP_BUILD)/full -f rtl/scv_full.f --seed $(SEED)
