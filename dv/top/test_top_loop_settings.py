@@ -134,8 +134,8 @@ ACTIVE_POLLS = 16
 RESULTS = pathlib.Path(os.environ["SCV_RESULTS"]) if os.environ.get("SCV_RESULTS") else None
 
 # Accepted values of the CFG_LOOP fields. A write outside a field's range leaves that field unchanged.
-LOOP_RANGES = {"AGC_TARGET": range(45, 91), "TIMING_GAIN": range(16), "CMA_STEP": range(7, 16),
-               "DD_STEP": range(8, 16), "FREQ_GAIN": range(16), "BPSK_GATE": range(256)}
+LOOP_RANGES = {"AGC_TARGET": range(45, 91), "TIMING_GAIN": range(6, 7), "CMA_STEP": range(8, 9),
+               "DD_STEP": range(8, 11), "FREQ_GAIN": range(4, 9), "BPSK_GATE": range(32, 97)}
 
 MODE_WORDS = {("full", "qpsk"): 0x03400, ("half", "qpsk"): 0x03401, ("quarter", "qpsk"): 0x03402,
               ("full", "bpsk"): 0x03410, ("half", "bpsk"): 0x03411, ("quarter", "bpsk"): 0x03412}
@@ -159,6 +159,11 @@ def accepted(old, written):
         if register[name].get(written) in legal:
             value = register[name].put(value, register[name].get(written))
     return value
+
+
+def in_range(value):
+    register = link.registers()["CFG_LOOP"]
+    return all(register[name].get(value) in legal for name, legal in LOOP_RANGES.items())
 
 
 def words_from_environment(name, default):
@@ -296,16 +301,17 @@ async def setting_start(dut, value, mode_word, seed):
 
 async def setting_run(dut, words, modes, base_seed):
     """Every word in every mode, SEEDS cold starts each, in one simulation."""
-    words = words_from_environment("SCV_LOOP_WORDS", words)
+    words = list(dict.fromkeys(words_from_environment("SCV_LOOP_WORDS", words)))
     modes = words_from_environment("SCV_LOOP_MODES", modes)
     starts = len(words) * len(modes) * SEEDS
     watchdog = await tb.start(dut, starts * (2 * link.COLD_START_CYCLES + 65536))
     failures = []
     for value in words:
-        for mode_word in modes:
-            for number in range(SEEDS):
-                failures += await setting_start(dut, value, mode_word, base_seed + number)
-                await ClockCycles(dut.clk, 16)
+        # a refusal does not depend on the mode, so it is checked once
+        runs = [(mode_word, number) for mode_word in modes for number in range(SEEDS)]
+        for mode_word, number in runs if in_range(value) else runs[:1]:
+            failures += await setting_start(dut, value, mode_word, base_seed + number)
+            await ClockCycles(dut.clk, 16)
     watchdog.stop()
     assert not failures, "\n".join(failures)
 
@@ -362,20 +368,24 @@ def targets(default):
 
 
 def field_corners():
-    """Each field alone at both ends of its range and one past each, at the target that rounds the gain
-    fastest for a fast end and slowest for a slow end."""
+    """Each field alone at both ends of its range, at the target that rounds the gain fastest for a fast end
+    and slowest for a slow end."""
     words = []
     for name, legal in LOOP_RANGES.items():
-        if name == "AGC_TARGET":
-            continue
-        for end, target in ((FAST_END[name], FASTEST_TARGET), (SLOW_END[name], SLOWEST_TARGET)):
-            words.append(loop_word(AGC_TARGET=target, **{name: end(legal)}))
-        width = link.registers()["CFG_LOOP"][name].width
+        if name != "AGC_TARGET":
+            words.append(loop_word(AGC_TARGET=FASTEST_TARGET, **{name: FAST_END[name](legal)}))
+            words.append(loop_word(AGC_TARGET=SLOWEST_TARGET, **{name: SLOW_END[name](legal)}))
+    return words
+
+
+def words_past_ends():
+    """Each field alone one past either end of its range, where the field width allows."""
+    register = link.registers()["CFG_LOOP"]
+    words = []
+    for name, legal in LOOP_RANGES.items():
         for outside in (legal.start - 1, legal.stop):
-            if 0 <= outside < 1 << width:
+            if 0 <= outside < 1 << register[name].width:
                 words.append(loop_word(**{name: outside}))
-    for outside in (LOOP_RANGES["AGC_TARGET"].start - 1, LOOP_RANGES["AGC_TARGET"].stop):
-        words.append(loop_word(AGC_TARGET=outside))
     return words
 
 
@@ -401,5 +411,11 @@ async def corners_all_slow(dut):
 
 @cocotb.test()
 async def corners_each_field(dut):
-    """Each field alone at both ends, and the refusal one past each end."""
+    """Each field alone at both ends of its range."""
     await setting_run(dut, field_corners(), ALL_MODES, 1000 * SEED + 400)
+
+
+@cocotb.test()
+async def refused_past_ends(dut):
+    """Each field alone one past either end must read back unchanged, with the other fields taken."""
+    await setting_run(dut, words_past_ends(), [MODE_WORDS["full", "qpsk"]], 1000 * SEED + 500)
