@@ -300,17 +300,19 @@ async def setting_start(dut, value, mode_word, seed):
 
 
 async def setting_run(dut, words, modes, base_seed):
-    """Every word in every mode, SEEDS cold starts each, in one simulation."""
+    """Every word in every mode, SEEDS cold starts each on channels of their own, in one simulation."""
     words = list(dict.fromkeys(words_from_environment("SCV_LOOP_WORDS", words)))
     modes = words_from_environment("SCV_LOOP_MODES", modes)
     starts = len(words) * len(modes) * SEEDS
     watchdog = await tb.start(dut, starts * (2 * link.COLD_START_CYCLES + 65536))
     failures = []
+    seed = base_seed
     for value in words:
         # a refusal does not depend on the mode, so it is checked once
-        runs = [(mode_word, number) for mode_word in modes for number in range(SEEDS)]
-        for mode_word, number in runs if in_range(value) else runs[:1]:
-            failures += await setting_start(dut, value, mode_word, base_seed + number)
+        runs = [mode_word for mode_word in modes for _ in range(SEEDS)]
+        for mode_word in runs if in_range(value) else runs[:1]:
+            failures += await setting_start(dut, value, mode_word, seed)
+            seed += 1
             await ClockCycles(dut.clk, 16)
     watchdog.stop()
     assert not failures, "\n".join(failures)
@@ -325,32 +327,32 @@ TIMING_FAST_WORD = 0x4069875A
 @cocotb.test()
 async def cma_fast_bpsk_full_rate(dut):
     """Target 90 with CMA_STEP 7, 30.72 GBd DP-BPSK."""
-    await setting_run(dut, [CMA_FAST_WORD], [0x03410], 1000 * SEED + 100)
+    await setting_run(dut, [CMA_FAST_WORD], [0x03410], 10000 * SEED + 100)
 
 
 @cocotb.test()
 async def cma_fast_bpsk_half_rate(dut):
     """Target 90 with CMA_STEP 7, 15.36 GBd DP-BPSK."""
-    await setting_run(dut, [CMA_FAST_WORD], [0x03411], 1000 * SEED + 110)
+    await setting_run(dut, [CMA_FAST_WORD], [0x03411], 10000 * SEED + 200)
 
 
 @cocotb.test()
 async def cma_fast_bpsk_quarter_rate(dut):
     """Target 90 with CMA_STEP 7, 7.68 GBd DP-BPSK."""
-    await setting_run(dut, [CMA_FAST_WORD], [0x03412], 1000 * SEED + 120)
+    await setting_run(dut, [CMA_FAST_WORD], [0x03412], 10000 * SEED + 300)
 
 
 @cocotb.test()
 async def cma_fast_target_79(dut):
     """Target 79 with CMA_STEP 7 at 15.36 GBd DP-BPSK, with the default BPSK gate and with gate 84 and
     FREQ_GAIN 7."""
-    await setting_run(dut, [0x4069764F, 0x5479764F], [0x03411], 1000 * SEED + 130)
+    await setting_run(dut, [0x4069764F, 0x5479764F], [0x03411], 10000 * SEED + 400)
 
 
 @cocotb.test()
 async def timing_fast_full_rate(dut):
     """Target 90 with TIMING_GAIN 7, 30.72 GBd DP-BPSK and DP-QPSK."""
-    await setting_run(dut, [TIMING_FAST_WORD], [0x03410, 0x03400], 1000 * SEED + 140)
+    await setting_run(dut, [TIMING_FAST_WORD], [0x03410, 0x03400], 10000 * SEED + 500)
 
 
 # End of each loop field's range that gives the faster loop (or, for the gate, the earlier end of CMA)
@@ -399,23 +401,23 @@ SLOWEST_TARGET = 54
 async def corners_all_fast(dut):
     """Every loop field at its fast end together, at the fast rounding edges and the ends of the target."""
     words = [end_word(FAST_END, target) for target in targets([FASTEST_TARGET, 53, 45, 90])]
-    await setting_run(dut, words, ALL_MODES, 1000 * SEED + 200)
+    await setting_run(dut, words, ALL_MODES, 10000 * SEED + 1000)
 
 
 @cocotb.test()
 async def corners_all_slow(dut):
     """Every loop field at its slow end together, at the slow rounding edges and the ends of the target."""
     words = [end_word(SLOW_END, target) for target in targets([SLOWEST_TARGET, 77, 45, 90])]
-    await setting_run(dut, words, ALL_MODES, 1000 * SEED + 300)
+    await setting_run(dut, words, ALL_MODES, 10000 * SEED + 2000)
 
 
 @cocotb.test()
 async def corners_each_field(dut):
     """Each field alone at both ends of its range."""
-    await setting_run(dut, field_corners(), ALL_MODES, 1000 * SEED + 400)
+    await setting_run(dut, field_corners(), ALL_MODES, 10000 * SEED + 3000)
 
 
 @cocotb.test()
 async def refused_past_ends(dut):
     """Each field alone one past either end must read back unchanged, with the other fields taken."""
-    await setting_run(dut, words_past_ends(), [MODE_WORDS["full", "qpsk"]], 1000 * SEED + 500)
+    await setting_run(dut, words_past_ends(), [MODE_WORDS["full", "qpsk"]], 10000 * SEED + 4000)
