@@ -135,7 +135,7 @@ RESULTS = pathlib.Path(os.environ["SCV_RESULTS"]) if os.environ.get("SCV_RESULTS
 
 # Accepted values of the CFG_LOOP fields. A write outside a field's range leaves that field unchanged.
 LOOP_RANGES = {"AGC_TARGET": range(45, 91), "TIMING_GAIN": range(6, 7), "CMA_STEP": range(8, 9),
-               "DD_STEP": range(8, 11), "FREQ_GAIN": range(4, 9), "BPSK_GATE": range(32, 97)}
+               "DD_STEP": range(8, 11), "FREQ_GAIN": range(4, 9), "BPSK_GATE": range(32, 65)}
 
 MODE_WORDS = {("full", "qpsk"): 0x03400, ("half", "qpsk"): 0x03401, ("quarter", "qpsk"): 0x03402,
               ("full", "bpsk"): 0x03410, ("half", "bpsk"): 0x03411, ("quarter", "bpsk"): 0x03412}
