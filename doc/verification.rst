@@ -1662,9 +1662,9 @@ Processor time is user plus system time of each module's run.
      - 37 s
    * - ``test_top_loop_settings`` (not in CI)
      - ``test-top-loop-settings``
-     - 2 of 2 passed
-     - 95,899 ns
-     - 47 s
+     - 9 of 11 passed, 2 failed (see Loop settings)
+     - 3,062,489 ns
+     - 2,180 s
    * - ``test_top_histogram`` (not in CI)
      - ``test-top-histogram``
      - passed
@@ -2096,19 +2096,56 @@ locked at 6 dB. None of that was seen in this run.
 Loop settings
 ~~~~~~~~~~~~~
 
-``dv/top/test_top_loop_settings.py`` commits ``CFG_LOOP`` = 0x41688559 (gain target 89, timing gain
-5, DD step 8, BPSK gate 65) together with the mode, pulses ``rst_n`` and scores every kept symbol of
-three frames in lock against the transmitted data, on a clean link with a random Jones matrix, an
-offset within ±2 GHz and a clock within ±50 ppm. ``quarter_rate_bpsk`` runs 7.68 GBd DP-BPSK
-(``CFG_MODE`` = 0x03412) and ``half_rate_qpsk`` runs 15.36 GBd DP-QPSK (0x03401), two cold starts
-each. No wrong kept symbol, no violation and no skipped frame is allowed.
+The timing, CMA and DD loops add k = round(log2(target²/64²)) to their shifts, so each runs at 0.71
+to 1.41 times its gain at target 64 whatever the gain target, and the register block takes only the
+loop fields that keep every loop inside what it tolerates (``CFG_LOOP`` in ``doc/interface.rst``).
+``dv/top/test_top_loop_settings.py`` checks both at the ports. The fastest rounding is at targets 76
+and 53, the slowest at 54 and 77.
 
-The DD loop gain goes with the square of the gain target times 2^-``DD_STEP``, and this word gave
-3.9 times the default, which left 13 to 85 wrong kept symbols a frame at 7.68 GBd DP-BPSK on the full
-build and relocks, as did a DD step of 7 alone. Each of the word's fields changed alone left no wrong
-symbol. The equalizer now adds round(log2(target²/64²)) to the DD shift, and the register block
-refuses a DD step below 8 (see the equalizer section and ``doc/interface.rst``), so the word runs at
-1.93 times the default.
+Every start of the newer tests pulses ``rst_n``, writes ``CFG_LOOP`` and reads it back, then writes
+``CFG_MODE`` and commits before the first sample, and drives a clean link (no noise, random Jones
+matrix, offset within ±2 GHz, clock within ±50 ppm, N = 4). It passes when the first valid frame on
+both outputs (at most half erased, BER at most 1e-2, no misplaced span) starts within 32,768 cycles of
+the commit (262,144 on the reduced build), and the eight frames from it are valid, consecutive and
+hold no wrong kept symbol. A word with a field outside its range must read back with that field
+unchanged and the other fields taken, and is not run. Each start gets a channel seed of its own, and
+``SCV_LOOP_SEEDS`` sets the starts per word and mode. The two older tests commit 0x41688559 (gain
+target 89, timing gain 5, DD step 8, BPSK gate 65) and score three frames of two cold starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - ``CFG_LOOP``
+     - Modes
+   * - ``quarter_rate_bpsk``, ``half_rate_qpsk``
+     - 0x41688559
+     - 7.68 GBd DP-BPSK, 15.36 GBd DP-QPSK
+   * - ``cma_fast_bpsk_full_rate``, ``_half_rate``, ``_quarter_rate``
+     - 0x4069765A (target 90, ``CMA_STEP`` 7)
+     - DP-BPSK at each rate
+   * - ``cma_fast_target_79``
+     - 0x4069764F, 0x5479764F (target 79, ``CMA_STEP`` 7)
+     - 15.36 GBd DP-BPSK
+   * - ``timing_fast_full_rate``
+     - 0x4069875A (target 90, ``TIMING_GAIN`` 7)
+     - 30.72 GBd DP-BPSK and DP-QPSK
+   * - ``corners_all_fast``
+     - every field at its fast end (0x204886TT) at targets 76, 53, 45 and 90
+     - all six
+   * - ``corners_all_slow``
+     - every field at its slow end (0x408A86TT) at targets 54, 77, 45 and 90
+     - all six
+   * - ``corners_each_field``
+     - each field alone at its fast end at target 76 and its slow end at target 54
+     - all six
+   * - ``refused_past_ends``
+     - each field alone one past either end, and targets 44 and 91
+     - 30.72 GBd DP-QPSK
+
+In the corner words TT stands for the target. The words of the ``cma_fast`` and ``timing_fast`` tests
+are refused, so those tests check the read-back. ``TIMING_GAIN`` and ``CMA_STEP`` each have one legal
+value, so their corners are the default word at targets 76 and 54.
 
 .. list-table::
    :header-rows: 1
@@ -2116,20 +2153,31 @@ refuses a DD step below 8 (see the equalizer section and ``doc/interface.rst``),
    * - Run
      - Result on this design
      - Make target
-   * - Full build, seeds 1 and 2
-     - both tests pass with no wrong kept symbol
+   * - Full build, seed 1, the three corner tests with two starts per word and mode (180 starts)
+     - all pass: first valid frame after 2,461 to 8,090 cycles (the slowest at 7.68 GBd DP-QPSK, every
+       field fast, target 45), no wrong kept symbol, no erased symbol in the scored frames
+     - ``make test-top-loop-settings-full SCV_LOOP_SEEDS=2
+       LOOP_TESTS=corners_all_fast,corners_all_slow,corners_each_field``
+   * - Full build, seed 1, the ``cma_fast``, ``timing_fast`` and ``refused_past_ends`` tests
+     - all pass: the four words of the fast tests read back with ``CMA_STEP`` 8 or ``TIMING_GAIN`` 6
+       kept (and gate 64 kept for 0x5479764F), and the twelve words past the ends read back unchanged
      - ``make test-top-loop-settings-full``
-   * - Full build, seed 1, with the word changed to 0x4168854C (gain target 76, DD step 8), where the
-       rounding of the normalization leaves the fastest legal DD gain, about 2.8 times the default
-     - both tests pass with no wrong kept symbol (run on a copy of the test with that word, not kept)
+   * - Full build, seed 1, ``quarter_rate_bpsk`` and ``half_rate_qpsk``
+     - both fail at once: ``ACTIVE_LOOP`` reads 0x40688659, because ``TIMING_GAIN`` 5 and
+       ``BPSK_GATE`` 65 are refused
      - ``make test-top-loop-settings-full``
-   * - Reduced build, seed 1
-     - both tests pass
+   * - Reduced build, seed 1, the whole module, one start per word and mode
+     - the nine newer tests pass (90 starts, first valid frame after 4,223 to 16,674 cycles, no
+       wrong kept symbol and no erasure), and the two older tests fail as on the full build
      - ``make test-top-loop-settings``
 
-The reduced build sums a quarter of the equalizer's gradient terms per period, so its DD loop is
-slower at the same step and it passed the word before the mend too. That build does not stand in for
-the full one here, and the test stays out of CI.
+The corners cover the clean link at N = 4 only. Not run: combinations other than all fast, all slow
+and one field alone, targets other than 45, 53, 54, 76, 77 and 90, noise, PDL, other windows,
+differential decoding, and warm starts and fades with the loop fields away from their defaults.
+The two older tests fail because their word asks for a timing gain of 5 and a BPSK gate of 65, which
+the register block refuses, and they stay failing until the word or the ranges change. The reduced build sums a quarter of the
+equalizer's gradient terms per period and does not stand in for the full build here. None of these
+tests is in CI.
 
 Layout and gate level
 ---------------------
