@@ -122,9 +122,7 @@ async def half_rate_qpsk(dut):
     await loop_word_run(dut, "half", "qpsk", HALF_RATE_QPSK, 100 * SEED + 50)
 
 
-# Settings at the ends of the accepted ranges. Each start scores SETTING_FRAMES frames in lock and must give its
-# first frame within the cold-start bound. SCV_LOOP_SEEDS sets the starts per setting and mode, SCV_LOOP_MODES
-# (CFG_MODE words, comma-separated) replaces a test's modes and SCV_LOOP_WORDS its CFG_LOOP words.
+# Starts per word and mode, and frames scored from the first valid one
 SEEDS = int(os.environ.get("SCV_LOOP_SEEDS", "1"))
 SETTING_FRAMES = int(os.environ.get("SCV_LOOP_FRAMES", "8"))
 # a late first frame is still waited for, so that the record tells a slow lock from none
