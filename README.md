@@ -84,14 +84,14 @@ repeated. `doc/verification.rst` gives each run in detail.
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
-| SNR at counted BER 1e-3 (erased bits as half errors), N = 8, static channel with 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, five points of about 2.3e5 bits | RTL 10.43 dB, model 10.47 dB, theory 9.80 dB: 0.63 dB above theory and 0.04 dB below the model; 0.040% of the payload erased at 10.43 dB (model 0.051%); no rotated, swapped or slipped span | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
-| The same with PDL ahead of the noise, four points from 10.5 to 12.0 dB | RTL 11.00 dB, model 11.26 dB (1.20 dB above theory); erased 0.114%, 0.026%, 0.061% and 0.003% of the payload (model 0.275%, 0.146%, 0.042%, 0.003%) | at most 0.3 dB above the model | `make test-top-penalty` |
+| SNR at counted BER 1e-3 (erased bits as half errors), N = 8, static channel with 3 dB PDL after the noise, 2 GHz offset, linewidth x T = 5e-5, five points of about 2.3e5 bits | RTL 10.42 dB, model 10.47 dB, theory 9.80 dB: 0.62 dB above theory and 0.05 dB below the model; 0.040% of the payload erased at 10.42 dB (model 0.052%); no rotated, swapped or slipped span | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-penalty` |
+| The same with PDL ahead of the noise, four points from 10.5 to 12.0 dB | RTL 10.96 dB, model 11.25 dB (1.16 dB above theory); erased 0.087%, 0.026%, 0.040% and 0.012% of the payload (model 0.275%, 0.125%, 0.042%, 0.003%) | at most 0.3 dB above the model | `make test-top-penalty` |
 | The model alone under the specified erasure rules, SNR at counted BER 1e-3 by the fit (by interpolation) | N = 8: 10.61 dB (10.44 dB) with PDL after the noise, 11.34 dB (11.19 dB) ahead of it; N = 4: 11.62 dB and 11.86 dB (11.83 dB); erased on the clean link at 9.8 and 10.2 dB 0.206% and 0.092% (N = 8), 1.344% and 0.767% (N = 4) | none | `make model-ber`, `make model-ber-n4` |
 | SNR at counted BER 1e-3 at the default window N = 4, earlier design | RTL 11.20 dB, model 11.38 dB | at most 0.3 dB above the model | `make test-top-penalty-n4` |
 | BER of the kept bits at BER 1e-3 in each rate and modulation mode, N = 8, earlier design (erased share not recorded) | QPSK 10.19, 10.20 and 10.22 dB, BPSK 6.95, 6.95 and 6.99 dB at 30.72, 15.36 and 7.68 GBd: at most 0.42 dB above theory and 0.03 dB above the model | at most 0.8 dB above theory and 0.3 dB above the model | `make test-top-modes-ber` |
 | Polarization tracking, SOP rotation at 0.5 Mrad/s with 3 dB PDL, against the static channel, earlier design | 0.12 dB | at most 0.5 dB | `make test-top-tracking` |
-| Slip containment on a clean link and at 14 dB, N = 4, on one shared link: one-way jumps at offsets 1 to 31 (13), quarter turns on block-boundary pilots at the period start, the centre, a quarter symbol either side and 0.1 symbol after (8), two quarter turns in consecutive intervals (7 pairs), returning excursions of 1 to 3 symbols (clean) and 3 to 6 symbols (24 at 14 dB) at ±50°, ±60° and ±140°, differential frames with quarter turns, late jumps (7) and one-way jumps at 14 dB (14), a pilot read back on one polarization, a 45° polarization step | no wrong symbol unerased and at most one interval per event on each output, except: one 3-symbol -140° excursion at 14 dB leaves its 3 symbols wrong on one output (1 of 24) | at most one interval erased or wrong on each output, every wrong symbol erased | `make test-top-containment` (CI) |
-| Slip containment at 10.5 dB and N = 4, 20 one-way jumps and estimator slips and 20 returning excursions, each output counted alone, and the 14 dB slip tests | no event of `slip_containment` leaves a wrong symbol unerased, and 4 of the 20 one-way events corrupt two intervals of one output; quarter turns on block boundaries, slips confirmed a pilot apart and a slip undone on one output pass; a slip whose next pilot reads back past 45° on both polarizations at once leaves its interval a quarter turn off (24 and 23 symbols), the coincidence that the pilot rules accept; the burst test erases past the taps' reach | at most one interval on each output, every wrong symbol erased | `make test-top-slips` (CI) |
+| Slip containment on a clean link and at 14 dB, N = 4, on one shared link: one-way jumps at offsets 1 to 31 (13) and 37 more folded near a quarter turn (late ones 20° from it at offsets 28 to 31, early ones 45° from it at offsets 2 to 10), quarter turns on block-boundary pilots at the period start, the centre, a quarter symbol either side and 0.1 symbol after (8) and 23 more at pilot centres, two quarter turns in consecutive intervals (7 pairs), returning excursions of 1 to 3 symbols (clean), of 3 to 6 symbols at 14 dB (24) and of 3 symbols at 14 dB (48, with 6 of 4 to 6), at ±50°, ±60° and ±140°, differential frames with quarter turns, late jumps (7) and one-way jumps at 14 dB (14), a pilot read back on one polarization, a 45° polarization step | no wrong symbol unerased and at most one interval per event on each output, except that 13 of the 54 excursions of `three_symbol_excursions_at_14_db`, those starting at offsets 4 to 12, also erase the interval before their own | at most one interval erased or wrong on each output, every wrong symbol erased | `make test-top-containment` (CI) |
+| Slip containment at 10.5 dB and N = 4, 20 one-way jumps and estimator slips and 20 returning excursions, each output counted alone, and the 14 dB slip tests | no event of `slip_containment` leaves a wrong symbol unerased, and 4 of the 20 one-way events corrupt two intervals of one output; quarter turns on block boundaries, slips confirmed a pilot apart, a slip undone on one output and a slip whose next pilot reads back past 45° on both polarizations pass; the burst test erases past the taps' reach | at most one interval on each output, every wrong symbol erased | `make test-top-slips` (CI) |
 | Slip containment, 1,000 events at 10.5 dB, returning excursions by folded angle, earlier design | none of the 250 one-way jumps and 250 estimator slips left wrong symbols at N = 4 or N = 8; excursions 40 and 45 degrees from a quarter turn left wrong symbols in 3 of 49 and 5 of 45 events at N = 4, 5 of 49 and 10 of 45 at N = 8 | no wrong symbol unerased past 25 degrees from a quarter turn | `make test-top-slips-replay` (four quarters) |
 | Short returning excursions caught by the lean rule, bit-exact model | clean link: every harmful excursion of 1 to 6 symbols whose effective fold at the symbol centre is 25° or more (226, 234 and 236 of them at N = 2, 4 and 8), which covers every one at 50°, 60°, 65°, 140° and 150°; 14 dB: runs of 3 to 6 symbols at 30° or more folded 1,982 of 2,046, 1,984 of 2,018 and 2,091 of 2,118 (N = 2, 4 and 8), with no flag at all on 52, 29 and 21; erasure the rule adds up to 0.012% (N = 4) and 0.016% (N = 8) at 10.5 to 12 dB with PDL on either side of the noise, 0.212% and 0.140% at 14 dB; no flag on a quiet link at 20 to 30 dB in 520,000 symbols a point | every wrong symbol erased | `make measure-cpe-lean` |
 | Erasure overhead on a clean link, 10.5 dB, N = 4, 12 frames | 0.277% (X) and 0.531% (Y) of the payload | stated | `make test-top-slips` (CI) |
@@ -101,7 +101,7 @@ repeated. `doc/verification.rst` gives each run in detail.
 | Acquisition set in CI, reduced build: cold starts, fade with Doppler step and new polarization, clipped bursts, short fade, false locks, singular start | all pass | 262,144 and 32,768 cycles (the full-build budgets scaled by 8) | `make test-top-acquisition` (CI) |
 | Timing lock, FFT search and frequency loop at full size, earlier design | timing lock cold 273, 369, 175 and warm 130, 162, 66 cycles at full rate, /2 and /4; FFT search 1,850 to 1,890 cycles; frequency loop back within 2 MHz 324 to 339 cycles | 2,048 and 384; 2,048; 384 cycles | `make test-timing_recovery-lock-full`, `make measure-freq_est-full` |
 | Differential decoding at 10.5 and 12 dB with one quarter-turn jump a frame | BER 1.43e-3 and 1.58e-4 against the model's 1.62e-3 and 1.93e-4; each jump's interval erased whole on both outputs, no wrong difference | match the model; at most one interval a jump | `make test-top-diff` (CI) |
-| Loop settings on a clean link: `CFG_LOOP` 0x41688559 (gain target 89, DD step 8) at 7.68 GBd DP-BPSK and 15.36 GBd DP-QPSK, full build, two cold starts each, and the worst legal rounding of the DD normalization (0x4168854C) | no wrong kept symbol in three frames of each start (seeds 1 and 2; 0x4168854C seed 1); the reduced build passes too | no wrong symbol on a clean link | `make test-top-loop-settings-full`, `make test-top-loop-settings` |
+| Loop settings on a clean link, full build: every `CFG_LOOP` field alone at both ends of its accepted range and all fields at their fast and at their slow ends, at gain targets 45, 53, 54, 76, 77 and 90, in the six rate and modulation modes, two channels each (180 cold starts); the words with `CMA_STEP` 7 or `TIMING_GAIN` 7 at targets 79 and 90 that did not lock in DP-BPSK, and every field one past its range | every start's first valid frame 2,461 to 8,090 cycles after the commit, no wrong kept symbol and no erasure in 8 frames; every refused field reads back unchanged; the reduced build's corner starts pass too | first frame within 32,768 cycles, no wrong symbol on a clean link | `make test-top-loop-settings-full`, `make test-top-loop-settings` |
 | Correlation histogram on a static link at 10, 14 and 18 dB, reduced build | mean of r 325.8, 345.7 and 355.0 (expected 326.6, 345.5, 353.6), SNR of the spread 9.79, 13.61 and 17.27 dB, 50.3%, 66.6% and 84.5% within 12 bins of the peak; the check also runs on `test_top.link_static` at 14 dB | mean within 2%, spread from 1.5 dB below to 0.5 dB above Es/N0 | `make test-top-histogram` |
 | Mode changes committed in mid-frame, 20 dB: window, differential decoding, back-to-back commits, a commit in a fade, `preset_n` with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary, 66 or 67 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 177 cycles in the old mode and starts cold; every frame decoded in the mode it was sent in | 262,144 cycles | `make test-top-mode-change` (CI) |
 | Register status, log reads and resets: STATUS through a mode-change drain, a log read held through `preset_n`, `rst_n` in a fade, both resets alone under traffic | all pass | interface | `make test-top-window`, `test_top` and `test_top_regs` (CI) |
@@ -130,12 +130,18 @@ so that its entry can be removed. They and the other open points are these.
   sits near 35 degrees, so excursions 25 to about 35 degrees from a quarter turn are missed, and in the
   long run of an earlier design excursions 40 and 45 degrees from one left wrong symbols in 3 of 49 and
   5 of 45 events at N = 4 (5 of 49 and 10 of 45 at N = 8), where the specification allows none past 25
-  degrees. At 14 dB the lean rule misses 34 of 2,018 (N = 4) and 27 of 2,118 (N = 8) runs of 3 to 6
-  symbols at 30° or more folded (`make measure-cpe-lean`), most of them 120° runs whose symbols the pulse
-  shaping leaves 20° to 25° from a quarter turn. This is wrong data unerased.
+  degrees. At 14 dB the lean rule misses 64 of 2,046, 34 of 2,018 and 27 of 2,118 runs of 3 to 6 symbols
+  at 30° or more folded at N = 2, 4 and 8 (`make measure-cpe-lean`), most of them 120° runs whose symbols
+  the pulse shaping leaves 20° to 25° from a quarter turn, and 3-symbol runs whose residuals wrap past the
+  half period on one polarization (about 6 in 1,126 of the ±50°, ±60° and ±140° excursions of
+  `test_top_containment.three_symbol_excursions_at_14_db` on the phase estimator's model, R12-8). This is
+  wrong data unerased.
 - A pilot that noise reads back past 45° on both outputs at once after a quarter turn earlier in the
   interval before it is taken as old, and that interval leaves a quarter turn off from the turn on
-  (`test_top_slips.slip_next_pilot_reads_back` injects it; design review R11-7). The mirror case, a pilot
+  (design review R11-7; `test_top_slips.slip_next_pilot_reads_back`, which injects it, passes on this
+  design at seed 1, and the change that made it pass was not traced). A pilot that one output reads back
+  to 45° to 67.5° and the other below 22.5° is taken as old too (about 2.5 in 10^6 quarter turns by the
+  frame unit's strong-limit estimate). The mirror case, a pilot
   pushed 45° toward a turn later in its interval on both outputs, is taken as a jump on that pilot. Each
   takes two pilot errors of 45° in one event, rated by the review at 1 to 4 in 10^6 quarter turns in
   mid-interval and up to 2 in 10^4 jumps of 50° to 60° just before a pilot at N = 8. This is wrong data
@@ -152,13 +158,20 @@ so that its entry can be removed. They and the other open points are these.
   wrong data unerased when it happens.
 - A second event within the reach of a late jump's flags, or of a jump just before a pilot that
   changes both corrections there, a few symbols into the next interval, is carried with them and its
-  turned symbols leave with normal LLRs (R11-3, a coincidence of two events).
+  turned symbols leave with normal LLRs (R11-3, a coincidence of two events). In the same way a returning
+  -40° excursion during which the estimator slips a quarter turn on both polarizations is carried like a
+  jump, and one lagging symbol can leave wrong.
 - Over-erasure, two intervals for one event on an output, with no wrong symbol: one-way jumps near an
   interval's ends whose move the noise hides, mostly early jumps folded 20° to 30° at 14 dB (56 of
   480 jumps at 14 dB and 3 of 480 on a clean link on the model, `make model-edge-jumps`); a quarter
   turn at a pilot's centre that one output reads below 22.5° and the other past 67.5°, which the split
-  rule leaves apart, half turns at a pilot's centre (R11-11) and splits in BPSK; and 4 of the 20 one-way events at 10.5 dB in `test_top_slips.slip_containment`,
-  counted on each output alone.
+  rule leaves apart, half turns at a pilot's centre (R11-11) and splits in BPSK; a jump just after a
+  pilot with an unrelated noise flag in the interval before (R12-6); returning excursions at 14 dB that
+  start at offsets 4 to 12 of an interval, which also erase the interval before by the reach-back of
+  their early excursion flag (13 of 54 in `test_top_containment.three_symbol_excursions_at_14_db`); and
+  4 of the 20 one-way events at 10.5 dB in `test_top_slips.slip_containment`, counted on each output
+  alone. The reach-back stays because an excursion that returns just before a pilot is flagged only
+  after it, with that pilot clean (R12-5).
 - Erasures past the taps' reach around full-scale bursts: `test_top_llr.clipped_bursts_and_signs`
   and `test_top_slips.clipped_bursts_no_slip` erase whole intervals around short bursts at N = 4.
 - DP-BPSK starts near the quadrature polarization state wait for the CMA timeout and a re-seed (1 in
@@ -197,8 +210,16 @@ so that its entry can be removed. They and the other open points are these.
 - Polarization tracking was measured on the reduced build of an earlier design only. The design review
   predicts 0.66 dB at the default DD step on the full build against the 0.5 dB target (R11-15), and
   `make test-top-tracking-full` was not run.
-- With `CMA_STEP` 7 and `AGC_TARGET` 90, the fastest legal pair, the equalizer's CMA loop runs at about four
-  times its default gain, where its model still settles; that pair was not run at the top level.
+- The register block takes `TIMING_GAIN` 6 and `CMA_STEP` 8 only. After the normalization by the gain
+  target each loop runs at 0.71 to 1.41 times its gain at target 64, and one step more or less of either
+  field leaves what the loop tolerates at some legal target. The settings were run at the top level
+  only on a clean link with their fields at the range ends (`make test-top-loop-settings-full`), not with
+  noise, PDL, fades or differential decoding.
+- At 7.68 GBd the timing loop at the top level's amplitude is slow even at its defaults: on the bit-exact
+  model it takes up to about 1,700 cycles to lock (2,100 at target 54), and in 4 of 12 starts a chance
+  early lock sets the tracking gain before the clock offset is learned, after which the step hunts. The
+  timing bench drives its source at amplitude 110, so the bench's lock times (175 cycles at /4) are not
+  those of the top level.
 - CI time. `.ci/run` passed on a clean clone in 26 minutes on an 8-core machine with little else
   running (308 tests passed, 0 failed, the 8 listed known failures apart; coverage 97.5% of lines and
   96.4% of branches, 68 of 69 cover points and 1 excluded, every proof passed, 28 planted faults killed
