@@ -1330,18 +1330,15 @@ degrees (17 of 23 at 70, 17 of 21 at 110, 2 of 26 at 135, 10 of 21 at 160). Outs
 a quarter or half turn, which the test reports and does not fail.
 
 The penalty runs on the RTL give the figures of the README. On this design, whose frame unit and
-phase estimator apply the ``specified`` set with the lean rule over both polarizations,
-``make test-top-penalty`` (with ``SCV_COVERAGE=0``) passed both tests. With PDL after the noise the
-RTL needs 10.43 dB for counted BER 1e-3 against the model's 10.47 dB and theory's 9.80 dB (0.63 dB
-above theory), with 0.040% of the payload erased there against the model's 0.051%. The five points
-from 9.5 to 11.5 dB erase 0.370%, 0.271%, 0.003%, 0.009% and 0.003% on the RTL against the model's
-0.396%, 0.070%, 0.049%, 0.009% and 0.003%. With PDL ahead of the noise it needs 11.00 dB against the
-model's 11.26 dB, and its four points erase 0.114%, 0.026%, 0.061% and 0.003% of the payload against
-the model's 0.275%, 0.146%, 0.042% and 0.003%. No point left a rotated span or a violation. The run
-was taken before the split on a pilot needed the late output's lean, the last change of the frame
-unit, which only keeps more intervals erased where a split would have been resolved. A run before the
-differential mends and both polarizations' moved bits gave 10.42 and 10.97 dB. The N = 4 penalty was
-not run on this design.
+phase estimator apply the ``specified`` set with the lean rule over both polarizations at its 14 dB
+limits, ``make test-top-penalty`` (seed 1) passed both tests. With PDL after the noise the RTL needs
+10.42 dB for counted BER 1e-3 against the model's 10.47 dB and theory's 9.80 dB (0.62 dB above theory),
+with 0.040% of the payload erased there against the model's 0.052%. The five points from 9.5 to
+11.5 dB erase 0.370%, 0.245%, 0.003%, 0.009% and 0.003% on the RTL against the model's 0.396%, 0.070%,
+0.049%, 0.009% and 0.003%. With PDL ahead of the noise it needs 10.96 dB against the model's 11.25 dB,
+and its four points erase 0.087%, 0.026%, 0.040% and 0.012% of the payload against the model's 0.275%,
+0.125%, 0.042% and 0.003%. No point left a rotated span or a violation. The N = 4 penalty was not run
+on this design.
 
 ``make test-top-penalty`` also ran on commit 78210be, whose frame unit and phase estimator apply the
 ``basic`` set, so the model was scored under that set (``SCV_ERASURE_RULES=basic``). With PDL after the noise the RTL needs 10.44 dB for counted
