@@ -628,8 +628,8 @@ behavioral models written from the modules' header comments.
        of intervals 20, 32 and 44, whose next pilot is rotated on both transmit polarizations so that it
        reads 38 degrees from the old correction. On each output no wrong unerased symbol, and no erased
        interval but the turn's own and the one after it. A pilot read back past 45 degrees on both
-       outputs after a jump in the interval before is the coincidence that the frame unit accepts, so
-       this test is a listed known failure
+       outputs after a jump in the interval before is the coincidence that the frame unit accepts, and
+       the test fails when the noise makes it
      - ``test-top-slips`` (in CI)
    * - ``jumps_near_interval_edges``
      - Clean locked link (no noise, laser phase noise or PDL, symbol clock 20 ppm off) at N = 4, shared
@@ -1688,11 +1688,7 @@ Processor time is user plus system time of each module's run.
      - 32,348 ns
      - 31 s
 
-The CI modules took 1,181 s of processor time together (767 s of wall time), and the model
-self-tests 54 s more. The compile of the reduced build, done once ahead of them, took about 600 s of
-processor time on three jobs. Every known failure is an erasure beyond the test's allowance, except
-two that leave wrong symbols unerased (below). ``slip_confirmed_a_pilot_apart`` leaves wrong data
-unerased and is not listed, so ``make test-top`` fails on it.
+CI_TOTALS_PLACEHOLDER
 
 In ``test_top``, ``link_static`` read 2,217 correlation samples with a mean of 346.9 LSB (345.5
 expected) and a spread that gives 13.48 dB at 14 dB.
@@ -1726,34 +1722,22 @@ model's 1.62e-3 at 10.5 dB and 1.58e-4 against 1.93e-4 at 12 dB. The model now e
 flag span in differential frames and leaves no jump's difference wrong, so its BER fell from the
 1.65e-3 and 2.43e-4 that it gave before, and the design's did not change.
 
-In ``test_top_slips``, ``slip_containment`` had 6 of its 20 one-way jumps and estimator slips
-corrupting two intervals of one output: jumps of -160 and +70 degrees, a +50 degree jump on a block
-boundary, ramps of +180 and -180 degrees and a +90 degree ramp on a block boundary. Five of them
-erase the event's interval and a neighbour, and the +90 ramp erases an interval four later on Y. No
-one-way jump or estimator slip left a wrong symbol. ``slips_one_interval`` passes, the -90 degree jump
-on a block boundary included. In ``slip_next_pilot_reads_back`` the two +90 degree turns erase one
-and two intervals, and the -90 degree turn at offset 8 of interval 32 leaves offsets 8 to 31 of that
-interval rotated and unerased on both outputs (24 and 23 symbols), which is the accepted coincidence.
-``clipped_bursts_no_slip`` erases the two whole intervals around a 3-symbol burst at N = 4 (offsets
--32 to -5 and 9 to 27), with no slip. ``erasure_overhead`` erased 0.277% (X) and 0.531% (Y) of the
-payload at 10.5 dB and N = 4 over 12 frames.
-
-``slip_confirmed_a_pilot_apart`` fails with wrong data. Its quarter turns are confirmed by the two
-outputs a pilot apart, because Y's pilot alone is turned by the full quarter turn (early) or turned
-back to offset 0 (late). So the mean of the two readings lies on the 45-degree threshold of the
-split rule, 45 degrees from the truth. At N = 4 all four events at pilots 20 to 56 leave a span
-rotated and unerased on both outputs: offsets 0 to 22 of interval k when Y is early, with interval
-k - 1 erased, and offsets 8 to 31 of interval k when Y is late, with interval k + 1 erased (45 to 47
-wrong symbols per event). At N = 8, two of the four fail the same way. The event at interval 125,
-which X confirms at the training word, passes at both windows. The frame unit's limits accept a
-wrong split decision when the mean lies 45 degrees from the truth. This stimulus sits on that limit
-with no noise, and whether the rule or the test changes is open.
+In ``test_top_slips``, ``slip_containment`` has 4 of its 20 one-way jumps and estimator slips
+corrupting two intervals of one output: a +70 degree jump at offset 6, ramps of +180 and -180 degrees
+and a +90 degree ramp on a block boundary. Three of them erase the event's interval and a neighbour,
+and the +90 ramp erases an interval four later on Y. No one-way jump or estimator slip left a wrong
+symbol. ``slips_one_interval`` passes, the -90 degree jump on a block boundary included, and so do
+``slip_confirmed_a_pilot_apart`` and ``slip_next_pilot_reads_back`` (the read-back coincidence that the
+pilot rules accept did not arise in this run at seed 1). ``clipped_bursts_no_slip`` erases the two
+whole intervals around a 3-symbol burst at N = 4 (offsets -32 to -5 and 9 to 27), with no slip.
+``erasure_overhead`` erased 0.277% (X) and 0.531% (Y) of the payload at 10.5 dB and N = 4 over 12
+frames.
 
 In ``test_top_llr`` pol 0 erased offsets -9 to -4 and 21 from the start of the 13-symbol burst,
 outside the taps' reach. In ``test_top_window`` the fade log gave the lengths 30, 276 and 308 cycles
-after the held reads, equal to the time ``fade_detect`` was high. ``test_top_regs`` writes only legal
-loop fields, so the ranges of ``AGC_TARGET``, ``CMA_STEP`` and ``DD_STEP`` changed none of its
-results.
+after the held reads, equal to the time ``fade_detect`` was high. ``test_top_regs.loop_field_limits`` writes
+each ``CFG_LOOP`` field one past both ends of its range and reads it back unchanged, and the other tests
+of the module write only legal loop fields.
 
 The same build with simulator seed 5 (``make test-top-containment SEED=5
 CONTAINMENT_TESTS=polarization_step_mid_interval``) still stops at 1,042 ps, the first rising clock
