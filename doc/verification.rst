@@ -2217,13 +2217,13 @@ routed, setup TNS is zero, and the report check passes in every row.
      - Equivalence (run time)
      - Make targets
    * - ``regs``
-     - 1,991 / 3,554
-     - 955.5
-     - 23.4 / 47.7
+     - 1,941 / 3,469
+     - 973.5
+     - 23.6 / 50.4
      - 0
      - 0
-     - 30 s
-     - equal (1 s)
+     - 31 s
+     - equal (2 s)
      - ``make pnr UNIT=regs``, ``make eqcheck UNIT=regs``
    * - ``supervisor``
      - 2,460 / 3,406
@@ -2298,34 +2298,36 @@ routed, setup TNS is zero, and the report check passes in every row.
      - equal (61 s)
      - ``make pnr UNIT=cpe``, ``make eqcheck UNIT=cpe``
    * - ``timing_recovery``
-     - 128,490 / 154,999
-     - 263.7
-     - 16.8 / 26.3
+     - 128,565 / 154,981
+     - 336.5
+     - 16.2 / 38.4
      - 0
      - 0
-     - 14 min
-     - equal (242 s)
+     - 2 min
+     - equal (51 s)
      - ``make pnr UNIT=timing_recovery``, ``make eqcheck UNIT=timing_recovery``
    * - ``pol_demux``
-     - 516,081 / 633,572
-     - 145.7
-     - 16.2 / 22.8
+     - 516,855 / 636,677
+     - 132.3
+     - 14.7 / 37.5
      - 0
      - 0
-     - 10 min
-     - equal (168 s)
+     - 9 min
+     - equal (287 s)
      - ``make pnr UNIT=pol_demux``, ``make eqcheck UNIT=pol_demux``
 
 Hold repair inserts most of the cells that layout adds, because it works to 50 ps past the ideal
-clock (the hold uncertainty and the repair margin). The equalizer takes about 63,300 hold buffers,
-the cpe about 36,800, the rate adapter about 20,500 and the register block about 420.
+clock (the hold uncertainty and the repair margin). The equalizer takes about 65,900 hold buffers,
+the cpe about 36,800, the rate adapter about 20,500, the timing recovery about 18,900 and the
+register block about 410.
 
-The rows of the cpe, frame unit, register block and equalizer were taken on 4 cores of a machine
-shared with other jobs at a load of about 3 to 5. Their flows took from 30 s (regs) to 10 minutes
-(the equalizer, 7.9 GB at the peak). The equalizer's equivalence check took 168 s and peaked at
-12.6 GB, so it should run alone, and the other checks stayed under 4.5 GB. The rows of the other
-seven units were taken earlier on a machine loaded about three times over, and their RTL has not
-changed since.
+The register block, timing recovery and equalizer were laid out again on this design, because
+their loop settings changed. Their rows were taken one flow at a time on 4 cores of a machine
+shared with simulations at a load of about 3 to 7, and the flows took from 31 s (regs) to 9 minutes
+(the equalizer). The equalizer's equivalence check took 287 s and peaked at 12 GiB, so it should run
+alone, and the other checks stayed under 4.5 GB. The rows of the cpe and frame unit were taken
+earlier on 4 cores at a load of about 3 to 5, and those of the other six units earlier still on a
+machine loaded about three times over. The RTL of these eight units has not changed since.
 
 Whole top at full size
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2472,9 +2474,10 @@ jobs. Cells are counted after synthesis of the wrapper. The simulator time is su
 and includes the compile and start of the netlist in each case, and the whole run adds the RTL and
 replay runs under Verilator and their builds. Every case of each bench's reduced-size run in
 ``make test`` was taken, except the frame unit's ``test_jump_back_between_pilots``, which fails on the RTL
-(a known issue) and is not run on the netlist. The rows of the demapper, ingest, rate adapter,
-timing recovery and monitors were taken earlier on the same RTL and benches, and the other rows on
-the present design.
+(a known issue) and is not run on the netlist. The register block, timing recovery and equalizer
+benches were run again on this design, and so were the supervisor and the monitors through APB,
+whose wrappers contain the register block. The rows of the demapper, ingest, rate adapter,
+frequency estimator, cpe, frame unit and monitors were taken earlier on the same RTL and benches.
 
 .. list-table::
    :header-rows: 1
@@ -2487,26 +2490,26 @@ the present design.
      - Cycles a second
      - Whole run (s)
    * - Register block (``regs``)
-     - 1,991
+     - 1,941
      - 12 of 12
-     - 4,529
-     - 1.2
-     - 3,774
-     - 30
+     - 4,593
+     - 1.3
+     - 3,533
+     - 31
    * - Supervisor (``supervisor``)
-     - 3,792
+     - 3,787
      - 40 of 40
      - 61,703
-     - 4.9
-     - 12,592
-     - 117
+     - 7.0
+     - 8,815
+     - 144
    * - Supervisor, ``TIMEOUT_SHIFT`` = 3 (``supervisor_scaled``)
-     - 3,861
+     - 3,846
      - 1 of 1
      - 7,112
      - 0.2
      - 35,560
-     - 25
+     - 24
    * - Demapper (``demapper``)
      - 44,781
      - 14 of 14
@@ -2543,19 +2546,19 @@ the present design.
      - 849
      - 138
    * - Timing recovery (``timing_recovery``)
-     - 128,192
-     - 15 of 15
-     - 39,157
-     - 61.8
-     - 634
-     - 964
+     - 128,343
+     - 16 of 16
+     - 43,160
+     - 19.5
+     - 2,213
+     - 231
    * - Equalizer (``pol_demux``)
-     - 515,419
-     - 24 of 24
-     - 69,100
-     - 170.6
-     - 405
-     - 568
+     - 516,487
+     - 25 of 25
+     - 69,592
+     - 165.5
+     - 420
+     - 551
    * - Frame unit (``frame_pilot``)
      - 73,194
      - 67 of 68 (1 known failing on the RTL, not run)
@@ -2571,12 +2574,12 @@ the present design.
      - 1,155
      - 643
    * - Monitors through APB (``monitor_apb``)
-     - 51,873
+     - 51,921
      - 5 of 5
      - 8,028
-     - 2.4
-     - 3,345
-     - 24
+     - 3.8
+     - 2,113
+     - 31
 
 Not run on netlists: the full-size cases (``make test-<unit>-full``), the longer timing-recovery run
 (``SCV_TR_LONG=1``), the averaging-cell bench of the cpe (``test_cpe_cell``, which has no clock),
