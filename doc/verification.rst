@@ -693,12 +693,32 @@ behavioral models written from the modules' header comments.
        degrees rms, so a run of three symbols 40 degrees from a quarter turn is five standard deviations
        out
      - same
+   * - ``three_symbol_excursions_at_14_db``
+     - The same link at 14 dB. 48 excursions of 3 symbols and six of 4 to 6 symbols, of 50, 60 and 140
+       degrees either way, starting at offsets 4 to 20, 7 pilots apart over three frames. Every turned
+       symbol erased or right, no other symbol of an excursion's window wrong and unerased, and on each
+       output at most one interval erased (16 or more symbols) or holding a wrong symbol
+     - same
    * - ``slip_next_pilot_reads_back_on_one_polarization``
      - The noise set back to clean, then four one-way quarter turns (+90, -90, +90, -90 degrees) at
        offset 8 of intervals 8, 24, 40 and 56 of one frame. The pilot after each turn is rotated on one
        transmit polarization (X, Y, X, Y) so that it reads 38 degrees from the old correction, while the
        other polarization reads it turned. On each output no wrong unerased symbol, and no corrupted
        interval but the turn's own and the one after it
+     - same
+   * - ``one_way_jumps_folded_near_quarter_turns``
+     - The link still clean. One-way jumps 20 degrees from a quarter-turn multiple at offsets 28 to 31
+       (+20, -20, -70, +70, +110, -110, +160 and -160 degrees, 20 of them), and jumps 45 degrees from one
+       at offsets 2 to 10 (+45, -45, +135 and -135 degrees, 17 of them), over four frames. Jumps of
+       other sizes than 20 degrees lie 16 pilots apart, with the six of 20 degrees between them. Checked
+       as ``jumps_near_interval_edges``, and the log gives a wrong symbol's place: before the jump's
+       interval, in it, or after the next pilot
+     - same
+   * - ``quarter_turns_at_pilot_centres``
+     - One-way quarter turns of either sign on 23 pilots, 16 or 17 apart over three frames, 11 of them
+       on 64-symbol block boundaries. Eleven step at the pilot's centre, five a quarter symbol before
+       it, four a quarter symbol after it and three 0.1 symbol after it. Checked as
+       ``jumps_near_interval_edges``
      - same
    * - ``polarization_step_mid_interval``
      - At 20 dB, the channel's Jones matrix J becomes J R in mid-interval (frame index 2992, interval
@@ -1074,7 +1094,7 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.14%
      - ``make model-ber``
    * - N = 8, PDL ahead of the noise, specified
-     - 11.36 dB (11.21 dB)
+     - 11.34 dB (11.19 dB)
      - 10.87 dB (10.91 dB)
      - 0.05%
      - ``make model-ber``
@@ -1084,9 +1104,9 @@ erased share is read from the points at the counted SNR of the fit.
      - 0.07%
      - ``make model-ber``
    * - N = 4, PDL after the noise, specified
-     - 11.61 dB
+     - 11.62 dB
      - 10.54 dB (10.57 dB)
-     - 0.18%
+     - 0.19%
      - ``make model-ber-n4``
    * - N = 4, PDL after the noise, basic
      - 11.60 dB
@@ -1115,16 +1135,16 @@ erased share is read from the points at the counted SNR of the fit.
      - ``make model-ber-n4``
 
 Under the specified rules the model's counted BER reaches 1e-3 0.64 dB (0.81 dB by the fit) above
-theory at N = 8, and 1.81 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
-to the last point at 11.5 dB (1.24e-3). The ``basic`` set leaves out the lean flags, the jump on a
+theory at N = 8, and 1.82 dB above it at N = 4 by the fit, where the counted BER stays above 1e-3 up
+to the last point at 11.5 dB (1.28e-3). The ``basic`` set leaves out the lean flags, the jump on a
 pilot, the mixed-pilot rule, the moved test and the carried flags. With PDL after the noise the two
-sets give the same figures at N = 8 and lie 0.01 dB apart at N = 4, because near 1e-3 the lean rule's
+sets give the same figures at N = 8 and lie 0.02 dB apart at N = 4, because near 1e-3 the lean rule's
 runs of 1 and 2 symbols are off and its longer runs rarely fire. Against the integrity rules the
 specified set costs the N = 8 curve about 0.16 dB by the fit (0.02 dB by interpolation) and the N = 4
 curve about 0.6 dB.
 
-With PDL ahead of the noise the specified set costs 0.15 dB more than ``basic`` at N = 8 by the fit
-(0.02 dB by interpolation), and 0.02 dB less at N = 4. At N = 8 its erased share is 0.03% at 11.5 dB
+With PDL ahead of the noise the specified set costs 0.13 dB more than ``basic`` at N = 8 by the fit
+(nothing by interpolation), and 0.02 dB less at N = 4. At N = 8 its erased share is 0.02% at 11.5 dB
 and 0.05% at 12.0 dB, where ``basic`` erases 0.02% and nothing, and the counted BER at 12.0 dB is
 5.7e-4 against 3.0e-4. Y is now moved by a period in the lean sum only when both residuals lie 25.3
 degrees or more from zero on opposite sides, so pairs such as -18 and +30 degrees no longer fire the
@@ -1657,9 +1677,9 @@ Processor time is user plus system time of each module's run.
      - 5 s
    * - ``test_top_containment``
      - ``test-top-containment``
-     - 8 passed, 3 known failures
-     - 48,339 ns
-     - 37 s
+     - 13 passed, 1 known failure
+     - 62,216 ns
+     - 44 s
    * - ``test_top_loop_settings`` (not in CI)
      - ``test-top-loop-settings``
      - 2 of 2 passed
@@ -1680,19 +1700,17 @@ unerased and is not listed, so ``make test-top`` fails on it.
 In ``test_top``, ``link_static`` read 2,217 correlation samples with a mean of 346.9 LSB (345.5
 expected) and a spread that gives 13.48 dB at 14 dB.
 
-In ``test_top_containment``, 3 of the 13 one-way jumps erase two intervals on both outputs. The
-jumps of -70 degrees at offset 28 and +110 at offset 29 erase their interval and the next, and the
-+45 degree jump at offset 6 erases the interval before its own as well. Every other jump erases its
-own interval only. Of the quarter turns on block-boundary pilots, the two at the pilot's centre erase
-the interval before the pilot and the pilot's own, and the other six erase one interval. Every pair
-of quarter turns in consecutive intervals erases intervals k and k + 1 only, and no excursion of 1 to
-6 symbols on the clean link leaves a wrong symbol. In differential frames on the clean link, each
-quarter turn and each of the 7 late one-way jumps erases its own interval only, with no wrong
-difference. At 14 dB in differential frames no jump leaves its difference wrong and unerased. At
-14 dB, 1 of the 24 excursions of 3 to 6 symbols (-140 degrees for 3 symbols at offset 13) leaves its
-turned symbols wrong and unerased on one output. The quarter turns whose next pilot reads back on one
-polarization each erase the turn's interval and the next on both outputs, with no wrong symbol. The
-polarization step at 20 dB passed. Every failing case is listed in ``dv/known_failures.txt``.
+In ``test_top_containment`` every one-way jump and quarter turn corrupts one interval on each
+output and leaves no wrong symbol. That holds for the late jumps folded 20 degrees, the early jumps
+folded 45 degrees, the quarter turns at a pilot's centre and beside it, on and off block boundaries,
+the pairs of quarter turns in consecutive intervals (k and k + 1 only) and the jumps in differential
+frames, where no difference is left wrong either. No returning excursion leaves a wrong symbol, on
+the clean link or at 14 dB, and the polarization step at 20 dB passed.
+
+``three_symbol_excursions_at_14_db`` fails on erasure alone. Of its 54 excursions, 13 that start at
+offsets 4 to 12 erase the interval before their own whole as well, on one output or both (for
+example -50 degrees for 3 symbols at offset 4 of interval 9 erases intervals 8 and 9 on X). It is
+listed in ``dv/known_failures.txt``.
 
 Note that these outcomes depend on the state of the shared link. With the read-back case placed
 before the 14 dB cases, the excursion at 14 dB passed and the later cases ran on other noise, so the

@@ -228,11 +228,17 @@ When both polarizations take a pilot, the slot gets two pair bits: the sum of th
 (up), or at most -256 (down). That is a mean of 45° toward m = 1 or m = 3. The split is resolved when
 the late output confirms a quarter turn m in QPSK from pilot j + 1 (or by the training word, with
 pilot 126 as pilot j + 1), the early output's correction changes by the same m at pilot j, pilot j
-holds h = 0 in its slot on the late output and h = m on the early one, and the late output's pilot j
-leans toward m (22.5° or more, the lean limit of the slip decision). A pilot that the late output reads
-near its old quadrant is no straddled pilot. One output reading a pilot a whole quarter turn off alone
-is what an estimator slip on that polarization, or a pilot error of 90°, looks like, and the mean of 45°
-would then decide either way, so that case keeps both intervals erased.
+holds h = 0 in its slot on the late output and h = m on the early one, and the reads show a straddled
+pilot: the late output's pilot j leans toward m (22.5° or more, the lean limit of the slip decision), or
+the early output's pilot j is not strong against its old correction (``|e(c)| <= 192``). The carrier
+step inside the pilot's period adds interference from the neighbouring symbols at right angles to the
+45° line, and the neighbours differ between X and Y, so the two reads of one pilot can lie more than
+45° apart. For example, a -90° turn 0.1 symbol after the centre can be read at -4° on X and -60° on Y.
+When the late read does not lean, the early one is at most 67.5°, so the sum stays below 256 and such a
+pilot is always taken as old. One output reading a pilot a whole quarter turn off while the other reads
+it near its old quadrant is what an estimator slip on that polarization, or a pilot error of 90°, looks
+like, and the mean of 45° would then decide either way. So a late read below 22.5° with a strong early
+read keeps both intervals erased.
 
 * Below 45° toward m, pilot j is old on both. The early output's slot of pilot j is rewritten with
   its old correction and as agreeing, and pilot j is not rewritten as leaning on the late output.
@@ -244,6 +250,8 @@ would then decide either way, so that case keeps both intervals erased.
 For example, a +90° turn at the centre of pilot 20 read at 35° on X and 50° on Y is confirmed by Y
 from pilot 20 and by X from pilot 21. The mean is 42.5°, so only interval 20 is erased. Read at 40°
 and 60°, the mean is 50°, X takes the new correction from pilot 20 on, and only interval 19 is erased.
+Read at 20° and 53°, X does not lean, but Y is not strong, so pilot 20 is old on both and only interval
+20 is erased. Read at 17° and 78°, the outputs stay apart and intervals 19 and 20 are erased.
 The same rule serves a jump at offset 8 of interval 19 whose pilot 20 noise reads back to 40° on X
 alone. With Y at 90° the mean is 65°, and interval 19 alone is erased. The rewrite comes with the
 decision from pilot j + 1, which is also when pilot j is rewritten as leaning, so intervals j - 1 and
@@ -441,20 +449,42 @@ past the jump. So the flags of interval k (slot k + 1) are taken as carried acro
 nothing in interval k (neither whole, nor by span, nor with the other output's support), when all of
 these hold on their input polarization:
 
-* the estimate moved for good across interval k on both input polarizations (the moved bits of slot
-  k + 1, below)
+* the estimate shifted for good across interval k on both input polarizations (the shifted bits of
+  slot k + 1, below)
 * interval k - 1 holds a flag whose last offset L lies within the excursion reach of its end,
-  ``32 - L < 8 + max(N, 4)``
+  ``32 - L < 8 + max(N, 4)``, or it holds no flag at all and both outputs change their correction at
+  pilot k by the same nonzero number of quarter turns
 * the flags of interval k continue that run across pilot k: the first flag of either kind lies at
   offset 0 or 1
 * the flags of interval k lie no farther past L than a jump's flags reach past the jump: the last
   excursion flag at an offset o with ``o + 32 - L < 8 + max(N, 4)``, and the last flag of either kind
-  with ``o + 32 - L < 12 + max(N, 4)``
+  with ``o + 32 - L < 12 + max(N, 4)``. When interval k - 1 holds no flag within the excursion reach
+  of its end, L is taken as 32, pilot k itself
 
 The jump lies at or before L, so its flags cannot reach farther past L than past the jump. For
 example, a +60° jump at offset 28 of interval 40 flagged on offsets 27 to 31 and a +50° excursion on
 offsets 6 to 8 of interval 41, flagged there, would pass every test but the third. The excursion's
 flags start at offset 6, so they are not carried, and offsets 4 to 10 of interval 41 are erased.
+
+A jump in the last symbols of an interval, or at the start of the pilot's own period, can leave all
+of its flags after the pilot. For example, a -70° jump at offset 31 of interval 10 is flagged on
+offsets 0 to 4 of interval 11 only. Both outputs then confirm the quarter turn from pilot 11, and we
+take that common change in place of the flag before the pilot. It shows that the carrier turned
+before pilot 11, which a returning excursion never does, and it erases interval 10 on both outputs
+(see the erasure rules), so the jump's own symbols stay covered. The reach is then counted from the
+pilot, so at N = 4 the excursion flags of interval 11 may run to offset 11 and the others to offset
+15. A change on one output only, or by different turns on the two, carries nothing, and neither does
+a change after an interval with a flag that ended early in it. A -70° jump at offset 10 of interval
+100 flagged on offsets 11 to 15 has no run that reaches pilot 101, so flags at the start of interval
+101 belong to something else.
+
+In a differential frame the common change stands for the flag only when both outputs also read pilot
+k at the hard offset of the change (h = m on both). The difference at offset 1 takes pilot k's
+decision as its reference, and a jump that steps at the pilot's centre can leave one output's pilot
+decision in the old quadrant. For example, a +70° jump at the centre of pilot 41 read at 50° on X and
+42° on Y resolves the split new, so both corrections change by +1 at pilot 41, but Y decided the pilot
+in the old quadrant and its difference at offset 1 is a quarter turn off. The flags of interval 41
+are then not carried, and their span keeps offset 1 erased.
 
 The reach follows from the phase estimator's rules. The excursion rule compares the estimate with the
 one 8 symbols before (``EXCURSION_SPAN``), and the estimate of a symbol stops moving N symbols after a
@@ -465,11 +495,13 @@ than 9 + N + 3 symbols past it. The difference of the two reaches is ``LEAN_EXTR
 as 4 below 4, as for the reach before a flag. With L = 31 at N = 4, the excursion flags of interval k
 may therefore run to offset 10 and the others to offset 14, and at N = 8 to offsets 14 and 18.
 
-A returning excursion across pilot k leaves the estimate where it was, and so does an unwrapping slip
-of the estimator, so neither lifts anything. A returning excursion that turns data by 45° or more
-also turns pilot k, which the pilot rules see. The rule applies in both modes, in differential frames
-to the flagged symbols of interval k and their span. The first interval of a frame is never lifted,
-because the training word before it has no doubt entry.
+A returning excursion across pilot k leaves the estimate where it was, and so does an unwrapping slip of
+the estimator, so neither lifts anything. A returning excursion that turns data by 45° or more also
+turns pilot k, which the pilot rules see. A quarter turn in interval k - 1, which moves no estimate,
+followed by a short excursion at the start of interval k changes both corrections at pilot k, but its
+flags are not carried, because the estimate did not shift. The rule applies in both modes, in
+differential frames to the flagged symbols of interval k and their span. The first interval of a frame
+is never lifted, because the training word before it has no doubt entry.
 
 How far the estimate of a symbol after the jump still lags depends on the window. We measured it on
 the phase estimator's bit-exact model on a link without noise, for jumps of 20° to 160° at every
@@ -510,8 +542,10 @@ excursion flag with ``o + 32 - L >= 8 + max(N, 4)``, or by a flag of either kind
 ``o + 32 - L >= 12 + max(N, 4)``, where L is the last flag offset of the interval before. That
 interval has ended by the time a block holds this one, so L is final, either in the table or in the
 same block. Both bits are built in the same way as the flag bit, and the offsets are compared with N
-as it stands when the flags are written. L means nothing when the interval before holds no flag, but
-then its late bit is clear.
+as it stands when the flags are written. When the late bit of the interval before is clear, whether
+it holds a flag or not, L is taken as 32, so the beyond bit then counts the reach from pilot k. The
+late bit of the interval before is read from the table, or from the same block where that interval
+ends in it.
 
 The moved bit of a slot and input polarization compares the phase field across its interval. The
 symbols on the 32-symbol grid (every pilot, and training symbols 0 and 32) pass their phase into a
@@ -519,7 +553,9 @@ history of two. When the grid symbol that closes interval k passes (pilot k + 1,
 the next frame for interval 125), interval k's bit is set when ``(phase - phase_before) mod 256``,
 read as a signed 8-bit value, has a magnitude of at least 72 (``MOVED_LIMIT``, 25.3°, the floor of
 the estimator's excursion limit), where ``phase_before`` is the phase of the grid symbol two before it
-(pilot k - 1). Folding to a quarter turn takes out the estimator's own unwrapping. For example, a -30°
+(pilot k - 1). Folding to a quarter turn takes out the estimator's own unwrapping. In DP-BPSK the
+estimator unwraps by half turns only, so the difference is taken ``mod 512`` as a signed 9-bit value
+instead. A +80° jump moves the BPSK estimate by 228, which a quarter-turn fold would read as -28. For example, a -30°
 jump in interval 69 moves the estimate by -85, while a 50° excursion on offsets 27 to 30 of interval
 60 moves it by nothing. On the penalty channel the difference has a spread of about 9° to 11° (1
 sigma) with nothing moved, about 8° from the laser's walk over the 64 symbols and the rest from the
@@ -527,12 +563,40 @@ estimate's noise at both ends.
 
 The bit also needs the shape of a one-way move. A jump leaves pilot k somewhere between pilots k - 1
 and k + 1, while an excursion that returns after pilot k leaves pilot k standing apart from both. So
-the bit stays clear when ``(phase - phase_last) mod 256``, read as a signed 8-bit value against the
-grid symbol just before (pilot k), is opposite in sign to the movement and has a magnitude of at least
-51 (``RETURN_LIMIT``, 18°). For example, a +40° excursion from offset 26 of interval 50 to offset 2
-of interval 51 on a carrier that walks +28° between pilots 50 and 52 moves the estimate by +80 across
-the two intervals. Pilot 51 stands 148 ahead of pilot 50 and pilot 52 lies 68 back from it, so
-interval 51's bit is clear.
+the bit stays clear when the change against the grid symbol just before (pilot k),
+``phase - phase_last``, is opposite in sign to the movement ``phase - phase_before`` and has a
+magnitude of at least 51 (``RETURN_LIMIT``, 18°), both read as signed 10-bit values. For example, a
++40° excursion from offset 26 of interval 50 to offset 2 of interval 51 on a carrier that walks +28°
+between pilots 50 and 52 moves the estimate by +80 across the two intervals. Pilot 51 stands 148
+ahead of pilot 50 and pilot 52 lies 68 back from it, so interval 51's bit is clear.
+
+The signs of this test are read before folding. Between two grid symbols the field moves by the folded
+jump, at most 45°, plus the walk, so apart from the estimator's own slips it never comes near half a
+turn, while a jump folded to 45° moves the estimate by about 128, where the folded sign turns over with
+one unit of noise. For example, a +45° jump at offset 6 of interval 89 moved X's estimate by -131 from
+pilot 88 to pilot 90 and by -128 from pilot 89. Folded, these read +125 and -128, which looked like a
+return.
+
+The reach-back of an excursion flag takes no smaller move than 72. At 7.68 GBd the laser's walk
+alone moves the estimate by 36 or more over an interval often enough, and an excursion that returned
+just before pilot k pulls the estimate at pilot k only part of the way. For example, a +130° excursion
+on offsets 21 to 31 of interval 40 that steps back at pilot 41 and is flagged only at offset 3 of
+interval 41 can leave the phase field at pilots 40, 41 and 42 at 112, 123 and 58 on one input. That
+is a move of -54 across the two intervals, made after pilot 41 (-65 from pilot 41 to pilot 42), and
+the interval with the turned symbols must still be erased. So an early jump folded 20° to 30° whose move noise leaves below 72 on one polarization
+erases the interval before it too (see the limits).
+
+The shifted bit of a slot and input polarization is set when the return test above does not hold and
+the movement either reaches 72 after folding (to a half turn in DP-BPSK, as for the moved bit) or
+reaches 36 (``SHIFT_LIMIT``, 12.7°) with pilot k already standing at least 18 (``LEAD_LIMIT``, 6.3°)
+from pilot k - 1 in the direction of the movement, both read as signed 10-bit values. The carried flags use this bit, because a late jump folded 20°, such
+as +20°, -70°, +110° or +160°, moves the estimate by only about 57. A late jump has moved the estimate
+at pilot k by at least about half of its fold, since the estimate is centred on its symbol, while a
+walk or a noisy estimate after pilot k moves only the second half. For example, a step flag at offset
+31 of interval 89 and a 50° excursion on offsets 1 to 3 of interval 90, flagged on offsets 1 to 4, on a
+carrier that walks +16° later in interval 90, shift the estimate by 45 across the two intervals, all of
+it after pilot 90, so the flags of interval 90 are not carried. Folds below 15° raise no flag that
+reaches across a pilot on a link without noise.
 
 The same grid history gives every slot and input polarization the turn of its interval, the quarter
 turns that the phase field took across it. When the grid symbol that closes interval k passes, we
@@ -594,7 +658,8 @@ whole on an output polarization when any of these hold:
 * the output frame is being completed after the lock was lost or moved
 
 Otherwise, when the doubt flag of slot k + 1 is set and not carried, with first and last offsets F and
-L, a payload symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``. For example,
+L, a payload symbol at offset o (``index mod 32``) is erased when ``F - 2 <= o <= L + 2``, unless the
+flag lies on a pilot that both outputs turn at (see below). For example,
 flags at offsets 10 and 14 erase the payload symbols at offsets 8 to 16, and a flag at offset 30 erases
 28 to 31.
 
@@ -676,6 +741,17 @@ right. The change still erases the interval before it. For example, a -90° jump
 -50° on both outputs, or at -70° on X and -60° on Y, erases interval 33 only. A jump later in
 interval j reaches this pattern only when noise moves pilot j more than 45° toward it on both
 outputs at once, less than once in 10^6 jumps at the SNR of BER 10^-3.
+
+A carrier that steps inside the pilot's period also mixes the pilot symbol, and the phase estimator
+often raises a step flag on that symbol, on both input polarizations. The payload after the pilot is
+right with the new correction. So when the only doubt flags of a slot lie on its pilot (F = L = 0)
+and both outputs change their correction at that pilot as above (the same quarter turn, not again at
+the next pilot, h = 0 or m on both, whether or not the pilot disagrees), the flag erases no span in
+the absolute mode. For example, a +90° turn at the centre of pilot 20 read at 62° on both outputs and
+flagged on the pilot erases interval 19 only, where the span would also take offsets 1 and 2 of
+interval 20. An estimator slip on one polarization changes one output only, so its flag keeps its
+span. Differential frames keep the span, because the difference at offset 1 takes the mixed pilot as
+its reference.
 
 Any other offset means that the carrier turned again after the pilot. For example, +90° jumps at
 offset 10 of interval 112 and at offset 22 of interval 113 make pilot 113 read h = 1 and pilots 114
@@ -911,9 +987,10 @@ Pilot before a window leans toward m      e >= 64 (m = 1), e <= -64 (m = 3), ``|
 Leaning pilot kept agreeing               both outputs confirm the same quarter turn from
                                           the same pilot, h = 0 on both
 Split pilot j (QPSK, m = 1 or 3)          one output confirms m from pilot j, the other
-                                          from j + 1, h = m and h = 0 at pilot j. Sum of
-                                          both errors toward m at least 256 (mean 45°):
-                                          new on both, else old on both
+                                          from j + 1, h = m and h = 0 at pilot j, the late
+                                          read leaning toward m or the early read not
+                                          strong. Sum of both errors toward m at least
+                                          256 (mean 45°): new on both, else old on both
 First pilot of a confirmed window         disagrees unless strong against the old correction
 Suspect on, suspect off, lost             2 of 4 unexplained and not weak, at most 1 of 16, 8 of 16
                                           unexplained
@@ -927,26 +1004,41 @@ Excursion flag erases the interval before first offset below 8 + max(N, 4)
                                           interval, and the estimate not moved on both
                                           input polarizations
 Estimate moved                            ``|fold(phase(k + 1) - phase(k - 1))| >= 72``
-                                          (``MOVED_LIMIT``), fold to signed 8 bits, and not
-                                          ``fold(phase(k + 1) - phase(k))`` of the opposite
-                                          sign with magnitude >= 51 (``RETURN_LIMIT``)
+                                          (``MOVED_LIMIT``), fold to signed 8 bits (9 bits
+                                          in DP-BPSK), and not
+                                          ``wrap(phase(k + 1) - phase(k))`` of the opposite
+                                          sign to ``wrap(phase(k + 1) - phase(k - 1))``
+                                          with magnitude >= 51 (``RETURN_LIMIT``), wrap to
+                                          signed 10 bits
+Estimate shifted                          ``|fold(phase(k + 1) - phase(k - 1))| >= 72``, or
+                                          >= 36 (``SHIFT_LIMIT``) with
+                                          ``wrap(phase(k) - phase(k - 1))`` of
+                                          the same sign as the movement and magnitude >= 18
+                                          (``LEAD_LIMIT``); and not returned as above
 Turn of interval k                        the s in 0 to 3 with ``|wrap(d - 256 s)| <= 72``
                                           for ``d = phase(k + 1) - phase(k)``, wrap to
                                           signed 10 bits, else 0
 Still bit of interval k                   ``|fold(d)| < 72``
-Flags of interval k carried across        moved bits of slot k + 1 on both polarizations,
+Flags of interval k carried across        shifted bits of slot k + 1 on both polarizations,
                                           last flag of interval
-pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, first
-                                          flag of interval k at offset 0 or 1, its last
-                                          excursion flag at o with
-                                          ``o + 32 - L < 8 + max(N, 4)`` and its last flag at
-                                          o with ``o + 32 - L < 12 + max(N, 4)``; never
-                                          interval 0
+pilot k                                   k - 1 at L with ``32 - L < 8 + max(N, 4)``, or no
+                                          flag in interval k - 1 and both outputs changing
+                                          by the same nonzero m at pilot k (then L = 32; in
+                                          a differential frame also h = m on both),
+                                          first flag of
+                                          interval k at offset 0 or 1, its last excursion
+                                          flag at o with ``o + 32 - L < 8 + max(N, 4)`` and
+                                          its last flag at o with
+                                          ``o + 32 - L < 12 + max(N, 4)``; never interval 0
 Mixed pilot                               ``|fold(e)| >= 96`` (``MIXED_LIMIT``)
 Pilot read between corrections            disagreeing on an output, both outputs changing by
                                           the same quarter turn m at it and not at the next
                                           pilot, h = 0 or m on both (or m = 2 in QPSK with
                                           different h on the two outputs)
+Flag on a turned pilot                    only flags of the slot on its pilot (F = L = 0),
+                                          both outputs changing by the same quarter turn
+                                          m at the pilot and not at the next, h = 0 or m
+                                          on both: no span (absolute mode)
 Quarter turn                              m = 1 or 3 in QPSK, m = 2 in BPSK
 Flags that erase both outputs             suspect (with the fade hold), disagreeing slots and
                                           changes of correction, from either polarization,
@@ -1018,7 +1110,14 @@ Limits and known issues
   the truth on one side, which is about 4.9 sigma at the SNR of BER 10^-3 by the design review's
   estimate (9.3° for the mean). A jump early in interval j - 1 whose pilot j noise reads back on both
   outputs with a mean below 45° is taken as old and leaves the symbols of interval j - 1 after the
-  jump rotated, as for the read-back on both outputs below. A half-turn split, and any split in BPSK,
+  jump rotated, as for the read-back on both outputs below. The early read that is not strong adds one
+  such case without a lean, a read-back to between 45° and 67.5° on one output and below 22.5° on the
+  other. With reads that pass 22.5°, 45° and 67.5° about 4.7·10^-2, 10^-3 and 2.7·10^-5 of the time at
+  the SNR of BER 10^-3 (the estimate behind the strong limit), that is about 2.5 in 10^6 quarter turns
+  early in an interval, against about 1 in 10^6 for the read-back below 45° on both outputs. With the
+  design review's Gaussian reads it is about 10^-8. A quarter turn at a pilot's centre that the late
+  output reads below 22.5° and the early one past 67.5° still erases both intervals around the pilot,
+  and no symbol leaves wrong. A half-turn split, and any split in BPSK,
   still erases both intervals around the pilot, and no symbol leaves wrong. The rate of splits at the
   top level was not measured.
 * A half turn at a pilot's centre erases both intervals around the pilot, and no symbol leaves
@@ -1026,23 +1125,24 @@ Limits and known issues
 * A pilot that noise pushes 45° toward a jump later in its interval on both outputs at once is taken
   as a jump on that pilot, and the symbols of that interval before the jump leave rotated. It takes
   two pilot errors of about 45° in the same event.
-* The flags of a one-way jump late in an interval that run on across the next pilot are carried only
-  when the estimate moved by 25.3° or more from a quarter turn. A jump that folds to less (for
-  example +20°, -70°, +110° or +160°) still erases the span of its flags after the pilot as well, and
-  so does a jump whose flags start only after the pilot or pause across it (first flag past offset
-  1). On the penalty channel the walk and the estimate's noise leave one-way jumps folded to 30° (30°,
-  60°, -150°) unmoved about a third of the time at full rate and 10.5 dB, and about 40% of the time
-  at 7.68 GBd, where the walk over 64 symbols is 16.2°. The shape test clears the moved bit of
-  about 1% to 3% of late jumps folded to 30° to 45° at full rate and 5% to 7% at 7.68 GBd, where
-  the walk over the interval after the pilot runs 18° against the jump. All of these erase two
-  intervals and leave no wrong symbol. The shares come from a Gaussian estimate with the walk and
-  estimate noise figures of the design review (4.7° rms at N = 4 and 10.5 dB), not from a run.
-  Both input polarizations must read moved, so with noise on each these shares apply to either
-  polarization, and the early-jump rule loses its reach-back exception as often. An equalizer that
-  walks by one symbol on one polarization moves that estimate alone, and the span it shifts stays
-  erased (``test_top_loop_settings.fast_dd_symbol_slip``).
-* A second event within the reach of a late jump whose flags do run on across the pilot, such as an
-  estimator slip and return or a short excursion a few symbols into the next interval, is carried
+* One-way jumps near the ends of an interval can still erase two intervals, with no wrong symbol. On the
+  frame-level model at N = 4 (``make model-edge-jumps``, 480 jumps of 15° to 160° at offsets 0 to 10 and
+  24 to 31 for each point) this happens to 3 of 480 on a link without noise and 56 of 480 at 14 dB. At
+  14 dB most (41 of the 56) are early jumps folded 20° to 30° whose move the noise leaves below 72 on
+  one polarization, so that their first excursion flag reaches back to the interval before, and jumps at
+  the start of a pilot's own period. A jump folded close to 45° right at a pilot can turn the two
+  estimates opposite ways, so that only one output changes its correction at that pilot, and that change
+  erases the interval before it. A late jump whose flags pause across the pilot (first flag after it
+  past offset 1) still erases the span of its flags after the pilot. A jump whose flags all lie after
+  the pilot is carried on the common change only after an interval without flags, so a noise flag
+  anywhere in the interval before (at offset 22, say) leaves it erasing both intervals. Both input
+  polarizations must read shifted or moved. An equalizer that walks by one symbol on one polarization
+  moves that estimate alone, and the span it shifts stays erased
+  (``test_top_loop_settings.fast_dd_symbol_slip``). The walk of the penalty channel adds to the
+  estimate's noise, and the shares there were not measured.
+* A second event within the reach of a late jump whose flags do run on across the pilot, or of a jump
+  just before the pilot that changes both corrections there after an interval without flags, such as
+  an estimator slip and return or a short excursion a few symbols into the next interval, is carried
   with the jump's flags, and its turned symbols leave with normal LLRs.
 * The estimate is formed over a window centred on each symbol, so it starts to turn N symbols before a
   jump and is still turning a few symbols after it. A one-way jump within N symbols after a pilot
@@ -1055,15 +1155,18 @@ Limits and known issues
   model found an extra wrong symbol 2 to 14 symbols after the jump in about 1% to 2% of late jumps at
   N = 8 and 10.5 dB, beyond the noise baseline. In a differential frame the same holds for their
   differences.
-* With nothing moved, the moved test reads moved in about 1.2% of the grid pairs at 10.5 dB and N = 4
-  on the penalty channel, and about 0.5% at N = 8 (from the 9° to 11° spread above). A returning
-  excursion whose leading edge raised no flag in the interval before then loses that interval's
-  erasure, and the symbols it turned there leave with normal LLRs. A returning excursion of less than
-  45° that crosses a pilot and is flagged on both sides of it can carry its flags after the pilot in
-  the same way, unless the shape test sees pilot k stand apart. By the Gaussian estimate above, the
-  shape test cuts the share of 40° excursions across a pilot that read moved from 1.6% to 0.2% at
-  full rate and 10.5 dB, and from 15% to 4.5% at 7.68 GBd (14% to 3.5% at 14 dB). On a link without
-  noise and phase noise none of this happens.
+* With nothing moved, the moved test reads moved at the limit of 72 in about 1.2% of the grid pairs at
+  10.5 dB and N = 4 on the penalty channel, and about 0.5% at N = 8 (from the 9° to 11° spread above).
+  The shifted bit takes half that limit, and a walk or noise that moves the estimate the right way
+  across the right interval passes it more often. A returning
+  excursion whose leading edge raised no flag in the interval before then loses that interval's erasure,
+  and the symbols it turned there leave with normal LLRs. A returning excursion of less than 45° that
+  crosses a pilot and is flagged on both sides of it can carry its flags after the pilot in the same
+  way, unless the shape test sees pilot k stand apart. A returning excursion during which the estimator
+  slipped a quarter turn on both polarizations changes both corrections at the next pilot like a jump,
+  and its flags after that pilot can be carried, leaving the lagging symbols after its return with
+  normal LLRs. A -40° excursion of 10 symbols from offset 20 at 10.5 dB did this on the frame-level
+  model. On a link without noise and phase noise none of this happens.
 * In a differential frame, a carrier jump that is not a multiple of a quarter turn and changes no
   correction turns the differences of the few symbols where the estimate still lags, and these leave
   with normal LLRs unless a flag lies on them.
@@ -1297,13 +1400,24 @@ Test                                What it checks
                                     of 256) and 44.6° (254): intervals 20, 39, 60 and 80 erased. A
                                     turn at offset 8 of interval 99 whose pilot 100 reads back to
                                     40° on one output: interval 99 erased, none rotated
-``test_split_pilot_one_output_``   A turn at offset 8 of interval 99 whose pilot 100 reads 88° on
+``test_split_pilot_one_output_``    A turn at offset 8 of interval 99 whose pilot 100 reads 88° on
 ``turned``                          output 0 and at the old quadrant on output 1: no lean, so no
                                     split, intervals 99 and 100 erased, none rotated
 ``test_split_pilot_frame_``         Splits decided by the training word: at pilot 125 with no pilot
 ``end``                             pending on one output (old and new), at pilot 123 with both
                                     pending, and at pilot 122 with the early output confirmed at
                                     pilot 125. One interval erased each
+``test_centre_flag_on_pilot``       Quarter turns at pilots 20, 40 and 61 confirmed from the pilot on
+                                    both outputs or split as new, with a step flag on the pilot
+                                    alone on both inputs: only the interval before each pilot is
+                                    erased. An estimator slip on input 0 at pilot 80, flagged there,
+                                    keeps offsets 1 and 2 of interval 80 erased on output 0
+``test_centre_split_weak_early``    Quarter turns at pilots 20, 40 and 61 read at 20° and 53°, -4°
+                                    and -60°, 55° and 9.5°, the late read below the lean limit and
+                                    the early one not strong: old on both, interval 20, 40 and 61
+                                    erased. The same by the training word at pilot 125 and, with
+                                    the early output confirmed at pilot 125, at pilot 122. Read at
+                                    17° and 78° at pilot 80: intervals 79 and 80 erased
 ``test_half_turn_at_pilot``         180° jumps on pilots, read at the same or at different
                                     offsets: both intervals around each pilot erased, none rotated
 ``test_suspect_exit``               Suspect state ends at 1 of 16, not after four agreeing pilots,
@@ -1325,20 +1439,45 @@ Test                                What it checks
                                     leaves whole in the mode present at its first symbol
 ``test_missed_word_erases_first_``  A training word missed in lock erases interval 125 before it
 ``interval``                        and interval 0 after it, on both outputs
+``test_late_edge_jumps``            One-way jumps of +20° at offset 28 flagged across the pilot,
+                                    -70° flagged only after the pilot and +45° at offset 6 after a
+                                    -4° walk: one interval each on both outputs, in absolute and
+                                    differential frames. +22° at offset 8 moves the estimate by 63
+                                    and also erases the interval before in absolute frames. Flags
+                                    after a flagless quarter turn with no shift, after a jump flagged
+                                    early in the interval before, and after a pilot whose shift comes
+                                    only from a walk after it, are not carried
+``test_excursion_returned_``        A +130° excursion on offsets 21 to 31 of interval 40 that steps
+``before_pilot``                    back at pilot 41, flagged only at offset 3 of interval 41, with
+                                    phase fields of 130, 144, 49 and 112, 123, 58 at pilots 40 to
+                                    42: intervals 40 and 41 erased on both outputs, none rotated
+``test_differential_jump_at_``      A +70° jump at the centre of pilot 41 in a differential frame,
+``pilot_centre``                    read at 50° and 42° and split new, flagged on offsets 0 to 3:
+                                    interval 40 and offsets 1 to 5 of interval 41 erased, no wrong
+                                    difference kept
+``test_late_edge_jumps_bpsk``       DP-BPSK jumps of +80° and +100° at offset 29 flagged across the
+                                    pilot and at offset 6 with excursion flags from offset 7: one
+                                    interval each on both outputs
 =================================== ==============================================================
 
 ``make test-frame_pilot`` runs the reduced build and is part of CI. ``make test-frame_pilot-full``
-runs the full build and is not part of CI. The reduced build ends with 67 passed and 1 known failure
+runs the full build and is not part of CI. The reduced build ends with 73 passed and 1 known failure
 (``test_jump_back_between_pilots``, listed in ``dv/known_failures.txt``). The four tests of the
 moved bit, mixed pilots, jumps on a pilot and differential jumps fail on the marking without those
 rules. ``test_quarter_turn_at_pilot`` and ``test_quarter_turns_consecutive_intervals`` fail without
 the conditions on a quarter turn confirmed on both outputs and on the pilot's hard offset.
 ``test_split_pilot``, ``test_split_pilot_frame_end`` and ``test_quarter_turn_at_pilot`` fail on the
 chain and marking without the split rule, ``test_split_pilot_one_output_turned`` without its lean
-condition, and
+condition, ``test_centre_split_weak_early`` without the early output's read that is not strong,
+``test_centre_flag_on_pilot`` without the exception for a flag on a turned pilot, and
 ``test_late_one_way_jump`` and ``test_differential_jump_late_flags`` fail without carried flags and
 without the turn. ``test_late_jump_then_excursion``, ``test_returning_excursion_on_walk``,
 ``test_differential_jump_read_as_slip`` and ``test_differential_read_back`` fail without the
 continuity of carried flags, the shape of the moved bit, the still bit with the guarded span, and the
-erasure before a disagreeing pilot, in that order. Streams that must see interval 125 leave run for
+erasure before a disagreeing pilot, in that order. ``test_late_edge_jumps`` fails on the marking
+without the shifted bit, the common change of correction and the unfolded signs of the return test.
+``test_excursion_returned_before_pilot`` fails when a smaller move made after the pilot counts as
+moved, ``test_differential_jump_at_pilot_centre`` without the hard-offset condition on the common
+change in differential frames, and ``test_late_edge_jumps_bpsk`` with a quarter-turn fold in BPSK.
+Streams that must see interval 125 leave run for
 2.4 frames, because the full build's delay line is longer.

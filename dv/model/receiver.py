@@ -40,10 +40,16 @@ EXCURSION_CEILING = 224
 # over both polarizations (Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides) and
 # over runs of 1 to LEAN_RUN symbols. A sum past LEAN_FOLD counts on the other branch,
 # each term is clamped to LEAN_CLAMP, and a run within LEAN_ECHO symbols after a source of the other sign is its
-# echo. Each run length has its limit from the sum of both levels: slope, offset and floor.
-LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 464, 400, 20
-LEAN_MOVE = 144
-LEAN_LIMITS = {1: (48, 0, 192), 2: (58, 0, 384), 3: (118, 576, 576), 4: (143, 695, 768)}
+# echo, as is a run of the source's own sign with a value below LEAN_EDGE folded into its sum. A run with a value
+# folded into its own sum, or LEAN_EDGE or more the other way, is no source. Each run length has its limit from the
+# sum of both levels: slope, offset and floor.
+LEAN_BACK, LEAN_RUN, LEAN_OWN, LEAN_FOLD, LEAN_CLAMP, LEAN_ECHO = 9, 4, 192, 352, 400, 20
+LEAN_MOVE, LEAN_EDGE = 144, 464
+# a same-sign run counts as an echo only from LEAN_SAME_GAP symbols after its source
+LEAN_SAME_GAP = 5
+# a pair more than LEAN_APART apart, not moved, offers each sum the value one period on, held to LEAN_APART_TERM
+LEAN_APART, LEAN_APART_TERM = 256, 180
+LEAN_LIMITS = {1: (48, 0, 192), 2: (110, 676, 384), 3: (131, 765, 576), 4: (143, 695, 768)}
 LEAN_CEILING = 1536
 # guard in symbols around the flagged span of an interval, integrity rules
 DOUBT_GUARD = 2
@@ -319,21 +325,30 @@ def lean_flags(residual, usable, lanes):
     """Lean flags over the residual streams of both polarizations (2, symbols), one flag for both outputs.
 
     The two residuals add, with Y moved by a period when both lie LEAN_MOVE or more from zero on opposite sides.
+    A pair left more than LEAN_APART apart offers each sum the value one period on as well, held to
+    LEAN_APART_TERM, and leans both ways.
     A run of usable sums rises when its sum, with values past -LEAN_FOLD taken on the other branch and each
     clamped, reaches its limit, and falls likewise.
-    A run that goes one way only and holds no value past either fold is a source, marked at its last symbol,
-    and a rise that starts within LEAN_ECHO symbols after a falling source (or the reverse) is its echo and does
-    not count. A symbol is flagged when it leans the way of a counted run that covers it.
+    A run with no value folded into its sum and none LEAN_EDGE or more the other way is a source of its sign,
+    marked at its last symbol, and a rise that starts within LEAN_ECHO symbols after a falling source (or
+    the reverse) is its echo and does not count. From LEAN_SAME_GAP symbols after a source on, a run of the
+    source's own sign with a value folded into its sum from below LEAN_EDGE is the echo seen from the far side
+    and does not count either. A symbol is flagged when it leans the way of a counted run that covers it.
     """
     rho = np.where(usable, residual, 0).astype(np.int64)
     both = usable[0] & usable[1]
     move = np.where((rho[0] >= LEAN_MOVE) & (rho[1] <= -LEAN_MOVE), 512,
                     np.where((rho[0] <= -LEAN_MOVE) & (rho[1] >= LEAN_MOVE), -512, 0))
     total = rho[0] + rho[1] + move
+    apart = both & (move == 0) & (np.abs(rho[0] - rho[1]) > LEAN_APART)
     level = sum(paced_levels(np.abs(rho[pol]), usable[pol], lanes, delay=1) for pol in range(2))
     low, high = both & (total <= -LEAN_FOLD), both & (total >= LEAN_FOLD)
+    unclear_rise = both & (low | (total >= LEAN_EDGE))
+    unclear_fall = both & (high | (total <= -LEAN_EDGE))
     rising = np.clip(np.where(low, total + 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
     falling = np.clip(np.where(high, total - 1024, total), -LEAN_CLAMP, LEAN_CLAMP)
+    rising = np.where(apart, np.maximum(rising, np.minimum(total + 512, LEAN_APART_TERM)), rising)
+    falling = np.where(apart, np.minimum(falling, np.maximum(total - 512, -LEAN_APART_TERM)), falling)
     count = len(total)
 
     runs = {}
@@ -343,21 +358,23 @@ def lean_flags(residual, usable, lanes):
         last = max(count - length + 1, 0)
         up_sum, down_sum = np.zeros(count, dtype=np.int64), np.zeros(count, dtype=np.int64)
         run_usable = np.zeros(count, dtype=bool)
-        any_low, any_high = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
+        any_rise, any_fall = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
+        folded_rise, folded_fall = np.zeros(count, dtype=bool), np.zeros(count, dtype=bool)
         run_usable[:last] = True
         for j in range(length):
             part = slice(j, j + last)
             up_sum[:last] += rising[part]
             down_sum[:last] += falling[part]
             run_usable[:last] &= both[part]
-            any_low[:last] |= low[part]
-            any_high[:last] |= high[part]
+            any_rise[:last] |= unclear_rise[part]
+            any_fall[:last] |= unclear_fall[part]
+            folded_rise[:last] |= low[part] & (total[part] > -LEAN_EDGE)
+            folded_fall[:last] |= high[part] & (total[part] < LEAN_EDGE)
         raw_rise = run_usable & (up_sum >= limit)
         raw_fall = run_usable & (down_sum <= -limit)
-        runs[length] = raw_rise, raw_fall
-        plain = ~any_low & ~any_high
-        source_rise[length - 1:] |= (raw_rise & ~raw_fall & plain)[:count - length + 1]
-        source_fall[length - 1:] |= (raw_fall & ~raw_rise & plain)[:count - length + 1]
+        runs[length] = raw_rise, raw_fall, folded_rise, folded_fall
+        source_rise[length - 1:] |= (raw_rise & ~any_rise)[:count - length + 1]
+        source_fall[length - 1:] |= (raw_fall & ~any_fall)[:count - length + 1]
 
     def recent(flags, first, reach):
         """Whether flags holds a mark from first to reach symbols before each symbol."""
@@ -366,12 +383,14 @@ def lean_flags(residual, usable, lanes):
             seen[j:] |= flags[:count - j]
         return seen
 
-    up = (total >= LEAN_OWN) | low
-    down = (total <= -LEAN_OWN) | high
+    up = (total >= LEAN_OWN) | low | apart
+    down = (total <= -LEAN_OWN) | high | apart
     lean = np.zeros(count, dtype=bool)
-    for length, (raw_rise, raw_fall) in runs.items():
-        rise = raw_rise & ~recent(source_fall, 1, LEAN_ECHO)
-        fall = raw_fall & ~recent(source_rise, 1, LEAN_ECHO)
+    for length, (raw_rise, raw_fall, folded_rise, folded_fall) in runs.items():
+        late_rise = recent(source_rise, LEAN_SAME_GAP, LEAN_ECHO)
+        late_fall = recent(source_fall, LEAN_SAME_GAP, LEAN_ECHO)
+        rise = raw_rise & ~recent(source_fall, 1, LEAN_ECHO) & ~(late_rise & folded_rise)
+        fall = raw_fall & ~recent(source_rise, 1, LEAN_ECHO) & ~(late_fall & folded_fall)
         lean |= (up & recent(rise, 0, length - 1)) | (down & recent(fall, 0, length - 1))
     return lean
 
@@ -821,9 +840,13 @@ SPECIFIED_OPTIONS = {"cross_polarization": True, "weak_starts_suspect": False, "
 # radians and the lean flag. Measures built by hand may stop after the limit.
 PHASE_ROW, LEAN_ROW = 3, 4
 # A pilot of an output mixed by a polarization step reads 96/1024 of a turn or more from a quarter turn, and an
-# estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself.
+# estimate that moved by 72/1024 or more over two pilot intervals keeps its reach-back to itself. Flags run on
+# across a pilot by a one-way jump are carried with a move of 72/1024, or of 36/1024 with 18/1024 of it at that
+# pilot.
 MIXED_LIMIT = 96 / 1024 * 2 * np.pi
 MOVED_LIMIT = 72 / 1024 * 2 * np.pi
+SHIFT_LIMIT = 36 / 1024 * 2 * np.pi
+LEAD_LIMIT = 18 / 1024 * 2 * np.pi
 # An estimate that moved is taken as a returning excursion when pilot k stands apart from pilot k + 1 by
 # RETURN_LIMIT or more against the movement.
 RETURN_LIMIT = 51 / 1024 * 2 * np.pi
@@ -841,30 +864,39 @@ def step_flags(measures, n, lean=True):
     return step
 
 
-def _signed_fold(angle):
-    """Angle in radians from the nearest quarter turn, signed."""
-    return np.mod(np.asarray(angle) + np.pi / 4, np.pi / 2) - np.pi / 4
+def _signed_fold(angle, period=np.pi / 2):
+    """Angle in radians from the nearest multiple of period, signed."""
+    return np.mod(np.asarray(angle) + period / 2, period) - period / 2
 
 
-def _fold(angle):
-    """Distance in radians from the nearest quarter turn."""
-    return np.abs(_signed_fold(angle))
+def _fold(angle, period=np.pi / 2):
+    """Distance in radians from the nearest multiple of period, a quarter turn unless given."""
+    return np.abs(_signed_fold(angle, period))
 
 
-def _moved(measures):
+def _moved(measures, limit=MOVED_LIMIT, lead=None, period=np.pi / 2):
     """Intervals over which the estimate moved one way: the phase at the grid point that closes interval k (pilot
     k + 1, or the next frame's index 0) against the grid point two before it, training symbols 0 and 32 included,
-    unless the grid point just before it (pilot k) stands apart from it against the movement."""
+    folded to the estimator's period (a quarter turn, or a half turn in BPSK), at least limit, unless the grid
+    point just before it (pilot k) stands apart from it against the movement. The return is read on the
+    differences within half a turn, whose signs a move of 45 degrees does not flip. With lead, a move below
+    MOVED_LIMIT counts only when pilot k has moved by lead or more the same way as the whole."""
     moved = np.zeros(frame.PILOTS, dtype=bool)
     if len(measures) <= PHASE_ROW:
         return moved
     phase = measures[PHASE_ROW]
     closing = frame.TRAIN_LEN + frame.PILOT_SPACING * (np.arange(frame.PILOTS) + 1)
     known = closing[closing < len(phase)]
-    movement = _signed_fold(phase[known] - phase[known - 2 * frame.PILOT_SPACING])
-    last = _signed_fold(phase[known] - phase[known - frame.PILOT_SPACING])
-    returning = (np.sign(last) == -np.sign(movement)) & (np.abs(last) >= RETURN_LIMIT)
-    moved[:len(known)] = (np.abs(movement) >= MOVED_LIMIT) & ~returning
+    movement = phase[known] - phase[known - 2 * frame.PILOT_SPACING]
+    travel = np.angle(np.exp(1j * movement))
+    last = np.angle(np.exp(1j * (phase[known] - phase[known - frame.PILOT_SPACING])))
+    first = np.angle(np.exp(1j * (phase[known - frame.PILOT_SPACING] - phase[known - 2 * frame.PILOT_SPACING])))
+    returning = (np.sign(last) == -np.sign(travel)) & (np.abs(last) >= RETURN_LIMIT)
+    size = _fold(movement, period)
+    one_way = size >= limit
+    if lead:
+        one_way = (size >= MOVED_LIMIT) | (one_way & (np.sign(first) == np.sign(travel)) & (np.abs(first) >= lead))
+    moved[:len(known)] = one_way & ~returning
     return moved
 
 
@@ -874,13 +906,17 @@ def _carry_reach(n):
     return DOUBT_SPAN + lag, LEAN_BACK + lag + LEAN_RUN - 1
 
 
-def _carried(step, excursion, moved_bits, n):
-    """Slots whose flags a one-way jump late in the interval before left past the pilot between them: the estimate
-    moved for good across the interval, the interval before has its last flag L within the excursion reach of
-    its end, the slot's first flag lies at offset 0 or 1, and its last flags lie no farther past L than a jump's
-    flags reach past the jump. Slot 0 is never carried."""
+def _carried(step, excursion, shifted_bits, n, joint=None):
+    """Slots whose flags a one-way jump late in the interval before, or on the pilot between them, left past that
+    pilot: the estimate shifted for good across the interval, the interval before has its last flag L within the
+    excursion reach of its end or, holding no flag at all, both outputs change their correction at the pilot by
+    the same quarter turns (joint), the slot's first flag lies at offset 0 or 1, and its last flags lie no farther past L, or past the
+    pilot when the interval before has no such flag, than a jump's flags reach past the jump. Slot 0 is never
+    carried."""
     excursion_reach, reach = _carry_reach(n)
     flags, excursions = _by_slot(step | excursion), _by_slot(excursion)
+    if joint is None:
+        joint = np.zeros(frame.PILOTS, dtype=bool)
 
     def last(slots):
         return np.where(slots.any(axis=1), frame.PILOT_SPACING - 1 - np.argmax(slots[:, ::-1], axis=1), -1)
@@ -888,11 +924,11 @@ def _carried(step, excursion, moved_bits, n):
     last_flag, last_excursion = last(flags), last(excursions)
     first_flag = np.where(flags.any(axis=1), np.argmax(flags, axis=1), frame.PILOT_SPACING)
     crossed = flags.any(axis=1) & (frame.PILOT_SPACING - last_flag < excursion_reach)
-    past = frame.PILOT_SPACING - last_flag[:-1]
+    past = np.where(crossed[:-1], frame.PILOT_SPACING - last_flag[:-1], 0)
     within = ((first_flag[1:] <= 1) & (last_excursion[1:] + past < excursion_reach)
               & (last_flag[1:] + past < reach))
     carried = np.zeros(frame.PILOTS, dtype=bool)
-    carried[1:] = moved_bits[1:] & crossed[:-1] & within
+    carried[1:] = shifted_bits[1:] & (crossed[:-1] | (joint[1:] & ~flags.any(axis=1)[:-1])) & within
     return carried
 
 
@@ -917,24 +953,12 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     step = step_flags(inputs.measures, n, lean)
     excursion = excursion_flags(inputs.measures)
     # A carrier jump moves both estimates, so a move counts only where both polarizations moved.
-    moved_bits = _moved(inputs.measures)
+    period = np.pi if judge.bpsk else np.pi / 2
+    moved_bits = _moved(inputs.measures, period=period)
+    shifted_bits = _moved(inputs.measures, SHIFT_LIMIT, LEAD_LIMIT, period)
     if inputs.other_measures is not None:
-        moved_bits = moved_bits & _moved(inputs.other_measures)
-
-    # Flags that a late jump carried across the pilot erase nothing in their own interval, but they still count
-    # where they bear on a neighbouring interval or support the other output.
-    def kept_slots(step, excursion, moved_bits):
-        if not carry:
-            return np.ones((frame.PILOTS, 1), dtype=bool)
-        return ~_carried(step, excursion, moved_bits, n)[:, None]
-
-    kept = kept_slots(step, excursion, moved_bits)
-    every_flag = _by_slot(step | excursion).any(axis=1)
-    flags = _by_slot(step | excursion) & kept
-    flagged = flags.any(axis=1)
-    before = np.concatenate([[False], every_flag[:-1]])
-    after = np.concatenate([every_flag[1:], [False]])
-    whole = {}
+        moved_bits = moved_bits & _moved(inputs.other_measures, period=period)
+        shifted_bits = shifted_bits & _moved(inputs.other_measures, SHIFT_LIMIT, LEAD_LIMIT, period)
 
     # Point k + 1 of the run is pilot k, which opens interval k. Pilot k + 1 closes it (the next training word
     # after interval 125).
@@ -946,6 +970,28 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         correction = np.array([point.correction for point in run])
         return np.mod(np.diff(correction, prepend=correction[0]), 4)
 
+    # Both outputs change their correction at pilot k by the same quarter turns, which a carrier jump before the
+    # pilot does and a returning excursion never does.
+    joint_change = np.zeros(frame.PILOTS, dtype=bool)
+    if other is not None:
+        own_change, other_change = changes(own)[points], changes(other)[points]
+        joint_change = (own_change != 0) & (own_change == other_change)
+
+    # Flags that a late jump carried across the pilot erase nothing in their own interval, but they still count
+    # where they bear on a neighbouring interval or support the other output.
+    def kept_slots(step, excursion, shifted_bits):
+        if not carry:
+            return np.ones((frame.PILOTS, 1), dtype=bool)
+        return ~_carried(step, excursion, shifted_bits, n, joint_change)[:, None]
+
+    kept = kept_slots(step, excursion, shifted_bits)
+    every_flag = _by_slot(step | excursion).any(axis=1)
+    flags = _by_slot(step | excursion) & kept
+    flagged = flags.any(axis=1)
+    before = np.concatenate([[False], every_flag[:-1]])
+    after = np.concatenate([every_flag[1:], [False]])
+    whole = {}
+
     # A carrier jump right at a pilot that both outputs read more than 45 degrees toward it leaves the pilot
     # disagreeing while both confirm from it. A pilot that disagrees on an output, where both outputs change
     # their correction at it by the same quarter turn, read it between the old and the new correction, and
@@ -955,14 +1001,16 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
     other_disagrees = pilot_disagrees(other) if other is not None else np.zeros(len(own), dtype=bool)
     keeps_after = np.zeros(len(own), dtype=bool)
     keeps_before = np.zeros(len(own), dtype=bool)
+    turned_on_pilot = np.zeros(len(own), dtype=bool)
     if other is not None and joint:
         at = [changes(run) for run in (own, other)]
         upcoming = [np.append(change[1:], 0) for change in at]
         quarter = np.isin(at[0], (2,) if judge.bpsk else (1, 3))
         offsets = [np.array([point.taken for point in run]) for run in (own, other)]
         between = [(offset == 0) | (offset == change) for offset, change in zip(offsets, at)]
-        keeps_after = ((own_disagrees | other_disagrees) & quarter & (at[0] == at[1]) & between[0] & between[1]
-                       & (upcoming[0] == 0) & (upcoming[1] == 0))
+        turned_on_pilot = (quarter & (at[0] == at[1]) & between[0] & between[1] & (upcoming[0] == 0)
+                           & (upcoming[1] == 0))
+        keeps_after = (own_disagrees | other_disagrees) & turned_on_pilot
 
     def pilot_term(disagrees):
         return (disagrees & ~keeps_after)[points] | (disagrees & ~keeps_before)[points + 1]
@@ -996,7 +1044,7 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
         # pilots reads mixed, or its own polarization holds a flag in the next interval. Interval 125 is left out.
         other_measures = inputs.other_measures
         other_step, other_excursion = step_flags(other_measures, n, lean), excursion_flags(other_measures)
-        other_kept = kept_slots(other_step, other_excursion, moved_bits)
+        other_kept = kept_slots(other_step, other_excursion, shifted_bits)
         other_every_flag = _by_slot(other_step | other_excursion).any(axis=1)
         other_flagged = other_every_flag & other_kept[:, 0]
 
@@ -1024,10 +1072,24 @@ def specified_erasure(inputs, trace=None, lean=True, joint=True, mixed=True, mov
 
     offset = (frame.PAYLOAD_POSITIONS - frame.TRAIN_LEN) % frame.PILOT_SPACING
     symbols = {name: mask[frame.PAYLOAD_INTERVAL] for name, mask in whole.items()}
-    symbols["span"] = _span(flags)[frame.PAYLOAD_INTERVAL, offset]
+    # A flag on the pilot alone, where both outputs turn their correction at that pilot, is the carrier's step
+    # inside the pilot's period and erases no span.
+    on_pilot = flags[:, 0] & ~flags[:, 1:].any(axis=1) & turned_on_pilot[points]
+    symbols["span"] = (_span(flags) & ~on_pilot[:, None])[frame.PAYLOAD_INTERVAL, offset]
     symbols["saturated"] = inputs.sat[frame.PAYLOAD_POSITIONS]
     if trace is not None:
         trace.update(symbols)
+        # A differential frame keeps the span of a flag on the pilot, and takes the common change for a flag
+        # before the pilot only where both outputs decided that pilot in the new quadrant, because the
+        # difference at offset 1 takes the pilot as its reference.
+        if other is not None:
+            taken = [np.array([point.taken for point in run])[points] for run in (own, other)]
+            decided_new = (taken[0] == own_change) & (taken[1] == other_change)
+            carried_here = _carried(step, excursion, shifted_bits, n, joint_change & decided_new) & carry
+            differential_flags = _by_slot(step | excursion) & ~carried_here[:, None]
+        else:
+            differential_flags = flags
+        trace["differential_span"] = _span(differential_flags)[frame.PAYLOAD_INTERVAL, offset]
     return np.any(np.stack(list(symbols.values())), axis=0)
 
 

@@ -47,6 +47,7 @@ module scv_frame_mark
     input logic [SLOTS-1:0][POLS-1:0] table_late,
     input logic [SLOTS-1:0][POLS-1:0] table_beyond,
     input logic [SLOTS-1:0][POLS-1:0] table_moved,
+    input logic [SLOTS-1:0][POLS-1:0] table_shifted,
     input logic [SLOTS-1:0][POLS-1:0][1:0] table_turn,
     input logic [SLOTS-1:0][POLS-1:0] table_still,
     input logic [SLOTS-1:0][POLS-1:0] table_mixed,
@@ -209,10 +210,14 @@ module scv_frame_mark
   // disagreement is not kept against the interval after it, which the new correction already puts
   // right. Any other offset means the carrier turned again after the pilot, as two quarter turns in
   // consecutive intervals do, so the interval after it stays erased. A half turn in QPSK never
-  // counts, because two quarter turns with noise on the middle pilot read the same way.
+  // counts, because two quarter turns with noise on the middle pilot read the same way. A doubt flag
+  // on such a pilot alone marks the mixed pilot symbol, so in the absolute mode it erases no span
+  // after the pilot, whether or not the pilot disagrees. Differential frames keep the span, because
+  // the difference at offset 1 takes that pilot as its reference.
   logic [SLOTS-1:0][POLS-1:0][1:0] slot_turn;
   logic [SLOTS-1:0][POLS-1:0] slot_between;
   logic [SLOTS-1:0] slot_first_joint;
+  logic [SLOTS-1:0] slot_turned_on_pilot;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -222,22 +227,33 @@ module scv_frame_mark
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
-      slot_first_joint[s] = |table_disagree[s] && slot_turn[s][POL_X] == slot_turn[s][POL_Y]
+      slot_turned_on_pilot[s] = slot_turn[s][POL_X] == slot_turn[s][POL_Y]
           && (bpsk ? slot_turn[s][POL_X] == 2'd2 : slot_turn[s][POL_X][0]) && &slot_between[s]
           && slot_turn[(s+1)%SLOTS] == '0;
+      slot_first_joint[s] = |table_disagree[s] && slot_turned_on_pilot[s];
     end
   end
 
   // Flags that a one-way jump late in the interval before ran on across the pilot erase nothing in
-  // their own interval: the estimate moved for good, the interval before holds a flag within the
-  // jump's reach of its end, and this interval's flags continue that run within the reach. A carrier
-  // jump moves both estimates, so both moved bits are needed. An equalizer that walks by a symbol on
-  // one polarization can move that estimate alone, and its span must stay erased.
+  // their own interval: the estimate shifted for good, the interval before holds a flag within the
+  // jump's reach of its end, and this interval's flags continue that run within the reach. A jump just
+  // before the pilot can leave every flag after it, and then both outputs changing their correction at
+  // the pilot by the same quarter turns stands for the flag before it, but only in an interval before
+  // that holds no flag at all, since a jump flagged earlier in it has no run to continue. A carrier
+  // jump moves both estimates, so both shifted bits are needed. An equalizer that walks by a symbol on one
+  // polarization can move that estimate alone, and its span must stay erased. In a differential frame
+  // the common change counts only when both outputs decided the pilot in the new quadrant, because the
+  // difference at offset 1 takes the pilot as its reference, and a jump at the pilot's centre can leave
+  // one output's pilot decision in the old quadrant after a split resolved new.
+  logic [SLOTS-1:0] slot_joint_change;
   logic [SLOTS-1:0][POLS-1:0] slot_carried;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_carried[s] = {POLS{&table_moved[s]}} & table_late[(s+SLOTS-1)%SLOTS] & ~table_beyond[s];
+      slot_joint_change[s] = slot_turn[s][POL_X] == slot_turn[s][POL_Y] && slot_turn[s][POL_X] != 2'd0
+          && (!frame_diff || table_offset[s] == slot_turn[s]);
+      slot_carried[s] = {POLS{&table_shifted[s]}} & ~table_beyond[s] & (table_late[(s+SLOTS-1)%SLOTS]
+          | ({POLS{slot_joint_change[s]}} & ~table_doubt[(s+SLOTS-1)%SLOTS]));
     end
   end
 
@@ -256,6 +272,7 @@ module scv_frame_mark
   logic [READS-1:0][POLS-1:0][OFFSET_W-1:0] near_excursion_first;
   logic [READS-1:0] near_change_diff;
   logic [READS-1:0] near_first_joint;
+  logic [READS-1:0] near_turned_on_pilot;
   logic [READS-1:0][POLS-1:0] near_moved;
   logic [READS-1:0][POLS-1:0] near_carried;
   logic [READS-1:0][POLS-1:0] near_mixed;
@@ -280,6 +297,7 @@ module scv_frame_mark
       near_change[r] = slot_erase[slot];
       near_change_diff[r] = slot_erase_diff[slot];
       near_first_joint[r] = slot_first_joint[slot];
+      near_turned_on_pilot[r] = slot_turned_on_pilot[slot];
       near_moved[r] = table_moved[slot];
       near_carried[r] = slot_carried[slot];
       near_mixed[r] = table_mixed[slot];
@@ -313,6 +331,7 @@ module scv_frame_mark
       logic [POLS-1:0] doubt_after;
       logic [POLS-1:0] doubt_here;
       logic [POLS-1:0] in_span;
+      logic [POLS-1:0] on_turned_pilot;
       logic [POLS-1:0] excursion;
       logic [POLS-1:0] excursion_before;
       logic [POLS-1:0] carried;
@@ -359,6 +378,8 @@ module scv_frame_mark
         offset = {1'b0, index[OFFSET_W-1:0]};
         in_span[p] = offset + (OFFSET_W + 1)'(DOUBT_GUARD) >= {1'b0, near_first[near][source]}
             && offset <= {1'b0, near_last[near][source]} + (OFFSET_W + 1)'(DOUBT_GUARD);
+        on_turned_pilot[p] = near_turned_on_pilot[near] && near_first[near][source] == '0
+            && near_last[near][source] == '0;
         carried[p] = near_carried[near][source] && !opening;
         kept[p] = doubt[p] && !carried[p];
         excursion[p] = near_excursion[near][source] && !carried[p];
@@ -411,7 +432,7 @@ module scv_frame_mark
                   || (kept[p] && in_span[p]) || changed_diff || mixed_step;
             end else begin
               erased_1[j][p] <= erase_now || disagree || suspect || changed
-                  || (kept[p] && in_span[p])
+                  || (kept[p] && in_span[p] && !on_turned_pilot[p])
                   || excursion[p]
                   || excursion_before[p]
                   || mixed_step

@@ -51,13 +51,19 @@ package scv_frame_pilot_pkg;
   localparam int LEAN_EXTRA = LEAN_BACK + LEAN_RUN - 1 - EXCURSION_SPAN;
 
   // An estimate that ends 25.3 degrees or more from where it stood two grid points before, folded to
-  // a quarter turn, has moved for good rather than returned. This is the floor of the estimator's own
+  // a quarter turn (a half turn in BPSK), has moved for good rather than returned. This is the floor of the estimator's own
   // excursion limit, and a jump of 30 degrees moves it by 85.
   localparam int MOVED_LIMIT = 72;
 
   // A move that the last of its two intervals took back by 18 degrees or more is an excursion on its
   // way back, not a one-way jump that the estimate is still catching up with
   localparam int RETURN_LIMIT = 51;
+
+  // Flags carried across the pilot between the two intervals also take a one-way move from 12.7
+  // degrees, below the smallest fold (15 degrees) whose flags reach past a pilot, when 6.3 degrees of
+  // it came before that pilot. A carrier walk after the pilot moves only the second half.
+  localparam int SHIFT_LIMIT = 36;
+  localparam int LEAD_LIMIT = 18;
 
   // A pilot 3/32 of a turn (33.75 degrees) or more from every quarter turn reads a mixed output
   localparam int MIXED_LIMIT = 96;

@@ -18,10 +18,14 @@ LEAN_REFERENCES = 9
 LEAN_MIN = 192
 LEAN_NEAR = 144
 LEAN_ECHO = 20
-LEAN_FOLDED = 464
+LEAN_SAME_GAP = 5
+LEAN_FOLDED = 352
+LEAN_EDGE = 464
 LEAN_CLAMP = 400
-LEAN_SCALES = (48, 58, 118, 143)
-LEAN_OFFSETS = (0, 0, 576, 695)
+LEAN_APART = 256
+LEAN_APART_TERM = 180
+LEAN_SCALES = (48, 110, 131, 143)
+LEAN_OFFSETS = (0, 676, 765, 695)
 LEAN_FLOORS = (192, 384, 576, 768)
 LEAN_CEILING = 1536
 ANGLE_W = 8
@@ -130,7 +134,8 @@ class CpeModel:
                       "held_before_reliable": 0, "burst_leaves": 0,
                       "restarted_levels": 0, "quiet_levels": 0, "near_excursions": 0, "floor_limits": 0, "scaled_limits": 0,
                       "ceiling_limits": 0, "lean_flags": 0, "lean_only": 0, "lean_early": 0,
-                      "lean_floor": 0, "lean_echoes": 0, "lean_single": 0, "lean_moved": 0}
+                      "lean_floor": 0, "lean_echoes": 0, "lean_single": 0, "lean_moved": 0,
+                      "lean_apart": 0}
         self.reset()
 
     def reset(self):
@@ -381,12 +386,15 @@ class CpeModel:
     def _lean(self, f, usable, psi, clean, quiet, bpsk, unsettled, changed):
         """Residual of each symbol against the estimate LEAN_REFERENCES symbols back, added over both
         polarizations, with Y moved by a period where both residuals stand LEAN_NEAR or more from zero on
-        opposite sides, and summed over runs of 1 to LEAN_RUN symbols. A run whose sum reaches its limit flags those of its symbols that lean its way by LEAN_MIN or
-        more, on both polarizations. The limits come from the sum of the two polarizations' levels of capped
+        opposite sides, and summed over runs of 1 to LEAN_RUN symbols. A pair left more than LEAN_APART apart
+        offers each sum the value one period on as well, held to LEAN_APART_TERM, and leans both ways. A run
+        whose sum reaches its limit flags those of its symbols that lean its way by LEAN_MIN or more, on both
+        polarizations. The limits come from the sum of the two polarizations' levels of capped
         residuals, kept like the excursion level, and a block takes the limits formed for the valid block
         before it. A run within LEAN_ECHO symbols after the end of one of the other sign is left out, because
-        there the earlier estimate has followed a returning excursion. psi and clean cover the output lanes
-        and LEAN_RUN - 1 symbols after them, and the symbol angle is taken to the period of this block's
+        there the earlier estimate has followed a returning excursion, and so is a run of the same sign that
+        starts LEAN_SAME_GAP or more symbols after it with a value below LEAN_EDGE folded into its sum. psi and
+        clean cover the output lanes and LEAN_RUN - 1 symbols after them, and the symbol angle is taken to the period of this block's
         modulation, also for symbols that arrived under another."""
         lanes = self.lanes
         window = np.lib.stride_tricks.sliding_window_view
@@ -405,13 +413,20 @@ class CpeModel:
         high = residual >= LEAN_NEAR
         low = residual <= -LEAN_NEAR
         combined = residual[0] + residual[1] + np.where(high[0] & low[1], 512, np.where(low[0] & high[1], -512, 0))
-        self.stats["lean_moved"] += int(np.count_nonzero(high[0] & low[1] | low[0] & high[1]))
+        moved = high[0] & low[1] | low[0] & high[1]
+        self.stats["lean_moved"] += int(np.count_nonzero(moved))
+        # a pair left more than half a period apart may have wrapped on one polarization
+        apart = ~moved & (np.abs(residual[0] - residual[1]) > LEAN_APART)
+        self.stats["lean_apart"] += int(np.count_nonzero(apart & valid[0] & valid[1]))
         both = valid[0] & valid[1]
 
         # a symbol pushed past the decision boundary folds to the far side, so each direction takes a value at
-        # least LEAN_FOLDED the other way as its own, one period on
+        # least LEAN_FOLDED the other way as its own, one period on, and a pair apart also offers each direction
+        # the sum one period on, held to LEAN_APART_TERM
         upward = np.clip(np.where(combined <= -LEAN_FOLDED, combined + 1024, combined), -LEAN_CLAMP, LEAN_CLAMP)
         downward = np.clip(np.where(combined >= LEAN_FOLDED, combined - 1024, combined), -LEAN_CLAMP, LEAN_CLAMP)
+        upward = np.where(apart, np.maximum(upward, np.minimum(combined + 512, LEAN_APART_TERM)), upward)
+        downward = np.where(apart, np.minimum(downward, np.maximum(combined - 512, -LEAN_APART_TERM)), downward)
 
         # limits from both levels, the levels per polarization
         shift = self.level_shift
@@ -437,6 +452,7 @@ class CpeModel:
 
         # runs starting at lanes 0 .. lanes-1; sources marked at their last symbol, -LEAN_ECHO .. lanes+2
         raw_rise, raw_fall = [], []
+        folded_rise, folded_fall = [], []
         source_rise = np.zeros(LEAN_ECHO + lanes + LEAN_RUN - 1, dtype=bool)
         source_fall = np.zeros(LEAN_ECHO + lanes + LEAN_RUN - 1, dtype=bool)
         source_rise[:LEAN_ECHO + LEAN_RUN - 1] = self.prev_source_rise
@@ -445,33 +461,44 @@ class CpeModel:
             whole = window(both, length).all(axis=1)[:lanes]
             rise = whole & (window(upward, length).sum(axis=1)[:lanes] >= limit)
             fall = whole & (window(downward, length).sum(axis=1)[:lanes] <= -limit)
-            # only a run that fired one way and holds no value near the half period tells the direction of an
-            # excursion
-            near_half = window(np.abs(combined) >= LEAN_FOLDED, length).any(axis=1)[:lanes]
+            # a run tells the direction of an excursion only when none of its values was folded into its sum or
+            # lies LEAN_EDGE or more the other way
+            unclear_rise = window((combined <= -LEAN_FOLDED) | (combined >= LEAN_EDGE), length).any(axis=1)[:lanes]
+            unclear_fall = window((combined >= LEAN_FOLDED) | (combined <= -LEAN_EDGE), length).any(axis=1)[:lanes]
             end = slice(LEAN_ECHO + length - 1, LEAN_ECHO + length - 1 + lanes)
-            source_rise[end] |= rise & ~fall & ~near_half
-            source_fall[end] |= fall & ~rise & ~near_half
+            source_rise[end] |= rise & ~unclear_rise
+            source_fall[end] |= fall & ~unclear_fall
             raw_rise.append(rise)
             raw_fall.append(fall)
+            folded_rise.append(window((combined <= -LEAN_FOLDED) & (combined > -LEAN_EDGE), length).any(axis=1)[:lanes])
+            folded_fall.append(window((combined >= LEAN_FOLDED) & (combined < LEAN_EDGE), length).any(axis=1)[:lanes])
         self.prev_source_rise = source_rise[lanes:].copy()
         self.prev_source_fall = source_fall[lanes:].copy()
         echo_of_rise = window(source_rise[:LEAN_ECHO + lanes - 1], LEAN_ECHO).any(axis=1)
         echo_of_fall = window(source_fall[:LEAN_ECHO + lanes - 1], LEAN_ECHO).any(axis=1)
+        reach = LEAN_ECHO - LEAN_SAME_GAP + 1
+        late_rise = window(source_rise[:LEAN_ECHO + lanes - LEAN_SAME_GAP], reach).any(axis=1)
+        late_fall = window(source_fall[:LEAN_ECHO + lanes - LEAN_SAME_GAP], reach).any(axis=1)
 
         any_rise = np.zeros(lanes, dtype=bool)
         any_fall = np.zeros(lanes, dtype=bool)
         for length in range(1, LEAN_RUN + 1):
             rise, fall = raw_rise[length - 1], raw_fall[length - 1]
             self.stats["lean_echoes"] += int(np.count_nonzero(rise & echo_of_fall) + np.count_nonzero(fall & echo_of_rise))
-            kept_rise = np.concatenate([self.prev_rise[length - 1, LEAN_RUN - length:], rise & ~echo_of_fall])
-            kept_fall = np.concatenate([self.prev_fall[length - 1, LEAN_RUN - length:], fall & ~echo_of_rise])
+            # from LEAN_SAME_GAP symbols after a source, a run of its own sign that holds a value folded from
+            # below LEAN_EDGE is the far side of the echo. Nearer runs and values at LEAN_EDGE or beyond can be
+            # the excursion itself, its symbols scattered across the half period by the shaping and the noise.
+            same_rise = late_rise & folded_rise[length - 1]
+            same_fall = late_fall & folded_fall[length - 1]
+            kept_rise = np.concatenate([self.prev_rise[length - 1, LEAN_RUN - length:], rise & ~echo_of_fall & ~same_rise])
+            kept_fall = np.concatenate([self.prev_fall[length - 1, LEAN_RUN - length:], fall & ~echo_of_rise & ~same_fall])
             self.prev_rise[length - 1] = np.concatenate([np.zeros(LEAN_RUN - 1, dtype=bool), kept_rise])[-(LEAN_RUN - 1):]
             self.prev_fall[length - 1] = np.concatenate([np.zeros(LEAN_RUN - 1, dtype=bool), kept_fall])[-(LEAN_RUN - 1):]
             any_rise |= window(kept_rise, length).any(axis=1)
             any_fall |= window(kept_fall, length).any(axis=1)
         own = combined[:lanes]
-        leans_up = (own >= LEAN_MIN) | (own <= -LEAN_FOLDED)
-        leans_down = (own <= -LEAN_MIN) | (own >= LEAN_FOLDED)
+        leans_up = (own >= LEAN_MIN) | (own <= -LEAN_FOLDED) | apart[:lanes]
+        leans_down = (own <= -LEAN_MIN) | (own >= LEAN_FOLDED) | apart[:lanes]
         flagged = (leans_up & any_rise) | (leans_down & any_fall)
         self.stats["lean_flags"] += int(np.count_nonzero(flagged))
         self.stats["lean_early"] += int(np.count_nonzero(flagged[:LEAN_RUN - 1]))

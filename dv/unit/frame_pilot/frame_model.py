@@ -32,6 +32,8 @@ LEAN_BACK = 9
 LEAN_RUN = 4
 MOVED_LIMIT = 72
 RETURN_LIMIT = 51
+SHIFT_LIMIT = 36
+LEAD_LIMIT = 18
 MIXED_LIMIT = 96
 SPLIT_LIMIT = 256
 WINDOW = 4
@@ -184,8 +186,10 @@ class FrameModel:
         self.excursion = [[[False, 0, 0], [False, 0, 0]] for _ in range(SLOTS)]
         # step entries per input polarization: a step flag in the interval, and one on its pilot
         self.step = [[[False, False], [False, False]] for _ in range(SLOTS)]
-        # per input polarization, whether the estimate moved between the grid points around an interval
+        # per input polarization, whether the estimate moved between the grid points around an interval, by
+        # MOVED_LIMIT and by SHIFT_LIMIT
         self.moved = [[False, False] for _ in range(SLOTS)]
+        self.shifted = [[False, False] for _ in range(SLOTS)]
         # per input polarization, the change of the phase field between the grid points that bound an
         # interval
         self.change = [[0, 0] for _ in range(SLOTS)]
@@ -195,6 +199,9 @@ class FrameModel:
         # per slot, whether the two outputs' errors of the pilot, each against its correction when taken,
         # sum to 45 degrees or more up, and down
         self.pair = [[False, False] for _ in range(SLOTS)]
+        # per slot and output polarization, the first pilot of a confirmed window that was not strong against
+        # the old correction
+        self.unvouched = [[False, False] for _ in range(SLOTS)]
         self.taken = [None, None]
         self.fades = 0
         # slips confirmed, and leaning pilots before them, in the pilot or word step being taken
@@ -264,18 +271,19 @@ class FrameModel:
 
     def split(self, q, first, m):
         """Output q confirmed quarter turn m from pilot `first` and the other output's correction changed by
-        the same m at the pilot before it, which reads h = 0 on q, leaning toward m, and h = m on the other. The
-        lean keeps out a pilot that one output reads a whole quarter turn off alone. The mean of both
-        outputs' errors of that pilot toward m decides: from 45 degrees q takes the new correction from that
-        pilot on, below it the other output keeps its old correction there and the pilot agrees. Returns
-        whether the pilot was taken as old."""
+        the same m at the pilot before it, which reads h = 0 on q and h = m on the other, and either q's read
+        leans toward m or the other output's read is not strong. That keeps out a pilot that one output reads a
+        whole quarter turn off alone. The mean of both outputs' errors of that pilot toward m decides: from 45
+        degrees q takes the new correction from that pilot on, below it the other output keeps its old
+        correction there and the pilot agrees. Returns whether the pilot was taken as old."""
         if self.bpsk or m not in (1, 3):
             return False
         other = 1 - q
         before, at, after = (first - 1) % SLOTS, first % SLOTS, (first + 1) % SLOTS
+        leaning = any(entry[:3] == (q, first, m) for entry in self.leaning)
         if ((self.table[at][other][0] - self.table[before][other][0]) % 4 != m
                 or self.offsets[at][q] != 0 or self.offsets[at][other] != m
-                or not any(entry[:3] == (q, first, m) for entry in self.leaning)):
+                or not (leaning or self.unvouched[at][other])):
             return False
         if self.pair[at][0 if m == 1 else 1]:
             self.table[at][q][0] = self.table[after][q][0]
@@ -330,6 +338,7 @@ class FrameModel:
         for k, (pilot, offset, errors, _) in enumerate(chain.window):
             # a first pilot within 67.5 degrees of the old correction may have been taken before the slip
             unsure = k == 0 and m != 0 and abs(errors[c]) <= STRONG_LIMIT
+            self.unvouched[(pilot + 1) % SLOTS][p] = unsure
             self.table[(pilot + 1) % SLOTS][p] = [new, int((offset != m and not weak[k]) or unsure), chain.marked(),
                                                   int(weak[k])]
         chain.correction = new
@@ -343,6 +352,7 @@ class FrameModel:
             self.close(p, (offsets[p] - chain.correction) % 4 if hit else 0, missed=not hit)
             for slot in (SLOTS - 1, 0):
                 self.table[slot][p] = [chain.correction, 0 if hit else 1, chain.marked(), 0]
+                self.unvouched[slot][p] = False
             chain.before = None
         self.mark_leaning()
 
@@ -351,6 +361,7 @@ class FrameModel:
         slot = (pilot + 1) % SLOTS
         c = chain.correction
         self.taken[p] = errors[c] if judged else None
+        self.unvouched[slot][p] = False
         if not judged:
             self.table[slot][p] = [c, 1, chain.marked(), 0]
             self.offsets[slot][p] = 0
@@ -572,10 +583,18 @@ class FrameModel:
                 phase = int(block["phase"][r, j])
                 target = index_slot(index) - 1 if index >= TRAIN_LEN + SPACING else (PILOTS % SLOTS if index == 0 else None)
                 if target is not None:
-                    # a movement that the last interval took back by RETURN_LIMIT or more is no one-way move
-                    movement, last = signed(phase - older, 8), signed(phase - newer, 8)
-                    returned = (movement < 0) != (last < 0) and abs(last) >= RETURN_LIMIT
+                    # a movement that the last interval took back by RETURN_LIMIT or more is no one-way move,
+                    # with the signs read within half a turn rather than folded to a quarter turn (a half
+                    # turn in BPSK)
+                    movement = signed(phase - older, 9 if self.bpsk else 8)
+                    travel, last = signed(phase - older, 10), signed(phase - newer, 10)
+                    returned = (travel < 0) != (last < 0) and abs(last) >= RETURN_LIMIT
                     self.moved[target][r] = abs(movement) >= MOVED_LIMIT and not returned
+                    # a late jump has moved it by the middle grid point already
+                    lead = signed(newer - older, 10)
+                    ahead = (lead < 0) == (travel < 0) and abs(lead) >= LEAD_LIMIT
+                    leading = abs(movement) >= SHIFT_LIMIT and ahead
+                    self.shifted[target][r] = (abs(movement) >= MOVED_LIMIT or leading) and not returned
                 if index >= TRAIN_LEN or index == 0:
                     self.change[(index_slot(index) - 1) % SLOTS if index else PILOTS % SLOTS][r] = phase - newer
                 self.grid_phase[r] = [newer, phase]
@@ -618,18 +637,49 @@ class FrameModel:
         return self.changes(slot, pol) and not (self.step_between(slot, pol, before, on_pilot)
                                                 and self.turned(slot, pol))
 
+    def joint_change(self, slot):
+        """Both outputs change their correction at the pilot of a slot by the same nonzero quarter turns."""
+        at = [(self.table[slot % SLOTS][q][0] - self.table[(slot - 1) % SLOTS][q][0]) % 4 for q in range(2)]
+        return at[0] != 0 and at[0] == at[1]
+
+    def decided_new(self, slot):
+        """Outside a differential frame always true. In one, both outputs read the pilot of a slot at the
+        offset m by which their correction changes there, so that the difference after it has a reference
+        in the new quadrant."""
+        if not self.frame_diff:
+            return True
+        at = [(self.table[slot % SLOTS][q][0] - self.table[(slot - 1) % SLOTS][q][0]) % 4 for q in range(2)]
+        return all(self.offsets[slot % SLOTS][q] == at[q] for q in range(2))
+
     def carried(self, slot, source):
-        """Flags of the interval of a slot that a one-way jump late in the interval before left there: the
-        estimate moved for good across the interval, the interval before holds a flag within the excursion
-        reach of its end, and this interval's flags continue that run: the first at offset 0 or 1, and the
-        last no farther from the last flag of the interval before than a jump's flags reach."""
+        """Flags of the interval of a slot that a one-way jump late in the interval before, or just before its
+        pilot, left there: the estimate shifted for good across the interval on both inputs, the interval before
+        holds a flag within the excursion reach of its end or, holding no flag at all, both outputs change their
+        correction at the pilot by the same quarter turns (decided_new), and this interval's flags continue that
+        run: the first at offset 0 or 1, and
+        the last no farther from the last flag of the interval before, or from the pilot when that interval
+        holds no flag within the reach, than a jump's flags reach."""
         before = self.doubt[(slot - 1) % SLOTS][source]
         own = self.doubt[slot % SLOTS][source]
         excursion = self.excursion[slot % SLOTS][source]
         past = SPACING - before[2]
-        return (all(self.moved[slot % SLOTS]) and before[0] and past < self.reach
+        late = before[0] and past < self.reach
+        if not late:
+            past = 0
+        return (all(self.shifted[slot % SLOTS]) and (late or (self.joint_change(slot) and not before[0]
+                                                             and self.decided_new(slot)))
                 and (not excursion[0] or excursion[2] + past < self.reach)
                 and (not own[0] or (own[1] <= 1 and own[2] + past < self.lean_reach)))
+
+    def turned_on_pilot(self, slot):
+        """Both outputs change their correction at a slot's pilot by the same quarter turn m of the modulation and
+        keep it at the next pilot, and the pilot's hard offset is 0 or m on both."""
+        entries = [self.table[(slot + d) % SLOTS] for d in (-1, 0, 1)]
+        at = [(entries[1][q][0] - entries[0][q][0]) % 4 for q in range(2)]
+        next_ = [(entries[2][q][0] - entries[1][q][0]) % 4 for q in range(2)]
+        offsets = self.offsets[slot % SLOTS]
+        between = self.quarter(at[0]) and all(offsets[q] in (0, at[0]) for q in range(2))
+        return at[0] == at[1] and between and next_ == [0, 0]
 
     def first_joint(self, slot):
         """A slot's pilot disagrees on an output, both outputs change their correction at it by the same m and
@@ -739,7 +789,10 @@ class FrameModel:
                     in_span = first - DOUBT_GUARD <= index % SPACING <= last + DOUBT_GUARD
                     before = not opening and self.doubt[(slot - 1) % SLOTS][p ^ self.frame_swap][0]
                     beyond = self.doubt[(slot + 1) % SLOTS][p ^ self.frame_swap][0]
-                    erased = erased or (flagged and in_span and not carried[p])
+                    # a flag on the pilot alone, where both outputs turn their correction at that pilot, is
+                    # the step of the carrier inside the pilot's period
+                    on_turned_pilot = self.turned_on_pilot(slot) and first == 0 and last == 0
+                    erased = erased or (flagged and in_span and not carried[p] and not on_turned_pilot)
                     erased = erased or (entry[3] and (flagged or before)) or (after[3] and (flagged or beyond))
                     erased = erased or (opening and bool(self.table[0][p][1]))
                     # an excursion flag erases its interval, and the interval before when it comes within the

@@ -1566,3 +1566,195 @@ async def test_missed_word_erases_first_interval(dut):
     bench, stream, model, outputs, expected = await scenario(dut, 23, start=start, errors=errors)
     for p in range(2):
         assert erased_intervals(outputs, expected, p) == {(1, 125), (2, 0)}, erased_intervals(outputs, expected, p)
+
+
+@cocotb.test()
+async def test_late_edge_jumps(dut):
+    """One-way jumps on both polarizations near an interval's ends, each flagged across a pilot, erase one
+    interval on both outputs, in absolute and in differential frames:
+
+    * +20 degrees at offset 28 of interval 30, flagged on offsets 28 to 31 and 0 to 3 of interval 31. The
+      estimate shifts by 57 units, below the moved limit, and the flags after pilot 31 are carried.
+    * -70 degrees at offset 28 of interval 50, flagged only on offsets 0 to 4 of interval 51. Both outputs
+      change their correction at pilot 51 by -1, which stands for the flag before the pilot.
+    * +45 degrees at offset 6 of interval 70, excursion-flagged from offset 7, after the carrier walked -4
+      degrees in interval 69. The estimate moves by 116 across intervals 69 and 70 and by 128 across
+      interval 70, which fold to opposite signs. The move is still one way, so interval 69 is kept.
+
+    Four cases must stay erased. +22 degrees at offset 8 of interval 120, excursion-flagged from offset 9,
+    moves the estimate by 63 units, below the moved limit, so the flag reaches back to interval 119 in
+    absolute frames. Step flags on offsets 0 to 3 of interval 111 after a -90 degree jump at
+    offset 10 of interval 110, with a 50 degree excursion on offsets 1 to 3, are not carried, because the
+    estimate did not shift: a change of correction alone carries nothing. The same excursion at the start
+    of interval 101 after a -70 degree jump at offset 10 of interval 100, flagged on offsets 11 to 15 there,
+    is not carried either: the estimate shifted and both corrections change at pilot 101, but the jump's
+    flags ended early in interval 100, so those of interval 101 continue no run. A step flag at offset 31 of
+    interval 89 followed by a 50 degree excursion on offsets 1 to 3 of interval 90, flagged on offsets 1 to
+    4, on a carrier that walks +16 degrees later in interval 90: the estimate shifts by 45 units, but all
+    of it after pilot 90, so the flags are not carried."""
+    start = FRAME_LEN - 300
+
+    def at(k, offset):
+        return symbol_of(start, 1, pilot_symbol(k) + offset)
+
+    jumps, excursions, flags, doubts = [], [], [], []
+    for r in range(2):
+        jumps += [(at(30, 28), r, math.radians(20)), (at(50, 28), r, math.radians(-70)),
+                  (at(69, 10), r, math.radians(-4)), (at(70, 6), r, math.radians(45)),
+                  (at(110, 10), r, math.radians(-90)), (at(120, 8), r, math.radians(22)),
+                  (at(100, 10), r, math.radians(-70))]
+        jumps += [(at(90, offset), r, math.radians(4)) for offset in (8, 14, 20, 26)]
+        excursions += [(at(k, 1), at(k, 4), r, math.radians(50)) for k in (90, 101, 111)]
+        doubts += [(at(30, offset), r) for offset in range(28, 32)] + [(at(31, offset), r) for offset in range(4)]
+        doubts += [(at(51, offset), r) for offset in range(5)]
+        doubts += [(at(111, offset), r) for offset in range(4)] + [(at(101, offset), r) for offset in range(5)]
+        doubts += [(at(100, offset), r) for offset in range(11, 16)]
+        doubts += [(at(89, 31), r)] + [(at(90, offset), r) for offset in range(1, 5)]
+        flags += [(at(70, offset), r) for offset in range(7, 13)] + [(at(120, offset), r) for offset in range(9, 13)]
+    bench = None
+    for diff in (False, True):
+        bench, stream, model, outputs, expected = await scenario(dut, 53, frames=2.2, start=start, jumps=jumps,
+                                                                 excursions=excursions, excursion_flags=flags,
+                                                                 doubts=doubts, drift=0.0, bench=bench, diff=diff)
+        assert sorted(model.decisions) == sorted((r, k, 3) for r in range(2) for k in (51, 101, 111)), model.decisions
+        for p in range(2):
+            wanted = {(1, k) for k in (30, 50, 70, 89, 90, 100, 101, 110, 111, 120)}
+            if not diff:
+                wanted.add((1, 119))
+            assert erased_intervals(outputs, expected, p) == wanted, (diff, p)
+
+
+@cocotb.test()
+async def test_centre_split_weak_early(dut):
+    """Quarter turns at the centre of a pilot that the late output reads below the lean limit and the early
+    output 45 to 67.5 degrees toward the slip, as a step inside the pilot's period leaves them: +90 at pilot 20
+    read at 20 and 53 degrees, -90 at pilot 40 read at -4 and -60, +90 at pilot 61 read at 55 and 9.5. The
+    early read is not strong, so the sum stays below 45 degrees, the pilot is old on both and only the interval
+    after it is erased. The same at the frame end, decided by the training word with no pilot pending on the
+    late output (pilot 125 of frame 2) and with the early output confirmed at pilot 125 (pilot 122 of frame 3).
+    +90 at pilot 80 read at 17 and 78 degrees has a strong early read, which a pilot a whole quarter turn off on
+    one output also gives, so intervals 79 and 80 stay erased."""
+    cases = [(1, 20, 90, (56, 151)), (1, 40, -90, (-12, -172)), (1, 61, 90, (158, 27)), (1, 80, 90, (48, 223)),
+             (2, 125, 90, (27, 158)), (3, 122, 90, (158, 27))]
+    bench, stream, model, outputs, expected = await split_scenario(dut, 48, 4.4, cases)
+    assert sorted(model.decisions) == sorted([(1, 20, 1), (0, 21, 1), (1, 40, 3), (0, 41, 3), (0, 61, 1), (1, 62, 1),
+                                              (1, 80, 1), (0, 81, 1), (1, 125, 1), (0, 126, 1), (0, 122, 1),
+                                              (1, 123, 1)]), model.decisions
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 20), (1, 40), (1, 61), (1, 79), (1, 80), (2, 125),
+                                                          (3, 122)}, p
+
+
+@cocotb.test()
+async def test_centre_flag_on_pilot(dut):
+    """Quarter turns at the centre of a pilot with the estimator's step flag on that pilot alone, on both inputs,
+    as the mixed pilot symbol raises it: +90 at pilot 20 read at 62 and 63 degrees and -90 at pilot 40 read at -65
+    and -85, both confirmed from the pilot, and +90 at pilot 61 read at 40 and 57 degrees, a split with a mean of
+    49 degrees that takes the pilot as new. Both outputs change at the pilot, so the flag erases nothing after it
+    and only the interval before the pilot is erased. An estimator slip on input 0 alone at pilot 80, flagged
+    there, changes output 0 only, and its span keeps offsets 1 and 2 of interval 80 erased on output 0."""
+    start = FRAME_LEN - 300
+    cases = [(1, 20, 90, (176, 179), 0), (1, 40, -90, (-185, -242), 1), (1, 61, 90, (115, 163), 0)]
+    jumps = []
+    exact = {}
+    doubts = []
+    for frame, k, angle, reads, correction in cases:
+        symbol = symbol_of(start, frame, pilot_symbol(k))
+        for r in range(2):
+            jumps.append((symbol, r, math.radians(angle)))
+            exact.update(window_errors(start, frame, r, k, (reads[r],), correction))
+            doubts.append((symbol, r))
+    slips = [(symbol_of(start, 1, pilot_symbol(80)), 0, 1)]
+    bench, stream, model, outputs, expected = await scenario(dut, 49, frames=2.4, start=start, jumps=jumps,
+                                                             exact=exact, doubts=doubts, slips=slips)
+    assert sorted(model.decisions) == sorted([(0, 20, 1), (1, 20, 1), (0, 40, 3), (1, 40, 3), (1, 61, 1), (0, 62, 1),
+                                              (0, 80, 1)]), model.decisions
+    assert erased_intervals(outputs, expected, 0) == {(1, 19), (1, 39), (1, 60), (1, 79), (1, 80)}
+    assert erased_intervals(outputs, expected, 1) == {(1, 19), (1, 39), (1, 60), (1, 79)}
+    span = {pilot_symbol(80) + offset for offset in (1, 2)}
+    assert {index for frame, index in erased_symbols(outputs, expected, 0) if frame == 1
+            and pilot_symbol(80) < index < pilot_symbol(81)} == span
+
+
+@cocotb.test()
+async def test_excursion_returned_before_pilot(dut):
+    """A +130 degree excursion on both polarizations over offsets 21 to 31 of interval 40 that steps back at pilot
+    41, flagged only on its return at offset 3 of interval 41. A walk leaves the phase field at pilots 40, 41 and
+    42 at 130, 144 and 49 on input 0 and at 112, 123 and 58 on input 1. Input 1 has moved by 54 units only, 65 of
+    them after pilot 41, which is below the moved limit, so the excursion flag reaches back and intervals 40 and 41
+    are erased whole on both outputs, with the eleven turned symbols of interval 40."""
+    start = FRAME_LEN - 300
+    fields = {}
+    exact = {}
+    excursions = []
+    flags = []
+    for r, values in enumerate(((130, 144, 49), (112, 123, 58))):
+        for k, value in zip((40, 41, 42), values):
+            fields[(symbol_of(start, 1, pilot_symbol(k)), r)] = value
+        exact.update(window_errors(start, 1, r, 40, (0, 0, 0), 0))
+        excursions.append((symbol_of(start, 1, pilot_symbol(40) + 21), symbol_of(start, 1, pilot_symbol(41)), r,
+                           math.radians(130)))
+        flags.append((symbol_of(start, 1, pilot_symbol(41) + 3), r))
+    bench, stream, model, outputs, expected = await scenario(dut, 54, frames=2.2, start=start, fields=fields,
+                                                             exact=exact, excursions=excursions,
+                                                             excursion_flags=flags)
+    assert model.slips == 0
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, 40), (1, 41)}, p
+
+
+@cocotb.test()
+async def test_differential_jump_at_pilot_centre(dut):
+    """A +70 degree jump on both polarizations at the centre of pilot 41 in a differential frame, read at 50
+    degrees on output 0 and 42 on output 1. The sum resolves the split new, so both corrections change by +1 at
+    pilot 41, but output 1 decided the pilot in the old quadrant. The jump is flagged on offsets 0 to 3 of
+    interval 41, with no flag in interval 40, and the phase field moves by -57 units, -28 of them by pilot 41.
+    The difference at offset 1 of output 1 takes the pilot as its reference and is a quarter turn off, so the
+    common change does not carry the flags and their span erases offsets 1 to 5. The change of correction,
+    which no estimator slip explains, erases interval 40."""
+    start = FRAME_LEN - 300
+    fields = {}
+    exact = {}
+    jumps = []
+    doubts = []
+    for r, read in enumerate((142, 119)):
+        for k, value in zip((40, 41, 42), (300, 272, 243)):
+            fields[(symbol_of(start, 1, pilot_symbol(k)), r)] = value
+        exact.update(window_errors(start, 1, r, 40, (0, read), 0))
+        exact.update(window_errors(start, 1, r, 42, (0,), 1))
+        jumps.append((symbol_of(start, 1, pilot_symbol(41)), r, math.radians(70)))
+        doubts += [(symbol_of(start, 1, pilot_symbol(41) + offset), r) for offset in range(4)]
+    bench, stream, model, outputs, expected = await scenario(dut, 55, frames=2.2, start=start, fields=fields,
+                                                             exact=exact, jumps=jumps, doubts=doubts, drift=0.0,
+                                                             diff=True)
+    assert sorted(model.decisions) == [(0, 41, 1), (1, 42, 1)], model.decisions
+    whole = {(1, index) for index in range(pilot_symbol(40) + 1, pilot_symbol(41))}
+    span = {(1, pilot_symbol(41) + offset) for offset in range(1, 6)}
+    for p in range(2):
+        assert erased_symbols(outputs, expected, p) == whole | span, p
+
+
+@cocotb.test()
+async def test_late_edge_jumps_bpsk(dut):
+    """One-way jumps on both polarizations in DP-BPSK, whose estimate follows by half turns, so the phase field
+    moves by the whole jump folded to a half turn (228 units for +80 and -80 for +100). Late jumps at offset 29
+    of intervals 30 (+80) and 50 (+100), flagged on offsets 29 to 31 and 0 to 3 of the next interval, erase only
+    their own interval. Early jumps at offset 6 of intervals 70 (+100) and 90 (+80), excursion-flagged from offset
+    7, erase only their own interval, because the estimate has moved."""
+    start = FRAME_LEN - 300
+
+    def at(k, offset):
+        return symbol_of(start, 1, pilot_symbol(k) + offset)
+
+    jumps, flags, doubts = [], [], []
+    for r in range(2):
+        jumps += [(at(30, 29), r, math.radians(80)), (at(50, 29), r, math.radians(100)),
+                  (at(70, 6), r, math.radians(100)), (at(90, 6), r, math.radians(80))]
+        for k in (30, 50):
+            doubts += [(at(k, offset), r) for offset in range(29, 32)] + [(at(k + 1, offset), r) for offset in range(4)]
+        flags += [(at(k, offset), r) for k in (70, 90) for offset in range(7, 13)]
+    bench, stream, model, outputs, expected = await scenario(dut, 56, frames=2.2, start=start, bpsk=True,
+                                                             jumps=jumps, excursion_flags=flags, doubts=doubts,
+                                                             drift=0.0)
+    for p in range(2):
+        assert erased_intervals(outputs, expected, p) == {(1, k) for k in (30, 50, 70, 90)}, p
