@@ -2153,7 +2153,7 @@ Layout and gate level
 ---------------------
 
 We lay the design out unit by unit at the reduced size (``ADC_PAR`` = 16). The reduced top
-synthesizes to 1,183,015 cells (``make gate-netlist``), far past the 40,000 cells up to
+synthesizes to 1,184,088 cells (``make gate-netlist``), far past the 40,000 cells up to
 which a block would be laid out whole, and the equalizer alone is over half a million. Each unit is
 laid out through a flat-port wrapper that ``syn/unit_wrapper.py`` writes, so every interface signal
 of the unit becomes a pin. The whole top at full size is synthesized and timed but not laid out
@@ -2279,15 +2279,6 @@ routed, setup TNS is zero, and the report check passes in every row.
      - 5 min
      - equal (43 s)
      - ``make pnr UNIT=monitor``, ``make eqcheck UNIT=monitor``
-   * - ``frame_pilot``
-     - 74,232 / 87,640
-     - 295.4
-     - 19.2 / 42.3
-     - 0
-     - 0
-     - 2 min
-     - equal (71 s)
-     - ``make pnr UNIT=frame_pilot``, ``make eqcheck UNIT=frame_pilot``
    * - ``rate_adapter``
      - 72,620 / 96,684
      - 225.7
@@ -2297,6 +2288,15 @@ routed, setup TNS is zero, and the report check passes in every row.
      - 11 min
      - equal (121 s)
      - ``make pnr UNIT=rate_adapter``, ``make eqcheck UNIT=rate_adapter``
+   * - ``frame_pilot``
+     - 76,040 / 89,289
+     - 357.6
+     - 19.3 / 39.7
+     - 0
+     - 0
+     - 2 min
+     - equal (55 s)
+     - ``make pnr UNIT=frame_pilot``, ``make eqcheck UNIT=frame_pilot``
    * - ``freq_est``
      - 114,929 / 137,775
      - 153.3
@@ -2306,15 +2306,6 @@ routed, setup TNS is zero, and the report check passes in every row.
      - 11 min
      - equal (215 s)
      - ``make pnr UNIT=freq_est``, ``make eqcheck UNIT=freq_est``
-   * - ``cpe``
-     - 128,382 / 169,990
-     - 362.7
-     - 17.4 / 51.8
-     - 0
-     - 0
-     - 4 min
-     - equal (61 s)
-     - ``make pnr UNIT=cpe``, ``make eqcheck UNIT=cpe``
    * - ``timing_recovery``
      - 128,565 / 154,981
      - 336.5
@@ -2324,6 +2315,15 @@ routed, setup TNS is zero, and the report check passes in every row.
      - 2 min
      - equal (51 s)
      - ``make pnr UNIT=timing_recovery``, ``make eqcheck UNIT=timing_recovery``
+   * - ``cpe``
+     - 129,602 / 170,561
+     - 296.0
+     - 14.8 / 44.8
+     - 0
+     - 0
+     - 2 min
+     - equal (54 s)
+     - ``make pnr UNIT=cpe``, ``make eqcheck UNIT=cpe``
    * - ``pol_demux``
      - 516,855 / 636,677
      - 132.3
@@ -2336,16 +2336,15 @@ routed, setup TNS is zero, and the report check passes in every row.
 
 Hold repair inserts most of the cells that layout adds, because it works to 50 ps past the ideal
 clock (the hold uncertainty and the repair margin). The equalizer takes about 65,900 hold buffers,
-the cpe about 36,800, the rate adapter about 20,500, the timing recovery about 18,900 and the
+the cpe about 36,700, the rate adapter about 20,500, the timing recovery about 18,900 and the
 register block about 410.
 
-The register block, timing recovery and equalizer were laid out again on this design, because
-their loop settings changed. Their rows were taken one flow at a time on 4 cores of a machine
-shared with simulations at a load of about 3 to 7, and the flows took from 31 s (regs) to 9 minutes
-(the equalizer). The equalizer's equivalence check took 287 s and peaked at 12 GiB, so it should run
-alone, and the other checks stayed under 4.5 GB. The rows of the cpe and frame unit were taken
-earlier on 4 cores at a load of about 3 to 5, and those of the other six units earlier still on a
-machine loaded about three times over. The RTL of these eight units has not changed since.
+Five units were laid out on this design: the register block, timing recovery, equalizer, cpe and
+frame unit. Their rows were taken one flow at a time on 4 cores of a machine shared with
+simulations at a load of about 3 to 10, and the flows took from 31 s (regs) to 9 minutes (the
+equalizer). The equalizer's equivalence check took 287 s and peaked at 12 GiB, so it should run
+alone, and the other checks stayed under 4.5 GB. The rows of the other six units were taken earlier
+on a machine loaded about three times over, and their RTL has not changed since.
 
 Whole top at full size
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2361,14 +2360,14 @@ flat in the top. Since the top is not laid out, its slack is the layout estimate
    * - Figure
      - Result
    * - Size
-     - 6,953,240 cells (1,248,313 registers) and 160 RAM macros, 1,069,466 µm²
+     - 6,956,145 cells (1,249,461 registers) and 160 RAM macros, 1,070,252 µm²
    * - Slack by the layout estimate
-     - -58 ps (2.8% of the period)
+     - -54 ps (2.6% of the period)
    * - Slack before repair (ideal clock, wires by fan-out)
-     - -665.6 ps at 22,460 of 1,272,225 endpoints, the worst at the frame unit's
-       ``u_sync.table_suspect``
+     - -481.4 ps at 22,299 of 1,273,213 endpoints, the worst at the demapper's
+       ``u_pack.out_llr``
    * - Run
-     - 272 s on 8 threads, 14.4 GB peak, alone on the machine
+     - 271 s on 8 threads, 14.0 GiB peak, started with the machine otherwise idle
 
 The late paths by the estimate are these:
 
@@ -2381,32 +2380,31 @@ The late paths by the estimate are these:
      - Logic on the path
    * - ``rst_n``
      - frame unit's ``rst_n`` port
-     - -58.5
-     - input buffer and two inverter stages of the reset tree (56 and 151 pins), against the
+     - -53.9
+     - input buffer and two inverter stages of the reset tree (4 and 216 pins), against the
        frame unit's port budget
    * - ``u_supervisor.active[114]``
      - equalizer's ``control.cfg[114]`` port
-     - -27.3
+     - -28.9
      - the register and one inverter, against the port budget
    * - ``u_supervisor.active[113]``
      - equalizer's ``control.cfg[113]`` port
-     - -23.3
+     - -25.3
      - the register and one inverter, against the port budget
-   * - ``u_monitor.gen_noise[1].u_noise.total_amplitude[17]``
-     - ``u_monitor.gen_noise[1].u_noise.mean_by_high[28]``
-     - -15.6
-     - a register with 18 loads, then the product of the window mean with its high half, about 30
-       full adders deep
-   * - ``u_supervisor.active[60]``
-     - frequency estimator's ``control.cfg[60]`` port
-     - -14.3
+   * - ``u_supervisor.ctrl[12]``
+     - frequency estimator's ``control.ctrl[12]`` port
+     - -13.1
+     - the register and one inverter, against the port budget
+   * - ``u_supervisor.ctrl[43]``
+     - equalizer's ``control.ctrl[43]`` port
+     - -11.0
      - the register and one inverter, against the port budget
 
 Inside the kept units the only late paths meet a port. Registers that drive an output through one
-inverter miss their output budgets by up to 33.1 ps (the rate adapter's ``control.agc_settled``),
+inverter miss their output budgets by up to 35.3 ps (the rate adapter's ``control.agc_settled``),
 and the frequency estimator's ``control.cfg[112]`` input reaches ``u_detector.zeta`` 1.3 ps late
-against its input budget. The monitor's noise path is the one register-to-register path of a unit
-that misses, by 15.6 ps. The monitor's own layout at the reduced size meets with 195.6 ps to spare.
+against its input budget. No path between two registers of the monitor is among the late paths of
+this run, and the monitor's own layout at the reduced size meets with 195.6 ps to spare.
 No clock is relaxed and no exception is added for any of these paths.
 
 Gate-level runs
@@ -2440,17 +2438,17 @@ below 1e-3, and ``LINK_STATE`` reads locked.
      - Result on this design
      - Make target
    * - Synthesis of the reduced top for the gate-level runs
-     - 1,183,015 cells, 107 s on four threads in 4.5 GB. The layout estimate misses 2.083 ns by
-       12 ps inside the equalizer (``u_grad.valid_pipe`` to ``u_update.dump``), whose own layout
-       meets with 145.7 ps to spare
+     - 1,184,088 cells, 89 s on four threads in 4.3 GiB. The layout estimate misses 2.083 ns by
+       17 ps inside the equalizer (``u_grad.valid_pipe`` to ``u_update.acc``), whose own layout
+       meets with 132.3 ps to spare
      - ``make gate-netlist``
    * - Reduced netlist from X
      - passes: every watched output known after reset, ID reads ``0x53435644``
      - ``make test-gate-x``
    * - Reduced netlist on the static channel
      - passes: first ``frame_start`` 8,905 cycles after the reset release on both polarizations,
-       10 frames each (78,092 bits on each, with 1 and 0 bit errors, 14 of 39,060 symbols erased on
-       each, no violation) and ``STATUS`` 0x218, in 33 s of the simulator on four threads in 2.5 GB
+       10 frames each (78,030 bits on each, with 1 and 0 bit errors, 45 of 39,060 symbols erased on
+       each, no violation) and ``STATUS`` 0x218, in 25 s of the simulator on four threads in 2.4 GiB
      - ``make test-gate-link``
 
 ``make test-gate-unit UNIT=<unit>`` runs a unit's own cocotb bench on the synthesized netlist of
@@ -2492,10 +2490,10 @@ jobs. Cells are counted after synthesis of the wrapper. The simulator time is su
 and includes the compile and start of the netlist in each case, and the whole run adds the RTL and
 replay runs under Verilator and their builds. Every case of each bench's reduced-size run in
 ``make test`` was taken, except the frame unit's ``test_jump_back_between_pilots``, which fails on the RTL
-(a known issue) and is not run on the netlist. The register block, timing recovery and equalizer
-benches were run again on this design, and so were the supervisor and the monitors through APB,
-whose wrappers contain the register block. The rows of the demapper, ingest, rate adapter,
-frequency estimator, cpe, frame unit and monitors were taken earlier on the same RTL and benches.
+(a known issue) and is not run on the netlist. The benches of the five units laid out on this
+design were run on it too, and so were the supervisor and the monitors through APB, whose wrappers
+contain the register block. The rows of the demapper, ingest, rate adapter, frequency estimator and
+monitors were taken earlier on the same RTL and benches.
 
 .. list-table::
    :header-rows: 1
@@ -2557,12 +2555,12 @@ frequency estimator, cpe, frame unit and monitors were taken earlier on the same
      - 2,812
      - 549
    * - Carrier-phase estimator (``cpe``)
-     - 128,344
-     - 17 of 17
-     - 10,950
-     - 12.9
-     - 849
-     - 138
+     - 129,588
+     - 19 of 19
+     - 13,997
+     - 18.0
+     - 778
+     - 233
    * - Timing recovery (``timing_recovery``)
      - 128,343
      - 16 of 16
@@ -2578,12 +2576,12 @@ frequency estimator, cpe, frame unit and monitors were taken earlier on the same
      - 420
      - 551
    * - Frame unit (``frame_pilot``)
-     - 73,194
-     - 67 of 68 (1 known failing on the RTL, not run)
-     - 136,354
-     - 72.1
-     - 1,891
-     - 1,082
+     - 74,595
+     - 73 of 74 (1 known failing on the RTL, not run)
+     - 145,873
+     - 70.6
+     - 2,066
+     - 1,114
    * - Monitors (``monitor``)
      - 55,022
      - 9 of 9
