@@ -109,11 +109,11 @@ repeated. `doc/verification.rst` gives each run in detail.
 | Cover points of the test plan | 68 of 69 hit, 1 excluded with its reason | every point hit or excluded with a reason | `make coverage` after `make test` (CI) |
 | Formal proofs: averaging cell (widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock | all pass | prove | `make formal` (CI) |
 | Planted faults: 30 one-line faults, half in control logic (deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt`; the bound proof behind the M24 waiver passes | every fault killed or proved equivalent, at most two waived | `make mutants` (CI) |
-| Layout of each unit at the reduced size (`ADC_PAR` = 16), ASAP7, 2.083 ns with 60 ps setup and 25 ps hold uncertainty, slow and fast corners | all 11 units: every net routed, 0 router DRC violations, no slew, capacitance, fanout, setup or hold violation; worst setup slack 145.7 ps and worst hold slack 16.2 ps, both on the equalizer (516,081 cells after synthesis); the phase estimator, frame unit, equalizer and register block were laid out on this design, the other seven units' RTL is unchanged but for constants added to the common package that they do not use | no negative slack at either corner | `make pnr UNIT=<unit>` |
-| Each routed unit against its RTL | all 11 equal (the four units laid out on this design checked against it) | equal | `make eqcheck UNIT=<unit>` |
-| Reduced top's synthesized netlist: start from X, and a cold start with 10 frames a polarization scored by the model | every control output known after reset, `ID` reads `0x53435644`; first `frame_start` 8,905 cycles after the release, 1 and 0 bit errors in 78,092 bits a polarization, 14 of 39,060 symbols erased on each | known outputs; model's checks | `make test-gate-x`, `make test-gate-link` |
-| Unit benches on their synthesized netlists | every case passes on the netlists of the phase estimator, frame unit (its known failure not run), equalizer, register block, frequency estimator, supervisor and monitors on this design, and of the demapper, ingest, rate adapter and timing recovery, whose RTL and benches did not change | bench's own checks | `make test-gate-unit UNIT=<unit>` |
-| Synthesis estimate of the whole top at full size, RAMs on the platform's macros, same constraints | 6,953,240 cells, 160 macros, area 1,069,466 µm²; misses 2.083 ns by 58 ps (2.8%) on the reset input's port budget into the frame unit, then supervisor registers into kept units' configuration ports by up to 27.3 ps and one path inside the monitor's noise estimate by 15.6 ps | 480 MHz | `make synth` |
+| Layout of each unit at the reduced size (`ADC_PAR` = 16), ASAP7, 2.083 ns with 60 ps setup and 25 ps hold uncertainty, slow and fast corners | all 11 units: every net routed, 0 router DRC violations, no slew, capacitance, fanout, setup or hold violation; worst setup slack 132.3 ps and worst hold slack 14.7 ps, both on the equalizer (516,855 cells after synthesis); the register block, timing recovery, equalizer, phase estimator and frame unit were laid out on this design, the other six units' RTL is unchanged but for common-package items that they do not use | no negative slack at either corner | `make pnr UNIT=<unit>` |
+| Each routed unit against its RTL | all 11 equal (the five units laid out on this design checked against it) | equal | `make eqcheck UNIT=<unit>` |
+| Reduced top's synthesized netlist: start from X, and a cold start with 10 frames a polarization scored by the model | every control output known after reset, `ID` reads `0x53435644`; first `frame_start` 8,905 cycles after the release, 1 and 0 bit errors in 78,030 bits a polarization, 45 of 39,060 symbols erased on each | known outputs; model's checks | `make test-gate-x`, `make test-gate-link` |
+| Unit benches on their synthesized netlists | every case passes on the netlists of the register block, timing recovery, equalizer, phase estimator, frame unit (its known failure not run), supervisor and monitors through APB on this design, and of the demapper, ingest, rate adapter, frequency estimator and monitors, whose RTL and benches did not change | bench's own checks | `make test-gate-unit UNIT=<unit>` |
+| Synthesis estimate of the whole top at full size, RAMs on the platform's macros, same constraints | 6,956,145 cells, 160 macros, area 1,070,252 µm²; misses 2.083 ns by 54 ps (2.6%) on the reset input's port budget into the frame unit, then supervisor registers into kept units' configuration and control ports by up to 28.9 ps | 480 MHz | `make synth` |
 
 ## Known issues
 
@@ -174,14 +174,15 @@ so that its entry can be removed. They and the other open points are these.
   to the reset rule that the rate adapter and timing recovery sections state.
 - The error of `DOPPLER_RATE` at 100 MHz/s at the default window is not measured: `make
   measure-top-doppler` needs about 21 million cycles of the reduced build and has not finished.
-- Timing. The whole top at full size misses 2.083 ns by 58 ps by the layout estimate of synthesis
-  (`make synth`), on the reset input's budget into the frame unit (the reset fans out to 56 and 151
-  pins through two inverters) and on supervisor registers that drive kept units' configuration ports
-  through one inverter. One register path inside the monitor's noise estimate is 15.6 ps late by the
-  same estimate: a register with 18 loads feeds a product about 30 full adders deep, where registering
-  the mean or splitting the product would serve. The estimate of the synthesized reduced top misses by
-  12 ps inside the equalizer between kept-module budgets (`make gate-netlist`), where the equalizer's
-  own layout meets with 145.7 ps to spare. Each unit's layout meets at both corners. The fix of the
+- Timing. The whole top at full size misses 2.083 ns by 54 ps by the layout estimate of synthesis
+  (`make synth`), on the reset input's budget into the frame unit (the reset fans out to 4 and 216
+  pins through two inverters) and on supervisor registers that drive kept units' configuration and
+  control ports through one inverter. The monitor's noise estimate holds a product about 30 full
+  adders deep behind a register with 18 loads. It is not among the late paths of this estimate, but
+  an estimate of the same RTL put it 15.6 ps late, so registering the mean or splitting the product
+  would still serve. The estimate of the synthesized reduced top misses by 17 ps inside the
+  equalizer between kept-module budgets (`make gate-netlist`), where the equalizer's own layout
+  meets with 132.3 ps to spare. Each unit's layout meets at both corners. The fix of the
   reset budget would be a registered reset in each unit, which moves its reset by one cycle and so
   needs a review first.
 - `make test-gate UNIT=timing_recovery` fails: Verilator did not finish building the wrapper's
