@@ -87,19 +87,29 @@ async def cold_start(dut, rate, modulation, mode_word, seed):
 
     # Scoring
     dut._log.info("seed %d: %.3f GHz, %.1f ppm", seed, config.freq_offset / 1e9, config.timing_ppm)
+    failures += score_kept(scoreboard, f"seed {seed}", dut._log)[0]
+    return failures
+
+
+def score_kept(scoreboard, label, log=None):
+    """Failures of the kept symbols and the frame order in lock, and the wrong positions per output and frame."""
+    failures = []
+    wrong = {}
     for monitor in scoreboard.monitors:
         for index, positions in wrong_kept(monitor).items():
-            dut._log.info("pol %d frame %d: %d wrong kept symbols %s", monitor.polarization, index, len(positions),
-                          positions[:12])
+            if log:
+                log.info("pol %d frame %d: %d wrong kept symbols %s", monitor.polarization, index, len(positions),
+                         positions[:12])
             if positions:
-                failures.append(f"wrong-data: seed {seed}: pol {monitor.polarization} frame {index}: {len(positions)} "
+                wrong[f"{monitor.polarization}/{index}"] = positions
+                failures.append(f"wrong-data: {label}: pol {monitor.polarization} frame {index}: {len(positions)} "
                                 f"wrong kept symbols, first at {positions[:4]}")
         if monitor.fec.score.violations:
-            failures.append(f"stream: seed {seed}: pol {monitor.polarization}: {monitor.fec.score.violations[0]}")
+            failures.append(f"stream: {label}: pol {monitor.polarization}: {monitor.fec.score.violations[0]}")
     if not link.frames_consecutive(scoreboard):
-        failures.append(f"lock: seed {seed}: a frame was skipped or repeated in lock (transmit frames "
+        failures.append(f"lock: {label}: a frame was skipped or repeated in lock (transmit frames "
                         f"{[m.fec.score.frame_index for m in scoreboard.monitors]})")
-    return failures
+    return failures, wrong
 
 
 async def loop_word_run(dut, rate, modulation, mode_word, base_seed):
@@ -277,18 +287,8 @@ async def setting_start(dut, value, mode_word, seed):
                   "link state %d", label, config.freq_offset / 1e9, config.timing_ppm, first, lock, state)
 
     # Scoring
-    wrong = {}
-    for monitor in scoreboard.monitors:
-        for index, positions in wrong_kept(monitor).items():
-            if positions:
-                wrong[f"{monitor.polarization}/{index}"] = positions
-                failures.append(f"wrong-data: {label}: pol {monitor.polarization} frame {index}: {len(positions)} "
-                                f"wrong kept symbols, first at {positions[:4]}")
-        if monitor.fec.score.violations:
-            failures.append(f"stream: {label}: pol {monitor.polarization}: {monitor.fec.score.violations[0]}")
-    if not link.frames_consecutive(scoreboard):
-        failures.append(f"lock: {label}: a frame was skipped or repeated in lock (transmit frames "
-                        f"{[m.fec.score.frame_index for m in scoreboard.monitors]})")
+    scored, wrong = score_kept(scoreboard, label)
+    failures += scored
     scores = [m.fec.score for m in scoreboard.monitors]
     record(dict(result, outcome="failed" if failures else "passed", first_frame=first, lock=lock, link_state=state,
                 frames=[s.frames for s in scores], erased=[s.erased_symbols for s in scores],
