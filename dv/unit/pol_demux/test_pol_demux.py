@@ -434,6 +434,17 @@ GAIN_CASES = [(64, 9), (89, 8), (45, 9), (76, 9), (77, 9), (53, 9), (54, 9), (10
               (215, 0), (216, 0), (255, 11), (255, 15), (2, 12), (1, 12), (0, 12), (1, 11)]
 
 
+async def sweep_shifts(dut, bench, channel, cases, field, shift_of):
+    """Each (target, step) case in turn, two periods each so that the shift shown is that of the last dump."""
+    for target, step in cases:
+        bench.ctrl.update(agc_target=target, **{field: step})
+        await drive(bench, channel, 2 * model.PERIOD)
+        expected = shift_of(step, target)
+        shown = int(dut.update_shift.value)
+        dut._log.info("%s: target %d, step %d, shift %d", field, target, step, shown)
+        assert shown == expected, f"{field}: target {target}, step {step}: shift {shown}, model {expected}"
+
+
 @cocotb.test()
 async def test_dd_gain_shift(dut):
     """The DD shift follows the gain target, first on a channel at the level of target 89, then in a sweep."""
@@ -453,14 +464,7 @@ async def test_dd_gain_shift(dut):
     assert not any(map(any, bench.flags_seen)), "a detector fired on a good channel"
     assert ber < 1e-4
 
-    # Sweep, two periods per case so that the shift shown is that of the last dump
-    for target, step in GAIN_CASES:
-        bench.ctrl.update(agc_target=target, dd_step=step)
-        await drive(bench, channel, 2 * model.PERIOD)
-        expected = model.dd_shift(step, target)
-        shown = int(dut.update_shift.value)
-        dut._log.info("dd_gain_shift: target %d, DD_STEP %d, shift %d", target, step, shown)
-        assert shown == expected, f"target {target}, step {step}: shift {shown}, model {expected}"
+    await sweep_shifts(dut, bench, channel, GAIN_CASES, "dd_step", model.dd_shift)
     bench.report("dd_gain_shift")
 
 
@@ -493,14 +497,7 @@ async def test_cma_gain_shift(dut):
     assert converged_at is not None and converged_at < 2000, "CMA did not converge at target 90"
     assert not any(map(any, bench.flags_seen)), "a detector fired on a good channel"
 
-    # Sweep, two periods per case so that the shift shown is that of the last dump
-    for target, step in CMA_GAIN_CASES:
-        bench.ctrl.update(agc_target=target, cma_step=step)
-        await drive(bench, channel, 2 * model.PERIOD)
-        expected = model.cma_shift(step, target)
-        shown = int(dut.update_shift.value)
-        dut._log.info("cma_gain_shift: target %d, CMA_STEP %d, shift %d", target, step, shown)
-        assert shown == expected, f"target {target}, step {step}: shift {shown}, model {expected}"
+    await sweep_shifts(dut, bench, channel, CMA_GAIN_CASES, "cma_step", model.cma_shift)
     bench.report("cma_gain_shift")
 
 
