@@ -822,16 +822,23 @@ async def test_single_symbol_excursions(dut):
     assert stats["lean_single"] > 0, "no run of one symbol reached its limit"
 
 
+async def start_at_14_db(dut, offset):
+    """The bench started, with its generator and a QPSK channel at 14 dB whose flags are strict."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + offset)
+    channel = Channel(rng, bench.lanes, QPSK, linewidth=5e-5, offset=0.0, noise=np.sqrt(0.5 / 10 ** 1.4),
+                      sat_rate=0.0)
+    channel.loose_flags = False
+    return bench, rng, channel
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_three_symbol_runs_at_14_db(dut):
     """At 14 dB, once the lean levels have settled, returning excursions of 3 symbols at 60 and 120 degrees (30
     degrees from a quarter turn), both signs, leave no wrong decision more than 2 symbols from a step flag."""
-    bench = Bench(dut)
-    await bench.start()
-    rng = np.random.default_rng(seed() + 73)
+    bench, rng, channel = await start_at_14_db(dut, 73)
     lanes = bench.lanes
-    channel = Channel(rng, lanes, QPSK, linewidth=5e-5, offset=0.0, noise=np.sqrt(0.5 / 10 ** 1.4), sat_rate=0.0)
-    channel.loose_flags = False
     events, symbol = short_excursions(rng, channel, 600 * lanes, 60, angles=(60, 120), lengths=(3,))
     events += short_excursions(rng, channel, symbol, 60, angles=(60, 120), lengths=(3,))[0]
     symbol = events[-1][0] + 60
@@ -850,12 +857,8 @@ async def test_runs_across_the_boundary_at_14_db(dut):
     sign), and runs of 3 at 34 degrees whose middle symbol stands past the boundary on one polarization only (56,
     70 and 56 degrees on one, 56, 42 and 56 on the other), leave no wrong decision more than 2 symbols from a step
     flag. The runs lie 200 symbols apart, so that they hardly lift the lean levels."""
-    bench = Bench(dut)
-    await bench.start()
-    rng = np.random.default_rng(seed() + 83)
+    bench, rng, channel = await start_at_14_db(dut, 83)
     lanes = bench.lanes
-    channel = Channel(rng, lanes, QPSK, linewidth=5e-5, offset=0.0, noise=np.sqrt(0.5 / 10 ** 1.4), sat_rate=0.0)
-    channel.loose_flags = False
     across = [(127, 143, 127), (53, 37, 53)]
     runs = [[(angle, angle) for angle in run] for run in across] * 6
     runs += [list(zip((56, 70, 56), (56, 42, 56))), list(zip((56, 42, 56), (56, 70, 56)))] * 3
