@@ -48,7 +48,10 @@ module scv_common_tb
     input logic [1:0] label,
     output logic [1:0] quadrant_of_label,
     input logic [1:0] quadrant,
-    output logic [1:0] label_of_quadrant
+    output logic [1:0] label_of_quadrant,
+
+    input logic [7:0] agc_target,
+    output logic signed [GAIN_SHIFT_W-1:0] target_shift
 );
 
   scv_rate_flush #(
@@ -128,10 +131,11 @@ module scv_common_tb
       .rdata(one_port_rdata)
   );
 
-  // Label and quadrant maps of the package
+  // Label and quadrant maps and gain shift of the package
   always_comb begin
     quadrant_of_label = gray_to_quadrant(label);
     label_of_quadrant = quadrant_to_gray(quadrant);
+    target_shift = gain_shift(agc_target);
   end
 
 endmodule

@@ -18,7 +18,8 @@ RATES = (0, 1, 2)
 
 INPUTS = ("rst_n", "rate", "snapshot", "promote", "live", "tree_valid", "signed_data", "unsigned_data",
           "two_port_write", "two_port_write_addr", "two_port_wdata", "two_port_read", "two_port_read_addr",
-          "one_port_enable", "one_port_write", "one_port_addr", "one_port_wdata", "label", "quadrant")
+          "one_port_enable", "one_port_write", "one_port_addr", "one_port_wdata", "label", "quadrant",
+          "agc_target")
 
 
 def pack(values, width):
@@ -131,6 +132,7 @@ class Bench:
             "one_port_wdata": pick.getrandbits(RAM_WIDTH),
             "label": pick.randrange(4),
             "quadrant": pick.randrange(4),
+            "agc_target": pick.randrange(256),
         }
         # Read and write of one address in the same cycle
         if collide:
@@ -203,6 +205,27 @@ async def label_maps(dut):
         inputs["label"] = inputs["quadrant"] = value
         await bench.cycle(inputs)
     assert bench.checks["maps"] == 4
+
+
+def gain_shift_of(target):
+    """round(log2(target^2 / 64^2)), with targets 0 and 1 both giving -12."""
+    return -12 if target < 2 else round(math.log2(target * target / 4096))
+
+
+@cocotb.test()
+async def gain_shift_table(dut):
+    """The package's gain shift over every gain target, against the rounded logarithm."""
+    bench = Bench(dut, 3)
+    await bench.reset()
+    wrong = []
+    for target in range(256):
+        await FallingEdge(dut.clk)
+        dut.agc_target.value = target
+        await ReadOnly()
+        shown = dut.target_shift.value.to_signed()
+        if shown != gain_shift_of(target):
+            wrong.append((target, shown, gain_shift_of(target)))
+    assert not wrong, f"target, shift, expected: {wrong[:8]}"
 
 
 @cocotb.test()
