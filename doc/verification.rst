@@ -1605,9 +1605,10 @@ The BER points and the penalty were not rerun with these results.
 Slip containment, differential frames and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every top-level CI module was run on the present design, on the reduced build with seed 1, one
-module after the other with the build in place, and so were the two targets at the end of the table.
-Processor time is user plus system time of each module's run.
+The table gives every top-level CI module as it ran in ``.ci/run`` on a clean clone of this design
+(reduced build, seed 1, one module after the other on an 8-core machine), with the wall time that
+cocotb reports for its tests. The model self-tests and the two modules at the end of the table ran
+apart from CI, with the time of their runs.
 
 .. list-table::
    :header-rows: 1
@@ -1616,7 +1617,7 @@ Processor time is user plus system time of each module's run.
      - Make target
      - Result
      - Simulated time
-     - Processor time
+     - Time
    * - model self-tests
      - ``test-top-model``
      - 15 passed
@@ -1626,57 +1627,57 @@ Processor time is user plus system time of each module's run.
      - ``test-top`` (CI module alone)
      - 8 of 8 passed
      - 64,534 ns
-     - 59 s
+     - 38 s
    * - ``test_top_acquisition``
      - ``test-top-acquisition``
      - 13 of 13 passed
      - 287,599 ns
-     - 205 s
+     - 148 s
    * - ``test_top_slips``
      - ``test-top-slips``
-     - 4 passed, 3 known failures, 1 failed (``slip_confirmed_a_pilot_apart``)
+     - 6 passed, 2 known failures
      - 112,357 ns
-     - 121 s
+     - 80 s
    * - ``test_top_llr``
      - ``test-top-llr``
      - 1 known failure
      - 31,264 ns
-     - 31 s
+     - 18 s
    * - ``test_top_regs``
      - ``test-top-regs``
-     - 6 of 6 passed
-     - 207,169 ns
-     - 187 s
+     - 7 of 7 passed
+     - 207,294 ns
+     - 103 s
    * - ``test_top_diff``
      - ``test-top-diff``
      - passed
      - 63,635 ns
-     - 65 s
+     - 40 s
    * - ``test_top_mode_change``
      - ``test-top-mode-change``
      - 4 of 4 passed
      - 153,930 ns
-     - 139 s
+     - 73 s
    * - ``test_top_modes``
      - ``test-top-modes``
      - 7 of 7 passed
      - 326,389 ns
-     - 309 s
+     - 175 s
    * - ``test_top_doppler``
      - ``test-top-doppler``
      - passed
      - 57,921 ns
-     - 23 s
+     - 24 s
    * - ``test_top_window``
      - ``test-top-window``
      - 3 of 3 passed
      - 10,113 ns
-     - 5 s
+     - 4 s
    * - ``test_top_containment``
      - ``test-top-containment``
      - 13 passed, 1 known failure
      - 62,216 ns
-     - 44 s
+     - 57 s
    * - ``test_top_loop_settings`` (not in CI)
      - ``test-top-loop-settings``
      - 11 of 11 passed (the two older tests in a run of their own, see Loop settings)
@@ -1688,7 +1689,7 @@ Processor time is user plus system time of each module's run.
      - 32,348 ns
      - 31 s
 
-CI_TOTALS_PLACEHOLDER
+The CI modules took 761 s of wall time together by these figures. Every known failure is an erasure beyond the test's allowance.
 
 In ``test_top``, ``link_static`` read 2,217 correlation samples with a mean of 346.9 LSB (345.5
 expected) and a spread that gives 13.48 dB at 14 dB.

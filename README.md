@@ -105,7 +105,7 @@ repeated. `doc/verification.rst` gives each run in detail.
 | Correlation histogram on a static link at 10, 14 and 18 dB, reduced build | mean of r 325.8, 345.7 and 355.0 (expected 326.6, 345.5, 353.6), SNR of the spread 9.79, 13.61 and 17.27 dB, 50.3%, 66.6% and 84.5% within 12 bins of the peak; the check also runs on `test_top.link_static` at 14 dB | mean within 2%, spread from 1.5 dB below to 0.5 dB above Es/N0 | `make test-top-histogram` |
 | Mode changes committed in mid-frame, 20 dB: window, differential decoding, back-to-back commits, a commit in a fade, `preset_n` with a commit pending, 30.72 to 15.36 GBd, QPSK to BPSK | every commit applied at the boundary, 66 or 67 cycles after the ADC block of frame symbol 0; a rate or modulation change drains 177 cycles in the old mode and starts cold; every frame decoded in the mode it was sent in | 262,144 cycles | `make test-top-mode-change` (CI) |
 | Register status, log reads and resets: STATUS through a mode-change drain, a log read held through `preset_n`, `rst_n` in a fade, both resets alone under traffic | all pass | interface | `make test-top-window`, `test_top` and `test_top_regs` (CI) |
-| Line and branch coverage of `rtl/`, unit and top-level tests of the CI set merged | 97.5% of lines, 96.4% of branches; every unit at 93.7% of lines and 91.1% of branches or more | 90% | `make coverage` after `make test` (CI) |
+| Line and branch coverage of `rtl/`, unit and top-level tests of the CI set merged | 97.4% of lines, 97.5% of branches; every unit at 93.7% of lines and 94.0% of branches or more | 90% | `make coverage` after `make test` (CI) |
 | Cover points of the test plan | 68 of 69 hit, 1 excluded with its reason | every point hit or excluded with a reason | `make coverage` after `make test` (CI) |
 | Formal proofs: averaging cell (widths 8 to 12), symbol order through the elastic buffer (3, 5 and 9 lanes) and the frame unit (9 lanes), supervisor dwell bounds, mode-change rules and return to lock | all pass | prove | `make formal` (CI) |
 | Planted faults: 30 one-line faults, half in control logic (deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `dv/mutants/waivers.txt`; the bound proof behind the M24 waiver passes | every fault killed or proved equivalent, at most two waived | `make mutants` (CI) |
@@ -221,8 +221,9 @@ so that its entry can be removed. They and the other open points are these.
   early lock sets the tracking gain before the clock offset is learned, after which the step hunts. The
   timing bench drives its source at amplitude 110, so the bench's lock times (175 cycles at /4) are not
   those of the top level.
-- CI time. `.ci/run` passed on a clean clone in 26 minutes on an 8-core machine with little else
-  running (308 tests passed, 0 failed, the 8 listed known failures apart; coverage 97.5% of lines and
-  96.4% of branches, 68 of 69 cover points and 1 excluded, every proof passed, 28 planted faults killed
-  and 2 waived). After it only documents and a helper of the phase estimator's bench changed, and
-  `make test-cpe` passes on that. The two-core run was not repeated.
+- CI time. `.ci/run` passed on a clean clone in 30 minutes on an 8-core machine (326 tests passed, 0
+  failed, the 5 listed known failures apart; coverage 97.4% of lines and 97.5% of branches, 68 of 69
+  cover points and 1 excluded, every proof passed, 28 planted faults killed and 2 waived), with 104
+  minutes of user and 4 minutes of system processor time. The new tests of this design add about 9 s to
+  the containment module and about a minute to the unit benches and the planted-fault runs, and no time
+  was taken out elsewhere to make up for it. The two-core run was not repeated.
