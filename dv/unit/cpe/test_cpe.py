@@ -798,16 +798,26 @@ def unflagged_wrong(bench, channel, events):
     return missed, harmful
 
 
+# Noise of each quadrature at Es/N0 = 14 dB
+NOISE_14_DB = np.sqrt(0.5 / 10 ** 1.4)
+
+
+async def start_strict(dut, offset, linewidth=5e-5, noise=NOISE_14_DB):
+    """The bench started, with its generator and a QPSK channel whose flags are strict."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + offset)
+    channel = Channel(rng, bench.lanes, QPSK, linewidth=linewidth, offset=0.0, noise=noise, sat_rate=0.0)
+    channel.loose_flags = False
+    return bench, rng, channel
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_single_symbol_excursions(dut):
     """On a clean link, returning excursions of 1 and 2 symbols at 50, 60 and 140 degrees, both signs, leave
     no wrong decision more than 2 symbols from a step flag, and no step flag in the 8 symbols before them."""
-    bench = Bench(dut)
-    await bench.start()
-    rng = np.random.default_rng(seed() + 71)
+    bench, rng, channel = await start_strict(dut, 71, noise=0.0)
     lanes = bench.lanes
-    channel = Channel(rng, lanes, QPSK, linewidth=5e-5, offset=0.0, noise=0.0, sat_rate=0.0)
-    channel.loose_flags = False
     events, symbol = short_excursions(rng, channel, 300 * lanes, 40, angles=(50, 60, 140), lengths=(1, 2))
     await run_traffic(bench, rng, channel, symbol // lanes + 4, QPSK, 4, bubble_rate=0.05)
     await bench.drain()
@@ -822,22 +832,11 @@ async def test_single_symbol_excursions(dut):
     assert stats["lean_single"] > 0, "no run of one symbol reached its limit"
 
 
-async def start_at_14_db(dut, offset):
-    """The bench started, with its generator and a QPSK channel at 14 dB whose flags are strict."""
-    bench = Bench(dut)
-    await bench.start()
-    rng = np.random.default_rng(seed() + offset)
-    channel = Channel(rng, bench.lanes, QPSK, linewidth=5e-5, offset=0.0, noise=np.sqrt(0.5 / 10 ** 1.4),
-                      sat_rate=0.0)
-    channel.loose_flags = False
-    return bench, rng, channel
-
-
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_three_symbol_runs_at_14_db(dut):
     """At 14 dB, once the lean levels have settled, returning excursions of 3 symbols at 60 and 120 degrees (30
     degrees from a quarter turn), both signs, leave no wrong decision more than 2 symbols from a step flag."""
-    bench, rng, channel = await start_at_14_db(dut, 73)
+    bench, rng, channel = await start_strict(dut, 73)
     lanes = bench.lanes
     events, symbol = short_excursions(rng, channel, 600 * lanes, 60, angles=(60, 120), lengths=(3,))
     events += short_excursions(rng, channel, symbol, 60, angles=(60, 120), lengths=(3,))[0]
@@ -857,7 +856,7 @@ async def test_runs_across_the_boundary_at_14_db(dut):
     sign), and runs of 3 at 34 degrees whose middle symbol stands past the boundary on one polarization only (56,
     70 and 56 degrees on one, 56, 42 and 56 on the other), leave no wrong decision more than 2 symbols from a step
     flag. The runs lie 200 symbols apart, so that they hardly lift the lean levels."""
-    bench, rng, channel = await start_at_14_db(dut, 83)
+    bench, rng, channel = await start_strict(dut, 83)
     lanes = bench.lanes
     across = [(127, 143, 127), (53, 37, 53)]
     runs = [[(angle, angle) for angle in run] for run in across] * 6
@@ -886,12 +885,8 @@ async def test_echo_at_n2(dut):
     2 symbols past their last turned symbol. The estimate follows such an excursion within a couple of symbols, so
     the symbols after the return read it 33 to 36 degrees off, past the fold of the lean sums, as an echo of the
     excursion's own sign. Their wrong decisions lie within 2 symbols of a step flag as well."""
-    bench = Bench(dut)
-    await bench.start()
-    rng = np.random.default_rng(seed() + 89)
+    bench, rng, channel = await start_strict(dut, 89, linewidth=1e-5, noise=0.05)
     lanes = bench.lanes
-    channel = Channel(rng, lanes, QPSK, linewidth=1e-5, offset=0.0, noise=0.05, sat_rate=0.0)
-    channel.loose_flags = False
     angles = [sign * angle for angle in (54, 55, 56, 57) for sign in (1, -1)] * 4
     rng.shuffle(angles)
     length = 4
