@@ -227,4 +227,5 @@ so that its entry can be removed. They and the other open points are these.
   minutes of user and 4 minutes of system processor time. The new tests of this design add about 9 s to
   the containment module and a few minutes of processor time to the unit benches and the planted-fault
   runs, and no time was taken out elsewhere to make up for it. After the run only a helper of the phase
-  estimator's bench changed, and `make test-cpe` passes on that. The two-core run was not repeated.
+  estimator's bench changed, and `make test-cpe` passes on that. The same run restricted to 2 cores, on
+  the design as it ships, passed in 59 minutes.
